@@ -1,0 +1,205 @@
+Data formats
+============
+
+This chapter fixes every memory format that software, the reference model and the RTL
+share. All multi-byte fields are little-endian. Bit ``[7:0]`` of a word is its lowest
+byte. The SystemVerilog package ``ri_pkg`` declares the same layouts as packed structs
+(``dma_desc_t``, ``cmp_desc_t``, ``cpl_rec_t``, ``tile_hdr_t``, ``brow_ptr_t``,
+``ch_param_t``); where this text and the package disagree, the package is wrong.
+
+Weight image (BBCSR)
+--------------------
+
+The format follows "Acceleration of Engineering & Scientific Applications using Trivial
+Operand Processing", chapter 6.2 (bitmap block compressed sparse row). A weight matrix
+has ``M`` rows (output channels) and ``K`` columns (reduction elements). It is cut into
+4 x 4 tiles: ``BR = ceil(M/4)`` block rows and ``KC = ceil(K/4)`` tile columns. Rows and
+columns beyond ``M`` and ``K`` are zero.
+
+The image starts at ``wt_base`` (4-byte aligned) and holds four arrays back to back:
+
+============== ======================================= ================================
+array          offset from wt_base                     entry
+============== ======================================= ================================
+pointers       0                                       ``BR+1`` entries of 8 bytes
+headers        ``P = 8*(BR+1)``                        ``wt_tiles`` entries of 4 bytes
+column indices ``C = P + 4*wt_tiles``                  ``wt_tiles`` entries of 2 bytes
+values         ``V = C + 2*wt_tiles`` rounded up to 4  ``wt_val_bytes`` bytes
+============== ======================================= ================================
+
+* Pointer entry ``b``: bytes 0-3 the index of block row ``b``'s first stored tile, bytes
+  4-7 the byte offset (from ``V``) of its first value. Entry ``BR`` closes the last block
+  row: ``{wt_tiles, wt_val_bytes}``. Any block row is fetched in place from its pointer.
+* Header: pattern in bits ``[15:0]``, count in bits ``[31:16]``. Element ``(r, c)`` of
+  the tile (``r`` the row within the block row, ``c`` the column within the tile
+  column) is present when pattern bit ``15 - (4r + c)`` is set.
+* Column index: the tile column (units of 4 K elements), strictly increasing within a
+  block row.
+* Values: each stored tile's non-zeros in increasing element index ``4r + c``
+  (row-major), INT8 one byte each, BF16 two bytes each, tile after tile, no padding.
+* All-zero tiles are absent. Dense weights are stored with pattern ``0xFFFF`` and count
+  16 in every tile.
+
+K ordering. For a convolution ``K = kh*kw*Cp`` with ``Cp = in_c`` rounded up to a
+multiple of 4, and ``k = tap*Cp + ci`` with ``tap = ky*kw + kx``. Padding channels
+``ci >= in_c`` have zero weight. A matrix multiply is the 1 x 1 case. Depthwise weights
+are the block-diagonal ``M = C`` by ``K = kh*kw*Cp`` matrix: output channel ``m`` has
+non-zeros only at ``k = tap*Cp + m``, so block row ``b`` has at most one tile per tap,
+at tile column ``tap*Cp/4 + b``.
+
+Format checks. The weight stream decoder checks every tile it reads and every pointer it
+loads. A failed check aborts the command with error class ``FORMAT``; ``err_info``
+carries ``{block row [31:16], tile position in the block row [15:4], check [3:0]}`` and
+``err_addr`` the scratchpad byte address of the failing header or pointer.
+
+============ ==================================================================
+check        condition that fails
+============ ==================================================================
+POPCOUNT     ``popcount(pattern) != count``
+ZERO_COUNT   ``count == 0``
+COL_RANGE    column index ``>= KC``
+COL_ORDER    column index not greater than the previous one of the block row
+PTR_ORDER    pointer ``b+1`` tile index or value offset below pointer ``b``
+PTR_BOUND    a pointer's tile index above ``wt_tiles`` or value offset above
+             ``wt_val_bytes``
+VAL_BYTES    the counts of a block row's tiles do not add up to the difference of
+             its two value offsets (INT8: bytes; BF16: bytes / 2)
+============ ==================================================================
+
+A check is made when the decoder reads the item; a tile that fails is not delivered, but
+tiles of the same block row delivered before it have already been scheduled.
+
+Descriptors
+-----------
+
+A descriptor is 64 bytes (16 words). Word 0 is common:
+
+======== ======= ================================================================
+bits     field   meaning
+======== ======= ================================================================
+[7:0]    opcode  ``0x01`` DMA, ``0x02`` compute, ``0x03`` pool; others: DESC error
+[8]      irq_en  raise ``IRQ_STATUS.DONE`` when the completion record is written
+[15:9]   --      must be zero
+[31:16]  tag     copied to the completion record
+======== ======= ================================================================
+
+DMA (opcode 0x01): a 3-D copy between external memory and the scratchpad.
+
+===== ======== ================ ==================================================
+word  bits     field            meaning
+===== ======== ================ ==================================================
+1     [0]      dir              0: load (external to scratchpad), 1: store
+2     [31:0]   ext_addr[31:0]   external byte address, any alignment
+3     [7:0]    ext_addr[39:32]
+4     [19:0]   spm_addr         scratchpad byte address, any alignment
+5     [15:0]   row_bytes        bytes per row, >= 1
+5     [31:16]  rows             rows per plane, >= 1
+6     [15:0]   planes           planes, >= 1
+7     [31:0]   ext_row_stride   bytes between row starts, external side
+8     [31:0]   ext_plane_stride bytes between plane starts, external side
+9     [19:0]   spm_row_stride   bytes between row starts, scratchpad side
+10    [19:0]   spm_plane_stride bytes between plane starts, scratchpad side
+===== ======== ================ ==================================================
+
+Compute (opcode 0x02) and pool (opcode 0x03):
+
+===== ======== ============= =======================================================
+word  bits     field         meaning
+===== ======== ============= =======================================================
+1     [1:0]    mode          compute: 0 matrix multiply, 1 convolution, 2 depthwise;
+                             pool: 0 max, 1 average
+1     [8]      dtype         0 INT8, 1 BF16 operands
+1     [9]      out_fmt       0 INT8 output (requantized), 1 BF16 output
+1     [11:10]  act           0 none, 1 ReLU, 2 clipped ReLU, 3 PWL table
+1     [12]     residual_en   add the residual tensor at ``res_base``
+1     [13]     ext_io        input and output in external memory (band streaming)
+1     [16:14]  kh            kernel height 1..7
+1     [19:17]  kw            kernel width 1..7
+1     [21:20]  stride        1 or 2 (both directions)
+1     [25:22]  dil           dilation 1..8 (both directions)
+1     [28:26]  pad_top       rows of padding above the input, 0..6
+1     [31:29]  pad_left      columns of padding left of the input, 0..6
+2     [19:0]   in_base       scratchpad address of input pixel (0, 0), channel 0
+3     [15:0]   in_h          input rows
+3     [31:16]  in_w          input columns
+4     [15:0]   in_c          input channels
+4     [31:16]  in_pix_pitch  bytes between horizontally adjacent input pixels
+5     [19:0]   in_row_pitch  bytes between input rows
+6     [19:0]   out_base      scratchpad address of output pixel (0, 0), channel 0
+7     [15:0]   out_h         output rows
+7     [31:16]  out_w         output columns
+8     [15:0]   out_c         output channels ``M``
+8     [31:16]  out_pix_pitch bytes between horizontally adjacent output pixels
+9     [19:0]   out_row_pitch bytes between output rows
+10    [19:0]   wt_base       weight image base (4-byte aligned)
+11    [19:0]   wt_tiles      stored tiles in the image
+12    [19:0]   wt_val_bytes  bytes in the value array
+13    [19:0]   param_base    per-channel parameter records (16-byte aligned)
+14    [19:0]   res_base      residual tensor (output layout, output pitches)
+15    [15:0]   pad_value     value of padding positions (INT8 in [7:0])
+===== ======== ============= =======================================================
+
+Reserved bits must be zero. Activation tensors are stored HWC: input element
+``(y, x, c)`` is at ``in_base + y*in_row_pitch + x*in_pix_pitch + c*e`` with ``e`` the
+element size (1 INT8, 2 BF16), output likewise.
+
+Descriptor checks (any failure: DESC error, the command is not executed):
+
+* opcode known, reserved bits zero, ``ext_io == 0`` (band streaming is not implemented
+  in this release);
+* DMA: ``row_bytes, rows, planes >= 1``; the scratchpad extent
+  ``spm_addr + (planes-1)*spm_plane_stride + (rows-1)*spm_row_stride + row_bytes`` is
+  at most the scratchpad size;
+* compute: ``kh, kw`` in 1..7, ``stride`` in {1, 2}, ``dil`` in 1..8,
+  ``in_h, in_w, in_c, out_h, out_w, out_c >= 1``; matrix multiply has
+  ``kh = kw = stride = dil = 1`` and no padding; depthwise has ``out_c == in_c``;
+  ``out_h == floor((in_h + 2*pad_top - dil*(kh-1) - 1) / stride) + 1`` and likewise
+  for the width with ``pad_left`` (padding is symmetric); ``in_pix_pitch`` at least
+  ``Cp`` elements; ``dtype == INT8`` (BF16 is not implemented in this release);
+* pool: ``in_c == out_c``.
+
+Per-channel parameters
+----------------------
+
+Compute commands read one 16-byte record per output channel ``m`` at
+``param_base + 16*m``:
+
+====== ======= ===========================================================
+bytes  field   meaning
+====== ======= ===========================================================
+0-3    bias    INT32 bias (FP32 in BF16 mode)
+4-7    mult    signed 32-bit requantization multiplier
+8      shift   right shift 0..63 in bits [5:0]
+9      out_zp  output zero point (signed INT8)
+10     clip_lo clipped-ReLU lower bound (signed INT8)
+11     clip_hi clipped-ReLU upper bound (signed INT8)
+12-15  --      reserved
+====== ======= ===========================================================
+
+Completion records and rings
+----------------------------
+
+Software writes descriptors into a ring of ``2^RING_SIZE`` 64-byte slots at
+``RING_BASE``, then advances ``RING_PROD`` (modulo 2^16, the doorbell). The block
+fetches slot ``i mod 2^RING_SIZE`` for every index ``i`` from ``RING_CONS`` up to
+``RING_PROD``, executes the commands in order and, for each, writes a 32-byte record
+into the completion ring at ``CPL_BASE + 32*(i mod 2^RING_SIZE)``, then increments
+``RING_CONS``. A descriptor that cannot be read (bus error) still gets its record.
+
+===== ======== ============= ====================================================
+word  bits     field         meaning
+===== ======== ============= ====================================================
+0     [15:0]   tag           descriptor tag
+0     [23:16]  status        0 OK, 1 completed with poisoned data, 2 aborted
+0     [31:24]  err_class     first error of the command (0 none), see Errors
+1     [31:0]   err_info      detail of the first error
+2     [31:0]   err_addr_lo   address of the first error
+3     [7:0]    err_addr_hi
+3     [31:16]  desc_index    ring index ``i`` (low 16 bits)
+4     [31:0]   poison_count  poisoned 64-bit lanes the command wrote
+5     [31:0]   cycles        core cycles from dispatch to the record write
+6-7   [63:0]   nz_macs       non-zero weight slot issues times ``NUM_LANES``
+===== ======== ============= ====================================================
+
+The record is written only after every write the command issued has its response.
+Records are written in ring order.
