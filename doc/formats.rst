@@ -64,6 +64,8 @@ PTR_BOUND    a pointer's tile index above ``wt_tiles`` or value offset above
              ``wt_val_bytes``
 VAL_BYTES    the counts of a block row's tiles do not add up to the difference of
              its two value offsets (INT8: bytes; BF16: bytes / 2)
+POISON       a pointer, header or column index was read poisoned (it cannot be
+             trusted, so the command aborts; poisoned values only poison products)
 ============ ==================================================================
 
 A check is made when the decoder reads the item; a tile that fails is not delivered, but
@@ -155,8 +157,11 @@ Descriptor checks (any failure: DESC error, the command is not executed):
   ``kh = kw = stride = dil = 1`` and no padding; depthwise has ``out_c == in_c``;
   ``out_h == floor((in_h + 2*pad_top - dil*(kh-1) - 1) / stride) + 1`` and likewise
   for the width with ``pad_left`` (padding is symmetric); ``in_pix_pitch`` at least
-  ``Cp`` elements; ``dtype == INT8`` (BF16 is not implemented in this release);
-* pool: ``in_c == out_c``.
+  ``Cp`` elements; ``dtype == INT8``, ``out_fmt == INT8``, ``act != PWL`` and
+  ``residual_en == 0`` (BF16, the PWL table and residual add are not implemented in this
+  release);
+* pool: ``in_c == out_c``; the pool opcode is not implemented in this release and is
+  rejected with a DESC error.
 
 Per-channel parameters
 ----------------------

@@ -193,7 +193,8 @@ package ri_pkg;
     FMT_COL_ORDER  = 4'd4,   // column index not strictly increasing in the block row
     FMT_PTR_ORDER  = 4'd5,   // block-row pointer decreasing
     FMT_PTR_BOUND  = 4'd6,   // pointer beyond wt_tiles / wt_val_bytes
-    FMT_VAL_BYTES  = 4'd7    // value bytes of a block row != pointer difference
+    FMT_VAL_BYTES  = 4'd7,   // value bytes of a block row != pointer difference
+    FMT_POISON     = 4'd8    // a pointer, header or column index arrived poisoned
   } fmt_check_e;
 
   // One error report from a unit. A unit raises valid for one cycle per error.

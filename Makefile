@@ -1,0 +1,55 @@
+# Rialto-NPU build targets. Every target runs from the repository root.
+#   make lint   Verilator -Wall and slang on both configurations, Verible format check,
+#               C driver with -Wall -Werror
+#   make test   self-checking unit and top-level tests (dv/**/tests.list)
+#   make elab   Yosys (read_slang) elaboration checks on both configurations
+SHELL     := /bin/bash
+CONFIGS   := 0 1
+RTL_F     := rtl/ri_npu.f
+TOP       := ri_npu_top
+RTL_SRCS   = $(shell find rtl -name '*.sv' | sort)
+JOBS      ?= $(shell nproc)
+export TMPDIR := /tmp
+
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab format clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-format lint-sw
+
+lint-verilator:
+	@for c in $(CONFIGS); do \
+	  echo "verilator -Wall CONFIG=$$c"; \
+	  verilator --lint-only -Wall lint/verilator_waivers.vlt -f $(RTL_F) \
+	    --top-module $(TOP) -GCONFIG=$$c || exit 1; \
+	done
+
+lint-slang:
+	@for c in $(CONFIGS); do \
+	  echo "slang CONFIG=$$c"; \
+	  slang --quiet -f $(RTL_F) --top $(TOP) -G CONFIG=$$c || exit 1; \
+	done
+
+lint-format:
+	@echo "verible-verilog-format --verify"
+	@verible-verilog-format --flagfile lint/verible_format.flags --verify $(RTL_SRCS)
+
+lint-sw:
+	@echo "gcc -Wall -Wextra -Werror sw/"
+	@mkdir -p build/sw && gcc -std=c99 -Wall -Wextra -Werror -pedantic -Isw \
+	  -c sw/ri_npu_drv.c -o build/sw/ri_npu_drv.o
+
+format:
+	verible-verilog-format --flagfile lint/verible_format.flags --inplace $(RTL_SRCS)
+
+test:
+	python3 dv/bin/runtests.py --jobs $(JOBS)
+
+elab:
+	@for c in $(CONFIGS); do \
+	  echo "yosys elaboration CONFIG=$$c"; \
+	  CONFIG=$$c yosys -q -c lint/elab.tcl || exit 1; \
+	done
+
+clean:
+	rm -rf build

@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+"""Builds and runs the self-checking tests listed in every dv/**/tests.list.
+
+Line format: name top filelist config plusargs...  (config: vision | sensor).
+top 'python' runs `python3 filelist plusargs...` after all simulations.
+A test passes only when its output ends with 'RESULT: PASS'. Tests named in the
+README's known-issues list (`test:NAME`) are reported but do not fail the run.
+"""
+import argparse, concurrent.futures as cf, glob, hashlib, os, re, subprocess, sys, time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+BUILD = os.path.join(ROOT, "build", "sim")
+VFLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+          "--x-assign", "unique", "--x-initial", "unique", "-O2"]
+
+
+def load_tests():
+    tests = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "**", "tests.list"), recursive=True)):
+        for n, line in enumerate(open(path), 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            f = line.split()
+            if len(f) < 4 or f[3] not in ("vision", "sensor", "-"):
+                sys.exit(f"{path}:{n}: cannot parse '{line}'")
+            tests.append(dict(name=f[0], top=f[1], flist=f[2], cfg=f[3], args=f[4:]))
+    return tests
+
+
+def known_failures():
+    text = open(os.path.join(ROOT, "README.md")).read()
+    sect = text.split("## Known issues", 1)[1] if "## Known issues" in text else ""
+    return set(re.findall(r"test:([A-Za-z0-9_]+)", sect.split("\n## ", 1)[0]))
+
+
+def build(key, jobs):
+    top, flist, cfg = key
+    tag = hashlib.sha1(f"{top}{flist}{cfg}".encode()).hexdigest()[:8]
+    mdir = os.path.join(BUILD, f"{top}_{cfg}_{tag}")
+    cmd = ["verilator", *VFLAGS, "-j", str(jobs), "-f", flist, "--top-module", top,
+           "-Mdir", mdir, "-o", "sim"]
+    if cfg == "sensor":
+        cmd.append("+define+RI_CONFIG_SENSOR")
+    os.makedirs(mdir, exist_ok=True)
+    with open(os.path.join(mdir, "build.log"), "w") as log:
+        rc = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    return mdir if rc == 0 else None
+
+
+def run(t, mdir, timeout):
+    log = os.path.join(BUILD, f"{t['name']}.log")
+    if t["top"] == "python":
+        cmd = [sys.executable, t["flist"], *t["args"]]
+    elif mdir is None:
+        return t, False, "build failed", 0.0
+    else:
+        seed = next((a.split("=", 1)[1] for a in t["args"] if a.startswith("+SEED=")), "1")
+        cmd = [os.path.join(mdir, "sim"), *t["args"], "+verilator+rand+reset+2",
+               f"+verilator+seed+{seed}"]
+    start = time.time()
+    try:
+        out = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        text = out.stdout + out.stderr
+    except subprocess.TimeoutExpired as e:
+        text = (e.stdout or b"").decode(errors="replace") + "\nRESULT: FAIL wall-clock time-out"
+    open(log, "w").write(text)
+    res = [l for l in text.splitlines() if l.startswith("RESULT:")]
+    ok = bool(res) and res[-1].strip() == "RESULT: PASS"
+    why = res[-1] if res else "no RESULT line"
+    return t, ok, why, time.time() - start
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--filter", default=".")
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--timeout", type=int, default=900)
+    a = ap.parse_args()
+    tests = [t for t in load_tests() if re.search(a.filter, t["name"])]
+    if not tests:
+        sys.exit("no test selected")
+    known = known_failures()
+    os.makedirs(BUILD, exist_ok=True)
+    keys = sorted({(t["top"], t["flist"], t["cfg"]) for t in tests if t["top"] != "python"})
+    bjobs = max(1, min(4, a.jobs // 2))
+    with cf.ThreadPoolExecutor(max_workers=2) as ex:
+        mdirs = dict(zip(keys, ex.map(lambda k: build(k, bjobs), keys)))
+    for k, m in mdirs.items():
+        print(f"BUILD {'ok    ' if m else 'FAILED'} {k[0]} {k[2]}", flush=True)
+    sims = [t for t in tests if t["top"] != "python"]
+    pys = [t for t in tests if t["top"] == "python"]
+    results = []
+    with cf.ThreadPoolExecutor(max_workers=a.jobs) as ex:
+        futs = [ex.submit(run, t, mdirs.get((t["top"], t["flist"], t["cfg"])), a.timeout)
+                for t in sims]
+        results += [f.result() for f in futs]
+    results += [run(t, None, a.timeout) for t in pys]
+    npass = nfail = nknown = 0
+    for t, ok, why, dt in results:
+        if ok:
+            npass += 1
+            state = "PASS  " if t["name"] not in known else "XPASS "
+        elif t["name"] in known:
+            nknown += 1
+            state = "KNOWN "
+        else:
+            nfail += 1
+            state = "FAIL  "
+        print(f"{state} {t['name']:<34} {dt:6.1f}s  {'' if ok else why}", flush=True)
+    if nknown:
+        print(f"{nknown} known failures, listed in README.md under Known issues")
+    print(f"{npass} passed, {nfail} failed")
+    return 1 if nfail else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+rtl/top/ri_npu_top.sv

@@ -1,0 +1,27 @@
+# Timing constraints of ri_npu_top (ASAP7 units: picoseconds).
+# Core clock 400 MHz, APB clock 100 MHz, asynchronous to each other: every crossing is
+# inside the common cells (synchronizers, handshake CDC), so the clock groups are exclusive.
+set core_period 2500
+set apb_period  10000
+
+create_clock -name core_clk -period $core_period [get_ports i_clk]
+create_clock -name apb_clk  -period $apb_period  [get_ports i_pclk]
+set_clock_groups -asynchronous -group {core_clk} -group {apb_clk}
+
+# Port delays: 30% of the period on both sides of the boundary.
+set core_in  [remove_from_collection [all_inputs] \
+  [get_ports {i_clk i_pclk i_rst_n i_presetn i_test_en i_psel i_penable i_pwrite i_paddr* \
+              i_pwdata* i_pstrb* i_pprot*}]]
+set apb_in   [get_ports {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}]
+set apb_out  [get_ports {o_prdata* o_pready o_pslverr}]
+set core_out [remove_from_collection [all_outputs] $apb_out]
+
+set_input_delay  [expr 0.3 * $core_period] -clock core_clk $core_in
+set_output_delay [expr 0.3 * $core_period] -clock core_clk $core_out
+set_input_delay  [expr 0.3 * $apb_period]  -clock apb_clk  $apb_in
+set_output_delay [expr 0.3 * $apb_period]  -clock apb_clk  $apb_out
+
+# Resets are synchronized inside the block (ri_reset_sync); the test enable is static.
+set_input_delay [expr 0.3 * $core_period] -clock core_clk [get_ports {i_rst_n i_test_en}]
+set_input_delay [expr 0.3 * $apb_period]  -clock apb_clk  [get_ports {i_presetn}]
+set_false_path -from [get_ports {i_rst_n i_presetn i_test_en}]
