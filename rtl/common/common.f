@@ -1,0 +1,15 @@
+rtl/common/ri_secded_pkg.sv
+rtl/common/ri_sync.sv
+rtl/common/ri_reset_sync.sv
+rtl/common/ri_hs_cdc.sv
+rtl/common/ri_fifo.sv
+rtl/common/ri_reg_slice.sv
+rtl/common/ri_ram_1p.sv
+rtl/common/ri_ram_1r1w.sv
+rtl/common/ri_clk_gate.sv
+rtl/common/ri_secded_enc.sv
+rtl/common/ri_secded_dec.sv
+rtl/common/ri_parity.sv
+rtl/common/ri_rr_arb.sv
+rtl/common/ri_popcount.sv
+rtl/common/ri_lzc.sv

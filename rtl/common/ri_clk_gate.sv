@@ -1,0 +1,33 @@
+// ri_clk_gate: clock gate wrapper, latch-based (integrated clock gating cell pattern).
+// The enable is captured by a latch transparent while i_clk is low, so o_gclk only ever
+// gets whole high phases of i_clk and never glitches. i_test_en forces the clock on for
+// scan. Latency: an enable change takes effect from the next rising edge of i_clk.
+// Technology mapping point: synthesis maps this body to the ASAP7 ICG cell.
+module ri_clk_gate (
+    input  logic i_clk,      // free-running clock
+    input  logic i_en,       // functional enable, from the i_clk domain
+    input  logic i_test_en,  // scan test: clock always on
+    output logic o_gclk      // gated clock
+);
+
+  logic en_latch;
+
+  // Transparent while the clock is low: the enable settles before the rising edge.
+  always_latch begin
+    if (!i_clk) begin
+      en_latch = i_en || i_test_en;
+    end
+  end
+
+  assign o_gclk = i_clk && en_latch;
+
+`ifndef SYNTHESIS
+  a_en_known :
+  assert property (@(posedge i_clk) !$isunknown({i_en, i_test_en}))
+  else $error("ri_clk_gate: enable unknown");
+  a_test_on :
+  assert property (@(posedge i_clk) i_test_en |=> en_latch)
+  else $error("ri_clk_gate: test enable did not open the gate");
+`endif
+
+endmodule
