@@ -39,7 +39,8 @@ module ri_secded_dec
   end
 
   assign data_err  = |flip;
-  assign check_err = $onehot(o_syndrome);
+  // Exactly one syndrome bit set: a flipped check bit.
+  assign check_err = (o_syndrome != '0) && ((o_syndrome & (o_syndrome - 1'b1)) == '0);
   assign o_data    = i_data ^ flip;
   assign o_ce      = data_err | check_err;
   assign o_ue      = (o_syndrome != '0) && !o_ce;

@@ -1,0 +1,148 @@
+RAS and registers
+=================
+
+``ri_ras_top`` (``rtl/ras``, file list ``rtl/ras/ras.f``) holds the APB4 subordinate, the
+clock-domain crossing of register accesses, the register file, the first-error capture,
+the corrected-error counters, the injection controls, the performance counters and the
+three level interrupts. The register map is in the register chapter.
+
+Structure
+---------
+
+============== ========== ===================================================
+module         clock      function
+============== ========== ===================================================
+ri_ras_apb     APB        APB4 transfer state machine, PSLVERR on core reset
+ri_hs_cdc x2   both       request (APB to core) and response (core to APB)
+ri_ras_regs    core       access register, decode, register file, read
+                          multiplexer, interrupt status/enable, pulses
+ri_ras_errlog  core       first-error capture, corrected-error counters,
+                          threshold and fatal events
+ri_ras_perf    core       cycle, busy and completion counters
+ri_ras_pkg     --         access/response structs, field positions, reset values
+============== ========== ===================================================
+
+Register access path
+--------------------
+
+1. APB domain (``ri_ras_apb``). States IDLE, WAIT, RESP. PSEL in IDLE (the setup phase)
+   moves to WAIT. In WAIT the access ``{addr, write, wdata, strb}`` (``ras_req_t``, taken
+   from the APB bus, which the manager holds stable for the whole transfer) is offered
+   once to the request CDC while the core is out of reset; the response
+   ``{rdata, error}`` (``ras_rsp_t``) is then awaited. The response, or a core reset seen
+   while waiting, moves to RESP, where PREADY is high with PSLVERR and PRDATA from
+   registers; the access phase completes and the state returns to IDLE. PREADY is never
+   high in the first cycle of a transfer, so every transfer has at least one wait state.
+2. Request CDC (``ri_hs_cdc``, 49 bits). The core side takes the access into a local
+   register (``req_r``) so the decode and read multiplexer start from core-domain flops.
+3. Core domain (``ri_ras_regs``). The cycle after the access is taken it executes: decode,
+   write with byte strobes, read multiplexer, and the response is offered to the response
+   CDC in the same cycle. The response CDC is always idle then (one access at a time), and
+   the register file offers a response only when it is, so the response never has to be
+   held while counters change.
+4. Response CDC (``ri_hs_cdc``, 33 bits) back to the APB state machine.
+
+Latency at the reference clocks (400 MHz core, 100 MHz APB): about 4 APB wait states for
+a read or a write (measured 4 in simulation at a 4:1 ratio); with a core slower than the
+APB clock the wait grows with the two synchronizers of each direction.
+
+Reset and the core-in-reset rule
+--------------------------------
+
+Both CDCs are reset on both sides whenever either domain is in reset:
+
+* ``core_rst_p_n`` = core reset through ``ri_reset_sync`` on the APB clock (asynchronous
+  assertion, so even a reset pulse shorter than an APB cycle is caught).
+* APB side of both CDCs: ``i_presetn && core_rst_p_n``.
+* Core side of both CDCs: ``i_rst_n`` AND the APB-side CDC reset through ``ri_reset_sync``
+  on the core clock. Its assertion follows either reset at once; its release comes two
+  core cycles after the APB side has left reset, so both toggles of both CDCs are at
+  their reset value before either side runs.
+* ``core_alive`` = ``core_rst_p_n`` through a further ``ri_sync`` (a clean APB-domain
+  level for the state machine).
+
+A transfer that starts while the core is in reset waits one cycle in WAIT, sees
+``core_alive`` low and completes with PSLVERR and PRDATA zero. A transfer whose core side
+goes into reset after it was offered loses its access (both CDCs are reset, so no stale
+request or response can appear later) and completes with PSLVERR as soon as
+``core_alive`` falls, at most about three APB cycles after the reset. Hence no access
+hangs on a core reset. Whether a write that raced a core reset took effect is not
+defined: the reset clears the register file anyway.
+
+Register file
+-------------
+
+* Registers reset (core reset): CTRL 0, RING_SIZE 4, WDOG_RD/WR 4096, DRAIN_LIMIT 65536,
+  STARVE_LIMIT 16, SCRUB_INTV 1024, CE_THRESH 1, IRQ_ENABLE 0, everything else 0.
+* Errors: unmapped offset, or a write to a read-only register: PSLVERR, no change.
+* Byte strobes: each register is updated as ``(old & ~mask) | (wdata & mask)`` with the
+  byte mask from PSTRB. The ring base alignment bits are constant zero.
+* ``o_csr`` is driven straight from the registers (levels); ``o_csr_pulse`` is
+  registered: RESUME and SW_ABORT from CTRL bits 2 and 3, DOORBELL on a RING_PROD write,
+  ERR_CLEAR on ERR_CLEAR.CAPTURE; each is high for exactly one cycle, the cycle after the
+  write executes, together with the updated register values.
+* Interrupt status: ``status_nxt = (status & ~w1c) | set``, so an event in the clearing
+  cycle is kept. Set sources: DONE from ``i_cp_evt.done``, CMD_ERR from
+  ``i_cp_evt.cmd_err``, FATAL from ``i_cp_evt.fatal`` or any error report of class
+  DQ_PARITY, CTRL_PAR or HUNG, CE from the error log. Outputs are levels, the AND of two
+  registers: ``o_irq_done`` covers DONE and CMD_ERR, ``o_irq_ce`` CE, ``o_irq_fatal``
+  FATAL.
+* Injection: INJ_CTRL.ARM clears when any of ``i_inj_done_spm``, ``i_inj_done_acc``,
+  ``i_inj_done_dma`` or ``i_cp_evt.inj_done`` (descriptor queue and FIFO targets) pulses
+  while INJ_CTRL.EVERY is 0, unless software writes INJ_CTRL in that cycle.
+* CFG0/CFG1 are constants computed from the configuration parameter.
+
+Error log
+---------
+
+* Selection: among the ``ERR_IN`` reports valid in a cycle, the lowest index wins
+  (priority encoder over eight inputs).
+* Capture: when no capture is held (or in the clear cycle), the selected report's class,
+  source, address and detail and ``i_cp_sts.cur_tag`` are loaded one cycle after the
+  report. They hold until ERR_CLEAR.CAPTURE. MULTI is set by a report while a capture is
+  held, or by several reports in the capture cycle.
+* Corrected-error counters: ``i_ce_spm`` and ``i_ce_acc`` (at most one event per memory
+  per cycle) each increment a 32-bit counter that saturates at all ones; ERR_CLEAR.CE
+  clears both. The cycle after a count, the registered counters are compared with
+  CE_THRESH (increment and compare in separate stages); a count leaving a counter at or
+  above a non-zero threshold raises the CE event, which sets IRQ_STATUS.CE one cycle
+  later (three cycles after the corrected error).
+
+Performance counters
+--------------------
+
+CYC (64 bits, one incrementer) counts cycles with CTRL.ENABLE; BUSY counts cycles with
+``i_cp_sts.busy``; CMDS counts advances of ``i_cp_sts.cons_index`` (one completion record
+each; the command processor advances it by at most one per cycle, which an assertion
+checks). All wrap. A read of PERF_CYC_LO latches the upper word for PERF_CYC_HI.
+
+Timing
+------
+
+Core domain: the longest paths are the read multiplexer (12-bit decode, about 40 inputs
+of 32 bits) from ``req_r`` to the response CDC register, the 64-bit cycle incrementer and
+the 32-bit saturating counters; each is one stage. APB domain: a three-state machine.
+
+Assertions
+----------
+
+* APB: PREADY only in an access phase; no PREADY in the first cycle of a transfer;
+  manager holds the transfer while PREADY is low; one access in flight; request held
+  until accepted unless the core went into reset; legal state.
+* Top: no transfer waits longer than 128 APB cycles while the core runs; interrupts
+  known.
+* Register file: one access at a time; response only for a pending access; an access
+  executes once; command pulses last one cycle; RING_SIZE writes take effect.
+* Error log: the selected report is the lowest valid one; a capture holds until cleared;
+  the first error is captured; counters saturate.
+* CDC cells: the ``ri_hs_cdc`` handshake stability properties (common-cell chapter).
+
+Known limits
+------------
+
+* An APB transfer waits for the core domain without a time limit: if the core clock
+  stops while the core is out of reset, the transfer does not complete. (A reset always
+  completes it.)
+* The reset synchronizers inside ``ri_ras_top`` have their scan bypass tied off because
+  the unit has no test-enable port.
+* PPROT is ignored.

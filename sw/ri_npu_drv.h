@@ -1,0 +1,71 @@
+/*
+ * ri_npu_drv.h - small Rialto-NPU driver over caller-supplied register accessors.
+ *
+ * The caller provides 32-bit register read and write functions (APB window offsets), the
+ * bus addresses of the descriptor and completion rings, and CPU pointers to the same
+ * ring memory. The driver sets up the rings, copies descriptors into ring slots, rings
+ * the doorbell (RING_PROD), polls RING_CONS with a bounded count and reads completion
+ * records. Ring memory is written and read byte by byte in little-endian order, so the
+ * driver works on hosts of either byte order. Cache maintenance and memory barriers for
+ * the ring memory are the caller's (the write function should order earlier ring stores
+ * before the doorbell write on hosts that need it).
+ */
+#ifndef RI_NPU_DRV_H
+#define RI_NPU_DRV_H
+
+#include <stdint.h>
+
+#include "ri_npu_regs.h"
+
+/* Return codes. */
+#define RI_OK          0
+#define RI_E_ARG       (-1) /* bad argument (alignment, ring size) */
+#define RI_E_ID        (-2) /* identification register mismatch */
+#define RI_E_FULL      (-3) /* descriptor ring full */
+#define RI_E_TIMEOUT   (-4) /* completion not seen within the poll budget */
+#define RI_E_FATAL     (-5) /* the block reports a fatal error; reset needed */
+
+typedef uint32_t (*ri_reg_read_fn)(void *ctx, uint32_t offset);
+typedef void (*ri_reg_write_fn)(void *ctx, uint32_t offset, uint32_t value);
+
+/* Set-up parameters. */
+typedef struct {
+  ri_reg_read_fn    reg_read;      /* 32-bit register read */
+  ri_reg_write_fn   reg_write;     /* 32-bit register write */
+  void             *ctx;           /* passed to both accessors */
+  uint64_t          ring_bus_addr; /* descriptor ring, bus address, 64-byte aligned */
+  uint64_t          cpl_bus_addr;  /* completion ring, bus address, 32-byte aligned */
+  volatile uint8_t *ring_cpu;      /* CPU view of the descriptor ring (64 << log2 bytes) */
+  volatile uint8_t *cpl_cpu;       /* CPU view of the completion ring (32 << log2 bytes) */
+  uint32_t          ring_log2;     /* ring entries = 2^ring_log2, 1..15 */
+  uint32_t          irq_enable;    /* RI_IRQ_* bits to enable */
+  int               stop_on_error; /* stop the queue after an aborted command */
+} ri_npu_cfg_t;
+
+/* Driver state. */
+typedef struct {
+  ri_reg_read_fn    reg_read;
+  ri_reg_write_fn   reg_write;
+  void             *ctx;
+  volatile uint8_t *ring_cpu;
+  volatile uint8_t *cpl_cpu;
+  uint32_t          ring_log2;
+  uint16_t          prod;          /* next producer index */
+} ri_npu_t;
+
+/* Checks the block, programs both rings and enables it. Returns RI_OK or RI_E_*. */
+int ri_npu_init(ri_npu_t *dev, const ri_npu_cfg_t *cfg);
+
+/* Copies one descriptor into the next ring slot and advances RING_PROD. On success
+ * *index (if not NULL) receives the descriptor's ring index. RI_E_FULL if 2^ring_log2
+ * descriptors are outstanding. */
+int ri_npu_submit(ri_npu_t *dev, const ri_desc_t *desc, uint16_t *index);
+
+/* Polls RING_CONS at most max_polls times until descriptor index has completed.
+ * RI_OK, RI_E_TIMEOUT, or RI_E_FATAL when STATUS.FATAL is set. */
+int ri_npu_wait(const ri_npu_t *dev, uint16_t index, uint32_t max_polls);
+
+/* Reads the completion record of descriptor index from the completion ring. */
+int ri_npu_read_cpl(const ri_npu_t *dev, uint16_t index, ri_cpl_t *cpl);
+
+#endif /* RI_NPU_DRV_H */

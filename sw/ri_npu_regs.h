@@ -1,0 +1,268 @@
+/*
+ * ri_npu_regs.h - Rialto-NPU register map, descriptor and completion-record layouts.
+ *
+ * Register offsets are byte offsets in the 4 KiB APB window; every register is 32 bits.
+ * Offsets and fields mirror the SystemVerilog packages ri_reg_pkg and ri_ras_pkg and the
+ * register chapter of the specification. Descriptor and completion-record layouts follow
+ * the data-formats chapter: each struct member is one little-endian 32-bit word of the
+ * in-memory record, with field macros giving the bit positions inside the word.
+ */
+#ifndef RI_NPU_REGS_H
+#define RI_NPU_REGS_H
+
+#include <stdint.h>
+
+/* ------------------------------------------------------------------ register offsets */
+#define RI_REG_ID           0x000u /* RO identification */
+#define RI_REG_CFG0         0x004u /* RO slots, lanes, banks, queue entries */
+#define RI_REG_CFG1         0x008u /* RO scratchpad KiB, accumulator KiB, AXI bytes */
+#define RI_REG_CTRL         0x010u /* RW enable, stop-on-error; W resume, abort pulses */
+#define RI_REG_STATUS       0x014u /* RO busy, stopped, fatal, queue count, tag */
+#define RI_REG_RING_BASE_LO 0x020u /* RW descriptor ring base [31:6] */
+#define RI_REG_RING_BASE_HI 0x024u /* RW descriptor ring base [39:32] */
+#define RI_REG_RING_SIZE    0x028u /* RW log2(entries) [3:0] */
+#define RI_REG_RING_PROD    0x02Cu /* RW producer index (doorbell) */
+#define RI_REG_RING_CONS    0x030u /* RO consumer index */
+#define RI_REG_CPL_BASE_LO  0x034u /* RW completion ring base [31:5] */
+#define RI_REG_CPL_BASE_HI  0x038u /* RW completion ring base [39:32] */
+#define RI_REG_IRQ_STATUS   0x040u /* W1C done, ce, fatal, command error */
+#define RI_REG_IRQ_ENABLE   0x044u /* RW */
+#define RI_REG_ERR_POLICY   0x050u /* RW abort-instead-of-poison bit per data error */
+#define RI_REG_ERR_FIRST0   0x060u /* RO valid, multi, class, source */
+#define RI_REG_ERR_FIRST1   0x064u /* RO address [31:0] */
+#define RI_REG_ERR_FIRST2   0x068u /* RO address [39:32], tag */
+#define RI_REG_ERR_FIRST3   0x06Cu /* RO detail */
+#define RI_REG_ERR_CLEAR    0x070u /* WO clear capture, clear counters */
+#define RI_REG_CE_SPM       0x074u /* RO corrected scratchpad errors (saturating) */
+#define RI_REG_CE_ACC       0x078u /* RO corrected accumulator errors (saturating) */
+#define RI_REG_CE_THRESH    0x07Cu /* RW corrected-error interrupt threshold [15:0] */
+#define RI_REG_INJ_CTRL     0x080u /* RW target, every, arm */
+#define RI_REG_INJ_MASK_LO  0x084u /* RW bits to flip [31:0] */
+#define RI_REG_INJ_MASK_HI  0x088u /* RW bits to flip [63:32] */
+#define RI_REG_WDOG_RD      0x090u /* RW read watchdog limit, cycles (0 = off) */
+#define RI_REG_WDOG_WR      0x094u /* RW write watchdog limit, cycles (0 = off) */
+#define RI_REG_DRAIN_LIMIT  0x098u /* RW abort drain limit, cycles */
+#define RI_REG_SCRUB_CTRL   0x0A0u /* RW scrubber enable [0] */
+#define RI_REG_SCRUB_INTV   0x0A4u /* RW cycles between scrubber reads [23:0] */
+#define RI_REG_STARVE_LIMIT 0x0A8u /* RW arbiter starvation limit [7:0] */
+#define RI_REG_PERF_CYC_LO  0x0C0u /* RO cycles while enabled [31:0]; latches [63:32] */
+#define RI_REG_PERF_CYC_HI  0x0C4u /* RO [63:32] latched by the last PERF_CYC_LO read */
+#define RI_REG_PERF_BUSY    0x0C8u /* RO cycles with a command executing */
+#define RI_REG_PERF_CMDS    0x0CCu /* RO completion records written */
+
+#define RI_ID_VALUE 0x52490100u /* "RI", version 1.0 */
+
+/* ------------------------------------------------------------------ register fields */
+#define RI_FIELD(v, lsb, mask) (((uint32_t)(v) >> (lsb)) & (mask))
+
+#define RI_CFG0_SLOTS(v) RI_FIELD(v, 0, 0xFFu)
+#define RI_CFG0_LANES(v) RI_FIELD(v, 8, 0xFFu)
+#define RI_CFG0_BANKS(v) RI_FIELD(v, 16, 0xFFu)
+#define RI_CFG0_DQ(v)    RI_FIELD(v, 24, 0xFFu)
+
+#define RI_CFG1_SPM_KIB(v)   RI_FIELD(v, 0, 0xFFFFu)
+#define RI_CFG1_ACC_KIB(v)   RI_FIELD(v, 16, 0xFFu)
+#define RI_CFG1_AXI_BYTES(v) RI_FIELD(v, 24, 0xFFu)
+
+#define RI_CTRL_ENABLE      (1u << 0)
+#define RI_CTRL_STOP_ON_ERR (1u << 1)
+#define RI_CTRL_RESUME      (1u << 2) /* write 1: pulse, reads 0 */
+#define RI_CTRL_SW_ABORT    (1u << 3) /* write 1: pulse, reads 0 */
+
+#define RI_STATUS_BUSY      (1u << 0)
+#define RI_STATUS_STOPPED   (1u << 1)
+#define RI_STATUS_FATAL     (1u << 2)
+#define RI_STATUS_DQ(v)     RI_FIELD(v, 8, 0xFFu)
+#define RI_STATUS_TAG(v)    RI_FIELD(v, 16, 0xFFFFu)
+
+#define RI_RING_BASE_ALIGN 64u /* descriptor ring base alignment, bytes */
+#define RI_CPL_BASE_ALIGN  32u /* completion ring base alignment, bytes */
+#define RI_RING_SIZE_MASK  0xFu
+#define RI_RING_INDEX_MASK 0xFFFFu
+
+#define RI_IRQ_DONE    (1u << 0)
+#define RI_IRQ_CE      (1u << 1)
+#define RI_IRQ_FATAL   (1u << 2)
+#define RI_IRQ_CMD_ERR (1u << 3)
+#define RI_IRQ_ALL     0xFu
+
+#define RI_POL_RD_BUS    (1u << 0)
+#define RI_POL_RPOISON   (1u << 1)
+#define RI_POL_SPM_UE    (1u << 2)
+#define RI_POL_ACC_UE    (1u << 3)
+#define RI_POL_FIFO_DATA (1u << 4)
+
+#define RI_EF0_VALID    (1u << 0)
+#define RI_EF0_MULTI    (1u << 1)
+#define RI_EF0_CLASS(v) RI_FIELD(v, 8, 0xFu)
+#define RI_EF0_SRC(v)   RI_FIELD(v, 12, 0xFu)
+#define RI_EF2_ADDR_HI(v) RI_FIELD(v, 0, 0xFFu)
+#define RI_EF2_TAG(v)   RI_FIELD(v, 16, 0xFFFFu)
+
+#define RI_ERR_CLEAR_CAPTURE (1u << 0)
+#define RI_ERR_CLEAR_CE      (1u << 1)
+
+#define RI_INJ_TARGET(t) ((uint32_t)(t) & 0xFu)
+#define RI_INJ_EVERY     (1u << 4)
+#define RI_INJ_ARM       (1u << 5) /* cleared by hardware after a single shot */
+
+/* Injection targets (INJ_CTRL.TARGET). */
+#define RI_INJ_NONE  0u
+#define RI_INJ_SPM   1u
+#define RI_INJ_ACC   2u
+#define RI_INJ_DQ    3u
+#define RI_INJ_FIFO  4u
+#define RI_INJ_RDATA 5u
+
+/* Error classes (ERR_FIRST0.CLASS, completion record err_class). */
+#define RI_ERR_NONE      0u
+#define RI_ERR_RD_BUS    1u
+#define RI_ERR_RPOISON   2u
+#define RI_ERR_SPM_UE    3u
+#define RI_ERR_ACC_UE    4u
+#define RI_ERR_FIFO_DATA 5u
+#define RI_ERR_DESC      6u
+#define RI_ERR_FORMAT    7u
+#define RI_ERR_WR_BUS    8u
+#define RI_ERR_TIMEOUT   9u
+#define RI_ERR_FIFO_CTRL 10u
+#define RI_ERR_SW_ABORT  11u
+#define RI_ERR_DQ_PARITY 12u
+#define RI_ERR_CTRL_PAR  13u
+#define RI_ERR_HUNG      14u
+
+/* Error sources (ERR_FIRST0.SRC). */
+#define RI_SRC_NONE  0u
+#define RI_SRC_CP    1u
+#define RI_SRC_DMA   2u
+#define RI_SRC_AXI   3u
+#define RI_SRC_WSD   4u
+#define RI_SRC_BSCH  5u
+#define RI_SRC_AWIN  6u
+#define RI_SRC_MAC   7u
+#define RI_SRC_ACC   8u
+#define RI_SRC_VPP   9u
+#define RI_SRC_SPM   10u
+#define RI_SRC_SCRUB 11u
+#define RI_SRC_RAS   12u
+
+/* ------------------------------------------------------------------ descriptors */
+#define RI_DESC_BYTES 64u
+#define RI_DESC_WORDS 16u
+#define RI_CPL_BYTES  32u
+#define RI_CPL_WORDS  8u
+
+#define RI_OP_DMA     0x01u
+#define RI_OP_COMPUTE 0x02u
+#define RI_OP_POOL    0x03u
+
+/* Word 0, common to every opcode. */
+#define RI_DESC_W0(op, irq_en, tag) \
+  (((uint32_t)(op) & 0xFFu) | ((irq_en) ? (1u << 8) : 0u) | (((uint32_t)(tag) & 0xFFFFu) << 16))
+#define RI_DESC_W0_OPCODE(v) RI_FIELD(v, 0, 0xFFu)
+#define RI_DESC_W0_IRQ_EN    (1u << 8)
+#define RI_DESC_W0_TAG(v)    RI_FIELD(v, 16, 0xFFFFu)
+
+/* DMA descriptor (opcode 0x01). */
+typedef struct {
+  uint32_t w0;               /* opcode, irq_en, tag */
+  uint32_t dir;              /* [0] 0 load (external to scratchpad), 1 store */
+  uint32_t ext_addr_lo;      /* external byte address [31:0] */
+  uint32_t ext_addr_hi;      /* [7:0] external byte address [39:32] */
+  uint32_t spm_addr;         /* [19:0] scratchpad byte address */
+  uint32_t size;             /* [15:0] row_bytes, [31:16] rows */
+  uint32_t planes;           /* [15:0] planes */
+  uint32_t ext_row_stride;
+  uint32_t ext_plane_stride;
+  uint32_t spm_row_stride;   /* [19:0] */
+  uint32_t spm_plane_stride; /* [19:0] */
+  uint32_t rsvd[5];          /* must be zero */
+} ri_dma_desc_t;
+
+#define RI_DMA_DIR_LOAD  0u
+#define RI_DMA_DIR_STORE 1u
+#define RI_DMA_SIZE(row_bytes, rows) \
+  (((uint32_t)(row_bytes) & 0xFFFFu) | (((uint32_t)(rows) & 0xFFFFu) << 16))
+
+/* Compute (opcode 0x02) and pool (opcode 0x03) descriptor. */
+typedef struct {
+  uint32_t w0;            /* opcode, irq_en, tag */
+  uint32_t layer;         /* mode, dtype, out_fmt, act, residual, ext_io, kernel, padding */
+  uint32_t in_base;       /* [19:0] */
+  uint32_t in_hw;         /* [15:0] in_h, [31:16] in_w */
+  uint32_t in_c_pitch;    /* [15:0] in_c, [31:16] in_pix_pitch */
+  uint32_t in_row_pitch;  /* [19:0] */
+  uint32_t out_base;      /* [19:0] */
+  uint32_t out_hw;        /* [15:0] out_h, [31:16] out_w */
+  uint32_t out_c_pitch;   /* [15:0] out_c, [31:16] out_pix_pitch */
+  uint32_t out_row_pitch; /* [19:0] */
+  uint32_t wt_base;       /* [19:0] weight image base, 4-byte aligned */
+  uint32_t wt_tiles;      /* [19:0] stored tiles */
+  uint32_t wt_val_bytes;  /* [19:0] value array bytes */
+  uint32_t param_base;    /* [19:0] per-channel parameters, 16-byte aligned */
+  uint32_t res_base;      /* [19:0] residual tensor */
+  uint32_t pad_value;     /* [15:0] padding value (INT8 in [7:0]) */
+} ri_cmp_desc_t;
+
+/* Fields of ri_cmp_desc_t.layer (word 1). */
+#define RI_MODE_MATMUL    0u
+#define RI_MODE_CONV      1u
+#define RI_MODE_DEPTHWISE 2u
+#define RI_POOL_MAX       0u
+#define RI_POOL_AVG       1u
+#define RI_DTYPE_INT8     0u
+#define RI_DTYPE_BF16     1u
+#define RI_ACT_NONE       0u
+#define RI_ACT_RELU       1u
+#define RI_ACT_CLIP       2u
+#define RI_ACT_PWL        3u
+#define RI_LAYER_MODE(v)        (((uint32_t)(v) & 0x3u) << 0)
+#define RI_LAYER_DTYPE(v)       (((uint32_t)(v) & 0x1u) << 8)
+#define RI_LAYER_OUT_FMT(v)     (((uint32_t)(v) & 0x1u) << 9)
+#define RI_LAYER_ACT(v)         (((uint32_t)(v) & 0x3u) << 10)
+#define RI_LAYER_RESIDUAL_EN    (1u << 12)
+#define RI_LAYER_EXT_IO         (1u << 13)
+#define RI_LAYER_KH(v)          (((uint32_t)(v) & 0x7u) << 14)
+#define RI_LAYER_KW(v)          (((uint32_t)(v) & 0x7u) << 17)
+#define RI_LAYER_STRIDE(v)      (((uint32_t)(v) & 0x3u) << 20)
+#define RI_LAYER_DIL(v)         (((uint32_t)(v) & 0xFu) << 22)
+#define RI_LAYER_PAD_TOP(v)     (((uint32_t)(v) & 0x7u) << 26)
+#define RI_LAYER_PAD_LEFT(v)    (((uint32_t)(v) & 0x7u) << 29)
+#define RI_PAIR16(lo, hi) (((uint32_t)(lo) & 0xFFFFu) | (((uint32_t)(hi) & 0xFFFFu) << 16))
+
+/* Any descriptor, as its 16 words. */
+typedef union {
+  uint32_t      w[RI_DESC_WORDS];
+  ri_dma_desc_t dma;
+  ri_cmp_desc_t cmp;
+} ri_desc_t;
+
+/* ------------------------------------------------------------------ completion record */
+#define RI_CPL_OK       0u /* completed, no error */
+#define RI_CPL_POISONED 1u /* completed with poisoned data */
+#define RI_CPL_ABORTED  2u /* aborted by a command error */
+
+typedef struct {
+  uint32_t w0;           /* [15:0] tag, [23:16] status, [31:24] err_class */
+  uint32_t err_info;     /* detail of the first error */
+  uint32_t err_addr_lo;  /* address of the first error [31:0] */
+  uint32_t w3;           /* [7:0] err_addr_hi, [31:16] desc_index */
+  uint32_t poison_count; /* poisoned 64-bit lanes written */
+  uint32_t cycles;       /* core cycles from dispatch to record write */
+  uint32_t nz_macs_lo;   /* non-zero weight slot issues x lanes [31:0] */
+  uint32_t nz_macs_hi;   /* [63:32] */
+} ri_cpl_t;
+
+#define RI_CPL_TAG(w0)         RI_FIELD(w0, 0, 0xFFFFu)
+#define RI_CPL_STATUS(w0)      RI_FIELD(w0, 16, 0xFFu)
+#define RI_CPL_ERR_CLASS(w0)   RI_FIELD(w0, 24, 0xFFu)
+#define RI_CPL_ERR_ADDR_HI(w3) RI_FIELD(w3, 0, 0xFFu)
+#define RI_CPL_DESC_INDEX(w3)  RI_FIELD(w3, 16, 0xFFFFu)
+
+/* Layout checks: a negative array size stops the build. */
+typedef char ri_dma_desc_size_check[(sizeof(ri_dma_desc_t) == RI_DESC_BYTES) ? 1 : -1];
+typedef char ri_cmp_desc_size_check[(sizeof(ri_cmp_desc_t) == RI_DESC_BYTES) ? 1 : -1];
+typedef char ri_desc_size_check[(sizeof(ri_desc_t) == RI_DESC_BYTES) ? 1 : -1];
+typedef char ri_cpl_size_check[(sizeof(ri_cpl_t) == RI_CPL_BYTES) ? 1 : -1];
+
+#endif /* RI_NPU_REGS_H */
