@@ -37,6 +37,7 @@ module ri_ras_top
     // asynchronously so that a reset pulse no APB clock edge sees is still caught.
     input  logic                    i_rst_n,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic                    i_test_en,  // scan: bypass the reset synchronizers
     output csr_t                    o_csr,
     output csr_pulse_t              o_csr_pulse,
     input  cp_sts_t                 i_cp_sts,
@@ -68,7 +69,7 @@ module ri_ras_top
   ri_reset_sync u_core_rst_p (
       .i_clk    (i_pclk),
       .i_rst_n  (i_rst_n),
-      .i_test_en(1'b0),
+      .i_test_en(i_test_en),
       .o_rst_n  (core_rst_p_n)
   );
 
@@ -87,7 +88,7 @@ module ri_ras_top
   ri_reset_sync u_cdc_rst_c (
       .i_clk    (i_clk),
       .i_rst_n  (cdc_p_rst_n),
-      .i_test_en(1'b0),
+      .i_test_en(i_test_en),
       .o_rst_n  (cdc_p_rst_c_n)
   );
 

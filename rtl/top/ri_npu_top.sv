@@ -261,6 +261,7 @@ module ri_npu_top
     .o_pslverr      (o_pslverr),
     .i_clk          (i_clk),
     .i_rst_n        (rst_core_n),
+    .i_test_en      (i_test_en),
     .o_csr          (csr),
     .o_csr_pulse    (csr_pulse),
     .i_cp_sts       (cp_sts),
