@@ -1,0 +1,291 @@
+Scratchpad (ri_spm)
+===================
+
+The scratchpad is the on-chip operand store: 1 MiB in 16 banks of 256-bit words
+(Vision-inference) or 32 KiB in 4 banks of 64-bit words (Sensor-hub). Every 64-bit
+sub-word is stored with its poison bit under an 8-bit Hsiao SECDED code, reads are
+corrected and written back, and a scrubber walks the whole array in the background.
+``rtl/spm/spm.f`` lists the unit's files:
+
+=============== ==============================================================
+module          function
+=============== ==============================================================
+ri_spm_top      port interface, per-port write encoders, bank routing, response
+                return, scrubber, starvation counters, injection control,
+                corrected-read count, error-report merge
+ri_spm_bank     one bank: arbiter, crossbar, sub-word RAMs, read pipeline with
+                SECDED decode, read-modify-write, write-back and error queues
+ri_spm_arb      bank arbiter: fixed priority plus round-robin among promoted
+                requesters
+ri_spm_starve   one starvation counter per requester
+ri_spm_wbq      per-bank write-back queue with stale marking
+ri_spm_scrub    scrubber request generator (interval counter, address counter)
+=============== ==============================================================
+
+It uses the common cells ``ri_ram_1p``, ``ri_secded_enc``, ``ri_secded_dec``, ``ri_fifo``,
+``ri_rr_arb`` and ``ri_popcount``.
+
+Ports and handshakes
+--------------------
+
+There are ``SPM_PORTS`` (8) requester ports, indexed by ``ri_pkg::SPM_P_*``. A port
+presents ``i_req_valid`` with a word address, write enable, write data, byte strobes and
+one poison bit per sub-word. ``o_req_ready`` is combinational from the requests of the
+same cycle (the bank arbitration happens in the request cycle); ``i_req_valid`` must not
+depend on ``o_req_ready``, and a request must stay unchanged until it is accepted (the
+starvation bound below assumes it). A read accepted in cycle ``t`` returns
+``o_rsp_valid``, ``o_rsp_rdata`` and ``o_rsp_poison`` in cycle ``t + SPM_RD_LAT``
+(``SPM_RD_LAT = 3``) with no backpressure, so responses of a port are in request order.
+Writes have no response. ``o_rsp_rdata`` and ``o_rsp_poison`` are driven from the
+bank return registers through a bank-select multiplexer (``SPM_BANKS``:1).
+
+Banks and storage
+-----------------
+
+Banks are word-interleaved: bank = ``addr[spm_bank_w-1:0]``, bank-local word address =
+the remaining upper bits; each bank holds ``spm_bank_depth(CFG)`` words (2048 or 1024).
+A bank has one ``ri_ram_1p`` per sub-word (4 or 1), 73 bits wide, storing
+``{check[7:0], poison, data[63:0]}`` (Numerics chapter, SECDED codes). Each sub-word RAM has
+its own enable and write enable, so no write mask is needed and a read-modify-write can
+read some sub-words while writing others in the same cycle.
+
+Write codewords are encoded once per port (``ri_secded_enc`` over ``{poison, data}``),
+in parallel with the arbitration, and the bank crossbar selects the granted port's
+codewords (one-hot AND-OR). Eight port encoders per sub-word are fewer than one per bank,
+and the encoder is off the arbiter-to-RAM path.
+
+Arbitration
+-----------
+
+Each bank has one ``ri_spm_arb`` over nine requesters: the eight ports and the scrubber
+(``SPM_P_SCRUB``). A requester requests a bank when its valid is high and its address
+selects that bank; the bank is unavailable (no request eligible) while a read-modify-write
+is in progress.
+
+Fixed priority, highest first:
+
+===== =========== ===============================
+rank  requester   traffic
+===== =========== ===============================
+1     WVAL0       weight values, first word
+2     WVAL1       weight values, second word
+3     WMETA       weight pointers, headers, column indices
+4     WIN         activation window fill
+5     VPP_RD      post-processor parameters and residuals
+6     VPP_WR      post-processor output writes
+7     DMA_WR      DMA load writes
+8     DMA_RD      DMA store reads
+9     SCRUB       scrubber
+===== =========== ===============================
+
+Starvation counters (``ri_spm_starve``): one counter per requester (a requester addresses
+one bank at a time) counts the consecutive cycles in which the requester is valid and not
+granted; a grant or a withdrawn request clears it, and it saturates at 255. A requester
+whose count is at least ``i_csr.starve_limit`` is *promoted*: it has waited
+``starve_limit`` cycles and is promoted from its next waiting cycle on. The promoted flag
+is a compare on the registered count, so no path runs from the grant back into the
+arbiter. A promoted requester wins over every requester that is not promoted; promoted
+requesters of one bank share it round-robin (``ri_rr_arb``, pointer advanced on each
+promoted grant). ``starve_limit = 0`` promotes every request at once: pure round-robin.
+
+Starvation bound. Let ``L = starve_limit`` and ``B = 3`` (cycles a read-modify-write keeps
+the bank unavailable after its grant). A request that is held until accepted waits at most
+
+  ``L + B + (N - 1) * (1 + B) = L + 35`` cycles (``N = 9`` requesters),
+
+because it is promoted after ``L`` waiting cycles; the bank may then still be busy with a
+read-modify-write for ``B`` cycles; and round-robin lets each of the other ``N - 1``
+promoted requesters in at most once, each grant possibly a read-modify-write. A granted
+requester is no longer promoted (its counter clears), so it cannot overtake again before
+waiting ``L`` cycles; write-backs never take a cycle from a promoted requester. The
+top-level assertion ``a_bounded_wait`` checks the bound for every requester (against the
+largest ``starve_limit`` seen during the wait).
+
+Read pipeline and latency
+-------------------------
+
+==================== ==========================================================
+cycle                bank activity for a read granted in cycle t
+==================== ==========================================================
+t                    arbitration, crossbar, RAM enable and address (every sub-word)
+t + 1                RAM output captured in the RAM output register
+t + 2                SECDED decode and correction of each sub-word into the return
+                     register (corrected data, poison OR uncorrectable, flags, syndrome)
+t + 3                ``o_rsp_valid`` at the port; correction outcome: corrected-read
+                     count, write-back push, error report
+==================== ==========================================================
+
+The pipeline never stalls and carries at most one read per stage, so its fixed latency
+cannot be disturbed by other traffic. The returned poison of a sub-word is its stored
+poison, or 1 when the sub-word is uncorrectable; the returned data is the corrected data
+(for an uncorrectable sub-word, the data as stored).
+
+Writes and read-modify-write
+----------------------------
+
+* A sub-word whose eight strobes are all set is written in the grant cycle with the
+  port's codeword; its poison is ``i_req_wpoison`` for that sub-word.
+* A sub-word with no strobe is not touched.
+* A sub-word with some strobes (partial) is read-modify-written:
+
+  ============ ============================================================
+  cycle        activity for a write with partial sub-words granted in t
+  ============ ============================================================
+  t            full sub-words written; partial sub-words read
+  t + 1, t + 2 read in the RAM output register, then decoded; bank takes no grant
+               (the RAM is idle: a write-back may use it)
+  t + 3        merge (written bytes from the request, the rest from the corrected
+               read), re-encode, write the partial sub-words; no grant
+  t + 4        bank available again
+  ============ ============================================================
+
+  The merged poison is the old poison (or uncorrectable) OR the new poison of the
+  sub-word: the untouched bytes keep whatever poison they had. The read half of a
+  read-modify-write travels down the same pipeline as a read but returns nothing, so it
+  occupies its own slot and does not change any port's latency. A corrected error on
+  the read half is counted and fixed by the write itself; an uncorrectable one is
+  reported and leaves the merged sub-word poisoned.
+
+A write with no strobe at all is accepted and changes nothing.
+
+Correct-on-read and write-back
+------------------------------
+
+When a read (port or scrubber) finds a corrected or uncorrectable sub-word, cycle t+3
+pushes a write-back entry into the bank's queue (``ri_spm_wbq``, 2 entries): word address,
+corrected ``{poison, data}`` of every sub-word, the sub-words to rewrite (those corrected
+or uncorrectable) and an uncorrectable flag. The queue writes its head with fresh check
+bits (the bank encoder, shared with the read-modify-write merge) in a cycle in which the
+bank grants no requester and performs no read-modify-write write: an idle cycle or a
+read-modify-write's idle cycles. An uncorrectable sub-word is rewritten with poison set,
+a clean poisoned codeword, so later reads return it poisoned without an error.
+
+Drop rule. Every requester write granted to a bank (with at least one strobe) marks as
+stale every queued entry of the same word and every read of that word still in the bank
+pipeline. A stale entry is dropped (popped without a RAM access) and a stale read pushes
+no entry. A write-back therefore never overwrites data written after its read. In
+particular, when the scrubber reads a word and DMA writes it while the scrub read is in
+flight or its write-back is queued, the DMA data stays. A read that follows a write sees
+the written data, because the write occupies the RAM in its grant cycle.
+
+When the queue is full it takes the next cycle from requesters that are not promoted
+(``i_wb_force``), never from promoted ones. If it is still full when another correction
+arrives, that correction is not queued (the read still returns corrected data, the
+correction is counted, and the next read of the word corrects it again).
+
+A read of a word whose live entry is already queued pushes no second entry.
+
+Error reports and corrected-read count
+--------------------------------------
+
+An uncorrectable word is reported once on ``o_err``: class ``ERR_SPM_UE``, source
+``SRC_SCRUB`` for a scrubber read and ``SRC_SPM`` otherwise, ``addr`` = byte address of
+the word (word address times the word bytes), ``info = {16'b0, syndrome[7:0], sub-word}``
+of the lowest uncorrectable sub-word. Reads of the same bad word that were already in
+flight do not report again: a read is not reported when an uncorrectable entry of the word
+is queued, or when that word's write-back was written or dropped while the read was in
+the pipeline. Each bank queues reports in a 2-entry ``ri_fifo``; a round-robin arbiter
+over the banks moves one report per cycle into the ``o_err`` register (one cycle later).
+
+``o_ce`` pulses once per read (port, scrubber or read-modify-write) that corrected at
+least one sub-word. Corrections from several banks in one cycle are added into an 8-bit
+saturating pending count that drains one pulse per cycle, so none is lost unless more
+than 255 are pending. ``o_ce`` is high in the cycles after the correction cycle.
+
+Scrubber
+--------
+
+While ``i_csr.scrub_en`` is set, ``ri_spm_scrub`` requests a read of the next word every
+``i_csr.scrub_interval`` cycles: the first request ``scrub_interval`` cycles after enable,
+each later one ``scrub_interval`` cycles after the previous grant (0 and 1 both mean
+back-to-back). The word address counts through the whole scratchpad (all banks) and wraps;
+it is kept while the scrubber is disabled, so a full pass takes ``spm_words * interval``
+cycles plus arbitration waits. The request enters the addressed bank's arbiter as the
+lowest-priority requester with its own starvation counter, so it is served within the
+same bound. The read corrects, counts and reports like any read; it returns no data.
+
+Error injection
+---------------
+
+When ``i_csr.inj_arm`` is set and ``i_csr.inj_target == INJ_SPM``, the next requester
+write with at least one strobe (every such write with ``inj_every``) stores its first
+written sub-word (lowest index with a strobe) with the mask XORed into the 73-bit codeword:
+mask bit ``i`` flips codeword bit ``i`` (data 0..63, poison 64, check 65..72). A full
+sub-word is flipped in the grant cycle, a read-modify-written one in its merge cycle t+3.
+When writes are granted in several banks in one cycle, a single-shot injection goes to the
+lowest-numbered bank. ``o_inj_done`` pulses (registered) in the cycle after each applied
+injection. After a single shot no further injection happens until ``inj_arm`` has been
+cleared and set again, so the register file's delay in clearing ``inj_arm`` cannot cause
+a second one. The register field ``inj_mask`` is currently 64 bits wide and is
+zero-extended, so only data bits can be flipped (see known limitations).
+
+Timing
+------
+
+The cycle of the request is the longest: bank decode of the address, nine-way arbiter
+(fixed priority, round-robin and promotion select), one-hot crossbar, then the RAM
+address, enables and data, plus the stale compare of the granted address and
+``o_req_ready``. The port encoders run in parallel with the arbiter; the single-shot
+injection adds a priority chain over the banks' write grants and one XOR before the RAM
+data pins. The RAM output is registered before the decoder; the decode of 73 bits (an
+8-bit syndrome tree, column match, correction XOR) fills the next stage alone. The
+read-modify-write merge and re-encode run from the return register to the RAM in t+3.
+
+Assertions
+----------
+
+================== ====== ===========================================================
+assertion          module property
+================== ====== ===========================================================
+a_bank_onehot      top    at most one grant per bank per cycle
+a_grant_onehot     bank   at most one grant per cycle
+a_onehot           arb    at most one grant per cycle
+a_bank_req         top    no grant without a request to that bank
+a_grant_req        bank   no grant without a request (also in the arbiter)
+a_one_bank         top    a requester is granted by at most one bank
+a_bounded_wait     top    every wait ends within ``starve_limit + 35`` cycles
+a_rsp_latency      top    a read accepted in t responds in t + SPM_RD_LAT
+a_rsp_requested    top    no response without a read accepted SPM_RD_LAT cycles before
+a_ready_valid      top    no ready without valid
+a_prom_first       arb    a promoted requester is never passed over
+a_work_conserving  arb    requests and no forced write-back give a grant
+a_rmw_blocks       bank   no grant while a read-modify-write is in progress
+a_rmw_write        bank   the merge write is aligned with its read in t+3
+a_one_access       bank   write-back and merge write never share a grant cycle
+a_wb_not_stale     bank   a stale write-back is never written
+a_stale_mark       wbq    a granted write marks the queued entry of its word
+a_no_overflow      wbq    no push into a full queue
+a_inj_single       top    a single-shot injection is applied once
+a_inj_armed        top    no injection unless armed for the scratchpad
+a_err_class        top    reports carry ERR_SPM_UE and an SPM source
+a_ce_drain         top    the corrected-read count drains one per cycle
+================== ====== ===========================================================
+
+Known limitations
+-----------------
+
+* ``csr_t.inj_mask`` and the INJ_MASK registers hold 64 bits, so the poison bit and the
+  check bits cannot be injected; the port takes them as soon as the field is widened to
+  73 bits.
+* A correction that arrives while the bank's write-back queue is full and a promoted
+  requester holds the bank is not written back (it is corrected again on the next read).
+* Error reports are queued two per bank; a third uncorrectable word found in one bank
+  before the merge has taken the first is not reported (its data is still returned
+  poisoned and rewritten poisoned). A cover point marks the case.
+* Two uncorrectable errors in the same word within a few cycles, with a write between
+  them, can be reported once instead of twice.
+* A reset during a read-modify-write loses the merged write.
+
+What was run
+------------
+
+Verilator 5.052 ``--lint-only -Wall`` (with the project waiver file), slang and the
+Verible format check on both configurations, with no warning from the unit's files; Yosys
+``read_slang`` with the latch, loop and driver checks on both configurations. A smoke
+simulation that is not part of the repository ran on both configurations: random traffic
+on all ports against a memory model, directed correctable and uncorrectable injection
+(full and partial writes), a scrubber pass, back-to-back reads of an uncorrectable word,
+random traffic with a single-bit injection on every write and the scrubber running, and
+one bank hammered by every port with ``starve_limit`` 2 and 0 (longest wait observed:
+``starve_limit + 21`` cycles). The unit testbench is written from this specification and
+has not been run against this RTL here.
