@@ -32,7 +32,9 @@ lint-slang:
 
 lint-format:
 	@echo "verible-verilog-format --verify"
-	@verible-verilog-format --flagfile lint/verible_format.flags --verify $(RTL_SRCS)
+	@for f in $(RTL_SRCS); do \
+	  verible-verilog-format --flagfile lint/verible_format.flags --verify $$f || exit 1; \
+	done
 
 lint-sw:
 	@echo "gcc -Wall -Wextra -Werror sw/"

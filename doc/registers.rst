@@ -54,6 +54,7 @@ offset name             access reset        function
 0x080  INJ_CTRL         RW     0x0          error injection target and mode
 0x084  INJ_MASK_LO      RW     0x0          bits to flip [31:0]
 0x088  INJ_MASK_HI      RW     0x0          bits to flip [63:32]
+0x08C  INJ_MASK_X       RW     0x0          bits to flip [72:64]
 0x090  WDOG_RD          RW     0x1000       read-response watchdog limit
 0x094  WDOG_WR          RW     0x1000       write-response watchdog limit
 0x098  DRAIN_LIMIT      RW     0x10000      abort drain limit
@@ -158,8 +159,10 @@ INJ_CTRL (0x080, RW)
   clear, hardware clears ARM once the injection has been applied (a software write of
   INJ_CTRL in the same cycle wins).
 
-INJ_MASK_LO / INJ_MASK_HI (0x084 / 0x088, RW)
-  Bits to flip in the target word: data bits first, then check or parity bits.
+INJ_MASK_LO / INJ_MASK_HI / INJ_MASK_X (0x084 / 0x088 / 0x08C, RW)
+  73 bits to flip in the target codeword, bit i flipping codeword bit i. Scratchpad
+  sub-word: data 0..63, poison 64, check bits 65..72. Accumulator word: data 0..31,
+  poison 32, check bits 33..39. AXI read data: data bits 0..63 of the beat.
 
 WDOG_RD / WDOG_WR (0x090 / 0x094, RW)
   Core cycles a read burst may stay outstanding / a write may wait for its response

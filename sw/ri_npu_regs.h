@@ -39,6 +39,7 @@
 #define RI_REG_INJ_CTRL     0x080u /* RW target, every, arm */
 #define RI_REG_INJ_MASK_LO  0x084u /* RW bits to flip [31:0] */
 #define RI_REG_INJ_MASK_HI  0x088u /* RW bits to flip [63:32] */
+#define RI_REG_INJ_MASK_X   0x08Cu /* RW bits to flip [72:64] */
 #define RI_REG_WDOG_RD      0x090u /* RW read watchdog limit, cycles (0 = off) */
 #define RI_REG_WDOG_WR      0x094u /* RW write watchdog limit, cycles (0 = off) */
 #define RI_REG_DRAIN_LIMIT  0x098u /* RW abort drain limit, cycles */

@@ -291,7 +291,7 @@ package ri_pkg;
     logic [3:0]        inj_target;      // inj_target_e
     logic              inj_every;       // 0: next access only, 1: every access
     logic              inj_arm;         // injection armed
-    logic [63:0]       inj_mask;        // bits to flip (data bits, then check bits)
+    logic [72:0]       inj_mask;        // codeword bits to flip: data, poison, check bits
   } csr_t;
 
   // One-cycle command pulses from the register file to the core.

@@ -29,6 +29,7 @@ package ri_reg_pkg;
   localparam logic [11:0] REG_INJ_CTRL     = 12'h080;  // RW target, every, arm
   localparam logic [11:0] REG_INJ_MASK_LO  = 12'h084;  // RW bits to flip [31:0]
   localparam logic [11:0] REG_INJ_MASK_HI  = 12'h088;  // RW bits to flip [63:32]
+  localparam logic [11:0] REG_INJ_MASK_X   = 12'h08C;  // RW bits to flip [72:64]
   localparam logic [11:0] REG_WDOG_RD      = 12'h090;  // RW read watchdog limit
   localparam logic [11:0] REG_WDOG_WR      = 12'h094;  // RW write watchdog limit
   localparam logic [11:0] REG_DRAIN_LIMIT  = 12'h098;  // RW abort drain limit

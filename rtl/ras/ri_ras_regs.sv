@@ -113,7 +113,7 @@ module ri_ras_regs
       read_only = 1'b1;
       REG_CTRL, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_PROD,
       REG_CPL_BASE_LO, REG_CPL_BASE_HI, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_POLICY,
-      REG_ERR_CLEAR, REG_CE_THRESH, REG_INJ_CTRL, REG_INJ_MASK_LO, REG_INJ_MASK_HI,
+      REG_ERR_CLEAR, REG_CE_THRESH, REG_INJ_CTRL, REG_INJ_MASK_LO, REG_INJ_MASK_HI, REG_INJ_MASK_X,
       REG_WDOG_RD, REG_WDOG_WR, REG_DRAIN_LIMIT, REG_SCRUB_CTRL, REG_SCRUB_INTV,
       REG_STARVE_LIMIT:
       read_only = 1'b0;
@@ -300,11 +300,11 @@ module ri_ras_regs
   logic [INJ_TARGET_W-1:0] inj_target_r;
   logic                    inj_every_r;
   logic                    inj_arm_r;
-  logic [            63:0] inj_mask_r;
+  logic [            72:0] inj_mask_r;
   logic [            31:0] inj_ctrl_img;
   logic [            31:0] inj_ctrl_nxt;
   logic                    inj_arm_nxt;
-  logic [            63:0] inj_mask_nxt;
+  logic [            72:0] inj_mask_nxt;
 
   assign inj_ctrl_img = {26'd0, inj_arm_r, inj_every_r, inj_target_r};
 
@@ -331,6 +331,9 @@ module ri_ras_regs
     end
     if (wsel(wr, req_r.addr, REG_INJ_MASK_HI)) begin
       inj_mask_nxt[63:32] = wmerge(inj_mask_r[63:32], req_r.wdata, wmask);
+    end
+    if (wsel(wr, req_r.addr, REG_INJ_MASK_X)) begin
+      inj_mask_nxt[72:64] = 9'(wmerge({23'b0, inj_mask_r[72:64]}, req_r.wdata, wmask));
     end
   end
 
@@ -497,6 +500,7 @@ module ri_ras_regs
       REG_INJ_CTRL:     rdata = inj_ctrl_img;
       REG_INJ_MASK_LO:  rdata = inj_mask_r[31:0];
       REG_INJ_MASK_HI:  rdata = inj_mask_r[63:32];
+      REG_INJ_MASK_X:   rdata = {23'b0, inj_mask_r[72:64]};
       REG_WDOG_RD:      rdata = wdog_rd_r;
       REG_WDOG_WR:      rdata = wdog_wr_r;
       REG_DRAIN_LIMIT:  rdata = drain_r;
