@@ -1,0 +1,6 @@
+rtl/acc/ri_acc_red.sv
+rtl/acc/ri_acc_ecc_dec.sv
+rtl/acc/ri_acc_mem.sv
+rtl/acc/ri_acc_rmw.sv
+rtl/acc/ri_acc_drain.sv
+rtl/acc/ri_acc_top.sv
