@@ -642,5 +642,12 @@ module ri_npu_top
     (wjob_valid || fill_valid || vjob_valid) |-> layer_valid);
   a_vjob_after_layer : assert property (@(posedge i_clk) disable iff (!rst_core_n)
     bank_release |-> layer_valid);
+  // The window's registered select output and the scheduler's weight delay line describe
+  // the same group in the same cycle.
+  a_act_aligned : assert property (@(posedge i_clk) disable iff (!rst_core_n)
+    act_valid == mac_valid);
+  // Products reach the accumulator in the cycle of their row tags.
+  a_prod_aligned : assert property (@(posedge i_clk) disable iff (!rst_core_n)
+    prod_valid == accg_valid);
 `endif
 endmodule
