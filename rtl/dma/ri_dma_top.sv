@@ -1,12 +1,21 @@
 // ri_dma_top: 3-D strided DMA engine with read reorder buffer, and the AXI4 manager.
-// Task: i_task_valid/o_task_ready; o_task_done pulses once per task with o_task_result,
-// after every read has landed in the scratchpad (load) or every write response has
-// returned (store). Fetch and completion clients are plain AXI-like read/write channels
-// arbitrated onto the manager with their own IDs. i_abort (level): issue no new burst;
-// o_idle rises when nothing is outstanding.
+// Task: i_task_valid/o_task_ready (one task at a time); o_task_done pulses once per task
+// with o_task_result (first error class and address, poisoned 64-bit lanes written),
+// after every byte has been written to the scratchpad (load) or every B response has
+// returned (store). A row walk (ri_dma_rowgen) feeds the load path (ri_dma_ld_path:
+// bursts, reorder buffer, realigner, scratchpad writes) or the store path
+// (ri_dma_st_path: scratchpad reads, realigner, W buffer, AW/W). The manager halves
+// (ri_dma_axi_rd, ri_dma_axi_wr) arbitrate these and the descriptor fetch and completion
+// clients onto one AXI4 port with registered AR/AW/W outputs, per-ID and total
+// outstanding limits, RREADY always high. ri_dma_wdog watches every ID's responses.
+// i_abort (level, held until o_idle): no new burst; outstanding responses are accepted
+// and dropped; the task then pulses o_task_done. o_idle: no task and no load or store
+// burst outstanding. o_err: one report per cycle (SRC_DMA data and write errors,
+// SRC_AXI timeouts); o_hung: abort drain past its limit (sticky).
 module ri_dma_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
+  import ri_dma_pkg::*;
 #(
   parameter cfg_t CFG = CFG_VISION,
   localparam int unsigned WB   = CFG.WORD_BITS,
@@ -103,4 +112,495 @@ module ri_dma_top
   output logic                 o_hung,
   output logic                 o_inj_done
 );
+
+  // ---------------------------------------------------------------- elaboration checks
+  if (!cfg_check(CFG)) begin : g_bad_cfg
+    $error("ri_dma_top: unsupported configuration");
+  end
+  if (WB > 256 || (CFG.ROB_BEATS & (CFG.ROB_BEATS - 1)) != 0 || CFG.ROB_BEATS > 256)
+  begin : g_bad_rob
+    $error("ri_dma_top: beats up to 32 bytes and a power-of-two ROB of at most 256 beats");
+  end
+  if (CFG.AXI_MAX_RD < 2) begin : g_bad_rd
+    $error("ri_dma_top: AXI_MAX_RD must allow one burst per load channel");
+  end
+
+  localparam int unsigned RCW  = $clog2(CFG.AXI_MAX_RD + 1);
+  localparam int unsigned WCW  = $clog2(CFG.AXI_MAX_WR + 1);
+  localparam int unsigned PLW  = $clog2(NSUB + 1);
+  localparam int unsigned RI_FETCH = 0;
+  localparam int unsigned RI_LD0   = 1;
+  localparam int unsigned RI_LD1   = 2;
+  localparam int unsigned WI_CPL   = 0;
+  localparam int unsigned WI_ST    = 1;
+  localparam int unsigned NID      = 5;   // watchdog order: fetch, load0, load1, cpl, store
+  localparam logic [NID-1:0][AXI_IDW-1:0] WD_IDS =
+    {AXI_ID_STORE, AXI_ID_CPL, AXI_ID_LOAD1, AXI_ID_LOAD0, AXI_ID_FETCH};
+
+  // ---------------------------------------------------------------- task control
+  logic          active_r;       // a task is accepted and not yet done
+  logic          start_r;        // first cycle of the task: the row walk loads
+  logic          dir_r;          // 0 load, 1 store
+  dma_task_t     task_r;
+  logic          accept;
+  logic          finish;         // the task ends this cycle (completed or drained)
+  logic          done_r;
+  dma_done_t     result_r;
+  logic          row_busy;
+  logic          row_valid;
+  logic          row_ready;
+  dma_row_t      row;
+  logic          ld_row_ready;
+  logic          st_row_ready;
+  logic          ld_busy;
+  logic          ld_drained;
+  logic          st_busy;
+  logic          st_drained;
+  logic          path_flush;
+
+  assign o_task_ready = !active_r && !i_abort;
+  assign accept       = i_task_valid && o_task_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+      start_r  <= 1'b0;
+      done_r   <= 1'b0;
+    end else begin
+      start_r <= accept;
+      done_r  <= finish;
+      if (accept) begin
+        active_r <= 1'b1;
+      end else if (finish) begin
+        active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      task_r <= i_task;
+      dir_r  <= i_task.dir;
+    end
+  end
+
+  // Completed: every row walked and the path empty. Aborted: nothing outstanding.
+  always_comb begin
+    finish = 1'b0;
+    if (active_r && !start_r) begin
+      if (i_abort) begin
+        finish = dir_r ? st_drained : ld_drained;
+      end else begin
+        finish = !row_busy && (dir_r ? !st_busy : !ld_busy);
+      end
+    end
+  end
+
+  // The paths are emptied at the end of every task (only an abort leaves state behind).
+  assign path_flush = finish;
+
+  ri_dma_rowgen #(
+    .CFG (CFG)
+  ) u_rowgen (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_start     (start_r),
+    .i_task      (task_r),
+    .i_stop      (i_abort),
+    .o_busy      (row_busy),
+    .o_row_valid (row_valid),
+    .i_row_ready (row_ready),
+    .o_row       (row)
+  );
+
+  assign row_ready = dir_r ? st_row_ready : ld_row_ready;
+
+  // ---------------------------------------------------------------- AXI manager
+  logic [1:0]              ld_ar_valid;
+  logic [1:0]              ld_ar_ready;
+  logic [1:0][AXI_AW-1:0]  ld_ar_addr;
+  logic [1:0][BLENW-1:0]   ld_ar_len;
+  logic                    ld_r_valid;
+  logic                    ld_r_ch;
+  logic [WB-1:0]           ld_r_data;
+  logic [NSUB-1:0]         ld_r_poison;
+  logic [1:0]              ld_r_resp;
+  logic                    ld_r_last;
+  logic [2:0][RCW-1:0]     rd_cnt;
+  logic [2:0]              rd_issue;
+  logic [2:0]              rd_done;
+  logic                    st_aw_valid;
+  logic                    st_aw_ready;
+  logic [AXI_AW-1:0]       st_aw_addr;
+  logic [BLENW-1:0]        st_aw_len;
+  logic                    st_w_valid;
+  logic                    st_w_ready;
+  logic [WB-1:0]           st_w_data;
+  logic [NBY-1:0]          st_w_strb;
+  logic [NSUB-1:0]         st_w_poison;
+  logic                    st_b_valid;
+  logic [1:0]              st_b_resp;
+  logic [1:0][WCW-1:0]     wr_cnt;
+  logic [1:0]              wr_issue;
+  logic [1:0]              wr_done;
+
+  ri_dma_axi_rd #(
+    .CFG (CFG)
+  ) u_axi_rd (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_csr            (i_csr),
+    .i_fetch_ar_valid (i_fetch_ar_valid),
+    .o_fetch_ar_ready (o_fetch_ar_ready),
+    .i_fetch_ar_addr  (i_fetch_ar_addr),
+    .i_fetch_ar_len   (i_fetch_ar_len),
+    .o_fetch_r_valid  (o_fetch_r_valid),
+    .i_fetch_r_ready  (i_fetch_r_ready),
+    .o_fetch_r_data   (o_fetch_r_data),
+    .o_fetch_r_poison (o_fetch_r_poison),
+    .o_fetch_r_resp   (o_fetch_r_resp),
+    .o_fetch_r_last   (o_fetch_r_last),
+    .i_ld_ar_valid    (ld_ar_valid),
+    .o_ld_ar_ready    (ld_ar_ready),
+    .i_ld_ar_addr     (ld_ar_addr),
+    .i_ld_ar_len      (ld_ar_len),
+    .o_ld_r_valid     (ld_r_valid),
+    .o_ld_r_ch        (ld_r_ch),
+    .o_ld_r_data      (ld_r_data),
+    .o_ld_r_poison    (ld_r_poison),
+    .o_ld_r_resp      (ld_r_resp),
+    .o_ld_r_last      (ld_r_last),
+    .o_rd_cnt         (rd_cnt),
+    .o_rd_issue       (rd_issue),
+    .o_rd_done        (rd_done),
+    .o_inj_done       (o_inj_done),
+    .o_axi_arvalid    (o_axi_arvalid),
+    .i_axi_arready    (i_axi_arready),
+    .o_axi_arid       (o_axi_arid),
+    .o_axi_araddr     (o_axi_araddr),
+    .o_axi_arlen      (o_axi_arlen),
+    .o_axi_arsize     (o_axi_arsize),
+    .o_axi_arburst    (o_axi_arburst),
+    .o_axi_arcache    (o_axi_arcache),
+    .o_axi_arprot     (o_axi_arprot),
+    .i_axi_rvalid     (i_axi_rvalid),
+    .o_axi_rready     (o_axi_rready),
+    .i_axi_rid        (i_axi_rid),
+    .i_axi_rdata      (i_axi_rdata),
+    .i_axi_rresp      (i_axi_rresp),
+    .i_axi_rlast      (i_axi_rlast),
+    .i_axi_rpoison    (i_axi_rpoison)
+  );
+
+  ri_dma_axi_wr #(
+    .CFG (CFG)
+  ) u_axi_wr (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_cpl_aw_valid (i_cpl_aw_valid),
+    .o_cpl_aw_ready (o_cpl_aw_ready),
+    .i_cpl_aw_addr  (i_cpl_aw_addr),
+    .i_cpl_aw_len   (i_cpl_aw_len),
+    .i_cpl_w_valid  (i_cpl_w_valid),
+    .o_cpl_w_ready  (o_cpl_w_ready),
+    .i_cpl_w_data   (i_cpl_w_data),
+    .i_cpl_w_strb   (i_cpl_w_strb),
+    .i_cpl_w_last   (i_cpl_w_last),
+    .o_cpl_b_valid  (o_cpl_b_valid),
+    .i_cpl_b_ready  (i_cpl_b_ready),
+    .o_cpl_b_resp   (o_cpl_b_resp),
+    .i_st_aw_valid  (st_aw_valid),
+    .o_st_aw_ready  (st_aw_ready),
+    .i_st_aw_addr   (st_aw_addr),
+    .i_st_aw_len    (st_aw_len),
+    .i_st_w_valid   (st_w_valid),
+    .o_st_w_ready   (st_w_ready),
+    .i_st_w_data    (st_w_data),
+    .i_st_w_strb    (st_w_strb),
+    .i_st_w_poison  (st_w_poison),
+    .o_st_b_valid   (st_b_valid),
+    .o_st_b_resp    (st_b_resp),
+    .o_wr_cnt       (wr_cnt),
+    .o_wr_issue     (wr_issue),
+    .o_wr_done      (wr_done),
+    .o_axi_awvalid  (o_axi_awvalid),
+    .i_axi_awready  (i_axi_awready),
+    .o_axi_awid     (o_axi_awid),
+    .o_axi_awaddr   (o_axi_awaddr),
+    .o_axi_awlen    (o_axi_awlen),
+    .o_axi_awsize   (o_axi_awsize),
+    .o_axi_awburst  (o_axi_awburst),
+    .o_axi_awcache  (o_axi_awcache),
+    .o_axi_awprot   (o_axi_awprot),
+    .o_axi_wvalid   (o_axi_wvalid),
+    .i_axi_wready   (i_axi_wready),
+    .o_axi_wdata    (o_axi_wdata),
+    .o_axi_wstrb    (o_axi_wstrb),
+    .o_axi_wlast    (o_axi_wlast),
+    .o_axi_wpoison  (o_axi_wpoison),
+    .i_axi_bvalid   (i_axi_bvalid),
+    .o_axi_bready   (o_axi_bready),
+    .i_axi_bid      (i_axi_bid),
+    .i_axi_bresp    (i_axi_bresp)
+  );
+
+  // ---------------------------------------------------------------- load and store paths
+  logic                    ld_err_valid;
+  logic [3:0]              ld_err_cls;
+  logic [AXI_AW-1:0]       ld_err_addr;
+  logic [1:0]              ld_err_resp;
+  logic                    ld_err_ch;
+  logic [1:0][AXI_AW-1:0]  ld_oldest_addr;
+  logic [PLW-1:0]          ld_pois_lanes;
+  logic                    st_err_valid;
+  logic [AXI_AW-1:0]       st_err_addr;
+  logic [1:0]              st_err_resp;
+  logic [AXI_AW-1:0]       st_oldest_addr;
+  logic [PLW-1:0]          st_pois_lanes;
+
+  ri_dma_ld_path #(
+    .CFG (CFG)
+  ) u_ld (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_flush         (path_flush),
+    .i_abort         (i_abort),
+    .i_row_valid     (row_valid && !dir_r),
+    .o_row_ready     (ld_row_ready),
+    .i_row           (row),
+    .o_ar_valid      (ld_ar_valid),
+    .i_ar_ready      (ld_ar_ready),
+    .o_ar_addr       (ld_ar_addr),
+    .o_ar_len        (ld_ar_len),
+    .i_r_valid       (ld_r_valid),
+    .i_r_ch          (ld_r_ch),
+    .i_r_data        (ld_r_data),
+    .i_r_poison      (ld_r_poison),
+    .i_r_resp        (ld_r_resp),
+    .i_r_last        (ld_r_last),
+    .o_spm_wr_valid  (o_spm_wr_valid),
+    .i_spm_wr_ready  (i_spm_wr_ready),
+    .o_spm_wr_addr   (o_spm_wr_addr),
+    .o_spm_wr_data   (o_spm_wr_data),
+    .o_spm_wr_strb   (o_spm_wr_strb),
+    .o_spm_wr_poison (o_spm_wr_poison),
+    .o_err_valid     (ld_err_valid),
+    .o_err_cls       (ld_err_cls),
+    .o_err_addr      (ld_err_addr),
+    .o_err_resp      (ld_err_resp),
+    .o_err_ch        (ld_err_ch),
+    .o_oldest_addr   (ld_oldest_addr),
+    .o_poison_lanes  (ld_pois_lanes),
+    .o_busy          (ld_busy),
+    .o_drained       (ld_drained)
+  );
+
+  ri_dma_st_path #(
+    .CFG (CFG)
+  ) u_st (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_flush             (path_flush),
+    .i_abort             (i_abort),
+    .i_row_valid         (row_valid && dir_r),
+    .o_row_ready         (st_row_ready),
+    .i_row               (row),
+    .o_spm_rd_valid      (o_spm_rd_valid),
+    .i_spm_rd_ready      (i_spm_rd_ready),
+    .o_spm_rd_addr       (o_spm_rd_addr),
+    .i_spm_rd_rsp_valid  (i_spm_rd_rsp_valid),
+    .i_spm_rd_rsp_data   (i_spm_rd_rsp_data),
+    .i_spm_rd_rsp_poison (i_spm_rd_rsp_poison),
+    .o_aw_valid          (st_aw_valid),
+    .i_aw_ready          (st_aw_ready),
+    .o_aw_addr           (st_aw_addr),
+    .o_aw_len            (st_aw_len),
+    .o_w_valid           (st_w_valid),
+    .i_w_ready           (st_w_ready),
+    .o_w_data            (st_w_data),
+    .o_w_strb            (st_w_strb),
+    .o_w_poison          (st_w_poison),
+    .i_b_valid           (st_b_valid),
+    .i_b_resp            (st_b_resp),
+    .i_b_outstanding     (wr_cnt[WI_ST]),
+    .o_err_valid         (st_err_valid),
+    .o_err_addr          (st_err_addr),
+    .o_err_resp          (st_err_resp),
+    .o_oldest_addr       (st_oldest_addr),
+    .o_poison_lanes      (st_pois_lanes),
+    .o_busy              (st_busy),
+    .o_drained           (st_drained)
+  );
+
+  // ---------------------------------------------------------------- watchdog, idle
+  logic [NID-1:0]              wd_busy;
+  logic [NID-1:0]              wd_done;
+  logic [NID-1:0][AXI_AW-1:0]  wd_addr;
+  logic                        to_valid;
+  logic [AXI_IDW-1:0]          to_id;
+  logic                        to_write;
+  logic [AXI_AW-1:0]           to_addr;
+  logic                        to_task;     // the timeout is on a DMA task ID
+
+  assign wd_busy = {wr_cnt[WI_ST] != '0, wr_cnt[WI_CPL] != '0, rd_cnt[RI_LD1] != '0,
+                    rd_cnt[RI_LD0] != '0, rd_cnt[RI_FETCH] != '0};
+  assign wd_done = {wr_done[WI_ST], wr_done[WI_CPL], rd_done[RI_LD1], rd_done[RI_LD0],
+                    rd_done[RI_FETCH]};
+  // Client IDs report no address: their clients know what they asked for.
+  assign wd_addr = {st_oldest_addr, AXI_AW'(0), ld_oldest_addr[1], ld_oldest_addr[0],
+                    AXI_AW'(0)};
+
+  assign o_idle = !active_r && (rd_cnt[RI_LD0] == '0) && (rd_cnt[RI_LD1] == '0)
+                  && (wr_cnt[WI_ST] == '0);
+
+  ri_dma_wdog #(
+    .NID (NID),
+    .NRD (3),
+    .IDS (WD_IDS)
+  ) u_wdog (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_csr      (i_csr),
+    .i_busy     (wd_busy),
+    .i_done     (wd_done),
+    .i_addr     (wd_addr),
+    .o_to_valid (to_valid),
+    .o_to_id    (to_id),
+    .o_to_write (to_write),
+    .o_to_addr  (to_addr),
+    .i_abort    (i_abort),
+    .i_idle     (o_idle),
+    .o_hung     (o_hung)
+  );
+
+  assign to_task = (to_id == AXI_ID_LOAD0) || (to_id == AXI_ID_LOAD1)
+                   || (to_id == AXI_ID_STORE);
+
+  // ---------------------------------------------------------------- error reports
+  // Three report sources, each with one pending slot; the output register takes the
+  // first pending one per cycle. A report arriving while its slot is full is dropped
+  // (the task result and the first-error log already hold an earlier one).
+  localparam int unsigned NES = 3;
+  err_evt_t          evt_new [NES];
+  err_evt_t          evt_pend_r [NES];
+  logic [NES-1:0]    evt_take;
+  err_evt_t          err_r;
+
+  always_comb begin
+    evt_new[0]       = '0;
+    evt_new[0].valid = ld_err_valid;
+    evt_new[0].cls   = ld_err_cls;
+    evt_new[0].src   = SRC_DMA;
+    evt_new[0].addr  = ld_err_addr;
+    evt_new[0].info  = {24'd0, ld_err_ch ? AXI_ID_LOAD1 : AXI_ID_LOAD0, 2'b00, ld_err_resp};
+    evt_new[1]       = '0;
+    evt_new[1].valid = st_err_valid;
+    evt_new[1].cls   = ERR_WR_BUS;
+    evt_new[1].src   = SRC_DMA;
+    evt_new[1].addr  = st_err_addr;
+    evt_new[1].info  = {24'd0, AXI_ID_STORE, 2'b00, st_err_resp};
+    evt_new[2]       = '0;
+    evt_new[2].valid = to_valid;
+    evt_new[2].cls   = ERR_TIMEOUT;
+    evt_new[2].src   = SRC_AXI;
+    evt_new[2].addr  = to_addr;
+    evt_new[2].info  = {23'd0, to_write, to_id, 4'd0};
+  end
+
+  always_comb begin
+    evt_take = '0;
+    for (int s = NES - 1; s >= 0; s--) begin
+      if (evt_pend_r[s].valid) begin
+        evt_take    = '0;
+        evt_take[s] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NES; s++) begin
+        evt_pend_r[s] <= '0;
+      end
+      err_r <= '0;
+    end else begin
+      err_r <= '0;
+      for (int s = 0; s < NES; s++) begin
+        if (evt_take[s]) begin
+          err_r <= evt_pend_r[s];
+        end
+        if (!evt_pend_r[s].valid || evt_take[s]) begin
+          evt_pend_r[s] <= evt_new[s];
+        end
+      end
+    end
+  end
+
+  assign o_err = err_r;
+
+  // ---------------------------------------------------------------- task result
+  logic        first_valid;
+  logic [3:0]  first_cls;
+  logic [AXI_AW-1:0] first_addr;
+
+  always_comb begin
+    first_valid = 1'b1;
+    first_cls   = ld_err_cls;
+    first_addr  = ld_err_addr;
+    if (ld_err_valid) begin
+      first_cls  = ld_err_cls;
+      first_addr = ld_err_addr;
+    end else if (st_err_valid) begin
+      first_cls  = ERR_WR_BUS;
+      first_addr = st_err_addr;
+    end else if (to_valid && to_task) begin
+      first_cls  = ERR_TIMEOUT;
+      first_addr = to_addr;
+    end else begin
+      first_valid = 1'b0;
+    end
+  end
+
+  dma_done_t   result_nxt;
+
+  always_comb begin
+    result_nxt = result_r;
+    if (accept) begin
+      result_nxt = '0;
+    end else if (active_r) begin
+      if (first_valid && (result_r.err_cls == ERR_NONE)) begin
+        result_nxt.err_cls  = first_cls;
+        result_nxt.err_addr = first_addr;
+      end
+      result_nxt.poison_count = result_r.poison_count + 32'(ld_pois_lanes)
+                                + 32'(st_pois_lanes);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_r <= '0;
+    end else begin
+      result_r <= result_nxt;
+    end
+  end
+
+  assign o_task_done   = done_r;
+
+  logic unused_ok;
+  assign unused_ok = &{1'b0, rd_issue, wr_issue};
+  assign o_task_result = result_r;
+
+`ifndef SYNTHESIS
+  a_done_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_task_done |=> !o_task_done);
+  a_accept_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> !active_r);
+  // The command processor holds the abort until the engine is idle.
+  a_abort_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $fell(i_abort) |-> $past(o_idle));
+  a_err_onehot_src : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(evt_take));
+`endif
+
 endmodule

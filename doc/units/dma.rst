@@ -1,0 +1,249 @@
+DMA engine and AXI manager (ri_dma)
+===================================
+
+The DMA engine moves one 3-D task at a time between external memory and the scratchpad
+(``planes x rows x row_bytes``, strides on both sides, any byte alignment on both
+sides). The AXI manager puts the engine's two load channels and store channel, the
+command processor's descriptor fetch and its completion-record writes on one AXI4 port
+(``WORD_BITS`` data, 40-bit address, INCR bursts, AXI5 poison one bit per 64 data bits).
+``rtl/dma/dma.f`` lists the unit's files:
+
+==================== ==============================================================
+module               function
+==================== ==============================================================
+ri_dma_pkg           unit types: row descriptor, realigner job, burst, read tracker
+ri_dma_top           task control, result and error merge, instances
+ri_dma_rowgen        3-D address walk, one row descriptor per cycle
+ri_dma_burst_split   row to INCR bursts (at most 16 beats, no 4 KiB crossing)
+ri_dma_ld_path       load: channel assignment, reorder buffer, realigner, writes
+ri_dma_rob           shared read reorder buffer with per-channel trackers
+ri_dma_realign       byte realigner with strobes and per-byte poison
+ri_dma_st_path       store: scratchpad reads, realigner, W buffer, AW commit, B
+ri_dma_axi_rd        AR arbitration, read counters, R capture, injection, routing
+ri_dma_axi_wr        AW arbitration, write counters, W ordering, B routing
+ri_dma_wdog          per-ID response watchdogs, abort drain timer
+==================== ==============================================================
+
+It uses the common cells ``ri_fifo``, ``ri_reg_slice``, ``ri_ram_1r1w``, ``ri_rr_arb``
+and ``ri_popcount``. ``NBY = WORD_BITS/8`` is the beat size in bytes (32 or 8).
+
+Task interface
+--------------
+
+``i_task_valid``/``o_task_ready`` takes a ``dma_task_t`` when no task is active and
+``i_abort`` is low. The task is registered; the cycle after acceptance the row walk
+starts. ``o_task_done`` pulses exactly once per accepted task, with
+``o_task_result`` valid in the same cycle:
+
+* load: after every byte has been accepted by the scratchpad write port;
+* store: after every burst's B response has returned;
+* aborted task: after the drain (see Abort).
+
+``o_task_result.err_cls`` and ``err_addr`` are the first error of the task: a read
+SLVERR/DECERR (``ERR_RD_BUS``, address of the beat) before RPOISON
+(``ERR_RPOISON``) when both are on one beat, a store B SLVERR/DECERR (``ERR_WR_BUS``,
+address of the burst), or a watchdog timeout on a load or store ID (``ERR_TIMEOUT``).
+``poison_count`` counts poisoned 64-bit lanes written: lanes with the poison bit set at
+scratchpad write handshakes (load) or W handshakes (store).
+
+Row walk and burst splitting
+----------------------------
+
+``ri_dma_rowgen`` holds plane and row counters and the start addresses of the current
+plane and row on both sides; each accepted row advances by the row stride or, after the
+last row of a plane, by the plane stride (one 40-bit and one 20-bit add per row;
+addresses wrap modulo their width). A row descriptor carries both start addresses, the
+length, the external beats ``ceil((ext_addr mod NBY + row_bytes)/NBY)``, the scratchpad
+words (the same with the scratchpad address) and a last-row flag. Rows go to the load
+path or the store path by the task's direction.
+
+``ri_dma_burst_split`` cuts the external beats of a row into bursts of
+``min(16, beats left, beats to the next 4 KiB boundary)``. The first burst of a row is
+cut straight from the incoming row, the rest from a remainder register, and each burst
+is registered, so single-burst rows stream at one per cycle. Every burst starts on a
+beat boundary; partial first and last beats are handled by strobes (store) or by the
+realigner ignoring the extra bytes (load).
+
+Load path
+---------
+
+Each row is accepted only when the realigner job FIFO (``max(4, AXI_MAX_RD)`` rows: 32
+Vision-inference, 4 Sensor-hub) has room; its bursts then flow from the splitter. A burst is assigned to load channel
+``LOAD0`` or ``LOAD1`` alternately. Before it enters the channel's AR request register it
+reserves ``len+1`` beats of the reorder buffer: the slots are allocated circularly at the
+buffer's tail, in burst order, which is the row byte order. When the manager grants the
+AR, the burst's ``{address, len, first slot}`` enters the tracker FIFO of its channel.
+
+Reorder buffer (``ri_dma_rob``). ``ROB_BEATS`` entries (256 / 64) of
+``{poison[NSUB], data}`` in a 1R1W RAM, a valid bit per slot, a free-slot counter and
+head and tail pointers. An R beat of channel ``c`` lands in slot
+``tracker[c].slot + beat index``, because AXI returns the bursts of one ID in order;
+data of the two IDs may arrive interleaved and out of order with respect to each other.
+A SLVERR/DECERR beat is stored with all its lanes poisoned, an RPOISON beat with its
+poisoned lanes; the data lands either way. The head reads its slot as soon as the slot is
+valid and the four-entry output FIFO has room for the data (counting the read in
+flight), frees the slot and advances; the RAM output goes straight into the FIFO
+register. Latency: a beat captured in cycle ``t`` is in the output FIFO at ``t+2``.
+The tracker FIFOs hold the per-channel limit plus one entry, because the manager frees
+an outstanding slot at the last R handshake, one cycle before the captured beat pops the
+tracker.
+
+Realigner (``ri_dma_realign``). Per row job it consumes the row's source beats in order
+and emits the row's destination words. Destination word ``j`` byte ``b`` is row byte
+``j*NBY + b - dst_off``; it is byte ``b + r`` of the pair {current source beat, previous
+source beat}, ``r = (src_off - dst_off) mod NBY``. When ``src_off >= dst_off`` the first
+source beat only fills the previous-beat register; when the destination has one word
+more than the source has beats, one extra cycle emits the last word from the previous
+beat alone. The first word is strobed from ``dst_off``, the last up to
+``(dst_off + row_bytes - 1) mod NBY``. Poison is expanded to one bit per byte and shifted
+with the data, so a destination lane is poisoned exactly when one of its strobed bytes
+came from a poisoned source lane. It is one combinational stage (a two-word byte
+shifter, 5 mux levels at 32-byte beats); a register slice follows it.
+
+Scratchpad writes leave the register slice as ``o_spm_wr_*``: word address, data, byte
+strobes (partial sub-words are completed by the scratchpad's read-modify-write) and
+per-sub-word poison, held until ``i_spm_wr_ready``. Consecutive rows that share a
+scratchpad word write it twice, each with its own strobes.
+
+Store path
+----------
+
+Each row goes to three FIFOs at once: the scratchpad read sequencer, the realigner job
+FIFO and the burst splitter. The read sequencer registers one read request per cycle
+(``o_spm_rd_*``, held until ``i_spm_rd_ready``) when the 8-entry response FIFO has room
+for it, counting every request not yet answered; the scratchpad answers
+``SPM_RD_LAT`` cycles after acceptance without backpressure, so a response always has a
+place. The realigner turns scratchpad alignment into external alignment and pushes
+beats with strobes and lane poison into the 32-beat W buffer.
+
+A store AW is requested only when all beats of its burst are in the W buffer and not yet
+claimed by an earlier AW (counter ``uncommitted``). Hence W beats never wait for the
+scratchpad once an AW is out, and an abort never leaves an issued burst without data.
+With 32 beats of buffer the realigner fills one burst while the previous one is sent.
+B responses pop a tracker of burst addresses (``AXI_MAX_WR + 1`` entries, for the same
+one-cycle reason as the read trackers); SLVERR/DECERR is reported with the burst address.
+
+AXI manager
+-----------
+
+Read half (``ri_dma_axi_rd``). Requesters: fetch (``AXI_ID_FETCH``), load channel 0
+(``AXI_ID_LOAD0``), load channel 1 (``AXI_ID_LOAD1``). A request is eligible when its ID
+count is below its limit (``AXI_MAX_RD/2`` each: 16/16/16 Vision-inference, 2/2/2
+Sensor-hub), the total is below ``AXI_MAX_RD`` and, for the fetch, the whole burst fits
+in the unreserved part of the 16-beat fetch return buffer. A round-robin arbiter picks
+one eligible request per cycle into the AR output register (ARVALID held with a stable
+payload until ARREADY). ARSIZE is the full beat, ARBURST INCR, ARCACHE ``0011``, ARPROT
+``000``. The counters increment at the grant and decrement at the RLAST handshake of the
+ID.
+
+``RREADY`` is constant high: every read has reserved its space before its AR (reorder
+buffer slots, fetch buffer credit), so R never stalls because a client is slow. Each R
+beat is captured in a register, where the read-data error injection applies, and routed
+by RID: fetch beats into the fetch buffer (returned in order, with their resp and poison;
+``i_fetch_r_ready`` may backpressure, the credit returns per popped beat), load beats to
+the reorder buffer.
+
+Write half (``ri_dma_axi_wr``). Requesters: completion writes (``AXI_ID_CPL``) and the
+store channel (``AXI_ID_STORE``), each limited to ``AXI_MAX_WR`` and together to
+``AXI_MAX_WR``. Each AW grant pushes ``{source, LEN}`` into a W-order FIFO; the W output
+register takes beats only from the source at the head of that FIFO and generates WLAST
+from LEN (the completion client's ``w_last`` is checked against it), so W data follows
+AW order strictly. B is routed by BID: store responses are always taken; a completion
+response waits in a one-entry buffer for ``i_cpl_b_ready``, with BREADY low while that
+buffer is full.
+
+Watchdog, errors and injection
+------------------------------
+
+``ri_dma_wdog`` keeps one timer per ID (fetch, load 0, load 1, completion, store). A
+timer runs while its ID has bursts outstanding and restarts when one of them completes;
+it therefore measures how long the ID has waited for its oldest burst to finish since
+the previous completion. At ``i_csr.wdog_rd_limit`` (reads) or ``wdog_wr_limit``
+(writes), zero meaning off, the ID reports ``ERR_TIMEOUT`` once and stays quiet until
+its next completion. The report carries the address of the oldest outstanding burst for
+the load and store IDs (zero for the client IDs) and ``info = {write, AXI ID, 0000}``.
+
+``o_err`` carries one ``err_evt_t`` per cycle from three sources, each with a one-entry
+pending register: read data errors of the load IDs (``SRC_DMA``, ``ERR_RD_BUS`` or
+``ERR_RPOISON``, beat address, ``info[7:4]`` ID, ``info[1:0]`` RRESP), store write
+errors (``SRC_DMA``, ``ERR_WR_BUS``, burst address) and timeouts (``SRC_AXI``). A report
+that arrives while its source's pending register is still full is dropped; the task
+result and the first-error log already hold an earlier error of that kind. Response
+errors on the fetch and completion IDs are returned to those clients in
+``o_fetch_r_resp`` and ``o_cpl_b_resp`` and reported by the command processor.
+
+Error injection: while ``i_csr.inj_arm`` is set with ``inj_target == INJ_RDATA``, the
+next R beat of any ID (every beat with ``inj_every``) has ``inj_mask`` XORed into data
+bits ``[63:0]`` at the capture register. A single-shot injection pulses ``o_inj_done``
+once and is not repeated until ``inj_arm`` has been cleared and set again.
+
+Abort
+-----
+
+``i_abort`` is a level held by the command processor until ``o_idle``. While it is high:
+
+* no task is accepted, the row walk stops, no burst enters a channel request register,
+  pending load AR requests are withdrawn before they are granted, no scratchpad read and
+  no store AW is requested; a request already granted into the AR or AW output register
+  stays valid until accepted, as AXI requires;
+* outstanding read beats still land in the reorder buffer and are dropped; W beats of
+  granted store bursts are still sent (their data is already buffered) and their B
+  responses are taken; realigned words are dropped, a word already offered to the
+  scratchpad stays until accepted;
+* when no burst of the task is outstanding (load: both trackers empty and no request
+  pending; store: no scratchpad read in flight, no granted W beat left and no B
+  outstanding) the paths are flushed and ``o_task_done`` pulses with the task result.
+
+``o_idle`` is high when no task is active and no load or store burst is outstanding
+(fetch and completion traffic is the command processor's own). While ``i_abort`` is
+high and ``o_idle`` low, a counter runs; past a non-zero ``i_csr.drain_limit`` the
+level ``o_hung`` rises and stays until reset. Late responses of aborted reads are
+accepted and dropped.
+
+Throughput
+----------
+
+A 16-beat read takes about ``200 + 16`` cycles from AR to its last beat against a
+200-cycle memory latency, plus two cycles into the output FIFO; streaming one beat per
+cycle needs ``~216/16 = 13.5`` bursts in flight. The reorder buffer holds 16 bursts of 16
+beats (256 beats) and the two load IDs together may have ``AXI_MAX_RD = 32`` reads
+outstanding, so the reservation releases slots as fast as they drain and the R channel
+stays busy. The realigner consumes one beat per cycle (one extra cycle per row when the
+destination needs one word more), so the scratchpad write side keeps up at one word per
+cycle while the scratchpad accepts one per cycle. Stores stream one beat per cycle with
+16 outstanding writes; Sensor-hub's limits (4 reads, 2 writes, 64-beat buffer) bound its
+streaming rate at about ``4*16/216`` of the R channel by specification.
+
+Measured in a private smoke test (AXI memory with a fixed 200-cycle latency, no
+backpressure, 16 rows of 64 beats): Vision-inference loads keep the R channel busy
+94-96% of the cycles after the first latency, 88-92% with unaligned addresses on both
+sides and a latency spread of 150-250 cycles per burst (bursts of the two IDs return out
+of order); stores keep W busy about 91% (excluding the first read latency and the last B
+latency); Sensor-hub loads 33-34%, its outstanding-read limit.
+The unit testbench is written separately from the specification; these figures are not a
+substitute for it.
+
+Assertions
+----------
+
+Every AXI output channel and every internal request is checked for stability (valid
+held until ready with a stable payload); outstanding counters never exceed the per-ID
+and total limits and never underflow (no response for an ID with nothing outstanding);
+the total equals the sum of the ID counters; reorder-buffer reservations never exceed the
+free slots, a landing beat always has a tracker entry and a free slot, and RLAST agrees
+with the tracked LEN; the completion client's WLAST agrees with its AWLEN; no issued or
+generated burst crosses a 4 KiB boundary; FIFO pushes happen only with room; the store
+commits W beats only of granted bursts; a scratchpad read returns after exactly
+``SPM_RD_LAT`` cycles; ``o_task_done`` is a single-cycle pulse and ``i_abort`` falls only
+after ``o_idle``.
+
+Known limitations
+-----------------
+
+* A row takes at least one burst, so tasks of rows shorter than 16 beats are limited by
+  the outstanding-read limit (and the job FIFO of the same depth) rather than by the
+  reorder buffer, and stream below one beat per cycle against long latencies.
+* The fetch return buffer (16 beats) and the store W buffer (32 beats) are flip-flop
+  FIFOs; at 256-bit beats they are about 4 and 9 kbit of registers.
+* The read watchdog restarts at each completion of its ID, so it bounds the time without
+  progress rather than the age of each individual burst.

@@ -1,0 +1,47 @@
+// ri_dma_pkg: types shared by the sub-modules of the DMA engine and AXI manager.
+// Configuration-independent: byte offsets and beat counts are sized for the widest
+// supported beat (32 bytes) and the largest row (65535 bytes); each module uses the low
+// bits its configuration needs. No logic.
+package ri_dma_pkg;
+  import ri_cfg_pkg::*;
+
+  localparam int unsigned OFFW  = 5;    // byte offset within a beat (beats up to 32 bytes)
+  localparam int unsigned BEATW = 17;   // beats or words covering one row
+  localparam int unsigned BLENW = 4;    // AXI LEN of one burst (at most MAX_BURST beats)
+  localparam int unsigned PAGE_BYTES = 4096;  // bursts never cross this boundary
+
+  // One row of a task, as produced by the 3-D address walk.
+  typedef struct packed {
+    logic [AXI_AW-1:0] ext_addr;   // external byte address of the row's first byte
+    logic [SPM_AW-1:0] spm_addr;   // scratchpad byte address of the row's first byte
+    logic [15:0]       bytes;      // row length in bytes, >= 1
+    logic [BEATW-1:0]  ext_beats;  // external beats covering the row
+    logic [BEATW-1:0]  spm_words;  // scratchpad words covering the row
+    logic              last;       // last row of the task
+  } dma_row_t;
+
+  // Realigner job for one row: source beats in, destination words out.
+  typedef struct packed {
+    logic [OFFW-1:0]   src_off;    // byte offset of the row's first byte in source beat 0
+    logic [OFFW-1:0]   dst_off;    // byte offset of the row's first byte in dest word 0
+    logic [OFFW-1:0]   dst_end;    // byte offset of the row's last byte in its dest word
+    logic [BEATW-1:0]  src_beats;  // source beats of the row
+    logic [BEATW-1:0]  dst_words;  // destination words of the row
+    logic [SPM_AW-1:0] dst_word;   // address of destination word 0 (scratchpad side)
+  } dma_rjob_t;
+
+  // One INCR burst on the external side.
+  typedef struct packed {
+    logic [AXI_AW-1:0] addr;       // beat-aligned start address
+    logic [BLENW-1:0]  len;        // beats - 1
+    logic              last;       // last burst of the task
+  } dma_burst_t;
+
+  // Read burst bookkeeping from AR issue to its last R beat (load channels).
+  typedef struct packed {
+    logic [AXI_AW-1:0] addr;       // burst start address, for error reports
+    logic [BLENW-1:0]  len;        // beats - 1
+    logic [7:0]        slot;       // first reorder-buffer slot reserved for the burst
+  } dma_rd_trk_t;
+
+endpackage
