@@ -1,85 +1,344 @@
 // ri_cp_top: command processor. Fetches 64-byte descriptors from the ring into the
-// parity-protected queue, checks them, runs DMA commands as DMA tasks and compute/pool
-// commands as the loop nest (window fills, weight jobs, post-processor jobs) with the
-// bank barrier, aborts on command errors, and writes each completion record after every
-// write of the command has its response. All job outputs are valid/ready handshakes.
+// parity-protected queue (ri_cp_fetch, ri_cp_dq), checks and decodes the next command
+// while the current one runs (ri_cp_check), runs DMA commands as DMA tasks and compute
+// commands as the loop nest with the bank barrier (ri_cp_exec, ri_cp_nest), aborts on
+// command errors, and writes each completion record after every write of the command
+// has its response (ri_cp_cpl). All job outputs are valid/ready handshakes.
 module ri_cp_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
+  import ri_cp_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned WB   = CFG.WORD_BITS,
-  localparam int unsigned NBY  = WB / 8,
-  localparam int unsigned NSUB = WB / SUB_BITS
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned WB = CFG.WORD_BITS,
+    localparam int unsigned NBY = WB / 8,
+    localparam int unsigned NSUB = WB / SUB_BITS
 ) (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  // register file
-  input  csr_t                 i_csr,
-  input  csr_pulse_t           i_csr_pulse,
-  output cp_sts_t              o_sts,
-  output cp_evt_t              o_evt,
-  // descriptor fetch read client
-  output logic                 o_fetch_ar_valid,
-  input  logic                 i_fetch_ar_ready,
-  output logic [AXI_AW-1:0]    o_fetch_ar_addr,
-  output logic [AXI_LENW-1:0]  o_fetch_ar_len,
-  input  logic                 i_fetch_r_valid,
-  output logic                 o_fetch_r_ready,
-  input  logic [WB-1:0]        i_fetch_r_data,
-  input  logic [NSUB-1:0]      i_fetch_r_poison,
-  input  logic [1:0]           i_fetch_r_resp,
-  input  logic                 i_fetch_r_last,
-  // completion record write client
-  output logic                 o_cpl_aw_valid,
-  input  logic                 i_cpl_aw_ready,
-  output logic [AXI_AW-1:0]    o_cpl_aw_addr,
-  output logic [AXI_LENW-1:0]  o_cpl_aw_len,
-  output logic                 o_cpl_w_valid,
-  input  logic                 i_cpl_w_ready,
-  output logic [WB-1:0]        o_cpl_w_data,
-  output logic [NBY-1:0]       o_cpl_w_strb,
-  output logic                 o_cpl_w_last,
-  input  logic                 i_cpl_b_valid,
-  output logic                 o_cpl_b_ready,
-  input  logic [1:0]           i_cpl_b_resp,
-  // DMA tasks
-  output logic                 o_dma_task_valid,
-  input  logic                 i_dma_task_ready,
-  output dma_task_t            o_dma_task,
-  input  logic                 i_dma_done,
-  input  dma_done_t            i_dma_result,
-  output logic                 o_dma_abort,
-  input  logic                 i_dma_idle,
-  // layer parameters of the running compute or pool command
-  output layer_t               o_layer,
-  output logic                 o_layer_valid,
-  // window fills
-  output logic                 o_fill_valid,
-  input  logic                 i_fill_ready,
-  output win_fill_t            o_fill,
-  // weight jobs
-  output logic                 o_wjob_valid,
-  input  logic                 i_wjob_ready,
-  output wsd_job_t             o_wjob,
-  // post-processor jobs; i_vpp_done pulses when a job's outputs are all written
-  output logic                 o_vjob_valid,
-  input  logic                 i_vjob_ready,
-  output vpp_job_t             o_vjob,
-  input  logic                 i_vpp_done,
-  // compute pipeline flush on abort, and idle status of every compute unit
-  output logic                 o_flush,
-  input  logic                 i_wsd_idle,
-  input  logic                 i_bsch_idle,
-  input  logic                 i_awin_idle,
-  input  logic                 i_acc_idle,
-  input  logic                 i_vpp_idle,
-  // statistics for the completion record
-  input  logic [7:0]           i_nz_slots,
-  input  logic [7:0]           i_vpp_poison,
-  // error reports of every unit (ERRI_*), and this unit's own
-  input  err_evt_t [ERR_IN-1:0] i_err,
-  output err_evt_t             o_err,
-  input  logic                 i_hung
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // register file
+    input  csr_t                      i_csr,
+    input  csr_pulse_t                i_csr_pulse,
+    output cp_sts_t                   o_sts,
+    output cp_evt_t                   o_evt,
+    // descriptor fetch read client
+    output logic                      o_fetch_ar_valid,
+    input  logic                      i_fetch_ar_ready,
+    output logic       [  AXI_AW-1:0] o_fetch_ar_addr,
+    output logic       [AXI_LENW-1:0] o_fetch_ar_len,
+    input  logic                      i_fetch_r_valid,
+    output logic                      o_fetch_r_ready,
+    input  logic       [      WB-1:0] i_fetch_r_data,
+    input  logic       [    NSUB-1:0] i_fetch_r_poison,
+    input  logic       [         1:0] i_fetch_r_resp,
+    input  logic                      i_fetch_r_last,
+    // completion record write client
+    output logic                      o_cpl_aw_valid,
+    input  logic                      i_cpl_aw_ready,
+    output logic       [  AXI_AW-1:0] o_cpl_aw_addr,
+    output logic       [AXI_LENW-1:0] o_cpl_aw_len,
+    output logic                      o_cpl_w_valid,
+    input  logic                      i_cpl_w_ready,
+    output logic       [      WB-1:0] o_cpl_w_data,
+    output logic       [     NBY-1:0] o_cpl_w_strb,
+    output logic                      o_cpl_w_last,
+    input  logic                      i_cpl_b_valid,
+    output logic                      o_cpl_b_ready,
+    input  logic       [         1:0] i_cpl_b_resp,
+    // DMA tasks
+    output logic                      o_dma_task_valid,
+    input  logic                      i_dma_task_ready,
+    output dma_task_t                 o_dma_task,
+    input  logic                      i_dma_done,
+    input  dma_done_t                 i_dma_result,
+    output logic                      o_dma_abort,
+    input  logic                      i_dma_idle,
+    // layer parameters of the running compute or pool command
+    output layer_t                    o_layer,
+    output logic                      o_layer_valid,
+    // window fills
+    output logic                      o_fill_valid,
+    input  logic                      i_fill_ready,
+    output win_fill_t                 o_fill,
+    // weight jobs
+    output logic                      o_wjob_valid,
+    input  logic                      i_wjob_ready,
+    output wsd_job_t                  o_wjob,
+    // post-processor jobs; i_vpp_done pulses when a job's outputs are all written
+    output logic                      o_vjob_valid,
+    input  logic                      i_vjob_ready,
+    output vpp_job_t                  o_vjob,
+    input  logic                      i_vpp_done,
+    // compute pipeline flush on abort, and idle status of every compute unit
+    output logic                      o_flush,
+    input  logic                      i_wsd_idle,
+    input  logic                      i_bsch_idle,
+    input  logic                      i_awin_idle,
+    input  logic                      i_acc_idle,
+    input  logic                      i_vpp_idle,
+    // statistics for the completion record
+    input  logic       [         7:0] i_nz_slots,
+    input  logic       [         7:0] i_vpp_poison,
+    // error reports of every unit (ERRI_*), and this unit's own
+    input  err_evt_t   [  ERR_IN-1:0] i_err,
+    output err_evt_t                  o_err,
+    input  logic                      i_hung
 );
+
+  localparam int unsigned DQ_CNT_W = $clog2(CFG.DQ_DEPTH + 1);
+
+  // ------------------------------------------------------------ nets
+  logic                     dq_push_valid;
+  dq_entry_t                dq_push_data;
+  logic      [DQ_CNT_W-1:0] dq_count;
+  logic      [DQ_CNT_W-1:0] fetch_outst;
+  logic                     dq_head_valid;
+  dq_entry_t                dq_head;
+  logic                     dq_head_par_err;
+  logic                     dq_pop;
+  logic                     dq_inj_done;
+  logic                     dq_parity;
+  logic                     cmd_valid;
+  cp_cmd_t                  cmd;
+  logic                     cmd_take;
+  logic                     halt;
+  logic                     nest_halt;
+  logic                     nest_start;
+  logic                     nest_done;
+  logic                     nest_busy;
+  logic                     nest_par_err;
+  logic      [        31:0] pix_total;
+  logic                     compute_idle;
+  logic                     rec_push;
+  logic                     rec_ready;
+  cpl_rec_t                 rec;
+  logic                     rec_irq_en;
+  logic                     rec_aborted;
+  logic                     rec_bus_err;
+  logic      [  AXI_AW-1:0] rec_bus_addr;
+  logic                     evt_done;
+  logic                     evt_cmd_err;
+  logic                     evt_fatal;
+  logic      [        15:0] cons_index;
+  logic                     busy;
+  logic                     stopped;
+  logic                     fatal;
+  logic      [        15:0] cur_tag;
+
+  // ------------------------------------------------------------ ring fetch
+  ri_cp_fetch #(
+      .CFG(CFG)
+  ) u_fetch (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_enable     (i_csr.enable),
+      .i_halt       (halt),
+      .i_ring_base  (i_csr.ring_base),
+      .i_ring_log2  (i_csr.ring_log2),
+      .i_ring_prod  (i_csr.ring_prod),
+      .i_dq_count   (dq_count),
+      .o_outstanding(fetch_outst),
+      .o_ar_valid   (o_fetch_ar_valid),
+      .i_ar_ready   (i_fetch_ar_ready),
+      .o_ar_addr    (o_fetch_ar_addr),
+      .o_ar_len     (o_fetch_ar_len),
+      .i_r_valid    (i_fetch_r_valid),
+      .o_r_ready    (o_fetch_r_ready),
+      .i_r_data     (i_fetch_r_data),
+      .i_r_poison   (i_fetch_r_poison),
+      .i_r_resp     (i_fetch_r_resp),
+      .i_r_last     (i_fetch_r_last),
+      .o_push_valid (dq_push_valid),
+      .o_push_data  (dq_push_data)
+  );
+
+  // ------------------------------------------------------------ descriptor queue
+  ri_cp_dq #(
+      .CFG(CFG)
+  ) u_dq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(dq_push_valid),
+      .i_push_data (dq_push_data),
+      .i_inj_arm   (i_csr.inj_arm),
+      .i_inj_every (i_csr.inj_every),
+      .i_inj_target(i_csr.inj_target),
+      .i_inj_mask  (i_csr.inj_mask),
+      .o_inj_done  (dq_inj_done),
+      .o_pop_valid (dq_head_valid),
+      .o_pop_data  (dq_head),
+      .o_parity_err(dq_head_par_err),
+      .i_pop       (dq_pop),
+      .o_count     (dq_count)
+  );
+
+  // ------------------------------------------------------------ descriptor check
+  ri_cp_check #(
+      .CFG(CFG)
+  ) u_check (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_halt        (halt),
+      .i_head_valid  (dq_head_valid),
+      .i_head        (dq_head),
+      .i_head_par_err(dq_head_par_err),
+      .o_pop         (dq_pop),
+      .o_dq_parity   (dq_parity),
+      .o_cmd_valid   (cmd_valid),
+      .o_cmd         (cmd),
+      .i_cmd_take    (cmd_take)
+  );
+
+  // ------------------------------------------------------------ execution and abort
+  assign compute_idle = i_wsd_idle && i_bsch_idle && i_awin_idle && i_acc_idle &&
+                        i_vpp_idle && !nest_busy;
+
+  ri_cp_exec #(
+      .CFG(CFG)
+  ) u_exec (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_csr           (i_csr),
+      .i_csr_pulse     (i_csr_pulse),
+      .i_cmd_valid     (cmd_valid),
+      .i_cmd           (cmd),
+      .o_cmd_take      (cmd_take),
+      .i_dq_parity     (dq_parity),
+      .i_fifo_par      (nest_par_err),
+      .i_rec_bus_err   (rec_bus_err),
+      .i_rec_addr      (rec_bus_addr),
+      .o_dma_task_valid(o_dma_task_valid),
+      .i_dma_task_ready(i_dma_task_ready),
+      .o_dma_task      (o_dma_task),
+      .i_dma_done      (i_dma_done),
+      .i_dma_result    (i_dma_result),
+      .o_dma_abort     (o_dma_abort),
+      .i_dma_idle      (i_dma_idle),
+      .o_layer         (o_layer),
+      .o_layer_valid   (o_layer_valid),
+      .o_pix_total     (pix_total),
+      .o_nest_start    (nest_start),
+      .i_nest_done     (nest_done),
+      .o_flush         (o_flush),
+      .o_halt          (halt),
+      .o_nest_halt     (nest_halt),
+      .i_compute_idle  (compute_idle),
+      .i_nz_slots      (i_nz_slots),
+      .i_vpp_poison    (i_vpp_poison),
+      .i_err           (i_err),
+      .i_hung          (i_hung),
+      .o_err           (o_err),
+      .o_rec_push      (rec_push),
+      .i_rec_ready     (rec_ready),
+      .o_rec           (rec),
+      .o_rec_irq_en    (rec_irq_en),
+      .o_rec_aborted   (rec_aborted),
+      .o_busy          (busy),
+      .o_stopped       (stopped),
+      .o_fatal         (fatal),
+      .o_evt_fatal     (evt_fatal),
+      .o_cur_tag       (cur_tag)
+  );
+
+  // ------------------------------------------------------------ loop nest
+  ri_cp_nest #(
+      .CFG(CFG)
+  ) u_nest (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (nest_start),
+      .i_layer     (o_layer),
+      .i_pix_total (pix_total),
+      .i_flush     (o_flush),
+      .i_halt      (nest_halt),
+      .o_done      (nest_done),
+      .o_busy      (nest_busy),
+      .o_par_err   (nest_par_err),
+      .o_fill_valid(o_fill_valid),
+      .i_fill_ready(i_fill_ready),
+      .o_fill      (o_fill),
+      .o_wjob_valid(o_wjob_valid),
+      .i_wjob_ready(i_wjob_ready),
+      .o_wjob      (o_wjob),
+      .o_vjob_valid(o_vjob_valid),
+      .i_vjob_ready(i_vjob_ready),
+      .o_vjob      (o_vjob),
+      .i_vpp_done  (i_vpp_done)
+  );
+
+  // ------------------------------------------------------------ completion writer
+  ri_cp_cpl #(
+      .CFG(CFG)
+  ) u_cpl (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_halt       (halt),
+      .i_cpl_base   (i_csr.cpl_base),
+      .i_ring_log2  (i_csr.ring_log2),
+      .i_rec_push   (rec_push),
+      .o_rec_ready  (rec_ready),
+      .i_rec        (rec),
+      .i_irq_en     (rec_irq_en),
+      .i_aborted    (rec_aborted),
+      .o_aw_valid   (o_cpl_aw_valid),
+      .i_aw_ready   (i_cpl_aw_ready),
+      .o_aw_addr    (o_cpl_aw_addr),
+      .o_aw_len     (o_cpl_aw_len),
+      .o_w_valid    (o_cpl_w_valid),
+      .i_w_ready    (i_cpl_w_ready),
+      .o_w_data     (o_cpl_w_data),
+      .o_w_strb     (o_cpl_w_strb),
+      .o_w_last     (o_cpl_w_last),
+      .i_b_valid    (i_cpl_b_valid),
+      .o_b_ready    (o_cpl_b_ready),
+      .i_b_resp     (i_cpl_b_resp),
+      .o_cons_index (cons_index),
+      .o_evt_done   (evt_done),
+      .o_evt_cmd_err(evt_cmd_err),
+      .o_bus_err    (rec_bus_err),
+      .o_bus_addr   (rec_bus_addr)
+  );
+
+  // ------------------------------------------------------------ status and events
+  always_comb begin
+    o_sts.busy       = busy;
+    o_sts.stopped    = stopped;
+    o_sts.fatal      = fatal;
+    o_sts.cons_index = cons_index;
+    o_sts.dq_count   = 8'(dq_count);
+    o_sts.cur_tag    = cur_tag;
+    o_evt.done       = evt_done;
+    o_evt.cmd_err    = evt_cmd_err;
+    o_evt.fatal      = evt_fatal;
+    o_evt.inj_done   = dq_inj_done;
+  end
+
+  // ------------------------------------------------------------ elaboration checks
+  if ($bits(dma_desc_t) != DESC_BITS || $bits(cmp_desc_t) != DESC_BITS) begin : g_bad_desc
+    $error("ri_cp_top: descriptor layout is not %0d bits", DESC_BITS);
+  end
+  if ($bits(cpl_rec_t) != CPL_BITS) begin : g_bad_cpl
+    $error("ri_cp_top: completion record is not %0d bits", CPL_BITS);
+  end
+  if (CFG.DQ_DEPTH < 2 || CFG.DQ_DEPTH > 255) begin : g_bad_dq
+    $error("ri_cp_top: DQ_DEPTH must be 2..255");
+  end
+
+  // ------------------------------------------------------------ assertions
+`ifndef SYNTHESIS
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (DQ_CNT_W + 1)'(dq_count) + (DQ_CNT_W + 1)'(fetch_outst) <=
+      (DQ_CNT_W + 1)'(CFG.DQ_DEPTH));
+  a_one_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_dma_task_valid && (nest_busy || o_fill_valid || o_wjob_valid || o_vjob_valid)));
+  a_jobs_with_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_fill_valid || o_wjob_valid || o_vjob_valid) |-> o_layer_valid);
+  a_cpl_after_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_push |-> !o_dma_abort);
+  a_r_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fetch_r_ready);
+`endif
 endmodule

@@ -1,0 +1,306 @@
+Command processor (ri_cp_top)
+=============================
+
+The command processor fetches descriptors from the ring in external memory, holds them in
+a parity-protected queue, checks and decodes the next command while the current one runs,
+executes one command at a time in queue order (DMA commands as DMA tasks, compute
+commands as the loop nest of the dataflow chapter), handles errors and aborts, and writes
+one completion record per descriptor, in ring order, after every write of the command has
+its response.
+
+Submodules
+----------
+
+=============== ===================================================================
+module          function
+=============== ===================================================================
+ri_cp_pkg       queue entry, checked-command struct, DESC ``err_info`` codes
+ri_cp_fetch     ring fetch: read bursts, beat assembly, queue push
+ri_cp_dq        descriptor queue: 1R1W RAM, parity per 32 bits, injection, head register
+ri_cp_check     descriptor checks and layer decode (two ri_cp_mul instances)
+ri_cp_mul       sequential shift-add multiplier, one multiplier bit per cycle
+ri_cp_exec      dispatch, error capture, abort sequence, statistics, record hand-over
+ri_cp_nest      loop nest: window fills, weight jobs, post-processor jobs, bank barrier
+ri_cp_cpl       completion record writer, consumer index, done / command-error events
+=============== ===================================================================
+
+Data flows fetch -> queue -> check -> exec; exec drives the DMA task port, the layer and
+the nest, and hands records to the writer. The check of command ``i+1`` overlaps the
+execution of command ``i``; the record write of command ``i`` overlaps the execution of
+command ``i+1``.
+
+Ring fetch (ri_cp_fetch)
+------------------------
+
+While ``CTRL.ENABLE`` is set, no fatal error is pending, the fetch index differs from
+``RING_PROD`` and the queue has room, the fetch offers a read of descriptor slot
+``index mod 2^RING_SIZE`` at ``RING_BASE + 64*slot`` (``RING_BASE`` bits [5:0] are taken
+as zero), ``64 / (WORD_BITS/8)`` beats in one INCR burst (2 beats Vision-inference, 8
+Sensor-hub). Room is ``DQ_DEPTH - (entries held + fetches in flight)``: a fetch reserves
+its queue entry when its address is generated, so several fetches are outstanding at
+once (up to the whole queue), ``r_ready`` is always high and a response never waits.
+Read data of the fetch ID returns in order; the beats of one descriptor are collected in
+an assembly register and the entry is pushed in the cycle of its last beat. An entry is
+flagged ``bus_err`` when any beat had SLVERR or DECERR and ``poison`` when any beat was
+poisoned. The fetch index starts at 0 after reset and advances by one per issued fetch.
+Prefetching continues while the queue is stopped after an error; it stops after a fatal
+error (outstanding responses are still accepted).
+
+Descriptor queue (ri_cp_dq)
+---------------------------
+
+``DQ_DEPTH`` entries (16 / 4) in a ``ri_ram_1r1w`` of 531 bits: the 512 descriptor bits,
+the two fetch flags and 17 even-parity bits (one per descriptor word, one for the flags,
+computed with ``ri_parity``). The RAM output is registered into the head register and the
+parity is checked there, so the head is presented first-word fall-through three cycles
+after its push. A head that fails its check is never decoded: the check module stops and
+raises a fatal error ``ERR_DQ_PARITY`` (``o_evt.fatal``, ``o_sts.fatal``), no command is
+issued afterwards, responses in flight are still accepted.
+
+Injection: while ``INJ_CTRL`` is armed with target ``INJ_DQ``, the next queue write (every
+write when ``INJ_EVERY``) is stored with ``inj_mask`` applied after the parity was
+computed: mask bits 0..63 flip descriptor bits 0..63 (words 0 and 1), mask bits 64..72
+flip the parity bits of descriptor words 0..8. ``o_evt.inj_done`` pulses for a single
+shot. After a single shot no further write is flipped until the arm bit has been seen
+low, so the register-file clearing delay cannot cause a second injection. An odd number
+of flipped bits in one parity group is detected; an even number in one group is not.
+
+Descriptor check (ri_cp_check)
+------------------------------
+
+FSM states: ``CK_IDLE`` (wait for a head and a free result register), ``CK_DEC`` (field
+checks and small products registered, multipliers started), ``CK_MUL`` (16 cycles:
+multipliers run; output-size comparisons and the weight array bases settle through three
+register stages), ``CK_SUM`` (extent partial sums, counts), ``CK_FIN`` (extent compare),
+``CK_OUT`` (first failing check selected, result written, head popped), ``CK_STOP``
+(parity error: stays until reset). A command is checked in 20 cycles.
+
+The checks are those of the formats chapter, without any divide: the output size is
+checked as ``(out-1)*stride <= in + 2*pad - dil*(k-1) - 1 < out*stride`` (stride 1 or 2 is
+a shift, ``dil*(k-1)`` a 4 x 3-bit product); the DMA scratchpad extent uses two
+sequential 20 x 16-bit products. Derived layer fields:
+
+* ``cp = (in_c + 3) & ~3``; ``br_total = (out_c + 3) >> 2`` (depthwise checks
+  ``out_c == in_c``);
+* ``kc_total = (kh*kw) * (cp >> 2)`` and ``pix_total = out_h * out_w`` from the two
+  sequential multipliers;
+* ``wt_hdr_base = wt_base + 8*(br_total+1)``, ``wt_col_base = wt_hdr_base + 4*wt_tiles``,
+  ``wt_val_base = (wt_col_base + 2*wt_tiles + 3) & ~3`` (scratchpad addresses wrap at
+  20 bits).
+
+A failing check produces a rejected command: its record has status ABORTED, class
+``ERR_DESC`` and ``err_info = {16'b0, word[15:8], code[7:0]}``, where ``word`` is the
+descriptor word holding the failing field. The checks are made in the order below; the
+first one that fails is reported. An unreadable descriptor (fetch flags) is not checked:
+its record has status ABORTED, class ``ERR_RD_BUS`` (any SLVERR/DECERR beat) or
+``ERR_RPOISON`` (poisoned beats only), tag 0, ``err_addr`` the descriptor address, and it
+raises no done interrupt.
+
+====== =================== ==== ====================================================
+code   name                word condition that fails
+====== =================== ==== ====================================================
+0x01   DCHK_OPCODE         0    opcode not 0x01, 0x02 or 0x03
+0x02   DCHK_RSVD           n    reserved bits set; ``n`` is the lowest such word
+0x03   DCHK_EXT_IO         1    ``ext_io`` set (band streaming not built)
+0x04   DCHK_POOL           0    pool opcode (not built in this release)
+0x10   DCHK_DMA_ROW_BYTES  5    ``row_bytes == 0``
+0x11   DCHK_DMA_ROWS       5    ``rows == 0``
+0x12   DCHK_DMA_PLANES     6    ``planes == 0``
+0x13   DCHK_DMA_EXTENT     4    scratchpad extent above the scratchpad size
+0x20   DCHK_MODE           1    compute mode 3
+0x21   DCHK_KH             1    ``kh == 0``
+0x22   DCHK_KW             1    ``kw == 0``
+0x23   DCHK_STRIDE         1    stride not 1 or 2
+0x24   DCHK_DIL            1    dil not 1..8
+0x25   DCHK_IN_H           3    ``in_h == 0``
+0x26   DCHK_IN_W           3    ``in_w == 0``
+0x27   DCHK_IN_C           4    ``in_c == 0``
+0x28   DCHK_OUT_H          7    ``out_h == 0``
+0x29   DCHK_OUT_W          7    ``out_w == 0``
+0x2A   DCHK_OUT_C          8    ``out_c == 0``
+0x2B   DCHK_MATMUL_SHAPE   1    matrix multiply with a kernel, stride, dilation or pad
+0x2C   DCHK_DW_CHANNELS    8    depthwise with ``out_c != in_c``
+0x2D   DCHK_OUT_H_SIZE     7    ``out_h`` does not satisfy the output size formula
+0x2E   DCHK_OUT_W_SIZE     7    ``out_w`` does not satisfy the output size formula
+0x2F   DCHK_IN_PIX_PITCH   4    ``in_pix_pitch`` below ``Cp`` elements
+0x30   DCHK_DTYPE_BF16     1    dtype BF16 (not built in this release)
+0x31   DCHK_OUT_FMT_BF16   1    out_fmt BF16 (not built in this release)
+0x32   DCHK_ACT_PWL        1    act PWL (not built in this release)
+0x33   DCHK_RESIDUAL       1    ``residual_en`` (not built in this release)
+0x34   DCHK_K_RANGE        4    ``Cp`` or ``kh*kw*Cp/4`` above 65535 (layer fields are
+                                16 bits); an addition to the formats chapter's list
+====== =================== ==== ====================================================
+
+Execution sequencer (ri_cp_exec)
+--------------------------------
+
+FSM states:
+
+============== ===================================================================
+state          action
+============== ===================================================================
+EX_IDLE        dispatch the checked command when ``CTRL.ENABLE``, not stopped, not
+               fatal; a rejected command goes straight to EX_REC
+EX_DMA_REQ     offer ``dma_task_t`` until accepted
+EX_DMA_WAIT    wait for ``i_dma_done`` (a store reports done after its B responses)
+EX_CMP_START   layer registered: start the nest; ``o_layer_valid`` rises
+EX_CMP_RUN     nest running; leaves when every post-processor job is done
+EX_SETTLE      two cycles for error reports still in the input registers
+EX_ABORT       ``o_flush`` pulsed, ``o_dma_abort`` held, two cycles
+EX_DRAIN       wait for ``i_dma_idle`` and every compute idle (and the nest idle)
+EX_REC         hand the record to the writer when it is free, then EX_IDLE
+EX_FATAL       fatal error: nothing is issued until reset
+============== ===================================================================
+
+Error capture. Unit reports (``i_err``, every index except the command processor's own,
+whose events enter directly) are registered once. From dispatch until the record is
+handed over, the first event (lowest index first within a cycle) is captured for the
+record (class, ``info``, address), together with the DMA result error and the
+processor's own events (descriptor rejection, software abort, job FIFO parity).
+Classification of every event, not only the first:
+
+* command class (DESC, FORMAT, WR_BUS, TIMEOUT, FIFO_CTRL, SW_ABORT): abort;
+* data class (RD_BUS, RPOISON, SPM_UE, ACC_UE, FIFO_DATA): abort when its
+  ``ERR_POLICY`` bit is set, otherwise the command completes POISONED;
+* fatal class (DQ_PARITY, CTRL_PAR, HUNG) from any unit at any time, ``i_hung``, a
+  queue parity error, or an abort drain longer than ``DRAIN_LIMIT`` (non-zero): fatal.
+
+``i_csr_pulse.sw_abort`` during a command aborts it with ``ERR_SW_ABORT``; outside a
+command it is ignored.
+
+Abort sequence and timing. Cycle ``t``: an abortable event is on a unit's ``o_err``.
+``t+1``: it is in the input register. ``t+2``: the abort request is set and the nest
+stops generating jobs. ``t+3``: state EX_ABORT, ``o_dma_abort`` high and ``o_flush`` high
+for this one cycle (the nest's job FIFOs and every compute unit drop their work).
+From ``t+5`` state EX_DRAIN waits until ``i_dma_idle`` and all five compute idles
+are high; the cycle after, the record (status ABORTED) is handed to the writer and
+``o_dma_abort`` drops; the cycle after that the next queued, already checked command is
+dispatched, and a DMA task is offered one cycle later: three cycles from the cycle in
+which the last idle rises to the next DMA task offer, well inside the 64-cycle
+requirement (the DMA engine adds its own AR issue latency). The next descriptor is
+checked within 20 cycles of the failed command's dispatch, so it is ready by then.
+With ``CTRL.STOP_ON_ERR`` the queue stops instead (``o_sts.stopped``) after handing
+over any ABORTED record (including a rejected descriptor) until ``i_csr_pulse.resume``.
+
+An offered DMA task is withdrawn when an abort or a fatal error occurs before it is
+accepted; otherwise handshake outputs are stable until accepted.
+
+Statistics. ``cycles`` counts from the dispatch cycle (value 1) to the cycle the record
+is handed over (the write's address is offered in the next cycle); ``nz_macs`` adds
+``i_nz_slots * NUM_LANES`` (a shift) every cycle of the command (input registered);
+``poison_count`` adds ``i_vpp_poison`` every cycle and the DMA result's count.
+
+Record status: ABORTED when aborted or rejected, else POISONED when a data error was seen
+or ``poison_count`` is non-zero, else OK. ``err_class``, ``err_info`` and ``err_addr``
+are the first captured error (zero when none). ``desc_index`` is the ring index of the
+command.
+
+Loop nest (ri_cp_nest)
+----------------------
+
+The nest follows the dataflow chapter with ``E`` = accumulator entries per bank (128 /
+32), ``KS`` = tile columns per K-slice (16 / 4), ``L`` = lanes (16 / 4). FSM states:
+``NS_IDLE``, ``NS_PASS`` (entries of the pass ``min(E, br_left)``, pixel position 0),
+``NS_GROUP`` (pixel count ``min(L, pix_left)``, slice position 0), ``NS_PREP`` (last-slice
+flag, depthwise block-row range), ``NS_EMIT`` (push fill and weight job), ``NS_NORM``,
+``NS_VJOB`` (push post-processor job), ``NS_GADV``, ``NS_DRAIN`` (wait until every
+post-processor job is done, then pulse done).
+
+Position arithmetic is incremental, without divide or modulo:
+
+* Pixel groups: ``(oy0, ox0)`` starts at (0, 0); after each group ``ox0 += L``, then in
+  NS_GADV ``while ox0 >= out_w: ox0 -= out_w, oy0 += 1``, one subtraction per cycle;
+  ``pix_left`` counts down by ``L``.
+* K-slices: slice ``s`` starts at K element ``s*WIN_CH``; the nest keeps
+  ``(ky0, kx0, ci0)``. After each slice ``kc0 += KS`` and ``ci0 += WIN_CH``, then in
+  NS_NORM ``while ci0 >= Cp: ci0 -= Cp`` and the tap advances (``kx0`` wraps at ``kw``
+  into ``ky0``). The last slice is ``kc0 + KS >= kc_total``.
+* Passes: ``br_base += E``, ``br_left -= E`` after the last group of a pass.
+
+Depthwise restriction: a slice that lies inside one tap (``ci0 + WIN_CH <= Cp``, or the
+slice starts in the last tap) covers block rows ``ci0/4 .. ci0/4 + KS - 1``; its weight
+job streams their intersection with the pass (``br_lo``, ``br_hi`` relative to
+``br_base``). An empty intersection is clamped to one entry, which has no tile in the
+slice and costs no value read. Other slices stream every entry of the pass.
+
+Window buffer and bank alternate globally: ``buf_id`` toggles with every slice pushed and
+``bank`` with every group, across commands (not reset by an abort).
+
+Rate: one slice per three cycles (NS_PREP, NS_EMIT, NS_NORM) plus one cycle per extra
+subtraction, against a window fill of at least 32 cycles (Vision-inference) or 8
+(Sensor-hub); fills, weight jobs and post-processor jobs leave through 2-entry ``ri_fifo``
+queues with parity (a parity error is ``ERR_FIFO_CTRL``, the command aborts), so the
+nest runs ahead of the array by up to two slices plus the job in preparation. In the
+cycle of ``o_flush`` no fill or job is offered, so no handshake completes while the
+consumers drop their work.
+
+Bank barrier: a weight job marked ``pg_first`` (the first of group ``n``) leaves the queue
+only when at most one group is outstanding at the post-processor, i.e. the
+post-processor job of group ``n-2`` (same bank) has pulsed ``i_vpp_done``. The counters
+of started groups, handed-out post-processor jobs and done pulses are reset at the start
+of each command and by a flush. The window-buffer barrier is kept by the window and the
+scheduler (``o_win_full``) and needs nothing here. The command finishes when every
+post-processor job it handed out is done and the job queues are empty.
+
+Completion writer (ri_cp_cpl)
+-----------------------------
+
+States ``CW_IDLE``, ``CW_SEND`` (address and data offered together; the record register
+shifts down one beat per accepted W beat: 1 beat Vision-inference, 4 Sensor-hub, all
+strobes set), ``CW_RESP`` (wait for B). The address is ``CPL_BASE + 32*slot`` with
+``CPL_BASE`` bits [4:0] taken as zero. On B: ``o_sts.cons_index`` increments,
+``o_evt.done`` pulses when the descriptor had ``irq_en``, ``o_evt.cmd_err`` when the
+status is ABORTED. A B response with SLVERR/DECERR is reported as ``ERR_WR_BUS`` (source
+CP, address of the record) on ``o_err`` and the index still advances. The next record is
+taken only after the B response, so records are written and counted in ring order.
+
+Own error reports (o_err)
+-------------------------
+
+Source ``SRC_CP``, registered, one per cycle: a rejected descriptor (class DESC, RD_BUS
+or RPOISON, descriptor address, ``err_info``), a completion write error, a software
+abort, a job FIFO parity error, and the fatal ``ERR_DQ_PARITY`` / ``ERR_HUNG`` (fatal
+reports take precedence).
+
+Status
+------
+
+``o_sts.busy`` from dispatch to record hand-over; ``stopped``; ``fatal``; ``cons_index``;
+``dq_count`` (entries in the queue, including the head being checked); ``cur_tag`` (tag
+of the last dispatched command).
+
+Assertions
+----------
+
+Handshake stability on the fetch address, completion address and data, DMA task (except
+withdrawal on abort or fatal), window fill, weight job and post-processor job (except on
+flush); queue bounds (entries plus fetches in flight never above ``DQ_DEPTH``, no push
+into a full queue, no pop of an empty head); fetch responses only with a fetch
+outstanding and RLAST on the expected beat; one command at a time (no DMA task while a
+layer is valid, no jobs without a layer); the record is handed over only with no DMA
+task, no DMA abort and no layer in progress, and leaves the drain only with DMA and
+compute idle; one completion write in flight; flush is a one-cycle pulse; bank barrier
+outstanding count at most two.
+
+Verification status
+-------------------
+
+No unit testbench is shipped: the command processor is verified through the top-level
+tests. Lint: Verilator ``-Wall`` (with the project waiver file) and slang on
+``ri_cp_top`` and on ``ri_npu_top`` for both configurations; Verible format check clean.
+Before integration the unit was exercised by a throw-away harness (not kept) with
+behavioural AXI, DMA and compute-unit models: DMA, convolution, matrix multiply with two
+passes, depthwise with and without the block-row restriction, strided and dilated
+convolution, fifteen descriptor rejections, an unreadable descriptor, a FORMAT abort, a
+POISONED command, a policy abort, stop and resume, software abort, a full queue and a
+queue parity injection, on both configurations and several seeds, with the job streams
+compared against a loop-nest model written with plain division and modulo.
+
+Known limitations
+-----------------
+
+* A watchdog timeout reported for a descriptor fetch or a completion write is attributed
+  to the command running at that moment, which aborts.
+* ``DCHK_K_RANGE`` is not in the formats chapter's list of checks.
+* Pool commands, band streaming (``ext_io``), BF16, the PWL table and residual add are
+  rejected with DESC errors in this release.

@@ -1,0 +1,478 @@
+// ri_cp_nest: compute loop nest. For pass q (E block rows), pixel group g (L pixels in
+// raster order) and K-slice s (KS tile columns) pushes a window fill and a weight job,
+// and after the last slice of a group a post-processor job. Positions are kept
+// incrementally: the next group's (oy0, ox0) and the next slice's (ky0, kx0, ci0) are
+// normalized by repeated subtraction, one step per cycle, no divide. Window buffer and
+// accumulator bank alternate globally (running slice and group counts). Outputs leave
+// through 2-entry parity FIFOs; a group's first weight job (pg_first) leaves only when
+// the post-processor job of the previous group on the same bank is done (bank barrier,
+// i_vpp_done pulses in job order). o_done pulses when every post-processor job of the
+// command is done. Rate: one slice per 3 cycles plus the normalization steps.
+// i_flush empties everything at once; i_halt freezes the nest (FIFOs keep their heads).
+module ri_cp_nest
+  import ri_cfg_pkg::*;
+  import ri_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_VISION
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    // command
+    input  logic             i_start,       // one-cycle pulse: run the nest of i_layer
+    /* verilator lint_off UNUSEDSIGNAL */  // the nest uses the shape fields only
+    input  layer_t           i_layer,       // stable from i_start until o_done or i_flush
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [31:0] i_pix_total,   // out_h * out_w
+    input  logic             i_flush,       // abort: drop all state and queued jobs
+    input  logic             i_halt,        // fatal: push nothing new
+    output logic             o_done,        // one-cycle pulse: every post-processor job done
+    output logic             o_busy,
+    output logic             o_par_err,     // a job FIFO entry failed its parity check
+    // window fills
+    output logic             o_fill_valid,
+    input  logic             i_fill_ready,
+    output win_fill_t        o_fill,
+    // weight jobs
+    output logic             o_wjob_valid,
+    input  logic             i_wjob_ready,
+    output wsd_job_t         o_wjob,
+    // post-processor jobs
+    output logic             o_vjob_valid,
+    input  logic             i_vjob_ready,
+    output vpp_job_t         o_vjob,
+    input  logic             i_vpp_done
+);
+
+  localparam int unsigned L = CFG.NUM_LANES;
+  localparam int unsigned E = acc_entries(CFG);
+  localparam int unsigned KS = kslice_cols(CFG);
+  localparam int unsigned WIN_CH = CFG.WIN_CH;
+  localparam int unsigned FQ_D = 2;
+  localparam int unsigned CW = $clog2(FQ_D + 1);
+
+  typedef enum logic [3:0] {
+    NS_IDLE,   // no command
+    NS_PASS,   // set up a pass: entry count, pixel position 0
+    NS_GROUP,  // set up a pixel group: pixel count, slice position 0
+    NS_PREP,   // slice outputs: last flag, depthwise block-row range
+    NS_EMIT,   // push the window fill and the weight job
+    NS_NORM,   // reduce ci0 below Cp, advancing the tap
+    NS_VJOB,   // push the post-processor job
+    NS_GADV,   // reduce ox0 below out_w, advancing the row
+    NS_DRAIN   // all jobs pushed: wait for the post-processor
+  } ns_state_e;
+
+  // ------------------------------------------------------------ state
+  ns_state_e          state_r;
+  ns_state_e          state_nxt;
+  logic      [  15:0] br_base_nxt;
+  logic      [  15:0] br_left_nxt;
+  logic      [   7:0] nent_nxt;
+  logic      [  31:0] pix_left_nxt;
+  logic      [  15:0] oy0_nxt;
+  logic      [  15:0] ox0_nxt;
+  logic      [   4:0] npix_nxt;
+  logic      [  16:0] kc0_nxt;
+  logic      [   2:0] ky0_nxt;
+  logic      [   2:0] kx0_nxt;
+  logic      [  16:0] ci0_nxt;
+  logic               slice_first_nxt;
+  logic      [  15:0] br_base_r;  // first block row of the pass
+  logic      [  15:0] br_left_r;  // block rows from br_base to the end
+  logic      [   7:0] nent_r;  // entries of the pass, 1..E
+  logic      [  31:0] pix_left_r;  // pixels from the group's first pixel to the end
+  logic      [  15:0] oy0_r;
+  logic      [  15:0] ox0_r;
+  logic      [   4:0] npix_r;
+  logic      [  16:0] kc0_r;  // first tile column of the slice
+  logic      [   2:0] ky0_r;
+  logic      [   2:0] kx0_r;
+  logic      [  16:0] ci0_r;  // channel of the slice's first K element (may exceed Cp)
+  logic               slice_last_r;
+  logic               slice_last_nxt;
+  logic      [   7:0] br_lo_nxt;
+  logic      [   7:0] br_hi_nxt;
+  logic               slice_first_r;
+  logic      [   7:0] br_lo_r;
+  logic      [   7:0] br_hi_r;
+  logic               buf_r;  // running slice count mod 2
+  logic               bank_r;  // running pixel-group count mod 2
+  logic      [   7:0] grp_started_r;  // pg_first weight jobs handed out this command
+  logic      [   7:0] vjob_out_r;  // post-processor jobs handed out this command
+  logic      [   7:0] vpp_done_r;  // post-processor jobs done this command
+
+  // FIFO interface
+  logic               fq_push;
+  logic               fq_ready;
+  logic               wq_ready;
+  logic               vq_push;
+  logic               vq_ready;
+  logic               wq_pop_valid;
+  logic               fq_pop_valid;
+  logic               fq_pop;
+  logic               vq_pop_valid;
+  logic               vq_pop;
+  logic               wq_pop;
+  wsd_job_t           wq_head;
+  win_fill_t          fill_nxt;
+  wsd_job_t           wjob_nxt;
+  vpp_job_t           vjob_nxt;
+  logic      [CW-1:0] fq_count;
+  logic      [CW-1:0] wq_count;
+  logic      [CW-1:0] vq_count;
+  logic               fq_perr;
+  logic               wq_perr;
+  logic               vq_perr;
+  logic               barrier_ok;
+  logic               all_done;
+  logic               run;
+
+  assign run = !i_halt && !i_flush;
+
+  // ------------------------------------------------------------ FSM
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      NS_IDLE:  if (i_start) state_nxt = NS_PASS;
+      NS_PASS:  state_nxt = NS_GROUP;
+      NS_GROUP: state_nxt = NS_PREP;
+      NS_PREP:  state_nxt = NS_EMIT;
+      NS_EMIT: begin
+        if (fq_ready && wq_ready) begin
+          state_nxt = slice_last_r ? NS_VJOB : NS_NORM;
+        end
+      end
+      NS_NORM:  if (ci0_r < 17'(i_layer.cp)) state_nxt = NS_PREP;
+      NS_VJOB: begin
+        if (vq_ready) begin
+          if (pix_left_r > 32'(L)) begin
+            state_nxt = NS_GADV;
+          end else if (br_left_r > 16'(E)) begin
+            state_nxt = NS_PASS;
+          end else begin
+            state_nxt = NS_DRAIN;
+          end
+        end
+      end
+      NS_GADV:  if (ox0_r < i_layer.out_w) state_nxt = NS_GROUP;
+      NS_DRAIN: if (all_done) state_nxt = NS_IDLE;
+      default:  state_nxt = NS_IDLE;
+    endcase
+  end
+
+  assign fq_push = run && (state_r == NS_EMIT) && fq_ready && wq_ready;
+  assign vq_push = run && (state_r == NS_VJOB) && vq_ready;
+  assign o_done  = run && (state_r == NS_DRAIN) && all_done;
+  assign o_busy  = (state_r != NS_IDLE);
+
+  // ------------------------------------------------------------ pass and group position
+  always_comb begin
+    br_base_nxt  = br_base_r;
+    br_left_nxt  = br_left_r;
+    nent_nxt     = nent_r;
+    pix_left_nxt = pix_left_r;
+    oy0_nxt      = oy0_r;
+    ox0_nxt      = ox0_r;
+    npix_nxt     = npix_r;
+    case (state_r)
+      NS_IDLE: begin
+        br_base_nxt = '0;
+        br_left_nxt = i_layer.br_total;
+      end
+      NS_PASS: begin
+        nent_nxt     = (br_left_r > 16'(E)) ? 8'(E) : br_left_r[7:0];
+        pix_left_nxt = i_pix_total;
+        oy0_nxt      = '0;
+        ox0_nxt      = '0;
+      end
+      NS_GROUP: begin
+        npix_nxt = (pix_left_r > 32'(L)) ? 5'(L) : pix_left_r[4:0];
+      end
+      NS_VJOB: begin
+        if (vq_ready) begin
+          pix_left_nxt = pix_left_r - 32'(L);
+          ox0_nxt      = ox0_r + 16'(L);
+          if (pix_left_r <= 32'(L)) begin
+            br_base_nxt = br_base_r + 16'(E);
+            br_left_nxt = br_left_r - 16'(E);
+          end
+        end
+      end
+      NS_GADV: begin
+        if (ox0_r >= i_layer.out_w) begin
+          ox0_nxt = ox0_r - i_layer.out_w;
+          oy0_nxt = oy0_r + 16'd1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // ------------------------------------------------------------ slice position
+  always_comb begin
+    kc0_nxt         = kc0_r;
+    ky0_nxt         = ky0_r;
+    kx0_nxt         = kx0_r;
+    ci0_nxt         = ci0_r;
+    slice_first_nxt = slice_first_r;
+    case (state_r)
+      NS_GROUP: begin
+        kc0_nxt         = '0;
+        ky0_nxt         = '0;
+        kx0_nxt         = '0;
+        ci0_nxt         = '0;
+        slice_first_nxt = 1'b1;
+      end
+      NS_EMIT: begin
+        if (fq_ready && wq_ready) begin
+          kc0_nxt         = kc0_r + 17'(KS);
+          ci0_nxt         = ci0_r + 17'(WIN_CH);
+          slice_first_nxt = 1'b0;
+        end
+      end
+      NS_NORM: begin
+        if (ci0_r >= 17'(i_layer.cp)) begin
+          ci0_nxt = ci0_r - 17'(i_layer.cp);
+          if (kx0_r == i_layer.kw - 3'd1) begin
+            kx0_nxt = '0;
+            ky0_nxt = ky0_r + 3'd1;
+          end else begin
+            kx0_nxt = kx0_r + 3'd1;
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Position registers: datapath, enabled while the nest runs.
+  always_ff @(posedge i_clk) begin
+    if (run) begin
+      br_base_r     <= br_base_nxt;
+      br_left_r     <= br_left_nxt;
+      nent_r        <= nent_nxt;
+      pix_left_r    <= pix_left_nxt;
+      oy0_r         <= oy0_nxt;
+      ox0_r         <= ox0_nxt;
+      npix_r        <= npix_nxt;
+      kc0_r         <= kc0_nxt;
+      ky0_r         <= ky0_nxt;
+      kx0_r         <= kx0_nxt;
+      ci0_r         <= ci0_nxt;
+      slice_first_r <= slice_first_nxt;
+    end
+  end
+
+  // ------------------------------------------------------------ slice outputs
+  // Depthwise: a slice inside one tap covers channels ci0 .. ci0+WIN_CH-1, i.e. block
+  // rows ci0/4 .. ci0/4+KS-1; the job streams their intersection with the pass. An empty
+  // intersection clamps to one entry that has no tile in the slice (costs no value read).
+  always_comb begin
+    logic               last_tap;
+    logic               in_tap;
+    logic signed [17:0] rel_lo;
+    logic signed [17:0] rel_hi;
+    logic signed [17:0] top;
+    last_tap       = (ky0_r == i_layer.kh - 3'd1) && (kx0_r == i_layer.kw - 3'd1);
+    in_tap         = (ci0_r + 17'(WIN_CH) <= 17'(i_layer.cp)) || last_tap;
+    rel_lo         = 18'(ci0_r >> 2) - 18'(br_base_r);
+    rel_hi         = rel_lo + 18'(KS - 1);
+    top            = 18'(nent_r) - 18'sd1;
+    slice_last_nxt = (kc0_r + 17'(KS) >= 17'(i_layer.kc_total));
+    if (i_layer.mode == MODE_DEPTHWISE && in_tap) begin
+      br_lo_nxt = (rel_lo < 0) ? 8'd0 : (rel_lo > top) ? top[7:0] : rel_lo[7:0];
+      br_hi_nxt = (rel_hi < 0) ? 8'd0 : (rel_hi > top) ? top[7:0] : rel_hi[7:0];
+    end else begin
+      br_lo_nxt = 8'd0;
+      br_hi_nxt = top[7:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (run && state_r == NS_PREP) begin
+      slice_last_r <= slice_last_nxt;
+      br_lo_r      <= br_lo_nxt;
+      br_hi_r      <= br_hi_nxt;
+    end
+  end
+
+  always_comb begin
+    fill_nxt.buf_id   = buf_r;
+    fill_nxt.oy0      = oy0_r;
+    fill_nxt.ox0      = ox0_r;
+    fill_nxt.npix     = npix_r;
+    fill_nxt.ky0      = ky0_r;
+    fill_nxt.kx0      = kx0_r;
+    fill_nxt.ci0      = ci0_r[15:0];
+
+    wjob_nxt.pg_first = slice_first_r;
+    wjob_nxt.pg_last  = slice_last_r;
+    wjob_nxt.kc0      = kc0_r[15:0];
+    wjob_nxt.br_base  = br_base_r;
+    wjob_nxt.br_lo    = br_lo_r;
+    wjob_nxt.br_hi    = br_hi_r;
+    wjob_nxt.br_cnt   = nent_r;
+    wjob_nxt.buf_id   = buf_r;
+    wjob_nxt.bank     = bank_r;
+
+    vjob_nxt.bank     = bank_r;
+    vjob_nxt.oy0      = oy0_r;
+    vjob_nxt.ox0      = ox0_r;
+    vjob_nxt.npix     = npix_r;
+    vjob_nxt.nent     = nent_r;
+    vjob_nxt.ch0      = 16'(br_base_r << 2);
+  end
+
+  // ------------------------------------------------------------ output FIFOs
+  ri_fifo #(
+      .WIDTH ($bits(win_fill_t)),
+      .DEPTH (FQ_D),
+      .PARITY(1'b1)
+  ) u_fill_q (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(fq_push),
+      .o_push_ready(fq_ready),
+      .i_push_data (fill_nxt),
+      .o_pop_valid (fq_pop_valid),
+      .i_pop_ready (fq_pop),
+      .o_pop_data  (o_fill),
+      .o_count     (fq_count),
+      .o_parity_err(fq_perr)
+  );
+
+  ri_fifo #(
+      .WIDTH ($bits(wsd_job_t)),
+      .DEPTH (FQ_D),
+      .PARITY(1'b1)
+  ) u_wjob_q (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(fq_push),
+      .o_push_ready(wq_ready),
+      .i_push_data (wjob_nxt),
+      .o_pop_valid (wq_pop_valid),
+      .i_pop_ready (wq_pop),
+      .o_pop_data  (wq_head),
+      .o_count     (wq_count),
+      .o_parity_err(wq_perr)
+  );
+
+  ri_fifo #(
+      .WIDTH ($bits(vpp_job_t)),
+      .DEPTH (FQ_D),
+      .PARITY(1'b1)
+  ) u_vjob_q (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(vq_push),
+      .o_push_ready(vq_ready),
+      .i_push_data (vjob_nxt),
+      .o_pop_valid (vq_pop_valid),
+      .i_pop_ready (vq_pop),
+      .o_pop_data  (o_vjob),
+      .o_count     (vq_count),
+      .o_parity_err(vq_perr)
+  );
+
+  // Bank barrier: group n may start when at most group n-1 is outstanding at the
+  // post-processor (started - done <= 1), i.e. group n-2 on the same bank is drained.
+  // The condition only becomes true while a head waits, so o_wjob_valid never drops.
+  always_comb begin
+    logic [7:0] outstanding;
+    outstanding  = grp_started_r - vpp_done_r;
+    barrier_ok   = !wq_head.pg_first || (outstanding <= 8'd1);
+    o_wjob_valid = wq_pop_valid && barrier_ok && !i_flush;
+    wq_pop       = o_wjob_valid && i_wjob_ready;
+    o_wjob       = wq_head;
+  end
+
+  // No job is handed out in the flush cycle: the consumers drop their work in that cycle.
+  always_comb begin
+    o_fill_valid = fq_pop_valid && !i_flush;
+    fq_pop       = o_fill_valid && i_fill_ready;
+    o_vjob_valid = vq_pop_valid && !i_flush;
+    vq_pop       = o_vjob_valid && i_vjob_ready;
+  end
+
+  assign all_done  = (fq_count == '0) && (wq_count == '0) && (vq_count == '0) &&
+                     (vjob_out_r == vpp_done_r);
+  assign o_par_err = fq_perr || wq_perr || vq_perr;
+
+  // ------------------------------------------------------------ registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      state_r       <= NS_IDLE;
+      grp_started_r <= '0;
+      vjob_out_r    <= '0;
+      vpp_done_r    <= '0;
+    end else if (i_start) begin
+      state_r       <= state_nxt;
+      grp_started_r <= '0;
+      vjob_out_r    <= '0;
+      vpp_done_r    <= '0;
+    end else begin
+      if (!i_halt) begin
+        state_r <= state_nxt;
+      end
+      grp_started_r <= grp_started_r + 8'(wq_pop && wq_head.pg_first);
+      vjob_out_r    <= vjob_out_r + 8'(o_vjob_valid && i_vjob_ready);
+      vpp_done_r    <= vpp_done_r + 8'(i_vpp_done);
+    end
+  end
+
+  // Global alternation of window buffers and accumulator banks (not reset by a flush).
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_r  <= 1'b0;
+      bank_r <= 1'b0;
+    end else begin
+      if (fq_push) begin
+        buf_r <= !buf_r;
+      end
+      if (vq_push) begin
+        bank_r <= !bank_r;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------ elaboration checks
+  if (E < 1 || E > 128 || L < 1 || L > 16 || KS < 1 || KS > 16) begin : g_bad_cfg
+    $error("ri_cp_nest: entries 1..128, lanes 1..16, slice columns 1..16 supported");
+  end
+
+  // ------------------------------------------------------------ assertions
+`ifndef SYNTHESIS
+  a_fill_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
+      o_fill
+  ));
+  a_wjob_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_wjob_valid && !i_wjob_ready |=> o_wjob_valid && $stable(
+      o_wjob
+  ));
+  a_vjob_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_vjob_valid && !i_vjob_ready |=> o_vjob_valid && $stable(
+      o_vjob
+  ));
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == NS_IDLE);
+  a_done_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vpp_done |-> vpp_done_r != vjob_out_r);
+  a_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 8'(grp_started_r - vpp_done_r) <= 8'd2);
+  a_ci0_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == NS_PREP |-> ci0_r < 17'(i_layer.cp));
+  a_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wjob_valid |-> o_wjob.br_lo <= o_wjob.br_hi && o_wjob.br_hi < o_wjob.br_cnt);
+`endif
+
+endmodule

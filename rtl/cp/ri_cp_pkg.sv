@@ -1,0 +1,81 @@
+// ri_cp_pkg: types shared by the submodules of the command processor: the descriptor
+// queue entry, the checked command handed from the descriptor check to the execution
+// sequencer, and the err_info codes of descriptor (DESC) errors. No logic.
+package ri_cp_pkg;
+  import ri_cfg_pkg::*;
+  import ri_pkg::*;
+
+  // ---------------------------------------------------------------- descriptor queue
+  localparam int unsigned DESC_WORDS = DESC_BYTES / 4;  // 32-bit words per descriptor
+  localparam int unsigned PAR_GRAN = 32;  // bits per parity bit
+
+  // Fetch status of a queued descriptor.
+  typedef struct packed {
+    logic poison;   // a beat of the descriptor arrived poisoned
+    logic bus_err;  // a beat of the descriptor was answered with SLVERR or DECERR
+  } dq_flags_t;
+
+  typedef struct packed {
+    dq_flags_t            flags;
+    logic [DESC_BITS-1:0] desc;
+  } dq_entry_t;
+
+  localparam int unsigned DQ_DATA_W = $bits(dq_entry_t);
+  localparam int unsigned DQ_PGROUPS = DESC_WORDS + 1;  // 16 words + the flag group
+  localparam int unsigned DQ_STORE_W = DQ_DATA_W + DQ_PGROUPS;
+
+  // ---------------------------------------------------------------- checked command
+  typedef enum logic [1:0] {
+    CMD_REJECT  = 2'd0,  // not executed: descriptor check failed or descriptor unreadable
+    CMD_DMA     = 2'd1,  // DMA task
+    CMD_COMPUTE = 2'd2   // compute loop nest on resident operands
+  } cmd_kind_e;
+
+  typedef struct packed {
+    logic [1:0]  kind;       // cmd_kind_e
+    logic [15:0] tag;        // descriptor tag (0 for an unreadable descriptor)
+    logic        irq_en;
+    logic [3:0]  err_cls;    // CMD_REJECT: ERR_DESC, ERR_RD_BUS or ERR_RPOISON
+    logic [31:0] err_info;   // CMD_REJECT with ERR_DESC: {16'b0, word[15:8], code[7:0]}
+    logic [31:0] pix_total;  // output pixels out_h * out_w (compute)
+    dma_task_t   dma;
+    layer_t      layer;
+  } cp_cmd_t;
+
+  // ---------------------------------------------------------------- DESC err_info codes
+  // err_info = {16'b0, descriptor word of the failing field [15:8], code [7:0]}. Checks
+  // are made in the order of this list; the record names the first one that fails.
+  typedef enum logic [7:0] {
+    DCHK_NONE          = 8'h00,
+    DCHK_OPCODE        = 8'h01,  // opcode not DMA, compute or pool (word 0)
+    DCHK_RSVD          = 8'h02,  // reserved bits set (lowest such word)
+    DCHK_EXT_IO        = 8'h03,  // ext_io set: band streaming not built (word 1)
+    DCHK_POOL          = 8'h04,  // pool opcode: not built in this release (word 0)
+    DCHK_DMA_ROW_BYTES = 8'h10,  // row_bytes == 0 (word 5)
+    DCHK_DMA_ROWS      = 8'h11,  // rows == 0 (word 5)
+    DCHK_DMA_PLANES    = 8'h12,  // planes == 0 (word 6)
+    DCHK_DMA_EXTENT    = 8'h13,  // scratchpad extent beyond the scratchpad (word 4)
+    DCHK_MODE          = 8'h20,  // compute mode 3 (word 1)
+    DCHK_KH            = 8'h21,  // kh == 0 (word 1)
+    DCHK_KW            = 8'h22,  // kw == 0 (word 1)
+    DCHK_STRIDE        = 8'h23,  // stride not 1 or 2 (word 1)
+    DCHK_DIL           = 8'h24,  // dil not 1..8 (word 1)
+    DCHK_IN_H          = 8'h25,  // in_h == 0 (word 3)
+    DCHK_IN_W          = 8'h26,  // in_w == 0 (word 3)
+    DCHK_IN_C          = 8'h27,  // in_c == 0 (word 4)
+    DCHK_OUT_H         = 8'h28,  // out_h == 0 (word 7)
+    DCHK_OUT_W         = 8'h29,  // out_w == 0 (word 7)
+    DCHK_OUT_C         = 8'h2A,  // out_c == 0 (word 8)
+    DCHK_MATMUL_SHAPE  = 8'h2B,  // matrix multiply with kernel, stride, dil or pad != 1/0
+    DCHK_DW_CHANNELS   = 8'h2C,  // depthwise with out_c != in_c (word 8)
+    DCHK_OUT_H_SIZE    = 8'h2D,  // out_h does not match the output size formula (word 7)
+    DCHK_OUT_W_SIZE    = 8'h2E,  // out_w does not match the output size formula (word 7)
+    DCHK_IN_PIX_PITCH  = 8'h2F,  // in_pix_pitch below Cp elements (word 4)
+    DCHK_DTYPE_BF16    = 8'h30,  // dtype BF16: not built in this release (word 1)
+    DCHK_OUT_FMT_BF16  = 8'h31,  // out_fmt BF16: not built in this release (word 1)
+    DCHK_ACT_PWL       = 8'h32,  // act PWL: not built in this release (word 1)
+    DCHK_RESIDUAL      = 8'h33,  // residual_en: not built in this release (word 1)
+    DCHK_K_RANGE       = 8'h34   // kh*kw*Cp/4 tile columns above 65535 (word 4)
+  } desc_chk_e;
+
+endpackage
