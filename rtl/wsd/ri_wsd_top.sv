@@ -4,44 +4,297 @@
 // and delivers up to WSD_TPC tiles per cycle in stream order through a tile queue at
 // least four tiles deep. Tile bundle: o_tile_valid is a prefix mask; i_tile_ready takes
 // every valid tile of the bundle. Scratchpad reads return SPM_RD_LAT cycles after grant.
+// Pipeline: walker (job, base table, cursor read) -> segment queue -> metadata fetch
+// (NMB buffers) -> tile decoder (checks, bundles) -> value fetch and realignment (NBQ
+// slots) -> tile queue. The first failed check is reported on o_err (one cycle) and
+// stops the decoder until i_flush; i_flush drops every job, segment, bundle and tile and
+// drops the responses of reads issued before it.
 module ri_wsd_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
+  import ri_wsd_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned WB   = CFG.WORD_BITS,
-  localparam int unsigned NSUB = WB / SUB_BITS,
-  localparam int unsigned WA   = spm_waddr_w(CFG),
-  localparam int unsigned TPC  = CFG.WSD_TPC
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned WB = CFG.WORD_BITS,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned WA = spm_waddr_w(CFG),
+    localparam int unsigned TPC = CFG.WSD_TPC
 ) (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  layer_t                    i_layer,
-  // weight jobs
-  input  logic                      i_job_valid,
-  output logic                      o_job_ready,
-  input  wsd_job_t                  i_job,
-  // scratchpad metadata port
-  output logic                      o_meta_valid,
-  input  logic                      i_meta_ready,
-  output logic [WA-1:0]             o_meta_addr,
-  input  logic                      i_meta_rsp_valid,
-  input  logic [WB-1:0]             i_meta_rsp_data,
-  input  logic [NSUB-1:0]           i_meta_rsp_poison,
-  // scratchpad value ports (two words per cycle)
-  output logic [1:0]                o_val_valid,
-  input  logic [1:0]                i_val_ready,
-  output logic [1:0][WA-1:0]        o_val_addr,
-  input  logic [1:0]                i_val_rsp_valid,
-  input  logic [1:0][WB-1:0]        i_val_rsp_data,
-  input  logic [1:0][NSUB-1:0]      i_val_rsp_poison,
-  // tile bundle to the bitmap scheduler
-  output logic [TPC-1:0]            o_tile_valid,
-  output tile_t [TPC-1:0]           o_tile,
-  input  logic                      i_tile_ready,
-  // control
-  input  logic                      i_flush,
-  output logic                      o_idle,
-  output err_evt_t                  o_err
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  layer_t                        i_layer,
+    // weight jobs
+    input  logic                          i_job_valid,
+    output logic                          o_job_ready,
+    input  wsd_job_t                      i_job,
+    // scratchpad metadata port
+    output logic                          o_meta_valid,
+    input  logic                          i_meta_ready,
+    output logic     [  WA-1:0]           o_meta_addr,
+    input  logic                          i_meta_rsp_valid,
+    input  logic     [  WB-1:0]           i_meta_rsp_data,
+    input  logic     [NSUB-1:0]           i_meta_rsp_poison,
+    // scratchpad value ports (two words per cycle)
+    output logic     [     1:0]           o_val_valid,
+    input  logic     [     1:0]           i_val_ready,
+    output logic     [     1:0][  WA-1:0] o_val_addr,
+    input  logic     [     1:0]           i_val_rsp_valid,
+    input  logic     [     1:0][  WB-1:0] i_val_rsp_data,
+    input  logic     [     1:0][NSUB-1:0] i_val_rsp_poison,
+    // tile bundle to the bitmap scheduler
+    output logic     [ TPC-1:0]           o_tile_valid,
+    output tile_t    [ TPC-1:0]           o_tile,
+    input  logic                          i_tile_ready,
+    // control
+    input  logic                          i_flush,
+    output logic                          o_idle,
+    output err_evt_t                      o_err
 );
+
+  localparam int unsigned WBY = WB / 8;
+  localparam int unsigned WBYW = $clog2(WBY);
+  localparam int unsigned KS = kslice_cols(CFG);
+  localparam int unsigned HW = (WBY - 4 + 4 * KS + WBY - 1) / WBY;
+  localparam int unsigned CW = (WBY - 2 + 2 * KS + WBY - 1) / WBY;
+  localparam int unsigned TQ_DEPTH = 8;
+
+  // ------------------------------------------------------------ interconnect
+  logic                                           halt_r;
+  err_evt_t                                       err_r;
+  wsd_ferr_t                                      walk_err;
+  wsd_ferr_t                                      tdec_err;
+  wsd_ferr_t                                      first_err;
+  logic                                           ld_active;
+  logic                                           ld_req_valid;
+  logic                                           ld_req_ready;
+  wsd_ld_tag_t                                    ld_req_tag;
+  logic                                           ld_rsp_valid;
+  wsd_ld_tag_t                                    ld_rsp_tag;
+  logic        [                WB-1:0]           ld_rsp_data;
+  logic        [              NSUB-1:0]           ld_rsp_poison;
+  logic                                           seg_valid;
+  logic                                           seg_ready;
+  wsd_seg_t                                       seg;
+  logic                                           wb_valid;
+  wsd_wb_t                                        wb;
+  logic                                           mseg_valid;
+  wsd_seg_t                                       mseg;
+  logic        [                HW-1:0][  WB-1:0] mseg_hdr;
+  logic        [                HW-1:0][NSUB-1:0] mseg_hpois;
+  logic        [                CW-1:0][  WB-1:0] mseg_col;
+  logic        [                CW-1:0][NSUB-1:0] mseg_cpois;
+  logic        [              WBYW-3:0]           mseg_hoff;
+  logic        [              WBYW-2:0]           mseg_coff;
+  logic                                           mseg_pop;
+  logic                                           bnd_valid;
+  logic                                           bnd_ready;
+  wsd_bhdr_t                                      bnd_hdr;
+  logic        [               TPC-1:0]           bnd_vmask;
+  wsd_btile_t  [               TPC-1:0]           bnd_tiles;
+  logic        [               TPC-1:0]           tp_mask;
+  tile_t       [               TPC-1:0]           tp_tiles;
+  logic                                           tp_ready;
+  logic        [               TPC-1:0]           tq_valid;
+  logic        [$clog2(TQ_DEPTH+1)-1:0]           tq_count;
+  logic                                           walk_idle;
+  logic                                           meta_idle;
+  logic                                           tdec_idle;
+  logic                                           val_idle;
+
+  // ------------------------------------------------------------ cursor walker
+  ri_wsd_walker #(
+      .CFG(CFG)
+  ) u_walker (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_layer        (i_layer),
+      .i_flush        (i_flush),
+      .i_halt         (halt_r),
+      .i_job_valid    (i_job_valid),
+      .o_job_ready    (o_job_ready),
+      .i_job          (i_job),
+      .o_ld_active    (ld_active),
+      .o_ld_req_valid (ld_req_valid),
+      .i_ld_req_ready (ld_req_ready),
+      .o_ld_req_tag   (ld_req_tag),
+      .i_ld_rsp_valid (ld_rsp_valid),
+      .i_ld_rsp_tag   (ld_rsp_tag),
+      .i_ld_rsp_data  (ld_rsp_data),
+      .i_ld_rsp_poison(ld_rsp_poison),
+      .o_seg_valid    (seg_valid),
+      .i_seg_ready    (seg_ready),
+      .o_seg          (seg),
+      .i_wb_valid     (wb_valid),
+      .i_wb           (wb),
+      .o_err          (walk_err),
+      .o_idle         (walk_idle)
+  );
+
+  // ------------------------------------------------------------ metadata fetch
+  ri_wsd_meta #(
+      .CFG(CFG)
+  ) u_meta (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_layer          (i_layer),
+      .i_flush          (i_flush),
+      .i_halt           (halt_r),
+      .i_seg_valid      (seg_valid),
+      .o_seg_ready      (seg_ready),
+      .i_seg            (seg),
+      .i_ld_active      (ld_active),
+      .i_ld_req_valid   (ld_req_valid),
+      .o_ld_req_ready   (ld_req_ready),
+      .i_ld_req_tag     (ld_req_tag),
+      .o_ld_rsp_valid   (ld_rsp_valid),
+      .o_ld_rsp_tag     (ld_rsp_tag),
+      .o_ld_rsp_data    (ld_rsp_data),
+      .o_ld_rsp_poison  (ld_rsp_poison),
+      .o_meta_valid     (o_meta_valid),
+      .i_meta_ready     (i_meta_ready),
+      .o_meta_addr      (o_meta_addr),
+      .i_meta_rsp_valid (i_meta_rsp_valid),
+      .i_meta_rsp_data  (i_meta_rsp_data),
+      .i_meta_rsp_poison(i_meta_rsp_poison),
+      .o_mseg_valid     (mseg_valid),
+      .o_mseg           (mseg),
+      .o_mseg_hdr       (mseg_hdr),
+      .o_mseg_hpois     (mseg_hpois),
+      .o_mseg_col       (mseg_col),
+      .o_mseg_cpois     (mseg_cpois),
+      .o_mseg_hoff      (mseg_hoff),
+      .o_mseg_coff      (mseg_coff),
+      .i_mseg_pop       (mseg_pop),
+      .o_idle           (meta_idle)
+  );
+
+  // ------------------------------------------------------------ tile decoder
+  ri_wsd_tdec #(
+      .CFG(CFG)
+  ) u_tdec (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_layer     (i_layer),
+      .i_flush     (i_flush),
+      .i_halt      (halt_r),
+      .i_mseg_valid(mseg_valid),
+      .i_mseg      (mseg),
+      .i_mseg_hdr  (mseg_hdr),
+      .i_mseg_hpois(mseg_hpois),
+      .i_mseg_col  (mseg_col),
+      .i_mseg_cpois(mseg_cpois),
+      .i_mseg_hoff (mseg_hoff),
+      .i_mseg_coff (mseg_coff),
+      .o_mseg_pop  (mseg_pop),
+      .o_bnd_valid (bnd_valid),
+      .i_bnd_ready (bnd_ready),
+      .o_bnd_hdr   (bnd_hdr),
+      .o_bnd_vmask (bnd_vmask),
+      .o_bnd_tiles (bnd_tiles),
+      .o_wb_valid  (wb_valid),
+      .o_wb        (wb),
+      .o_err       (tdec_err),
+      .o_idle      (tdec_idle)
+  );
+
+  // ------------------------------------------------------------ value fetch
+  ri_wsd_val #(
+      .CFG(CFG)
+  ) u_val (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_layer         (i_layer),
+      .i_flush         (i_flush),
+      .i_halt          (halt_r),
+      .i_bnd_valid     (bnd_valid),
+      .o_bnd_ready     (bnd_ready),
+      .i_bnd_hdr       (bnd_hdr),
+      .i_bnd_vmask     (bnd_vmask),
+      .i_bnd_tiles     (bnd_tiles),
+      .o_val_valid     (o_val_valid),
+      .i_val_ready     (i_val_ready),
+      .o_val_addr      (o_val_addr),
+      .i_val_rsp_valid (i_val_rsp_valid),
+      .i_val_rsp_data  (i_val_rsp_data),
+      .i_val_rsp_poison(i_val_rsp_poison),
+      .o_tp_mask       (tp_mask),
+      .o_tp_tiles      (tp_tiles),
+      .i_tp_ready      (tp_ready),
+      .o_idle          (val_idle)
+  );
+
+  // ------------------------------------------------------------ tile queue
+  ri_wsd_tq #(
+      .TPC  (TPC),
+      .DEPTH(TQ_DEPTH)
+  ) u_tq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_mask (tp_mask),
+      .i_push_tiles(tp_tiles),
+      .o_push_ready(tp_ready),
+      .o_valid     (tq_valid),
+      .o_tiles     (o_tile),
+      .i_ready     (i_tile_ready && !halt_r),
+      .o_count     (tq_count)
+  );
+
+  // Nothing is delivered after a failed check.
+  assign o_tile_valid = halt_r ? '0 : tq_valid;
+
+  // ------------------------------------------------------------ first error and halt
+  // The tile decoder works on earlier segments than the walker, so its report wins.
+  assign first_err    = tdec_err.valid ? tdec_err : walk_err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      halt_r      <= 1'b0;
+      err_r.valid <= 1'b0;
+    end else begin
+      err_r.valid <= first_err.valid && !halt_r;
+      if (first_err.valid) begin
+        halt_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (first_err.valid && !halt_r) begin
+      err_r.cls  <= ERR_FORMAT;
+      err_r.src  <= SRC_WSD;
+      err_r.addr <= AXI_AW'(first_err.addr);
+      err_r.info <= {first_err.brow, first_err.tpos, first_err.check};
+    end
+  end
+
+  assign o_err  = err_r;
+
+  assign o_idle = walk_idle && meta_idle && tdec_idle && val_idle && (tq_count == '0);
+
+  // ------------------------------------------------------------ parameter checks
+  if (!cfg_check(CFG)) begin : g_cfg_check
+    $error("ri_wsd_top: unsupported configuration");
+  end
+  if (KS > 16 || (KS & (KS - 1)) != 0) begin : g_ks_check
+    $error("ri_wsd_top: tile columns per K-slice must be a power of two up to 16");
+  end
+
+`ifndef SYNTHESIS
+  a_tile_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((o_tile_valid & (o_tile_valid + 1'b1)) == '0))
+  else $error("ri_wsd_top: tile bundle not prefix-valid");
+  a_err_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid |=> !o_err.valid)
+  else $error("ri_wsd_top: error reported twice");
+  a_no_tile_after_err :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_r |-> o_tile_valid == '0)
+  else $error("ri_wsd_top: tile delivered after a failed check");
+  a_meta_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ld_active |-> !(mseg_valid && !mseg.null_seg))
+  else $error("ri_wsd_top: segment decoded during a base-table load");
+`endif
+
 endmodule

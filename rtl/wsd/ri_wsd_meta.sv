@@ -1,0 +1,343 @@
+// ri_wsd_meta: metadata fetch of the weight stream decoder. Each segment from the walker
+// takes one of NMB metadata buffers (reserved before any read is issued) and reads the
+// header words of its first min(KS, tiles left in the block row) tiles and the
+// column-index words of the tiles after its first one, up to the tile that ends the
+// segment; whole words are fetched once and every header or column index in them is
+// used. The buffers are filled in read order while earlier segments are decoded, so the
+// next segments' metadata is prefetched while the current one streams. A marker-only
+// segment reads nothing. While the walker loads a base table it owns the port; its reads
+// are tagged and their responses routed back to it.
+// Port: one word read per cycle, valid/ready, responses in order SPM_RD_LAT cycles after
+// acceptance with no backpressure; after i_flush the responses of earlier reads are
+// counted and dropped. Output: the oldest segment whose words have all arrived, held
+// until i_mseg_pop.
+module ri_wsd_meta
+  import ri_cfg_pkg::*;
+  import ri_pkg::*;
+  import ri_wsd_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned WB = CFG.WORD_BITS,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned WA = spm_waddr_w(CFG),
+    localparam int unsigned WBY = WB / 8,
+    localparam int unsigned WBYW = $clog2(WBY),
+    localparam int unsigned KS = kslice_cols(CFG),
+    localparam int unsigned HW = (WBY - 4 + 4 * KS + WBY - 1) / WBY,
+    localparam int unsigned CW = (WBY - 2 + 2 * KS + WBY - 1) / WBY
+) (
+    input  logic                             i_clk,              // clock
+    input  logic                             i_rst_n,            // synchronous reset, active low
+    /* verilator lint_off UNUSEDSIGNAL */  // header and column bases only
+    input  layer_t                           i_layer,            // layer of the running command
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             i_flush,            // drop buffers and tags
+    input  logic                             i_halt,             // stop issuing reads
+    // segments from the walker
+    input  logic                             i_seg_valid,        // segment offered
+    output logic                             o_seg_ready,        // a metadata buffer is free
+    input  wsd_seg_t                         i_seg,              // segment
+    // base-table load reads of the walker
+    input  logic                             i_ld_active,        // walker owns the port
+    input  logic                             i_ld_req_valid,     // load read offered
+    output logic                             o_ld_req_ready,     // load read accepted
+    input  wsd_ld_tag_t                      i_ld_req_tag,       // item address and kind
+    output logic                             o_ld_rsp_valid,     // load read returned
+    output wsd_ld_tag_t                      o_ld_rsp_tag,       // its tag
+    output logic        [  WB-1:0]           o_ld_rsp_data,      // word
+    output logic        [NSUB-1:0]           o_ld_rsp_poison,    // poison per sub-word
+    // scratchpad metadata port
+    output logic                             o_meta_valid,       // read request
+    input  logic                             i_meta_ready,       // request accepted
+    output logic        [  WA-1:0]           o_meta_addr,        // word address
+    input  logic                             i_meta_rsp_valid,   // read data returned
+    input  logic        [  WB-1:0]           i_meta_rsp_data,    // word
+    input  logic        [NSUB-1:0]           i_meta_rsp_poison,  // poison per sub-word
+    // segment with its metadata, to the tile decoder
+    output logic                             o_mseg_valid,       // oldest segment complete
+    output wsd_seg_t                         o_mseg,             // segment
+    output logic        [  HW-1:0][  WB-1:0] o_mseg_hdr,         // header words
+    output logic        [  HW-1:0][NSUB-1:0] o_mseg_hpois,       // their poison
+    output logic        [  CW-1:0][  WB-1:0] o_mseg_col,         // column-index words
+    output logic        [  CW-1:0][NSUB-1:0] o_mseg_cpois,       // their poison
+    output logic        [WBYW-3:0]           o_mseg_hoff,        // first header, dword in word 0
+    output logic        [WBYW-2:0]           o_mseg_coff,        // second tile's column, halfword
+    input  logic                             i_mseg_pop,         // tile decoder is done with it
+    // status
+    output logic                             o_idle              // no buffer held, no read out
+);
+
+  localparam int unsigned NMB = 4;  // metadata buffers
+  localparam int unsigned MBW = $clog2(NMB);
+  localparam int unsigned NWW = 3;  // word index within a buffer (HW + CW <= 7)
+  localparam int unsigned TAGQ = 8;  // reads outstanding
+  localparam int unsigned OUT_W = 5;
+
+  typedef struct packed {
+    logic           ld;    // load read of the walker
+    logic [MBW-1:0] slot;  // metadata buffer
+    logic [NWW-1:0] widx;  // word within the buffer: headers first, then columns
+    wsd_ld_tag_t    ltag;
+  } mtag_t;
+
+  // ------------------------------------------------------------ state
+  wsd_seg_t                                mb_seg_r                                        [NMB];
+  logic     [            WA-1:0]           mb_hw0_r                                        [NMB];
+  logic     [            WA-1:0]           mb_cw0_r                                        [NMB];
+  logic     [           NWW-1:0]           mb_nh_r                                         [NMB];
+  logic     [           NWW-1:0]           mb_nc_r                                         [NMB];
+  logic     [           NWW-1:0]           mb_got_r                                        [NMB];
+  logic     [          WBYW-3:0]           mb_hoff_r                                       [NMB];
+  logic     [          WBYW-2:0]           mb_coff_r                                       [NMB];
+  logic     [            HW-1:0][  WB-1:0] mb_hdr_r                                        [NMB];
+  logic     [            HW-1:0][NSUB-1:0] mb_hp_r                                         [NMB];
+  logic     [            CW-1:0][  WB-1:0] mb_col_r                                        [NMB];
+  logic     [            CW-1:0][NSUB-1:0] mb_cp_r                                         [NMB];
+  logic     [           MBW-1:0]           head_r;
+  logic     [           MBW-1:0]           tail_r;
+  logic     [           MBW-1:0]           iss_r;
+  logic     [             MBW:0]           cnt_r;
+  logic     [             MBW:0]           n_iss_r;  // buffers with reads still to issue
+  logic     [           NWW-1:0]           iss_w_r;
+  logic     [         OUT_W-1:0]           out_r;
+  logic     [         OUT_W-1:0]           drop_r;
+  logic                                    pend_r;  // request offered and not yet accepted
+
+  // ------------------------------------------------------------ combinational signals
+  logic                                    seg_acc;
+  logic     [        TIDX_W-1:0]           rowlen;
+  logic     [              KS:0]           seg_len;  // headers to read, 1..KS
+  logic     [              KS:0]           seg_ncol;  // column indices to read, 0..KS
+  /* verilator lint_off UNUSEDSIGNAL */  // bits above the scratchpad size wrap
+  logic     [        SPM_AW-1:0]           ha0;
+  logic     [        SPM_AW-1:0]           ca0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [          WBYW+5:0]           ha1_lo;
+  logic     [          WBYW+5:0]           ca1_lo;
+  logic     [           NWW-1:0]           nh_nxt;
+  logic     [           NWW-1:0]           nc_nxt;
+  logic     [           NWW-1:0]           iss_need;
+  logic                                    iss_adv;
+  logic                                    seg_req;
+  logic                                    seg_fire;
+  logic                                    ld_fire;
+  logic                                    port_fire;
+  logic     [            WA-1:0]           seg_addr;
+  logic                                    tagq_ready;
+  logic                                    tagq_valid;
+  mtag_t                                   tagq_in;
+  mtag_t                                   tagq_out;
+  /* verilator lint_off UNUSEDSIGNAL */  // ready/valid suffice; control queue without parity
+  logic     [$clog2(TAGQ+1)-1:0]           tagq_count;
+  logic                                    tagq_par;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                    rsp_keep;
+  logic                                    rsp_seg;
+  logic                                    pop;
+
+  // ------------------------------------------------------------ buffer allocation
+  assign o_seg_ready = (32'(cnt_r) < NMB);
+  assign seg_acc     = i_seg_valid && o_seg_ready;
+
+  // Read extent of a segment. Only the low address bits are added to the header and
+  // column counts, so the word counts come from short adders.
+  always_comb begin
+    rowlen   = i_seg.tile_end - i_seg.tile;
+    seg_len  = (rowlen > TIDX_W'(KS)) ? (KS + 1)'(KS) : (KS + 1)'(rowlen);
+    seg_ncol = (rowlen > TIDX_W'(KS)) ? (KS + 1)'(KS) : (KS + 1)'(rowlen - 1'b1);
+    ha0      = i_layer.wt_hdr_base + SPM_AW'({i_seg.tile, 2'b00});
+    ca0      = i_layer.wt_col_base + SPM_AW'({i_seg.tile, 1'b0}) + SPM_AW'(2);
+    ha1_lo   = (WBYW + 6)'(ha0[WBYW-1:0]) + (WBYW + 6)'({seg_len, 2'b00}) - (WBYW + 6)'(4);
+    ca1_lo   = (WBYW + 6)'(ca0[WBYW-1:0]) + (WBYW + 6)'({seg_ncol, 1'b0}) - (WBYW + 6)'(2);
+    nh_nxt   = NWW'(ha1_lo >> WBYW) + 1'b1;
+    nc_nxt   = (seg_ncol == '0) ? '0 : NWW'(ca1_lo >> WBYW) + 1'b1;
+    if (i_seg.null_seg) begin
+      nh_nxt = '0;
+      nc_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seg_acc) begin
+      mb_seg_r[tail_r]  <= i_seg;
+      mb_hw0_r[tail_r]  <= ha0[WA+WBYW-1:WBYW];
+      mb_cw0_r[tail_r]  <= ca0[WA+WBYW-1:WBYW];
+      mb_nh_r[tail_r]   <= nh_nxt;
+      mb_nc_r[tail_r]   <= nc_nxt;
+      mb_hoff_r[tail_r] <= ha0[WBYW-1:2];
+      mb_coff_r[tail_r] <= ca0[WBYW-1:1];
+    end
+  end
+
+  // ------------------------------------------------------------ read issue
+  assign iss_need = mb_nh_r[iss_r] + mb_nc_r[iss_r];
+  // After a failed check no new read starts; a read already offered stays offered.
+  assign seg_req = !i_ld_active && (!i_halt || pend_r) && (n_iss_r != '0) &&
+      (iss_need != '0) && tagq_ready;
+  assign seg_addr = (iss_w_r < mb_nh_r[iss_r]) ? mb_hw0_r[iss_r] + WA'(iss_w_r) :
+      mb_cw0_r[iss_r] + WA'(iss_w_r - mb_nh_r[iss_r]);
+  assign o_meta_valid = i_ld_active ? (i_ld_req_valid && tagq_ready) : seg_req;
+  assign o_meta_addr = i_ld_active ? i_ld_req_tag.addr[WA+WBYW-1:WBYW] : seg_addr;
+  assign o_ld_req_ready = i_ld_active && i_meta_ready && tagq_ready;
+  assign seg_fire = seg_req && i_meta_ready;
+  assign ld_fire = i_ld_active && i_ld_req_valid && tagq_ready && i_meta_ready;
+  assign port_fire = seg_fire || ld_fire;
+  // A buffer is done issuing after its last word, or at once when it needs none.
+  assign iss_adv = (n_iss_r != '0) &&
+      ((iss_need == '0) || (seg_fire && (iss_w_r == iss_need - 1'b1)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      iss_r   <= '0;
+      iss_w_r <= '0;
+    end else if (iss_adv) begin
+      iss_r   <= iss_r + 1'b1;
+      iss_w_r <= '0;
+    end else if (seg_fire) begin
+      iss_w_r <= iss_w_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pend_r <= 1'b0;
+    end else begin
+      pend_r <= o_meta_valid && !i_meta_ready;
+    end
+  end
+
+  always_comb begin
+    tagq_in      = '0;
+    tagq_in.ld   = i_ld_active;
+    tagq_in.slot = iss_r;
+    tagq_in.widx = iss_w_r;
+    tagq_in.ltag = i_ld_req_tag;
+  end
+
+  ri_fifo #(
+      .WIDTH($bits(mtag_t)),
+      .DEPTH(TAGQ)
+  ) u_tagq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(port_fire),
+      .o_push_ready(tagq_ready),
+      .i_push_data (tagq_in),
+      .o_pop_valid (tagq_valid),
+      .i_pop_ready (rsp_keep),
+      .o_pop_data  (tagq_out),
+      .o_count     (tagq_count),
+      .o_parity_err(tagq_par)
+  );
+
+  // ------------------------------------------------------------ responses
+  // Responses to reads issued before a flush are counted off and dropped.
+  assign rsp_keep = i_meta_rsp_valid && (drop_r == '0);
+  assign rsp_seg  = rsp_keep && !tagq_out.ld;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_r  <= '0;
+      drop_r <= '0;
+    end else begin
+      // A read accepted in the flush cycle is outstanding like the earlier ones.
+      out_r <= out_r + OUT_W'(port_fire) - OUT_W'(i_meta_rsp_valid);
+      if (i_flush) begin
+        drop_r <= out_r + OUT_W'(port_fire) - OUT_W'(i_meta_rsp_valid);
+      end else if (i_meta_rsp_valid && drop_r != '0) begin
+        drop_r <= drop_r - 1'b1;
+      end
+    end
+  end
+
+  assign o_ld_rsp_valid  = rsp_keep && tagq_out.ld && !i_flush;
+  assign o_ld_rsp_tag    = tagq_out.ltag;
+  assign o_ld_rsp_data   = i_meta_rsp_data;
+  assign o_ld_rsp_poison = i_meta_rsp_poison;
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_seg) begin
+      if (tagq_out.widx < mb_nh_r[tagq_out.slot]) begin
+        mb_hdr_r[tagq_out.slot][tagq_out.widx] <= i_meta_rsp_data;
+        mb_hp_r[tagq_out.slot][tagq_out.widx]  <= i_meta_rsp_poison;
+      end else begin
+        mb_col_r[tagq_out.slot][tagq_out.widx-mb_nh_r[tagq_out.slot]] <= i_meta_rsp_data;
+        mb_cp_r[tagq_out.slot][tagq_out.widx-mb_nh_r[tagq_out.slot]]  <= i_meta_rsp_poison;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NMB; s++) begin
+      if (seg_acc && tail_r == MBW'(s)) begin
+        mb_got_r[s] <= '0;
+      end else if (rsp_seg && tagq_out.slot == MBW'(s)) begin
+        mb_got_r[s] <= mb_got_r[s] + 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------ ring pointers
+  assign pop = i_mseg_pop && o_mseg_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      head_r  <= '0;
+      tail_r  <= '0;
+      cnt_r   <= '0;
+      n_iss_r <= '0;
+    end else begin
+      if (seg_acc) begin
+        tail_r <= tail_r + 1'b1;
+      end
+      if (pop) begin
+        head_r <= head_r + 1'b1;
+      end
+      cnt_r   <= cnt_r + (MBW + 1)'(seg_acc) - (MBW + 1)'(pop);
+      n_iss_r <= n_iss_r + (MBW + 1)'(seg_acc) - (MBW + 1)'(iss_adv);
+    end
+  end
+
+  // ------------------------------------------------------------ output
+  // The head buffer is complete when it issued all its reads and all have returned.
+  assign o_mseg_valid = (cnt_r != '0) && (n_iss_r < cnt_r) &&
+      (mb_got_r[head_r] == mb_nh_r[head_r] + mb_nc_r[head_r]);
+  assign o_mseg = mb_seg_r[head_r];
+  assign o_mseg_hdr = mb_hdr_r[head_r];
+  assign o_mseg_hpois = mb_hp_r[head_r];
+  assign o_mseg_col = mb_col_r[head_r];
+  assign o_mseg_cpois = mb_cp_r[head_r];
+  assign o_mseg_hoff = mb_hoff_r[head_r];
+  assign o_mseg_coff = mb_coff_r[head_r];
+
+  assign o_idle = (cnt_r == '0) && (out_r == '0);
+
+  // ------------------------------------------------------------ parameter checks
+  if (HW + CW >= (1 << NWW)) begin : g_words_check
+    $error("ri_wsd_meta: metadata words per segment exceed the word index");
+  end
+  if (WBY < 8) begin : g_word_check
+    $error("ri_wsd_meta: scratchpad word below 64 bits");
+  end
+
+`ifndef SYNTHESIS
+  a_tag_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_keep |-> tagq_valid)
+  else $error("ri_wsd_meta: response without an outstanding read");
+  a_words_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_acc |->
+      (32'(nh_nxt) <= HW && 32'(nc_nxt) <= CW))
+  else $error("ri_wsd_meta: segment needs more metadata words than a buffer holds");
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (o_meta_valid && !i_meta_ready) |=> (o_meta_valid && $stable(
+      o_meta_addr
+  )))
+  else $error("ri_wsd_meta: metadata request withdrawn or changed");
+  a_out_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_r) <= TAGQ + 4)
+  else $error("ri_wsd_meta: outstanding read count out of range");
+`endif
+
+endmodule

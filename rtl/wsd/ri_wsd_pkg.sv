@@ -1,0 +1,90 @@
+// ri_wsd_pkg: types local to the weight stream decoder (rtl/wsd). The segment descriptor
+// passed from the cursor walker to the metadata fetcher and the tile decoder, the cursor
+// write-back, the tile descriptors of a bundle passed from the tile decoder to the value
+// stage, the read tags of the base-table load and the format-check report. Widths are
+// the largest of any configuration (tile index and value offset 20 bits as the
+// descriptor fields, entries 8 bits as tile_t). No logic.
+package ri_wsd_pkg;
+  import ri_cfg_pkg::*;
+
+  localparam int unsigned TIDX_W = 20;  // tile index (wt_tiles field width)
+  localparam int unsigned VOFF_W = 20;  // value byte offset (wt_val_bytes field width)
+  localparam int unsigned COL_W = 16;  // stored column index
+  localparam int unsigned ENT_W = 8;  // pass entry (tile_t.entry)
+  localparam int unsigned BROW_W = 16;  // absolute block row (err_info[31:16])
+  localparam int unsigned TPOS_W = 12;  // tile position in the block row (err_info[15:4])
+  localparam int unsigned VWIN_BYTES = 32;  // value bytes per bundle (one dense BF16 tile)
+  localparam int unsigned BOFF_W = 6;  // byte offset / byte count within a bundle
+
+  // One (block row, K-slice) segment with at least one tile, or a marker-only segment
+  // (null_seg) that carries the end markers of a job whose last segment is empty.
+  typedef struct packed {
+    logic              null_seg;   // no tile: deliver one count-0 tile with the markers
+    logic [ENT_W-1:0]  entry;      // pass entry = accumulator entry
+    logic [BROW_W-1:0] brow;       // absolute block row (error reports)
+    logic [TIDX_W-1:0] tile;       // cursor: first tile of the segment
+    logic [TIDX_W-1:0] tile_row0;  // first tile of the block row (error reports)
+    logic [TIDX_W-1:0] tile_end;   // first tile of the next block row
+    logic [VOFF_W-1:0] voff;       // cursor: value offset of the segment's first tile
+    logic [VOFF_W-1:0] voff_end;   // value offset of the next block row
+    logic [COL_W-1:0]  ncol;       // cursor: column index of the segment's first tile
+    logic [15:0]       kc0;        // first tile column of the K-slice
+    logic              job_last;   // entry br_hi of the job: markers on its last tile
+    logic              pg_last;
+    logic              buf_id;
+    logic              bank;
+    logic              epoch;      // pixel-group epoch of the cursor read
+  } wsd_seg_t;
+
+  // Cursor after a segment, written back to the working cursor table.
+  typedef struct packed {
+    logic [ENT_W-1:0]  entry;
+    logic [TIDX_W-1:0] tile;   // first tile not yet streamed
+    logic [VOFF_W-1:0] voff;   // its value offset
+    logic [COL_W-1:0]  ncol;   // its column index (the column that ended the segment)
+    logic              epoch;  // epoch of the segment; a stale epoch does not validate
+  } wsd_wb_t;
+
+  // One tile of a bundle, before its values are attached.
+  typedef struct packed {
+    logic [15:0]       pattern;
+    logic [4:0]        count;
+    logic [3:0]        tcol;
+    logic [ENT_W-1:0]  entry;
+    logic              seg_last;
+    logic              job_last;
+    logic              pg_last;
+    logic              buf_id;
+    logic              bank;
+    logic [BOFF_W-1:0] boff;      // first value byte within the bundle's value window
+  } wsd_btile_t;
+
+  // Bundle: consecutive tiles of one segment whose values fit one value window.
+  typedef struct packed {
+    logic [SPM_AW-1:0] addr;    // scratchpad byte address of the first value byte
+    logic [BOFF_W:0]   nbytes;  // value bytes, 0..VWIN_BYTES
+  } wsd_bhdr_t;
+
+  // Metadata read tag of the base-table load (pointer halves and first column indices).
+  typedef enum logic [1:0] {
+    LD_PTR_TILE = 2'd0,  // pointer bytes 0-3: tile index
+    LD_PTR_VOFF = 2'd1,  // pointer bytes 4-7: value offset
+    LD_COL0     = 2'd2   // first column index of a block row
+  } wsd_ld_kind_e;
+
+  typedef struct packed {
+    logic [1:0]        kind;   // wsd_ld_kind_e
+    logic [ENT_W:0]    index;  // pointer index 0..entries, or pass entry
+    logic [SPM_AW-1:0] addr;   // scratchpad byte address of the item
+  } wsd_ld_tag_t;
+
+  // Format-check report of one sub-unit (valid for one cycle).
+  typedef struct packed {
+    logic              valid;
+    logic [3:0]        check;  // fmt_check_e
+    logic [BROW_W-1:0] brow;
+    logic [TPOS_W-1:0] tpos;
+    logic [SPM_AW-1:0] addr;
+  } wsd_ferr_t;
+
+endpackage

@@ -1,0 +1,361 @@
+// ri_wsd_tdec: tile decoder of the weight stream decoder. Walks the tiles of the head
+// segment (metadata complete in its buffer), up to TPC tiles per cycle, and emits them
+// as bundles: consecutive tiles of one segment whose value bytes fit one value window
+// (VWIN_BYTES). Position i of the segment is tile (cursor tile + i); it belongs to the
+// segment while it exists in the block row and its column is below kc0 + KS (position 0
+// always does). TPC + 1 positions are examined per cycle so the tile that ends the
+// segment is seen together with the segment's last tile, which then carries seg_last
+// (and the job's markers when the segment is the job's last). Checks per tile, in this
+// order: POISON (header or column word), POPCOUNT, ZERO_COUNT, COL_RANGE, COL_ORDER,
+// VAL_BYTES (last tile of the block row); the column that ends a segment is checked for
+// POISON and COL_RANGE. A failing tile is not delivered, the tiles before it are; the
+// report goes out in the same cycle and the top halts the decoder. At the end of a
+// segment the cursor {next tile, value offset, its column} is written back.
+// Handshakes: segment in by valid (held by the metadata buffer) and pop; bundles out by
+// valid/ready. Latency: combinational from the head buffer to the bundle.
+module ri_wsd_tdec
+  import ri_cfg_pkg::*;
+  import ri_pkg::*;
+  import ri_wsd_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned WB = CFG.WORD_BITS,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned WBY = WB / 8,
+    localparam int unsigned WBYW = $clog2(WBY),
+    localparam int unsigned KS = kslice_cols(CFG),
+    localparam int unsigned HW = (WBY - 4 + 4 * KS + WBY - 1) / WBY,
+    localparam int unsigned CW = (WBY - 2 + 2 * KS + WBY - 1) / WBY,
+    localparam int unsigned TPC = CFG.WSD_TPC
+) (
+    input  logic                            i_clk,         // clock
+    input  logic                            i_rst_n,       // synchronous reset, active low
+    /* verilator lint_off UNUSEDSIGNAL */  // bases, kc_total and dtype only
+    input  layer_t                          i_layer,       // layer of the running command
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            i_flush,       // restart at a segment start
+    input  logic                            i_halt,        // a check failed: stop
+    // head segment and its metadata
+    input  logic                            i_mseg_valid,  // metadata complete
+    input  wsd_seg_t                        i_mseg,        // segment
+    input  logic       [  HW-1:0][  WB-1:0] i_mseg_hdr,    // header words
+    input  logic       [  HW-1:0][NSUB-1:0] i_mseg_hpois,  // their poison
+    input  logic       [  CW-1:0][  WB-1:0] i_mseg_col,    // column-index words
+    input  logic       [  CW-1:0][NSUB-1:0] i_mseg_cpois,  // their poison
+    input  logic       [WBYW-3:0]           i_mseg_hoff,   // first header, dword in word 0
+    input  logic       [WBYW-2:0]           i_mseg_coff,   // second tile's column, halfword
+    output logic                            o_mseg_pop,    // segment done
+    // bundles to the value stage
+    output logic                            o_bnd_valid,   // bundle available
+    input  logic                            i_bnd_ready,   // bundle taken
+    output wsd_bhdr_t                       o_bnd_hdr,     // value bytes of the bundle
+    output logic       [ TPC-1:0]           o_bnd_vmask,   // valid tiles, a prefix
+    output wsd_btile_t [ TPC-1:0]           o_bnd_tiles,   // tiles
+    // cursor write-back to the walker
+    output logic                            o_wb_valid,    // segment ended
+    output wsd_wb_t                         o_wb,          // cursor after the segment
+    // status
+    output wsd_ferr_t                       o_err,         // failed check (one cycle)
+    output logic                            o_idle         // at a segment start
+);
+
+  localparam int unsigned NP = TPC + 1;  // positions examined per cycle
+  localparam int unsigned HDW = HW * WB / 32;  // header dwords in a buffer
+  localparam int unsigned CHW = CW * WB / 16;  // column halfwords in a buffer
+  localparam int unsigned PW = $clog2(KS + NP + 1);  // segment position
+  localparam int unsigned BSW = 9;  // byte sums within a cycle
+  localparam int unsigned RELW = 11;  // value bytes consumed in a segment
+
+  // ------------------------------------------------------------ state
+  logic [    PW-1:0]            i0_r;  // position of the first tile not yet delivered
+  logic [  RELW-1:0]            rel_r;  // value bytes of the delivered tiles of the segment
+  logic [ COL_W-1:0]            pcol_r;  // column of the last delivered tile
+
+  // ------------------------------------------------------------ per position
+  logic [    NP-1:0][   PW-1:0] pos;
+  logic [    NP-1:0][     31:0] hdr;
+  logic [    NP-1:0]            hpois;
+  logic [    NP-1:0][COL_W-1:0] col;
+  logic [    NP-1:0]            cpois;
+  logic [    NP-1:0][      4:0] pc;
+  logic [    NP-1:0][      5:0] nbytes;
+  logic [    NP-1:0]            ex;
+  logic [    NP-1:0]            hv;
+  logic [    NP-1:0]            inseg;
+  logic [    NP-1:0][      3:0] terr;  // check failed by the tile at the position
+  logic [    NP-1:0][      3:0] xerr;  // check failed by the column ending the segment
+  logic [    NP-1:0]            terr_hdr;  // the failing item is the header
+  logic [      NP:0][  BSW-1:0] bsum;
+  logic [    NP-1:0]            stop;
+  logic [TIDX_W-1:0]            rowlen;
+  logic [VOFF_W-1:0]            vrem;
+  logic [      16:0]            kc_end;
+  logic [    NP-1:0][COL_W-1:0] prevcol;
+
+  // ------------------------------------------------------------ decision
+  logic [    PW-1:0]            n;  // tiles delivered this cycle
+  logic                         seg_end;
+  logic                         err;
+  logic [       3:0]            err_chk;
+  logic                         err_hdr;
+  logic                         fire;
+  logic [    PW-1:0]            pos_n;
+  logic [ COL_W-1:0]            col_n;
+  logic [   BSW-1:0]            bsum_n;
+
+  assign rowlen = i_mseg.tile_end - i_mseg.tile;
+  // Value bytes the block row has left before this cycle's tiles; computed beside the
+  // header selects so the VAL_BYTES check is only an equality with a byte prefix sum.
+  assign vrem = i_mseg.voff_end - i_mseg.voff - VOFF_W'(rel_r);
+  assign kc_end = {1'b0, i_mseg.kc0} + 17'(KS);
+
+  // Metadata of each examined position. Header dword and column halfword indices are
+  // relative to the first word read for the segment.
+  for (genvar k = 0; k < NP; k++) begin : g_pos
+    logic [PW+WBYW-1:0] hidx;
+    logic [PW+WBYW-1:0] cidx;
+    logic [       15:0] cnt16;
+
+    assign pos[k] = i0_r + PW'(k);
+    assign hidx   = (PW + WBYW)'(i_mseg_hoff) + (PW + WBYW)'(pos[k]);
+    assign cidx   = (PW + WBYW)'(i_mseg_coff) + (PW + WBYW)'(pos[k]) - 1'b1;
+
+    always_comb begin
+      hdr[k]   = '0;
+      hpois[k] = 1'b0;
+      for (int d = 0; d < HDW; d++) begin
+        if (32'(hidx) == d) begin
+          hdr[k]   = i_mseg_hdr[d/(WB/32)][32*(d%(WB/32))+:32];
+          hpois[k] = i_mseg_hpois[d/(WB/32)][(d%(WB/32))/2];
+        end
+      end
+    end
+
+    always_comb begin
+      col[k]   = i_mseg.ncol;
+      cpois[k] = 1'b0;
+      if (pos[k] != '0) begin
+        col[k] = '0;
+        for (int h = 0; h < CHW; h++) begin
+          if (32'(cidx) == h) begin
+            col[k]   = i_mseg_col[h/(WB/16)][16*(h%(WB/16))+:16];
+            cpois[k] = i_mseg_cpois[h/(WB/16)][(h%(WB/16))/4];
+          end
+        end
+      end
+    end
+
+    ri_popcount #(
+        .WIDTH(16)
+    ) u_pc (
+        .i_data (hdr[k][15:0]),
+        .o_count(pc[k])
+    );
+
+    assign cnt16      = hdr[k][31:16];
+    assign nbytes[k]  = (i_layer.dtype == DT_BF16) ? {cnt16[4:0], 1'b0} : {1'b0, cnt16[4:0]};
+    assign ex[k]      = (TIDX_W'(pos[k]) < rowlen);
+    assign hv[k]      = ex[k] && (32'(pos[k]) < KS);
+    assign inseg[k]   = ex[k] && ((pos[k] == '0) || ({1'b0, col[k]} < kc_end));
+    assign prevcol[k] = (k == 0) ? pcol_r : col[(k>0)?k-1 : 0];
+
+    // Tile checks, first failing check reported.
+    always_comb begin
+      logic last_in_row;
+      last_in_row = (TIDX_W'(pos[k]) == rowlen - 1'b1);
+      terr[k]     = FMT_NONE;
+      terr_hdr[k] = 1'b0;
+      if (!hv[k]) begin
+        // Position KS inside the K-slice: its column cannot be above the previous one.
+        if (cpois[k]) terr[k] = FMT_POISON;
+        else if (col[k] >= i_layer.kc_total) terr[k] = FMT_COL_RANGE;
+        else terr[k] = FMT_COL_ORDER;
+      end else if (hpois[k]) begin
+        terr[k]     = FMT_POISON;
+        terr_hdr[k] = 1'b1;
+      end else if (pos[k] != '0 && cpois[k]) begin
+        terr[k] = FMT_POISON;
+      end else if (5'(pc[k]) != 5'(cnt16) || cnt16[15:5] != '0) begin
+        terr[k]     = FMT_POPCOUNT;
+        terr_hdr[k] = 1'b1;
+      end else if (cnt16 == '0) begin
+        terr[k]     = FMT_ZERO_COUNT;
+        terr_hdr[k] = 1'b1;
+      end else if (col[k] >= i_layer.kc_total) begin
+        terr[k] = FMT_COL_RANGE;
+      end else if (pos[k] != '0 && col[k] <= prevcol[k]) begin
+        terr[k] = FMT_COL_ORDER;
+      end else if (last_in_row && (VOFF_W'(bsum[k+1]) != vrem)) begin
+        terr[k]     = FMT_VAL_BYTES;
+        terr_hdr[k] = 1'b1;
+      end
+    end
+
+    // Checks of the column that ends the segment (a tile of a later K-slice).
+    always_comb begin
+      xerr[k] = FMT_NONE;
+      if (ex[k] && !inseg[k]) begin
+        if (cpois[k]) xerr[k] = FMT_POISON;
+        else if (col[k] >= i_layer.kc_total) xerr[k] = FMT_COL_RANGE;
+      end
+    end
+  end
+
+  // Value bytes before each position in this cycle.
+  assign bsum[0] = '0;
+  for (genvar k = 0; k < NP; k++) begin : g_bsum
+    assign bsum[k+1] = bsum[k] + BSW'(nbytes[k]);
+  end
+
+  // A position stops the bundle when it ends the segment, fails a check, is the
+  // look-ahead position, or its values overflow the value window.
+  always_comb begin
+    for (int k = 0; k < NP; k++) begin
+      stop[k] = !inseg[k] || (terr[k] != FMT_NONE) || (k == TPC) || (bsum[k+1] > BSW'(VWIN_BYTES));
+    end
+  end
+
+  always_comb begin
+    n = PW'(TPC);
+    for (int k = NP - 1; k >= 0; k--) begin
+      if (stop[k]) begin
+        n = PW'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    pos_n   = '0;
+    col_n   = '0;
+    bsum_n  = '0;
+    seg_end = 1'b0;
+    err_chk = FMT_NONE;
+    err_hdr = 1'b0;
+    for (int k = 0; k < NP; k++) begin
+      if (n == PW'(k)) begin
+        pos_n   = pos[k];
+        col_n   = col[k];
+        bsum_n  = bsum[k];
+        seg_end = !inseg[k];
+        if (!inseg[k]) begin
+          err_chk = xerr[k];
+        end else if (k < TPC) begin
+          err_chk = terr[k];
+          err_hdr = terr_hdr[k];
+        end
+      end
+    end
+  end
+
+  assign err         = (err_chk != FMT_NONE);
+  assign fire        = i_mseg_valid && !i_halt && i_bnd_ready;
+
+  // ------------------------------------------------------------ outputs
+  assign o_bnd_valid = i_mseg_valid && !i_halt && (i_mseg.null_seg || n != '0);
+  assign o_mseg_pop  = fire && (i_mseg.null_seg || (seg_end && !err));
+
+  always_comb begin
+    o_bnd_hdr.addr   = i_layer.wt_val_base + SPM_AW'(i_mseg.voff) + SPM_AW'(rel_r);
+    o_bnd_hdr.nbytes = i_mseg.null_seg ? '0 : (BOFF_W + 1)'(bsum_n);
+    for (int k = 0; k < TPC; k++) begin
+      logic last;
+      last                    = seg_end && (n == PW'(k + 1));
+      o_bnd_vmask[k]          = (PW'(k) < n);
+      o_bnd_tiles[k].pattern  = hdr[k][15:0];
+      o_bnd_tiles[k].count    = hdr[k][20:16];
+      o_bnd_tiles[k].tcol     = col[k][3:0] - i_mseg.kc0[3:0];
+      o_bnd_tiles[k].entry    = i_mseg.entry;
+      o_bnd_tiles[k].seg_last = last;
+      o_bnd_tiles[k].job_last = last && i_mseg.job_last;
+      o_bnd_tiles[k].pg_last  = last && i_mseg.job_last && i_mseg.pg_last;
+      o_bnd_tiles[k].buf_id   = i_mseg.buf_id;
+      o_bnd_tiles[k].bank     = i_mseg.bank;
+      o_bnd_tiles[k].boff     = BOFF_W'(bsum[k]);
+    end
+    // Marker-only tile of a job whose last segment is empty.
+    if (i_mseg.null_seg) begin
+      o_bnd_vmask             = '0;
+      o_bnd_vmask[0]          = 1'b1;
+      o_bnd_tiles[0]          = '0;
+      o_bnd_tiles[0].entry    = i_mseg.entry;
+      o_bnd_tiles[0].seg_last = 1'b1;
+      o_bnd_tiles[0].job_last = 1'b1;
+      o_bnd_tiles[0].pg_last  = i_mseg.pg_last;
+      o_bnd_tiles[0].buf_id   = i_mseg.buf_id;
+      o_bnd_tiles[0].bank     = i_mseg.bank;
+    end
+  end
+
+  assign o_wb_valid = fire && !i_mseg.null_seg && seg_end && !err;
+  always_comb begin
+    o_wb.entry = i_mseg.entry;
+    o_wb.tile  = i_mseg.tile + TIDX_W'(pos_n);
+    o_wb.voff  = i_mseg.voff + VOFF_W'(rel_r) + VOFF_W'(bsum_n);
+    o_wb.ncol  = col_n;
+    o_wb.epoch = i_mseg.epoch;
+  end
+
+  always_comb begin
+    logic [TIDX_W-1:0] tidx;
+    tidx = i_mseg.tile + TIDX_W'(pos_n);
+    o_err = '0;
+    o_err.valid = fire && !i_mseg.null_seg && err;
+    o_err.check = err_chk;
+    o_err.brow = i_mseg.brow;
+    o_err.tpos = TPOS_W'(tidx - i_mseg.tile_row0);
+    o_err.addr   = err_hdr ? i_layer.wt_hdr_base + SPM_AW'({tidx, 2'b00}) :
+        i_layer.wt_col_base + SPM_AW'({tidx, 1'b0});
+  end
+
+  // ------------------------------------------------------------ position state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      i0_r  <= '0;
+      rel_r <= '0;
+    end else if (fire && !i_mseg.null_seg && !err) begin
+      i0_r  <= seg_end ? '0 : i0_r + n;
+      rel_r <= seg_end ? '0 : rel_r + RELW'(bsum_n);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fire && n != '0) begin
+      pcol_r <= prevcol[0];
+      for (int k = 0; k < TPC; k++) begin
+        if (n == PW'(k + 1)) begin
+          pcol_r <= col[k];
+        end
+      end
+    end
+  end
+
+  assign o_idle = (i0_r == '0);
+
+  // ------------------------------------------------------------ parameter checks
+  if (KS > 16) begin : g_ks_check
+    $error("ri_wsd_tdec: K-slice wider than tile_t.tcol");
+  end
+  if (TPC < 1 || TPC > 4) begin : g_tpc_check
+    $error("ri_wsd_tdec: WSD_TPC must be 1..4");
+  end
+
+`ifndef SYNTHESIS
+  a_pos0_in_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_mseg_valid && !i_mseg.null_seg) |-> inseg[0])
+  else $error("ri_wsd_tdec: segment position outside the segment");
+  a_bundle_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bnd_valid |->
+      32'(o_bnd_hdr.nbytes) <= VWIN_BYTES)
+  else $error("ri_wsd_tdec: bundle exceeds the value window");
+  a_vmask_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bnd_valid |->
+      ((o_bnd_vmask & (o_bnd_vmask + 1'b1)) == '0))
+  else $error("ri_wsd_tdec: bundle tiles not a prefix");
+  a_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (fire && !i_mseg.null_seg && !err) |-> (n != '0))
+  else $error("ri_wsd_tdec: no tile delivered without an error");
+`endif
+
+endmodule

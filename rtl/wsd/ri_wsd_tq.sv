@@ -1,0 +1,98 @@
+// ri_wsd_tq: tile queue of the weight stream decoder. A circular buffer of DEPTH tiles
+// with up to TPC tiles pushed and up to TPC popped per cycle, in order. Push: a prefix
+// mask, taken only while o_push_ready (room for TPC tiles). Pop: o_valid shows the
+// oldest min(held, TPC) tiles as a prefix; i_ready takes every valid tile.
+// i_flush empties the queue. Latency: push to pop one cycle.
+module ri_wsd_tq
+  import ri_cfg_pkg::*;
+  import ri_pkg::*;
+#(
+    parameter  int unsigned TPC   = 4,
+    parameter  int unsigned DEPTH = 8,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic              i_clk,         // clock
+    input  logic              i_rst_n,       // synchronous reset, active low
+    input  logic              i_flush,       // drop every tile
+    // push side
+    input  logic  [  TPC-1:0] i_push_mask,   // tiles pushed, a prefix
+    input  tile_t [  TPC-1:0] i_push_tiles,  // tiles
+    output logic              o_push_ready,  // room for TPC tiles
+    // pop side
+    output logic  [  TPC-1:0] o_valid,       // oldest tiles, a prefix
+    output tile_t [  TPC-1:0] o_tiles,       // tiles
+    input  logic              i_ready,       // every valid tile is taken
+    // status
+    output logic  [CNT_W-1:0] o_count        // tiles held
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  tile_t             mem_r    [DEPTH];
+  logic  [PTR_W-1:0] rd_ptr_r;
+  logic  [PTR_W-1:0] wr_ptr_r;
+  logic  [CNT_W-1:0] count_r;
+  logic  [CNT_W-1:0] n_push;
+  logic  [CNT_W-1:0] n_pop;
+
+  assign o_push_ready = (32'(count_r) + TPC <= DEPTH);
+
+  always_comb begin
+    n_push = '0;
+    n_pop  = '0;
+    for (int k = 0; k < TPC; k++) begin
+      n_push = n_push + CNT_W'(i_push_mask[k] && o_push_ready);
+      n_pop  = n_pop + CNT_W'(o_valid[k] && i_ready);
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < TPC; k++) begin
+      o_valid[k] = (32'(count_r) > k);
+      o_tiles[k] = mem_r[rd_ptr_r+PTR_W'(k)];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rd_ptr_r <= '0;
+      wr_ptr_r <= '0;
+      count_r  <= '0;
+    end else begin
+      rd_ptr_r <= rd_ptr_r + PTR_W'(n_pop);
+      wr_ptr_r <= wr_ptr_r + PTR_W'(n_push);
+      count_r  <= count_r + n_push - n_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < TPC; k++) begin
+      if (i_push_mask[k] && o_push_ready && !i_flush) begin
+        mem_r[wr_ptr_r+PTR_W'(k)] <= i_push_tiles[k];
+      end
+    end
+  end
+
+  assign o_count = count_r;
+
+  // ------------------------------------------------------------ parameter checks
+  if ((DEPTH & (DEPTH - 1)) != 0 || DEPTH < 2 * TPC) begin : g_depth_check
+    $error("ri_wsd_tq: DEPTH must be a power of two of at least 2 * TPC");
+  end
+
+`ifndef SYNTHESIS
+  a_push_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((i_push_mask & (i_push_mask + 1'b1)) == '0))
+  else $error("ri_wsd_tq: pushed tiles not a prefix");
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH)
+  else $error("ri_wsd_tq: count beyond depth");
+  a_pop_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid[0] |-> !$isunknown(
+      o_tiles[0].count
+  ))
+  else $error("ri_wsd_tq: popped tile unknown");
+`endif
+
+endmodule

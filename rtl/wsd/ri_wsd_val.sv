@@ -1,0 +1,366 @@
+// ri_wsd_val: value fetch and realignment of the weight stream decoder. Each bundle takes
+// one of NBQ slots (reserved before its reads are issued) that holds its tile
+// descriptors and the NVW value words covering its bytes. Word w of a bundle goes to
+// value port (w mod 2), so both ports read in parallel (two words, 2 * WORD_BITS / 8
+// bytes per cycle); each port keeps its requests in order and its own tag queue.
+// When the oldest slot has all its words, the window stage shifts them to the bundle's
+// first value byte (VWIN_BYTES bytes with one poison bit per byte from its 64-bit
+// sub-word); the next stage cuts each tile's values out of the window (value j = j-th
+// non-zero, INT8 one byte, BF16 two bytes little-endian) and ORs the poison of its bytes
+// into tile.poison, then pushes the tiles to the tile queue.
+// Ports: requests valid/ready, responses in order SPM_RD_LAT cycles after acceptance
+// with no backpressure; after i_flush earlier responses are counted and dropped.
+// Latency: last word returned to tile push two cycles.
+module ri_wsd_val
+  import ri_cfg_pkg::*;
+  import ri_pkg::*;
+  import ri_wsd_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned WB = CFG.WORD_BITS,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned WA = spm_waddr_w(CFG),
+    localparam int unsigned TPC = CFG.WSD_TPC
+) (
+    input  logic                           i_clk,             // clock
+    input  logic                           i_rst_n,           // synchronous reset, active low
+    /* verilator lint_off UNUSEDSIGNAL */  // dtype only
+    input  layer_t                         i_layer,           // layer (element size)
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           i_flush,           // drop bundles and tags
+    input  logic                           i_halt,            // stop issuing reads
+    // bundles from the tile decoder
+    input  logic                           i_bnd_valid,       // bundle offered
+    output logic                           o_bnd_ready,       // a slot is free
+    input  wsd_bhdr_t                      i_bnd_hdr,         // value bytes
+    input  logic       [TPC-1:0]           i_bnd_vmask,       // valid tiles, a prefix
+    input  wsd_btile_t [TPC-1:0]           i_bnd_tiles,       // tiles
+    // scratchpad value ports
+    output logic       [    1:0]           o_val_valid,       // read requests
+    input  logic       [    1:0]           i_val_ready,       // requests accepted
+    output logic       [    1:0][  WA-1:0] o_val_addr,        // word addresses
+    input  logic       [    1:0]           i_val_rsp_valid,   // read data returned
+    input  logic       [    1:0][  WB-1:0] i_val_rsp_data,    // words
+    input  logic       [    1:0][NSUB-1:0] i_val_rsp_poison,  // poison per sub-word
+    // tiles to the tile queue
+    output logic       [TPC-1:0]           o_tp_mask,         // tiles pushed, a prefix
+    output tile_t      [TPC-1:0]           o_tp_tiles,        // tiles with values
+    input  logic                           i_tp_ready,        // queue has room for TPC
+    // status
+    output logic                           o_idle             // no bundle, no read out
+);
+
+  localparam int unsigned WBY = WB / 8;
+  localparam int unsigned WBYW = $clog2(WBY);
+  localparam int unsigned NVW = (WBY - 1 + VWIN_BYTES + WBY - 1) / WBY;  // words per bundle
+  localparam int unsigned NJ = (NVW + 1) / 2;  // words per port per bundle
+  localparam int unsigned NBQ = 8;  // bundle slots
+  localparam int unsigned BQW = $clog2(NBQ);
+  localparam int unsigned NWW = $clog2(NVW + 1);
+  localparam int unsigned TAGQ = 8;
+  localparam int unsigned OUT_W = 5;
+  localparam int unsigned CATB = NVW * WBY;  // bytes of a slot's words
+
+  typedef struct packed {
+    logic [BQW-1:0] slot;
+    logic [NWW-1:0] widx;
+  } vtag_t;
+
+  // ------------------------------------------------------------ state
+  wsd_bhdr_t bq_hdr_r[NBQ];
+  logic [TPC-1:0] bq_vm_r[NBQ];
+  wsd_btile_t [TPC-1:0] bq_t_r[NBQ];
+  logic [WA-1:0] bq_w0_r[NBQ];
+  logic [NWW-1:0] bq_nw_r[NBQ];
+  logic [NWW-1:0] bq_got_r[NBQ];
+  logic [NVW-1:0][WB-1:0] bq_wd_r[NBQ];
+  logic [NVW-1:0][NSUB-1:0] bq_wp_r[NBQ];
+  logic [BQW-1:0] head_r;
+  logic [BQW-1:0] tail_r;
+  logic [BQW:0] cnt_r;
+  logic [1:0][BQW-1:0] ip_r;  // slot served by each port
+  logic [1:0][3:0] ij_r;  // word of the slot for each port (w = p + 2j)
+  logic [1:0][BQW:0] pn_r;  // slots each port has still to pass
+  logic [1:0] pend_r;  // request offered and not yet accepted
+  logic [1:0][OUT_W-1:0] out_r;
+  logic [1:0][OUT_W-1:0] drop_r;
+  logic f3_vld_r;
+  logic [VWIN_BYTES-1:0][7:0] f3_win_r;
+  logic [VWIN_BYTES-1:0] f3_wp_r;
+  logic [TPC-1:0] f3_vm_r;
+  wsd_btile_t [TPC-1:0] f3_t_r;
+
+  // ------------------------------------------------------------ combinational signals
+  logic acc;
+  logic [NWW-1:0] nw_nxt;
+  logic [WBYW+6:0] last_lo;
+  logic [1:0][NWW-1:0] pw;
+  logic [1:0] p_adv;
+  logic [1:0] p_req;
+  logic [1:0] p_fire;
+  logic [1:0] tq_ready;
+  logic [1:0] tq_valid;
+  vtag_t [1:0] tq_out;
+  logic [1:0] rsp_keep;
+  logic head_done;
+  logic f2_fire;
+  logic f3_take;
+  logic [CATB-1:0][7:0] cat;
+  logic [CATB-1:0] catp;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the window bytes are kept
+  logic [CATB-1:0][7:0] cat_sh;
+  logic [CATB-1:0] catp_sh;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WBYW-1:0] head_lo;
+
+  // ------------------------------------------------------------ slot allocation
+  assign o_bnd_ready = (32'(cnt_r) < NBQ);
+  assign acc         = i_bnd_valid && o_bnd_ready;
+  assign last_lo     = (WBYW + 7)'(i_bnd_hdr.addr[WBYW-1:0]) + (WBYW + 7)'(i_bnd_hdr.nbytes) - 1'b1;
+  assign nw_nxt      = (i_bnd_hdr.nbytes == '0) ? '0 : NWW'(last_lo >> WBYW) + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (acc) begin
+      bq_hdr_r[tail_r] <= i_bnd_hdr;
+      bq_vm_r[tail_r]  <= i_bnd_vmask;
+      bq_t_r[tail_r]   <= i_bnd_tiles;
+      bq_w0_r[tail_r]  <= i_bnd_hdr.addr[WA+WBYW-1:WBYW];
+      bq_nw_r[tail_r]  <= nw_nxt;
+    end
+  end
+
+  // ------------------------------------------------------------ read issue per port
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    vtag_t                      tq_in;
+    /* verilator lint_off UNUSEDSIGNAL */  // ready/valid suffice; control queue without parity
+    logic  [$clog2(TAGQ+1)-1:0] tq_count;
+    logic                       tq_par;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign pw[p] = NWW'(p + 2 * ij_r[p]);
+    // After a failed check no new read starts; a read already offered stays offered.
+    assign p_req[p] = (pn_r[p] != '0) && (pw[p] < bq_nw_r[ip_r[p]]) && tq_ready[p] &&
+        (!i_halt || pend_r[p]);
+    assign o_val_valid[p] = p_req[p];
+    assign o_val_addr[p] = bq_w0_r[ip_r[p]] + WA'(pw[p]);
+    assign p_fire[p] = p_req[p] && i_val_ready[p];
+    // The port leaves a slot after its last word, or at once when it has none there.
+    assign p_adv[p] = (pn_r[p] != '0) && ((pw[p] >= bq_nw_r[ip_r[p]]) ||
+        (p_fire[p] && (32'(pw[p]) + 2 >= 32'(bq_nw_r[ip_r[p]]))));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        ip_r[p] <= '0;
+        ij_r[p] <= '0;
+        pn_r[p] <= '0;
+      end else begin
+        if (p_adv[p]) begin
+          ip_r[p] <= ip_r[p] + 1'b1;
+          ij_r[p] <= '0;
+        end else if (p_fire[p]) begin
+          ij_r[p] <= ij_r[p] + 1'b1;
+        end
+        pn_r[p] <= pn_r[p] + (BQW + 1)'(acc) - (BQW + 1)'(p_adv[p]);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        pend_r[p] <= 1'b0;
+      end else begin
+        pend_r[p] <= p_req[p] && !i_val_ready[p];
+      end
+    end
+
+    assign tq_in.slot = ip_r[p];
+    assign tq_in.widx = pw[p];
+
+    ri_fifo #(
+        .WIDTH($bits(vtag_t)),
+        .DEPTH(TAGQ)
+    ) u_tagq (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (i_flush),
+        .i_push_valid(p_fire[p]),
+        .o_push_ready(tq_ready[p]),
+        .i_push_data (tq_in),
+        .o_pop_valid (tq_valid[p]),
+        .i_pop_ready (rsp_keep[p]),
+        .o_pop_data  (tq_out[p]),
+        .o_count     (tq_count),
+        .o_parity_err(tq_par)
+    );
+
+    // Responses to reads issued before a flush are counted off and dropped.
+    assign rsp_keep[p] = i_val_rsp_valid[p] && (drop_r[p] == '0);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        out_r[p]  <= '0;
+        drop_r[p] <= '0;
+      end else begin
+        // A read accepted in the flush cycle is outstanding like the earlier ones.
+        out_r[p] <= out_r[p] + OUT_W'(p_fire[p]) - OUT_W'(i_val_rsp_valid[p]);
+        if (i_flush) begin
+          drop_r[p] <= out_r[p] + OUT_W'(p_fire[p]) - OUT_W'(i_val_rsp_valid[p]);
+        end else if (i_val_rsp_valid[p] && drop_r[p] != '0) begin
+          drop_r[p] <= drop_r[p] - 1'b1;
+        end
+      end
+    end
+
+  end
+
+  // Both ports write their words into the slots; two responses never share a word.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (rsp_keep[p]) begin
+        bq_wd_r[tq_out[p].slot][tq_out[p].widx] <= i_val_rsp_data[p];
+        bq_wp_r[tq_out[p].slot][tq_out[p].widx] <= i_val_rsp_poison[p];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NBQ; s++) begin
+      if (acc && tail_r == BQW'(s)) begin
+        bq_got_r[s] <= '0;
+      end else begin
+        bq_got_r[s] <= bq_got_r[s] +
+            NWW'(rsp_keep[0] && tq_out[0].slot == BQW'(s)) +
+            NWW'(rsp_keep[1] && tq_out[1].slot == BQW'(s));
+      end
+    end
+  end
+
+  // ------------------------------------------------------------ slot ring
+  assign head_done = (cnt_r != '0) && (pn_r[0] < cnt_r) && (pn_r[1] < cnt_r) &&
+      (bq_got_r[head_r] == bq_nw_r[head_r]);
+  assign f3_take = f3_vld_r && i_tp_ready;
+  assign f2_fire = head_done && (!f3_vld_r || f3_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      head_r <= '0;
+      tail_r <= '0;
+      cnt_r  <= '0;
+    end else begin
+      if (acc) begin
+        tail_r <= tail_r + 1'b1;
+      end
+      if (f2_fire) begin
+        head_r <= head_r + 1'b1;
+      end
+      cnt_r <= cnt_r + (BQW + 1)'(acc) - (BQW + 1)'(f2_fire);
+    end
+  end
+
+  // ------------------------------------------------------------ window stage
+  always_comb begin
+    for (int w = 0; w < NVW; w++) begin
+      for (int b = 0; b < WBY; b++) begin
+        cat[w*WBY+b]  = bq_wd_r[head_r][w][8*b+:8];
+        catp[w*WBY+b] = bq_wp_r[head_r][w][b/8];
+      end
+    end
+  end
+
+  assign head_lo = bq_hdr_r[head_r].addr[WBYW-1:0];
+  assign cat_sh  = cat >> {head_lo, 3'b000};
+  assign catp_sh = catp >> head_lo;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      f3_vld_r <= 1'b0;
+    end else if (f2_fire) begin
+      f3_vld_r <= 1'b1;
+    end else if (f3_take) begin
+      f3_vld_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (f2_fire) begin
+      f3_win_r <= cat_sh[VWIN_BYTES-1:0];
+      f3_wp_r  <= catp_sh[VWIN_BYTES-1:0];
+      f3_vm_r  <= bq_vm_r[head_r];
+      f3_t_r   <= bq_t_r[head_r];
+    end
+  end
+
+  // ------------------------------------------------------------ tile values
+  for (genvar k = 0; k < TPC; k++) begin : g_tile
+    logic [VWIN_BYTES-1:0][7:0] win_sh;
+    logic [VWIN_BYTES-1:0]      wp_sh;
+    logic [VWIN_BYTES-1:0]      bmask;
+    logic [           5:0]      tbytes;
+
+    assign win_sh = f3_win_r >> {f3_t_r[k].boff, 3'b000};
+    assign wp_sh  = f3_wp_r >> f3_t_r[k].boff;
+    assign tbytes = (i_layer.dtype == DT_BF16) ? {f3_t_r[k].count, 1'b0} : {1'b0, f3_t_r[k].count};
+    assign bmask  = ~({VWIN_BYTES{1'b1}} << tbytes);
+
+    always_comb begin
+      o_tp_tiles[k]          = '0;
+      o_tp_tiles[k].pattern  = f3_t_r[k].pattern;
+      o_tp_tiles[k].count    = f3_t_r[k].count;
+      o_tp_tiles[k].tcol     = f3_t_r[k].tcol;
+      o_tp_tiles[k].entry    = f3_t_r[k].entry;
+      o_tp_tiles[k].seg_last = f3_t_r[k].seg_last;
+      o_tp_tiles[k].job_last = f3_t_r[k].job_last;
+      o_tp_tiles[k].pg_last  = f3_t_r[k].pg_last;
+      o_tp_tiles[k].buf_id   = f3_t_r[k].buf_id;
+      o_tp_tiles[k].bank     = f3_t_r[k].bank;
+      o_tp_tiles[k].poison   = |(wp_sh & bmask);
+      for (int j = 0; j < TILE_ELEMS; j++) begin
+        if (5'(j) < f3_t_r[k].count) begin
+          if (i_layer.dtype == DT_BF16) begin
+            o_tp_tiles[k].vals[j] = {win_sh[2*j+1], win_sh[2*j]};
+          end else begin
+            o_tp_tiles[k].vals[j] = {8'h00, win_sh[j]};
+          end
+        end
+      end
+    end
+  end
+
+  assign o_tp_mask = f3_vld_r ? f3_vm_r : '0;
+
+  assign o_idle    = (cnt_r == '0) && !f3_vld_r && (out_r[0] == '0) && (out_r[1] == '0);
+
+  // ------------------------------------------------------------ parameter checks
+  if (NJ > 15) begin : g_nj_check
+    $error("ri_wsd_val: too many value words per bundle");
+  end
+
+`ifndef SYNTHESIS
+  a_tag_known0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_keep[0] |-> tq_valid[0])
+  else $error("ri_wsd_val: port 0 response without an outstanding read");
+  a_tag_known1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_keep[1] |-> tq_valid[1])
+  else $error("ri_wsd_val: port 1 response without an outstanding read");
+  a_words_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc |-> 32'(nw_nxt) <= NVW)
+  else $error("ri_wsd_val: bundle needs more words than a slot holds");
+  a_req_stable0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (o_val_valid[0] && !i_val_ready[0]) |=>
+      (o_val_valid[0] && $stable(
+      o_val_addr[0]
+  )))
+  else $error("ri_wsd_val: port 0 request withdrawn or changed");
+  a_req_stable1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (o_val_valid[1] && !i_val_ready[1]) |=>
+      (o_val_valid[1] && $stable(
+      o_val_addr[1]
+  )))
+  else $error("ri_wsd_val: port 1 request withdrawn or changed");
+  a_push_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((o_tp_mask & (o_tp_mask + 1'b1)) == '0))
+  else $error("ri_wsd_val: pushed tiles not a prefix");
+`endif
+
+endmodule
