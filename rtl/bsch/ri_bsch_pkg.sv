@@ -1,0 +1,35 @@
+// ri_bsch_pkg: types local to the bitmap scheduler (rtl/bsch). The packer's tile record
+// holds a tile from the weight stream decoder together with the element indices its
+// priority encoder produced: element j of the record is the j-th non-zero in bitmap
+// order (element index 4r + c ascending), with value vals[j] and index elem[j].
+// No logic.
+package ri_bsch_pkg;
+  import ri_cfg_pkg::*;
+
+  localparam int unsigned ELEM_W = 4;  // element index within a tile, 4r + c
+  localparam int unsigned VAL_W = 16;  // weight value (INT8 in [7:0], BF16 all 16)
+
+  typedef struct packed {
+    logic [TILE_ELEMS-1:0][VAL_W-1:0]  vals;      // non-zeros in bitmap order
+    logic [TILE_ELEMS-1:0][ELEM_W-1:0] elem;      // their element indices
+    logic [4:0]                        count;     // non-zeros, 0 for a marker-only tile
+    logic [3:0]                        tcol;      // tile column within the K-slice
+    logic [7:0]                        entry;     // accumulator entry
+    logic                              seg_last;  // last tile of its segment
+    logic                              job_last;  // last tile of its job
+    logic                              pg_last;   // last tile of its pixel group
+    logic                              buf_id;    // window buffer
+    logic                              bank;      // accumulator bank
+    logic                              poison;    // a value of the tile is poisoned
+  } ptile_t;
+
+  // One weight slot of a group.
+  typedef struct packed {
+    logic [VAL_W-1:0] wt;      // weight value
+    logic             poison;  // weight poisoned
+    logic [1:0]       row;     // row tag: output channel 4b + row of block row b
+    logic [3:0]       tcol;    // tile column within the K-slice
+    logic [1:0]       col;     // column within the tile
+  } slot_t;
+
+endpackage
