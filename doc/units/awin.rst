@@ -1,0 +1,250 @@
+Activation window
+=================
+
+The activation window (``rtl/awin``, top ``ri_awin_top``) holds the activations of one
+K-slice for one pixel group in two buffers, fills the free buffer from the scratchpad
+with an im2col address generator, and feeds every weight slot of the MAC array the
+window column its weight needs. It implements the window barrier and the pipeline timing
+of the compute dataflow chapter.
+
+==================== ============================================================
+module               function
+==================== ============================================================
+``ri_awin_top``      fill command queue, buffer barrier (full / busy flags), errors
+``ri_awin_setup``    layer constants, per-fill position setup (shift-and-add)
+``ri_awin_walk``     run generator, word splitter, request queue, read requests
+``ri_awin_wpipe``    read-latency delay line, byte rotate, pad / zero merge
+``ri_awin_buf``      the two buffers (flip-flops) and the select stage
+``ri_awin_pkg``      local types: layer constants, fill context
+==================== ============================================================
+
+Common cells used: ``ri_fifo`` (fill command queue and request queue, both with parity).
+
+Buffers
+-------
+
+Each buffer holds ``WIN_CH`` K positions by ``NUM_LANES`` pixels of INT8 bytes, plus one
+poison bit per byte (Vision-inference 64 x 16, Sensor-hub 16 x 4). Buffer ``b`` element
+``(j, p)`` is K position ``j`` of the K-slice for pixel ``p`` of the group. The buffers
+are flip-flops: the select stage reads ``NUM_SLOTS`` arbitrary columns of a buffer every
+cycle, which no SRAM macro provides.
+
+Fill command
+------------
+
+A fill command (``win_fill_t``) fills buffer ``buf_id`` with:
+
+* pixels ``p = 0 .. npix-1`` in raster order from output pixel ``(oy0, ox0)``, wrapping
+  at ``layer.out_w`` to the next output row;
+* K positions ``j = 0 .. WIN_CH-1`` from tap ``(ky0, kx0)``, channel ``ci0``: the channel
+  steps by one and wraps at ``layer.cp`` to channel 0 of the next tap (``kx`` first,
+  then ``ky``). Positions past the last tap are not written (don't-care).
+
+Element ``(p, j)`` at output pixel ``(oy, ox)``, tap ``(ky, kx)``, channel ``ci`` is input
+``(iy, ix, ci)`` with ``iy = oy*stride + ky*dil - pad_top`` and
+``ix = ox*stride + kx*dil - pad_left``, read at
+``in_base + iy*in_row_pitch + ix*in_pix_pitch + ci``. An out-of-bounds ``(iy, ix)`` gives
+``pad_value[7:0]``; a channel ``ci >= in_c`` (the padding channels up to ``cp``) gives 0.
+Both constants carry no poison, also for the zero channels that share a scratchpad word
+with real ones. A byte read from a poisoned 64-bit sub-word is poisoned. Pixels
+``p >= npix`` are not written (don't-care). Depthwise convolution needs no mode of its
+own: the K ordering of its block-diagonal weights is the same, and a K-slice inside one
+tap is a contiguous channel range.
+
+Fill path
+---------
+
+::
+
+  i_fill -> fill queue (2, parity) -> position setup -> run generator -> word splitter
+         -> operation register -> request queue (2, parity) -> scratchpad window port
+         -> delay line (SPM_RD_LAT) -> rotate / merge -> write bus register -> buffer
+
+Layer constants. ``ri_awin_setup`` registers, in two stages, the steps the walk adds:
+``stride*in_pix_pitch``, ``stride*in_row_pitch``, ``dil*in_pix_pitch``,
+``dil*in_row_pitch`` and the address of output pixel (0, 0) at tap (0, 0),
+``in_base - pad_top*in_row_pitch - pad_left*in_pix_pitch``. The factors are 1- to 4-bit
+layer fields, so each product is a sum of at most four shifted pitches. A change of the
+fields these depend on holds off the next fill setup for three cycles (the layer is
+stable while a command runs; an assertion checks that it does not change while the unit
+is busy).
+
+Position setup. The first pixel's addresses need ``oy0*stride*in_row_pitch`` and
+``ox0*stride*in_pix_pitch``, and the first tap's offset ``ky0*dil*in_row_pitch +
+kx0*dil*in_pix_pitch``. The setup computes them by shift-and-add, one multiplier bit per
+cycle for all four products in parallel, stopping after the highest set bit: one pop
+cycle, ``max(1, bits)`` multiply cycles (``bits`` up to 16 for ``oy0`` or ``ox0``), two
+summing cycles. When a fill starts at the same ``(oy0, ox0)`` as the previous one (every
+K-slice after the first of a pixel group) the row and pixel addresses are reused and at
+most three multiply cycles remain (6 cycles in all). Setup runs while the previous fill
+is walked, so it costs nothing between fills that issue for 6 cycles or more (20 or more
+for the first K-slice of a group with 16-bit coordinates).
+
+Run generator. Walks the context pixel by pixel and, per pixel, tap by tap; every cycle
+it emits one run: the K positions ``[j, j_end)`` of one (pixel, tap), ending at the end of
+the tap's ``cp`` channels or at the end of the window, with ``[j, j_real)`` the part read
+from memory (in bounds, ``ci < in_c``). A pixel ends at the end of the window or after
+the last tap. Every step is incremental: the next tap adds ``dil*in_pix_pitch`` (or, at
+the end of a kernel row, ``dil*in_row_pitch`` to the row offset) and ``dil`` to the tap
+coordinate; the next pixel adds ``stride*in_pix_pitch`` and ``stride`` (or, at the row
+wrap, ``stride*in_row_pitch`` to the row address). The bounds check is one add and two
+compares per coordinate. There is no multiply, divide or modulo in the per-cycle path.
+
+Word splitter. Holds one run and cuts its memory part into scratchpad words: the first
+word from the run's byte offset to the word end, then whole words, the last up to
+``j_real``; the last operation also covers the zero or pad positions ``[j_real, j_end)``.
+A run with no memory part (out-of-bounds tap, or only zero channels) is one operation
+without a read. Each operation carries its write range, memory range, the byte rotation
+``(offset - j) mod WBY``, the pixel, the buffer and whether it is the fill's last.
+
+Request queue. A 2-entry FIFO with registered ready separates the walk from the
+scratchpad's ``i_spm_ready``, so the arbiter's grant reaches only the queue head. The head
+requests its word (``o_spm_valid``, ``o_spm_addr`` from a flip-flop) and moves into the
+delay line in the cycle it is accepted; an operation without a read moves on at once.
+
+Response alignment. The delay line is ``SPM_RD_LAT`` deep with no stall: an operation
+reaches its end in the cycle of its read response (the window port has a fixed latency
+and no response backpressure). There the word is rotated so that word byte
+``(j + rot) mod WBY`` lands on position ``j``; per-sub-word poison becomes per-byte
+poison the same way; positions outside the memory range take the pad value or zero. The
+result is registered as the write bus (one pixel column, a byte-enable per K position)
+and written into the buffer in the next cycle. After a flush the line is empty and
+responses to reads accepted before the flush are dropped.
+
+Fill cycle counts
+-----------------
+
+Counts for a fill of ``NUM_LANES`` pixels. One operation issues per cycle; a (pixel,
+tap) run of ``n`` memory bytes starting at byte offset ``o`` of a word takes ``ceil((o +
+n) / WBY)`` operations (one if it has no memory part). Runs, pixels and fills follow
+each other with no idle cycle.
+
+=============================================== ===================== ===============
+fill                                            Vision-inference      Sensor-hub
+=============================================== ===================== ===============
+``WIN_CH`` channels of one tap, word-aligned    32 (2 words / pixel)  8 (2 / pixel)
+the same, not word-aligned                      48 (3 words / pixel)  12 (3 / pixel)
+one pixel entirely out of bounds (padding)      1 per run             1 per run
+=============================================== ===================== ===============
+
+These are issue cycles, i.e. the interval between back-to-back fills when the other
+buffer is free and the scratchpad grants every cycle (measured: 32 and 48 cycles on
+Vision-inference, see Verification). The latency from the cycle a fill starts (its
+context is taken) to ``o_win_full`` is ``N + 8`` cycles for ``N`` operations:
+
+===== ===================================================================
+cycle event (fill start in cycle 0, scratchpad grants at once)
+===== ===================================================================
+0     context taken, generator loaded
+1     first run emitted into the word splitter
+2     first operation registered
+3     operation in the request queue
+4     first read requested and accepted
+7     response (``SPM_RD_LAT`` = 3), rotated and merged
+8     write bus valid, buffer written
+N+8   ``o_win_full[b]`` set, ``N`` operations after the first
+===== ===================================================================
+
+Buffer barrier
+--------------
+
+* ``busy[b]`` is set when a fill of ``b`` starts and cleared when its last write is done;
+  ``full[b]`` (``o_win_full``) is set at the same time. A fill starts only when its
+  buffer is neither full nor busy.
+* A group with ``job_last`` for buffer ``b`` clears ``full[b]`` as it passes the select
+  stage (``o_win_full[b]`` is low from the next cycle). A fill for ``b`` can start in
+  the cycle after.
+* A ``job_last`` group for a buffer that is not full (a marker group issued before its
+  fill completed) is counted per buffer and frees the buffer as soon as that fill
+  completes, so the buffer never stays full without a consumer.
+* ``i_flush`` empties both queues, abandons the fill in progress, clears the flags of both
+  buffers and the setup's reuse information.
+
+Fill commands queue in a 2-entry FIFO (``o_fill_ready``); with the setup stage holding a
+third context, the next fill is ready to start in the cycle its buffer frees.
+
+Select stage
+------------
+
+For every slot ``s``, ``o_act[s][p] = buffer[i_sel_grp.buf_id][i_sel_kcol[s]][p]`` for all
+lanes ``p``, with ``o_act_poison`` likewise, registered: ``AWIN_SEL_LAT = 1``. The stage
+holds only this mux (2 x ``WIN_CH`` : 1 of ``NUM_LANES`` x 9 bits per slot). The output
+registers load only for groups with valid slots (not for marker groups);
+``o_act_valid`` is ``i_sel_valid`` registered. Writes go only to a buffer that is not
+full and selects only read a full buffer, so a select never sees a partly written
+buffer.
+
+============= ============================================================
+cycle         select stage
+============= ============================================================
+``t0``        ``i_sel_valid``, ``i_sel_grp``, ``i_sel_kcol`` from the scheduler
+``t0 + 1``    ``o_act_valid``, ``o_act``, ``o_act_poison`` to the MAC array;
+              ``o_win_full[b]`` low if the group had ``job_last``
+============= ============================================================
+
+Errors and status
+-----------------
+
+Both queues store one even-parity bit per entry. A queued fill command or read request
+that fails its check is reported on ``o_err`` (one cycle, class ``ERR_FIFO_CTRL``,
+source ``SRC_AWIN``): its fields cannot be trusted, so the command processor aborts the
+command. The walk stays bounded whatever the corrupted fields hold (at most ``NUM_LANES``
+pixels, at most ``kh*kw`` runs per pixel). Poison is not an error here: it travels with
+the data. ``o_idle`` is high when no fill is queued, set up, walked or in flight.
+
+Assertions
+----------
+
+In ``ri_awin_top`` and its sub-modules (checked under Verilator with ``--assert``):
+
+* read responses arrive exactly ``SPM_RD_LAT`` cycles after each accepted request, and
+  every operation with a read meets its response at the end of the delay line;
+* a read request holds its address until accepted;
+* a fill starts only into a free buffer; a buffer is written only while busy and not
+  full; full and busy exclude each other; the early-release count does not overflow;
+* ``i_sel_valid & !i_sel_grp.marker`` implies ``o_win_full[i_sel_grp.buf_id]``;
+* fill commands have ``1 <= npix <= NUM_LANES`` and stay stable while not accepted;
+* write ranges are ordered and inside the window, and a read covers one word;
+* the layer does not change while the unit is busy;
+* the setup's context is stable until taken and its multiply loop is bounded.
+
+Verification
+------------
+
+The unit is verified at the top level by the system testbench. During design a private
+smoke test (not part of the repository) compared the buffer contents, read through the
+select stage, against a behavioural model of the element definition above, for both
+configurations: 1 x 1 aligned and unaligned, 3 x 3 with stride 2 and ``in_c = 3``,
+dilation 2 and 3, 5 x 5 and 7 x 7 kernels with ``out_w < NUM_LANES``, channel counts not
+a multiple of four, pixel pitches larger than ``cp``, random scratchpad backpressure,
+random poison, flush in the middle of a fill, an early ``job_last`` marker and a forced
+parity error. It measured the 32- and 48-cycle fill intervals given above.
+
+Synthesis estimate
+------------------
+
+A logic-only estimate was run while designing: Yosys (slang front end) with ABC mapping
+to the ASAP7 RVT slow-corner libraries, then OpenSTA at a 2.5 ns clock with ideal clock,
+no wire load, no placement and zero input and output delays. It is not the project's
+synthesis flow and says nothing about routing.
+
+================== ============ ==========================================
+configuration      cells        worst register-to-register path (logic only)
+================== ============ ==========================================
+Sensor-hub         12,394       0.88 ns (run generator to run register)
+Vision-inference   658,980      1.36 ns (buffer storage fanout into select)
+================== ============ ==========================================
+
+On Vision-inference the select stage is about nine tenths of the cells: 32 slots x 144
+bits of 128 : 1 multiplexing, which the architecture's per-slot window select implies.
+
+Known limitations
+-----------------
+
+* INT8 only. BF16 (2-byte elements, ``WIN_CH/2`` K positions) is not implemented.
+* Scratchpad byte addresses wrap modulo ``2^SPM_AW`` and word addresses are taken modulo
+  the scratchpad size; the descriptor checks must keep the input tensor inside it.
+* The first fill of each pixel group needs up to 20 setup cycles; on Sensor-hub, where
+  a fill issues in 8 to 12 cycles, this can delay that fill.
+* The select stage is a 128 : 1 mux of 144 bits for each of 32 slots on
+  Vision-inference (about 590,000 cells); its placement and routing have not been tried.

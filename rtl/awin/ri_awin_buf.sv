@@ -1,0 +1,102 @@
+// ri_awin_buf: the two window buffers and the per-slot select stage.
+// Each buffer holds WIN_CH K positions x NUM_LANES pixels of INT8 bytes plus one poison
+// bit per byte, in flip-flops. Write port: one pixel column per cycle with byte enables
+// over the K positions (from ri_awin_wpipe); a buffer is written only while it is not
+// full, so writes never meet selects of the same buffer. Select stage (AWIN_SEL_LAT = 1):
+// for every slot s, o_act[s][p] = buffer[i_sel_buf][i_sel_kcol[s]][p] for all lanes p,
+// registered; the 2 x WIN_CH : 1 mux of NUM_LANES bytes per slot is the only logic of
+// the stage. The output registers load only for groups with valid slots (i_sel_load);
+// o_act_valid is the registered i_sel_valid.
+module ri_awin_buf
+  import ri_cfg_pkg::*;
+#(
+  parameter cfg_t CFG = CFG_VISION,
+  localparam int unsigned S  = CFG.NUM_SLOTS,
+  localparam int unsigned L  = CFG.NUM_LANES,
+  localparam int unsigned WC = CFG.WIN_CH,
+  localparam int unsigned KW = kcol_w(CFG),
+  localparam int unsigned PW = (L > 1) ? $clog2(L) : 1
+) (
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+  // write port
+  input  logic                       i_wr_valid,
+  input  logic                       i_wr_buf,
+  input  logic [PW-1:0]              i_wr_pix,
+  input  logic [WC-1:0]              i_wr_we,
+  input  logic [WC-1:0][7:0]         i_wr_data,
+  input  logic [WC-1:0]              i_wr_poison,
+  // select stage
+  input  logic                       i_sel_valid,
+  input  logic                       i_sel_load,   // group has valid slots
+  input  logic                       i_sel_buf,
+  input  logic [S-1:0][KW-1:0]       i_sel_kcol,
+  output logic                       o_act_valid,
+  output logic [S-1:0][L-1:0][7:0]   o_act,
+  output logic [S-1:0][L-1:0]        o_act_poison
+);
+
+  if ((1 << KW) != WC) begin : g_bad_kw
+    $error("ri_awin_buf: WIN_CH must be a power of two equal to 2^kcol_w");
+  end
+
+  // ---------------------------------------------------------------- storage
+  logic [1:0][WC-1:0][L-1:0][7:0] data_r;
+  logic [1:0][WC-1:0][L-1:0]      poison_r;
+
+  for (genvar b = 0; b < 2; b++) begin : g_buf
+    for (genvar p = 0; p < L; p++) begin : g_pix
+      logic col_we;
+
+      always_comb begin
+        col_we = i_wr_valid && (i_wr_buf == b[0]) && (i_wr_pix == PW'(p));
+      end
+
+      for (genvar j = 0; j < WC; j++) begin : g_pos
+        always_ff @(posedge i_clk) begin
+          if (col_we && i_wr_we[j]) begin
+            data_r[b][j][p]   <= i_wr_data[j];
+            poison_r[b][j][p] <= i_wr_poison[j];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- select stage
+  logic                     act_valid_r;
+  logic [S-1:0][L-1:0][7:0] act_r;
+  logic [S-1:0][L-1:0]      act_poison_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_valid_r <= 1'b0;
+    end else begin
+      act_valid_r <= i_sel_valid;
+    end
+  end
+
+  for (genvar s = 0; s < S; s++) begin : g_slot
+    always_ff @(posedge i_clk) begin
+      if (i_sel_valid && i_sel_load) begin
+        act_r[s]        <= data_r[i_sel_buf][i_sel_kcol[s]];
+        act_poison_r[s] <= poison_r[i_sel_buf][i_sel_kcol[s]];
+      end
+    end
+  end
+
+  always_comb begin
+    o_act_valid  = act_valid_r;
+    o_act        = act_r;
+    o_act_poison = act_poison_r;
+  end
+
+  // ---------------------------------------------------------------- assertions
+`ifndef SYNTHESIS
+  a_act_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sel_valid |=> o_act_valid);
+  a_load_needs_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sel_load |-> i_sel_valid);
+`endif
+
+endmodule

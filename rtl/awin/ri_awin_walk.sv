@@ -1,0 +1,420 @@
+// ri_awin_walk: im2col run generator, word splitter and scratchpad request queue.
+// The run generator walks a fill context pixel by pixel (raster order, wrap at out_w)
+// and, per pixel, tap by tap from (ky0, kx0, ci0): one channel run per cycle, a run being
+// the K positions [j, j_end) of one (pixel, tap), of which [j, j_real) come from memory
+// (in bounds and ci < in_c), the rest are padding (out of bounds) or zero (ci >= in_c).
+// All address and coordinate arithmetic is incremental: one add of a pitch, stride or
+// dilation step and a compare per field. The word splitter cuts the memory part of the
+// held run into scratchpad words, one write operation per cycle into a registered
+// operation stage; a run without memory part is one operation without a read. A 2-entry
+// request queue (parity protected) decouples the walk from i_spm_ready: its head issues
+// the read (o_spm_valid/i_spm_ready) and leaves (o_op_*) in the accept cycle; operations
+// without a read leave without a handshake. Throughput one operation per cycle; runs and
+// fills follow each other without idle cycles. Latency: fill start to first request 3.
+module ri_awin_walk
+  import ri_cfg_pkg::*;
+  import ri_pkg::*;
+  import ri_awin_pkg::*;
+#(
+  parameter cfg_t CFG = CFG_VISION,
+  localparam int unsigned L   = CFG.NUM_LANES,
+  localparam int unsigned WC  = CFG.WIN_CH,
+  localparam int unsigned WBY = CFG.WORD_BITS / 8,
+  localparam int unsigned OB  = $clog2(WBY),
+  localparam int unsigned JW  = $clog2(WC + 1),
+  localparam int unsigned PW  = (L > 1) ? $clog2(L) : 1,
+  localparam int unsigned WA  = spm_waddr_w(CFG)
+) (
+  input  logic            i_clk,
+  input  logic            i_rst_n,
+  input  logic            i_flush,
+  /* verilator lint_off UNUSEDSIGNAL */ // uses the shape fields only
+  input  layer_t          i_layer,
+  input  awin_lc_t        i_lc,          // uses the walk steps only
+  /* verilator lint_on UNUSEDSIGNAL */
+  // fill context from the position setup
+  input  logic            i_ctx_valid,
+  output logic            o_ctx_take,
+  input  awin_ctx_t       i_ctx,
+  input  logic [1:0]      i_buf_free,    // buffer neither full nor being filled
+  output logic            o_start,       // a fill starts (into i_ctx.buf_id)
+  // scratchpad window port, request side
+  output logic            o_spm_valid,
+  input  logic            i_spm_ready,
+  output logic [WA-1:0]   o_spm_addr,
+  // write operation leaving the request stage
+  output logic            o_op_valid,
+  output logic            o_op_rd,       // a read was issued for it
+  output logic            o_op_buf,
+  output logic [PW-1:0]   o_op_pix,
+  output logic [JW-1:0]   o_op_jlo,      // write positions [jlo, jhi)
+  output logic [JW-1:0]   o_op_jmem,     // positions [jlo, jmem) take memory bytes
+  output logic [JW-1:0]   o_op_jhi,
+  output logic [OB-1:0]   o_op_rot,      // position j takes word byte (j + rot) mod WBY
+  output logic            o_op_oob,      // non-memory positions take the pad value
+  output logic            o_op_last,     // last operation of the fill
+  output logic            o_busy,
+  output logic            o_parity_err   // request queue entry failed its parity check
+);
+
+  localparam int unsigned AW   = SPM_AW;
+  localparam int unsigned JT_W = REM_W + 1;
+
+  // ---------------------------------------------------------------- parameter checks
+  if (WC % WBY != 0) begin : g_bad_word
+    $error("ri_awin_walk: WIN_CH must be a multiple of the scratchpad word bytes");
+  end
+  if (WA + OB > AW) begin : g_bad_aw
+    $error("ri_awin_walk: scratchpad word address wider than the byte address");
+  end
+
+  // ---------------------------------------------------------------- generator state
+  logic               g_active_r;
+  // start values of the fill, reloaded into the tap state at every pixel
+  logic               f_buf_r;
+  logic [NPIX_W-1:0]  f_npix_r;
+  logic [TAP_W-1:0]   f_ky0_r;
+  logic [TAP_W-1:0]   f_kx0_r;
+  logic [COORD_W-1:0] f_dy0_r;
+  logic [COORD_W-1:0] f_dx0_r;
+  logic [AW-1:0]      f_tyoff0_r;
+  logic [AW-1:0]      f_tapoff0_r;
+  logic [AW-1:0]      f_tap0_r;
+  logic [REM_W-1:0]   f_rem_cp0_r;
+  logic [REM_W-1:0]   f_rem_c0_r;
+  logic [PW-1:0]      g_pix_r;
+  logic [DIM_W-1:0]   g_ox_r;
+  logic [COORD_W-1:0] g_iy_r;
+  logic [COORD_W-1:0] g_ix_r;
+  logic [AW-1:0]      g_rowbase_r;
+  logic [AW-1:0]      g_pixbase_r;
+  logic               g_first_r;     // first tap of the pixel (channel ci0)
+  logic [TAP_W-1:0]   g_ky_r;
+  logic [TAP_W-1:0]   g_kx_r;
+  logic [COORD_W-1:0] g_dy_r;
+  logic [COORD_W-1:0] g_dx_r;
+  logic [AW-1:0]      g_tyoff_r;
+  logic [AW-1:0]      g_tapoff_r;
+  logic [JW-1:0]      g_j_r;
+
+  // ---------------------------------------------------------------- run of this cycle
+  logic [COORD_W-1:0] iy;
+  logic [COORD_W-1:0] ix;
+  logic               inb;
+  logic [AW-1:0]      run_addr;
+  logic [REM_W-1:0]   rcp;
+  logic [REM_W-1:0]   rc;
+  logic [JT_W-1:0]    jt;
+  logic [JT_W-1:0]    jr;
+  logic [JW-1:0]      run_jend;
+  logic [JW-1:0]      run_jreal;
+  logic               win_end;
+  logic               last_tap;
+  logic               pix_done;
+  logic               fill_done;
+  logic               kx_wrap;
+  logic               ox_wrap;
+
+  always_comb begin
+    iy       = g_iy_r + g_dy_r;
+    ix       = g_ix_r + g_dx_r;
+    inb      = !iy[COORD_W-1] && (iy < COORD_W'(i_layer.in_h))
+            && !ix[COORD_W-1] && (ix < COORD_W'(i_layer.in_w));
+    run_addr = g_pixbase_r + (g_first_r ? f_tap0_r : g_tapoff_r);
+    rcp      = g_first_r ? f_rem_cp0_r : REM_W'(i_layer.cp);
+    rc       = g_first_r ? f_rem_c0_r : REM_W'(i_layer.in_c);
+  end
+
+  // Run end: the end of the tap's channels, cut at the end of the window.
+  always_comb begin
+    jt      = JT_W'(g_j_r) + JT_W'($signed(rcp));
+    win_end = !jt[JT_W-1] && (jt >= JT_W'(WC));
+    if (rcp[REM_W-1] || (rcp == '0)) begin
+      run_jend = g_j_r;
+    end else if (win_end) begin
+      run_jend = JW'(WC);
+    end else begin
+      run_jend = jt[JW-1:0];
+    end
+  end
+
+  // Memory part: channels below in_c of an in-bounds tap.
+  always_comb begin
+    jr = JT_W'(g_j_r) + JT_W'($signed(rc));
+    if (!inb || rc[REM_W-1] || (rc == '0)) begin
+      run_jreal = g_j_r;
+    end else if (jr >= JT_W'(run_jend)) begin
+      run_jreal = run_jend;
+    end else begin
+      run_jreal = jr[JW-1:0];
+    end
+  end
+
+  always_comb begin
+    kx_wrap   = (DIM_W'(g_kx_r) + 1'b1 >= DIM_W'(i_layer.kw));
+    last_tap  = kx_wrap && (DIM_W'(g_ky_r) + 1'b1 >= DIM_W'(i_layer.kh));
+    pix_done  = win_end || last_tap;
+    fill_done = pix_done && ((NPIX_W'(g_pix_r) + 1'b1 >= f_npix_r)
+                             || (g_pix_r == PW'(L - 1)));
+    ox_wrap   = (g_ox_r + 1'b1 >= i_layer.out_w);
+  end
+
+  // ---------------------------------------------------------------- run register / splitter
+  logic               r_valid_r;
+  logic [AW-1:0]      r_addr_r;
+  logic [JW-1:0]      r_jc_r;
+  logic [JW-1:0]      r_jreal_r;
+  logic [JW-1:0]      r_jend_r;
+  logic               r_oob_r;
+  logic [PW-1:0]      r_pix_r;
+  logic               r_buf_r;
+  logic               r_last_r;
+
+  logic [OB-1:0]      off;
+  logic [OB:0]        wb;
+  logic [JW:0]        jw;
+  logic               has_real;
+  logic               last_chunk;
+
+  always_comb begin
+    off        = r_addr_r[OB-1:0];
+    wb         = (OB+1)'(WBY) - (OB+1)'(off);
+    jw         = (JW+1)'(r_jc_r) + (JW+1)'(wb);
+    has_real   = (r_jc_r < r_jreal_r);
+    last_chunk = !has_real || (jw >= (JW+1)'(r_jreal_r));
+  end
+
+  // ---------------------------------------------------------------- operation register
+  logic               op_valid_r;
+  logic               op_rd_r;
+  logic [WA-1:0]      op_word_r;
+  logic               op_buf_r;
+  logic [PW-1:0]      op_pix_r;
+  logic [JW-1:0]      op_jlo_r;
+  logic [JW-1:0]      op_jmem_r;
+  logic [JW-1:0]      op_jhi_r;
+  logic [OB-1:0]      op_rot_r;
+  logic               op_oob_r;
+  logic               op_last_r;
+
+  logic               op_adv;        // the operation register takes a new operation
+  logic               rq_push_ready;
+  logic               r_adv;         // the run register takes a new run
+  logic               gen_fire;      // the generator emits its run
+  logic               start;
+
+  always_comb begin
+    op_adv   = !op_valid_r || rq_push_ready;
+    r_adv    = op_adv && (!r_valid_r || last_chunk);
+    gen_fire = r_adv && g_active_r;
+    start    = i_ctx_valid && i_buf_free[i_ctx.buf_id] && !i_flush
+            && (!g_active_r || (gen_fire && fill_done));
+  end
+
+  // Generator control state.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      g_active_r <= 1'b0;
+    end else if (i_flush) begin
+      g_active_r <= 1'b0;
+    end else if (start) begin
+      g_active_r <= 1'b1;
+    end else if (gen_fire && fill_done) begin
+      g_active_r <= 1'b0;
+    end
+  end
+
+  // Generator datapath: per-tap and per-pixel steps, reload at the start of a fill.
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      f_buf_r     <= i_ctx.buf_id;
+      f_npix_r    <= i_ctx.npix;
+      f_ky0_r     <= i_ctx.ky0;
+      f_kx0_r     <= i_ctx.kx0;
+      f_dy0_r     <= i_ctx.dy0;
+      f_dx0_r     <= i_ctx.dx0;
+      f_tyoff0_r  <= i_ctx.tyoff0;
+      f_tapoff0_r <= i_ctx.tapoff0;
+      f_tap0_r    <= i_ctx.tap0;
+      f_rem_cp0_r <= i_ctx.rem_cp0;
+      f_rem_c0_r  <= i_ctx.rem_c0;
+      g_pix_r     <= '0;
+      g_ox_r      <= i_ctx.ox;
+      g_iy_r      <= i_ctx.iy;
+      g_ix_r      <= i_ctx.ix;
+      g_rowbase_r <= i_ctx.rowbase;
+      g_pixbase_r <= i_ctx.pixbase;
+      g_first_r   <= 1'b1;
+      g_ky_r      <= i_ctx.ky0;
+      g_kx_r      <= i_ctx.kx0;
+      g_dy_r      <= i_ctx.dy0;
+      g_dx_r      <= i_ctx.dx0;
+      g_tyoff_r   <= i_ctx.tyoff0;
+      g_tapoff_r  <= i_ctx.tapoff0;
+      g_j_r       <= '0;
+    end else if (gen_fire && !pix_done) begin
+      // next tap of the same pixel
+      g_first_r <= 1'b0;
+      g_j_r     <= run_jend;
+      if (kx_wrap) begin
+        g_kx_r     <= '0;
+        g_ky_r     <= g_ky_r + 1'b1;
+        g_dx_r     <= '0;
+        g_dy_r     <= g_dy_r + i_lc.dil;
+        g_tyoff_r  <= g_tyoff_r + i_lc.drp;
+        g_tapoff_r <= g_tyoff_r + i_lc.drp;
+      end else begin
+        g_kx_r     <= g_kx_r + 1'b1;
+        g_dx_r     <= g_dx_r + i_lc.dil;
+        g_tapoff_r <= g_tapoff_r + i_lc.dpp;
+      end
+    end else if (gen_fire && !fill_done) begin
+      // next pixel: restart the tap walk of the slice
+      g_pix_r    <= g_pix_r + 1'b1;
+      g_first_r  <= 1'b1;
+      g_j_r      <= '0;
+      g_ky_r     <= f_ky0_r;
+      g_kx_r     <= f_kx0_r;
+      g_dy_r     <= f_dy0_r;
+      g_dx_r     <= f_dx0_r;
+      g_tyoff_r  <= f_tyoff0_r;
+      g_tapoff_r <= f_tapoff0_r;
+      if (ox_wrap) begin
+        g_ox_r      <= '0;
+        g_ix_r      <= i_lc.neg_pl;
+        g_iy_r      <= g_iy_r + i_lc.step;
+        g_rowbase_r <= g_rowbase_r + i_lc.srp;
+        g_pixbase_r <= g_rowbase_r + i_lc.srp;
+      end else begin
+        g_ox_r      <= g_ox_r + 1'b1;
+        g_ix_r      <= g_ix_r + i_lc.step;
+        g_pixbase_r <= g_pixbase_r + i_lc.spp;
+      end
+    end
+  end
+
+  // Run register control state.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+    end else if (i_flush) begin
+      r_valid_r <= 1'b0;
+    end else if (r_adv) begin
+      r_valid_r <= g_active_r;
+    end
+  end
+
+  // Run register datapath: load a run, or step to the next word of the held run.
+  always_ff @(posedge i_clk) begin
+    if (gen_fire) begin
+      r_addr_r  <= run_addr;
+      r_jc_r    <= g_j_r;
+      r_jreal_r <= run_jreal;
+      r_jend_r  <= run_jend;
+      r_oob_r   <= !inb;
+      r_pix_r   <= g_pix_r;
+      r_buf_r   <= f_buf_r;
+      r_last_r  <= fill_done;
+    end else if (op_adv && r_valid_r && !last_chunk) begin
+      r_addr_r <= {r_addr_r[AW-1:OB] + 1'b1, OB'(0)};
+      r_jc_r   <= jw[JW-1:0];
+    end
+  end
+
+  // Operation register control state.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_valid_r <= 1'b0;
+      op_rd_r    <= 1'b0;
+    end else if (i_flush) begin
+      op_valid_r <= 1'b0;
+      op_rd_r    <= 1'b0;
+    end else if (op_adv) begin
+      op_valid_r <= r_valid_r;
+      op_rd_r    <= r_valid_r && has_real;
+    end
+  end
+
+  // Operation register datapath: one word of the held run.
+  always_ff @(posedge i_clk) begin
+    if (op_adv && r_valid_r) begin
+      op_word_r <= r_addr_r[OB +: WA];
+      op_buf_r  <= r_buf_r;
+      op_pix_r  <= r_pix_r;
+      op_jlo_r  <= r_jc_r;
+      op_jmem_r <= !has_real ? r_jc_r : (last_chunk ? r_jreal_r : jw[JW-1:0]);
+      op_jhi_r  <= last_chunk ? r_jend_r : jw[JW-1:0];
+      op_rot_r  <= off - r_jc_r[OB-1:0];
+      op_oob_r  <= r_oob_r;
+      op_last_r <= r_last_r && last_chunk;
+    end
+  end
+
+  // ---------------------------------------------------------------- request queue
+  localparam int unsigned RQ_W  = 1 + WA + 1 + PW + 3 * JW + OB + 1 + 1;
+  localparam int unsigned RQ_CW = 2;
+
+  logic [RQ_W-1:0]  rq_in;
+  logic [RQ_W-1:0]  rq_out;
+  logic             rq_valid;
+  logic             rq_pop;
+  logic             rq_rd;
+  logic [WA-1:0]    rq_word;
+  /* verilator lint_off UNUSEDSIGNAL */ // occupancy is not needed: ready/valid suffice
+  logic [RQ_CW-1:0] rq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    rq_in = {op_rd_r, op_word_r, op_buf_r, op_pix_r, op_jlo_r, op_jmem_r, op_jhi_r,
+             op_rot_r, op_oob_r, op_last_r};
+    {rq_rd, rq_word, o_op_buf, o_op_pix, o_op_jlo, o_op_jmem, o_op_jhi, o_op_rot,
+     o_op_oob, o_op_last} = rq_out;
+    rq_pop = rq_valid && (!rq_rd || i_spm_ready);
+  end
+
+  ri_fifo #(
+    .WIDTH  (RQ_W),
+    .DEPTH  (2),
+    .PARITY (1'b1)
+  ) u_req_q (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_flush      (i_flush),
+    .i_push_valid (op_valid_r),
+    .o_push_ready (rq_push_ready),
+    .i_push_data  (rq_in),
+    .o_pop_valid  (rq_valid),
+    .i_pop_ready  (rq_pop),
+    .o_pop_data   (rq_out),
+    .o_count      (rq_count),
+    .o_parity_err (o_parity_err)
+  );
+
+  always_comb begin
+    o_ctx_take  = start;
+    o_start     = start;
+    o_spm_valid = rq_valid && rq_rd;
+    o_spm_addr  = rq_word;
+    o_op_valid  = rq_pop && !i_flush;
+    o_op_rd     = rq_rd;
+    o_busy      = g_active_r || r_valid_r || op_valid_r || rq_valid;
+  end
+
+  // ---------------------------------------------------------------- assertions
+`ifndef SYNTHESIS
+  // A read request holds its address until accepted (a flush withdraws it).
+  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_spm_valid && !i_spm_ready && !i_flush |=> o_spm_valid && $stable(o_spm_addr));
+  // Write ranges are ordered and within the window.
+  a_op_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op_valid |-> (o_op_jlo <= o_op_jmem) && (o_op_jmem <= o_op_jhi)
+                   && (o_op_jhi <= JW'(WC)));
+  // A read covers at most one word: no more memory bytes than the word holds past off.
+  a_op_word : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op_valid && o_op_rd |-> ((JW+1)'(o_op_jmem) - (JW+1)'(o_op_jlo) <= (JW+1)'(WBY)));
+  // A fill only starts from a context that is offered.
+  a_start_ctx : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start |-> i_ctx_valid && i_buf_free[i_ctx.buf_id]);
+`endif
+
+endmodule
