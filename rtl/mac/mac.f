@@ -1,0 +1,2 @@
+rtl/mac/ri_mac_cell.sv
+rtl/mac/ri_mac_top.sv

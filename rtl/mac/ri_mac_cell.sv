@@ -1,0 +1,72 @@
+// ri_mac_cell: one cell of the MAC array (one weight slot x one pixel lane).
+// INT8: signed 8 x 8 multiply. The slot's stage-1 weight register is shared by the
+// lanes of the slot and passed in; the cell holds the stage-1 activation register, the
+// stage-2 product register and the stage-3 output register, each loaded only when its
+// slot carries a valid operand (operand gating: an empty slot toggles no register).
+// Latency: operands presented with i_ld_op appear on o_prod three clocks later, while
+// i_out_valid (the slot valid bit of stage 3) is high; otherwise o_prod is zero.
+// No handshake, no stall, no reset (datapath only; the valid bits live in ri_mac_top).
+module ri_mac_cell #(
+  localparam int unsigned INT8_W = 8,    // INT8 operand width
+  localparam int unsigned MUL_W  = 16,   // signed 8 x 8 product width
+  localparam int unsigned PROD_W = 32    // product field width towards the accumulator
+) (
+  input  logic                     i_clk,
+  // stage enables from the slot valid pipeline
+  input  logic                     i_ld_op,        // stage 1: load the activation operand
+  input  logic                     i_ld_prod,      // stage 2: load the product
+  input  logic                     i_ld_out,       // stage 3: load the output register
+  input  logic                     i_out_valid,    // stage-3 slot valid
+  // operands
+  input  logic [INT8_W-1:0]        i_act,          // activation byte (stage-1 input)
+  input  logic                     i_act_poison,   // activation poison (stage-1 input)
+  input  logic [INT8_W-1:0]        i_wt_r,         // registered stage-1 weight of the slot
+  input  logic                     i_wpoison_r,    // registered stage-1 weight poison
+  // product
+  output logic [PROD_W-1:0]        o_prod,
+  output logic                     o_poison
+);
+
+  logic [INT8_W-1:0]        act_r;
+  logic                     act_poison_r;
+  logic signed [MUL_W-1:0]  mul_nxt;
+  logic signed [MUL_W-1:0]  mul_r;
+  logic                     mul_poison_r;
+  logic signed [MUL_W-1:0]  out_r;
+  logic                     out_poison_r;
+
+  // Stage 1: activation operand register.
+  always_ff @(posedge i_clk) begin
+    if (i_ld_op) begin
+      act_r        <= i_act;
+      act_poison_r <= i_act_poison;
+    end
+  end
+
+  // Stage 2: the multiply is the only logic between stage 1 and stage 2.
+  always_comb begin
+    mul_nxt = $signed(i_wt_r) * $signed(act_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ld_prod) begin
+      mul_r        <= mul_nxt;
+      mul_poison_r <= i_wpoison_r | act_poison_r;
+    end
+  end
+
+  // Stage 3: output register, so the reduction network starts from a register.
+  always_ff @(posedge i_clk) begin
+    if (i_ld_out) begin
+      out_r        <= mul_r;
+      out_poison_r <= mul_poison_r;
+    end
+  end
+
+  // Empty slots give a zero, unpoisoned product; the register itself is not touched.
+  always_comb begin
+    o_prod   = i_out_valid ? {{(PROD_W - MUL_W){out_r[MUL_W-1]}}, out_r} : '0;
+    o_poison = i_out_valid & out_poison_r;
+  end
+
+endmodule
