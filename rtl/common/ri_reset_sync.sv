@@ -24,7 +24,10 @@ module ri_reset_sync #(
     end
   end
 
-  assign o_rst_n = i_test_en ? i_rst_n : sync_r[STAGES-1];
+  // The AND keeps the output low for as long as the request is low, also before the
+  // first clock edge when the flops start from an unknown state and no falling edge of
+  // the request has been seen (a request that starts low, driven by another reset cell).
+  assign o_rst_n = i_test_en ? i_rst_n : (sync_r[STAGES-1] && i_rst_n);
 
   // ------------------------------------------------------------ parameter checks
   if (STAGES < 2) begin : g_stages_check
