@@ -1,0 +1,96 @@
+// ri_coverage: functional coverage of the test plan. Sampled once per compute command
+// (layer shape, kernel, stride, dilation, padding, sparsity pattern, tile and slot-group
+// statistics from the reference model) and once per DMA command (shape and alignment).
+// Coverage is read from the coverage database of a --coverage-user build.
+class ri_coverage;
+  int mode;
+  int kh;
+  int kw;
+  int stride;
+  int dil;
+  int pad;
+  int in_c;
+  int out_c;
+  int pixels;
+  int sparsity;
+  int tiles;
+  int groups;
+  int split;
+  int empty_brows;
+  int act;
+  int dma_dir;
+  int dma_ext_align;
+  int dma_spm_align;
+  int dma_rows;
+  int dma_planes;
+  int dma_row_bytes;
+
+  covergroup cg_layer;
+    cp_mode: coverpoint mode { bins matmul = {0}; bins conv = {1}; bins dw = {2}; }
+    cp_kh: coverpoint kh { bins k[] = {[1:7]}; }
+    cp_kw: coverpoint kw { bins k[] = {[1:7]}; }
+    cp_stride: coverpoint stride { bins s1 = {1}; bins s2 = {2}; }
+    cp_dil: coverpoint dil { bins d1 = {1}; bins d2 = {2}; bins d3p = {[3:8]}; }
+    cp_pad: coverpoint pad { bins none = {0}; bins p1 = {1}; bins p2p = {[2:6]}; }
+    cp_in_c: coverpoint in_c { bins under4 = {[1:3]}; bins one_slice = {[4:16]};
+                               bins mid = {[17:64]}; bins multi_slice = {[65:4096]}; }
+    cp_out_c: coverpoint out_c { bins partial_brow = {1, 2, 3, 5, 6, 7};
+                                 bins some = {[8:32]}; bins many = {[33:4096]}; }
+    cp_pixels: coverpoint pixels { bins one = {1}; bins part_group = {[2:15]};
+                                   bins groups = {[16:255]}; bins big = {[256:65535]}; }
+    cp_sparsity: coverpoint sparsity { bins s[] = {[0:5]}; }
+    cp_tiles: coverpoint tiles { bins none = {0}; bins few = {[1:8]}; bins some = {[9:128]};
+                                 bins many = {[129:100000]}; }
+    cp_split: coverpoint split { bins none = {0}; bins some = {[1:100000]}; }
+    cp_empty: coverpoint empty_brows { bins none = {0}; bins some = {[1:100000]}; }
+    cp_act: coverpoint act { bins none = {0}; bins relu = {1}; bins clip = {2}; }
+    x_k_stride: cross cp_kh, cp_stride;
+    x_mode_sp: cross cp_mode, cp_sparsity;
+  endgroup
+
+  covergroup cg_dma;
+    cp_dir: coverpoint dma_dir { bins load = {0}; bins store = {1}; }
+    cp_ext_align: coverpoint dma_ext_align { bins aligned = {0}; bins odd = {[1:255]}; }
+    cp_spm_align: coverpoint dma_spm_align { bins aligned = {0}; bins odd = {[1:255]}; }
+    cp_rows: coverpoint dma_rows { bins one = {1}; bins more = {[2:65535]}; }
+    cp_planes: coverpoint dma_planes { bins one = {1}; bins more = {[2:65535]}; }
+    cp_row_bytes: coverpoint dma_row_bytes { bins tiny = {[1:7]}; bins sub_beat = {[8:31]};
+                                             bins beats = {[32:511]};
+                                             bins bursts = {[512:65535]}; }
+    x_dir_align: cross cp_dir, cp_ext_align, cp_spm_align;
+  endgroup
+
+  function new();
+    cg_layer = new();
+    cg_dma = new();
+  endfunction
+
+  function void sample_layer(ri_layer l, int sp, ri_ref_model m);
+    mode = l.mode;
+    kh = l.kh;
+    kw = l.kw;
+    stride = l.stride;
+    dil = l.dil;
+    pad = l.pad_top;
+    in_c = l.in_c;
+    out_c = l.out_c;
+    pixels = l.pixels();
+    sparsity = sp;
+    tiles = m.st_tiles;
+    groups = m.st_groups;
+    split = m.st_split;
+    empty_brows = m.st_empty_brows;
+    act = l.act;
+    cg_layer.sample();
+  endfunction
+
+  function void sample_dma(ri_dma_op op, int wby);
+    dma_dir = op.dir;
+    dma_ext_align = int'(op.ext_addr % wby);
+    dma_spm_align = op.spm_addr % wby;
+    dma_rows = op.rows;
+    dma_planes = op.planes;
+    dma_row_bytes = op.row_bytes;
+    cg_dma.sample();
+  endfunction
+endclass

@@ -1,0 +1,179 @@
+// ri_bbcsr: encoder and decoder of the BBCSR weight image (formats chapter, weight image).
+// encode() builds the image bytes from a matrix; dense stores every tile with pattern
+// 0xFFFF. decode() reads an image from a scratchpad byte array the way the weight stream
+// decoder must, runs the format checks in the order the items are read (pointers of a
+// block row, then each tile's header and column index) and returns the tiles.
+class ri_bbcsr;
+  // Image offsets for a given block-row count and tile count.
+  static function int hdr_off(int br);
+    return 8 * (br + 1);
+  endfunction
+  static function int col_off(int br, int tiles);
+    return hdr_off(br) + 4 * tiles;
+  endfunction
+  static function int val_off(int br, int tiles);
+    return (col_off(br, tiles) + 2 * tiles + 3) / 4 * 4;
+  endfunction
+
+  // Builds the image. Returns the bytes, the stored tile count and value byte count.
+  // dw_cp > 0 marks a depthwise matrix (Cp channels per tap): dense then stores every
+  // diagonal element (k = tap*Cp + m) and no off-diagonal tile.
+  static function void encode(ri_wmat wm, bit dense, output byte unsigned img[],
+                              output int tiles, output int val_bytes, input int dw_cp = 0);
+    int br = wm.block_rows();
+    int kc = wm.tile_cols();
+    int t_brow[$];
+    int t_col[$];
+    int t_pat[$];
+    byte t_vals[$];
+    int ptr_tile[];
+    int ptr_val[];
+    int vo;
+    int p_hdr;
+    int p_col;
+    int p_val;
+    ptr_tile = new[br + 1];
+    ptr_val = new[br + 1];
+    for (int b = 0; b < br; b++) begin
+      ptr_tile[b] = t_brow.size();
+      ptr_val[b] = t_vals.size();
+      for (int c = 0; c < kc; c++) begin
+        int pat = 0;
+        for (int e = 0; e < 16; e++) begin
+          int r = 4 * b + e / 4;
+          int k = 4 * c + e % 4;
+          bit on = (wm.get(r, k) != 0);
+          if (dense && dw_cp == 0) on = 1;
+          if (dense && dw_cp > 0 && r < wm.m && k % dw_cp == r) on = 1;
+          if (on) pat |= 1 << (15 - e);
+        end
+        if (pat == 0) continue;
+        t_brow.push_back(b);
+        t_col.push_back(c);
+        t_pat.push_back(pat);
+        for (int e = 0; e < 16; e++)
+          if (pat & (1 << (15 - e))) t_vals.push_back(wm.get(4 * b + e / 4, 4 * c + e % 4));
+      end
+    end
+    tiles = t_brow.size();
+    val_bytes = t_vals.size();
+    ptr_tile[br] = tiles;
+    ptr_val[br] = val_bytes;
+    p_hdr = hdr_off(br);
+    p_col = col_off(br, tiles);
+    p_val = val_off(br, tiles);
+    img = new[(p_val + val_bytes + 3) / 4 * 4];
+    foreach (img[i]) img[i] = 0;
+    for (int b = 0; b <= br; b++) begin
+      for (int i = 0; i < 4; i++) begin
+        img[8 * b + i] = 8'(ptr_tile[b] >> (8 * i));
+        img[8 * b + 4 + i] = 8'(ptr_val[b] >> (8 * i));
+      end
+    end
+    for (int t = 0; t < tiles; t++) begin
+      int cnt = $countones(t_pat[t]);
+      img[p_hdr + 4 * t + 0] = 8'(t_pat[t]);
+      img[p_hdr + 4 * t + 1] = 8'(t_pat[t] >> 8);
+      img[p_hdr + 4 * t + 2] = 8'(cnt);
+      img[p_hdr + 4 * t + 3] = 8'(cnt >> 8);
+      img[p_col + 2 * t + 0] = 8'(t_col[t]);
+      img[p_col + 2 * t + 1] = 8'(t_col[t] >> 8);
+    end
+    foreach (t_vals[i]) img[p_val + i] = t_vals[i];
+  endfunction
+
+  static function int rd32(const ref byte unsigned mem[], input longint a);
+    return {mem[a + 3], mem[a + 2], mem[a + 1], mem[a]};
+  endfunction
+
+  static function int rd16(const ref byte unsigned mem[], input longint a);
+    return {16'h0, mem[a + 1], mem[a]};
+  endfunction
+
+  // Decodes the image at base. tiles_out holds the stored tiles of every block row in
+  // stream order. On a format failure err.fail is set and decoding stops.
+  static function void decode(const ref byte unsigned mem[], const ref bit pois[],
+                              input longint base, input int br, input int kc,
+                              input int tiles, input int val_bytes,
+                              output ri_tile_s tiles_out[$], output ri_fmt_err_s err);
+    longint ph = base + hdr_off(br);
+    longint pc = base + col_off(br, tiles);
+    longint pv = base + val_off(br, tiles);
+    longint lane;
+    err = '{fail: 0, check: 0, brow: 0, tpos: 0, addr: 0};
+    tiles_out.delete();
+    for (int b = 0; b < br; b++) begin
+      int t0 = rd32(mem, base + 8 * b);
+      int v0 = rd32(mem, base + 8 * b + 4);
+      int t1 = rd32(mem, base + 8 * b + 8);
+      int v1 = rd32(mem, base + 8 * b + 12);
+      int prev_col = -1;
+      int vsum = 0;
+      if (t0 < 0 || t1 < 0 || t0 > tiles || t1 > tiles || v0 < 0 || v1 < 0 ||
+          v0 > val_bytes || v1 > val_bytes) begin
+        err = '{fail: 1, check: FMT_PTR_BOUND, brow: b, tpos: 0, addr: base + 8 * b};
+        return;
+      end
+      if (t1 < t0 || v1 < v0) begin
+        err = '{fail: 1, check: FMT_PTR_ORDER, brow: b, tpos: 0, addr: base + 8 * b};
+        return;
+      end
+      for (int t = t0; t < t1; t++) begin
+        ri_tile_s ts;
+        int hdr = rd32(mem, ph + 4 * t);
+        ts.brow = b;
+        ts.col = rd16(mem, pc + 2 * t);
+        ts.pattern = hdr & 16'hFFFF;
+        ts.count = (hdr >> 16) & 16'hFFFF;
+        ts.hdr_addr = int'(ph + 4 * t);
+        ts.val_off = v0 + vsum;
+        if (ts.count == 0) begin
+          err = '{fail: 1, check: FMT_ZERO_COUNT, brow: b, tpos: t - t0, addr: ph + 4 * t};
+          return;
+        end
+        if ($countones(ts.pattern) != ts.count) begin
+          err = '{fail: 1, check: FMT_POPCOUNT, brow: b, tpos: t - t0, addr: ph + 4 * t};
+          return;
+        end
+        if (ts.col >= kc) begin
+          err = '{fail: 1, check: FMT_COL_RANGE, brow: b, tpos: t - t0, addr: ph + 4 * t};
+          return;
+        end
+        if (ts.col <= prev_col) begin
+          err = '{fail: 1, check: FMT_COL_ORDER, brow: b, tpos: t - t0, addr: ph + 4 * t};
+          return;
+        end
+        prev_col = ts.col;
+        for (int i = 0; i < 16; i++) begin
+          ts.vals[i] = 0;
+          ts.vpois[i] = 0;
+        end
+        for (int i = 0; i < ts.count; i++) begin
+          ts.vals[i] = byte'(mem[pv + ts.val_off + i]);
+          // one poison bit per 64-bit scratchpad lane
+          lane = (pv + ts.val_off + i) / 8 * 8;
+          for (int j = 0; j < 8; j++) ts.vpois[i] |= pois[lane + j];
+        end
+        vsum += ts.count;
+        tiles_out.push_back(ts);
+      end
+      if (vsum != v1 - v0) begin
+        err = '{fail: 1, check: FMT_VAL_BYTES, brow: b, tpos: t1 - t0, addr: base + 8 * b};
+        return;
+      end
+    end
+  endfunction
+
+  // Element (r, c) of the tile is present when pattern bit 15 - (4r + c) is set; returns
+  // the element index (4r + c) of the i-th stored value.
+  static function int elem_of(int pattern, int i);
+    int n = 0;
+    for (int e = 0; e < 16; e++) begin
+      if (pattern & (1 << (15 - e))) begin
+        if (n == i) return e;
+        n++;
+      end
+    end
+    return -1;
+  endfunction
+endclass

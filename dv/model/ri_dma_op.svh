@@ -1,0 +1,72 @@
+// ri_dma_op: a DMA command (opcode 0x01) as a transaction, with its 64-byte descriptor
+// encoding (formats chapter, descriptors) and the descriptor checks.
+class ri_dma_op;
+  bit      irq_en;
+  int      tag;
+  bit      dir;          // 0 load, 1 store
+  longint  ext_addr;
+  int      spm_addr;
+  int      row_bytes = 1;
+  int      rows = 1;
+  int      planes = 1;
+  longint  ext_row_stride;
+  longint  ext_plane_stride;
+  int      spm_row_stride;
+  int      spm_plane_stride;
+
+  function bit [DESC_BITS-1:0] to_bits();
+    dma_desc_t d;
+    d = '0;
+    d.w0.opcode = OP_DMA;
+    d.w0.irq_en = irq_en;
+    d.w0.tag = 16'(tag);
+    d.dir = dir;
+    d.ext_addr_lo = ext_addr[31:0];
+    d.ext_addr_hi = ext_addr[39:32];
+    d.spm_addr = 20'(spm_addr);
+    d.row_bytes = 16'(row_bytes);
+    d.rows = 16'(rows);
+    d.planes = 16'(planes);
+    d.ext_row_stride = ext_row_stride[31:0];
+    d.ext_plane_stride = ext_plane_stride[31:0];
+    d.spm_row_stride = 20'(spm_row_stride);
+    d.spm_plane_stride = 20'(spm_plane_stride);
+    return d;
+  endfunction
+
+  function void from_bits(bit [DESC_BITS-1:0] b);
+    dma_desc_t d;
+    d = b;
+    irq_en = d.w0.irq_en;
+    tag = d.w0.tag;
+    dir = d.dir;
+    ext_addr = {d.ext_addr_hi, d.ext_addr_lo};
+    spm_addr = d.spm_addr;
+    row_bytes = d.row_bytes;
+    rows = d.rows;
+    planes = d.planes;
+    ext_row_stride = d.ext_row_stride;
+    ext_plane_stride = d.ext_plane_stride;
+    spm_row_stride = d.spm_row_stride;
+    spm_plane_stride = d.spm_plane_stride;
+  endfunction
+
+  function bit check(bit [DESC_BITS-1:0] b, int spm_bytes);
+    dma_desc_t d;
+    longint ext;
+    d = b;
+    if (d.w0.rsvd != 0 || d.rsvd1 != 0 || d.rsvd3 != 0 || d.rsvd4 != 0 || d.rsvd6 != 0 ||
+        d.rsvd9 != 0 || d.rsvd10 != 0 || d.rsvd15_11 != 0) return 0;
+    if (row_bytes < 1 || rows < 1 || planes < 1) return 0;
+    ext = longint'(spm_addr) + longint'(planes - 1) * spm_plane_stride +
+          longint'(rows - 1) * spm_row_stride + row_bytes;
+    if (ext > spm_bytes) return 0;
+    return 1;
+  endfunction
+
+  function string sprint();
+    return $sformatf("dma %s ext=%010h spm=%05h %0dx%0dx%0d ers=%0d eps=%0d srs=%0d sps=%0d",
+                     dir ? "store" : "load", ext_addr, spm_addr, row_bytes, rows, planes,
+                     ext_row_stride, ext_plane_stride, spm_row_stride, spm_plane_stride);
+  endfunction
+endclass

@@ -1,0 +1,59 @@
+// ri_model_pkg: transaction-level reference model of Rialto-NPU, written from the
+// specification (formats, numerics and compute dataflow chapters). Given the external
+// memory image, the register writes and the descriptor ring it computes the expected
+// external memory writes, scratchpad contents, completion records and interrupts.
+// It never looks at the RTL. The environment (ri_env_pkg) builds on it.
+package ri_model_pkg;
+  import ri_cfg_pkg::*;
+  import ri_pkg::*;
+
+  // One stored weight tile as decoded from a BBCSR image.
+  typedef struct {
+    int          brow;      // block row
+    int          col;       // tile column (units of 4 K elements)
+    int          pattern;   // 16-bit non-zero pattern
+    int          count;     // stored count
+    int          val_off;   // byte offset of its first value in the value array
+    int          hdr_addr;  // scratchpad byte address of its header
+    byte         vals[16];  // stored values in bitmap order
+    bit          vpois[16]; // value read from a poisoned lane
+  } ri_tile_s;
+
+  // One slot of a slot group (doc: compute dataflow, slot grouping).
+  typedef struct {
+    byte         val;       // weight value
+    int          row;       // row tag 0..3
+    int          wcol;      // window column 4*(tile column - kc0) + c
+    int          tile;      // index of the tile in the segment it came from
+    bit          pois;      // the value was read from a poisoned lane
+  } ri_slot_s;
+
+  // Result of a format check on an image.
+  typedef struct {
+    bit          fail;
+    int          check;     // fmt_check_e
+    int          brow;
+    int          tpos;      // tile position within the block row
+    longint      addr;      // scratchpad byte address of the failing item
+  } ri_fmt_err_s;
+
+  // Expected completion record plus what the scoreboard needs to judge it.
+  typedef struct {
+    cpl_rec_t    rec;
+    int          cmd;          // index in the model's execution order
+    bit          irq_en;
+    bit          check_detail; // compare err_info / err_addr
+    bit          check_class;  // compare err_class
+  } ri_exp_cpl_s;
+
+  `include "ri_log.svh"
+  `include "ri_sparse_mem.svh"
+  `include "ri_wmat.svh"
+  `include "ri_bbcsr.svh"
+  `include "ri_slot_groups.svh"
+  `include "ri_layer.svh"
+  `include "ri_dma_op.svh"
+  `include "ri_err_map.svh"
+  `include "ri_ref_model.svh"
+
+endpackage

@@ -1,0 +1,128 @@
+// ri_tb_top: top-level testbench of Rialto-NPU. Instances ri_npu_top in the configuration
+// of the build (RI_CONFIG_SENSOR selects Sensor-hub) with a 400 MHz core clock and an
+// asynchronous 100 MHz APB clock (periods 2.5 ns and 10.07 ns, so the phases drift), the
+// AXI, APB and interrupt interfaces, and runs the test named by +TEST=<name> with the seed
+// +SEED=<n>. The test prints the final RESULT line.
+`timescale 1ps / 1ps
+module ri_tb_top;
+  import ri_tb_cfg_pkg::*;
+  import ri_model_pkg::*;
+  import ri_env_pkg::*;
+  import ri_tests_pkg::*;
+
+  localparam int unsigned CORE_HALF_PS = 1250;
+  localparam int unsigned APB_HALF_PS  = 5035;
+
+  logic clk;
+  logic pclk;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CORE_HALF_PS) clk = ~clk;
+  end
+
+  initial begin
+    pclk = 1'b0;
+    #(1777);
+    forever #(APB_HALF_PS) pclk = ~pclk;
+  end
+
+  ri_axi_if #(.WB(WB)) axi (.clk(clk));
+  ri_apb_if            apb (.pclk(pclk));
+  ri_irq_if            irq (.clk(clk));
+
+  ri_npu_top #(
+    .CONFIG(`ifdef RI_CONFIG_SENSOR 1 `else 0 `endif)
+  ) u_dut (
+    // core clock, reset and test
+    .i_clk         (clk),
+    .i_rst_n       (axi.rst_n),
+    .i_test_en     (irq.test_en),
+    // APB
+    .i_pclk        (pclk),
+    .i_presetn     (apb.presetn),
+    .i_psel        (apb.psel),
+    .i_penable     (apb.penable),
+    .i_pwrite      (apb.pwrite),
+    .i_paddr       (apb.paddr),
+    .i_pwdata      (apb.pwdata),
+    .i_pstrb       (apb.pstrb),
+    .i_pprot       (apb.pprot),
+    .o_prdata      (apb.prdata),
+    .o_pready      (apb.pready),
+    .o_pslverr     (apb.pslverr),
+    // AXI write address
+    .o_axi_awvalid (axi.awvalid),
+    .i_axi_awready (axi.awready),
+    .o_axi_awid    (axi.awid),
+    .o_axi_awaddr  (axi.awaddr),
+    .o_axi_awlen   (axi.awlen),
+    .o_axi_awsize  (axi.awsize),
+    .o_axi_awburst (axi.awburst),
+    .o_axi_awcache (axi.awcache),
+    .o_axi_awprot  (axi.awprot),
+    // AXI write data and response
+    .o_axi_wvalid  (axi.wvalid),
+    .i_axi_wready  (axi.wready),
+    .o_axi_wdata   (axi.wdata),
+    .o_axi_wstrb   (axi.wstrb),
+    .o_axi_wlast   (axi.wlast),
+    .o_axi_wpoison (axi.wpoison),
+    .i_axi_bvalid  (axi.bvalid),
+    .o_axi_bready  (axi.bready),
+    .i_axi_bid     (axi.bid),
+    .i_axi_bresp   (axi.bresp),
+    // AXI read address
+    .o_axi_arvalid (axi.arvalid),
+    .i_axi_arready (axi.arready),
+    .o_axi_arid    (axi.arid),
+    .o_axi_araddr  (axi.araddr),
+    .o_axi_arlen   (axi.arlen),
+    .o_axi_arsize  (axi.arsize),
+    .o_axi_arburst (axi.arburst),
+    .o_axi_arcache (axi.arcache),
+    .o_axi_arprot  (axi.arprot),
+    // AXI read data
+    .i_axi_rvalid  (axi.rvalid),
+    .o_axi_rready  (axi.rready),
+    .i_axi_rid     (axi.rid),
+    .i_axi_rdata   (axi.rdata),
+    .i_axi_rresp   (axi.rresp),
+    .i_axi_rlast   (axi.rlast),
+    .i_axi_rpoison (axi.rpoison),
+    // interrupts
+    .o_irq_done    (irq.irq_done),
+    .o_irq_ce      (irq.irq_ce),
+    .o_irq_fatal   (irq.irq_fatal)
+  );
+
+  initial begin
+    ri_env       env;
+    ri_test_base t;
+    string       name;
+    int          seed = 1;
+    if (!$value$plusargs("TEST=%s", name)) name = "layer";
+    void'($value$plusargs("SEED=%d", seed));
+    process::self().srandom(seed);
+    void'($urandom(seed));
+    // both resets fall shortly after time 0, so the asynchronous assertion of the reset
+    // synchronizers takes effect before the first clock edge (registers start random)
+    // +POR_TEST_EN (diagnosis only, not used by tests.list): hold the test enable during
+    // the first reset edge so it bypasses every reset synchronizer and clears them all
+    axi.rst_n = 1'b1;
+    apb.presetn = 1'b1;
+    irq.test_en = $test$plusargs("POR_TEST_EN");
+    #100;
+    axi.rst_n = 1'b0;
+    apb.presetn = 1'b0;
+    #100;
+    irq.test_en = 1'b0;
+    env = new(axi, apb, irq);
+    t = make_test(name, env);
+    if (t == null) begin
+      $display("RESULT: FAIL unknown test %s", name);
+      $finish;
+    end
+    t.run();
+  end
+endmodule

@@ -1,0 +1,271 @@
+// ri_test_base: common flow of every top-level test. run() resets the block, programs
+// the rings and interrupts, runs body() under a cycle watchdog, then checks the memory
+// image, records, consumer index and interrupts against the model and prints RESULT.
+// Helpers queue DMA and compute descriptors, ring the doorbell (the model executes the
+// same descriptors), and wait for the consumer index to reach the producer index.
+class ri_test_base;
+  ri_env   env;
+  string   name;
+  longint  max_cycles = 400000;
+  longint  ext_next = 40'h12_3400_0000;  // data above 4 GiB exercises ext_addr[39:32]
+  int      spm_next;
+  longint  ring_base = 40'h00_8000_0000;
+  int      ring_log2 = 4;
+  longint  cpl_base = 40'h00_8001_0000;
+  int      prod;
+  int      tag_next = 16'h0100;
+  bit      random_bus = 1;
+  bit [DESC_BITS-1:0] pending[$];
+  bit      pending_irq[$];
+  longint  t_doorbell;                   // core cycle the last doorbell write started
+
+  function new(ri_env e, string n);
+    env = e;
+    name = n;
+  endfunction
+
+  virtual task body();
+  endtask
+
+  task run();
+    bit done = 0;
+    if (random_bus) env.acfg.randomize_profile();
+    ri_log::info($sformatf("test %s config %s bus: %s", name, CFG_NAME, env.acfg.sprint()));
+    env.start();
+    fork
+      begin
+        reset_dut();
+        init_regs();
+        body();
+        final_checks();
+        done = 1;
+      end
+      begin
+        longint c0 = env.cycle();
+        while (!done && env.cycle() - c0 < max_cycles) @(posedge env.axi_vif.clk);
+        if (!done) ri_log::error($sformatf({"watchdog: test not finished after %0d cycles ",
+                                            "(%0d reads, %0d writes outstanding, %0d R beats)"},
+                                           max_cycles, env.mon.rd_out, env.mon.wr_out,
+                                           env.mon.r_beats));
+      end
+    join_any
+    disable fork;
+    ri_log::info($sformatf("model executed %0d commands, scoreboard checked %0d bytes",
+                           env.model.n_cmds, env.sb.n_checked));
+    ri_log::finish();
+  endtask
+
+  // ---------------------------------------------------------------- reset and registers
+  task reset_dut(int cycles = 20);
+    env.axi_vif.rst_n <= 1'b0;
+    env.apb_vif.presetn <= 1'b0;
+    env.irq_vif.test_en <= 1'b0;
+    env.apb.idle();
+    repeat (cycles) @(posedge env.axi_vif.clk);
+    @(posedge env.apb_vif.pclk);
+    env.apb_vif.presetn <= 1'b1;
+    @(posedge env.axi_vif.clk);
+    env.axi_vif.rst_n <= 1'b1;
+    repeat (10) @(posedge env.axi_vif.clk);
+  endtask
+
+  task init_regs(bit stop_on_err = 0);
+    env.apb.wr(REG_RING_BASE_LO, ring_base[31:0]);
+    env.apb.wr(REG_RING_BASE_HI, 32'(ring_base[39:32]));
+    env.apb.wr(REG_RING_SIZE, 32'(ring_log2));
+    env.apb.wr(REG_CPL_BASE_LO, cpl_base[31:0]);
+    env.apb.wr(REG_CPL_BASE_HI, 32'(cpl_base[39:32]));
+    env.apb.wr(REG_IRQ_ENABLE, 32'(1 << IRQ_DONE));
+    env.apb.wr(REG_CTRL, 32'((1 << CTRL_ENABLE) | (stop_on_err << CTRL_STOP_ON_ERR)));
+    env.model.set_ring(ring_base, ring_log2, cpl_base);
+    env.model.stop_on_err = stop_on_err;
+  endtask
+
+  // ---------------------------------------------------------------- allocation
+  function longint ext_alloc(int n);
+    longint a = ext_next + $urandom_range(3) * 64;
+    ext_next = (a + n + 4095) / 4096 * 4096 + 4096 * $urandom_range(1);
+    return a;
+  endfunction
+
+  // Scratchpad region rounded up to whole words and 16 bytes (parameter records are
+  // 16-byte aligned), to 4 KiB past 32 KiB.
+  function int spm_round(int n);
+    int g = (WBY > 16) ? WBY : 16;
+    if (n > 32768) return (n + 4095) / 4096 * 4096;
+    return (n + g - 1) / g * g;
+  endfunction
+
+  function int spm_alloc(int n);
+    int a = spm_next;
+    spm_next += spm_round(n);
+    if (spm_next > CFG.SPM_BYTES) ri_log::error($sformatf("test needs %0d scratchpad bytes", spm_next));
+    return a;
+  endfunction
+
+  // ---------------------------------------------------------------- descriptors
+  function void add(bit [DESC_BITS-1:0] d, bit irq = 0);
+    pending.push_back(d);
+    pending_irq.push_back(irq);
+  endfunction
+
+  function void add_dma(ri_dma_op op);
+    op.tag = tag_next++;
+    add(op.to_bits());
+    env.cov.sample_dma(op, WBY);
+  endfunction
+
+  // Loads data (padded to the region size with random bytes) into a word-aligned region.
+  function void load_blob(int spm_addr, byte unsigned data[]);
+    ri_dma_op op = new();
+    int n = spm_round(data.size());
+    byte unsigned img[];
+    longint ea = ext_alloc(n);
+    img = new[n];
+    foreach (img[i]) img[i] = (i < data.size()) ? data[i] : 8'($urandom);
+    env.put_ext(ea, img);
+    op.dir = 0;
+    op.ext_addr = ea;
+    op.spm_addr = spm_addr;
+    if (n <= 32768) begin
+      op.row_bytes = n;
+      op.rows = 1;
+    end else begin
+      op.row_bytes = 4096;
+      op.rows = n / 4096;
+      op.ext_row_stride = 4096;
+      op.spm_row_stride = 4096;
+    end
+    add_dma(op);
+  endfunction
+
+  function void store_blob(int spm_addr, int nbytes);
+    ri_dma_op op = new();
+    int n = spm_round(nbytes);
+    op.dir = 1;
+    op.ext_addr = ext_alloc(n);
+    op.spm_addr = spm_addr;
+    if (n <= 32768) begin
+      op.row_bytes = n;
+      op.rows = 1;
+    end else begin
+      op.row_bytes = 4096;
+      op.rows = n / 4096;
+      op.ext_row_stride = 4096;
+      op.spm_row_stride = 4096;
+    end
+    add_dma(op);
+  endfunction
+
+  // Writes the pending descriptors into the ring, rings the doorbell once and lets the
+  // model execute them. The last one gets irq_en when irq_last is set.
+  task submit(bit irq_last = 1);
+    int n = pending.size();
+    if (n >= (1 << ring_log2)) ri_log::error("more descriptors than ring slots");
+    for (int i = 0; i < n; i++) begin
+      bit [DESC_BITS-1:0] d = pending[i];
+      if (pending_irq[i] || (irq_last && i == n - 1)) d[8] = 1'b1;
+      env.put_ext_bits(ring_base + 64 * ((prod + i) & ((1 << ring_log2) - 1)), d);
+    end
+    prod = (prod + n) & 16'hFFFF;
+    pending.delete();
+    pending_irq.delete();
+    env.model.doorbell(prod);
+    // timed from the start of the doorbell write (the APB transfer ends only after the
+    // core domain has taken it)
+    t_doorbell = env.cycle();
+    env.apb.wr(REG_RING_PROD, 32'(prod));
+  endtask
+
+  // Polls RING_CONS until it reaches the producer index.
+  task wait_done(longint timeout = 300000);
+    bit [31:0] cons;
+    longint c0 = env.cycle();
+    forever begin
+      env.apb.rd(REG_RING_CONS, cons);
+      if (cons[15:0] == prod[15:0]) break;
+      if (env.cycle() - c0 > timeout) begin
+        ri_log::error($sformatf("RING_CONS %0d did not reach %0d within %0d cycles",
+                                cons[15:0], prod, timeout));
+        break;
+      end
+      repeat (40) @(posedge env.apb_vif.pclk);
+    end
+    // let the last B responses and the interrupt settle
+    repeat (50) @(posedge env.axi_vif.clk);
+  endtask
+
+  // ---------------------------------------------------------------- final checks
+  task final_checks();
+    bit [31:0] v;
+    env.apb.rd(REG_RING_CONS, v);
+    if (v[15:0] != env.model.cons[15:0])
+      ri_log::error($sformatf("RING_CONS %0d, model %0d", v[15:0], env.model.cons));
+    if (env.mon.outstanding() != 0)
+      ri_log::error($sformatf("%0d AXI transactions still outstanding at the end",
+                              env.mon.outstanding()));
+    env.sb.check_all();
+    // done interrupt: level until cleared by W1C
+    if (env.model.n_irq_done > 0) begin
+      if (!env.irqm.level(0)) ri_log::error("irq_done not high at the end");
+      env.apb.rd(REG_IRQ_STATUS, v);
+      if (!v[IRQ_DONE]) ri_log::error($sformatf("IRQ_STATUS %08h without DONE", v));
+      env.apb.wr(REG_IRQ_STATUS, 32'(1 << IRQ_DONE));
+      repeat (40) @(posedge env.axi_vif.clk);
+      if (env.irqm.level(0)) ri_log::error("irq_done still high after IRQ_STATUS.DONE was cleared");
+    end
+    ri_log::info($sformatf("AXI: %0d reads (peak %0d outstanding), %0d writes (peak %0d)",
+                           env.axi.n_rd, env.mon.rd_peak, env.axi.n_wr, env.mon.wr_peak));
+  endtask
+
+  // ---------------------------------------------------------------- layers
+  // Places a layer in the scratchpad, generates its operands and queues the whole flow:
+  // DMA loads of activations, weights, parameters and the output region (so every lane
+  // the block reads or partly writes holds a defined value), the compute command and the
+  // DMA store of the output region. Returns the layer with its addresses filled in.
+  function ri_layer queue_layer(ri_layer l, ri_gen_wmat::sparsity_e sp, bit do_store = 1);
+    ri_wmat w;
+    byte unsigned act[];
+    byte unsigned img[];
+    byte unsigned par[];
+    byte unsigned outi[];
+    int tiles;
+    int vbytes;
+    int act_n = l.in_h * l.in_row_pitch;
+    int out_n = l.out_h * l.out_row_pitch;
+    w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, l.mode == MODE_DEPTHWISE, sp);
+    ri_bbcsr::encode(w, sp == ri_gen_wmat::SP_DENSE, img, tiles, vbytes,
+                     (l.mode == MODE_DEPTHWISE) ? l.cp() : 0);
+    ri_gen_params::gen(l.out_c, l.kdim(), par);
+    act = new[act_n];
+    foreach (act[i]) act[i] = 8'($urandom);
+    outi = new[out_n];
+    foreach (outi[i]) outi[i] = 8'($urandom);
+    l.in_base = spm_alloc(act_n);
+    l.wt_base = spm_alloc(img.size());
+    l.param_base = spm_alloc(par.size());
+    l.out_base = spm_alloc(out_n);
+    l.wt_tiles = tiles;
+    l.wt_val_bytes = vbytes;
+    l.tag = tag_next++;
+    load_blob(l.in_base, act);
+    load_blob(l.wt_base, img);
+    load_blob(l.param_base, par);
+    load_blob(l.out_base, outi);
+    // a defined guard after the last region: a unit may read whole words (or a prefetch
+    // word) past the end of an operand, and the RAMs start random
+    begin
+      byte unsigned guard[];
+      guard = new[4 * WBY];
+      load_blob(spm_alloc(4 * WBY), guard);
+    end
+    add(l.to_bits());
+    if (do_store) store_blob(l.out_base, out_n);
+    ri_log::info($sformatf("layer %s sparsity %s", l.sprint(), ri_gen_wmat::name(sp)));
+    return l;
+  endfunction
+
+  function void sample_layer(ri_layer l, ri_gen_wmat::sparsity_e sp);
+    env.cov.sample_layer(l, int'(sp), env.model);
+  endfunction
+endclass
