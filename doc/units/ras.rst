@@ -143,6 +143,4 @@ Known limits
 * An APB transfer waits for the core domain without a time limit: if the core clock
   stops while the core is out of reset, the transfer does not complete. (A reset always
   completes it.)
-* The reset synchronizers inside ``ri_ras_top`` have their scan bypass tied off because
-  the unit has no test-enable port.
 * PPROT is ignored.

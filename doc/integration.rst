@@ -1,0 +1,580 @@
+Integration guide
+=================
+
+This chapter is for the SoC integrator. It describes what the repository delivers, how the
+block is configured, compiled and connected, which cells are technology mapping points,
+what the timing constraints say, and how software brings the block up. It describes the
+repository as it is; where a part is not built yet, the text says so.
+
+Deliverable tree
+----------------
+
+============== ===========================================================================
+folder         contents
+============== ===========================================================================
+``rtl/pkg``    ``ri_cfg_pkg`` (configurations, derived widths), ``ri_pkg`` (descriptor,
+               completion-record and transaction structs, error classes, AXI IDs,
+               scratchpad ports), ``ri_reg_pkg`` (register offsets and fields)
+``rtl/common`` common cells: synchronizers, reset synchronizer, handshake CDC, FIFO,
+               register slice, RAM wrappers, clock-gate wrapper, SECDED, parity,
+               arbiter, popcount, leading-zero count
+``rtl/<unit>`` one folder per unit: ``cp``, ``dma``, ``spm``, ``wsd``, ``bsch``, ``awin``,
+               ``mac``, ``acc``, ``vpp``, ``ras``; ``rtl/top`` holds ``ri_npu_top``
+``rtl/*.f``    ``rtl/ri_npu.f`` (whole design) and one ``.f`` list per folder
+``dv``         testbenches, agents, reference model, scoreboard, coverage, test lists
+               (see the verification chapter)
+``doc``        this specification (reStructuredText)
+``syn``        ``ri_npu.sdc``, the timing constraints of ``ri_npu_top``
+``lint``       Verilator waiver file, Verible format flags, Yosys elaboration script
+``sw``         ``ri_npu_regs.h`` (register map), ``ri_npu_drv.h`` / ``ri_npu_drv.c``
+               (ring set-up, submission, completion polling)
+``Makefile``   ``lint``, ``test``, ``elab`` targets (see Build targets)
+============== ===========================================================================
+
+The repository holds no netlist, layout, macro model or PDK file. ``syn`` has no
+synthesis or place-and-route flow settings yet: only the SDC.
+
+File lists and compile order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rtl/ri_npu.f`` includes the folder lists in this order, and every path in them is
+relative to the repository root (run the tools from there)::
+
+  rtl/pkg/pkg.f       ri_cfg_pkg, ri_pkg, ri_reg_pkg
+  rtl/common/common.f ri_secded_pkg first, then the cells
+  rtl/spm/spm.f
+  rtl/dma/dma.f       ri_dma_pkg first
+  rtl/cp/cp.f         ri_cp_pkg first
+  rtl/wsd/wsd.f       ri_wsd_pkg first
+  rtl/bsch/bsch.f     ri_bsch_pkg first
+  rtl/awin/awin.f     ri_awin_pkg first
+  rtl/mac/mac.f
+  rtl/acc/acc.f
+  rtl/vpp/vpp.f
+  rtl/ras/ras.f       ri_ras_pkg first
+  rtl/top/top.f       ri_npu_top
+
+Packages must be compiled before their users: ``rtl/pkg`` first, then each unit's own
+package at the head of its list. Within a unit the modules follow the packages (leaf
+modules first); the order of modules does not matter to tools that resolve modules after
+parsing. The top module is ``ri_npu_top``. The design is plain SystemVerilog (packed
+structs, packages, generate blocks, concurrent assertions); the assertions sit in
+```ifndef SYNTHESIS`` blocks.
+
+Configurations
+--------------
+
+``ri_npu_top`` has one integer parameter, ``CONFIG``: 0 selects Vision-inference
+(``CONFIG_VISION``, the default), 1 selects Sensor-hub (``CONFIG_SENSOR``). Any other value
+elaborates as Vision-inference. ``cfg_select()`` in ``ri_cfg_pkg`` turns it into a
+``cfg_t`` struct that is passed to every unit; ``cfg_check()`` is evaluated at elaboration
+and an unsupported configuration stops elaboration with an ``$error``. The top level also
+checks that the descriptor structs are 64 bytes and the completion record 32 bytes.
+
+=================== ================================ ================= =================
+``cfg_t`` field     meaning                          Vision-inference  Sensor-hub
+=================== ================================ ================= =================
+``NUM_SLOTS``       weight slots (array rows)        32                4
+``NUM_LANES``       pixel lanes (array columns)      16                4
+``WIN_CH``          INT8 K elements per K-slice      64                16
+``WSD_TPC``         tiles per cycle, weight decoder  4                 2
+``SPM_BYTES``       scratchpad capacity              1 MiB             32 KiB
+``SPM_BANKS``       scratchpad banks                 16                4
+``WORD_BITS``       scratchpad word = AXI data width 256               64
+``ACC_BYTES``       accumulator buffer, both banks   64 KiB            4 KiB
+``ACC_BANKS``       accumulator ping-pong banks      2                 2
+``AXI_MAX_RD``      outstanding AXI reads            32                4
+``AXI_MAX_WR``      outstanding AXI writes           16                2
+``DQ_DEPTH``        descriptor queue entries         16                4
+``ROB_BEATS``       read reorder buffer beats        256               64
+=================== ================================ ================= =================
+
+The INT8 array therefore runs 512 (Vision-inference) or 16 (Sensor-hub) multiply-accumulates
+per cycle.
+
+Derived and fixed widths (functions and constants of ``ri_cfg_pkg``):
+
+=================================== ======================== ========================
+quantity                            Vision-inference         Sensor-hub
+=================================== ======================== ========================
+AXI address / ID / LEN bits         40 / 4 / 8               40 / 4 / 8
+AXI strobe bits (``WORD_BITS/8``)   32                       8
+poison bits (``WORD_BITS/64``)      4                        1
+scratchpad words, address bits      32768, 15                4096, 12
+words per scratchpad bank           2048                     1024
+accumulator entries per bank        128                      32
+output channels per pass            512                      128
+tile columns per K-slice            16                       4
+CFG0 / CFG1 register value          0x10101020 / 0x20400400  0x04040404 / 0x08040020
+=================================== ======================== ========================
+
+Software can tell the configurations apart by CFG0 and CFG1 (register chapter).
+
+Top-level ports
+---------------
+
+Widths are given as Vision-inference / Sensor-hub where they differ. Every port is
+synchronous to the clock of its domain column (core: ``i_clk``, APB: ``i_pclk``) except
+the two reset inputs (asserted asynchronously, see Clocks and resets) and ``i_test_en``
+(static).
+
+Core clock, reset and test
+
+================ === ===== ======== ==================================================
+port             dir width domain   function
+================ === ===== ======== ==================================================
+``i_clk``        in  1     --       core clock, 400 MHz target
+``i_rst_n``      in  1     async    core reset request, active low
+``i_test_en``    in  1     static   scan test: bypasses the four reset synchronizers
+================ === ===== ======== ==================================================
+
+APB4 subordinate (register window, 4 KiB)
+
+================ === ===== ======== ==================================================
+port             dir width domain   function
+================ === ===== ======== ==================================================
+``i_pclk``       in  1     --       APB clock, 100 MHz target
+``i_presetn``    in  1     async    APB reset request, active low
+``i_psel``       in  1     APB      PSEL
+``i_penable``    in  1     APB      PENABLE
+``i_pwrite``     in  1     APB      PWRITE
+``i_paddr``      in  12    APB      PADDR, byte address inside the window
+``i_pwdata``     in  32    APB      PWDATA
+``i_pstrb``      in  4     APB      PSTRB (write byte strobes)
+``i_pprot``      in  3     APB      PPROT, accepted and ignored
+``o_prdata``     out 32    APB      PRDATA
+``o_pready``     out 1     APB      PREADY (at least one wait state per transfer)
+``o_pslverr``    out 1     APB      PSLVERR
+================ === ===== ======== ==================================================
+
+AXI4 manager with AXI5 poison (core clock)
+
+==================== === ======= ====== ==============================================
+port                 dir width   domain function
+==================== === ======= ====== ==============================================
+``o_axi_awvalid``    out 1       core   AWVALID
+``i_axi_awready``    in  1       core   AWREADY
+``o_axi_awid``       out 4       core   AWID (see IDs per stream)
+``o_axi_awaddr``     out 40      core   AWADDR
+``o_axi_awlen``      out 8       core   AWLEN, at most 15
+``o_axi_awsize``     out 3       core   AWSIZE, always the full beat (5 / 3)
+``o_axi_awburst``    out 2       core   AWBURST, always INCR (01)
+``o_axi_awcache``    out 4       core   AWCACHE, constant 0011
+``o_axi_awprot``     out 3       core   AWPROT, constant 000
+``o_axi_wvalid``     out 1       core   WVALID
+``i_axi_wready``     in  1       core   WREADY
+``o_axi_wdata``      out 256/64  core   WDATA
+``o_axi_wstrb``      out 32/8    core   WSTRB
+``o_axi_wlast``      out 1       core   WLAST
+``o_axi_wpoison``    out 4/1     core   WPOISON, one bit per 64 data bits
+``i_axi_bvalid``     in  1       core   BVALID
+``o_axi_bready``     out 1       core   BREADY
+``i_axi_bid``        in  4       core   BID
+``i_axi_bresp``      in  2       core   BRESP
+``o_axi_arvalid``    out 1       core   ARVALID
+``i_axi_arready``    in  1       core   ARREADY
+``o_axi_arid``       out 4       core   ARID
+``o_axi_araddr``     out 40      core   ARADDR
+``o_axi_arlen``      out 8       core   ARLEN, at most 15
+``o_axi_arsize``     out 3       core   ARSIZE, always the full beat (5 / 3)
+``o_axi_arburst``    out 2       core   ARBURST, always INCR (01)
+``o_axi_arcache``    out 4       core   ARCACHE, constant 0011
+``o_axi_arprot``     out 3       core   ARPROT, constant 000
+``i_axi_rvalid``     in  1       core   RVALID
+``o_axi_rready``     out 1       core   RREADY, constant high
+``i_axi_rid``        in  4       core   RID
+``i_axi_rdata``      in  256/64  core   RDATA
+``i_axi_rresp``      in  2       core   RRESP
+``i_axi_rlast``      in  1       core   RLAST
+``i_axi_rpoison``    in  4/1     core   RPOISON, one bit per 64 data bits
+==================== === ======= ====== ==============================================
+
+The manager has no AxLOCK, AxQOS, AxREGION or user signals: every access is a normal,
+non-exclusive access. An interconnect port that has them takes constants.
+
+Interrupts (core clock, level, active high)
+
+================ === ===== ====== ====================================================
+port             dir width domain function
+================ === ===== ====== ====================================================
+``o_irq_done``   out 1     core   ``(DONE & DONE_EN) | (CMD_ERR & CMD_ERR_EN)``
+``o_irq_ce``     out 1     core   ``CE & CE_EN`` (corrected-error threshold)
+``o_irq_fatal``  out 1     core   ``FATAL & FATAL_EN`` (reset needed)
+================ === ===== ====== ====================================================
+
+Each interrupt output is an AND (and, for ``o_irq_done``, an OR) of IRQ_STATUS and
+IRQ_ENABLE register bits in the core domain, not a single flop; an interrupt controller
+on another clock synchronizes it. Software clears a level by writing one to its
+IRQ_STATUS bit.
+
+Clocks and resets
+-----------------
+
+Clock domains
+~~~~~~~~~~~~~
+
+Two clocks, asynchronous to each other: the core clock ``i_clk`` (400 MHz target on
+ASAP7) and the APB clock ``i_pclk`` (100 MHz target). The APB front end
+(``ri_ras_apb``) and the APB sides of the two handshake synchronizers run on ``i_pclk``;
+everything else, including the register file, the AXI manager and the interrupt outputs,
+runs on ``i_clk``. The only crossings are inside ``ri_ras_top``: a request ``ri_hs_cdc``
+(APB to core, 49 bits: address, direction, data, strobes), a response ``ri_hs_cdc``
+(core to APB, 33 bits: read data, error), the reset synchronizers listed below and one
+``ri_sync`` that brings "core out of reset" into the APB domain. No clock ratio is
+required by the logic; a slower core clock only lengthens the APB wait states (about four
+APB wait states at 400 / 100 MHz). The block generates no clock and uses no gated clock
+(see Clock gating).
+
+Reset
+~~~~~
+
+Every reset flop of the design, apart from the reset synchronizers, takes a synchronous
+active-low reset. Control state is reset; datapath registers (with enables) and RAM
+contents are not and start unknown. The reset inputs are requests: each goes through
+``ri_reset_sync`` (two stages, asynchronous assertion, synchronous release), so they may
+be driven asynchronously.
+
+=========================== =========== ================= ===============================
+instance                    clock       request           resets
+=========================== =========== ================= ===============================
+``u_rst_core``              ``i_clk``   ``i_rst_n``       every core-domain flop
+``u_rst_apb``               ``i_pclk``  ``i_presetn``     APB front end
+``u_ras.u_core_rst_p``      ``i_pclk``  core reset        APB side of both CDCs
+                                        (synchronized)
+``u_ras.u_cdc_rst_c``       ``i_clk``   APB side of the   core side of both CDCs
+                                        CDC reset
+=========================== =========== ================= ===============================
+
+* Assertion: the synchronized reset falls as soon as the request falls, with no clock.
+  Because the domain's flops take it synchronously, the clock must run while the reset
+  is released: the synchronized reset stays low for two clock edges after the request
+  rises, and every flop takes its reset value on those edges. AXI and APB valid outputs
+  therefore go low at the first core (APB) clock edge in reset, and the interrupt outputs
+  go low with the register file.
+* Order: none is required. Either reset may be asserted alone or both together, and they
+  may be released in any order. Whenever either domain is in reset both sides of both
+  CDCs are held in reset; the core side leaves reset two core cycles after the APB side.
+* Core reset alone clears the register file (ring set-up, enables, counters, first-error
+  capture, interrupt status), the queue and all command state. APB reset alone clears
+  only the APB front end and the CDCs; register values are kept.
+* APB access during core reset: a transfer that starts while the core domain is in reset,
+  or whose core side goes into reset while it waits, completes with PSLVERR and PRDATA
+  zero (two APB cycles when the core is already in reset, a few more when the reset comes
+  while the transfer waits). A write has no effect. No transfer hangs on a core reset.
+  For a few APB cycles after the core reset is released (two two-stage synchronizers on
+  the APB clock) a new transfer may still get PSLVERR; software that starts right after
+  reset should retry the ID read (the driver's ``ri_npu_init`` returns ``RI_E_ID`` in
+  that case).
+* AXI traffic across a core reset: the block forgets its outstanding transactions at
+  reset and expects no response for them afterwards (an assertion checks that no R beat
+  or B response arrives for an ID with nothing outstanding, and the outstanding counters
+  would underflow). The AXI subordinate side must therefore be reset together with the
+  core domain, or drained before the core reset is released. The reset-under-traffic tests
+  reset the AXI memory model with the core reset.
+* If the core clock stops while the core domain is out of reset, an APB transfer waits
+  for it without a time limit.
+
+Scan test enable
+~~~~~~~~~~~~~~~~
+
+``i_test_en`` is connected to the four reset synchronizers (and would force the clock-gate
+wrapper open, which is not instantiated). While it is high each synchronizer passes its
+request straight through, so the scan controller drives the resets of both domains from
+``i_rst_n`` and ``i_presetn``. It must be low in functional operation; the SDC treats it as
+static (false path). No scan chains are inserted by anything in the repository.
+
+AXI manager
+-----------
+
+IDs per stream
+~~~~~~~~~~~~~~
+
+================== === ======= ========================================================
+stream             ID  channel outstanding limit (Vision-inference / Sensor-hub)
+================== === ======= ========================================================
+descriptor fetch   0   read    16 / 2, also bounded by the queue room and the 16-beat
+                               fetch return buffer
+completion record  1   write   one record at a time (the next after the previous B)
+DMA load 0         2   read    16 / 2
+DMA load 1         3   read    16 / 2
+DMA store          4   write   16 / 2
+================== === ======= ========================================================
+
+Totals: at most 32 / 4 reads and 16 / 2 writes outstanding, counted from the AR/AW grant
+to the last R beat / the B response. IDs 5 to 15 are never used. DMA load bursts
+alternate between IDs 2 and 3.
+
+Burst properties
+~~~~~~~~~~~~~~~~
+
+* Every burst is INCR with full-width beats (AxSIZE = ``log2(WORD_BITS/8)``) and at most
+  16 beats. No burst crosses a 4 KiB boundary (checked by assertions on the issued
+  bursts).
+* Every burst address is aligned to the beat: descriptor fetches are 64-byte aligned,
+  64 bytes each (2 beats Vision-inference, 8 Sensor-hub); completion records are
+  32-byte aligned, 32 bytes each (1 beat / 4 beats).
+* DMA transfers of any byte alignment are carried as beat-aligned bursts. Stores mark the
+  bytes outside the row with WSTRB low. Loads read whole beats, so up to
+  ``WORD_BITS/8 - 1`` bytes before and after each row are read (never written); address
+  ranges that must not be read need their own beat alignment.
+* AxCACHE is 0011 (normal, non-cacheable, bufferable) and AxPROT 000 (unprivileged,
+  secure, data) for every access; neither is programmable.
+
+Handshakes and ordering
+~~~~~~~~~~~~~~~~~~~~~~~
+
+* ARVALID and AWVALID are held with a stable payload until ready. WVALID of a burst
+  never rises before that burst's AWVALID, but the block does not wait for AWREADY before
+  offering W beats; a subordinate may accept W before or after AW.
+* W data follows AW order strictly (store and completion bursts share the W channel in
+  the order of their AW).
+* RREADY is constant high: every read reserves its buffer space before its AR, so R is
+  never backpressured. BREADY is low only while the one-entry completion response buffer
+  is full.
+* Read data of different IDs may return interleaved and out of order; write responses of
+  different IDs may return in any order. Within one ID the interconnect must keep AXI
+  order (the reorder buffer places beats by their position in the ID's burst order).
+* Commands complete in order and a completion record is written only after every write
+  of its command has its B response, so software sees the output data in memory before it
+  sees the record (as far as the interconnect makes a B response mean that the write is
+  visible).
+
+Errors and poison
+~~~~~~~~~~~~~~~~~
+
+* RRESP SLVERR or DECERR poisons every 64-bit lane of the beat; RPOISON poisons its lanes.
+  The data of such a beat is still stored. A descriptor fetch with a bus error or poison
+  gets a completion record with status ABORTED.
+* BRESP SLVERR or DECERR on a store aborts the command (class WR_BUS); on a completion
+  record it is reported and the consumer index still advances.
+* EXOKAY is treated as OKAY (the block never issues exclusive accesses).
+* WPOISON carries the poison stored with the data in the scratchpad: one bit per 64-bit
+  lane of each store beat; it is zero on completion records.
+* An interconnect without poison signals ties ``i_axi_rpoison`` low and leaves
+  ``o_axi_wpoison`` open; poison from ECC errors and bus errors then stops at the block
+  boundary (the completion record still counts poisoned lanes).
+* A read-response watchdog and a write-response watchdog (WDOG_RD, WDOG_WR, core cycles,
+  reset 4096) fail a command whose responses stop; an abort drain that exceeds
+  DRAIN_LIMIT raises the fatal interrupt. Late responses to aborted reads are accepted and
+  dropped, so the interconnect must still complete every transaction it accepted.
+
+Memory macros
+-------------
+
+Every RAM of the design is an instance of one of two wrappers in ``rtl/common``:
+``ri_ram_1p`` (single port) and ``ri_ram_1r1w`` (one read and one write port, one clock).
+The contract a replacement must keep, from the wrapper headers:
+
+* synchronous, one clock, read data one cycle after the read enable, held on ``o_rdata``
+  until the next read;
+* no reset, no initial contents, no write mask (each 64-bit scratchpad sub-word has its
+  own RAM and enable);
+* ``ri_ram_1r1w``: a read of the address written in the same cycle returns the old word;
+  a macro that behaves otherwise needs a bypass of the old word inside the wrapper.
+
+Each wrapper has a ``g_macro`` generate branch, taken when ``WIDTH * DEPTH`` exceeds
+4,096 bits (``MACRO_MIN_BITS``), and a ``g_flops`` branch for smaller arrays. The
+``g_macro`` branch is the place where ASAP7 macros are to be instantiated: tiles in depth
+selected by the high address bits with a registered read select, tiles in width side by
+side; fakeram (one-port) macros for ``ri_ram_1p`` and fakeregfile (1R1W) macros for
+``ri_ram_1r1w``. **Macro mapping is not implemented.** Today the ``g_macro`` branch holds
+the same behavioural array as ``g_flops``, so every RAM below synthesizes as registers
+(or as an inferred memory), and the integrator writes the macro tiling and the macro
+simulation models in that branch.
+
+RAM instances, as count x depth x width (1P one port, 1R1W one read and one write port);
+an entry marked ``*`` is at most 4,096 bits and takes the ``g_flops`` branch, every other
+entry takes ``g_macro``:
+
+============ ========================================= ==== ================ ================
+memory       instance (under ``ri_npu_top``)           type Vision-inference Sensor-hub
+============ ========================================= ==== ================ ================
+scratchpad   ``u_spm.g_bank[b].u_bank.g_ram[s].u_ram`` 1P   64 x 2048 x 73   4 x 1024 x 73
+accumulator  ``u_acc.u_mem.g_bank[b].g_row[r].u_ram``  1R1W 8 x 128 x 640    8 x 32 x 160
+reorder buf. ``u_dma.u_ld.u_rob.u_ram``                1R1W 1 x 256 x 260    1 x 64 x 65
+desc. queue  ``u_cp.u_dq.u_ram``                       1R1W 1 x 16 x 531     1 x 4 x 531 *
+cursor base  ``u_wsd.u_walker.u_base_ram``             1R1W 1 x 128 x 80     1 x 32 x 80 *
+cursor work  ``u_wsd.u_walker.u_work_ram``             1R1W 1 x 128 x 56     1 x 32 x 56 *
+first column ``u_wsd.u_walker.u_col0_ram``             1R1W 1 x 128 x 16 *   1 x 32 x 16 *
+============ ========================================= ==== ================ ================
+
+* Scratchpad: one RAM per bank and 64-bit sub-word, codeword {check[7:0], poison,
+  data[63:0]}; a read or full sub-word write per bank per cycle, partial writes are
+  read-modify-written by the bank controller.
+* Accumulator: two ping-pong banks of four RAMs (one per accumulator row), each word the
+  ``NUM_LANES`` lanes of 40 bits {check[6:0], poison, data[31:0]}.
+* Reorder buffer: one beat {poison, data} per entry.
+* Descriptor queue: 512 descriptor bits, two fetch flags and 17 even-parity bits.
+* Weight decoder cursor tables: one entry per accumulator entry (base cursors, working
+  cursors, first column index of each block row).
+
+The depths and widths follow from the configuration: scratchpad depth
+``SPM_BYTES / (WORD_BITS/8) / SPM_BANKS``; accumulator depth ``acc_entries()`` and width
+``NUM_LANES x 40``; reorder buffer ``ROB_BEATS x (WORD_BITS + WORD_BITS/64)``; decoder
+cursors one entry per accumulator entry.
+
+Other storage is flip-flops outside the RAM wrappers, chiefly the ``ri_fifo`` instances
+(first-word fall-through, read from flops in the same cycle), the activation window
+registers and the scheduler and array pipelines. Two FIFOs of Vision-inference hold more
+than 4,096 bits: the descriptor-fetch return buffer ``u_dma.u_axi_rd.u_fetch_buf``
+(16 x 263) and the store W buffer ``u_dma.u_st.u_wbuf`` (32 x 292). No synthesis run of
+the repository has checked how a flow with a memory-size limit treats them.
+
+Clock gating
+------------
+
+``ri_clk_gate`` is the clock-gate wrapper: a latch, transparent while ``i_clk`` is low,
+captures ``i_en || i_test_en`` and the gated clock is ``i_clk`` AND the latch. It is the
+mapping point for the ASAP7 integrated clock-gating cell, and ``lint/elab.tcl`` accepts
+its latch as the only intended one. **No module instantiates it**: the design has no
+clock gating and no gated clock, and no mapping of the wrapper to a library cell exists in
+the repository. The MAC array saves power with register enables instead: an empty slot
+loads none of its operand registers (operand gating, MAC-array chapter).
+
+Technology mapping points
+-------------------------
+
+=================== ============================ =========================================
+wrapper             instances                    replace with
+=================== ============================ =========================================
+``ri_ram_1p``       scratchpad sub-words         one-port SRAM macro tiling in
+                                                 ``g_macro`` (not done)
+``ri_ram_1r1w``     accumulator, reorder buffer, 1R1W register-file macro tiling in
+                    queue, decoder cursors       ``g_macro`` (not done)
+``ri_reset_sync``   four (table in Reset)        a library reset synchronizer if the flow
+                                                 has one; the behavioural model is a
+                                                 two-flop chain with asynchronous clear
+``ri_sync``         ``u_ras.u_core_alive`` and   a library synchronizer cell; the model is
+                    two per ``ri_hs_cdc``        a two-flop chain
+``ri_clk_gate``     none                         ASAP7 integrated clock-gating cell
+=================== ============================ =========================================
+
+A replacement keeps the port list and the latency of the wrapper it replaces; the unit
+tests of ``dv/unit/common`` check the wrappers' behaviour and can be rerun against it.
+
+Timing constraints
+------------------
+
+``syn/ri_npu.sdc`` constrains ``ri_npu_top`` in ASAP7 units (picoseconds):
+
+* ``core_clk`` on ``i_clk``, period 2500 (400 MHz); ``apb_clk`` on ``i_pclk``, period
+  10000 (100 MHz).
+* ``set_clock_groups -asynchronous`` between the two: every crossing goes through the
+  common cells (reset synchronizers, ``ri_sync``, ``ri_hs_cdc``), so no path between the
+  domains is timed.
+* Input and output delays of 30 % of the period: APB inputs and outputs against
+  ``apb_clk``, every other data port against ``core_clk``.
+* ``i_rst_n``, ``i_test_en`` (``core_clk``) and ``i_presetn`` (``apb_clk``) get the same
+  input delay and a false path: the resets are synchronized inside the block and the test
+  enable is static. The synchronized resets, from the synchronizer flops to every flop of
+  their domain, are ordinary timed paths.
+
+Not in the file, to be added by the integrator's flow: clock uncertainty, transition and
+latency, input driving cells and output loads, and any bound on the crossing buses. The
+``ri_hs_cdc`` data bus is held stable from at least two destination cycles before its
+synchronized valid until the acknowledge returns; the asynchronous clock groups leave its
+delay unconstrained, so a flow that wants a bound adds a ``set_max_delay`` (for example
+one destination period) on the paths from the CDC source registers.
+
+Software bring-up
+-----------------
+
+The register map is in the register chapter, the descriptor and completion-record layouts
+in the data-formats chapter; ``sw/ri_npu_regs.h`` mirrors both. ``sw/ri_npu_drv.c``
+implements the sequence below over caller-supplied 32-bit register accessors; it polls
+and has no interrupt handler. Ring memory is written and read byte by byte in
+little-endian order; cache maintenance and the barrier between ring stores and the
+doorbell write are the caller's.
+
+1. Reset both domains (see Reset) and read ID: 0x52490100. Read CFG0 and CFG1 to find the
+   configuration.
+2. Write CTRL = 0 (disabled). Program RING_BASE_LO/HI (64-byte aligned), RING_SIZE (log2
+   of the entries, 1 to 15; the completion ring has the same number of 32-byte slots),
+   CPL_BASE_LO/HI (32-byte aligned).
+3. Take the producer index from RING_CONS (0 after reset) and write it to RING_PROD.
+4. Clear IRQ_STATUS (write ones), set IRQ_ENABLE. Optionally set ERR_POLICY,
+   WDOG_RD/WDOG_WR, DRAIN_LIMIT, CE_THRESH, the scrubber (SCRUB_CTRL, SCRUB_INTV) and
+   STARVE_LIMIT; the reset values are usable.
+5. Write CTRL = ENABLE, with STOP_ON_ERR if the queue is to stop after an aborted command.
+6. Submit: write the 64-byte descriptor into slot ``prod mod 2^RING_SIZE`` (at most
+   ``2^RING_SIZE`` descriptors outstanding, counted as ``prod - RING_CONS`` modulo 2^16),
+   make the stores visible to the block, then write ``prod + 1`` to RING_PROD: the
+   doorbell. The block fetches every descriptor from its fetch index up to RING_PROD.
+7. Completion: each descriptor gets a 32-byte record at ``CPL_BASE + 32 * slot``, written
+   in ring order after all writes of its command have their responses; RING_CONS then
+   advances. Wait for ``o_irq_done`` (descriptors with ``irq_en``, and aborted commands
+   when CMD_ERR is enabled) or poll RING_CONS; read the record; write one to the
+   IRQ_STATUS bit to clear the level.
+8. Errors: a record with status 1 completed with poisoned data; status 2 aborted, with the
+   error class, detail and address in the record; the first error since the last
+   ERR_CLEAR.CAPTURE is held in ERR_FIRST0..3. With STOP_ON_ERR, STATUS.STOPPED is set after an
+   aborted command and CTRL.RESUME restarts the queue. CTRL.SW_ABORT aborts the running
+   command. STATUS.FATAL (or ``o_irq_fatal``) means only a core reset recovers; after it
+   program the rings again from step 2.
+
+In this release the command processor rejects, with a DESC error, descriptors that ask
+for BF16 operands or output, the PWL activation table, residual add, the pooling opcode
+or external band streaming (``ext_io``); see the data-formats chapter.
+
+Build targets
+-------------
+
+All targets run from the repository root (``make`` exports ``TMPDIR=/tmp``):
+
+=================== =======================================================================
+target              what it runs
+=================== =======================================================================
+``make lint``       ``lint-verilator``, ``lint-slang``, ``lint-format``, ``lint-sw``
+``lint-verilator``  ``verilator --lint-only -Wall lint/verilator_waivers.vlt -f rtl/ri_npu.f
+                    --top-module ri_npu_top -GCONFIG=c`` for c = 0 and 1
+``lint-slang``      ``slang --quiet -f rtl/ri_npu.f --top ri_npu_top -G CONFIG=c``, c = 0, 1
+``lint-format``     ``verible-verilog-format --verify`` with ``lint/verible_format.flags``
+                    on every ``rtl/**/*.sv``
+``lint-sw``         ``gcc -std=c99 -Wall -Wextra -Werror -pedantic`` on the driver, object
+                    in ``build/sw``
+``make test``       ``dv/bin/runtests.py``: builds and runs every test of every
+                    ``dv/**/tests.list`` with Verilator, into ``build/sim``
+``make elab``       ``lint/elab.tcl`` in Yosys (``read_slang``) for c = 0 and 1
+``make format``     rewrites the RTL with Verible (changes files)
+``make clean``      removes ``build``
+``make all``        ``lint``, ``test``, ``elab``
+=================== =======================================================================
+
+``make test`` options: ``python3 dv/bin/runtests.py --filter REGEX --jobs N``. A test
+list line is ``name top filelist config plusargs`` with config ``vision`` or ``sensor``;
+the runner builds once per (top, file list, configuration) with ``verilator --binary
+--timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+-O2`` (``+define+RI_CONFIG_SENSOR`` for Sensor-hub), runs every test with
+``+verilator+rand+reset+2`` and its ``+SEED``, and passes a test only when its last
+``RESULT:`` line is ``RESULT: PASS``. Tests named in the README's known-issues list are
+reported but do not fail the run. The onnxruntime cross-check needs Python with
+``numpy``, ``onnx`` and ``onnxruntime``.
+
+``make elab`` reads the whole design with ``read_slang``, runs ``hierarchy -check``,
+``proc``, asserts that no latch exists outside ``ri_clk_gate``, and runs ``check -assert``
+(no combinational loop, undriven or multiply driven net).
+
+Tools used by the targets: Verilator 5, slang, Yosys with ``read_slang``, Verible, gcc,
+Python 3. The Makefile has no synthesis, place-and-route, coverage, formal or mutation
+target yet.
+
+Lint waivers
+------------
+
+``lint/verilator_waivers.vlt`` holds three waivers, each with its reason in the file:
+
+* ``UNUSEDPARAM`` in ``rtl/pkg``: the packages define constants for every configuration
+  and unit, and each build uses part of them.
+* ``UNUSEDSIGNAL`` in ``ri_cfg_pkg.sv``: the width helpers take the whole configuration
+  struct and read one or two fields.
+* ``SYNCASYNCNET`` on ``i_rst_n`` nets: the synchronized core reset is used synchronously
+  by every core flop and asynchronously by exactly one flop chain, the APB-domain reset
+  synchronizer in ``ri_ras_top``, so that a core reset no APB edge sees still resets the
+  register-access crossing.
+
+The remaining waivers are ``lint_off`` / ``lint_on`` pairs around single declarations or
+port connections in the RTL, each next to a comment with its reason: mostly
+``UNUSEDSIGNAL`` on struct inputs of which a unit reads a few fields, ``UNUSED`` on the
+MAC-array inputs that only BF16 would use, ``SYNCASYNCNET`` on the core reset inside
+``ri_ras_top`` and one ``PINCONNECTEMPTY``. slang runs without waivers; the only exception in the Yosys script is the latch of
+``ri_clk_gate``.
