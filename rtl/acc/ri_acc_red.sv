@@ -68,17 +68,24 @@ module ri_acc_red
       end
       assign vld = i_valid;
     end else begin : g_node
-      logic [R-1:0][L-1:0][N-1:0][W-1:0] sum_c;
-      logic [R-1:0][L-1:0][N-1:0]        pois_c;
+      logic [R-1:0][L-1:0][N-1:0][W-1:0]     sum_c;
+      logic [R-1:0][L-1:0][N-1:0]            pois_c;
+      // the previous level, by name
+      logic [R-1:0][L-1:0][2*N-1:0][W-2:0]   prv_sum;
+      logic [R-1:0][L-1:0][2*N-1:0]          prv_pois;
+      logic                                  prv_vld;
+
+      assign prv_sum  = g_lv[lv-1].sum;
+      assign prv_pois = g_lv[lv-1].pois;
+      assign prv_vld  = g_lv[lv-1].vld;
 
       // One adder level: pairs of the previous level, sign-extended by one bit.
       always_comb begin
         for (int unsigned r = 0; r < R; r++) begin
           for (int unsigned p = 0; p < L; p++) begin
             for (int unsigned i = 0; i < N; i++) begin
-              sum_c[r][p][i] = W'($signed(g_lv[lv-1].sum[r][p][2*i]))
-                             + W'($signed(g_lv[lv-1].sum[r][p][2*i+1]));
-              pois_c[r][p][i] = g_lv[lv-1].pois[r][p][2*i] | g_lv[lv-1].pois[r][p][2*i+1];
+              sum_c[r][p][i]  = W'($signed(prv_sum[r][p][2*i])) + W'($signed(prv_sum[r][p][2*i+1]));
+              pois_c[r][p][i] = prv_pois[r][p][2*i] | prv_pois[r][p][2*i+1];
             end
           end
         end
@@ -90,12 +97,12 @@ module ri_acc_red
           if (!i_rst_n) begin
             vld_r <= 1'b0;
           end else begin
-            vld_r <= g_lv[lv-1].vld && !i_flush;
+            vld_r <= prv_vld && !i_flush;
           end
         end
         // Datapath register, loaded only for a valid group.
         always_ff @(posedge i_clk) begin
-          if (g_lv[lv-1].vld) begin
+          if (prv_vld) begin
             sum  <= sum_c;
             pois <= pois_c;
           end
@@ -104,17 +111,23 @@ module ri_acc_red
       end else begin : g_comb
         assign sum  = sum_c;
         assign pois = pois_c;
-        assign vld  = g_lv[lv-1].vld;
+        assign vld  = prv_vld;
       end
     end
   end
 
   // Root: one sum per (row, lane), sign-extended to the accumulator width.
+  logic [R-1:0][L-1:0][0:0][SUM_W-1:0] root_sum;
+  logic [R-1:0][L-1:0][0:0]            root_pois;
+
+  assign root_sum  = g_lv[NLV].sum;
+  assign root_pois = g_lv[NLV].pois;
+
   always_comb begin
     for (int unsigned r = 0; r < R; r++) begin
       for (int unsigned p = 0; p < L; p++) begin
-        o_sum[r][p]    = 32'($signed(g_lv[NLV].sum[r][p][0][SUM_W-1:0]));
-        o_poison[r][p] = g_lv[NLV].pois[r][p][0];
+        o_sum[r][p]    = 32'($signed(root_sum[r][p][0]));
+        o_poison[r][p] = root_pois[r][p][0];
       end
     end
   end
