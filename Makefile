@@ -30,9 +30,11 @@ lint-slang:
 	  slang --quiet -f $(RTL_F) --top $(TOP) -G CONFIG=$$c || exit 1; \
 	done
 
+# verible-verilog-format passes a file it cannot parse, so every file is parsed first.
 lint-format:
-	@echo "verible-verilog-format --verify"
+	@echo "verible-verilog-syntax, verible-verilog-format --verify"
 	@for f in $(RTL_SRCS); do \
+	  verible-verilog-syntax $$f || exit 1; \
 	  verible-verilog-format --flagfile lint/verible_format.flags --verify $$f || exit 1; \
 	done
 
