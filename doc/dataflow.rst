@@ -52,6 +52,60 @@ function of the weight image and the loop nest alone. Slot ``s`` of a group carr
 A segment without non-zeros produces no group. When the job's last segment is empty,
 a group with no valid slot (a marker group) carries the job's end markers.
 
+Slot grouping (BF16)
+--------------------
+
+Specified; not implemented in this release. The command processor rejects a BF16
+operand type or a BF16 output with a DESC error (check codes 0x30 and 0x31), and the
+bitmap scheduler, the MAC array and the accumulator assert that every group is INT8.
+The rule below is the one of "Rialto-NPU architecture" (the block-level decisions),
+section 5; with the numerics chapter it fixes the order of every BF16 addition.
+
+A window buffer holds ``WIN_CH`` bytes per pixel, that is ``WIN_CH/2`` BF16 K
+elements, so a BF16 K-slice is ``WIN_CH/8`` tile columns (8 Vision-inference, 2
+Sensor-hub); the loop nest above is unchanged with that ``KS``. Segments are as for
+INT8: the tiles of one block row within one K-slice, in column order.
+
+* Quad: one non-empty row ``r`` of a tile of the segment, with up to four non-zeros in
+  fixed column positions ``c = 0..3`` (position ``c`` present when pattern bit
+  ``15 - (4r + c)`` is set); absent positions are idle. Quads follow stream order:
+  tile after tile, rows in increasing ``r`` within a tile.
+* BF16 slots (Vision-inference): four cells of a lane form one BF16 MAC, so the 32
+  slots become 8 BF16 slots (slot ``j`` uses the cells of INT8 slots ``4j .. 4j+3``),
+  used as two quads: quad ``q`` of the group (0 the earlier in stream order) occupies
+  BF16 slots ``4q .. 4q+3``, column position ``c`` in slot ``4q + c``.
+* Group: a group takes the next quad of the segment, and the quad after it only when
+  that quad belongs to the same segment (same block row and K-slice) and has a
+  different row ``r``. Otherwise the group closes with one quad. So a group holds one
+  or two quads, never two of the same row, and never mixes segments.
+* Each present position carries its BF16 value, the row tag ``r`` of its quad and the
+  window column ``4*(tile column - kc0) + c`` (in BF16 elements).
+* Sensor-hub runs one BF16 slot per lane (its four cells): a group is one quad, and a
+  quad takes as many cycles as it has non-zeros.
+* A segment without non-zeros produces no group; an empty last segment of a job
+  produces a marker group, as for INT8.
+
+Additions (numerics chapter, BF16). Per pixel lane, quad ``q`` with products
+``p_c = w(r, c) * x(column of c)`` (exact) gives one quad sum ``(p0 + p1) + (p2 + p3)``
+over its column positions: an absent position passes the other operand through
+unchanged, a quad of one non-zero is that product rounded to binary32, and each ``+`` is
+a binary32 addition with round to nearest even (subnormals flushed to zero, NaN results
+canonical). Sensor-hub forms the same sum over the quad's cycles. The accumulator
+adds the quad sums of an entry in stream order, one binary32 RNE add each, starting
+from +0.0.
+
+Because the two quads of a group have different rows, an accumulator (entry, row
+``r``, lane ``p``) receives at most one quad sum per group, and its additions follow the
+column order of the block row's tiles that have a non-empty row ``r``. The grouping
+decides which quads share a cycle and where the spacing below applies; both
+configurations give the same bits.
+
+FP32 spacing. The FP32 accumulate adder has a two-cycle latency: the scheduler never
+issues two groups that update the same accumulator (bank, entry, row) in consecutive
+cycles: it delays the later group by one cycle. Forwarding covers every other
+read-after-write, also across a run of absent tiles. No quad sum is dropped or
+reordered.
+
 Pipeline timing
 ---------------
 

@@ -12,6 +12,8 @@ and an AXI4 manager that carries poison end to end.
    formats
    numerics
    dataflow
+   interfaces
+   errors
    registers
    integration
    units/common

@@ -216,8 +216,8 @@ When writes are granted in several banks in one cycle, a single-shot injection g
 lowest-numbered bank. ``o_inj_done`` pulses (registered) in the cycle after each applied
 injection. After a single shot no further injection happens until ``inj_arm`` has been
 cleared and set again, so the register file's delay in clearing ``inj_arm`` cannot cause
-a second one. The register field ``inj_mask`` is currently 64 bits wide and is
-zero-extended, so only data bits can be flipped (see known limitations).
+a second one. ``inj_mask`` is 73 bits wide (registers INJ_MASK_LO, INJ_MASK_HI and
+INJ_MASK_X), so data, poison and check bits can all be flipped.
 
 Timing
 ------
@@ -264,9 +264,6 @@ a_ce_drain         top    the corrected-read count drains one per cycle
 Known limitations
 -----------------
 
-* ``csr_t.inj_mask`` and the INJ_MASK registers hold 64 bits, so the poison bit and the
-  check bits cannot be injected; the port takes them as soon as the field is widened to
-  73 bits.
 * A correction that arrives while the bank's write-back queue is full and a promoted
   requester holds the bank is not written back (it is corrected again on the next read).
 * Error reports are queued two per bank; a third uncorrectable word found in one bank
