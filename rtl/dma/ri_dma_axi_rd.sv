@@ -224,7 +224,9 @@ module ri_dma_axi_rd
 
   assign inj_hit  = r_fire && i_csr.inj_arm && (i_csr.inj_target == INJ_RDATA)
                     && (i_csr.inj_every || !inj_shot_r);
-  assign inj_flip = inj_hit ? WB'(i_csr.inj_mask) : '0;
+  // AXI read data: mask bits 0..63 flip data bits 0..63 of the beat (the register map);
+  // the codeword-only bits 64..72 are not applied to bus data.
+  assign inj_flip = inj_hit ? WB'(i_csr.inj_mask[63:0]) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
