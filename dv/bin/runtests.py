@@ -82,7 +82,9 @@ def main():
         sys.exit("no test selected")
     known = known_failures()
     os.makedirs(BUILD, exist_ok=True)
-    keys = sorted({(t["top"], t["flist"], t["cfg"]) for t in tests if t["top"] != "python"})
+    # the top-level Vision-inference build is by far the longest: start it first
+    keys = sorted({(t["top"], t["flist"], t["cfg"]) for t in tests if t["top"] != "python"},
+                  key=lambda k: (k[0] != "ri_tb_top", k[2] != "vision", k))
     bjobs = max(1, min(4, a.jobs // 2))
     with cf.ThreadPoolExecutor(max_workers=2) as ex:
         mdirs = dict(zip(keys, ex.map(lambda k: build(k, bjobs), keys)))
