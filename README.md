@@ -1,0 +1,137 @@
+# Rialto-NPU
+
+Neural-network accelerator IP in SystemVerilog: a 32 x 16 INT8 multiply array (512 MACs per
+cycle) with hardware zero-skipping on bitmap-compressed (BBCSR) weights, a 1 MiB SECDED
+scratchpad with poison, a descriptor-driven command processor, and a 256-bit AXI4 manager
+that carries poison (AXI5 RPOISON/WPOISON). One RTL, two shipped configurations.
+
+Test command (what CI runs, after installing what it needs with `.ci/run`):
+
+    make lint test elab
+
+## Block diagram
+
+```
+       APB4 (i_pclk)                               AXI4 manager + poison (i_clk)
+            |                                                  ^
+      +-----v------+  csr / status   +-------------------------+---------+
+      |  ri_ras    |<--------------->| ri_dma: AXI manager, 3-D DMA,     |
+      | regs, CDC, |                 | read reorder buffer, watchdog     |
+      | error log, |  +-----------+  +---+-----------------------+-------+
+      | interrupts |  |  ri_cp    |<-----+ fetch / completion    | DMA rd/wr
+      +------------+  | ring, DQ, |  tasks                       v
+                      | loop nest |         +-----------------------------------+
+                      +-+---+---+-+         | ri_spm: banks, SECDED, poison,    |
+           weight jobs  |   |   | fills     | per-bank arbiters, scrubber       |
+                        v   |   v           +--+---------+---------+---------+--+
+                   +------+ | +-------+        | window  | weights | vpp rd/wr
+                   |ri_wsd|<+-|ri_awin|<-------+         |         |
+                   +--+---+ | +---+---+                  |         |
+                tiles |     |     | activations          |         |
+                   +--v----+|     v                      |         |
+                   |ri_bsch+-->ri_mac (32 x 16)          |         |
+                   +--+----+|     | products             |         |
+             row tags |     |     v                      |         |
+                      +-----+->ri_acc (2 banks) --> ri_vpp ---------+
+                       vpp jobs
+```
+
+## Features in this release
+
+- BBCSR weight images (4 x 4 tiles, 32-bit headers, column indices, block-row pointers with
+  value offsets), every block row fetched in place; dense weights in the same format.
+- INT8 x INT8 into INT32 (wrapping), matrix multiply, convolution with kernels 1 to 7, stride
+  1 and 2, dilation and padding (pad value per layer), depthwise convolution as
+  block-diagonal weights through the sparse path.
+- Slot packing of non-zeros from successive tiles into 32 slots per cycle, segmented
+  reduction into up to four row sums per lane, accumulator buffer in two ping-pong banks with
+  SECDED words, poison bits and read-modify-write forwarding.
+- Post-processing: per-channel INT32 bias, requantization (32-bit multiplier, rounding
+  shift, zero point, saturation) to INT8, ReLU and clipped ReLU, output through a transpose
+  buffer.
+- Scratchpad: word-interleaved banks, 64-bit sub-words {data, poison, 8 check bits}, SECDED
+  correct-on-read with write-back, per-bank arbiters with starvation counters, scrubber.
+- DMA: 3-D strided transfers at any byte alignment, INCR bursts of at most 16 beats that
+  never cross 4 KiB, two load channels and a store channel with their own AXI IDs, a shared
+  read reorder buffer, outstanding limits per ID and in total, read-response watchdog.
+- Command processor: descriptor ring fetch into a parity-protected queue, descriptor checks,
+  the loop nest (passes, pixel groups, K-slices, block rows), in-order completion records
+  written after every B response, completion interrupt, stop-on-error and resume.
+- Registers on APB4 in their own clock domain (handshake CDC), error log with first-error
+  capture, corrected-error counters and threshold interrupt, register-controlled error
+  injection, level interrupts `o_irq_done`, `o_irq_ce`, `o_irq_fatal`.
+- C register header and driver in `sw/`.
+
+## Configurations
+
+`ri_npu_top` parameter `CONFIG` (package `ri_cfg_pkg`):
+
+| parameter | Vision-inference (`CONFIG=0`) | Sensor-hub (`CONFIG=1`) |
+|---|---|---|
+| weight slots x pixel lanes (INT8 MAC/cycle) | 32 x 16 (512) | 4 x 4 (16) |
+| activation window | 64 channels x 16 pixels, two buffers | 16 x 4, two buffers |
+| scratchpad | 1 MiB, 16 banks of 256-bit words | 32 KiB, 4 banks of 64-bit words |
+| accumulator buffer | 64 KiB, 2 banks | 4 KiB, 2 banks |
+| AXI data width / outstanding reads / writes | 256 / 32 / 16 | 64 / 4 / 2 |
+| descriptor queue | 16 entries | 4 entries |
+| read reorder buffer | 256 beats | 64 beats |
+
+## Layout
+
+`rtl/` one folder per unit with its `.f` list (`rtl/ri_npu.f` for the whole block), `dv/`
+environment, reference model, tests and unit testbenches, `doc/` specification in
+reStructuredText (start at `doc/index.rst`), `syn/` timing constraints, `lint/` waivers
+(each with its reason) and elaboration script, `sw/` register header and driver.
+
+## Make targets
+
+- `make lint`: Verilator `-Wall` and slang on both configurations, Verible syntax and
+  format check of every RTL file, the C driver with `-Wall -Wextra -Werror`.
+- `make test`: every test of `dv/**/tests.list` (unit and top-level, fixed seeds, random
+  initial state, assertions on, cycle watchdogs), then the onnxruntime cross-check; prints
+  `N passed, N failed`.
+- `make elab`: Yosys (read_slang) elaborates each configuration and fails on a latch, a
+  combinational loop, an undriven or a multiply driven net.
+
+## Measured results
+
+All figures are cycle counts from simulation of the RTL.
+
+| figure | target | measured | make target (test) |
+|---|---|---|---|
+| dense INT8 1x1 conv, 256 in, 128 out, 256 pixels, Vision-inference: MAC utilization | 90% | 97.9% (16,743 cycles) | `make test` (`perf_conv1x1_v`) |
+| same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 67.8% (11,351 cycles) | `make test` (`perf_conv1x1_v`) |
+
+## Known issues
+
+Each line names what is missing or failing and why. Tests named `test:NAME` here are
+reported but do not fail `make test`.
+
+- Sparse 50% 1x1 convolution takes 67.8% of the dense cycles (target at most 60%): the
+  weight path idles about one cycle at each change of block row or K-slice.
+- BF16 (MAC mode, window, quad packing, FP32 accumulate, BF16 output) is not built: the
+  descriptor check rejects BF16 commands; the BF16 matmul performance target is not measured.
+- The PWL activation table, pooling and residual add are not built: such descriptors are
+  rejected with a DESC error.
+- External band streaming (`ext_io`) is not built: compute operands must be resident in the
+  scratchpad.
+- Parity on internal data FIFOs and injection target 4 (internal data FIFO) are not built:
+  only the descriptor queue, the loop-nest job FIFOs, the window request queues and the
+  scheduler's group queue carry parity; an armed FIFO injection never completes.
+- RAM wrappers above 4,096 bits are not mapped to ASAP7 macros; no synthesis, layout or
+  timing figure exists for the block.
+- The coverage, formal and mutant targets of the requirements are not built.
+- The five races named by the requirements, error responses on writes, RPOISON end to end,
+  format-check aborts, watchdog, software abort, SECDED injection at the top level and the
+  next-command-within-64-cycles latency have no top-level test yet.
+- A timeout on the descriptor-fetch or completion-record AXI ID aborts the running command
+  but is outside any abort drain, so a response that never comes hangs the queue instead of
+  raising the fatal interrupt.
+- When the accumulator update path and drain path find an uncorrectable word in the same
+  cycle, the drain report is lost (the data is still poisoned).
+- The command processor reports one of its own errors per cycle: a rejected descriptor in
+  the cycle of a completion-write bus error drops the latter from the error log.
+- The read-response watchdog restarts at every completion on its ID, so it bounds the time
+  without progress, not the age of each burst.
+- Core reset with AXI transactions in flight forgets them: the interconnect must be reset
+  with the core or drained first (see the integration chapter).
