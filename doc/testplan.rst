@@ -64,10 +64,14 @@ Performance, INT8 1x1 conv       ``perf_conv1x1_v`` prints cycles,      --      
 dense and 50 % sparse            utilization and sparse/dense ratio
 Agent sanity                     ``axi_agent_*``: random manager vs     --                    now
                                  agent + monitor, read-back
-SLVERR / DECERR on reads         ``ri_err_map`` read ranges; model      error-class points    planned
-                                 poisons the lanes
-RPOISON end to end               ``ri_err_map`` poison ranges; model    error-class points    planned
-                                 carries poison to WPOISON and counts
+SLVERR / DECERR on reads         ``rd_err_*``: DMA loads meet SLVERR    error-class points    now
+                                 and DECERR ranges; model poisons the
+                                 lanes, record POISONED, first error
+RPOISON, DMA path                ``rd_err_*``: RPOISON lanes, unaligned error-class points    now
+                                 destination, stores carry WPOISON
+RPOISON through the array        ``ri_err_map`` poison ranges on        error-class points    planned
+                                 operands; model carries poison to the
+                                 output tile and counts
 Write SLVERR / DECERR            ``ri_err_map`` write ranges            error-class points    planned
 Format checks                    model reproduces each check with       per check             planned
                                  ``err_info`` and ``err_addr``;
@@ -82,8 +86,9 @@ BF16 numerics                    ml-dtypes rounding in the cross-check  --      
                                  (not in this release)
 Pooling, PWL table, residual     not in this release (descriptor        --                    planned
                                  check rejects them: ``desc_err_*``)
-16-beat read throughput against  ideal-memory profile at 200 cycles,    --                    planned
-200 cycles                       R busy cycles from the monitor
+16-beat read throughput against  ``dma_perf_vis`` (DMA unit bench):    --                    now
+200 cycles                       fixed 200-cycle latency, R busy cycles
+                                 printed (not a pass criterion)
 Next command within 64 cycles    monitor read-address log after an      --                    planned
 after a failed command           aborted command
 ================================ ====================================== ===================== ======

@@ -122,8 +122,10 @@ task automatic t_perf();
       100.0 * real'(perf_busy) / real'(perf_last - perf_first_r + 1) : 0.0;
   busy_total = (perf_last > perf_first) ?
       100.0 * real'(perf_busy) / real'(perf_last - perf_first + 1) : 0.0;
-  $display("PERF dma_read_busy=%0.1f%% target=85%%", busy);
-  $display("PERF dma_read_busy_incl_first_latency=%0.1f%%", busy_total);
+  $display("PERF dma_read_busy=%0.1f%% target=85%% (make test: dma_perf_%s)", busy,
+           NBY == 32 ? "vis" : "sen");
+  $display("PERF dma_read_busy_incl_first_latency=%0.1f%% (make test: dma_perf_%s)",
+           busy_total, NBY == 32 ? "vis" : "sen");
   $display("perf: %0d beats; first AR cycle %0d, first R %0d, last R %0d; %0d reads outstanding at most",
            perf_busy, perf_first, perf_first_r, perf_last, rd_out_max);
   if (perf_busy != 2 * beats) fail($sformatf("perf: %0d R beats for %0d", perf_busy, 2 * beats));
