@@ -86,7 +86,7 @@ BF16 numerics                    ml-dtypes rounding in the cross-check  --      
                                  (not in this release)
 Pooling, PWL table, residual     not in this release (descriptor        --                    planned
                                  check rejects them: ``desc_err_*``)
-16-beat read throughput against  ``dma_perf_vis`` (DMA unit bench):    --                    now
+16-beat read throughput against  ``dma_perf_vis`` (DMA unit bench):     --                    now
 200 cycles                       fixed 200-cycle latency, R busy cycles
                                  printed (not a pass criterion)
 Next command within 64 cycles    monitor read-address log after an      --                    planned

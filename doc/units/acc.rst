@@ -27,12 +27,12 @@ sign-extended to 32 bits, which equals the INT32 wrapping sum. An assertion chec
 every valid product is a sign-extended 16-bit value. Registers follow every second level
 and the last one:
 
-=============== ================= ================== =========================
-configuration   slots (levels)    registered levels  ``RED_LAT`` (cycles)
-=============== ================= ================== =========================
-Vision-inference 32 (5)           2, 4, 5            3
-Sensor-hub      4 (2)             2                  1
-=============== ================= ================== =========================
+================ ================= ================== =========================
+configuration    slots (levels)    registered levels  ``RED_LAT`` (cycles)
+================ ================= ================== =========================
+Vision-inference 32 (5)            2, 4, 5            3
+Sensor-hub       4 (2)             2                  1
+================ ================= ================== =========================
 
 Read-modify-write pipeline
 --------------------------
