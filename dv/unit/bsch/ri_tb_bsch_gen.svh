@@ -1,0 +1,169 @@
+// ri_tb_bsch_gen: the tile stream of the weight stream decoder, as the weight stream
+// decoder chapter (Tile fields) and the dataflow chapter (loop nest) define it. One call
+// of next_job() appends one weight job's tiles to out: for each pass entry br_lo..br_hi
+// the tiles of that block row in the K-slice (columns strictly increasing, 0 .. KS-1),
+// seg_last on each segment's last tile, job_last and pg_last on the job's last tile, and
+// a null tile (count 0, pattern 0, entry br_hi, seg_last) when the last segment is empty.
+// A segment with no tile produces nothing. buf_id toggles with every job and bank with
+// every pixel group (a random number of K-slices). Values are random non-zero INT8 bytes
+// in bits [7:0] with zero upper bits, zero beyond count. In source mode the patterns come
+// from src (the exhaustive sweep) instead of the pattern class.
+class ri_tb_bsch_gen;
+  // knobs
+  pat_mode_e     pat_mode;
+  int unsigned   empty_pct;      // percent of segments with no tile
+  int unsigned   null_job_pct;   // percent of jobs with no tile at all (null tile only)
+  bit            full_seg;       // every column of the K-slice present
+  int unsigned   min_tiles;      // tiles of a non-empty segment: min_tiles .. KS
+  int unsigned   max_entries;    // pass entries per job, 1 .. max_entries
+  int unsigned   slices_max;     // K-slices per pixel group, 1 .. slices_max
+  int unsigned   poison_pct;     // percent of tiles with poison
+  bit            use_src;        // take patterns from src
+  logic [15:0]   src[$];
+  bit            null_pending;   // source mode: the next job is a null-only job
+  // state
+  bit            buf_id;
+  bit            bank;
+  int unsigned   slice_in_pg;
+  int unsigned   slices_this_pg;
+  tile_t         out[$];
+  int unsigned   n_jobs;
+  int unsigned   n_tiles;
+  int unsigned   n_null;
+  int unsigned   n_empty_seg;
+
+  function new();
+    pat_mode       = PM_RANDOM;
+    empty_pct      = 10;
+    null_job_pct   = 5;
+    full_seg       = 1'b0;
+    min_tiles      = 1;
+    max_entries    = 6;
+    slices_max     = 3;
+    poison_pct     = 15;
+    use_src        = 1'b0;
+    null_pending   = 1'b0;
+    buf_id         = 1'($urandom());
+    bank           = 1'($urandom());
+    slice_in_pg    = 0;
+    slices_this_pg = 1;
+    n_jobs         = 0;
+    n_tiles        = 0;
+    n_null         = 0;
+    n_empty_seg    = 0;
+  endfunction
+
+  function logic [15:0] bits_pattern(input int unsigned nbits);
+    logic [15:0] p;
+    int unsigned b;
+    p = '0;
+    while ($countones(p) < nbits) begin
+      b = $urandom_range(0, 15);
+      p[b] = 1'b1;
+    end
+    return p;
+  endfunction
+
+  function logic [15:0] pattern();
+    pat_mode_e m;
+    logic [15:0] p;
+    m = pat_mode;
+    if (m == PM_MIXED) m = pat_mode_e'($urandom_range(0, 4));
+    case (m)
+      PM_DENSE:  p = 16'hFFFF;
+      PM_SINGLE: p = bits_pattern(1);
+      PM_LOW:    p = bits_pattern($urandom_range(1, 3));
+      PM_HIGH:   p = bits_pattern($urandom_range(13, 16));
+      default: begin
+        do p = 16'($urandom()); while (p == 16'h0000);
+      end
+    endcase
+    return p;
+  endfunction
+
+  function tile_t make_tile(input logic [15:0] pat, input int unsigned col,
+                            input int unsigned entry);
+    tile_t t;
+    int unsigned n;
+    t = '0;
+    t.pattern = pat;
+    n = $countones(pat);
+    t.count = 5'(n);
+    t.tcol = 4'(col);
+    t.entry = 8'(entry);
+    t.buf_id = buf_id;
+    t.bank = bank;
+    t.poison = (n != 0) && ($urandom_range(0, 99) < poison_pct);
+    for (int unsigned j = 0; j < 16; j++)
+      t.vals[j] = (j < n) ? {8'h00, 8'($urandom_range(1, 255))} : 16'h0000;
+    return t;
+  endfunction
+
+  function bit src_empty();
+    return use_src && src.size() == 0 && !null_pending;
+  endfunction
+
+  // append one job to out; returns 0 when the source is exhausted (nothing appended)
+  function bit next_job();
+    int unsigned nent;
+    int unsigned lo;
+    int unsigned hi;
+    int unsigned ntiles;
+    int unsigned need;
+    bit          all_empty;
+    bit          last_empty;
+    bit          pg_last;
+    tile_t       jt[$];
+    tile_t       t;
+    if (src_empty()) return 1'b0;
+    if (slice_in_pg == 0) slices_this_pg = $urandom_range(1, slices_max);
+    pg_last = (slice_in_pg == slices_this_pg - 1);
+    nent = $urandom_range(1, max_entries);
+    lo = $urandom_range(0, NE - nent);
+    hi = lo + nent - 1;
+    all_empty = use_src ? null_pending : ($urandom_range(0, 99) < null_job_pct);
+    if (use_src && null_pending) null_pending = 1'b0;
+    last_empty = 1'b1;
+    for (int unsigned e = lo; e <= hi; e++) begin
+      if (all_empty || $urandom_range(0, 99) < empty_pct) ntiles = 0;
+      else if (full_seg) ntiles = KS;
+      else ntiles = $urandom_range(min_tiles, KS);
+      if (use_src && ntiles > src.size()) ntiles = src.size();
+      if (ntiles == 0) n_empty_seg++;
+      // columns: a uniformly random ntiles-subset of 0 .. KS-1, in increasing order
+      need = ntiles;
+      for (int unsigned c = 0; c < KS; c++) begin
+        if (need != 0 && $urandom_range(0, KS - c - 1) < need) begin
+          t = make_tile(use_src ? src.pop_front() : pattern(), c, e);
+          need--;
+          t.seg_last = (need == 0);
+          jt.push_back(t);
+        end
+      end
+      last_empty = (ntiles == 0);
+      if (use_src && src.size() == 0) begin
+        hi = e;
+        break;
+      end
+    end
+    if (last_empty) begin
+      // the job's last segment is empty: its markers ride on a null tile
+      t = make_tile(16'h0000, $urandom_range(0, KS - 1), hi);
+      t.seg_last = 1'b1;
+      jt.push_back(t);
+      n_null++;
+    end
+    jt[jt.size()-1].job_last = 1'b1;
+    jt[jt.size()-1].pg_last  = pg_last;
+    foreach (jt[i]) out.push_back(jt[i]);
+    n_tiles += jt.size();
+    n_jobs++;
+    buf_id = ~buf_id;
+    slice_in_pg++;
+    if (pg_last) begin
+      slice_in_pg = 0;
+      bank = ~bank;
+    end
+    return 1'b1;
+  endfunction
+endclass

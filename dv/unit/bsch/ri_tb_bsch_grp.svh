@@ -1,0 +1,41 @@
+// ri_tb_bsch_grp: one expected slot group. grp is the side information the scheduler
+// must issue; slot s < n carries the weight (INT8 in [7:0]), the poison of its tile, the
+// row tag (0..3) and the window column 4 * tcol + c of its element.
+class ri_tb_bsch_grp;
+  int unsigned     id;       // running group number of the stream
+  grp_t            grp;
+  int unsigned     n;        // valid slots, a prefix
+  logic [15:0]     wt[S];
+  bit              pois[S];
+  logic [1:0]      row[S];
+  logic [KW-1:0]   kcol[S];
+
+  function new(input int unsigned id_i);
+    id = id_i;
+    grp = '0;
+    n = 0;
+    for (int s = 0; s < S; s++) begin
+      wt[s]   = '0;
+      pois[s] = 1'b0;
+      row[s]  = '0;
+      kcol[s] = '0;
+    end
+  endfunction
+
+  function string grp_str(input grp_t g);
+    return $sformatf("buf %0d bank %0d entry %0d job_last %0d pg_last %0d dtype %0d marker %0d",
+                     g.buf_id, g.bank, g.entry, g.job_last, g.pg_last, g.dtype, g.marker);
+  endfunction
+
+  function string str();
+    return $sformatf("group #%0d (%0d slots, %s)", id, n, grp_str(grp));
+  endfunction
+
+  // slot-valid mask the scheduler must show: the n lowest slots
+  function logic [S-1:0] mask();
+    logic [S-1:0] m;
+    m = '0;
+    for (int s = 0; s < S; s++) if (s < n) m[s] = 1'b1;
+    return m;
+  endfunction
+endclass

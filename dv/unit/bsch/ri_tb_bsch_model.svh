@@ -1,0 +1,125 @@
+// ri_tb_bsch_model: the INT8 slot-grouping rule, written from the bitmap scheduler
+// chapter (Priority encoders, Slot packing) and the dataflow chapter (Slot grouping).
+// Element e = 4r + c of a tile is present when pattern bit 15 - e is set; the j-th
+// non-zero (ascending e) carries vals[j], row tag r and window column 4 * tcol + c. A
+// segment is the non-zeros of one block row in one K-slice, tile after tile; a group
+// takes the next NUM_SLOTS of them and closes when full or when the seg_last tile's last
+// non-zero is taken, never for timing. The closing group of a segment carries the
+// seg_last tile's job_last and pg_last; a null tile (count 0) makes a marker group with
+// no valid slot. Tiles are pushed in stream order, independent of when they are sent.
+class ri_tb_bsch_model;
+  logic            dtype;      // layer dtype, carried by every group
+  ri_tb_bsch_grp   open;       // group being filled, null when none
+  ri_tb_bsch_grp   out[$];     // closed groups, in order
+  int unsigned     next_id;
+  int unsigned     first_gid;  // group holding the first non-zero of the last tile pushed
+  string           err;        // first inconsistency of the stream (a generator fault)
+  // statistics
+  int unsigned     n_split;    // tiles whose non-zeros went to two or more groups
+  int unsigned     n_full;     // groups closed full
+  int unsigned     n_part;     // groups closed by the segment end with 1..S-1 slots
+  int unsigned     n_marker;
+  int unsigned     n_pois;     // poisoned slots
+
+  function new();
+    dtype = DT_INT8;
+    open = null;
+    next_id = 0;
+    first_gid = 0;
+    err = "";
+    n_split = 0;
+    n_full = 0;
+    n_part = 0;
+    n_marker = 0;
+    n_pois = 0;
+  endfunction
+
+  // element indices of the non-zeros of a pattern, in ascending element order
+  static function int unsigned encode(input logic [15:0] pat, output int unsigned elem[16]);
+    int unsigned n;
+    n = 0;
+    for (int e = 0; e < 16; e++) elem[e] = 0;
+    for (int e = 0; e < 16; e++) begin
+      if (pat[15-e]) begin
+        elem[n] = e;
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // a flush or reset drops the open group; the stream restarts with a new segment
+  function void clear();
+    open = null;
+    out.delete();
+  endfunction
+
+  function ri_tb_bsch_grp new_grp(input tile_t t);
+    ri_tb_bsch_grp g;
+    g = new(next_id);
+    next_id++;
+    g.grp.buf_id   = t.buf_id;
+    g.grp.bank     = t.bank;
+    g.grp.entry    = t.entry;
+    g.grp.job_last = 1'b0;
+    g.grp.pg_last  = 1'b0;
+    g.grp.dtype    = dtype;
+    g.grp.marker   = 1'b0;
+    return g;
+  endfunction
+
+  // push one tile; returns the number of the group that holds its last non-zero
+  function int unsigned push(input tile_t t);
+    int unsigned   n;
+    int unsigned   elem[16];
+    int unsigned   last_id;
+    int unsigned   k;
+    int unsigned   groups_touched;
+    ri_tb_bsch_grp g;
+    n = encode(t.pattern, elem);
+    if (n != int'(t.count) && err == "")
+      err = $sformatf("tile count %0d, pattern %h has %0d bits", t.count, t.pattern, n);
+    if (n == 0) begin
+      if (!t.seg_last && err == "") err = "null tile without seg_last";
+      if (open != null && err == "") err = "null tile inside a segment";
+      g = new_grp(t);
+      g.grp.job_last = t.job_last;
+      g.grp.pg_last  = t.pg_last;
+      g.grp.marker   = 1'b1;
+      out.push_back(g);
+      n_marker++;
+      first_gid = g.id;
+      return g.id;
+    end
+    if (open != null && err == "" && (open.grp.entry != t.entry || open.grp.buf_id != t.buf_id ||
+                                      open.grp.bank != t.bank))
+      err = "segment changes entry, buffer or bank before its seg_last tile";
+    groups_touched = 0;
+    last_id = 0;
+    for (int unsigned j = 0; j < n; j++) begin
+      if (open == null) open = new_grp(t);
+      if (j == 0) first_gid = open.id;
+      if (j == 0 || open.n == 0) groups_touched++;
+      k = open.n;
+      open.wt[k]   = t.vals[j];
+      open.pois[k] = t.poison;
+      open.row[k]  = 2'(elem[j] >> 2);
+      open.kcol[k] = KW'(4 * int'(t.tcol) + int'(elem[j] & 3));
+      open.n++;
+      if (t.poison) n_pois++;
+      last_id = open.id;
+      if (open.n == S || (t.seg_last && j == n - 1)) begin
+        if (t.seg_last && j == n - 1) begin
+          open.grp.job_last = t.job_last;
+          open.grp.pg_last  = t.pg_last;
+        end
+        if (open.n == S) n_full++;
+        else n_part++;
+        out.push_back(open);
+        open = null;
+      end
+    end
+    if (groups_touched > 1) n_split++;
+    return last_id;
+  endfunction
+endclass
