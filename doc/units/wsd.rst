@@ -13,9 +13,13 @@ module         function
 ============== ==========================================================================
 ri_wsd_pkg     local types: segment, cursor write-back, bundle tile, load tag, check report
 ri_wsd_walker  job intake, base-table load and pointer checks, cursor tables, entry walk
-ri_wsd_meta    metadata fetch: NMB segment buffers, metadata port, read tags, flush drop
+ri_wsd_meta    metadata fetch: NMB segment buffers, header and column issue, read tags,
+               flush drop
 ri_wsd_tdec    tile decoder: header and column extraction, tile checks, bundles, write-back
-ri_wsd_val     value fetch on both value ports, realignment, per-tile values and poison
+ri_wsd_val     value fetch on both value ports, carried word, realignment, per-tile values
+               and poison
+ri_wsd_rdmux   value-port sharing: value reads first, column reads on idle port cycles,
+               response routing
 ri_wsd_tq      tile queue, 8 tiles, up to ``WSD_TPC`` pushed and popped per cycle
 ============== ==========================================================================
 
@@ -45,12 +49,15 @@ W1          cursor tables read at entry ``e`` (base, first column, working); one
 W2          base or working cursor selected by the entry's valid bit; segment test
             ``tile < tile_end`` and ``ncol < kc0 + KS``; segment or null segment queued
 SEG         segment queue (4)
-M           segment takes a metadata buffer (4); its header and column words are read
-            one per cycle on the metadata port
+M           segment takes a metadata buffer (4); its header words are read one per
+            cycle on the metadata port, its column words one per cycle on a value port
+            the value fetch leaves idle
 D           tile decoder on the oldest complete buffer: up to ``WSD_TPC`` tiles, checks,
             bundle out, cursor write-back at the segment end
-V           bundle takes a value slot (8); its words are read on both value ports
-F2          oldest complete slot: words shifted to the bundle's first byte (32-byte window)
+V           bundle takes a value slot (8); its words are read on both value ports, except
+            a first word it shares with the previous bundle of its segment
+F2          oldest complete slot: words shifted to the bundle's first byte (value window
+            of ``VWIN = 16 x WSD_TPC`` bytes: 64 Vision-inference, 32 Sensor-hub)
 F3          values cut per tile, poison ORed; tiles pushed to the tile queue
 TQ          tile queue (8), bundle of up to ``WSD_TPC`` prefix-valid tiles
 =========== ============================================================================
@@ -98,21 +105,43 @@ row)`` tiles and the column words of tiles 2 .. ``L + 1`` (the last one only whi
 exists in the block row): the column that ends the segment is the next segment's cursor.
 Word counts come from the low address bits, so a segment needs at most ``HW`` header
 words and ``CW`` column words (3 and 2 in both configurations); each word is read once
-and every header or column index in it is used. The words land in the segment's buffer
-in read order, while earlier segments are decoded; four buffers hide the read latency
-and let the next segments' metadata be fetched while the current one streams.
+and every header or column index in it is used. Two issue pointers walk the buffers in
+order: header words go on the metadata port (which the base-table load owns while it
+runs), column words on a value port (below), so a segment's header and column reads
+overlap and a segment of five metadata words takes three cycles of the metadata port.
+The words land in the segment's buffer as they return, while earlier segments are
+decoded; four buffers hide the read latency and let the next segments' metadata be
+fetched while the current one streams. The buffer is complete when both pointers have
+passed it and every word has returned.
 
 Values: the tile decoder cuts a segment into bundles of at most ``WSD_TPC`` tiles whose
-value bytes fit a 32-byte window (two dense INT8 tiles, or one dense BF16 tile). A bundle
-reads the ``NVW`` words covering its bytes (2 Vision-inference, 5 Sensor-hub), word ``w``
-on value port ``w mod 2``, so a bundle of two dense tiles is fetched in one cycle. Each
-port keeps its requests in order with its own tag queue; a request that is not accepted
-stays offered unchanged. The bundle's slot is reserved before any of its reads is
-issued, so responses (no backpressure) always have room.
+value bytes fit the ``VWIN``-byte window (``WSD_TPC`` dense INT8 tiles, so an INT8 bundle
+always holds ``WSD_TPC`` tiles unless the segment ends; two dense BF16 tiles at
+Vision-inference). A bundle covers ``NVW`` words at most (3 Vision-inference, 5
+Sensor-hub). The bundles of a segment are contiguous in the value array, so a bundle
+that continues the previous one of its segment (``cont``) from the middle of a word
+shares that word with it: the word is not read again but taken from the carry register,
+which holds the last word of the slot that left the window stage last (slots leave in
+order). Each value word of a segment is therefore read once. The words a bundle does read
+(its fresh words) alternate between the value ports, the first on port 0, so a bundle of
+four dense INT8 tiles that continues its segment is fetched in one cycle. Each port keeps
+its requests in order with its own tag queue; a request that is not accepted stays
+offered unchanged. The bundle's slot is reserved before any of its reads is issued, so
+responses (no backpressure) always have room.
 
-Both read paths count their outstanding reads. ``i_flush`` turns that count into a drop
+Value-port sharing (``ri_wsd_rdmux``): a value read always has the port it asks for; a
+column read takes a port without a value read (port 1 first, since every bundle's first
+fresh word is on port 0). A request offered to the scratchpad and not accepted stays on
+its port, unchanged, until it is accepted, and holds off the other requester of that
+port. Each port keeps the owner and column tag of its accepted reads in order and
+routes each response back to the value fetch or, with its tag, to the metadata buffer.
+These owner queues are not flushed: every accepted read returns.
+
+Every read path counts its outstanding reads. ``i_flush`` turns that count into a drop
 count (including a read accepted in the flush cycle); the responses of those reads are
-discarded as they return.
+discarded as they return. Column reads return on two ports, so none is issued after a
+flush until the column drop count is zero; every column response seen while it is
+non-zero is then one of the earlier reads.
 
 Format checks
 -------------
@@ -151,22 +180,29 @@ Throughput
 
 Per cycle the decoder examines ``WSD_TPC + 1`` segment positions, delivers up to
 ``WSD_TPC`` tiles and sees the tile that ends the segment in the same cycle, so segments
-follow each other without a gap across block rows. A dense INT8 segment of 16 tiles is
-eight bundles of two tiles (32 values) in eight cycles; it needs at most five metadata
-words and 16 value words (two per cycle), both within the ports' rates, so the decoder
-sustains two dense tiles per cycle. The tile queue holds 8 tiles (at least four ahead).
-Sparse tiles (about 8 non-zeros) go up to four per bundle; there the metadata port is
-the limit: a 16-tile segment needs four to five metadata words, about 3.3 tiles per cycle.
+follow each other without a gap across block rows. The value window holds ``WSD_TPC``
+dense INT8 tiles, so at Vision-inference every INT8 bundle has four tiles except the
+last of a segment, and a segment of 16 tiles is four bundles in four cycles whatever its
+sparsity. Per 16-tile segment the ports carry, at the image alignment where both arrays
+start inside a word: three header words on the metadata port; two column words and the
+value words on the two value ports. A dense segment has eight or nine value words and
+the scheduler takes two tiles per cycle (eight cycles a segment), so the decoder runs
+ahead and waits on the tile queue. A segment with 50 % random zeros (about 128 values)
+has five or six value words; with its two column words that is about 3.5 cycles of the
+value ports and three of the metadata port, within the four cycles of the decoder, so
+the decoder delivers close to four tiles per cycle, above the about 3.5 tiles per cycle
+the bitmap scheduler takes there (4.5 groups of a segment). The tile queue holds 8
+tiles (at least four ahead).
 
-Measured on a designer's bench (random images, fixed-latency scratchpad model, not part
-of the repository): Vision-inference dense 2.00 tiles/cycle; every tile present with
-random patterns 3.2 tiles/cycle; 90 % of tiles present with 20-30 % backpressure on the
-ports and the tile output 1.95-2.15 tiles/cycle. Sensor-hub (one 64-bit word per port)
-dense 1.0 tile/cycle, above the four values per cycle its array takes. The same bench
-checked every tile field and value against a model of the segment rules, each format
-check with its report, mid-stream flushes, passes with several base tables and
-depthwise-like jobs on entry sub-ranges, on both configurations. It is not a substitute
-for the verification plan's tests.
+Measured by the top-level performance test (``perf_conv1x1_v``: 1x1 convolution, 256
+input and 128 output channels, 256 pixels, operands in the scratchpad, seed 27):
+dense INT8 16743 cycles (97.9 % of 512 MACs per cycle), the same layer with 50 % random
+weight zeros 9877 cycles (59.0 % of the dense cycles; the requirement is at most 60 %).
+Counters in an instrumented copy of the design (not part of the repository) showed, for
+the sparse layer, a group issued in 9328 of the 9655 cycles the decoder or scheduler was
+busy; about 136 of the others are the base-table load and the first reads, as in the
+dense layer. Sensor-hub throughput was not measured (32-byte value window, up to 5 words
+a bundle).
 
 Timing
 ------
@@ -175,19 +211,28 @@ The tile decoder is the deepest stage: header and column extraction (24:1 and 32
 selects), popcount, the check chain and the byte prefix sums feed the position update
 in one cycle. It has not been synthesized yet; if it misses 400 MHz, the extraction
 moves into a stage of its own fed by the next position (the position advance is known
-one cycle ahead except at a segment end).
+one cycle ahead except at a segment end). The value stage cuts each tile from a 64-byte
+window (a 64:1 byte select per value byte) after a 32:1 byte shift of three words. The
+value-port sharing adds a port choice and a 2:1 address select between the requesters
+and the scratchpad, and an AND on the way back of the scratchpad's combinational ready;
+its own decisions come from registered state and the two requests. None of this has
+been synthesized yet either.
 
 Assertions
 ----------
 
 Segment queue and in-flight list never overflow; every write-back matches the oldest
 segment in flight; walk and base-table load never overlap; no segment is decoded while
-the load owns the port; every response has a tag; a request not accepted stays offered
-and unchanged (all three ports); segment buffers and value slots hold every word a
-segment or bundle needs; position 0 of a segment is in the segment; bundles fit the
-value window and are prefix-valid; the decoder progresses when no check fails; the tile
-bundle is prefix-valid; ``o_err`` is a single pulse; no tile is delivered after a failed
-check.
+the load owns the port; every response has a tag (or, on a shared value port, an
+owner); a request not accepted stays offered and unchanged (every requester, the column
+reads, and the three scratchpad ports after the sharing); a value port is given to one
+requester per cycle and the column read to one port; segment buffers and value slots
+hold every word a segment or bundle needs; header and column responses land inside their
+buffer, and two column responses of a cycle are different words; the column read count
+stays in range; a carried value word is the word the bundle starts in; position 0 of a
+segment is in the segment; bundles fit the value window and are prefix-valid; the
+decoder progresses when no check fails; the tile bundle is prefix-valid; ``o_err`` is a
+single pulse; no tile is delivered after a failed check.
 
 Limitations
 -----------

@@ -3,14 +3,18 @@
 // header words of its first min(KS, tiles left in the block row) tiles and the
 // column-index words of the tiles after its first one, up to the tile that ends the
 // segment; whole words are fetched once and every header or column index in them is
-// used. The buffers are filled in read order while earlier segments are decoded, so the
-// next segments' metadata is prefetched while the current one streams. A marker-only
-// segment reads nothing. While the walker loads a base table it owns the port; its reads
-// are tagged and their responses routed back to it.
-// Port: one word read per cycle, valid/ready, responses in order SPM_RD_LAT cycles after
-// acceptance with no backpressure; after i_flush the responses of earlier reads are
-// counted and dropped. Output: the oldest segment whose words have all arrived, held
-// until i_mseg_pop.
+// used. Header words go on the metadata port, column words on a value port the value
+// fetcher leaves idle (ri_wsd_rdmux): two issue pointers walk the buffers in order, one
+// per kind, so a segment's header and column reads overlap. The buffers fill while
+// earlier segments are decoded, so the next segments' metadata is prefetched while the
+// current one streams. A marker-only segment reads nothing. While the walker loads a
+// base table it owns the metadata port; its reads are tagged and their responses routed
+// back to it.
+// Ports: one header (or load) read and one column read per cycle, valid/ready,
+// responses in order per port SPM_RD_LAT cycles after acceptance with no backpressure;
+// after i_flush the responses of earlier reads are counted and dropped, and no column
+// read starts until those of the column reads are. Output: the oldest segment whose
+// words have all arrived, held until i_mseg_pop.
 module ri_wsd_meta
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -53,6 +57,15 @@ module ri_wsd_meta
     input  logic                             i_meta_rsp_valid,   // read data returned
     input  logic        [  WB-1:0]           i_meta_rsp_data,    // word
     input  logic        [NSUB-1:0]           i_meta_rsp_poison,  // poison per sub-word
+    // column-index reads on the value ports (through the port sharing)
+    output logic                             o_col_valid,        // column read offered
+    input  logic                             i_col_ready,        // column read accepted
+    output logic        [  WA-1:0]           o_col_addr,         // word address
+    output wsd_ctag_t                        o_col_tag,          // buffer and word
+    input  logic        [     1:0]           i_col_rsp_valid,    // column word per port
+    input  wsd_ctag_t   [     1:0]           i_col_rsp_tag,      // its tag
+    input  logic        [     1:0][  WB-1:0] i_col_rsp_data,     // word
+    input  logic        [     1:0][NSUB-1:0] i_col_rsp_poison,   // poison per sub-word
     // segment with its metadata, to the tile decoder
     output logic                             o_mseg_valid,       // oldest segment complete
     output wsd_seg_t                         o_mseg,             // segment
@@ -67,9 +80,7 @@ module ri_wsd_meta
     output logic                             o_idle              // no buffer held, no read out
 );
 
-  localparam int unsigned NMB = 4;  // metadata buffers
-  localparam int unsigned MBW = $clog2(NMB);
-  localparam int unsigned NWW = 3;  // word index within a buffer (HW + CW <= 7)
+  localparam int unsigned NWW = MWW;  // word index within a buffer (HW + CW <= 7)
   localparam int unsigned TAGQ = 8;  // reads outstanding
   localparam int unsigned OUT_W = 5;
 
@@ -81,59 +92,69 @@ module ri_wsd_meta
   } mtag_t;
 
   // ------------------------------------------------------------ state
-  wsd_seg_t                                mb_seg_r                                        [NMB];
-  logic     [            WA-1:0]           mb_hw0_r                                        [NMB];
-  logic     [            WA-1:0]           mb_cw0_r                                        [NMB];
-  logic     [           NWW-1:0]           mb_nh_r                                         [NMB];
-  logic     [           NWW-1:0]           mb_nc_r                                         [NMB];
-  logic     [           NWW-1:0]           mb_got_r                                        [NMB];
-  logic     [          WBYW-3:0]           mb_hoff_r                                       [NMB];
-  logic     [          WBYW-2:0]           mb_coff_r                                       [NMB];
-  logic     [            HW-1:0][  WB-1:0] mb_hdr_r                                        [NMB];
-  logic     [            HW-1:0][NSUB-1:0] mb_hp_r                                         [NMB];
-  logic     [            CW-1:0][  WB-1:0] mb_col_r                                        [NMB];
-  logic     [            CW-1:0][NSUB-1:0] mb_cp_r                                         [NMB];
-  logic     [           MBW-1:0]           head_r;
-  logic     [           MBW-1:0]           tail_r;
-  logic     [           MBW-1:0]           iss_r;
-  logic     [             MBW:0]           cnt_r;
-  logic     [             MBW:0]           n_iss_r;  // buffers with reads still to issue
-  logic     [           NWW-1:0]           iss_w_r;
-  logic     [         OUT_W-1:0]           out_r;
-  logic     [         OUT_W-1:0]           drop_r;
-  logic                                    pend_r;  // request offered and not yet accepted
+  wsd_seg_t mb_seg_r[NMB];
+  logic [WA-1:0] mb_hw0_r[NMB];
+  logic [WA-1:0] mb_cw0_r[NMB];
+  logic [NWW-1:0] mb_nh_r[NMB];
+  logic [NWW-1:0] mb_nc_r[NMB];
+  logic [NWW-1:0] mb_got_r[NMB];
+  logic [WBYW-3:0] mb_hoff_r[NMB];
+  logic [WBYW-2:0] mb_coff_r[NMB];
+  logic [HW-1:0][WB-1:0] mb_hdr_r[NMB];
+  logic [HW-1:0][NSUB-1:0] mb_hp_r[NMB];
+  logic [CW-1:0][WB-1:0] mb_col_r[NMB];
+  logic [CW-1:0][NSUB-1:0] mb_cp_r[NMB];
+  logic [MBW-1:0] head_r;
+  logic [MBW-1:0] tail_r;
+  logic [MBW-1:0] iss_r;  // header issue: buffer
+  logic [MBW:0] cnt_r;
+  logic [MBW:0] n_iss_r;  // buffers with header reads still to issue
+  logic [NWW-1:0] iss_w_r;  // header issue: word
+  logic [OUT_W-1:0] out_r;
+  logic [OUT_W-1:0] drop_r;
+  logic pend_r;  // request offered and not yet accepted
+  logic [MBW-1:0] ciss_r;  // column issue: buffer
+  logic [MBW:0] n_ciss_r;  // buffers with column reads to issue
+  logic [NWW-1:0] ciss_w_r;  // column issue: word
+  logic [OUT_W-1:0] cout_r;  // column reads outstanding
+  logic [OUT_W-1:0] cdrop_r;  // column responses still to drop
+  logic cpend_r;  // column read offered, not accepted
 
   // ------------------------------------------------------------ combinational signals
-  logic                                    seg_acc;
-  logic     [        TIDX_W-1:0]           rowlen;
-  logic     [              KS:0]           seg_len;  // headers to read, 1..KS
-  logic     [              KS:0]           seg_ncol;  // column indices to read, 0..KS
+  logic seg_acc;
+  logic [TIDX_W-1:0] rowlen;
+  logic [KS:0] seg_len;  // headers to read, 1..KS
+  logic [KS:0] seg_ncol;  // column indices to read, 0..KS
   /* verilator lint_off UNUSEDSIGNAL */  // bits above the scratchpad size wrap
-  logic     [        SPM_AW-1:0]           ha0;
-  logic     [        SPM_AW-1:0]           ca0;
+  logic [SPM_AW-1:0] ha0;
+  logic [SPM_AW-1:0] ca0;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [          WBYW+5:0]           ha1_lo;
-  logic     [          WBYW+5:0]           ca1_lo;
-  logic     [           NWW-1:0]           nh_nxt;
-  logic     [           NWW-1:0]           nc_nxt;
-  logic     [           NWW-1:0]           iss_need;
-  logic                                    iss_adv;
-  logic                                    seg_req;
-  logic                                    seg_fire;
-  logic                                    ld_fire;
-  logic                                    port_fire;
-  logic     [            WA-1:0]           seg_addr;
-  logic                                    tagq_ready;
-  logic                                    tagq_valid;
-  mtag_t                                   tagq_in;
-  mtag_t                                   tagq_out;
+  logic [WBYW+5:0] ha1_lo;
+  logic [WBYW+5:0] ca1_lo;
+  logic [NWW-1:0] nh_nxt;
+  logic [NWW-1:0] nc_nxt;
+  logic iss_adv;
+  logic c_req;
+  logic c_fire;
+  logic c_adv;
+  logic [1:0] crsp_keep;
+  logic [1:0] c_nrsp;
+  logic seg_req;
+  logic seg_fire;
+  logic ld_fire;
+  logic port_fire;
+  logic [WA-1:0] seg_addr;
+  logic tagq_ready;
+  logic tagq_valid;
+  mtag_t tagq_in;
+  mtag_t tagq_out;
   /* verilator lint_off UNUSEDSIGNAL */  // ready/valid suffice; control queue without parity
-  logic     [$clog2(TAGQ+1)-1:0]           tagq_count;
-  logic                                    tagq_par;
+  logic [$clog2(TAGQ+1)-1:0] tagq_count;
+  logic tagq_par;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                    rsp_keep;
-  logic                                    rsp_seg;
-  logic                                    pop;
+  logic rsp_keep;
+  logic rsp_seg;
+  logic pop;
 
   // ------------------------------------------------------------ buffer allocation
   assign o_seg_ready = (32'(cnt_r) < NMB);
@@ -169,13 +190,11 @@ module ri_wsd_meta
     end
   end
 
-  // ------------------------------------------------------------ read issue
-  assign iss_need = mb_nh_r[iss_r] + mb_nc_r[iss_r];
+  // ------------------------------------------------------------ header read issue
   // After a failed check no new read starts; a read already offered stays offered.
   assign seg_req = !i_ld_active && (!i_halt || pend_r) && (n_iss_r != '0) &&
-      (iss_need != '0) && tagq_ready;
-  assign seg_addr = (iss_w_r < mb_nh_r[iss_r]) ? mb_hw0_r[iss_r] + WA'(iss_w_r) :
-      mb_cw0_r[iss_r] + WA'(iss_w_r - mb_nh_r[iss_r]);
+      (mb_nh_r[iss_r] != '0) && tagq_ready;
+  assign seg_addr = mb_hw0_r[iss_r] + WA'(iss_w_r);
   assign o_meta_valid = i_ld_active ? (i_ld_req_valid && tagq_ready) : seg_req;
   assign o_meta_addr = i_ld_active ? i_ld_req_tag.addr[WA+WBYW-1:WBYW] : seg_addr;
   assign o_ld_req_ready = i_ld_active && i_meta_ready && tagq_ready;
@@ -184,7 +203,7 @@ module ri_wsd_meta
   assign port_fire = seg_fire || ld_fire;
   // A buffer is done issuing after its last word, or at once when it needs none.
   assign iss_adv = (n_iss_r != '0) &&
-      ((iss_need == '0) || (seg_fire && (iss_w_r == iss_need - 1'b1)));
+      ((mb_nh_r[iss_r] == '0) || (seg_fire && (iss_w_r == mb_nh_r[iss_r] - 1'b1)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -203,6 +222,35 @@ module ri_wsd_meta
       pend_r <= 1'b0;
     end else begin
       pend_r <= o_meta_valid && !i_meta_ready;
+    end
+  end
+
+  // ------------------------------------------------------------ column read issue
+  // Column reads wait after a flush until the responses of the earlier ones are dropped,
+  // so every response seen while the drop count is non-zero is one of them.
+  assign c_req = (!i_halt || cpend_r) && (n_ciss_r != '0) && (mb_nc_r[ciss_r] != '0) &&
+      (cdrop_r == '0) && (32'(cout_r) < TAGQ);
+  assign o_col_valid = c_req;
+  assign o_col_addr = mb_cw0_r[ciss_r] + WA'(ciss_w_r);
+  assign o_col_tag.slot = ciss_r;
+  assign o_col_tag.widx = ciss_w_r;
+  assign c_fire = c_req && i_col_ready;
+  assign c_adv = (n_ciss_r != '0) &&
+      ((mb_nc_r[ciss_r] == '0) || (c_fire && (ciss_w_r == mb_nc_r[ciss_r] - 1'b1)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      ciss_r   <= '0;
+      ciss_w_r <= '0;
+      cpend_r  <= 1'b0;
+    end else begin
+      if (c_adv) begin
+        ciss_r   <= ciss_r + 1'b1;
+        ciss_w_r <= '0;
+      end else if (c_fire) begin
+        ciss_w_r <= ciss_w_r + 1'b1;
+      end
+      cpend_r <= c_req && !i_col_ready;
     end
   end
 
@@ -251,6 +299,26 @@ module ri_wsd_meta
     end
   end
 
+  assign c_nrsp = 2'(i_col_rsp_valid[0]) + 2'(i_col_rsp_valid[1]);
+  for (genvar p = 0; p < 2; p++) begin : g_crsp
+    assign crsp_keep[p] = i_col_rsp_valid[p] && (cdrop_r == '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cout_r  <= '0;
+      cdrop_r <= '0;
+    end else begin
+      // A column read accepted in the flush cycle is outstanding like the earlier ones.
+      cout_r <= cout_r + OUT_W'(c_fire) - OUT_W'(c_nrsp);
+      if (i_flush) begin
+        cdrop_r <= cout_r + OUT_W'(c_fire) - OUT_W'(c_nrsp);
+      end else if (cdrop_r != '0) begin
+        cdrop_r <= cdrop_r - OUT_W'(c_nrsp);
+      end
+    end
+  end
+
   assign o_ld_rsp_valid  = rsp_keep && tagq_out.ld && !i_flush;
   assign o_ld_rsp_tag    = tagq_out.ltag;
   assign o_ld_rsp_data   = i_meta_rsp_data;
@@ -258,12 +326,14 @@ module ri_wsd_meta
 
   always_ff @(posedge i_clk) begin
     if (rsp_seg) begin
-      if (tagq_out.widx < mb_nh_r[tagq_out.slot]) begin
-        mb_hdr_r[tagq_out.slot][tagq_out.widx] <= i_meta_rsp_data;
-        mb_hp_r[tagq_out.slot][tagq_out.widx]  <= i_meta_rsp_poison;
-      end else begin
-        mb_col_r[tagq_out.slot][tagq_out.widx-mb_nh_r[tagq_out.slot]] <= i_meta_rsp_data;
-        mb_cp_r[tagq_out.slot][tagq_out.widx-mb_nh_r[tagq_out.slot]]  <= i_meta_rsp_poison;
+      mb_hdr_r[tagq_out.slot][tagq_out.widx] <= i_meta_rsp_data;
+      mb_hp_r[tagq_out.slot][tagq_out.widx]  <= i_meta_rsp_poison;
+    end
+    // Two column responses in one cycle are different words.
+    for (int p = 0; p < 2; p++) begin
+      if (crsp_keep[p]) begin
+        mb_col_r[i_col_rsp_tag[p].slot][i_col_rsp_tag[p].widx] <= i_col_rsp_data[p];
+        mb_cp_r[i_col_rsp_tag[p].slot][i_col_rsp_tag[p].widx]  <= i_col_rsp_poison[p];
       end
     end
   end
@@ -272,8 +342,10 @@ module ri_wsd_meta
     for (int s = 0; s < NMB; s++) begin
       if (seg_acc && tail_r == MBW'(s)) begin
         mb_got_r[s] <= '0;
-      end else if (rsp_seg && tagq_out.slot == MBW'(s)) begin
-        mb_got_r[s] <= mb_got_r[s] + 1'b1;
+      end else begin
+        mb_got_r[s] <= mb_got_r[s] + NWW'(rsp_seg && tagq_out.slot == MBW'(s)) +
+            NWW'(crsp_keep[0] && i_col_rsp_tag[0].slot == MBW'(s)) +
+            NWW'(crsp_keep[1] && i_col_rsp_tag[1].slot == MBW'(s));
       end
     end
   end
@@ -283,10 +355,11 @@ module ri_wsd_meta
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      head_r  <= '0;
-      tail_r  <= '0;
-      cnt_r   <= '0;
-      n_iss_r <= '0;
+      head_r   <= '0;
+      tail_r   <= '0;
+      cnt_r    <= '0;
+      n_iss_r  <= '0;
+      n_ciss_r <= '0;
     end else begin
       if (seg_acc) begin
         tail_r <= tail_r + 1'b1;
@@ -294,14 +367,16 @@ module ri_wsd_meta
       if (pop) begin
         head_r <= head_r + 1'b1;
       end
-      cnt_r   <= cnt_r + (MBW + 1)'(seg_acc) - (MBW + 1)'(pop);
-      n_iss_r <= n_iss_r + (MBW + 1)'(seg_acc) - (MBW + 1)'(iss_adv);
+      cnt_r    <= cnt_r + (MBW + 1)'(seg_acc) - (MBW + 1)'(pop);
+      n_iss_r  <= n_iss_r + (MBW + 1)'(seg_acc) - (MBW + 1)'(iss_adv);
+      n_ciss_r <= n_ciss_r + (MBW + 1)'(seg_acc) - (MBW + 1)'(c_adv);
     end
   end
 
   // ------------------------------------------------------------ output
-  // The head buffer is complete when it issued all its reads and all have returned.
-  assign o_mseg_valid = (cnt_r != '0) && (n_iss_r < cnt_r) &&
+  // The head buffer is complete when both issue pointers passed it and every read
+  // returned.
+  assign o_mseg_valid = (cnt_r != '0) && (n_iss_r < cnt_r) && (n_ciss_r < cnt_r) &&
       (mb_got_r[head_r] == mb_nh_r[head_r] + mb_nc_r[head_r]);
   assign o_mseg = mb_seg_r[head_r];
   assign o_mseg_hdr = mb_hdr_r[head_r];
@@ -311,11 +386,14 @@ module ri_wsd_meta
   assign o_mseg_hoff = mb_hoff_r[head_r];
   assign o_mseg_coff = mb_coff_r[head_r];
 
-  assign o_idle = (cnt_r == '0) && (out_r == '0);
+  assign o_idle = (cnt_r == '0) && (out_r == '0) && (cout_r == '0);
 
   // ------------------------------------------------------------ parameter checks
   if (HW + CW >= (1 << NWW)) begin : g_words_check
     $error("ri_wsd_meta: metadata words per segment exceed the word index");
+  end
+  if (NMB != (1 << MBW)) begin : g_nmb_check
+    $error("ri_wsd_meta: buffer count and buffer index disagree");
   end
   if (WBY < 8) begin : g_word_check
     $error("ri_wsd_meta: scratchpad word below 64 bits");
@@ -338,6 +416,31 @@ module ri_wsd_meta
   a_out_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_r) <= TAGQ + 4)
   else $error("ri_wsd_meta: outstanding read count out of range");
+  a_cout_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(cout_r) <= TAGQ && 32'(c_nrsp) <= 32'(cout_r) && cdrop_r <= cout_r)
+  else $error("ri_wsd_meta: column read count out of range");
+  a_col_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (o_col_valid && !i_col_ready) |=> (o_col_valid && $stable(
+      o_col_addr
+  ) && $stable(
+      o_col_tag
+  )))
+  else $error("ri_wsd_meta: column request withdrawn or changed");
+  a_col_in_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!crsp_keep[0] || i_col_rsp_tag[0].widx < mb_nc_r[i_col_rsp_tag[0].slot]) &&
+      (!crsp_keep[1] || i_col_rsp_tag[1].widx < mb_nc_r[i_col_rsp_tag[1].slot]))
+  else $error("ri_wsd_meta: column word outside its buffer");
+  a_col_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (crsp_keep == 2'b11) |->
+      (i_col_rsp_tag[0] != i_col_rsp_tag[1]))
+  else $error("ri_wsd_meta: two column responses for one word");
+  a_hdr_in_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_seg |-> tagq_out.widx < mb_nh_r[tagq_out.slot])
+  else $error("ri_wsd_meta: header word outside its buffer");
 `endif
 
 endmodule

@@ -1,9 +1,9 @@
 // ri_wsd_pkg: types local to the weight stream decoder (rtl/wsd). The segment descriptor
 // passed from the cursor walker to the metadata fetcher and the tile decoder, the cursor
 // write-back, the tile descriptors of a bundle passed from the tile decoder to the value
-// stage, the read tags of the base-table load and the format-check report. Widths are
-// the largest of any configuration (tile index and value offset 20 bits as the
-// descriptor fields, entries 8 bits as tile_t). No logic.
+// stage, the read tags of the base-table load and of the column-index reads, and the
+// format-check report. Widths are the largest of any configuration (tile index and value
+// offset 20 bits as the descriptor fields, entries 8 bits as tile_t). No logic.
 package ri_wsd_pkg;
   import ri_cfg_pkg::*;
 
@@ -13,8 +13,10 @@ package ri_wsd_pkg;
   localparam int unsigned ENT_W = 8;  // pass entry (tile_t.entry)
   localparam int unsigned BROW_W = 16;  // absolute block row (err_info[31:16])
   localparam int unsigned TPOS_W = 12;  // tile position in the block row (err_info[15:4])
-  localparam int unsigned VWIN_BYTES = 32;  // value bytes per bundle (one dense BF16 tile)
   localparam int unsigned BOFF_W = 6;  // byte offset / byte count within a bundle
+  localparam int unsigned NMB = 4;  // metadata buffers
+  localparam int unsigned MBW = 2;  // metadata buffer index
+  localparam int unsigned MWW = 3;  // word index within a metadata buffer
 
   // One (block row, K-slice) segment with at least one tile, or a marker-only segment
   // (null_seg) that carries the end markers of a job whose last segment is empty.
@@ -62,7 +64,8 @@ package ri_wsd_pkg;
   // Bundle: consecutive tiles of one segment whose values fit one value window.
   typedef struct packed {
     logic [SPM_AW-1:0] addr;    // scratchpad byte address of the first value byte
-    logic [BOFF_W:0]   nbytes;  // value bytes, 0..VWIN_BYTES
+    logic [BOFF_W:0]   nbytes;  // value bytes, 0..WSD_TPC * 16 (the value window)
+    logic              cont;    // continues the previous bundle of its segment
   } wsd_bhdr_t;
 
   // Metadata read tag of the base-table load (pointer halves and first column indices).
@@ -77,6 +80,12 @@ package ri_wsd_pkg;
     logic [ENT_W:0]    index;  // pointer index 0..entries, or pass entry
     logic [SPM_AW-1:0] addr;   // scratchpad byte address of the item
   } wsd_ld_tag_t;
+
+  // Tag of a column-index read issued on a value port.
+  typedef struct packed {
+    logic [MBW-1:0] slot;  // metadata buffer
+    logic [MWW-1:0] widx;  // column word within the buffer
+  } wsd_ctag_t;
 
   // Format-check report of one sub-unit (valid for one cycle).
   typedef struct packed {

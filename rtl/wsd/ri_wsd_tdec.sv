@@ -1,11 +1,12 @@
 // ri_wsd_tdec: tile decoder of the weight stream decoder. Walks the tiles of the head
 // segment (metadata complete in its buffer), up to TPC tiles per cycle, and emits them
 // as bundles: consecutive tiles of one segment whose value bytes fit one value window
-// (VWIN_BYTES). Position i of the segment is tile (cursor tile + i); it belongs to the
-// segment while it exists in the block row and its column is below kc0 + KS (position 0
-// always does). TPC + 1 positions are examined per cycle so the tile that ends the
-// segment is seen together with the segment's last tile, which then carries seg_last
-// (and the job's markers when the segment is the job's last). Checks per tile, in this
+// (VWIN bytes, TPC dense INT8 tiles). Position i of the segment is tile (cursor tile +
+// i); it belongs to the segment while it exists in the block row and its column is below
+// kc0 + KS (position 0 always does). TPC + 1 positions are examined per cycle so the
+// tile that ends the segment is seen together with the segment's last tile, which then
+// carries seg_last (and the job's markers when the segment is the job's last). Each
+// bundle says whether it continues the previous one of its segment. Checks per tile, in this
 // order: POISON (header or column word), POPCOUNT, ZERO_COUNT, COL_RANGE, COL_ORDER,
 // VAL_BYTES (last tile of the block row); the column that ends a segment is checked for
 // POISON and COL_RANGE. A failing tile is not delivered, the tiles before it are; the
@@ -26,7 +27,8 @@ module ri_wsd_tdec
     localparam int unsigned KS = kslice_cols(CFG),
     localparam int unsigned HW = (WBY - 4 + 4 * KS + WBY - 1) / WBY,
     localparam int unsigned CW = (WBY - 2 + 2 * KS + WBY - 1) / WBY,
-    localparam int unsigned TPC = CFG.WSD_TPC
+    localparam int unsigned TPC = CFG.WSD_TPC,
+    localparam int unsigned VWIN = TILE_ELEMS * TPC  // value window: TPC dense INT8 tiles
 ) (
     input  logic                            i_clk,         // clock
     input  logic                            i_rst_n,       // synchronous reset, active low
@@ -106,7 +108,7 @@ module ri_wsd_tdec
   assign rowlen = i_mseg.tile_end - i_mseg.tile;
   // Value bytes the block row has left before this cycle's tiles; computed beside the
   // header selects so the VAL_BYTES check is only an equality with a byte prefix sum.
-  assign vrem = i_mseg.voff_end - i_mseg.voff - VOFF_W'(rel_r);
+  assign vrem   = i_mseg.voff_end - i_mseg.voff - VOFF_W'(rel_r);
   assign kc_end = {1'b0, i_mseg.kc0} + 17'(KS);
 
   // Metadata of each examined position. Header dword and column halfword indices are
@@ -211,7 +213,7 @@ module ri_wsd_tdec
   // look-ahead position, or its values overflow the value window.
   always_comb begin
     for (int k = 0; k < NP; k++) begin
-      stop[k] = !inseg[k] || (terr[k] != FMT_NONE) || (k == TPC) || (bsum[k+1] > BSW'(VWIN_BYTES));
+      stop[k] = !inseg[k] || (terr[k] != FMT_NONE) || (k == TPC) || (bsum[k+1] > BSW'(VWIN));
     end
   end
 
@@ -257,6 +259,8 @@ module ri_wsd_tdec
   always_comb begin
     o_bnd_hdr.addr   = i_layer.wt_val_base + SPM_AW'(i_mseg.voff) + SPM_AW'(rel_r);
     o_bnd_hdr.nbytes = i_mseg.null_seg ? '0 : (BOFF_W + 1)'(bsum_n);
+    // The previous bundle of the segment ends at the byte before this one's first byte.
+    o_bnd_hdr.cont   = (rel_r != '0);
     for (int k = 0; k < TPC; k++) begin
       logic last;
       last                    = seg_end && (n == PW'(k + 1));
@@ -338,6 +342,9 @@ module ri_wsd_tdec
   if (TPC < 1 || TPC > 4) begin : g_tpc_check
     $error("ri_wsd_tdec: WSD_TPC must be 1..4");
   end
+  if (VWIN > (1 << BOFF_W)) begin : g_vwin_check
+    $error("ri_wsd_tdec: value window wider than the bundle byte offsets");
+  end
 
 `ifndef SYNTHESIS
   a_pos0_in_segment :
@@ -346,7 +353,7 @@ module ri_wsd_tdec
   else $error("ri_wsd_tdec: segment position outside the segment");
   a_bundle_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bnd_valid |->
-      32'(o_bnd_hdr.nbytes) <= VWIN_BYTES)
+      32'(o_bnd_hdr.nbytes) <= VWIN)
   else $error("ri_wsd_tdec: bundle exceeds the value window");
   a_vmask_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bnd_valid |->

@@ -5,8 +5,9 @@
 // least four tiles deep. Tile bundle: o_tile_valid is a prefix mask; i_tile_ready takes
 // every valid tile of the bundle. Scratchpad reads return SPM_RD_LAT cycles after grant.
 // Pipeline: walker (job, base table, cursor read) -> segment queue -> metadata fetch
-// (NMB buffers) -> tile decoder (checks, bundles) -> value fetch and realignment (NBQ
-// slots) -> tile queue. The first failed check is reported on o_err (one cycle) and
+// (NMB buffers; headers on the metadata port, column indices on idle value-port cycles)
+// -> tile decoder (checks, bundles) -> value fetch and realignment (NBQ slots) -> tile
+// queue. The first failed check is reported on o_err (one cycle) and
 // stops the decoder until i_flush; i_flush drops every job, segment, bundle and tile and
 // drops the responses of reads issued before it.
 module ri_wsd_top
@@ -100,6 +101,17 @@ module ri_wsd_top
   logic                                           meta_idle;
   logic                                           tdec_idle;
   logic                                           val_idle;
+  logic                                           mux_idle;
+  logic                                           col_valid;
+  logic                                           col_ready;
+  logic        [                WA-1:0]           col_addr;
+  wsd_ctag_t                                      col_tag;
+  logic        [                   1:0]           col_rsp_valid;
+  wsd_ctag_t   [                   1:0]           col_rsp_tag;
+  logic        [                   1:0]           v_valid;
+  logic        [                   1:0]           v_ready;
+  logic        [                   1:0][  WA-1:0] v_addr;
+  logic        [                   1:0]           v_rsp_valid;
 
   // ------------------------------------------------------------ cursor walker
   ri_wsd_walker #(
@@ -156,6 +168,14 @@ module ri_wsd_top
       .i_meta_rsp_valid (i_meta_rsp_valid),
       .i_meta_rsp_data  (i_meta_rsp_data),
       .i_meta_rsp_poison(i_meta_rsp_poison),
+      .o_col_valid      (col_valid),
+      .i_col_ready      (col_ready),
+      .o_col_addr       (col_addr),
+      .o_col_tag        (col_tag),
+      .i_col_rsp_valid  (col_rsp_valid),
+      .i_col_rsp_tag    (col_rsp_tag),
+      .i_col_rsp_data   (i_val_rsp_data),
+      .i_col_rsp_poison (i_val_rsp_poison),
       .o_mseg_valid     (mseg_valid),
       .o_mseg           (mseg),
       .o_mseg_hdr       (mseg_hdr),
@@ -211,16 +231,40 @@ module ri_wsd_top
       .i_bnd_hdr       (bnd_hdr),
       .i_bnd_vmask     (bnd_vmask),
       .i_bnd_tiles     (bnd_tiles),
-      .o_val_valid     (o_val_valid),
-      .i_val_ready     (i_val_ready),
-      .o_val_addr      (o_val_addr),
-      .i_val_rsp_valid (i_val_rsp_valid),
+      .o_val_valid     (v_valid),
+      .i_val_ready     (v_ready),
+      .o_val_addr      (v_addr),
+      .i_val_rsp_valid (v_rsp_valid),
       .i_val_rsp_data  (i_val_rsp_data),
       .i_val_rsp_poison(i_val_rsp_poison),
       .o_tp_mask       (tp_mask),
       .o_tp_tiles      (tp_tiles),
       .i_tp_ready      (tp_ready),
       .o_idle          (val_idle)
+  );
+
+  // ------------------------------------------------------------ value port sharing
+  ri_wsd_rdmux #(
+      .CFG(CFG)
+  ) u_rdmux (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_v_valid    (v_valid),
+      .o_v_ready    (v_ready),
+      .i_v_addr     (v_addr),
+      .o_v_rsp_valid(v_rsp_valid),
+      .i_c_valid    (col_valid),
+      .o_c_ready    (col_ready),
+      .i_c_addr     (col_addr),
+      .i_c_tag      (col_tag),
+      .o_c_rsp_valid(col_rsp_valid),
+      .o_c_rsp_tag  (col_rsp_tag),
+      .o_valid      (o_val_valid),
+      .i_ready      (i_val_ready),
+      .o_addr       (o_val_addr),
+      .i_rsp_valid  (i_val_rsp_valid),
+      .o_idle       (mux_idle)
   );
 
   // ------------------------------------------------------------ tile queue
@@ -270,7 +314,7 @@ module ri_wsd_top
 
   assign o_err  = err_r;
 
-  assign o_idle = walk_idle && meta_idle && tdec_idle && val_idle && (tq_count == '0);
+  assign o_idle = walk_idle && meta_idle && tdec_idle && val_idle && mux_idle && (tq_count == '0);
 
   // ------------------------------------------------------------ parameter checks
   if (!cfg_check(CFG)) begin : g_cfg_check

@@ -1,13 +1,16 @@
 // ri_wsd_val: value fetch and realignment of the weight stream decoder. Each bundle takes
 // one of NBQ slots (reserved before its reads are issued) that holds its tile
-// descriptors and the NVW value words covering its bytes. Word w of a bundle goes to
-// value port (w mod 2), so both ports read in parallel (two words, 2 * WORD_BITS / 8
-// bytes per cycle); each port keeps its requests in order and its own tag queue.
-// When the oldest slot has all its words, the window stage shifts them to the bundle's
-// first value byte (VWIN_BYTES bytes with one poison bit per byte from its 64-bit
-// sub-word); the next stage cuts each tile's values out of the window (value j = j-th
-// non-zero, INT8 one byte, BF16 two bytes little-endian) and ORs the poison of its bytes
-// into tile.poison, then pushes the tiles to the tile queue.
+// descriptors and the NVW value words covering its bytes. A bundle that continues the
+// previous bundle of its segment from the middle of a word takes that word from the
+// carry register (the last word of the previous slot, kept by the window stage) and
+// reads only the words after it, so each value word of a segment is read once. Fresh
+// word i of a bundle goes to value port (i mod 2), so both ports read in parallel (two
+// words, 2 * WORD_BITS / 8 bytes per cycle); each port keeps its requests in order and
+// its own tag queue. When the oldest slot has all its words, the window stage shifts
+// them to the bundle's first value byte (VWIN = TPC * 16 bytes with one poison bit per
+// byte from its 64-bit sub-word); the next stage cuts each tile's values out of the
+// window (value j = j-th non-zero, INT8 one byte, BF16 two bytes little-endian) and ORs
+// the poison of its bytes into tile.poison, then pushes the tiles to the tile queue.
 // Ports: requests valid/ready, responses in order SPM_RD_LAT cycles after acceptance
 // with no backpressure; after i_flush earlier responses are counted and dropped.
 // Latency: last word returned to tile push two cycles.
@@ -20,7 +23,8 @@ module ri_wsd_val
     localparam int unsigned WB = CFG.WORD_BITS,
     localparam int unsigned NSUB = WB / SUB_BITS,
     localparam int unsigned WA = spm_waddr_w(CFG),
-    localparam int unsigned TPC = CFG.WSD_TPC
+    localparam int unsigned TPC = CFG.WSD_TPC,
+    localparam int unsigned VWIN = TILE_ELEMS * TPC  // value window: TPC dense INT8 tiles
 ) (
     input  logic                           i_clk,             // clock
     input  logic                           i_rst_n,           // synchronous reset, active low
@@ -52,7 +56,7 @@ module ri_wsd_val
 
   localparam int unsigned WBY = WB / 8;
   localparam int unsigned WBYW = $clog2(WBY);
-  localparam int unsigned NVW = (WBY - 1 + VWIN_BYTES + WBY - 1) / WBY;  // words per bundle
+  localparam int unsigned NVW = (WBY - 1 + VWIN + WBY - 1) / WBY;  // words per bundle
   localparam int unsigned NJ = (NVW + 1) / 2;  // words per port per bundle
   localparam int unsigned NBQ = 8;  // bundle slots
   localparam int unsigned BQW = $clog2(NBQ);
@@ -72,6 +76,7 @@ module ri_wsd_val
   wsd_btile_t [TPC-1:0] bq_t_r[NBQ];
   logic [WA-1:0] bq_w0_r[NBQ];
   logic [NWW-1:0] bq_nw_r[NBQ];
+  logic bq_fw_r[NBQ];  // word 0 comes from the carry register
   logic [NWW-1:0] bq_got_r[NBQ];
   logic [NVW-1:0][WB-1:0] bq_wd_r[NBQ];
   logic [NVW-1:0][NSUB-1:0] bq_wp_r[NBQ];
@@ -84,17 +89,20 @@ module ri_wsd_val
   logic [1:0] pend_r;  // request offered and not yet accepted
   logic [1:0][OUT_W-1:0] out_r;
   logic [1:0][OUT_W-1:0] drop_r;
+  logic [WB-1:0] cw_r;  // carry: last word of the slot that left the window stage last
+  logic [NSUB-1:0] cwp_r;
   logic f3_vld_r;
-  logic [VWIN_BYTES-1:0][7:0] f3_win_r;
-  logic [VWIN_BYTES-1:0] f3_wp_r;
+  logic [VWIN-1:0][7:0] f3_win_r;
+  logic [VWIN-1:0] f3_wp_r;
   logic [TPC-1:0] f3_vm_r;
   wsd_btile_t [TPC-1:0] f3_t_r;
 
   // ------------------------------------------------------------ combinational signals
   logic acc;
   logic [NWW-1:0] nw_nxt;
+  logic fw_nxt;
   logic [WBYW+6:0] last_lo;
-  logic [1:0][NWW-1:0] pw;
+  logic [1:0][NWW:0] pw;
   logic [1:0] p_adv;
   logic [1:0] p_req;
   logic [1:0] p_fire;
@@ -112,12 +120,18 @@ module ri_wsd_val
   logic [CATB-1:0] catp_sh;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WBYW-1:0] head_lo;
+  logic [NWW-1:0] head_fresh;
+  logic [WB-1:0] head_last;
+  logic [NSUB-1:0] head_lastp;
 
   // ------------------------------------------------------------ slot allocation
   assign o_bnd_ready = (32'(cnt_r) < NBQ);
   assign acc         = i_bnd_valid && o_bnd_ready;
   assign last_lo     = (WBYW + 7)'(i_bnd_hdr.addr[WBYW-1:0]) + (WBYW + 7)'(i_bnd_hdr.nbytes) - 1'b1;
   assign nw_nxt      = (i_bnd_hdr.nbytes == '0) ? '0 : NWW'(last_lo >> WBYW) + 1'b1;
+  // A continuing bundle that starts inside a word shares that word with the previous
+  // bundle (bundles of a segment are contiguous and leave the window stage in order).
+  assign fw_nxt      = i_bnd_hdr.cont && (i_bnd_hdr.addr[WBYW-1:0] != '0) && (nw_nxt != '0);
 
   always_ff @(posedge i_clk) begin
     if (acc) begin
@@ -126,6 +140,7 @@ module ri_wsd_val
       bq_t_r[tail_r]   <= i_bnd_tiles;
       bq_w0_r[tail_r]  <= i_bnd_hdr.addr[WA+WBYW-1:WBYW];
       bq_nw_r[tail_r]  <= nw_nxt;
+      bq_fw_r[tail_r]  <= fw_nxt;
     end
   end
 
@@ -137,15 +152,16 @@ module ri_wsd_val
     logic                       tq_par;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign pw[p] = NWW'(p + 2 * ij_r[p]);
+    // Fresh words alternate between the ports, starting with port 0.
+    assign pw[p] = (NWW + 1)'(bq_fw_r[ip_r[p]]) + (NWW + 1)'(p + 2 * ij_r[p]);
     // After a failed check no new read starts; a read already offered stays offered.
-    assign p_req[p] = (pn_r[p] != '0) && (pw[p] < bq_nw_r[ip_r[p]]) && tq_ready[p] &&
+    assign p_req[p] = (pn_r[p] != '0) && (pw[p] < (NWW + 1)'(bq_nw_r[ip_r[p]])) && tq_ready[p] &&
         (!i_halt || pend_r[p]);
     assign o_val_valid[p] = p_req[p];
     assign o_val_addr[p] = bq_w0_r[ip_r[p]] + WA'(pw[p]);
     assign p_fire[p] = p_req[p] && i_val_ready[p];
     // The port leaves a slot after its last word, or at once when it has none there.
-    assign p_adv[p] = (pn_r[p] != '0) && ((pw[p] >= bq_nw_r[ip_r[p]]) ||
+    assign p_adv[p] = (pn_r[p] != '0) && ((pw[p] >= (NWW + 1)'(bq_nw_r[ip_r[p]])) ||
         (p_fire[p] && (32'(pw[p]) + 2 >= 32'(bq_nw_r[ip_r[p]]))));
 
     always_ff @(posedge i_clk) begin
@@ -173,7 +189,7 @@ module ri_wsd_val
     end
 
     assign tq_in.slot = ip_r[p];
-    assign tq_in.widx = pw[p];
+    assign tq_in.widx = NWW'(pw[p]);
 
     ri_fifo #(
         .WIDTH($bits(vtag_t)),
@@ -235,8 +251,9 @@ module ri_wsd_val
   end
 
   // ------------------------------------------------------------ slot ring
+  assign head_fresh = bq_nw_r[head_r] - NWW'(bq_fw_r[head_r]);
   assign head_done = (cnt_r != '0) && (pn_r[0] < cnt_r) && (pn_r[1] < cnt_r) &&
-      (bq_got_r[head_r] == bq_nw_r[head_r]);
+      (bq_got_r[head_r] == head_fresh);
   assign f3_take = f3_vld_r && i_tp_ready;
   assign f2_fire = head_done && (!f3_vld_r || f3_take);
 
@@ -262,7 +279,30 @@ module ri_wsd_val
       for (int b = 0; b < WBY; b++) begin
         cat[w*WBY+b]  = bq_wd_r[head_r][w][8*b+:8];
         catp[w*WBY+b] = bq_wp_r[head_r][w][b/8];
+        if (w == 0 && bq_fw_r[head_r]) begin
+          cat[b]  = cw_r[8*b+:8];
+          catp[b] = cwp_r[b/8];
+        end
       end
+    end
+  end
+
+  // Last word of the head slot, the carry of the next slot.
+  always_comb begin
+    head_last  = cw_r;
+    head_lastp = cwp_r;
+    for (int w = 0; w < NVW; w++) begin
+      if (NWW'(w + 1) == bq_nw_r[head_r] && !(w == 0 && bq_fw_r[head_r])) begin
+        head_last  = bq_wd_r[head_r][w];
+        head_lastp = bq_wp_r[head_r][w];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (f2_fire && bq_nw_r[head_r] != '0) begin
+      cw_r  <= head_last;
+      cwp_r <= head_lastp;
     end
   end
 
@@ -282,8 +322,8 @@ module ri_wsd_val
 
   always_ff @(posedge i_clk) begin
     if (f2_fire) begin
-      f3_win_r <= cat_sh[VWIN_BYTES-1:0];
-      f3_wp_r  <= catp_sh[VWIN_BYTES-1:0];
+      f3_win_r <= cat_sh[VWIN-1:0];
+      f3_wp_r  <= catp_sh[VWIN-1:0];
       f3_vm_r  <= bq_vm_r[head_r];
       f3_t_r   <= bq_t_r[head_r];
     end
@@ -291,15 +331,15 @@ module ri_wsd_val
 
   // ------------------------------------------------------------ tile values
   for (genvar k = 0; k < TPC; k++) begin : g_tile
-    logic [VWIN_BYTES-1:0][7:0] win_sh;
-    logic [VWIN_BYTES-1:0]      wp_sh;
-    logic [VWIN_BYTES-1:0]      bmask;
-    logic [           5:0]      tbytes;
+    logic [VWIN-1:0][7:0] win_sh;
+    logic [VWIN-1:0]      wp_sh;
+    logic [VWIN-1:0]      bmask;
+    logic [     5:0]      tbytes;
 
     assign win_sh = f3_win_r >> {f3_t_r[k].boff, 3'b000};
     assign wp_sh  = f3_wp_r >> f3_t_r[k].boff;
     assign tbytes = (i_layer.dtype == DT_BF16) ? {f3_t_r[k].count, 1'b0} : {1'b0, f3_t_r[k].count};
-    assign bmask  = ~({VWIN_BYTES{1'b1}} << tbytes);
+    assign bmask  = ~({VWIN{1'b1}} << tbytes);
 
     always_comb begin
       o_tp_tiles[k]          = '0;
@@ -342,8 +382,24 @@ module ri_wsd_val
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_keep[1] |-> tq_valid[1])
   else $error("ri_wsd_val: port 1 response without an outstanding read");
   a_words_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc |-> 32'(nw_nxt) <= NVW)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (acc && i_bnd_hdr.nbytes != '0) |-> 32'(last_lo >> WBYW) < NVW)
   else $error("ri_wsd_val: bundle needs more words than a slot holds");
+  // Word address of the carry register, to check that a carried word is the right one.
+  logic          cw_vld_d;
+  logic [WA-1:0] cw_addr_d;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      cw_vld_d <= 1'b0;
+    end else if (f2_fire && bq_nw_r[head_r] != '0) begin
+      cw_vld_d  <= 1'b1;
+      cw_addr_d <= bq_w0_r[head_r] + WA'(bq_nw_r[head_r] - 1'b1);
+    end
+  end
+  a_carry_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (f2_fire && bq_fw_r[head_r]) |-> (cw_vld_d && cw_addr_d == bq_w0_r[head_r]))
+  else $error("ri_wsd_val: carried word is not the first word of the bundle");
   a_req_stable0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (o_val_valid[0] && !i_val_ready[0]) |=>
