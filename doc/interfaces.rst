@@ -233,9 +233,9 @@ index name       unit      kind   traffic                                  rank
 ===== ========== ========= ====== ======================================== ====
 0     DMA_RD     dma       read   store path reads                         8
 1     DMA_WR     dma       write  load path writes (strobes, poison)       7
-2     WMETA      wsd       read   pointers, headers, column indices        3
-3     WVAL0      wsd       read   values, even words of a bundle           1
-4     WVAL1      wsd       read   values, odd words of a bundle            2
+2     WMETA      wsd       read   pointers, headers                        3
+3     WVAL0      wsd       read   values (even fresh words), column words  1
+4     WVAL1      wsd       read   values (odd fresh words), column words   2
 5     WIN        awin      read   window fill                              4
 6     VPP_RD     vpp       read   parameter records (residual later)       5
 7     VPP_WR     vpp       write  output words (one contiguous strobe      6
@@ -269,5 +269,7 @@ Rules:
 * There is no order between ports beyond that: a consumer reads data written by
   another unit only after the command order or a barrier says it is complete.
 * Correct-on-read and scrub write-backs never overwrite data written after their read.
-* WVAL0 and WVAL1 form the two-word value path of the weight decoder: word ``w`` of a
-  bundle goes to port ``w mod 2``; each port keeps its own order.
+* WVAL0 and WVAL1 form the two-word value path of the weight decoder: fresh value word
+  ``i`` of a bundle goes to port ``i mod 2`` (a word continued from the previous bundle
+  is not read again); column-index words use a value port in cycles the values leave it
+  idle; each port keeps its own order.

@@ -67,9 +67,9 @@ Fixed priority, highest first:
 ===== =========== ===============================
 rank  requester   traffic
 ===== =========== ===============================
-1     WVAL0       weight values, first word
-2     WVAL1       weight values, second word
-3     WMETA       weight pointers, headers, column indices
+1     WVAL0       weight values (even fresh words), column indices
+2     WVAL1       weight values (odd fresh words), column indices
+3     WMETA       weight pointers and headers
 4     WIN         activation window fill
 5     VPP_RD      post-processor parameters and residuals
 6     VPP_WR      post-processor output writes

@@ -60,12 +60,10 @@ class ri_test_perf extends ri_test_base;
     env.acfg.ideal();
     if (CFG.NUM_LANES != 16) ri_log::error("perf test runs on Vision-inference only");
     timed(ri_gen_wmat::SP_DENSE, cd);
-    $display({"PERF conv1x1_dense cycles=%0d util=%0.1f%% target=90%% ",
-              "(make test: perf_conv1x1_v)"},
+    $display("PERF conv1x1_dense cycles=%0d util=%0.1f%% target=90%% (make test, perf_conv1x1_v)",
              cd, cd == 0 ? 0.0 : 100.0 * ideal / real'(cd));
     timed(ri_gen_wmat::SP_RAND50, cs);
-    $display({"PERF conv1x1_sparse50 cycles=%0d ratio=%0.1f%% target=60%% ",
-              "(make test: perf_conv1x1_v)"},
-             cs, cd == 0 ? 0.0 : 100.0 * real'(cs) / real'(cd));
+    $display("PERF conv1x1_sparse50 cycles=%0d ratio=%0.1f%% target=60%% (make test, %s)",
+             cs, cd == 0 ? 0.0 : 100.0 * real'(cs) / real'(cd), "perf_conv1x1_v");
   endtask
 endclass

@@ -261,9 +261,9 @@ package ri_pkg;
   // Requester port indices of ri_spm_top. The scrubber is internal to the scratchpad.
   localparam int unsigned SPM_P_DMA_RD  = 0;  // DMA store reads the scratchpad
   localparam int unsigned SPM_P_DMA_WR  = 1;  // DMA load writes the scratchpad
-  localparam int unsigned SPM_P_WMETA   = 2;  // weight pointers, headers, column indices
-  localparam int unsigned SPM_P_WVAL0   = 3;  // weight values, first word
-  localparam int unsigned SPM_P_WVAL1   = 4;  // weight values, second word
+  localparam int unsigned SPM_P_WMETA   = 2;  // weight pointers and headers
+  localparam int unsigned SPM_P_WVAL0   = 3;  // weight values (even fresh words), column idx
+  localparam int unsigned SPM_P_WVAL1   = 4;  // weight values (odd fresh words), column idx
   localparam int unsigned SPM_P_WIN     = 5;  // activation window fill
   localparam int unsigned SPM_P_VPP_RD  = 6;  // post-processor parameters, residual
   localparam int unsigned SPM_P_VPP_WR  = 7;  // post-processor output writes
