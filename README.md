@@ -100,15 +100,14 @@ All figures are cycle counts from simulation of the RTL.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | dense INT8 1x1 conv, 256 in, 128 out, 256 pixels, Vision-inference: MAC utilization | 90% | 97.9% (16,743 cycles) | `make test` (`perf_conv1x1_v`) |
-| same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 67.8% (11,351 cycles) | `make test` (`perf_conv1x1_v`) |
+| same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 59.0% (9,877 cycles) | `make test` (`perf_conv1x1_v`) |
+| 16-beat DMA reads against a fixed 200-cycle memory latency, Vision-inference: R-channel busy cycles from first to last beat (including the first latency) | 85% | 100.0% (91.1%) | `make test` (`dma_perf_vis`) |
 
 ## Known issues
 
 Each line names what is missing or failing and why. Tests named `test:NAME` here are
 reported but do not fail `make test`.
 
-- Sparse 50% 1x1 convolution takes 67.8% of the dense cycles (target at most 60%): the
-  weight path idles about one cycle at each change of block row or K-slice.
 - BF16 (MAC mode, window, quad packing, FP32 accumulate, BF16 output) is not built: the
   descriptor check rejects BF16 commands; the BF16 matmul performance target is not measured.
 - The PWL activation table, pooling and residual add are not built: such descriptors are
