@@ -3,6 +3,7 @@
 #               C driver with -Wall -Werror
 #   make test   self-checking unit and top-level tests (dv/**/tests.list)
 #   make elab   Yosys (read_slang) elaboration checks on both configurations
+#   make coverage  line and branch coverage of the RTL from the top-level tests (not in CI)
 SHELL     := /bin/bash
 CONFIGS   := 0 1
 RTL_F     := rtl/ri_npu.f
@@ -11,7 +12,7 @@ RTL_SRCS   = $(shell find rtl -name '*.sv' | sort)
 JOBS      ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab format clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab coverage format clean
 
 all: lint test elab
 
@@ -31,7 +32,10 @@ lint-slang:
 	done
 
 # verible-verilog-format passes a file it cannot parse, so every file is parsed first.
-lint-format:
+lint-coverage:
+	python3 dv/bin/coverage.py --jobs $(JOBS)
+
+format:
 	@echo "verible-verilog-syntax, verible-verilog-format --verify"
 	@for f in $(RTL_SRCS); do \
 	  verible-verilog-syntax $$f || exit 1; \
@@ -42,6 +46,9 @@ lint-sw:
 	@echo "gcc -Wall -Wextra -Werror sw/"
 	@mkdir -p build/sw && gcc -std=c99 -Wall -Wextra -Werror -pedantic -Isw \
 	  -c sw/ri_npu_drv.c -o build/sw/ri_npu_drv.o
+
+coverage:
+	python3 dv/bin/coverage.py --jobs $(JOBS)
 
 format:
 	verible-verilog-format --flagfile lint/verible_format.flags --inplace $(RTL_SRCS)
