@@ -3,6 +3,7 @@
 #               C driver with -Wall -Werror
 #   make test   self-checking unit and top-level tests (dv/**/tests.list)
 #   make elab   Yosys (read_slang) elaboration checks on both configurations
+#   make formal SymbiYosys proofs: bank arbiter, descriptor queue, outstanding counters
 #   make coverage  line and branch coverage of the RTL from the top-level tests (not in CI)
 SHELL     := /bin/bash
 CONFIGS   := 0 1
@@ -12,9 +13,9 @@ RTL_SRCS   = $(shell find rtl -name '*.sv' | sort)
 JOBS      ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab coverage format clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab formal coverage format clean
 
-all: lint test elab
+all: lint test elab formal
 
 lint: lint-verilator lint-slang lint-format lint-sw
 
@@ -32,7 +33,10 @@ lint-slang:
 	done
 
 # verible-verilog-format passes a file it cannot parse, so every file is parsed first.
-lint-coverage:
+lint-formal:
+	bash dv/formal/run_formal.sh
+
+coverage:
 	python3 dv/bin/coverage.py --jobs $(JOBS)
 
 format:
@@ -46,6 +50,9 @@ lint-sw:
 	@echo "gcc -Wall -Wextra -Werror sw/"
 	@mkdir -p build/sw && gcc -std=c99 -Wall -Wextra -Werror -pedantic -Isw \
 	  -c sw/ri_npu_drv.c -o build/sw/ri_npu_drv.o
+
+formal:
+	bash dv/formal/run_formal.sh
 
 coverage:
 	python3 dv/bin/coverage.py --jobs $(JOBS)

@@ -7,7 +7,7 @@ that carries poison (AXI5 RPOISON/WPOISON). One RTL, two shipped configurations.
 
 Test command (what CI runs, after installing what it needs with `.ci/run`):
 
-    make lint test elab
+    make lint test elab formal
 
 ## Block diagram
 
@@ -92,6 +92,12 @@ reStructuredText (start at `doc/index.rst`), `syn/` timing constraints, `lint/` 
   `N passed, N failed`.
 - `make elab`: Yosys (read_slang) elaborates each configuration and fails on a latch, a
   combinational loop, an undriven or a multiply driven net.
+- `make formal`: SymbiYosys proofs (k-induction) of the scratchpad bank arbiter (one grant,
+  priority and promotion, bounded wait), the descriptor queue (occupancy, order, parity)
+  and the outstanding-read and -write counters (limits, no underflow); any result other
+  than PASS fails. Each property also runs as concurrent SVA in simulation (`fv_*` tests).
+- `make coverage`: line and branch coverage of the RTL and cover-point hits from every
+  top-level test of both configurations (not part of the CI command: about 25 minutes).
 
 ## Measured results
 
