@@ -125,7 +125,10 @@ reported but do not fail `make test`.
   scheduler's group queue carry parity; an armed FIFO injection never completes.
 - RAM wrappers above 4,096 bits are not mapped to ASAP7 macros; no synthesis, layout or
   timing figure exists for the block.
-- The coverage, formal and mutant targets of the requirements are not built.
+- The mutant target of the requirements (30 planted one-line faults) is not built.
+- Coverage is measured by `make coverage` but is not part of the CI command (its run time);
+  6 of the RTL's 10 cover properties and a few covergroup bins (kernel height 6, kernel
+  width 7, some kernel x stride and mode x sparsity crosses) are not hit by the tests.
 - The five races named by the requirements, error responses on writes, RPOISON end to end,
   format-check aborts, watchdog, software abort, SECDED injection at the top level and the
   next-command-within-64-cycles latency have no top-level test yet.
