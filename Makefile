@@ -5,6 +5,7 @@
 #   make elab   Yosys (read_slang) elaboration checks on both configurations
 #   make formal SymbiYosys proofs: bank arbiter, descriptor queue, outstanding counters
 #   make coverage  line and branch coverage of the RTL from the top-level tests (not in CI)
+#   make synth  unit-by-unit ASAP7 synthesis and setup timing at 400 MHz (not in CI)
 SHELL     := /bin/bash
 CONFIGS   := 0 1
 RTL_F     := rtl/ri_npu.f
@@ -13,7 +14,7 @@ RTL_SRCS   = $(shell find rtl -name '*.sv' | sort)
 JOBS      ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab formal coverage format clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab formal coverage synth format clean
 
 all: lint test elab formal
 
@@ -39,6 +40,9 @@ lint-formal:
 coverage:
 	python3 dv/bin/coverage.py --jobs $(JOBS)
 
+synth:
+	bash syn/run_synth.sh
+
 format:
 	@echo "verible-verilog-syntax, verible-verilog-format --verify"
 	@for f in $(RTL_SRCS); do \
@@ -56,6 +60,9 @@ formal:
 
 coverage:
 	python3 dv/bin/coverage.py --jobs $(JOBS)
+
+synth:
+	bash syn/run_synth.sh
 
 format:
 	verible-verilog-format --flagfile lint/verible_format.flags --inplace $(RTL_SRCS)

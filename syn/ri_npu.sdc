@@ -9,12 +9,29 @@ create_clock -name apb_clk  -period $apb_period  [get_ports i_pclk]
 set_clock_groups -asynchronous -group {core_clk} -group {apb_clk}
 
 # Port delays: 30% of the period on both sides of the boundary.
-set core_in  [remove_from_collection [all_inputs] \
-  [get_ports {i_clk i_pclk i_rst_n i_presetn i_test_en i_psel i_penable i_pwrite i_paddr* \
-              i_pwdata* i_pstrb* i_pprot*}]]
-set apb_in   [get_ports {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}]
+# Ports whose name matches none of the patterns (OpenSTA has no remove_from_collection).
+proc ri_ports_except {ports patterns} {
+  set kept {}
+  foreach port $ports {
+    set name [get_full_name $port]
+    set hit 0
+    foreach pat $patterns {
+      if {[string match $pat $name]} {
+        set hit 1
+      }
+    }
+    if {!$hit} {
+      lappend kept $port
+    }
+  }
+  return $kept
+}
+set apb_pat  {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}
+set core_in  [ri_ports_except [all_inputs] \
+  [concat {i_clk i_pclk i_rst_n i_presetn i_test_en} $apb_pat]]
+set apb_in   [get_ports $apb_pat]
 set apb_out  [get_ports {o_prdata* o_pready o_pslverr}]
-set core_out [remove_from_collection [all_outputs] $apb_out]
+set core_out [ri_ports_except [all_outputs] {o_prdata* o_pready o_pslverr}]
 
 set_input_delay  [expr 0.3 * $core_period] -clock core_clk $core_in
 set_output_delay [expr 0.3 * $core_period] -clock core_clk $core_out

@@ -1,0 +1,67 @@
+# Setup timing of one synthesized unit with OpenSTA at the corner whose Liberty files are
+# given (run_synth.sh passes the flow's LIB_FILES for CORNER = WC). Ideal clock, no wire
+# parasitics: the synthesized netlist is not placed, so only cell delays and pin loads
+# count and the figures are optimistic by the wire delay.
+# Environment: RI_LIBS (Liberty files), RI_NETLIST, RI_TOP, RI_SDC.
+# Prints one line "RI_STA key=value ..." that run_synth.sh parses, after the full worst
+# path, the unconstrained-endpoint check and the WNS/TNS reports.
+foreach lib $::env(RI_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(RI_NETLIST)
+link_design $::env(RI_TOP)
+read_sdc $::env(RI_SDC)
+
+check_setup -verbose -unconstrained_endpoints -no_clock -loops
+report_checks -path_delay max -fields {fanout cap slew} -digits 1
+report_worst_slack -max -digits 1
+report_tns -digits 1
+
+set path_ends [find_timing_paths -path_delay max -group_path_count 1]
+if { [llength $path_ends] != 1 } {
+  puts "RI_STA error=no_constrained_path"
+  exit 1
+}
+set path_end [lindex $path_ends 0]
+set path [$path_end path]
+set pins [$path pins]
+
+# Logic depth: cell output pins on the path, without the launching register's output.
+# Instance pins carry the hierarchy divider; top-level ports do not.
+set depth 0
+set max_fanout 0
+foreach pin $pins {
+  set name [get_full_name $pin]
+  if { [string first "/" $name] >= 0 && [get_property $pin direction] == "output" } {
+    incr depth
+    set net [get_nets -of_objects $pin]
+    set fanout [llength [get_pins -of_objects $net -filter "direction == input"]]
+    if { $fanout > $max_fanout } {
+      set max_fanout $fanout
+    }
+  }
+}
+# The path's pin list runs from the endpoint back to the clock port for a register start
+# (i_clk, then the register's CLK pin); an input-port start ends at that port.
+set start_name [get_full_name [lindex $pins end]]
+if { $start_name == "i_clk" } {
+  set start_name [get_full_name [lindex $pins end-1]]
+}
+if { [string first "/" $start_name] >= 0 } {
+  incr depth -1
+}
+
+set wns_ps [sta::format_time [$path_end slack] 1]
+set arrival_ps [sta::format_time [$path_end data_arrival_time] 1]
+set end_name [get_full_name [$path_end pin]]
+# Register-to-register worst slack, apart from the port budgets of the SDC.
+set r2r_ends [find_timing_paths -path_delay max -group_path_count 1 \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+if { [llength $r2r_ends] == 1 } {
+  set r2r_ps [sta::format_time [[lindex $r2r_ends 0] slack] 1]
+} else {
+  set r2r_ps none
+}
+set cells [llength [get_cells *]]
+puts "RI_STA cells=$cells slack_ps=$wns_ps r2r_ps=$r2r_ps arrival_ps=$arrival_ps depth=$depth\
+max_fanout=$max_fanout start=$start_name end=$end_name"
