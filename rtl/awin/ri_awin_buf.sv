@@ -10,30 +10,30 @@
 module ri_awin_buf
   import ri_cfg_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned S  = CFG.NUM_SLOTS,
-  localparam int unsigned L  = CFG.NUM_LANES,
-  localparam int unsigned WC = CFG.WIN_CH,
-  localparam int unsigned KW = kcol_w(CFG),
-  localparam int unsigned PW = (L > 1) ? $clog2(L) : 1
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned S = CFG.NUM_SLOTS,
+    localparam int unsigned L = CFG.NUM_LANES,
+    localparam int unsigned WC = CFG.WIN_CH,
+    localparam int unsigned KW = kcol_w(CFG),
+    localparam int unsigned PW = (L > 1) ? $clog2(L) : 1
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  // write port
-  input  logic                       i_wr_valid,
-  input  logic                       i_wr_buf,
-  input  logic [PW-1:0]              i_wr_pix,
-  input  logic [WC-1:0]              i_wr_we,
-  input  logic [WC-1:0][7:0]         i_wr_data,
-  input  logic [WC-1:0]              i_wr_poison,
-  // select stage
-  input  logic                       i_sel_valid,
-  input  logic                       i_sel_load,   // group has valid slots
-  input  logic                       i_sel_buf,
-  input  logic [S-1:0][KW-1:0]       i_sel_kcol,
-  output logic                       o_act_valid,
-  output logic [S-1:0][L-1:0][7:0]   o_act,
-  output logic [S-1:0][L-1:0]        o_act_poison
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // write port
+    input  logic                       i_wr_valid,
+    input  logic                       i_wr_buf,
+    input  logic [PW-1:0]              i_wr_pix,
+    input  logic [WC-1:0]              i_wr_we,
+    input  logic [WC-1:0][   7:0]      i_wr_data,
+    input  logic [WC-1:0]              i_wr_poison,
+    // select stage
+    input  logic                       i_sel_valid,
+    input  logic                       i_sel_load,   // group has valid slots
+    input  logic                       i_sel_buf,
+    input  logic [ S-1:0][KW-1:0]      i_sel_kcol,
+    output logic                       o_act_valid,
+    output logic [ S-1:0][ L-1:0][7:0] o_act,
+    output logic [ S-1:0][ L-1:0]      o_act_poison
 );
 
   if ((1 << KW) != WC) begin : g_bad_kw
@@ -93,10 +93,10 @@ module ri_awin_buf
 
   // ---------------------------------------------------------------- assertions
 `ifndef SYNTHESIS
-  a_act_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sel_valid |=> o_act_valid);
-  a_load_needs_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sel_load |-> i_sel_valid);
+  a_act_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sel_valid |=> o_act_valid);
+  a_load_needs_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sel_load |-> i_sel_valid);
 `endif
 
 endmodule

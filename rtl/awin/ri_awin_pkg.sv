@@ -7,24 +7,24 @@
 package ri_awin_pkg;
   import ri_cfg_pkg::*;
 
-  localparam int unsigned COORD_W = 20;   // signed input row / column coordinate
-  localparam int unsigned DIM_W   = 16;   // layer dimension fields (in_h, out_w, ...)
-  localparam int unsigned REM_W   = 17;   // signed channel count remaining in a tap
-  localparam int unsigned TAP_W   = 3;    // kernel tap index (0..6)
-  localparam int unsigned NPIX_W  = 5;    // win_fill_t npix field
+  localparam int unsigned COORD_W = 20;  // signed input row / column coordinate
+  localparam int unsigned DIM_W = 16;  // layer dimension fields (in_h, out_w, ...)
+  localparam int unsigned REM_W = 17;  // signed channel count remaining in a tap
+  localparam int unsigned TAP_W = 3;  // kernel tap index (0..6)
+  localparam int unsigned NPIX_W = 5;  // win_fill_t npix field
 
   // Layer constants, registered from i_layer (shift-and-add of small layer fields).
   typedef struct packed {
-    logic [SPM_AW-1:0]  org;      // in_base - pad_top*row_pitch - pad_left*pix_pitch
-    logic [SPM_AW-1:0]  spp;      // stride * in_pix_pitch: next output column
-    logic [SPM_AW-1:0]  srp;      // stride * in_row_pitch: next output row
-    logic [SPM_AW-1:0]  dpp;      // dil * in_pix_pitch: next kernel column
-    logic [SPM_AW-1:0]  drp;      // dil * in_row_pitch: next kernel row
-    logic [COORD_W-1:0] step;     // stride as a coordinate step
-    logic [COORD_W-1:0] dil;      // dilation as a coordinate step
-    logic [COORD_W-1:0] neg_pt;   // -pad_top
-    logic [COORD_W-1:0] neg_pl;   // -pad_left
-    logic               s2;       // stride 2 (shift output coordinates by one)
+    logic [SPM_AW-1:0]  org;     // in_base - pad_top*row_pitch - pad_left*pix_pitch
+    logic [SPM_AW-1:0]  spp;     // stride * in_pix_pitch: next output column
+    logic [SPM_AW-1:0]  srp;     // stride * in_row_pitch: next output row
+    logic [SPM_AW-1:0]  dpp;     // dil * in_pix_pitch: next kernel column
+    logic [SPM_AW-1:0]  drp;     // dil * in_row_pitch: next kernel row
+    logic [COORD_W-1:0] step;    // stride as a coordinate step
+    logic [COORD_W-1:0] dil;     // dilation as a coordinate step
+    logic [COORD_W-1:0] neg_pt;  // -pad_top
+    logic [COORD_W-1:0] neg_pl;  // -pad_left
+    logic               s2;      // stride 2 (shift output coordinates by one)
   } awin_lc_t;
 
   // Fill context: everything the run generator needs to walk one fill command.

@@ -16,64 +16,71 @@ module ri_awin_setup
   import ri_pkg::*;
   import ri_awin_pkg::*;
 (
-  input  logic       i_clk,
-  input  logic       i_rst_n,
-  input  logic       i_flush,        // abandon the fill being set up
-  /* verilator lint_off UNUSEDSIGNAL */ // uses the address and channel fields only
-  input  layer_t     i_layer,        // stable while the command runs
-  /* verilator lint_on UNUSEDSIGNAL */
-  // fill command queue head
-  input  logic       i_head_valid,
-  output logic       o_head_pop,
-  input  win_fill_t  i_head,
-  // fill context to the run generator
-  output logic       o_ctx_valid,
-  input  logic       i_ctx_take,
-  output awin_ctx_t  o_ctx,
-  // layer constants
-  output awin_lc_t   o_lc,
-  output logic       o_busy          // a fill is being set up or its context is held
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_flush,       // abandon the fill being set up
+    /* verilator lint_off UNUSEDSIGNAL */  // uses the address and channel fields only
+    input  layer_t    i_layer,       // stable while the command runs
+    /* verilator lint_on UNUSEDSIGNAL */
+    // fill command queue head
+    input  logic      i_head_valid,
+    output logic      o_head_pop,
+    input  win_fill_t i_head,
+    // fill context to the run generator
+    output logic      o_ctx_valid,
+    input  logic      i_ctx_take,
+    output awin_ctx_t o_ctx,
+    // layer constants
+    output awin_lc_t  o_lc,
+    output logic      o_busy         // a fill is being set up or its context is held
 );
 
-  localparam int unsigned AW        = SPM_AW;
-  localparam int unsigned SETTLE    = 2;    // register stages of the layer constants
-  localparam int unsigned SETTLE_W  = 2;
-  localparam int unsigned PITCH_W   = 16;   // in_pix_pitch field width
-  localparam int unsigned DIL_W     = 4;    // dil field width
-  localparam int unsigned PAD_W     = 3;    // pad_top / pad_left field width
-  localparam int unsigned LKEY_W    = 2 * AW + PITCH_W + 2 + DIL_W + 2 * PAD_W;
+  localparam int unsigned AW = SPM_AW;
+  localparam int unsigned SETTLE = 2;  // register stages of the layer constants
+  localparam int unsigned SETTLE_W = 2;
+  localparam int unsigned PITCH_W = 16;  // in_pix_pitch field width
+  localparam int unsigned DIL_W = 4;  // dil field width
+  localparam int unsigned PAD_W = 3;  // pad_top / pad_left field width
+  localparam int unsigned LKEY_W = 2 * AW + PITCH_W + 2 + DIL_W + 2 * PAD_W;
 
   typedef enum logic [2:0] {
-    ST_IDLE  = 3'd0,   // waiting for a fill command
-    ST_MUL   = 3'd1,   // shift-and-add, one multiplier bit per cycle
-    ST_SUM1  = 3'd2,   // row address, tap offset, coordinates
-    ST_SUM2  = 3'd3,   // pixel address, offset of the first element
-    ST_READY = 3'd4    // context valid, waiting for the run generator
+    ST_IDLE  = 3'd0,  // waiting for a fill command
+    ST_MUL   = 3'd1,  // shift-and-add, one multiplier bit per cycle
+    ST_SUM1  = 3'd2,  // row address, tap offset, coordinates
+    ST_SUM2  = 3'd3,  // pixel address, offset of the first element
+    ST_READY = 3'd4   // context valid, waiting for the run generator
   } st_e;
 
   // ---------------------------------------------------------------- layer constants
-  logic [LKEY_W-1:0]   lkey;
-  logic [LKEY_W-1:0]   lkey_r;
-  logic                lchg;
-  logic [SETTLE_W-1:0] settle_r;
-  logic [SETTLE_W-1:0] settle_nxt;
-  logic [AW-1:0]       pp;
-  logic [AW-1:0]       rp;
-  logic [AW-1:0]       dpp_nxt;
-  logic [AW-1:0]       drp_nxt;
-  logic [AW-1:0]       ptrp_nxt;
-  logic [AW-1:0]       plpp_nxt;
-  logic [AW-1:0]       ptrp_r;
-  logic [AW-1:0]       plpp_r;
-  awin_lc_t            lca_r;      // first stage (org not yet valid)
-  awin_lc_t            lc_r;
+  logic     [  LKEY_W-1:0] lkey;
+  logic     [  LKEY_W-1:0] lkey_r;
+  logic                    lchg;
+  logic     [SETTLE_W-1:0] settle_r;
+  logic     [SETTLE_W-1:0] settle_nxt;
+  logic     [      AW-1:0] pp;
+  logic     [      AW-1:0] rp;
+  logic     [      AW-1:0] dpp_nxt;
+  logic     [      AW-1:0] drp_nxt;
+  logic     [      AW-1:0] ptrp_nxt;
+  logic     [      AW-1:0] plpp_nxt;
+  logic     [      AW-1:0] ptrp_r;
+  logic     [      AW-1:0] plpp_r;
+  awin_lc_t                lca_r;  // first stage (org not yet valid)
+  awin_lc_t                lc_r;
 
   always_comb begin
-    lkey = {i_layer.in_base, i_layer.in_row_pitch, i_layer.in_pix_pitch, i_layer.stride,
-            i_layer.dil, i_layer.pad_top, i_layer.pad_left};
+    lkey = {
+      i_layer.in_base,
+      i_layer.in_row_pitch,
+      i_layer.in_pix_pitch,
+      i_layer.stride,
+      i_layer.dil,
+      i_layer.pad_top,
+      i_layer.pad_left
+    };
     lchg = (lkey != lkey_r);
-    pp   = AW'(i_layer.in_pix_pitch);
-    rp   = i_layer.in_row_pitch;
+    pp = AW'(i_layer.in_pix_pitch);
+    rp = i_layer.in_row_pitch;
   end
 
   // Products of a pitch with a 3- or 4-bit layer field: a sum of shifted pitches.
@@ -137,38 +144,38 @@ module ri_awin_setup
   end
 
   // ---------------------------------------------------------------- position setup
-  st_e                state_r;
-  st_e                state_nxt;
-  win_fill_t          fill_r;       // the fill command being set up
-  logic               fast_r;       // reuse rowbase / pixbase of the previous fill
-  logic               key_ok_r;     // o_ctx.rowbase / pixbase belong to last_key_r
-  logic [2*DIM_W-1:0] last_key_r;   // {oy0, ox0} of the last completed setup
-  logic               fast;
-  logic               pop;
-  logic               mul_last;
+  st_e                     state_r;
+  st_e                     state_nxt;
+  win_fill_t               fill_r;  // the fill command being set up
+  logic                    fast_r;  // reuse rowbase / pixbase of the previous fill
+  logic                    key_ok_r;  // o_ctx.rowbase / pixbase belong to last_key_r
+  logic      [2*DIM_W-1:0] last_key_r;  // {oy0, ox0} of the last completed setup
+  logic                    fast;
+  logic                    pop;
+  logic                    mul_last;
 
   // multipliers (shifted right) and multiplicands (shifted left)
-  logic [DIM_W-1:0]   m_oy_r;
-  logic [DIM_W-1:0]   m_ox_r;
-  logic [TAP_W-1:0]   m_ky_r;
-  logic [TAP_W-1:0]   m_kx_r;
-  logic [AW-1:0]      a_srp_r;
-  logic [AW-1:0]      a_spp_r;
-  logic [AW-1:0]      a_drp_r;
-  logic [AW-1:0]      a_dpp_r;
-  logic [COORD_W-1:0] a_dil_r;
+  logic      [  DIM_W-1:0] m_oy_r;
+  logic      [  DIM_W-1:0] m_ox_r;
+  logic      [  TAP_W-1:0] m_ky_r;
+  logic      [  TAP_W-1:0] m_kx_r;
+  logic      [     AW-1:0] a_srp_r;
+  logic      [     AW-1:0] a_spp_r;
+  logic      [     AW-1:0] a_drp_r;
+  logic      [     AW-1:0] a_dpp_r;
+  logic      [COORD_W-1:0] a_dil_r;
   // accumulators
-  logic [AW-1:0]      acc_row_r;
-  logic [AW-1:0]      acc_col_r;
-  logic [AW-1:0]      acc_ty_r;
-  logic [AW-1:0]      acc_tx_r;
-  logic [COORD_W-1:0] acc_dy_r;
-  logic [COORD_W-1:0] acc_dx_r;
-  awin_ctx_t          ctx_r;
+  logic      [     AW-1:0] acc_row_r;
+  logic      [     AW-1:0] acc_col_r;
+  logic      [     AW-1:0] acc_ty_r;
+  logic      [     AW-1:0] acc_tx_r;
+  logic      [COORD_W-1:0] acc_dy_r;
+  logic      [COORD_W-1:0] acc_dx_r;
+  awin_ctx_t               ctx_r;
 
   always_comb begin
-    fast     = key_ok_r && (last_key_r == {i_head.oy0, i_head.ox0});
-    pop      = (state_r == ST_IDLE) && i_head_valid && lc_ok && !i_flush;
+    fast = key_ok_r && (last_key_r == {i_head.oy0, i_head.ox0});
+    pop = (state_r == ST_IDLE) && i_head_valid && lc_ok && !i_flush;
     mul_last = ((m_oy_r >> 1) == '0) && ((m_ox_r >> 1) == '0)
             && ((m_ky_r >> 1) == '0) && ((m_kx_r >> 1) == '0);
   end
@@ -284,12 +291,16 @@ module ri_awin_setup
   // ---------------------------------------------------------------- assertions
 `ifndef SYNTHESIS
   // The context is offered until taken, and only a held context is taken.
-  a_take_needs_ctx : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ctx_take |-> o_ctx_valid);
-  a_ctx_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ctx_valid && !i_ctx_take && !i_flush |=> o_ctx_valid && $stable(o_ctx));
+  a_take_needs_ctx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctx_take |-> o_ctx_valid);
+  a_ctx_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ctx_valid && !i_ctx_take && !i_flush |=> o_ctx_valid && $stable(
+      o_ctx
+  ));
   // The multiply loop ends within the width of the widest multiplier.
-  a_mul_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_mul_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ST_MUL) [*DIM_W] |=> (state_r != ST_MUL));
 `endif
 

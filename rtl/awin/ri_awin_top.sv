@@ -15,54 +15,54 @@ module ri_awin_top
   import ri_pkg::*;
   import ri_awin_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned S    = CFG.NUM_SLOTS,
-  localparam int unsigned L    = CFG.NUM_LANES,
-  localparam int unsigned KW   = kcol_w(CFG),
-  localparam int unsigned WB   = CFG.WORD_BITS,
-  localparam int unsigned NSUB = WB / SUB_BITS,
-  localparam int unsigned WA   = spm_waddr_w(CFG)
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned S    = CFG.NUM_SLOTS,
+    localparam int unsigned L    = CFG.NUM_LANES,
+    localparam int unsigned KW   = kcol_w(CFG),
+    localparam int unsigned WB   = CFG.WORD_BITS,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned WA   = spm_waddr_w(CFG)
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  layer_t                     i_layer,
-  // fill commands
-  input  logic                       i_fill_valid,
-  output logic                       o_fill_ready,
-  input  win_fill_t                  i_fill,
-  // scratchpad window port
-  output logic                       o_spm_valid,
-  input  logic                       i_spm_ready,
-  output logic [WA-1:0]              o_spm_addr,
-  input  logic                       i_spm_rsp_valid,
-  input  logic [WB-1:0]              i_spm_rsp_data,
-  input  logic [NSUB-1:0]            i_spm_rsp_poison,
-  // buffer status to the bitmap scheduler
-  output logic [1:0]                 o_win_full,
-  // select stage
-  input  logic                       i_sel_valid,
-  /* verilator lint_off UNUSEDSIGNAL */ // bank, entry, pg_last and dtype are for others
-  input  grp_t                       i_sel_grp,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [S-1:0][KW-1:0]       i_sel_kcol,
-  output logic                       o_act_valid,
-  output logic [S-1:0][L-1:0][7:0]   o_act,
-  output logic [S-1:0][L-1:0]        o_act_poison,
-  // control
-  input  logic                       i_flush,
-  output logic                       o_idle,
-  output err_evt_t                   o_err
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  layer_t                            i_layer,
+    // fill commands
+    input  logic                              i_fill_valid,
+    output logic                              o_fill_ready,
+    input  win_fill_t                         i_fill,
+    // scratchpad window port
+    output logic                              o_spm_valid,
+    input  logic                              i_spm_ready,
+    output logic      [  WA-1:0]              o_spm_addr,
+    input  logic                              i_spm_rsp_valid,
+    input  logic      [  WB-1:0]              i_spm_rsp_data,
+    input  logic      [NSUB-1:0]              i_spm_rsp_poison,
+    // buffer status to the bitmap scheduler
+    output logic      [     1:0]              o_win_full,
+    // select stage
+    input  logic                              i_sel_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // bank, entry, pg_last and dtype are for others
+    input  grp_t                              i_sel_grp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [   S-1:0][KW-1:0]      i_sel_kcol,
+    output logic                              o_act_valid,
+    output logic      [   S-1:0][ L-1:0][7:0] o_act,
+    output logic      [   S-1:0][ L-1:0]      o_act_poison,
+    // control
+    input  logic                              i_flush,
+    output logic                              o_idle,
+    output err_evt_t                          o_err
 );
 
-  localparam int unsigned WC     = CFG.WIN_CH;
-  localparam int unsigned WBY    = WB / 8;
-  localparam int unsigned OB     = $clog2(WBY);
-  localparam int unsigned JW     = $clog2(WC + 1);
-  localparam int unsigned PW     = (L > 1) ? $clog2(L) : 1;
-  localparam int unsigned FILL_Q = 2;                   // queued fill commands
+  localparam int unsigned WC = CFG.WIN_CH;
+  localparam int unsigned WBY = WB / 8;
+  localparam int unsigned OB = $clog2(WBY);
+  localparam int unsigned JW = $clog2(WC + 1);
+  localparam int unsigned PW = (L > 1) ? $clog2(L) : 1;
+  localparam int unsigned FILL_Q = 2;  // queued fill commands
   localparam int unsigned FILL_W = $bits(win_fill_t);
-  localparam int unsigned FQ_CW  = $clog2(FILL_Q + 1);
-  localparam int unsigned PEND_W = 2;                   // early releases per buffer
+  localparam int unsigned FQ_CW = $clog2(FILL_Q + 1);
+  localparam int unsigned PEND_W = 2;  // early releases per buffer
 
   // ---------------------------------------------------------------- parameter checks
   if (!cfg_check(CFG)) begin : g_bad_cfg
@@ -76,31 +76,31 @@ module ri_awin_top
   end
 
   // ---------------------------------------------------------------- fill command queue
-  logic              fq_valid;
-  logic              fq_pop;
-  logic [FILL_W-1:0] fq_data;
-  win_fill_t         fq_head;
-  /* verilator lint_off UNUSEDSIGNAL */ // occupancy is not needed: ready/valid suffice
-  logic [FQ_CW-1:0]  fq_count;
+  logic                   fq_valid;
+  logic                   fq_pop;
+  logic      [FILL_W-1:0] fq_data;
+  win_fill_t              fq_head;
+  /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed: ready/valid suffice
+  logic      [ FQ_CW-1:0] fq_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              fq_parity_err;
+  logic                   fq_parity_err;
 
   ri_fifo #(
-    .WIDTH  (FILL_W),
-    .DEPTH  (FILL_Q),
-    .PARITY (1'b1)
+      .WIDTH (FILL_W),
+      .DEPTH (FILL_Q),
+      .PARITY(1'b1)
   ) u_fill_q (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (i_flush),
-    .i_push_valid (i_fill_valid),
-    .o_push_ready (o_fill_ready),
-    .i_push_data  (i_fill),
-    .o_pop_valid  (fq_valid),
-    .i_pop_ready  (fq_pop),
-    .o_pop_data   (fq_data),
-    .o_count      (fq_count),
-    .o_parity_err (fq_parity_err)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(i_fill_valid),
+      .o_push_ready(o_fill_ready),
+      .i_push_data (i_fill),
+      .o_pop_valid (fq_valid),
+      .i_pop_ready (fq_pop),
+      .o_pop_data  (fq_data),
+      .o_count     (fq_count),
+      .o_parity_err(fq_parity_err)
   );
 
   always_comb begin
@@ -108,29 +108,29 @@ module ri_awin_top
   end
 
   // ---------------------------------------------------------------- position setup
-  logic       ctx_valid;
-  logic       ctx_take;
-  awin_ctx_t  ctx;
-  awin_lc_t   lc;
-  logic       setup_busy;
+  logic      ctx_valid;
+  logic      ctx_take;
+  awin_ctx_t ctx;
+  awin_lc_t  lc;
+  logic      setup_busy;
 
   ri_awin_setup u_setup (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (i_flush),
-    .i_layer      (i_layer),
-    .i_head_valid (fq_valid),
-    .o_head_pop   (fq_pop),
-    .i_head       (fq_head),
-    .o_ctx_valid  (ctx_valid),
-    .i_ctx_take   (ctx_take),
-    .o_ctx        (ctx),
-    .o_lc         (lc),
-    .o_busy       (setup_busy)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_layer     (i_layer),
+      .i_head_valid(fq_valid),
+      .o_head_pop  (fq_pop),
+      .i_head      (fq_head),
+      .o_ctx_valid (ctx_valid),
+      .i_ctx_take  (ctx_take),
+      .o_ctx       (ctx),
+      .o_lc        (lc),
+      .o_busy      (setup_busy)
   );
 
   // ---------------------------------------------------------------- run generator
-  logic [1:0]    buf_free;
+  logic [   1:0] buf_free;
   logic          fill_start;
   logic          op_valid;
   logic          op_rd;
@@ -146,33 +146,33 @@ module ri_awin_top
   logic          rq_parity_err;
 
   ri_awin_walk #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_walk (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_flush     (i_flush),
-    .i_layer     (i_layer),
-    .i_lc        (lc),
-    .i_ctx_valid (ctx_valid),
-    .o_ctx_take  (ctx_take),
-    .i_ctx       (ctx),
-    .i_buf_free  (buf_free),
-    .o_start     (fill_start),
-    .o_spm_valid (o_spm_valid),
-    .i_spm_ready (i_spm_ready),
-    .o_spm_addr  (o_spm_addr),
-    .o_op_valid  (op_valid),
-    .o_op_rd     (op_rd),
-    .o_op_buf    (op_buf),
-    .o_op_pix    (op_pix),
-    .o_op_jlo    (op_jlo),
-    .o_op_jmem   (op_jmem),
-    .o_op_jhi    (op_jhi),
-    .o_op_rot    (op_rot),
-    .o_op_oob    (op_oob),
-    .o_op_last   (op_last),
-    .o_busy      (walk_busy),
-    .o_parity_err (rq_parity_err)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_layer     (i_layer),
+      .i_lc        (lc),
+      .i_ctx_valid (ctx_valid),
+      .o_ctx_take  (ctx_take),
+      .i_ctx       (ctx),
+      .i_buf_free  (buf_free),
+      .o_start     (fill_start),
+      .o_spm_valid (o_spm_valid),
+      .i_spm_ready (i_spm_ready),
+      .o_spm_addr  (o_spm_addr),
+      .o_op_valid  (op_valid),
+      .o_op_rd     (op_rd),
+      .o_op_buf    (op_buf),
+      .o_op_pix    (op_pix),
+      .o_op_jlo    (op_jlo),
+      .o_op_jmem   (op_jmem),
+      .o_op_jhi    (op_jhi),
+      .o_op_rot    (op_rot),
+      .o_op_oob    (op_oob),
+      .o_op_last   (op_last),
+      .o_busy      (walk_busy),
+      .o_parity_err(rq_parity_err)
   );
 
   // ---------------------------------------------------------------- response alignment
@@ -186,33 +186,33 @@ module ri_awin_top
   logic               wpipe_busy;
 
   ri_awin_wpipe #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_wpipe (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (i_flush),
-    .i_pad        (i_layer.pad_value[7:0]),
-    .i_op_valid   (op_valid),
-    .i_op_rd      (op_rd),
-    .i_op_buf     (op_buf),
-    .i_op_pix     (op_pix),
-    .i_op_jlo     (op_jlo),
-    .i_op_jmem    (op_jmem),
-    .i_op_jhi     (op_jhi),
-    .i_op_rot     (op_rot),
-    .i_op_oob     (op_oob),
-    .i_op_last    (op_last),
-    .i_rsp_valid  (i_spm_rsp_valid),
-    .i_rsp_data   (i_spm_rsp_data),
-    .i_rsp_poison (i_spm_rsp_poison),
-    .o_wr_valid   (wr_valid),
-    .o_wr_buf     (wr_buf),
-    .o_wr_pix     (wr_pix),
-    .o_wr_we      (wr_we),
-    .o_wr_data    (wr_data),
-    .o_wr_poison  (wr_poison),
-    .o_wr_last    (wr_last),
-    .o_busy       (wpipe_busy)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_pad       (i_layer.pad_value[7:0]),
+      .i_op_valid  (op_valid),
+      .i_op_rd     (op_rd),
+      .i_op_buf    (op_buf),
+      .i_op_pix    (op_pix),
+      .i_op_jlo    (op_jlo),
+      .i_op_jmem   (op_jmem),
+      .i_op_jhi    (op_jhi),
+      .i_op_rot    (op_rot),
+      .i_op_oob    (op_oob),
+      .i_op_last   (op_last),
+      .i_rsp_valid (i_spm_rsp_valid),
+      .i_rsp_data  (i_spm_rsp_data),
+      .i_rsp_poison(i_spm_rsp_poison),
+      .o_wr_valid  (wr_valid),
+      .o_wr_buf    (wr_buf),
+      .o_wr_pix    (wr_pix),
+      .o_wr_we     (wr_we),
+      .o_wr_data   (wr_data),
+      .o_wr_poison (wr_poison),
+      .o_wr_last   (wr_last),
+      .o_busy      (wpipe_busy)
   );
 
   // ---------------------------------------------------------------- buffers and select
@@ -224,23 +224,23 @@ module ri_awin_top
   end
 
   ri_awin_buf #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_buf (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_wr_valid   (wr_valid),
-    .i_wr_buf     (wr_buf),
-    .i_wr_pix     (wr_pix),
-    .i_wr_we      (wr_we),
-    .i_wr_data    (wr_data),
-    .i_wr_poison  (wr_poison),
-    .i_sel_valid  (i_sel_valid),
-    .i_sel_load   (sel_load),
-    .i_sel_buf    (i_sel_grp.buf_id),
-    .i_sel_kcol   (i_sel_kcol),
-    .o_act_valid  (o_act_valid),
-    .o_act        (o_act),
-    .o_act_poison (o_act_poison)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wr_valid  (wr_valid),
+      .i_wr_buf    (wr_buf),
+      .i_wr_pix    (wr_pix),
+      .i_wr_we     (wr_we),
+      .i_wr_data   (wr_data),
+      .i_wr_poison (wr_poison),
+      .i_sel_valid (i_sel_valid),
+      .i_sel_load  (sel_load),
+      .i_sel_buf   (i_sel_grp.buf_id),
+      .i_sel_kcol  (i_sel_kcol),
+      .o_act_valid (o_act_valid),
+      .o_act       (o_act),
+      .o_act_poison(o_act_poison)
   );
 
   // ---------------------------------------------------------------- buffer barrier
@@ -248,17 +248,17 @@ module ri_awin_top
   // fill is complete and the job_last group of b has not passed the select stage. A
   // job_last group of a buffer that is not yet full (a marker group issued ahead of the
   // fill) is counted in pend_r[b] and frees the buffer as soon as that fill completes.
-  logic [1:0]              full_r;
-  logic [1:0]              busy_r;
-  logic [1:0][PEND_W-1:0]  pend_r;
-  logic [1:0]              full_nxt;
-  logic [1:0]              busy_nxt;
-  logic [1:0][PEND_W-1:0]  pend_nxt;
-  logic [1:0]              fill_done;
-  logic [1:0]              release_req;
-  logic [1:0]              release_hit;
-  logic [1:0]              release_early;
-  logic [1:0]              consumed;
+  logic [1:0]             full_r;
+  logic [1:0]             busy_r;
+  logic [1:0][PEND_W-1:0] pend_r;
+  logic [1:0]             full_nxt;
+  logic [1:0]             busy_nxt;
+  logic [1:0][PEND_W-1:0] pend_nxt;
+  logic [1:0]             fill_done;
+  logic [1:0]             release_req;
+  logic [1:0]             release_hit;
+  logic [1:0]             release_early;
+  logic [1:0]             consumed;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
@@ -327,34 +327,45 @@ module ri_awin_top
     end
   end
 
-  a_rsp_aligned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rsp_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_spm_rsp_valid == rd_acc_r[SPM_RD_LAT-1]);
   // A fill starts only into a free buffer; a buffer is written only while being filled.
-  a_fill_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fill_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fill_start |-> !full_r[ctx.buf_id] && !busy_r[ctx.buf_id]);
-  a_write_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_write_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_valid |-> busy_r[wr_buf] && !full_r[wr_buf]);
   // Full flags consistent: full and being filled exclude each other, a release never
   // meets the completion of the same buffer's fill while it is full.
   for (genvar b = 0; b < 2; b++) begin : g_chk_buf
-    a_full_xor_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(full_r[b] && busy_r[b]));
-    a_done_not_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fill_done[b] |-> !full_r[b]);
-    a_pend_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_full_xor_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(full_r[b] && busy_r[b]));
+    a_done_not_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_done[b] |-> !full_r[b]);
+    a_pend_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(release_early[b] && !consumed[b] && (pend_r[b] == '1)));
   end
   // Select only from a full buffer.
-  a_sel_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_sel_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sel_valid && !i_sel_grp.marker |-> o_win_full[i_sel_grp.buf_id]);
   // Fill command fields within range at the queue input.
-  a_fill_legal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fill_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill_valid |-> (i_fill.npix != '0) && (NPIX_W'(i_fill.npix) <= NPIX_W'(L)));
-  a_fill_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill_valid && !o_fill_ready && !i_flush |=> i_fill_valid && $stable(i_fill));
+  a_fill_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_valid && !o_fill_ready && !i_flush |=> i_fill_valid && $stable(
+      i_fill
+  ));
   // The layer does not change while a fill is queued or in progress.
-  a_layer_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_idle && !i_flush |=> $stable(i_layer) || i_flush);
+  a_layer_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle && !i_flush |=> $stable(
+      i_layer
+  ) || i_flush);
 `endif
 
 endmodule

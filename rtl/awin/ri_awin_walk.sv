@@ -16,48 +16,48 @@ module ri_awin_walk
   import ri_pkg::*;
   import ri_awin_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned L   = CFG.NUM_LANES,
-  localparam int unsigned WC  = CFG.WIN_CH,
-  localparam int unsigned WBY = CFG.WORD_BITS / 8,
-  localparam int unsigned OB  = $clog2(WBY),
-  localparam int unsigned JW  = $clog2(WC + 1),
-  localparam int unsigned PW  = (L > 1) ? $clog2(L) : 1,
-  localparam int unsigned WA  = spm_waddr_w(CFG)
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned L = CFG.NUM_LANES,
+    localparam int unsigned WC = CFG.WIN_CH,
+    localparam int unsigned WBY = CFG.WORD_BITS / 8,
+    localparam int unsigned OB = $clog2(WBY),
+    localparam int unsigned JW = $clog2(WC + 1),
+    localparam int unsigned PW = (L > 1) ? $clog2(L) : 1,
+    localparam int unsigned WA = spm_waddr_w(CFG)
 ) (
-  input  logic            i_clk,
-  input  logic            i_rst_n,
-  input  logic            i_flush,
-  /* verilator lint_off UNUSEDSIGNAL */ // uses the shape fields only
-  input  layer_t          i_layer,
-  input  awin_lc_t        i_lc,          // uses the walk steps only
-  /* verilator lint_on UNUSEDSIGNAL */
-  // fill context from the position setup
-  input  logic            i_ctx_valid,
-  output logic            o_ctx_take,
-  input  awin_ctx_t       i_ctx,
-  input  logic [1:0]      i_buf_free,    // buffer neither full nor being filled
-  output logic            o_start,       // a fill starts (into i_ctx.buf_id)
-  // scratchpad window port, request side
-  output logic            o_spm_valid,
-  input  logic            i_spm_ready,
-  output logic [WA-1:0]   o_spm_addr,
-  // write operation leaving the request stage
-  output logic            o_op_valid,
-  output logic            o_op_rd,       // a read was issued for it
-  output logic            o_op_buf,
-  output logic [PW-1:0]   o_op_pix,
-  output logic [JW-1:0]   o_op_jlo,      // write positions [jlo, jhi)
-  output logic [JW-1:0]   o_op_jmem,     // positions [jlo, jmem) take memory bytes
-  output logic [JW-1:0]   o_op_jhi,
-  output logic [OB-1:0]   o_op_rot,      // position j takes word byte (j + rot) mod WBY
-  output logic            o_op_oob,      // non-memory positions take the pad value
-  output logic            o_op_last,     // last operation of the fill
-  output logic            o_busy,
-  output logic            o_parity_err   // request queue entry failed its parity check
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_flush,
+    /* verilator lint_off UNUSEDSIGNAL */  // uses the shape fields only
+    input  layer_t             i_layer,
+    input  awin_lc_t           i_lc,         // uses the walk steps only
+    /* verilator lint_on UNUSEDSIGNAL */
+    // fill context from the position setup
+    input  logic               i_ctx_valid,
+    output logic               o_ctx_take,
+    input  awin_ctx_t          i_ctx,
+    input  logic      [   1:0] i_buf_free,   // buffer neither full nor being filled
+    output logic               o_start,      // a fill starts (into i_ctx.buf_id)
+    // scratchpad window port, request side
+    output logic               o_spm_valid,
+    input  logic               i_spm_ready,
+    output logic      [WA-1:0] o_spm_addr,
+    // write operation leaving the request stage
+    output logic               o_op_valid,
+    output logic               o_op_rd,      // a read was issued for it
+    output logic               o_op_buf,
+    output logic      [PW-1:0] o_op_pix,
+    output logic      [JW-1:0] o_op_jlo,     // write positions [jlo, jhi)
+    output logic      [JW-1:0] o_op_jmem,    // positions [jlo, jmem) take memory bytes
+    output logic      [JW-1:0] o_op_jhi,
+    output logic      [OB-1:0] o_op_rot,     // position j takes word byte (j + rot) mod WBY
+    output logic               o_op_oob,     // non-memory positions take the pad value
+    output logic               o_op_last,    // last operation of the fill
+    output logic               o_busy,
+    output logic               o_parity_err  // request queue entry failed its parity check
 );
 
-  localparam int unsigned AW   = SPM_AW;
+  localparam int unsigned AW = SPM_AW;
   localparam int unsigned JT_W = REM_W + 1;
 
   // ---------------------------------------------------------------- parameter checks
@@ -72,42 +72,42 @@ module ri_awin_walk
   logic               g_active_r;
   // start values of the fill, reloaded into the tap state at every pixel
   logic               f_buf_r;
-  logic [NPIX_W-1:0]  f_npix_r;
-  logic [TAP_W-1:0]   f_ky0_r;
-  logic [TAP_W-1:0]   f_kx0_r;
+  logic [ NPIX_W-1:0] f_npix_r;
+  logic [  TAP_W-1:0] f_ky0_r;
+  logic [  TAP_W-1:0] f_kx0_r;
   logic [COORD_W-1:0] f_dy0_r;
   logic [COORD_W-1:0] f_dx0_r;
-  logic [AW-1:0]      f_tyoff0_r;
-  logic [AW-1:0]      f_tapoff0_r;
-  logic [AW-1:0]      f_tap0_r;
-  logic [REM_W-1:0]   f_rem_cp0_r;
-  logic [REM_W-1:0]   f_rem_c0_r;
-  logic [PW-1:0]      g_pix_r;
-  logic [DIM_W-1:0]   g_ox_r;
+  logic [     AW-1:0] f_tyoff0_r;
+  logic [     AW-1:0] f_tapoff0_r;
+  logic [     AW-1:0] f_tap0_r;
+  logic [  REM_W-1:0] f_rem_cp0_r;
+  logic [  REM_W-1:0] f_rem_c0_r;
+  logic [     PW-1:0] g_pix_r;
+  logic [  DIM_W-1:0] g_ox_r;
   logic [COORD_W-1:0] g_iy_r;
   logic [COORD_W-1:0] g_ix_r;
-  logic [AW-1:0]      g_rowbase_r;
-  logic [AW-1:0]      g_pixbase_r;
-  logic               g_first_r;     // first tap of the pixel (channel ci0)
-  logic [TAP_W-1:0]   g_ky_r;
-  logic [TAP_W-1:0]   g_kx_r;
+  logic [     AW-1:0] g_rowbase_r;
+  logic [     AW-1:0] g_pixbase_r;
+  logic               g_first_r;  // first tap of the pixel (channel ci0)
+  logic [  TAP_W-1:0] g_ky_r;
+  logic [  TAP_W-1:0] g_kx_r;
   logic [COORD_W-1:0] g_dy_r;
   logic [COORD_W-1:0] g_dx_r;
-  logic [AW-1:0]      g_tyoff_r;
-  logic [AW-1:0]      g_tapoff_r;
-  logic [JW-1:0]      g_j_r;
+  logic [     AW-1:0] g_tyoff_r;
+  logic [     AW-1:0] g_tapoff_r;
+  logic [     JW-1:0] g_j_r;
 
   // ---------------------------------------------------------------- run of this cycle
   logic [COORD_W-1:0] iy;
   logic [COORD_W-1:0] ix;
   logic               inb;
-  logic [AW-1:0]      run_addr;
-  logic [REM_W-1:0]   rcp;
-  logic [REM_W-1:0]   rc;
-  logic [JT_W-1:0]    jt;
-  logic [JT_W-1:0]    jr;
-  logic [JW-1:0]      run_jend;
-  logic [JW-1:0]      run_jreal;
+  logic [     AW-1:0] run_addr;
+  logic [  REM_W-1:0] rcp;
+  logic [  REM_W-1:0] rc;
+  logic [   JT_W-1:0] jt;
+  logic [   JT_W-1:0] jr;
+  logic [     JW-1:0] run_jend;
+  logic [     JW-1:0] run_jreal;
   logic               win_end;
   logic               last_tap;
   logic               pix_done;
@@ -116,13 +116,13 @@ module ri_awin_walk
   logic               ox_wrap;
 
   always_comb begin
-    iy       = g_iy_r + g_dy_r;
-    ix       = g_ix_r + g_dx_r;
+    iy = g_iy_r + g_dy_r;
+    ix = g_ix_r + g_dx_r;
     inb      = !iy[COORD_W-1] && (iy < COORD_W'(i_layer.in_h))
             && !ix[COORD_W-1] && (ix < COORD_W'(i_layer.in_w));
     run_addr = g_pixbase_r + (g_first_r ? f_tap0_r : g_tapoff_r);
-    rcp      = g_first_r ? f_rem_cp0_r : REM_W'(i_layer.cp);
-    rc       = g_first_r ? f_rem_c0_r : REM_W'(i_layer.in_c);
+    rcp = g_first_r ? f_rem_cp0_r : REM_W'(i_layer.cp);
+    rc = g_first_r ? f_rem_c0_r : REM_W'(i_layer.in_c);
   end
 
   // Run end: the end of the tap's channels, cut at the end of the window.
@@ -154,58 +154,57 @@ module ri_awin_walk
     kx_wrap   = (DIM_W'(g_kx_r) + 1'b1 >= DIM_W'(i_layer.kw));
     last_tap  = kx_wrap && (DIM_W'(g_ky_r) + 1'b1 >= DIM_W'(i_layer.kh));
     pix_done  = win_end || last_tap;
-    fill_done = pix_done && ((NPIX_W'(g_pix_r) + 1'b1 >= f_npix_r)
-                             || (g_pix_r == PW'(L - 1)));
+    fill_done = pix_done && ((NPIX_W'(g_pix_r) + 1'b1 >= f_npix_r) || (g_pix_r == PW'(L - 1)));
     ox_wrap   = (g_ox_r + 1'b1 >= i_layer.out_w);
   end
 
   // ---------------------------------------------------------------- run register / splitter
-  logic               r_valid_r;
-  logic [AW-1:0]      r_addr_r;
-  logic [JW-1:0]      r_jc_r;
-  logic [JW-1:0]      r_jreal_r;
-  logic [JW-1:0]      r_jend_r;
-  logic               r_oob_r;
-  logic [PW-1:0]      r_pix_r;
-  logic               r_buf_r;
-  logic               r_last_r;
+  logic          r_valid_r;
+  logic [AW-1:0] r_addr_r;
+  logic [JW-1:0] r_jc_r;
+  logic [JW-1:0] r_jreal_r;
+  logic [JW-1:0] r_jend_r;
+  logic          r_oob_r;
+  logic [PW-1:0] r_pix_r;
+  logic          r_buf_r;
+  logic          r_last_r;
 
-  logic [OB-1:0]      off;
-  logic [OB:0]        wb;
-  logic [JW:0]        jw;
-  logic               has_real;
-  logic               last_chunk;
+  logic [OB-1:0] off;
+  logic [  OB:0] wb;
+  logic [  JW:0] jw;
+  logic          has_real;
+  logic          last_chunk;
 
   always_comb begin
     off        = r_addr_r[OB-1:0];
-    wb         = (OB+1)'(WBY) - (OB+1)'(off);
-    jw         = (JW+1)'(r_jc_r) + (JW+1)'(wb);
+    wb         = (OB + 1)'(WBY) - (OB + 1)'(off);
+    jw         = (JW + 1)'(r_jc_r) + (JW + 1)'(wb);
     has_real   = (r_jc_r < r_jreal_r);
-    last_chunk = !has_real || (jw >= (JW+1)'(r_jreal_r));
+    last_chunk = !has_real || (jw >= (JW + 1)'(r_jreal_r));
   end
 
   // ---------------------------------------------------------------- operation register
-  logic               op_valid_r;
-  logic               op_rd_r;
-  logic [WA-1:0]      op_word_r;
-  logic               op_buf_r;
-  logic [PW-1:0]      op_pix_r;
-  logic [JW-1:0]      op_jlo_r;
-  logic [JW-1:0]      op_jmem_r;
-  logic [JW-1:0]      op_jhi_r;
-  logic [OB-1:0]      op_rot_r;
-  logic               op_oob_r;
-  logic               op_last_r;
+  logic          op_valid_r;
+  logic          op_rd_r;
+  logic [WA-1:0] op_word_r;
+  logic          op_buf_r;
+  logic [PW-1:0] op_pix_r;
+  logic [JW-1:0] op_jlo_r;
+  logic [JW-1:0] op_jmem_r;
+  logic [JW-1:0] op_jhi_r;
+  logic [OB-1:0] op_rot_r;
+  logic          op_oob_r;
+  logic          op_last_r;
 
-  logic               op_adv;        // the operation register takes a new operation
-  logic               rq_push_ready;
-  logic               r_adv;         // the run register takes a new run
-  logic               gen_fire;      // the generator emits its run
-  logic               start;
+  logic          op_adv;  // the operation register takes a new operation
+  logic          rq_push_ready;
+  logic          r_adv;  // the run register takes a new run
+  logic          gen_fire;  // the generator emits its run
+  logic          start;
 
   always_comb begin
-    op_adv   = !op_valid_r || rq_push_ready;
-    r_adv    = op_adv && (!r_valid_r || last_chunk);
+    op_adv = !op_valid_r || rq_push_ready;
+    r_adv = op_adv && (!r_valid_r || last_chunk);
     gen_fire = r_adv && g_active_r;
     start    = i_ctx_valid && i_buf_free[i_ctx.buf_id] && !i_flush
             && (!g_active_r || (gen_fire && fill_done));
@@ -338,7 +337,7 @@ module ri_awin_walk
   // Operation register datapath: one word of the held run.
   always_ff @(posedge i_clk) begin
     if (op_adv && r_valid_r) begin
-      op_word_r <= r_addr_r[OB +: WA];
+      op_word_r <= r_addr_r[OB+:WA];
       op_buf_r  <= r_buf_r;
       op_pix_r  <= r_pix_r;
       op_jlo_r  <= r_jc_r;
@@ -351,43 +350,53 @@ module ri_awin_walk
   end
 
   // ---------------------------------------------------------------- request queue
-  localparam int unsigned RQ_W  = 1 + WA + 1 + PW + 3 * JW + OB + 1 + 1;
+  localparam int unsigned RQ_W = 1 + WA + 1 + PW + 3 * JW + OB + 1 + 1;
   localparam int unsigned RQ_CW = 2;
 
-  logic [RQ_W-1:0]  rq_in;
-  logic [RQ_W-1:0]  rq_out;
+  logic [ RQ_W-1:0] rq_in;
+  logic [ RQ_W-1:0] rq_out;
   logic             rq_valid;
   logic             rq_pop;
   logic             rq_rd;
-  logic [WA-1:0]    rq_word;
-  /* verilator lint_off UNUSEDSIGNAL */ // occupancy is not needed: ready/valid suffice
+  logic [   WA-1:0] rq_word;
+  /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed: ready/valid suffice
   logic [RQ_CW-1:0] rq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    rq_in = {op_rd_r, op_word_r, op_buf_r, op_pix_r, op_jlo_r, op_jmem_r, op_jhi_r,
-             op_rot_r, op_oob_r, op_last_r};
+    rq_in = {
+      op_rd_r,
+      op_word_r,
+      op_buf_r,
+      op_pix_r,
+      op_jlo_r,
+      op_jmem_r,
+      op_jhi_r,
+      op_rot_r,
+      op_oob_r,
+      op_last_r
+    };
     {rq_rd, rq_word, o_op_buf, o_op_pix, o_op_jlo, o_op_jmem, o_op_jhi, o_op_rot,
      o_op_oob, o_op_last} = rq_out;
     rq_pop = rq_valid && (!rq_rd || i_spm_ready);
   end
 
   ri_fifo #(
-    .WIDTH  (RQ_W),
-    .DEPTH  (2),
-    .PARITY (1'b1)
+      .WIDTH (RQ_W),
+      .DEPTH (2),
+      .PARITY(1'b1)
   ) u_req_q (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (i_flush),
-    .i_push_valid (op_valid_r),
-    .o_push_ready (rq_push_ready),
-    .i_push_data  (rq_in),
-    .o_pop_valid  (rq_valid),
-    .i_pop_ready  (rq_pop),
-    .o_pop_data   (rq_out),
-    .o_count      (rq_count),
-    .o_parity_err (o_parity_err)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(op_valid_r),
+      .o_push_ready(rq_push_ready),
+      .i_push_data (rq_in),
+      .o_pop_valid (rq_valid),
+      .i_pop_ready (rq_pop),
+      .o_pop_data  (rq_out),
+      .o_count     (rq_count),
+      .o_parity_err(o_parity_err)
   );
 
   always_comb begin
@@ -403,17 +412,23 @@ module ri_awin_walk
   // ---------------------------------------------------------------- assertions
 `ifndef SYNTHESIS
   // A read request holds its address until accepted (a flush withdraws it).
-  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_spm_valid && !i_spm_ready && !i_flush |=> o_spm_valid && $stable(o_spm_addr));
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_spm_valid && !i_spm_ready && !i_flush |=> o_spm_valid && $stable(
+      o_spm_addr
+  ));
   // Write ranges are ordered and within the window.
-  a_op_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_op_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_op_valid |-> (o_op_jlo <= o_op_jmem) && (o_op_jmem <= o_op_jhi)
                    && (o_op_jhi <= JW'(WC)));
   // A read covers at most one word: no more memory bytes than the word holds past off.
-  a_op_word : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_op_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_op_valid && o_op_rd |-> ((JW+1)'(o_op_jmem) - (JW+1)'(o_op_jlo) <= (JW+1)'(WBY)));
   // A fill only starts from a context that is offered.
-  a_start_ctx : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_start_ctx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start |-> i_ctx_valid && i_buf_free[i_ctx.buf_id]);
 `endif
 

@@ -13,49 +13,49 @@ module ri_awin_wpipe
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned L    = CFG.NUM_LANES,
-  localparam int unsigned WC   = CFG.WIN_CH,
-  localparam int unsigned WB   = CFG.WORD_BITS,
-  localparam int unsigned WBY  = WB / 8,
-  localparam int unsigned NSUB = WB / SUB_BITS,
-  localparam int unsigned OB   = $clog2(WBY),
-  localparam int unsigned JW   = $clog2(WC + 1),
-  localparam int unsigned PW   = (L > 1) ? $clog2(L) : 1
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned L    = CFG.NUM_LANES,
+    localparam int unsigned WC   = CFG.WIN_CH,
+    localparam int unsigned WB   = CFG.WORD_BITS,
+    localparam int unsigned WBY  = WB / 8,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned OB   = $clog2(WBY),
+    localparam int unsigned JW   = $clog2(WC + 1),
+    localparam int unsigned PW   = (L > 1) ? $clog2(L) : 1
 ) (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  logic                   i_flush,
-  input  logic [7:0]             i_pad,        // INT8 pad value of the layer
-  // write operation from the request stage
-  input  logic                   i_op_valid,
-  input  logic                   i_op_rd,
-  input  logic                   i_op_buf,
-  input  logic [PW-1:0]          i_op_pix,
-  input  logic [JW-1:0]          i_op_jlo,
-  input  logic [JW-1:0]          i_op_jmem,
-  input  logic [JW-1:0]          i_op_jhi,
-  input  logic [OB-1:0]          i_op_rot,
-  input  logic                   i_op_oob,
-  input  logic                   i_op_last,
-  // scratchpad window port, response side
-  input  logic                   i_rsp_valid,
-  input  logic [WB-1:0]          i_rsp_data,
-  input  logic [NSUB-1:0]        i_rsp_poison,
-  // buffer write bus
-  output logic                   o_wr_valid,
-  output logic                   o_wr_buf,
-  output logic [PW-1:0]          o_wr_pix,
-  output logic [WC-1:0]          o_wr_we,
-  output logic [WC-1:0][7:0]     o_wr_data,
-  output logic [WC-1:0]          o_wr_poison,
-  output logic                   o_wr_last,    // last write of the fill
-  output logic                   o_busy
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_flush,
+    input  logic [     7:0]      i_pad,         // INT8 pad value of the layer
+    // write operation from the request stage
+    input  logic                 i_op_valid,
+    input  logic                 i_op_rd,
+    input  logic                 i_op_buf,
+    input  logic [  PW-1:0]      i_op_pix,
+    input  logic [  JW-1:0]      i_op_jlo,
+    input  logic [  JW-1:0]      i_op_jmem,
+    input  logic [  JW-1:0]      i_op_jhi,
+    input  logic [  OB-1:0]      i_op_rot,
+    input  logic                 i_op_oob,
+    input  logic                 i_op_last,
+    // scratchpad window port, response side
+    input  logic                 i_rsp_valid,
+    input  logic [  WB-1:0]      i_rsp_data,
+    input  logic [NSUB-1:0]      i_rsp_poison,
+    // buffer write bus
+    output logic                 o_wr_valid,
+    output logic                 o_wr_buf,
+    output logic [  PW-1:0]      o_wr_pix,
+    output logic [  WC-1:0]      o_wr_we,
+    output logic [  WC-1:0][7:0] o_wr_data,
+    output logic [  WC-1:0]      o_wr_poison,
+    output logic                 o_wr_last,     // last write of the fill
+    output logic                 o_busy
 );
 
-  localparam int unsigned DL      = SPM_RD_LAT;
-  localparam int unsigned SUB_BY  = SUB_BITS / 8;   // bytes per poison granule
-  localparam int unsigned OP_W    = 1 + 1 + PW + 3 * JW + OB + 1 + 1;
+  localparam int unsigned DL = SPM_RD_LAT;
+  localparam int unsigned SUB_BY = SUB_BITS / 8;  // bytes per poison granule
+  localparam int unsigned OP_W = 1 + 1 + PW + 3 * JW + OB + 1 + 1;
 
   if (DL < 2) begin : g_bad_lat
     $error("ri_awin_wpipe: SPM_RD_LAT must be at least 2");
@@ -65,13 +65,14 @@ module ri_awin_wpipe
   end
 
   // ---------------------------------------------------------------- delay line
-  logic [DL-1:0]            dl_valid_r;
-  logic [DL-1:0][OP_W-1:0]  dl_op_r;
-  logic [OP_W-1:0]          op_in;
+  logic [  DL-1:0]           dl_valid_r;
+  logic [  DL-1:0][OP_W-1:0] dl_op_r;
+  logic [OP_W-1:0]           op_in;
 
   always_comb begin
-    op_in = {i_op_rd, i_op_buf, i_op_pix, i_op_jlo, i_op_jmem, i_op_jhi, i_op_rot,
-             i_op_oob, i_op_last};
+    op_in = {
+      i_op_rd, i_op_buf, i_op_pix, i_op_jlo, i_op_jmem, i_op_jhi, i_op_rot, i_op_oob, i_op_last
+    };
   end
 
   always_ff @(posedge i_clk) begin
@@ -94,36 +95,36 @@ module ri_awin_wpipe
   end
 
   // ---------------------------------------------------------------- response merge
-  logic                 m_valid;
-  logic                 m_rd;
-  logic                 m_buf;
-  logic [PW-1:0]        m_pix;
-  logic [JW-1:0]        m_jlo;
-  logic [JW-1:0]        m_jmem;
-  logic [JW-1:0]        m_jhi;
-  logic [OB-1:0]        m_rot;
-  logic                 m_oob;
-  logic                 m_last;
-  logic [2*WB-1:0]      dword;
-  logic [WB-1:0]        rword;        // byte i = response byte (i + rot) mod WBY
-  logic [WBY-1:0]       bpoison;      // per-byte poison of the response
-  logic [2*WBY-1:0]     dpoison;
-  logic [WBY-1:0]       rpoison;
-  logic [7:0]           fill_byte;
-  logic [WC-1:0]        we_nxt;
-  logic [WC-1:0][7:0]   data_nxt;
-  logic [WC-1:0]        poison_nxt;
+  logic                  m_valid;
+  logic                  m_rd;
+  logic                  m_buf;
+  logic [   PW-1:0]      m_pix;
+  logic [   JW-1:0]      m_jlo;
+  logic [   JW-1:0]      m_jmem;
+  logic [   JW-1:0]      m_jhi;
+  logic [   OB-1:0]      m_rot;
+  logic                  m_oob;
+  logic                  m_last;
+  logic [ 2*WB-1:0]      dword;
+  logic [   WB-1:0]      rword;  // byte i = response byte (i + rot) mod WBY
+  logic [  WBY-1:0]      bpoison;  // per-byte poison of the response
+  logic [2*WBY-1:0]      dpoison;
+  logic [  WBY-1:0]      rpoison;
+  logic [      7:0]      fill_byte;
+  logic [   WC-1:0]      we_nxt;
+  logic [   WC-1:0][7:0] data_nxt;
+  logic [   WC-1:0]      poison_nxt;
 
   always_comb begin
-    m_valid = dl_valid_r[DL-1];
+    m_valid                                                          = dl_valid_r[DL-1];
     {m_rd, m_buf, m_pix, m_jlo, m_jmem, m_jhi, m_rot, m_oob, m_last} = dl_op_r[DL-1];
     for (int i = 0; i < WBY; i++) begin
-      bpoison[i] = i_rsp_poison[i / SUB_BY];
+      bpoison[i] = i_rsp_poison[i/SUB_BY];
     end
     dword     = {i_rsp_data, i_rsp_data};
-    rword     = dword[32'(m_rot) * 8 +: WB];
+    rword     = dword[32'(m_rot)*8+:WB];
     dpoison   = {bpoison, bpoison};
-    rpoison   = dpoison[32'(m_rot) +: WBY];
+    rpoison   = dpoison[32'(m_rot)+:WBY];
     fill_byte = m_oob ? i_pad : 8'h00;
   end
 
@@ -131,8 +132,8 @@ module ri_awin_wpipe
     for (int j = 0; j < WC; j++) begin
       we_nxt[j] = (JW'(j) >= m_jlo) && (JW'(j) < m_jhi);
       if (m_rd && (JW'(j) < m_jmem)) begin
-        data_nxt[j]   = rword[(j % WBY) * 8 +: 8];
-        poison_nxt[j] = rpoison[j % WBY];
+        data_nxt[j]   = rword[(j%WBY)*8+:8];
+        poison_nxt[j] = rpoison[j%WBY];
       end else begin
         data_nxt[j]   = fill_byte;
         poison_nxt[j] = 1'b0;
@@ -183,10 +184,10 @@ module ri_awin_wpipe
 `ifndef SYNTHESIS
   // An operation with a read meets its response at the end of the delay line. A
   // response without an operation is legal only after a flush dropped the operation.
-  a_rsp_for_op : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    m_valid && m_rd |-> i_rsp_valid);
-  a_op_for_rsp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    m_valid && !m_rd |-> !i_rsp_valid);
+  a_rsp_for_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_valid && m_rd |-> i_rsp_valid);
+  a_op_for_rsp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_valid && !m_rd |-> !i_rsp_valid);
 `endif
 
 endmodule

@@ -12,94 +12,94 @@ module ri_dma_axi_rd
   import ri_pkg::*;
   import ri_dma_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned WB   = CFG.WORD_BITS,
-  localparam int unsigned NBY  = WB / 8,
-  localparam int unsigned NSUB = WB / SUB_BITS,
-  localparam int unsigned NRD  = 3,                               // read clients
-  localparam int unsigned CNTW = $clog2(CFG.AXI_MAX_RD + 1)
+    parameter  cfg_t        CFG  = CFG_VISION,
+    localparam int unsigned WB   = CFG.WORD_BITS,
+    localparam int unsigned NBY  = WB / 8,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned NRD  = 3,                          // read clients
+    localparam int unsigned CNTW = $clog2(CFG.AXI_MAX_RD + 1)
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  csr_t                       i_csr,
-  // descriptor fetch client
-  input  logic                       i_fetch_ar_valid,
-  output logic                       o_fetch_ar_ready,
-  input  logic [AXI_AW-1:0]          i_fetch_ar_addr,
-  input  logic [AXI_LENW-1:0]        i_fetch_ar_len,
-  output logic                       o_fetch_r_valid,
-  input  logic                       i_fetch_r_ready,
-  output logic [WB-1:0]              o_fetch_r_data,
-  output logic [NSUB-1:0]            o_fetch_r_poison,
-  output logic [1:0]                 o_fetch_r_resp,
-  output logic                       o_fetch_r_last,
-  // load channels
-  input  logic [1:0]                 i_ld_ar_valid,
-  output logic [1:0]                 o_ld_ar_ready,
-  input  logic [1:0][AXI_AW-1:0]     i_ld_ar_addr,
-  input  logic [1:0][BLENW-1:0]      i_ld_ar_len,
-  output logic                       o_ld_r_valid,
-  output logic                       o_ld_r_ch,
-  output logic [WB-1:0]              o_ld_r_data,
-  output logic [NSUB-1:0]            o_ld_r_poison,
-  output logic [1:0]                 o_ld_r_resp,
-  output logic                       o_ld_r_last,
-  // outstanding reads per client (fetch, load 0, load 1) and their events
-  output logic [NRD-1:0][CNTW-1:0]   o_rd_cnt,
-  output logic [NRD-1:0]             o_rd_issue,
-  output logic [NRD-1:0]             o_rd_done,
-  output logic                       o_inj_done,
-  // AXI AR and R
-  output logic                       o_axi_arvalid,
-  input  logic                       i_axi_arready,
-  output logic [AXI_IDW-1:0]         o_axi_arid,
-  output logic [AXI_AW-1:0]          o_axi_araddr,
-  output logic [AXI_LENW-1:0]        o_axi_arlen,
-  output logic [2:0]                 o_axi_arsize,
-  output logic [1:0]                 o_axi_arburst,
-  output logic [3:0]                 o_axi_arcache,
-  output logic [2:0]                 o_axi_arprot,
-  input  logic                       i_axi_rvalid,
-  output logic                       o_axi_rready,
-  input  logic [AXI_IDW-1:0]         i_axi_rid,
-  input  logic [WB-1:0]              i_axi_rdata,
-  input  logic [1:0]                 i_axi_rresp,
-  input  logic                       i_axi_rlast,
-  input  logic [NSUB-1:0]            i_axi_rpoison
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  csr_t                            i_csr,
+    // descriptor fetch client
+    input  logic                            i_fetch_ar_valid,
+    output logic                            o_fetch_ar_ready,
+    input  logic [  AXI_AW-1:0]             i_fetch_ar_addr,
+    input  logic [AXI_LENW-1:0]             i_fetch_ar_len,
+    output logic                            o_fetch_r_valid,
+    input  logic                            i_fetch_r_ready,
+    output logic [      WB-1:0]             o_fetch_r_data,
+    output logic [    NSUB-1:0]             o_fetch_r_poison,
+    output logic [         1:0]             o_fetch_r_resp,
+    output logic                            o_fetch_r_last,
+    // load channels
+    input  logic [         1:0]             i_ld_ar_valid,
+    output logic [         1:0]             o_ld_ar_ready,
+    input  logic [         1:0][AXI_AW-1:0] i_ld_ar_addr,
+    input  logic [         1:0][ BLENW-1:0] i_ld_ar_len,
+    output logic                            o_ld_r_valid,
+    output logic                            o_ld_r_ch,
+    output logic [      WB-1:0]             o_ld_r_data,
+    output logic [    NSUB-1:0]             o_ld_r_poison,
+    output logic [         1:0]             o_ld_r_resp,
+    output logic                            o_ld_r_last,
+    // outstanding reads per client (fetch, load 0, load 1) and their events
+    output logic [     NRD-1:0][  CNTW-1:0] o_rd_cnt,
+    output logic [     NRD-1:0]             o_rd_issue,
+    output logic [     NRD-1:0]             o_rd_done,
+    output logic                            o_inj_done,
+    // AXI AR and R
+    output logic                            o_axi_arvalid,
+    input  logic                            i_axi_arready,
+    output logic [ AXI_IDW-1:0]             o_axi_arid,
+    output logic [  AXI_AW-1:0]             o_axi_araddr,
+    output logic [AXI_LENW-1:0]             o_axi_arlen,
+    output logic [         2:0]             o_axi_arsize,
+    output logic [         1:0]             o_axi_arburst,
+    output logic [         3:0]             o_axi_arcache,
+    output logic [         2:0]             o_axi_arprot,
+    input  logic                            i_axi_rvalid,
+    output logic                            o_axi_rready,
+    input  logic [ AXI_IDW-1:0]             i_axi_rid,
+    input  logic [      WB-1:0]             i_axi_rdata,
+    input  logic [         1:0]             i_axi_rresp,
+    input  logic                            i_axi_rlast,
+    input  logic [    NSUB-1:0]             i_axi_rpoison
 );
 
   localparam int unsigned RI_FETCH = 0;
-  localparam int unsigned RI_LD0   = 1;
-  localparam int unsigned RI_LD1   = 2;
-  localparam int unsigned LIM_LD   = CFG.AXI_MAX_RD / 2;
-  localparam int unsigned LIM_FET  = (CFG.AXI_MAX_RD / 2 > 0) ? CFG.AXI_MAX_RD / 2 : 1;
-  localparam int unsigned FB       = MAX_BURST;                  // fetch buffer beats
-  localparam int unsigned FBCW     = $clog2(FB + 1);
-  localparam int unsigned FEW      = WB + NSUB + 2 + 1;          // {last, resp, poison, data}
-  localparam logic [AXI_IDW-1:0] RD_ID [NRD] = '{AXI_ID_FETCH, AXI_ID_LOAD0, AXI_ID_LOAD1};
-  localparam logic [2:0]  AXSIZE_BEAT = 3'($clog2(NBY));
-  localparam logic [3:0]  AXCACHE     = 4'b0011;                 // bufferable, modifiable
-  localparam logic [2:0]  AXPROT      = 3'b000;
+  localparam int unsigned RI_LD0 = 1;
+  localparam int unsigned RI_LD1 = 2;
+  localparam int unsigned LIM_LD = CFG.AXI_MAX_RD / 2;
+  localparam int unsigned LIM_FET = (CFG.AXI_MAX_RD / 2 > 0) ? CFG.AXI_MAX_RD / 2 : 1;
+  localparam int unsigned FB = MAX_BURST;  // fetch buffer beats
+  localparam int unsigned FBCW = $clog2(FB + 1);
+  localparam int unsigned FEW = WB + NSUB + 2 + 1;  // {last, resp, poison, data}
+  localparam logic [AXI_IDW-1:0] RD_ID[NRD] = '{AXI_ID_FETCH, AXI_ID_LOAD0, AXI_ID_LOAD1};
+  localparam logic [2:0] AXSIZE_BEAT = 3'($clog2(NBY));
+  localparam logic [3:0] AXCACHE = 4'b0011;  // bufferable, modifiable
+  localparam logic [2:0] AXPROT = 3'b000;
 
   // ---------------------------------------------------------------- AR arbitration
-  logic [NRD-1:0]              req;
-  logic [NRD-1:0]              elig;
-  logic [NRD-1:0]              grant;
-  logic [1:0]                  grant_idx;
-  logic [NRD-1:0][AXI_AW-1:0]  req_addr;
-  logic [NRD-1:0][AXI_LENW-1:0] req_len;
-  logic [NRD-1:0][CNTW-1:0]    cnt_r;
-  logic [CNTW-1:0]             total_r;
-  logic [FBCW-1:0]             fetch_credit_r;   // fetch buffer beats not yet reserved
-  logic                        ar_load;          // AR register takes a new request
-  logic                        ar_fire;          // a request is granted
-  logic                        ar_valid_r;
-  logic [AXI_IDW-1:0]          ar_id_r;
-  logic [AXI_AW-1:0]           ar_addr_r;
-  logic [AXI_LENW-1:0]         ar_len_r;
-  logic [AXI_IDW-1:0]          grant_id;
-  logic [AXI_AW-1:0]           grant_addr;
-  logic [AXI_LENW-1:0]         grant_len;
+  logic [     NRD-1:0]               req;
+  logic [     NRD-1:0]               elig;
+  logic [     NRD-1:0]               grant;
+  logic [         1:0]               grant_idx;
+  logic [     NRD-1:0][  AXI_AW-1:0] req_addr;
+  logic [     NRD-1:0][AXI_LENW-1:0] req_len;
+  logic [     NRD-1:0][    CNTW-1:0] cnt_r;
+  logic [    CNTW-1:0]               total_r;
+  logic [    FBCW-1:0]               fetch_credit_r;  // fetch buffer beats not yet reserved
+  logic                              ar_load;  // AR register takes a new request
+  logic                              ar_fire;  // a request is granted
+  logic                              ar_valid_r;
+  logic [ AXI_IDW-1:0]               ar_id_r;
+  logic [  AXI_AW-1:0]               ar_addr_r;
+  logic [AXI_LENW-1:0]               ar_len_r;
+  logic [ AXI_IDW-1:0]               grant_id;
+  logic [  AXI_AW-1:0]               grant_addr;
+  logic [AXI_LENW-1:0]               grant_len;
 
   assign req      = {i_ld_ar_valid[1], i_ld_ar_valid[0], i_fetch_ar_valid};
   assign req_addr = {i_ld_ar_addr[1], i_ld_ar_addr[0], i_fetch_ar_addr};
@@ -119,14 +119,14 @@ module ri_dma_axi_rd
   assign ar_fire = ar_load && (|elig);
 
   ri_rr_arb #(
-    .N (NRD)
+      .N(NRD)
   ) u_ar_arb (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_req       (elig),
-    .i_advance   (ar_fire),
-    .o_grant     (grant),
-    .o_grant_idx (grant_idx)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (elig),
+      .i_advance  (ar_fire),
+      .o_grant    (grant),
+      .o_grant_idx(grant_idx)
   );
 
   always_comb begin
@@ -171,9 +171,9 @@ module ri_dma_axi_rd
   assign o_axi_arprot  = AXPROT;
 
   // ---------------------------------------------------------------- outstanding counters
-  logic              r_fire;
-  logic [NRD-1:0]    r_done;
-  logic [NRD-1:0]    issue;
+  logic           r_fire;
+  logic [NRD-1:0] r_done;
+  logic [NRD-1:0] issue;
 
   assign o_axi_rready = 1'b1;
   assign r_fire       = i_axi_rvalid;
@@ -185,8 +185,8 @@ module ri_dma_axi_rd
     end
   end
 
-  logic [NRD-1:0][CNTW-1:0] cnt_nxt;
-  logic [CNTW-1:0]          total_nxt;
+  logic [ NRD-1:0][CNTW-1:0] cnt_nxt;
+  logic [CNTW-1:0]           total_nxt;
 
   // At most one burst completes per cycle (one R beat per cycle).
   always_comb begin
@@ -211,16 +211,16 @@ module ri_dma_axi_rd
   assign o_rd_done  = r_done;
 
   // ---------------------------------------------------------------- R capture, injection
-  logic              rc_valid_r;
+  logic               rc_valid_r;
   logic [AXI_IDW-1:0] rc_id_r;
-  logic [WB-1:0]     rc_data_r;
-  logic [1:0]        rc_resp_r;
-  logic              rc_last_r;
-  logic [NSUB-1:0]   rc_poison_r;
-  logic              inj_hit;
-  logic              inj_shot_r;        // single-shot injection already applied
-  logic              inj_done_r;
-  logic [WB-1:0]     inj_flip;
+  logic [     WB-1:0] rc_data_r;
+  logic [        1:0] rc_resp_r;
+  logic               rc_last_r;
+  logic [   NSUB-1:0] rc_poison_r;
+  logic               inj_hit;
+  logic               inj_shot_r;  // single-shot injection already applied
+  logic               inj_done_r;
+  logic [     WB-1:0] inj_flip;
 
   assign inj_hit  = r_fire && i_csr.inj_arm && (i_csr.inj_target == INJ_RDATA)
                     && (i_csr.inj_every || !inj_shot_r);
@@ -257,14 +257,14 @@ module ri_dma_axi_rd
   assign o_inj_done = inj_done_r;
 
   // ---------------------------------------------------------------- routing by RID
-  logic              fb_push;
-  logic              fb_push_ready;
-  logic [FEW-1:0]    fb_rdata;
-  logic [FBCW-1:0]   fb_count;
-  logic              fb_perr;
-  logic              fb_pop;
+  logic            fb_push;
+  logic            fb_push_ready;
+  logic [ FEW-1:0] fb_rdata;
+  logic [FBCW-1:0] fb_count;
+  logic            fb_perr;
+  logic            fb_pop;
 
-  assign fb_push = rc_valid_r && (rc_id_r == AXI_ID_FETCH);
+  assign fb_push       = rc_valid_r && (rc_id_r == AXI_ID_FETCH);
 
   assign o_ld_r_valid  = rc_valid_r && ((rc_id_r == AXI_ID_LOAD0) || (rc_id_r == AXI_ID_LOAD1));
   assign o_ld_r_ch     = (rc_id_r == AXI_ID_LOAD1);
@@ -274,27 +274,27 @@ module ri_dma_axi_rd
   assign o_ld_r_last   = rc_last_r;
 
   ri_fifo #(
-    .WIDTH  (FEW),
-    .DEPTH  (FB),
-    .PARITY (0)
+      .WIDTH (FEW),
+      .DEPTH (FB),
+      .PARITY(0)
   ) u_fetch_buf (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (1'b0),
-    .i_push_valid (fb_push),
-    .o_push_ready (fb_push_ready),
-    .i_push_data  ({rc_last_r, rc_resp_r, rc_poison_r, rc_data_r}),
-    .o_pop_valid  (o_fetch_r_valid),
-    .i_pop_ready  (i_fetch_r_ready),
-    .o_pop_data   (fb_rdata),
-    .o_count      (fb_count),
-    .o_parity_err (fb_perr)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(fb_push),
+      .o_push_ready(fb_push_ready),
+      .i_push_data ({rc_last_r, rc_resp_r, rc_poison_r, rc_data_r}),
+      .o_pop_valid (o_fetch_r_valid),
+      .i_pop_ready (i_fetch_r_ready),
+      .o_pop_data  (fb_rdata),
+      .o_count     (fb_count),
+      .o_parity_err(fb_perr)
   );
 
   assign fb_pop           = o_fetch_r_valid && i_fetch_r_ready;
   assign o_fetch_r_data   = fb_rdata[WB-1:0];
-  assign o_fetch_r_poison = fb_rdata[WB +: NSUB];
-  assign o_fetch_r_resp   = fb_rdata[WB + NSUB +: 2];
+  assign o_fetch_r_poison = fb_rdata[WB+:NSUB];
+  assign o_fetch_r_resp   = fb_rdata[WB+NSUB+:2];
   assign o_fetch_r_last   = fb_rdata[FEW-1];
 
   // Credit: taken for the whole burst at AR grant, returned per beat the client pops.
@@ -319,34 +319,46 @@ module ri_dma_axi_rd
   assign unused_ok = &{1'b0, grant_idx, fb_count, fb_perr, i_csr};
 
 `ifndef SYNTHESIS
-  a_ar_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid
-      && $stable({o_axi_arid, o_axi_araddr, o_axi_arlen}));
-  a_grant_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ar_fire |-> $onehot(grant) && ((grant & elig) == grant));
-  a_total_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    total_r <= CNTW'(CFG.AXI_MAX_RD));
-  a_fetch_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cnt_r[RI_FETCH] <= CNTW'(LIM_FET));
-  a_ld0_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cnt_r[RI_LD0] <= CNTW'(LIM_LD));
-  a_ld1_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cnt_r[RI_LD1] <= CNTW'(LIM_LD));
-  a_total_sum : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      && $stable(
+      {o_axi_arid, o_axi_araddr, o_axi_arlen}
+  ));
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_fire |-> $onehot(
+      grant
+  ) && ((grant & elig) == grant));
+  a_total_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) total_r <= CNTW'(CFG.AXI_MAX_RD));
+  a_fetch_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_r[RI_FETCH] <= CNTW'(LIM_FET));
+  a_ld0_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_r[RI_LD0] <= CNTW'(LIM_LD));
+  a_ld1_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_r[RI_LD1] <= CNTW'(LIM_LD));
+  a_total_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(total_r) == 32'(cnt_r[0]) + 32'(cnt_r[1]) + 32'(cnt_r[2]));
   // A response never arrives for an ID with nothing outstanding (no underflow).
-  a_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_axi_rvalid |-> (i_axi_rid == AXI_ID_FETCH && cnt_r[RI_FETCH] != '0)
                      || (i_axi_rid == AXI_ID_LOAD0 && cnt_r[RI_LD0] != '0)
                      || (i_axi_rid == AXI_ID_LOAD1 && cnt_r[RI_LD1] != '0));
-  a_fetch_buf_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fb_push |-> fb_push_ready);
-  a_fetch_len : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fetch_buf_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fb_push |-> fb_push_ready);
+  a_fetch_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fetch_ar_valid |-> i_fetch_ar_len < AXI_LENW'(FB));
-  a_fetch_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fetch_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fetch_ar_valid && !o_fetch_ar_ready |=> i_fetch_ar_valid
-      && $stable({i_fetch_ar_addr, i_fetch_ar_len}));
-  a_fetch_no_page_cross : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      && $stable(
+      {i_fetch_ar_addr, i_fetch_ar_len}
+  ));
+  a_fetch_no_page_cross :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fetch_ar_valid |-> (13'(i_fetch_ar_addr[11:0])
                           + (13'(i_fetch_ar_len) + 13'd1) * 13'(NBY)) <= 13'(4096));
 `endif

@@ -11,91 +11,91 @@ module ri_dma_axi_wr
   import ri_pkg::*;
   import ri_dma_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned WB   = CFG.WORD_BITS,
-  localparam int unsigned NBY  = WB / 8,
-  localparam int unsigned NSUB = WB / SUB_BITS,
-  localparam int unsigned NWR  = 2,                               // write clients
-  localparam int unsigned CNTW = $clog2(CFG.AXI_MAX_WR + 1)
+    parameter  cfg_t        CFG  = CFG_VISION,
+    localparam int unsigned WB   = CFG.WORD_BITS,
+    localparam int unsigned NBY  = WB / 8,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned NWR  = 2,                          // write clients
+    localparam int unsigned CNTW = $clog2(CFG.AXI_MAX_WR + 1)
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  // completion record client
-  input  logic                       i_cpl_aw_valid,
-  output logic                       o_cpl_aw_ready,
-  input  logic [AXI_AW-1:0]          i_cpl_aw_addr,
-  input  logic [AXI_LENW-1:0]        i_cpl_aw_len,
-  input  logic                       i_cpl_w_valid,
-  output logic                       o_cpl_w_ready,
-  input  logic [WB-1:0]              i_cpl_w_data,
-  input  logic [NBY-1:0]             i_cpl_w_strb,
-  input  logic                       i_cpl_w_last,
-  output logic                       o_cpl_b_valid,
-  input  logic                       i_cpl_b_ready,
-  output logic [1:0]                 o_cpl_b_resp,
-  // store channel
-  input  logic                       i_st_aw_valid,
-  output logic                       o_st_aw_ready,
-  input  logic [AXI_AW-1:0]          i_st_aw_addr,
-  input  logic [BLENW-1:0]           i_st_aw_len,
-  input  logic                       i_st_w_valid,
-  output logic                       o_st_w_ready,
-  input  logic [WB-1:0]              i_st_w_data,
-  input  logic [NBY-1:0]             i_st_w_strb,
-  input  logic [NSUB-1:0]            i_st_w_poison,
-  output logic                       o_st_b_valid,
-  output logic [1:0]                 o_st_b_resp,
-  // outstanding writes per client (completion, store) and their events
-  output logic [NWR-1:0][CNTW-1:0]   o_wr_cnt,
-  output logic [NWR-1:0]             o_wr_issue,
-  output logic [NWR-1:0]             o_wr_done,
-  // AXI AW, W and B
-  output logic                       o_axi_awvalid,
-  input  logic                       i_axi_awready,
-  output logic [AXI_IDW-1:0]         o_axi_awid,
-  output logic [AXI_AW-1:0]          o_axi_awaddr,
-  output logic [AXI_LENW-1:0]        o_axi_awlen,
-  output logic [2:0]                 o_axi_awsize,
-  output logic [1:0]                 o_axi_awburst,
-  output logic [3:0]                 o_axi_awcache,
-  output logic [2:0]                 o_axi_awprot,
-  output logic                       o_axi_wvalid,
-  input  logic                       i_axi_wready,
-  output logic [WB-1:0]              o_axi_wdata,
-  output logic [NBY-1:0]             o_axi_wstrb,
-  output logic                       o_axi_wlast,
-  output logic [NSUB-1:0]            o_axi_wpoison,
-  input  logic                       i_axi_bvalid,
-  output logic                       o_axi_bready,
-  input  logic [AXI_IDW-1:0]         i_axi_bid,
-  input  logic [1:0]                 i_axi_bresp
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // completion record client
+    input  logic                          i_cpl_aw_valid,
+    output logic                          o_cpl_aw_ready,
+    input  logic [  AXI_AW-1:0]           i_cpl_aw_addr,
+    input  logic [AXI_LENW-1:0]           i_cpl_aw_len,
+    input  logic                          i_cpl_w_valid,
+    output logic                          o_cpl_w_ready,
+    input  logic [      WB-1:0]           i_cpl_w_data,
+    input  logic [     NBY-1:0]           i_cpl_w_strb,
+    input  logic                          i_cpl_w_last,
+    output logic                          o_cpl_b_valid,
+    input  logic                          i_cpl_b_ready,
+    output logic [         1:0]           o_cpl_b_resp,
+    // store channel
+    input  logic                          i_st_aw_valid,
+    output logic                          o_st_aw_ready,
+    input  logic [  AXI_AW-1:0]           i_st_aw_addr,
+    input  logic [   BLENW-1:0]           i_st_aw_len,
+    input  logic                          i_st_w_valid,
+    output logic                          o_st_w_ready,
+    input  logic [      WB-1:0]           i_st_w_data,
+    input  logic [     NBY-1:0]           i_st_w_strb,
+    input  logic [    NSUB-1:0]           i_st_w_poison,
+    output logic                          o_st_b_valid,
+    output logic [         1:0]           o_st_b_resp,
+    // outstanding writes per client (completion, store) and their events
+    output logic [     NWR-1:0][CNTW-1:0] o_wr_cnt,
+    output logic [     NWR-1:0]           o_wr_issue,
+    output logic [     NWR-1:0]           o_wr_done,
+    // AXI AW, W and B
+    output logic                          o_axi_awvalid,
+    input  logic                          i_axi_awready,
+    output logic [ AXI_IDW-1:0]           o_axi_awid,
+    output logic [  AXI_AW-1:0]           o_axi_awaddr,
+    output logic [AXI_LENW-1:0]           o_axi_awlen,
+    output logic [         2:0]           o_axi_awsize,
+    output logic [         1:0]           o_axi_awburst,
+    output logic [         3:0]           o_axi_awcache,
+    output logic [         2:0]           o_axi_awprot,
+    output logic                          o_axi_wvalid,
+    input  logic                          i_axi_wready,
+    output logic [      WB-1:0]           o_axi_wdata,
+    output logic [     NBY-1:0]           o_axi_wstrb,
+    output logic                          o_axi_wlast,
+    output logic [    NSUB-1:0]           o_axi_wpoison,
+    input  logic                          i_axi_bvalid,
+    output logic                          o_axi_bready,
+    input  logic [ AXI_IDW-1:0]           i_axi_bid,
+    input  logic [         1:0]           i_axi_bresp
 );
 
   localparam int unsigned WI_CPL = 0;
-  localparam int unsigned WI_ST  = 1;
-  localparam int unsigned WOD    = CFG.AXI_MAX_WR;               // W-order FIFO entries
-  localparam int unsigned WOW    = 1 + AXI_LENW;                 // {source, LEN}
-  localparam logic [AXI_IDW-1:0] WR_ID [NWR] = '{AXI_ID_CPL, AXI_ID_STORE};
-  localparam logic [2:0]  AXSIZE_BEAT = 3'($clog2(NBY));
-  localparam logic [3:0]  AXCACHE     = 4'b0011;
-  localparam logic [2:0]  AXPROT      = 3'b000;
+  localparam int unsigned WI_ST = 1;
+  localparam int unsigned WOD = CFG.AXI_MAX_WR;  // W-order FIFO entries
+  localparam int unsigned WOW = 1 + AXI_LENW;  // {source, LEN}
+  localparam logic [AXI_IDW-1:0] WR_ID[NWR] = '{AXI_ID_CPL, AXI_ID_STORE};
+  localparam logic [2:0] AXSIZE_BEAT = 3'($clog2(NBY));
+  localparam logic [3:0] AXCACHE = 4'b0011;
+  localparam logic [2:0] AXPROT = 3'b000;
 
   // ---------------------------------------------------------------- AW arbitration
-  logic [NWR-1:0]               req;
-  logic [NWR-1:0]               elig;
-  logic [NWR-1:0]               grant;
-  logic [0:0]                   grant_idx;
-  logic [NWR-1:0][CNTW-1:0]     cnt_r;
-  logic [CNTW-1:0]              total_r;
-  logic                         aw_load;
-  logic                         aw_fire;
-  logic                         aw_valid_r;
-  logic [AXI_IDW-1:0]           aw_id_r;
-  logic [AXI_AW-1:0]            aw_addr_r;
-  logic [AXI_LENW-1:0]          aw_len_r;
-  logic [AXI_AW-1:0]            grant_addr;
-  logic [AXI_LENW-1:0]          grant_len;
-  logic                         wo_push_ready;
+  logic [     NWR-1:0]           req;
+  logic [     NWR-1:0]           elig;
+  logic [     NWR-1:0]           grant;
+  logic [         0:0]           grant_idx;
+  logic [     NWR-1:0][CNTW-1:0] cnt_r;
+  logic [    CNTW-1:0]           total_r;
+  logic                          aw_load;
+  logic                          aw_fire;
+  logic                          aw_valid_r;
+  logic [ AXI_IDW-1:0]           aw_id_r;
+  logic [  AXI_AW-1:0]           aw_addr_r;
+  logic [AXI_LENW-1:0]           aw_len_r;
+  logic [  AXI_AW-1:0]           grant_addr;
+  logic [AXI_LENW-1:0]           grant_len;
+  logic                          wo_push_ready;
 
   assign req = {i_st_aw_valid, i_cpl_aw_valid};
 
@@ -110,18 +110,18 @@ module ri_dma_axi_wr
   assign aw_fire = aw_load && (|elig);
 
   ri_rr_arb #(
-    .N (NWR)
+      .N(NWR)
   ) u_aw_arb (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_req       (elig),
-    .i_advance   (aw_fire),
-    .o_grant     (grant),
-    .o_grant_idx (grant_idx)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (elig),
+      .i_advance  (aw_fire),
+      .o_grant    (grant),
+      .o_grant_idx(grant_idx)
   );
 
-  assign grant_addr = grant[WI_ST] ? i_st_aw_addr : i_cpl_aw_addr;
-  assign grant_len  = grant[WI_ST] ? AXI_LENW'(i_st_aw_len) : i_cpl_aw_len;
+  assign grant_addr     = grant[WI_ST] ? i_st_aw_addr : i_cpl_aw_addr;
+  assign grant_len      = grant[WI_ST] ? AXI_LENW'(i_st_aw_len) : i_cpl_aw_len;
 
   assign o_cpl_aw_ready = aw_fire && grant[WI_CPL];
   assign o_st_aw_ready  = aw_fire && grant[WI_ST];
@@ -152,55 +152,55 @@ module ri_dma_axi_wr
   assign o_axi_awprot  = AXPROT;
 
   // ---------------------------------------------------------------- W ordering
-  logic                 wo_valid;
-  logic                 wo_pop;
-  logic [WOW-1:0]       wo_head;
+  logic                       wo_valid;
+  logic                       wo_pop;
+  logic [            WOW-1:0] wo_head;
   logic [$clog2(WOD + 1)-1:0] wo_count;
-  logic                 wo_perr;
-  logic                 wo_src_st;       // head burst belongs to the store channel
-  logic [AXI_LENW-1:0]  wo_len;
-  logic [AXI_LENW-1:0]  w_beat_r;        // beats of the head burst already sent
-  logic                 w_load;
-  logic                 w_take;          // a beat moves into the W register
-  logic                 w_src_valid;
-  logic                 w_last;
-  logic                 w_valid_r;
-  logic [WB-1:0]        w_data_r;
-  logic [NBY-1:0]       w_strb_r;
-  logic                 w_last_r;
-  logic [NSUB-1:0]      w_poison_r;
+  logic                       wo_perr;
+  logic                       wo_src_st;  // head burst belongs to the store channel
+  logic [       AXI_LENW-1:0] wo_len;
+  logic [       AXI_LENW-1:0] w_beat_r;  // beats of the head burst already sent
+  logic                       w_load;
+  logic                       w_take;  // a beat moves into the W register
+  logic                       w_src_valid;
+  logic                       w_last;
+  logic                       w_valid_r;
+  logic [             WB-1:0] w_data_r;
+  logic [            NBY-1:0] w_strb_r;
+  logic                       w_last_r;
+  logic [           NSUB-1:0] w_poison_r;
 
   ri_fifo #(
-    .WIDTH  (WOW),
-    .DEPTH  (WOD),
-    .PARITY (0)
+      .WIDTH (WOW),
+      .DEPTH (WOD),
+      .PARITY(0)
   ) u_worder (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (1'b0),
-    .i_push_valid (aw_fire),
-    .o_push_ready (wo_push_ready),
-    .i_push_data  ({grant[WI_ST], grant_len}),
-    .o_pop_valid  (wo_valid),
-    .i_pop_ready  (wo_pop),
-    .o_pop_data   (wo_head),
-    .o_count      (wo_count),
-    .o_parity_err (wo_perr)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(aw_fire),
+      .o_push_ready(wo_push_ready),
+      .i_push_data ({grant[WI_ST], grant_len}),
+      .o_pop_valid (wo_valid),
+      .i_pop_ready (wo_pop),
+      .o_pop_data  (wo_head),
+      .o_count     (wo_count),
+      .o_parity_err(wo_perr)
   );
 
-  assign wo_src_st   = wo_head[WOW-1];
-  assign wo_len      = wo_head[AXI_LENW-1:0];
-  assign w_load      = !w_valid_r || i_axi_wready;
-  assign w_src_valid = wo_src_st ? i_st_w_valid : i_cpl_w_valid;
-  assign w_take      = w_load && wo_valid && w_src_valid;
-  assign w_last      = (w_beat_r == wo_len);
-  assign wo_pop      = w_take && w_last;
+  assign wo_src_st     = wo_head[WOW-1];
+  assign wo_len        = wo_head[AXI_LENW-1:0];
+  assign w_load        = !w_valid_r || i_axi_wready;
+  assign w_src_valid   = wo_src_st ? i_st_w_valid : i_cpl_w_valid;
+  assign w_take        = w_load && wo_valid && w_src_valid;
+  assign w_last        = (w_beat_r == wo_len);
+  assign wo_pop        = w_take && w_last;
 
   assign o_st_w_ready  = w_load && wo_valid && wo_src_st;
   assign o_cpl_w_ready = w_load && wo_valid && !wo_src_st;
 
-  logic                 w_valid_nxt;
-  logic [AXI_LENW-1:0]  w_beat_nxt;
+  logic                w_valid_nxt;
+  logic [AXI_LENW-1:0] w_beat_nxt;
 
   always_comb begin
     w_valid_nxt = w_load ? w_take : w_valid_r;
@@ -236,13 +236,13 @@ module ri_dma_axi_wr
   assign o_axi_wpoison = w_poison_r;
 
   // ---------------------------------------------------------------- B routing, counters
-  logic            b_fire;
-  logic [NWR-1:0]  b_done;
-  logic [NWR-1:0]  issue;
-  logic            cplb_valid_r;
-  logic [1:0]      cplb_resp_r;
-  logic            stb_valid_r;
-  logic [1:0]      stb_resp_r;
+  logic           b_fire;
+  logic [NWR-1:0] b_done;
+  logic [NWR-1:0] issue;
+  logic           cplb_valid_r;
+  logic [    1:0] cplb_resp_r;
+  logic           stb_valid_r;
+  logic [    1:0] stb_resp_r;
 
   assign o_axi_bready = !cplb_valid_r;
   assign b_fire       = i_axi_bvalid && o_axi_bready;
@@ -254,9 +254,9 @@ module ri_dma_axi_wr
     end
   end
 
-  logic [NWR-1:0][CNTW-1:0] cnt_nxt;
-  logic [CNTW-1:0]          total_nxt;
-  logic                     cplb_valid_nxt;
+  logic [ NWR-1:0][CNTW-1:0] cnt_nxt;
+  logic [CNTW-1:0]           total_nxt;
+  logic                      cplb_valid_nxt;
 
   // At most one B per cycle.
   always_comb begin
@@ -302,30 +302,46 @@ module ri_dma_axi_wr
   assign unused_ok = &{1'b0, grant_idx, wo_count, wo_perr};
 
 `ifndef SYNTHESIS
-  a_aw_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid
-      && $stable({o_axi_awid, o_axi_awaddr, o_axi_awlen}));
-  a_w_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      && $stable(
+      {o_axi_awid, o_axi_awaddr, o_axi_awlen}
+  ));
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid
-      && $stable({o_axi_wdata, o_axi_wstrb, o_axi_wlast, o_axi_wpoison}));
-  a_grant_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_fire |-> $onehot(grant) && ((grant & elig) == grant));
-  a_total_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    total_r <= CNTW'(CFG.AXI_MAX_WR));
-  a_total_sum : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      && $stable(
+      {o_axi_wdata, o_axi_wstrb, o_axi_wlast, o_axi_wpoison}
+  ));
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_fire |-> $onehot(
+      grant
+  ) && ((grant & elig) == grant));
+  a_total_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) total_r <= CNTW'(CFG.AXI_MAX_WR));
+  a_total_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(total_r) == 32'(cnt_r[0]) + 32'(cnt_r[1]));
-  a_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_axi_bvalid |-> (i_axi_bid == AXI_ID_CPL && cnt_r[WI_CPL] != '0)
                      || (i_axi_bid == AXI_ID_STORE && cnt_r[WI_ST] != '0));
   // The completion client's WLAST agrees with the LEN of its AW.
-  a_cpl_wlast : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cpl_wlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w_take && !wo_src_st |-> (i_cpl_w_last == w_last));
-  a_cpl_len : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cpl_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cpl_aw_valid |-> i_cpl_aw_len < AXI_LENW'(MAX_BURST));
-  a_cpl_aw_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cpl_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cpl_aw_valid && !o_cpl_aw_ready |=> i_cpl_aw_valid
-      && $stable({i_cpl_aw_addr, i_cpl_aw_len}));
-  a_aw_no_page_cross : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      && $stable(
+      {i_cpl_aw_addr, i_cpl_aw_len}
+  ));
+  a_aw_no_page_cross :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_awvalid |-> (13'(o_axi_awaddr[11:0])
                        + (13'(o_axi_awlen) + 13'd1) * 13'(NBY)) <= 13'(4096));
 `endif

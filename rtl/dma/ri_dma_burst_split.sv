@@ -8,46 +8,46 @@ module ri_dma_burst_split
   import ri_pkg::*;
   import ri_dma_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned NBY = CFG.WORD_BITS / 8,
-  localparam int unsigned BW  = $clog2(NBY),
-  localparam int unsigned PGW = $clog2(PAGE_BYTES) - BW,  // beat index within a page
-  localparam int unsigned PAW = AXI_AW - BW                // beat address
+    parameter  cfg_t        CFG = CFG_VISION,
+    localparam int unsigned NBY = CFG.WORD_BITS / 8,
+    localparam int unsigned BW  = $clog2(NBY),
+    localparam int unsigned PGW = $clog2(PAGE_BYTES) - BW,  // beat index within a page
+    localparam int unsigned PAW = AXI_AW - BW               // beat address
 ) (
-  input  logic       i_clk,
-  input  logic       i_rst_n,
-  input  logic       i_flush,
-  // rows
-  input  logic       i_row_valid,
-  output logic       o_row_ready,
-  input  dma_row_t   i_row,
-  // bursts
-  output logic       o_burst_valid,
-  input  logic       i_burst_ready,
-  output dma_burst_t o_burst,
-  output logic       o_idle
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_flush,
+    // rows
+    input  logic       i_row_valid,
+    output logic       o_row_ready,
+    input  dma_row_t   i_row,
+    // bursts
+    output logic       o_burst_valid,
+    input  logic       i_burst_ready,
+    output dma_burst_t o_burst,
+    output logic       o_idle
 );
 
   // Remainder of a row whose first burst has gone.
-  logic              rest_valid_r;
-  logic              rest_valid_nxt;
-  logic [PAW-1:0]    rest_beat_addr_r;
-  logic [BEATW-1:0]  rest_beats_r;
-  logic              rest_last_r;
+  logic                   rest_valid_r;
+  logic                   rest_valid_nxt;
+  logic       [  PAW-1:0] rest_beat_addr_r;
+  logic       [BEATW-1:0] rest_beats_r;
+  logic                   rest_last_r;
   // output stage
-  logic              out_valid_r;
-  dma_burst_t        out_r;
+  logic                   out_valid_r;
+  dma_burst_t             out_r;
 
   // Current cut source: the remainder if any, else the input row.
-  logic              src_valid;
-  logic [PAW-1:0]    src_beat_addr;
-  logic [BEATW-1:0]  src_beats;
-  logic              src_last;
-  logic [PGW:0]      page_left;     // beats to the end of the page, 1..page beats
-  logic [BEATW-1:0]  cut;           // beats of this burst
-  logic              cut_all;       // this burst ends the row
-  logic              load;          // output stage takes a new burst
-  logic              take;          // a burst is cut this cycle
+  logic                   src_valid;
+  logic       [  PAW-1:0] src_beat_addr;
+  logic       [BEATW-1:0] src_beats;
+  logic                   src_last;
+  logic       [    PGW:0] page_left;  // beats to the end of the page, 1..page beats
+  logic       [BEATW-1:0] cut;  // beats of this burst
+  logic                   cut_all;  // this burst ends the row
+  logic                   load;  // output stage takes a new burst
+  logic                   take;  // a burst is cut this cycle
 
   assign src_valid     = rest_valid_r || i_row_valid;
   assign src_beat_addr = rest_valid_r ? rest_beat_addr_r : i_row.ext_addr[AXI_AW-1:BW];
@@ -120,13 +120,18 @@ module ri_dma_burst_split
   assign unused_row = ^{i_row.spm_addr, i_row.bytes, i_row.spm_words, i_row.ext_addr[BW-1:0]};
 
 `ifndef SYNTHESIS
-  a_burst_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_burst_valid && !i_burst_ready |=> o_burst_valid && $stable(o_burst));
+  a_burst_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_burst_valid && !i_burst_ready |=> o_burst_valid && $stable(
+      o_burst
+  ));
   // A burst never crosses a 4 KiB page.
-  a_no_page_cross : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_page_cross :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_burst_valid |-> (13'(o_burst.addr[11:0]) + (13'(o_burst.len) + 13'd1) * 13'(NBY))
                       <= 13'(PAGE_BYTES));
-  a_cut_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cut_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> (cut != '0) && (cut <= BEATW'(MAX_BURST)));
 `endif
 

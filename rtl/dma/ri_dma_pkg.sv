@@ -5,9 +5,9 @@
 package ri_dma_pkg;
   import ri_cfg_pkg::*;
 
-  localparam int unsigned OFFW  = 5;    // byte offset within a beat (beats up to 32 bytes)
-  localparam int unsigned BEATW = 17;   // beats or words covering one row
-  localparam int unsigned BLENW = 4;    // AXI LEN of one burst (at most MAX_BURST beats)
+  localparam int unsigned OFFW = 5;  // byte offset within a beat (beats up to 32 bytes)
+  localparam int unsigned BEATW = 17;  // beats or words covering one row
+  localparam int unsigned BLENW = 4;  // AXI LEN of one burst (at most MAX_BURST beats)
   localparam int unsigned PAGE_BYTES = 4096;  // bursts never cross this boundary
 
   // One row of a task, as produced by the 3-D address walk.
@@ -32,16 +32,16 @@ package ri_dma_pkg;
 
   // One INCR burst on the external side.
   typedef struct packed {
-    logic [AXI_AW-1:0] addr;       // beat-aligned start address
-    logic [BLENW-1:0]  len;        // beats - 1
-    logic              last;       // last burst of the task
+    logic [AXI_AW-1:0] addr;  // beat-aligned start address
+    logic [BLENW-1:0]  len;   // beats - 1
+    logic              last;  // last burst of the task
   } dma_burst_t;
 
   // Read burst bookkeeping from AR issue to its last R beat (load channels).
   typedef struct packed {
-    logic [AXI_AW-1:0] addr;       // burst start address, for error reports
-    logic [BLENW-1:0]  len;        // beats - 1
-    logic [7:0]        slot;       // first reorder-buffer slot reserved for the burst
+    logic [AXI_AW-1:0] addr;  // burst start address, for error reports
+    logic [BLENW-1:0]  len;   // beats - 1
+    logic [7:0]        slot;  // first reorder-buffer slot reserved for the burst
   } dma_rd_trk_t;
 
 endpackage

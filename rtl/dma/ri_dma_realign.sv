@@ -13,72 +13,72 @@ module ri_dma_realign
   import ri_pkg::*;
   import ri_dma_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned WB   = CFG.WORD_BITS,
-  localparam int unsigned NBY  = WB / 8,
-  localparam int unsigned NSUB = WB / SUB_BITS,
-  localparam int unsigned BW   = $clog2(NBY),
-  localparam int unsigned LBY  = SUB_BITS / 8     // bytes per poison lane
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned WB   = CFG.WORD_BITS,
+    localparam int unsigned NBY  = WB / 8,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned BW   = $clog2(NBY),
+    localparam int unsigned LBY  = SUB_BITS / 8     // bytes per poison lane
 ) (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
-  input  logic                i_flush,
-  // row jobs
-  input  logic                i_job_valid,
-  output logic                o_job_ready,
-  input  dma_rjob_t           i_job,
-  // source beats
-  input  logic                i_beat_valid,
-  output logic                o_beat_ready,
-  input  logic [WB-1:0]       i_beat_data,
-  input  logic [NSUB-1:0]     i_beat_poison,
-  // destination words
-  output logic                o_word_valid,
-  input  logic                i_word_ready,
-  output logic [WB-1:0]       o_word_data,
-  output logic [NBY-1:0]      o_word_strb,
-  output logic [NSUB-1:0]     o_word_poison,
-  output logic [SPM_AW-1:0]   o_word_addr,
-  output logic                o_word_last,
-  output logic                o_idle
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_flush,
+    // row jobs
+    input  logic                   i_job_valid,
+    output logic                   o_job_ready,
+    input  dma_rjob_t              i_job,
+    // source beats
+    input  logic                   i_beat_valid,
+    output logic                   o_beat_ready,
+    input  logic      [    WB-1:0] i_beat_data,
+    input  logic      [  NSUB-1:0] i_beat_poison,
+    // destination words
+    output logic                   o_word_valid,
+    input  logic                   i_word_ready,
+    output logic      [    WB-1:0] o_word_data,
+    output logic      [   NBY-1:0] o_word_strb,
+    output logic      [  NSUB-1:0] o_word_poison,
+    output logic      [SPM_AW-1:0] o_word_addr,
+    output logic                   o_word_last,
+    output logic                   o_idle
 );
 
   if (BW > OFFW || NBY < LBY) begin : g_bad_width
     $error("ri_dma_realign: beats of 8 to 32 bytes supported");
   end
 
-  logic [BEATW-1:0]   in_cnt_r;       // source beats consumed in the current row
-  logic [BEATW-1:0]   in_cnt_nxt;
-  logic [BEATW-1:0]   out_cnt_r;      // destination words emitted in the current row
-  logic [BEATW-1:0]   out_cnt_nxt;
-  logic [WB-1:0]      prev_data_r;    // previous source beat of the row
-  logic [NBY-1:0]     prev_pois_r;    // its per-byte poison
+  logic [BEATW-1:0] in_cnt_r;  // source beats consumed in the current row
+  logic [BEATW-1:0] in_cnt_nxt;
+  logic [BEATW-1:0] out_cnt_r;  // destination words emitted in the current row
+  logic [BEATW-1:0] out_cnt_nxt;
+  logic [   WB-1:0] prev_data_r;  // previous source beat of the row
+  logic [  NBY-1:0] prev_pois_r;  // its per-byte poison
 
-  logic               lower_first;    // dest word j uses source beats j and j+1
-  logic [BW-1:0]      rot;            // byte offset into {beat, previous beat}
-  logic               src_left;       // source beats remain in the row
-  logic               tail_step;      // last word needs no new beat
-  logic               beat_step;      // a source beat is consumed this cycle
-  logic               produce;        // this step emits a word
-  logic               step;           // the row advances this cycle
-  logic               row_done;       // this step completes the row
-  logic [NBY-1:0]     beat_pois;      // i_beat_poison per byte
-  logic [2*WB-1:0]    pair_data;
-  logic [2*NBY-1:0]   pair_pois;
-  logic [WB-1:0]      shifted_data;
-  logic [NBY-1:0]     shifted_pois;
-  logic [NBY-1:0]     first_mask;
-  logic [NBY-1:0]     last_mask;
-  logic               first_word;
-  logic               last_word;
+  logic             lower_first;  // dest word j uses source beats j and j+1
+  logic [   BW-1:0] rot;  // byte offset into {beat, previous beat}
+  logic             src_left;  // source beats remain in the row
+  logic             tail_step;  // last word needs no new beat
+  logic             beat_step;  // a source beat is consumed this cycle
+  logic             produce;  // this step emits a word
+  logic             step;  // the row advances this cycle
+  logic             row_done;  // this step completes the row
+  logic [  NBY-1:0] beat_pois;  // i_beat_poison per byte
+  logic [ 2*WB-1:0] pair_data;
+  logic [2*NBY-1:0] pair_pois;
+  logic [   WB-1:0] shifted_data;
+  logic [  NBY-1:0] shifted_pois;
+  logic [  NBY-1:0] first_mask;
+  logic [  NBY-1:0] last_mask;
+  logic             first_word;
+  logic             last_word;
 
   // ---------------------------------------------------------------- row control
-  assign lower_first = (i_job.src_off[BW-1:0] >= i_job.dst_off[BW-1:0]);
-  assign rot         = i_job.src_off[BW-1:0] - i_job.dst_off[BW-1:0];
-  assign src_left    = (in_cnt_r != i_job.src_beats);
-  assign tail_step   = i_job_valid && !src_left && (out_cnt_r != i_job.dst_words);
+  assign lower_first  = (i_job.src_off[BW-1:0] >= i_job.dst_off[BW-1:0]);
+  assign rot          = i_job.src_off[BW-1:0] - i_job.dst_off[BW-1:0];
+  assign src_left     = (in_cnt_r != i_job.src_beats);
+  assign tail_step    = i_job_valid && !src_left && (out_cnt_r != i_job.dst_words);
   // With lower_first the first source beat only fills the previous-beat register.
-  assign produce     = tail_step || (in_cnt_r != '0) || !lower_first;
+  assign produce      = tail_step || (in_cnt_r != '0) || !lower_first;
 
   assign o_beat_ready = i_job_valid && src_left && (!produce || i_word_ready);
   assign beat_step    = o_beat_ready && i_beat_valid;
@@ -90,8 +90,7 @@ module ri_dma_realign
     out_cnt_nxt = out_cnt_r + BEATW'(step && produce);
   end
 
-  assign row_done    = step && (in_cnt_nxt == i_job.src_beats)
-                       && (out_cnt_nxt == i_job.dst_words);
+  assign row_done    = step && (in_cnt_nxt == i_job.src_beats) && (out_cnt_nxt == i_job.dst_words);
   assign o_job_ready = row_done;
   assign o_idle      = (in_cnt_r == '0) && (out_cnt_r == '0);
 
@@ -118,7 +117,7 @@ module ri_dma_realign
   // ---------------------------------------------------------------- byte shifter
   always_comb begin
     for (int b = 0; b < NBY; b++) begin
-      beat_pois[b] = i_beat_poison[b / LBY];
+      beat_pois[b] = i_beat_poison[b/LBY];
     end
   end
 
@@ -129,8 +128,8 @@ module ri_dma_realign
   assign shifted_pois = NBY'(pair_pois >> rot);
 
   // ---------------------------------------------------------------- strobes, poison
-  assign first_word = (out_cnt_r == '0);
-  assign last_word  = (out_cnt_r == i_job.dst_words - BEATW'(1));
+  assign first_word   = (out_cnt_r == '0);
+  assign last_word    = (out_cnt_r == i_job.dst_words - BEATW'(1));
 
   always_comb begin
     for (int b = 0; b < NBY; b++) begin
@@ -144,7 +143,7 @@ module ri_dma_realign
 
   always_comb begin
     for (int l = 0; l < NSUB; l++) begin
-      o_word_poison[l] = |(shifted_pois[l*LBY +: LBY] & o_word_strb[l*LBY +: LBY]);
+      o_word_poison[l] = |(shifted_pois[l*LBY+:LBY] & o_word_strb[l*LBY+:LBY]);
     end
   end
 
@@ -152,17 +151,23 @@ module ri_dma_realign
   assign o_word_last = last_word;
 
 `ifndef SYNTHESIS
-  a_job_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_job_valid && !o_job_ready |=> i_job_valid && $stable(i_job));
-  a_job_sizes : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_job_valid && !o_job_ready |=> i_job_valid && $stable(
+      i_job
+  ));
+  a_job_sizes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_job_valid |-> (i_job.src_beats != '0) && (i_job.dst_words != '0)
                     && (i_job.dst_words <= i_job.src_beats + BEATW'(1))
                     && (i_job.src_beats <= i_job.dst_words + BEATW'(1)));
-  a_word_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+  a_word_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_word_valid && !i_word_ready && tail_step |=> o_word_valid);
-  a_no_strobe_loss : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_word_valid |-> (o_word_strb != '0));
-  a_counts_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_strobe_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_word_valid |-> (o_word_strb != '0));
+  a_counts_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_job_valid |-> (in_cnt_r <= i_job.src_beats) && (out_cnt_r <= i_job.dst_words));
 `endif
 

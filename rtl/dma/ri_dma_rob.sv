@@ -12,89 +12,89 @@ module ri_dma_rob
   import ri_pkg::*;
   import ri_dma_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned WB    = CFG.WORD_BITS,
-  localparam int unsigned NBY   = WB / 8,
-  localparam int unsigned NSUB  = WB / SUB_BITS,
-  localparam int unsigned BW    = $clog2(NBY),
-  localparam int unsigned RB    = CFG.ROB_BEATS,
-  localparam int unsigned RW    = $clog2(RB),
-  localparam int unsigned NCH   = 2,                       // load channels
-  // Per-channel limit plus one: the manager frees a slot at the last R handshake, one
-  // cycle before the captured beat pops the tracker.
-  localparam int unsigned TRK_D = CFG.AXI_MAX_RD / 2 + 1
+    parameter  cfg_t        CFG   = CFG_VISION,
+    localparam int unsigned WB    = CFG.WORD_BITS,
+    localparam int unsigned NBY   = WB / 8,
+    localparam int unsigned NSUB  = WB / SUB_BITS,
+    localparam int unsigned BW    = $clog2(NBY),
+    localparam int unsigned RB    = CFG.ROB_BEATS,
+    localparam int unsigned RW    = $clog2(RB),
+    localparam int unsigned NCH   = 2,                      // load channels
+    // Per-channel limit plus one: the manager frees a slot at the last R handshake, one
+    // cycle before the captured beat pops the tracker.
+    localparam int unsigned TRK_D = CFG.AXI_MAX_RD / 2 + 1
 ) (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
-  input  logic                    i_flush,
-  // reservation (burst generator)
-  input  logic                    i_rsv_take,
-  input  logic [BLENW:0]          i_rsv_beats,
-  output logic                    o_rsv_ok,
-  output logic [RW-1:0]           o_rsv_slot,
-  // tracker push at AR grant
-  input  logic [NCH-1:0]          i_trk_push,
-  input  dma_rd_trk_t             i_trk [NCH],
-  output logic [NCH-1:0]          o_trk_empty,
-  output logic [NCH-1:0][AXI_AW-1:0] o_trk_head_addr,
-  // captured R beat of a load channel
-  input  logic                    i_r_valid,
-  input  logic                    i_r_ch,
-  input  logic [WB-1:0]           i_r_data,
-  input  logic [NSUB-1:0]         i_r_poison,
-  input  logic [1:0]              i_r_resp,
-  input  logic                    i_r_last,
-  // data error of a landing beat (one cycle)
-  output logic                    o_err_valid,
-  output logic [3:0]              o_err_cls,
-  output logic [AXI_AW-1:0]       o_err_addr,
-  output logic [1:0]              o_err_resp,
-  output logic                    o_err_ch,
-  // drained beats in allocation order
-  output logic                    o_beat_valid,
-  input  logic                    i_beat_ready,
-  output logic [WB-1:0]           o_beat_data,
-  output logic [NSUB-1:0]         o_beat_poison,
-  output logic                    o_empty
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_flush,
+    // reservation (burst generator)
+    input  logic                                 i_rsv_take,
+    input  logic        [   BLENW:0]             i_rsv_beats,
+    output logic                                 o_rsv_ok,
+    output logic        [    RW-1:0]             o_rsv_slot,
+    // tracker push at AR grant
+    input  logic        [   NCH-1:0]             i_trk_push,
+    input  dma_rd_trk_t                          i_trk          [NCH],
+    output logic        [   NCH-1:0]             o_trk_empty,
+    output logic        [   NCH-1:0][AXI_AW-1:0] o_trk_head_addr,
+    // captured R beat of a load channel
+    input  logic                                 i_r_valid,
+    input  logic                                 i_r_ch,
+    input  logic        [    WB-1:0]             i_r_data,
+    input  logic        [  NSUB-1:0]             i_r_poison,
+    input  logic        [       1:0]             i_r_resp,
+    input  logic                                 i_r_last,
+    // data error of a landing beat (one cycle)
+    output logic                                 o_err_valid,
+    output logic        [       3:0]             o_err_cls,
+    output logic        [AXI_AW-1:0]             o_err_addr,
+    output logic        [       1:0]             o_err_resp,
+    output logic                                 o_err_ch,
+    // drained beats in allocation order
+    output logic                                 o_beat_valid,
+    input  logic                                 i_beat_ready,
+    output logic        [    WB-1:0]             o_beat_data,
+    output logic        [  NSUB-1:0]             o_beat_poison,
+    output logic                                 o_empty
 );
 
   if (RW > 8 || (RB & (RB - 1)) != 0) begin : g_bad_rob
     $error("ri_dma_rob: ROB_BEATS must be a power of two of at most 256");
   end
 
-  localparam int unsigned OQ_D  = 4;                 // output FIFO entries
+  localparam int unsigned OQ_D = 4;  // output FIFO entries
   localparam int unsigned OQ_CW = $clog2(OQ_D + 1);
-  localparam int unsigned EW    = WB + NSUB;         // stored beat: {poison, data}
-  localparam int unsigned TRW   = $bits(dma_rd_trk_t);
-  localparam int unsigned TCW   = $clog2(TRK_D + 1);
-  localparam int unsigned FRW   = RW + 1;
+  localparam int unsigned EW = WB + NSUB;  // stored beat: {poison, data}
+  localparam int unsigned TRW = $bits(dma_rd_trk_t);
+  localparam int unsigned TCW = $clog2(TRK_D + 1);
+  localparam int unsigned FRW = RW + 1;
 
-  logic [FRW-1:0]       free_r;        // slots not reserved
-  logic [FRW-1:0]       free_nxt;
-  logic [RW-1:0]        tail_r;        // next slot to reserve
-  logic [RW-1:0]        head_r;        // next slot to drain
-  logic [RB-1:0]        slot_valid_r;  // slot holds landed, undrained data
-  logic [RB-1:0]        slot_valid_nxt;
-  logic                 rd_pend_r;     // RAM read issued last cycle
-  logic                 drain_rd;      // RAM read this cycle
-  logic [OQ_CW-1:0]     oq_count;
-  logic                 oq_push_ready;
-  logic [RW-1:0]        rd_slot;
-  logic [EW-1:0]        ram_rdata;
+  logic        [  FRW-1:0]            free_r;  // slots not reserved
+  logic        [  FRW-1:0]            free_nxt;
+  logic        [   RW-1:0]            tail_r;  // next slot to reserve
+  logic        [   RW-1:0]            head_r;  // next slot to drain
+  logic        [   RB-1:0]            slot_valid_r;  // slot holds landed, undrained data
+  logic        [   RB-1:0]            slot_valid_nxt;
+  logic                               rd_pend_r;  // RAM read issued last cycle
+  logic                               drain_rd;  // RAM read this cycle
+  logic        [OQ_CW-1:0]            oq_count;
+  logic                               oq_push_ready;
+  logic        [   RW-1:0]            rd_slot;
+  logic        [   EW-1:0]            ram_rdata;
 
   // per-channel trackers and landing position
-  logic [NCH-1:0]       trk_push_ready;
-  logic [NCH-1:0]       trk_valid;
-  logic [NCH-1:0]       trk_pop;
-  dma_rd_trk_t          trk_head [NCH];
-  logic [NCH-1:0][TCW-1:0] trk_count;
-  logic [NCH-1:0][BLENW-1:0] beat_r;   // next beat of the channel's oldest burst
-  logic [NCH-1:0]       trk_perr;
-  dma_rd_trk_t          land_trk;
-  logic [BLENW-1:0]     land_beat;
-  logic [RW-1:0]        land_slot;
-  logic [NSUB-1:0]      land_poison;
-  logic                 land_bus_err;
+  logic        [  NCH-1:0]            trk_push_ready;
+  logic        [  NCH-1:0]            trk_valid;
+  logic        [  NCH-1:0]            trk_pop;
+  dma_rd_trk_t                        trk_head                                           [NCH];
+  logic        [  NCH-1:0][  TCW-1:0] trk_count;
+  logic        [  NCH-1:0][BLENW-1:0] beat_r;  // next beat of the channel's oldest burst
+  logic        [  NCH-1:0]            trk_perr;
+  dma_rd_trk_t                        land_trk;
+  logic        [BLENW-1:0]            land_beat;
+  logic        [   RW-1:0]            land_slot;
+  logic        [ NSUB-1:0]            land_poison;
+  logic                               land_bus_err;
 
   // ---------------------------------------------------------------- reservation
   assign o_rsv_ok   = (free_r >= FRW'(i_rsv_beats));
@@ -127,21 +127,21 @@ module ri_dma_rob
   // ---------------------------------------------------------------- trackers
   for (genvar c = 0; c < NCH; c++) begin : g_trk
     ri_fifo #(
-      .WIDTH  (TRW),
-      .DEPTH  (TRK_D),
-      .PARITY (0)
+        .WIDTH (TRW),
+        .DEPTH (TRK_D),
+        .PARITY(0)
     ) u_trk (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_push_valid (i_trk_push[c]),
-      .o_push_ready (trk_push_ready[c]),
-      .i_push_data  (i_trk[c]),
-      .o_pop_valid  (trk_valid[c]),
-      .i_pop_ready  (trk_pop[c]),
-      .o_pop_data   (trk_head[c]),
-      .o_count      (trk_count[c]),
-      .o_parity_err (trk_perr[c])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (i_flush),
+        .i_push_valid(i_trk_push[c]),
+        .o_push_ready(trk_push_ready[c]),
+        .i_push_data (i_trk[c]),
+        .o_pop_valid (trk_valid[c]),
+        .i_pop_ready (trk_pop[c]),
+        .o_pop_data  (trk_head[c]),
+        .o_count     (trk_count[c]),
+        .o_parity_err(trk_perr[c])
     );
     assign trk_pop[c]         = i_r_valid && (i_r_ch == 1'(c)) && i_r_last;
     assign o_trk_empty[c]     = !trk_valid[c];
@@ -169,26 +169,26 @@ module ri_dma_rob
   assign land_trk     = i_r_ch ? trk_head[1] : trk_head[0];
   assign land_beat    = i_r_ch ? beat_r[1] : beat_r[0];
   assign land_slot    = land_trk.slot[RW-1:0] + RW'(land_beat);
-  assign land_bus_err = i_r_resp[1];                 // SLVERR or DECERR
+  assign land_bus_err = i_r_resp[1];  // SLVERR or DECERR
   assign land_poison  = i_r_poison | {NSUB{land_bus_err}};
 
-  assign o_err_valid = i_r_valid && (land_bus_err || (|i_r_poison));
-  assign o_err_cls   = land_bus_err ? ERR_RD_BUS : ERR_RPOISON;
-  assign o_err_addr  = land_trk.addr + AXI_AW'({land_beat, BW'(0)});
-  assign o_err_resp  = i_r_resp;
-  assign o_err_ch    = i_r_ch;
+  assign o_err_valid  = i_r_valid && (land_bus_err || (|i_r_poison));
+  assign o_err_cls    = land_bus_err ? ERR_RD_BUS : ERR_RPOISON;
+  assign o_err_addr   = land_trk.addr + AXI_AW'({land_beat, BW'(0)});
+  assign o_err_resp   = i_r_resp;
+  assign o_err_ch     = i_r_ch;
 
   ri_ram_1r1w #(
-    .WIDTH (EW),
-    .DEPTH (RB)
+      .WIDTH(EW),
+      .DEPTH(RB)
   ) u_ram (
-    .i_clk   (i_clk),
-    .i_re    (drain_rd),
-    .i_raddr (rd_slot),
-    .o_rdata (ram_rdata),
-    .i_we    (i_r_valid),
-    .i_waddr (land_slot),
-    .i_wdata ({land_poison, i_r_data})
+      .i_clk  (i_clk),
+      .i_re   (drain_rd),
+      .i_raddr(rd_slot),
+      .o_rdata(ram_rdata),
+      .i_we   (i_r_valid),
+      .i_waddr(land_slot),
+      .i_wdata({land_poison, i_r_data})
   );
 
   // ---------------------------------------------------------------- drain
@@ -222,25 +222,25 @@ module ri_dma_rob
     end
   end
 
-  logic               oq_perr;
-  logic [EW-1:0]      oq_data;
+  logic          oq_perr;
+  logic [EW-1:0] oq_data;
 
   ri_fifo #(
-    .WIDTH  (EW),
-    .DEPTH  (OQ_D),
-    .PARITY (0)
+      .WIDTH (EW),
+      .DEPTH (OQ_D),
+      .PARITY(0)
   ) u_oq (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (i_flush),
-    .i_push_valid (rd_pend_r),
-    .o_push_ready (oq_push_ready),
-    .i_push_data  (ram_rdata),
-    .o_pop_valid  (o_beat_valid),
-    .i_pop_ready  (i_beat_ready),
-    .o_pop_data   (oq_data),
-    .o_count      (oq_count),
-    .o_parity_err (oq_perr)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(rd_pend_r),
+      .o_push_ready(oq_push_ready),
+      .i_push_data (ram_rdata),
+      .o_pop_valid (o_beat_valid),
+      .i_pop_ready (i_beat_ready),
+      .o_pop_data  (oq_data),
+      .o_count     (oq_count),
+      .o_parity_err(oq_perr)
   );
 
   assign o_beat_data   = oq_data[WB-1:0];
@@ -252,21 +252,23 @@ module ri_dma_rob
 
 `ifndef SYNTHESIS
   // Reservations never exceed the buffer.
-  a_rsv_fits : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_rsv_take |-> o_rsv_ok);
-  a_free_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_r <= FRW'(RB));
+  a_rsv_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_rsv_take |-> o_rsv_ok);
+  a_free_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r <= FRW'(RB));
   // Every landing beat belongs to a tracked burst and lands in a free slot.
-  a_land_tracked : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+  a_land_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_r_valid |-> (i_r_ch ? trk_valid[1] : trk_valid[0]) && !slot_valid_r[land_slot]);
-  a_last_matches_len : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+  a_last_matches_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_r_valid |-> (i_r_last == (land_beat == land_trk.len)));
-  a_trk_no_overflow0 : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_trk_push[0] |-> trk_push_ready[0]);
-  a_trk_no_overflow1 : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_trk_push[1] |-> trk_push_ready[1]);
-  a_oq_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    rd_pend_r |-> oq_push_ready);
+  a_trk_no_overflow0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trk_push[0] |-> trk_push_ready[0]);
+  a_trk_no_overflow1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trk_push[1] |-> trk_push_ready[1]);
+  a_oq_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) rd_pend_r |-> oq_push_ready);
 `endif
 
 endmodule

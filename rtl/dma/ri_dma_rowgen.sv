@@ -10,43 +10,43 @@ module ri_dma_rowgen
   import ri_pkg::*;
   import ri_dma_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned NBY = CFG.WORD_BITS / 8,
-  localparam int unsigned BW  = $clog2(NBY)
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned NBY = CFG.WORD_BITS / 8,
+    localparam int unsigned BW = $clog2(NBY)
 ) (
-  input  logic      i_clk,
-  input  logic      i_rst_n,
-  // task control
-  input  logic      i_start,
-  input  dma_task_t i_task,
-  input  logic      i_stop,
-  output logic      o_busy,
-  // row stream
-  output logic      o_row_valid,
-  input  logic      i_row_ready,
-  output dma_row_t  o_row
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    // task control
+    input  logic      i_start,
+    input  dma_task_t i_task,
+    input  logic      i_stop,
+    output logic      o_busy,
+    // row stream
+    output logic      o_row_valid,
+    input  logic      i_row_ready,
+    output dma_row_t  o_row
 );
 
-  logic                busy_r;
-  logic                busy_nxt;
-  logic [15:0]         row_idx_r;
-  logic [15:0]         row_idx_nxt;
-  logic [15:0]         plane_idx_r;
-  logic [15:0]         plane_idx_nxt;
-  logic [AXI_AW-1:0]   row_ext_r;
-  logic [AXI_AW-1:0]   row_ext_nxt;
-  logic [AXI_AW-1:0]   plane_ext_r;
-  logic [AXI_AW-1:0]   plane_ext_nxt;
-  logic [SPM_AW-1:0]   row_spm_r;
-  logic [SPM_AW-1:0]   row_spm_nxt;
-  logic [SPM_AW-1:0]   plane_spm_r;
-  logic [SPM_AW-1:0]   plane_spm_nxt;
+  logic              busy_r;
+  logic              busy_nxt;
+  logic [      15:0] row_idx_r;
+  logic [      15:0] row_idx_nxt;
+  logic [      15:0] plane_idx_r;
+  logic [      15:0] plane_idx_nxt;
+  logic [AXI_AW-1:0] row_ext_r;
+  logic [AXI_AW-1:0] row_ext_nxt;
+  logic [AXI_AW-1:0] plane_ext_r;
+  logic [AXI_AW-1:0] plane_ext_nxt;
+  logic [SPM_AW-1:0] row_spm_r;
+  logic [SPM_AW-1:0] row_spm_nxt;
+  logic [SPM_AW-1:0] plane_spm_r;
+  logic [SPM_AW-1:0] plane_spm_nxt;
 
-  logic                row_fire;
-  logic                last_row_of_plane;
-  logic                last_plane;
-  logic [AXI_AW-1:0]   next_plane_ext;
-  logic [SPM_AW-1:0]   next_plane_spm;
+  logic              row_fire;
+  logic              last_row_of_plane;
+  logic              last_plane;
+  logic [AXI_AW-1:0] next_plane_ext;
+  logic [SPM_AW-1:0] next_plane_spm;
 
   assign row_fire          = o_row_valid && i_row_ready;
   assign last_row_of_plane = (row_idx_r == i_task.rows - 16'd1);
@@ -56,22 +56,22 @@ module ri_dma_rowgen
 
   // ---------------------------------------------------------------- row descriptor
   always_comb begin
-    o_row           = '0;
-    o_row.ext_addr  = row_ext_r;
-    o_row.spm_addr  = row_spm_r;
-    o_row.bytes     = i_task.row_bytes;
+    o_row = '0;
+    o_row.ext_addr = row_ext_r;
+    o_row.spm_addr = row_spm_r;
+    o_row.bytes = i_task.row_bytes;
     o_row.ext_beats = BEATW'((BEATW'(row_ext_r[BW-1:0]) + BEATW'(i_task.row_bytes)
                       + BEATW'(NBY - 1)) >> BW);
     o_row.spm_words = BEATW'((BEATW'(row_spm_r[BW-1:0]) + BEATW'(i_task.row_bytes)
                       + BEATW'(NBY - 1)) >> BW);
-    o_row.last      = last_row_of_plane && last_plane;
+    o_row.last = last_row_of_plane && last_plane;
   end
 
   assign o_row_valid = busy_r && !i_stop;
   assign o_busy      = busy_r;
 
   logic unused_dir;
-  assign unused_dir = i_task.dir;   // the direction is the top's business
+  assign unused_dir = i_task.dir;  // the direction is the top's business
 
   // ---------------------------------------------------------------- walk state
   always_comb begin
@@ -105,9 +105,9 @@ module ri_dma_rowgen
       row_spm_nxt   = next_plane_spm;
       plane_spm_nxt = next_plane_spm;
     end else if (row_fire) begin
-      row_idx_nxt   = row_idx_r + 16'd1;
-      row_ext_nxt   = row_ext_r + AXI_AW'(i_task.ext_row_stride);
-      row_spm_nxt   = row_spm_r + i_task.spm_row_stride;
+      row_idx_nxt = row_idx_r + 16'd1;
+      row_ext_nxt = row_ext_r + AXI_AW'(i_task.ext_row_stride);
+      row_spm_nxt = row_spm_r + i_task.spm_row_stride;
     end
   end
 
@@ -132,11 +132,15 @@ module ri_dma_rowgen
   end
 
 `ifndef SYNTHESIS
-  a_row_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_row_valid && !i_row_ready |=> (o_row_valid && $stable(o_row)) || i_stop);
-  a_no_start_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> !busy_r);
-  a_task_sizes : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_row_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_row_valid && !i_row_ready |=> (o_row_valid && $stable(
+      o_row
+  )) || i_stop);
+  a_no_start_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+  a_task_sizes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> (i_task.rows != 16'd0) && (i_task.planes != 16'd0)
                 && (i_task.row_bytes != 16'd0));
 `endif

@@ -13,79 +13,79 @@ module ri_dma_st_path
   import ri_pkg::*;
   import ri_dma_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned WB   = CFG.WORD_BITS,
-  localparam int unsigned NBY  = WB / 8,
-  localparam int unsigned NSUB = WB / SUB_BITS,
-  localparam int unsigned BW   = $clog2(NBY),
-  localparam int unsigned WA   = spm_waddr_w(CFG),
-  localparam int unsigned BCW  = $clog2(CFG.AXI_MAX_WR + 1)
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned WB = CFG.WORD_BITS,
+    localparam int unsigned NBY = WB / 8,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned BW = $clog2(NBY),
+    localparam int unsigned WA = spm_waddr_w(CFG),
+    localparam int unsigned BCW = $clog2(CFG.AXI_MAX_WR + 1)
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  logic                       i_flush,
-  input  logic                       i_abort,
-  // rows of a store task
-  input  logic                       i_row_valid,
-  output logic                       o_row_ready,
-  input  dma_row_t                   i_row,
-  // scratchpad read port
-  output logic                       o_spm_rd_valid,
-  input  logic                       i_spm_rd_ready,
-  output logic [WA-1:0]              o_spm_rd_addr,
-  input  logic                       i_spm_rd_rsp_valid,
-  input  logic [WB-1:0]              i_spm_rd_rsp_data,
-  input  logic [NSUB-1:0]            i_spm_rd_rsp_poison,
-  // AW and W requests to the manager, B responses of the store ID
-  output logic                       o_aw_valid,
-  input  logic                       i_aw_ready,
-  output logic [AXI_AW-1:0]          o_aw_addr,
-  output logic [BLENW-1:0]           o_aw_len,
-  output logic                       o_w_valid,
-  input  logic                       i_w_ready,
-  output logic [WB-1:0]              o_w_data,
-  output logic [NBY-1:0]             o_w_strb,
-  output logic [NSUB-1:0]            o_w_poison,
-  input  logic                       i_b_valid,
-  input  logic [1:0]                 i_b_resp,
-  input  logic [BCW-1:0]             i_b_outstanding,
-  // status and reports
-  output logic                       o_err_valid,
-  output logic [AXI_AW-1:0]          o_err_addr,
-  output logic [1:0]                 o_err_resp,
-  output logic [AXI_AW-1:0]          o_oldest_addr,
-  output logic [$clog2(NSUB+1)-1:0]  o_poison_lanes,
-  output logic                       o_busy,
-  output logic                       o_drained
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_flush,
+    input  logic                          i_abort,
+    // rows of a store task
+    input  logic                          i_row_valid,
+    output logic                          o_row_ready,
+    input  dma_row_t                      i_row,
+    // scratchpad read port
+    output logic                          o_spm_rd_valid,
+    input  logic                          i_spm_rd_ready,
+    output logic     [            WA-1:0] o_spm_rd_addr,
+    input  logic                          i_spm_rd_rsp_valid,
+    input  logic     [            WB-1:0] i_spm_rd_rsp_data,
+    input  logic     [          NSUB-1:0] i_spm_rd_rsp_poison,
+    // AW and W requests to the manager, B responses of the store ID
+    output logic                          o_aw_valid,
+    input  logic                          i_aw_ready,
+    output logic     [        AXI_AW-1:0] o_aw_addr,
+    output logic     [         BLENW-1:0] o_aw_len,
+    output logic                          o_w_valid,
+    input  logic                          i_w_ready,
+    output logic     [            WB-1:0] o_w_data,
+    output logic     [           NBY-1:0] o_w_strb,
+    output logic     [          NSUB-1:0] o_w_poison,
+    input  logic                          i_b_valid,
+    input  logic     [               1:0] i_b_resp,
+    input  logic     [           BCW-1:0] i_b_outstanding,
+    // status and reports
+    output logic                          o_err_valid,
+    output logic     [        AXI_AW-1:0] o_err_addr,
+    output logic     [               1:0] o_err_resp,
+    output logic     [        AXI_AW-1:0] o_oldest_addr,
+    output logic     [$clog2(NSUB+1)-1:0] o_poison_lanes,
+    output logic                          o_busy,
+    output logic                          o_drained
 );
 
-  localparam int unsigned JOB_D  = 4;
-  localparam int unsigned JOBW   = $bits(dma_rjob_t);
-  localparam int unsigned RD_D   = 4;
-  localparam int unsigned RDW    = SPM_AW + BEATW;        // {first word, words}
-  localparam int unsigned RSP_D  = 8;                     // > SPM_RD_LAT + 2 for 1/cycle
-  localparam int unsigned RSPW   = WB + NSUB;
-  localparam int unsigned RSPCW  = $clog2(RSP_D + 1);
+  localparam int unsigned JOB_D = 4;
+  localparam int unsigned JOBW = $bits(dma_rjob_t);
+  localparam int unsigned RD_D = 4;
+  localparam int unsigned RDW = SPM_AW + BEATW;  // {first word, words}
+  localparam int unsigned RSP_D = 8;  // > SPM_RD_LAT + 2 for 1/cycle
+  localparam int unsigned RSPW = WB + NSUB;
+  localparam int unsigned RSPCW = $clog2(RSP_D + 1);
   localparam int unsigned WBUF_D = 2 * MAX_BURST;
-  localparam int unsigned WBW    = WB + NBY + NSUB;
-  localparam int unsigned WBCW   = $clog2(WBUF_D + 1);
+  localparam int unsigned WBW = WB + NBY + NSUB;
+  localparam int unsigned WBCW = $clog2(WBUF_D + 1);
   // The manager frees an outstanding slot at the B handshake, one cycle before the
   // registered B pops the tracker: one extra entry covers a grant in that cycle.
   localparam int unsigned BTRK_D = CFG.AXI_MAX_WR + 1;
 
-  logic [4:0]  perr;           // FIFO parity outputs (parity not enabled here)
-  logic [$clog2(BTRK_D+1)-1:0] btrk_count;
+  logic      [                 4:0] perr;  // FIFO parity outputs (parity not enabled here)
+  logic      [$clog2(BTRK_D+1)-1:0] btrk_count;
 
   // ---------------------------------------------------------------- row fan-out
-  logic        job_push_ready;
-  logic        rd_push_ready;
-  logic        split_row_valid;
-  logic        split_row_ready;
-  dma_rjob_t   job_in;
-  logic        job_valid;
-  logic        job_ready;
-  dma_rjob_t   job_head;
-  logic [$clog2(JOB_D+1)-1:0] job_count;
+  logic                             job_push_ready;
+  logic                             rd_push_ready;
+  logic                             split_row_valid;
+  logic                             split_row_ready;
+  dma_rjob_t                        job_in;
+  logic                             job_valid;
+  logic                             job_ready;
+  dma_rjob_t                        job_head;
+  logic      [ $clog2(JOB_D+1)-1:0] job_count;
 
   assign split_row_valid = i_row_valid && job_push_ready && rd_push_ready;
   assign o_row_ready     = split_row_ready;
@@ -101,67 +101,66 @@ module ri_dma_st_path
   end
 
   ri_fifo #(
-    .WIDTH  (JOBW),
-    .DEPTH  (JOB_D),
-    .PARITY (0)
+      .WIDTH (JOBW),
+      .DEPTH (JOB_D),
+      .PARITY(0)
   ) u_jobs (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (i_flush),
-    .i_push_valid (split_row_ready),
-    .o_push_ready (job_push_ready),
-    .i_push_data  (job_in),
-    .o_pop_valid  (job_valid),
-    .i_pop_ready  (job_ready),
-    .o_pop_data   (job_head),
-    .o_count      (job_count),
-    .o_parity_err (perr[0])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(split_row_ready),
+      .o_push_ready(job_push_ready),
+      .i_push_data (job_in),
+      .o_pop_valid (job_valid),
+      .i_pop_ready (job_ready),
+      .o_pop_data  (job_head),
+      .o_count     (job_count),
+      .o_parity_err(perr[0])
   );
 
   // ---------------------------------------------------------------- scratchpad reads
-  logic               rd_valid;
-  logic               rd_pop;
-  logic [RDW-1:0]     rd_head;
-  logic [SPM_AW-1:0]  rd_first;
-  logic [BEATW-1:0]   rd_words;
-  logic [BEATW-1:0]   rd_idx_r;        // words of the head row already requested
+  logic                      rd_valid;
+  logic                      rd_pop;
+  logic [           RDW-1:0] rd_head;
+  logic [        SPM_AW-1:0] rd_first;
+  logic [         BEATW-1:0] rd_words;
+  logic [         BEATW-1:0] rd_idx_r;  // words of the head row already requested
   logic [$clog2(RD_D+1)-1:0] rd_count;
-  logic [RSPCW-1:0]   inflight_r;      // reads requested, response not yet in the FIFO
-  logic [RSPCW-1:0]   rsp_count;
-  logic               rq_load;
-  logic               rq_issue;
-  logic               rq_valid_r;
-  logic [WA-1:0]      rq_addr_r;
+  logic [         RSPCW-1:0] inflight_r;  // reads requested, response not yet in the FIFO
+  logic [         RSPCW-1:0] rsp_count;
+  logic                      rq_load;
+  logic                      rq_issue;
+  logic                      rq_valid_r;
+  logic [            WA-1:0] rq_addr_r;
 
   ri_fifo #(
-    .WIDTH  (RDW),
-    .DEPTH  (RD_D),
-    .PARITY (0)
+      .WIDTH (RDW),
+      .DEPTH (RD_D),
+      .PARITY(0)
   ) u_rd_rows (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (i_flush),
-    .i_push_valid (split_row_ready),
-    .o_push_ready (rd_push_ready),
-    .i_push_data  ({SPM_AW'(i_row.spm_addr >> BW), i_row.spm_words}),
-    .o_pop_valid  (rd_valid),
-    .i_pop_ready  (rd_pop),
-    .o_pop_data   (rd_head),
-    .o_count      (rd_count),
-    .o_parity_err (perr[1])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(split_row_ready),
+      .o_push_ready(rd_push_ready),
+      .i_push_data ({SPM_AW'(i_row.spm_addr >> BW), i_row.spm_words}),
+      .o_pop_valid (rd_valid),
+      .i_pop_ready (rd_pop),
+      .o_pop_data  (rd_head),
+      .o_count     (rd_count),
+      .o_parity_err(perr[1])
   );
 
-  assign rd_first = rd_head[RDW-1 -: SPM_AW];
+  assign rd_first = rd_head[RDW-1-:SPM_AW];
   assign rd_words = rd_head[BEATW-1:0];
   assign rq_load  = !rq_valid_r || i_spm_rd_ready;
   // Reserve the response slot when the request is registered.
-  assign rq_issue = rq_load && rd_valid && !i_abort
-                    && (32'(inflight_r) + 32'(rsp_count) < RSP_D);
+  assign rq_issue = rq_load && rd_valid && !i_abort && (32'(inflight_r) + 32'(rsp_count) < RSP_D);
   assign rd_pop   = rq_issue && (rd_idx_r == rd_words - BEATW'(1));
 
-  logic              rq_valid_nxt;
-  logic [BEATW-1:0]  rd_idx_nxt;
-  logic [RSPCW-1:0]  inflight_nxt;
+  logic             rq_valid_nxt;
+  logic [BEATW-1:0] rd_idx_nxt;
+  logic [RSPCW-1:0] inflight_nxt;
 
   always_comb begin
     rq_valid_nxt = rq_load ? rq_issue : rq_valid_r;
@@ -196,137 +195,136 @@ module ri_dma_st_path
   assign o_spm_rd_addr  = rq_addr_r;
 
   // ---------------------------------------------------------------- responses, realigner
-  logic               rsp_push_ready;
-  logic               rsp_valid;
-  logic               rsp_ready;
-  logic [RSPW-1:0]    rsp_head;
-  logic               ra_beat_ready;
-  logic               ra_word_valid;
-  logic               ra_word_ready;
-  logic [WB-1:0]      ra_word_data;
-  logic [NBY-1:0]     ra_word_strb;
-  logic [NSUB-1:0]    ra_word_poison;
-  logic [SPM_AW-1:0]  ra_word_addr;
-  logic               ra_word_last;
-  logic               ra_idle;
+  logic              rsp_push_ready;
+  logic              rsp_valid;
+  logic              rsp_ready;
+  logic [  RSPW-1:0] rsp_head;
+  logic              ra_beat_ready;
+  logic              ra_word_valid;
+  logic              ra_word_ready;
+  logic [    WB-1:0] ra_word_data;
+  logic [   NBY-1:0] ra_word_strb;
+  logic [  NSUB-1:0] ra_word_poison;
+  logic [SPM_AW-1:0] ra_word_addr;
+  logic              ra_word_last;
+  logic              ra_idle;
 
   ri_fifo #(
-    .WIDTH  (RSPW),
-    .DEPTH  (RSP_D),
-    .PARITY (0)
+      .WIDTH (RSPW),
+      .DEPTH (RSP_D),
+      .PARITY(0)
   ) u_rsp (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (i_flush),
-    .i_push_valid (i_spm_rd_rsp_valid),
-    .o_push_ready (rsp_push_ready),
-    .i_push_data  ({i_spm_rd_rsp_poison, i_spm_rd_rsp_data}),
-    .o_pop_valid  (rsp_valid),
-    .i_pop_ready  (rsp_ready),
-    .o_pop_data   (rsp_head),
-    .o_count      (rsp_count),
-    .o_parity_err (perr[2])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(i_spm_rd_rsp_valid),
+      .o_push_ready(rsp_push_ready),
+      .i_push_data ({i_spm_rd_rsp_poison, i_spm_rd_rsp_data}),
+      .o_pop_valid (rsp_valid),
+      .i_pop_ready (rsp_ready),
+      .o_pop_data  (rsp_head),
+      .o_count     (rsp_count),
+      .o_parity_err(perr[2])
   );
 
   // Under abort the responses and realigned words are dropped.
   assign rsp_ready = i_abort || ra_beat_ready;
 
   ri_dma_realign #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_realign (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_flush       (i_flush),
-    .i_job_valid   (job_valid),
-    .o_job_ready   (job_ready),
-    .i_job         (job_head),
-    .i_beat_valid  (rsp_valid && !i_abort),
-    .o_beat_ready  (ra_beat_ready),
-    .i_beat_data   (rsp_head[WB-1:0]),
-    .i_beat_poison (rsp_head[RSPW-1:WB]),
-    .o_word_valid  (ra_word_valid),
-    .i_word_ready  (ra_word_ready),
-    .o_word_data   (ra_word_data),
-    .o_word_strb   (ra_word_strb),
-    .o_word_poison (ra_word_poison),
-    .o_word_addr   (ra_word_addr),
-    .o_word_last   (ra_word_last),
-    .o_idle        (ra_idle)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_job_valid  (job_valid),
+      .o_job_ready  (job_ready),
+      .i_job        (job_head),
+      .i_beat_valid (rsp_valid && !i_abort),
+      .o_beat_ready (ra_beat_ready),
+      .i_beat_data  (rsp_head[WB-1:0]),
+      .i_beat_poison(rsp_head[RSPW-1:WB]),
+      .o_word_valid (ra_word_valid),
+      .i_word_ready (ra_word_ready),
+      .o_word_data  (ra_word_data),
+      .o_word_strb  (ra_word_strb),
+      .o_word_poison(ra_word_poison),
+      .o_word_addr  (ra_word_addr),
+      .o_word_last  (ra_word_last),
+      .o_idle       (ra_idle)
   );
 
   // ---------------------------------------------------------------- W buffer
-  logic               wb_push;
-  logic               wb_push_ready;
-  logic               wb_valid;
-  logic [WBW-1:0]     wb_head;
-  logic [WBCW-1:0]    wb_count;
-  logic [WBCW-1:0]    uncommitted_r;   // buffered beats not yet claimed by a granted AW
-  logic               w_fire;
+  logic            wb_push;
+  logic            wb_push_ready;
+  logic            wb_valid;
+  logic [ WBW-1:0] wb_head;
+  logic [WBCW-1:0] wb_count;
+  logic [WBCW-1:0] uncommitted_r;  // buffered beats not yet claimed by a granted AW
+  logic            w_fire;
 
   assign ra_word_ready = i_abort || wb_push_ready;
   assign wb_push       = ra_word_valid && !i_abort && wb_push_ready;
 
   ri_fifo #(
-    .WIDTH  (WBW),
-    .DEPTH  (WBUF_D),
-    .PARITY (0)
+      .WIDTH (WBW),
+      .DEPTH (WBUF_D),
+      .PARITY(0)
   ) u_wbuf (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (i_flush),
-    .i_push_valid (wb_push),
-    .o_push_ready (wb_push_ready),
-    .i_push_data  ({ra_word_data, ra_word_strb, ra_word_poison}),
-    .o_pop_valid  (wb_valid),
-    .i_pop_ready  (i_w_ready),
-    .o_pop_data   (wb_head),
-    .o_count      (wb_count),
-    .o_parity_err (perr[3])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(wb_push),
+      .o_push_ready(wb_push_ready),
+      .i_push_data ({ra_word_data, ra_word_strb, ra_word_poison}),
+      .o_pop_valid (wb_valid),
+      .i_pop_ready (i_w_ready),
+      .o_pop_data  (wb_head),
+      .o_count     (wb_count),
+      .o_parity_err(perr[3])
   );
 
   assign o_w_valid  = wb_valid;
-  assign o_w_data   = wb_head[WBW-1 -: WB];
-  assign o_w_strb   = wb_head[NSUB +: NBY];
+  assign o_w_data   = wb_head[WBW-1-:WB];
+  assign o_w_strb   = wb_head[NSUB+:NBY];
   assign o_w_poison = wb_head[NSUB-1:0];
   assign w_fire     = wb_valid && i_w_ready;
 
   logic [$clog2(NSUB+1)-1:0] w_pois_cnt;
 
   ri_popcount #(
-    .WIDTH (NSUB)
+      .WIDTH(NSUB)
   ) u_pois_cnt (
-    .i_data  (o_w_poison),
-    .o_count (w_pois_cnt)
+      .i_data (o_w_poison),
+      .o_count(w_pois_cnt)
   );
 
   assign o_poison_lanes = w_fire ? w_pois_cnt : '0;
 
   // ---------------------------------------------------------------- AW and B
-  logic               burst_valid;
-  dma_burst_t         burst;
-  logic               split_idle;
-  logic               aw_fire;
-  logic               btrk_push_ready;
-  logic               btrk_valid;
-  logic [AXI_AW-1:0]  btrk_head;
+  logic                    burst_valid;
+  dma_burst_t              burst;
+  logic                    split_idle;
+  logic                    aw_fire;
+  logic                    btrk_push_ready;
+  logic                    btrk_valid;
+  logic       [AXI_AW-1:0] btrk_head;
 
   ri_dma_burst_split #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_split (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_flush       (i_flush),
-    .i_row_valid   (split_row_valid),
-    .o_row_ready   (split_row_ready),
-    .i_row         (i_row),
-    .o_burst_valid (burst_valid),
-    .i_burst_ready (aw_fire),
-    .o_burst       (burst),
-    .o_idle        (split_idle)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_row_valid  (split_row_valid),
+      .o_row_ready  (split_row_ready),
+      .i_row        (i_row),
+      .o_burst_valid(burst_valid),
+      .i_burst_ready(aw_fire),
+      .o_burst      (burst),
+      .o_idle       (split_idle)
   );
 
-  assign o_aw_valid = burst_valid && !i_abort
-                      && (WBCW'(burst.len) < uncommitted_r);
+  assign o_aw_valid = burst_valid && !i_abort && (WBCW'(burst.len) < uncommitted_r);
   assign o_aw_addr  = burst.addr;
   assign o_aw_len   = burst.len;
   assign aw_fire    = o_aw_valid && i_aw_ready;
@@ -349,21 +347,21 @@ module ri_dma_st_path
   end
 
   ri_fifo #(
-    .WIDTH  (AXI_AW),
-    .DEPTH  (BTRK_D),
-    .PARITY (0)
+      .WIDTH (AXI_AW),
+      .DEPTH (BTRK_D),
+      .PARITY(0)
   ) u_btrk (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (1'b0),
-    .i_push_valid (aw_fire),
-    .o_push_ready (btrk_push_ready),
-    .i_push_data  (burst.addr),
-    .o_pop_valid  (btrk_valid),
-    .i_pop_ready  (i_b_valid),
-    .o_pop_data   (btrk_head),
-    .o_count      (btrk_count),
-    .o_parity_err (perr[4])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(aw_fire),
+      .o_push_ready(btrk_push_ready),
+      .i_push_data (burst.addr),
+      .o_pop_valid (btrk_valid),
+      .i_pop_ready (i_b_valid),
+      .o_pop_data  (btrk_head),
+      .o_count     (btrk_count),
+      .o_parity_err(perr[4])
   );
 
   assign o_err_valid   = i_b_valid && i_b_resp[1];
@@ -372,7 +370,7 @@ module ri_dma_st_path
   assign o_oldest_addr = btrk_head;
 
   // ---------------------------------------------------------------- status
-  logic committed_pending;   // W beats of granted bursts still in the buffer
+  logic committed_pending;  // W beats of granted bursts still in the buffer
 
   assign committed_pending = (wb_count != uncommitted_r);
   assign o_busy    = rd_valid || rq_valid_r || (inflight_r != '0) || rsp_valid || job_valid
@@ -386,23 +384,28 @@ module ri_dma_st_path
                       btrk_count};
 
 `ifndef SYNTHESIS
-  a_spm_rd_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_spm_rd_valid && !i_spm_rd_ready |=> o_spm_rd_valid && $stable(o_spm_rd_addr));
-  a_rsp_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_spm_rd_rsp_valid |-> rsp_push_ready);
-  a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_spm_rd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_spm_rd_valid && !i_spm_rd_ready |=> o_spm_rd_valid && $stable(
+      o_spm_rd_addr
+  ));
+  a_rsp_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spm_rd_rsp_valid |-> rsp_push_ready);
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_spm_rd_rsp_valid |-> (inflight_r != '0));
-  a_commit_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    uncommitted_r <= wb_count);
-  a_w_committed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_fire |-> committed_pending);
-  a_btrk_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_fire |-> btrk_push_ready);
-  a_b_tracked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_b_valid |-> btrk_valid);
-  a_no_aw_under_abort : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_abort |-> !o_aw_valid && !rq_issue);
-  a_spm_rd_latency : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_commit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) uncommitted_r <= wb_count);
+  a_w_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_fire |-> committed_pending);
+  a_btrk_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_fire |-> btrk_push_ready);
+  a_b_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> btrk_valid);
+  a_no_aw_under_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> !o_aw_valid && !rq_issue);
+  a_spm_rd_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_spm_rd_valid && i_spm_rd_ready |-> ##SPM_RD_LAT i_spm_rd_rsp_valid);
 `endif
 

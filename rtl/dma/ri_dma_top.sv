@@ -17,100 +17,100 @@ module ri_dma_top
   import ri_pkg::*;
   import ri_dma_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned WB   = CFG.WORD_BITS,
-  localparam int unsigned NBY  = WB / 8,
-  localparam int unsigned NSUB = WB / SUB_BITS,
-  localparam int unsigned WA   = spm_waddr_w(CFG)
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned WB = CFG.WORD_BITS,
+    localparam int unsigned NBY = WB / 8,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned WA = spm_waddr_w(CFG)
 ) (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  input  csr_t                 i_csr,
-  // DMA task from the command processor
-  input  logic                 i_task_valid,
-  output logic                 o_task_ready,
-  input  dma_task_t            i_task,
-  output logic                 o_task_done,
-  output dma_done_t            o_task_result,
-  input  logic                 i_abort,
-  output logic                 o_idle,
-  // descriptor fetch read client
-  input  logic                 i_fetch_ar_valid,
-  output logic                 o_fetch_ar_ready,
-  input  logic [AXI_AW-1:0]    i_fetch_ar_addr,
-  input  logic [AXI_LENW-1:0]  i_fetch_ar_len,
-  output logic                 o_fetch_r_valid,
-  input  logic                 i_fetch_r_ready,
-  output logic [WB-1:0]        o_fetch_r_data,
-  output logic [NSUB-1:0]      o_fetch_r_poison,
-  output logic [1:0]           o_fetch_r_resp,
-  output logic                 o_fetch_r_last,
-  // completion record write client
-  input  logic                 i_cpl_aw_valid,
-  output logic                 o_cpl_aw_ready,
-  input  logic [AXI_AW-1:0]    i_cpl_aw_addr,
-  input  logic [AXI_LENW-1:0]  i_cpl_aw_len,
-  input  logic                 i_cpl_w_valid,
-  output logic                 o_cpl_w_ready,
-  input  logic [WB-1:0]        i_cpl_w_data,
-  input  logic [NBY-1:0]       i_cpl_w_strb,
-  input  logic                 i_cpl_w_last,
-  output logic                 o_cpl_b_valid,
-  input  logic                 i_cpl_b_ready,
-  output logic [1:0]           o_cpl_b_resp,
-  // scratchpad read port (store) and write port (load)
-  output logic                 o_spm_rd_valid,
-  input  logic                 i_spm_rd_ready,
-  output logic [WA-1:0]        o_spm_rd_addr,
-  input  logic                 i_spm_rd_rsp_valid,
-  input  logic [WB-1:0]        i_spm_rd_rsp_data,
-  input  logic [NSUB-1:0]      i_spm_rd_rsp_poison,
-  output logic                 o_spm_wr_valid,
-  input  logic                 i_spm_wr_ready,
-  output logic [WA-1:0]        o_spm_wr_addr,
-  output logic [WB-1:0]        o_spm_wr_data,
-  output logic [NBY-1:0]       o_spm_wr_strb,
-  output logic [NSUB-1:0]      o_spm_wr_poison,
-  // AXI4 manager with AXI5 poison
-  output logic                 o_axi_awvalid,
-  input  logic                 i_axi_awready,
-  output logic [AXI_IDW-1:0]   o_axi_awid,
-  output logic [AXI_AW-1:0]    o_axi_awaddr,
-  output logic [AXI_LENW-1:0]  o_axi_awlen,
-  output logic [2:0]           o_axi_awsize,
-  output logic [1:0]           o_axi_awburst,
-  output logic [3:0]           o_axi_awcache,
-  output logic [2:0]           o_axi_awprot,
-  output logic                 o_axi_wvalid,
-  input  logic                 i_axi_wready,
-  output logic [WB-1:0]        o_axi_wdata,
-  output logic [NBY-1:0]       o_axi_wstrb,
-  output logic                 o_axi_wlast,
-  output logic [NSUB-1:0]      o_axi_wpoison,
-  input  logic                 i_axi_bvalid,
-  output logic                 o_axi_bready,
-  input  logic [AXI_IDW-1:0]   i_axi_bid,
-  input  logic [1:0]           i_axi_bresp,
-  output logic                 o_axi_arvalid,
-  input  logic                 i_axi_arready,
-  output logic [AXI_IDW-1:0]   o_axi_arid,
-  output logic [AXI_AW-1:0]    o_axi_araddr,
-  output logic [AXI_LENW-1:0]  o_axi_arlen,
-  output logic [2:0]           o_axi_arsize,
-  output logic [1:0]           o_axi_arburst,
-  output logic [3:0]           o_axi_arcache,
-  output logic [2:0]           o_axi_arprot,
-  input  logic                 i_axi_rvalid,
-  output logic                 o_axi_rready,
-  input  logic [AXI_IDW-1:0]   i_axi_rid,
-  input  logic [WB-1:0]        i_axi_rdata,
-  input  logic [1:0]           i_axi_rresp,
-  input  logic                 i_axi_rlast,
-  input  logic [NSUB-1:0]      i_axi_rpoison,
-  // reliability
-  output err_evt_t             o_err,
-  output logic                 o_hung,
-  output logic                 o_inj_done
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  csr_t                     i_csr,
+    // DMA task from the command processor
+    input  logic                     i_task_valid,
+    output logic                     o_task_ready,
+    input  dma_task_t                i_task,
+    output logic                     o_task_done,
+    output dma_done_t                o_task_result,
+    input  logic                     i_abort,
+    output logic                     o_idle,
+    // descriptor fetch read client
+    input  logic                     i_fetch_ar_valid,
+    output logic                     o_fetch_ar_ready,
+    input  logic      [  AXI_AW-1:0] i_fetch_ar_addr,
+    input  logic      [AXI_LENW-1:0] i_fetch_ar_len,
+    output logic                     o_fetch_r_valid,
+    input  logic                     i_fetch_r_ready,
+    output logic      [      WB-1:0] o_fetch_r_data,
+    output logic      [    NSUB-1:0] o_fetch_r_poison,
+    output logic      [         1:0] o_fetch_r_resp,
+    output logic                     o_fetch_r_last,
+    // completion record write client
+    input  logic                     i_cpl_aw_valid,
+    output logic                     o_cpl_aw_ready,
+    input  logic      [  AXI_AW-1:0] i_cpl_aw_addr,
+    input  logic      [AXI_LENW-1:0] i_cpl_aw_len,
+    input  logic                     i_cpl_w_valid,
+    output logic                     o_cpl_w_ready,
+    input  logic      [      WB-1:0] i_cpl_w_data,
+    input  logic      [     NBY-1:0] i_cpl_w_strb,
+    input  logic                     i_cpl_w_last,
+    output logic                     o_cpl_b_valid,
+    input  logic                     i_cpl_b_ready,
+    output logic      [         1:0] o_cpl_b_resp,
+    // scratchpad read port (store) and write port (load)
+    output logic                     o_spm_rd_valid,
+    input  logic                     i_spm_rd_ready,
+    output logic      [      WA-1:0] o_spm_rd_addr,
+    input  logic                     i_spm_rd_rsp_valid,
+    input  logic      [      WB-1:0] i_spm_rd_rsp_data,
+    input  logic      [    NSUB-1:0] i_spm_rd_rsp_poison,
+    output logic                     o_spm_wr_valid,
+    input  logic                     i_spm_wr_ready,
+    output logic      [      WA-1:0] o_spm_wr_addr,
+    output logic      [      WB-1:0] o_spm_wr_data,
+    output logic      [     NBY-1:0] o_spm_wr_strb,
+    output logic      [    NSUB-1:0] o_spm_wr_poison,
+    // AXI4 manager with AXI5 poison
+    output logic                     o_axi_awvalid,
+    input  logic                     i_axi_awready,
+    output logic      [ AXI_IDW-1:0] o_axi_awid,
+    output logic      [  AXI_AW-1:0] o_axi_awaddr,
+    output logic      [AXI_LENW-1:0] o_axi_awlen,
+    output logic      [         2:0] o_axi_awsize,
+    output logic      [         1:0] o_axi_awburst,
+    output logic      [         3:0] o_axi_awcache,
+    output logic      [         2:0] o_axi_awprot,
+    output logic                     o_axi_wvalid,
+    input  logic                     i_axi_wready,
+    output logic      [      WB-1:0] o_axi_wdata,
+    output logic      [     NBY-1:0] o_axi_wstrb,
+    output logic                     o_axi_wlast,
+    output logic      [    NSUB-1:0] o_axi_wpoison,
+    input  logic                     i_axi_bvalid,
+    output logic                     o_axi_bready,
+    input  logic      [ AXI_IDW-1:0] i_axi_bid,
+    input  logic      [         1:0] i_axi_bresp,
+    output logic                     o_axi_arvalid,
+    input  logic                     i_axi_arready,
+    output logic      [ AXI_IDW-1:0] o_axi_arid,
+    output logic      [  AXI_AW-1:0] o_axi_araddr,
+    output logic      [AXI_LENW-1:0] o_axi_arlen,
+    output logic      [         2:0] o_axi_arsize,
+    output logic      [         1:0] o_axi_arburst,
+    output logic      [         3:0] o_axi_arcache,
+    output logic      [         2:0] o_axi_arprot,
+    input  logic                     i_axi_rvalid,
+    output logic                     o_axi_rready,
+    input  logic      [ AXI_IDW-1:0] i_axi_rid,
+    input  logic      [      WB-1:0] i_axi_rdata,
+    input  logic      [         1:0] i_axi_rresp,
+    input  logic                     i_axi_rlast,
+    input  logic      [    NSUB-1:0] i_axi_rpoison,
+    // reliability
+    output err_evt_t                 o_err,
+    output logic                     o_hung,
+    output logic                     o_inj_done
 );
 
   // ---------------------------------------------------------------- elaboration checks
@@ -125,38 +125,39 @@ module ri_dma_top
     $error("ri_dma_top: AXI_MAX_RD must allow one burst per load channel");
   end
 
-  localparam int unsigned RCW  = $clog2(CFG.AXI_MAX_RD + 1);
-  localparam int unsigned WCW  = $clog2(CFG.AXI_MAX_WR + 1);
-  localparam int unsigned PLW  = $clog2(NSUB + 1);
+  localparam int unsigned RCW = $clog2(CFG.AXI_MAX_RD + 1);
+  localparam int unsigned WCW = $clog2(CFG.AXI_MAX_WR + 1);
+  localparam int unsigned PLW = $clog2(NSUB + 1);
   localparam int unsigned RI_FETCH = 0;
-  localparam int unsigned RI_LD0   = 1;
-  localparam int unsigned RI_LD1   = 2;
-  localparam int unsigned WI_CPL   = 0;
-  localparam int unsigned WI_ST    = 1;
-  localparam int unsigned NID      = 5;   // watchdog order: fetch, load0, load1, cpl, store
-  localparam logic [NID-1:0][AXI_IDW-1:0] WD_IDS =
-    {AXI_ID_STORE, AXI_ID_CPL, AXI_ID_LOAD1, AXI_ID_LOAD0, AXI_ID_FETCH};
+  localparam int unsigned RI_LD0 = 1;
+  localparam int unsigned RI_LD1 = 2;
+  localparam int unsigned WI_CPL = 0;
+  localparam int unsigned WI_ST = 1;
+  localparam int unsigned NID = 5;  // watchdog order: fetch, load0, load1, cpl, store
+  localparam logic [NID-1:0][AXI_IDW-1:0] WD_IDS = {
+    AXI_ID_STORE, AXI_ID_CPL, AXI_ID_LOAD1, AXI_ID_LOAD0, AXI_ID_FETCH
+  };
 
   // ---------------------------------------------------------------- task control
-  logic          active_r;       // a task is accepted and not yet done
-  logic          start_r;        // first cycle of the task: the row walk loads
-  logic          dir_r;          // 0 load, 1 store
-  dma_task_t     task_r;
-  logic          accept;
-  logic          finish;         // the task ends this cycle (completed or drained)
-  logic          done_r;
-  dma_done_t     result_r;
-  logic          row_busy;
-  logic          row_valid;
-  logic          row_ready;
-  dma_row_t      row;
-  logic          ld_row_ready;
-  logic          st_row_ready;
-  logic          ld_busy;
-  logic          ld_drained;
-  logic          st_busy;
-  logic          st_drained;
-  logic          path_flush;
+  logic      active_r;  // a task is accepted and not yet done
+  logic      start_r;  // first cycle of the task: the row walk loads
+  logic      dir_r;  // 0 load, 1 store
+  dma_task_t task_r;
+  logic      accept;
+  logic      finish;  // the task ends this cycle (completed or drained)
+  logic      done_r;
+  dma_done_t result_r;
+  logic      row_busy;
+  logic      row_valid;
+  logic      row_ready;
+  dma_row_t  row;
+  logic      ld_row_ready;
+  logic      st_row_ready;
+  logic      ld_busy;
+  logic      ld_drained;
+  logic      st_busy;
+  logic      st_drained;
+  logic      path_flush;
 
   assign o_task_ready = !active_r && !i_abort;
   assign accept       = i_task_valid && o_task_ready;
@@ -200,291 +201,295 @@ module ri_dma_top
   assign path_flush = finish;
 
   ri_dma_rowgen #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_rowgen (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_start     (start_r),
-    .i_task      (task_r),
-    .i_stop      (i_abort),
-    .o_busy      (row_busy),
-    .o_row_valid (row_valid),
-    .i_row_ready (row_ready),
-    .o_row       (row)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (start_r),
+      .i_task     (task_r),
+      .i_stop     (i_abort),
+      .o_busy     (row_busy),
+      .o_row_valid(row_valid),
+      .i_row_ready(row_ready),
+      .o_row      (row)
   );
 
   assign row_ready = dir_r ? st_row_ready : ld_row_ready;
 
   // ---------------------------------------------------------------- AXI manager
-  logic [1:0]              ld_ar_valid;
-  logic [1:0]              ld_ar_ready;
-  logic [1:0][AXI_AW-1:0]  ld_ar_addr;
-  logic [1:0][BLENW-1:0]   ld_ar_len;
-  logic                    ld_r_valid;
-  logic                    ld_r_ch;
-  logic [WB-1:0]           ld_r_data;
-  logic [NSUB-1:0]         ld_r_poison;
-  logic [1:0]              ld_r_resp;
-  logic                    ld_r_last;
-  logic [2:0][RCW-1:0]     rd_cnt;
-  logic [2:0]              rd_issue;
-  logic [2:0]              rd_done;
-  logic                    st_aw_valid;
-  logic                    st_aw_ready;
-  logic [AXI_AW-1:0]       st_aw_addr;
-  logic [BLENW-1:0]        st_aw_len;
-  logic                    st_w_valid;
-  logic                    st_w_ready;
-  logic [WB-1:0]           st_w_data;
-  logic [NBY-1:0]          st_w_strb;
-  logic [NSUB-1:0]         st_w_poison;
-  logic                    st_b_valid;
-  logic [1:0]              st_b_resp;
-  logic [1:0][WCW-1:0]     wr_cnt;
-  logic [1:0]              wr_issue;
-  logic [1:0]              wr_done;
+  logic [       1:0]             ld_ar_valid;
+  logic [       1:0]             ld_ar_ready;
+  logic [       1:0][AXI_AW-1:0] ld_ar_addr;
+  logic [       1:0][ BLENW-1:0] ld_ar_len;
+  logic                          ld_r_valid;
+  logic                          ld_r_ch;
+  logic [    WB-1:0]             ld_r_data;
+  logic [  NSUB-1:0]             ld_r_poison;
+  logic [       1:0]             ld_r_resp;
+  logic                          ld_r_last;
+  logic [       2:0][   RCW-1:0] rd_cnt;
+  logic [       2:0]             rd_issue;
+  logic [       2:0]             rd_done;
+  logic                          st_aw_valid;
+  logic                          st_aw_ready;
+  logic [AXI_AW-1:0]             st_aw_addr;
+  logic [ BLENW-1:0]             st_aw_len;
+  logic                          st_w_valid;
+  logic                          st_w_ready;
+  logic [    WB-1:0]             st_w_data;
+  logic [   NBY-1:0]             st_w_strb;
+  logic [  NSUB-1:0]             st_w_poison;
+  logic                          st_b_valid;
+  logic [       1:0]             st_b_resp;
+  logic [       1:0][   WCW-1:0] wr_cnt;
+  logic [       1:0]             wr_issue;
+  logic [       1:0]             wr_done;
 
   ri_dma_axi_rd #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_axi_rd (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_csr            (i_csr),
-    .i_fetch_ar_valid (i_fetch_ar_valid),
-    .o_fetch_ar_ready (o_fetch_ar_ready),
-    .i_fetch_ar_addr  (i_fetch_ar_addr),
-    .i_fetch_ar_len   (i_fetch_ar_len),
-    .o_fetch_r_valid  (o_fetch_r_valid),
-    .i_fetch_r_ready  (i_fetch_r_ready),
-    .o_fetch_r_data   (o_fetch_r_data),
-    .o_fetch_r_poison (o_fetch_r_poison),
-    .o_fetch_r_resp   (o_fetch_r_resp),
-    .o_fetch_r_last   (o_fetch_r_last),
-    .i_ld_ar_valid    (ld_ar_valid),
-    .o_ld_ar_ready    (ld_ar_ready),
-    .i_ld_ar_addr     (ld_ar_addr),
-    .i_ld_ar_len      (ld_ar_len),
-    .o_ld_r_valid     (ld_r_valid),
-    .o_ld_r_ch        (ld_r_ch),
-    .o_ld_r_data      (ld_r_data),
-    .o_ld_r_poison    (ld_r_poison),
-    .o_ld_r_resp      (ld_r_resp),
-    .o_ld_r_last      (ld_r_last),
-    .o_rd_cnt         (rd_cnt),
-    .o_rd_issue       (rd_issue),
-    .o_rd_done        (rd_done),
-    .o_inj_done       (o_inj_done),
-    .o_axi_arvalid    (o_axi_arvalid),
-    .i_axi_arready    (i_axi_arready),
-    .o_axi_arid       (o_axi_arid),
-    .o_axi_araddr     (o_axi_araddr),
-    .o_axi_arlen      (o_axi_arlen),
-    .o_axi_arsize     (o_axi_arsize),
-    .o_axi_arburst    (o_axi_arburst),
-    .o_axi_arcache    (o_axi_arcache),
-    .o_axi_arprot     (o_axi_arprot),
-    .i_axi_rvalid     (i_axi_rvalid),
-    .o_axi_rready     (o_axi_rready),
-    .i_axi_rid        (i_axi_rid),
-    .i_axi_rdata      (i_axi_rdata),
-    .i_axi_rresp      (i_axi_rresp),
-    .i_axi_rlast      (i_axi_rlast),
-    .i_axi_rpoison    (i_axi_rpoison)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_csr           (i_csr),
+      .i_fetch_ar_valid(i_fetch_ar_valid),
+      .o_fetch_ar_ready(o_fetch_ar_ready),
+      .i_fetch_ar_addr (i_fetch_ar_addr),
+      .i_fetch_ar_len  (i_fetch_ar_len),
+      .o_fetch_r_valid (o_fetch_r_valid),
+      .i_fetch_r_ready (i_fetch_r_ready),
+      .o_fetch_r_data  (o_fetch_r_data),
+      .o_fetch_r_poison(o_fetch_r_poison),
+      .o_fetch_r_resp  (o_fetch_r_resp),
+      .o_fetch_r_last  (o_fetch_r_last),
+      .i_ld_ar_valid   (ld_ar_valid),
+      .o_ld_ar_ready   (ld_ar_ready),
+      .i_ld_ar_addr    (ld_ar_addr),
+      .i_ld_ar_len     (ld_ar_len),
+      .o_ld_r_valid    (ld_r_valid),
+      .o_ld_r_ch       (ld_r_ch),
+      .o_ld_r_data     (ld_r_data),
+      .o_ld_r_poison   (ld_r_poison),
+      .o_ld_r_resp     (ld_r_resp),
+      .o_ld_r_last     (ld_r_last),
+      .o_rd_cnt        (rd_cnt),
+      .o_rd_issue      (rd_issue),
+      .o_rd_done       (rd_done),
+      .o_inj_done      (o_inj_done),
+      .o_axi_arvalid   (o_axi_arvalid),
+      .i_axi_arready   (i_axi_arready),
+      .o_axi_arid      (o_axi_arid),
+      .o_axi_araddr    (o_axi_araddr),
+      .o_axi_arlen     (o_axi_arlen),
+      .o_axi_arsize    (o_axi_arsize),
+      .o_axi_arburst   (o_axi_arburst),
+      .o_axi_arcache   (o_axi_arcache),
+      .o_axi_arprot    (o_axi_arprot),
+      .i_axi_rvalid    (i_axi_rvalid),
+      .o_axi_rready    (o_axi_rready),
+      .i_axi_rid       (i_axi_rid),
+      .i_axi_rdata     (i_axi_rdata),
+      .i_axi_rresp     (i_axi_rresp),
+      .i_axi_rlast     (i_axi_rlast),
+      .i_axi_rpoison   (i_axi_rpoison)
   );
 
   ri_dma_axi_wr #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_axi_wr (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_cpl_aw_valid (i_cpl_aw_valid),
-    .o_cpl_aw_ready (o_cpl_aw_ready),
-    .i_cpl_aw_addr  (i_cpl_aw_addr),
-    .i_cpl_aw_len   (i_cpl_aw_len),
-    .i_cpl_w_valid  (i_cpl_w_valid),
-    .o_cpl_w_ready  (o_cpl_w_ready),
-    .i_cpl_w_data   (i_cpl_w_data),
-    .i_cpl_w_strb   (i_cpl_w_strb),
-    .i_cpl_w_last   (i_cpl_w_last),
-    .o_cpl_b_valid  (o_cpl_b_valid),
-    .i_cpl_b_ready  (i_cpl_b_ready),
-    .o_cpl_b_resp   (o_cpl_b_resp),
-    .i_st_aw_valid  (st_aw_valid),
-    .o_st_aw_ready  (st_aw_ready),
-    .i_st_aw_addr   (st_aw_addr),
-    .i_st_aw_len    (st_aw_len),
-    .i_st_w_valid   (st_w_valid),
-    .o_st_w_ready   (st_w_ready),
-    .i_st_w_data    (st_w_data),
-    .i_st_w_strb    (st_w_strb),
-    .i_st_w_poison  (st_w_poison),
-    .o_st_b_valid   (st_b_valid),
-    .o_st_b_resp    (st_b_resp),
-    .o_wr_cnt       (wr_cnt),
-    .o_wr_issue     (wr_issue),
-    .o_wr_done      (wr_done),
-    .o_axi_awvalid  (o_axi_awvalid),
-    .i_axi_awready  (i_axi_awready),
-    .o_axi_awid     (o_axi_awid),
-    .o_axi_awaddr   (o_axi_awaddr),
-    .o_axi_awlen    (o_axi_awlen),
-    .o_axi_awsize   (o_axi_awsize),
-    .o_axi_awburst  (o_axi_awburst),
-    .o_axi_awcache  (o_axi_awcache),
-    .o_axi_awprot   (o_axi_awprot),
-    .o_axi_wvalid   (o_axi_wvalid),
-    .i_axi_wready   (i_axi_wready),
-    .o_axi_wdata    (o_axi_wdata),
-    .o_axi_wstrb    (o_axi_wstrb),
-    .o_axi_wlast    (o_axi_wlast),
-    .o_axi_wpoison  (o_axi_wpoison),
-    .i_axi_bvalid   (i_axi_bvalid),
-    .o_axi_bready   (o_axi_bready),
-    .i_axi_bid      (i_axi_bid),
-    .i_axi_bresp    (i_axi_bresp)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cpl_aw_valid(i_cpl_aw_valid),
+      .o_cpl_aw_ready(o_cpl_aw_ready),
+      .i_cpl_aw_addr (i_cpl_aw_addr),
+      .i_cpl_aw_len  (i_cpl_aw_len),
+      .i_cpl_w_valid (i_cpl_w_valid),
+      .o_cpl_w_ready (o_cpl_w_ready),
+      .i_cpl_w_data  (i_cpl_w_data),
+      .i_cpl_w_strb  (i_cpl_w_strb),
+      .i_cpl_w_last  (i_cpl_w_last),
+      .o_cpl_b_valid (o_cpl_b_valid),
+      .i_cpl_b_ready (i_cpl_b_ready),
+      .o_cpl_b_resp  (o_cpl_b_resp),
+      .i_st_aw_valid (st_aw_valid),
+      .o_st_aw_ready (st_aw_ready),
+      .i_st_aw_addr  (st_aw_addr),
+      .i_st_aw_len   (st_aw_len),
+      .i_st_w_valid  (st_w_valid),
+      .o_st_w_ready  (st_w_ready),
+      .i_st_w_data   (st_w_data),
+      .i_st_w_strb   (st_w_strb),
+      .i_st_w_poison (st_w_poison),
+      .o_st_b_valid  (st_b_valid),
+      .o_st_b_resp   (st_b_resp),
+      .o_wr_cnt      (wr_cnt),
+      .o_wr_issue    (wr_issue),
+      .o_wr_done     (wr_done),
+      .o_axi_awvalid (o_axi_awvalid),
+      .i_axi_awready (i_axi_awready),
+      .o_axi_awid    (o_axi_awid),
+      .o_axi_awaddr  (o_axi_awaddr),
+      .o_axi_awlen   (o_axi_awlen),
+      .o_axi_awsize  (o_axi_awsize),
+      .o_axi_awburst (o_axi_awburst),
+      .o_axi_awcache (o_axi_awcache),
+      .o_axi_awprot  (o_axi_awprot),
+      .o_axi_wvalid  (o_axi_wvalid),
+      .i_axi_wready  (i_axi_wready),
+      .o_axi_wdata   (o_axi_wdata),
+      .o_axi_wstrb   (o_axi_wstrb),
+      .o_axi_wlast   (o_axi_wlast),
+      .o_axi_wpoison (o_axi_wpoison),
+      .i_axi_bvalid  (i_axi_bvalid),
+      .o_axi_bready  (o_axi_bready),
+      .i_axi_bid     (i_axi_bid),
+      .i_axi_bresp   (i_axi_bresp)
   );
 
   // ---------------------------------------------------------------- load and store paths
-  logic                    ld_err_valid;
-  logic [3:0]              ld_err_cls;
-  logic [AXI_AW-1:0]       ld_err_addr;
-  logic [1:0]              ld_err_resp;
-  logic                    ld_err_ch;
-  logic [1:0][AXI_AW-1:0]  ld_oldest_addr;
-  logic [PLW-1:0]          ld_pois_lanes;
-  logic                    st_err_valid;
-  logic [AXI_AW-1:0]       st_err_addr;
-  logic [1:0]              st_err_resp;
-  logic [AXI_AW-1:0]       st_oldest_addr;
-  logic [PLW-1:0]          st_pois_lanes;
+  logic                          ld_err_valid;
+  logic [       3:0]             ld_err_cls;
+  logic [AXI_AW-1:0]             ld_err_addr;
+  logic [       1:0]             ld_err_resp;
+  logic                          ld_err_ch;
+  logic [       1:0][AXI_AW-1:0] ld_oldest_addr;
+  logic [   PLW-1:0]             ld_pois_lanes;
+  logic                          st_err_valid;
+  logic [AXI_AW-1:0]             st_err_addr;
+  logic [       1:0]             st_err_resp;
+  logic [AXI_AW-1:0]             st_oldest_addr;
+  logic [   PLW-1:0]             st_pois_lanes;
 
   ri_dma_ld_path #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_ld (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_flush         (path_flush),
-    .i_abort         (i_abort),
-    .i_row_valid     (row_valid && !dir_r),
-    .o_row_ready     (ld_row_ready),
-    .i_row           (row),
-    .o_ar_valid      (ld_ar_valid),
-    .i_ar_ready      (ld_ar_ready),
-    .o_ar_addr       (ld_ar_addr),
-    .o_ar_len        (ld_ar_len),
-    .i_r_valid       (ld_r_valid),
-    .i_r_ch          (ld_r_ch),
-    .i_r_data        (ld_r_data),
-    .i_r_poison      (ld_r_poison),
-    .i_r_resp        (ld_r_resp),
-    .i_r_last        (ld_r_last),
-    .o_spm_wr_valid  (o_spm_wr_valid),
-    .i_spm_wr_ready  (i_spm_wr_ready),
-    .o_spm_wr_addr   (o_spm_wr_addr),
-    .o_spm_wr_data   (o_spm_wr_data),
-    .o_spm_wr_strb   (o_spm_wr_strb),
-    .o_spm_wr_poison (o_spm_wr_poison),
-    .o_err_valid     (ld_err_valid),
-    .o_err_cls       (ld_err_cls),
-    .o_err_addr      (ld_err_addr),
-    .o_err_resp      (ld_err_resp),
-    .o_err_ch        (ld_err_ch),
-    .o_oldest_addr   (ld_oldest_addr),
-    .o_poison_lanes  (ld_pois_lanes),
-    .o_busy          (ld_busy),
-    .o_drained       (ld_drained)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (path_flush),
+      .i_abort        (i_abort),
+      .i_row_valid    (row_valid && !dir_r),
+      .o_row_ready    (ld_row_ready),
+      .i_row          (row),
+      .o_ar_valid     (ld_ar_valid),
+      .i_ar_ready     (ld_ar_ready),
+      .o_ar_addr      (ld_ar_addr),
+      .o_ar_len       (ld_ar_len),
+      .i_r_valid      (ld_r_valid),
+      .i_r_ch         (ld_r_ch),
+      .i_r_data       (ld_r_data),
+      .i_r_poison     (ld_r_poison),
+      .i_r_resp       (ld_r_resp),
+      .i_r_last       (ld_r_last),
+      .o_spm_wr_valid (o_spm_wr_valid),
+      .i_spm_wr_ready (i_spm_wr_ready),
+      .o_spm_wr_addr  (o_spm_wr_addr),
+      .o_spm_wr_data  (o_spm_wr_data),
+      .o_spm_wr_strb  (o_spm_wr_strb),
+      .o_spm_wr_poison(o_spm_wr_poison),
+      .o_err_valid    (ld_err_valid),
+      .o_err_cls      (ld_err_cls),
+      .o_err_addr     (ld_err_addr),
+      .o_err_resp     (ld_err_resp),
+      .o_err_ch       (ld_err_ch),
+      .o_oldest_addr  (ld_oldest_addr),
+      .o_poison_lanes (ld_pois_lanes),
+      .o_busy         (ld_busy),
+      .o_drained      (ld_drained)
   );
 
   ri_dma_st_path #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_st (
-    .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
-    .i_flush             (path_flush),
-    .i_abort             (i_abort),
-    .i_row_valid         (row_valid && dir_r),
-    .o_row_ready         (st_row_ready),
-    .i_row               (row),
-    .o_spm_rd_valid      (o_spm_rd_valid),
-    .i_spm_rd_ready      (i_spm_rd_ready),
-    .o_spm_rd_addr       (o_spm_rd_addr),
-    .i_spm_rd_rsp_valid  (i_spm_rd_rsp_valid),
-    .i_spm_rd_rsp_data   (i_spm_rd_rsp_data),
-    .i_spm_rd_rsp_poison (i_spm_rd_rsp_poison),
-    .o_aw_valid          (st_aw_valid),
-    .i_aw_ready          (st_aw_ready),
-    .o_aw_addr           (st_aw_addr),
-    .o_aw_len            (st_aw_len),
-    .o_w_valid           (st_w_valid),
-    .i_w_ready           (st_w_ready),
-    .o_w_data            (st_w_data),
-    .o_w_strb            (st_w_strb),
-    .o_w_poison          (st_w_poison),
-    .i_b_valid           (st_b_valid),
-    .i_b_resp            (st_b_resp),
-    .i_b_outstanding     (wr_cnt[WI_ST]),
-    .o_err_valid         (st_err_valid),
-    .o_err_addr          (st_err_addr),
-    .o_err_resp          (st_err_resp),
-    .o_oldest_addr       (st_oldest_addr),
-    .o_poison_lanes      (st_pois_lanes),
-    .o_busy              (st_busy),
-    .o_drained           (st_drained)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (path_flush),
+      .i_abort            (i_abort),
+      .i_row_valid        (row_valid && dir_r),
+      .o_row_ready        (st_row_ready),
+      .i_row              (row),
+      .o_spm_rd_valid     (o_spm_rd_valid),
+      .i_spm_rd_ready     (i_spm_rd_ready),
+      .o_spm_rd_addr      (o_spm_rd_addr),
+      .i_spm_rd_rsp_valid (i_spm_rd_rsp_valid),
+      .i_spm_rd_rsp_data  (i_spm_rd_rsp_data),
+      .i_spm_rd_rsp_poison(i_spm_rd_rsp_poison),
+      .o_aw_valid         (st_aw_valid),
+      .i_aw_ready         (st_aw_ready),
+      .o_aw_addr          (st_aw_addr),
+      .o_aw_len           (st_aw_len),
+      .o_w_valid          (st_w_valid),
+      .i_w_ready          (st_w_ready),
+      .o_w_data           (st_w_data),
+      .o_w_strb           (st_w_strb),
+      .o_w_poison         (st_w_poison),
+      .i_b_valid          (st_b_valid),
+      .i_b_resp           (st_b_resp),
+      .i_b_outstanding    (wr_cnt[WI_ST]),
+      .o_err_valid        (st_err_valid),
+      .o_err_addr         (st_err_addr),
+      .o_err_resp         (st_err_resp),
+      .o_oldest_addr      (st_oldest_addr),
+      .o_poison_lanes     (st_pois_lanes),
+      .o_busy             (st_busy),
+      .o_drained          (st_drained)
   );
 
   // ---------------------------------------------------------------- watchdog, idle
-  logic [NID-1:0]              wd_busy;
-  logic [NID-1:0]              wd_done;
-  logic [NID-1:0][AXI_AW-1:0]  wd_addr;
-  logic                        to_valid;
-  logic [AXI_IDW-1:0]          to_id;
-  logic                        to_write;
-  logic [AXI_AW-1:0]           to_addr;
-  logic                        to_task;     // the timeout is on a DMA task ID
+  logic [    NID-1:0]             wd_busy;
+  logic [    NID-1:0]             wd_done;
+  logic [    NID-1:0][AXI_AW-1:0] wd_addr;
+  logic                           to_valid;
+  logic [AXI_IDW-1:0]             to_id;
+  logic                           to_write;
+  logic [ AXI_AW-1:0]             to_addr;
+  logic                           to_task;  // the timeout is on a DMA task ID
 
-  assign wd_busy = {wr_cnt[WI_ST] != '0, wr_cnt[WI_CPL] != '0, rd_cnt[RI_LD1] != '0,
-                    rd_cnt[RI_LD0] != '0, rd_cnt[RI_FETCH] != '0};
-  assign wd_done = {wr_done[WI_ST], wr_done[WI_CPL], rd_done[RI_LD1], rd_done[RI_LD0],
-                    rd_done[RI_FETCH]};
+  assign wd_busy = {
+    wr_cnt[WI_ST] != '0,
+    wr_cnt[WI_CPL] != '0,
+    rd_cnt[RI_LD1] != '0,
+    rd_cnt[RI_LD0] != '0,
+    rd_cnt[RI_FETCH] != '0
+  };
+  assign wd_done = {
+    wr_done[WI_ST], wr_done[WI_CPL], rd_done[RI_LD1], rd_done[RI_LD0], rd_done[RI_FETCH]
+  };
   // Client IDs report no address: their clients know what they asked for.
-  assign wd_addr = {st_oldest_addr, AXI_AW'(0), ld_oldest_addr[1], ld_oldest_addr[0],
-                    AXI_AW'(0)};
+  assign wd_addr = {st_oldest_addr, AXI_AW'(0), ld_oldest_addr[1], ld_oldest_addr[0], AXI_AW'(0)};
 
   assign o_idle = !active_r && (rd_cnt[RI_LD0] == '0) && (rd_cnt[RI_LD1] == '0)
                   && (wr_cnt[WI_ST] == '0);
 
   ri_dma_wdog #(
-    .NID (NID),
-    .NRD (3),
-    .IDS (WD_IDS)
+      .NID(NID),
+      .NRD(3),
+      .IDS(WD_IDS)
   ) u_wdog (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_csr      (i_csr),
-    .i_busy     (wd_busy),
-    .i_done     (wd_done),
-    .i_addr     (wd_addr),
-    .o_to_valid (to_valid),
-    .o_to_id    (to_id),
-    .o_to_write (to_write),
-    .o_to_addr  (to_addr),
-    .i_abort    (i_abort),
-    .i_idle     (o_idle),
-    .o_hung     (o_hung)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_csr     (i_csr),
+      .i_busy    (wd_busy),
+      .i_done    (wd_done),
+      .i_addr    (wd_addr),
+      .o_to_valid(to_valid),
+      .o_to_id   (to_id),
+      .o_to_write(to_write),
+      .o_to_addr (to_addr),
+      .i_abort   (i_abort),
+      .i_idle    (o_idle),
+      .o_hung    (o_hung)
   );
 
-  assign to_task = (to_id == AXI_ID_LOAD0) || (to_id == AXI_ID_LOAD1)
-                   || (to_id == AXI_ID_STORE);
+  assign to_task = (to_id == AXI_ID_LOAD0) || (to_id == AXI_ID_LOAD1) || (to_id == AXI_ID_STORE);
 
   // ---------------------------------------------------------------- error reports
   // Three report sources, each with one pending slot; the output register takes the
   // first pending one per cycle. A report arriving while its slot is full is dropped
   // (the task result and the first-error log already hold an earlier one).
   localparam int unsigned NES = 3;
-  err_evt_t          evt_new [NES];
-  err_evt_t          evt_pend_r [NES];
-  logic [NES-1:0]    evt_take;
-  err_evt_t          err_r;
+  err_evt_t           evt_new   [NES];
+  err_evt_t           evt_pend_r[NES];
+  logic     [NES-1:0] evt_take;
+  err_evt_t           err_r;
 
   always_comb begin
     evt_new[0]       = '0;
@@ -539,8 +544,8 @@ module ri_dma_top
   assign o_err = err_r;
 
   // ---------------------------------------------------------------- task result
-  logic        first_valid;
-  logic [3:0]  first_cls;
+  logic              first_valid;
+  logic [       3:0] first_cls;
   logic [AXI_AW-1:0] first_addr;
 
   always_comb begin
@@ -561,7 +566,7 @@ module ri_dma_top
     end
   end
 
-  dma_done_t   result_nxt;
+  dma_done_t result_nxt;
 
   always_comb begin
     result_nxt = result_r;
@@ -572,8 +577,7 @@ module ri_dma_top
         result_nxt.err_cls  = first_cls;
         result_nxt.err_addr = first_addr;
       end
-      result_nxt.poison_count = result_r.poison_count + 32'(ld_pois_lanes)
-                                + 32'(st_pois_lanes);
+      result_nxt.poison_count = result_r.poison_count + 32'(ld_pois_lanes) + 32'(st_pois_lanes);
     end
   end
 
@@ -585,22 +589,22 @@ module ri_dma_top
     end
   end
 
-  assign o_task_done   = done_r;
+  assign o_task_done = done_r;
 
   logic unused_ok;
-  assign unused_ok = &{1'b0, rd_issue, wr_issue};
+  assign unused_ok     = &{1'b0, rd_issue, wr_issue};
   assign o_task_result = result_r;
 
 `ifndef SYNTHESIS
-  a_done_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_task_done |=> !o_task_done);
-  a_accept_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> !active_r);
+  a_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_task_done |=> !o_task_done);
+  a_accept_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !active_r);
   // The command processor holds the abort until the engine is idle.
-  a_abort_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $fell(i_abort) |-> $past(o_idle));
-  a_err_onehot_src : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(evt_take));
+  a_abort_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(i_abort) |-> $past(o_idle));
+  a_err_onehot_src :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(evt_take));
 `endif
 
 endmodule

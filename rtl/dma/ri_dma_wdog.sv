@@ -11,38 +11,38 @@ module ri_dma_wdog
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  parameter int unsigned NID = 5,
-  parameter int unsigned NRD = 3,                // IDs 0..NRD-1 are reads
-  parameter logic [NID-1:0][AXI_IDW-1:0] IDS = '0
+    parameter int unsigned                        NID = 5,
+    parameter int unsigned                        NRD = 3,  // IDs 0..NRD-1 are reads
+    parameter logic        [NID-1:0][AXI_IDW-1:0] IDS = '0
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  csr_t                       i_csr,
-  // per-ID outstanding state
-  input  logic [NID-1:0]             i_busy,
-  input  logic [NID-1:0]             i_done,
-  input  logic [NID-1:0][AXI_AW-1:0] i_addr,
-  // timeout reports
-  output logic                       o_to_valid,
-  output logic [AXI_IDW-1:0]         o_to_id,
-  output logic                       o_to_write,
-  output logic [AXI_AW-1:0]          o_to_addr,
-  // abort drain
-  input  logic                       i_abort,
-  input  logic                       i_idle,
-  output logic                       o_hung
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  csr_t                           i_csr,
+    // per-ID outstanding state
+    input  logic [    NID-1:0]             i_busy,
+    input  logic [    NID-1:0]             i_done,
+    input  logic [    NID-1:0][AXI_AW-1:0] i_addr,
+    // timeout reports
+    output logic                           o_to_valid,
+    output logic [AXI_IDW-1:0]             o_to_id,
+    output logic                           o_to_write,
+    output logic [ AXI_AW-1:0]             o_to_addr,
+    // abort drain
+    input  logic                           i_abort,
+    input  logic                           i_idle,
+    output logic                           o_hung
 );
 
   localparam int unsigned TW = 32;
 
-  logic [NID-1:0][TW-1:0]  timer_r;
-  logic [NID-1:0]          fired_r;
-  logic [NID-1:0]          fire;
-  logic [NID-1:0]          pend_r;
-  logic [NID-1:0]          pend_clr;
+  logic [NID-1:0][    TW-1:0] timer_r;
+  logic [NID-1:0]             fired_r;
+  logic [NID-1:0]             fire;
+  logic [NID-1:0]             pend_r;
+  logic [NID-1:0]             pend_clr;
   logic [NID-1:0][AXI_AW-1:0] pend_addr_r;
-  logic [TW-1:0]           drain_r;
-  logic                    hung_r;
+  logic [ TW-1:0]             drain_r;
+  logic                       hung_r;
 
   // ---------------------------------------------------------------- per-ID timers
   always_comb begin
@@ -53,8 +53,8 @@ module ri_dma_wdog
     end
   end
 
-  logic [NID-1:0][TW-1:0]  timer_nxt;
-  logic [NID-1:0]          fired_nxt;
+  logic [NID-1:0][TW-1:0] timer_nxt;
+  logic [NID-1:0]         fired_nxt;
 
   always_comb begin
     for (int i = 0; i < NID; i++) begin
@@ -149,12 +149,14 @@ module ri_dma_wdog
   assign unused_csr = ^{i_csr};
 
 `ifndef SYNTHESIS
-  a_pend_onehot_out : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(pend_clr));
-  a_hung_sticky : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hung |=> o_hung);
-  a_fire_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fire != '0 |=> (fire & $past(fire)) == '0);
+  a_pend_onehot_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pend_clr));
+  a_hung_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hung |=> o_hung);
+  a_fire_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fire != '0 |=> (fire & $past(
+      fire
+  )) == '0);
 `endif
 
 endmodule

@@ -7,32 +7,32 @@
 // i_out_valid (the slot valid bit of stage 3) is high; otherwise o_prod is zero.
 // No handshake, no stall, no reset (datapath only; the valid bits live in ri_mac_top).
 module ri_mac_cell #(
-  localparam int unsigned INT8_W = 8,    // INT8 operand width
-  localparam int unsigned MUL_W  = 16,   // signed 8 x 8 product width
-  localparam int unsigned PROD_W = 32    // product field width towards the accumulator
+    localparam int unsigned INT8_W = 8,   // INT8 operand width
+    localparam int unsigned MUL_W  = 16,  // signed 8 x 8 product width
+    localparam int unsigned PROD_W = 32   // product field width towards the accumulator
 ) (
-  input  logic                     i_clk,
-  // stage enables from the slot valid pipeline
-  input  logic                     i_ld_op,        // stage 1: load the activation operand
-  input  logic                     i_ld_prod,      // stage 2: load the product
-  input  logic                     i_ld_out,       // stage 3: load the output register
-  input  logic                     i_out_valid,    // stage-3 slot valid
-  // operands
-  input  logic [INT8_W-1:0]        i_act,          // activation byte (stage-1 input)
-  input  logic                     i_act_poison,   // activation poison (stage-1 input)
-  input  logic [INT8_W-1:0]        i_wt_r,         // registered stage-1 weight of the slot
-  input  logic                     i_wpoison_r,    // registered stage-1 weight poison
-  // product
-  output logic [PROD_W-1:0]        o_prod,
-  output logic                     o_poison
+    input  logic              i_clk,
+    // stage enables from the slot valid pipeline
+    input  logic              i_ld_op,       // stage 1: load the activation operand
+    input  logic              i_ld_prod,     // stage 2: load the product
+    input  logic              i_ld_out,      // stage 3: load the output register
+    input  logic              i_out_valid,   // stage-3 slot valid
+    // operands
+    input  logic [INT8_W-1:0] i_act,         // activation byte (stage-1 input)
+    input  logic              i_act_poison,  // activation poison (stage-1 input)
+    input  logic [INT8_W-1:0] i_wt_r,        // registered stage-1 weight of the slot
+    input  logic              i_wpoison_r,   // registered stage-1 weight poison
+    // product
+    output logic [PROD_W-1:0] o_prod,
+    output logic              o_poison
 );
 
-  logic [INT8_W-1:0]        act_r;
+  logic        [INT8_W-1:0] act_r;
   logic                     act_poison_r;
-  logic signed [MUL_W-1:0]  mul_nxt;
-  logic signed [MUL_W-1:0]  mul_r;
+  logic signed [ MUL_W-1:0] mul_nxt;
+  logic signed [ MUL_W-1:0] mul_r;
   logic                     mul_poison_r;
-  logic signed [MUL_W-1:0]  out_r;
+  logic signed [ MUL_W-1:0] out_r;
   logic                     out_poison_r;
 
   // Stage 1: activation operand register.
@@ -65,7 +65,7 @@ module ri_mac_cell #(
 
   // Empty slots give a zero, unpoisoned product; the register itself is not touched.
   always_comb begin
-    o_prod   = i_out_valid ? {{(PROD_W - MUL_W){out_r[MUL_W-1]}}, out_r} : '0;
+    o_prod   = i_out_valid ? {{(PROD_W - MUL_W) {out_r[MUL_W-1]}}, out_r} : '0;
     o_poison = i_out_valid & out_poison_r;
   end
 

@@ -10,70 +10,70 @@ package ri_cfg_pkg;
   localparam int unsigned CONFIG_SENSOR = 1;
 
   typedef struct packed {
-    int unsigned NUM_SLOTS;      // weight slots (array rows), INT8 MACs per lane
-    int unsigned NUM_LANES;      // pixel lanes (array columns)
-    int unsigned WIN_CH;         // INT8 K elements per window buffer (one K-slice)
-    int unsigned WSD_TPC;        // tiles per cycle from the weight stream decoder
-    int unsigned SPM_BYTES;      // scratchpad capacity in bytes
-    int unsigned SPM_BANKS;      // scratchpad banks (word interleaved)
-    int unsigned WORD_BITS;      // scratchpad word = AXI data width
-    int unsigned ACC_BYTES;      // accumulator buffer data capacity in bytes (both banks)
-    int unsigned ACC_BANKS;      // accumulator ping-pong banks
-    int unsigned AXI_MAX_RD;     // outstanding read bursts, total
-    int unsigned AXI_MAX_WR;     // outstanding write bursts, total
-    int unsigned DQ_DEPTH;       // descriptor queue entries
-    int unsigned ROB_BEATS;      // read reorder buffer beats
+    int unsigned NUM_SLOTS;   // weight slots (array rows), INT8 MACs per lane
+    int unsigned NUM_LANES;   // pixel lanes (array columns)
+    int unsigned WIN_CH;      // INT8 K elements per window buffer (one K-slice)
+    int unsigned WSD_TPC;     // tiles per cycle from the weight stream decoder
+    int unsigned SPM_BYTES;   // scratchpad capacity in bytes
+    int unsigned SPM_BANKS;   // scratchpad banks (word interleaved)
+    int unsigned WORD_BITS;   // scratchpad word = AXI data width
+    int unsigned ACC_BYTES;   // accumulator buffer data capacity in bytes (both banks)
+    int unsigned ACC_BANKS;   // accumulator ping-pong banks
+    int unsigned AXI_MAX_RD;  // outstanding read bursts, total
+    int unsigned AXI_MAX_WR;  // outstanding write bursts, total
+    int unsigned DQ_DEPTH;    // descriptor queue entries
+    int unsigned ROB_BEATS;   // read reorder buffer beats
   } cfg_t;
 
   localparam cfg_t CFG_VISION = '{
-    NUM_SLOTS:  32,
-    NUM_LANES:  16,
-    WIN_CH:     64,
-    WSD_TPC:    4,
-    SPM_BYTES:  1048576,
-    SPM_BANKS:  16,
-    WORD_BITS:  256,
-    ACC_BYTES:  65536,
-    ACC_BANKS:  2,
-    AXI_MAX_RD: 32,
-    AXI_MAX_WR: 16,
-    DQ_DEPTH:   16,
-    ROB_BEATS:  256
+      NUM_SLOTS: 32,
+      NUM_LANES: 16,
+      WIN_CH: 64,
+      WSD_TPC: 4,
+      SPM_BYTES: 1048576,
+      SPM_BANKS: 16,
+      WORD_BITS: 256,
+      ACC_BYTES: 65536,
+      ACC_BANKS: 2,
+      AXI_MAX_RD: 32,
+      AXI_MAX_WR: 16,
+      DQ_DEPTH: 16,
+      ROB_BEATS: 256
   };
 
   localparam cfg_t CFG_SENSOR = '{
-    NUM_SLOTS:  4,
-    NUM_LANES:  4,
-    WIN_CH:     16,
-    WSD_TPC:    2,
-    SPM_BYTES:  32768,
-    SPM_BANKS:  4,
-    WORD_BITS:  64,
-    ACC_BYTES:  4096,
-    ACC_BANKS:  2,
-    AXI_MAX_RD: 4,
-    AXI_MAX_WR: 2,
-    DQ_DEPTH:   4,
-    ROB_BEATS:  64
+      NUM_SLOTS: 4,
+      NUM_LANES: 4,
+      WIN_CH: 16,
+      WSD_TPC: 2,
+      SPM_BYTES: 32768,
+      SPM_BANKS: 4,
+      WORD_BITS: 64,
+      ACC_BYTES: 4096,
+      ACC_BANKS: 2,
+      AXI_MAX_RD: 4,
+      AXI_MAX_WR: 2,
+      DQ_DEPTH: 4,
+      ROB_BEATS: 64
   };
 
   // Fixed, configuration-independent widths.
-  localparam int unsigned AXI_AW      = 40;  // AXI byte address
-  localparam int unsigned AXI_IDW     = 4;   // AXI ID
-  localparam int unsigned AXI_LENW    = 8;   // AXI LEN
-  localparam int unsigned MAX_BURST   = 16;  // beats per INCR burst
-  localparam int unsigned SPM_AW      = 20;  // scratchpad byte address in descriptors/structs
-  localparam int unsigned SUB_BITS    = 64;  // SECDED / poison granule
-  localparam int unsigned SUB_CHK     = 8;   // SECDED check bits per 64-bit sub-word
-  localparam int unsigned ACC_DW      = 32;  // accumulator data bits
-  localparam int unsigned ACC_CHK     = 7;   // SECDED check bits per {32 data, 1 poison}
-  localparam int unsigned TILE_DIM    = 4;   // weight tile is TILE_DIM x TILE_DIM
-  localparam int unsigned TILE_ELEMS  = 16;  // elements per tile
-  localparam int unsigned ACC_ROWS    = 4;   // accumulator rows per entry (one block row)
-  localparam int unsigned SPM_RD_LAT  = 3;   // scratchpad read latency, grant to response
+  localparam int unsigned AXI_AW = 40;  // AXI byte address
+  localparam int unsigned AXI_IDW = 4;  // AXI ID
+  localparam int unsigned AXI_LENW = 8;  // AXI LEN
+  localparam int unsigned MAX_BURST = 16;  // beats per INCR burst
+  localparam int unsigned SPM_AW = 20;  // scratchpad byte address in descriptors/structs
+  localparam int unsigned SUB_BITS = 64;  // SECDED / poison granule
+  localparam int unsigned SUB_CHK = 8;  // SECDED check bits per 64-bit sub-word
+  localparam int unsigned ACC_DW = 32;  // accumulator data bits
+  localparam int unsigned ACC_CHK = 7;  // SECDED check bits per {32 data, 1 poison}
+  localparam int unsigned TILE_DIM = 4;  // weight tile is TILE_DIM x TILE_DIM
+  localparam int unsigned TILE_ELEMS = 16;  // elements per tile
+  localparam int unsigned ACC_ROWS = 4;  // accumulator rows per entry (one block row)
+  localparam int unsigned SPM_RD_LAT = 3;  // scratchpad read latency, grant to response
   localparam int unsigned AWIN_SEL_LAT = 1;  // window select stage
-  localparam int unsigned MAC_LAT     = 3;   // MAC array pipeline stages
-  localparam int unsigned ACC_DRAIN_LAT = 3; // accumulator drain read latency
+  localparam int unsigned MAC_LAT = 3;  // MAC array pipeline stages
+  localparam int unsigned ACC_DRAIN_LAT = 3;  // accumulator drain read latency
 
   // Derived widths.
   function automatic int unsigned clog2(input int unsigned v);
@@ -105,7 +105,7 @@ package ri_cfg_pkg;
     return c.WIN_CH / TILE_DIM;  // tile columns per K-slice (INT8)
   endfunction
   function automatic int unsigned kcol_w(input cfg_t c);
-    return clog2(c.WIN_CH);      // window column select width
+    return clog2(c.WIN_CH);  // window column select width
   endfunction
   function automatic int unsigned acc_entry_words(input cfg_t c);
     return ACC_ROWS * c.NUM_LANES;

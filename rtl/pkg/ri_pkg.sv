@@ -9,12 +9,12 @@ package ri_pkg;
 
   // ---------------------------------------------------------------- descriptors
   localparam int unsigned DESC_BYTES = 64;
-  localparam int unsigned DESC_BITS  = DESC_BYTES * 8;
-  localparam int unsigned CPL_BYTES  = 32;
-  localparam int unsigned CPL_BITS   = CPL_BYTES * 8;
+  localparam int unsigned DESC_BITS = DESC_BYTES * 8;
+  localparam int unsigned CPL_BYTES = 32;
+  localparam int unsigned CPL_BITS = CPL_BYTES * 8;
 
   typedef enum logic [7:0] {
-    OP_NOP     = 8'h00,   // rejected by the descriptor check (DESC error)
+    OP_NOP     = 8'h00,  // rejected by the descriptor check (DESC error)
     OP_DMA     = 8'h01,
     OP_COMPUTE = 8'h02,
     OP_POOL    = 8'h03
@@ -43,130 +43,130 @@ package ri_pkg;
 
   // Word 0, common to every opcode.
   typedef struct packed {
-    logic [15:0] tag;       // [31:16] software tag, copied to the completion record
-    logic [6:0]  rsvd;      // [15:9]  must be zero
-    logic        irq_en;    // [8]     raise the completion interrupt for this command
-    logic [7:0]  opcode;    // [7:0]   opcode_e
+    logic [15:0] tag;     // [31:16] software tag, copied to the completion record
+    logic [6:0]  rsvd;    // [15:9]  must be zero
+    logic        irq_en;  // [8]     raise the completion interrupt for this command
+    logic [7:0]  opcode;  // [7:0]   opcode_e
   } desc_w0_t;
 
   typedef struct packed {
-    logic [159:0] rsvd15_11;        // words 15..11, must be zero
+    logic [159:0] rsvd15_11;         // words 15..11, must be zero
     logic [11:0]  rsvd10;
-    logic [19:0]  spm_plane_stride; // word 10
+    logic [19:0]  spm_plane_stride;  // word 10
     logic [11:0]  rsvd9;
-    logic [19:0]  spm_row_stride;   // word 9
-    logic [31:0]  ext_plane_stride; // word 8
-    logic [31:0]  ext_row_stride;   // word 7
+    logic [19:0]  spm_row_stride;    // word 9
+    logic [31:0]  ext_plane_stride;  // word 8
+    logic [31:0]  ext_row_stride;    // word 7
     logic [15:0]  rsvd6;
-    logic [15:0]  planes;           // word 6, >= 1
-    logic [15:0]  rows;             // word 5 [31:16], >= 1
-    logic [15:0]  row_bytes;        // word 5 [15:0], >= 1
+    logic [15:0]  planes;            // word 6, >= 1
+    logic [15:0]  rows;              // word 5 [31:16], >= 1
+    logic [15:0]  row_bytes;         // word 5 [15:0], >= 1
     logic [11:0]  rsvd4;
-    logic [19:0]  spm_addr;         // word 4, scratchpad byte address
+    logic [19:0]  spm_addr;          // word 4, scratchpad byte address
     logic [23:0]  rsvd3;
-    logic [7:0]   ext_addr_hi;      // word 3, external address bits 39:32
-    logic [31:0]  ext_addr_lo;      // word 2
+    logic [7:0]   ext_addr_hi;       // word 3, external address bits 39:32
+    logic [31:0]  ext_addr_lo;       // word 2
     logic [30:0]  rsvd1;
-    logic         dir;              // word 1 [0]: 0 load (ext->spm), 1 store (spm->ext)
+    logic         dir;               // word 1 [0]: 0 load (ext->spm), 1 store (spm->ext)
     desc_w0_t     w0;
   } dma_desc_t;
 
   typedef struct packed {
-    logic [15:0]  rsvd15;
-    logic [15:0]  pad_value;        // word 15: INT8 pad in [7:0], BF16 pad in [15:0]
-    logic [11:0]  rsvd14;
-    logic [19:0]  res_base;         // word 14: residual tensor, output layout
-    logic [11:0]  rsvd13;
-    logic [19:0]  param_base;       // word 13: per-channel parameter records
-    logic [11:0]  rsvd12;
-    logic [19:0]  wt_val_bytes;     // word 12: value array length in bytes
-    logic [11:0]  rsvd11;
-    logic [19:0]  wt_tiles;         // word 11: stored tiles in the image
-    logic [11:0]  rsvd10;
-    logic [19:0]  wt_base;          // word 10: weight image base (pointer array)
-    logic [11:0]  rsvd9;
-    logic [19:0]  out_row_pitch;    // word 9
-    logic [15:0]  out_pix_pitch;    // word 8 [31:16]
-    logic [15:0]  out_c;            // word 8 [15:0]: output channels M
-    logic [15:0]  out_w;            // word 7 [31:16]
-    logic [15:0]  out_h;            // word 7 [15:0]
-    logic [11:0]  rsvd6;
-    logic [19:0]  out_base;         // word 6
-    logic [11:0]  rsvd5;
-    logic [19:0]  in_row_pitch;     // word 5
-    logic [15:0]  in_pix_pitch;     // word 4 [31:16]
-    logic [15:0]  in_c;             // word 4 [15:0]: input channels
-    logic [15:0]  in_w;             // word 3 [31:16]
-    logic [15:0]  in_h;             // word 3 [15:0]
-    logic [11:0]  rsvd2;
-    logic [19:0]  in_base;          // word 2
-    logic [2:0]   pad_left;         // word 1 [31:29]
-    logic [2:0]   pad_top;          // word 1 [28:26]
-    logic [3:0]   dil;              // word 1 [25:22], 1..8
-    logic [1:0]   stride;           // word 1 [21:20], 1 or 2
-    logic [2:0]   kw;               // word 1 [19:17], 1..7
-    logic [2:0]   kh;               // word 1 [16:14], 1..7
-    logic         ext_io;           // word 1 [13]: input/output in external memory (bands)
-    logic         residual_en;      // word 1 [12]
-    logic [1:0]   act;              // word 1 [11:10]: act_e
-    logic         out_fmt;          // word 1 [9]: 0 INT8, 1 BF16
-    logic         dtype;            // word 1 [8]: DT_INT8 / DT_BF16
-    logic [5:0]   rsvd1;            // word 1 [7:2]
-    logic [1:0]   mode;             // word 1 [1:0]: cmp_mode_e, or POOL_MAX/POOL_AVG
-    desc_w0_t     w0;
+    logic [15:0] rsvd15;
+    logic [15:0] pad_value;      // word 15: INT8 pad in [7:0], BF16 pad in [15:0]
+    logic [11:0] rsvd14;
+    logic [19:0] res_base;       // word 14: residual tensor, output layout
+    logic [11:0] rsvd13;
+    logic [19:0] param_base;     // word 13: per-channel parameter records
+    logic [11:0] rsvd12;
+    logic [19:0] wt_val_bytes;   // word 12: value array length in bytes
+    logic [11:0] rsvd11;
+    logic [19:0] wt_tiles;       // word 11: stored tiles in the image
+    logic [11:0] rsvd10;
+    logic [19:0] wt_base;        // word 10: weight image base (pointer array)
+    logic [11:0] rsvd9;
+    logic [19:0] out_row_pitch;  // word 9
+    logic [15:0] out_pix_pitch;  // word 8 [31:16]
+    logic [15:0] out_c;          // word 8 [15:0]: output channels M
+    logic [15:0] out_w;          // word 7 [31:16]
+    logic [15:0] out_h;          // word 7 [15:0]
+    logic [11:0] rsvd6;
+    logic [19:0] out_base;       // word 6
+    logic [11:0] rsvd5;
+    logic [19:0] in_row_pitch;   // word 5
+    logic [15:0] in_pix_pitch;   // word 4 [31:16]
+    logic [15:0] in_c;           // word 4 [15:0]: input channels
+    logic [15:0] in_w;           // word 3 [31:16]
+    logic [15:0] in_h;           // word 3 [15:0]
+    logic [11:0] rsvd2;
+    logic [19:0] in_base;        // word 2
+    logic [2:0]  pad_left;       // word 1 [31:29]
+    logic [2:0]  pad_top;        // word 1 [28:26]
+    logic [3:0]  dil;            // word 1 [25:22], 1..8
+    logic [1:0]  stride;         // word 1 [21:20], 1 or 2
+    logic [2:0]  kw;             // word 1 [19:17], 1..7
+    logic [2:0]  kh;             // word 1 [16:14], 1..7
+    logic        ext_io;         // word 1 [13]: input/output in external memory (bands)
+    logic        residual_en;    // word 1 [12]
+    logic [1:0]  act;            // word 1 [11:10]: act_e
+    logic        out_fmt;        // word 1 [9]: 0 INT8, 1 BF16
+    logic        dtype;          // word 1 [8]: DT_INT8 / DT_BF16
+    logic [5:0]  rsvd1;          // word 1 [7:2]
+    logic [1:0]  mode;           // word 1 [1:0]: cmp_mode_e, or POOL_MAX/POOL_AVG
+    desc_w0_t    w0;
   } cmp_desc_t;
 
   // ---------------------------------------------------------------- completion record
   typedef enum logic [7:0] {
-    CPL_OK       = 8'd0,   // completed, no error
-    CPL_POISONED = 8'd1,   // completed with poisoned data
-    CPL_ABORTED  = 8'd2    // aborted by a command error
+    CPL_OK       = 8'd0,  // completed, no error
+    CPL_POISONED = 8'd1,  // completed with poisoned data
+    CPL_ABORTED  = 8'd2   // aborted by a command error
   } cpl_status_e;
 
   typedef struct packed {
-    logic [31:0] nz_macs_hi;      // word 7
-    logic [31:0] nz_macs_lo;      // word 6: non-zero weight slot issues x pixel lanes
-    logic [31:0] cycles;          // word 5: cycles from dispatch to record write
-    logic [31:0] poison_count;    // word 4: poisoned 64-bit lanes written
-    logic [15:0] desc_index;      // word 3 [31:16]: ring index of the descriptor
+    logic [31:0] nz_macs_hi;    // word 7
+    logic [31:0] nz_macs_lo;    // word 6: non-zero weight slot issues x pixel lanes
+    logic [31:0] cycles;        // word 5: cycles from dispatch to record write
+    logic [31:0] poison_count;  // word 4: poisoned 64-bit lanes written
+    logic [15:0] desc_index;    // word 3 [31:16]: ring index of the descriptor
     logic [7:0]  rsvd3;
-    logic [7:0]  err_addr_hi;     // word 3 [7:0]
-    logic [31:0] err_addr_lo;     // word 2
-    logic [31:0] err_info;        // word 1: class-specific detail (see err_info layout)
-    logic [7:0]  err_class;       // word 0 [31:24]: err_class_e of the first error
-    logic [7:0]  status;          // word 0 [23:16]: cpl_status_e
-    logic [15:0] tag;             // word 0 [15:0]
+    logic [7:0]  err_addr_hi;   // word 3 [7:0]
+    logic [31:0] err_addr_lo;   // word 2
+    logic [31:0] err_info;      // word 1: class-specific detail (see err_info layout)
+    logic [7:0]  err_class;     // word 0 [31:24]: err_class_e of the first error
+    logic [7:0]  status;        // word 0 [23:16]: cpl_status_e
+    logic [15:0] tag;           // word 0 [15:0]
   } cpl_rec_t;
 
   // ---------------------------------------------------------------- errors
   typedef enum logic [3:0] {
-    ERR_NONE       = 4'd0,
+    ERR_NONE      = 4'd0,
     // data errors: poison and continue by default, abort when the policy bit is set
-    ERR_RD_BUS     = 4'd1,   // read SLVERR / DECERR
-    ERR_RPOISON    = 4'd2,   // RPOISON on read data
-    ERR_SPM_UE     = 4'd3,   // uncorrectable scratchpad word
-    ERR_ACC_UE     = 4'd4,   // uncorrectable accumulator word
-    ERR_FIFO_DATA  = 4'd5,   // parity on a data field of an internal FIFO
+    ERR_RD_BUS    = 4'd1,   // read SLVERR / DECERR
+    ERR_RPOISON   = 4'd2,   // RPOISON on read data
+    ERR_SPM_UE    = 4'd3,   // uncorrectable scratchpad word
+    ERR_ACC_UE    = 4'd4,   // uncorrectable accumulator word
+    ERR_FIFO_DATA = 4'd5,   // parity on a data field of an internal FIFO
     // command errors: the command aborts
-    ERR_DESC       = 4'd6,   // descriptor field check
-    ERR_FORMAT     = 4'd7,   // weight-format check
-    ERR_WR_BUS     = 4'd8,   // write SLVERR / DECERR
-    ERR_TIMEOUT    = 4'd9,   // read or write response watchdog
-    ERR_FIFO_CTRL  = 4'd10,  // parity on a control field of an internal FIFO
-    ERR_SW_ABORT   = 4'd11,  // software abort
+    ERR_DESC      = 4'd6,   // descriptor field check
+    ERR_FORMAT    = 4'd7,   // weight-format check
+    ERR_WR_BUS    = 4'd8,   // write SLVERR / DECERR
+    ERR_TIMEOUT   = 4'd9,   // read or write response watchdog
+    ERR_FIFO_CTRL = 4'd10,  // parity on a control field of an internal FIFO
+    ERR_SW_ABORT  = 4'd11,  // software abort
     // fatal: the block stops issuing until reset
-    ERR_DQ_PARITY  = 4'd12,  // descriptor queue parity
-    ERR_CTRL_PAR   = 4'd13,  // parity on other control state
-    ERR_HUNG       = 4'd14   // abort drain exceeded its limit
+    ERR_DQ_PARITY = 4'd12,  // descriptor queue parity
+    ERR_CTRL_PAR  = 4'd13,  // parity on other control state
+    ERR_HUNG      = 4'd14   // abort drain exceeded its limit
   } err_class_e;
 
   // Policy register bit per data-error class: 1 = abort the command instead of poisoning.
-  localparam int unsigned POL_RD_BUS    = 0;
-  localparam int unsigned POL_RPOISON   = 1;
-  localparam int unsigned POL_SPM_UE    = 2;
-  localparam int unsigned POL_ACC_UE    = 3;
+  localparam int unsigned POL_RD_BUS = 0;
+  localparam int unsigned POL_RPOISON = 1;
+  localparam int unsigned POL_SPM_UE = 2;
+  localparam int unsigned POL_ACC_UE = 3;
   localparam int unsigned POL_FIFO_DATA = 4;
-  localparam int unsigned POL_W         = 5;
+  localparam int unsigned POL_W = 5;
 
   typedef enum logic [3:0] {
     SRC_NONE  = 4'd0,
@@ -187,56 +187,56 @@ package ri_pkg;
   // Format-check identifiers, carried in err_info[3:0] for ERR_FORMAT.
   typedef enum logic [3:0] {
     FMT_NONE       = 4'd0,
-    FMT_POPCOUNT   = 4'd1,   // popcount(pattern) != count
-    FMT_ZERO_COUNT = 4'd2,   // count == 0 (all-zero tiles must be absent)
-    FMT_COL_RANGE  = 4'd3,   // column index >= KC
-    FMT_COL_ORDER  = 4'd4,   // column index not strictly increasing in the block row
-    FMT_PTR_ORDER  = 4'd5,   // block-row pointer decreasing
-    FMT_PTR_BOUND  = 4'd6,   // pointer beyond wt_tiles / wt_val_bytes
-    FMT_VAL_BYTES  = 4'd7,   // value bytes of a block row != pointer difference
-    FMT_POISON     = 4'd8    // a pointer, header or column index arrived poisoned
+    FMT_POPCOUNT   = 4'd1,  // popcount(pattern) != count
+    FMT_ZERO_COUNT = 4'd2,  // count == 0 (all-zero tiles must be absent)
+    FMT_COL_RANGE  = 4'd3,  // column index >= KC
+    FMT_COL_ORDER  = 4'd4,  // column index not strictly increasing in the block row
+    FMT_PTR_ORDER  = 4'd5,  // block-row pointer decreasing
+    FMT_PTR_BOUND  = 4'd6,  // pointer beyond wt_tiles / wt_val_bytes
+    FMT_VAL_BYTES  = 4'd7,  // value bytes of a block row != pointer difference
+    FMT_POISON     = 4'd8   // a pointer, header or column index arrived poisoned
   } fmt_check_e;
 
   // One error report from a unit. A unit raises valid for one cycle per error.
   typedef struct packed {
-    logic            valid;
-    logic [3:0]      cls;     // err_class_e
-    logic [3:0]      src;     // err_src_e
-    logic [AXI_AW-1:0] addr;  // faulting address (external or scratchpad byte address)
-    logic [31:0]     info;    // FORMAT: {block row[31:16], tile offset in row[15:4], check[3:0]}
-                              // ECC: {syndrome[15:8], sub-word[7:0]}
+    logic              valid;
+    logic [3:0]        cls;    // err_class_e
+    logic [3:0]        src;    // err_src_e
+    logic [AXI_AW-1:0] addr;   // faulting address (external or scratchpad byte address)
+    logic [31:0]       info;   // FORMAT: {block row[31:16], tile offset in row[15:4], check[3:0]}
+                               // ECC: {syndrome[15:8], sub-word[7:0]}
   } err_evt_t;
 
   // Error report inputs of the command processor and the register file, by unit.
-  localparam int unsigned ERRI_DMA  = 0;
-  localparam int unsigned ERRI_WSD  = 1;
-  localparam int unsigned ERRI_SPM  = 2;
-  localparam int unsigned ERRI_ACC  = 3;
-  localparam int unsigned ERRI_VPP  = 4;
+  localparam int unsigned ERRI_DMA = 0;
+  localparam int unsigned ERRI_WSD = 1;
+  localparam int unsigned ERRI_SPM = 2;
+  localparam int unsigned ERRI_ACC = 3;
+  localparam int unsigned ERRI_VPP = 4;
   localparam int unsigned ERRI_AWIN = 5;
   localparam int unsigned ERRI_BSCH = 6;
-  localparam int unsigned ERRI_CP   = 7;
-  localparam int unsigned ERR_IN    = 8;
+  localparam int unsigned ERRI_CP = 7;
+  localparam int unsigned ERR_IN = 8;
 
   // ---------------------------------------------------------------- AXI
   typedef enum logic [AXI_IDW-1:0] {
-    AXI_ID_FETCH = 4'd0,   // descriptor fetch (read)
-    AXI_ID_CPL   = 4'd1,   // completion record (write)
-    AXI_ID_LOAD0 = 4'd2,   // DMA load channel 0 (read)
-    AXI_ID_LOAD1 = 4'd3,   // DMA load channel 1 (read)
-    AXI_ID_STORE = 4'd4    // DMA store channel (write)
+    AXI_ID_FETCH = 4'd0,  // descriptor fetch (read)
+    AXI_ID_CPL   = 4'd1,  // completion record (write)
+    AXI_ID_LOAD0 = 4'd2,  // DMA load channel 0 (read)
+    AXI_ID_LOAD1 = 4'd3,  // DMA load channel 1 (read)
+    AXI_ID_STORE = 4'd4   // DMA store channel (write)
   } axi_id_e;
 
-  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
-  localparam logic [1:0] AXI_BURST_INCR  = 2'b01;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
 
   // ---------------------------------------------------------------- weight format
   typedef struct packed {
-    logic [15:0] count;     // [31:16] non-zeros in the tile
-    logic [15:0] pattern;   // [15:0]  element (r,c) is bit 15-(4r+c)
+    logic [15:0] count;    // [31:16] non-zeros in the tile
+    logic [15:0] pattern;  // [15:0]  element (r,c) is bit 15-(4r+c)
   } tile_hdr_t;
 
   typedef struct packed {
@@ -246,30 +246,30 @@ package ri_pkg;
 
   // Per-output-channel parameter record, 16 bytes, at param_base + 16 * channel.
   typedef struct packed {
-    logic [31:0] rsvd;      // bytes 15..12
-    logic [7:0]  clip_hi;   // byte 11: clipped-ReLU upper bound (INT8)
-    logic [7:0]  clip_lo;   // byte 10: clipped-ReLU lower bound (INT8)
-    logic [7:0]  out_zp;    // byte 9:  output zero point (INT8)
+    logic [31:0] rsvd;     // bytes 15..12
+    logic [7:0]  clip_hi;  // byte 11: clipped-ReLU upper bound (INT8)
+    logic [7:0]  clip_lo;  // byte 10: clipped-ReLU lower bound (INT8)
+    logic [7:0]  out_zp;   // byte 9:  output zero point (INT8)
     logic [1:0]  rsvd8;
-    logic [5:0]  shift;     // byte 8:  requantization right shift 0..63
-    logic [31:0] mult;      // bytes 7..4: requantization multiplier (signed)
-    logic [31:0] bias;      // bytes 3..0: INT32 bias, or FP32 bias in BF16 mode
+    logic [5:0]  shift;    // byte 8:  requantization right shift 0..63
+    logic [31:0] mult;     // bytes 7..4: requantization multiplier (signed)
+    logic [31:0] bias;     // bytes 3..0: INT32 bias, or FP32 bias in BF16 mode
   } ch_param_t;
   localparam int unsigned CH_PARAM_BYTES = 16;
 
   // ---------------------------------------------------------------- scratchpad ports
   // Requester port indices of ri_spm_top. The scrubber is internal to the scratchpad.
-  localparam int unsigned SPM_P_DMA_RD  = 0;  // DMA store reads the scratchpad
-  localparam int unsigned SPM_P_DMA_WR  = 1;  // DMA load writes the scratchpad
-  localparam int unsigned SPM_P_WMETA   = 2;  // weight pointers and headers
-  localparam int unsigned SPM_P_WVAL0   = 3;  // weight values (even fresh words), column idx
-  localparam int unsigned SPM_P_WVAL1   = 4;  // weight values (odd fresh words), column idx
-  localparam int unsigned SPM_P_WIN     = 5;  // activation window fill
-  localparam int unsigned SPM_P_VPP_RD  = 6;  // post-processor parameters, residual
-  localparam int unsigned SPM_P_VPP_WR  = 7;  // post-processor output writes
-  localparam int unsigned SPM_PORTS     = 8;  // external requester ports
-  localparam int unsigned SPM_REQS      = 9;  // requesters per bank arbiter (+ scrubber)
-  localparam int unsigned SPM_P_SCRUB   = 8;
+  localparam int unsigned SPM_P_DMA_RD = 0;  // DMA store reads the scratchpad
+  localparam int unsigned SPM_P_DMA_WR = 1;  // DMA load writes the scratchpad
+  localparam int unsigned SPM_P_WMETA = 2;  // weight pointers and headers
+  localparam int unsigned SPM_P_WVAL0 = 3;  // weight values (even fresh words), column idx
+  localparam int unsigned SPM_P_WVAL1 = 4;  // weight values (odd fresh words), column idx
+  localparam int unsigned SPM_P_WIN = 5;  // activation window fill
+  localparam int unsigned SPM_P_VPP_RD = 6;  // post-processor parameters, residual
+  localparam int unsigned SPM_P_VPP_WR = 7;  // post-processor output writes
+  localparam int unsigned SPM_PORTS = 8;  // external requester ports
+  localparam int unsigned SPM_REQS = 9;  // requesters per bank arbiter (+ scrubber)
+  localparam int unsigned SPM_P_SCRUB = 8;
 
   // ---------------------------------------------------------------- CSR <-> core
   // Register-file contents seen by the core domain (levels, stable between writes).
@@ -296,10 +296,10 @@ package ri_pkg;
 
   // One-cycle command pulses from the register file to the core.
   typedef struct packed {
-    logic resume;      // restart a queue stopped after an error
-    logic sw_abort;    // abort the running command
-    logic doorbell;    // ring_prod was written
-    logic err_clear;   // clear the first-error capture
+    logic resume;     // restart a queue stopped after an error
+    logic sw_abort;   // abort the running command
+    logic doorbell;   // ring_prod was written
+    logic err_clear;  // clear the first-error capture
   } csr_pulse_t;
 
   typedef enum logic [3:0] {
@@ -323,24 +323,24 @@ package ri_pkg;
 
   // One-cycle events to the register file.
   typedef struct packed {
-    logic done;        // a completion record with irq_en was written
-    logic cmd_err;     // a command completed with status ABORTED
-    logic fatal;       // fatal error
-    logic inj_done;    // an armed single injection was applied
+    logic done;      // a completion record with irq_en was written
+    logic cmd_err;   // a command completed with status ABORTED
+    logic fatal;     // fatal error
+    logic inj_done;  // an armed single injection was applied
   } cp_evt_t;
 
   // ---------------------------------------------------------------- DMA task
   typedef struct packed {
-    logic                dir;              // 0 load (ext->spm), 1 store (spm->ext)
-    logic [AXI_AW-1:0]   ext_addr;
-    logic [SPM_AW-1:0]   spm_addr;
-    logic [15:0]         row_bytes;
-    logic [15:0]         rows;
-    logic [15:0]         planes;
-    logic [31:0]         ext_row_stride;
-    logic [31:0]         ext_plane_stride;
-    logic [SPM_AW-1:0]   spm_row_stride;
-    logic [SPM_AW-1:0]   spm_plane_stride;
+    logic              dir;               // 0 load (ext->spm), 1 store (spm->ext)
+    logic [AXI_AW-1:0] ext_addr;
+    logic [SPM_AW-1:0] spm_addr;
+    logic [15:0]       row_bytes;
+    logic [15:0]       rows;
+    logic [15:0]       planes;
+    logic [31:0]       ext_row_stride;
+    logic [31:0]       ext_plane_stride;
+    logic [SPM_AW-1:0] spm_row_stride;
+    logic [SPM_AW-1:0] spm_plane_stride;
   } dma_task_t;
 
   typedef struct packed {
@@ -352,7 +352,7 @@ package ri_pkg;
   // ---------------------------------------------------------------- layer (CP -> units)
   // Decoded compute/pool descriptor plus derived sizes; stable while o_layer_valid.
   typedef struct packed {
-    logic [1:0]        mode;          // cmp_mode_e (compute) or POOL_* (pool)
+    logic [1:0]        mode;           // cmp_mode_e (compute) or POOL_* (pool)
     logic              is_pool;
     logic              dtype;
     logic              out_fmt;
@@ -369,7 +369,7 @@ package ri_pkg;
     logic [15:0]       in_h;
     logic [15:0]       in_w;
     logic [15:0]       in_c;
-    logic [15:0]       cp;            // in_c rounded up to a multiple of 4
+    logic [15:0]       cp;             // in_c rounded up to a multiple of 4
     logic [15:0]       in_pix_pitch;
     logic [SPM_AW-1:0] in_row_pitch;
     logic [SPM_AW-1:0] out_base;
@@ -378,40 +378,40 @@ package ri_pkg;
     logic [15:0]       out_c;
     logic [15:0]       out_pix_pitch;
     logic [SPM_AW-1:0] out_row_pitch;
-    logic [SPM_AW-1:0] wt_ptr_base;   // = wt_base
-    logic [SPM_AW-1:0] wt_hdr_base;   // = wt_base + 8 * (br_total + 1)
-    logic [SPM_AW-1:0] wt_col_base;   // = wt_hdr_base + 4 * wt_tiles
-    logic [SPM_AW-1:0] wt_val_base;   // = wt_col_base + 2 * wt_tiles rounded up to 4
+    logic [SPM_AW-1:0] wt_ptr_base;    // = wt_base
+    logic [SPM_AW-1:0] wt_hdr_base;    // = wt_base + 8 * (br_total + 1)
+    logic [SPM_AW-1:0] wt_col_base;    // = wt_hdr_base + 4 * wt_tiles
+    logic [SPM_AW-1:0] wt_val_base;    // = wt_col_base + 2 * wt_tiles rounded up to 4
     logic [19:0]       wt_tiles;
     logic [19:0]       wt_val_bytes;
-    logic [15:0]       br_total;      // block rows = ceil(M / 4)
-    logic [15:0]       kc_total;      // tile columns = kh * kw * cp / 4
+    logic [15:0]       br_total;       // block rows = ceil(M / 4)
+    logic [15:0]       kc_total;       // tile columns = kh * kw * cp / 4
     logic [SPM_AW-1:0] param_base;
     logic [SPM_AW-1:0] res_base;
   } layer_t;
 
   // Window fill command (CP -> activation window). One per (pixel group, K-slice).
   typedef struct packed {
-    logic        buf_id;     // window buffer to fill
-    logic [15:0] oy0;        // output row of the group's first pixel
-    logic [15:0] ox0;        // output column of the group's first pixel
-    logic [4:0]  npix;       // valid pixels in the group, 1..NUM_LANES
-    logic [2:0]  ky0;        // tap of the slice's first K element
+    logic        buf_id;  // window buffer to fill
+    logic [15:0] oy0;     // output row of the group's first pixel
+    logic [15:0] ox0;     // output column of the group's first pixel
+    logic [4:0]  npix;    // valid pixels in the group, 1..NUM_LANES
+    logic [2:0]  ky0;     // tap of the slice's first K element
     logic [2:0]  kx0;
-    logic [15:0] ci0;        // input channel of the slice's first K element
+    logic [15:0] ci0;     // input channel of the slice's first K element
   } win_fill_t;
 
   // Weight job (CP -> weight stream decoder). One per (pixel group, K-slice).
   typedef struct packed {
-    logic        pg_first;   // first K-slice of the pixel group: reload the cursors
-    logic        pg_last;    // last K-slice of the pixel group: bank complete after it
-    logic [15:0] kc0;        // first tile column of the K-slice
-    logic [15:0] br_base;    // absolute block row of pass entry 0
-    logic [7:0]  br_lo;      // first pass entry streamed (depthwise restricts the range)
-    logic [7:0]  br_hi;      // last pass entry streamed, inclusive
-    logic [7:0]  br_cnt;     // pass entries whose cursors are reloaded at pg_first, 1..
-    logic        buf_id;     // window buffer holding the K-slice
-    logic        bank;       // accumulator bank of the pixel group
+    logic        pg_first;  // first K-slice of the pixel group: reload the cursors
+    logic        pg_last;   // last K-slice of the pixel group: bank complete after it
+    logic [15:0] kc0;       // first tile column of the K-slice
+    logic [15:0] br_base;   // absolute block row of pass entry 0
+    logic [7:0]  br_lo;     // first pass entry streamed (depthwise restricts the range)
+    logic [7:0]  br_hi;     // last pass entry streamed, inclusive
+    logic [7:0]  br_cnt;    // pass entries whose cursors are reloaded at pg_first, 1..
+    logic        buf_id;    // window buffer holding the K-slice
+    logic        bank;      // accumulator bank of the pixel group
   } wsd_job_t;
 
   // Tile (weight stream decoder -> bitmap scheduler). Values are packed in bitmap order;
@@ -432,23 +432,23 @@ package ri_pkg;
 
   // Slot group side information (bitmap scheduler -> window, MAC, accumulator).
   typedef struct packed {
-    logic        buf_id;     // window buffer read at the select stage
-    logic        bank;       // accumulator bank
-    logic [7:0]  entry;      // accumulator entry (block row within the pass)
-    logic        job_last;   // last group of the job: release the window buffer
-    logic        pg_last;    // last group of the pixel group: bank complete
-    logic        dtype;
-    logic        marker;     // no valid slot: carries markers only
+    logic       buf_id;    // window buffer read at the select stage
+    logic       bank;      // accumulator bank
+    logic [7:0] entry;     // accumulator entry (block row within the pass)
+    logic       job_last;  // last group of the job: release the window buffer
+    logic       pg_last;   // last group of the pixel group: bank complete
+    logic       dtype;
+    logic       marker;    // no valid slot: carries markers only
   } grp_t;
 
   // Post-processor job (CP -> vector post-processor). One per (pass, pixel group).
   typedef struct packed {
-    logic        bank;       // accumulator bank to drain
-    logic [15:0] oy0;        // output row of the group's first pixel
-    logic [15:0] ox0;        // output column of the group's first pixel
-    logic [4:0]  npix;       // valid pixels, 1..NUM_LANES
-    logic [7:0]  nent;       // entries (block rows) of the pass, 1..
-    logic [15:0] ch0;        // first output channel of the pass
+    logic        bank;  // accumulator bank to drain
+    logic [15:0] oy0;   // output row of the group's first pixel
+    logic [15:0] ox0;   // output column of the group's first pixel
+    logic [4:0]  npix;  // valid pixels, 1..NUM_LANES
+    logic [7:0]  nent;  // entries (block rows) of the pass, 1..
+    logic [15:0] ch0;   // first output channel of the pass
   } vpp_job_t;
 
 endpackage

@@ -37,7 +37,7 @@ module ri_ras_top
     // asynchronously so that a reset pulse no APB clock edge sees is still caught.
     input  logic                    i_rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                    i_test_en,  // scan: bypass the reset synchronizers
+    input  logic                    i_test_en,       // scan: bypass the reset synchronizers
     output csr_t                    o_csr,
     output csr_pulse_t              o_csr_pulse,
     input  cp_sts_t                 i_cp_sts,

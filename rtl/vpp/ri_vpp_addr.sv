@@ -11,54 +11,54 @@ module ri_vpp_addr
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned L  = CFG.NUM_LANES,
-  localparam int unsigned PW = clog2(CFG.NUM_LANES + 1)
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned L = CFG.NUM_LANES,
+    localparam int unsigned PW = clog2(CFG.NUM_LANES + 1)
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
-  input  logic                        i_flush,
-  input  logic                        i_start,
-  input  logic [SPM_AW-1:0]           i_out_base,
-  input  logic [15:0]                 i_out_w,
-  input  logic [SPM_AW-1:0]           i_row_pitch,
-  input  logic [15:0]                 i_pix_pitch,
-  input  logic [15:0]                 i_oy0,
-  input  logic [15:0]                 i_ox0,
-  input  logic [15:0]                 i_ch0,
-  output logic                        o_done,
-  output logic [L-1:0][SPM_AW-1:0]    o_pix_addr
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_flush,
+    input  logic                          i_start,
+    input  logic [SPM_AW-1:0]             i_out_base,
+    input  logic [      15:0]             i_out_w,
+    input  logic [SPM_AW-1:0]             i_row_pitch,
+    input  logic [      15:0]             i_pix_pitch,
+    input  logic [      15:0]             i_oy0,
+    input  logic [      15:0]             i_ox0,
+    input  logic [      15:0]             i_ch0,
+    output logic                          o_done,
+    output logic [     L-1:0][SPM_AW-1:0] o_pix_addr
 );
 
   typedef enum logic [1:0] {
-    A_IDLE = 2'd0,   // addresses valid (or none computed yet)
-    A_MUL  = 2'd1,   // products registered
-    A_BASE = 2'd2,   // first address being formed
-    A_STEP = 2'd3    // one pixel per cycle
+    A_IDLE = 2'd0,  // addresses valid (or none computed yet)
+    A_MUL  = 2'd1,  // products registered
+    A_BASE = 2'd2,  // first address being formed
+    A_STEP = 2'd3   // one pixel per cycle
   } a_state_e;
 
-  a_state_e          state_r;
-  a_state_e          state_nxt;
-  logic [PW-1:0]     pix_r;        // pixel being written
-  logic [15:0]       ox_r;         // its output column
-  logic [SPM_AW-1:0] row_base_r;   // out_base + oy * out_row_pitch + ch0 of its row
-  logic [SPM_AW-1:0] addr_r;       // its address
-  logic [SPM_AW-1:0] mul_row_r;    // oy0 * out_row_pitch (low bits)
-  logic [SPM_AW-1:0] mul_pix_r;    // ox0 * out_pix_pitch (low bits)
-  logic [15:0]       ox0_r;        // job fields, held after the job handshake
-  logic [15:0]       ch0_r;
-  logic              done_r;
-  logic              wrap;
+  a_state_e              state_r;
+  a_state_e              state_nxt;
+  logic     [    PW-1:0] pix_r;  // pixel being written
+  logic     [      15:0] ox_r;  // its output column
+  logic     [SPM_AW-1:0] row_base_r;  // out_base + oy * out_row_pitch + ch0 of its row
+  logic     [SPM_AW-1:0] addr_r;  // its address
+  logic     [SPM_AW-1:0] mul_row_r;  // oy0 * out_row_pitch (low bits)
+  logic     [SPM_AW-1:0] mul_pix_r;  // ox0 * out_pix_pitch (low bits)
+  logic     [      15:0] ox0_r;  // job fields, held after the job handshake
+  logic     [      15:0] ch0_r;
+  logic                  done_r;
+  logic                  wrap;
 
   assign wrap = (ox_r + 16'd1 == i_out_w);
 
   always_comb begin
     state_nxt = state_r;
     unique case (state_r)
-      A_IDLE: if (i_start) state_nxt = A_MUL;
-      A_MUL:  state_nxt = A_BASE;
-      A_BASE: state_nxt = A_STEP;
-      A_STEP: if (32'(pix_r) == L - 1) state_nxt = A_IDLE;
+      A_IDLE:  if (i_start) state_nxt = A_MUL;
+      A_MUL:   state_nxt = A_BASE;
+      A_BASE:  state_nxt = A_STEP;
+      A_STEP:  if (32'(pix_r) == L - 1) state_nxt = A_IDLE;
       default: state_nxt = A_IDLE;
     endcase
   end
@@ -102,15 +102,15 @@ module ri_vpp_addr
       row_base_r <= i_out_base + mul_row_r + SPM_AW'(ch0_r);
       ox_r       <= ox0_r;
     end else if (state_r == A_BASE) begin
-      addr_r     <= row_base_r + mul_pix_r;
+      addr_r <= row_base_r + mul_pix_r;
     end else if (state_r == A_STEP) begin
       if (wrap) begin
         ox_r       <= '0;
         row_base_r <= row_base_r + i_row_pitch;
         addr_r     <= row_base_r + i_row_pitch;
       end else begin
-        ox_r       <= ox_r + 16'd1;
-        addr_r     <= addr_r + SPM_AW'(i_pix_pitch);
+        ox_r   <= ox_r + 16'd1;
+        addr_r <= addr_r + SPM_AW'(i_pix_pitch);
       end
     end
   end
@@ -126,9 +126,9 @@ module ri_vpp_addr
   assign o_done = done_r;
 
 `ifndef SYNTHESIS
-  a_start_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> (state_r == A_IDLE))
-    else $error("ri_vpp_addr: start while addresses are being computed");
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == A_IDLE))
+  else $error("ri_vpp_addr: start while addresses are being computed");
 `endif
 
 endmodule

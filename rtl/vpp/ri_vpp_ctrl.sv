@@ -14,63 +14,63 @@ module ri_vpp_ctrl
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned L   = CFG.NUM_LANES,
-  localparam int unsigned R   = ACC_ROWS,
-  localparam int unsigned EW  = acc_entry_w(CFG),
-  localparam int unsigned NBY = CFG.WORD_BITS / 8
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned L = CFG.NUM_LANES,
+    localparam int unsigned R = ACC_ROWS,
+    localparam int unsigned EW = acc_entry_w(CFG),
+    localparam int unsigned NBY = CFG.WORD_BITS / 8
 ) (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
-  input  logic                            i_flush,
-  // layer fields
-  input  logic [15:0]                     i_out_c,
-  input  logic [SPM_AW-1:0]               i_param_base,
-  input  logic [1:0]                      i_act,
-  // jobs
-  input  logic                            i_job_valid,
-  output logic                            o_job_ready,
-  /* verilator lint_off UNUSEDSIGNAL */ // oy0 and ox0 are used by ri_vpp_addr
-  input  vpp_job_t                        i_job,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                            o_job_done,
-  // accumulator banks and drain port
-  input  logic [1:0]                      i_bank_full,
-  output logic                            o_bank_release,
-  output logic                            o_bank_release_id,
-  output logic                            o_drain_valid,
-  output logic                            o_drain_bank,
-  output logic [EW-1:0]                   o_drain_entry,
-  input  logic                            i_drain_valid,
-  input  logic [R-1:0][L-1:0][31:0]       i_drain_data,
-  input  logic [R-1:0][L-1:0]             i_drain_poison,
-  // parameter prefetch
-  output logic                            o_prm_start,
-  output logic [SPM_AW-1:0]               o_prm_base,
-  output logic [9:0]                      o_prm_nrec,
-  input  logic                            i_rec_valid,
-  input  ch_param_t                       i_rec,
-  input  logic                            i_rec_poison,
-  output logic                            o_rec_pop,
-  input  logic                            i_prm_busy,
-  // pixel addresses
-  output logic                            o_addr_start,
-  input  logic                            i_addr_done,
-  input  logic [L-1:0][SPM_AW-1:0]        i_pix_addr,
-  // row issue to the lane pipeline
-  output logic                            o_row_valid,
-  output logic                            o_row_first,
-  output logic                            o_row_last,
-  output logic [L-1:0]                    o_lane_mask,
-  output logic [L-1:0]                    o_comp_mask,
-  output logic [1:0]                      o_act,
-  output ch_param_t                       o_param,
-  output logic [L-1:0][31:0]              o_acc,
-  output logic [L-1:0]                    o_poison,
-  // transpose-buffer credits and back-end status
-  input  logic [L-1:0]                    i_credit_ret,
-  input  logic                            i_be_busy,
-  output logic                            o_busy
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_flush,
+    // layer fields
+    input  logic      [      15:0]                   i_out_c,
+    input  logic      [SPM_AW-1:0]                   i_param_base,
+    input  logic      [       1:0]                   i_act,
+    // jobs
+    input  logic                                     i_job_valid,
+    output logic                                     o_job_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // oy0 and ox0 are used by ri_vpp_addr
+    input  vpp_job_t                                 i_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                     o_job_done,
+    // accumulator banks and drain port
+    input  logic      [       1:0]                   i_bank_full,
+    output logic                                     o_bank_release,
+    output logic                                     o_bank_release_id,
+    output logic                                     o_drain_valid,
+    output logic                                     o_drain_bank,
+    output logic      [    EW-1:0]                   o_drain_entry,
+    input  logic                                     i_drain_valid,
+    input  logic      [     R-1:0][     L-1:0][31:0] i_drain_data,
+    input  logic      [     R-1:0][     L-1:0]       i_drain_poison,
+    // parameter prefetch
+    output logic                                     o_prm_start,
+    output logic      [SPM_AW-1:0]                   o_prm_base,
+    output logic      [       9:0]                   o_prm_nrec,
+    input  logic                                     i_rec_valid,
+    input  ch_param_t                                i_rec,
+    input  logic                                     i_rec_poison,
+    output logic                                     o_rec_pop,
+    input  logic                                     i_prm_busy,
+    // pixel addresses
+    output logic                                     o_addr_start,
+    input  logic                                     i_addr_done,
+    input  logic      [     L-1:0][SPM_AW-1:0]       i_pix_addr,
+    // row issue to the lane pipeline
+    output logic                                     o_row_valid,
+    output logic                                     o_row_first,
+    output logic                                     o_row_last,
+    output logic      [     L-1:0]                   o_lane_mask,
+    output logic      [     L-1:0]                   o_comp_mask,
+    output logic      [       1:0]                   o_act,
+    output ch_param_t                                o_param,
+    output logic      [     L-1:0][      31:0]       o_acc,
+    output logic      [     L-1:0]                   o_poison,
+    // transpose-buffer credits and back-end status
+    input  logic      [     L-1:0]                   i_credit_ret,
+    input  logic                                     i_be_busy,
+    output logic                                     o_busy
 );
 
   localparam int unsigned LB = $clog2(NBY);
@@ -81,14 +81,14 @@ module ri_vpp_ctrl
     S_FINISH = 2'd2    // all rows issued, waiting for the last write
   } state_e;
 
-  state_e    state_r;
-  state_e    state_nxt;
-  logic      job_bank_r;     // fields of the job being processed
-  logic [4:0] job_npix_r;
-  logic [7:0] job_nent_r;
-  logic      job_acc;
-  logic      last_issue;     // the last row of the last entry is issued this cycle
-  logic      done_nxt;
+  state_e       state_r;
+  state_e       state_nxt;
+  logic         job_bank_r;  // fields of the job being processed
+  logic   [4:0] job_npix_r;
+  logic   [7:0] job_nent_r;
+  logic         job_acc;
+  logic         last_issue;  // the last row of the last entry is issued this cycle
+  logic         done_nxt;
 
   assign o_job_ready = (state_r == S_IDLE) && !i_prm_busy;
   assign job_acc     = i_job_valid && o_job_ready;
@@ -98,13 +98,14 @@ module ri_vpp_ctrl
     state_nxt = state_r;
     done_nxt  = 1'b0;
     unique case (state_r)
-      S_IDLE:   if (job_acc) state_nxt = S_RUN;
-      S_RUN:    if (last_issue) state_nxt = S_FINISH;
-      S_FINISH: if (!i_be_busy) begin
+      S_IDLE:  if (job_acc) state_nxt = S_RUN;
+      S_RUN:   if (last_issue) state_nxt = S_FINISH;
+      S_FINISH:
+      if (!i_be_busy) begin
         state_nxt = S_IDLE;
         done_nxt  = 1'b1;
       end
-      default:  state_nxt = S_IDLE;
+      default: state_nxt = S_IDLE;
     endcase
   end
 
@@ -133,15 +134,14 @@ module ri_vpp_ctrl
 
   // Parameter records of the job: channels ch0 .. min(ch0 + 4 * nent, out_c) - 1.
   logic [16:0] ch_end;
-  logic [9:0]  nrec;
-  logic [15:0] ch_last_r;   // last channel of the job
+  logic [ 9:0] nrec;
+  logic [15:0] ch_last_r;  // last channel of the job
 
-  assign ch_end     = 17'(i_job.ch0) + 17'({i_job.nent, 2'b00});
-  assign nrec       = (ch_end > 17'(i_out_c)) ? 10'(i_out_c - i_job.ch0)
-                                              : 10'({i_job.nent, 2'b00});
-  assign o_prm_start  = job_acc;
-  assign o_prm_base   = i_param_base + SPM_AW'({i_job.ch0, 4'h0});
-  assign o_prm_nrec   = nrec;
+  assign ch_end = 17'(i_job.ch0) + 17'({i_job.nent, 2'b00});
+  assign nrec = (ch_end > 17'(i_out_c)) ? 10'(i_out_c - i_job.ch0) : 10'({i_job.nent, 2'b00});
+  assign o_prm_start = job_acc;
+  assign o_prm_base = i_param_base + SPM_AW'({i_job.ch0, 4'h0});
+  assign o_prm_nrec = nrec;
   assign o_addr_start = job_acc;
 
   always_ff @(posedge i_clk) begin
@@ -151,20 +151,20 @@ module ri_vpp_ctrl
   end
 
   // ------------------------------------------------------------ drain requests
-  logic [8:0] req_e_r;          // next entry to request
-  logic [1:0] inflight_r;       // drain requests without response
-  logic [1:0] eb_cnt_r;         // entries held in the buffer
-  logic       eb_wr_r;          // buffer slot of the next response
-  logic       eb_rd_r;          // buffer slot being issued
-  logic       entry_done;       // the current entry's last row is issued
+  logic [8:0] req_e_r;  // next entry to request
+  logic [1:0] inflight_r;  // drain requests without response
+  logic [1:0] eb_cnt_r;  // entries held in the buffer
+  logic       eb_wr_r;  // buffer slot of the next response
+  logic       eb_rd_r;  // buffer slot being issued
+  logic       entry_done;  // the current entry's last row is issued
   logic       drn_rsp;
 
   assign o_drain_valid = (state_r == S_RUN) && i_bank_full[job_bank_r]
                       && (req_e_r < 9'(job_nent_r))
                       && ((32'(inflight_r) + 32'(eb_cnt_r)) < 2);
-  assign o_drain_bank  = job_bank_r;
+  assign o_drain_bank = job_bank_r;
   assign o_drain_entry = EW'(req_e_r);
-  assign drn_rsp       = i_drain_valid && (state_r == S_RUN) && !i_flush;
+  assign drn_rsp = i_drain_valid && (state_r == S_RUN) && !i_flush;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -206,18 +206,18 @@ module ri_vpp_ctrl
   end
 
   // ------------------------------------------------------------ row issue
-  logic [1:0]           row_r;        // row within the entry
-  logic [7:0]           ent_r;        // entry being issued
-  logic [15:0]          m_r;          // channel of the row
-  logic                 first_r;      // no valid row of the job issued yet
+  logic [  1:0]         row_r;  // row within the entry
+  logic [  7:0]         ent_r;  // entry being issued
+  logic [ 15:0]         m_r;  // channel of the row
+  logic                 first_r;  // no valid row of the job issued yet
   logic                 lanes_rdy_r;  // byte lanes loaded from the pixel addresses
-  logic [L-1:0][LB-1:0] iss_lane_r;   // byte lane each pixel's next byte lands in
-  logic [L-1:0]         credit_r;     // pixel's pending word register is free
+  logic [L-1:0][LB-1:0] iss_lane_r;  // byte lane each pixel's next byte lands in
+  logic [L-1:0]         credit_r;  // pixel's pending word register is free
   logic [L-1:0]         lane_mask;
   logic [L-1:0]         comp;
-  logic                 row_ok;       // channel exists (m < out_c)
+  logic                 row_ok;  // channel exists (m < out_c)
   logic                 row_last;
-  logic                 issue;        // a row or a bubble leaves the buffer this cycle
+  logic                 issue;  // a row or a bubble leaves the buffer this cycle
 
   assign row_ok   = (m_r < i_out_c);
   assign row_last = (m_r == ch_last_r);
@@ -313,7 +313,7 @@ module ri_vpp_ctrl
   assign o_bank_release    = rel_r;
   assign o_bank_release_id = job_bank_r;
 
-  assign o_busy = (state_r != S_IDLE) || (inflight_r != '0);
+  assign o_busy            = (state_r != S_IDLE) || (inflight_r != '0);
 
   // ------------------------------------------------------------ parameter checks
   if (acc_entries(CFG) > 256) begin : g_bad_entries
@@ -321,29 +321,40 @@ module ri_vpp_ctrl
   end
 
 `ifndef SYNTHESIS
-  a_job_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_job_valid && !o_job_ready) |=> i_job_valid)
-    else $error("ri_vpp_ctrl: job withdrawn before it was accepted");
-  a_job_fields : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    job_acc |-> (i_job.nent != '0 && 32'(i_job.nent) <= acc_entries(CFG)
-                 && i_job.npix != '0 && 32'(i_job.npix) <= L && i_job.ch0 < i_out_c))
-    else $error("ri_vpp_ctrl: job fields out of range");
-  a_drain_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("ri_vpp_ctrl: job withdrawn before it was accepted");
+  a_job_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_acc |-> (i_job.nent != '0 && 32'(i_job.nent) <= acc_entries(
+      CFG
+  ) && i_job.npix != '0 && 32'(i_job.npix) <= L && i_job.ch0 < i_out_c))
+  else $error("ri_vpp_ctrl: job fields out of range");
+  a_drain_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_drain_valid |-> i_bank_full[o_drain_bank])
-    else $error("ri_vpp_ctrl: drain of a bank that is not full");
-  a_release_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("ri_vpp_ctrl: drain of a bank that is not full");
+  a_release_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_bank_release |-> i_bank_full[o_bank_release_id])
-    else $error("ri_vpp_ctrl: release of a bank that is not full");
-  a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("ri_vpp_ctrl: release of a bank that is not full");
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     drn_rsp |-> (inflight_r != '0 && eb_cnt_r < 2))
-    else $error("ri_vpp_ctrl: drain response without a request or buffer room");
-  a_drain_lat : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_drain_valid |-> ##ACC_DRAIN_LAT (i_drain_valid || $past(i_flush, 1)
-                                       || $past(i_flush, 2)))
-    else $error("ri_vpp_ctrl: drain response not ACC_DRAIN_LAT cycles after its request");
-  a_credit_ret : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+  else $error("ri_vpp_ctrl: drain response without a request or buffer room");
+  a_drain_lat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_drain_valid |-> ##ACC_DRAIN_LAT (i_drain_valid || $past(
+      i_flush, 1
+  ) || $past(
+      i_flush, 2
+  )))
+  else $error("ri_vpp_ctrl: drain response not ACC_DRAIN_LAT cycles after its request");
+  a_credit_ret :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_credit_ret & credit_r) == '0)
-    else $error("ri_vpp_ctrl: credit returned for a pixel that holds its credit");
+  else $error("ri_vpp_ctrl: credit returned for a pixel that holds its credit");
 `endif
 
 endmodule

@@ -15,31 +15,31 @@ module ri_vpp_lane
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  localparam int unsigned NST = 8
+    localparam int unsigned NST = 8
 ) (
-  input  logic                 i_clk,
-  input  logic [NST-1:0]       i_vld,       // [k-1]: stage k loads
-  // stage 0
-  input  logic [31:0]          i_acc,
-  input  logic                 i_poison,
-  input  logic [31:0]          i_bias,
-  // stage 1
-  input  logic [31:0]          i_mult,
-  // stage 4
-  input  logic [5:0]           i_shift,
-  // stage 5
-  input  logic [7:0]           i_zp5,
-  // stage 7
-  input  logic [1:0]           i_act,
-  input  logic [7:0]           i_zp7,
-  input  logic [7:0]           i_clip_lo,
-  input  logic [7:0]           i_clip_hi,
-  // stage 8
-  output logic [7:0]           o_y,
-  output logic                 o_poison
+    input  logic           i_clk,
+    input  logic [NST-1:0] i_vld,      // [k-1]: stage k loads
+    // stage 0
+    input  logic [   31:0] i_acc,
+    input  logic           i_poison,
+    input  logic [   31:0] i_bias,
+    // stage 1
+    input  logic [   31:0] i_mult,
+    // stage 4
+    input  logic [    5:0] i_shift,
+    // stage 5
+    input  logic [    7:0] i_zp5,
+    // stage 7
+    input  logic [    1:0] i_act,
+    input  logic [    7:0] i_zp7,
+    input  logic [    7:0] i_clip_lo,
+    input  logic [    7:0] i_clip_hi,
+    // stage 8
+    output logic [    7:0] o_y,
+    output logic           o_poison
 );
 
-  localparam int unsigned SAT_W = 12;   // width q is saturated to before rounding
+  localparam int unsigned SAT_W = 12;  // width q is saturated to before rounding
 
   logic [NST:1] pois_r;
 
@@ -63,10 +63,10 @@ module ri_vpp_lane
   logic signed [16:0] a_lo;
   logic signed [16:0] m_hi;
   logic signed [16:0] m_lo;
-  logic        [31:0] p_ll_r;   // a_lo * m_lo, an unsigned 32-bit value
-  logic signed [33:0] p_lh_r;   // a_lo * m_hi
-  logic signed [33:0] p_hl_r;   // a_hi * m_lo
-  logic signed [31:0] p_hh_r;   // a_hi * m_hi, within 32 signed bits
+  logic        [31:0] p_ll_r;  // a_lo * m_lo, an unsigned 32-bit value
+  logic signed [33:0] p_lh_r;  // a_lo * m_hi
+  logic signed [33:0] p_hl_r;  // a_hi * m_lo
+  logic signed [31:0] p_hh_r;  // a_hi * m_hi, within 32 signed bits
 
   assign a_hi = {a_r[31], a_r[31:16]};
   assign a_lo = {1'b0, a_r[15:0]};
@@ -122,14 +122,14 @@ module ri_vpp_lane
   always_ff @(posedge i_clk) begin
     if (i_vld[4]) begin
       q_r    <= t_r >>> i_shift;
-      rbit_r <= (i_shift != 6'd0) && t_r[i_shift - 6'd1];
+      rbit_r <= (i_shift != 6'd0) && t_r[i_shift-6'd1];
     end
   end
 
   // ------------------------------------------------------------ st6: round, zero point, clamp
   logic signed [SAT_W-1:0] q_sat;
   logic signed [SAT_W+1:0] y_wide;
-  logic        [7:0]       y6_r;
+  logic        [      7:0] y6_r;
 
   always_comb begin
     if (q_r > 64'(2 ** (SAT_W - 1) - 1)) begin
@@ -165,7 +165,7 @@ module ri_vpp_lane
   // ------------------------------------------------------------ st8: activation
   logic signed [7:0] y7;
   logic signed [7:0] y_act;
-  logic [7:0]        y8_r;
+  logic        [7:0] y8_r;
 
   assign y7 = $signed(y7_r);
 
@@ -176,7 +176,7 @@ module ri_vpp_lane
         y_act = (y7 < $signed(i_clip_lo)) ? $signed(i_clip_lo) : y7;
         y_act = (y_act > $signed(i_clip_hi)) ? $signed(i_clip_hi) : y_act;
       end
-      default:  y_act = y7;   // ACT_NONE; ACT_PWL is rejected this release
+      default:  y_act = y7;  // ACT_NONE; ACT_PWL is rejected this release
     endcase
   end
 

@@ -13,57 +13,57 @@ module ri_vpp_param
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned WB   = CFG.WORD_BITS,
-  localparam int unsigned NBY  = WB / 8,
-  localparam int unsigned NSUB = WB / SUB_BITS,
-  localparam int unsigned WA   = spm_waddr_w(CFG)
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned WB = CFG.WORD_BITS,
+    localparam int unsigned NBY = WB / 8,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned WA = spm_waddr_w(CFG)
 ) (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  logic                   i_flush,
-  // job
-  input  logic                   i_start,     // one-cycle start of a job's records
-  input  logic [SPM_AW-1:0]      i_base,      // byte address of the first record
-  input  logic [9:0]             i_nrec,      // records of the job, 1..pass_channels
-  // scratchpad read port
-  output logic                   o_rd_valid,
-  input  logic                   i_rd_ready,
-  output logic [WA-1:0]          o_rd_addr,
-  input  logic                   i_rd_rsp_valid,
-  input  logic [WB-1:0]          i_rd_rsp_data,
-  input  logic [NSUB-1:0]        i_rd_rsp_poison,
-  // records
-  output logic                   o_rec_valid,
-  output ch_param_t              o_rec,
-  output logic                   o_rec_poison,
-  input  logic                   i_rec_pop,
-  output logic                   o_busy
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_flush,
+    // job
+    input  logic                   i_start,          // one-cycle start of a job's records
+    input  logic      [SPM_AW-1:0] i_base,           // byte address of the first record
+    input  logic      [       9:0] i_nrec,           // records of the job, 1..pass_channels
+    // scratchpad read port
+    output logic                   o_rd_valid,
+    input  logic                   i_rd_ready,
+    output logic      [    WA-1:0] o_rd_addr,
+    input  logic                   i_rd_rsp_valid,
+    input  logic      [    WB-1:0] i_rd_rsp_data,
+    input  logic      [  NSUB-1:0] i_rd_rsp_poison,
+    // records
+    output logic                   o_rec_valid,
+    output ch_param_t              o_rec,
+    output logic                   o_rec_poison,
+    input  logic                   i_rec_pop,
+    output logic                   o_busy
 );
 
-  localparam int unsigned LB     = $clog2(NBY);          // byte-in-word bits
-  localparam int unsigned DEPTH  = 4;                    // response FIFO words
-  localparam int unsigned CNT_W  = $clog2(DEPTH + 1);
-  localparam int unsigned RPW    = (WB >= 128) ? WB / 128 : 1;   // records per word
+  localparam int unsigned LB = $clog2(NBY);  // byte-in-word bits
+  localparam int unsigned DEPTH = 4;  // response FIFO words
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned RPW = (WB >= 128) ? WB / 128 : 1;  // records per word
   localparam int unsigned SLOT_W = (RPW > 1) ? $clog2(RPW) : 1;
-  localparam int unsigned FW     = WB + NSUB;
+  localparam int unsigned FW = WB + NSUB;
 
   // ------------------------------------------------------------ read issue
-  logic [WA-1:0]     raddr_r;      // next word to read
-  logic [10:0]       rwords_r;     // words still to read
-  logic [CNT_W-1:0]  inflight_r;   // reads accepted, response not yet arrived
-  logic [CNT_W-1:0]  discard_r;    // in-flight responses to drop after a flush
-  logic [CNT_W-1:0]  fifo_cnt;
+  logic [    WA-1:0] raddr_r;  // next word to read
+  logic [      10:0] rwords_r;  // words still to read
+  logic [ CNT_W-1:0] inflight_r;  // reads accepted, response not yet arrived
+  logic [ CNT_W-1:0] discard_r;  // in-flight responses to drop after a flush
+  logic [ CNT_W-1:0] fifo_cnt;
   logic              rd_acc;
   logic              rsp_keep;
-  /* verilator lint_off UNUSEDSIGNAL */ // only its word-address bits are used
+  /* verilator lint_off UNUSEDSIGNAL */  // only its word-address bits are used
   logic [SPM_AW-1:0] last_byte;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [10:0]       nwords;
+  logic [      10:0] nwords;
 
   // Words spanned: from the first record's word to the last record's last byte.
-  assign last_byte = i_base + SPM_AW'({i_nrec, 4'h0}) - SPM_AW'(1);
-  assign nwords    = 11'(last_byte[SPM_AW-1:LB]) - 11'(i_base[SPM_AW-1:LB]) + 11'd1;
+  assign last_byte  = i_base + SPM_AW'({i_nrec, 4'h0}) - SPM_AW'(1);
+  assign nwords     = 11'(last_byte[SPM_AW-1:LB]) - 11'(i_base[SPM_AW-1:LB]) + 11'd1;
 
   assign o_rd_valid = (rwords_r != '0) && ((32'(inflight_r) + 32'(fifo_cnt)) < DEPTH);
   assign o_rd_addr  = raddr_r;
@@ -109,25 +109,25 @@ module ri_vpp_param
   logic          fifo_perr;
 
   ri_fifo #(
-    .WIDTH  (FW),
-    .DEPTH  (DEPTH),
-    .PARITY (1'b0)
+      .WIDTH (FW),
+      .DEPTH (DEPTH),
+      .PARITY(1'b0)
   ) u_fifo (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (i_flush),
-    .i_push_valid (rsp_keep),
-    .o_push_ready (fifo_push_ready),
-    .i_push_data  ({i_rd_rsp_poison, i_rd_rsp_data}),
-    .o_pop_valid  (fifo_valid),
-    .i_pop_ready  (fifo_pop),
-    .o_pop_data   (fifo_data),
-    .o_count      (fifo_cnt),
-    .o_parity_err (fifo_perr)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(rsp_keep),
+      .o_push_ready(fifo_push_ready),
+      .i_push_data ({i_rd_rsp_poison, i_rd_rsp_data}),
+      .o_pop_valid (fifo_valid),
+      .i_pop_ready (fifo_pop),
+      .o_pop_data  (fifo_data),
+      .o_count     (fifo_cnt),
+      .o_parity_err(fifo_perr)
   );
 
   // ------------------------------------------------------------ record extraction
-  logic [9:0] rrec_r;    // records still to present
+  logic [9:0] rrec_r;  // records still to present
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -144,7 +144,7 @@ module ri_vpp_param
   if (WB >= 128) begin : g_wide
     // Slot of the next record inside the head word.
     logic [SLOT_W-1:0] slot_r;
-    logic [127:0]      rec_bits;
+    logic [     127:0] rec_bits;
     logic              rec_pois;
     logic              rec_last;
 
@@ -152,11 +152,11 @@ module ri_vpp_param
 
     always_comb begin
       rec_bits = fifo_data[127:0];
-      rec_pois = |fifo_data[WB +: 2];
+      rec_pois = |fifo_data[WB+:2];
       for (int unsigned s = 0; s < RPW; s++) begin
         if (32'(slot_r) == s) begin
-          rec_bits = fifo_data[128*s +: 128];
-          rec_pois = |fifo_data[WB + 2*s +: 2];
+          rec_bits = fifo_data[128*s+:128];
+          rec_pois = |fifo_data[WB+2*s+:2];
         end
       end
     end
@@ -204,11 +204,10 @@ module ri_vpp_param
       end
     end
 
-    assign o_rec_valid  = fifo_valid && have_low_r && (rrec_r != '0);
-    assign o_rec        = ch_param_t'({fifo_data[63:0], low_r});
+    assign o_rec_valid = fifo_valid && have_low_r && (rrec_r != '0);
+    assign o_rec = ch_param_t'({fifo_data[63:0], low_r});
     assign o_rec_poison = fifo_data[WB] | low_pois_r;
-    assign fifo_pop     = (fifo_valid && !have_low_r && (rrec_r != '0))
-                       || (o_rec_valid && i_rec_pop);
+    assign fifo_pop = (fifo_valid && !have_low_r && (rrec_r != '0)) || (o_rec_valid && i_rec_pop);
   end
 
   assign o_busy = (rwords_r != '0) || (inflight_r != '0) || fifo_valid;
@@ -219,23 +218,29 @@ module ri_vpp_param
   end
 
 `ifndef SYNTHESIS
-  a_rd_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(o_rd_addr)))
-    else $error("ri_vpp_param: read request changed before it was accepted");
-  a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_keep |-> fifo_push_ready)
-    else $error("ri_vpp_param: response arrived without FIFO room");
-  a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_rsp_valid |-> (inflight_r != '0))
-    else $error("ri_vpp_param: read response without a request");
-  a_no_parity : assert property (@(posedge i_clk) disable iff (!i_rst_n) !fifo_perr)
-    else $error("ri_vpp_param: parity error from a FIFO built without parity");
-  a_start_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
+      o_rd_addr
+  )))
+  else $error("ri_vpp_param: read request changed before it was accepted");
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_keep |-> fifo_push_ready)
+  else $error("ri_vpp_param: response arrived without FIFO room");
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> (inflight_r != '0))
+  else $error("ri_vpp_param: read response without a request");
+  a_no_parity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fifo_perr)
+  else $error("ri_vpp_param: parity error from a FIFO built without parity");
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> (rwords_r == '0 && rrec_r == '0))
-    else $error("ri_vpp_param: job started while records are pending");
-  a_base_align : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("ri_vpp_param: job started while records are pending");
+  a_base_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> (i_base[3:0] == 4'h0 && i_nrec != '0))
-    else $error("ri_vpp_param: parameter records must be 16-byte aligned and non-empty");
+  else $error("ri_vpp_param: parameter records must be 16-byte aligned and non-empty");
 `endif
 
 endmodule

@@ -8,50 +8,50 @@ module ri_vpp_pipe
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned L   = CFG.NUM_LANES,
-  localparam int unsigned NST = 8
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned L = CFG.NUM_LANES,
+    localparam int unsigned NST = 8
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic                  i_flush,
-  // row entering (stage 0)
-  input  logic                  i_valid,
-  input  logic                  i_first,      // first row of the job
-  input  logic                  i_last,       // last row of the job
-  input  logic [L-1:0]          i_lane_mask,  // lanes holding a pixel of the job
-  input  logic [L-1:0]          i_comp_mask,  // lanes whose output word completes
-  input  logic [1:0]            i_act,
-  input  ch_param_t             i_param,
-  input  logic [L-1:0][31:0]    i_acc,
-  input  logic [L-1:0]          i_poison,
-  // row leaving (stage NST)
-  output logic                  o_valid,
-  output logic                  o_first,
-  output logic                  o_last,
-  output logic [L-1:0]          o_lane_mask,
-  output logic [L-1:0]          o_comp_mask,
-  output logic [L-1:0][7:0]     o_y,
-  output logic [L-1:0]          o_poison,
-  output logic                  o_busy
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_flush,
+    // row entering (stage 0)
+    input  logic                    i_valid,
+    input  logic                    i_first,      // first row of the job
+    input  logic                    i_last,       // last row of the job
+    input  logic      [L-1:0]       i_lane_mask,  // lanes holding a pixel of the job
+    input  logic      [L-1:0]       i_comp_mask,  // lanes whose output word completes
+    input  logic      [  1:0]       i_act,
+    input  ch_param_t               i_param,
+    input  logic      [L-1:0][31:0] i_acc,
+    input  logic      [L-1:0]       i_poison,
+    // row leaving (stage NST)
+    output logic                    o_valid,
+    output logic                    o_first,
+    output logic                    o_last,
+    output logic      [L-1:0]       o_lane_mask,
+    output logic      [L-1:0]       o_comp_mask,
+    output logic      [L-1:0][ 7:0] o_y,
+    output logic      [L-1:0]       o_poison,
+    output logic                    o_busy
 );
 
   typedef struct packed {
-    logic          first;
-    logic          last;
-    logic [L-1:0]  lane_mask;
-    logic [L-1:0]  comp_mask;
-    logic [1:0]    act;
-    ch_param_t     param;
+    logic         first;
+    logic         last;
+    logic [L-1:0] lane_mask;
+    logic [L-1:0] comp_mask;
+    logic [1:0]   act;
+    ch_param_t    param;
   } row_t;
 
   logic [NST:0] vld;
   logic [NST:1] vld_r;
-  row_t         row [NST+1];
+  row_t         row   [NST+1];
   row_t         row_r [NST+1];
 
-  assign vld[0]        = i_valid;
-  assign vld[NST:1]    = vld_r;
+  assign vld[0]           = i_valid;
+  assign vld[NST:1]       = vld_r;
   assign row[0].first     = i_first;
   assign row[0].last      = i_last;
   assign row[0].lane_mask = i_lane_mask;
@@ -84,20 +84,20 @@ module ri_vpp_pipe
 
   for (genvar p = 0; p < L; p++) begin : g_lane
     ri_vpp_lane u_lane (
-      .i_clk     (i_clk),
-      .i_vld     (vld[NST-1:0]),
-      .i_acc     (i_acc[p]),
-      .i_poison  (i_poison[p]),
-      .i_bias    (row[0].param.bias),
-      .i_mult    (row[1].param.mult),
-      .i_shift   (row[4].param.shift),
-      .i_zp5     (row[5].param.out_zp),
-      .i_act     (row[7].act),
-      .i_zp7     (row[7].param.out_zp),
-      .i_clip_lo (row[7].param.clip_lo),
-      .i_clip_hi (row[7].param.clip_hi),
-      .o_y       (o_y[p]),
-      .o_poison  (o_poison[p])
+        .i_clk    (i_clk),
+        .i_vld    (vld[NST-1:0]),
+        .i_acc    (i_acc[p]),
+        .i_poison (i_poison[p]),
+        .i_bias   (row[0].param.bias),
+        .i_mult   (row[1].param.mult),
+        .i_shift  (row[4].param.shift),
+        .i_zp5    (row[5].param.out_zp),
+        .i_act    (row[7].act),
+        .i_zp7    (row[7].param.out_zp),
+        .i_clip_lo(row[7].param.clip_lo),
+        .i_clip_hi(row[7].param.clip_hi),
+        .o_y      (o_y[p]),
+        .o_poison (o_poison[p])
     );
   end
 
@@ -109,12 +109,13 @@ module ri_vpp_pipe
   assign o_busy      = |vld_r;
 
 `ifndef SYNTHESIS
-  a_act_supported : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> (act_e'(i_act) != ACT_PWL))
-    else $error("ri_vpp_pipe: PWL activation reached the post-processor");
-  a_comp_in_mask : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_act_supported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (act_e'(i_act) != ACT_PWL))
+  else $error("ri_vpp_pipe: PWL activation reached the post-processor");
+  a_comp_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> ((i_comp_mask & ~i_lane_mask) == '0))
-    else $error("ri_vpp_pipe: completion flagged for a lane without a pixel");
+  else $error("ri_vpp_pipe: completion flagged for a lane without a pixel");
 `endif
 
 endmodule

@@ -15,40 +15,40 @@ module ri_vpp_xpose
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned L    = CFG.NUM_LANES,
-  localparam int unsigned WB   = CFG.WORD_BITS,
-  localparam int unsigned NBY  = WB / 8,
-  localparam int unsigned NSUB = WB / SUB_BITS,
-  localparam int unsigned WA   = spm_waddr_w(CFG)
+    parameter cfg_t CFG = CFG_VISION,
+    localparam int unsigned L    = CFG.NUM_LANES,
+    localparam int unsigned WB   = CFG.WORD_BITS,
+    localparam int unsigned NBY  = WB / 8,
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned WA   = spm_waddr_w(CFG)
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  logic                       i_flush,
-  // pixel addresses of the job (byte address of channel ch0)
-  input  logic [L-1:0][SPM_AW-1:0]   i_pix_addr,
-  // rows from the lane pipeline
-  input  logic                       i_valid,
-  input  logic                       i_first,
-  input  logic                       i_last,
-  input  logic [L-1:0]               i_lane_mask,
-  input  logic [L-1:0]               i_comp_mask,
-  input  logic [L-1:0][7:0]          i_y,
-  input  logic [L-1:0]               i_poison,
-  // credits to the issue logic
-  output logic [L-1:0]               o_credit_ret,
-  // scratchpad write port
-  output logic                       o_wr_valid,
-  input  logic                       i_wr_ready,
-  output logic [WA-1:0]              o_wr_addr,
-  output logic [WB-1:0]              o_wr_data,
-  output logic [NBY-1:0]             o_wr_strb,
-  output logic [NSUB-1:0]            o_wr_poison,
-  output logic [7:0]                 o_poison_cnt,
-  output logic                       o_busy
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_flush,
+    // pixel addresses of the job (byte address of channel ch0)
+    input  logic [   L-1:0][SPM_AW-1:0] i_pix_addr,
+    // rows from the lane pipeline
+    input  logic                        i_valid,
+    input  logic                        i_first,
+    input  logic                        i_last,
+    input  logic [   L-1:0]             i_lane_mask,
+    input  logic [   L-1:0]             i_comp_mask,
+    input  logic [   L-1:0][       7:0] i_y,
+    input  logic [   L-1:0]             i_poison,
+    // credits to the issue logic
+    output logic [   L-1:0]             o_credit_ret,
+    // scratchpad write port
+    output logic                        o_wr_valid,
+    input  logic                        i_wr_ready,
+    output logic [  WA-1:0]             o_wr_addr,
+    output logic [  WB-1:0]             o_wr_data,
+    output logic [ NBY-1:0]             o_wr_strb,
+    output logic [NSUB-1:0]             o_wr_poison,
+    output logic [     7:0]             o_poison_cnt,
+    output logic                        o_busy
 );
 
-  localparam int unsigned LB    = $clog2(NBY);   // byte lane bits
+  localparam int unsigned LB = $clog2(NBY);  // byte lane bits
   localparam int unsigned SUB_B = SUB_BITS / 8;  // bytes per poison sub-word
   localparam int unsigned PIX_W = (L > 1) ? $clog2(L) : 1;
 
@@ -60,33 +60,33 @@ module ri_vpp_xpose
   } word_t;
 
   // ------------------------------------------------------------ per-pixel gather
-  logic [L-1:0][LB-1:0] lane_r;     // next byte lane of the pixel's word
-  logic [L-1:0][WA-1:0] waddr_r;    // word address of the word being gathered
-  logic [L-1:0][WB-1:0]   acc_data_r;   // word being gathered
-  logic [L-1:0][NBY-1:0]  acc_strb_r;   // its bytes written so far
-  logic [L-1:0][NSUB-1:0] acc_pois_r;   // its poisoned sub-words
-  word_t [L-1:0]        pend_r;     // completed word waiting for the write port
-  logic [L-1:0]         pend_v_r;
-  word_t [L-1:0]        merged;
-  logic [L-1:0][LB-1:0] cur_lane;
-  logic [L-1:0][WA-1:0] cur_waddr;
-  logic [L-1:0]         take;       // pixel's pending word moves to the output register
+  logic  [L-1:0][  LB-1:0] lane_r;  // next byte lane of the pixel's word
+  logic  [L-1:0][  WA-1:0] waddr_r;  // word address of the word being gathered
+  logic  [L-1:0][  WB-1:0] acc_data_r;  // word being gathered
+  logic  [L-1:0][ NBY-1:0] acc_strb_r;  // its bytes written so far
+  logic  [L-1:0][NSUB-1:0] acc_pois_r;  // its poisoned sub-words
+  word_t [L-1:0]           pend_r;  // completed word waiting for the write port
+  logic  [L-1:0]           pend_v_r;
+  word_t [L-1:0]           merged;
+  logic  [L-1:0][  LB-1:0] cur_lane;
+  logic  [L-1:0][  WA-1:0] cur_waddr;
+  logic  [L-1:0]           take;  // pixel's pending word moves to the output register
 
   // Insert this row's byte into each pixel's word; on a job's first row the position
   // comes from the pixel's address instead of the running counters.
   always_comb begin
     for (int unsigned p = 0; p < L; p++) begin
-      cur_lane[p]  = i_first ? i_pix_addr[p][LB-1:0] : lane_r[p];
-      cur_waddr[p] = i_first ? WA'(i_pix_addr[p][SPM_AW-1:LB]) : waddr_r[p];
+      cur_lane[p]    = i_first ? i_pix_addr[p][LB-1:0] : lane_r[p];
+      cur_waddr[p]   = i_first ? WA'(i_pix_addr[p][SPM_AW-1:LB]) : waddr_r[p];
       merged[p].addr = cur_waddr[p];
       merged[p].data = acc_data_r[p];
       merged[p].strb = acc_strb_r[p];
       merged[p].pois = acc_pois_r[p];
       for (int unsigned b = 0; b < NBY; b++) begin
         if (32'(cur_lane[p]) == b) begin
-          merged[p].data[8*b +: 8] = i_y[p];
-          merged[p].strb[b]        = 1'b1;
-          merged[p].pois[b / SUB_B] = acc_pois_r[p][b / SUB_B] | i_poison[p];
+          merged[p].data[8*b+:8]  = i_y[p];
+          merged[p].strb[b]       = 1'b1;
+          merged[p].pois[b/SUB_B] = acc_pois_r[p][b/SUB_B] | i_poison[p];
         end
       end
     end
@@ -94,11 +94,11 @@ module ri_vpp_xpose
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_v_r <= '0;
+      pend_v_r   <= '0;
       acc_strb_r <= '0;
       acc_pois_r <= '0;
     end else if (i_flush) begin
-      pend_v_r <= '0;
+      pend_v_r   <= '0;
       acc_strb_r <= '0;
       acc_pois_r <= '0;
     end else begin
@@ -136,11 +136,11 @@ module ri_vpp_xpose
   end
 
   // ------------------------------------------------------------ write port
-  word_t          out_r;
-  logic           out_v_r;
-  logic           out_load;
-  logic [PIX_W-1:0] sel;
-  logic           sel_any;
+  word_t             out_r;
+  logic              out_v_r;
+  logic              out_load;
+  logic  [PIX_W-1:0] sel;
+  logic              sel_any;
 
   // Lowest-numbered pending pixel.
   always_comb begin
@@ -185,10 +185,10 @@ module ri_vpp_xpose
   logic [$clog2(NSUB+1)-1:0] pois_cnt;
 
   ri_popcount #(
-    .WIDTH (NSUB)
+      .WIDTH(NSUB)
   ) u_pois_cnt (
-    .i_data  (out_r.pois),
-    .o_count (pois_cnt)
+      .i_data (out_r.pois),
+      .o_count(pois_cnt)
   );
 
   assign o_wr_valid   = out_v_r;
@@ -207,26 +207,32 @@ module ri_vpp_xpose
 `ifndef SYNTHESIS
   for (genvar p = 0; p < L; p++) begin : g_a_pix
     // The credit rule: a completing row never meets an occupied pending register.
-    a_pend_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_pend_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_valid && i_lane_mask[p] && i_comp_mask[p]) |-> (!pend_v_r[p] || take[p]))
-      else $error("ri_vpp_xpose: pixel %0d completed a word over a pending one", p);
+    else $error("ri_vpp_xpose: pixel %0d completed a word over a pending one", p);
     // The issue logic's completion flags agree with the gathered byte position.
-    a_comp_match : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_comp_match :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_valid && i_lane_mask[p]) |->
         (i_comp_mask[p] == ((32'(cur_lane[p]) == NBY - 1) || i_last)))
-      else $error("ri_vpp_xpose: pixel %0d completion flag disagrees with its byte lane", p);
+    else $error("ri_vpp_xpose: pixel %0d completion flag disagrees with its byte lane", p);
   end
-  a_wr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (o_wr_valid && !i_wr_ready) |=> (o_wr_valid && $stable(out_r)))
-    else $error("ri_vpp_xpose: write changed before it was accepted");
+  a_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (o_wr_valid && !i_wr_ready) |=> (o_wr_valid && $stable(
+      out_r
+  )))
+  else $error("ri_vpp_xpose: write changed before it was accepted");
   // Strobes are non-empty and one contiguous byte range inside the word.
-  a_strb_contig : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_strb_contig :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_valid |-> (o_wr_strb != '0
                     && ((o_wr_strb + (o_wr_strb & (~o_wr_strb + NBY'(1)))) & o_wr_strb) == '0))
-    else $error("ri_vpp_xpose: write strobes empty or not contiguous");
-  a_take_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(take))
-    else $error("ri_vpp_xpose: more than one pending word taken");
+  else $error("ri_vpp_xpose: write strobes empty or not contiguous");
+  a_take_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take))
+  else $error("ri_vpp_xpose: more than one pending word taken");
 `endif
 
 endmodule
