@@ -109,6 +109,23 @@ All figures are cycle counts from simulation of the RTL.
 | same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 59.0% (9,877 cycles) | `make test` (`perf_conv1x1_v`) |
 | 16-beat DMA reads against a fixed 200-cycle memory latency, Vision-inference: R-channel busy cycles from first to last beat (including the first latency) | 85% | 100.0% (91.1%) | `make test` (`dma_perf_vis`) |
 
+Unit-by-unit synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step,
+then OpenSTA at the WC corner with a 2,500 ps clock and 30% port delays; no placement, so no
+wire delay; RAM wrappers of the accumulator and the reorder buffer black-boxed and not timed):
+
+| unit | config | cells | worst setup slack (ps) |
+|---|---|---|---|
+| ri_mac_top | Sensor-hub | 10,316 | +1482.6 |
+| ri_bsch_top | Sensor-hub | 31,128 | +738.7 |
+| ri_awin_top | Sensor-hub | 21,103 | +939.0 |
+| ri_wsd_top | Sensor-hub | 104,267 | +133.5 |
+| ri_cp_top | Sensor-hub | 36,826 | +455.4 |
+| ri_dma_top | Sensor-hub | 40,374 | +532.8 |
+| ri_vpp_top | Sensor-hub | 50,522 | +423.1 |
+| ri_acc_top | Sensor-hub | 38,347 | +485.7 |
+| ri_mac_top | Vision-inference | 318,875 | +1429.4 |
+| ri_bsch_top | Vision-inference | 141,061 | +670.9 |
+
 ## Known issues
 
 Each line names what is missing or failing and why. Tests named `test:NAME` here are
@@ -123,8 +140,11 @@ reported but do not fail `make test`.
 - Parity on internal data FIFOs and injection target 4 (internal data FIFO) are not built:
   only the descriptor queue, the loop-nest job FIFOs, the window request queues and the
   scheduler's group queue carry parity; an armed FIFO injection never completes.
-- RAM wrappers above 4,096 bits are not mapped to ASAP7 macros; no synthesis, layout or
-  timing figure exists for the block.
+- RAM wrappers above 4,096 bits are not mapped to ASAP7 macros, so the whole block is not
+  synthesized, placed or routed (`make pnr` does not exist); timing is from unit synthesis
+  without wire delay, and the Vision-inference units other than mac and bsch are not timed.
+- Several units have combinational input-to-output paths (bsch, wsd, cp, dma in the
+  synthesis report) that chain across units at the top level and are not timed there.
 - The mutant target of the requirements (30 planted one-line faults) is not built.
 - Coverage is measured by `make coverage` but is not part of the CI command (its run time);
   6 of the RTL's 10 cover properties and a few covergroup bins (kernel height 6, kernel
