@@ -289,12 +289,17 @@ module ri_acc_rmw
   entry_t dec_r;
   logic   dec_ev_r;
   logic   m_w1;       // write stage writes this group's entry now
+  logic   m_u1;       // the group at U updates this entry: the adder loop replaces the word
   logic   dec_en;     // the decoded RAM word is used: report its errors
   logic   ue_nxt;
   logic   ue_u_r;     // stage U: an uncorrectable word was read (shadow check skips it)
 
+  // A RAM word that a forwarded value replaces is not used, so its errors are not
+  // reported: replaced now by the write stage (m_w1) or in the next cycle by the adder
+  // loop (m_u1, the same compare that sets m1_r).
   assign m_w1   = same_entry(upd[WS], fld[WS].adr, upd[S1], fld[S1].adr);
-  assign dec_en = upd[S1] && rdq_ev_r && !rdq_fwd_r && !m_w1;
+  assign m_u1   = same_entry(upd[S1], fld[S1].adr, upd[U], fld[U].adr);
+  assign dec_en = upd[S1] && rdq_ev_r && !rdq_fwd_r && !m_w1 && !m_u1;
 
   ri_acc_ecc_dec #(
     .CFG (CFG)
@@ -328,7 +333,7 @@ module ri_acc_rmw
     if (!i_rst_n) begin
       m1_r <= 1'b0;
     end else begin
-      m1_r <= same_entry(upd[S1], fld[S1].adr, upd[U], fld[U].adr) && !i_flush;
+      m1_r <= m_u1 && !i_flush;
     end
   end
 

@@ -1,0 +1,147 @@
+// ri_tb_acc_model: reference model of the accumulator buffer, from the accumulator,
+// numerics and dataflow chapters. Per lane p and row r a group contributes the INT32
+// (wrapping) sum of the products of its valid slots tagged r and the OR of their poison
+// bits; the sums add into the entry (block row x pixel group) of the group's bank. An
+// entry whose valid bit is clear (bank allocated, never updated) reads as zero with no
+// poison. The model keeps, per entry, the issue cycle and injection flips of its last
+// write: an update issued RAM_DIST or more cycles after it reads the RAM word (so a flip
+// is corrected or found uncorrectable), a closer one is forwarded and clean; a drain
+// always reads the RAM. An uncorrectable word keeps its stored data bits, with poison.
+class ri_tb_acc_model;
+  ri_tb_acc_hsiao  hs;
+  ent_data_t       data[2][E];
+  ent_pois_t       pois[2][E];
+  bit              valid[2][E];
+  longint          wr_cyc[2][E];
+  logic [CW-1:0]   wr_flip[2][E];
+  // statistics: issue distance to the previous update of the entry (index RAM_DIST: that
+  // distance or more), first updates, RAM words decoded with an injected flip
+  int unsigned     n_dist[RAM_DIST+1];
+  int unsigned     n_first;
+  int unsigned     n_upd;
+
+  function new();
+    hs = new();
+    reset_all();
+    foreach (n_dist[i]) n_dist[i] = 0;
+    n_first = 0;
+    n_upd   = 0;
+  endfunction
+
+  // bank allocation (release, flush, reset): every valid bit clears
+  function void allocate(input int unsigned b);
+    for (int unsigned e = 0; e < E; e++) begin
+      valid[b][e]   = 1'b0;
+      wr_flip[b][e] = '0;
+      wr_cyc[b][e]  = 0;
+      data[b][e]    = '0;
+      pois[b][e]    = '0;
+    end
+  endfunction
+
+  function void reset_all();
+    allocate(0);
+    allocate(1);
+  endfunction
+
+  // segmented reduction of one group, written from its definition
+  function void reduce(input logic [S-1:0][L-1:0][31:0] prod,
+                       input logic [S-1:0][L-1:0]       ppois,
+                       input logic [S-1:0]              sv,
+                       input logic [S-1:0][1:0]         row,
+                       output ent_data_t                sum,
+                       output ent_pois_t                psum);
+    sum  = '0;
+    psum = '0;
+    for (int unsigned s = 0; s < S; s++) begin
+      if (sv[s]) begin
+        for (int unsigned p = 0; p < L; p++) begin
+          sum[row[s]][p]  = sum[row[s]][p] + prod[s][p];
+          psum[row[s]][p] = psum[row[s]][p] | ppois[s][p];
+        end
+      end
+    end
+  endfunction
+
+  // the decoder's view of word 0 (row 0, lane 0) stored with the flips 'f'
+  function rd_res_t decode0(input logic [CW-1:0] f, inout ent_data_t d, inout ent_pois_t p);
+    rd_res_t r;
+    r.kind     = RD_CLEAN;
+    r.syndrome = '0;
+    case ($countones(f))
+      0: ;
+      1: begin
+        r.kind     = RD_CE;
+        r.syndrome = hs.syndrome(f);
+      end
+      2: begin
+        r.kind     = RD_UE;
+        r.syndrome = hs.syndrome(f);
+        d[0][0]    = d[0][0] ^ f[ACC_DW-1:0];
+        p[0][0]    = 1'b1;
+      end
+      default: $fatal(1, "model: injection of more than two flips is not predicted");
+    endcase
+    return r;
+  endfunction
+
+  // an update that will fail its old-value read (used to keep both paths from failing
+  // in one cycle)
+  function bit update_ue(input int unsigned b, input int unsigned e, input longint t);
+    return valid[b][e] && (t - wr_cyc[b][e] >= RAM_DIST) && ($countones(wr_flip[b][e]) == 2);
+  endfunction
+
+  function bit drain_ue(input int unsigned b, input int unsigned e);
+    return valid[b][e] && ($countones(wr_flip[b][e]) == 2);
+  endfunction
+
+  // one update issued in cycle t; 'flip' is the injection applied to its write
+  function rd_res_t update(input int unsigned b, input int unsigned e,
+                           input ent_data_t sum, input ent_pois_t psum, input longint t,
+                           input logic [CW-1:0] flip);
+    ent_data_t   old;
+    ent_pois_t   op;
+    rd_res_t     r;
+    longint      d;
+    r.kind     = RD_CLEAN;
+    r.syndrome = '0;
+    n_upd++;
+    if (valid[b][e]) begin
+      old = data[b][e];
+      op  = pois[b][e];
+      d   = t - wr_cyc[b][e];
+      n_dist[(d >= RAM_DIST) ? RAM_DIST : d]++;
+      if (d >= RAM_DIST) r = decode0(wr_flip[b][e], old, op);
+    end else begin
+      old = '0;
+      op  = '0;
+      n_first++;
+    end
+    for (int unsigned rr = 0; rr < ACC_ROWS; rr++) begin
+      for (int unsigned p = 0; p < L; p++) begin
+        data[b][e][rr][p] = old[rr][p] + sum[rr][p];
+        pois[b][e][rr][p] = op[rr][p] | psum[rr][p];
+      end
+    end
+    valid[b][e]   = 1'b1;
+    wr_cyc[b][e]  = t;
+    wr_flip[b][e] = flip;
+    return r;
+  endfunction
+
+  function rd_res_t drain(input int unsigned b, input int unsigned e,
+                          output ent_data_t d, output ent_pois_t p);
+    rd_res_t r;
+    r.kind     = RD_CLEAN;
+    r.syndrome = '0;
+    if (!valid[b][e]) begin
+      d = '0;
+      p = '0;
+    end else begin
+      d = data[b][e];
+      p = pois[b][e];
+      r = decode0(wr_flip[b][e], d, p);
+    end
+    return r;
+  endfunction
+endclass

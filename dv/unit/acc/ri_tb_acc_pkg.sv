@@ -1,0 +1,21 @@
+// ri_tb_acc_pkg: classes of the accumulator unit testbench, one per file: the SECDED
+// column table of the accumulator word (ri_tb_acc_hsiao), the reference model
+// (ri_tb_acc_model), the per-cycle harness (ri_tb_acc_harness) and one class per test,
+// each extending the harness.
+package ri_tb_acc_pkg;
+  import ri_cfg_pkg::*;
+  import ri_pkg::*;
+  import ri_tb_acc_cfg_pkg::*;
+
+  `include "ri_tb_acc_hsiao.svh"
+  `include "ri_tb_acc_model.svh"
+  `include "ri_tb_acc_harness.svh"
+  `include "ri_tb_acc_t_fwd.svh"
+  `include "ri_tb_acc_t_random.svh"
+  `include "ri_tb_acc_t_wrap.svh"
+  `include "ri_tb_acc_t_reset.svh"
+  `include "ri_tb_acc_t_flush.svh"
+  `include "ri_tb_acc_t_inject.svh"
+  `include "ri_tb_acc_t_inject_every.svh"
+
+endpackage
