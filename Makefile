@@ -1,11 +1,12 @@
 # Rialto-NPU build targets. Every target runs from the repository root.
-#   make lint   Verilator -Wall and slang on both configurations, Verible format check,
-#               C driver with -Wall -Werror
-#   make test   self-checking unit and top-level tests (dv/**/tests.list)
-#   make elab   Yosys (read_slang) elaboration checks on both configurations
-#   make formal SymbiYosys proofs: bank arbiter, descriptor queue, outstanding counters
+#   make lint      Verilator -Wall and slang on both configurations, Verible syntax and
+#                  format check, C driver with -Wall -Werror
+#   make test      self-checking unit and top-level tests (dv/**/tests.list)
+#   make elab      Yosys (read_slang) elaboration checks on both configurations
+#   make formal    SymbiYosys proofs: bank arbiter, descriptor queue, outstanding counters
 #   make coverage  line and branch coverage of the RTL from the top-level tests (not in CI)
-#   make synth  unit-by-unit ASAP7 synthesis and setup timing at 400 MHz (not in CI)
+#   make synth     unit-by-unit ASAP7 synthesis and setup timing at 400 MHz (not in CI)
+#   make format    rewrite the RTL in the project's Verible format
 SHELL     := /bin/bash
 CONFIGS   := 0 1
 RTL_F     := rtl/ri_npu.f
@@ -14,7 +15,8 @@ RTL_SRCS   = $(shell find rtl -name '*.sv' | sort)
 JOBS      ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab formal coverage synth format clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab formal coverage \
+        synth format clean
 
 all: lint test elab formal
 
@@ -34,16 +36,7 @@ lint-slang:
 	done
 
 # verible-verilog-format passes a file it cannot parse, so every file is parsed first.
-lint-formal:
-	bash dv/formal/run_formal.sh
-
-coverage:
-	python3 dv/bin/coverage.py --jobs $(JOBS)
-
-synth:
-	bash syn/run_synth.sh
-
-format:
+lint-format:
 	@echo "verible-verilog-syntax, verible-verilog-format --verify"
 	@for f in $(RTL_SRCS); do \
 	  verible-verilog-syntax $$f || exit 1; \
@@ -54,6 +47,15 @@ lint-sw:
 	@echo "gcc -Wall -Wextra -Werror sw/"
 	@mkdir -p build/sw && gcc -std=c99 -Wall -Wextra -Werror -pedantic -Isw \
 	  -c sw/ri_npu_drv.c -o build/sw/ri_npu_drv.o
+
+test:
+	python3 dv/bin/runtests.py --jobs $(JOBS)
+
+elab:
+	@for c in $(CONFIGS); do \
+	  echo "yosys elaboration CONFIG=$$c"; \
+	  CONFIG=$$c yosys -q -c lint/elab.tcl || exit 1; \
+	done
 
 formal:
 	bash dv/formal/run_formal.sh
@@ -66,15 +68,6 @@ synth:
 
 format:
 	verible-verilog-format --flagfile lint/verible_format.flags --inplace $(RTL_SRCS)
-
-test:
-	python3 dv/bin/runtests.py --jobs $(JOBS)
-
-elab:
-	@for c in $(CONFIGS); do \
-	  echo "yosys elaboration CONFIG=$$c"; \
-	  CONFIG=$$c yosys -q -c lint/elab.tcl || exit 1; \
-	done
 
 clean:
 	rm -rf build
