@@ -33,7 +33,7 @@ code class         group   detected by (``err_src_e`` of the report)      defaul
 11   SW_ABORT      command ``CTRL.SW_ABORT`` (CP)                         abort
 12   DQ_PARITY     fatal   descriptor queue parity (CP)                   stop until reset
 13   CTRL_PAR      fatal   parity on other control state                  stop until reset
-14   HUNG          fatal   abort drain beyond ``DRAIN_LIMIT`` (CP)        stop until reset
+14   HUNG          fatal   drain or fetch/record wait > ``DRAIN_LIMIT``   stop until reset
 ==== ============= ======= ============================================== ===============
 
 Sources 7 (MAC), 9 (VPP) and 12 (RAS) are defined but report nothing in this release.
@@ -58,8 +58,11 @@ processor (which classifies them for the executing command) and the error log (f
 error capture). The command processor's own report (index ``ERRI_CP``) carries the
 errors it detects itself: a rejected descriptor, a completion-write error, a software
 abort, a job FIFO parity error, DQ_PARITY and HUNG. A unit with more reports than one
-per cycle queues them (DMA: one pending slot per kind; SPM: two per bank); a report that
-finds its queue full is dropped; the data it concerns is still poisoned.
+per cycle queues them (DMA: one pending slot per kind; SPM: two per bank; accumulator:
+one pending report, sent the cycle after; command processor: one pending register per
+report type, fatal first); a report that finds its queue full is dropped or, in the
+accumulator, merged into the pending one (class and source kept, address and detail of
+the merged report lost); the data it concerns is still poisoned.
 
 ``addr`` and ``info`` by class:
 
@@ -106,16 +109,16 @@ bit class     effect when set
 === ========= =========================================================
 0   RD_BUS    a load beat with SLVERR/DECERR aborts the command
 1   RPOISON   a load beat with RPOISON aborts the command
-2   SPM_UE    an uncorrectable scratchpad word (port or scrubber) aborts
+2   SPM_UE    an uncorrectable scratchpad word read by a port aborts
 3   ACC_UE    an uncorrectable accumulator word aborts
 4   FIFO_DATA a data-field FIFO parity error aborts (no detector yet)
 === ========= =========================================================
 
 The policy is sampled when the report reaches the command processor. Reports are
 attributed to the command executing at that moment (from dispatch until its record is
-handed to the writer); a report outside a command is only logged. The source is not
-examined: an uncorrectable word found by the scrubber during a command counts as a data
-error of that command (and aborts it when bit 2 is set).
+handed to the writer); a report outside a command is only logged. Reports of the
+scrubber belong to no command: they reach the error log and counters only, and never
+change the executing command's status.
 
 Command errors and the abort sequence
 -------------------------------------
@@ -169,7 +172,8 @@ Fatal errors
 DQ_PARITY (a descriptor queue head fails its parity check), CTRL_PAR (parity on other
 control state; no detector in this release) and HUNG (an abort drain longer than
 ``DRAIN_LIMIT``, measured by the DMA engine while it drains and by the command processor
-while it waits in step 4) need a reset. The command processor then:
+while it waits in step 4, or a wait longer than ``DRAIN_LIMIT`` for a descriptor-fetch or
+record-write response after its TIMEOUT) need a reset. The command processor then:
 
 * stops issuing: no fetch, no descriptor check, no dispatch, no job, no DMA burst and no
   new completion record; the executing command gets no record and ``RING_CONS`` stops;
@@ -192,13 +196,13 @@ Watchdogs
   burst, not the age of each burst as the register chapter's wording ("a read burst may
   stay outstanding") suggests.
 * A TIMEOUT is a command error. On a load or store ID it belongs to the executing DMA
-  command. On the fetch or record ID it aborts whichever command is executing, if any:
-  the timeout is not attributed to the descriptor or record concerned.
+  command. On the fetch or record ID it is logged but aborts no command; the command
+  processor then waits for that ID's next response.
 * Abort drain (``DRAIN_LIMIT``, 0 = off): past the limit the bus is declared hung
   (HUNG, fatal).
-* A descriptor fetch or a record write that never gets its response is reported as
-  TIMEOUT but is not part of an abort drain, so it does not lead to HUNG; the queue
-  waits for it. Not implemented in this release: a bound on that wait.
+* Fetch and record responses: after a TIMEOUT on the fetch or record ID, a wait for that
+  ID's next response longer than ``DRAIN_LIMIT`` (0 = off) declares the bus hung (HUNG,
+  fatal).
 
 First-error capture
 -------------------
@@ -273,4 +277,3 @@ Not implemented in this release
 * Detection of FIFO_DATA and CTRL_PAR; the INJ_FIFO target. Parity exists on the
   descriptor queue, the loop-nest job FIFOs, the window's fill and request queues and
   the scheduler's group queue; the other internal FIFOs carry none.
-* A bound on the wait for a fetch or record response outside an abort drain.

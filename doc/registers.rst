@@ -169,8 +169,9 @@ WDOG_RD / WDOG_WR (0x090 / 0x094, RW)
   before the command fails with TIMEOUT; 0 disables the watchdog. Reset 4096.
 
 DRAIN_LIMIT (0x098, RW)
-  Core cycles an abort may wait for outstanding responses before the bus is declared hung
-  (class HUNG, fatal). Reset 65536.
+  Core cycles an abort may wait for outstanding responses, and the command processor may
+  wait for a descriptor-fetch or record-write response after its TIMEOUT, before the bus
+  is declared hung (class HUNG, fatal). 0 disables the limit. Reset 65536.
 
 SCRUB_CTRL (0x0A0, RW)
   ``[0]`` scrubber enable.

@@ -57,6 +57,11 @@ Done interrupt, W1C              every test: rise after record, level,  --      
                                  fall after clear
 Descriptor checks, continue      ``desc_err_*``: unknown opcode,        --                    now
 after an aborted command         BF16 compute, scratchpad overflow
+Scrubber error outside a         ``scrub_ue_*``: double flip in a word  --                    now
+command                          no command reads, found by the
+                                 scrubber during stores; log holds it,
+                                 records OK; with and without the
+                                 SPM_UE abort policy
 Reset under traffic              ``reset_traffic_*``: reset mid         --                    now
                                  command, PSLVERR during core reset,
                                  clean command after reset

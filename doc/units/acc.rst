@@ -100,10 +100,22 @@ update stores it as a clean poisoned word, so it is not reported twice.
 * ``o_ce``: one pulse per corrected word read. Several corrections in one cycle (both
   paths, several words of an entry) wait in a 16-bit saturating counter and leave one per
   cycle.
-* ``o_err``: one report per cycle for the lowest-numbered uncorrectable word of an entry
-  read (update path first if both paths fail in one cycle): class ``ERR_ACC_UE``, source
-  ``SRC_ACC``, ``addr = bank * acc_entries + entry``, ``info = {syndrome [15:8], word
-  index r * NUM_LANES + p [7:0]}``. Registered, one cycle after the decode stage.
+* ``o_err``: one report per entry read that finds an uncorrectable word, for the
+  lowest-numbered such word: class ``ERR_ACC_UE``, source ``SRC_ACC``, ``addr = bank *
+  acc_entries + entry``, ``info = {syndrome [15:8], word index r * NUM_LANES + p
+  [7:0]}``. Registered, one cycle after the decode stage. ``o_err`` carries one report
+  per cycle, and the update and drain paths can both report in one cycle, so a second
+  report waits in a pending register and leaves in the next cycle. Order: the pending
+  report (the oldest) first, then the update path, then the drain path; the pending
+  register is always sent in the cycle after it was loaded. When both paths report in
+  the cycle the update report leaves, the drain report follows one cycle later; a report
+  that finds the pending register occupied is delayed by one cycle. Only when the
+  pending register, the update path and the drain path all hold a report in one cycle
+  (for instance, uncorrectable words on both paths in two consecutive cycles) is the
+  drain report merged into the pending one: the same class and source leave in that cycle and the
+  next, so the error log's capture and MULTI and the command's status and abort are as
+  if it had been sent; its address and detail are not kept. A flush does not clear the
+  pending register.
 * Injection: with ``inj_arm`` and ``inj_target == INJ_ACC`` the next entry write (every
   write with ``inj_every``) stores word 0 (row 0, lane 0) with ``inj_mask[39:0]`` XORed
   into its code word (bits 0-31 data, 32 poison, 33-39 check). ``o_inj_done`` pulses one
@@ -152,7 +164,11 @@ row sums at stage U; no group for a full bank; no release of a bank that is not 
 that has a group in flight; no drain of a bank that is not full; no drain and release of
 one bank in one cycle; entry index within the bank; INT8 groups only; shadow check of
 every update's old value; drain response exactly ``ACC_DRAIN_LAT`` cycles after its
-request.
+request; the pending error report is sent in the next cycle, and no update-path report
+(nor any drain-path report outside the merge case) is lost; cover properties count the
+cycles in which both paths report and the merges. The unit testbench's injection tests
+run with these assertions on; no test yet checks the report order when both paths
+report in one cycle.
 
 Not built in this release
 -------------------------

@@ -20,6 +20,8 @@ ri_cp_dq        descriptor queue: 1R1W RAM, parity per 32 bits, injection, head 
 ri_cp_check     descriptor checks and layer decode (two ri_cp_mul instances)
 ri_cp_mul       sequential shift-add multiplier, one multiplier bit per cycle
 ri_cp_exec      dispatch, error capture, abort sequence, statistics, record hand-over
+ri_cp_err       own error reports (one per cycle, none lost), fetch and record response
+                waits (HUNG)
 ri_cp_nest      loop nest: window fills, weight jobs, post-processor jobs, bank barrier
 ri_cp_cpl       completion record writer, consumer index, done / command-error events
 =============== ===================================================================
@@ -153,17 +155,24 @@ EX_FATAL       fatal error: nothing is issued until reset
 ============== ===================================================================
 
 Error capture. Unit reports (``i_err``, every index except the command processor's own,
-whose events enter directly) are registered once. From dispatch until the record is
-handed over, the first event (lowest index first within a cycle) is captured for the
-record (class, ``info``, address), together with the DMA result error and the
+whose events enter directly) are registered once. Two kinds of report belong to no
+command and are not classified for the executing one (they reach the error log, which
+takes ``i_err`` directly, and nothing else): a report with source ``SRC_SCRUB`` (the
+scrubber reads on its own schedule, so its uncorrectable word is no data of the command,
+whatever ``ERR_POLICY`` bit 2 says), and a TIMEOUT with source ``SRC_AXI`` whose
+``info[7:4]`` is the descriptor-fetch or completion-record ID (it concerns a descriptor
+or a record, not the command; see Client response waits). From dispatch until the record
+is handed over, the first remaining event (lowest index first within a cycle) is captured
+for the record (class, ``info``, address), together with the DMA result error and the
 processor's own events (descriptor rejection, software abort, job FIFO parity).
-Classification of every event, not only the first:
+Classification of every remaining event, not only the first:
 
 * command class (DESC, FORMAT, WR_BUS, TIMEOUT, FIFO_CTRL, SW_ABORT): abort;
 * data class (RD_BUS, RPOISON, SPM_UE, ACC_UE, FIFO_DATA): abort when its
   ``ERR_POLICY`` bit is set, otherwise the command completes POISONED;
-* fatal class (DQ_PARITY, CTRL_PAR, HUNG) from any unit at any time, ``i_hung``, a
-  queue parity error, or an abort drain longer than ``DRAIN_LIMIT`` (non-zero): fatal.
+* fatal class (DQ_PARITY, CTRL_PAR, HUNG) from any unit and any source at any time,
+  ``i_hung``, a queue parity error, an abort drain longer than ``DRAIN_LIMIT``
+  (non-zero), or a fetch or record response wait longer than ``DRAIN_LIMIT``: fatal.
 
 ``i_csr_pulse.sw_abort`` during a command aborts it with ``ERR_SW_ABORT``; outside a
 command it is ignored.
@@ -254,13 +263,54 @@ status is ABORTED. A B response with SLVERR/DECERR is reported as ``ERR_WR_BUS``
 CP, address of the record) on ``o_err`` and the index still advances. The next record is
 taken only after the B response, so records are written and counted in ring order.
 
-Own error reports (o_err)
--------------------------
+Own error reports (ri_cp_err, o_err)
+------------------------------------
 
-Source ``SRC_CP``, registered, one per cycle: a rejected descriptor (class DESC, RD_BUS
-or RPOISON, descriptor address, ``err_info``), a completion write error, a software
-abort, a job FIFO parity error, and the fatal ``ERR_DQ_PARITY`` / ``ERR_HUNG`` (fatal
-reports take precedence).
+Source ``SRC_CP``, registered, one per cycle. The execution sequencer raises four kinds,
+each a one-cycle pulse: a rejected descriptor (class DESC, RD_BUS or RPOISON, descriptor
+address, ``err_info``; at dispatch), a completion write error (WR_BUS, record address),
+a software abort (SW_ABORT) and a job FIFO parity error (FIFO_CTRL), and, once, the fatal
+``ERR_DQ_PARITY`` / ``ERR_HUNG`` of its own detections (a fatal unit report is already in
+the log). Several kinds may pulse in one cycle, so each kind has one pending register:
+
+* the fatal report is sent first, in the cycle after its pulse;
+* otherwise the lowest pending kind is sent (order: rejected descriptor, record write
+  error, software abort, FIFO parity);
+* otherwise the lowest new kind is sent in the cycle after its pulse, and the other new
+  kinds of that cycle enter their pending registers.
+
+A report that is not delayed therefore leaves one cycle after its event, as before. A
+rejected descriptor comes at most every second cycle (dispatch, hand-over, dispatch) and
+a record write error at most every third (one record write in flight, AW to B), so a
+pending rejection waits at most one cycle (for the fatal report) and a pending write
+error at most two; both are asserted never to merge. A new report of a kind whose
+pending register still waits is merged into it; only the software abort and the FIFO
+parity kinds can merge. Their reports carry no address or detail, so the merged reports
+are identical, and another report is sent in the cycle of the merge: the error log's
+capture and MULTI are unchanged. Those two kinds are asserted to wait at most 24 cycles
+(the two address-carrying kinds leave at least one cycle in six free; a software abort
+is a register write, at least eight cycles apart; FIFO parity errors stop with the
+abort's flush).
+
+Client response waits (ri_cp_err)
+---------------------------------
+
+The DMA engine's watchdog also watches the descriptor-fetch and completion-record IDs
+and reports their TIMEOUT (source ``SRC_AXI``, ``info[7:4]`` the ID) like any other. Such
+a TIMEOUT aborts no command: the descriptor or record it concerns is still awaited, and
+no abort drain covers it. Instead, a TIMEOUT of the fetch ID that finds a fetch
+outstanding (issued, entry not yet pushed), or of the record ID that finds a record write
+with its AW accepted and no B yet, starts a wait. The next response of that ID (the last
+R beat of a fetch, the B of the record) or the ID becoming idle ends the wait. A wait
+that reaches a non-zero ``DRAIN_LIMIT`` means the bus is hung: ``o_client_hung`` rises
+(sticky), and the execution sequencer declares the fatal error ``ERR_HUNG`` (report,
+``STATUS.FATAL``, fatal interrupt), as for an abort drain past the limit. The limit is
+counted from the cycle after the TIMEOUT report reaches the command processor, so a
+fetch or record response that never comes becomes fatal within ``WDOG_RD`` (fetch) or
+``WDOG_WR`` (record) plus ``DRAIN_LIMIT`` plus a few cycles of report latency. A
+TIMEOUT whose response arrived while the report was in flight starts the wait only if
+another burst of the ID is still outstanding; that wait then bounds the next response
+of the ID, which is itself watched by the ID's timer.
 
 Status
 ------
@@ -280,7 +330,12 @@ outstanding and RLAST on the expected beat; one command at a time (no DMA task w
 layer is valid, no jobs without a layer); the record is handed over only with no DMA
 task, no DMA abort and no layer in progress, and leaves the drain only with DMA and
 compute idle; one completion write in flight; flush is a one-cycle pulse; bank barrier
-outstanding count at most two.
+outstanding count at most two. Error handling: a report that belongs to no command
+(scrubber, fetch or record TIMEOUT) raises no event for the executing command; every
+pending own report is served within its bound (1, 2, 24 and 24 cycles by kind); a
+rejected-descriptor or record-write report never merges, a merged report equals the
+pending one; the fatal report is a single pulse; one record write outstanding; the
+client hang indication is sticky.
 
 Verification status
 -------------------
@@ -295,12 +350,19 @@ convolution, fifteen descriptor rejections, an unreadable descriptor, a FORMAT a
 POISONED command, a policy abort, stop and resume, software abort, a full queue and a
 queue parity injection, on both configurations and several seeds, with the job streams
 compared against a loop-nest model written with plain division and modulo.
+The own-report queue and the client response waits of ``ri_cp_err`` were exercised the
+same way (throw-away harnesses, not kept): 200,000 cycles of random report pulses at the
+rates above, with every report counted out (no rejection or write error lost, merges only
+of the fixed-content kinds) and the module's assertions on; and directed waits (response
+before the limit, no response, a TIMEOUT with the ID idle, a record B that never comes,
+limit 0). At the top level the scrubber case is covered by the ``scrub_ue`` tests (an
+uncorrectable word found by the scrubber during DMA stores, with and without
+``ERR_POLICY.SPM_UE``); no shipped test yet drives a fetch or record response that never
+comes.
 
 Known limitations
 -----------------
 
-* A watchdog timeout reported for a descriptor fetch or a completion write is attributed
-  to the command running at that moment, which aborts.
 * ``DCHK_K_RANGE`` is not in the formats chapter's list of checks.
 * Pool commands, band streaming (``ext_io``), BF16, the PWL table and residual add are
   rejected with DESC errors in this release.

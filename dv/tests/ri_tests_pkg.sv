@@ -15,6 +15,7 @@ package ri_tests_pkg;
   `include "ri_test_perf.svh"
   `include "ri_test_desc_err.svh"
   `include "ri_test_rd_err.svh"
+  `include "ri_test_scrub_ue.svh"
 
   function automatic ri_test_base make_test(string name, ri_env e);
     ri_test_dma      t_dma;
@@ -23,6 +24,7 @@ package ri_tests_pkg;
     ri_test_perf     t_perf;
     ri_test_desc_err t_desc;
     ri_test_rd_err   t_rd_err;
+    ri_test_scrub_ue t_scrub_ue;
     case (name)
       "dma": begin
         t_dma = new(e, name);
@@ -47,6 +49,10 @@ package ri_tests_pkg;
       "rd_err": begin
         t_rd_err = new(e, name);
         return t_rd_err;
+      end
+      "scrub_ue": begin
+        t_scrub_ue = new(e, name);
+        return t_scrub_ue;
       end
       default: return null;
     endcase

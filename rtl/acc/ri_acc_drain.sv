@@ -9,52 +9,52 @@ module ri_acc_drain
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned L      = CFG.NUM_LANES,
-  localparam int unsigned R      = ACC_ROWS,
-  localparam int unsigned E      = acc_entries(CFG),
-  localparam int unsigned EW     = acc_entry_w(CFG),
-  localparam int unsigned CODE_W = ACC_DW + 1 + ACC_CHK,
-  localparam int unsigned NW     = R * CFG.NUM_LANES,
-  localparam int unsigned CNT_W  = $clog2(NW + 1)
+    parameter  cfg_t        CFG    = CFG_VISION,
+    localparam int unsigned L      = CFG.NUM_LANES,
+    localparam int unsigned R      = ACC_ROWS,
+    localparam int unsigned E      = acc_entries(CFG),
+    localparam int unsigned EW     = acc_entry_w(CFG),
+    localparam int unsigned CODE_W = ACC_DW + 1 + ACC_CHK,
+    localparam int unsigned NW     = R * CFG.NUM_LANES,
+    localparam int unsigned CNT_W  = $clog2(NW + 1)
 ) (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
-  input  logic                                  i_flush,
-  // request (cycle t)
-  input  logic                                  i_drain_valid,
-  input  logic                                  i_drain_bank,
-  input  logic [EW-1:0]                         i_drain_entry,
-  input  logic [1:0][E-1:0]                     i_entry_valid,
-  // storage
-  output logic                                  o_re,
-  output logic                                  o_rbank,
-  output logic [EW-1:0]                         o_rentry,
-  input  logic [1:0][R-1:0][L-1:0][CODE_W-1:0]  i_rdata,
-  // response (cycle t + 3)
-  output logic                                  o_drain_valid,
-  output logic [R-1:0][L-1:0][31:0]             o_drain_data,
-  output logic [R-1:0][L-1:0]                   o_drain_poison,
-  // read errors (cycle t + 2)
-  output logic [CNT_W-1:0]                      o_ce_cnt,
-  output logic                                  o_ue,
-  output logic [7:0]                            o_ue_idx,
-  output logic [ACC_CHK-1:0]                    o_ue_syn,
-  output logic                                  o_ue_bank,
-  output logic [EW-1:0]                         o_ue_entry,
-  output logic                                  o_busy
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic                                         i_flush,
+    // request (cycle t)
+    input  logic                                         i_drain_valid,
+    input  logic                                         i_drain_bank,
+    input  logic [     EW-1:0]                           i_drain_entry,
+    input  logic [        1:0][E-1:0]                    i_entry_valid,
+    // storage
+    output logic                                         o_re,
+    output logic                                         o_rbank,
+    output logic [     EW-1:0]                           o_rentry,
+    input  logic [        1:0][R-1:0][L-1:0][CODE_W-1:0] i_rdata,
+    // response (cycle t + 3)
+    output logic                                         o_drain_valid,
+    output logic [      R-1:0][L-1:0][ 31:0]             o_drain_data,
+    output logic [      R-1:0][L-1:0]                    o_drain_poison,
+    // read errors (cycle t + 2)
+    output logic [  CNT_W-1:0]                           o_ce_cnt,
+    output logic                                         o_ue,
+    output logic [        7:0]                           o_ue_idx,
+    output logic [ACC_CHK-1:0]                           o_ue_syn,
+    output logic                                         o_ue_bank,
+    output logic [     EW-1:0]                           o_ue_entry,
+    output logic                                         o_busy
 );
 
   localparam int unsigned PW = ACC_DW + 1;
 
   // Stage valids (control) and the request fields (datapath) per stage.
-  logic [2:0]    v_r;        // [0]: t+1, [1]: t+2, [2]: t+3 (output)
-  logic [1:0]    bank_r;     // [0]: t+1, [1]: t+2
-  logic [1:0][EW-1:0] entry_r;
-  logic [1:0]    ev_r;       // entry valid bit sampled at the request
-  logic [R-1:0][L-1:0][CODE_W-1:0] rdq_r;
-  logic [R-1:0][L-1:0][PW-1:0]     dec_word;
-  logic [R-1:0][L-1:0][PW-1:0]     out_r;
+  logic [  2:0]                     v_r;  // [0]: t+1, [1]: t+2, [2]: t+3 (output)
+  logic [  1:0]                     bank_r;  // [0]: t+1, [1]: t+2
+  logic [  1:0][EW-1:0]             entry_r;
+  logic [  1:0]                     ev_r;  // entry valid bit sampled at the request
+  logic [R-1:0][ L-1:0][CODE_W-1:0] rdq_r;
+  logic [R-1:0][ L-1:0][    PW-1:0] dec_word;
+  logic [R-1:0][ L-1:0][    PW-1:0] out_r;
 
   assign o_re     = i_drain_valid;
   assign o_rbank  = i_drain_bank;
@@ -87,15 +87,15 @@ module ri_acc_drain
 
   // t + 2: decode and correct; an entry never written drains as zero.
   ri_acc_ecc_dec #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_dec (
-    .i_en     (v_r[1] && ev_r[1]),
-    .i_code   (rdq_r),
-    .o_word   (dec_word),
-    .o_ce_cnt (o_ce_cnt),
-    .o_ue     (o_ue),
-    .o_ue_idx (o_ue_idx),
-    .o_ue_syn (o_ue_syn)
+      .i_en    (v_r[1] && ev_r[1]),
+      .i_code  (rdq_r),
+      .o_word  (dec_word),
+      .o_ce_cnt(o_ce_cnt),
+      .o_ue    (o_ue),
+      .o_ue_idx(o_ue_idx),
+      .o_ue_syn(o_ue_syn)
   );
   assign o_ue_bank  = bank_r[1];
   assign o_ue_entry = entry_r[1];
@@ -124,13 +124,18 @@ module ri_acc_drain
   end
 
 `ifndef SYNTHESIS
-  a_drain_lat : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_drain_valid |-> ##ACC_DRAIN_LAT (o_drain_valid || $past(i_flush, 1)
-                                       || $past(i_flush, 2)))
-    else $error("ri_acc_drain: response missing ACC_DRAIN_LAT cycles after the request");
-  a_entry_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_drain_lat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_drain_valid |-> ##ACC_DRAIN_LAT (o_drain_valid || $past(
+      i_flush, 1
+  ) || $past(
+      i_flush, 2
+  )))
+  else $error("ri_acc_drain: response missing ACC_DRAIN_LAT cycles after the request");
+  a_entry_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_drain_valid |-> (32'(i_drain_entry) < E))
-    else $error("ri_acc_drain: entry %0d beyond the bank", i_drain_entry);
+  else $error("ri_acc_drain: entry %0d beyond the bank", i_drain_entry);
 `endif
 
 endmodule

@@ -8,19 +8,19 @@ module ri_acc_ecc_dec
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned L     = CFG.NUM_LANES,
-  localparam int unsigned NW    = ACC_ROWS * CFG.NUM_LANES,
-  localparam int unsigned CODE_W = ACC_DW + 1 + ACC_CHK,
-  localparam int unsigned CNT_W = $clog2(NW + 1)
+    parameter  cfg_t        CFG    = CFG_VISION,
+    localparam int unsigned L      = CFG.NUM_LANES,
+    localparam int unsigned NW     = ACC_ROWS * CFG.NUM_LANES,
+    localparam int unsigned CODE_W = ACC_DW + 1 + ACC_CHK,
+    localparam int unsigned CNT_W  = $clog2(NW + 1)
 ) (
-  input  logic                                i_en,        // report errors of this entry
-  input  logic [ACC_ROWS-1:0][L-1:0][CODE_W-1:0] i_code,   // stored words
-  output logic [ACC_ROWS-1:0][L-1:0][ACC_DW:0] o_word,     // corrected {poison, data}
-  output logic [CNT_W-1:0]                    o_ce_cnt,    // corrected words
-  output logic                                o_ue,        // an uncorrectable word
-  output logic [7:0]                          o_ue_idx,    // lowest uncorrectable word
-  output logic [ACC_CHK-1:0]                  o_ue_syn     // its syndrome
+    input  logic                                   i_en,      // report errors of this entry
+    input  logic [ACC_ROWS-1:0][L-1:0][CODE_W-1:0] i_code,    // stored words
+    output logic [ACC_ROWS-1:0][L-1:0][  ACC_DW:0] o_word,    // corrected {poison, data}
+    output logic [   CNT_W-1:0]                    o_ce_cnt,  // corrected words
+    output logic                                   o_ue,      // an uncorrectable word
+    output logic [         7:0]                    o_ue_idx,  // lowest uncorrectable word
+    output logic [ ACC_CHK-1:0]                    o_ue_syn   // its syndrome
 );
 
   localparam int unsigned PW = ACC_DW + 1;  // protected bits: data and poison
@@ -28,28 +28,28 @@ module ri_acc_ecc_dec
   logic [NW-1:0]              ce;
   logic [NW-1:0]              ue;
   logic [NW-1:0][ACC_CHK-1:0] syn;
-  logic [NW-1:0][PW-1:0]      corr;
+  logic [NW-1:0][     PW-1:0] corr;
 
   for (genvar w = 0; w < NW; w++) begin : g_word
     ri_secded_dec #(
-      .DW (PW)
+        .DW(PW)
     ) u_dec (
-      .i_data     (i_code[w / L][w % L][PW-1:0]),
-      .i_check    (i_code[w / L][w % L][CODE_W-1:PW]),
-      .o_data     (corr[w]),
-      .o_syndrome (syn[w]),
-      .o_ce       (ce[w]),
-      .o_ue       (ue[w])
+        .i_data    (i_code[w/L][w%L][PW-1:0]),
+        .i_check   (i_code[w/L][w%L][CODE_W-1:PW]),
+        .o_data    (corr[w]),
+        .o_syndrome(syn[w]),
+        .o_ce      (ce[w]),
+        .o_ue      (ue[w])
     );
     // An uncorrectable word keeps its stored data and becomes poisoned.
-    assign o_word[w / L][w % L] = {corr[w][PW-1] | ue[w], corr[w][PW-2:0]};
+    assign o_word[w/L][w%L] = {corr[w][PW-1] | ue[w], corr[w][PW-2:0]};
   end
 
   ri_popcount #(
-    .WIDTH (NW)
+      .WIDTH(NW)
   ) u_ce_cnt (
-    .i_data  (ce & {NW{i_en}}),
-    .o_count (o_ce_cnt)
+      .i_data (ce & {NW{i_en}}),
+      .o_count(o_ce_cnt)
   );
 
   // Lowest-numbered uncorrectable word, for the error log.

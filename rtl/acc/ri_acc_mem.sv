@@ -10,28 +10,28 @@ module ri_acc_mem
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned L      = CFG.NUM_LANES,
-  localparam int unsigned E      = acc_entries(CFG),
-  localparam int unsigned EW     = acc_entry_w(CFG),
-  localparam int unsigned CODE_W = ACC_DW + 1 + ACC_CHK
+    parameter  cfg_t        CFG    = CFG_VISION,
+    localparam int unsigned L      = CFG.NUM_LANES,
+    localparam int unsigned E      = acc_entries(CFG),
+    localparam int unsigned EW     = acc_entry_w(CFG),
+    localparam int unsigned CODE_W = ACC_DW + 1 + ACC_CHK
 ) (
-  input  logic                                         i_clk,
-  // read-modify-write read
-  input  logic                                         i_upd_re,
-  input  logic                                         i_upd_bank,
-  input  logic [EW-1:0]                                i_upd_entry,
-  // drain read
-  input  logic                                         i_drn_re,
-  input  logic                                         i_drn_bank,
-  input  logic [EW-1:0]                                i_drn_entry,
-  // read data of each bank, one cycle after its read
-  output logic [1:0][ACC_ROWS-1:0][L-1:0][CODE_W-1:0]  o_rdata,
-  // write (read-modify-write write stage)
-  input  logic                                         i_we,
-  input  logic                                         i_wbank,
-  input  logic [EW-1:0]                                i_wentry,
-  input  logic [ACC_ROWS-1:0][L-1:0][CODE_W-1:0]       i_wdata
+    input  logic                                                      i_clk,
+    // read-modify-write read
+    input  logic                                                      i_upd_re,
+    input  logic                                                      i_upd_bank,
+    input  logic [      EW-1:0]                                       i_upd_entry,
+    // drain read
+    input  logic                                                      i_drn_re,
+    input  logic                                                      i_drn_bank,
+    input  logic [      EW-1:0]                                       i_drn_entry,
+    // read data of each bank, one cycle after its read
+    output logic [         1:0][ACC_ROWS-1:0][     L-1:0][CODE_W-1:0] o_rdata,
+    // write (read-modify-write write stage)
+    input  logic                                                      i_we,
+    input  logic                                                      i_wbank,
+    input  logic [      EW-1:0]                                       i_wentry,
+    input  logic [ACC_ROWS-1:0][       L-1:0][CODE_W-1:0]             i_wdata
 );
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -47,23 +47,23 @@ module ri_acc_mem
         re    = 1'b1;
         raddr = i_upd_entry;
       end else if (i_drn_re && (i_drn_bank == 1'(b))) begin
-        re    = 1'b1;
+        re = 1'b1;
       end
     end
     assign we = i_we && (i_wbank == 1'(b));
 
     for (genvar r = 0; r < ACC_ROWS; r++) begin : g_row
       ri_ram_1r1w #(
-        .WIDTH (L * CODE_W),
-        .DEPTH (E)
+          .WIDTH(L * CODE_W),
+          .DEPTH(E)
       ) u_ram (
-        .i_clk   (i_clk),
-        .i_re    (re),
-        .i_raddr (raddr),
-        .o_rdata (o_rdata[b][r]),
-        .i_we    (we),
-        .i_waddr (i_wentry),
-        .i_wdata (i_wdata[r])
+          .i_clk  (i_clk),
+          .i_re   (re),
+          .i_raddr(raddr),
+          .o_rdata(o_rdata[b][r]),
+          .i_we   (we),
+          .i_waddr(i_wentry),
+          .i_wdata(i_wdata[r])
       );
     end
   end
@@ -74,9 +74,9 @@ module ri_acc_mem
   end
 
 `ifndef SYNTHESIS
-  a_read_conflict : assert property (@(posedge i_clk)
-    !(i_upd_re && i_drn_re && (i_upd_bank == i_drn_bank)))
-    else $error("ri_acc_mem: update and drain read the same bank in one cycle");
+  a_read_conflict :
+  assert property (@(posedge i_clk) !(i_upd_re && i_drn_re && (i_upd_bank == i_drn_bank)))
+  else $error("ri_acc_mem: update and drain read the same bank in one cycle");
 `endif
 
 endmodule

@@ -11,38 +11,38 @@ module ri_acc_red
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned S       = CFG.NUM_SLOTS,
-  localparam int unsigned L       = CFG.NUM_LANES,
-  localparam int unsigned R       = ACC_ROWS,
-  localparam int unsigned NLV     = clog2(S),
-  localparam int unsigned RED_LAT = (NLV + 1) / 2
+    parameter  cfg_t        CFG     = CFG_VISION,
+    localparam int unsigned S       = CFG.NUM_SLOTS,
+    localparam int unsigned L       = CFG.NUM_LANES,
+    localparam int unsigned R       = ACC_ROWS,
+    localparam int unsigned NLV     = clog2(S),
+    localparam int unsigned RED_LAT = (NLV + 1) / 2
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
-  input  logic                        i_flush,        // drop the stage contents
-  // products and row tags of one slot group
-  input  logic                        i_valid,
-  input  logic [S-1:0][L-1:0][31:0]   i_prod,
-  input  logic [S-1:0][L-1:0]         i_prod_poison,
-  input  logic [S-1:0]                i_slot_valid,
-  input  logic [S-1:0][1:0]           i_row,
-  // row sums, RED_LAT cycles later
-  output logic                        o_valid,
-  output logic [R-1:0][L-1:0][31:0]   o_sum,
-  output logic [R-1:0][L-1:0]         o_poison,
-  output logic                        o_busy          // a group is inside the network
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_flush,        // drop the stage contents
+    // products and row tags of one slot group
+    input  logic                      i_valid,
+    input  logic [S-1:0][L-1:0][31:0] i_prod,
+    input  logic [S-1:0][L-1:0]       i_prod_poison,
+    input  logic [S-1:0]              i_slot_valid,
+    input  logic [S-1:0][  1:0]       i_row,
+    // row sums, RED_LAT cycles later
+    output logic                      o_valid,
+    output logic [R-1:0][L-1:0][31:0] o_sum,
+    output logic [R-1:0][L-1:0]       o_poison,
+    output logic                      o_busy          // a group is inside the network
 );
 
-  localparam int unsigned PROD_W = 16;           // exact width of an INT8 x INT8 product
-  localparam int unsigned NLEAF  = 1 << NLV;     // leaves, slots padded with zeros
-  localparam int unsigned SUM_W  = PROD_W + NLV; // width of a full row sum
+  localparam int unsigned PROD_W = 16;  // exact width of an INT8 x INT8 product
+  localparam int unsigned NLEAF = 1 << NLV;  // leaves, slots padded with zeros
+  localparam int unsigned SUM_W = PROD_W + NLV;  // width of a full row sum
 
   // Level lv holds NLEAF >> lv partial sums of PROD_W + lv bits per (row, lane).
   for (genvar lv = 0; lv <= NLV; lv++) begin : g_lv
-    localparam int unsigned W   = PROD_W + lv;
-    localparam int unsigned N   = NLEAF >> lv;
-    localparam bit          REG = (lv != 0) && ((lv % 2 == 0) || (lv == NLV));
+    localparam int unsigned W = PROD_W + lv;
+    localparam int unsigned N = NLEAF >> lv;
+    localparam bit REG = (lv != 0) && ((lv % 2 == 0) || (lv == NLV));
 
     logic [R-1:0][L-1:0][N-1:0][W-1:0] sum;
     logic [R-1:0][L-1:0][N-1:0]        pois;
@@ -68,12 +68,12 @@ module ri_acc_red
       end
       assign vld = i_valid;
     end else begin : g_node
-      logic [R-1:0][L-1:0][N-1:0][W-1:0]     sum_c;
-      logic [R-1:0][L-1:0][N-1:0]            pois_c;
+      logic [R-1:0][L-1:0][  N-1:0][W-1:0] sum_c;
+      logic [R-1:0][L-1:0][  N-1:0]        pois_c;
       // the previous level, by name
-      logic [R-1:0][L-1:0][2*N-1:0][W-2:0]   prv_sum;
-      logic [R-1:0][L-1:0][2*N-1:0]          prv_pois;
-      logic                                  prv_vld;
+      logic [R-1:0][L-1:0][2*N-1:0][W-2:0] prv_sum;
+      logic [R-1:0][L-1:0][2*N-1:0]        prv_pois;
+      logic                                prv_vld;
 
       assign prv_sum  = g_lv[lv-1].sum;
       assign prv_pois = g_lv[lv-1].pois;
@@ -156,16 +156,17 @@ module ri_acc_red
   // INT8 products are sign-extended 16-bit values; the narrow tree relies on it.
   for (genvar s = 0; s < S; s++) begin : g_a_sext
     for (genvar p = 0; p < L; p++) begin : g_a_lane
-      a_prod_sext : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_prod_sext :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_valid && i_slot_valid[s]) |->
           (i_prod[s][p][31:PROD_W-1] == '0 || i_prod[s][p][31:PROD_W-1] == '1))
-        else $error("ri_acc_red: product slot %0d lane %0d is not a sign-extended INT8 product",
-                    s, p);
+      else
+        $error("ri_acc_red: product slot %0d lane %0d is not a sign-extended INT8 product", s, p);
     end
   end
-  a_valid_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown(i_valid))
-    else $error("ri_acc_red: i_valid unknown");
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
+  else $error("ri_acc_red: i_valid unknown");
 `endif
 
 endmodule

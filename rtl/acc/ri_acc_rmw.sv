@@ -16,67 +16,67 @@ module ri_acc_rmw
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_VISION,
-  localparam int unsigned L       = CFG.NUM_LANES,
-  localparam int unsigned R       = ACC_ROWS,
-  localparam int unsigned E       = acc_entries(CFG),
-  localparam int unsigned EW      = acc_entry_w(CFG),
-  localparam int unsigned CODE_W  = ACC_DW + 1 + ACC_CHK,
-  localparam int unsigned NW      = R * CFG.NUM_LANES,
-  localparam int unsigned CNT_W   = $clog2(NW + 1),
-  localparam int unsigned RED_LAT = (clog2(CFG.NUM_SLOTS) + 1) / 2
+    parameter  cfg_t        CFG     = CFG_VISION,
+    localparam int unsigned L       = CFG.NUM_LANES,
+    localparam int unsigned R       = ACC_ROWS,
+    localparam int unsigned E       = acc_entries(CFG),
+    localparam int unsigned EW      = acc_entry_w(CFG),
+    localparam int unsigned CODE_W  = ACC_DW + 1 + ACC_CHK,
+    localparam int unsigned NW      = R * CFG.NUM_LANES,
+    localparam int unsigned CNT_W   = $clog2(NW + 1),
+    localparam int unsigned RED_LAT = (clog2(CFG.NUM_SLOTS) + 1) / 2
 ) (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  logic                                   i_flush,
-  // register fields: error injection
-  input  logic                                   i_inj_arm,
-  input  logic                                   i_inj_every,
-  input  logic                                   i_inj_acc,      // inj_target == INJ_ACC
-  input  logic [CODE_W-1:0]                      i_inj_mask,
-  // group entering the pipeline (stage 0)
-  input  logic                                   i_valid,
-  input  logic                                   i_marker,
-  input  logic                                   i_bank,
-  input  logic [EW-1:0]                          i_entry,
-  input  logic                                   i_pg_last,
-  input  logic                                   i_dtype,
-  // row sums from the reduction network (stage RED_LAT)
-  input  logic                                   i_sum_valid,
-  input  logic [R-1:0][L-1:0][31:0]              i_sum,
-  input  logic [R-1:0][L-1:0]                    i_sum_poison,
-  // storage
-  output logic                                   o_upd_re,
-  output logic                                   o_upd_bank,
-  output logic [EW-1:0]                          o_upd_entry,
-  input  logic [1:0][R-1:0][L-1:0][CODE_W-1:0]   i_rdata,
-  output logic                                   o_we,
-  output logic                                   o_wbank,
-  output logic [EW-1:0]                          o_wentry,
-  output logic [R-1:0][L-1:0][CODE_W-1:0]        o_wdata,
-  // bank state
-  output logic [1:0][E-1:0]                      o_entry_valid,
-  output logic [1:0]                             o_bank_full,
-  input  logic                                   i_bank_release,
-  input  logic                                   i_bank_release_id,
-  // read errors of the update path (stage U-1)
-  output logic [CNT_W-1:0]                       o_ce_cnt,
-  output logic                                   o_ue,
-  output logic [7:0]                             o_ue_idx,
-  output logic [ACC_CHK-1:0]                     o_ue_syn,
-  output logic                                   o_ue_bank,
-  output logic [EW-1:0]                          o_ue_entry,
-  // status
-  output logic                                   o_inj_done,
-  output logic                                   o_busy
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+    // register fields: error injection
+    input logic i_inj_arm,
+    input logic i_inj_every,
+    input logic i_inj_acc,  // inj_target == INJ_ACC
+    input logic [CODE_W-1:0] i_inj_mask,
+    // group entering the pipeline (stage 0)
+    input logic i_valid,
+    input logic i_marker,
+    input logic i_bank,
+    input logic [EW-1:0] i_entry,
+    input logic i_pg_last,
+    input logic i_dtype,
+    // row sums from the reduction network (stage RED_LAT)
+    input logic i_sum_valid,
+    input logic [R-1:0][L-1:0][31:0] i_sum,
+    input logic [R-1:0][L-1:0] i_sum_poison,
+    // storage
+    output logic o_upd_re,
+    output logic o_upd_bank,
+    output logic [EW-1:0] o_upd_entry,
+    input logic [1:0][R-1:0][L-1:0][CODE_W-1:0] i_rdata,
+    output logic o_we,
+    output logic o_wbank,
+    output logic [EW-1:0] o_wentry,
+    output logic [R-1:0][L-1:0][CODE_W-1:0] o_wdata,
+    // bank state
+    output logic [1:0][E-1:0] o_entry_valid,
+    output logic [1:0] o_bank_full,
+    input logic i_bank_release,
+    input logic i_bank_release_id,
+    // read errors of the update path (stage U-1)
+    output logic [CNT_W-1:0] o_ce_cnt,
+    output logic o_ue,
+    output logic [7:0] o_ue_idx,
+    output logic [ACC_CHK-1:0] o_ue_syn,
+    output logic o_ue_bank,
+    output logic [EW-1:0] o_ue_entry,
+    // status
+    output logic o_inj_done,
+    output logic o_busy
 );
 
-  localparam int unsigned U  = (RED_LAT > 3) ? RED_LAT : 3;
-  localparam int unsigned WS = U + 1;   // write stage
-  localparam int unsigned RS = U - 3;   // read stage
+  localparam int unsigned U = (RED_LAT > 3) ? RED_LAT : 3;
+  localparam int unsigned WS = U + 1;  // write stage
+  localparam int unsigned RS = U - 3;  // read stage
   localparam int unsigned PW = ACC_DW + 1;
 
-  typedef logic [R-1:0][L-1:0][PW-1:0]     entry_t;   // {poison, data} per word
+  typedef logic [R-1:0][L-1:0][PW-1:0] entry_t;  // {poison, data} per word
   typedef logic [R-1:0][L-1:0][CODE_W-1:0] code_t;
 
   // Group information per stage: valid and update flags are control state (reset); the
@@ -86,18 +86,18 @@ module ri_acc_rmw
     logic [EW-1:0] entry;
   } adr_t;
   typedef struct packed {
-    adr_t          adr;
-    logic          pg_last;
-    logic          dtype;     // carried for the FP32 accumulate path
+    adr_t adr;
+    logic pg_last;
+    logic dtype;    // carried for the FP32 accumulate path
   } fld_t;
 
-  logic [WS:0] vld;       // stage holds a group (update or marker)
-  logic [WS:0] upd;       // stage holds an update (not a marker)
-  fld_t        fld [WS+1];
+  logic [WS:0] vld;  // stage holds a group (update or marker)
+  logic [WS:0] upd;  // stage holds an update (not a marker)
+  fld_t        fld                                            [WS+1];
 
   logic [WS:1] vld_r;
   logic [WS:1] upd_r;
-  fld_t        fld_r [WS+1];
+  fld_t        fld_r                                          [WS+1];
 
   // ------------------------------------------------------------ group pipeline
   assign vld[0]           = i_valid;
@@ -133,8 +133,7 @@ module ri_acc_rmw
   end
 
   // Same entry of the same bank, both stages holding updates.
-  function automatic logic same_entry(input logic ua, input adr_t a,
-                                      input logic ub, input adr_t b);
+  function automatic logic same_entry(input logic ua, input adr_t a, input logic ub, input adr_t b);
     return ua && ub && (a == b);
   endfunction
 
@@ -152,8 +151,8 @@ module ri_acc_rmw
     assign sum_vld_u = i_sum_valid;
   end else begin : g_sum_delay
     localparam int unsigned D = U - RED_LAT;
-    entry_t   dly_r [D];
-    logic [D-1:0] dv_r;
+    entry_t         dly_r[D];
+    logic   [D-1:0] dv_r;
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         dv_r <= '0;
@@ -183,10 +182,10 @@ module ri_acc_rmw
   end
 
   // ------------------------------------------------------------ bank state
-  logic [1:0][E-1:0] ev_r;        // entry valid bits
-  logic [1:0]        full_r;      // bank full flags
-  logic              w_en;        // write stage writes its entry
-  logic              w_pg_last;   // write stage completes its bank
+  logic [1:0][E-1:0] ev_r;  // entry valid bits
+  logic [1:0]        full_r;  // bank full flags
+  logic              w_en;  // write stage writes its entry
+  logic              w_pg_last;  // write stage completes its bank
 
   assign w_en      = upd[WS];
   assign w_pg_last = vld[WS] && fld[WS].pg_last;
@@ -216,14 +215,14 @@ module ri_acc_rmw
   assign o_bank_full   = full_r;
 
   // ------------------------------------------------------------ stage RS: RAM read
-  logic rd_ev;    // entry valid bit at the read
+  logic rd_ev;  // entry valid bit at the read
 
   assign o_upd_re    = upd[RS];
   assign o_upd_bank  = fld[RS].adr.bank;
   assign o_upd_entry = fld[RS].adr.entry;
   assign rd_ev       = ev_r[fld[RS].adr.bank][fld[RS].adr.entry];
 
-  logic ev2_r;    // stage U-2: valid bit sampled at the read
+  logic ev2_r;  // stage U-2: valid bit sampled at the read
   always_ff @(posedge i_clk) begin
     if (upd[RS]) begin
       ev2_r <= rd_ev;
@@ -231,21 +230,21 @@ module ri_acc_rmw
   end
 
   // ------------------------------------------------------------ write stage values
-  entry_t wb_r;         // stage W: new entry value {poison, data}
-  code_t  wcode;        // stage W: encoded new value, before injection
-  code_t  wl_code_r;    // last cycle's written code word
+  entry_t wb_r;  // stage W: new entry value {poison, data}
+  code_t  wcode;  // stage W: encoded new value, before injection
+  code_t  wl_code_r;  // last cycle's written code word
   logic   wl_vld_r;
   adr_t   wl_adr_r;
 
   for (genvar w = 0; w < NW; w++) begin : g_enc
     logic [ACC_CHK-1:0] chk;
     ri_secded_enc #(
-      .DW (PW)
+        .DW(PW)
     ) u_enc (
-      .i_data  (wb_r[w / L][w % L]),
-      .o_check (chk)
+        .i_data (wb_r[w/L][w%L]),
+        .o_check(chk)
     );
-    assign wcode[w / L][w % L] = {chk, wb_r[w / L][w % L]};
+    assign wcode[w/L][w%L] = {chk, wb_r[w/L][w%L]};
   end
 
   // ------------------------------------------------------------ stage U-2: RAM output
@@ -253,10 +252,10 @@ module ri_acc_rmw
   code_t rdq_nxt;
   code_t rdq_r;
   logic  rdq_fwd_nxt;
-  logic  rdq_fwd_r;     // word came from a forwarded write (clean, bypass errors)
-  logic  rdq_ev_r;      // word holds a valid entry
-  logic  m_w2;          // write stage writes this group's entry now
-  logic  m_l2;          // the write of the read cycle, which the RAM missed
+  logic  rdq_fwd_r;  // word came from a forwarded write (clean, bypass errors)
+  logic  rdq_ev_r;  // word holds a valid entry
+  logic  m_w2;  // write stage writes this group's entry now
+  logic  m_l2;  // the write of the read cycle, which the RAM missed
 
   assign m_w2 = same_entry(upd[WS], fld[WS].adr, upd[S2], fld[S2].adr);
   assign m_l2 = same_entry(wl_vld_r, wl_adr_r, upd[S2], fld[S2].adr);
@@ -288,11 +287,11 @@ module ri_acc_rmw
   entry_t dec_nxt;
   entry_t dec_r;
   logic   dec_ev_r;
-  logic   m_w1;       // write stage writes this group's entry now
-  logic   m_u1;       // the group at U updates this entry: the adder loop replaces the word
-  logic   dec_en;     // the decoded RAM word is used: report its errors
+  logic   m_w1;  // write stage writes this group's entry now
+  logic   m_u1;  // the group at U updates this entry: the adder loop replaces the word
+  logic   dec_en;  // the decoded RAM word is used: report its errors
   logic   ue_nxt;
-  logic   ue_u_r;     // stage U: an uncorrectable word was read (shadow check skips it)
+  logic   ue_u_r;  // stage U: an uncorrectable word was read (shadow check skips it)
 
   // A RAM word that a forwarded value replaces is not used, so its errors are not
   // reported: replaced now by the write stage (m_w1) or in the next cycle by the adder
@@ -302,21 +301,21 @@ module ri_acc_rmw
   assign dec_en = upd[S1] && rdq_ev_r && !rdq_fwd_r && !m_w1 && !m_u1;
 
   ri_acc_ecc_dec #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_dec (
-    .i_en     (dec_en),
-    .i_code   (rdq_r),
-    .o_word   (dec_word),
-    .o_ce_cnt (o_ce_cnt),
-    .o_ue     (ue_nxt),
-    .o_ue_idx (o_ue_idx),
-    .o_ue_syn (o_ue_syn)
+      .i_en    (dec_en),
+      .i_code  (rdq_r),
+      .o_word  (dec_word),
+      .o_ce_cnt(o_ce_cnt),
+      .o_ue    (ue_nxt),
+      .o_ue_idx(o_ue_idx),
+      .o_ue_syn(o_ue_syn)
   );
   assign o_ue       = ue_nxt;
   assign o_ue_bank  = fld[S1].adr.bank;
   assign o_ue_entry = fld[S1].adr.entry;
 
-  assign dec_nxt = m_w1 ? wb_r : dec_word;
+  assign dec_nxt    = m_w1 ? wb_r : dec_word;
 
   always_ff @(posedge i_clk) begin
     if (upd[S1]) begin
@@ -365,7 +364,7 @@ module ri_acc_rmw
   end
 
   // ------------------------------------------------------------ stage W: write
-  logic inj_used_r;    // single-shot injection already applied while armed
+  logic inj_used_r;  // single-shot injection already applied while armed
   logic inj_apply;
   logic inj_done_r;
 
@@ -422,11 +421,11 @@ module ri_acc_rmw
   // The last value written to every entry, kept outside the pipeline. The old value the
   // adder uses must equal it (or this cycle's write of the same entry), whatever path
   // forwarding took.
-  entry_t shadow_r [2*E];
-  logic [2*E-1:0] shadow_v_r;
-  entry_t shadow_exp;
-  logic [EW:0] sh_idx_u;
-  logic [EW:0] sh_idx_w;
+  entry_t           shadow_r   [2*E];
+  logic   [2*E-1:0] shadow_v_r;
+  entry_t           shadow_exp;
+  logic   [   EW:0] sh_idx_u;
+  logic   [   EW:0] sh_idx_w;
 
   assign sh_idx_u = {fld[U].adr.bank, fld[U].adr.entry};
   assign sh_idx_w = {fld[WS].adr.bank, fld[WS].adr.entry};
@@ -459,39 +458,47 @@ module ri_acc_rmw
     end
   end
 
-  a_fwd_shadow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fwd_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (upd[U] && !ue_u_r) |-> (old_u == shadow_exp))
-    else $error("ri_acc_rmw: read-modify-write of bank %0d entry %0d missed an update",
-                fld[U].adr.bank, fld[U].adr.entry);
+  else
+    $error(
+        "ri_acc_rmw: read-modify-write of bank %0d entry %0d missed an update",
+        fld[U].adr.bank,
+        fld[U].adr.entry
+    );
 
   // Pipeline alignment: the row sums arrive with their group.
-  a_sum_align : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sum_vld_u == vld[U])
-    else $error("ri_acc_rmw: row sums and group information misaligned");
+  a_sum_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_vld_u == vld[U])
+  else $error("ri_acc_rmw: row sums and group information misaligned");
 
   // No update or marker to a full bank; no release while the bank is updated.
-  a_no_update_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> !full_r[i_bank])
-    else $error("ri_acc_rmw: group for full bank %0d", i_bank);
+  a_no_update_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !full_r[i_bank])
+  else $error("ri_acc_rmw: group for full bank %0d", i_bank);
   for (genvar k = 1; k <= WS; k++) begin : g_a_rel
-    a_release_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_release_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_bank_release && vld[k]) |-> (fld[k].adr.bank != i_bank_release_id))
-      else $error("ri_acc_rmw: bank %0d released with a group in stage %0d",
-                  i_bank_release_id, k);
+    else $error("ri_acc_rmw: bank %0d released with a group in stage %0d", i_bank_release_id, k);
   end
-  a_entry_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    upd[0] |-> (32'(i_entry) < E))
-    else $error("ri_acc_rmw: entry %0d beyond the bank", i_entry);
-  a_int8_only : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    vld[0] |-> (i_dtype == DT_INT8))
-    else $error("ri_acc_rmw: BF16 group; the FP32 accumulate path is not built");
+  a_entry_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd[0] |-> (32'(i_entry) < E))
+  else $error("ri_acc_rmw: entry %0d beyond the bank", i_entry);
+  a_int8_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vld[0] |-> (i_dtype == DT_INT8))
+  else $error("ri_acc_rmw: BF16 group; the FP32 accumulate path is not built");
 
   // Forwarding cases, for coverage.
-  c_fwd_loop  : cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[U] && m1_r);
-  c_fwd_dec   : cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S1] && m_w1);
-  c_fwd_ram   : cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S2] && m_w2);
-  c_fwd_last  : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    upd[S2] && m_l2 && !m_w2);
+  c_fwd_loop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[U] && m1_r);
+  c_fwd_dec :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S1] && m_w1);
+  c_fwd_ram :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S2] && m_w2);
+  c_fwd_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S2] && m_l2 && !m_w2);
 `endif
 
 endmodule

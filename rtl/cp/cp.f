@@ -5,5 +5,6 @@ rtl/cp/ri_cp_dq.sv
 rtl/cp/ri_cp_check.sv
 rtl/cp/ri_cp_nest.sv
 rtl/cp/ri_cp_exec.sv
+rtl/cp/ri_cp_err.sv
 rtl/cp/ri_cp_cpl.sv
 rtl/cp/ri_cp_top.sv

@@ -6,7 +6,10 @@
 // hold o_dma_abort until i_dma_idle, wait for every compute unit to be idle. Counts
 // cycles, non-zero MAC slots and poisoned lanes, then hands the completion record to
 // the writer (o_rec_push, taken in that cycle) and dispatches the next command. Fatal
-// errors (descriptor queue parity, hung drain, fatal unit reports) stop everything.
+// errors (descriptor queue parity, hung drain or client wait, fatal unit reports) stop
+// everything. Reports of the scrubber and TIMEOUTs of the fetch and record IDs belong to
+// no command: they are not classified for the executing one (ri_cp_err watches the
+// responses those two IDs still owe). Own events leave as one pulse per kind for ri_cp_err.
 // Latency: dispatch to DMA task valid or nest start 1-2 cycles; last idle to record
 // hand-over 1 cycle; hand-over to the next dispatch 1 cycle.
 module ri_cp_exec
@@ -14,7 +17,8 @@ module ri_cp_exec
   import ri_pkg::*;
   import ri_cp_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_VISION
+    parameter cfg_t CFG = CFG_VISION,
+    parameter int unsigned OWN_N = 4  // own report kinds: OWN_REJ, OWN_WR, OWN_SW, OWN_FIFO
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -57,8 +61,12 @@ module ri_cp_exec
     input logic [7:0] i_vpp_poison,
     // errors
     input err_evt_t [ERR_IN-1:0] i_err,
-    input logic i_hung,
-    output err_evt_t o_err,
+    input logic i_hung,  // abort drain of the DMA engine past its limit
+    input logic i_client_hung,  // fetch or record response wait past its limit
+    output err_evt_t o_fatal_evt,  // own fatal report (pulse)
+    output err_evt_t [OWN_N-1:0] o_own_evt,  // own reports by kind (pulses)
+    output logic o_fetch_to,  // a fetch-ID TIMEOUT report is in the input register
+    output logic o_rec_to,  // a record-ID TIMEOUT report is in the input register
     // completion record hand-over (o_rec_push only while i_rec_ready)
     output logic o_rec_push,
     input logic i_rec_ready,
@@ -77,6 +85,10 @@ module ri_cp_exec
   localparam int unsigned SETTLE_CYC = 2;  // error report pipeline depth
   localparam int unsigned FLUSH_CYC = 2;  // cycles after o_flush before idles are trusted
   localparam int unsigned SLOT_SHIFT = $clog2(DESC_BYTES);
+  localparam int unsigned OWN_REJ = 0;  // rejected descriptor
+  localparam int unsigned OWN_WR = 1;  // completion write answered with an error
+  localparam int unsigned OWN_SW = 2;  // software abort
+  localparam int unsigned OWN_FIFO = 3;  // job FIFO parity
 
   typedef enum logic [3:0] {
     EX_IDLE,       // wait for a checked command
@@ -124,8 +136,7 @@ module ri_cp_exec
   err_evt_t  [ERR_IN-1:0] err_in_r;
   logic                   sw_abort_r;
   logic                   fifo_par_r;
-  err_evt_t               o_err_r;
-  err_evt_t               o_err_nxt;
+  logic      [ERR_IN-1:0] in_cmd;  // unit report that belongs to the executing command
 
   logic      [       1:0] wait_nxt;
   logic      [      31:0] drain_cnt_nxt;
@@ -193,6 +204,26 @@ module ri_cp_exec
   // ------------------------------------------------------------ error events
   // Unit reports are registered once; the command processor's own report (index ERRI_CP)
   // is not taken back, its events enter here directly. The lowest index is first.
+  // The scrubber reads on its own (source SRC_SCRUB), and a TIMEOUT of the fetch or
+  // record ID concerns a descriptor or a record, not the executing command: these reach
+  // the error log only. A fatal class is fatal from any source.
+  logic [ERR_IN-1:0] to_fetch;  // TIMEOUT of the descriptor-fetch ID
+  logic [ERR_IN-1:0] to_rec;  // TIMEOUT of the completion-record ID
+
+  always_comb begin
+    for (int k = 0; k < ERR_IN; k++) begin
+      logic to;
+      to = err_in_r[k].valid && err_in_r[k].cls == ERR_TIMEOUT && err_in_r[k].src == SRC_AXI;
+      to_fetch[k] = to && (err_in_r[k].info[4+:AXI_IDW] == AXI_ID_FETCH);
+      to_rec[k] = to && (err_in_r[k].info[4+:AXI_IDW] == AXI_ID_CPL);
+      in_cmd[k]   = (k != ERRI_CP) && err_in_r[k].valid && (err_in_r[k].src != SRC_SCRUB) &&
+                    !to_fetch[k] && !to_rec[k];
+    end
+  end
+
+  assign o_fetch_to = to_fetch[ERRI_DMA];
+  assign o_rec_to   = to_rec[ERRI_DMA];
+
   always_comb begin
     ev_any   = 1'b0;
     ev_abort = 1'b0;
@@ -222,7 +253,7 @@ module ri_cp_exec
       ev_data  = cls_is_data(dma_res_r.err_cls);
     end
     for (int k = ERR_IN - 1; k >= 0; k--) begin
-      if (k != ERRI_CP && err_in_r[k].valid && err_in_r[k].cls != ERR_NONE) begin
+      if (in_cmd[k] && err_in_r[k].cls != ERR_NONE) begin
         ev_any  = 1'b1;
         ev_cls  = err_in_r[k].cls;
         ev_info = err_in_r[k].info;
@@ -230,16 +261,16 @@ module ri_cp_exec
       end
     end
     for (int k = 0; k < ERR_IN; k++) begin
-      if (k != ERRI_CP && err_in_r[k].valid) begin
+      if (in_cmd[k]) begin
         if (cls_aborts(err_in_r[k].cls, i_csr.err_policy)) begin
           ev_abort = 1'b1;
         end
         if (cls_is_data(err_in_r[k].cls)) begin
           ev_data = 1'b1;
         end
-        if (cls_is_fatal(err_in_r[k].cls)) begin
-          ev_fatal = 1'b1;
-        end
+      end
+      if (k != ERRI_CP && err_in_r[k].valid && cls_is_fatal(err_in_r[k].cls)) begin
+        ev_fatal = 1'b1;
       end
     end
   end
@@ -247,9 +278,9 @@ module ri_cp_exec
   always_comb begin
     drain_timeout = (state_r == EX_DRAIN) && (i_csr.drain_limit != '0) &&
                     (drain_cnt_r >= i_csr.drain_limit);
-    fatal_set = !fatal_r && (i_dq_parity || i_hung || ev_fatal || drain_timeout);
+    fatal_set = !fatal_r && (i_dq_parity || i_hung || i_client_hung || ev_fatal || drain_timeout);
     fatal_cls = i_dq_parity ? ERR_DQ_PARITY : ERR_HUNG;
-    if (!i_dq_parity && !i_hung && !drain_timeout) begin
+    if (!i_dq_parity && !i_hung && !i_client_hung && !drain_timeout) begin
       fatal_cls = ERR_CTRL_PAR;
     end
   end
@@ -476,40 +507,29 @@ module ri_cp_exec
   end
 
   // ------------------------------------------------------------ own error reports
+  // One pulse per kind; ri_cp_err sends them one per cycle without losing any. A fatal
+  // unit report is already in the log, so only the command processor's own fatal
+  // detections are reported.
   always_comb begin
-    o_err_nxt     = '0;
-    o_err_nxt.src = SRC_CP;
-    if (dispatch && i_cmd.kind == CMD_REJECT) begin
-      o_err_nxt.valid = 1'b1;
-      o_err_nxt.cls   = i_cmd.err_cls;
-      o_err_nxt.info  = i_cmd.err_info;
-      o_err_nxt.addr  = desc_addr;
-    end else if (i_rec_bus_err) begin
-      o_err_nxt.valid = 1'b1;
-      o_err_nxt.cls   = ERR_WR_BUS;
-      o_err_nxt.addr  = i_rec_addr;
-    end else if (sw_abort_r) begin
-      o_err_nxt.valid = 1'b1;
-      o_err_nxt.cls   = ERR_SW_ABORT;
-    end else if (fifo_par_r) begin
-      o_err_nxt.valid = 1'b1;
-      o_err_nxt.cls   = ERR_FIFO_CTRL;
+    o_own_evt = '0;
+    for (int s = 0; s < OWN_N; s++) begin
+      o_own_evt[s].src = SRC_CP;
     end
-    // Fatal reports take precedence; a fatal unit report is already in the log.
-    if (fatal_set && (i_dq_parity || drain_timeout || i_hung)) begin
-      o_err_nxt       = '0;
-      o_err_nxt.src   = SRC_CP;
-      o_err_nxt.valid = 1'b1;
-      o_err_nxt.cls   = fatal_cls;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_err_r <= '0;
-    end else begin
-      o_err_r <= o_err_nxt;
-    end
+    o_own_evt[OWN_REJ].valid = dispatch && (i_cmd.kind == CMD_REJECT);
+    o_own_evt[OWN_REJ].cls = i_cmd.err_cls;
+    o_own_evt[OWN_REJ].info = i_cmd.err_info;
+    o_own_evt[OWN_REJ].addr = desc_addr;
+    o_own_evt[OWN_WR].valid = i_rec_bus_err;
+    o_own_evt[OWN_WR].cls = ERR_WR_BUS;
+    o_own_evt[OWN_WR].addr = i_rec_addr;
+    o_own_evt[OWN_SW].valid = sw_abort_r;
+    o_own_evt[OWN_SW].cls = ERR_SW_ABORT;
+    o_own_evt[OWN_FIFO].valid = fifo_par_r;
+    o_own_evt[OWN_FIFO].cls = ERR_FIFO_CTRL;
+    o_fatal_evt = '0;
+    o_fatal_evt.src = SRC_CP;
+    o_fatal_evt.valid = fatal_set && (i_dq_parity || drain_timeout || i_hung || i_client_hung);
+    o_fatal_evt.cls = fatal_cls;
   end
 
   // ------------------------------------------------------------ record
@@ -538,7 +558,6 @@ module ri_cp_exec
   assign o_flush          = flush_r;
   assign o_halt           = fatal_r;
   assign o_nest_halt      = fatal_r || abort_req_r;
-  assign o_err            = o_err_r;
   assign o_busy           = (state_r != EX_IDLE) && (state_r != EX_FATAL);
   assign o_stopped        = stopped_r;
   assign o_fatal          = fatal_r;
@@ -548,6 +567,9 @@ module ri_cp_exec
   // ------------------------------------------------------------ elaboration checks
   if ((1 << L_SHIFT) != CFG.NUM_LANES) begin : g_bad_lanes
     $error("ri_cp_exec: NUM_LANES must be a power of two (MAC count is a shift)");
+  end
+  if (OWN_N != 4) begin : g_bad_kinds
+    $error("ri_cp_exec: four own report kinds are defined");
   end
 
   // ------------------------------------------------------------ assertions
@@ -573,6 +595,12 @@ module ri_cp_exec
     (state_r == EX_DRAIN && state_nxt == EX_REC) |-> i_dma_idle && i_compute_idle);
   a_flush_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |=> !o_flush);
+  // Reports that belong to no command (scrubber, fetch and record TIMEOUTs) raise no
+  // event for the executing command: its abort request, data flag and capture stay.
+  a_no_cmd_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_cmd == '0 && !sw_abort_r && !fifo_par_r && !dma_done_r |-> !ev_any && !ev_abort && !ev_data)
+  else $error("ri_cp_exec: an event without a command report was classified");
   a_abort_until_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dma_abort && !i_dma_idle && !fatal_r |=> o_dma_abort);

@@ -3,7 +3,9 @@
 // while the current one runs (ri_cp_check), runs DMA commands as DMA tasks and compute
 // commands as the loop nest with the bank barrier (ri_cp_exec, ri_cp_nest), aborts on
 // command errors, and writes each completion record after every write of the command
-// has its response (ri_cp_cpl). All job outputs are valid/ready handshakes.
+// has its response (ri_cp_cpl). ri_cp_err sends the unit's own error reports one per
+// cycle and turns a fetch or record response that never comes into a fatal HUNG.
+// All job outputs are valid/ready handshakes.
 module ri_cp_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -86,6 +88,7 @@ module ri_cp_top
 );
 
   localparam int unsigned DQ_CNT_W = $clog2(CFG.DQ_DEPTH + 1);
+  localparam int unsigned OWN_N = 4;  // own report kinds
 
   // ------------------------------------------------------------ nets
   logic                     dq_push_valid;
@@ -124,6 +127,11 @@ module ri_cp_top
   logic                     stopped;
   logic                     fatal;
   logic      [        15:0] cur_tag;
+  err_evt_t                 fatal_evt;
+  err_evt_t  [   OWN_N-1:0] own_evt;
+  logic                     fetch_to;
+  logic                     rec_to;
+  logic                     client_hung;
 
   // ------------------------------------------------------------ ring fetch
   ri_cp_fetch #(
@@ -194,7 +202,8 @@ module ri_cp_top
                         i_vpp_idle && !nest_busy;
 
   ri_cp_exec #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .OWN_N(OWN_N)
   ) u_exec (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -227,7 +236,11 @@ module ri_cp_top
       .i_vpp_poison    (i_vpp_poison),
       .i_err           (i_err),
       .i_hung          (i_hung),
-      .o_err           (o_err),
+      .i_client_hung   (client_hung),
+      .o_fatal_evt     (fatal_evt),
+      .o_own_evt       (own_evt),
+      .o_fetch_to      (fetch_to),
+      .o_rec_to        (rec_to),
       .o_rec_push      (rec_push),
       .i_rec_ready     (rec_ready),
       .o_rec           (rec),
@@ -238,6 +251,25 @@ module ri_cp_top
       .o_fatal         (fatal),
       .o_evt_fatal     (evt_fatal),
       .o_cur_tag       (cur_tag)
+  );
+
+  // ------------------------------------------------------------ own reports, client waits
+  ri_cp_err #(
+      .OWN_N(OWN_N)
+  ) u_err (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_fatal_evt  (fatal_evt),
+      .i_own_evt    (own_evt),
+      .o_err        (o_err),
+      .i_drain_limit(i_csr.drain_limit),
+      .i_fetch_to   (fetch_to),
+      .i_fetch_busy (fetch_outst != '0),
+      .i_fetch_done (i_fetch_r_valid && o_fetch_r_ready && i_fetch_r_last),
+      .i_rec_to     (rec_to),
+      .i_rec_issue  (o_cpl_aw_valid && i_cpl_aw_ready),
+      .i_rec_done   (i_cpl_b_valid && o_cpl_b_ready),
+      .o_client_hung(client_hung)
   );
 
   // ------------------------------------------------------------ loop nest

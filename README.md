@@ -152,13 +152,11 @@ reported but do not fail `make test`.
 - The five races named by the requirements, error responses on writes, RPOISON end to end,
   format-check aborts, watchdog, software abort, SECDED injection at the top level and the
   next-command-within-64-cycles latency have no top-level test yet.
-- A timeout on the descriptor-fetch or completion-record AXI ID aborts the running command
-  but is outside any abort drain, so a response that never comes hangs the queue instead of
-  raising the fatal interrupt.
-- When the accumulator update path and drain path find an uncorrectable word in the same
-  cycle, the drain report is lost (the data is still poisoned).
-- The command processor reports one of its own errors per cycle: a rejected descriptor in
-  the cycle of a completion-write bus error drops the latter from the error log.
+- The accumulator reports one error per cycle and holds one more: when a held report, the
+  update path and the drain path all have one in the same cycle, the drain report is merged
+  (class and source kept, its address and detail lost; the data is still poisoned).
+- No test withholds a descriptor-fetch or record-write response, so the HUNG path after
+  such a timeout is not exercised (the AXI agent cannot withhold one).
 - The read-response watchdog restarts at every completion on its ID, so it bounds the time
   without progress, not the age of each burst.
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
