@@ -137,7 +137,8 @@ for run in "${runs[@]}"; do
     late=1
   fi
   printf '%-5s %-6s %7s %10s %5s %9s %9s %5s %6s  %s -> %s\n' "${unit}" "${tag}" "${cells}" \
-    "${area}" "${boxes}" "${slack}" "${r2r}" "${depth}" "${fanout}" "${start}" "${end}" >> "${summary}"
+    "${area}" "${boxes}" "${slack}" "${r2r}" "${depth}" "${fanout}" "${start}" "${end}" \
+    >> "${summary}"
 done
 
 cat "${summary}"
