@@ -151,3 +151,47 @@ Running
 
 Add ``+define+RI_CONFIG_SENSOR`` for Sensor-hub. ``+AXI_TRACE`` and ``+APB_TRACE`` print
 every bus transaction.
+
+Unit testbenches
+----------------
+
+Only the hardest units have a testbench of their own, each written from its chapter by
+someone other than the unit's designer, with an independent model:
+
+================== ==========================================================================
+folder             checks
+================== ==========================================================================
+``dv/unit/bsch``   bitmap scheduler: all 2^16 patterns through the encoder, the grouping rule,
+                   every slot's value, row tag and window column, delay-line alignment, the
+                   window barrier, flush and reset under traffic, issue rate
+``dv/unit/acc``    accumulator buffer: exact sums against a model for every issue distance
+                   1..6 to one entry, INT32 wrap, ping-pong hand-over, flush, reset under
+                   traffic, single and double flips injected into stored words
+``dv/unit/spm``    scratchpad: random traffic on every port, one grant per bank, starvation
+                   bound, fixed priority and promotion, read-modify-write, injection, scrubber
+``dv/unit/dma``    DMA engine: random 3-D shapes and alignments against a responder that
+                   reorders across IDs and applies backpressure, byte-exact compare, poison
+                   per lane, AXI rules, read throughput at 200 cycles of latency
+``dv/unit/common`` common cells: FIFO, CDC, synchronizers, SECDED (every single and random
+                   double flips), arbiter fairness, popcount, leading-zero count, RAMs
+================== ==========================================================================
+
+Formal proofs
+-------------
+
+``make formal`` runs ``dv/formal/run_formal.sh``: SymbiYosys k-induction proofs of the
+scratchpad bank arbiter (one grant, no grant without request, priority and promotion,
+bounded wait of ``starve_limit + 35`` cycles), the descriptor queue (occupancy, order of a
+tracked entry, parity detection) and the outstanding-read and -write counters (limits per
+ID and in total, no underflow, count equals issued minus completed), each with a cover
+task. Any result other than PASS fails the run. Each property is also written as concurrent
+SVA in its harness and run in simulation by the ``fv_*`` tests of ``make test``.
+
+Coverage
+--------
+
+``make coverage`` (``dv/bin/coverage.py``) builds ``ri_tb_top`` for both configurations with
+Verilator line and user coverage, runs every top-level test, merges the data and reports
+the RTL lines and branches covered per unit and in total, and every covergroup bin and
+cover property with its hit count. Exclusions are in ``lint/coverage_waivers.vlt``, each
+with its reason. The unit testbenches are not part of the merge.
