@@ -31,8 +31,9 @@ folder         contents
 ``Makefile``   ``lint``, ``test``, ``elab`` targets (see Build targets)
 ============== ===========================================================================
 
-The repository holds no netlist, layout, macro model or PDK file. ``syn`` has no
-synthesis or place-and-route flow settings yet: only the SDC.
+The repository holds no netlist, layout, macro model or PDK file. ``syn`` holds the
+block's SDC and the unit-by-unit synthesis settings of ``make synth`` (one flow config,
+one unit SDC, one wrapper per unit); there are no place-and-route settings yet.
 
 File lists and compile order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -417,8 +418,11 @@ Other storage is flip-flops outside the RAM wrappers, chiefly the ``ri_fifo`` in
 (first-word fall-through, read from flops in the same cycle), the activation window
 registers and the scheduler and array pipelines. Two FIFOs of Vision-inference hold more
 than 4,096 bits: the descriptor-fetch return buffer ``u_dma.u_axi_rd.u_fetch_buf``
-(16 x 263) and the store W buffer ``u_dma.u_st.u_wbuf`` (32 x 292). No synthesis run of
-the repository has checked how a flow with a memory-size limit treats them.
+(16 x 263) and the store W buffer ``u_dma.u_st.u_wbuf`` (32 x 292). ``make synth`` times
+units one at a time and has not run the Vision-inference DMA engine, so how a flow with a
+memory-size limit treats them is untried; the Vision-inference scheduler's tile queue
+(16 x 343 flip-flops, read several entries at a time) needs the limit raised for that unit,
+as ``syn/config.mk`` states.
 
 Clock gating
 ------------
@@ -528,16 +532,20 @@ target              what it runs
 ``lint-verilator``  ``verilator --lint-only -Wall lint/verilator_waivers.vlt -f rtl/ri_npu.f
                     --top-module ri_npu_top -GCONFIG=c`` for c = 0 and 1
 ``lint-slang``      ``slang --quiet -f rtl/ri_npu.f --top ri_npu_top -G CONFIG=c``, c = 0, 1
-``lint-format``     ``verible-verilog-format --verify`` with ``lint/verible_format.flags``
-                    on every ``rtl/**/*.sv``
+``lint-format``     ``verible-verilog-syntax``, then ``verible-verilog-format --verify``
+                    with ``lint/verible_format.flags``, on every ``rtl/**/*.sv``
 ``lint-sw``         ``gcc -std=c99 -Wall -Wextra -Werror -pedantic`` on the driver, object
                     in ``build/sw``
 ``make test``       ``dv/bin/runtests.py``: builds and runs every test of every
                     ``dv/**/tests.list`` with Verilator, into ``build/sim``
 ``make elab``       ``lint/elab.tcl`` in Yosys (``read_slang``) for c = 0 and 1
+``make formal``     ``dv/formal/run_formal.sh``: SymbiYosys proofs, fails on any non-PASS
+``make coverage``   ``dv/bin/coverage.py``: RTL line/branch coverage of the top-level tests
+``make synth``      ``syn/run_synth.sh``: unit-by-unit ASAP7 synthesis and OpenSTA timing
+                    (needs ``FLOW_HOME``, the OpenROAD flow scripts)
 ``make format``     rewrites the RTL with Verible (changes files)
 ``make clean``      removes ``build``
-``make all``        ``lint``, ``test``, ``elab``
+``make all``        ``lint``, ``test``, ``elab``, ``formal``
 =================== =======================================================================
 
 ``make test`` options: ``python3 dv/bin/runtests.py --filter REGEX --jobs N``. A test
@@ -555,8 +563,8 @@ reported but do not fail the run. The onnxruntime cross-check needs Python with
 (no combinational loop, undriven or multiply driven net).
 
 Tools used by the targets: Verilator 5, slang, Yosys with ``read_slang``, Verible, gcc,
-Python 3. The Makefile has no synthesis, place-and-route, coverage, formal or mutation
-target yet.
+Python 3, SymbiYosys with Yices and Bitwuzla for ``formal``, the OpenROAD flow scripts and
+OpenSTA for ``synth``. The Makefile has no place-and-route or mutation target yet.
 
 Lint waivers
 ------------
