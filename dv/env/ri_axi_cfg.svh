@@ -3,17 +3,17 @@
 // Backpressure percentages give the share of cycles a ready is held low or a valid is
 // withheld while a response is available.
 class ri_axi_cfg;
-  int rd_lat_min = 4;
-  int rd_lat_max = 40;
-  int wr_lat_min = 2;
-  int wr_lat_max = 30;
+  int rd_lat_min   = 4;
+  int rd_lat_max   = 40;
+  int wr_lat_min   = 2;
+  int wr_lat_max   = 30;
   int ar_bp_pct;
   int aw_bp_pct;
   int w_bp_pct;
   int r_gap_pct;
   int b_gap_pct;
   bit r_interleave = 1;  // beats of bursts with different IDs may interleave
-  bit reorder = 1;       // pick among ready IDs at random (0: oldest first)
+  bit reorder      = 1;  // pick among ready IDs at random (0: oldest first)
 
   // A random profile for one test run, drawn from the run's seed.
   function void randomize_profile();
@@ -44,13 +44,13 @@ class ri_axi_cfg;
         wr_lat_max = 60;
       end
     endcase
-    ar_bp_pct = $urandom_range(40);
-    aw_bp_pct = $urandom_range(40);
-    w_bp_pct = $urandom_range(40);
-    r_gap_pct = $urandom_range(30);
-    b_gap_pct = $urandom_range(30);
+    ar_bp_pct    = $urandom_range(40);
+    aw_bp_pct    = $urandom_range(40);
+    w_bp_pct     = $urandom_range(40);
+    r_gap_pct    = $urandom_range(30);
+    b_gap_pct    = $urandom_range(30);
     r_interleave = $urandom_range(1);
-    reorder = 1;
+    reorder      = 1;
   endfunction
 
   // Ideal memory: used where a test measures the block, not the bus.
@@ -59,16 +59,26 @@ class ri_axi_cfg;
     rd_lat_max = 1;
     wr_lat_min = 1;
     wr_lat_max = 1;
-    ar_bp_pct = 0;
-    aw_bp_pct = 0;
-    w_bp_pct = 0;
-    r_gap_pct = 0;
-    b_gap_pct = 0;
+    ar_bp_pct  = 0;
+    aw_bp_pct  = 0;
+    w_bp_pct   = 0;
+    r_gap_pct  = 0;
+    b_gap_pct  = 0;
   endfunction
 
   function string sprint();
-    return $sformatf("rd_lat %0d..%0d wr_lat %0d..%0d bp ar/aw/w %0d/%0d/%0d%% gaps r/b %0d/%0d%% il=%0d",
-                     rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max, ar_bp_pct, aw_bp_pct,
-                     w_bp_pct, r_gap_pct, b_gap_pct, r_interleave);
+    return $sformatf(
+        "rd_lat %0d..%0d wr_lat %0d..%0d bp ar/aw/w %0d/%0d/%0d%% gaps r/b %0d/%0d%% il=%0d",
+        rd_lat_min,
+        rd_lat_max,
+        wr_lat_min,
+        wr_lat_max,
+        ar_bp_pct,
+        aw_bp_pct,
+        w_bp_pct,
+        r_gap_pct,
+        b_gap_pct,
+        r_interleave
+    );
   endfunction
 endclass

@@ -7,46 +7,46 @@
 class ri_axi_monitor;
   typedef virtual ri_axi_if #(.WB(WB)) vif_t;
 
-  vif_t             vif;
-  int               max_rd;
-  int               max_wr;
-  longint           cyc;
-  int               epoch;
-  bit               in_reset = 1;
+  vif_t vif;
+  int max_rd;
+  int max_wr;
+  longint cyc;
+  int epoch;
+  bit in_reset = 1;
   // outstanding tracking
-  int               rd_out;
-  int               wr_out;
-  int               rd_out_id[16];
-  int               rd_peak;
-  int               wr_peak;
-  ri_axi_wr_txn     aw_pend[$];     // address accepted, data not complete
-  ri_axi_wr_txn     b_pend[16][$];  // complete, waiting for B
-  int               w_beats;        // beats of the burst at the head of aw_pend
-  bit [WB-1:0]      w_early_data[$];
-  bit [WBY-1:0]     w_early_strb[$];
-  bit [NSUB-1:0]    w_early_pois[$];
-  bit               w_early_last[$];
-  ri_axi_wr_txn     wr_log[$];
-  longint           ar_log_t[$];
-  longint unsigned  ar_log_addr[$];
-  int               ar_log_id[$];
-  longint           r_beats;        // R beats transferred
-  longint           r_busy_cycles;  // cycles with rvalid & rready
+  int rd_out;
+  int wr_out;
+  int rd_out_id[16];
+  int rd_peak;
+  int wr_peak;
+  ri_axi_wr_txn aw_pend[$];  // address accepted, data not complete
+  ri_axi_wr_txn b_pend[16][$];  // complete, waiting for B
+  int w_beats;  // beats of the burst at the head of aw_pend
+  bit [WB-1:0] w_early_data[$];
+  bit [WBY-1:0] w_early_strb[$];
+  bit [NSUB-1:0] w_early_pois[$];
+  bit w_early_last[$];
+  ri_axi_wr_txn wr_log[$];
+  longint ar_log_t[$];
+  longint unsigned ar_log_addr[$];
+  int ar_log_id[$];
+  longint r_beats;  // R beats transferred
+  longint r_busy_cycles;  // cycles with rvalid & rready
   // previous-cycle state for stability checks
-  bit               ar_wait;
-  bit               aw_wait;
-  bit               w_wait;
+  bit ar_wait;
+  bit aw_wait;
+  bit w_wait;
   bit [AXI_IDW+AXI_AW+8-1:0] ar_prev;
   bit [AXI_IDW+AXI_AW+8-1:0] aw_prev;
-  bit [WB-1:0]      w_prev;
-  int               n_err;
-  bit               trace;          // +AXI_TRACE prints every address phase and response
+  bit [WB-1:0] w_prev;
+  int n_err;
+  bit trace;  // +AXI_TRACE prints every address phase and response
 
   function new(vif_t v, int mrd, int mwr);
-    vif = v;
+    vif    = v;
     max_rd = mrd;
     max_wr = mwr;
-    trace = $test$plusargs("AXI_TRACE");
+    trace  = $test$plusargs("AXI_TRACE");
   endfunction
 
   function void err(string m);
@@ -74,7 +74,7 @@ class ri_axi_monitor;
     w_early_last.delete();
     ar_wait = 0;
     aw_wait = 0;
-    w_wait = 0;
+    w_wait  = 0;
   endfunction
 
   // Checks of an address phase shared by AR and AW.
@@ -101,8 +101,7 @@ class ri_axi_monitor;
     if ($isunknown({vif.arvalid, vif.awvalid, vif.wvalid, vif.rready, vif.bready}))
       err("X on a valid or ready");
     // ---- AR
-    if (ar_wait && !(vif.arvalid === 1'b1))
-      err("ARVALID dropped before ARREADY");
+    if (ar_wait && !(vif.arvalid === 1'b1)) err("ARVALID dropped before ARREADY");
     if (ar_wait && {vif.arid, vif.araddr, vif.arlen} != ar_prev)
       err("AR payload changed before ARREADY");
     if (vif.arvalid === 1'b1) begin
@@ -115,8 +114,9 @@ class ri_axi_monitor;
       rd_out_id[vif.arid]++;
       if (rd_out > rd_peak) rd_peak = rd_out;
       if (rd_out > max_rd) err($sformatf("%0d reads outstanding, limit %0d", rd_out, max_rd));
-      if (trace) ri_log::info($sformatf("AXI AR id %0d addr %010h len %0d", vif.arid, vif.araddr,
-                                        vif.arlen));
+      if (trace)
+        ri_log::info($sformatf("AXI AR id %0d addr %010h len %0d", vif.arid, vif.araddr, vif.arlen
+                     ));
       ar_log_t.push_back(cyc);
       ar_log_addr.push_back(vif.araddr);
       ar_log_id.push_back(vif.arid);
@@ -125,15 +125,15 @@ class ri_axi_monitor;
     if (vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
       r_busy_cycles++;
       r_beats++;
-      if (rd_out_id[vif.rid] == 0) err($sformatf("R beat for ID %0d with no read outstanding", vif.rid));
+      if (rd_out_id[vif.rid] == 0)
+        err($sformatf("R beat for ID %0d with no read outstanding", vif.rid));
       else if (vif.rlast) begin
         rd_out_id[vif.rid]--;
         rd_out--;
       end
     end
     // ---- AW
-    if (aw_wait && !(vif.awvalid === 1'b1))
-      err("AWVALID dropped before AWREADY");
+    if (aw_wait && !(vif.awvalid === 1'b1)) err("AWVALID dropped before AWREADY");
     if (aw_wait && {vif.awid, vif.awaddr, vif.awlen} != aw_prev)
       err("AW payload changed before AWREADY");
     if (vif.awvalid === 1'b1) begin
@@ -143,12 +143,13 @@ class ri_axi_monitor;
     if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
       ri_axi_wr_txn t = new();
       check_addr("AW", vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
-      t.id = vif.awid;
+      t.id   = vif.awid;
       t.addr = vif.awaddr;
-      t.len = vif.awlen;
+      t.len  = vif.awlen;
       t.t_aw = cyc;
-      if (trace) ri_log::info($sformatf("AXI AW id %0d addr %010h len %0d", vif.awid, vif.awaddr,
-                                        vif.awlen));
+      if (trace)
+        ri_log::info($sformatf("AXI AW id %0d addr %010h len %0d", vif.awid, vif.awaddr, vif.awlen
+                     ));
       t.epoch = epoch;
       aw_pend.push_back(t);
       wr_out++;
@@ -171,13 +172,14 @@ class ri_axi_monitor;
     take_w();
     // ---- B
     if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
-      if (b_pend[vif.bid].size() == 0) err($sformatf("B for ID %0d with no write waiting", vif.bid));
+      if (b_pend[vif.bid].size() == 0)
+        err($sformatf("B for ID %0d with no write waiting", vif.bid));
       else begin
         ri_axi_wr_txn t = b_pend[vif.bid].pop_front();
-        t.t_b = cyc;
+        t.t_b   = cyc;
         t.bresp = vif.bresp;
-        if (trace) ri_log::info($sformatf("AXI B id %0d resp %0d for %010h", vif.bid, vif.bresp,
-                                          t.addr));
+        if (trace)
+          ri_log::info($sformatf("AXI B id %0d resp %0d for %010h", vif.bid, vif.bresp, t.addr));
         wr_out--;
       end
     end
@@ -186,25 +188,25 @@ class ri_axi_monitor;
   // Matches W beats (which may precede their address) to the oldest open AW.
   function void take_w();
     while (aw_pend.size() != 0 && w_early_data.size() != 0) begin
-      ri_axi_wr_txn t = aw_pend[0];
-      bit [WB-1:0] d = w_early_data.pop_front();
-      bit [WBY-1:0] s = w_early_strb.pop_front();
-      bit [NSUB-1:0] p = w_early_pois.pop_front();
-      bit l = w_early_last.pop_front();
-      longint unsigned ba = (t.addr & ~longint'(WBY - 1)) + w_beats * WBY;
+      ri_axi_wr_txn               t = aw_pend[0];
+      bit              [  WB-1:0] d = w_early_data.pop_front();
+      bit              [ WBY-1:0] s = w_early_strb.pop_front();
+      bit              [NSUB-1:0] p = w_early_pois.pop_front();
+      bit                         l = w_early_last.pop_front();
+      longint unsigned            ba = (t.addr & ~longint'(WBY - 1)) + w_beats * WBY;
       if (w_beats == 0)
         for (int j = 0; j < WBY; j++)
-          if (s[j] && j < int'(t.addr % WBY))
-            err($sformatf("WSTRB lane %0d below start address %010h", j, t.addr));
+        if (s[j] && j < int'(t.addr % WBY))
+          err($sformatf("WSTRB lane %0d below start address %010h", j, t.addr));
       for (int j = 0; j < WBY; j++) begin
         if (s[j]) begin
-          t.bytes[ba + j] = d[8*j +: 8];
-          t.pois[ba + j] = p[j / 8];
+          t.bytes[ba+j] = d[8*j+:8];
+          t.pois[ba+j]  = p[j/8];
         end
       end
       if (l != (w_beats == t.len))
-        err($sformatf("WLAST=%0d on beat %0d of a %0d-beat burst at %010h", l, w_beats,
-                      t.len + 1, t.addr));
+        err($sformatf(
+            "WLAST=%0d on beat %0d of a %0d-beat burst at %010h", l, w_beats, t.len + 1, t.addr));
       w_beats++;
       if (l || w_beats > t.len) begin
         t.t_wlast = cyc;

@@ -9,31 +9,31 @@ class ri_scoreboard;
   ri_ref_model   model;
   ri_axi_monitor mon;
   ri_irq_monitor irq;
-  int            epoch;        // only bursts of this reset epoch are judged
+  int            epoch;  // only bursts of this reset epoch are judged
   bit            expect_fatal;
   bit            expect_ce;
-  int            max_print = 12;
+  int            max_print                                             = 12;
   int            n_checked;
 
   function new(ri_ref_model m, ri_axi_monitor a, ri_irq_monitor i);
     model = m;
-    mon = a;
-    irq = i;
+    mon   = a;
+    irq   = i;
   endfunction
 
   function void check_all();
-    bit [7:0] act[longint unsigned];
-    bit act_p[longint unsigned];
-    longint first_aw[longint unsigned];
-    int nbad = 0;
-    int nmiss = 0;
-    int nextra = 0;
+    bit     [7:0] act        [longint unsigned];
+    bit           act_p      [longint unsigned];
+    longint       first_aw   [longint unsigned];
+    int           nbad = 0;
+    int           nmiss = 0;
+    int           nextra = 0;
     // final image of every written byte of this epoch
     foreach (mon.wr_log[i]) begin
       ri_axi_wr_txn t = mon.wr_log[i];
       if (t.epoch != epoch) continue;
       foreach (t.bytes[a]) begin
-        act[a] = t.bytes[a];
+        act[a]   = t.bytes[a];
         act_p[a] = t.pois[a];
         if (!first_aw.exists(a)) first_aw[a] = t.t_aw;
       end
@@ -42,14 +42,25 @@ class ri_scoreboard;
       n_checked++;
       if (!act.exists(a)) begin
         if (++nmiss <= max_print)
-          ri_log::error($sformatf("memory %010h: expected write of %02h (command %0d) missing",
-                                  a, model.exp_wr[a], model.exp_wr_cmd[a]));
-      end else if (!model.exp_dontcare.exists(a) &&
-                   (act[a] != model.exp_wr[a] || act_p[a] != model.exp_wr_pois[a])) begin
+          ri_log::error($sformatf(
+                        "memory %010h: expected write of %02h (command %0d) missing",
+                        a,
+                        model.exp_wr[a],
+                        model.exp_wr_cmd[a]
+                        ));
+      end else if (!model.exp_dontcare.exists(
+              a
+          ) && (act[a] != model.exp_wr[a] || act_p[a] != model.exp_wr_pois[a])) begin
         if (++nbad <= max_print)
-          ri_log::error($sformatf("memory %010h: wrote %02h poison %0d, expected %02h poison %0d (command %0d)",
-                                  a, act[a], act_p[a], model.exp_wr[a], model.exp_wr_pois[a],
-                                  model.exp_wr_cmd[a]));
+          ri_log::error($sformatf(
+                        "memory %010h: wrote %02h poison %0d, expected %02h poison %0d (cmd %0d)",
+                        a,
+                        act[a],
+                        act_p[a],
+                        model.exp_wr[a],
+                        model.exp_wr_pois[a],
+                        model.exp_wr_cmd[a]
+                        ));
       end
     end
     foreach (act[a]) begin
@@ -59,8 +70,9 @@ class ri_scoreboard;
       end
     end
     if (nbad + nmiss + nextra != 0)
-      ri_log::error($sformatf("memory image: %0d wrong, %0d missing, %0d unexpected bytes",
-                              nbad, nmiss, nextra));
+      ri_log::error(
+          $sformatf(
+          "memory image: %0d wrong, %0d missing, %0d unexpected bytes", nbad, nmiss, nextra));
     check_records(act);
     check_order();
     check_irq();
@@ -68,17 +80,17 @@ class ri_scoreboard;
 
   // Record writes matched to the model's records: the k-th write to a completion-ring
   // slot is the k-th expected record of that slot (slots are reused when the ring wraps).
-  bit [CPL_BITS-1:0] seen_rec[int];   // model command -> record as written
-  longint            seen_aw[int];    // model command -> cycle of its address phase
-  longint            slot_of[int];
+  bit     [CPL_BITS-1:0] seen_rec[int];  // model command -> record as written
+  longint                seen_aw[int];  // model command -> cycle of its address phase
+  longint                slot_of[int];
 
   function longint slot_addr(int desc_index);
     return model.cpl_base + 32 * (desc_index & ((1 << model.ring_log2) - 1));
   endfunction
 
   function void collect_records();
-    int k[longint];
-    int order[longint][$];
+    int k    [longint];
+    int order[longint] [$];
     seen_rec.delete();
     seen_aw.delete();
     foreach (model.exp_cpl[i]) begin
@@ -92,7 +104,7 @@ class ri_scoreboard;
       foreach (order[ca]) begin
         if (t.bytes.exists(ca)) begin
           bit [CPL_BITS-1:0] rb;
-          int cmd;
+          int                cmd;
           if (!k.exists(ca)) k[ca] = 0;
           if (k[ca] >= order[ca].size()) begin
             ri_log::error($sformatf("completion slot %010h written more often than expected", ca));
@@ -104,10 +116,10 @@ class ri_scoreboard;
               ri_log::error($sformatf("record at %010h not written as one burst", ca));
               break;
             end
-            rb[8*b +: 8] = t.bytes[ca + b];
+            rb[8*b+:8] = t.bytes[ca+b];
           end
           seen_rec[cmd] = rb;
-          seen_aw[cmd] = t.t_aw;
+          seen_aw[cmd]  = t.t_aw;
         end
       end
     end
@@ -117,35 +129,58 @@ class ri_scoreboard;
     collect_records();
     foreach (model.exp_cpl[i]) begin
       ri_exp_cpl_s e = model.exp_cpl[i];
-      cpl_rec_t r;
-      string s;
+      cpl_rec_t    r;
+      string       s;
       if (!seen_rec.exists(e.cmd)) begin
-        ri_log::error($sformatf("completion record %0d (tag %04h) not written", e.rec.desc_index,
-                                e.rec.tag));
+        ri_log::error($sformatf(
+                      "completion record %0d (tag %04h) not written", e.rec.desc_index, e.rec.tag));
         continue;
       end
       r = seen_rec[e.cmd];
       s = $sformatf("record %0d: ", e.rec.desc_index);
-      if (r.tag != e.rec.tag) ri_log::error($sformatf("%stag %04h, expected %04h", s, r.tag, e.rec.tag));
+      if (r.tag != e.rec.tag)
+        ri_log::error($sformatf("%stag %04h, expected %04h", s, r.tag, e.rec.tag));
       if (r.status != e.rec.status)
-        ri_log::error($sformatf("%sstatus %0d, expected %0d (err_class %0d info %08h)", s,
-                                r.status, e.rec.status, r.err_class, r.err_info));
+        ri_log::error($sformatf(
+                      "%sstatus %0d, expected %0d (err_class %0d info %08h)",
+                      s,
+                      r.status,
+                      e.rec.status,
+                      r.err_class,
+                      r.err_info
+                      ));
       if (e.check_class && r.err_class != e.rec.err_class)
         ri_log::error($sformatf("%serr_class %0d, expected %0d", s, r.err_class, e.rec.err_class));
       if (r.desc_index != e.rec.desc_index)
-        ri_log::error($sformatf("%sdesc_index %0d, expected %0d", s, r.desc_index, e.rec.desc_index));
+        ri_log::error($sformatf("%sdesc_index %0d, expected %0d", s, r.desc_index, e.rec.desc_index
+                      ));
       if (r.poison_count != e.rec.poison_count)
-        ri_log::error($sformatf("%spoison_count %0d, expected %0d", s, r.poison_count,
-                                e.rec.poison_count));
+        ri_log::error($sformatf(
+                      "%spoison_count %0d, expected %0d", s, r.poison_count, e.rec.poison_count));
       if ({r.nz_macs_hi, r.nz_macs_lo} != {e.rec.nz_macs_hi, e.rec.nz_macs_lo})
-        ri_log::error($sformatf("%snz_macs %0d, expected %0d", s, {r.nz_macs_hi, r.nz_macs_lo},
-                                {e.rec.nz_macs_hi, e.rec.nz_macs_lo}));
+        ri_log::error($sformatf(
+                      "%snz_macs %0d, expected %0d",
+                      s,
+                      {
+                        r.nz_macs_hi, r.nz_macs_lo
+                      },
+                      {
+                        e.rec.nz_macs_hi, e.rec.nz_macs_lo
+                      }
+                      ));
       if (r.cycles == 0) ri_log::error({s, "cycles is zero"});
       if (e.check_detail && (r.err_info != e.rec.err_info || r.err_addr_lo != e.rec.err_addr_lo
                              || r.err_addr_hi != e.rec.err_addr_hi))
-        ri_log::error($sformatf("%serr_info %08h addr %02h%08h, expected %08h %02h%08h", s,
-                                r.err_info, r.err_addr_hi, r.err_addr_lo, e.rec.err_info,
-                                e.rec.err_addr_hi, e.rec.err_addr_lo));
+        ri_log::error($sformatf(
+                      "%serr_info %08h addr %02h%08h, expected %08h %02h%08h",
+                      s,
+                      r.err_info,
+                      r.err_addr_hi,
+                      r.err_addr_lo,
+                      e.rec.err_info,
+                      e.rec.err_addr_hi,
+                      e.rec.err_addr_lo
+                      ));
       if (r.rsvd3 != 0) ri_log::error({s, "reserved bits set"});
     end
   endfunction
@@ -157,27 +192,35 @@ class ri_scoreboard;
       int cmd = model.exp_cpl[i].cmd;
       if (!seen_aw.exists(cmd)) continue;
       if (seen_aw[cmd] < prev)
-        ri_log::error($sformatf("record %0d written before the record of an earlier command",
-                                model.exp_cpl[i].rec.desc_index));
+        ri_log::error($sformatf(
+                      "record %0d written before the record of an earlier command",
+                      model.exp_cpl[i].rec.desc_index
+                      ));
       prev = seen_aw[cmd];
     end
     foreach (mon.wr_log[j]) begin
       ri_axi_wr_txn t = mon.wr_log[j];
-      int cmd = -1;
-      bit is_rec = 0;
+      int           cmd = -1;
+      bit           is_rec = 0;
       if (t.epoch != epoch) continue;
       foreach (t.bytes[a]) begin
         if (model.exp_wr_cmd.exists(a)) begin
-          cmd = model.exp_wr_cmd[a];
+          cmd    = model.exp_wr_cmd[a];
           is_rec = (a >= model.cpl_base && a < model.cpl_base + 32 * (1 << model.ring_log2));
         end
         break;
       end
       if (cmd < 0 || is_rec) continue;
-      if (t.t_b < 0) ri_log::error($sformatf("write burst at %010h never got its B response", t.addr));
+      if (t.t_b < 0)
+        ri_log::error($sformatf("write burst at %010h never got its B response", t.addr));
       else if (seen_aw.exists(cmd) && seen_aw[cmd] <= t.t_b)
-        ri_log::error($sformatf("record of command %0d issued at cycle %0d before the B of its write at %010h (cycle %0d)",
-                                cmd, seen_aw[cmd], t.addr, t.t_b));
+        ri_log::error($sformatf(
+                      "record of cmd %0d at cycle %0d before B of its write %010h (cycle %0d)",
+                      cmd,
+                      seen_aw[cmd],
+                      t.addr,
+                      t.t_b
+                      ));
     end
   endfunction
 
@@ -185,12 +228,14 @@ class ri_scoreboard;
     longint first_rec = -1;
     if (model.n_irq_done > 0) begin
       foreach (model.exp_cpl[i])
-        if (model.exp_cpl[i].irq_en && first_rec < 0 && seen_aw.exists(model.exp_cpl[i].cmd))
-          first_rec = seen_aw[model.exp_cpl[i].cmd];
+      if (model.exp_cpl[i].irq_en && first_rec < 0 && seen_aw.exists(model.exp_cpl[i].cmd))
+        first_rec = seen_aw[model.exp_cpl[i].cmd];
       if (irq.rise[0].size() == 0) ri_log::error("irq_done never rose");
       else if (first_rec >= 0 && irq.rise[0][0] < first_rec)
-        ri_log::error($sformatf("irq_done rose at cycle %0d before the record write at %0d",
-                                irq.rise[0][0], first_rec));
+        ri_log::error(
+            $sformatf(
+            "irq_done rose at cycle %0d before the record write at %0d", irq.rise[0][0], first_rec
+            ));
     end else if (irq.rise[0].size() != 0)
       ri_log::error($sformatf("irq_done rose at cycle %0d with no irq_en record", irq.rise[0][0]));
     if (!expect_fatal && irq.rise[2].size() != 0)

@@ -15,46 +15,52 @@ module ri_tb_model;
   // Requantization cases: acc, bias, mult, shift, zp, lo, hi, act, expected.
   task automatic check_requant();
     int cases[12][9] = '{
-      '{3, 0, 1, 1, 0, -128, 127, 0, 2},          // 1.5 rounds up
-      '{-3, 0, 1, 1, 0, -128, 127, 0, -1},        // -1.5 rounds toward +inf
-      '{-5, 0, 1, 1, 0, -128, 127, 0, -2},        // -2.5 -> -2
-      '{1000, 0, 1, 0, 0, -128, 127, 0, 127},     // shift 0, saturate high
-      '{-1000, 0, 1, 0, 0, -128, 127, 0, -128},   // saturate low
-      '{100, 24, 1 << 30, 31, 0, -128, 127, 0, 62},  // (124 * 2^30 + 2^30) >> 31
-      '{3, 0, 1, 0, 5, -128, 127, 1, 8},          // zp added before ReLU
-      '{-20, 0, 1, 0, 5, -128, 127, 1, 5},        // ReLU clamps at zp
-      '{-50, 0, 1, 0, 0, -10, 20, 2, -10},        // clip low
-      '{50, 0, 1, 0, 0, -10, 20, 2, 20},          // clip high
-      '{2147483647, 1, 1, 0, 0, -128, 127, 0, -128}, // INT32 wrap of acc + bias
-      '{-2147483648, 0, -2147483648, 63, 0, -128, 127, 0, 1} // 2^62 product, no overflow
+        '{3, 0, 1, 1, 0, -128, 127, 0, 2},  // 1.5 rounds up
+        '{-3, 0, 1, 1, 0, -128, 127, 0, -1},  // -1.5 rounds toward +inf
+        '{-5, 0, 1, 1, 0, -128, 127, 0, -2},  // -2.5 -> -2
+        '{1000, 0, 1, 0, 0, -128, 127, 0, 127},  // shift 0, saturate high
+        '{-1000, 0, 1, 0, 0, -128, 127, 0, -128},  // saturate low
+        '{100, 24, 1 << 30, 31, 0, -128, 127, 0, 62},  // (124 * 2^30 + 2^30) >> 31
+        '{3, 0, 1, 0, 5, -128, 127, 1, 8},  // zp added before ReLU
+        '{-20, 0, 1, 0, 5, -128, 127, 1, 5},  // ReLU clamps at zp
+        '{-50, 0, 1, 0, 0, -10, 20, 2, -10},  // clip low
+        '{50, 0, 1, 0, 0, -10, 20, 2, 20},  // clip high
+        '{2147483647, 1, 1, 0, 0, -128, 127, 0, -128},  // INT32 wrap of acc + bias
+        '{-2147483648, 0, -2147483648, 63, 0, -128, 127, 0, 1}  // 2^62 product, no overflow
     };
     foreach (cases[i]) begin
-      byte y = ri_ref_model::requant(cases[i][0], cases[i][1], cases[i][2], cases[i][3],
-                                     byte'(cases[i][4]), byte'(cases[i][5]),
-                                     byte'(cases[i][6]), cases[i][7]);
+      byte y = ri_ref_model::requant(
+          cases[i][0],
+          cases[i][1],
+          cases[i][2],
+          cases[i][3],
+          byte'(cases[i][4]),
+          byte'(cases[i][5]),
+          byte'(cases[i][6]),
+          cases[i][7]
+      );
       if (y != byte'(cases[i][8]))
         ri_log::error($sformatf("requant case %0d: got %0d expected %0d", i, y, cases[i][8]));
     end
   endtask
 
   // Checks the grouping of every segment of a layer against the rule's definition.
-  function automatic void check_groups(const ref ri_tile_s tiles[$], input int br,
-                                       input int kc);
+  function automatic void check_groups(const ref ri_tile_s tiles[$], input int br, input int kc);
     int ks = CFG.WIN_CH / 4;
     for (int b = 0; b < br; b++) begin
       for (int kc0 = 0; kc0 < kc; kc0 += ks) begin
-        ri_tile_s seg[$];
-        ri_slot_s grp[$][$];
-        int nsplit;
-        int n = 0;
-        int t_exp = 0;
-        int i_exp = 0;
+        ri_tile_s seg       [$];
+        ri_slot_s grp       [$] [$];
+        int       nsplit;
+        int       n = 0;
+        int       t_exp = 0;
+        int       i_exp = 0;
         ri_slot_groups::segment(tiles, b, kc0, ks, seg);
         foreach (seg[t]) n += seg[t].count;
         ri_slot_groups::groups(seg, CFG.NUM_SLOTS, kc0, grp, nsplit);
         if (grp.size() != (n + CFG.NUM_SLOTS - 1) / CFG.NUM_SLOTS)
-          ri_log::error($sformatf("segment %0d/%0d: %0d groups for %0d non-zeros", b, kc0,
-                                  grp.size(), n));
+          ri_log::error($sformatf(
+                        "segment %0d/%0d: %0d groups for %0d non-zeros", b, kc0, grp.size(), n));
         foreach (grp[g]) begin
           if (g != grp.size() - 1 && grp[g].size() != CFG.NUM_SLOTS)
             ri_log::error("a group other than the last of its segment is not full");
@@ -66,8 +72,9 @@ module ri_tb_model;
             end
             if (grp[g][s].tile != t_exp || grp[g][s].val != seg[t_exp].vals[i_exp] ||
                 grp[g][s].wcol / 4 != seg[t_exp].col - kc0 || grp[g][s].wcol >= CFG.WIN_CH)
-              ri_log::error($sformatf("segment %0d/%0d group %0d slot %0d out of stream order",
-                                      b, kc0, g, s));
+              ri_log::error($sformatf(
+                            "segment %0d/%0d group %0d slot %0d out of stream order", b, kc0, g, s
+                            ));
             i_exp++;
           end
         end
@@ -76,14 +83,14 @@ module ri_tb_model;
   endfunction
 
   task automatic run_model();
-    ri_sparse_mem  mem = new();
-    ri_err_map     errs = new();
-    ri_ref_model   m;
-    ri_gen_layer   g = new();
-    string         dump = "";
-    int            nl = 24;
-    int            seed = 1;
-    int            n_ok = 0;
+    ri_sparse_mem mem = new();
+    ri_err_map    errs = new();
+    ri_ref_model  m;
+    ri_gen_layer  g = new();
+    string        dump = "";
+    int           nl = 24;
+    int           seed = 1;
+    int           n_ok = 0;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("LAYERS=%d", nl));
     void'($value$plusargs("DUMP=%s", dump));
@@ -94,27 +101,27 @@ module ri_tb_model;
     if (dump != "") begin
       m.fd_dump = $fopen(dump, "w");
       if (m.fd_dump == 0) ri_log::error({"cannot open ", dump});
-      $fdisplay(m.fd_dump, "# generated by dv/tb/ri_tb_model.sv (config %s, seed %0d)",
-                CFG_NAME, seed);
+      $fdisplay(m.fd_dump, "# generated by dv/tb/ri_tb_model.sv (config %s, seed %0d)", CFG_NAME,
+                seed);
     end
     check_requant();
-    g.max_hw = (CFG.NUM_LANES < 16) ? 6 : 9;
-    g.max_c = (CFG.NUM_LANES < 16) ? 24 : 72;
-    g.max_m = (CFG.NUM_LANES < 16) ? 12 : 24;
+    g.max_hw   = (CFG.NUM_LANES < 16) ? 6 : 9;
+    g.max_c    = (CFG.NUM_LANES < 16) ? 24 : 72;
+    g.max_m    = (CFG.NUM_LANES < 16) ? 12 : 24;
     g.max_macs = 150000;
     for (int i = 0; i < nl; i++) begin
-      ri_layer l;
-      ri_wmat w;
-      ri_wmat wd;
-      byte unsigned img[];
-      byte unsigned par[];
-      ri_tile_s tiles[$];
-      ri_fmt_err_s ferr;
-      int tiles_n;
-      int vb;
-      int a;
-      longint nnz;
-      longint exp_nz;
+      ri_layer                l;
+      ri_wmat                 w;
+      ri_wmat                 wd;
+      byte unsigned           img                                                    [];
+      byte unsigned           par                                                    [];
+      ri_tile_s               tiles                                                  [$ ];
+      ri_fmt_err_s            ferr;
+      int                     tiles_n;
+      int                     vb;
+      int                     a;
+      longint                 nnz;
+      longint                 exp_nz;
       ri_gen_wmat::sparsity_e sp = ri_gen_wmat::sparsity_e'(i % ri_gen_wmat::SP_NUM);
       g.fix_mode = i % 3;
       void'(g.draw(l));
@@ -123,7 +130,7 @@ module ri_tb_model;
                        (l.mode == MODE_DEPTHWISE) ? l.cp() : 0);
       ri_gen_params::gen(l.out_c, l.kdim(), par);
       // place operands directly in the model's scratchpad
-      a = 0;
+      a         = 0;
       l.in_base = a;
       a += (l.in_h * l.in_row_pitch + 63) / 64 * 64;
       l.wt_base = a;
@@ -137,28 +144,30 @@ module ri_tb_model;
         continue;
       end
       for (int j = 0; j < a; j++) begin
-        m.spm[j] = 8'($urandom);
+        m.spm[j]     = 8'($urandom);
         m.spm_def[j] = 1;
       end
-      foreach (img[j]) m.spm[l.wt_base + j] = img[j];
-      foreach (par[j]) m.spm[l.param_base + j] = par[j];
-      l.wt_tiles = tiles_n;
+      foreach (img[j]) m.spm[l.wt_base+j] = img[j];
+      foreach (par[j]) m.spm[l.param_base+j] = par[j];
+      l.wt_tiles     = tiles_n;
       l.wt_val_bytes = vb;
-      l.tag = i;
+      l.tag          = i;
       // round trip of the image
       ri_bbcsr::decode(m.spm, m.spm_pois, l.wt_base, l.br(), l.kc(), tiles_n, vb, tiles, ferr);
-      if (ferr.fail) ri_log::error($sformatf("layer %0d: encoder image fails check %0d", i, ferr.check));
-      wd = new(l.out_c, l.kdim());
+      if (ferr.fail)
+        ri_log::error($sformatf("layer %0d: encoder image fails check %0d", i, ferr.check));
+      wd  = new(l.out_c, l.kdim());
       nnz = 0;
       foreach (tiles[t]) begin
         nnz += tiles[t].count;
         for (int v = 0; v < tiles[t].count; v++) begin
           int e = ri_bbcsr::elem_of(tiles[t].pattern, v);
-          if (4 * tiles[t].brow + e / 4 < l.out_c) wd.set(4 * tiles[t].brow + e / 4,
-                                                        4 * tiles[t].col + e % 4, tiles[t].vals[v]);
+          if (4 * tiles[t].brow + e / 4 < l.out_c)
+            wd.set(4 * tiles[t].brow + e / 4, 4 * tiles[t].col + e % 4, tiles[t].vals[v]);
         end
       end
-      if (wd.w != w.w) ri_log::error($sformatf("layer %0d: BBCSR decode differs from the matrix", i));
+      if (wd.w != w.w)
+        ri_log::error($sformatf("layer %0d: BBCSR decode differs from the matrix", i));
       if (sp == ri_gen_wmat::SP_DENSE && l.mode != MODE_DEPTHWISE && nnz != 16 * l.br() * l.kc())
         ri_log::error($sformatf("layer %0d: dense image holds %0d values", i, nnz));
       check_groups(tiles, l.br(), l.kc());
@@ -166,26 +175,44 @@ module ri_tb_model;
       begin
         bit [DESC_BITS-1:0] d = l.to_bits();
         for (int j = 0; j < DESC_BYTES; j++)
-          m.ext.wr(40'h80_0000_0000 + 64 * (i % 16) + j, d[8*j +: 8]);
+        m.ext.wr(40'h80_0000_0000 + 64 * (i % 16) + j, d[8*j+:8]);
       end
       m.doorbell((i + 1) & 16'hFFFF);
       exp_nz = longint'((l.pixels() + CFG.NUM_LANES - 1) / CFG.NUM_LANES) * nnz * CFG.NUM_LANES;
       if (m.exp_cpl[$].rec.status != CPL_OK)
-        ri_log::error($sformatf("layer %0d: status %0d class %0d for a valid layer (%s)", i,
-                                m.exp_cpl[$].rec.status, m.exp_cpl[$].rec.err_class, l.sprint()));
+        ri_log::error($sformatf(
+                      "layer %0d: status %0d class %0d for a valid layer (%s)",
+                      i,
+                      m.exp_cpl[$].rec.status,
+                      m.exp_cpl[$].rec.err_class,
+                      l.sprint()
+                      ));
       else if ({m.exp_cpl[$].rec.nz_macs_hi, m.exp_cpl[$].rec.nz_macs_lo} != exp_nz)
-        ri_log::error($sformatf("layer %0d: nz_macs %0d expected %0d", i,
-                                {m.exp_cpl[$].rec.nz_macs_hi, m.exp_cpl[$].rec.nz_macs_lo},
-                                exp_nz));
+        ri_log::error($sformatf(
+                      "layer %0d: nz_macs %0d expected %0d",
+                      i,
+                      {
+                        m.exp_cpl[$].rec.nz_macs_hi, m.exp_cpl[$].rec.nz_macs_lo
+                      },
+                      exp_nz
+                      ));
       else n_ok++;
-      ri_log::info($sformatf("layer %0d %s: %s groups=%0d split=%0d", i, ri_gen_wmat::name(sp),
-                             l.sprint(), m.st_groups, m.st_split));
+      ri_log::info($sformatf(
+                   "layer %0d %s: %s groups=%0d split=%0d",
+                   i,
+                   ri_gen_wmat::name(
+                       sp
+                   ),
+                   l.sprint(),
+                   m.st_groups,
+                   m.st_split
+                   ));
     end
     if (m.fd_dump != 0) $fclose(m.fd_dump);
     ri_log::info($sformatf("%0d layers run by the model, %0d dumped", n_ok, m.n_dumped));
     if (dump != "" && m.n_dumped == 0) ri_log::error("nothing dumped for the cross-check");
     ri_log::finish();
-    endtask
+  endtask
 
   initial run_model();
 endmodule

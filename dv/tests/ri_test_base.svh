@@ -4,23 +4,23 @@
 // Helpers queue DMA and compute descriptors, ring the doorbell (the model executes the
 // same descriptors), and wait for the consumer index to reach the producer index.
 class ri_test_base;
-  ri_env   env;
-  string   name;
-  longint  max_cycles = 400000;
-  longint  ext_next = 40'h12_3400_0000;  // data above 4 GiB exercises ext_addr[39:32]
-  int      spm_next;
-  longint  ring_base = 40'h00_8000_0000;
-  int      ring_log2 = 4;
-  longint  cpl_base = 40'h00_8001_0000;
-  int      prod;
-  int      tag_next = 16'h0100;
-  bit      random_bus = 1;
+  ri_env env;
+  string name;
+  longint max_cycles = 400000;
+  longint ext_next = 40'h12_3400_0000;  // data above 4 GiB exercises ext_addr[39:32]
+  int spm_next;
+  longint ring_base = 40'h00_8000_0000;
+  int ring_log2 = 4;
+  longint cpl_base = 40'h00_8001_0000;
+  int prod;
+  int tag_next = 16'h0100;
+  bit random_bus = 1;
   bit [DESC_BITS-1:0] pending[$];
-  bit      pending_irq[$];
-  longint  t_doorbell;                   // core cycle the last doorbell write started
+  bit pending_irq[$];
+  longint t_doorbell;  // core cycle the last doorbell write started
 
   function new(ri_env e, string n);
-    env = e;
+    env  = e;
     name = n;
   endfunction
 
@@ -43,21 +43,31 @@ class ri_test_base;
       begin
         longint c0 = env.cycle();
         while (!done && env.cycle() - c0 < max_cycles) @(posedge env.axi_vif.clk);
-        if (!done) ri_log::error($sformatf({"watchdog: test not finished after %0d cycles ",
-                                            "(%0d reads, %0d writes outstanding, %0d R beats)"},
-                                           max_cycles, env.mon.rd_out, env.mon.wr_out,
-                                           env.mon.r_beats));
+        if (!done)
+          ri_log::error($sformatf(
+                        {
+                          "watchdog: test not finished after %0d cycles ",
+                          "(%0d reads, %0d writes outstanding, %0d R beats)"
+                        },
+                        max_cycles,
+                        env.mon.rd_out,
+                        env.mon.wr_out,
+                        env.mon.r_beats
+                        ));
       end
     join_any
     disable fork;
-    ri_log::info($sformatf("model executed %0d commands, scoreboard checked %0d bytes",
-                           env.model.n_cmds, env.sb.n_checked));
+    ri_log::info($sformatf(
+                 "model executed %0d commands, scoreboard checked %0d bytes",
+                 env.model.n_cmds,
+                 env.sb.n_checked
+                 ));
     ri_log::finish();
   endtask
 
   // ---------------------------------------------------------------- reset and registers
   task reset_dut(int cycles = 20);
-    env.axi_vif.rst_n <= 1'b0;
+    env.axi_vif.rst_n   <= 1'b0;
     env.apb_vif.presetn <= 1'b0;
     env.irq_vif.test_en <= 1'b0;
     env.apb.idle();
@@ -99,7 +109,8 @@ class ri_test_base;
   function int spm_alloc(int n);
     int a = spm_next;
     spm_next += spm_round(n);
-    if (spm_next > CFG.SPM_BYTES) ri_log::error($sformatf("test needs %0d scratchpad bytes", spm_next));
+    if (spm_next > CFG.SPM_BYTES)
+      ri_log::error($sformatf("test needs %0d scratchpad bytes", spm_next));
     return a;
   endfunction
 
@@ -117,22 +128,22 @@ class ri_test_base;
 
   // Loads data (padded to the region size with random bytes) into a word-aligned region.
   function void load_blob(int spm_addr, byte unsigned data[]);
-    ri_dma_op op = new();
-    int n = spm_round(data.size());
-    byte unsigned img[];
-    longint ea = ext_alloc(n);
+    ri_dma_op     op = new();
+    int           n = spm_round(data.size());
+    byte unsigned img                        [];
+    longint       ea = ext_alloc(n);
     img = new[n];
     foreach (img[i]) img[i] = (i < data.size()) ? data[i] : 8'($urandom);
     env.put_ext(ea, img);
-    op.dir = 0;
+    op.dir      = 0;
     op.ext_addr = ea;
     op.spm_addr = spm_addr;
     if (n <= 32768) begin
       op.row_bytes = n;
-      op.rows = 1;
+      op.rows      = 1;
     end else begin
-      op.row_bytes = 4096;
-      op.rows = n / 4096;
+      op.row_bytes      = 4096;
+      op.rows           = n / 4096;
       op.ext_row_stride = 4096;
       op.spm_row_stride = 4096;
     end
@@ -141,16 +152,16 @@ class ri_test_base;
 
   function void store_blob(int spm_addr, int nbytes);
     ri_dma_op op = new();
-    int n = spm_round(nbytes);
-    op.dir = 1;
+    int       n = spm_round(nbytes);
+    op.dir      = 1;
     op.ext_addr = ext_alloc(n);
     op.spm_addr = spm_addr;
     if (n <= 32768) begin
       op.row_bytes = n;
-      op.rows = 1;
+      op.rows      = 1;
     end else begin
-      op.row_bytes = 4096;
-      op.rows = n / 4096;
+      op.row_bytes      = 4096;
+      op.rows           = n / 4096;
       op.ext_row_stride = 4096;
       op.spm_row_stride = 4096;
     end
@@ -179,14 +190,15 @@ class ri_test_base;
 
   // Polls RING_CONS until it reaches the producer index.
   task wait_done(longint timeout = 300000);
-    bit [31:0] cons;
-    longint c0 = env.cycle();
+    bit     [31:0] cons;
+    longint        c0 = env.cycle();
     forever begin
       env.apb.rd(REG_RING_CONS, cons);
       if (cons[15:0] == prod[15:0]) break;
       if (env.cycle() - c0 > timeout) begin
-        ri_log::error($sformatf("RING_CONS %0d did not reach %0d within %0d cycles",
-                                cons[15:0], prod, timeout));
+        ri_log::error($sformatf(
+                      "RING_CONS %0d did not reach %0d within %0d cycles", cons[15:0], prod, timeout
+                      ));
         break;
       end
       repeat (40) @(posedge env.apb_vif.pclk);
@@ -202,8 +214,8 @@ class ri_test_base;
     if (v[15:0] != env.model.cons[15:0])
       ri_log::error($sformatf("RING_CONS %0d, model %0d", v[15:0], env.model.cons));
     if (env.mon.outstanding() != 0)
-      ri_log::error($sformatf("%0d AXI transactions still outstanding at the end",
-                              env.mon.outstanding()));
+      ri_log::error($sformatf(
+                    "%0d AXI transactions still outstanding at the end", env.mon.outstanding()));
     env.sb.check_all();
     // done interrupt: level until cleared by W1C
     if (env.model.n_irq_done > 0) begin
@@ -214,8 +226,13 @@ class ri_test_base;
       repeat (40) @(posedge env.axi_vif.clk);
       if (env.irqm.level(0)) ri_log::error("irq_done still high after IRQ_STATUS.DONE was cleared");
     end
-    ri_log::info($sformatf("AXI: %0d reads (peak %0d outstanding), %0d writes (peak %0d)",
-                           env.axi.n_rd, env.mon.rd_peak, env.axi.n_wr, env.mon.wr_peak));
+    ri_log::info($sformatf(
+                 "AXI: %0d reads (peak %0d outstanding), %0d writes (peak %0d)",
+                 env.axi.n_rd,
+                 env.mon.rd_peak,
+                 env.axi.n_wr,
+                 env.mon.wr_peak
+                 ));
   endtask
 
   // ---------------------------------------------------------------- layers
@@ -224,15 +241,15 @@ class ri_test_base;
   // the block reads or partly writes holds a defined value), the compute command and the
   // DMA store of the output region. Returns the layer with its addresses filled in.
   function ri_layer queue_layer(ri_layer l, ri_gen_wmat::sparsity_e sp, bit do_store = 1);
-    ri_wmat w;
-    byte unsigned act[];
-    byte unsigned img[];
-    byte unsigned par[];
-    byte unsigned outi[];
-    int tiles;
-    int vbytes;
-    int act_n = l.in_h * l.in_row_pitch;
-    int out_n = l.out_h * l.out_row_pitch;
+    ri_wmat       w;
+    byte unsigned act                               [];
+    byte unsigned img                               [];
+    byte unsigned par                               [];
+    byte unsigned outi                              [];
+    int           tiles;
+    int           vbytes;
+    int           act_n = l.in_h * l.in_row_pitch;
+    int           out_n = l.out_h * l.out_row_pitch;
     w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, l.mode == MODE_DEPTHWISE, sp);
     ri_bbcsr::encode(w, sp == ri_gen_wmat::SP_DENSE, img, tiles, vbytes,
                      (l.mode == MODE_DEPTHWISE) ? l.cp() : 0);
@@ -241,13 +258,13 @@ class ri_test_base;
     foreach (act[i]) act[i] = 8'($urandom);
     outi = new[out_n];
     foreach (outi[i]) outi[i] = 8'($urandom);
-    l.in_base = spm_alloc(act_n);
-    l.wt_base = spm_alloc(img.size());
-    l.param_base = spm_alloc(par.size());
-    l.out_base = spm_alloc(out_n);
-    l.wt_tiles = tiles;
+    l.in_base      = spm_alloc(act_n);
+    l.wt_base      = spm_alloc(img.size());
+    l.param_base   = spm_alloc(par.size());
+    l.out_base     = spm_alloc(out_n);
+    l.wt_tiles     = tiles;
     l.wt_val_bytes = vbytes;
-    l.tag = tag_next++;
+    l.tag          = tag_next++;
     load_blob(l.in_base, act);
     load_blob(l.wt_base, img);
     load_blob(l.param_base, par);

@@ -9,15 +9,15 @@ class ri_test_reset extends ri_test_base;
   endfunction
 
   virtual task body();
-    ri_gen_layer g = new();
-    ri_layer l;
-    int delay;
-    bit [31:0] v;
-    bit slverr;
+    ri_gen_layer        g = new();
+    ri_layer            l;
+    int                 delay;
+    bit          [31:0] v;
+    bit                 slverr;
     if (CFG.NUM_LANES < 16) begin
-      g.max_hw = 6;
-      g.max_c = 16;
-      g.max_m = 12;
+      g.max_hw   = 6;
+      g.max_c    = 16;
+      g.max_m    = 12;
       g.max_macs = 40000;
     end
     g.fix_mode = 1;
@@ -27,8 +27,11 @@ class ri_test_reset extends ri_test_base;
     delay = $urandom_range(3000, 200);
     void'($value$plusargs("RESET_AT=%d", delay));
     repeat (delay) @(posedge env.axi_vif.clk);
-    ri_log::info($sformatf("asserting reset %0d cycles after the doorbell, %0d AXI transactions outstanding",
-                           delay, env.mon.outstanding()));
+    ri_log::info($sformatf(
+                 "asserting reset %0d cycles after the doorbell, %0d AXI transactions outstanding",
+                 delay,
+                 env.mon.outstanding()
+                 ));
     env.axi_vif.rst_n <= 1'b0;
     repeat (5) @(posedge env.axi_vif.clk);
     // an APB access while the core domain is in reset must complete with PSLVERR
@@ -45,7 +48,7 @@ class ri_test_reset extends ri_test_base;
     env.model.block_reset(env.mem);
     env.sb.epoch = env.mon.epoch;
     env.irqm.clear();
-    prod = 0;
+    prod     = 0;
     spm_next = 0;
     ring_base += 4096;
     cpl_base += 4096;

@@ -14,8 +14,22 @@ module ri_tb_cmn_reset_sync (
   logic o2;
   logic o3;
 
-  ri_reset_sync #(.STAGES(2)) u_r2 (.i_clk(clk), .i_rst_n(rst_n), .i_test_en(test_en), .o_rst_n(o2));
-  ri_reset_sync #(.STAGES(3)) u_r3 (.i_clk(clk), .i_rst_n(rst_n), .i_test_en(test_en), .o_rst_n(o3));
+  ri_reset_sync #(
+      .STAGES(2)
+  ) u_r2 (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_test_en(test_en),
+      .o_rst_n  (o2)
+  );
+  ri_reset_sync #(
+      .STAGES(3)
+  ) u_r3 (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_test_en(test_en),
+      .o_rst_n  (o3)
+  );
 
   initial begin
     clk = 1'b0;

@@ -17,9 +17,9 @@ module ri_tb_cmn_rr_arb_one #(
 
   logic          clk;
   logic          rst_n;
-  logic [N-1:0]  req;
+  logic [ N-1:0] req;
   logic          advance;
-  logic [N-1:0]  grant;
+  logic [ N-1:0] grant;
   logic [IW-1:0] grant_idx;
 
   ri_rr_arb #(
@@ -71,11 +71,11 @@ module ri_tb_cmn_rr_arb_one #(
   endtask
 
   initial begin
-    int            g;
-    int            seen[N];
-    logic [N-1:0]  r;
-    logic [N-1:0]  hold;
-    int unsigned   max_wait;
+    int                  g;
+    int                  seen     [N];
+    logic        [N-1:0] r;
+    logic        [N-1:0] hold;
+    int unsigned         max_wait;
     o_done  = 1'b0;
     o_errs  = 0;
     rst_n   = 1'b0;
@@ -94,8 +94,9 @@ module ri_tb_cmn_rr_arb_one #(
         else err("no model grant");
         if (grant != '0) seen[grant_idx] += 0;
       end
-      foreach (seen[i]) if (seen[i] != 1) err($sformatf("window %0d: requester %0d granted %0d times",
-                                                          w, i, seen[i]));
+      foreach (seen[i])
+      if (seen[i] != 1)
+        err($sformatf("window %0d: requester %0d granted %0d times", w, i, seen[i]));
     end
     // random requests and advance, exact model
     for (int n = 0; n < 5000; n++) begin
@@ -112,10 +113,10 @@ module ri_tb_cmn_rr_arb_one #(
       cycle(hold, 1'b1, g);
       if (g >= 0) begin
         for (int i = 0; i < N; i++)
-          if (hold[i] && i != g) begin
-            waits[i]++;
-            if (waits[i] > max_wait) max_wait = waits[i];
-          end
+        if (hold[i] && i != g) begin
+          waits[i]++;
+          if (waits[i] > max_wait) max_wait = waits[i];
+        end
         waits[g] = 0;
         hold[g]  = 1'b0;
       end

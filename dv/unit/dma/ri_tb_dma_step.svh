@@ -8,22 +8,22 @@ function automatic logic [AXI_AW-1:0] beat_addr(input logic [AXI_AW-1:0] a, inpu
 endfunction
 
 task automatic drive_inputs();
-  int          cand[$];
-  bit          seen_id[16];
-  rburst_t     rb;
-  logic [AXI_AW-1:0] ba;
-  arready      = ($urandom_range(0, 99) < p_arready);
-  awready      = ($urandom_range(0, 99) < p_awready);
-  wready       = (aw_q.size() != 0) && ($urandom_range(0, 99) < p_wready);
-  spm_rd_ready = ($urandom_range(0, 99) < p_spm_rd);
-  spm_wr_ready = ($urandom_range(0, 99) < p_spm_wr);
+  int                   cand   [ $];
+  bit                   seen_id[16];
+  rburst_t              rb;
+  logic    [AXI_AW-1:0] ba;
+  arready           = ($urandom_range(0, 99) < p_arready);
+  awready           = ($urandom_range(0, 99) < p_awready);
+  wready            = (aw_q.size() != 0) && ($urandom_range(0, 99) < p_wready);
+  spm_rd_ready      = ($urandom_range(0, 99) < p_spm_rd);
+  spm_wr_ready      = ($urandom_range(0, 99) < p_spm_wr);
   // scratchpad read response, fixed latency
   spm_rd_rsp_valid  = 1'b0;
   spm_rd_rsp_data   = '0;
   spm_rd_rsp_poison = '0;
   if (srsp_q.size() != 0 && srsp_q[0].due == cyc) begin
     srsp_t s;
-    s = srsp_q.pop_front();
+    s                 = srsp_q.pop_front();
     spm_rd_rsp_valid  = 1'b1;
     spm_rd_rsp_data   = s.data;
     spm_rd_rsp_poison = s.poison;
@@ -40,9 +40,9 @@ task automatic drive_inputs();
     end
     if (cand.size() != 0 && $urandom_range(0, 99) >= p_rgap) begin
       // keep the current ID most of the time, so bursts both interleave and run whole
-      r_idx = cand[$urandom_range(0, cand.size() - 1)];
-      foreach (cand[k]) if (rb_q[cand[k]].id == last_rid && $urandom_range(0, 3) != 0)
-        r_idx = cand[k];
+      r_idx = cand[$urandom_range(0, cand.size()-1)];
+      foreach (cand[k])
+      if (rb_q[cand[k]].id == last_rid && $urandom_range(0, 3) != 0) r_idx = cand[k];
       r_hold = 1'b1;
     end
   end
@@ -53,9 +53,9 @@ task automatic drive_inputs();
   rlast   = 1'b0;
   rpoison = '0;
   if (r_hold) begin
-    rb    = rb_q[r_idx];
-    ba    = beat_addr(rb.addr, rb.beat);
-    rid   = rb.id;
+    rb  = rb_q[r_idx];
+    ba  = beat_addr(rb.addr, rb.beat);
+    rid = rb.id;
     for (int i = 0; i < NBY; i++) rdata[i*8+:8] = ext_rd(ba + AXI_AW'(i));
     for (int s = 0; s < NSUB; s++) rpoison[s] = lane_rpoison(ba + AXI_AW'(s * 8));
     rresp = beat_resp(ba);
@@ -72,7 +72,7 @@ task automatic drive_inputs();
       end
     end
     if (cand.size() != 0 && $urandom_range(0, 3) != 0) begin
-      b_idx  = cand[$urandom_range(0, cand.size() - 1)];
+      b_idx  = cand[$urandom_range(0, cand.size()-1)];
       b_hold = 1'b1;
     end
   end
@@ -82,11 +82,12 @@ task automatic drive_inputs();
 endtask
 
 task automatic check_ar();
-  logic [AXI_AW+AXI_IDW+AXI_LENW-1:0] pl;
-  rburst_t b;
-  logic [AXI_AW-1:0] last_byte;
+  logic    [AXI_AW+AXI_IDW+AXI_LENW-1:0] pl;
+  rburst_t                               b;
+  logic    [                 AXI_AW-1:0] last_byte;
   pl = {araddr, arid, arlen};
-  if (ar_wait && (!arvalid || pl != ar_prev)) fail("AR payload changed or valid dropped before ready");
+  if (ar_wait && (!arvalid || pl != ar_prev))
+    fail("AR payload changed or valid dropped before ready");
   ar_wait = arvalid && !arready;
   ar_prev = pl;
   if (!(arvalid && arready)) return;
@@ -110,8 +111,8 @@ task automatic check_ar();
   rd_out++;
   rd_out_id[arid]++;
   if (rd_out > rd_out_max) rd_out_max = rd_out;
-  if (rd_out > CFG.AXI_MAX_RD) fail($sformatf("%0d reads outstanding, limit %0d", rd_out,
-                                               CFG.AXI_MAX_RD));
+  if (rd_out > CFG.AXI_MAX_RD)
+    fail($sformatf("%0d reads outstanding, limit %0d", rd_out, CFG.AXI_MAX_RD));
   if (perf_on && perf_first == 0) perf_first = cyc;
 endtask
 
@@ -136,11 +137,12 @@ task automatic check_r();
 endtask
 
 task automatic check_aw();
-  logic [AXI_AW+AXI_IDW+AXI_LENW-1:0] pl;
-  wburst_t w;
-  logic [AXI_AW-1:0] last_byte;
+  logic    [AXI_AW+AXI_IDW+AXI_LENW-1:0] pl;
+  wburst_t                               w;
+  logic    [                 AXI_AW-1:0] last_byte;
   pl = {awaddr, awid, awlen};
-  if (aw_wait && (!awvalid || pl != aw_prev)) fail("AW payload changed or valid dropped before ready");
+  if (aw_wait && (!awvalid || pl != aw_prev))
+    fail("AW payload changed or valid dropped before ready");
   aw_wait = awvalid && !awready;
   aw_prev = pl;
   if (!(awvalid && awready)) return;
@@ -161,17 +163,17 @@ task automatic check_aw();
   aw_q.push_back(w);
   wr_out++;
   if (wr_out > wr_out_max) wr_out_max = wr_out;
-  if (wr_out > CFG.AXI_MAX_WR) fail($sformatf("%0d writes outstanding, limit %0d", wr_out,
-                                               CFG.AXI_MAX_WR));
+  if (wr_out > CFG.AXI_MAX_WR)
+    fail($sformatf("%0d writes outstanding, limit %0d", wr_out, CFG.AXI_MAX_WR));
 endtask
 
 task automatic check_w();
-  logic [WB+NBY+NSUB:0] pl;
-  logic [AXI_AW-1:0] ba;
-  logic [AXI_AW-1:0] a;
-  bit                exp_p;
-  bit                any;
-  bresp_t            b;
+  logic   [WB+NBY+NSUB:0] pl;
+  logic   [   AXI_AW-1:0] ba;
+  logic   [   AXI_AW-1:0] a;
+  bit                     exp_p;
+  bit                     any;
+  bresp_t                 b;
   pl = {wdata, wstrb, wpoison, wlast};
   if (w_wait && (!wvalid || pl != w_prev)) fail("W payload changed or valid dropped before ready");
   w_wait = wvalid && !wready;
@@ -200,25 +202,31 @@ task automatic check_w();
           fail($sformatf("store wrote external byte %h outside its destination", a));
         end else begin
           if (wdata[(s*8+y)*8+:8] !== spm_rd(int'(map_e2s[a])))
-            fail($sformatf("store byte %h: %h expected %h (scratchpad %h)", a,
-                           wdata[(s*8+y)*8+:8], spm_rd(int'(map_e2s[a])), map_e2s[a]));
+            fail($sformatf(
+                 "store byte %h: %h expected %h (scratchpad %h)",
+                 a,
+                 wdata[(s*8+y)*8+:8],
+                 spm_rd(
+                     int'(map_e2s[a])
+                 ),
+                 map_e2s[a]
+                 ));
           exp_p |= spm_lane_pois(int'(map_e2s[a]));
-          ext_mem[a] = wdata[(s*8+y)*8+:8];
+          ext_mem[a]  = wdata[(s*8+y)*8+:8];
           dst_seen[a] = 1'b1;
         end
       end
     end
     if (any) begin
       if (wpoison[s] !== exp_p)
-        fail($sformatf("WPOISON lane %h: %b expected %b", ba + AXI_AW'(s * 8), wpoison[s],
-                       exp_p));
+        fail($sformatf("WPOISON lane %h: %b expected %b", ba + AXI_AW'(s * 8), wpoison[s], exp_p));
       if (wpoison[s]) n_pois_lane_wr++;
     end
   end
   aw_q[0].beat++;
   if (aw_q[0].beat == aw_q[0].len) begin
-    b.id    = aw_q[0].id;
-    b.resp  = AXI_RESP_OKAY;
+    b.id   = aw_q[0].id;
+    b.resp = AXI_RESP_OKAY;
     if (hash_pm(64'(aw_q[0].addr), salt ^ 32'h77) < p_berr) b.resp = AXI_RESP_SLVERR;
     b.ready = cyc + $urandom_range(1, b_lat_max);
     b_q.push_back(b);
@@ -236,11 +244,11 @@ task automatic check_b();
 endtask
 
 task automatic check_spm();
-  logic [WA+WB+NBY+NSUB-1:0] pl;
-  srsp_t       s;
-  int unsigned a;
-  bit          exp_p;
-  bit          any;
+  logic        [WA+WB+NBY+NSUB-1:0] pl;
+  srsp_t                            s;
+  int unsigned                      a;
+  bit                               exp_p;
+  bit                               any;
   // read port
   if (sr_wait && (!spm_rd_valid || spm_rd_addr != sr_prev))
     fail("scratchpad read request changed before acceptance");
@@ -272,10 +280,17 @@ task automatic check_spm();
             fail($sformatf("load wrote scratchpad byte %h outside its destination", a));
           end else begin
             if (spm_wr_data[(k*8+y)*8+:8] !== ext_rd(map_s2e[a]))
-              fail($sformatf("load byte %h: %h expected %h (external %h)", a,
-                             spm_wr_data[(k*8+y)*8+:8], ext_rd(map_s2e[a]), map_s2e[a]));
+              fail($sformatf(
+                   "load byte %h: %h expected %h (external %h)",
+                   a,
+                   spm_wr_data[(k*8+y)*8+:8],
+                   ext_rd(
+                       map_s2e[a]
+                   ),
+                   map_s2e[a]
+                   ));
             exp_p |= ext_src_pois(map_s2e[a]);
-            spm_mem[a] = spm_wr_data[(k*8+y)*8+:8];
+            spm_mem[a]           = spm_wr_data[(k*8+y)*8+:8];
             dst_seen[AXI_AW'(a)] = 1'b1;
           end
         end
@@ -283,8 +298,8 @@ task automatic check_spm();
       if (any) begin
         a = int'(spm_wr_addr) * NBY + k * 8;
         if (spm_wr_poison[k] !== exp_p)
-          fail($sformatf("scratchpad poison of lane %h: %b expected %b", a, spm_wr_poison[k],
-                         exp_p));
+          fail($sformatf("scratchpad poison of lane %h: %b expected %b", a, spm_wr_poison[k], exp_p
+               ));
         // scratchpad semantics: a full sub-word takes the new poison, a partial one ORs it
         if (spm_wr_strb[k*8+:8] == 8'hFF) spm_pois[a>>3] = spm_wr_poison[k];
         else spm_pois[a>>3] = spm_lane_pois(a) | spm_wr_poison[k];

@@ -1,89 +1,89 @@
 // ri_tb_dma_task: task generation, issue and end-of-task checks of ri_tb_dma.
 
-bit          dst_seen[logic [AXI_AW-1:0]];  // destination bytes written by the task
-bit          allow_err;
-int unsigned p_berr;                        // per mille of write bursts answered SLVERR
-bit          task_b_err;
+bit dst_seen[logic [AXI_AW-1:0]];  // destination bytes written by the task
+bit allow_err;
+int unsigned p_berr;  // per mille of write bursts answered SLVERR
+bit task_b_err;
 int unsigned pois_wr_at_start;
 int unsigned err_evt_at_start;
 int unsigned exp_pois_lanes;
-bit          cls_ok[16];                    // acceptable result classes of the task
+bit cls_ok[16];  // acceptable result classes of the task
 int unsigned task_cycles;
 
 task automatic tb_reset_state();
-  cyc         = 0;
-  errors      = 0;
-  first_error = "";
-  csr         = '0;
-  csr.drain_limit = 32'd100000;
-  task_valid  = 1'b0;
-  task_in     = '0;
-  abort       = 1'b0;
-  arready     = 1'b0;
-  awready     = 1'b0;
-  wready      = 1'b0;
-  rvalid      = 1'b0;
-  rid         = '0;
-  rdata       = '0;
-  rresp       = '0;
-  rlast       = 1'b0;
-  rpoison     = '0;
-  bvalid      = 1'b0;
-  bid         = '0;
-  bresp       = '0;
+  cyc               = 0;
+  errors            = 0;
+  first_error       = "";
+  csr               = '0;
+  csr.drain_limit   = 32'd100000;
+  task_valid        = 1'b0;
+  task_in           = '0;
+  abort             = 1'b0;
+  arready           = 1'b0;
+  awready           = 1'b0;
+  wready            = 1'b0;
+  rvalid            = 1'b0;
+  rid               = '0;
+  rdata             = '0;
+  rresp             = '0;
+  rlast             = 1'b0;
+  rpoison           = '0;
+  bvalid            = 1'b0;
+  bid               = '0;
+  bresp             = '0;
   spm_rd_ready      = 1'b0;
   spm_wr_ready      = 1'b0;
   spm_rd_rsp_valid  = 1'b0;
   spm_rd_rsp_data   = '0;
   spm_rd_rsp_poison = '0;
-  rd_out = 0;
-  wr_out = 0;
-  rd_out_max = 0;
-  wr_out_max = 0;
+  rd_out            = 0;
+  wr_out            = 0;
+  rd_out_max        = 0;
+  wr_out_max        = 0;
   foreach (rd_out_id[i]) rd_out_id[i] = 0;
-  n_ar = 0;
-  n_aw = 0;
-  n_rbeats = 0;
-  n_wbeats = 0;
-  n_b = 0;
-  n_done = 0;
-  n_err_evt = 0;
-  n_spm_wr = 0;
+  n_ar           = 0;
+  n_aw           = 0;
+  n_rbeats       = 0;
+  n_wbeats       = 0;
+  n_b            = 0;
+  n_done         = 0;
+  n_err_evt      = 0;
+  n_spm_wr       = 0;
   n_pois_lane_wr = 0;
-  interleaves = 0;
-  reorders = 0;
-  last_rid = '0;
-  r_hold = 1'b0;
-  r_idx = 0;
-  b_hold = 1'b0;
-  b_idx = 0;
-  lat_min = 2;
-  lat_max = 60;
-  p_arready = 70;
-  p_awready = 70;
-  p_wready = 80;
-  p_rgap = 15;
-  p_spm_rd = 80;
-  p_spm_wr = 80;
-  p_rpoison = 0;
-  p_rerr = 0;
-  p_berr = 0;
-  salt = 1;
-  b_lat_max = 40;
-  task_active = 1'b0;
-  task_no = 0;
-  allow_err = 1'b0;
-  task_b_err = 1'b0;
-  perf_on = 1'b0;
-  perf_busy = 0;
-  perf_first = 0;
-  perf_first_r = 0;
-  perf_last = 0;
-  ar_wait = 1'b0;
-  aw_wait = 1'b0;
-  w_wait = 1'b0;
-  sw_wait = 1'b0;
-  sr_wait = 1'b0;
+  interleaves    = 0;
+  reorders       = 0;
+  last_rid       = '0;
+  r_hold         = 1'b0;
+  r_idx          = 0;
+  b_hold         = 1'b0;
+  b_idx          = 0;
+  lat_min        = 2;
+  lat_max        = 60;
+  p_arready      = 70;
+  p_awready      = 70;
+  p_wready       = 80;
+  p_rgap         = 15;
+  p_spm_rd       = 80;
+  p_spm_wr       = 80;
+  p_rpoison      = 0;
+  p_rerr         = 0;
+  p_berr         = 0;
+  salt           = 1;
+  b_lat_max      = 40;
+  task_active    = 1'b0;
+  task_no        = 0;
+  allow_err      = 1'b0;
+  task_b_err     = 1'b0;
+  perf_on        = 1'b0;
+  perf_busy      = 0;
+  perf_first     = 0;
+  perf_first_r   = 0;
+  perf_last      = 0;
+  ar_wait        = 1'b0;
+  aw_wait        = 1'b0;
+  w_wait         = 1'b0;
+  sw_wait        = 1'b0;
+  sr_wait        = 1'b0;
 endtask
 
 // random 3-D task; sizes bounded by max_row
@@ -97,12 +97,12 @@ function automatic dma_task_t gen_task(input bit dir, input int unsigned max_row
   k = $urandom_range(0, 3);
   t.row_bytes = 16'((k == 0) ? $urandom_range(1, 16) : (k == 1) ? $urandom_range(1, 3 * NBY) :
                     $urandom_range(1, max_row));
-  t.rows      = 16'($urandom_range(1, 4));
-  t.planes    = 16'($urandom_range(0, 2) == 0 ? $urandom_range(2, 3) : 1);
-  t.ext_row_stride   = 32'(t.row_bytes) + (($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 200));
+  t.rows = 16'($urandom_range(1, 4));
+  t.planes = 16'($urandom_range(0, 2) == 0 ? $urandom_range(2, 3) : 1);
+  t.ext_row_stride = 32'(t.row_bytes) + (($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 200));
   t.ext_plane_stride = t.ext_row_stride * 32'(t.rows) + $urandom_range(0, 300);
-  t.spm_row_stride   = SPM_AW'(t.row_bytes) + SPM_AW'(($urandom_range(0, 2) == 0) ? 0 :
-                                                    $urandom_range(1, 100));
+  t.spm_row_stride = SPM_AW'(t.row_bytes) +
+      SPM_AW'(($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 100));
   t.spm_plane_stride = SPM_AW'(int'(t.spm_row_stride) * int'(t.rows) + $urandom_range(0, 100));
   spm_ext = int'(t.planes - 1) * int'(t.spm_plane_stride) +
             int'(t.rows - 1) * int'(t.spm_row_stride) + int'(t.row_bytes);
@@ -124,13 +124,13 @@ endfunction
 
 // the destination map and the expected result of a task
 task automatic build_model(input dma_task_t t);
-  logic [AXI_AW-1:0] e;
-  int unsigned       s;
-  bit                beat_seen[logic [AXI_AW-1:0]];
-  bit                lane_seen[logic [AXI_AW-1:0]];
-  bit                any_resp_err;
-  bit                any_lane_touched;
-  bit                any_lane_task;
+  logic        [AXI_AW-1:0] e;
+  int unsigned              s;
+  bit                       beat_seen        [logic [AXI_AW-1:0]];
+  bit                       lane_seen        [logic [AXI_AW-1:0]];
+  bit                       any_resp_err;
+  bit                       any_lane_touched;
+  bit                       any_lane_task;
   map_e2s.delete();
   map_s2e.delete();
   dst_seen.delete();
@@ -146,8 +146,8 @@ task automatic build_model(input dma_task_t t);
         s = int'(t.spm_addr) + p * int'(t.spm_plane_stride) + r * int'(t.spm_row_stride) + c;
         if (t.dir == 1'b0) begin
           if (map_s2e.exists(s)) fail("testbench: overlapping scratchpad destination");
-          map_s2e[s] = e;
-          beat_seen[(e >> SZ) << SZ] = 1'b1;
+          map_s2e[s]             = e;
+          beat_seen[(e>>SZ)<<SZ] = 1'b1;
           if (lane_rpoison(e)) any_lane_task = 1'b1;
           // destination lane poisoned when any byte came from a poisoned source lane
           if (ext_src_pois(e) && !lane_seen.exists(AXI_AW'(s >> 3))) begin
@@ -184,13 +184,15 @@ task automatic check_task_done();
   int unsigned cls;
   task_cycles = cyc - task_cycles;
   if (cur_task.dir == 1'b0) begin
-    foreach (map_s2e[s]) if (!dst_seen.exists(AXI_AW'(s))) begin
+    foreach (map_s2e[s])
+    if (!dst_seen.exists(AXI_AW'(s))) begin
       fail($sformatf("load done before scratchpad byte %h was written", s));
       break;
     end
     if (rd_out != 0) fail($sformatf("load done with %0d reads outstanding", rd_out));
   end else begin
-    foreach (map_e2s[e]) if (!dst_seen.exists(e)) begin
+    foreach (map_e2s[e])
+    if (!dst_seen.exists(e)) begin
       fail($sformatf("store done before external byte %h was written", e));
       break;
     end
@@ -205,8 +207,13 @@ task automatic check_task_done();
   if (!cls_ok[cls]) fail($sformatf("task %0d: result class %0d not expected", task_no, cls));
   cnt = task_result.poison_count;
   if (cnt < exp_pois_lanes || cnt > n_pois_lane_wr - pois_wr_at_start)
-    fail($sformatf("task %0d: poison count %0d; %0d poisoned destination lanes, %0d poisoned lane writes",
-                   task_no, cnt, exp_pois_lanes, n_pois_lane_wr - pois_wr_at_start));
+    fail($sformatf(
+         "task %0d: poison count %0d; %0d poisoned destination lanes, %0d poisoned lane writes",
+         task_no,
+         cnt,
+         exp_pois_lanes,
+         n_pois_lane_wr - pois_wr_at_start
+         ));
   if (cls != ERR_NONE && n_err_evt == err_evt_at_start)
     fail($sformatf("task %0d: error class %0d without an o_err report", task_no, cls));
 endtask
@@ -233,11 +240,17 @@ task automatic run_task(input dma_task_t t);
   @(negedge clk);
   task_valid = 1'b0;
   task_in    = '0;
-  start = cyc;
+  start      = cyc;
   while (task_active && cyc - start < 200000) @(posedge clk);
   if (task_active) begin
-    fail($sformatf("task %0d (dir %0d, %0d x %0d x %0d bytes) never completed", task_no, t.dir,
-                   t.planes, t.rows, t.row_bytes));
+    fail($sformatf(
+         "task %0d (dir %0d, %0d x %0d x %0d bytes) never completed",
+         task_no,
+         t.dir,
+         t.planes,
+         t.rows,
+         t.row_bytes
+         ));
     task_active = 1'b0;
   end
   task_no++;

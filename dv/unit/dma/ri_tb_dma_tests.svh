@@ -15,7 +15,7 @@ int unsigned max_row_cfg = (NBY == 32) ? 1200 : 400;
 task automatic random_tasks(input int unsigned n, input int dir, input int unsigned max_row);
   dma_task_t t;
   for (int unsigned i = 0; i < n; i++) begin
-    t = gen_task((dir < 0) ? 1'($urandom_range(0, 1)) : 1'(dir), max_row);
+    t    = gen_task((dir < 0) ? 1'($urandom_range(0, 1)) : 1'(dir), max_row);
     salt = $urandom();
     run_task(t);
   end
@@ -37,8 +37,8 @@ task automatic t_load();
   p_rgap   = 40;
   lat_max  = 150;
   random_tasks(15, 0, max_row_cfg);
-  p_spm_wr = 100;
-  p_rgap   = 0;
+  p_spm_wr  = 100;
+  p_rgap    = 0;
   p_arready = 100;
   random_tasks(10, 0, 4 * max_row_cfg);
   if (reorders == 0 || interleaves == 0) fail("responder never reordered or interleaved");
@@ -46,12 +46,12 @@ endtask
 
 task automatic t_store();
   random_tasks(25, 1, max_row_cfg);
-  p_spm_rd = 40;
-  p_wready = 50;
+  p_spm_rd  = 40;
+  p_wready  = 50;
   b_lat_max = 150;
   random_tasks(15, 1, max_row_cfg);
-  p_spm_rd = 100;
-  p_wready = 100;
+  p_spm_rd  = 100;
+  p_wready  = 100;
   p_awready = 100;
   random_tasks(10, 1, 4 * max_row_cfg);
 endtask
@@ -81,7 +81,7 @@ task automatic t_poison();
   // stores answered with SLVERR
   p_berr = 400;
   for (int i = 0; i < 8; i++) begin
-    t = gen_task(1'b1, max_row_cfg);
+    t    = gen_task(1'b1, max_row_cfg);
     salt = $urandom();
     run_task(t);
   end
@@ -96,13 +96,13 @@ task automatic t_perf();
   int unsigned beats;
   real         busy;
   real         busy_total;
-  lat_min   = 200;
-  lat_max   = 200;
-  p_arready = 100;
-  p_rgap    = 0;
-  p_spm_wr  = 100;
-  beats     = (NBY == 32) ? 1024 : 512;  // per row; two rows
-  t = '0;
+  lat_min            = 200;
+  lat_max            = 200;
+  p_arready          = 100;
+  p_rgap             = 0;
+  p_spm_wr           = 100;
+  beats              = (NBY == 32) ? 1024 : 512;  // per row; two rows
+  t                  = '0;
   t.dir              = 1'b0;
   t.ext_addr         = 40'h20_0000_0000;
   t.spm_addr         = '0;
@@ -113,7 +113,7 @@ task automatic t_perf();
   t.ext_plane_stride = 32'(2 * beats * NBY);
   t.spm_row_stride   = SPM_AW'(beats * NBY);
   t.spm_plane_stride = SPM_AW'(2 * beats * NBY);
-  perf_on = 1'b1;
+  perf_on            = 1'b1;
   run_task(t);
   perf_on = 1'b0;
   // busy fraction of the R channel while data flows (first to last beat), and over the
@@ -124,9 +124,10 @@ task automatic t_perf();
       100.0 * real'(perf_busy) / real'(perf_last - perf_first + 1) : 0.0;
   $display("PERF dma_read_busy=%0.1f%% target=85%% (make test: dma_perf_%s)", busy,
            NBY == 32 ? "vis" : "sen");
-  $display("PERF dma_read_busy_incl_first_latency=%0.1f%% (make test: dma_perf_%s)",
-           busy_total, NBY == 32 ? "vis" : "sen");
-  $display("perf: %0d beats; first AR cycle %0d, first R %0d, last R %0d; %0d reads outstanding at most",
-           perf_busy, perf_first, perf_first_r, perf_last, rd_out_max);
+  $display("PERF dma_read_busy_incl_first_latency=%0.1f%% (make test: dma_perf_%s)", busy_total,
+           NBY == 32 ? "vis" : "sen");
+  $display(
+      "perf: %0d beats; first AR cycle %0d, first R %0d, last R %0d; %0d reads outstanding at most",
+      perf_busy, perf_first, perf_first_r, perf_last, rd_out_max);
   if (perf_busy != 2 * beats) fail($sformatf("perf: %0d R beats for %0d", perf_busy, 2 * beats));
 endtask
