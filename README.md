@@ -107,6 +107,7 @@ All figures are cycle counts from simulation of the RTL.
 |---|---|---|---|
 | dense INT8 1x1 conv, 256 in, 128 out, 256 pixels, Vision-inference: MAC utilization | 90% | 97.9% (16,743 cycles) | `make test` (`perf_conv1x1_v`) |
 | same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 59.0% (9,877 cycles) | `make test` (`perf_conv1x1_v`) |
+| RTL line / branch coverage from the top-level tests of both configurations | 90% | 97.1% / 96.6% | `make coverage` |
 | 16-beat DMA reads against a fixed 200-cycle memory latency, Vision-inference: R-channel busy cycles from first to last beat (including the first latency) | 85% | 100.0% (91.1%) | `make test` (`dma_perf_vis`) |
 
 Unit-by-unit synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step,
@@ -146,9 +147,12 @@ reported but do not fail `make test`.
 - Several units have combinational input-to-output paths (bsch, wsd, cp, dma in the
   synthesis report) that chain across units at the top level and are not timed there.
 - The mutant target of the requirements (30 planted one-line faults) is not built.
-- Coverage is measured by `make coverage` but is not part of the CI command (its run time);
-  6 of the RTL's 10 cover properties and a few covergroup bins (kernel height 6, kernel
-  width 7, some kernel x stride and mode x sparsity crosses) are not hit by the tests.
+- Coverage is measured by `make coverage` but is not part of the CI command (about 16
+  minutes); 6 of the RTL's 10 cover properties (same-cycle error reports in the accumulator
+  and the command processor, fetch and record waits, a dropped scratchpad report) and one
+  DMA alignment cross (store from an odd external to an aligned scratchpad address) are not
+  hit by the tests.
+- No clock gating is instantiated: the clock-gate wrapper exists but no unit uses it.
 - The five races named by the requirements, error responses on writes, RPOISON end to end,
   format-check aborts, watchdog, software abort, SECDED injection at the top level and the
   next-command-within-64-cycles latency have no top-level test yet.
