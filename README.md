@@ -97,11 +97,12 @@ reStructuredText (start at `doc/index.rst`), `syn/` timing constraints, `lint/` 
   and the outstanding-read and -write counters (limits, no underflow); any result other
   than PASS fails. Each property also runs as concurrent SVA in simulation (`fv_*` tests).
 - `make coverage`: line and branch coverage of the RTL and cover-point hits from every
-  top-level test of both configurations (not part of the CI command: about 25 minutes).
+  top-level test of both configurations (not part of the CI command: about 16 minutes).
 
 ## Measured results
 
-All figures are cycle counts from simulation of the RTL.
+Cycle figures come from simulation of the RTL; each row names the make target and test
+that measured it.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
@@ -123,7 +124,7 @@ wire delay; RAM wrappers of the accumulator and the reorder buffer black-boxed a
 | ri_cp_top | Sensor-hub | 36,826 | +455.4 |
 | ri_dma_top | Sensor-hub | 40,374 | +532.8 |
 | ri_vpp_top | Sensor-hub | 50,522 | +423.1 |
-| ri_acc_top | Sensor-hub | 38,347 | +485.7 |
+| ri_acc_top | Sensor-hub | 38,153 | +448.4 |
 | ri_mac_top | Vision-inference | 318,875 | +1429.4 |
 | ri_bsch_top | Vision-inference | 141,061 | +670.9 |
 
@@ -153,9 +154,9 @@ reported but do not fail `make test`.
   DMA alignment cross (store from an odd external to an aligned scratchpad address) are not
   hit by the tests.
 - No clock gating is instantiated: the clock-gate wrapper exists but no unit uses it.
-- The five races named by the requirements, error responses on writes, RPOISON end to end,
-  format-check aborts, watchdog, software abort, SECDED injection at the top level and the
-  next-command-within-64-cycles latency have no top-level test yet.
+- The five races named by the requirements, error responses on writes, RPOISON through the
+  array, format-check aborts, watchdog, software abort, SECDED injection at the top level
+  and the next-command-within-64-cycles latency have no top-level test yet.
 - The accumulator reports one error per cycle and holds one more: when a held report, the
   update path and the drain path all have one in the same cycle, the drain report is merged
   (class and source kept, its address and detail lost; the data is still poisoned).
