@@ -26,12 +26,13 @@ proc ri_ports_except {ports patterns} {
   }
   return $kept
 }
-set apb_pat  {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}
+set apb_in_pat  {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}
+set apb_out_pat {o_prdata* o_pready o_pslverr}
 set core_in  [ri_ports_except [all_inputs] \
-  [concat {i_clk i_pclk i_rst_n i_presetn i_test_en} $apb_pat]]
-set apb_in   [get_ports $apb_pat]
-set apb_out  [get_ports {o_prdata* o_pready o_pslverr}]
-set core_out [ri_ports_except [all_outputs] {o_prdata* o_pready o_pslverr}]
+  [concat {i_clk i_pclk i_rst_n i_presetn i_test_en} $apb_in_pat]]
+set apb_in   [get_ports $apb_in_pat]
+set apb_out  [get_ports $apb_out_pat]
+set core_out [ri_ports_except [all_outputs] $apb_out_pat]
 
 set_input_delay  [expr 0.3 * $core_period] -clock core_clk $core_in
 set_output_delay [expr 0.3 * $core_period] -clock core_clk $core_out
