@@ -90,6 +90,9 @@ Deviations from the block-level architecture
 * Completion-record statistics: ``nz_macs`` counts non-zero weight slot issues times
   ``NUM_LANES`` (partial last pixel groups included), which the hardware can count per cycle
   without knowing the pixel count of the group in flight.
-* Features of later releases (BF16, PWL table, residual add, pooling, external band
-  streaming) have their descriptor fields and unit ports in place; a descriptor that asks
-  for one of them is rejected with a DESC error until it is built.
+* All features of the block-level architecture are first-release features. Units that
+  are not built yet are named, with their reason, in the README's known issues; a
+  descriptor that asks for one of them is rejected with a DESC error until it is built.
+* Average pooling divides by the window size through the per-channel multiplier (INT8)
+  or scale (BF16) of the parameter record rather than a built-in reciprocal table, so
+  global average pooling over any plane size uses the same path (numerics chapter).

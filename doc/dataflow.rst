@@ -55,9 +55,6 @@ a group with no valid slot (a marker group) carries the job's end markers.
 Slot grouping (BF16)
 --------------------
 
-Specified; not implemented in this release. The command processor rejects a BF16
-operand type or a BF16 output with a DESC error (check codes 0x30 and 0x31), and the
-bitmap scheduler, the MAC array and the accumulator assert that every group is INT8.
 The rule below is the one of "Rialto-NPU architecture" (the block-level decisions),
 section 5; with the numerics chapter it fixes the order of every BF16 addition.
 
@@ -100,11 +97,30 @@ column order of the block row's tiles that have a non-empty row ``r``. The group
 decides which quads share a cycle and where the spacing below applies; both
 configurations give the same bits.
 
-FP32 spacing. The FP32 accumulate adder has a two-cycle latency: the scheduler never
-issues two groups that update the same accumulator (bank, entry, row) in consecutive
-cycles: it delays the later group by one cycle. Forwarding covers every other
-read-after-write, also across a run of absent tiles. No quad sum is dropped or
-reordered.
+Cell mapping. BF16 slot ``j`` (0..7 Vision-inference, 0 Sensor-hub) is carried on the
+INT8 slot signals of index ``4j`` (the interfaces chapter lists them): its weight in
+``o_mac_wt[4j][15:0]``, its validity in ``o_mac_slot_valid[4j]`` and
+``o_acc_slot_valid[4j]``, its window column (in BF16 elements) in ``o_sel_kcol[4j]``,
+its row tag in ``o_acc_row[4j]``, its activation in ``o_act[4j][p]`` (low byte) and
+``o_act[4j+1][p]`` (high byte) with the poison in ``o_act_poison[4j][p]``, and its
+binary32 product in ``o_prod[4j][p]`` with ``o_prod_poison[4j][p]``. Signals of the
+other three indices of the slot are zero. Vision-inference quad ``q`` of a group holds
+column position ``c`` in BF16 slot ``4q + c``, that is INT8 slot index ``16q + 4c``.
+
+Sensor-hub timing. A group is one quad, issued as one product per cycle in column
+order; each cycle carries ``grp.bpos = c`` and ``grp.qlast`` on the quad's last
+product; only the last cycle of a group carries the group's ``job_last`` and
+``pg_last``. The reduction holds the products of the quad until ``qlast`` and forms the
+same sum as Vision-inference.
+
+FP32 spacing. The FP32 accumulate adder has a two-cycle latency. The reduction hands a
+quad sum to the accumulator at a fixed latency after the group's issue cycle
+(Vision-inference) or after the cycle of its ``qlast`` product (Sensor-hub), whatever
+the quad's pattern. The scheduler never lets two quad sums of the same accumulator
+(bank, entry, row) reach the accumulator in consecutive cycles: it delays the later
+group (Sensor-hub: the later quad's last product) by one cycle. Forwarding covers every
+other read-after-write, also across a run of absent tiles. No quad sum is dropped or
+reordered. INT8 groups are never spaced.
 
 Pipeline timing
 ---------------
@@ -116,7 +132,9 @@ at ``t0 + AWIN_SEL_LAT`` and the row tags and group information to the accumulat
 ``t0 + AWIN_SEL_LAT + MAC_LAT``, aligned with the products (the reference's M-dly and
 A-dly delay stages, chapter 7.10.5 of "Acceleration of Engineering & Scientific
 Applications using Trivial Operand Processing"). Nothing downstream of the issue stage
-stalls: the accumulator accepts one group every cycle in INT8 mode.
+stalls: the accumulator accepts one group every cycle in INT8 and BF16 mode. The BF16
+quad reduction is deeper than the INT8 reduction network; the accumulator keeps the row
+tags and group information in its own delay line for the difference.
 
 Accumulator entries
 -------------------

@@ -147,8 +147,8 @@ element size (1 INT8, 2 BF16), output likewise.
 
 Descriptor checks (any failure: DESC error, the command is not executed):
 
-* opcode known, reserved bits zero, ``ext_io == 0`` (band streaming is not implemented
-  in this release);
+* opcode known, reserved bits zero, ``ext_io == 0`` (band streaming is specified in
+  the dataflow chapter but not built yet; the known issues of the README list it);
 * DMA: ``row_bytes, rows, planes >= 1``; the scratchpad extent
   ``spm_addr + (planes-1)*spm_plane_stride + (rows-1)*spm_row_stride + row_bytes`` is
   at most the scratchpad size;
@@ -157,29 +157,61 @@ Descriptor checks (any failure: DESC error, the command is not executed):
   ``kh = kw = stride = dil = 1`` and no padding; depthwise has ``out_c == in_c``;
   ``out_h == floor((in_h + 2*pad_top - dil*(kh-1) - 1) / stride) + 1`` and likewise
   for the width with ``pad_left`` (padding is symmetric); ``in_pix_pitch`` at least
-  ``Cp`` elements; ``dtype == INT8``, ``out_fmt == INT8``, ``act != PWL`` and
-  ``residual_en == 0`` (BF16, the PWL table and residual add are not implemented in this
-  release);
-* pool: ``in_c == out_c``; the pool opcode is not implemented in this release and is
-  rejected with a DESC error.
+  ``Cp`` elements (``2*Cp`` bytes for BF16); every combination of ``dtype``,
+  ``out_fmt``, ``act`` and ``residual_en`` is allowed;
+* pool: ``mode`` 0 (max), 1 (average) or 2 (global average); ``in_c == out_c``;
+  ``out_fmt == dtype``; ``residual_en == 0``; ``dil == 1``; modes 0 and 1 check
+  ``kh``, ``kw``, ``stride`` and the output size formula as a convolution does;
+  mode 2 has ``kh = kw = stride = 1``, no padding and ``out_h = out_w = 1`` (its window
+  is the whole ``in_h x in_w`` plane).
 
 Per-channel parameters
 ----------------------
 
-Compute commands read one 16-byte record per output channel ``m`` at
-``param_base + 16*m``:
+Compute and pool commands read one 16-byte record per output channel ``m`` at
+``param_base + 16*m``. Its layout depends on the output format (numerics chapter gives
+the arithmetic):
 
-====== ======= ===========================================================
-bytes  field   meaning
-====== ======= ===========================================================
-0-3    bias    INT32 bias (FP32 in BF16 mode)
-4-7    mult    signed 32-bit requantization multiplier
-8      shift   right shift 0..63 in bits [5:0]
-9      out_zp  output zero point (signed INT8)
-10     clip_lo clipped-ReLU lower bound (signed INT8)
-11     clip_hi clipped-ReLU upper bound (signed INT8)
-12-15  --      reserved
-====== ======= ===========================================================
+INT8 output (``out_fmt = 0``, ``ri_pkg::ch_param_t``):
+
+====== ========= ================================================================
+bytes  field     meaning
+====== ========= ================================================================
+0-3    bias      INT32 bias (INT8 operands) or FP32 bias (BF16 operands)
+4-7    mult      signed 32-bit multiplier (INT8 operands) or FP32 scale (BF16)
+8      shift     right shift 0..63 in bits [5:0] (INT8 operands only)
+9      out_zp    output zero point (signed INT8)
+10     clip_lo   clipped-ReLU lower bound (signed INT8)
+11     clip_hi   clipped-ReLU upper bound (signed INT8)
+12-13  res_mult  signed 16-bit residual multiplier
+14     res_shift residual right shift 0..31 in bits [4:0]
+15     res_zp    residual zero point (signed INT8)
+====== ========= ================================================================
+
+BF16 output (``out_fmt = 1``, ``ri_pkg::ch_param_bf16_t``):
+
+====== ========= ================================================================
+bytes  field     meaning
+====== ========= ================================================================
+0-3    bias      INT32 bias (INT8 operands) or FP32 bias (BF16 operands)
+4-7    scale     FP32 output scale
+8-9    clip_lo   clipped-ReLU lower bound (BF16)
+10-11  clip_hi   clipped-ReLU upper bound (BF16)
+12-15  --        reserved
+====== ========= ================================================================
+
+Activation table (``act = 3``): 64 entries of 8 bytes (``ri_pkg::pwl_ent_t``) at
+``param_base + 16*out_c`` (directly after the last record), read once per command:
+
+====== ========= ================================================================
+bytes  field     meaning
+====== ========= ================================================================
+0-1    bp        breakpoint: INT16 (INT8 output) or BF16 (BF16 output); entry 0's
+                 is ignored
+2-3    slope     signed Q8.8 (INT8 output) or BF16 (BF16 output)
+4-5    offset    INT16 (INT8 output) or BF16 (BF16 output)
+6-7    --        reserved
+====== ========= ================================================================
 
 Completion records and rings
 ----------------------------

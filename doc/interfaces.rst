@@ -156,7 +156,10 @@ wsd_job_t (loop nest to weight stream decoder, valid/ready)
 
 vpp_job_t (loop nest to post-processor, valid/ready)
   ``bank``, ``oy0``, ``ox0``, ``npix [4:0]``, ``nent [7:0]`` entries of the pass,
-  ``ch0 [15:0]`` first output channel. One per (pass, pixel group). The post-processor
+  ``ch0 [15:0]`` first output channel, ``pool``. One per (pass, pixel group). With
+  ``pool`` set (pool command) the job's values come from the post-processor's pooling
+  reader for channels ``ch0 .. ch0 + 4*nent - 1`` and pixels of the group; ``bank`` is
+  unused and no bank is drained or released. The post-processor
   pulses ``o_job_done`` after the job's last output write was accepted; the nest counts
   these pulses for the bank barrier and the end of the command.
 
@@ -173,7 +176,8 @@ tile_t (weight stream decoder to bitmap scheduler, bundle)
 
 grp_t (bitmap scheduler to window and accumulator, fixed latency)
   ``buf_id``, ``bank``, ``entry [7:0]``, ``job_last``, ``pg_last``, ``dtype``,
-  ``marker`` (no valid slot). Issued at ``t0`` with the window selects, and again at
+  ``marker`` (no valid slot), ``bpos [1:0]`` and ``qlast`` (Sensor-hub BF16: column
+  position of the cycle's product and last product of its quad; zero otherwise). Issued at ``t0`` with the window selects, and again at
   ``t0 + AWIN_SEL_LAT + MAC_LAT`` with the row tags (below).
 
 Compute pipeline signals
@@ -194,6 +198,11 @@ t0+4   bsch         acc       ``o_acc_valid``, ``o_acc_grp`` (grp_t),
                               ``o_acc_slot_valid [S]``, ``o_acc_row [S][2]``
 t0     bsch         cp        ``o_nz_slots [7:0]`` valid slots issued (record statistic)
 ====== ============ ========= ====================================================
+
+BF16 uses the same signals: BF16 slot ``j`` travels on index ``4j`` (``o_act`` on
+``4j`` and ``4j+1``), the other indices of the slot are zero, and ``o_prod[4j]`` holds a
+binary32 product (dataflow chapter, Slot grouping (BF16)). ``o_mac_dtype`` and
+``grp.dtype`` select the mode for the whole group.
 
 Levels and pulses around it:
 
@@ -237,7 +246,8 @@ index name       unit      kind   traffic                                  rank
 3     WVAL0      wsd       read   values (even fresh words), column words  1
 4     WVAL1      wsd       read   values (odd fresh words), column words   2
 5     WIN        awin      read   window fill                              4
-6     VPP_RD     vpp       read   parameter records (residual later)       5
+6     VPP_RD     vpp       read   parameter records, PWL table, residual,  5
+                                  pooling input
 7     VPP_WR     vpp       write  output words (one contiguous strobe      6
                                   range, poison)
 8     SCRUB      spm       read   scrubber, internal                       9

@@ -11,50 +11,122 @@ INT8
 * Accumulator ``acc[m][p] = sum over k of W[m][k] * X[p][k]`` with padding positions
   reading ``pad_value``.
 
-Requantization (INT8 output), per output channel ``m`` with its parameter record:
+Binary32 operations
+-------------------
+
+Every floating-point operation of the block is one of the following, and each is
+correctly rounded with round to nearest even. "Flush" means: a subnormal input is read
+as zero of the same sign, and a result whose magnitude after rounding to 24 significant
+bits (with an unbounded exponent) is below ``2^-126`` becomes zero of the same sign.
+
+* ``fadd(a, b)``: binary32 addition. NaN in, or ``inf + -inf``: canonical quiet NaN
+  ``0x7FC00000``. An exact zero sum of operands of opposite sign is ``+0``; ``-0 + -0``
+  is ``-0``. Overflow gives infinity of the sign of the result.
+* ``fmul(a, b)``: binary32 multiplication, same rules; ``0 * inf`` is NaN.
+* ``bmul(w, x)``: product of two BF16 values as binary32. Inputs are widened exactly
+  (subnormal BF16 inputs flushed); the 16-bit significand product is exact, so the only
+  rounding is to the binary32 exponent range: magnitude at least ``2^128`` gives
+  infinity, below ``2^-126`` gives zero of the product's sign.
+* ``i2f(a)``: INT32 to binary32, RNE.
+* ``f2bf(a)``: binary32 to BF16, RNE on the low 16 bits; NaN gives ``0x7FC0``; a value
+  that rounds past the largest finite BF16 gives infinity.
+* ``f2i(a)``: binary32 to INT32, round half to even; NaN gives 0; values beyond the
+  INT32 range saturate.
+* ``bf2f(x)``: BF16 to binary32, exact (subnormals flushed).
+
+BF16 products and sums
+----------------------
+
+* The product of a weight ``w`` and an activation ``x`` is ``bmul(w, x)``.
+* A quad is one non-empty tile row: up to four non-zeros at column positions 0..3. Its
+  sum is ``fadd(fadd(p0, p1), fadd(p2, p3))``; an absent position passes the other
+  operand of its ``fadd`` through unchanged (a quad of one non-zero is its product).
+* The accumulator adds the quad sums of an entry in stream order, one ``fadd`` each,
+  starting from ``+0.0`` (an entry never updated drains as ``+0.0``).
+
+Output path
+-----------
+
+Per output channel ``m`` with its parameter record (data formats chapter), for each
+accumulator (or pooled) value ``acc``, by operand type ``dtype`` and output format
+``out_fmt``. Steps run in this order; a step that is not enabled passes its input.
+
+INT8 operands, INT8 output (the INT8 requantization):
 
 1. ``a = acc + bias`` (INT32, wraps).
 2. ``t = a * mult`` as an exact signed 64-bit product.
-3. ``r = t`` when ``shift = 0``, else ``r = (t + 2^(shift-1)) >> shift`` with an
+3. ``q = t`` when ``shift = 0``, else ``q = (t + 2^(shift-1)) >> shift`` with an
    arithmetic shift (rounding half toward positive infinity), computed without overflow.
-4. ``y = clamp(r + out_zp, -128, 127)``.
-5. Residual (when enabled): ``y = clamp(y + res, -128, 127)`` with ``res`` the INT8
-   residual element.
+
+BF16 operands, INT8 output:
+
+1. ``a = fadd(acc, bias)`` (FP32 bias), ``t = fmul(a, scale)`` (``mult`` holds the FP32
+   scale).
+2. ``q = f2i(t)``.
+
+Then, for both INT8 outputs:
+
+4. Residual (when ``residual_en``): with ``res`` the INT8 residual element,
+   ``u = (res - res_zp) * res_mult`` (exact, 25 bits) and ``v = u`` when
+   ``res_shift = 0``, else ``v = (u + 2^(res_shift-1)) >> res_shift`` (arithmetic);
+   otherwise ``v = 0``.
+5. ``y = clamp(q + v + out_zp, -128, 127)`` (the sum formed without overflow: ``q``
+   may be saturated to any range wider than 12 bits first).
 6. Activation: none; ReLU ``y = max(y, out_zp)``; clipped ReLU
-   ``y = min(max(y, clip_lo), clip_hi)``; PWL (see below).
+   ``y = min(max(y, clip_lo), clip_hi)``; PWL (below).
 
-BF16
-----
+BF16 output (either operand type):
 
-* Products of two BF16 values are exact (8-bit significands).
-* Subnormal inputs and subnormal results flush to zero (sign kept); every NaN result is
-  the canonical quiet NaN ``0x7FC00000``; infinities follow IEEE 754 (``inf - inf`` and
-  ``0 * inf`` give NaN).
-* A quad is one non-empty tile row: up to four non-zeros at column positions 0..3. Its
-  sum is ``(p0 + p1) + (p2 + p3)``; an absent position passes the other operand through
-  unchanged, and a quad of one non-zero is that product rounded to binary32. Each ``+``
-  is a binary32 addition with round to nearest even.
-* The accumulator adds the quad sums of an entry in stream order, one binary32 RNE add
-  each, starting from +0.0.
-* BF16 output: ``a = acc + bias`` (binary32 RNE), then binary32 to BF16 with round to
-  nearest even (NaN stays canonical quiet NaN ``0x7FC0``).
+1. ``f = i2f(acc + bias)`` (INT8 operands: INT32 wrapping add, then conversion) or
+   ``f = fadd(acc, bias)`` (BF16 operands).
+2. ``g = fmul(f, scale)``.
+3. Residual (when ``residual_en``): ``g = fadd(g, bf2f(res))`` with ``res`` the BF16
+   residual element.
+4. ``y = f2bf(g)``.
+5. Activation on the BF16 value: none; ReLU gives ``+0`` (``0x0000``) for a value with
+   the sign bit set that is not NaN, else the value; clipped ReLU
+   ``min(max(y, clip_lo), clip_hi)`` with the BF16 bounds, compared by value (NaN
+   passes unchanged, ``-0`` and ``+0`` are equal and keep the input's encoding);
+   PWL (below).
 
 PWL table
 ---------
 
-64 entries follow the parameter records at ``param_base + 16*out_c``, each 4 bytes:
-``{slope (signed Q1.7) [7:0], offset (INT8) [15:8], reserved [31:16]}``. For INT8 output
-the entry index is ``(y + 128) >> 2`` and the result is
-``clamp(((slope * y) >> 7) + offset, -128, 127)`` with an arithmetic shift.
+64 entries (data formats chapter), loaded once per command. For an input ``y`` (the
+value after step 5 of the INT8 output path, or the BF16 value of step 4), the segment
+is ``i`` = the number of entries ``j`` in 1..63 whose breakpoint satisfies
+``bp_j <= y`` (software stores breakpoints in increasing order, so ``i`` is the last
+entry whose breakpoint is not above ``y``; the count defines ``i`` for any table).
+Comparison is signed INT16 against ``y`` sign-extended (INT8 output), or by value for
+BF16 (``-0 = +0``; a NaN input gives NaN output without a table look-up). Then:
+
+* INT8 output: ``z = clamp(((slope_i * y + 128) >> 8) + offset_i, -128, 127)`` with
+  ``slope`` signed Q8.8, an exact product and an arithmetic shift.
+* BF16 output: ``z = f2bf(fadd(bmul(slope_i, y), bf2f(offset_i)))``.
 
 Pooling
 -------
 
-Max pooling takes the largest element of the window; padding positions are ignored.
-Average pooling sums the window's elements in INT32 (padding reads ``pad_value``) and
-divides by ``kh*kw`` with round half away from zero through a reciprocal table of the
-49 possible window sizes; the table and its rounding rule are part of the
-post-processor chapter.
+A pool command reads its input tensor (``dtype`` elements, HWC) and produces, for every
+output pixel and channel, a value ``acc`` that enters the output path above like an
+accumulator value (so ``bias``, ``mult``/``scale``, zero point and activation apply;
+pool commands have no residual).
+
+* Max (mode 0): the largest element of the window positions that lie inside the input;
+  padding positions are ignored. INT8 elements compare as signed values and ``acc`` is
+  the element itself, which then bypasses steps 1-3 of the INT8 output path
+  (``q = acc``; step 5 adds ``out_zp``, so software sets ``out_zp = 0`` for a plain
+  max). BF16: any NaN element gives NaN; otherwise the largest value (``+0`` above
+  ``-0``); the BF16 output path then runs with ``f = bf2f(max)`` at step 1 (no bias
+  add) and ``g = fmul(f, scale)``.
+* Average (mode 1) and global average (mode 2): the window's ``kh*kw`` positions (mode
+  2: all ``in_h*in_w`` pixels of the plane) all count; padding positions read
+  ``pad_value``. INT8: ``acc`` is the INT32 sum of the elements, then the INT8 output
+  path (software sets ``mult``/``shift`` to the reciprocal of the window size, and
+  ``bias`` for rounding offsets if it wants them). BF16: ``acc`` is the ``fadd`` sum of
+  ``bf2f`` of the elements in raster order of the window (rows, then columns within a
+  row), starting from ``+0.0``; then the BF16 output path with ``scale`` the
+  reciprocal of the window size.
 
 SECDED codes
 ------------

@@ -133,3 +133,26 @@ without a request or FIFO room; credit returned only for a pixel that spent it; 
 completion over an occupied pending register; the issue-time completion flags agree with
 the gathered byte lanes; write stable until accepted; strobes contiguous and non-empty;
 at most one pending word taken per cycle; INT8, non-residual layers only.
+
+Pooling reader interface
+------------------------
+
+``ri_vpp_pool`` produces the values of a pool job (numerics chapter, Pooling) for the
+controller, in place of the accumulator drain. Ports, all on ``i_clk``:
+
+* ``i_layer`` (``layer_t``, level), ``i_flush`` (pulse: drop the job and every request;
+  responses still in flight are counted and dropped), ``o_idle`` (level).
+* Start: ``i_start`` (pulse) with ``i_job`` (``vpp_job_t`` with ``pool`` set), given by
+  the controller when it accepts the job.
+* Values: ``o_ent_valid``, ``i_ent_ready`` (valid/ready), ``o_ent_data [4][L][32]``,
+  ``o_ent_poison [4][L]``: entries ``e = 0 .. nent-1`` in order, entry ``e`` row ``r``
+  lane ``p`` is channel ``ch0 + 4e + r`` of pixel ``p`` of the group (rows with a
+  channel at or above ``out_c`` and lanes at or above ``npix`` are don't-care). INT8
+  values are INT32 (max sign-extended, or the sum); BF16 values are binary32 (``bf2f``
+  of the max, or the ``fadd`` sum). A value is poisoned when any element read for it
+  came from a poisoned sub-word.
+* Scratchpad reads through the post-processor's read port: ``o_rd_valid``,
+  ``i_rd_ready``, ``o_rd_addr [WA]`` (word address, held until accepted); responses
+  ``i_rd_rsp_valid``, ``i_rd_rsp_data [WB]``, ``i_rd_rsp_poison [NSUB]`` exactly
+  ``SPM_RD_LAT`` cycles after acceptance, in order, without back-pressure: the reader
+  reserves room for every response before it requests.

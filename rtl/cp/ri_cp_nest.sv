@@ -321,6 +321,7 @@ module ri_cp_nest
     vjob_nxt.npix     = npix_r;
     vjob_nxt.nent     = nent_r;
     vjob_nxt.ch0      = 16'(br_base_r << 2);
+    vjob_nxt.pool     = 1'b0;
   end
 
   // ------------------------------------------------------------ output FIFOs

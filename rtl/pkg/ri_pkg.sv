@@ -27,9 +27,10 @@ package ri_pkg;
     MODE_RSVD      = 2'd3
   } cmp_mode_e;
 
-  // Pooling reuses the compute layout; mode selects max or average.
+  // Pooling reuses the compute layout; mode selects max, average or global average.
   localparam logic [1:0] POOL_MAX = 2'd0;
   localparam logic [1:0] POOL_AVG = 2'd1;
+  localparam logic [1:0] POOL_GAVG = 2'd2;  // average over the whole input plane
 
   typedef enum logic [1:0] {
     ACT_NONE = 2'd0,
@@ -245,17 +246,42 @@ package ri_pkg;
   } brow_ptr_t;
 
   // Per-output-channel parameter record, 16 bytes, at param_base + 16 * channel.
+  // INT8 output (out_fmt 0). With BF16 operands mult holds the FP32 scale and shift is
+  // unused (numerics chapter).
+  typedef struct packed {
+    logic [7:0]  res_zp;     // byte 15: residual zero point (INT8)
+    logic [2:0]  rsvd14;
+    logic [4:0]  res_shift;  // byte 14: residual right shift 0..31
+    logic [15:0] res_mult;   // bytes 13..12: residual multiplier (signed)
+    logic [7:0]  clip_hi;    // byte 11: clipped-ReLU upper bound (INT8)
+    logic [7:0]  clip_lo;    // byte 10: clipped-ReLU lower bound (INT8)
+    logic [7:0]  out_zp;     // byte 9:  output zero point (INT8)
+    logic [1:0]  rsvd8;
+    logic [5:0]  shift;      // byte 8:  requantization right shift 0..63
+    logic [31:0] mult;       // bytes 7..4: multiplier (signed), FP32 scale for BF16 operands
+    logic [31:0] bias;       // bytes 3..0: INT32 bias, or FP32 bias for BF16 operands
+  } ch_param_t;
+  // The same record read for a BF16 output (out_fmt 1).
   typedef struct packed {
     logic [31:0] rsvd;     // bytes 15..12
-    logic [7:0]  clip_hi;  // byte 11: clipped-ReLU upper bound (INT8)
-    logic [7:0]  clip_lo;  // byte 10: clipped-ReLU lower bound (INT8)
-    logic [7:0]  out_zp;   // byte 9:  output zero point (INT8)
-    logic [1:0]  rsvd8;
-    logic [5:0]  shift;    // byte 8:  requantization right shift 0..63
-    logic [31:0] mult;     // bytes 7..4: requantization multiplier (signed)
-    logic [31:0] bias;     // bytes 3..0: INT32 bias, or FP32 bias in BF16 mode
-  } ch_param_t;
+    logic [15:0] clip_hi;  // bytes 11..10: clipped-ReLU upper bound (BF16)
+    logic [15:0] clip_lo;  // bytes 9..8: clipped-ReLU lower bound (BF16)
+    logic [31:0] scale;    // bytes 7..4: FP32 output scale
+    logic [31:0] bias;     // bytes 3..0: INT32 bias, or FP32 bias for BF16 operands
+  } ch_param_bf16_t;
   localparam int unsigned CH_PARAM_BYTES = 16;
+
+  // Activation table entry (PWL), 8 bytes, 64 entries at param_base + 16 * out_c.
+  // INT8 output: breakpoint INT16, slope signed Q8.8, offset INT16. BF16 output: all
+  // three BF16. Segment = number of entries 1..63 whose breakpoint is <= the input.
+  typedef struct packed {
+    logic [15:0] rsvd;    // bytes 7..6
+    logic [15:0] offset;  // bytes 5..4
+    logic [15:0] slope;   // bytes 3..2
+    logic [15:0] bp;      // bytes 1..0: breakpoint (ignored for entry 0)
+  } pwl_ent_t;
+  localparam int unsigned PWL_ENTRIES = 64;
+  localparam int unsigned PWL_ENT_BYTES = 8;
 
   // ---------------------------------------------------------------- scratchpad ports
   // Requester port indices of ri_spm_top. The scrubber is internal to the scratchpad.
@@ -439,6 +465,9 @@ package ri_pkg;
     logic       pg_last;   // last group of the pixel group: bank complete
     logic       dtype;
     logic       marker;    // no valid slot: carries markers only
+    // Sensor-hub BF16 only (one product per lane and cycle); zero otherwise:
+    logic [1:0] bpos;      // column position c of the product in BF16 slot 0
+    logic       qlast;     // last product of its quad: the quad sum is complete
   } grp_t;
 
   // Post-processor job (CP -> vector post-processor). One per (pass, pixel group).
@@ -449,6 +478,7 @@ package ri_pkg;
     logic [4:0]  npix;  // valid pixels, 1..NUM_LANES
     logic [7:0]  nent;  // entries (block rows) of the pass, 1..
     logic [15:0] ch0;   // first output channel of the pass
+    logic        pool;  // pool command: elements come from the pooling reader, not a bank
   } vpp_job_t;
 
 endpackage
