@@ -1,5 +1,6 @@
 // ri_tests_pkg: top-level tests of Rialto-NPU. make_test() maps the +TEST name to a test
-// class (a plain case statement); tests.list gives each registered run its plusargs.
+// class (a plain case statement, then the feature and error-path factories); tests.list
+// gives each registered run its plusargs.
 package ri_tests_pkg;
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -16,6 +17,10 @@ package ri_tests_pkg;
   `include "ri_test_desc_err.svh"
   `include "ri_test_rd_err.svh"
   `include "ri_test_scrub_ue.svh"
+  // Feature tests (data types, output paths, pooling) and error-path tests, each with
+  // its own factory function returning null for a name it does not know.
+  `include "ri_tests_feat.svh"
+  `include "ri_tests_err.svh"
 
   function automatic ri_test_base make_test(string name, ri_env e);
     ri_test_dma      t_dma;
@@ -54,7 +59,10 @@ package ri_tests_pkg;
         t_scrub_ue = new(e, name);
         return t_scrub_ue;
       end
-      default: return null;
+      default: begin
+        ri_test_base t = make_feat_test(name, e);
+        return (t != null) ? t : make_err_test(name, e);
+      end
     endcase
   endfunction
 endpackage
