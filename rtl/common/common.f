@@ -13,3 +13,4 @@ rtl/common/ri_parity.sv
 rtl/common/ri_rr_arb.sv
 rtl/common/ri_popcount.sv
 rtl/common/ri_lzc.sv
+rtl/common/ri_bf16_mul.sv
