@@ -14,3 +14,4 @@ rtl/common/ri_rr_arb.sv
 rtl/common/ri_popcount.sv
 rtl/common/ri_lzc.sv
 rtl/common/ri_bf16_mul.sv
+rtl/common/ri_fp32_add.sv
