@@ -1,0 +1,6 @@
+// Floating-point common-cell bench: the cells under test, the bench and its C reference.
+rtl/common/ri_lzc.sv
+rtl/common/ri_fp32_add.sv
+rtl/common/ri_bf16_mul.sv
+dv/unit/fp/ri_tb_fp.sv
+dv/unit/fp/ri_tb_fp_ref.c
