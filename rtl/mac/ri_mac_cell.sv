@@ -3,32 +3,47 @@
 // lanes of the slot and passed in; the cell holds the stage-1 activation register, the
 // stage-2 product register and the stage-3 output register, each loaded only when its
 // slot carries a valid operand (operand gating: an empty slot toggles no register).
+// BF16: four cells of a lane form one BF16 MAC (ri_mac_top). The cell's stage-1
+// activation register holds one byte of the BF16 activation (o_act_r); with i_bf16 the
+// stage-2 register takes one half of the binary32 product (i_alt_prod) instead of the
+// INT8 product, and the INT8 multiplier sees zero operands so that it does not toggle.
 // Latency: operands presented with i_ld_op appear on o_prod three clocks later, while
-// i_out_valid (the slot valid bit of stage 3) is high; otherwise o_prod is zero.
+// i_out_valid (the INT8 slot valid bit of stage 3) is high; otherwise o_prod is zero.
 // No handshake, no stall, no reset (datapath only; the valid bits live in ri_mac_top).
 module ri_mac_cell #(
     localparam int unsigned INT8_W = 8,   // INT8 operand width
     localparam int unsigned MUL_W  = 16,  // signed 8 x 8 product width
     localparam int unsigned PROD_W = 32   // product field width towards the accumulator
 ) (
-    input  logic              i_clk,
+    input  logic              i_clk,           // clock (gated by ri_mac_top)
     // stage enables from the slot valid pipeline
-    input  logic              i_ld_op,       // stage 1: load the activation operand
-    input  logic              i_ld_prod,     // stage 2: load the product
-    input  logic              i_ld_out,      // stage 3: load the output register
-    input  logic              i_out_valid,   // stage-3 slot valid
+    input  logic              i_ld_op,         // stage 1: load the activation operand
+    input  logic              i_ld_prod,       // stage 2: load the product
+    input  logic              i_ld_out,        // stage 3: load the output register
+    input  logic              i_out_valid,     // stage-3 INT8 slot valid
+    input  logic              i_bf16,          // stage 1 holds BF16 operands
     // operands
-    input  logic [INT8_W-1:0] i_act,         // activation byte (stage-1 input)
-    input  logic              i_act_poison,  // activation poison (stage-1 input)
-    input  logic [INT8_W-1:0] i_wt_r,        // registered stage-1 weight of the slot
-    input  logic              i_wpoison_r,   // registered stage-1 weight poison
-    // product
+    input  logic [INT8_W-1:0] i_act,           // activation byte (stage-1 input)
+    input  logic              i_act_poison,    // activation poison (stage-1 input)
+    input  logic [INT8_W-1:0] i_wt_r,          // registered stage-1 weight of the slot
+    input  logic              i_wpoison_r,     // registered stage-1 weight poison
+    // BF16 product half and poison from the slot's BF16 multiplier (stage-2 input)
+    input  logic [ MUL_W-1:0] i_alt_prod,
+    input  logic              i_alt_poison,
+    // registered operands and output towards the BF16 MAC
+    output logic [INT8_W-1:0] o_act_r,         // stage-1 activation register
+    output logic              o_act_poison_r,  // stage-1 activation poison
+    output logic [ MUL_W-1:0] o_out_r,         // stage-3 output register
+    output logic              o_out_poison_r,  // stage-3 output poison
+    // INT8 product
     output logic [PROD_W-1:0] o_prod,
     output logic              o_poison
 );
 
   logic        [INT8_W-1:0] act_r;
   logic                     act_poison_r;
+  logic        [INT8_W-1:0] mul_a;
+  logic        [INT8_W-1:0] mul_b;
   logic signed [ MUL_W-1:0] mul_nxt;
   logic signed [ MUL_W-1:0] mul_r;
   logic                     mul_poison_r;
@@ -43,15 +58,18 @@ module ri_mac_cell #(
     end
   end
 
-  // Stage 2: the multiply is the only logic between stage 1 and stage 2.
+  // Stage 2: the multiply is the only logic between stage 1 and stage 2. BF16 operands
+  // are held away from the INT8 multiplier (operand isolation).
   always_comb begin
-    mul_nxt = $signed(i_wt_r) * $signed(act_r);
+    mul_a   = i_bf16 ? '0 : i_wt_r;
+    mul_b   = i_bf16 ? '0 : act_r;
+    mul_nxt = $signed(mul_a) * $signed(mul_b);
   end
 
   always_ff @(posedge i_clk) begin
     if (i_ld_prod) begin
-      mul_r        <= mul_nxt;
-      mul_poison_r <= i_wpoison_r | act_poison_r;
+      mul_r        <= i_bf16 ? i_alt_prod : mul_nxt;
+      mul_poison_r <= i_bf16 ? i_alt_poison : (i_wpoison_r | act_poison_r);
     end
   end
 
@@ -68,5 +86,10 @@ module ri_mac_cell #(
     o_prod   = i_out_valid ? {{(PROD_W - MUL_W) {out_r[MUL_W-1]}}, out_r} : '0;
     o_poison = i_out_valid & out_poison_r;
   end
+
+  assign o_act_r        = act_r;
+  assign o_act_poison_r = act_poison_r;
+  assign o_out_r        = out_r;
+  assign o_out_poison_r = out_poison_r;
 
 endmodule

@@ -1,12 +1,15 @@
 // ri_mac_top: NUM_SLOTS x NUM_LANES multiply array in MAC_LAT (3) pipeline stages.
-// INT8: one signed 8x8 product per cell, sign-extended into the 32-bit product field.
-// Stage 1 registers the operands (one weight register per slot, one activation register
-// per cell), stage 2 the 16-bit products, stage 3 the outputs. Inputs of cycle t appear
-// at the outputs in cycle t + MAC_LAT; there is no handshake and no stall. Empty slots
+// INT8 (i_dtype = DT_INT8): one signed 8x8 product per cell, sign-extended into the 32-bit
+// product field. BF16 (DT_BF16): one BF16 MAC per four cells; BF16 slot j is slot index
+// 4j, its weight in i_wt[4j], its activation in i_act[4j] (low byte) and i_act[4j+1] (high
+// byte), its binary32 product (bmul) in o_prod[4j] with o_prod_poison[4j]; the other
+// three indices of the slot give zero. Stage 1 registers the operands (one weight
+// register per slot, one activation register per cell), stage 2 the products (a BF16
+// product in the stage-2 registers of cells 4j and 4j+1), stage 3 the outputs. Inputs of
+// cycle t appear at the outputs in cycle t + MAC_LAT; no handshake, no stall. Empty slots
 // are operand-gated (no register of the slot is loaded) and give a zero, unpoisoned
-// product. A product is poisoned when its weight or its activation is.
-// BF16 (one MAC per four cells) is not implemented: i_dtype must be INT8 and the upper
-// weight byte is ignored; the command processor rejects BF16 commands.
+// product. A product is poisoned when its weight or its activation is. The datapath
+// registers run on a clock gated off (ri_clk_gate) while no operand is in flight.
 module ri_mac_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -15,54 +18,66 @@ module ri_mac_top
     localparam int unsigned S = CFG.NUM_SLOTS,
     localparam int unsigned L = CFG.NUM_LANES
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
+    input  logic                      i_clk,         // clock
+    input  logic                      i_rst_n,       // synchronous reset, active low
+    input  logic                      i_test_en,     // scan test: datapath clock on
     // operands (t0 + AWIN_SEL_LAT)
-    input  logic                      i_valid,
-    /* verilator lint_off UNUSED */  // BF16 mode is not implemented; checked by an assertion
-    input  logic                      i_dtype,
-    /* verilator lint_on UNUSED */
-    input  logic [S-1:0]              i_slot_valid,
-    /* verilator lint_off UNUSED */  // bits [15:8] carry BF16 weights only
-    input  logic [S-1:0][ 15:0]       i_wt,
-    /* verilator lint_on UNUSED */
-    input  logic [S-1:0]              i_wpoison,
-    input  logic [S-1:0][L-1:0][ 7:0] i_act,
-    input  logic [S-1:0][L-1:0]       i_act_poison,
+    input  logic                      i_valid,       // a group's operands
+    input  logic                      i_dtype,       // DT_INT8 or DT_BF16, whole group
+    input  logic [S-1:0]              i_slot_valid,  // slots carrying a weight
+    input  logic [S-1:0][ 15:0]       i_wt,          // weights (INT8 in [7:0])
+    input  logic [S-1:0]              i_wpoison,     // weight poison
+    input  logic [S-1:0][L-1:0][ 7:0] i_act,         // activation bytes
+    input  logic [S-1:0][L-1:0]       i_act_poison,  // activation poison
     // products (t0 + AWIN_SEL_LAT + MAC_LAT)
-    output logic                      o_valid,
-    output logic [S-1:0][L-1:0][31:0] o_prod,
-    output logic [S-1:0][L-1:0]       o_prod_poison
+    output logic                      o_valid,       // products of a group
+    output logic [S-1:0][L-1:0][31:0] o_prod,        // INT32 or binary32 products
+    output logic [S-1:0][L-1:0]       o_prod_poison  // product poison
 );
 
   localparam int unsigned INT8_W = 8;
   localparam int unsigned STAGES = 3;
+  localparam int unsigned QUAD = 4;  // cells per BF16 MAC
+  localparam int unsigned NB = S / QUAD;  // BF16 slots
 
   // ---------------------------------------------------------------- parameter checks
   if (MAC_LAT != STAGES) begin : g_bad_lat
     $error("ri_mac_top: MAC_LAT must equal the three pipeline stages of the array");
   end
-  if (S < 1 || L < 1) begin : g_bad_size
-    $error("ri_mac_top: NUM_SLOTS and NUM_LANES must be at least 1");
+  if (S < QUAD || L < 1 || S % QUAD != 0) begin : g_bad_size
+    $error("ri_mac_top: NUM_SLOTS must be a multiple of 4, NUM_LANES at least 1");
   end
 
   // ---------------------------------------------------------------- valid pipeline
-  // valid_r[k] and slot_v_r[k] describe the operands held in stage k + 1.
+  // Index k of the per-stage vectors describes the operands entering stage k + 1
+  // (k = 0: the inputs). valid_r, bf16_r and slot_v_r run on the free clock (reset).
   logic [STAGES-1:0]        valid_r;
+  logic [STAGES-1:0]        bf16_r;
   logic [STAGES-1:0][S-1:0] slot_v_r;
-  logic [     S-1:0]        slot_ld;
+  logic [  STAGES:0][S-1:0] slot_v;  // INT8 meaning: slot index valid
+  logic [  STAGES:0]        bf16_v;  // the stage holds a BF16 group
+  logic [STAGES-1:0][S-1:0] cell_ld;  // cell registers of the stage load
+  logic                     gclk_en;
+  logic                     gclk;
 
   always_comb begin
-    slot_ld = i_valid ? i_slot_valid : '0;
+    slot_v[0] = i_valid ? i_slot_valid : '0;
+    bf16_v[0] = i_valid && (i_dtype == DT_BF16);
+    for (int k = 1; k <= STAGES; k++) begin
+      slot_v[k] = slot_v_r[k-1];
+      bf16_v[k] = bf16_r[k-1];
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r  <= '0;
+      bf16_r   <= '0;
       slot_v_r <= '0;
     end else begin
       valid_r  <= {valid_r[STAGES-2:0], i_valid};
-      slot_v_r <= {slot_v_r[STAGES-2:0], slot_ld};
+      bf16_r   <= {bf16_r[STAGES-2:0], bf16_v[0]};
+      slot_v_r <= {slot_v_r[STAGES-2:0], slot_v[0]};
     end
   end
 
@@ -70,33 +85,138 @@ module ri_mac_top
     o_valid = valid_r[STAGES-1];
   end
 
-  // ---------------------------------------------------------------- slots and cells
-  for (genvar s = 0; s < S; s++) begin : g_slot
-    logic [INT8_W-1:0] wt_r;
-    logic              wpoison_r;
+  // A cell loads for its own valid slot; in BF16 mode cell 4j+1 also loads for slot 4j
+  // (high activation byte, high product half). Cells 4j+2 and 4j+3 stay idle in BF16.
+  always_comb begin
+    for (int k = 0; k < STAGES; k++) begin
+      for (int s = 0; s < S; s++) begin
+        cell_ld[k][s] = slot_v[k][s];
+        if (s % QUAD == 1 && bf16_v[k] && slot_v[k][s-1]) begin
+          cell_ld[k][s] = 1'b1;
+        end
+      end
+    end
+  end
 
+  // ---------------------------------------------------------------- clock gate
+  // The datapath registers load only in stages 1..3 of a group in flight: inputs with
+  // i_valid, stage-1 and stage-2 contents with valid_r[0] and valid_r[1]. Their enables
+  // (operand gating) are kept under the gated clock.
+  assign gclk_en = i_valid || valid_r[0] || valid_r[1];
+
+  ri_clk_gate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (gclk_en),
+      .i_test_en(i_test_en),
+      .o_gclk   (gclk)
+  );
+
+  // ---------------------------------------------------------------- slots and cells
+  logic [S-1:0][INT8_W-1:0]             wt_r;  // stage-1 weight, low byte
+  logic [S-1:0]                         wpoison_r;
+  logic [S-1:0][     L-1:0][INT8_W-1:0] act_r;  // stage-1 activations (from the cells)
+  logic [S-1:0][     L-1:0]             act_poison_r;
+  logic [S-1:0][     L-1:0][      15:0] out_r;  // stage-3 registers (from the cells)
+  logic [S-1:0][     L-1:0]             out_poison_r;
+  logic [S-1:0][     L-1:0][      15:0] alt_prod;  // BF16 product halves to the cells
+  logic [S-1:0][     L-1:0]             alt_poison;
+  logic [S-1:0][     L-1:0][      31:0] i8_prod;  // INT8 products of the cells
+  logic [S-1:0][     L-1:0]             i8_poison;
+
+  for (genvar s = 0; s < S; s++) begin : g_slot
     // Stage-1 weight register of the slot, shared by its NUM_LANES cells.
-    always_ff @(posedge i_clk) begin
-      if (slot_ld[s]) begin
-        wt_r      <= i_wt[s][INT8_W-1:0];
-        wpoison_r <= i_wpoison[s];
+    always_ff @(posedge gclk) begin
+      if (slot_v[0][s]) begin
+        wt_r[s]      <= i_wt[s][INT8_W-1:0];
+        wpoison_r[s] <= i_wpoison[s];
       end
     end
 
     for (genvar p = 0; p < L; p++) begin : g_lane
       ri_mac_cell u_cell (
-          .i_clk       (i_clk),
-          .i_ld_op     (slot_ld[s]),
-          .i_ld_prod   (slot_v_r[0][s]),
-          .i_ld_out    (slot_v_r[1][s]),
-          .i_out_valid (slot_v_r[2][s]),
-          .i_act       (i_act[s][p]),
-          .i_act_poison(i_act_poison[s][p]),
-          .i_wt_r      (wt_r),
-          .i_wpoison_r (wpoison_r),
-          .o_prod      (o_prod[s][p]),
-          .o_poison    (o_prod_poison[s][p])
+          .i_clk         (gclk),
+          .i_ld_op       (cell_ld[0][s]),
+          .i_ld_prod     (cell_ld[1][s]),
+          .i_ld_out      (cell_ld[2][s]),
+          .i_out_valid   (slot_v[3][s] && !bf16_v[3]),
+          .i_bf16        (bf16_v[1] && (s % QUAD < 2)),
+          .i_act         (i_act[s][p]),
+          .i_act_poison  (i_act_poison[s][p]),
+          .i_wt_r        (wt_r[s]),
+          .i_wpoison_r   (wpoison_r[s]),
+          .i_alt_prod    (alt_prod[s][p]),
+          .i_alt_poison  (alt_poison[s][p]),
+          .o_act_r       (act_r[s][p]),
+          .o_act_poison_r(act_poison_r[s][p]),
+          .o_out_r       (out_r[s][p]),
+          .o_out_poison_r(out_poison_r[s][p]),
+          .o_prod        (i8_prod[s][p]),
+          .o_poison      (i8_poison[s][p])
       );
+    end
+  end
+
+  // ---------------------------------------------------------------- BF16 MACs
+  for (genvar j = 0; j < NB; j++) begin : g_bf16
+    localparam int unsigned S0 = QUAD * j;  // slot index of BF16 slot j
+    logic [INT8_W-1:0] wt_hi_r;  // stage-1 weight, high byte (BF16 only)
+
+    always_ff @(posedge gclk) begin
+      if (slot_v[0][S0] && bf16_v[0]) begin
+        wt_hi_r <= i_wt[S0][15:INT8_W];
+      end
+    end
+
+    for (genvar p = 0; p < L; p++) begin : g_lane
+      logic [15:0] bw;
+      logic [15:0] bx;
+      logic [31:0] bp;
+
+      // Operand isolation: an INT8 group in stage 1 does not toggle the BF16 multiplier.
+      always_comb begin
+        bw = bf16_v[1] ? {wt_hi_r, wt_r[S0]} : '0;
+        bx = bf16_v[1] ? {act_r[S0+1][p], act_r[S0][p]} : '0;
+      end
+
+      ri_bf16_mul #(
+          .STAGES(0)
+      ) u_bmul (
+          .i_clk(gclk),
+          .i_en (1'b0),
+          .i_w  (bw),
+          .i_x  (bx),
+          .o_p  (bp)
+      );
+
+      // Poison of the high activation byte is included (the window sends it on 4j).
+      always_comb begin
+        alt_prod[S0][p]     = bp[15:0];
+        alt_prod[S0+1][p]   = bp[31:16];
+        alt_prod[S0+2][p]   = '0;
+        alt_prod[S0+3][p]   = '0;
+        alt_poison[S0][p]   = wpoison_r[S0] | act_poison_r[S0][p] | act_poison_r[S0+1][p];
+        alt_poison[S0+1][p] = alt_poison[S0][p];
+        alt_poison[S0+2][p] = 1'b0;
+        alt_poison[S0+3][p] = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- outputs
+  always_comb begin
+    o_prod        = i8_prod;
+    o_prod_poison = i8_poison;
+    if (bf16_v[3]) begin
+      for (int s = 0; s < S; s++) begin
+        for (int p = 0; p < L; p++) begin
+          o_prod[s][p]        = '0;
+          o_prod_poison[s][p] = 1'b0;
+          if (s % QUAD == 0 && slot_v[3][s]) begin
+            o_prod[s][p]        = {out_r[s+1][p], out_r[s][p]};
+            o_prod_poison[s][p] = out_poison_r[s][p];
+          end
+        end
+      end
     end
   end
 
@@ -110,14 +230,21 @@ module ri_mac_top
   // Slot valid bits are only meaningful with i_valid.
   a_slot_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_slot_valid != '0) |-> i_valid);
-  // Only INT8 is implemented in this release.
-  a_int8_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_dtype == DT_INT8));
-  // An empty slot gives a zero, unpoisoned product in every lane.
+  // The datapath clock runs whenever a stage register has to load.
+  a_gate_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cell_ld[0] | cell_ld[1] | cell_ld[2])
+      != '0 |-> gclk_en);
+  // BF16 groups use slot indices 4j only.
   for (genvar s = 0; s < S; s++) begin : g_chk_slot
+    if (s % QUAD != 0) begin : g_bf16_idx
+      a_bf16_index :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_valid && i_dtype == DT_BF16) |-> !i_slot_valid[s]);
+    end
+    // An empty slot gives a zero, unpoisoned product in every lane.
     a_empty_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !slot_v_r[STAGES-1][s] |-> (o_prod[s] == '0) && (o_prod_poison[s] == '0));
+      !slot_v[STAGES][s] |-> (o_prod[s] == '0) && (o_prod_poison[s] == '0));
   end
 `endif
 
