@@ -1,5 +1,8 @@
 rtl/bsch/ri_bsch_pkg.sv
 rtl/bsch/ri_bsch_penc.sv
 rtl/bsch/ri_bsch_dly.sv
+rtl/bsch/ri_bsch_tq.sv
 rtl/bsch/ri_bsch_pack.sv
+rtl/bsch/ri_bsch_bquad.sv
+rtl/bsch/ri_bsch_bprod.sv
 rtl/bsch/ri_bsch_top.sv

@@ -1,6 +1,5 @@
-// ri_bsch_pack: slot packer of the bitmap scheduler. Stage I registers the tile bundle
-// and runs one priority encoder per tile; the tiles enter a TD-deep tile queue in
-// stream order. Stage A (decision) looks at the H oldest tiles: it takes non-zeros in
+// ri_bsch_pack: INT8 slot packer of the bitmap scheduler. Stage A (decision) looks at
+// the H oldest tiles of the tile queue (ri_bsch_tq): it takes non-zeros in
 // stream order from the open group's segment (up to and including the first seg_last
 // tile) until the group's NUM_SLOTS slots are full, splitting a tile when needed
 // (prefix sums of the available counts). The group closes only when it is full or the
@@ -9,9 +8,10 @@
 // (count 0) closes a group with no valid slot. Stage B (select) moves each taken
 // non-zero into its slot (slot s takes element j0 + s - lo of the tile owning s) and
 // merges the slots filled in earlier cycles; a closing group goes out with its slots
-// valid as a prefix. Handshakes: tiles by o_tile_ready (room for TPC tiles, every
-// valid tile taken); groups by i_grp_room (the consumer can take two more groups,
-// one from stage B and one decided in this cycle). Latency: tile to group three cycles.
+// valid as a prefix. Handshakes: o_npop tiles leave the queue per cycle; groups by
+// i_grp_room (the consumer can take two more groups, one from stage B and one decided
+// in this cycle; low also while the layer is BF16). Latency: head tile to group two
+// cycles.
 module ri_bsch_pack
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -19,152 +19,66 @@ module ri_bsch_pack
 #(
     parameter cfg_t CFG = CFG_VISION,
     localparam int unsigned S = CFG.NUM_SLOTS,
-    localparam int unsigned TPC = CFG.WSD_TPC
+    localparam int unsigned TPC = CFG.WSD_TPC,
+    localparam int unsigned H = TPC + 2,  // tiles examined per decision
+    localparam int unsigned TD = 1 << $clog2(H + 2 * TPC),  // tile queue depth
+    localparam int unsigned TDW = $clog2(TD)
 ) (
-    input  logic            i_clk,             // clock
-    input  logic            i_rst_n,           // synchronous reset, active low
-    input  logic            i_flush,           // drop tiles and the open group
-    input  logic            i_dtype,           // element type of the layer
-    // tile bundle from the weight stream decoder
-    input  logic  [TPC-1:0] i_tile_valid,      // valid tiles, a prefix
-    input  tile_t [TPC-1:0] i_tile,            // tiles
-    output logic            o_tile_ready,      // every valid tile is taken
+    input  logic           i_clk,             // clock
+    input  logic           i_rst_n,           // synchronous reset, active low
+    input  logic           i_flush,           // drop the open group
+    // oldest tiles of the tile queue
+    input  ptile_t [H-1:0] i_head,            // oldest tiles, stream order
+    input  logic   [H-1:0] i_head_valid,      // held tiles, a prefix
+    output logic   [TDW:0] o_npop,            // tiles taken this cycle
     // groups
-    input  logic            i_grp_room,        // consumer can take two groups
-    output logic            o_grp_valid,       // a group closes
-    output grp_t            o_grp,             // group information
-    output logic  [  S-1:0] o_grp_slot_valid,  // valid slots, a prefix
-    output slot_t [  S-1:0] o_grp_slot,        // slots
+    input  logic           i_grp_room,        // consumer can take two groups
+    output logic           o_grp_valid,       // a group closes
+    output grp_t           o_grp,             // group information
+    output logic   [S-1:0] o_grp_slot_valid,  // valid slots, a prefix
+    output slot_t  [S-1:0] o_grp_slot,        // slots
     // status
-    output logic            o_idle             // no tile held, no group open
+    output logic           o_idle             // no group open
 );
 
-  localparam int unsigned H = TPC + 2;  // tiles examined per decision
-  localparam int unsigned TD = 1 << $clog2(H + 2 * TPC);  // tile queue depth
-  localparam int unsigned TDW = $clog2(TD);
   localparam int unsigned SW = $clog2(S + 1);  // slot count 0..S
   localparam int unsigned PSW = $clog2(H * TILE_ELEMS + 1);  // prefix sums
-  localparam int unsigned ICW = $clog2(TPC + 1);
 
   // ------------------------------------------------------------ state
-  logic   [TPC-1:0]          in_vld_r;
-  tile_t  [TPC-1:0]          in_tile_r;
-  ptile_t                    tq_r                                                      [TD];
-  logic   [TDW-1:0]          rptr_r;
-  logic   [TDW-1:0]          wptr_r;
-  logic   [  TDW:0]          tcnt_r;
-  logic   [    3:0]          off_r;  // non-zeros of the oldest tile already taken
-  logic   [ SW-1:0]          f_r;  // slots of the open group already filled
-  logic                      b_vld_r;
-  logic                      b_close_r;
-  logic   [ SW-1:0]          b_fend_r;
-  ptile_t [  H-1:0]          b_t_r;
-  logic   [  H-1:0][ SW-1:0] b_lo_r;
-  logic   [  H-1:0][ SW-1:0] b_hi_r;
-  logic   [  H-1:0][    3:0] b_j0_r;
-  grp_t                      b_grp_r;
-  slot_t  [  S-1:0]          gr_r;  // slots of the open group filled in earlier cycles
+  logic   [   3:0]          off_r;  // non-zeros of the oldest tile already taken
+  logic   [SW-1:0]          f_r;  // slots of the open group already filled
+  logic                     b_vld_r;
+  logic                     b_close_r;
+  logic   [SW-1:0]          b_fend_r;
+  ptile_t [ H-1:0]          b_t_r;
+  logic   [ H-1:0][ SW-1:0] b_lo_r;
+  logic   [ H-1:0][ SW-1:0] b_hi_r;
+  logic   [ H-1:0][    3:0] b_j0_r;
+  grp_t                     b_grp_r;
+  slot_t  [ S-1:0]          gr_r;  // slots of the open group filled in earlier cycles
 
   // ------------------------------------------------------------ combinational signals
-  ptile_t [TPC-1:0]          enc;
-  logic   [ICW-1:0]          in_n;
-  logic   [ICW-1:0]          in_n_r;
-  logic   [  TDW:0]          free;
-  ptile_t [  H-1:0]          ht;
-  logic   [  H-1:0]          hvalid;
-  logic   [  H-1:0][PSW-1:0] avail;
-  logic   [  H-1:0]          incl;
-  logic   [    H:0][PSW-1:0] psum;
-  logic   [  H-1:0]          full;
-  logic   [  H-1:0]          part;
-  logic   [ SW-1:0]          space;
-  logic   [ SW-1:0]          taken;
-  logic                      seg_end;
-  logic                      close;
-  logic                      adv;
-  logic   [  TDW:0]          npop;
-  logic   [    3:0]          off_nxt;
-  grp_t                      grp_nxt;
-  slot_t  [  S-1:0]          merged;
-  logic   [  S-1:0]          hit_any;
-
-  // ------------------------------------------------------------ stage I: encoders
-  always_comb begin
-    in_n   = '0;
-    in_n_r = '0;
-    for (int k = 0; k < TPC; k++) begin
-      in_n   = in_n + ICW'(i_tile_valid[k]);
-      in_n_r = in_n_r + ICW'(in_vld_r[k]);
-    end
-  end
-
-  // Room for the tiles held in stage I and a full bundle.
-  assign free         = (TDW + 1)'(TD) - tcnt_r - (TDW + 1)'(in_n_r);
-  assign o_tile_ready = (free >= (TDW + 1)'(TPC)) && !i_flush;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      in_vld_r <= '0;
-    end else begin
-      in_vld_r <= o_tile_ready ? i_tile_valid : '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < TPC; k++) begin
-      if (o_tile_ready && i_tile_valid[k]) begin
-        in_tile_r[k] <= i_tile[k];
-      end
-    end
-  end
-
-  for (genvar k = 0; k < TPC; k++) begin : g_enc
-    logic [4:0] cnt;
-    ri_bsch_penc u_penc (
-        .i_pattern(in_tile_r[k].pattern),
-        .o_elem   (enc[k].elem),
-        .o_count  (cnt)
-    );
-    assign enc[k].vals     = in_tile_r[k].vals;
-    assign enc[k].count    = cnt;
-    assign enc[k].tcol     = in_tile_r[k].tcol;
-    assign enc[k].entry    = in_tile_r[k].entry;
-    assign enc[k].seg_last = in_tile_r[k].seg_last;
-    assign enc[k].job_last = in_tile_r[k].job_last;
-    assign enc[k].pg_last  = in_tile_r[k].pg_last;
-    assign enc[k].buf_id   = in_tile_r[k].buf_id;
-    assign enc[k].bank     = in_tile_r[k].bank;
-    assign enc[k].poison   = in_tile_r[k].poison;
-  end
-
-  // ------------------------------------------------------------ tile queue
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < TPC; k++) begin
-      if (in_vld_r[k] && !i_flush) begin
-        tq_r[wptr_r+TDW'(k)] <= enc[k];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      rptr_r <= '0;
-      wptr_r <= '0;
-      tcnt_r <= '0;
-    end else begin
-      wptr_r <= wptr_r + TDW'(in_n_r);
-      rptr_r <= rptr_r + TDW'(npop);
-      tcnt_r <= tcnt_r + (TDW + 1)'(in_n_r) - npop;
-    end
-  end
+  ptile_t [ H-1:0]          ht;
+  logic   [ H-1:0]          hvalid;
+  logic   [ H-1:0][PSW-1:0] avail;
+  logic   [ H-1:0]          incl;
+  logic   [   H:0][PSW-1:0] psum;
+  logic   [ H-1:0]          full;
+  logic   [ H-1:0]          part;
+  logic   [SW-1:0]          space;
+  logic   [SW-1:0]          taken;
+  logic                     seg_end;
+  logic                     close;
+  logic                     adv;
+  logic   [ TDW:0]          npop;
+  logic   [   3:0]          off_nxt;
+  grp_t                     grp_nxt;
+  slot_t  [ S-1:0]          merged;
+  logic   [ S-1:0]          hit_any;
 
   // ------------------------------------------------------------ stage A: decision
-  always_comb begin
-    for (int k = 0; k < H; k++) begin
-      ht[k]     = tq_r[rptr_r+TDW'(k)];
-      hvalid[k] = (tcnt_r > (TDW + 1)'(k));
-    end
-  end
+  assign ht     = i_head;
+  assign hvalid = i_head_valid;
 
   // Tiles of the open group's segment: up to and including the first seg_last tile.
   always_comb begin
@@ -221,7 +135,7 @@ module ri_bsch_pack
     grp_nxt.buf_id = ht[0].buf_id;
     grp_nxt.bank   = ht[0].bank;
     grp_nxt.entry  = ht[0].entry;
-    grp_nxt.dtype  = i_dtype;
+    grp_nxt.dtype  = DT_INT8;
     for (int k = H - 1; k >= 0; k--) begin
       if (full[k] && ht[k].seg_last) begin
         grp_nxt.job_last = ht[k].job_last;
@@ -300,7 +214,8 @@ module ri_bsch_pack
     end
   end
 
-  assign o_idle = (tcnt_r == '0) && (in_vld_r == '0) && (f_r == '0) && (off_r == '0) && !b_vld_r;
+  assign o_npop = npop;
+  assign o_idle = (f_r == '0) && (off_r == '0) && !b_vld_r;
 
   // ------------------------------------------------------------ parameter checks
   if ((S & (S - 1)) != 0 || S < 4 || S > 128) begin : g_slot_check
@@ -311,17 +226,6 @@ module ri_bsch_pack
   end
 
 `ifndef SYNTHESIS
-  a_tile_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((i_tile_valid & (i_tile_valid + 1'b1)) == '0))
-  else $error("ri_bsch_pack: tile bundle not prefix-valid");
-  a_count_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_vld_r[0] |-> (enc[0].count == in_tile_r[0].count))
-  else $error("ri_bsch_pack: tile count disagrees with its pattern");
-  a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(tcnt_r) <= TD)
-  else $error("ri_bsch_pack: tile queue overflow");
   a_group_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_vld_r |-> $past(i_grp_room))
   else $error("ri_bsch_pack: decision without group room");

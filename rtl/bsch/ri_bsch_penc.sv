@@ -2,16 +2,19 @@
 // pattern bit 15 - e is set. Output j is the element index of the j-th present element
 // in ascending element order (the bitmap order of the values), so value j of the tile
 // pairs with row o_elem[j][3:2] and column o_elem[j][1:0]; outputs beyond the
-// non-zero count are zero. Built as a prefix count of the present bits followed by a
+// non-zero count are zero. o_present is the pattern in element order and o_row_base[r]
+// the number of non-zeros in rows below r (the value index of row r's first non-zero). Built as a prefix count of the present bits followed by a
 // one-hot scatter (the compaction network of the reference's bitmap scheduler).
 // Combinational, no handshake.
 module ri_bsch_penc
   import ri_cfg_pkg::*;
   import ri_bsch_pkg::*;
 (
-    input  logic [TILE_ELEMS-1:0]             i_pattern,  // tile bitmap
-    output logic [TILE_ELEMS-1:0][ELEM_W-1:0] o_elem,     // element index per non-zero
-    output logic [           4:0]             o_count     // non-zeros
+    input  logic [TILE_ELEMS-1:0]             i_pattern,   // tile bitmap
+    output logic [TILE_ELEMS-1:0][ELEM_W-1:0] o_elem,      // element index per non-zero
+    output logic [TILE_ELEMS-1:0]             o_present,   // element e present
+    output logic [  TILE_DIM-1:0][VIDX_W-1:0] o_row_base,  // non-zeros below row r
+    output logic [           4:0]             o_count      // non-zeros
 );
 
   logic [TILE_ELEMS-1:0]      present;
@@ -39,6 +42,10 @@ module ri_bsch_penc
     end
   end
 
-  assign o_count = nz_below[TILE_ELEMS];
+  assign o_count   = nz_below[TILE_ELEMS];
+  assign o_present = present;
+  for (genvar r = 0; r < TILE_DIM; r++) begin : g_row_base
+    assign o_row_base[r] = VIDX_W'(nz_below[TILE_DIM*r]);
+  end
 
 endmodule

@@ -1,16 +1,19 @@
 // ri_bsch_top: bitmap scheduler. Priority encoders turn each tile header into its ordered
-// (row, column) non-zeros; the slot packer fills NUM_SLOTS slots per cycle from successive
-// tiles of one segment, closing a group only when full or at the segment end. A group is
-// issued (t0) only when its window buffer is full; the select output goes to the window
-// at t0, weights to the MAC array at t0 + AWIN_SEL_LAT, row tags and group information to
-// the accumulator at t0 + AWIN_SEL_LAT + MAC_LAT through matched delay lines.
-// Pipeline: encoders (I) -> tile queue -> decision (A) -> slot select (B) -> group queue
-// (GQ_DEPTH, parity) -> issue register (t0) -> delay lines. A group of job_last frees
-// its window buffer downstream; no later group of that buffer issues until the window
-// has dropped i_win_full for it (the refilled buffer). A parity error on a popped group
-// is reported as a control-FIFO error (the group still issues; the command aborts).
-// Handshakes: tile bundle prefix-valid, o_tile_ready takes every valid tile. Nothing
-// after the issue register stalls.
+// (row, column) non-zeros; INT8: the slot packer fills NUM_SLOTS slots per cycle from
+// successive tiles of one segment, closing a group only when full or at the segment end;
+// BF16: the quad packer groups up to two tile rows of one segment with different rows
+// (Vision-inference), or issues one product per cycle (Sensor-hub). A group is issued
+// (t0) only when its window buffer is full, and a BF16 group one cycle late when its
+// quad sums would reach an accumulator in the cycle after the previous group's (FP32
+// spacing). Select outputs go to the window at t0, weights to the MAC array at
+// t0 + AWIN_SEL_LAT, row tags and group information to the accumulator at
+// t0 + AWIN_SEL_LAT + MAC_LAT through matched delay lines. Pipeline: encoders (I) ->
+// tile queue -> decision (A) -> select (B) -> group queue (GQ_DEPTH, parity on a data
+// and a control field, FIFO ID 8 for injection) -> issue register (t0) -> delay lines.
+// After the job_last group of a buffer no group of that buffer issues until the window
+// has dropped i_win_full for it. Handshakes: tile bundle prefix-valid, o_tile_ready (a
+// register) takes every valid tile. Every output is a register or a register ANDed with
+// a registered valid bit. Nothing after the issue register stalls.
 module ri_bsch_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -25,6 +28,8 @@ module ri_bsch_top
     input  logic                       i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // element type only
     input  layer_t                     i_layer,
+    // register fields: error injection only
+    input  csr_t                       i_csr,
     /* verilator lint_on UNUSEDSIGNAL */
     // tile bundle from the weight stream decoder
     input  logic     [TPC-1:0]         i_tile_valid,
@@ -52,18 +57,49 @@ module ri_bsch_top
     // control
     input  logic                       i_flush,
     output logic                       o_idle,
-    output err_evt_t                   o_err
+    output err_evt_t                   o_err,
+    output logic                       o_inj_done
 );
 
   localparam int unsigned GQ_DEPTH = 4;
   localparam int unsigned MAC_D = AWIN_SEL_LAT;
   localparam int unsigned ACC_D = AWIN_SEL_LAT + MAC_LAT;
+  localparam int unsigned H = TPC + 2;  // tiles examined by the INT8 decision
+  localparam int unsigned TD = 1 << $clog2(H + 2 * TPC);  // tile queue depth
+  localparam int unsigned TDW = $clog2(TD);
+  localparam int unsigned NPW = 3;  // BF16 pop count width
+  localparam logic [3:0] GQ_FIFO_ID = 4'd8;  // injection ID of the group queue
 
   typedef struct packed {
     grp_t          grp;
+    logic          dep;         // BF16: shares an accumulator with the group before it
     logic [S-1:0]  slot_valid;
     slot_t [S-1:0] slot;
   } group_t;
+
+  // Group queue entry: the control field (group information, slot valid bits, row tags,
+  // window columns) and the data field (weight values and their poison), each with its
+  // own even parity bit.
+  typedef struct packed {
+    grp_t              grp;
+    logic              dep;
+    logic [S-1:0]      slot_valid;
+    logic [S-1:0][1:0] row;
+    logic [S-1:0][3:0] tcol;
+    logic [S-1:0][1:0] col;
+  } gq_ctrl_t;
+
+  typedef struct packed {
+    logic [S-1:0][VAL_W-1:0] wt;
+    logic [S-1:0]            poison;
+  } gq_data_t;
+
+  typedef struct packed {
+    logic     par_ctrl;
+    logic     par_data;
+    gq_ctrl_t ctrl;
+    gq_data_t data;
+  } gq_entry_t;
 
   typedef struct packed {
     logic               dtype;
@@ -79,19 +115,45 @@ module ri_bsch_top
   } acc_side_t;
 
   // ------------------------------------------------------------ signals
+  logic                               bf16;
+  ptile_t    [                 H-1:0] head;
+  logic      [                 H-1:0] head_valid;
+  logic      [                 TDW:0] npop;
+  logic      [                 TDW:0] i8_npop;
+  logic      [               NPW-1:0] bf_npop;
+  logic                               tq_empty;
+  logic                               i8_valid;
+  group_t                             i8_grp;
+  logic                               i8_idle;
+  logic                               bf_valid;
+  group_t                             bf_grp;
+  logic                               bf_idle;
   logic                               pk_grp_valid;
   group_t                             pk_grp;
-  logic                               pk_idle;
   logic                               grp_room;
+  logic                               gq_push;
   logic                               gq_push_ready;
+  gq_entry_t                          gq_in;
+  gq_entry_t                          gq_out;
   logic                               gq_valid;
   group_t                             gq_head;
   logic      [$clog2(GQ_DEPTH+1)-1:0] gq_count;
-  logic                               gq_par_err;
+  logic                               gq_ctrl_err;
+  logic                               gq_data_err;
+  /* verilator lint_off UNUSEDSIGNAL */  // parity is kept per field outside the FIFO
+  logic                               gq_fifo_par;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               inj_hit;
+  logic                               inj_apply;
+  logic                               inj_used_r;
+  logic                               inj_done_r;
+  logic                               space_hold;
   logic                               issue;
   logic      [                   1:0] blk_r;
   logic                               iss_vld_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // dep is used at the queue head only
   group_t                             iss_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [                   7:0] nz_r;
   logic      [       $clog2(S+1)-1:0] head_nz;
   mac_side_t                          mac_in;
@@ -102,49 +164,170 @@ module ri_bsch_top
   logic                               acc_busy;
   err_evt_t                           err_r;
 
-  // ------------------------------------------------------------ packer
+  assign bf16 = (i_layer.dtype == DT_BF16);
+
+  // ------------------------------------------------------------ tile queue
+  ri_bsch_tq #(
+      .CFG(CFG),
+      .H  (H)
+  ) u_tq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_tile_valid(i_tile_valid),
+      .i_tile      (i_tile),
+      .o_tile_ready(o_tile_ready),
+      .o_head      (head),
+      .o_head_valid(head_valid),
+      .i_npop      (npop),
+      .o_empty     (tq_empty)
+  );
+
+  // ------------------------------------------------------------ packers
+  // Room for the group in stage B and the one decided this cycle. Only the packer of
+  // the layer's element type runs; the other one sees no room and keeps its state.
+  assign grp_room = (32'(gq_count) + 2 <= GQ_DEPTH);
+
   ri_bsch_pack #(
       .CFG(CFG)
   ) u_pack (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_flush         (i_flush),
-      .i_dtype         (i_layer.dtype),
-      .i_tile_valid    (i_tile_valid),
-      .i_tile          (i_tile),
-      .o_tile_ready    (o_tile_ready),
-      .i_grp_room      (grp_room),
-      .o_grp_valid     (pk_grp_valid),
-      .o_grp           (pk_grp.grp),
-      .o_grp_slot_valid(pk_grp.slot_valid),
-      .o_grp_slot      (pk_grp.slot),
-      .o_idle          (pk_idle)
+      .i_head          (head),
+      .i_head_valid    (head_valid),
+      .o_npop          (i8_npop),
+      .i_grp_room      (grp_room && !bf16),
+      .o_grp_valid     (i8_valid),
+      .o_grp           (i8_grp.grp),
+      .o_grp_slot_valid(i8_grp.slot_valid),
+      .o_grp_slot      (i8_grp.slot),
+      .o_idle          (i8_idle)
   );
+  assign i8_grp.dep = 1'b0;
+
+  if (S == TILE_DIM) begin : g_bprod
+    ri_bsch_bprod #(
+        .CFG(CFG)
+    ) u_bprod (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_flush         (i_flush),
+        .i_head          (head[0]),
+        .i_head_valid    (head_valid[0]),
+        .o_npop          (bf_npop),
+        .i_grp_room      (grp_room && bf16),
+        .o_grp_valid     (bf_valid),
+        .o_grp           (bf_grp.grp),
+        .o_grp_dep       (bf_grp.dep),
+        .o_grp_slot_valid(bf_grp.slot_valid),
+        .o_grp_slot      (bf_grp.slot),
+        .o_idle          (bf_idle)
+    );
+  end else begin : g_bquad
+    ri_bsch_bquad #(
+        .CFG(CFG)
+    ) u_bquad (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_flush         (i_flush),
+        .i_head          (head[1:0]),
+        .i_head_valid    (head_valid[1:0]),
+        .o_npop          (bf_npop),
+        .i_grp_room      (grp_room && bf16),
+        .o_grp_valid     (bf_valid),
+        .o_grp           (bf_grp.grp),
+        .o_grp_dep       (bf_grp.dep),
+        .o_grp_slot_valid(bf_grp.slot_valid),
+        .o_grp_slot      (bf_grp.slot),
+        .o_idle          (bf_idle)
+    );
+  end
+
+  assign npop = bf16 ? (TDW + 1)'(bf_npop) : i8_npop;
+  assign pk_grp_valid = i8_valid || bf_valid;
+  assign pk_grp = bf16 ? bf_grp : i8_grp;
 
   // ------------------------------------------------------------ group queue
-  // Room for the group in stage B and the one decided this cycle.
-  assign grp_room = (32'(gq_count) + 2 <= GQ_DEPTH);
+  // Injection (FIFO ID 8): the next push (every push with inj_every) stores the parity
+  // of the data field (inj_mask[4] = 0) or of the control field (1) inverted.
+  assign inj_hit = i_csr.inj_arm && (i_csr.inj_target == INJ_FIFO) &&
+      (i_csr.inj_mask[3:0] == GQ_FIFO_ID) && (i_csr.inj_every || !inj_used_r);
+  assign gq_push = pk_grp_valid && gq_push_ready && !i_flush;
+  assign inj_apply = gq_push && inj_hit;
+
+  always_comb begin
+    gq_in.ctrl.grp        = pk_grp.grp;
+    gq_in.ctrl.dep        = pk_grp.dep;
+    gq_in.ctrl.slot_valid = pk_grp.slot_valid;
+    for (int s = 0; s < S; s++) begin
+      gq_in.ctrl.row[s]    = pk_grp.slot[s].row;
+      gq_in.ctrl.tcol[s]   = pk_grp.slot[s].tcol;
+      gq_in.ctrl.col[s]    = pk_grp.slot[s].col;
+      gq_in.data.wt[s]     = pk_grp.slot[s].wt;
+      gq_in.data.poison[s] = pk_grp.slot[s].poison;
+    end
+    gq_in.par_ctrl = (^gq_in.ctrl) ^ (inj_apply && i_csr.inj_mask[4]);
+    gq_in.par_data = (^gq_in.data) ^ (inj_apply && !i_csr.inj_mask[4]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_used_r <= 1'b0;
+      inj_done_r <= 1'b0;
+    end else begin
+      inj_done_r <= inj_apply && !i_csr.inj_every;
+      if (!i_csr.inj_arm) begin
+        inj_used_r <= 1'b0;
+      end else if (inj_apply && !i_csr.inj_every) begin
+        inj_used_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_inj_done = inj_done_r;
 
   ri_fifo #(
-      .WIDTH ($bits(group_t)),
+      .WIDTH ($bits(gq_entry_t)),
       .DEPTH (GQ_DEPTH),
-      .PARITY(1'b1)
+      .PARITY(1'b0)
   ) u_gq (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
       .i_push_valid(pk_grp_valid),
       .o_push_ready(gq_push_ready),
-      .i_push_data (pk_grp),
+      .i_push_data (gq_in),
       .o_pop_valid (gq_valid),
       .i_pop_ready (issue),
-      .o_pop_data  (gq_head),
+      .o_pop_data  (gq_out),
       .o_count     (gq_count),
-      .o_parity_err(gq_par_err)
+      .o_parity_err(gq_fifo_par)
   );
 
+  always_comb begin
+    gq_head.grp        = gq_out.ctrl.grp;
+    gq_head.dep        = gq_out.ctrl.dep;
+    gq_head.slot_valid = gq_out.ctrl.slot_valid;
+    for (int s = 0; s < S; s++) begin
+      gq_head.slot[s].row    = gq_out.ctrl.row[s];
+      gq_head.slot[s].tcol   = gq_out.ctrl.tcol[s];
+      gq_head.slot[s].col    = gq_out.ctrl.col[s];
+      gq_head.slot[s].wt     = gq_out.data.wt[s];
+      gq_head.slot[s].poison = gq_out.data.poison[s];
+    end
+  end
+
+  // Parity of the popped entry: checked in the cycle it issues.
+  assign gq_ctrl_err = issue && ((^gq_out.ctrl) != gq_out.par_ctrl);
+  assign gq_data_err = issue && ((^gq_out.data) != gq_out.par_data);
+
   // ------------------------------------------------------------ issue (t0)
-  assign issue = gq_valid && i_win_full[gq_head.grp.buf_id] && !blk_r[gq_head.grp.buf_id];
+  // FP32 spacing: a BF16 group marked dep waits one cycle when the group before it (its
+  // predecessor in the queue) issued in the previous cycle.
+  assign space_hold = gq_head.dep && iss_vld_r;
+  assign issue = gq_valid && i_win_full[gq_head.grp.buf_id] && !blk_r[gq_head.grp.buf_id] &&
+      !space_hold;
 
   // After the job_last group of a buffer, wait for the window to release it.
   always_ff @(posedge i_clk) begin
@@ -161,6 +344,8 @@ module ri_bsch_top
     end
   end
 
+  // Record statistic: one count per valid slot, that is per INT8 weight or per BF16
+  // product (a BF16 slot sets one slot valid bit).
   ri_popcount #(
       .WIDTH(S)
   ) u_nz (
@@ -178,9 +363,13 @@ module ri_bsch_top
     end
   end
 
+  // A data-field parity error poisons every weight of the group.
   always_ff @(posedge i_clk) begin
     if (issue) begin
       iss_r <= gq_head;
+      for (int s = 0; s < S; s++) begin
+        iss_r.slot[s].poison <= gq_head.slot[s].poison || gq_data_err;
+      end
     end
   end
 
@@ -243,25 +432,28 @@ module ri_bsch_top
   assign o_acc_row        = acc_out.row;
 
   // ------------------------------------------------------------ errors and status
+  // One report per popped entry: a control-field error (command error, abort) is
+  // reported before a data-field error of the same entry (data error, poisoned weights).
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       err_r.valid <= 1'b0;
     end else begin
-      err_r.valid <= gq_par_err;
+      err_r.valid <= gq_ctrl_err || gq_data_err;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (gq_par_err) begin
-      err_r.cls  <= ERR_FIFO_CTRL;
+    if (gq_ctrl_err || gq_data_err) begin
+      err_r.cls  <= gq_ctrl_err ? ERR_FIFO_CTRL : ERR_FIFO_DATA;
       err_r.src  <= SRC_BSCH;
       err_r.addr <= '0;
       err_r.info <= 32'(gq_head.grp.entry);
     end
   end
 
-  assign o_err  = err_r;
-  assign o_idle = pk_idle && !gq_valid && !iss_vld_r && !mac_busy && !acc_busy;
+  assign o_err = err_r;
+  assign o_idle = tq_empty && i8_idle && bf_idle && !gq_valid && !iss_vld_r && !mac_busy &&
+      !acc_busy;
 
   // ------------------------------------------------------------ parameter checks
   if (!cfg_check(CFG)) begin : g_cfg_check
@@ -273,22 +465,24 @@ module ri_bsch_top
   if (S > 255) begin : g_nz_check
     $error("ri_bsch_top: o_nz_slots cannot count NUM_SLOTS");
   end
+  if (S != TILE_DIM && S != 2 * TILE_ELEMS) begin : g_bf16_check
+    $error("ri_bsch_top: BF16 packing is defined for 4 slots (one product) or 32 (two quads)");
+  end
 
 `ifndef SYNTHESIS
-  a_tile_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((i_tile_valid & (i_tile_valid + 1'b1)) == '0))
-  else $error("ri_bsch_top: tile bundle not prefix-valid");
   a_gq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pk_grp_valid |-> gq_push_ready)
   else $error("ri_bsch_top: group queue overflow");
+  a_one_packer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i8_valid && bf_valid))
+  else $error("ri_bsch_top: both packers closed a group");
   a_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_valid |-> $past(issue))
   else $error("ri_bsch_top: more than one group issued per cycle");
   a_slots_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_valid |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sel_valid && !o_sel_grp.dtype) |->
       ((iss_r.slot_valid & (iss_r.slot_valid + 1'b1)) == '0))
-  else $error("ri_bsch_top: group slots not valid as a prefix");
+  else $error("ri_bsch_top: INT8 group slots not valid as a prefix");
   a_marker_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_valid |->
       (o_sel_grp.marker == (iss_r.slot_valid == '0)))
@@ -323,10 +517,18 @@ module ri_bsch_top
       o_sel_valid, MAC_D
   ))
   else $error("ri_bsch_top: weights without a select");
-  a_int8_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_valid |->
-      o_sel_grp.dtype == DT_INT8)
-  else $error("ri_bsch_top: BF16 slot packing is not implemented");
+  a_bf16_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sel_valid && o_sel_grp.dtype) |->
+      ((iss_r.slot_valid & ~S'({(S / TILE_DIM) {4'b0001}})) == '0))
+  else $error("ri_bsch_top: BF16 slot on an index other than 4j");
+  a_fp32_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (issue && gq_head.dep) |-> !iss_vld_r)
+  else $error("ri_bsch_top: two quad sums of one accumulator in consecutive cycles");
+  a_int8_no_bpos :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sel_valid && !o_sel_grp.dtype) |->
+      (o_sel_grp.bpos == '0 && !o_sel_grp.qlast))
+  else $error("ri_bsch_top: bpos or qlast on an INT8 group");
 `endif
 
 endmodule

@@ -1,0 +1,180 @@
+// ri_bsch_tq: tile input stage and tile queue of the bitmap scheduler. Stage I registers
+// the tile bundle and runs one priority encoder per tile (element indices of the
+// non-zeros, present bits, row bases); the tiles enter a TD-deep queue in stream order.
+// The H oldest tiles are shown to the packers (o_head, valid as a prefix), which pop
+// i_npop of them per cycle. Handshake: o_tile_ready is a register (no combinational path
+// from an input): it is high when the queue, after this cycle's pushes and pops, has
+// room for the tiles in stage I and a full bundle; every valid tile of a bundle offered
+// while it is high is taken. A flush (or reset) empties stage I and the queue in one
+// cycle; a bundle taken in the flush cycle is dropped. Latency: a tile taken in cycle t
+// is in o_head from cycle t + 2.
+module ri_bsch_tq
+  import ri_cfg_pkg::*;
+  import ri_pkg::*;
+  import ri_bsch_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_VISION,
+    parameter int unsigned H = CFG.WSD_TPC + 2,  // tiles shown to the packers
+    localparam int unsigned TPC = CFG.WSD_TPC,
+    localparam int unsigned TD = 1 << $clog2(H + 2 * TPC),  // tile queue depth
+    localparam int unsigned TDW = $clog2(TD)
+) (
+    input  logic             i_clk,         // clock
+    input  logic             i_rst_n,       // synchronous reset, active low
+    input  logic             i_flush,       // drop every tile
+    // tile bundle from the weight stream decoder
+    input  logic   [TPC-1:0] i_tile_valid,  // valid tiles, a prefix
+    input  tile_t  [TPC-1:0] i_tile,        // tiles
+    output logic             o_tile_ready,  // every valid tile is taken
+    // oldest tiles to the packers
+    output ptile_t [  H-1:0] o_head,        // oldest tiles, stream order
+    output logic   [  H-1:0] o_head_valid,  // held tiles, a prefix
+    input  logic   [  TDW:0] i_npop,        // tiles the packer takes this cycle
+    // status
+    output logic             o_empty        // no tile in stage I or the queue
+);
+
+  localparam int unsigned ICW = $clog2(TPC + 1);
+
+  // ------------------------------------------------------------ state
+  logic   [TPC-1:0] in_vld_r;
+  tile_t  [TPC-1:0] in_tile_r;
+  ptile_t           tq_r      [TD];
+  logic   [TDW-1:0] rptr_r;
+  logic   [TDW-1:0] wptr_r;
+  logic   [  TDW:0] tcnt_r;
+  logic             ready_r;
+
+  // ------------------------------------------------------------ combinational signals
+  ptile_t [TPC-1:0] enc;
+  logic   [ICW-1:0] in_n;
+  logic   [ICW-1:0] in_n_r;
+  logic   [  TDW:0] tcnt_nxt;
+  logic   [  TDW:0] in_n_nxt;
+  logic   [  TDW:0] free_nxt;
+
+  // ------------------------------------------------------------ stage I: encoders
+  always_comb begin
+    in_n   = '0;
+    in_n_r = '0;
+    for (int k = 0; k < TPC; k++) begin
+      in_n   = in_n + ICW'(i_tile_valid[k]);
+      in_n_r = in_n_r + ICW'(in_vld_r[k]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      in_vld_r <= '0;
+    end else begin
+      in_vld_r <= ready_r ? i_tile_valid : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < TPC; k++) begin
+      if (ready_r && i_tile_valid[k]) begin
+        in_tile_r[k] <= i_tile[k];
+      end
+    end
+  end
+
+  for (genvar k = 0; k < TPC; k++) begin : g_enc
+    ri_bsch_penc u_penc (
+        .i_pattern (in_tile_r[k].pattern),
+        .o_elem    (enc[k].elem),
+        .o_present (enc[k].pres),
+        .o_row_base(enc[k].rbase),
+        .o_count   (enc[k].count)
+    );
+    assign enc[k].vals     = in_tile_r[k].vals;
+    assign enc[k].tcol     = in_tile_r[k].tcol;
+    assign enc[k].entry    = in_tile_r[k].entry;
+    assign enc[k].seg_last = in_tile_r[k].seg_last;
+    assign enc[k].job_last = in_tile_r[k].job_last;
+    assign enc[k].pg_last  = in_tile_r[k].pg_last;
+    assign enc[k].buf_id   = in_tile_r[k].buf_id;
+    assign enc[k].bank     = in_tile_r[k].bank;
+    assign enc[k].poison   = in_tile_r[k].poison;
+  end
+
+  // ------------------------------------------------------------ tile queue
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < TPC; k++) begin
+      if (in_vld_r[k] && !i_flush) begin
+        tq_r[wptr_r+TDW'(k)] <= enc[k];
+      end
+    end
+  end
+
+  assign tcnt_nxt = tcnt_r + (TDW + 1)'(in_n_r) - i_npop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rptr_r <= '0;
+      wptr_r <= '0;
+      tcnt_r <= '0;
+    end else begin
+      wptr_r <= wptr_r + TDW'(in_n_r);
+      rptr_r <= rptr_r + TDW'(i_npop);
+      tcnt_r <= tcnt_nxt;
+    end
+  end
+
+  // ------------------------------------------------------------ ready register
+  // Next cycle's stage I holds the tiles taken now; the queue holds tcnt_nxt.
+  assign in_n_nxt = ready_r ? (TDW + 1)'(in_n) : '0;
+  assign free_nxt = (TDW + 1)'(TD) - tcnt_nxt - in_n_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+    end else if (i_flush) begin
+      ready_r <= 1'b1;
+    end else begin
+      ready_r <= (free_nxt >= (TDW + 1)'(TPC));
+    end
+  end
+
+  assign o_tile_ready = ready_r;
+
+  // ------------------------------------------------------------ head tiles
+  always_comb begin
+    for (int k = 0; k < H; k++) begin
+      o_head[k]       = tq_r[rptr_r+TDW'(k)];
+      o_head_valid[k] = (tcnt_r > (TDW + 1)'(k));
+    end
+  end
+
+  assign o_empty = (tcnt_r == '0) && (in_vld_r == '0);
+
+  // ------------------------------------------------------------ parameter checks
+  if (TPC < 1 || TPC > 4) begin : g_tpc_check
+    $error("ri_bsch_tq: WSD_TPC must be 1..4");
+  end
+  if (H < 2 || H > TD) begin : g_h_check
+    $error("ri_bsch_tq: H must be 2..TD");
+  end
+
+`ifndef SYNTHESIS
+  a_tile_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((i_tile_valid & (i_tile_valid + 1'b1)) == '0))
+  else $error("ri_bsch_tq: tile bundle not prefix-valid");
+  a_count_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_vld_r[0] |-> (enc[0].count == in_tile_r[0].count))
+  else $error("ri_bsch_tq: tile count disagrees with its pattern");
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(tcnt_r) <= TD)
+  else $error("ri_bsch_tq: tile queue overflow");
+  a_pop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_npop <= tcnt_r)
+  else $error("ri_bsch_tq: pop of tiles not held");
+  a_room_for_bundle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      ready_r |-> (32'(tcnt_r) + 32'(in_n_r) + TPC <= TD))
+  else $error("ri_bsch_tq: ready without room for a bundle");
+`endif
+
+endmodule
