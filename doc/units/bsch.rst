@@ -4,8 +4,10 @@ Bitmap scheduler
 ``ri_bsch_top`` turns the tile stream into slot groups: ``NUM_SLOTS`` weight slots per
 cycle (32 Vision-inference, 4 Sensor-hub), each with its value, poison, row tag and window
 column, issued to the activation window, the MAC array and the accumulator with the
-delays of their pipelines. It follows the bitmap scheduler and the bitmap-controlled
-datapath of "Acceleration of Engineering & Scientific Applications using Trivial Operand
+delays of their pipelines. INT8 layers fill every slot with one weight; BF16 layers use
+slot index ``4j`` for BF16 slot ``j`` (the cell mapping of the dataflow chapter, Slot
+grouping (BF16)). It follows the bitmap scheduler and the bitmap-controlled datapath of
+"Acceleration of Engineering & Scientific Applications using Trivial Operand
 Processing", chapters 7.10.2 and 7.10.5: priority encoders compact each tile's non-zeros,
 and delay registers (M-dly, A-dly) keep the selects beside the data. Sub-blocks, one file
 each in ``rtl/bsch``:
@@ -14,11 +16,54 @@ each in ``rtl/bsch``:
 module         function
 ============== ==========================================================================
 ri_bsch_pkg    local types: packer tile record, slot
-ri_bsch_penc   priority encoder of one tile (element index of each non-zero)
-ri_bsch_pack   encoders, tile queue, decision stage, slot select stage
+ri_bsch_penc   priority encoder of one tile (element index of each non-zero, present
+               bits, value index of each row's first non-zero)
+ri_bsch_tq     stage I (bundle register, encoders), tile queue, registered tile ready
+ri_bsch_pack   INT8 slot packer: decision stage, slot select stage
+ri_bsch_bquad  BF16 quad packer (Vision-inference): decision stage, select stage
+ri_bsch_bprod  BF16 product packer (Sensor-hub): decision stage, item register
 ri_bsch_dly    delay line, valid reset and cleared by flush, data with enables
-ri_bsch_top    group queue (parity), issue register, window barrier, delay lines
+ri_bsch_top    packer selection, group queue (parity per field, injection), issue
+               register, FP32 spacing, window barrier, delay lines, error reports
 ============== ==========================================================================
+
+The layer's ``dtype`` (``i_layer``) selects the packer: only that packer sees group room
+and pops tiles; the other keeps its (empty) state. The layer does not change while tiles
+are held (a command ends with the scheduler idle or flushed).
+
+Ports
+-----
+
+============================== ====== ========================================================
+port                           dir    meaning
+============================== ====== ========================================================
+``i_clk``, ``i_rst_n``         in     clock, synchronous reset
+``i_layer``                    in     layer (``dtype`` only)
+``i_csr``                      in     register fields (``inj_target``, ``inj_every``,
+                                      ``inj_arm``, ``inj_mask[4:0]`` only): FIFO injection
+``i_tile_valid``, ``i_tile``   in     tile bundle from the weight stream decoder
+``o_tile_ready``               out    bundle taken (a register)
+``i_win_full [1:0]``           in     window buffer full flags
+``o_sel_*``                    out    t0 to the window (``o_sel_valid``, ``o_sel_grp``,
+                                      ``o_sel_kcol [S][KW]``)
+``o_mac_*``                    out    t0 + 1 to the MAC array (``o_mac_valid``,
+                                      ``o_mac_dtype``, ``o_mac_slot_valid [S]``,
+                                      ``o_mac_wt [S][16]``, ``o_mac_wpoison [S]``)
+``o_acc_*``                    out    t0 + 4 to the accumulator (``o_acc_valid``,
+                                      ``o_acc_grp``, ``o_acc_slot_valid [S]``,
+                                      ``o_acc_row [S][2]``)
+``o_nz_slots [7:0]``           out    record statistic, t0
+``i_flush``                    in     drop all work
+``o_idle``                     out    nothing held or in flight
+``o_err``                      out    error report (``ERRI_BSCH``)
+``o_inj_done``                 out    pulse: a single-shot FIFO injection was applied
+============================== ====== ========================================================
+
+Unit boundary: no output depends combinationally on an input. Every output is a
+register, or a register ANDed with a registered valid bit (``o_mac_slot_valid``,
+``o_acc_slot_valid``), or an AND of registered status bits (``o_idle``). In particular
+``o_tile_ready`` is registered (below), so this unit adds no valid/ready path to the
+interface chapter's list.
 
 Priority encoders
 -----------------
@@ -27,11 +72,13 @@ Element ``e = 4r + c`` of a tile is present when pattern bit ``15 - e`` is set; 
 are stored in ascending ``e``. The encoder computes, for every element, the number of
 present elements below it (a prefix count) and scatters ``e`` to that position, so output
 ``j`` is the element index of the ``j``-th non-zero: row tag ``r = elem[j][3:2]``, window
-column ``4 * tcol + elem[j][1:0]``. All 2^16 patterns are legal; the count is the
-encoder's, and an assertion compares it with the tile's count.
+column ``4 * tcol + elem[j][1:0]``. The same prefix count gives, for BF16, the value index
+of the first non-zero of each row (``rbase[r]`` = the non-zeros of rows ``0 .. r-1``), and
+the present bits in element order go with the tile. All 2^16 patterns are legal; the
+count is the encoder's, and an assertion compares it with the tile's count.
 
-Slot packing
-------------
+Slot packing (INT8)
+-------------------
 
 A segment is the non-zeros of one block row in one K-slice, tile after tile, bitmap order
 within a tile. A group takes the next ``NUM_SLOTS`` non-zeros of the segment and closes
@@ -58,6 +105,68 @@ slots filled in earlier cycles of an open group are kept. The group's informatio
 ``seg_last`` tile taken in the closing cycle, ``dtype`` from the layer, ``marker`` when
 no slot is valid) goes with it; its slots are valid as a prefix.
 
+Quad packing (BF16, Vision-inference)
+-------------------------------------
+
+The rule is the dataflow chapter's (Slot grouping (BF16)). A quad is one non-empty row
+``r`` of a tile; quads follow stream order (tiles in column order, rows ascending). The
+decoder's ``tcol`` is the tile column within the BF16 K-slice (``WIN_CH/8`` = 8 tile
+columns, ``tcol`` 0..7); the window column of column position ``c`` is ``4 * tcol + c``
+in BF16 elements, as for INT8 in bytes.
+
+Decision (stage A) looks at the two oldest tiles. ``tk`` holds the rows of the oldest
+tile already taken; the remaining rows ``rm0 = rows(tile 0) & ~tk`` give quad ``A`` (the
+lowest). The group takes ``A`` and
+
+* the next row of tile 0 when there is one (always a different row): ``tk`` adds both,
+  or tile 0 is popped when they were its last rows;
+* else, when tile 0 ends its segment (``seg_last``): nothing, the group has one quad and
+  tile 0 is popped;
+* else, when tile 1 is held: its lowest row if that row differs from ``A``'s (tile 0 is
+  popped; tile 1 too when that was its only row, otherwise ``tk`` = that row), or nothing
+  when the row is the same (one quad, tile 0 popped);
+* else the decision waits for tile 1, since the grouping must not depend on arrival
+  times.
+
+A null tile (count 0) gives a marker group. The group's ``job_last`` and ``pg_last`` come
+from the ``seg_last`` tile when the group takes that tile's last quad. A decision needs
+room for two more groups in the group queue, as for INT8. One group per cycle at most;
+up to two tiles are popped per cycle.
+
+Select (stage B): quad ``q`` (0 the earlier) places its present column positions ``c``
+on slot index ``16q + 4c``: value ``vals[rbase[r] + (present positions of row r below
+c)]``, the tile's poison, row tag ``r``, ``tcol`` and ``c``. Absent positions, the other
+slot indices and every field of them are zero, so ``o_mac_wt``, ``o_sel_kcol``,
+``o_acc_row`` and the slot valid bits are zero outside the valid BF16 slots. The slot
+valid bits of a BF16 group are not a prefix.
+
+Product packing (BF16, Sensor-hub)
+----------------------------------
+
+Sensor-hub has one BF16 slot (slot index 0). Each decision takes the next non-zero of
+the oldest tile in bitmap order, so the products of a quad come in column order and the
+quads in stream order: value ``j`` with element ``elem[j]``. The item carries
+``grp.bpos`` = its column, ``grp.qlast`` when it is the last non-zero of its row, and the
+segment's ``job_last``/``pg_last`` only on the last non-zero of the ``seg_last`` tile. A
+null tile gives one marker item (``bpos`` and ``qlast`` zero). The BF16 K-slice is 2 tile
+columns (``tcol`` 0..1). A dense tile takes 16 cycles.
+
+FP32 spacing
+------------
+
+The accumulator's FP32 adder has a two-cycle latency; the quad sums of a group reach it a
+fixed time after the group's issue cycle (Vision-inference) or after its ``qlast`` item
+(Sensor-hub). The decision stage marks a group (``dep``, kept in the group queue) when
+its quad sums share an accumulator (bank, entry, row) with the group just before it in
+stream order: Vision-inference, the same bank and entry and a common row; Sensor-hub, an
+item that is both the first and the last product of its quad (a one-product quad) whose
+row, entry and bank equal those of the quad just before it. A marker group clears the
+comparison. At issue a ``dep`` group waits while the group before it issued in the
+previous cycle (``iss_vld_r``): groups leave the queue in stream order, so that group is
+its predecessor, and the wait is exactly one cycle. Any other distance is left to the
+accumulator's forwarding. INT8 groups are never marked. An assertion checks that a
+``dep`` group never issues in the cycle after another group.
+
 Pipeline
 --------
 
@@ -65,70 +174,147 @@ Pipeline
 stage     action
 ========= ==============================================================================
 I         tile bundle registered; one priority encoder per tile; tiles written to the
-          tile queue (``TD`` = 16 / 8 tiles). ``o_tile_ready`` when the queue has room
-          for the tiles in stage I and a full bundle
-A         decision on the ``H`` oldest tiles, one group per cycle at most
-B         slot select and merge; a closing group is pushed to the group queue
-GQ        group queue, 4 entries with parity; stage A runs only while the queue can take
-          two more groups (one in B, one decided now)
+          tile queue (``TD`` = 16 / 8 tiles)
+A         decision on the oldest tiles (INT8: ``H`` = ``WSD_TPC + 2``; BF16: two, or one
+          on Sensor-hub), one group per cycle at most
+B         slot select (INT8: and merge with the open group); a complete group is pushed
+          to the group queue
+GQ        group queue, 4 entries, parity on a data and a control field; stage A runs
+          only while the queue can take two more groups (one in B, one decided now)
 t0        issue register: ``o_sel_*`` to the window
 t0+1      ``o_mac_*`` (``AWIN_SEL_LAT`` = 1 delay stage, the M-dly line)
 t0+4      ``o_acc_*`` (``AWIN_SEL_LAT + MAC_LAT`` = 4 delay stages, the A-dly line)
 ========= ==============================================================================
 
+The delay lines are the same for both element types: the MAC array takes ``MAC_LAT``
+stages in BF16 as in INT8, and the accumulator delays the row tags and group information
+itself for its deeper BF16 quad reduction (dataflow chapter, Pipeline timing).
+
+Tile ready: ``o_tile_ready`` is a register. In each cycle it is computed for the next
+cycle from the queue count after this cycle's pushes and pops and from the tiles taken
+into stage I in this cycle: high when the queue then has room for the tiles in stage I
+and a full bundle. This is the same condition as a combinational ready of the next
+cycle, so throughput is unchanged; it is set after a flush (the queue is empty) and low
+in the first cycle after reset.
+
 Latency from a tile on the port to its group at t0 is five cycles when the window buffer
-is full and the group closes in the tile's cycle. Nothing after the issue register stalls.
+is full and the group closes in the tile's cycle (INT8 and BF16). Nothing after the
+issue register stalls.
 
 Issue
 -----
 
-The oldest group issues when ``i_win_full[buf_id]`` is set. After the group marked
+The oldest group issues when ``i_win_full[buf_id]`` is set and, for a BF16 ``dep``
+group, the previous cycle issued nothing (FP32 spacing). After the group marked
 ``job_last`` of a buffer issues, no further group of that buffer issues until the window
 has dropped ``i_win_full`` for it (it releases the buffer when the marker passes its
 select stage and sets the bit again when the next fill is complete), so a late release
 can never let the next job's groups read the old buffer. Marker groups issue under the
-same rule, since they release the buffer. ``o_nz_slots`` is the number of valid slots
-issued at t0 (0 in other cycles and for marker groups). ``o_mac_slot_valid`` and
-``o_acc_slot_valid`` are forced to zero outside their valid cycles.
+same rule, since they release the buffer. ``o_mac_slot_valid`` and ``o_acc_slot_valid``
+are forced to zero outside their valid cycles.
 
-A parity error on a group popped from the group queue is reported on ``o_err`` as
-``ERR_FIFO_CTRL`` from ``SRC_BSCH`` (``info`` = the group's entry); the group still issues
-and the command is aborted by the command processor. No other error is detected here.
+Record statistic: ``o_nz_slots`` is the number of valid slots issued at t0 (0 in other
+cycles and for marker groups). The completion record's ``nz_macs`` (data formats
+chapter) counts non-zero weight slot issues times ``NUM_LANES``, which the verification
+chapter reads as every stored non-zero weight of the streamed block rows once per pass
+and pixel group. BF16 rule: one count per BF16 product, that is per valid BF16 slot (a
+BF16 slot sets the slot valid bit of index ``4j`` only, never the three others). So a
+Vision-inference BF16 group counts 1 to 8, a Sensor-hub BF16 item 1 (0 for a marker),
+and a stored BF16 non-zero counts once, as an INT8 one does.
+
+Errors and FIFO injection
+-------------------------
+
+Internal FIFOs of this unit (FIFO IDs 8 of the shared range):
+
+=== =========== ========================================================= ===============
+ID  FIFO        fields                                                    class
+=== =========== ========================================================= ===============
+8   group queue control: ``grp`` (buffer, bank, entry, markers, dtype,    control
+                marker, ``bpos``, ``qlast``), ``dep``, slot valid bits,
+                row tags, tile columns, column positions
+8   group queue data: weight values and weight poison of every slot       data
+=== =========== ========================================================= ===============
+
+The tile queue has no parity (it is read several entries at a time and is not a FIFO
+of the common cell). Each field has its own even parity bit, written at the push and
+checked when the entry issues:
+
+* control-field error: ``o_err`` reports ``ERR_FIFO_CTRL`` from ``SRC_BSCH``, ``info`` =
+  the group's entry (``addr`` 0); the group still issues and the command processor
+  aborts the command (a command error);
+* data-field error: ``o_err`` reports ``ERR_FIFO_DATA`` (same source and ``info``); every
+  weight of the group is issued poisoned (``o_mac_wpoison`` set on all slots), so its
+  products and accumulators are poisoned, and the command continues unless the error
+  policy aborts it (a data error);
+* both in one entry: one report, ``ERR_FIFO_CTRL``; the weights are poisoned as well.
+
+Injection (``INJ_FIFO`` target): when ``i_csr.inj_arm`` is set, ``inj_target`` is
+``INJ_FIFO`` and ``inj_mask[3:0]`` = 8, the next push into the group queue (every push
+with ``inj_every``) stores the parity of the data field (``inj_mask[4]`` = 0) or of the
+control field (``inj_mask[4]`` = 1) inverted, so the error is reported when that entry
+issues. ``o_inj_done`` pulses one cycle after a single-shot injection is applied; a
+single shot is not repeated until ``inj_arm`` has been cleared (the register file clears
+it on the pulse). No other error is detected here.
 
 Throughput
 ----------
 
-One group per cycle is the ceiling. Dense tiles (16 non-zeros) fill a 32-slot group from
-two tiles, so two tiles per cycle give a full group every cycle. Tiles with about 8
+One group per cycle is the ceiling. INT8: dense tiles (16 non-zeros) fill a 32-slot group
+from two tiles, so two tiles per cycle give a full group every cycle. Tiles with about 8
 non-zeros need four to five tiles per group (one of them split); ``H = 6`` covers that,
 and the queue of 16 keeps enough tiles ahead at four tiles per cycle. A group closes at
 the segment end with fewer slots, so the group count of a segment is
-``ceil(non-zeros / NUM_SLOTS)``.
+``ceil(non-zeros / NUM_SLOTS)``. BF16 Vision-inference: a dense tile gives two full
+groups (rows 0, 1 and rows 2, 3), so dense layers issue 8 products per lane every cycle
+at half a tile per cycle; a group never waits for spacing in a dense layer (consecutive
+groups have different rows). Sparse tiles cost a cycle per one or two quads, plus a
+cycle for each spacing wait. BF16 Sensor-hub: one product per cycle.
 
-Measured on a designer's bench (random segments of 16 tile columns, model of the grouping
-rule checking every group, slot, row tag, window column, value, poison and marker, and
-the M-dly / A-dly alignment; not part of the repository): Vision-inference, tiles fed at
-four per cycle, dense 1.00 group per cycle, 50 % random patterns 0.97 groups per cycle (the
-rest are cycles where the six oldest tiles hold fewer than 32 non-zeros of the segment);
-Sensor-hub 1.00 group per cycle in both cases. With up to 80 % of the cycles delivering
-fewer tiles the grouping stays identical to the model.
+Measured on the unit testbench (``make test``, ``bsch_perf_*``, INT8): Vision-inference,
+tiles fed at four per cycle, dense 1.00 group per cycle, 50 % random patterns 0.97 groups
+per cycle (the rest are cycles where the six oldest tiles hold fewer than 32 non-zeros
+of the segment); Sensor-hub 1.00 group per cycle in both cases.
+
+BF16 was measured on a designer's private copy of the unit testbench (not part of the
+repository; the unit testbench belongs to the test engineer and has no BF16 model yet):
+the copy adds a BF16 grouping model written from the dataflow chapter (quads, pairs,
+slot indices ``16q + 4c``, Sensor-hub items with ``bpos``/``qlast``, markers), checks
+every group, slot, value, poison, row tag, window column and ``o_nz_slots`` at the same
+three cycles, and checks that no two quad sums of one accumulator issue in consecutive
+cycles. All nine tests (random, dense, single, absent, winfull, sweep, flush, reset,
+perf) passed with two seeds on both configurations; spacing waits were observed in
+every test except the dense ones. Groups per cycle: Vision-inference dense 1.00, 50 %
+random patterns 0.87 (spacing waits and one-quad groups); Sensor-hub 1.00 item per
+cycle. An injection test on the same copy (wrong ID, single shot on each field, every
+push; INT8 and BF16, both configurations) saw exactly the expected reports, poisoned
+weights and ``o_inj_done`` pulses. A mutant without the spacing wait was caught by the
+spacing assertion.
 
 Assertions
 ----------
 
-Tile bundle prefix-valid; encoder count equals the tile count; tile queue and group queue
-never overflow; stage A decides only with room for its group; the open group is never
-full; the split offset is below the tile's count; one group per cycle at the select stage;
-slots valid as a prefix; marker groups have no valid slot and every other group has one;
-no issue without ``i_win_full`` of the group's buffer; weights at ``t0 + AWIN_SEL_LAT``
-and row tags and group at ``t0 + AWIN_SEL_LAT + MAC_LAT`` equal what was issued at t0
-(delay line alignment, also checked inside each delay line); only INT8 groups issue.
+Tile bundle prefix-valid; encoder count equals the tile count; tile queue never
+overflows, pops only held tiles, and ``o_tile_ready`` only with room for a bundle; group
+queue never overflows; each decision stage decides only with room for its group; INT8:
+the open group is never full, the split offset is below the tile's count; BF16: a
+partly taken tile has a row left, no null tile inside a segment, the two quads of a
+group have different rows and one segment; Sensor-hub: the product offset is below the
+tile's count; only one packer closes a group per cycle; one group per cycle at the
+select stage; INT8 slots valid as a prefix, BF16 slots only on indices ``4j``;
+``bpos``/``qlast`` zero for INT8; marker groups have no valid slot and every other
+group has one; no issue without ``i_win_full`` of the group's buffer; a ``dep`` group
+never issues right after another group; weights at ``t0 + AWIN_SEL_LAT`` and row tags
+and group at ``t0 + AWIN_SEL_LAT + MAC_LAT`` equal what was issued at t0 (delay line
+alignment, also checked inside each delay line).
 
 Limitations
 -----------
 
-* BF16 slot packing (quads, two per group) is not implemented; ``dtype`` travels with the
-  groups and an assertion flags a BF16 group.
-* The tile queue carries no parity; the group queue does.
-* The FP32 accumulate spacing (two updates of one accumulator closer than the FP32 adder
-  latency) belongs to BF16 and is not implemented.
+* The tile queue carries no parity; the group queue does (FIFO ID 8).
+* The unit testbench has no BF16 model yet; BF16 grouping and spacing were checked only
+  on the designer's private copy described under Throughput.
+* BF16 packing is defined for the two shipped slot counts (32: two quads; 4: one
+  product per cycle); other counts are rejected at elaboration.
+* Not synthesized since the BF16 packers, the registered tile ready and the parity
+  fields were added; the README's synthesis figures predate them.
