@@ -23,22 +23,25 @@ code class         group   detected by (``err_src_e`` of the report)      defaul
                            read (SPM) or a scrubber read (SCRUB)
 4    ACC_UE        data    uncorrectable accumulator word (ACC)           poison, continue
 5    FIFO_DATA     data    parity on a data field of an internal FIFO     poison, continue
+                           (DMA, other units)
 6    DESC          command descriptor field check (CP)                    abort
 7    FORMAT        command weight-format check (WSD)                      abort
 8    WR_BUS        command store B SLVERR/DECERR (DMA); completion        abort
                            record B SLVERR/DECERR (CP)
 9    TIMEOUT       command read or write response watchdog (AXI)          abort
-10   FIFO_CTRL     command parity on a control FIFO entry (CP, AWIN,      abort
-                           BSCH)
+10   FIFO_CTRL     command parity on a control field of an internal FIFO  abort
+                           (CP, DMA, other units)
 11   SW_ABORT      command ``CTRL.SW_ABORT`` (CP)                         abort
 12   DQ_PARITY     fatal   descriptor queue parity (CP)                   stop until reset
-13   CTRL_PAR      fatal   parity on other control state                  stop until reset
+13   CTRL_PAR      fatal   parity on other control state (DMA: fetch      stop until reset
+                           buffer control field)
 14   HUNG          fatal   drain or fetch/record wait > ``DRAIN_LIMIT``   stop until reset
 ==== ============= ======= ============================================== ===============
 
 Sources 7 (MAC), 9 (VPP) and 12 (RAS) are defined but report nothing in this release.
-FIFO_DATA and CTRL_PAR are defined and handled by the command processor, but no unit
-detects them: not implemented in this release.
+FIFO_DATA and FIFO_CTRL are detected by the internal FIFO parity (below); CTRL_PAR by
+the DMA engine's descriptor-fetch buffer control field (other control state carries no
+parity in this release).
 
 Exceptions to the table:
 
@@ -62,7 +65,14 @@ per cycle queues them (DMA: one pending slot per kind; SPM: two per bank; accumu
 one pending report, sent the cycle after; command processor: one pending register per
 report type, fatal first); a report that finds its queue full is dropped or, in the
 accumulator, merged into the pending one (class and source kept, address and detail of
-the merged report lost); the data it concerns is still poisoned.
+the merged report lost); the data it concerns is still poisoned. A unit that drops a
+report pulses its ``i_err_lost`` bit of the error log (the DMA engine's
+``o_err_lost``), which sets ``ERR_FIRST0.LOST`` until ``ERR_CLEAR.CAPTURE``. The DMA
+engine serves its slots in the order timeouts, FIFO parity, store write errors, load data
+errors, so only a stream of reports of one kind can drop reports of that kind or a
+lower one. Reports are not lost in the command processor's own queue (merges are of
+identical reports, see its chapter) or in the error log (it captures the first report and
+MULTI records every further one).
 
 ``addr`` and ``info`` by class:
 
@@ -85,7 +95,9 @@ WR_BUS          burst address (DMA); record address  ``[7:4]`` AXI ID, ``[1:0]``
 TIMEOUT         oldest outstanding burst (load and   ``[8]`` write, ``[7:4]`` AXI ID
                 store IDs); 0 for the fetch and
                 record IDs
-FIFO_CTRL       0                                    BSCH: the group's entry; otherwise 0
+FIFO_DATA,      0                                    DMA: ``[3:0]`` FIFO ID, ``[8]`` 1 for
+FIFO_CTRL,                                           the control field; BSCH FIFO_CTRL: the
+CTRL_PAR                                             group's entry; otherwise 0
 others          0                                    0
 =============== ==================================== ========================================
 
@@ -111,7 +123,7 @@ bit class     effect when set
 1   RPOISON   a load beat with RPOISON aborts the command
 2   SPM_UE    an uncorrectable scratchpad word read by a port aborts
 3   ACC_UE    an uncorrectable accumulator word aborts
-4   FIFO_DATA a data-field FIFO parity error aborts (no detector yet)
+4   FIFO_DATA a data-field FIFO parity error aborts
 === ========= =========================================================
 
 The policy is sampled when the report reaches the command processor. Reports are
@@ -153,13 +165,14 @@ A rejected descriptor (DESC, or an unreadable one) takes only steps 5 and 6.
 Timing (command processor chapter): a report on a unit's ``o_err`` in cycle ``t`` sets
 the abort request at ``t+2`` (the nest stops), and ``o_flush`` and ``o_dma_abort`` at
 ``t+3``; the drain is watched from ``t+5``. When the last idle rises in cycle ``d``
-the record is handed over at ``d+1`` (when the record writer is free), the next
-(already checked) command is dispatched
-at ``d+2`` and its DMA task offered at ``d+3``.
+the record is handed to the completion writer's queue at ``d+1``, the next (already
+checked) command is dispatched at ``d+2`` and its DMA task accepted at ``d+3``.
 
 Specified: after a failed command the next command issues its first read within 64
-cycles of the last outstanding response. The path above is 3 cycles plus the DMA
-engine's AR issue latency; no shipped test measures it yet (test plan: planned).
+cycles of the last outstanding response. From that response the DMA engine is idle 3
+cycles later and the next command's first AR is offered 11 cycles later; the command
+processor chapter gives the cycle budget and its conditions. No shipped test measures
+it yet (test plan: planned).
 
 A software abort (``CTRL.SW_ABORT``) during a command aborts it with class SW_ABORT;
 outside a command it is ignored. When several errors reach the command processor in one
@@ -178,7 +191,8 @@ record-write response after its TIMEOUT) need a reset. The command processor the
 * stops issuing: no fetch, no descriptor check, no dispatch, no job, no DMA burst and no
   new completion record; the executing command gets no record and ``RING_CONS`` stops;
 * keeps accepting responses: RREADY stays high, read data of aborted loads is dropped,
-  store B responses are taken, and a record write already in progress completes;
+  store B responses are taken, and the records already handed to the completion
+  writer (the one being written and up to two queued) are written;
 * sets ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` (``o_irq_fatal`` when enabled).
 
 There is no flush: compute work already generated (jobs in the loop nest's FIFOs and
@@ -188,16 +202,24 @@ counters and the scrubber keep working.
 Watchdogs
 ---------
 
-* Read and write response (``WDOG_RD``, ``WDOG_WR``; 0 = off). One timer per AXI ID
-  (fetch, load 0, load 1 use the read limit; completion and store the write limit)
-  runs while the ID has bursts outstanding and restarts when one of them completes (last
-  R beat or B). At the limit the ID reports one TIMEOUT and stays quiet until its next
-  completion. The timer therefore bounds the time an ID goes without completing a
-  burst, not the age of each burst as the register chapter's wording ("a read burst may
-  stay outstanding") suggests.
+* Read and write response (``WDOG_RD``, ``WDOG_WR``; 0 = off). The watchdog bounds the
+  age of every outstanding burst, counted from its AR or AW grant to its last R beat or
+  its B. Per AXI ID (fetch, load 0, load 1 use the read limit; completion and store the
+  write limit) it keeps the issue time of each outstanding burst; AXI returns the bursts
+  of one ID in order, so the oldest one is checked. When the oldest burst's age reaches
+  the limit the ID reports one TIMEOUT; when that burst completes, the next one becomes
+  the oldest and reports in turn if it is over the limit. Every burst outstanding for
+  longer than the limit is therefore reported, within 3 cycles of reaching the limit
+  when it is the oldest of its ID, else as soon as the bursts before it completed.
 * A TIMEOUT is a command error. On a load or store ID it belongs to the executing DMA
-  command. On the fetch or record ID it is logged but aborts no command; the command
-  processor then waits for that ID's next response.
+  command: class TIMEOUT in its record (the address of the oldest burst in
+  ``err_addr``), abort. On the fetch or record ID it is logged with class TIMEOUT
+  (source AXI, address 0, ``info[7:4]`` the ID) and aborts no command: the descriptor or
+  record it concerns is still awaited. The command processor then waits for that ID's
+  next response; a wait longer than ``DRAIN_LIMIT`` is class HUNG (fatal, below). A
+  fetch or record response that does come after its TIMEOUT is used normally: the
+  descriptor is executed, the record counts, and the TIMEOUT stays in the error log
+  only.
 * Abort drain (``DRAIN_LIMIT``, 0 = off): past the limit the bus is declared hung
   (HUNG, fatal).
 * Fetch and record responses: after a TIMEOUT on the fetch or record ID, a wait for that
@@ -246,8 +268,10 @@ target what is flipped (mask bit ``i`` flips bit ``i`` unless stated)
 3      descriptor      next queue write: mask 0..63 flip descriptor bits 0..63 (words
        queue           0, 1), mask 64..72 the parity bits of words 0..8; an odd count
                        per 32-bit group is detected (DQ_PARITY, fatal)
-4      internal data   not implemented in this release: no FIFO takes this target, and
-       FIFO            an armed single shot stays armed
+4      internal FIFO   next write into the internal FIFO whose ID is ``inj_mask[3:0]``
+                       (every write with EVERY): its stored parity is flipped, on the
+                       data field when ``inj_mask[4]`` = 0, on the control field when
+                       ``inj_mask[4]`` = 1 (see Internal FIFO parity)
 5      AXI read data   next R beat of any ID at the capture register: data bits 0..63
 ====== =============== ============================================================
 
@@ -255,6 +279,75 @@ On Vision-inference (256-bit beats) the read-data injection applies the whole 73
 to beat bits 0..72, so mask bits 64..72 also flip data bits 64..72; on Sensor-hub only
 bits 0..63 exist. A flipped read beat is not an error by itself: it lands as data
 (descriptor fields, scratchpad contents) and is caught, if at all, by a later check.
+
+Internal FIFO parity
+--------------------
+
+Internal FIFOs carry even parity. Each FIFO has an ID (0..15; ranges 0-3 command
+processor, 4-5 weight stream decoder, 6-7 activation window, 8 bitmap scheduler, 9-10
+accumulator, 11-12 post-processor, 13-15 DMA engine) and its entries have a data field,
+a control field or both:
+
+* A data-field parity error reports ``ERR_FIFO_DATA``: the entry's data leaves
+  poisoned (the lanes whose parity failed) and the command continues, unless
+  ``ERR_POLICY.FIFO_DATA`` aborts it.
+* A control-field parity error reports ``ERR_FIFO_CTRL``, a command error: the command
+  aborts. The entry is not used as it stands (each FIFO's row below says what is done).
+
+Injection (``INJ_CTRL.TARGET`` = 4, INJ_FIFO): the next write (every write with EVERY)
+into the FIFO whose ID is ``inj_mask[3:0]`` is stored with one parity bit flipped, on
+the data field when ``inj_mask[4]`` = 0 or the control field when ``inj_mask[4]`` = 1;
+the unit pulses its ``o_inj_done`` when a single shot is applied, which clears
+``INJ_CTRL.ARM``. After a single shot no further write is flipped until ARM has been
+seen low. A FIFO without a data field takes either value of ``inj_mask[4]`` on its
+control field. An ID that no FIFO uses takes no injection, and a single shot to it stays
+armed.
+
+Reports of the DMA engine's FIFOs: source DMA, ``addr`` 0, ``info[3:0]`` the FIFO ID,
+``info[8]`` 1 for the control field.
+
+===== ========================= ============================== ===================================
+ID    FIFO                      fields (class of a parity      on a parity error
+                                error)
+===== ========================= ============================== ===================================
+0     loop-nest window-fill     control: whole entry           head held back (never handed out),
+      queue (cp)                (FIFO_CTRL)                    one report, flushed by the abort
+1     loop-nest weight-job      control: whole entry           as ID 0
+      queue (cp)                (FIFO_CTRL)
+2     loop-nest post-processor  control: whole entry           as ID 0
+      job queue (cp)            (FIFO_CTRL)
+3     --                        reserved (command processor)   --
+4-5   weight stream decoder     listed in its chapter          its chapter
+6-7   activation window         listed in its chapter          its chapter
+8     bitmap scheduler          listed in its chapter          its chapter
+9-10  accumulator               listed in its chapter          its chapter
+11-12 post-processor            listed in its chapter          its chapter
+13    DMA load path: reorder    data: one bit per 64-bit lane  data: the lane leaves poisoned
+      buffer beats (RAM and     over {poison, data}            into the realigner. Control: the
+      output FIFO); read        (FIFO_DATA); control: one bit  beat is not written into the
+      trackers (address, LEN,   per tracker entry              reorder buffer (its slot is not
+      first slot)               (FIFO_CTRL)                    trusted); the abort drains it
+14    DMA store W buffer        data: one bit per 64-bit lane  data: the lane leaves on WPOISON.
+                                over {poison, data}            Control: the beat leaves with no
+                                (FIFO_DATA); control: one bit  strobe set (writes nothing)
+                                over the strobes (FIFO_CTRL)
+15    DMA descriptor-fetch      data: one bit per 64-bit lane  data: the lane reaches the
+      return buffer             over {poison, data}            command processor poisoned, so the
+                                (FIFO_DATA); control: one bit  descriptor is rejected (RPOISON).
+                                over {RLAST, RRESP}            Control: the beat leaves as
+                                (CTRL_PAR, fatal)              SLVERR and the error is fatal
+===== ========================= ============================== ===================================
+
+Reports of ID 15 concern a descriptor, not the executing command: the command
+processor does not classify them for it (they reach the error log; the control-field
+error is fatal from any source). Its control field reports CTRL_PAR instead of
+FIFO_CTRL because a wrong RLAST misaligns every later descriptor of the fetch stream,
+which no command abort repairs.
+
+FIFOs of these units without parity: the command processor has no other FIFO; the DMA
+engine's row and realigner job FIFOs, the store scratchpad response FIFO, the store B
+tracker and the W-order FIFO of the AXI manager carry none (the response FIFO holds data
+just corrected by the scratchpad's SECDED decoder for at most 8 cycles).
 
 Outcomes of the required races
 ------------------------------
@@ -274,6 +367,6 @@ Outcomes of the required races
 Not implemented in this release
 -------------------------------
 
-* Detection of FIFO_DATA and CTRL_PAR; the INJ_FIFO target. Parity exists on the
-  descriptor queue, the loop-nest job FIFOs, the window's fill and request queues and
-  the scheduler's group queue; the other internal FIFOs carry none.
+* Parity on control state other than the descriptor queue and the fetch buffer's
+  control field (CTRL_PAR). Internal FIFOs of the other units: their chapters list what
+  carries parity.

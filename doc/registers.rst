@@ -134,14 +134,17 @@ ERR_FIRST0..3 (0x060..0x06C, RO): first-error capture
   input index wins (DMA, weight decoder, scratchpad, accumulator, post-processor,
   activation window, bitmap scheduler, command processor). ERR_FIRST0: ``[0]`` VALID,
   ``[1]`` MULTI (another error was reported while the capture was held, or several in the
-  capture cycle), ``[11:8]`` error class, ``[15:12]`` source unit. ERR_FIRST1: address
+  capture cycle), ``[2]`` LOST (a unit dropped an error report because its own report
+  queue was full, so the report reached neither the log nor the command processor; set
+  until ERR_CLEAR.CAPTURE, a loss in the clearing cycle stays set; independent of
+  VALID), ``[11:8]`` error class, ``[15:12]`` source unit. ERR_FIRST1: address
   bits 31:0. ERR_FIRST2: ``[7:0]`` address bits 39:32, ``[31:16]`` tag of the command
   executing when the error was captured. ERR_FIRST3: class-specific detail (``err_info``
-  of the data-formats chapter). All read zero while VALID is clear.
+  of the data-formats chapter). All but LOST read zero while VALID is clear.
 
 ERR_CLEAR (0x070, WO)
-  ``[0]`` CAPTURE: clear the first-error capture (an error reported in the same cycle is
-  captured anew). ``[1]`` CE: clear both corrected-error counters.
+  ``[0]`` CAPTURE: clear the first-error capture and LOST (an error reported in the same
+  cycle is captured anew). ``[1]`` CE: clear both corrected-error counters.
 
 CE_SPM / CE_ACC (0x074 / 0x078, RO)
   Corrected scratchpad / accumulator errors, 32-bit, saturating at 0xFFFFFFFF, cleared by
@@ -154,7 +157,7 @@ CE_THRESH (0x07C, RW)
 
 INJ_CTRL (0x080, RW)
   ``[3:0]`` TARGET: 0 none, 1 scratchpad write, 2 accumulator write, 3 descriptor queue
-  write, 4 internal data FIFO write, 5 AXI read response data. ``[4]`` EVERY: 0 inject
+  write, 4 internal FIFO write (INJ_FIFO), 5 AXI read response data. ``[4]`` EVERY: 0 inject
   once, 1 inject on every access of the target. ``[5]`` ARM: injection armed; with EVERY
   clear, hardware clears ARM once the injection has been applied (a software write of
   INJ_CTRL in the same cycle wins).
@@ -162,11 +165,18 @@ INJ_CTRL (0x080, RW)
 INJ_MASK_LO / INJ_MASK_HI / INJ_MASK_X (0x084 / 0x088 / 0x08C, RW)
   73 bits to flip in the target codeword, bit i flipping codeword bit i. Scratchpad
   sub-word: data 0..63, poison 64, check bits 65..72. Accumulator word: data 0..31,
-  poison 32, check bits 33..39. AXI read data: data bits 0..63 of the beat.
+  poison 32, check bits 33..39. AXI read data: data bits 0..63 of the beat. Internal FIFO
+  (target 4): ``[3:0]`` the FIFO ID (errors chapter, Internal FIFO parity), ``[4]`` 0
+  flips the data-field parity, 1 the control-field parity of the next write; bits 5..72
+  are ignored.
 
 WDOG_RD / WDOG_WR (0x090 / 0x094, RW)
-  Core cycles a read burst may stay outstanding / a write may wait for its response
-  before the command fails with TIMEOUT; 0 disables the watchdog. Reset 4096.
+  Core cycles a read burst may stay outstanding (AR grant to last R beat) / a write burst
+  may wait for its response (AW grant to B) before it is reported with class TIMEOUT;
+  the limit applies to every burst, not to the time without progress (errors chapter,
+  Watchdogs). A TIMEOUT on a load or store burst fails the executing command; on a
+  descriptor fetch or record write it is logged and starts the hung-bus wait of
+  DRAIN_LIMIT. 0 disables the watchdog. Reset 4096.
 
 DRAIN_LIMIT (0x098, RW)
   Core cycles an abort may wait for outstanding responses, and the command processor may

@@ -95,6 +95,7 @@
 
 #define RI_EF0_VALID    (1u << 0)
 #define RI_EF0_MULTI    (1u << 1)
+#define RI_EF0_LOST     (1u << 2) /* a unit dropped a report; cleared with the capture */
 #define RI_EF0_CLASS(v) RI_FIELD(v, 8, 0xFu)
 #define RI_EF0_SRC(v)   RI_FIELD(v, 12, 0xFu)
 #define RI_EF2_ADDR_HI(v) RI_FIELD(v, 0, 0xFFu)
@@ -114,6 +115,20 @@
 #define RI_INJ_DQ    3u
 #define RI_INJ_FIFO  4u
 #define RI_INJ_RDATA 5u
+
+/* INJ_FIFO (target 4): INJ_MASK_LO selects the FIFO and its field. */
+#define RI_INJ_FIFO_MASK(id, ctrl) (((uint32_t)(id) & 0xFu) | ((ctrl) ? (1u << 4) : 0u))
+
+/* Internal FIFO IDs of the command processor and DMA engine (errors chapter). */
+#define RI_FIFO_CP_FILL  0u  /* loop-nest window-fill queue */
+#define RI_FIFO_CP_WJOB  1u  /* loop-nest weight-job queue */
+#define RI_FIFO_CP_VJOB  2u  /* loop-nest post-processor job queue */
+#define RI_FIFO_DMA_LOAD 13u /* reorder-buffer beats (data), read trackers (control) */
+#define RI_FIFO_DMA_STORE 14u /* store W buffer */
+#define RI_FIFO_DMA_FETCH 15u /* descriptor-fetch return buffer */
+/* err_info of a DMA FIFO_DATA / FIFO_CTRL / CTRL_PAR report. */
+#define RI_FIFO_INFO_ID(info)   RI_FIELD(info, 0, 0xFu)
+#define RI_FIFO_INFO_CTRL(info) RI_FIELD(info, 8, 0x1u)
 
 /* Error classes (ERR_FIRST0.CLASS, completion record err_class). */
 #define RI_ERR_NONE      0u
@@ -211,6 +226,7 @@ typedef struct {
 #define RI_MODE_DEPTHWISE 2u
 #define RI_POOL_MAX       0u
 #define RI_POOL_AVG       1u
+#define RI_POOL_GAVG      2u /* average over the whole input plane */
 #define RI_DTYPE_INT8     0u
 #define RI_DTYPE_BF16     1u
 #define RI_ACT_NONE       0u
@@ -230,6 +246,41 @@ typedef struct {
 #define RI_LAYER_PAD_TOP(v)     (((uint32_t)(v) & 0x7u) << 26)
 #define RI_LAYER_PAD_LEFT(v)    (((uint32_t)(v) & 0x7u) << 29)
 #define RI_PAIR16(lo, hi) (((uint32_t)(lo) & 0xFFFFu) | (((uint32_t)(hi) & 0xFFFFu) << 16))
+
+/* DESC err_info: [15:8] descriptor word, [7:0] check code (command processor chapter). */
+#define RI_DESC_INFO_WORD(info) RI_FIELD(info, 8, 0xFFu)
+#define RI_DESC_INFO_CODE(info) RI_FIELD(info, 0, 0xFFu)
+#define RI_DCHK_OPCODE         0x01u
+#define RI_DCHK_RSVD           0x02u
+#define RI_DCHK_EXT_IO         0x03u
+#define RI_DCHK_DMA_ROW_BYTES  0x10u
+#define RI_DCHK_DMA_ROWS       0x11u
+#define RI_DCHK_DMA_PLANES     0x12u
+#define RI_DCHK_DMA_EXTENT     0x13u
+#define RI_DCHK_MODE           0x20u
+#define RI_DCHK_KH             0x21u
+#define RI_DCHK_KW             0x22u
+#define RI_DCHK_STRIDE         0x23u
+#define RI_DCHK_DIL            0x24u
+#define RI_DCHK_IN_H           0x25u
+#define RI_DCHK_IN_W           0x26u
+#define RI_DCHK_IN_C           0x27u
+#define RI_DCHK_OUT_H          0x28u
+#define RI_DCHK_OUT_W          0x29u
+#define RI_DCHK_OUT_C          0x2Au
+#define RI_DCHK_MATMUL_SHAPE   0x2Bu
+#define RI_DCHK_DW_CHANNELS    0x2Cu
+#define RI_DCHK_OUT_H_SIZE     0x2Du
+#define RI_DCHK_OUT_W_SIZE     0x2Eu
+#define RI_DCHK_IN_PIX_PITCH   0x2Fu
+#define RI_DCHK_K_RANGE        0x34u
+#define RI_DCHK_POOL_MODE      0x40u
+#define RI_DCHK_POOL_DIL       0x41u
+#define RI_DCHK_POOL_CHANNELS  0x42u
+#define RI_DCHK_POOL_OUT_FMT   0x43u
+#define RI_DCHK_POOL_RESIDUAL  0x44u
+#define RI_DCHK_POOL_GSHAPE    0x45u
+#define RI_DCHK_POOL_GOUT      0x46u
 
 /* Any descriptor, as its 16 words. */
 typedef union {

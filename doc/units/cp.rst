@@ -22,7 +22,9 @@ ri_cp_mul       sequential shift-add multiplier, one multiplier bit per cycle
 ri_cp_exec      dispatch, error capture, abort sequence, statistics, record hand-over
 ri_cp_err       own error reports (one per cycle, none lost), fetch and record response
                 waits (HUNG)
-ri_cp_nest      loop nest: window fills, weight jobs, post-processor jobs, bank barrier
+ri_cp_nest      loop nest: window fills, weight jobs, post-processor jobs, bank barrier,
+                job FIFO parity
+ri_cp_inj       INJ_FIFO injection hook of the job FIFOs (internal FIFO IDs 0..2)
 ri_cp_cpl       completion record writer, consumer index, done / command-error events
 =============== ===================================================================
 
@@ -103,35 +105,49 @@ code   name                word condition that fails
 ====== =================== ==== ====================================================
 0x01   DCHK_OPCODE         0    opcode not 0x01, 0x02 or 0x03
 0x02   DCHK_RSVD           n    reserved bits set; ``n`` is the lowest such word
-0x03   DCHK_EXT_IO         1    ``ext_io`` set (band streaming not built)
-0x04   DCHK_POOL           0    pool opcode (not built in this release)
+0x03   DCHK_EXT_IO         1    ``ext_io`` set (compute or pool): band streaming is
+                                not built, operands must be resident in the scratchpad
 0x10   DCHK_DMA_ROW_BYTES  5    ``row_bytes == 0``
 0x11   DCHK_DMA_ROWS       5    ``rows == 0``
 0x12   DCHK_DMA_PLANES     6    ``planes == 0``
 0x13   DCHK_DMA_EXTENT     4    scratchpad extent above the scratchpad size
 0x20   DCHK_MODE           1    compute mode 3
-0x21   DCHK_KH             1    ``kh == 0``
-0x22   DCHK_KW             1    ``kw == 0``
-0x23   DCHK_STRIDE         1    stride not 1 or 2
-0x24   DCHK_DIL            1    dil not 1..8
-0x25   DCHK_IN_H           3    ``in_h == 0``
-0x26   DCHK_IN_W           3    ``in_w == 0``
-0x27   DCHK_IN_C           4    ``in_c == 0``
-0x28   DCHK_OUT_H          7    ``out_h == 0``
-0x29   DCHK_OUT_W          7    ``out_w == 0``
-0x2A   DCHK_OUT_C          8    ``out_c == 0``
+0x40   DCHK_POOL_MODE      1    pool mode 3
+0x21   DCHK_KH             1    ``kh == 0`` (compute, pool)
+0x22   DCHK_KW             1    ``kw == 0`` (compute, pool)
+0x23   DCHK_STRIDE         1    stride not 1 or 2 (compute, pool)
+0x24   DCHK_DIL            1    compute dil not 1..8
+0x41   DCHK_POOL_DIL       1    pool dil not 1
+0x25   DCHK_IN_H           3    ``in_h == 0`` (compute, pool)
+0x26   DCHK_IN_W           3    ``in_w == 0`` (compute, pool)
+0x27   DCHK_IN_C           4    ``in_c == 0`` (compute, pool)
+0x28   DCHK_OUT_H          7    ``out_h == 0`` (compute, pool)
+0x29   DCHK_OUT_W          7    ``out_w == 0`` (compute, pool)
+0x2A   DCHK_OUT_C          8    ``out_c == 0`` (compute, pool)
 0x2B   DCHK_MATMUL_SHAPE   1    matrix multiply with a kernel, stride, dilation or pad
 0x2C   DCHK_DW_CHANNELS    8    depthwise with ``out_c != in_c``
+0x42   DCHK_POOL_CHANNELS  8    pool with ``out_c != in_c``
+0x43   DCHK_POOL_OUT_FMT   1    pool with ``out_fmt != dtype``
+0x44   DCHK_POOL_RESIDUAL  1    pool with ``residual_en``
+0x45   DCHK_POOL_GSHAPE    1    global average pool (mode 2) with ``kh``, ``kw`` or
+                                ``stride`` not 1, or padding
+0x46   DCHK_POOL_GOUT      7    global average pool with ``out_h`` or ``out_w`` not 1
 0x2D   DCHK_OUT_H_SIZE     7    ``out_h`` does not satisfy the output size formula
+                                (compute, pool modes 0 and 1)
 0x2E   DCHK_OUT_W_SIZE     7    ``out_w`` does not satisfy the output size formula
-0x2F   DCHK_IN_PIX_PITCH   4    ``in_pix_pitch`` below ``Cp`` elements
-0x30   DCHK_DTYPE_BF16     1    dtype BF16 (not built in this release)
-0x31   DCHK_OUT_FMT_BF16   1    out_fmt BF16 (not built in this release)
-0x32   DCHK_ACT_PWL        1    act PWL (not built in this release)
-0x33   DCHK_RESIDUAL       1    ``residual_en`` (not built in this release)
-0x34   DCHK_K_RANGE        4    ``Cp`` or ``kh*kw*Cp/4`` above 65535 (layer fields are
-                                16 bits); an addition to the formats chapter's list
+                                (compute, pool modes 0 and 1)
+0x2F   DCHK_IN_PIX_PITCH   4    compute ``in_pix_pitch`` below ``Cp`` elements
+                                (``Cp`` bytes INT8, ``2*Cp`` bytes BF16)
+0x34   DCHK_K_RANGE        4    ``Cp`` above 65535 (compute, pool) or
+                                ``kh*kw*Cp/4`` above 65535 (compute): layer fields are
+                                16 bits; an addition to the formats chapter's list
 ====== =================== ==== ====================================================
+
+The table is in check order. Every combination of ``dtype``, ``out_fmt``, ``act`` and
+``residual_en`` is a valid compute command, and a pool command may take any ``act``.
+Codes 0x04 and 0x30..0x33 are not produced (they named the pool opcode, BF16 operands,
+BF16 output, the PWL table and residual add, which are accepted now). A pool command is
+dispatched as a compute command with ``layer.is_pool`` set.
 
 Execution sequencer (ri_cp_exec)
 --------------------------------
@@ -182,14 +198,52 @@ Abort sequence and timing. Cycle ``t``: an abortable event is on a unit's ``o_er
 stops generating jobs. ``t+3``: state EX_ABORT, ``o_dma_abort`` high and ``o_flush`` high
 for this one cycle (the nest's job FIFOs and every compute unit drop their work).
 From ``t+5`` state EX_DRAIN waits until ``i_dma_idle`` and all five compute idles
-are high; the cycle after, the record (status ABORTED) is handed to the writer and
-``o_dma_abort`` drops; the cycle after that the next queued, already checked command is
-dispatched, and a DMA task is offered one cycle later: three cycles from the cycle in
-which the last idle rises to the next DMA task offer, well inside the 64-cycle
-requirement (the DMA engine adds its own AR issue latency). The next descriptor is
-checked within 20 cycles of the failed command's dispatch, so it is ready by then.
-With ``CTRL.STOP_ON_ERR`` the queue stops instead (``o_sts.stopped``) after handing
-over any ABORTED record (including a rejected descriptor) until ``i_csr_pulse.resume``.
+are high; the cycle after, the record (status ABORTED) is handed to the writer's queue
+and ``o_dma_abort`` drops; the cycle after that the next queued, already checked command
+is dispatched. With ``CTRL.STOP_ON_ERR`` the queue stops instead (``o_sts.stopped``)
+after handing over any ABORTED record (including a rejected descriptor) until
+``i_csr_pulse.resume``.
+
+Latency after a failed command (requirements, section 8: the next command issues its
+first read within 64 cycles of the last outstanding response). Cycle ``r`` is the
+handshake of the failed command's last outstanding response (its last R beat or B on
+AXI, or the response that lets the last compute unit go idle):
+
+===== ==================================================================================
+cycle event
+===== ==================================================================================
+r+1   DMA outstanding counter at zero; the beat is in the R capture register and pops
+      its read tracker
+r+2   trackers empty: the DMA task ends (``finish``)
+r+3   DMA ``o_idle`` high (no task, nothing outstanding); EX_DRAIN sees it
+r+4   EX_REC: the record enters the writer's queue; ``o_dma_abort`` low
+r+5   EX_IDLE: the next checked command is dispatched
+r+6   DMA command: task offered and accepted (the DMA engine's ready is registered from
+      its task state and the previous cycle's abort, low since ``r+5``). Compute or pool
+      command: the nest starts
+r+7   DMA: the row walk starts (``start_r``); compute: ``o_layer_valid`` high, NS_PASS
+r+8   DMA: first row offered; compute: NS_GROUP
+r+9   DMA: first burst in the splitter's register; compute: NS_PREP
+r+10  DMA: burst in the load channel's AR request register; compute: NS_EMIT pushes the
+      first window fill and weight job (pool: the first post-processor job at ``r+9``)
+r+11  DMA: ARVALID from the AR output register (the first read is issued when ARREADY
+      is high); compute: the first fill and weight job offered to the activation window
+      and the weight stream decoder, which issue their first scratchpad reads after
+      their own request latency (their chapters)
+===== ==================================================================================
+
+So a DMA load's first read is offered 11 cycles after the last response, 53 cycles
+inside the requirement; a compute command's first job is offered at ``r+11`` and the
+remaining budget (53 cycles) covers the consumer's request stage and the scratchpad
+arbitration. The budget holds when: the next descriptor is in the queue and checked
+(the check takes 20 cycles and overlaps the failed command, which lasted at least its
+responses' latency; a rejected descriptor has no outstanding response and the next
+check starts the cycle after its dispatch), ``CTRL.STOP_ON_ERR`` is clear, and the
+completion writer's queue has room (fewer than three earlier records still waiting for
+their B response). The record write does not delay the next command: the writer's
+2-entry queue takes the record while an earlier one waits for its B. The cycle counts
+above come from reading the RTL; no shipped test measures the 64-cycle latency yet (the
+test plan lists it).
 
 An offered DMA task is withdrawn when an abort or a fatal error occurs before it is
 accepted; otherwise handshake outputs are stable until accepted.
@@ -208,7 +262,10 @@ Loop nest (ri_cp_nest)
 ----------------------
 
 The nest follows the dataflow chapter with ``E`` = accumulator entries per bank (128 /
-32), ``KS`` = tile columns per K-slice (16 / 4), ``L`` = lanes (16 / 4). FSM states:
+32), ``KS`` = tile columns per K-slice, ``L`` = lanes (16 / 4). A window buffer holds
+``WIN_CH`` bytes per pixel, so ``KS = WIN_CH/4`` (16 / 4) and a slice covers
+``CH = WIN_CH`` K elements for INT8 operands, and ``KS = WIN_CH/8`` (8 / 2) and
+``CH = WIN_CH/2`` K elements for BF16 operands (``layer.dtype``). FSM states:
 ``NS_IDLE``, ``NS_PASS`` (entries of the pass ``min(E, br_left)``, pixel position 0),
 ``NS_GROUP`` (pixel count ``min(L, pix_left)``, slice position 0), ``NS_PREP`` (last-slice
 flag, depthwise block-row range), ``NS_EMIT`` (push fill and weight job), ``NS_NORM``,
@@ -220,25 +277,40 @@ Position arithmetic is incremental, without divide or modulo:
 * Pixel groups: ``(oy0, ox0)`` starts at (0, 0); after each group ``ox0 += L``, then in
   NS_GADV ``while ox0 >= out_w: ox0 -= out_w, oy0 += 1``, one subtraction per cycle;
   ``pix_left`` counts down by ``L``.
-* K-slices: slice ``s`` starts at K element ``s*WIN_CH``; the nest keeps
-  ``(ky0, kx0, ci0)``. After each slice ``kc0 += KS`` and ``ci0 += WIN_CH``, then in
+* K-slices: slice ``s`` starts at K element ``s*CH``; the nest keeps
+  ``(ky0, kx0, ci0)`` with ``ci0`` in channels (elements, not bytes), which the window
+  fill carries. After each slice ``kc0 += KS`` and ``ci0 += CH``, then in
   NS_NORM ``while ci0 >= Cp: ci0 -= Cp`` and the tap advances (``kx0`` wraps at ``kw``
   into ``ky0``). The last slice is ``kc0 + KS >= kc_total``.
 * Passes: ``br_base += E``, ``br_left -= E`` after the last group of a pass.
 
-Depthwise restriction: a slice that lies inside one tap (``ci0 + WIN_CH <= Cp``, or the
+Depthwise restriction: a slice that lies inside one tap (``ci0 + CH <= Cp``, or the
 slice starts in the last tap) covers block rows ``ci0/4 .. ci0/4 + KS - 1``; its weight
 job streams their intersection with the pass (``br_lo``, ``br_hi`` relative to
 ``br_base``). An empty intersection is clamped to one entry, which has no tile in the
 slice and costs no value read. Other slices stream every entry of the pass.
 
+Pool commands (``layer.is_pool``): the nest runs the same passes (``E`` block rows of
+four channels, i.e. ``pass_channels = 4*E`` channels, 512 / 128) and pixel groups, but
+pushes no window fill and no weight job: after NS_GROUP it goes straight to NS_VJOB and
+pushes one post-processor job per (pass, pixel group) with ``pool = 1``, ``ch0 = 4 *
+br_base``, ``nent`` the entries of the pass and the group's first pixel and pixel count.
+Its ``bank`` field is the current bank and is unused; the bank does not toggle and the
+bank barrier does not apply (no weight job carries ``pg_first``). The command completes
+in NS_DRAIN when every handed-out job has pulsed ``i_vpp_done``.
+
 Window buffer and bank alternate globally: ``buf_id`` toggles with every slice pushed and
-``bank`` with every group, across commands (not reset by an abort).
+``bank`` with every compute group, across commands (not reset by an abort).
 
 Rate: one slice per three cycles (NS_PREP, NS_EMIT, NS_NORM) plus one cycle per extra
 subtraction, against a window fill of at least 32 cycles (Vision-inference) or 8
 (Sensor-hub); fills, weight jobs and post-processor jobs leave through 2-entry ``ri_fifo``
-queues with parity (a parity error is ``ERR_FIFO_CTRL``, the command aborts), so the
+queues with one even-parity bit per entry (internal FIFO IDs 0 fill, 1 weight job, 2
+post-processor job; ID 3 is reserved). The entries are control fields only: a head
+that fails its check is never handed out, is reported once (``ERR_FIFO_CTRL``, the
+command aborts) and is removed by the abort's flush. ``ri_cp_inj`` applies INJ_FIFO
+to the next write of the selected queue (either value of ``inj_mask[4]`` flips the
+entry's parity bit) and pulses ``o_evt.inj_done`` for a single shot. So the
 nest runs ahead of the array by up to two slices plus the job in preparation. In the
 cycle of ``o_flush`` no fill or job is offered, so no handshake completes while the
 consumers drop their work.
@@ -254,14 +326,18 @@ post-processor job it handed out is done and the job queues are empty.
 Completion writer (ri_cp_cpl)
 -----------------------------
 
-States ``CW_IDLE``, ``CW_SEND`` (address and data offered together; the record register
-shifts down one beat per accepted W beat: 1 beat Vision-inference, 4 Sensor-hub, all
-strobes set), ``CW_RESP`` (wait for B). The address is ``CPL_BASE + 32*slot`` with
-``CPL_BASE`` bits [4:0] taken as zero. On B: ``o_sts.cons_index`` increments,
-``o_evt.done`` pulses when the descriptor had ``irq_en``, ``o_evt.cmd_err`` when the
-status is ABORTED. A B response with SLVERR/DECERR is reported as ``ERR_WR_BUS`` (source
-CP, address of the record) on ``o_err`` and the index still advances. The next record is
-taken only after the B response, so records are written and counted in ring order.
+Records handed over by the execution sequencer enter a 2-entry queue (``o_rec_ready`` is
+its room), so a record is handed over even while the previous one waits for its B
+response. The writer takes the queue head in ``CW_IDLE``; states ``CW_SEND`` (address and
+data offered together; the record register shifts down one beat per accepted W beat: 1
+beat Vision-inference, 4 Sensor-hub, all strobes set), ``CW_RESP`` (wait for B). The
+address is ``CPL_BASE + 32*slot`` with ``CPL_BASE`` bits [4:0] taken as zero. On B:
+``o_sts.cons_index`` increments, ``o_evt.done`` pulses when the descriptor had
+``irq_en``, ``o_evt.cmd_err`` when the status is ABORTED. A B response with
+SLVERR/DECERR is reported as ``ERR_WR_BUS`` (source CP, address of the record) on
+``o_err`` and the index still advances. The next record is taken only after the B
+response, so one record write is in flight and records are written and counted in ring
+order. After a fatal error no record is accepted, but queued records are still written.
 
 Own error reports (ri_cp_err, o_err)
 ------------------------------------
@@ -311,6 +387,17 @@ fetch or record response that never comes becomes fatal within ``WDOG_RD`` (fetc
 TIMEOUT whose response arrived while the report was in flight starts the wait only if
 another burst of the ID is still outstanding; that wait then bounds the next response
 of the ID, which is itself watched by the ID's timer.
+
+Unit boundary
+-------------
+
+No combinational path runs from an input of ``ri_cp_top`` to an output (checked with
+Yosys: for every output, the combinational input cone after ``proc; flatten`` contains
+no input port). Every handshake output is a register or a function of registers
+(FIFO counts, state), and ``o_evt`` is registered: its pulses (done, command error,
+fatal, injection done) leave one cycle after the event that causes them (a B response,
+``i_hung``, a queue write), so ``IRQ_STATUS`` is set one cycle later than the event
+cycle. Inputs such as ``i_dma_idle`` or the compute idles feed state registers only.
 
 Status
 ------
@@ -364,5 +451,5 @@ Known limitations
 -----------------
 
 * ``DCHK_K_RANGE`` is not in the formats chapter's list of checks.
-* Pool commands, band streaming (``ext_io``), BF16, the PWL table and residual add are
-  rejected with DESC errors in this release.
+* Band streaming (``ext_io``) is rejected with a DESC error: it is not built, so compute
+  and pool operands must be resident in the scratchpad.

@@ -12,7 +12,7 @@ command processor's descriptor fetch and its completion-record writes on one AXI
 module               function
 ==================== ==============================================================
 ri_dma_pkg           unit types: row descriptor, realigner job, burst, read tracker
-ri_dma_top           task control, result and error merge, instances
+ri_dma_top           task control, task result, client request FIFOs, instances
 ri_dma_rowgen        3-D address walk, one row descriptor per cycle
 ri_dma_burst_split   row to INCR bursts (at most 16 beats, no 4 KiB crossing)
 ri_dma_ld_path       load: channel assignment, reorder buffer, realigner, writes
@@ -21,7 +21,9 @@ ri_dma_realign       byte realigner with strobes and per-byte poison
 ri_dma_st_path       store: scratchpad reads, realigner, W buffer, AW commit, B
 ri_dma_axi_rd        AR arbitration, read counters, R capture, injection, routing
 ri_dma_axi_wr        AW arbitration, write counters, W ordering, B routing
-ri_dma_wdog          per-ID response watchdogs, abort drain timer
+ri_dma_wdog          per-burst response age watchdogs, abort drain timer
+ri_dma_inj           INJ_FIFO injection hook of the unit's parity-protected FIFOs
+ri_dma_err           error report queue: six pending slots, one report per cycle
 ==================== ==============================================================
 
 It uses the common cells ``ri_fifo``, ``ri_reg_slice``, ``ri_ram_1r1w``, ``ri_rr_arb``
@@ -31,8 +33,11 @@ Task interface
 --------------
 
 ``i_task_valid``/``o_task_ready`` takes a ``dma_task_t`` when no task is active and
-``i_abort`` is low. The task is registered; the cycle after acceptance the row walk
-starts. ``o_task_done`` pulses exactly once per accepted task, with
+``i_abort`` was low in the previous cycle: ``o_task_ready`` is a function of registers
+only (no path from ``i_abort``). The command processor never offers a task in a cycle it
+holds ``i_abort`` (both come from its state register; an assertion checks it), so no
+task is accepted during an abort. The task is registered; the cycle after acceptance
+the row walk starts. ``o_task_done`` pulses exactly once per accepted task, with
 ``o_task_result`` valid in the same cycle:
 
 * load: after every byte has been accepted by the scratchpad write port;
@@ -126,7 +131,8 @@ one-cycle reason as the read trackers); SLVERR/DECERR is reported with the burst
 AXI manager
 -----------
 
-Read half (``ri_dma_axi_rd``). Requesters: fetch (``AXI_ID_FETCH``), load channel 0
+Read half (``ri_dma_axi_rd``). Requesters: fetch (``AXI_ID_FETCH``, from its 2-entry
+request FIFO), load channel 0
 (``AXI_ID_LOAD0``), load channel 1 (``AXI_ID_LOAD1``). A request is eligible when its ID
 count is below its limit (``AXI_MAX_RD/2`` each: 16/16/16 Vision-inference, 2/2/2
 Sensor-hub), the total is below ``AXI_MAX_RD`` and, for the fetch, the whole burst fits
@@ -155,22 +161,60 @@ buffer is full.
 Watchdog, errors and injection
 ------------------------------
 
-``ri_dma_wdog`` keeps one timer per ID (fetch, load 0, load 1, completion, store). A
-timer runs while its ID has bursts outstanding and restarts when one of them completes;
-it therefore measures how long the ID has waited for its oldest burst to finish since
-the previous completion. At ``i_csr.wdog_rd_limit`` (reads) or ``wdog_wr_limit``
-(writes), zero meaning off, the ID reports ``ERR_TIMEOUT`` once and stays quiet until
-its next completion. The report carries the address of the oldest outstanding burst for
-the load and store IDs (zero for the client IDs) and ``info = {write, AXI ID, 0000}``.
+``ri_dma_wdog`` bounds the age of every outstanding burst. A free-running 32-bit cycle
+count is pushed into a per-ID FIFO of issue times at each AR or AW grant (the cycle the
+outstanding counter increments; depth ``AXI_MAX_RD/2`` per read ID, ``AXI_MAX_WR`` per
+write ID: 16 / 2 and 16 / 2) and popped at the burst's completion (last R beat or B).
+AXI returns the bursts of one ID in order, so the FIFO head is the oldest burst; its age
+(count minus issue time, modulo 2^32, exact below 2^32 cycles) is registered, then
+compared with ``i_csr.wdog_rd_limit`` (reads) or ``wdog_wr_limit`` (writes), zero
+meaning off. When the age reaches the limit the ID reports ``ERR_TIMEOUT`` once; at the
+completion of that burst the next one becomes the oldest and reports in turn if it is
+over the limit. The report carries the address of the oldest outstanding burst for the
+load and store IDs (zero for the client IDs) and ``info = {write, AXI ID, 0000}``. It
+leaves the watchdog 2 cycles after the age reached the limit (age register, compare,
+report queue), one more through the error output register.
 
-``o_err`` carries one ``err_evt_t`` per cycle from three sources, each with a one-entry
+``o_err`` carries one ``err_evt_t`` per cycle from six sources, each with a one-entry
 pending register: read data errors of the load IDs (``SRC_DMA``, ``ERR_RD_BUS`` or
 ``ERR_RPOISON``, beat address, ``info[7:4]`` ID, ``info[1:0]`` RRESP), store write
-errors (``SRC_DMA``, ``ERR_WR_BUS``, burst address) and timeouts (``SRC_AXI``). A report
-that arrives while its source's pending register is still full is dropped; the task
-result and the first-error log already hold an earlier error of that kind. Response
+errors (``SRC_DMA``, ``ERR_WR_BUS``, burst address), timeouts (``SRC_AXI``) and the
+parity errors of FIFOs 13, 14 and 15 (below). ``ri_dma_err`` sends the pending report
+of the highest rank each cycle: timeouts, then FIFO parity (13, 14, 15), store write
+errors, load data errors, so command-class reports are never starved by a stream of
+data errors. A report that arrives while its source's pending register is still full
+(and not leaving) is dropped; the task result and the first-error log already hold an
+earlier error of that kind, and ``o_err_lost`` pulses one cycle later (it sets
+``ERR_FIRST0.LOST``, register chapter). Response
 errors on the fetch and completion IDs are returned to those clients in
 ``o_fetch_r_resp`` and ``o_cpl_b_resp`` and reported by the command processor.
+
+FIFO parity. The unit's internal FIFOs 13..15 (errors chapter, Internal FIFO parity)
+carry even parity, computed at the write and checked as the entry leaves:
+
+* 13, load: reorder-buffer beats (RAM and output FIFO) with one bit per 64-bit lane
+  over ``{poison, data}``, checked at the output FIFO head as the beat leaves for the
+  realigner (a failing lane leaves poisoned, ``ERR_FIFO_DATA``); the read trackers with
+  one bit per entry, checked when a beat lands (the beat is not written into the
+  buffer, ``ERR_FIFO_CTRL``).
+* 14, store W buffer: one bit per lane over ``{poison, data}`` (the lane leaves on
+  WPOISON, ``ERR_FIFO_DATA``) and one over the strobes (the beat leaves with no strobe
+  set, ``ERR_FIFO_CTRL``), checked at the W handshake.
+* 15, descriptor-fetch return buffer: one bit per lane over ``{poison, data}`` (the
+  lane reaches the fetch poisoned, ``ERR_FIFO_DATA``) and one over ``{last, resp}``
+  (the beat leaves as SLVERR, ``ERR_CTRL_PAR``, fatal), checked when the fetch pops the
+  beat.
+
+Errors found while ``i_abort`` is high (beats dropped by the drain) are not reported.
+The reports use a fourth to sixth pending slot of ``o_err`` (one per FIFO; a control
+error outranks a data error of the same cycle): source DMA, address 0,
+``info = {23'b0, control, 4'b0, FIFO ID}``. Load and store parity errors also enter
+the task result (after read, write and timeout errors). ``ri_dma_inj`` applies
+INJ_FIFO: ``inj_mask[3:0]`` selects the FIFO, ``inj_mask[4]`` the field; data
+injections flip the lane 0 parity of the next reorder-buffer landing, W buffer push or
+fetch buffer push, control injections the parity of the next tracker push (ID 13) or of
+the next W or fetch buffer push. Its single-shot pulse is ORed into ``o_inj_done``
+with the read-data injection's (the two targets exclude each other).
 
 Error injection: while ``i_csr.inj_arm`` is set with ``inj_target == INJ_RDATA``, the
 next R beat of any ID (every beat with ``inj_every``) has ``inj_mask`` XORed into data
@@ -223,6 +267,15 @@ latency); Sensor-hub loads 33-34%, its outstanding-read limit.
 The unit testbench is written separately from the specification; these figures are not a
 substitute for it.
 
+Unit boundary
+-------------
+
+No combinational path runs from an input of ``ri_dma_top`` to an output (checked with
+Yosys: for every output, the combinational input cone after ``proc; flatten`` contains
+no input port). The command processor's AR, AW and W requests enter 2-entry FIFOs
+whose ready outputs are registers (one cycle of latency, full throughput), and
+``o_task_ready`` is registered as above. The AXI ready inputs reach only registers.
+
 Assertions
 ----------
 
@@ -245,5 +298,5 @@ Known limitations
   reorder buffer, and stream below one beat per cycle against long latencies.
 * The fetch return buffer (16 beats) and the store W buffer (32 beats) are flip-flop
   FIFOs; at 256-bit beats they are about 4 and 9 kbit of registers.
-* The read watchdog restarts at each completion of its ID, so it bounds the time without
-  progress rather than the age of each individual burst.
+* The issue-time FIFOs of the watchdog are flip-flops: 80 entries of 32 bits at
+  Vision-inference (2,560 flip-flops), 10 at Sensor-hub.

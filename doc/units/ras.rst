@@ -86,7 +86,9 @@ Register file
   ``i_cp_evt.cmd_err``, FATAL from ``i_cp_evt.fatal`` or any error report of class
   DQ_PARITY, CTRL_PAR or HUNG, CE from the error log. Outputs are levels, the AND of two
   registers: ``o_irq_done`` covers DONE and CMD_ERR, ``o_irq_ce`` CE, ``o_irq_fatal``
-  FATAL.
+  FATAL. The command processor's events arrive registered (one cycle after their cause),
+  so DONE, CMD_ERR and FATAL are set two cycles after the completion write's B response
+  or the fatal detection.
 * Injection: INJ_CTRL.ARM clears when any of ``i_inj_done_spm``, ``i_inj_done_acc``,
   ``i_inj_done_dma`` or ``i_cp_evt.inj_done`` (descriptor queue and FIFO targets) pulses
   while INJ_CTRL.EVERY is 0, unless software writes INJ_CTRL in that cycle.
@@ -101,6 +103,11 @@ Error log
   source, address and detail and ``i_cp_sts.cur_tag`` are loaded one cycle after the
   report. They hold until ERR_CLEAR.CAPTURE. MULTI is set by a report while a capture is
   held, or by several reports in the capture cycle.
+* Lost reports: ``i_err_lost`` (one bit per ``ERRI_*`` index, a pulse when that unit
+  dropped a report because its report queue was full; the DMA engine drives its bit,
+  the others are tied to zero until their units drive them) sets ERR_FIRST0.LOST one
+  cycle later; ERR_CLEAR.CAPTURE clears it, a loss in the clear cycle keeps it set. The
+  input has a default of zero, so an instance that does not connect it builds unchanged.
 * Corrected-error counters: ``i_ce_spm`` and ``i_ce_acc`` (at most one event per memory
   per cycle) each increment a 32-bit counter that saturates at all ones; ERR_CLEAR.CE
   clears both. The cycle after a count, the registered counters are compared with

@@ -50,16 +50,17 @@ module ri_cp_check
     F_OPCODE,
     F_RSVD,
     F_EXT_IO,
-    F_POOL,
     F_ROW_BYTES,
     F_ROWS,
     F_PLANES,
     F_EXTENT,
     F_MODE,
+    F_POOL_MODE,
     F_KH,
     F_KW,
     F_STRIDE,
     F_DIL,
+    F_POOL_DIL,
     F_IN_H,
     F_IN_W,
     F_IN_C,
@@ -68,13 +69,14 @@ module ri_cp_check
     F_OUT_C,
     F_MM_SHAPE,
     F_DW_CH,
+    F_POOL_CH,
+    F_POOL_FMT,
+    F_POOL_RES,
+    F_POOL_GSHAPE,
+    F_POOL_GOUT,
     F_OH_SIZE,
     F_OW_SIZE,
     F_PIX_PITCH,
-    F_DTYPE,
-    F_OUT_FMT,
-    F_PWL,
-    F_RES,
     F_K_RANGE,
     F_NUM
   } fail_e;
@@ -121,36 +123,38 @@ module ri_cp_check
   function automatic logic [15:0] fail_info(input int unsigned f, input logic [3:0] rw);
     logic [15:0] info;
     case (f)
-      F_OPCODE:    info = {8'd0, DCHK_OPCODE};
-      F_RSVD:      info = {8'(rw), DCHK_RSVD};
-      F_EXT_IO:    info = {8'd1, DCHK_EXT_IO};
-      F_POOL:      info = {8'd0, DCHK_POOL};
-      F_ROW_BYTES: info = {8'd5, DCHK_DMA_ROW_BYTES};
-      F_ROWS:      info = {8'd5, DCHK_DMA_ROWS};
-      F_PLANES:    info = {8'd6, DCHK_DMA_PLANES};
-      F_EXTENT:    info = {8'd4, DCHK_DMA_EXTENT};
-      F_MODE:      info = {8'd1, DCHK_MODE};
-      F_KH:        info = {8'd1, DCHK_KH};
-      F_KW:        info = {8'd1, DCHK_KW};
-      F_STRIDE:    info = {8'd1, DCHK_STRIDE};
-      F_DIL:       info = {8'd1, DCHK_DIL};
-      F_IN_H:      info = {8'd3, DCHK_IN_H};
-      F_IN_W:      info = {8'd3, DCHK_IN_W};
-      F_IN_C:      info = {8'd4, DCHK_IN_C};
-      F_OUT_H:     info = {8'd7, DCHK_OUT_H};
-      F_OUT_W:     info = {8'd7, DCHK_OUT_W};
-      F_OUT_C:     info = {8'd8, DCHK_OUT_C};
-      F_MM_SHAPE:  info = {8'd1, DCHK_MATMUL_SHAPE};
-      F_DW_CH:     info = {8'd8, DCHK_DW_CHANNELS};
-      F_OH_SIZE:   info = {8'd7, DCHK_OUT_H_SIZE};
-      F_OW_SIZE:   info = {8'd7, DCHK_OUT_W_SIZE};
-      F_PIX_PITCH: info = {8'd4, DCHK_IN_PIX_PITCH};
-      F_DTYPE:     info = {8'd1, DCHK_DTYPE_BF16};
-      F_OUT_FMT:   info = {8'd1, DCHK_OUT_FMT_BF16};
-      F_PWL:       info = {8'd1, DCHK_ACT_PWL};
-      F_RES:       info = {8'd1, DCHK_RESIDUAL};
-      F_K_RANGE:   info = {8'd4, DCHK_K_RANGE};
-      default:     info = {8'd0, DCHK_NONE};
+      F_OPCODE:      info = {8'd0, DCHK_OPCODE};
+      F_RSVD:        info = {8'(rw), DCHK_RSVD};
+      F_EXT_IO:      info = {8'd1, DCHK_EXT_IO};
+      F_ROW_BYTES:   info = {8'd5, DCHK_DMA_ROW_BYTES};
+      F_ROWS:        info = {8'd5, DCHK_DMA_ROWS};
+      F_PLANES:      info = {8'd6, DCHK_DMA_PLANES};
+      F_EXTENT:      info = {8'd4, DCHK_DMA_EXTENT};
+      F_MODE:        info = {8'd1, DCHK_MODE};
+      F_POOL_MODE:   info = {8'd1, DCHK_POOL_MODE};
+      F_KH:          info = {8'd1, DCHK_KH};
+      F_KW:          info = {8'd1, DCHK_KW};
+      F_STRIDE:      info = {8'd1, DCHK_STRIDE};
+      F_DIL:         info = {8'd1, DCHK_DIL};
+      F_POOL_DIL:    info = {8'd1, DCHK_POOL_DIL};
+      F_IN_H:        info = {8'd3, DCHK_IN_H};
+      F_IN_W:        info = {8'd3, DCHK_IN_W};
+      F_IN_C:        info = {8'd4, DCHK_IN_C};
+      F_OUT_H:       info = {8'd7, DCHK_OUT_H};
+      F_OUT_W:       info = {8'd7, DCHK_OUT_W};
+      F_OUT_C:       info = {8'd8, DCHK_OUT_C};
+      F_MM_SHAPE:    info = {8'd1, DCHK_MATMUL_SHAPE};
+      F_DW_CH:       info = {8'd8, DCHK_DW_CHANNELS};
+      F_POOL_CH:     info = {8'd8, DCHK_POOL_CHANNELS};
+      F_POOL_FMT:    info = {8'd1, DCHK_POOL_OUT_FMT};
+      F_POOL_RES:    info = {8'd1, DCHK_POOL_RESIDUAL};
+      F_POOL_GSHAPE: info = {8'd1, DCHK_POOL_GSHAPE};
+      F_POOL_GOUT:   info = {8'd7, DCHK_POOL_GOUT};
+      F_OH_SIZE:     info = {8'd7, DCHK_OUT_H_SIZE};
+      F_OW_SIZE:     info = {8'd7, DCHK_OUT_W_SIZE};
+      F_PIX_PITCH:   info = {8'd4, DCHK_IN_PIX_PITCH};
+      F_K_RANGE:     info = {8'd4, DCHK_K_RANGE};
+      default:       info = {8'd0, DCHK_NONE};
     endcase
     return info;
   endfunction
@@ -170,6 +174,8 @@ module ri_cp_check
   logic        [           3:0]       rsvd_word;
   logic                               is_dma_r;
   logic                               is_cmp_r;
+  logic                               is_pool_r;
+  logic                               is_gavg_r;  // pool mode 2: no output size formula
   logic        [          16:0]       cp_r;  // in_c rounded up to a multiple of 4 (17 bits)
   logic        [          16:0]       cp_dec;
   logic        [          15:0]       br_total_r;
@@ -271,32 +277,45 @@ module ri_cp_check
     fail_dec[F_OPCODE] = !(op_dma || op_cmp || op_pool);
     fail_dec[F_RSVD]   = |rsvd_hit;
     fail_dec[F_EXT_IO] = (op_cmp || op_pool) && cd.ext_io;
-    fail_dec[F_POOL]   = op_pool;
     if (op_dma) begin
       fail_dec[F_ROW_BYTES] = (dd.row_bytes == '0);
       fail_dec[F_ROWS]      = (dd.rows == '0);
       fail_dec[F_PLANES]    = (dd.planes == '0);
     end
+    // Shape checks common to compute and pool commands.
+    if (op_cmp || op_pool) begin
+      fail_dec[F_KH]     = (cd.kh == '0);
+      fail_dec[F_KW]     = (cd.kw == '0);
+      fail_dec[F_STRIDE] = (cd.stride != 2'd1) && (cd.stride != 2'd2);
+      fail_dec[F_IN_H]   = (cd.in_h == '0);
+      fail_dec[F_IN_W]   = (cd.in_w == '0);
+      fail_dec[F_IN_C]   = (cd.in_c == '0);
+      fail_dec[F_OUT_H]  = (cd.out_h == '0);
+      fail_dec[F_OUT_W]  = (cd.out_w == '0);
+      fail_dec[F_OUT_C]  = (cd.out_c == '0);
+    end
+    // Every combination of dtype, out_fmt, act and residual_en is a valid compute command.
     if (op_cmp) begin
       fail_dec[F_MODE] = (cd.mode == MODE_RSVD);
-      fail_dec[F_KH] = (cd.kh == '0);
-      fail_dec[F_KW] = (cd.kw == '0);
-      fail_dec[F_STRIDE] = (cd.stride != 2'd1) && (cd.stride != 2'd2);
       fail_dec[F_DIL] = (cd.dil == '0) || (cd.dil > 4'd8);
-      fail_dec[F_IN_H] = (cd.in_h == '0);
-      fail_dec[F_IN_W] = (cd.in_w == '0);
-      fail_dec[F_IN_C] = (cd.in_c == '0);
-      fail_dec[F_OUT_H] = (cd.out_h == '0);
-      fail_dec[F_OUT_W] = (cd.out_w == '0);
-      fail_dec[F_OUT_C] = (cd.out_c == '0);
       fail_dec[F_MM_SHAPE] = (cd.mode == MODE_MATMUL) &&
                              (cd.kh != 3'd1 || cd.kw != 3'd1 || cd.stride != 2'd1 ||
                               cd.dil != 4'd1 || cd.pad_top != '0 || cd.pad_left != '0);
       fail_dec[F_DW_CH] = (cd.mode == MODE_DEPTHWISE) && (cd.out_c != cd.in_c);
-      fail_dec[F_DTYPE] = (cd.dtype == DT_BF16);
-      fail_dec[F_OUT_FMT] = (cd.out_fmt == 1'b1);
-      fail_dec[F_PWL] = (cd.act == ACT_PWL);
-      fail_dec[F_RES] = cd.residual_en;
+    end
+    // Pool: max, average or global average; one output channel per input channel, the
+    // output in the operand format, no residual, no dilation. Global average takes the
+    // whole plane: a 1 x 1 output from a 1 x 1 kernel description without padding.
+    if (op_pool) begin
+      fail_dec[F_POOL_MODE] = (cd.mode == MODE_RSVD);
+      fail_dec[F_POOL_DIL] = (cd.dil != 4'd1);
+      fail_dec[F_POOL_CH] = (cd.out_c != cd.in_c);
+      fail_dec[F_POOL_FMT] = (cd.out_fmt != cd.dtype);
+      fail_dec[F_POOL_RES] = cd.residual_en;
+      fail_dec[F_POOL_GSHAPE] = (cd.mode == POOL_GAVG) &&
+                                (cd.kh != 3'd1 || cd.kw != 3'd1 || cd.stride != 2'd1 ||
+                                 cd.pad_top != '0 || cd.pad_left != '0);
+      fail_dec[F_POOL_GOUT] = (cd.mode == POOL_GAVG) && (cd.out_h != 16'd1 || cd.out_w != 16'd1);
     end
   end
 
@@ -359,6 +378,8 @@ module ri_cp_check
       rsvd_word_r <= rsvd_word;
       is_dma_r    <= op_dma;
       is_cmp_r    <= op_cmp;
+      is_pool_r   <= op_pool;
+      is_gavg_r   <= op_pool && (cd.mode == POOL_GAVG);
       cp_r        <= cp_dec;
       br_total_r  <= 16'((17'(cd.out_c) + 17'd3) >> 2);
       sm_h_r      <= sm_h_dec;
@@ -424,6 +445,10 @@ module ri_cp_check
       fail[F_OW_SIZE]   = ow_bad_r;
       fail[F_PIX_PITCH] = pitch_bad_r;
       fail[F_K_RANGE]   = krange_bad_r;
+    end else if (is_pool_r) begin
+      fail[F_OH_SIZE] = oh_bad_r && !is_gavg_r;
+      fail[F_OW_SIZE] = ow_bad_r && !is_gavg_r;
+      fail[F_K_RANGE] = cp_r[16];
     end
     any_fail = |fail;
     info     = '0;
@@ -436,7 +461,7 @@ module ri_cp_check
     res_nxt          = '0;
     res_nxt.tag      = cd.w0.tag;
     res_nxt.irq_en   = cd.w0.irq_en;
-    res_nxt.kind     = is_dma_r ? CMD_DMA : CMD_COMPUTE;
+    res_nxt.kind     = is_dma_r ? CMD_DMA : CMD_COMPUTE;  // pool runs as a compute command
     res_nxt.err_cls  = ERR_NONE;
     res_nxt.err_info = '0;
     if (i_head.flags.bus_err || i_head.flags.poison) begin
@@ -463,7 +488,7 @@ module ri_cp_check
     res_nxt.dma.spm_plane_stride = dd.spm_plane_stride;
 
     res_nxt.layer.mode           = cd.mode;
-    res_nxt.layer.is_pool        = 1'b0;
+    res_nxt.layer.is_pool        = is_pool_r;
     res_nxt.layer.dtype          = cd.dtype;
     res_nxt.layer.out_fmt        = cd.out_fmt;
     res_nxt.layer.act            = cd.act;

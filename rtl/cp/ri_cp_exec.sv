@@ -206,9 +206,12 @@ module ri_cp_exec
   // is not taken back, its events enter here directly. The lowest index is first.
   // The scrubber reads on its own (source SRC_SCRUB), and a TIMEOUT of the fetch or
   // record ID concerns a descriptor or a record, not the executing command: these reach
-  // the error log only. A fatal class is fatal from any source.
+  // the error log only. So do parity reports of the DMA engine's descriptor-fetch buffer
+  // (their descriptor is rejected through its poisoned or failed beats). A fatal class
+  // is fatal from any source.
   logic [ERR_IN-1:0] to_fetch;  // TIMEOUT of the descriptor-fetch ID
   logic [ERR_IN-1:0] to_rec;  // TIMEOUT of the completion-record ID
+  logic [ERR_IN-1:0] fetch_fifo;  // parity report of the DMA's descriptor-fetch buffer
 
   always_comb begin
     for (int k = 0; k < ERR_IN; k++) begin
@@ -216,8 +219,11 @@ module ri_cp_exec
       to = err_in_r[k].valid && err_in_r[k].cls == ERR_TIMEOUT && err_in_r[k].src == SRC_AXI;
       to_fetch[k] = to && (err_in_r[k].info[4+:AXI_IDW] == AXI_ID_FETCH);
       to_rec[k] = to && (err_in_r[k].info[4+:AXI_IDW] == AXI_ID_CPL);
+      fetch_fifo[k] = err_in_r[k].valid && (k == ERRI_DMA) &&
+                      (err_in_r[k].cls == ERR_FIFO_DATA || err_in_r[k].cls == ERR_FIFO_CTRL) &&
+                      (err_in_r[k].info[3:0] == FID_DMA_FETCH);
       in_cmd[k]   = (k != ERRI_CP) && err_in_r[k].valid && (err_in_r[k].src != SRC_SCRUB) &&
-                    !to_fetch[k] && !to_rec[k];
+                    !to_fetch[k] && !to_rec[k] && !fetch_fifo[k];
     end
   end
 

@@ -1,14 +1,18 @@
 // ri_cp_nest: compute loop nest. For pass q (E block rows), pixel group g (L pixels in
-// raster order) and K-slice s (KS tile columns) pushes a window fill and a weight job,
-// and after the last slice of a group a post-processor job. Positions are kept
-// incrementally: the next group's (oy0, ox0) and the next slice's (ky0, kx0, ci0) are
-// normalized by repeated subtraction, one step per cycle, no divide. Window buffer and
-// accumulator bank alternate globally (running slice and group counts). Outputs leave
-// through 2-entry parity FIFOs; a group's first weight job (pg_first) leaves only when
-// the post-processor job of the previous group on the same bank is done (bank barrier,
-// i_vpp_done pulses in job order). o_done pulses when every post-processor job of the
-// command is done. Rate: one slice per 3 cycles plus the normalization steps.
-// i_flush empties everything at once; i_halt freezes the nest (FIFOs keep their heads).
+// raster order) and K-slice s (KS tile columns INT8, KS/2 BF16) pushes a window fill and
+// a weight job, and after the last slice of a group a post-processor job. A pool command
+// has no slices: one post-processor job with pool set per (pass of 4*E channels, group).
+// Positions are incremental: the next group's (oy0, ox0) and the next slice's (ky0, kx0,
+// ci0) are normalized by repeated subtraction, one step per cycle, no divide. Window
+// buffer and accumulator bank alternate globally (running slice and compute group
+// counts). A group's first weight job (pg_first) leaves only when the post-processor job
+// of the previous group on the same bank is done (bank barrier, i_vpp_done pulses in job
+// order). o_done pulses when every post-processor job of the command is done.
+// Outputs leave through 2-entry FIFOs with an even-parity bit per entry (internal FIFO
+// IDs 0 fill, 1 weight job, 2 post-processor job; INJ_FIFO flips the bit of the next
+// write); a head failing its check is not handed out, o_par_err pulses once for it and
+// the abort's flush removes it. Rate: one slice per 3 cycles plus the normalization
+// steps. i_flush empties everything at once; i_halt freezes the nest.
 module ri_cp_nest
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -25,9 +29,13 @@ module ri_cp_nest
     input  logic      [31:0] i_pix_total,   // out_h * out_w
     input  logic             i_flush,       // abort: drop all state and queued jobs
     input  logic             i_halt,        // fatal: push nothing new
+    /* verilator lint_off UNUSEDSIGNAL */  // only the injection fields are used
+    input  csr_t             i_csr,         // INJ_FIFO error injection
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic             o_inj_done,    // single-shot injection applied (pulse)
     output logic             o_done,        // one-cycle pulse: every post-processor job done
     output logic             o_busy,
-    output logic             o_par_err,     // a job FIFO entry failed its parity check
+    output logic             o_par_err,     // a job FIFO head failed its parity check (pulse)
     // window fills
     output logic             o_fill_valid,
     input  logic             i_fill_ready,
@@ -47,6 +55,8 @@ module ri_cp_nest
   localparam int unsigned E = acc_entries(CFG);
   localparam int unsigned KS = kslice_cols(CFG);
   localparam int unsigned WIN_CH = CFG.WIN_CH;
+  localparam int unsigned KS_BF = KS / 2;  // BF16: WIN_CH/8 tile columns per K-slice
+  localparam int unsigned CH_BF = WIN_CH / 2;  // BF16: WIN_CH/2 K elements per K-slice
   localparam int unsigned FQ_D = 2;
   localparam int unsigned CW = $clog2(FQ_D + 1);
 
@@ -120,14 +130,26 @@ module ri_cp_nest
   logic      [CW-1:0] fq_count;
   logic      [CW-1:0] wq_count;
   logic      [CW-1:0] vq_count;
-  logic               fq_perr;
-  logic               wq_perr;
-  logic               vq_perr;
-  logic               barrier_ok;
-  logic               all_done;
-  logic               run;
+  localparam int unsigned NQ = 3;  // job FIFOs (internal FIFO IDs 0..2)
+  logic [$bits(win_fill_t):0] fq_word;  // {parity, entry}
+  logic [ $bits(wsd_job_t):0] wq_word;
+  logic [ $bits(vpp_job_t):0] vq_word;
+  logic [             NQ-1:0] q_bad;  // head valid and failing its parity
+  logic [             NQ-1:0] bad_seen_r;  // that head was reported
+  logic [             NQ-1:0] inj_flip;
+  logic [             NQ-1:0] q_perr_unused;
+  logic                       fq_perr;
+  logic                       wq_perr;
+  logic                       vq_perr;
+  logic                       barrier_ok;
+  logic                       all_done;
+  logic                       run;
+  logic [                4:0] ks;  // tile columns per K-slice of the command
+  logic [                7:0] slice_ch;  // K elements (channels) per K-slice of the command
 
-  assign run = !i_halt && !i_flush;
+  assign run      = !i_halt && !i_flush;
+  assign ks       = i_layer.dtype ? 5'(KS_BF) : 5'(KS);
+  assign slice_ch = i_layer.dtype ? 8'(CH_BF) : 8'(WIN_CH);
 
   // ------------------------------------------------------------ FSM
   always_comb begin
@@ -135,7 +157,7 @@ module ri_cp_nest
     case (state_r)
       NS_IDLE:  if (i_start) state_nxt = NS_PASS;
       NS_PASS:  state_nxt = NS_GROUP;
-      NS_GROUP: state_nxt = NS_PREP;
+      NS_GROUP: state_nxt = i_layer.is_pool ? NS_VJOB : NS_PREP;
       NS_PREP:  state_nxt = NS_EMIT;
       NS_EMIT: begin
         if (fq_ready && wq_ready) begin
@@ -225,8 +247,8 @@ module ri_cp_nest
       end
       NS_EMIT: begin
         if (fq_ready && wq_ready) begin
-          kc0_nxt         = kc0_r + 17'(KS);
-          ci0_nxt         = ci0_r + 17'(WIN_CH);
+          kc0_nxt         = kc0_r + 17'(ks);
+          ci0_nxt         = ci0_r + 17'(slice_ch);
           slice_first_nxt = 1'b0;
         end
       end
@@ -264,8 +286,8 @@ module ri_cp_nest
   end
 
   // ------------------------------------------------------------ slice outputs
-  // Depthwise: a slice inside one tap covers channels ci0 .. ci0+WIN_CH-1, i.e. block
-  // rows ci0/4 .. ci0/4+KS-1; the job streams their intersection with the pass. An empty
+  // Depthwise: a slice inside one tap covers channels ci0 .. ci0+slice_ch-1, i.e. block
+  // rows ci0/4 .. ci0/4+ks-1; the job streams their intersection with the pass. An empty
   // intersection clamps to one entry that has no tile in the slice (costs no value read).
   always_comb begin
     logic               last_tap;
@@ -274,11 +296,11 @@ module ri_cp_nest
     logic signed [17:0] rel_hi;
     logic signed [17:0] top;
     last_tap       = (ky0_r == i_layer.kh - 3'd1) && (kx0_r == i_layer.kw - 3'd1);
-    in_tap         = (ci0_r + 17'(WIN_CH) <= 17'(i_layer.cp)) || last_tap;
+    in_tap         = (ci0_r + 17'(slice_ch) <= 17'(i_layer.cp)) || last_tap;
     rel_lo         = 18'(ci0_r >> 2) - 18'(br_base_r);
-    rel_hi         = rel_lo + 18'(KS - 1);
+    rel_hi         = rel_lo + 18'(ks) - 18'sd1;
     top            = 18'(nent_r) - 18'sd1;
-    slice_last_nxt = (kc0_r + 17'(KS) >= 17'(i_layer.kc_total));
+    slice_last_nxt = (kc0_r + 17'(ks) >= 17'(i_layer.kc_total));
     if (i_layer.mode == MODE_DEPTHWISE && in_tap) begin
       br_lo_nxt = (rel_lo < 0) ? 8'd0 : (rel_lo > top) ? top[7:0] : rel_lo[7:0];
       br_hi_nxt = (rel_hi < 0) ? 8'd0 : (rel_hi > top) ? top[7:0] : rel_hi[7:0];
@@ -321,62 +343,95 @@ module ri_cp_nest
     vjob_nxt.npix     = npix_r;
     vjob_nxt.nent     = nent_r;
     vjob_nxt.ch0      = 16'(br_base_r << 2);
-    vjob_nxt.pool     = 1'b0;
+    vjob_nxt.pool     = i_layer.is_pool;
   end
 
   // ------------------------------------------------------------ output FIFOs
   ri_fifo #(
-      .WIDTH ($bits(win_fill_t)),
+      .WIDTH ($bits(win_fill_t) + 1),
       .DEPTH (FQ_D),
-      .PARITY(1'b1)
+      .PARITY(1'b0)
   ) u_fill_q (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
       .i_push_valid(fq_push),
       .o_push_ready(fq_ready),
-      .i_push_data (fill_nxt),
+      .i_push_data ({(^fill_nxt) ^ inj_flip[0], fill_nxt}),
       .o_pop_valid (fq_pop_valid),
       .i_pop_ready (fq_pop),
-      .o_pop_data  (o_fill),
+      .o_pop_data  (fq_word),
       .o_count     (fq_count),
-      .o_parity_err(fq_perr)
+      .o_parity_err(q_perr_unused[0])
   );
 
   ri_fifo #(
-      .WIDTH ($bits(wsd_job_t)),
+      .WIDTH ($bits(wsd_job_t) + 1),
       .DEPTH (FQ_D),
-      .PARITY(1'b1)
+      .PARITY(1'b0)
   ) u_wjob_q (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
       .i_push_valid(fq_push),
       .o_push_ready(wq_ready),
-      .i_push_data (wjob_nxt),
+      .i_push_data ({(^wjob_nxt) ^ inj_flip[1], wjob_nxt}),
       .o_pop_valid (wq_pop_valid),
       .i_pop_ready (wq_pop),
-      .o_pop_data  (wq_head),
+      .o_pop_data  (wq_word),
       .o_count     (wq_count),
-      .o_parity_err(wq_perr)
+      .o_parity_err(q_perr_unused[1])
   );
 
   ri_fifo #(
-      .WIDTH ($bits(vpp_job_t)),
+      .WIDTH ($bits(vpp_job_t) + 1),
       .DEPTH (FQ_D),
-      .PARITY(1'b1)
+      .PARITY(1'b0)
   ) u_vjob_q (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
       .i_push_valid(vq_push),
       .o_push_ready(vq_ready),
-      .i_push_data (vjob_nxt),
+      .i_push_data ({(^vjob_nxt) ^ inj_flip[2], vjob_nxt}),
       .o_pop_valid (vq_pop_valid),
       .i_pop_ready (vq_pop),
-      .o_pop_data  (o_vjob),
+      .o_pop_data  (vq_word),
       .o_count     (vq_count),
-      .o_parity_err(vq_perr)
+      .o_parity_err(q_perr_unused[2])
+  );
+
+  // ------------------------------------------------------------ parity and injection
+  // A bad head is held back (never handed out) and reported once; the abort's flush
+  // removes it.
+  assign o_fill = win_fill_t'(fq_word[$bits(win_fill_t)-1:0]);
+  assign wq_head = wsd_job_t'(wq_word[$bits(wsd_job_t)-1:0]);
+  assign o_vjob = vpp_job_t'(vq_word[$bits(vpp_job_t)-1:0]);
+  assign q_bad = {
+    vq_pop_valid && (^vq_word), wq_pop_valid && (^wq_word), fq_pop_valid && (^fq_word)
+  };
+  assign fq_perr = q_bad[0];
+  assign wq_perr = q_bad[1];
+  assign vq_perr = q_bad[2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      bad_seen_r <= '0;
+    end else begin
+      bad_seen_r <= bad_seen_r | q_bad;
+    end
+  end
+
+  ri_cp_inj #(
+      .N   (NQ),
+      .BASE(4'd0)
+  ) u_inj (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_csr     (i_csr),
+      .i_wr      ({vq_push && vq_ready, fq_push && wq_ready, fq_push && fq_ready}),
+      .o_flip    (inj_flip),
+      .o_inj_done(o_inj_done)
   );
 
   // Bank barrier: group n may start when at most group n-1 is outstanding at the
@@ -386,22 +441,25 @@ module ri_cp_nest
     logic [7:0] outstanding;
     outstanding  = grp_started_r - vpp_done_r;
     barrier_ok   = !wq_head.pg_first || (outstanding <= 8'd1);
-    o_wjob_valid = wq_pop_valid && barrier_ok && !i_flush;
+    o_wjob_valid = wq_pop_valid && !wq_perr && barrier_ok && !i_flush;
     wq_pop       = o_wjob_valid && i_wjob_ready;
     o_wjob       = wq_head;
   end
 
   // No job is handed out in the flush cycle: the consumers drop their work in that cycle.
   always_comb begin
-    o_fill_valid = fq_pop_valid && !i_flush;
+    o_fill_valid = fq_pop_valid && !fq_perr && !i_flush;
     fq_pop       = o_fill_valid && i_fill_ready;
-    o_vjob_valid = vq_pop_valid && !i_flush;
+    o_vjob_valid = vq_pop_valid && !vq_perr && !i_flush;
     vq_pop       = o_vjob_valid && i_vjob_ready;
   end
 
   assign all_done  = (fq_count == '0) && (wq_count == '0) && (vq_count == '0) &&
                      (vjob_out_r == vpp_done_r);
-  assign o_par_err = fq_perr || wq_perr || vq_perr;
+  assign o_par_err = |(q_bad & ~bad_seen_r);
+
+  logic unused_perr;
+  assign unused_perr = ^q_perr_unused;  // parity is kept outside the FIFOs
 
   // ------------------------------------------------------------ registers
   always_ff @(posedge i_clk) begin
@@ -434,15 +492,16 @@ module ri_cp_nest
       if (fq_push) begin
         buf_r <= !buf_r;
       end
-      if (vq_push) begin
+      // A pool job drains no bank, so only compute groups advance the bank.
+      if (vq_push && !i_layer.is_pool) begin
         bank_r <= !bank_r;
       end
     end
   end
 
   // ------------------------------------------------------------ elaboration checks
-  if (E < 1 || E > 128 || L < 1 || L > 16 || KS < 1 || KS > 16) begin : g_bad_cfg
-    $error("ri_cp_nest: entries 1..128, lanes 1..16, slice columns 1..16 supported");
+  if (E < 1 || E > 128 || L < 1 || L > 16 || KS < 2 || KS > 16 || KS % 2 != 0) begin : g_bad_cfg
+    $error("ri_cp_nest: entries 1..128, lanes 1..16, an even 2..16 slice columns supported");
   end
 
   // ------------------------------------------------------------ assertions

@@ -24,6 +24,10 @@ package ri_cp_pkg;
   localparam int unsigned DQ_PGROUPS = DESC_WORDS + 1;  // 16 words + the flag group
   localparam int unsigned DQ_STORE_W = DQ_DATA_W + DQ_PGROUPS;
 
+  // Internal FIFO ID of the DMA engine's descriptor-fetch return buffer: its parity
+  // reports concern a descriptor, not the executing command.
+  localparam logic [3:0] FID_DMA_FETCH = 4'd15;
+
   // ---------------------------------------------------------------- checked command
   typedef enum logic [1:0] {
     CMD_REJECT  = 2'd0,  // not executed: descriptor check failed or descriptor unreadable
@@ -50,7 +54,6 @@ package ri_cp_pkg;
     DCHK_OPCODE        = 8'h01,  // opcode not DMA, compute or pool (word 0)
     DCHK_RSVD          = 8'h02,  // reserved bits set (lowest such word)
     DCHK_EXT_IO        = 8'h03,  // ext_io set: band streaming not built (word 1)
-    DCHK_POOL          = 8'h04,  // pool opcode: not built in this release (word 0)
     DCHK_DMA_ROW_BYTES = 8'h10,  // row_bytes == 0 (word 5)
     DCHK_DMA_ROWS      = 8'h11,  // rows == 0 (word 5)
     DCHK_DMA_PLANES    = 8'h12,  // planes == 0 (word 6)
@@ -71,11 +74,14 @@ package ri_cp_pkg;
     DCHK_OUT_H_SIZE    = 8'h2D,  // out_h does not match the output size formula (word 7)
     DCHK_OUT_W_SIZE    = 8'h2E,  // out_w does not match the output size formula (word 7)
     DCHK_IN_PIX_PITCH  = 8'h2F,  // in_pix_pitch below Cp elements (word 4)
-    DCHK_DTYPE_BF16    = 8'h30,  // dtype BF16: not built in this release (word 1)
-    DCHK_OUT_FMT_BF16  = 8'h31,  // out_fmt BF16: not built in this release (word 1)
-    DCHK_ACT_PWL       = 8'h32,  // act PWL: not built in this release (word 1)
-    DCHK_RESIDUAL      = 8'h33,  // residual_en: not built in this release (word 1)
-    DCHK_K_RANGE       = 8'h34   // kh*kw*Cp/4 tile columns above 65535 (word 4)
+    DCHK_K_RANGE       = 8'h34,  // Cp or kh*kw*Cp/4 above 65535 (word 4)
+    DCHK_POOL_MODE     = 8'h40,  // pool mode 3 (word 1)
+    DCHK_POOL_DIL      = 8'h41,  // pool with dil != 1 (word 1)
+    DCHK_POOL_CHANNELS = 8'h42,  // pool with out_c != in_c (word 8)
+    DCHK_POOL_OUT_FMT  = 8'h43,  // pool with out_fmt != dtype (word 1)
+    DCHK_POOL_RESIDUAL = 8'h44,  // pool with residual_en (word 1)
+    DCHK_POOL_GSHAPE   = 8'h45,  // global average with kernel, stride or pad (word 1)
+    DCHK_POOL_GOUT     = 8'h46   // global average with out_h or out_w != 1 (word 7)
   } desc_chk_e;
 
 endpackage

@@ -100,6 +100,7 @@ module ri_cp_top
   logic                     dq_head_par_err;
   logic                     dq_pop;
   logic                     dq_inj_done;
+  logic                     nest_inj_done;
   logic                     dq_parity;
   logic                     cmd_valid;
   cp_cmd_t                  cmd;
@@ -283,6 +284,8 @@ module ri_cp_top
       .i_pix_total (pix_total),
       .i_flush     (o_flush),
       .i_halt      (nest_halt),
+      .i_csr       (i_csr),
+      .o_inj_done  (nest_inj_done),
       .o_done      (nest_done),
       .o_busy      (nest_busy),
       .o_par_err   (nest_par_err),
@@ -339,10 +342,20 @@ module ri_cp_top
     o_sts.cons_index = cons_index;
     o_sts.dq_count   = 8'(dq_count);
     o_sts.cur_tag    = cur_tag;
-    o_evt.done       = evt_done;
-    o_evt.cmd_err    = evt_cmd_err;
-    o_evt.fatal      = evt_fatal;
-    o_evt.inj_done   = dq_inj_done;
+  end
+
+  // Events are registered, so no input (B response, hung level, fetch beat) reaches the
+  // register file's event inputs combinationally; each still lasts one cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_evt <= '0;
+    end else begin
+      o_evt.done     <= evt_done;
+      o_evt.cmd_err  <= evt_cmd_err;
+      o_evt.fatal    <= evt_fatal;
+      // Queue and job-FIFO injections use different targets, so at most one pulses.
+      o_evt.inj_done <= dq_inj_done || nest_inj_done;
+    end
   end
 
   // ------------------------------------------------------------ elaboration checks

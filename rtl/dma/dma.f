@@ -1,4 +1,5 @@
 rtl/dma/ri_dma_pkg.sv
+rtl/dma/ri_dma_inj.sv
 rtl/dma/ri_dma_rowgen.sv
 rtl/dma/ri_dma_burst_split.sv
 rtl/dma/ri_dma_realign.sv
@@ -8,4 +9,5 @@ rtl/dma/ri_dma_st_path.sv
 rtl/dma/ri_dma_axi_rd.sv
 rtl/dma/ri_dma_axi_wr.sv
 rtl/dma/ri_dma_wdog.sv
+rtl/dma/ri_dma_err.sv
 rtl/dma/ri_dma_top.sv

@@ -49,6 +49,13 @@ module ri_dma_axi_rd
     output logic [     NRD-1:0]             o_rd_issue,
     output logic [     NRD-1:0]             o_rd_done,
     output logic                            o_inj_done,
+    // fetch return buffer parity (FIFO ID 15): injection (no injection when left
+    // unconnected), errors (pulses)
+    input  logic                            i_fb_flip_data = 1'b0,
+    input  logic                            i_fb_flip_ctrl = 1'b0,
+    output logic                            o_fb_push,
+    output logic                            o_fb_par_data_err,
+    output logic                            o_fb_par_ctrl_err,
     // AXI AR and R
     output logic                            o_axi_arvalid,
     input  logic                            i_axi_arready,
@@ -75,7 +82,9 @@ module ri_dma_axi_rd
   localparam int unsigned LIM_FET = (CFG.AXI_MAX_RD / 2 > 0) ? CFG.AXI_MAX_RD / 2 : 1;
   localparam int unsigned FB = MAX_BURST;  // fetch buffer beats
   localparam int unsigned FBCW = $clog2(FB + 1);
-  localparam int unsigned FEW = WB + NSUB + 2 + 1;  // {last, resp, poison, data}
+  // {cpar, dpar, last, resp, poison, data}: data-field parity per lane over {poison, data},
+  // control-field parity over {last, resp}
+  localparam int unsigned FEW = 1 + NSUB + 1 + 2 + NSUB + WB;
   localparam logic [AXI_IDW-1:0] RD_ID[NRD] = '{AXI_ID_FETCH, AXI_ID_LOAD0, AXI_ID_LOAD1};
   localparam logic [2:0] AXSIZE_BEAT = 3'($clog2(NBY));
   localparam logic [3:0] AXCACHE = 4'b0011;  // bufferable, modifiable
@@ -263,6 +272,8 @@ module ri_dma_axi_rd
   logic [FBCW-1:0] fb_count;
   logic            fb_perr;
   logic            fb_pop;
+  logic [NSUB-1:0] fb_dpar;
+  logic            fb_cpar;
 
   assign fb_push       = rc_valid_r && (rc_id_r == AXI_ID_FETCH);
 
@@ -283,7 +294,7 @@ module ri_dma_axi_rd
       .i_flush     (1'b0),
       .i_push_valid(fb_push),
       .o_push_ready(fb_push_ready),
-      .i_push_data ({rc_last_r, rc_resp_r, rc_poison_r, rc_data_r}),
+      .i_push_data ({fb_cpar, fb_dpar, rc_last_r, rc_resp_r, rc_poison_r, rc_data_r}),
       .o_pop_valid (o_fetch_r_valid),
       .i_pop_ready (i_fetch_r_ready),
       .o_pop_data  (fb_rdata),
@@ -291,11 +302,29 @@ module ri_dma_axi_rd
       .o_parity_err(fb_perr)
   );
 
-  assign fb_pop           = o_fetch_r_valid && i_fetch_r_ready;
-  assign o_fetch_r_data   = fb_rdata[WB-1:0];
-  assign o_fetch_r_poison = fb_rdata[WB+:NSUB];
-  assign o_fetch_r_resp   = fb_rdata[WB+NSUB+:2];
-  assign o_fetch_r_last   = fb_rdata[FEW-1];
+  // Parity: computed on the push, checked on the head. A failing lane leaves poisoned; a
+  // failing control field leaves as SLVERR, so the descriptor is rejected (the error
+  // itself is fatal: a wrong last flag would misalign every later descriptor).
+  logic [NSUB-1:0] fb_dbad;
+  logic            fb_cbad;
+
+  assign fb_dpar = NSUB'(lane_parity(
+      (MAX_LANES * SUB_BITS)'(rc_data_r), MAX_LANES'(rc_poison_r), NSUB
+  )) ^ NSUB'(i_fb_flip_data);
+  assign fb_cpar = (^{rc_last_r, rc_resp_r}) ^ i_fb_flip_ctrl;
+  assign fb_dbad = fb_rdata[WB+NSUB+3+:NSUB] ^ NSUB'(lane_parity(
+      (MAX_LANES * SUB_BITS)'(fb_rdata[WB-1:0]), MAX_LANES'(fb_rdata[WB+:NSUB]), NSUB
+  ));
+  assign fb_cbad = fb_rdata[FEW-1] ^ (^fb_rdata[WB+NSUB+:3]);
+
+  assign fb_pop = o_fetch_r_valid && i_fetch_r_ready;
+  assign o_fetch_r_data = fb_rdata[WB-1:0];
+  assign o_fetch_r_poison = fb_rdata[WB+:NSUB] | fb_dbad;
+  assign o_fetch_r_resp = fb_cbad ? 2'b10 : fb_rdata[WB+NSUB+:2];
+  assign o_fetch_r_last = fb_rdata[WB+NSUB+2];
+  assign o_fb_push = fb_push;
+  assign o_fb_par_data_err = fb_pop && (|fb_dbad);
+  assign o_fb_par_ctrl_err = fb_pop && fb_cbad;
 
   // Credit: taken for the whole burst at AR grant, returned per beat the client pops.
   logic [FBCW-1:0] fetch_credit_nxt;

@@ -53,6 +53,11 @@ module ri_dma_ld_path
     output logic     [        AXI_AW-1:0]             o_err_addr,
     output logic     [               1:0]             o_err_resp,
     output logic                                      o_err_ch,
+    // reorder-buffer parity: injection, errors (pulses; none while aborting)
+    input  logic                                      i_flip_data,
+    input  logic                                      i_flip_ctrl,
+    output logic                                      o_par_data_err,
+    output logic                                      o_par_ctrl_err,
     output logic     [               1:0][AXI_AW-1:0] o_oldest_addr,
     output logic     [$clog2(NSUB+1)-1:0]             o_poison_lanes,
     output logic                                      o_busy,
@@ -179,6 +184,8 @@ module ri_dma_ld_path
   // ---------------------------------------------------------------- reorder buffer
   logic            rob_beat_valid;
   logic            rob_beat_ready;
+  logic            rob_par_data_err;
+  logic            rob_par_ctrl_err;
   logic [  WB-1:0] rob_beat_data;
   logic [NSUB-1:0] rob_beat_poison;
   logic            rob_empty;
@@ -209,6 +216,10 @@ module ri_dma_ld_path
       .o_err_addr     (o_err_addr),
       .o_err_resp     (o_err_resp),
       .o_err_ch       (o_err_ch),
+      .i_flip_data    (i_flip_data),
+      .i_flip_ctrl    (i_flip_ctrl),
+      .o_par_data_err (rob_par_data_err),
+      .o_par_ctrl_err (rob_par_ctrl_err),
       .o_beat_valid   (rob_beat_valid),
       .i_beat_ready   (rob_beat_ready),
       .o_beat_data    (rob_beat_data),
@@ -232,6 +243,9 @@ module ri_dma_ld_path
 
   // Under abort the drained beats and any realigned word are dropped.
   assign rob_beat_ready = i_abort || ra_beat_ready;
+  // Beats dropped by an abort belong to a command that already failed.
+  assign o_par_data_err = rob_par_data_err && !i_abort;
+  assign o_par_ctrl_err = rob_par_ctrl_err && !i_abort;
 
   ri_dma_realign #(
       .CFG(CFG)

@@ -44,4 +44,27 @@ package ri_dma_pkg;
     logic [7:0]        slot;  // first reorder-buffer slot reserved for the burst
   } dma_rd_trk_t;
 
+  // ---------------------------------------------------------------- FIFO parity
+  // Internal FIFO IDs of the DMA engine (injection target INJ_FIFO, err_info[3:0]).
+  localparam logic [3:0] FID_LOAD = 4'd13;  // reorder buffer beats, read trackers
+  localparam logic [3:0] FID_STORE = 4'd14;  // store W buffer
+  localparam logic [3:0] FID_FETCH = 4'd15;  // descriptor-fetch return buffer
+  localparam int unsigned NFID = 3;  // FIFO IDs of the unit, FID_LOAD first
+  localparam int unsigned MAX_LANES = 4;  // 64-bit lanes of the widest beat
+
+  // Even parity of each 64-bit lane together with its poison bit ({poison, data} of the
+  // lane); lanes at or above n are zero.
+  function automatic logic [MAX_LANES-1:0] lane_parity(input logic [MAX_LANES*SUB_BITS-1:0] data,
+                                                       input logic [MAX_LANES-1:0] poison,
+                                                       input int unsigned n);
+    logic [MAX_LANES-1:0] par;
+    par = '0;
+    for (int l = 0; l < MAX_LANES; l++) begin
+      if (l < n) begin
+        par[l] = ^{poison[l], data[l*SUB_BITS+:SUB_BITS]};
+      end
+    end
+    return par;
+  endfunction
+
 endpackage

@@ -5,6 +5,12 @@
 // either ID may arrive interleaved and out of order. The head drains valid slots in
 // allocation order (which is row order) through the 1R1W RAM (one cycle) into a small
 // output FIFO; a read is issued only when that FIFO has room for it.
+// Parity (internal FIFO ID 13): each stored beat carries one even-parity bit per 64-bit
+// lane over {poison, data}, computed at landing and checked when the beat leaves the
+// output FIFO; a failing lane leaves poisoned and o_par_data_err pulses. Each tracker
+// entry carries one parity bit, checked when a beat lands: a failing entry's beat is not
+// written (its slot is not trusted) and o_par_ctrl_err pulses. i_flip_* invert the
+// parity of the write in their cycle (error injection).
 // Latency: R beat captured in cycle t is written at t, readable at t+1, in the output
 // FIFO at t+2. One beat per cycle in and out. i_flush (after an abort drain) resets all.
 module ri_dma_rob
@@ -50,6 +56,11 @@ module ri_dma_rob
     output logic        [AXI_AW-1:0]             o_err_addr,
     output logic        [       1:0]             o_err_resp,
     output logic                                 o_err_ch,
+    // parity: injection of the next write, errors found (one-cycle pulses)
+    input  logic                                 i_flip_data,           // landing beat, lane 0
+    input  logic                                 i_flip_ctrl,           // tracker push
+    output logic                                 o_par_data_err,        // beat left with bad lanes
+    output logic                                 o_par_ctrl_err,        // beat met a bad tracker
     // drained beats in allocation order
     output logic                                 o_beat_valid,
     input  logic                                 i_beat_ready,
@@ -64,8 +75,8 @@ module ri_dma_rob
 
   localparam int unsigned OQ_D = 4;  // output FIFO entries
   localparam int unsigned OQ_CW = $clog2(OQ_D + 1);
-  localparam int unsigned EW = WB + NSUB;  // stored beat: {poison, data}
-  localparam int unsigned TRW = $bits(dma_rd_trk_t);
+  localparam int unsigned EW = WB + 2 * NSUB;  // stored beat: {parity, poison, data}
+  localparam int unsigned TRW = $bits(dma_rd_trk_t) + 1;  // {parity, tracker}
   localparam int unsigned TCW = $clog2(TRK_D + 1);
   localparam int unsigned FRW = RW + 1;
 
@@ -90,6 +101,10 @@ module ri_dma_rob
   logic        [  NCH-1:0][  TCW-1:0] trk_count;
   logic        [  NCH-1:0][BLENW-1:0] beat_r;  // next beat of the channel's oldest burst
   logic        [  NCH-1:0]            trk_perr;
+  logic        [  NCH-1:0][  TRW-1:0] trk_word;  // stored {parity, tracker}
+  logic        [  NCH-1:0]            trk_bad;  // head entry fails its parity
+  logic                               land_ok;  // landing beat has a trusted tracker
+  logic        [ NSUB-1:0]            land_par;
   dma_rd_trk_t                        land_trk;
   logic        [BLENW-1:0]            land_beat;
   logic        [   RW-1:0]            land_slot;
@@ -136,13 +151,15 @@ module ri_dma_rob
         .i_flush     (i_flush),
         .i_push_valid(i_trk_push[c]),
         .o_push_ready(trk_push_ready[c]),
-        .i_push_data (i_trk[c]),
+        .i_push_data ({(^i_trk[c]) ^ i_flip_ctrl, i_trk[c]}),
         .o_pop_valid (trk_valid[c]),
         .i_pop_ready (trk_pop[c]),
-        .o_pop_data  (trk_head[c]),
+        .o_pop_data  (trk_word[c]),
         .o_count     (trk_count[c]),
         .o_parity_err(trk_perr[c])
     );
+    assign trk_head[c]        = dma_rd_trk_t'(trk_word[c][TRW-2:0]);
+    assign trk_bad[c]         = trk_valid[c] && (^trk_word[c]);
     assign trk_pop[c]         = i_r_valid && (i_r_ch == 1'(c)) && i_r_last;
     assign o_trk_empty[c]     = !trk_valid[c];
     assign o_trk_head_addr[c] = trk_head[c].addr;
@@ -166,17 +183,22 @@ module ri_dma_rob
   end
 
   // ---------------------------------------------------------------- landing
-  assign land_trk     = i_r_ch ? trk_head[1] : trk_head[0];
-  assign land_beat    = i_r_ch ? beat_r[1] : beat_r[0];
-  assign land_slot    = land_trk.slot[RW-1:0] + RW'(land_beat);
+  assign land_trk = i_r_ch ? trk_head[1] : trk_head[0];
+  assign land_beat = i_r_ch ? beat_r[1] : beat_r[0];
+  assign land_slot = land_trk.slot[RW-1:0] + RW'(land_beat);
   assign land_bus_err = i_r_resp[1];  // SLVERR or DECERR
-  assign land_poison  = i_r_poison | {NSUB{land_bus_err}};
+  assign land_poison = i_r_poison | {NSUB{land_bus_err}};
+  assign land_ok = !(i_r_ch ? trk_bad[1] : trk_bad[0]);
+  assign land_par = NSUB'(lane_parity(
+      (MAX_LANES * SUB_BITS)'(i_r_data), MAX_LANES'(land_poison), NSUB
+  )) ^ NSUB'(i_flip_data);
+  assign o_par_ctrl_err = i_r_valid && !land_ok;
 
-  assign o_err_valid  = i_r_valid && (land_bus_err || (|i_r_poison));
-  assign o_err_cls    = land_bus_err ? ERR_RD_BUS : ERR_RPOISON;
-  assign o_err_addr   = land_trk.addr + AXI_AW'({land_beat, BW'(0)});
-  assign o_err_resp   = i_r_resp;
-  assign o_err_ch     = i_r_ch;
+  assign o_err_valid = i_r_valid && (land_bus_err || (|i_r_poison));
+  assign o_err_cls = land_bus_err ? ERR_RD_BUS : ERR_RPOISON;
+  assign o_err_addr = land_trk.addr + AXI_AW'({land_beat, BW'(0)});
+  assign o_err_resp = i_r_resp;
+  assign o_err_ch = i_r_ch;
 
   ri_ram_1r1w #(
       .WIDTH(EW),
@@ -186,9 +208,9 @@ module ri_dma_rob
       .i_re   (drain_rd),
       .i_raddr(rd_slot),
       .o_rdata(ram_rdata),
-      .i_we   (i_r_valid),
+      .i_we   (i_r_valid && land_ok),
       .i_waddr(land_slot),
-      .i_wdata({land_poison, i_r_data})
+      .i_wdata({land_par, land_poison, i_r_data})
   );
 
   // ---------------------------------------------------------------- drain
@@ -201,7 +223,7 @@ module ri_dma_rob
     if (drain_rd) begin
       slot_valid_nxt[head_r] = 1'b0;
     end
-    if (i_r_valid) begin
+    if (i_r_valid && land_ok) begin
       slot_valid_nxt[land_slot] = 1'b1;
     end
   end
@@ -243,9 +265,16 @@ module ri_dma_rob
       .o_parity_err(oq_perr)
   );
 
-  assign o_beat_data   = oq_data[WB-1:0];
-  assign o_beat_poison = oq_data[EW-1:WB];
-  assign o_empty       = (free_r == FRW'(RB)) && !rd_pend_r && !o_beat_valid;
+  // Parity check of the leaving beat: a failing lane leaves poisoned.
+  logic [NSUB-1:0] oq_bad;
+
+  assign oq_bad = oq_data[WB+NSUB+:NSUB] ^ NSUB'(lane_parity(
+      (MAX_LANES * SUB_BITS)'(oq_data[WB-1:0]), MAX_LANES'(oq_data[WB+:NSUB]), NSUB
+  ));
+  assign o_beat_data = oq_data[WB-1:0];
+  assign o_beat_poison = oq_data[WB+:NSUB] | (o_beat_valid ? oq_bad : '0);
+  assign o_par_data_err = o_beat_valid && i_beat_ready && (|oq_bad);
+  assign o_empty = (free_r == FRW'(RB)) && !rd_pend_r && !o_beat_valid;
 
   logic unused_ok;
   assign unused_ok = &{1'b0, trk_perr, oq_perr, trk_count};
@@ -259,10 +288,11 @@ module ri_dma_rob
   // Every landing beat belongs to a tracked burst and lands in a free slot.
   a_land_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_r_valid |-> (i_r_ch ? trk_valid[1] : trk_valid[0]) && !slot_valid_r[land_slot]);
+    i_r_valid |-> (i_r_ch ? trk_valid[1] : trk_valid[0]) &&
+                  (!land_ok || !slot_valid_r[land_slot]));
   a_last_matches_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_r_valid |-> (i_r_last == (land_beat == land_trk.len)));
+    i_r_valid && land_ok |-> (i_r_last == (land_beat == land_trk.len)));
   a_trk_no_overflow0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trk_push[0] |-> trk_push_ready[0]);
   a_trk_no_overflow1 :

@@ -8,6 +8,11 @@
 // i_abort: no new scratchpad read and no new AW; beats of granted bursts still go out;
 // o_drained rises when no read, W beat or B response is pending, then the top pulses
 // i_flush. One beat per cycle from scratchpad to W.
+// Parity (internal FIFO ID 14): each W buffer entry carries one even-parity bit per
+// 64-bit lane over {poison, data} (data field) and one over the strobes (control
+// field), checked as the beat leaves: a failing lane leaves poisoned (o_par_data_err), a
+// failing strobe field leaves with no strobe set, so the beat writes nothing
+// (o_par_ctrl_err). i_flip_* invert the parity of the write in their cycle.
 module ri_dma_st_path
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -50,6 +55,12 @@ module ri_dma_st_path
     input  logic     [               1:0] i_b_resp,
     input  logic     [           BCW-1:0] i_b_outstanding,
     // status and reports
+    // W buffer parity: injection, errors (pulses; none while aborting)
+    input  logic                          i_flip_data,
+    input  logic                          i_flip_ctrl,
+    output logic                          o_par_data_err,
+    output logic                          o_par_ctrl_err,
+    output logic                          o_wb_push,            // a W buffer write this cycle
     output logic                          o_err_valid,
     output logic     [        AXI_AW-1:0] o_err_addr,
     output logic     [               1:0] o_err_resp,
@@ -67,7 +78,7 @@ module ri_dma_st_path
   localparam int unsigned RSPW = WB + NSUB;
   localparam int unsigned RSPCW = $clog2(RSP_D + 1);
   localparam int unsigned WBUF_D = 2 * MAX_BURST;
-  localparam int unsigned WBW = WB + NBY + NSUB;
+  localparam int unsigned WBW = WB + NBY + 2 * NSUB + 1;  // {data, strb, dpar, spar, pois}
   localparam int unsigned WBCW = $clog2(WBUF_D + 1);
   // The manager frees an outstanding slot at the B handshake, one cycle before the
   // registered B pops the tracker: one extra entry covers a grant in that cycle.
@@ -261,6 +272,8 @@ module ri_dma_st_path
   logic [WBCW-1:0] wb_count;
   logic [WBCW-1:0] uncommitted_r;  // buffered beats not yet claimed by a granted AW
   logic            w_fire;
+  logic [NSUB-1:0] wb_dpar;
+  logic            wb_spar;
 
   assign ra_word_ready = i_abort || wb_push_ready;
   assign wb_push       = ra_word_valid && !i_abort && wb_push_ready;
@@ -275,7 +288,7 @@ module ri_dma_st_path
       .i_flush     (i_flush),
       .i_push_valid(wb_push),
       .o_push_ready(wb_push_ready),
-      .i_push_data ({ra_word_data, ra_word_strb, ra_word_poison}),
+      .i_push_data ({ra_word_data, ra_word_strb, wb_dpar, wb_spar, ra_word_poison}),
       .o_pop_valid (wb_valid),
       .i_pop_ready (i_w_ready),
       .o_pop_data  (wb_head),
@@ -283,11 +296,32 @@ module ri_dma_st_path
       .o_parity_err(perr[3])
   );
 
-  assign o_w_valid  = wb_valid;
-  assign o_w_data   = wb_head[WBW-1-:WB];
-  assign o_w_strb   = wb_head[NSUB+:NBY];
-  assign o_w_poison = wb_head[NSUB-1:0];
-  assign w_fire     = wb_valid && i_w_ready;
+  // Parity: computed on the push, checked on the head.
+  logic [NSUB-1:0] hd_pois;
+  logic [ NBY-1:0] hd_strb;
+  logic [NSUB-1:0] hd_dbad;
+  logic            hd_sbad;
+
+  assign wb_dpar = NSUB'(lane_parity(
+      (MAX_LANES * SUB_BITS)'(ra_word_data), MAX_LANES'(ra_word_poison), NSUB
+  )) ^ NSUB'(i_flip_data);
+  assign wb_spar = (^ra_word_strb) ^ i_flip_ctrl;
+  assign o_wb_push = wb_push;
+
+  assign hd_pois = wb_head[NSUB-1:0];
+  assign hd_strb = wb_head[2*NSUB+1+:NBY];
+  assign hd_dbad = wb_head[NSUB+1+:NSUB] ^ NSUB'(lane_parity(
+      (MAX_LANES * SUB_BITS)'(wb_head[WBW-1-:WB]), MAX_LANES'(hd_pois), NSUB
+  ));
+  assign hd_sbad = wb_head[NSUB] ^ (^hd_strb);
+
+  assign o_w_valid = wb_valid;
+  assign o_w_data = wb_head[WBW-1-:WB];
+  assign o_w_strb = hd_sbad ? '0 : hd_strb;
+  assign o_w_poison = hd_pois | hd_dbad;
+  assign w_fire = wb_valid && i_w_ready;
+  assign o_par_data_err = w_fire && (|hd_dbad) && !i_abort;
+  assign o_par_ctrl_err = w_fire && hd_sbad && !i_abort;
 
   logic [$clog2(NSUB+1)-1:0] w_pois_cnt;
 

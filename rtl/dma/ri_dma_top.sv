@@ -11,7 +11,8 @@
 // i_abort (level, held until o_idle): no new burst; outstanding responses are accepted
 // and dropped; the task then pulses o_task_done. o_idle: no task and no load or store
 // burst outstanding. o_err: one report per cycle (SRC_DMA data and write errors,
-// SRC_AXI timeouts); o_hung: abort drain past its limit (sticky).
+// SRC_AXI timeouts, SRC_DMA FIFO parity); o_err_lost pulses when a report had to be
+// dropped; o_hung: abort drain past its limit (sticky).
 module ri_dma_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -109,6 +110,7 @@ module ri_dma_top
     input  logic      [    NSUB-1:0] i_axi_rpoison,
     // reliability
     output err_evt_t                 o_err,
+    output logic                     o_err_lost,           // a report was dropped (pulse)
     output logic                     o_hung,
     output logic                     o_inj_done
 );
@@ -120,6 +122,9 @@ module ri_dma_top
   if (WB > 256 || (CFG.ROB_BEATS & (CFG.ROB_BEATS - 1)) != 0 || CFG.ROB_BEATS > 256)
   begin : g_bad_rob
     $error("ri_dma_top: beats up to 32 bytes and a power-of-two ROB of at most 256 beats");
+  end
+  if (FID_STORE != FID_LOAD + 4'd1 || FID_FETCH != FID_LOAD + 4'd2) begin : g_bad_fid
+    $error("ri_dma_top: FIFO IDs of the unit must be consecutive");
   end
   if (CFG.AXI_MAX_RD < 2) begin : g_bad_rd
     $error("ri_dma_top: AXI_MAX_RD must allow one burst per load channel");
@@ -140,6 +145,7 @@ module ri_dma_top
 
   // ---------------------------------------------------------------- task control
   logic      active_r;  // a task is accepted and not yet done
+  logic      abort_r;  // i_abort of the previous cycle
   logic      start_r;  // first cycle of the task: the row walk loads
   logic      dir_r;  // 0 load, 1 store
   dma_task_t task_r;
@@ -159,15 +165,20 @@ module ri_dma_top
   logic      st_drained;
   logic      path_flush;
 
-  assign o_task_ready = !active_r && !i_abort;
+  // Ready is a function of registers only. The command processor never offers a task
+  // in a cycle it holds the abort (both come from its state register), which the
+  // assertion below checks, so a task is never accepted during an abort.
+  assign o_task_ready = !active_r && !abort_r;
   assign accept       = i_task_valid && o_task_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
+      abort_r  <= 1'b0;
       start_r  <= 1'b0;
       done_r   <= 1'b0;
     end else begin
+      abort_r <= i_abort;
       start_r <= accept;
       done_r  <= finish;
       if (accept) begin
@@ -245,52 +256,172 @@ module ri_dma_top
   logic [       1:0]             wr_issue;
   logic [       1:0]             wr_done;
 
+  // ---------------------------------------------------------------- client requests
+  // The command processor's AR, AW and W requests enter 2-entry FIFOs, whose ready is a
+  // register: no combinational path runs from the AXI ready inputs or the arbitration to
+  // the clients' ready outputs. Full throughput, one cycle of latency.
+  localparam int unsigned CRW = AXI_AW + AXI_LENW;  // {addr, len}
+  localparam int unsigned CWW = WB + NBY + 1;  // {data, strb, last}
+  logic                fq_valid;
+  logic                fq_ready;
+  logic [  AXI_AW-1:0] fq_addr;
+  logic [AXI_LENW-1:0] fq_len;
+  logic                caq_valid;
+  logic                caq_ready;
+  logic [  AXI_AW-1:0] caq_addr;
+  logic [AXI_LENW-1:0] caq_len;
+  logic                cwq_valid;
+  logic                cwq_ready;
+  logic [      WB-1:0] cwq_data;
+  logic [     NBY-1:0] cwq_strb;
+  logic                cwq_last;
+  logic [         1:0] fq_count;
+  logic [         1:0] caq_count;
+  logic [         1:0] cwq_count;
+  logic [         2:0] cq_perr;
+
+  ri_fifo #(
+      .WIDTH (CRW),
+      .DEPTH (2),
+      .PARITY(1'b0)
+  ) u_fetch_arq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(i_fetch_ar_valid),
+      .o_push_ready(o_fetch_ar_ready),
+      .i_push_data ({i_fetch_ar_addr, i_fetch_ar_len}),
+      .o_pop_valid (fq_valid),
+      .i_pop_ready (fq_ready),
+      .o_pop_data  ({fq_addr, fq_len}),
+      .o_count     (fq_count),
+      .o_parity_err(cq_perr[0])
+  );
+
+  ri_fifo #(
+      .WIDTH (CRW),
+      .DEPTH (2),
+      .PARITY(1'b0)
+  ) u_cpl_awq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(i_cpl_aw_valid),
+      .o_push_ready(o_cpl_aw_ready),
+      .i_push_data ({i_cpl_aw_addr, i_cpl_aw_len}),
+      .o_pop_valid (caq_valid),
+      .i_pop_ready (caq_ready),
+      .o_pop_data  ({caq_addr, caq_len}),
+      .o_count     (caq_count),
+      .o_parity_err(cq_perr[1])
+  );
+
+  ri_fifo #(
+      .WIDTH (CWW),
+      .DEPTH (2),
+      .PARITY(1'b0)
+  ) u_cpl_wq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(i_cpl_w_valid),
+      .o_push_ready(o_cpl_w_ready),
+      .i_push_data ({i_cpl_w_data, i_cpl_w_strb, i_cpl_w_last}),
+      .o_pop_valid (cwq_valid),
+      .i_pop_ready (cwq_ready),
+      .o_pop_data  ({cwq_data, cwq_strb, cwq_last}),
+      .o_count     (cwq_count),
+      .o_parity_err(cq_perr[2])
+  );
+
+  logic unused_cq;
+  assign unused_cq = ^{fq_count, caq_count, cwq_count, cq_perr};
+
+  // ---------------------------------------------------------------- FIFO parity injection
+  // FIFO index 0: load (ID 13, data = reorder-buffer landing, control = tracker push),
+  // 1: store W buffer (ID 14), 2: fetch return buffer (ID 15).
+  logic [NFID-1:0] flip_data;
+  logic [NFID-1:0] flip_ctrl;
+  logic [NFID-1:0] par_data_err;
+  logic [NFID-1:0] par_ctrl_err;
+  logic [NFID-1:0] inj_wr_data;
+  logic [NFID-1:0] inj_wr_ctrl;
+  logic            fb_push;
+  logic            wb_push;
+  logic            fifo_inj_done;
+  logic            rdata_inj_done;
+
+  assign inj_wr_data = {fb_push, wb_push, ld_r_valid};
+  assign inj_wr_ctrl = {fb_push, wb_push, |(ld_ar_valid & ld_ar_ready)};
+
+  ri_dma_inj #(
+      .N   (NFID),
+      .BASE(FID_LOAD)
+  ) u_inj (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_csr      (i_csr),
+      .i_wr_data  (inj_wr_data),
+      .i_wr_ctrl  (inj_wr_ctrl),
+      .o_flip_data(flip_data),
+      .o_flip_ctrl(flip_ctrl),
+      .o_inj_done (fifo_inj_done)
+  );
+
+  // Read-data and FIFO injections use different targets, so at most one pulses.
+  assign o_inj_done = rdata_inj_done || fifo_inj_done;
+
   ri_dma_axi_rd #(
       .CFG(CFG)
   ) u_axi_rd (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_csr           (i_csr),
-      .i_fetch_ar_valid(i_fetch_ar_valid),
-      .o_fetch_ar_ready(o_fetch_ar_ready),
-      .i_fetch_ar_addr (i_fetch_ar_addr),
-      .i_fetch_ar_len  (i_fetch_ar_len),
-      .o_fetch_r_valid (o_fetch_r_valid),
-      .i_fetch_r_ready (i_fetch_r_ready),
-      .o_fetch_r_data  (o_fetch_r_data),
-      .o_fetch_r_poison(o_fetch_r_poison),
-      .o_fetch_r_resp  (o_fetch_r_resp),
-      .o_fetch_r_last  (o_fetch_r_last),
-      .i_ld_ar_valid   (ld_ar_valid),
-      .o_ld_ar_ready   (ld_ar_ready),
-      .i_ld_ar_addr    (ld_ar_addr),
-      .i_ld_ar_len     (ld_ar_len),
-      .o_ld_r_valid    (ld_r_valid),
-      .o_ld_r_ch       (ld_r_ch),
-      .o_ld_r_data     (ld_r_data),
-      .o_ld_r_poison   (ld_r_poison),
-      .o_ld_r_resp     (ld_r_resp),
-      .o_ld_r_last     (ld_r_last),
-      .o_rd_cnt        (rd_cnt),
-      .o_rd_issue      (rd_issue),
-      .o_rd_done       (rd_done),
-      .o_inj_done      (o_inj_done),
-      .o_axi_arvalid   (o_axi_arvalid),
-      .i_axi_arready   (i_axi_arready),
-      .o_axi_arid      (o_axi_arid),
-      .o_axi_araddr    (o_axi_araddr),
-      .o_axi_arlen     (o_axi_arlen),
-      .o_axi_arsize    (o_axi_arsize),
-      .o_axi_arburst   (o_axi_arburst),
-      .o_axi_arcache   (o_axi_arcache),
-      .o_axi_arprot    (o_axi_arprot),
-      .i_axi_rvalid    (i_axi_rvalid),
-      .o_axi_rready    (o_axi_rready),
-      .i_axi_rid       (i_axi_rid),
-      .i_axi_rdata     (i_axi_rdata),
-      .i_axi_rresp     (i_axi_rresp),
-      .i_axi_rlast     (i_axi_rlast),
-      .i_axi_rpoison   (i_axi_rpoison)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_csr            (i_csr),
+      .i_fetch_ar_valid (fq_valid),
+      .o_fetch_ar_ready (fq_ready),
+      .i_fetch_ar_addr  (fq_addr),
+      .i_fetch_ar_len   (fq_len),
+      .o_fetch_r_valid  (o_fetch_r_valid),
+      .i_fetch_r_ready  (i_fetch_r_ready),
+      .o_fetch_r_data   (o_fetch_r_data),
+      .o_fetch_r_poison (o_fetch_r_poison),
+      .o_fetch_r_resp   (o_fetch_r_resp),
+      .o_fetch_r_last   (o_fetch_r_last),
+      .i_ld_ar_valid    (ld_ar_valid),
+      .o_ld_ar_ready    (ld_ar_ready),
+      .i_ld_ar_addr     (ld_ar_addr),
+      .i_ld_ar_len      (ld_ar_len),
+      .o_ld_r_valid     (ld_r_valid),
+      .o_ld_r_ch        (ld_r_ch),
+      .o_ld_r_data      (ld_r_data),
+      .o_ld_r_poison    (ld_r_poison),
+      .o_ld_r_resp      (ld_r_resp),
+      .o_ld_r_last      (ld_r_last),
+      .o_rd_cnt         (rd_cnt),
+      .o_rd_issue       (rd_issue),
+      .o_rd_done        (rd_done),
+      .o_inj_done       (rdata_inj_done),
+      .i_fb_flip_data   (flip_data[2]),
+      .i_fb_flip_ctrl   (flip_ctrl[2]),
+      .o_fb_push        (fb_push),
+      .o_fb_par_data_err(par_data_err[2]),
+      .o_fb_par_ctrl_err(par_ctrl_err[2]),
+      .o_axi_arvalid    (o_axi_arvalid),
+      .i_axi_arready    (i_axi_arready),
+      .o_axi_arid       (o_axi_arid),
+      .o_axi_araddr     (o_axi_araddr),
+      .o_axi_arlen      (o_axi_arlen),
+      .o_axi_arsize     (o_axi_arsize),
+      .o_axi_arburst    (o_axi_arburst),
+      .o_axi_arcache    (o_axi_arcache),
+      .o_axi_arprot     (o_axi_arprot),
+      .i_axi_rvalid     (i_axi_rvalid),
+      .o_axi_rready     (o_axi_rready),
+      .i_axi_rid        (i_axi_rid),
+      .i_axi_rdata      (i_axi_rdata),
+      .i_axi_rresp      (i_axi_rresp),
+      .i_axi_rlast      (i_axi_rlast),
+      .i_axi_rpoison    (i_axi_rpoison)
   );
 
   ri_dma_axi_wr #(
@@ -298,15 +429,15 @@ module ri_dma_top
   ) u_axi_wr (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_cpl_aw_valid(i_cpl_aw_valid),
-      .o_cpl_aw_ready(o_cpl_aw_ready),
-      .i_cpl_aw_addr (i_cpl_aw_addr),
-      .i_cpl_aw_len  (i_cpl_aw_len),
-      .i_cpl_w_valid (i_cpl_w_valid),
-      .o_cpl_w_ready (o_cpl_w_ready),
-      .i_cpl_w_data  (i_cpl_w_data),
-      .i_cpl_w_strb  (i_cpl_w_strb),
-      .i_cpl_w_last  (i_cpl_w_last),
+      .i_cpl_aw_valid(caq_valid),
+      .o_cpl_aw_ready(caq_ready),
+      .i_cpl_aw_addr (caq_addr),
+      .i_cpl_aw_len  (caq_len),
+      .i_cpl_w_valid (cwq_valid),
+      .o_cpl_w_ready (cwq_ready),
+      .i_cpl_w_data  (cwq_data),
+      .i_cpl_w_strb  (cwq_strb),
+      .i_cpl_w_last  (cwq_last),
       .o_cpl_b_valid (o_cpl_b_valid),
       .i_cpl_b_ready (i_cpl_b_ready),
       .o_cpl_b_resp  (o_cpl_b_resp),
@@ -390,6 +521,10 @@ module ri_dma_top
       .o_err_addr     (ld_err_addr),
       .o_err_resp     (ld_err_resp),
       .o_err_ch       (ld_err_ch),
+      .i_flip_data    (flip_data[0]),
+      .i_flip_ctrl    (flip_ctrl[0]),
+      .o_par_data_err (par_data_err[0]),
+      .o_par_ctrl_err (par_ctrl_err[0]),
       .o_oldest_addr  (ld_oldest_addr),
       .o_poison_lanes (ld_pois_lanes),
       .o_busy         (ld_busy),
@@ -424,6 +559,11 @@ module ri_dma_top
       .i_b_valid          (st_b_valid),
       .i_b_resp           (st_b_resp),
       .i_b_outstanding    (wr_cnt[WI_ST]),
+      .i_flip_data        (flip_data[1]),
+      .i_flip_ctrl        (flip_ctrl[1]),
+      .o_par_data_err     (par_data_err[1]),
+      .o_par_ctrl_err     (par_ctrl_err[1]),
+      .o_wb_push          (wb_push),
       .o_err_valid        (st_err_valid),
       .o_err_addr         (st_err_addr),
       .o_err_resp         (st_err_resp),
@@ -436,6 +576,7 @@ module ri_dma_top
   // ---------------------------------------------------------------- watchdog, idle
   logic [    NID-1:0]             wd_busy;
   logic [    NID-1:0]             wd_done;
+  logic [    NID-1:0]             wd_issue;
   logic [    NID-1:0][AXI_AW-1:0] wd_addr;
   logic                           to_valid;
   logic [AXI_IDW-1:0]             to_id;
@@ -453,6 +594,9 @@ module ri_dma_top
   assign wd_done = {
     wr_done[WI_ST], wr_done[WI_CPL], rd_done[RI_LD1], rd_done[RI_LD0], rd_done[RI_FETCH]
   };
+  assign wd_issue = {
+    wr_issue[WI_ST], wr_issue[WI_CPL], rd_issue[RI_LD1], rd_issue[RI_LD0], rd_issue[RI_FETCH]
+  };
   // Client IDs report no address: their clients know what they asked for.
   assign wd_addr = {st_oldest_addr, AXI_AW'(0), ld_oldest_addr[1], ld_oldest_addr[0], AXI_AW'(0)};
 
@@ -460,14 +604,17 @@ module ri_dma_top
                   && (wr_cnt[WI_ST] == '0);
 
   ri_dma_wdog #(
-      .NID(NID),
-      .NRD(3),
-      .IDS(WD_IDS)
+      .NID   (NID),
+      .NRD   (3),
+      .IDS   (WD_IDS),
+      .MAX_RD((CFG.AXI_MAX_RD / 2 > 0) ? CFG.AXI_MAX_RD / 2 : 1),
+      .MAX_WR(CFG.AXI_MAX_WR)
   ) u_wdog (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_csr     (i_csr),
       .i_busy    (wd_busy),
+      .i_issue   (wd_issue),
       .i_done    (wd_done),
       .i_addr    (wd_addr),
       .o_to_valid(to_valid),
@@ -482,66 +629,26 @@ module ri_dma_top
   assign to_task = (to_id == AXI_ID_LOAD0) || (to_id == AXI_ID_LOAD1) || (to_id == AXI_ID_STORE);
 
   // ---------------------------------------------------------------- error reports
-  // Three report sources, each with one pending slot; the output register takes the
-  // first pending one per cycle. A report arriving while its slot is full is dropped
-  // (the task result and the first-error log already hold an earlier one).
-  localparam int unsigned NES = 3;
-  err_evt_t           evt_new   [NES];
-  err_evt_t           evt_pend_r[NES];
-  logic     [NES-1:0] evt_take;
-  err_evt_t           err_r;
-
-  always_comb begin
-    evt_new[0]       = '0;
-    evt_new[0].valid = ld_err_valid;
-    evt_new[0].cls   = ld_err_cls;
-    evt_new[0].src   = SRC_DMA;
-    evt_new[0].addr  = ld_err_addr;
-    evt_new[0].info  = {24'd0, ld_err_ch ? AXI_ID_LOAD1 : AXI_ID_LOAD0, 2'b00, ld_err_resp};
-    evt_new[1]       = '0;
-    evt_new[1].valid = st_err_valid;
-    evt_new[1].cls   = ERR_WR_BUS;
-    evt_new[1].src   = SRC_DMA;
-    evt_new[1].addr  = st_err_addr;
-    evt_new[1].info  = {24'd0, AXI_ID_STORE, 2'b00, st_err_resp};
-    evt_new[2]       = '0;
-    evt_new[2].valid = to_valid;
-    evt_new[2].cls   = ERR_TIMEOUT;
-    evt_new[2].src   = SRC_AXI;
-    evt_new[2].addr  = to_addr;
-    evt_new[2].info  = {23'd0, to_write, to_id, 4'd0};
-  end
-
-  always_comb begin
-    evt_take = '0;
-    for (int s = NES - 1; s >= 0; s--) begin
-      if (evt_pend_r[s].valid) begin
-        evt_take    = '0;
-        evt_take[s] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < NES; s++) begin
-        evt_pend_r[s] <= '0;
-      end
-      err_r <= '0;
-    end else begin
-      err_r <= '0;
-      for (int s = 0; s < NES; s++) begin
-        if (evt_take[s]) begin
-          err_r <= evt_pend_r[s];
-        end
-        if (!evt_pend_r[s].valid || evt_take[s]) begin
-          evt_pend_r[s] <= evt_new[s];
-        end
-      end
-    end
-  end
-
-  assign o_err = err_r;
+  ri_dma_err u_err (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ld_valid    (ld_err_valid),
+      .i_ld_cls      (ld_err_cls),
+      .i_ld_addr     (ld_err_addr),
+      .i_ld_resp     (ld_err_resp),
+      .i_ld_ch       (ld_err_ch),
+      .i_st_valid    (st_err_valid),
+      .i_st_addr     (st_err_addr),
+      .i_st_resp     (st_err_resp),
+      .i_to_valid    (to_valid),
+      .i_to_id       (to_id),
+      .i_to_write    (to_write),
+      .i_to_addr     (to_addr),
+      .i_par_data_err(par_data_err),
+      .i_par_ctrl_err(par_ctrl_err),
+      .o_err         (o_err),
+      .o_err_lost    (o_err_lost)
+  );
 
   // ---------------------------------------------------------------- task result
   logic              first_valid;
@@ -561,6 +668,12 @@ module ri_dma_top
     end else if (to_valid && to_task) begin
       first_cls  = ERR_TIMEOUT;
       first_addr = to_addr;
+    end else if (par_ctrl_err[0] || par_ctrl_err[1]) begin
+      first_cls  = ERR_FIFO_CTRL;
+      first_addr = '0;
+    end else if (par_data_err[0] || par_data_err[1]) begin
+      first_cls  = ERR_FIFO_DATA;
+      first_addr = '0;
     end else begin
       first_valid = 1'b0;
     end
@@ -589,22 +702,20 @@ module ri_dma_top
     end
   end
 
-  assign o_task_done = done_r;
+  assign o_task_done   = done_r;
 
-  logic unused_ok;
-  assign unused_ok     = &{1'b0, rd_issue, wr_issue};
   assign o_task_result = result_r;
 
 `ifndef SYNTHESIS
   a_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_task_done |=> !o_task_done);
+  a_no_task_in_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_task_valid |-> !i_abort);
   a_accept_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !active_r);
   // The command processor holds the abort until the engine is idle.
   a_abort_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(i_abort) |-> $past(o_idle));
-  a_err_onehot_src :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(evt_take));
 `endif
 
 endmodule

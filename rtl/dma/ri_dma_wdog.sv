@@ -1,26 +1,33 @@
 // ri_dma_wdog: response watchdogs of the AXI manager and the abort drain timer.
-// One timer per AXI ID (fetch, load 0, load 1, completion, store): it runs while the ID
-// has bursts outstanding and restarts when one of them completes (last R beat or B), so
-// it measures how long the oldest outstanding burst of the ID has gone without a
-// response. When it reaches the read or write limit (0 = off) the ID reports one
-// TIMEOUT, then stays quiet until its next completion. Reports queue as one pending bit
-// per ID and leave one per cycle (o_to_*, one-cycle pulse, lowest ID index first).
-// Drain: while i_abort is high and the engine is not idle a counter runs; past
-// drain_limit (0 = off) o_hung rises and stays high until reset.
+// Per AXI ID (fetch, load 0, load 1, completion, store) a FIFO holds the issue time of
+// every outstanding burst (a free-running cycle count taken at the AR or AW grant, when
+// the outstanding counter increments). AXI returns the bursts of one ID in order, so the
+// head is the ID's oldest burst and its age, now minus its issue time, bounds the age of
+// every burst of the ID. When that age reaches the read or write limit (0 = off) the ID
+// reports one TIMEOUT, then stays quiet until its oldest burst completes (last R beat or
+// B); the next burst then becomes the oldest and reports in turn when it is over the
+// limit, so every burst outstanding longer than the limit is reported. The age compare
+// is registered: a report leaves 2 cycles after the age reaches the limit. Reports queue
+// as one pending bit per ID and leave one per cycle (o_to_*, one-cycle pulse, lowest ID
+// index first). Drain: while i_abort is high and the engine is not idle a counter runs;
+// past drain_limit (0 = off) o_hung rises and stays high until reset.
 module ri_dma_wdog
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-    parameter int unsigned                        NID = 5,
-    parameter int unsigned                        NRD = 3,  // IDs 0..NRD-1 are reads
-    parameter logic        [NID-1:0][AXI_IDW-1:0] IDS = '0
+    parameter int unsigned                        NID    = 5,
+    parameter int unsigned                        NRD    = 3,   // IDs 0..NRD-1 are reads
+    parameter logic        [NID-1:0][AXI_IDW-1:0] IDS    = '0,
+    parameter int unsigned                        MAX_RD = 16,  // outstanding per read ID
+    parameter int unsigned                        MAX_WR = 16   // outstanding per write ID
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  csr_t                           i_csr,
     // per-ID outstanding state
-    input  logic [    NID-1:0]             i_busy,
-    input  logic [    NID-1:0]             i_done,
+    input  logic [    NID-1:0]             i_busy,      // the ID has bursts outstanding
+    input  logic [    NID-1:0]             i_issue,     // a burst of the ID was granted
+    input  logic [    NID-1:0]             i_done,      // the ID's oldest burst completed
     input  logic [    NID-1:0][AXI_AW-1:0] i_addr,
     // timeout reports
     output logic                           o_to_valid,
@@ -35,7 +42,11 @@ module ri_dma_wdog
 
   localparam int unsigned TW = 32;
 
-  logic [NID-1:0][    TW-1:0] timer_r;
+  logic [ TW-1:0]             now_r;  // free-running cycle count (issue time stamps)
+  logic [NID-1:0][    TW-1:0] head_ts;  // issue time of the oldest burst per ID
+  logic [NID-1:0]             head_valid;
+  logic [NID-1:0][    TW-1:0] age_r;  // registered age of the oldest burst
+  logic [NID-1:0]             age_valid_r;  // age_r belongs to the current oldest burst
   logic [NID-1:0]             fired_r;
   logic [NID-1:0]             fire;
   logic [NID-1:0]             pend_r;
@@ -44,38 +55,93 @@ module ri_dma_wdog
   logic [ TW-1:0]             drain_r;
   logic                       hung_r;
 
-  // ---------------------------------------------------------------- per-ID timers
-  always_comb begin
-    for (int i = 0; i < NID; i++) begin
-      logic [TW-1:0] lim;
-      lim     = (i < NRD) ? i_csr.wdog_rd_limit : i_csr.wdog_wr_limit;
-      fire[i] = i_busy[i] && !i_done[i] && !fired_r[i] && (lim != '0) && (timer_r[i] >= lim);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + TW'(1);
     end
   end
 
-  logic [NID-1:0][TW-1:0] timer_nxt;
-  logic [NID-1:0]         fired_nxt;
+  // ---------------------------------------------------------------- issue-time FIFOs
+  // Pushed at the grant, popped at the completion of the oldest burst; the outstanding
+  // counters of the manager bound the depth (asserted by the FIFO's push ready).
+  for (genvar i = 0; i < NID; i++) begin : g_ts
+    localparam int unsigned DEPTH = (i < NRD) ? MAX_RD : MAX_WR;
+    localparam int unsigned TCW = $clog2(DEPTH + 1);
+    logic           ts_ready;
+    logic [TCW-1:0] ts_count;
+    logic           ts_perr;
+
+    ri_fifo #(
+        .WIDTH (TW),
+        .DEPTH (DEPTH),
+        .PARITY(1'b0)
+    ) u_ts_q (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (1'b0),
+        .i_push_valid(i_issue[i]),
+        .o_push_ready(ts_ready),
+        .i_push_data (now_r),
+        .o_pop_valid (head_valid[i]),
+        .i_pop_ready (i_done[i]),
+        .o_pop_data  (head_ts[i]),
+        .o_count     (ts_count),
+        .o_parity_err(ts_perr)
+    );
+
+    logic unused_ts;
+    assign unused_ts = ^{ts_count, ts_perr};
+
+`ifndef SYNTHESIS
+    a_ts_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue[i] |-> ts_ready);
+    a_ts_pop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done[i] |-> head_valid[i]);
+    a_ts_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid[i] == i_busy[i]);
+`endif
+  end
+
+  // ---------------------------------------------------------------- per-ID ages
+  // Stage 1: age of the oldest burst (one subtraction). Stage 2: compare with the limit.
+  // A completion invalidates the registered age, since the next burst becomes the oldest.
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NID; i++) begin
+      age_r[i] <= now_r - head_ts[i];
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < NID; i++) begin
-      timer_nxt[i] = timer_r[i];
-      fired_nxt[i] = fired_r[i] || fire[i];
-      if (!i_busy[i] || i_done[i]) begin
-        timer_nxt[i] = '0;
+      logic [TW-1:0] lim;
+      lim = (i < NRD) ? i_csr.wdog_rd_limit : i_csr.wdog_wr_limit;
+      fire[i] = age_valid_r[i] && head_valid[i] && !i_done[i] && !fired_r[i] &&
+                (lim != '0) && (age_r[i] >= lim);
+    end
+  end
+
+  logic [NID-1:0] fired_nxt;
+  logic [NID-1:0] age_valid_nxt;
+
+  always_comb begin
+    for (int i = 0; i < NID; i++) begin
+      fired_nxt[i]     = fired_r[i] || fire[i];
+      age_valid_nxt[i] = head_valid[i] && !i_done[i];
+      if (i_done[i]) begin
         fired_nxt[i] = 1'b0;
-      end else if (!fired_r[i]) begin
-        timer_nxt[i] = timer_r[i] + TW'(1);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      timer_r <= '0;
-      fired_r <= '0;
+      fired_r     <= '0;
+      age_valid_r <= '0;
     end else begin
-      timer_r <= timer_nxt;
-      fired_r <= fired_nxt;
+      fired_r     <= fired_nxt;
+      age_valid_r <= age_valid_nxt;
     end
   end
 
@@ -146,7 +212,7 @@ module ri_dma_wdog
   assign o_hung = hung_r;
 
   logic unused_csr;
-  assign unused_csr = ^{i_csr};
+  assign unused_csr = ^{i_csr, i_busy};
 
 `ifndef SYNTHESIS
   a_pend_onehot_out :
@@ -157,6 +223,9 @@ module ri_dma_wdog
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fire != '0 |=> (fire & $past(
       fire
   )) == '0);
+  // Only an ID with an outstanding burst reports.
+  a_fire_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire & ~i_busy) == '0);
 `endif
 
 endmodule

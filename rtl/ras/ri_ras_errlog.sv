@@ -3,10 +3,13 @@
 // source, address, detail and the executing command's tag are held until cleared.
 // A report arriving in the clear cycle is captured (the clear acts first), so no error
 // is lost. MULTI records any further report while a capture is held, or several in one
-// cycle. Counters: one saturating 32-bit counter per memory (scratchpad, accumulator),
-// cleared by software. o_ce_evt is high the cycle after a counted corrected error
-// leaves its counter at or above a non-zero threshold. o_fatal_evt is high in the cycle
-// a fatal-class report (descriptor queue parity, control parity, hung drain) arrives.
+// cycle. LOST records that a unit dropped a report before it reached the log (its own
+// report queue was full, i_err_lost); it is independent of the capture and cleared with
+// it (a loss in the clear cycle is kept). Counters: one saturating 32-bit counter per
+// memory (scratchpad, accumulator), cleared by software. o_ce_evt is high the cycle
+// after a counted corrected error leaves its counter at or above a non-zero threshold.
+// o_fatal_evt is high in the cycle a fatal-class report (descriptor queue parity,
+// control parity, hung drain) arrives.
 // Latency: capture 1 cycle after the report; counters 1 cycle; o_ce_evt 2 cycles.
 module ri_ras_errlog
   import ri_cfg_pkg::*;
@@ -19,12 +22,14 @@ module ri_ras_errlog
     input  logic     [      15:0] i_cur_tag,       // tag of the executing command
     input  logic                  i_ce_spm,        // corrected scratchpad error
     input  logic                  i_ce_acc,        // corrected accumulator error
+    input  logic     [ERR_IN-1:0] i_err_lost,      // a unit dropped a report (pulse)
     // register file
     input  logic                  i_clr_capture,   // clear the capture
     input  logic                  i_clr_ce,        // clear both counters
     input  logic     [      15:0] i_ce_threshold,  // corrected-error threshold, 0 = off
     output logic                  o_ef_valid,      // an error is captured
     output logic                  o_ef_multi,      // further errors since the capture
+    output logic                  o_ef_lost,       // a report was dropped since the clear
     output logic     [       3:0] o_ef_cls,        // captured class
     output logic     [       3:0] o_ef_src,        // captured source
     output logic     [AXI_AW-1:0] o_ef_addr,       // captured address
@@ -71,6 +76,17 @@ module ri_ras_errlog
   assign first_err          = i_err[first_idx];
   assign unused_first_valid = first_err.valid;
   assign o_fatal_evt        = (err_fatal != '0);
+
+  // ------------------------------------------------------------ lost reports
+  logic ef_lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ef_lost_r <= 1'b0;
+    end else begin
+      ef_lost_r <= (ef_lost_r && !i_clr_capture) || (i_err_lost != '0);
+    end
+  end
 
   // ------------------------------------------------------------ capture
   logic              ef_valid_r;
@@ -135,6 +151,7 @@ module ri_ras_errlog
 
   assign o_ef_valid = ef_valid_r;
   assign o_ef_multi = ef_multi_r;
+  assign o_ef_lost  = ef_lost_r;
   assign o_ef_cls   = ef_cls_r;
   assign o_ef_src   = ef_src_r;
   assign o_ef_addr  = ef_addr_r;

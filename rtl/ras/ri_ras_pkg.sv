@@ -42,6 +42,7 @@ package ri_ras_pkg;
   // ERR_FIRST0.
   localparam int unsigned EF0_VALID = 0;  // an error is captured
   localparam int unsigned EF0_MULTI = 1;  // a further error was reported meanwhile
+  localparam int unsigned EF0_LOST = 2;  // a unit dropped a report (its queue was full)
   localparam int unsigned EF0_CLS_LSB = 8;  // [11:8]  err_class_e
   localparam int unsigned EF0_SRC_LSB = 12;  // [15:12] err_src_e
   // ERR_FIRST2.

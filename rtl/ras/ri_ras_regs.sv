@@ -36,6 +36,7 @@ module ri_ras_regs
     // error log
     input  logic                    i_ef_valid,     // first error captured
     input  logic                    i_ef_multi,     // further errors since the capture
+    input  logic                    i_ef_lost,      // a unit dropped a report
     input  logic       [       3:0] i_ef_cls,       // captured class
     input  logic       [       3:0] i_ef_src,       // captured source
     input  logic       [AXI_AW-1:0] i_ef_addr,      // captured address
@@ -485,6 +486,7 @@ module ri_ras_regs
       REG_ERR_FIRST0: begin
         rdata[EF0_VALID]      = i_ef_valid;
         rdata[EF0_MULTI]      = i_ef_multi;
+        rdata[EF0_LOST]       = i_ef_lost;
         rdata[EF0_CLS_LSB+:4] = i_ef_cls;
         rdata[EF0_SRC_LSB+:4] = i_ef_src;
       end

@@ -37,7 +37,7 @@ module ri_ras_top
     // asynchronously so that a reset pulse no APB clock edge sees is still caught.
     input  logic                    i_rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                    i_test_en,       // scan: bypass the reset synchronizers
+    input  logic                    i_test_en,        // scan: bypass the reset synchronizers
     output csr_t                    o_csr,
     output csr_pulse_t              o_csr_pulse,
     input  cp_sts_t                 i_cp_sts,
@@ -48,6 +48,9 @@ module ri_ras_top
     input  logic                    i_inj_done_spm,
     input  logic                    i_inj_done_acc,
     input  logic                    i_inj_done_dma,
+    // A unit dropped an error report (pulse, per ERRI_* index); tied off where a unit has
+    // no such output.
+    input  logic       [ERR_IN-1:0] i_err_lost = '0,
     // level interrupts, core clock
     output logic                    o_irq_done,
     output logic                    o_irq_ce,
@@ -165,6 +168,7 @@ module ri_ras_top
   // ------------------------------------------------------------ error log
   logic              ef_valid;
   logic              ef_multi;
+  logic              ef_lost;
   logic [       3:0] ef_cls;
   logic [       3:0] ef_src;
   logic [AXI_AW-1:0] ef_addr;
@@ -184,11 +188,13 @@ module ri_ras_top
       .i_cur_tag     (i_cp_sts.cur_tag),
       .i_ce_spm      (i_ce_spm),
       .i_ce_acc      (i_ce_acc),
+      .i_err_lost    (i_err_lost),
       .i_clr_capture (clr_capture),
       .i_clr_ce      (clr_ce),
       .i_ce_threshold(o_csr.ce_threshold),
       .o_ef_valid    (ef_valid),
       .o_ef_multi    (ef_multi),
+      .o_ef_lost     (ef_lost),
       .o_ef_cls      (ef_cls),
       .o_ef_src      (ef_src),
       .o_ef_addr     (ef_addr),
@@ -249,6 +255,7 @@ module ri_ras_top
       .i_cp_evt     (i_cp_evt),
       .i_ef_valid   (ef_valid),
       .i_ef_multi   (ef_multi),
+      .i_ef_lost    (ef_lost),
       .i_ef_cls     (ef_cls),
       .i_ef_src     (ef_src),
       .i_ef_addr    (ef_addr),

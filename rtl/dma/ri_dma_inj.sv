@@ -1,0 +1,74 @@
+// ri_dma_inj: INJ_FIFO injection hook of the DMA engine's parity-protected FIFOs.
+// While INJ_CTRL is armed with target INJ_FIFO and inj_mask[3:0] names FIFO BASE + i,
+// the next write into that FIFO (every write with inj_every) is stored with one parity
+// bit flipped: o_flip_data[i] (lane 0 parity of the data field) on the next data-field
+// write (i_wr_data) when inj_mask[4] = 0, o_flip_ctrl[i] (control-field parity) on the
+// next control-field write (i_wr_ctrl) when inj_mask[4] = 1. A FIFO whose fields are
+// written together drives both strobes from one write. o_inj_done pulses the
+// cycle after a single-shot flip; after it no write is flipped until the arm bit has
+// been seen low, so the register file's clearing delay cannot cause a second flip.
+// Latency: o_flip_* combinational from the write strobes in the write cycle.
+module ri_dma_inj
+  import ri_pkg::*;
+#(
+    parameter int unsigned       N    = 3,     // FIFOs of the unit
+    parameter logic        [3:0] BASE = 4'd13  // ID of FIFO 0
+) (
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the injection fields are used
+    input  csr_t         i_csr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [N-1:0] i_wr_data,    // a data-field write into FIFO i this cycle
+    input  logic [N-1:0] i_wr_ctrl,    // a control-field write into FIFO i this cycle
+    output logic [N-1:0] o_flip_data,  // flip the write's data-field parity
+    output logic [N-1:0] o_flip_ctrl,  // flip the write's control-field parity
+    output logic         o_inj_done    // single-shot injection applied (pulse)
+);
+
+  logic         shot_r;  // a single shot was applied since the arm bit was last low
+  logic         armed;
+  logic [N-1:0] hit;
+  logic         done_r;
+
+  assign armed = i_csr.inj_arm && (i_csr.inj_target == INJ_FIFO) && (i_csr.inj_every || !shot_r);
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      hit[i] = armed && (i_csr.inj_mask[4] ? i_wr_ctrl[i] : i_wr_data[i]) &&
+               (i_csr.inj_mask[3:0] == BASE + 4'(i));
+    end
+  end
+
+  assign o_flip_data = i_csr.inj_mask[4] ? '0 : hit;
+  assign o_flip_ctrl = i_csr.inj_mask[4] ? hit : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shot_r <= 1'b0;
+      done_r <= 1'b0;
+    end else begin
+      done_r <= (|hit) && !i_csr.inj_every;
+      if (!i_csr.inj_arm) begin
+        shot_r <= 1'b0;
+      end else if ((|hit) && !i_csr.inj_every) begin
+        shot_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_inj_done = done_r;
+
+  if (N < 1 || 32'(BASE) + N > 16) begin : g_bad_ids
+    $error("ri_dma_inj: FIFO IDs must lie in 0..15");
+  end
+
+`ifndef SYNTHESIS
+  a_one_shot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_csr.inj_every && (|hit) |=> !(|hit) || i_csr.inj_every);
+  a_hit_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit));
+`endif
+
+endmodule
