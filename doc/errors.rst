@@ -326,7 +326,8 @@ ID    FIFO                      fields (class of a parity      on a parity error
       buffer beats (RAM and     over {poison, data}            into the realigner. Control: the
       output FIFO); read        (FIFO_DATA); control: one bit  beat is not written into the
       trackers (address, LEN,   per tracker entry              reorder buffer (its slot is not
-      first slot)               (FIFO_CTRL)                    trusted); the abort drains it
+      first slot)               (FIFO_CTRL)                    trusted); one report per burst;
+                                                               the abort drains it
 14    DMA store W buffer        data: one bit per 64-bit lane  data: the lane leaves on WPOISON.
                                 over {poison, data}            Control: the beat leaves with no
                                 (FIFO_DATA); control: one bit  strobe set (writes nothing)

@@ -196,7 +196,7 @@ carry even parity, computed at the write and checked as the entry leaves:
   over ``{poison, data}``, checked at the output FIFO head as the beat leaves for the
   realigner (a failing lane leaves poisoned, ``ERR_FIFO_DATA``); the read trackers with
   one bit per entry, checked when a beat lands (the beat is not written into the
-  buffer, ``ERR_FIFO_CTRL``).
+  buffer; ``ERR_FIFO_CTRL`` once per burst, at its first beat).
 * 14, store W buffer: one bit per lane over ``{poison, data}`` (the lane leaves on
   WPOISON, ``ERR_FIFO_DATA``) and one over the strobes (the beat leaves with no strobe
   set, ``ERR_FIFO_CTRL``), checked at the W handshake.

@@ -525,8 +525,12 @@ module ri_cp_nest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == NS_IDLE);
   a_done_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vpp_done |-> vpp_done_r != vjob_out_r);
+  // Bank barrier bound; a pool command starts no group on a bank (no weight job).
   a_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 8'(grp_started_r - vpp_done_r) <= 8'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_busy && !i_layer.is_pool |-> 8'(grp_started_r - vpp_done_r) <= 8'd2);
+  a_pool_no_slice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_layer.is_pool && o_busy |-> !fq_push);
   a_ci0_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == NS_PREP |-> ci0_r < 17'(i_layer.cp));

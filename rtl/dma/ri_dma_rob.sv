@@ -9,8 +9,8 @@
 // lane over {poison, data}, computed at landing and checked when the beat leaves the
 // output FIFO; a failing lane leaves poisoned and o_par_data_err pulses. Each tracker
 // entry carries one parity bit, checked when a beat lands: a failing entry's beat is not
-// written (its slot is not trusted) and o_par_ctrl_err pulses. i_flip_* invert the
-// parity of the write in their cycle (error injection).
+// written (its slot is not trusted) and o_par_ctrl_err pulses at the burst's first
+// beat. i_flip_* invert the parity of the write in their cycle (error injection).
 // Latency: R beat captured in cycle t is written at t, readable at t+1, in the output
 // FIFO at t+2. One beat per cycle in and out. i_flush (after an abort drain) resets all.
 module ri_dma_rob
@@ -192,7 +192,8 @@ module ri_dma_rob
   assign land_par = NSUB'(lane_parity(
       (MAX_LANES * SUB_BITS)'(i_r_data), MAX_LANES'(land_poison), NSUB
   )) ^ NSUB'(i_flip_data);
-  assign o_par_ctrl_err = i_r_valid && !land_ok;
+  // One report per burst: at its first beat (the beat counter does not use the entry).
+  assign o_par_ctrl_err = i_r_valid && !land_ok && (land_beat == '0);
 
   assign o_err_valid = i_r_valid && (land_bus_err || (|i_r_poison));
   assign o_err_cls = land_bus_err ? ERR_RD_BUS : ERR_RPOISON;
