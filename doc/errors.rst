@@ -170,7 +170,7 @@ checked) command is dispatched at ``d+2`` and its DMA task accepted at ``d+3``.
 
 Specified: after a failed command the next command issues its first read within 64
 cycles of the last outstanding response. From that response the DMA engine is idle 3
-cycles later and the next command's first AR is offered 11 cycles later; the command
+cycles later and the next command's first AR is offered 12 cycles later; the command
 processor chapter gives the cycle budget and its conditions. No shipped test measures
 it yet (test plan: planned).
 

@@ -222,17 +222,17 @@ r+6   DMA command: task offered and accepted (the DMA engine's ready is register
       its task state and the previous cycle's abort, low since ``r+5``). Compute or pool
       command: the nest starts
 r+7   DMA: the row walk starts (``start_r``); compute: ``o_layer_valid`` high, NS_PASS
-r+8   DMA: first row offered; compute: NS_GROUP
-r+9   DMA: first burst in the splitter's register; compute: NS_PREP
-r+10  DMA: burst in the load channel's AR request register; compute: NS_EMIT pushes the
-      first window fill and weight job (pool: the first post-processor job at ``r+9``)
-r+11  DMA: ARVALID from the AR output register (the first read is issued when ARREADY
-      is high); compute: the first fill and weight job offered to the activation window
-      and the weight stream decoder, which issue their first scratchpad reads after
-      their own request latency (their chapters)
+r+8   compute: NS_GROUP
+r+9   compute: NS_PREP (pool: the first post-processor job is pushed)
+r+10  compute: NS_EMIT pushes the first window fill and weight job
+r+11  compute: the first fill and weight job offered to the activation window and the
+      weight stream decoder, which issue their first scratchpad reads after their own
+      request latency (their chapters)
+r+12  DMA: ARVALID of the first burst (row, burst splitter, load channel request and AR
+      output registers; issued when ARREADY is high)
 ===== ==================================================================================
 
-So a DMA load's first read is offered 11 cycles after the last response, 53 cycles
+So a DMA load's first read is offered 12 cycles after the last response, 52 cycles
 inside the requirement; a compute command's first job is offered at ``r+11`` and the
 remaining budget (53 cycles) covers the consumer's request stage and the scratchpad
 arbitration. The budget holds when: the next descriptor is in the queue and checked
@@ -241,9 +241,11 @@ responses' latency; a rejected descriptor has no outstanding response and the ne
 check starts the cycle after its dispatch), ``CTRL.STOP_ON_ERR`` is clear, and the
 completion writer's queue has room (fewer than three earlier records still waiting for
 their B response). The record write does not delay the next command: the writer's
-2-entry queue takes the record while an earlier one waits for its B. The cycle counts
-above come from reading the RTL; no shipped test measures the 64-cycle latency yet (the
-test plan lists it).
+2-entry queue takes the record while an earlier one waits for its B. The command
+processor's cycles above come from reading the RTL. The DMA engine's part was measured
+in a throw-away harness of ``ri_dma_top`` (not kept): ``o_idle`` 3 cycles after the last
+R beat of an aborted load, ARVALID of the next load 6 cycles after its task offer. No
+shipped test measures the 64-cycle latency yet (the test plan lists it).
 
 An offered DMA task is withdrawn when an abort or a fatal error occurs before it is
 accepted; otherwise handshake outputs are stable until accepted.
