@@ -6,7 +6,9 @@
 // for every slot s, o_act[s][p] = buffer[i_sel_buf][i_sel_kcol[s]][p] for all lanes p,
 // registered; the 2 x WIN_CH : 1 mux of NUM_LANES bytes per slot is the only logic of
 // the stage. The output registers load only for groups with valid slots (i_sel_load);
-// o_act_valid is the registered i_sel_valid.
+// o_act_valid is the registered i_sel_valid. BF16 (i_sel_bf16): slot j's element is the
+// byte pair at 2 x i_sel_kcol[4j]; low byte on o_act[4j], high byte on o_act[4j+1], the
+// poison of the pair on o_act_poison[4j], indices 4j+2 and 4j+3 zero.
 module ri_awin_buf
   import ri_cfg_pkg::*;
 #(
@@ -30,6 +32,7 @@ module ri_awin_buf
     input  logic                       i_sel_valid,
     input  logic                       i_sel_load,   // group has valid slots
     input  logic                       i_sel_buf,
+    input  logic                       i_sel_bf16,   // BF16 group: slot j on index 4j
     input  logic [ S-1:0][KW-1:0]      i_sel_kcol,
     output logic                       o_act_valid,
     output logic [ S-1:0][ L-1:0][7:0] o_act,
@@ -76,11 +79,42 @@ module ri_awin_buf
     end
   end
 
+  // BF16: slot j's window column (in elements) arrives on index 4j; its element is the
+  // byte pair (2 kcol, 2 kcol + 1). Index 4j selects the low byte, index 4j + 1 the high
+  // byte (from the column of index 4j), indices 4j + 2 and 4j + 3 are zero. The column
+  // choice is a 2:1 mux in front of the select; the poison of both bytes goes to 4j.
+  logic [S-1:0][KW-1:0]      sel_col;
+  logic [S-1:0][ L-1:0][7:0] sel_data;
+  logic [S-1:0][ L-1:0]      sel_pois;
+
   for (genvar s = 0; s < S; s++) begin : g_slot
+    localparam int unsigned Q = s % TILE_DIM;  // cell of the BF16 slot
+    localparam int unsigned S0 = s - Q;  // index carrying the BF16 slot
+
+    always_comb begin
+      sel_col[s] = i_sel_kcol[s];
+      if (i_sel_bf16 && Q < 2) begin
+        sel_col[s] = {i_sel_kcol[S0][KW-2:0], Q[0]};
+      end
+      sel_data[s] = data_r[i_sel_buf][sel_col[s]];
+      sel_pois[s] = poison_r[i_sel_buf][sel_col[s]];
+    end
+
     always_ff @(posedge i_clk) begin
       if (i_sel_valid && i_sel_load) begin
-        act_r[s]        <= data_r[i_sel_buf][i_sel_kcol[s]];
-        act_poison_r[s] <= poison_r[i_sel_buf][i_sel_kcol[s]];
+        if (!i_sel_bf16) begin
+          act_r[s]        <= sel_data[s];
+          act_poison_r[s] <= sel_pois[s];
+        end else if (Q == 0) begin
+          act_r[s]        <= sel_data[s];
+          act_poison_r[s] <= sel_pois[s] | sel_pois[(Q==0)?s+1 : s];
+        end else if (Q == 1) begin
+          act_r[s]        <= sel_data[s];
+          act_poison_r[s] <= '0;
+        end else begin
+          act_r[s]        <= '0;
+          act_poison_r[s] <= '0;
+        end
       end
     end
   end

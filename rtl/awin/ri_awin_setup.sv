@@ -10,7 +10,8 @@
 // are walked (at most 3 multiply cycles). The context is held (o_ctx_valid) until
 // i_ctx_take; setup of the next fill starts in the cycle after. It runs while the run
 // generator walks the previous fill, so it adds no cycles between fills of 6 or more
-// cycles (the K-slices of a pixel group) or of 20 or more cycles (any fill).
+// cycles (the K-slices of a pixel group) or of 20 or more cycles (any fill). Channel
+// counts and the first channel's offset are in bytes: two per element for BF16.
 module ri_awin_setup
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -172,6 +173,16 @@ module ri_awin_setup
   logic      [COORD_W-1:0] acc_dy_r;
   logic      [COORD_W-1:0] acc_dx_r;
   awin_ctx_t               ctx_r;
+  // Channel counts in window bytes: one byte per INT8 element, two per BF16 element.
+  logic      [  REM_W-1:0] cp_by;
+  logic      [  REM_W-1:0] inc_by;
+  logic      [  REM_W-1:0] ci0_by;
+
+  always_comb begin
+    cp_by  = (i_layer.dtype == DT_BF16) ? {i_layer.cp, 1'b0} : REM_W'(i_layer.cp);
+    inc_by = (i_layer.dtype == DT_BF16) ? {i_layer.in_c, 1'b0} : REM_W'(i_layer.in_c);
+    ci0_by = (i_layer.dtype == DT_BF16) ? {fill_r.ci0, 1'b0} : REM_W'(fill_r.ci0);
+  end
 
   always_comb begin
     fast = key_ok_r && (last_key_r == {i_head.oy0, i_head.ox0});
@@ -267,14 +278,14 @@ module ri_awin_setup
       ctx_r.dx0     <= acc_dx_r;
       ctx_r.tyoff0  <= acc_ty_r;
       ctx_r.tapoff0 <= acc_ty_r + acc_tx_r;
-      ctx_r.rem_cp0 <= REM_W'(i_layer.cp) - REM_W'(fill_r.ci0);
-      ctx_r.rem_c0  <= REM_W'(i_layer.in_c) - REM_W'(fill_r.ci0);
+      ctx_r.rem_cp0 <= cp_by - ci0_by;
+      ctx_r.rem_c0  <= inc_by - ci0_by;
       if (!fast_r) begin
         ctx_r.rowbase <= lc_r.org + acc_row_r;
       end
     end
     if (state_r == ST_SUM2) begin
-      ctx_r.tap0 <= ctx_r.tapoff0 + AW'(fill_r.ci0);
+      ctx_r.tap0 <= ctx_r.tapoff0 + AW'(ci0_by);
       if (!fast_r) begin
         ctx_r.pixbase <= ctx_r.rowbase + acc_col_r;
       end

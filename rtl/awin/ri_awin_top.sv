@@ -41,7 +41,7 @@ module ri_awin_top
     output logic      [     1:0]              o_win_full,
     // select stage
     input  logic                              i_sel_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // bank, entry, pg_last and dtype are for others
+    /* verilator lint_off UNUSEDSIGNAL */  // bank, entry, pg_last, bpos, qlast: for others
     input  grp_t                              i_sel_grp,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [   S-1:0][KW-1:0]      i_sel_kcol,
@@ -191,7 +191,8 @@ module ri_awin_top
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
-      .i_pad       (i_layer.pad_value[7:0]),
+      .i_pad       (i_layer.pad_value),
+      .i_bf16      (i_layer.dtype == DT_BF16),
       .i_op_valid  (op_valid),
       .i_op_rd     (op_rd),
       .i_op_buf    (op_buf),
@@ -237,6 +238,7 @@ module ri_awin_top
       .i_sel_valid (i_sel_valid),
       .i_sel_load  (sel_load),
       .i_sel_buf   (i_sel_grp.buf_id),
+      .i_sel_bf16  (i_sel_grp.dtype == DT_BF16),
       .i_sel_kcol  (i_sel_kcol),
       .o_act_valid (o_act_valid),
       .o_act       (o_act),

@@ -115,14 +115,23 @@ module ri_awin_walk
   logic               kx_wrap;
   logic               ox_wrap;
 
+  // Channels of a tap in window bytes: one byte per INT8 element, two per BF16 element.
+  logic [  REM_W-1:0] cp_by;
+  logic [  REM_W-1:0] inc_by;
+
+  always_comb begin
+    cp_by  = (i_layer.dtype == DT_BF16) ? {i_layer.cp, 1'b0} : REM_W'(i_layer.cp);
+    inc_by = (i_layer.dtype == DT_BF16) ? {i_layer.in_c, 1'b0} : REM_W'(i_layer.in_c);
+  end
+
   always_comb begin
     iy = g_iy_r + g_dy_r;
     ix = g_ix_r + g_dx_r;
     inb      = !iy[COORD_W-1] && (iy < COORD_W'(i_layer.in_h))
             && !ix[COORD_W-1] && (ix < COORD_W'(i_layer.in_w));
     run_addr = g_pixbase_r + (g_first_r ? f_tap0_r : g_tapoff_r);
-    rcp = g_first_r ? f_rem_cp0_r : REM_W'(i_layer.cp);
-    rc = g_first_r ? f_rem_c0_r : REM_W'(i_layer.in_c);
+    rcp = g_first_r ? f_rem_cp0_r : cp_by;
+    rc = g_first_r ? f_rem_c0_r : inc_by;
   end
 
   // Run end: the end of the tap's channels, cut at the end of the window.

@@ -4,7 +4,9 @@
 // arrives (fixed latency, no response backpressure). There the response word is
 // rotated so that word byte (j + rot) mod WBY lands on window position j, per-sub-word
 // poison becomes per-byte poison the same way, and positions outside the memory part
-// take the pad value (out-of-bounds tap) or zero (channels >= in_c) with no poison.
+// take the pad value (out-of-bounds tap) or zero (channels >= in_c) with no poison; a
+// BF16 element is a byte pair from an even window position, so the 16-bit pad value
+// goes low byte to even, high byte to odd positions.
 // The result is registered as the buffer write bus (one column = one pixel, byte
 // enables over the window positions): latency from read acceptance to the write bus
 // SPM_RD_LAT + 1 cycles, buffer written one cycle later. A flush empties the line;
@@ -26,7 +28,8 @@ module ri_awin_wpipe
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  logic                 i_flush,
-    input  logic [     7:0]      i_pad,         // INT8 pad value of the layer
+    input  logic [    15:0]      i_pad,         // pad value (INT8 in [7:0], BF16 all 16)
+    input  logic                 i_bf16,        // BF16 layer: elements are byte pairs
     // write operation from the request stage
     input  logic                 i_op_valid,
     input  logic                 i_op_rd,
@@ -110,7 +113,8 @@ module ri_awin_wpipe
   logic [  WBY-1:0]      bpoison;  // per-byte poison of the response
   logic [2*WBY-1:0]      dpoison;
   logic [  WBY-1:0]      rpoison;
-  logic [      7:0]      fill_byte;
+  logic [      7:0]      pad_lo;  // pad byte of even window positions
+  logic [      7:0]      pad_hi;  // pad byte of odd window positions (BF16 high byte)
   logic [   WC-1:0]      we_nxt;
   logic [   WC-1:0][7:0] data_nxt;
   logic [   WC-1:0]      poison_nxt;
@@ -121,11 +125,12 @@ module ri_awin_wpipe
     for (int i = 0; i < WBY; i++) begin
       bpoison[i] = i_rsp_poison[i/SUB_BY];
     end
-    dword     = {i_rsp_data, i_rsp_data};
-    rword     = dword[32'(m_rot)*8+:WB];
-    dpoison   = {bpoison, bpoison};
-    rpoison   = dpoison[32'(m_rot)+:WBY];
-    fill_byte = m_oob ? i_pad : 8'h00;
+    dword   = {i_rsp_data, i_rsp_data};
+    rword   = dword[32'(m_rot)*8+:WB];
+    dpoison = {bpoison, bpoison};
+    rpoison = dpoison[32'(m_rot)+:WBY];
+    pad_lo  = m_oob ? i_pad[7:0] : 8'h00;
+    pad_hi  = m_oob ? (i_bf16 ? i_pad[15:8] : i_pad[7:0]) : 8'h00;
   end
 
   always_comb begin
@@ -135,7 +140,7 @@ module ri_awin_wpipe
         data_nxt[j]   = rword[(j%WBY)*8+:8];
         poison_nxt[j] = rpoison[j%WBY];
       end else begin
-        data_nxt[j]   = fill_byte;
+        data_nxt[j]   = (j % 2 == 1) ? pad_hi : pad_lo;
         poison_nxt[j] = 1'b0;
       end
     end

@@ -1,6 +1,7 @@
 // ri_wsd_meta: metadata fetch of the weight stream decoder. Each segment from the walker
 // takes one of NMB metadata buffers (reserved before any read is issued) and reads the
-// header words of its first min(KS, tiles left in the block row) tiles and the
+// header words of its first min(KS, tiles left in the block row) tiles (KS the tile columns
+// of the layer's K-slice: WIN_CH/4 INT8, WIN_CH/8 BF16) and the
 // column-index words of the tiles after its first one, up to the tile that ends the
 // segment; whole words are fetched once and every header or column index in them is
 // used. Header words go on the metadata port, column words on a value port the value
@@ -32,7 +33,7 @@ module ri_wsd_meta
 ) (
     input  logic                             i_clk,              // clock
     input  logic                             i_rst_n,            // synchronous reset, active low
-    /* verilator lint_off UNUSEDSIGNAL */  // header and column bases only
+    /* verilator lint_off UNUSEDSIGNAL */  // header and column bases and dtype only
     input  layer_t                           i_layer,            // layer of the running command
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             i_flush,            // drop buffers and tags
@@ -125,6 +126,7 @@ module ri_wsd_meta
   logic [TIDX_W-1:0] rowlen;
   logic [KS:0] seg_len;  // headers to read, 1..KS
   logic [KS:0] seg_ncol;  // column indices to read, 0..KS
+  logic [TIDX_W-1:0] ks;  // tile columns of the layer's K-slice (BF16: KS / 2)
   /* verilator lint_off UNUSEDSIGNAL */  // bits above the scratchpad size wrap
   logic [SPM_AW-1:0] ha0;
   logic [SPM_AW-1:0] ca0;
@@ -164,8 +166,9 @@ module ri_wsd_meta
   // column counts, so the word counts come from short adders.
   always_comb begin
     rowlen   = i_seg.tile_end - i_seg.tile;
-    seg_len  = (rowlen > TIDX_W'(KS)) ? (KS + 1)'(KS) : (KS + 1)'(rowlen);
-    seg_ncol = (rowlen > TIDX_W'(KS)) ? (KS + 1)'(KS) : (KS + 1)'(rowlen - 1'b1);
+    ks       = (i_layer.dtype == DT_BF16) ? TIDX_W'(KS / 2) : TIDX_W'(KS);
+    seg_len  = (rowlen > ks) ? (KS + 1)'(ks) : (KS + 1)'(rowlen);
+    seg_ncol = (rowlen > ks) ? (KS + 1)'(ks) : (KS + 1)'(rowlen - 1'b1);
     ha0      = i_layer.wt_hdr_base + SPM_AW'({i_seg.tile, 2'b00});
     ca0      = i_layer.wt_col_base + SPM_AW'({i_seg.tile, 1'b0}) + SPM_AW'(2);
     ha1_lo   = (WBYW + 6)'(ha0[WBYW-1:0]) + (WBYW + 6)'({seg_len, 2'b00}) - (WBYW + 6)'(4);

@@ -1,17 +1,18 @@
 // ri_wsd_tdec: tile decoder of the weight stream decoder. Walks the tiles of the head
 // segment (metadata complete in its buffer), up to TPC tiles per cycle, and emits them
 // as bundles: consecutive tiles of one segment whose value bytes fit one value window
-// (VWIN bytes, TPC dense INT8 tiles). Position i of the segment is tile (cursor tile +
-// i); it belongs to the segment while it exists in the block row and its column is below
-// kc0 + KS (position 0 always does). TPC + 1 positions are examined per cycle so the
-// tile that ends the segment is seen together with the segment's last tile, which then
-// carries seg_last (and the job's markers when the segment is the job's last). Each
-// bundle says whether it continues the previous one of its segment. Checks per tile, in this
-// order: POISON (header or column word), POPCOUNT, ZERO_COUNT, COL_RANGE, COL_ORDER,
-// VAL_BYTES (last tile of the block row); the column that ends a segment is checked for
-// POISON and COL_RANGE. A failing tile is not delivered, the tiles before it are; the
-// report goes out in the same cycle and the top halts the decoder. At the end of a
-// segment the cursor {next tile, value offset, its column} is written back.
+// (VWIN bytes: TPC dense INT8 or TPC/2 dense BF16 tiles). Position i of the segment is
+// tile (cursor tile + i); it belongs to the segment while it exists in the block row and
+// its column is below kc0 + ks (ks = WIN_CH/4 tile columns INT8, WIN_CH/8 BF16; position
+// 0 always belongs). TPC + 1 positions are examined per cycle so the tile that ends the
+// segment is seen with the segment's last tile, which then carries seg_last (and the
+// job's markers on the job's last segment). Each bundle says whether it continues the
+// previous one of its segment. Checks per tile, in order: POISON (header or column
+// word), POPCOUNT, ZERO_COUNT, COL_RANGE, COL_ORDER, VAL_BYTES (last tile of the block
+// row, value bytes = count INT8, 2 x count BF16); the column that ends a segment is
+// checked for POISON and COL_RANGE. A failing tile is not delivered, the tiles before it
+// are; the report goes out in the same cycle and the top halts the decoder. At the end
+// of a segment the cursor {next tile, value offset, its column} is written back.
 // Handshakes: segment in by valid (held by the metadata buffer) and pop; bundles out by
 // valid/ready. Latency: combinational from the head buffer to the bundle.
 module ri_wsd_tdec
@@ -92,6 +93,7 @@ module ri_wsd_tdec
   logic [TIDX_W-1:0]            rowlen;
   logic [VOFF_W-1:0]            vrem;
   logic [      16:0]            kc_end;
+  logic [    PW-1:0]            ks;  // tile columns of the layer's K-slice (BF16: KS / 2)
   logic [    NP-1:0][COL_W-1:0] prevcol;
 
   // ------------------------------------------------------------ decision
@@ -109,7 +111,8 @@ module ri_wsd_tdec
   // Value bytes the block row has left before this cycle's tiles; computed beside the
   // header selects so the VAL_BYTES check is only an equality with a byte prefix sum.
   assign vrem   = i_mseg.voff_end - i_mseg.voff - VOFF_W'(rel_r);
-  assign kc_end = {1'b0, i_mseg.kc0} + 17'(KS);
+  assign ks     = (i_layer.dtype == DT_BF16) ? PW'(KS / 2) : PW'(KS);
+  assign kc_end = {1'b0, i_mseg.kc0} + 17'(ks);
 
   // Metadata of each examined position. Header dword and column halfword indices are
   // relative to the first word read for the segment.
@@ -157,7 +160,7 @@ module ri_wsd_tdec
     assign cnt16      = hdr[k][31:16];
     assign nbytes[k]  = (i_layer.dtype == DT_BF16) ? {cnt16[4:0], 1'b0} : {1'b0, cnt16[4:0]};
     assign ex[k]      = (TIDX_W'(pos[k]) < rowlen);
-    assign hv[k]      = ex[k] && (32'(pos[k]) < KS);
+    assign hv[k]      = ex[k] && (pos[k] < ks);
     assign inseg[k]   = ex[k] && ((pos[k] == '0) || ({1'b0, col[k]} < kc_end));
     assign prevcol[k] = (k == 0) ? pcol_r : col[(k>0)?k-1 : 0];
 
@@ -168,7 +171,7 @@ module ri_wsd_tdec
       terr[k]     = FMT_NONE;
       terr_hdr[k] = 1'b0;
       if (!hv[k]) begin
-        // Position KS inside the K-slice: its column cannot be above the previous one.
+        // Position ks inside the K-slice: its column cannot be above the previous one.
         if (cpois[k]) terr[k] = FMT_POISON;
         else if (col[k] >= i_layer.kc_total) terr[k] = FMT_COL_RANGE;
         else terr[k] = FMT_COL_ORDER;

@@ -56,7 +56,7 @@ module ri_wsd_walker
 
   localparam int unsigned NE = acc_entries(CFG);
   localparam int unsigned EW = acc_entry_w(CFG);
-  localparam int unsigned KS = kslice_cols(CFG);
+  localparam int unsigned KS = kslice_cols(CFG);  // INT8 K-slice; BF16 half of it
   localparam int unsigned WBY = CFG.WORD_BITS / 8;
   localparam int unsigned WBYW = $clog2(WBY);
   localparam int unsigned SEGQ = 4;  // segment queue depth
@@ -519,7 +519,8 @@ module ri_wsd_walker
 
   // ------------------------------------------------------------ walk, stage 2 (test)
   assign cur = w2_work_r ? work_rd : '{tile: base_rd.tile0, voff: base_rd.voff0, ncol: col0_rd};
-  assign kc_end = {1'b0, w2_job_r.kc0} + 17'(KS);
+  // A BF16 K-slice is WIN_CH/2 elements, half the tile columns of an INT8 one.
+  assign kc_end = {1'b0, w2_job_r.kc0} + ((i_layer.dtype == DT_BF16) ? 17'(KS / 2) : 17'(KS));
   assign nonempty = !w2_none_r && (cur.tile < base_rd.tile_end) && ({1'b0, cur.ncol} < kc_end);
   // A next tile before the K-slice was skipped by an earlier job: the image does not
   // follow the layout the loop nest streams (depthwise tile off the block diagonal).
