@@ -5,7 +5,8 @@
 // full, so writes never meet selects of the same buffer. Select stage (AWIN_SEL_LAT = 1):
 // for every slot s, o_act[s][p] = buffer[i_sel_buf][i_sel_kcol[s]][p] for all lanes p,
 // registered; the 2 x WIN_CH : 1 mux of NUM_LANES bytes per slot is the only logic of
-// the stage. The output registers load only for groups with valid slots (i_sel_load);
+// the stage. Each buffer's storage is clocked through ri_clk_gate, enabled only while the
+// write bus addresses it. The output registers load only for groups with valid slots (i_sel_load);
 // o_act_valid is the registered i_sel_valid. BF16 (i_sel_bf16): slot j's element is the
 // byte pair at 2 x i_sel_kcol[4j]; low byte on o_act[4j], high byte on o_act[4j+1], the
 // poison of the pair on o_act_poison[4j], indices 4j+2 and 4j+3 zero.
@@ -21,6 +22,7 @@ module ri_awin_buf
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_test_en,    // clock-gate test enable
     // write port
     input  logic                       i_wr_valid,
     input  logic                       i_wr_buf,
@@ -44,10 +46,29 @@ module ri_awin_buf
   end
 
   // ---------------------------------------------------------------- storage
-  logic [1:0][WC-1:0][L-1:0][7:0] data_r;
+  logic [1:0][WC-1:0][L-1:0][7:0] data_r;  // both banks, as read by the select stage
   logic [1:0][WC-1:0][L-1:0]      poison_r;
 
+  // Each buffer's register bank runs on its own gated clock, enabled only in the cycles
+  // the write bus addresses that buffer (one pixel column per cycle, during a fill), so
+  // the bank holds its contents without a clock edge while it is read or idle. The
+  // gate's enable comes from the write bus register (i_clk domain), so it is stable
+  // before the latch closes; the column and byte enables stay as operand gating.
   for (genvar b = 0; b < 2; b++) begin : g_buf
+    logic                      gclk;
+    logic [WC-1:0][L-1:0][7:0] bank_data_r;
+    logic [WC-1:0][L-1:0]      bank_poison_r;
+
+    assign data_r[b]   = bank_data_r;
+    assign poison_r[b] = bank_poison_r;
+
+    ri_clk_gate u_cg (
+        .i_clk    (i_clk),
+        .i_en     (i_wr_valid && (i_wr_buf == b[0])),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
     for (genvar p = 0; p < L; p++) begin : g_pix
       logic col_we;
 
@@ -56,10 +77,10 @@ module ri_awin_buf
       end
 
       for (genvar j = 0; j < WC; j++) begin : g_pos
-        always_ff @(posedge i_clk) begin
+        always_ff @(posedge gclk) begin
           if (col_we && i_wr_we[j]) begin
-            data_r[b][j][p]   <= i_wr_data[j];
-            poison_r[b][j][p] <= i_wr_poison[j];
+            bank_data_r[j][p]   <= i_wr_data[j];
+            bank_poison_r[j][p] <= i_wr_poison[j];
           end
         end
       end

@@ -12,6 +12,9 @@ package ri_awin_pkg;
   localparam int unsigned REM_W = 17;  // signed channel count remaining in a tap
   localparam int unsigned TAP_W = 3;  // kernel tap index (0..6)
   localparam int unsigned NPIX_W = 5;  // win_fill_t npix field
+  // Error-injection IDs of the window's FIFOs (INJ_FIFO target, inj_mask[3:0]).
+  localparam logic [3:0] FIFO_ID_FILL = 4'd6;  // fill command queue
+  localparam logic [3:0] FIFO_ID_REQ = 4'd7;  // read request queue
 
   // Layer constants, registered from i_layer (shift-and-add of small layer fields).
   typedef struct packed {
@@ -29,6 +32,7 @@ package ri_awin_pkg;
 
   // Fill context: everything the run generator needs to walk one fill command.
   typedef struct packed {
+    logic               poison;   // the fill command failed its data-field parity check
     logic               buf_id;   // window buffer to fill
     logic [NPIX_W-1:0]  npix;     // valid pixels
     logic [DIM_W-1:0]   ox;       // output column of pixel 0 (row wrap at out_w)

@@ -19,21 +19,22 @@ module ri_awin_setup
 (
     input  logic      i_clk,
     input  logic      i_rst_n,
-    input  logic      i_flush,       // abandon the fill being set up
+    input  logic      i_flush,        // abandon the fill being set up
     /* verilator lint_off UNUSEDSIGNAL */  // uses the address and channel fields only
-    input  layer_t    i_layer,       // stable while the command runs
+    input  layer_t    i_layer,        // stable while the command runs
     /* verilator lint_on UNUSEDSIGNAL */
     // fill command queue head
     input  logic      i_head_valid,
     output logic      o_head_pop,
     input  win_fill_t i_head,
+    input  logic      i_head_poison,  // head failed its data-field parity check
     // fill context to the run generator
     output logic      o_ctx_valid,
     input  logic      i_ctx_take,
     output awin_ctx_t o_ctx,
     // layer constants
     output awin_lc_t  o_lc,
-    output logic      o_busy         // a fill is being set up or its context is held
+    output logic      o_busy          // a fill is being set up or its context is held
 );
 
   localparam int unsigned AW = SPM_AW;
@@ -173,6 +174,7 @@ module ri_awin_setup
   logic      [COORD_W-1:0] acc_dy_r;
   logic      [COORD_W-1:0] acc_dx_r;
   awin_ctx_t               ctx_r;
+  logic                    fpois_r;  // the fill being set up is poisoned
   // Channel counts in window bytes: one byte per INT8 element, two per BF16 element.
   logic      [  REM_W-1:0] cp_by;
   logic      [  REM_W-1:0] inc_by;
@@ -229,6 +231,7 @@ module ri_awin_setup
   always_ff @(posedge i_clk) begin
     if (pop) begin
       fill_r    <= i_head;
+      fpois_r   <= i_head_poison;
       fast_r    <= fast;
       m_oy_r    <= fast ? '0 : i_head.oy0;
       m_ox_r    <= fast ? '0 : i_head.ox0;
@@ -267,6 +270,7 @@ module ri_awin_setup
   // Summing cycles: at most two adds in series per cycle.
   always_ff @(posedge i_clk) begin
     if (state_r == ST_SUM1) begin
+      ctx_r.poison  <= fpois_r;
       ctx_r.buf_id  <= fill_r.buf_id;
       ctx_r.npix    <= fill_r.npix;
       ctx_r.ox      <= fill_r.ox0;

@@ -8,8 +8,10 @@
 // scratchpad word per cycle) -> response alignment (ri_awin_wpipe, SPM_RD_LAT + 1) ->
 // buffer write (ri_awin_buf). A fill starts only into a buffer that is neither full nor
 // being filled; o_win_full[b] rises two cycles after the response of its last word.
-// i_flush abandons all fills and frees both buffers. o_err reports a parity error on a
-// popped fill command or read request (ERR_FIFO_CTRL).
+// i_flush abandons all fills and frees both buffers. o_err reports a parity error of a
+// popped fill command or read request: FIFO_CTRL (control field) or FIFO_DATA (data
+// field, the entry's writes are poisoned). i_csr arms injection into FIFO IDs 6 and 7;
+// o_inj_done pulses (registered) when a single shot was applied.
 module ri_awin_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -25,7 +27,13 @@ module ri_awin_top
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
+    input  logic                              i_test_en,         // clock-gate test enable
     input  layer_t                            i_layer,
+    // registers: error injection (INJ_FIFO, FIFO IDs 6 and 7)
+    /* verilator lint_off UNUSEDSIGNAL */  // injection fields only
+    input  csr_t                              i_csr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                              o_inj_done,        // single-shot injection applied
     // fill commands
     input  logic                              i_fill_valid,
     output logic                              o_fill_ready,
@@ -75,36 +83,98 @@ module ri_awin_top
     $error("ri_awin_top: the select stage is one register (AWIN_SEL_LAT = 1)");
   end
 
+  // ---------------------------------------------------------------- error injection
+  // An armed INJ_FIFO injection whose inj_mask[3:0] names one of the window's FIFOs flips
+  // the stored parity of the next push into it: the data field when inj_mask[4] = 0, the
+  // control field when it is 1. A single shot is applied once until the arm drops.
+  logic inj_ok;
+  logic inj_used_r;
+  logic inj_fill_data;
+  logic inj_fill_ctrl;
+  logic inj_req_data;
+  logic inj_req_ctrl;
+  logic inj_fill_applied;
+  logic inj_req_applied;
+  logic inj_applied;
+  logic inj_done_r;
+
+  always_comb begin
+    inj_ok = i_csr.inj_arm && (i_csr.inj_target == INJ_FIFO) && (i_csr.inj_every || !inj_used_r);
+    inj_fill_data = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_FILL) && !i_csr.inj_mask[4];
+    inj_fill_ctrl = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_FILL) && i_csr.inj_mask[4];
+    inj_req_data = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_REQ) && !i_csr.inj_mask[4];
+    inj_req_ctrl = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_REQ) && i_csr.inj_mask[4];
+    inj_applied = inj_fill_applied || inj_req_applied;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_used_r <= 1'b0;
+      inj_done_r <= 1'b0;
+    end else begin
+      inj_used_r <= i_csr.inj_arm && (inj_used_r || (inj_applied && !i_csr.inj_every));
+      inj_done_r <= inj_applied && !i_csr.inj_every;
+    end
+  end
+
   // ---------------------------------------------------------------- fill command queue
-  logic                   fq_valid;
-  logic                   fq_pop;
-  logic      [FILL_W-1:0] fq_data;
-  win_fill_t              fq_head;
+  // Entry = {fill command, control-field parity, data-field parity}. Control field: the
+  // buffer and the pixel count (the barrier and the walk bounds); data field: the first
+  // pixel and the first K element (which activations are read).
+  localparam int unsigned FQ_W = FILL_W + 2;
+  localparam int unsigned FCTL_W = 1 + NPIX_W;
+  localparam int unsigned FDAT_W = FILL_W - FCTL_W;
+
+  logic                  fq_valid;
+  logic                  fq_pop;
+  logic      [ FQ_W-1:0] fq_in;
+  logic      [ FQ_W-1:0] fq_data;
+  win_fill_t             fq_head;
+  logic                  fq_cpar;
+  logic                  fq_dpar;
+  logic                  fq_cerr;
+  logic                  fq_derr;
   /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed: ready/valid suffice
-  logic      [ FQ_CW-1:0] fq_count;
+  logic      [FQ_CW-1:0] fq_count;
+  logic                  fq_fifo_par;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   fq_parity_err;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // each function takes the fields of its parity
+  function automatic logic [FCTL_W-1:0] fill_ctl(input win_fill_t f);
+    return {f.buf_id, f.npix};
+  endfunction
+  function automatic logic [FDAT_W-1:0] fill_dat(input win_fill_t f);
+    return {f.oy0, f.ox0, f.ky0, f.kx0, f.ci0};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    fq_in = {i_fill, (^fill_ctl(i_fill)) ^ inj_fill_ctrl, (^fill_dat(i_fill)) ^ inj_fill_data};
+    inj_fill_applied = i_fill_valid && o_fill_ready && !i_flush && (inj_fill_data || inj_fill_ctrl);
+  end
 
   ri_fifo #(
-      .WIDTH (FILL_W),
+      .WIDTH (FQ_W),
       .DEPTH (FILL_Q),
-      .PARITY(1'b1)
+      .PARITY(1'b0)
   ) u_fill_q (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
       .i_push_valid(i_fill_valid),
       .o_push_ready(o_fill_ready),
-      .i_push_data (i_fill),
+      .i_push_data (fq_in),
       .o_pop_valid (fq_valid),
       .i_pop_ready (fq_pop),
       .o_pop_data  (fq_data),
       .o_count     (fq_count),
-      .o_parity_err(fq_parity_err)
+      .o_parity_err(fq_fifo_par)
   );
 
   always_comb begin
-    fq_head = win_fill_t'(fq_data);
+    {fq_head, fq_cpar, fq_dpar} = fq_data;
+    fq_cerr                     = (^fill_ctl(fq_head)) != fq_cpar;
+    fq_derr                     = (^fill_dat(fq_head)) != fq_dpar;
   end
 
   // ---------------------------------------------------------------- position setup
@@ -115,18 +185,19 @@ module ri_awin_top
   logic      setup_busy;
 
   ri_awin_setup u_setup (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_layer     (i_layer),
-      .i_head_valid(fq_valid),
-      .o_head_pop  (fq_pop),
-      .i_head      (fq_head),
-      .o_ctx_valid (ctx_valid),
-      .i_ctx_take  (ctx_take),
-      .o_ctx       (ctx),
-      .o_lc        (lc),
-      .o_busy      (setup_busy)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_layer      (i_layer),
+      .i_head_valid (fq_valid),
+      .o_head_pop   (fq_pop),
+      .i_head       (fq_head),
+      .i_head_poison(fq_derr),
+      .o_ctx_valid  (ctx_valid),
+      .i_ctx_take   (ctx_take),
+      .o_ctx        (ctx),
+      .o_lc         (lc),
+      .o_busy       (setup_busy)
   );
 
   // ---------------------------------------------------------------- run generator
@@ -142,37 +213,44 @@ module ri_awin_top
   logic [OB-1:0] op_rot;
   logic          op_oob;
   logic          op_last;
+  logic          op_poison;
   logic          walk_busy;
-  logic          rq_parity_err;
+  logic          rq_perr_data;
+  logic          rq_perr_ctrl;
 
   ri_awin_walk #(
       .CFG(CFG)
   ) u_walk (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_layer     (i_layer),
-      .i_lc        (lc),
-      .i_ctx_valid (ctx_valid),
-      .o_ctx_take  (ctx_take),
-      .i_ctx       (ctx),
-      .i_buf_free  (buf_free),
-      .o_start     (fill_start),
-      .o_spm_valid (o_spm_valid),
-      .i_spm_ready (i_spm_ready),
-      .o_spm_addr  (o_spm_addr),
-      .o_op_valid  (op_valid),
-      .o_op_rd     (op_rd),
-      .o_op_buf    (op_buf),
-      .o_op_pix    (op_pix),
-      .o_op_jlo    (op_jlo),
-      .o_op_jmem   (op_jmem),
-      .o_op_jhi    (op_jhi),
-      .o_op_rot    (op_rot),
-      .o_op_oob    (op_oob),
-      .o_op_last   (op_last),
-      .o_busy      (walk_busy),
-      .o_parity_err(rq_parity_err)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_layer      (i_layer),
+      .i_lc         (lc),
+      .i_ctx_valid  (ctx_valid),
+      .o_ctx_take   (ctx_take),
+      .i_ctx        (ctx),
+      .i_buf_free   (buf_free),
+      .o_start      (fill_start),
+      .o_spm_valid  (o_spm_valid),
+      .i_spm_ready  (i_spm_ready),
+      .o_spm_addr   (o_spm_addr),
+      .o_op_valid   (op_valid),
+      .o_op_rd      (op_rd),
+      .o_op_buf     (op_buf),
+      .o_op_pix     (op_pix),
+      .o_op_jlo     (op_jlo),
+      .o_op_jmem    (op_jmem),
+      .o_op_jhi     (op_jhi),
+      .o_op_rot     (op_rot),
+      .o_op_oob     (op_oob),
+      .o_op_last    (op_last),
+      .o_op_poison  (op_poison),
+      .o_busy       (walk_busy),
+      .i_inj_data   (inj_req_data),
+      .i_inj_ctrl   (inj_req_ctrl),
+      .o_inj_applied(inj_req_applied),
+      .o_perr_data  (rq_perr_data),
+      .o_perr_ctrl  (rq_perr_ctrl)
   );
 
   // ---------------------------------------------------------------- response alignment
@@ -203,6 +281,7 @@ module ri_awin_top
       .i_op_rot    (op_rot),
       .i_op_oob    (op_oob),
       .i_op_last   (op_last),
+      .i_op_poison (op_poison),
       .i_rsp_valid (i_spm_rsp_valid),
       .i_rsp_data  (i_spm_rsp_data),
       .i_rsp_poison(i_spm_rsp_poison),
@@ -229,6 +308,7 @@ module ri_awin_top
   ) u_buf (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_test_en   (i_test_en),
       .i_wr_valid  (wr_valid),
       .i_wr_buf    (wr_buf),
       .i_wr_pix    (wr_pix),
@@ -294,18 +374,26 @@ module ri_awin_top
   end
 
   // ---------------------------------------------------------------- status and errors
-  // A corrupted fill command or request cannot be trusted: it is reported as a
-  // control-field parity error and the command processor aborts the command (the walk
-  // itself stays bounded whatever the corrupted fields).
+  // A control-field error (fill command or read request) cannot be trusted: FIFO_CTRL,
+  // the command processor aborts the command (the walk stays bounded whatever the
+  // corrupted fields hold). A data-field error poisons what the entry writes: FIFO_DATA,
+  // the command continues unless the policy aborts it. Both in one cycle: FIFO_CTRL only.
   err_evt_t err_r;
+  logic     perr_ctrl;
+  logic     perr_data;
+
+  always_comb begin
+    perr_ctrl = (fq_pop && fq_cerr) || rq_perr_ctrl;
+    perr_data = (fq_pop && fq_derr) || rq_perr_data;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_r <= '0;
     end else begin
       err_r       <= '0;
-      err_r.valid <= (fq_parity_err && fq_pop) || rq_parity_err;
-      err_r.cls   <= ERR_FIFO_CTRL;
+      err_r.valid <= perr_ctrl || perr_data;
+      err_r.cls   <= perr_ctrl ? ERR_FIFO_CTRL : ERR_FIFO_DATA;
       err_r.src   <= SRC_AWIN;
     end
   end
@@ -314,6 +402,7 @@ module ri_awin_top
     o_win_full = full_r;
     o_idle     = !fq_valid && !setup_busy && !walk_busy && !wpipe_busy;
     o_err      = err_r;
+    o_inj_done = inj_done_r;
   end
 
   // ---------------------------------------------------------------- assertions

@@ -30,31 +30,37 @@ module ri_awin_walk
     input  logic               i_flush,
     /* verilator lint_off UNUSEDSIGNAL */  // uses the shape fields only
     input  layer_t             i_layer,
-    input  awin_lc_t           i_lc,         // uses the walk steps only
+    input  awin_lc_t           i_lc,           // uses the walk steps only
     /* verilator lint_on UNUSEDSIGNAL */
     // fill context from the position setup
     input  logic               i_ctx_valid,
     output logic               o_ctx_take,
     input  awin_ctx_t          i_ctx,
-    input  logic      [   1:0] i_buf_free,   // buffer neither full nor being filled
-    output logic               o_start,      // a fill starts (into i_ctx.buf_id)
+    input  logic      [   1:0] i_buf_free,     // buffer neither full nor being filled
+    output logic               o_start,        // a fill starts (into i_ctx.buf_id)
     // scratchpad window port, request side
     output logic               o_spm_valid,
     input  logic               i_spm_ready,
     output logic      [WA-1:0] o_spm_addr,
     // write operation leaving the request stage
     output logic               o_op_valid,
-    output logic               o_op_rd,      // a read was issued for it
+    output logic               o_op_rd,        // a read was issued for it
     output logic               o_op_buf,
     output logic      [PW-1:0] o_op_pix,
-    output logic      [JW-1:0] o_op_jlo,     // write positions [jlo, jhi)
-    output logic      [JW-1:0] o_op_jmem,    // positions [jlo, jmem) take memory bytes
+    output logic      [JW-1:0] o_op_jlo,       // write positions [jlo, jhi)
+    output logic      [JW-1:0] o_op_jmem,      // positions [jlo, jmem) take memory bytes
     output logic      [JW-1:0] o_op_jhi,
-    output logic      [OB-1:0] o_op_rot,     // position j takes word byte (j + rot) mod WBY
-    output logic               o_op_oob,     // non-memory positions take the pad value
-    output logic               o_op_last,    // last operation of the fill
+    output logic      [OB-1:0] o_op_rot,       // position j takes word byte (j + rot) mod WBY
+    output logic               o_op_oob,       // non-memory positions take the pad value
+    output logic               o_op_last,      // last operation of the fill
+    output logic               o_op_poison,    // poison every position it writes
     output logic               o_busy,
-    output logic               o_parity_err  // request queue entry failed its parity check
+    // request queue parity (FIFO ID 7): injection at the next push, errors at the pop
+    input  logic               i_inj_data,     // flip the data-field parity of the next push
+    input  logic               i_inj_ctrl,     // flip the control-field parity of the next push
+    output logic               o_inj_applied,  // an armed injection was applied this cycle
+    output logic               o_perr_data,    // popped entry failed its data-field check
+    output logic               o_perr_ctrl     // popped entry failed its control-field check
 );
 
   localparam int unsigned AW = SPM_AW;
@@ -72,6 +78,7 @@ module ri_awin_walk
   logic               g_active_r;
   // start values of the fill, reloaded into the tap state at every pixel
   logic               f_buf_r;
+  logic               f_pois_r;
   logic [ NPIX_W-1:0] f_npix_r;
   logic [  TAP_W-1:0] f_ky0_r;
   logic [  TAP_W-1:0] f_kx0_r;
@@ -176,6 +183,7 @@ module ri_awin_walk
   logic          r_oob_r;
   logic [PW-1:0] r_pix_r;
   logic          r_buf_r;
+  logic          r_pois_r;
   logic          r_last_r;
 
   logic [OB-1:0] off;
@@ -203,6 +211,7 @@ module ri_awin_walk
   logic [JW-1:0] op_jhi_r;
   logic [OB-1:0] op_rot_r;
   logic          op_oob_r;
+  logic          op_pois_r;
   logic          op_last_r;
 
   logic          op_adv;  // the operation register takes a new operation
@@ -236,6 +245,7 @@ module ri_awin_walk
   always_ff @(posedge i_clk) begin
     if (start) begin
       f_buf_r     <= i_ctx.buf_id;
+      f_pois_r    <= i_ctx.poison;
       f_npix_r    <= i_ctx.npix;
       f_ky0_r     <= i_ctx.ky0;
       f_kx0_r     <= i_ctx.kx0;
@@ -322,6 +332,7 @@ module ri_awin_walk
       r_oob_r   <= !inb;
       r_pix_r   <= g_pix_r;
       r_buf_r   <= f_buf_r;
+      r_pois_r  <= f_pois_r;
       r_last_r  <= fill_done;
     end else if (op_adv && r_valid_r && !last_chunk) begin
       r_addr_r <= {r_addr_r[AW-1:OB] + 1'b1, OB'(0)};
@@ -354,46 +365,56 @@ module ri_awin_walk
       op_jhi_r  <= last_chunk ? r_jend_r : jw[JW-1:0];
       op_rot_r  <= off - r_jc_r[OB-1:0];
       op_oob_r  <= r_oob_r;
+      op_pois_r <= r_pois_r;
       op_last_r <= r_last_r && last_chunk;
     end
   end
 
   // ---------------------------------------------------------------- request queue
-  localparam int unsigned RQ_W = 1 + WA + 1 + PW + 3 * JW + OB + 1 + 1;
+  // Entry = {control field, data field, their two even-parity bits}. The control field
+  // says where and when the operation writes (read issued, buffer, pixel, write range,
+  // last of the fill); the data field what it writes (word address, memory range,
+  // rotation, pad or zero, fill poison). A data error poisons the written positions; a
+  // control error is reported (FIFO_CTRL) and the command aborts.
+  localparam int unsigned RQ_CTL_W = 1 + 1 + PW + 2 * JW + 1;
+  localparam int unsigned RQ_DAT_W = WA + JW + OB + 1 + 1;
+  localparam int unsigned RQ_W = RQ_CTL_W + RQ_DAT_W + 2;
   localparam int unsigned RQ_CW = 2;
 
-  logic [ RQ_W-1:0] rq_in;
-  logic [ RQ_W-1:0] rq_out;
-  logic             rq_valid;
-  logic             rq_pop;
-  logic             rq_rd;
-  logic [   WA-1:0] rq_word;
+  logic [    RQ_W-1:0] rq_in;
+  logic [    RQ_W-1:0] rq_out;
+  logic [RQ_CTL_W-1:0] rq_in_ctl;
+  logic [RQ_DAT_W-1:0] rq_in_dat;
+  logic [RQ_CTL_W-1:0] rq_out_ctl;
+  logic [RQ_DAT_W-1:0] rq_out_dat;
+  logic                rq_out_cpar;
+  logic                rq_out_dpar;
+  logic                rq_valid;
+  logic                rq_pop;
+  logic                rq_push;
+  logic                rq_rd;
+  logic                rq_pois;
+  logic [      WA-1:0] rq_word;
   /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed: ready/valid suffice
-  logic [RQ_CW-1:0] rq_count;
+  logic [   RQ_CW-1:0] rq_count;
+  logic                rq_fifo_par;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    rq_in = {
-      op_rd_r,
-      op_word_r,
-      op_buf_r,
-      op_pix_r,
-      op_jlo_r,
-      op_jmem_r,
-      op_jhi_r,
-      op_rot_r,
-      op_oob_r,
-      op_last_r
-    };
-    {rq_rd, rq_word, o_op_buf, o_op_pix, o_op_jlo, o_op_jmem, o_op_jhi, o_op_rot,
-     o_op_oob, o_op_last} = rq_out;
+    rq_push = op_valid_r && rq_push_ready;
+    rq_in_ctl = {op_rd_r, op_buf_r, op_pix_r, op_jlo_r, op_jhi_r, op_last_r};
+    rq_in_dat = {op_word_r, op_jmem_r, op_rot_r, op_oob_r, op_pois_r};
+    rq_in = {rq_in_ctl, rq_in_dat, (^rq_in_ctl) ^ i_inj_ctrl, (^rq_in_dat) ^ i_inj_data};
+    {rq_out_ctl, rq_out_dat, rq_out_cpar, rq_out_dpar} = rq_out;
+    {rq_rd, o_op_buf, o_op_pix, o_op_jlo, o_op_jhi, o_op_last} = rq_out_ctl;
+    {rq_word, o_op_jmem, o_op_rot, o_op_oob, rq_pois} = rq_out_dat;
     rq_pop = rq_valid && (!rq_rd || i_spm_ready);
   end
 
   ri_fifo #(
       .WIDTH (RQ_W),
       .DEPTH (2),
-      .PARITY(1'b1)
+      .PARITY(1'b0)
   ) u_req_q (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -405,8 +426,15 @@ module ri_awin_walk
       .i_pop_ready (rq_pop),
       .o_pop_data  (rq_out),
       .o_count     (rq_count),
-      .o_parity_err(o_parity_err)
+      .o_parity_err(rq_fifo_par)
   );
+
+  always_comb begin
+    o_inj_applied = rq_push && !i_flush && (i_inj_data || i_inj_ctrl);
+    o_perr_ctrl   = rq_pop && !i_flush && ((^rq_out_ctl) != rq_out_cpar);
+    o_perr_data   = rq_pop && !i_flush && ((^rq_out_dat) != rq_out_dpar);
+    o_op_poison   = rq_pois || ((^rq_out_dat) != rq_out_dpar);
+  end
 
   always_comb begin
     o_ctx_take  = start;

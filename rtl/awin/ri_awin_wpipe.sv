@@ -4,7 +4,8 @@
 // arrives (fixed latency, no response backpressure). There the response word is
 // rotated so that word byte (j + rot) mod WBY lands on window position j, per-sub-word
 // poison becomes per-byte poison the same way, and positions outside the memory part
-// take the pad value (out-of-bounds tap) or zero (channels >= in_c) with no poison; a
+// take the pad value (out-of-bounds tap) or zero (channels >= in_c) with no poison (all
+// written positions are poisoned for an operation that failed a data parity check); a
 // BF16 element is a byte pair from an even window position, so the 16-bit pad value
 // goes low byte to even, high byte to odd positions.
 // The result is registered as the buffer write bus (one column = one pixel, byte
@@ -41,6 +42,7 @@ module ri_awin_wpipe
     input  logic [  OB-1:0]      i_op_rot,
     input  logic                 i_op_oob,
     input  logic                 i_op_last,
+    input  logic                 i_op_poison,   // poison every written position
     // scratchpad window port, response side
     input  logic                 i_rsp_valid,
     input  logic [  WB-1:0]      i_rsp_data,
@@ -58,7 +60,7 @@ module ri_awin_wpipe
 
   localparam int unsigned DL = SPM_RD_LAT;
   localparam int unsigned SUB_BY = SUB_BITS / 8;  // bytes per poison granule
-  localparam int unsigned OP_W = 1 + 1 + PW + 3 * JW + OB + 1 + 1;
+  localparam int unsigned OP_W = 1 + 1 + PW + 3 * JW + OB + 1 + 1 + 1;
 
   if (DL < 2) begin : g_bad_lat
     $error("ri_awin_wpipe: SPM_RD_LAT must be at least 2");
@@ -74,7 +76,16 @@ module ri_awin_wpipe
 
   always_comb begin
     op_in = {
-      i_op_rd, i_op_buf, i_op_pix, i_op_jlo, i_op_jmem, i_op_jhi, i_op_rot, i_op_oob, i_op_last
+      i_op_rd,
+      i_op_buf,
+      i_op_pix,
+      i_op_jlo,
+      i_op_jmem,
+      i_op_jhi,
+      i_op_rot,
+      i_op_oob,
+      i_op_last,
+      i_op_poison
     };
   end
 
@@ -108,6 +119,7 @@ module ri_awin_wpipe
   logic [   OB-1:0]      m_rot;
   logic                  m_oob;
   logic                  m_last;
+  logic                  m_pois;
   logic [ 2*WB-1:0]      dword;
   logic [   WB-1:0]      rword;  // byte i = response byte (i + rot) mod WBY
   logic [  WBY-1:0]      bpoison;  // per-byte poison of the response
@@ -120,8 +132,8 @@ module ri_awin_wpipe
   logic [   WC-1:0]      poison_nxt;
 
   always_comb begin
-    m_valid                                                          = dl_valid_r[DL-1];
-    {m_rd, m_buf, m_pix, m_jlo, m_jmem, m_jhi, m_rot, m_oob, m_last} = dl_op_r[DL-1];
+    m_valid                                                                  = dl_valid_r[DL-1];
+    {m_rd, m_buf, m_pix, m_jlo, m_jmem, m_jhi, m_rot, m_oob, m_last, m_pois} = dl_op_r[DL-1];
     for (int i = 0; i < WBY; i++) begin
       bpoison[i] = i_rsp_poison[i/SUB_BY];
     end
@@ -138,10 +150,10 @@ module ri_awin_wpipe
       we_nxt[j] = (JW'(j) >= m_jlo) && (JW'(j) < m_jhi);
       if (m_rd && (JW'(j) < m_jmem)) begin
         data_nxt[j]   = rword[(j%WBY)*8+:8];
-        poison_nxt[j] = rpoison[j%WBY];
+        poison_nxt[j] = rpoison[j%WBY] || m_pois;
       end else begin
         data_nxt[j]   = (j % 2 == 1) ? pad_hi : pad_lo;
-        poison_nxt[j] = 1'b0;
+        poison_nxt[j] = m_pois;
       end
     end
   end

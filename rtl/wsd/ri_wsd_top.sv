@@ -57,7 +57,8 @@ module ri_wsd_top
   localparam int unsigned KS = kslice_cols(CFG);
   localparam int unsigned HW = (WBY - 4 + 4 * KS + WBY - 1) / WBY;
   localparam int unsigned CW = (WBY - 2 + 2 * KS + WBY - 1) / WBY;
-  localparam int unsigned TQ_DEPTH = 8;
+  // Tile queue: at least four tiles and two bundles (8 Vision-inference, 4 Sensor-hub).
+  localparam int unsigned TQ_DEPTH = (TPC > 2) ? 8 : 4;
 
   // ------------------------------------------------------------ interconnect
   logic                                           halt_r;

@@ -3,6 +3,10 @@
 // mask, taken only while o_push_ready (room for TPC tiles). Pop: o_valid shows the
 // oldest min(held, TPC) tiles as a prefix; i_ready takes every valid tile.
 // i_flush empties the queue. Latency: push to pop one cycle.
+// Storage is NB = 2^ceil(log2 TPC) banks of DEPTH/NB tiles, queue position i in bank
+// i mod NB, so each bank takes at most one tile per cycle through an NB:1 rotation and
+// each output reads one bank row (DEPTH/NB:1) and rotates (NB:1), instead of a DEPTH:1
+// read and a TPC:1 write select per tile.
 module ri_wsd_tq
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -27,13 +31,17 @@ module ri_wsd_tq
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned NBW = (TPC > 1) ? $clog2(TPC) : 0;  // bank index bits
+  localparam int unsigned NB = 1 << NBW;  // banks
+  localparam int unsigned ROWS = DEPTH / NB;  // tiles per bank
 
-  tile_t             mem_r    [DEPTH];
+  tile_t             mem_r                                                              [NB][ROWS];
   logic  [PTR_W-1:0] rd_ptr_r;
   logic  [PTR_W-1:0] wr_ptr_r;
   logic  [CNT_W-1:0] count_r;
   logic  [CNT_W-1:0] n_push;
   logic  [CNT_W-1:0] n_pop;
+  tile_t [   NB-1:0] bank_rd;  // per bank: the tile of the oldest NB positions it holds
 
   assign o_push_ready = (32'(count_r) + TPC <= DEPTH);
 
@@ -46,10 +54,64 @@ module ri_wsd_tq
     end
   end
 
+  // Position of a bank among the next NB queue positions from a pointer.
+  function automatic logic [PTR_W-1:0] bank_pos(input logic [PTR_W-1:0] ptr,
+                                                input logic [PTR_W-1:0] b);
+    return ptr + ((b - ptr) & PTR_W'(NB - 1));
+  endfunction
+
+  for (genvar b = 0; b < NB; b++) begin : g_bank
+    /* verilator lint_off UNUSEDSIGNAL */  // the low bits of a position are the bank
+    logic  [PTR_W-1:0] rpos;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic  [PTR_W-1:0] wpos;
+    logic  [PTR_W-1:0] wk;
+    logic              we;
+    tile_t             wtile;
+
+    assign rpos = bank_pos(rd_ptr_r, PTR_W'(b));
+    assign wpos = bank_pos(wr_ptr_r, PTR_W'(b));
+    assign wk   = wpos - wr_ptr_r;  // push tile that falls into this bank
+
+    always_comb begin
+      we    = 1'b0;
+      wtile = i_push_tiles[0];
+      for (int k = 0; k < TPC; k++) begin
+        if (wk == PTR_W'(k)) begin
+          we    = i_push_mask[k] && o_push_ready && !i_flush;
+          wtile = i_push_tiles[k];
+        end
+      end
+    end
+
+    if (ROWS > 1) begin : g_rows
+      assign bank_rd[b] = mem_r[b][rpos[PTR_W-1:NBW]];
+      always_ff @(posedge i_clk) begin
+        if (we) begin
+          mem_r[b][wpos[PTR_W-1:NBW]] <= wtile;
+        end
+      end
+    end else begin : g_row
+      assign bank_rd[b] = mem_r[b][0];
+      always_ff @(posedge i_clk) begin
+        if (we) begin
+          mem_r[b][0] <= wtile;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < TPC; k++) begin
+      logic [PTR_W-1:0] pos;
+      pos        = rd_ptr_r + PTR_W'(k);
       o_valid[k] = (32'(count_r) > k);
-      o_tiles[k] = mem_r[rd_ptr_r+PTR_W'(k)];
+      o_tiles[k] = bank_rd[0];
+      for (int b = 0; b < NB; b++) begin
+        if ((pos & PTR_W'(NB - 1)) == PTR_W'(b)) begin
+          o_tiles[k] = bank_rd[b];
+        end
+      end
     end
   end
 
@@ -65,18 +127,10 @@ module ri_wsd_tq
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < TPC; k++) begin
-      if (i_push_mask[k] && o_push_ready && !i_flush) begin
-        mem_r[wr_ptr_r+PTR_W'(k)] <= i_push_tiles[k];
-      end
-    end
-  end
-
   assign o_count = count_r;
 
   // ------------------------------------------------------------ parameter checks
-  if ((DEPTH & (DEPTH - 1)) != 0 || DEPTH < 2 * TPC) begin : g_depth_check
+  if ((DEPTH & (DEPTH - 1)) != 0 || DEPTH < 2 * TPC || DEPTH < 2 * NB) begin : g_depth_check
     $error("ri_wsd_tq: DEPTH must be a power of two of at least 2 * TPC");
   end
 

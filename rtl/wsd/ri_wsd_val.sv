@@ -58,7 +58,11 @@ module ri_wsd_val
   localparam int unsigned WBYW = $clog2(WBY);
   localparam int unsigned NVW = (WBY - 1 + VWIN + WBY - 1) / WBY;  // words per bundle
   localparam int unsigned NJ = (NVW + 1) / 2;  // words per port per bundle
-  localparam int unsigned NBQ = 8;  // bundle slots
+  // Bundle slots: a slot lives from its reservation to the window stage, about
+  // SPM_RD_LAT + 3 cycles. Eight keep one bundle per cycle going at Vision-inference
+  // (TPC = 4); four give two thirds of one at TPC <= 2 (Sensor-hub), whose scheduler
+  // takes at most four non-zeros, so at most one tile of four or fewer, per cycle.
+  localparam int unsigned NBQ = (TPC > 2) ? 8 : 4;
   localparam int unsigned BQW = $clog2(NBQ);
   localparam int unsigned NWW = $clog2(NVW + 1);
   localparam int unsigned TAGQ = 8;
@@ -336,8 +340,14 @@ module ri_wsd_val
     logic [VWIN-1:0]      bmask;
     logic [     5:0]      tbytes;
 
-    assign win_sh = f3_win_r >> {f3_t_r[k].boff, 3'b000};
-    assign wp_sh  = f3_wp_r >> f3_t_r[k].boff;
+    // The first tile of a bundle starts at window byte 0: no shifter for it.
+    if (k == 0) begin : g_first
+      assign win_sh = f3_win_r;
+      assign wp_sh  = f3_wp_r;
+    end else begin : g_later
+      assign win_sh = f3_win_r >> {f3_t_r[k].boff, 3'b000};
+      assign wp_sh  = f3_wp_r >> f3_t_r[k].boff;
+    end
     assign tbytes = (i_layer.dtype == DT_BF16) ? {f3_t_r[k].count, 1'b0} : {1'b0, f3_t_r[k].count};
     assign bmask  = ~({VWIN{1'b1}} << tbytes);
 
@@ -414,6 +424,9 @@ module ri_wsd_val
       o_val_addr[1]
   )))
   else $error("ri_wsd_val: port 1 request withdrawn or changed");
+  a_first_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f3_vld_r |-> (f3_t_r[0].boff == '0))
+  else $error("ri_wsd_val: first tile of a bundle does not start at window byte 0");
   a_push_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((o_tp_mask & (o_tp_mask + 1'b1)) == '0))
   else $error("ri_wsd_val: pushed tiles not a prefix");

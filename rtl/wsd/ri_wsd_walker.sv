@@ -99,6 +99,7 @@ module ri_wsd_walker
   logic      [SPM_AW-1:0] sig_ptr_r;
   logic      [      19:0] sig_tiles_r;
   logic      [      19:0] sig_vbytes_r;
+  logic      [SPM_AW-1:0] col_base_r;  // column array base of the table being loaded
   ld_state_e              ld_st_r;
   logic      [PCNT_W-1:0] pi_r;  // pointer halves issued
   logic      [PCNT_W-1:0] pr_r;  // pointer halves returned
@@ -120,7 +121,7 @@ module ri_wsd_walker
   /* verilator lint_off UNUSEDSIGNAL */  // the job fields a segment carries
   wsd_job_t               w2_job_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [ ENT_W-1:0] if_ent_r                                             [NIF];
+  logic      [ ENT_W-1:0] if_ent_r                                                   [NIF];
   logic      [   NIF-1:0] if_vld_r;
   logic      [   IFW-1:0] if_head_r;
   logic      [   IFW-1:0] if_tail_r;
@@ -266,13 +267,16 @@ module ri_wsd_walker
     end
   end
 
-  // Image signature and pass of the table, taken when the load starts.
+  // Image signature and pass of the table, taken when the load starts. The load's read
+  // addresses come from these registers, not from i_layer, so no unit input reaches the
+  // metadata port's address combinationally.
   always_ff @(posedge i_clk) begin
     if (ld_st_r == LS_DRAIN && drained) begin
       base_br_r    <= job_r.br_base;
       sig_ptr_r    <= i_layer.wt_ptr_base;
       sig_tiles_r  <= i_layer.wt_tiles;
       sig_vbytes_r <= i_layer.wt_val_bytes;
+      col_base_r   <= i_layer.wt_col_base;
     end
   end
 
@@ -288,14 +292,13 @@ module ri_wsd_walker
   always_comb begin
     o_ld_req_tag = '0;
     if (ld_st_r == LS_PTR) begin
-      o_ld_req_tag.kind = pi_r[0] ? LD_PTR_VOFF : LD_PTR_TILE;
+      o_ld_req_tag.kind  = pi_r[0] ? LD_PTR_VOFF : LD_PTR_TILE;
       o_ld_req_tag.index = pi_r[ENT_W+1:1];
-      o_ld_req_tag.addr  = i_layer.wt_ptr_base +
-          SPM_AW'({base_br_r, 3'b000}) + SPM_AW'({pi_r, 2'b00});
+      o_ld_req_tag.addr  = sig_ptr_r + SPM_AW'({base_br_r, 3'b000}) + SPM_AW'({pi_r, 2'b00});
     end else begin
       o_ld_req_tag.kind  = LD_COL0;
       o_ld_req_tag.index = c_out_e_r;
-      o_ld_req_tag.addr  = i_layer.wt_col_base + SPM_AW'({base_rd.tile0, 1'b0});
+      o_ld_req_tag.addr  = col_base_r + SPM_AW'({base_rd.tile0, 1'b0});
     end
   end
 
