@@ -9,7 +9,9 @@
 // -> tile decoder (checks, bundles) -> value fetch and realignment (NBQ slots) -> tile
 // queue. The first failed check is reported on o_err (one cycle) and
 // stops the decoder until i_flush; i_flush drops every job, segment, bundle and tile and
-// drops the responses of reads issued before it.
+// drops the responses of reads issued before it. Parity with injection (i_csr, FIFO IDs
+// 4 tile queue and 5 value slots): FIFO_CTRL halts like a format error, FIFO_DATA
+// poisons the tiles concerned; o_inj_done pulses when a single shot was applied.
 module ri_wsd_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -24,6 +26,11 @@ module ri_wsd_top
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  layer_t                        i_layer,
+    // registers: error injection (INJ_FIFO, FIFO IDs 4 and 5)
+    /* verilator lint_off UNUSEDSIGNAL */  // injection fields only
+    input  csr_t                          i_csr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          o_inj_done,         // single-shot injection applied
     // weight jobs
     input  logic                          i_job_valid,
     output logic                          o_job_ready,
@@ -113,6 +120,17 @@ module ri_wsd_top
   logic        [                   1:0]           v_ready;
   logic        [                   1:0][  WA-1:0] v_addr;
   logic        [                   1:0]           v_rsp_valid;
+  logic        [               TPC-1:0]           tq_dperr;
+  logic        [               TPC-1:0]           tq_cperr;
+  tile_t       [               TPC-1:0]           tq_tiles;
+  logic                                           inj_tq_data;
+  logic                                           inj_tq_ctrl;
+  logic                                           inj_val_data;
+  logic                                           inj_val_ctrl;
+  logic                                           inj_tq_applied;
+  logic                                           inj_val_applied;
+  logic                                           val_perr_data;
+  logic                                           val_perr_ctrl;
 
   // ------------------------------------------------------------ cursor walker
   ri_wsd_walker #(
@@ -241,6 +259,11 @@ module ri_wsd_top
       .o_tp_mask       (tp_mask),
       .o_tp_tiles      (tp_tiles),
       .i_tp_ready      (tp_ready),
+      .i_inj_data      (inj_val_data),
+      .i_inj_ctrl      (inj_val_ctrl),
+      .o_inj_applied   (inj_val_applied),
+      .o_perr_data     (val_perr_data),
+      .o_perr_ctrl     (val_perr_ctrl),
       .o_idle          (val_idle)
   );
 
@@ -273,43 +296,119 @@ module ri_wsd_top
       .TPC  (TPC),
       .DEPTH(TQ_DEPTH)
   ) u_tq (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_push_mask (tp_mask),
-      .i_push_tiles(tp_tiles),
-      .o_push_ready(tp_ready),
-      .o_valid     (tq_valid),
-      .o_tiles     (o_tile),
-      .i_ready     (i_tile_ready && !halt_r),
-      .o_count     (tq_count)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_push_mask  (tp_mask),
+      .i_push_tiles (tp_tiles),
+      .o_push_ready (tp_ready),
+      .o_valid      (tq_valid),
+      .o_tiles      (tq_tiles),
+      .i_ready      (i_tile_ready && !halt_r),
+      .o_dperr      (tq_dperr),
+      .o_cperr      (tq_cperr),
+      .i_inj_data   (inj_tq_data),
+      .i_inj_ctrl   (inj_tq_ctrl),
+      .o_inj_applied(inj_tq_applied),
+      .o_count      (tq_count)
   );
 
-  // Nothing is delivered after a failed check.
-  assign o_tile_valid = halt_r ? '0 : tq_valid;
+  // ------------------------------------------------------------ tile delivery
+  // Nothing is delivered after a failed check. An offered tile whose control field fails
+  // its parity check is not delivered, nor any after it (the decoder halts); a tile
+  // whose data field fails is delivered poisoned.
+  logic [TPC-1:0] tq_ok;
+  logic           tq_ctrl_err;
+  logic           tq_data_err;
+
+  always_comb begin
+    for (int k = 0; k < TPC; k++) begin
+      tq_ok[k] = 1'b1;
+      for (int i = 0; i <= k; i++) begin
+        if (tq_valid[i] && tq_cperr[i]) begin
+          tq_ok[k] = 1'b0;
+        end
+      end
+      o_tile[k]        = tq_tiles[k];
+      o_tile[k].poison = tq_tiles[k].poison || tq_dperr[k];
+    end
+    o_tile_valid = halt_r ? '0 : (tq_valid & tq_ok);
+    tq_ctrl_err  = |(tq_valid & tq_cperr);
+    tq_data_err  = i_tile_ready && (|(o_tile_valid & tq_dperr));
+  end
+
+  // ------------------------------------------------------------ error injection
+  // An armed INJ_FIFO injection whose inj_mask[3:0] names one of the decoder's FIFOs
+  // flips the stored parity of its next write: the data field when inj_mask[4] = 0, the
+  // control field when it is 1. A single shot is applied once until the arm drops.
+  logic inj_ok;
+  logic inj_used_r;
+  logic inj_applied;
+  logic inj_done_r;
+
+  always_comb begin
+    inj_ok = i_csr.inj_arm && (i_csr.inj_target == INJ_FIFO) && (i_csr.inj_every || !inj_used_r);
+    inj_tq_data = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_TQ) && !i_csr.inj_mask[4];
+    inj_tq_ctrl = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_TQ) && i_csr.inj_mask[4];
+    inj_val_data = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_VAL) && !i_csr.inj_mask[4];
+    inj_val_ctrl = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_VAL) && i_csr.inj_mask[4];
+    inj_applied = inj_tq_applied || inj_val_applied;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_used_r <= 1'b0;
+      inj_done_r <= 1'b0;
+    end else begin
+      inj_used_r <= i_csr.inj_arm && (inj_used_r || (inj_applied && !i_csr.inj_every));
+      inj_done_r <= inj_applied && !i_csr.inj_every;
+    end
+  end
+
+  assign o_inj_done = inj_done_r;
 
   // ------------------------------------------------------------ first error and halt
-  // The tile decoder works on earlier segments than the walker, so its report wins.
-  assign first_err    = tdec_err.valid ? tdec_err : walk_err;
+  // One report per cycle, in this order: a control-field parity error (FIFO_CTRL; the
+  // decoder halts), a format check (FORMAT; halts), a data-field parity error
+  // (FIFO_DATA; the data is poisoned and the stream continues). A lower report in the
+  // same cycle is dropped; its data is poisoned all the same. Nothing is reported once
+  // halted. The tile decoder works on earlier segments than the walker, so its format
+  // report wins over the walker's.
+  logic perr_ctrl;
+  logic perr_data;
+
+  assign first_err = tdec_err.valid ? tdec_err : walk_err;
+  assign perr_ctrl = tq_ctrl_err || val_perr_ctrl;
+  assign perr_data = tq_data_err || val_perr_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       halt_r      <= 1'b0;
       err_r.valid <= 1'b0;
     end else begin
-      err_r.valid <= first_err.valid && !halt_r;
-      if (first_err.valid) begin
+      err_r.valid <= !halt_r && (perr_ctrl || first_err.valid || perr_data);
+      if (perr_ctrl || first_err.valid) begin
         halt_r <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (first_err.valid && !halt_r) begin
-      err_r.cls  <= ERR_FORMAT;
-      err_r.src  <= SRC_WSD;
-      err_r.addr <= AXI_AW'(first_err.addr);
-      err_r.info <= {first_err.brow, first_err.tpos, first_err.check};
+    if (!halt_r && (perr_ctrl || first_err.valid || perr_data)) begin
+      err_r.src <= SRC_WSD;
+      if (perr_ctrl) begin
+        err_r.cls  <= ERR_FIFO_CTRL;
+        err_r.addr <= '0;
+        err_r.info <= '0;
+      end else if (first_err.valid) begin
+        err_r.cls  <= ERR_FORMAT;
+        err_r.addr <= AXI_AW'(first_err.addr);
+        err_r.info <= {first_err.brow, first_err.tpos, first_err.check};
+      end else begin
+        err_r.cls  <= ERR_FIFO_DATA;
+        err_r.addr <= '0;
+        err_r.info <= '0;
+      end
     end
   end
 

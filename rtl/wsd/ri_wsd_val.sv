@@ -11,6 +11,9 @@
 // byte from its 64-bit sub-word); the next stage cuts each tile's values out of the
 // window (value j = j-th non-zero, INT8 one byte, BF16 two bytes little-endian) and ORs
 // the poison of its bytes into tile.poison, then pushes the tiles to the tile queue.
+// Parity (FIFO ID 5): one even-parity bit per stored value word (data field, with its
+// poison) and one per bundle descriptor (control field), checked at the window stage; a
+// data error poisons the bundle's tiles, a control error is reported to the top.
 // Ports: requests valid/ready, responses in order SPM_RD_LAT cycles after acceptance
 // with no backpressure; after i_flush earlier responses are counted and dropped.
 // Latency: last word returned to tile push two cycles.
@@ -50,6 +53,12 @@ module ri_wsd_val
     output logic       [TPC-1:0]           o_tp_mask,         // tiles pushed, a prefix
     output tile_t      [TPC-1:0]           o_tp_tiles,        // tiles with values
     input  logic                           i_tp_ready,        // queue has room for TPC
+    // slot parity (FIFO ID 5): injection at the next write, errors at the window stage
+    input  logic                           i_inj_data,        // flip the next value word's
+    input  logic                           i_inj_ctrl,        // or next bundle's parity
+    output logic                           o_inj_applied,     // applied this cycle
+    output logic                           o_perr_data,       // bundle's value words failed
+    output logic                           o_perr_ctrl,       // bundle descriptor failed
     // status
     output logic                           o_idle             // no bundle, no read out
 );
@@ -84,6 +93,10 @@ module ri_wsd_val
   logic [NWW-1:0] bq_got_r[NBQ];
   logic [NVW-1:0][WB-1:0] bq_wd_r[NBQ];
   logic [NVW-1:0][NSUB-1:0] bq_wp_r[NBQ];
+  logic [NVW-1:0] bq_wpar_r[NBQ];  // even parity of each value word with its poison
+  logic bq_cpar_r[NBQ];  // even parity of the bundle descriptor (control field)
+  logic cwpar_r;  // parity of the carried word
+  logic f3_perr_r;  // the bundle in the tile stage failed its data-field check
   logic [BQW-1:0] head_r;
   logic [BQW-1:0] tail_r;
   logic [BQW:0] cnt_r;
@@ -136,6 +149,20 @@ module ri_wsd_val
   // A continuing bundle that starts inside a word shares that word with the previous
   // bundle (bundles of a segment are contiguous and leave the window stage in order).
   assign fw_nxt      = i_bnd_hdr.cont && (i_bnd_hdr.addr[WBYW-1:0] != '0) && (nw_nxt != '0);
+
+  // Control field of a slot: its bundle descriptor and the read plan derived from it.
+  function automatic logic slot_cpar(input wsd_bhdr_t h, input logic [TPC-1:0] vm,
+                                     input wsd_btile_t [TPC-1:0] t, input logic [WA-1:0] w0,
+                                     input logic [NWW-1:0] nw, input logic fw);
+    return ^{h, vm, t, w0, nw, fw};
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (acc) begin
+      bq_cpar_r[tail_r] <= slot_cpar(i_bnd_hdr, i_bnd_vmask, i_bnd_tiles,
+                                     i_bnd_hdr.addr[WA+WBYW-1:WBYW], nw_nxt, fw_nxt) ^ i_inj_ctrl;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (acc) begin
@@ -232,12 +259,23 @@ module ri_wsd_val
 
   end
 
-  // Both ports write their words into the slots; two responses never share a word.
+  // Both ports write their words into the slots; two responses never share a word. A
+  // data injection flips the parity of the first word written (port 0 before port 1).
+  logic [1:0] inj_word;
+
+  always_comb begin
+    inj_word[0]   = i_inj_data && rsp_keep[0];
+    inj_word[1]   = i_inj_data && rsp_keep[1] && !rsp_keep[0];
+    o_inj_applied = (i_inj_ctrl && acc) || (i_inj_data && (rsp_keep != '0));
+  end
+
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < 2; p++) begin
       if (rsp_keep[p]) begin
         bq_wd_r[tq_out[p].slot][tq_out[p].widx] <= i_val_rsp_data[p];
         bq_wp_r[tq_out[p].slot][tq_out[p].widx] <= i_val_rsp_poison[p];
+        bq_wpar_r[tq_out[p].slot][tq_out[p].widx] <=
+            (^{i_val_rsp_data[p], i_val_rsp_poison[p]}) ^ inj_word[p];
       end
     end
   end
@@ -303,10 +341,45 @@ module ri_wsd_val
     end
   end
 
+  // Parity of the head slot: each word it uses (the carried word from the carry
+  // register) against its stored bit, and the descriptor against its bit.
+  logic head_perr_data;
+  logic head_perr_ctrl;
+  logic head_lastpar;
+
+  always_comb begin
+    head_perr_data = 1'b0;
+    head_lastpar   = cwpar_r;
+    for (int w = 0; w < NVW; w++) begin
+      if (NWW'(w) < bq_nw_r[head_r]) begin
+        if (w == 0 && bq_fw_r[head_r]) begin
+          head_perr_data = head_perr_data || ((^{cw_r, cwp_r}) != cwpar_r);
+        end else begin
+          head_perr_data = head_perr_data ||
+              ((^{bq_wd_r[head_r][w], bq_wp_r[head_r][w]}) != bq_wpar_r[head_r][w]);
+        end
+      end
+      if (NWW'(w + 1) == bq_nw_r[head_r] && !(w == 0 && bq_fw_r[head_r])) begin
+        head_lastpar = bq_wpar_r[head_r][w];
+      end
+    end
+    head_perr_ctrl = slot_cpar(
+      bq_hdr_r[head_r],
+      bq_vm_r[head_r],
+      bq_t_r[head_r],
+      bq_w0_r[head_r],
+      bq_nw_r[head_r],
+      bq_fw_r[head_r]
+    ) != bq_cpar_r[head_r];
+    o_perr_data = f2_fire && head_perr_data;
+    o_perr_ctrl = f2_fire && head_perr_ctrl;
+  end
+
   always_ff @(posedge i_clk) begin
     if (f2_fire && bq_nw_r[head_r] != '0) begin
-      cw_r  <= head_last;
-      cwp_r <= head_lastp;
+      cw_r    <= head_last;
+      cwp_r   <= head_lastp;
+      cwpar_r <= head_lastpar;
     end
   end
 
@@ -326,10 +399,11 @@ module ri_wsd_val
 
   always_ff @(posedge i_clk) begin
     if (f2_fire) begin
-      f3_win_r <= cat_sh[VWIN-1:0];
-      f3_wp_r  <= catp_sh[VWIN-1:0];
-      f3_vm_r  <= bq_vm_r[head_r];
-      f3_t_r   <= bq_t_r[head_r];
+      f3_win_r  <= cat_sh[VWIN-1:0];
+      f3_wp_r   <= catp_sh[VWIN-1:0];
+      f3_vm_r   <= bq_vm_r[head_r];
+      f3_t_r    <= bq_t_r[head_r];
+      f3_perr_r <= head_perr_data;
     end
   end
 
@@ -362,7 +436,8 @@ module ri_wsd_val
       o_tp_tiles[k].pg_last  = f3_t_r[k].pg_last;
       o_tp_tiles[k].buf_id   = f3_t_r[k].buf_id;
       o_tp_tiles[k].bank     = f3_t_r[k].bank;
-      o_tp_tiles[k].poison   = |(wp_sh & bmask);
+      // A bundle whose value words failed their parity check is delivered poisoned.
+      o_tp_tiles[k].poison   = |(wp_sh & bmask) || f3_perr_r;
       for (int j = 0; j < TILE_ELEMS; j++) begin
         if (5'(j) < f3_t_r[k].count) begin
           if (i_layer.dtype == DT_BF16) begin
