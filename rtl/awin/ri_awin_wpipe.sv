@@ -4,7 +4,10 @@
 // arrives (fixed latency, no response backpressure). There the response word is
 // rotated so that word byte (j + rot) mod WBY lands on window position j, per-sub-word
 // poison becomes per-byte poison the same way, and positions outside the memory part
-// take the pad value (out-of-bounds tap) or zero (channels >= in_c) with no poison.
+// take the pad value (out-of-bounds tap) or zero (channels >= in_c) with no poison (all
+// written positions are poisoned for an operation that failed a data parity check); a
+// BF16 element is a byte pair from an even window position, so the 16-bit pad value
+// goes low byte to even, high byte to odd positions.
 // The result is registered as the buffer write bus (one column = one pixel, byte
 // enables over the window positions): latency from read acceptance to the write bus
 // SPM_RD_LAT + 1 cycles, buffer written one cycle later. A flush empties the line;
@@ -26,7 +29,8 @@ module ri_awin_wpipe
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  logic                 i_flush,
-    input  logic [     7:0]      i_pad,         // INT8 pad value of the layer
+    input  logic [    15:0]      i_pad,         // pad value (INT8 in [7:0], BF16 all 16)
+    input  logic                 i_bf16,        // BF16 layer: elements are byte pairs
     // write operation from the request stage
     input  logic                 i_op_valid,
     input  logic                 i_op_rd,
@@ -38,6 +42,7 @@ module ri_awin_wpipe
     input  logic [  OB-1:0]      i_op_rot,
     input  logic                 i_op_oob,
     input  logic                 i_op_last,
+    input  logic                 i_op_poison,   // poison every written position
     // scratchpad window port, response side
     input  logic                 i_rsp_valid,
     input  logic [  WB-1:0]      i_rsp_data,
@@ -55,7 +60,7 @@ module ri_awin_wpipe
 
   localparam int unsigned DL = SPM_RD_LAT;
   localparam int unsigned SUB_BY = SUB_BITS / 8;  // bytes per poison granule
-  localparam int unsigned OP_W = 1 + 1 + PW + 3 * JW + OB + 1 + 1;
+  localparam int unsigned OP_W = 1 + 1 + PW + 3 * JW + OB + 1 + 1 + 1;
 
   if (DL < 2) begin : g_bad_lat
     $error("ri_awin_wpipe: SPM_RD_LAT must be at least 2");
@@ -71,7 +76,16 @@ module ri_awin_wpipe
 
   always_comb begin
     op_in = {
-      i_op_rd, i_op_buf, i_op_pix, i_op_jlo, i_op_jmem, i_op_jhi, i_op_rot, i_op_oob, i_op_last
+      i_op_rd,
+      i_op_buf,
+      i_op_pix,
+      i_op_jlo,
+      i_op_jmem,
+      i_op_jhi,
+      i_op_rot,
+      i_op_oob,
+      i_op_last,
+      i_op_poison
     };
   end
 
@@ -105,27 +119,30 @@ module ri_awin_wpipe
   logic [   OB-1:0]      m_rot;
   logic                  m_oob;
   logic                  m_last;
+  logic                  m_pois;
   logic [ 2*WB-1:0]      dword;
   logic [   WB-1:0]      rword;  // byte i = response byte (i + rot) mod WBY
   logic [  WBY-1:0]      bpoison;  // per-byte poison of the response
   logic [2*WBY-1:0]      dpoison;
   logic [  WBY-1:0]      rpoison;
-  logic [      7:0]      fill_byte;
+  logic [      7:0]      pad_lo;  // pad byte of even window positions
+  logic [      7:0]      pad_hi;  // pad byte of odd window positions (BF16 high byte)
   logic [   WC-1:0]      we_nxt;
   logic [   WC-1:0][7:0] data_nxt;
   logic [   WC-1:0]      poison_nxt;
 
   always_comb begin
-    m_valid                                                          = dl_valid_r[DL-1];
-    {m_rd, m_buf, m_pix, m_jlo, m_jmem, m_jhi, m_rot, m_oob, m_last} = dl_op_r[DL-1];
+    m_valid                                                                  = dl_valid_r[DL-1];
+    {m_rd, m_buf, m_pix, m_jlo, m_jmem, m_jhi, m_rot, m_oob, m_last, m_pois} = dl_op_r[DL-1];
     for (int i = 0; i < WBY; i++) begin
       bpoison[i] = i_rsp_poison[i/SUB_BY];
     end
-    dword     = {i_rsp_data, i_rsp_data};
-    rword     = dword[32'(m_rot)*8+:WB];
-    dpoison   = {bpoison, bpoison};
-    rpoison   = dpoison[32'(m_rot)+:WBY];
-    fill_byte = m_oob ? i_pad : 8'h00;
+    dword   = {i_rsp_data, i_rsp_data};
+    rword   = dword[32'(m_rot)*8+:WB];
+    dpoison = {bpoison, bpoison};
+    rpoison = dpoison[32'(m_rot)+:WBY];
+    pad_lo  = m_oob ? i_pad[7:0] : 8'h00;
+    pad_hi  = m_oob ? (i_bf16 ? i_pad[15:8] : i_pad[7:0]) : 8'h00;
   end
 
   always_comb begin
@@ -133,10 +150,10 @@ module ri_awin_wpipe
       we_nxt[j] = (JW'(j) >= m_jlo) && (JW'(j) < m_jhi);
       if (m_rd && (JW'(j) < m_jmem)) begin
         data_nxt[j]   = rword[(j%WBY)*8+:8];
-        poison_nxt[j] = rpoison[j%WBY];
+        poison_nxt[j] = rpoison[j%WBY] || m_pois;
       end else begin
-        data_nxt[j]   = fill_byte;
-        poison_nxt[j] = 1'b0;
+        data_nxt[j]   = (j % 2 == 1) ? pad_hi : pad_lo;
+        poison_nxt[j] = m_pois;
       end
     end
   end
