@@ -4,8 +4,11 @@
 // of different IDs interleaved); write bursts applied by strobe when their last beat
 // arrives, B answered after a latency, again reordered across IDs; random ready
 // backpressure on AR/AW/W and valid gaps on R/B; SLVERR/DECERR and RPOISON by address
-// range (ri_err_map). One step() per core clock edge: it samples the handshakes of the
-// cycle that just ended and drives the next cycle's outputs with non-blocking updates.
+// range, and the burst rules of ri_err_map: an error response or RPOISON lanes on a
+// chosen beat or B, and read data (a burst or one beat) or a B withheld for a number of
+// cycles or until the map is released. One step() per core clock edge: it samples the
+// handshakes of the cycle that just ended and drives the next cycle's outputs with
+// non-blocking updates.
 // Protocol checks live in ri_axi_monitor, not here.
 class ri_axi_mem_agent;
   typedef virtual ri_axi_if #(.WB(WB)) vif_t;
@@ -16,12 +19,17 @@ class ri_axi_mem_agent;
     int              len;
     int              beat;
     longint          t_ready;
+    int              rule;     // ri_err_map burst rule applied, -1 none
+    int              fire;     // index of its entry in errs.fires
+    longint          t_beat;   // release cycle of a held beat, -1 not yet reached
   } rd_s;
 
   typedef struct {
     int              id;
     longint unsigned addr;
     int              len;
+    int              rule;
+    int              fire;
   } aw_s;
 
   typedef struct {
@@ -35,6 +43,8 @@ class ri_axi_mem_agent;
     int              id;
     bit [1:0]        resp;
     longint          t_ready;
+    int              rule;
+    int              fire;
   } b_s;
 
   vif_t          vif;
@@ -53,6 +63,7 @@ class ri_axi_mem_agent;
   longint        cyc;
   int            n_rd;
   int            n_wr;
+  localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
 
   function new(vif_t v, ri_axi_cfg c, ri_sparse_mem m, ri_err_map e);
     vif = v;
@@ -107,15 +118,27 @@ class ri_axi_mem_agent;
       r.len = int'(vif.arlen);
       r.beat = 0;
       r.t_ready = cyc + $urandom_range(cfg.rd_lat_max, cfg.rd_lat_min);
+      r.rule = errs.match(0, r.id, r.addr, r.len, cyc);
+      r.fire = errs.fires.size() - 1;
+      r.t_beat = -1;
+      if (r.rule >= 0 && !errs.rules[r.rule].hold_beat && errs.rules[r.rule].hold != 0)
+        r.t_ready = (errs.rules[r.rule].hold < 0) ? NEVER : r.t_ready + errs.rules[r.rule].hold;
       rq[r.id].push_back(r);
       n_rd++;
     end
-    if (vif.awvalid === 1'b1 && vif.awready === 1'b1)
-      awq.push_back('{id: int'(vif.awid), addr: vif.awaddr, len: int'(vif.awlen)});
+    if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+      int ru = errs.match(1, int'(vif.awid), vif.awaddr, int'(vif.awlen), cyc);
+      awq.push_back('{id: int'(vif.awid), addr: vif.awaddr, len: int'(vif.awlen), rule: ru,
+                      fire: errs.fires.size() - 1});
+    end
     if (vif.wvalid === 1'b1 && vif.wready === 1'b1)
       wq.push_back('{data: vif.wdata, strb: vif.wstrb, pois: vif.wpoison, last: vif.wlast});
     if (vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
+      if (errs.beat_sel(rq[r_id][0].rule, rq[r_id][0].beat, rq[r_id][0].len) &&
+          errs.fires[rq[r_id][0].fire].t_resp < 0)
+        errs.fires[rq[r_id][0].fire].t_resp = cyc;
       rq[r_id][0].beat++;
+      rq[r_id][0].t_beat = -1;
       if (rq[r_id][0].beat > rq[r_id][0].len) begin
         void'(rq[r_id].pop_front());
         r_lock = -1;
@@ -123,6 +146,7 @@ class ri_axi_mem_agent;
       r_busy = 0;
     end
     if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
+      if (bq[b_id][0].rule >= 0) errs.fires[bq[b_id][0].fire].t_resp = cyc;
       void'(bq[b_id].pop_front());
       b_busy = 0;
     end
@@ -147,6 +171,7 @@ class ri_axi_mem_agent;
       aw = awq.pop_front();
       base = aw.addr & ~longint'(WBY - 1);
       resp = errs.wr_resp(aw.addr, (aw.len + 1) * WBY - int'(aw.addr - base));
+      if (aw.rule >= 0 && errs.rules[aw.rule].resp != 0) resp = errs.rules[aw.rule].resp;
       for (int n = 0; n <= nlast; n++) begin
         w_s w = wq.pop_front();
         longint unsigned ba = base + n * WBY;
@@ -155,8 +180,13 @@ class ri_axi_mem_agent;
             if (w.strb[j]) mem.wr(ba + j, w.data[8*j +: 8], w.pois[j / 8]);
         end
       end
-      bq[aw.id].push_back('{id: aw.id, resp: resp,
-                            t_ready: cyc + $urandom_range(cfg.wr_lat_max, cfg.wr_lat_min)});
+      begin
+        longint tr = cyc + $urandom_range(cfg.wr_lat_max, cfg.wr_lat_min);
+        if (aw.rule >= 0 && errs.rules[aw.rule].hold != 0)
+          tr = (errs.rules[aw.rule].hold < 0) ? NEVER : tr + errs.rules[aw.rule].hold;
+        bq[aw.id].push_back('{id: aw.id, resp: resp, t_ready: tr, rule: aw.rule,
+                              fire: aw.fire});
+      end
       n_wr++;
     end
   endfunction
@@ -167,11 +197,12 @@ class ri_axi_mem_agent;
     longint unsigned ba;
     bit [WB-1:0] d;
     bit [NSUB-1:0] p;
+    bit [1:0] resp;
     if (r_busy) return;  // the offered beat is held until accepted
-    if (!cfg.r_interleave && r_lock >= 0) cand.push_back(r_lock);
-    else
-      for (int i = 0; i < 16; i++)
-        if (rq[i].size() != 0 && rq[i][0].t_ready <= cyc) cand.push_back(i);
+    if (!cfg.r_interleave && r_lock >= 0) begin
+      if (rd_ready(r_lock)) cand.push_back(r_lock);
+    end else
+      for (int i = 0; i < 16; i++) if (rq[i].size() != 0 && rd_ready(i)) cand.push_back(i);
     if (cand.size() == 0 || pct(cfg.r_gap_pct)) begin
       vif.rvalid <= 1'b0;
       return;
@@ -188,20 +219,41 @@ class ri_axi_mem_agent;
       p[l] = errs.rd_poison(ba + 8 * l);
       for (int j = 0; j < 8; j++) p[l] |= mem.rd_pois(ba + 8 * l + j);
     end
+    resp = errs.rd_resp(ba, WBY);
+    if (errs.beat_sel(r.rule, r.beat, r.len)) begin
+      p |= errs.rules[r.rule].pois[NSUB-1:0];
+      if (errs.rules[r.rule].resp != 0) resp = errs.rules[r.rule].resp;
+    end
     r_busy = 1;
     vif.rvalid <= 1'b1;
     vif.rid <= 4'(r_id);
     vif.rdata <= d;
-    vif.rresp <= errs.rd_resp(ba, WBY);
+    vif.rresp <= resp;
     vif.rlast <= (r.beat == r.len);
     vif.rpoison <= p;
+  endfunction
+
+  // Whether the next beat of the head burst of ID i may be sent: the burst is due and, for
+  // a beat hold, the held beat's time has come (the hold starts when the beat is next).
+  function bit rd_ready(int i);
+    int ru = rq[i][0].rule;
+    if (rq[i][0].t_ready > cyc && !(errs.released && rq[i][0].t_ready == NEVER)) return 0;
+    if (ru >= 0 && errs.rules[ru].hold_beat && errs.rules[ru].hold != 0 &&
+        errs.beat_sel(ru, rq[i][0].beat, rq[i][0].len)) begin
+      if (rq[i][0].t_beat < 0)
+        rq[i][0].t_beat = (errs.rules[ru].hold < 0) ? NEVER : cyc + errs.rules[ru].hold;
+      if (rq[i][0].t_beat > cyc && !(errs.released && rq[i][0].t_beat == NEVER)) return 0;
+    end
+    return 1;
   endfunction
 
   function void drive_b();
     int cand[$];
     if (b_busy) return;
     for (int i = 0; i < 16; i++)
-      if (bq[i].size() != 0 && bq[i][0].t_ready <= cyc) cand.push_back(i);
+      if (bq[i].size() != 0 && (bq[i][0].t_ready <= cyc || (errs.released &&
+                                                            bq[i][0].t_ready == NEVER)))
+        cand.push_back(i);
     if (cand.size() == 0 || pct(cfg.b_gap_pct)) begin
       vif.bvalid <= 1'b0;
       return;

@@ -32,6 +32,13 @@ class ri_axi_monitor;
   int ar_log_id[$];
   longint r_beats;  // R beats transferred
   longint r_busy_cycles;  // cycles with rvalid & rready
+  longint r_beats_id[16];  // R beats per ID
+  longint r_first_id[16];  // cycle of the first / last R beat per ID (-1 none yet)
+  longint r_last_id[16];
+  longint rl_log_t[$];  // every RLAST handshake: cycle, ID, response of that beat
+  int rl_log_id[$];
+  int r_err_log_id[$];  // every R beat with an error response or RPOISON: cycle, ID
+  longint r_err_log_t[$];
   // previous-cycle state for stability checks
   bit ar_wait;
   bit aw_wait;
@@ -47,6 +54,10 @@ class ri_axi_monitor;
     max_rd = mrd;
     max_wr = mwr;
     trace  = $test$plusargs("AXI_TRACE");
+    foreach (r_first_id[i]) begin
+      r_first_id[i] = -1;
+      r_last_id[i]  = -1;
+    end
   endfunction
 
   function void err(string m);
@@ -125,6 +136,17 @@ class ri_axi_monitor;
     if (vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
       r_busy_cycles++;
       r_beats++;
+      r_beats_id[vif.rid]++;
+      if (r_first_id[vif.rid] < 0) r_first_id[vif.rid] = cyc;
+      r_last_id[vif.rid] = cyc;
+      if (vif.rlast) begin
+        rl_log_t.push_back(cyc);
+        rl_log_id.push_back(vif.rid);
+      end
+      if (vif.rresp != 0 || vif.rpoison != 0) begin
+        r_err_log_t.push_back(cyc);
+        r_err_log_id.push_back(vif.rid);
+      end
       if (rd_out_id[vif.rid] == 0)
         err($sformatf("R beat for ID %0d with no read outstanding", vif.rid));
       else if (vif.rlast) begin

@@ -1,8 +1,10 @@
 // ri_env: the top-level environment. Builds the AXI memory agent and monitor, the APB
 // agent, the interrupt monitor, the reference model, the scoreboard and the coverage
 // collector around one shared external memory image and error map, and starts the
-// per-cycle processes. Tests write external memory through put_ext() so the agent's
-// memory and the model's copy stay identical until the block starts writing.
+// per-cycle processes. The probe monitor records internal nets for the race tests and the
+// error coverage collector samples error classes, sources, policies and races. Tests write
+// external memory through put_ext() so the agent's memory and the model's copy stay
+// identical until the block starts writing.
 class ri_env;
   typedef virtual ri_axi_if #(.WB(WB)) axi_vif_t;
   typedef virtual ri_apb_if apb_vif_t;
@@ -21,6 +23,8 @@ class ri_env;
   ri_ref_model     model;
   ri_scoreboard    sb;
   ri_coverage      cov;
+  ri_probe_mon     prb;
+  ri_err_cov       ecov;
 
   function new(axi_vif_t a, apb_vif_t p, irq_vif_t i);
     axi_vif = a;
@@ -36,6 +40,8 @@ class ri_env;
     model = new(CFG, mem, errs);
     sb = new(model, mon, irqm);
     cov = new();
+    prb = new(i, a);
+    ecov = new();
   endfunction
 
   task start();
@@ -43,6 +49,7 @@ class ri_env;
       axi.run();
       mon.run();
       irqm.run();
+      prb.run();
     join_none
   endtask
 

@@ -15,12 +15,14 @@ package ri_env_pkg;
   `include "ri_axi_mgr_bfm.svh"
   `include "ri_apb_agent.svh"
   `include "ri_irq_monitor.svh"
+  `include "ri_probe_mon.svh"
   `include "ri_gen_wmat.svh"
   `include "ri_gen_params.svh"
   `include "ri_gen_layer.svh"
   `include "ri_gen_dma.svh"
   `include "ri_scoreboard.svh"
   `include "ri_coverage.svh"
+  `include "ri_err_cov.svh"
   `include "ri_env.svh"
 
 endpackage

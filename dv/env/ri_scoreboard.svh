@@ -4,7 +4,11 @@
 // records: field by field (cycles only non-zero), written in ring order, each after the
 // B response of every write of its command. Interrupts: the done interrupt rises only
 // after a record of an irq_en command was written; the fatal and corrected-error
-// interrupts stay low unless the test expects them.
+// interrupts stay low unless the test expects them. Bytes a test marks in maybe_wr (the
+// outputs of an aborted command, which the specification leaves undefined) may be
+// written with any value or not at all. An aborted command's poison count and nz_macs
+// are "the statistics so far" and are not compared, except for a rejected descriptor
+// (never executed: both zero).
 class ri_scoreboard;
   ri_ref_model   model;
   ri_axi_monitor mon;
@@ -14,6 +18,8 @@ class ri_scoreboard;
   bit            expect_ce;
   int            max_print                                             = 12;
   int            n_checked;
+  bit            maybe_wr[longint unsigned];
+  bit            pc_loose[int];  // model command -> poison count checked by the test itself
 
   function new(ri_ref_model m, ri_axi_monitor a, ri_irq_monitor i);
     model = m;
@@ -28,6 +34,19 @@ class ri_scoreboard;
     int           nbad = 0;
     int           nmiss = 0;
     int           nextra = 0;
+    bit           loose      [longint unsigned];
+    // statistics bytes of executed-and-aborted records (poison count, nz_macs)
+    foreach (model.exp_cpl[i]) begin
+      if (pc_loose.exists(model.exp_cpl[i].cmd)) begin
+        longint ca = slot_addr(model.exp_cpl[i].rec.desc_index);
+        for (int b = 16; b < 20; b++) loose[ca+b] = 1;
+      end
+      if (stats_loose(model.exp_cpl[i])) begin
+        longint ca = slot_addr(model.exp_cpl[i].rec.desc_index);
+        for (int b = 16; b < 20; b++) loose[ca+b] = 1;
+        for (int b = 24; b < 32; b++) loose[ca+b] = 1;
+      end
+    end
     // final image of every written byte of this epoch
     foreach (mon.wr_log[i]) begin
       ri_axi_wr_txn t = mon.wr_log[i];
@@ -48,9 +67,8 @@ class ri_scoreboard;
                         model.exp_wr[a],
                         model.exp_wr_cmd[a]
                         ));
-      end else if (!model.exp_dontcare.exists(
-              a
-          ) && (act[a] != model.exp_wr[a] || act_p[a] != model.exp_wr_pois[a])) begin
+      end else if (!model.exp_dontcare.exists(a) && !loose.exists(a) &&
+                   (act[a] != model.exp_wr[a] || act_p[a] != model.exp_wr_pois[a])) begin
         if (++nbad <= max_print)
           ri_log::error($sformatf(
                         "memory %010h: wrote %02h poison %0d, expected %02h poison %0d (cmd %0d)",
@@ -64,7 +82,7 @@ class ri_scoreboard;
       end
     end
     foreach (act[a]) begin
-      if (!model.exp_wr.exists(a)) begin
+      if (!model.exp_wr.exists(a) && !maybe_wr.exists(a)) begin
         if (++nextra <= max_print)
           ri_log::error($sformatf("memory %010h: unexpected write of %02h", a, act[a]));
       end
@@ -83,6 +101,12 @@ class ri_scoreboard;
   bit     [CPL_BITS-1:0] seen_rec[int];  // model command -> record as written
   longint                seen_aw[int];  // model command -> cycle of its address phase
   longint                slot_of[int];
+
+  // An executed command that aborted: its poison count and nz_macs are the statistics so
+  // far. A rejected descriptor (DESC, or unreadable: tag 0) was never executed.
+  function bit stats_loose(ri_exp_cpl_s e);
+    return e.rec.status == CPL_ABORTED && e.rec.err_class != ERR_DESC && e.rec.tag != 0;
+  endfunction
 
   function longint slot_addr(int desc_index);
     return model.cpl_base + 32 * (desc_index & ((1 << model.ring_log2) - 1));
@@ -154,10 +178,13 @@ class ri_scoreboard;
       if (r.desc_index != e.rec.desc_index)
         ri_log::error($sformatf("%sdesc_index %0d, expected %0d", s, r.desc_index, e.rec.desc_index
                       ));
-      if (r.poison_count != e.rec.poison_count)
+      if (stats_loose(e) || pc_loose.exists(e.cmd)) begin
+        // executed and aborted: the statistics so far are not predicted
+      end else if (r.poison_count != e.rec.poison_count)
         ri_log::error($sformatf(
                       "%spoison_count %0d, expected %0d", s, r.poison_count, e.rec.poison_count));
-      if ({r.nz_macs_hi, r.nz_macs_lo} != {e.rec.nz_macs_hi, e.rec.nz_macs_lo})
+      if (!stats_loose(e) &&
+          {r.nz_macs_hi, r.nz_macs_lo} != {e.rec.nz_macs_hi, e.rec.nz_macs_lo})
         ri_log::error($sformatf(
                       "%snz_macs %0d, expected %0d",
                       s,

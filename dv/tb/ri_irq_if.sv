@@ -1,9 +1,32 @@
-// ri_irq_if: the three level interrupts (core clock) and the test-enable input.
+// ri_irq_if: the three level interrupts (core clock) and the test-enable input, plus
+// read-only probes of internal nets of the block that the race and alignment tests watch
+// (driven by ri_tb_top through hierarchical references; undriven in benches without the
+// block). Probes: the eight error reports, flush and DMA abort, the DMA scratchpad write
+// handshake, the scrubber's read grant, tile delivery to the scheduler, MAC issue, the
+// software-abort pulse and the command processor's busy flag and tag.
 interface ri_irq_if (
   input logic clk
 );
-  logic irq_done;
-  logic irq_ce;
-  logic irq_fatal;
-  logic test_en;
+  logic             irq_done;
+  logic             irq_ce;
+  logic             irq_fatal;
+  logic             test_en;
+  // probes
+  logic [7:0]       p_err_valid;
+  logic [7:0][3:0]  p_err_cls;
+  logic [7:0][3:0]  p_err_src;
+  logic [7:0][39:0] p_err_addr;
+  logic [7:0][31:0] p_err_info;
+  logic             p_flush;
+  logic             p_dma_abort;
+  logic             p_dma_idle;
+  logic             p_dma_wr_hs;    // DMA load write accepted by the scratchpad
+  logic [31:0]      p_dma_wr_addr;  // its word address
+  logic             p_scrub_hs;     // scrubber read granted
+  logic [31:0]      p_scrub_addr;   // its word address
+  logic             p_tile_hs;      // at least one tile delivered to the scheduler
+  logic             p_mac_valid;    // the MAC array issues
+  logic             p_sw_abort;     // software-abort pulse in the core domain
+  logic             p_busy;         // a command is executing
+  logic [15:0]      p_cur_tag;      // tag of the executing command
 endinterface

@@ -96,6 +96,30 @@ module ri_tb_top;
     .o_irq_fatal   (irq.irq_fatal)
   );
 
+  // ------------------------------------------------------------ probes of internal nets
+  // Read-only views for the race and alignment tests (ports of the units as wired in the
+  // top level, plus the scrubber's request handshake inside the scratchpad).
+  for (genvar i = 0; i < 8; i++) begin : g_err_probe
+    assign irq.p_err_valid[i] = u_dut.unit_err[i].valid;
+    assign irq.p_err_cls[i]   = u_dut.unit_err[i].cls;
+    assign irq.p_err_src[i]   = u_dut.unit_err[i].src;
+    assign irq.p_err_addr[i]  = 40'(u_dut.unit_err[i].addr);
+    assign irq.p_err_info[i]  = u_dut.unit_err[i].info;
+  end
+  assign irq.p_flush       = u_dut.flush;
+  assign irq.p_dma_abort   = u_dut.dma_abort;
+  assign irq.p_dma_idle    = u_dut.dma_idle;
+  assign irq.p_dma_wr_hs   = u_dut.spm_req_valid[ri_pkg::SPM_P_DMA_WR] &
+      u_dut.spm_req_ready[ri_pkg::SPM_P_DMA_WR];
+  assign irq.p_dma_wr_addr = 32'(u_dut.spm_req_addr[ri_pkg::SPM_P_DMA_WR]);
+  assign irq.p_scrub_hs    = u_dut.u_spm.scrub_valid & u_dut.u_spm.scrub_ready;
+  assign irq.p_scrub_addr  = 32'(u_dut.u_spm.scrub_addr);
+  assign irq.p_tile_hs     = (|u_dut.tile_valid) & u_dut.tile_ready;
+  assign irq.p_mac_valid   = u_dut.mac_valid;
+  assign irq.p_sw_abort    = u_dut.csr_pulse.sw_abort;
+  assign irq.p_busy        = u_dut.cp_sts.busy;
+  assign irq.p_cur_tag     = u_dut.cp_sts.cur_tag;
+
   initial begin
     ri_env       env;
     ri_test_base t;

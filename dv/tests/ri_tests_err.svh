@@ -1,8 +1,94 @@
 // Factory of the error-path tests (bus errors, poison, format checks, watchdog, injection,
 // abort, races, latency): maps a +TEST name to its class, or null when the name is not
-// one of them.
+// one of them. The test classes are included here, inside ri_tests_pkg.
+`include "ri_test_err_base.svh"
+`include "ri_test_err_rd_bus.svh"
+`include "ri_test_err_wr_bus.svh"
+`include "ri_test_err_rpoison.svh"
+`include "ri_test_err_fmt.svh"
+`include "ri_test_err_wdog.svh"
+`include "ri_test_err_secded.svh"
+`include "ri_test_err_sw_abort.svh"
+`include "ri_test_err_stop.svh"
+`include "ri_test_err_latency.svh"
+`include "ri_test_err_fifo.svh"
+`include "ri_test_err_race_ue.svh"
+`include "ri_test_err_race_last.svh"
+`include "ri_test_err_race_count.svh"
+`include "ri_test_err_race_scrub.svh"
+
 function automatic ri_test_base make_err_test(string name, ri_env e);
+  ri_test_err_rd_bus      t_rd_bus;
+  ri_test_err_wr_bus      t_wr_bus;
+  ri_test_err_rpoison     t_rpoison;
+  ri_test_err_fmt         t_fmt;
+  ri_test_err_wdog        t_wdog;
+  ri_test_err_secded      t_secded;
+  ri_test_err_sw_abort    t_sw_abort;
+  ri_test_err_stop        t_stop;
+  ri_test_err_latency     t_latency;
+  ri_test_err_fifo        t_fifo;
+  ri_test_err_race_ue     t_race_ue;
+  ri_test_err_race_last   t_race_last;
+  ri_test_err_race_count  t_race_count;
+  ri_test_err_race_scrub  t_race_scrub;
   case (name)
+    "err_rd_bus": begin
+      t_rd_bus = new(e, name);
+      return t_rd_bus;
+    end
+    "err_wr_bus": begin
+      t_wr_bus = new(e, name);
+      return t_wr_bus;
+    end
+    "err_rpoison": begin
+      t_rpoison = new(e, name);
+      return t_rpoison;
+    end
+    "err_fmt": begin
+      t_fmt = new(e, name);
+      return t_fmt;
+    end
+    "err_wdog": begin
+      t_wdog = new(e, name);
+      return t_wdog;
+    end
+    "err_secded": begin
+      t_secded = new(e, name);
+      return t_secded;
+    end
+    "err_sw_abort": begin
+      t_sw_abort = new(e, name);
+      return t_sw_abort;
+    end
+    "err_stop": begin
+      t_stop = new(e, name);
+      return t_stop;
+    end
+    "err_latency": begin
+      t_latency = new(e, name);
+      return t_latency;
+    end
+    "err_fifo": begin
+      t_fifo = new(e, name);
+      return t_fifo;
+    end
+    "err_race_ue": begin
+      t_race_ue = new(e, name);
+      return t_race_ue;
+    end
+    "err_race_last": begin
+      t_race_last = new(e, name);
+      return t_race_last;
+    end
+    "err_race_count": begin
+      t_race_count = new(e, name);
+      return t_race_count;
+    end
+    "err_race_scrub": begin
+      t_race_scrub = new(e, name);
+      return t_race_scrub;
+    end
     default: return null;
   endcase
 endfunction
