@@ -1,6 +1,9 @@
 // ri_gen_layer: constrained-random compute layer shapes. Scalars only are randomized (one
 // randomize() call per layer); tensors, weights and parameters are filled afterwards with
-// $urandom. Fields set to a value >= 0 in the fix_* knobs pin that parameter.
+// $urandom. Fields set to a value >= 0 in the fix_* knobs pin that parameter. The
+// operand type, output format, residual and a pinned activation are plain knobs applied
+// by make() (they do not take part in the randomization, so INT8 layers of a seed stay
+// the same); make_pool() draws pool commands.
 class ri_gen_layer;
   rand int mode;
   rand int kh;
@@ -25,6 +28,10 @@ class ri_gen_layer;
   int max_c = 80;
   int max_m = 40;
   int max_macs = 400000;
+  int dtype = 0;        // DT_INT8 / DT_BF16 operands
+  int out_fmt = 0;      // 0 INT8, 1 BF16 output
+  bit residual = 0;     // residual_en
+  int fix_act = -1;     // pins the activation (3: PWL table)
 
   constraint c_mode {
     mode inside {[0:2]};
@@ -73,12 +80,18 @@ class ri_gen_layer;
     l.out_c = out_c;
     l.out_h = ri_layer::out_dim(in_h, pad, dil, kh, stride);
     l.out_w = ri_layer::out_dim(in_w, pad, dil, kw, stride);
-    l.in_pix_pitch = l.cp() + pix_extra;
+    l.dtype = dtype;
+    l.out_fmt = out_fmt;
+    l.residual_en = residual;
+    l.in_pix_pitch = l.cp() * l.ein() + pix_extra * l.ein();
     l.in_row_pitch = l.in_pix_pitch * in_w + (pix_extra % 3) * 4;
-    l.out_pix_pitch = out_c + (pix_extra % 4);
+    l.out_pix_pitch = out_c * l.eout() + (pix_extra % 4) * l.eout();
     l.out_row_pitch = l.out_pix_pitch * l.out_w + (pix_extra % 2) * 8;
-    l.act = act;
+    l.act = (fix_act >= 0) ? fix_act : act;
     l.pad_value = pad_value & 8'hFF;
+    // BF16 padding: a normal value of moderate range, or zero
+    if (dtype == DT_BF16)
+      l.pad_value = ($urandom_range(1) != 0) ? 0 : ri_gen_wmat::bf_normal();
     return l;
   endfunction
 
@@ -92,5 +105,41 @@ class ri_gen_layer;
       if (longint'(l.pixels()) * l.out_c * l.kdim() <= max_macs) return 1;
     end
     return 1;
+  endfunction
+
+  // A pool command: kind POOL_MAX / POOL_AVG / POOL_GAVG, kernel k x k, stride, padding;
+  // sizes random within the knobs. Max pooling keeps pad < k, so no window lies in the
+  // padding only (its maximum is not defined).
+  function ri_layer make_pool(int kind, int k, int s, int pad, int dt, int c = -1);
+    ri_layer l = new();
+    l.opcode = OP_POOL;
+    l.mode = kind;
+    l.dtype = dt;
+    l.out_fmt = dt;
+    l.in_c = (c > 0) ? c : $urandom_range(max_c, 1);
+    l.out_c = l.in_c;
+    if (kind == POOL_GAVG) begin
+      l.in_h = $urandom_range(max_hw, 1);
+      l.in_w = $urandom_range(max_hw, 1);
+      l.out_h = 1;
+      l.out_w = 1;
+    end else begin
+      l.kh = k;
+      l.kw = k;
+      l.stride = s;
+      l.pad_top = pad;
+      l.pad_left = pad;
+      l.in_h = $urandom_range(max_hw, (k > 2 * pad) ? k - 2 * pad : 1);
+      l.in_w = $urandom_range(max_hw, (k > 2 * pad) ? k - 2 * pad : 1);
+      l.out_h = ri_layer::out_dim(l.in_h, pad, 1, k, s);
+      l.out_w = ri_layer::out_dim(l.in_w, pad, 1, k, s);
+    end
+    l.in_pix_pitch = l.in_c * l.ein() + $urandom_range(3) * l.ein();
+    l.in_row_pitch = l.in_pix_pitch * l.in_w + $urandom_range(2) * 4;
+    l.out_pix_pitch = l.out_c * l.eout() + $urandom_range(2) * l.eout();
+    l.out_row_pitch = l.out_pix_pitch * l.out_w + $urandom_range(1) * 8;
+    l.act = (fix_act >= 0) ? fix_act : $urandom_range(2);
+    l.pad_value = (dt == DT_BF16) ? ri_gen_wmat::bf_normal() : $urandom_range(255);
+    return l;
   endfunction
 endclass

@@ -1,6 +1,10 @@
-// ri_gen_wmat: random INT8 weight matrices with a chosen sparsity pattern, for the BBCSR
-// image encoder. Padding channels (ci >= in_c of each tap) are always zero, and depthwise
-// matrices are block diagonal (output channel m only at k = tap*Cp + m).
+// ri_gen_wmat: random INT8 or BF16 weight matrices with a chosen sparsity pattern, for the
+// BBCSR image encoder. Padding channels (ci >= in_c of each tap) are always zero, and
+// depthwise matrices are block diagonal (output channel m only at k = tap*Cp + m). BF16
+// values (also used for activations and residuals) are normal numbers of moderate range,
+// or with a chosen percentage drawn from the special classes: subnormals, signed zeros,
+// infinities, NaNs, huge and tiny magnitudes (products that overflow or underflow) and
+// values that cancel (+v and -v).
 class ri_gen_wmat;
   typedef enum int {
     SP_DENSE,       // every element random (stored dense, pattern 0xFFFF)
@@ -36,10 +40,63 @@ class ri_gen_wmat;
     return v;
   endfunction
 
-  // m x (taps*cp) matrix; in_c real channels per tap.
+  // Special BF16 value classes (coverage bins of ri_coverage).
+  typedef enum int {
+    BV_NORMAL,
+    BV_SUBNORMAL,
+    BV_ZERO,
+    BV_INF,
+    BV_NAN,
+    BV_HUGE,
+    BV_TINY,
+    BV_NUM
+  } bval_e;
+
+  static bit [15:0] cancel_last = 16'h3F80;
+
+  // Class of a BF16 bit pattern.
+  static function bval_e bclass(bit [15:0] x);
+    if (x[14:7] == 8'hFF) return (x[6:0] != 0) ? BV_NAN : BV_INF;
+    if (x[14:7] == 0) return (x[6:0] != 0) ? BV_SUBNORMAL : BV_ZERO;
+    if (x[14:7] >= 8'd190) return BV_HUGE;
+    if (x[14:7] <= 8'd64) return BV_TINY;
+    return BV_NORMAL;
+  endfunction
+
+  // A normal BF16 value with exponent -4..4 (products and short sums stay normal).
+  static function bit [15:0] bf_normal();
+    bit [15:0] v;
+    v[15] = $urandom_range(1);
+    v[14:7] = 8'(127 + $urandom_range(8) - 4);
+    v[6:0] = 7'($urandom);
+    return v;
+  endfunction
+
+  // A BF16 value: special with probability special_pct percent, else normal. Never +0
+  // unless the zero class is drawn (so an element drawn as a weight is stored).
+  static function bit [15:0] bf_val(int special_pct = 0);
+    bit [15:0] v = bf_normal();
+    if ($urandom_range(99) < special_pct) begin
+      case ($urandom_range(7))
+        0: v = {1'($urandom), 8'h00, 7'($urandom_range(127, 1))};  // subnormal
+        1: v = {1'($urandom), 15'h0};  // +0 or -0
+        2: v = {1'($urandom), 15'h7F80};  // infinity
+        3: v = ($urandom_range(1) != 0) ? 16'h7FC0 : {1'($urandom), 8'hFF, 7'($urandom_range(127, 1))};
+        4: v = {1'($urandom), 8'(250 + $urandom_range(4)), 7'($urandom)};  // huge: overflow
+        5: v = {1'($urandom), 8'(1 + $urandom_range(10)), 7'($urandom)};  // tiny: underflow
+        6: v = cancel_last ^ 16'h8000;  // the negative of the previous value: cancellation
+        default: v = {1'($urandom), 8'(120 + $urandom_range(14)), 7'($urandom)};
+      endcase
+    end
+    cancel_last = v;
+    return v;
+  endfunction
+
+  // m x (taps*cp) matrix; in_c real channels per tap. bf16 selects BF16 values with
+  // special_pct percent special values.
   static function ri_wmat gen(int m, int taps, int cp, int in_c, bit depthwise,
-                              sparsity_e sp);
-    ri_wmat w = new(m, taps * cp);
+                              sparsity_e sp, bit bf16 = 0, int special_pct = 0);
+    ri_wmat w = new(m, taps * cp, bf16);
     int kc = (taps * cp) / 4;
     int br = (m + 3) / 4;
     bit tile_on[];
@@ -91,6 +148,8 @@ class ri_gen_wmat;
         endcase
         if (depthwise && sp != SP_DENSE && v == 0 && $urandom_range(1)) v = nzval();
         w.set(r, k, v);
+        // BF16: the same presence, a BF16 value for every non-zero INT8 draw
+        if (bf16) w.set16(r, k, (v != 0) ? bf_val(special_pct) : 16'h0000);
       end
     end
     return w;

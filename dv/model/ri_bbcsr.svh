@@ -1,6 +1,6 @@
 // ri_bbcsr: encoder and decoder of the BBCSR weight image (formats chapter, weight image).
-// encode() builds the image bytes from a matrix; dense stores every tile with pattern
-// 0xFFFF. decode() reads an image from a scratchpad byte array the way the weight stream
+// encode() builds the image bytes from a matrix (INT8: one byte per value; BF16: two bytes,
+// little-endian); dense stores every tile with pattern 0xFFFF. decode() reads an image from a scratchpad byte array the way the weight stream
 // decoder must, runs the format checks in the order the items are read (pointers of a
 // block row, then each tile's header and column index) and returns the tiles.
 class ri_bbcsr;
@@ -42,7 +42,7 @@ class ri_bbcsr;
         for (int e = 0; e < 16; e++) begin
           int r = 4 * b + e / 4;
           int k = 4 * c + e % 4;
-          bit on = (wm.get(r, k) != 0);
+          bit on = wm.nz(r, k);
           if (dense && dw_cp == 0) on = 1;
           if (dense && dw_cp > 0 && r < wm.m && k % dw_cp == r) on = 1;
           if (on) pat |= 1 << (15 - e);
@@ -51,8 +51,15 @@ class ri_bbcsr;
         t_brow.push_back(b);
         t_col.push_back(c);
         t_pat.push_back(pat);
-        for (int e = 0; e < 16; e++)
-          if (pat & (1 << (15 - e))) t_vals.push_back(wm.get(4 * b + e / 4, 4 * c + e % 4));
+        for (int e = 0; e < 16; e++) begin
+          if (pat & (1 << (15 - e))) begin
+            if (wm.bf16) begin
+              bit [15:0] v = wm.get16(4 * b + e / 4, 4 * c + e % 4);
+              t_vals.push_back(byte'(v[7:0]));
+              t_vals.push_back(byte'(v[15:8]));
+            end else t_vals.push_back(wm.get(4 * b + e / 4, 4 * c + e % 4));
+          end
+        end
       end
     end
     tiles = t_brow.size();
@@ -91,11 +98,14 @@ class ri_bbcsr;
   endfunction
 
   // Decodes the image at base. tiles_out holds the stored tiles of every block row in
-  // stream order. On a format failure err.fail is set and decoding stops.
+  // stream order. On a format failure err.fail is set and decoding stops. bf16 selects
+  // two-byte values (bvals; VAL_BYTES compares the counts with half the offset difference).
   static function void decode(const ref byte unsigned mem[], const ref bit pois[],
                               input longint base, input int br, input int kc,
                               input int tiles, input int val_bytes,
-                              output ri_tile_s tiles_out[$], output ri_fmt_err_s err);
+                              output ri_tile_s tiles_out[$], output ri_fmt_err_s err,
+                              input bit bf16 = 0);
+    int eb = bf16 ? 2 : 1;
     longint ph = base + hdr_off(br);
     longint pc = base + col_off(br, tiles);
     longint pv = base + val_off(br, tiles);
@@ -126,7 +136,7 @@ class ri_bbcsr;
         ts.pattern = hdr & 16'hFFFF;
         ts.count = (hdr >> 16) & 16'hFFFF;
         ts.hdr_addr = int'(ph + 4 * t);
-        ts.val_off = v0 + vsum;
+        ts.val_off = v0 + eb * vsum;
         if (ts.count == 0) begin
           err = '{fail: 1, check: FMT_ZERO_COUNT, brow: b, tpos: t - t0, addr: ph + 4 * t};
           return;
@@ -146,18 +156,23 @@ class ri_bbcsr;
         prev_col = ts.col;
         for (int i = 0; i < 16; i++) begin
           ts.vals[i] = 0;
+          ts.bvals[i] = 0;
           ts.vpois[i] = 0;
         end
         for (int i = 0; i < ts.count; i++) begin
-          ts.vals[i] = byte'(mem[pv + ts.val_off + i]);
-          // one poison bit per 64-bit scratchpad lane
-          lane = (pv + ts.val_off + i) / 8 * 8;
-          for (int j = 0; j < 8; j++) ts.vpois[i] |= pois[lane + j];
+          for (int h = 0; h < eb; h++) begin
+            longint va = pv + ts.val_off + eb * i + h;
+            if (h == 0) ts.vals[i] = byte'(mem[va]);
+            ts.bvals[i][8*h +: 8] = mem[va];
+            // one poison bit per 64-bit scratchpad lane
+            lane = va / 8 * 8;
+            for (int j = 0; j < 8; j++) ts.vpois[i] |= pois[lane + j];
+          end
         end
         vsum += ts.count;
         tiles_out.push_back(ts);
       end
-      if (vsum != v1 - v0) begin
+      if (eb * vsum != v1 - v0) begin
         err = '{fail: 1, check: FMT_VAL_BYTES, brow: b, tpos: t1 - t0, addr: base + 8 * b};
         return;
       end

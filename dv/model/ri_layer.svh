@@ -39,6 +39,16 @@ class ri_layer;
   int  pad_value;
   int  rsvd_bits;      // set non-zero to corrupt a reserved field (descriptor-check tests)
 
+  // element sizes in bytes of the input (dtype) and of the output and residual (out_fmt)
+  function int ein();
+    return dtype ? 2 : 1;
+  endfunction
+  function int eout();
+    return out_fmt ? 2 : 1;
+  endfunction
+  function bit is_pool();
+    return opcode == OP_POOL;
+  endfunction
   function int cp();
     return (in_c + 3) / 4 * 4;
   endfunction
@@ -141,34 +151,47 @@ class ri_layer;
   endfunction
 
   // Descriptor checks of the formats chapter for compute and pool. Returns 1 when valid.
+  // Pool commands: mode 0..2, in_c == out_c, out_fmt == dtype, no residual, dil 1;
+  // global average (mode 2) has a 1x1 kernel, stride 1, no padding and a 1x1 output.
   function bit check(bit [DESC_BITS-1:0] b);
     cmp_desc_t d;
     d = b;
     if (d.w0.rsvd != 0 || d.rsvd1 != 0 || d.rsvd2 != 0 || d.rsvd5 != 0 || d.rsvd6 != 0 ||
         d.rsvd9 != 0 || d.rsvd10 != 0 || d.rsvd11 != 0 || d.rsvd12 != 0 ||
         d.rsvd13 != 0 || d.rsvd14 != 0 || d.rsvd15 != 0) return 0;
-    if (opcode == OP_POOL) return 0;
-    if (opcode != OP_COMPUTE) return 0;
+    if (opcode != OP_COMPUTE && opcode != OP_POOL) return 0;
     if (ext_io) return 0;
+    if (in_h < 1 || in_w < 1 || in_c < 1 || out_h < 1 || out_w < 1 || out_c < 1) return 0;
+    if (opcode == OP_POOL) begin
+      if (mode > POOL_GAVG) return 0;
+      if (in_c != out_c || out_fmt != dtype || residual_en || dil != 1) return 0;
+      if (mode == POOL_GAVG)
+        return kh == 1 && kw == 1 && stride == 1 && pad_top == 0 && pad_left == 0 &&
+               out_h == 1 && out_w == 1;
+      if (kh < 1 || kh > 7 || kw < 1 || kw > 7) return 0;
+      if (stride != 1 && stride != 2) return 0;
+      if (out_h != out_dim(in_h, pad_top, dil, kh, stride)) return 0;
+      if (out_w != out_dim(in_w, pad_left, dil, kw, stride)) return 0;
+      return 1;
+    end
     if (mode == MODE_RSVD) return 0;
     if (kh < 1 || kh > 7 || kw < 1 || kw > 7) return 0;
     if (stride != 1 && stride != 2) return 0;
     if (dil < 1 || dil > 8) return 0;
-    if (in_h < 1 || in_w < 1 || in_c < 1 || out_h < 1 || out_w < 1 || out_c < 1) return 0;
     if (mode == MODE_MATMUL && (kh != 1 || kw != 1 || stride != 1 || dil != 1 ||
                                 pad_top != 0 || pad_left != 0)) return 0;
     if (mode == MODE_DEPTHWISE && out_c != in_c) return 0;
     if (out_h != out_dim(in_h, pad_top, dil, kh, stride)) return 0;
     if (out_w != out_dim(in_w, pad_left, dil, kw, stride)) return 0;
-    if (in_pix_pitch < cp()) return 0;
-    if (dtype != DT_INT8 || out_fmt != 0 || act == ACT_PWL || residual_en) return 0;
+    if (in_pix_pitch < cp() * ein()) return 0;
     return 1;
   endfunction
 
   function string sprint();
-    return $sformatf({"mode=%0d in=%0dx%0dx%0d out=%0dx%0dx%0d k=%0dx%0d s=%0d d=%0d ",
-                      "pad=%0d,%0d tiles=%0d vbytes=%0d act=%0d"},
-                     mode, in_h, in_w, in_c, out_h, out_w, out_c, kh, kw, stride, dil,
-                     pad_top, pad_left, wt_tiles, wt_val_bytes, act);
+    return $sformatf({"%s mode=%0d %s->%s in=%0dx%0dx%0d out=%0dx%0dx%0d k=%0dx%0d s=%0d ",
+                      "d=%0d pad=%0d,%0d tiles=%0d vbytes=%0d act=%0d res=%0d"},
+                     is_pool() ? "pool" : "compute", mode, dtype ? "bf16" : "int8",
+                     out_fmt ? "bf16" : "int8", in_h, in_w, in_c, out_h, out_w, out_c, kh, kw,
+                     stride, dil, pad_top, pad_left, wt_tiles, wt_val_bytes, act, residual_en);
   endfunction
 endclass

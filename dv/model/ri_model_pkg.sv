@@ -15,7 +15,8 @@ package ri_model_pkg;
     int          count;     // stored count
     int          val_off;   // byte offset of its first value in the value array
     int          hdr_addr;  // scratchpad byte address of its header
-    byte         vals[16];  // stored values in bitmap order
+    byte         vals[16];  // stored values in bitmap order (INT8; low byte of BF16)
+    bit [15:0]   bvals[16]; // stored BF16 values in bitmap order
     bit          vpois[16]; // value read from a poisoned lane
   } ri_tile_s;
 
@@ -27,6 +28,26 @@ package ri_model_pkg;
     int          tile;      // index of the tile in the segment it came from
     bit          pois;      // the value was read from a poisoned lane
   } ri_slot_s;
+
+  // One BF16 quad (compute dataflow, slot grouping BF16): one non-empty row r of a tile,
+  // with its non-zeros in fixed column positions c = 0..3.
+  typedef struct {
+    int          tile;      // index of the tile in its segment
+    int          col;       // tile column (absolute)
+    int          row;       // row tag r
+    bit [3:0]    present;   // column position c present
+    bit [15:0]   w[4];      // weight of position c
+    bit          wp[4];     // weight of position c read from a poisoned lane
+  } ri_quad_s;
+
+  // Activation table of a command (formats chapter, activation table): 64 entries, each
+  // with the poison of the scratchpad lane it was read from.
+  typedef struct {
+    bit [15:0]   bp[64];
+    bit [15:0]   slope[64];
+    bit [15:0]   off[64];
+    bit          pois[64];
+  } ri_pwl_s;
 
   // Result of a format check on an image.
   typedef struct {
@@ -47,11 +68,13 @@ package ri_model_pkg;
   } ri_exp_cpl_s;
 
   `include "ri_log.svh"
+  `include "ri_fp.svh"
   `include "ri_sparse_mem.svh"
   `include "ri_wmat.svh"
   `include "ri_bbcsr.svh"
   `include "ri_slot_groups.svh"
   `include "ri_layer.svh"
+  `include "ri_outpath.svh"
   `include "ri_dma_op.svh"
   `include "ri_err_map.svh"
   `include "ri_ref_model.svh"

@@ -41,6 +41,11 @@ class ri_ref_model;
   int            st_tiles;
   int            st_nnz;
   int            st_empty_brows;
+  int            st_bf_adj;        // BF16: consecutive groups of a segment sharing a row
+  int            st_bf_pairs;      // BF16: groups of two quads
+  bit            st_seg_hits[int]; // activation-table segments used by the last command
+  int            st_nan_out;       // BF16 outputs that are NaN
+  int            st_inf_out;       // BF16 outputs that are infinite
   longint        last_nz_macs;
   ri_layer       last_layer;
 
@@ -142,6 +147,7 @@ class ri_ref_model;
       case (d[7:0])
         OP_DMA:     exec_dma(d, cmd, r, c);
         OP_COMPUTE: exec_compute(d, cmd, r, c);
+        OP_POOL:    exec_pool(d, cmd, r, c);
         default: begin
           r.status = CPL_ABORTED;
           r.err_class = ERR_DESC;
@@ -235,9 +241,17 @@ class ri_ref_model;
 
   // ---------------------------------------------------------------- compute
   // Input element k of output pixel (oy, ox) for the im2col window: padding positions
-  // read pad_value; returns the scratchpad address in a (-1 for padding).
+  // read pad_value; returns the scratchpad address in a (-1 for padding). INT8 elements
+  // in v[7:0] (sign in v[15:8]), BF16 elements in v[15:0].
   function void x_elem(ri_layer l, int oy, int ox, int k, output byte v, output bit p,
                        output longint a);
+    bit [15:0] v16;
+    x_elem16(l, oy, ox, k, v16, p, a);
+    v = byte'(v16[7:0]);
+  endfunction
+
+  function void x_elem16(ri_layer l, int oy, int ox, int k, output bit [15:0] v,
+                         output bit p, output longint a);
     int tap = k / l.cp();
     int ci = k % l.cp();
     int ky = tap / l.kw;
@@ -245,14 +259,29 @@ class ri_ref_model;
     int iy = oy * l.stride - l.pad_top + ky * l.dil;
     int ix = ox * l.stride - l.pad_left + kx * l.dil;
     if (iy < 0 || ix < 0 || iy >= l.in_h || ix >= l.in_w) begin
-      v = byte'(l.pad_value[7:0]);
+      v = l.dtype ? 16'(l.pad_value) : {8'h0, 8'(l.pad_value)};
       p = 0;
       a = -1;
       return;
     end
-    a = l.in_base + longint'(iy) * l.in_row_pitch + longint'(ix) * l.in_pix_pitch + ci;
-    v = byte'(spm[a]);
+    a = l.in_base + longint'(iy) * l.in_row_pitch + longint'(ix) * l.in_pix_pitch +
+        ci * l.ein();
+    rd_elem(a, l.ein(), v, p);
+  endfunction
+
+  // Element of e bytes (1 or 2, little-endian) at a with the poison of its lanes.
+  function void rd_elem(longint a, int e, output bit [15:0] v, output bit p);
+    v = {8'h0, spm[a]};
     p = spm_lane_pois(a);
+    if (e == 2) begin
+      v[15:8] = spm[a + 1];
+      p |= spm_lane_pois(a + 1);
+    end
+  endfunction
+
+  function bit range_pois(longint a, int n);
+    for (int i = 0; i < n; i++) if (spm_pois[a + i]) return 1'b1;
+    return 1'b0;
   endfunction
 
   function void exec_compute(bit [DESC_BITS-1:0] d, int cmd, inout cpl_rec_t r,
@@ -262,14 +291,14 @@ class ri_ref_model;
     ri_fmt_err_s ferr;
     int br;
     int kc;
-    int ks = cfg.WIN_CH / 4;
+    int ks;
     int nl = cfg.NUM_LANES;
     int np;
     int npg;
     int nslice;
+    int wch;
     int acc[];
     bit accp[];
-    bit lane_p[longint unsigned];
     longint nnz = 0;
     l.from_bits(d);
     last_layer = l;
@@ -279,6 +308,9 @@ class ri_ref_model;
       c.check_detail = 0;
       return;
     end
+    // a K-slice is WIN_CH bytes per pixel: WIN_CH/4 INT8 or WIN_CH/8 BF16 tile columns
+    wch = cfg.WIN_CH / l.ein();
+    ks = wch / 4;
     br = l.br();
     kc = l.kc();
     np = l.pixels();
@@ -289,7 +321,7 @@ class ri_ref_model;
                     "weight image");
     spm_check_range(l.param_base, 16 * l.out_c, "parameters");
     ri_bbcsr::decode(spm, spm_pois, l.wt_base, br, kc, l.wt_tiles, l.wt_val_bytes,
-                     tiles, ferr);
+                     tiles, ferr, l.dtype);
     if (ferr.fail) begin
       r.status = CPL_ABORTED;
       r.err_class = ERR_FORMAT;
@@ -307,6 +339,8 @@ class ri_ref_model;
     st_split = 0;
     st_marker_jobs = 0;
     st_empty_brows = 0;
+    st_bf_adj = 0;
+    st_bf_pairs = 0;
     for (int b = 0; b < br; b++) begin
       bit any = 0;
       foreach (tiles[i]) if (tiles[i].brow == b) any = 1;
@@ -316,37 +350,39 @@ class ri_ref_model;
     for (int oy = 0; oy < l.out_h; oy++)
       for (int ox = 0; ox < l.out_w; ox++)
         for (int tap = 0; tap < l.kh * l.kw; tap++) begin
-          byte v;
+          bit [15:0] v;
           bit p;
           longint a;
-          x_elem(l, oy, ox, tap * l.cp(), v, p, a);
-          if (a >= 0) spm_check_range(a, l.cp(), "activations");
+          x_elem16(l, oy, ox, tap * l.cp(), v, p, a);
+          if (a >= 0) spm_check_range(a, l.cp() * l.ein(), "activations");
         end
     acc = new[l.out_c * np];
     accp = new[l.out_c * np];
+    // INT32 zero, or binary32 +0.0: the first update adds to it
     foreach (acc[i]) begin
       acc[i] = 0;
       accp[i] = 0;
     end
-    // loop nest: pixel groups x K-slices x block rows, slot groups in stream order
+    // loop nest: pixel groups x K-slices x block rows, groups in stream order
     for (int g = 0; g < npg; g++) begin
       int p0 = g * nl;
       int pn = (np - p0 < nl) ? np - p0 : nl;
       for (int s = 0; s < nslice; s++) begin
         int kc0 = s * ks;
         bit job_has_group = 0;
-        byte xv[][];
+        bit [15:0] xv[][];
         bit xp[][];
         xv = new[pn];
         xp = new[pn];
         for (int q = 0; q < pn; q++) begin
           int oy = (p0 + q) / l.out_w;
           int ox = (p0 + q) % l.out_w;
-          xv[q] = new[cfg.WIN_CH];
-          xp[q] = new[cfg.WIN_CH];
-          for (int j = 0; j < cfg.WIN_CH; j++) begin
+          xv[q] = new[wch];
+          xp[q] = new[wch];
+          for (int j = 0; j < wch; j++) begin
             longint a;
-            if (4 * kc0 + j < l.kdim()) x_elem(l, oy, ox, 4 * kc0 + j, xv[q][j], xp[q][j], a);
+            if (4 * kc0 + j < l.kdim())
+              x_elem16(l, oy, ox, 4 * kc0 + j, xv[q][j], xp[q][j], a);
             else begin
               xv[q][j] = 0;
               xp[q][j] = 0;
@@ -355,28 +391,11 @@ class ri_ref_model;
         end
         for (int b = 0; b < br; b++) begin
           ri_tile_s seg[$];
-          ri_slot_s grp[$][$];
-          int nsplit;
           ri_slot_groups::segment(tiles, b, kc0, ks, seg);
           if (seg.size() == 0) continue;
-          ri_slot_groups::groups(seg, cfg.NUM_SLOTS, kc0, grp, nsplit);
-          if (g == 0) begin
-            st_groups += grp.size();
-            st_split += nsplit;
-          end
           job_has_group = 1;
-          foreach (grp[gi]) begin
-            foreach (grp[gi][si]) begin
-              ri_slot_s sl = grp[gi][si];
-              int m = 4 * b + sl.row;
-              bit wp = sl.pois;
-              if (m >= l.out_c) continue;  // rows beyond M hold zero weights only
-              for (int q = 0; q < pn; q++) begin
-                acc[m * np + p0 + q] += int'(sl.val) * int'(xv[q][sl.wcol]);
-                if (wp || xp[q][sl.wcol]) accp[m * np + p0 + q] = 1;
-              end
-            end
-          end
+          if (l.dtype == DT_INT8) int8_segment(l, seg, b, kc0, g, p0, pn, np, xv, xp, acc, accp);
+          else bf16_segment(l, seg, b, kc0, g, p0, pn, np, xv, xp, acc, accp);
         end
         if (!job_has_group && g == 0) st_marker_jobs++;
       end
@@ -386,7 +405,195 @@ class ri_ref_model;
     r.nz_macs_hi = last_nz_macs[63:32];
     if (fd_dump != 0 && longint'(np) * l.out_c * l.kdim() <= dump_max_macs)
       dump(l, tiles, acc);
-    // post-processing and output writes
+    post_process(l, acc, accp, r, c);
+  endfunction
+
+  // One INT8 segment: slot groups, each slot adds value x window[column] into the INT32
+  // accumulator of its row tag (wrapping).
+  function void int8_segment(ri_layer l, const ref ri_tile_s seg[$], input int b,
+                             input int kc0, input int g, input int p0, input int pn,
+                             input int np, const ref bit [15:0] xv[][],
+                             const ref bit xp[][], ref int acc[], ref bit accp[]);
+    ri_slot_s grp[$][$];
+    int nsplit;
+    ri_slot_groups::groups(seg, cfg.NUM_SLOTS, kc0, grp, nsplit);
+    if (g == 0) begin
+      st_groups += grp.size();
+      st_split += nsplit;
+    end
+    foreach (grp[gi]) begin
+      foreach (grp[gi][si]) begin
+        ri_slot_s sl = grp[gi][si];
+        int m = 4 * b + sl.row;
+        if (m >= l.out_c) continue;  // rows beyond M hold zero weights only
+        for (int q = 0; q < pn; q++) begin
+          acc[m * np + p0 + q] += int'(sl.val) * int'(byte'(xv[q][sl.wcol][7:0]));
+          if (sl.pois || xp[q][sl.wcol]) accp[m * np + p0 + q] = 1;
+        end
+      end
+    end
+  endfunction
+
+  // One BF16 segment: groups of quads in issue order; each quad gives, per pixel lane,
+  // the sum (p0 + p1) + (p2 + p3) of its present positions (an absent position passes
+  // the other operand), added into the binary32 accumulator of its row with one fadd.
+  function void bf16_segment(ri_layer l, const ref ri_tile_s seg[$], input int b,
+                             input int kc0, input int g, input int p0, input int pn,
+                             input int np, const ref bit [15:0] xv[][],
+                             const ref bit xp[][], ref int acc[], ref bit accp[]);
+    ri_quad_s grp[$][$];
+    bit pair = (cfg.NUM_SLOTS >= 32);
+    ri_slot_groups::bf16_groups(seg, pair, grp);
+    if (g == 0) begin
+      st_groups += grp.size();
+      foreach (grp[gi]) begin
+        if (grp[gi].size() == 2) st_bf_pairs++;
+        // the next group updates a row of this one: the scheduler spaces them
+        if (gi > 0) foreach (grp[gi][a]) foreach (grp[gi - 1][e])
+          if (grp[gi][a].row == grp[gi - 1][e].row) st_bf_adj++;
+      end
+    end
+    foreach (grp[gi]) begin
+      foreach (grp[gi][qi]) begin
+        ri_quad_s qd = grp[gi][qi];
+        int m = 4 * b + qd.row;
+        if (m >= l.out_c) continue;
+        for (int q = 0; q < pn; q++) begin
+          bit [31:0] pr[4];
+          bit pp = 0;
+          for (int cc = 0; cc < 4; cc++) begin
+            int wc = 4 * (qd.col - kc0) + cc;
+            if (!qd.present[cc]) continue;
+            pr[cc] = ri_fp::bmul(qd.w[cc], xv[q][wc]);
+            pp |= qd.wp[cc] | xp[q][wc];
+          end
+          acc[m * np + p0 + q] = ri_fp::fadd(acc[m * np + p0 + q], quad_sum(qd.present, pr));
+          if (pp) accp[m * np + p0 + q] = 1;
+        end
+      end
+    end
+  endfunction
+
+  static function bit [31:0] quad_sum(bit [3:0] present, bit [31:0] pr[4]);
+    bit [31:0] s01;
+    bit [31:0] s23;
+    if (present[0] && present[1]) s01 = ri_fp::fadd(pr[0], pr[1]);
+    else s01 = present[0] ? pr[0] : pr[1];
+    if (present[2] && present[3]) s23 = ri_fp::fadd(pr[2], pr[3]);
+    else s23 = present[2] ? pr[2] : pr[3];
+    if ((present[0] || present[1]) && (present[2] || present[3])) return ri_fp::fadd(s01, s23);
+    return (present[0] || present[1]) ? s01 : s23;
+  endfunction
+
+  // ---------------------------------------------------------------- pool
+  function void exec_pool(bit [DESC_BITS-1:0] d, int cmd, inout cpl_rec_t r,
+                          inout ri_exp_cpl_s c);
+    ri_layer l = new();
+    int np;
+    int acc[];
+    bit accp[];
+    l.from_bits(d);
+    last_layer = l;
+    if (!l.check(d)) begin
+      r.status = CPL_ABORTED;
+      r.err_class = ERR_DESC;
+      c.check_detail = 0;
+      return;
+    end
+    np = l.pixels();
+    spm_check_range(l.param_base, 16 * l.out_c, "parameters");
+    acc = new[l.out_c * np];
+    accp = new[l.out_c * np];
+    for (int m = 0; m < l.out_c; m++) begin
+      for (int p = 0; p < np; p++) begin
+        int oy = p / l.out_w;
+        int ox = p % l.out_w;
+        int wh = (l.mode == POOL_GAVG) ? l.in_h : l.kh;
+        int ww = (l.mode == POOL_GAVG) ? l.in_w : l.kw;
+        int y0 = (l.mode == POOL_GAVG) ? 0 : oy * l.stride - l.pad_top;
+        int x0 = (l.mode == POOL_GAVG) ? 0 : ox * l.stride - l.pad_left;
+        bit [15:0] mx = 0;
+        bit any = 0;
+        bit nan = 0;
+        int isum = 0;
+        bit [31:0] fsum = 0;
+        bit pp = 0;
+        // window in raster order: rows, then columns within a row
+        for (int ky = 0; ky < wh; ky++) begin
+          for (int kx = 0; kx < ww; kx++) begin
+            int iy = y0 + ky;
+            int ix = x0 + kx;
+            bit [15:0] v;
+            bit vp = 0;
+            bit in_win = (iy >= 0 && ix >= 0 && iy < l.in_h && ix < l.in_w);
+            if (in_win) begin
+              longint a = l.in_base + longint'(iy) * l.in_row_pitch +
+                          longint'(ix) * l.in_pix_pitch + m * l.ein();
+              spm_check_range(a, l.ein(), "pool input");
+              rd_elem(a, l.ein(), v, vp);
+            end else begin
+              if (l.mode == POOL_MAX) continue;  // padding positions are ignored
+              v = l.dtype ? 16'(l.pad_value) : {8'h0, 8'(l.pad_value)};
+            end
+            pp |= vp;
+            if (l.mode == POOL_MAX) begin
+              if (l.dtype == DT_INT8) begin
+                if (!any || byte'(v[7:0]) > byte'(mx[7:0])) mx = v;
+              end else begin
+                if (ri_fp::bf_is_nan(v)) nan = 1;
+                else if (!any || ri_fp::bf_lt(mx, v) || (mx == 16'h8000 && v == 16'h0000))
+                  mx = v;
+              end
+              any = 1;
+            end else begin
+              if (l.dtype == DT_INT8) isum += int'(byte'(v[7:0]));
+              else fsum = ri_fp::fadd(fsum, ri_fp::bf2f(v));
+            end
+          end
+        end
+        if (l.mode == POOL_MAX && !any)
+          ri_log::error($sformatf({"pool window of pixel %0d lies in the padding only: ",
+                                   "its maximum is not defined (test error)"}, p));
+        if (l.mode == POOL_MAX)
+          acc[m * np + p] = (l.dtype == DT_INT8) ? int'(byte'(mx[7:0])) :
+                            nan ? ri_fp::QNAN : ri_fp::bf2f(mx);
+        else acc[m * np + p] = (l.dtype == DT_INT8) ? isum : fsum;
+        accp[m * np + p] = pp;
+      end
+    end
+    last_nz_macs = 0;
+    post_process(l, acc, accp, r, c);
+  endfunction
+
+  // ---------------------------------------------------------------- output path
+  // Loads the activation table of a command (64 entries after the last record).
+  function void load_pwl(ri_layer l, output ri_pwl_s t, output bit any_pois);
+    longint ta = l.param_base + 16 * l.out_c;
+    any_pois = 0;
+    spm_check_range(ta, 8 * 64, "activation table");
+    for (int i = 0; i < 64; i++) begin
+      t.bp[i] = ri_bbcsr::rd16(spm, ta + 8 * i);
+      t.slope[i] = ri_bbcsr::rd16(spm, ta + 8 * i + 2);
+      t.off[i] = ri_bbcsr::rd16(spm, ta + 8 * i + 4);
+      t.pois[i] = range_pois(ta + 8 * i, 8);
+      any_pois |= t.pois[i];
+    end
+  endfunction
+
+  // Post-processing of every accumulator (or pooled value) acc[m * np + p] and the output
+  // writes in HWC layout; poison follows the value, its parameter record, its residual
+  // element and the activation table.
+  function void post_process(ri_layer l, const ref int acc[], const ref bit accp[],
+                             inout cpl_rec_t r, inout ri_exp_cpl_s c);
+    bit lane_p[longint unsigned];
+    ri_pwl_s tbl;
+    bit tbl_pois = 0;
+    int np = l.pixels();
+    bit pool_max = l.is_pool() && l.mode == POOL_MAX;
+    st_seg_hits.delete();
+    st_nan_out = 0;
+    st_inf_out = 0;
+    if (l.act == ACT_PWL) load_pwl(l, tbl, tbl_pois);
     for (int m = 0; m < l.out_c; m++) begin
       longint pa = l.param_base + 16 * m;
       int bias = ri_bbcsr::rd32(spm, pa);
@@ -395,19 +602,56 @@ class ri_ref_model;
       byte zp = byte'(spm[pa + 9]);
       byte clo = byte'(spm[pa + 10]);
       byte chi = byte'(spm[pa + 11]);
-      bit pp = 0;
-      for (int i = 0; i < 16; i++) pp |= spm_pois[pa + i];
+      int res_mult = ri_bbcsr::rd16(spm, pa + 12);
+      int res_shift = spm[pa + 14] & 8'h1F;
+      byte res_zp = byte'(spm[pa + 15]);
+      bit [15:0] blo = ri_bbcsr::rd16(spm, pa + 8);
+      bit [15:0] bhi = ri_bbcsr::rd16(spm, pa + 10);
+      bit pp = range_pois(pa & ~longint'(7), 16);
       for (int p = 0; p < np; p++) begin
         int oy = p / l.out_w;
         int ox = p % l.out_w;
-        longint oa = l.out_base + longint'(oy) * l.out_row_pitch +
-                     longint'(ox) * l.out_pix_pitch + m;
-        byte y = requant(acc[m * np + p], bias, mult, shift, zp, clo, chi, l.act);
-        bit yp = accp[m * np + p] | pp;
-        spm[oa] = y;
-        spm_pois[oa] = yp;
-        spm_def[oa] = 1;
-        if (yp) lane_p[oa >> 3] = 1;
+        longint off = longint'(oy) * l.out_row_pitch + longint'(ox) * l.out_pix_pitch +
+                      m * l.eout();
+        longint oa = l.out_base + off;
+        longint ra = l.res_base + off;
+        bit [15:0] res = 0;
+        bit resp = 0;
+        bit [15:0] y;
+        int seg = -1;
+        if (l.residual_en) begin
+          spm_check_range(ra, l.eout(), "residual");
+          rd_elem(ra, l.eout(), res, resp);
+        end
+        if (l.out_fmt == 0) begin
+          longint q;
+          longint v;
+          if (pool_max) q = acc[m * np + p];
+          else if (l.dtype == DT_INT8) q = ri_outpath::requant_q(acc[m * np + p], bias, mult, shift);
+          else q = ri_outpath::bf16_q(acc[m * np + p], bias, mult);
+          v = l.residual_en ? ri_outpath::residual_v(byte'(res[7:0]), res_zp, res_mult,
+                                                     res_shift) : 0;
+          y = {8'h0, ri_outpath::int8_tail(q, v, zp, clo, chi, l.act, tbl, seg)};
+        end else begin
+          bit [31:0] f;
+          if (pool_max) f = acc[m * np + p];
+          else if (l.dtype == DT_INT8) f = ri_fp::i2f(acc[m * np + p] + bias);
+          else f = ri_fp::fadd(acc[m * np + p], bias);
+          y = ri_outpath::bf16_y(f, mult, l.residual_en, res);
+          y = ri_outpath::bf16_act(y, l.act, blo, bhi, tbl, seg);
+          if (ri_fp::bf_is_nan(y)) st_nan_out++;
+          if (y[14:0] == 15'h7F80) st_inf_out++;
+        end
+        if (seg >= 0) st_seg_hits[seg] = 1;
+        begin
+          bit yp = accp[m * np + p] | pp | resp | (seg >= 0 && tbl_pois);
+          for (int i = 0; i < l.eout(); i++) begin
+            spm[oa + i] = y[8*i +: 8];
+            spm_pois[oa + i] = yp;
+            spm_def[oa + i] = 1;
+            if (yp) lane_p[(oa + i) >> 3] = 1;
+          end
+        end
       end
     end
     r.poison_count = lane_p.num();
@@ -421,7 +665,7 @@ class ri_ref_model;
     for (int p = 0; p < l.pixels(); p++) begin
       int oy = p / l.out_w;
       int ox = p % l.out_w;
-      for (int m = 0; m < l.out_c; m++) begin
+      for (int m = 0; m < l.out_c * l.eout(); m++) begin
         longint oa = l.out_base + longint'(oy) * l.out_row_pitch +
                      longint'(ox) * l.out_pix_pitch + m;
         if (oa < cfg.SPM_BYTES) spm_def[oa] = 0;
@@ -429,30 +673,13 @@ class ri_ref_model;
     end
   endfunction
 
-  // Requantization of the numerics chapter (INT8 output).
+  // Requantization of the numerics chapter (INT8 operands, INT8 output).
   static function byte requant(int acc, int bias, int mult, int shift, byte zp, byte clo,
                                byte chi, int act);
-    int a = acc + bias;
-    logic signed [71:0] t;
-    logic signed [71:0] rr;
-    logic signed [71:0] y;
-    byte yo;
-    t = 72'(signed'(a)) * 72'(signed'(mult));
-    if (shift == 0) rr = t;
-    else rr = (t + (72'sd1 <<< (shift - 1))) >>> shift;
-    y = rr + 72'(signed'(zp));
-    if (y > 127) y = 127;
-    if (y < -128) y = -128;
-    yo = byte'(y[7:0]);
-    case (act)
-      ACT_RELU: if (yo < zp) yo = zp;
-      ACT_CLIP: begin
-        if (yo < clo) yo = clo;
-        if (yo > chi) yo = chi;
-      end
-      default: ;
-    endcase
-    return yo;
+    ri_pwl_s t;
+    int seg;
+    return ri_outpath::int8_tail(ri_outpath::requant_q(acc, bias, mult, shift), 0, zp, clo,
+                                 chi, act, t, seg);
   endfunction
 
   // Dumps one layer for the onnxruntime cross-check: the raw input tensor (HWC, Cp
@@ -463,6 +690,10 @@ class ri_ref_model;
     int np = l.pixels();
     int cpn = l.cp();
     byte pv = byte'(l.pad_value[7:0]);
+    if (l.dtype == DT_BF16) begin
+      dump_bf16(l, tiles, acc);
+      return;
+    end
     wd = new[l.out_c * kd];
     foreach (wd[i]) wd[i] = 0;
     foreach (tiles[t]) begin
@@ -492,6 +723,74 @@ class ri_ref_model;
     $fwrite(fd_dump, "\nACC");
     for (int m = 0; m < l.out_c; m++)
       for (int p = 0; p < np; p++) $fwrite(fd_dump, " %0d", acc[m * np + p]);
+    $fwrite(fd_dump, "\n");
+    n_dumped++;
+  endfunction
+
+  // BF16 layer for the ml-dtypes / numpy cross-check: input (BF16 hex, HWC, Cp channels),
+  // weights (BF16 hex, '-' where the image stores no element), binary32 accumulators, the
+  // FP32 bias and scale of each channel, f2bf of every accumulator and the BF16 output
+  // f2bf(fmul(fadd(acc, bias), scale)) before residual and activation.
+  function void dump_bf16(ri_layer l, const ref ri_tile_s tiles[$], const ref int acc[]);
+    int kd = l.kdim();
+    int np = l.pixels();
+    int cpn = l.cp();
+    bit [15:0] wd[];
+    bit wpres[];
+    wd = new[l.out_c * kd];
+    wpres = new[l.out_c * kd];
+    foreach (wd[i]) begin
+      wd[i] = 0;
+      wpres[i] = 0;
+    end
+    foreach (tiles[t]) begin
+      int vi = 0;
+      for (int e = 0; e < 16; e++) begin
+        if (tiles[t].pattern & (1 << (15 - e))) begin
+          int m = 4 * tiles[t].brow + e / 4;
+          int k = 4 * tiles[t].col + e % 4;
+          if (m < l.out_c && k < kd) begin
+            wd[m * kd + k] = tiles[t].bvals[vi];
+            wpres[m * kd + k] = 1;
+          end
+          vi++;
+        end
+      end
+    end
+    $fdisplay(fd_dump, "BLAYER %0d %0d %0d %0d %0d %0d %0d %0d %04h %0d %0d %0d %0d %0d %0d %0d",
+              n_dumped, l.mode, l.kh, l.kw, l.stride, l.dil, l.pad_top, l.pad_left,
+              16'(l.pad_value), l.in_h, l.in_w, l.in_c, cpn, l.out_h, l.out_w, l.out_c);
+    $fwrite(fd_dump, "X");
+    for (int y = 0; y < l.in_h; y++)
+      for (int x = 0; x < l.in_w; x++)
+        for (int ci = 0; ci < cpn; ci++) begin
+          longint xa = l.in_base + longint'(y) * l.in_row_pitch +
+                       longint'(x) * l.in_pix_pitch + 2 * ci;
+          $fwrite(fd_dump, " %02h%02h", spm[xa + 1], spm[xa]);
+        end
+    $fwrite(fd_dump, "\nW");
+    foreach (wd[i]) begin
+      if (wpres[i]) $fwrite(fd_dump, " %04h", wd[i]);
+      else $fwrite(fd_dump, " -");
+    end
+    $fwrite(fd_dump, "\nACC");
+    for (int m = 0; m < l.out_c; m++)
+      for (int p = 0; p < np; p++) $fwrite(fd_dump, " %08h", acc[m * np + p]);
+    $fwrite(fd_dump, "\nPAR");
+    for (int m = 0; m < l.out_c; m++)
+      $fwrite(fd_dump, " %08h %08h", ri_bbcsr::rd32(spm, l.param_base + 16 * m),
+              ri_bbcsr::rd32(spm, l.param_base + 16 * m + 4));
+    $fwrite(fd_dump, "\nF2BF");
+    for (int m = 0; m < l.out_c; m++)
+      for (int p = 0; p < np; p++) $fwrite(fd_dump, " %04h", ri_fp::f2bf(acc[m * np + p]));
+    $fwrite(fd_dump, "\nY");
+    for (int m = 0; m < l.out_c; m++) begin
+      bit [31:0] bias = ri_bbcsr::rd32(spm, l.param_base + 16 * m);
+      bit [31:0] scale = ri_bbcsr::rd32(spm, l.param_base + 16 * m + 4);
+      for (int p = 0; p < np; p++)
+        $fwrite(fd_dump, " %04h", ri_outpath::bf16_y(ri_fp::fadd(acc[m * np + p], bias), scale,
+                                                     0, 0));
+    end
     $fwrite(fd_dump, "\n");
     n_dumped++;
   endfunction

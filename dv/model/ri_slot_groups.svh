@@ -2,8 +2,11 @@
 // is the stream of non-zeros of one block row within one K-slice: its tiles in column
 // order, each tile's non-zeros in bitmap order. A group takes the next NUM_SLOTS
 // non-zeros; it closes when full or when the segment ends, so a tile may be split across
-// two groups and groups never mix segments. Used for non-zero MAC counting, coverage and
-// (later) the BF16 accumulation order.
+// two groups and groups never mix segments. Used for non-zero MAC counting and coverage.
+// The BF16 rule (slot grouping BF16) cuts a segment into quads (non-empty tile rows, in
+// stream order: tile after tile, rows in increasing r) and a group takes the next quad
+// plus the quad after it when that one has a different row (Vision-inference; Sensor-hub
+// groups are single quads). It decides the order of every BF16 addition.
 class ri_slot_groups;
   // Tiles of block row b whose column lies in [kc0, kc0 + ks): the segment.
   static function void segment(const ref ri_tile_s tiles[$], input int b, input int kc0,
@@ -39,5 +42,53 @@ class ri_slot_groups;
       end
     end
     if (cur.size() != 0) grp.push_back(cur);
+  endfunction
+
+  // Quads of a segment in stream order.
+  static function void quads(const ref ri_tile_s seg[$], output ri_quad_s qs[$]);
+    qs.delete();
+    foreach (seg[t]) begin
+      int vi = 0;
+      ri_quad_s q[4];
+      for (int r = 0; r < 4; r++) begin
+        q[r].tile = t;
+        q[r].col = seg[t].col;
+        q[r].row = r;
+        q[r].present = 0;
+        for (int c = 0; c < 4; c++) begin
+          q[r].w[c] = 0;
+          q[r].wp[c] = 0;
+        end
+      end
+      // values are stored in increasing element index 4r + c
+      for (int e = 0; e < 16; e++) begin
+        if (seg[t].pattern & (1 << (15 - e))) begin
+          q[e / 4].present[e % 4] = 1'b1;
+          q[e / 4].w[e % 4] = seg[t].bvals[vi];
+          q[e / 4].wp[e % 4] = seg[t].vpois[vi];
+          vi++;
+        end
+      end
+      for (int r = 0; r < 4; r++) if (q[r].present != 0) qs.push_back(q[r]);
+    end
+  endfunction
+
+  // BF16 groups of a segment: each holds one or two quads (two only in pair mode, the
+  // Vision-inference array, and only when the second has a different row).
+  static function void bf16_groups(const ref ri_tile_s seg[$], input bit pair,
+                                   output ri_quad_s grp[$][$]);
+    ri_quad_s qs[$];
+    int i = 0;
+    grp.delete();
+    quads(seg, qs);
+    while (i < qs.size()) begin
+      ri_quad_s g[$];
+      g.push_back(qs[i]);
+      if (pair && i + 1 < qs.size() && qs[i + 1].row != qs[i].row) begin
+        g.push_back(qs[i + 1]);
+        i += 2;
+      end else i += 1;
+      grp.push_back(g);
+    end
   endfunction
 endclass

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cross-check of the reference model's INT32 accumulators against onnxruntime.
+"""Cross-check of the reference model's INT32 and BF16 arithmetic.
 
 The model-only testbench (dv/tb/ri_tb_model.sv) dumps small layers: the input tensor
 (HWC, channels padded to a multiple of 4), the weight matrix decoded from the BBCSR
@@ -12,14 +12,39 @@ Operands are shifted to uint8 with zero point 128, so (x + 128) - 128 = x exactl
 graphs use the operand types every onnxruntime build supports. Padding positions are
 filled with the layer's pad value before the graph (ConvInteger itself pads with zero).
 
+BF16 layers (BLAYER records) are checked with numpy float32 arithmetic and ml-dtypes'
+bfloat16 conversions, rebuilt from the numerics chapter independently of the model's
+grouping: every accumulator of output channel m is +0.0 plus, in increasing tile column,
+the quad sum (p0 + p1) + (p2 + p3) of the present weights of row m of that tile (an absent
+position passes the other operand), p = w * x (exact for BF16 operands in binary32). The
+dump also holds f2bf of every accumulator and the BF16 output f2bf(fmul(fadd(acc, bias),
+scale)); both are recomputed with ml-dtypes (astype bfloat16 rounds to nearest even).
+
+Flush to zero is emulated: subnormal inputs and subnormal results of every float32 add
+and multiply become zero of their sign. For additions and for BF16 products this is
+exact (such sums and products are exactly representable, so numpy does not round them
+before the flush). For the output scale multiply a result within half an ulp below
+2^-126 would round differently (the specification rounds with an unbounded exponent
+first); the generators' values keep products far from that range, and any such case
+would show as a failure, not be hidden. A NaN matches a NaN; the model's NaNs must
+also be canonical (0x7FC00000, BF16 0x7FC0).
+
 usage: xcheck.py DUMP [DUMP ...]
 """
 import sys
 
+import ml_dtypes
 import numpy as np
 import onnx
 import onnxruntime as ort
 from onnx import TensorProto, helper
+
+BF16 = ml_dtypes.bfloat16
+TINY = np.float32(2.0 ** -126)
+
+
+KEYS = ["idx", "mode", "kh", "kw", "stride", "dil", "pad_top", "pad_left",
+        "pad_value", "in_h", "in_w", "in_c", "cp", "out_h", "out_w", "out_c"]
 
 
 def parse(path):
@@ -29,19 +54,134 @@ def parse(path):
     i = 0
     while i < len(lines):
         head = lines[i]
-        if head[0] != "LAYER":
-            raise ValueError(f"{path}: expected LAYER, got {head[0]}")
-        keys = ["idx", "mode", "kh", "kw", "stride", "dil", "pad_top", "pad_left",
-                "pad_value", "in_h", "in_w", "in_c", "cp", "out_h", "out_w", "out_c"]
-        lay = dict(zip(keys, map(int, head[1:])))
-        for tag in ("X", "W", "ACC"):
-            i += 1
-            if lines[i][0] != tag:
-                raise ValueError(f"{path}: layer {lay['idx']}: expected {tag}")
-            lay[tag] = np.array(list(map(int, lines[i][1:])), dtype=np.int64)
+        if head[0] == "LAYER":
+            lay = dict(zip(KEYS, map(int, head[1:])))
+            lay["bf16"] = False
+            for tag in ("X", "W", "ACC"):
+                i += 1
+                if lines[i][0] != tag:
+                    raise ValueError(f"{path}: layer {lay['idx']}: expected {tag}")
+                lay[tag] = np.array(list(map(int, lines[i][1:])), dtype=np.int64)
+        elif head[0] == "BLAYER":
+            vals = head[1:]
+            lay = {k: (int(v, 16) if k == "pad_value" else int(v)) for k, v in zip(KEYS, vals)}
+            lay["bf16"] = True
+            for tag in ("X", "W", "ACC", "PAR", "F2BF", "Y"):
+                i += 1
+                if lines[i][0] != tag:
+                    raise ValueError(f"{path}: layer {lay['idx']}: expected {tag}")
+                lay[tag] = lines[i][1:]
+        else:
+            raise ValueError(f"{path}: expected LAYER or BLAYER, got {head[0]}")
         layers.append(lay)
         i += 1
     return layers
+
+
+def ftz(a):
+    """Flush subnormals (inputs or results) to zero of their sign."""
+    a = np.asarray(a, dtype=np.float32)
+    return np.where(np.abs(a) < TINY, np.copysign(np.float32(0.0), a), a).astype(np.float32)
+
+
+def bf2f(u16):
+    return ftz(np.asarray(u16, dtype=np.uint16).view(BF16).astype(np.float32))
+
+
+def fadd(a, b):
+    with np.errstate(all="ignore"):
+        return ftz(ftz(a) + ftz(b))
+
+
+def fmul(a, b):
+    with np.errstate(all="ignore"):
+        return ftz(ftz(a) * ftz(b))
+
+
+def bits32(a):
+    return np.asarray(a, dtype=np.float32).view(np.uint32)
+
+
+def f2bf(a):
+    return np.asarray(a, dtype=np.float32).astype(BF16).view(np.uint16)
+
+
+def same32(got, exp):
+    """got: numpy float32 values, exp: model bit patterns (uint32)."""
+    gn = np.isnan(got)
+    en = np.isnan(exp.view(np.float32))
+    return np.where(gn | en, gn & en, bits32(got) == exp)
+
+
+def check_bf16_layer(l):
+    kh, kw, cp, m = l["kh"], l["kw"], l["cp"], l["out_c"]
+    in_h, in_w, in_c = l["in_h"], l["in_w"], l["in_c"]
+    pt, pl, st, dl = l["pad_top"], l["pad_left"], l["stride"], l["dil"]
+    oh, ow = l["out_h"], l["out_w"]
+    kdim = kh * kw * cp
+    npix = oh * ow
+    x = bf2f(np.array([int(v, 16) for v in l["X"]])).reshape(in_h, in_w, cp)
+    pres = np.array([v != "-" for v in l["W"]]).reshape(m, kdim)
+    w = bf2f(np.array([0 if v == "-" else int(v, 16) for v in l["W"]])).reshape(m, kdim)
+    acc_m = np.array([int(v, 16) for v in l["ACC"]], dtype=np.uint32).reshape(m, npix)
+    par = np.array([int(v, 16) for v in l["PAR"]], dtype=np.uint32).reshape(m, 2)
+    f2bf_m = np.array([int(v, 16) for v in l["F2BF"]], dtype=np.uint16).reshape(m, npix)
+    y_m = np.array([int(v, 16) for v in l["Y"]], dtype=np.uint16).reshape(m, npix)
+    # im2col with the BF16 pad value
+    pad = bf2f(np.array([l["pad_value"]]))[0]
+    cols = np.full((npix, kdim), pad, dtype=np.float32)
+    for p in range(npix):
+        oy, ox = divmod(p, ow)
+        for k in range(kdim):
+            tap, ci = divmod(k, cp)
+            ky, kx = divmod(tap, kw)
+            iy, ix = oy * st - pt + ky * dl, ox * st - pl + kx * dl
+            if 0 <= iy < in_h and 0 <= ix < in_w:
+                cols[p, k] = x[iy, ix, ci]
+    acc = np.zeros((m, npix), dtype=np.float32)
+    for r in range(m):
+        a = np.zeros(npix, dtype=np.float32)
+        for tc in range(kdim // 4):
+            ks = [4 * tc + c for c in range(4) if pres[r, 4 * tc + c]]
+            if not ks:
+                continue
+            prod = {k: fmul(np.full(npix, w[r, k], dtype=np.float32), cols[:, k]) for k in ks}
+            def pair(c0, c1):
+                k0, k1 = 4 * tc + c0, 4 * tc + c1
+                if k0 in prod and k1 in prod:
+                    return fadd(prod[k0], prod[k1])
+                return prod.get(k0, prod.get(k1))
+            s01, s23 = pair(0, 1), pair(2, 3)
+            qs = s01 if s23 is None else s23 if s01 is None else fadd(s01, s23)
+            a = fadd(a, qs)
+        acc[r] = a
+    why = []
+    ok = same32(acc, acc_m)
+    if not ok.all():
+        c, p = np.argwhere(~ok)[0]
+        why.append(f"{(~ok).sum()} accumulators differ, first channel {c} pixel {p}: "
+                   f"numpy {bits32(acc[c, p]):08x} model {acc_m[c, p]:08x}")
+    nan_m = np.isnan(acc_m.view(np.float32))
+    if (acc_m[nan_m] != 0x7FC00000).any():
+        why.append("model accumulator NaN not canonical")
+    # f2bf of the model's accumulators
+    fb = f2bf(acc_m.view(np.float32))
+    okb = np.where(np.isnan(acc_m.view(np.float32)), f2bf_m == 0x7FC0, fb == f2bf_m)
+    if not okb.all():
+        c, p = np.argwhere(~okb)[0]
+        why.append(f"{(~okb).sum()} f2bf differ, first {acc_m[c, p]:08x}: ml-dtypes "
+                   f"{fb[c, p]:04x} model {f2bf_m[c, p]:04x}")
+    # BF16 output before residual and activation
+    bias = par[:, 0].view(np.float32)[:, None]
+    scale = par[:, 1].view(np.float32)[:, None]
+    g = fmul(fadd(acc_m.view(np.float32), bias), scale)
+    yb = f2bf(g)
+    oky = np.where(np.isnan(g), y_m == 0x7FC0, yb == y_m)
+    if not oky.all():
+        c, p = np.argwhere(~oky)[0]
+        why.append(f"{(~oky).sum()} outputs differ, first channel {c} pixel {p}: "
+                   f"ml-dtypes {yb[c, p]:04x} model {y_m[c, p]:04x}")
+    return "; ".join(why) if why else None
 
 
 def run(graph_nodes, inputs, outputs, feeds):
@@ -135,8 +275,9 @@ def main():
             print(f"{path}: no layers")
             nfail += 1
         for l in layers:
-            why = check_layer(l)
+            why = check_bf16_layer(l) if l["bf16"] else check_layer(l)
             kind = ("matmul", "conv", "depthwise")[l["mode"]]
+            kind = ("bf16 " if l["bf16"] else "int8 ") + kind
             desc = (f"{path} layer {l['idx']} {kind} {l['in_h']}x{l['in_w']}x{l['in_c']} "
                     f"-> {l['out_h']}x{l['out_w']}x{l['out_c']} k{l['kh']}x{l['kw']} "
                     f"s{l['stride']} d{l['dil']} p{l['pad_top']}")

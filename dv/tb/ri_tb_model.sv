@@ -44,6 +44,250 @@ module ri_tb_model;
     end
   endtask
 
+  // Binary32 / BF16 operation cases (numerics chapter, Binary32 operations): op, a, b,
+  // expected. Ops: 0 fadd, 1 fmul, 2 bmul, 3 i2f, 4 f2bf, 5 f2i, 6 bf2f.
+  task automatic check_fp();
+    bit [31:0] cases[][4] = '{
+        '{0, 32'h3F800000, 32'h3F800000, 32'h40000000},  // 1 + 1
+        '{0, 32'h3F800000, 32'hBF800000, 32'h00000000},  // exact cancellation: +0
+        '{0, 32'h80000000, 32'h80000000, 32'h80000000},  // -0 + -0 = -0
+        '{0, 32'h00000000, 32'h80000000, 32'h00000000},  // +0 + -0 = +0
+        '{0, 32'h7F800000, 32'hFF800000, 32'h7FC00000},  // inf - inf: canonical NaN
+        '{0, 32'h7F800001, 32'h3F800000, 32'h7FC00000},  // signalling NaN in
+        '{0, 32'hFFC12345, 32'h7F800000, 32'h7FC00000},  // NaN payload dropped
+        '{0, 32'h7F7FFFFF, 32'h7F7FFFFF, 32'h7F800000},  // overflow
+        '{0, 32'hFF7FFFFF, 32'hFF7FFFFF, 32'hFF800000},
+        '{0, 32'h00400000, 32'h3F800000, 32'h3F800000},  // subnormal input flushed
+        '{0, 32'h00400000, 32'h00400000, 32'h00000000},
+        '{0, 32'h80400000, 32'h80000000, 32'h80000000},  // -sub + -0 = -0
+        '{0, 32'h00800001, 32'h80800000, 32'h00000000},  // result 2^-149 flushed to +0
+        '{0, 32'h80800001, 32'h00800000, 32'h80000000},  // flushed to -0
+        '{0, 32'h3F800000, 32'h33800000, 32'h3F800000},  // 1 + 2^-24: tie to even
+        '{0, 32'h3F800001, 32'h33800000, 32'h3F800002},  // tie to even, up
+        '{0, 32'h3F800000, 32'h33800001, 32'h3F800001},  // above the tie
+        '{0, 32'h4B000001, 32'h3F000000, 32'h4B000002},
+        '{0, 32'h3F800000, 32'h0D800000, 32'h3F800000},  // far below: sticky only
+        '{0, 32'h3F800000, 32'hA7800000, 32'h3F800000},  // 1 - 2^-48 rounds to 1
+        '{0, 32'h3F800001, 32'hBF800000, 32'h34000000},  // cancellation to 2^-23
+        '{0, 32'h00FFFFFF, 32'h80800000, 32'h00000000},  // normal - normal below 2^-126
+        '{1, 32'h3F800000, 32'h40000000, 32'h40000000},
+        '{1, 32'h00000000, 32'h7F800000, 32'h7FC00000},  // 0 * inf
+        '{1, 32'h00000001, 32'h7F800000, 32'h7FC00000},  // subnormal * inf = 0 * inf
+        '{1, 32'h7F000000, 32'h40000000, 32'h7F800000},  // 2^128: overflow
+        '{1, 32'h00800000, 32'h3F000000, 32'h00000000},  // 2^-127: flush
+        '{1, 32'h80800000, 32'h3F000000, 32'h80000000},
+        '{1, 32'h3F7FFFFF, 32'h00800000, 32'h00000000},  // below 2^-126 before rounding
+        '{1, 32'h3F800001, 32'h3F800001, 32'h3F800002},  // 1 + 2^-22 + 2^-46
+        '{1, 32'h3FFFFFFF, 32'h3FFFFFFF, 32'h407FFFFE},
+        '{1, 32'hC0000000, 32'h3F800000, 32'hC0000000},
+        '{2, 32'h3F80, 32'h4000, 32'h40000000},
+        '{2, 32'h3FC0, 32'h3FC0, 32'h40100000},  // 2.25
+        '{2, 32'h3F81, 32'h3F81, 32'h3F820200},  // exact 16-bit significand product
+        '{2, 32'h0001, 32'h3F80, 32'h00000000},  // subnormal weight flushed
+        '{2, 32'h8001, 32'h3F80, 32'h80000000},
+        '{2, 32'h7F80, 32'h0000, 32'h7FC00000},  // inf * 0
+        '{2, 32'h7F80, 32'h0001, 32'h7FC00000},  // inf * subnormal
+        '{2, 32'h7F00, 32'h4000, 32'h7F800000},  // 2^128
+        '{2, 32'h0080, 32'h3F00, 32'h00000000},  // 2^-127
+        '{2, 32'h0080, 32'hBF80, 32'h80800000},
+        '{2, 32'h7FC0, 32'h3F80, 32'h7FC00000},
+        '{2, 32'hFF81, 32'h3F80, 32'h7FC00000},
+        '{3, 32'h00000000, 0, 32'h00000000},
+        '{3, 32'h00000001, 0, 32'h3F800000},
+        '{3, 32'hFFFFFFFF, 0, 32'hBF800000},
+        '{3, 32'h01000001, 0, 32'h4B800000},  // 2^24 + 1: tie to even
+        '{3, 32'h01000003, 0, 32'h4B800002},  // 2^24 + 3: tie to even, up
+        '{3, 32'h7FFFFFFF, 0, 32'h4F000000},
+        '{3, 32'h80000000, 0, 32'hCF000000},
+        '{4, 32'h3F808000, 0, 32'h3F80},  // tie, even
+        '{4, 32'h3F818000, 0, 32'h3F82},  // tie, up to even
+        '{4, 32'h3F808001, 0, 32'h3F81},
+        '{4, 32'h3F807FFF, 0, 32'h3F80},
+        '{4, 32'h7F7FFFFF, 0, 32'h7F80},  // past the largest finite BF16
+        '{4, 32'hFF7F8000, 0, 32'hFF80},
+        '{4, 32'h7F7F7FFF, 0, 32'h7F7F},
+        '{4, 32'h7FC00001, 0, 32'h7FC0},
+        '{4, 32'hFF800001, 0, 32'h7FC0},
+        '{4, 32'hFF800000, 0, 32'hFF80},
+        '{4, 32'h00400000, 0, 32'h0000},
+        '{4, 32'h80400000, 0, 32'h8000},
+        '{5, 32'h3F000000, 0, 32'h00000000},  // 0.5 -> 0
+        '{5, 32'h3FC00000, 0, 32'h00000002},  // 1.5 -> 2
+        '{5, 32'h40200000, 0, 32'h00000002},  // 2.5 -> 2
+        '{5, 32'hBFC00000, 0, 32'hFFFFFFFE},  // -1.5 -> -2
+        '{5, 32'h3F400000, 0, 32'h00000001},  // 0.75 -> 1
+        '{5, 32'h3EFFFFFF, 0, 32'h00000000},
+        '{5, 32'h4EFFFFFF, 0, 32'h7FFFFF80},
+        '{5, 32'h4F000000, 0, 32'h7FFFFFFF},  // 2^31 saturates
+        '{5, 32'hCF000000, 0, 32'h80000000},
+        '{5, 32'hCF000001, 0, 32'h80000000},
+        '{5, 32'h7F800000, 0, 32'h7FFFFFFF},
+        '{5, 32'hFF800000, 0, 32'h80000000},
+        '{5, 32'h7FC00000, 0, 32'h00000000},  // NaN -> 0
+        '{5, 32'h00400000, 0, 32'h00000000},
+        '{6, 32'h3F80, 0, 32'h3F800000},
+        '{6, 32'h0001, 0, 32'h00000000},
+        '{6, 32'h8001, 0, 32'h80000000},
+        '{6, 32'hFF80, 0, 32'hFF800000}
+    };
+    foreach (cases[i]) begin
+      bit [31:0] a = cases[i][1];
+      bit [31:0] b = cases[i][2];
+      bit [31:0] got;
+      case (cases[i][0])
+        0: got = ri_fp::fadd(a, b);
+        1: got = ri_fp::fmul(a, b);
+        2: got = ri_fp::bmul(a[15:0], b[15:0]);
+        3: got = ri_fp::i2f(int'(a));
+        4: got = 32'(ri_fp::f2bf(a));
+        5: got = 32'(ri_fp::f2i(a));
+        default: got = ri_fp::bf2f(a[15:0]);
+      endcase
+      if (got != cases[i][3])
+        ri_log::error($sformatf("fp case %0d (op %0d %08h %08h): got %08h expected %08h", i,
+                                cases[i][0], a, b, got, cases[i][3]));
+      // commutative operations
+      if (cases[i][0] <= 1) begin
+        bit [31:0] g2 = (cases[i][0] == 0) ? ri_fp::fadd(b, a) : ri_fp::fmul(b, a);
+        if (g2 != got) ri_log::error($sformatf("fp case %0d is not commutative", i));
+      end
+    end
+    // from_real round trip of the generators
+    if (ri_fp::from_real(1.5) != 32'h3FC00000 || ri_fp::from_real(-0.1) != 32'hBDCCCCCD ||
+        ri_fp::to_real(32'h40490FDB) < 3.14159 || ri_fp::to_real(32'h40490FDB) > 3.1416)
+      ri_log::error("from_real / to_real");
+  endtask
+
+  // Output path cases: BF16-operand INT8 conversion, residual, INT8 and BF16 tables,
+  // BF16 ReLU and clipped ReLU.
+  task automatic check_outpath();
+    ri_pwl_s t;
+    int      seg;
+    byte     y8;
+    bit [15:0] y16;
+    // INT8 table: bp1 = -10, bp2..63 = 100; entry 0 slope 0.5, entry 1 slope 1 offset 5,
+    // entry 63 slope 2 offset 100
+    for (int j = 0; j < 64; j++) begin
+      t.bp[j] = (j == 1) ? 16'hFFF6 : 16'd100;
+      t.slope[j] = (j == 0) ? 16'h0080 : (j == 1) ? 16'h0100 : 16'h0200;
+      t.off[j] = (j == 0) ? 16'h0 : (j == 1) ? 16'd5 : 16'd100;
+      t.pois[j] = 0;
+    end
+    y8 = ri_outpath::pwl_int8(t, 0, seg);
+    if (y8 != 5 || seg != 1) ri_log::error($sformatf("pwl int8 y=0: %0d seg %0d", y8, seg));
+    y8 = ri_outpath::pwl_int8(t, -20, seg);  // (-2560 + 128) >>> 8 = -10
+    if (y8 != -10 || seg != 0) ri_log::error($sformatf("pwl int8 y=-20: %0d seg %0d", y8, seg));
+    y8 = ri_outpath::pwl_int8(t, 127, seg);
+    if (y8 != 127 || seg != 63) ri_log::error($sformatf("pwl int8 y=127: %0d seg %0d", y8, seg));
+    y8 = ri_outpath::pwl_int8(t, -10, seg);  // bp == y counts
+    if (seg != 1) ri_log::error($sformatf("pwl int8 y=-10: seg %0d", seg));
+    // unordered breakpoints: the count still defines the segment
+    t.bp[5] = 16'hFF80;  // -128 <= every y
+    y8 = ri_outpath::pwl_int8(t, -20, seg);
+    if (seg != 1) ri_log::error($sformatf("pwl int8 unordered: seg %0d", seg));
+    // BF16 table: bp1 = +0, bp2..63 = 2.0; entry 0: 0 * y + 0; entry 1: y + 1;
+    // entry 63: 2y - 1
+    for (int j = 0; j < 64; j++) begin
+      t.bp[j] = (j == 1) ? 16'h0000 : 16'h4000;
+      t.slope[j] = (j == 0) ? 16'h0000 : (j == 1) ? 16'h3F80 : 16'h4000;
+      t.off[j] = (j == 0) ? 16'h0000 : (j == 1) ? 16'h3F80 : 16'hBF80;
+    end
+    y16 = ri_outpath::pwl_bf16(t, 16'h8000, seg);  // -0 >= +0
+    if (y16 != 16'h3F80 || seg != 1) ri_log::error($sformatf("pwl bf16 -0: %04h %0d", y16, seg));
+    y16 = ri_outpath::pwl_bf16(t, 16'hBF80, seg);  // 0 * -1 = -0, -0 + +0 = +0
+    if (y16 != 16'h0000 || seg != 0) ri_log::error($sformatf("pwl bf16 -1: %04h %0d", y16, seg));
+    y16 = ri_outpath::pwl_bf16(t, 16'h4000, seg);
+    if (y16 != 16'h4040 || seg != 63) ri_log::error($sformatf("pwl bf16 2: %04h %0d", y16, seg));
+    y16 = ri_outpath::pwl_bf16(t, 16'h7FC0, seg);
+    if (y16 != 16'h7FC0 || seg != -1) ri_log::error($sformatf("pwl bf16 NaN: %04h %0d", y16, seg));
+    // BF16 ReLU and clipped ReLU (bounds -1, 1)
+    if (ri_outpath::bf16_act(16'h8000, ACT_RELU, 0, 0, t, seg) != 16'h0000 ||
+        ri_outpath::bf16_act(16'hBF80, ACT_RELU, 0, 0, t, seg) != 16'h0000 ||
+        ri_outpath::bf16_act(16'hFFC0, ACT_RELU, 0, 0, t, seg) != 16'hFFC0 ||
+        ri_outpath::bf16_act(16'h3F80, ACT_RELU, 0, 0, t, seg) != 16'h3F80 ||
+        ri_outpath::bf16_act(16'hFF80, ACT_RELU, 0, 0, t, seg) != 16'h0000)
+      ri_log::error("bf16 ReLU cases");
+    if (ri_outpath::bf16_act(16'hC000, ACT_CLIP, 16'hBF80, 16'h3F80, t, seg) != 16'hBF80 ||
+        ri_outpath::bf16_act(16'h4000, ACT_CLIP, 16'hBF80, 16'h3F80, t, seg) != 16'h3F80 ||
+        ri_outpath::bf16_act(16'h8000, ACT_CLIP, 16'hBF80, 16'h3F80, t, seg) != 16'h8000 ||
+        ri_outpath::bf16_act(16'h7FC0, ACT_CLIP, 16'hBF80, 16'h3F80, t, seg) != 16'h7FC0 ||
+        ri_outpath::bf16_act(16'hFF80, ACT_CLIP, 16'hBF80, 16'h3F80, t, seg) != 16'hBF80 ||
+        ri_outpath::bf16_act(16'h8000, ACT_CLIP, 16'h0000, 16'h3F80, t, seg) != 16'h8000 ||
+        ri_outpath::bf16_act(16'h0000, ACT_CLIP, 16'h8000, 16'h8000, t, seg) != 16'h0000)
+      ri_log::error("bf16 clipped ReLU cases");
+    // BF16 operands, INT8 output: f2i(fmul(fadd(acc, bias), scale))
+    begin
+      longint q[4];
+      q[0] = ri_outpath::bf16_q(32'h40400000, 32'h3F000000, 32'h3F800000);  // 3.5 -> 4
+      q[1] = ri_outpath::bf16_q(32'h40200000, 32'h00000000, 32'h3F800000);  // 2.5 -> 2
+      q[2] = ri_outpath::bf16_q(32'h7FC00000, 32'h00000000, 32'h3F800000);  // NaN -> 0
+      q[3] = ri_outpath::bf16_q(32'h7F800000, 32'h00000000, 32'hBF800000);  // -inf
+      if (q[0] != 4 || q[1] != 2 || q[2] != 0 || q[3] != -64'sd2147483648)
+        ri_log::error($sformatf("bf16 operand INT8 output cases: %0d %0d %0d %0d", q[0], q[1],
+                                q[2], q[3]));
+    end
+    // residual: (10 - 2) * 3 = 24, >> 1 = 12; (-128 - 127) * -32768, no shift
+    if (ri_outpath::residual_v(10, 2, 3, 1) != 12 ||
+        ri_outpath::residual_v(-128, 127, 16'h8000, 0) != 8355840 ||
+        ri_outpath::residual_v(-5, 0, 1, 1) != -2)
+      ri_log::error("residual cases");
+    // q saturated far out: -2^31 with a large residual still clamps to -128
+    if (ri_outpath::int8_tail(-64'sd2147483648, 8355840, 0, 0, 0, ACT_NONE, t, seg) != -128 ||
+        ri_outpath::int8_tail(100, 50, -20, 0, 0, ACT_NONE, t, seg) != 127 ||
+        ri_outpath::int8_tail(-100, -50, 10, 0, 0, ACT_RELU, t, seg) != 10)
+      ri_log::error("INT8 output tail cases");
+    // BF16 output: f2bf(fmul(f, scale) + residual)
+    if (ri_outpath::bf16_y(32'h3F800000, 32'h40000000, 1, 16'hBF80) != 16'h3F80 ||
+        ri_outpath::bf16_y(32'h3F808000, 32'h3F800000, 0, 0) != 16'h3F80 ||
+        ri_outpath::bf16_y(32'h7F000000, 32'h40000000, 1, 16'hFF80) != 16'h7FC0)
+      ri_log::error("BF16 output cases");
+  endtask
+
+  // Checks the BF16 grouping of every segment against the rule: quads in stream order
+  // (tile after tile, rows increasing), one or two per group, two only on the
+  // Vision-inference array and only with different rows, and a group of one quad only
+  // when the next quad has the same row or the segment ends.
+  function automatic void check_bf16_groups(const ref ri_tile_s tiles[$], input int br,
+                                            input int kc);
+    int ks = CFG.WIN_CH / 8;
+    bit pair = CFG.NUM_SLOTS >= 32;
+    for (int b = 0; b < br; b++) begin
+      for (int kc0 = 0; kc0 < kc; kc0 += ks) begin
+        ri_tile_s seg[$];
+        ri_quad_s grp[$][$];
+        ri_quad_s flat[$];
+        int       n_exp = 0;
+        ri_slot_groups::segment(tiles, b, kc0, ks, seg);
+        foreach (seg[t])
+          for (int r = 0; r < 4; r++) if (((seg[t].pattern >> (12 - 4 * r)) & 15) != 0) n_exp++;
+        ri_slot_groups::bf16_groups(seg, pair, grp);
+        foreach (grp[g]) begin
+          if (grp[g].size() < 1 || grp[g].size() > (pair ? 2 : 1))
+            ri_log::error($sformatf("segment %0d/%0d: BF16 group of %0d quads", b, kc0,
+                                    grp[g].size()));
+          if (grp[g].size() == 2 && grp[g][0].row == grp[g][1].row)
+            ri_log::error("a BF16 group holds two quads of one row");
+          foreach (grp[g][q]) flat.push_back(grp[g][q]);
+          if (pair && grp[g].size() == 1 && g + 1 < grp.size() &&
+              grp[g + 1][0].row != grp[g][0].row)
+            ri_log::error("a BF16 group closed with one quad before a quad of another row");
+        end
+        if (flat.size() != n_exp)
+          ri_log::error($sformatf("segment %0d/%0d: %0d quads, %0d non-empty tile rows", b,
+                                  kc0, flat.size(), n_exp));
+        foreach (flat[i]) begin
+          if (i > 0 && (flat[i].tile < flat[i - 1].tile ||
+                        (flat[i].tile == flat[i - 1].tile && flat[i].row <= flat[i - 1].row)))
+            ri_log::error("BF16 quads out of stream order");
+          for (int c = 0; c < 4; c++)
+            if (flat[i].present[c] !=
+                seg[flat[i].tile].pattern[15 - (4 * flat[i].row + c)])
+              ri_log::error("BF16 quad position does not match the tile pattern");
+        end
+      end
+    end
+  endfunction
+
   // Checks the grouping of every segment of a layer against the rule's definition.
   function automatic void check_groups(const ref ri_tile_s tiles[$], input int br, input int kc);
     int ks = CFG.WIN_CH / 4;
@@ -89,10 +333,12 @@ module ri_tb_model;
     ri_gen_layer  g = new();
     string        dump = "";
     int           nl = 24;
+    int           nbl = 18;
     int           seed = 1;
     int           n_ok = 0;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("LAYERS=%d", nl));
+    void'($value$plusargs("BF_LAYERS=%d", nbl));
     void'($value$plusargs("DUMP=%s", dump));
     process::self().srandom(seed);
     void'($urandom(seed));
@@ -105,6 +351,8 @@ module ri_tb_model;
                 seed);
     end
     check_requant();
+    check_fp();
+    check_outpath();
     g.max_hw   = (CFG.NUM_LANES < 16) ? 6 : 9;
     g.max_c    = (CFG.NUM_LANES < 16) ? 24 : 72;
     g.max_m    = (CFG.NUM_LANES < 16) ? 12 : 24;
@@ -208,10 +456,170 @@ module ri_tb_model;
                    m.st_split
                    ));
     end
+    for (int i = 0; i < nbl; i++) if (run_bf16_layer(m, g, nl + i)) n_ok++;
+    run_feature_layers(m, nl + nbl);
     if (m.fd_dump != 0) $fclose(m.fd_dump);
     ri_log::info($sformatf("%0d layers run by the model, %0d dumped", n_ok, m.n_dumped));
     if (dump != "" && m.n_dumped == 0) ri_log::error("nothing dumped for the cross-check");
     ri_log::finish();
+  endtask
+
+  // Places the operands of a layer (image, parameters, BF16 or INT8 input) in the model's
+  // scratchpad, runs the command through the ring and checks its record.
+  function automatic bit run_cmd(ri_ref_model m, ri_layer l, int i, byte unsigned img[],
+                                 byte unsigned par[], int special_pct);
+    int a = 0;
+    bit [DESC_BITS-1:0] d;
+    l.in_base = a;
+    a += (l.in_h * l.in_row_pitch + 63) / 64 * 64;
+    l.wt_base = a;
+    a += (img.size() + 63) / 64 * 64;
+    l.param_base = a;
+    a += (par.size() + 63) / 64 * 64;
+    l.res_base = a;
+    a += (l.out_h * l.out_row_pitch + 63) / 64 * 64;
+    l.out_base = a;
+    a += (l.out_h * l.out_row_pitch + 63) / 64 * 64;
+    if (a > CFG.SPM_BYTES) begin
+      ri_log::error("model test layer does not fit the scratchpad");
+      return 0;
+    end
+    for (int j = 0; j < a; j += 2) begin
+      bit [15:0] v = (l.dtype == DT_BF16 || l.out_fmt) ? ri_gen_wmat::bf_val(special_pct) :
+          16'($urandom);
+      m.spm[j] = v[7:0];
+      m.spm[j+1] = v[15:8];
+      m.spm_def[j] = 1;
+      m.spm_def[j+1] = 1;
+    end
+    foreach (img[j]) m.spm[l.wt_base+j] = img[j];
+    foreach (par[j]) m.spm[l.param_base+j] = par[j];
+    l.tag = i;
+    d = l.to_bits();
+    for (int j = 0; j < DESC_BYTES; j++) m.ext.wr(40'h80_0000_0000 + 64 * (i % 16) + j, d[8*j+:8]);
+    m.doorbell((i + 1) & 16'hFFFF);
+    if (m.exp_cpl[$].rec.status != CPL_OK) begin
+      ri_log::error($sformatf("layer %0d: status %0d class %0d for a valid command (%s)", i,
+                              m.exp_cpl[$].rec.status, m.exp_cpl[$].rec.err_class, l.sprint()));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // A random BF16 layer (BF16 output, no activation) for the ml-dtypes cross-check, with
+  // the image round trip, the BF16 grouping rule and nz_macs.
+  function automatic bit run_bf16_layer(ri_ref_model m, ri_gen_layer g, int i);
+    ri_layer                l;
+    ri_wmat                 w;
+    byte unsigned           img[];
+    byte unsigned           par[];
+    ri_tile_s               tiles[$];
+    ri_fmt_err_s            ferr;
+    int                     tiles_n;
+    int                     vb;
+    longint                 nnz = 0;
+    longint                 exp_nz;
+    int                     special = (i % 3 == 2) ? 10 : 0;
+    ri_gen_wmat::sparsity_e sp = ri_gen_wmat::sparsity_e'(i % ri_gen_wmat::SP_NUM);
+    g.fix_mode = i % 3;
+    g.dtype = DT_BF16;
+    g.out_fmt = 1;
+    g.fix_act = ACT_NONE;
+    void'(g.draw(l));
+    g.dtype = DT_INT8;
+    g.out_fmt = 0;
+    g.fix_act = -1;
+    w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, l.mode == MODE_DEPTHWISE, sp, 1,
+                         special);
+    ri_bbcsr::encode(w, sp == ri_gen_wmat::SP_DENSE, img, tiles_n, vb,
+                     (l.mode == MODE_DEPTHWISE) ? l.cp() : 0);
+    ri_gen_params::gen_fp(l.out_c, DT_BF16, 1, 8.0 * $sqrt(real'(l.kdim())), par);
+    l.wt_tiles = tiles_n;
+    l.wt_val_bytes = vb;
+    if (!run_cmd(m, l, i, img, par, special)) return 0;
+    ri_bbcsr::decode(m.spm, m.spm_pois, l.wt_base, l.br(), l.kc(), tiles_n, vb, tiles, ferr, 1);
+    if (ferr.fail) ri_log::error($sformatf("layer %0d: BF16 image fails check %0d", i, ferr.check));
+    foreach (tiles[t]) begin
+      nnz += tiles[t].count;
+      for (int v = 0; v < tiles[t].count; v++) begin
+        int e = ri_bbcsr::elem_of(tiles[t].pattern, v);
+        int r = 4 * tiles[t].brow + e / 4;
+        int k = 4 * tiles[t].col + e % 4;
+        if (r < l.out_c && tiles[t].bvals[v] != w.get16(r, k))
+          ri_log::error($sformatf("layer %0d: BF16 image value differs at %0d,%0d", i, r, k));
+      end
+    end
+    if (sp != ri_gen_wmat::SP_DENSE && nnz != w.nonzeros())
+      ri_log::error($sformatf("layer %0d: BF16 image holds %0d of %0d values", i, nnz,
+                              w.nonzeros()));
+    check_bf16_groups(tiles, l.br(), l.kc());
+    exp_nz = longint'((l.pixels() + CFG.NUM_LANES - 1) / CFG.NUM_LANES) * nnz * CFG.NUM_LANES;
+    if ({m.exp_cpl[$].rec.nz_macs_hi, m.exp_cpl[$].rec.nz_macs_lo} != exp_nz)
+      ri_log::error($sformatf("layer %0d: BF16 nz_macs differ", i));
+    ri_log::info($sformatf("layer %0d bf16 %s special %0d%%: %s groups=%0d pairs=%0d adj=%0d",
+                           i, ri_gen_wmat::name(sp), special, l.sprint(), m.st_groups,
+                           m.st_bf_pairs, m.st_bf_adj));
+    return 1;
+  endfunction
+
+  // Every other feature once through the model (no dump): INT8 and BF16 outputs of both
+  // operand types with each activation and the residual, and the pool commands; each
+  // must complete OK.
+  task automatic run_feature_layers(ri_ref_model m, int i0);
+    ri_gen_layer g = new();
+    int          i = i0;
+    g.max_hw = 5;
+    g.max_c = 12;
+    g.max_m = 8;
+    for (int dt = 0; dt < 2; dt++)
+      for (int of = 0; of < 2; of++)
+        for (int act = 0; act < 4; act++) begin
+          ri_layer      l;
+          ri_wmat       w;
+          byte unsigned img[];
+          byte unsigned par[];
+          byte unsigned tbl[];
+          int           tn;
+          int           vb;
+          g.dtype = dt;
+          g.out_fmt = of;
+          g.fix_act = act;
+          g.residual = (act % 2);
+          g.fix_mode = -1;
+          void'(g.draw(l));
+          w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, l.mode == MODE_DEPTHWISE,
+                               ri_gen_wmat::SP_RAND50, dt, 0);
+          ri_bbcsr::encode(w, 0, img, tn, vb, 0);
+          if (dt == 0 && of == 0) begin
+            ri_gen_params::gen(l.out_c, l.kdim(), par);
+            ri_gen_params::gen_residual(par, l.out_c);
+          end else ri_gen_params::gen_fp(l.out_c, dt, of, 8.0 * $sqrt(real'(l.kdim())), par);
+          if (of == 0 && !(dt == 0)) ri_gen_params::gen_residual(par, l.out_c);
+          if (act == ACT_PWL) begin
+            ri_gen_params::gen_pwl(ri_gen_params::pwl_kind_e'(i % 4), of, tbl);
+            par = {par, tbl};
+          end
+          l.wt_tiles = tn;
+          l.wt_val_bytes = vb;
+          if (run_cmd(m, l, i, img, par, 0))
+            ri_log::info($sformatf("feature %0d: %s segments used %0d", i, l.sprint(),
+                                   m.st_seg_hits.num()));
+          i++;
+        end
+    for (int dt = 0; dt < 2; dt++)
+      for (int kind = 0; kind < 3; kind++) begin
+        ri_layer      l;
+        byte unsigned img[];
+        byte unsigned par[];
+        g.fix_act = -1;
+        l = g.make_pool(kind, 2 + kind % 2, 2, 1, dt);
+        if (dt == 0) ri_gen_params::gen(l.out_c, 9, par);
+        else ri_gen_params::gen_fp(l.out_c, 1, 1, 4.0, par);
+        img = new[0];
+        if (run_cmd(m, l, i, img, par, 0))
+          ri_log::info($sformatf("feature %0d: %s", i, l.sprint()));
+        i++;
+      end
   endtask
 
   initial run_model();
