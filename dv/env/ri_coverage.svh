@@ -1,6 +1,9 @@
 // ri_coverage: functional coverage of the test plan. Sampled once per compute command
 // (layer shape, kernel, stride, dilation, padding, sparsity pattern, tile and slot-group
-// statistics from the reference model) and once per DMA command (shape and alignment).
+// statistics from the reference model), once per DMA command (shape and alignment), and
+// once per feature command (operand type, output format, activation and table, pooling
+// kind and kernel, residual, BF16 special-value classes read, activation-table segments
+// used, BF16 grouping statistics).
 // Coverage is read from the coverage database of a --coverage-user build.
 class ri_coverage;
   int mode;
@@ -24,6 +27,18 @@ class ri_coverage;
   int dma_rows;
   int dma_planes;
   int dma_row_bytes;
+  int f_dtype;
+  int f_out_fmt;
+  int f_act;
+  int f_pwl;
+  int f_pool;
+  int f_pool_k;
+  int f_res;
+  int f_bf_adj;
+  int f_bf_pairs;
+  int f_nan_out;
+  int f_bclass;
+  int f_seg;
 
   covergroup cg_layer;
     cp_mode: coverpoint mode { bins matmul = {0}; bins conv = {1}; bins dw = {2}; }
@@ -60,9 +75,70 @@ class ri_coverage;
     x_dir_align: cross cp_dir, cp_ext_align, cp_spm_align;
   endgroup
 
+  covergroup cg_feat;
+    cp_dtype: coverpoint f_dtype { bins int8 = {0}; bins bf16 = {1}; }
+    cp_out_fmt: coverpoint f_out_fmt { bins int8 = {0}; bins bf16 = {1}; }
+    cp_act: coverpoint f_act { bins none = {0}; bins relu = {1}; bins clip = {2};
+                               bins pwl = {3}; }
+    cp_pwl: coverpoint f_pwl { bins sigmoid = {0}; bins tanh = {1}; bins gelu = {2};
+                               bins random = {3}; }
+    cp_pool: coverpoint f_pool { bins compute = {-1}; bins max = {0}; bins avg = {1};
+                                 bins gavg = {2}; }
+    cp_pool_k: coverpoint f_pool_k { bins k2 = {2}; bins k3 = {3}; bins other = {[4:7]};
+                                     bins plane = {0}; }
+    cp_res: coverpoint f_res { bins off = {0}; bins on = {1}; }
+    cp_bf_adj: coverpoint f_bf_adj { bins none = {0}; bins spaced = {[1:1000000]}; }
+    cp_bf_pairs: coverpoint f_bf_pairs { bins none = {0}; bins some = {[1:1000000]}; }
+    cp_nan_out: coverpoint f_nan_out { bins none = {0}; bins some = {[1:1000000]}; }
+    x_dtype_out: cross cp_dtype, cp_out_fmt;
+    x_out_act: cross cp_out_fmt, cp_act;
+    x_out_res: cross cp_out_fmt, cp_res;
+    x_pool_dtype: cross cp_pool, cp_dtype;
+  endgroup
+
+  // one sample per BF16 value class read by a command
+  covergroup cg_bclass;
+    cp_bclass: coverpoint f_bclass { bins normal = {0}; bins subnormal = {1}; bins zero = {2};
+                                     bins inf = {3}; bins nan = {4}; bins huge = {5};
+                                     bins tiny = {6}; }
+  endgroup
+
+  // one sample per activation-table segment used by a command
+  covergroup cg_seg;
+    cp_seg: coverpoint f_seg { bins first = {0}; bins inner = {[1:62]}; bins last = {63}; }
+    cp_seg_out: coverpoint f_out_fmt { bins int8 = {0}; bins bf16 = {1}; }
+    x_seg_out: cross cp_seg, cp_seg_out;
+  endgroup
+
   function new();
     cg_layer = new();
     cg_dma = new();
+    cg_feat = new();
+    cg_bclass = new();
+    cg_seg = new();
+  endfunction
+
+  function void sample_feat(ri_layer l, int sp, int pk, ri_ref_model m);
+    f_dtype = l.dtype;
+    f_out_fmt = l.out_fmt;
+    f_act = l.act;
+    f_pwl = (l.act == ACT_PWL) ? pk : -1;
+    f_pool = l.is_pool() ? l.mode : -1;
+    f_pool_k = !l.is_pool() ? -1 : (l.mode == POOL_GAVG) ? 0 : l.kh;
+    f_res = l.residual_en;
+    f_bf_adj = m.st_bf_adj;
+    f_bf_pairs = m.st_bf_pairs;
+    f_nan_out = m.st_nan_out;
+    cg_feat.sample();
+    foreach (m.st_bclass[c]) begin
+      f_bclass = c;
+      cg_bclass.sample();
+    end
+    foreach (m.st_seg_hits[i]) begin
+      f_seg = i;
+      cg_seg.sample();
+    end
+    if (!l.is_pool()) sample_layer(l, sp, m);
   endfunction
 
   function void sample_layer(ri_layer l, int sp, ri_ref_model m);

@@ -56,11 +56,7 @@ class ri_gen_wmat;
 
   // Class of a BF16 bit pattern.
   static function bval_e bclass(bit [15:0] x);
-    if (x[14:7] == 8'hFF) return (x[6:0] != 0) ? BV_NAN : BV_INF;
-    if (x[14:7] == 0) return (x[6:0] != 0) ? BV_SUBNORMAL : BV_ZERO;
-    if (x[14:7] >= 8'd190) return BV_HUGE;
-    if (x[14:7] <= 8'd64) return BV_TINY;
-    return BV_NORMAL;
+    return bval_e'(ri_fp::bclass(x));
   endfunction
 
   // A normal BF16 value with exponent -4..4 (products and short sums stay normal).

@@ -155,6 +155,16 @@ class ri_fp;
     return a[31] ? -int'(q) : int'(q);
   endfunction
 
+  // Class of a BF16 value (coverage): 0 normal, 1 subnormal, 2 zero, 3 infinity, 4 NaN,
+  // 5 huge (exponent >= 2^63), 6 tiny (exponent <= 2^-63).
+  static function int bclass(bit [15:0] x);
+    if (x[14:7] == 8'hFF) return (x[6:0] != 0) ? 4 : 3;
+    if (x[14:7] == 0) return (x[6:0] != 0) ? 1 : 2;
+    if (x[14:7] >= 8'd190) return 5;
+    if (x[14:7] <= 8'd64) return 6;
+    return 0;
+  endfunction
+
   // BF16 ordering by value (-0 = +0); false when either is NaN. Subnormal values order
   // by their value (they are not flushed by a comparison).
   static function int bf_key(bit [15:0] x);

@@ -44,6 +44,7 @@ class ri_ref_model;
   int            st_bf_adj;        // BF16: consecutive groups of a segment sharing a row
   int            st_bf_pairs;      // BF16: groups of two quads
   bit            st_seg_hits[int]; // activation-table segments used by the last command
+  bit            st_bclass[int];   // BF16 operand classes read (ri_fp::bclass)
   int            st_nan_out;       // BF16 outputs that are NaN
   int            st_inf_out;       // BF16 outputs that are infinite
   longint        last_nz_macs;
@@ -276,6 +277,7 @@ class ri_ref_model;
     if (e == 2) begin
       v[15:8] = spm[a + 1];
       p |= spm_lane_pois(a + 1);
+      st_bclass[ri_fp::bclass(v)] = 1;
     end
   endfunction
 
@@ -333,6 +335,10 @@ class ri_ref_model;
       return;
     end
     foreach (tiles[i]) nnz += tiles[i].count;
+    st_bclass.delete();
+    if (l.dtype == DT_BF16)
+      foreach (tiles[i]) for (int j = 0; j < tiles[i].count; j++)
+        st_bclass[ri_fp::bclass(tiles[i].bvals[j])] = 1;
     st_tiles = tiles.size();
     st_nnz = int'(nnz);
     st_groups = 0;
@@ -501,6 +507,10 @@ class ri_ref_model;
       return;
     end
     np = l.pixels();
+    st_bclass.delete();
+    st_bf_adj = 0;
+    st_bf_pairs = 0;
+    st_groups = 0;
     spm_check_range(l.param_base, 16 * l.out_c, "parameters");
     acc = new[l.out_c * np];
     accp = new[l.out_c * np];

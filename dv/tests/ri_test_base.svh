@@ -18,6 +18,14 @@ class ri_test_base;
   bit [DESC_BITS-1:0] pending[$];
   bit pending_irq[$];
   longint t_doorbell;  // core cycle the last doorbell write started
+  longint last_blob_ext;  // external address of the last load_blob
+  // external addresses of the operands of the last queue_feat (poison tests)
+  longint feat_in_ext;
+  longint feat_wt_ext;
+  longint feat_par_ext;
+  longint feat_tbl_ext;
+  longint feat_res_ext;
+  real    feat_gain = 1.0;  // output magnitude of generated scales (tables see +-gain)
 
   function new(ri_env e, string n);
     env  = e;
@@ -135,6 +143,7 @@ class ri_test_base;
     img = new[n];
     foreach (img[i]) img[i] = (i < data.size()) ? data[i] : 8'($urandom);
     env.put_ext(ea, img);
+    last_blob_ext = ea;
     op.dir      = 0;
     op.ext_addr = ea;
     op.spm_addr = spm_addr;
@@ -284,5 +293,125 @@ class ri_test_base;
 
   function void sample_layer(ri_layer l, ri_gen_wmat::sparsity_e sp);
     env.cov.sample_layer(l, int'(sp), env.model);
+  endfunction
+
+  // ---------------------------------------------------------------- feature layers
+  // BF16 values for a tensor region of n bytes (two bytes per element).
+  static function void fill_bf16(ref byte unsigned b[], input int special_pct);
+    for (int i = 0; i + 1 < b.size(); i += 2) begin
+      bit [15:0] v = ri_gen_wmat::bf_val(special_pct);
+      b[i] = v[7:0];
+      b[i+1] = v[15:8];
+    end
+  endfunction
+
+  // Typical accumulator (or pooled value) magnitude, for the generated scales.
+  function real feat_mag(ri_layer l);
+    real n;
+    if (l.is_pool()) n = (l.mode == POOL_GAVG) ? l.in_h * l.in_w : l.kh * l.kw;
+    else n = (l.mode == MODE_DEPTHWISE) ? l.kh * l.kw : l.kh * l.kw * l.in_c / 2.0 + 1;
+    if (l.is_pool() && l.mode == POOL_MAX) return (l.dtype == DT_BF16) ? 16.0 : 100.0;
+    if (l.is_pool()) return ((l.dtype == DT_BF16) ? 8.0 : 70.0) * $sqrt(n);
+    return ((l.dtype == DT_BF16) ? 40.0 : 5000.0) * $sqrt(n);
+  endfunction
+
+  // Lets a test rewrite the generated weights and input tensor of queue_feat before they
+  // are encoded and loaded.
+  virtual function void feat_hook(ri_layer l, ri_wmat w, ref byte unsigned act[]);
+  endfunction
+
+  // Like queue_layer for every operand type, output format, residual, activation table
+  // and pool command: generates the operands (w_in, when given, replaces the generated
+  // weights), loads them, the parameter records (and the table after them), the
+  // residual tensor and the output region, queues the command and the store.
+  function ri_layer queue_feat(ri_layer l, ri_gen_wmat::sparsity_e sp, int special_pct = 0,
+                               ri_gen_params::pwl_kind_e pk = ri_gen_params::PWL_SIGMOID,
+                               bit do_store = 1, ri_wmat w_in = null);
+    ri_wmat       w = w_in;
+    byte unsigned act[];
+    byte unsigned img[];
+    byte unsigned par[];
+    byte unsigned tbl[];
+    byte unsigned res[];
+    byte unsigned outi[];
+    byte unsigned guard[];
+    int           tiles = 0;
+    int           vbytes = 0;
+    int           act_n = l.in_h * l.in_row_pitch;
+    int           out_n = l.out_h * l.out_row_pitch;
+    bit           dw = !l.is_pool() && l.mode == MODE_DEPTHWISE;
+    real          mag = feat_mag(l) / feat_gain;
+    if (!l.is_pool() && w == null)
+      w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, dw, sp, l.dtype, special_pct);
+    if (l.dtype == DT_INT8 && l.out_fmt == 0) begin
+      ri_gen_params::gen(l.out_c, l.kdim(), par);
+      if (l.is_pool()) begin
+        // average: the reciprocal of the window size, mult / 2^30
+        int n = (l.mode == POOL_GAVG) ? l.in_h * l.in_w : l.kh * l.kw;
+        for (int c = 0; c < l.out_c; c++) begin
+          ri_gen_params::put32(par, 16 * c, 32'($urandom_range(n) - n / 2));
+          ri_gen_params::put32(par, 16 * c + 4, 32'((64'd1 << 30) / n));
+          par[16 * c + 8] = 30;
+        end
+      end
+    end else begin
+      ri_gen_params::gen_fp(l.out_c, l.dtype, l.out_fmt, mag, par);
+      if (l.is_pool()) begin
+        int n = (l.mode == POOL_GAVG) ? l.in_h * l.in_w : l.kh * l.kw;
+        for (int c = 0; c < l.out_c; c++)
+          ri_gen_params::put32(par, 16 * c + 4, ri_fp::from_real(
+                               feat_gain * ((l.mode == POOL_MAX) ? 0.25 : 1.0 / n)));
+      end
+    end
+    if (l.residual_en && l.out_fmt == 0) ri_gen_params::gen_residual(par, l.out_c);
+    act = new[act_n];
+    foreach (act[i]) act[i] = 8'($urandom);
+    if (l.dtype == DT_BF16) fill_bf16(act, special_pct);
+    feat_hook(l, w, act);
+    if (!l.is_pool())
+      ri_bbcsr::encode(w, sp == ri_gen_wmat::SP_DENSE, img, tiles, vbytes, dw ? l.cp() : 0);
+    outi = new[out_n];
+    foreach (outi[i]) outi[i] = 8'($urandom);
+    l.in_base = spm_alloc(act_n);
+    if (!l.is_pool()) l.wt_base = spm_alloc(img.size());
+    l.param_base = spm_alloc(par.size() + ((l.act == ACT_PWL) ? 512 : 0));
+    if (l.residual_en) l.res_base = spm_alloc(out_n);
+    l.out_base = spm_alloc(out_n);
+    l.wt_tiles = tiles;
+    l.wt_val_bytes = vbytes;
+    l.tag = tag_next++;
+    load_blob(l.in_base, act);
+    feat_in_ext = last_blob_ext;
+    if (!l.is_pool()) begin
+      load_blob(l.wt_base, img);
+      feat_wt_ext = last_blob_ext;
+    end
+    if (l.act == ACT_PWL) begin
+      ri_gen_params::gen_pwl(pk, l.out_fmt, tbl);
+      par = {par, tbl};
+    end
+    load_blob(l.param_base, par);
+    feat_par_ext = last_blob_ext;
+    feat_tbl_ext = last_blob_ext + 16 * l.out_c;
+    if (l.residual_en) begin
+      res = new[out_n];
+      foreach (res[i]) res[i] = 8'($urandom);
+      if (l.out_fmt) fill_bf16(res, special_pct);
+      load_blob(l.res_base, res);
+      feat_res_ext = last_blob_ext;
+    end
+    load_blob(l.out_base, outi);
+    guard = new[4 * WBY];
+    load_blob(spm_alloc(4 * WBY), guard);
+    add(l.to_bits());
+    if (do_store) store_blob(l.out_base, out_n);
+    ri_log::info($sformatf("feature layer %s sparsity %s special %0d%%%s", l.sprint(),
+                           ri_gen_wmat::name(sp), special_pct,
+                           (l.act == ACT_PWL) ? {" table ", ri_gen_params::pwl_name(pk)} : ""));
+    return l;
+  endfunction
+
+  function void sample_feat(ri_layer l, int sp, int pk = -1);
+    env.cov.sample_feat(l, sp, pk, env.model);
   endfunction
 endclass

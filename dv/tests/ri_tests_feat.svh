@@ -1,7 +1,44 @@
 // Factory of the feature tests (BF16, output formats, activation table, pooling,
 // residual): maps a +TEST name to its class, or null when the name is not one of them.
+`include "ri_test_feat_layer.svh"
+`include "ri_test_feat_act.svh"
+`include "ri_test_feat_pool.svh"
+`include "ri_test_feat_poison.svh"
+`include "ri_test_bf16_race.svh"
+`include "ri_test_perf_bf16.svh"
+
 function automatic ri_test_base make_feat_test(string name, ri_env e);
+  ri_test_feat_layer  t_layer;
+  ri_test_feat_act    t_act;
+  ri_test_feat_pool   t_pool;
+  ri_test_feat_poison t_poison;
+  ri_test_bf16_race   t_race;
+  ri_test_perf_bf16   t_perf;
   case (name)
+    "feat_layer": begin
+      t_layer = new(e, name);
+      return t_layer;
+    end
+    "feat_act": begin
+      t_act = new(e, name);
+      return t_act;
+    end
+    "feat_pool": begin
+      t_pool = new(e, name);
+      return t_pool;
+    end
+    "feat_poison": begin
+      t_poison = new(e, name);
+      return t_poison;
+    end
+    "bf16_race": begin
+      t_race = new(e, name);
+      return t_race;
+    end
+    "perf_bf16": begin
+      t_perf = new(e, name);
+      return t_perf;
+    end
     default: return null;
   endcase
 endfunction
