@@ -213,6 +213,10 @@ module ri_npu_top
   logic       [ACC_ROWS-1:0][   L-1:0]       drain_rsp_poison;
   logic                                      acc_ce;
   logic                                      acc_inj_done;
+  logic                                      wsd_inj_done;
+  logic                                      bsch_inj_done;
+  logic                                      awin_inj_done;
+  logic       [  ERR_IN-1:0]                 err_lost;
 
   // Read-only scratchpad requesters drive no write fields.
   assign spm_req_we[SPM_P_DMA_RD]      = 1'b0;
@@ -271,7 +275,8 @@ module ri_npu_top
       .i_ce_acc      (acc_ce),
       .i_inj_done_spm(spm_inj_done),
       .i_inj_done_acc(acc_inj_done),
-      .i_inj_done_dma(dma_inj_done),
+      .i_inj_done_dma(dma_inj_done || wsd_inj_done || bsch_inj_done || awin_inj_done),
+      .i_err_lost    (err_lost),
       .o_irq_done    (o_irq_done),
       .o_irq_ce      (o_irq_ce),
       .o_irq_fatal   (o_irq_fatal)
@@ -426,6 +431,7 @@ module ri_npu_top
       .i_axi_rpoison      (i_axi_rpoison),
       .o_err              (unit_err[ERRI_DMA]),
       .o_hung             (dma_hung),
+      .o_err_lost         (err_lost[ERRI_DMA]),
       .o_inj_done         (dma_inj_done)
   );
 
@@ -457,6 +463,8 @@ module ri_npu_top
   ) u_wsd (
       .i_clk            (i_clk),
       .i_rst_n          (rst_core_n),
+      .i_csr            (csr),
+      .o_inj_done       (wsd_inj_done),
       .i_layer          (layer),
       .i_job_valid      (wjob_valid),
       .o_job_ready      (wjob_ready),
@@ -487,6 +495,8 @@ module ri_npu_top
   ) u_bsch (
       .i_clk           (i_clk),
       .i_rst_n         (rst_core_n),
+      .i_csr           (csr),
+      .o_inj_done      (bsch_inj_done),
       .i_layer         (layer),
       .i_tile_valid    (tile_valid),
       .i_tile          (tile),
@@ -516,6 +526,9 @@ module ri_npu_top
   ) u_awin (
       .i_clk           (i_clk),
       .i_rst_n         (rst_core_n),
+      .i_test_en       (i_test_en),
+      .i_csr           (csr),
+      .o_inj_done      (awin_inj_done),
       .i_layer         (layer),
       .i_fill_valid    (fill_valid),
       .o_fill_ready    (fill_ready),
@@ -544,6 +557,7 @@ module ri_npu_top
   ) u_mac (
       .i_clk        (i_clk),
       .i_rst_n      (rst_core_n),
+      .i_test_en    (i_test_en),
       .i_valid      (mac_valid),
       .i_dtype      (mac_dtype),
       .i_slot_valid (mac_slot_valid),
