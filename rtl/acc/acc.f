@@ -1,3 +1,4 @@
+rtl/common/ri_fp32_add.sv
 rtl/acc/ri_acc_red.sv
 rtl/acc/ri_acc_ecc_dec.sv
 rtl/acc/ri_acc_mem.sv
