@@ -1,22 +1,53 @@
 Reduction and accumulator buffer
 ================================
 
-``ri_acc_top`` merges the products of a slot group into the row sums of its output
-channels and read-modify-writes them into an accumulator entry. It accepts one group per
-cycle and never stalls. Sub-blocks, one file each in ``rtl/acc``:
+``ri_acc_top`` merges the products of a slot group into the row sums (INT8) or quad sums
+(BF16) of its output channels and read-modify-writes them into an accumulator entry. It
+accepts one group per cycle and never stalls. Sub-blocks, one file each in ``rtl/acc``:
 
 ============== ==========================================================================
 module         function
 ============== ==========================================================================
-ri_acc_red     segmented reduction network (masked adder tree per row and lane)
+ri_acc_red     INT8 segmented reduction network (masked adder tree per row and lane)
+ri_acc_bred    BF16 quad reduction: per lane and quad ``fadd(fadd(p0, p1), fadd(p2, p3))``
+ri_acc_fadd_pt one ``fadd`` of the quad reduction with absent operands passed through
 ri_acc_rmw     read-modify-write pipeline, forwarding, valid bits, bank full, injection
+ri_acc_facc    FP32 accumulate adders of one entry (two-stage ``fadd`` per word)
 ri_acc_mem     two banks of ``ACC_ROWS`` ``ri_ram_1r1w`` macros, read-port sharing
 ri_acc_drain   drain port: read, register, SECDED decode, register
 ri_acc_ecc_dec SECDED decode of a whole entry with an error summary
+ri_acc_errq    uncorrectable-error report queue (internal FIFO 9, parity)
 ============== ==========================================================================
 
-Reduction network
------------------
+The common cell ``ri_fp32_add`` (``rtl/common``) is the binary32 adder of both BF16
+paths.
+
+Binary32 adder (``ri_fp32_add``)
+--------------------------------
+
+``fadd(a, b)`` exactly as the numerics chapter defines it (Binary32 operations): round to
+nearest even; a subnormal input is read as zero of its sign; a result whose magnitude after
+rounding with an unbounded exponent is below ``2^-126`` is zero of its sign; NaN in, or
+``inf + -inf``, gives ``0x7FC00000``; an exact zero sum of operands of opposite sign is
+``+0``, ``-0 + -0`` is ``-0``; overflow gives infinity of the result's sign. Ports
+``i_clk``, ``i_en`` (advances every register of the cell), ``i_a``, ``i_b``, ``o_sum``; no
+reset; parameter ``STAGES`` (1..3) is the latency in enabled cycles. Three parts:
+
+* align: swap the operands by exponent (an 8-bit compare), shift the smaller significand
+  right with guard, round and sticky bits (27 bits);
+* add: 28-bit add or subtract. With equal exponents nothing was shifted out, so the
+  reversed difference ``my - mx`` is formed beside the main adder and selected when
+  ``mx < my``: the magnitude never needs a negation;
+* normalize and round: leading-zero count, shift (a carry shifts right by one), RNE
+  increment, exponent range (overflow, flush), special values.
+
+``STAGES`` = 1 registers after the rounding only, 2 after the add and after the rounding,
+3 after each part. Both users here take ``STAGES`` = 2: the first stage is an exponent
+compare, a 27-bit shifter and a 28-bit adder (about 2 ns at the slow corner), the second
+a 27-bit leading-zero count, shifter and 25-bit increment.
+
+Reduction network (INT8)
+------------------------
 
 For pixel lane ``p`` and row ``r`` the network sums the products of the valid slots whose
 row tag is ``r`` and ORs their poison bits. Each slot's product is masked into the row its
@@ -24,8 +55,8 @@ tag selects, then a binary adder tree per (row, lane) adds pairs level by level.
 product is an 8 x 8 bit signed value sign-extended to 32 bits, so it is exact in 16 bits;
 level ``l`` of the tree is ``16 + l`` bits wide and the root (21 bits for 32 slots) is
 sign-extended to 32 bits, which equals the INT32 wrapping sum. An assertion checks that
-every valid product is a sign-extended 16-bit value. Registers follow every second level
-and the last one:
+every valid product of an INT8 group is a sign-extended 16-bit value. Registers follow
+every second level and the last one:
 
 ================ ================= ================== =========================
 configuration    slots (levels)    registered levels  ``RED_LAT`` (cycles)
@@ -34,103 +65,208 @@ Vision-inference 32 (5)            2, 4, 5            3
 Sensor-hub       4 (2)             2                  1
 ================ ================= ================== =========================
 
+BF16 quad reduction
+-------------------
+
+The numerics chapter (BF16 products and sums) and the dataflow chapter (Slot grouping
+(BF16)) fix the additions; ``ri_acc_bred`` builds them. Per lane and quad, two first-level
+``fadd`` (positions 0 + 1 and 2 + 3) and one second-level ``fadd`` of their results, each a
+``ri_acc_fadd_pt``: with both operands present it adds them (``ri_fp32_add``, two stages),
+with one present it passes that operand unchanged (no flush, no change of a NaN), with none
+the result is absent. Poison is the OR of the present products' poison. The quad sum is
+placed in the row its row tag selects; a group's two quads have different rows (asserted).
+
+* Vision-inference (parallel): every BF16 cycle is a group; quad ``q`` holds position
+  ``c`` on INT8 slot index ``16q + 4c``. 2 quads x 16 lanes x 3 adders = 96 adders.
+* Sensor-hub (serial): one product per cycle on slot 0 at position ``grp.bpos``. A product
+  without ``grp.qlast`` is held (a register per position, with its poison, and the quad's
+  row tag); the ``qlast`` cycle is the group's cycle and feeds the held products and its
+  own to the same tree, then clears the holds. A cycle without ``qlast`` is not a group
+  for the read-modify-write pipeline. 1 quad x 4 lanes x 3 adders = 12 adders. Asserted:
+  a position is not issued twice in a quad, the row tag does not change within a quad,
+  ``qlast`` comes with a product, a marker group does not arrive inside an open quad.
+
+``BRED_LAT`` = 4 cycles from the group's cycle (Vision-inference: its port cycle;
+Sensor-hub: the cycle of its ``qlast`` product) to the quad sums, for every pattern. The
+row tags and presence bits of the quads travel in a delay line of the same depth. The
+reduction also gives, in the group's cycle, the group strobe and the row mask (the rows of
+its quads with a product) to the read-modify-write pipeline.
+
 Read-modify-write pipeline
 --------------------------
 
-Stage numbers count cycles after the group enters (stage 0, the cycle its products and
-group information are on the ports). ``U = max(RED_LAT, 3)``, ``W = U + 1``; both
-configurations have ``U = 3``. Sensor-hub delays the row sums by two registers to meet
-``U``.
+Stage numbers count cycles after the group enters stage 0. An INT8 group enters stage 0
+in its port cycle (the cycle its products and group information are on the ports); a BF16
+group enters one cycle later (a register in front of stage 0), because its quad sums come
+``BRED_LAT`` = 4 cycles after the port cycle, one more than the INT8 row sums need.
+``U = max(RED_LAT, 3)`` = 3 in both configurations; Sensor-hub delays the INT8 row sums by
+two registers to meet ``U``.
 
-======= =========================================================================
+======= =====================================================================================
 stage   action
-======= =========================================================================
-U-3     RAM read of the group's entry in its bank; the entry's valid bit is sampled
-U-2     RAM output of that bank selected, or a forwarded write word (below); registered
-U-1     SECDED decode of the registered word (``ri_acc_ecc_dec``), or the write-stage
-        value; registered. Errors of a RAM word that is used are reported here.
-U       old value = adder-loop forward, decoded word or zero (entry not valid);
-        new = old + row sum (32-bit wrap), poison = old poison OR row poison; registered
-W       SECDED encode of every word, injection, RAM write of the whole entry, valid bit
-        set, bank full set for a ``pg_last`` group
-======= =========================================================================
+======= =====================================================================================
+U-3     RAM read of the group's entry in its bank; the entry's four row valid bits sampled
+U-2     RAM output of that bank selected, rows replaced by forwarded write words (below);
+        registered
+U-1     SECDED decode of the registered word (``ri_acc_ecc_dec``), rows replaced by the
+        write-stage value; registered. Errors of a RAM row that is used are reported here.
+U       INT32: old value = adder-loop forward, decoded row or zero (row not valid);
+        new = old + row sum (32-bit wrap), poison = old poison OR row poison; registered.
+        FP32: old value = adder-output forward, decoded row or ``+0.0``; ``fadd`` stage 1
+U+1     INT32: write stage ``WI``. FP32: ``fadd`` stage 2 (``ri_acc_facc``), poison
+        delayed with it
+U+2     FP32: write stage ``WF``
+======= =====================================================================================
+
+The write stage encodes every written word (SECDED), applies injection, writes the group's
+rows, sets their valid bits and, for a ``pg_last`` group, the bank's full flag. An INT8
+group writes all four rows of its entry (rows without products add zero); a BF16 group
+writes only the rows of its quads (the row mask): each row macro has its own write enable.
+So a BF16 group that updates some rows of an entry never overwrites a row whose newer
+value is still in the adder of an earlier group. Latency from the port cycle to the RAM
+write: 4 cycles (INT8), 6 cycles (BF16); ``o_bank_full`` rises in the next cycle.
+
+Groups of the two operand types never share the pipeline: a compute command is dispatched
+only after the previous one's post-processor jobs are done, so its first group finds the
+pipeline empty. This is asserted (``a_no_mix``, ``a_no_mix_entry``), and it lets the two
+write stages share the write port and the forwarding network.
 
 The INT32 accumulate loop is one 2:1 forwarding mux and one 32-bit adder between two
-registers; the forwarding select is resolved one cycle earlier from registered fields.
-SRAM output is registered before the decoder. The encoder sits in the write stage in
-front of the RAM write port.
+registers; the FP32 loop is one 2:1 forwarding mux in front of the two-stage adder, the
+adder output register being the forward source. Both selects are resolved one cycle
+earlier from registered fields. SRAM output is registered before the decoder. The encoder
+sits in the write stage in front of the RAM write port.
+
+Row valid bits
+~~~~~~~~~~~~~~
+
+Each entry has one valid bit per row (``2 x E x 4`` flip-flops: 1,024 Vision-inference,
+256 Sensor-hub), cleared for the whole bank at allocation and set by a write of the row.
+A row read with its bit clear is zero (``+0.0``) and its RAM word is not decoded, so the
+first update of a row adds to zero, and a row never updated drains as zero.
 
 Forwarding cases
 ~~~~~~~~~~~~~~~~
 
 The RAM returns the old entry for a read in the cycle of a write to it, and a group reads
-its entry three cycles before it adds. Let group H update the same entry as the later group
-G, and let G be at stage U in cycle ``c``. H's write cycle ``c_w`` decides the path:
+its entry three cycles before it adds. Forwarding is per row: a write of group H is seen
+by a later group G for the rows both update. Let G be at stage U in cycle ``c`` and let H
+update a row of the same entry ``d`` cycles earlier (the distance of their stage-0 cycles).
 
-========= ====================== ==========================================================
-``c_w``   where G is then         how G sees H's value
-========= ====================== ==========================================================
-c         U (adder)               adder-loop forward from the write-stage register
-c-1       U-1 (decode)            decode register loaded with the write-stage value
-c-2       U-2 (RAM output)        RAM output register loaded with the encoded write word
-c-3       U-3 (RAM read)          the write of that cycle is held one more cycle in the
-                                  last-write register and loaded at U-2 instead of the RAM
-                                  output (a newer match of the write stage wins)
-<= c-4    --                      the RAM read returns it
-========= ====================== ==========================================================
+INT8 groups (write at WI = U+1, in cycle ``c - d + 1``):
 
-In every case the newest write wins, so every update sees every earlier one and no
-product is dropped or reordered. Forwarded words are clean (taken before injection) and
-report no ECC error; a RAM word replaced by a forwarded one is not reported either. In
-simulation a shadow copy of every entry's last written value checks the old value of
-every update (``a_fwd_shadow``), and cover properties count each forwarding path.
-Marker groups read and write nothing; they travel the same stages and set the bank's
-full flag at W, so ``o_bank_full`` rises after every earlier write of the pixel group.
+===== ====================== ==========================================================
+``d`` where G is then         how G sees H's value
+===== ====================== ==========================================================
+1     U (adder)               adder-loop forward from the INT32 result register
+2     U-1 (decode)            decode register loaded with the write-stage value
+3     U-2 (RAM output)        RAM output register loaded with the encoded write word
+4     U-2                     the write of G's read cycle is held in the last-write
+                              register and loaded at U-2 instead of the RAM output
+>= 5  --                      the RAM read returns it
+===== ====================== ==========================================================
+
+BF16 groups (write at WF = U+2, in cycle ``c - d + 2``):
+
+===== ====================== ==========================================================
+``d`` where G is then         how G sees H's value
+===== ====================== ==========================================================
+1     --                      excluded by the scheduler for the same row (FP32 spacing,
+                              dataflow chapter; asserted by ``a_fp_spacing``); other
+                              rows of the same entry are not affected
+2     U (adder input)         adder-loop forward from the adder output (H at WF)
+3     U-1 (decode)            decode register loaded with the write-stage value
+4     U-2 (RAM output)        RAM output register loaded with the encoded write word
+5     U-2                     last-write register, as for INT8
+>= 6  --                      the RAM read returns it
+===== ====================== ==========================================================
+
+In every case the newest write wins (the adder loop over the decode register over the RAM
+output register; this cycle's write over the last-write register), so every update sees
+every earlier one and no product or quad sum is dropped or reordered, also across a run of
+cycles without groups. Forwarded words are clean (taken before injection) and report no
+ECC error; a RAM row replaced by a forwarded one, and a row a BF16 group does not update,
+is not reported either (it is reported when drained). In simulation a shadow copy of every
+row's last written value checks the old value of every updated row (``a_fwd_shadow``), and
+cover properties count each forwarding path. Marker groups read and write nothing; they
+travel the stages of their type and set the bank's full flag at its write stage, so
+``o_bank_full`` rises after every earlier write of the pixel group.
 
 ECC and injection
 -----------------
 
 Each word is ``{check[6:0], poison, data[31:0]}``, SECDED (Hsiao, 7 check bits) over
-data and poison, encoded by ``ri_secded_enc``. A read is decoded only when the entry's
-valid bit is set: an entry never written returns zero and reports nothing (its RAM
-contents are undefined). A corrected word is used as corrected; an uncorrectable word is
-returned (drain) or added (update) with its poison bit set, and the write-back of an
-update stores it as a clean poisoned word, so it is not reported twice.
+data and poison, encoded by ``ri_secded_enc``; INT32 and binary32 words alike. A row is
+decoded only when its valid bit is set: a row never written returns zero and reports
+nothing (its RAM contents are undefined). A corrected word is used as corrected; an
+uncorrectable word is returned (drain) or added (update) with its poison bit set, and the
+write-back of an update stores it as a clean poisoned word, so it is not reported twice.
 
 * ``o_ce``: one pulse per corrected word read. Several corrections in one cycle (both
   paths, several words of an entry) wait in a 16-bit saturating counter and leave one per
   cycle.
-* ``o_err``: one report per entry read that finds an uncorrectable word, for the
-  lowest-numbered such word: class ``ERR_ACC_UE``, source ``SRC_ACC``, ``addr = bank *
-  acc_entries + entry``, ``info = {syndrome [15:8], word index r * NUM_LANES + p
-  [7:0]}``. Registered, one cycle after the decode stage. ``o_err`` carries one report
-  per cycle, and the update and drain paths can both report in one cycle, so a second
-  report waits in a pending register and leaves in the next cycle. Order: the pending
-  report (the oldest) first, then the update path, then the drain path; the pending
-  register is always sent in the cycle after it was loaded. When both paths report in
-  the cycle the update report leaves, the drain report follows one cycle later; a report
-  that finds the pending register occupied is delayed by one cycle. Only when the
-  pending register, the update path and the drain path all hold a report in one cycle
-  (for instance, uncorrectable words on both paths in two consecutive cycles) is the
-  drain report merged into the pending one: the same class and source leave in that cycle and the
-  next, so the error log's capture and MULTI and the command's status and abort are as
-  if it had been sent; its address and detail are not kept. A flush does not clear the
-  pending register.
-* Injection: with ``inj_arm`` and ``inj_target == INJ_ACC`` the next entry write (every
-  write with ``inj_every``) stores word 0 (row 0, lane 0) with ``inj_mask[39:0]`` XORed
-  into its code word (bits 0-31 data, 32 poison, 33-39 check). ``o_inj_done`` pulses one
-  cycle after each injected write. A single shot is not repeated while ``inj_arm`` stays
-  high.
+* ``o_err``: one report per entry read that finds an uncorrectable word in a used row, for
+  the lowest-numbered such word: class ``ERR_ACC_UE``, source ``SRC_ACC``, ``addr = bank *
+  acc_entries + entry``, ``info = {lost [16], syndrome [15:8], word index r * NUM_LANES + p
+  [7:0]}``. Registered, one cycle after the decode stage when no other report is waiting.
+  See Error report queue.
+* Injection: with ``inj_arm`` and ``inj_target == INJ_ACC`` the next entry write that
+  writes row 0 (every such write with ``inj_every``) stores word 0 (row 0, lane 0) with
+  ``inj_mask[39:0]`` XORed into its code word (bits 0-31 data, 32 poison, 33-39 check).
+  Every INT8 write writes row 0; a BF16 write does when one of its quads has row tag 0.
+  ``o_inj_done`` pulses one cycle after each injected write. A single shot is not
+  repeated while ``inj_arm`` stays high.
+
+Error report queue
+~~~~~~~~~~~~~~~~~~
+
+``o_err`` carries one report per cycle, and the update and drain paths can each produce
+one per cycle. ``ri_acc_errq`` orders them: the oldest queued report first, then the
+update path, then the drain path. The first leaves on ``o_err`` (registered), the others
+enter a queue of 8 entries. A report without contention therefore leaves one cycle after
+its decode stage; a queued report waits one cycle per older report. No report loses its
+address or detail while the queue has room: with the queue, the update path and the drain
+path all holding a report in one cycle, the queued one leaves and the two new ones are
+queued. The queue fills only when both paths find uncorrectable entries in more than 8
+cycles of a short window (at most two reports enter and one leaves per cycle); a report
+that finds it full is dropped (only a drain-path report can be: the update report of the
+cycle always has the room the leaving report frees), and the newest report kept in that
+cycle carries ``info[16]`` = 1, the lost flag: one or more later accumulator reports were
+dropped. The data of a dropped report is still returned poisoned. A flush does not clear
+the queue (the words were read before the flush); ``o_idle`` is low while it holds a
+report.
+
+Internal FIFOs
+~~~~~~~~~~~~~~
+
+=== ======================== ===================================== ===========================
+ID  FIFO                     fields                                class
+=== ======================== ===================================== ===========================
+9   error report queue       bank, entry, syndrome, word index,    control (one parity bit)
+    (``ri_acc_errq``)        lost flag
+10  --                       not used: the drain path and the      --
+                             other stages are fixed-latency
+                             registers, not FIFOs
+=== ======================== ===================================== ===========================
+
+Each queue entry is stored with an even parity bit. With ``inj_arm``, ``inj_target ==
+INJ_FIFO``, ``inj_mask[3:0] = 9`` and ``inj_mask[4] = 1`` the next write into the queue
+(every write with ``inj_every``) stores its parity bit flipped, and ``o_inj_done`` pulses
+one cycle later. ``inj_mask[4] = 0`` (data field) selects nothing in this FIFO, so an armed
+single shot stays armed. An entry read with a parity error leaves in its place as class
+``ERR_FIFO_CTRL``, source ``SRC_ACC``, address and detail 0 (a command error: the command
+processor aborts the command); the uncorrectable report it held is lost, its data is still
+poisoned.
 
 Banks and the barrier
 ---------------------
 
 Two banks of ``acc_entries(CFG)`` entries (128 Vision-inference, 32 Sensor-hub), each
 made of four ``ri_ram_1r1w`` macros, one per accumulator row, ``NUM_LANES * 40`` bits wide
-(640 x 128 and 160 x 32). The read port of a bank serves either the update pipeline or the
-drain port; the bank barrier guarantees they never address the same bank in one cycle
-(asserted in ``ri_acc_mem``). A bank's per-entry valid bits (flops) and full flag clear on
-``i_bank_release`` of that bank.
+(640 x 128 and 160 x 32), each with its own write enable. The read port of a bank serves
+either the update pipeline or the drain port; the bank barrier guarantees they never
+address the same bank in one cycle (asserted in ``ri_acc_mem``). A bank's row valid bits
+(flops) and full flag clear on ``i_bank_release`` of that bank.
 
 Drain port
 ----------
@@ -138,41 +274,50 @@ Drain port
 ============ ==================================================================
 cycle        action
 ============ ==================================================================
-t            request (bank, entry); RAM read; entry valid bit sampled
+t            request (bank, entry); RAM read; row valid bits sampled
 t+1          RAM output of the requested bank registered
-t+2          SECDED decode; invalid entry forced to zero; registered
+t+2          SECDED decode of the valid rows; invalid rows forced to zero; registered
 t+3          ``o_drain_valid``, data and poison (``ACC_DRAIN_LAT`` = 3)
 ============ ==================================================================
 
 A drained bank is full, so no write can be in flight to it and the drain needs no
-forwarding. One request per cycle may be issued.
+forwarding. One request per cycle may be issued. The data of a BF16 entry is binary32.
 
 Flush and idle
 --------------
 
-``i_flush`` drops every group in the reduction network and the update pipeline and every
-drain in flight, and returns both banks to the allocated state: all valid bits and both
-full flags clear. A command that aborts thus never leaves stale partial sums; the
-post-processor releases nothing on a flush. ``o_idle`` is high when no group or drain is in
-flight.
+``i_flush`` drops every group in both reduction networks (with the Sensor-hub held
+products) and the update pipeline and every drain in flight, and returns both banks to the
+allocated state: all valid bits and both full flags clear. A command that aborts thus
+never leaves stale partial sums; the post-processor releases nothing on a flush. ``o_idle``
+is high when no group, held product, drain or queued error report is in flight.
+
+Unit boundary
+-------------
+
+Every output of ``ri_acc_top`` comes from a register or from logic on registers only
+(``o_idle`` is an OR of stage valid flags, ``o_ce`` a compare of the counter, ``o_inj_done``
+an OR of two registered pulses): there is no combinational path from an input to an
+output. The unit has no clock gating: its large registers (the read-modify-write stage
+registers, the adder pipelines) load only when their stage holds a group (register
+enables), and the row valid bits only on a write or release.
 
 Assertions
 ----------
 
 Group information aligned with the products (``i_grp_valid == i_valid``) and with the
-row sums at stage U; no group for a full bank; no release of a bank that is not full or
-that has a group in flight; no drain of a bank that is not full; no drain and release of
-one bank in one cycle; entry index within the bank; INT8 groups only; shadow check of
-every update's old value; drain response exactly ``ACC_DRAIN_LAT`` cycles after its
-request; the pending error report is sent in the next cycle, and no update-path report
-(nor any drain-path report outside the merge case) is lost; cover properties count the
-cycles in which both paths report and the merges. The unit testbench's injection tests
-run with these assertions on; no test yet checks the report order when both paths
-report in one cycle.
+row sums and quad sums at stage U (``a_sum_align``, ``a_fsum_align``); no group for a full
+bank; no release of a bank that is not full or that has a group in flight (including a
+BF16 group in front of stage 0); no drain of a bank that is not full; no drain and release
+of one bank in one cycle; entry index within the bank; no two quad sums of one (bank,
+entry, row) in consecutive cycles (``a_fp_spacing``); never INT8 and BF16 groups in the
+pipeline together; shadow check of every updated row's old value; INT8 products
+sign-extended; BF16 quad rows consistent and different within a group, Sensor-hub quad
+issue order (above); every present quad reaching the output with a sum; drain response
+exactly ``ACC_DRAIN_LAT`` cycles after its request. Report queue: count within the depth,
+a drop only with a full queue, no update-path report dropped, and a reference queue in
+simulation that checks every report leaves in order with its address and detail; cover
+properties count the cycles with two and with three reports, drops and parity errors.
 
-Not built in this release
--------------------------
-
-The FP32 accumulate path for BF16 (two-cycle adder with its own forwarding). The group's
-``dtype`` travels with it through every stage for that path; a BF16 group is flagged by
-an assertion.
+The unit testbench's INT8 tests run with these assertions on. No committed test drives
+BF16 groups, the report queue beyond two reports in a cycle, or FIFO injection yet.

@@ -1,7 +1,11 @@
 rtl/common/ri_fp32_add.sv
 rtl/acc/ri_acc_red.sv
+rtl/acc/ri_acc_fadd_pt.sv
+rtl/acc/ri_acc_bred.sv
+rtl/acc/ri_acc_facc.sv
 rtl/acc/ri_acc_ecc_dec.sv
 rtl/acc/ri_acc_mem.sv
 rtl/acc/ri_acc_rmw.sv
 rtl/acc/ri_acc_drain.sv
+rtl/acc/ri_acc_errq.sv
 rtl/acc/ri_acc_top.sv

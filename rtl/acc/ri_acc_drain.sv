@@ -1,7 +1,8 @@
 // ri_acc_drain: accumulator drain port. A request (bank, entry) in cycle t reads the
 // entry's RAMs in t; the RAM output is registered in t + 1, SECDED-decoded and registered
-// again in t + 2, and presented on o_drain_* in t + ACC_DRAIN_LAT (3). An entry whose
-// valid bit is clear returns zero, unpoisoned, and reports no error. An uncorrectable
+// again in t + 2, and presented on o_drain_* in t + ACC_DRAIN_LAT (3). A row whose
+// valid bit is clear (never written since allocation) returns zero, unpoisoned, and
+// reports no error. An uncorrectable
 // word is returned poisoned. The drained bank is full, so no write can be in flight to
 // it and no forwarding is needed (the read-modify-write pipeline asserts the barrier).
 // No handshake: one request per cycle may be issued.
@@ -25,7 +26,7 @@ module ri_acc_drain
     input  logic                                         i_drain_valid,
     input  logic                                         i_drain_bank,
     input  logic [     EW-1:0]                           i_drain_entry,
-    input  logic [        1:0][E-1:0]                    i_entry_valid,
+    input  logic [        1:0][E-1:0][R-1:0]             i_entry_valid,
     // storage
     output logic                                         o_re,
     output logic                                         o_rbank,
@@ -51,7 +52,7 @@ module ri_acc_drain
   logic [  2:0]                     v_r;  // [0]: t+1, [1]: t+2, [2]: t+3 (output)
   logic [  1:0]                     bank_r;  // [0]: t+1, [1]: t+2
   logic [  1:0][EW-1:0]             entry_r;
-  logic [  1:0]                     ev_r;  // entry valid bit sampled at the request
+  logic [  1:0][ R-1:0]             ev_r;  // row valid bits sampled at the request
   logic [R-1:0][ L-1:0][CODE_W-1:0] rdq_r;
   logic [R-1:0][ L-1:0][    PW-1:0] dec_word;
   logic [R-1:0][ L-1:0][    PW-1:0] out_r;
@@ -85,11 +86,11 @@ module ri_acc_drain
     end
   end
 
-  // t + 2: decode and correct; an entry never written drains as zero.
+  // t + 2: decode and correct; a row never written drains as zero.
   ri_acc_ecc_dec #(
       .CFG(CFG)
   ) u_dec (
-      .i_en    (v_r[1] && ev_r[1]),
+      .i_en    (v_r[1] ? ev_r[1] : '0),
       .i_code  (rdq_r),
       .o_word  (dec_word),
       .o_ce_cnt(o_ce_cnt),
@@ -102,7 +103,9 @@ module ri_acc_drain
 
   always_ff @(posedge i_clk) begin
     if (v_r[1]) begin
-      out_r <= ev_r[1] ? dec_word : '0;
+      for (int unsigned r = 0; r < R; r++) begin
+        out_r[r] <= ev_r[1][r] ? dec_word[r] : '0;
+      end
     end
   end
 

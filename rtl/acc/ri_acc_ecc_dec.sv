@@ -2,7 +2,8 @@
 // {check[6:0], poison, data[31:0]}) with an error summary: the number of corrected words,
 // whether any word is uncorrectable, and the index (r * NUM_LANES + p) and syndrome of the
 // lowest-numbered uncorrectable word. An uncorrectable word is returned with its poison
-// bit set. i_en gates the summary (an invalid or forwarded entry reports nothing).
+// bit set. i_en gates the summary per row (an invalid, unused or forwarded row reports
+// nothing).
 // Latency: combinational. The caller registers the SRAM output before this block.
 module ri_acc_ecc_dec
   import ri_cfg_pkg::*;
@@ -14,7 +15,7 @@ module ri_acc_ecc_dec
     localparam int unsigned CODE_W = ACC_DW + 1 + ACC_CHK,
     localparam int unsigned CNT_W  = $clog2(NW + 1)
 ) (
-    input  logic                                   i_en,      // report errors of this entry
+    input  logic [ACC_ROWS-1:0]                    i_en,      // report errors of these rows
     input  logic [ACC_ROWS-1:0][L-1:0][CODE_W-1:0] i_code,    // stored words
     output logic [ACC_ROWS-1:0][L-1:0][  ACC_DW:0] o_word,    // corrected {poison, data}
     output logic [   CNT_W-1:0]                    o_ce_cnt,  // corrected words
@@ -29,6 +30,7 @@ module ri_acc_ecc_dec
   logic [NW-1:0]              ue;
   logic [NW-1:0][ACC_CHK-1:0] syn;
   logic [NW-1:0][     PW-1:0] corr;
+  logic [NW-1:0]              en;
 
   for (genvar w = 0; w < NW; w++) begin : g_word
     ri_secded_dec #(
@@ -41,6 +43,7 @@ module ri_acc_ecc_dec
         .o_ce      (ce[w]),
         .o_ue      (ue[w])
     );
+    assign en[w]            = i_en[w/L];
     // An uncorrectable word keeps its stored data and becomes poisoned.
     assign o_word[w/L][w%L] = {corr[w][PW-1] | ue[w], corr[w][PW-2:0]};
   end
@@ -48,7 +51,7 @@ module ri_acc_ecc_dec
   ri_popcount #(
       .WIDTH(NW)
   ) u_ce_cnt (
-      .i_data (ce & {NW{i_en}}),
+      .i_data (ce & en),
       .o_count(o_ce_cnt)
   );
 
@@ -58,7 +61,7 @@ module ri_acc_ecc_dec
     o_ue_idx = '0;
     o_ue_syn = '0;
     for (int w = NW - 1; w >= 0; w--) begin
-      if (ue[w] && i_en) begin
+      if (ue[w] && en[w]) begin
         o_ue     = 1'b1;
         o_ue_idx = 8'(w);
         o_ue_syn = syn[w];

@@ -3,7 +3,7 @@
 // so one access reads or writes a whole entry. The read port of a bank serves either the
 // read-modify-write pipeline or the drain port: the bank barrier guarantees that the two
 // never address the same bank in one cycle (asserted). Writes come only from the
-// read-modify-write pipeline.
+// read-modify-write pipeline, with one write enable per row macro.
 // Latency: read data one cycle after the read enable (RAM output, not registered here);
 // a read of the entry written in the same cycle returns the old entry.
 module ri_acc_mem
@@ -28,16 +28,16 @@ module ri_acc_mem
     // read data of each bank, one cycle after its read
     output logic [         1:0][ACC_ROWS-1:0][     L-1:0][CODE_W-1:0] o_rdata,
     // write (read-modify-write write stage)
-    input  logic                                                      i_we,
+    input  logic [ACC_ROWS-1:0]                                       i_we,         // per row
     input  logic                                                      i_wbank,
     input  logic [      EW-1:0]                                       i_wentry,
     input  logic [ACC_ROWS-1:0][       L-1:0][CODE_W-1:0]             i_wdata
 );
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic          re;
-    logic [EW-1:0] raddr;
-    logic          we;
+    logic                re;
+    logic [      EW-1:0] raddr;
+    logic [ACC_ROWS-1:0] we;
 
     // The update pipeline and the drain never read the same bank in one cycle.
     always_comb begin
@@ -50,7 +50,7 @@ module ri_acc_mem
         re = 1'b1;
       end
     end
-    assign we = i_we && (i_wbank == 1'(b));
+    assign we = (i_wbank == 1'(b)) ? i_we : '0;
 
     for (genvar r = 0; r < ACC_ROWS; r++) begin : g_row
       ri_ram_1r1w #(
@@ -61,7 +61,7 @@ module ri_acc_mem
           .i_re   (re),
           .i_raddr(raddr),
           .o_rdata(o_rdata[b][r]),
-          .i_we   (we),
+          .i_we   (we[r]),
           .i_waddr(i_wentry),
           .i_wdata(i_wdata[r])
       );

@@ -1,17 +1,22 @@
-// ri_acc_rmw: accumulator read-modify-write pipeline with forwarding, per-entry valid
-// bits, bank-full flags and error injection. One group enters per cycle at stage 0 and
-// is never stalled. Stages, with U = max(RED_LAT, 3) and W = U + 1:
-//   U-3  RAM read of the group's entry; valid bit sampled
-//   U-2  RAM output, replaced by a forwarded write word; registered (no decode yet)
-//   U-1  SECDED decode of the registered word, replaced by the write-stage value
-//   U    old value (adder-loop forward or decoded word or zero) + row sums
-//   W    SECDED encode, optional injection, RAM write, valid bit set, bank full
-// Forwarding: a write of the same entry in cycle W is taken by the group at U (adder
-// loop), U-1 (into the decode register), U-2 (into the RAM output register); the write
-// of the cycle before, which the RAM read of the same cycle missed, is kept one more
-// cycle (last-write register) for the group at U-2. Every update therefore sees every
-// earlier one. Marker groups read and write nothing but set the bank full flag at W.
-// Latency: a group's write happens W cycles after it enters. No handshake.
+// ri_acc_rmw: accumulator read-modify-write pipeline with forwarding, per-row valid bits,
+// bank-full flags and error injection. One group enters per cycle and is never stalled.
+// An INT8 group enters stage 0 in its port cycle, a BF16 group one cycle later (its quad
+// sums take one cycle more than the INT8 row sums). With U = max(RED_LAT, 3):
+//   U-3  RAM read of the group's entry; row valid bits sampled
+//   U-2  RAM output, rows replaced by a forwarded write word; registered
+//   U-1  SECDED decode of the registered word, rows replaced by the write-stage value
+//   U    INT32: old + row sums (one forwarding mux, one adder); FP32: fadd stage 1
+//   U+1  INT32: write stage WI. FP32: fadd stage 2
+//   U+2  FP32: write stage WF
+// The write stage encodes, injects and writes the group's rows (row mask: all rows for
+// INT8, the rows of its quads for BF16), sets their valid bits and, for a pg_last group,
+// the bank's full flag. Forwarding is per row, newest write first: INT32 from the adder
+// loop (distance 1), the write stage at U-1 and U-2, the last-write register at U-2;
+// FP32 from the adder output into the adder input (distance 2, the adder loop), then the
+// same paths one cycle later. The scheduler keeps two quad sums of one (entry, row) at
+// least two cycles apart (asserted). Groups of the two operand types never share the
+// pipeline (a command starts after the previous one drained; asserted).
+// Latency: write WI (INT8) or WF + 1 (BF16) cycles after the port cycle. No handshake.
 module ri_acc_rmw
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -34,28 +39,33 @@ module ri_acc_rmw
     input logic i_inj_every,
     input logic i_inj_acc,  // inj_target == INJ_ACC
     input logic [CODE_W-1:0] i_inj_mask,
-    // group entering the pipeline (stage 0)
+    // group in its port cycle
     input logic i_valid,
     input logic i_marker,
     input logic i_bank,
     input logic [EW-1:0] i_entry,
     input logic i_pg_last,
     input logic i_dtype,
-    // row sums from the reduction network (stage RED_LAT)
+    input logic [R-1:0] i_rmask,  // BF16: rows the group's quad sums update
+    // INT8 row sums (RED_LAT cycles after the port cycle)
     input logic i_sum_valid,
     input logic [R-1:0][L-1:0][31:0] i_sum,
     input logic [R-1:0][L-1:0] i_sum_poison,
+    // BF16 quad sums, placed by row (U + 1 cycles after the port cycle: stage U)
+    input logic i_fsum_valid,
+    input logic [R-1:0][L-1:0][31:0] i_fsum,
+    input logic [R-1:0][L-1:0] i_fsum_poison,
     // storage
     output logic o_upd_re,
     output logic o_upd_bank,
     output logic [EW-1:0] o_upd_entry,
     input logic [1:0][R-1:0][L-1:0][CODE_W-1:0] i_rdata,
-    output logic o_we,
+    output logic [R-1:0] o_we,  // per accumulator row
     output logic o_wbank,
     output logic [EW-1:0] o_wentry,
     output logic [R-1:0][L-1:0][CODE_W-1:0] o_wdata,
     // bank state
-    output logic [1:0][E-1:0] o_entry_valid,
+    output logic [1:0][E-1:0][R-1:0] o_entry_valid,
     output logic [1:0] o_bank_full,
     input logic i_bank_release,
     input logic i_bank_release_id,
@@ -72,43 +82,74 @@ module ri_acc_rmw
 );
 
   localparam int unsigned U = (RED_LAT > 3) ? RED_LAT : 3;
-  localparam int unsigned WS = U + 1;  // write stage
+  localparam int unsigned WI = U + 1;  // INT32 write stage; FP32 adder stage 2
+  localparam int unsigned WF = U + 2;  // FP32 write stage
   localparam int unsigned RS = U - 3;  // read stage
+  localparam int unsigned S2 = U - 2;  // RAM output stage
+  localparam int unsigned S1 = U - 1;  // decode stage
   localparam int unsigned PW = ACC_DW + 1;
 
   typedef logic [R-1:0][L-1:0][PW-1:0] entry_t;  // {poison, data} per word
   typedef logic [R-1:0][L-1:0][CODE_W-1:0] code_t;
+  typedef logic [R-1:0] rmask_t;
 
   // Group information per stage: valid and update flags are control state (reset); the
-  // address fields are datapath (loaded with the valid flag).
+  // fields are datapath (loaded with the valid flag).
   typedef struct packed {
     logic          bank;
     logic [EW-1:0] entry;
   } adr_t;
   typedef struct packed {
-    adr_t adr;
-    logic pg_last;
-    logic dtype;    // carried for the FP32 accumulate path
+    adr_t   adr;
+    logic   pg_last;
+    logic   fp;     // BF16 group: FP32 accumulate, write at WF
+    rmask_t rmask;  // rows written
   } fld_t;
 
-  logic [WS:0] vld;  // stage holds a group (update or marker)
-  logic [WS:0] upd;  // stage holds an update (not a marker)
-  fld_t        fld                                            [WS+1];
+  logic [WF:0] vld;  // stage holds a group (update or marker)
+  logic [WF:0] upd;  // stage holds an update (not a marker)
+  fld_t        fld                                                       [WF+1];
 
-  logic [WS:1] vld_r;
-  logic [WS:1] upd_r;
-  fld_t        fld_r                                          [WS+1];
+  logic [WF:1] vld_r;
+  logic [WF:1] upd_r;
+  fld_t        fld_r                                                     [WF+1];
 
   // ------------------------------------------------------------ group pipeline
-  assign vld[0]           = i_valid;
-  assign upd[0]           = i_valid && !i_marker;
-  assign fld[0].adr.bank  = i_bank;
-  assign fld[0].adr.entry = i_entry;
-  assign fld[0].pg_last   = i_pg_last;
-  assign fld[0].dtype     = i_dtype;
-  assign vld[WS:1]        = vld_r;
-  assign upd[WS:1]        = upd_r;
-  for (genvar k = 1; k <= WS; k++) begin : g_fld
+  fld_t        in_fld;
+  logic        in_int;  // INT8 group in its port cycle: stage 0 now
+  logic        pre_v_r;  // BF16 group of the previous cycle: stage 0 now
+  logic        pre_u_r;
+  fld_t        pre_fld_r;
+
+  assign in_fld.adr.bank  = i_bank;
+  assign in_fld.adr.entry = i_entry;
+  assign in_fld.pg_last   = i_pg_last;
+  assign in_fld.fp        = (i_dtype == DT_BF16);
+  assign in_fld.rmask     = in_fld.fp ? i_rmask : '1;
+  assign in_int           = i_valid && !in_fld.fp;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pre_v_r <= 1'b0;
+      pre_u_r <= 1'b0;
+    end else begin
+      pre_v_r <= i_valid && in_fld.fp && !i_flush;
+      pre_u_r <= i_valid && in_fld.fp && !i_marker && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid && in_fld.fp) begin
+      pre_fld_r <= in_fld;
+    end
+  end
+
+  assign vld[0]    = in_int || pre_v_r;
+  assign upd[0]    = (in_int && !i_marker) || pre_u_r;
+  assign fld[0]    = pre_v_r ? pre_fld_r : in_fld;
+  assign vld[WF:1] = vld_r;
+  assign upd[WF:1] = upd_r;
+  for (genvar k = 1; k <= WF; k++) begin : g_fld
     assign fld[k] = fld_r[k];
   end
 
@@ -117,7 +158,7 @@ module ri_acc_rmw
       vld_r <= '0;
       upd_r <= '0;
     end else begin
-      for (int unsigned k = 1; k <= WS; k++) begin
+      for (int unsigned k = 1; k <= WF; k++) begin
         vld_r[k] <= vld[k-1] && !i_flush;
         upd_r[k] <= upd[k-1] && !i_flush;
       end
@@ -125,21 +166,26 @@ module ri_acc_rmw
   end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned k = 1; k <= WS; k++) begin
+    for (int unsigned k = 1; k <= WF; k++) begin
       if (vld[k-1]) begin
         fld_r[k] <= fld[k-1];
       end
     end
   end
 
-  // Same entry of the same bank, both stages holding updates.
-  function automatic logic same_entry(input logic ua, input adr_t a, input logic ub, input adr_t b);
-    return ua && ub && (a == b);
+  // Rows of the same entry that both stages update (pg_last and fp are not compared).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rmask_t rows_match(input logic ua, input fld_t a, input logic ub,
+                                        input fld_t b);
+    return (ua && ub && (a.adr == b.adr)) ? (a.rmask & b.rmask) : '0;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // ------------------------------------------------------------ row sums, delayed to U
-  entry_t sum_u;
+  // ------------------------------------------------------------ row sums at stage U
+  entry_t sum_u;  // INT8 row sums
   logic   sum_vld_u;
+  entry_t fsum_u;  // BF16 quad sums
+
   if (U == RED_LAT) begin : g_sum_direct
     always_comb begin
       for (int unsigned r = 0; r < R; r++) begin
@@ -181,14 +227,31 @@ module ri_acc_rmw
     assign sum_vld_u = dv_r[D-1];
   end
 
-  // ------------------------------------------------------------ bank state
-  logic [1:0][E-1:0] ev_r;  // entry valid bits
-  logic [1:0]        full_r;  // bank full flags
-  logic              w_en;  // write stage writes its entry
-  logic              w_pg_last;  // write stage completes its bank
+  always_comb begin
+    for (int unsigned r = 0; r < R; r++) begin
+      for (int unsigned p = 0; p < L; p++) begin
+        fsum_u[r][p] = {i_fsum_poison[r][p], i_fsum[r][p]};
+      end
+    end
+  end
 
-  assign w_en      = upd[WS];
-  assign w_pg_last = vld[WS] && fld[WS].pg_last;
+  // ------------------------------------------------------------ write stage selection
+  // Only one operand type is in the pipeline, so at most one write stage is active.
+  logic   w_fp;  // the FP32 write stage holds a group
+  fld_t   w_fld;
+  logic   w_upd;  // the write stage writes rows of its entry
+  rmask_t w_mask;
+  logic   w_pg_last;  // the write stage completes its bank
+
+  assign w_fp      = vld[WF] && fld[WF].fp;
+  assign w_fld     = w_fp ? fld[WF] : fld[WI];
+  assign w_upd     = w_fp ? upd[WF] : (upd[WI] && !fld[WI].fp);
+  assign w_mask    = w_upd ? w_fld.rmask : '0;
+  assign w_pg_last = w_fp ? fld[WF].pg_last : (vld[WI] && !fld[WI].fp && fld[WI].pg_last);
+
+  // ------------------------------------------------------------ bank state
+  logic [1:0][E-1:0][R-1:0] ev_r;  // row valid bits per entry
+  logic [1:0]               full_r;  // bank full flags
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -199,11 +262,11 @@ module ri_acc_rmw
       ev_r   <= '0;
       full_r <= '0;
     end else begin
-      if (w_en) begin
-        ev_r[fld[WS].adr.bank][fld[WS].adr.entry] <= 1'b1;
+      if (w_upd) begin
+        ev_r[w_fld.adr.bank][w_fld.adr.entry] <= ev_r[w_fld.adr.bank][w_fld.adr.entry] | w_mask;
       end
       if (w_pg_last) begin
-        full_r[fld[WS].adr.bank] <= 1'b1;
+        full_r[w_fld.adr.bank] <= 1'b1;
       end
       if (i_bank_release) begin
         ev_r[i_bank_release_id]   <= '0;
@@ -215,61 +278,64 @@ module ri_acc_rmw
   assign o_bank_full   = full_r;
 
   // ------------------------------------------------------------ stage RS: RAM read
-  logic rd_ev;  // entry valid bit at the read
+  rmask_t ev2_r;  // stage U-2: row valid bits sampled at the read
 
   assign o_upd_re    = upd[RS];
   assign o_upd_bank  = fld[RS].adr.bank;
   assign o_upd_entry = fld[RS].adr.entry;
-  assign rd_ev       = ev_r[fld[RS].adr.bank][fld[RS].adr.entry];
 
-  logic ev2_r;  // stage U-2: valid bit sampled at the read
   always_ff @(posedge i_clk) begin
     if (upd[RS]) begin
-      ev2_r <= rd_ev;
+      ev2_r <= ev_r[fld[RS].adr.bank][fld[RS].adr.entry];
     end
   end
 
   // ------------------------------------------------------------ write stage values
-  entry_t wb_r;  // stage W: new entry value {poison, data}
-  code_t  wcode;  // stage W: encoded new value, before injection
-  code_t  wl_code_r;  // last cycle's written code word
+  entry_t wb_r;  // stage WI: INT32 result
+  entry_t fnew;  // stage WF: FP32 result (adder output)
+  entry_t w_val;  // value of the write stage
+  code_t  wcode;  // encoded, before injection
+  code_t  wl_code_r;  // last cycle's written code words
   logic   wl_vld_r;
-  adr_t   wl_adr_r;
+  fld_t   wl_fld_r;
+
+  assign w_val = w_fp ? fnew : wb_r;
 
   for (genvar w = 0; w < NW; w++) begin : g_enc
     logic [ACC_CHK-1:0] chk;
     ri_secded_enc #(
         .DW(PW)
     ) u_enc (
-        .i_data (wb_r[w/L][w%L]),
+        .i_data (w_val[w/L][w%L]),
         .o_check(chk)
     );
-    assign wcode[w/L][w%L] = {chk, wb_r[w/L][w%L]};
+    assign wcode[w/L][w%L] = {chk, w_val[w/L][w%L]};
   end
 
   // ------------------------------------------------------------ stage U-2: RAM output
-  localparam int unsigned S2 = U - 2;
-  code_t rdq_nxt;
-  code_t rdq_r;
-  logic  rdq_fwd_nxt;
-  logic  rdq_fwd_r;  // word came from a forwarded write (clean, bypass errors)
-  logic  rdq_ev_r;  // word holds a valid entry
-  logic  m_w2;  // write stage writes this group's entry now
-  logic  m_l2;  // the write of the read cycle, which the RAM missed
+  code_t  rdq_nxt;
+  code_t  rdq_r;
+  rmask_t rdq_fwd_nxt;
+  rmask_t rdq_fwd_r;  // row came from a forwarded write (clean, bypass errors)
+  rmask_t rdq_ev_r;  // row holds a valid value
+  rmask_t m_w2;  // the write stage writes these rows of this group's entry now
+  rmask_t m_l2;  // the write of the read cycle, which the RAM missed
 
-  assign m_w2 = same_entry(upd[WS], fld[WS].adr, upd[S2], fld[S2].adr);
-  assign m_l2 = same_entry(wl_vld_r, wl_adr_r, upd[S2], fld[S2].adr);
+  assign m_w2 = rows_match(w_upd, w_fld, upd[S2], fld[S2]);
+  assign m_l2 = rows_match(wl_vld_r, wl_fld_r, upd[S2], fld[S2]);
 
   // The newest write wins: this cycle's write over the one of the read cycle.
   always_comb begin
-    rdq_nxt     = i_rdata[fld[S2].adr.bank];
-    rdq_fwd_nxt = 1'b0;
-    if (m_w2) begin
-      rdq_nxt     = wcode;
-      rdq_fwd_nxt = 1'b1;
-    end else if (m_l2) begin
-      rdq_nxt     = wl_code_r;
-      rdq_fwd_nxt = 1'b1;
+    for (int unsigned r = 0; r < R; r++) begin
+      rdq_nxt[r]     = i_rdata[fld[S2].adr.bank][r];
+      rdq_fwd_nxt[r] = 1'b0;
+      if (m_w2[r]) begin
+        rdq_nxt[r]     = wcode[r];
+        rdq_fwd_nxt[r] = 1'b1;
+      end else if (m_l2[r]) begin
+        rdq_nxt[r]     = wl_code_r[r];
+        rdq_fwd_nxt[r] = 1'b1;
+      end
     end
   end
 
@@ -277,28 +343,30 @@ module ri_acc_rmw
     if (upd[S2]) begin
       rdq_r     <= rdq_nxt;
       rdq_fwd_r <= rdq_fwd_nxt;
-      rdq_ev_r  <= ev2_r || rdq_fwd_nxt;
+      rdq_ev_r  <= ev2_r | rdq_fwd_nxt;
     end
   end
 
   // ------------------------------------------------------------ stage U-1: decode
-  localparam int unsigned S1 = U - 1;
   entry_t dec_word;
   entry_t dec_nxt;
   entry_t dec_r;
-  logic   dec_ev_r;
-  logic   m_w1;  // write stage writes this group's entry now
-  logic   m_u1;  // the group at U updates this entry: the adder loop replaces the word
-  logic   dec_en;  // the decoded RAM word is used: report its errors
+  rmask_t dec_ev_r;
+  rmask_t m_w1;  // the write stage writes these rows now
+  rmask_t m_u1;  // INT32: the group at U updates these rows (adder-loop forward next)
+  rmask_t m_f1;  // FP32: the group in adder stage 2 updates these rows (forward at U)
+  rmask_t dec_en;  // the decoded RAM row is used: report its errors
   logic   ue_nxt;
   logic   ue_u_r;  // stage U: an uncorrectable word was read (shadow check skips it)
 
-  // A RAM word that a forwarded value replaces is not used, so its errors are not
-  // reported: replaced now by the write stage (m_w1) or in the next cycle by the adder
-  // loop (m_u1, the same compare that sets m1_r).
-  assign m_w1   = same_entry(upd[WS], fld[WS].adr, upd[S1], fld[S1].adr);
-  assign m_u1   = same_entry(upd[S1], fld[S1].adr, upd[U], fld[U].adr);
-  assign dec_en = upd[S1] && rdq_ev_r && !rdq_fwd_r && !m_w1 && !m_u1;
+  // A RAM row that a forwarded value replaces is not used, so its errors are not
+  // reported: replaced now by the write stage (m_w1) or in the next cycle by an adder
+  // loop (m_u1, m_f1: the compares that set m1_r and m2_r). Rows a BF16 group does not
+  // update are not used either; their errors are reported when the entry is drained.
+  assign m_w1   = rows_match(w_upd, w_fld, upd[S1], fld[S1]);
+  assign m_u1   = rows_match(upd[S1], fld[S1], upd[U], fld[U]);
+  assign m_f1   = rows_match(upd[S1], fld[S1], upd[WI] && fld[WI].fp, fld[WI]);
+  assign dec_en = (upd[S1] ? fld[S1].rmask : '0) & rdq_ev_r & ~rdq_fwd_r & ~m_w1 & ~m_u1 & ~m_f1;
 
   ri_acc_ecc_dec #(
       .CFG(CFG)
@@ -315,38 +383,48 @@ module ri_acc_rmw
   assign o_ue_bank  = fld[S1].adr.bank;
   assign o_ue_entry = fld[S1].adr.entry;
 
-  assign dec_nxt    = m_w1 ? wb_r : dec_word;
+  always_comb begin
+    for (int unsigned r = 0; r < R; r++) begin
+      dec_nxt[r] = m_w1[r] ? w_val[r] : dec_word[r];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (upd[S1]) begin
       dec_r    <= dec_nxt;
-      dec_ev_r <= rdq_ev_r || m_w1;
+      dec_ev_r <= rdq_ev_r | m_w1;
       ue_u_r   <= ue_nxt;
     end
   end
 
-  // Adder-loop select for stage U, resolved one cycle early from registered fields: the
-  // group now at U-1 reaches U when the group now at U reaches W.
-  logic m1_r;
+  // Adder-loop selects for stage U, resolved one cycle early from registered fields:
+  // INT32 takes the group now at U (at WI next cycle), FP32 the group now in adder stage
+  // 2 (at WF next cycle, its result on the adder output).
+  rmask_t m1_r;
+  rmask_t m2_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      m1_r <= 1'b0;
+      m1_r <= '0;
+      m2_r <= '0;
     end else begin
-      m1_r <= m_u1 && !i_flush;
+      m1_r <= i_flush ? '0 : m_u1;
+      m2_r <= i_flush ? '0 : m_f1;
     end
   end
 
   // ------------------------------------------------------------ stage U: accumulate
-  entry_t old_u;
+  entry_t old_u;  // INT32 old value
   entry_t new_u;
+  entry_t fold_u;  // FP32 old value
+  logic   f_en;  // FP32 adder pipeline advances
 
-  // One forwarding mux and one 32-bit add per word: the INT32 accumulate loop.
+  // INT32: one forwarding mux and one 32-bit add per word, the INT32 accumulate loop.
   always_comb begin
     for (int unsigned r = 0; r < R; r++) begin
       for (int unsigned p = 0; p < L; p++) begin
-        if (m1_r) begin
+        if (m1_r[r]) begin
           old_u[r][p] = wb_r[r][p];
-        end else if (dec_ev_r) begin
+        end else if (dec_ev_r[r]) begin
           old_u[r][p] = dec_r[r][p];
         end else begin
           old_u[r][p] = '0;
@@ -358,29 +436,59 @@ module ri_acc_rmw
   end
 
   always_ff @(posedge i_clk) begin
-    if (upd[U]) begin
+    if (upd[U] && !fld[U].fp) begin
       wb_r <= new_u;
     end
   end
 
-  // ------------------------------------------------------------ stage W: write
+  // FP32: one forwarding mux in front of the two-stage adder, the FP32 accumulate loop.
+  // A row never written is +0.0 (all zero bits, as for INT32).
+  always_comb begin
+    for (int unsigned r = 0; r < R; r++) begin
+      for (int unsigned p = 0; p < L; p++) begin
+        if (m2_r[r]) begin
+          fold_u[r][p] = fnew[r][p];
+        end else if (dec_ev_r[r]) begin
+          fold_u[r][p] = dec_r[r][p];
+        end else begin
+          fold_u[r][p] = '0;
+        end
+      end
+    end
+  end
+
+  assign f_en = (upd[U] && fld[U].fp) || (upd[WI] && fld[WI].fp);
+
+  ri_acc_facc #(
+      .CFG(CFG)
+  ) u_facc (
+      .i_clk(i_clk),
+      .i_en (f_en),
+      .i_old(fold_u),
+      .i_sum(fsum_u),
+      .o_new(fnew)
+  );
+
+  // ------------------------------------------------------------ write stage
   logic inj_used_r;  // single-shot injection already applied while armed
   logic inj_apply;
   logic inj_done_r;
 
-  assign inj_apply = w_en && i_inj_arm && i_inj_acc && (i_inj_every || !inj_used_r);
+  // Injection needs word 0 (row 0, lane 0) in the write: every INT8 write, a BF16 write
+  // that updates row 0.
+  assign inj_apply = w_mask[0] && i_inj_arm && i_inj_acc && (i_inj_every || !inj_used_r);
 
-  // Injection flips bits of the stored code word of word 0 (row 0, lane 0) only; the
-  // forwarded copies stay clean.
+  // Injection flips bits of the stored code word of word 0 only; the forwarded copies
+  // stay clean.
   always_comb begin
     o_wdata = wcode;
     if (inj_apply) begin
       o_wdata[0][0] = wcode[0][0] ^ i_inj_mask;
     end
   end
-  assign o_we     = w_en;
-  assign o_wbank  = fld[WS].adr.bank;
-  assign o_wentry = fld[WS].adr.entry;
+  assign o_we     = w_mask;
+  assign o_wbank  = w_fld.adr.bank;
+  assign o_wentry = w_fld.adr.entry;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -394,19 +502,20 @@ module ri_acc_rmw
       end else if (inj_apply && !i_inj_every) begin
         inj_used_r <= 1'b1;
       end
-      wl_vld_r <= w_en && !i_flush;
+      wl_vld_r <= w_upd && !i_flush;
     end
   end
   assign o_inj_done = inj_done_r;
 
   always_ff @(posedge i_clk) begin
-    if (w_en) begin
-      wl_code_r <= wcode;
-      wl_adr_r  <= fld[WS].adr;
+    if (w_upd) begin
+      wl_code_r      <= wcode;
+      wl_fld_r       <= w_fld;
+      wl_fld_r.rmask <= w_mask;
     end
   end
 
-  assign o_busy = |vld_r;
+  assign o_busy = (vld_r != '0) || pre_v_r;
 
   // ------------------------------------------------------------ parameter checks
   if (EW > 8) begin : g_bad_ew
@@ -415,90 +524,136 @@ module ri_acc_rmw
   if (CODE_W != 40) begin : g_bad_code
     $error("ri_acc_rmw: accumulator code word is not 40 bits");
   end
+  if (U != 3) begin : g_bad_u
+    $error("ri_acc_rmw: the BF16 quad reduction is built for U = 3 (quad sums at U + 1)");
+  end
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------- shadow model of the banks
-  // The last value written to every entry, kept outside the pipeline. The old value the
-  // adder uses must equal it (or this cycle's write of the same entry), whatever path
-  // forwarding took.
-  entry_t           shadow_r   [2*E];
-  logic   [2*E-1:0] shadow_v_r;
-  entry_t           shadow_exp;
-  logic   [   EW:0] sh_idx_u;
-  logic   [   EW:0] sh_idx_w;
+  // The last value written to every row of every entry, kept outside the pipeline. The
+  // old value the adder uses for each row it updates must equal it (or this cycle's write
+  // of the same row), whatever path forwarding took.
+  entry_t                  shadow_r   [2*E];
+  logic   [2*E-1:0][R-1:0] shadow_v_r;
+  entry_t                  shadow_exp;
+  entry_t                  old_used;
+  rmask_t                  sh_rows;
+  logic   [   EW:0]        sh_idx_u;
+  logic   [   EW:0]        sh_idx_w;
 
   assign sh_idx_u = {fld[U].adr.bank, fld[U].adr.entry};
-  assign sh_idx_w = {fld[WS].adr.bank, fld[WS].adr.entry};
+  assign sh_idx_w = {w_fld.adr.bank, w_fld.adr.entry};
+  assign old_used = fld[U].fp ? fold_u : old_u;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       shadow_v_r <= '0;
     end else begin
-      if (w_en) begin
-        shadow_v_r[sh_idx_w] <= 1'b1;
+      if (w_upd) begin
+        shadow_v_r[sh_idx_w] <= shadow_v_r[sh_idx_w] | w_mask;
       end
       if (i_bank_release) begin
         for (int unsigned e = 0; e < E; e++) begin
-          shadow_v_r[{i_bank_release_id, EW'(e)}] <= 1'b0;
+          shadow_v_r[{i_bank_release_id, EW'(e)}] <= '0;
         end
       end
     end
-    if (w_en) begin
-      shadow_r[sh_idx_w] <= wb_r;
+    for (int unsigned r = 0; r < R; r++) begin
+      if (w_mask[r]) begin
+        shadow_r[sh_idx_w][r] <= w_val[r];
+      end
     end
   end
 
   always_comb begin
-    if (w_en && sh_idx_w == sh_idx_u) begin
-      shadow_exp = wb_r;
-    end else if (shadow_v_r[sh_idx_u]) begin
-      shadow_exp = shadow_r[sh_idx_u];
-    end else begin
-      shadow_exp = '0;
+    sh_rows = '0;
+    for (int unsigned r = 0; r < R; r++) begin
+      if (w_mask[r] && sh_idx_w == sh_idx_u) begin
+        shadow_exp[r] = w_val[r];
+      end else if (shadow_v_r[sh_idx_u][r]) begin
+        shadow_exp[r] = shadow_r[sh_idx_u][r];
+      end else begin
+        shadow_exp[r] = '0;
+      end
+      if (fld[U].rmask[r] && (old_used[r] != shadow_exp[r])) begin
+        sh_rows[r] = 1'b1;
+      end
     end
   end
 
   a_fwd_shadow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (upd[U] && !ue_u_r) |-> (old_u == shadow_exp))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (upd[U] && !ue_u_r) |-> (sh_rows == '0))
   else
     $error(
-        "ri_acc_rmw: read-modify-write of bank %0d entry %0d missed an update",
+        "ri_acc_rmw: read-modify-write of bank %0d entry %0d rows %b missed an update",
+        fld[U].adr.bank,
+        fld[U].adr.entry,
+        sh_rows
+    );
+
+  // Pipeline alignment: the row sums and quad sums arrive with their group.
+  a_sum_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_vld_u == (vld[U] && !fld[U].fp))
+  else $error("ri_acc_rmw: INT8 row sums and group information misaligned");
+  a_fsum_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fsum_valid == (vld[U] && fld[U].fp))
+  else $error("ri_acc_rmw: BF16 quad sums and group information misaligned");
+
+  // FP32 spacing: two quad sums of one (bank, entry, row) are never in consecutive
+  // cycles (the adder would not have the earlier result yet).
+  a_fp_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (upd[U] && fld[U].fp) |-> (m1_r == '0))
+  else
+    $error(
+        "ri_acc_rmw: quad sums of bank %0d entry %0d in consecutive cycles",
         fld[U].adr.bank,
         fld[U].adr.entry
     );
 
-  // Pipeline alignment: the row sums arrive with their group.
-  a_sum_align :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_vld_u == vld[U])
-  else $error("ri_acc_rmw: row sums and group information misaligned");
+  // One operand type in the pipeline at a time.
+  a_no_mix_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(in_int && pre_v_r))
+  else $error("ri_acc_rmw: INT8 and BF16 groups enter in the same cycle");
+  for (genvar k = 1; k <= WF; k++) begin : g_a_mix
+    a_no_mix :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (vld[0] && vld[k]) |-> (fld[0].fp == fld[k].fp))
+    else $error("ri_acc_rmw: INT8 and BF16 groups in the pipeline together");
+  end
 
   // No update or marker to a full bank; no release while the bank is updated.
   a_no_update_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !full_r[i_bank])
   else $error("ri_acc_rmw: group for full bank %0d", i_bank);
-  for (genvar k = 1; k <= WS; k++) begin : g_a_rel
+  for (genvar k = 1; k <= WF; k++) begin : g_a_rel
     a_release_busy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_bank_release && vld[k]) |-> (fld[k].adr.bank != i_bank_release_id))
     else $error("ri_acc_rmw: bank %0d released with a group in stage %0d", i_bank_release_id, k);
   end
+  a_release_pre :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_bank_release && pre_v_r) |-> (pre_fld_r.adr.bank != i_bank_release_id))
+  else $error("ri_acc_rmw: bank %0d released with a BF16 group entering", i_bank_release_id);
   a_entry_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd[0] |-> (32'(i_entry) < E))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && !i_marker) |-> (32'(i_entry) < E))
   else $error("ri_acc_rmw: entry %0d beyond the bank", i_entry);
-  a_int8_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) vld[0] |-> (i_dtype == DT_INT8))
-  else $error("ri_acc_rmw: BF16 group; the FP32 accumulate path is not built");
 
   // Forwarding cases, for coverage.
   c_fwd_loop :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[U] && m1_r);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[U] && !fld[U].fp && (m1_r != '0));
+  c_fwd_floop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[U] && fld[U].fp && (m2_r != '0));
   c_fwd_dec :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S1] && m_w1);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S1] && (m_w1 != '0));
   c_fwd_ram :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S2] && m_w2);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S2] && (m_w2 != '0));
   c_fwd_last :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S2] && m_l2 && !m_w2);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S2] && ((m_l2 & ~m_w2) != '0));
+  c_fp_rows :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    upd[U] && fld[U].fp && upd[WI] && fld[WI].fp && (fld[WI].adr == fld[U].adr));
 `endif
 
 endmodule

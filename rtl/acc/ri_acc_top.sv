@@ -1,16 +1,18 @@
-// ri_acc_top: segmented reduction network and accumulator buffer. Per lane the tagged
-// products of a group reduce to four row sums, which read-modify-write the group's entry
-// in its bank (two ping-pong banks of SECDED words with poison) with forwarding, so an
-// entry updated in consecutive cycles is exact. Accepts one group per cycle, never stalls.
+// ri_acc_top: reduction network and accumulator buffer. INT8: per lane the tagged products
+// of a group reduce to four INT32 row sums; BF16: per lane each quad gives one binary32
+// quad sum. Either read-modify-writes the group's entry in its bank (two ping-pong banks
+// of SECDED words with poison) with forwarding, INT32 wrapping or FP32 fadd, so every
+// update sees every earlier one. Accepts one group per cycle, never stalls.
 // Drain port: a request in cycle t returns the entry in cycle t + ACC_DRAIN_LAT.
-// Sub-blocks: ri_acc_red (reduction, RED_LAT stages), ri_acc_rmw (read-modify-write
-// pipeline, bank state, injection), ri_acc_mem (RAMs), ri_acc_drain (drain path).
+// Sub-blocks: ri_acc_red (INT8 reduction), ri_acc_bred (BF16 quad reduction), ri_acc_rmw
+// (read-modify-write pipeline, bank state, injection), ri_acc_mem (RAMs), ri_acc_drain
+// (drain path), ri_acc_errq (error report queue).
 // o_bank_full[b] rises the cycle after the write of the group marked pg_last for bank b
 // and falls the cycle after i_bank_release of b. o_ce pulses once per corrected word read
 // (at most one per cycle; corrections beyond that wait in a counter). o_err reports the
-// first uncorrectable word of an entry read, one report per cycle; when both paths report
-// in one cycle the drain report follows one cycle later. i_flush drops every group and
-// drain in flight and returns both banks to the allocated state.
+// first uncorrectable word of an entry read, one report per cycle, queued when both paths
+// report. i_flush drops every group and drain in flight and returns both banks to the
+// allocated state.
 module ri_acc_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -64,12 +66,22 @@ module ri_acc_top
   localparam int unsigned CNT_W = $clog2(NW + 1);
   localparam int unsigned CE_W = 16;  // pending corrected-error pulses
   localparam int unsigned ACC_BANKS_FIXED = 2;
+  localparam int unsigned ERRQ_DEPTH = 8;  // error reports queued
+  localparam logic [3:0] ACC_FIFO_ERRQ = 4'd9;  // internal FIFO ID of the report queue
+
+  logic                      errq_inj_sel;
+  logic                      rmw_inj_done;
 
   // ------------------------------------------------------------ reduction network
   logic                      red_valid;
   logic [R-1:0][L-1:0][31:0] red_sum;
   logic [R-1:0][L-1:0]       red_poison;
   logic                      red_busy;
+  logic                      int_valid;  // INT8 group
+  logic                      bf_valid;  // BF16 cycle (Sensor-hub: one product of a quad)
+
+  assign int_valid = i_valid && (i_grp.dtype == DT_INT8);
+  assign bf_valid  = i_valid && (i_grp.dtype == DT_BF16);
 
   ri_acc_red #(
       .CFG(CFG)
@@ -77,7 +89,7 @@ module ri_acc_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
-      .i_valid      (i_valid),
+      .i_valid      (int_valid),
       .i_prod       (i_prod),
       .i_prod_poison(i_prod_poison),
       .i_slot_valid (i_slot_valid),
@@ -88,16 +100,46 @@ module ri_acc_top
       .o_busy       (red_busy)
   );
 
+  // ------------------------------------------------------------ BF16 quad reduction
+  logic                      bf_grp;
+  logic [R-1:0]              bf_rmask;
+  logic                      fred_valid;
+  logic [R-1:0][L-1:0][31:0] fred_sum;
+  logic [R-1:0][L-1:0]       fred_poison;
+  logic                      fred_busy;
+
+  ri_acc_bred #(
+      .CFG(CFG)
+  ) u_bred (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_valid      (bf_valid),
+      .i_marker     (i_grp.marker),
+      .i_bpos       (i_grp.bpos),
+      .i_qlast      (i_grp.qlast),
+      .i_prod       (i_prod),
+      .i_prod_poison(i_prod_poison),
+      .i_slot_valid (i_slot_valid),
+      .i_row        (i_row),
+      .o_grp        (bf_grp),
+      .o_rmask      (bf_rmask),
+      .o_valid      (fred_valid),
+      .o_sum        (fred_sum),
+      .o_poison     (fred_poison),
+      .o_busy       (fred_busy)
+  );
+
   // ------------------------------------------------------------ read-modify-write
   logic                                              upd_re;
   logic                                              upd_bank;
   logic [     EW-1:0]                                upd_entry;
   logic [        1:0][R-1:0][     L-1:0][CODE_W-1:0] rdata;
-  logic                                              we;
+  logic [      R-1:0]                                we;
   logic                                              wbank;
   logic [     EW-1:0]                                wentry;
   logic [      R-1:0][L-1:0][CODE_W-1:0]             wdata;
-  logic [        1:0][E-1:0]                         entry_valid;
+  logic [        1:0][E-1:0][     R-1:0]             entry_valid;
   logic [  CNT_W-1:0]                                u_ce_cnt;
   logic                                              u_ue;
   logic [        7:0]                                u_ue_idx;
@@ -116,15 +158,19 @@ module ri_acc_top
       .i_inj_every      (i_csr.inj_every),
       .i_inj_acc        (i_csr.inj_target == INJ_ACC),
       .i_inj_mask       (i_csr.inj_mask[CODE_W-1:0]),
-      .i_valid          (i_valid),
+      .i_valid          (int_valid || bf_grp),
       .i_marker         (i_grp.marker),
       .i_bank           (i_grp.bank),
       .i_entry          (i_grp.entry[EW-1:0]),
       .i_pg_last        (i_grp.pg_last),
       .i_dtype          (i_grp.dtype),
+      .i_rmask          (bf_rmask),
       .i_sum_valid      (red_valid),
       .i_sum            (red_sum),
       .i_sum_poison     (red_poison),
+      .i_fsum_valid     (fred_valid),
+      .i_fsum           (fred_sum),
+      .i_fsum_poison    (fred_poison),
       .o_upd_re         (upd_re),
       .o_upd_bank       (upd_bank),
       .o_upd_entry      (upd_entry),
@@ -143,7 +189,7 @@ module ri_acc_top
       .o_ue_syn         (u_ue_syn),
       .o_ue_bank        (u_ue_bank),
       .o_ue_entry       (u_ue_entry),
-      .o_inj_done       (o_inj_done),
+      .o_inj_done       (rmw_inj_done),
       .o_busy           (rmw_busy)
   );
 
@@ -206,63 +252,38 @@ module ri_acc_top
 
   // ------------------------------------------------------------ error report
   // Both read paths can find an uncorrectable word in the same cycle, but o_err carries
-  // one report per cycle. Order: a report held from the previous cycle (the oldest)
-  // first, then the update path, then the drain path; the first goes out, the next waits
-  // in the pending register, which is therefore always sent in the following cycle. A
-  // third report in one cycle (pending, update and drain together) is merged into the
-  // pending one: the same class and source are reported in that cycle and the next, so
-  // the error log's capture and MULTI and the command's status are unchanged; only its
-  // address and detail are not kept. Address = bank * entries + entry; info = {syndrome
-  // [15:8], word index r * NUM_LANES + p [7:0]}.
-  err_evt_t upd_rpt;
-  err_evt_t drn_rpt;
-  err_evt_t err_nxt;
-  err_evt_t err_r;
-  err_evt_t pend_nxt;
-  err_evt_t pend_r;
-  logic     rpt_merge;
+  // one report per cycle: the report queue (ri_acc_errq) sends the oldest first and keeps
+  // the others, with a lost flag if it ever overflows.
+  logic errq_busy;
+  logic errq_inj_done;
 
-  always_comb begin
-    upd_rpt       = '0;
-    upd_rpt.valid = u_ue;
-    upd_rpt.cls   = ERR_ACC_UE;
-    upd_rpt.src   = SRC_ACC;
-    upd_rpt.addr  = AXI_AW'({u_ue_bank, u_ue_entry});
-    upd_rpt.info  = {16'h0, 8'(u_ue_syn), u_ue_idx};
-    drn_rpt       = '0;
-    drn_rpt.valid = d_ue;
-    drn_rpt.cls   = ERR_ACC_UE;
-    drn_rpt.src   = SRC_ACC;
-    drn_rpt.addr  = AXI_AW'({d_ue_bank, d_ue_entry});
-    drn_rpt.info  = {16'h0, 8'(d_ue_syn), d_ue_idx};
-  end
+  ri_acc_errq #(
+      .CFG  (CFG),
+      .DEPTH(ERRQ_DEPTH)
+  ) u_errq (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_inj_arm  (i_csr.inj_arm),
+      .i_inj_every(i_csr.inj_every),
+      .i_inj_sel  (errq_inj_sel),
+      .o_inj_done (errq_inj_done),
+      .i_upd_v    (u_ue),
+      .i_upd_bank (u_ue_bank),
+      .i_upd_entry(u_ue_entry),
+      .i_upd_syn  (u_ue_syn),
+      .i_upd_idx  (u_ue_idx),
+      .i_drn_v    (d_ue),
+      .i_drn_bank (d_ue_bank),
+      .i_drn_entry(d_ue_entry),
+      .i_drn_syn  (d_ue_syn),
+      .i_drn_idx  (d_ue_idx),
+      .o_err      (o_err),
+      .o_busy     (errq_busy)
+  );
 
-  always_comb begin
-    rpt_merge = 1'b0;
-    if (pend_r.valid) begin
-      err_nxt   = pend_r;
-      pend_nxt  = u_ue ? upd_rpt : drn_rpt;
-      rpt_merge = u_ue && d_ue;
-    end else if (u_ue) begin
-      err_nxt  = upd_rpt;
-      pend_nxt = drn_rpt;
-    end else begin
-      err_nxt  = drn_rpt;
-      pend_nxt = '0;
-    end
-  end
-
-  // A flush does not clear the pending report: the word was read before the flush.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_r  <= '0;
-      pend_r <= '0;
-    end else begin
-      err_r  <= err_nxt;
-      pend_r <= pend_nxt;
-    end
-  end
-  assign o_err = err_r;
+  assign errq_inj_sel = (i_csr.inj_target == INJ_FIFO) && (i_csr.inj_mask[3:0] == ACC_FIFO_ERRQ)
+                      && i_csr.inj_mask[4];
+  assign o_inj_done = rmw_inj_done || errq_inj_done;
 
   // ------------------------------------------------------------ corrected-error pulses
   logic [CE_W-1:0] ce_pend_r;
@@ -284,7 +305,7 @@ module ri_acc_top
   end
   assign o_ce   = (ce_pend_r != '0);
 
-  assign o_idle = !(red_busy || rmw_busy || drn_busy);
+  assign o_idle = !(red_busy || fred_busy || rmw_busy || drn_busy || errq_busy);
 
   // ------------------------------------------------------------ parameter checks
   if (acc_entries(CFG) * ACC_BANKS_FIXED * NW * 4 != CFG.ACC_BYTES) begin : g_bad_size
@@ -312,36 +333,8 @@ module ri_acc_top
   else $error("ri_acc_top: drain and release of the same bank in one cycle");
   a_err_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_err.valid |-> (o_err.cls == ERR_ACC_UE))
+    o_err.valid |-> (o_err.cls == ERR_ACC_UE || o_err.cls == ERR_FIFO_CTRL))
   else $error("ri_acc_top: unexpected error class");
-  // Pending report: sent in the cycle after it was held. An update-path report is sent or
-  // held, never merged; a drain-path report likewise unless the pending register and the
-  // update path both held one in its cycle.
-  err_evt_t sva_upd_r;
-  err_evt_t sva_drn_r;
-  err_evt_t sva_pend_r;
-
-  always_ff @(posedge i_clk) begin
-    sva_upd_r  <= upd_rpt;
-    sva_drn_r  <= rpt_merge ? '0 : drn_rpt;
-    sva_pend_r <= pend_r;
-  end
-
-  a_pend_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_pend_r.valid |-> o_err == sva_pend_r)
-  else $error("ri_acc_top: pending error report not sent in the next cycle");
-  a_upd_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sva_upd_r.valid |-> (o_err == sva_upd_r) || (pend_r == sva_upd_r))
-  else $error("ri_acc_top: update-path error report lost");
-  a_drn_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sva_drn_r.valid |-> (o_err == sva_drn_r) || (pend_r == sva_drn_r))
-  else $error("ri_acc_top: drain-path error report lost");
-  c_both_paths :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_ue && d_ue);
-  c_merge :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) rpt_merge);
   a_ce_sat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ce_pend_r != '1)
   else $warning("ri_acc_top: corrected-error pulse counter saturated");

@@ -1,0 +1,292 @@
+// ri_acc_bred: BF16 quad reduction. Per pixel lane every quad of a group gives one quad
+// sum fadd(fadd(p0, p1), fadd(p2, p3)) over its column positions c = 0..3, an absent
+// position passing the other operand through (ri_acc_fadd_pt), placed in the row its row
+// tag selects; the quads of a group have different rows.
+// Parallel mode (Vision-inference, 8 BF16 slots): quad q of the group holds position c on
+// INT8 slot index 16q + 4c; every BF16 cycle is a group.
+// Serial mode (Sensor-hub, 1 BF16 slot): one product per cycle on slot 0 at position
+// i_bpos; products are held until the cycle with i_qlast, which is the group's cycle and
+// feeds the same adder tree with the held products and its own.
+// Latency: BRED_LAT = 4 cycles (two additions of two stages each) from the group's cycle
+// (parallel: its issue; serial: the qlast cycle), whatever the pattern. o_grp and o_rmask
+// describe the group of the current cycle (combinational, for the accumulator's group
+// pipeline). No handshake and no stall.
+module ri_acc_bred
+  import ri_cfg_pkg::*;
+  import ri_pkg::*;
+#(
+    parameter  cfg_t        CFG      = CFG_VISION,
+    localparam int unsigned S        = CFG.NUM_SLOTS,
+    localparam int unsigned L        = CFG.NUM_LANES,
+    localparam int unsigned R        = ACC_ROWS,
+    localparam int unsigned BRED_LAT = 4
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_flush,        // drop held products and groups
+    // products of a BF16 cycle
+    input  logic                      i_valid,        // a BF16 cycle (group information valid)
+    input  logic                      i_marker,       // marker group: no product
+    // serial mode uses slot 0 with i_bpos, parallel mode slots 16q + 4c
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [  1:0]              i_bpos,         // serial mode: position of the product
+    input  logic                      i_qlast,        // serial mode: last product of the quad
+    input  logic [S-1:0][L-1:0][31:0] i_prod,
+    input  logic [S-1:0][L-1:0]       i_prod_poison,
+    input  logic [S-1:0]              i_slot_valid,
+    input  logic [S-1:0][  1:0]       i_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // the current cycle as a group of the accumulator
+    output logic                      o_grp,          // this cycle is a group (or a marker)
+    output logic [R-1:0]              o_rmask,        // rows its quad sums update
+    // quad sums, BRED_LAT cycles after the group's cycle
+    output logic                      o_valid,
+    output logic [R-1:0][L-1:0][31:0] o_sum,
+    output logic [R-1:0][L-1:0]       o_poison,
+    output logic                      o_busy          // a group or a held product is inside
+);
+
+  localparam int unsigned NBS = S / 4;  // BF16 slots
+  localparam bit SERIAL = (NBS == 1);
+  localparam int unsigned NQ = SERIAL ? 1 : NBS / 4;  // quads per group
+  localparam int unsigned NPOS = 4;  // column positions of a quad
+  localparam int unsigned ADD_ST = 2;  // stages per addition
+
+  // ------------------------------------------------------------ group strobe and stages
+  logic              grp;
+  logic [BRED_LAT:1] vs_r;  // stage k holds a group
+  logic [BRED_LAT:0] vs;
+
+  assign grp   = i_valid && (!SERIAL || i_qlast || i_marker);
+  assign o_grp = grp;
+  assign vs    = {vs_r, grp};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vs_r <= '0;
+    end else begin
+      for (int unsigned k = 1; k <= BRED_LAT; k++) begin
+        vs_r[k] <= vs[k-1] && !i_flush;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------ operands of each quad
+  logic [NQ-1:0][NPOS-1:0]              op_v;
+  logic [NQ-1:0][NPOS-1:0][L-1:0][31:0] op_x;
+  logic [NQ-1:0][NPOS-1:0][L-1:0]       op_p;
+  logic [NQ-1:0]                        q_v;  // quad has a product
+  logic [NQ-1:0][     1:0]              q_row;
+
+  if (SERIAL) begin : g_serial
+    logic [NPOS-1:0]              held_r;  // position holds a product of the open quad
+    logic [NPOS-1:0][L-1:0][31:0] hx_r;
+    logic [NPOS-1:0][L-1:0]       hp_r;
+    logic [     1:0]              hrow_r;  // row tag of the open quad
+    logic                         cur;  // a product on slot 0 this cycle
+
+    assign cur = i_valid && !i_marker && i_slot_valid[0];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        held_r <= '0;
+      end else if (cur && i_qlast) begin
+        held_r <= '0;
+      end else if (cur) begin
+        held_r[i_bpos] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (cur && !i_qlast) begin
+        hx_r[i_bpos] <= i_prod[0];
+        hp_r[i_bpos] <= i_prod_poison[0];
+        hrow_r       <= i_row[0];
+      end
+    end
+
+    always_comb begin
+      for (int unsigned c = 0; c < NPOS; c++) begin
+        if (cur && (32'(i_bpos) == c)) begin
+          op_v[0][c] = 1'b1;
+          op_x[0][c] = i_prod[0];
+          op_p[0][c] = i_prod_poison[0];
+        end else begin
+          op_v[0][c] = held_r[c];
+          op_x[0][c] = hx_r[c];
+          op_p[0][c] = hp_r[c];
+        end
+      end
+      q_v[0]   = grp && (op_v[0] != '0);
+      q_row[0] = i_row[0];
+    end
+
+    assign o_busy = (vs_r != '0) || (held_r != '0);
+
+`ifndef SYNTHESIS
+    a_pos_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cur |-> !held_r[i_bpos])
+    else $error("ri_acc_bred: position %0d of a quad issued twice", i_bpos);
+    a_row_same :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cur && (held_r != '0)) |-> (i_row[0] == hrow_r))
+    else $error("ri_acc_bred: row tag changes within a quad");
+    a_qlast_prod :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && i_qlast) |-> cur)
+    else $error("ri_acc_bred: qlast without a product");
+    a_marker_closed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && i_marker) |-> (held_r == '0))
+    else $error("ri_acc_bred: marker group inside an open quad");
+`endif
+  end else begin : g_parallel
+    always_comb begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        q_row[q] = '0;
+        for (int unsigned c = 0; c < NPOS; c++) begin
+          op_v[q][c] = i_valid && !i_marker && i_slot_valid[16*q+4*c];
+          op_x[q][c] = i_prod[16*q+4*c];
+          op_p[q][c] = i_prod_poison[16*q+4*c];
+        end
+        // row tag of the first present position (all present positions carry it)
+        for (int c = NPOS - 1; c >= 0; c--) begin
+          if (op_v[q][c]) begin
+            q_row[q] = i_row[16*q+4*c];
+          end
+        end
+        q_v[q] = op_v[q] != '0;
+      end
+    end
+
+    assign o_busy = (vs_r != '0);
+
+`ifndef SYNTHESIS
+    for (genvar q = 0; q < NQ; q++) begin : g_a_q
+      for (genvar c = 0; c < NPOS; c++) begin : g_a_c
+        a_quad_row :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          op_v[q][c] |-> (i_row[16*q+4*c] == q_row[q]))
+        else $error("ri_acc_bred: quad %0d has two row tags", q);
+      end
+    end
+    if (NQ == 2) begin : g_a_rows
+      a_quad_rows_differ :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (q_v[0] && q_v[1]) |-> (q_row[0] != q_row[1]))
+      else $error("ri_acc_bred: the two quads of a group have the same row");
+    end
+`endif
+  end
+
+  // Rows the group updates: the rows of its quads with a product.
+  always_comb begin
+    o_rmask = '0;
+    for (int unsigned q = 0; q < NQ; q++) begin
+      if (grp && q_v[q]) begin
+        o_rmask[q_row[q]] = 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------ adder tree
+  logic en1;  // first-level additions: a group at stage 0 or 1
+  logic en2;  // second level: a group at stage 2 or 3
+
+  assign en1 = vs[0] || vs[1];
+  assign en2 = vs[2] || vs[3];
+
+  logic [NQ-1:0][L-1:0]       s_v;  // quad sum present (stage BRED_LAT)
+  logic [NQ-1:0][L-1:0][31:0] s_x;
+  logic [NQ-1:0][L-1:0]       s_p;
+
+  for (genvar q = 0; q < NQ; q++) begin : g_q
+    for (genvar p = 0; p < L; p++) begin : g_lane
+      logic [1:0]       l1_v;
+      logic [1:0][31:0] l1_x;
+      logic [1:0]       l1_p;
+
+      for (genvar h = 0; h < 2; h++) begin : g_l1
+        ri_acc_fadd_pt #(
+            .STAGES(ADD_ST)
+        ) u_l1 (
+            .i_clk(i_clk),
+            .i_en (en1),
+            .i_va (op_v[q][2*h]),
+            .i_a  (op_x[q][2*h][p]),
+            .i_pa (op_p[q][2*h][p]),
+            .i_vb (op_v[q][2*h+1]),
+            .i_b  (op_x[q][2*h+1][p]),
+            .i_pb (op_p[q][2*h+1][p]),
+            .o_v  (l1_v[h]),
+            .o_s  (l1_x[h]),
+            .o_p  (l1_p[h])
+        );
+      end
+
+      ri_acc_fadd_pt #(
+          .STAGES(ADD_ST)
+      ) u_l2 (
+          .i_clk(i_clk),
+          .i_en (en2),
+          .i_va (l1_v[0]),
+          .i_a  (l1_x[0]),
+          .i_pa (l1_p[0]),
+          .i_vb (l1_v[1]),
+          .i_b  (l1_x[1]),
+          .i_pb (l1_p[1]),
+          .o_v  (s_v[q][p]),
+          .o_s  (s_x[q][p]),
+          .o_p  (s_p[q][p])
+      );
+    end
+  end
+
+  // ------------------------------------------------------------ row tags, delayed
+  logic [BRED_LAT:0][NQ-1:0]      dq_v;
+  logic [BRED_LAT:0][NQ-1:0][1:0] dq_row;
+
+  assign dq_v[0]   = q_v;
+  assign dq_row[0] = q_row;
+
+  for (genvar k = 1; k <= BRED_LAT; k++) begin : g_tag
+    always_ff @(posedge i_clk) begin
+      if (vs[k-1]) begin
+        dq_v[k]   <= dq_v[k-1];
+        dq_row[k] <= dq_row[k-1];
+      end
+    end
+  end
+
+  // Row placement: each row takes the quad tagged with it (at most one per group).
+  always_comb begin
+    for (int unsigned r = 0; r < R; r++) begin
+      for (int unsigned p = 0; p < L; p++) begin
+        o_sum[r][p]    = s_x[0][p];
+        o_poison[r][p] = s_p[0][p];
+        for (int unsigned q = 1; q < NQ; q++) begin
+          if (dq_v[BRED_LAT][q] && (32'(dq_row[BRED_LAT][q]) == r)) begin
+            o_sum[r][p]    = s_x[q][p];
+            o_poison[r][p] = s_p[q][p];
+          end
+        end
+      end
+    end
+  end
+  assign o_valid = vs[BRED_LAT];
+
+  // ------------------------------------------------------------ parameter checks
+  if (!SERIAL && (NBS % 4 != 0 || NQ != 2)) begin : g_bad_slots
+    $error("ri_acc_bred: BF16 slots must form two quads (parallel) or one slot (serial)");
+  end
+
+`ifndef SYNTHESIS
+  // A present quad sum at the output for every present quad of the group.
+  for (genvar q = 0; q < NQ; q++) begin : g_a_out
+    a_sum_present :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && dq_v[BRED_LAT][q]) |-> (s_v[q] == '1))
+    else $error("ri_acc_bred: quad %0d sum absent at the output", q);
+  end
+`endif
+
+endmodule

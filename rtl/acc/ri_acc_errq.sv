@@ -1,0 +1,270 @@
+// ri_acc_errq: uncorrectable-error report queue of the accumulator. The update and the
+// drain path can each find an uncorrectable entry in a cycle; o_err carries one report
+// per cycle. Order: the oldest queued report, then the update path, then the drain path;
+// the first leaves on o_err (registered), the others enter the queue (DEPTH entries). A
+// report without contention therefore leaves one cycle after its decode stage. A report
+// that finds the queue full is dropped, and the newest report kept in that cycle carries
+// the lost flag (info[16]): one or more later accumulator reports were dropped.
+// The queue is internal FIFO ACC_FIFO_ERRQ (ID 9): every entry is one control field
+// with an even parity bit; INJ_FIFO with inj_mask[3:0] = 9 and inj_mask[4] = 1 flips the
+// stored parity of the next write (every write with inj_every). A report read with bad
+// parity leaves as ERR_FIFO_CTRL (source ACC, address and detail 0) in its place.
+// A flush does not clear the queue (the words were read before the flush).
+// Latency: one cycle without contention; a queued report waits one cycle per older
+// report. No handshake.
+module ri_acc_errq
+  import ri_cfg_pkg::*;
+  import ri_pkg::*;
+#(
+    parameter  cfg_t        CFG   = CFG_VISION,
+    parameter  int unsigned DEPTH = 8,
+    localparam int unsigned EW    = acc_entry_w(CFG)
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    // injection (register fields, decoded by the caller)
+    input  logic                   i_inj_arm,
+    input  logic                   i_inj_every,
+    input  logic                   i_inj_sel,    // INJ_FIFO, this FIFO, control field
+    output logic                   o_inj_done,   // a single-shot injection was applied
+    // reports of the two read paths
+    input  logic                   i_upd_v,
+    input  logic                   i_upd_bank,
+    input  logic     [     EW-1:0] i_upd_entry,
+    input  logic     [ACC_CHK-1:0] i_upd_syn,
+    input  logic     [        7:0] i_upd_idx,
+    input  logic                   i_drn_v,
+    input  logic                   i_drn_bank,
+    input  logic     [     EW-1:0] i_drn_entry,
+    input  logic     [ACC_CHK-1:0] i_drn_syn,
+    input  logic     [        7:0] i_drn_idx,
+    // report out
+    output err_evt_t               o_err,
+    output logic                   o_busy        // a report is queued
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned LOST_BIT = 16;  // info bit of the lost flag
+
+  typedef struct packed {
+    logic               bank;
+    logic [EW-1:0]      entry;
+    logic [ACC_CHK-1:0] syn;
+    logic [7:0]         idx;
+  } rpt_t;
+
+  typedef struct packed {
+    logic lost;  // later reports were dropped
+    rpt_t rpt;
+  } ent_t;
+
+  localparam int unsigned ENT_W = $bits(ent_t);
+
+  ent_t [DEPTH-1:0] q_r;
+  logic [DEPTH-1:0] qpar_r;
+  logic [PTR_W-1:0] head_r;
+  logic [CNT_W-1:0] cnt_r;
+
+  rpt_t             upd;
+  rpt_t             drn;
+
+  assign upd = '{bank: i_upd_bank, entry: i_upd_entry, syn: i_upd_syn, idx: i_upd_idx};
+  assign drn = '{bank: i_drn_bank, entry: i_drn_entry, syn: i_drn_syn, idx: i_drn_idx};
+
+  // ------------------------------------------------------------ selection
+  logic       h_v;  // a queued report leaves this cycle
+  ent_t       h;
+  logic       h_bad;  // its parity fails
+  logic       out_v;
+  ent_t       out;
+  logic [1:0] push_v;  // reports that enter the queue, in age order
+  rpt_t [1:0] push;
+  logic [1:0] keep;  // ... that find room
+  logic [1:0] lost;  // lost flag of each pushed entry
+  logic       drop;  // a report finds the queue full
+
+  assign h_v   = (cnt_r != '0);
+  assign h     = q_r[head_r];
+  assign h_bad = h_v && ((^h) != qpar_r[head_r]);
+
+  always_comb begin
+    out    = '0;
+    out_v  = 1'b1;
+    push_v = '0;
+    push   = '0;
+    if (h_v) begin
+      out     = h;
+      push_v  = {i_drn_v, i_upd_v};
+      push[0] = upd;
+      push[1] = drn;
+      if (!i_upd_v) begin
+        push_v  = {1'b0, i_drn_v};
+        push[0] = drn;
+      end
+    end else if (i_upd_v) begin
+      out.rpt   = upd;
+      push_v[0] = i_drn_v;
+      push[0]   = drn;
+    end else begin
+      out.rpt = drn;
+      out_v   = i_drn_v;
+    end
+  end
+
+  // Room: the entry that leaves frees its slot in the same cycle.
+  always_comb begin
+    logic [CNT_W:0] room;
+    room    = (CNT_W + 1)'(DEPTH) - (CNT_W + 1)'(cnt_r) + (CNT_W + 1)'(h_v);
+    keep[0] = push_v[0] && (room >= (CNT_W + 1)'(1));
+    keep[1] = push_v[1] && (room >= (CNT_W + 1)'(2));
+    drop    = (push_v[0] && !keep[0]) || (push_v[1] && !keep[1]);
+    // The newest kept entry of the cycle carries the flag. A drop needs a full queue,
+    // which always has an entry leaving, so the first push is kept.
+    lost[0] = drop && !keep[1];
+    lost[1] = 1'b0;
+  end
+
+  // ------------------------------------------------------------ injection
+  logic inj_used_r;
+  logic inj_apply;
+  logic inj_done_r;
+
+  assign inj_apply = keep[0] && i_inj_arm && i_inj_sel && (i_inj_every || !inj_used_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_used_r <= 1'b0;
+      inj_done_r <= 1'b0;
+    end else begin
+      inj_done_r <= inj_apply;
+      if (!i_inj_arm) begin
+        inj_used_r <= 1'b0;
+      end else if (inj_apply && !i_inj_every) begin
+        inj_used_r <= 1'b1;
+      end
+    end
+  end
+  assign o_inj_done = inj_done_r;
+
+  // ------------------------------------------------------------ queue
+  logic [PTR_W-1:0] wp0;
+  logic [PTR_W-1:0] wp1;
+  ent_t             w0;
+  ent_t             w1;
+
+  assign wp0 = head_r + PTR_W'(cnt_r);
+  assign wp1 = wp0 + PTR_W'(1);
+  assign w0  = '{lost: lost[0], rpt: push[0]};
+  assign w1  = '{lost: lost[1], rpt: push[1]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r <= '0;
+      cnt_r  <= '0;
+    end else begin
+      head_r <= head_r + PTR_W'(h_v);
+      cnt_r  <= cnt_r - CNT_W'(h_v) + CNT_W'(keep[0]) + CNT_W'(keep[1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (keep[0]) begin
+      q_r[wp0]    <= w0;
+      qpar_r[wp0] <= (^w0) ^ inj_apply;
+    end
+    if (keep[1]) begin
+      q_r[wp1]    <= w1;
+      qpar_r[wp1] <= ^w1;
+    end
+  end
+
+  assign o_busy = h_v;
+
+  // ------------------------------------------------------------ report register
+  err_evt_t err_nxt;
+  err_evt_t err_r;
+
+  always_comb begin
+    err_nxt       = '0;
+    err_nxt.valid = out_v;
+    if (h_bad) begin
+      err_nxt.cls = ERR_FIFO_CTRL;
+      err_nxt.src = SRC_ACC;
+    end else begin
+      err_nxt.cls            = ERR_ACC_UE;
+      err_nxt.src            = SRC_ACC;
+      err_nxt.addr           = AXI_AW'({out.rpt.bank, out.rpt.entry});
+      err_nxt.info[7:0]      = out.rpt.idx;
+      err_nxt.info[15:8]     = 8'(out.rpt.syn);
+      err_nxt.info[LOST_BIT] = out.lost;
+    end
+    if (!out_v) begin
+      err_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= '0;
+    end else begin
+      err_r <= err_nxt;
+    end
+  end
+  assign o_err = err_r;
+
+  // ------------------------------------------------------------ parameter checks
+  if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_bad_depth
+    $error("ri_acc_errq: DEPTH must be a power of two >= 2");
+  end
+  if (ENT_W + 1 > 64) begin : g_bad_width
+    $error("ri_acc_errq: queue entry too wide");
+  end
+
+`ifndef SYNTHESIS
+  // Reference queue: every report not dropped leaves in arrival order (update before
+  // drain within a cycle), with its address and detail; only a drain-path report can be
+  // dropped (a_upd_kept), so the reference drops exactly the reports the queue drops.
+  rpt_t sva_q   [$];
+  rpt_t sva_exp;
+  /* verilator lint_off BLKSEQ */
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_q.delete();
+    end else begin
+      if (i_upd_v) begin
+        sva_q.push_back(upd);
+      end
+      if (i_drn_v && !drop) begin
+        sva_q.push_back(drn);
+      end
+      if (out_v) begin
+        sva_exp = sva_q.pop_front();
+        if (!h_bad && sva_exp != out.rpt) begin
+          $error("ri_acc_errq: report out of order or altered");
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  a_cnt_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_r <= CNT_W'(DEPTH))
+  else $error("ri_acc_errq: count beyond the depth");
+  a_drop_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> (cnt_r == CNT_W'(DEPTH)))
+  else $error("ri_acc_errq: report dropped with room in the queue");
+  a_upd_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_v |-> (!h_v || keep[0]))
+  else $error("ri_acc_errq: update-path report dropped");
+  c_both :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_v && i_drn_v);
+  c_three :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) h_v && i_upd_v && i_drn_v);
+  c_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) drop);
+  c_parity :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) h_bad);
+`endif
+
+endmodule
