@@ -41,9 +41,9 @@ Vision-inference, 1 on Sensor-hub). Its weight is ``i_wt[4j][15:0]``, its validi
 ``i_slot_valid[4j]``, its activation ``{i_act[4j+1][p], i_act[4j][p]}``; the product is
 ``bmul(w, x)`` of the numerics chapter (Binary32 operations), computed by
 ``ri_bf16_mul``, in ``o_prod[4j][p]``. ``o_prod_poison[4j][p] = i_wpoison[4j] |
-i_act_poison[4j][p] | i_act_poison[4j+1][p]`` (the window sends the poison of a BF16
-activation on index ``4j`` and zero on ``4j+1``; the OR only makes the array independent
-of that). ``o_prod`` and ``o_prod_poison`` of indices ``4j+1 .. 4j+3`` are zero in a BF16
+i_act_poison[4j][p] | i_act_poison[4j+1][p]`` (the dataflow chapter puts the poison of
+a BF16 activation on index ``4j``; including ``4j+1`` only makes the array independent
+of what the window drives there). ``o_prod`` and ``o_prod_poison`` of indices ``4j+1 .. 4j+3`` are zero in a BF16
 group, and so is index ``4j`` of an empty BF16 slot. An assertion checks that a BF16
 group sets no slot valid bit outside the indices ``4j``.
 

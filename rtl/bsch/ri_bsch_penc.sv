@@ -3,8 +3,9 @@
 // in ascending element order (the bitmap order of the values), so value j of the tile
 // pairs with row o_elem[j][3:2] and column o_elem[j][1:0]; outputs beyond the
 // non-zero count are zero. o_present is the pattern in element order and o_row_base[r]
-// the number of non-zeros in rows below r (the value index of row r's first non-zero). Built as a prefix count of the present bits followed by a
-// one-hot scatter (the compaction network of the reference's bitmap scheduler).
+// the number of non-zeros in rows below r (the value index of row r's first non-zero).
+// Built as a prefix count of the present bits followed by a one-hot scatter (the
+// compaction network of the reference's bitmap scheduler).
 // Combinational, no handshake.
 module ri_bsch_penc
   import ri_cfg_pkg::*;
