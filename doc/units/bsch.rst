@@ -225,7 +225,7 @@ and a stored BF16 non-zero counts once, as an INT8 one does.
 Errors and FIFO injection
 -------------------------
 
-Internal FIFOs of this unit (FIFO IDs 8 of the shared range):
+Internal FIFOs of this unit (the shared FIFO ID range gives the scheduler ID 8):
 
 === =========== ========================================================= ===============
 ID  FIFO        fields                                                    class

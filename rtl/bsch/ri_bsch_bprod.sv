@@ -152,6 +152,11 @@ module ri_bsch_bprod
   end
 
 `ifndef SYNTHESIS
+  // A BF16 K-slice is WIN_CH/8 tile columns (checked for tiles the BF16 decision takes).
+  a_tcol_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec |-> (32'(i_head.tcol) < CFG.WIN_CH / (2 * TILE_DIM)))
+  else $error("ri_bsch_bprod: tile column beyond the BF16 K-slice");
   a_group_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_vld_r |-> $past(i_grp_room))
   else $error("ri_bsch_bprod: decision without item room");

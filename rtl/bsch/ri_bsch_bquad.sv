@@ -253,6 +253,11 @@ module ri_bsch_bquad
   end
 
 `ifndef SYNTHESIS
+  // A BF16 K-slice is WIN_CH/8 tile columns (checked for tiles the BF16 decision takes).
+  a_tcol_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec |-> (32'(i_head[0].tcol) < CFG.WIN_CH / (2 * TILE_DIM)))
+  else $error("ri_bsch_bquad: tile column beyond the BF16 K-slice");
   a_group_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_vld_r |-> $past(i_grp_room))
   else $error("ri_bsch_bquad: decision without group room");
