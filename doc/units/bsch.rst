@@ -316,5 +316,12 @@ Limitations
   on the designer's private copy described under Throughput.
 * BF16 packing is defined for the two shipped slot counts (32: two quads; 4: one
   product per cycle); other counts are rejected at elaboration.
-* Not synthesized since the BF16 packers, the registered tile ready and the parity
-  fields were added; the README's synthesis figures predate them.
+* Synthesis: on a designer's run of the project's unit synthesis flow (stock OpenROAD
+  flow synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns, 30 % port delays, no
+  placement, so no wire delay; the synthesis wrapper given the new ``i_csr`` and
+  ``o_inj_done`` ports in a private copy): Vision-inference 152,712 cells (141,061
+  before), worst slack +647.3 ps, register to register, from the tile queue's read
+  pointer through the INT8 decision's pop count into the ``o_tile_ready`` register
+  (36 logic levels); Sensor-hub 32,150 cells, worst slack +944.3 ps (``i_layer.dtype``
+  through the packer selection and the parity trees into the group queue),
+  register to register +1,241.0 ps.

@@ -118,13 +118,18 @@ Assertions
 Synthesis estimate
 ------------------
 
-Measured before the BF16 mode and the clock gate were added (not repeated since): a
-logic-only estimate of the Sensor-hub array (Yosys with ABC mapping to the ASAP7 RVT
-slow-corner libraries, OpenSTA at 2.5 ns, ideal clock, no wire load, no placement):
-7,597 cells, worst register-to-register path 0.91 ns (the 8 x 8 multiply between stage
-1 and stage 2). The Vision-inference array has the same cell and stage structure 32
-times over; its mapping with the speed-oriented ABC script did not finish within 15
-minutes and was not repeated.
+With the BF16 mode and the clock gate, on a designer's run of the project's unit
+synthesis flow (stock OpenROAD flow synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns,
+30 % port delays, no placement; the synthesis wrapper given the new ``i_test_en`` port
+in a private copy, and the timing script's single-path-group check relaxed because the
+clock gate adds a "gated clock" path group): Sensor-hub 12,614 cells (10,316 before),
+worst register-to-register slack +1,104.6 ps (the BF16 multiply between stage 1 and
+stage 2), worst slack overall +307.7 ps on ``i_valid`` (input port, 750 ps budget) into
+the clock-gate latch, which must settle by the falling clock edge; inside the block
+``i_valid`` comes from a scheduler register. The clock-gating check itself has +1,189.5
+ps. The latch and AND are generic cells: the wrapper is not yet mapped to the ASAP7
+clock-gating cell. The Vision-inference array was not synthesized again (its earlier
+run, INT8 only: 318,875 cells, +1,429.4 ps).
 
 Verification
 ------------
