@@ -41,9 +41,9 @@ Vision-inference, 1 on Sensor-hub). Its weight is ``i_wt[4j][15:0]``, its validi
 ``i_slot_valid[4j]``, its activation ``{i_act[4j+1][p], i_act[4j][p]}``; the product is
 ``bmul(w, x)`` of the numerics chapter (Binary32 operations), computed by
 ``ri_bf16_mul``, in ``o_prod[4j][p]``. ``o_prod_poison[4j][p] = i_wpoison[4j] |
-i_act_poison[4j][p] | i_act_poison[4j+1][p]`` (the window sends the poison of a BF16
-activation on index ``4j`` and zero on ``4j+1``; the OR only makes the array independent
-of that). ``o_prod`` and ``o_prod_poison`` of indices ``4j+1 .. 4j+3`` are zero in a BF16
+i_act_poison[4j][p] | i_act_poison[4j+1][p]`` (the dataflow chapter puts the poison of
+a BF16 activation on index ``4j``; including ``4j+1`` only makes the array independent
+of what the window drives there). ``o_prod`` and ``o_prod_poison`` of indices ``4j+1 .. 4j+3`` are zero in a BF16
 group, and so is index ``4j`` of an empty BF16 slot. An assertion checks that a BF16
 group sets no slot valid bit outside the indices ``4j``.
 
@@ -118,13 +118,18 @@ Assertions
 Synthesis estimate
 ------------------
 
-Measured before the BF16 mode and the clock gate were added (not repeated since): a
-logic-only estimate of the Sensor-hub array (Yosys with ABC mapping to the ASAP7 RVT
-slow-corner libraries, OpenSTA at 2.5 ns, ideal clock, no wire load, no placement):
-7,597 cells, worst register-to-register path 0.91 ns (the 8 x 8 multiply between stage
-1 and stage 2). The Vision-inference array has the same cell and stage structure 32
-times over; its mapping with the speed-oriented ABC script did not finish within 15
-minutes and was not repeated.
+With the BF16 mode and the clock gate, on a designer's run of the project's unit
+synthesis flow (stock OpenROAD flow synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns,
+30 % port delays, no placement; the synthesis wrapper given the new ``i_test_en`` port
+in a private copy, and the timing script's single-path-group check relaxed because the
+clock gate adds a "gated clock" path group): Sensor-hub 12,614 cells (10,316 before),
+worst register-to-register slack +1,104.6 ps (the BF16 multiply between stage 1 and
+stage 2), worst slack overall +307.7 ps on ``i_valid`` (input port, 750 ps budget) into
+the clock-gate latch, which must settle by the falling clock edge; inside the block
+``i_valid`` comes from a scheduler register. The clock-gating check itself has +1,189.5
+ps. The latch and AND are generic cells: the wrapper is not yet mapped to the ASAP7
+clock-gating cell. The Vision-inference array was not synthesized again (its earlier
+run, INT8 only: 318,875 cells, +1,429.4 ps).
 
 Verification
 ------------
