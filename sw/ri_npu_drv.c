@@ -142,3 +142,36 @@ int ri_npu_read_cpl(const ri_npu_t *dev, uint16_t index, ri_cpl_t *cpl)
   cpl->nz_macs_hi   = get_le32(src + 28u);
   return RI_OK;
 }
+
+int ri_npu_read_first_err(const ri_npu_t *dev, ri_first_err_t *err, int clear)
+{
+  if (dev == NULL || err == NULL) {
+    return RI_E_ARG;
+  }
+  err->first0 = dev->reg_read(dev->ctx, RI_REG_ERR_FIRST0);
+  err->addr   = (uint64_t)dev->reg_read(dev->ctx, RI_REG_ERR_FIRST1);
+  err->first2 = dev->reg_read(dev->ctx, RI_REG_ERR_FIRST2);
+  err->addr  |= (uint64_t)RI_EF2_ADDR_HI(err->first2) << 32;
+  err->info   = dev->reg_read(dev->ctx, RI_REG_ERR_FIRST3);
+  if (clear) {
+    dev->reg_write(dev->ctx, RI_REG_ERR_CLEAR, RI_ERR_CLEAR_CAPTURE);
+  }
+  return RI_OK;
+}
+
+int ri_npu_inject_fifo(const ri_npu_t *dev, uint32_t fifo_id, int ctrl_field, int every)
+{
+  uint32_t ctrl;
+
+  if (dev == NULL || fifo_id > 15u) {
+    return RI_E_ARG;
+  }
+  /* Disarm first, so that a previous single shot's arm state is seen low. */
+  dev->reg_write(dev->ctx, RI_REG_INJ_CTRL, 0u);
+  dev->reg_write(dev->ctx, RI_REG_INJ_MASK_LO, RI_INJ_FIFO_MASK(fifo_id, ctrl_field));
+  dev->reg_write(dev->ctx, RI_REG_INJ_MASK_HI, 0u);
+  dev->reg_write(dev->ctx, RI_REG_INJ_MASK_X, 0u);
+  ctrl = RI_INJ_TARGET(RI_INJ_FIFO) | RI_INJ_ARM | (every ? RI_INJ_EVERY : 0u);
+  dev->reg_write(dev->ctx, RI_REG_INJ_CTRL, ctrl);
+  return RI_OK;
+}

@@ -68,4 +68,21 @@ int ri_npu_wait(const ri_npu_t *dev, uint16_t index, uint32_t max_polls);
 /* Reads the completion record of descriptor index from the completion ring. */
 int ri_npu_read_cpl(const ri_npu_t *dev, uint16_t index, ri_cpl_t *cpl);
 
+/* First-error capture (ERR_FIRST0..3). Decode first0 with RI_EF0_* (VALID, MULTI, LOST,
+ * class, source). */
+typedef struct {
+  uint32_t first0; /* ERR_FIRST0 */
+  uint32_t first2; /* ERR_FIRST2: address [39:32], tag */
+  uint64_t addr;   /* 40-bit address of the first error */
+  uint32_t info;   /* ERR_FIRST3: class-specific detail */
+} ri_first_err_t;
+
+/* Reads the first-error capture; clears it (and LOST) when clear is non-zero. */
+int ri_npu_read_first_err(const ri_npu_t *dev, ri_first_err_t *err, int clear);
+
+/* Arms INJ_FIFO: flips the parity of the next write (every write when every is non-zero)
+ * into internal FIFO fifo_id (RI_FIFO_*), on its control field when ctrl_field is
+ * non-zero, else on its data field. */
+int ri_npu_inject_fifo(const ri_npu_t *dev, uint32_t fifo_id, int ctrl_field, int every);
+
 #endif /* RI_NPU_DRV_H */
