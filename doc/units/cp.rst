@@ -449,9 +449,24 @@ uncorrectable word found by the scrubber during DMA stores, with and without
 ``ERR_POLICY.SPM_UE``); no shipped test yet drives a fetch or record response that never
 comes.
 
+The BF16 K-slices, pool jobs and job-FIFO injection of ``ri_cp_nest`` were run in a
+throw-away harness (not kept) with its assertions on: a BF16 3 x 3 convolution with
+``Cp = 40`` (12 slices of 8 tile columns, ``ci0`` stepping by 32 channels across taps),
+a max pool of 20 x 20 outputs and 600 channels (50 jobs with ``pool = 1``: 25 pixel
+groups in each of two passes of 128 and 22 entries, ``ch0`` 0 and 512, no fill and no
+weight job), and an INJ_FIFO single shot into FIFO 1 (the weight job held back, one
+parity report, one ``inj_done``). No shipped test covers BF16, pool commands or FIFO
+injection at the top level yet: the top-level BF16 and pool datapaths belong to the other
+units, and the descriptor-check test still treats BF16 as a rejected feature (see Known
+limitations).
+
 Known limitations
 -----------------
 
 * ``DCHK_K_RANGE`` is not in the formats chapter's list of checks.
 * Band streaming (``ext_io``) is rejected with a DESC error: it is not built, so compute
   and pool operands must be resident in the scratchpad.
+* The top-level descriptor-check test uses a BF16 compute command as its invalid
+  descriptor, and the reference model's descriptor check still rejects BF16, the PWL
+  table, residual add and pool commands; both predate the formats chapter's current
+  list of checks and need updating (the Sensor-hub run of that test fails now).

@@ -288,7 +288,19 @@ with the tracked LEN; the completion client's WLAST agrees with its AWLEN; no is
 generated burst crosses a 4 KiB boundary; FIFO pushes happen only with room; the store
 commits W beats only of granted bursts; a scratchpad read returns after exactly
 ``SPM_RD_LAT`` cycles; ``o_task_done`` is a single-cycle pulse and ``i_abort`` falls only
-after ``o_idle``.
+after ``o_idle``; no task is offered while ``i_abort`` is high. Watchdog: an issue-time
+FIFO push always has room, a completion pops a non-empty FIFO, the FIFO holds a burst
+exactly while the ID's counter is non-zero, and only an ID with a burst outstanding
+reports. Injection: at most one FIFO is hit per cycle and a single shot is applied once.
+The error queue sends from one slot per cycle.
+
+The age watchdog and the reorder-buffer parity were run in throw-away harnesses (not
+kept): a second burst of one ID issued 30 cycles after the first, the first completing
+after 60, reports its TIMEOUT 100 + 3 cycles after its own issue (limit 100), not 100
+after the first one's completion; a write burst that never completes reports once; a
+data-field injection poisons lane 0 of the beat and reports once, a tracker injection
+keeps the burst's beats out of the buffer and reports once. No shipped test drives a
+TIMEOUT or a FIFO injection yet.
 
 Known limitations
 -----------------
