@@ -455,7 +455,11 @@ throw-away harness (not kept) with its assertions on: a BF16 3 x 3 convolution w
 a max pool of 20 x 20 outputs and 600 channels (50 jobs with ``pool = 1``: 25 pixel
 groups in each of two passes of 128 and 22 entries, ``ch0`` 0 and 512, no fill and no
 weight job), and an INJ_FIFO single shot into FIFO 1 (the weight job held back, one
-parity report, one ``inj_done``). No shipped test covers BF16, pool commands or FIFO
+parity report, one ``inj_done``). The descriptor check was run the same way on 16
+compute and pool descriptors (BF16 with PWL and residual accepted, BF16 pitch below
+``2*Cp`` bytes, every pool code 0x40..0x46, the pool output size, ``ext_io`` on a pool);
+its expected codes were written by the designer from the formats chapter, so this is
+no independent test. No shipped test covers BF16, pool commands or FIFO
 injection at the top level yet: the top-level BF16 and pool datapaths belong to the other
 units, and the descriptor-check test still treats BF16 as a rejected feature (see Known
 limitations).
