@@ -67,6 +67,10 @@ module ri_wsd_val
   localparam int unsigned WBYW = $clog2(WBY);
   localparam int unsigned NVW = (WBY - 1 + VWIN + WBY - 1) / WBY;  // words per bundle
   localparam int unsigned NJ = (NVW + 1) / 2;  // words per port per bundle
+  localparam int unsigned NJ0 = (NVW + 1) / 2;  // fresh words on port 0, at most
+  localparam int unsigned NJ1 = NVW / 2;  // fresh words on port 1, at most
+  localparam int unsigned J0W = (NJ0 > 1) ? $clog2(NJ0) : 1;
+  localparam int unsigned J1W = (NJ1 > 1) ? $clog2(NJ1) : 1;
   // Bundle slots: a slot lives from its reservation to the window stage, about
   // SPM_RD_LAT + 3 cycles. Eight keep one bundle per cycle going at Vision-inference
   // (TPC = 4); four give two thirds of one at TPC <= 2 (Sensor-hub), whose scheduler
@@ -91,9 +95,15 @@ module ri_wsd_val
   logic [NWW-1:0] bq_nw_r[NBQ];
   logic bq_fw_r[NBQ];  // word 0 comes from the carry register
   logic [NWW-1:0] bq_got_r[NBQ];
-  logic [NVW-1:0][WB-1:0] bq_wd_r[NBQ];
-  logic [NVW-1:0][NSUB-1:0] bq_wp_r[NBQ];
-  logic [NVW-1:0] bq_wpar_r[NBQ];  // even parity of each value word with its poison
+  // Value words by port: fresh word i of a slot (its words after a carried one) is read
+  // on port i mod 2 as that port's word i / 2 for the slot, and stored there, so each
+  // word register has one writer; the window stage puts the words back in order.
+  logic [NJ0-1:0][WB-1:0] bq_wd0_r[NBQ];
+  logic [NJ0-1:0][NSUB-1:0] bq_wp0_r[NBQ];
+  logic [NJ0-1:0] bq_wpar0_r[NBQ];  // even parity of each value word with its poison
+  logic [NJ1-1:0][WB-1:0] bq_wd1_r[NBQ];
+  logic [NJ1-1:0][NSUB-1:0] bq_wp1_r[NBQ];
+  logic [NJ1-1:0] bq_wpar1_r[NBQ];
   logic bq_cpar_r[NBQ];  // even parity of the bundle descriptor (control field)
   logic cwpar_r;  // parity of the carried word
   logic f3_perr_r;  // the bundle in the tile stage failed its data-field check
@@ -220,7 +230,7 @@ module ri_wsd_val
     end
 
     assign tq_in.slot = ip_r[p];
-    assign tq_in.widx = NWW'(pw[p]);
+    assign tq_in.widx = NWW'(ij_r[p]);  // the port's word of the slot
 
     ri_fifo #(
         .WIDTH($bits(vtag_t)),
@@ -270,13 +280,17 @@ module ri_wsd_val
   end
 
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < 2; p++) begin
-      if (rsp_keep[p]) begin
-        bq_wd_r[tq_out[p].slot][tq_out[p].widx] <= i_val_rsp_data[p];
-        bq_wp_r[tq_out[p].slot][tq_out[p].widx] <= i_val_rsp_poison[p];
-        bq_wpar_r[tq_out[p].slot][tq_out[p].widx] <=
-            (^{i_val_rsp_data[p], i_val_rsp_poison[p]}) ^ inj_word[p];
-      end
+    if (rsp_keep[0]) begin
+      bq_wd0_r[tq_out[0].slot][J0W'(tq_out[0].widx)] <= i_val_rsp_data[0];
+      bq_wp0_r[tq_out[0].slot][J0W'(tq_out[0].widx)] <= i_val_rsp_poison[0];
+      bq_wpar0_r[tq_out[0].slot][J0W'(tq_out[0].widx)] <=
+          (^{i_val_rsp_data[0], i_val_rsp_poison[0]}) ^ inj_word[0];
+    end
+    if (rsp_keep[1]) begin
+      bq_wd1_r[tq_out[1].slot][J1W'(tq_out[1].widx)] <= i_val_rsp_data[1];
+      bq_wp1_r[tq_out[1].slot][J1W'(tq_out[1].widx)] <= i_val_rsp_poison[1];
+      bq_wpar1_r[tq_out[1].slot][J1W'(tq_out[1].widx)] <=
+          (^{i_val_rsp_data[1], i_val_rsp_poison[1]}) ^ inj_word[1];
     end
   end
 
@@ -316,11 +330,49 @@ module ri_wsd_val
   end
 
   // ------------------------------------------------------------ window stage
+  // Words of the head slot in order: fresh word i from port i mod 2, shifted up by one
+  // word when word 0 is the carried word.
+  logic [NVW-1:0][  WB-1:0] fr_d;
+  logic [NVW-1:0][NSUB-1:0] fr_p;
+  logic [NVW-1:0]           fr_par;
+  logic [NVW-1:0][  WB-1:0] hw_d;
+  logic [NVW-1:0][NSUB-1:0] hw_p;
+  logic [NVW-1:0]           hw_par;
+
+  always_comb begin
+    for (int i = 0; i < NVW; i++) begin
+      if (i % 2 == 0) begin
+        fr_d[i]   = bq_wd0_r[head_r][i/2];
+        fr_p[i]   = bq_wp0_r[head_r][i/2];
+        fr_par[i] = bq_wpar0_r[head_r][i/2];
+      end else begin
+        fr_d[i]   = bq_wd1_r[head_r][i/2];
+        fr_p[i]   = bq_wp1_r[head_r][i/2];
+        fr_par[i] = bq_wpar1_r[head_r][i/2];
+      end
+    end
+    for (int w = 0; w < NVW; w++) begin
+      if (!bq_fw_r[head_r]) begin
+        hw_d[w]   = fr_d[w];
+        hw_p[w]   = fr_p[w];
+        hw_par[w] = fr_par[w];
+      end else if (w == 0) begin
+        hw_d[w]   = cw_r;
+        hw_p[w]   = cwp_r;
+        hw_par[w] = cwpar_r;
+      end else begin
+        hw_d[w]   = fr_d[w-1];
+        hw_p[w]   = fr_p[w-1];
+        hw_par[w] = fr_par[w-1];
+      end
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < NVW; w++) begin
       for (int b = 0; b < WBY; b++) begin
-        cat[w*WBY+b]  = bq_wd_r[head_r][w][8*b+:8];
-        catp[w*WBY+b] = bq_wp_r[head_r][w][b/8];
+        cat[w*WBY+b]  = hw_d[w][8*b+:8];
+        catp[w*WBY+b] = hw_p[w][b/8];
         if (w == 0 && bq_fw_r[head_r]) begin
           cat[b]  = cw_r[8*b+:8];
           catp[b] = cwp_r[b/8];
@@ -335,8 +387,8 @@ module ri_wsd_val
     head_lastp = cwp_r;
     for (int w = 0; w < NVW; w++) begin
       if (NWW'(w + 1) == bq_nw_r[head_r] && !(w == 0 && bq_fw_r[head_r])) begin
-        head_last  = bq_wd_r[head_r][w];
-        head_lastp = bq_wp_r[head_r][w];
+        head_last  = hw_d[w];
+        head_lastp = hw_p[w];
       end
     end
   end
@@ -355,12 +407,11 @@ module ri_wsd_val
         if (w == 0 && bq_fw_r[head_r]) begin
           head_perr_data = head_perr_data || ((^{cw_r, cwp_r}) != cwpar_r);
         end else begin
-          head_perr_data = head_perr_data ||
-              ((^{bq_wd_r[head_r][w], bq_wp_r[head_r][w]}) != bq_wpar_r[head_r][w]);
+          head_perr_data = head_perr_data || ((^{hw_d[w], hw_p[w]}) != hw_par[w]);
         end
       end
       if (NWW'(w + 1) == bq_nw_r[head_r] && !(w == 0 && bq_fw_r[head_r])) begin
-        head_lastpar = bq_wpar_r[head_r][w];
+        head_lastpar = hw_par[w];
       end
     end
     head_perr_ctrl = slot_cpar(
@@ -466,6 +517,10 @@ module ri_wsd_val
   a_tag_known1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_keep[1] |-> tq_valid[1])
   else $error("ri_wsd_val: port 1 response without an outstanding read");
+  a_port_word_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!rsp_keep[0] || 32'(tq_out[0].widx) < NJ0) && (!rsp_keep[1] || 32'(tq_out[1].widx) < NJ1))
+  else $error("ri_wsd_val: port word beyond its slot storage");
   a_words_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (acc && i_bnd_hdr.nbytes != '0) |-> 32'(last_lo >> WBYW) < NVW)
