@@ -132,13 +132,24 @@ module ri_wsd_top
   logic                                           val_perr_data;
   logic                                           val_perr_ctrl;
 
+  // ------------------------------------------------------------ layer register
+  // The layer changes only when the command processor dispatches a command, and jobs
+  // are offered from the cycle after at the earliest (they pass the loop nest's job
+  // queue), so a registered copy is current for every job. It keeps the layer input off
+  // the decoder's check and address paths (input to register only).
+  layer_t                                         layer_r;
+
+  always_ff @(posedge i_clk) begin
+    layer_r <= i_layer;
+  end
+
   // ------------------------------------------------------------ cursor walker
   ri_wsd_walker #(
       .CFG(CFG)
   ) u_walker (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_layer        (i_layer),
+      .i_layer        (layer_r),
       .i_flush        (i_flush),
       .i_halt         (halt_r),
       .i_job_valid    (i_job_valid),
@@ -167,7 +178,7 @@ module ri_wsd_top
   ) u_meta (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_layer          (i_layer),
+      .i_layer          (layer_r),
       .i_flush          (i_flush),
       .i_halt           (halt_r),
       .i_seg_valid      (seg_valid),
@@ -213,7 +224,7 @@ module ri_wsd_top
   ) u_tdec (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_layer     (i_layer),
+      .i_layer     (layer_r),
       .i_flush     (i_flush),
       .i_halt      (halt_r),
       .i_mseg_valid(mseg_valid),
@@ -242,7 +253,7 @@ module ri_wsd_top
   ) u_val (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_layer         (i_layer),
+      .i_layer         (layer_r),
       .i_flush         (i_flush),
       .i_halt          (halt_r),
       .i_bnd_valid     (bnd_valid),
