@@ -18,16 +18,29 @@ module               function
 ``ri_awin_pkg``      local types: layer constants, fill context
 ==================== ============================================================
 
-Common cells used: ``ri_fifo`` (fill command queue and request queue, both with parity).
+Common cells used: ``ri_fifo`` (fill command queue and request queue, each entry with a
+data-field and a control-field parity bit added by the unit) and ``ri_clk_gate`` (one
+per buffer).
 
 Buffers
 -------
 
-Each buffer holds ``WIN_CH`` K positions by ``NUM_LANES`` pixels of INT8 bytes, plus one
-poison bit per byte (Vision-inference 64 x 16, Sensor-hub 16 x 4). Buffer ``b`` element
-``(j, p)`` is K position ``j`` of the K-slice for pixel ``p`` of the group. The buffers
-are flip-flops: the select stage reads ``NUM_SLOTS`` arbitrary columns of a buffer every
-cycle, which no SRAM macro provides.
+Each buffer holds ``WIN_CH`` bytes by ``NUM_LANES`` pixels, plus one poison bit per
+byte (Vision-inference 64 x 16, Sensor-hub 16 x 4). INT8: buffer ``b`` byte ``(j, p)`` is
+K element ``j`` of the K-slice for pixel ``p`` of the group. BF16: a K-slice is
+``WIN_CH/2`` elements (32 Vision-inference, 8 Sensor-hub; ``WIN_CH/8`` tile columns),
+element ``j`` in bytes ``2j`` (low byte) and ``2j+1`` (high byte). Window positions
+below are bytes in both cases. The buffers are flip-flops: the select stage reads
+``NUM_SLOTS`` arbitrary columns of a buffer every cycle, which no SRAM macro provides.
+
+Clock gating: each buffer's register bank is clocked through its own ``ri_clk_gate``,
+enabled only in the cycles the write bus addresses that buffer (one pixel column per
+cycle during its fill), with ``i_test_en`` forcing the clock on for scan. Outside its
+fill a buffer's clock is off: while the select stage reads it, while the other buffer
+fills and while the unit is idle. The gate's enable comes from the write bus register,
+so it is stable before the gate's latch closes. The pixel-column and byte enables stay
+on the banks' flip-flops (operand gating), and the select registers still load only for
+groups with valid slots.
 
 Fill command
 ------------
@@ -43,8 +56,15 @@ A fill command (``win_fill_t``) fills buffer ``buf_id`` with:
 Element ``(p, j)`` at output pixel ``(oy, ox)``, tap ``(ky, kx)``, channel ``ci`` is input
 ``(iy, ix, ci)`` with ``iy = oy*stride + ky*dil - pad_top`` and
 ``ix = ox*stride + kx*dil - pad_left``, read at
-``in_base + iy*in_row_pitch + ix*in_pix_pitch + ci``. An out-of-bounds ``(iy, ix)`` gives
-``pad_value[7:0]``; a channel ``ci >= in_c`` (the padding channels up to ``cp``) gives 0.
+``in_base + iy*in_row_pitch + ix*in_pix_pitch + e*ci`` (``e`` = 1 INT8, 2 BF16, the
+element little-endian). An out-of-bounds ``(iy, ix)`` gives the pad value: INT8
+``pad_value[7:0]``, BF16 the 16-bit ``pad_value`` (low byte at ``2j``, high byte at
+``2j+1``); a channel ``ci >= in_c`` (the padding channels up to ``cp``) gives 0.
+The generator works in bytes: for BF16 the channel counts ``cp`` and ``in_c`` and the
+first channel ``ci0`` are doubled (taken as ``2*cp``, ``2*in_c``, ``2*ci0`` bytes) when
+the setup and the run generator read them, and every step of the walk is unchanged
+(kernels 1 to 7, stride 1 and 2, dilation, padding, depthwise); the descriptor check's
+``in_pix_pitch >= 2*Cp`` keeps the doubled counts within the 17-bit signed run length.
 Both constants carry no poison, also for the zero channels that share a scratchpad word
 with real ones. A byte read from a poisoned 64-bit sub-word is poisoned. Pixels
 ``p >= npix`` are not written (don't-care). Depthwise convolution needs no mode of its
@@ -114,7 +134,8 @@ responses to reads accepted before the flush are dropped.
 Fill cycle counts
 -----------------
 
-Counts for a fill of ``NUM_LANES`` pixels. One operation issues per cycle; a (pixel,
+Counts for a fill of ``NUM_LANES`` pixels, the same for INT8 and BF16 (a BF16 fill of
+``WIN_CH/2`` channels is ``WIN_CH`` bytes per pixel). One operation issues per cycle; a (pixel,
 tap) run of ``n`` memory bytes starting at byte offset ``o`` of a word takes ``ceil((o +
 n) / WBY)`` operations (one if it has no memory part). Runs, pixels and fills follow
 each other with no idle cycle.
@@ -166,8 +187,18 @@ third context, the next fill is ready to start in the cycle its buffer frees.
 Select stage
 ------------
 
-For every slot ``s``, ``o_act[s][p] = buffer[i_sel_grp.buf_id][i_sel_kcol[s]][p]`` for all
-lanes ``p``, with ``o_act_poison`` likewise, registered: ``AWIN_SEL_LAT = 1``. The stage
+INT8 (``i_sel_grp.dtype`` = INT8): for every slot ``s``,
+``o_act[s][p] = buffer[i_sel_grp.buf_id][i_sel_kcol[s]][p]`` for all lanes ``p``, with
+``o_act_poison`` likewise, registered: ``AWIN_SEL_LAT = 1``.
+
+BF16 (``i_sel_grp.dtype`` = BF16, compute dataflow chapter, Cell mapping): BF16 slot
+``j`` (0..7 Vision-inference, 0 Sensor-hub) has its window column ``c`` (in BF16
+elements) on ``i_sel_kcol[4j]``; ``o_act[4j][p]`` is byte ``2c`` (the element's low
+byte), ``o_act[4j+1][p]`` byte ``2c+1`` (high byte), ``o_act_poison[4j][p]`` the OR of
+both bytes' poison, and ``o_act[4j+2]``, ``o_act[4j+3]``, ``o_act_poison[4j+1..4j+3]``
+are zero; ``i_sel_kcol[4j+1..4j+3]`` are not used. Index ``4j+1``'s column is taken from
+``i_sel_kcol[4j]`` by a 2:1 select in front of its mux, so the stage keeps one mux per
+slot index. The stage
 holds only this mux (2 x ``WIN_CH`` : 1 of ``NUM_LANES`` x 9 bits per slot). The output
 registers load only for groups with valid slots (not for marker groups);
 ``o_act_valid`` is ``i_sel_valid`` registered. Writes go only to a buffer that is not
@@ -185,11 +216,35 @@ cycle         select stage
 Errors and status
 -----------------
 
-Both queues store one even-parity bit per entry. A queued fill command or read request
-that fails its check is reported on ``o_err`` (one cycle, class ``ERR_FIFO_CTRL``,
-source ``SRC_AWIN``): its fields cannot be trusted, so the command processor aborts the
-command. The walk stays bounded whatever the corrupted fields hold (at most ``NUM_LANES``
-pixels, at most ``kh*kw`` runs per pixel). Poison is not an error here: it travels with
+Both queues store an even-parity bit over a data field and one over a control field of
+every entry, with the error-injection IDs of the INJ_FIFO target:
+
+=== ===================== ======================================= ==========================
+ID  FIFO                  data field (what is written)            control field (where,
+                                                                  when)
+=== ===================== ======================================= ==========================
+6   fill command queue    ``oy0``, ``ox0``, ``ky0``, ``kx0``,     ``buf_id``, ``npix``
+                          ``ci0``
+7   read request queue    word address, memory range end,         read issued, buffer, pixel,
+                          rotation, pad-or-zero, fill poison      write range, last of fill
+=== ===================== ======================================= ==========================
+
+Both are checked when the entry is popped. A data-field error is reported as
+``ERR_FIFO_DATA`` (a data error) and poisons what the entry writes: every byte of the
+fill (ID 6, carried as a poison flag through the setup, the walk and the request queue)
+or every position of the operation (ID 7); the command continues unless the policy
+aborts it. A control-field error is reported as ``ERR_FIFO_CTRL`` (a command error): its
+fields cannot be trusted, so the command processor aborts the command; the walk stays
+bounded whatever the corrupted fields hold (at most ``NUM_LANES`` pixels, at most
+``kh*kw`` runs per pixel). Reports on ``o_err``: one cycle, source ``SRC_AWIN``,
+``addr`` and ``info`` 0; both classes in one cycle report FIFO_CTRL only.
+
+Injection (``i_csr``): while ``inj_arm`` is set, ``inj_target`` is INJ_FIFO and
+``inj_mask[3:0]`` is 6 or 7, the next push into that queue has the parity bit of its
+data field (``inj_mask[4] = 0``) or control field (``inj_mask[4] = 1``) flipped. A single
+shot (``inj_every = 0``) is applied once, pulses ``o_inj_done`` in the next cycle and is
+not applied again until ``inj_arm`` has been low; with ``inj_every`` every push is
+flipped and ``o_inj_done`` stays low. Poison is not an error here: it travels with
 the data. ``o_idle`` is high when no fill is queued, set up, walked or in flight.
 
 Assertions
@@ -206,7 +261,8 @@ In ``ri_awin_top`` and its sub-modules (checked under Verilator with ``--assert`
 * fill commands have ``1 <= npix <= NUM_LANES`` and stay stable while not accepted;
 * write ranges are ordered and inside the window, and a read covers one word;
 * the layer does not change while the unit is busy;
-* the setup's context is stable until taken and its multiply loop is bounded.
+* the setup's context is stable until taken and its multiply loop is bounded;
+* the clock gate's enable is known and its test enable opens it (in ``ri_clk_gate``).
 
 Verification
 ------------
@@ -219,6 +275,30 @@ dilation 2 and 3, 5 x 5 and 7 x 7 kernels with ``out_w < NUM_LANES``, channel co
 a multiple of four, pixel pitches larger than ``cp``, random scratchpad backpressure,
 random poison, flush in the middle of a fill, an early ``job_last`` marker and a forced
 parity error. It measured the 32- and 48-cycle fill intervals given above.
+
+For BF16, the parity fields and the clock gates a second private bench (not part of the
+repository) drives ``ri_awin_top`` alone in both configurations: 40 random layers per
+seed, three of four BF16 (kernels 1..7 each way, stride 1 and 2, dilation 1 to 3,
+padding up to ``k-1``, ``in_c`` 1..40 or 1..3, pixel pitches above ``e*cp``, random
+``in_base``, 16-bit pad values), up to three pixel groups of up to four K-slices each,
+random scratchpad ready and random poison (one sub-word in 20); after each fill it reads
+every window column through the select stage with the BF16 slot mapping (or INT8) and
+compares every lane of every slot index, the zero indices included, with a model of the
+element definition above. It injects a data and a control parity error into each of
+FIFO IDs 6 and 7 and checks the reports, the poisoned fill or operation and
+``o_inj_done``. Seeds 3 to 7 pass in both configurations (about 45,000 compared bytes
+per seed at Sensor-hub, 320,000 to 520,000 at Vision-inference); a planted fault (the
+BF16 pad value's high byte replaced by its low byte) fails 3,880 of 44,480 checks.
+
+Integration
+-----------
+
+Ports added to ``ri_awin_top``: ``i_test_en`` (input, the block's clock-gate test enable,
+``ri_npu_top``'s ``i_test_en``), ``i_csr`` (``csr_t``, input, the register file's ``csr``:
+``inj_target``, ``inj_every``, ``inj_arm``, ``inj_mask[4:0]``) and ``o_inj_done`` (output,
+one-cycle pulse, to the register file with the other units' ``o_inj_done``). No unit input
+reaches a unit output combinationally (Yosys input cones of the output ports after
+``synth -flatten`` and ``splitnets``, Sensor-hub).
 
 Synthesis estimate
 ------------------
@@ -237,11 +317,15 @@ Vision-inference   658,980      1.36 ns (buffer storage fanout into select)
 
 On Vision-inference the select stage is about nine tenths of the cells: 32 slots x 144
 bits of 128 : 1 multiplexing, which the architecture's per-slot window select implies.
+These figures are from the INT8-only version; the BF16 select (a 2:1 column select in
+front of the mux of half the slot indices, zeroing of the other half), the queue parity
+and the two clock gates were not synthesized again.
 
 Known limitations
 -----------------
 
-* INT8 only. BF16 (2-byte elements, ``WIN_CH/2`` K positions) is not implemented.
+* BF16 is checked on the private bench only: the descriptor check rejects BF16
+  commands, so no top-level test reaches it.
 * Scratchpad byte addresses wrap modulo ``2^SPM_AW`` and word addresses are taken modulo
   the scratchpad size; the descriptor checks must keep the input tensor inside it.
 * The first fill of each pixel group needs up to 20 setup cycles; on Sensor-hub, where

@@ -3,10 +3,13 @@ Weight stream decoder
 
 ``ri_wsd_top`` turns weight jobs into the tile stream of the bitmap scheduler. For each
 pass entry ``e`` in ``br_lo .. br_hi`` of a job it streams the stored tiles of block row
-``br_base + e`` whose column lies in ``[kc0, kc0 + KS)`` (``KS`` = ``kslice_cols``: 16
-Vision-inference, 4 Sensor-hub), checks every header, column index and pointer it reads
-(the format checks of the data formats chapter) and delivers up to ``WSD_TPC`` tiles per
-cycle. Sub-blocks, one file each in ``rtl/wsd``:
+``br_base + e`` whose column lies in ``[kc0, kc0 + KS)``, checks every header, column
+index and pointer it reads (the format checks of the data formats chapter) and delivers
+up to ``WSD_TPC`` tiles per cycle. ``KS`` is the K-slice of the layer's element type
+(compute dataflow chapter): ``WIN_CH/4`` tile columns for INT8 (16 Vision-inference, 4
+Sensor-hub) and ``WIN_CH/8`` for BF16 (8 and 2), selected by ``layer.dtype``; the
+segment test, the metadata read extent and the tile decoder's slice limit all use it.
+Sub-blocks, one file each in ``rtl/wsd``:
 
 ============== ==========================================================================
 module         function
@@ -20,7 +23,8 @@ ri_wsd_val     value fetch on both value ports, carried word, realignment, per-t
                and poison
 ri_wsd_rdmux   value-port sharing: value reads first, column reads on idle port cycles,
                response routing
-ri_wsd_tq      tile queue, 8 tiles, up to ``WSD_TPC`` pushed and popped per cycle
+ri_wsd_tq      tile queue (8 tiles Vision-inference, 4 Sensor-hub), up to ``WSD_TPC``
+               pushed and popped per cycle, banked, two-field parity
 ============== ==========================================================================
 
 Tile fields
@@ -31,10 +35,13 @@ column minus ``kc0``, ``entry = e``, ``seg_last`` on the last tile of a segment,
 ``buf_id`` and ``bank`` from the job on every tile, ``job_last`` and ``pg_last`` (the
 job's ``pg_last``) on the last tile of the job's last segment (entry ``br_hi``). When that
 segment is empty the markers ride on a null tile (``count = 0``, pattern 0, entry
-``br_hi``, ``seg_last = 1``). ``vals[j]`` is the ``j``-th non-zero (INT8 in bits
-``[7:0]``, upper bits zero; BF16 two bytes little-endian), entries beyond ``count`` are
-zero. ``poison`` is set when any value byte of the tile came from a poisoned 64-bit
-sub-word. A segment with no tile produces nothing and reads nothing.
+``br_hi``, ``seg_last = 1``). ``vals[j]`` is the ``j``-th non-zero: INT8 in bits
+``[7:0]`` with the upper bits zero; BF16 in bits ``[15:0]``, the two value bytes
+little-endian (byte ``2j`` of the tile's values in ``[7:0]``, byte ``2j+1`` in
+``[15:8]``). Entries beyond ``count`` are zero. ``poison`` is set when any value byte of
+the tile came from a poisoned 64-bit sub-word, or when the tile or its values failed a
+data-field parity check inside the decoder (Parity, below). A segment with no tile
+produces nothing and reads nothing.
 
 Pipeline
 --------
@@ -42,6 +49,9 @@ Pipeline
 =========== ============================================================================
 stage       action
 =========== ============================================================================
+L           ``i_layer`` registered once at the unit input (every sub-block uses the
+            copy); the layer changes only at a command's dispatch and jobs come a few
+            cycles later through the loop nest's job queue, so the copy is current
 J           job register; ``pg_first`` (or a new base table) clears the cursor valid bits
             and toggles the epoch in the cycle the job is taken
 W1          cursor tables read at entry ``e`` (base, first column, working); one entry per
@@ -54,12 +64,13 @@ M           segment takes a metadata buffer (4); its header words are read one p
             the value fetch leaves idle
 D           tile decoder on the oldest complete buffer: up to ``WSD_TPC`` tiles, checks,
             bundle out, cursor write-back at the segment end
-V           bundle takes a value slot (8); its words are read on both value ports, except
+V           bundle takes a value slot (8 Vision-inference, 4 Sensor-hub); its words are
+            read on both value ports, except
             a first word it shares with the previous bundle of its segment
 F2          oldest complete slot: words shifted to the bundle's first byte (value window
             of ``VWIN = 16 x WSD_TPC`` bytes: 64 Vision-inference, 32 Sensor-hub)
 F3          values cut per tile, poison ORed; tiles pushed to the tile queue
-TQ          tile queue (8), bundle of up to ``WSD_TPC`` prefix-valid tiles
+TQ          tile queue (8 / 4), bundle of up to ``WSD_TPC`` prefix-valid tiles
 =========== ============================================================================
 
 Latency from a job to its first tile is about 12 cycles plus the read latency twice
@@ -101,33 +112,34 @@ Read scheduling
 ---------------
 
 Metadata: a segment reads the header words of its first ``L = min(KS, tiles left in the
-row)`` tiles and the column words of tiles 2 .. ``L + 1`` (the last one only while it
-exists in the block row): the column that ends the segment is the next segment's cursor.
-Word counts come from the low address bits, so a segment needs at most ``HW`` header
-words and ``CW`` column words (3 and 2 in both configurations); each word is read once
-and every header or column index in it is used. Two issue pointers walk the buffers in
-order: header words go on the metadata port (which the base-table load owns while it
-runs), column words on a value port (below), so a segment's header and column reads
-overlap and a segment of five metadata words takes three cycles of the metadata port.
-The words land in the segment's buffer as they return, while earlier segments are
-decoded; four buffers hide the read latency and let the next segments' metadata be
-fetched while the current one streams. The buffer is complete when both pointers have
-passed it and every word has returned.
+row)`` tiles (``KS`` of the layer's element type) and the column words of tiles 2 .. ``L
++ 1`` (the last one only while it exists in the block row): the column that ends the
+segment is the next segment's cursor. Word counts come from the low address bits, so a
+segment needs at most ``HW`` header words and ``CW`` column words (3 and 2 in both
+configurations); each word is read once and every header or column index in it is used.
+Two issue pointers walk the buffers in order: header words go on the metadata port
+(which the base-table load owns while it runs), column words on a value port (below), so
+a segment's header and column reads overlap and a segment of five metadata words takes
+three cycles of the metadata port. The words land in the segment's buffer as they
+return, while earlier segments are decoded; four buffers hide the read latency and let
+the next segments' metadata be fetched while the current one streams. The buffer is
+complete when both pointers have passed it and every word has returned.
 
 Values: the tile decoder cuts a segment into bundles of at most ``WSD_TPC`` tiles whose
-value bytes fit the ``VWIN``-byte window (``WSD_TPC`` dense INT8 tiles, so an INT8 bundle
-always holds ``WSD_TPC`` tiles unless the segment ends; two dense BF16 tiles at
-Vision-inference). A bundle covers ``NVW`` words at most (3 Vision-inference, 5
-Sensor-hub). The bundles of a segment are contiguous in the value array, so a bundle
-that continues the previous one of its segment (``cont``) from the middle of a word
-shares that word with it: the word is not read again but taken from the carry register,
-which holds the last word of the slot that left the window stage last (slots leave in
-order). Each value word of a segment is therefore read once. The words a bundle does read
-(its fresh words) alternate between the value ports, the first on port 0, so a bundle of
-four dense INT8 tiles that continues its segment is fetched in one cycle. Each port keeps
-its requests in order with its own tag queue; a request that is not accepted stays
-offered unchanged. The bundle's slot is reserved before any of its reads is issued, so
-responses (no backpressure) always have room.
+value bytes fit the ``VWIN``-byte window (``WSD_TPC`` dense INT8 tiles, so an INT8
+bundle always holds ``WSD_TPC`` tiles unless the segment ends; ``WSD_TPC/2`` dense BF16
+tiles, whose values take ``2 x count`` bytes). Value offsets advance by the tile's value
+bytes: ``count`` for INT8, ``2 x count`` for BF16. A bundle covers ``NVW`` words at most
+(3 Vision-inference, 5 Sensor-hub). The bundles of a segment are contiguous in the value
+array, so a bundle that continues the previous one of its segment (``cont``) from the
+middle of a word shares that word with it: the word is not read again but taken from the
+carry register, which holds the last word of the slot that left the window stage last
+(slots leave in order). Each value word of a segment is therefore read once. The words a
+bundle does read (its fresh words) alternate between the value ports, the first on port
+0, so a bundle of four dense INT8 tiles that continues its segment is fetched in one
+cycle. Each port keeps its requests in order with its own tag queue; a request that is
+not accepted stays offered unchanged. The bundle's slot is reserved before any of its
+reads is issued, so responses (no backpressure) always have room.
 
 Value-port sharing (``ri_wsd_rdmux``): a value read always has the port it asks for; a
 column read takes a port without a value read (port 1 first, since every bundle's first
@@ -163,7 +175,10 @@ first column (load)       POISON, COL_RANGE (``>= kc_total``); position 0
 tile (decoder)            POISON (header or column word), POPCOUNT (popcount != the 16-bit
                           count), ZERO_COUNT, COL_RANGE, COL_ORDER (not above the
                           previous column of the row), VAL_BYTES (last tile of the row: value
-                          offset after it != end offset); header address for POISON of the
+                          offset after it != end offset, the offset advancing by ``count``
+                          bytes per tile for INT8 and ``2 x count`` for BF16, so a BF16 row
+                          whose offsets differ by an odd byte count always fails); header
+                          address for POISON of the
                           header, POPCOUNT, ZERO_COUNT and VAL_BYTES, column address otherwise
 column ending a segment   POISON, COL_RANGE; it is read with the segment, so it is checked
                           before the next K-slice streams it
@@ -192,7 +207,26 @@ has five or six value words; with its two column words that is about 3.5 cycles 
 value ports and three of the metadata port, within the four cycles of the decoder, so
 the decoder delivers close to four tiles per cycle, above the about 3.5 tiles per cycle
 the bitmap scheduler takes there (4.5 groups of a segment). The tile queue holds 8
-tiles (at least four ahead).
+tiles at Vision-inference and 4 at Sensor-hub (at least four ahead in both).
+
+BF16 at Vision-inference: a segment is at most 8 tiles (``KS = 8``); a dense BF16 tile is
+32 value bytes, so a bundle holds two dense tiles (64 bytes, three words at most) and the
+two value ports deliver them in one or two cycles. The BF16 array takes 8 BF16 slots per
+cycle, two quads of a dense tile's four rows, i.e. one dense tile (32 value bytes) every
+two cycles, 16 value bytes per cycle on average; the decoder's value path carries up to
+64 bytes per cycle, four times that. Measured on the private smoke bench described under
+Verification (tile ready always high, 128 output channels x 128 K elements, dense, four
+pixel groups of four K-slices, base-table load included): 4,096 BF16 tiles in 3,001
+cycles (1.36 tiles per cycle, 2.7 times the 0.5 the array takes), 4,096 INT8 tiles in
+1,660 cycles (2.47 per cycle against the scheduler's 2). The top-level BF16 matmul
+target cannot be measured yet: the descriptor check still rejects BF16 commands and the
+scheduler's BF16 packing is another unit's work.
+
+Sensor-hub: the scheduler takes at most four non-zeros per cycle, so at most one tile
+of four or fewer non-zeros per cycle. Four value slots (a slot lives about
+``SPM_RD_LAT + 3`` cycles from its reservation to the window stage) give about two
+thirds of a bundle, 1.3 tiles, per cycle, and a 4-tile queue keeps four tiles ahead;
+both were 8 before and halved the value path's storage.
 
 Measured by the top-level performance test (``perf_conv1x1_v``: 1x1 convolution, 256
 input and 128 output channels, 256 pixels, operands in the scratchpad, seed 27):
@@ -201,22 +235,144 @@ weight zeros 9877 cycles (59.0 % of the dense cycles; the requirement is at most
 Counters in an instrumented copy of the design (not part of the repository) showed, for
 the sparse layer, a group issued in 9328 of the 9655 cycles the decoder or scheduler was
 busy; about 136 of the others are the base-table load and the first reads, as in the
-dense layer. Sensor-hub throughput was not measured (32-byte value window, up to 5 words
-a bundle).
+dense layer. These top-level figures were measured before the changes of this chapter's
+Parity and Area sections; the re-run is listed under Verification. Sensor-hub throughput
+was not measured at the top level (32-byte value window, up to 5 words a bundle).
+
+Parity
+------
+
+Two FIFOs carry an even-parity bit over their data field and one over their control
+field, with the error-injection IDs of the INJ_FIFO target (errors chapter, Error
+injection; the unit's ``i_csr``):
+
+=== ============================ ============================== ==============================
+ID  FIFO                         data field                     control field
+=== ============================ ============================== ==============================
+4   tile queue (``ri_wsd_tq``)   ``vals`` and ``poison`` of     ``pattern``, ``count``,
+                                 each tile                      ``tcol``, ``entry``,
+                                                                ``seg_last``, ``job_last``,
+                                                                ``pg_last``, ``buf_id``,
+                                                                ``bank``
+5   value slots (``ri_wsd_val``) each value word with its       the bundle descriptor: header
+                                 sub-word poison (one bit per   (address, byte count,
+                                 word, also kept for the        ``cont``), tile mask and tile
+                                 carried word)                  descriptors, first word, word
+                                                                count, carry flag
+=== ============================ ============================== ==============================
+
+Checks: the tile queue checks the tiles it offers; the value slots check the head slot
+at the window stage (every word the bundle uses and the descriptor). A data-field error
+is ERR_FIFO_DATA (a data error): the tile (ID 4) or every tile of the bundle (ID 5) is
+delivered with ``poison`` set and the stream continues, unless the policy makes the
+command processor abort. A control-field error is ERR_FIFO_CTRL (a command error): an
+offered tile that fails is not delivered, nor any tile after it, and the decoder halts
+as after a format check until ``i_flush``. ``o_err`` carries one report per cycle in
+the order FIFO_CTRL, FORMAT, FIFO_DATA; a lower report of the same cycle is dropped (its
+data is poisoned all the same) and nothing is reported once halted. ``addr`` and
+``info`` are 0 for both parity classes.
+
+Injection: while ``csr.inj_arm`` is set, ``csr.inj_target`` is INJ_FIFO and
+``csr.inj_mask[3:0]`` is 4 or 5, the next write into that FIFO has its stored parity
+bit flipped: the data field when ``inj_mask[4] = 0``, the control field when it is 1.
+For ID 4 the write is the first tile of the next push; for ID 5 it is the next value
+word written from a response (port 0 before port 1) or, for the control field, the next
+bundle taken. A single shot (``inj_every = 0``) is applied once and pulses
+``o_inj_done`` (registered, the cycle after); it is not applied again until
+``inj_arm`` has been low. With ``inj_every`` every write is flipped and ``o_inj_done``
+stays low.
+
+Not protected: the segment queue, the metadata buffers, the metadata and value read-tag
+queues, the port owner queues and the cursor tables (the FIFO ID range of the unit has
+two IDs). The segment queue and the cursors are covered indirectly by the format checks
+(a corrupted cursor reads a header or column that fails them, or a value count that
+fails VAL_BYTES), not by a parity check.
+
+Unit boundary
+-------------
+
+No unit input reaches a unit output combinationally. The one path the previous version
+had, ``i_layer`` to ``o_meta_addr`` (the base-table load computed its pointer and
+first-column addresses from ``i_layer.wt_ptr_base`` and ``wt_col_base``), now starts
+from registers: the load takes both bases into registers when it starts, as it already
+did for its image signature, and the whole layer is registered at the unit input
+(Pipeline, stage L), which also takes the input port delay off the tile decoder's check
+path into ``o_err`` (the flow's worst path of the parity version before that register:
+``i_layer`` to the error register, -28.9 ps at the WC corner with 30 % port delays).
+Checked with Yosys on both configurations: after ``synth -flatten`` and ``splitnets``,
+the combinational input cone of every output port (stopping at flip-flops) contains no
+input port other than the clock and reset. Outputs still depend combinationally on
+registered state inside the unit: ``o_meta_valid``/``o_meta_addr`` (metadata issue and
+load request), ``o_val_valid``/``o_val_addr`` (port sharing of registered requests),
+``o_tile_valid``/``o_tile`` (tile queue read, its parity checks and the halt).
+
+Area
+----
+
+Yosys (``read_slang -D SYNTHESIS`` of the RTL and a copy of the unit's synthesis
+wrapper with the new ports, generic ``synth`` without flattening, ``stat``; generic
+gates, not ASAP7 cells). The previous version was measured the same way from its own
+tree. Cells per group of modules (each with its FIFOs), previous -> this version:
+
+==================================== ================== ====================
+group                                Sensor-hub         Vision-inference
+==================================== ================== ====================
+whole unit                           61,741 -> 44,448   165,083 -> 158,334
+value fetch ``ri_wsd_val``           17,479 -> 9,954    49,861 -> 40,832
+tile queue ``ri_wsd_tq``             14,462 -> 4,202    18,810 -> 20,679
+cursor tables (3 RAM wrappers)       15,287 -> 15,255   60,636 -> 60,469
+metadata fetch and tile decoder      9,409 -> 9,444     29,442 -> 29,449
+walker and segment queue             4,608 -> 4,599     5,830 -> 5,890
+port sharing; top with layer reg.    496 -> 994         504 -> 1,015
+==================================== ================== ====================
+
+The project's flow (``syn/run_synth.sh wsd:1`` on a copy of the tree with the wrapper's
+new ports: ORFS synthesis on ASAP7, OpenSTA at the WC corner, 2,500 ps, 30 % port
+delays, no wire delay) gives 82,243 ASAP7 cells at Sensor-hub (104,267 before) and
++393.3 ps worst setup slack (+133.5 before), worst path inside the walker's cursor
+table read. Vision-inference is not in the flow's default runs and was not run.
+
+What dominated the Sensor-hub unit: flip-flop storage with its write and read selects,
+not per-position logic. The tile queue wrote each of its 8 entries through a
+``WSD_TPC``:1 select and read each output through an 8:1 select of 295-bit tiles; it
+is now ``NB = 2^ceil(log2 WSD_TPC)`` banks with queue position ``i`` in bank
+``i mod NB``, so each bank takes at most one tile per cycle through one rotation and
+each output reads one row of its bank and rotates (same interface, same order, same
+occupancy rule). The value slots and the tile queue are sized by ``WSD_TPC``: 8 slots and
+8 tiles at Vision-inference, 4 and 4 at Sensor-hub (Throughput). A bundle's first tile
+starts at window byte 0, so its value cut has no shifter. The three cursor tables of
+Sensor-hub (2,560 + 1,792 + 512 bits, 32 entries) are RAM wrappers below the 4,096-bit
+macro threshold, so they stay flip-flops (about a third of the unit now); merging them
+into one wrapper above the threshold needs one write port for the base, first-column and
+working fields, which the load's two phases and the write-back do not provide today
+(Limitations). At Vision-inference the value slots (6,144 bits) and the metadata
+buffers (5,120 bits) are flip-flop arrays above 4,096 bits: each is written by two
+response ports at any word in the same cycle and read whole (every word of the head
+entry in one cycle), which no 1R1W macro provides, like the window buffers. Parity
+added about 2,600 cells at Vision-inference (XOR trees over four 257-bit tile data
+fields at the queue's push and pop) and about 1,200 at Sensor-hub. The value words are
+stored per port (fresh word ``i`` of a slot in port ``i mod 2``'s storage as its word
+``i / 2``), so each word register has one writer instead of a 2:1 select between the
+ports, and the window stage puts the words back in order with one word-wide 2:1 select
+(shift by the carried word).
 
 Timing
 ------
 
-The tile decoder is the deepest stage: header and column extraction (24:1 and 32:1
-selects), popcount, the check chain and the byte prefix sums feed the position update
-in one cycle. It has not been synthesized yet; if it misses 400 MHz, the extraction
-moves into a stage of its own fed by the next position (the position advance is known
-one cycle ahead except at a segment end). The value stage cuts each tile from a 64-byte
-window (a 64:1 byte select per value byte) after a 32:1 byte shift of three words. The
-value-port sharing adds a port choice and a 2:1 address select between the requesters
-and the scratchpad, and an AND on the way back of the scratchpad's combinational ready;
-its own decisions come from registered state and the two requests. None of this has
-been synthesized yet either.
+Sensor-hub: +393.3 ps setup slack in the project's flow (Area); the previous version had
++133.5 ps with an input-to-register worst path that the layer register removed. This
+version adds a 257-bit XOR tree after each tile's value cut (before the tile queue) and
+after the tile queue's read, and one over the head slot's words beside the window shift.
+Vision-inference has not been timed. The tile decoder is the deepest stage: header and
+column extraction (24:1 and 32:1 selects), popcount, the check chain and the byte prefix
+sums feed the position update in one cycle. If it misses 400 MHz at Vision-inference,
+the extraction moves into a stage of its own fed by the next position (the position
+advance is known one cycle ahead except at a segment end). The value stage cuts each
+tile from a 64-byte window (a 64:1 byte select per value byte) after a 32:1 byte shift
+of three words. The value-port sharing adds a port choice and a 2:1 address select
+between the requesters and the scratchpad, and an AND on the way back of the
+scratchpad's combinational ready; its own decisions come from registered state and the
+two requests. These paths have been timed at Sensor-hub only, without wire delay.
 
 Assertions
 ----------
@@ -232,7 +388,32 @@ buffer, and two column responses of a cycle are different words; the column read
 stays in range; a carried value word is the word the bundle starts in; position 0 of a
 segment is in the segment; bundles fit the value window and are prefix-valid; the
 decoder progresses when no check fails; the tile bundle is prefix-valid; ``o_err`` is a
-single pulse; no tile is delivered after a failed check.
+single pulse; no tile is delivered after a failed check; a bundle's first tile starts at
+window byte 0.
+
+Verification
+------------
+
+Top-level tests run on this version (with the ``ri_npu_top`` wiring of the new ports
+given in the integration note below): see the README's results and the report of the
+change. A private smoke bench (not part of the repository, as the activation window's)
+drives ``ri_wsd_top`` alone in both configurations with three scratchpad read ports
+(latency 3, random ready), random BBCSR images (INT8 and BF16, 1 to 24 block rows, up to
+``3 KS + 2`` tile columns, sparsity from empty rows to dense), the job stream of the loop
+nest (all K-slices of one to three pixel groups, some jobs restricted to an entry range)
+and random tile backpressure, and compares every delivered tile field by field, markers
+and null tiles included, with a model of the tile fields above. It injects one data and
+one control parity error into each of FIFO IDs 4 and 5 and checks the reports, the
+poisoned tiles, the halt and ``o_inj_done``. Seeds 3 to 8 pass in both configurations; a
+planted fault (the BF16 K-slice as wide as the INT8 one) fails 156 of 2,409 checks.
+
+Integration
+-----------
+
+Ports added to ``ri_wsd_top``: ``i_csr`` (``csr_t``, input, from the register file's
+``csr``: the injection fields ``inj_target``, ``inj_every``, ``inj_arm``,
+``inj_mask[4:0]``) and ``o_inj_done`` (output, one-cycle pulse, to the register file
+with the other units' ``o_inj_done``).
 
 Limitations
 -----------
@@ -240,6 +421,11 @@ Limitations
 * The base table is reused when a new command has the same ``br_base`` and the same image
   base and sizes; a command whose image was rewritten in place between two such commands
   needs a flush in between (or the ``pass_first`` job bit requested from the package).
-* The segment queue, the read-tag queues and the tile queue carry no parity.
-* BF16 values are cut from the window, but the BF16 slot packing of the bitmap scheduler
-  is not implemented, so BF16 jobs are not used yet.
+* The segment queue, the metadata buffers, the read-tag and owner queues and the cursor
+  tables carry no parity (Parity).
+* The Sensor-hub cursor tables stay flip-flops (three wrappers of at most 2,560 bits):
+  one wrapper of all three fields would exceed the macro threshold but needs the load to
+  write the base fields and the first column together and the write-back to carry the
+  base fields.
+* BF16 is decoded (K-slice, value bytes, VAL_BYTES) and checked on the private bench
+  only: the descriptor check rejects BF16 commands, so no top-level test reaches it.
