@@ -345,10 +345,13 @@ Sensor-hub (2,560 + 1,792 + 512 bits, 32 entries) are RAM wrappers below the 4,0
 macro threshold, so they stay flip-flops (about a third of the unit now); merging them
 into one wrapper above the threshold needs one write port for the base, first-column and
 working fields, which the load's two phases and the write-back do not provide today
-(Limitations). At Vision-inference the value slots (6,144 bits) and the metadata
-buffers (5,120 bits) are flip-flop arrays above 4,096 bits: each is written by two
-response ports at any word in the same cycle and read whole (every word of the head
-entry in one cycle), which no 1R1W macro provides, like the window buffers. Parity
+(Limitations). At Vision-inference no flip-flop array is above 4,096 bits:
+the value slots are now two arrays, port 0's words (8 slots x 2 words x 256 bits, 4,096
+bits) and port 1's (2,048 bits), and the metadata buffers hold the header words (3,072
+bits, written by the metadata port) and the column words (2,048 bits, written by either
+value port). All of them are read whole (every word of the head entry in one cycle),
+which no 1R1W macro provides, like the window buffers; the cursor tables above 4,096
+bits (base 10,240 and working 7,168 bits at Vision-inference) are RAM wrappers. Parity
 added about 2,600 cells at Vision-inference (XOR trees over four 257-bit tile data
 fields at the queue's push and pop) and about 1,200 at Sensor-hub. The value words are
 stored per port (fresh word ``i`` of a slot in port ``i mod 2``'s storage as its word
