@@ -217,8 +217,10 @@ two cycles, 16 value bytes per cycle on average; the decoder's value path carrie
 64 bytes per cycle, four times that. Measured on the private smoke bench described under
 Verification (tile ready always high, 128 output channels x 128 K elements, dense, four
 pixel groups of four K-slices, base-table load included): 4,096 BF16 tiles in 3,001
-cycles (1.36 tiles per cycle, 2.7 times the 0.5 the array takes), 4,096 INT8 tiles in
-1,660 cycles (2.47 per cycle against the scheduler's 2). The top-level BF16 matmul
+cycles (1.36 tiles per cycle, 2.7 times the 0.5 the array takes; 3,919 and 5,821
+cycles when the three read ports and the tile ready are each high in a random 75 % or
+50 % of cycles), 4,096 INT8 tiles in 1,660 cycles (2.47 per cycle against the
+scheduler's 2). The top-level BF16 matmul
 target cannot be measured yet: the descriptor check still rejects BF16 commands and the
 scheduler's BF16 packing is another unit's work.
 
