@@ -220,7 +220,11 @@ pixel groups of four K-slices, base-table load included): 4,096 BF16 tiles in 3,
 cycles (1.36 tiles per cycle, 2.7 times the 0.5 the array takes; 3,919 and 5,821
 cycles when the three read ports and the tile ready are each high in a random 75 % or
 50 % of cycles), 4,096 INT8 tiles in 1,660 cycles (2.47 per cycle against the
-scheduler's 2). The top-level BF16 matmul
+scheduler's 2). At Vision-inference the decoder of this chapter is cycle for cycle the
+previous one on INT8: the same bench on both trees (three sparse INT8 images of 128 x
+128, seeds 3 to 5, ports and tile ready always high or each high in a random 60 % of
+cycles) gives the same cycle counts (for example 767 and 1,256 cycles for 1,868 tiles).
+The top-level BF16 matmul
 target cannot be measured yet: the descriptor check still rejects BF16 commands and the
 scheduler's BF16 packing is another unit's work.
 
