@@ -126,7 +126,8 @@ module ri_tb_axi;
       rd_burst(10, a + 12288, 1, t_ar, tb, rs, ps, 0);
       begin
         repeat (300) @(posedge clk);
-        if (mon.r_beats_id[10] != 0) ri_log::error("rule 4: data of a burst held for good was sent");
+        if (mon.r_beats_id[10] != 0)
+          ri_log::error("rule 4: data of a burst held for good was sent");
         errs.release_all();
       end
     join

@@ -11,6 +11,9 @@
 //   colrange  column index of the middle tile of block row 1 set to the tile-column count
 //   ptrorder  tile field of pointer 2 set one below pointer 1
 //   ptrbound  tile field of pointer 0 set above the stored tile count
+// +SLICE=1 doubles the input channels, so every block row spans two K-slices, and puts the
+// popcount error in the second K-slice of block row 0 (position 20 of 32 at Vision-
+// inference, 5 of 8 at Sensor-hub).
 class ri_test_err_fmt extends ri_test_err_base;
   string  check = "popcount";
   int     exp_check;
@@ -18,11 +21,14 @@ class ri_test_err_fmt extends ri_test_err_base;
   int     exp_tpos;
   longint exp_off;  // offset of the failing item in the image
   int     bad_pos;  // popcount: tile position in block row 0
+  int     multi;    // two K-slices per block row
 
   function new(ri_env e, string n);
     super.new(e, n);
     void'($value$plusargs("CHECK=%s", check));
-    bad_pos = (WBY == 32) ? 9 : 2;
+    void'($value$plusargs("SLICE=%d", multi));
+    if (multi != 0) bad_pos = (WBY == 32) ? 20 : 5;
+    else bad_pos = (WBY == 32) ? 9 : 2;
   endfunction
 
   static function int rd32(const ref byte unsigned img[], input int a);
@@ -78,8 +84,8 @@ class ri_test_err_fmt extends ri_test_err_base;
   endfunction
 
   function ri_layer fmt_layer();
-    if (WBY == 32) return conv1x1(4, 4, 64, 12);
-    return conv1x1(2, 2, 16, 12);
+    if (WBY == 32) return conv1x1(4, 4, (multi != 0) ? 128 : 64, 12);
+    return conv1x1(2, 2, (multi != 0) ? 32 : 16, 12);
   endfunction
 
   // Queues and runs the corrupt layer; returns its ring index.

@@ -1,13 +1,18 @@
 // ri_test_err_race_count: race of the requirements: a count mismatch found after part of
 // its block row was scheduled. The image of a dense layer carries a POPCOUNT error in the
-// header of tile position P of block row 0 (P = 9 of 16 tiles at Vision-inference, 2 of 4
-// at Sensor-hub), so tiles 0..P-1 of the same block row stream before it. The probe
-// counts tile deliveries to the bitmap scheduler between the start of the compute command
-// and the FORMAT report; they can only be tiles of block row 0, and the test fails when
-// there were none. MAC issue cycles before the flush are printed (the tiles "may have
-// issued"). Outcome: record ABORTED, FORMAT, {block row 0, position P, POPCOUNT} at the
-// header address; the abort flushes the partial sums with the banks, so a clean layer
-// after it (same accumulator banks) runs exactly as the model predicts.
+// header of tile position P of block row 0, so earlier tiles of the same block row stream
+// before it. Default: one K-slice per block row, P = 9 of 16 tiles at Vision-inference, 2
+// of 4 at Sensor-hub; the tiles delivered before the report can only be tiles 0..P-1 of
+// block row 0 (the weight decoder chapter: tiles of the stream before the failing one
+// have been delivered). +SLICE=1: two K-slices per block row, the error in the second
+// slice of block row 0 (P = 20 of 32, 5 of 8), so the first slice of all three block rows
+// streams before it. The probe counts tile deliveries to the bitmap scheduler between the
+// dispatch of the compute command and the FORMAT report; the test fails when there were
+// none (any delivery includes the first tiles of block row 0, the first in the stream).
+// MAC issue cycles before the flush are printed (the tiles "may have issued"). Outcome:
+// record ABORTED, FORMAT, {block row 0, position P, POPCOUNT} at the header address; the
+// abort flushes the partial sums with the banks, so a clean layer after it (same
+// accumulator banks) runs exactly as the model predicts.
 class ri_test_err_race_count extends ri_test_err_fmt;
   function new(ri_env e, string n);
     super.new(e, n);

@@ -2,18 +2,21 @@
 // With STOP_ON_ERR set:
 // 1. [load, descriptor with an unknown opcode, store]: after the rejected descriptor's
 //    ABORTED record the queue stops: STATUS.STOPPED, IRQ_STATUS.CMD_ERR, RING_CONS stays
-//    at the rejected one + 1 for 3000 cycles, and the store is prefetched (STATUS shows
-//    a queued descriptor). RESUME runs the store; STOPPED clears.
+//    at the rejected one + 1 for 3000 cycles, and the store's descriptor has been fetched
+//    (its AR on the fetch ID). RESUME runs the store; STOPPED clears.
 // 2. A store whose first B answers SLVERR (command error, abort) stops the queue the same
-//    way; a store submitted while stopped does not run until RESUME.
+//    way; a store submitted while stopped is fetched (prefetching continues while
+//    stopped) but does not run until RESUME.
 // 3. STOP_ON_ERR clear again: an aborted command is followed at once by the next.
 class ri_test_err_stop extends ri_test_err_base;
   function new(ri_env e, string n);
     super.new(e, n);
   endfunction
 
-  task expect_stopped(int cons, string what);
+  task expect_stopped(int cons, string what, longint t_from);
     bit [31:0] v;
+    bit fetched = 0;
+    longint da = ring_base + 64 * (cons & ((1 << ring_log2) - 1));
     wait_cons(cons);
     repeat (3000) @(posedge env.axi_vif.clk);
     rd(REG_RING_CONS, v);
@@ -22,8 +25,13 @@ class ri_test_err_stop extends ri_test_err_base;
                               cons));
     rd(REG_STATUS, v);
     if (!v[1]) ri_log::error($sformatf("%s: STATUS %08h, STOPPED not set", what, v));
-    if (v[15:8] == 0)
-      ri_log::error($sformatf("%s: STATUS %08h, the next descriptor was not prefetched", what, v));
+    foreach (env.mon.ar_log_t[i])
+      if (env.mon.ar_log_t[i] >= t_from && env.mon.ar_log_id[i] == AXI_ID_FETCH &&
+          env.mon.ar_log_addr[i] == da)
+        fetched = 1;
+    if (!fetched)
+      ri_log::error($sformatf("%s: descriptor %0d not fetched while the queue was stopped", what,
+                              cons));
     rd(REG_IRQ_STATUS, v);
     if (!v[IRQ_CMD_ERR]) ri_log::error($sformatf("%s: IRQ_STATUS %08h without CMD_ERR", what, v));
     env.apb.wr(REG_IRQ_STATUS, 32'(1 << IRQ_CMD_ERR));
@@ -44,6 +52,7 @@ class ri_test_err_stop extends ri_test_err_base;
     int idx;
     bit [DESC_BITS-1:0] d;
     longint e1;
+    longint t1;
     ra = spm_region(2048);
     submit();
     wait_done();
@@ -56,9 +65,10 @@ class ri_test_err_stop extends ri_test_err_base;
     d[31:16] = 16'(tag_next++);
     add(d);
     void'(store_from(ra, 1024));
+    t1 = env.cycle();
     submit();
     if (!env.model.stopped) ri_log::error("model did not stop after the rejected descriptor");
-    expect_stopped(idx + 2, "rejected descriptor");
+    expect_stopped(idx + 2, "rejected descriptor", t1);
     resume("rejected descriptor");
     // ---- 2. store B error
     idx = next_idx();
@@ -68,9 +78,11 @@ class ri_test_err_stop extends ri_test_err_base;
     set_rec(rec_k(idx), CPL_ABORTED, ERR_WR_BUS);
     outputs_maybe(env.model.exp_cpl[rec_k(idx)].cmd);
     env.model.stopped = 1;
+    wait_cons(idx + 1);
     void'(store_from(ra, 512));
+    t1 = env.cycle();
     submit();  // model: stopped, executes nothing
-    expect_stopped(idx + 1, "store error");
+    expect_stopped(idx + 1, "store error", t1);
     resume("store error");
     check_rec("store error", idx, CPL_ABORTED, ERR_WR_BUS);
     // ---- 3. continue after an error

@@ -29,7 +29,7 @@ class ri_test_err_sw_abort extends ri_test_err_base;
     int cidx;
     int didx;
     int nf0;
-    int n = (WBY == 32) ? 65536 : 8192;
+    int n = (WBY == 32) ? 32768 : 8192;
     int ra;
     bit [31:0] v;
     bit [DESC_BITS-1:0] cmp;

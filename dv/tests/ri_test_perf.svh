@@ -105,8 +105,12 @@ class ri_test_perf extends ri_test_base;
     if (beats != n / WBY) ri_log::error($sformatf("perf: %0d load beats for %0d", beats, n / WBY));
     busy = (t_first < 0 || t_last <= t_first) ? 0.0 :
         100.0 * real'(beats) / real'(t_last - t_first + 1);
-    $display("PERF dma_read_busy%s=%0.1f%% target=%0.0f%% (%0d beats in cycles %0d..%0d)",
-             scrub ? "_with_scrubber" : "", busy, RBUSY_TARGET, beats, t_first, t_last);
+    if (scrub)
+      $display("PERF dma_read_busy_with_scrubber=%0.1f%% target=%0.0f%% (%0d beats, %0d..%0d)",
+               busy, RBUSY_TARGET, beats, t_first, t_last);
+    else
+      $display("PERF dma_read_busy=%0.1f%% target=%0.0f%% (%0d beats, cycles %0d..%0d)", busy,
+               RBUSY_TARGET, beats, t_first, t_last);
     if (busy < RBUSY_TARGET)
       ri_log::error($sformatf("perf: R channel busy %0.1f%%%s, below the %0.0f%% target", busy,
                               scrub ? " with scrubber traffic" : "", RBUSY_TARGET));
