@@ -367,6 +367,18 @@ class ri_test_base;
     act = new[act_n];
     foreach (act[i]) act[i] = 8'($urandom);
     if (l.dtype == DT_BF16) fill_bf16(act, special_pct);
+    // Padding channels (in_c .. Cp-1) are read by the window and meet zero weights (stored
+    // in dense tiles): they hold finite normal values, since whether the window reads
+    // them or zeroes them is not specified and 0 * inf would be NaN.
+    if (l.dtype == DT_BF16 && !l.is_pool())
+      for (int y = 0; y < l.in_h; y++)
+        for (int x = 0; x < l.in_w; x++)
+          for (int c = l.in_c; c < l.cp(); c++) begin
+            int a = y * l.in_row_pitch + x * l.in_pix_pitch + 2 * c;
+            bit [15:0] v = ri_gen_wmat::bf_normal();
+            act[a] = v[7:0];
+            act[a + 1] = v[15:8];
+          end
     feat_hook(l, w, act);
     if (!l.is_pool())
       ri_bbcsr::encode(w, sp == ri_gen_wmat::SP_DENSE, img, tiles, vbytes, dw ? l.cp() : 0);
