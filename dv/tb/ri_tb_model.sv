@@ -458,6 +458,7 @@ module ri_tb_model;
     end
     for (int i = 0; i < nbl; i++) if (run_bf16_layer(m, g, nl + i)) n_ok++;
     run_feature_layers(m, nl + nbl);
+    check_pool_cases(m, 0);
     if (m.fd_dump != 0) $fclose(m.fd_dump);
     ri_log::info($sformatf("%0d layers run by the model, %0d dumped", n_ok, m.n_dumped));
     if (dump != "" && m.n_dumped == 0) ri_log::error("nothing dumped for the cross-check");
@@ -560,6 +561,78 @@ module ri_tb_model;
                            i, ri_gen_wmat::name(sp), special, l.sprint(), m.st_groups,
                            m.st_bf_pairs, m.st_bf_adj));
     return 1;
+  endfunction
+
+  // Hand-computed pool commands on a 2x2 plane of one channel: INT8 max (7), INT8 average
+  // of 1, -5, 7, 3 with mult 2^28 / shift 30 (6/4 = 1.5 rounds to 2), BF16 max with a NaN
+  // element (NaN), BF16 global average of 1, 2, 3, -0 with scale 0.25 (1.5), and INT8
+  // average 3x3 stride 1 pad 1 (every window holds the four elements and five padding
+  // zeros: 6 with the same reciprocal of 4 gives 2).
+  function automatic void check_pool_cases(ri_ref_model m, int i0);
+    int cases[5][4] = '{'{POOL_MAX, 0, 2, 16'h07}, '{POOL_AVG, 0, 2, 16'h02},
+                        '{POOL_MAX, 1, 2, 16'h7FC0}, '{POOL_GAVG, 1, 1, 16'h3FC0},
+                        '{POOL_AVG, 0, 3, 16'h02}};
+    for (int n = 0; n < 5; n++) begin
+      ri_layer l = new();
+      bit [DESC_BITS-1:0] d;
+      int i = m.cons;
+      bit [15:0] x[4];
+      l.opcode = OP_POOL;
+      l.mode = cases[n][0];
+      l.dtype = cases[n][1];
+      l.out_fmt = cases[n][1];
+      l.kh = (l.mode == POOL_GAVG) ? 1 : cases[n][2];
+      l.kw = l.kh;
+      l.stride = (cases[n][2] == 3 || l.mode == POOL_GAVG) ? 1 : 2;
+      l.pad_top = (cases[n][2] == 3) ? 1 : 0;
+      l.pad_left = l.pad_top;
+      l.pad_value = 0;
+      l.in_h = 2;
+      l.in_w = 2;
+      l.in_c = 1;
+      l.out_c = 1;
+      l.out_h = (cases[n][2] == 3) ? 2 : 1;
+      l.out_w = l.out_h;
+      l.in_pix_pitch = 8;
+      l.in_row_pitch = 16;
+      l.out_pix_pitch = 8;
+      l.out_row_pitch = 16;
+      l.in_base = 0;
+      l.param_base = 64;
+      l.out_base = 128;
+      l.tag = i;
+      if (l.dtype == DT_INT8) x = '{16'h01, 16'hFB, 16'h07, 16'h03};
+      else if (l.mode == POOL_MAX) x = '{16'h3F80, 16'h7FC0, 16'h4000, 16'hFF80};
+      else x = '{16'h3F80, 16'h4000, 16'h4040, 16'h8000};
+      for (int j = 0; j < 256; j++) begin
+        m.spm[j] = 0;
+        m.spm_def[j] = 1;
+        m.spm_pois[j] = 0;
+      end
+      for (int j = 0; j < 4; j++) begin
+        m.spm[(j / 2) * 16 + (j % 2) * 8] = x[j][7:0];
+        m.spm[(j / 2) * 16 + (j % 2) * 8 + 1] = x[j][15:8];
+      end
+      // INT8: bias 0, mult 2^28, shift 30; BF16: bias 0, scale 0.25 (max: 1.0)
+      if (l.dtype == DT_INT8) begin
+        m.spm[64 + 7] = 8'h10;
+        m.spm[64 + 8] = 30;
+      end else begin
+        bit [31:0] sc = (l.mode == POOL_MAX) ? 32'h3F800000 : 32'h3E800000;
+        for (int b = 0; b < 4; b++) m.spm[64 + 4 + b] = sc[8*b +: 8];
+      end
+      d = l.to_bits();
+      for (int j = 0; j < DESC_BYTES; j++) m.ext.wr(40'h80_0000_0000 + 64 * (i % 16) + j, d[8*j+:8]);
+      m.doorbell((i + 1) & 16'hFFFF);
+      if (m.exp_cpl[$].rec.status != CPL_OK) ri_log::error($sformatf("pool case %0d status", n));
+      begin
+        bit [15:0] y = {(l.out_fmt ? m.spm[129] : 8'h00), m.spm[128]};
+        if (y != 16'(cases[n][3]))
+          ri_log::error($sformatf("pool case %0d: output %04h expected %04h", n, y, cases[n][3]));
+        if (n == 4 && m.spm[128 + 16 + 8] != 8'h02)
+          ri_log::error($sformatf("pool case 4 pixel (1,1): %02h", m.spm[128 + 24]));
+      end
+    end
   endfunction
 
   // Every other feature once through the model (no dump): INT8 and BF16 outputs of both
