@@ -58,12 +58,15 @@ class ri_test_bf16_race extends ri_test_feat_layer;
     end
   endtask
 
-  // Rewrites the weights: block row b keeps only its row b mod 4, and tiles come in runs
-  // of present and absent tile columns (the generator's SP_RUNS presence).
+  // Rewrites the weights: block row b keeps only its row b mod 4, with one non-zero per
+  // tile (so every quad is a single product and also Sensor-hub quads of the same row
+  // would follow each other in consecutive cycles without the spacing), and tiles come in
+  // runs of present and absent tile columns (the generator's SP_RUNS presence).
   virtual function void feat_hook(ri_layer l, ri_wmat w, ref byte unsigned act[]);
     for (int r = 0; r < w.m; r++)
       for (int k = 0; k < w.k; k++)
-        if ((r % 4) != ((r / 4) % 4)) w.set16(r, k, 16'h0000);
+        if ((r % 4) != ((r / 4) % 4) || (k % 4) != ((k / 4 + r / 4) % 4))
+          w.set16(r, k, 16'h0000);
   endfunction
 
   virtual task body();

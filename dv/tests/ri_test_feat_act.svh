@@ -15,6 +15,7 @@ class ri_test_feat_act extends ri_test_feat_layer;
     g.max_hw = (CFG.NUM_LANES < 16) ? 5 : 6;
     g.max_c = (CFG.NUM_LANES < 16) ? 12 : 24;
     g.max_m = (CFG.NUM_LANES < 16) ? 8 : 16;
+    min_outputs = 48;
     foreach (kinds[i]) begin
       acts = (i < 3) ? kinds[i] : "pwl";
       pwls = (i < 3) ? "random" : kinds[i];

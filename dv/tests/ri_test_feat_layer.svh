@@ -14,6 +14,7 @@ class ri_test_feat_layer extends ri_test_base;
   int          special = 0;
   bit          cancel = 0;
   int          nlayers = 1;
+  int          min_outputs = 0;  // redraw shapes with fewer output elements
 
   function new(ri_env e, string n);
     super.new(e, n);
@@ -80,6 +81,15 @@ class ri_test_feat_layer extends ri_test_base;
         end
   endfunction
 
+  // Draws a shape with at least min_outputs output elements.
+  function void draw(output ri_layer l);
+    for (int t = 0; t < 50; t++) begin
+      void'(g.draw(l));
+      if (l.pixels() * l.out_c >= min_outputs) return;
+    end
+    ri_log::error($sformatf("no layer shape with %0d outputs drawn", min_outputs));
+  endfunction
+
   // One layer: draws the shape, queues it with its operands and runs it.
   task run_layer(int i);
     ri_layer                  l;
@@ -90,7 +100,7 @@ class ri_test_feat_layer extends ri_test_base;
     pk = (pwls == "mix") ? ri_gen_params::pwl_kind_e'(i % ri_gen_params::PWL_NUM) :
         ri_gen_params::pwl_from_name(pwls);
     g.fix_act = act_code(acts);
-    void'(g.draw(l));
+    draw(l);
     spm_next = 0;
     l = queue_feat(l, sp, special, pk);
     submit();

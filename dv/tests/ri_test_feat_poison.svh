@@ -59,7 +59,7 @@ class ri_test_feat_poison extends ri_test_feat_layer;
     g.fix_dil = 1;
     case (what)
       "acc": begin
-        void'(g.draw(l));
+        draw(l);
         l = queue_feat(l, ri_gen_wmat::SP_RAND50);
         poison_lane(feat_in_ext, $urandom_range(l.in_h - 1) * l.in_row_pitch +
                     $urandom_range(l.in_w - 1) * l.in_pix_pitch);
@@ -67,20 +67,20 @@ class ri_test_feat_poison extends ri_test_feat_layer;
       "res": begin
         g.residual = 1;
         g.out_fmt = 0;
-        void'(g.draw(l));
+        draw(l);
         l = queue_feat(l, ri_gen_wmat::SP_RAND50);
         poison_lane(feat_res_ext, $urandom_range(l.out_h - 1) * l.out_row_pitch +
                     $urandom_range(l.out_w - 1) * l.out_pix_pitch);
       end
       "pool": begin
-        l = g.make_pool(POOL_AVG, 3, 2, 1, dt);
+        do l = g.make_pool(POOL_AVG, 3, 2, 1, dt); while (l.pixels() * l.out_c < min_outputs);
         l = queue_feat(l, ri_gen_wmat::SP_DENSE);
         poison_lane(feat_in_ext, $urandom_range(l.in_h - 1) * l.in_row_pitch +
                     $urandom_range(l.in_w - 1) * l.in_pix_pitch);
       end
       default: begin
         g.fix_act = ACT_PWL;
-        void'(g.draw(l));
+        draw(l);
         l = queue_feat(l, ri_gen_wmat::SP_RAND50, 0, ri_gen_params::PWL_TANH);
         poison_lane(feat_tbl_ext, 8 * $urandom_range(63));
       end
@@ -97,6 +97,7 @@ class ri_test_feat_poison extends ri_test_feat_layer;
     g.max_hw = 6;
     g.max_c = (CFG.NUM_LANES < 16) ? 12 : 24;
     g.max_m = (CFG.NUM_LANES < 16) ? 8 : 16;
+    min_outputs = 64;
     phase("acc");
     phase("res");
     phase("pool");
