@@ -10,3 +10,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ri_cfg_pkg.sv"
 // sees still resets the register-access crossing. Every core-domain flop uses it
 // synchronously; Verilator names whichever synchronous user it meets first.
 lint_off -rule SYNCASYNCNET -file "*" -match "*i_rst_n*"
+// The word view in ri_ram_1r1w's macro branch (stored words and read register under the
+// same names as in its flop branch) exists for testbenches that look at the stored words;
+// the design never reads it, and the view drops the padding bits of the widest tile.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/ri_ram_1r1w.sv" -match "*'mem_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/ri_ram_1r1w.sv" -match "*'rdata_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/ri_ram_1r1w.sv" -match "*'word'*"

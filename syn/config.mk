@@ -1,7 +1,8 @@
-# OpenROAD flow settings for the unit-by-unit ASAP7 synthesis of Rialto-NPU.
-# One config for every unit: RI_UNIT names the unit (mac bsch awin wsd cp dma vpp acc),
-# RI_CONFIG the shipped configuration (0 Vision-inference, 1 Sensor-hub). The top is the
-# unit's wrapper syn/wrap/ri_syn_$(RI_UNIT).sv; syn/ri_unit.sdc constrains every unit.
+# OpenROAD flow settings for the ASAP7 synthesis of Rialto-NPU, the whole block or one unit.
+# RI_UNIT names the unit (mac bsch awin wsd cp dma vpp acc spm ras) or top for the whole
+# block, RI_CONFIG the shipped configuration (0 Vision-inference, 1 Sensor-hub). A unit's
+# top is its wrapper syn/wrap/ri_syn_$(RI_UNIT).sv, constrained by syn/ri_unit.sdc; the
+# whole block's top is ri_npu_top, constrained by syn/ri_npu.sdc.
 # Used by syn/run_synth.sh through make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=...
 RI_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 RI_UNIT   ?= mac
@@ -9,15 +10,26 @@ RI_CONFIG ?= 1
 RI_TAG    := $(if $(filter 1,$(RI_CONFIG)),sensor,vision)
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = ri_syn_$(RI_UNIT)
+export DESIGN_NAME     = $(if $(filter top,$(RI_UNIT)),ri_npu_top,ri_syn_$(RI_UNIT))
 export DESIGN_NICKNAME = $(RI_UNIT)_$(RI_TAG)
 
-# Sources: every file of rtl/ri_npu.f (its nested lists hold paths only), then the wrapper.
+# Sources: every file of rtl/ri_npu.f (its nested lists hold paths only), then a unit's
+# wrapper. The lists include the simulation models of the memory macros
+# (rtl/common/macros); the flow black-boxes every cell of ADDITIONAL_LIBS, so it takes the
+# macros' Liberty and LEF views and ignores the models' logic.
 RI_FILELISTS := $(addprefix $(RI_ROOT)/,$(shell sed -n 's/^-f //p' $(RI_ROOT)/rtl/ri_npu.f))
 export VERILOG_FILES = $(addprefix $(RI_ROOT)/,$(shell cat $(RI_FILELISTS))) \
-                       $(RI_ROOT)/syn/wrap/ri_syn_$(RI_UNIT).sv
+                       $(if $(filter top,$(RI_UNIT)),,$(RI_ROOT)/syn/wrap/ri_syn_$(RI_UNIT).sv)
 export VERILOG_TOP_PARAMS = CONFIG $(RI_CONFIG)
-export SDC_FILE           = $(RI_ROOT)/syn/ri_unit.sdc
+export SDC_FILE = $(RI_ROOT)/syn/$(if $(filter top,$(RI_UNIT)),ri_npu.sdc,ri_unit.sdc)
+
+# Memory macros the RAM wrappers may instantiate (their candidate lists, all of them, so
+# that a RAM size change that picks another macro still synthesizes).
+RI_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_256x34 \
+            fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 \
+            fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(RI_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(RI_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
@@ -30,17 +42,19 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 
-# The RAM wrappers' macro branch has no fakeram mapping, and the flow refuses an
-# array over SYNTH_MEMORY_MAX_BITS (4,096). Units whose ri_ram_1r1w instances are all
-# above that size keep the wrapper as a black box: paths to and from it are not timed.
-RI_BLACKBOX_acc = ri_ram_1r1w
-RI_BLACKBOX_dma = ri_ram_1r1w
-export SYNTH_BLACKBOXES = $(RI_BLACKBOX_$(RI_UNIT))
+# No black boxes other than the macros: every array over 4,096 bits is a macro tiling.
+export SYNTH_BLACKBOXES =
 
 # ri_bsch_pack's tile queue is a register file by design: TD entries of one encoded tile
 # each, written TPC and read H entries at a time, so no one- or two-port macro can hold
 # it. Yosys still collects it as a memory before mapping it to flops; at Vision-inference
 # sizes (16 x 343 bits) that exceeds the flow's 4,096-bit guard, which is meant for arrays
-# that belong in a macro. The guard is raised for this unit only.
+# that belong in a macro. The guard is raised for this unit (and the whole block below).
 RI_MEM_MAX_BITS_bsch = 8192
+# The DMA engine's first-word fall-through FIFOs are flip-flops by design (read in the
+# cycle they are written): at Vision-inference sizes the store W buffer holds 32 x 292 =
+# 9,344 bits and the descriptor-fetch return buffer 16 x 263 = 4,208 bits. The guard is
+# raised to the largest of them for the DMA engine and the whole block.
+RI_MEM_MAX_BITS_dma  = 9344
+RI_MEM_MAX_BITS_top  = 9344
 export SYNTH_MEMORY_MAX_BITS = $(or $(RI_MEM_MAX_BITS_$(RI_UNIT)),4096)

@@ -105,13 +105,64 @@ word reads unknown in four-state simulation). ``ri_ram_1r1w`` returns the old wo
 read and a write hit the same address in one cycle. Callers register ``o_rdata`` before
 ECC decode.
 
-Technology mapping: each wrapper has a ``g_macro`` generate branch taken for arrays of
-more than 4,096 bits (``MACRO_MIN_BITS``). That branch is the place where synthesis maps
-the array to ASAP7 macros: fakeram (one-port, no write mask) for ``ri_ram_1p``,
-fakeregfile (1R1W) for ``ri_ram_1r1w``, tiled in depth with a registered read-select and
-in width side by side. The mapping is not done yet: the branch holds the same
-behavioural model as the flop branch ``g_flops``, so the synthesis flow, which refuses
-memories over 4,096 bits, cannot take the large arrays until it is written.
+Technology mapping: an array of at most 4,096 bits (``MACRO_MIN_BITS``) is flip-flops
+(``g_flops``). A larger array (``g_macro``) is tiled from ASAP7 memory macros:
+fakeram7 (one port, no write mask) for ``ri_ram_1p``, fakeregfile (one read and one
+write port, both macro clocks on ``i_clk``, write mask held all ones) for
+``ri_ram_1r1w``.
+
+* Choice: ``macro_pick()`` takes, among the wrapper's candidate macros, the one with the
+  least total Liberty area for ``ceil(DEPTH / words) x ceil(WIDTH / bits)`` macros, with at
+  most four depth tiles (``MAX_DEPTH_TILES``), so that the read path is the macro's
+  clock-to-output delay and one 4:1 select ahead of the caller's register; elaboration
+  fails when no candidate fits. Candidates of ``ri_ram_1p``: fakeram7_2048x39,
+  256x256, 64x256, 256x34, 256x32, 128x64; of ``ri_ram_1r1w``: fakeregfile_128x64,
+  64x64, 32x46.
+* Width: ``NW`` macros side by side share enable and address; the write data is padded
+  with zeros to ``NW`` macro widths and the padding bits of the read data are dropped. A
+  write always writes the whole word, which is why a caller that needs sub-word write
+  enables uses one wrapper per sub-word (the scratchpad's 64-bit sub-words).
+* Depth: ``ND`` tiles selected by the high address bits (read and write tile decoded
+  separately in ``ri_ram_1r1w``); only the addressed tile is enabled. The tile of the
+  last read is kept in a register, loaded by reads only, that selects the output, so
+  ``o_rdata`` holds until the next read as long as the macros hold their outputs.
+* Macro behaviour: simulation models in ``rtl/common/macros`` (module names = macro names,
+  listed in ``common.f``, so every test runs the tiling), written from the pin lists of
+  the macros' LEF and Liberty views and the Liberty clock-to-output arc (one-cycle read).
+  Two properties the views do not give are assumptions of the models and of this
+  contract: a macro output holds between reads, and a fakeregfile read of the word
+  written at the same clock edge returns the old word. A real memory that behaves
+  otherwise needs a hold register or an old-word bypass inside the wrapper. Synthesis
+  takes the macros' Liberty and LEF views and treats the models as black boxes.
+* Proofs: with ``FORMAL`` defined, ``ri_ram_1r1w``'s macro branch keeps a behavioural
+  array (``mem_r``, ``rdata_r``): proofs take the wrapper contract as given and
+  simulation checks the tiling. Outside synthesis the macro branch also offers a word
+  view under the same names, assembled from the macro models, for testbenches that look
+  at stored words.
+
+Sizes chosen for the shipped configurations (count x depth x width, macros per
+instance):
+
+=========================== ================================== ==========================
+RAM                         Vision-inference                   Sensor-hub
+=========================== ================================== ==========================
+scratchpad sub-word (1P)    64 x 2048 x 73: 2 fakeram7_2048x39 4 x 1024 x 73: 4 x 3
+                                                               fakeram7_256x32
+accumulator row (1R1W)      8 x 128 x 640: 10                  8 x 32 x 160: 4
+                            fakeregfile_128x64                 fakeregfile_32x46
+reorder buffer (1R1W)       1 x 256 x 260: 2 x 5               1 x 64 x 65: 2 x 2
+                            fakeregfile_128x64                 fakeregfile_32x46
+descriptor queue (1R1W)     1 x 16 x 531: 12                   flip-flops (2,124 bits)
+                            fakeregfile_32x46
+decoder cursor base (1R1W)  1 x 128 x 80: 2                    flip-flops (2,560 bits)
+                            fakeregfile_128x64
+decoder cursor work (1R1W)  1 x 128 x 56: 1                    flip-flops (1,792 bits)
+                            fakeregfile_128x64
+decoder first column (1R1W) flip-flops (2,048 bits)            flip-flops (512 bits)
+=========================== ================================== ==========================
+
+Totals: Vision-inference 128 fakeram7_2048x39, 93 fakeregfile_128x64 and 12
+fakeregfile_32x46; Sensor-hub 48 fakeram7_256x32 and 36 fakeregfile_32x46.
 
 Assertions: enables known; addresses known and below ``DEPTH`` when used.
 

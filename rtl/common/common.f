@@ -4,6 +4,15 @@ rtl/common/ri_reset_sync.sv
 rtl/common/ri_hs_cdc.sv
 rtl/common/ri_fifo.sv
 rtl/common/ri_reg_slice.sv
+rtl/common/macros/fakeram7_2048x39.sv
+rtl/common/macros/fakeram7_256x256.sv
+rtl/common/macros/fakeram7_64x256.sv
+rtl/common/macros/fakeram7_256x34.sv
+rtl/common/macros/fakeram7_256x32.sv
+rtl/common/macros/fakeram7_128x64.sv
+rtl/common/macros/fakeregfile_128x64.sv
+rtl/common/macros/fakeregfile_64x64.sv
+rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/ri_ram_1p.sv
 rtl/common/ri_ram_1r1w.sv
 rtl/common/ri_clk_gate.sv
