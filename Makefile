@@ -5,7 +5,7 @@
 #   make elab      Yosys (read_slang) elaboration checks on both configurations
 #   make formal    SymbiYosys proofs: bank arbiter, descriptor queue, outstanding counters
 #   make coverage  line and branch coverage of the RTL from the top-level tests (not in CI)
-#   make synth     unit-by-unit ASAP7 synthesis and setup timing at 400 MHz (not in CI)
+#   make synth     ASAP7 synthesis and setup timing of every unit and the whole block (not in CI)
 #   make format    rewrite the RTL in the project's Verible format
 SHELL     := /bin/bash
 CONFIGS   := 0 1

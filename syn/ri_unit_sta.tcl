@@ -1,10 +1,13 @@
-# Setup timing of one synthesized unit with OpenSTA at the corner whose Liberty files are
-# given (run_synth.sh passes the flow's LIB_FILES for CORNER = WC). Ideal clock, no wire
-# parasitics: the synthesized netlist is not placed, so only cell delays and pin loads
-# count and the figures are optimistic by the wire delay.
-# Environment: RI_LIBS (Liberty files), RI_NETLIST, RI_TOP, RI_SDC.
+# Setup timing of one synthesized unit or of the whole block with OpenSTA at the corner
+# whose Liberty files are given (run_synth.sh passes the flow's LIB_FILES for CORNER = WC).
+# Ideal clock, no wire parasitics: the synthesized netlist is not placed, so only cell
+# delays and pin loads count and the figures are optimistic by the wire delay.
+# Environment: RI_LIBS (Liberty files), RI_NETLIST, RI_TOP, RI_SDC; RI_IOPATHS non-empty
+# also lists the combinational paths from an input port to an output port.
 # Prints one line "RI_STA key=value ..." that run_synth.sh parses, after the full worst
-# path, the unconstrained-endpoint check and the WNS/TNS reports.
+# path, the unconstrained-endpoint check and the WNS/TNS reports; with RI_IOPATHS, one
+# line "RI_IOPATH <input> <output> <worst slack ps>" per pair of port names (bus indices
+# dropped) joined by a combinational path, then "RI_IOPATHS count=N".
 foreach lib $::env(RI_LIBS) {
   read_liberty $lib
 }
@@ -63,5 +66,49 @@ if { [llength $r2r_ends] == 1 } {
   set r2r_ps none
 }
 set cells [llength [get_cells *]]
-puts "RI_STA cells=$cells slack_ps=$wns_ps r2r_ps=$r2r_ps arrival_ps=$arrival_ps depth=$depth\
+set macros [llength [get_cells -quiet -filter "ref_name =~ fake*"]]
+puts "RI_STA cells=$cells macros=$macros slack_ps=$wns_ps r2r_ps=$r2r_ps arrival_ps=$arrival_ps depth=$depth\
 max_fanout=$max_fanout start=$start_name end=$end_name"
+
+# Input-to-output combinational paths: the timing fan-in of every output port bit, traced
+# through combinational arcs only (a register's clock-to-output arc ends at the clock
+# port, which is left out), reduced to the input ports it reaches.
+if { [info exists ::env(RI_IOPATHS)] && $::env(RI_IOPATHS) != "" } {
+  set clock_ports {}
+  foreach clk [all_clocks] {
+    foreach src [get_property $clk sources] {
+      lappend clock_ports [get_full_name $src]
+    }
+  }
+  set pair_ins [dict create]
+  set pair_outs [dict create]
+  foreach out [all_outputs] {
+    set out_name [get_full_name $out]
+    set out_bus [regsub {\[[0-9]+\]$} $out_name ""]
+    foreach pin [get_fanin -to $out -flat -startpoints_only -trace_arcs timing] {
+      set name [get_full_name $pin]
+      if { [string first "/" $name] >= 0 || [lsearch -exact $clock_ports $name] >= 0 } {
+        continue
+      }
+      set port [get_ports -quiet $name]
+      if { $port == "" || [get_property $port direction] != "input" } {
+        continue
+      }
+      set key "[regsub {\[[0-9]+\]$} $name ""] $out_bus"
+      dict lappend pair_ins $key $name
+      dict lappend pair_outs $key $out_name
+    }
+  }
+  foreach key [lsort [dict keys $pair_ins]] {
+    set ins [get_ports [lsort -unique [dict get $pair_ins $key]]]
+    set outs [get_ports [lsort -unique [dict get $pair_outs $key]]]
+    set ends [find_timing_paths -path_delay max -group_path_count 1 -from $ins -to $outs]
+    if { [llength $ends] == 1 } {
+      set io_slack [sta::format_time [[lindex $ends 0] slack] 1]
+    } else {
+      set io_slack untimed
+    }
+    puts "RI_IOPATH $key $io_slack"
+  }
+  puts "RI_IOPATHS count=[dict size $pair_ins]"
+}
