@@ -67,7 +67,8 @@ if { [llength $r2r_ends] == 1 } {
 }
 set cells [llength [get_cells *]]
 set macros [llength [get_cells -quiet -filter "ref_name =~ fake*"]]
-puts "RI_STA cells=$cells macros=$macros slack_ps=$wns_ps r2r_ps=$r2r_ps arrival_ps=$arrival_ps depth=$depth\
+puts "RI_STA cells=$cells macros=$macros slack_ps=$wns_ps r2r_ps=$r2r_ps arrival_ps=$arrival_ps\
+ depth=$depth\
 max_fanout=$max_fanout start=$start_name end=$end_name"
 
 # Input-to-output combinational paths: the timing fan-in of every output port bit, traced
