@@ -20,12 +20,22 @@ report_checks -path_delay max -fields {fanout cap slew} -digits 1
 report_worst_slack -max -digits 1
 report_tns -digits 1
 
-set path_ends [find_timing_paths -path_delay max -group_path_count 1]
-if { [llength $path_ends] != 1 } {
+# The worst of the path ends that find_timing_paths returns, one per path group (clock).
+proc ri_worst_end { ends } {
+  set worst ""
+  foreach e $ends {
+    if { $worst == "" || [$e slack] < [$worst slack] } {
+      set worst $e
+    }
+  }
+  return $worst
+}
+
+set path_end [ri_worst_end [find_timing_paths -path_delay max -group_path_count 1]]
+if { $path_end == "" } {
   puts "RI_STA error=no_constrained_path"
   exit 1
 }
-set path_end [lindex $path_ends 0]
 set path [$path_end path]
 set pins [$path pins]
 
@@ -58,10 +68,10 @@ set wns_ps [sta::format_time [$path_end slack] 1]
 set arrival_ps [sta::format_time [$path_end data_arrival_time] 1]
 set end_name [get_full_name [$path_end pin]]
 # Register-to-register worst slack, apart from the port budgets of the SDC.
-set r2r_ends [find_timing_paths -path_delay max -group_path_count 1 \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins]]
-if { [llength $r2r_ends] == 1 } {
-  set r2r_ps [sta::format_time [[lindex $r2r_ends 0] slack] 1]
+set r2r_end [ri_worst_end [find_timing_paths -path_delay max -group_path_count 1 \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins]]]
+if { $r2r_end != "" } {
+  set r2r_ps [sta::format_time [$r2r_end slack] 1]
 } else {
   set r2r_ps none
 }
@@ -103,9 +113,10 @@ if { [info exists ::env(RI_IOPATHS)] && $::env(RI_IOPATHS) != "" } {
   foreach key [lsort [dict keys $pair_ins]] {
     set ins [get_ports [lsort -unique [dict get $pair_ins $key]]]
     set outs [get_ports [lsort -unique [dict get $pair_outs $key]]]
-    set ends [find_timing_paths -path_delay max -group_path_count 1 -from $ins -to $outs]
-    if { [llength $ends] == 1 } {
-      set io_slack [sta::format_time [[lindex $ends 0] slack] 1]
+    set io_end [ri_worst_end [find_timing_paths -path_delay max -group_path_count 1 \
+      -from $ins -to $outs]]
+    if { $io_end != "" } {
+      set io_slack [sta::format_time [$io_end slack] 1]
     } else {
       set io_slack untimed
     }
