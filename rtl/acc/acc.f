@@ -1,4 +1,3 @@
-rtl/common/ri_fp32_add.sv
 rtl/acc/ri_acc_red.sv
 rtl/acc/ri_acc_fadd_pt.sv
 rtl/acc/ri_acc_bred.sv
