@@ -12,7 +12,7 @@ ri_acc_red     INT8 segmented reduction network (masked adder tree per row and l
 ri_acc_bred    BF16 quad reduction: per lane and quad ``fadd(fadd(p0, p1), fadd(p2, p3))``
 ri_acc_fadd_pt one ``fadd`` of the quad reduction with absent operands passed through
 ri_acc_rmw     read-modify-write pipeline, forwarding, valid bits, bank full, injection
-ri_acc_facc    FP32 accumulate adders of one entry (two-stage ``fadd`` per word)
+ri_acc_facc    FP32 accumulate adders of one entry (two-stage ``fadd``, one per quad and lane)
 ri_acc_mem     two banks of ``ACC_ROWS`` ``ri_ram_1r1w`` macros, read-port sharing
 ri_acc_drain   drain port: read, register, SECDED decode, register
 ri_acc_ecc_dec SECDED decode of a whole entry with an error summary
@@ -132,9 +132,15 @@ pipeline empty. This is asserted (``a_no_mix``, ``a_no_mix_entry``), and it lets
 write stages share the write port and the forwarding network.
 
 The INT32 accumulate loop is one 2:1 forwarding mux and one 32-bit adder between two
-registers; the FP32 loop is one 2:1 forwarding mux in front of the two-stage adder, the
-adder output register being the forward source. Both selects are resolved one cycle
-earlier from registered fields. SRAM output is registered before the decoder. The encoder
+registers; the FP32 loop is one 2:1 forwarding mux and a 4:1 row select in front of the
+two-stage adder, the adder output register being the forward source. Both forwarding
+selects are resolved one cycle earlier from registered fields.
+
+FP32 accumulate adders. A BF16 group updates at most one row per quad (asserted,
+``a_fp_rows``), so ``ri_acc_facc`` has one adder per quad and lane: 2 x 16 on
+Vision-inference, 1 x 4 on Sensor-hub. Adder 0 takes the lowest row of the group's row
+mask, adder 1 the highest (the same row when the group has one quad); the row number
+travels with the adder's two stages and puts the result back in its row at WF. SRAM output is registered before the decoder. The encoder
 sits in the write stage in front of the RAM write port.
 
 Row valid bits
@@ -298,9 +304,33 @@ Unit boundary
 Every output of ``ri_acc_top`` comes from a register or from logic on registers only
 (``o_idle`` is an OR of stage valid flags, ``o_ce`` a compare of the counter, ``o_inj_done``
 an OR of two registered pulses): there is no combinational path from an input to an
-output. The unit has no clock gating: its large registers (the read-modify-write stage
-registers, the adder pipelines) load only when their stage holds a group (register
-enables), and the row valid bits only on a write or release.
+output.
+
+Clock gating
+------------
+
+The large register banks run on clocks gated by ``ri_clk_gate``; each keeps its load
+enable as well (operand gating), so the gate only saves clock power and ``i_test_en``
+(the block's clock-gate test enable, input of ``ri_acc_top``) forcing every gate open does
+not change what is stored.
+
+======================================= =============================== =====================
+registers                               gate enable                     bits (Vision / Sensor)
+======================================= =============================== =====================
+INT8 tree levels 2, 4, 5 (level 2 only) a group in the level below      13,824 / 304
+BF16 first-level adders                 a group at stage 0 or 1         96 adders / 12
+BF16 second-level adders                a group at stage 2 or 3         same
+RAM output register (update path)       an update at U-2                2,560 / 640
+decode register                         an update at U-1                2,112 / 528
+INT32 result register                   an INT8 update at U             2,112 / 528
+last-write register                     a write                         2,560 / 640
+FP32 accumulate adders                  a BF16 update at U or U+1       32 adders / 4
+row valid bits                          reset, flush, write or release  1,024 / 256
+drain RAM output and output registers   a drain in the stage            4,672 / 1,168
+======================================= =============================== =====================
+
+Small control registers (stage valid flags, group fields, counters, the report queue)
+stay on ``i_clk``.
 
 Assertions
 ----------
@@ -310,11 +340,12 @@ row sums and quad sums at stage U (``a_sum_align``, ``a_fsum_align``); no group 
 bank; no release of a bank that is not full or that has a group in flight (including a
 BF16 group in front of stage 0); no drain of a bank that is not full; no drain and release
 of one bank in one cycle; entry index within the bank; no two quad sums of one (bank,
-entry, row) in consecutive cycles (``a_fp_spacing``); never INT8 and BF16 groups in the
-pipeline together; shadow check of every updated row's old value; INT8 products
-sign-extended; BF16 quad rows consistent and different within a group, Sensor-hub quad
-issue order (above); every present quad reaching the output with a sum; drain response
-exactly ``ACC_DRAIN_LAT`` cycles after its request. Report queue: count within the depth,
+entry, row) in consecutive cycles (``a_fp_spacing``); at most one row per quad in a BF16
+group (``a_fp_rows``); never INT8 and BF16 groups in the pipeline together; shadow check
+of every updated row's old value; INT8 products sign-extended; BF16 quad rows consistent
+and different within a group, Sensor-hub quad issue order (above); every present quad
+reaching the output with a sum; drain response exactly ``ACC_DRAIN_LAT`` cycles after its
+request. Report queue: count within the depth,
 a drop only with a full queue, no update-path report dropped, and a reference queue in
 simulation that checks every report leaves in order with its address and detail; cover
 properties count the cycles with two and with three reports, drops and parity errors.

@@ -10,7 +10,8 @@
 // Latency: BRED_LAT = 4 cycles (two additions of two stages each) from the group's cycle
 // (parallel: its issue; serial: the qlast cycle), whatever the pattern. o_grp and o_rmask
 // describe the group of the current cycle (combinational, for the accumulator's group
-// pipeline). No handshake and no stall.
+// pipeline). No handshake and no stall. The adder levels run on clocks gated by their
+// stage valids (ri_clk_gate).
 module ri_acc_bred
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -23,6 +24,7 @@ module ri_acc_bred
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_test_en,      // clock-gate test enable
     input  logic                      i_flush,        // drop held products and groups
     // products of a BF16 cycle
     input  logic                      i_valid,        // a BF16 cycle (group information valid)
@@ -105,14 +107,15 @@ module ri_acc_bred
       end
     end
 
+    // The operand select uses i_bpos alone (not the validity): the adder inputs matter only
+    // in a qlast cycle, which always carries a product, and a marker finds no held one.
     always_comb begin
       for (int unsigned c = 0; c < NPOS; c++) begin
-        if (cur && (32'(i_bpos) == c)) begin
-          op_v[0][c] = 1'b1;
+        op_v[0][c] = (cur && (32'(i_bpos) == c)) || held_r[c];
+        if (32'(i_bpos) == c) begin
           op_x[0][c] = i_prod[0];
           op_p[0][c] = i_prod_poison[0];
         end else begin
-          op_v[0][c] = held_r[c];
           op_x[0][c] = hx_r[c];
           op_p[0][c] = hp_r[c];
         end
@@ -132,7 +135,8 @@ module ri_acc_bred
       (cur && (held_r != '0)) |-> (i_row[0] == hrow_r))
     else $error("ri_acc_bred: row tag changes within a quad");
     a_qlast_prod :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && i_qlast) |-> cur)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && i_qlast && !i_marker) |-> cur)
     else $error("ri_acc_bred: qlast without a product");
     a_marker_closed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -195,6 +199,23 @@ module ri_acc_bred
   assign en1 = vs[0] || vs[1];
   assign en2 = vs[2] || vs[3];
 
+  // Each adder level runs on a clock gated by its enable (ri_clk_gate); the enable also
+  // stays on its registers.
+  logic l1_gclk;
+  ri_clk_gate u_cg_l1 (
+      .i_clk    (i_clk),
+      .i_en     (en1),
+      .i_test_en(i_test_en),
+      .o_gclk   (l1_gclk)
+  );
+  logic l2_gclk;
+  ri_clk_gate u_cg_l2 (
+      .i_clk    (i_clk),
+      .i_en     (en2),
+      .i_test_en(i_test_en),
+      .o_gclk   (l2_gclk)
+  );
+
   logic [NQ-1:0][L-1:0]       s_v;  // quad sum present (stage BRED_LAT)
   logic [NQ-1:0][L-1:0][31:0] s_x;
   logic [NQ-1:0][L-1:0]       s_p;
@@ -209,7 +230,7 @@ module ri_acc_bred
         ri_acc_fadd_pt #(
             .STAGES(ADD_ST)
         ) u_l1 (
-            .i_clk(i_clk),
+            .i_clk(l1_gclk),
             .i_en (en1),
             .i_va (op_v[q][2*h]),
             .i_a  (op_x[q][2*h][p]),
@@ -226,7 +247,7 @@ module ri_acc_bred
       ri_acc_fadd_pt #(
           .STAGES(ADD_ST)
       ) u_l2 (
-          .i_clk(i_clk),
+          .i_clk(l2_gclk),
           .i_en (en2),
           .i_va (l1_v[0]),
           .i_a  (l1_x[0]),

@@ -5,7 +5,8 @@
 // reports no error. An uncorrectable
 // word is returned poisoned. The drained bank is full, so no write can be in flight to
 // it and no forwarding is needed (the read-modify-write pipeline asserts the barrier).
-// No handshake: one request per cycle may be issued.
+// No handshake: one request per cycle may be issued. The entry-wide registers run on
+// clocks gated by their stage valid (ri_clk_gate).
 module ri_acc_drain
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -21,6 +22,7 @@ module ri_acc_drain
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
+    input  logic                                         i_test_en,       // clock-gate test enable
     input  logic                                         i_flush,
     // request (cycle t)
     input  logic                                         i_drain_valid,
@@ -82,7 +84,21 @@ module ri_acc_drain
       bank_r[1]  <= bank_r[0];
       entry_r[1] <= entry_r[0];
       ev_r[1]    <= ev_r[0];
-      rdq_r      <= i_rdata[bank_r[0]];
+    end
+  end
+
+  // The entry-wide registers load only for a drain in their stage: clock-gated.
+  logic rdq_gclk;
+  ri_clk_gate u_cg_rdq (
+      .i_clk    (i_clk),
+      .i_en     (v_r[0]),
+      .i_test_en(i_test_en),
+      .o_gclk   (rdq_gclk)
+  );
+
+  always_ff @(posedge rdq_gclk) begin
+    if (v_r[0]) begin
+      rdq_r <= i_rdata[bank_r[0]];
     end
   end
 
@@ -101,7 +117,15 @@ module ri_acc_drain
   assign o_ue_bank  = bank_r[1];
   assign o_ue_entry = entry_r[1];
 
-  always_ff @(posedge i_clk) begin
+  logic out_gclk;
+  ri_clk_gate u_cg_out (
+      .i_clk    (i_clk),
+      .i_en     (v_r[1]),
+      .i_test_en(i_test_en),
+      .o_gclk   (out_gclk)
+  );
+
+  always_ff @(posedge out_gclk) begin
     if (v_r[1]) begin
       for (int unsigned r = 0; r < R; r++) begin
         out_r[r] <= ev_r[1][r] ? dec_word[r] : '0;

@@ -6,7 +6,8 @@
 // sign-extended back to 32 bits. Registers after every second adder level and after the
 // last one (about two adder levels per 400 MHz stage).
 // Latency: RED_LAT = ceil(log2(NUM_SLOTS) / 2) cycles from i_valid to o_valid.
-// No handshake and no stall; o_valid is i_valid delayed.
+// No handshake and no stall; o_valid is i_valid delayed. Each registered level runs on a
+// clock gated by the valid of the level below (ri_clk_gate).
 module ri_acc_red
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -20,6 +21,7 @@ module ri_acc_red
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_test_en,      // clock-gate test enable
     input  logic                      i_flush,        // drop the stage contents
     // products and row tags of one slot group
     input  logic                      i_valid,
@@ -100,8 +102,15 @@ module ri_acc_red
             vld_r <= prv_vld && !i_flush;
           end
         end
-        // Datapath register, loaded only for a valid group.
-        always_ff @(posedge i_clk) begin
+        // Datapath register, loaded only for a valid group, on a gated clock.
+        logic lv_gclk;
+        ri_clk_gate u_cg (
+            .i_clk    (i_clk),
+            .i_en     (prv_vld),
+            .i_test_en(i_test_en),
+            .o_gclk   (lv_gclk)
+        );
+        always_ff @(posedge lv_gclk) begin
           if (prv_vld) begin
             sum  <= sum_c;
             pois <= pois_c;

@@ -17,6 +17,7 @@
 // least two cycles apart (asserted). Groups of the two operand types never share the
 // pipeline (a command starts after the previous one drained; asserted).
 // Latency: write WI (INT8) or WF + 1 (BF16) cycles after the port cycle. No handshake.
+// The entry-wide stage registers and the valid bits run on gated clocks (ri_clk_gate).
 module ri_acc_rmw
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -33,6 +34,7 @@ module ri_acc_rmw
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_en,  // clock-gate test enable: gated clocks always on
     input logic i_flush,
     // register fields: error injection
     input logic i_inj_arm,
@@ -255,22 +257,42 @@ module ri_acc_rmw
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ev_r   <= '0;
       full_r <= '0;
     end else if (i_flush) begin
       // Flush discards the contents of both banks: they return to the allocated state.
-      ev_r   <= '0;
       full_r <= '0;
     end else begin
-      if (w_upd) begin
-        ev_r[w_fld.adr.bank][w_fld.adr.entry] <= ev_r[w_fld.adr.bank][w_fld.adr.entry] | w_mask;
-      end
       if (w_pg_last) begin
         full_r[w_fld.adr.bank] <= 1'b1;
       end
       if (i_bank_release) begin
-        ev_r[i_bank_release_id]   <= '0;
         full_r[i_bank_release_id] <= 1'b0;
+      end
+    end
+  end
+
+  // The valid bits change only on reset, flush, a write or a release: clock-gated.
+  logic ev_en;
+  assign ev_en = !i_rst_n || i_flush || w_upd || i_bank_release;
+  logic ev_gclk;
+  ri_clk_gate u_cg_ev (
+      .i_clk    (i_clk),
+      .i_en     (ev_en),
+      .i_test_en(i_test_en),
+      .o_gclk   (ev_gclk)
+  );
+
+  always_ff @(posedge ev_gclk) begin
+    if (!i_rst_n) begin
+      ev_r <= '0;
+    end else if (i_flush) begin
+      ev_r <= '0;
+    end else begin
+      if (w_upd) begin
+        ev_r[w_fld.adr.bank][w_fld.adr.entry] <= ev_r[w_fld.adr.bank][w_fld.adr.entry] | w_mask;
+      end
+      if (i_bank_release) begin
+        ev_r[i_bank_release_id] <= '0;
       end
     end
   end
@@ -339,7 +361,15 @@ module ri_acc_rmw
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic rdq_gclk;
+  ri_clk_gate u_cg_rdq (
+      .i_clk    (i_clk),
+      .i_en     (upd[S2]),
+      .i_test_en(i_test_en),
+      .o_gclk   (rdq_gclk)
+  );
+
+  always_ff @(posedge rdq_gclk) begin
     if (upd[S2]) begin
       rdq_r     <= rdq_nxt;
       rdq_fwd_r <= rdq_fwd_nxt;
@@ -389,7 +419,15 @@ module ri_acc_rmw
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic dec_gclk;
+  ri_clk_gate u_cg_dec (
+      .i_clk    (i_clk),
+      .i_en     (upd[S1]),
+      .i_test_en(i_test_en),
+      .o_gclk   (dec_gclk)
+  );
+
+  always_ff @(posedge dec_gclk) begin
     if (upd[S1]) begin
       dec_r    <= dec_nxt;
       dec_ev_r <= rdq_ev_r | m_w1;
@@ -435,7 +473,15 @@ module ri_acc_rmw
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic wb_gclk;
+  ri_clk_gate u_cg_wb (
+      .i_clk    (i_clk),
+      .i_en     (upd[U] && !fld[U].fp),
+      .i_test_en(i_test_en),
+      .o_gclk   (wb_gclk)
+  );
+
+  always_ff @(posedge wb_gclk) begin
     if (upd[U] && !fld[U].fp) begin
       wb_r <= new_u;
     end
@@ -462,11 +508,13 @@ module ri_acc_rmw
   ri_acc_facc #(
       .CFG(CFG)
   ) u_facc (
-      .i_clk(i_clk),
-      .i_en (f_en),
-      .i_old(fold_u),
-      .i_sum(fsum_u),
-      .o_new(fnew)
+      .i_clk    (i_clk),
+      .i_test_en(i_test_en),
+      .i_en     (f_en),
+      .i_rmask  (fld[U].rmask),
+      .i_old    (fold_u),
+      .i_sum    (fsum_u),
+      .o_new    (fnew)
   );
 
   // ------------------------------------------------------------ write stage
@@ -507,7 +555,15 @@ module ri_acc_rmw
   end
   assign o_inj_done = inj_done_r;
 
-  always_ff @(posedge i_clk) begin
+  logic wl_gclk;
+  ri_clk_gate u_cg_wl (
+      .i_clk    (i_clk),
+      .i_en     (w_upd),
+      .i_test_en(i_test_en),
+      .o_gclk   (wl_gclk)
+  );
+
+  always_ff @(posedge wl_gclk) begin
     if (w_upd) begin
       wl_code_r      <= wcode;
       wl_fld_r       <= w_fld;
@@ -609,6 +665,13 @@ module ri_acc_rmw
         fld[U].adr.bank,
         fld[U].adr.entry
     );
+
+  // A BF16 group updates at most one row per quad (the accumulate adders per lane).
+  a_fp_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (upd[U] && fld[U].fp) |-> ($countones(
+      fld[U].rmask
+  ) <= ((CFG.NUM_SLOTS / 4 == 1) ? 1 : 2)))
+  else $error("ri_acc_rmw: BF16 group with more rows than quads");
 
   // One operand type in the pipeline at a time.
   a_no_mix_entry :

@@ -24,6 +24,7 @@ module ri_acc_top
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
+    input  logic                                 i_test_en,          // clock-gate test enable
     // only the injection fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  csr_t                                 i_csr,
@@ -88,6 +89,7 @@ module ri_acc_top
   ) u_red (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
       .i_flush      (i_flush),
       .i_valid      (int_valid),
       .i_prod       (i_prod),
@@ -113,6 +115,7 @@ module ri_acc_top
   ) u_bred (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
       .i_flush      (i_flush),
       .i_valid      (bf_valid),
       .i_marker     (i_grp.marker),
@@ -153,6 +156,7 @@ module ri_acc_top
   ) u_rmw (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_test_en        (i_test_en),
       .i_flush          (i_flush),
       .i_inj_arm        (i_csr.inj_arm),
       .i_inj_every      (i_csr.inj_every),
@@ -229,6 +233,7 @@ module ri_acc_top
   ) u_drain (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_test_en     (i_test_en),
       .i_flush       (i_flush),
       .i_drain_valid (i_drain_valid),
       .i_drain_bank  (i_drain_bank),
