@@ -317,9 +317,16 @@ Vision-inference   658,980      1.36 ns (buffer storage fanout into select)
 
 On Vision-inference the select stage is about nine tenths of the cells: 32 slots x 144
 bits of 128 : 1 multiplexing, which the architecture's per-slot window select implies.
-These figures are from the INT8-only version; the BF16 select (a 2:1 column select in
-front of the mux of half the slot indices, zeroing of the other half), the queue parity
-and the two clock gates were not synthesized again.
+These figures are from the INT8-only version. This version (BF16 select, queue
+parity, clock gates) went through the project's flow at Sensor-hub (``syn/run_synth.sh
+awin:1`` on a copy of the tree whose synthesis wrapper has the new ports): 20,896 ASAP7
+cells (21,103 before), worst setup slack +471.3 ps (+939.0 before), on the half-cycle
+path from ``i_test_en`` (30 % input delay) to a clock gate's enable latch; the gating
+check of the gate's AND is met by 1,189.5 ps. The flow's timing step then stops with
+``no_constrained_path``: its script expects one path group and the clock gates add a
+second (gated clock), so the flow reports the unit as failed although every path meets
+the clock. ``ri_clk_gate`` is synthesized as a latch and an AND gate, not as the ASAP7
+integrated clock-gating cell. Vision-inference was not synthesized again.
 
 Known limitations
 -----------------
