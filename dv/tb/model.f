@@ -11,3 +11,4 @@ dv/model/ri_model_pkg.sv
 dv/env/ri_env_pkg.sv
 dv/tb/ri_tb_model.sv
 dv/tb/ri_tb_axi.sv
+dv/unit/fp/ri_tb_fp_ref.c

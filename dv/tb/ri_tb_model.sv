@@ -1,11 +1,20 @@
-// ri_tb_model: model-only testbench (no DUT). Runs random small layers of every mode and
-// sparsity pattern through the reference model, checks the BBCSR encoder against the
-// decoder, the slot-grouping rule against its definition, the requantization against
-// hand-computed cases, and dumps each layer (input, weights, INT32 accumulators) to the
-// text file given by +DUMP=<file> for the onnxruntime cross-check (dv/py/xcheck.py).
-// +LAYERS=<n> sets the number of random layers, +SEED=<n> the seed.
+// ri_tb_model: model-only testbench (no DUT). Runs random small INT8 and BF16 layers of
+// every mode and sparsity pattern through the reference model, checks the BBCSR encoder
+// against the decoder, the INT8 and BF16 grouping rules against their definitions, the
+// binary32 / BF16 operations, requantization, output paths and pooling against
+// hand-computed cases and the binary32 operations against the floating-point cell
+// bench's C reference on random operands, runs every feature (operand type, output
+// format, activation, residual, pool kind) once, and dumps each layer (input, weights,
+// accumulators; BF16 layers also f2bf and the BF16 output) to the text file given by
+// +DUMP=<file> for the cross-check (dv/py/xcheck.py: onnxruntime, ml-dtypes, numpy).
+// +LAYERS=<n> / +BF_LAYERS=<n> set the number of random layers, +SEED=<n> the seed.
 `timescale 1ps / 1ps
 module ri_tb_model;
+  import "DPI-C" function int unsigned ri_ref_fadd(int unsigned a, int unsigned b);
+  import "DPI-C" function int unsigned ri_ref_fmul(int unsigned a, int unsigned b);
+  import "DPI-C" function int unsigned ri_ref_bmul(shortint unsigned w, shortint unsigned x);
+  import "DPI-C" function int unsigned ri_ref_i2f(int a);
+  import "DPI-C" function shortint unsigned ri_ref_f2bf(int unsigned a);
   import ri_cfg_pkg::*;
   import ri_pkg::*;
   import ri_tb_cfg_pkg::*;
@@ -156,6 +165,42 @@ module ri_tb_model;
     if (ri_fp::from_real(1.5) != 32'h3FC00000 || ri_fp::from_real(-0.1) != 32'hBDCCCCCD ||
         ri_fp::to_real(32'h40490FDB) < 3.14159 || ri_fp::to_real(32'h40490FDB) > 3.1416)
       ri_log::error("from_real / to_real");
+  endtask
+
+  // Random binary32 and BF16 operands (with subnormal, infinite, NaN, huge and nearly
+  // cancelling values) against the independent C reference of the floating-point cell
+  // bench (built on the host's double arithmetic): fadd, fmul, bmul, f2bf and i2f.
+  function automatic bit [31:0] fp_rnd();
+    bit [31:0] v = $urandom;
+    case ($urandom_range(7))
+      0: v[30:23] = 8'($urandom_range(3));
+      1: v[30:23] = 8'hFF;
+      2: v[30:23] = 8'(250 + $urandom_range(5));
+      3: v[22:0] = 0;
+      default: ;
+    endcase
+    return v;
+  endfunction
+
+  task automatic check_fp_random(int n);
+    int bad = 0;
+    for (int i = 0; i < n; i++) begin
+      bit [31:0] a = fp_rnd();
+      bit [31:0] b = ($urandom_range(3) == 0) ?
+          {~a[31], a[30:23] - 8'($urandom_range(30)), 23'($urandom)} : fp_rnd();
+      bit [31:0] g[5];
+      bit [31:0] e[5];
+      g = '{ri_fp::fadd(a, b), ri_fp::fmul(a, b), ri_fp::bmul(a[15:0], b[31:16]),
+            32'(ri_fp::f2bf(a)), ri_fp::i2f(int'(b))};
+      e = '{ri_ref_fadd(a, b), ri_ref_fmul(a, b), ri_ref_bmul(a[15:0], b[31:16]),
+            32'(ri_ref_f2bf(a)), ri_ref_i2f(int'(b))};
+      foreach (g[j])
+        if (g[j] != e[j] && ++bad <= 10)
+          ri_log::error($sformatf("fp random op %0d a=%08h b=%08h: model %08h C reference %08h",
+                                  j, a, b, g[j], e[j]));
+    end
+    ri_log::info($sformatf("%0d random operand pairs against the C reference, %0d differ", n,
+                           bad));
   endtask
 
   // Output path cases: BF16-operand INT8 conversion, residual, INT8 and BF16 tables,
@@ -352,6 +397,7 @@ module ri_tb_model;
     end
     check_requant();
     check_fp();
+    check_fp_random(300000);
     check_outpath();
     g.max_hw   = (CFG.NUM_LANES < 16) ? 6 : 9;
     g.max_c    = (CFG.NUM_LANES < 16) ? 24 : 72;
