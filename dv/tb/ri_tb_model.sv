@@ -15,6 +15,7 @@ module ri_tb_model;
   import "DPI-C" function int unsigned ri_ref_bmul(shortint unsigned w, shortint unsigned x);
   import "DPI-C" function int unsigned ri_ref_i2f(int a);
   import "DPI-C" function shortint unsigned ri_ref_f2bf(int unsigned a);
+  import "DPI-C" function int ri_ref_f2i(int unsigned a);
   import ri_cfg_pkg::*;
   import ri_pkg::*;
   import ri_tb_cfg_pkg::*;
@@ -169,7 +170,7 @@ module ri_tb_model;
 
   // Random binary32 and BF16 operands (with subnormal, infinite, NaN, huge and nearly
   // cancelling values) against the independent C reference of the floating-point cell
-  // bench (built on the host's double arithmetic): fadd, fmul, bmul, f2bf and i2f.
+  // bench (built on the host's double arithmetic): fadd, fmul, bmul, f2bf, i2f and f2i.
   function automatic bit [31:0] fp_rnd();
     bit [31:0] v = $urandom;
     case ($urandom_range(7))
@@ -188,12 +189,14 @@ module ri_tb_model;
       bit [31:0] a = fp_rnd();
       bit [31:0] b = ($urandom_range(3) == 0) ?
           {~a[31], a[30:23] - 8'($urandom_range(30)), 23'($urandom)} : fp_rnd();
-      bit [31:0] g[5];
-      bit [31:0] e[5];
+      bit [31:0] g[6];
+      bit [31:0] e[6];
+      // f2i on values around the INT32 range and the rounding points
+      bit [31:0] c = {a[31], 8'(120 + $urandom_range(40)), a[22:0]};
       g = '{ri_fp::fadd(a, b), ri_fp::fmul(a, b), ri_fp::bmul(a[15:0], b[31:16]),
-            32'(ri_fp::f2bf(a)), ri_fp::i2f(int'(b))};
+            32'(ri_fp::f2bf(a)), ri_fp::i2f(int'(b)), 32'(ri_fp::f2i(c))};
       e = '{ri_ref_fadd(a, b), ri_ref_fmul(a, b), ri_ref_bmul(a[15:0], b[31:16]),
-            32'(ri_ref_f2bf(a)), ri_ref_i2f(int'(b))};
+            32'(ri_ref_f2bf(a)), ri_ref_i2f(int'(b)), 32'(ri_ref_f2i(c))};
       foreach (g[j])
         if (g[j] != e[j] && ++bad <= 10)
           ri_log::error($sformatf("fp random op %0d a=%08h b=%08h: model %08h C reference %08h",
