@@ -54,7 +54,13 @@ RI_MEM_MAX_BITS_bsch = 8192
 # The DMA engine's first-word fall-through FIFOs are flip-flops by design (read in the
 # cycle they are written): at Vision-inference sizes the store W buffer holds 32 x 292 =
 # 9,344 bits and the descriptor-fetch return buffer 16 x 263 = 4,208 bits. The guard is
-# raised to the largest of them for the DMA engine and the whole block.
+# raised to the largest of them for the DMA engine and the whole block (which also holds
+# the decoder's metadata buffers below).
 RI_MEM_MAX_BITS_dma  = 9344
+# ri_wsd_meta's metadata buffers (mb_hdr_r, mb_col_r) are register arrays outside the RAM
+# wrappers, 8 x 768 = 6,144 bits each at Vision-inference. Whether they belong in a RAM
+# wrapper is the weight decoder's decision, not made yet; until then the guard is raised
+# for the decoder so that it synthesizes (as flip-flops) and is timed.
+RI_MEM_MAX_BITS_wsd  = 6144
 RI_MEM_MAX_BITS_top  = 9344
 export SYNTH_MEMORY_MAX_BITS = $(or $(RI_MEM_MAX_BITS_$(RI_UNIT)),4096)
