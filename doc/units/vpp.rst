@@ -1,55 +1,171 @@
 Vector post-processor
 =====================
 
-``ri_vpp_top`` turns the accumulators of a full bank into INT8 outputs in the scratchpad.
-Sub-blocks, one file each in ``rtl/vpp``:
+``ri_vpp_top`` turns the accumulators of a full bank into outputs in the scratchpad:
+bias, requantization or conversion to BF16, residual add and activation, exactly as the
+numerics chapter (Output path, PWL table) defines them. Sub-blocks, one file each in
+``rtl/vpp``:
 
-============ ============================================================================
-module       function
-============ ============================================================================
-ri_vpp_ctrl  job sequencing, drain requests, two-entry buffer, row issue, write credits
-ri_vpp_param parameter record prefetch through the scratchpad read port
-ri_vpp_addr  output address of each pixel of the job
-ri_vpp_pipe  row pipeline: control fields and parameters beside ``NUM_LANES`` lanes
-ri_vpp_lane  one lane: bias, 32 x 32 multiply, rounding shift, zero point, activation
-ri_vpp_xpose transpose buffer and the write port
-============ ============================================================================
+============== ==========================================================================
+module         function
+============== ==========================================================================
+ri_vpp_ctrl    job sequencing, drain requests, two-entry buffer, row issue, write credits
+ri_vpp_param   parameter record prefetch and PWL table load through the read port
+ri_vpp_tbl     PWL table registers and breakpoint comparison keys
+ri_vpp_res     residual reader: per-pixel two-word buffers, element extraction
+ri_vpp_rdarb   read-port arbiter of the parameter and residual readers
+ri_vpp_addr    output address of each pixel of the job
+ri_vpp_pipe    row pipeline: control fields and parameters beside ``NUM_LANES`` lanes
+ri_vpp_lane    one lane: integer requantization, residual, INT8 sum, PWL, activation
+ri_vpp_lane_fp binary32 front of a lane: bias ``fadd`` or ``i2f``, ``fmul``, ``f2i``,
+               BF16 residual ``fadd``
+ri_vpp_xpose   transpose buffer and the write port
+ri_vpp_inj     parity error injection (FIFO IDs 11, 12) and the error report
+============== ==========================================================================
+
+The binary32 cells are common cells (``rtl/common``, listed in ``rtl/vpp/vpp.f`` until
+they move to the common list): ``ri_fp32_mul`` (``fmul``), ``ri_fp_cvt_i2f``,
+``ri_fp_cvt_f2i``, ``ri_fp_cvt_f2bf``; the lanes also use ``ri_fp32_add`` and
+``ri_bf16_mul``. Each has the ports ``i_clk``, ``i_en`` (advance every register of the
+cell), operands, result, and a parameter ``STAGES`` (latency in enabled cycles):
+
+============== ======= ====================================================================
+cell           STAGES  parts (a register after each part from the last one backwards)
+============== ======= ====================================================================
+ri_fp32_mul    1..3    unpack and two 24 x 12 partial products; 48-bit product sum and
+                       exponent; normalization, RNE rounding, flush and overflow
+ri_fp_cvt_i2f  1..2    sign, magnitude and leading-zero count; shift, RNE rounding
+ri_fp_cvt_f2i  1..2    shift into 31 integer bits with guard and sticky; half-to-even
+                       increment, sign, saturation
+ri_fp_cvt_f2bf 0..1    RNE on the low 16 bits, NaN to ``0x7FC0`` (0 is combinational)
+============== ======= ====================================================================
 
 Job flow
 --------
 
 A job (``vpp_job_t``) is accepted when the unit is idle. Acceptance starts, in parallel,
-the parameter prefetch of channels ``ch0 .. min(ch0 + 4*nent, out_c) - 1`` and the
-pixel address computation. When ``i_bank_full[bank]`` is set the controller drains
-entries ``0 .. nent-1`` into a two-entry buffer: a request is made only while the
-requests in flight plus the entries held are fewer than two, so a response
-(``ACC_DRAIN_LAT`` cycles later, no back-pressure) always has a free slot. Rows are issued
-from the buffer one per cycle: row ``r`` of entry ``e`` is channel ``m = ch0 + 4e + r``;
-a row with ``m >= out_c`` is a bubble. A row waits for its parameter record and for the
-write credits of the pixels whose output word it completes. After the last row of the
-last entry is issued the bank is released (``o_bank_release`` one cycle later, with the
-job's bank). ``o_job_done`` pulses once the lane pipeline and the transpose buffer are
-empty, that is after the job's last write was accepted; the next job is accepted after
-that.
+the parameter prefetch of channels ``ch0 .. min(ch0 + 4*nent, out_c) - 1`` (preceded by
+the PWL table, see below) and the pixel address computation; when the addresses are
+ready the residual reader starts (residual layers). When the registered
+``i_bank_full[bank]`` is set the controller drains entries ``0 .. nent-1`` into a
+two-entry buffer: a request is made only while the requests in flight plus the entries
+held are fewer than two, so a response (``ACC_DRAIN_LAT`` cycles later, no
+back-pressure) always has a free slot. Rows are issued from the buffer one per cycle:
+row ``r`` of entry ``e`` is channel ``m = ch0 + 4e + r``; a row with ``m >= out_c`` is a
+bubble. A row waits for its parameter record, for the residual element of every pixel
+(residual layers) and for the write credits of the pixels whose output word it
+completes. After the last row of the last entry is issued the bank is released
+(``o_bank_release`` one cycle later, with the job's bank). ``o_job_done`` pulses once
+the lane pipeline and the transpose buffer are empty, that is after the job's last write
+was accepted and its poison count given out; the next job is accepted after that.
 
-Throughput: one row of ``NUM_LANES`` outputs per cycle. Measured in a private check on
-Vision-inference without write back-pressure: a pass of 128 entries (512 rows) takes 539
-cycles from job acceptance to the bank release (27 cycles of parameter latency, address
-set-up and drain latency). Between jobs the unit adds the pipeline depth and the last
-writes (about 12 + ``NUM_LANES`` cycles), far below the array's time for a pixel group.
-Sensor-hub's 64-bit read port needs two words per record, so it issues at most one row
-every two cycles, still above the array's rate.
+``i_bank_full`` is registered before use, so ``o_drain_valid`` depends on registers only.
+The delayed level cannot be stale: a bank's next job is accepted only after the previous
+job's last write, many cycles after its release.
+
+Pool jobs (``vpp_job_t.pool`` set) are not handled in this release (assertion); see
+Pooling reader interface below for where the reader plugs in.
+
+Throughput
+----------
+
+One row of ``NUM_LANES`` outputs per cycle while the read and write ports keep up. The
+read port is shared: records cost one word per two rows on Vision-inference; an INT8
+residual costs one word per pixel per 32 rows (plus one per pixel for a misaligned
+start), a BF16 residual one word per pixel per 16 rows. BF16 outputs fill a word every 16
+rows per pixel, so they need one write word per row on Vision-inference.
+
+Measured in a private unit check with the scratchpad always ready, from job acceptance
+to the bank release, a full pass of 128 entries (512 rows, 16 pixels; the figures
+include the parameter latency, address set-up and drain latency; the first job of a PWL
+command also loads the table):
+
+=========================================== ================ =====================
+case (Vision-inference)                     cycles           port limit
+=========================================== ================ =====================
+INT8 output, no residual                    542 - 552        one row per cycle
+INT8 output, INT8 residual                  547 - 548        about 1.03 port cycles
+                                                             per row
+BF16 output, BF16 residual                  641 - 1017       1.5 read words per row:
+                                                             about 2/3 row per cycle
+=========================================== ================ =====================
+
+Sensor-hub (32 entries, 128 rows): 338 - 405 cycles without and 358 - 380 with an INT8
+residual; its 64-bit read port needs two words per record, so it issues at most one row
+every two cycles. Between jobs the unit adds the pipeline depth (17) and the last writes
+(about 20 + ``NUM_LANES`` cycles). These rates are above the array's rate for the layers
+of the performance targets (INT8, no residual); a BF16 residual layer is limited by the
+single read port.
 
 Parameter prefetch
 ------------------
 
 Records are 16 bytes at ``param_base + 16*m`` (16-byte aligned). The prefetcher reads the
 words spanned by the job's records in address order as fast as the read port accepts,
-limited by a credit: reads in flight plus words held never exceed the four-word response
-FIFO, because responses cannot be back-pressured. Vision-inference (256-bit words) takes
-two records per word, starting at the slot given by address bit 4; Sensor-hub (64-bit
-words) assembles a record from two words. A record is poisoned when either of its
-sub-words was returned poisoned; the poison is ORed into every output of that channel.
+limited by a credit: record reads in flight plus words held never exceed the four-word
+response FIFO, because responses cannot be back-pressured. Vision-inference (256-bit
+words) takes two records per word, starting at the slot given by address bit 4;
+Sensor-hub (64-bit words) assembles a record from two words. A record is poisoned when
+either of its sub-words was returned poisoned or fails its parity check; the poison is
+ORed into every output of that channel.
+
+Every read the prefetcher has accepted is tracked for ``SPM_RD_LAT`` cycles; the
+response in that cycle is its own. A flush marks the tracked reads for discard;
+``o_idle`` stays low until they have responded.
+
+PWL table
+---------
+
+The table (64 entries of 8 bytes, ``ri_pkg::pwl_ent_t``) sits at
+``param_base + 16*out_c``. It is read once per command, by the parameter reader, before
+the records of the command's first job: the first job of every command is the one at the
+origin (``oy0 = ox0 = ch0 = 0``, the loop nest's first pass and first pixel group), and a
+job at the origin of a PWL layer loads the table (512 bytes, 16 or 17 Vision-inference
+words, 64 Sensor-hub words; table reads need no FIFO room and are issued first). Table
+words are written into ``ri_vpp_tbl`` as they arrive; because responses are in order,
+the table is complete before the job's first record is presented, so no row waits on it
+mid-layer. There is a single table buffer, no double buffering: a new command's first
+job is accepted only after the previous command's last job has left the pipeline, so the
+table is never rewritten under rows that use it. The cost is the table read once per
+command (16 to 17 cycles on Vision-inference, 64 on Sensor-hub, before the first row).
+
+Each breakpoint is stored with a comparison key (17 bits, signed), so that the segment
+``i = #{ j in 1..63 : bp_j <= y }`` is a popcount of 63 signed compares of keys against
+the lane value's key: INT8 output, the INT16 breakpoint saturated to -129..128 against
+``y`` sign-extended; BF16 output, the value as its magnitude with its sign (``-0 = +0``, a
+subnormal reads as zero), a NaN breakpoint above every value. The 63 compares and eight
+popcounts of eight are one stage, the sum of the eight counts the next, the 64:1 selection
+of slope and offset the next.
+
+Residual reader
+---------------
+
+The residual tensor has the output layout (output pitches, element size of the output
+format) at ``res_base``; the residual element of pixel ``p`` and channel ``m`` is at the
+output address plus ``res_base - out_base``. For one job a pixel's elements of channels
+``ch0 ..`` are one contiguous byte run, while rows consume them channel by channel for all
+pixels at once. Each pixel therefore has a two-word buffer: the current word (its element
+taken at the pixel's byte lane, as the transpose buffer places output bytes) and the
+next word, prefetched. A request register is loaded, in round-robin order, from the
+pixels with words left and a free buffer slot (a read in flight counts as taken) and
+offered on the read port until accepted; the response (tracked for ``SPM_RD_LAT`` cycles)
+goes to its pixel's buffer. A row is issued only when every valid pixel holds its current
+word; the word is dropped at its last element or at the job's last row. With all pixels
+consuming one word per ``WORD_BITS/8`` (INT8) rows, the two-word buffer gives each pixel
+that many cycles to fetch its next word, so the reads are hidden when the port keeps up.
+The buffers (``NUM_LANES`` x 2 words) are on a clock gated to the arrival cycles.
+
+BF16 elements (BF16 output) must be two-byte aligned: ``out_base``, ``res_base`` and both
+output pitches even (asserted; the command processor's descriptor check does not test it
+yet).
+
+Read-port arbiter
+-----------------
+
+``ri_vpp_rdarb`` shares the VPP_RD port between the parameter reader (records and the
+table) and the residual reader: when both offer a read the grant alternates; a grant is
+held while its read waits for ``i_rd_ready``, so the port request stays stable until
+accepted. The grant depends on registers and the requesters' offers only.
 
 Pixel addresses
 ---------------
@@ -57,82 +173,168 @@ Pixel addresses
 Pixel ``p`` of the job is the ``p``-th pixel in raster order from ``(oy0, ox0)``, wrapping
 at ``out_w``. ``ri_vpp_addr`` registers ``oy0 * out_row_pitch`` and
 ``ox0 * out_pix_pitch`` (one multiply stage, truncated to the address width), forms
-``out_base + oy0*out_row_pitch + ch0 + ox0*out_pix_pitch`` in the next two cycles, then one
-pixel per cycle by addition: ``+ out_pix_pitch``, or the next row start
-``+ out_row_pitch`` when the column wraps. Addresses are ready ``2 + NUM_LANES`` cycles
-after acceptance, normally while the bank is still being computed.
+``out_base + oy0*out_row_pitch + ch0*e + ox0*out_pix_pitch`` (``e`` = 1 INT8, 2 BF16) in
+the next two cycles, then one pixel per cycle by addition: ``+ out_pix_pitch``, or the
+next row start ``+ out_row_pitch`` when the column wraps. Addresses are ready
+``2 + NUM_LANES`` cycles after acceptance, normally while the bank is still being
+computed.
 
-Requantization pipeline
------------------------
+Lane pipeline
+-------------
 
-Exactly the steps of the numerics chapter (requantization, INT8 output). Parameter fields
-travel in the shared row pipeline and reach each lane at the stage that uses them.
+Parameter fields travel in the shared row pipeline and reach each lane at the stage that
+uses them. One row enters per cycle; nothing stalls. Each stage holds at most one
+16 x 16 class multiply or two 32-bit adds. The binary32 cells of a lane advance only while
+a row of a layer with BF16 operands or BF16 output is in their stages (operand gating);
+INT8 layers leave them still.
 
-======= ==================================================================================
+======= ==========================================================================
 stage   operation (per lane)
-======= ==================================================================================
-1       ``a = acc + bias`` (32-bit wrap)
-2       four 17 x 17 signed partial products of the 16-bit halves of ``a`` and ``mult``
-3       middle sum ``a_lo*m_hi + a_hi*m_lo`` and low word of ``t`` with its carry
-4       high word: ``t = a * mult`` exact in 64 bits (``|t| <= 2^62``)
-5       ``q = t >>> shift``; round bit ``t[shift-1]`` (0 for ``shift = 0``)
-6       ``y = clamp(q + round + out_zp, -128, 127)``; ``q`` is first saturated to 12 bits,
-        which cannot change the result
-7       residual add (reserved stage, a register this release)
-8       activation: none; ReLU ``max(y, out_zp)``; clipped ReLU ``min(max(y, lo), hi)``
-======= ==================================================================================
+======= ==========================================================================
+1       ``a = acc + bias`` (32-bit wrap); ``d = res - res_zp`` (INT8 residual, else 0);
+        BF16 operands: ``fadd(acc, bias)`` part 1
+2       four 17 x 17 signed partial products of ``a`` and ``mult``; ``u = d * res_mult``;
+        ``fadd`` part 2; INT8 operands: ``i2f(a)`` part 1
+3       middle sum and low word of ``t``; ``v = (u >>> res_shift) + u[res_shift-1]``;
+        ``f`` = ``fadd`` or ``i2f`` result
+4       high word: ``t = a * mult`` exact; ``fmul(f, scale)`` part 1
+5       ``q = t >>> shift`` saturated to 26 bits; round bit ``t[shift-1]``; ``fmul`` part 2
+6       ``g = fmul(f, scale)``; ``q``, round bit, ``v`` wait for the binary32 path
+7-8     ``f2i(g)`` (BF16 operands, INT8 output); BF16 output with residual:
+        ``g = fadd(g, bf2f(res))``
+9       INT8 output: ``y = clamp(q + round + v + out_zp, -128, 127)`` (``q`` is the
+        integer result or ``f2i(g)`` without a round bit); BF16 output: ``y = f2bf(g)``
+10      PWL compares and group popcounts; BF16 NaN flag
+11      segment ``i``
+12      ``slope_i``, ``offset_i``
+13      INT8: ``s = slope_i * y``; BF16: ``bmul(slope_i, y)``
+14      INT8: ``z = clamp(((s + 128) >>> 8) + offset_i)``; BF16: ``fadd`` part 1 with
+        ``bf2f(offset_i)``
+15      BF16: ``fadd`` part 2
+16      BF16: ``z = f2bf(...)``
+17      activation: none; ReLU; clipped ReLU; PWL (a BF16 NaN ``y`` passes as NaN)
+======= ==========================================================================
 
 ``(t + 2^(s-1)) >> s`` equals ``(t >> s) + t[s-1]``, so rounding needs no 65-bit add and
-cannot overflow. Each stage holds at most one 16 x 16 class multiply or two 32-bit adds.
-The PWL table and residual add are not built in this release (the command processor
-rejects such descriptors; an assertion flags ``act = PWL``); their place is stage 7 and
-stage 8.
+cannot overflow; the residual shift uses the same identity. ``q`` is saturated to 26 bits
+before the sum of stage 9: with ``|v| < 2^23`` that range is wide enough for the clamped
+sum to be unchanged. (The numerics chapter's remark that any range wider than 12 bits
+will do holds only without a residual; with one, 25 bits are the least.) The BF16
+activations compare by value: ``-0 = +0``, a subnormal bound reads as zero (the flush
+rule), a NaN value passes unchanged and a NaN bound is ignored.
 
 Transpose buffer
 ----------------
 
 A row carries one channel for all pixels, while the output keeps each pixel's channels
-as consecutive bytes (HWC). Per pixel the buffer has a gather register (word data, byte
-strobes, poison per 64-bit sub-word, byte-lane and word-address counters) and a pending
-register. Each row's byte goes to byte lane ``address mod WORD_BITS/8`` of the pixel's
-word (on the job's first row the lane and word come from the pixel address). The word
-completes at its last byte lane, or at the job's last row (a partial word); it then moves
-to the pending register and gathering continues in the next word.
+as consecutive elements (HWC): one byte for INT8, two bytes for BF16. Per pixel the
+buffer has a gather register (word data, byte strobes, poison per 64-bit sub-word,
+byte-lane and word-address counters) and a pending register. Each row's element goes to
+byte lane ``address mod WORD_BITS/8`` of the pixel's word (a BF16 element to that lane
+and the next; on the job's first row the lane and word come from the pixel address). The
+word completes at its last element's byte lane, or at the job's last row (a partial
+word); it then moves to the pending register and gathering continues in the next word.
 
 Write credits: each pixel has one credit, its free pending register. The controller
 tracks every pixel's byte lane at issue time, knows which rows complete which pixels'
 words, and issues a completing row only when all those pixels hold their credit; it is
 returned when the pending word moves to the output register. A completed word therefore
 never finds its pending register occupied (asserted) and the pipeline never stalls. With
-every pixel completing together once per ``WORD_BITS/8`` rows and ``NUM_LANES`` pending
-words draining one per cycle, credits cost no throughput while the write port keeps up.
+every pixel completing together once per ``WORD_BITS/8`` bytes and ``NUM_LANES``
+pending words draining one per cycle, credits cost no throughput while the write port
+keeps up (BF16 completes a word every ``WORD_BITS/16`` rows).
 
 Write port: the output register holds one word (address, data, byte strobes, poison per
 sub-word) stable until ``i_wr_ready``; the lowest-numbered pending pixel is loaded next.
 Strobes are one contiguous non-empty byte range (asserted). ``o_wr_poison[j]`` is set when
-any byte written in sub-word ``j`` is poisoned; ``o_poison_cnt`` is the number of poisoned
-sub-words of the write accepted in that cycle (the command processor adds it up).
+any byte written in sub-word ``j`` is poisoned. ``o_poison_cnt`` is registered: it is the
+number of poisoned sub-words of the write accepted in the previous cycle (the command
+processor adds it up; ``o_job_done`` comes after it). The gather, pending and output
+registers are on a clock gated off while no row arrives and no pending word waits.
+
+Poison
+------
+
+=============================================== ===========================================
+source                                          outputs poisoned
+=============================================== ===========================================
+accumulator word poisoned or uncorrectable      that output element
+residual element from a poisoned sub-word, or   that output element (residual layers)
+its buffer word failing parity
+parameter record read poisoned (either sub-word) every output of that channel in the job
+or failing its FIFO parity
+PWL table word read poisoned                    every output of the command's PWL rows
+                                                (all channels, all jobs of the command)
+pending output word failing its data parity     the failing sub-words of that write
+=============================================== ===========================================
+
+A poisoned output element poisons the 64-bit sub-word it is written to (both bytes of a
+BF16 element lie in one sub-word). Poison is data: it is counted on ``o_poison_cnt``, not
+reported; only the parity errors below are reports.
+
+Parity and error injection
+--------------------------
+
+================ ============================================ ======= =========================
+FIFO ID          storage                                      field   class on a parity error
+================ ============================================ ======= =========================
+11               read-response storage: the parameter         data    FIFO_DATA: the record or
+                 response FIFO (4 words) and the residual             the element is poisoned
+                 word buffers; one even parity bit per
+                 64-bit sub-word over data and poison
+12, data         pending output words: one parity bit per     data    FIFO_DATA: the failing
+                 sub-word over data and poison                        sub-words are written
+                                                                      poisoned
+12, control      pending output words: one parity bit over    control FIFO_CTRL: the write is
+                 word address and strobes                             dropped (command error)
+================ ============================================ ======= =========================
+
+ID 11 has no control field; ``inj_mask[4]`` set with ID 11 injects nothing. The parity
+is computed when an entry is written and checked when it is used: a record when it is
+presented, a residual word at its first element used (reported once per word), a pending
+word when it moves to the output register. With ``INJ_CTRL.TARGET = INJ_FIFO``
+(``i_csr``) and ``inj_mask[3:0]`` = 11 or 12, the next write into that storage (the next
+read-response word stored, or the lowest-numbered pending word stored in that cycle) gets
+the parity bits of all its sub-words (data) or its control parity inverted, so the
+error is found whichever part of the entry is used; a single shot pulses
+``o_inj_done``. The table registers and the two-entry drain buffer carry no
+parity. ``o_err`` (``SRC_VPP``, ``addr`` and ``info`` zero) pulses the cycle after a
+detection; when errors of both classes are detected in one cycle the report is
+FIFO_CTRL, and detections in the same cycle give one report.
 
 Flush and idle
 --------------
 
 ``i_flush`` abandons the job: the controller returns to idle, the entry buffer, credits,
-pipeline, pending words and output register are dropped (a write not yet accepted is
-withdrawn), and nothing is released: the accumulator's own flush returns both banks to the
-allocated state. Parameter responses still in flight are counted and discarded as they
-arrive; ``o_idle`` stays low until the last one. ``o_idle`` is high when no job, read,
-row or write is in flight. ``o_err`` reports nothing in this release.
+pipeline, residual buffers, pending words and output register are dropped (a write not
+yet accepted is withdrawn), and nothing is released: the accumulator's own flush returns
+both banks to the allocated state. Read responses still in flight are tracked and
+discarded as they arrive; ``o_idle`` stays low until the last one. ``o_idle`` is high
+when no job, read, row or write is in flight.
+
+Unit boundary
+-------------
+
+No combinational path from an input to an output: ``o_drain_valid`` uses the registered
+bank-full level, ``o_poison_cnt`` is registered, ``o_rd_valid``/``o_rd_addr`` come from
+the requesters' registers through the arbiter (whose grant does not depend on
+``i_rd_ready``), ``o_err`` and ``o_inj_done`` are registers. The ports added in this
+release: ``i_csr`` (``csr_t``, the injection fields), ``i_test_en`` (clock-gate test
+enable), ``o_inj_done`` (pulse).
 
 Assertions
 ----------
 
-Job handshake held until accepted and job fields in range; drain and release only of a
-full bank; drain response exactly ``ACC_DRAIN_LAT`` cycles after its request and only
-into a free buffer slot; read request stable until accepted; no parameter response
-without a request or FIFO room; credit returned only for a pixel that spent it; no
-completion over an occupied pending register; the issue-time completion flags agree with
-the gathered byte lanes; write stable until accepted; strobes contiguous and non-empty;
-at most one pending word taken per cycle; INT8, non-residual layers only.
+Job handshake held until accepted and job fields in range; no pool job; drain and release
+only of a full bank; drain response exactly ``ACC_DRAIN_LAT`` cycles after its request
+and only into a free buffer slot; every read response exactly ``SPM_RD_LAT`` cycles after
+one tracked read; read requests (each requester and the port) stable until accepted;
+parameter responses only with FIFO room; residual words only into a free slot, used only
+when held, a row only with every residual element; credit returned only for a pixel that
+spent it; no completion over an occupied pending register; the issue-time completion
+flags agree with the gathered byte lanes; BF16 elements two-byte aligned; write stable
+until accepted; strobes contiguous and non-empty; at most one pending word taken per
+cycle; at most one injection per cycle.
 
 Pooling reader interface
 ------------------------
@@ -156,3 +358,19 @@ controller, in place of the accumulator drain. Ports, all on ``i_clk``:
   ``i_rd_rsp_valid``, ``i_rd_rsp_data [WB]``, ``i_rd_rsp_poison [NSUB]`` exactly
   ``SPM_RD_LAT`` cycles after acceptance, in order, without back-pressure: the reader
   reserves room for every response before it requests.
+
+Where it plugs in (not built in this release):
+
+* Controller: a pool job is accepted like any job; instead of waiting for
+  ``i_bank_full`` and draining, ``ri_vpp_ctrl`` pulses the reader's ``i_start`` and
+  fills its two-entry buffer from ``o_ent_*`` (``i_ent_ready`` while a buffer slot is
+  free; the drain's fixed-latency credit is not needed), and neither releases a bank nor
+  drives ``o_drain_valid``. Rows are issued from the buffer exactly as for a drained
+  entry, so parameters, credits, the lane pipeline and the transpose buffer are shared.
+* Lane: a max-pooled INT8 value bypasses steps 1-3 (``q = acc``); a max-pooled BF16
+  value enters at ``f`` (stage 3) without the bias add. These need a row flag beside
+  ``dtype`` in the row pipeline.
+* Read port: ``ri_vpp_rdarb`` gets a third requester; the reader tracks its own reads
+  for ``SPM_RD_LAT`` cycles like the parameter and residual readers, and pool commands
+  have no residual, so in practice it shares the port with the parameter reader only.
+* ``o_idle`` adds the reader's ``o_idle``; ``i_flush`` reaches it directly.

@@ -25,7 +25,7 @@ module ri_vpp_addr
     input  logic [      15:0]             i_pix_pitch,
     input  logic [      15:0]             i_oy0,
     input  logic [      15:0]             i_ox0,
-    input  logic [      15:0]             i_ch0,
+    input  logic [SPM_AW-1:0]             i_ch0,        // byte offset of channel ch0
     output logic                          o_done,
     output logic [     L-1:0][SPM_AW-1:0] o_pix_addr
 );
@@ -46,7 +46,7 @@ module ri_vpp_addr
   logic     [SPM_AW-1:0] mul_row_r;  // oy0 * out_row_pitch (low bits)
   logic     [SPM_AW-1:0] mul_pix_r;  // ox0 * out_pix_pitch (low bits)
   logic     [      15:0] ox0_r;  // job fields, held after the job handshake
-  logic     [      15:0] ch0_r;
+  logic     [SPM_AW-1:0] ch0_r;
   logic                  done_r;
   logic                  wrap;
 
@@ -99,7 +99,7 @@ module ri_vpp_addr
 
   always_ff @(posedge i_clk) begin
     if (state_r == A_MUL) begin
-      row_base_r <= i_out_base + mul_row_r + SPM_AW'(ch0_r);
+      row_base_r <= i_out_base + mul_row_r + ch0_r;
       ox_r       <= ox0_r;
     end else if (state_r == A_BASE) begin
       addr_r <= row_base_r + mul_pix_r;

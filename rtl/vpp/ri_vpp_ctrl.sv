@@ -4,7 +4,9 @@
 // buffer slot is free or will be by the response, ACC_DRAIN_LAT cycles later), and
 // issues one row per cycle into the lane pipeline: row r of entry e is channel
 // m = ch0 + 4e + r, skipped (a bubble) when m >= out_c. A row waits for its parameter
-// record and for the transpose-buffer credit of every pixel whose word it completes.
+// record, its residual elements (residual layers) and for the transpose-buffer credit of
+// every pixel whose word it completes. A PWL layer's job at the origin (oy0 = ox0 = ch0 =
+// 0, the first job of every command) loads the table before its records.
 // After the last entry's last row is issued the bank is released (o_bank_release, one
 // cycle); o_job_done pulses once the pipeline and the transpose buffer are empty, i.e.
 // after the job's last write was accepted. i_flush abandons the job: nothing is
@@ -27,6 +29,8 @@ module ri_vpp_ctrl
     input  logic      [      15:0]                   i_out_c,
     input  logic      [SPM_AW-1:0]                   i_param_base,
     input  logic      [       1:0]                   i_act,
+    input  logic                                     i_res_en,
+    input  logic                                     i_esz2,             // BF16 output elements
     // jobs
     input  logic                                     i_job_valid,
     output logic                                     o_job_ready,
@@ -53,6 +57,14 @@ module ri_vpp_ctrl
     input  logic                                     i_rec_poison,
     output logic                                     o_rec_pop,
     input  logic                                     i_prm_busy,
+    output logic                                     o_tbl_load,
+    output logic      [SPM_AW-1:0]                   o_tbl_base,
+    input  logic                                     i_tbl_poison,
+    // residual reader
+    output logic                                     o_res_start,
+    output logic      [      10:0]                   o_res_nbytes,
+    input  logic      [     L-1:0]                   i_res_avail,
+    input  logic                                     i_res_busy,
     // pixel addresses
     output logic                                     o_addr_start,
     input  logic                                     i_addr_done,
@@ -64,6 +76,7 @@ module ri_vpp_ctrl
     output logic      [     L-1:0]                   o_lane_mask,
     output logic      [     L-1:0]                   o_comp_mask,
     output logic      [       1:0]                   o_act,
+    output logic                                     o_res_en,
     output ch_param_t                                o_param,
     output logic      [     L-1:0][      31:0]       o_acc,
     output logic      [     L-1:0]                   o_poison,
@@ -90,7 +103,7 @@ module ri_vpp_ctrl
   logic         last_issue;  // the last row of the last entry is issued this cycle
   logic         done_nxt;
 
-  assign o_job_ready = (state_r == S_IDLE) && !i_prm_busy;
+  assign o_job_ready = (state_r == S_IDLE) && !i_prm_busy && !i_res_busy;
   assign job_acc     = i_job_valid && o_job_ready;
 
   // ------------------------------------------------------------ job sequencing
@@ -136,6 +149,7 @@ module ri_vpp_ctrl
   logic [16:0] ch_end;
   logic [ 9:0] nrec;
   logic [15:0] ch_last_r;  // last channel of the job
+  logic [ 9:0] nrec_r;
 
   assign ch_end = 17'(i_job.ch0) + 17'({i_job.nent, 2'b00});
   assign nrec = (ch_end > 17'(i_out_c)) ? 10'(i_out_c - i_job.ch0) : 10'({i_job.nent, 2'b00});
@@ -143,10 +157,15 @@ module ri_vpp_ctrl
   assign o_prm_base = i_param_base + SPM_AW'({i_job.ch0, 4'h0});
   assign o_prm_nrec = nrec;
   assign o_addr_start = job_acc;
+  // The first job of a command starts at the origin; the table follows the last record.
+  assign o_tbl_load = (act_e'(i_act) == ACT_PWL) && (i_job.ch0 == '0) && (i_job.oy0 == '0)
+                   && (i_job.ox0 == '0);
+  assign o_tbl_base = i_param_base + SPM_AW'({i_out_c, 4'h0});
 
   always_ff @(posedge i_clk) begin
     if (job_acc) begin
       ch_last_r <= i_job.ch0 + 16'(nrec) - 16'd1;
+      nrec_r    <= nrec;
     end
   end
 
@@ -159,7 +178,20 @@ module ri_vpp_ctrl
   logic       entry_done;  // the current entry's last row is issued
   logic       drn_rsp;
 
-  assign o_drain_valid = (state_r == S_RUN) && i_bank_full[job_bank_r]
+  // The bank-full levels are registered, so no input reaches o_drain_valid in the same
+  // cycle; a bank is released only after its job's last drain, and the next job of that
+  // bank starts far more than a cycle later, so the delayed level is never stale.
+  logic [1:0] bank_full_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_full_r <= '0;
+    end else begin
+      bank_full_r <= i_bank_full;
+    end
+  end
+
+  assign o_drain_valid = (state_r == S_RUN) && bank_full_r[job_bank_r]
                       && (req_e_r < 9'(job_nent_r))
                       && ((32'(inflight_r) + 32'(eb_cnt_r)) < 2);
   assign o_drain_bank = job_bank_r;
@@ -206,31 +238,36 @@ module ri_vpp_ctrl
   end
 
   // ------------------------------------------------------------ row issue
-  logic [  1:0]         row_r;  // row within the entry
-  logic [  7:0]         ent_r;  // entry being issued
-  logic [ 15:0]         m_r;  // channel of the row
-  logic                 first_r;  // no valid row of the job issued yet
-  logic                 lanes_rdy_r;  // byte lanes loaded from the pixel addresses
-  logic [L-1:0][LB-1:0] iss_lane_r;  // byte lane each pixel's next byte lands in
-  logic [L-1:0]         credit_r;  // pixel's pending word register is free
-  logic [L-1:0]         lane_mask;
-  logic [L-1:0]         comp;
-  logic                 row_ok;  // channel exists (m < out_c)
-  logic                 row_last;
-  logic                 issue;  // a row or a bubble leaves the buffer this cycle
+  logic [   1:0]         row_r;  // row within the entry
+  logic [   7:0]         ent_r;  // entry being issued
+  logic [  15:0]         m_r;  // channel of the row
+  logic                  first_r;  // no valid row of the job issued yet
+  logic                  lanes_rdy_r;  // byte lanes loaded from the pixel addresses
+  logic [ L-1:0][LB-1:0] iss_lane_r;  // byte lane each pixel's next byte lands in
+  logic [ L-1:0]         credit_r;  // pixel's pending word register is free
+  logic [ L-1:0]         lane_mask;
+  logic [ L-1:0]         comp;
+  logic                  row_ok;  // channel exists (m < out_c)
+  logic                  row_last;
+  logic                  issue;  // a row or a bubble leaves the buffer this cycle
+  logic [LB-1:0]         lane_end;  // byte lane of a word's last element
 
   assign row_ok   = (m_r < i_out_c);
+  assign lane_end = i_esz2 ? LB'(NBY - 2) : LB'(NBY - 1);
   assign row_last = (m_r == ch_last_r);
 
   always_comb begin
     for (int unsigned p = 0; p < L; p++) begin
       lane_mask[p] = (p < 32'(job_npix_r));
-      comp[p]      = lane_mask[p] && ((32'(iss_lane_r[p]) == NBY - 1) || row_last);
+      comp[p]      = lane_mask[p] && ((iss_lane_r[p] == lane_end) || row_last);
     end
   end
 
   assign issue = (state_r == S_RUN) && lanes_rdy_r && (eb_cnt_r != '0)
-              && (!row_ok || (i_rec_valid && ((comp & ~credit_r) == '0)));
+              && (!row_ok || (i_rec_valid && (&i_res_avail) && ((comp & ~credit_r) == '0)));
+  // The residual reader starts with the pixel addresses.
+  assign o_res_start = (state_r == S_RUN) && i_addr_done && !lanes_rdy_r;
+  assign o_res_nbytes = i_esz2 ? {nrec_r, 1'b0} : 11'(nrec_r);
   assign entry_done = issue && (row_r == 2'd3);
   assign last_issue = entry_done && (ent_r == job_nent_r - 8'd1);
 
@@ -281,7 +318,7 @@ module ri_vpp_ctrl
       if (state_r == S_RUN && i_addr_done && !lanes_rdy_r) begin
         iss_lane_r[p] <= i_pix_addr[p][LB-1:0];
       end else if (issue && row_ok) begin
-        iss_lane_r[p] <= iss_lane_r[p] + LB'(1);
+        iss_lane_r[p] <= iss_lane_r[p] + (i_esz2 ? LB'(2) : LB'(1));
       end
     end
   end
@@ -296,8 +333,9 @@ module ri_vpp_ctrl
   assign o_param     = i_rec;
   always_comb begin
     for (int unsigned p = 0; p < L; p++) begin
-      o_acc[p]    = eb_data_r[eb_rd_r][row_r][p];
-      o_poison[p] = eb_pois_r[eb_rd_r][row_r][p] | i_rec_poison;
+      o_acc[p] = eb_data_r[eb_rd_r][row_r][p];
+      o_poison[p] = eb_pois_r[eb_rd_r][row_r][p] | i_rec_poison
+                 | ((act_e'(i_act) == ACT_PWL) && i_tbl_poison);
     end
   end
 
@@ -314,6 +352,7 @@ module ri_vpp_ctrl
   assign o_bank_release_id = job_bank_r;
 
   assign o_busy            = (state_r != S_IDLE) || (inflight_r != '0);
+  assign o_res_en          = i_res_en;
 
   // ------------------------------------------------------------ parameter checks
   if (acc_entries(CFG) > 256) begin : g_bad_entries
@@ -321,8 +360,8 @@ module ri_vpp_ctrl
   end
 
 `ifndef SYNTHESIS
-  a_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_job_stable :  // a flush is the only withdrawal
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_job_valid && !o_job_ready) |=> i_job_valid)
   else $error("ri_vpp_ctrl: job withdrawn before it was accepted");
   a_job_fields :

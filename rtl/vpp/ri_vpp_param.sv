@@ -1,14 +1,18 @@
-// ri_vpp_param: per-channel parameter prefetch. On i_start it reads the scratchpad words
-// holding the i_nrec 16-byte records from i_base (byte address of the first record)
-// through the read port, as fast as the port accepts and the response FIFO has room
-// (credit: words in flight + words held <= FIFO depth, since responses cannot be
-// back-pressured), and presents the records in order on o_rec_* (first-word
-// fall-through, i_rec_pop takes one). WORD_BITS >= 128: a word holds WORD_BITS/128
-// records, the first one selected by the base address. WORD_BITS = 64: a record is two
-// words, so at most one record every two cycles. A record is poisoned when any
-// sub-word it came from is. i_flush drops the FIFO; responses still in flight are
-// discarded as they arrive (o_busy stays high until the last one).
-// Latency: first record SPM_RD_LAT + 1 cycles after the first read is accepted.
+// ri_vpp_param: per-channel parameter prefetch and PWL table load. On i_start it reads,
+// through its requester port of the shared read port, first the 64-entry PWL table when
+// i_tbl_load is set (512 bytes from i_tbl_base, written straight into the table registers
+// on o_tbl_wr_*), then the scratchpad words holding the i_nrec 16-byte records from
+// i_base, as fast as the port accepts. Record reads are limited by a credit (record
+// reads in flight + words held <= response FIFO depth), since responses cannot be
+// back-pressured; table reads need no room. Records leave in order on o_rec_*
+// (first-word fall-through, i_rec_pop takes one). WORD_BITS >= 128: a word holds
+// WORD_BITS/128 records, the first one selected by the base address. WORD_BITS = 64: a
+// record is two words, so at most one record every two cycles. A record is poisoned when
+// any sub-word it came from is. Every accepted read is tracked for SPM_RD_LAT cycles;
+// the response in that cycle belongs to this reader. i_flush drops the FIFO and marks the
+// tracked reads for discard (o_idle stays low until they have responded).
+// Latency: first record SPM_RD_LAT + 1 cycles after its read is accepted; the table is
+// complete before the first record is presented (in-order responses).
 module ri_vpp_param
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -26,19 +30,30 @@ module ri_vpp_param
     input  logic                   i_start,          // one-cycle start of a job's records
     input  logic      [SPM_AW-1:0] i_base,           // byte address of the first record
     input  logic      [       9:0] i_nrec,           // records of the job, 1..pass_channels
-    // scratchpad read port
+    input  logic                   i_tbl_load,       // with i_start: load the PWL table first
+    input  logic      [SPM_AW-1:0] i_tbl_base,       // byte address of table entry 0
+    // requester port of the shared scratchpad read port
     output logic                   o_rd_valid,
     input  logic                   i_rd_ready,
     output logic      [    WA-1:0] o_rd_addr,
-    input  logic                   i_rd_rsp_valid,
-    input  logic      [    WB-1:0] i_rd_rsp_data,
+    input  logic      [    WB-1:0] i_rd_rsp_data,    // response bus (every requester)
     input  logic      [  NSUB-1:0] i_rd_rsp_poison,
+    output logic                   o_rsp_mine,       // this cycle's response is this reader's
+    output logic                   o_rsp_store,      // a record word enters the FIFO (ID 11)
+    input  logic                   i_rsp_flip,       // store it with inverted parity
+    // table words
+    output logic                   o_tbl_wr,         // a table word arrived
+    output logic      [       7:0] o_tbl_wr_idx,     // entry index of its sub-word 0 (signed)
+    output logic      [    WB-1:0] o_tbl_wr_data,
+    output logic      [  NSUB-1:0] o_tbl_wr_poison,
     // records
     output logic                   o_rec_valid,
     output ch_param_t              o_rec,
-    output logic                   o_rec_poison,
+    output logic                   o_rec_poison,     // poisoned, or failed its parity check
+    output logic                   o_perr,           // a presented record failed parity
     input  logic                   i_rec_pop,
-    output logic                   o_busy
+    output logic                   o_busy,           // reads, records or tracked reads pending
+    output logic                   o_rd_busy         // tracked reads pending (incl. discarded)
 );
 
   localparam int unsigned LB = $clog2(NBY);  // byte-in-word bits
@@ -46,67 +61,144 @@ module ri_vpp_param
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned RPW = (WB >= 128) ? WB / 128 : 1;  // records per word
   localparam int unsigned SLOT_W = (RPW > 1) ? $clog2(RPW) : 1;
-  localparam int unsigned FW = WB + NSUB;
+  localparam int unsigned FW = WB + 2 * NSUB;  // data, poison, parity per sub-word
+  localparam int unsigned LAT = SPM_RD_LAT;
+  localparam int unsigned TBL_BYTES = PWL_ENTRIES * PWL_ENT_BYTES;
+  localparam int unsigned SUB_B = SUB_BITS / 8;
 
   // ------------------------------------------------------------ read issue
   logic [    WA-1:0] raddr_r;  // next word to read
-  logic [      10:0] rwords_r;  // words still to read
-  logic [ CNT_W-1:0] inflight_r;  // reads accepted, response not yet arrived
-  logic [ CNT_W-1:0] discard_r;  // in-flight responses to drop after a flush
+  logic [    WA-1:0] rec_waddr_r;  // first record word (read after the table)
+  logic [      10:0] rwords_r;  // record words still to read
+  logic [       7:0] twords_r;  // table words still to read
+  logic [ CNT_W-1:0] rec_infl_r;  // record reads accepted, response not yet arrived
   logic [ CNT_W-1:0] fifo_cnt;
   logic              rd_acc;
-  logic              rsp_keep;
-  /* verilator lint_off UNUSEDSIGNAL */  // only its word-address bits are used
+  logic              rd_tbl;  // the offered read is a table read
+  /* verilator lint_off UNUSEDSIGNAL */  // only their word-address bits are used
   logic [SPM_AW-1:0] last_byte;
+  logic [SPM_AW-1:0] tbl_last;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [      10:0] nwords;
+  logic [       7:0] ntwords;
 
   // Words spanned: from the first record's word to the last record's last byte.
   assign last_byte  = i_base + SPM_AW'({i_nrec, 4'h0}) - SPM_AW'(1);
   assign nwords     = 11'(last_byte[SPM_AW-1:LB]) - 11'(i_base[SPM_AW-1:LB]) + 11'd1;
+  assign tbl_last   = i_tbl_base + SPM_AW'(TBL_BYTES - 1);
+  assign ntwords    = 8'(tbl_last[SPM_AW-1:LB] - i_tbl_base[SPM_AW-1:LB]) + 8'd1;
 
-  assign o_rd_valid = (rwords_r != '0) && ((32'(inflight_r) + 32'(fifo_cnt)) < DEPTH);
+  assign rd_tbl     = (twords_r != '0);
+  assign o_rd_valid = rd_tbl || ((rwords_r != '0) && ((32'(rec_infl_r) + 32'(fifo_cnt)) < DEPTH));
   assign o_rd_addr  = raddr_r;
   assign rd_acc     = o_rd_valid && i_rd_ready;
-  assign rsp_keep   = i_rd_rsp_valid && (discard_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rwords_r   <= '0;
-      inflight_r <= '0;
-      discard_r  <= '0;
-    end else begin
-      inflight_r <= inflight_r + CNT_W'(rd_acc) - CNT_W'(i_rd_rsp_valid);
-      if (i_flush) begin
-        rwords_r  <= '0;
-        discard_r <= inflight_r - CNT_W'(i_rd_rsp_valid);
+      rwords_r <= '0;
+      twords_r <= '0;
+    end else if (i_flush) begin
+      rwords_r <= '0;
+      twords_r <= '0;
+    end else if (i_start) begin
+      rwords_r <= nwords;
+      twords_r <= i_tbl_load ? ntwords : 8'd0;
+    end else if (rd_acc) begin
+      if (rd_tbl) begin
+        twords_r <= twords_r - 8'd1;
       end else begin
-        if (i_start) begin
-          rwords_r <= nwords;
-        end else if (rd_acc) begin
-          rwords_r <= rwords_r - 11'd1;
-        end
-        if (i_rd_rsp_valid && discard_r != '0) begin
-          discard_r <= discard_r - CNT_W'(1);
-        end
+        rwords_r <= rwords_r - 11'd1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      raddr_r <= WA'(i_base[SPM_AW-1:LB]);
+      raddr_r     <= i_tbl_load ? WA'(i_tbl_base[SPM_AW-1:LB]) : WA'(i_base[SPM_AW-1:LB]);
+      rec_waddr_r <= WA'(i_base[SPM_AW-1:LB]);
     end else if (rd_acc) begin
-      raddr_r <= raddr_r + WA'(1);
+      // After the last table word the records follow from their own first word.
+      raddr_r <= (rd_tbl && twords_r == 8'd1) ? rec_waddr_r : raddr_r + WA'(1);
     end
   end
 
+  // ------------------------------------------------------------ response tracking
+  // Stage k holds the read accepted k cycles ago: valid (for o_rd_busy), keep (cleared by
+  // a flush) and kind. Stage LAT is the cycle of its response.
+  logic [LAT:1] trk_vld_r;
+  logic [LAT:1] trk_keep_r;
+  logic [LAT:1] trk_tbl_r;
+  logic         rsp_rec;  // a record word arrives
+  logic         rsp_tbl;  // a table word arrives
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trk_vld_r  <= '0;
+      trk_keep_r <= '0;
+    end else begin
+      trk_vld_r[1]  <= rd_acc;
+      trk_keep_r[1] <= rd_acc && !i_flush;
+      for (int unsigned k = 2; k <= LAT; k++) begin
+        trk_vld_r[k]  <= trk_vld_r[k-1];
+        trk_keep_r[k] <= trk_keep_r[k-1] && !i_flush;
+      end
+    end
+  end
+  always_ff @(posedge i_clk) begin
+    trk_tbl_r[1] <= rd_tbl;
+    for (int unsigned k = 2; k <= LAT; k++) begin
+      trk_tbl_r[k] <= trk_tbl_r[k-1];
+    end
+  end
+
+  assign o_rsp_mine = trk_vld_r[LAT];
+  assign rsp_rec    = trk_keep_r[LAT] && !trk_tbl_r[LAT] && !i_flush;
+  assign rsp_tbl    = trk_keep_r[LAT] && trk_tbl_r[LAT] && !i_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_infl_r <= '0;
+    end else if (i_flush) begin
+      rec_infl_r <= '0;
+    end else begin
+      rec_infl_r <= rec_infl_r + CNT_W'(rd_acc && !rd_tbl) - CNT_W'(rsp_rec);
+    end
+  end
+
+  // ------------------------------------------------------------ table words
+  // Entry index of the arriving word's sub-word 0: starts at minus the sub-word offset of
+  // the table inside its first word and advances by NSUB per table word.
+  logic [7:0] tbl_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      tbl_idx_r <= 8'(0) - 8'(i_tbl_base[LB-1:0] / SUB_B);
+    end else if (rsp_tbl) begin
+      tbl_idx_r <= tbl_idx_r + 8'(NSUB);
+    end
+  end
+
+  assign o_tbl_wr        = rsp_tbl;
+  assign o_tbl_wr_idx    = tbl_idx_r;
+  assign o_tbl_wr_data   = i_rd_rsp_data;
+  assign o_tbl_wr_poison = i_rd_rsp_poison;
+
   // ------------------------------------------------------------ response FIFO
-  logic          fifo_push_ready;
-  logic          fifo_valid;
-  logic          fifo_pop;
-  logic [FW-1:0] fifo_data;
-  logic          fifo_perr;
+  logic            fifo_push_ready;
+  logic            fifo_valid;
+  logic            fifo_pop;
+  logic [  FW-1:0] fifo_data;
+  logic [NSUB-1:0] push_par;  // even parity of each sub-word with its poison bit
+  logic [NSUB-1:0] head_perr;  // head word sub-word fails its parity check
+
+  always_comb begin
+    for (int unsigned j = 0; j < NSUB; j++) begin
+      push_par[j]  = ^{i_rd_rsp_data[SUB_BITS*j+:SUB_BITS], i_rd_rsp_poison[j]} ^ i_rsp_flip;
+      head_perr[j] = ^{fifo_data[SUB_BITS*j+:SUB_BITS], fifo_data[WB+j], fifo_data[WB+NSUB+j]};
+    end
+  end
+  assign o_rsp_store = rsp_rec;
+  logic fifo_perr;
 
   ri_fifo #(
       .WIDTH (FW),
@@ -116,9 +208,9 @@ module ri_vpp_param
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
-      .i_push_valid(rsp_keep),
+      .i_push_valid(rsp_rec),
       .o_push_ready(fifo_push_ready),
-      .i_push_data ({i_rd_rsp_poison, i_rd_rsp_data}),
+      .i_push_data ({push_par, i_rd_rsp_poison, i_rd_rsp_data}),
       .o_pop_valid (fifo_valid),
       .i_pop_ready (fifo_pop),
       .o_pop_data  (fifo_data),
@@ -146,6 +238,7 @@ module ri_vpp_param
     logic [SLOT_W-1:0] slot_r;
     logic [     127:0] rec_bits;
     logic              rec_pois;
+    logic              rec_perr;
     logic              rec_last;
 
     assign rec_last = (rrec_r == 10'd1);
@@ -153,10 +246,12 @@ module ri_vpp_param
     always_comb begin
       rec_bits = fifo_data[127:0];
       rec_pois = |fifo_data[WB+:2];
+      rec_perr = |head_perr[1:0];
       for (int unsigned s = 0; s < RPW; s++) begin
         if (32'(slot_r) == s) begin
           rec_bits = fifo_data[128*s+:128];
           rec_pois = |fifo_data[WB+2*s+:2];
+          rec_perr = |head_perr[2*s+:2];
         end
       end
     end
@@ -177,13 +272,15 @@ module ri_vpp_param
 
     assign o_rec_valid  = fifo_valid && (rrec_r != '0);
     assign o_rec        = ch_param_t'(rec_bits);
-    assign o_rec_poison = rec_pois;
+    assign o_rec_poison = rec_pois || rec_perr;
+    assign o_perr       = o_rec_valid && i_rec_pop && rec_perr;
     // The head word is done after its last slot or the job's last record.
     assign fifo_pop     = o_rec_valid && i_rec_pop && ((32'(slot_r) == RPW - 1) || rec_last);
   end else begin : g_narrow
     // WORD_BITS = 64: the first word of a record waits in a register for the second.
     logic [63:0] low_r;
     logic        low_pois_r;
+    logic        low_perr_r;
     logic        have_low_r;
 
     always_ff @(posedge i_clk) begin
@@ -201,16 +298,19 @@ module ri_vpp_param
       if (fifo_valid && !have_low_r) begin
         low_r      <= fifo_data[63:0];
         low_pois_r <= fifo_data[WB];
+        low_perr_r <= head_perr[0];
       end
     end
 
     assign o_rec_valid = fifo_valid && have_low_r && (rrec_r != '0);
     assign o_rec = ch_param_t'({fifo_data[63:0], low_r});
-    assign o_rec_poison = fifo_data[WB] | low_pois_r;
+    assign o_rec_poison = fifo_data[WB] | low_pois_r | head_perr[0] | low_perr_r;
+    assign o_perr = o_rec_valid && i_rec_pop && (head_perr[0] || low_perr_r);
     assign fifo_pop = (fifo_valid && !have_low_r && (rrec_r != '0)) || (o_rec_valid && i_rec_pop);
   end
 
-  assign o_busy = (rwords_r != '0) || (inflight_r != '0) || fifo_valid;
+  assign o_busy    = (rwords_r != '0) || (twords_r != '0) || (|trk_vld_r) || fifo_valid;
+  assign o_rd_busy = |trk_vld_r;
 
   // ------------------------------------------------------------ parameter checks
   if (WB != 64 && (WB % 128) != 0) begin : g_bad_wb
@@ -225,21 +325,18 @@ module ri_vpp_param
   )))
   else $error("ri_vpp_param: read request changed before it was accepted");
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_keep |-> fifo_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_rec |-> fifo_push_ready)
   else $error("ri_vpp_param: response arrived without FIFO room");
-  a_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> (inflight_r != '0))
-  else $error("ri_vpp_param: read response without a request");
   a_no_parity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fifo_perr)
   else $error("ri_vpp_param: parity error from a FIFO built without parity");
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> (rwords_r == '0 && rrec_r == '0))
+    i_start |-> (rwords_r == '0 && twords_r == '0 && rrec_r == '0))
   else $error("ri_vpp_param: job started while records are pending");
   a_base_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> (i_base[3:0] == 4'h0 && i_nrec != '0))
+    i_start |-> (i_base[3:0] == 4'h0 && i_nrec != '0 && (!i_tbl_load || i_tbl_base[3:0] == '0)))
   else $error("ri_vpp_param: parameter records must be 16-byte aligned and non-empty");
 `endif
 

@@ -2,7 +2,8 @@
 // NUM_LANES pixels of a pixel group) enters per cycle with its parameter record; the
 // control fields and the record travel in a shared pipeline beside NUM_LANES
 // ri_vpp_lane instances, each stage feeding its lanes the parameter field it uses.
-// Latency: NST (8) cycles from i_valid to o_valid. No handshake and no stall: the
+// The PWL table (keys, slopes, offsets) is static during a layer and feeds every lane.
+// Latency: NST (17) cycles from i_valid to o_valid. No handshake and no stall: the
 // issue logic admits a row only when the transpose buffer can take its results.
 module ri_vpp_pipe
   import ri_cfg_pkg::*;
@@ -10,30 +11,41 @@ module ri_vpp_pipe
 #(
     parameter cfg_t CFG = CFG_VISION,
     localparam int unsigned L = CFG.NUM_LANES,
-    localparam int unsigned NST = 8
+    localparam int unsigned NST = 17,
+    localparam int unsigned NE = PWL_ENTRIES,
+    localparam int unsigned KW = 17
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_flush,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_flush,
     // row entering (stage 0)
-    input  logic                    i_valid,
-    input  logic                    i_first,      // first row of the job
-    input  logic                    i_last,       // last row of the job
-    input  logic      [L-1:0]       i_lane_mask,  // lanes holding a pixel of the job
-    input  logic      [L-1:0]       i_comp_mask,  // lanes whose output word completes
-    input  logic      [  1:0]       i_act,
-    input  ch_param_t               i_param,
-    input  logic      [L-1:0][31:0] i_acc,
-    input  logic      [L-1:0]       i_poison,
+    input  logic                       i_valid,
+    input  logic                       i_first,       // first row of the job
+    input  logic                       i_last,        // last row of the job
+    input  logic      [ L-1:0]         i_lane_mask,   // lanes holding a pixel of the job
+    input  logic      [ L-1:0]         i_comp_mask,   // lanes whose output word completes
+    input  logic      [   1:0]         i_act,
+    input  logic                       i_res_en,      // add the residual element
+    input  ch_param_t                  i_param,
+    input  logic      [ L-1:0][  31:0] i_acc,
+    input  logic      [ L-1:0]         i_poison,
+    input  logic                       i_dtype,       // operand type of the layer
+    input  logic                       i_out_fmt,     // output format of the layer
+    input  logic      [ L-1:0][  15:0] i_res,         // residual element per lane
+    input  logic      [ L-1:0]         i_res_poison,
+    // PWL table
+    input  logic      [NE-1:0][KW-1:0] i_key,
+    input  logic      [NE-1:0][  15:0] i_slope,
+    input  logic      [NE-1:0][  15:0] i_offset,
     // row leaving (stage NST)
-    output logic                    o_valid,
-    output logic                    o_first,
-    output logic                    o_last,
-    output logic      [L-1:0]       o_lane_mask,
-    output logic      [L-1:0]       o_comp_mask,
-    output logic      [L-1:0][ 7:0] o_y,
-    output logic      [L-1:0]       o_poison,
-    output logic                    o_busy
+    output logic                       o_valid,
+    output logic                       o_first,
+    output logic                       o_last,
+    output logic      [ L-1:0]         o_lane_mask,
+    output logic      [ L-1:0]         o_comp_mask,
+    output logic      [ L-1:0][  15:0] o_y,           // INT8 output in [7:0]
+    output logic      [ L-1:0]         o_poison,
+    output logic                       o_busy
 );
 
   typedef struct packed {
@@ -42,6 +54,9 @@ module ri_vpp_pipe
     logic [L-1:0] lane_mask;
     logic [L-1:0] comp_mask;
     logic [1:0]   act;
+    logic         res_en;
+    logic         dtype;
+    logic         out_fmt;
     ch_param_t    param;
   } row_t;
 
@@ -57,6 +72,9 @@ module ri_vpp_pipe
   assign row[0].lane_mask = i_lane_mask;
   assign row[0].comp_mask = i_comp_mask;
   assign row[0].act       = i_act;
+  assign row[0].res_en    = i_res_en;
+  assign row[0].dtype     = i_dtype;
+  assign row[0].out_fmt   = i_out_fmt;
   assign row[0].param     = i_param;
   for (genvar k = 1; k <= NST; k++) begin : g_row
     assign row[k] = row_r[k];
@@ -82,22 +100,49 @@ module ri_vpp_pipe
     end
   end
 
+  // BF16 output: the record's clip bounds are BF16 (ch_param_bf16_t).
+  /* verilator lint_off UNUSEDSIGNAL */  // only the clip fields are read through this view
+  ch_param_bf16_t        prm16;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [15:0] clip_lo16;
+  logic           [15:0] clip_hi16;
+
+  assign prm16     = ch_param_bf16_t'(row[16].param);
+  assign clip_lo16 = row[16].out_fmt ? prm16.clip_lo : {8'h00, row[16].param.clip_lo};
+  assign clip_hi16 = row[16].out_fmt ? prm16.clip_hi : {8'h00, row[16].param.clip_hi};
+
   for (genvar p = 0; p < L; p++) begin : g_lane
     ri_vpp_lane u_lane (
-        .i_clk    (i_clk),
-        .i_vld    (vld[NST-1:0]),
-        .i_acc    (i_acc[p]),
-        .i_poison (i_poison[p]),
-        .i_bias   (row[0].param.bias),
-        .i_mult   (row[1].param.mult),
-        .i_shift  (row[4].param.shift),
-        .i_zp5    (row[5].param.out_zp),
-        .i_act    (row[7].act),
-        .i_zp7    (row[7].param.out_zp),
-        .i_clip_lo(row[7].param.clip_lo),
-        .i_clip_hi(row[7].param.clip_hi),
-        .o_y      (o_y[p]),
-        .o_poison (o_poison[p])
+        .i_clk      (i_clk),
+        .i_vld      (vld[NST-1:0]),
+        .i_acc      (i_acc[p]),
+        .i_poison   (i_poison[p] || (i_res_en && i_res_poison[p])),
+        .i_bias     (row[0].param.bias),
+        .i_dtype    (row[0].dtype),
+        .i_fp       (row[0].dtype == DT_BF16 || row[0].out_fmt == DT_BF16),
+        .i_res_en   (row[0].res_en && row[0].out_fmt == DT_INT8),
+        .i_res      (i_res[p][7:0]),
+        .i_res_zp   (row[0].param.res_zp),
+        .i_fres     (i_res[p]),
+        .i_scale    (row[3].param.mult),
+        .i_fres_en  (row[6].res_en && row[6].out_fmt == DT_BF16),
+        .i_mult     (row[1].param.mult),
+        .i_res_mult (row[1].param.res_mult),
+        .i_res_shift(row[2].param.res_shift),
+        .i_shift    (row[4].param.shift),
+        .i_bf8      (row[8].out_fmt == DT_BF16),
+        .i_fq8      (row[8].dtype == DT_BF16),
+        .i_zp8      (row[8].param.out_zp),
+        .i_key      (i_key),
+        .i_slope    (i_slope),
+        .i_offset   (i_offset),
+        .i_bf16     (row[16].out_fmt == DT_BF16),
+        .i_act      (row[16].act),
+        .i_zp16     (row[16].param.out_zp),
+        .i_clip_lo  (clip_lo16),
+        .i_clip_hi  (clip_hi16),
+        .o_y        (o_y[p]),
+        .o_poison   (o_poison[p])
     );
   end
 
@@ -109,9 +154,6 @@ module ri_vpp_pipe
   assign o_busy      = |vld_r;
 
 `ifndef SYNTHESIS
-  a_act_supported :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (act_e'(i_act) != ACT_PWL))
-  else $error("ri_vpp_pipe: PWL activation reached the post-processor");
   a_comp_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> ((i_comp_mask & ~i_lane_mask) == '0))

@@ -1,16 +1,19 @@
 // ri_vpp_top: vector post-processor, NUM_LANES pipelined lanes. Per job, waits until its
-// bank is full, drains the entries, reads the per-channel parameters, adds bias,
-// requantizes (32-bit multiplier, rounding shift, zero point, saturation), applies the
-// activation, and writes the output tile through a transpose buffer in HWC layout, then
-// releases the bank and pulses o_job_done once every output write is issued.
+// bank is full, drains the entries, reads the per-channel parameters (and, once per PWL
+// command, the activation table) and the residual elements, and runs the output path of
+// the numerics chapter (INT8 requantization or binary32 scaling to BF16, residual add,
+// ReLU, clipped ReLU or PWL), then writes the output tile through a transpose buffer in
+// HWC layout, releases the bank and pulses o_job_done after the last accepted write.
 // Sub-blocks: ri_vpp_ctrl (job sequencing, drain, row issue, credits), ri_vpp_param
-// (parameter prefetch), ri_vpp_addr (pixel addresses), ri_vpp_pipe with ri_vpp_lane
-// (8-stage requantization pipeline), ri_vpp_xpose (transpose buffer, write port).
-// Throughput: one row of NUM_LANES outputs per cycle (Sensor-hub: one per two cycles, a
-// record spanning two scratchpad words). o_job_done follows the last accepted write;
-// o_poison_cnt is the number of poisoned 64-bit lanes in the write accepted this cycle.
-// i_flush abandons the job without releasing its bank (the accumulator's own flush
-// returns both banks to the allocated state). o_err reports nothing this release.
+// (parameters, table load), ri_vpp_tbl (table), ri_vpp_res (residual reader),
+// ri_vpp_rdarb (read port), ri_vpp_addr (pixel addresses), ri_vpp_pipe with ri_vpp_lane
+// (17-stage lane pipeline), ri_vpp_xpose (transpose buffer, write port), ri_vpp_inj.
+// Throughput: one row of NUM_LANES outputs per cycle while the read and write ports keep
+// up (Sensor-hub: one per two cycles, a record spanning two scratchpad words).
+// o_poison_cnt is the number of poisoned 64-bit lanes of the write accepted in the
+// previous cycle. i_flush abandons the job without releasing its bank. o_err reports
+// parity errors of the read-response storage and the pending output words. No
+// combinational path from an input to an output.
 module ri_vpp_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -61,34 +64,77 @@ module ri_vpp_top
     output logic     [         7:0]              o_poison_cnt,
     input  logic                                 i_flush,
     output logic                                 o_idle,
-    output err_evt_t                             o_err
+    output err_evt_t                             o_err,
+    // register fields (error injection), clock-gate test enable
+    /* verilator lint_off UNUSEDSIGNAL */  // only the injection fields are used here
+    input  csr_t                                 i_csr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                 i_test_en,
+    output logic                                 o_inj_done
 );
 
   // ------------------------------------------------------------ controller
-  logic                               prm_start;
-  logic      [SPM_AW-1:0]             prm_base;
-  logic      [       9:0]             prm_nrec;
-  logic                               rec_valid;
-  ch_param_t                          rec;
-  logic                               rec_poison;
-  logic                               rec_pop;
-  logic                               prm_busy;
-  logic                               addr_start;
-  logic                               addr_done;
-  logic      [     L-1:0][SPM_AW-1:0] pix_addr;
-  logic                               row_valid;
-  logic                               row_first;
-  logic                               row_last;
-  logic      [     L-1:0]             row_lane_mask;
-  logic      [     L-1:0]             row_comp_mask;
-  logic      [       1:0]             row_act;
-  ch_param_t                          row_param;
-  logic      [     L-1:0][      31:0] row_acc;
-  logic      [     L-1:0]             row_poison;
-  logic      [     L-1:0]             credit_ret;
-  logic                               pipe_busy;
-  logic                               xp_busy;
-  logic                               ctrl_busy;
+  logic                                    prm_start;
+  logic      [     SPM_AW-1:0]             prm_base;
+  logic      [            9:0]             prm_nrec;
+  logic                                    rec_valid;
+  ch_param_t                               rec;
+  logic                                    rec_poison;
+  logic                                    rec_pop;
+  logic                                    prm_busy;
+  logic                                    addr_start;
+  logic                                    addr_done;
+  logic      [          L-1:0][SPM_AW-1:0] pix_addr;
+  logic                                    row_valid;
+  logic                                    row_first;
+  logic                                    row_last;
+  logic      [          L-1:0]             row_lane_mask;
+  logic      [          L-1:0]             row_comp_mask;
+  logic      [            1:0]             row_act;
+  ch_param_t                               row_param;
+  logic      [          L-1:0][      31:0] row_acc;
+  logic      [          L-1:0]             row_poison;
+  logic      [          L-1:0]             credit_ret;
+  logic                                    pipe_busy;
+  logic                                    xp_busy;
+  logic                                    ctrl_busy;
+  logic                                    row_res_en;
+  logic                                    prm_rsp_store;
+  logic                                    res_rsp_store;
+  logic                                    flip_rsp;
+  logic                                    prm_perr;
+  logic                                    res_perr;
+  logic                                    pend_store;
+  logic                                    flip_pend_data;
+  logic                                    flip_pend_ctrl;
+  logic                                    pend_perr_data;
+  logic                                    pend_perr_ctrl;
+  logic                                    tbl_load;
+  logic      [     SPM_AW-1:0]             tbl_base;
+  logic                                    tbl_poison;
+  logic                                    res_start;
+  logic      [           10:0]             res_nbytes;
+  logic      [          L-1:0]             res_avail;
+  logic                                    res_busy;
+  logic                                    res_rd_busy;
+  logic      [          L-1:0][      15:0] res_elem;
+  logic      [          L-1:0]             res_elem_poison;
+  logic                                    prm_rd_valid;
+  logic                                    prm_rd_ready;
+  logic      [         WA-1:0]             prm_rd_addr;
+  logic                                    prm_rsp_mine;
+  logic                                    prm_rd_busy;
+  logic                                    res_rd_valid;
+  logic                                    res_rd_ready;
+  logic      [         WA-1:0]             res_rd_addr;
+  logic                                    res_rsp_mine;
+  logic                                    tbl_wr;
+  logic      [            7:0]             tbl_wr_idx;
+  logic      [         WB-1:0]             tbl_wr_data;
+  logic      [       NSUB-1:0]             tbl_wr_poison;
+  logic      [PWL_ENTRIES-1:0][      16:0] tbl_key;
+  logic      [PWL_ENTRIES-1:0][      15:0] tbl_slope;
+  logic      [PWL_ENTRIES-1:0][      15:0] tbl_offset;
 
   ri_vpp_ctrl #(
       .CFG(CFG)
@@ -99,6 +145,8 @@ module ri_vpp_top
       .i_out_c          (i_layer.out_c),
       .i_param_base     (i_layer.param_base),
       .i_act            (i_layer.act),
+      .i_res_en         (i_layer.residual_en),
+      .i_esz2           (i_layer.out_fmt),
       .i_job_valid      (i_job_valid),
       .o_job_ready      (o_job_ready),
       .i_job            (i_job),
@@ -120,6 +168,13 @@ module ri_vpp_top
       .i_rec_poison     (rec_poison),
       .o_rec_pop        (rec_pop),
       .i_prm_busy       (prm_busy),
+      .o_tbl_load       (tbl_load),
+      .o_tbl_base       (tbl_base),
+      .i_tbl_poison     (tbl_poison),
+      .o_res_start      (res_start),
+      .o_res_nbytes     (res_nbytes),
+      .i_res_avail      (res_avail),
+      .i_res_busy       (res_busy),
       .o_addr_start     (addr_start),
       .i_addr_done      (addr_done),
       .i_pix_addr       (pix_addr),
@@ -129,6 +184,7 @@ module ri_vpp_top
       .o_lane_mask      (row_lane_mask),
       .o_comp_mask      (row_comp_mask),
       .o_act            (row_act),
+      .o_res_en         (row_res_en),
       .o_param          (row_param),
       .o_acc            (row_acc),
       .o_poison         (row_poison),
@@ -147,17 +203,108 @@ module ri_vpp_top
       .i_start        (prm_start),
       .i_base         (prm_base),
       .i_nrec         (prm_nrec),
-      .o_rd_valid     (o_rd_valid),
-      .i_rd_ready     (i_rd_ready),
-      .o_rd_addr      (o_rd_addr),
-      .i_rd_rsp_valid (i_rd_rsp_valid),
+      .i_tbl_load     (tbl_load),
+      .i_tbl_base     (tbl_base),
+      .o_rd_valid     (prm_rd_valid),
+      .i_rd_ready     (prm_rd_ready),
+      .o_rd_addr      (prm_rd_addr),
       .i_rd_rsp_data  (i_rd_rsp_data),
       .i_rd_rsp_poison(i_rd_rsp_poison),
+      .o_rsp_mine     (prm_rsp_mine),
+      .o_rsp_store    (prm_rsp_store),
+      .i_rsp_flip     (flip_rsp),
+      .o_tbl_wr       (tbl_wr),
+      .o_tbl_wr_idx   (tbl_wr_idx),
+      .o_tbl_wr_data  (tbl_wr_data),
+      .o_tbl_wr_poison(tbl_wr_poison),
       .o_rec_valid    (rec_valid),
       .o_rec          (rec),
       .o_rec_poison   (rec_poison),
+      .o_perr         (prm_perr),
       .i_rec_pop      (rec_pop),
-      .o_busy         (prm_busy)
+      .o_busy         (prm_busy),
+      .o_rd_busy      (prm_rd_busy)
+  );
+
+  // ------------------------------------------------------------ PWL table
+  ri_vpp_tbl #(
+      .CFG(CFG)
+  ) u_tbl (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (prm_start && tbl_load),
+      .i_bf16     (i_layer.out_fmt),
+      .i_wr       (tbl_wr),
+      .i_wr_idx   (tbl_wr_idx),
+      .i_wr_data  (tbl_wr_data),
+      .i_wr_poison(tbl_wr_poison),
+      .o_key      (tbl_key),
+      .o_slope    (tbl_slope),
+      .o_offset   (tbl_offset),
+      .o_poison   (tbl_poison)
+  );
+
+  // ------------------------------------------------------------ residual reader
+  // Residual element addresses: the output addresses moved by res_base - out_base.
+  logic [SPM_AW-1:0]             res_delta_r;
+  logic [     L-1:0][SPM_AW-1:0] res_addr;
+
+  always_ff @(posedge i_clk) begin
+    res_delta_r <= i_layer.res_base - i_layer.out_base;
+  end
+  always_comb begin
+    for (int unsigned p = 0; p < L; p++) begin
+      res_addr[p] = pix_addr[p] + res_delta_r;
+    end
+  end
+
+  ri_vpp_res #(
+      .CFG(CFG)
+  ) u_res (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_start        (res_start),
+      .i_en           (i_layer.residual_en),
+      .i_esz2         (i_layer.out_fmt),
+      .i_nbytes       (res_nbytes),
+      .i_lane_mask    (row_lane_mask),
+      .i_res_addr     (res_addr),
+      .o_rd_valid     (res_rd_valid),
+      .i_rd_ready     (res_rd_ready),
+      .o_rd_addr      (res_rd_addr),
+      .i_rd_rsp_data  (i_rd_rsp_data),
+      .i_rd_rsp_poison(i_rd_rsp_poison),
+      .o_rsp_mine     (res_rsp_mine),
+      .o_rsp_store    (res_rsp_store),
+      .i_rsp_flip     (flip_rsp),
+      .i_test_en      (i_test_en),
+      .o_avail        (res_avail),
+      .o_elem         (res_elem),
+      .o_elem_poison  (res_elem_poison),
+      .o_perr         (res_perr),
+      .i_pop          (row_valid),
+      .i_row_last     (row_last),
+      .o_busy         (res_busy),
+      .o_rd_busy      (res_rd_busy)
+  );
+
+  // ------------------------------------------------------------ read port arbiter
+  ri_vpp_rdarb #(
+      .CFG(CFG)
+  ) u_rdarb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_prm_valid(prm_rd_valid),
+      .o_prm_ready(prm_rd_ready),
+      .i_prm_addr (prm_rd_addr),
+      .i_res_valid(res_rd_valid),
+      .o_res_ready(res_rd_ready),
+      .i_res_addr (res_rd_addr),
+      .o_rd_valid (o_rd_valid),
+      .i_rd_ready (i_rd_ready),
+      .o_rd_addr  (o_rd_addr)
   );
 
   // ------------------------------------------------------------ pixel addresses
@@ -174,43 +321,51 @@ module ri_vpp_top
       .i_pix_pitch(i_layer.out_pix_pitch),
       .i_oy0      (i_job.oy0),
       .i_ox0      (i_job.ox0),
-      .i_ch0      (i_job.ch0),
+      .i_ch0      (i_layer.out_fmt ? SPM_AW'({i_job.ch0, 1'b0}) : SPM_AW'(i_job.ch0)),
       .o_done     (addr_done),
       .o_pix_addr (pix_addr)
   );
 
   // ------------------------------------------------------------ lane pipeline
-  logic              p_valid;
-  logic              p_first;
-  logic              p_last;
-  logic [L-1:0]      p_lane_mask;
-  logic [L-1:0]      p_comp_mask;
-  logic [L-1:0][7:0] p_y;
-  logic [L-1:0]      p_poison;
+  logic               p_valid;
+  logic               p_first;
+  logic               p_last;
+  logic [L-1:0]       p_lane_mask;
+  logic [L-1:0]       p_comp_mask;
+  logic [L-1:0][15:0] p_y;
+  logic [L-1:0]       p_poison;
 
   ri_vpp_pipe #(
       .CFG(CFG)
   ) u_pipe (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (i_flush),
-      .i_valid    (row_valid),
-      .i_first    (row_first),
-      .i_last     (row_last),
-      .i_lane_mask(row_lane_mask),
-      .i_comp_mask(row_comp_mask),
-      .i_act      (row_act),
-      .i_param    (row_param),
-      .i_acc      (row_acc),
-      .i_poison   (row_poison),
-      .o_valid    (p_valid),
-      .o_first    (p_first),
-      .o_last     (p_last),
-      .o_lane_mask(p_lane_mask),
-      .o_comp_mask(p_comp_mask),
-      .o_y        (p_y),
-      .o_poison   (p_poison),
-      .o_busy     (pipe_busy)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_valid     (row_valid),
+      .i_first     (row_first),
+      .i_last      (row_last),
+      .i_lane_mask (row_lane_mask),
+      .i_comp_mask (row_comp_mask),
+      .i_act       (row_act),
+      .i_res_en    (row_res_en),
+      .i_param     (row_param),
+      .i_acc       (row_acc),
+      .i_poison    (row_poison),
+      .i_dtype     (i_layer.dtype),
+      .i_out_fmt   (i_layer.out_fmt),
+      .i_res       (res_elem),
+      .i_res_poison(res_elem_poison),
+      .i_key       (tbl_key),
+      .i_slope     (tbl_slope),
+      .i_offset    (tbl_offset),
+      .o_valid     (p_valid),
+      .o_first     (p_first),
+      .o_last      (p_last),
+      .o_lane_mask (p_lane_mask),
+      .o_comp_mask (p_comp_mask),
+      .o_y         (p_y),
+      .o_poison    (p_poison),
+      .o_busy      (pipe_busy)
   );
 
   // ------------------------------------------------------------ transpose buffer
@@ -226,6 +381,7 @@ module ri_vpp_top
       .i_last      (p_last),
       .i_lane_mask (p_lane_mask),
       .i_comp_mask (p_comp_mask),
+      .i_esz2      (i_layer.out_fmt),
       .i_y         (p_y),
       .i_poison    (p_poison),
       .o_credit_ret(credit_ret),
@@ -236,19 +392,51 @@ module ri_vpp_top
       .o_wr_strb   (o_wr_strb),
       .o_wr_poison (o_wr_poison),
       .o_poison_cnt(o_poison_cnt),
+      .o_pend_store(pend_store),
+      .i_flip_data (flip_pend_data),
+      .i_flip_ctrl (flip_pend_ctrl),
+      .o_perr_data (pend_perr_data),
+      .o_perr_ctrl (pend_perr_ctrl),
+      .i_test_en   (i_test_en),
       .o_busy      (xp_busy)
   );
 
-  assign o_idle = !(ctrl_busy || prm_busy || pipe_busy || xp_busy);
-  // No error source of its own this release: poisoned inputs become poisoned outputs.
-  assign o_err  = '0;
+  assign o_idle = !(ctrl_busy || prm_busy || prm_rd_busy || res_busy || res_rd_busy
+                  || pipe_busy || xp_busy);
+
+  // ------------------------------------------------------------ parity injection, reports
+  ri_vpp_inj u_inj (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_inj_arm       (i_csr.inj_arm),
+      .i_inj_every     (i_csr.inj_every),
+      .i_inj_fifo      (i_csr.inj_target == INJ_FIFO),
+      .i_inj_sel       (i_csr.inj_mask[4:0]),
+      .i_wr_rsp        (prm_rsp_store || res_rsp_store),
+      .i_wr_pend       (pend_store),
+      .o_flip_rsp      (flip_rsp),
+      .o_flip_pend_data(flip_pend_data),
+      .o_flip_pend_ctrl(flip_pend_ctrl),
+      .o_inj_done      (o_inj_done),
+      .i_perr_data     (prm_perr || res_perr || pend_perr_data),
+      .i_perr_ctrl     (pend_perr_ctrl),
+      .o_err           (o_err)
+  );
 
 `ifndef SYNTHESIS
-  a_layer_int8 :
+  a_bf16_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_job_valid |-> (i_layer.dtype == DT_INT8 && i_layer.out_fmt == DT_INT8
-                     && !i_layer.residual_en))
-  else $error("ri_vpp_top: BF16 or residual job; not built in this release");
+    (i_job_valid && i_layer.out_fmt == DT_BF16) |-> (i_layer.out_base[0] == 1'b0
+      && i_layer.out_pix_pitch[0] == 1'b0 && i_layer.out_row_pitch[0] == 1'b0
+      && (!i_layer.residual_en || i_layer.res_base[0] == 1'b0)))
+  else $error("ri_vpp_top: BF16 output or residual tensor not two-byte aligned");
+  a_no_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |-> !i_job.pool)
+  else $error("ri_vpp_top: pool job; the pooling reader is not built in this release");
+  a_rsp_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_rsp_valid == (prm_rsp_mine || res_rsp_mine) && !(prm_rsp_mine && res_rsp_mine))
+  else $error("ri_vpp_top: read response not SPM_RD_LAT cycles after exactly one read");
 `endif
 
 endmodule

@@ -1,6 +1,15 @@
+rtl/common/ri_fp32_mul.sv
+rtl/common/ri_fp_cvt_i2f.sv
+rtl/common/ri_fp_cvt_f2i.sv
+rtl/common/ri_fp_cvt_f2bf.sv
+rtl/vpp/ri_vpp_lane_fp.sv
 rtl/vpp/ri_vpp_lane.sv
 rtl/vpp/ri_vpp_pipe.sv
 rtl/vpp/ri_vpp_param.sv
+rtl/vpp/ri_vpp_tbl.sv
+rtl/vpp/ri_vpp_res.sv
+rtl/vpp/ri_vpp_rdarb.sv
+rtl/vpp/ri_vpp_inj.sv
 rtl/vpp/ri_vpp_addr.sv
 rtl/vpp/ri_vpp_xpose.sv
 rtl/vpp/ri_vpp_ctrl.sv
