@@ -1,7 +1,3 @@
-rtl/common/ri_fp32_mul.sv
-rtl/common/ri_fp_cvt_i2f.sv
-rtl/common/ri_fp_cvt_f2i.sv
-rtl/common/ri_fp_cvt_f2bf.sv
 rtl/vpp/ri_vpp_lane_fp.sv
 rtl/vpp/ri_vpp_lane.sv
 rtl/vpp/ri_vpp_pipe.sv
