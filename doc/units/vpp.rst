@@ -370,7 +370,10 @@ Where it plugs in (not built in this release):
 * Lane: a max-pooled INT8 value bypasses steps 1-3 (``q = acc``); a max-pooled BF16
   value enters at ``f`` (stage 3) without the bias add. These need a row flag beside
   ``dtype`` in the row pipeline.
-* Read port: ``ri_vpp_rdarb`` gets a third requester; the reader tracks its own reads
-  for ``SPM_RD_LAT`` cycles like the parameter and residual readers, and pool commands
-  have no residual, so in practice it shares the port with the parameter reader only.
+* Read port: ``ri_vpp_rdarb`` gets a third requester. The parameter and residual
+  readers recognise their responses by tracking their own accepted reads for
+  ``SPM_RD_LAT`` cycles; ``ri_vpp_pool`` takes every ``i_rd_rsp_valid`` as its own, so
+  its ``i_rd_rsp_valid`` is the port's response valid qualified by a tracking shift
+  register of the pool reader's accepted reads in the top level. Pool commands have no
+  residual, so in practice it shares the port with the parameter reader only.
 * ``o_idle`` adds the reader's ``o_idle``; ``i_flush`` reaches it directly.
