@@ -216,6 +216,7 @@ module ri_npu_top
   logic                                      wsd_inj_done;
   logic                                      bsch_inj_done;
   logic                                      awin_inj_done;
+  logic                                      vpp_inj_done;
   logic       [  ERR_IN-1:0]                 err_lost;
 
   // Read-only scratchpad requesters drive no write fields.
@@ -275,7 +276,8 @@ module ri_npu_top
       .i_ce_acc      (acc_ce),
       .i_inj_done_spm(spm_inj_done),
       .i_inj_done_acc(acc_inj_done),
-      .i_inj_done_dma(dma_inj_done || wsd_inj_done || bsch_inj_done || awin_inj_done),
+      .i_inj_done_dma(dma_inj_done || wsd_inj_done || bsch_inj_done || awin_inj_done
+                     || vpp_inj_done),
       .i_err_lost    (err_lost),
       .o_irq_done    (o_irq_done),
       .o_irq_ce      (o_irq_ce),
@@ -576,6 +578,7 @@ module ri_npu_top
   ) u_acc (
       .i_clk            (i_clk),
       .i_rst_n          (rst_core_n),
+      .i_test_en        (i_test_en),
       .i_csr            (csr),
       .i_valid          (prod_valid),
       .i_prod           (prod),
@@ -606,6 +609,9 @@ module ri_npu_top
   ) u_vpp (
       .i_clk            (i_clk),
       .i_rst_n          (rst_core_n),
+      .i_test_en        (i_test_en),
+      .i_csr            (csr),
+      .o_inj_done       (vpp_inj_done),
       .i_layer          (layer),
       .i_job_valid      (vjob_valid),
       .o_job_ready      (vjob_ready),
