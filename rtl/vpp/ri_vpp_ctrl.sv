@@ -48,6 +48,13 @@ module ri_vpp_ctrl
     input  logic                                     i_drain_valid,
     input  logic      [     R-1:0][     L-1:0][31:0] i_drain_data,
     input  logic      [     R-1:0][     L-1:0]       i_drain_poison,
+    // pooling reader (pool jobs take their entries from it instead of a bank)
+    input  logic                                     i_pool_max,         // max pooling
+    output logic                                     o_pool_start,
+    input  logic                                     i_pool_ent_valid,
+    output logic                                     o_pool_ent_ready,
+    input  logic      [     R-1:0][     L-1:0][31:0] i_pool_ent_data,
+    input  logic      [     R-1:0][     L-1:0]       i_pool_ent_poison,
     // parameter prefetch
     output logic                                     o_prm_start,
     output logic      [SPM_AW-1:0]                   o_prm_base,
@@ -99,6 +106,7 @@ module ri_vpp_ctrl
   logic         job_bank_r;  // fields of the job being processed
   logic   [4:0] job_npix_r;
   logic   [7:0] job_nent_r;
+  logic         job_pool_r;
   logic         job_acc;
   logic         last_issue;  // the last row of the last entry is issued this cycle
   logic         done_nxt;
@@ -142,6 +150,7 @@ module ri_vpp_ctrl
       job_bank_r <= i_job.bank;
       job_npix_r <= i_job.npix;
       job_nent_r <= i_job.nent;
+      job_pool_r <= i_job.pool;
     end
   end
 
@@ -191,12 +200,19 @@ module ri_vpp_ctrl
     end
   end
 
-  assign o_drain_valid = (state_r == S_RUN) && bank_full_r[job_bank_r]
+  assign o_drain_valid = (state_r == S_RUN) && !job_pool_r && bank_full_r[job_bank_r]
                       && (req_e_r < 9'(job_nent_r))
                       && ((32'(inflight_r) + 32'(eb_cnt_r)) < 2);
   assign o_drain_bank = job_bank_r;
   assign o_drain_entry = EW'(req_e_r);
-  assign drn_rsp = i_drain_valid && (state_r == S_RUN) && !i_flush;
+  // A pool job's entries come from the pooling reader, one per free buffer slot.
+  logic pool_take;
+  logic ent_in;
+  assign o_pool_start     = job_acc && i_job.pool;
+  assign o_pool_ent_ready = (state_r == S_RUN) && job_pool_r && (eb_cnt_r < 2'd2) && !i_flush;
+  assign pool_take        = o_pool_ent_ready && i_pool_ent_valid;
+  assign drn_rsp          = i_drain_valid && (state_r == S_RUN) && !job_pool_r && !i_flush;
+  assign ent_in           = drn_rsp || pool_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -216,8 +232,8 @@ module ri_vpp_ctrl
         req_e_r <= req_e_r + 9'd1;
       end
       inflight_r <= inflight_r + 2'(o_drain_valid) - 2'(drn_rsp);
-      eb_cnt_r   <= eb_cnt_r + 2'(drn_rsp) - 2'(entry_done);
-      if (drn_rsp) begin
+      eb_cnt_r   <= eb_cnt_r + 2'(ent_in) - 2'(entry_done);
+      if (ent_in) begin
         eb_wr_r <= !eb_wr_r;
       end
       if (entry_done) begin
@@ -234,6 +250,9 @@ module ri_vpp_ctrl
     if (drn_rsp) begin
       eb_data_r[eb_wr_r] <= i_drain_data;
       eb_pois_r[eb_wr_r] <= i_drain_poison;
+    end else if (pool_take) begin
+      eb_data_r[eb_wr_r] <= i_pool_ent_data;
+      eb_pois_r[eb_wr_r] <= i_pool_ent_poison;
     end
   end
 
@@ -330,7 +349,18 @@ module ri_vpp_ctrl
   assign o_lane_mask = lane_mask;
   assign o_comp_mask = comp;
   assign o_act       = i_act;
-  assign o_param     = i_rec;
+  // Max pooling bypasses the bias, multiplier and shift (numerics chapter, Pooling):
+  // INT8 a = acc + 0, t = a * 1, q = t; BF16 f = fadd(acc, -0) = acc, then the scale.
+  always_comb begin
+    o_param = i_rec;
+    if (job_pool_r && i_pool_max) begin
+      o_param.bias = i_esz2 ? 32'h8000_0000 : 32'h0;
+      if (!i_esz2) begin
+        o_param.mult  = 32'd1;
+        o_param.shift = '0;
+      end
+    end
+  end
   always_comb begin
     for (int unsigned p = 0; p < L; p++) begin
       o_acc[p] = eb_data_r[eb_rd_r][row_r][p];
@@ -345,7 +375,7 @@ module ri_vpp_ctrl
     if (!i_rst_n) begin
       rel_r <= 1'b0;
     end else begin
-      rel_r <= last_issue && !i_flush;
+      rel_r <= last_issue && !i_flush && !job_pool_r;
     end
   end
   assign o_bank_release    = rel_r;

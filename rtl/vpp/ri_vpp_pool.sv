@@ -47,6 +47,7 @@ module ri_vpp_pool
     input  logic                             i_rd_rsp_valid,
     input  logic     [  WB-1:0]              i_rd_rsp_data,
     input  logic     [NSUB-1:0]              i_rd_rsp_poison,
+    output logic                             o_rsp_mine,       // a response of this reader
     // status
     output logic                             o_idle
 );
@@ -611,7 +612,8 @@ module ri_vpp_pool
   end
 
   always_comb begin
-    o_idle = (state_r == ST_IDLE) && (rd_q == '0) && (full_r == '0);
+    o_idle     = (state_r == ST_IDLE) && (rd_q == '0) && (full_r == '0);
+    o_rsp_mine = rd_q[SPM_RD_LAT-1];
   end
 
   // ---------------------------------------------------------------- assertions

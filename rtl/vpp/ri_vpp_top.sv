@@ -74,67 +74,78 @@ module ri_vpp_top
 );
 
   // ------------------------------------------------------------ controller
-  logic                                    prm_start;
-  logic      [     SPM_AW-1:0]             prm_base;
-  logic      [            9:0]             prm_nrec;
-  logic                                    rec_valid;
-  ch_param_t                               rec;
-  logic                                    rec_poison;
-  logic                                    rec_pop;
-  logic                                    prm_busy;
-  logic                                    addr_start;
-  logic                                    addr_done;
-  logic      [          L-1:0][SPM_AW-1:0] pix_addr;
-  logic                                    row_valid;
-  logic                                    row_first;
-  logic                                    row_last;
-  logic      [          L-1:0]             row_lane_mask;
-  logic      [          L-1:0]             row_comp_mask;
-  logic      [            1:0]             row_act;
-  ch_param_t                               row_param;
-  logic      [          L-1:0][      31:0] row_acc;
-  logic      [          L-1:0]             row_poison;
-  logic      [          L-1:0]             credit_ret;
-  logic                                    pipe_busy;
-  logic                                    xp_busy;
-  logic                                    ctrl_busy;
-  logic                                    row_res_en;
-  logic                                    prm_rsp_store;
-  logic                                    res_rsp_store;
-  logic                                    flip_rsp;
-  logic                                    prm_perr;
-  logic                                    res_perr;
-  logic                                    pend_store;
-  logic                                    flip_pend_data;
-  logic                                    flip_pend_ctrl;
-  logic                                    pend_perr_data;
-  logic                                    pend_perr_ctrl;
-  logic                                    tbl_load;
-  logic      [     SPM_AW-1:0]             tbl_base;
-  logic                                    tbl_poison;
-  logic                                    res_start;
-  logic      [           10:0]             res_nbytes;
-  logic      [          L-1:0]             res_avail;
-  logic                                    res_busy;
-  logic                                    res_rd_busy;
-  logic      [          L-1:0][      15:0] res_elem;
-  logic      [          L-1:0]             res_elem_poison;
-  logic                                    prm_rd_valid;
-  logic                                    prm_rd_ready;
-  logic      [         WA-1:0]             prm_rd_addr;
-  logic                                    prm_rsp_mine;
-  logic                                    prm_rd_busy;
-  logic                                    res_rd_valid;
-  logic                                    res_rd_ready;
-  logic      [         WA-1:0]             res_rd_addr;
-  logic                                    res_rsp_mine;
-  logic                                    tbl_wr;
-  logic      [            7:0]             tbl_wr_idx;
-  logic      [         WB-1:0]             tbl_wr_data;
-  logic      [       NSUB-1:0]             tbl_wr_poison;
-  logic      [PWL_ENTRIES-1:0][      16:0] tbl_key;
-  logic      [PWL_ENTRIES-1:0][      15:0] tbl_slope;
-  logic      [PWL_ENTRIES-1:0][      15:0] tbl_offset;
+  logic                                          prm_start;
+  logic      [     SPM_AW-1:0]                   prm_base;
+  logic      [            9:0]                   prm_nrec;
+  logic                                          rec_valid;
+  ch_param_t                                     rec;
+  logic                                          rec_poison;
+  logic                                          rec_pop;
+  logic                                          prm_busy;
+  logic                                          addr_start;
+  logic                                          addr_done;
+  logic      [          L-1:0][SPM_AW-1:0]       pix_addr;
+  logic                                          row_valid;
+  logic                                          row_first;
+  logic                                          row_last;
+  logic      [          L-1:0]                   row_lane_mask;
+  logic      [          L-1:0]                   row_comp_mask;
+  logic      [            1:0]                   row_act;
+  ch_param_t                                     row_param;
+  logic      [          L-1:0][      31:0]       row_acc;
+  logic      [          L-1:0]                   row_poison;
+  logic      [          L-1:0]                   credit_ret;
+  logic                                          pipe_busy;
+  logic                                          xp_busy;
+  logic                                          ctrl_busy;
+  logic                                          row_res_en;
+  logic                                          prm_rsp_store;
+  logic                                          res_rsp_store;
+  logic                                          flip_rsp;
+  logic                                          prm_perr;
+  logic                                          res_perr;
+  logic                                          pend_store;
+  logic                                          flip_pend_data;
+  logic                                          flip_pend_ctrl;
+  logic                                          pend_perr_data;
+  logic                                          pend_perr_ctrl;
+  logic                                          tbl_load;
+  logic      [     SPM_AW-1:0]                   tbl_base;
+  logic                                          tbl_poison;
+  logic                                          res_start;
+  logic      [           10:0]                   res_nbytes;
+  logic      [          L-1:0]                   res_avail;
+  logic                                          res_busy;
+  logic                                          res_rd_busy;
+  logic      [          L-1:0][      15:0]       res_elem;
+  logic      [          L-1:0]                   res_elem_poison;
+  logic                                          prm_rd_valid;
+  logic                                          prm_rd_ready;
+  logic      [         WA-1:0]                   prm_rd_addr;
+  logic                                          prm_rsp_mine;
+  logic                                          prm_rd_busy;
+  logic                                          res_rd_valid;
+  logic                                          res_rd_ready;
+  logic      [         WA-1:0]                   res_rd_addr;
+  logic                                          res_rsp_mine;
+  logic                                          res_port_ready;
+  logic                                          pool_start;
+  logic                                          pool_ent_valid;
+  logic                                          pool_ent_ready;
+  logic      [   ACC_ROWS-1:0][     L-1:0][31:0] pool_ent_data;
+  logic      [   ACC_ROWS-1:0][     L-1:0]       pool_ent_poison;
+  logic                                          pool_rd_valid;
+  logic                                          pool_rd_ready;
+  logic      [         WA-1:0]                   pool_rd_addr;
+  logic                                          pool_rsp_mine;
+  logic                                          pool_idle;
+  logic                                          tbl_wr;
+  logic      [            7:0]                   tbl_wr_idx;
+  logic      [         WB-1:0]                   tbl_wr_data;
+  logic      [       NSUB-1:0]                   tbl_wr_poison;
+  logic      [PWL_ENTRIES-1:0][      16:0]       tbl_key;
+  logic      [PWL_ENTRIES-1:0][      15:0]       tbl_slope;
+  logic      [PWL_ENTRIES-1:0][      15:0]       tbl_offset;
 
   ri_vpp_ctrl #(
       .CFG(CFG)
@@ -160,6 +171,12 @@ module ri_vpp_top
       .i_drain_valid    (i_drain_valid),
       .i_drain_data     (i_drain_data),
       .i_drain_poison   (i_drain_poison),
+      .i_pool_max       (i_layer.is_pool && (i_layer.mode == POOL_MAX)),
+      .o_pool_start     (pool_start),
+      .i_pool_ent_valid (pool_ent_valid),
+      .o_pool_ent_ready (pool_ent_ready),
+      .i_pool_ent_data  (pool_ent_data),
+      .i_pool_ent_poison(pool_ent_poison),
       .o_prm_start      (prm_start),
       .o_prm_base       (prm_base),
       .o_prm_nrec       (prm_nrec),
@@ -299,12 +316,41 @@ module ri_vpp_top
       .i_prm_valid(prm_rd_valid),
       .o_prm_ready(prm_rd_ready),
       .i_prm_addr (prm_rd_addr),
-      .i_res_valid(res_rd_valid),
-      .o_res_ready(res_rd_ready),
-      .i_res_addr (res_rd_addr),
+      .i_res_valid(i_layer.is_pool ? pool_rd_valid : res_rd_valid),
+      .o_res_ready(res_port_ready),
+      .i_res_addr (i_layer.is_pool ? pool_rd_addr : res_rd_addr),
       .o_rd_valid (o_rd_valid),
       .i_rd_ready (i_rd_ready),
       .o_rd_addr  (o_rd_addr)
+  );
+
+  // A pool command has no residual: its pooling reader takes the residual reader's slot of
+  // the read port.
+  assign res_rd_ready  = res_port_ready && !i_layer.is_pool;
+  assign pool_rd_ready = res_port_ready && i_layer.is_pool;
+
+  // ------------------------------------------------------------ pooling reader
+  ri_vpp_pool #(
+      .CFG(CFG)
+  ) u_pool (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_layer        (i_layer),
+      .i_start        (pool_start),
+      .i_job          (i_job),
+      .o_ent_valid    (pool_ent_valid),
+      .i_ent_ready    (pool_ent_ready),
+      .o_ent_data     (pool_ent_data),
+      .o_ent_poison   (pool_ent_poison),
+      .o_rd_valid     (pool_rd_valid),
+      .i_rd_ready     (pool_rd_ready),
+      .o_rd_addr      (pool_rd_addr),
+      .i_rd_rsp_valid (i_rd_rsp_valid),
+      .i_rd_rsp_data  (i_rd_rsp_data),
+      .i_rd_rsp_poison(i_rd_rsp_poison),
+      .o_rsp_mine     (pool_rsp_mine),
+      .o_idle         (pool_idle)
   );
 
   // ------------------------------------------------------------ pixel addresses
@@ -401,7 +447,7 @@ module ri_vpp_top
       .o_busy      (xp_busy)
   );
 
-  assign o_idle = !(ctrl_busy || prm_busy || prm_rd_busy || res_busy || res_rd_busy
+  assign o_idle = !(ctrl_busy || prm_busy || prm_rd_busy || res_busy || res_rd_busy || !pool_idle
                   || pipe_busy || xp_busy);
 
   // ------------------------------------------------------------ parity injection, reports
@@ -430,12 +476,15 @@ module ri_vpp_top
       && i_layer.out_pix_pitch[0] == 1'b0 && i_layer.out_row_pitch[0] == 1'b0
       && (!i_layer.residual_en || i_layer.res_base[0] == 1'b0)))
   else $error("ri_vpp_top: BF16 output or residual tensor not two-byte aligned");
-  a_no_pool :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |-> !i_job.pool)
-  else $error("ri_vpp_top: pool job; the pooling reader is not built in this release");
+  a_pool_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |-> (i_job.pool == i_layer.is_pool))
+  else $error("ri_vpp_top: pool job of a compute command or compute job of a pool command");
   a_rsp_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_rsp_valid == (prm_rsp_mine || res_rsp_mine) && !(prm_rsp_mine && res_rsp_mine))
+    i_rd_rsp_valid == (prm_rsp_mine || res_rsp_mine || pool_rsp_mine)
+      && ($countones(
+      {prm_rsp_mine, res_rsp_mine, pool_rsp_mine}
+  ) <= 1))
   else $error("ri_vpp_top: read response not SPM_RD_LAT cycles after exactly one read");
 `endif
 
