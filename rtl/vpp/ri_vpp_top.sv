@@ -477,7 +477,8 @@ module ri_vpp_top
       && (!i_layer.residual_en || i_layer.res_base[0] == 1'b0)))
   else $error("ri_vpp_top: BF16 output or residual tensor not two-byte aligned");
   a_pool_cmd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |-> (i_job.pool == i_layer.is_pool))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_job_valid |-> (i_job.pool == i_layer.is_pool))
   else $error("ri_vpp_top: pool job of a compute command or compute job of a pool command");
   a_rsp_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
