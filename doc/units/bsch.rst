@@ -314,6 +314,11 @@ Limitations
 * The tile queue carries no parity; the group queue does (FIFO ID 8).
 * The unit testbench has no BF16 model yet; BF16 grouping and spacing were checked only
   on the designer's private copy described under Throughput.
+* With the registered tile ready, the BF16 packers and the parity fields in place, the
+  INT8 unit tests (``bsch_*``, 24) and the top-level tests matmul_v, dw3x3_v,
+  sparse_rand50_v, perf_conv1x1_v, matmul_s, conv3x3_s1_s, dw3x3_s, dense_int8_s and
+  sparse_mix_s passed (the top level does not yet connect ``i_csr`` and ``o_inj_done``);
+  no BF16 layer runs at the top level yet.
 * BF16 packing is defined for the two shipped slot counts (32: two quads; 4: one
   product per cycle); other counts are rejected at elaboration.
 * Synthesis: on a designer's run of the project's unit synthesis flow (stock OpenROAD

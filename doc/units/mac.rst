@@ -148,3 +148,10 @@ checks (not part of the repository) were run:
   and poison bit compared with a behavioural model using the same C ``bmul``, with
   ``i_test_en`` low and high; no mismatch. A mutant gate enable without ``valid_r[1]``
   was caught by the gate assertion.
+
+With the BF16 mode and the clock gate in place (INT8 layers only, since the rest of the
+block does not run BF16 yet, and with ``i_test_en`` left unconnected by the current top
+level), the top-level tests matmul_v, dw3x3_v, sparse_rand50_v, perf_conv1x1_v,
+matmul_s, conv3x3_s1_s, dw3x3_s, dense_int8_s and sparse_mix_s passed; perf_conv1x1_v
+measured the same figures as before (97.9 % MAC utilization dense, 59.0 % of the dense
+cycles at 50 % zeros).
