@@ -122,14 +122,18 @@ With the BF16 mode and the clock gate, on a designer's run of the project's unit
 synthesis flow (stock OpenROAD flow synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns,
 30 % port delays, no placement; the synthesis wrapper given the new ``i_test_en`` port
 in a private copy, and the timing script's single-path-group check relaxed because the
-clock gate adds a "gated clock" path group): Sensor-hub 12,614 cells (10,316 before),
-worst register-to-register slack +1,104.6 ps (the BF16 multiply between stage 1 and
-stage 2), worst slack overall +307.7 ps on ``i_valid`` (input port, 750 ps budget) into
-the clock-gate latch, which must settle by the falling clock edge; inside the block
-``i_valid`` comes from a scheduler register. The clock-gating check itself has +1,189.5
-ps. The latch and AND are generic cells: the wrapper is not yet mapped to the ASAP7
-clock-gating cell. The Vision-inference array was not synthesized again (its earlier
-run, INT8 only: 318,875 cells, +1,429.4 ps).
+clock gate adds a "gated clock" path group):
+
+* Sensor-hub: 12,614 cells (10,316 before, INT8 only), worst register-to-register
+  slack +1,104.6 ps, worst slack overall +307.7 ps on ``i_valid`` (input port, 750 ps
+  budget) into the clock-gate latch, which must settle by the falling clock edge;
+* Vision-inference: 382,538 cells (318,875 before), register-to-register +1,104.6 ps,
+  worst slack overall +254.7 ps on the same input-port path into the latch.
+
+Inside the block ``i_valid`` comes from a scheduler register, so the latch input has most
+of a cycle. The clock-gating check itself has +1,189.5 ps. The latch and AND are generic
+cells: the wrapper is not yet mapped to the ASAP7 clock-gating cell. The
+register-to-register path was not inspected.
 
 Verification
 ------------
