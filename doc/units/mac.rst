@@ -44,8 +44,8 @@ Vision-inference, 1 on Sensor-hub). Its weight is ``i_wt[4j][15:0]``, its validi
 i_act_poison[4j][p] | i_act_poison[4j+1][p]`` (the dataflow chapter puts the poison of
 a BF16 activation on index ``4j``; including ``4j+1`` only makes the array independent
 of what the window drives there). ``o_prod`` and ``o_prod_poison`` of indices
-``4j+1 .. 4j+3`` are zero in a BF16 group, and so is index ``4j`` of an empty BF16 slot. An assertion checks that a BF16
-group sets no slot valid bit outside the indices ``4j``.
+``4j+1 .. 4j+3`` are zero in a BF16 group, and so is index ``4j`` of an empty BF16 slot.
+An assertion checks that a BF16 group sets no slot valid bit outside the indices ``4j``.
 
 Pipeline
 --------
