@@ -43,9 +43,9 @@ Vision-inference, 1 on Sensor-hub). Its weight is ``i_wt[4j][15:0]``, its validi
 ``ri_bf16_mul``, in ``o_prod[4j][p]``. ``o_prod_poison[4j][p] = i_wpoison[4j] |
 i_act_poison[4j][p] | i_act_poison[4j+1][p]`` (the dataflow chapter puts the poison of
 a BF16 activation on index ``4j``; including ``4j+1`` only makes the array independent
-of what the window drives there). ``o_prod`` and ``o_prod_poison`` of indices ``4j+1 .. 4j+3`` are zero in a BF16
-group, and so is index ``4j`` of an empty BF16 slot. An assertion checks that a BF16
-group sets no slot valid bit outside the indices ``4j``.
+of what the window drives there). ``o_prod`` and ``o_prod_poison`` of indices
+``4j+1 .. 4j+3`` are zero in a BF16 group, and so is index ``4j`` of an empty BF16 slot.
+An assertion checks that a BF16 group sets no slot valid bit outside the indices ``4j``.
 
 Pipeline
 --------
@@ -122,14 +122,18 @@ With the BF16 mode and the clock gate, on a designer's run of the project's unit
 synthesis flow (stock OpenROAD flow synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns,
 30 % port delays, no placement; the synthesis wrapper given the new ``i_test_en`` port
 in a private copy, and the timing script's single-path-group check relaxed because the
-clock gate adds a "gated clock" path group): Sensor-hub 12,614 cells (10,316 before),
-worst register-to-register slack +1,104.6 ps (the BF16 multiply between stage 1 and
-stage 2), worst slack overall +307.7 ps on ``i_valid`` (input port, 750 ps budget) into
-the clock-gate latch, which must settle by the falling clock edge; inside the block
-``i_valid`` comes from a scheduler register. The clock-gating check itself has +1,189.5
-ps. The latch and AND are generic cells: the wrapper is not yet mapped to the ASAP7
-clock-gating cell. The Vision-inference array was not synthesized again (its earlier
-run, INT8 only: 318,875 cells, +1,429.4 ps).
+clock gate adds a "gated clock" path group):
+
+* Sensor-hub: 12,614 cells (10,316 before, INT8 only), worst register-to-register
+  slack +1,104.6 ps, worst slack overall +307.7 ps on ``i_valid`` (input port, 750 ps
+  budget) into the clock-gate latch, which must settle by the falling clock edge;
+* Vision-inference: 382,538 cells (318,875 before), register-to-register +1,104.6 ps,
+  worst slack overall +254.7 ps on the same input-port path into the latch.
+
+Inside the block ``i_valid`` comes from a scheduler register, so the latch input has most
+of a cycle. The clock-gating check itself has +1,189.5 ps. The latch and AND are generic
+cells: the wrapper is not yet mapped to the ASAP7 clock-gating cell. The
+register-to-register path was not inspected.
 
 Verification
 ------------
@@ -148,3 +152,10 @@ checks (not part of the repository) were run:
   and poison bit compared with a behavioural model using the same C ``bmul``, with
   ``i_test_en`` low and high; no mismatch. A mutant gate enable without ``valid_r[1]``
   was caught by the gate assertion.
+
+With the BF16 mode and the clock gate in place (INT8 layers only, since the rest of the
+block does not run BF16 yet, and with ``i_test_en`` left unconnected by the current top
+level), the top-level tests matmul_v, dw3x3_v, sparse_rand50_v, perf_conv1x1_v,
+matmul_s, conv3x3_s1_s, dw3x3_s, dense_int8_s and sparse_mix_s passed; perf_conv1x1_v
+measured the same figures as before (97.9 % MAC utilization dense, 59.0 % of the dense
+cycles at 50 % zeros).
