@@ -26,7 +26,7 @@ module ri_clk_gate (
   assert property (@(posedge i_clk) !$isunknown({i_en, i_test_en}))
   else $error("ri_clk_gate: enable unknown");
   a_test_on :
-  assert property (@(posedge i_clk) i_test_en |=> en_latch)
+  assert property (@(posedge i_clk) i_test_en |-> en_latch)
   else $error("ri_clk_gate: test enable did not open the gate");
 `endif
 
