@@ -624,9 +624,10 @@ module ri_vpp_pool
     o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
       o_rd_addr
   ));
-  // Read responses come exactly SPM_RD_LAT cycles after an accepted read.
+  // Read responses come exactly SPM_RD_LAT cycles after an accepted read (the port is
+  // shared, so responses of other readers come as well).
   a_rsp_lat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid == rd_q[SPM_RD_LAT-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_q[SPM_RD_LAT-1] |-> i_rd_rsp_valid);
   // An offered entry stays until taken.
   a_ent_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
