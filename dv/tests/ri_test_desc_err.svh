@@ -1,5 +1,6 @@
 // ri_test_desc_err: descriptor checks and per-command recovery. Between good commands the
-// ring holds an unknown opcode, a compute command with a reserved feature (BF16) and a
+// ring holds an unknown opcode, a compute command asking for band streaming (ext_io,
+// not built) and a
 // DMA command whose scratchpad extent overflows; each must complete with status ABORTED
 // and error class DESC while the queue continues (stop-on-error off) and the good
 // commands around them complete exactly as the model predicts.
@@ -26,10 +27,10 @@ class ri_test_desc_err extends ri_test_base;
     d[7:0] = 8'h07;
     d[31:16] = 16'(tag_next++);
     add(d);
-    // compute with BF16 operands (not in this release)
+    // compute with input and output in external memory (band streaming is not built)
     bad = new();
     bad.from_bits(l.to_bits());
-    bad.dtype = 1;
+    bad.ext_io = 1;
     bad.tag = tag_next++;
     add(bad.to_bits());
     // DMA whose scratchpad extent passes the end of the scratchpad

@@ -252,36 +252,36 @@ module ri_npu_top
   ri_ras_top #(
       .CFG(CFG)
   ) u_ras (
-      .i_pclk        (i_pclk),
-      .i_presetn     (rst_apb_n),
-      .i_psel        (i_psel),
-      .i_penable     (i_penable),
-      .i_pwrite      (i_pwrite),
-      .i_paddr       (i_paddr),
-      .i_pwdata      (i_pwdata),
-      .i_pstrb       (i_pstrb),
-      .i_pprot       (i_pprot),
-      .o_prdata      (o_prdata),
-      .o_pready      (o_pready),
-      .o_pslverr     (o_pslverr),
-      .i_clk         (i_clk),
-      .i_rst_n       (rst_core_n),
-      .i_test_en     (i_test_en),
-      .o_csr         (csr),
-      .o_csr_pulse   (csr_pulse),
-      .i_cp_sts      (cp_sts),
-      .i_cp_evt      (cp_evt),
-      .i_err         (unit_err),
-      .i_ce_spm      (spm_ce),
-      .i_ce_acc      (acc_ce),
+      .i_pclk(i_pclk),
+      .i_presetn(rst_apb_n),
+      .i_psel(i_psel),
+      .i_penable(i_penable),
+      .i_pwrite(i_pwrite),
+      .i_paddr(i_paddr),
+      .i_pwdata(i_pwdata),
+      .i_pstrb(i_pstrb),
+      .i_pprot(i_pprot),
+      .o_prdata(o_prdata),
+      .o_pready(o_pready),
+      .o_pslverr(o_pslverr),
+      .i_clk(i_clk),
+      .i_rst_n(rst_core_n),
+      .i_test_en(i_test_en),
+      .o_csr(csr),
+      .o_csr_pulse(csr_pulse),
+      .i_cp_sts(cp_sts),
+      .i_cp_evt(cp_evt),
+      .i_err(unit_err),
+      .i_ce_spm(spm_ce),
+      .i_ce_acc(acc_ce),
       .i_inj_done_spm(spm_inj_done),
       .i_inj_done_acc(acc_inj_done),
       .i_inj_done_dma(dma_inj_done || wsd_inj_done || bsch_inj_done || awin_inj_done
                      || vpp_inj_done),
-      .i_err_lost    (err_lost),
-      .o_irq_done    (o_irq_done),
-      .o_irq_ce      (o_irq_ce),
-      .o_irq_fatal   (o_irq_fatal)
+      .i_err_lost(err_lost),
+      .o_irq_done(o_irq_done),
+      .o_irq_ce(o_irq_ce),
+      .o_irq_fatal(o_irq_fatal)
   );
 
   // ------------------------------------------------------------ command processor
@@ -663,12 +663,24 @@ module ri_npu_top
     (wjob_valid || fill_valid || vjob_valid) |-> layer_valid);
   a_vjob_after_layer :
   assert property (@(posedge i_clk) disable iff (!rst_core_n) bank_release |-> layer_valid);
+  // A flush drops the groups in the scheduler's delay lines, the window's select stage
+  // and the accumulator, while the MAC array (no flush) still moves its last operands out;
+  // the accumulator ignores products without group information. The alignment checks
+  // below hold outside that window of AWIN_SEL_LAT + MAC_LAT cycles after a flush.
+  localparam int unsigned FLUSH_WIN = AWIN_SEL_LAT + MAC_LAT;
+  logic [FLUSH_WIN-1:0] flush_q;
+  always_ff @(posedge i_clk) begin
+    if (!rst_core_n) flush_q <= '0;
+    else flush_q <= {flush_q[FLUSH_WIN-2:0], flush};
+  end
   // The window's registered select output and the scheduler's weight delay line describe
   // the same group in the same cycle.
   a_act_aligned :
-  assert property (@(posedge i_clk) disable iff (!rst_core_n) act_valid == mac_valid);
+  assert property (@(posedge i_clk) disable iff (!rst_core_n || flush || (flush_q != '0))
+    act_valid == mac_valid);
   // Products reach the accumulator in the cycle of their row tags.
   a_prod_aligned :
-  assert property (@(posedge i_clk) disable iff (!rst_core_n) prod_valid == accg_valid);
+  assert property (@(posedge i_clk) disable iff (!rst_core_n || flush || (flush_q != '0))
+    prod_valid == accg_valid);
 `endif
 endmodule
