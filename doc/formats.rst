@@ -63,7 +63,8 @@ PTR_ORDER    pointer ``b+1`` tile index or value offset below pointer ``b``
 PTR_BOUND    a pointer's tile index above ``wt_tiles`` or value offset above
              ``wt_val_bytes``
 VAL_BYTES    the counts of a block row's tiles do not add up to the difference of
-             its two value offsets (INT8: bytes; BF16: bytes / 2)
+             its two value offsets (INT8: bytes; BF16: bytes / 2, and an odd
+             difference fails)
 POISON       a pointer, header or column index was read poisoned (it cannot be
              trusted, so the command aborts; poisoned values only poison products)
 ============ ==================================================================

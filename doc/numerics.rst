@@ -71,7 +71,7 @@ Then, for both INT8 outputs:
    ``res_shift = 0``, else ``v = (u + 2^(res_shift-1)) >> res_shift`` (arithmetic);
    otherwise ``v = 0``.
 5. ``y = clamp(q + v + out_zp, -128, 127)`` (the sum formed without overflow: ``q``
-   may be saturated to any range wider than 12 bits first).
+   may be saturated first to any range at least 25 bits wide, since ``|v| < 2^23``).
 6. Activation: none; ReLU ``y = max(y, out_zp)``; clipped ReLU
    ``y = min(max(y, clip_lo), clip_hi)``; PWL (below).
 
@@ -86,8 +86,8 @@ BF16 output (either operand type):
 5. Activation on the BF16 value: none; ReLU gives ``+0`` (``0x0000``) for a value with
    the sign bit set that is not NaN, else the value; clipped ReLU
    ``min(max(y, clip_lo), clip_hi)`` with the BF16 bounds, compared by value (NaN
-   passes unchanged, ``-0`` and ``+0`` are equal and keep the input's encoding);
-   PWL (below).
+   passes unchanged, ``-0`` and ``+0`` are equal and keep the input's encoding; a
+   subnormal bound reads as zero of its sign); PWL (below).
 
 PWL table
 ---------
@@ -98,7 +98,9 @@ is ``i`` = the number of entries ``j`` in 1..63 whose breakpoint satisfies
 ``bp_j <= y`` (software stores breakpoints in increasing order, so ``i`` is the last
 entry whose breakpoint is not above ``y``; the count defines ``i`` for any table).
 Comparison is signed INT16 against ``y`` sign-extended (INT8 output), or by value for
-BF16 (``-0 = +0``; a NaN input gives NaN output without a table look-up). Then:
+BF16 (``-0 = +0``; a subnormal breakpoint reads as zero; a NaN input gives NaN output
+without a table look-up). A table entry read poisoned poisons every output of the
+command that takes the PWL activation. Then:
 
 * INT8 output: ``z = clamp(((slope_i * y + 128) >> 8) + offset_i, -128, 127)`` with
   ``slope`` signed Q8.8, an exact product and an arithmetic shift.
@@ -118,7 +120,8 @@ pool commands have no residual).
   (``q = acc``; step 5 adds ``out_zp``, so software sets ``out_zp = 0`` for a plain
   max). BF16: any NaN element gives NaN; otherwise the largest value (``+0`` above
   ``-0``); the BF16 output path then runs with ``f = bf2f(max)`` at step 1 (no bias
-  add) and ``g = fmul(f, scale)``.
+  add) and ``g = fmul(f, scale)``. A window with no position inside the input has
+  ``acc = 0`` (INT8) or ``+0.0`` (BF16).
 * Average (mode 1) and global average (mode 2): the window's ``kh*kw`` positions (mode
   2: all ``in_h*in_w`` pixels of the plane) all count; padding positions read
   ``pad_value``. INT8: ``acc`` is the INT32 sum of the elements, then the INT8 output
@@ -127,6 +130,7 @@ pool commands have no residual).
   ``bf2f`` of the elements in raster order of the window (rows, then columns within a
   row), starting from ``+0.0``; then the BF16 output path with ``scale`` the
   reciprocal of the window size.
+* A pool command's completion record counts no MACs (``nz_macs = 0``).
 
 SECDED codes
 ------------
