@@ -267,7 +267,10 @@ In ``ri_awin_top`` and its sub-modules (checked under Verilator with ``--assert`
 Verification
 ------------
 
-The unit is verified at the top level by the system testbench. During design a private
+The unit is verified at the top level by the system testbench. This version (BF16,
+parity, clock gates) passed ``conv3x3_s2_v``, ``sparse_rand50_v``, ``perf_conv1x1_v``,
+``dw3x3_s`` and ``conv7x7_s`` (INT8; a copy of the tree with the ``ri_npu_top`` wiring
+of the new ports); the other top-level tests were not run on it. During design a private
 smoke test (not part of the repository) compared the buffer contents, read through the
 select stage, against a behavioural model of the element definition above, for both
 configurations: 1 x 1 aligned and unaligned, 3 x 3 with stride 2 and ``in_c = 3``,

@@ -241,8 +241,7 @@ weight zeros 9877 cycles (59.0 % of the dense cycles; the requirement is at most
 Counters in an instrumented copy of the design (not part of the repository) showed, for
 the sparse layer, a group issued in 9328 of the 9655 cycles the decoder or scheduler was
 busy; about 136 of the others are the base-table load and the first reads, as in the
-dense layer. These top-level figures were measured before the changes of this chapter's
-Parity and Area sections; the re-run is listed under Verification. Sensor-hub throughput
+dense layer. The same figures were measured again on this version (Verification). Sensor-hub throughput
 was not measured at the top level (32-byte value window, up to 5 words a bundle).
 
 Parity
@@ -403,9 +402,12 @@ window byte 0.
 Verification
 ------------
 
-Top-level tests run on this version (with the ``ri_npu_top`` wiring of the new ports
-given in the integration note below): see the README's results and the report of the
-change. A private smoke bench (not part of the repository, as the activation window's)
+Top-level tests run on this version, with the ``ri_npu_top`` wiring of the new ports
+given under Integration (a copy of the tree, since the top level belongs to the
+integrator): ``conv3x3_s2_v``, ``sparse_rand50_v``, ``perf_conv1x1_v``, ``dw3x3_s`` and
+``conv7x7_s`` pass; ``perf_conv1x1_v`` measured 16,743 dense and 9,877 sparse cycles,
+the figures above, unchanged. The other top-level tests were not run.
+A private smoke bench (not part of the repository, as the activation window's)
 drives ``ri_wsd_top`` alone in both configurations with three scratchpad read ports
 (latency 3, random ready), random BBCSR images (INT8 and BF16, 1 to 24 block rows, up to
 ``3 KS + 2`` tile columns, sparsity from empty rows to dense), the job stream of the loop
