@@ -241,8 +241,9 @@ weight zeros 9877 cycles (59.0 % of the dense cycles; the requirement is at most
 Counters in an instrumented copy of the design (not part of the repository) showed, for
 the sparse layer, a group issued in 9328 of the 9655 cycles the decoder or scheduler was
 busy; about 136 of the others are the base-table load and the first reads, as in the
-dense layer. The same figures were measured again on this version (Verification). Sensor-hub throughput
-was not measured at the top level (32-byte value window, up to 5 words a bundle).
+dense layer. The same figures were measured again on this version (Verification).
+Sensor-hub throughput was not measured at the top level (32-byte value window, up to 5
+words a bundle).
 
 Parity
 ------
