@@ -78,16 +78,19 @@ placed in the row its row tag selects; a group's two quads have different rows (
 
 * Vision-inference (parallel): every BF16 cycle is a group; quad ``q`` holds position
   ``c`` on INT8 slot index ``16q + 4c``. 2 quads x 16 lanes x 3 adders = 96 adders.
-* Sensor-hub (serial): one product per cycle on slot 0 at position ``grp.bpos``. A product
-  without ``grp.qlast`` is held (a register per position, with its poison, and the quad's
-  row tag); the ``qlast`` cycle is the group's cycle and feeds the held products and its
-  own to the same tree, then clears the holds. A cycle without ``qlast`` is not a group
-  for the read-modify-write pipeline. 1 quad x 4 lanes x 3 adders = 12 adders. Asserted:
+* Sensor-hub (serial): one product per cycle on slot 0 at position ``grp.bpos``. Every
+  product is registered in a hold register of its position (with its poison and the
+  quad's row tag); the ``qlast`` cycle is the group's cycle, and in the next cycle the
+  quad's held products enter the tree from these registers, so no port drives an adder
+  through the position select. A new quad may start in that cycle: the tree reads the
+  holds before the new product replaces one. A cycle without ``qlast`` is not a group for
+  the read-modify-write pipeline. 1 quad x 4 lanes x 3 adders = 12 adders. Asserted:
   a position is not issued twice in a quad, the row tag does not change within a quad,
   ``qlast`` comes with a product, a marker group does not arrive inside an open quad.
 
-``BRED_LAT`` = 4 cycles from the group's cycle (Vision-inference: its port cycle;
-Sensor-hub: the cycle of its ``qlast`` product) to the quad sums, for every pattern. The
+``BRED_LAT`` cycles from the group's cycle to the quad sums, for every pattern: 4 on
+Vision-inference (from its port cycle: two additions of two stages), 5 on Sensor-hub (from
+the cycle of its ``qlast`` product: the hold register, then the same four stages). The
 row tags and presence bits of the quads travel in a delay line of the same depth. The
 reduction also gives, in the group's cycle, the group strobe and the row mask (the rows of
 its quads with a product) to the read-modify-write pipeline.
@@ -97,8 +100,8 @@ Read-modify-write pipeline
 
 Stage numbers count cycles after the group enters stage 0. An INT8 group enters stage 0
 in its port cycle (the cycle its products and group information are on the ports); a BF16
-group enters one cycle later (a register in front of stage 0), because its quad sums come
-``BRED_LAT`` = 4 cycles after the port cycle, one more than the INT8 row sums need.
+group enters ``PRE = BRED_LAT - U`` cycles later (a delay line in front of stage 0: 1
+cycle Vision-inference, 2 Sensor-hub), so that its quad sums meet it at stage U.
 ``U = max(RED_LAT, 3)`` = 3 in both configurations; Sensor-hub delays the INT8 row sums by
 two registers to meet ``U``.
 
@@ -124,7 +127,8 @@ group writes all four rows of its entry (rows without products add zero); a BF16
 writes only the rows of its quads (the row mask): each row macro has its own write enable.
 So a BF16 group that updates some rows of an entry never overwrites a row whose newer
 value is still in the adder of an earlier group. Latency from the port cycle to the RAM
-write: 4 cycles (INT8), 6 cycles (BF16); ``o_bank_full`` rises in the next cycle.
+write: 4 cycles (INT8), ``WF + PRE`` = 6 (BF16 Vision-inference) or 7 (BF16 Sensor-hub,
+from the ``qlast`` cycle); ``o_bank_full`` rises in the next cycle.
 
 Groups of the two operand types never share the pipeline: a compute command is dispatched
 only after the previous one's post-processor jobs are done, so its first group finds the
@@ -140,8 +144,10 @@ FP32 accumulate adders. A BF16 group updates at most one row per quad (asserted,
 ``a_fp_rows``), so ``ri_acc_facc`` has one adder per quad and lane: 2 x 16 on
 Vision-inference, 1 x 4 on Sensor-hub. Adder 0 takes the lowest row of the group's row
 mask, adder 1 the highest (the same row when the group has one quad); the row number
-travels with the adder's two stages and puts the result back in its row at WF. SRAM output is registered before the decoder. The encoder
-sits in the write stage in front of the RAM write port.
+travels with the adder's two stages and puts the result back in its row at WF.
+
+SRAM output is registered before the decoder. The encoder sits in the write stage in front
+of the RAM write port.
 
 Row valid bits
 ~~~~~~~~~~~~~~
@@ -338,8 +344,8 @@ Assertions
 Group information aligned with the products (``i_grp_valid == i_valid``) and with the
 row sums and quad sums at stage U (``a_sum_align``, ``a_fsum_align``); no group for a full
 bank; no release of a bank that is not full or that has a group in flight (including a
-BF16 group in front of stage 0); no drain of a bank that is not full; no drain and release
-of one bank in one cycle; entry index within the bank; no two quad sums of one (bank,
+BF16 group in the delay line in front of stage 0); no drain of a bank that is not full;
+no drain and release of one bank in one cycle; entry index within the bank; no two quad sums of one (bank,
 entry, row) in consecutive cycles (``a_fp_spacing``); at most one row per quad in a BF16
 group (``a_fp_rows``); never INT8 and BF16 groups in the pipeline together; shadow check
 of every updated row's old value; INT8 products sign-extended; BF16 quad rows consistent

@@ -5,10 +5,10 @@
 // Parallel mode (Vision-inference, 8 BF16 slots): quad q of the group holds position c on
 // INT8 slot index 16q + 4c; every BF16 cycle is a group.
 // Serial mode (Sensor-hub, 1 BF16 slot): one product per cycle on slot 0 at position
-// i_bpos; products are held until the cycle with i_qlast, which is the group's cycle and
-// feeds the same adder tree with the held products and its own.
-// Latency: BRED_LAT = 4 cycles (two additions of two stages each) from the group's cycle
-// (parallel: its issue; serial: the qlast cycle), whatever the pattern. o_grp and o_rmask
+// i_bpos, each registered in a hold register; the cycle with i_qlast is the group's
+// cycle, and the next one feeds the held products to the same adder tree.
+// Latency: BRED_LAT cycles from the group's cycle (parallel: its port cycle, 4 = two
+// additions of two stages; serial: the qlast cycle, 5), whatever the pattern. o_grp, o_rmask
 // describe the group of the current cycle (combinational, for the accumulator's group
 // pipeline). No handshake and no stall. The adder levels run on clocks gated by their
 // stage valids (ri_clk_gate).
@@ -20,7 +20,7 @@ module ri_acc_bred
     localparam int unsigned S        = CFG.NUM_SLOTS,
     localparam int unsigned L        = CFG.NUM_LANES,
     localparam int unsigned R        = ACC_ROWS,
-    localparam int unsigned BRED_LAT = 4
+    localparam int unsigned BRED_LAT = (CFG.NUM_SLOTS / 4 == 1) ? 5 : 4
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -53,6 +53,7 @@ module ri_acc_bred
   localparam int unsigned NQ = SERIAL ? 1 : NBS / 4;  // quads per group
   localparam int unsigned NPOS = 4;  // column positions of a quad
   localparam int unsigned ADD_ST = 2;  // stages per addition
+  localparam int unsigned T0 = SERIAL ? 1 : 0;  // stage of the adder tree's input
 
   // ------------------------------------------------------------ group strobe and stages
   logic              grp;
@@ -77,62 +78,68 @@ module ri_acc_bred
   logic [NQ-1:0][NPOS-1:0]              op_v;
   logic [NQ-1:0][NPOS-1:0][L-1:0][31:0] op_x;
   logic [NQ-1:0][NPOS-1:0][L-1:0]       op_p;
-  logic [NQ-1:0]                        q_v;  // quad has a product
+  logic [NQ-1:0]                        q_v;  // quad has a product (tree input)
   logic [NQ-1:0][     1:0]              q_row;
+  logic [NQ-1:0]                        p_v;  // the same in the group's port cycle
+  logic [NQ-1:0][     1:0]              p_row;
 
   if (SERIAL) begin : g_serial
-    logic [NPOS-1:0]              held_r;  // position holds a product of the open quad
+    // Every product is registered first (the hold registers), so the adder tree starts
+    // from registers one cycle after the qlast cycle, and a new quad may start in that
+    // cycle: the tree reads the holds before the new product overwrites one of them.
+    logic [NPOS-1:0]              col_r;  // positions collected of the open quad
+    logic [NPOS-1:0]              tv_r;  // positions of the quad at the tree input
     logic [NPOS-1:0][L-1:0][31:0] hx_r;
     logic [NPOS-1:0][L-1:0]       hp_r;
-    logic [     1:0]              hrow_r;  // row tag of the open quad
+    logic [     1:0]              hrow_r;  // row tag of the last product
     logic                         cur;  // a product on slot 0 this cycle
 
     assign cur = i_valid && !i_marker && i_slot_valid[0];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_flush) begin
-        held_r <= '0;
+        col_r <= '0;
+        tv_r  <= '0;
       end else if (cur && i_qlast) begin
-        held_r <= '0;
-      end else if (cur) begin
-        held_r[i_bpos] <= 1'b1;
+        col_r <= '0;
+        tv_r  <= col_r | (NPOS'(1) << i_bpos);
+      end else begin
+        if (cur) begin
+          col_r[i_bpos] <= 1'b1;
+        end
+        if (i_valid && i_marker) begin
+          tv_r <= '0;
+        end
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (cur && !i_qlast) begin
+      if (cur) begin
         hx_r[i_bpos] <= i_prod[0];
         hp_r[i_bpos] <= i_prod_poison[0];
         hrow_r       <= i_row[0];
       end
     end
 
-    // The operand select uses i_bpos alone (not the validity): the adder inputs matter only
-    // in a qlast cycle, which always carries a product, and a marker finds no held one.
     always_comb begin
-      for (int unsigned c = 0; c < NPOS; c++) begin
-        op_v[0][c] = (cur && (32'(i_bpos) == c)) || held_r[c];
-        if (32'(i_bpos) == c) begin
-          op_x[0][c] = i_prod[0];
-          op_p[0][c] = i_prod_poison[0];
-        end else begin
-          op_x[0][c] = hx_r[c];
-          op_p[0][c] = hp_r[c];
-        end
-      end
-      q_v[0]   = grp && (op_v[0] != '0);
-      q_row[0] = i_row[0];
+      op_v[0]  = tv_r;
+      op_x[0]  = hx_r;
+      op_p[0]  = hp_r;
+      q_v[0]   = vs[T0] && (tv_r != '0);
+      q_row[0] = hrow_r;
+      p_v[0]   = grp && cur;
+      p_row[0] = i_row[0];
     end
 
-    assign o_busy = (vs_r != '0) || (held_r != '0);
+    assign o_busy = (vs_r != '0) || (col_r != '0);
 
 `ifndef SYNTHESIS
     a_pos_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) cur |-> !held_r[i_bpos])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cur |-> !col_r[i_bpos])
     else $error("ri_acc_bred: position %0d of a quad issued twice", i_bpos);
     a_row_same :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cur && (held_r != '0)) |-> (i_row[0] == hrow_r))
+      (cur && (col_r != '0)) |-> (i_row[0] == hrow_r))
     else $error("ri_acc_bred: row tag changes within a quad");
     a_qlast_prod :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -140,7 +147,7 @@ module ri_acc_bred
     else $error("ri_acc_bred: qlast without a product");
     a_marker_closed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid && i_marker) |-> (held_r == '0))
+      (i_valid && i_marker) |-> (col_r == '0))
     else $error("ri_acc_bred: marker group inside an open quad");
 `endif
   end else begin : g_parallel
@@ -161,6 +168,8 @@ module ri_acc_bred
         q_v[q] = op_v[q] != '0;
       end
     end
+    assign p_v    = q_v;
+    assign p_row  = q_row;
 
     assign o_busy = (vs_r != '0);
 
@@ -186,8 +195,8 @@ module ri_acc_bred
   always_comb begin
     o_rmask = '0;
     for (int unsigned q = 0; q < NQ; q++) begin
-      if (grp && q_v[q]) begin
-        o_rmask[q_row[q]] = 1'b1;
+      if (grp && p_v[q]) begin
+        o_rmask[p_row[q]] = 1'b1;
       end
     end
   end
@@ -196,8 +205,8 @@ module ri_acc_bred
   logic en1;  // first-level additions: a group at stage 0 or 1
   logic en2;  // second level: a group at stage 2 or 3
 
-  assign en1 = vs[0] || vs[1];
-  assign en2 = vs[2] || vs[3];
+  assign en1 = vs[T0] || vs[T0+1];
+  assign en2 = vs[T0+2] || vs[T0+3];
 
   // Each adder level runs on a clock gated by its enable (ri_clk_gate); the enable also
   // stays on its registers.
@@ -263,13 +272,13 @@ module ri_acc_bred
   end
 
   // ------------------------------------------------------------ row tags, delayed
-  logic [BRED_LAT:0][NQ-1:0]      dq_v;
-  logic [BRED_LAT:0][NQ-1:0][1:0] dq_row;
+  logic [BRED_LAT:T0][NQ-1:0]      dq_v;
+  logic [BRED_LAT:T0][NQ-1:0][1:0] dq_row;
 
-  assign dq_v[0]   = q_v;
-  assign dq_row[0] = q_row;
+  assign dq_v[T0]   = q_v;
+  assign dq_row[T0] = q_row;
 
-  for (genvar k = 1; k <= BRED_LAT; k++) begin : g_tag
+  for (genvar k = T0 + 1; k <= BRED_LAT; k++) begin : g_tag
     always_ff @(posedge i_clk) begin
       if (vs[k-1]) begin
         dq_v[k]   <= dq_v[k-1];

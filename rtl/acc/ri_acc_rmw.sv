@@ -1,7 +1,7 @@
 // ri_acc_rmw: accumulator read-modify-write pipeline with forwarding, per-row valid bits,
 // bank-full flags and error injection. One group enters per cycle and is never stalled.
-// An INT8 group enters stage 0 in its port cycle, a BF16 group one cycle later (its quad
-// sums take one cycle more than the INT8 row sums). With U = max(RED_LAT, 3):
+// An INT8 group enters stage 0 in its port cycle, a BF16 group PRE = BRED_LAT - U cycles
+// later (1 Vision-inference, 2 Sensor-hub), when its quad sums reach U. U = 3:
 //   U-3  RAM read of the group's entry; row valid bits sampled
 //   U-2  RAM output, rows replaced by a forwarded write word; registered
 //   U-1  SECDED decode of the registered word, rows replaced by the write-stage value
@@ -16,7 +16,7 @@
 // same paths one cycle later. The scheduler keeps two quad sums of one (entry, row) at
 // least two cycles apart (asserted). Groups of the two operand types never share the
 // pipeline (a command starts after the previous one drained; asserted).
-// Latency: write WI (INT8) or WF + 1 (BF16) cycles after the port cycle. No handshake.
+// Latency: write WI (INT8) or WF + PRE (BF16) cycles after the port cycle. No handshake.
 // The entry-wide stage registers and the valid bits run on gated clocks (ri_clk_gate).
 module ri_acc_rmw
   import ri_cfg_pkg::*;
@@ -53,7 +53,7 @@ module ri_acc_rmw
     input logic i_sum_valid,
     input logic [R-1:0][L-1:0][31:0] i_sum,
     input logic [R-1:0][L-1:0] i_sum_poison,
-    // BF16 quad sums, placed by row (U + 1 cycles after the port cycle: stage U)
+    // BF16 quad sums, placed by row (BRED_LAT cycles after the port cycle: stage U)
     input logic i_fsum_valid,
     input logic [R-1:0][L-1:0][31:0] i_fsum,
     input logic [R-1:0][L-1:0] i_fsum_poison,
@@ -87,6 +87,10 @@ module ri_acc_rmw
   localparam int unsigned WI = U + 1;  // INT32 write stage; FP32 adder stage 2
   localparam int unsigned WF = U + 2;  // FP32 write stage
   localparam int unsigned RS = U - 3;  // read stage
+  // BF16 quad sums arrive BRED_LAT cycles after the port cycle: a BF16 group enters
+  // stage 0 PRE cycles late so that they meet it at U.
+  localparam int unsigned BRED_LAT = (CFG.NUM_SLOTS / 4 == 1) ? 5 : 4;
+  localparam int unsigned PRE = BRED_LAT - U;
   localparam int unsigned S2 = U - 2;  // RAM output stage
   localparam int unsigned S1 = U - 1;  // decode stage
   localparam int unsigned PW = ACC_DW + 1;
@@ -108,20 +112,23 @@ module ri_acc_rmw
     rmask_t rmask;  // rows written
   } fld_t;
 
-  logic [WF:0] vld;  // stage holds a group (update or marker)
-  logic [WF:0] upd;  // stage holds an update (not a marker)
-  fld_t        fld                                                       [WF+1];
+  logic [   WF:0] vld;  // stage holds a group (update or marker)
+  logic [   WF:0] upd;  // stage holds an update (not a marker)
+  fld_t           fld                                                   [WF+1];
 
-  logic [WF:1] vld_r;
-  logic [WF:1] upd_r;
-  fld_t        fld_r                                                     [WF+1];
+  logic [   WF:1] vld_r;
+  logic [   WF:1] upd_r;
+  fld_t           fld_r                                                 [WF+1];
 
   // ------------------------------------------------------------ group pipeline
-  fld_t        in_fld;
-  logic        in_int;  // INT8 group in its port cycle: stage 0 now
-  logic        pre_v_r;  // BF16 group of the previous cycle: stage 0 now
-  logic        pre_u_r;
-  fld_t        pre_fld_r;
+  fld_t           in_fld;
+  logic           in_int;  // INT8 group in its port cycle: stage 0 now
+  logic           pre_v_r;  // BF16 group of PRE cycles ago: stage 0 now
+  logic           pre_u_r;
+  fld_t           pre_fld_r;
+  logic [PRE-1:0] pv_r;  // BF16 delay line in front of stage 0
+  logic [PRE-1:0] pu_r;
+  fld_t           pf_r                                                  [ PRE];
 
   assign in_fld.adr.bank  = i_bank;
   assign in_fld.adr.entry = i_entry;
@@ -132,19 +139,31 @@ module ri_acc_rmw
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pre_v_r <= 1'b0;
-      pre_u_r <= 1'b0;
+      pv_r <= '0;
+      pu_r <= '0;
     end else begin
-      pre_v_r <= i_valid && in_fld.fp && !i_flush;
-      pre_u_r <= i_valid && in_fld.fp && !i_marker && !i_flush;
+      pv_r[0] <= i_valid && in_fld.fp && !i_flush;
+      pu_r[0] <= i_valid && in_fld.fp && !i_marker && !i_flush;
+      for (int unsigned k = 1; k < PRE; k++) begin
+        pv_r[k] <= pv_r[k-1] && !i_flush;
+        pu_r[k] <= pu_r[k-1] && !i_flush;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_valid && in_fld.fp) begin
-      pre_fld_r <= in_fld;
+      pf_r[0] <= in_fld;
+    end
+    for (int unsigned k = 1; k < PRE; k++) begin
+      if (pv_r[k-1]) begin
+        pf_r[k] <= pf_r[k-1];
+      end
     end
   end
+  assign pre_v_r   = pv_r[PRE-1];
+  assign pre_u_r   = pu_r[PRE-1];
+  assign pre_fld_r = pf_r[PRE-1];
 
   assign vld[0]    = in_int || pre_v_r;
   assign upd[0]    = (in_int && !i_marker) || pre_u_r;
@@ -571,7 +590,7 @@ module ri_acc_rmw
     end
   end
 
-  assign o_busy = (vld_r != '0) || pre_v_r;
+  assign o_busy = (vld_r != '0) || (pv_r != '0);
 
   // ------------------------------------------------------------ parameter checks
   if (EW > 8) begin : g_bad_ew
@@ -580,8 +599,8 @@ module ri_acc_rmw
   if (CODE_W != 40) begin : g_bad_code
     $error("ri_acc_rmw: accumulator code word is not 40 bits");
   end
-  if (U != 3) begin : g_bad_u
-    $error("ri_acc_rmw: the BF16 quad reduction is built for U = 3 (quad sums at U + 1)");
+  if (U != 3 || BRED_LAT <= U) begin : g_bad_u
+    $error("ri_acc_rmw: built for U = 3 and BF16 quad sums after U");
   end
 
 `ifndef SYNTHESIS
@@ -694,10 +713,12 @@ module ri_acc_rmw
       (i_bank_release && vld[k]) |-> (fld[k].adr.bank != i_bank_release_id))
     else $error("ri_acc_rmw: bank %0d released with a group in stage %0d", i_bank_release_id, k);
   end
-  a_release_pre :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_bank_release && pre_v_r) |-> (pre_fld_r.adr.bank != i_bank_release_id))
-  else $error("ri_acc_rmw: bank %0d released with a BF16 group entering", i_bank_release_id);
+  for (genvar k = 0; k < PRE; k++) begin : g_a_pre
+    a_release_pre :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_bank_release && pv_r[k]) |-> (pf_r[k].adr.bank != i_bank_release_id))
+    else $error("ri_acc_rmw: bank %0d released with a BF16 group entering", i_bank_release_id);
+  end
   a_entry_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_valid && !i_marker) |-> (32'(i_entry) < E))
