@@ -43,8 +43,8 @@ reset; parameter ``STAGES`` (1..3) is the latency in enabled cycles. Three parts
 
 ``STAGES`` = 1 registers after the rounding only, 2 after the add and after the rounding,
 3 after each part. Both users here take ``STAGES`` = 2: the first stage is an exponent
-compare, a 27-bit shifter and a 28-bit adder (about 2 ns at the slow corner), the second
-a 27-bit leading-zero count, shifter and 25-bit increment.
+compare, a 27-bit shifter and a 28-bit adder (estimated 1.5 to 2 ns at the slow corner),
+the second a 27-bit leading-zero count, shifter and 25-bit increment.
 
 Reduction network (INT8)
 ------------------------
