@@ -81,8 +81,11 @@ module ri_acc_top
   logic                      int_valid;  // INT8 group
   logic                      bf_valid;  // BF16 cycle (Sensor-hub: one product of a quad)
 
-  assign int_valid = i_valid && (i_grp.dtype == DT_INT8);
-  assign bf_valid  = i_valid && (i_grp.dtype == DT_BF16);
+  // A group needs its products and its group information. After a flush the MAC array
+  // (which has no flush) still delivers the products of groups the scheduler dropped:
+  // without group information they are ignored, so no stale update reaches a bank.
+  assign int_valid = i_valid && i_grp_valid && (i_grp.dtype == DT_INT8);
+  assign bf_valid  = i_valid && i_grp_valid && (i_grp.dtype == DT_BF16);
 
   ri_acc_red #(
       .CFG(CFG)
@@ -321,9 +324,20 @@ module ri_acc_top
   end
 
 `ifndef SYNTHESIS
+  // Group information always comes with its products; products come without it only in
+  // the MAC_LAT + AWIN_SEL_LAT cycles after a flush.
+  logic [AWIN_SEL_LAT+MAC_LAT-1:0] flush_q;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) flush_q <= '0;
+    else flush_q <= {flush_q[AWIN_SEL_LAT+MAC_LAT-2:0], i_flush};
+  end
   a_grp_align :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grp_valid == i_valid)
-  else $error("ri_acc_top: group information and products misaligned");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grp_valid |-> i_valid)
+  else $error("ri_acc_top: group information without products");
+  a_prod_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || (flush_q != '0))
+    i_valid |-> i_grp_valid)
+  else $error("ri_acc_top: products without group information");
   a_release_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_bank_release |-> o_bank_full[i_bank_release_id])
