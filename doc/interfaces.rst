@@ -11,6 +11,17 @@ from ``ri_cfg_pkg``: ``S = NUM_SLOTS`` (32 / 4), ``L = NUM_LANES`` (16 / 4),
 address bits (15 / 12), ``KW`` window column bits (6 / 4), ``EW`` accumulator entry bits
 (7 / 5), ``TPC = WSD_TPC`` (4 / 2). Values are Vision-inference / Sensor-hub.
 
+Unit boundaries
+---------------
+
+No combinational path runs from an input of a unit to an output of that unit, so none
+chains across units at the top level, with one exception: the scratchpad's
+``o_req_ready`` is combinational from the same cycle's requests (bank arbitration in the
+request cycle, Scratchpad requester ports below); every requester registers what it
+derives from it. ``make synth`` reports the input-to-output paths of every unit netlist
+and fails on one that its list of allowed paths (``syn/``, one reason per line) does not
+name.
+
 Handshake kinds
 ---------------
 
@@ -73,7 +84,9 @@ csr_t (register file to core, levels)
   starve_limit [7:0] STARVE_LIMIT         spm
   ce_threshold       CE_THRESH            ras (error log)
   inj_target [3:0]   INJ_CTRL[3:0]        cp (INJ_DQ), dma (INJ_RDATA), spm (INJ_SPM),
-                                          acc (INJ_ACC); each checks the target
+                                          acc (INJ_ACC), and for INJ_FIFO cp, dma,
+                                          wsd, awin, bsch, acc and vpp; each checks
+                                          the target
   inj_every, inj_arm INJ_CTRL[5:4]        the same units
   inj_mask [72:0]    INJ_MASK_LO/HI/X     the same units
   ================== ==================== ===========================================
@@ -94,7 +107,14 @@ cp_sts_t (command processor to register file, levels)
 cp_evt_t (command processor to register file, pulses)
   ``done``: a record with ``irq_en`` was written (B received); ``cmd_err``: a record
   with status ABORTED was written; ``fatal``: first cycle of a fatal error;
-  ``inj_done``: a single-shot descriptor queue injection was applied.
+  ``inj_done``: a single-shot descriptor queue injection was applied. The pulses are
+  registered: each comes one cycle after the event.
+
+o_inj_done (units to register file, pulses)
+  dma, spm, acc, wsd, awin, bsch and vpp pulse ``o_inj_done`` when a single-shot
+  injection of theirs was applied (INJ_FIFO: the FIFO whose ID is ``inj_mask[3:0]``; IDs
+  per unit in the errors chapter). ``o_err_lost`` of the DMA engine pulses when it had to
+  drop an error report; the register file records it (``ERR_FIRST0`` LOST).
 
 err_evt_t (one per unit, pulse)
   ``valid``, ``cls [3:0]`` (err_class_e), ``src [3:0]`` (err_src_e), ``addr [39:0]``,
@@ -108,7 +128,9 @@ dma_task_t (command processor to DMA, valid/ready)
   ``row_bytes``, ``rows``, ``planes`` (16 bits each, >= 1), ``ext_row_stride``,
   ``ext_plane_stride`` (32 bits), ``spm_row_stride``, ``spm_plane_stride`` (20 bits):
   the DMA descriptor's fields. The DMA engine is ready only with no task active and no
-  abort; the offer is withdrawn when an abort or a fatal error occurs before it is taken.
+  abort (its ready uses the registered abort, so no input reaches it combinationally);
+  the command processor never offers a task while it holds the abort, and withdraws an
+  offer when an abort or a fatal error occurs before it is taken.
 
 dma_done_t (DMA to command processor, with the ``o_task_done`` pulse)
   ``err_cls [3:0]`` and ``err_addr [39:0]`` of the task's first error (ERR_NONE when
@@ -130,7 +152,7 @@ layer_t (command processor to compute units, level)
   ========================================= ============================================
   mode, dtype, out_fmt, act, residual_en,   descriptor word 1 (data formats chapter)
   kh, kw, stride, dil, pad_top, pad_left
-  is_pool                                   opcode was pool (rejected in this release)
+  is_pool                                   opcode was pool
   pad_value, in_base, in_h, in_w, in_c,     descriptor words 2..15, same widths
   in_pix_pitch, in_row_pitch, out_base,
   out_h, out_w, out_c, out_pix_pitch,
@@ -214,9 +236,15 @@ Levels and pulses around it:
   ``o_drain_bank``, ``o_drain_entry [EW]``; response ``i_drain_valid``,
   ``i_drain_data [4][L][32]``, ``i_drain_poison [4][L]``. Only a full bank is drained;
   the post-processor keeps requests in flight plus entries held at two or fewer.
-* vpp to cp: ``o_poison_cnt [7:0]`` poisoned sub-words of the write accepted this cycle.
+* vpp to cp: ``o_poison_cnt [7:0]`` poisoned sub-words of the write accepted in the
+  previous cycle (registered).
 * cp to wsd, bsch, awin, acc, vpp: ``o_flush`` (pulse, abort); each unit drops its work
-  in that cycle. Units to cp: ``o_idle`` (level) with nothing queued or in flight.
+  in that cycle. The MAC array has no flush: for ``AWIN_SEL_LAT + MAC_LAT`` cycles after
+  a flush it still delivers the products of dropped groups, and the accumulator ignores
+  products that come without group information.
+* top to mac, awin, acc, vpp: ``i_test_en`` (level), the clock-gate test enable of the
+  units' ``ri_clk_gate`` instances.
+* Units to cp: ``o_idle`` (level) with nothing queued or in flight.
 * spm and acc to ras: ``o_ce`` (one pulse per counted correction); spm, acc and dma to
   ras: ``o_inj_done`` (pulse per single-shot injection applied).
 
@@ -230,6 +258,8 @@ own channels. Descriptor fetch (ID ``AXI_ID_FETCH``): ``ar`` valid/ready with
 processor keeps ``r_ready`` high. Completion record (ID ``AXI_ID_CPL``): ``aw``
 valid/ready (``addr``, ``len``), ``w`` valid/ready (``data``, ``strb``, ``last``) offered
 together with it, ``b`` valid/ready with ``resp``. One record is in flight at a time.
+The DMA engine takes both clients' AR, AW and W through two-entry FIFOs (one cycle of
+latency), so no path crosses from the command processor to the AXI ports.
 
 Scratchpad requester ports
 --------------------------
