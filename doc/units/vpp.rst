@@ -13,7 +13,8 @@ ri_vpp_ctrl    job sequencing, drain requests, two-entry buffer, row issue, writ
 ri_vpp_param   parameter record prefetch and PWL table load through the read port
 ri_vpp_tbl     PWL table registers and breakpoint comparison keys
 ri_vpp_res     residual reader: per-pixel two-word buffers, element extraction
-ri_vpp_rdarb   read-port arbiter of the parameter and residual readers
+ri_vpp_rdarb   read-port arbiter of the parameter and residual (or pooling) readers
+ri_vpp_pool    pooling reader: pool job values from the input tensor
 ri_vpp_addr    output address of each pixel of the job
 ri_vpp_pipe    row pipeline: control fields and parameters beside ``NUM_LANES`` lanes
 ri_vpp_lane    one lane: integer requantization, residual, INT8 sum, PWL, activation
@@ -63,8 +64,8 @@ was accepted and its poison count given out; the next job is accepted after that
 The delayed level cannot be stale: a bank's next job is accepted only after the previous
 job's last write, many cycles after its release.
 
-Pool jobs (``vpp_job_t.pool`` set) are not handled in this release (assertion); see
-Pooling reader interface below for where the reader plugs in.
+Pool jobs (``vpp_job_t.pool`` set) take their entries from the pooling reader instead of
+a bank (Pooling reader below).
 
 Throughput
 ----------
@@ -325,7 +326,8 @@ enable), ``o_inj_done`` (pulse).
 Assertions
 ----------
 
-Job handshake held until accepted and job fields in range; no pool job; drain and release
+Job handshake held until accepted and job fields in range; a pool job only for a pool
+command; drain and release
 only of a full bank; drain response exactly ``ACC_DRAIN_LAT`` cycles after its request
 and only into a free buffer slot; every read response exactly ``SPM_RD_LAT`` cycles after
 one tracked read; read requests (each requester and the port) stable until accepted;
@@ -336,44 +338,60 @@ flags agree with the gathered byte lanes; BF16 elements two-byte aligned; write 
 until accepted; strobes contiguous and non-empty; at most one pending word taken per
 cycle; at most one injection per cycle.
 
-Pooling reader interface
-------------------------
+Pooling reader
+--------------
 
-``ri_vpp_pool`` produces the values of a pool job (numerics chapter, Pooling) for the
-controller, in place of the accumulator drain. Ports, all on ``i_clk``:
+``ri_vpp_pool`` produces the values of a pool job (numerics chapter, Pooling) in place
+of the accumulator drain. Ports, all on ``i_clk``:
 
-* ``i_layer`` (``layer_t``, level), ``i_flush`` (pulse: drop the job and every request;
-  responses still in flight are counted and dropped), ``o_idle`` (level).
-* Start: ``i_start`` (pulse) with ``i_job`` (``vpp_job_t`` with ``pool`` set), given by
-  the controller when it accepts the job.
-* Values: ``o_ent_valid``, ``i_ent_ready`` (valid/ready), ``o_ent_data [4][L][32]``,
-  ``o_ent_poison [4][L]``: entries ``e = 0 .. nent-1`` in order, entry ``e`` row ``r``
-  lane ``p`` is channel ``ch0 + 4e + r`` of pixel ``p`` of the group (rows with a
-  channel at or above ``out_c`` and lanes at or above ``npix`` are don't-care). INT8
-  values are INT32 (max sign-extended, or the sum); BF16 values are binary32 (``bf2f``
-  of the max, or the ``fadd`` sum). A value is poisoned when any element read for it
-  came from a poisoned sub-word.
-* Scratchpad reads through the post-processor's read port: ``o_rd_valid``,
-  ``i_rd_ready``, ``o_rd_addr [WA]`` (word address, held until accepted); responses
-  ``i_rd_rsp_valid``, ``i_rd_rsp_data [WB]``, ``i_rd_rsp_poison [NSUB]`` exactly
-  ``SPM_RD_LAT`` cycles after acceptance, in order, without back-pressure: the reader
-  reserves room for every response before it requests.
+* ``i_layer`` (``layer_t``, level), ``i_flush`` (drop the job; reads issued before it
+  are dropped by position), ``o_idle`` (no job, read or entry in flight).
+* ``i_start`` (pulse) with ``i_job`` (``vpp_job_t`` with ``pool`` set), from the
+  controller when it accepts the job.
+* Values: ``o_ent_valid``/``i_ent_ready``, ``o_ent_data [4][L][32]``,
+  ``o_ent_poison [4][L]``: entries ``e = 0 .. nent-1`` in order; entry ``e`` row ``r``
+  lane ``p`` is channel ``ch0 + 4e + r`` of pixel ``p`` of the group. INT8 values are
+  INT32 (sign-extended maximum or sum); BF16 values are binary32 (``bf2f`` of the
+  maximum or the ``fadd`` sum). A value is poisoned when any element read for it came
+  from a poisoned sub-word.
+* Reads: ``o_rd_valid``/``i_rd_ready``/``o_rd_addr`` (held until accepted), responses
+  ``SPM_RD_LAT`` cycles after acceptance; ``o_rsp_mine`` marks the cycles that carry a
+  response of this reader (the port is shared).
 
-Where it plugs in (not built in this release):
+Sequence. A start computes, one pixel per cycle in a three-stage pipeline, each pixel's
+window origin ``(oy*stride - pad_top, ox*stride - pad_left)`` and its base address
+``in_base + origin_y*in_row_pitch + origin_x*in_pix_pitch`` (global average: origin 0,
+window ``in_h x in_w``). Then, per entry: the entry claims one of two accumulator banks
+(one cycle, the bank is cleared), and the reader issues one slot per cycle, pixels
+inner, window positions (rows, then columns) outer. A slot is the element group of four
+channels of one pixel at one position (4 bytes INT8, 8 bytes BF16) at
+``base + ky*in_row_pitch + kx*in_pix_pitch + 4e*element size``: one read, or two in
+consecutive accepted cycles when the group straddles a word. A position outside the
+input issues no read: average pooling adds ``pad_value``, maximum pooling skips it. A
+group of fewer than three pixels is padded with idle slots, so an accumulator is
+updated at most once every three cycles: the BF16 sum runs through a two-stage
+``ri_fp32_add`` per row whose result is written back two cycles after its operands were
+read. The response of a slot's last read (with the kept first word of a straddling
+group) is aligned and registered (extract stage), then accumulated: INT32 add or signed
+maximum, binary32 ``fadd`` or maximum by value (NaN sticky, ``+0`` above ``-0``). The
+entry is offered three cycles after its last slot, while the next entry fills the other
+bank.
 
-* Controller: a pool job is accepted like any job; instead of waiting for
-  ``i_bank_full`` and draining, ``ri_vpp_ctrl`` pulses the reader's ``i_start`` and
-  fills its two-entry buffer from ``o_ent_*`` (``i_ent_ready`` while a buffer slot is
-  free; the drain's fixed-latency credit is not needed), and neither releases a bank nor
-  drives ``o_drain_valid``. Rows are issued from the buffer exactly as for a drained
-  entry, so parameters, credits, the lane pipeline and the transpose buffer are shared.
-* Lane: a max-pooled INT8 value bypasses steps 1-3 (``q = acc``); a max-pooled BF16
-  value enters at ``f`` (stage 3) without the bias add. These need a row flag beside
-  ``dtype`` in the row pipeline.
-* Read port: ``ri_vpp_rdarb`` gets a third requester. The parameter and residual
-  readers recognise their responses by tracking their own accepted reads for
-  ``SPM_RD_LAT`` cycles; ``ri_vpp_pool`` takes every ``i_rd_rsp_valid`` as its own, so
-  its ``i_rd_rsp_valid`` is the port's response valid qualified by a tracking shift
-  register of the pool reader's accepted reads in the top level. Pool commands have no
-  residual, so in practice it shares the port with the parameter reader only.
-* ``o_idle`` adds the reader's ``o_idle``; ``i_flush`` reaches it directly.
+Throughput: one element group (four channels of one pixel) per cycle, two cycles for a
+straddling group; a pool job of ``nent`` entries, ``P`` pixels and ``W`` window
+positions takes about ``nent * W * max(P, 3)`` cycles plus the setup. This is a quarter
+of the lanes' rate of one element per lane and cycle (Vision-inference); the README's
+known issues list it.
+
+Hook-up. The controller accepts a pool job like a compute job (parameter prefetch and
+pixel addresses start), pulses ``i_start``, takes entries from the reader into its
+two-entry buffer instead of draining a bank, and neither waits for nor releases a bank.
+The reader uses the residual reader's slot of the read-port arbiter (pool commands have
+no residual). For maximum pooling the controller replaces the record's bias by 0 (INT8)
+or ``-0.0`` (BF16, ``fadd(x, -0) = x``), and the INT8 multiplier and shift by 1 and 0,
+so the lanes give ``q = acc`` and ``f = acc`` as the numerics chapter requires.
+
+Assertions: read held until accepted, every accepted read answered after
+``SPM_RD_LAT``, entry held until taken, start only when idle and only for a pool job
+with non-empty fields, no accumulator updated twice within three cycles, a bank cleared
+only when free.
