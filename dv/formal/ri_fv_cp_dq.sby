@@ -31,6 +31,9 @@ ri_cfg_pkg.sv
 ri_pkg.sv
 ri_cp_pkg.sv
 ri_parity.sv
+fakeregfile_32x46.sv
+fakeregfile_64x64.sv
+fakeregfile_128x64.sv
 ri_ram_1r1w.sv
 ri_cp_dq.sv
 ri_fv_cp_dq.sv
@@ -40,6 +43,9 @@ rtl/pkg/ri_cfg_pkg.sv
 rtl/pkg/ri_pkg.sv
 rtl/cp/ri_cp_pkg.sv
 rtl/common/ri_parity.sv
+rtl/common/macros/fakeregfile_32x46.sv
+rtl/common/macros/fakeregfile_64x64.sv
+rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/ri_ram_1r1w.sv
 rtl/cp/ri_cp_dq.sv
 dv/formal/ri_fv_cp_dq.sv

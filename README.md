@@ -39,27 +39,42 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
 ## Features in this release
 
 - BBCSR weight images (4 x 4 tiles, 32-bit headers, column indices, block-row pointers with
-  value offsets), every block row fetched in place; dense weights in the same format.
-- INT8 x INT8 into INT32 (wrapping), matrix multiply, convolution with kernels 1 to 7, stride
-  1 and 2, dilation and padding (pad value per layer), depthwise convolution as
-  block-diagonal weights through the sparse path.
-- Slot packing of non-zeros from successive tiles into 32 slots per cycle, segmented
-  reduction into up to four row sums per lane, accumulator buffer in two ping-pong banks with
-  SECDED words, poison bits and read-modify-write forwarding.
-- Post-processing: per-channel INT32 bias, requantization (32-bit multiplier, rounding
-  shift, zero point, saturation) to INT8, ReLU and clipped ReLU, output through a transpose
-  buffer.
+  value offsets), every block row fetched in place; dense weights in the same format; INT8
+  (one byte) and BF16 (two bytes) values.
+- INT8 x INT8 into INT32 (wrapping) and BF16 x BF16 into FP32 (round to nearest even,
+  subnormals flushed, canonical NaN, in the addition order the numerics chapter fixes):
+  matrix multiply, convolution with kernels 1 to 7, stride 1 and 2, dilation and padding
+  (pad value per layer), depthwise convolution as block-diagonal weights through the
+  sparse path.
+- Slot packing of non-zeros from successive tiles into 32 slots per cycle (INT8), or two
+  quads of BF16 non-zeros on eight BF16 MACs (one per four cells); segmented reduction into
+  up to four row sums per lane (INT8) or FP32 quad sums; accumulator buffer in two
+  ping-pong banks with SECDED words, poison bits, read-modify-write forwarding at every
+  distance, and FP32 accumulate spacing at issue.
+- Post-processor: per-channel INT32 or FP32 bias, requantization (32-bit multiplier,
+  rounding shift, zero point, saturation) to INT8 or scaling and conversion to BF16,
+  residual add (quantized INT8 add or FP32 add), ReLU, clipped ReLU and a 64-entry
+  piecewise-linear table (parallel breakpoint compare), max, average and global-average
+  pooling, output through a transpose buffer.
 - Scratchpad: word-interleaved banks, 64-bit sub-words {data, poison, 8 check bits}, SECDED
   correct-on-read with write-back, per-bank arbiters with starvation counters, scrubber.
 - DMA: 3-D strided transfers at any byte alignment, INCR bursts of at most 16 beats that
   never cross 4 KiB, two load channels and a store channel with their own AXI IDs, a shared
-  read reorder buffer, outstanding limits per ID and in total, read-response watchdog.
+  read reorder buffer, outstanding limits per ID and in total, a watchdog on the age of
+  every outstanding burst.
 - Command processor: descriptor ring fetch into a parity-protected queue, descriptor checks,
-  the loop nest (passes, pixel groups, K-slices, block rows), in-order completion records
-  written after every B response, completion interrupt, stop-on-error and resume.
-- Registers on APB4 in their own clock domain (handshake CDC), error log with first-error
-  capture, corrected-error counters and threshold interrupt, register-controlled error
-  injection, level interrupts `o_irq_done`, `o_irq_ce`, `o_irq_fatal`.
+  the loop nest (passes, pixel groups, K-slices of 16 INT8 or 8 BF16 tile columns, block
+  rows; pool commands), in-order completion records written after every B response,
+  completion interrupt, per-class abort policy, stop-on-error and resume, software abort.
+- Reliability: parity with register-controlled injection on the descriptor queue and the
+  internal FIFOs listed in the errors chapter; first-error capture with a lost-report flag,
+  corrected-error counters and threshold interrupt; level interrupts `o_irq_done`,
+  `o_irq_ce`, `o_irq_fatal`.
+- Registers on APB4 in their own clock domain (handshake CDC).
+- Clock gating of the MAC array, the window buffers, the accumulator banks and the
+  post-processor buffers through the clock-gate wrapper, with the test enable.
+- RAM wrappers map arrays over 4,096 bits to the ASAP7 fakeram and fakeregfile macros,
+  with simulation models of those macros used by every test.
 - C register header and driver in `sw/`.
 
 ## Configurations
@@ -69,6 +84,7 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
 | parameter | Vision-inference (`CONFIG=0`) | Sensor-hub (`CONFIG=1`) |
 |---|---|---|
 | weight slots x pixel lanes (INT8 MAC/cycle) | 32 x 16 (512) | 4 x 4 (16) |
+| BF16 MAC/cycle (one per four cells) | 128 | 4 |
 | activation window | 64 channels x 16 pixels, two buffers | 16 x 4, two buffers |
 | scratchpad | 1 MiB, 16 banks of 256-bit words | 32 KiB, 4 banks of 64-bit words |
 | accumulator buffer | 64 KiB, 2 banks | 4 KiB, 2 banks |
@@ -88,8 +104,9 @@ reStructuredText (start at `doc/index.rst`), `syn/` timing constraints, `lint/` 
 - `make lint`: Verilator `-Wall` and slang on both configurations, Verible syntax and
   format check of every RTL file, the C driver with `-Wall -Wextra -Werror`.
 - `make test`: every test of `dv/**/tests.list` (unit and top-level, fixed seeds, random
-  initial state, assertions on, cycle watchdogs), then the onnxruntime cross-check; prints
-  `N passed, N failed`.
+  initial state, assertions on, cycle watchdogs), then the onnxruntime and ml-dtypes
+  cross-check of the model; prints `N passed, N failed`. Performance tests fail below the
+  requirements' targets.
 - `make elab`: Yosys (read_slang) elaborates each configuration and fails on a latch, a
   combinational loop, an undriven or a multiply driven net.
 - `make formal`: SymbiYosys proofs (k-induction) of the scratchpad bank arbiter (one grant,
