@@ -1,125 +1,240 @@
 Test plan
 =========
 
-Every feature of the requirements is listed with how it is checked and the cover points
-that show it was exercised. Status: **now** = a test exists and runs in ``make test``;
-**planned** = the environment hook exists or is named, the test does not yet exist.
-Expected values always come from the reference model (``dv/model``) or from onnxruntime,
-never from the RTL. Tests are registered in ``dv/tests/tests.list``; names end in ``_v``
-(Vision-inference) or ``_s`` (Sensor-hub).
+Every feature of the requirements is listed with the tests that check it and the cover
+points that show it was exercised. Status: **now** = a test of that name is registered in
+a test list (``dv/tests/tests.list``, ``dv/tests/err/tests.list``, ``dv/unit/*/tests.list``,
+``dv/formal/tests.list``); **planned** = no test exists yet. The status says nothing about
+whether a test passes: the results and the known failures are in the README. Expected
+values come from the reference model (``dv/model``), from onnxruntime and ml-dtypes, or
+from the C reference of the floating-point bench, never from the RTL. ``make test`` runs
+every test list. Top-level names end in ``_v`` (Vision-inference) or ``_s`` (Sensor-hub);
+``name_*`` below means both configurations, and unit-bench names end in ``_vis`` /
+``_sen``.
 
 Every top-level test runs from random initial state (``+verilator+rand+reset+2``) with
-assertions on, a random AXI profile drawn from its seed (latency 1..200 cycles including a
-fixed 200-cycle memory, reordering across IDs, interleaved read beats, random ready
-backpressure on AR/AW/W and valid gaps on R/B), a cycle watchdog, and the full scoreboard
-(memory image byte exact, records, ring order, write-before-record ordering, interrupts,
-RING_CONS, no transaction outstanding at the end).
+assertions on, the AXI monitor, a cycle watchdog and the full scoreboard (memory image
+byte exact, records, ring order, write-before-record ordering, interrupts, ``RING_CONS``,
+no transaction outstanding at the end). Unless the test sets its own bus (the race,
+latency, watchdog, software-abort and performance tests do), the AXI profile is drawn
+from the seed: latency 1..200 cycles (short, long random, fixed 200 cycles or wide),
+reordering across IDs, optionally interleaved read beats, random ready backpressure on
+AR/AW/W and valid gaps on R/B.
+
+Cover points are those of ``ri_coverage`` (covergroups ``cg_layer``, ``cg_dma``,
+``cg_feat``, ``cg_bclass``, ``cg_seg``) and of the error coverage ``ri_err_cov``
+(``cg_err``: class, source, policy, status and the cross of class and status, sampled
+once per error a test checked; ``cg_race``: race and cycle offset, sampled once per race
+trial whose alignment the probe confirmed). ``--`` means no cover point.
 
 Features
 --------
 
-================================ ====================================== ===================== ======
-feature                          how it is checked                      cover points          status
-================================ ====================================== ===================== ======
-BBCSR weight format              model decodes every image from the     ``cp_tiles``,         now
-                                 scratchpad; encoder/decoder round      ``cp_sparsity``,
-                                 trip in ``model_*``; dense, 50 %,      ``cp_empty``,
-                                 block, empty rows, runs, single        ``x_mode_sp``
-INT8 slot grouping               groups checked against the rule in     ``cp_split``          now
-                                 ``model_*``; nz_macs of every record
-INT32 accumulation               onnxruntime MatMulInteger /            layer shape points    now
-                                 ConvInteger on the model
-                                 (``xcheck_onnx``); output bytes of
-                                 every layer test
-Requantization, ReLU, clip       hand-computed cases (``model_*``);     ``cp_act``            now
-                                 output bytes of every layer test
-Matrix multiply                  ``matmul_v``, ``matmul_s``             ``cp_mode``           now
-Convolution 1..7, stride 1/2,    ``conv1x1``, ``conv3x3_s1``,           ``cp_kh``, ``cp_kw``, now
-dilation, padding                ``conv3x3_s2``, ``conv3x3_dil2``,      ``cp_stride``,
-                                 ``conv_pad``, ``conv_rand``            ``cp_dil``,
-                                                                        ``cp_pad``,
-                                                                        ``x_k_stride``
-Depthwise                        ``dw3x3_*``; block-diagonal image;     ``cp_mode``           now
-                                 onnxruntime grouped ConvInteger
-Dense and sparse INT8 weights    ``dense_int8_*``, ``sparse_*``         ``cp_sparsity``       now
-Multi-slice K, partial block     random shapes (in_c past one K-slice,  ``cp_in_c``,          now
-rows, partial pixel groups       out_c not a multiple of 4, pixels not  ``cp_out_c``,
-                                 a multiple of the lanes)               ``cp_pixels``
-3-D DMA, unaligned               ``dma_rand_*``: loads and stores,      ``cg_dma``:           now
-                                 random alignment both sides, row and   ``x_dir_align``,
-                                 plane gaps stay unwritten, ring wraps  ``cp_row_bytes``
-AXI rules and limits             monitor on every top-level test        monitor peaks         now
-                                 (INCR, 16 beats, 4 KiB, W count,       (printed)
-                                 outstanding 32/16 and 4/2)
-Completion records, ring order   scoreboard on every test               --                    now
-Write responses before record    scoreboard on every test               --                    now
-Done interrupt, W1C              every test: rise after record, level,  --                    now
-                                 fall after clear
-Descriptor checks, continue      ``desc_err_*``: unknown opcode,        --                    now
-after an aborted command         BF16 compute, scratchpad overflow
-Scrubber error outside a         ``scrub_ue_*``: double flip in a word  --                    now
-command                          no command reads, found by the
-                                 scrubber during stores; log holds it,
-                                 records OK; with and without the
-                                 SPM_UE abort policy
-Reset under traffic              ``reset_traffic_*``: reset mid         --                    now
-                                 command, PSLVERR during core reset,
-                                 clean command after reset
-Performance, INT8 1x1 conv       ``perf_conv1x1_v`` prints cycles,      --                    now
-dense and 50 % sparse            utilization and sparse/dense ratio
-Agent sanity                     ``axi_agent_*``: random manager vs     --                    now
-                                 agent + monitor, read-back
-SLVERR / DECERR on reads         ``rd_err_*``: DMA loads meet SLVERR    error-class points    now
-                                 and DECERR ranges; model poisons the
-                                 lanes, record POISONED, first error
-RPOISON, DMA path                ``rd_err_*``: RPOISON lanes, unaligned error-class points    now
-                                 destination, stores carry WPOISON
-RPOISON through the array        ``ri_err_map`` poison ranges on        error-class points    planned
-                                 operands; model carries poison to the
-                                 output tile and counts
-Write SLVERR / DECERR            ``ri_err_map`` write ranges            error-class points    planned
-Format checks                    model reproduces each check with       per check             planned
-                                 ``err_info`` and ``err_addr``;
-                                 corrupt-image generator to write
-Read-response watchdog, HUNG     agent latency above WDOG_RD            --                    planned
-Stop-on-error and resume         model ``stop_on_err``                  --                    planned
-Software abort                   CTRL.SW_ABORT mid command              --                    planned
-SECDED, corrected counters,      register injection (INJ_*), CE_SPM /   --                    planned
-o_irq_ce threshold               CE_ACC, IRQ_STATUS.CE
-Descriptor queue parity, fatal   INJ_DQ, o_irq_fatal                    --                    planned
-BF16 numerics                    ml-dtypes rounding in the cross-check  --                    planned
-                                 (not in this release)
-Pooling, PWL table, residual     not in this release (descriptor        --                    planned
-                                 check rejects them: ``desc_err_*``)
-16-beat read throughput against  ``dma_perf_vis`` (DMA unit bench):     --                    now
-200 cycles                       fixed 200-cycle latency, R busy cycles
-                                 printed (not a pass criterion)
-Next command within 64 cycles    monitor read-address log after an      --                    planned
-after a failed command           aborted command
-================================ ====================================== ===================== ======
+============================== ============================================== ======================== =======
+feature                        tests (and what they check)                    cover points             status
+============================== ============================================== ======================== =======
+BBCSR weight format            ``model_vision``, ``model_sensor``: encoder    ``cp_tiles``,            now
+                               against decoder; every layer test decodes its  ``cp_sparsity``,
+                               image from the scratchpad in the model         ``cp_empty``,
+                                                                              ``x_mode_sp``
+INT8 slot grouping             ``model_*`` (groups against the rule,          ``cp_split``,            now
+                               ``nz_macs`` of every record);                  ``cp_tiles``
+                               ``bsch_random_*``, ``bsch_dense_*``,
+                               ``bsch_single_*``, ``bsch_absent_*``,
+                               ``bsch_sweep_*`` (all 2^16 patterns)
+INT32 accumulation             ``xcheck_onnx`` (onnxruntime MatMulInteger /   ``cg_layer`` shape       now
+                               ConvInteger on the model's accumulators);      points
+                               ``acc_fwd_*``, ``acc_random*_*``,
+                               ``acc_wrap_*``; output bytes of every INT8
+                               layer test
+Requantization, ReLU, clip     ``model_*`` hand-computed cases;               ``cg_layer.cp_act``,     now
+                               ``act_int8_*``; output bytes of every INT8     ``cg_feat.cp_act``
+                               layer test
+Matrix multiply                ``matmul_*``, ``matmul_rand50_v``,             ``cp_mode``              now
+                               ``matmul_block_s``, ``bf16_matmul_*``
+Convolution: kernel 1..7,      ``conv1x1_*``, ``conv3x3_s1_*``,               ``cp_kh``, ``cp_kw``,    now
+stride 1/2, dilation, padding  ``conv3x3_s2_*``, ``conv3x3_dil2_*``,          ``cp_stride``,
+                               ``conv_pad_*``, ``conv_rand_*``,               ``cp_dil``, ``cp_pad``,
+                               ``conv7x7_*``, ``conv6x6_s2_*``,               ``x_k_stride``
+                               ``bf16_conv3x3_s2_*``, ``bf16_conv7x7_*``
+Depthwise                      ``dw3x3_*``, ``dw_block_v``, ``dw_rows_s``,    ``cp_mode``,             now
+                               ``bf16_dw_*``; ``xcheck_onnx`` (grouped        ``x_mode_sp``
+                               ConvInteger)
+Dense and sparse INT8 weights  ``dense_int8_*``, ``sparse_rand50_v``,         ``cp_sparsity``,         now
+                               ``sparse_block_v``, ``sparse_rows_v``,         ``x_mode_sp``
+                               ``sparse_runs_v``, ``sparse_mix_s``
+Multi-slice K, partial block   random shapes of every layer test (in_c past   ``cp_in_c``,             now
+rows, partial pixel groups     one K-slice, out_c not a multiple of 4,        ``cp_out_c``,
+                               pixels not a multiple of the lanes)            ``cp_pixels``
+BF16 numerics: model           ``model_*``: binary32 and BF16 operations of   --                       now
+                               ``ri_fp`` against hand-computed cases and
+                               against the fp bench's C reference on random
+                               operands; output-path cases
+BF16 numerics: ml-dtypes       ``xcheck_onnx``: the BF16 layers of the model  --                       now
+cross-check                    dumps recomputed with numpy float32 and
+                               ml-dtypes bfloat16 (quad sums in tile-column
+                               order, f2bf, BF16 output), exact compare
+BF16 numerics: floating-point  ``fp_fadd``, ``fp_fmul``, ``fp_bmul``,         --                       now
+cells                          ``fp_i2f``, ``fp_f2i``, ``fp_f2bf``
+                               (``dv/unit/fp``: each cell at several
+                               pipeline depths against ``ri_tb_fp_ref.c``,
+                               operands biased to the special classes)
+BF16 layers end to end         ``bf16_matmul_*``, ``bf16_conv3x3_s2_*``,      ``cg_feat.cp_dtype``,    now
+                               ``bf16_conv7x7_*``, ``bf16_dw_*``,             ``cp_bf_pairs``,
+                               ``bf16_rand50_*``, ``bf16_rows_*``,            ``cp_bf_adj``,
+                               ``bf16_runs_*``; ``bf16_special_*``            ``cp_nan_out``,
+                               (operands from the special classes);           ``cg_bclass.cp_bclass``
+                               ``bf16_cancel_*`` (products that cancel
+                               exactly inside each quad)
+Output formats INT8 and BF16   ``int8_bf16out_*``, ``bf16_int8out_*``; the    ``cp_out_fmt``,          now
+                               INT8 and BF16 layer tests                      ``x_dtype_out``
+Activations and PWL table      ``act_int8_*``, ``act_bf16_*``: none, ReLU,    ``cg_feat.cp_act``,      now
+                               clipped ReLU, sigmoid, tanh, GELU and a random ``cp_pwl``,
+                               table (fails when a table used one segment     ``x_out_act``,
+                               only); ``fused_int8_*`` (GELU),                ``cg_seg.cp_seg``,
+                               ``fused_bf16_*`` (sigmoid)                     ``x_seg_out``
+Residual add                   ``residual_int8_*``, ``residual_bf16_*``,      ``cp_res``,              now
+                               ``fused_int8_*``, ``fused_bf16_*``             ``x_out_res``
+Pooling                        ``pool_int8_*``, ``pool_bf16_*`` (BF16 with    ``cp_pool``,             now
+                               special values): max 3x3 stride 2 padded,      ``cp_pool_k``,
+                               max 2x2 stride 2, average 3x3 stride 2         ``x_pool_dtype``
+                               padded, average 2x2 stride 1 padded, global
+                               average
+Poison through the feature     ``poison_feat_*``: RPOISON in a BF16           ``cg_feat`` points       now
+paths                          convolution input, a residual tensor, an
+                               average-pool input and an activation-table
+                               entry; WPOISON lanes and poison counts
+                               against the model
+3-D DMA, unaligned             ``dma_rand_*``: loads and stores, random       ``cg_dma``:              now
+                               alignment both sides, row and plane gaps stay  ``x_dir_align``,
+                               unwritten, ring wraps; ``dma_load_*``,         ``cp_row_bytes``,
+                               ``dma_store_*``, ``dma_mixed_*`` (unit)        ``cp_rows``,
+                                                                              ``cp_planes``
+AXI rules and limits           monitor on every top-level test (INCR, 16      --                       now
+                               beats, 4 KiB, W count, outstanding 32/16 and
+                               4/2); ``dma_*`` unit checks; agent and
+                               monitor: ``axi_agent_*``
+Completion records, ring       scoreboard on every top-level test             --                       now
+order, write responses before
+record, done interrupt (W1C)
+Descriptor checks, continue    ``desc_err_*``: unknown opcode, compute with   --                       now
+after a rejected descriptor    ``ext_io``, DMA scratchpad overflow
+Reset under traffic            ``reset_traffic_*``: reset mid command,        --                       now
+                               PSLVERR during core reset, clean layer after;
+                               ``acc_reset_*``, ``bsch_reset_*`` (unit)
+SLVERR / DECERR on reads       ``rd_err_*`` (default policy);                 ``cg_err``: ``cp_cls``   now
+                               ``err_rd_bus_*``: poison and continue, abort   (rd_bus),
+                               under ``ERR_POLICY.RD_BUS``, descriptor-fetch  ``cp_policy``,
+                               errors reject the descriptor                   ``x_cls_status``
+RPOISON, DMA path              ``rd_err_*``: RPOISON lanes, unaligned         ``cg_err`` (rpoison)     now
+                               destination, stores carry WPOISON
+RPOISON through the array      ``err_rpoison_*``: activation, weight-value    ``cg_err`` (rpoison)     now
+                               and parameter lanes poisoned; output lanes
+                               and poison count against the model
+Write SLVERR / DECERR          ``err_wr_bus_*``: store B SLVERR and DECERR    ``cg_err`` (wr_bus)      now
+                               abort; a record B SLVERR is logged only
+Format checks POPCOUNT,        ``err_fmt_popcount_*``,                        ``cg_err`` (format)      now
+COL_RANGE, PTR_ORDER,          ``err_fmt_colrange_*``,
+PTR_BOUND                      ``err_fmt_ptrorder_*``,
+                               ``err_fmt_ptrbound_*``: one corrupt field per
+                               image, record ABORTED, FORMAT, ``err_info``
+                               and ``err_addr`` as the decoder chapter
+                               defines; a clean layer after
+Format checks ZERO_COUNT,      no test                                        --                       planned
+COL_ORDER, VAL_BYTES, POISON
+Response watchdog (TIMEOUT)    ``err_wdog_rd_*`` (load aborts),               ``cg_err`` (timeout,     now
+                               ``err_wdog_fetch_*``, ``err_wdog_cpl_*``       source axi)
+                               (logged only, no abort)
+Hung bus (HUNG, fatal)         ``err_wdog_hung_*``,                           ``cg_err`` (hung)        now
+                               ``err_wdog_hung_fetch_*``: STATUS.FATAL,
+                               o_irq_fatal, no further record
+Stop on error and resume       ``err_stop_*``: rejected descriptor and store  --                       now
+                               B error stop the queue, prefetch continues,
+                               RESUME, no stop when STOP_ON_ERR is clear
+Software abort                 ``err_sw_abort_*``: during compute, during     ``cg_err`` (sw_abort)    now
+                               DMA, ignored while idle
+SECDED, corrected counters,    ``err_secded_*``: scratchpad single and        ``cg_err`` (spm_ue,      now
+o_irq_ce threshold             double bit, CE_THRESH 1 and 2, accumulator     acc_ue, source scrub)
+                               single and double bit; ``scrub_ue_*``,
+                               ``scrub_ue_pol_*``; unit: ``spm_inject_*``,
+                               ``spm_ce_every_*``, ``spm_scrub_*``,
+                               ``acc_inject_*``, ``acc_inj_every_*``,
+                               ``cmn_secded``
+Internal FIFO parity           ``err_fifo_ctrl_*``, ``err_fifo_data_*``: a    ``cg_err`` (fifo_ctrl,   now
+injection                      single shot on every FIFO ID 0..15 followed by fifo_data)
+                               a compute command, a store and a load
+CTRL_PAR (fetch buffer         no test expects it (``err_fifo_ctrl_*`` arms   --                       planned
+control field, fatal)          ID 15 but expects FIFO_CTRL)
+Descriptor queue parity        ``fv_cp_dq_*``: detection in the queue alone   ``cg_err`` (dq_parity,   now
+(queue)                        (proof harness run in simulation)              never sampled yet)
+Descriptor queue parity at the no test (INJ target 3, DQ_PARITY, o_irq_fatal) --                       planned
+top level
+Next command within 64 cycles  ``err_latency_*``: load aborted by policy,     --                       now
+after a failed command         store aborted by a B error; first AR of the
+                               next command at most 64 cycles after the last
+                               response, asserted
+Performance, INT8 1x1 conv     ``perf_conv1x1_v``: fails below 90 % of 512    --                       now
+dense and 50 % sparse          MACs per cycle, or when the sparse layer takes
+                               more than 60 % of the dense cycles
+Performance, BF16 matrix       ``perf_bf16_v``: 128 x 128 x 128, fails below  --                       now
+multiply                       85 % of 128 MACs per cycle
+16-beat read throughput        ``perf_dma_v``: fixed 200-cycle latency,       --                       now
+against 200 cycles             fails below 85 % R busy, alone and with the
+                               scrubber; ``dma_perf_*`` (unit) prints the
+                               figure only
+Scheduler latency and rate     ``bsch_perf_*``, ``bsch_winfull_*``            --                       now
+Scratchpad arbitration and     ``spm_random_*``, ``spm_starve_*``,            --                       now
+starvation bound               ``spm_prio_*``; ``fv_spm_arb``
+Outstanding-transaction        ``fv_dma_rd_*``, ``fv_dma_wr_*``               --                       now
+counters
+Flush of the compute units     ``acc_flush_*``, ``bsch_flush_*``; every abort --                       now
+                               test at the top level
+Common cells                   ``cmn_*``: FIFO, handshake CDC, synchronizers, --                       now
+                               reset synchronizer, register slice, SECDED,
+                               arbiter, popcount, leading-zero count, RAMs,
+                               clock gate
+External band streaming        not built; ``desc_err_*`` only checks that the --                       planned
+(``ext_io``)                   descriptor is rejected with DESC
+============================== ============================================== ======================== =======
 
 Races named by the requirements
 -------------------------------
 
-================================================ =================================== =======
-race                                             how it will be provoked             status
-================================================ =================================== =======
-Uncorrectable word in the cycle a command aborts INJ_SPM armed with a double-bit     planned
-for another reason                               mask while a format error is
-                                                 pending; model expects the abort
-                                                 class and the drain
-Bus error on the last beat of a burst whose      ``ri_err_map`` read range covering  planned
-earlier beats already reached the array          only the last beat of a weight or
-                                                 activation burst; model poisons
-                                                 just that lane
-Count mismatch found after part of its block row corrupt header (POPCOUNT) placed    planned
-was scheduled                                    after valid tiles of the same block
-                                                 row; model gives the check, block
-                                                 row and tile position
-Back-to-back FP32 updates to one accumulator     BF16 layer with runs of absent      planned
-across a run of absent tiles                     tiles (``SP_RUNS``) in one block
-                                                 row (BF16 is not in this release)
-Scrubber correcting a word that DMA writes in    scrubber at interval 1 over a       planned
-the same cycle                                   region a DMA load writes; model
-                                                 expects the DMA data
-================================================ =================================== =======
+Each race test checks, from the probe monitor or the agent's fault log, that the race it
+names actually happened, and fails otherwise.
+
+================================ =========================================== ==================== =======
+race                             test and how the race is confirmed          cover points         status
+================================ =========================================== ==================== =======
+Uncorrectable word in the cycle  ``err_race_ue_*``: a store reads a word     ``cg_race``:         now
+a command aborts for another     with a planted double-bit error while its   ue_abort,
+reason                           first B answers SLVERR; the word is moved   ``cp_offset``
+                                 until the SPM_UE and WR_BUS reports are on
+                                 the error outputs in the same cycle (fails
+                                 if never); one flush, record by precedence,
+                                 later read poisoned without a new report
+Bus error on the last beat of a  ``err_race_last_*``: SLVERR on the last     ``cg_race``:         now
+burst whose earlier beats        beat of a 16-beat load, that beat withheld  last_beat
+already reached the array        60 cycles; fails unless DMA writes of
+                                 earlier beats reached the scratchpad before
+                                 it (operands are scratchpad-resident);
+                                 policy clear and set
+Count mismatch found after part  ``err_race_count_*``,                       ``cg_race``:         now
+of its block row was scheduled   ``err_race_count_ks_*`` (two K-slices):     count_part
+                                 POPCOUNT in tile position P of block row 0;
+                                 fails when no tile reached the scheduler
+                                 between dispatch and the FORMAT report
+Back-to-back FP32 updates to one ``bf16_race_v``, ``bf16_race_s``: BF16      ``cp_bf_adj`` of     now
+accumulator across a run of      layers with one-row tiles in runs of        ``cg_feat``
+absent tiles                     absent tiles; fails when no two quad sums   (``cg_race`` has no
+                                                                             bin for it)
+                                 of one accumulator arrived exactly two
+                                 cycles apart, and when two arrived in
+                                 consecutive cycles
+Scrubber correcting a word that  ``err_race_scrub_*``: single-bit errors in  ``cg_race``:         now
+DMA writes in the same cycle     a region ahead of the scrubber, a DMA load  scrub_dma,
+                                 catches up with it; fails unless a DMA      ``cp_offset``
+                                 write came 1..3 cycles after the
+                                 scrubber's read grant of that word; the DMA
+                                 data stays, CE_SPM counts
+================================ =========================================== ==================== =======
