@@ -23,25 +23,26 @@ code class         group   detected by (``err_src_e`` of the report)      defaul
                            read (SPM) or a scrubber read (SCRUB)
 4    ACC_UE        data    uncorrectable accumulator word (ACC)           poison, continue
 5    FIFO_DATA     data    parity on a data field of an internal FIFO     poison, continue
-                           (DMA, other units)
+                           (WSD, AWIN, BSCH, VPP, DMA)
 6    DESC          command descriptor field check (CP)                    abort
 7    FORMAT        command weight-format check (WSD)                      abort
 8    WR_BUS        command store B SLVERR/DECERR (DMA); completion        abort
                            record B SLVERR/DECERR (CP)
 9    TIMEOUT       command read or write response watchdog (AXI)          abort
 10   FIFO_CTRL     command parity on a control field of an internal FIFO  abort
-                           (CP, DMA, other units)
+                           (CP, WSD, AWIN, BSCH, ACC, VPP, DMA)
 11   SW_ABORT      command ``CTRL.SW_ABORT`` (CP)                         abort
 12   DQ_PARITY     fatal   descriptor queue parity (CP)                   stop until reset
-13   CTRL_PAR      fatal   parity on other control state (DMA: fetch      stop until reset
-                           buffer control field)
+13   CTRL_PAR      fatal   parity on other control state (DMA: the        stop until reset
+                           descriptor-fetch buffer's control field)
 14   HUNG          fatal   drain or fetch/record wait > ``DRAIN_LIMIT``   stop until reset
 ==== ============= ======= ============================================== ===============
 
-Sources 7 (MAC), 9 (VPP) and 12 (RAS) are defined but report nothing in this release.
-FIFO_DATA and FIFO_CTRL are detected by the internal FIFO parity (below); CTRL_PAR by
-the DMA engine's descriptor-fetch buffer control field (other control state carries no
-parity in this release).
+Sources 7 (MAC) and 12 (RAS) are defined but report nothing in this release; the
+post-processor (source 9) reports only its FIFO parity errors. FIFO_DATA and FIFO_CTRL
+are detected by the internal FIFO parity (below); CTRL_PAR only by the control field of
+the DMA engine's descriptor-fetch buffer (other control state carries no parity in this
+release).
 
 Exceptions to the table:
 
@@ -61,18 +62,30 @@ processor (which classifies them for the executing command) and the error log (f
 error capture). The command processor's own report (index ``ERRI_CP``) carries the
 errors it detects itself: a rejected descriptor, a completion-write error, a software
 abort, a job FIFO parity error, DQ_PARITY and HUNG. A unit with more reports than one
-per cycle queues them (DMA: one pending slot per kind; SPM: two per bank; accumulator:
-one pending report, sent the cycle after; command processor: one pending register per
-report type, fatal first); a report that finds its queue full is dropped or, in the
-accumulator, merged into the pending one (class and source kept, address and detail of
-the merged report lost); the data it concerns is still poisoned. A unit that drops a
-report pulses its ``i_err_lost`` bit of the error log (the DMA engine's
-``o_err_lost``), which sets ``ERR_FIRST0.LOST`` until ``ERR_CLEAR.CAPTURE``. The DMA
-engine serves its slots in the order timeouts, FIFO parity, store write errors, load data
-errors, so only a stream of reports of one kind can drop reports of that kind or a
-lower one. Reports are not lost in the command processor's own queue (merges are of
-identical reports, see its chapter) or in the error log (it captures the first report and
-MULTI records every further one).
+per cycle queues or selects them; the data a dropped report concerns is still poisoned:
+
+* DMA engine: one pending slot per source (load data errors, store write errors,
+  timeouts, and one per FIFO 13, 14, 15), served in the order timeouts, FIFO parity,
+  store write errors, load data errors, so only a stream of reports of one kind can drop
+  reports of that kind or a lower one. A report that finds its slot full is dropped and
+  ``o_err_lost`` pulses, which sets ``ERR_FIRST0[2]`` LOST until ``ERR_CLEAR.CAPTURE``.
+* Scratchpad: two queued reports per bank; a third uncorrectable word found in one bank
+  before the first has left is not reported (LOST is not set).
+* Accumulator: a report queue of 8 entries (internal FIFO 9). The oldest queued report
+  leaves first, then the update path's, then the drain path's; the others are queued.
+  When the queue is full a drain-path report is dropped and the newest report kept in
+  that cycle carries ``info[16]`` = 1, the lost flag (one or more later accumulator
+  reports were dropped); LOST is not set.
+* Weight stream decoder: one report per cycle in the order FIFO_CTRL, FORMAT,
+  FIFO_DATA; a lower report of the same cycle is dropped (LOST is not set). The
+  activation window, the bitmap scheduler and the post-processor give one report
+  (FIFO_CTRL) when both fields of an entry fail in one cycle.
+* Command processor: one pending register per report kind, fatal first; reports are
+  not lost in it (merges are of identical reports, see its chapter).
+
+The error log loses no report that reaches it: it captures the first and MULTI records
+every further one. Of the error log's ``i_err_lost`` inputs only the DMA engine's is
+connected in this release.
 
 ``addr`` and ``info`` by class:
 
@@ -83,7 +96,8 @@ RD_BUS, RPOISON external byte address of the beat    ``[7:4]`` AXI ID, ``[1:0]``
                 (DMA); descriptor address (CP)       (DMA); 0 (CP)
 SPM_UE          scratchpad byte address of the word  ``[15:8]`` syndrome, ``[7:0]`` lowest
                                                      uncorrectable sub-word
-ACC_UE          ``bank * acc_entries + entry``       ``[15:8]`` syndrome, ``[7:0]`` word
+ACC_UE          ``bank * acc_entries + entry``       ``[16]`` lost flag, ``[15:8]``
+                                                     syndrome, ``[7:0]`` word
                                                      ``r * NUM_LANES + p``
 DESC            descriptor address                   ``[15:8]`` descriptor word, ``[7:0]``
                                                      check code (command processor chapter)
@@ -96,8 +110,9 @@ TIMEOUT         oldest outstanding burst (load and   ``[8]`` write, ``[7:4]`` AX
                 store IDs); 0 for the fetch and
                 record IDs
 FIFO_DATA,      0                                    DMA: ``[3:0]`` FIFO ID, ``[8]`` 1 for
-FIFO_CTRL,                                           the control field; BSCH FIFO_CTRL: the
-CTRL_PAR                                             group's entry; otherwise 0
+FIFO_CTRL,                                           the control field; BSCH (both
+CTRL_PAR                                             classes): the group's entry;
+                                                     otherwise 0
 others          0                                    0
 =============== ==================================== ========================================
 
@@ -171,8 +186,9 @@ checked) command is dispatched at ``d+2`` and its DMA task accepted at ``d+3``.
 Specified: after a failed command the next command issues its first read within 64
 cycles of the last outstanding response. From that response the DMA engine is idle 3
 cycles later and the next command's first AR is offered 12 cycles later; the command
-processor chapter gives the cycle budget and its conditions. No shipped test measures
-it yet (test plan: planned).
+processor chapter gives the cycle budget and its conditions. ``err_latency_v`` and
+``err_latency_s`` measure it from the bus monitor and fail above 64 cycles (test plan;
+results in the README).
 
 A software abort (``CTRL.SW_ABORT``) during a command aborts it with class SW_ABORT;
 outside a command it is ignored. When several errors reach the command processor in one
@@ -182,8 +198,8 @@ index), the DMA task result, a job FIFO parity error, a software abort.
 Fatal errors
 ------------
 
-DQ_PARITY (a descriptor queue head fails its parity check), CTRL_PAR (parity on other
-control state; no detector in this release) and HUNG (an abort drain longer than
+DQ_PARITY (a descriptor queue head fails its parity check), CTRL_PAR (the control field
+of the DMA engine's descriptor-fetch buffer, the only detector of this class) and HUNG (an abort drain longer than
 ``DRAIN_LIMIT``, measured by the DMA engine while it drains and by the command processor
 while it waits in step 4, or a wait longer than ``DRAIN_LIMIT`` for a descriptor-fetch or
 record-write response after its TIMEOUT) need a reset. The command processor then:
@@ -283,61 +299,113 @@ bits 0..63 exist. A flipped read beat is not an error by itself: it lands as dat
 Internal FIFO parity
 --------------------
 
-Internal FIFOs carry even parity. Each FIFO has an ID (0..15; ranges 0-3 command
-processor, 4-5 weight stream decoder, 6-7 activation window, 8 bitmap scheduler, 9-10
-accumulator, 11-12 post-processor, 13-15 DMA engine) and its entries have a data field,
-a control field or both:
+The internal FIFOs of the table below carry even parity; the FIFOs listed after it carry
+none. Each protected FIFO has an ID (0..15: 0-3 command processor, 4-5 weight stream
+decoder, 6-7 activation window, 8 bitmap scheduler, 9-10 accumulator, 11-12
+post-processor, 13-15 DMA engine) and its entries have a data field, a control field or
+both, each with its own parity:
 
-* A data-field parity error reports ``ERR_FIFO_DATA``: the entry's data leaves
-  poisoned (the lanes whose parity failed) and the command continues, unless
+* A data-field parity error reports ``ERR_FIFO_DATA``: what the entry carries leaves
+  poisoned (the row says how much) and the command continues, unless
   ``ERR_POLICY.FIFO_DATA`` aborts it.
 * A control-field parity error reports ``ERR_FIFO_CTRL``, a command error: the command
-  aborts. The entry is not used as it stands (each FIFO's row below says what is done).
+  aborts. The entry is not used as it stands (the row says what is done). The one
+  exception is ID 15, whose control field reports CTRL_PAR (fatal, below).
 
 Injection (``INJ_CTRL.TARGET`` = 4, INJ_FIFO): the next write (every write with EVERY)
-into the FIFO whose ID is ``inj_mask[3:0]`` is stored with one parity bit flipped, on
-the data field when ``inj_mask[4]`` = 0 or the control field when ``inj_mask[4]`` = 1;
-the unit pulses its ``o_inj_done`` when a single shot is applied, which clears
+into the FIFO whose ID is ``inj_mask[3:0]`` is stored with its parity flipped, on the
+data field when ``inj_mask[4]`` = 0 or the control field when ``inj_mask[4]`` = 1; the
+unit pulses its ``o_inj_done`` when a single shot is applied, which clears
 ``INJ_CTRL.ARM``. After a single shot no further write is flipped until ARM has been
-seen low. A FIFO without a data field takes either value of ``inj_mask[4]`` on its
-control field. An ID that no FIFO uses takes no injection, and a single shot to it stays
-armed.
+seen low. An injection that selects no existing field takes no effect and a single
+shot to it stays armed: IDs 3 and 10 (no FIFO), ID 9 with ``inj_mask[4]`` = 0 (no data
+field) and ID 11 with ``inj_mask[4]`` = 1 (no control field). The command processor's
+queues (IDs 0-2) have a control field only and take either value of ``inj_mask[4]``
+on it. A FIFO that is not written (for example ID 9 while no uncorrectable accumulator
+word is found) does not apply the shot either.
 
-Reports of the DMA engine's FIFOs: source DMA, ``addr`` 0, ``info[3:0]`` the FIFO ID,
-``info[8]`` 1 for the control field.
+Reports: ``addr`` 0; ``info`` 0, except the DMA engine (``info[3:0]`` the FIFO ID,
+``info[8]`` 1 for the control field) and the bitmap scheduler (``info`` the group's
+entry). Sources: CP, WSD, AWIN, BSCH, ACC, VPP and DMA for their own FIFOs.
 
-===== ========================= ============================== ===================================
-ID    FIFO                      fields (class of a parity      on a parity error
-                                error)
-===== ========================= ============================== ===================================
-0     loop-nest window-fill     control: whole entry           head held back (never handed out),
-      queue (cp)                (FIFO_CTRL)                    one report, flushed by the abort
-1     loop-nest weight-job      control: whole entry           as ID 0
-      queue (cp)                (FIFO_CTRL)
-2     loop-nest post-processor  control: whole entry           as ID 0
-      job queue (cp)            (FIFO_CTRL)
-3     --                        reserved (command processor)   --
-4-5   weight stream decoder     listed in its chapter          its chapter
-6-7   activation window         listed in its chapter          its chapter
-8     bitmap scheduler          listed in its chapter          its chapter
-9-10  accumulator               listed in its chapter          its chapter
-11-12 post-processor            listed in its chapter          its chapter
-13    DMA load path: reorder    data: one bit per 64-bit lane  data: the lane leaves poisoned
-      buffer beats (RAM and     over {poison, data}            into the realigner. Control: the
-      output FIFO); read        (FIFO_DATA); control: one bit  beat is not written into the
-      trackers (address, LEN,   per tracker entry              reorder buffer (its slot is not
-      first slot)               (FIFO_CTRL)                    trusted); one report per burst;
-                                                               the abort drains it
-14    DMA store W buffer        data: one bit per 64-bit lane  data: the lane leaves on WPOISON.
-                                over {poison, data}            Control: the beat leaves with no
-                                (FIFO_DATA); control: one bit  strobe set (writes nothing)
-                                over the strobes (FIFO_CTRL)
-15    DMA descriptor-fetch      data: one bit per 64-bit lane  data: the lane reaches the
-      return buffer             over {poison, data}            command processor poisoned, so the
-                                (FIFO_DATA); control: one bit  descriptor is rejected (RPOISON).
-                                over {RLAST, RRESP}            Control: the beat leaves as
-                                (CTRL_PAR, fatal)              SLVERR and the error is fatal
-===== ========================= ============================== ===================================
+===== ====== ======================== ================================ ==================================
+ID    unit   FIFO                     fields (class of a parity        on a parity error
+                                      error)
+===== ====== ======================== ================================ ==================================
+0     cp     loop-nest window-fill    control: the whole entry, one    head held back (never handed
+             queue                    bit (FIFO_CTRL)                  out), reported once, removed by
+                                                                       the abort's flush
+1     cp     loop-nest weight-job     as ID 0                          as ID 0
+             queue
+2     cp     loop-nest                as ID 0                          as ID 0
+             post-processor job queue
+3     cp     --                       reserved: no FIFO                --
+4     wsd    tile queue               data: ``vals`` and ``poison``    data: the tile is delivered
+             (``ri_wsd_tq``)          of each tile (FIFO_DATA);        poisoned, the stream continues.
+                                      control: ``pattern``, ``count``, Control: the tile is not
+                                      ``tcol``, ``entry``, the last    delivered, nor any after it; the
+                                      flags, ``buf_id``, ``bank``      decoder halts as after a format
+                                      (FIFO_CTRL)                      error until the flush
+5     wsd    value slots              data: each value word with its   data: every tile of the bundle is
+             (``ri_wsd_val``)         sub-word poison (FIFO_DATA);     delivered poisoned. Control: as
+                                      control: the bundle descriptor   ID 4
+                                      (FIFO_CTRL)
+6     awin   fill command queue       data: ``oy0``, ``ox0``, ``ky0``, data: every byte of the fill is
+                                      ``kx0``, ``ci0`` (FIFO_DATA);    poisoned. Control: the command
+                                      control: ``buf_id``, ``npix``    aborts; the walk stays bounded
+                                      (FIFO_CTRL)
+7     awin   read request queue       data: word address, range end,   data: every position of the
+                                      rotation, pad-or-zero, fill      operation is poisoned. Control:
+                                      poison (FIFO_DATA); control:     as ID 6
+                                      read issued, buffer, pixel,
+                                      write range, last of fill
+                                      (FIFO_CTRL)
+8     bsch   group queue              data: weight values and weight   data: every weight of the group
+                                      poison of every slot             issues poisoned. Control: the
+                                      (FIFO_DATA); control: group      group still issues and the
+                                      information, dependency, slot    command aborts. Both in one
+                                      valid bits, row tags, tile       entry: one report, FIFO_CTRL
+                                      columns, column positions
+                                      (FIFO_CTRL)
+9     acc    error-report queue, 8    control only: bank, entry,       the entry leaves in its place as
+             entries                  syndrome, word index, lost flag  FIFO_CTRL (address and detail 0);
+             (``ri_acc_errq``)        (FIFO_CTRL)                      the uncorrectable report it held
+                                                                       is lost, its data is still
+                                                                       poisoned
+10    acc    --                       not used (the other stages are   --
+                                      fixed-latency registers)
+11    vpp    read-response storage:   data only: one bit per 64-bit    the parameter record or the
+             parameter response FIFO  sub-word over data and poison    residual element is poisoned
+             (4 words) and residual   (FIFO_DATA)                      (every output of the record's
+             word buffers                                              channel in the job, or that
+                                                                       output element)
+12    vpp    pending output words     data: one bit per sub-word over  data: the failing sub-words are
+                                      data and poison (FIFO_DATA);     written poisoned. Control: the
+                                      control: one bit over word       write is dropped
+                                      address and strobes (FIFO_CTRL)
+13    dma    load path: reorder-      data: one bit per 64-bit lane    data: the lane leaves poisoned
+             buffer beats (RAM and    over {poison, data}              into the realigner. Control: the
+             output FIFO); read       (FIFO_DATA); control: one bit    beat is not written into the
+             trackers (address, LEN,  per tracker entry (FIFO_CTRL)    reorder buffer; one report per
+             first slot)                                               burst; the abort drains it
+14    dma    store W buffer           data: one bit per 64-bit lane    data: the lane leaves on WPOISON.
+                                      over {poison, data}              Control: the beat leaves with no
+                                      (FIFO_DATA); control: one bit    strobe set (writes nothing)
+                                      over the strobes (FIFO_CTRL)
+15    dma    descriptor-fetch return  data: one bit per 64-bit lane    data: the lane reaches the
+             buffer                   over {poison, data}              command processor poisoned, so
+                                      (FIFO_DATA); control: one bit    the descriptor is rejected
+                                      over {RLAST, RRESP} (CTRL_PAR,   (RPOISON). Control: the beat
+                                      fatal)                           leaves as SLVERR and the error is
+                                                                       fatal
+===== ====== ======================== ================================ ==================================
+
+Injection applies to one write of the entry: the weight stream decoder's first tile of
+the next push (ID 4) or next value word or bundle (ID 5); the post-processor inverts the
+parity of every sub-word of the entry (ID 11, 12 data) or its control parity; the DMA
+engine flips the lane 0 parity of the next reorder-buffer landing, W buffer push or fetch
+buffer push (data) or the parity of the next tracker push, W or fetch buffer push
+(control). Each unit chapter gives the details.
 
 Reports of ID 15 concern a descriptor, not the executing command: the command
 processor does not classify them for it (they reach the error log; the control-field
@@ -345,10 +413,19 @@ error is fatal from any source). Its control field reports CTRL_PAR instead of
 FIFO_CTRL because a wrong RLAST misaligns every later descriptor of the fetch stream,
 which no command abort repairs.
 
-FIFOs of these units without parity: the command processor has no other FIFO; the DMA
-engine's row and realigner job FIFOs, the store scratchpad response FIFO, the store B
-tracker and the W-order FIFO of the AXI manager carry none (the response FIFO holds data
-just corrected by the scratchpad's SECDED decoder for at most 8 cycles).
+FIFOs and queues without parity, as the unit chapters give them:
+
+* command processor: none besides IDs 0-2 (the descriptor queue has its own parity,
+  DQ_PARITY);
+* weight stream decoder: the segment queue, the metadata buffers, the metadata and value
+  read-tag queues, the port owner queues and the cursor tables (the unit has two IDs;
+  the segment queue and the cursors are covered indirectly by the format checks);
+* bitmap scheduler: the tile queue (read several entries at a time, not a FIFO of the
+  common cell);
+* post-processor: the PWL table registers and the two-entry drain buffer;
+* DMA engine: the row and realigner job FIFOs, the store scratchpad response FIFO (it
+  holds data just corrected by the scratchpad's SECDED decoder for at most 8 cycles),
+  the store B tracker and the W-order FIFO of the AXI manager.
 
 Outcomes of the required races
 ------------------------------
@@ -364,10 +441,32 @@ Outcomes of the required races
 * A count mismatch found after part of its block row was scheduled: the tiles before it
   were delivered and may have issued; the abort flushes their partial sums with the
   banks, and outputs of pixel groups drained earlier stay written.
+* The scrubber correcting a word that DMA writes in the same cycle: the DMA write marks
+  the scrubber's read or queued write-back of that word stale, so the DMA data stays
+  (scratchpad chapter, drop rule); the correction is still counted in ``CE_SPM`` and
+  no error is reported.
+* Back-to-back FP32 updates to one accumulator across a run of absent tiles is not an
+  error path: the scheduler spaces two quad sums of one (bank, entry, row) by at least
+  two cycles and forwarding covers the rest (compute dataflow chapter, FP32 spacing).
 
 Not implemented in this release
 -------------------------------
 
-* Parity on control state other than the descriptor queue and the fetch buffer's
-  control field (CTRL_PAR). Internal FIFOs of the other units: their chapters list what
-  carries parity.
+What follows was checked against the RTL headers and the unit chapters (command
+processor, DMA engine, weight stream decoder, activation window, bitmap scheduler,
+accumulator, post-processor, RAS) and the top level ``ri_npu_top``; nothing else of this
+chapter is missing.
+
+* CTRL_PAR on control state other than the DMA engine's descriptor-fetch buffer: no
+  other control register or state machine carries parity (the descriptor queue has its
+  own class, DQ_PARITY).
+* Error reports of the MAC array (source 7) and of the RAS block (source 12): neither
+  has a detector; the array's operands and products carry poison only.
+* ``ERR_FIRST0.LOST`` from units other than the DMA engine: only the DMA engine's
+  ``o_err_lost`` is connected to the error log. A report dropped by the scratchpad (a
+  third one in a bank) or by the weight stream decoder (a lower report of the same
+  cycle) leaves no trace in LOST; the accumulator records its drops in ``info[16]`` of
+  a kept report instead.
+* External band streaming (``ext_io``): not built; a compute or pool descriptor with
+  ``ext_io`` set is rejected with DESC (check code 0x03), so operands must be resident in
+  the scratchpad.
