@@ -3,8 +3,11 @@ Verification environment
 
 The environment checks the block against one transaction-level reference model written
 from this specification (data formats, numerics, compute dataflow and register chapters),
-never from the RTL. It is made of plain layered SystemVerilog classes run under Verilator;
-there is no UVM and no factory, phase or configuration-database machinery.
+never from the RTL; the model is itself cross-checked against onnxruntime, ml-dtypes and
+the C reference of the floating-point bench. It is made of plain layered SystemVerilog
+classes run under Verilator; there is no UVM and no phase or configuration-database
+machinery. A test is chosen by ``+TEST=<name>`` through plain functions that map the name
+to its class (``ri_tests_pkg``, ``ri_tests_err``, ``ri_tests_feat``).
 
 Layout
 ------
@@ -12,18 +15,28 @@ Layout
 ============== ==============================================================================
 folder         contents
 ============== ==============================================================================
-``dv/tb``      interfaces (``ri_axi_if``, ``ri_apb_if``, ``ri_irq_if``), the configuration
-               package of a build (``ri_tb_cfg_pkg``), the top-level testbench
-               ``ri_tb_top``, the model-only testbench ``ri_tb_model``, the agent sanity
-               testbench ``ri_tb_axi`` and the file lists ``tb.f`` and ``model.f``
+``dv/tb``      interfaces (``ri_axi_if``, ``ri_apb_if``, ``ri_irq_if`` with the probes of
+               internal nets), the configuration package of a build (``ri_tb_cfg_pkg``),
+               the top-level testbench ``ri_tb_top``, the model-only testbench
+               ``ri_tb_model``, the agent sanity testbench ``ri_tb_axi`` and the file lists
+               ``tb.f`` and ``model.f``
 ``dv/model``   ``ri_model_pkg``: sparse memory, BBCSR encoder/decoder with the format
-               checks, slot-grouping rule, layer and DMA transactions with their descriptor
-               encoding and checks, error map, reference model
+               checks, INT8 and BF16 slot-grouping rules, binary32/BF16 operations
+               (``ri_fp``), output path with requantization, residual and activation table
+               (``ri_outpath``), layer and DMA transactions with their descriptor encoding
+               and checks, the fault map shared with the agent (``ri_err_map``), reference
+               model
 ``dv/env``     ``ri_env_pkg``: AXI memory agent and protocol monitor, AXI manager
-               (agent sanity only), APB agent, interrupt monitor, generators, scoreboard,
-               coverage, the environment container
-``dv/tests``   ``ri_tests_pkg``: test base and test classes, ``tests.list``
-``dv/py``      ``xcheck.py``: onnxruntime cross-check of the model's accumulators
+               (agent sanity only), APB agent, interrupt monitor, probe monitor,
+               generators, scoreboard, coverage and error coverage, the environment
+               container
+``dv/tests``   ``ri_tests_pkg``: test base, error-path test base and the test classes
+               (the error-path and feature tests selected through ``ri_tests_err`` and
+               ``ri_tests_feat``); ``tests.list`` and ``err/tests.list``
+``dv/unit``    unit testbenches with their own models and test lists (below)
+``dv/formal``  proof harnesses, their SymbiYosys scripts and ``tests.list`` (the harnesses
+               run in simulation)
+``dv/py``      ``xcheck.py``: onnxruntime and ml-dtypes cross-check of the model
 ============== ==============================================================================
 
 One class per file; each folder has one package file that includes them.
@@ -60,8 +73,29 @@ AXI memory agent (``ri_axi_mem_agent``)
   profile forbids it. Write bursts are applied by strobe when the address and last beat
   have both arrived (data may precede the address), and B responses are reordered across
   IDs the same way. AR, AW and W ready are dropped at random; R and B valid have random
-  gaps. ``ri_err_map`` address ranges answer SLVERR/DECERR (read or write) or set RPOISON
-  on a 64-bit lane; the model reads the same map.
+  gaps. Faults come from ``ri_err_map``, shared with the model and the tests:
+
+  * address ranges: a read beat overlapping a range answers its SLVERR or DECERR, RPOISON
+    is set on every 64-bit lane overlapping a poison range, and a write burst
+    overlapping a range answers its B with the range's response. The reference model
+    reads the same ranges and predicts their effect;
+  * burst rules, matched when the agent accepts an address: the n-th (or every) burst of
+    a chosen ID and start-address range gets, on a chosen beat, on every beat or on its
+    last beat, a chosen response (SLVERR or DECERR) and RPOISON on chosen lanes, or a
+    chosen B response; and its read data (the whole burst, or the chosen beat only) or
+    its B can be withheld for a number of cycles or until ``release_all()``. Every firing
+    is logged with the cycle its address was accepted and the cycle its chosen beat or B
+    was accepted, so a test can check the alignment it aimed at. The model does not see
+    burst rules: the test that sets one also sets the expected record (error-path tests,
+    below).
+
+  A write burst answered with SLVERR or DECERR is not applied to memory; withholding a B
+  delays only the response (the data is applied when the last beat arrives).
+  ``ri_axi_cfg`` holds the
+  profile: latencies, backpressure and gap percentages, interleaving and reordering, a
+  random profile drawn from the seed (short, long random 20..200, fixed 200 or wide
+  1..60 cycles) and an ideal one (latency 1, no backpressure) for tests that measure
+  the block rather than the bus.
 
 AXI monitor (``ri_axi_monitor``)
   Passive. Checks INCR only, at most 16 beats, full-width beats, no 4 KiB crossing, valid
@@ -79,6 +113,18 @@ Interrupt monitor (``ri_irq_monitor``)
   Records rising and falling edges of ``o_irq_done``, ``o_irq_ce`` and ``o_irq_fatal``
   and flags X after reset.
 
+Probe monitor (``ri_probe_mon``)
+  Passive, every core cycle, on the probes of ``ri_irq_if``: read-only views of internal
+  nets driven by ``ri_tb_top`` through hierarchical references (the units' ports as wired
+  in the top level and the scrubber's request handshake inside the scratchpad). Always
+  logged: every error report of the eight ``ERRI_*`` inputs (cycle, index, class,
+  source, address, detail), flush pulses, rising and falling edges of the DMA abort,
+  software-abort pulses, edges of the command processor's busy flag. Logged only while
+  a test sets ``log_dense``: DMA scratchpad write handshakes and scrubber read grants
+  with their word addresses, tile deliveries to the scheduler and MAC issue cycles.
+  The race, alignment and abort tests read these logs to show that the cycle relation
+  they aim at happened; nothing is compared with the RTL's own expectations.
+
 Reference model
 ---------------
 
@@ -93,13 +139,25 @@ the consumer index up to the producer index in ring order:
   chapter runs pixel groups x K-slices x block rows; each (block row, K-slice) segment is
   cut into slot groups by ``ri_slot_groups`` and every slot adds ``value x window[column]``
   into the INT32 accumulator of its row tag (wrapping); window columns come from the
-  im2col rule with padding positions reading ``pad_value``; then requantization, ReLU or
-  clipped ReLU, and the output bytes in HWC layout; poison follows operands to outputs;
+  im2col rule with padding positions reading ``pad_value``. BF16 layers follow the BF16
+  grouping rule: each group adds its quad sums ``(p0 + p1) + (p2 + p3)`` into the
+  binary32 accumulator with the operations of ``ri_fp`` (integer arithmetic on bit
+  patterns, round to nearest even, flush to zero, canonical NaN). The output path
+  (``ri_outpath``) then gives INT8 or BF16 outputs from either operand type:
+  requantization or the binary32 bias and scale, optional residual add, ReLU, clipped
+  ReLU or the PWL activation table, output bytes in HWC layout. Pool commands (max,
+  average, global average) are computed from the scratchpad directly. Poison follows
+  operands, parameter records, residual elements and table entries to the outputs;
 * completion record: tag, status, error class, desc_index, poison_count and
   ``nz_macs`` = pixel groups x stored weights x NUM_LANES (every stored non-zero of the
   streamed block rows once per pass and pixel group); ``cycles`` is not predicted;
 * the bytes the block must write to external memory (DMA stores and records), each with
   the command that writes it; the record's cycles field is "don't care".
+
+The model sees the address ranges of the fault map but not its burst rules, injections,
+watchdogs or software aborts. For those the error-path tests (``ri_test_err_base``) set
+the expected record from the errors chapter, mark the outputs of an aborted command as
+undefined and remove the records a fatal error prevents.
 
 Scoreboard
 ----------
@@ -107,9 +165,12 @@ Scoreboard
 ``ri_scoreboard`` judges only bus traffic of the current reset epoch:
 
 * memory image, byte exact by strobe: every expected byte written with the expected value
-  and poison, no other byte written;
+  and poison, no other byte written; bytes a test marks as undefined (outputs of an
+  aborted command) may be written with any value or not at all;
 * completion records matched per ring slot in write order (slots are reused when the ring
-  wraps), field by field, ``cycles`` non-zero, reserved bits zero;
+  wraps), field by field, ``cycles`` non-zero, reserved bits zero; the poison count and
+  ``nz_macs`` of an aborted command ("the statistics so far") are not compared, except
+  for a rejected descriptor (both zero);
 * records written in ring order, and each only after the B response of every write of its
   command;
 * ``o_irq_done`` rises only after a record of an ``irq_en`` command was written, is high
@@ -122,32 +183,75 @@ Generators and coverage
 -----------------------
 
 ``ri_gen_layer`` (one ``randomize()`` of scalars per layer: mode, kernel 1..7, stride,
-dilation, padding, sizes, activation, pitches, pad value), ``ri_gen_dma`` (3-D shape, both
-alignments, row and plane gaps), ``ri_gen_wmat`` (dense, 50 % random, 2x2 block patterns
-in whole present/absent tiles, empty block rows, runs of absent tiles, one non-zero per
-tile; padding channels zero; depthwise block diagonal), ``ri_gen_params`` (bias,
-multiplier, shift, zero point, clip bounds). Arrays are filled with ``$urandom`` after the
-scalar randomization. ``ri_coverage`` holds the layer and DMA covergroups; read them from
-a ``--coverage-user`` build with ``verilator_coverage``.
+dilation, padding, sizes, activation, pitches, pad value; operand type, output format,
+residual and a pinned activation are plain knobs outside the randomization; pool
+commands from ``make_pool()``), ``ri_gen_dma`` (3-D shape, both alignments, row and plane
+gaps), ``ri_gen_wmat`` (INT8 or BF16; dense, 50 % random, 2x2 block patterns in whole
+present/absent tiles, empty block rows, runs of absent tiles, one non-zero per tile;
+padding channels zero; depthwise block diagonal; BF16 values normal and of moderate
+range, or a chosen percentage from the special classes: subnormals, signed zeros,
+infinities, NaNs, huge and tiny magnitudes, cancelling pairs), ``ri_gen_params``
+(INT8: bias, multiplier, shift, zero point, clip bounds; BF16 operands or output:
+binary32 bias and scale and BF16 clip bounds; residual fields; activation tables
+approximating sigmoid, tanh or GELU, or random, sometimes with breakpoints out of
+order). Arrays are filled with ``$urandom`` after the scalar randomization.
+
+``ri_coverage`` holds ``cg_layer`` and ``cg_dma`` (shapes, sparsity, tile and group
+statistics of the model, DMA shapes and alignment), ``cg_feat`` (operand type, output
+format, activation and table, pool kind and kernel, residual, BF16 grouping statistics,
+NaN outputs, with their crosses), ``cg_bclass`` (BF16 value classes read) and ``cg_seg``
+(activation-table segments used per output format). ``ri_err_cov`` holds ``cg_err``
+(class, source, policy and status of every error a test checked, class crossed with
+status) and ``cg_race`` (the race and its cycle offset, sampled only when the race
+test's probe confirmed the alignment). The test plan names the points per feature. Read
+them from a ``--coverage-user`` build with ``verilator_coverage``.
+
+Error-path and feature tests
+----------------------------
+
+The error-path tests (``dv/tests/err/tests.list``, classes ``ri_test_err_*``) build on
+``ri_test_err_base``: helpers to read and check the first-error capture (class, source,
+address, detail bits under a mask), to check a written record against status and class,
+to arm a single-shot injection and check that it was applied (``INJ_CTRL.ARM`` cleared),
+to plant a corrupted scratchpad word, to corrupt a weight image before its load, and to
+poll ``RING_CONS`` and ``STATUS``. Each checked error is sampled into ``cg_err``. The
+feature tests (``ri_test_feat_layer``, ``_act``, ``_pool``, ``_poison``,
+``ri_test_bf16_race``, ``ri_test_perf_bf16``) run BF16 and INT8 layers, output formats,
+activations, residual, pooling and poison end to end against the model. The test plan
+lists every test with what it checks.
 
 Python cross-check
 ------------------
 
-``ri_tb_model`` runs random small layers of every mode and sparsity pattern through the
-model alone (no DUT, seconds), checks the BBCSR encoder against the decoder, the slot
-groups against their definition and the requantization against hand-computed cases, and
-dumps input, weights and accumulators. ``dv/py/xcheck.py`` rebuilds each layer as an ONNX
-``ConvInteger`` (grouped for depthwise) or ``MatMulInteger`` graph, runs onnxruntime and
-compares every INT32 accumulator exactly; it prints ``N passed, N failed``.
+``ri_tb_model`` runs random small INT8 and BF16 layers of every mode and sparsity
+pattern through the model alone (no DUT, seconds). It checks the BBCSR encoder against
+the decoder, the INT8 and BF16 grouping rules against their definitions, the binary32 and
+BF16 operations, requantization, output paths and pooling against hand-computed cases,
+and the binary32 operations against the C reference of the floating-point cell bench on
+random operands (including subnormal, infinite, NaN, huge and nearly cancelling values);
+it runs every feature once and dumps each layer (input, weights, accumulators; BF16
+layers also f2bf of each accumulator and the BF16 output). ``dv/py/xcheck.py`` rebuilds
+each INT8 layer as an ONNX ``ConvInteger`` (grouped for depthwise) or ``MatMulInteger``
+graph, runs onnxruntime and compares every INT32 accumulator exactly. Each BF16 layer is
+recomputed from the numerics chapter, independently of the model's grouping, with numpy
+float32 arithmetic and ml-dtypes bfloat16 conversions (flush to zero emulated, NaN
+matches NaN); accumulators, f2bf and BF16 outputs are compared bit for bit. It prints
+``N passed, N failed`` and fails when no layer was checked.
 
 Running
 -------
 
-``make test`` runs every ``tests.list``. One test by hand, from the repository root::
+``make test`` (``dv/bin/runtests.py``) builds each (top, file list, configuration) once
+with ``--binary --timing --assert --x-assign unique --x-initial unique -O2`` and runs
+every test of every ``tests.list`` under ``dv`` with ``+verilator+rand+reset+2``;
+``--filter REGEX`` selects tests, ``--jobs N`` the parallel builds and runs, and
+``--timeout`` the wall-clock limit of one run. Tests named ``test:NAME`` in the README's
+known issues are reported apart. A run that does not end with ``RESULT: PASS`` fails.
+One top-level test by hand, from the repository root::
 
-  verilator --binary --timing --assert -Wno-fatal -j 4 --x-assign unique \
-    --x-initial unique -f dv/tb/tb.f --top-module ri_tb_top -Mdir build/tb_vision
-  build/tb_vision/Vri_tb_top +TEST=layer +MODE=1 +K=3 +SEED=14 +verilator+rand+reset+2
+  verilator --binary --timing --assert -Wno-fatal --x-assign unique \
+    --x-initial unique -f dv/tb/tb.f --top-module ri_tb_top -Mdir build/tb_vision -o sim
+  build/tb_vision/sim +TEST=layer +MODE=1 +K=3 +SEED=14 +verilator+rand+reset+2
 
 Add ``+define+RI_CONFIG_SENSOR`` for Sensor-hub. ``+AXI_TRACE`` and ``+APB_TRACE`` print
 every bus transaction.
@@ -155,26 +259,46 @@ every bus transaction.
 Unit testbenches
 ----------------
 
-Only the hardest units have a testbench of their own, each written from its chapter by
-someone other than the unit's designer, with an independent model:
+Six testbenches check parts of the block on their own, each written from its unit's
+chapter with a model of its own (expected values never come from the unit). Each prints
+one ``RESULT`` line and has its own ``tests.list``; one build per configuration serves
+all its tests.
 
 ================== ==========================================================================
 folder             checks
 ================== ==========================================================================
-``dv/unit/bsch``   bitmap scheduler: all 2^16 patterns through the encoder, the grouping rule,
-                   every slot's value, row tag and window column, delay-line alignment, the
-                   window barrier, flush and reset under traffic, issue rate
-``dv/unit/acc``    accumulator buffer: exact sums against a model for every issue distance
-                   1..6 to one entry, INT32 wrap, ping-pong hand-over, flush, reset under
-                   traffic, single and double flips injected into stored words
-``dv/unit/spm``    scratchpad: random traffic on every port, one grant per bank, starvation
-                   bound, fixed priority and promotion, read-modify-write, injection, scrubber
+``dv/unit/bsch``   bitmap scheduler, INT8 groups: all 2^16 patterns through the encoder, the
+                   grouping rule, every slot's value, row tag and window column, delay-line
+                   alignment, the window barrier, flush and reset under traffic, latency
+                   and issue rate (``bsch_perf_*``)
+``dv/unit/acc``    accumulator buffer, INT8 sums: exact sums against a model for every issue
+                   distance to one entry (forwarding), INT32 wrap, ping-pong hand-over,
+                   flush, reset under traffic, single and double flips injected into stored
+                   words (single shot and every write)
+``dv/unit/spm``    scratchpad: random traffic on every port against a reference memory, one
+                   grant per bank, starvation bound, fixed priority and promotion,
+                   read-modify-write, correct-on-read under traffic, injection, scrubber
 ``dv/unit/dma``    DMA engine: random 3-D shapes and alignments against a responder that
-                   reorders across IDs and applies backpressure, byte-exact compare, poison
-                   per lane, AXI rules, read throughput at 200 cycles of latency
-``dv/unit/common`` common cells: FIFO, CDC, synchronizers, SECDED (every single and random
-                   double flips), arbiter fairness, popcount, leading-zero count, RAMs
+                   reorders across IDs, interleaves beats and applies backpressure,
+                   byte-exact compare, poison per lane, RPOISON and SLVERR/DECERR beats,
+                   store SLVERR, AXI rules; read throughput at 200 cycles of latency is
+                   printed, not checked (the top-level ``perf_dma_v`` asserts it)
+``dv/unit/fp``     floating-point common cells (``ri_fp32_add``, ``ri_fp32_mul``,
+                   ``ri_bf16_mul``, ``ri_fp_cvt_i2f``, ``ri_fp_cvt_f2i``,
+                   ``ri_fp_cvt_f2bf``), each at several pipeline depths, a new operand pair
+                   every cycle from a generator biased to zeros, subnormals, infinities,
+                   NaNs, exponent extremes, near-cancellation and rounding ties, against the
+                   C reference ``ri_tb_fp_ref.c`` (called through DPI-C; built on the host's
+                   double arithmetic, rounded to 24 bits with an unbounded exponent, then
+                   flushed below 2^-126)
+``dv/unit/common`` common cells: FIFO, handshake CDC, synchronizers, reset synchronizer,
+                   register slice, SECDED (every single and random double flips), arbiter
+                   fairness, popcount, leading-zero count, RAMs, clock gate
 ================== ==========================================================================
+
+The scheduler and accumulator benches drive INT8 groups only; BF16 grouping, FP32
+spacing and BF16 accumulation are checked at the top level (``bf16_*`` and
+``bf16_race_*`` tests) and through the model cross-checks.
 
 Formal proofs
 -------------
@@ -191,7 +315,12 @@ Coverage
 --------
 
 ``make coverage`` (``dv/bin/coverage.py``) builds ``ri_tb_top`` for both configurations with
-Verilator line and user coverage, runs every top-level test, merges the data and reports
-the RTL lines and branches covered per unit and in total, and every covergroup bin and
-cover property with its hit count. Exclusions are in ``lint/coverage_waivers.vlt``, each
-with its reason. The unit testbenches are not part of the merge.
+Verilator line and user coverage, runs every ``ri_tb_top`` test of the test lists (the
+top-level, feature and error-path tests; ``--no-perf`` leaves out the ``+TEST=perf``
+runs), merges the data and reports the RTL lines and branches covered per unit and in
+total, and every covergroup bin (``ri_coverage`` and ``ri_err_cov``) and cover property
+with its hit count. Exclusions are in ``lint/coverage_waivers.vlt``, each with its
+reason. A build or test failure or unreadable coverage data fails the script; a figure
+below the 90 % target is reported but does not fail it. Tests named in the README's known
+issues are left out of the merge. The unit testbenches and the model-only runs are not
+part of the merge.
