@@ -70,7 +70,7 @@ per cycle queues or selects them; the data a dropped report concerns is still po
   reports of that kind or a lower one. A report that finds its slot full is dropped and
   ``o_err_lost`` pulses, which sets ``ERR_FIRST0[2]`` LOST until ``ERR_CLEAR.CAPTURE``.
 * Scratchpad: two queued reports per bank; a third uncorrectable word found in one bank
-  before the first has left is not reported (LOST is not set).
+  before the arbiter has taken the first is not reported (LOST is not set).
 * Accumulator: a report queue of 8 entries (internal FIFO 9). The oldest queued report
   leaves first, then the update path's, then the drain path's; the others are queued.
   When the queue is full a drain-path report is dropped and the newest report kept in

@@ -44,9 +44,9 @@ INT8 slot grouping             ``model_*`` (groups against the rule,          ``
                                ``bsch_sweep_*`` (all 2^16 patterns)
 INT32 accumulation             ``xcheck_onnx`` (onnxruntime MatMulInteger /   ``cg_layer`` shape       now
                                ConvInteger on the model's accumulators);      points
-                               ``acc_fwd_*``, ``acc_random*_*``,
-                               ``acc_wrap_*``; output bytes of every INT8
-                               layer test
+                               ``acc_fwd_*``, ``acc_random_*``,
+                               ``acc_random2_*``, ``acc_wrap_*``; output
+                               bytes of every INT8 layer test
 Requantization, ReLU, clip     ``model_*`` hand-computed cases;               ``cg_layer.cp_act``,     now
                                ``act_int8_*``; output bytes of every INT8     ``cg_feat.cp_act``
                                layer test
@@ -182,7 +182,8 @@ multiply                       85 % of 128 MACs per cycle
 against 200 cycles             fails below 85 % R busy, alone and with the
                                scrubber; ``dma_perf_*`` (unit) prints the
                                figure only
-Scheduler latency and rate     ``bsch_perf_*``, ``bsch_winfull_*``            --                       now
+Scheduler latency and rate,    ``bsch_perf_*``, ``bsch_winfull_*``            --                       now
+window barrier
 Scratchpad arbitration and     ``spm_random_*``, ``spm_starve_*``,            --                       now
 starvation bound               ``spm_prio_*``; ``fv_spm_arb``
 Outstanding-transaction        ``fv_dma_rd_*``, ``fv_dma_wr_*``               --                       now
