@@ -17,23 +17,29 @@ folder         contents
                scratchpad ports), ``ri_reg_pkg`` (register offsets and fields)
 ``rtl/common`` common cells: synchronizers, reset synchronizer, handshake CDC, FIFO,
                register slice, RAM wrappers, clock-gate wrapper, SECDED, parity,
-               arbiter, popcount, leading-zero count
+               arbiter, popcount, leading-zero count; ``rtl/common/macros``:
+               simulation models of the ASAP7 memory macros the RAM wrappers use
 ``rtl/<unit>`` one folder per unit: ``cp``, ``dma``, ``spm``, ``wsd``, ``bsch``, ``awin``,
                ``mac``, ``acc``, ``vpp``, ``ras``; ``rtl/top`` holds ``ri_npu_top``
 ``rtl/*.f``    ``rtl/ri_npu.f`` (whole design) and one ``.f`` list per folder
 ``dv``         testbenches, agents, reference model, scoreboard, coverage, test lists
                (see the verification chapter)
 ``doc``        this specification (reStructuredText)
-``syn``        ``ri_npu.sdc``, the timing constraints of ``ri_npu_top``
+``syn``        ``ri_npu.sdc`` (timing constraints of ``ri_npu_top``), ``ri_unit.sdc``,
+               ``config.mk``, ``run_synth.sh``, ``ri_unit_sta.tcl``,
+               ``io_paths_allowed.txt``, ``wrap/`` (see Synthesis)
 ``lint``       Verilator waiver file, Verible format flags, Yosys elaboration script
 ``sw``         ``ri_npu_regs.h`` (register map), ``ri_npu_drv.h`` / ``ri_npu_drv.c``
                (ring set-up, submission, completion polling)
 ``Makefile``   ``lint``, ``test``, ``elab`` targets (see Build targets)
 ============== ===========================================================================
 
-The repository holds no netlist, layout, macro model or PDK file. ``syn`` holds the
-block's SDC and the unit-by-unit synthesis settings of ``make synth`` (one flow config,
-one unit SDC, one wrapper per unit); there are no place-and-route settings yet.
+The repository holds no netlist, layout or PDK file; the memory macros' LEF and Liberty
+views come from the flow's ASAP7 platform, and ``rtl/common/macros`` holds only
+behavioural models of them written for simulation. ``syn`` holds the block's SDC and the
+synthesis settings of ``make synth`` (one flow config, one unit SDC, one wrapper per
+unit, the timing script and the list of allowed unit input-to-output paths); there are no
+place-and-route settings yet.
 
 File lists and compile order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -364,47 +370,81 @@ Memory macros
 
 Every RAM of the design is an instance of one of two wrappers in ``rtl/common``:
 ``ri_ram_1p`` (single port) and ``ri_ram_1r1w`` (one read and one write port, one clock).
-The contract a replacement must keep, from the wrapper headers:
+The contract, from the wrapper headers:
 
 * synchronous, one clock, read data one cycle after the read enable, held on ``o_rdata``
   until the next read;
 * no reset, no initial contents, no write mask (each 64-bit scratchpad sub-word has its
   own RAM and enable);
-* ``ri_ram_1r1w``: a read of the address written in the same cycle returns the old word;
-  a macro that behaves otherwise needs a bypass of the old word inside the wrapper.
+* ``ri_ram_1r1w``: a read of the address written in the same cycle returns the old word.
 
-Each wrapper has a ``g_macro`` generate branch, taken when ``WIDTH * DEPTH`` exceeds
-4,096 bits (``MACRO_MIN_BITS``), and a ``g_flops`` branch for smaller arrays. The
-``g_macro`` branch is the place where ASAP7 macros are to be instantiated: tiles in depth
-selected by the high address bits with a registered read select, tiles in width side by
-side; fakeram (one-port) macros for ``ri_ram_1p`` and fakeregfile (1R1W) macros for
-``ri_ram_1r1w``. **Macro mapping is not implemented.** Today the ``g_macro`` branch holds
-the same behavioural array as ``g_flops``, so every RAM below synthesizes as registers
-(or as an inferred memory), and the integrator writes the macro tiling and the macro
-simulation models in that branch.
+An array of at most 4,096 bits (``MACRO_MIN_BITS``) is flip-flops (``g_flops``). A larger
+array (``g_macro``) is tiled from the ASAP7 platform's memory macros: fakeram7 one-port
+SRAMs for ``ri_ram_1p``, fakeregfile 1R1W register files for ``ri_ram_1r1w``. The wrapper
+picks the candidate macro with the least total Liberty area within four depth tiles, puts
+``ceil(WIDTH / bits)`` macros side by side on one enable and address (the fakeregfile
+write mask held at all ones), decodes the depth tile from the high address bits (read and
+write decoded separately in ``ri_ram_1r1w``) and selects the read data with the
+registered tile of the last read. The scratchpad's per-sub-word write enables come from
+its one wrapper per sub-word, so the one-port macros need no mask. The RAM-wrapper section
+of the common-cells chapter gives the rules in full.
 
-RAM instances, as count x depth x width (1P one port, 1R1W one read and one write port);
-an entry marked ``*`` is at most 4,096 bits and takes the ``g_flops`` branch, every other
-entry takes ``g_macro``:
+Macro behaviour and models: ``rtl/common/macros`` holds one behavioural model per
+candidate macro, named after it and listed in ``rtl/common/common.f``, so every
+simulation (unit and top-level tests) runs the tiling. The models are written from the
+pin lists of the macros' LEF and Liberty views (fakeram7: ``clk``, ``ce_in``, ``we_in``,
+``addr_in``, ``wd_in``, ``rd_out``; fakeregfile: ``rclk``, ``ren_in``, ``raddr_in``,
+``rdata_out``, ``wclk``, ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``) and the
+Liberty clock-to-output arc (218 ps, a one-cycle read). The views do not say what the
+output does between reads or what a same-edge read of the word being written returns; the
+models assume the output holds and the read returns the old word, which is what the
+wrapper contract needs. A memory that behaves otherwise needs a hold register or an
+old-word bypass inside the wrapper. The platform's own Verilog files for these macros are
+not used: the fakeregfile ones carry the one-port pin list, and all of them OR the write
+data into the stored word. Synthesis black-boxes the models and takes the Liberty and
+LEF views (``ADDITIONAL_LIBS``, ``ADDITIONAL_LEFS`` in ``syn/config.mk``, every
+candidate macro listed).
 
-============ ========================================= ==== ================ ================
-memory       instance (under ``ri_npu_top``)           type Vision-inference Sensor-hub
-============ ========================================= ==== ================ ================
-scratchpad   ``u_spm.g_bank[b].u_bank.g_ram[s].u_ram`` 1P   64 x 2048 x 73   4 x 1024 x 73
-accumulator  ``u_acc.u_mem.g_bank[b].g_row[r].u_ram``  1R1W 8 x 128 x 640    8 x 32 x 160
-reorder buf. ``u_dma.u_ld.u_rob.u_ram``                1R1W 1 x 256 x 260    1 x 64 x 65
-desc. queue  ``u_cp.u_dq.u_ram``                       1R1W 1 x 16 x 531     1 x 4 x 531 *
-cursor base  ``u_wsd.u_walker.u_base_ram``             1R1W 1 x 128 x 80     1 x 32 x 80 *
-cursor work  ``u_wsd.u_walker.u_work_ram``             1R1W 1 x 128 x 56     1 x 32 x 56 *
-first column ``u_wsd.u_walker.u_col0_ram``             1R1W 1 x 128 x 16 *   1 x 32 x 16 *
-============ ========================================= ==== ================ ================
+RAM instances, as count x depth x width (1P one port, 1R1W one read and one write port),
+and the macros of each instance; ``flops`` marks an array of at most 4,096 bits:
+
+============ ========================================= ==== ================== =================
+memory       instance (under ``ri_npu_top``)           type Vision-inference   Sensor-hub
+============ ========================================= ==== ================== =================
+scratchpad   ``u_spm.g_bank[b].u_bank.g_ram[s].u_ram`` 1P   64 x 2048 x 73;    4 x 1024 x 73;
+                                                            1 x 2 fakeram7     4 x 3 fakeram7
+                                                            2048x39            256x32
+accumulator  ``u_acc.u_mem.g_bank[b].g_row[r].u_ram``  1R1W 8 x 128 x 640;     8 x 32 x 160;
+                                                            1 x 10 fakeregfile 1 x 4 fakeregfile
+                                                            128x64             32x46
+reorder buf. ``u_dma.u_ld.u_rob.u_ram``                1R1W 1 x 256 x 260;     1 x 64 x 65;
+                                                            2 x 5 fakeregfile  2 x 2 fakeregfile
+                                                            128x64             32x46
+desc. queue  ``u_cp.u_dq.u_ram``                       1R1W 1 x 16 x 531;      1 x 4 x 531 flops
+                                                            1 x 12 fakeregfile
+                                                            32x46
+cursor base  ``u_wsd.u_walker.u_base_ram``             1R1W 1 x 128 x 80;      1 x 32 x 80 flops
+                                                            1 x 2 fakeregfile
+                                                            128x64
+cursor work  ``u_wsd.u_walker.u_work_ram``             1R1W 1 x 128 x 56;      1 x 32 x 56 flops
+                                                            1 x 1 fakeregfile
+                                                            128x64
+first column ``u_wsd.u_walker.u_col0_ram``             1R1W 1 x 128 x 16 flops 1 x 32 x 16 flops
+============ ========================================= ==== ================== =================
+
+Macros per instance are written depth tiles x width tiles. Totals: Vision-inference 128
+fakeram7_2048x39, 93 fakeregfile_128x64 and 12 fakeregfile_32x46; Sensor-hub 48
+fakeram7_256x32 and 36 fakeregfile_32x46.
 
 * Scratchpad: one RAM per bank and 64-bit sub-word, codeword {check[7:0], poison,
   data[63:0]}; a read or full sub-word write per bank per cycle, partial writes are
   read-modify-written by the bank controller.
 * Accumulator: two ping-pong banks of four RAMs (one per accumulator row), each word the
-  ``NUM_LANES`` lanes of 40 bits {check[6:0], poison, data[31:0]}.
-* Reorder buffer: one beat {poison, data} per entry.
+  ``NUM_LANES`` lanes of 40 bits {check[6:0], poison, data[31:0]}. The read-modify-write
+  pipeline reads and writes a bank in the same cycle, so the accumulator needs the 1R1W
+  macros; no one-port banking applies.
+* Reorder buffer: one beat {poison, data} per entry, written by the R channel and read by
+  the drain in the same cycle, so it too stays 1R1W (tiled 2 deep at Vision-inference).
 * Descriptor queue: 512 descriptor bits, two fetch flags and 17 even-parity bits.
 * Weight decoder cursor tables: one entry per accumulator entry (base cursors, working
   cursors, first column index of each block row).
@@ -416,13 +456,12 @@ cursors one entry per accumulator entry.
 
 Other storage is flip-flops outside the RAM wrappers, chiefly the ``ri_fifo`` instances
 (first-word fall-through, read from flops in the same cycle), the activation window
-registers and the scheduler and array pipelines. Two FIFOs of Vision-inference hold more
-than 4,096 bits: the descriptor-fetch return buffer ``u_dma.u_axi_rd.u_fetch_buf``
-(16 x 263) and the store W buffer ``u_dma.u_st.u_wbuf`` (32 x 292). ``make synth`` times
-units one at a time and has not run the Vision-inference DMA engine, so how a flow with a
-memory-size limit treats them is untried; the Vision-inference scheduler's tile queue
-(16 x 343 flip-flops, read several entries at a time) needs the limit raised for that unit,
-as ``syn/config.mk`` states.
+registers and the scheduler and array pipelines. Three arrays outside the wrappers exceed
+the flow's 4,096-bit memory guard at Vision-inference and are flip-flops by design: the
+scheduler's tile queue (16 x 343, read several entries at a time), the DMA store W buffer
+``u_dma.u_st.u_wbuf`` (32 x 292) and the descriptor-fetch return buffer
+``u_dma.u_axi_rd.u_fetch_buf`` (16 x 263). ``syn/config.mk`` raises the guard for the
+scheduler (8,192 bits), the DMA engine and the whole block (9,344 bits), with the reason.
 
 Clock gating
 ------------
@@ -441,10 +480,11 @@ Technology mapping points
 =================== ============================ =========================================
 wrapper             instances                    replace with
 =================== ============================ =========================================
-``ri_ram_1p``       scratchpad sub-words         one-port SRAM macro tiling in
-                                                 ``g_macro`` (not done)
-``ri_ram_1r1w``     accumulator, reorder buffer, 1R1W register-file macro tiling in
-                    queue, decoder cursors       ``g_macro`` (not done)
+``ri_ram_1p``       scratchpad sub-words         done: fakeram7 tiling in ``g_macro``;
+                                                 a real SRAM replaces the macro models
+``ri_ram_1r1w``     accumulator, reorder buffer, done: fakeregfile tiling in
+                    queue, decoder cursors       ``g_macro``; a real register file
+                                                 replaces the macro models
 ``ri_reset_sync``   four (table in Reset)        a library reset synchronizer if the flow
                                                  has one; the behavioural model is a
                                                  two-flop chain with asynchronous clear
@@ -459,7 +499,8 @@ tests of ``dv/unit/common`` check the wrappers' behaviour and can be rerun again
 Timing constraints
 ------------------
 
-``syn/ri_npu.sdc`` constrains ``ri_npu_top`` in ASAP7 units (picoseconds):
+``syn/ri_npu.sdc`` constrains ``ri_npu_top`` (and ``ri_ras_top`` alone in ``make
+synth``, which has the same clock, reset and APB ports) in ASAP7 units (picoseconds):
 
 * ``core_clk`` on ``i_clk``, period 2500 (400 MHz); ``apb_clk`` on ``i_pclk``, period
   10000 (100 MHz).
@@ -479,6 +520,145 @@ latency, input driving cells and output loads, and any bound on the crossing bus
 synchronized valid until the acknowledge returns; the asynchronous clock groups leave its
 delay unconstrained, so a flow that wants a bound adds a ``set_max_delay`` (for example
 one destination period) on the paths from the CDC source registers.
+
+Synthesis (make synth)
+----------------------
+
+``make synth`` runs ``syn/run_synth.sh`` (needs ``FLOW_HOME``, the OpenROAD flow scripts;
+``NUM_CORES``, default 2; work folder ``build/synth`` or ``RI_SYN_WORK``). Each run is
+the stock flow's synthesis step on the asap7 platform with ``syn/config.mk`` (slang
+front end, memory macros from ``ADDITIONAL_LEFS`` / ``ADDITIONAL_LIBS``), up to the Yosys
+netlist, then OpenSTA (``syn/ri_unit_sta.tcl``) at the WC corner: ideal clocks, no wire
+parasitics (the netlist is not placed, so the slack is optimistic by the wire delay),
+every memory macro timed through its Liberty arcs.
+
+* Runs, by default in this order: every unit (``mac bsch awin wsd cp dma vpp acc spm
+  ras``) at Sensor-hub, the whole Sensor-hub block, every unit at Vision-inference, the
+  whole Vision-inference block. ``bash syn/run_synth.sh unit:config ...`` runs a subset
+  (``top`` is the whole block; config 0 Vision-inference, 1 Sensor-hub).
+* Tops and constraints: a unit's top is its wrapper ``syn/wrap/ri_syn_<unit>.sv`` (the
+  unit's ports, no logic) with ``syn/ri_unit.sdc`` (400 MHz ``core_clk``, 30 % of the
+  period as input and output delay on every port, ``i_rst_n`` false path, because it is
+  one unbuffered net before layout); ``ras`` and the whole block (``ri_npu_top``, CONFIG
+  0 or 1) take ``syn/ri_npu.sdc`` (core and APB clocks, see Timing constraints).
+* Report: ``summary.txt`` gives per run the cell count (a macro counts as one cell), the
+  macro count, the area (um2, macros included, from the flow's synthesis statistics),
+  the worst setup slack over all paths and over register-to-register paths, and the worst
+  path's logic depth, largest fanout, start and end point.
+* Unit boundaries: for every unit, the timer lists the combinational paths from an input
+  port to an output port (fan-in of each output bit through combinational arcs, reduced to
+  pairs of port names, with the worst slack of each pair) into ``iopaths.txt``, and the
+  run fails on a pair that ``syn/io_paths_allowed.txt`` does not list. That file holds the
+  paths the interfaces chapter allows, one per line with its reason: today the
+  scratchpad's ``o_req_ready`` from ``i_req_valid`` and ``i_req_addr``.
+* Exit status: 1 when a step fails or a report line is missing, 2 when a run has negative
+  setup slack or a unit has a path that is not allowed, 0 otherwise.
+
+The flow refuses an inferred memory above ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits); every
+RAM wrapper above that size is a macro tiling (Memory macros), and ``syn/config.mk``
+raises the limit only for the flip-flop arrays named there (scheduler tile queue, DMA
+FIFOs), each with its reason.
+
+Results on the RTL of this tree (``bash syn/run_synth.sh`` with the runs named in each
+row, WC corner, 2,500 ps core clock, no wire delay). Cells count each memory macro as one
+cell; the area includes the macros.
+
+=========== ================ ======= ====== ========== ========== ========== =====
+unit        configuration    cells   macros area (um2) slack (ps) r2r (ps)   depth
+=========== ================ ======= ====== ========== ========== ========== =====
+ri_spm_top  Sensor-hub       24,378  48     19,602     +254.8     +1010.9    18
+ri_acc_top  Sensor-hub       38,335  32     7,877      +447.3     +913.2     31
+ri_dma_top  Sensor-hub       40,528  4      5,915      +557.9     +1399.9    12
+ri_cp_top   Sensor-hub       37,132  0      5,529      +422.8     +1525.6    12
+ri_wsd_top  Sensor-hub       103,559 0      13,421     +136.8     +586.3     20
+ri_mac_top  Sensor-hub       10,316  0      1,268      +1482.6    +1482.6    20
+ri_bsch_top Sensor-hub       30,946  0      4,171      +760.1     +1248.5    6
+ri_awin_top Sensor-hub       21,103  0      2,798      +939.0     +1481.9    17
+ri_vpp_top  Sensor-hub       50,522  0      6,508      +423.1     +886.0     31
+ri_ras_top  Sensor-hub       5,313   0      758        +1278.9    +1881.4    10
+ri_spm_top  Vision-inference 274,031 128    464,888    +114.9     +1061.2    21
+ri_acc_top  Vision-inference 334,357 80     66,657     +21.2      +22.3      30
+ri_dma_top  Vision-inference 141,413 10     21,757     +619.8     +1148.3    11
+ri_cp_top   Vision-inference 24,197  12     4,589      +290.1     +1498.0    6
+ri_wsd_top  Vision-inference 188,214 3      23,623     **-304.2** **-91.4**  40
+ri_bsch_top Vision-inference 139,962 0      17,314     +720.9     +926.5     6
+ri_ras_top  Vision-inference 5,513   0      764        +1318.7    +1942.9    10
+=========== ================ ======= ====== ========== ========== ========== =====
+
+Slack is the worst setup slack of all paths (ports with their 30 % budgets included), r2r
+the worst register-to-register slack; depth is the logic depth of the worst path. Worst
+paths: spm ``i_csr[100]`` to ``o_req_ready[0]`` (Vision-inference) and to
+``o_req_ready[2]`` (Sensor-hub), a combinational path through the bank arbitration; acc
+``i_slot_valid`` to the row-sum registers of ``u_red`` (30 levels at Vision-inference,
++21.2 ps, and +22.3 ps register to register: no margin left for wire delay); wsd
+``i_layer[454]`` to ``u_unit.o_err[49]`` (40 levels, **fails** by 304.2 ps at
+Vision-inference; Sensor-hub +136.8 ps through ``i_layer`` to ``o_meta_addr``), and a
+register-to-register path from a register Yosys renamed (``_333245_``) to the same
+``o_err[49]`` that fails by 91.4 ps (55 levels); cp ``i_fetch_r_valid`` to ``o_evt``;
+dma ``i_fetch_ar_len`` to ``o_fetch_ar_ready``; bsch ``i_flush`` to ``o_tile_ready``.
+The weight decoder's failing paths are to be fixed in its RTL (the clock is not relaxed).
+
+The Vision-inference unit runs found the same input-to-output pairs as Sensor-hub for
+spm, acc, dma, cp and bsch (slacks differ), and wsd's ``i_layer`` to ``o_meta_addr``
+fails there: -183.6 ps.
+
+The whole Sensor-hub block (``top:1``, ``ri_npu_top`` with ``syn/ri_npu.sdc``): 343,353
+cells, 84 of them macros (48 fakeram7_256x32, 36 fakeregfile_32x46), 65,735 um2, worst
+setup slack +187.6 ps (core clock; a register-to-register path of 49 logic levels into
+the weight decoder's error report ``u_wsd.o_err[49]``, from a register that Yosys
+renamed, ``_587354_``), APB clock +6869.8 ps, the
+asynchronous reset recovery checks +2230.6 ps. Its units alone add up to 362,132 cells.
+Both figures are about nine times the 40,000 cells up to which the requirements' layout
+target takes the block whole, so ``make pnr`` will take Sensor-hub unit by unit. A
+49-level path with 187.6 ps of slack before wire delay is unlikely to survive layout.
+
+The whole Vision-inference block (``top:0``) was started and did not finish: after the
+front end and the flow's memory check (passed: no array of the block above the raised
+guard is left outside a macro), Yosys spent about 80 minutes in the generic optimization
+passes (28 reruns after removed flip-flops) and was in ABC technology mapping when
+the machine ran out of memory and the kernel killed it (Yosys at 5.4 GB resident, after
+1 h 26 min, with other builds sharing the 24 GB). No cell count, area or slack of the
+whole Vision-inference block exists yet; the unit runs above are its timing evidence.
+The run needs more than the 1 h 26 min and 5.4 GB it had used when it was killed.
+
+Combinational input-to-output paths found by the unit runs (``iopaths.txt``; slack of the
+worst path of each pair, with the 30 % input and output delays):
+
+===== ========== ==================== ==================== ==========
+unit  config     input                output               slack (ps)
+===== ========== ==================== ==================== ==========
+spm   Sensor-hub ``i_req_valid``      ``o_req_ready``      +351.9 (allowed)
+spm   Sensor-hub ``i_req_addr``       ``o_req_ready``      +350.1 (allowed)
+spm   Sensor-hub ``i_csr``            ``o_req_ready``      +254.8
+acc   Sensor-hub ``i_valid``          ``o_idle``           +820.1
+dma   Sensor-hub ``i_abort``          ``o_cpl_aw_ready``   +760.2
+dma   Sensor-hub ``i_abort``          ``o_fetch_ar_ready`` +630.5
+dma   Sensor-hub ``i_abort``          ``o_task_ready``     +829.1
+dma   Sensor-hub ``i_axi_arready``    ``o_fetch_ar_ready`` +831.0
+dma   Sensor-hub ``i_axi_awready``    ``o_cpl_aw_ready``   +808.3
+dma   Sensor-hub ``i_axi_wready``     ``o_cpl_w_ready``    +904.5
+dma   Sensor-hub ``i_cpl_aw_valid``   ``o_cpl_aw_ready``   +800.7
+dma   Sensor-hub ``i_fetch_ar_len``   ``o_fetch_ar_ready`` +557.9
+dma   Sensor-hub ``i_fetch_ar_valid`` ``o_fetch_ar_ready`` +578.3
+cp    Sensor-hub ``i_cpl_b_valid``    ``o_evt``            +945.1
+cp    Sensor-hub ``i_csr``            ``o_evt``            +422.8
+cp    Sensor-hub ``i_fetch_r_valid``  ``o_evt``            +846.0
+cp    Sensor-hub ``i_hung``           ``o_evt``            +738.5
+wsd   Sensor-hub ``i_layer``          ``o_meta_addr``      +136.8
+bsch  Sensor-hub ``i_flush``          ``o_tile_ready``     +760.1
+vpp   Sensor-hub ``i_bank_full``      ``o_drain_valid``    +843.9
+vpp   Sensor-hub ``i_wr_ready``       ``o_poison_cnt``     +972.9
+===== ========== ==================== ==================== ==========
+
+Every pair but the first two is outside the interfaces chapter's list, so ``make synth``
+fails on it until the unit registers the output (or the input), or the interfaces
+chapter lists the path with its reason. ``mac``, ``awin`` and ``ras`` have none.
+
+What was not run or did not finish, on this tree: the whole Vision-inference block (see
+above); the Vision-inference units awin, vpp and mac (runs not finished when these figures were
+written; an earlier tree measured mac at 318,875 cells and +1429.4 ps);
+placement, routing, hold timing and the fast corner (no ``make pnr`` target yet); the
+gate-level simulation of a netlist.
 
 Software bring-up
 -----------------
@@ -541,8 +721,9 @@ target              what it runs
 ``make elab``       ``lint/elab.tcl`` in Yosys (``read_slang``) for c = 0 and 1
 ``make formal``     ``dv/formal/run_formal.sh``: SymbiYosys proofs, fails on any non-PASS
 ``make coverage``   ``dv/bin/coverage.py``: RTL line/branch coverage of the top-level tests
-``make synth``      ``syn/run_synth.sh``: unit-by-unit ASAP7 synthesis and OpenSTA timing
-                    (needs ``FLOW_HOME``, the OpenROAD flow scripts)
+``make synth``      ``syn/run_synth.sh``: ASAP7 synthesis and OpenSTA timing of every unit
+                    and of the whole block, both configurations, with the unit
+                    boundary check (needs ``FLOW_HOME``; see Synthesis)
 ``make format``     rewrites the RTL with Verible (changes files)
 ``make clean``      removes ``build``
 ``make all``        ``lint``, ``test``, ``elab``, ``formal``
@@ -569,7 +750,7 @@ OpenSTA for ``synth``. The Makefile has no place-and-route or mutation target ye
 Lint waivers
 ------------
 
-``lint/verilator_waivers.vlt`` holds three waivers, each with its reason in the file:
+``lint/verilator_waivers.vlt`` holds six waivers, each with its reason in the file:
 
 * ``UNUSEDPARAM`` in ``rtl/pkg``: the packages define constants for every configuration
   and unit, and each build uses part of them.
@@ -579,6 +760,9 @@ Lint waivers
   by every core flop and asynchronously by exactly one flop chain, the APB-domain reset
   synchronizer in ``ri_ras_top``, so that a core reset no APB edge sees still resets the
   register-access crossing.
+* ``UNUSEDSIGNAL`` on ``mem_r``, ``rdata_r`` and ``word`` in ``ri_ram_1r1w.sv`` (three
+  lines): the word view of the macro branch exists for testbenches that look at the stored
+  words, and the design never reads it.
 
 The remaining waivers are ``lint_off`` / ``lint_on`` pairs around single declarations or
 port connections in the RTL, each next to a comment with its reason: mostly
