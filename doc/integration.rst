@@ -583,6 +583,7 @@ ri_cp_top   Vision-inference 24,197  12     4,589      +290.1     +1498.0    6
 ri_wsd_top  Vision-inference 188,214 3      23,623     **-304.2** **-91.4**  40
 ri_bsch_top Vision-inference 139,962 0      17,314     +720.9     +926.5     6
 ri_mac_top  Vision-inference 318,875 0      39,206     +1429.4    +1444.8    6
+ri_awin_top Vision-inference 642,154 0      66,923     +753.7     +1354.5    22
 ri_ras_top  Vision-inference 5,513   0      764        +1318.7    +1942.9    10
 =========== ================ ======= ====== ========== ========== ========== =====
 
@@ -600,7 +601,7 @@ dma ``i_fetch_ar_len`` to ``o_fetch_ar_ready``; bsch ``i_flush`` to ``o_tile_rea
 The weight decoder's failing paths are to be fixed in its RTL (the clock is not relaxed).
 
 The Vision-inference unit runs found the same input-to-output pairs as Sensor-hub for
-spm, acc, dma, cp and bsch (slacks differ), none for mac and ras, and wsd's ``i_layer`` to ``o_meta_addr``
+spm, acc, dma, cp and bsch (slacks differ), none for mac, awin and ras, and wsd's ``i_layer`` to ``o_meta_addr``
 fails there: -183.6 ps.
 
 The whole Sensor-hub block (``top:1``, ``ri_npu_top`` with ``syn/ri_npu.sdc``): 343,353
@@ -656,7 +657,7 @@ fails on it until the unit registers the output (or the input), or the interface
 chapter lists the path with its reason. ``mac``, ``awin`` and ``ras`` have none.
 
 What was not run or did not finish, on this tree: the whole Vision-inference block (see
-above); the Vision-inference units awin and vpp (runs not finished when these figures were
+above); the Vision-inference post-processor vpp (run not finished when these figures were
 written);
 placement, routing, hold timing and the fast corner (no ``make pnr`` target yet); the
 gate-level simulation of a netlist.
