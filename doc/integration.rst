@@ -620,7 +620,8 @@ guard is left outside a macro), Yosys spent about 80 minutes in the generic opti
 passes (28 reruns after removed flip-flops) and was in ABC technology mapping when
 the machine ran out of memory and the kernel killed it (Yosys at 5.4 GB resident, after
 1 h 26 min, with other builds sharing the 24 GB). No cell count, area or slack of the
-whole Vision-inference block exists yet; the unit runs above are its timing evidence.
+whole Vision-inference block exists yet; the unit runs above are its timing evidence
+(the measured Vision-inference units, vpp not among them, add up to 2,068,716 cells).
 The run needs more than the 1 h 26 min and 5.4 GB it had used when it was killed.
 
 Combinational input-to-output paths found by the unit runs (``iopaths.txt``; slack of the
