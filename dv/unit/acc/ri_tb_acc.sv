@@ -1,7 +1,8 @@
 // ri_tb_acc: unit testbench of the reduction network and accumulator buffer
 // (ri_acc_top), written from the accumulator, numerics and dataflow chapters and the
 // port contract of ri_acc_top. The DUT sits on ri_tb_acc_if; the test class chosen by
-// +TEST= (fwd, random, wrap, reset, flush, inject, inject_every) drives it through the
+// +TEST= (fwd, random, wrap, reset, flush, inject, inject_every; BF16: bf16, bf16_dist,
+// bf16_flush, bf16_reset) drives it through the
 // per-cycle harness, with expected values from the reference model only. +SEED=n seeds
 // the generator. The last line is RESULT: PASS or RESULT: FAIL <reason>; the harness
 // fails the test at its cycle watchdog.
@@ -18,6 +19,7 @@ module ri_tb_acc;
   ) u_dut (
       .i_clk            (u_if.clk),
       .i_rst_n          (u_if.rst_n),
+      .i_test_en        (u_if.test_en),
       .i_csr            (u_if.csr),
       .i_valid          (u_if.valid),
       .i_prod           (u_if.prod),
@@ -58,7 +60,9 @@ module ri_tb_acc;
     ri_tb_acc_t_flush  t_flush;
     ri_tb_acc_t_inject t_inject;
     ri_tb_acc_t_inject_every t_inject_every;
+    ri_tb_acc_t_bf16   t_bf16;
     u_if.rst_n        = 1'b0;
+    u_if.test_en      = 1'b0;
     u_if.valid        = 1'b0;
     u_if.grp_valid    = 1'b0;
     u_if.drain_valid  = 1'b0;
@@ -96,6 +100,10 @@ module ri_tb_acc;
       "inject_every": begin
         t_inject_every = new(u_if);
         h = t_inject_every;
+      end
+      "bf16", "bf16_dist", "bf16_flush", "bf16_reset": begin
+        t_bf16 = new(u_if, test);
+        h = t_bf16;
       end
       default: begin
         $display("RESULT: FAIL unknown test %s", test);

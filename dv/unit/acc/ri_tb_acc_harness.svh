@@ -308,6 +308,7 @@ class ri_tb_acc_harness;
     vpp_active = 1'b0;
     vpp_queue.delete();
     vpp_list.delete();
+    bf_reset_state();
   endfunction
 
   function void cp_knobs();
@@ -398,6 +399,426 @@ class ri_tb_acc_harness;
     end
   endfunction
 
+  // ---------------------------------------------------------------- BF16 engine
+  // BF16 traffic as the dataflow chapter (Slot grouping (BF16)) and the interfaces chapter
+  // give it: products are binary32 values bmul(w, x) of the C reference; Vision-inference
+  // quad q of a group holds position c on INT8 slot index 16q + 4c with the quad's row tag,
+  // two quads of a group have different rows; Sensor-hub issues one product per cycle on
+  // slot 0 with grp.bpos = c, grp.qlast on the quad's last product, job_last and pg_last on
+  // the group's last cycle only. The quad sum fadd(fadd(p0, p1), fadd(p2, p3)), an absent
+  // position passing the other operand, is formed here with the C reference at build time
+  // and added by the model at the group's cycle. FP32 spacing: a row of a (bank, entry) is
+  // never updated in the cycle after its previous update (the engine inserts a gap, as the
+  // scheduler delays the later group); it is at every distance from 2 on.
+  bit             bf_on;
+  bit             bf_active;
+  bit             bf_bank;
+  int unsigned    bf_pg_left;
+  int unsigned    bf_left;
+  int unsigned    bf_nent;
+  int unsigned    bf_last;
+  int unsigned    bf_gap;
+  int unsigned    bf_dense_pct;    // percent of back-to-back groups
+  int unsigned    bf_same_pct;     // percent of groups to the previous entry
+  int unsigned    bf_two_pct;      // percent of two-quad groups (Vision-inference)
+  int unsigned    bf_pm_pct;       // percent of present positions
+  int unsigned    bf_spec_pct;     // percent of special operands
+  int unsigned    bf_tiny_pct;     // percent of quads with products near 2^-126
+  int unsigned    bf_cancel_pct;   // percent of quads with p1 = -p0
+  int unsigned    bf_pois_pct;     // percent of quads with poisoned products
+  int unsigned    bf_marker_pct;   // percent of marker groups
+  int unsigned    bf_hold_pct;     // Sensor-hub: percent of quads whose last product waits
+  bit             bf_one_entry;    // every group to entry 0 of the pass
+  longint         rlast[2][256][ACC_ROWS];  // cycle of the last update of (bank, entry, row)
+  longint         elast[2][256];
+  logic [3:0]     emask_last[2][256];
+  // next BF16 group's contribution (rows, quad sums, poison); Sensor-hub: on its qlast cycle
+  logic [3:0]     n_bmask;
+  ent_data_t      n_bsum;
+  ent_pois_t      n_bpois;
+  bit             bf_open;         // Sensor-hub: products of a quad held in the reduction
+  bit             bf_open_q;
+  // Sensor-hub product cycles of the quad being issued
+  typedef struct {
+    grp_t                 g;
+    logic [1:0]           r;
+    logic [L-1:0][31:0]   p;
+    logic [L-1:0]         pp;
+  } sq_item_t;
+  sq_item_t       sq[$];
+  logic [3:0]     sq_mask;
+  ent_data_t      sq_sum;
+  ent_pois_t      sq_pois;
+  // coverage
+  int unsigned    n_fdist[FDIST_MAX+1];   // row updates by distance to the row's previous one
+  int unsigned    n_ed1;           // groups whose entry had other rows updated the cycle before
+  int unsigned    n_partial;       // groups within 5 cycles of one with other rows, same entry
+  int unsigned    n_q1, n_q2;      // one- and two-quad groups
+  int unsigned    n_qnan, n_qinf, n_qzero, n_qtiny, n_qhold, n_bprod, n_open_cut;
+
+  function void bf_knobs();
+    bf_dense_pct  = ($urandom_range(0, 2) == 0) ? 100 : $urandom_range(40, 95);
+    bf_same_pct   = $urandom_range(20, 90);
+    bf_two_pct    = $urandom_range(0, 100);
+    bf_pm_pct     = $urandom_range(25, 100);
+    bf_spec_pct   = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 6) : 0;
+    bf_tiny_pct   = $urandom_range(0, 25);
+    bf_cancel_pct = $urandom_range(0, 25);
+    bf_pois_pct   = $urandom_range(0, 10);
+    bf_marker_pct = $urandom_range(0, 8);
+    bf_hold_pct   = $urandom_range(0, 30);
+  endfunction
+
+  function void bf_reset_state();
+    bf_active = 1'b0;
+    bf_bank   = 1'b0;
+    bf_gap    = 0;
+    bf_open   = 1'b0;
+    sq.delete();
+    for (int b = 0; b < 2; b++)
+      for (int e = 0; e < 256; e++) begin
+        elast[b][e]      = -100;
+        emask_last[b][e] = '0;
+        for (int r = 0; r < ACC_ROWS; r++) rlast[b][e][r] = -100;
+      end
+  endfunction
+
+  // a BF16 operand: moderate range, near-2^-63 (products near 2^-126), or special
+  function logic [15:0] rand_bf(input bit tiny);
+    logic [15:0] v;
+    int unsigned x;
+    v = 16'($urandom());
+    if (tiny) v[14:7] = 8'($urandom_range(60, 67));
+    else v[14:7] = 8'($urandom_range(118, 136));
+    if ($urandom_range(0, 99) < bf_spec_pct) begin
+      x = $urandom_range(0, 6);
+      case (x)
+        0: v = 16'h0000;
+        1: v = 16'h8000;
+        2: v = 16'h7F80;
+        3: v = 16'hFF80;
+        4: v = {1'($urandom()), 8'hFF, 7'($urandom_range(1, 127))};  // NaN
+        5: v = {1'($urandom()), 8'h00, 7'($urandom())};              // subnormal: zero
+        default: v = {1'($urandom()), 8'hFE, 7'($urandom())};        // large: overflow
+      endcase
+    end
+    return v;
+  endfunction
+
+  function logic [31:0] pt_add(input bit pa, input logic [31:0] a, input bit pb,
+                               input logic [31:0] b);
+    if (pa && pb) return ri_ref_fadd(a, b);
+    return pa ? a : b;
+  endfunction
+
+  // one quad: present positions, products per position and lane, poison, quad sum
+  function void build_quad(output logic [3:0] pm, output logic [3:0][L-1:0][31:0] pv,
+                           output logic [3:0][L-1:0] pp, output logic [L-1:0][31:0] qs,
+                           output logic [L-1:0] qp);
+    bit          tiny;
+    bit          cancel;
+    bit          pois;
+    logic [15:0] w;
+    logic [15:0] x;
+    logic [15:0] w0;
+    logic [15:0] x0;
+    logic [31:0] h0;
+    logic [31:0] h1;
+    pm = '0;
+    for (int c = 0; c < 4; c++) pm[c] = ($urandom_range(0, 99) < bf_pm_pct);
+    if (pm == '0) pm[$urandom_range(0, 3)] = 1'b1;
+    tiny   = ($urandom_range(0, 99) < bf_tiny_pct);
+    cancel = ($urandom_range(0, 99) < bf_cancel_pct);
+    pois   = ($urandom_range(0, 99) < bf_pois_pct);
+    if (cancel) pm[1:0] = 2'b11;
+    for (int p = 0; p < L; p++) begin
+      for (int c = 0; c < 4; c++) begin
+        w = rand_bf(tiny);
+        x = rand_bf(tiny);
+        if (c == 0) begin
+          w0 = w;
+          x0 = x;
+        end
+        if (cancel && c == 1) pv[c][p] = ri_ref_bmul(w0 ^ 16'h8000, x0);  // -p0 exactly
+        else pv[c][p] = ri_ref_bmul(w, x);
+        pp[c][p] = pois && ($urandom_range(0, 7) == 0);
+      end
+      h0 = pt_add(pm[0], pv[0][p], pm[1], pv[1][p]);
+      h1 = pt_add(pm[2], pv[2][p], pm[3], pv[3][p]);
+      qs[p] = pt_add(pm[0] | pm[1], h0, pm[2] | pm[3], h1);
+      qp[p] = 1'b0;
+      for (int c = 0; c < 4; c++) qp[p] = qp[p] | (pm[c] & pp[c][p]);
+      if (qs[p][30:23] == 8'hFF && qs[p][22:0] != 0) n_qnan++;
+      else if (qs[p][30:0] == {8'hFF, 23'h0}) n_qinf++;
+      else if (qs[p][30:0] == 0) n_qzero++;
+      else if (qs[p][30:23] <= 8'd2) n_qtiny++;
+    end
+  endfunction
+
+  function grp_t bf_grp(input bit b, input int unsigned e);
+    grp_t g;
+    g        = '0;
+    g.buf_id = 1'($urandom());
+    g.bank   = b;
+    g.entry  = 8'(e);
+    g.dtype  = DT_BF16;
+    return g;
+  endfunction
+
+  // clears the next cycle's slot signals: indices that carry no BF16 slot are zero
+  function void bf_clear_slots();
+    n_sv    = '0;
+    n_row   = '0;
+    n_ppois = '0;
+    for (int unsigned s = 0; s < S; s++)
+      for (int unsigned p = 0; p < L; p++) n_prod[s][p] = '0;
+    n_bmask = '0;
+    n_bsum  = '0;
+    n_bpois = '0;
+  endfunction
+
+  // a row of 'mask' of (b, e) updated in cycle t would follow its previous update directly
+  function bit bf_conflict(input bit b, input int unsigned e, input logic [3:0] mask,
+                           input longint t);
+    for (int r = 0; r < ACC_ROWS; r++)
+      if (mask[r] && rlast[b][e][r] == t - 1) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Vision-inference group of nq quads with rows r0, r1 (r1 != r0)
+  function void mk_bgroup_v(input bit b, input int unsigned e, input bit pg_last,
+                            input bit marker, input int unsigned nq, input int unsigned r0,
+                            input int unsigned r1);
+    logic [3:0]              pm;
+    logic [3:0][L-1:0][31:0] pv;
+    logic [3:0][L-1:0]       pp;
+    logic [L-1:0][31:0]      qs;
+    logic [L-1:0]            qp;
+    int unsigned             r;
+    int unsigned             idx;
+    bf_clear_slots();
+    n_grp        = 1'b1;
+    n_g          = bf_grp(b, e);
+    n_g.job_last = pg_last | 1'($urandom_range(0, 7) == 0);
+    n_g.pg_last  = pg_last;
+    n_g.marker   = marker;
+    if (marker) return;
+    for (int unsigned q = 0; q < nq; q++) begin
+      r = (q == 0) ? r0 : r1;
+      build_quad(pm, pv, pp, qs, qp);
+      for (int unsigned c = 0; c < 4; c++) begin
+        idx = 16 * q + 4 * c;
+        if (pm[c]) begin
+          n_sv[idx]  = 1'b1;
+          n_row[idx] = 2'(r);
+          for (int p = 0; p < L; p++) begin
+            n_prod[idx][p]  = pv[c][p];
+            n_ppois[idx][p] = pp[c][p];
+          end
+        end else begin
+          // an idle position: its index carries no valid slot; its values must be ignored
+          n_row[idx] = 2'($urandom());
+          for (int p = 0; p < L; p++) begin
+            n_prod[idx][p]  = $urandom();
+            n_ppois[idx][p] = 1'($urandom());
+          end
+        end
+      end
+      n_bmask[r] = 1'b1;
+      n_bsum[r]  = qs;
+      n_bpois[r] = qp;
+    end
+    if (nq == 2) n_q2++;
+    else n_q1++;
+  endfunction
+
+  // Sensor-hub quad (one group): its product cycles go to the queue sq
+  function void mk_bquad_s(input bit b, input int unsigned e, input bit pg_last,
+                           input bit job_last, input int unsigned r);
+    logic [3:0]              pm;
+    logic [3:0][L-1:0][31:0] pv;
+    logic [3:0][L-1:0]       pp;
+    logic [L-1:0][31:0]      qs;
+    logic [L-1:0]            qp;
+    sq_item_t                it;
+    int unsigned             last_c;
+    grp_t                    g;
+    build_quad(pm, pv, pp, qs, qp);
+    g = bf_grp(b, e);
+    for (int c = 0; c < 4; c++) if (pm[c]) last_c = c;
+    for (int unsigned c = 0; c < 4; c++) begin
+      if (pm[c]) begin
+        it.g      = g;
+        it.g.bpos = 2'(c);
+        it.r      = 2'(r);
+        if (c == last_c) begin
+          it.g.qlast    = 1'b1;
+          it.g.pg_last  = pg_last;
+          it.g.job_last = job_last;
+        end
+        for (int p = 0; p < L; p++) begin
+          it.p[p]  = pv[c][p];
+          it.pp[p] = pp[c][p];
+        end
+        sq.push_back(it);
+      end
+    end
+    sq_mask    = '0;
+    sq_sum     = '0;
+    sq_pois    = '0;
+    sq_mask[r] = 1'b1;
+    sq_sum[r]  = qs;
+    sq_pois[r] = qp;
+    n_q1++;
+  endfunction
+
+  // the next Sensor-hub product cycle, unless the quad's last product must wait
+  function void bf_pop_s();
+    sq_item_t it;
+    it = sq[0];
+    if (it.g.qlast) begin
+      if (bf_conflict(it.g.bank, it.g.entry, sq_mask, cyc + 1)) return;
+      if ($urandom_range(0, 99) < bf_hold_pct) begin
+        n_qhold++;
+        return;
+      end
+    end
+    void'(sq.pop_front());
+    bf_clear_slots();
+    n_grp       = 1'b1;
+    n_g         = it.g;
+    n_sv[0]     = 1'b1;
+    n_row[0]    = it.r;
+    for (int p = 0; p < L; p++) begin
+      n_prod[0][p]  = it.p[p];
+      n_ppois[0][p] = it.pp[p];
+    end
+    if (it.g.qlast) begin
+      n_bmask = sq_mask;
+      n_bsum  = sq_sum;
+      n_bpois = sq_pois;
+    end
+  endfunction
+
+  function void bf_step();
+    int unsigned e;
+    int unsigned nq;
+    int unsigned r0;
+    int unsigned r1;
+    bit          last;
+    bit          mk;
+    logic [3:0]  m;
+    if (!bf_on || n_grp) return;
+    if (sq.size() != 0) begin
+      bf_pop_s();
+      return;
+    end
+    if (!bf_active) begin
+      if (bf_pg_left == 0 || !bank_free_next(bf_bank)) return;
+      bf_active = 1'b1;
+      bf_nent   = bf_one_entry ? 1 : ($urandom_range(0, 1) == 0) ? $urandom_range(1, 3)
+                                                               : $urandom_range(1, E);
+      bf_left   = $urandom_range(2, 4 * bf_nent + 12);
+      bf_last   = $urandom_range(0, bf_nent - 1);
+      bf_gap    = 0;
+      bf_knobs();
+    end
+    if (bf_gap != 0) begin
+      bf_gap--;
+      return;
+    end
+    e    = ($urandom_range(0, 99) < bf_same_pct) ? bf_last : $urandom_range(0, bf_nent - 1);
+    last = (bf_left == 1);
+    mk   = ($urandom_range(0, 99) < bf_marker_pct);
+    nq   = (!SENSOR && $urandom_range(0, 99) < bf_two_pct) ? 2 : 1;
+    r0   = $urandom_range(0, 3);
+    do r1 = $urandom_range(0, 3); while (r1 == r0);
+    m    = '0;
+    m[r0] = 1'b1;
+    if (nq == 2) m[r1] = 1'b1;
+    if (!mk && bf_conflict(bf_bank, e, m, cyc + 1)) begin
+      // the scheduler delays the group; half the time another choice is made next cycle
+      if (SENSOR || $urandom_range(0, 1) == 0) return;
+      // or rows of the entry that the previous cycle did not update
+      do begin
+        r0 = $urandom_range(0, 3);
+        do r1 = $urandom_range(0, 3); while (r1 == r0);
+        m     = '0;
+        m[r0] = 1'b1;
+        if (nq == 2) m[r1] = 1'b1;
+      end while (bf_conflict(bf_bank, e, m, cyc + 1));
+    end
+    if (SENSOR) begin
+      if (mk) begin
+        bf_clear_slots();
+        n_grp        = 1'b1;
+        n_g          = bf_grp(bf_bank, e);
+        n_g.marker   = 1'b1;
+        n_g.pg_last  = last;
+        n_g.job_last = last;
+      end else begin
+        mk_bquad_s(bf_bank, e, last, last | 1'($urandom_range(0, 7) == 0), r0);
+        bf_pop_s();
+      end
+    end else begin
+      mk_bgroup_v(bf_bank, e, last, mk, nq, r0, r1);
+    end
+    if (!mk) bf_last = e;
+    bf_left--;
+    if (bf_left == 0) begin
+      bf_active = 1'b0;
+      bf_bank   = !bf_bank;
+      bf_pg_left--;
+    end
+    if ($urandom_range(0, 99) >= bf_dense_pct)
+      bf_gap = ($urandom_range(0, 3) == 0) ? $urandom_range(4, 8) : $urandom_range(1, 3);
+  endfunction
+
+  // issue-time accounting of a BF16 cycle (a group, a marker or a held product)
+  function void issue_bgroup();
+    int unsigned b;
+    int unsigned e;
+    longint      d;
+    b = n_g.bank;
+    e = n_g.entry;
+    if (full_m[b] || closed[b]) fail($sformatf("testbench: group for closed bank %0d", b));
+    if (e >= E) fail($sformatf("testbench: entry %0d out of range", e));
+    last_act = cyc;
+    if (busy_grp < cyc + STG_WF - 1) busy_grp = cyc + STG_WF - 1;
+    if (SENSOR && !n_g.marker && !n_g.qlast) begin
+      bf_open = 1'b1;
+      n_bprod++;
+      return;
+    end
+    if (SENSOR && !n_g.marker) n_bprod++;
+    bf_open = 1'b0;
+    n_groups++;
+    if (n_g.marker) begin
+      n_markers++;
+    end else begin
+      for (int r = 0; r < ACC_ROWS; r++) begin
+        if (n_bmask[r]) begin
+          d = cyc - rlast[b][e][r];
+          if (d == 1) fail($sformatf("testbench: FP32 spacing broken, b%0d e%0d row %0d", b, e, r));
+          n_fdist[(d >= FDIST_MAX) ? FDIST_MAX : d]++;
+          rlast[b][e][r] = cyc;
+        end
+      end
+      if (cyc - elast[b][e] == 1) n_ed1++;
+      if (cyc - elast[b][e] <= 5 && emask_last[b][e] != n_bmask) n_partial++;
+      elast[b][e]      = cyc;
+      emask_last[b][e] = n_bmask;
+      if (trace)
+        $display("F %0d b%0d e%0d rows %b sum r0l0 %h", cyc, b, e, n_bmask, n_bsum[0][0]);
+      model.update_fp(b, e, n_bmask, n_bsum, n_bpois);
+    end
+    if (n_g.pg_last) begin
+      closed[b]      = 1'b1;
+      full_set_at[b] = cyc + STG_WF + 1;
+      n_pg++;
+    end
+  endfunction
+
   // ---------------------------------------------------------------- one cycle
   function void drive();
     vif.rst_n     = !n_rst;
@@ -443,6 +864,8 @@ class ri_tb_acc_harness;
     if (!csr.inj_arm) shot_used = 1'b0;
     busy_grp_q = busy_grp;
     busy_drn_q = busy_drn;
+    bf_open_q  = bf_open;
+    if (n_rst || n_flush) bf_open = 1'b0;
     if (n_rst) begin
       model.reset_all();
       drop_after(cyc - 1);
@@ -471,7 +894,8 @@ class ri_tb_acc_harness;
       last_act    = cyc - IDLE_QUIET;
       return;
     end
-    if (n_grp) issue_group();
+    if (n_grp && n_g.dtype == DT_BF16) issue_bgroup();
+    else if (n_grp) issue_group();
     if (n_drn) issue_drain();
     if (n_rel) issue_release();
   endfunction
@@ -555,9 +979,10 @@ class ri_tb_acc_harness;
       ce_seen = ce_avail;
     end
     // idle
-    quiet = (cyc - last_act >= IDLE_QUIET) && !n_grp && !n_drn && !n_flush;
+    quiet = (cyc - last_act >= IDLE_QUIET) && !n_grp && !n_drn && !n_flush && !bf_open_q;
     if (cyc <= busy_grp_q && vif.idle !== 1'b0) fail("o_idle high with a group in flight");
     if (cyc <= busy_drn_q && vif.idle !== 1'b0) fail("o_idle high with a drain in flight");
+    if (bf_open_q && vif.idle !== 1'b0) fail("o_idle high with a held Sensor-hub product");
     if (quiet && vif.idle !== 1'b1) fail("o_idle low with nothing in flight");
   endfunction
 
@@ -601,6 +1026,7 @@ class ri_tb_acc_harness;
   task step();
     vpp_step();
     cp_step();
+    bf_step();
     tick();
   endtask
 
@@ -627,6 +1053,7 @@ class ri_tb_acc_harness;
   // every pixel group issued, drained and released, and the pipelines quiet
   task settle();
     while ((cp_on && (cp_pg_left != 0 || cp_active)) || vpp_active ||
+           (bf_on && (bf_pg_left != 0 || bf_active || sq.size() != 0)) ||
            vpp_queue.size() != 0 || closed[0] || closed[1] || full_m[0] || full_m[1])
       step();
     idle_cycles(24);
@@ -728,7 +1155,14 @@ class ri_tb_acc_harness;
     cp_on          = 1'b0;
     vpp_on         = 1'b1;
     cp_pg_left     = 0;
+    bf_on          = 1'b0;
+    bf_pg_left     = 0;
+    bf_one_entry   = 1'b0;
+    n_fdist        = '{default: 0};
+    {n_ed1, n_partial, n_q1, n_q2, n_qnan, n_qinf, n_qzero, n_qtiny, n_qhold} = '0;
+    {n_bprod, n_open_cut} = '0;
     cp_knobs();
+    bf_knobs();
     engines_reset();
     clear_next();
   endfunction

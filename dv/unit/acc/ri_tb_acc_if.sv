@@ -8,6 +8,7 @@ interface ri_tb_acc_if;
 
   logic           clk;
   logic           rst_n;
+  logic           test_en;
   csr_t           csr;
   logic           valid;
   prod_t          prod;

@@ -129,6 +129,26 @@ class ri_tb_acc_model;
     return r;
   endfunction
 
+  // one BF16 group (numerics chapter, BF16 products and sums): each row of 'mask' adds its
+  // quad sum to the row's value in stream order with one binary32 fadd of the C reference,
+  // starting from +0.0 (the all-zero word of an allocated entry); poison ORs in. Other rows
+  // are unchanged. BF16 tests inject nothing, so the words stay clean.
+  function void update_fp(input int unsigned b, input int unsigned e, input logic [3:0] mask,
+                          input ent_data_t qsum, input ent_pois_t qpois);
+    n_upd++;
+    if (!valid[b][e]) n_first++;
+    for (int unsigned rr = 0; rr < ACC_ROWS; rr++) begin
+      if (mask[rr]) begin
+        for (int unsigned p = 0; p < L; p++) begin
+          data[b][e][rr][p] = ri_ref_fadd(data[b][e][rr][p], qsum[rr][p]);
+          pois[b][e][rr][p] = pois[b][e][rr][p] | qpois[rr][p];
+        end
+      end
+    end
+    valid[b][e]   = 1'b1;
+    wr_flip[b][e] = '0;
+  endfunction
+
   function rd_res_t drain(input int unsigned b, input int unsigned e,
                           output ent_data_t d, output ent_pois_t p);
     rd_res_t r;

@@ -7,6 +7,11 @@ package ri_tb_acc_pkg;
   import ri_pkg::*;
   import ri_tb_acc_cfg_pkg::*;
 
+  // binary32 reference of the numerics chapter (C, DPI-C)
+  import "DPI-C" function int unsigned ri_ref_fadd(input int unsigned a, input int unsigned b);
+  import "DPI-C" function int unsigned ri_ref_bmul(input shortint unsigned w,
+                                                   input shortint unsigned x);
+
   `include "ri_tb_acc_hsiao.svh"
   `include "ri_tb_acc_model.svh"
   `include "ri_tb_acc_harness.svh"
@@ -17,5 +22,6 @@ package ri_tb_acc_pkg;
   `include "ri_tb_acc_t_flush.svh"
   `include "ri_tb_acc_t_inject.svh"
   `include "ri_tb_acc_t_inject_every.svh"
+  `include "ri_tb_acc_t_bf16.svh"
 
 endpackage

@@ -50,6 +50,8 @@ module ri_tb_bsch;
   logic                      flush;
   logic                      idle;
   err_evt_t                  err;
+  csr_t                      csr;             // injection disarmed: no parity flip
+  logic                      inj_done;
 
   ri_bsch_top #(
       .CFG(CFG)
@@ -76,7 +78,9 @@ module ri_tb_bsch;
       .o_nz_slots      (nz_slots),
       .i_flush         (flush),
       .o_idle          (idle),
-      .o_err           (err)
+      .o_err           (err),
+      .i_csr           (csr),
+      .o_inj_done      (inj_done)
   );
 
   initial begin
@@ -205,6 +209,8 @@ module ri_tb_bsch;
     max_pend_id = -1;
     bundle_n = 0;
     gap_left = 0;
+    sp_prev = null;
+    ready_cyc.delete();
   endtask
 
   // ---------------------------------------------------------------- output checks
@@ -221,7 +227,7 @@ module ri_tb_bsch;
     if (nz_slots !== 8'(g.n))
       fail($sformatf("o_nz_slots %0d, expected %0d for %s", nz_slots, g.n, g.str()));
     for (int s = 0; s < S; s++) begin
-      if (s < g.n && sel_kcol[s] !== g.kcol[s])
+      if (g.mask()[s] && sel_kcol[s] !== g.kcol[s])
         fail($sformatf("%s slot %0d: window column %0d, expected %0d", g.str(), s, sel_kcol[s],
                        g.kcol[s]));
     end
@@ -233,9 +239,9 @@ module ri_tb_bsch;
     if (mac_slot_valid !== g.mask())
       fail($sformatf("o_mac_slot_valid %h, expected %h for %s", mac_slot_valid, g.mask(), g.str()));
     for (int s = 0; s < S; s++) begin
-      if (s < g.n && mac_wt[s] !== g.wt[s])
+      if (g.mask()[s] && mac_wt[s] !== g.wt[s])
         fail($sformatf("%s slot %0d: weight %h, expected %h", g.str(), s, mac_wt[s], g.wt[s]));
-      if (s < g.n && mac_wpoison[s] !== g.pois[s])
+      if (g.mask()[s] && mac_wpoison[s] !== g.pois[s])
         fail($sformatf("%s slot %0d: weight poison %b, expected %b", g.str(), s, mac_wpoison[s],
                        g.pois[s]));
     end
@@ -247,10 +253,62 @@ module ri_tb_bsch;
     if (acc_slot_valid !== g.mask())
       fail($sformatf("o_acc_slot_valid %h, expected %h for %s", acc_slot_valid, g.mask(), g.str()));
     for (int s = 0; s < S; s++) begin
-      if (s < g.n && acc_row[s] !== g.row[s])
+      if (g.mask()[s] && acc_row[s] !== g.row[s])
         fail($sformatf("%s slot %0d: row tag %0d, expected %0d", g.str(), s, acc_row[s],
                        g.row[s]));
+      if (g.bf && !g.mask()[s] && acc_row[s] !== 2'd0)
+        fail($sformatf("%s slot %0d: row tag %0d outside a valid BF16 slot", g.str(), s,
+                       acc_row[s]));
     end
+  endtask
+
+  // FP32 spacing (dataflow chapter): no two quad sums of one accumulator (bank, entry, row)
+  // in consecutive cycles: Vision-inference, two groups issued back to back with the same
+  // bank and entry and a common row; Sensor-hub, two qlast items so. No needless spacing:
+  // a group of the same segment as the group before it, without dep, whose tiles were all
+  // taken BF_MARGIN or more cycles before that group issued, issues in the next cycle.
+  localparam int unsigned BF_MARGIN = 12;
+  bit            sp_prev_vld;     // a group (not a marker) issued in the previous cycle
+  int unsigned   sp_prev_cyc;
+  ri_tb_bsch_grp sp_prev;
+  int unsigned   ready_cyc[int unsigned];  // cycle the last tile of a group was taken
+  int unsigned   n_dep_seen;      // dep groups issued
+  int unsigned   n_dep_wait;      // of those: the predecessor issued 2 cycles before
+  int unsigned   n_b2b_check;     // back-to-back issues checked for needless spacing
+  int unsigned   n_bubble;        // needless one-or-more-cycle delays
+
+  task automatic check_spacing(input ri_tb_bsch_grp g);
+    bit conflict;
+    if (!g.bf) begin
+      sp_prev_vld = 1'b0;
+      return;
+    end
+    conflict = 1'b0;
+    if (sp_prev != null && sp_prev_cyc + 1 == cyc && !g.grp.marker && !sp_prev.grp.marker &&
+        sp_prev.grp.bank == g.grp.bank && sp_prev.grp.entry == g.grp.entry &&
+        (sp_prev.rows & g.rows) != 0 && (!SENSOR || (g.grp.qlast && sp_prev.grp.qlast)))
+      conflict = 1'b1;
+    if (conflict)
+      fail($sformatf("FP32 spacing: %s issued in the cycle after %s, a common row", g.str(),
+                     sp_prev.str()));
+    if (g.dep) begin
+      n_dep_seen++;
+      if (sp_prev != null && sp_prev.id + 1 == g.id && sp_prev_cyc + 2 == cyc) n_dep_wait++;
+    end
+    // needless spacing: the predecessor in the stream issued, this group was ready well
+    // before, same segment, no dep
+    if (sp_prev != null && sp_prev.id + 1 == g.id && !g.dep && !g.grp.marker &&
+        !sp_prev.grp.marker && sp_prev.seg == g.seg && ready_cyc.exists(g.id) &&
+        ready_cyc[g.id] + BF_MARGIN <= sp_prev_cyc) begin
+      n_b2b_check++;
+      if (cyc != sp_prev_cyc + 1) begin
+        n_bubble++;
+        fail($sformatf("%s issued %0d cycles after %s with no FP32 dependence", g.str(),
+                       cyc - sp_prev_cyc, sp_prev.str()));
+      end
+    end
+    sp_prev     = g;
+    sp_prev_cyc = cyc;
   endtask
 
   task automatic monitor();
@@ -271,6 +329,7 @@ module ri_tb_bsch;
         acc_due.push_back(cyc + ACC_DLY);
         acc_g.push_back(g);
         issue_cyc[g.id] = cyc;
+        check_spacing(g);
         n_issued++;
         n_slots += g.n;
         if (g.n == 0) n_markers++;
@@ -395,7 +454,13 @@ module ri_tb_bsch;
       for (int unsigned i = 0; i < bundle_n; i++) begin
         void'(sq.pop_front());
         n = sq_gid.pop_front();
-        if (int'(n) > max_pend_id) max_pend_id = int'(n);
+        if (int'(n) > max_pend_id) begin
+          // groups below n are complete in the tiles taken; group n may still be open
+          for (int k = (max_pend_id + 1 > int'(n) - 64) ? max_pend_id + 1 : int'(n) - 64;
+               k < int'(n); k++)
+            ready_cyc[k] = cyc;
+          max_pend_id = int'(n);
+        end
         n_acc_tiles++;
       end
       bundle_n = 0;
@@ -473,6 +538,7 @@ module ri_tb_bsch;
   `include "ri_tb_bsch_t_flush.svh"
   `include "ri_tb_bsch_t_reset.svh"
   `include "ri_tb_bsch_t_perf.svh"
+  `include "ri_tb_bsch_t_bf16.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -524,6 +590,12 @@ module ri_tb_bsch;
     layer.dtype    = DT_INT8;
     model.dtype    = DT_INT8;
     flush          = 1'b0;
+    csr            = '0;
+    sp_prev        = null;
+    n_dep_seen     = 0;
+    n_dep_wait     = 0;
+    n_b2b_check    = 0;
+    n_bubble       = 0;
     tile_valid     = '0;
     win_full       = '0;
     // start from the random initial state, then reset
@@ -544,6 +616,7 @@ module ri_tb_bsch;
           "flush":   t_flush();
           "reset":   t_reset();
           "perf":    t_perf();
+          "bf16", "bf16_rows", "bf16_dense", "bf16_flush": t_bf16(test_name);
           default:   fail($sformatf("unknown test '%s'", test_name));
         endcase
       end

@@ -21,6 +21,10 @@ class ri_tb_bsch_gen;
   bit            use_src;        // take patterns from src
   logic [15:0]   src[$];
   bit            null_pending;   // source mode: the next job is a null-only job
+  int unsigned   ks;             // tile columns per K-slice: KS (INT8) or KSB (BF16)
+  bit            bf16;           // BF16 values: random non-zero 16-bit words
+  int unsigned   row_pct;        // percent of tiles with one non-empty row (BF16 quads)
+  int unsigned   nrows;          // rows used by such tiles: 0 .. nrows-1
   // state
   bit            buf_id;
   bit            bank;
@@ -43,6 +47,10 @@ class ri_tb_bsch_gen;
     poison_pct     = 15;
     use_src        = 1'b0;
     null_pending   = 1'b0;
+    ks             = KS;
+    bf16           = 1'b0;
+    row_pct        = 0;
+    nrows          = 4;
     buf_id         = 1'($urandom());
     bank           = 1'($urandom());
     slice_in_pg    = 0;
@@ -67,6 +75,11 @@ class ri_tb_bsch_gen;
   function logic [15:0] pattern();
     pat_mode_e m;
     logic [15:0] p;
+    if (row_pct != 0 && $urandom_range(0, 99) < row_pct) begin
+      p = '0;
+      do p[(3 - $urandom_range(0, nrows - 1)) * 4 +: 4] = 4'($urandom()); while (p == 0);
+      return p;
+    end
     m = pat_mode;
     if (m == PM_MIXED) m = pat_mode_e'($urandom_range(0, 4));
     case (m)
@@ -95,7 +108,8 @@ class ri_tb_bsch_gen;
     t.bank = bank;
     t.poison = (n != 0) && ($urandom_range(0, 99) < poison_pct);
     for (int unsigned j = 0; j < 16; j++)
-      t.vals[j] = (j < n) ? {8'h00, 8'($urandom_range(1, 255))} : 16'h0000;
+      t.vals[j] = (j < n) ? (bf16 ? 16'($urandom_range(1, 65535))
+                                  : {8'h00, 8'($urandom_range(1, 255))}) : 16'h0000;
     return t;
   endfunction
 
@@ -126,14 +140,14 @@ class ri_tb_bsch_gen;
     last_empty = 1'b1;
     for (int unsigned e = lo; e <= hi; e++) begin
       if (all_empty || $urandom_range(0, 99) < empty_pct) ntiles = 0;
-      else if (full_seg) ntiles = KS;
-      else ntiles = $urandom_range(min_tiles, KS);
+      else if (full_seg) ntiles = ks;
+      else ntiles = $urandom_range(min_tiles, ks);
       if (use_src && ntiles > src.size()) ntiles = src.size();
       if (ntiles == 0) n_empty_seg++;
       // columns: a uniformly random ntiles-subset of 0 .. KS-1, in increasing order
       need = ntiles;
-      for (int unsigned c = 0; c < KS; c++) begin
-        if (need != 0 && $urandom_range(0, KS - c - 1) < need) begin
+      for (int unsigned c = 0; c < ks; c++) begin
+        if (need != 0 && $urandom_range(0, ks - c - 1) < need) begin
           t = make_tile(use_src ? src.pop_front() : pattern(), c, e);
           need--;
           t.seg_last = (need == 0);
@@ -148,7 +162,7 @@ class ri_tb_bsch_gen;
     end
     if (last_empty) begin
       // the job's last segment is empty: its markers ride on a null tile
-      t = make_tile(16'h0000, $urandom_range(0, KS - 1), hi);
+      t = make_tile(16'h0000, $urandom_range(0, ks - 1), hi);
       t.seg_last = 1'b1;
       jt.push_back(t);
       n_null++;

@@ -9,6 +9,14 @@ class ri_tb_bsch_grp;
   bit              pois[S];
   logic [1:0]      row[S];
   logic [KW-1:0]   kcol[S];
+  // BF16: valid slots are not a prefix (slot indices 16q + 4c, Sensor-hub slot 0); the
+  // rows of the group's quads; dep: its quad sums share an accumulator (bank, entry, row)
+  // with the group just before it in stream order (FP32 spacing)
+  bit              bf;
+  logic [S-1:0]    vm;
+  logic [3:0]      rows;
+  bit              dep;
+  int unsigned     seg;      // segment number in the stream (BF16)
 
   function new(input int unsigned id_i);
     id = id_i;
@@ -20,11 +28,17 @@ class ri_tb_bsch_grp;
       row[s]  = '0;
       kcol[s] = '0;
     end
+    bf   = 1'b0;
+    vm   = '0;
+    rows = '0;
+    dep  = 1'b0;
+    seg  = 0;
   endfunction
 
   function string grp_str(input grp_t g);
-    return $sformatf("buf %0d bank %0d entry %0d job_last %0d pg_last %0d dtype %0d marker %0d",
-                     g.buf_id, g.bank, g.entry, g.job_last, g.pg_last, g.dtype, g.marker);
+    return $sformatf({"buf %0d bank %0d entry %0d job_last %0d pg_last %0d dtype %0d marker %0d",
+                      " bpos %0d qlast %0d"}, g.buf_id, g.bank, g.entry, g.job_last, g.pg_last,
+                     g.dtype, g.marker, g.bpos, g.qlast);
   endfunction
 
   function string str();
@@ -35,6 +49,7 @@ class ri_tb_bsch_grp;
   function logic [S-1:0] mask();
     logic [S-1:0] m;
     m = '0;
+    if (bf) return vm;
     for (int s = 0; s < S; s++) if (s < n) m[s] = 1'b1;
     return m;
   endfunction

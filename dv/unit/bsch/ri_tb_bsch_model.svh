@@ -32,6 +32,11 @@ class ri_tb_bsch_model;
     n_part = 0;
     n_marker = 0;
     n_pois = 0;
+    prev_ok = 1'b0;
+    seg_no = 0;
+    n_two = 0;
+    n_same_row = 0;
+    n_dep = 0;
   endfunction
 
   // element indices of the non-zeros of a pattern, in ascending element order
@@ -52,6 +57,147 @@ class ri_tb_bsch_model;
   function void clear();
     open = null;
     out.delete();
+    prev_ok = 1'b0;
+    seg_no++;
+  endfunction
+
+  // ---------------------------------------------------------------- BF16
+  // Dataflow chapter, Slot grouping (BF16). A quad is one non-empty row r of a tile, its
+  // non-zeros in column positions c (element 4r + c, value j in bitmap order). Vision-
+  // inference: a group takes the next quad of the segment and the quad after it only when
+  // that one is of the same segment and another row; quad q position c sits on slot
+  // 16q + 4c. Sensor-hub: one item per non-zero on slot 0 with bpos = c, qlast on the
+  // last non-zero of the row. The group holding the seg_last tile's last non-zero carries
+  // its job_last and pg_last. dep (FP32 spacing): Vision-inference, same bank and entry
+  // as the group before it and a common row; Sensor-hub, a one-product quad with the row,
+  // entry and bank of the quad before it; a marker clears the comparison.
+  bit              prev_ok;     // a group (not a marker) precedes in this stream
+  grp_t            prev_g;
+  logic [3:0]      prev_rows;
+  int unsigned     seg_no;
+  int unsigned     n_two;       // two-quad groups
+  int unsigned     n_same_row;  // groups closed with one quad because the next quad has its row
+  int unsigned     n_dep;
+
+  function void bf_close(input ri_tb_bsch_grp g);
+    if (!SENSOR) begin
+      g.dep = prev_ok && prev_g.bank == g.grp.bank && prev_g.entry == g.grp.entry &&
+              (prev_rows & g.rows) != 0;
+    end
+    if (g.dep) n_dep++;
+    if (g.grp.marker) prev_ok = 1'b0;
+    else if (!SENSOR || g.grp.qlast) begin
+      prev_ok   = 1'b1;
+      prev_g    = g.grp;
+      prev_rows = g.rows;
+    end
+    for (int s = 16; s < S; s++) begin
+      if (g.vm[s]) begin
+        n_two++;
+        break;
+      end
+    end
+    out.push_back(g);
+  endfunction
+
+  function void bf_push(input tile_t t);
+    int unsigned   n;
+    int unsigned   elem[16];
+    int unsigned   j;
+    int unsigned   r;
+    int unsigned   q;
+    int unsigned   idx;
+    int unsigned   first_j;
+    ri_tb_bsch_grp g;
+    n = encode(t.pattern, elem);
+    if (n != int'(t.count) && err == "")
+      err = $sformatf("tile count %0d, pattern %h has %0d bits", t.count, t.pattern, n);
+    if (n == 0) begin
+      if (!t.seg_last && err == "") err = "null tile without seg_last";
+      if (open != null) begin
+        bf_close(open);
+        open = null;
+      end
+      g = new_grp(t);
+      g.bf           = 1'b1;
+      g.seg          = seg_no;
+      g.grp.job_last = t.job_last;
+      g.grp.pg_last  = t.pg_last;
+      g.grp.marker   = 1'b1;
+      bf_close(g);
+      n_marker++;
+      first_gid = g.id;
+      seg_no++;
+      return;
+    end
+    j = 0;
+    first_gid = (open != null) ? open.id : next_id;
+    while (j < n) begin
+      r = elem[j] >> 2;
+      first_j = j;
+      if (SENSOR) begin
+        // one item per non-zero of the row
+        while (j < n && (elem[j] >> 2) == r) begin
+          g = new_grp(t);
+          g.bf       = 1'b1;
+          g.seg      = seg_no;
+          g.n        = 1;
+          g.vm[0]    = 1'b1;
+          g.wt[0]    = t.vals[j];
+          g.pois[0]  = t.poison;
+          g.row[0]   = 2'(r);
+          g.kcol[0]  = KW'(4 * int'(t.tcol) + int'(elem[j] & 3));
+          g.rows[r]  = 1'b1;
+          g.grp.bpos = 2'(elem[j] & 3);
+          g.grp.qlast = (j + 1 == n) || ((elem[j+1] >> 2) != r);
+          g.dep = g.grp.qlast && j == first_j && prev_ok && prev_g.bank == t.bank &&
+                  prev_g.entry == t.entry && prev_rows[r];
+          if (t.seg_last && j + 1 == n) begin
+            g.grp.job_last = t.job_last;
+            g.grp.pg_last  = t.pg_last;
+          end
+          if (t.poison) n_pois++;
+          bf_close(g);
+          j++;
+        end
+      end else begin
+        if (open != null && open.rows[r]) begin
+          // the next quad has the open group's row: the group closes with one quad
+          n_same_row++;
+          bf_close(open);
+          open = null;
+        end
+        q = 0;
+        if (open == null) begin
+          open = new_grp(t);
+          open.bf  = 1'b1;
+          open.seg = seg_no;
+        end else begin
+          q = 1;
+        end
+        while (j < n && (elem[j] >> 2) == r) begin
+          idx = 16 * q + 4 * (elem[j] & 3);
+          open.vm[idx]   = 1'b1;
+          open.wt[idx]   = t.vals[j];
+          open.pois[idx] = t.poison;
+          open.row[idx]  = 2'(r);
+          open.kcol[idx] = KW'(4 * int'(t.tcol) + int'(elem[j] & 3));
+          open.n++;
+          if (t.poison) n_pois++;
+          j++;
+        end
+        open.rows[r] = 1'b1;
+        if (t.seg_last && j == n) begin
+          open.grp.job_last = t.job_last;
+          open.grp.pg_last  = t.pg_last;
+        end
+        if (q == 1 || (t.seg_last && j == n)) begin
+          bf_close(open);
+          open = null;
+        end
+      end
+    end
+    if (t.seg_last) seg_no++;
   endfunction
 
   function ri_tb_bsch_grp new_grp(input tile_t t);
@@ -70,6 +216,14 @@ class ri_tb_bsch_model;
 
   // push one tile; returns the number of the group that holds its last non-zero
   function int unsigned push(input tile_t t);
+    if (dtype == DT_BF16) begin
+      bf_push(t);
+      return next_id - 1;  // the newest group, closed or open, holds the last non-zero
+    end
+    return push_int8(t);
+  endfunction
+
+  function int unsigned push_int8(input tile_t t);
     int unsigned   n;
     int unsigned   elem[16];
     int unsigned   last_id;

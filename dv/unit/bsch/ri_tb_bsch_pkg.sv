@@ -11,10 +11,12 @@ package ri_tb_bsch_pkg;
   localparam cfg_t CFG = `ifdef RI_CONFIG_SENSOR CFG_SENSOR `else CFG_VISION `endif;
   localparam string CFG_NAME = `ifdef RI_CONFIG_SENSOR "sensor" `else "vision" `endif;
 
+  localparam bit SENSOR = `ifdef RI_CONFIG_SENSOR 1'b1 `else 1'b0 `endif;
   localparam int unsigned S   = CFG.NUM_SLOTS;      // weight slots per group
   localparam int unsigned TPC = CFG.WSD_TPC;        // tiles per bundle
   localparam int unsigned KW  = kcol_w(CFG);        // window column width
-  localparam int unsigned KS  = kslice_cols(CFG);   // tile columns per K-slice
+  localparam int unsigned KS  = kslice_cols(CFG);   // tile columns per K-slice (INT8)
+  localparam int unsigned KSB = CFG.WIN_CH / 8;     // BF16 K-slice (dataflow chapter)
   localparam int unsigned NE  = acc_entries(CFG);   // accumulator entries per bank
 
   // pattern classes of the generator
