@@ -64,8 +64,11 @@ task automatic t_bf16(input string mode);
            mode, model.n_two, model.n_same_row, model.n_dep);
   $display("%s: %0d dep issued, %0d of them two cycles after their predecessor; %0d %s %0d",
            mode, n_dep_seen, n_dep_wait, n_b2b_check, "back-to-back checks, bubbles", n_bubble);
-  require(n_issued > 0 && n_acc_tiles == gen.n_tiles, "every generated tile taken");
-  require(n_mac == n_issued && n_acc == n_issued, "every group at the MAC and accumulator");
+  // a flush drops tiles and groups in flight: the totals hold only without flushes
+  if (mode != "bf16_flush") begin
+    require(n_issued > 0 && n_acc_tiles == gen.n_tiles, "every generated tile taken");
+    require(n_mac == n_issued && n_acc == n_issued, "every group at the MAC and accumulator");
+  end
   require(n_b2b_check >= 100, "100 issues checked for needless spacing");
   if (mode == "bf16_flush") require(n_flush >= 100 && n_dropped > 0, "flushes with groups in flight");
   if (mode == "bf16" || mode == "bf16_rows") begin
