@@ -8,7 +8,7 @@
 // (bank, entry, row) in consecutive cycles, and no delay of a group without that
 // dependence once its tiles were taken. Modes:
 //   bf16        mixed patterns and segments, random bundles and gaps, then full bundles
-//   bf16_rows   tiles with one non-empty row out of two (many same-row neighbours:
+//   bf16_rows   tiles with one non-empty row out of three (many same-row neighbours:
 //               one-quad groups and dep groups), full bundles
 //   bf16_dense  0xFFFF tiles, full segments, full bundles (two-quad groups back to back)
 //   bf16_flush  bf16 traffic with i_flush at random points
@@ -29,7 +29,7 @@ task automatic t_bf16(input string mode);
   case (mode)
     "bf16_rows": begin
       gen.row_pct = 100;
-      gen.nrows   = 2;
+      gen.nrows   = 3;
       gen.max_entries = 2;
       max_bundle  = 1'b1;
     end
