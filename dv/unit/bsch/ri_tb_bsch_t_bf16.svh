@@ -69,7 +69,8 @@ task automatic t_bf16(input string mode);
     require(n_issued > 0 && n_acc_tiles == gen.n_tiles, "every generated tile taken");
     require(n_mac == n_issued && n_acc == n_issued, "every group at the MAC and accumulator");
   end
-  require(n_b2b_check >= 100, "100 issues checked for needless spacing");
+  // bf16_rows makes most neighbours dependent (its goal is dep coverage): not required there
+  if (mode != "bf16_rows") require(n_b2b_check >= 100, "100 issues checked for needless spacing");
   if (mode == "bf16_flush") require(n_flush >= 100 && n_dropped > 0, "flushes with groups in flight");
   if (mode == "bf16" || mode == "bf16_rows") begin
     require(n_dep_seen >= 20 && n_dep_wait >= 10, "dep groups, some right behind their predecessor");
