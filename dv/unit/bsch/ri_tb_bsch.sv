@@ -14,7 +14,8 @@
 // A flush or reset (mid-traffic) drops the stream, the expected groups and every output
 // due after that cycle, including a bundle shown in that cycle; the scheduler must
 // restart clean. Tests (+TEST=): random, dense, single, absent, winfull, sweep, flush,
-// reset, perf (one task per file, included below).
+// reset, perf; BF16: bf16, bf16_rows, bf16_dense, bf16_flush, which also check the FP32
+// spacing at every issue (check_spacing) (one task per file, included below).
 // +SEED=n seeds the generators. The last line is RESULT: PASS or RESULT: FAIL <reason>.
 module ri_tb_bsch;
   import ri_cfg_pkg::*;
