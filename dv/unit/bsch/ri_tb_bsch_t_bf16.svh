@@ -70,10 +70,13 @@ task automatic t_bf16(input string mode);
     require(n_mac == n_issued && n_acc == n_issued, "every group at the MAC and accumulator");
   end
   // bf16_rows makes most neighbours dependent (its goal is dep coverage): not required there
-  if (mode != "bf16_rows") require(n_b2b_check >= 100, "100 issues checked for needless spacing");
-  if (mode == "bf16_flush") require(n_flush >= 100 && n_dropped > 0, "flushes with groups in flight");
+  if (mode != "bf16_rows")
+    require(n_b2b_check >= 100, "100 issues checked for needless spacing");
+  if (mode == "bf16_flush")
+    require(n_flush >= 100 && n_dropped > 0, "flushes with groups in flight");
   if (mode == "bf16" || mode == "bf16_rows") begin
-    require(n_dep_seen >= 20 && n_dep_wait >= 10, "dep groups, some right behind their predecessor");
+    require(n_dep_seen >= 20 && n_dep_wait >= 10,
+            "dep groups, some right behind their predecessor");
     if (!SENSOR) require(model.n_two >= 100 && model.n_same_row >= 20,
                          "two-quad groups and groups closed by a same-row quad");
   end
