@@ -77,7 +77,8 @@ class ri_gen_wmat;
         0: v = {1'($urandom), 8'h00, 7'($urandom_range(127, 1))};  // subnormal
         1: v = {1'($urandom), 15'h0};  // +0 or -0
         2: v = {1'($urandom), 15'h7F80};  // infinity
-        3: v = ($urandom_range(1) != 0) ? 16'h7FC0 : {1'($urandom), 8'hFF, 7'($urandom_range(127, 1))};
+        3: v = ($urandom_range(1) != 0) ? 16'h7FC0 :
+               {1'($urandom), 8'hFF, 7'($urandom_range(127, 1))};  // NaN
         4: v = {1'($urandom), 8'(250 + $urandom_range(4)), 7'($urandom)};  // huge: overflow
         5: v = {1'($urandom), 8'(1 + $urandom_range(10)), 7'($urandom)};  // tiny: underflow
         6: v = cancel_last ^ 16'h8000;  // the negative of the previous value: cancellation

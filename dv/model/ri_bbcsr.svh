@@ -1,8 +1,9 @@
 // ri_bbcsr: encoder and decoder of the BBCSR weight image (formats chapter, weight image).
 // encode() builds the image bytes from a matrix (INT8: one byte per value; BF16: two bytes,
-// little-endian); dense stores every tile with pattern 0xFFFF. decode() reads an image from a scratchpad byte array the way the weight stream
-// decoder must, runs the format checks in the order the items are read (pointers of a
-// block row, then each tile's header and column index) and returns the tiles.
+// little-endian); dense stores every tile with pattern 0xFFFF. decode() reads an image
+// from a scratchpad byte array the way the weight stream decoder must, runs the format
+// checks in the order the items are read (pointers of a block row, then each tile's header
+// and column index) and returns the tiles.
 class ri_bbcsr;
   // Image offsets for a given block-row count and tile count.
   static function int hdr_off(int br);

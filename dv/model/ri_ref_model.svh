@@ -637,7 +637,8 @@ class ri_ref_model;
           longint q;
           longint v;
           if (pool_max) q = acc[m * np + p];
-          else if (l.dtype == DT_INT8) q = ri_outpath::requant_q(acc[m * np + p], bias, mult, shift);
+          else if (l.dtype == DT_INT8)
+            q = ri_outpath::requant_q(acc[m * np + p], bias, mult, shift);
           else q = ri_outpath::bf16_q(acc[m * np + p], bias, mult);
           v = l.residual_en ? ri_outpath::residual_v(byte'(res[7:0]), res_zp, res_mult,
                                                      res_shift) : 0;

@@ -671,7 +671,8 @@ module ri_tb_model;
         for (int b = 0; b < 4; b++) m.spm[64 + 4 + b] = sc[8*b +: 8];
       end
       d = l.to_bits();
-      for (int j = 0; j < DESC_BYTES; j++) m.ext.wr(40'h80_0000_0000 + 64 * (i % 16) + j, d[8*j+:8]);
+      for (int j = 0; j < DESC_BYTES; j++)
+        m.ext.wr(40'h80_0000_0000 + 64 * (i % 16) + j, d[8*j+:8]);
       m.doorbell((i + 1) & 16'hFFFF);
       if (m.exp_cpl[$].rec.status != CPL_OK) ri_log::error($sformatf("pool case %0d status", n));
       begin

@@ -106,7 +106,8 @@ class ri_test_feat_layer extends ri_test_base;
     submit();
     sample_feat(l, int'(sp), int'(pk));
     ri_log::info($sformatf(
-                 "model: %0d tiles, %0d groups (%0d pairs, %0d spaced), nz_macs %0d, %0d NaN outputs, %0d table segments",
+                 {"model: %0d tiles, %0d groups (%0d pairs, %0d spaced), nz_macs %0d, ",
+                  "%0d NaN outputs, %0d table segments"},
                  env.model.st_tiles, env.model.st_groups, env.model.st_bf_pairs,
                  env.model.st_bf_adj, env.model.last_nz_macs, env.model.st_nan_out,
                  env.model.st_seg_hits.num()));
