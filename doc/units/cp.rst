@@ -470,7 +470,3 @@ Known limitations
 * ``DCHK_K_RANGE`` is not in the formats chapter's list of checks.
 * Band streaming (``ext_io``) is rejected with a DESC error: it is not built, so compute
   and pool operands must be resident in the scratchpad.
-* The top-level descriptor-check test uses a BF16 compute command as its invalid
-  descriptor, and the reference model's descriptor check still rejects BF16, the PWL
-  table, residual add and pool commands; both predate the formats chapter's current
-  list of checks and need updating (the Sensor-hub run of that test fails now).

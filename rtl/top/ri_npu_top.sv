@@ -218,6 +218,7 @@ module ri_npu_top
   logic                                      awin_inj_done;
   logic                                      vpp_inj_done;
   logic       [  ERR_IN-1:0]                 err_lost;
+  logic                                      dma_err_lost;
 
   // Read-only scratchpad requesters drive no write fields.
   assign spm_req_we[SPM_P_DMA_RD]      = 1'b0;
@@ -247,6 +248,14 @@ module ri_npu_top
   // Write-only requesters.
   assign spm_req_we[SPM_P_DMA_WR]      = 1'b1;
   assign spm_req_we[SPM_P_VPP_WR]      = 1'b1;
+
+  // ------------------------------------------------------------ lost error reports
+  // Only the DMA engine can drop an error report; the other units queue or merge theirs
+  // (errors chapter), so their bits of the register file's lost input are zero.
+  always_comb begin
+    err_lost           = '0;
+    err_lost[ERRI_DMA] = dma_err_lost;
+  end
 
   // ------------------------------------------------------------ RAS and registers
   ri_ras_top #(
@@ -433,7 +442,7 @@ module ri_npu_top
       .i_axi_rpoison      (i_axi_rpoison),
       .o_err              (unit_err[ERRI_DMA]),
       .o_hung             (dma_hung),
-      .o_err_lost         (err_lost[ERRI_DMA]),
+      .o_err_lost         (dma_err_lost),
       .o_inj_done         (dma_inj_done)
   );
 

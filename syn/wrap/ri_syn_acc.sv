@@ -15,6 +15,7 @@ module ri_syn_acc
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
+    input  logic i_test_en,  // clock-gate test enable
     // only the injection fields are used here
     input  csr_t                                 i_csr,
     // products from the MAC array

@@ -19,6 +19,9 @@ module ri_syn_awin
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
+    input  logic i_test_en,  // clock-gate test enable
+    input  csr_t i_csr,  // register fields (error injection)
+    output logic o_inj_done,  // single-shot injection applied
     input  layer_t                            i_layer,
     // fill commands
     input  logic                              i_fill_valid,

@@ -16,6 +16,8 @@ module ri_syn_bsch
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  csr_t i_csr,  // register fields (error injection)
+    output logic o_inj_done,  // single-shot injection applied
     input  layer_t                     i_layer,
     // tile bundle from the weight stream decoder
     input  logic     [TPC-1:0]         i_tile_valid,

@@ -17,6 +17,7 @@ module ri_syn_dma
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    output logic o_err_lost,  // an error report was dropped
     input  csr_t                     i_csr,
     // DMA task from the command processor
     input  logic                     i_task_valid,

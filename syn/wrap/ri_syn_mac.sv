@@ -14,6 +14,7 @@ module ri_syn_mac
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic i_test_en,  // clock-gate test enable
     // operands (t0 + AWIN_SEL_LAT)
     input  logic                      i_valid,
     input  logic                      i_dtype,

@@ -18,6 +18,9 @@ module ri_syn_vpp
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
+    input  logic i_test_en,  // clock-gate test enable
+    input  csr_t i_csr,  // register fields (error injection)
+    output logic o_inj_done,  // single-shot injection applied
     input  layer_t                               i_layer,
     // jobs
     input  logic                                 i_job_valid,

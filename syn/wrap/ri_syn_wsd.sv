@@ -17,6 +17,8 @@ module ri_syn_wsd
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
+    input  csr_t i_csr,  // register fields (error injection)
+    output logic o_inj_done,  // single-shot injection applied
     input  layer_t                        i_layer,
     // weight jobs
     input  logic                          i_job_valid,

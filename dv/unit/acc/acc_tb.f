@@ -7,4 +7,4 @@ dv/unit/acc/ri_tb_acc_cfg_pkg.sv
 dv/unit/acc/ri_tb_acc_if.sv
 dv/unit/acc/ri_tb_acc_pkg.sv
 dv/unit/acc/ri_tb_acc.sv
-dv/unit/acc/ri_tb_acc_fp_ref.c
+dv/unit/fp/ri_tb_fp_ref.c
