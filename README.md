@@ -97,13 +97,16 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
 `rtl/` one folder per unit with its `.f` list (`rtl/ri_npu.f` for the whole block), `dv/`
 environment, reference model, tests and unit testbenches, `doc/` specification in
 reStructuredText (start at `doc/index.rst`), `syn/` timing constraints, `lint/` waivers
-(each with its reason) and elaboration script, `sw/` register header and driver.
+(each with its reason) and elaboration script, `sw/` register header and driver;
+`rtl/common/macros/` holds behavioural models of the ASAP7 memory macros the RAM wrappers
+instantiate, written here from the macros' pin lists.
 
 ## Make targets
 
 - `make lint`: Verilator `-Wall` and slang on both configurations, Verible syntax and
   format check of every RTL file, the C driver with `-Wall -Wextra -Werror`.
-- `make test`: every test of `dv/**/tests.list` (unit and top-level, fixed seeds, random
+- `make test`: every test of `dv/**/tests.list` (unit, floating-point cells against a C
+  reference, top-level features and error paths; fixed seeds, random
   initial state, assertions on, cycle watchdogs), then the onnxruntime and ml-dtypes
   cross-check of the model; prints `N passed, N failed`. Performance tests fail below the
   requirements' targets.
@@ -114,72 +117,107 @@ reStructuredText (start at `doc/index.rst`), `syn/` timing constraints, `lint/` 
   and the outstanding-read and -write counters (limits, no underflow); any result other
   than PASS fails. Each property also runs as concurrent SVA in simulation (`fv_*` tests).
 - `make coverage`: line and branch coverage of the RTL and cover-point hits from every
-  top-level test of both configurations (not part of the CI command: about 16 minutes).
+  top-level test of both configurations (not part of the CI command).
+- `make synth`: ASAP7 synthesis and setup timing of every unit of both configurations and
+  of the whole block, with the RAM macros, and a check of each unit's input-to-output
+  paths against `syn/io_paths_allowed.txt` (not part of the CI command: hours, and the
+  whole Vision-inference block does not fit this machine's memory).
 
 ## Measured results
 
 Cycle figures come from simulation of the RTL; each row names the make target and test
-that measured it.
+that measured it, and each of these tests fails below its target.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| dense INT8 1x1 conv, 256 in, 128 out, 256 pixels, Vision-inference: MAC utilization | 90% | 97.9% (16,743 cycles) | `make test` (`perf_conv1x1_v`) |
-| same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 59.0% (9,877 cycles) | `make test` (`perf_conv1x1_v`) |
-| RTL line / branch coverage from the top-level tests of both configurations | 90% | 97.1% / 96.6% | `make coverage` |
-| 16-beat DMA reads against a fixed 200-cycle memory latency, Vision-inference: R-channel busy cycles from first to last beat (including the first latency) | 85% | 100.0% (91.1%) | `make test` (`dma_perf_vis`) |
+| dense INT8 1x1 conv, 256 in, 128 out, 256 pixels, Vision-inference: MAC utilization | 90% | 97.7% (16,763 cycles) | `make test` (`perf_conv1x1_v`) |
+| same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 58.7% (9,834 cycles) | `make test` (`perf_conv1x1_v`) |
+| dense BF16 128x128x128 matrix multiply, Vision-inference: utilization of 128 MACs | 85% | 97.1% (16,882 cycles) | `make test` (`perf_bf16_v`) |
+| 16-beat DMA loads through the scratchpad arbiter against a fixed 200-cycle latency, Vision-inference: R-channel busy cycles | 85% | 99.5%; 99.7% with the scrubber reading every cycle | `make test` (`perf_dma_v`) |
+| next command's first read after the last response of a failed load / store | at most 64 cycles | 11 / 11 cycles (both configurations) | `make test` (`err_latency_v`, `err_latency_s`) |
 
-Unit-by-unit synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step,
-then OpenSTA at the WC corner with a 2,500 ps clock and 30% port delays; no placement, so no
-wire delay; RAM wrappers of the accumulator and the reorder buffer black-boxed and not timed):
+Line and branch coverage (`make coverage`) was not run on this tree.
+
+Synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step, then OpenSTA
+at the WC corner with a 2,500 ps core clock, the 10,000 ps APB clock and 30% port delays;
+no placement, so no wire delay). RAM wrappers over 4,096 bits map to the platform's
+fakeram7 and fakeregfile macros (Vision-inference: 128 fakeram7_2048x39 for the
+scratchpad, 93 fakeregfile_128x64, 12 fakeregfile_32x46; Sensor-hub: 48 fakeram7_256x32,
+36 fakeregfile_32x46). The unit runs below were made on each unit's final RTL before
+integration, except spm and ras (unchanged units); the whole-block figure is of the tree
+before the units' changes in this release (integration guide, Synthesis):
 
 | unit | config | cells | worst setup slack (ps) |
 |---|---|---|---|
-| ri_mac_top | Sensor-hub | 10,316 | +1482.6 |
-| ri_bsch_top | Sensor-hub | 31,128 | +738.7 |
-| ri_awin_top | Sensor-hub | 21,103 | +939.0 |
-| ri_wsd_top | Sensor-hub | 104,267 | +133.5 |
-| ri_cp_top | Sensor-hub | 36,826 | +455.4 |
-| ri_dma_top | Sensor-hub | 40,374 | +532.8 |
-| ri_vpp_top | Sensor-hub | 50,522 | +423.1 |
-| ri_acc_top | Sensor-hub | 38,153 | +448.4 |
-| ri_mac_top | Vision-inference | 318,875 | +1429.4 |
-| ri_bsch_top | Vision-inference | 141,061 | +670.9 |
+| ri_mac_top | Vision-inference / Sensor-hub | 382,538 / 12,614 | +254.7 / +307.7 (input port into the clock-gate latch; register to register +1,104.6) |
+| ri_bsch_top | Vision-inference / Sensor-hub | 152,712 / 32,150 | +647.3 / +944.3 |
+| ri_wsd_top | Sensor-hub | 82,243 | +393.3 |
+| ri_awin_top | Sensor-hub | 20,896 | +471.3 |
+| ri_acc_top | Sensor-hub | 83,149 | +352.2 |
+| ri_spm_top | Vision-inference / Sensor-hub | 274,031 / 24,378 | +114.9 / +254.8 |
+| ri_ras_top | Vision-inference / Sensor-hub | 5,513 / 5,313 | +1,318.7 / +1,278.9 |
+| whole Sensor-hub block (earlier units) | Sensor-hub | 343,353 (84 macros), 65,735 um2 | +187.6 |
 
 ## Known issues
 
 Each line names what is missing or failing and why. Tests named `test:NAME` here are
 reported but do not fail `make test`.
 
-- BF16 (MAC mode, window, quad packing, FP32 accumulate, BF16 output) is not built: the
-  descriptor check rejects BF16 commands; the BF16 matmul performance target is not measured.
-- The PWL activation table, pooling and residual add are not built: such descriptors are
-  rejected with a DESC error.
-- External band streaming (`ext_io`) is not built: compute operands must be resident in the
-  scratchpad.
-- Parity on internal data FIFOs and injection target 4 (internal data FIFO) are not built:
-  only the descriptor queue, the loop-nest job FIFOs, the window request queues and the
-  scheduler's group queue carry parity; an armed FIFO injection never completes.
-- RAM wrappers above 4,096 bits are not mapped to ASAP7 macros, so the whole block is not
-  synthesized, placed or routed (`make pnr` does not exist); timing is from unit synthesis
-  without wire delay, and the Vision-inference units other than mac and bsch are not timed.
-- Several units have combinational input-to-output paths (bsch, wsd, cp, dma in the
-  synthesis report) that chain across units at the top level and are not timed there.
+- External band streaming (`ext_io`) is not built: descriptors that ask for it are
+  rejected with a DESC error, so compute and pool operands must be resident in the
+  scratchpad (the dataflow chapter specifies it).
+- The whole Vision-inference block was not synthesized: Yosys ran out of memory in
+  technology mapping after 1 h 26 min on the 24 GiB machine; Vision-inference timing rests
+  on the unit runs, and the post-processor, decoder, window, accumulator, DMA engine and
+  command processor of Vision-inference were not re-timed on their final RTL.
+- The Vision-inference weight stream decoder failed timing on the RTL before its rework
+  (worst setup slack -304.2 ps, 40 levels into its error report); its reworked RTL was
+  timed at Sensor-hub only.
+- Sensor-hub is about 343,000 cells, far above the 40,000 up to which its layout runs
+  whole, and `make pnr` does not exist: no placement, routing, hold or fast-corner check.
+- The unit input-to-output path check of `make synth` was last run on the tree before the
+  units registered their outputs (it then found paths in spm, acc, dma, cp, wsd, bsch and
+  vpp); the designers' cone checks in Yosys find none left except the allowed scratchpad
+  paths, but `make synth` was not re-run.
+- The clock-gate wrapper is a latch and an AND gate, not mapped to the ASAP7 integrated
+  clock-gating cell.
+- The BF16 MACs have their own multipliers beside the INT8 ones (Vision-inference MAC array
+  382,538 cells against 318,875 for INT8 alone).
+- The pooling reader reads four channels of one pixel per cycle: a quarter of the lanes'
+  rate at Vision-inference.
+- A BF16 output with a BF16 residual reads 1.5 words per row through the post-processor's
+  single read port, below one row per cycle.
+- FIFOs without parity: the decoder's segment queue, metadata buffers, tag and owner
+  queues and cursor tables; the scheduler's tile queue; the post-processor's table and
+  drain buffer; the DMA row and realigner job FIFOs, store read-response FIFO, B tracker
+  and W-order FIFO (errors chapter). FIFO IDs 3 and 10 have no FIFO: an injection aimed at
+  them never completes.
 - The mutant target of the requirements (30 planted one-line faults) is not built.
-- Coverage is measured by `make coverage` but is not part of the CI command (about 16
-  minutes); 6 of the RTL's 10 cover properties (same-cycle error reports in the accumulator
-  and the command processor, fetch and record waits, a dropped scratchpad report) and one
-  DMA alignment cross (store from an odd external to an aligned scratchpad address) are not
-  hit by the tests.
-- No clock gating is instantiated: the clock-gate wrapper exists but no unit uses it.
-- The five races named by the requirements, error responses on writes, RPOISON through the
-  array, format-check aborts, watchdog, software abort, SECDED injection at the top level
-  and the next-command-within-64-cycles latency have no top-level test yet.
-- The accumulator reports one error per cycle and holds one more: when a held report, the
-  update path and the drain path all have one in the same cycle, the drain report is merged
-  (class and source kept, its address and detail lost; the data is still poisoned).
-- No test withholds a descriptor-fetch or record-write response, so the HUNG path after
-  such a timeout is not exercised (the AXI agent cannot withhold one).
-- The read-response watchdog restarts at every completion on its ID, so it bounds the time
-  without progress, not the age of each burst.
+- Coverage is not part of the CI command and was not measured on this tree.
+- `test:err_fifo_ctrl_v`, `test:err_fifo_ctrl_s`, `test:err_fifo_data_v`,
+  `test:err_fifo_data_s`: the test expects every FIFO ID 0..15 to take both fields with
+  the convention's classes, while the errors chapter gives IDs 3 and 10 no FIFO, IDs 9
+  and 11 one field, the command processor's IDs FIFO_CTRL for either field and ID 15
+  CTRL_PAR; the test needs per-ID expectations.
+- `test:err_race_count_v`, `test:err_race_count_s`: the race "count mismatch after part
+  of its block row was scheduled" is not provoked when the bad tile is in the first
+  K-slice: no earlier tile of the block row reaches the scheduler before the check
+  (`err_race_count_ks_*`, bad tile in the second K-slice, provokes and passes).
+- `test:poison_feat_v`, `test:poison_feat_s`: the poisoned-lane count of one command
+  differs from the model's by one lane; not yet traced.
+- `test:act_bf16_s`: the test's own stimulus check fails at Sensor-hub (its sigmoid
+  inputs land in one table segment).
+- `test:bf16_race_s`: the test's layers hold no consecutive groups of one row at
+  Sensor-hub, so the race is not provoked there (`bf16_race_v` provokes and passes).
+- The reference model does not model policy aborts, write errors, watchdogs, injection or
+  software abort: those tests compute the expected record from the specification.
+- The model's format-check addresses (COL_RANGE and COL_ORDER, PTR_ORDER) differ from the
+  decoder chapter, and it compares subnormal BF16 clip bounds and breakpoints without
+  flushing them; the tests use the chapter's values and avoid subnormal bounds.
+- The accumulator assumes a command starts only after the previous one has drained (INT8
+  and BF16 groups never share its pipeline; asserted).
+- The per-burst watchdog keeps the issue time of every outstanding burst (about 2,560
+  flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
   with the core or drained first (see the integration chapter).
+- `make test` takes longer than the ten minutes the requirements aim at.
