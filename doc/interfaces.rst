@@ -115,8 +115,8 @@ o_inj_done (units to register file, pulses)
   ``cp_evt_t.inj_done`` (descriptor queue and its job FIFOs), when a single-shot
   injection of theirs was applied (INJ_FIFO: the FIFO whose ID is ``inj_mask[3:0]``; IDs
   per unit in the errors chapter). ``o_err_lost`` of the DMA engine pulses when it had to
-  drop an error report; the register file records it (``ERR_FIRST0`` LOST). The top
-  level ORs the unit pulses into the register file's injection-done inputs.
+  drop an error report; the register file records it (``ERR_FIRST0`` LOST). Both reach
+  the register file as vectors indexed like ``err_evt_t`` (``ERRI_*``).
 
 err_evt_t (one per unit, pulse)
   ``valid``, ``cls [3:0]`` (err_class_e), ``src [3:0]`` (err_src_e), ``addr [39:0]``,

@@ -89,8 +89,9 @@ Register file
   FATAL. The command processor's events arrive registered (one cycle after their cause),
   so DONE, CMD_ERR and FATAL are set two cycles after the completion write's B response
   or the fatal detection.
-* Injection: INJ_CTRL.ARM clears when any of ``i_inj_done_spm``, ``i_inj_done_acc``,
-  ``i_inj_done_dma`` or ``i_cp_evt.inj_done`` (descriptor queue and FIFO targets) pulses
+* Injection: INJ_CTRL.ARM clears when any bit of ``i_inj_done`` (one per ``ERRI_*``
+  unit: the scratchpad, accumulator, DMA engine and the units with injectable FIFOs) or
+  ``i_cp_evt.inj_done`` (descriptor queue and the command processor's FIFOs) pulses
   while INJ_CTRL.EVERY is 0, unless software writes INJ_CTRL in that cycle.
 * CFG0/CFG1 are constants computed from the configuration parameter.
 

@@ -37,7 +37,7 @@ module ri_ras_top
     // asynchronously so that a reset pulse no APB clock edge sees is still caught.
     input  logic                    i_rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                    i_test_en,        // scan: bypass the reset synchronizers
+    input  logic                    i_test_en,    // scan: bypass the reset synchronizers
     output csr_t                    o_csr,
     output csr_pulse_t              o_csr_pulse,
     input  cp_sts_t                 i_cp_sts,
@@ -45,12 +45,11 @@ module ri_ras_top
     input  err_evt_t   [ERR_IN-1:0] i_err,
     input  logic                    i_ce_spm,
     input  logic                    i_ce_acc,
-    input  logic                    i_inj_done_spm,
-    input  logic                    i_inj_done_acc,
-    input  logic                    i_inj_done_dma,
-    // A unit dropped an error report (pulse, per ERRI_* index); tied off where a unit has
-    // no such output.
-    input  logic       [ERR_IN-1:0] i_err_lost = '0,
+    // A unit applied a single-shot injection (pulse, per ERRI_* index; the command
+    // processor reports its own through i_cp_evt.inj_done).
+    input  logic       [ERR_IN-1:0] i_inj_done,
+    // A unit dropped an error report (pulse, per ERRI_* index).
+    input  logic       [ERR_IN-1:0] i_err_lost,
     // level interrupts, core clock
     output logic                    o_irq_done,
     output logic                    o_irq_ce,
@@ -236,7 +235,7 @@ module ri_ras_top
 
   // Any applied injection: scratchpad, accumulator, read data, or the command
   // processor's descriptor queue and FIFO targets.
-  assign inj_done = i_inj_done_spm || i_inj_done_acc || i_inj_done_dma || i_cp_evt.inj_done;
+  assign inj_done = (|i_inj_done) || i_cp_evt.inj_done;
 
   ri_ras_regs #(
       .CFG(CFG)

@@ -119,7 +119,6 @@ module ri_npu_top
   logic       [       P-1:0][  WB-1:0]       spm_rsp_rdata;
   logic       [       P-1:0][NSUB-1:0]       spm_rsp_poison;
   logic                                      spm_ce;
-  logic                                      spm_inj_done;
 
   // command processor <-> DMA / AXI manager
   logic                                      fetch_ar_valid;
@@ -151,7 +150,6 @@ module ri_npu_top
   dma_done_t                                 dma_result;
   logic                                      dma_abort;
   logic                                      dma_idle;
-  logic                                      dma_inj_done;
 
   // command processor -> compute units
   layer_t                                    layer;
@@ -212,13 +210,8 @@ module ri_npu_top
   logic       [ACC_ROWS-1:0][   L-1:0][31:0] drain_rsp_data;
   logic       [ACC_ROWS-1:0][   L-1:0]       drain_rsp_poison;
   logic                                      acc_ce;
-  logic                                      acc_inj_done;
-  logic                                      wsd_inj_done;
-  logic                                      bsch_inj_done;
-  logic                                      awin_inj_done;
-  logic                                      vpp_inj_done;
+  logic       [  ERR_IN-1:0]                 unit_inj_done;
   logic       [  ERR_IN-1:0]                 err_lost;
-  logic                                      dma_err_lost;
 
   // Read-only scratchpad requesters drive no write fields.
   assign spm_req_we[SPM_P_DMA_RD]      = 1'b0;
@@ -249,47 +242,47 @@ module ri_npu_top
   assign spm_req_we[SPM_P_DMA_WR]      = 1'b1;
   assign spm_req_we[SPM_P_VPP_WR]      = 1'b1;
 
-  // ------------------------------------------------------------ lost error reports
-  // Only the DMA engine can drop an error report; the other units queue or merge theirs
-  // (errors chapter), so their bits of the register file's lost input are zero.
-  always_comb begin
-    err_lost           = '0;
-    err_lost[ERRI_DMA] = dma_err_lost;
-  end
+  // The command processor reports its injections through cp_evt_t; only the DMA engine
+  // can drop an error report (the other units queue or merge theirs: errors chapter).
+  assign unit_inj_done[ERRI_CP]        = 1'b0;
+  assign err_lost[ERRI_WSD]            = 1'b0;
+  assign err_lost[ERRI_SPM]            = 1'b0;
+  assign err_lost[ERRI_ACC]            = 1'b0;
+  assign err_lost[ERRI_VPP]            = 1'b0;
+  assign err_lost[ERRI_AWIN]           = 1'b0;
+  assign err_lost[ERRI_BSCH]           = 1'b0;
+  assign err_lost[ERRI_CP]             = 1'b0;
 
   // ------------------------------------------------------------ RAS and registers
   ri_ras_top #(
       .CFG(CFG)
   ) u_ras (
-      .i_pclk(i_pclk),
-      .i_presetn(rst_apb_n),
-      .i_psel(i_psel),
-      .i_penable(i_penable),
-      .i_pwrite(i_pwrite),
-      .i_paddr(i_paddr),
-      .i_pwdata(i_pwdata),
-      .i_pstrb(i_pstrb),
-      .i_pprot(i_pprot),
-      .o_prdata(o_prdata),
-      .o_pready(o_pready),
-      .o_pslverr(o_pslverr),
-      .i_clk(i_clk),
-      .i_rst_n(rst_core_n),
-      .i_test_en(i_test_en),
-      .o_csr(csr),
+      .i_pclk     (i_pclk),
+      .i_presetn  (rst_apb_n),
+      .i_psel     (i_psel),
+      .i_penable  (i_penable),
+      .i_pwrite   (i_pwrite),
+      .i_paddr    (i_paddr),
+      .i_pwdata   (i_pwdata),
+      .i_pstrb    (i_pstrb),
+      .i_pprot    (i_pprot),
+      .o_prdata   (o_prdata),
+      .o_pready   (o_pready),
+      .o_pslverr  (o_pslverr),
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_core_n),
+      .i_test_en  (i_test_en),
+      .o_csr      (csr),
       .o_csr_pulse(csr_pulse),
-      .i_cp_sts(cp_sts),
-      .i_cp_evt(cp_evt),
-      .i_err(unit_err),
-      .i_ce_spm(spm_ce),
-      .i_ce_acc(acc_ce),
-      .i_inj_done_spm(spm_inj_done),
-      .i_inj_done_acc(acc_inj_done),
-      .i_inj_done_dma(dma_inj_done || wsd_inj_done || bsch_inj_done || awin_inj_done
-                     || vpp_inj_done),
-      .i_err_lost(err_lost),
-      .o_irq_done(o_irq_done),
-      .o_irq_ce(o_irq_ce),
+      .i_cp_sts   (cp_sts),
+      .i_cp_evt   (cp_evt),
+      .i_err      (unit_err),
+      .i_ce_spm   (spm_ce),
+      .i_ce_acc   (acc_ce),
+      .i_inj_done (unit_inj_done),
+      .i_err_lost (err_lost),
+      .o_irq_done (o_irq_done),
+      .o_irq_ce   (o_irq_ce),
       .o_irq_fatal(o_irq_fatal)
   );
 
@@ -442,8 +435,8 @@ module ri_npu_top
       .i_axi_rpoison      (i_axi_rpoison),
       .o_err              (unit_err[ERRI_DMA]),
       .o_hung             (dma_hung),
-      .o_err_lost         (dma_err_lost),
-      .o_inj_done         (dma_inj_done)
+      .o_err_lost         (err_lost[ERRI_DMA]),
+      .o_inj_done         (unit_inj_done[ERRI_DMA])
   );
 
   // ------------------------------------------------------------ scratchpad
@@ -465,7 +458,7 @@ module ri_npu_top
       .o_rsp_poison (spm_rsp_poison),
       .o_err        (unit_err[ERRI_SPM]),
       .o_ce         (spm_ce),
-      .o_inj_done   (spm_inj_done)
+      .o_inj_done   (unit_inj_done[ERRI_SPM])
   );
 
   // ------------------------------------------------------------ weight stream decoder
@@ -475,7 +468,7 @@ module ri_npu_top
       .i_clk            (i_clk),
       .i_rst_n          (rst_core_n),
       .i_csr            (csr),
-      .o_inj_done       (wsd_inj_done),
+      .o_inj_done       (unit_inj_done[ERRI_WSD]),
       .i_layer          (layer),
       .i_job_valid      (wjob_valid),
       .o_job_ready      (wjob_ready),
@@ -507,7 +500,7 @@ module ri_npu_top
       .i_clk           (i_clk),
       .i_rst_n         (rst_core_n),
       .i_csr           (csr),
-      .o_inj_done      (bsch_inj_done),
+      .o_inj_done      (unit_inj_done[ERRI_BSCH]),
       .i_layer         (layer),
       .i_tile_valid    (tile_valid),
       .i_tile          (tile),
@@ -539,7 +532,7 @@ module ri_npu_top
       .i_rst_n         (rst_core_n),
       .i_test_en       (i_test_en),
       .i_csr           (csr),
-      .o_inj_done      (awin_inj_done),
+      .o_inj_done      (unit_inj_done[ERRI_AWIN]),
       .i_layer         (layer),
       .i_fill_valid    (fill_valid),
       .o_fill_ready    (fill_ready),
@@ -609,7 +602,7 @@ module ri_npu_top
       .o_idle           (acc_idle),
       .o_err            (unit_err[ERRI_ACC]),
       .o_ce             (acc_ce),
-      .o_inj_done       (acc_inj_done)
+      .o_inj_done       (unit_inj_done[ERRI_ACC])
   );
 
   // ------------------------------------------------------------ post-processor
@@ -620,7 +613,7 @@ module ri_npu_top
       .i_rst_n          (rst_core_n),
       .i_test_en        (i_test_en),
       .i_csr            (csr),
-      .o_inj_done       (vpp_inj_done),
+      .o_inj_done       (unit_inj_done[ERRI_VPP]),
       .i_layer          (layer),
       .i_job_valid      (vjob_valid),
       .o_job_ready      (vjob_ready),

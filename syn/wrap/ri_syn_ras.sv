@@ -35,9 +35,8 @@ module ri_syn_ras
     input  err_evt_t   [ERR_IN-1:0] i_err,
     input  logic                    i_ce_spm,
     input  logic                    i_ce_acc,
-    input  logic                    i_inj_done_spm,
-    input  logic                    i_inj_done_acc,
-    input  logic                    i_inj_done_dma,
+    input  logic       [ERR_IN-1:0] i_inj_done,
+    input  logic       [ERR_IN-1:0] i_err_lost,
     // level interrupts, core clock
     output logic                    o_irq_done,
     output logic                    o_irq_ce,
