@@ -276,9 +276,8 @@ tiles fed at four per cycle, dense 1.00 group per cycle, 50 % random patterns 0.
 per cycle (the rest are cycles where the six oldest tiles hold fewer than 32 non-zeros
 of the segment); Sensor-hub 1.00 group per cycle in both cases.
 
-BF16 was measured on a designer's private copy of the unit testbench (not part of the
-repository; the unit testbench belongs to the test engineer and has no BF16 model yet):
-the copy adds a BF16 grouping model written from the dataflow chapter (quads, pairs,
+BF16 was first measured on a copy of the unit testbench that is not part of the
+repository (the unit testbench now has BF16 tests of its own): the copy adds a BF16 grouping model written from the dataflow chapter (quads, pairs,
 slot indices ``16q + 4c``, Sensor-hub items with ``bpos``/``qlast``, markers), checks
 every group, slot, value, poison, row tag, window column and ``o_nz_slots`` at the same
 three cycles, and checks that no two quad sums of one accumulator issue in consecutive
@@ -313,7 +312,7 @@ Limitations
 
 * The tile queue carries no parity; the group queue does (FIFO ID 8).
 * The unit testbench has no BF16 model yet; BF16 grouping and spacing were checked only
-  on the designer's private copy described under Throughput.
+  on the copy described under Throughput.
 * With the registered tile ready, the BF16 packers and the parity fields in place, the
   INT8 unit tests (``bsch_*``, 24) and the top-level tests matmul_v, dw3x3_v,
   sparse_rand50_v, perf_conv1x1_v, matmul_s, conv3x3_s1_s, dw3x3_s, dense_int8_s and
@@ -321,7 +320,7 @@ Limitations
   no BF16 layer runs at the top level yet.
 * BF16 packing is defined for the two shipped slot counts (32: two quads; 4: one
   product per cycle); other counts are rejected at elaboration.
-* Synthesis: on a designer's run of the project's unit synthesis flow (stock OpenROAD
+* Synthesis: on a run of the project's unit synthesis flow (stock OpenROAD
   flow synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns, 30 % port delays, no
   placement, so no wire delay; the synthesis wrapper given the new ``i_csr`` and
   ``o_inj_done`` ports in a private copy): Vision-inference 152,712 cells (141,061

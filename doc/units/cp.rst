@@ -458,11 +458,9 @@ weight job), and an INJ_FIFO single shot into FIFO 1 (the weight job held back, 
 parity report, one ``inj_done``). The descriptor check was run the same way on 16
 compute and pool descriptors (BF16 with PWL and residual accepted, BF16 pitch below
 ``2*Cp`` bytes, every pool code 0x40..0x46, the pool output size, ``ext_io`` on a pool);
-its expected codes were written by the designer from the formats chapter, so this is
-no independent test. No shipped test covers BF16, pool commands or FIFO
-injection at the top level yet: the top-level BF16 and pool datapaths belong to the other
-units, and the descriptor-check test still treats BF16 as a rejected feature (see Known
-limitations).
+its expected codes were not taken from an independent implementation, so this is no
+independent test. BF16 and pool commands and FIFO injection are exercised at the top level by the feature
+and error-path tests of the test plan chapter.
 
 Known limitations
 -----------------

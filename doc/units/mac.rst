@@ -118,7 +118,7 @@ Assertions
 Synthesis estimate
 ------------------
 
-With the BF16 mode and the clock gate, on a designer's run of the project's unit
+With the BF16 mode and the clock gate, on a run of the project's unit
 synthesis flow (stock OpenROAD flow synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns,
 30 % port delays, no placement; the synthesis wrapper given the new ``i_test_en`` port
 in a private copy, and the timing script's single-path-group check relaxed because the

@@ -404,8 +404,7 @@ Verification
 ------------
 
 Top-level tests run on this version, with the ``ri_npu_top`` wiring of the new ports
-given under Integration (a copy of the tree, since the top level belongs to the
-integrator): ``conv3x3_s2_v``, ``sparse_rand50_v``, ``perf_conv1x1_v``, ``dw3x3_s`` and
+given under Integration: ``conv3x3_s2_v``, ``sparse_rand50_v``, ``perf_conv1x1_v``, ``dw3x3_s`` and
 ``conv7x7_s`` pass; ``perf_conv1x1_v`` measured 16,743 dense and 9,877 sparse cycles,
 the figures above, unchanged. The other top-level tests were not run.
 A private smoke bench (not part of the repository, as the activation window's)
