@@ -459,8 +459,8 @@ parity report, one ``inj_done``). The descriptor check was run the same way on 1
 compute and pool descriptors (BF16 with PWL and residual accepted, BF16 pitch below
 ``2*Cp`` bytes, every pool code 0x40..0x46, the pool output size, ``ext_io`` on a pool);
 its expected codes were not taken from an independent implementation, so this is no
-independent test. BF16 and pool commands and FIFO injection are exercised at the top level by the feature
-and error-path tests of the test plan chapter.
+independent test. BF16 and pool commands and FIFO injection are exercised at the top
+level by the feature and error-path tests of the test plan chapter.
 
 Known limitations
 -----------------
