@@ -83,7 +83,11 @@ With ``PARITY = 1`` each entry stores one even-parity bit computed at the push;
 ``o_parity_err`` is high in the cycle an entry whose data and parity disagree is popped
 (it is combinational from the entry and ``i_pop_ready``). The FIFO has no injection
 input: a unit that must inject a parity error does so on its own push data after its own
-parity, or through a change of the cell ports.
+parity. ``ri_fifo_inj`` decides when: for ``N`` FIFOs with IDs ``BASE ..``, it flips the
+data-field or control-field parity of the next write (``inj_mask[4]``) of the FIFO named
+by ``inj_mask[3:0]`` while INJ_CTRL is armed with target INJ_FIFO (every write with
+``inj_every``), and pulses ``o_inj_done`` the cycle after a single shot; a FIFO of one
+field drives both write strobes and ORs both flips.
 
 Assertions: no push when full, no pop when empty, count within depth, pointers equal at
 empty and full, flush empties, popped data known.

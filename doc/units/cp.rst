@@ -24,7 +24,6 @@ ri_cp_err       own error reports (one per cycle, none lost), fetch and record r
                 waits (HUNG)
 ri_cp_nest      loop nest: window fills, weight jobs, post-processor jobs, bank barrier,
                 job FIFO parity
-ri_cp_inj       INJ_FIFO injection hook of the job FIFOs (internal FIFO IDs 0..2)
 ri_cp_cpl       completion record writer, consumer index, done / command-error events
 =============== ===================================================================
 
@@ -310,7 +309,7 @@ subtraction, against a window fill of at least 32 cycles (Vision-inference) or 8
 queues with one even-parity bit per entry (internal FIFO IDs 0 fill, 1 weight job, 2
 post-processor job; ID 3 is reserved). The entries are control fields only: a head
 that fails its check is never handed out, is reported once (``ERR_FIFO_CTRL``, the
-command aborts) and is removed by the abort's flush. ``ri_cp_inj`` applies INJ_FIFO
+command aborts) and is removed by the abort's flush. The common cell ``ri_fifo_inj`` applies INJ_FIFO
 to the next write of the selected queue (either value of ``inj_mask[4]`` flips the
 entry's parity bit) and pulses ``o_evt.inj_done`` for a single shot. So the
 nest runs ahead of the array by up to two slices plus the job in preparation. In the

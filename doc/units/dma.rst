@@ -22,7 +22,6 @@ ri_dma_st_path       store: scratchpad reads, realigner, W buffer, AW commit, B
 ri_dma_axi_rd        AR arbitration, read counters, R capture, injection, routing
 ri_dma_axi_wr        AW arbitration, write counters, W ordering, B routing
 ri_dma_wdog          per-burst response age watchdogs, abort drain timer
-ri_dma_inj           INJ_FIFO injection hook of the unit's parity-protected FIFOs
 ri_dma_err           error report queue: six pending slots, one report per cycle
 ==================== ==============================================================
 
@@ -209,7 +208,7 @@ Errors found while ``i_abort`` is high (beats dropped by the drain) are not repo
 The reports use a fourth to sixth pending slot of ``o_err`` (one per FIFO; a control
 error outranks a data error of the same cycle): source DMA, address 0,
 ``info = {23'b0, control, 4'b0, FIFO ID}``. Load and store parity errors also enter
-the task result (after read, write and timeout errors). ``ri_dma_inj`` applies
+the task result (after read, write and timeout errors). The common cell ``ri_fifo_inj`` applies
 INJ_FIFO: ``inj_mask[3:0]`` selects the FIFO, ``inj_mask[4]`` the field; data
 injections flip the lane 0 parity of the next reorder-buffer landing, W buffer push or
 fetch buffer push, control injections the parity of the next tracker push (ID 13) or of

@@ -28,3 +28,4 @@ rtl/common/ri_fp32_mul.sv
 rtl/common/ri_fp_cvt_i2f.sv
 rtl/common/ri_fp_cvt_f2i.sv
 rtl/common/ri_fp_cvt_f2bf.sv
+rtl/common/ri_fifo_inj.sv

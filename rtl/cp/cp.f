@@ -1,6 +1,5 @@
 rtl/cp/ri_cp_pkg.sv
 rtl/cp/ri_cp_mul.sv
-rtl/cp/ri_cp_inj.sv
 rtl/cp/ri_cp_fetch.sv
 rtl/cp/ri_cp_dq.sv
 rtl/cp/ri_cp_check.sv

@@ -422,16 +422,25 @@ module ri_cp_nest
     end
   end
 
-  ri_cp_inj #(
+  // The job FIFOs hold control fields only: both strobes, either flip.
+  logic [NQ-1:0] inj_wr;
+  logic [NQ-1:0] inj_flip_data;
+  logic [NQ-1:0] inj_flip_ctrl;
+  assign inj_wr   = {vq_push && vq_ready, fq_push && wq_ready, fq_push && fq_ready};
+  assign inj_flip = inj_flip_data | inj_flip_ctrl;
+
+  ri_fifo_inj #(
       .N   (NQ),
       .BASE(4'd0)
   ) u_inj (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_csr     (i_csr),
-      .i_wr      ({vq_push && vq_ready, fq_push && wq_ready, fq_push && fq_ready}),
-      .o_flip    (inj_flip),
-      .o_inj_done(o_inj_done)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_csr      (i_csr),
+      .i_wr_data  (inj_wr),
+      .i_wr_ctrl  (inj_wr),
+      .o_flip_data(inj_flip_data),
+      .o_flip_ctrl(inj_flip_ctrl),
+      .o_inj_done (o_inj_done)
   );
 
   // Bank barrier: group n may start when at most group n-1 is outstanding at the

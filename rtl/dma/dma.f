@@ -1,5 +1,4 @@
 rtl/dma/ri_dma_pkg.sv
-rtl/dma/ri_dma_inj.sv
 rtl/dma/ri_dma_rowgen.sv
 rtl/dma/ri_dma_burst_split.sv
 rtl/dma/ri_dma_realign.sv

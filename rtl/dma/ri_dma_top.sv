@@ -354,7 +354,7 @@ module ri_dma_top
   assign inj_wr_data = {fb_push, wb_push, ld_r_valid};
   assign inj_wr_ctrl = {fb_push, wb_push, |(ld_ar_valid & ld_ar_ready)};
 
-  ri_dma_inj #(
+  ri_fifo_inj #(
       .N   (NFID),
       .BASE(FID_LOAD)
   ) u_inj (

@@ -1,18 +1,19 @@
-// ri_dma_inj: INJ_FIFO injection hook of the DMA engine's parity-protected FIFOs.
+// ri_fifo_inj: INJ_FIFO injection hook of a unit's parity-protected FIFOs (IDs BASE..).
 // While INJ_CTRL is armed with target INJ_FIFO and inj_mask[3:0] names FIFO BASE + i,
 // the next write into that FIFO (every write with inj_every) is stored with one parity
 // bit flipped: o_flip_data[i] (lane 0 parity of the data field) on the next data-field
 // write (i_wr_data) when inj_mask[4] = 0, o_flip_ctrl[i] (control-field parity) on the
 // next control-field write (i_wr_ctrl) when inj_mask[4] = 1. A FIFO whose fields are
-// written together drives both strobes from one write. o_inj_done pulses the
+// written together drives both strobes from one write; a FIFO of one field drives
+// both strobes and ORs both flips. o_inj_done pulses the
 // cycle after a single-shot flip; after it no write is flipped until the arm bit has
 // been seen low, so the register file's clearing delay cannot cause a second flip.
 // Latency: o_flip_* combinational from the write strobes in the write cycle.
-module ri_dma_inj
+module ri_fifo_inj
   import ri_pkg::*;
 #(
-    parameter int unsigned       N    = 3,     // FIFOs of the unit
-    parameter logic        [3:0] BASE = 4'd13  // ID of FIFO 0
+    parameter int unsigned       N    = 3,    // FIFOs of the unit
+    parameter logic        [3:0] BASE = 4'd0  // ID of FIFO 0
 ) (
     input  logic         i_clk,
     input  logic         i_rst_n,
@@ -60,7 +61,7 @@ module ri_dma_inj
   assign o_inj_done = done_r;
 
   if (N < 1 || 32'(BASE) + N > 16) begin : g_bad_ids
-    $error("ri_dma_inj: FIFO IDs must lie in 0..15");
+    $error("ri_fifo_inj: FIFO IDs must lie in 0..15");
   end
 
 `ifndef SYNTHESIS
