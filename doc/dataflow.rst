@@ -36,6 +36,78 @@ Barriers
   full, then pulses ``o_bank_release``. The command processor starts a pixel group on a
   bank only after the post-processor job of the previous group on that bank is done.
 
+Band streaming
+--------------
+
+A compute command with ``ext_io`` (data formats chapter) runs the loop nest above band
+by band: its input is loaded from external memory into two input buffers and its
+output is stored from two output buffers, so that the load of band ``n+1``, the compute
+of band ``n`` and the store of band ``n-1`` run at the same time. The words below use
+``R = band_rows``, ``S = stride``, ``e`` the element size, ``IB[i]`` and ``OB[i]`` the
+buffer bases (``IB[0] = 256*in_buf``, ``IB[1] = IB[0] + 256*in_buf_size``, likewise
+``OB``) and ``in_span = (R-1)*S + dil*(kh-1) + 1``.
+
+Bands. Band ``n`` (``n = 0, 1, ..``) covers output rows ``y0 = n*R`` up to
+``y0 + rows - 1`` with ``rows = min(R, out_h - y0)``, that is output pixels
+``y0*out_w .. (y0+rows)*out_w - 1`` in raster order; the last band is the one that
+reaches ``out_h``. It uses buffers ``b = n mod 2``. Its input rows are
+``r0 = max(0, y0*S - pad_top)`` up to ``r1 - 1`` with
+``r1 = min(in_h, y0*S - pad_top + in_span)``: every input row its windows touch
+(rows between dilated taps included), the halo rows shared with the previous band
+loaded again. When ``r1 <= r0`` (a band whose windows lie in the padding) nothing is
+loaded.
+
+Stages, each working on the bands in order, one band at a time:
+
+* Load of band ``n``: waits until ``IB[b]`` is empty, then issues one DMA load task
+  (load channels, external to scratchpad): ``ext_addr = ext_in + r0*in_row_pitch``,
+  ``spm_addr = IB[b]``, ``row_bytes = in_w*in_pix_pitch``, ``rows = r1 - r0``,
+  ``planes = 1``, both row strides ``in_row_pitch``. At the task's done ``IB[b]`` is
+  full (at once when nothing is loaded).
+* Compute of band ``n``: waits until ``IB[b]`` is full and ``OB[b]`` is empty, then runs
+  the passes, pixel groups and K-slices of the loop nest over the band's pixels only
+  (pixel groups never span two bands). Its window fills carry the input base
+  ``IB[b] - r0*in_row_pitch`` and its post-processor jobs the output base
+  ``OB[b] - y0*out_row_pitch`` (both wrap at the scratchpad address width), so input
+  row ``y`` is read at ``IB[b] + (y-r0)*in_row_pitch`` and output row ``y`` is written at
+  ``OB[b] + (y-y0)*out_row_pitch``; padding is decided on the layer's coordinates as for
+  a resident command. The compute of band ``n+1`` may start as soon as the jobs of band
+  ``n`` are handed out; the bank barrier still orders the pixel groups. When every
+  post-processor job of band ``n`` is done, ``IB[b]`` is empty and ``OB[b]`` is full.
+* Store of band ``n``: waits until ``OB[b]`` is full, then issues one DMA store task
+  (store channel): ``spm_addr = OB[b]``, ``ext_addr = ext_out + y0*out_row_pitch``,
+  ``row_bytes = out_w*out_pix_pitch``, ``rows``, ``planes = 1``, both row strides
+  ``out_row_pitch``. At the task's done (every B response received) ``OB[b]`` is empty.
+
+Both buffers start empty. A load task and a store task run at the same time on the DMA
+engine (its load and store task ports); they compete with the compute streams for
+scratchpad banks through the bank arbiters and their starvation counters. Only the
+post-processor writes an output buffer and only the band's DMA store reads it; only
+the band's DMA load writes an input buffer and only the window fills read it, so the
+barriers above are the only ordering needed (the interface chapter's write-visibility
+rule: a task or job is done only after its last write was accepted).
+
+Barrier waits. In every cycle of a band-streaming command, each stage that has a band
+left and is not busy with one counts as waiting when its condition is false: the load
+stage on an input buffer that is not empty (``PERF_BAR_LOAD``), the compute stage, once
+the loop nest can take the next band, on an input buffer that is not full
+(``PERF_BAR_IN``) or else on an output buffer that is not empty (``PERF_BAR_OUT``), the
+store stage on an output buffer that is not full (``PERF_BAR_STORE``).
+
+Completion and errors. The command completes when the store of its last band is done;
+only then is its record written. Band tasks report errors as DMA commands do: a read
+SLVERR/DECERR or RPOISON poisons the loaded lanes (data error: the command continues
+and completes POISONED unless ``ERR_POLICY`` says abort), a write SLVERR/DECERR or a
+watchdog TIMEOUT aborts. The record's ``poison_count`` counts the poisoned lanes the
+post-processor wrote, as for a resident command (the band tasks' own counts are not
+added). An abort (any abortable error, or software abort) stops issuing bands and
+tasks, flushes the compute pipeline, holds the DMA abort until both task ports have
+drained every outstanding read and write, and then writes the record with its error
+class; the next command starts with empty buffers.
+
+A resident compute command (``ext_io = 0``) is one band of every output pixel with
+bases ``in_base`` and ``out_base`` and no load or store.
+
 Slot grouping (INT8)
 --------------------
 

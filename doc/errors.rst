@@ -467,6 +467,5 @@ chapter is missing.
   third one in a bank) or by the weight stream decoder (a lower report of the same
   cycle) leaves no trace in LOST; the accumulator records its drops in ``info[16]`` of
   a kept report instead.
-* External band streaming (``ext_io``): not built; a compute or pool descriptor with
-  ``ext_io`` set is rejected with DESC (check code 0x03), so operands must be resident in
-  the scratchpad.
+* Band streaming (``ext_io``) on a pool command: rejected with DESC (check code 0x03);
+  pool operands are resident in the scratchpad.

@@ -146,10 +146,45 @@ Reserved bits must be zero. Activation tensors are stored HWC: input element
 ``(y, x, c)`` is at ``in_base + y*in_row_pitch + x*in_pix_pitch + c*e`` with ``e`` the
 element size (1 INT8, 2 BF16), output likewise.
 
+Band streaming (compute with ``ext_io = 1``). The input and output tensors are in
+external memory and stream through two input and two output buffers in the scratchpad
+(dataflow chapter, Band streaming). The weight image, the parameter records (and the
+activation table) and, with ``residual_en``, the residual tensor stay resident in the
+scratchpad: a DMA command loads them before the compute command, and commands run in
+order. These fields change meaning or become defined; with ``ext_io = 0`` the bits
+marked ``[31:20]`` and word 15 ``[31:16]`` are reserved:
+
+===== ======== ============= =======================================================
+word  bits     field         meaning with ``ext_io = 1``
+===== ======== ============= =======================================================
+2     [31:0]   ext_in[31:0]  external byte address of input pixel (0, 0), channel 0
+                             (``in_base`` is not used)
+15    [23:16]  ext_in[39:32]
+6     [31:0]   ext_out[31:0] external byte address of output pixel (0, 0), channel 0
+                             (``out_base`` is not used)
+15    [31:24]  ext_out[39:32]
+5     [31:20]  in_buf        scratchpad address of input buffer 0 in 256-byte units;
+                             input buffer 1 follows it at ``256*(in_buf + in_buf_size)``
+10    [31:20]  in_buf_size   bytes per input buffer in 256-byte units, >= 1
+9     [31:20]  out_buf       scratchpad address of output buffer 0 in 256-byte units;
+                             output buffer 1 follows it
+11    [31:20]  out_buf_size  bytes per output buffer in 256-byte units, >= 1
+12    [31:20]  band_rows     output rows per band, >= 1 (the last band may be shorter)
+===== ======== ============= =======================================================
+
+External input element ``(y, x, c)`` is at ``ext_in + y*in_row_pitch + x*in_pix_pitch +
+c*e``, external output element at ``ext_out + y*out_row_pitch + x*out_pix_pitch + c*e``,
+with the descriptor's pitches. In a buffer the rows of a band keep the same pitches,
+starting at the buffer's base (dataflow chapter). The output pixels are dense
+(``out_pix_pitch = out_c*e``), so a stored output row is the ``out_w*out_pix_pitch``
+bytes of its pixels and the bytes between rows in external memory are not written.
+The residual tensor is addressed as for a resident command: ``res_base + y*out_row_pitch
++ x*out_pix_pitch + c*e``, in the scratchpad.
+
 Descriptor checks (any failure: DESC error, the command is not executed):
 
-* opcode known, reserved bits zero, ``ext_io == 0`` (band streaming is specified in
-  the dataflow chapter but not built yet; the known issues of the README list it);
+* opcode known, reserved bits zero (the band-streaming fields count as reserved when
+  ``ext_io = 0``), ``ext_io == 0`` for a pool command;
 * DMA: ``row_bytes, rows, planes >= 1``; the scratchpad extent
   ``spm_addr + (planes-1)*spm_plane_stride + (rows-1)*spm_row_stride + row_bytes`` is
   at most the scratchpad size;
@@ -164,7 +199,22 @@ Descriptor checks (any failure: DESC error, the command is not executed):
   ``out_fmt == dtype``; ``residual_en == 0``; ``dil == 1``; modes 0 and 1 check
   ``kh``, ``kw``, ``stride`` and the output size formula as a convolution does;
   mode 2 has ``kh = kw = stride = 1``, no padding and ``out_h = out_w = 1`` (its window
-  is the whole ``in_h x in_w`` plane).
+  is the whole ``in_h x in_w`` plane);
+* band streaming (compute with ``ext_io``), after the checks above, in this order:
+  ``band_rows >= 1``; ``out_pix_pitch == out_c*e``; ``in_w*in_pix_pitch`` and
+  ``out_w*out_pix_pitch`` at most 65535 (a DMA row); each buffer pair inside the
+  scratchpad with a non-zero size (``256*(in_buf + 2*in_buf_size)`` at most the
+  scratchpad size, likewise for the output); a band fits its buffer:
+  ``min(in_span, in_h) * in_row_pitch <= 256*in_buf_size`` with
+  ``in_span = (band_rows-1)*stride + dil*(kh-1) + 1``, and
+  ``min(band_rows, out_h) * out_row_pitch <= 256*out_buf_size``; the input buffer region
+  ``[256*in_buf, 256*(in_buf + 2*in_buf_size))`` and the output buffer region do not
+  overlap each other, nor the weight image ``[wt_base, V + wt_val_bytes)``, nor the
+  parameter records ``[param_base, param_base + 16*out_c)`` (``+ 512`` bytes of table
+  with ``act = 3``), nor, with ``residual_en``, the residual tensor
+  ``[res_base, res_base + (out_h-1)*out_row_pitch + out_w*out_pix_pitch)``. Ranges are
+  half-open and computed without wrapping. A layer whose band does not fit is rejected
+  here; it never hangs.
 
 Per-channel parameters
 ----------------------

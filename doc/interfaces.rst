@@ -48,8 +48,8 @@ csr_pulse_t ri_ras_top                 cp                         pulse per fiel
 cp_sts_t    ri_cp_top                  ri_ras_top                 level
 cp_evt_t    ri_cp_top                  ri_ras_top                 pulse per field
 err_evt_t   every unit (``ERRI_*``)    cp and ri_ras_top          pulse (``valid``)
-dma_task_t  cp (ri_cp_exec)            dma                        valid/ready
-dma_done_t  dma                        cp                         pulse ``o_task_done``
+dma_task_t  cp                         dma (load, store port)     valid/ready per port
+dma_done_t  dma                        cp                         pulse per port
 layer_t     cp (ri_cp_exec)            wsd, bsch, awin, vpp, nest level, ``o_layer_valid``
 win_fill_t  cp (ri_cp_nest)            awin                       valid/ready
 wsd_job_t   cp (ri_cp_nest)            wsd                        valid/ready
@@ -101,8 +101,10 @@ csr_pulse_t (register file to core, pulses)
 cp_sts_t (command processor to register file, levels)
   ``busy`` (dispatch to record hand-over), ``stopped``, ``fatal``, ``cons_index
   [15:0]`` (advances by at most one per cycle, after each record's B response),
-  ``dq_count [7:0]``, ``cur_tag [15:0]`` (last dispatched command). STATUS and
-  RING_CONS read them; PERF_BUSY and PERF_CMDS count from them.
+  ``dq_count [7:0]``, ``cur_tag [15:0]`` (last dispatched command), and the band
+  barrier waits ``bar_load``, ``bar_in``, ``bar_out``, ``bar_store`` (high in each
+  cycle a stage waits; dataflow chapter, Band streaming). STATUS and RING_CONS read
+  them; PERF_BUSY, PERF_CMDS and the four PERF_BAR_* counters count from them.
 
 cp_evt_t (command processor to register file, pulses)
   ``done``: a record with ``irq_en`` was written (B received); ``cmd_err``: a record
@@ -125,23 +127,29 @@ err_evt_t (one per unit, pulse)
   ``ERRI_BSCH`` 6, ``ERRI_CP`` 7; the command processor drives index 7 and reads the
   others (registered once), the error log reads all eight.
 
-dma_task_t (command processor to DMA, valid/ready)
+dma_task_t (command processor to DMA, valid/ready, two ports)
   ``dir`` (0 load, 1 store), ``ext_addr [39:0]``, ``spm_addr [19:0]`` (bytes),
   ``row_bytes``, ``rows``, ``planes`` (16 bits each, >= 1), ``ext_row_stride``,
   ``ext_plane_stride`` (32 bits), ``spm_row_stride``, ``spm_plane_stride`` (20 bits):
-  the DMA descriptor's fields. The DMA engine is ready only with no task active and no
-  abort (its ready uses the registered abort, so no input reaches it combinationally);
-  the command processor never offers a task while it holds the abort, and withdraws an
-  offer when an abort or a fatal error occurs before it is taken.
+  the DMA descriptor's fields. The DMA engine has a load task port
+  (``i_ld_task_valid``, ``o_ld_task_ready``, ``i_ld_task``) and a store task port
+  (``i_st_task_*``); a task's ``dir`` matches its port. One load task and one store task
+  may run at the same time (band streaming); a DMA command uses the port of its
+  direction. A port is ready only with no task of its own active and no abort (its
+  ready uses the registered abort, so no input reaches it combinationally); the command
+  processor never offers a task while it holds the abort, and withdraws an offer when
+  an abort or a fatal error occurs before it is taken.
 
-dma_done_t (DMA to command processor, with the ``o_task_done`` pulse)
+dma_done_t (DMA to command processor, with the port's done pulse)
+  ``o_ld_done`` with ``o_ld_result`` and ``o_st_done`` with ``o_st_result``:
   ``err_cls [3:0]`` and ``err_addr [39:0]`` of the task's first error (ERR_NONE when
   none), ``poison_count [31:0]`` poisoned 64-bit lanes written. One pulse per accepted
   task: a load after its last scratchpad write was accepted, a store after its last B
-  response, an aborted task after its drain. ``o_idle`` (level) is high with no task
-  and no load or store burst outstanding; ``o_hung`` (level, sticky) reports a drain
-  beyond ``drain_limit``. The command processor holds ``o_dma_abort`` (level) until
-  ``o_idle``.
+  response, an aborted task after its drain; the two ports may pulse in the same cycle.
+  ``o_idle`` (level) is high with no task on either port and no load or store burst
+  outstanding; ``o_hung`` (level, sticky) reports a drain beyond ``drain_limit``. The
+  command processor holds ``o_dma_abort`` (level) until ``o_idle``; the abort drains
+  both ports.
 
 layer_t (command processor to compute units, level)
   Loaded at the dispatch of a compute command and unchanged until the next one; known
@@ -167,6 +175,8 @@ layer_t (command processor to compute units, level)
   ========================================= ============================================
 
 win_fill_t (loop nest to activation window, valid/ready)
+  ``in_base [19:0]`` the address of input pixel (0, 0) for this fill (the descriptor's
+  ``in_base``, or the band's base when streaming: dataflow chapter, Band streaming),
   ``buf_id``, ``oy0``, ``ox0`` (16 bits) first pixel, ``npix [4:0]`` 1..L, ``ky0``,
   ``kx0`` (3 bits) and ``ci0 [15:0]`` the slice's first K element. One per (pixel
   group, K-slice). Source: a 2-entry parity FIFO; the window queues two more.
@@ -179,7 +189,8 @@ wsd_job_t (loop nest to weight stream decoder, valid/ready)
   (dataflow chapter, Barriers).
 
 vpp_job_t (loop nest to post-processor, valid/ready)
-  ``bank``, ``oy0``, ``ox0``, ``npix [4:0]``, ``nent [7:0]`` entries of the pass,
+  ``out_base [19:0]`` the address of output pixel (0, 0) for this job (``out_base``, or
+  the band's base), ``bank``, ``oy0``, ``ox0``, ``npix [4:0]``, ``nent [7:0]`` entries of the pass,
   ``ch0 [15:0]`` first output channel, ``pool``. One per (pass, pixel group). With
   ``pool`` set (pool command) the job's values come from the post-processor's pooling
   reader for channels ``ch0 .. ch0 + 4*nent - 1`` and pixels of the group; ``bank`` is

@@ -65,6 +65,10 @@ offset name             access reset        function
 0x0C4  PERF_CYC_HI      RO     0x0          cycles while enabled [63:32], latched
 0x0C8  PERF_BUSY        RO     0x0          cycles with a command executing
 0x0CC  PERF_CMDS        RO     0x0          completion records written
+0x0D0  PERF_BAR_LOAD    RO     0x0          cycles a band load waited for an input buffer
+0x0D4  PERF_BAR_IN      RO     0x0          cycles compute waited for a full input buffer
+0x0D8  PERF_BAR_OUT     RO     0x0          cycles compute waited for an output buffer
+0x0DC  PERF_BAR_STORE   RO     0x0          cycles a band store waited for its band
 ====== ================ ====== ============ ==============================================
 
 Fields
@@ -202,5 +206,13 @@ PERF_BUSY (0x0C8, RO)
 
 PERF_CMDS (0x0CC, RO)
   Completion records written (advances of RING_CONS), 32-bit, wrapping.
+
+PERF_BAR_LOAD, PERF_BAR_IN, PERF_BAR_OUT, PERF_BAR_STORE (0x0D0 .. 0x0DC, RO)
+  Barrier waits of band-streaming commands (dataflow chapter, Band streaming), 32-bit,
+  wrapping, one count per core cycle in which the stage waits: a band load for an empty
+  input buffer (``cp_sts_t.bar_load``), the compute for a full input buffer
+  (``bar_in``) or, with its input full, for an empty output buffer (``bar_out``), a band
+  store for a full output buffer (``bar_store``). Software reads them before and after
+  a command to see which stage bounds it.
 
 All counters and the first-error capture are reset by the core-domain reset only.

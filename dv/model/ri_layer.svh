@@ -156,9 +156,10 @@ class ri_layer;
   function bit check(bit [DESC_BITS-1:0] b);
     cmp_desc_t d;
     d = b;
-    if (d.w0.rsvd != 0 || d.rsvd1 != 0 || d.rsvd2 != 0 || d.rsvd5 != 0 || d.rsvd6 != 0 ||
-        d.rsvd9 != 0 || d.rsvd10 != 0 || d.rsvd11 != 0 || d.rsvd12 != 0 ||
-        d.rsvd13 != 0 || d.rsvd14 != 0 || d.rsvd15 != 0) return 0;
+    if (d.w0.rsvd != 0 || d.rsvd1 != 0 || d.in_base_hi != 0 || d.in_buf != 0 ||
+        d.out_base_hi != 0 || d.out_buf != 0 || d.in_buf_size != 0 || d.out_buf_size != 0 ||
+        d.band_rows != 0 || d.rsvd13 != 0 || d.rsvd14 != 0 || d.ext_in_hi != 0 ||
+        d.ext_out_hi != 0) return 0;
     if (opcode != OP_COMPUTE && opcode != OP_POOL) return 0;
     if (ext_io) return 0;
     if (in_h < 1 || in_w < 1 || in_c < 1 || out_h < 1 || out_w < 1 || out_c < 1) return 0;

@@ -144,7 +144,7 @@ module ri_awin_top
     return {f.buf_id, f.npix};
   endfunction
   function automatic logic [FDAT_W-1:0] fill_dat(input win_fill_t f);
-    return {f.oy0, f.ox0, f.ky0, f.kx0, f.ci0};
+    return {f.in_base, f.oy0, f.ox0, f.ky0, f.kx0, f.ci0};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

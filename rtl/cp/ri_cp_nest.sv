@@ -319,6 +319,7 @@ module ri_cp_nest
   end
 
   always_comb begin
+    fill_nxt.in_base  = i_layer.in_base;
     fill_nxt.buf_id   = buf_r;
     fill_nxt.oy0      = oy0_r;
     fill_nxt.ox0      = ox0_r;
@@ -337,6 +338,7 @@ module ri_cp_nest
     wjob_nxt.buf_id   = buf_r;
     wjob_nxt.bank     = bank_r;
 
+    vjob_nxt.out_base = i_layer.out_base;
     vjob_nxt.bank     = bank_r;
     vjob_nxt.oy0      = oy0_r;
     vjob_nxt.ox0      = ox0_r;

@@ -35,6 +35,38 @@ package ri_cp_pkg;
     CMD_COMPUTE = 2'd2   // compute loop nest on resident operands
   } cmd_kind_e;
 
+  // Band streaming of a compute command with ext_io (dataflow chapter, Band streaming):
+  // addresses and sizes decoded by the descriptor check. Zero for other commands.
+  typedef struct packed {
+    logic              ext_io;         // input and output stream through the buffers
+    logic [AXI_AW-1:0] ext_in;         // external address of input pixel (0, 0)
+    logic [AXI_AW-1:0] ext_out;        // external address of output pixel (0, 0)
+    logic [SPM_AW-1:0] in_buf0;        // input buffer 0 (in_buf * 256)
+    logic [SPM_AW-1:0] in_buf1;        // input buffer 1 (in_buf0 + in_buf_size * 256)
+    logic [SPM_AW-1:0] out_buf0;       // output buffer 0 (out_buf * 256)
+    logic [SPM_AW-1:0] out_buf1;       // output buffer 1 (out_buf0 + out_buf_size * 256)
+    logic [11:0]       band_rows;      // output rows per band, >= 1
+    logic [15:0]       in_span;        // (band_rows - 1) * stride + dil * (kh - 1) + 1
+    logic [15:0]       in_row_bytes;   // bytes of a loaded row: in_w * in_pix_pitch
+    logic [15:0]       out_row_bytes;  // bytes of a stored row: out_w * out_pix_pitch
+    logic [31:0]       band_pix;       // output pixels of a full band: band_rows * out_w
+    logic [AXI_AW-1:0] in_step;        // band_rows * stride * in_row_pitch
+    logic [AXI_AW-1:0] out_step;       // band_rows * out_row_pitch
+    logic [AXI_AW-1:0] in_pad_off;     // pad_top * in_row_pitch
+  } cp_stream_t;
+
+  // One band handed from the band sequencer to the loop nest: the pixels
+  // oy0 * out_w .. oy0 * out_w + npix - 1 in raster order, with the input and output bases
+  // that the band's window fills and post-processor jobs carry. A resident command is one
+  // band of every pixel with the descriptor's bases.
+  typedef struct packed {
+    logic [15:0]       oy0;       // first output row of the band
+    logic [31:0]       npix;      // output pixels of the band, >= 1
+    logic [SPM_AW-1:0] in_base;   // in_buf[b] - r0 * in_row_pitch (wraps at SPM_AW bits)
+    logic [SPM_AW-1:0] out_base;  // out_buf[b] - oy0 * out_row_pitch (wraps)
+    logic              last;      // last band of the command
+  } cp_band_t;
+
   typedef struct packed {
     logic [1:0]  kind;       // cmd_kind_e
     logic [15:0] tag;        // descriptor tag (0 for an unreadable descriptor)
@@ -44,6 +76,7 @@ package ri_cp_pkg;
     logic [31:0] pix_total;  // output pixels out_h * out_w (compute)
     dma_task_t   dma;
     layer_t      layer;
+    cp_stream_t  stream;     // CMD_COMPUTE with ext_io
   } cp_cmd_t;
 
   // ---------------------------------------------------------------- DESC err_info codes
@@ -53,7 +86,7 @@ package ri_cp_pkg;
     DCHK_NONE          = 8'h00,
     DCHK_OPCODE        = 8'h01,  // opcode not DMA, compute or pool (word 0)
     DCHK_RSVD          = 8'h02,  // reserved bits set (lowest such word)
-    DCHK_EXT_IO        = 8'h03,  // ext_io set: band streaming not built (word 1)
+    DCHK_EXT_IO        = 8'h03,  // ext_io set on a pool command (word 1)
     DCHK_DMA_ROW_BYTES = 8'h10,  // row_bytes == 0 (word 5)
     DCHK_DMA_ROWS      = 8'h11,  // rows == 0 (word 5)
     DCHK_DMA_PLANES    = 8'h12,  // planes == 0 (word 6)
@@ -81,7 +114,20 @@ package ri_cp_pkg;
     DCHK_POOL_OUT_FMT  = 8'h43,  // pool with out_fmt != dtype (word 1)
     DCHK_POOL_RESIDUAL = 8'h44,  // pool with residual_en (word 1)
     DCHK_POOL_GSHAPE   = 8'h45,  // global average with kernel, stride or pad (word 1)
-    DCHK_POOL_GOUT     = 8'h46   // global average with out_h or out_w != 1 (word 7)
+    DCHK_POOL_GOUT     = 8'h46,  // global average with out_h or out_w != 1 (word 7)
+    // Band streaming (ext_io), checked after every check above:
+    DCHK_BAND_ROWS     = 8'h50,  // band_rows == 0 (word 12)
+    DCHK_EXT_OUT_PITCH = 8'h51,  // out_pix_pitch != out_c elements (word 8)
+    DCHK_EXT_IN_ROW    = 8'h52,  // in_w * in_pix_pitch above 65535 (word 4)
+    DCHK_EXT_OUT_ROW   = 8'h53,  // out_w * out_pix_pitch above 65535 (word 8)
+    DCHK_IN_BUF_RANGE  = 8'h54,  // in_buf_size 0, or both buffers not in the scratchpad (w 5)
+    DCHK_OUT_BUF_RANGE = 8'h55,  // out_buf_size 0, or both buffers not in the scratchpad (w 9)
+    DCHK_IN_BUF_SIZE   = 8'h56,  // band input rows * in_row_pitch above a buffer (word 10)
+    DCHK_OUT_BUF_SIZE  = 8'h57,  // band rows * out_row_pitch above a buffer (word 11)
+    DCHK_BUF_OVERLAP   = 8'h58,  // input and output buffer regions overlap (word 9)
+    DCHK_BUF_WEIGHTS   = 8'h59,  // a buffer region overlaps the weight image (word 10)
+    DCHK_BUF_PARAMS    = 8'h5A,  // a buffer region overlaps the parameter records (word 13)
+    DCHK_BUF_RESIDUAL  = 8'h5B   // a buffer region overlaps the residual tensor (word 14)
   } desc_chk_e;
 
 endpackage

@@ -342,6 +342,10 @@ module ri_cp_top
     o_sts.cons_index = cons_index;
     o_sts.dq_count   = 8'(dq_count);
     o_sts.cur_tag    = cur_tag;
+    o_sts.bar_load   = 1'b0;
+    o_sts.bar_in     = 1'b0;
+    o_sts.bar_out    = 1'b0;
+    o_sts.bar_store  = 1'b0;
   end
 
   // Events are registered, so no input (B response, hung level, fetch beat) reaches the

@@ -73,34 +73,35 @@ package ri_pkg;
   } dma_desc_t;
 
   typedef struct packed {
-    logic [15:0] rsvd15;
+    logic [7:0]  ext_out_hi;     // word 15 [31:24]: ext_io: external output address [39:32]
+    logic [7:0]  ext_in_hi;      // word 15 [23:16]: ext_io: external input address [39:32]
     logic [15:0] pad_value;      // word 15: INT8 pad in [7:0], BF16 pad in [15:0]
     logic [11:0] rsvd14;
     logic [19:0] res_base;       // word 14: residual tensor, output layout
     logic [11:0] rsvd13;
     logic [19:0] param_base;     // word 13: per-channel parameter records
-    logic [11:0] rsvd12;
+    logic [11:0] band_rows;      // word 12 [31:20]: ext_io: output rows per band
     logic [19:0] wt_val_bytes;   // word 12: value array length in bytes
-    logic [11:0] rsvd11;
+    logic [11:0] out_buf_size;   // word 11 [31:20]: ext_io: bytes per output buffer / 256
     logic [19:0] wt_tiles;       // word 11: stored tiles in the image
-    logic [11:0] rsvd10;
+    logic [11:0] in_buf_size;    // word 10 [31:20]: ext_io: bytes per input buffer / 256
     logic [19:0] wt_base;        // word 10: weight image base (pointer array)
-    logic [11:0] rsvd9;
+    logic [11:0] out_buf;        // word 9 [31:20]: ext_io: output buffer 0 address / 256
     logic [19:0] out_row_pitch;  // word 9
     logic [15:0] out_pix_pitch;  // word 8 [31:16]
     logic [15:0] out_c;          // word 8 [15:0]: output channels M
     logic [15:0] out_w;          // word 7 [31:16]
     logic [15:0] out_h;          // word 7 [15:0]
-    logic [11:0] rsvd6;
-    logic [19:0] out_base;       // word 6
-    logic [11:0] rsvd5;
+    logic [11:0] out_base_hi;    // word 6 [31:20]: ext_io: external output address [31:20]
+    logic [19:0] out_base;       // word 6: output base; ext_io: external address [19:0]
+    logic [11:0] in_buf;         // word 5 [31:20]: ext_io: input buffer 0 address / 256
     logic [19:0] in_row_pitch;   // word 5
     logic [15:0] in_pix_pitch;   // word 4 [31:16]
     logic [15:0] in_c;           // word 4 [15:0]: input channels
     logic [15:0] in_w;           // word 3 [31:16]
     logic [15:0] in_h;           // word 3 [15:0]
-    logic [11:0] rsvd2;
-    logic [19:0] in_base;        // word 2
+    logic [11:0] in_base_hi;     // word 2 [31:20]: ext_io: external input address [31:20]
+    logic [19:0] in_base;        // word 2: input base; ext_io: external address [19:0]
     logic [2:0]  pad_left;       // word 1 [31:29]
     logic [2:0]  pad_top;        // word 1 [28:26]
     logic [3:0]  dil;            // word 1 [25:22], 1..8
@@ -345,6 +346,11 @@ package ri_pkg;
     logic [15:0] cons_index;  // consumer index: descriptors completed
     logic [7:0]  dq_count;    // descriptors held in the queue
     logic [15:0] cur_tag;     // tag of the executing command
+    // Band streaming barrier waits (levels, one cycle per waiting cycle; dataflow chapter):
+    logic        bar_load;    // a band load waits for an empty input buffer
+    logic        bar_in;      // compute waits for a full input buffer
+    logic        bar_out;     // compute waits for an empty output buffer
+    logic        bar_store;   // a band store waits for a full output buffer
   } cp_sts_t;
 
   // One-cycle events to the register file.
@@ -418,13 +424,14 @@ package ri_pkg;
 
   // Window fill command (CP -> activation window). One per (pixel group, K-slice).
   typedef struct packed {
-    logic        buf_id;  // window buffer to fill
-    logic [15:0] oy0;     // output row of the group's first pixel
-    logic [15:0] ox0;     // output column of the group's first pixel
-    logic [4:0]  npix;    // valid pixels in the group, 1..NUM_LANES
-    logic [2:0]  ky0;     // tap of the slice's first K element
-    logic [2:0]  kx0;
-    logic [15:0] ci0;     // input channel of the slice's first K element
+    logic [SPM_AW-1:0] in_base;  // address of input pixel (0, 0) for this fill (band base)
+    logic              buf_id;   // window buffer to fill
+    logic [15:0]       oy0;      // output row of the group's first pixel
+    logic [15:0]       ox0;      // output column of the group's first pixel
+    logic [4:0]        npix;     // valid pixels in the group, 1..NUM_LANES
+    logic [2:0]        ky0;      // tap of the slice's first K element
+    logic [2:0]        kx0;
+    logic [15:0]       ci0;      // input channel of the slice's first K element
   } win_fill_t;
 
   // Weight job (CP -> weight stream decoder). One per (pixel group, K-slice).
@@ -472,13 +479,14 @@ package ri_pkg;
 
   // Post-processor job (CP -> vector post-processor). One per (pass, pixel group).
   typedef struct packed {
-    logic        bank;  // accumulator bank to drain
-    logic [15:0] oy0;   // output row of the group's first pixel
-    logic [15:0] ox0;   // output column of the group's first pixel
-    logic [4:0]  npix;  // valid pixels, 1..NUM_LANES
-    logic [7:0]  nent;  // entries (block rows) of the pass, 1..
-    logic [15:0] ch0;   // first output channel of the pass
-    logic        pool;  // pool command: elements come from the pooling reader, not a bank
+    logic [SPM_AW-1:0] out_base;  // address of output pixel (0, 0) for this job (band base)
+    logic              bank;      // accumulator bank to drain
+    logic [15:0]       oy0;       // output row of the group's first pixel
+    logic [15:0]       ox0;       // output column of the group's first pixel
+    logic [4:0]        npix;      // valid pixels, 1..NUM_LANES
+    logic [7:0]        nent;      // entries (block rows) of the pass, 1..
+    logic [15:0]       ch0;       // first output channel of the pass
+    logic              pool;      // pool command: elements come from the pooling reader, not a bank
   } vpp_job_t;
 
 endpackage
