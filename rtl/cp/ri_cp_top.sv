@@ -47,12 +47,17 @@ module ri_cp_top
     input  logic                      i_cpl_b_valid,
     output logic                      o_cpl_b_ready,
     input  logic       [         1:0] i_cpl_b_resp,
-    // DMA tasks
-    output logic                      o_dma_task_valid,
-    input  logic                      i_dma_task_ready,
-    output dma_task_t                 o_dma_task,
-    input  logic                      i_dma_done,
-    input  dma_done_t                 i_dma_result,
+    // DMA tasks: load port and store port
+    output logic                      o_ld_task_valid,
+    input  logic                      i_ld_task_ready,
+    output dma_task_t                 o_ld_task,
+    input  logic                      i_ld_done,
+    input  dma_done_t                 i_ld_result,
+    output logic                      o_st_task_valid,
+    input  logic                      i_st_task_ready,
+    output dma_task_t                 o_st_task,
+    input  logic                      i_st_done,
+    input  dma_done_t                 i_st_result,
     output logic                      o_dma_abort,
     input  logic                      i_dma_idle,
     // layer parameters of the running compute or pool command
@@ -133,6 +138,20 @@ module ri_cp_top
   logic                     fetch_to;
   logic                     rec_to;
   logic                     client_hung;
+  logic                     dma_task_valid;
+  logic                     dma_task_ready;
+  dma_task_t                dma_task;
+  logic                     dma_done;
+  dma_done_t                dma_result;
+
+  // DMA commands use the port of their direction; one task at a time.
+  assign o_ld_task_valid = dma_task_valid && !dma_task.dir;
+  assign o_st_task_valid = dma_task_valid && dma_task.dir;
+  assign o_ld_task       = dma_task;
+  assign o_st_task       = dma_task;
+  assign dma_task_ready  = dma_task.dir ? i_st_task_ready : i_ld_task_ready;
+  assign dma_done        = i_ld_done || i_st_done;
+  assign dma_result      = i_st_done ? i_st_result : i_ld_result;
 
   // ------------------------------------------------------------ ring fetch
   ri_cp_fetch #(
@@ -217,11 +236,11 @@ module ri_cp_top
       .i_fifo_par      (nest_par_err),
       .i_rec_bus_err   (rec_bus_err),
       .i_rec_addr      (rec_bus_addr),
-      .o_dma_task_valid(o_dma_task_valid),
-      .i_dma_task_ready(i_dma_task_ready),
-      .o_dma_task      (o_dma_task),
-      .i_dma_done      (i_dma_done),
-      .i_dma_result    (i_dma_result),
+      .o_dma_task_valid(dma_task_valid),
+      .i_dma_task_ready(dma_task_ready),
+      .o_dma_task      (dma_task),
+      .i_dma_done      (dma_done),
+      .i_dma_result    (dma_result),
       .o_dma_abort     (o_dma_abort),
       .i_dma_idle      (i_dma_idle),
       .o_layer         (o_layer),
@@ -381,7 +400,7 @@ module ri_cp_top
       (DQ_CNT_W + 1)'(CFG.DQ_DEPTH));
   a_one_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_dma_task_valid && (nest_busy || o_fill_valid || o_wjob_valid || o_vjob_valid)));
+    !(dma_task_valid && (nest_busy || o_fill_valid || o_wjob_valid || o_vjob_valid)));
   a_jobs_with_layer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_fill_valid || o_wjob_valid || o_vjob_valid) |-> o_layer_valid);

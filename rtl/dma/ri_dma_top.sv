@@ -27,12 +27,17 @@ module ri_dma_top
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  csr_t                     i_csr,
-    // DMA task from the command processor
-    input  logic                     i_task_valid,
-    output logic                     o_task_ready,
-    input  dma_task_t                i_task,
-    output logic                     o_task_done,
-    output dma_done_t                o_task_result,
+    // DMA load task port and store task port from the command processor
+    input  logic                     i_ld_task_valid,
+    output logic                     o_ld_task_ready,
+    input  dma_task_t                i_ld_task,
+    output logic                     o_ld_done,
+    output dma_done_t                o_ld_result,
+    input  logic                     i_st_task_valid,
+    output logic                     o_st_task_ready,
+    input  dma_task_t                i_st_task,
+    output logic                     o_st_done,
+    output dma_done_t                o_st_result,
     input  logic                     i_abort,
     output logic                     o_idle,
     // descriptor fetch read client
@@ -164,12 +169,30 @@ module ri_dma_top
   logic      st_busy;
   logic      st_drained;
   logic      path_flush;
+  logic      turn_r;  // port offered readiness: 0 load, 1 store
+  logic      i_task_valid;
+  dma_task_t i_task;
+  logic      o_task_ready;
 
   // Ready is a function of registers only. The command processor never offers a task
   // in a cycle it holds the abort (both come from its state register), which the
   // assertion below checks, so a task is never accepted during an abort.
-  assign o_task_ready = !active_r && !abort_r;
-  assign accept       = i_task_valid && o_task_ready;
+  // One task at a time: the two ports are offered readiness in turn, so each ready
+  // remains a function of registers.
+  assign o_task_ready    = !active_r && !abort_r;
+  assign o_ld_task_ready = o_task_ready && !turn_r;
+  assign o_st_task_ready = o_task_ready && turn_r;
+  assign i_task_valid    = turn_r ? i_st_task_valid : i_ld_task_valid;
+  assign i_task          = turn_r ? i_st_task : i_ld_task;
+  assign accept          = i_task_valid && o_task_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r <= 1'b0;
+    end else if (o_task_ready && !accept) begin
+      turn_r <= !turn_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -702,15 +725,20 @@ module ri_dma_top
     end
   end
 
-  assign o_task_done   = done_r;
-
-  assign o_task_result = result_r;
+  assign o_ld_done   = done_r && !dir_r;
+  assign o_st_done   = done_r && dir_r;
+  assign o_ld_result = result_r;
+  assign o_st_result = result_r;
 
 `ifndef SYNTHESIS
   a_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_task_done |=> !o_task_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |=> !done_r);
   a_no_task_in_abort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_task_valid |-> !i_abort);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_ld_task_valid || i_st_task_valid) |-> !i_abort);
+  a_port_dir :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_ld_task_valid || !i_ld_task.dir) && (!i_st_task_valid || i_st_task.dir));
   a_accept_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !active_r);
   // The command processor holds the abort until the engine is idle.

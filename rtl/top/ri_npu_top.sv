@@ -143,11 +143,16 @@ module ri_npu_top
   logic                                      cpl_b_valid;
   logic                                      cpl_b_ready;
   logic       [         1:0]                 cpl_b_resp;
-  logic                                      dma_task_valid;
-  logic                                      dma_task_ready;
-  dma_task_t                                 dma_task;
-  logic                                      dma_done;
-  dma_done_t                                 dma_result;
+  logic                                      ld_task_valid;
+  logic                                      ld_task_ready;
+  dma_task_t                                 ld_task;
+  logic                                      ld_done;
+  dma_done_t                                 ld_result;
+  logic                                      st_task_valid;
+  logic                                      st_task_ready;
+  dma_task_t                                 st_task;
+  logic                                      st_done;
+  dma_done_t                                 st_result;
   logic                                      dma_abort;
   logic                                      dma_idle;
 
@@ -318,11 +323,16 @@ module ri_npu_top
       .i_cpl_b_valid   (cpl_b_valid),
       .o_cpl_b_ready   (cpl_b_ready),
       .i_cpl_b_resp    (cpl_b_resp),
-      .o_dma_task_valid(dma_task_valid),
-      .i_dma_task_ready(dma_task_ready),
-      .o_dma_task      (dma_task),
-      .i_dma_done      (dma_done),
-      .i_dma_result    (dma_result),
+      .o_ld_task_valid (ld_task_valid),
+      .i_ld_task_ready (ld_task_ready),
+      .o_ld_task       (ld_task),
+      .i_ld_done       (ld_done),
+      .i_ld_result     (ld_result),
+      .o_st_task_valid (st_task_valid),
+      .i_st_task_ready (st_task_ready),
+      .o_st_task       (st_task),
+      .i_st_done       (st_done),
+      .i_st_result     (st_result),
       .o_dma_abort     (dma_abort),
       .i_dma_idle      (dma_idle),
       .o_layer         (layer),
@@ -357,11 +367,16 @@ module ri_npu_top
       .i_clk              (i_clk),
       .i_rst_n            (rst_core_n),
       .i_csr              (csr),
-      .i_task_valid       (dma_task_valid),
-      .o_task_ready       (dma_task_ready),
-      .i_task             (dma_task),
-      .o_task_done        (dma_done),
-      .o_task_result      (dma_result),
+      .i_ld_task_valid    (ld_task_valid),
+      .o_ld_task_ready    (ld_task_ready),
+      .i_ld_task          (ld_task),
+      .o_ld_done          (ld_done),
+      .o_ld_result        (ld_result),
+      .i_st_task_valid    (st_task_valid),
+      .o_st_task_ready    (st_task_ready),
+      .i_st_task          (st_task),
+      .o_st_done          (st_done),
+      .o_st_result        (st_result),
       .i_abort            (dma_abort),
       .o_idle             (dma_idle),
       .i_fetch_ar_valid   (fetch_ar_valid),

@@ -103,17 +103,33 @@ module ri_tb_dma;
   logic                hung;
   logic                inj_done;
 
+  logic      ld_task_ready;
+  logic      st_task_ready;
+  logic      ld_done;
+  logic      st_done;
+  dma_done_t ld_result;
+  dma_done_t st_result;
+
+  assign task_ready  = task_in.dir ? st_task_ready : ld_task_ready;
+  assign task_done   = ld_done || st_done;
+  assign task_result = st_done ? st_result : ld_result;
+
   ri_dma_top #(
       .CFG(CFG)
   ) u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_csr              (csr),
-      .i_task_valid       (task_valid),
-      .o_task_ready       (task_ready),
-      .i_task             (task_in),
-      .o_task_done        (task_done),
-      .o_task_result      (task_result),
+      .i_ld_task_valid    (task_valid && !task_in.dir),
+      .o_ld_task_ready    (ld_task_ready),
+      .i_ld_task          (task_in),
+      .o_ld_done          (ld_done),
+      .o_ld_result        (ld_result),
+      .i_st_task_valid    (task_valid && task_in.dir),
+      .o_st_task_ready    (st_task_ready),
+      .i_st_task          (task_in),
+      .o_st_done          (st_done),
+      .o_st_result        (st_result),
       .i_abort            (abort),
       .o_idle             (idle),
       .i_fetch_ar_valid   (1'b0),
