@@ -36,7 +36,8 @@ Units
 unit         function
 ============ =============================================================================
 ri_cp        descriptor ring fetch, parity-protected queue, descriptor checks, loop nest
-             for compute, barriers, completion records, abort sequencing
+             for compute, band streaming through double-buffered scratchpad regions
+             with load/compute/store barriers, completion records, abort sequencing
 ri_dma       3-D strided unaligned transfers, read reorder buffer, outstanding tracking,
              watchdog, AXI channel arbitration and ID assignment
 ri_spm       banked SECDED scratchpad with poison, per-bank arbiters with starvation
@@ -90,9 +91,16 @@ Deviations from the block-level architecture
 * Completion-record statistics: ``nz_macs`` counts non-zero weight slot issues times
   ``NUM_LANES`` (partial last pixel groups included), which the hardware can count per cycle
   without knowing the pixel count of the group in flight.
-* All features of the block-level architecture are first-release features. Units that
-  are not built yet are named, with their reason, in the README's known issues; a
-  descriptor that asks for one of them is rejected with a DESC error until it is built.
+* All features of the block-level architecture are first-release features. Anything
+  not built yet is named, with its reason, in the README's known issues.
+* Band streaming keeps the weight image, the parameter records and a residual tensor
+  resident in the scratchpad (loaded by DMA commands before the compute command); only
+  the input and output tensors stream, and pool commands take resident operands only.
+  The descriptor has no room for more external addresses, and weights are read once per
+  pixel group, so they are not worth streaming per band.
+* The external tensor's pitches are also the buffer's pitches, and the output pixels are
+  dense (``out_pix_pitch = out_c`` elements), so a band store writes exactly the output
+  bytes (data formats chapter).
 * Average pooling divides by the window size through the per-channel multiplier (INT8)
   or scale (BF16) of the parameter record rather than a built-in reciprocal table, so
   global average pooling over any plane size uses the same path (numerics chapter).

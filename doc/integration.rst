@@ -699,9 +699,15 @@ doorbell write are the caller's.
    command. STATUS.FATAL (or ``o_irq_fatal``) means only a core reset recovers; after it
    program the rings again from step 2.
 
-In this release the command processor rejects, with a DESC error, descriptors that ask
-for BF16 operands or output, the PWL activation table, residual add, the pooling opcode
-or external band streaming (``ext_io``); see the data-formats chapter.
+Layers whose activations do not fit the scratchpad run with band streaming
+(``ext_io``, data-formats chapter): load the weight image and the parameter records (and
+a residual tensor) with DMA commands first, then give the compute command the external
+input and output addresses, two input and two output buffers in the scratchpad and the
+output rows per band. The descriptor check rejects buffers that overlap, fall outside
+the scratchpad or cannot hold a band. Larger bands amortize the memory latency of each
+band's load and store; PERF_BAR_IN and PERF_BAR_OUT count the cycles the compute waited
+on a load or a store, so software can see which side bounds a layer. Pool commands take
+resident operands only.
 
 Build targets
 -------------
