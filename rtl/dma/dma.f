@@ -8,5 +8,6 @@ rtl/dma/ri_dma_st_path.sv
 rtl/dma/ri_dma_axi_rd.sv
 rtl/dma/ri_dma_axi_wr.sv
 rtl/dma/ri_dma_wdog.sv
+rtl/dma/ri_dma_task_ctl.sv
 rtl/dma/ri_dma_err.sv
 rtl/dma/ri_dma_top.sv

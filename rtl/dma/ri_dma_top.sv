@@ -1,18 +1,17 @@
 // ri_dma_top: 3-D strided DMA engine with read reorder buffer, and the AXI4 manager.
-// Task: i_task_valid/o_task_ready (one task at a time); o_task_done pulses once per task
-// with o_task_result (first error class and address, poisoned 64-bit lanes written),
-// after every byte has been written to the scratchpad (load) or every B response has
-// returned (store). A row walk (ri_dma_rowgen) feeds the load path (ri_dma_ld_path:
+// Two task ports, load and store, run one task each at the same time: per port a task
+// control with its row walk (ri_dma_task_ctl) feeds the load path (ri_dma_ld_path:
 // bursts, reorder buffer, realigner, scratchpad writes) or the store path
-// (ri_dma_st_path: scratchpad reads, realigner, W buffer, AW/W). The manager halves
-// (ri_dma_axi_rd, ri_dma_axi_wr) arbitrate these and the descriptor fetch and completion
-// clients onto one AXI4 port with registered AR/AW/W outputs, per-ID and total
-// outstanding limits, RREADY always high. ri_dma_wdog watches every ID's responses.
-// i_abort (level, held until o_idle): no new burst; outstanding responses are accepted
-// and dropped; the task then pulses o_task_done. o_idle: no task and no load or store
-// burst outstanding. o_err: one report per cycle (SRC_DMA data and write errors,
-// SRC_AXI timeouts, SRC_DMA FIFO parity); o_err_lost pulses when a report had to be
-// dropped; o_hung: abort drain past its limit (sticky).
+// (ri_dma_st_path: scratchpad reads, realigner, W buffer, AW/W). o_ld_done / o_st_done
+// pulse once per task of their port with its result (first error of that task, its
+// poisoned 64-bit lanes), after the last scratchpad write (load) or B response (store);
+// both may pulse in one cycle. The manager halves (ri_dma_axi_rd, ri_dma_axi_wr)
+// arbitrate the paths and the fetch and completion clients onto one AXI4 port with
+// registered AR/AW/W outputs, per-ID and total outstanding limits, RREADY always high;
+// ri_dma_wdog watches every ID. i_abort (level, held until o_idle) drains both ports: no
+// new burst, outstanding responses accepted and dropped, each active task then pulses
+// its done. o_idle: no task on either port, no load or store burst outstanding. o_err:
+// one report per cycle; o_err_lost: a report dropped; o_hung: drain past its limit.
 module ri_dma_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -149,106 +148,83 @@ module ri_dma_top
   };
 
   // ---------------------------------------------------------------- task control
-  logic      active_r;  // a task is accepted and not yet done
-  logic      abort_r;  // i_abort of the previous cycle
-  logic      start_r;  // first cycle of the task: the row walk loads
-  logic      dir_r;  // 0 load, 1 store
-  dma_task_t task_r;
-  logic      accept;
-  logic      finish;  // the task ends this cycle (completed or drained)
-  logic      done_r;
-  dma_done_t result_r;
-  logic      row_busy;
-  logic      row_valid;
-  logic      row_ready;
-  dma_row_t  row;
-  logic      ld_row_ready;
-  logic      st_row_ready;
-  logic      ld_busy;
-  logic      ld_drained;
-  logic      st_busy;
-  logic      st_drained;
-  logic      path_flush;
-  logic      turn_r;  // port offered readiness: 0 load, 1 store
-  logic      i_task_valid;
-  dma_task_t i_task;
-  logic      o_task_ready;
+  // One task control and row walk per port: a load task and a store task run at the
+  // same time, each on its own path (the load path uses the AR/R channels and the
+  // scratchpad write port, the store path the scratchpad read port and AW/W/B).
+  logic                  ld_active;
+  logic                  ld_row_valid;
+  logic                  ld_row_ready;
+  dma_row_t              ld_row;
+  logic                  ld_busy;
+  logic                  ld_drained;
+  logic                  ld_flush;
+  logic                  ld_first_valid;
+  logic     [       3:0] ld_first_cls;
+  logic     [AXI_AW-1:0] ld_first_addr;
+  logic                  st_active;
+  logic                  st_row_valid;
+  logic                  st_row_ready;
+  dma_row_t              st_row;
+  logic                  st_busy;
+  logic                  st_drained;
+  logic                  st_flush;
+  logic                  st_first_valid;
+  logic     [       3:0] st_first_cls;
+  logic     [AXI_AW-1:0] st_first_addr;
+  logic     [   PLW-1:0] ld_pois_lanes;
+  logic     [   PLW-1:0] st_pois_lanes;
 
-  // Ready is a function of registers only. The command processor never offers a task
-  // in a cycle it holds the abort (both come from its state register), which the
-  // assertion below checks, so a task is never accepted during an abort.
-  // One task at a time: the two ports are offered readiness in turn, so each ready
-  // remains a function of registers.
-  assign o_task_ready    = !active_r && !abort_r;
-  assign o_ld_task_ready = o_task_ready && !turn_r;
-  assign o_st_task_ready = o_task_ready && turn_r;
-  assign i_task_valid    = turn_r ? i_st_task_valid : i_ld_task_valid;
-  assign i_task          = turn_r ? i_st_task : i_ld_task;
-  assign accept          = i_task_valid && o_task_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      turn_r <= 1'b0;
-    end else if (o_task_ready && !accept) begin
-      turn_r <= !turn_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_r <= 1'b0;
-      abort_r  <= 1'b0;
-      start_r  <= 1'b0;
-      done_r   <= 1'b0;
-    end else begin
-      abort_r <= i_abort;
-      start_r <= accept;
-      done_r  <= finish;
-      if (accept) begin
-        active_r <= 1'b1;
-      end else if (finish) begin
-        active_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      task_r <= i_task;
-      dir_r  <= i_task.dir;
-    end
-  end
-
-  // Completed: every row walked and the path empty. Aborted: nothing outstanding.
-  always_comb begin
-    finish = 1'b0;
-    if (active_r && !start_r) begin
-      if (i_abort) begin
-        finish = dir_r ? st_drained : ld_drained;
-      end else begin
-        finish = !row_busy && (dir_r ? !st_busy : !ld_busy);
-      end
-    end
-  end
-
-  // The paths are emptied at the end of every task (only an abort leaves state behind).
-  assign path_flush = finish;
-
-  ri_dma_rowgen #(
-      .CFG(CFG)
-  ) u_rowgen (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_start    (start_r),
-      .i_task     (task_r),
-      .i_stop     (i_abort),
-      .o_busy     (row_busy),
-      .o_row_valid(row_valid),
-      .i_row_ready(row_ready),
-      .o_row      (row)
+  ri_dma_task_ctl #(
+      .CFG(CFG),
+      .DIR(1'b0),
+      .PLW(PLW)
+  ) u_ld_ctl (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_task_valid  (i_ld_task_valid),
+      .o_task_ready  (o_ld_task_ready),
+      .i_task        (i_ld_task),
+      .o_done        (o_ld_done),
+      .o_result      (o_ld_result),
+      .o_active      (ld_active),
+      .i_abort       (i_abort),
+      .o_row_valid   (ld_row_valid),
+      .i_row_ready   (ld_row_ready),
+      .o_row         (ld_row),
+      .i_path_busy   (ld_busy),
+      .i_path_drained(ld_drained),
+      .o_flush       (ld_flush),
+      .i_err_valid   (ld_first_valid),
+      .i_err_cls     (ld_first_cls),
+      .i_err_addr    (ld_first_addr),
+      .i_poison_lanes(ld_pois_lanes)
   );
 
-  assign row_ready = dir_r ? st_row_ready : ld_row_ready;
+  ri_dma_task_ctl #(
+      .CFG(CFG),
+      .DIR(1'b1),
+      .PLW(PLW)
+  ) u_st_ctl (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_task_valid  (i_st_task_valid),
+      .o_task_ready  (o_st_task_ready),
+      .i_task        (i_st_task),
+      .o_done        (o_st_done),
+      .o_result      (o_st_result),
+      .o_active      (st_active),
+      .i_abort       (i_abort),
+      .o_row_valid   (st_row_valid),
+      .i_row_ready   (st_row_ready),
+      .o_row         (st_row),
+      .i_path_busy   (st_busy),
+      .i_path_drained(st_drained),
+      .o_flush       (st_flush),
+      .i_err_valid   (st_first_valid),
+      .i_err_cls     (st_first_cls),
+      .i_err_addr    (st_first_addr),
+      .i_poison_lanes(st_pois_lanes)
+  );
 
   // ---------------------------------------------------------------- AXI manager
   logic [       1:0]             ld_ar_valid;
@@ -506,23 +482,21 @@ module ri_dma_top
   logic [       1:0]             ld_err_resp;
   logic                          ld_err_ch;
   logic [       1:0][AXI_AW-1:0] ld_oldest_addr;
-  logic [   PLW-1:0]             ld_pois_lanes;
   logic                          st_err_valid;
   logic [AXI_AW-1:0]             st_err_addr;
   logic [       1:0]             st_err_resp;
   logic [AXI_AW-1:0]             st_oldest_addr;
-  logic [   PLW-1:0]             st_pois_lanes;
 
   ri_dma_ld_path #(
       .CFG(CFG)
   ) u_ld (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_flush        (path_flush),
+      .i_flush        (ld_flush),
       .i_abort        (i_abort),
-      .i_row_valid    (row_valid && !dir_r),
+      .i_row_valid    (ld_row_valid),
       .o_row_ready    (ld_row_ready),
-      .i_row          (row),
+      .i_row          (ld_row),
       .o_ar_valid     (ld_ar_valid),
       .i_ar_ready     (ld_ar_ready),
       .o_ar_addr      (ld_ar_addr),
@@ -559,11 +533,11 @@ module ri_dma_top
   ) u_st (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_flush            (path_flush),
+      .i_flush            (st_flush),
       .i_abort            (i_abort),
-      .i_row_valid        (row_valid && dir_r),
+      .i_row_valid        (st_row_valid),
       .o_row_ready        (st_row_ready),
-      .i_row              (row),
+      .i_row              (st_row),
       .o_spm_rd_valid     (o_spm_rd_valid),
       .i_spm_rd_ready     (i_spm_rd_ready),
       .o_spm_rd_addr      (o_spm_rd_addr),
@@ -605,7 +579,8 @@ module ri_dma_top
   logic [AXI_IDW-1:0]             to_id;
   logic                           to_write;
   logic [ AXI_AW-1:0]             to_addr;
-  logic                           to_task;  // the timeout is on a DMA task ID
+  logic                           to_load;  // the timeout is on a load channel ID
+  logic                           to_store;  // the timeout is on the store ID
 
   assign wd_busy = {
     wr_cnt[WI_ST] != '0,
@@ -623,7 +598,7 @@ module ri_dma_top
   // Client IDs report no address: their clients know what they asked for.
   assign wd_addr = {st_oldest_addr, AXI_AW'(0), ld_oldest_addr[1], ld_oldest_addr[0], AXI_AW'(0)};
 
-  assign o_idle = !active_r && (rd_cnt[RI_LD0] == '0) && (rd_cnt[RI_LD1] == '0)
+  assign o_idle = !ld_active && !st_active && (rd_cnt[RI_LD0] == '0) && (rd_cnt[RI_LD1] == '0)
                   && (wr_cnt[WI_ST] == '0);
 
   ri_dma_wdog #(
@@ -649,7 +624,8 @@ module ri_dma_top
       .o_hung    (o_hung)
   );
 
-  assign to_task = (to_id == AXI_ID_LOAD0) || (to_id == AXI_ID_LOAD1) || (to_id == AXI_ID_STORE);
+  assign to_load  = (to_id == AXI_ID_LOAD0) || (to_id == AXI_ID_LOAD1);
+  assign to_store = (to_id == AXI_ID_STORE);
 
   // ---------------------------------------------------------------- error reports
   ri_dma_err u_err (
@@ -673,77 +649,64 @@ module ri_dma_top
       .o_err_lost    (o_err_lost)
   );
 
-  // ---------------------------------------------------------------- task result
-  logic              first_valid;
-  logic [       3:0] first_cls;
-  logic [AXI_AW-1:0] first_addr;
-
+  // ---------------------------------------------------------------- task results
+  // Each port's result takes only the errors of its own path: read data errors,
+  // load-channel timeouts and reorder-buffer parity for the load; write responses,
+  // store timeouts and W-buffer parity for the store. Priority within one cycle: bus
+  // or data error, timeout, control parity, data parity.
   always_comb begin
-    first_valid = 1'b1;
-    first_cls   = ld_err_cls;
-    first_addr  = ld_err_addr;
+    ld_first_valid = 1'b1;
+    ld_first_cls   = ld_err_cls;
+    ld_first_addr  = ld_err_addr;
     if (ld_err_valid) begin
-      first_cls  = ld_err_cls;
-      first_addr = ld_err_addr;
-    end else if (st_err_valid) begin
-      first_cls  = ERR_WR_BUS;
-      first_addr = st_err_addr;
-    end else if (to_valid && to_task) begin
-      first_cls  = ERR_TIMEOUT;
-      first_addr = to_addr;
-    end else if (par_ctrl_err[0] || par_ctrl_err[1]) begin
-      first_cls  = ERR_FIFO_CTRL;
-      first_addr = '0;
-    end else if (par_data_err[0] || par_data_err[1]) begin
-      first_cls  = ERR_FIFO_DATA;
-      first_addr = '0;
+      ld_first_cls  = ld_err_cls;
+      ld_first_addr = ld_err_addr;
+    end else if (to_valid && to_load) begin
+      ld_first_cls  = ERR_TIMEOUT;
+      ld_first_addr = to_addr;
+    end else if (par_ctrl_err[0]) begin
+      ld_first_cls  = ERR_FIFO_CTRL;
+      ld_first_addr = '0;
+    end else if (par_data_err[0]) begin
+      ld_first_cls  = ERR_FIFO_DATA;
+      ld_first_addr = '0;
     end else begin
-      first_valid = 1'b0;
+      ld_first_valid = 1'b0;
     end
   end
-
-  dma_done_t result_nxt;
 
   always_comb begin
-    result_nxt = result_r;
-    if (accept) begin
-      result_nxt = '0;
-    end else if (active_r) begin
-      if (first_valid && (result_r.err_cls == ERR_NONE)) begin
-        result_nxt.err_cls  = first_cls;
-        result_nxt.err_addr = first_addr;
-      end
-      result_nxt.poison_count = result_r.poison_count + 32'(ld_pois_lanes) + 32'(st_pois_lanes);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      result_r <= '0;
+    st_first_valid = 1'b1;
+    st_first_cls   = ERR_WR_BUS;
+    st_first_addr  = st_err_addr;
+    if (st_err_valid) begin
+      st_first_cls  = ERR_WR_BUS;
+      st_first_addr = st_err_addr;
+    end else if (to_valid && to_store) begin
+      st_first_cls  = ERR_TIMEOUT;
+      st_first_addr = to_addr;
+    end else if (par_ctrl_err[1]) begin
+      st_first_cls  = ERR_FIFO_CTRL;
+      st_first_addr = '0;
+    end else if (par_data_err[1]) begin
+      st_first_cls  = ERR_FIFO_DATA;
+      st_first_addr = '0;
     end else begin
-      result_r <= result_nxt;
+      st_first_valid = 1'b0;
     end
   end
-
-  assign o_ld_done   = done_r && !dir_r;
-  assign o_st_done   = done_r && dir_r;
-  assign o_ld_result = result_r;
-  assign o_st_result = result_r;
 
 `ifndef SYNTHESIS
-  a_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |=> !done_r);
-  a_no_task_in_abort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_ld_task_valid || i_st_task_valid) |-> !i_abort);
-  a_port_dir :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!i_ld_task_valid || !i_ld_task.dir) && (!i_st_task_valid || i_st_task.dir));
-  a_accept_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !active_r);
   // The command processor holds the abort until the engine is idle.
   a_abort_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(i_abort) |-> $past(o_idle));
+  // Each path only works while its task is active.
+  a_ld_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !ld_active |-> !o_spm_wr_valid && (ld_ar_valid == 2'b00));
+  a_st_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !st_active |-> !o_spm_rd_valid && !st_aw_valid && !st_w_valid);
 `endif
 
 endmodule
