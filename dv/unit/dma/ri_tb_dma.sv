@@ -11,8 +11,11 @@
 // the source poison of the bytes written into it; INCR bursts of at most 16 full-size
 // beats that never cross 4 KiB; AXI payload stable while valid waits; W beats match AWLEN
 // with WLAST; outstanding reads and writes within the configuration's limits; one
-// o_task_done per task, after the last scratchpad write (load) or last B response (store),
-// with the expected error class. Tests (+TEST=): load, store, mixed, poison, perf.
+// done pulse per task and port, after the last scratchpad write (load) or last B response (store),
+// with the expected error class, per task port; a load task and a store task may run at
+// the same time (the load and store ports are driven independently). Tests (+TEST=):
+// load, store, mixed, poison, perf (one task at a time); conc, conc_rderr, conc_wrerr,
+// conc_abort, conc_done, conc_perf, latency (both ports, see their files).
 module ri_tb_dma;
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -35,11 +38,6 @@ module ri_tb_dma;
   logic                clk;
   logic                rst_n;
   csr_t                csr;
-  logic                task_valid;
-  logic                task_ready;
-  dma_task_t           task_in;
-  logic                task_done;
-  dma_done_t           task_result;
   logic                abort;
   logic                idle;
   logic                fetch_ar_ready;
@@ -103,16 +101,17 @@ module ri_tb_dma;
   logic                hung;
   logic                inj_done;
 
-  logic      ld_task_ready;
-  logic      st_task_ready;
+  // task ports: the load port and the store port are driven independently
+  logic      ld_valid;
+  logic      ld_ready;
+  dma_task_t ld_task_in;
   logic      ld_done;
-  logic      st_done;
   dma_done_t ld_result;
+  logic      st_valid;
+  logic      st_ready;
+  dma_task_t st_task_in;
+  logic      st_done;
   dma_done_t st_result;
-
-  assign task_ready  = task_in.dir ? st_task_ready : ld_task_ready;
-  assign task_done   = ld_done || st_done;
-  assign task_result = st_done ? st_result : ld_result;
 
   ri_dma_top #(
       .CFG(CFG)
@@ -120,14 +119,14 @@ module ri_tb_dma;
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_csr              (csr),
-      .i_ld_task_valid    (task_valid && !task_in.dir),
-      .o_ld_task_ready    (ld_task_ready),
-      .i_ld_task          (task_in),
+      .i_ld_task_valid    (ld_valid),
+      .o_ld_task_ready    (ld_ready),
+      .i_ld_task          (ld_task_in),
       .o_ld_done          (ld_done),
       .o_ld_result        (ld_result),
-      .i_st_task_valid    (task_valid && task_in.dir),
-      .o_st_task_ready    (st_task_ready),
-      .i_st_task          (task_in),
+      .i_st_task_valid    (st_valid),
+      .o_st_task_ready    (st_ready),
+      .i_st_task          (st_task_in),
       .o_st_done          (st_done),
       .o_st_result        (st_result),
       .i_abort            (abort),
@@ -264,9 +263,12 @@ module ri_tb_dma;
   int unsigned     n_wbeats;
   int unsigned     n_b;
   int unsigned     n_done;
-  int unsigned     n_err_evt;
+  int unsigned     n_err_evt[2];       // o_err reports of the load (0) and store (1) path
   int unsigned     n_spm_wr;
-  int unsigned     n_pois_lane_wr;
+  int unsigned     n_pois_lane_wr[2];  // poisoned lanes written by loads (0) and stores (1)
+  int unsigned     n_both_cyc;         // cycles with a task active on both ports
+  int unsigned     n_rw_cyc;           // cycles with an R and a W handshake
+  int unsigned     n_same_done;        // cycles in which both ports pulsed done
   int unsigned     interleaves;
   int unsigned     reorders;
   logic [AXI_IDW-1:0] last_rid;
@@ -291,21 +293,20 @@ module ri_tb_dma;
   int unsigned     salt;
   int unsigned     b_lat_max;
 
-  // current task model
-  dma_task_t       cur_task;
-  bit              task_active;
+  // task model per port (0 load, 1 store)
+  dma_task_t       cur_task[2];
+  bit              task_active[2];
+  bit              task_aborted[2];   // the task was drained by an abort
   int unsigned     task_no;
+  int unsigned     task_id[2];
   logic [AXI_AW-1:0] map_e2s[logic [AXI_AW-1:0]];  // store: ext byte -> scratchpad byte
-  int unsigned     map_s2e_key[int unsigned];      // load: scratchpad byte -> index
   logic [AXI_AW-1:0] map_s2e[int unsigned];        // load: scratchpad byte -> ext byte
-  bit              src_pois_seen;  // a source byte of the task is poisoned
-  bit              src_err_seen;   // a source beat of the task had an error response
-  int unsigned     b_at_done;
-  int unsigned     aw_at_start;
   int unsigned     perf_busy;
   int unsigned     perf_first;
   int unsigned     perf_first_r;
   int unsigned     perf_last;
+  int unsigned     r_hs_cyc[$];       // R and W handshake cycles while perf_on
+  int unsigned     w_hs_cyc[$];
   bit              perf_on;
 
   // payload stability
@@ -374,6 +375,13 @@ module ri_tb_dma;
   `include "ri_tb_dma_step.svh"
   `include "ri_tb_dma_task.svh"
   `include "ri_tb_dma_tests.svh"
+  `include "ri_tb_dma_t_conc.svh"
+  `include "ri_tb_dma_t_conc_rderr.svh"
+  `include "ri_tb_dma_t_conc_wrerr.svh"
+  `include "ri_tb_dma_t_conc_abort.svh"
+  `include "ri_tb_dma_t_conc_done.svh"
+  `include "ri_tb_dma_t_conc_perf.svh"
+  `include "ri_tb_dma_t_latency.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -397,6 +405,13 @@ module ri_tb_dma;
           "mixed":  t_mixed();
           "poison": t_poison();
           "perf":   t_perf();
+          "conc":       t_conc();
+          "conc_rderr": t_conc_rderr();
+          "conc_wrerr": t_conc_wrerr();
+          "conc_abort": t_conc_abort();
+          "conc_done":  t_conc_done();
+          "conc_perf":  t_conc_perf();
+          "latency":    t_latency();
           default:  fail($sformatf("unknown test '%s'", test_name));
         endcase
       end
@@ -407,6 +422,8 @@ module ri_tb_dma;
     join_any
     $display("dma: %0d tasks, %0d AR, %0d R beats, %0d AW, %0d W beats, %0d B; max outstanding"
              , n_done, n_ar, n_rbeats, n_aw, n_wbeats, n_b);
+    $display("dma: %0d cycles with both ports active, %0d with R and W beats, %0d same-cycle done",
+             n_both_cyc, n_rw_cyc, n_same_done);
     $display("dma: reads %0d (limit %0d), writes %0d (limit %0d); %0d ID switches, %0d reorders",
              rd_out_max, CFG.AXI_MAX_RD, wr_out_max, CFG.AXI_MAX_WR, interleaves, reorders);
     if (errors == 0) $display("RESULT: PASS");

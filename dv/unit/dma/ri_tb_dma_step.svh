@@ -101,7 +101,8 @@ task automatic check_ar();
   last_byte = beat_addr(araddr, arlen) + AXI_AW'(NBY - 1);
   if ((araddr >> 12) != (last_byte >> 12))
     fail($sformatf("AR %h + %0d beats crosses 4 KiB", araddr, arlen + 1));
-  if (!task_active || cur_task.dir != 1'b0) fail("AR without an active load task");
+  if (!task_active[0]) fail("AR without an active load task");
+  if (abort) n_ar_abort++;
   b.id    = arid;
   b.addr  = araddr;
   b.len   = int'(arlen) + 1;
@@ -123,7 +124,9 @@ task automatic check_r();
     if (perf_busy == 0) perf_first_r = cyc;
     perf_busy++;
     perf_last = cyc;
+    r_hs_cyc.push_back(cyc);
   end
+  last_r_cyc = cyc;
   if (n_rbeats > 1 && rid != last_rid) interleaves++;
   if (r_idx != 0) reorders++;
   last_rid = rid;
@@ -155,7 +158,8 @@ task automatic check_aw();
   last_byte = beat_addr(awaddr, awlen) + AXI_AW'(NBY - 1);
   if ((awaddr >> 12) != (last_byte >> 12))
     fail($sformatf("AW %h + %0d beats crosses 4 KiB", awaddr, awlen + 1));
-  if (!task_active || cur_task.dir != 1'b1) fail("AW without an active store task");
+  if (!task_active[1]) fail("AW without an active store task");
+  if (abort) n_aw_abort++;
   w.id   = awid;
   w.addr = awaddr;
   w.len  = int'(awlen) + 1;
@@ -180,6 +184,8 @@ task automatic check_w();
   w_prev = pl;
   if (!(wvalid && wready)) return;
   n_wbeats++;
+  if (perf_on) w_hs_cyc.push_back(cyc);
+  if (rvalid && rready) n_rw_cyc++;
   if (aw_q.size() == 0) begin
     fail("W beat without an accepted AW");
     return;
@@ -212,15 +218,15 @@ task automatic check_w();
                  map_e2s[a]
                  ));
           exp_p |= spm_lane_pois(int'(map_e2s[a]));
-          ext_mem[a]  = wdata[(s*8+y)*8+:8];
-          dst_seen[a] = 1'b1;
+          ext_mem[a]     = wdata[(s*8+y)*8+:8];
+          dst_seen_st[a] = 1'b1;
         end
       end
     end
     if (any) begin
       if (wpoison[s] !== exp_p)
         fail($sformatf("WPOISON lane %h: %b expected %b", ba + AXI_AW'(s * 8), wpoison[s], exp_p));
-      if (wpoison[s]) n_pois_lane_wr++;
+      if (wpoison[s]) n_pois_lane_wr[1]++;
     end
   end
   aw_q[0].beat++;
@@ -238,6 +244,7 @@ endtask
 task automatic check_b();
   if (!(bvalid && bready)) return;
   n_b++;
+  last_b_cyc = cyc;
   wr_out--;
   b_q.delete(b_idx);
   b_hold = 1'b0;
@@ -255,7 +262,7 @@ task automatic check_spm();
   sr_wait = spm_rd_valid && !spm_rd_ready;
   sr_prev = spm_rd_addr;
   if (spm_rd_valid && spm_rd_ready) begin
-    if (!task_active || cur_task.dir != 1'b1) fail("scratchpad read without an active store");
+    if (!task_active[1]) fail("scratchpad read without an active store");
     s.due = cyc + SPM_RD_LAT;
     for (int i = 0; i < NBY; i++) s.data[i*8+:8] = spm_rd(int'(spm_rd_addr) * NBY + i);
     for (int k = 0; k < NSUB; k++) s.poison[k] = spm_lane_pois(int'(spm_rd_addr) * NBY + k * 8);
@@ -290,8 +297,8 @@ task automatic check_spm();
                    map_s2e[a]
                    ));
             exp_p |= ext_src_pois(map_s2e[a]);
-            spm_mem[a]           = spm_wr_data[(k*8+y)*8+:8];
-            dst_seen[AXI_AW'(a)] = 1'b1;
+            spm_mem[a]     = spm_wr_data[(k*8+y)*8+:8];
+            dst_seen_ld[a] = 1'b1;
           end
         end
       end
@@ -303,7 +310,7 @@ task automatic check_spm();
         // scratchpad semantics: a full sub-word takes the new poison, a partial one ORs it
         if (spm_wr_strb[k*8+:8] == 8'hFF) spm_pois[a>>3] = spm_wr_poison[k];
         else spm_pois[a>>3] = spm_lane_pois(a) | spm_wr_poison[k];
-        if (spm_wr_poison[k]) n_pois_lane_wr++;
+        if (spm_wr_poison[k]) n_pois_lane_wr[0]++;
       end
     end
   end
@@ -311,21 +318,39 @@ endtask
 
 task automatic check_misc();
   if (err.valid === 1'b1) begin
-    n_err_evt++;
     if (!(err.cls inside {ERR_RD_BUS, ERR_RPOISON, ERR_WR_BUS}))
       fail($sformatf("o_err class %0d", err.cls));
     if (!(err.src inside {SRC_DMA, SRC_AXI})) fail($sformatf("o_err source %0d", err.src));
     if (!allow_err) fail($sformatf("o_err class %0d on clean traffic", err.cls));
+    // read data errors belong to the load path, write response errors to the store path
+    if (err.cls == ERR_WR_BUS) begin
+      n_err_evt[1]++;
+      if (task_active[0]) n_wr_err_in_load++;
+    end else begin
+      n_err_evt[0]++;
+      if (task_active[1]) n_rd_err_in_store++;
+    end
   end
-  if (hung !== 1'b0) fail("o_hung without abort");
+  if (hung !== 1'b0) fail("o_hung");
   if (fetch_r_valid === 1'b1) fail("fetch read data without a fetch request");
   if (cpl_b_valid === 1'b1) fail("completion write response without a request");
-  if (task_done === 1'b1) begin
-    n_done++;
-    if (!task_active) fail("o_task_done without an active task");
-    else check_task_done();
-    task_active = 1'b0;
+  if (task_active[0] && task_active[1]) n_both_cyc++;
+  if (ld_done === 1'b1 && st_done === 1'b1) n_same_done++;
+  if (ld_done === 1'b1) port_done(0);
+  if (st_done === 1'b1) port_done(1);
+  // o_idle only with no task on either port (a done pulse clears its task above)
+  if (idle === 1'b1 && task_active[0]) fail("o_idle with a load task active");
+  if (idle === 1'b1 && task_active[1]) fail("o_idle with a store task active");
+endtask
+
+task automatic port_done(input int p);
+  n_done++;
+  if (!task_active[p]) begin
+    fail($sformatf("%s done pulse without an active task", p ? "store" : "load"));
+  end else begin
+    check_task_done(p);
   end
+  task_active[p] = 1'b0;
 endtask
 
 initial begin

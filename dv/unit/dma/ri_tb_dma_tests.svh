@@ -8,7 +8,9 @@
 //           scratchpad lanes, stores answered with SLVERR: exact lane marks, result class,
 //           poison count, o_err reports
 //   perf    16-beat loads against a fixed 200-cycle read latency, no backpressure:
-//           prints PERF dma_read_busy=<x>% target=85% (reported, not checked)
+//           prints PERF dma_read_busy=<x>% target=85%; fails below the target at
+//           Vision-inference (the requirement's configuration); Sensor-hub is reported
+//           only (its 4 outstanding reads bound it near 30% by specification)
 
 int unsigned max_row_cfg = (NBY == 32) ? 1200 : 400;
 
@@ -86,9 +88,10 @@ task automatic t_poison();
     run_task(t);
   end
   p_berr = 0;
-  if (n_pois_lane_wr == 0) fail("no poisoned lane was written");
-  if (n_err_evt == 0) fail("no o_err report");
-  $display("poison: %0d poisoned lane writes, %0d error reports", n_pois_lane_wr, n_err_evt);
+  if (n_pois_lane_wr[0] == 0 || n_pois_lane_wr[1] == 0) fail("no poisoned lane was written");
+  if (n_err_evt[0] == 0 || n_err_evt[1] == 0) fail("no o_err report");
+  $display("poison: %0d / %0d poisoned lane writes, %0d / %0d error reports (load / store)",
+           n_pois_lane_wr[0], n_pois_lane_wr[1], n_err_evt[0], n_err_evt[1]);
 endtask
 
 task automatic t_perf();
@@ -129,5 +132,6 @@ task automatic t_perf();
   $display(
       "perf: %0d beats; first AR cycle %0d, first R %0d, last R %0d; %0d reads outstanding at most",
       perf_busy, perf_first, perf_first_r, perf_last, rd_out_max);
+  if (NBY == 32 && busy < 85.0) fail($sformatf("perf: R busy %0.1f%% below 85%%", busy));
   if (perf_busy != 2 * beats) fail($sformatf("perf: %0d R beats for %0d", perf_busy, 2 * beats));
 endtask
