@@ -10,10 +10,11 @@
 // poison of every written lane (scratchpad sub-word or WPOISON lane) is exactly the OR of
 // the source poison of the bytes written into it; INCR bursts of at most 16 full-size
 // beats that never cross 4 KiB; AXI payload stable while valid waits; W beats match AWLEN
-// with WLAST; outstanding reads and writes within the configuration's limits; one
-// done pulse per task and port, after the last scratchpad write (load) or last B response (store),
-// with the expected error class, per task port; a load task and a store task may run at
-// the same time (the load and store ports are driven independently). Tests (+TEST=):
+// with WLAST; outstanding reads and writes within the configuration's limits; one done
+// pulse per task on its own port, after the last scratchpad write (load) or last B
+// response (store), with the expected error class and poison count of that task; o_idle
+// only with no task on either port. A load task and a store task may run at the same
+// time (the load and store ports are driven independently). Tests (+TEST=):
 // load, store, mixed, poison, perf (one task at a time); conc, conc_rderr, conc_wrerr,
 // conc_abort, conc_done, conc_perf, latency (both ports, see their files).
 module ri_tb_dma;

@@ -1,7 +1,8 @@
 // ri_tb_dma_t_conc_done: test conc_done. A one-row load and a one-row store of two
-// beats' length (random alignment), the store started 0..79 cycles after the load, with fixed read latency and no backpressure, so
-// that their done pulses move past each other; both are checked at every offset and at
-// least one offset must make the two ports pulse done in the same cycle.
+// beats' length (random alignment), the store started 0..79 cycles after the load, with
+// fixed read latency and no backpressure, so that their done pulses move past each
+// other; both are checked at every offset and at least one offset must make the two
+// ports pulse done in the same cycle.
 
 task automatic t_conc_done();
   dma_task_t tl;
