@@ -226,7 +226,10 @@ task automatic check_w();
     if (any) begin
       if (wpoison[s] !== exp_p)
         fail($sformatf("WPOISON lane %h: %b expected %b", ba + AXI_AW'(s * 8), wpoison[s], exp_p));
-      if (wpoison[s]) n_pois_lane_wr[1]++;
+      if (wpoison[s]) begin
+        n_pois_lane_wr[1]++;
+        if (task_active[0]) n_st_pois_in_load++;
+      end
     end
   end
   aw_q[0].beat++;
@@ -310,7 +313,10 @@ task automatic check_spm();
         // scratchpad semantics: a full sub-word takes the new poison, a partial one ORs it
         if (spm_wr_strb[k*8+:8] == 8'hFF) spm_pois[a>>3] = spm_wr_poison[k];
         else spm_pois[a>>3] = spm_lane_pois(a) | spm_wr_poison[k];
-        if (spm_wr_poison[k]) n_pois_lane_wr[0]++;
+        if (spm_wr_poison[k]) begin
+          n_pois_lane_wr[0]++;
+          if (task_active[1]) n_ld_pois_in_store++;
+        end
       end
     end
   end
@@ -346,7 +352,7 @@ endtask
 task automatic port_done(input int p);
   n_done++;
   if (!task_active[p]) begin
-    fail($sformatf("%s done pulse without an active task", p ? "store" : "load"));
+    fail($sformatf("%s done pulse without an active task", port_name(p)));
   end else begin
     check_task_done(p);
   end

@@ -20,6 +20,7 @@ task automatic conc_round(input int unsigned n_ld, input int unsigned n_st,
       dma_task_t t;
       for (int unsigned i = 0; i < n_st; i++) begin
         t = gen_task(1'b1, max_row);
+        if (p_spm_src_pois != 0) poison_spm_source(t, p_spm_src_pois);
         run_task(t);
       end
     end

@@ -23,6 +23,14 @@ int unsigned offer_cyc[2];  // first cycle of the port's last task offer
 // scratchpad and external region A, stores the upper half and external region B, so a
 // load never reads what a running store writes and the reverse.
 bit conc_split;
+int unsigned p_spm_src_pois;  // per mille of poisoned source lanes of stores in conc_round
+int unsigned n_ld_pois_in_store;  // poisoned scratchpad lane writes while a store ran
+int unsigned n_st_pois_in_load;  // poisoned W lanes while a load ran
+
+function automatic string port_name(input int p);
+  if (p == 0) return "load";
+  return "store";
+endfunction
 
 task automatic tb_reset_state();
   cyc               = 0;
@@ -101,6 +109,9 @@ task automatic tb_reset_state();
   allow_err         = 1'b0;
   task_b_err        = 1'b0;
   conc_split        = 1'b0;
+  p_spm_src_pois    = 0;
+  n_ld_pois_in_store = 0;
+  n_st_pois_in_load = 0;
   perf_on           = 1'b0;
   perf_busy         = 0;
   perf_first        = 0;
@@ -255,14 +266,14 @@ task automatic check_task_done(input int p);
   end
   cls = int'(res.err_cls);
   if (!cls_ok[p][cls])
-    fail($sformatf("%s task %0d: result class %0d not expected", p ? "store" : "load", task_id[p],
+    fail($sformatf("%s task %0d: result class %0d not expected", port_name(p), task_id[p],
                    cls));
   cnt = res.poison_count;
   if (cnt < (task_aborted[p] ? 0 : exp_pois_lanes[p]) ||
       cnt > n_pois_lane_wr[p] - pois_wr_at_start[p])
     fail($sformatf(
          "%s task %0d: poison count %0d; %0d poisoned destination lanes, %0d poisoned lane writes",
-         p ? "store" : "load",
+         port_name(p),
          task_id[p],
          cnt,
          exp_pois_lanes[p],
@@ -270,7 +281,7 @@ task automatic check_task_done(input int p);
          ));
   if (cls != ERR_NONE && n_err_evt[p] == err_evt_at_start[p])
     fail($sformatf("%s task %0d: error class %0d without an o_err report of its path",
-                   p ? "store" : "load", task_id[p], cls));
+                   port_name(p), task_id[p], cls));
 endtask
 
 // offer a task on the port of its direction; returns after the handshake
@@ -319,7 +330,7 @@ task automatic wait_done(input int p);
   if (task_active[p]) begin
     fail($sformatf(
          "%s task %0d (%0d x %0d x %0d bytes) never completed",
-         p ? "store" : "load",
+         port_name(p),
          task_id[p],
          cur_task[p].planes,
          cur_task[p].rows,
