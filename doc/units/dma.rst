@@ -1,9 +1,11 @@
 DMA engine and AXI manager (ri_dma)
 ===================================
 
-The DMA engine moves one 3-D task at a time between external memory and the scratchpad
+The DMA engine moves 3-D tasks between external memory and the scratchpad
 (``planes x rows x row_bytes``, strides on both sides, any byte alignment on both
-sides). The AXI manager puts the engine's two load channels and store channel, the
+sides) on two task ports: one load task (external to scratchpad) and one store task
+(scratchpad to external) run at the same time, each with its own task control, row
+walk and path. The AXI manager puts the engine's two load channels and store channel, the
 command processor's descriptor fetch and its completion-record writes on one AXI4 port
 (``WORD_BITS`` data, 40-bit address, INCR bursts, AXI5 poison one bit per 64 data bits).
 ``rtl/dma/dma.f`` lists the unit's files:
@@ -12,7 +14,8 @@ command processor's descriptor fetch and its completion-record writes on one AXI
 module               function
 ==================== ==============================================================
 ri_dma_pkg           unit types: row descriptor, realigner job, burst, read tracker
-ri_dma_top           task control, task result, client request FIFOs, instances
+ri_dma_top           per-port error routing, client request FIFOs, idle, instances
+ri_dma_task_ctl      task control of one port: task register, row walk, result
 ri_dma_rowgen        3-D address walk, one row descriptor per cycle
 ri_dma_burst_split   row to INCR bursts (at most 16 beats, no 4 KiB crossing)
 ri_dma_ld_path       load: channel assignment, reorder buffer, realigner, writes
@@ -31,24 +34,55 @@ and ``ri_popcount``. ``NBY = WORD_BITS/8`` is the beat size in bytes (32 or 8).
 Task interface
 --------------
 
-``i_task_valid``/``o_task_ready`` takes a ``dma_task_t`` when no task is active and
-``i_abort`` was low in the previous cycle: ``o_task_ready`` is a function of registers
-only (no path from ``i_abort``). The command processor never offers a task in a cycle it
-holds ``i_abort`` (both come from its state register; an assertion checks it), so no
-task is accepted during an abort. The task is registered; the cycle after acceptance
-the row walk starts. ``o_task_done`` pulses exactly once per accepted task, with
-``o_task_result`` valid in the same cycle:
+Two task ports take ``dma_task_t``: the load port (``i_ld_task_valid``,
+``o_ld_task_ready``, ``i_ld_task``; ``dir = 0``) and the store port (``i_st_task_*``;
+``dir = 1``). A task's ``dir`` matches its port (an assertion checks it). Each port
+holds one task at a time, and the two ports are independent: a load and a store may be
+accepted in the same cycle, run together and end in the same cycle.
+
+A port's ready is high when that port has no active task and ``i_abort`` was low in
+the previous cycle: ``o_ld_task_ready`` and ``o_st_task_ready`` are functions of
+registers only (no path from ``i_abort`` or from the other port). The command processor
+never offers a task in a cycle it holds ``i_abort`` (both come from its state register;
+an assertion checks it), so no task is accepted during an abort.
+
+Each port has its done pulse and result: ``o_ld_done`` with ``o_ld_result``,
+``o_st_done`` with ``o_st_result``. A done pulses exactly once per accepted task of its
+port, with its result valid in the same cycle:
 
 * load: after every byte has been accepted by the scratchpad write port;
 * store: after every burst's B response has returned;
 * aborted task: after the drain (see Abort).
 
-``o_task_result.err_cls`` and ``err_addr`` are the first error of the task: a read
-SLVERR/DECERR (``ERR_RD_BUS``, address of the beat) before RPOISON
-(``ERR_RPOISON``) when both are on one beat, a store B SLVERR/DECERR (``ERR_WR_BUS``,
-address of the burst), or a watchdog timeout on a load or store ID (``ERR_TIMEOUT``).
-``poison_count`` counts poisoned 64-bit lanes written: lanes with the poison bit set at
-scratchpad write handshakes (load) or W handshakes (store).
+A result carries the first error of its own task only, and counts that task's lanes
+only. ``err_cls`` and ``err_addr``: for a load, a read SLVERR/DECERR (``ERR_RD_BUS``,
+address of the beat) before RPOISON (``ERR_RPOISON``) when both are on one beat, a
+watchdog timeout on ``LOAD0`` or ``LOAD1`` (``ERR_TIMEOUT``), then reorder-buffer parity
+(``ERR_FIFO_CTRL`` before ``ERR_FIFO_DATA``); for a store, a B SLVERR/DECERR
+(``ERR_WR_BUS``, address of the burst), a watchdog timeout on ``STORE``, then W-buffer
+parity. ``poison_count`` counts poisoned 64-bit lanes written: lanes with the poison
+bit set at scratchpad write handshakes (load) or at W handshakes (store).
+
+Task control
+------------
+
+``ri_dma_task_ctl`` is instantiated once per port. On acceptance the task is
+registered; the next cycle (``start``) loads the port's row walk. The task ends
+(``finish``) when its row walk has no row left and its path is empty (load: burst
+splitter, job FIFO, channel requests, read trackers, reorder buffer, realigner and
+write slice; store: read rows, scratchpad reads in flight, responses, realigner, W
+buffer, burst splitter and every B response), or, while ``i_abort`` is high, when its
+path has nothing outstanding (Abort). ``finish`` flushes the port's path and clears
+its active bit; the done pulse and the result follow in the next cycle. The result
+register is cleared at acceptance and, while the task is active, takes the first error
+offered by its path and adds its path's poisoned lanes each cycle.
+
+The load path uses the AR and R channels, the reorder buffer and the scratchpad write
+port; the store path uses the scratchpad read port, the W buffer and the AW, W and B
+channels. The two paths share no datapath resource, so a load and a store running
+together each keep the rate they have alone. They share the AXI manager's arbitration
+only with the command processor's clients, the watchdog, the error report queue (one
+report per cycle) and the FIFO-injection cell.
 
 Row walk and burst splitting
 ----------------------------
@@ -58,8 +92,8 @@ plane and row on both sides; each accepted row advances by the row stride or, af
 last row of a plane, by the plane stride (one 40-bit and one 20-bit add per row;
 addresses wrap modulo their width). A row descriptor carries both start addresses, the
 length, the external beats ``ceil((ext_addr mod NBY + row_bytes)/NBY)``, the scratchpad
-words (the same with the scratchpad address) and a last-row flag. Rows go to the load
-path or the store path by the task's direction.
+words (the same with the scratchpad address) and a last-row flag. The load port's row
+walk feeds the load path, the store port's the store path.
 
 ``ri_dma_burst_split`` cuts the external beats of a row into bursts of
 ``min(16, beats left, beats to the next 4 KiB boundary)``. The first burst of a row is
@@ -223,25 +257,36 @@ once and is not repeated until ``inj_arm`` has been cleared and set again.
 Abort
 -----
 
-``i_abort`` is a level held by the command processor until ``o_idle``. While it is high:
+``i_abort`` is a level held by the command processor until ``o_idle``; it drains both
+ports at once. While it is high:
 
-* no task is accepted, the row walk stops, no burst enters a channel request register,
-  pending load AR requests are withdrawn before they are granted, no scratchpad read and
-  no store AW is requested; a request already granted into the AR or AW output register
-  stays valid until accepted, as AXI requires;
+* no task is accepted on either port, both row walks stop, no burst enters a channel
+  request register, pending load AR requests are withdrawn before they are granted, no
+  scratchpad read and no store AW is requested; a request already granted into the AR
+  or AW output register stays valid until accepted, as AXI requires;
 * outstanding read beats still land in the reorder buffer and are dropped; W beats of
   granted store bursts are still sent (their data is already buffered) and their B
   responses are taken; realigned words are dropped, a word already offered to the
   scratchpad stays until accepted;
-* when no burst of the task is outstanding (load: both trackers empty and no request
-  pending; store: no scratchpad read in flight, no granted W beat left and no B
-  outstanding) the paths are flushed and ``o_task_done`` pulses with the task result.
+* each active task ends on its own when no burst of its path is outstanding (load: both
+  trackers empty, no request pending and no scratchpad write offered; store: no
+  scratchpad read in flight, no granted W beat left and no B outstanding): its path is
+  flushed and its done pulses with its result. A port whose task is done, or that had
+  none, waits for the other.
 
-``o_idle`` is high when no task is active and no load or store burst is outstanding
-(fetch and completion traffic is the command processor's own). While ``i_abort`` is
-high and ``o_idle`` low, a counter runs; past a non-zero ``i_csr.drain_limit`` the
-level ``o_hung`` rises and stays until reset. Late responses of aborted reads are
-accepted and dropped.
+``o_idle`` is high when neither port has an active task and no load or store burst is
+outstanding (fetch and completion traffic is the command processor's own). While
+``i_abort`` is high and ``o_idle`` low, a counter runs; past a non-zero
+``i_csr.drain_limit`` the level ``o_hung`` rises and stays until reset. Late responses
+of aborted reads are accepted and dropped.
+
+Latency after a failed command (command-processor chapter): ``o_idle`` rises 3 cycles
+after the handshake of the last outstanding response (the R capture register, the
+tracker pop and ``finish``); a load task offered when its port is ready (the cycle
+after the abort falls) has ARVALID 5 cycles after the offer (``start``, row walk,
+burst splitter, channel request and AR output registers). Both were measured by the
+unit test ``dma_latency_*`` (below), with a load alone and with a load and a store
+aborted together.
 
 Throughput
 ----------
@@ -254,7 +299,10 @@ outstanding, so the reservation releases slots as fast as they drain and the R c
 stays busy. The realigner consumes one beat per cycle (one extra cycle per row when the
 destination needs one word more), so the scratchpad write side keeps up at one word per
 cycle while the scratchpad accepts one per cycle. Stores stream one beat per cycle with
-16 outstanding writes; Sensor-hub's limits (4 reads, 2 writes, 64-beat buffer) bound its
+16 outstanding writes. A load and a store running together each keep their channel at
+that rate, since their paths share no datapath resource: target at Vision-inference,
+R and W each busy at least 85% of the cycles in which both stream (the requirement's
+read figure applied to each channel). Sensor-hub's limits (4 reads, 2 writes, 64-beat buffer) bound its
 streaming rate at about ``4*16/216`` of the R channel by specification.
 
 Measured in a private smoke test (AXI memory with a fixed 200-cycle latency, no
@@ -273,7 +321,7 @@ No combinational path runs from an input of ``ri_dma_top`` to an output (checked
 Yosys: for every output, the combinational input cone after ``proc; flatten`` contains
 no input port). The command processor's AR, AW and W requests enter 2-entry FIFOs
 whose ready outputs are registers (one cycle of latency, full throughput), and
-``o_task_ready`` is registered as above. The AXI ready inputs reach only registers.
+``o_ld_task_ready`` and ``o_st_task_ready`` are registered as above. The AXI ready inputs reach only registers.
 
 Assertions
 ----------
@@ -286,8 +334,11 @@ free slots, a landing beat always has a tracker entry and a free slot, and RLAST
 with the tracked LEN; the completion client's WLAST agrees with its AWLEN; no issued or
 generated burst crosses a 4 KiB boundary; FIFO pushes happen only with room; the store
 commits W beats only of granted bursts; a scratchpad read returns after exactly
-``SPM_RD_LAT`` cycles; ``o_task_done`` is a single-cycle pulse and ``i_abort`` falls only
-after ``o_idle``; no task is offered while ``i_abort`` is high. Watchdog: an issue-time
+``SPM_RD_LAT`` cycles; each port's done is a single-cycle pulse, a port accepts only
+with no task of its own, a task's ``dir`` matches its port and its registered task is
+stable while active; ``i_abort`` falls only after ``o_idle``; no task is offered while
+``i_abort`` is high; a path with no active task offers no scratchpad access and no
+AXI request. Watchdog: an issue-time
 FIFO push always has room, a completion pops a non-empty FIFO, the FIFO holds a burst
 exactly while the ID's counter is non-zero, and only an ID with a burst outstanding
 reports. Injection: at most one FIFO is hit per cycle and a single shot is applied once.

@@ -351,6 +351,7 @@ endtask
 
 task automatic port_done(input int p);
   n_done++;
+  done_cyc[p] = cyc;
   if (!task_active[p]) begin
     fail($sformatf("%s done pulse without an active task", port_name(p)));
   end else begin

@@ -18,6 +18,7 @@ int unsigned n_rd_err_in_store;  // read error reports while a store task was ac
 int unsigned n_wr_err_in_load;  // write error reports while a load task was active
 int unsigned last_r_cyc;  // last R handshake
 int unsigned last_b_cyc;  // last B handshake
+int unsigned done_cyc[2];  // cycle of the last done pulse per port
 int unsigned offer_cyc[2];  // first cycle of the port's last task offer
 // Address split for tasks that run together: loads use the lower half of the
 // scratchpad and external region A, stores the upper half and external region B, so a
