@@ -16,7 +16,7 @@
 // only with no task on either port. A load task and a store task may run at the same
 // time (the load and store ports are driven independently). Tests (+TEST=):
 // load, store, mixed, poison, perf (one task at a time); conc, conc_rderr, conc_wrerr,
-// conc_poison,
+// conc_poison, conc_timeout,
 // conc_abort, conc_done, conc_perf, latency (both ports, see their files).
 module ri_tb_dma;
   import ri_cfg_pkg::*;
@@ -381,6 +381,7 @@ module ri_tb_dma;
   `include "ri_tb_dma_t_conc_rderr.svh"
   `include "ri_tb_dma_t_conc_wrerr.svh"
   `include "ri_tb_dma_t_conc_poison.svh"
+  `include "ri_tb_dma_t_conc_timeout.svh"
   `include "ri_tb_dma_t_conc_abort.svh"
   `include "ri_tb_dma_t_conc_done.svh"
   `include "ri_tb_dma_t_conc_perf.svh"
@@ -412,6 +413,7 @@ module ri_tb_dma;
           "conc_rderr": t_conc_rderr();
           "conc_wrerr": t_conc_wrerr();
           "conc_poison": t_conc_poison();
+          "conc_timeout": t_conc_timeout();
           "conc_abort": t_conc_abort();
           "conc_done":  t_conc_done();
           "conc_perf":  t_conc_perf();

@@ -108,6 +108,10 @@ task automatic check_ar();
   b.len   = int'(arlen) + 1;
   b.beat  = 0;
   b.ready = cyc + $urandom_range(lat_min, lat_max);
+  if (hash_pm(64'(araddr), salt ^ 32'h99) < p_long_rd) begin
+    b.ready += long_lat;
+    task_long[0] = 1'b1;
+  end
   rb_q.push_back(b);
   rd_out++;
   rd_out_id[arid]++;
@@ -238,6 +242,10 @@ task automatic check_w();
     b.resp = AXI_RESP_OKAY;
     if (hash_pm(64'(aw_q[0].addr), salt ^ 32'h77) < p_berr) b.resp = AXI_RESP_SLVERR;
     b.ready = cyc + $urandom_range(1, b_lat_max);
+    if (hash_pm(64'(aw_q[0].addr), salt ^ 32'h98) < p_long_wr) begin
+      b.ready += long_lat;
+      task_long[1] = 1'b1;
+    end
     b_q.push_back(b);
     if (b.resp != AXI_RESP_OKAY) task_b_err = 1'b1;
     void'(aw_q.pop_front());
@@ -324,12 +332,27 @@ endtask
 
 task automatic check_misc();
   if (err.valid === 1'b1) begin
-    if (!(err.cls inside {ERR_RD_BUS, ERR_RPOISON, ERR_WR_BUS}))
+    if (!(err.cls inside {ERR_RD_BUS, ERR_RPOISON, ERR_WR_BUS, ERR_TIMEOUT}))
       fail($sformatf("o_err class %0d", err.cls));
     if (!(err.src inside {SRC_DMA, SRC_AXI})) fail($sformatf("o_err source %0d", err.src));
     if (!allow_err) fail($sformatf("o_err class %0d on clean traffic", err.cls));
     // read data errors belong to the load path, write response errors to the store path
-    if (err.cls == ERR_WR_BUS) begin
+    if (err.cls == ERR_TIMEOUT) begin
+      // info = {write, AXI ID, 0000}; only the load and store IDs carry traffic here
+      if (csr.wdog_rd_limit == 0 && csr.wdog_wr_limit == 0) fail("TIMEOUT, watchdogs off");
+      if (err.info[7:4] == AXI_ID_STORE && err.info[8]) begin
+        n_err_evt[1]++;
+        n_to_evt[1]++;
+        if (task_active[0]) n_to_in_other[1]++;
+      end else if ((err.info[7:4] == AXI_ID_LOAD0 || err.info[7:4] == AXI_ID_LOAD1)
+                   && !err.info[8]) begin
+        n_err_evt[0]++;
+        n_to_evt[0]++;
+        if (task_active[1]) n_to_in_other[0]++;
+      end else begin
+        fail($sformatf("TIMEOUT report info %h", err.info));
+      end
+    end else if (err.cls == ERR_WR_BUS) begin
       n_err_evt[1]++;
       if (task_active[0]) n_wr_err_in_load++;
     end else begin

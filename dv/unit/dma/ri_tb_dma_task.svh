@@ -18,6 +18,14 @@ int unsigned n_rd_err_in_store;  // read error reports while a store task was ac
 int unsigned n_wr_err_in_load;  // write error reports while a load task was active
 int unsigned last_r_cyc;  // last R handshake
 int unsigned last_b_cyc;  // last B handshake
+// watchdog test: per mille of read bursts (by AR address) and write bursts (by AW
+// address) answered long_lat cycles late; task_long: the port's task had such a burst
+int unsigned p_long_rd;
+int unsigned p_long_wr;
+int unsigned long_lat;
+bit task_long[2];
+int unsigned n_to_evt[2];  // TIMEOUT reports of the load and store IDs
+int unsigned n_to_in_other[2];  // ... while the other port's task was active
 int unsigned done_cyc[2];  // cycle of the last done pulse per port
 int unsigned offer_cyc[2];  // first cycle of the port's last task offer
 // Address split for tasks that run together: loads use the lower half of the
@@ -111,6 +119,12 @@ task automatic tb_reset_state();
   task_b_err        = 1'b0;
   conc_split        = 1'b0;
   p_spm_src_pois    = 0;
+  p_long_rd         = 0;
+  p_long_wr         = 0;
+  long_lat          = 0;
+  task_long         = '{1'b0, 1'b0};
+  n_to_evt          = '{0, 0};
+  n_to_in_other     = '{0, 0};
   n_ld_pois_in_store = 0;
   n_st_pois_in_load = 0;
   perf_on           = 1'b0;
@@ -265,6 +279,12 @@ task automatic check_task_done(input int p);
       cls_ok[1][ERR_WR_BUS] = 1'b1;
     end
   end
+  // a burst held past the watchdog limit makes TIMEOUT the task's only possible class
+  // (the tests that use it inject no other error)
+  if (task_long[p]) begin
+    foreach (cls_ok[p][i]) cls_ok[p][i] = 1'b0;
+    cls_ok[p][ERR_TIMEOUT] = 1'b1;
+  end
   cls = int'(res.err_cls);
   if (!cls_ok[p][cls])
     fail($sformatf("%s task %0d: result class %0d not expected", port_name(p), task_id[p],
@@ -293,6 +313,7 @@ task automatic start_task(input dma_task_t t);
   build_model(t);
   if (p == 1) task_b_err = 1'b0;
   task_aborted[p]     = 1'b0;
+  task_long[p]        = 1'b0;
   pois_wr_at_start[p] = n_pois_lane_wr[p];
   err_evt_at_start[p] = n_err_evt[p];
   task_id[p]          = task_no++;
