@@ -38,7 +38,10 @@ Two task ports take ``dma_task_t``: the load port (``i_ld_task_valid``,
 ``o_ld_task_ready``, ``i_ld_task``; ``dir = 0``) and the store port (``i_st_task_*``;
 ``dir = 1``). A task's ``dir`` matches its port (an assertion checks it). Each port
 holds one task at a time, and the two ports are independent: a load and a store may be
-accepted in the same cycle, run together and end in the same cycle.
+accepted in the same cycle, run together and end in the same cycle. The engine orders
+nothing between the two ports: a load and a store that run together must not touch the
+same scratchpad or external bytes (band streaming keeps them in different buffers;
+dataflow chapter, Band streaming).
 
 A port's ready is high when that port has no active task and ``i_abort`` was low in
 the previous cycle: ``o_ld_task_ready`` and ``o_st_task_ready`` are functions of
@@ -106,8 +109,8 @@ Load path
 ---------
 
 Each row is accepted only when the realigner job FIFO (``max(4, AXI_MAX_RD)`` rows: 32
-Vision-inference, 4 Sensor-hub) has room; its bursts then flow from the splitter. A burst is assigned to load channel
-``LOAD0`` or ``LOAD1`` alternately. Before it enters the channel's AR request register it
+Vision-inference, 4 Sensor-hub) has room; its bursts then flow from the splitter. A
+burst is assigned to load channel ``LOAD0`` or ``LOAD1`` alternately. Before it enters the channel's AR request register it
 reserves ``len+1`` beats of the reorder buffer: the slots are allocated circularly at the
 buffer's tail, in burst order, which is the row byte order. When the manager grants the
 AR, the burst's ``{address, len, first slot}`` enters the tracker FIFO of its channel.
@@ -302,8 +305,9 @@ cycle while the scratchpad accepts one per cycle. Stores stream one beat per cyc
 16 outstanding writes. A load and a store running together each keep their channel at
 that rate, since their paths share no datapath resource: target at Vision-inference,
 R and W each busy at least 85% of the cycles in which both stream (the requirement's
-read figure applied to each channel). Sensor-hub's limits (4 reads, 2 writes, 64-beat buffer) bound its
-streaming rate at about ``4*16/216`` of the R channel by specification.
+read figure applied to each channel). Sensor-hub's limits (4 reads, 2 writes, 64-beat
+buffer) bound its streaming rate at about ``4*16/216`` of the R channel by
+specification.
 
 Measured in a private smoke test (AXI memory with a fixed 200-cycle latency, no
 backpressure, 16 rows of 64 beats): Vision-inference loads keep the R channel busy
@@ -321,7 +325,8 @@ No combinational path runs from an input of ``ri_dma_top`` to an output (checked
 Yosys: for every output, the combinational input cone after ``proc; flatten`` contains
 no input port). The command processor's AR, AW and W requests enter 2-entry FIFOs
 whose ready outputs are registers (one cycle of latency, full throughput), and
-``o_ld_task_ready`` and ``o_st_task_ready`` are registered as above. The AXI ready inputs reach only registers.
+``o_ld_task_ready`` and ``o_st_task_ready`` are registered as above. The AXI ready
+inputs reach only registers.
 
 Assertions
 ----------
@@ -349,8 +354,62 @@ kept): a second burst of one ID issued 30 cycles after the first, the first comp
 after 60, reports its TIMEOUT 100 + 3 cycles after its own issue (limit 100), not 100
 after the first one's completion; a write burst that never completes reports once; a
 data-field injection poisons lane 0 of the beat and reports once, a tracker injection
-keeps the burst's beats out of the buffer and reports once. No shipped test drives a
-TIMEOUT or a FIFO injection yet.
+keeps the burst's beats out of the buffer and reports once. The unit test
+``dma_conc_timeout_*`` drives read and write TIMEOUTs (below); no unit test drives a
+FIFO injection.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/dma``, top ``ri_tb_dma``) drives both task ports
+independently around an AXI responder (random latency, reordering and interleaving
+across IDs, R gaps, random AR/AW/W ready, random B latency and order, error responses
+and RPOISON drawn from a hash of the address) and a scratchpad model (random ready,
+fixed read latency). Expected values come from the bench's own memory models: every
+written byte against its source, every written lane's poison against the OR of its
+source bytes' poison, each task's result class and poison count, one done pulse per
+task on its own port, the AXI rules (INCR, at most 16 beats, no 4 KiB crossing, stable
+payloads, WLAST, outstanding limits). Tasks that run together use disjoint halves of
+the scratchpad and disjoint external regions. Tests, each in both configurations:
+
+================= =====================================================================
+test              content
+================= =====================================================================
+load, store,      one task at a time: random 3-D loads, stores and both alternating
+mixed             (random sizes, alignments, strides, 4 KiB crossings, backpressure)
+poison            RPOISON lanes, SLVERR/DECERR beats, poisoned store sources, B SLVERR
+perf              16-beat loads against a fixed 200-cycle latency; fails below 85% R
+                  busy at Vision-inference (Sensor-hub reported only)
+conc              random loads and stores on the two ports at the same time, with
+                  reordering and backpressure; both ports must have been active together
+conc_rderr        read errors and RPOISON on the loads while clean stores run: each
+                  store ERR_NONE, no poisoned store lane
+conc_wrerr        B SLVERR on the stores while clean loads run: each load ERR_NONE
+conc_poison       poisoned loads and poisoned stores together: per-port poison counts
+conc_timeout      late read bursts (then late write bursts) past the watchdog limit:
+                  TIMEOUT only in the result of the task that had the late burst
+conc_abort        an abort with a long load and a long store in flight (10 times): at
+                  most one AR and one AW handshake after the abort, both done pulses,
+                  nothing outstanding at ``o_idle``; then clean tasks on both ports
+conc_done         the two done pulses steered into one cycle (three times)
+conc_perf         a long load and a long store together, 200-cycle read latency: R and
+                  W each at least 85% busy while both stream (Vision-inference)
+latency           after an abort: ``o_idle`` at most 3 cycles after the last response,
+                  ARVALID of the next load at most 6 cycles after its offer
+================= =====================================================================
+
+Run for this chapter (``runtests.py --filter '^dma_.*_(vis|sen)$'``): 28 of 28 pass.
+Measured: ``conc_perf`` R 100.0% and W 99.6% busy over the 1,877 cycles in which both
+stream at Vision-inference (Sensor-hub 31.2% and 71.1%, its outstanding limits);
+``perf`` 100.0% R busy after the first latency at Vision-inference; ``latency``
+``o_idle`` 3 cycles after the last response and ARVALID 5 cycles after the offer, in
+both configurations. The new tests were also run with eight further seeds each (176
+runs, no failure). Fault probes on a copy of the RTL (not kept) were each caught:
+the store result taking load errors (``conc_rderr``), ``o_idle`` ignoring the store
+port (``conc_abort``, ``conc_wrerr``), the load's poison count adding store lanes
+(``conc_poison``), the store result taking load timeouts (``conc_timeout``). The unit
+boundary was rechecked with Yosys (``proc; flatten``, combinational input cone of every
+output) and a probe path from ``i_abort`` to a task ready was found by the same check.
 
 Known limitations
 -----------------
