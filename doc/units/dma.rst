@@ -111,9 +111,10 @@ Load path
 Each row is accepted only when the realigner job FIFO (``max(4, AXI_MAX_RD)`` rows: 32
 Vision-inference, 4 Sensor-hub) has room; its bursts then flow from the splitter. A
 burst is assigned to load channel ``LOAD0`` or ``LOAD1`` alternately. Before it enters
-the channel's AR request register it reserves ``len+1`` beats of the reorder buffer: the slots are allocated circularly at the
-buffer's tail, in burst order, which is the row byte order. When the manager grants the
-AR, the burst's ``{address, len, first slot}`` enters the tracker FIFO of its channel.
+the channel's AR request register it reserves ``len+1`` beats of the reorder buffer: the
+slots are allocated circularly at the buffer's tail, in burst order, which is the row
+byte order. When the manager grants the AR, the burst's ``{address, len, first slot}``
+enters the tracker FIFO of its channel.
 
 Reorder buffer (``ri_dma_rob``). ``ROB_BEATS`` entries (256 / 64) of
 ``{poison[NSUB], data}`` in a 1R1W RAM, a valid bit per slot, a free-slot counter and
