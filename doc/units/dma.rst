@@ -411,6 +411,10 @@ port (``conc_abort``, ``conc_wrerr``), the load's poison count adding store lane
 (``conc_poison``), the store result taking load timeouts (``conc_timeout``). The unit
 boundary was rechecked with Yosys (``proc; flatten``, combinational input cone of every
 output) and a probe path from ``i_abort`` to a task ready was found by the same check.
+Top level with this engine: the Sensor-hub DMA and error tests (``dma.*_s``,
+``err_.*_s``) 21 pass and the 3 on the known-issues list fail as listed there;
+``perf_dma_v`` (R busy 99.5%) and ``err_latency_v`` (next read 11 cycles after the last
+response of an aborted load and of an aborted store, requirement 64) pass.
 
 Known limitations
 -----------------
