@@ -2,6 +2,7 @@ rtl/cp/ri_cp_pkg.sv
 rtl/cp/ri_cp_mul.sv
 rtl/cp/ri_cp_fetch.sv
 rtl/cp/ri_cp_dq.sv
+rtl/cp/ri_cp_check_band.sv
 rtl/cp/ri_cp_check.sv
 rtl/cp/ri_cp_nest.sv
 rtl/cp/ri_cp_exec.sv

@@ -3,11 +3,13 @@
 // parameters (Cp, block rows, tile columns, weight array bases, pixel count) with
 // shifts, small products and two sequential multipliers, never a divide, and holds
 // the checked command until the execution sequencer takes it; the head is popped when
-// the result is written. A failed check gives a CMD_REJECT command with ERR_DESC and
-// err_info {word, code} of the first failing check; an unreadable descriptor gives
-// CMD_REJECT with ERR_RD_BUS (or ERR_RPOISON), tag 0. A head failing its parity check is
-// not decoded: o_dq_parity pulses once and the check stops (fatal).
-// Latency: 20 cycles from a valid head to o_cmd_valid; one command held at a time.
+// the result is written. A compute command with ext_io also runs the band-streaming
+// checks and band decode of ri_cp_check_band. A failed check gives a CMD_REJECT command
+// with ERR_DESC and err_info {word, code} of the first failing check; an unreadable
+// descriptor gives CMD_REJECT with ERR_RD_BUS (or ERR_RPOISON), tag 0. A head failing
+// its parity check is not decoded: o_dq_parity pulses once and the check stops (fatal).
+// Latency: o_cmd_valid 22 cycles after the first cycle of a valid head (compute with
+// ext_io: 40, the band checks end 18 cycles later); one command held at a time.
 module ri_cp_check
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -34,6 +36,8 @@ module ri_cp_check
   localparam int unsigned MUL_B_W = 16;
   localparam int unsigned MUL_P_W = MUL_A_W + MUL_B_W;
   localparam int unsigned SW = 20;  // signed width of the output size arithmetic
+  localparam int unsigned WT_W = 24;  // weight array bases without wrapping
+  localparam int unsigned BAND_N = 12;  // band-streaming checks
 
   typedef enum logic [2:0] {
     CK_IDLE,  // wait for a head and a free result register
@@ -41,6 +45,7 @@ module ri_cp_check
     CK_MUL,   // multipliers run; size checks and array bases settle (3 stages)
     CK_SUM,   // extent partial sums, pixel and tile-column counts
     CK_FIN,   // extent check
+    CK_BAND,  // compute with ext_io: wait for the band-streaming checks
     CK_OUT,   // first failing check, write the result, pop the head
     CK_STOP   // parity error on the head: fatal, nothing more is decoded
   } ck_state_e;
@@ -78,10 +83,23 @@ module ri_cp_check
     F_OW_SIZE,
     F_PIX_PITCH,
     F_K_RANGE,
+    F_BAND_ROWS,  // band-streaming checks, in the order of ri_cp_check_band
+    F_EXT_OUT_PITCH,
+    F_EXT_IN_ROW,
+    F_EXT_OUT_ROW,
+    F_IN_BUF_RANGE,
+    F_OUT_BUF_RANGE,
+    F_IN_BUF_SIZE,
+    F_OUT_BUF_SIZE,
+    F_BUF_OVERLAP,
+    F_BUF_WEIGHTS,
+    F_BUF_PARAMS,
+    F_BUF_RESIDUAL,
     F_NUM
   } fail_e;
 
-  // Reserved bits per descriptor word, DMA and compute/pool layouts.
+  // Reserved bits per descriptor word: DMA, compute/pool, and compute with ext_io (the
+  // band fields of words 2, 5, 6, 9..12 [31:20] and word 15 [31:16] are defined).
   localparam logic [DESC_WORDS-1:0][31:0] RSVD_DMA = '{
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
@@ -118,43 +136,73 @@ module ri_cp_check
       32'h0000_00FC,  // 5..1
       32'h0000_FE00  // 0
   };
+  localparam logic [DESC_WORDS-1:0][31:0] RSVD_EXT = '{
+      32'h0000_0000,
+      32'hFFF0_0000,
+      32'hFFF0_0000,
+      32'h0000_0000,
+      32'h0000_0000,  // 15..11
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,  // 10..6
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_00FC,  // 5..1
+      32'h0000_FE00  // 0
+  };
 
   // Descriptor word [15:8] and check code [7:0] reported for each flag.
   function automatic logic [15:0] fail_info(input int unsigned f, input logic [3:0] rw);
     logic [15:0] info;
     case (f)
-      F_OPCODE:      info = {8'd0, DCHK_OPCODE};
-      F_RSVD:        info = {8'(rw), DCHK_RSVD};
-      F_EXT_IO:      info = {8'd1, DCHK_EXT_IO};
-      F_ROW_BYTES:   info = {8'd5, DCHK_DMA_ROW_BYTES};
-      F_ROWS:        info = {8'd5, DCHK_DMA_ROWS};
-      F_PLANES:      info = {8'd6, DCHK_DMA_PLANES};
-      F_EXTENT:      info = {8'd4, DCHK_DMA_EXTENT};
-      F_MODE:        info = {8'd1, DCHK_MODE};
-      F_POOL_MODE:   info = {8'd1, DCHK_POOL_MODE};
-      F_KH:          info = {8'd1, DCHK_KH};
-      F_KW:          info = {8'd1, DCHK_KW};
-      F_STRIDE:      info = {8'd1, DCHK_STRIDE};
-      F_DIL:         info = {8'd1, DCHK_DIL};
-      F_POOL_DIL:    info = {8'd1, DCHK_POOL_DIL};
-      F_IN_H:        info = {8'd3, DCHK_IN_H};
-      F_IN_W:        info = {8'd3, DCHK_IN_W};
-      F_IN_C:        info = {8'd4, DCHK_IN_C};
-      F_OUT_H:       info = {8'd7, DCHK_OUT_H};
-      F_OUT_W:       info = {8'd7, DCHK_OUT_W};
-      F_OUT_C:       info = {8'd8, DCHK_OUT_C};
-      F_MM_SHAPE:    info = {8'd1, DCHK_MATMUL_SHAPE};
-      F_DW_CH:       info = {8'd8, DCHK_DW_CHANNELS};
-      F_POOL_CH:     info = {8'd8, DCHK_POOL_CHANNELS};
-      F_POOL_FMT:    info = {8'd1, DCHK_POOL_OUT_FMT};
-      F_POOL_RES:    info = {8'd1, DCHK_POOL_RESIDUAL};
-      F_POOL_GSHAPE: info = {8'd1, DCHK_POOL_GSHAPE};
-      F_POOL_GOUT:   info = {8'd7, DCHK_POOL_GOUT};
-      F_OH_SIZE:     info = {8'd7, DCHK_OUT_H_SIZE};
-      F_OW_SIZE:     info = {8'd7, DCHK_OUT_W_SIZE};
-      F_PIX_PITCH:   info = {8'd4, DCHK_IN_PIX_PITCH};
-      F_K_RANGE:     info = {8'd4, DCHK_K_RANGE};
-      default:       info = {8'd0, DCHK_NONE};
+      F_OPCODE:        info = {8'd0, DCHK_OPCODE};
+      F_RSVD:          info = {8'(rw), DCHK_RSVD};
+      F_EXT_IO:        info = {8'd1, DCHK_EXT_IO};
+      F_ROW_BYTES:     info = {8'd5, DCHK_DMA_ROW_BYTES};
+      F_ROWS:          info = {8'd5, DCHK_DMA_ROWS};
+      F_PLANES:        info = {8'd6, DCHK_DMA_PLANES};
+      F_EXTENT:        info = {8'd4, DCHK_DMA_EXTENT};
+      F_MODE:          info = {8'd1, DCHK_MODE};
+      F_POOL_MODE:     info = {8'd1, DCHK_POOL_MODE};
+      F_KH:            info = {8'd1, DCHK_KH};
+      F_KW:            info = {8'd1, DCHK_KW};
+      F_STRIDE:        info = {8'd1, DCHK_STRIDE};
+      F_DIL:           info = {8'd1, DCHK_DIL};
+      F_POOL_DIL:      info = {8'd1, DCHK_POOL_DIL};
+      F_IN_H:          info = {8'd3, DCHK_IN_H};
+      F_IN_W:          info = {8'd3, DCHK_IN_W};
+      F_IN_C:          info = {8'd4, DCHK_IN_C};
+      F_OUT_H:         info = {8'd7, DCHK_OUT_H};
+      F_OUT_W:         info = {8'd7, DCHK_OUT_W};
+      F_OUT_C:         info = {8'd8, DCHK_OUT_C};
+      F_MM_SHAPE:      info = {8'd1, DCHK_MATMUL_SHAPE};
+      F_DW_CH:         info = {8'd8, DCHK_DW_CHANNELS};
+      F_POOL_CH:       info = {8'd8, DCHK_POOL_CHANNELS};
+      F_POOL_FMT:      info = {8'd1, DCHK_POOL_OUT_FMT};
+      F_POOL_RES:      info = {8'd1, DCHK_POOL_RESIDUAL};
+      F_POOL_GSHAPE:   info = {8'd1, DCHK_POOL_GSHAPE};
+      F_POOL_GOUT:     info = {8'd7, DCHK_POOL_GOUT};
+      F_OH_SIZE:       info = {8'd7, DCHK_OUT_H_SIZE};
+      F_OW_SIZE:       info = {8'd7, DCHK_OUT_W_SIZE};
+      F_PIX_PITCH:     info = {8'd4, DCHK_IN_PIX_PITCH};
+      F_K_RANGE:       info = {8'd4, DCHK_K_RANGE};
+      F_BAND_ROWS:     info = {8'd12, DCHK_BAND_ROWS};
+      F_EXT_OUT_PITCH: info = {8'd8, DCHK_EXT_OUT_PITCH};
+      F_EXT_IN_ROW:    info = {8'd4, DCHK_EXT_IN_ROW};
+      F_EXT_OUT_ROW:   info = {8'd8, DCHK_EXT_OUT_ROW};
+      F_IN_BUF_RANGE:  info = {8'd5, DCHK_IN_BUF_RANGE};
+      F_OUT_BUF_RANGE: info = {8'd9, DCHK_OUT_BUF_RANGE};
+      F_IN_BUF_SIZE:   info = {8'd10, DCHK_IN_BUF_SIZE};
+      F_OUT_BUF_SIZE:  info = {8'd11, DCHK_OUT_BUF_SIZE};
+      F_BUF_OVERLAP:   info = {8'd9, DCHK_BUF_OVERLAP};
+      F_BUF_WEIGHTS:   info = {8'd10, DCHK_BUF_WEIGHTS};
+      F_BUF_PARAMS:    info = {8'd13, DCHK_BUF_PARAMS};
+      F_BUF_RESIDUAL:  info = {8'd14, DCHK_BUF_RESIDUAL};
+      default:         info = {8'd0, DCHK_NONE};
     endcase
     return info;
   endfunction
@@ -176,6 +224,7 @@ module ri_cp_check
   logic                               is_cmp_r;
   logic                               is_pool_r;
   logic                               is_gavg_r;  // pool mode 2: no output size formula
+  logic                               is_ext_r;  // compute with ext_io: band checks run
   logic        [          16:0]       cp_r;  // in_c rounded up to a multiple of 4 (17 bits)
   logic        [          16:0]       cp_dec;
   logic        [          15:0]       br_total_r;
@@ -194,9 +243,9 @@ module ri_cp_check
   logic                               oh_bad_r;
   logic                               ow_bad_r;
   logic                               pitch_bad_r;
-  logic        [    SPM_AW-1:0]       hdr_base_r;
-  logic        [    SPM_AW-1:0]       col_base_r;
-  logic        [    SPM_AW-1:0]       val_base_r;
+  logic        [      WT_W-1:0]       hdr_base_r;  // not wrapped; the layer takes 20 bits
+  logic        [      WT_W-1:0]       col_base_r;
+  logic        [      WT_W-1:0]       val_base_r;
 
   // sum stage registers
   logic        [     MUL_P_W:0]       ext_ab_r;  // (planes-1)*plane_stride + (rows-1)*row_stride
@@ -214,6 +263,12 @@ module ri_cp_check
   logic                               mul_b_busy;
   logic        [   MUL_P_W-1:0]       mul_a_prod;
   logic        [   MUL_P_W-1:0]       mul_b_prod;
+
+  // band-streaming checks
+  logic                               band_start;
+  logic                               band_done;
+  logic        [    BAND_N-1:0]       band_fail;
+  cp_stream_t                         band_stream;
 
   /* verilator lint_off UNUSEDSIGNAL */  // reserved fields are checked on the raw words
   dma_desc_t                          dd;
@@ -249,7 +304,8 @@ module ri_cp_check
       CK_DEC:  state_nxt = CK_MUL;
       CK_MUL:  state_nxt = (mul_a_busy || mul_b_busy) ? CK_MUL : CK_SUM;
       CK_SUM:  state_nxt = CK_FIN;
-      CK_FIN:  state_nxt = CK_OUT;
+      CK_FIN:  state_nxt = is_ext_r ? CK_BAND : CK_OUT;
+      CK_BAND: state_nxt = band_done ? CK_OUT : CK_BAND;
       CK_OUT:  state_nxt = CK_IDLE;
       CK_STOP: state_nxt = CK_STOP;
       default: state_nxt = CK_IDLE;
@@ -259,12 +315,14 @@ module ri_cp_check
   assign o_dq_parity = (state_r == CK_IDLE) && (state_nxt == CK_STOP);
   assign o_pop       = (state_r == CK_OUT);
   assign mul_start   = (state_r == CK_DEC);
+  assign band_start  = (state_r == CK_DEC) && op_cmp && cd.ext_io;
 
   // ------------------------------------------------------------ decode-stage checks
   always_comb begin
     logic [DESC_WORDS-1:0] rsvd_hit;
     for (int w = 0; w < DESC_WORDS; w++) begin
-      rsvd_hit[w] = |(words[w] & (op_dma ? RSVD_DMA[w] : RSVD_CMP[w]));
+      rsvd_hit[w] = |(words[w] & (op_dma ? RSVD_DMA[w] :
+                                  (op_cmp && cd.ext_io) ? RSVD_EXT[w] : RSVD_CMP[w]));
     end
     rsvd_word = '0;
     for (int w = DESC_WORDS - 1; w >= 0; w--) begin
@@ -276,7 +334,7 @@ module ri_cp_check
     fail_dec           = '0;
     fail_dec[F_OPCODE] = !(op_dma || op_cmp || op_pool);
     fail_dec[F_RSVD]   = |rsvd_hit;
-    fail_dec[F_EXT_IO] = (op_cmp || op_pool) && cd.ext_io;
+    fail_dec[F_EXT_IO] = op_pool && cd.ext_io;
     if (op_dma) begin
       fail_dec[F_ROW_BYTES] = (dd.row_bytes == '0);
       fail_dec[F_ROWS]      = (dd.rows == '0);
@@ -380,6 +438,7 @@ module ri_cp_check
       is_cmp_r    <= op_cmp;
       is_pool_r   <= op_pool;
       is_gavg_r   <= op_pool && (cd.mode == POOL_GAVG);
+      is_ext_r    <= op_cmp && cd.ext_io;
       cp_r        <= cp_dec;
       br_total_r  <= 16'((17'(cd.out_c) + 17'd3) >> 2);
       sm_h_r      <= sm_h_dec;
@@ -405,16 +464,32 @@ module ri_cp_check
       // stage 1
       t_h_r       <= SW'(cd.in_h) + sm_h_r;
       t_w_r       <= SW'(cd.in_w) + sm_w_r;
-      hdr_base_r  <= cd.wt_base + (SPM_AW'(br_total_r + 16'd1) << 3);
+      hdr_base_r  <= WT_W'(cd.wt_base) + (WT_W'(br_total_r + 16'd1) << 3);
       pitch_bad_r <= (18'(cd.in_pix_pitch) < (18'(cp_r) << cd.dtype));
       // stage 2: (out-1)*stride <= T < out*stride, stride 1 or 2
       oh_bad_r    <= !(oh_lo <= t_h_r && t_h_r < oh_hi);
       ow_bad_r    <= !(ow_lo <= t_w_r && t_w_r < ow_hi);
-      col_base_r  <= hdr_base_r + (cd.wt_tiles << 2);
+      col_base_r  <= hdr_base_r + (WT_W'(cd.wt_tiles) << 2);
       // stage 3: value array after the column indices, rounded up to 4 bytes
-      val_base_r  <= (col_base_r + (cd.wt_tiles << 1) + SPM_AW'(3)) & ~SPM_AW'(3);
+      val_base_r  <= (col_base_r + (WT_W'(cd.wt_tiles) << 1) + WT_W'(3)) & ~WT_W'(3);
     end
   end
+
+  // ------------------------------------------------------------ band streaming
+  // Runs beside the multiplier phase; val_base_r has settled before the band unit reads it.
+  ri_cp_check_band #(
+      .CFG (CFG),
+      .WT_W(WT_W)
+  ) u_band (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (band_start),
+      .i_desc       (cd),
+      .i_wt_val_base(val_base_r),
+      .o_done       (band_done),
+      .o_fail       (band_fail),
+      .o_stream     (band_stream)
+  );
 
   // ------------------------------------------------------------ sum and extent stages
   always_ff @(posedge i_clk) begin
@@ -445,6 +520,9 @@ module ri_cp_check
       fail[F_OW_SIZE]   = ow_bad_r;
       fail[F_PIX_PITCH] = pitch_bad_r;
       fail[F_K_RANGE]   = krange_bad_r;
+      if (is_ext_r) begin
+        fail[F_BAND_ROWS+:BAND_N] = band_fail;
+      end
     end else if (is_pool_r) begin
       fail[F_OH_SIZE] = oh_bad_r && !is_gavg_r;
       fail[F_OW_SIZE] = ow_bad_r && !is_gavg_r;
@@ -473,6 +551,9 @@ module ri_cp_check
       res_nxt.kind     = CMD_REJECT;
       res_nxt.err_cls  = ERR_DESC;
       res_nxt.err_info = {16'd0, info};
+    end
+    if (res_nxt.kind == CMD_COMPUTE && is_ext_r) begin
+      res_nxt.stream = band_stream;
     end
     res_nxt.pix_total            = mul_a_prod[31:0];
 
@@ -514,9 +595,9 @@ module ri_cp_check
     res_nxt.layer.out_pix_pitch  = cd.out_pix_pitch;
     res_nxt.layer.out_row_pitch  = cd.out_row_pitch;
     res_nxt.layer.wt_ptr_base    = cd.wt_base;
-    res_nxt.layer.wt_hdr_base    = hdr_base_r;
-    res_nxt.layer.wt_col_base    = col_base_r;
-    res_nxt.layer.wt_val_base    = val_base_r;
+    res_nxt.layer.wt_hdr_base    = hdr_base_r[SPM_AW-1:0];
+    res_nxt.layer.wt_col_base    = col_base_r[SPM_AW-1:0];
+    res_nxt.layer.wt_val_base    = val_base_r[SPM_AW-1:0];
     res_nxt.layer.wt_tiles       = cd.wt_tiles;
     res_nxt.layer.wt_val_bytes   = cd.wt_val_bytes;
     res_nxt.layer.br_total       = br_total_r;
@@ -574,6 +655,11 @@ module ri_cp_check
   ));
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_take |-> o_cmd_valid);
+  a_band_only_ext :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CK_BAND |-> is_ext_r);
+  a_band_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == CK_OUT && is_ext_r |-> band_done);
 `endif
 
 endmodule
