@@ -351,6 +351,11 @@ module ri_cp_check_band
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> state_r == BD_IDLE);
   a_muls_together :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_busy |-> &mul_busy_v);
+  // i_wt_val_base settles before round 2, which reads it.
+  a_wt_base_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == BD_MUL2 |-> $stable(
+      i_wt_val_base
+  ));
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != BD_IDLE |-> $stable(i_desc));
 `endif
