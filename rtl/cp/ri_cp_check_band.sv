@@ -41,6 +41,11 @@ module ri_cp_check_band
   localparam int unsigned SPM_UNITS = CFG.SPM_BYTES / 256;  // scratchpad, 256-byte units
   localparam int unsigned OV_W = 40;  // width of every range bound (no wrap)
   localparam int unsigned ROW_MAX = 65535;  // bytes of one DMA row
+  // Resident regions that no buffer region may overlap.
+  localparam int unsigned R_WT = 0;  // weight image
+  localparam int unsigned R_PAR = 1;  // parameter records and activation table
+  localparam int unsigned R_RES = 2;  // residual tensor
+  localparam int unsigned R_NUM = 3;
   localparam logic [9:0] PWL_BYTES = 10'(PWL_ENTRIES * PWL_ENT_BYTES);
 
   // Failing-check flags, in check order.
@@ -93,10 +98,14 @@ module ri_cp_check_band
   logic      [AXI_AW-1:0]              pad_off_r;  // pad_top * in_row_pitch
 
   // range bounds and checks settled during round 1 (two register stages)
-  logic      [  OV_W-1:0]              in_lo_r;
-  logic      [  OV_W-1:0]              in_hi_r;
-  logic      [  OV_W-1:0]              out_lo_r;
-  logic      [  OV_W-1:0]              out_hi_r;
+  logic      [  OV_W-1:0]              in_lo;  // input buffer region [in_lo, in_hi)
+  logic      [  OV_W-1:0]              in_hi;
+  logic      [  OV_W-1:0]              out_lo;  // output buffer region
+  logic      [  OV_W-1:0]              out_hi;
+  logic                                buf_ovl;
+  logic      [ R_NUM-1:0][   OV_W-1:0] rgn_lo;  // resident regions [rgn_lo, rgn_hi)
+  logic      [ R_NUM-1:0][   OV_W-1:0] rgn_hi;
+  logic      [ R_NUM-1:0]              rgn_ovl;  // a buffer region overlaps the region
   logic                                in_rng_bad_r;
   logic                                out_rng_bad_r;
   logic                                buf_ovl_r;
@@ -111,9 +120,6 @@ module ri_cp_check_band
   logic                                out_size_bad_r;
 
   // round 2 results and weight overlap (settled during round 2)
-  logic      [AXI_AW-1:0]              in_step_r;
-  logic      [AXI_AW-1:0]              out_step_r;
-  logic      [      31:0]              band_pix_r;
   logic      [  OV_W-1:0]              res_end_r;
   logic      [  OV_W-1:0]              wt_end_r;
   logic                                wt_ovl_r;
@@ -180,25 +186,36 @@ module ri_cp_check_band
     end
   end
 
-  // ------------------------------------------------------------ round 1 side stages
-  // Recomputed every round-1 cycle from the decode registers and the head; round 1
-  // lasts 17 cycles, so both stages have settled at its end.
+  // ------------------------------------------------------------ range checks
+  // Buffer regions in bytes; overlaps of each region with the other one, the weight
+  // image, the parameter records and the residual tensor.
+  assign in_lo         = OV_W'(i_desc.in_buf) << UNIT_SH;
+  assign in_hi         = OV_W'(in_end_u_r) << UNIT_SH;
+  assign out_lo        = OV_W'(i_desc.out_buf) << UNIT_SH;
+  assign out_hi        = OV_W'(out_end_u_r) << UNIT_SH;
+  assign buf_ovl       = overlap(in_lo, in_hi, out_lo, out_hi);
+
+  assign rgn_lo[R_WT]  = OV_W'(i_desc.wt_base);
+  assign rgn_hi[R_WT]  = wt_end_r;
+  assign rgn_lo[R_PAR] = OV_W'(i_desc.param_base);
+  assign rgn_hi[R_PAR] = par_end_r;
+  assign rgn_lo[R_RES] = OV_W'(i_desc.res_base);
+  assign rgn_hi[R_RES] = res_end_r;
+
+  always_comb begin
+    for (int r = 0; r < R_NUM; r++) begin
+      rgn_ovl[r] = overlap(in_lo, in_hi, rgn_lo[r], rgn_hi[r]) ||
+          overlap(out_lo, out_hi, rgn_lo[r], rgn_hi[r]);
+    end
+  end
+
+  // Recomputed every round-1 cycle from the decode registers and the head.
   always_ff @(posedge i_clk) begin
     if (state_r == BD_MUL1) begin
-      // stage 1: buffer regions in bytes, size and scratchpad bound
-      in_lo_r <= OV_W'(i_desc.in_buf) << UNIT_SH;
-      in_hi_r <= OV_W'(in_end_u_r) << UNIT_SH;
-      out_lo_r <= OV_W'(i_desc.out_buf) << UNIT_SH;
-      out_hi_r <= OV_W'(out_end_u_r) << UNIT_SH;
-      in_rng_bad_r <= (i_desc.in_buf_size == '0) || (32'(in_end_u_r) > SPM_UNITS);
+      in_rng_bad_r  <= (i_desc.in_buf_size == '0) || (32'(in_end_u_r) > SPM_UNITS);
       out_rng_bad_r <= (i_desc.out_buf_size == '0) || (32'(out_end_u_r) > SPM_UNITS);
-      // stage 2: overlaps of the buffer regions with each other and the parameters
-      buf_ovl_r <= overlap(in_lo_r, in_hi_r, out_lo_r, out_hi_r);
-      par_ovl_r <= overlap(
-          in_lo_r, in_hi_r, OV_W'(i_desc.param_base), par_end_r
-      ) || overlap(
-          out_lo_r, out_hi_r, OV_W'(i_desc.param_base), par_end_r
-      );
+      buf_ovl_r     <= buf_ovl;
+      par_ovl_r     <= rgn_ovl[R_PAR];
     end
   end
 
@@ -257,34 +274,26 @@ module ri_cp_check_band
     end
   end
 
-  // Weight image end V + wt_val_bytes and its overlaps, settled during round 2.
+  // Weight image end V + wt_val_bytes and its overlap, settled in two register stages of
+  // round 2 (17 cycles).
   always_ff @(posedge i_clk) begin
     if (state_r == BD_MUL2) begin
       wt_end_r <= OV_W'(i_wt_val_base) + OV_W'(i_desc.wt_val_bytes);
-      wt_ovl_r <= overlap(
-          in_lo_r, in_hi_r, OV_W'(i_desc.wt_base), wt_end_r
-      ) || overlap(
-          out_lo_r, out_hi_r, OV_W'(i_desc.wt_base), wt_end_r
-      );
+      wt_ovl_r <= rgn_ovl[R_WT];
     end
   end
 
-  // Round 2 products; the residual extent res_base + (out_h-1)*out_row_pitch +
-  // out_w*out_pix_pitch (two adds).
+  // The residual extent res_base + (out_h-1)*out_row_pitch + out_w*out_pix_pitch (two
+  // adds). The other round 2 products stay in the multipliers until the next start.
   always_ff @(posedge i_clk) begin
     if (r2_end) begin
-      in_step_r  <= AXI_AW'(mul_p[0]) << s2;
-      out_step_r <= AXI_AW'(mul_p[1]);
-      band_pix_r <= mul_p[2][31:0];
-      res_end_r  <= OV_W'(i_desc.res_base) + OV_W'(mul_p[3]) + OV_W'(out_row_r);
+      res_end_r <= OV_W'(i_desc.res_base) + OV_W'(mul_p[3]) + OV_W'(out_row_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (state_r == BD_SUM) begin
-      res_ovl_r <= i_desc.residual_en &&
-          (overlap(in_lo_r, in_hi_r, OV_W'(i_desc.res_base), res_end_r) ||
-           overlap(out_lo_r, out_hi_r, OV_W'(i_desc.res_base), res_end_r));
+      res_ovl_r <= i_desc.residual_en && rgn_ovl[R_RES];
     end
   end
 
@@ -318,9 +327,9 @@ module ri_cp_check_band
     o_stream.in_span       = in_span_r;
     o_stream.in_row_bytes  = in_row_r;
     o_stream.out_row_bytes = out_row_r[15:0];
-    o_stream.band_pix      = band_pix_r;
-    o_stream.in_step       = in_step_r;
-    o_stream.out_step      = out_step_r;
+    o_stream.band_pix      = mul_p[2][31:0];
+    o_stream.in_step       = AXI_AW'(mul_p[0]) << s2;
+    o_stream.out_step      = AXI_AW'(mul_p[1]);
     o_stream.in_pad_off    = pad_off_r;
   end
 
