@@ -14,21 +14,22 @@ module ri_cp_check_band
   import ri_pkg::*;
   import ri_cp_pkg::*;
 #(
-    parameter cfg_t        CFG  = CFG_VISION,
-    parameter int unsigned WT_W = 24           // width of the unwrapped weight addresses
+    parameter  cfg_t        CFG    = CFG_VISION,
+    parameter  int unsigned WT_W   = 24,          // width of the unwrapped weight addresses
+    localparam int unsigned FAIL_N = 12           // band-streaming checks 0x50..0x5B
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
     // check request
-    input  logic                  i_start,        // start a check of i_desc
+    input  logic                    i_start,        // start a check of i_desc
     /* verilator lint_off UNUSEDSIGNAL */  // the other fields are checked by ri_cp_check
-    input  cmp_desc_t             i_desc,         // queue head, stable during the check
+    input  cmp_desc_t               i_desc,         // queue head, stable during the check
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [WT_W-1:0] i_wt_val_base,  // value-array base V, not wrapped
+    input  logic       [  WT_W-1:0] i_wt_val_base,  // value-array base V, not wrapped
     // result
-    output logic                  o_done,         // o_fail and o_stream valid
-    output logic       [    11:0] o_fail,         // failing checks 0x50..0x5B (bit 0: 0x50)
-    output cp_stream_t            o_stream        // decoded band fields
+    output logic                    o_done,         // o_fail and o_stream valid
+    output logic       [FAIL_N-1:0] o_fail,         // failing checks 0x50..0x5B (bit 0: 0x50)
+    output cp_stream_t              o_stream        // decoded band fields
 );
 
   localparam int unsigned MUL_A_W = SPM_AW;
@@ -68,8 +69,8 @@ module ri_cp_check_band
   typedef enum logic [2:0] {
     BD_IDLE,  // wait for i_start (decode registers load on it)
     BD_LOAD,  // start round 1
-    BD_MUL1,  // round 1 runs; range bounds settle; at its end round 2 starts
-    BD_MUL2,  // round 2 runs; weight and parameter overlaps settle
+    BD_MUL1,  // round 1 runs; buffer ranges and overlaps settle; at its end round 2 starts
+    BD_MUL2,  // round 2 runs; the weight image end and its overlap settle
     BD_SUM    // residual overlap
   } bd_state_e;
 
@@ -97,7 +98,7 @@ module ri_cp_check_band
   logic      [  OV_W-1:0]              par_end_r;  // end of the parameter records
   logic      [AXI_AW-1:0]              pad_off_r;  // pad_top * in_row_pitch
 
-  // range bounds and checks settled during round 1 (two register stages)
+  // buffer regions and range checks (registered during round 1)
   logic      [  OV_W-1:0]              in_lo;  // input buffer region [in_lo, in_hi)
   logic      [  OV_W-1:0]              in_hi;
   logic      [  OV_W-1:0]              out_lo;  // output buffer region
@@ -347,9 +348,9 @@ module ri_cp_check_band
   end
 
   // ------------------------------------------------------------ elaboration checks
-  if (SPM_AW != BUF_W + UNIT_SH || CFG.SPM_BYTES % 256 != 0 ||
+  if (FAIL_N != B_NUM || SPM_AW != BUF_W + UNIT_SH || CFG.SPM_BYTES % 256 != 0 ||
       CFG.SPM_BYTES > (1 << SPM_AW) || WT_W + 1 > OV_W) begin : g_bad_cfg
-    $error("ri_cp_check_band: buffer fields do not cover the scratchpad address");
+    $error("ri_cp_check_band: widths do not match the descriptor fields or the scratchpad");
   end
 
   // ------------------------------------------------------------ assertions
