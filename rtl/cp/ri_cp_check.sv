@@ -214,6 +214,7 @@ module ri_cp_check
   logic                               res_valid_nxt;
   cp_cmd_t                            res_r;
   cp_cmd_t                            res_nxt;
+  logic                               stream_en_r;  // o_cmd carries the band fields
 
   // decode stage registers
   logic        [     F_NUM-1:0]       fail_r;  // flags known at the decode stage
@@ -552,9 +553,6 @@ module ri_cp_check
       res_nxt.err_cls  = ERR_DESC;
       res_nxt.err_info = {16'd0, info};
     end
-    if (res_nxt.kind == CMD_COMPUTE && is_ext_r) begin
-      res_nxt.stream = band_stream;
-    end
     res_nxt.pix_total            = mul_a_prod[31:0];
 
     res_nxt.dma.dir              = dd.dir;
@@ -627,14 +625,21 @@ module ri_cp_check
     end
   end
 
+  // The band fields stay in the band unit, which is not restarted before the command is
+  // taken (CK_DEC follows only a free result register); res_r.stream is zero.
   always_ff @(posedge i_clk) begin
     if (state_r == CK_OUT) begin
-      res_r <= res_nxt;
+      res_r       <= res_nxt;
+      stream_en_r <= (res_nxt.kind == CMD_COMPUTE) && is_ext_r;
     end
   end
 
+  always_comb begin
+    o_cmd        = res_r;
+    o_cmd.stream = stream_en_r ? band_stream : '0;
+  end
+
   assign o_cmd_valid = res_valid_r;
-  assign o_cmd       = res_r;
 
   // ------------------------------------------------------------ elaboration checks
   if (CFG.SPM_BYTES > (1 << SPM_AW) || MUL_P_W + 2 > 64) begin : g_bad_cfg

@@ -6,7 +6,8 @@
 // the band steps, the band pixel count and the residual extent; no divide. Every range
 // is computed wide enough not to wrap.
 // Handshake: i_start (one cycle, unit idle) starts a check; o_done rises when o_fail and
-// o_stream are valid and stays high until the next i_start. i_wt_val_base (the unwrapped
+// o_stream are valid; both are registers (or the multipliers' products) and hold until
+// the next i_start, so the head may be popped meanwhile. i_wt_val_base (the unwrapped
 // weight value-array base) must be valid from the fourth cycle after i_start on.
 // Latency: o_done high 37 cycles after i_start.
 module ri_cp_check_band
@@ -97,6 +98,12 @@ module ri_cp_check_band
   logic      [ BUF_W-1:0]              out_mid_u_r;
   logic      [  OV_W-1:0]              par_end_r;  // end of the parameter records
   logic      [AXI_AW-1:0]              pad_off_r;  // pad_top * in_row_pitch
+  logic      [AXI_AW-1:0]              ext_in_r;  // band fields held for o_stream
+  logic      [AXI_AW-1:0]              ext_out_r;
+  logic      [ BUF_W-1:0]              in_buf_r;
+  logic      [ BUF_W-1:0]              out_buf_r;
+  logic      [ BUF_W-1:0]              band_rows_r;
+  logic                                s2_r;
 
   // buffer regions and range checks (registered during round 1)
   logic      [  OV_W-1:0]              in_lo;  // input buffer region [in_lo, in_hi)
@@ -184,6 +191,17 @@ module ri_cp_check_band
       pad_off_r   <= (i_desc.pad_top[0] ? AXI_AW'(i_desc.in_row_pitch) : '0) +
                      (i_desc.pad_top[1] ? (AXI_AW'(i_desc.in_row_pitch) << 1) : '0) +
                      (i_desc.pad_top[2] ? (AXI_AW'(i_desc.in_row_pitch) << 2) : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      ext_in_r    <= {i_desc.ext_in_hi, i_desc.in_base_hi, i_desc.in_base};
+      ext_out_r   <= {i_desc.ext_out_hi, i_desc.out_base_hi, i_desc.out_base};
+      in_buf_r    <= i_desc.in_buf;
+      out_buf_r   <= i_desc.out_buf;
+      band_rows_r <= i_desc.band_rows;
+      s2_r        <= s2;
     end
   end
 
@@ -318,18 +336,18 @@ module ri_cp_check_band
   always_comb begin
     o_stream               = '0;
     o_stream.ext_io        = 1'b1;
-    o_stream.ext_in        = {i_desc.ext_in_hi, i_desc.in_base_hi, i_desc.in_base};
-    o_stream.ext_out       = {i_desc.ext_out_hi, i_desc.out_base_hi, i_desc.out_base};
-    o_stream.in_buf0       = {i_desc.in_buf, UNIT_SH'(0)};
+    o_stream.ext_in        = ext_in_r;
+    o_stream.ext_out       = ext_out_r;
+    o_stream.in_buf0       = {in_buf_r, UNIT_SH'(0)};
     o_stream.in_buf1       = {in_mid_u_r, UNIT_SH'(0)};
-    o_stream.out_buf0      = {i_desc.out_buf, UNIT_SH'(0)};
+    o_stream.out_buf0      = {out_buf_r, UNIT_SH'(0)};
     o_stream.out_buf1      = {out_mid_u_r, UNIT_SH'(0)};
-    o_stream.band_rows     = i_desc.band_rows;
+    o_stream.band_rows     = band_rows_r;
     o_stream.in_span       = in_span_r;
     o_stream.in_row_bytes  = in_row_r;
     o_stream.out_row_bytes = out_row_r[15:0];
     o_stream.band_pix      = mul_p[2][31:0];
-    o_stream.in_step       = AXI_AW'(mul_p[0]) << s2;
+    o_stream.in_step       = AXI_AW'(mul_p[0]) << s2_r;
     o_stream.out_step      = AXI_AW'(mul_p[1]);
     o_stream.in_pad_off    = pad_off_r;
   end
@@ -365,6 +383,12 @@ module ri_cp_check_band
   a_wt_base_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == BD_MUL2 |-> $stable(
       i_wt_val_base
+  ));
+  a_stream_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && !i_start |=> $stable(
+      o_stream
+  ) && $stable(
+      o_fail
   ));
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != BD_IDLE |-> $stable(i_desc));
