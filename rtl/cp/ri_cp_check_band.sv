@@ -75,10 +75,12 @@ module ri_cp_check_band
     BD_SUM    // residual overlap
   } bd_state_e;
 
-  // Half-open ranges [a_lo, a_hi) and [b_lo, b_hi) share a byte; an empty range shares none.
+  // Non-empty half-open ranges [a_lo, a_hi) and [b_lo, b_hi) share a byte. Every range
+  // compared is non-empty once the earlier checks pass (buffer sizes >= 1, out_c >= 1,
+  // out_pix_pitch = out_c * e), and only then is an overlap check reported.
   function automatic logic overlap(input logic [OV_W-1:0] a_lo, input logic [OV_W-1:0] a_hi,
                                    input logic [OV_W-1:0] b_lo, input logic [OV_W-1:0] b_hi);
-    return (a_lo < a_hi) && (b_lo < b_hi) && (a_lo < b_hi) && (b_lo < a_hi);
+    return (a_lo < b_hi) && (b_lo < a_hi);
   endfunction
 
   // ------------------------------------------------------------ state
