@@ -213,8 +213,15 @@ Descriptor checks (any failure: DESC error, the command is not executed):
   parameter records ``[param_base, param_base + 16*out_c)`` (``+ 512`` bytes of table
   with ``act = 3``), nor, with ``residual_en``, the residual tensor
   ``[res_base, res_base + (out_h-1)*out_row_pitch + out_w*out_pix_pitch)``. Ranges are
-  half-open and computed without wrapping. A layer whose band does not fit is rejected
-  here; it never hangs.
+  half-open and computed without wrapping (``V`` here is
+  ``wt_base + 8*(BR+1) + 6*wt_tiles`` rounded up to 4, not a 20-bit address); a buffer
+  region is the whole pair of buffers, also for a layer of one band. In
+  ``out_pix_pitch == out_c*e``, ``e`` is the output element size (2 with ``out_fmt = 1``,
+  1 with ``out_fmt = 0``, whatever ``dtype``). The band-streaming fields are fields only
+  in a compute command with ``ext_io = 1``: in a pool command they are reserved whatever
+  ``ext_io`` says, so a pool command with one of them set fails the reserved-bit check
+  before the ``ext_io`` check. A layer whose band does not fit is rejected here; it never
+  hangs.
 
 Per-channel parameters
 ----------------------
