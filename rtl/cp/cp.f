@@ -3,6 +3,7 @@ rtl/cp/ri_cp_mul.sv
 rtl/cp/ri_cp_fetch.sv
 rtl/cp/ri_cp_dq.sv
 rtl/cp/ri_cp_check.sv
+rtl/cp/ri_cp_band.sv
 rtl/cp/ri_cp_nest.sv
 rtl/cp/ri_cp_exec.sv
 rtl/cp/ri_cp_err.sv

@@ -1,11 +1,13 @@
 // ri_cp_exec: execution and abort sequencer. Dispatches one checked command at a time in
-// queue order: a DMA command as one DMA task (wait i_dma_done), a compute command as
-// the loop nest with o_layer held, a rejected command straight to its record. Captures
-// the first error of the command (unit reports, DMA result, own events), aborts on
-// command-class errors, policy-selected data errors and software abort: pulse o_flush,
-// hold o_dma_abort until i_dma_idle, wait for every compute unit to be idle. Counts
-// cycles, non-zero MAC slots and poisoned lanes, then hands the completion record to
-// the writer (o_rec_push, taken in that cycle) and dispatches the next command. Fatal
+// queue order: a DMA command as one DMA task on the port of its direction (waits for that
+// port's done), a compute command as the band sequencer and loop nest with o_layer and
+// o_stream held (waits for the band sequencer's done), a rejected command straight to its
+// record. Captures the first error of the command (unit reports, the load port's result,
+// the store port's, own events), aborts on command-class errors, policy-selected data
+// errors and software abort: pulse o_flush, hold o_dma_abort until i_dma_idle (both ports
+// drained), wait for every compute unit to be idle. Counts cycles, non-zero MAC slots and
+// poisoned lanes (a DMA command's task counts, band tasks do not), then hands the record
+// to the writer (o_rec_push, taken in that cycle) and dispatches the next command. Fatal
 // errors (descriptor queue parity, hung drain or client wait, fatal unit reports) stop
 // everything. Reports of the scrubber and TIMEOUTs of the fetch and record IDs belong to
 // no command: they are not classified for the executing one (ri_cp_err watches the
@@ -38,20 +40,26 @@ module ri_cp_exec
     input logic i_fifo_par,  // pulse: job FIFO parity error
     input logic i_rec_bus_err,  // pulse: completion write answered with error
     input logic [AXI_AW-1:0] i_rec_addr,  // address of that completion write
-    // DMA tasks
-    output logic o_dma_task_valid,
-    input logic i_dma_task_ready,
+    // DMA task of a DMA command, offered on the port of its direction
+    output logic o_ld_task_valid,
+    input logic i_ld_task_ready,
+    output logic o_st_task_valid,
+    input logic i_st_task_ready,
     output dma_task_t o_dma_task,
-    input logic i_dma_done,
-    input dma_done_t i_dma_result,
+    // done pulses and results of both DMA ports (DMA commands and band tasks)
+    input logic i_ld_done,
+    input dma_done_t i_ld_result,
+    input logic i_st_done,
+    input dma_done_t i_st_result,
     output logic o_dma_abort,
     input logic i_dma_idle,
     // compute command
     output layer_t o_layer,
     output logic o_layer_valid,
+    output cp_stream_t o_stream,
     output logic [31:0] o_pix_total,
-    output logic o_nest_start,
-    input logic i_nest_done,
+    output logic o_nest_start,  // starts the band sequencer and the loop nest
+    input logic i_cmp_done,  // band sequencer: every band of the command done
     output logic o_flush,
     output logic o_halt,  // fatal: nothing new is issued
     output logic o_nest_halt,  // abort or fatal: push no new job
@@ -127,9 +135,13 @@ module ri_cp_exec
   logic      [      31:0] poison_r;
   logic      [       7:0] nz_in_r;
   logic      [       7:0] vpp_poison_in_r;
-  logic                   dma_done_r;
-  dma_done_t              dma_res_r;
-  logic                   dma_task_valid_r;
+  logic                   ld_done_r;
+  logic                   st_done_r;
+  dma_done_t              ld_res_r;
+  dma_done_t              st_res_r;
+  logic                   dma_cmd_r;  // the command is a DMA command (its poison counts)
+  logic                   ld_task_valid_r;
+  logic                   st_task_valid_r;
   logic                   dma_abort_r;
   logic                   layer_valid_r;
   logic                   flush_r;
@@ -143,7 +155,12 @@ module ri_cp_exec
   logic                   fatal_nxt;
   logic      [      15:0] exec_idx_nxt;
   logic                   stopped_nxt;
-  logic                   dma_task_valid_nxt;
+  logic                   ld_task_valid_nxt;
+  logic                   st_task_valid_nxt;
+  logic                   task_dir;  // direction of the DMA command's task
+  logic                   dma_ready;  // its port is ready
+  logic                   dma_done;  // its port's done pulse
+  logic      [      31:0] dma_poison;  // poisoned lanes of a DMA command's task
   logic                   dma_abort_nxt;
   logic                   flush_nxt;
   logic                   layer_valid_nxt;
@@ -193,6 +210,11 @@ module ri_cp_exec
                       !fatal_r && !fatal_set;
   assign o_cmd_take = dispatch;
   assign active = (state_r != EX_IDLE) && (state_r != EX_REC) && (state_r != EX_FATAL);
+
+  // A DMA command uses the port of its direction only.
+  assign task_dir = dispatch ? i_cmd.dma.dir : o_dma_task.dir;
+  assign dma_ready = o_dma_task.dir ? i_st_task_ready : i_ld_task_ready;
+  assign dma_done = o_dma_task.dir ? i_st_done : i_ld_done;
 
   always_comb begin
     logic [15:0] slot_mask;
@@ -250,13 +272,23 @@ module ri_cp_exec
       ev_info  = '0;
       ev_addr  = '0;
     end
-    if (dma_done_r && dma_res_r.err_cls != ERR_NONE) begin
+    // Both ports may report in one cycle (band streaming): the load's result is taken
+    // first, then the store's; both are classified.
+    if (st_done_r && st_res_r.err_cls != ERR_NONE) begin
       ev_any   = 1'b1;
-      ev_cls   = dma_res_r.err_cls;
+      ev_cls   = st_res_r.err_cls;
       ev_info  = '0;
-      ev_addr  = dma_res_r.err_addr;
-      ev_abort = ev_abort || cls_aborts(dma_res_r.err_cls, i_csr.err_policy);
-      ev_data  = cls_is_data(dma_res_r.err_cls);
+      ev_addr  = st_res_r.err_addr;
+      ev_abort = ev_abort || cls_aborts(st_res_r.err_cls, i_csr.err_policy);
+      ev_data  = ev_data || cls_is_data(st_res_r.err_cls);
+    end
+    if (ld_done_r && ld_res_r.err_cls != ERR_NONE) begin
+      ev_any   = 1'b1;
+      ev_cls   = ld_res_r.err_cls;
+      ev_info  = '0;
+      ev_addr  = ld_res_r.err_addr;
+      ev_abort = ev_abort || cls_aborts(ld_res_r.err_cls, i_csr.err_policy);
+      ev_data  = ev_data || cls_is_data(ld_res_r.err_cls);
     end
     for (int k = ERR_IN - 1; k >= 0; k--) begin
       if (in_cmd[k] && err_in_r[k].cls != ERR_NONE) begin
@@ -307,14 +339,14 @@ module ri_cp_exec
       EX_DMA_REQ: begin
         if (abort_req_r) begin
           state_nxt = EX_ABORT;
-        end else if (i_dma_task_ready) begin
+        end else if (dma_ready) begin
           state_nxt = EX_DMA_WAIT;
         end
       end
       EX_DMA_WAIT: begin
         if (abort_req_r) begin
           state_nxt = EX_ABORT;
-        end else if (i_dma_done) begin
+        end else if (dma_done) begin
           state_nxt = EX_SETTLE;
         end
       end
@@ -322,7 +354,7 @@ module ri_cp_exec
       EX_CMP_RUN: begin
         if (abort_req_r) begin
           state_nxt = EX_ABORT;
-        end else if (i_nest_done) begin
+        end else if (i_cmp_done) begin
           state_nxt = EX_SETTLE;
         end
       end
@@ -360,7 +392,8 @@ module ri_cp_exec
 
   // Handshake and control outputs are registered from the next state.
   always_comb begin
-    dma_task_valid_nxt = (state_nxt == EX_DMA_REQ);
+    ld_task_valid_nxt = (state_nxt == EX_DMA_REQ) && !task_dir;
+    st_task_valid_nxt = (state_nxt == EX_DMA_REQ) && task_dir;
     // Stop new bursts during an abort drain, and for good after a fatal error.
     dma_abort_nxt = (state_nxt == EX_ABORT) || (state_nxt == EX_DRAIN) || (state_nxt == EX_FATAL);
     flush_nxt = (state_r != EX_ABORT) && (state_nxt == EX_ABORT);
@@ -375,27 +408,29 @@ module ri_cp_exec
   // ------------------------------------------------------------ control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r          <= EX_IDLE;
-      wait_r           <= '0;
-      drain_cnt_r      <= '0;
-      stopped_r        <= 1'b0;
-      fatal_r          <= 1'b0;
-      exec_idx_r       <= '0;
-      dma_task_valid_r <= 1'b0;
-      dma_abort_r      <= 1'b0;
-      layer_valid_r    <= 1'b0;
-      flush_r          <= 1'b0;
+      state_r         <= EX_IDLE;
+      wait_r          <= '0;
+      drain_cnt_r     <= '0;
+      stopped_r       <= 1'b0;
+      fatal_r         <= 1'b0;
+      exec_idx_r      <= '0;
+      ld_task_valid_r <= 1'b0;
+      st_task_valid_r <= 1'b0;
+      dma_abort_r     <= 1'b0;
+      layer_valid_r   <= 1'b0;
+      flush_r         <= 1'b0;
     end else begin
-      state_r          <= state_nxt;
-      wait_r           <= wait_nxt;
-      drain_cnt_r      <= drain_cnt_nxt;
-      stopped_r        <= stopped_nxt;
-      fatal_r          <= fatal_nxt;
-      exec_idx_r       <= exec_idx_nxt;
-      dma_task_valid_r <= dma_task_valid_nxt;
-      dma_abort_r      <= dma_abort_nxt;
-      layer_valid_r    <= layer_valid_nxt;
-      flush_r          <= flush_nxt;
+      state_r         <= state_nxt;
+      wait_r          <= wait_nxt;
+      drain_cnt_r     <= drain_cnt_nxt;
+      stopped_r       <= stopped_nxt;
+      fatal_r         <= fatal_nxt;
+      exec_idx_r      <= exec_idx_nxt;
+      ld_task_valid_r <= ld_task_valid_nxt;
+      st_task_valid_r <= st_task_valid_nxt;
+      dma_abort_r     <= dma_abort_nxt;
+      layer_valid_r   <= layer_valid_nxt;
+      flush_r         <= flush_nxt;
     end
   end
 
@@ -404,11 +439,13 @@ module ri_cp_exec
   // while their valid is low, are known from reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_r    <= '0;
-      irq_en_r <= 1'b0;
+      tag_r     <= '0;
+      irq_en_r  <= 1'b0;
+      dma_cmd_r <= 1'b0;
     end else if (dispatch) begin
-      tag_r    <= i_cmd.tag;
-      irq_en_r <= i_cmd.irq_en;
+      tag_r     <= i_cmd.tag;
+      irq_en_r  <= i_cmd.irq_en;
+      dma_cmd_r <= (i_cmd.kind == CMD_DMA);
     end
   end
 
@@ -424,9 +461,11 @@ module ri_cp_exec
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_layer     <= '0;
+      o_stream    <= '0;
       o_pix_total <= '0;
     end else if (dispatch && i_cmd.kind == CMD_COMPUTE) begin
       o_layer     <= i_cmd.layer;
+      o_stream    <= i_cmd.stream;
       o_pix_total <= i_cmd.pix_total;
     end
   end
@@ -437,7 +476,8 @@ module ri_cp_exec
       err_in_r    <= '0;
       sw_abort_r  <= 1'b0;
       fifo_par_r  <= 1'b0;
-      dma_done_r  <= 1'b0;
+      ld_done_r   <= 1'b0;
+      st_done_r   <= 1'b0;
       cap_valid_r <= 1'b0;
       abort_req_r <= 1'b0;
       data_err_r  <= 1'b0;
@@ -446,7 +486,8 @@ module ri_cp_exec
       err_in_r   <= i_err;
       sw_abort_r <= i_csr_pulse.sw_abort && active;
       fifo_par_r <= i_fifo_par && active;
-      dma_done_r <= i_dma_done && active;
+      ld_done_r  <= i_ld_done && active;
+      st_done_r  <= i_st_done && active;
       if (dispatch) begin
         cap_valid_r <= (i_cmd.kind == CMD_REJECT);
         abort_req_r <= 1'b0;
@@ -482,12 +523,26 @@ module ri_cp_exec
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_dma_done) begin
-      dma_res_r <= i_dma_result;
+    if (i_ld_done) begin
+      ld_res_r <= i_ld_result;
+    end
+    if (i_st_done) begin
+      st_res_r <= i_st_result;
     end
   end
 
   // ------------------------------------------------------------ statistics
+  // A DMA command's task counts its poisoned lanes; the band tasks of a compute command
+  // do not (the post-processor's count covers what the command wrote).
+  always_comb begin
+    dma_poison = '0;
+    if (dma_cmd_r && ld_done_r) begin
+      dma_poison = ld_res_r.poison_count;
+    end else if (dma_cmd_r && st_done_r) begin
+      dma_poison = st_res_r.poison_count;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       nz_in_r         <= '0;
@@ -506,7 +561,7 @@ module ri_cp_exec
     end else if (active) begin
       cycles_r  <= cycles_r + 32'd1;
       nz_macs_r <= nz_macs_r + (64'(nz_in_r) << L_SHIFT);
-      poison_r  <= poison_r + 32'(vpp_poison_in_r) + (dma_done_r ? dma_res_r.poison_count : 32'd0);
+      poison_r  <= poison_r + 32'(vpp_poison_in_r) + dma_poison;
     end else if (state_r == EX_REC && !o_rec_push) begin
       cycles_r <= cycles_r + 32'd1;
     end
@@ -554,21 +609,22 @@ module ri_cp_exec
     o_rec.nz_macs_lo = nz_macs_r[31:0];
   end
 
-  assign o_rec_push       = (state_r == EX_REC) && i_rec_ready && !fatal_set;
-  assign o_rec_irq_en     = irq_en_r;
-  assign o_rec_aborted    = aborted_r;
-  assign o_dma_task_valid = dma_task_valid_r;
-  assign o_dma_abort      = dma_abort_r;
-  assign o_layer_valid    = layer_valid_r;
-  assign o_nest_start     = (state_r == EX_CMP_START);
-  assign o_flush          = flush_r;
-  assign o_halt           = fatal_r;
-  assign o_nest_halt      = fatal_r || abort_req_r;
-  assign o_busy           = (state_r != EX_IDLE) && (state_r != EX_FATAL);
-  assign o_stopped        = stopped_r;
-  assign o_fatal          = fatal_r;
-  assign o_evt_fatal      = fatal_set;
-  assign o_cur_tag        = tag_r;
+  assign o_rec_push      = (state_r == EX_REC) && i_rec_ready && !fatal_set;
+  assign o_rec_irq_en    = irq_en_r;
+  assign o_rec_aborted   = aborted_r;
+  assign o_ld_task_valid = ld_task_valid_r;
+  assign o_st_task_valid = st_task_valid_r;
+  assign o_dma_abort     = dma_abort_r;
+  assign o_layer_valid   = layer_valid_r;
+  assign o_nest_start    = (state_r == EX_CMP_START);
+  assign o_flush         = flush_r;
+  assign o_halt          = fatal_r;
+  assign o_nest_halt     = fatal_r || abort_req_r;
+  assign o_busy          = (state_r != EX_IDLE) && (state_r != EX_FATAL);
+  assign o_stopped       = stopped_r;
+  assign o_fatal         = fatal_r;
+  assign o_evt_fatal     = fatal_set;
+  assign o_cur_tag       = tag_r;
 
   // ------------------------------------------------------------ elaboration checks
   if ((1 << L_SHIFT) != CFG.NUM_LANES) begin : g_bad_lanes
@@ -581,21 +637,32 @@ module ri_cp_exec
   // ------------------------------------------------------------ assertions
 `ifndef SYNTHESIS
   // Stability of the DMA task offer; it is withdrawn only by an abort or a fatal error.
-  a_dma_task_stable :
+  a_ld_task_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dma_task_valid && !i_dma_task_ready && !abort_req_r && !fatal_set |=>
-      o_dma_task_valid && $stable(
+    o_ld_task_valid && !i_ld_task_ready && !abort_req_r && !fatal_set |=>
+      o_ld_task_valid && $stable(
       o_dma_task
   ));
+  a_st_task_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_st_task_valid && !i_st_task_ready && !abort_req_r && !fatal_set |=>
+      o_st_task_valid && $stable(
+      o_dma_task
+  ));
+  // A DMA command's task is offered on the port of its direction only.
+  a_task_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_ld_task_valid && o_dma_task.dir) && !(o_st_task_valid && !o_dma_task.dir));
   // One command at a time: a DMA task and a compute layer are never both in progress.
   a_one_cmd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_dma_task_valid && o_layer_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !((o_ld_task_valid || o_st_task_valid) && o_layer_valid));
   a_take_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_take |-> state_r == EX_IDLE);
   // The record is handed over only when nothing of the command is outstanding.
   a_rec_after_resp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rec_push |-> !o_dma_abort && !o_dma_task_valid && !o_layer_valid);
+    o_rec_push |-> !o_dma_abort && !o_ld_task_valid && !o_st_task_valid && !o_layer_valid);
   a_rec_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == EX_DRAIN && state_nxt == EX_REC) |-> i_dma_idle && i_compute_idle);
@@ -605,7 +672,8 @@ module ri_cp_exec
   // event for the executing command: its abort request, data flag and capture stay.
   a_no_cmd_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_cmd == '0 && !sw_abort_r && !fifo_par_r && !dma_done_r |-> !ev_any && !ev_abort && !ev_data)
+    in_cmd == '0 && !sw_abort_r && !fifo_par_r && !ld_done_r && !st_done_r |->
+      !ev_any && !ev_abort && !ev_data)
   else $error("ri_cp_exec: an event without a command report was classified");
   a_abort_until_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,54 +1,61 @@
-// ri_cp_nest: compute loop nest. For pass q (E block rows), pixel group g (L pixels in
-// raster order) and K-slice s (KS tile columns INT8, KS/2 BF16) pushes a window fill and
-// a weight job, and after the last slice of a group a post-processor job. A pool command
-// has no slices: one post-processor job with pool set per (pass of 4*E channels, group).
-// Positions are incremental: the next group's (oy0, ox0) and the next slice's (ky0, kx0,
-// ci0) are normalized by repeated subtraction, one step per cycle, no divide. Window
-// buffer and accumulator bank alternate globally (running slice and compute group
-// counts). A group's first weight job (pg_first) leaves only when the post-processor job
-// of the previous group on the same bank is done (bank barrier, i_vpp_done pulses in job
-// order). o_done pulses when every post-processor job of the command is done.
-// Outputs leave through 2-entry FIFOs with an even-parity bit per entry (internal FIFO
-// IDs 0 fill, 1 weight job, 2 post-processor job; INJ_FIFO flips the bit of the next
-// write); a head failing its check is not handed out, o_par_err pulses once for it and
-// the abort's flush removes it. Rate: one slice per 3 cycles plus the normalization
-// steps. i_flush empties everything at once; i_halt freezes the nest.
+// ri_cp_nest: compute loop nest. Takes the command's bands (cp_band_t, valid/ready) and,
+// for each band, pass q (E block rows), pixel group g (L pixels of the band in raster
+// order) and K-slice s (KS tile columns INT8, KS/2 BF16) pushes a window fill and a
+// weight job, and after the last slice of a group a post-processor job; fills carry the
+// band's input base, post-processor jobs its output base. A pool command has no slices:
+// one post-processor job with pool set per (pass of 4*E channels, group). Positions are
+// incremental: the next group's (oy0, ox0) and the next slice's (ky0, kx0, ci0) are
+// normalized by repeated subtraction, one step per cycle, no divide. The next band is
+// taken as soon as the previous band's jobs are pushed. Window buffer and accumulator
+// bank alternate globally. A group's first weight job (pg_first) leaves only when the
+// post-processor job of the previous group on the same bank is done (bank barrier,
+// i_vpp_done pulses in job order). o_band_done pulses once per band, in band order, one
+// cycle after the done pulse of the band's last post-processor job. Outputs leave
+// through 2-entry FIFOs with an even-parity bit per entry (internal FIFO IDs 0 fill,
+// 1 weight job, 2 post-processor job; INJ_FIFO flips the bit of the next write); a bad
+// head is not handed out, o_par_err pulses once for it and the abort's flush removes it.
+// Rate: one slice per 3 cycles plus the normalization steps; a band costs one cycle.
+// i_flush empties everything at once; i_halt freezes the nest.
 module ri_cp_nest
   import ri_cfg_pkg::*;
   import ri_pkg::*;
+  import ri_cp_pkg::*;
 #(
     parameter cfg_t CFG = CFG_VISION
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
+    input  logic      i_clk,
+    input  logic      i_rst_n,
     // command
-    input  logic             i_start,       // one-cycle pulse: run the nest of i_layer
+    input  logic      i_start,       // one-cycle pulse: run the bands of i_layer
     /* verilator lint_off UNUSEDSIGNAL */  // the nest uses the shape fields only
-    input  layer_t           i_layer,       // stable from i_start until o_done or i_flush
+    input  layer_t    i_layer,       // stable from i_start until idle or i_flush
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [31:0] i_pix_total,   // out_h * out_w
-    input  logic             i_flush,       // abort: drop all state and queued jobs
-    input  logic             i_halt,        // fatal: push nothing new
+    // bands of the command (the last one has last set)
+    input  logic      i_band_valid,
+    output logic      o_band_ready,
+    input  cp_band_t  i_band,
+    output logic      o_band_done,   // one-cycle pulse: every job of the oldest band done
+    input  logic      i_flush,       // abort: drop all state and queued jobs
+    input  logic      i_halt,        // fatal: push nothing new
     /* verilator lint_off UNUSEDSIGNAL */  // only the injection fields are used
-    input  csr_t             i_csr,         // INJ_FIFO error injection
+    input  csr_t      i_csr,         // INJ_FIFO error injection
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic             o_inj_done,    // single-shot injection applied (pulse)
-    output logic             o_done,        // one-cycle pulse: every post-processor job done
-    output logic             o_busy,
-    output logic             o_par_err,     // a job FIFO head failed its parity check (pulse)
+    output logic      o_inj_done,    // single-shot injection applied (pulse)
+    output logic      o_busy,
+    output logic      o_par_err,     // a job FIFO head failed its parity check (pulse)
     // window fills
-    output logic             o_fill_valid,
-    input  logic             i_fill_ready,
-    output win_fill_t        o_fill,
+    output logic      o_fill_valid,
+    input  logic      i_fill_ready,
+    output win_fill_t o_fill,
     // weight jobs
-    output logic             o_wjob_valid,
-    input  logic             i_wjob_ready,
-    output wsd_job_t         o_wjob,
+    output logic      o_wjob_valid,
+    input  logic      i_wjob_ready,
+    output wsd_job_t  o_wjob,
     // post-processor jobs
-    output logic             o_vjob_valid,
-    input  logic             i_vjob_ready,
-    output vpp_job_t         o_vjob,
-    input  logic             i_vpp_done
+    output logic      o_vjob_valid,
+    input  logic      i_vjob_ready,
+    output vpp_job_t  o_vjob,
+    input  logic      i_vpp_done
 );
 
   localparam int unsigned L = CFG.NUM_LANES;
@@ -59,10 +66,13 @@ module ri_cp_nest
   localparam int unsigned CH_BF = WIN_CH / 2;  // BF16: WIN_CH/2 K elements per K-slice
   localparam int unsigned FQ_D = 2;
   localparam int unsigned CW = $clog2(FQ_D + 1);
+  localparam int unsigned MQ_D = 2;  // bands whose jobs are pushed but not all done
+  localparam int unsigned JW = 16;  // job count width of the band completion marks
 
   typedef enum logic [3:0] {
     NS_IDLE,   // no command
-    NS_PASS,   // set up a pass: entry count, pixel position 0
+    NS_BAND,   // take the next band: block row 0
+    NS_PASS,   // set up a pass: entry count, the band's first pixel
     NS_GROUP,  // set up a pixel group: pixel count, slice position 0
     NS_PREP,   // slice outputs: last flag, depthwise block-row range
     NS_EMIT,   // push the window fill and the weight job
@@ -73,63 +83,78 @@ module ri_cp_nest
   } ns_state_e;
 
   // ------------------------------------------------------------ state
-  ns_state_e          state_r;
-  ns_state_e          state_nxt;
-  logic      [  15:0] br_base_nxt;
-  logic      [  15:0] br_left_nxt;
-  logic      [   7:0] nent_nxt;
-  logic      [  31:0] pix_left_nxt;
-  logic      [  15:0] oy0_nxt;
-  logic      [  15:0] ox0_nxt;
-  logic      [   4:0] npix_nxt;
-  logic      [  16:0] kc0_nxt;
-  logic      [   2:0] ky0_nxt;
-  logic      [   2:0] kx0_nxt;
-  logic      [  16:0] ci0_nxt;
-  logic               slice_first_nxt;
-  logic      [  15:0] br_base_r;  // first block row of the pass
-  logic      [  15:0] br_left_r;  // block rows from br_base to the end
-  logic      [   7:0] nent_r;  // entries of the pass, 1..E
-  logic      [  31:0] pix_left_r;  // pixels from the group's first pixel to the end
-  logic      [  15:0] oy0_r;
-  logic      [  15:0] ox0_r;
-  logic      [   4:0] npix_r;
-  logic      [  16:0] kc0_r;  // first tile column of the slice
-  logic      [   2:0] ky0_r;
-  logic      [   2:0] kx0_r;
-  logic      [  16:0] ci0_r;  // channel of the slice's first K element (may exceed Cp)
-  logic               slice_last_r;
-  logic               slice_last_nxt;
-  logic      [   7:0] br_lo_nxt;
-  logic      [   7:0] br_hi_nxt;
-  logic               slice_first_r;
-  logic      [   7:0] br_lo_r;
-  logic      [   7:0] br_hi_r;
-  logic               buf_r;  // running slice count mod 2
-  logic               bank_r;  // running pixel-group count mod 2
-  logic      [   7:0] grp_started_r;  // pg_first weight jobs handed out this command
-  logic      [   7:0] vjob_out_r;  // post-processor jobs handed out this command
-  logic      [   7:0] vpp_done_r;  // post-processor jobs done this command
+  ns_state_e              state_r;
+  ns_state_e              state_nxt;
+  logic      [      15:0] br_base_nxt;
+  logic      [      15:0] br_left_nxt;
+  logic      [       7:0] nent_nxt;
+  logic      [      31:0] pix_left_nxt;
+  logic      [      15:0] oy0_nxt;
+  logic      [      15:0] ox0_nxt;
+  logic      [       4:0] npix_nxt;
+  logic      [      16:0] kc0_nxt;
+  logic      [       2:0] ky0_nxt;
+  logic      [       2:0] kx0_nxt;
+  logic      [      16:0] ci0_nxt;
+  logic                   slice_first_nxt;
+  logic      [      15:0] br_base_r;  // first block row of the pass
+  logic      [      15:0] br_left_r;  // block rows from br_base to the end
+  logic      [       7:0] nent_r;  // entries of the pass, 1..E
+  logic      [      31:0] pix_left_r;  // pixels from the group's first pixel to the end
+  logic      [      15:0] oy0_r;
+  logic      [      15:0] ox0_r;
+  logic      [       4:0] npix_r;
+  logic      [      16:0] kc0_r;  // first tile column of the slice
+  logic      [       2:0] ky0_r;
+  logic      [       2:0] kx0_r;
+  logic      [      16:0] ci0_r;  // channel of the slice's first K element (may exceed Cp)
+  logic                   slice_last_r;
+  logic                   slice_last_nxt;
+  logic      [       7:0] br_lo_nxt;
+  logic      [       7:0] br_hi_nxt;
+  logic                   slice_first_r;
+  logic      [       7:0] br_lo_r;
+  logic      [       7:0] br_hi_r;
+  logic                   buf_r;  // running slice count mod 2
+  logic                   bank_r;  // running pixel-group count mod 2
+  logic      [       7:0] grp_started_r;  // pg_first weight jobs handed out this command
+  logic      [       7:0] vjob_out_r;  // post-processor jobs handed out this command
+  logic      [       7:0] vpp_done_r;  // post-processor jobs done this command
+  // band
+  logic                   band_hs;  // band taken
+  logic      [      15:0] band_oy0_r;
+  logic      [      31:0] band_npix_r;
+  logic      [SPM_AW-1:0] band_in_base_r;
+  logic      [SPM_AW-1:0] band_out_base_r;
+  logic                   band_last_r;
+  logic                   band_end;  // the band's last post-processor job is pushed
+  // band completion: mark = post-processor jobs pushed up to the band's last one
+  logic      [    JW-1:0] vpush_cnt_r;  // post-processor jobs pushed this command
+  logic      [    JW-1:0] vdone_cnt_r;  // post-processor jobs done this command
+  logic      [    JW-1:0] mark_r                                                           [MQ_D];
+  logic      [       1:0] mark_cnt_r;
+  logic                   mark_pop;
+  logic                   band_done_r;
 
   // FIFO interface
-  logic               fq_push;
-  logic               fq_ready;
-  logic               wq_ready;
-  logic               vq_push;
-  logic               vq_ready;
-  logic               wq_pop_valid;
-  logic               fq_pop_valid;
-  logic               fq_pop;
-  logic               vq_pop_valid;
-  logic               vq_pop;
-  logic               wq_pop;
-  wsd_job_t           wq_head;
-  win_fill_t          fill_nxt;
-  wsd_job_t           wjob_nxt;
-  vpp_job_t           vjob_nxt;
-  logic      [CW-1:0] fq_count;
-  logic      [CW-1:0] wq_count;
-  logic      [CW-1:0] vq_count;
+  logic                   fq_push;
+  logic                   fq_ready;
+  logic                   wq_ready;
+  logic                   vq_push;
+  logic                   vq_ready;
+  logic                   wq_pop_valid;
+  logic                   fq_pop_valid;
+  logic                   fq_pop;
+  logic                   vq_pop_valid;
+  logic                   vq_pop;
+  logic                   wq_pop;
+  wsd_job_t               wq_head;
+  win_fill_t              fill_nxt;
+  wsd_job_t               wjob_nxt;
+  vpp_job_t               vjob_nxt;
+  logic      [    CW-1:0] fq_count;
+  logic      [    CW-1:0] wq_count;
+  logic      [    CW-1:0] vq_count;
   localparam int unsigned NQ = 3;  // job FIFOs (internal FIFO IDs 0..2)
   logic [$bits(win_fill_t):0] fq_word;  // {parity, entry}
   logic [ $bits(wsd_job_t):0] wq_word;
@@ -155,7 +180,8 @@ module ri_cp_nest
   always_comb begin
     state_nxt = state_r;
     case (state_r)
-      NS_IDLE:  if (i_start) state_nxt = NS_PASS;
+      NS_IDLE:  if (i_start) state_nxt = NS_BAND;
+      NS_BAND:  if (band_hs) state_nxt = NS_PASS;
       NS_PASS:  state_nxt = NS_GROUP;
       NS_GROUP: state_nxt = i_layer.is_pool ? NS_VJOB : NS_PREP;
       NS_PREP:  state_nxt = NS_EMIT;
@@ -172,7 +198,7 @@ module ri_cp_nest
           end else if (br_left_r > 16'(E)) begin
             state_nxt = NS_PASS;
           end else begin
-            state_nxt = NS_DRAIN;
+            state_nxt = band_last_r ? NS_DRAIN : NS_BAND;
           end
         end
       end
@@ -182,10 +208,14 @@ module ri_cp_nest
     endcase
   end
 
-  assign fq_push = run && (state_r == NS_EMIT) && fq_ready && wq_ready;
-  assign vq_push = run && (state_r == NS_VJOB) && vq_ready;
-  assign o_done  = run && (state_r == NS_DRAIN) && all_done;
-  assign o_busy  = (state_r != NS_IDLE);
+  assign fq_push      = run && (state_r == NS_EMIT) && fq_ready && wq_ready;
+  assign vq_push      = run && (state_r == NS_VJOB) && vq_ready;
+  assign o_busy       = (state_r != NS_IDLE);
+
+  // A band is taken only with room for its completion mark.
+  assign o_band_ready = run && (state_r == NS_BAND) && (mark_cnt_r < 2'(MQ_D));
+  assign band_hs      = i_band_valid && o_band_ready;
+  assign band_end     = vq_push && (pix_left_r <= 32'(L)) && (br_left_r <= 16'(E));
 
   // ------------------------------------------------------------ pass and group position
   always_comb begin
@@ -197,14 +227,14 @@ module ri_cp_nest
     ox0_nxt      = ox0_r;
     npix_nxt     = npix_r;
     case (state_r)
-      NS_IDLE: begin
+      NS_BAND: begin
         br_base_nxt = '0;
         br_left_nxt = i_layer.br_total;
       end
       NS_PASS: begin
         nent_nxt     = (br_left_r > 16'(E)) ? 8'(E) : br_left_r[7:0];
-        pix_left_nxt = i_pix_total;
-        oy0_nxt      = '0;
+        pix_left_nxt = band_npix_r;
+        oy0_nxt      = band_oy0_r;
         ox0_nxt      = '0;
       end
       NS_GROUP: begin
@@ -285,6 +315,55 @@ module ri_cp_nest
     end
   end
 
+  // Band registers: datapath, loaded when the band is taken.
+  always_ff @(posedge i_clk) begin
+    if (band_hs) begin
+      band_oy0_r      <= i_band.oy0;
+      band_npix_r     <= i_band.npix;
+      band_in_base_r  <= i_band.in_base;
+      band_out_base_r <= i_band.out_base;
+      band_last_r     <= i_band.last;
+    end
+  end
+
+  // ------------------------------------------------------------ band completion
+  // When a band's last post-processor job is pushed, the running push count is its mark;
+  // the band is done when the done count reaches the mark (done pulses come in job
+  // order, and a job is done only after it was pushed, so the mark is always queued
+  // first). At most MQ_D marks wait; o_band_ready keeps a band out while the queue is full.
+  logic [JW-1:0] mark_new;
+  assign mark_new = vpush_cnt_r + JW'(1);
+  assign mark_pop = i_vpp_done && (mark_cnt_r != '0) && (vdone_cnt_r + JW'(1) == mark_r[0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      vpush_cnt_r <= '0;
+      vdone_cnt_r <= '0;
+      mark_cnt_r  <= '0;
+      band_done_r <= 1'b0;
+    end else begin
+      vpush_cnt_r <= vpush_cnt_r + JW'(vq_push);
+      vdone_cnt_r <= vdone_cnt_r + JW'(i_vpp_done);
+      mark_cnt_r  <= mark_cnt_r + 2'(band_end) - 2'(mark_pop);
+      band_done_r <= mark_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mark_pop) begin
+      mark_r[0] <= mark_r[1];
+    end
+    if (band_end) begin
+      if (mark_cnt_r - 2'(mark_pop) == 2'd0) begin
+        mark_r[0] <= mark_new;
+      end else begin
+        mark_r[1] <= mark_new;
+      end
+    end
+  end
+
+  assign o_band_done = band_done_r;
+
   // ------------------------------------------------------------ slice outputs
   // Depthwise: a slice inside one tap covers channels ci0 .. ci0+slice_ch-1, i.e. block
   // rows ci0/4 .. ci0/4+ks-1; the job streams their intersection with the pass. An empty
@@ -319,7 +398,7 @@ module ri_cp_nest
   end
 
   always_comb begin
-    fill_nxt.in_base  = i_layer.in_base;
+    fill_nxt.in_base  = band_in_base_r;
     fill_nxt.buf_id   = buf_r;
     fill_nxt.oy0      = oy0_r;
     fill_nxt.ox0      = ox0_r;
@@ -338,7 +417,7 @@ module ri_cp_nest
     wjob_nxt.buf_id   = buf_r;
     wjob_nxt.bank     = bank_r;
 
-    vjob_nxt.out_base = i_layer.out_base;
+    vjob_nxt.out_base = band_out_base_r;
     vjob_nxt.bank     = bank_r;
     vjob_nxt.oy0      = oy0_r;
     vjob_nxt.ox0      = ox0_r;
@@ -534,6 +613,20 @@ module ri_cp_nest
   ));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == NS_IDLE);
+  // Band completion: no mark pushed into a full queue, a band done only for a queued
+  // mark, marks within the outstanding job count, the last band ends the command.
+  a_mark_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    band_end |-> (mark_cnt_r < 2'(MQ_D)) || mark_pop);
+  a_mark_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mark_cnt_r != '0 |-> JW'(mark_r[0] - vdone_cnt_r) != '0 &&
+      JW'(mark_r[0] - vdone_cnt_r) <= JW'(vpush_cnt_r - vdone_cnt_r));
+  a_band_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == NS_DRAIN && all_done |-> mark_cnt_r == '0);
+  a_band_taken_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) band_hs |-> state_r == NS_BAND);
   a_done_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vpp_done |-> vpp_done_r != vjob_out_r);
   // Bank barrier bound; a pool command starts no group on a bank (no weight job).

@@ -1,11 +1,13 @@
 // ri_cp_top: command processor. Fetches 64-byte descriptors from the ring into the
 // parity-protected queue (ri_cp_fetch, ri_cp_dq), checks and decodes the next command
-// while the current one runs (ri_cp_check), runs DMA commands as DMA tasks and compute
-// commands as the loop nest with the bank barrier (ri_cp_exec, ri_cp_nest), aborts on
-// command errors, and writes each completion record after every write of the command
-// has its response (ri_cp_cpl). ri_cp_err sends the unit's own error reports one per
-// cycle and turns a fetch or record response that never comes into a fatal HUNG.
-// All job outputs are valid/ready handshakes.
+// while the current one runs (ri_cp_check), runs DMA commands as DMA tasks on the port
+// of their direction, and compute commands as bands (ri_cp_band: band loads on the load
+// port, band stores on the store port, full/empty barriers per scratchpad buffer; a
+// resident command is one band) through the loop nest with the bank barrier (ri_cp_exec,
+// ri_cp_nest), aborts on command errors, and writes each completion record after every
+// write of the command has its response (ri_cp_cpl). ri_cp_err sends the unit's own
+// error reports one per cycle and turns a fetch or record response that never comes into
+// a fatal HUNG. All job and task outputs are valid/ready handshakes from registers.
 module ri_cp_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -96,62 +98,74 @@ module ri_cp_top
   localparam int unsigned OWN_N = 4;  // own report kinds
 
   // ------------------------------------------------------------ nets
-  logic                     dq_push_valid;
-  dq_entry_t                dq_push_data;
-  logic      [DQ_CNT_W-1:0] dq_count;
-  logic      [DQ_CNT_W-1:0] fetch_outst;
-  logic                     dq_head_valid;
-  dq_entry_t                dq_head;
-  logic                     dq_head_par_err;
-  logic                     dq_pop;
-  logic                     dq_inj_done;
-  logic                     nest_inj_done;
-  logic                     dq_parity;
-  logic                     cmd_valid;
-  cp_cmd_t                  cmd;
-  logic                     cmd_take;
-  logic                     halt;
-  logic                     nest_halt;
-  logic                     nest_start;
-  logic                     nest_done;
-  logic                     nest_busy;
-  logic                     nest_par_err;
-  logic      [        31:0] pix_total;
-  logic                     compute_idle;
-  logic                     rec_push;
-  logic                     rec_ready;
-  cpl_rec_t                 rec;
-  logic                     rec_irq_en;
-  logic                     rec_aborted;
-  logic                     rec_bus_err;
-  logic      [  AXI_AW-1:0] rec_bus_addr;
-  logic                     evt_done;
-  logic                     evt_cmd_err;
-  logic                     evt_fatal;
-  logic      [        15:0] cons_index;
-  logic                     busy;
-  logic                     stopped;
-  logic                     fatal;
-  logic      [        15:0] cur_tag;
-  err_evt_t                 fatal_evt;
-  err_evt_t  [   OWN_N-1:0] own_evt;
-  logic                     fetch_to;
-  logic                     rec_to;
-  logic                     client_hung;
-  logic                     dma_task_valid;
-  logic                     dma_task_ready;
-  dma_task_t                dma_task;
-  logic                     dma_done;
-  dma_done_t                dma_result;
+  logic                      dq_push_valid;
+  dq_entry_t                 dq_push_data;
+  logic       [DQ_CNT_W-1:0] dq_count;
+  logic       [DQ_CNT_W-1:0] fetch_outst;
+  logic                      dq_head_valid;
+  dq_entry_t                 dq_head;
+  logic                      dq_head_par_err;
+  logic                      dq_pop;
+  logic                      dq_inj_done;
+  logic                      nest_inj_done;
+  logic                      dq_parity;
+  logic                      cmd_valid;
+  cp_cmd_t                   cmd;
+  logic                      cmd_take;
+  logic                      halt;
+  logic                      nest_halt;
+  logic                      nest_start;
+  logic                      nest_busy;
+  logic                      nest_par_err;
+  logic       [        31:0] pix_total;
+  cp_stream_t                stream;
+  logic                      cmp_done;
+  logic                      band_busy;
+  logic                      band_valid;
+  logic                      band_ready;
+  cp_band_t                  band;
+  logic                      band_done;
+  logic                      bar_load;
+  logic                      bar_in;
+  logic                      bar_out;
+  logic                      bar_store;
+  logic                      compute_idle;
+  logic                      rec_push;
+  logic                      rec_ready;
+  cpl_rec_t                  rec;
+  logic                      rec_irq_en;
+  logic                      rec_aborted;
+  logic                      rec_bus_err;
+  logic       [  AXI_AW-1:0] rec_bus_addr;
+  logic                      evt_done;
+  logic                      evt_cmd_err;
+  logic                      evt_fatal;
+  logic       [        15:0] cons_index;
+  logic                      busy;
+  logic                      stopped;
+  logic                      fatal;
+  logic       [        15:0] cur_tag;
+  err_evt_t                  fatal_evt;
+  err_evt_t   [   OWN_N-1:0] own_evt;
+  logic                      fetch_to;
+  logic                      rec_to;
+  logic                      client_hung;
+  logic                      ex_ld_valid;
+  logic                      ex_st_valid;
+  dma_task_t                 ex_task;
+  logic                      bd_ld_valid;
+  dma_task_t                 bd_ld_task;
+  logic                      bd_st_valid;
+  dma_task_t                 bd_st_task;
 
-  // DMA commands use the port of their direction; one task at a time.
-  assign o_ld_task_valid = dma_task_valid && !dma_task.dir;
-  assign o_st_task_valid = dma_task_valid && dma_task.dir;
-  assign o_ld_task       = dma_task;
-  assign o_st_task       = dma_task;
-  assign dma_task_ready  = dma_task.dir ? i_st_task_ready : i_ld_task_ready;
-  assign dma_done        = i_ld_done || i_st_done;
-  assign dma_result      = i_st_done ? i_st_result : i_ld_result;
+  // DMA task ports: a DMA command's task (execution sequencer) on the port of its
+  // direction, or a compute command's band loads and stores (band sequencer). One
+  // command runs at a time, so at most one source offers on a port; every term is a
+  // register.
+  assign o_ld_task_valid = ex_ld_valid || bd_ld_valid;
+  assign o_ld_task       = bd_ld_valid ? bd_ld_task : ex_task;
+  assign o_st_task_valid = ex_st_valid || bd_st_valid;
+  assign o_st_task       = bd_st_valid ? bd_st_task : ex_task;
 
   // ------------------------------------------------------------ ring fetch
   ri_cp_fetch #(
@@ -219,58 +233,63 @@ module ri_cp_top
 
   // ------------------------------------------------------------ execution and abort
   assign compute_idle = i_wsd_idle && i_bsch_idle && i_awin_idle && i_acc_idle &&
-                        i_vpp_idle && !nest_busy;
+                        i_vpp_idle && !nest_busy && !band_busy;
 
   ri_cp_exec #(
       .CFG  (CFG),
       .OWN_N(OWN_N)
   ) u_exec (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_csr           (i_csr),
-      .i_csr_pulse     (i_csr_pulse),
-      .i_cmd_valid     (cmd_valid),
-      .i_cmd           (cmd),
-      .o_cmd_take      (cmd_take),
-      .i_dq_parity     (dq_parity),
-      .i_fifo_par      (nest_par_err),
-      .i_rec_bus_err   (rec_bus_err),
-      .i_rec_addr      (rec_bus_addr),
-      .o_dma_task_valid(dma_task_valid),
-      .i_dma_task_ready(dma_task_ready),
-      .o_dma_task      (dma_task),
-      .i_dma_done      (dma_done),
-      .i_dma_result    (dma_result),
-      .o_dma_abort     (o_dma_abort),
-      .i_dma_idle      (i_dma_idle),
-      .o_layer         (o_layer),
-      .o_layer_valid   (o_layer_valid),
-      .o_pix_total     (pix_total),
-      .o_nest_start    (nest_start),
-      .i_nest_done     (nest_done),
-      .o_flush         (o_flush),
-      .o_halt          (halt),
-      .o_nest_halt     (nest_halt),
-      .i_compute_idle  (compute_idle),
-      .i_nz_slots      (i_nz_slots),
-      .i_vpp_poison    (i_vpp_poison),
-      .i_err           (i_err),
-      .i_hung          (i_hung),
-      .i_client_hung   (client_hung),
-      .o_fatal_evt     (fatal_evt),
-      .o_own_evt       (own_evt),
-      .o_fetch_to      (fetch_to),
-      .o_rec_to        (rec_to),
-      .o_rec_push      (rec_push),
-      .i_rec_ready     (rec_ready),
-      .o_rec           (rec),
-      .o_rec_irq_en    (rec_irq_en),
-      .o_rec_aborted   (rec_aborted),
-      .o_busy          (busy),
-      .o_stopped       (stopped),
-      .o_fatal         (fatal),
-      .o_evt_fatal     (evt_fatal),
-      .o_cur_tag       (cur_tag)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_csr          (i_csr),
+      .i_csr_pulse    (i_csr_pulse),
+      .i_cmd_valid    (cmd_valid),
+      .i_cmd          (cmd),
+      .o_cmd_take     (cmd_take),
+      .i_dq_parity    (dq_parity),
+      .i_fifo_par     (nest_par_err),
+      .i_rec_bus_err  (rec_bus_err),
+      .i_rec_addr     (rec_bus_addr),
+      .o_ld_task_valid(ex_ld_valid),
+      .i_ld_task_ready(i_ld_task_ready),
+      .o_st_task_valid(ex_st_valid),
+      .i_st_task_ready(i_st_task_ready),
+      .o_dma_task     (ex_task),
+      .i_ld_done      (i_ld_done),
+      .i_ld_result    (i_ld_result),
+      .i_st_done      (i_st_done),
+      .i_st_result    (i_st_result),
+      .o_dma_abort    (o_dma_abort),
+      .i_dma_idle     (i_dma_idle),
+      .o_layer        (o_layer),
+      .o_layer_valid  (o_layer_valid),
+      .o_stream       (stream),
+      .o_pix_total    (pix_total),
+      .o_nest_start   (nest_start),
+      .i_cmp_done     (cmp_done),
+      .o_flush        (o_flush),
+      .o_halt         (halt),
+      .o_nest_halt    (nest_halt),
+      .i_compute_idle (compute_idle),
+      .i_nz_slots     (i_nz_slots),
+      .i_vpp_poison   (i_vpp_poison),
+      .i_err          (i_err),
+      .i_hung         (i_hung),
+      .i_client_hung  (client_hung),
+      .o_fatal_evt    (fatal_evt),
+      .o_own_evt      (own_evt),
+      .o_fetch_to     (fetch_to),
+      .o_rec_to       (rec_to),
+      .o_rec_push     (rec_push),
+      .i_rec_ready    (rec_ready),
+      .o_rec          (rec),
+      .o_rec_irq_en   (rec_irq_en),
+      .o_rec_aborted  (rec_aborted),
+      .o_busy         (busy),
+      .o_stopped      (stopped),
+      .o_fatal        (fatal),
+      .o_evt_fatal    (evt_fatal),
+      .o_cur_tag      (cur_tag)
   );
 
   // ------------------------------------------------------------ own reports, client waits
@@ -292,6 +311,38 @@ module ri_cp_top
       .o_client_hung(client_hung)
   );
 
+  // ------------------------------------------------------------ band sequencer
+  ri_cp_band #(
+      .CFG(CFG)
+  ) u_band (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (nest_start),
+      .i_layer     (o_layer),
+      .i_stream    (stream),
+      .i_pix_total (pix_total),
+      .i_halt      (nest_halt),
+      .i_flush     (o_flush),
+      .o_done      (cmp_done),
+      .o_busy      (band_busy),
+      .o_ld_valid  (bd_ld_valid),
+      .i_ld_ready  (i_ld_task_ready),
+      .o_ld_task   (bd_ld_task),
+      .i_ld_done   (i_ld_done),
+      .o_st_valid  (bd_st_valid),
+      .i_st_ready  (i_st_task_ready),
+      .o_st_task   (bd_st_task),
+      .i_st_done   (i_st_done),
+      .o_band_valid(band_valid),
+      .i_band_ready(band_ready),
+      .o_band      (band),
+      .i_band_done (band_done),
+      .o_bar_load  (bar_load),
+      .o_bar_in    (bar_in),
+      .o_bar_out   (bar_out),
+      .o_bar_store (bar_store)
+  );
+
   // ------------------------------------------------------------ loop nest
   ri_cp_nest #(
       .CFG(CFG)
@@ -300,12 +351,14 @@ module ri_cp_top
       .i_rst_n     (i_rst_n),
       .i_start     (nest_start),
       .i_layer     (o_layer),
-      .i_pix_total (pix_total),
+      .i_band_valid(band_valid),
+      .o_band_ready(band_ready),
+      .i_band      (band),
+      .o_band_done (band_done),
       .i_flush     (o_flush),
       .i_halt      (nest_halt),
       .i_csr       (i_csr),
       .o_inj_done  (nest_inj_done),
-      .o_done      (nest_done),
       .o_busy      (nest_busy),
       .o_par_err   (nest_par_err),
       .o_fill_valid(o_fill_valid),
@@ -361,10 +414,10 @@ module ri_cp_top
     o_sts.cons_index = cons_index;
     o_sts.dq_count   = 8'(dq_count);
     o_sts.cur_tag    = cur_tag;
-    o_sts.bar_load   = 1'b0;
-    o_sts.bar_in     = 1'b0;
-    o_sts.bar_out    = 1'b0;
-    o_sts.bar_store  = 1'b0;
+    o_sts.bar_load   = bar_load;
+    o_sts.bar_in     = bar_in;
+    o_sts.bar_out    = bar_out;
+    o_sts.bar_store  = bar_store;
   end
 
   // Events are registered, so no input (B response, hung level, fetch beat) reaches the
@@ -400,7 +453,13 @@ module ri_cp_top
       (DQ_CNT_W + 1)'(CFG.DQ_DEPTH));
   a_one_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(dma_task_valid && (nest_busy || o_fill_valid || o_wjob_valid || o_vjob_valid)));
+    !((ex_ld_valid || ex_st_valid) && (nest_busy || band_busy || o_fill_valid ||
+      o_wjob_valid || o_vjob_valid)));
+  // Each port has one source at a time.
+  a_ld_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ex_ld_valid && bd_ld_valid));
+  a_st_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ex_st_valid && bd_st_valid));
   a_jobs_with_layer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_fill_valid || o_wjob_valid || o_vjob_valid) |-> o_layer_valid);
