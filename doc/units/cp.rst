@@ -4,9 +4,9 @@ Command processor (ri_cp_top)
 The command processor fetches descriptors from the ring in external memory, holds them in
 a parity-protected queue, checks and decodes the next command while the current one runs,
 executes one command at a time in queue order (DMA commands as DMA tasks, compute
-commands as the loop nest of the dataflow chapter), handles errors and aborts, and writes
-one completion record per descriptor, in ring order, after every write of the command has
-its response.
+commands as bands of the loop nest of the dataflow chapter, streamed through scratchpad
+buffers with ``ext_io``), handles errors and aborts, and writes one completion record per
+descriptor, in ring order, after every write of the command has its response.
 
 Submodules
 ----------
@@ -19,16 +19,22 @@ ri_cp_fetch     ring fetch: read bursts, beat assembly, queue push
 ri_cp_dq        descriptor queue: 1R1W RAM, parity per 32 bits, injection, head register
 ri_cp_check     descriptor checks and layer decode (two ri_cp_mul instances)
 ri_cp_mul       sequential shift-add multiplier, one multiplier bit per cycle
-ri_cp_exec      dispatch, error capture, abort sequence, statistics, record hand-over
+ri_cp_exec      dispatch, DMA command tasks, error capture of both DMA ports, abort
+                sequence, statistics, record hand-over
 ri_cp_err       own error reports (one per cycle, none lost), fetch and record response
                 waits (HUNG)
-ri_cp_nest      loop nest: window fills, weight jobs, post-processor jobs, bank barrier,
-                job FIFO parity
+ri_cp_band      band sequencer: band load tasks, bands to the nest, band store tasks,
+                input and output buffer states, barrier waits
+ri_cp_nest      loop nest over each band: window fills, weight jobs, post-processor
+                jobs, bank barrier, band completion, job FIFO parity
 ri_cp_cpl       completion record writer, consumer index, done / command-error events
 =============== ===================================================================
 
-Data flows fetch -> queue -> check -> exec; exec drives the DMA task port, the layer and
-the nest, and hands records to the writer. The check of command ``i+1`` overlaps the
+Data flows fetch -> queue -> check -> exec; exec drives the layer, starts the band
+sequencer and the nest, offers a DMA command's task, and hands records to the writer. The
+load task port carries a DMA load command's task or the band loads, the store task port a
+DMA store command's task or the band stores (one command runs at a time, so each port has
+one source at a time; the multiplexers in ``ri_cp_top`` select registered offers). The check of command ``i+1`` overlaps the
 execution of command ``i``; the record write of command ``i`` overlaps the execution of
 command ``i+1``.
 
@@ -158,10 +164,12 @@ state          action
 ============== ===================================================================
 EX_IDLE        dispatch the checked command when ``CTRL.ENABLE``, not stopped, not
                fatal; a rejected command goes straight to EX_REC
-EX_DMA_REQ     offer ``dma_task_t`` until accepted
-EX_DMA_WAIT    wait for ``i_dma_done`` (a store reports done after its B responses)
-EX_CMP_START   layer registered: start the nest; ``o_layer_valid`` rises
-EX_CMP_RUN     nest running; leaves when every post-processor job is done
+EX_DMA_REQ     offer ``dma_task_t`` on the port of its direction until accepted
+EX_DMA_WAIT    wait for that port's done (a store reports done after its B responses)
+EX_CMP_START   layer and stream registered: start the band sequencer and the nest;
+               ``o_layer_valid`` rises
+EX_CMP_RUN     bands running; leaves at the band sequencer's done (the last band's
+               store done, or the resident band's post-processor jobs done)
 EX_SETTLE      two cycles for error reports still in the input registers
 EX_ABORT       ``o_flush`` pulsed, ``o_dma_abort`` held, two cycles
 EX_DRAIN       wait for ``i_dma_idle`` and every compute idle (and the nest idle)
@@ -178,8 +186,12 @@ whatever ``ERR_POLICY`` bit 2 says), and a TIMEOUT with source ``SRC_AXI`` whose
 ``info[7:4]`` is the descriptor-fetch or completion-record ID (it concerns a descriptor
 or a record, not the command; see Client response waits). From dispatch until the record
 is handed over, the first remaining event (lowest index first within a cycle) is captured
-for the record (class, ``info``, address), together with the DMA result error and the
-processor's own events (descriptor rejection, software abort, job FIFO parity).
+for the record (class, ``info``, address), together with the DMA results of both task
+ports and the processor's own events (descriptor rejection, software abort, job FIFO
+parity). Both ports' done pulses and results are registered once; when both report an
+error in one cycle (a band load and a band store), the load's result is taken before the
+store's, and both are classified. Precedence within a cycle: unit report (lowest index),
+load result, store result, job FIFO parity, software abort.
 Classification of every remaining event, not only the first:
 
 * command class (DESC, FORMAT, WR_BUS, TIMEOUT, FIFO_CTRL, SW_ABORT): abort;
@@ -219,32 +231,41 @@ r+4   EX_REC: the record enters the writer's queue; ``o_dma_abort`` low
 r+5   EX_IDLE: the next checked command is dispatched
 r+6   DMA command: task offered and accepted (the DMA engine's ready is registered from
       its task state and the previous cycle's abort, low since ``r+5``). Compute or pool
-      command: the nest starts
-r+7   DMA: the row walk starts (``start_r``); compute: ``o_layer_valid`` high, NS_PASS
-r+8   compute: NS_GROUP
-r+9   compute: NS_PREP (pool: the first post-processor job is pushed)
-r+10  compute: NS_EMIT pushes the first window fill and weight job
-r+11  compute: the first fill and weight job offered to the activation window and the
-      weight stream decoder, which issue their first scratchpad reads after their own
-      request latency (their chapters)
+      command: the band sequencer and the nest start
+r+7   DMA: the row walk starts (``start_r``); compute: ``o_layer_valid`` high, the
+      resident band offered and taken (NS_BAND); ``ext_io``: LD_PREP
+r+8   compute: NS_PASS; ``ext_io``: LD_CALC
+r+9   compute: NS_GROUP; ``ext_io``: LD_WAIT (both input buffers are empty)
+r+10  compute: NS_PREP (pool: the first post-processor job is pushed); ``ext_io``: the
+      first band's load task offered on the load port
+r+11  compute: NS_EMIT pushes the first window fill and weight job
 r+12  DMA: ARVALID of the first burst (row, burst splitter, load channel request and AR
-      output registers; issued when ARREADY is high)
+      output registers; issued when ARREADY is high); compute: the first fill and
+      weight job offered to the activation window and the weight stream decoder, which
+      issue their first scratchpad reads after their own request latency (their
+      chapters)
+r+16  ``ext_io``: ARVALID of the first band load's first burst (the DMA engine's six
+      cycles from task offer to ARVALID, as for a DMA command)
 ===== ==================================================================================
 
 So a DMA load's first read is offered 12 cycles after the last response, 52 cycles
-inside the requirement; a compute command's first job is offered at ``r+11`` and the
-remaining budget (53 cycles) covers the consumer's request stage and the scratchpad
-arbitration. The budget holds when: the next descriptor is in the queue and checked
+inside the requirement; a resident compute command's first job is offered at ``r+12``
+and the remaining budget (52 cycles) covers the consumer's request stage and the
+scratchpad arbitration; a band-streaming command's first read is its first band load
+at ``r+16``. The budget holds when: the next descriptor is in the queue and checked
 (the check takes 20 cycles and overlaps the failed command, which lasted at least its
 responses' latency; a rejected descriptor has no outstanding response and the next
 check starts the cycle after its dispatch), ``CTRL.STOP_ON_ERR`` is clear, and the
 completion writer's queue has room (fewer than three earlier records still waiting for
 their B response). The record write does not delay the next command: the writer's
 2-entry queue takes the record while an earlier one waits for its B. The command
-processor's cycles above come from reading the RTL. The DMA engine's part was measured
-in a throw-away harness of ``ri_dma_top`` (not kept): ``o_idle`` 3 cycles after the last
-R beat of an aborted load, ARVALID of the next load 6 cycles after its task offer. No
-shipped test measures the 64-cycle latency yet (the test plan lists it).
+processor's cycles above come from reading the RTL; the band sequencer's (start to the
+resident band offer 1 cycle, start to the first load offer 4 cycles) were also seen in
+its throw-away harness (Verification status). The DMA engine's part was measured in a
+throw-away harness of ``ri_dma_top`` (not kept): ``o_idle`` 3 cycles after the last R
+beat of an aborted load, ARVALID of the next load 6 cycles after its task offer.
+``err_latency_v`` and ``err_latency_s`` measure the 64-cycle latency at the top level
+(errors chapter).
 
 An offered DMA task is withdrawn when an abort or a fatal error occurs before it is
 accepted; otherwise handshake outputs are stable until accepted.
@@ -252,12 +273,117 @@ accepted; otherwise handshake outputs are stable until accepted.
 Statistics. ``cycles`` counts from the dispatch cycle (value 1) to the cycle the record
 is handed over (the write's address is offered in the next cycle); ``nz_macs`` adds
 ``i_nz_slots * NUM_LANES`` (a shift) every cycle of the command (input registered);
-``poison_count`` adds ``i_vpp_poison`` every cycle and the DMA result's count.
+``poison_count`` adds ``i_vpp_poison`` every cycle and, for a DMA command, its task's
+count; the band tasks' counts of a compute command are not added (dataflow chapter, Band
+streaming: the record counts the poisoned lanes the post-processor wrote).
 
 Record status: ABORTED when aborted or rejected, else POISONED when a data error was seen
 or ``poison_count`` is non-zero, else OK. ``err_class``, ``err_info`` and ``err_addr``
 are the first captured error (zero when none). ``desc_index`` is the ring index of the
 command.
+
+Band sequencer (ri_cp_band)
+---------------------------
+
+The band sequencer runs the three stages of the dataflow chapter (Band streaming) for a
+compute command: it is started with the nest (``EX_CMP_START``) and takes the layer,
+the decoded stream fields (``cp_stream_t`` of the checked command) and the pixel count
+from the execution sequencer's command registers, which stay unchanged until the next
+compute command. ``R = band_rows``, ``S = stride``.
+
+Resident command (``stream.ext_io = 0``): one band ``{oy0 = 0, npix = out_h*out_w,
+in_base = layer.in_base, out_base = layer.out_base, last = 1}``, offered in the cycle
+after the start; no load, no store, no buffer state; the command is done at the nest's
+band-done pulse. So a resident command runs the loop nest exactly as one band.
+
+Band streaming (``ext_io = 1``). Buffer states, one 2-bit state per buffer
+(``IB[0]``, ``IB[1]``, ``OB[0]``, ``OB[1]``), all EMPTY at the start:
+
+========= ===================================================================
+state     meaning
+========= ===================================================================
+BUF_EMPTY free for its producer
+BUF_FILL  the producer writes it: the band's load task (input), the band's
+          post-processor jobs (output)
+BUF_FULL  complete, waiting for its consumer
+BUF_DRAIN the consumer reads it: the band's window fills (input), the band's
+          store task (output)
+========= ===================================================================
+
+Transitions: load task accepted ``IB[b]`` EMPTY -> FILL, load done FILL -> FULL (a band
+that loads nothing EMPTY -> FULL at once); band taken by the nest ``IB[b]`` FULL -> DRAIN
+and ``OB[b]`` EMPTY -> FILL; the nest's band-done pulse ``IB[b]`` DRAIN -> EMPTY and
+``OB[b]`` FILL -> FULL; store task accepted ``OB[b]`` FULL -> DRAIN, store done DRAIN ->
+EMPTY. Every event acts on a buffer in one state only, so two events never meet on one
+buffer. The flush of an abort and the next start return every buffer to EMPTY.
+
+Stages, each with its own band counter and buffer index ``b`` (toggled per band):
+
+============ ====================================================================
+state        action
+============ ====================================================================
+LD_PREP      ``r0 = max(0, r0raw)``, ``r1 = min(in_h, r1raw)``, external address
+             ``ext_in + (r0raw < 0 ? 0 : off)``, last-band flag
+LD_CALC      ``rows = r1 - r0``, nothing to load when ``r1 <= r0``
+LD_WAIT      wait until ``IB[b]`` is EMPTY; then the task register is loaded (or, with
+             nothing to load, ``IB[b]`` becomes FULL and the next band is prepared)
+LD_REQ       offer the load task on the load port
+LD_BUSY      wait for the load port's done
+C_PREP       band fields: ``oy0``, ``npix = min(band_pix, pixels left)``, ``in_base =
+             IB[b] - (r0raw < 0 ? 0 : in_off)``, ``out_base = OB[b] - out_off``
+             (20-bit wrap), last flag
+C_WAIT       wait until ``IB[b]`` is FULL and ``OB[b]`` is EMPTY
+C_OFFER      offer the band to the nest until taken
+S_PREP       ``rows = min(R, out_h - y0)``, last flag
+S_WAIT       wait until ``OB[b]`` is FULL; then the task register is loaded
+S_REQ        offer the store task on the store port
+S_BUSY       wait for the store port's done; after the last band's, ``o_done``
+============ ====================================================================
+
+The load task is ``{dir 0, ext_addr, spm_addr IB[b], row_bytes = in_row_bytes, rows,
+planes 1, ext_row_stride = spm_row_stride = in_row_pitch, plane strides 0}``, the store
+task ``{dir 1, ext_addr = ext_out + y0*out_row_pitch, spm_addr OB[b], row_bytes =
+out_row_bytes, rows, planes 1, row strides out_row_pitch, plane strides 0}``.
+
+Counters, all incremental (one add per field and band; no multiply or divide): the
+output rows left ``out_h - y0`` (17 bits, minus ``R`` per band; the last band is the one
+with at most ``R`` left); ``r0raw = y0*S - pad_top`` and ``r1raw = r0raw + in_span``
+(21-bit signed, plus ``R*S`` per band, a shift of ``R``); the input row offset
+``r0raw*in_row_pitch`` (40 bits for the external address, 20 for the buffer base, plus
+``in_step`` per band, starting at ``-in_pad_off``); the output offset ``y0*out_row_pitch``
+(20 bits, plus ``out_step``); the external output address (40 bits, plus ``out_step``);
+the pixels left (32 bits, minus ``band_pix``). Products that do not change per band
+(``in_span``, ``band_pix``, ``in_step``, ``out_step``, ``in_pad_off``, the row bytes and
+the buffer bases) are the descriptor check's. Each stage keeps its own copy of the
+counters it needs, so no stage waits for another's arithmetic. The widest logic of a
+stage is one 40-bit add or a compare and a select.
+
+Barrier waits (registered levels to ``o_sts.bar_*``, one cycle behind the state they
+describe, zero for a resident command and while an abort or fatal error holds the
+sequencer): ``bar_load`` while the load stage has a band and is in LD_PREP, LD_CALC or
+LD_WAIT with ``IB[b]`` not EMPTY; ``bar_in`` while the compute stage is in C_PREP or
+C_WAIT, the nest is ready for a band and ``IB[b]`` is not FULL; ``bar_out`` in the same
+states with ``IB[b]`` FULL and ``OB[b]`` not EMPTY; ``bar_store`` while the store stage
+is in S_PREP or S_WAIT with ``OB[b]`` not FULL. The preparation cycles count as waiting
+only while the buffer condition is false, so a stage that finds its buffer ready is
+never counted.
+
+Timing: start to the resident band offer 1 cycle; ``ext_io``: start to the first load
+offer 4 cycles; a load's done pulse to the band offer 2 cycles (the band's fields are
+prepared while its load runs); the nest's band-done pulse (one cycle after the done of
+the band's last post-processor job) to the store offer and to the load offer of band
+``n+2`` 2 cycles; a store's done to the offer of band ``n+2`` to the nest 2 cycles. A
+band loads while the previous band computes and the one before it stores: with the DMA
+engine running a load and a store task at the same time the three stages overlap; with
+one task at a time inside the engine, the load and the store of a band pair wait for
+each other at the ports and nothing else changes.
+
+Abort and fatal error: ``i_halt`` (the abort request or the fatal state) withdraws the
+load, store and band offers in the next cycle (the cycle ``o_dma_abort`` rises, so no
+task is offered while the abort is held) and stops every stage; a task accepted before
+is drained by the DMA engine, and its done pulse, which may come after the flush, finds
+the sequencer idle and is ignored. The flush returns every stage and buffer to idle and
+EMPTY. ``o_busy`` (start to done or flush) is part of the compute idle of the drain.
 
 Loop nest (ri_cp_nest)
 ----------------------
@@ -266,12 +392,32 @@ The nest follows the dataflow chapter with ``E`` = accumulator entries per bank 
 32), ``KS`` = tile columns per K-slice, ``L`` = lanes (16 / 4). A window buffer holds
 ``WIN_CH`` bytes per pixel, so ``KS = WIN_CH/4`` (16 / 4) and a slice covers
 ``CH = WIN_CH`` K elements for INT8 operands, and ``KS = WIN_CH/8`` (8 / 2) and
-``CH = WIN_CH/2`` K elements for BF16 operands (``layer.dtype``). FSM states:
-``NS_IDLE``, ``NS_PASS`` (entries of the pass ``min(E, br_left)``, pixel position 0),
+``CH = WIN_CH/2`` K elements for BF16 operands (``layer.dtype``). The nest runs the
+passes, pixel groups and K-slices over the pixels of one band at a time. FSM states:
+``NS_IDLE``, ``NS_BAND`` (take the next band, ``o_band_ready``; block row 0),
+``NS_PASS`` (entries of the pass ``min(E, br_left)``, the band's first pixel),
 ``NS_GROUP`` (pixel count ``min(L, pix_left)``, slice position 0), ``NS_PREP`` (last-slice
 flag, depthwise block-row range), ``NS_EMIT`` (push fill and weight job), ``NS_NORM``,
-``NS_VJOB`` (push post-processor job), ``NS_GADV``, ``NS_DRAIN`` (wait until every
-post-processor job is done, then pulse done).
+``NS_VJOB`` (push post-processor job; after the band's last job NS_BAND, or NS_DRAIN
+after the last band's), ``NS_GADV``, ``NS_DRAIN`` (wait until every post-processor job is
+done and the job queues are empty, then NS_IDLE).
+
+Bands. The band's ``oy0``, ``npix``, ``in_base``, ``out_base`` and ``last`` are
+registered when it is taken; every window fill carries the band's ``in_base``
+(``win_fill_t.in_base``) and every post-processor job its ``out_base``
+(``vpp_job_t.out_base``). Pixel groups start at ``(band.oy0, 0)`` and count down the
+band's ``npix``, so a group never spans two bands. The next band is taken in the cycle
+after the band's last post-processor job is pushed, so there is no drain bubble between
+bands; the bank barrier, the window-buffer alternation, the FIFO parity and the
+injection are unchanged and run across bands as across groups.
+
+Band completion. When a band's last post-processor job is pushed, the running count of
+pushed jobs is queued as the band's mark (2 entries; ``o_band_ready`` stays low while
+two marks wait). The done pulses ``i_vpp_done`` come in job order, and a job is done only
+after it was pushed, so the band is complete when the done count reaches its mark:
+``o_band_done`` pulses in the next cycle, once per band, in band order. The 16-bit counts
+compare correctly while fewer than 32768 jobs are pushed and not done, far above what the
+job queues and the bank barrier allow (asserted).
 
 Position arithmetic is incremental, without divide or modulo:
 
@@ -297,14 +443,15 @@ pushes no window fill and no weight job: after NS_GROUP it goes straight to NS_V
 pushes one post-processor job per (pass, pixel group) with ``pool = 1``, ``ch0 = 4 *
 br_base``, ``nent`` the entries of the pass and the group's first pixel and pixel count.
 Its ``bank`` field is the current bank and is unused; the bank does not toggle and the
-bank barrier does not apply (no weight job carries ``pg_first``). The command completes
-in NS_DRAIN when every handed-out job has pulsed ``i_vpp_done``.
+bank barrier does not apply (no weight job carries ``pg_first``). A pool command is
+always resident, so it is one band; it completes when every job has pulsed
+``i_vpp_done``.
 
 Window buffer and bank alternate globally: ``buf_id`` toggles with every slice pushed and
 ``bank`` with every compute group, across commands (not reset by an abort).
 
 Rate: one slice per three cycles (NS_PREP, NS_EMIT, NS_NORM) plus one cycle per extra
-subtraction, against a window fill of at least 32 cycles (Vision-inference) or 8
+subtraction and one cycle per band (NS_BAND), against a window fill of at least 32 cycles (Vision-inference) or 8
 (Sensor-hub); fills, weight jobs and post-processor jobs leave through 2-entry ``ri_fifo``
 queues with one even-parity bit per entry (internal FIFO IDs 0 fill, 1 weight job, 2
 post-processor job; ID 3 is reserved). The entries are control fields only: a head
@@ -399,13 +546,18 @@ no input port). Every handshake output is a register or a function of registers
 fatal, injection done) leave one cycle after the event that causes them (a B response,
 ``i_hung``, a queue write), so ``IRQ_STATUS`` is set one cycle later than the event
 cycle. Inputs such as ``i_dma_idle`` or the compute idles feed state registers only.
+The two task ports' valids are the OR of the execution sequencer's and the band
+sequencer's registered offers, and each port's task the select of their task registers
+by the band sequencer's registered valid; the task readies and done pulses feed state
+registers only.
 
 Status
 ------
 
 ``o_sts.busy`` from dispatch to record hand-over; ``stopped``; ``fatal``; ``cons_index``;
 ``dq_count`` (entries in the queue, including the head being checked); ``cur_tag`` (tag
-of the last dispatched command).
+of the last dispatched command); ``bar_load``, ``bar_in``, ``bar_out``, ``bar_store``
+(the band sequencer's registered barrier-wait levels; PERF_BAR_* count them).
 
 Assertions
 ----------
@@ -418,7 +570,18 @@ outstanding and RLAST on the expected beat; one command at a time (no DMA task w
 layer is valid, no jobs without a layer); the record is handed over only with no DMA
 task, no DMA abort and no layer in progress, and leaves the drain only with DMA and
 compute idle; one completion write in flight; flush is a one-cycle pulse; bank barrier
-outstanding count at most two. Error handling: a report that belongs to no command
+outstanding count at most two. DMA ports: a DMA command's task only on the port of its
+direction, each port with one source at a time. Band sequencer: load, store and band
+offers stable until taken (except withdrawal on halt or flush), an offer only in its
+request state, a done pulse of a band-streaming command's port only while that stage
+waits for it, no task for a resident command, buffer states changing only along EMPTY ->
+FILL -> FULL -> DRAIN -> EMPTY (input EMPTY -> FULL for a band that loads nothing), band
+order and barriers (band ``k`` loaded only after band ``k-2`` is done, handed to the nest
+only after its own load and the store of band ``k-2``, stored only after it is done),
+one done pulse per band handed out, one command done. Loop nest: a band taken only in
+NS_BAND, no completion mark pushed into a full queue, every queued mark ahead of the done
+count and within the outstanding jobs, no mark left when the command's jobs are done.
+Error handling: a report that belongs to no command
 (scrubber, fetch or record TIMEOUT) raises no event for the executing command; every
 pending own report is served within its bound (1, 2, 24 and 24 cycles by kind); a
 rejected-descriptor or record-write report never merges, a merged report equals the
@@ -465,5 +628,7 @@ Known limitations
 -----------------
 
 * ``DCHK_K_RANGE`` is not in the formats chapter's list of checks.
-* Band streaming (``ext_io``) is rejected with a DESC error: it is not built, so compute
-  and pool operands must be resident in the scratchpad.
+* Band streaming (``ext_io``) is executed by the band sequencer, but this tree's
+  descriptor check still rejects an ``ext_io`` compute command with a DESC error and
+  leaves ``cp_cmd_t.stream`` zero, so until the check's band-streaming fields land
+  compute operands must be resident in the scratchpad.

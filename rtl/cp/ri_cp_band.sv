@@ -11,12 +11,12 @@
 // band of every pixel with the layer's bases, no load and no store. Each stage keeps its
 // own band position, advanced by one add per field and band (no multiply or divide).
 // Latency: start to the band offer 1 cycle (resident); ext_io: start to the first load
-// offer 4 cycles, a load's done to the band offer 2 cycles (next band's fields are
-// prepared meanwhile), a band-done pulse to the store offer 1 cycle (store fields are
-// prepared while the band computes). Handshakes: valid/ready on both task ports and the
-// band port, offers registered, withdrawn the cycle after i_halt rises; i_ld_done and
-// i_st_done one pulse per task; i_band_done one pulse per band in band order; o_done one
-// pulse after the last band. o_bar_* are registered levels (one cycle behind).
+// offer 4 cycles, a load's done, a band-done pulse or a store's done to the offers it
+// enables 2 cycles (each stage prepares its next band's fields meanwhile). Handshakes:
+// valid/ready on both task ports and the band port, offers registered, withdrawn the
+// cycle after i_halt rises; i_ld_done and i_st_done one pulse per task; i_band_done one
+// pulse per band in band order; o_done one pulse after the last band. o_bar_* are
+// registered levels (one cycle behind the stage states).
 module ri_cp_band
   import ri_cfg_pkg::*;
   import ri_pkg::*;
