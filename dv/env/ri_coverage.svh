@@ -3,7 +3,9 @@
 // statistics from the reference model), once per DMA command (shape and alignment), and
 // once per feature command (operand type, output format, activation and table, pooling
 // kind and kernel, residual, BF16 special-value classes read, activation-table segments
-// used, BF16 grouping statistics).
+// used, BF16 grouping statistics), and once per band-streaming (ext_io) command (band
+// count, halo rows, and which stages waited on a barrier: the PERF_BAR_* counters that
+// advanced during the command).
 // Coverage is read from the coverage database of a --coverage-user build.
 class ri_coverage;
   int mode;
@@ -39,6 +41,12 @@ class ri_coverage;
   int f_nan_out;
   int f_bclass;
   int f_seg;
+  int b_bands;
+  int b_halo;
+  int b_wait_load;
+  int b_wait_in;
+  int b_wait_out;
+  int b_wait_store;
 
   covergroup cg_layer;
     cp_mode: coverpoint mode { bins matmul = {0}; bins conv = {1}; bins dw = {2}; }
@@ -110,7 +118,20 @@ class ri_coverage;
     x_seg_out: cross cp_seg, cp_seg_out;
   endgroup
 
+  // one sample per band-streaming command
+  covergroup cg_band;
+    cp_bands: coverpoint b_bands { bins one = {1}; bins two = {2}; bins few = {[3:4]};
+                                   bins many = {[5:65535]}; }
+    cp_halo: coverpoint b_halo { bins none = {0}; bins h1_2 = {[1:2]}; bins h3_6 = {[3:6]};
+                                 bins h7p = {[7:65535]}; }
+    cp_wait_load: coverpoint b_wait_load { bins no = {0}; bins waited = {1}; }
+    cp_wait_in: coverpoint b_wait_in { bins no = {0}; bins waited = {1}; }
+    cp_wait_out: coverpoint b_wait_out { bins no = {0}; bins waited = {1}; }
+    cp_wait_store: coverpoint b_wait_store { bins no = {0}; bins waited = {1}; }
+  endgroup
+
   function new();
+    cg_band = new();
     cg_layer = new();
     cg_dma = new();
     cg_feat = new();
@@ -158,6 +179,18 @@ class ri_coverage;
     empty_brows = m.st_empty_brows;
     act = l.act;
     cg_layer.sample();
+  endfunction
+
+  // A band-streaming command: its band count and halo rows, and the advance of each
+  // barrier-wait counter (PERF_BAR_LOAD, _IN, _OUT, _STORE) over the command.
+  function void sample_band(ri_layer l, longint bar_delta[4]);
+    b_bands = l.n_bands();
+    b_halo = l.halo();
+    b_wait_load = bar_delta[0] != 0;
+    b_wait_in = bar_delta[1] != 0;
+    b_wait_out = bar_delta[2] != 0;
+    b_wait_store = bar_delta[3] != 0;
+    cg_band.sample();
   endfunction
 
   function void sample_dma(ri_dma_op op, int wby);

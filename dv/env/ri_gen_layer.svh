@@ -3,7 +3,12 @@
 // $urandom. Fields set to a value >= 0 in the fix_* knobs pin that parameter. The
 // operand type, output format, residual and a pinned activation are plain knobs applied
 // by make() (they do not take part in the randomization, so INT8 layers of a seed stay
-// the same); make_pool() draws pool commands.
+// the same); make_pool() draws pool commands. Band streaming (ext_io): make_band() draws
+// band_rows (one row, a short last band, one band covering the layer, or any), the
+// buffer sizes (exact or with slack), a dense output pixel pitch and the alignments of
+// the external tensors; place_bufs() puts the two buffer pairs in the scratchpad on
+// 256-byte boundaries, in a random order and with random gaps, from a free offset on
+// (the caller keeps weights, parameters and residual outside that range).
 class ri_gen_layer;
   rand int mode;
   rand int kh;
@@ -32,6 +37,23 @@ class ri_gen_layer;
   int out_fmt = 0;      // 0 INT8, 1 BF16 output
   bit residual = 0;     // residual_en
   int fix_act = -1;     // pins the activation (3: PWL table)
+  // band streaming knobs
+  int band_kind = -1;   // BAND_*: pins how band_rows is drawn (-1 any)
+  int fix_band_rows = -1;
+  int min_bands = 1;    // band_rows lowered until the layer has this many bands
+  int slack_pct = 50;   // share of buffers drawn with slack
+  // drawn by make_band(): byte offsets of the external tensors from their allocation
+  int ext_in_off;
+  int ext_out_off;
+  bit out_first;        // place_bufs(): output buffers below the input buffers
+
+  typedef enum int {
+    BAND_ONE    = 0,    // band_rows = 1
+    BAND_SHORT  = 1,    // several bands, the last one shorter
+    BAND_SINGLE = 2,    // one band covers the layer (band_rows >= out_h)
+    BAND_ANY    = 3,    // 1 .. out_h
+    BAND_NUM    = 4
+  } band_kind_e;
 
   constraint c_mode {
     mode inside {[0:2]};
@@ -105,6 +127,77 @@ class ri_gen_layer;
       if (longint'(l.pixels()) * l.out_c * l.kdim() <= max_macs) return 1;
     end
     return 1;
+  endfunction
+
+  static function string band_name(int k);
+    case (k)
+      BAND_ONE: return "one";
+      BAND_SHORT: return "short";
+      BAND_SINGLE: return "single";
+      BAND_ANY: return "any";
+      default: return "mix";
+    endcase
+  endfunction
+
+  static function int band_from_name(string s);
+    for (int k = 0; k < BAND_NUM; k++) if (s == band_name(k)) return k;
+    return -1;
+  endfunction
+
+  // Turns a resident layer from make() into a band-streaming one: band_rows, buffer sizes
+  // in 256-byte units, dense output pixels (out_pix_pitch = out_c elements), a random gap
+  // between output rows, and external alignments 0..255. Addresses are left to the
+  // caller (place_bufs() and the external allocation).
+  function void make_band(ri_layer l);
+    int k = (band_kind >= 0) ? band_kind : $urandom_range(BAND_NUM - 1);
+    int r;
+    int in_rows;
+    int out_rows;
+    l.ext_io = 1;
+    l.out_pix_pitch = l.out_c * l.eout();
+    l.out_row_pitch = l.out_w * l.out_pix_pitch +
+                      (($urandom_range(2) == 0) ? 0 : $urandom_range(40, 1));
+    case (k)
+      BAND_ONE: r = 1;
+      BAND_SHORT: begin
+        // out_h = q*r + t with 0 < t < r, q >= 1
+        r = 1;
+        for (int t = 0; t < 20; t++) begin
+          int c = $urandom_range((l.out_h > 2) ? l.out_h - 1 : 2, 2);
+          if (c < l.out_h && l.out_h % c != 0) begin
+            r = c;
+            break;
+          end
+        end
+      end
+      BAND_SINGLE: r = l.out_h + $urandom_range(2);
+      default: r = $urandom_range(l.out_h, 1);
+    endcase
+    if (fix_band_rows > 0) r = fix_band_rows;
+    l.band_rows = r;
+    while (l.band_rows > 1 && l.n_bands() < min_bands) l.band_rows--;
+    in_rows = (l.in_span() < l.in_h) ? l.in_span() : l.in_h;
+    out_rows = (l.band_rows < l.out_h) ? l.band_rows : l.out_h;
+    l.in_buf_size = (in_rows * l.in_row_pitch + 255) / 256;
+    l.out_buf_size = (out_rows * l.out_row_pitch + 255) / 256;
+    if ($urandom_range(99) < slack_pct) l.in_buf_size += $urandom_range(2, 1);
+    if ($urandom_range(99) < slack_pct) l.out_buf_size += $urandom_range(2, 1);
+    ext_in_off = $urandom_range(255);
+    ext_out_off = $urandom_range(255);
+    out_first = $urandom_range(1);
+  endfunction
+
+  // Places the input and output buffer pairs from scratchpad offset *next on (rounded up
+  // to 256 bytes, an optional 256-byte gap before each pair) and advances *next past them.
+  function void place_bufs(ri_layer l, ref int next);
+    for (int i = 0; i < 2; i++) begin
+      bit is_out = (i == 0) == out_first;
+      int units = is_out ? l.out_buf_size : l.in_buf_size;
+      int a = (next + 255) / 256 + $urandom_range(1);
+      if (is_out) l.out_buf = a;
+      else l.in_buf = a;
+      next = 256 * (a + 2 * units);
+    end
   endfunction
 
   // A pool command: kind POOL_MAX / POOL_AVG / POOL_GAVG, kernel k x k, stride, padding;

@@ -1,6 +1,23 @@
-// ri_layer: a compute (or pool) command and a DMA command as transactions, with their
-// 64-byte descriptor encoding (formats chapter, descriptors) and the descriptor checks.
+// ri_layer: a compute (or pool) command as a transaction, with its 64-byte descriptor
+// encoding (formats chapter, descriptors) and the descriptor checks, band-streaming
+// (ext_io) fields and checks included, and the band geometry of the dataflow chapter
+// (Band streaming): band rows, input rows r0/r1 and the buffer bases.
 class ri_layer;
+  // Band-streaming check codes, in the check order of the formats chapter (reported in
+  // err_info[7:0] of a rejected descriptor, with the descriptor word in err_info[15:8]).
+  localparam int DCHK_BAND_ROWS = 'h50;
+  localparam int DCHK_EXT_OUT_PITCH = 'h51;
+  localparam int DCHK_EXT_IN_ROW = 'h52;
+  localparam int DCHK_EXT_OUT_ROW = 'h53;
+  localparam int DCHK_IN_BUF_RANGE = 'h54;
+  localparam int DCHK_OUT_BUF_RANGE = 'h55;
+  localparam int DCHK_IN_BUF_SIZE = 'h56;
+  localparam int DCHK_OUT_BUF_SIZE = 'h57;
+  localparam int DCHK_BUF_OVERLAP = 'h58;
+  localparam int DCHK_BUF_WEIGHTS = 'h59;
+  localparam int DCHK_BUF_PARAMS = 'h5A;
+  localparam int DCHK_BUF_RESIDUAL = 'h5B;
+
   // word 0
   int  opcode = OP_COMPUTE;
   bit  irq_en;
@@ -37,6 +54,17 @@ class ri_layer;
   int  param_base;
   int  res_base;
   int  pad_value;
+  // band streaming (ext_io = 1)
+  longint ext_in;      // external address of input pixel (0, 0), channel 0
+  longint ext_out;     // external address of output pixel (0, 0), channel 0
+  int  in_buf;         // input buffer 0 in 256-byte units
+  int  in_buf_size;    // bytes per input buffer / 256
+  int  out_buf;        // output buffer 0 in 256-byte units
+  int  out_buf_size;   // bytes per output buffer / 256
+  int  band_rows;      // output rows per band
+  // result of the last check(): 0, or the band-streaming check code and its word
+  int  chk_code;
+  int  chk_word;
   int  rsvd_bits;      // set non-zero to corrupt a reserved field (descriptor-check tests)
 
   // element sizes in bytes of the input (dtype) and of the output and residual (out_fmt)
@@ -68,6 +96,43 @@ class ri_layer;
     int num = in_d + 2 * pad - dl * (k - 1) - 1;
     if (num < 0) return 0;
     return num / s + 1;
+  endfunction
+
+  // ---------------------------------------------------------------- band geometry
+  // Input rows one band's windows span: (band_rows-1)*stride + dil*(kh-1) + 1.
+  function int in_span();
+    return (band_rows - 1) * stride + dil * (kh - 1) + 1;
+  endfunction
+  // Halo rows: input rows a band shares with the next one (0 when bands do not overlap).
+  function int halo();
+    int h = in_span() - band_rows * stride;
+    return (h > 0) ? h : 0;
+  endfunction
+  function int n_bands();
+    return (band_rows < 1) ? 0 : (out_h + band_rows - 1) / band_rows;
+  endfunction
+  function int band_y0(int n);
+    return n * band_rows;
+  endfunction
+  function int band_nrows(int n);
+    int y0 = band_y0(n);
+    return (out_h - y0 < band_rows) ? out_h - y0 : band_rows;
+  endfunction
+  // First input row of band n, and one past its last (r1 <= r0: nothing to load).
+  function int band_r0(int n);
+    int r = band_y0(n) * stride - pad_top;
+    return (r > 0) ? r : 0;
+  endfunction
+  function int band_r1(int n);
+    int r = band_y0(n) * stride - pad_top + in_span();
+    return (r < in_h) ? r : in_h;
+  endfunction
+  // Scratchpad byte address of input / output buffer b (0 or 1).
+  function longint ib(int b);
+    return 256 * (longint'(in_buf) + b * longint'(in_buf_size));
+  endfunction
+  function longint ob(int b);
+    return 256 * (longint'(out_buf) + b * longint'(out_buf_size));
   endfunction
 
   function bit [DESC_BITS-1:0] to_bits();
@@ -107,6 +172,19 @@ class ri_layer;
     d.param_base = 20'(param_base);
     d.res_base = 20'(res_base);
     d.pad_value = 16'(pad_value);
+    d.in_buf = 12'(in_buf);
+    d.in_buf_size = 12'(in_buf_size);
+    d.out_buf = 12'(out_buf);
+    d.out_buf_size = 12'(out_buf_size);
+    d.band_rows = 12'(band_rows);
+    if (ext_io) begin
+      d.in_base = ext_in[19:0];
+      d.in_base_hi = ext_in[31:20];
+      d.ext_in_hi = ext_in[39:32];
+      d.out_base = ext_out[19:0];
+      d.out_base_hi = ext_out[31:20];
+      d.ext_out_hi = ext_out[39:32];
+    end
     return d;
   endfunction
 
@@ -147,21 +225,33 @@ class ri_layer;
     param_base = d.param_base;
     res_base = d.res_base;
     pad_value = d.pad_value;
+    in_buf = d.in_buf;
+    in_buf_size = d.in_buf_size;
+    out_buf = d.out_buf;
+    out_buf_size = d.out_buf_size;
+    band_rows = d.band_rows;
+    ext_in = {d.ext_in_hi, d.in_base_hi, d.in_base};
+    ext_out = {d.ext_out_hi, d.out_base_hi, d.out_base};
     // reserved fields of words 1..15 are checked by the caller on the raw bits
   endfunction
 
   // Descriptor checks of the formats chapter for compute and pool. Returns 1 when valid.
   // Pool commands: mode 0..2, in_c == out_c, out_fmt == dtype, no residual, dil 1;
   // global average (mode 2) has a 1x1 kernel, stride 1, no padding and a 1x1 output.
-  function bit check(bit [DESC_BITS-1:0] b);
+  // A compute command with ext_io then passes the band-streaming checks (check_band);
+  // chk_code / chk_word name the band-streaming check that failed (0 for the others).
+  function bit check(bit [DESC_BITS-1:0] b, longint spm_bytes);
     cmp_desc_t d;
     d = b;
-    if (d.w0.rsvd != 0 || d.rsvd1 != 0 || d.in_base_hi != 0 || d.in_buf != 0 ||
-        d.out_base_hi != 0 || d.out_buf != 0 || d.in_buf_size != 0 || d.out_buf_size != 0 ||
-        d.band_rows != 0 || d.rsvd13 != 0 || d.rsvd14 != 0 || d.ext_in_hi != 0 ||
-        d.ext_out_hi != 0) return 0;
+    chk_code = 0;
+    chk_word = 0;
+    if (d.w0.rsvd != 0 || d.rsvd1 != 0 || d.rsvd13 != 0 || d.rsvd14 != 0) return 0;
+    // the band-streaming fields count as reserved without ext_io
+    if (!d.ext_io && (d.in_base_hi != 0 || d.in_buf != 0 || d.out_base_hi != 0 ||
+                      d.out_buf != 0 || d.in_buf_size != 0 || d.out_buf_size != 0 ||
+                      d.band_rows != 0 || d.ext_in_hi != 0 || d.ext_out_hi != 0)) return 0;
     if (opcode != OP_COMPUTE && opcode != OP_POOL) return 0;
-    if (ext_io) return 0;
+    if (ext_io && opcode == OP_POOL) return 0;
     if (in_h < 1 || in_w < 1 || in_c < 1 || out_h < 1 || out_w < 1 || out_c < 1) return 0;
     if (opcode == OP_POOL) begin
       if (mode > POOL_GAVG) return 0;
@@ -185,14 +275,79 @@ class ri_layer;
     if (out_h != out_dim(in_h, pad_top, dil, kh, stride)) return 0;
     if (out_w != out_dim(in_w, pad_left, dil, kw, stride)) return 0;
     if (in_pix_pitch < cp() * ein()) return 0;
+    if (ext_io) begin
+      chk_code = check_band(spm_bytes);
+      chk_word = band_chk_word(chk_code);
+      return chk_code == 0;
+    end
     return 1;
   endfunction
 
+  // Descriptor word holding the field of a band-streaming check.
+  static function int band_chk_word(int code);
+    case (code)
+      DCHK_BAND_ROWS: return 12;
+      DCHK_EXT_OUT_PITCH: return 8;
+      DCHK_EXT_IN_ROW: return 4;
+      DCHK_EXT_OUT_ROW: return 8;
+      DCHK_IN_BUF_RANGE: return 5;
+      DCHK_OUT_BUF_RANGE: return 9;
+      DCHK_IN_BUF_SIZE: return 10;
+      DCHK_OUT_BUF_SIZE: return 11;
+      DCHK_BUF_OVERLAP: return 9;
+      DCHK_BUF_WEIGHTS: return 10;
+      DCHK_BUF_PARAMS: return 13;
+      DCHK_BUF_RESIDUAL: return 14;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Half-open ranges [a0, a1) and [b0, b1) share a byte (computed without wrapping).
+  static function bit overlap(longint a0, longint a1, longint b0, longint b1);
+    return a0 < a1 && b0 < b1 && a0 < b1 && b0 < a1;
+  endfunction
+
+  // Band-streaming checks of the formats chapter, in their order: the first failing
+  // check's code, or 0.
+  function int check_band(longint spm_bytes);
+    longint ir0 = ib(0);
+    longint ir1 = ib(2);
+    longint or0 = ob(0);
+    longint or1 = ob(2);
+    longint wt1 = longint'(wt_base) + ri_bbcsr::val_off(br(), wt_tiles) + wt_val_bytes;
+    longint par1 = longint'(param_base) + 16 * out_c + ((act == ACT_PWL) ? 512 : 0);
+    longint res1 = longint'(res_base) + longint'(out_h - 1) * out_row_pitch +
+                   longint'(out_w) * out_pix_pitch;
+    int in_rows = (in_span() < in_h) ? in_span() : in_h;
+    int out_rows = (band_rows < out_h) ? band_rows : out_h;
+    if (band_rows < 1) return DCHK_BAND_ROWS;
+    if (out_pix_pitch != out_c * eout()) return DCHK_EXT_OUT_PITCH;
+    if (longint'(in_w) * in_pix_pitch > 65535) return DCHK_EXT_IN_ROW;
+    if (longint'(out_w) * out_pix_pitch > 65535) return DCHK_EXT_OUT_ROW;
+    if (in_buf_size == 0 || ir1 > spm_bytes) return DCHK_IN_BUF_RANGE;
+    if (out_buf_size == 0 || or1 > spm_bytes) return DCHK_OUT_BUF_RANGE;
+    if (longint'(in_rows) * in_row_pitch > 256 * longint'(in_buf_size)) return DCHK_IN_BUF_SIZE;
+    if (longint'(out_rows) * out_row_pitch > 256 * longint'(out_buf_size))
+      return DCHK_OUT_BUF_SIZE;
+    if (overlap(ir0, ir1, or0, or1)) return DCHK_BUF_OVERLAP;
+    if (overlap(ir0, ir1, wt_base, wt1) || overlap(or0, or1, wt_base, wt1))
+      return DCHK_BUF_WEIGHTS;
+    if (overlap(ir0, ir1, param_base, par1) || overlap(or0, or1, param_base, par1))
+      return DCHK_BUF_PARAMS;
+    if (residual_en && (overlap(ir0, ir1, res_base, res1) || overlap(or0, or1, res_base, res1)))
+      return DCHK_BUF_RESIDUAL;
+    return 0;
+  endfunction
+
   function string sprint();
-    return $sformatf({"%s mode=%0d %s->%s in=%0dx%0dx%0d out=%0dx%0dx%0d k=%0dx%0d s=%0d ",
+    return {$sformatf({"%s mode=%0d %s->%s in=%0dx%0dx%0d out=%0dx%0dx%0d k=%0dx%0d s=%0d ",
                       "d=%0d pad=%0d,%0d tiles=%0d vbytes=%0d act=%0d res=%0d"},
                      is_pool() ? "pool" : "compute", mode, dtype ? "bf16" : "int8",
                      out_fmt ? "bf16" : "int8", in_h, in_w, in_c, out_h, out_w, out_c, kh, kw,
-                     stride, dil, pad_top, pad_left, wt_tiles, wt_val_bytes, act, residual_en);
+                     stride, dil, pad_top, pad_left, wt_tiles, wt_val_bytes, act, residual_en),
+            (ext_io ? $sformatf({" ext_in=%010h ext_out=%010h band_rows=%0d bands=%0d",
+                                " halo=%0d ib=%05h+%0dx256 ob=%05h+%0dx256"}, ext_in, ext_out,
+                               band_rows, n_bands(), halo(), ib(0), in_buf_size, ob(0),
+                               out_buf_size) : "")};
   endfunction
 endclass

@@ -1,8 +1,9 @@
 // ri_ref_model: transaction-level reference model. It owns a copy of external memory and
 // a scratchpad image; doorbell() executes every descriptor from the consumer index up to
 // the new producer index, in order, as the command processor must: DMA copies, compute
-// layers (loop nest, slot grouping, INT32 accumulation, requantization) and completion
-// records. Outputs: exp_wr (every external byte the block must write, with the command
+// layers (loop nest, slot grouping, INT32 accumulation, requantization), band streaming
+// of compute layers with ext_io (band loads, band computes and band stores through the
+// scratchpad buffers) and completion records. Outputs: exp_wr (every external byte the block must write, with the command
 // that writes it), exp_cpl (completion records in ring order) and the interrupt
 // expectation. Bytes of a record's cycles field are "don't care" (checked non-zero only).
 // The model also checks the test itself: reading a scratchpad lane that no command wrote
@@ -47,8 +48,11 @@ class ri_ref_model;
   bit            st_bclass[int];   // BF16 operand classes read (ri_fp::bclass)
   int            st_nan_out;       // BF16 outputs that are NaN
   int            st_inf_out;       // BF16 outputs that are infinite
+  int            st_bands;         // bands of the last compute command (1 resident)
+  int            st_halo;          // its halo rows (band streaming)
   longint        last_nz_macs;
   ri_layer       last_layer;
+  longint        cur_desc_addr;    // external address of the executing descriptor
 
   function new(cfg_t c, ri_sparse_mem init_ext, ri_err_map e);
     cfg = c;
@@ -126,6 +130,7 @@ class ri_ref_model;
     ri_exp_cpl_s c;
     cpl_rec_t r;
     int cmd = n_cmds++;
+    cur_desc_addr = da;
     for (int i = 0; i < DESC_BYTES; i++) begin
       d[8*i +: 8] = ext.rd(da + i);
       dpois |= ext.rd_pois(da + i) | errs.rd_poison(da + i);
@@ -302,12 +307,26 @@ class ri_ref_model;
     int acc[];
     bit accp[];
     longint nnz = 0;
+    int nb;
+    int pgi = 0;
+    int pcount = 0;
+    int first_rd_err = ERR_NONE;
     l.from_bits(d);
     last_layer = l;
-    if (!l.check(d)) begin
+    st_bands = 0;
+    st_halo = 0;
+    if (!l.check(d, cfg.SPM_BYTES)) begin
       r.status = CPL_ABORTED;
       r.err_class = ERR_DESC;
       c.check_detail = 0;
+      // A band-streaming check: err_info {word, code}, err_addr the descriptor address.
+      // Predicted but, as for every DESC record, not compared unless a test sets
+      // check_detail (the codes of the other checks are not modelled).
+      if (l.chk_code != 0) begin
+        r.err_info = {16'h0, 8'(l.chk_word), 8'(l.chk_code)};
+        r.err_addr_lo = cur_desc_addr[31:0];
+        r.err_addr_hi = cur_desc_addr[39:32];
+      end
       return;
     end
     // a K-slice is WIN_CH bytes per pixel: WIN_CH/4 INT8 or WIN_CH/8 BF16 tile columns
@@ -330,8 +349,9 @@ class ri_ref_model;
       r.err_info = {16'(ferr.brow), 12'(ferr.tpos), 4'(ferr.check)};
       r.err_addr_lo = ferr.addr[31:0];
       c.check_detail = 1;
-      // outputs of an aborted layer are not defined
-      mark_out_dontcare(l, cmd);
+      // outputs of an aborted layer are not defined (band streaming: the buffers)
+      if (l.ext_io) mark_bufs_undefined(l);
+      else mark_out_dontcare(l, cmd);
       return;
     end
     foreach (tiles[i]) nnz += tiles[i].count;
@@ -352,16 +372,6 @@ class ri_ref_model;
       foreach (tiles[i]) if (tiles[i].brow == b) any = 1;
       if (!any) st_empty_brows++;
     end
-    // input lanes read by the window must be defined
-    for (int oy = 0; oy < l.out_h; oy++)
-      for (int ox = 0; ox < l.out_w; ox++)
-        for (int tap = 0; tap < l.kh * l.kw; tap++) begin
-          bit [15:0] v;
-          bit p;
-          longint a;
-          x_elem16(l, oy, ox, tap * l.cp(), v, p, a);
-          if (a >= 0) spm_check_range(a, l.cp() * l.ein(), "activations");
-        end
     acc = new[l.out_c * np];
     accp = new[l.out_c * np];
     // INT32 zero, or binary32 +0.0: the first update adds to it
@@ -369,49 +379,153 @@ class ri_ref_model;
       acc[i] = 0;
       accp[i] = 0;
     end
-    // loop nest: pixel groups x K-slices x block rows, groups in stream order
-    for (int g = 0; g < npg; g++) begin
-      int p0 = g * nl;
-      int pn = (np - p0 < nl) ? np - p0 : nl;
-      for (int s = 0; s < nslice; s++) begin
-        int kc0 = s * ks;
-        bit job_has_group = 0;
-        bit [15:0] xv[][];
-        bit xp[][];
-        xv = new[pn];
-        xp = new[pn];
-        for (int q = 0; q < pn; q++) begin
-          int oy = (p0 + q) / l.out_w;
-          int ox = (p0 + q) % l.out_w;
-          xv[q] = new[wch];
-          xp[q] = new[wch];
-          for (int j = 0; j < wch; j++) begin
-            longint a;
-            if (4 * kc0 + j < l.kdim())
-              x_elem16(l, oy, ox, 4 * kc0 + j, xv[q][j], xp[q][j], a);
-            else begin
-              xv[q][j] = 0;
-              xp[q][j] = 0;
+    // A resident command is one band of every output pixel with the layer's bases; a
+    // band-streaming command runs, band after band, the load of the band's input rows
+    // into input buffer n mod 2, the loop nest over the band's pixels (window bases
+    // IB[b] - r0*in_row_pitch, output base OB[b] - y0*out_row_pitch) and the store of
+    // output buffer n mod 2. Run in this order, the stages leave the scratchpad as the
+    // overlapped stages do: each stage only touches its own buffer, and the barriers
+    // order the accesses to one buffer.
+    nb = l.ext_io ? l.n_bands() : 1;
+    post_begin(l);
+    last_nz_macs = 0;
+    for (int n = 0; n < nb; n++) begin
+      ri_layer lb;
+      int p_lo;
+      int p_hi;
+      int bnp;
+      int bnpg;
+      bit lane_p[longint unsigned];
+      lane_p.delete();
+      lb = l;
+      p_lo = 0;
+      p_hi = np;
+      if (l.ext_io) begin
+        band_load(l, n, first_rd_err);
+        lb = new();
+        lb.from_bits(d);
+        lb.in_base = int'(l.ib(n % 2) - longint'(l.band_r0(n)) * l.in_row_pitch);
+        lb.out_base = int'(l.ob(n % 2) - longint'(l.band_y0(n)) * l.out_row_pitch);
+        p_lo = l.band_y0(n) * l.out_w;
+        p_hi = p_lo + l.band_nrows(n) * l.out_w;
+      end
+      bnp = p_hi - p_lo;
+      bnpg = (bnp + nl - 1) / nl;
+      // input lanes read by the window must be defined
+      for (int p = p_lo; p < p_hi; p++)
+        for (int tap = 0; tap < l.kh * l.kw; tap++) begin
+          bit [15:0] v;
+          bit pz;
+          longint a;
+          x_elem16(lb, p / l.out_w, p % l.out_w, tap * l.cp(), v, pz, a);
+          if (a >= 0) spm_check_range(a, l.cp() * l.ein(), "activations");
+        end
+      // loop nest: pixel groups (never across bands) x K-slices x block rows, groups in
+      // stream order; pgi counts pixel groups over the command (statistics of the first)
+      for (int g = 0; g < bnpg; g++) begin
+        int p0 = p_lo + g * nl;
+        int pn = (p_hi - p0 < nl) ? p_hi - p0 : nl;
+        for (int s = 0; s < nslice; s++) begin
+          int kc0 = s * ks;
+          bit job_has_group = 0;
+          bit [15:0] xv[][];
+          bit xp[][];
+          xv = new[pn];
+          xp = new[pn];
+          for (int q = 0; q < pn; q++) begin
+            int oy = (p0 + q) / l.out_w;
+            int ox = (p0 + q) % l.out_w;
+            xv[q] = new[wch];
+            xp[q] = new[wch];
+            for (int j = 0; j < wch; j++) begin
+              longint a;
+              if (4 * kc0 + j < l.kdim())
+                x_elem16(lb, oy, ox, 4 * kc0 + j, xv[q][j], xp[q][j], a);
+              else begin
+                xv[q][j] = 0;
+                xp[q][j] = 0;
+              end
             end
           end
+          for (int b = 0; b < br; b++) begin
+            ri_tile_s seg[$];
+            ri_slot_groups::segment(tiles, b, kc0, ks, seg);
+            if (seg.size() == 0) continue;
+            job_has_group = 1;
+            if (l.dtype == DT_INT8)
+              int8_segment(l, seg, b, kc0, pgi, p0, pn, np, xv, xp, acc, accp);
+            else bf16_segment(l, seg, b, kc0, pgi, p0, pn, np, xv, xp, acc, accp);
+          end
+          if (!job_has_group && pgi == 0) st_marker_jobs++;
         end
-        for (int b = 0; b < br; b++) begin
-          ri_tile_s seg[$];
-          ri_slot_groups::segment(tiles, b, kc0, ks, seg);
-          if (seg.size() == 0) continue;
-          job_has_group = 1;
-          if (l.dtype == DT_INT8) int8_segment(l, seg, b, kc0, g, p0, pn, np, xv, xp, acc, accp);
-          else bf16_segment(l, seg, b, kc0, g, p0, pn, np, xv, xp, acc, accp);
-        end
-        if (!job_has_group && g == 0) st_marker_jobs++;
+        pgi++;
       end
+      last_nz_macs += longint'(bnpg) * nnz * nl;
+      post_rows(lb, acc, accp, p_lo, p_hi, lane_p);
+      // poisoned lanes the post-processor wrote, counted per band (a band rewrites the
+      // lanes of an output buffer with the data of other pixels)
+      pcount += lane_p.num();
+      if (l.ext_io) band_store(l, n, cmd);
     end
-    last_nz_macs = longint'(npg) * nnz * nl;
+    st_bands = nb;
+    st_halo = l.ext_io ? l.halo() : 0;
     r.nz_macs_lo = last_nz_macs[31:0];
     r.nz_macs_hi = last_nz_macs[63:32];
-    if (fd_dump != 0 && longint'(np) * l.out_c * l.kdim() <= dump_max_macs)
+    if (fd_dump != 0 && !l.ext_io && longint'(np) * l.out_c * l.kdim() <= dump_max_macs)
       dump(l, tiles, acc);
-    post_process(l, acc, accp, r, c);
+    post_end(pcount, first_rd_err, r, c);
+  endfunction
+
+  // Band streaming, load of band n (dataflow chapter, Band streaming): input rows r0 ..
+  // r1-1 from ext_in + r*in_row_pitch, in_w*in_pix_pitch bytes each, into input buffer
+  // n mod 2 at (r - r0)*in_row_pitch. Poison and bus errors as for a DMA load: an error
+  // response poisons the whole beat, a poisoned byte poisons its scratchpad lane.
+  function void band_load(ri_layer l, int n, inout int first_err);
+    bit lane_p[longint unsigned];
+    int r0 = l.band_r0(n);
+    int r1 = l.band_r1(n);
+    longint sb = l.ib(n % 2);
+    int nbytes = l.in_w * l.in_pix_pitch;
+    int wby = cfg.WORD_BITS / 8;
+    for (int y = r0; y < r1; y++) begin
+      longint e0 = (l.ext_in + longint'(y) * l.in_row_pitch) & 40'hFF_FFFF_FFFF;
+      longint s0 = sb + longint'(y - r0) * l.in_row_pitch;
+      for (int i = 0; i < nbytes; i++) begin
+        longint unsigned e = (e0 + i) & 40'hFF_FFFF_FFFF;
+        bit be = errs.rd_resp(e & ~longint'(wby - 1), wby) != 0;
+        bit p = ext.rd_pois(e) | errs.rd_poison(e) | be;
+        if (first_err == ERR_NONE && be) first_err = ERR_RD_BUS;
+        if (first_err == ERR_NONE && p) first_err = ERR_RPOISON;
+        spm[s0 + i] = ext.rd(e);
+        spm_pois[s0 + i] = p;
+        spm_def[s0 + i] = 1;
+        if (p) lane_p[(s0 + i) >> 3] = 1;
+      end
+    end
+    foreach (lane_p[a]) for (int i = 0; i < 8; i++) spm_pois[8 * a + i] = 1;
+  endfunction
+
+  // Band streaming, store of band n: its rows from output buffer n mod 2, the
+  // out_w*out_pix_pitch bytes of each, to ext_out + y*out_row_pitch (the bytes between
+  // rows are not written). WPOISON is per 64-bit lane of the bus: a lane is poisoned when
+  // any of its bytes written by the row came from a poisoned scratchpad lane.
+  function void band_store(ri_layer l, int n, int cmd);
+    int y0 = l.band_y0(n);
+    longint sb = l.ob(n % 2);
+    int nbytes = l.out_w * l.out_pix_pitch;
+    for (int y = y0; y < y0 + l.band_nrows(n); y++) begin
+      longint e0 = (l.ext_out + longint'(y) * l.out_row_pitch) & 40'hFF_FFFF_FFFF;
+      longint s0 = sb + longint'(y - y0) * l.out_row_pitch;
+      bit elp[longint unsigned];
+      elp.delete();
+      spm_check_range(s0, nbytes, "band store");
+      for (int i = 0; i < nbytes; i++)
+        if (spm_lane_pois(s0 + i)) elp[((e0 + i) & 40'hFF_FFFF_FFFF) >> 3] = 1;
+      for (int i = 0; i < nbytes; i++) begin
+        longint unsigned e = (e0 + i) & 40'hFF_FFFF_FFFF;
+        put_ext(e, spm[s0 + i], elp.exists(e >> 3), cmd);
+      end
+    end
   endfunction
 
   // One INT8 segment: slot groups, each slot adds value x window[column] into the INT32
@@ -500,7 +614,7 @@ class ri_ref_model;
     bit accp[];
     l.from_bits(d);
     last_layer = l;
-    if (!l.check(d)) begin
+    if (!l.check(d, cfg.SPM_BYTES)) begin
       r.status = CPL_ABORTED;
       r.err_class = ERR_DESC;
       c.check_detail = 0;
@@ -596,14 +710,39 @@ class ri_ref_model;
   function void post_process(ri_layer l, const ref int acc[], const ref bit accp[],
                              inout cpl_rec_t r, inout ri_exp_cpl_s c);
     bit lane_p[longint unsigned];
-    ri_pwl_s tbl;
-    bit tbl_pois = 0;
-    int np = l.pixels();
-    bit pool_max = l.is_pool() && l.mode == POOL_MAX;
+    post_begin(l);
+    post_rows(l, acc, accp, 0, l.pixels(), lane_p);
+    post_end(lane_p.num(), ERR_NONE, r, c);
+  endfunction
+
+  // Start of a command's output path: statistics cleared, activation table read once.
+  ri_pwl_s pp_tbl;
+  bit      pp_tbl_pois;
+  function void post_begin(ri_layer l);
     st_seg_hits.delete();
     st_nan_out = 0;
     st_inf_out = 0;
-    if (l.act == ACT_PWL) load_pwl(l, tbl, tbl_pois);
+    pp_tbl_pois = 0;
+    if (l.act == ACT_PWL) load_pwl(l, pp_tbl, pp_tbl_pois);
+  endfunction
+
+  // Record fields of the output path: poisoned lanes written, and the first data error
+  // of the command's loads (band streaming), if any.
+  function void post_end(int npois, int first_err, inout cpl_rec_t r, inout ri_exp_cpl_s c);
+    r.poison_count = npois;
+    if (npois != 0 || first_err != ERR_NONE) begin
+      r.status = CPL_POISONED;
+      r.err_class = first_err;
+      c.check_detail = 0;
+    end
+  endfunction
+
+  // Outputs of pixels p_lo .. p_hi-1 (raster order) at the layer's output base (a band's
+  // base for band streaming); lane_p collects the poisoned scratchpad lanes written.
+  function void post_rows(ri_layer l, const ref int acc[], const ref bit accp[], input int p_lo,
+                          input int p_hi, ref bit lane_p[longint unsigned]);
+    int np = l.pixels();
+    bit pool_max = l.is_pool() && l.mode == POOL_MAX;
     for (int m = 0; m < l.out_c; m++) begin
       longint pa = l.param_base + 16 * m;
       int bias = ri_bbcsr::rd32(spm, pa);
@@ -618,7 +757,7 @@ class ri_ref_model;
       bit [15:0] blo = ri_bbcsr::rd16(spm, pa + 8);
       bit [15:0] bhi = ri_bbcsr::rd16(spm, pa + 10);
       bit pp = range_pois(pa & ~longint'(7), 16);
-      for (int p = 0; p < np; p++) begin
+      for (int p = p_lo; p < p_hi; p++) begin
         int oy = p / l.out_w;
         int ox = p % l.out_w;
         longint off = longint'(oy) * l.out_row_pitch + longint'(ox) * l.out_pix_pitch +
@@ -642,20 +781,20 @@ class ri_ref_model;
           else q = ri_outpath::bf16_q(acc[m * np + p], bias, mult);
           v = l.residual_en ? ri_outpath::residual_v(byte'(res[7:0]), res_zp, res_mult,
                                                      res_shift) : 0;
-          y = {8'h0, ri_outpath::int8_tail(q, v, zp, clo, chi, l.act, tbl, seg)};
+          y = {8'h0, ri_outpath::int8_tail(q, v, zp, clo, chi, l.act, pp_tbl, seg)};
         end else begin
           bit [31:0] f;
           if (pool_max) f = acc[m * np + p];
           else if (l.dtype == DT_INT8) f = ri_fp::i2f(acc[m * np + p] + bias);
           else f = ri_fp::fadd(acc[m * np + p], bias);
           y = ri_outpath::bf16_y(f, mult, l.residual_en, res);
-          y = ri_outpath::bf16_act(y, l.act, blo, bhi, tbl, seg);
+          y = ri_outpath::bf16_act(y, l.act, blo, bhi, pp_tbl, seg);
           if (ri_fp::bf_is_nan(y)) st_nan_out++;
           if (y[14:0] == 15'h7F80) st_inf_out++;
         end
         if (seg >= 0) st_seg_hits[seg] = 1;
         begin
-          bit yp = accp[m * np + p] | pp | resp | (seg >= 0 && tbl_pois);
+          bit yp = accp[m * np + p] | pp | resp | (seg >= 0 && pp_tbl_pois);
           for (int i = 0; i < l.eout(); i++) begin
             spm[oa + i] = y[8*i +: 8];
             spm_pois[oa + i] = yp;
@@ -665,11 +804,12 @@ class ri_ref_model;
         end
       end
     end
-    r.poison_count = lane_p.num();
-    if (lane_p.num() != 0) begin
-      r.status = CPL_POISONED;
-      c.check_detail = 0;
-    end
+  endfunction
+
+  // A band-streaming command that aborted: its buffers hold whatever its bands left.
+  function void mark_bufs_undefined(ri_layer l);
+    for (longint a = l.ib(0); a < l.ib(2) && a < cfg.SPM_BYTES; a++) spm_def[a] = 0;
+    for (longint a = l.ob(0); a < l.ob(2) && a < cfg.SPM_BYTES; a++) spm_def[a] = 0;
   endfunction
 
   function void mark_out_dontcare(ri_layer l, int cmd);
