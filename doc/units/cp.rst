@@ -624,11 +624,42 @@ its expected codes were not taken from an independent implementation, so this is
 independent test. BF16 and pool commands and FIFO injection are exercised at the top
 level by the feature and error-path tests of the test plan chapter.
 
+The band sequencer and the band intake of the nest were run in a throw-away harness of
+``ri_cp_top`` (not kept), with the command processor's assertions on, behavioural fetch
+and record AXI, a DMA model with both task ports (either one task at a time, ports served
+in turn, or a load and a store at the same time; 3 to 53 cycles per task, shortened on
+abort) and compute-unit models (random readiness, post-processor done pulses in job order
+after the job's last weight job), and the descriptor check of this tree. A band model in
+the harness, written with plain multiplication, division and modulo from the dataflow
+chapter, gave every expected load and store task (all fields), window fill (``in_base``,
+first pixel, pixel count), post-processor job (``out_base``, first pixel, pixel count,
+``ch0``) and record status; the harness also checked the barrier order from the event
+times (a band's first fill after its load's done, its store after its last job's done,
+the load of band ``n+2`` after band ``n``'s last job, the fills of band ``n+2`` after the
+store of band ``n``) and each barrier-wait level against its condition rebuilt from the
+observed events (never high without its condition in the three cycles before, never low
+for more than three cycles of a held condition). Directed commands: 3 x 3 stride 1 with
+four bands and a short last band (halo rows), a resident convolution between streaming
+commands, 5 x 5 stride 2, a 1 x 1 kernel with padding 2 (first and last bands load
+nothing), a software abort after the third band's load followed by a command with two
+passes per band, DMA load and store commands, a load with RD_BUS (POISONED, the band
+tasks' poison counts not added), a store with WR_BUS (aborted), a pool, one band covering
+the whole output, and 7 x 7 stride 2 with one-row bands; and 15 random commands per run
+(kernel 1..7, stride 1..2, dilation 1..3, padding 0..6, band rows 1..7, software aborts
+and store errors at random bands). Runs: 29 per configuration (25 random seeds, 4
+directed with both DMA models and two readiness rates), all passing; before the check's
+band decode was in this tree the same runs passed with a harness-only decode. Two
+deliberate faults in a copy of the sequencer were caught (the compute stage not waiting
+for an empty output buffer: assertion ``a_c_order``; ``bar_in`` on the output buffer's
+state: 288 level errors). The band model is the designer's, so this is no independent
+test. Yosys (``proc; flatten; memory -nomap``, cone of every output stopping at flip-flops
+and memories) finds no input port of ``ri_cp_top`` in the combinational cone of any
+output.
+
 Known limitations
 -----------------
 
 * ``DCHK_K_RANGE`` is not in the formats chapter's list of checks.
-* Band streaming (``ext_io``) is executed by the band sequencer, but this tree's
-  descriptor check still rejects an ``ext_io`` compute command with a DESC error and
-  leaves ``cp_cmd_t.stream`` zero, so until the check's band-streaming fields land
-  compute operands must be resident in the scratchpad.
+* The band sequencer runs one band at a time per stage, as the dataflow chapter
+  specifies; a band whose load or store is short cannot overlap more than the three
+  stages (no deeper buffering).
