@@ -660,6 +660,5 @@ Known limitations
 -----------------
 
 * ``DCHK_K_RANGE`` is not in the formats chapter's list of checks.
-* The band sequencer runs one band at a time per stage, as the dataflow chapter
-  specifies; a band whose load or store is short cannot overlap more than the three
-  stages (no deeper buffering).
+* The barrier-wait levels are registered: each waiting cycle is reported one cycle
+  later, so a ``PERF_BAR_*`` count read during a command may lag by one cycle.
