@@ -36,8 +36,7 @@ load task port carries a DMA load command's task or the band loads, the store ta
 DMA store command's task or the band stores (one command runs at a time, so each port has
 one source at a time; the multiplexers in ``ri_cp_top`` select registered offers). The
 check of command ``i+1`` overlaps the execution of command ``i``; the record write of
-command ``i`` overlaps the execution of
-command ``i+1``.
+command ``i`` overlaps the execution of command ``i+1``.
 
 Ring fetch (ri_cp_fetch)
 ------------------------
@@ -453,8 +452,8 @@ Window buffer and bank alternate globally: ``buf_id`` toggles with every slice p
 
 Rate: one slice per three cycles (NS_PREP, NS_EMIT, NS_NORM) plus one cycle per extra
 subtraction and one cycle per band (NS_BAND), against a window fill of at least 32 cycles
-(Vision-inference) or 8 (Sensor-hub); fills, weight jobs and post-processor jobs leave through 2-entry ``ri_fifo``
-queues with one even-parity bit per entry (internal FIFO IDs 0 fill, 1 weight job, 2
+(Vision-inference) or 8 (Sensor-hub); fills, weight jobs and post-processor jobs leave
+through 2-entry ``ri_fifo`` queues with one even-parity bit per entry (internal FIFO IDs 0 fill, 1 weight job, 2
 post-processor job; ID 3 is reserved). The entries are control fields only: a head
 that fails its check is never handed out, is reported once (``ERR_FIFO_CTRL``, the
 command aborts) and is removed by the abort's flush. The common cell ``ri_fifo_inj``
