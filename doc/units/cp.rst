@@ -453,8 +453,8 @@ Window buffer and bank alternate globally: ``buf_id`` toggles with every slice p
 Rate: one slice per three cycles (NS_PREP, NS_EMIT, NS_NORM) plus one cycle per extra
 subtraction and one cycle per band (NS_BAND), against a window fill of at least 32 cycles
 (Vision-inference) or 8 (Sensor-hub); fills, weight jobs and post-processor jobs leave
-through 2-entry ``ri_fifo`` queues with one even-parity bit per entry (internal FIFO IDs 0 fill, 1 weight job, 2
-post-processor job; ID 3 is reserved). The entries are control fields only: a head
+through 2-entry ``ri_fifo`` queues with one even-parity bit per entry (internal FIFO IDs
+0 fill, 1 weight job, 2 post-processor job; ID 3 is reserved). The entries are control fields only: a head
 that fails its check is never handed out, is reported once (``ERR_FIFO_CTRL``, the
 command aborts) and is removed by the abort's flush. The common cell ``ri_fifo_inj``
 applies INJ_FIFO to the next write of the selected queue (either value of ``inj_mask[4]`` flips the
