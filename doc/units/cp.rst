@@ -454,14 +454,14 @@ Rate: one slice per three cycles (NS_PREP, NS_EMIT, NS_NORM) plus one cycle per 
 subtraction and one cycle per band (NS_BAND), against a window fill of at least 32 cycles
 (Vision-inference) or 8 (Sensor-hub); fills, weight jobs and post-processor jobs leave
 through 2-entry ``ri_fifo`` queues with one even-parity bit per entry (internal FIFO IDs
-0 fill, 1 weight job, 2 post-processor job; ID 3 is reserved). The entries are control fields only: a head
-that fails its check is never handed out, is reported once (``ERR_FIFO_CTRL``, the
-command aborts) and is removed by the abort's flush. The common cell ``ri_fifo_inj``
-applies INJ_FIFO to the next write of the selected queue (either value of ``inj_mask[4]`` flips the
-entry's parity bit) and pulses ``o_evt.inj_done`` for a single shot. So the
-nest runs ahead of the array by up to two slices plus the job in preparation. In the
-cycle of ``o_flush`` no fill or job is offered, so no handshake completes while the
-consumers drop their work.
+0 fill, 1 weight job, 2 post-processor job; ID 3 is reserved). The entries are control
+fields only: a head that fails its check is never handed out, is reported once
+(``ERR_FIFO_CTRL``, the command aborts) and is removed by the abort's flush. The common
+cell ``ri_fifo_inj`` applies INJ_FIFO to the next write of the selected queue (either
+value of ``inj_mask[4]`` flips the entry's parity bit) and pulses ``o_evt.inj_done`` for
+a single shot. So the nest runs ahead of the array by up to two slices plus the job in
+preparation. In the cycle of ``o_flush`` no fill or job is offered, so no handshake
+completes while the consumers drop their work.
 
 Bank barrier: a weight job marked ``pg_first`` (the first of group ``n``) leaves the queue
 only when at most one group is outstanding at the post-processor, i.e. the
