@@ -22,7 +22,7 @@ reordering across IDs, optionally interleaved read beats, random ready backpress
 AR/AW/W and valid gaps on R/B.
 
 Cover points are those of ``ri_coverage`` (covergroups ``cg_layer``, ``cg_dma``,
-``cg_feat``, ``cg_bclass``, ``cg_seg``) and of the error coverage ``ri_err_cov``
+``cg_feat``, ``cg_bclass``, ``cg_seg``, ``cg_band``) and of the error coverage ``ri_err_cov``
 (``cg_err``: class, source, policy, status and the cross of class and status, sampled
 once per error a test checked; ``cg_race``: race and cycle offset, sampled once per race
 trial whose alignment the probe confirmed). ``--`` means no cover point.
@@ -194,8 +194,49 @@ Common cells                   ``cmn_*``: FIFO, handshake CDC, synchronizers, --
                                reset synchronizer, register slice, SECDED,
                                arbiter, popcount, leading-zero count, RAMs,
                                clock gate
-External band streaming        not built; ``desc_err_*`` only checks that the --                       planned
-(``ext_io``)                   descriptor is rejected with DESC
+Band streaming: descriptor     ``ext_desc_*``: one descriptor per             --                       now
+checks (``ext_io``)            band-streaming check of the formats chapter,
+                               each the first to fail (band_rows 0, output
+                               pixels not dense, rows above 65535 bytes,
+                               buffer pair of size 0 or past the scratchpad,
+                               buffer below a band, buffers overlapping each
+                               other, the weight image, the parameters or the
+                               residual), a pool command with ``ext_io``, a
+                               resident command with a band field; each
+                               ABORTED with DESC, ``err_info`` {word, code}
+                               and ``err_addr`` against the model; the valid
+                               command before and after; ``desc_err_*``
+                               (``ext_io`` with band_rows 0)
+Band streaming: bands, halo    ``ext_conv1x1_*``, ``ext_conv3x3_s1_*``,       ``cg_band``:             now
+rows, buffers, external input  ``ext_conv3x3_s2_*``, ``ext_conv7x7_*``        ``cp_bands``,
+and output                     (padding 3), ``ext_dw3x3_*``,                  ``cp_halo``;
+                               ``ext_matmul_*``, ``ext_bf16_*``,              ``cg_layer``,
+                               ``ext_residual_*``, each over several bands,   ``cg_feat``
+                               and ``ext_rand_*`` (three layers of random
+                               mode, operand type, output format, residual,
+                               activation and band kind: one row, short last
+                               band, one band, any); 200-cycle memory,
+                               reordering across IDs, backpressure; output
+                               rows in external memory at any alignment
+                               (bytes between rows never written), the
+                               buffers' final content (DMA stores after the
+                               command) and the records against the model;
+                               model self-check against a resident run of
+                               each layer
+Band streaming: poison through ``ext_poison_*``: RPOISON on one lane of the   ``cg_feat`` points       now
+band loads                     external input tensor (band_rows 1, so its
+                               halo rows are loaded by several bands);
+                               WPOISON lanes of the output rows, poison
+                               count, status POISONED and class RPOISON
+                               against the model
+Band streaming: overlap,       ``perf_ext_v``: the 1x1 performance layer with ``cg_band``:             now
+barrier waits, throughput      input and output external at 200 cycles of     ``cp_wait_load``,
+                               latency, band_rows 2; prints MAC utilization   ``cp_wait_in``,
+                               and PERF_BAR_LOAD/IN/OUT/STORE (no target in   ``cp_wait_out``,
+                               the requirements); fails unless band loads and ``cp_wait_store``
+                               band stores took place in cycles in which the
+                               MAC array issued; every ``ext_*`` test prints
+                               and samples the four counters' advances
 ============================== ============================================== ======================== =======
 
 Races named by the requirements

@@ -148,6 +148,27 @@ the consumer index up to the producer index in ring order:
   ReLU or the PWL activation table, output bytes in HWC layout. Pool commands (max,
   average, global average) are computed from the scratchpad directly. Poison follows
   operands, parameter records, residual elements and table entries to the outputs;
+* band streaming (compute with ``ext_io``, dataflow chapter, Band streaming): the
+  band-streaming descriptor checks in the data-formats chapter's order after the others
+  (for a rejected descriptor the model also predicts ``err_info``, the descriptor word and
+  the check code 0x50..0x5B, and ``err_addr``, the descriptor address, compared by
+  ``ext_desc_*`` only); then, band after band, the band's load (input rows ``r0 .. r1-1``
+  from external memory into input buffer ``n mod 2``, bus errors and RPOISON as for a DMA
+  load), the loop nest over the band's pixels with the band's window and output bases
+  (padding on the layer's coordinates, residual resident), and the band's store (the
+  ``out_w*out_pix_pitch`` bytes of each row to external memory; WPOISON per bus lane when
+  any byte of it came from a poisoned scratchpad lane). Run in this order the stages leave
+  the scratchpad as the overlapped stages do, since each stage touches only its own buffer
+  and the barriers order the accesses to one buffer: each buffer ends with what the last
+  band that used it left, so a DMA store of a buffer after the command is predicted byte
+  for byte. Pixel groups never span bands, so ``nz_macs`` counts pixel groups band by
+  band; ``poison_count`` adds, band by band, the poisoned lanes the post-processor wrote
+  (the bands rewrite the lanes of an output buffer); the status is POISONED when a band
+  load met a bus error or RPOISON (class RD_BUS or RPOISON, the first one) or a written
+  lane is poisoned. The barrier-wait counters are not predicted. ``ri_test_ext`` checks
+  this part of the model on every layer against a resident run of the same layer in a
+  second model instance (external output rows, the last band in each buffer, ``nz_macs``
+  per band);
 * completion record: tag, status, error class, desc_index, poison_count and
   ``nz_macs`` = pixel groups x stored weights x NUM_LANES (every stored non-zero of the
   streamed block rows once per pass and pixel group); ``cycles`` is not predicted;

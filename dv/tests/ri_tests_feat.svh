@@ -1,11 +1,16 @@
 // Factory of the feature tests (BF16, output formats, activation table, pooling,
-// residual): maps a +TEST name to its class, or null when the name is not one of them.
+// residual, band streaming): maps a +TEST name to its class, or null when the name is
+// not one of them.
 `include "ri_test_feat_layer.svh"
 `include "ri_test_feat_act.svh"
 `include "ri_test_feat_pool.svh"
 `include "ri_test_feat_poison.svh"
 `include "ri_test_bf16_race.svh"
 `include "ri_test_perf_bf16.svh"
+`include "ri_test_ext.svh"
+`include "ri_test_ext_desc.svh"
+`include "ri_test_ext_perf.svh"
+`include "ri_test_ext_model.svh"
 
 function automatic ri_test_base make_feat_test(string name, ri_env e);
   ri_test_feat_layer  t_layer;
@@ -14,6 +19,10 @@ function automatic ri_test_base make_feat_test(string name, ri_env e);
   ri_test_feat_poison t_poison;
   ri_test_bf16_race   t_race;
   ri_test_perf_bf16   t_perf;
+  ri_test_ext         t_ext;
+  ri_test_ext_desc    t_ext_desc;
+  ri_test_ext_perf    t_ext_perf;
+  ri_test_ext_model   t_ext_model;
   case (name)
     "feat_layer": begin
       t_layer = new(e, name);
@@ -38,6 +47,22 @@ function automatic ri_test_base make_feat_test(string name, ri_env e);
     "perf_bf16": begin
       t_perf = new(e, name);
       return t_perf;
+    end
+    "ext": begin
+      t_ext = new(e, name);
+      return t_ext;
+    end
+    "ext_desc": begin
+      t_ext_desc = new(e, name);
+      return t_ext_desc;
+    end
+    "perf_ext": begin
+      t_ext_perf = new(e, name);
+      return t_ext_perf;
+    end
+    "ext_model": begin
+      t_ext_model = new(e, name);
+      return t_ext_model;
     end
     default: return null;
   endcase
