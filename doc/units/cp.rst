@@ -656,6 +656,20 @@ test. Yosys (``proc; flatten; memory -nomap``, cone of every output stopping at 
 and memories) finds no input port of ``ri_cp_top`` in the combinational cone of any
 output.
 
+At the top level, with the band sequencer in place, the Sensor-hub suite (every ``_s``
+test) gave 59 passed and 0 failed besides the known failures of the README, and the
+Vision-inference tests ``conv1x1_v``, ``perf_conv1x1_v`` (97.7% utilization, sparse
+58.7%), ``err_latency_v`` (12 cycles after a load abort, 11 after a store abort; Sensor-hub
+the same), ``err_sw_abort_v`` and ``dma_rand_v`` passed. The band-streaming tests
+(``ext_*``, test plan) need the activation window and the post-processor to take the band
+bases of ``win_fill_t`` and ``vpp_job_t`` and the register file's ``PERF_BAR_*``; with
+those units as they are in this tree only ``ext_model_s`` passes. Together with those
+units' band-streaming changes and a DMA engine that runs a load and a store task at the
+same time, 18 of the 19 Sensor-hub ``ext`` tests passed; ``ext_poison_s`` failed on the
+record's ``poison_count`` (7 against the model's 4), the same kind of difference as the
+README's known ``poison_feat`` failure. No synthesis or timing run was made of the band
+sequencer.
+
 Known limitations
 -----------------
 
