@@ -666,9 +666,15 @@ bases of ``win_fill_t`` and ``vpp_job_t`` and the register file's ``PERF_BAR_*``
 those units as they are in this tree only ``ext_model_s`` passes. Together with those
 units' band-streaming changes and a DMA engine that runs a load and a store task at the
 same time, 18 of the 19 Sensor-hub ``ext`` tests passed; ``ext_poison_s`` failed on the
-record's ``poison_count`` (7 against the model's 4), the same kind of difference as the
-README's known ``poison_feat`` failure. No synthesis or timing run was made of the band
-sequencer.
+record's ``poison_count`` (7 against the model's 4: the post-processor's per-write counts;
+the band loads' own counts were not added), the same kind of difference as the README's
+known ``poison_feat`` failure. At Vision-inference the same combination passed
+``perf_ext_v``, ``ext_desc_v`` and the seven ``ext_err`` tests; eight ``ext`` tests failed
+only on their own stimulus self-check (reads of undefined scratchpad lanes before the
+command runs; no output or record mismatch), ``ext_bf16_v`` stopped on the
+post-processor's BF16 alignment assertion, and ``ext_poison_v`` found output lanes
+poisoned that the model leaves clean (data equal) and poison counts above the model's.
+No synthesis or timing run was made of the band sequencer.
 
 Known limitations
 -----------------
