@@ -212,8 +212,9 @@ tile_t (weight stream decoder to bitmap scheduler, bundle)
 grp_t (bitmap scheduler to window and accumulator, fixed latency)
   ``buf_id``, ``bank``, ``entry [7:0]``, ``job_last``, ``pg_last``, ``dtype``,
   ``marker`` (no valid slot), ``bpos [1:0]`` and ``qlast`` (Sensor-hub BF16: column
-  position of the cycle's product and last product of its quad; zero otherwise). Issued at ``t0`` with the window selects, and again at
-  ``t0 + AWIN_SEL_LAT + MAC_LAT`` with the row tags (below).
+  position of the cycle's product and last product of its quad; zero otherwise). Issued
+  at ``t0`` with the window selects, and again at ``t0 + AWIN_SEL_LAT + MAC_LAT`` with
+  the row tags (below).
 
 Compute pipeline signals
 ------------------------

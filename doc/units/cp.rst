@@ -78,24 +78,67 @@ Descriptor check (ri_cp_check)
 ------------------------------
 
 FSM states: ``CK_IDLE`` (wait for a head and a free result register), ``CK_DEC`` (field
-checks and small products registered, multipliers started), ``CK_MUL`` (16 cycles:
-multipliers run; output-size comparisons and the weight array bases settle through three
-register stages), ``CK_SUM`` (extent partial sums, counts), ``CK_FIN`` (extent compare),
-``CK_OUT`` (first failing check selected, result written, head popped), ``CK_STOP``
-(parity error: stays until reset). A command is checked in 20 cycles.
+checks and small products registered, multipliers started; a compute command with
+``ext_io`` also starts the band check), ``CK_MUL`` (17 cycles: 16 multiplier steps;
+output-size comparisons and the weight array bases settle through three register stages),
+``CK_SUM`` (extent partial sums, counts), ``CK_FIN`` (extent compare), ``CK_BAND``
+(compute with ``ext_io`` only: wait until the band check is done), ``CK_OUT`` (first
+failing check selected, result written, head popped), ``CK_STOP`` (parity error: stays
+until reset). Counted from the first cycle the head is valid with the result register
+free (cycle 0) to the first cycle of ``o_cmd_valid``, a command is checked in 22 cycles
+(CK_DEC 1, CK_MUL 2..18, CK_SUM 19, CK_FIN 20, CK_OUT 21), a compute command with
+``ext_io`` in 40 (CK_BAND 21..38, CK_OUT 39); other commands never enter CK_BAND.
+
+Band check (ri_cp_check_band), compute with ``ext_io`` only, started in CK_DEC and done
+37 cycles later: ``BD_LOAD`` (round 1 loaded), ``BD_MUL1`` (17 cycles; in its last cycle
+the round 1 products are compared and round 2 is loaded), ``BD_MUL2`` (17 cycles),
+``BD_SUM`` (residual overlap). Four sequential multipliers (``ri_cp_mul``, 20 x 16 bits):
+
+* round 1: ``in_w*in_pix_pitch``, ``out_w*out_pix_pitch``,
+  ``min(in_span, in_h)*in_row_pitch``, ``min(band_rows, out_h)*out_row_pitch``;
+* round 2: ``band_rows*in_row_pitch``, ``band_rows*out_row_pitch``, ``band_rows*out_w``,
+  ``(out_h-1)*out_row_pitch``.
+
+At the start it registers ``in_span = ((band_rows-1) << (stride == 2)) + dil*(kh-1) + 1``,
+the buffer-pair ends ``in_buf + 2*in_buf_size`` and ``out_buf + 2*out_buf_size`` (256-byte
+units), ``in_buf + in_buf_size``, ``out_buf + out_buf_size``, the parameter end
+``param_base + 16*out_c`` (``+ 512`` with ``act = 3``) and ``pad_top*in_row_pitch`` (three
+shifted terms). Checks 0x50 and 0x51 come from these registers; 0x54, 0x55, 0x58 and 0x5A
+settle during round 1; 0x52, 0x53, 0x56 and 0x57 are compared at its end; 0x59 settles
+during round 2 (weight image end ``V + wt_val_bytes``); 0x5B is made in BD_SUM (residual
+end ``res_base + (out_h-1)*out_row_pitch + out_w*out_pix_pitch``, two adds). Range bounds
+are 40 bits wide, so no sum wraps. Two half-open ranges overlap when each starts below the
+other's end; every range compared is non-empty once the earlier checks have passed. The
+band fields stay in the band unit's registers and multipliers until its next start, which
+follows the hand-over of the command.
 
 The checks are those of the formats chapter, without any divide: the output size is
 checked as ``(out-1)*stride <= in + 2*pad - dil*(k-1) - 1 < out*stride`` (stride 1 or 2 is
 a shift, ``dil*(k-1)`` a 4 x 3-bit product); the DMA scratchpad extent uses two
-sequential 20 x 16-bit products. Derived layer fields:
+sequential 20 x 16-bit products. Reserved bits use three masks: DMA; compute and pool, in
+which the band fields (words 2, 5, 6, 9, 10, 11, 12 bits [31:20], word 15 [31:16]) are
+reserved; compute with ``ext_io``, in which they are fields. A pool command always takes
+the compute and pool mask: a band field set on a pool command is ``DCHK_RSVD``, ``ext_io``
+alone ``DCHK_EXT_IO``. Derived layer fields:
 
 * ``cp = (in_c + 3) & ~3``; ``br_total = (out_c + 3) >> 2`` (depthwise checks
   ``out_c == in_c``);
 * ``kc_total = (kh*kw) * (cp >> 2)`` and ``pix_total = out_h * out_w`` from the two
   sequential multipliers;
 * ``wt_hdr_base = wt_base + 8*(br_total+1)``, ``wt_col_base = wt_hdr_base + 4*wt_tiles``,
-  ``wt_val_base = (wt_col_base + 2*wt_tiles + 3) & ~3`` (scratchpad addresses wrap at
-  20 bits).
+  ``wt_val_base = (wt_col_base + 2*wt_tiles + 3) & ~3`` (computed in 24 bits; the layer's
+  scratchpad addresses are their low 20 bits).
+
+Band fields (``cp_cmd_t.stream``; zero unless the command is an accepted compute command
+with ``ext_io``): ``ext_io = 1``; ``ext_in = {ext_in_hi, in_base_hi, in_base}``,
+``ext_out = {ext_out_hi, out_base_hi, out_base}``; ``in_buf0 = 256*in_buf``,
+``in_buf1 = in_buf0 + 256*in_buf_size``, ``out_buf0 = 256*out_buf``,
+``out_buf1 = out_buf0 + 256*out_buf_size``; ``band_rows``; ``in_span``;
+``in_row_bytes = in_w*in_pix_pitch`` and ``out_row_bytes = out_w*out_pix_pitch`` (at most
+65535 by checks 0x52 and 0x53); ``band_pix = band_rows*out_w``;
+``in_step = band_rows*stride*in_row_pitch``; ``out_step = band_rows*out_row_pitch``;
+``in_pad_off = pad_top*in_row_pitch``. ``layer.in_base`` and ``layer.out_base`` keep the
+descriptor's 20-bit fields.
 
 A failing check produces a rejected command: its record has status ABORTED, class
 ``ERR_DESC`` and ``err_info = {16'b0, word[15:8], code[7:0]}``, where ``word`` is the
@@ -110,8 +153,8 @@ code   name                word condition that fails
 ====== =================== ==== ====================================================
 0x01   DCHK_OPCODE         0    opcode not 0x01, 0x02 or 0x03
 0x02   DCHK_RSVD           n    reserved bits set; ``n`` is the lowest such word
-0x03   DCHK_EXT_IO         1    ``ext_io`` set (compute or pool): band streaming is
-                                not built, operands must be resident in the scratchpad
+0x03   DCHK_EXT_IO         1    ``ext_io`` set on a pool command (band streaming is
+                                for compute commands)
 0x10   DCHK_DMA_ROW_BYTES  5    ``row_bytes == 0``
 0x11   DCHK_DMA_ROWS       5    ``rows == 0``
 0x12   DCHK_DMA_PLANES     6    ``planes == 0``
@@ -146,9 +189,32 @@ code   name                word condition that fails
 0x34   DCHK_K_RANGE        4    ``Cp`` above 65535 (compute, pool) or
                                 ``kh*kw*Cp/4`` above 65535 (compute): layer fields are
                                 16 bits; an addition to the formats chapter's list
+0x50   DCHK_BAND_ROWS      12   ``band_rows == 0``
+0x51   DCHK_EXT_OUT_PITCH  8    ``out_pix_pitch != out_c*e``, ``e`` the output
+                                element size (2 with ``out_fmt = 1``, else 1)
+0x52   DCHK_EXT_IN_ROW     4    ``in_w*in_pix_pitch`` above 65535
+0x53   DCHK_EXT_OUT_ROW    8    ``out_w*out_pix_pitch`` above 65535
+0x54   DCHK_IN_BUF_RANGE   5    ``in_buf_size == 0``, or
+                                ``256*(in_buf + 2*in_buf_size)`` above the
+                                scratchpad size
+0x55   DCHK_OUT_BUF_RANGE  9    ``out_buf_size == 0``, or
+                                ``256*(out_buf + 2*out_buf_size)`` above the
+                                scratchpad size
+0x56   DCHK_IN_BUF_SIZE    10   ``min(in_span, in_h)*in_row_pitch`` above
+                                ``256*in_buf_size``
+0x57   DCHK_OUT_BUF_SIZE   11   ``min(band_rows, out_h)*out_row_pitch`` above
+                                ``256*out_buf_size``
+0x58   DCHK_BUF_OVERLAP    9    input and output buffer regions overlap
+0x59   DCHK_BUF_WEIGHTS    10   a buffer region overlaps the weight image
+                                ``[wt_base, V + wt_val_bytes)``
+0x5A   DCHK_BUF_PARAMS     13   a buffer region overlaps the parameter records
+                                (and the table with ``act = 3``)
+0x5B   DCHK_BUF_RESIDUAL   14   ``residual_en`` and a buffer region overlaps the
+                                residual tensor
 ====== =================== ==== ====================================================
 
-The table is in check order. Every combination of ``dtype``, ``out_fmt``, ``act`` and
+Codes 0x50..0x5B are made only for a compute command with ``ext_io``, after every other
+check. The table is in check order. Every combination of ``dtype``, ``out_fmt``, ``act`` and
 ``residual_en`` is a valid compute command, and a pool command may take any ``act``.
 Codes 0x04 and 0x30..0x33 are not produced (they named the pool opcode, BF16 operands,
 BF16 output, the PWL table and residual add, which are accepted now). A pool command is
@@ -253,8 +319,8 @@ inside the requirement; a resident compute command's first job is offered at ``r
 and the remaining budget (52 cycles) covers the consumer's request stage and the
 scratchpad arbitration; a band-streaming command's first read is its first band load
 at ``r+16``. The budget holds when: the next descriptor is in the queue and checked
-(the check takes 20 cycles and overlaps the failed command, which lasted at least its
-responses' latency; a rejected descriptor has no outstanding response and the next
+(the check takes 22 cycles, 40 for a compute command with ``ext_io``, and overlaps the
+failed command, which lasted at least its responses' latency; a rejected descriptor has no outstanding response and the next
 check starts the cycle after its dispatch), ``CTRL.STOP_ON_ERR`` is clear, and the
 completion writer's queue has room (fewer than three earlier records still waiting for
 their B response). The record write does not delay the next command: the writer's
