@@ -62,7 +62,7 @@ Stages, each working on the bands in order, one band at a time:
 * Load of band ``n``: waits until ``IB[b]`` is empty, then issues one DMA load task
   (load channels, external to scratchpad): ``ext_addr = ext_in + r0*in_row_pitch``,
   ``spm_addr = IB[b]``, ``row_bytes = in_w*in_pix_pitch``, ``rows = r1 - r0``,
-  ``planes = 1``, both row strides ``in_row_pitch``. At the task's done ``IB[b]`` is
+  ``planes = 1``, both row strides ``in_row_pitch``, both plane strides 0. At the task's done ``IB[b]`` is
   full (at once when nothing is loaded).
 * Compute of band ``n``: waits until ``IB[b]`` is full and ``OB[b]`` is empty, then runs
   the passes, pixel groups and K-slices of the loop nest over the band's pixels only
@@ -77,7 +77,7 @@ Stages, each working on the bands in order, one band at a time:
 * Store of band ``n``: waits until ``OB[b]`` is full, then issues one DMA store task
   (store channel): ``spm_addr = OB[b]``, ``ext_addr = ext_out + y0*out_row_pitch``,
   ``row_bytes = out_w*out_pix_pitch``, ``rows``, ``planes = 1``, both row strides
-  ``out_row_pitch``. At the task's done (every B response received) ``OB[b]`` is empty.
+  ``out_row_pitch``, both plane strides 0. At the task's done (every B response received) ``OB[b]`` is empty.
 
 Both buffers start empty. A load task and a store task run at the same time on the DMA
 engine (its load and store task ports); they compete with the compute streams for
@@ -92,7 +92,8 @@ left and is not busy with one counts as waiting when its condition is false: the
 stage on an input buffer that is not empty (``PERF_BAR_LOAD``), the compute stage, once
 the loop nest can take the next band, on an input buffer that is not full
 (``PERF_BAR_IN``) or else on an output buffer that is not empty (``PERF_BAR_OUT``), the
-store stage on an output buffer that is not full (``PERF_BAR_STORE``).
+store stage on an output buffer that is not full (``PERF_BAR_STORE``). The levels are
+registered, so each waiting cycle is counted one cycle after it.
 
 Completion and errors. The command completes when the store of its last band is done;
 only then is its record written. Band tasks report errors as DMA commands do: a read

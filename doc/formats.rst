@@ -291,10 +291,13 @@ word  bits     field         meaning
 2     [31:0]   err_addr_lo   address of the first error
 3     [7:0]    err_addr_hi
 3     [31:16]  desc_index    ring index ``i`` (low 16 bits)
-4     [31:0]   poison_count  poisoned 64-bit lanes the command wrote
+4     [31:0]   poison_count  poisoned 64-bit lanes in the command's writes (see below)
 5     [31:0]   cycles        core cycles from dispatch to the record write
 6-7   [63:0]   nz_macs       non-zero weight slot issues times ``NUM_LANES``
 ===== ======== ============= ====================================================
 
 The record is written only after every write the command issued has its response.
-Records are written in ring order.
+Records are written in ring order. ``poison_count`` adds, per write, the poisoned 64-bit
+lanes it writes: a DMA command's scratchpad writes (load) or W beats (store), a compute
+or pool command's post-processor write requests (a lane written by two requests counts
+twice; band tasks of a band-streaming command are not counted).
