@@ -18,7 +18,7 @@ package ri_awin_pkg;
 
   // Layer constants, registered from i_layer (shift-and-add of small layer fields).
   typedef struct packed {
-    logic [SPM_AW-1:0]  org;     // in_base - pad_top*row_pitch - pad_left*pix_pitch
+    logic [SPM_AW-1:0]  padoff;  // pad_top*row_pitch + pad_left*pix_pitch
     logic [SPM_AW-1:0]  spp;     // stride * in_pix_pitch: next output column
     logic [SPM_AW-1:0]  srp;     // stride * in_row_pitch: next output row
     logic [SPM_AW-1:0]  dpp;     // dil * in_pix_pitch: next kernel column

@@ -1,17 +1,18 @@
 // ri_awin_setup: layer constants and per-fill position setup of the activation window.
-// Layer constants (stride and dilation steps of the pitches, the address of output pixel
-// (0, 0)) are registered from i_layer in two stages; fills are set up only from three
-// cycles after the last change of the layer fields they depend on. The position setup
-// takes the fill command at the head of the queue (pop when idle and the constants are
-// settled) and computes the fill context by shift-and-add over the bits of oy0, ox0, ky0
-// and kx0, one bit per cycle, all four in parallel, stopping after the highest set bit:
-// 1 pop cycle, max(1, bits) multiply cycles and 2 summing cycles. When (oy0, ox0) equals
-// that of the previous fill the row and pixel addresses are reused and only the tap bits
-// are walked (at most 3 multiply cycles). The context is held (o_ctx_valid) until
-// i_ctx_take; setup of the next fill starts in the cycle after. It runs while the run
-// generator walks the previous fill, so it adds no cycles between fills of 6 or more
-// cycles (the K-slices of a pixel group) or of 20 or more cycles (any fill). Channel
-// counts and the first channel's offset are in bytes: two per element for BF16.
+// Layer constants (stride and dilation steps of the pitches, the padding offset
+// pad_top*row_pitch + pad_left*pix_pitch) are registered from i_layer in two stages;
+// fills are set up only from three cycles after the last change of the layer fields they
+// depend on. The position setup takes the fill command at the head of the queue (pop when
+// idle and the constants are settled) and computes the fill context: the origin
+// in_base - padding offset from the fill's own in_base, and by shift-and-add over the
+// bits of oy0, ox0, ky0 and kx0, one bit per cycle, all four in parallel, stopping after
+// the highest set bit: 1 pop cycle, max(1, bits) multiply cycles and 2 summing cycles.
+// When (in_base, oy0, ox0) equals that of the previous fill the row and pixel addresses
+// are reused and only the tap bits are walked (at most 3 multiply cycles). The context is
+// held (o_ctx_valid) until i_ctx_take; setup of the next fill starts in the cycle after.
+// It runs while the run generator walks the previous fill, so it adds no cycles between
+// fills of 6 or more cycles (the K-slices of a pixel group) or of 20 or more cycles (any
+// fill). Channel counts and the first channel's offset are in bytes: two per BF16 element.
 module ri_awin_setup
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -43,7 +44,8 @@ module ri_awin_setup
   localparam int unsigned PITCH_W = 16;  // in_pix_pitch field width
   localparam int unsigned DIL_W = 4;  // dil field width
   localparam int unsigned PAD_W = 3;  // pad_top / pad_left field width
-  localparam int unsigned LKEY_W = 2 * AW + PITCH_W + 2 + DIL_W + 2 * PAD_W;
+  localparam int unsigned LKEY_W = AW + PITCH_W + 2 + DIL_W + 2 * PAD_W;
+  localparam int unsigned FKEY_W = AW + 2 * DIM_W;  // {in_base, oy0, ox0} of a fill
 
   typedef enum logic [2:0] {
     ST_IDLE  = 3'd0,  // waiting for a fill command
@@ -67,12 +69,11 @@ module ri_awin_setup
   logic     [      AW-1:0] plpp_nxt;
   logic     [      AW-1:0] ptrp_r;
   logic     [      AW-1:0] plpp_r;
-  awin_lc_t                lca_r;  // first stage (org not yet valid)
+  awin_lc_t                lca_r;  // first stage (padoff not yet valid)
   awin_lc_t                lc_r;
 
   always_comb begin
     lkey = {
-      i_layer.in_base,
       i_layer.in_row_pitch,
       i_layer.in_pix_pitch,
       i_layer.stride,
@@ -107,14 +108,14 @@ module ri_awin_setup
     lca_r.dil    <= COORD_W'(i_layer.dil);
     lca_r.neg_pt <= -COORD_W'(i_layer.pad_top);
     lca_r.neg_pl <= -COORD_W'(i_layer.pad_left);
-    lca_r.org    <= i_layer.in_base;
+    lca_r.padoff <= '0;  // formed in the second stage from its two products
     ptrp_r       <= ptrp_nxt;
     plpp_r       <= plpp_nxt;
   end
 
   always_ff @(posedge i_clk) begin
-    lc_r     <= lca_r;
-    lc_r.org <= lca_r.org - ptrp_r - plpp_r;
+    lc_r        <= lca_r;
+    lc_r.padoff <= ptrp_r + plpp_r;
   end
 
   always_comb begin
@@ -151,7 +152,8 @@ module ri_awin_setup
   win_fill_t               fill_r;  // the fill command being set up
   logic                    fast_r;  // reuse rowbase / pixbase of the previous fill
   logic                    key_ok_r;  // o_ctx.rowbase / pixbase belong to last_key_r
-  logic      [2*DIM_W-1:0] last_key_r;  // {oy0, ox0} of the last completed setup
+  logic      [ FKEY_W-1:0] last_key_r;  // {in_base, oy0, ox0} of the last completed setup
+  logic      [     AW-1:0] org_r;  // in_base - padoff: output pixel (0, 0) at tap (0, 0)
   logic                    fast;
   logic                    pop;
   logic                    mul_last;
@@ -187,7 +189,7 @@ module ri_awin_setup
   end
 
   always_comb begin
-    fast = key_ok_r && (last_key_r == {i_head.oy0, i_head.ox0});
+    fast = key_ok_r && (last_key_r == {i_head.in_base, i_head.oy0, i_head.ox0});
     pop = (state_r == ST_IDLE) && i_head_valid && lc_ok && !i_flush;
     mul_last = ((m_oy_r >> 1) == '0) && ((m_ox_r >> 1) == '0)
             && ((m_ky_r >> 1) == '0) && ((m_kx_r >> 1) == '0);
@@ -222,7 +224,7 @@ module ri_awin_setup
         key_ok_r <= 1'b0;
       end else if (state_r == ST_SUM2) begin
         key_ok_r   <= 1'b1;
-        last_key_r <= {fill_r.oy0, fill_r.ox0};
+        last_key_r <= {fill_r.in_base, fill_r.oy0, fill_r.ox0};
       end
     end
   end
@@ -249,6 +251,7 @@ module ri_awin_setup
       acc_dy_r  <= '0;
       acc_dx_r  <= '0;
     end else if (state_r == ST_MUL) begin
+      org_r     <= fill_r.in_base - lc_r.padoff;
       m_oy_r    <= m_oy_r >> 1;
       m_ox_r    <= m_ox_r >> 1;
       m_ky_r    <= m_ky_r >> 1;
@@ -285,7 +288,7 @@ module ri_awin_setup
       ctx_r.rem_cp0 <= cp_by - ci0_by;
       ctx_r.rem_c0  <= inc_by - ci0_by;
       if (!fast_r) begin
-        ctx_r.rowbase <= lc_r.org + acc_row_r;
+        ctx_r.rowbase <= org_r + acc_row_r;
       end
     end
     if (state_r == ST_SUM2) begin

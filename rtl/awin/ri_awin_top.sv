@@ -10,8 +10,9 @@
 // being filled; o_win_full[b] rises two cycles after the response of its last word.
 // i_flush abandons all fills and frees both buffers. o_err reports a parity error of a
 // popped fill command or read request: FIFO_CTRL (control field) or FIFO_DATA (data
-// field, the entry's writes are poisoned). i_csr arms injection into FIFO IDs 6 and 7;
-// o_inj_done pulses (registered) when a single shot was applied.
+// field, the entry's writes are poisoned). i_csr arms injection into FIFO IDs 6 and 7
+// (ri_fifo_inj); o_inj_done pulses (registered) when a single shot was applied. Every
+// fill is addressed from its own in_base (win_fill_t: the layer's or the band's base).
 module ri_awin_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -30,9 +31,7 @@ module ri_awin_top
     input  logic                              i_test_en,         // clock-gate test enable
     input  layer_t                            i_layer,
     // registers: error injection (INJ_FIFO, FIFO IDs 6 and 7)
-    /* verilator lint_off UNUSEDSIGNAL */  // injection fields only
     input  csr_t                              i_csr,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                              o_inj_done,        // single-shot injection applied
     // fill commands
     input  logic                              i_fill_valid,
@@ -79,43 +78,48 @@ module ri_awin_top
   if (L > (1 << NPIX_W) - 1) begin : g_bad_lanes
     $error("ri_awin_top: NUM_LANES exceeds the npix field of win_fill_t");
   end
+  if (FIFO_ID_REQ != FIFO_ID_FILL + 4'd1) begin : g_bad_fifo_ids
+    $error("ri_awin_top: the injection cell needs consecutive FIFO IDs");
+  end
   if (AWIN_SEL_LAT != 1) begin : g_bad_sel_lat
     $error("ri_awin_top: the select stage is one register (AWIN_SEL_LAT = 1)");
   end
 
   // ---------------------------------------------------------------- error injection
   // An armed INJ_FIFO injection whose inj_mask[3:0] names one of the window's FIFOs flips
-  // the stored parity of the next push into it: the data field when inj_mask[4] = 0, the
-  // control field when it is 1. A single shot is applied once until the arm drops.
-  logic inj_ok;
-  logic inj_used_r;
-  logic inj_fill_data;
-  logic inj_fill_ctrl;
-  logic inj_req_data;
-  logic inj_req_ctrl;
-  logic inj_fill_applied;
-  logic inj_req_applied;
-  logic inj_applied;
-  logic inj_done_r;
+  // the stored parity of the next push into it (FIFO 0 of the cell: ID 6, the fill
+  // command queue; FIFO 1: ID 7, the read request queue): the data field when
+  // inj_mask[4] = 0, the control field when it is 1. Both fields of an entry are written
+  // by one push, so each push drives both strobes of its FIFO.
+  localparam int unsigned INJ_N = 2;
+  localparam int unsigned INJ_FILL = 0;
+  localparam int unsigned INJ_REQ = 1;
+
+  logic             fill_push;  // a fill command enters the queue
+  logic             rq_push;  // an operation enters the read request queue
+  logic [INJ_N-1:0] inj_wr;
+  logic [INJ_N-1:0] inj_flip_data;
+  logic [INJ_N-1:0] inj_flip_ctrl;
 
   always_comb begin
-    inj_ok = i_csr.inj_arm && (i_csr.inj_target == INJ_FIFO) && (i_csr.inj_every || !inj_used_r);
-    inj_fill_data = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_FILL) && !i_csr.inj_mask[4];
-    inj_fill_ctrl = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_FILL) && i_csr.inj_mask[4];
-    inj_req_data = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_REQ) && !i_csr.inj_mask[4];
-    inj_req_ctrl = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_REQ) && i_csr.inj_mask[4];
-    inj_applied = inj_fill_applied || inj_req_applied;
+    inj_wr           = '0;
+    inj_wr[INJ_FILL] = fill_push;
+    inj_wr[INJ_REQ]  = rq_push;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inj_used_r <= 1'b0;
-      inj_done_r <= 1'b0;
-    end else begin
-      inj_used_r <= i_csr.inj_arm && (inj_used_r || (inj_applied && !i_csr.inj_every));
-      inj_done_r <= inj_applied && !i_csr.inj_every;
-    end
-  end
+  ri_fifo_inj #(
+      .N   (INJ_N),
+      .BASE(FIFO_ID_FILL)
+  ) u_inj (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_csr      (i_csr),
+      .i_wr_data  (inj_wr),
+      .i_wr_ctrl  (inj_wr),
+      .o_flip_data(inj_flip_data),
+      .o_flip_ctrl(inj_flip_ctrl),
+      .o_inj_done (o_inj_done)
+  );
 
   // ---------------------------------------------------------------- fill command queue
   // Entry = {fill command, control-field parity, data-field parity}. Control field: the
@@ -149,8 +153,12 @@ module ri_awin_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    fq_in = {i_fill, (^fill_ctl(i_fill)) ^ inj_fill_ctrl, (^fill_dat(i_fill)) ^ inj_fill_data};
-    inj_fill_applied = i_fill_valid && o_fill_ready && !i_flush && (inj_fill_data || inj_fill_ctrl);
+    fill_push = i_fill_valid && o_fill_ready && !i_flush;
+    fq_in = {
+      i_fill,
+      (^fill_ctl(i_fill)) ^ inj_flip_ctrl[INJ_FILL],
+      (^fill_dat(i_fill)) ^ inj_flip_data[INJ_FILL]
+    };
   end
 
   ri_fifo #(
@@ -221,36 +229,36 @@ module ri_awin_top
   ri_awin_walk #(
       .CFG(CFG)
   ) u_walk (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_layer      (i_layer),
-      .i_lc         (lc),
-      .i_ctx_valid  (ctx_valid),
-      .o_ctx_take   (ctx_take),
-      .i_ctx        (ctx),
-      .i_buf_free   (buf_free),
-      .o_start      (fill_start),
-      .o_spm_valid  (o_spm_valid),
-      .i_spm_ready  (i_spm_ready),
-      .o_spm_addr   (o_spm_addr),
-      .o_op_valid   (op_valid),
-      .o_op_rd      (op_rd),
-      .o_op_buf     (op_buf),
-      .o_op_pix     (op_pix),
-      .o_op_jlo     (op_jlo),
-      .o_op_jmem    (op_jmem),
-      .o_op_jhi     (op_jhi),
-      .o_op_rot     (op_rot),
-      .o_op_oob     (op_oob),
-      .o_op_last    (op_last),
-      .o_op_poison  (op_poison),
-      .o_busy       (walk_busy),
-      .i_inj_data   (inj_req_data),
-      .i_inj_ctrl   (inj_req_ctrl),
-      .o_inj_applied(inj_req_applied),
-      .o_perr_data  (rq_perr_data),
-      .o_perr_ctrl  (rq_perr_ctrl)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_layer    (i_layer),
+      .i_lc       (lc),
+      .i_ctx_valid(ctx_valid),
+      .o_ctx_take (ctx_take),
+      .i_ctx      (ctx),
+      .i_buf_free (buf_free),
+      .o_start    (fill_start),
+      .o_spm_valid(o_spm_valid),
+      .i_spm_ready(i_spm_ready),
+      .o_spm_addr (o_spm_addr),
+      .o_op_valid (op_valid),
+      .o_op_rd    (op_rd),
+      .o_op_buf   (op_buf),
+      .o_op_pix   (op_pix),
+      .o_op_jlo   (op_jlo),
+      .o_op_jmem  (op_jmem),
+      .o_op_jhi   (op_jhi),
+      .o_op_rot   (op_rot),
+      .o_op_oob   (op_oob),
+      .o_op_last  (op_last),
+      .o_op_poison(op_poison),
+      .o_busy     (walk_busy),
+      .o_rq_push  (rq_push),
+      .i_flip_data(inj_flip_data[INJ_REQ]),
+      .i_flip_ctrl(inj_flip_ctrl[INJ_REQ]),
+      .o_perr_data(rq_perr_data),
+      .o_perr_ctrl(rq_perr_ctrl)
   );
 
   // ---------------------------------------------------------------- response alignment
@@ -402,7 +410,6 @@ module ri_awin_top
     o_win_full = full_r;
     o_idle     = !fq_valid && !setup_busy && !walk_busy && !wpipe_busy;
     o_err      = err_r;
-    o_inj_done = inj_done_r;
   end
 
   // ---------------------------------------------------------------- assertions

@@ -30,37 +30,37 @@ module ri_awin_walk
     input  logic               i_flush,
     /* verilator lint_off UNUSEDSIGNAL */  // uses the shape fields only
     input  layer_t             i_layer,
-    input  awin_lc_t           i_lc,           // uses the walk steps only
+    input  awin_lc_t           i_lc,         // uses the walk steps only
     /* verilator lint_on UNUSEDSIGNAL */
     // fill context from the position setup
     input  logic               i_ctx_valid,
     output logic               o_ctx_take,
     input  awin_ctx_t          i_ctx,
-    input  logic      [   1:0] i_buf_free,     // buffer neither full nor being filled
-    output logic               o_start,        // a fill starts (into i_ctx.buf_id)
+    input  logic      [   1:0] i_buf_free,   // buffer neither full nor being filled
+    output logic               o_start,      // a fill starts (into i_ctx.buf_id)
     // scratchpad window port, request side
     output logic               o_spm_valid,
     input  logic               i_spm_ready,
     output logic      [WA-1:0] o_spm_addr,
     // write operation leaving the request stage
     output logic               o_op_valid,
-    output logic               o_op_rd,        // a read was issued for it
+    output logic               o_op_rd,      // a read was issued for it
     output logic               o_op_buf,
     output logic      [PW-1:0] o_op_pix,
-    output logic      [JW-1:0] o_op_jlo,       // write positions [jlo, jhi)
-    output logic      [JW-1:0] o_op_jmem,      // positions [jlo, jmem) take memory bytes
+    output logic      [JW-1:0] o_op_jlo,     // write positions [jlo, jhi)
+    output logic      [JW-1:0] o_op_jmem,    // positions [jlo, jmem) take memory bytes
     output logic      [JW-1:0] o_op_jhi,
-    output logic      [OB-1:0] o_op_rot,       // position j takes word byte (j + rot) mod WBY
-    output logic               o_op_oob,       // non-memory positions take the pad value
-    output logic               o_op_last,      // last operation of the fill
-    output logic               o_op_poison,    // poison every position it writes
+    output logic      [OB-1:0] o_op_rot,     // position j takes word byte (j + rot) mod WBY
+    output logic               o_op_oob,     // non-memory positions take the pad value
+    output logic               o_op_last,    // last operation of the fill
+    output logic               o_op_poison,  // poison every position it writes
     output logic               o_busy,
     // request queue parity (FIFO ID 7): injection at the next push, errors at the pop
-    input  logic               i_inj_data,     // flip the data-field parity of the next push
-    input  logic               i_inj_ctrl,     // flip the control-field parity of the next push
-    output logic               o_inj_applied,  // an armed injection was applied this cycle
-    output logic               o_perr_data,    // popped entry failed its data-field check
-    output logic               o_perr_ctrl     // popped entry failed its control-field check
+    output logic               o_rq_push,    // an operation enters the queue this cycle
+    input  logic               i_flip_data,  // store it with its data-field parity flipped
+    input  logic               i_flip_ctrl,  // store it with its control-field parity flipped
+    output logic               o_perr_data,  // popped entry failed its data-field check
+    output logic               o_perr_ctrl   // popped entry failed its control-field check
 );
 
   localparam int unsigned AW = SPM_AW;
@@ -404,7 +404,7 @@ module ri_awin_walk
     rq_push = op_valid_r && rq_push_ready;
     rq_in_ctl = {op_rd_r, op_buf_r, op_pix_r, op_jlo_r, op_jhi_r, op_last_r};
     rq_in_dat = {op_word_r, op_jmem_r, op_rot_r, op_oob_r, op_pois_r};
-    rq_in = {rq_in_ctl, rq_in_dat, (^rq_in_ctl) ^ i_inj_ctrl, (^rq_in_dat) ^ i_inj_data};
+    rq_in = {rq_in_ctl, rq_in_dat, (^rq_in_ctl) ^ i_flip_ctrl, (^rq_in_dat) ^ i_flip_data};
     {rq_out_ctl, rq_out_dat, rq_out_cpar, rq_out_dpar} = rq_out;
     {rq_rd, o_op_buf, o_op_pix, o_op_jlo, o_op_jhi, o_op_last} = rq_out_ctl;
     {rq_word, o_op_jmem, o_op_rot, o_op_oob, rq_pois} = rq_out_dat;
@@ -430,10 +430,10 @@ module ri_awin_walk
   );
 
   always_comb begin
-    o_inj_applied = rq_push && !i_flush && (i_inj_data || i_inj_ctrl);
-    o_perr_ctrl   = rq_pop && !i_flush && ((^rq_out_ctl) != rq_out_cpar);
-    o_perr_data   = rq_pop && !i_flush && ((^rq_out_dat) != rq_out_dpar);
-    o_op_poison   = rq_pois || ((^rq_out_dat) != rq_out_dpar);
+    o_rq_push   = rq_push && !i_flush;
+    o_perr_ctrl = rq_pop && !i_flush && ((^rq_out_ctl) != rq_out_cpar);
+    o_perr_data = rq_pop && !i_flush && ((^rq_out_dat) != rq_out_dpar);
+    o_op_poison = rq_pois || ((^rq_out_dat) != rq_out_dpar);
   end
 
   always_comb begin
