@@ -1,12 +1,13 @@
 // ri_vpp_addr: output addresses of a post-processor job. For the job's pixel p (raster
 // order from (oy0, ox0), wrapping at out_w) it computes the byte address of channel ch0,
 //   out_base + oy * out_row_pitch + ox * out_pix_pitch + ch0,
-// and holds it in o_pix_addr[p] until the next start. Two multiply stages form the first
-// pixel's address, then one pixel per cycle follows by addition (next column, or the
-// next row's start when the column wraps), so no divide or modulo is needed.
-// The job fields are sampled at i_start. Latency: o_done rises 2 + NUM_LANES cycles
-// after i_start and stays high until the next i_start. Addresses wrap modulo the
-// scratchpad byte address width.
+// with the job's own out_base (the layer's or the band's base), and holds it in
+// o_pix_addr[p] until the next start. Two multiply stages form the first pixel's
+// address, then one pixel per cycle follows by addition (next column, or the next row's
+// start when the column wraps), so no divide or modulo is needed.
+// The job fields (out_base, oy0, ox0, ch0) are sampled at i_start. Latency: o_done
+// rises 2 + NUM_LANES cycles after i_start and stays high until the next i_start.
+// Addresses wrap modulo the scratchpad byte address width.
 module ri_vpp_addr
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -19,7 +20,7 @@ module ri_vpp_addr
     input  logic                          i_rst_n,
     input  logic                          i_flush,
     input  logic                          i_start,
-    input  logic [SPM_AW-1:0]             i_out_base,
+    input  logic [SPM_AW-1:0]             i_out_base,   // the job's, with i_start
     input  logic [      15:0]             i_out_w,
     input  logic [SPM_AW-1:0]             i_row_pitch,
     input  logic [      15:0]             i_pix_pitch,
@@ -47,6 +48,7 @@ module ri_vpp_addr
   logic     [SPM_AW-1:0] mul_pix_r;  // ox0 * out_pix_pitch (low bits)
   logic     [      15:0] ox0_r;  // job fields, held after the job handshake
   logic     [SPM_AW-1:0] ch0_r;
+  logic     [SPM_AW-1:0] base_r;
   logic                  done_r;
   logic                  wrap;
 
@@ -94,12 +96,13 @@ module ri_vpp_addr
       mul_pix_r <= SPM_AW'(i_ox0 * i_pix_pitch);
       ox0_r     <= i_ox0;
       ch0_r     <= i_ch0;
+      base_r    <= i_out_base;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (state_r == A_MUL) begin
-      row_base_r <= i_out_base + mul_row_r + ch0_r;
+      row_base_r <= base_r + mul_row_r + ch0_r;
       ox_r       <= ox0_r;
     end else if (state_r == A_BASE) begin
       addr_r <= row_base_r + mul_pix_r;

@@ -7,13 +7,14 @@
 // Sub-blocks: ri_vpp_ctrl (job sequencing, drain, row issue, credits), ri_vpp_param
 // (parameters, table load), ri_vpp_tbl (table), ri_vpp_res (residual reader),
 // ri_vpp_rdarb (read port), ri_vpp_addr (pixel addresses), ri_vpp_pipe with ri_vpp_lane
-// (17-stage lane pipeline), ri_vpp_xpose (transpose buffer, write port), ri_vpp_inj.
+// (17-stage lane pipeline), ri_vpp_xpose (transpose buffer, write port); ri_fifo_inj.
 // Throughput: one row of NUM_LANES outputs per cycle while the read and write ports keep
 // up (Sensor-hub: one per two cycles, a record spanning two scratchpad words).
 // o_poison_cnt is the number of poisoned 64-bit lanes of the write accepted in the
 // previous cycle. i_flush abandons the job without releasing its bank. o_err reports
-// parity errors of the read-response storage and the pending output words. No
-// combinational path from an input to an output.
+// parity errors of the read-response storage and the pending output words. Output and
+// residual addresses follow the job's out_base (vpp_job_t). No combinational path from
+// an input to an output.
 module ri_vpp_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -66,9 +67,7 @@ module ri_vpp_top
     output logic                                 o_idle,
     output err_evt_t                             o_err,
     // register fields (error injection), clock-gate test enable
-    /* verilator lint_off UNUSEDSIGNAL */  // only the injection fields are used here
     input  csr_t                                 i_csr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                 i_test_en,
     output logic                                 o_inj_done
 );
@@ -262,12 +261,17 @@ module ri_vpp_top
   );
 
   // ------------------------------------------------------------ residual reader
-  // Residual element addresses: the output addresses moved by res_base - out_base.
+  // Residual element addresses: the output addresses moved by res_base - out_base, with
+  // the job's out_base (res_base is absolute). Registered at the job's acceptance; the
+  // residual reader starts only after the pixel addresses are done, and both are held
+  // until the next job is accepted.
   logic [SPM_AW-1:0]             res_delta_r;
   logic [     L-1:0][SPM_AW-1:0] res_addr;
 
   always_ff @(posedge i_clk) begin
-    res_delta_r <= i_layer.res_base - i_layer.out_base;
+    if (addr_start) begin
+      res_delta_r <= i_layer.res_base - i_job.out_base;
+    end
   end
   always_comb begin
     for (int unsigned p = 0; p < L; p++) begin
@@ -361,7 +365,7 @@ module ri_vpp_top
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
       .i_start    (addr_start),
-      .i_out_base (i_layer.out_base),
+      .i_out_base (i_job.out_base),
       .i_out_w    (i_layer.out_w),
       .i_row_pitch(i_layer.out_row_pitch),
       .i_pix_pitch(i_layer.out_pix_pitch),
@@ -451,28 +455,72 @@ module ri_vpp_top
                   || pipe_busy || xp_busy);
 
   // ------------------------------------------------------------ parity injection, reports
-  ri_vpp_inj u_inj (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_inj_arm       (i_csr.inj_arm),
-      .i_inj_every     (i_csr.inj_every),
-      .i_inj_fifo      (i_csr.inj_target == INJ_FIFO),
-      .i_inj_sel       (i_csr.inj_mask[4:0]),
-      .i_wr_rsp        (prm_rsp_store || res_rsp_store),
-      .i_wr_pend       (pend_store),
-      .o_flip_rsp      (flip_rsp),
-      .o_flip_pend_data(flip_pend_data),
-      .o_flip_pend_ctrl(flip_pend_ctrl),
-      .o_inj_done      (o_inj_done),
-      .i_perr_data     (prm_perr || res_perr || pend_perr_data),
-      .i_perr_ctrl     (pend_perr_ctrl),
-      .o_err           (o_err)
+  // FIFO 0 of the injection cell is ID 11 (read-response storage, data field only: its
+  // control strobe is never set), FIFO 1 is ID 12 (pending output words, both fields
+  // written by one store).
+  localparam logic [3:0] FIFO_ID_RSP = 4'd11;
+  localparam int unsigned INJ_N = 2;
+  localparam int unsigned INJ_RSP = 0;
+  localparam int unsigned INJ_PEND = 1;
+
+  logic [INJ_N-1:0] inj_wr_data;
+  logic [INJ_N-1:0] inj_wr_ctrl;
+  logic [INJ_N-1:0] inj_flip_data;
+  logic [INJ_N-1:0] inj_flip_ctrl;
+  logic             unused_flip_rsp_ctrl;
+
+  always_comb begin
+    inj_wr_data           = '0;
+    inj_wr_ctrl           = '0;
+    inj_wr_data[INJ_RSP]  = prm_rsp_store || res_rsp_store;
+    inj_wr_data[INJ_PEND] = pend_store;
+    inj_wr_ctrl[INJ_PEND] = pend_store;
+  end
+
+  ri_fifo_inj #(
+      .N   (INJ_N),
+      .BASE(FIFO_ID_RSP)
+  ) u_inj (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_csr      (i_csr),
+      .i_wr_data  (inj_wr_data),
+      .i_wr_ctrl  (inj_wr_ctrl),
+      .o_flip_data(inj_flip_data),
+      .o_flip_ctrl(inj_flip_ctrl),
+      .o_inj_done (o_inj_done)
   );
+
+  assign flip_rsp             = inj_flip_data[INJ_RSP];
+  assign flip_pend_data       = inj_flip_data[INJ_PEND];
+  assign flip_pend_ctrl       = inj_flip_ctrl[INJ_PEND];
+  assign unused_flip_rsp_ctrl = inj_flip_ctrl[INJ_RSP];  // ID 11 has no control field
+
+  // A data-field or control-field parity error detected in a cycle gives one registered
+  // report the cycle after (the control class when both occur); addr and info are zero.
+  err_evt_t err_r;
+  logic     perr_data;
+  logic     perr_ctrl;
+
+  assign perr_data = prm_perr || res_perr || pend_perr_data;
+  assign perr_ctrl = pend_perr_ctrl;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= '0;
+    end else begin
+      err_r       <= '0;
+      err_r.valid <= perr_data || perr_ctrl;
+      err_r.cls   <= perr_ctrl ? ERR_FIFO_CTRL : ERR_FIFO_DATA;
+      err_r.src   <= SRC_VPP;
+    end
+  end
+  assign o_err = err_r;
 
 `ifndef SYNTHESIS
   a_bf16_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_job_valid && i_layer.out_fmt == DT_BF16) |-> (i_layer.out_base[0] == 1'b0
+    (i_job_valid && i_layer.out_fmt == DT_BF16) |-> (i_job.out_base[0] == 1'b0
       && i_layer.out_pix_pitch[0] == 1'b0 && i_layer.out_row_pitch[0] == 1'b0
       && (!i_layer.residual_en || i_layer.res_base[0] == 1'b0)))
   else $error("ri_vpp_top: BF16 output or residual tensor not two-byte aligned");

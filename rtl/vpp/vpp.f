@@ -5,7 +5,6 @@ rtl/vpp/ri_vpp_param.sv
 rtl/vpp/ri_vpp_tbl.sv
 rtl/vpp/ri_vpp_res.sv
 rtl/vpp/ri_vpp_rdarb.sv
-rtl/vpp/ri_vpp_inj.sv
 rtl/vpp/ri_vpp_addr.sv
 rtl/vpp/ri_vpp_xpose.sv
 rtl/vpp/ri_vpp_pool.sv
