@@ -60,6 +60,13 @@ package ri_ras_pkg;
   localparam int unsigned IRQ_W = 4;  // interrupt status / enable bits
   localparam int unsigned INJ_TARGET_W = 4;
 
+  // Barrier-wait counters PERF_BAR_LOAD/IN/OUT/STORE: index of each in the counter array.
+  localparam int unsigned NUM_BAR = 4;
+  localparam int unsigned BAR_LOAD = 0;  // a band load waits for an empty input buffer
+  localparam int unsigned BAR_IN = 1;  // compute waits for a full input buffer
+  localparam int unsigned BAR_OUT = 2;  // compute waits for an empty output buffer
+  localparam int unsigned BAR_STORE = 3;  // a band store waits for a full output buffer
+
   // Reset values.
   localparam logic [3:0] RST_RING_LOG2 = 4'd4;  // 16 descriptors
   localparam logic [31:0] RST_WDOG = 32'd4096;

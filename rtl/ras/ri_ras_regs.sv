@@ -17,48 +17,56 @@ module ri_ras_regs
 #(
     parameter cfg_t CFG = CFG_VISION
 ) (
-    input  logic                    i_clk,          // core clock
-    input  logic                    i_rst_n,        // core synchronous reset, active low
+    input  logic                           i_clk,          // core clock
+    input  logic                           i_rst_n,        // core synchronous reset, active low
     // access from the request CDC
-    input  logic                    i_req_valid,    // access available
-    output logic                    o_req_ready,    // access taken
-    input  ras_req_t                i_req,          // access
+    input  logic                           i_req_valid,    // access available
+    output logic                           o_req_ready,    // access taken
+    input  ras_req_t                       i_req,          // access
     // response to the response CDC
-    output logic                    o_rsp_valid,    // response offered
-    input  logic                    i_rsp_ready,    // response CDC idle
-    output ras_rsp_t                o_rsp,          // response
+    output logic                           o_rsp_valid,    // response offered
+    input  logic                           i_rsp_ready,    // response CDC idle
+    output ras_rsp_t                       o_rsp,          // response
     // register contents and pulses to the core
-    output csr_t                    o_csr,          // configuration levels
-    output csr_pulse_t              o_csr_pulse,    // one-cycle command pulses
+    output csr_t                           o_csr,          // configuration levels
+    output csr_pulse_t                     o_csr_pulse,    // one-cycle command pulses
     // command processor
-    input  cp_sts_t                 i_cp_sts,       // status levels
-    input  cp_evt_t                 i_cp_evt,       // one-cycle events
+    input  cp_sts_t                        i_cp_sts,       // status levels
+    input  cp_evt_t                        i_cp_evt,       // one-cycle events
     // error log
-    input  logic                    i_ef_valid,     // first error captured
-    input  logic                    i_ef_multi,     // further errors since the capture
-    input  logic                    i_ef_lost,      // a unit dropped a report
-    input  logic       [       3:0] i_ef_cls,       // captured class
-    input  logic       [       3:0] i_ef_src,       // captured source
-    input  logic       [AXI_AW-1:0] i_ef_addr,      // captured address
-    input  logic       [      31:0] i_ef_info,      // captured detail
-    input  logic       [      15:0] i_ef_tag,       // captured command tag
-    input  logic       [      31:0] i_ce_spm_cnt,   // corrected scratchpad errors
-    input  logic       [      31:0] i_ce_acc_cnt,   // corrected accumulator errors
-    input  logic                    i_ce_evt,       // counted error at or past threshold
-    input  logic                    i_fatal_evt,    // fatal-class error reported
-    output logic                    o_clr_capture,  // ERR_CLEAR.CAPTURE written
-    output logic                    o_clr_ce,       // ERR_CLEAR.CE written
+    input  logic                           i_ef_valid,     // first error captured
+    input  logic                           i_ef_multi,     // further errors since the capture
+    input  logic                           i_ef_lost,      // a unit dropped a report
+    input  logic       [        3:0]       i_ef_cls,       // captured class
+    input  logic       [        3:0]       i_ef_src,       // captured source
+    input  logic       [ AXI_AW-1:0]       i_ef_addr,      // captured address
+    input  logic       [       31:0]       i_ef_info,      // captured detail
+    input  logic       [       15:0]       i_ef_tag,       // captured command tag
+    input  logic       [       31:0]       i_ce_spm_cnt,   // corrected scratchpad errors
+    input  logic       [       31:0]       i_ce_acc_cnt,   // corrected accumulator errors
+    input  logic                           i_ce_evt,       // counted error at or past threshold
+    input  logic                           i_fatal_evt,    // fatal-class error reported
+    output logic                           o_clr_capture,  // ERR_CLEAR.CAPTURE written
+    output logic                           o_clr_ce,       // ERR_CLEAR.CE written
     // performance counters
-    input  logic       [      31:0] i_perf_cyc_lo,  // cycles while enabled, lower word
-    input  logic       [      31:0] i_perf_cyc_hi,  // upper word latched at the LO read
-    input  logic       [      31:0] i_perf_busy,    // cycles with a command running
-    input  logic       [      31:0] i_perf_cmds,    // completion records written
-    output logic                    o_perf_snap,    // PERF_CYC_LO read: latch upper word
+    input  logic       [       31:0]       i_perf_cyc_lo,  // cycles while enabled, lower word
+    input  logic       [       31:0]       i_perf_cyc_hi,  // upper word latched at the LO read
+    input  logic       [       31:0]       i_perf_busy,    // cycles with a command running
+    input  logic       [       31:0]       i_perf_cmds,    // completion records written
+    input  logic       [NUM_BAR-1:0][31:0] i_perf_bar,     // barrier-wait cycles, indexed BAR_*
+    output logic                           o_perf_snap,    // PERF_CYC_LO read: latch upper word
     // injection
-    input  logic                    i_inj_done,     // an armed injection was applied
+    input  logic                           i_inj_done,     // an armed injection was applied
     // interrupts
-    output logic       [ IRQ_W-1:0] o_irq           // status & enable
+    output logic       [  IRQ_W-1:0]       o_irq           // status & enable
 );
+
+  // Offsets of the barrier-wait counters (register chapter). Declared here so that they
+  // take precedence over the same names once the register package carries them.
+  localparam logic [11:0] REG_PERF_BAR_LOAD = 12'h0D0;  // RO band load waits
+  localparam logic [11:0] REG_PERF_BAR_IN = 12'h0D4;  // RO compute waits, input buffer
+  localparam logic [11:0] REG_PERF_BAR_OUT = 12'h0D8;  // RO compute waits, output buffer
+  localparam logic [11:0] REG_PERF_BAR_STORE = 12'h0DC;  // RO band store waits
 
   localparam int unsigned RBW = RING_BASE_ALIGN;
   localparam int unsigned CBW = CPL_BASE_ALIGN;
@@ -110,7 +118,8 @@ module ri_ras_regs
     unique case (req_r.addr)
       REG_ID, REG_CFG0, REG_CFG1, REG_STATUS, REG_RING_CONS, REG_ERR_FIRST0, REG_ERR_FIRST1,
       REG_ERR_FIRST2, REG_ERR_FIRST3, REG_CE_SPM, REG_CE_ACC, REG_PERF_CYC_LO,
-      REG_PERF_CYC_HI, REG_PERF_BUSY, REG_PERF_CMDS:
+      REG_PERF_CYC_HI, REG_PERF_BUSY, REG_PERF_CMDS, REG_PERF_BAR_LOAD, REG_PERF_BAR_IN,
+      REG_PERF_BAR_OUT, REG_PERF_BAR_STORE:
       read_only = 1'b1;
       REG_CTRL, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_PROD,
       REG_CPL_BASE_LO, REG_CPL_BASE_HI, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_POLICY,
@@ -363,6 +372,11 @@ module ri_ras_regs
 
   assign unused_cp_inj_done = i_cp_evt.inj_done;
 
+  // The barrier-wait levels are counted by ri_ras_perf and read through i_perf_bar.
+  logic [NUM_BAR-1:0] unused_cp_bar;
+
+  assign unused_cp_bar = {i_cp_sts.bar_store, i_cp_sts.bar_out, i_cp_sts.bar_in, i_cp_sts.bar_load};
+
   always_comb begin
     irq_set              = '0;
     irq_set[IRQ_DONE]    = i_cp_evt.done;
@@ -462,10 +476,10 @@ module ri_ras_regs
   always_comb begin
     rdata = '0;
     unique case (req_r.addr)
-      REG_ID:           rdata = ID_VALUE;
-      REG_CFG0:         rdata = CFG0_VALUE;
-      REG_CFG1:         rdata = CFG1_VALUE;
-      REG_CTRL:         rdata = ctrl_img;
+      REG_ID:             rdata = ID_VALUE;
+      REG_CFG0:           rdata = CFG0_VALUE;
+      REG_CFG1:           rdata = CFG1_VALUE;
+      REG_CTRL:           rdata = ctrl_img;
       REG_STATUS: begin
         rdata[STS_BUSY]        = i_cp_sts.busy;
         rdata[STS_STOPPED]     = i_cp_sts.stopped;
@@ -473,16 +487,16 @@ module ri_ras_regs
         rdata[STS_DQ_LSB+:8]   = i_cp_sts.dq_count;
         rdata[STS_TAG_LSB+:16] = i_cp_sts.cur_tag;
       end
-      REG_RING_BASE_LO: rdata = ring_base_img[31:0];
-      REG_RING_BASE_HI: rdata = 32'(ring_base_img[AXI_AW-1:32]);
-      REG_RING_SIZE:    rdata = 32'(ring_log2_r);
-      REG_RING_PROD:    rdata = 32'(ring_prod_r);
-      REG_RING_CONS:    rdata = 32'(i_cp_sts.cons_index);
-      REG_CPL_BASE_LO:  rdata = cpl_base_img[31:0];
-      REG_CPL_BASE_HI:  rdata = 32'(cpl_base_img[AXI_AW-1:32]);
-      REG_IRQ_STATUS:   rdata = 32'(irq_status_r);
-      REG_IRQ_ENABLE:   rdata = 32'(irq_enable_r);
-      REG_ERR_POLICY:   rdata = 32'(err_policy_r);
+      REG_RING_BASE_LO:   rdata = ring_base_img[31:0];
+      REG_RING_BASE_HI:   rdata = 32'(ring_base_img[AXI_AW-1:32]);
+      REG_RING_SIZE:      rdata = 32'(ring_log2_r);
+      REG_RING_PROD:      rdata = 32'(ring_prod_r);
+      REG_RING_CONS:      rdata = 32'(i_cp_sts.cons_index);
+      REG_CPL_BASE_LO:    rdata = cpl_base_img[31:0];
+      REG_CPL_BASE_HI:    rdata = 32'(cpl_base_img[AXI_AW-1:32]);
+      REG_IRQ_STATUS:     rdata = 32'(irq_status_r);
+      REG_IRQ_ENABLE:     rdata = 32'(irq_enable_r);
+      REG_ERR_POLICY:     rdata = 32'(err_policy_r);
       REG_ERR_FIRST0: begin
         rdata[EF0_VALID]      = i_ef_valid;
         rdata[EF0_MULTI]      = i_ef_multi;
@@ -490,30 +504,34 @@ module ri_ras_regs
         rdata[EF0_CLS_LSB+:4] = i_ef_cls;
         rdata[EF0_SRC_LSB+:4] = i_ef_src;
       end
-      REG_ERR_FIRST1:   rdata = i_ef_addr[31:0];
+      REG_ERR_FIRST1:     rdata = i_ef_addr[31:0];
       REG_ERR_FIRST2: begin
         rdata[EF2_ADDR_LSB+:ADDR_HI_W] = i_ef_addr[AXI_AW-1:32];
         rdata[EF2_TAG_LSB+:16]         = i_ef_tag;
       end
-      REG_ERR_FIRST3:   rdata = i_ef_info;
-      REG_CE_SPM:       rdata = i_ce_spm_cnt;
-      REG_CE_ACC:       rdata = i_ce_acc_cnt;
-      REG_CE_THRESH:    rdata = 32'(ce_thresh_r);
-      REG_INJ_CTRL:     rdata = inj_ctrl_img;
-      REG_INJ_MASK_LO:  rdata = inj_mask_r[31:0];
-      REG_INJ_MASK_HI:  rdata = inj_mask_r[63:32];
-      REG_INJ_MASK_X:   rdata = {23'b0, inj_mask_r[72:64]};
-      REG_WDOG_RD:      rdata = wdog_rd_r;
-      REG_WDOG_WR:      rdata = wdog_wr_r;
-      REG_DRAIN_LIMIT:  rdata = drain_r;
-      REG_SCRUB_CTRL:   rdata = 32'(scrub_en_r);
-      REG_SCRUB_INTV:   rdata = 32'(scrub_intv_r);
-      REG_STARVE_LIMIT: rdata = 32'(starve_r);
-      REG_PERF_CYC_LO:  rdata = i_perf_cyc_lo;
-      REG_PERF_CYC_HI:  rdata = i_perf_cyc_hi;
-      REG_PERF_BUSY:    rdata = i_perf_busy;
-      REG_PERF_CMDS:    rdata = i_perf_cmds;
-      default:          rdata = '0;
+      REG_ERR_FIRST3:     rdata = i_ef_info;
+      REG_CE_SPM:         rdata = i_ce_spm_cnt;
+      REG_CE_ACC:         rdata = i_ce_acc_cnt;
+      REG_CE_THRESH:      rdata = 32'(ce_thresh_r);
+      REG_INJ_CTRL:       rdata = inj_ctrl_img;
+      REG_INJ_MASK_LO:    rdata = inj_mask_r[31:0];
+      REG_INJ_MASK_HI:    rdata = inj_mask_r[63:32];
+      REG_INJ_MASK_X:     rdata = {23'b0, inj_mask_r[72:64]};
+      REG_WDOG_RD:        rdata = wdog_rd_r;
+      REG_WDOG_WR:        rdata = wdog_wr_r;
+      REG_DRAIN_LIMIT:    rdata = drain_r;
+      REG_SCRUB_CTRL:     rdata = 32'(scrub_en_r);
+      REG_SCRUB_INTV:     rdata = 32'(scrub_intv_r);
+      REG_STARVE_LIMIT:   rdata = 32'(starve_r);
+      REG_PERF_CYC_LO:    rdata = i_perf_cyc_lo;
+      REG_PERF_CYC_HI:    rdata = i_perf_cyc_hi;
+      REG_PERF_BUSY:      rdata = i_perf_busy;
+      REG_PERF_CMDS:      rdata = i_perf_cmds;
+      REG_PERF_BAR_LOAD:  rdata = i_perf_bar[BAR_LOAD];
+      REG_PERF_BAR_IN:    rdata = i_perf_bar[BAR_IN];
+      REG_PERF_BAR_OUT:   rdata = i_perf_bar[BAR_OUT];
+      REG_PERF_BAR_STORE: rdata = i_perf_bar[BAR_STORE];
+      default:            rdata = '0;
     endcase
   end
 

@@ -206,11 +206,21 @@ module ri_ras_top
   );
 
   // ------------------------------------------------------------ performance counters
-  logic [63:0] perf_cyc;
-  logic [31:0] perf_cyc_hi;
-  logic [31:0] perf_busy;
-  logic [31:0] perf_cmds;
-  logic        perf_snap;
+  logic [       63:0]       perf_cyc;
+  logic [       31:0]       perf_cyc_hi;
+  logic [       31:0]       perf_busy;
+  logic [       31:0]       perf_cmds;
+  logic                     perf_snap;
+  logic [NUM_BAR-1:0]       perf_bar_wait;
+  logic [NUM_BAR-1:0][31:0] perf_bar;
+
+  always_comb begin
+    perf_bar_wait            = '0;
+    perf_bar_wait[BAR_LOAD]  = i_cp_sts.bar_load;
+    perf_bar_wait[BAR_IN]    = i_cp_sts.bar_in;
+    perf_bar_wait[BAR_OUT]   = i_cp_sts.bar_out;
+    perf_bar_wait[BAR_STORE] = i_cp_sts.bar_store;
+  end
 
   logic [31:0] unused_perf_cyc_hi;  // the upper word is read through the snapshot
 
@@ -222,11 +232,13 @@ module ri_ras_top
       .i_enable(o_csr.enable),
       .i_busy  (i_cp_sts.busy),
       .i_cons  (i_cp_sts.cons_index),
+      .i_bar   (perf_bar_wait),
       .i_snap  (perf_snap),
       .o_cyc   (perf_cyc),
       .o_cyc_hi(perf_cyc_hi),
       .o_busy  (perf_busy),
-      .o_cmds  (perf_cmds)
+      .o_cmds  (perf_cmds),
+      .o_bar   (perf_bar)
   );
 
   // ------------------------------------------------------------ register file
@@ -270,6 +282,7 @@ module ri_ras_top
       .i_perf_cyc_hi(perf_cyc_hi),
       .i_perf_busy  (perf_busy),
       .i_perf_cmds  (perf_cmds),
+      .i_perf_bar   (perf_bar),
       .o_perf_snap  (perf_snap),
       .i_inj_done   (inj_done),
       .o_irq        (irq)
