@@ -1,6 +1,7 @@
 /*
  * ri_npu_drv.c - Rialto-NPU driver: ring set-up, descriptor submission, completion
- * polling and completion-record reads over caller-supplied register accessors.
+ * polling, completion-record reads, error capture, injection and performance counters
+ * over caller-supplied register accessors.
  */
 #include "ri_npu_drv.h"
 
@@ -173,5 +174,17 @@ int ri_npu_inject_fifo(const ri_npu_t *dev, uint32_t fifo_id, int ctrl_field, in
   dev->reg_write(dev->ctx, RI_REG_INJ_MASK_X, 0u);
   ctrl = RI_INJ_TARGET(RI_INJ_FIFO) | RI_INJ_ARM | (every ? RI_INJ_EVERY : 0u);
   dev->reg_write(dev->ctx, RI_REG_INJ_CTRL, ctrl);
+  return RI_OK;
+}
+
+int ri_npu_read_bar_waits(const ri_npu_t *dev, ri_bar_waits_t *waits)
+{
+  if (dev == NULL || waits == NULL) {
+    return RI_E_ARG;
+  }
+  waits->load  = dev->reg_read(dev->ctx, RI_REG_PERF_BAR_LOAD);
+  waits->in    = dev->reg_read(dev->ctx, RI_REG_PERF_BAR_IN);
+  waits->out   = dev->reg_read(dev->ctx, RI_REG_PERF_BAR_OUT);
+  waits->store = dev->reg_read(dev->ctx, RI_REG_PERF_BAR_STORE);
   return RI_OK;
 }

@@ -85,4 +85,18 @@ int ri_npu_read_first_err(const ri_npu_t *dev, ri_first_err_t *err, int clear);
  * non-zero, else on its data field. */
 int ri_npu_inject_fifo(const ri_npu_t *dev, uint32_t fifo_id, int ctrl_field, int every);
 
+/* Barrier-wait counters of band-streaming commands (PERF_BAR_*): core cycles in which
+ * each stage waited. 32-bit, wrapping, cleared only by the core reset: read them before
+ * and after a command and subtract (modulo 2^32). */
+typedef struct {
+  uint32_t load;  /* PERF_BAR_LOAD: a band load waited for an empty input buffer */
+  uint32_t in;    /* PERF_BAR_IN: compute waited for a full input buffer */
+  uint32_t out;   /* PERF_BAR_OUT: compute waited for an empty output buffer */
+  uint32_t store; /* PERF_BAR_STORE: a band store waited for a full output buffer */
+} ri_bar_waits_t;
+
+/* Reads the four barrier-wait counters. The reads are four register accesses, not one
+ * snapshot: counters may advance between them while a command runs. */
+int ri_npu_read_bar_waits(const ri_npu_t *dev, ri_bar_waits_t *waits);
+
 #endif /* RI_NPU_DRV_H */

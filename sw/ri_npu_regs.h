@@ -50,6 +50,10 @@
 #define RI_REG_PERF_CYC_HI  0x0C4u /* RO [63:32] latched by the last PERF_CYC_LO read */
 #define RI_REG_PERF_BUSY    0x0C8u /* RO cycles with a command executing */
 #define RI_REG_PERF_CMDS    0x0CCu /* RO completion records written */
+#define RI_REG_PERF_BAR_LOAD  0x0D0u /* RO cycles a band load waited for an input buffer */
+#define RI_REG_PERF_BAR_IN    0x0D4u /* RO cycles compute waited for a full input buffer */
+#define RI_REG_PERF_BAR_OUT   0x0D8u /* RO cycles compute waited for an output buffer */
+#define RI_REG_PERF_BAR_STORE 0x0DCu /* RO cycles a band store waited for its band */
 
 #define RI_ID_VALUE 0x52490100u /* "RI", version 1.0 */
 
@@ -200,25 +204,42 @@ typedef struct {
 #define RI_DMA_SIZE(row_bytes, rows) \
   (((uint32_t)(row_bytes) & 0xFFFFu) | (((uint32_t)(rows) & 0xFFFFu) << 16))
 
-/* Compute (opcode 0x02) and pool (opcode 0x03) descriptor. */
+/* Compute (opcode 0x02) and pool (opcode 0x03) descriptor. With RI_LAYER_EXT_IO (band
+ * streaming, compute only) words 2 and 6 hold the external input and output addresses
+ * and the [31:20] fields below are defined (RI_CMP_* macros); otherwise those bits are
+ * reserved (zero). */
 typedef struct {
   uint32_t w0;            /* opcode, irq_en, tag */
   uint32_t layer;         /* mode, dtype, out_fmt, act, residual, ext_io, kernel, padding */
-  uint32_t in_base;       /* [19:0] */
+  uint32_t in_base;       /* [19:0]; ext_io: ext_in[31:0] */
   uint32_t in_hw;         /* [15:0] in_h, [31:16] in_w */
   uint32_t in_c_pitch;    /* [15:0] in_c, [31:16] in_pix_pitch */
-  uint32_t in_row_pitch;  /* [19:0] */
-  uint32_t out_base;      /* [19:0] */
+  uint32_t in_row_pitch;  /* [19:0]; ext_io: [31:20] in_buf */
+  uint32_t out_base;      /* [19:0]; ext_io: ext_out[31:0] */
   uint32_t out_hw;        /* [15:0] out_h, [31:16] out_w */
   uint32_t out_c_pitch;   /* [15:0] out_c, [31:16] out_pix_pitch */
-  uint32_t out_row_pitch; /* [19:0] */
-  uint32_t wt_base;       /* [19:0] weight image base, 4-byte aligned */
-  uint32_t wt_tiles;      /* [19:0] stored tiles */
-  uint32_t wt_val_bytes;  /* [19:0] value array bytes */
+  uint32_t out_row_pitch; /* [19:0]; ext_io: [31:20] out_buf */
+  uint32_t wt_base;       /* [19:0] weight image base (4-byte aligned); ext_io: [31:20]
+                           * in_buf_size */
+  uint32_t wt_tiles;      /* [19:0] stored tiles; ext_io: [31:20] out_buf_size */
+  uint32_t wt_val_bytes;  /* [19:0] value array bytes; ext_io: [31:20] band_rows */
   uint32_t param_base;    /* [19:0] per-channel parameters, 16-byte aligned */
   uint32_t res_base;      /* [19:0] residual tensor */
-  uint32_t pad_value;     /* [15:0] padding value (INT8 in [7:0]) */
+  uint32_t pad_value;     /* [15:0] padding value (INT8 in [7:0]); ext_io: [23:16]
+                           * ext_in[39:32], [31:24] ext_out[39:32] */
 } ri_cmp_desc_t;
+
+/* Band-streaming fields (ext_io = 1), ORed into the words named. Buffer addresses and
+ * sizes are in 256-byte units (data-formats chapter, Descriptors). */
+#define RI_CMP_HI12(v)          (((uint32_t)(v) & 0xFFFu) << 20)
+#define RI_CMP_IN_BUF(v)        RI_CMP_HI12(v) /* word 5, in_row_pitch */
+#define RI_CMP_OUT_BUF(v)       RI_CMP_HI12(v) /* word 9, out_row_pitch */
+#define RI_CMP_IN_BUF_SIZE(v)   RI_CMP_HI12(v) /* word 10, wt_base */
+#define RI_CMP_OUT_BUF_SIZE(v)  RI_CMP_HI12(v) /* word 11, wt_tiles */
+#define RI_CMP_BAND_ROWS(v)     RI_CMP_HI12(v) /* word 12, wt_val_bytes */
+#define RI_CMP_EXT_IN_HI(v)     (((uint32_t)(v) & 0xFFu) << 16) /* word 15 */
+#define RI_CMP_EXT_OUT_HI(v)    (((uint32_t)(v) & 0xFFu) << 24) /* word 15 */
+#define RI_CMP_BUF_UNIT         256u
 
 /* Fields of ri_cmp_desc_t.layer (word 1). */
 #define RI_MODE_MATMUL    0u
