@@ -19,8 +19,8 @@ module               function
 ==================== ============================================================
 
 Common cells used: ``ri_fifo`` (fill command queue and request queue, each entry with a
-data-field and a control-field parity bit added by the unit) and ``ri_clk_gate`` (one
-per buffer).
+data-field and a control-field parity bit added by the unit), ``ri_fifo_inj`` (when to
+flip those parity bits for INJ_FIFO) and ``ri_clk_gate`` (one per buffer).
 
 Buffers
 -------
@@ -57,7 +57,10 @@ Element ``(p, j)`` at output pixel ``(oy, ox)``, tap ``(ky, kx)``, channel ``ci`
 ``(iy, ix, ci)`` with ``iy = oy*stride + ky*dil - pad_top`` and
 ``ix = ox*stride + kx*dil - pad_left``, read at
 ``in_base + iy*in_row_pitch + ix*in_pix_pitch + e*ci`` (``e`` = 1 INT8, 2 BF16, the
-element little-endian). An out-of-bounds ``(iy, ix)`` gives the pad value: INT8
+element little-endian), with ``in_base`` the fill command's own ``win_fill_t.in_base``:
+the descriptor's ``in_base`` for a resident command, the band's input base when
+streaming (compute dataflow chapter, Band streaming). ``layer.in_base`` is not used;
+padding is decided on the layer's coordinates ``(iy, ix)`` whatever the base. An out-of-bounds ``(iy, ix)`` gives the pad value: INT8
 ``pad_value[7:0]``, BF16 the 16-bit ``pad_value`` (low byte at ``2j``, high byte at
 ``2j+1``); a channel ``ci >= in_c`` (the padding channels up to ``cp``) gives 0.
 The generator works in bytes: for BF16 the channel counts ``cp`` and ``in_c`` and the
@@ -82,21 +85,26 @@ Fill path
 
 Layer constants. ``ri_awin_setup`` registers, in two stages, the steps the walk adds:
 ``stride*in_pix_pitch``, ``stride*in_row_pitch``, ``dil*in_pix_pitch``,
-``dil*in_row_pitch`` and the address of output pixel (0, 0) at tap (0, 0),
-``in_base - pad_top*in_row_pitch - pad_left*in_pix_pitch``. The factors are 1- to 4-bit
-layer fields, so each product is a sum of at most four shifted pitches. A change of the
-fields these depend on holds off the next fill setup for three cycles (the layer is
-stable while a command runs; an assertion checks that it does not change while the unit
-is busy).
+``dil*in_row_pitch``, and the padding offset
+``pad_top*in_row_pitch + pad_left*in_pix_pitch``. The factors are 1- to 4-bit layer
+fields, so each product is a sum of at most four shifted pitches. A change of the
+fields these depend on (pitches, stride, dilation, padding) holds off the next fill
+setup for three cycles (the layer is stable while a command runs; an assertion checks
+that it does not change while the unit is busy).
 
-Position setup. The first pixel's addresses need ``oy0*stride*in_row_pitch`` and
+Position setup. The fill's origin, the address of output pixel (0, 0) at tap (0, 0), is
+``in_base - padding offset`` with the fill command's ``in_base``: one subtraction,
+registered in the multiply cycles (there is at least one), so it adds no cycle. The
+first pixel's addresses need ``oy0*stride*in_row_pitch`` and
 ``ox0*stride*in_pix_pitch``, and the first tap's offset ``ky0*dil*in_row_pitch +
 kx0*dil*in_pix_pitch``. The setup computes them by shift-and-add, one multiplier bit per
 cycle for all four products in parallel, stopping after the highest set bit: one pop
 cycle, ``max(1, bits)`` multiply cycles (``bits`` up to 16 for ``oy0`` or ``ox0``), two
-summing cycles. When a fill starts at the same ``(oy0, ox0)`` as the previous one (every
-K-slice after the first of a pixel group) the row and pixel addresses are reused and at
-most three multiply cycles remain (6 cycles in all). Setup runs while the previous fill
+summing cycles (the row address ``origin + oy0*stride*in_row_pitch``, then the pixel
+address). When a fill has the same ``(in_base, oy0, ox0)`` as the previous one (every
+K-slice after the first of a pixel group within one band) the row and pixel addresses
+are reused and at most three multiply cycles remain (6 cycles in all); a fill with
+another base at the same position (a new band) computes them again. Setup runs while the previous fill
 is walked, so it costs nothing between fills that issue for 6 cycles or more (20 or more
 for the first K-slice of a group with 16-bit coordinates).
 
@@ -223,11 +231,15 @@ every entry, with the error-injection IDs of the INJ_FIFO target:
 ID  FIFO                  data field (what is written)            control field (where,
                                                                   when)
 === ===================== ======================================= ==========================
-6   fill command queue    ``oy0``, ``ox0``, ``ky0``, ``kx0``,     ``buf_id``, ``npix``
-                          ``ci0``
+6   fill command queue    ``in_base``, ``oy0``, ``ox0``,          ``buf_id``, ``npix``
+                          ``ky0``, ``kx0``, ``ci0``
 7   read request queue    word address, memory range end,         read issued, buffer, pixel,
                           rotation, pad-or-zero, fill poison      write range, last of fill
 === ===================== ======================================= ==========================
+
+The fill's ``in_base`` belongs to the data field of ID 6: like the pixel and K fields it
+decides which addresses are read, not where in the buffer or how many writes happen, so
+a corrupted base leaves the walk bounded and the fill is written poisoned.
 
 Both are checked when the entry is popped. A data-field error is reported as
 ``ERR_FIFO_DATA`` (a data error) and poisons what the entry writes: every byte of the
@@ -239,13 +251,15 @@ bounded whatever the corrupted fields hold (at most ``NUM_LANES`` pixels, at mos
 ``kh*kw`` runs per pixel). Reports on ``o_err``: one cycle, source ``SRC_AWIN``,
 ``addr`` and ``info`` 0; both classes in one cycle report FIFO_CTRL only.
 
-Injection (``i_csr``): while ``inj_arm`` is set, ``inj_target`` is INJ_FIFO and
-``inj_mask[3:0]`` is 6 or 7, the next push into that queue has the parity bit of its
-data field (``inj_mask[4] = 0``) or control field (``inj_mask[4] = 1``) flipped. A single
-shot (``inj_every = 0``) is applied once, pulses ``o_inj_done`` in the next cycle and is
-not applied again until ``inj_arm`` has been low; with ``inj_every`` every push is
-flipped and ``o_inj_done`` stays low. Poison is not an error here: it travels with
-the data. ``o_idle`` is high when no fill is queued, set up, walked or in flight.
+Injection (``i_csr``, through the common cell ``ri_fifo_inj`` with IDs 6 and 7, each
+push driving both of its queue's write strobes): while ``inj_arm`` is set,
+``inj_target`` is INJ_FIFO and ``inj_mask[3:0]`` is 6 or 7, the next push into that
+queue has the parity bit of its data field (``inj_mask[4] = 0``) or control field
+(``inj_mask[4] = 1``) flipped. A single shot (``inj_every = 0``) is applied once, pulses
+``o_inj_done`` in the next cycle and is not applied again until ``inj_arm`` has been
+low; with ``inj_every`` every push is flipped and ``o_inj_done`` stays low. A push in a
+flush cycle is not counted (the flush drops it). Poison is not an error here: it travels
+with the data. ``o_idle`` is high when no fill is queued, set up, walked or in flight.
 
 Assertions
 ----------
@@ -266,6 +280,24 @@ In ``ri_awin_top`` and its sub-modules (checked under Verilator with ``--assert`
 
 Verification
 ------------
+
+Per-fill input base (this version): a third private bench (not part of the
+repository) drives ``ri_awin_top`` alone in both configurations with 30 random layers
+per seed (kernels 1..7 each way, stride 1 and 2, dilation 1 to 3, padding up to
+``k-1``, ``in_c`` 1..40, pixel pitches above ``e*cp``, one layer in four BF16), up to
+three pixel groups of up to four K-slices each, and a random 20-bit ``in_base`` for
+three fills in four (the previous fill's base otherwise), so that consecutive fills at
+the same pixel position also change base; ``layer.in_base`` is random and unrelated.
+It compares every scratchpad word address requested, in order, with the sequence
+computed from the run and word-splitter definitions above, and every written byte,
+read through the select stage, with the element definition. Seeds 1 to 5 pass:
+Sensor-hub 283 to 316 fills and 1,874 to 2,685 reads per seed, Vision-inference 135 to
+193 fills and 9,060 to 15,021 reads, all matching. At Sensor-hub, seed 1, a planted
+fault keying the address reuse on ``(oy0, ox0)`` only fails 2,106 address checks, and
+the previous RTL (origin from ``layer.in_base``) 2,609. The same bench checks INJ_FIFO
+on IDs 6 and 7 (single-shot data, single-shot control and every-write data on each):
+reports, ``o_inj_done`` and the poisoned fill or operations are as the errors section
+above says, in both configurations (seed 7).
 
 The unit is verified at the top level by the system testbench. This version (BF16,
 parity, clock gates) passed ``conv3x3_s2_v``, ``sparse_rand50_v``, ``perf_conv1x1_v``,

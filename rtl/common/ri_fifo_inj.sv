@@ -1,11 +1,13 @@
 // ri_fifo_inj: INJ_FIFO injection hook of a unit's parity-protected FIFOs (IDs BASE..).
 // While INJ_CTRL is armed with target INJ_FIFO and inj_mask[3:0] names FIFO BASE + i,
-// the next write into that FIFO (every write with inj_every) is stored with one parity
-// bit flipped: o_flip_data[i] (lane 0 parity of the data field) on the next data-field
-// write (i_wr_data) when inj_mask[4] = 0, o_flip_ctrl[i] (control-field parity) on the
-// next control-field write (i_wr_ctrl) when inj_mask[4] = 1. A FIFO whose fields are
-// written together drives both strobes from one write; a FIFO of one field drives
-// both strobes and ORs both flips. o_inj_done pulses the
+// the next write into that FIFO (every write with inj_every) is stored with its parity
+// flipped: o_flip_data[i] (data-field parity; which bits the unit chapter says) on the
+// next data-field write (i_wr_data) when inj_mask[4] = 0, o_flip_ctrl[i] (control-field
+// parity) on the next control-field write (i_wr_ctrl) when inj_mask[4] = 1. A FIFO whose
+// fields are written together drives both strobes from one write; a FIFO of one field
+// drives both strobes and ORs both flips; a FIFO with no control field ties its control
+// strobe low, so a control-field injection aimed at it stays armed. Users: command
+// processor, DMA engine, activation window, post-processor. o_inj_done pulses the
 // cycle after a single-shot flip; after it no write is flipped until the arm bit has
 // been seen low, so the register file's clearing delay cannot cause a second flip.
 // Latency: o_flip_* combinational from the write strobes in the write cycle.
