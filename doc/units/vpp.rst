@@ -21,7 +21,8 @@ ri_vpp_lane    one lane: integer requantization, residual, INT8 sum, PWL, activa
 ri_vpp_lane_fp binary32 front of a lane: bias ``fadd`` or ``i2f``, ``fmul``, ``f2i``,
                BF16 residual ``fadd``
 ri_vpp_xpose   transpose buffer and the write port
-ri_vpp_inj     parity error injection (FIFO IDs 11, 12) and the error report
+ri_vpp_top     the sub-blocks, parity error injection (FIFO IDs 11, 12, common cell
+               ``ri_fifo_inj``) and the error report
 ============== ==========================================================================
 
 The binary32 cells are common cells (``rtl/common``, listed in ``rtl/vpp/vpp.f`` until
@@ -142,8 +143,12 @@ Residual reader
 ---------------
 
 The residual tensor has the output layout (output pitches, element size of the output
-format) at ``res_base``; the residual element of pixel ``p`` and channel ``m`` is at the
-output address plus ``res_base - out_base``. For one job a pixel's elements of channels
+format) at ``res_base``, an absolute scratchpad address (resident also when the output
+streams); the residual element of pixel ``p`` and channel ``m`` is at the output
+address plus ``res_base - out_base`` with the job's ``out_base``. The difference is
+registered when the job is accepted (one subtraction); the residual reader starts only
+after the pixel addresses are done, and both stay unchanged until the next job is
+accepted, so each pixel's residual address is one add of two registers. For one job a pixel's elements of channels
 ``ch0 ..`` are one contiguous byte run, while rows consume them channel by channel for all
 pixels at once. Each pixel therefore has a two-word buffer: the current word (its element
 taken at the pixel's byte lane, as the transpose buffer places output bytes) and the
@@ -156,9 +161,9 @@ consuming one word per ``WORD_BITS/8`` (INT8) rows, the two-word buffer gives ea
 that many cycles to fetch its next word, so the reads are hidden when the port keeps up.
 The buffers (``NUM_LANES`` x 2 words) are on a clock gated to the arrival cycles.
 
-BF16 elements (BF16 output) must be two-byte aligned: ``out_base``, ``res_base`` and both
-output pitches even (asserted; the command processor's descriptor check does not test it
-yet).
+BF16 elements (BF16 output) must be two-byte aligned: the job's ``out_base``,
+``res_base`` and both output pitches even (asserted; the command processor's descriptor
+check does not test it yet).
 
 Read-port arbiter
 -----------------
@@ -172,10 +177,13 @@ Pixel addresses
 ---------------
 
 Pixel ``p`` of the job is the ``p``-th pixel in raster order from ``(oy0, ox0)``, wrapping
-at ``out_w``. ``ri_vpp_addr`` registers ``oy0 * out_row_pitch`` and
-``ox0 * out_pix_pitch`` (one multiply stage, truncated to the address width), forms
-``out_base + oy0*out_row_pitch + ch0*e + ox0*out_pix_pitch`` (``e`` = 1 INT8, 2 BF16) in
-the next two cycles, then one pixel per cycle by addition: ``+ out_pix_pitch``, or the
+at ``out_w``. ``out_base`` is the job's own ``vpp_job_t.out_base`` (the descriptor's
+``out_base`` for a resident command, the band's output base when streaming: compute
+dataflow chapter, Band streaming), registered with ``oy0``, ``ox0`` and ``ch0`` when the
+job is accepted; ``layer.out_base`` is not used. ``ri_vpp_addr`` registers
+``oy0 * out_row_pitch`` and ``ox0 * out_pix_pitch`` (one multiply stage, truncated to
+the address width), forms ``out_base + oy0*out_row_pitch + ch0*e + ox0*out_pix_pitch``
+(``e`` = 1 INT8, 2 BF16) in the next two cycles, then one pixel per cycle by addition: ``+ out_pix_pitch``, or the
 next row start ``+ out_row_pitch`` when the column wraps. Addresses are ready
 ``2 + NUM_LANES`` cycles after acceptance, normally while the bank is still being
 computed.
@@ -262,8 +270,8 @@ source                                          outputs poisoned
 accumulator word poisoned or uncorrectable      that output element
 residual element from a poisoned sub-word, or   that output element (residual layers)
 its buffer word failing parity
-parameter record read poisoned (either sub-word) every output of that channel in the job
-or failing its FIFO parity
+parameter record read poisoned (either          every output of that channel in the job
+sub-word) or failing its FIFO parity
 PWL table word read poisoned                    every output of the command's PWL rows
                                                 (all channels, all jobs of the command)
 pending output word failing its data parity     the failing sub-words of that write
@@ -298,7 +306,9 @@ word when it moves to the output register. With ``INJ_CTRL.TARGET = INJ_FIFO``
 read-response word stored, or the lowest-numbered pending word stored in that cycle) gets
 the parity bits of all its sub-words (data) or its control parity inverted, so the
 error is found whichever part of the entry is used; a single shot pulses
-``o_inj_done``. The table registers and the two-entry drain buffer carry no
+``o_inj_done``. The decision is the common cell ``ri_fifo_inj`` (FIFO 0 = ID 11 with
+its data strobe only, FIFO 1 = ID 12 with both strobes on each store), so an ID 11
+control-field injection stays armed. The table registers and the two-entry drain buffer carry no
 parity. ``o_err`` (``SRC_VPP``, ``addr`` and ``info`` zero) pulses the cycle after a
 detection; when errors of both classes are detected in one cycle the report is
 FIFO_CTRL, and detections in the same cycle give one report.
@@ -395,3 +405,28 @@ Assertions: read held until accepted, every accepted read answered after
 ``SPM_RD_LAT``, entry held until taken, start only when idle and only for a pool job
 with non-empty fields, no accumulator updated twice within three cycles, a bank cleared
 only when free.
+
+Verification
+------------
+
+Per-job output base (this version): a private bench (not part of the repository)
+drives ``ri_vpp_top`` alone in both configurations with 12 random layers per seed (INT8
+or BF16 output, ``out_c`` 1..40, padded pixel and row pitches, residual on or off, up to
+four entries per pass) and gives every job a random base (the previous job's base one
+time in four), so consecutive jobs, and passes over the same pixels, change
+``out_base``; ``layer.out_base`` is random and unrelated. The accumulator, read port
+and write port are modelled with random read and write ready. After each job it checks
+that the bytes written are exactly the job's elements at ``out_base + oy*out_row_pitch +
+ox*out_pix_pitch + m*e`` and that the residual reads are exactly the words of
+``res_base + oy*out_row_pitch + ox*out_pix_pitch + ch0*e`` onwards, both computed in the
+bench; every other read must lie in the parameter region. Seeds 1 to 3 pass (Sensor-hub
+92 to 104 jobs, Vision-inference 35 to 54 jobs per seed). At Sensor-hub, seed 1, the
+previous RTL (``layer.out_base``) fails 4,218 checks, and a planted fault that keeps the
+residual offset ``res_base - layer.out_base`` fails 64. The same bench checks INJ_FIFO
+on IDs 11 and 12 (single-shot data, single-shot control, every-write data): an ID 11
+shot gives one report, or two at Vision-inference when the word held two parameter
+records; an ID 11 control shot does nothing and stays armed; an ID 12 control shot drops
+one write; every-write on ID 12 flips one pending word per store cycle. On the same
+seeds (4 and 5) the previous RTL with ``ri_vpp_inj`` gives the same report classes,
+report counts and ``o_inj_done`` pulses for every single-shot case; the every-write
+counts differ with the write traffic, which changes with the addresses.
