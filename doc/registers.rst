@@ -212,7 +212,10 @@ PERF_BAR_LOAD, PERF_BAR_IN, PERF_BAR_OUT, PERF_BAR_STORE (0x0D0 .. 0x0DC, RO)
   wrapping, one count per core cycle in which the stage waits: a band load for an empty
   input buffer (``cp_sts_t.bar_load``), the compute for a full input buffer
   (``bar_in``) or, with its input full, for an empty output buffer (``bar_out``), a band
-  store for a full output buffer (``bar_store``). Software reads them before and after
-  a command to see which stage bounds it.
+  store for a full output buffer (``bar_store``). Compute counts in at most one of
+  PERF_BAR_IN and PERF_BAR_OUT per cycle. Resident compute, pool and DMA commands leave
+  all four unchanged. Software reads them before and after a command and subtracts
+  (modulo 2^32) to see which stage bounds it; the four reads are separate accesses, not
+  one snapshot. The C driver's ``ri_npu_read_bar_waits`` reads the four in order.
 
 All counters and the first-error capture are reset by the core-domain reset only.

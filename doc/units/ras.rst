@@ -18,7 +18,7 @@ ri_ras_regs    core       access register, decode, register file, read
                           multiplexer, interrupt status/enable, pulses
 ri_ras_errlog  core       first-error capture, corrected-error counters,
                           threshold and fatal events
-ri_ras_perf    core       cycle, busy and completion counters
+ri_ras_perf    core       cycle, busy, completion and barrier-wait counters
 ri_ras_pkg     --         access/response structs, field positions, reset values
 ============== ========== ===================================================
 
@@ -94,6 +94,10 @@ Register file
   ``i_cp_evt.inj_done`` (descriptor queue and the command processor's FIFOs) pulses
   while INJ_CTRL.EVERY is 0, unless software writes INJ_CTRL in that cycle.
 * CFG0/CFG1 are constants computed from the configuration parameter.
+* Offsets come from ``ri_reg_pkg``; the four PERF_BAR_* offsets (0x0D0..0x0DC) are
+  declared in ``ri_ras_regs`` itself under the same ``REG_PERF_BAR_*`` names, which take
+  precedence over the package's names, so the module builds with or without them in the
+  package.
 
 Error log
 ---------
@@ -122,12 +126,19 @@ Performance counters
 CYC (64 bits, one incrementer) counts cycles with CTRL.ENABLE; BUSY counts cycles with
 ``i_cp_sts.busy``; CMDS counts advances of ``i_cp_sts.cons_index`` (one completion record
 each; the command processor advances it by at most one per cycle, which an assertion
-checks). All wrap. A read of PERF_CYC_LO latches the upper word for PERF_CYC_HI.
+checks). The four barrier-wait counters PERF_BAR_LOAD, PERF_BAR_IN, PERF_BAR_OUT and
+PERF_BAR_STORE (32 bits each, one incrementer each) count the cycles with
+``i_cp_sts.bar_load``, ``bar_in``, ``bar_out`` and ``bar_store`` high (the compute
+dataflow chapter, Band streaming, defines when a stage waits); the levels are sampled
+as they arrive, so a count lands in the register one cycle after the waiting cycle.
+Resident commands leave them unchanged. All wrap and are cleared by the core reset
+only (no register clears them). A read of PERF_CYC_LO latches the upper word for
+PERF_CYC_HI; the other counters are read as they stand.
 
 Timing
 ------
 
-Core domain: the longest paths are the read multiplexer (12-bit decode, about 40 inputs
+Core domain: the longest paths are the read multiplexer (12-bit decode, about 45 inputs
 of 32 bits) from ``req_r`` to the response CDC register, the 64-bit cycle incrementer and
 the 32-bit saturating counters; each is one stage. APB domain: a three-state machine.
 
@@ -143,6 +154,9 @@ Assertions
   executes once; command pulses last one cycle; RING_SIZE writes take effect.
 * Error log: the selected report is the lowest valid one; a capture holds until cleared;
   the first error is captured; counters saturate.
+* Performance counters: the consumer index advances by at most one per cycle; the
+  compute stage never waits for its input and its output buffer in the same cycle
+  (``bar_in`` and ``bar_out`` exclusive).
 * CDC cells: the ``ri_hs_cdc`` handshake stability properties (common-cell chapter).
 
 Known limits
