@@ -159,6 +159,18 @@ Assertions
   (``bar_in`` and ``bar_out`` exclusive).
 * CDC cells: the ``ri_hs_cdc`` handshake stability properties (common-cell chapter).
 
+Verification
+------------
+
+The barrier-wait counters were checked with a private bench (not part of the
+repository) around ``ri_ras_top`` at Sensor-hub, core clock 400 MHz, APB 100 MHz: 3,000
+and then 500 cycles of random ``bar_*`` levels (``bar_in`` and ``bar_out`` never
+together), each followed by APB reads of 0x0D0..0x0DC compared with counts kept in the
+bench (all equal, for example 1,532 / 995 / 1,003 / 767 after the first run); a write
+to PERF_BAR_IN returns PSLVERR and changes nothing, 0x0E0 stays unmapped, and a core
+reset clears all four. Wrapping at 2^32 was not simulated. No top-level test reads the
+four registers yet.
+
 Known limits
 ------------
 
