@@ -297,7 +297,12 @@ fault keying the address reuse on ``(oy0, ox0)`` only fails 2,106 address checks
 the previous RTL (origin from ``layer.in_base``) 2,609. The same bench checks INJ_FIFO
 on IDs 6 and 7 (single-shot data, single-shot control and every-write data on each):
 reports, ``o_inj_done`` and the poisoned fill or operations are as the errors section
-above says, in both configurations (seed 7).
+above says, in both configurations (seed 7). Fill interval with this RTL (1 x 1 layer,
+``WIN_CH`` channels, ``NUM_LANES`` pixels per fill, every fill a new pixel group with a
+new base, scratchpad always ready, 24 fills): Vision-inference 32 cycles word-aligned and
+48 unaligned, as before; Sensor-hub 8 to 10 aligned and 12 unaligned, the 10 where the
+setup of a group with ``ox0`` of six bits outlasts an 8-cycle fill (known limitation
+below), the same 8 to 10 as the previous RTL on that bench.
 
 The unit is verified at the top level by the system testbench. This version (BF16,
 parity, clock gates) passed ``conv3x3_s2_v``, ``sparse_rand50_v``, ``perf_conv1x1_v``,
