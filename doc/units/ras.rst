@@ -94,10 +94,9 @@ Register file
   ``i_cp_evt.inj_done`` (descriptor queue and the command processor's FIFOs) pulses
   while INJ_CTRL.EVERY is 0, unless software writes INJ_CTRL in that cycle.
 * CFG0/CFG1 are constants computed from the configuration parameter.
-* Offsets come from ``ri_reg_pkg``; the four PERF_BAR_* offsets (0x0D0..0x0DC) are
-  declared in ``ri_ras_regs`` itself under the same ``REG_PERF_BAR_*`` names, which take
-  precedence over the package's names, so the module builds with or without them in the
-  package.
+* Offsets come from ``ri_reg_pkg``, except the four PERF_BAR_* offsets (0x0D0..0x0DC),
+  which ``ri_ras_pkg`` names ``OFS_PERF_BAR_*`` (distinct names, so the two packages
+  can both name them without a clash).
 
 Error log
 ---------

@@ -60,7 +60,12 @@ package ri_ras_pkg;
   localparam int unsigned IRQ_W = 4;  // interrupt status / enable bits
   localparam int unsigned INJ_TARGET_W = 4;
 
-  // Barrier-wait counters PERF_BAR_LOAD/IN/OUT/STORE: index of each in the counter array.
+  // Barrier-wait counters PERF_BAR_LOAD/IN/OUT/STORE: byte offsets (register chapter) and
+  // index of each in the counter array.
+  localparam logic [11:0] OFS_PERF_BAR_LOAD = 12'h0D0;  // RO band load waits
+  localparam logic [11:0] OFS_PERF_BAR_IN = 12'h0D4;  // RO compute waits, input buffer
+  localparam logic [11:0] OFS_PERF_BAR_OUT = 12'h0D8;  // RO compute waits, output buffer
+  localparam logic [11:0] OFS_PERF_BAR_STORE = 12'h0DC;  // RO band store waits
   localparam int unsigned NUM_BAR = 4;
   localparam int unsigned BAR_LOAD = 0;  // a band load waits for an empty input buffer
   localparam int unsigned BAR_IN = 1;  // compute waits for a full input buffer

@@ -61,13 +61,6 @@ module ri_ras_regs
     output logic       [  IRQ_W-1:0]       o_irq           // status & enable
 );
 
-  // Offsets of the barrier-wait counters (register chapter). Declared here so that they
-  // take precedence over the same names once the register package carries them.
-  localparam logic [11:0] REG_PERF_BAR_LOAD = 12'h0D0;  // RO band load waits
-  localparam logic [11:0] REG_PERF_BAR_IN = 12'h0D4;  // RO compute waits, input buffer
-  localparam logic [11:0] REG_PERF_BAR_OUT = 12'h0D8;  // RO compute waits, output buffer
-  localparam logic [11:0] REG_PERF_BAR_STORE = 12'h0DC;  // RO band store waits
-
   localparam int unsigned RBW = RING_BASE_ALIGN;
   localparam int unsigned CBW = CPL_BASE_ALIGN;
 
@@ -118,8 +111,8 @@ module ri_ras_regs
     unique case (req_r.addr)
       REG_ID, REG_CFG0, REG_CFG1, REG_STATUS, REG_RING_CONS, REG_ERR_FIRST0, REG_ERR_FIRST1,
       REG_ERR_FIRST2, REG_ERR_FIRST3, REG_CE_SPM, REG_CE_ACC, REG_PERF_CYC_LO,
-      REG_PERF_CYC_HI, REG_PERF_BUSY, REG_PERF_CMDS, REG_PERF_BAR_LOAD, REG_PERF_BAR_IN,
-      REG_PERF_BAR_OUT, REG_PERF_BAR_STORE:
+      REG_PERF_CYC_HI, REG_PERF_BUSY, REG_PERF_CMDS, OFS_PERF_BAR_LOAD, OFS_PERF_BAR_IN,
+      OFS_PERF_BAR_OUT, OFS_PERF_BAR_STORE:
       read_only = 1'b1;
       REG_CTRL, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_PROD,
       REG_CPL_BASE_LO, REG_CPL_BASE_HI, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_POLICY,
@@ -527,10 +520,10 @@ module ri_ras_regs
       REG_PERF_CYC_HI:    rdata = i_perf_cyc_hi;
       REG_PERF_BUSY:      rdata = i_perf_busy;
       REG_PERF_CMDS:      rdata = i_perf_cmds;
-      REG_PERF_BAR_LOAD:  rdata = i_perf_bar[BAR_LOAD];
-      REG_PERF_BAR_IN:    rdata = i_perf_bar[BAR_IN];
-      REG_PERF_BAR_OUT:   rdata = i_perf_bar[BAR_OUT];
-      REG_PERF_BAR_STORE: rdata = i_perf_bar[BAR_STORE];
+      OFS_PERF_BAR_LOAD:  rdata = i_perf_bar[BAR_LOAD];
+      OFS_PERF_BAR_IN:    rdata = i_perf_bar[BAR_IN];
+      OFS_PERF_BAR_OUT:   rdata = i_perf_bar[BAR_OUT];
+      OFS_PERF_BAR_STORE: rdata = i_perf_bar[BAR_STORE];
       default:            rdata = '0;
     endcase
   end
