@@ -170,6 +170,11 @@ to PERF_BAR_IN returns PSLVERR and changes nothing, 0x0E0 stays unmapped, and a 
 reset clears all four. Wrapping at 2^32 was not simulated. No top-level test reads the
 four registers yet.
 
+Synthesis with the counters (``syn/run_synth.sh ras:1``, Sensor-hub): 6,014 ASAP7 cells,
+worst setup slack +1,260.1 ps (from ``i_cp_sts`` into a barrier-wait counter) and
++1,846.1 ps register to register; every input-to-output path allowed. Vision-inference
+was not synthesized.
+
 Known limits
 ------------
 

@@ -430,3 +430,8 @@ one write; every-write on ID 12 flips one pending word per store cycle. On the s
 seeds (4 and 5) the previous RTL with ``ri_vpp_inj`` gives the same report classes,
 report counts and ``o_inj_done`` pulses for every single-shot case; the every-write
 counts differ with the write traffic, which changes with the addresses.
+
+Synthesis: ``syn/run_synth.sh vpp:1`` (Sensor-hub) stops in the flow's memory check
+("Synthesized memory size 4096 exceeds SYNTH_MEMORY_MAX_BITS": Yosys infers a one-row
+array of 4,576 bits as a memory), with this RTL and with the previous one alike; the
+array was not identified, and the unit has no synthesis or timing result.
