@@ -62,8 +62,10 @@ module ri_vpp_pipe
 
   logic [NST:0] vld;
   logic [NST:1] vld_r;
-  row_t         row   [NST+1];
-  row_t         row_r [NST+1];
+  // Packed: the stage registers are flops, each stage loaded on its own valid; an unpacked
+  // array here is inferred as one memory by synthesis (all its words read every cycle).
+  row_t [NST:0] row;
+  row_t [NST:1] row_r;
 
   assign vld[0]           = i_valid;
   assign vld[NST:1]       = vld_r;
