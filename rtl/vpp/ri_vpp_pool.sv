@@ -91,8 +91,14 @@ module ri_vpp_pool
   end
 
   // ---------------------------------------------------------------- layer decode
+  // The element type and the pooling kind steer the accumulate datapath, so they are
+  // registered: no input reaches it in the same cycle. The layer is loaded at least one
+  // cycle before the first job of its command is offered (interfaces chapter, layer_t),
+  // so the registered copies hold from the start of every job (asserted).
   logic          is_bf16;
   logic          is_max;
+  logic          is_bf16_r;
+  logic          is_max_r;
   logic          is_gavg;
   logic [CW-1:0] win_h;
   logic [CW-1:0] win_w;
@@ -101,9 +107,19 @@ module ri_vpp_pool
   logic [   2:0] pad_left;
   logic [   3:0] grp_bytes;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      is_bf16_r <= 1'b0;
+      is_max_r  <= 1'b0;
+    end else begin
+      is_bf16_r <= (i_layer.dtype == DT_BF16);
+      is_max_r  <= (i_layer.mode == POOL_MAX);
+    end
+  end
+
   always_comb begin
-    is_bf16   = (i_layer.dtype == DT_BF16);
-    is_max    = (i_layer.mode == POOL_MAX);
+    is_bf16   = is_bf16_r;
+    is_max    = is_max_r;
     is_gavg   = (i_layer.mode == POOL_GAVG);
     win_h     = is_gavg ? i_layer.in_h : CW'(i_layer.kh);
     win_w     = is_gavg ? i_layer.in_w : CW'(i_layer.kw);
@@ -635,6 +651,11 @@ module ri_vpp_pool
   // A job starts only when the reader is idle, and only a pool job.
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle && i_job.pool);
+  // The registered layer decode matches the layer from the start of every job.
+  a_start_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> (is_bf16_r == (i_layer.dtype == DT_BF16))
+             && (is_max_r == (i_layer.mode == POOL_MAX)));
   a_job_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> (i_job.nent != 0) && (i_job.npix != 0) && (i_job.npix <= 5'(L)));

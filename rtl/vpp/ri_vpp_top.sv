@@ -311,6 +311,20 @@ module ri_vpp_top
   );
 
   // ------------------------------------------------------------ read port arbiter
+  // Which reader holds the second slot of the read port: registered from the layer, so
+  // no input reaches o_rd_valid or o_rd_addr. The layer is loaded at least one cycle
+  // before the first job of its command, and a reader offers reads only after its job
+  // was accepted (asserted).
+  logic is_pool_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      is_pool_r <= 1'b0;
+    end else begin
+      is_pool_r <= i_layer.is_pool;
+    end
+  end
+
   ri_vpp_rdarb #(
       .CFG(CFG)
   ) u_rdarb (
@@ -320,9 +334,9 @@ module ri_vpp_top
       .i_prm_valid(prm_rd_valid),
       .o_prm_ready(prm_rd_ready),
       .i_prm_addr (prm_rd_addr),
-      .i_res_valid(i_layer.is_pool ? pool_rd_valid : res_rd_valid),
+      .i_res_valid(is_pool_r ? pool_rd_valid : res_rd_valid),
       .o_res_ready(res_port_ready),
-      .i_res_addr (i_layer.is_pool ? pool_rd_addr : res_rd_addr),
+      .i_res_addr (is_pool_r ? pool_rd_addr : res_rd_addr),
       .o_rd_valid (o_rd_valid),
       .i_rd_ready (i_rd_ready),
       .o_rd_addr  (o_rd_addr)
@@ -330,8 +344,8 @@ module ri_vpp_top
 
   // A pool command has no residual: its pooling reader takes the residual reader's slot of
   // the read port.
-  assign res_rd_ready  = res_port_ready && !i_layer.is_pool;
-  assign pool_rd_ready = res_port_ready && i_layer.is_pool;
+  assign res_rd_ready  = res_port_ready && !is_pool_r;
+  assign pool_rd_ready = res_port_ready && is_pool_r;
 
   // ------------------------------------------------------------ pooling reader
   ri_vpp_pool #(
@@ -524,6 +538,10 @@ module ri_vpp_top
       && i_layer.out_pix_pitch[0] == 1'b0 && i_layer.out_row_pitch[0] == 1'b0
       && (!i_layer.residual_en || i_layer.res_base[0] == 1'b0)))
   else $error("ri_vpp_top: BF16 output or residual tensor not two-byte aligned");
+  a_pool_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_job_valid || res_rd_valid || pool_rd_valid) |-> (is_pool_r == i_layer.is_pool))
+  else $error("ri_vpp_top: layer changed within a cycle of a job or a read");
   a_pool_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_job_valid |-> (i_job.pool == i_layer.is_pool))
