@@ -329,7 +329,12 @@ Unit boundary
 No combinational path from an input to an output: ``o_drain_valid`` uses the registered
 bank-full level, ``o_poison_cnt`` is registered, ``o_rd_valid``/``o_rd_addr`` come from
 the requesters' registers through the arbiter (whose grant does not depend on
-``i_rd_ready``), ``o_err`` and ``o_inj_done`` are registers. The ports added in this
+``i_rd_ready``) and a registered copy of ``layer.is_pool`` that picks the residual or the
+pooling reader, ``o_err`` and ``o_inj_done`` are registers. The pooling reader's element
+type and pooling kind are registered from the layer as well, so no input reaches its
+adders in the same cycle. Both copies rely on the layer being loaded at least one cycle
+before the first job of its command (interfaces chapter, layer_t), which assertions
+check at every job and read. The ports added in this
 release: ``i_csr`` (``csr_t``, the injection fields), ``i_test_en`` (clock-gate test
 enable), ``o_inj_done`` (pulse).
 
@@ -431,7 +436,15 @@ seeds (4 and 5) the previous RTL with ``ri_vpp_inj`` gives the same report class
 report counts and ``o_inj_done`` pulses for every single-shot case; the every-write
 counts differ with the write traffic, which changes with the addresses.
 
-Synthesis: ``syn/run_synth.sh vpp:1`` (Sensor-hub) stops in the flow's memory check
-("Synthesized memory size 4096 exceeds SYNTH_MEMORY_MAX_BITS": Yosys infers a one-row
-array of 4,576 bits as a memory), with this RTL and with the previous one alike; the
-array was not identified, and the unit has no synthesis or timing result.
+Synthesis (``syn/run_synth.sh vpp:1``, Sensor-hub). The previous RTL stopped in the
+flow's memory check ("Synthesized memory size 4096 exceeds SYNTH_MEMORY_MAX_BITS"): the
+row pipeline's unpacked stage array (18 x 143 bits) was inferred as one memory. With the
+stages as a packed array the run completes: 189,915 ASAP7 cells, register-to-register
+slack +509.5 ps, but worst setup slack -27.2 ps and two input-to-output paths that the
+flow's list does not allow, ``i_layer`` to ``o_rd_addr`` (-27.2 ps) and to
+``o_rd_valid`` (-9.3 ps), both with the unit constraints' input and output delays. They
+run through the pooling reader, whose read request is decided in the cycle from the
+bounds check against ``layer.in_h`` and ``layer.in_w``; registering the read-port
+selection and the pooling element type removed the path into the pooling adder
+(-121.6 ps before) and the selection's part of these paths, not this one. The README's
+known issues list it. Vision-inference was not synthesized.
