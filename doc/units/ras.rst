@@ -18,7 +18,7 @@ ri_ras_regs    core       access register, decode, register file, read
                           multiplexer, interrupt status/enable, pulses
 ri_ras_errlog  core       first-error capture, corrected-error counters,
                           threshold and fatal events
-ri_ras_perf    core       cycle, busy and completion counters
+ri_ras_perf    core       cycle, busy, completion and barrier-wait counters
 ri_ras_pkg     --         access/response structs, field positions, reset values
 ============== ========== ===================================================
 
@@ -94,6 +94,9 @@ Register file
   ``i_cp_evt.inj_done`` (descriptor queue and the command processor's FIFOs) pulses
   while INJ_CTRL.EVERY is 0, unless software writes INJ_CTRL in that cycle.
 * CFG0/CFG1 are constants computed from the configuration parameter.
+* Offsets come from ``ri_reg_pkg``, except the four PERF_BAR_* offsets (0x0D0..0x0DC),
+  which ``ri_ras_pkg`` names ``OFS_PERF_BAR_*`` (distinct names, so the two packages
+  can both name them without a clash).
 
 Error log
 ---------
@@ -122,12 +125,19 @@ Performance counters
 CYC (64 bits, one incrementer) counts cycles with CTRL.ENABLE; BUSY counts cycles with
 ``i_cp_sts.busy``; CMDS counts advances of ``i_cp_sts.cons_index`` (one completion record
 each; the command processor advances it by at most one per cycle, which an assertion
-checks). All wrap. A read of PERF_CYC_LO latches the upper word for PERF_CYC_HI.
+checks). The four barrier-wait counters PERF_BAR_LOAD, PERF_BAR_IN, PERF_BAR_OUT and
+PERF_BAR_STORE (32 bits each, one incrementer each) count the cycles with
+``i_cp_sts.bar_load``, ``bar_in``, ``bar_out`` and ``bar_store`` high (the compute
+dataflow chapter, Band streaming, defines when a stage waits); the levels are sampled
+as they arrive, so a count lands in the register one cycle after the waiting cycle.
+Resident commands leave them unchanged. All wrap and are cleared by the core reset
+only (no register clears them). A read of PERF_CYC_LO latches the upper word for
+PERF_CYC_HI; the other counters are read as they stand.
 
 Timing
 ------
 
-Core domain: the longest paths are the read multiplexer (12-bit decode, about 40 inputs
+Core domain: the longest paths are the read multiplexer (12-bit decode, about 45 inputs
 of 32 bits) from ``req_r`` to the response CDC register, the 64-bit cycle incrementer and
 the 32-bit saturating counters; each is one stage. APB domain: a three-state machine.
 
@@ -143,7 +153,27 @@ Assertions
   executes once; command pulses last one cycle; RING_SIZE writes take effect.
 * Error log: the selected report is the lowest valid one; a capture holds until cleared;
   the first error is captured; counters saturate.
+* Performance counters: the consumer index advances by at most one per cycle; the
+  compute stage never waits for its input and its output buffer in the same cycle
+  (``bar_in`` and ``bar_out`` exclusive).
 * CDC cells: the ``ri_hs_cdc`` handshake stability properties (common-cell chapter).
+
+Verification
+------------
+
+The barrier-wait counters were checked with a private bench (not part of the
+repository) around ``ri_ras_top`` at Sensor-hub, core clock 400 MHz, APB 100 MHz: 3,000
+and then 500 cycles of random ``bar_*`` levels (``bar_in`` and ``bar_out`` never
+together), each followed by APB reads of 0x0D0..0x0DC compared with counts kept in the
+bench (all equal, for example 1,532 / 995 / 1,003 / 767 after the first run); a write
+to PERF_BAR_IN returns PSLVERR and changes nothing, 0x0E0 stays unmapped, and a core
+reset clears all four. Wrapping at 2^32 was not simulated. No top-level test reads the
+four registers yet.
+
+Synthesis with the counters (``syn/run_synth.sh ras:1``, Sensor-hub): 6,014 ASAP7 cells,
+worst setup slack +1,260.1 ps (from ``i_cp_sts`` into a barrier-wait counter) and
++1,846.1 ps register to register; every input-to-output path allowed. Vision-inference
+was not synthesized.
 
 Known limits
 ------------
