@@ -99,6 +99,11 @@ module ri_vpp_pool
   logic          is_max;
   logic          is_bf16_r;
   logic          is_max_r;
+  logic          is_gavg_r;
+  logic [  15:0] in_h_r;
+  logic [  15:0] in_w_r;
+  logic [CW-1:0] win_h_r;
+  logic [CW-1:0] win_w_r;
   logic          is_gavg;
   logic [CW-1:0] win_h;
   logic [CW-1:0] win_w;
@@ -117,12 +122,30 @@ module ri_vpp_pool
     end
   end
 
+  // Plane bounds and window size feed the read decision (o_rd_valid) of the same cycle:
+  // registered copies keep the layer input off the read request path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      is_gavg_r <= 1'b0;
+      in_h_r    <= '0;
+      in_w_r    <= '0;
+      win_h_r   <= '0;
+      win_w_r   <= '0;
+    end else begin
+      is_gavg_r <= (i_layer.mode == POOL_GAVG);
+      in_h_r    <= i_layer.in_h;
+      in_w_r    <= i_layer.in_w;
+      win_h_r   <= (i_layer.mode == POOL_GAVG) ? CW'(i_layer.in_h) : CW'(i_layer.kh);
+      win_w_r   <= (i_layer.mode == POOL_GAVG) ? CW'(i_layer.in_w) : CW'(i_layer.kw);
+    end
+  end
+
   always_comb begin
     is_bf16   = is_bf16_r;
     is_max    = is_max_r;
-    is_gavg   = (i_layer.mode == POOL_GAVG);
-    win_h     = is_gavg ? i_layer.in_h : CW'(i_layer.kh);
-    win_w     = is_gavg ? i_layer.in_w : CW'(i_layer.kw);
+    is_gavg   = is_gavg_r;
+    win_h     = win_h_r;
+    win_w     = win_w_r;
     stride    = is_gavg ? 2'd1 : i_layer.stride;
     pad_top   = is_gavg ? 3'd0 : i_layer.pad_top;
     pad_left  = is_gavg ? 3'd0 : i_layer.pad_left;
@@ -258,9 +281,9 @@ module ri_vpp_pool
     np_pad = (job_r.npix < 5'(ACC_GAP)) ? PW'(ACC_GAP) : PW'(job_r.npix);
     pix_live = (pix_r < PW'(job_r.npix));
     in_plane = ($signed(iy0_r[pix_r[PIW-1:0]]) + $signed({1'b0, ky_r}) >= 0) &&
-        ($signed(iy0_r[pix_r[PIW-1:0]]) + $signed({1'b0, ky_r}) < $signed({1'b0, i_layer.in_h})) &&
+        ($signed(iy0_r[pix_r[PIW-1:0]]) + $signed({1'b0, ky_r}) < $signed({1'b0, in_h_r})) &&
         ($signed(ix0_r[pix_r[PIW-1:0]]) + $signed({1'b0, kx_r}) >= 0) &&
-        ($signed(ix0_r[pix_r[PIW-1:0]]) + $signed({1'b0, kx_r}) < $signed({1'b0, i_layer.in_w}));
+        ($signed(ix0_r[pix_r[PIW-1:0]]) + $signed({1'b0, kx_r}) < $signed({1'b0, in_w_r}));
     need_rd = pix_live && in_plane;
     gaddr = base_r[pix_r[PIW-1:0]] + woff_r + choff_r;
     straddle = ({1'b0, gaddr[OFFW-1:0]} + (OFFW + 1)'(grp_bytes)) > (OFFW + 1)'(NBY);
@@ -655,7 +678,8 @@ module ri_vpp_pool
   a_start_decoded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> (is_bf16_r == (i_layer.dtype == DT_BF16))
-             && (is_max_r == (i_layer.mode == POOL_MAX)));
+             && (is_max_r == (i_layer.mode == POOL_MAX)) && (in_h_r == i_layer.in_h)
+             && (in_w_r == i_layer.in_w));
   a_job_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> (i_job.nent != 0) && (i_job.npix != 0) && (i_job.npix <= 5'(L)));
