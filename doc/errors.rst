@@ -350,10 +350,10 @@ ID    unit   FIFO                     fields (class of a parity        on a pari
              (``ri_wsd_val``)         sub-word poison (FIFO_DATA);     delivered poisoned. Control: as
                                       control: the bundle descriptor   ID 4
                                       (FIFO_CTRL)
-6     awin   fill command queue       data: ``oy0``, ``ox0``, ``ky0``, data: every byte of the fill is
-                                      ``kx0``, ``ci0`` (FIFO_DATA);    poisoned. Control: the command
-                                      control: ``buf_id``, ``npix``    aborts; the walk stays bounded
-                                      (FIFO_CTRL)
+6     awin   fill command queue       data: ``in_base``, ``oy0``,      data: every byte of the fill is
+                                      ``ox0``, ``ky0``, ``kx0``,       poisoned. Control: the command
+                                      ``ci0`` (FIFO_DATA); control:    aborts; the walk stays bounded
+                                      ``buf_id``, ``npix`` (FIFO_CTRL)
 7     awin   read request queue       data: word address, range end,   data: every position of the
                                       rotation, pad-or-zero, fill      operation is poisoned. Control:
                                       poison (FIFO_DATA); control:     as ID 6

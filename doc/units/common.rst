@@ -87,7 +87,10 @@ parity. ``ri_fifo_inj`` decides when: for ``N`` FIFOs with IDs ``BASE ..``, it f
 data-field or control-field parity of the next write (``inj_mask[4]``) of the FIFO named
 by ``inj_mask[3:0]`` while INJ_CTRL is armed with target INJ_FIFO (every write with
 ``inj_every``), and pulses ``o_inj_done`` the cycle after a single shot; a FIFO of one
-field drives both write strobes and ORs both flips.
+field drives both write strobes and ORs both flips. Its users are the command processor
+(IDs 0..2), the activation window (IDs 6, 7), the post-processor (IDs 11, 12; ID 11 has
+no control field and ties its control strobe low, so a control-field shot aimed at it
+stays armed) and the DMA engine (IDs 13..15).
 
 Assertions: no push when full, no pop when empty, count within depth, pointers equal at
 empty and full, flush empties, popped data known.

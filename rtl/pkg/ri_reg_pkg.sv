@@ -40,6 +40,10 @@ package ri_reg_pkg;
   localparam logic [11:0] REG_PERF_CYC_HI = 12'h0C4;  // RO [63:32]
   localparam logic [11:0] REG_PERF_BUSY = 12'h0C8;  // RO cycles with a command running
   localparam logic [11:0] REG_PERF_CMDS = 12'h0CC;  // RO completion records written
+  localparam logic [11:0] REG_PERF_BAR_LOAD = 12'h0D0;  // RO band load waited for a buffer
+  localparam logic [11:0] REG_PERF_BAR_IN = 12'h0D4;  // RO compute waited for a full input
+  localparam logic [11:0] REG_PERF_BAR_OUT = 12'h0D8;  // RO compute waited for an output
+  localparam logic [11:0] REG_PERF_BAR_STORE = 12'h0DC;  // RO band store waited for its band
 
   // CTRL fields.
   localparam int unsigned CTRL_ENABLE = 0;
