@@ -221,8 +221,9 @@ and output                     (padding 3), ``ext_dw3x3_*``,                  ``
                                (bytes between rows never written), the
                                buffers' final content (DMA stores after the
                                command) and the records against the model;
-                               model self-check against a resident run of
-                               each layer
+                               each layer's model result checked against a
+                               resident run of it; ``ext_model_*``: 40 random
+                               layers through the model alone, same check
 Band streaming: poison through ``ext_poison_*``: RPOISON on one lane of the   ``cg_feat`` points       now
 band loads                     external input tensor (band_rows 1, so its
                                halo rows are loaded by several bands);

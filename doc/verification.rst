@@ -162,16 +162,21 @@ the consumer index up to the producer index in ring order:
   and the barriers order the accesses to one buffer: each buffer ends with what the last
   band that used it left, so a DMA store of a buffer after the command is predicted byte
   for byte. Pixel groups never span bands, so ``nz_macs`` counts pixel groups band by
-  band; ``poison_count`` adds, band by band, the poisoned lanes the post-processor wrote
-  (the bands rewrite the lanes of an output buffer); the status is POISONED when a band
-  load met a bus error or RPOISON (class RD_BUS or RPOISON, the first one) or a written
-  lane is poisoned. The barrier-wait counters are not predicted. ``ri_test_ext`` checks
-  this part of the model on every layer against a resident run of the same layer in a
-  second model instance (external output rows, the last band in each buffer, ``nz_macs``
-  per band);
+  band; the status is POISONED when a band load met a bus error or RPOISON (class RD_BUS
+  or RPOISON, the first one) or a written lane is poisoned. The barrier-wait counters are
+  not predicted. ``ri_test_ext`` checks this part of the model on every layer against a
+  resident run of the same layer in a second model instance (external output rows, the
+  last band in each buffer, ``nz_macs`` per band);
 * completion record: tag, status, error class, desc_index, poison_count and
   ``nz_macs`` = pixel groups x stored weights x NUM_LANES (every stored non-zero of the
-  streamed block rows once per pass and pixel group); ``cycles`` is not predicted;
+  streamed block rows once per pass and pixel group); ``cycles`` is not predicted.
+  ``poison_count`` of a compute or pool command counts the poisoned 64-bit sub-words of
+  the post-processor's writes, as its chapter defines them (transpose buffer and write
+  port): per job (one output-channel pass over one pixel group) and pixel, the pixel's
+  channels of the pass are written word by word, and the command processor adds up each
+  write's poisoned sub-words, so a lane written by two writes (two pixels or two passes
+  sharing it, or two bands of band streaming rewriting an output buffer) counts twice;
+  a DMA command counts the poisoned lanes it wrote;
 * the bytes the block must write to external memory (DMA stores and records), each with
   the command that writes it; the record's cycles field is "don't care".
 

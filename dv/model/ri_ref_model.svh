@@ -53,6 +53,9 @@ class ri_ref_model;
   longint        last_nz_macs;
   ri_layer       last_layer;
   longint        cur_desc_addr;    // external address of the executing descriptor
+  // poison_count of compute and pool commands: poisoned lanes of the post-processor's
+  // writes (post_writes), or with 0 the distinct poisoned lanes written
+  bit            pc_per_write = 1;
 
   function new(cfg_t c, ri_sparse_mem init_ext, ri_err_map e);
     cfg = c;
@@ -396,6 +399,7 @@ class ri_ref_model;
       int bnp;
       int bnpg;
       bit lane_p[longint unsigned];
+      int nwr;
       lane_p.delete();
       lb = l;
       p_lo = 0;
@@ -461,10 +465,10 @@ class ri_ref_model;
         pgi++;
       end
       last_nz_macs += longint'(bnpg) * nnz * nl;
-      post_rows(lb, acc, accp, p_lo, p_hi, lane_p);
-      // poisoned lanes the post-processor wrote, counted per band (a band rewrites the
+      post_rows(lb, acc, accp, p_lo, p_hi, lane_p, nwr);
+      // poisoned lanes of the post-processor's writes, band by band (a band rewrites the
       // lanes of an output buffer with the data of other pixels)
-      pcount += lane_p.num();
+      pcount += pc_per_write ? nwr : lane_p.num();
       if (l.ext_io) band_store(l, n, cmd);
     end
     st_bands = nb;
@@ -710,9 +714,10 @@ class ri_ref_model;
   function void post_process(ri_layer l, const ref int acc[], const ref bit accp[],
                              inout cpl_rec_t r, inout ri_exp_cpl_s c);
     bit lane_p[longint unsigned];
+    int nwr;
     post_begin(l);
-    post_rows(l, acc, accp, 0, l.pixels(), lane_p);
-    post_end(lane_p.num(), ERR_NONE, r, c);
+    post_rows(l, acc, accp, 0, l.pixels(), lane_p, nwr);
+    post_end(pc_per_write ? nwr : lane_p.num(), ERR_NONE, r, c);
   endfunction
 
   // Start of a command's output path: statistics cleared, activation table read once.
@@ -738,11 +743,14 @@ class ri_ref_model;
   endfunction
 
   // Outputs of pixels p_lo .. p_hi-1 (raster order) at the layer's output base (a band's
-  // base for band streaming); lane_p collects the poisoned scratchpad lanes written.
+  // base for band streaming); lane_p collects the poisoned scratchpad lanes written, nwr
+  // counts the poisoned lanes of the post-processor's writes (post_writes).
   function void post_rows(ri_layer l, const ref int acc[], const ref bit accp[], input int p_lo,
-                          input int p_hi, ref bit lane_p[longint unsigned]);
+                          input int p_hi, ref bit lane_p[longint unsigned], output int nwr);
     int np = l.pixels();
     bit pool_max = l.is_pool() && l.mode == POOL_MAX;
+    bit ypa[];
+    ypa = new[(p_hi - p_lo) * l.out_c];
     for (int m = 0; m < l.out_c; m++) begin
       longint pa = l.param_base + 16 * m;
       int bias = ri_bbcsr::rd32(spm, pa);
@@ -795,6 +803,7 @@ class ri_ref_model;
         if (seg >= 0) st_seg_hits[seg] = 1;
         begin
           bit yp = accp[m * np + p] | pp | resp | (seg >= 0 && pp_tbl_pois);
+          ypa[(p - p_lo) * l.out_c + m] = yp;
           for (int i = 0; i < l.eout(); i++) begin
             spm[oa + i] = y[8*i +: 8];
             spm_pois[oa + i] = yp;
@@ -804,6 +813,40 @@ class ri_ref_model;
         end
       end
     end
+    nwr = post_writes(l, ypa, p_lo, p_hi);
+  endfunction
+
+  // Poisoned lanes of the post-processor's writes for pixels p_lo .. p_hi-1, element
+  // poison in ypa[(p - p_lo) * out_c + m]. The post-processor chapter (transpose buffer,
+  // write port) writes, per job (an output-channel pass of 4*E channels over a pixel
+  // group) and pixel, the pixel's channels of the pass word by word, and counts each
+  // write's poisoned 64-bit sub-words; the command processor adds the counts up. A lane
+  // written by two writes (two pixels, or two passes, sharing it) counts twice.
+  function int post_writes(ri_layer l, const ref bit ypa[], input int p_lo, input int p_hi);
+    int cpp = 4 * (cfg.ACC_BYTES / cfg.ACC_BANKS / (16 * cfg.NUM_LANES));
+    int wby = cfg.WORD_BITS / 8;
+    int n = 0;
+    for (int p = p_lo; p < p_hi; p++) begin
+      longint oa0 = l.out_base + longint'(p / l.out_w) * l.out_row_pitch +
+                    longint'(p % l.out_w) * l.out_pix_pitch;
+      for (int c0 = 0; c0 < l.out_c; c0 += cpp) begin
+        int c1 = (c0 + cpp < l.out_c) ? c0 + cpp : l.out_c;
+        longint w = -1;
+        bit lp[longint];
+        lp.delete();
+        for (int m = c0; m < c1; m++) begin
+          longint a = oa0 + m * l.eout();
+          if (a / wby != w) begin
+            n += lp.num();
+            lp.delete();
+            w = a / wby;
+          end
+          if (ypa[(p - p_lo) * l.out_c + m]) lp[a >> 3] = 1;
+        end
+        n += lp.num();
+      end
+    end
+    return n;
   endfunction
 
   // A band-streaming command that aborted: its buffers hold whatever its bands left.
