@@ -176,7 +176,9 @@ the consumer index up to the producer index in ring order:
   channels of the pass are written word by word, and the command processor adds up each
   write's poisoned sub-words, so a lane written by two writes (two pixels or two passes
   sharing it, or two bands of band streaming rewriting an output buffer) counts twice;
-  a DMA command counts the poisoned lanes it wrote;
+  a DMA command counts the poisoned lanes it wrote. A scratchpad lane written in part by
+  a band load row or a post-processor write keeps its old poison ORed with the write's
+  (scratchpad chapter, read-modify-write); one written whole takes the write's poison;
 * the bytes the block must write to external memory (DMA stores and records), each with
   the command that writes it; the record's cycles field is "don't care".
 

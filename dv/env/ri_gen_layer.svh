@@ -155,8 +155,9 @@ class ri_gen_layer;
     int out_rows;
     l.ext_io = 1;
     l.out_pix_pitch = l.out_c * l.eout();
+    // a gap of whole elements between output rows (BF16 elements stay two-byte aligned)
     l.out_row_pitch = l.out_w * l.out_pix_pitch +
-                      (($urandom_range(2) == 0) ? 0 : $urandom_range(40, 1));
+                      (($urandom_range(2) == 0) ? 0 : l.eout() * $urandom_range(20, 1));
     case (k)
       BAND_ONE: r = 1;
       BAND_SHORT: begin

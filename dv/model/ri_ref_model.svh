@@ -483,9 +483,9 @@ class ri_ref_model;
   // Band streaming, load of band n (dataflow chapter, Band streaming): input rows r0 ..
   // r1-1 from ext_in + r*in_row_pitch, in_w*in_pix_pitch bytes each, into input buffer
   // n mod 2 at (r - r0)*in_row_pitch. Poison and bus errors as for a DMA load: an error
-  // response poisons the whole beat, a poisoned byte poisons its scratchpad lane.
+  // response poisons the whole beat, a poisoned byte poisons its scratchpad lane, and a
+  // lane the row covers in part keeps its old poison (read-modify-write).
   function void band_load(ri_layer l, int n, inout int first_err);
-    bit lane_p[longint unsigned];
     int r0 = l.band_r0(n);
     int r1 = l.band_r1(n);
     longint sb = l.ib(n % 2);
@@ -494,6 +494,8 @@ class ri_ref_model;
     for (int y = r0; y < r1; y++) begin
       longint e0 = (l.ext_in + longint'(y) * l.in_row_pitch) & 40'hFF_FFFF_FFFF;
       longint s0 = sb + longint'(y - r0) * l.in_row_pitch;
+      bit old_l[longint];
+      lane_write_begin(s0, s0 + nbytes, old_l);
       for (int i = 0; i < nbytes; i++) begin
         longint unsigned e = (e0 + i) & 40'hFF_FFFF_FFFF;
         bit be = errs.rd_resp(e & ~longint'(wby - 1), wby) != 0;
@@ -503,10 +505,9 @@ class ri_ref_model;
         spm[s0 + i] = ext.rd(e);
         spm_pois[s0 + i] = p;
         spm_def[s0 + i] = 1;
-        if (p) lane_p[(s0 + i) >> 3] = 1;
       end
+      lane_write_end(s0, s0 + nbytes, old_l);
     end
-    foreach (lane_p[a]) for (int i = 0; i < 8; i++) spm_pois[8 * a + i] = 1;
   endfunction
 
   // Band streaming, store of band n: its rows from output buffer n mod 2, the
@@ -750,7 +751,9 @@ class ri_ref_model;
     int np = l.pixels();
     bit pool_max = l.is_pool() && l.mode == POOL_MAX;
     bit ypa[];
+    bit old_l[longint];
     ypa = new[(p_hi - p_lo) * l.out_c];
+    post_lanes_old(l, p_lo, p_hi, old_l);
     for (int m = 0; m < l.out_c; m++) begin
       longint pa = l.param_base + 16 * m;
       int bias = ri_bbcsr::rd32(spm, pa);
@@ -813,7 +816,7 @@ class ri_ref_model;
         end
       end
     end
-    nwr = post_writes(l, ypa, p_lo, p_hi);
+    nwr = post_writes(l, ypa, p_lo, p_hi, old_l);
   endfunction
 
   // Poisoned lanes of the post-processor's writes for pixels p_lo .. p_hi-1, element
@@ -822,31 +825,87 @@ class ri_ref_model;
   // group) and pixel, the pixel's channels of the pass word by word, and counts each
   // write's poisoned 64-bit sub-words; the command processor adds the counts up. A lane
   // written by two writes (two pixels, or two passes, sharing it) counts twice.
-  function int post_writes(ri_layer l, const ref bit ypa[], input int p_lo, input int p_hi);
+  // The lanes' poison in the scratchpad follows the writes (lane_write_end): old_l holds
+  // the poison of every lane the writes touch, taken before them.
+  function int post_writes(ri_layer l, const ref bit ypa[], input int p_lo, input int p_hi,
+                           const ref bit old_l[longint]);
     int cpp = 4 * (cfg.ACC_BYTES / cfg.ACC_BANKS / (16 * cfg.NUM_LANES));
     int wby = cfg.WORD_BITS / 8;
     int n = 0;
+    bit lfull[longint];
+    bit lnew[longint];
     for (int p = p_lo; p < p_hi; p++) begin
       longint oa0 = l.out_base + longint'(p / l.out_w) * l.out_row_pitch +
                     longint'(p % l.out_w) * l.out_pix_pitch;
       for (int c0 = 0; c0 < l.out_c; c0 += cpp) begin
         int c1 = (c0 + cpp < l.out_c) ? c0 + cpp : l.out_c;
         longint w = -1;
+        longint ca0 = 0;
+        longint ca1 = 0;
         bit lp[longint];
         lp.delete();
-        for (int m = c0; m < c1; m++) begin
+        for (int m = c0; m <= c1; m++) begin
           longint a = oa0 + m * l.eout();
-          if (a / wby != w) begin
-            n += lp.num();
+          // a write ends at a word boundary or after the pass's last channel
+          if (m == c1 || a / wby != w) begin
+            if (w >= 0) begin
+              n += lp.num();
+              for (longint ln = ca0 >> 3; ln <= (ca1 - 1) >> 3; ln++) begin
+                if (8 * ln >= ca0 && 8 * ln + 8 <= ca1) lfull[ln] = 1;
+                if (lp.exists(ln)) lnew[ln] = 1;
+              end
+            end
             lp.delete();
             w = a / wby;
+            ca0 = a;
           end
+          if (m == c1) break;
+          ca1 = a + l.eout();
           if (ypa[(p - p_lo) * l.out_c + m]) lp[a >> 3] = 1;
         end
-        n += lp.num();
       end
     end
+    // scratchpad chapter, read-modify-write: a sub-word written whole takes the write's
+    // poison; one written in part keeps its old poison ORed with the new (a lane written
+    // whole is written by no other write of the command, so the order does not matter)
+    foreach (old_l[ln]) begin
+      bit pz = lfull.exists(ln) ? lnew.exists(ln) : (old_l[ln] | lnew.exists(ln));
+      for (int i = 0; i < 8; i++) spm_pois[8 * ln + i] = pz;
+    end
     return n;
+  endfunction
+
+  // Poison of every lane the outputs of pixels p_lo .. p_hi-1 touch, before the writes.
+  function void post_lanes_old(ri_layer l, input int p_lo, input int p_hi,
+                               ref bit old_l[longint]);
+    old_l.delete();
+    for (int p = p_lo; p < p_hi; p++) begin
+      longint oa0 = l.out_base + longint'(p / l.out_w) * l.out_row_pitch +
+                    longint'(p % l.out_w) * l.out_pix_pitch;
+      longint oa1 = oa0 + l.out_c * l.eout();
+      for (longint ln = oa0 >> 3; ln <= (oa1 - 1) >> 3; ln++)
+        if (!old_l.exists(ln)) old_l[ln] = spm_lane_pois(8 * ln);
+    end
+  endfunction
+
+  // A write of bytes [a0, a1) in one stream (a DMA row): lanes it covers whole take the
+  // poison of their written bytes, lanes it covers in part OR in their old poison
+  // (old_l, taken by lane_write_begin); every byte of a lane then carries its poison.
+  function void lane_write_begin(longint a0, longint a1, ref bit old_l[longint]);
+    old_l.delete();
+    for (longint ln = a0 >> 3; ln <= (a1 - 1) >> 3; ln++) old_l[ln] = spm_lane_pois(8 * ln);
+  endfunction
+
+  function void lane_write_end(longint a0, longint a1, const ref bit old_l[longint]);
+    for (longint ln = a0 >> 3; ln <= (a1 - 1) >> 3; ln++) begin
+      bit full = 8 * ln >= a0 && 8 * ln + 8 <= a1;
+      bit newp = 0;
+      bit pz;
+      for (int i = 0; i < 8; i++)
+        if (8 * ln + i >= a0 && 8 * ln + i < a1 && spm_pois[8 * ln + i]) newp = 1;
+      pz = full ? newp : (old_l[ln] | newp);
+      for (int i = 0; i < 8; i++) spm_pois[8 * ln + i] = pz;
+    end
   endfunction
 
   // A band-streaming command that aborted: its buffers hold whatever its bands left.

@@ -251,9 +251,11 @@ class ri_test_ext extends ri_test_feat_layer;
       m2.spm_pois[i] = (i < CFG.SPM_BYTES) ? env.model.spm_pois[i] : 1'b0;
       m2.spm_def[i] = (i < CFG.SPM_BYTES) ? env.model.spm_def[i] : 1'b1;
     end
-    foreach (act[i]) begin
-      m2.spm[in_a + i] = act[i];
+    // the input tensor, and defined bytes around it (whole lanes are read)
+    for (int i = -64; i < act.size() + 64; i++) begin
+      m2.spm[in_a + i] = (i >= 0 && i < act.size()) ? act[i] : 8'h0;
       m2.spm_pois[in_a + i] = 0;
+      m2.spm_def[in_a + i] = 1;
     end
     lr.from_bits(l.to_bits());
     lr.ext_io = 0;

@@ -103,11 +103,13 @@ class ri_test_ext_perf extends ri_test_ext;
           (mac.exists(env.mon.wr_log[i].t_aw) || mac.exists(env.mon.wr_log[i].t_wlast) ||
            mac.exists(env.mon.wr_log[i].t_b))) n_st++;
     env.cov.sample_band(l, bar_delta);
-    $display({"PERF conv1x1_ext cycles=%0d util=%0.1f%% (dense INT8 1x1, 256->128 ch, 256 px, ",
-              "input and output external, 200-cycle memory, band_rows=%0d, %0d bands) ",
-              "PERF_BAR load=%0d in=%0d out=%0d store=%0d, band loads/stores during MAC ",
-              "issue %0d/%0d (no target; make test, perf_ext_v)"}, cycles, util, BAND_ROWS,
-             l.n_bands(), bar_delta[0], bar_delta[1], bar_delta[2], bar_delta[3], n_ld, n_st);
+    $display("%s", $sformatf({"PERF conv1x1_ext cycles=%0d util=%0.1f%% (dense INT8 1x1, ",
+                              "256->128 ch, 256 px, input and output external, 200-cycle ",
+                              "memory, band_rows=%0d, %0d bands) PERF_BAR load=%0d in=%0d ",
+                              "out=%0d store=%0d, band loads/stores during MAC issue %0d/%0d ",
+                              "(no target; make test, perf_ext_v)"}, cycles, util, BAND_ROWS,
+                             l.n_bands(), bar_delta[0], bar_delta[1], bar_delta[2],
+                             bar_delta[3], n_ld, n_st));
     if (env.prb.mac_t.size() == 0) ri_log::error("perf_ext: the MAC array never issued");
     if (n_ld == 0)
       ri_log::error("perf_ext: no band load traffic while the MAC array issued (no overlap)");
