@@ -1,13 +1,13 @@
-// ri_ref_model: transaction-level reference model. It owns a copy of external memory and
-// a scratchpad image; doorbell() executes every descriptor from the consumer index up to
-// the new producer index, in order, as the command processor must: DMA copies, compute
-// layers (loop nest, slot grouping, INT32 accumulation, requantization), band streaming
-// of compute layers with ext_io (band loads, band computes and band stores through the
-// scratchpad buffers) and completion records. Outputs: exp_wr (every external byte the block must write, with the command
-// that writes it), exp_cpl (completion records in ring order) and the interrupt
-// expectation. Bytes of a record's cycles field are "don't care" (checked non-zero only).
-// The model also checks the test itself: reading a scratchpad lane that no command wrote
-// is an environment error (the RAMs start random, so such a read is not predictable).
+// ri_ref_model: transaction-level reference model. It owns a copy of external memory and a
+// scratchpad image; doorbell() executes every descriptor from the consumer index up to the new
+// producer index, in order, as the command processor must: DMA copies, compute layers (loop nest,
+// slot grouping, INT32 accumulation, requantization), band streaming of compute layers with ext_io
+// (band loads, band computes and band stores through the scratchpad buffers) and completion
+// records. Outputs: exp_wr (every external byte the block must write, with the command that writes
+// it), exp_cpl (completion records in ring order) and the interrupt expectation. Bytes of a
+// record's cycles field are "don't care" (checked non-zero only). The model also checks the test
+// itself: reading a scratchpad lane that no command wrote is an environment error (the RAMs start
+// random, so such a read is not predictable).
 class ri_ref_model;
   cfg_t          cfg;
   ri_sparse_mem  ext;

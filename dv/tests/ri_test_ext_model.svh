@@ -1,10 +1,10 @@
-// ri_test_ext_model: the band-streaming part of the reference model on its own (the
-// block is reset and its registers programmed, but it never gets a doorbell). Random band-streaming layers of every
-// mode, operand type, output format, activation, residual and band kind are queued as
+// ri_test_ext_model: the band-streaming part of the reference model on its own (the block is reset
+// and its registers programmed, but it never gets a doorbell). Random band-streaming layers of
+// every mode, operand type, output format, activation, residual and band kind are queued as
 // ri_test_ext queues them and executed by the model only; each is then checked by
-// ri_test_ext::check_model (a resident run of the same layer in a second model, the
-// last band in each buffer, nz_macs per band), and the model's expected external writes
-// must be exactly the out_w*out_pix_pitch bytes of every output row. +LAYERS=<n> (40).
+// ri_test_ext::check_model (a resident run of the same layer in a second model, the last band in
+// each buffer, nz_macs per band), and the model's expected external writes must be exactly the
+// out_w*out_pix_pitch bytes of every output row. +LAYERS=<n> (40).
 class ri_test_ext_model extends ri_test_ext;
   function new(ri_env e, string n);
     super.new(e, n);
