@@ -145,6 +145,9 @@ word  bits     field         meaning
 Reserved bits must be zero. Activation tensors are stored HWC: input element
 ``(y, x, c)`` is at ``in_base + y*in_row_pitch + x*in_pix_pitch + c*e`` with ``e`` the
 element size (1 INT8, 2 BF16), output likewise.
+BF16 tensors are element-aligned: with BF16 operands, output or residual, the base
+addresses and pitches of those tensors are even (software's obligation; the descriptor
+check does not test it).
 
 Band streaming (compute with ``ext_io = 1``). The input and output tensors are in
 external memory and stream through two input and two output buffers in the scratchpad
