@@ -59,13 +59,20 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
 - Scratchpad: word-interleaved banks, 64-bit sub-words {data, poison, 8 check bits}, SECDED
   correct-on-read with write-back, per-bank arbiters with starvation counters, scrubber.
 - DMA: 3-D strided transfers at any byte alignment, INCR bursts of at most 16 beats that
-  never cross 4 KiB, two load channels and a store channel with their own AXI IDs, a shared
-  read reorder buffer, outstanding limits per ID and in total, a watchdog on the age of
-  every outstanding burst.
+  never cross 4 KiB, two load channels and a store channel with their own AXI IDs, a load
+  task and a store task running at the same time, a shared read reorder buffer,
+  outstanding limits per ID and in total, a watchdog on the age of every outstanding
+  burst.
 - Command processor: descriptor ring fetch into a parity-protected queue, descriptor checks,
   the loop nest (passes, pixel groups, K-slices of 16 INT8 or 8 BF16 tile columns, block
   rows; pool commands), in-order completion records written after every B response,
   completion interrupt, per-class abort policy, stop-on-error and resume, software abort.
+- Band streaming: a compute layer whose input and output live in external memory
+  (``ext_io``) runs in bands of output rows through two input and two output buffers in
+  the scratchpad; the load of band n+1, the compute of band n and the store of band n-1
+  overlap, with full/empty barriers per buffer, halo rows, stride and dilation handled,
+  buffer placement checked by the descriptor check, and four barrier-wait counters
+  (PERF_BAR_*) that show which stage bounds a layer.
 - Reliability: parity with register-controlled injection on the descriptor queue and the
   internal FIFOs listed in the errors chapter; first-error capture with a lost-report flag,
   corrected-error counters and threshold interrupt; level interrupts `o_irq_done`,
@@ -163,9 +170,6 @@ before the units' changes in this release (integration guide, Synthesis):
 Each line names what is missing or failing and why. Tests named `test:NAME` here are
 reported but do not fail `make test`.
 
-- External band streaming (`ext_io`) is not built: descriptors that ask for it are
-  rejected with a DESC error, so compute and pool operands must be resident in the
-  scratchpad (the dataflow chapter specifies it).
 - The whole Vision-inference block was not synthesized: Yosys ran out of memory in
   technology mapping after 1 h 26 min on the 24 GiB machine; Vision-inference timing rests
   on the unit runs, and the post-processor, decoder, window, accumulator, DMA engine and
@@ -194,21 +198,13 @@ reported but do not fail `make test`.
   them never completes.
 - The mutant target of the requirements (30 planted one-line faults) is not built.
 - Coverage is not part of the CI command and was not measured on this tree.
-- `test:err_fifo_ctrl_v`, `test:err_fifo_ctrl_s`, `test:err_fifo_data_v`,
-  `test:err_fifo_data_s`: the test expects every FIFO ID 0..15 to take both fields with
-  the convention's classes, while the errors chapter gives IDs 3 and 10 no FIFO, IDs 9
-  and 11 one field, the command processor's IDs FIFO_CTRL for either field and ID 15
-  CTRL_PAR; the test needs per-ID expectations.
 - `test:err_race_count_v`, `test:err_race_count_s`: the race "count mismatch after part
-  of its block row was scheduled" is not provoked when the bad tile is in the first
-  K-slice: no earlier tile of the block row reaches the scheduler before the check
-  (`err_race_count_ks_*`, bad tile in the second K-slice, provokes and passes).
-- `test:poison_feat_v`, `test:poison_feat_s`: the poisoned-lane count of one command
-  differs from the model's by one lane; not yet traced.
-- `test:act_bf16_s`: the test's own stimulus check fails at Sensor-hub (its sigmoid
-  inputs land in one table segment).
-- `test:bf16_race_s`: the test's layers hold no consecutive groups of one row at
-  Sensor-hub, so the race is not provoked there (`bf16_race_v` provokes and passes).
+  of its block row was scheduled" cannot occur when the bad tile is in the first K-slice:
+  the decoder checks a tile when it cuts it into a bundle and waits only for a free value
+  slot (8 Vision-inference, 4 Sensor-hub), while a first-K-slice segment is at most 4 (2)
+  bundles, cut in consecutive cycles, and a tile reaches the scheduler 7 to 9 cycles after
+  its cut; the probe sees no delivery before the report. `err_race_count_ks_*` (bad tile
+  in the second K-slice) provokes the race and passes.
 - The reference model does not model policy aborts, write errors, watchdogs, injection or
   software abort: those tests compute the expected record from the specification.
 - The model's format-check addresses (COL_RANGE and COL_ORDER, PTR_ORDER) differ from the
