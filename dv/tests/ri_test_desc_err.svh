@@ -1,10 +1,11 @@
 // ri_test_desc_err: descriptor checks and per-command recovery. Between good commands the
-// ring holds an unknown opcode, a compute command asking for band streaming (ext_io,
-// not built) and a
-// DMA command whose scratchpad extent overflows; each must complete with status ABORTED
-// and error class DESC while the queue continues (stop-on-error off) and the good
-// commands around them complete exactly as the model predicts.
-class ri_test_desc_err extends ri_test_base;
+// ring holds an unknown opcode, a pool command asking for band streaming (ext_io, which
+// only a compute command may use: check code 0x03) and a DMA command whose scratchpad
+// extent overflows; each must complete with status ABORTED, error class DESC, err_addr
+// the descriptor address and err_info {descriptor word, check code} of the command
+// processor chapter (0x0001, 0x0103, 0x0413) while the queue continues (stop-on-error
+// off) and the good commands around them complete exactly as the model predicts.
+class ri_test_desc_err extends ri_test_err_base;
   function new(ri_env e, string n);
     super.new(e, n);
   endfunction
@@ -12,9 +13,11 @@ class ri_test_desc_err extends ri_test_base;
   virtual task body();
     ri_gen_layer g = new();
     ri_layer l;
-    ri_layer bad;
+    ri_layer p = new();
     ri_dma_op op = new();
     bit [DESC_BITS-1:0] d;
+    int idx0;
+    bit [31:0] info[3] = '{32'h0001, 32'h0103, 32'h0413};
     if (CFG.NUM_LANES < 16) begin
       g.max_hw = 5;
       g.max_c = 12;
@@ -22,17 +25,34 @@ class ri_test_desc_err extends ri_test_base;
     end
     void'(g.draw(l));
     l = queue_layer(l, ri_gen_wmat::SP_RAND50);
+    idx0 = next_idx();
     // unknown opcode
     d = '0;
     d[7:0] = 8'h07;
     d[31:16] = 16'(tag_next++);
     add(d);
-    // compute with input and output in external memory (band streaming is not built)
-    bad = new();
-    bad.from_bits(l.to_bits());
-    bad.ext_io = 1;
-    bad.tag = tag_next++;
-    add(bad.to_bits());
+    // a valid 2x2 max pool of the layer's input region, but with ext_io
+    p.opcode = OP_POOL;
+    p.mode = POOL_MAX;
+    p.kh = 2;
+    p.kw = 2;
+    p.stride = 2;
+    p.in_h = 2;
+    p.in_w = 2;
+    p.in_c = 4;
+    p.out_h = 1;
+    p.out_w = 1;
+    p.out_c = 4;
+    p.in_pix_pitch = 4;
+    p.in_row_pitch = 8;
+    p.out_pix_pitch = 4;
+    p.out_row_pitch = 4;
+    p.in_base = l.in_base;
+    p.out_base = l.out_base;
+    p.param_base = l.param_base;
+    p.ext_io = 1;
+    p.tag = tag_next++;
+    add(p.to_bits());
     // DMA whose scratchpad extent passes the end of the scratchpad
     op.dir = 0;
     op.ext_addr = ext_alloc(4096);
@@ -42,6 +62,12 @@ class ri_test_desc_err extends ri_test_base;
     // a good store after the errors
     store_blob(l.out_base, l.out_h * l.out_row_pitch);
     submit();
+    for (int i = 0; i < 3; i++)
+      set_rec(rec_k(idx0 + i), CPL_ABORTED, ERR_DESC, 1, info[i],
+              ring_base + 64 * ((idx0 + i) & ((1 << ring_log2) - 1)));
     wait_done();
+    for (int i = 0; i < 3; i++)
+      check_rec("rejected descriptor", idx0 + i, CPL_ABORTED, ERR_DESC, 1,
+                ring_base + 64 * ((idx0 + i) & ((1 << ring_log2) - 1)), 32'hFFFF_FFFF, info[i]);
   endtask
 endclass

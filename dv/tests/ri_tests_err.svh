@@ -1,5 +1,5 @@
 // Factory of the error-path tests (bus errors, poison, format checks, watchdog, injection,
-// abort, races, latency): maps a +TEST name to its class, or null when the name is not
+// abort, races, latency, and the same paths under band streaming): maps a +TEST name to its class, or null when the name is not
 // one of them. The test classes are included here, inside ri_tests_pkg.
 `include "ri_test_err_base.svh"
 `include "ri_test_err_rd_bus.svh"
@@ -16,6 +16,13 @@
 `include "ri_test_err_race_last.svh"
 `include "ri_test_err_race_count.svh"
 `include "ri_test_err_race_scrub.svh"
+`include "ri_test_ext_err_base.svh"
+`include "ri_test_ext_err_rd.svh"
+`include "ri_test_ext_err_wr.svh"
+`include "ri_test_ext_err_abort.svh"
+`include "ri_test_ext_err_reset.svh"
+`include "ri_test_ext_err_desc.svh"
+`include "ri_test_ext_err_wdog.svh"
 
 function automatic ri_test_base make_err_test(string name, ri_env e);
   ri_test_err_rd_bus      t_rd_bus;
@@ -32,6 +39,12 @@ function automatic ri_test_base make_err_test(string name, ri_env e);
   ri_test_err_race_last   t_race_last;
   ri_test_err_race_count  t_race_count;
   ri_test_err_race_scrub  t_race_scrub;
+  ri_test_ext_err_rd      t_ext_rd;
+  ri_test_ext_err_wr      t_ext_wr;
+  ri_test_ext_err_abort   t_ext_abort;
+  ri_test_ext_err_reset   t_ext_reset;
+  ri_test_ext_err_desc    t_ext_desc;
+  ri_test_ext_err_wdog    t_ext_wdog;
   case (name)
     "err_rd_bus": begin
       t_rd_bus = new(e, name);
@@ -88,6 +101,30 @@ function automatic ri_test_base make_err_test(string name, ri_env e);
     "err_race_scrub": begin
       t_race_scrub = new(e, name);
       return t_race_scrub;
+    end
+    "ext_err_rd": begin
+      t_ext_rd = new(e, name);
+      return t_ext_rd;
+    end
+    "ext_err_wr": begin
+      t_ext_wr = new(e, name);
+      return t_ext_wr;
+    end
+    "ext_err_abort": begin
+      t_ext_abort = new(e, name);
+      return t_ext_abort;
+    end
+    "ext_err_reset": begin
+      t_ext_reset = new(e, name);
+      return t_ext_reset;
+    end
+    "ext_err_desc": begin
+      t_ext_desc = new(e, name);
+      return t_ext_desc;
+    end
+    "ext_err_wdog": begin
+      t_ext_wdog = new(e, name);
+      return t_ext_wdog;
     end
     default: return null;
   endcase

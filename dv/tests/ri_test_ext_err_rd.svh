@@ -1,0 +1,117 @@
+// ri_test_ext_err_rd: a read error on the load of band n+1 of a streaming layer while band
+// n computes (dataflow chapter, Band streaming: errors). A dense 1x1 convolution of four
+// bands, long enough per band that a band's compute outlasts the next band's load under
+// 200-cycle memory. The fault is one beat a quarter into band 2's input rows (no halo: only
+// band 2's load reads it): an SLVERR beat, then in a second layer one RPOISON lane. The
+// race is checked from the monitors, and the test fails when it did not happen: when the
+// error beat arrives every burst of band 1's load has been answered (band 1 may compute,
+// band 2 may not) and the MAC array issues within 4 cycles of it.
+//   default policy (+POLICY=0): each layer completes POISONED with class RD_BUS
+//     (RPOISON), err_addr the beat address, err_info the RRESP and a load ID; outputs,
+//     poisoned output lanes and the poison count against the model.
+//   abort policy (+POLICY=1, ERR_POLICY.RD_BUS and RPOISON set): each layer aborts:
+//     record ABORTED with that class and address, written only after every outstanding
+//     load and store burst was answered (AXI monitor), one flush; bytes the aborted
+//     command stored are the model's; the next streaming layer runs clean.
+class ri_test_ext_err_rd extends ri_test_ext_err_base;
+  int pol;
+
+  function new(ri_env e, string n);
+    super.new(e, n);
+    void'($value$plusargs("POLICY=%d", pol));
+  endfunction
+
+  function ri_layer shape();
+    // Vision-inference: 2 pixel groups of 512 issue cycles per band; Sensor-hub: 8 groups
+    // of 128 (dense weights, one slot group per cycle)
+    if (WBY == 32) return ext_conv1x1(8, 16, 128, 128, 64);
+    return ext_conv1x1(8, 16, 32, 16, 24);
+  endfunction
+
+  task one(bit poison_lane);
+    ext_s   s;
+    longint lo;
+    longint hi;
+    longint fa;
+    longint ba;
+    longint t0;
+    longint t_err;
+    int     cls = poison_lane ? ERR_RPOISON : ERR_RD_BUS;
+    bit [1:0] resp = poison_lane ? 2'b00 : AXI_RESP_SLVERR;
+    string  what;
+    if (poison_lane) what = $sformatf("RPOISON on band 2's load, policy %0d", pol);
+    else what = $sformatf("SLVERR on band 2's load, policy %0d", pol);
+    s = queue_ext(shape(), 2, ri_gen_wmat::SP_DENSE);
+    band_in_range(s, 2, lo, hi);
+    fa = lo + (hi - lo + 1) / 4;
+    ba = fa & ~longint'(WBY - 1);
+    if (poison_lane) env.errs.add_rd(fa & ~longint'(7), (fa & ~longint'(7)) + 7, 2'b00, 1);
+    else env.errs.add_rd(ba, ba, AXI_RESP_SLVERR, 0);
+    clear_first();
+    env.prb.log_dense = 1;
+    t0 = env.cycle();
+    submit();
+    if (pol) begin
+      set_rec(rec_k(s.idx), CPL_ABORTED, cls);
+      outputs_partial(cmd_of(s.idx));
+    end
+    wait_done();
+    env.prb.log_dense = 0;
+    // ---- the race
+    t_err = first_err_beat(t0);
+    if (t_err < 0) ri_log::error({what, ": the error beat was never sent"});
+    else begin
+      longint b1lo;
+      longint b1hi;
+      int     n1 = 0;
+      int     late = 0;
+      int     dmin = 1 << 30;
+      band_in_range(s, 1, b1lo, b1hi);
+      foreach (env.mon.ar_log_t[i])
+        if (env.mon.ar_log_t[i] >= t0 && env.mon.ar_log_addr[i] >= (b1lo & ~longint'(WBY - 1))
+            && env.mon.ar_log_addr[i] <= b1hi) begin
+          longint tl = rlast_of(i);
+          n1++;
+          if (tl < 0 || tl >= t_err) late++;
+        end
+      foreach (env.prb.mac_t[i]) begin
+        longint d = (env.prb.mac_t[i] > t_err) ? env.prb.mac_t[i] - t_err : t_err -
+            env.prb.mac_t[i];
+        if (d < dmin) dmin = int'(d);
+      end
+      ri_log::info($sformatf("%s: error beat at %0d; band 1 load %0d bursts, %0d answered %s",
+                             what, t_err, n1, n1 - late,
+                             $sformatf("before it; nearest MAC issue %0d cycles away", dmin)));
+      if (n1 == 0 || late != 0)
+        ri_log::error({what, ": race not seen: band 1's load was not complete at the error"});
+      if (dmin > 4)
+        ri_log::error({what, ": race not seen: the MAC array was not issuing at the error"});
+    end
+    // ---- the record
+    if (pol) begin
+      check_rec(what, s.idx, CPL_ABORTED, cls, 1, ba, 32'h3, 32'(resp));
+      void'(check_drained(what, s.idx, t_err));
+      void'(check_partial(what));
+    end else check_rec(what, s.idx, CPL_POISONED, cls, 1, ba, 32'h3, 32'(resp));
+    begin
+      cpl_rec_t r;
+      if (written_rec(cmd_of(s.idx), r) && !(r.err_info[7:4] inside {AXI_ID_LOAD0,
+                                                                     AXI_ID_LOAD1}))
+        ri_log::error($sformatf("%s: err_info %08h does not name a load ID", what, r.err_info));
+    end
+    check_first(what, cls, SRC_DMA, 1, ba, 32'h3, 32'(resp));
+    env.errs.rd.pop_back();
+  endtask
+
+  virtual task body();
+    ext_s s;
+    if (pol) set_policy((1 << 0) | (1 << 1));
+    one(0);
+    one(1);
+    // the next streaming layer after the errors runs clean
+    s = queue_ext(shape(), 2, ri_gen_wmat::SP_RAND50, 5, 3);
+    submit();
+    wait_done();
+    check_rec("clean layer after the read errors", s.idx, CPL_OK, ERR_NONE);
+  endtask
+endclass
