@@ -92,7 +92,13 @@ class ri_test_ext_err_rd extends ri_test_ext_err_base;
       check_rec(what, s.idx, CPL_ABORTED, cls, 1, ba, 32'h3, 32'(resp));
       void'(check_drained(what, s.idx, t_err));
       void'(check_partial(what));
-    end else check_rec(what, s.idx, CPL_POISONED, cls, 1, ba, 32'h3, 32'(resp));
+    end else begin
+      cpl_rec_t r;
+      check_rec(what, s.idx, CPL_POISONED, cls, 1, ba, 32'h3, 32'(resp));
+      // the poisoned input lane must reach the outputs (count and lanes: scoreboard)
+      if (written_rec(cmd_of(s.idx), r) && r.poison_count == 0)
+        ri_log::error({what, ": no poisoned output lane counted"});
+    end
     begin
       cpl_rec_t r;
       if (written_rec(cmd_of(s.idx), r) && !(r.err_info[7:4] inside {AXI_ID_LOAD0,
