@@ -105,6 +105,14 @@ class ri_test_ext_err_base extends ri_test_err_base;
     cmp_desc_t d;
     longint unsigned ei = s.ext_in;
     longint unsigned eo = s.ext_out;
+    // the layer's own band fields too (its log line), but the encoding is written here
+    s.l.ext_in       = s.ext_in;
+    s.l.ext_out      = s.ext_out;
+    s.l.in_buf       = s.in_buf;
+    s.l.in_buf_size  = s.in_buf_size;
+    s.l.out_buf      = s.out_buf;
+    s.l.out_buf_size = s.out_buf_size;
+    s.l.band_rows    = s.band_rows;
     d = s.l.to_bits();
     d.ext_io       = 1'b1;
     d.in_base      = ei[19:0];
@@ -243,10 +251,13 @@ class ri_test_ext_err_base extends ri_test_err_base;
 
   // ---------------------------------------------------------------- aborted outputs
   // The external bytes of model command cmd become optional, but every byte the block
-  // writes there must still be the model's value and poison (check_partial).
+  // writes there must still be the model's value and poison (check_partial, which judges
+  // the command of the latest call).
   function void outputs_partial(int cmd);
     longint lo = cpl_base;
     longint hi = cpl_base + 32 * (1 << ring_log2);
+    part_v.delete();
+    part_p.delete();
     foreach (env.model.exp_wr_cmd[a])
       if (env.model.exp_wr_cmd[a] == cmd && !(a >= lo && a < hi)) begin
         part_v[a] = env.model.exp_wr[a];
