@@ -347,7 +347,8 @@ class ri_test_ext_err_base extends ri_test_err_base;
 
   // First R beat with an error response or RPOISON at or after t0, -1 none.
   function longint first_err_beat(longint t0);
-    foreach (env.mon.r_err_log_t[i]) if (env.mon.r_err_log_t[i] >= t0) return env.mon.r_err_log_t[i];
+    foreach (env.mon.r_err_log_t[i])
+      if (env.mon.r_err_log_t[i] >= t0) return env.mon.r_err_log_t[i];
     return -1;
   endfunction
 
@@ -407,7 +408,8 @@ class ri_test_ext_err_base extends ri_test_err_base;
       bit rise = 0;
       foreach (env.prb.abort_rise_t[i])
         if (env.prb.abort_rise_t[i] >= t_evt && env.prb.abort_rise_t[i] <= t_rec) rise = 1;
-      if (!rise) ri_log::error($sformatf("%s: no DMA abort between the event and the record", what));
+      if (!rise)
+        ri_log::error($sformatf("%s: no DMA abort between the event and the record", what));
     end
     return t_rec;
   endfunction

@@ -4,8 +4,9 @@
 // 200-cycle memory. The fault is one beat a quarter into band 2's input rows (no halo: only
 // band 2's load reads it): an SLVERR beat, then in a second layer one RPOISON lane. The
 // race is checked from the monitors, and the test fails when it did not happen: when the
-// error beat arrives every burst of band 1's load has been answered (band 1 may compute,
-// band 2 may not) and the MAC array issues within 4 cycles of it.
+// error beat arrives every burst of band 1's load has been answered and band 0's store
+// has started (so band 0's compute is done and band 2's cannot start before its load
+// ends: the array works on band 1), and the MAC array issues within 4 cycles of it.
 //   default policy (+POLICY=0): each layer completes POISONED with class RD_BUS
 //     (RPOISON), err_addr the beat address, err_info the RRESP and a load ID; outputs,
 //     poisoned output lanes and the poison count against the model.
@@ -66,6 +67,9 @@ class ri_test_ext_err_rd extends ri_test_ext_err_base;
       int     n1 = 0;
       int     late = 0;
       int     dmin = 1 << 30;
+      longint b0lo;
+      longint b0hi;
+      longint t_st0 = -1;
       band_in_range(s, 1, b1lo, b1hi);
       foreach (env.mon.ar_log_t[i])
         if (env.mon.ar_log_t[i] >= t0 && env.mon.ar_log_addr[i] >= (b1lo & ~longint'(WBY - 1))
@@ -79,11 +83,20 @@ class ri_test_ext_err_rd extends ri_test_ext_err_base;
             env.prb.mac_t[i];
         if (d < dmin) dmin = int'(d);
       end
+      // band 0's store started: band 0's compute was done (its output buffer full)
+      band_out_range(s, 0, b0lo, b0hi);
+      foreach (env.mon.wr_log[i])
+        if (env.mon.wr_log[i].t_aw >= t0 && env.mon.wr_log[i].addr >= (b0lo & ~longint'(WBY - 1))
+            && env.mon.wr_log[i].addr <= b0hi && (t_st0 < 0 || env.mon.wr_log[i].t_aw < t_st0))
+          t_st0 = env.mon.wr_log[i].t_aw;
       ri_log::info($sformatf("%s: error beat at %0d; band 1 load %0d bursts, %0d answered %s",
                              what, t_err, n1, n1 - late,
-                             $sformatf("before it; nearest MAC issue %0d cycles away", dmin)));
+                             $sformatf("before it; band 0 store from %0d; %s %0d cycles away",
+                                       t_st0, "nearest MAC issue", dmin)));
       if (n1 == 0 || late != 0)
         ri_log::error({what, ": race not seen: band 1's load was not complete at the error"});
+      if (t_st0 < 0 || t_st0 >= t_err)
+        ri_log::error({what, ": race not seen: band 0's compute was not done at the error"});
       if (dmin > 4)
         ri_log::error({what, ": race not seen: the MAC array was not issuing at the error"});
     end

@@ -1,6 +1,7 @@
 // Factory of the error-path tests (bus errors, poison, format checks, watchdog, injection,
-// abort, races, latency, and the same paths under band streaming): maps a +TEST name to its class, or null when the name is not
-// one of them. The test classes are included here, inside ri_tests_pkg.
+// abort, races, latency, and the same paths under band streaming): maps a +TEST name to
+// its class, or null when the name is not one of them. The test classes are included
+// here, inside ri_tests_pkg.
 `include "ri_test_err_base.svh"
 `include "ri_test_err_rd_bus.svh"
 `include "ri_test_err_wr_bus.svh"
