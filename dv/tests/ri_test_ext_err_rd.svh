@@ -9,7 +9,8 @@
 // ends: the array works on band 1), and the MAC array issues within 4 cycles of it.
 //   default policy (+POLICY=0): each layer completes POISONED with class RD_BUS
 //     (RPOISON), err_addr the beat address, err_info the RRESP and a load ID; outputs,
-//     poisoned output lanes and the poison count against the model.
+//     poisoned output lanes and the poison count against the model. A third layer, a
+//     3x3 convolution, has a DECERR beat in a halo row that bands 1 and 2 both load.
 //   abort policy (+POLICY=1, ERR_POLICY.RD_BUS and RPOISON set): each layer aborts:
 //     record ABORTED with that class and address, written only after every outstanding
 //     load and store burst was answered (AXI monitor), one flush; bytes the aborted
@@ -122,11 +123,50 @@ class ri_test_ext_err_rd extends ri_test_ext_err_base;
     env.errs.rd.pop_back();
   endtask
 
+  // Default policy only: a DECERR beat in a halo row of a 3x3 convolution, which the loads
+  // of bands 1 and 2 both read: both loads take it poisoned (model), the record names the
+  // first one (band 1's load).
+  task halo();
+    ext_s    s;
+    ri_layer l = (WBY == 32) ? ext_conv1x1(8, 16, 32, 32, 0) : ext_conv1x1(8, 8, 16, 16, 0);
+    longint  lo1;
+    longint  hi1;
+    longint  lo2;
+    longint  hi2;
+    longint  ba;
+    int      nerr = 0;
+    longint  t0;
+    l.kh = 3;
+    l.kw = 3;
+    l.pad_top = 1;
+    l.pad_left = 1;
+    s = queue_ext(l, 2, ri_gen_wmat::SP_RAND50);
+    band_in_range(s, 1, lo1, hi1);
+    band_in_range(s, 2, lo2, hi2);
+    // input row 3: the third row of band 1's load, the first of band 2's
+    ba = (s.ext_in + 3 * l.in_row_pitch + l.in_row_pitch / 2) & ~longint'(WBY - 1);
+    if (!(ba >= lo1 && ba <= hi1 && ba >= lo2 && ba <= hi2))
+      ri_log::error("test layout: the halo beat is not read by bands 1 and 2");
+    env.errs.add_rd(ba, ba, AXI_RESP_DECERR, 0);
+    clear_first();
+    t0 = env.cycle();
+    submit();
+    wait_done();
+    foreach (env.mon.r_err_log_t[i]) if (env.mon.r_err_log_t[i] >= t0) nerr++;
+    ri_log::info($sformatf("DECERR in a halo row: %0d error beats", nerr));
+    if (nerr != 2) ri_log::error($sformatf("DECERR in a halo row: %0d error beats, expected 2",
+                                           nerr));
+    check_rec("DECERR in a halo row", s.idx, CPL_POISONED, ERR_RD_BUS, 1, ba, 32'h3,
+              32'(AXI_RESP_DECERR));
+    env.errs.rd.pop_back();
+  endtask
+
   virtual task body();
     ext_s s;
     if (pol) set_policy((1 << 0) | (1 << 1));
     one(0);
     one(1);
+    if (!pol) halo();
     // the next streaming layer after the errors runs clean
     s = queue_ext(shape(), 2, ri_gen_wmat::SP_RAND50, 5, 3);
     submit();
