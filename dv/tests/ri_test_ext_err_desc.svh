@@ -152,8 +152,16 @@ class ri_test_ext_err_desc extends ri_test_ext_err_base;
     c.wt_val_bytes = 20'(l.wt_val_bytes + 300);
     reject(c, 10, 8'h56, "input buffer short and weights overlapping (first check wins)");
     c = g;
+    c.band_rows = 7;  // in_span 9 > in_h 8: 8 input rows, 4 units
+    c.in_buf_size = 3;
+    reject(c, 10, 8'h56, "band_rows 7: input buffer one unit short of in_h rows");
+    c = g;
     c.out_buf_size = 12'(s.out_buf_size - 1);
     reject(c, 11, 8'h57, "output buffer one unit short of a band");
+    c = g;
+    c.band_rows = 7;  // the input buffer holds min(in_span, in_h) rows: passes 0x56
+    c.in_buf_size = 4;
+    reject(c, 11, 8'h57, "band_rows 7: input buffer of in_h rows fits, output short");
     c = g;
     c.out_buf = 12'(s.in_buf + 2 * s.in_buf_size - 1);
     reject(c, 9, 8'h58, "output buffers overlap input buffer 1 by one unit");
