@@ -236,11 +236,7 @@ class ri_test_ext_err_base extends ri_test_err_base;
     l.tag     = tag_next++;
     s.idx     = next_idx();
     add(ext_bits(s));
-    ri_log::info($sformatf(
-                 "streaming layer %s ext_in %010h ext_out %010h band_rows %0d (%0d bands) %s",
-                 l.sprint(), s.ext_in, s.ext_out, r, s.nbands,
-                 $sformatf("in_buf %0d+2x%0d out_buf %0d+2x%0d units", s.in_buf,
-                           s.in_buf_size, s.out_buf, s.out_buf_size)));
+    ri_log::info($sformatf("streaming layer %s", l.sprint()));
     return s;
   endfunction
 
