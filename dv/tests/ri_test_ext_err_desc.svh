@@ -10,7 +10,9 @@
 // is accepted and runs; its outputs are checked against the model. Each rejected
 // descriptor differs from it in one field (or two, to check the order of the checks) and
 // must give a record with status ABORTED, class DESC, err_addr the descriptor address and
-// err_info = {descriptor word [15:8], check code [7:0]}; the queue continues. A good DMA
+// err_info = {descriptor word [15:8], check code [7:0]}; the queue continues. Two more
+// are resident commands (ext_io 0) with band fields set, which count as reserved (0x02,
+// the lowest such word). A good DMA
 // store (of the parameter records) runs after the rejections.
 class ri_test_ext_err_desc extends ri_test_ext_err_base;
   typedef struct {
@@ -115,6 +117,22 @@ class ri_test_ext_err_desc extends ri_test_ext_err_base;
       p.ext_io = 1;
       reject(p.to_bits(), 1, 8'h03, "pool with ext_io");
     end
+    c = g;
+    c.ext_io = 0;  // the band fields count as reserved: the lowest is in_base_hi
+    reject(c, 2, 8'h02, "ext_io 0 with the band fields set");
+    c = g;
+    c.ext_io = 0;
+    c.in_base = 20'(lo);
+    c.in_base_hi = 0;
+    c.out_base = 20'(lo + 1024);
+    c.out_base_hi = 0;
+    c.ext_in_hi = 0;
+    c.ext_out_hi = 0;
+    c.in_buf = 0;
+    c.in_buf_size = 0;
+    c.out_buf = 0;
+    c.out_buf_size = 0;
+    reject(c, 12, 8'h02, "ext_io 0 with band_rows set");
     c = g;
     c.band_rows = 0;
     reject(c, 12, 8'h50, "band_rows 0");
