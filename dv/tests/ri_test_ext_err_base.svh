@@ -14,6 +14,7 @@
 // leave bytes unwritten but checks every byte it did write against the model.
 class ri_test_ext_err_base extends ri_test_err_base;
   localparam int UNIT = 256;  // buffer address and size unit (formats chapter)
+  localparam int NEW_BURST_SLACK = 16;  // cycles an offered address may wait for ready
 
   typedef struct {
     ri_layer l;
@@ -375,8 +376,9 @@ class ri_test_ext_err_base extends ri_test_err_base;
   endfunction
 
   // The record of ring index idx was written only after every load and store burst
-  // issued before it had its response; one flush and one DMA-abort pulse between the
-  // event at t_evt and the record. Returns the record's address-phase cycle.
+  // issued before it had its response; one flush and a DMA abort between the event at
+  // t_evt and the record, and no load or store burst issued while the abort held.
+  // Returns the record's address-phase cycle.
   function longint check_drained(string what, int idx, longint t_evt);
     cpl_rec_t r;
     longint   t_rec;
@@ -401,11 +403,28 @@ class ri_test_ext_err_base extends ri_test_err_base;
       ri_log::error($sformatf("%s: %0d flush pulses between the event and the record", what,
                               nf));
     begin
-      bit rise = 0;
+      longint t_rise = -1;
+      int     n_new = 0;
       foreach (env.prb.abort_rise_t[i])
-        if (env.prb.abort_rise_t[i] >= t_evt && env.prb.abort_rise_t[i] <= t_rec) rise = 1;
-      if (!rise)
+        if (env.prb.abort_rise_t[i] >= t_evt && env.prb.abort_rise_t[i] <= t_rec && t_rise < 0)
+          t_rise = env.prb.abort_rise_t[i];
+      if (t_rise < 0)
         ri_log::error($sformatf("%s: no DMA abort between the event and the record", what));
+      else begin
+        // no new burst once the abort holds: an address already offered may still be
+        // accepted (AXI), so the window starts NEW_BURST_SLACK cycles after the rise
+        foreach (env.mon.ar_log_t[i])
+          if (env.mon.ar_log_t[i] > t_rise + NEW_BURST_SLACK && env.mon.ar_log_t[i] < t_rec &&
+              env.mon.ar_log_id[i] inside {AXI_ID_LOAD0, AXI_ID_LOAD1})
+            n_new++;
+        foreach (env.mon.wr_log[i])
+          if (env.mon.wr_log[i].t_aw > t_rise + NEW_BURST_SLACK && env.mon.wr_log[i].t_aw < t_rec
+              && env.mon.wr_log[i].id == AXI_ID_STORE)
+            n_new++;
+        if (n_new != 0)
+          ri_log::error($sformatf("%s: %0d load or store bursts issued while the abort held",
+                                  what, n_new));
+      end
     end
     return t_rec;
   endfunction
