@@ -408,6 +408,10 @@ class ri_test_ext_err_base extends ri_test_err_base;
       foreach (env.prb.abort_rise_t[i])
         if (env.prb.abort_rise_t[i] >= t_evt && env.prb.abort_rise_t[i] <= t_rec && t_rise < 0)
           t_rise = env.prb.abort_rise_t[i];
+      foreach (env.prb.flush_t[i])
+        if (env.prb.flush_t[i] >= t_evt && env.prb.flush_t[i] <= t_rec)
+          ri_log::info($sformatf("%s: flush at %0d, DMA abort from %0d", what,
+                                 env.prb.flush_t[i], t_rise));
       if (t_rise < 0)
         ri_log::error($sformatf("%s: no DMA abort between the event and the record", what));
       else begin
