@@ -38,6 +38,9 @@ class ri_axi_monitor;
   longint rl_log_t[$];  // every RLAST handshake: cycle, ID, response of that beat
   int rl_log_id[$];
   int r_err_log_id[$];  // every R beat with an error response or RPOISON: cycle, ID
+  bit log_r_beats;  // when set, every R beat's cycle and ID are logged below
+  longint r_beat_t[$];
+  int r_beat_id[$];
   longint r_err_log_t[$];
   // previous-cycle state for stability checks
   bit ar_wait;
@@ -139,6 +142,10 @@ class ri_axi_monitor;
       r_beats_id[vif.rid]++;
       if (r_first_id[vif.rid] < 0) r_first_id[vif.rid] = cyc;
       r_last_id[vif.rid] = cyc;
+      if (log_r_beats) begin
+        r_beat_t.push_back(cyc);
+        r_beat_id.push_back(vif.rid);
+      end
       if (vif.rlast) begin
         rl_log_t.push_back(cyc);
         rl_log_id.push_back(vif.rid);

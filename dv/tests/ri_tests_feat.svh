@@ -10,6 +10,7 @@
 `include "ri_test_ext.svh"
 `include "ri_test_ext_desc.svh"
 `include "ri_test_ext_perf.svh"
+`include "ri_test_ext_dma.svh"
 `include "ri_test_ext_model.svh"
 
 function automatic ri_test_base make_feat_test(string name, ri_env e);
@@ -22,6 +23,7 @@ function automatic ri_test_base make_feat_test(string name, ri_env e);
   ri_test_ext         t_ext;
   ri_test_ext_desc    t_ext_desc;
   ri_test_ext_perf    t_ext_perf;
+  ri_test_ext_dma     t_ext_dma;
   ri_test_ext_model   t_ext_model;
   case (name)
     "feat_layer": begin
@@ -59,6 +61,10 @@ function automatic ri_test_base make_feat_test(string name, ri_env e);
     "perf_ext": begin
       t_ext_perf = new(e, name);
       return t_ext_perf;
+    end
+    "ext_dma": begin
+      t_ext_dma = new(e, name);
+      return t_ext_dma;
     end
     "ext_model": begin
       t_ext_model = new(e, name);

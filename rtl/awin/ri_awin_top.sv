@@ -454,11 +454,12 @@ module ri_awin_top
   a_fill_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill_valid |-> (i_fill.npix != '0) && (NPIX_W'(i_fill.npix) <= NPIX_W'(L)));
+  // A flush is the only withdrawal of an offered fill, also in the cycle after the offer.
   a_fill_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill_valid && !o_fill_ready && !i_flush |=> i_fill_valid && $stable(
+    i_fill_valid && !o_fill_ready && !i_flush |=> i_flush || (i_fill_valid && $stable(
       i_fill
-  ));
+  )));
   // The layer does not change while a fill is queued or in progress.
   a_layer_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle && !i_flush |=> $stable(
