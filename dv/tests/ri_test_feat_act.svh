@@ -2,10 +2,11 @@
 // layers: none, ReLU, clipped ReLU, and the table approximating sigmoid, tanh and GELU
 // and a random table (whose breakpoints may be out of order). +OUT=int8|bf16 selects the
 // output format, +DTYPE=int8|bf16 the operands; the scales bring the values before the
-// activation to about +-GAIN (the tables cover -8..8). The table layers use dense or
-// 50 % random weights and no padding, so that every output has its own sum of products
-// and the values before the activation spread over the table (a Sensor-hub layer with
-// padding on a 1x1 kernel and a one-tile weight image had all its outputs in one
+// activation to about +-GAIN (the tables cover -8..8). The table layers are convolutions
+// (unless +MODE pins the mode) with dense or 50 % random weights and no padding, so that
+// every output has its own sum of products and the values before the activation spread
+// over the table (a Sensor-hub layer with padding on a 1x1 kernel and a one-tile weight
+// image, and a depthwise 1x1 layer of one sparse tile, had all their outputs in one
 // segment). A table layer whose outputs used fewer than two segments fails.
 class ri_test_feat_act extends ri_test_feat_layer;
   function new(ri_env e, string n);
@@ -22,15 +23,18 @@ class ri_test_feat_act extends ri_test_feat_layer;
     min_outputs = 48;
     foreach (kinds[i]) begin
       int pad_keep = g.fix_pad;
+      int mode_keep = g.fix_mode;
       string sps_keep = sps;
       acts = (i < 3) ? kinds[i] : "pwl";
       pwls = (i < 3) ? "random" : kinds[i];
       if (i >= 3) begin
         g.fix_pad = 0;
+        if (g.fix_mode < 0) g.fix_mode = MODE_CONV;
         sps = ($urandom_range(1) != 0) ? "dense" : "rand50";
       end
       run_layer(i);
       g.fix_pad = pad_keep;
+      g.fix_mode = mode_keep;
       sps = sps_keep;
       // every table must have used more than one segment for the test to mean anything
       if (i >= 3 && env.model.st_seg_hits.num() < 2)
