@@ -117,8 +117,9 @@ AXI rules and limits           monitor on every top-level test (INCR, 16      --
 Completion records, ring       scoreboard on every top-level test             --                       now
 order, write responses before
 record, done interrupt (W1C)
-Descriptor checks, continue    ``desc_err_*``: unknown opcode, compute with   --                       now
-after a rejected descriptor    ``ext_io``, DMA scratchpad overflow
+Descriptor checks, continue    ``desc_err_*``: unknown opcode, pool with      --                       now
+after a rejected descriptor    ``ext_io``, DMA scratchpad overflow, each with
+                               its exact ``err_info`` and address
 Reset under traffic            ``reset_traffic_*``: reset mid command,        --                       now
                                PSLVERR during core reset, clean layer after;
                                ``acc_reset_*``, ``bsch_reset_*`` (unit)
@@ -162,9 +163,14 @@ o_irq_ce threshold             double bit, CE_THRESH 1 and 2, accumulator     ac
                                ``cmn_secded``
 Internal FIFO parity           ``err_fifo_ctrl_*``, ``err_fifo_data_*``: a    ``cg_err`` (fifo_ctrl,   now
 injection                      single shot on every FIFO ID 0..15 followed by fifo_data)
-                               a compute command, a store and a load
-CTRL_PAR (fetch buffer         no test expects it (``err_fifo_ctrl_*`` arms   --                       planned
-control field, fatal)          ID 15 but expects FIFO_CTRL)
+                               a compute command, a store and a load, each
+                               ID against the errors chapter's outcome (IDs
+                               3 and 10 and the single-field FIFOs' missing
+                               field: the shot stays armed; ID 15 data: the
+                               descriptor is rejected); ID 9's control field
+                               is not reached at the top level
+CTRL_PAR (fetch buffer         ``err_fifo_ctrl_*``, last ID: CTRL_PAR,        --                       now
+control field, fatal)          STATUS.FATAL, IRQ_STATUS.FATAL, o_irq_fatal
 Descriptor queue parity        ``fv_cp_dq_*``: detection in the queue alone   ``cg_err`` (dq_parity,   now
 (queue)                        (proof harness run in simulation)              never sampled yet)
 Descriptor queue parity at the no test (INJ target 3, DQ_PARITY, o_irq_fatal) --                       planned
@@ -238,6 +244,26 @@ barrier waits, throughput      input and output external at 200 cycles of     ``
                                band stores took place in cycles in which the
                                MAC array issued; every ``ext_*`` test prints
                                and samples the four counters' advances
+16-beat reads beside compute   ``ext_dma_v``: the same layer in two bands of  --                       now
+traffic                        eight rows; band 1's load (64 bursts of 16
+                               beats) runs while band 0 computes; R busy of
+                               its beats asserted at least 85%, and the MAC
+                               array must issue in that window
+Band streaming: error paths    ``ext_err_rd_*`` (SLVERR and RPOISON on band   ``cg_err``: ``cp_cls``   now
+                               n+1's load while band n computes, confirmed
+                               from the bus and the MAC probe; default policy
+                               POISONED against the model, abort policy
+                               drained and clean after), ``ext_err_wr_*``
+                               (SLVERR, DECERR on band stores),
+                               ``ext_err_abort_*`` (software abort with a
+                               load, a store and compute in flight),
+                               ``ext_err_reset_*`` (core reset under
+                               streaming), ``ext_err_wdog_*`` (withheld band
+                               load, TIMEOUT), ``ext_err_desc_*`` (every
+                               band-streaming check code, exact ``err_info``,
+                               and a just-fitting layout accepted); every
+                               abort test checks that the record follows the
+                               last outstanding response
 ============================== ============================================== ======================== =======
 
 Races named by the requirements
