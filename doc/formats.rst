@@ -157,23 +157,23 @@ scratchpad: a DMA command loads them before the compute command, and commands ru
 order. These fields change meaning or become defined; with ``ext_io = 0`` the bits
 marked ``[31:20]`` and word 15 ``[31:16]`` are reserved:
 
-===== ======== ============= =======================================================
-word  bits     field         meaning with ``ext_io = 1``
-===== ======== ============= =======================================================
-2     [31:0]   ext_in[31:0]  external byte address of input pixel (0, 0), channel 0
-                             (``in_base`` is not used)
+===== ======== ============== ======================================================
+word  bits     field          meaning with ``ext_io = 1``
+===== ======== ============== ======================================================
+2     [31:0]   ext_in[31:0]   external byte address of input pixel (0, 0), channel 0
+                              (``in_base`` is not used)
 15    [23:16]  ext_in[39:32]
-6     [31:0]   ext_out[31:0] external byte address of output pixel (0, 0), channel 0
-                             (``out_base`` is not used)
+6     [31:0]   ext_out[31:0]  external byte address of output pixel (0, 0), channel 0
+                              (``out_base`` is not used)
 15    [31:24]  ext_out[39:32]
-5     [31:20]  in_buf        scratchpad address of input buffer 0 in 256-byte units;
-                             input buffer 1 follows it at ``256*(in_buf + in_buf_size)``
-10    [31:20]  in_buf_size   bytes per input buffer in 256-byte units, >= 1
-9     [31:20]  out_buf       scratchpad address of output buffer 0 in 256-byte units;
-                             output buffer 1 follows it
-11    [31:20]  out_buf_size  bytes per output buffer in 256-byte units, >= 1
-12    [31:20]  band_rows     output rows per band, >= 1 (the last band may be shorter)
-===== ======== ============= =======================================================
+5     [31:20]  in_buf         scratchpad address of input buffer 0 in 256-byte units;
+                              input buffer 1 follows it at ``256*(in_buf + in_buf_size)``
+10    [31:20]  in_buf_size    bytes per input buffer in 256-byte units, >= 1
+9     [31:20]  out_buf        scratchpad address of output buffer 0 in 256-byte units;
+                              output buffer 1 follows it
+11    [31:20]  out_buf_size   bytes per output buffer in 256-byte units, >= 1
+12    [31:20]  band_rows      output rows per band, >= 1 (the last band may be shorter)
+===== ======== ============== ======================================================
 
 External input element ``(y, x, c)`` is at ``ext_in + y*in_row_pitch + x*in_pix_pitch +
 c*e``, external output element at ``ext_out + y*out_row_pitch + x*out_pix_pitch + c*e``,
