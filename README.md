@@ -205,6 +205,18 @@ reported but do not fail `make test`.
   bundles, cut in consecutive cycles, and a tile reaches the scheduler 7 to 9 cycles after
   its cut; the probe sees no delivery before the report. `err_race_count_ks_*` (bad tile
   in the second K-slice) provokes the race and passes.
+- BF16 tensors must be element-aligned (even bases and pitches, data-formats chapter);
+  the descriptor check does not test it, and an odd output address trips a
+  post-processor assertion in simulation.
+- The next command's first read after a failed command when that command is a
+  band-streaming one (its first band load, about 16 cycles after the last response)
+  comes from reading the RTL; `err_latency_*` measure DMA commands only.
+- The band-streaming error tests show that band n computes while band n+1's load fails
+  from bus traffic, the MAC probe and the barrier rules; no probe reports the band index,
+  and the error coverage has no bin for that race.
+- The reference model keeps poison per byte for DMA commands: the scratchpad's rule that
+  a partly written lane keeps its old poison, and per-bus-lane WPOISON of unaligned
+  stores, are modelled for band streaming and post-processor writes only.
 - The reference model does not model policy aborts, write errors, watchdogs, injection or
   software abort: those tests compute the expected record from the specification.
 - The model's format-check addresses (COL_RANGE and COL_ORDER, PTR_ORDER) differ from the
