@@ -341,20 +341,31 @@ module ri_cp_band
     end
   end
 
+  // A band's DMA task: one plane of rows at the same pitch on both sides (dataflow
+  // chapter, Band streaming).
+  function automatic dma_task_t band_task(
+      input logic dir, input logic [AXI_AW-1:0] ext, input logic [SPM_AW-1:0] spm,
+      input logic [15:0] row_bytes, input logic [15:0] rows, input logic [SPM_AW-1:0] pitch);
+    dma_task_t t;
+    t.dir              = dir;
+    t.ext_addr         = ext;
+    t.spm_addr         = spm;
+    t.row_bytes        = row_bytes;
+    t.rows             = rows;
+    t.planes           = 16'd1;
+    t.ext_row_stride   = 32'(pitch);
+    t.ext_plane_stride = '0;
+    t.spm_row_stride   = pitch;
+    t.spm_plane_stride = '0;
+    return t;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ld_task_r <= '0;
     end else if (ld_go && !ld_none_r) begin
-      ld_task_r.dir              <= 1'b0;
-      ld_task_r.ext_addr         <= ld_ext_r;
-      ld_task_r.spm_addr         <= ib_base[ld_b_r];
-      ld_task_r.row_bytes        <= i_stream.in_row_bytes;
-      ld_task_r.rows             <= ld_rows_r;
-      ld_task_r.planes           <= 16'd1;
-      ld_task_r.ext_row_stride   <= 32'(i_layer.in_row_pitch);
-      ld_task_r.ext_plane_stride <= '0;
-      ld_task_r.spm_row_stride   <= i_layer.in_row_pitch;
-      ld_task_r.spm_plane_stride <= '0;
+      ld_task_r <= band_task(1'b0, ld_ext_r, ib_base[ld_b_r], i_stream.in_row_bytes, ld_rows_r,
+                             i_layer.in_row_pitch);
     end
   end
 
@@ -419,16 +430,8 @@ module ri_cp_band
     if (!i_rst_n) begin
       st_task_r <= '0;
     end else if (s_go) begin
-      st_task_r.dir              <= 1'b1;
-      st_task_r.ext_addr         <= s_ext_r;
-      st_task_r.spm_addr         <= ob_base[s_b_r];
-      st_task_r.row_bytes        <= i_stream.out_row_bytes;
-      st_task_r.rows             <= s_rows_r;
-      st_task_r.planes           <= 16'd1;
-      st_task_r.ext_row_stride   <= 32'(i_layer.out_row_pitch);
-      st_task_r.ext_plane_stride <= '0;
-      st_task_r.spm_row_stride   <= i_layer.out_row_pitch;
-      st_task_r.spm_plane_stride <= '0;
+      st_task_r <= band_task(1'b1, s_ext_r, ob_base[s_b_r], i_stream.out_row_bytes, s_rows_r,
+                             i_layer.out_row_pitch);
     end
   end
 
