@@ -654,47 +654,46 @@ module ri_dma_top
   // load-channel timeouts and reorder-buffer parity for the load; write responses,
   // store timeouts and W-buffer parity for the store. Priority within one cycle: bus
   // or data error, timeout, control parity, data parity.
-  always_comb begin
-    ld_first_valid = 1'b1;
-    ld_first_cls   = ld_err_cls;
-    ld_first_addr  = ld_err_addr;
-    if (ld_err_valid) begin
-      ld_first_cls  = ld_err_cls;
-      ld_first_addr = ld_err_addr;
-    end else if (to_valid && to_load) begin
-      ld_first_cls  = ERR_TIMEOUT;
-      ld_first_addr = to_addr;
-    end else if (par_ctrl_err[0]) begin
-      ld_first_cls  = ERR_FIFO_CTRL;
-      ld_first_addr = '0;
-    end else if (par_data_err[0]) begin
-      ld_first_cls  = ERR_FIFO_DATA;
-      ld_first_addr = '0;
-    end else begin
-      ld_first_valid = 1'b0;
+  // First error of one side in a cycle: {valid, class, address}.
+  function automatic logic [4+AXI_AW:0] first_err(
+      input logic bus_valid, input logic [3:0] bus_cls, input logic [AXI_AW-1:0] bus_addr,
+      input logic to, input logic [AXI_AW-1:0] to_addr_in, input logic pctrl, input logic pdata);
+    logic [       3:0] c;
+    logic [AXI_AW-1:0] a;
+    c = ERR_NONE;
+    a = '0;
+    if (bus_valid) begin
+      c = bus_cls;
+      a = bus_addr;
+    end else if (to) begin
+      c = ERR_TIMEOUT;
+      a = to_addr_in;
+    end else if (pctrl) begin
+      c = ERR_FIFO_CTRL;
+    end else if (pdata) begin
+      c = ERR_FIFO_DATA;
     end
-  end
+    return {bus_valid || to || pctrl || pdata, c, a};
+  endfunction
 
-  always_comb begin
-    st_first_valid = 1'b1;
-    st_first_cls   = ERR_WR_BUS;
-    st_first_addr  = st_err_addr;
-    if (st_err_valid) begin
-      st_first_cls  = ERR_WR_BUS;
-      st_first_addr = st_err_addr;
-    end else if (to_valid && to_store) begin
-      st_first_cls  = ERR_TIMEOUT;
-      st_first_addr = to_addr;
-    end else if (par_ctrl_err[1]) begin
-      st_first_cls  = ERR_FIFO_CTRL;
-      st_first_addr = '0;
-    end else if (par_data_err[1]) begin
-      st_first_cls  = ERR_FIFO_DATA;
-      st_first_addr = '0;
-    end else begin
-      st_first_valid = 1'b0;
-    end
-  end
+  assign {ld_first_valid, ld_first_cls, ld_first_addr} = first_err(
+      ld_err_valid,
+      ld_err_cls,
+      ld_err_addr,
+      to_valid && to_load,
+      to_addr,
+      par_ctrl_err[0],
+      par_data_err[0]
+  );
+  assign {st_first_valid, st_first_cls, st_first_addr} = first_err(
+      st_err_valid,
+      ERR_WR_BUS,
+      st_err_addr,
+      to_valid && to_store,
+      to_addr,
+      par_ctrl_err[1],
+      par_data_err[1]
+  );
 
 `ifndef SYNTHESIS
   // The command processor holds the abort until the engine is idle.
