@@ -137,11 +137,13 @@ that measured it, and each of these tests fails below its target.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| dense INT8 1x1 conv, 256 in, 128 out, 256 pixels, Vision-inference: MAC utilization | 90% | 97.7% (16,763 cycles) | `make test` (`perf_conv1x1_v`) |
-| same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 58.7% (9,834 cycles) | `make test` (`perf_conv1x1_v`) |
-| dense BF16 128x128x128 matrix multiply, Vision-inference: utilization of 128 MACs | 85% | 97.1% (16,882 cycles) | `make test` (`perf_bf16_v`) |
+| dense INT8 1x1 conv, 256 in, 128 out, 256 pixels, Vision-inference: MAC utilization | 90% | 97.7% (16,765 cycles) | `make test` (`perf_conv1x1_v`) |
+| same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 58.7% (9,836 cycles) | `make test` (`perf_conv1x1_v`) |
+| dense BF16 128x128x128 matrix multiply, Vision-inference: utilization of 128 MACs | 85% | 97.0% (16,884 cycles) | `make test` (`perf_bf16_v`) |
 | 16-beat DMA loads through the scratchpad arbiter against a fixed 200-cycle latency, Vision-inference: R-channel busy cycles | 85% | 99.5%; 99.7% with the scrubber reading every cycle | `make test` (`perf_dma_v`) |
+| 16-beat reads of a band load into the scratchpad while the previous band computes (window fills, weight reads and post-processor traffic in the same bank arbiters), Vision-inference: R-channel busy cycles | 85% | 97.1% | `make test` (`ext_dma_v`) |
 | next command's first read after the last response of a failed load / store | at most 64 cycles | 11 / 11 cycles (both configurations) | `make test` (`err_latency_v`, `err_latency_s`) |
+| the dense INT8 1x1 layer above with input and output in external memory (band streaming, 8 bands of 2 rows, 200-cycle memory latency), Vision-inference: MAC utilization, and barrier waits PERF_BAR_LOAD / IN / OUT / STORE | none in the requirements | 91.8% (17,844 cycles); 9,587 / 493 / 0 / 14,625 cycles | `make test` (`perf_ext_v`) |
 
 Line and branch coverage (`make coverage`) was not run on this tree.
 
