@@ -42,25 +42,29 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 
-# No black boxes other than the macros: every array over 4,096 bits is a macro tiling.
-export SYNTH_BLACKBOXES =
+# A unit run has no black boxes other than the macros: every array over 4,096 bits is a
+# macro tiling. The whole block is synthesized hierarchically: ri_npu_top with every unit a
+# black box (the glue logic and the reset synchronizers only), linked for timing with the
+# unit netlists of the same configuration (syn/run_synth.sh); a flat synthesis of
+# Vision-inference does not fit the machine's memory in technology mapping.
+RI_UNIT_TOPS = ri_ras_top ri_cp_top ri_dma_top ri_spm_top ri_wsd_top ri_bsch_top \
+               ri_awin_top ri_mac_top ri_acc_top ri_vpp_top
+export SYNTH_BLACKBOXES = $(if $(filter top,$(RI_UNIT)),$(RI_UNIT_TOPS),)
 
 # ri_bsch_pack's tile queue is a register file by design: TD entries of one encoded tile
 # each, written TPC and read H entries at a time, so no one- or two-port macro can hold
 # it. Yosys still collects it as a memory before mapping it to flops; at Vision-inference
 # sizes (16 x 343 bits) that exceeds the flow's 4,096-bit guard, which is meant for arrays
-# that belong in a macro. The guard is raised for this unit (and the whole block below).
+# that belong in a macro. The guard is raised for this unit.
 RI_MEM_MAX_BITS_bsch = 8192
 # The DMA engine's first-word fall-through FIFOs are flip-flops by design (read in the
 # cycle they are written): at Vision-inference sizes the store W buffer holds 32 x 292 =
 # 9,344 bits and the descriptor-fetch return buffer 16 x 263 = 4,208 bits. The guard is
-# raised to the largest of them for the DMA engine and the whole block (which also holds
-# the decoder's metadata buffers below).
+# raised to the largest of them for the DMA engine.
 RI_MEM_MAX_BITS_dma  = 9344
 # ri_wsd_meta's metadata buffers (mb_hdr_r, mb_col_r) are register arrays outside the RAM
 # wrappers, 8 x 768 = 6,144 bits each at Vision-inference. Whether they belong in a RAM
 # wrapper is the weight decoder's decision, not made yet; until then the guard is raised
 # for the decoder so that it synthesizes (as flip-flops) and is timed.
 RI_MEM_MAX_BITS_wsd  = 6144
-RI_MEM_MAX_BITS_top  = 9344
 export SYNTH_MEMORY_MAX_BITS = $(or $(RI_MEM_MAX_BITS_$(RI_UNIT)),4096)

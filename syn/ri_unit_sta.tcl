@@ -2,17 +2,27 @@
 # whose Liberty files are given (run_synth.sh passes the flow's LIB_FILES for CORNER = WC).
 # Ideal clock, no wire parasitics: the synthesized netlist is not placed, so only cell
 # delays and pin loads count and the figures are optimistic by the wire delay.
-# Environment: RI_LIBS (Liberty files), RI_NETLIST, RI_TOP, RI_SDC; RI_IOPATHS non-empty
-# also lists the combinational paths from an input port to an output port.
-# Prints one line "RI_STA key=value ..." that run_synth.sh parses, after the full worst
-# path, the unconstrained-endpoint check and the WNS/TNS reports; with RI_IOPATHS, one
-# line "RI_IOPATH <input> <output> <worst slack ps>" per pair of port names (bus indices
+# Environment: RI_LIBS (Liberty files), RI_NETLIST (one netlist, or for the whole block
+# the glue netlist and the unit netlists, linked hierarchically), RI_TOP, RI_SDC;
+# RI_IOPATHS non-empty also lists the combinational paths from an input port to an
+# output port.
+# Prints "RI_STA libs_read" and "RI_STA linked" around the netlist reading and linking
+# (run_synth.sh fails on a warning between them), then the full worst path, the
+# unconstrained-endpoint check and the WNS/TNS reports, then one line
+# "RI_STA key=value ..." that run_synth.sh parses; for a hierarchical design one line
+# "RI_UNIT_IN <instance> <slack ps> <start> <end>" per unit instance: the worst path
+# through the instance's input pins; with RI_IOPATHS, one line
+# "RI_IOPATH <input> <output> <worst slack ps>" per pair of port names (bus indices
 # dropped) joined by a combinational path, then "RI_IOPATHS count=N".
 foreach lib $::env(RI_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(RI_NETLIST)
+puts "RI_STA libs_read"
+foreach netlist $::env(RI_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(RI_TOP)
+puts "RI_STA linked"
 read_sdc $::env(RI_SDC)
 
 check_setup -verbose -unconstrained_endpoints -no_clock -loops
@@ -55,9 +65,9 @@ foreach pin $pins {
   }
 }
 # The path's pin list runs from the endpoint back to the clock port for a register start
-# (i_clk, then the register's CLK pin); an input-port start ends at that port.
+# (i_clk or i_pclk, then the register's CLK pin); an input-port start ends at that port.
 set start_name [get_full_name [lindex $pins end]]
-if { $start_name == "i_clk" } {
+if { $start_name == "i_clk" || $start_name == "i_pclk" } {
   set start_name [get_full_name [lindex $pins end-1]]
 }
 if { [string first "/" $start_name] >= 0 } {
@@ -75,11 +85,63 @@ if { $r2r_end != "" } {
 } else {
   set r2r_ps none
 }
-set cells [llength [get_cells *]]
-set macros [llength [get_cells -quiet -filter "ref_name =~ fake*"]]
+# Leaf cells of the whole hierarchy (a unit netlist is flat; the whole block has one
+# level of unit instances under the glue).
+set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
+set cells [llength $leaf_cells]
+set macros [llength [get_cells -quiet -hierarchical -filter "ref_name =~ fake*" *]]
+
+# Clock gates: the integrated clock-gating cells (ri_clk_gate), the worst setup slack at
+# their enable pins (the timer's clock-gating check against the rising edge of the
+# ungated clock), and the registers left without a clock (a gated clock that does not
+# reach its registers would leave them here).
+set icgs [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*" *]
+set icg_pins {}
+foreach icg $icgs {
+  lappend icg_pins [get_pins [get_full_name $icg]/ENA]
+  lappend icg_pins [get_pins [get_full_name $icg]/SE]
+}
+set icg_ps none
+if { [llength $icg_pins] > 0 } {
+  set icg_end [ri_worst_end [find_timing_paths -path_delay max -group_path_count 1 \
+    -to $icg_pins]]
+  if { $icg_end == "" } {
+    puts "RI_STA error=clock_gate_enable_untimed"
+    exit 1
+  }
+  set icg_ps [sta::format_time [$icg_end slack] 1]
+}
+set clocked 0
+foreach clk [all_clocks] {
+  incr clocked [llength [all_registers -clock $clk]]
+}
+set unclocked [expr [llength [all_registers]] - $clocked]
+
 puts "RI_STA cells=$cells macros=$macros slack_ps=$wns_ps r2r_ps=$r2r_ps arrival_ps=$arrival_ps\
  depth=$depth\
-max_fanout=$max_fanout start=$start_name end=$end_name"
+max_fanout=$max_fanout icg=[llength $icgs] icg_ps=$icg_ps unclocked=$unclocked\
+ start=$start_name end=$end_name"
+
+# Unit boundaries of the whole block: the worst path through each unit's input pins.
+foreach inst [get_cells -quiet -filter "is_hierarchical == 1" *] {
+  set in_pins [get_pins -quiet -of_objects $inst -filter "direction == input"]
+  set u_end ""
+  if { [llength $in_pins] > 0 } {
+    set u_end [ri_worst_end [find_timing_paths -path_delay max -group_path_count 1 \
+      -through $in_pins]]
+  }
+  if { $u_end == "" } {
+    puts "RI_UNIT_IN [get_full_name $inst] untimed - -"
+    continue
+  }
+  set u_pins [[$u_end path] pins]
+  set u_start [get_full_name [lindex $u_pins end]]
+  if { $u_start == "i_clk" || $u_start == "i_pclk" } {
+    set u_start [get_full_name [lindex $u_pins end-1]]
+  }
+  puts "RI_UNIT_IN [get_full_name $inst] [sta::format_time [$u_end slack] 1] $u_start\
+ [get_full_name [$u_end pin]]"
+}
 
 # Input-to-output combinational paths: the timing fan-in of every output port bit, traced
 # through combinational arcs only (a register's clock-to-output arc ends at the clock

@@ -1,24 +1,31 @@
 #!/usr/bin/env bash
 # ASAP7 synthesis and setup timing of Rialto-NPU: every unit on its own and the whole block.
 # A unit (wrapper syn/wrap/ri_syn_<unit>.sv, constraints syn/ri_unit.sdc, or syn/ri_npu.sdc
-# for ras, which has the APB clock too) or the whole block (unit name top: ri_npu_top,
-# syn/ri_npu.sdc) goes through the stock OpenROAD flow's synthesis step on asap7 with the
-# settings of syn/config.mk (memory macros included), then OpenSTA times the netlist at the
-# WC corner (syn/ri_unit_sta.tcl).
+# for ras, which has the APB clock too) goes through the stock OpenROAD flow's synthesis
+# step on asap7 with the settings of syn/config.mk (memory macros included), then OpenSTA
+# times its netlist at the WC corner (syn/ri_unit_sta.tcl). The whole block (unit name
+# top) is hierarchical: the flow synthesizes ri_npu_top with every unit a black box (the
+# glue logic and reset synchronizers), and OpenSTA links that netlist with the unit
+# netlists of the same configuration from this work folder (each module renamed from
+# ri_syn_<unit> to the unit's ri_<unit>_top) and times the whole block with
+# syn/ri_npu.sdc, every path between units through the units' own gates.
 # Usage: bash syn/run_synth.sh [unit:config ...]   config 0 Vision-inference, 1 Sensor-hub
 #   default: every unit at config 1, the Sensor-hub block, every unit at config 0, the
-#   Vision-inference block.
+#   Vision-inference block. top:c needs the unit netlists of config c in the work folder,
+#   each newer than every source and setting; a missing or older one fails the run.
 # Environment: FLOW_HOME (OpenROAD-flow-scripts flow folder), RI_SYN_WORK (work folder,
 # default build/synth), NUM_CORES (default 2).
-# Output, in the work folder: per-run logs; summary.txt, one line per run: cells (memory
-# macros counted as one cell each), macros, area (um2, macros included), worst setup slack
-# (ps) over all paths and over register-to-register paths only, the worst path's logic
-# depth, largest fanout, start and end point, and the number of input-to-output
+# Output, in the work folder: per-run logs; summary.txt, one line per run of this call:
+# cells (memory macros counted as one cell each), macros, area (um2, macros included),
+# worst setup slack (ps) over all paths and over register-to-register paths only, the
+# worst path's logic depth, largest fanout, start and end point, the number of clock-gate
+# cells and the worst slack at their enable pins, and the number of input-to-output
 # combinational port pairs of a unit; iopaths.txt, those pairs, each checked against
-# syn/io_paths_allowed.txt.
-# Exit status: 1 when a step fails or a report line cannot be parsed; 2 when every step ran
-# and a run has negative setup slack or a unit has a combinational input-to-output path
-# that syn/io_paths_allowed.txt does not list; 0 otherwise.
+# syn/io_paths_allowed.txt; <unit>_<tag>.sum and .io, the same lines of one run.
+# Exit status: 1 when a step fails, a report line cannot be parsed, a register has no
+# clock or a netlist does not link cleanly; 2 when every step ran and a run has negative
+# setup slack or a unit has a combinational input-to-output path that
+# syn/io_paths_allowed.txt does not list; 0 otherwise.
 set -euo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
@@ -61,13 +68,23 @@ io_allowed() {
   return 1
 }
 
+# Flow variable of one run (make -s print-VAR), empty when not found.
+flow_var() {
+  local unit="$1" config="$2" var="$3"
+  make -f "${FLOW_HOME}/Makefile" DESIGN_CONFIG="${root}/syn/config.mk" RI_UNIT="${unit}" \
+    RI_CONFIG="${config}" WORK_HOME="${work}" -s "print-${var}" |
+    sed -n "s/^${var}: *//p"
+}
+
 mkdir -p "${work}"
 summary="${work}/summary.txt"
 iopaths="${work}/iopaths.txt"
-printf '%-5s %-6s %8s %6s %11s %9s %9s %5s %6s %7s  %s\n' unit config cells macros area_um2 \
-  slack_ps r2r_ps depth fanout iopaths "worst path (start -> end)" > "${summary}"
-printf '%-5s %-6s %-24s %-24s %9s  %s\n' unit config input output slack_ps verdict \
-  > "${iopaths}"
+sum_head="$(printf '%-5s %-6s %8s %6s %11s %9s %9s %5s %6s %4s %8s %7s  %s' unit config \
+  cells macros area_um2 slack_ps r2r_ps depth fanout icg icg_ps iopaths \
+  "worst path (start -> end)")"
+io_head="$(printf '%-5s %-6s %-24s %-24s %9s  %s' unit config input output slack_ps verdict)"
+echo "${sum_head}" > "${summary}"
+echo "${io_head}" > "${iopaths}"
 late=0
 bad_io=0
 
@@ -91,17 +108,58 @@ for run in "${runs[@]}"; do
   flow=(make -f "${FLOW_HOME}/Makefile" DESIGN_CONFIG="${root}/syn/config.mk"
     RI_UNIT="${unit}" RI_CONFIG="${config}" WORK_HOME="${work}" NUM_CORES="${cores}")
   log="${work}/${unit}_${tag}.log"
+  rm -f "${work}/${unit}_${tag}.sum" "${work}/${unit}_${tag}.io"
 
   # Start from nothing: the flow's own dependencies do not cover syn/config.mk.
   for d in results logs reports objects; do
     rm -rf "${work}/${d}/asap7/${unit}_${tag}"
   done
-  results="$("${flow[@]}" -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')"
-  reports="$("${flow[@]}" -s print-REPORTS_DIR | sed -n 's/^REPORTS_DIR: *//p')"
-  libs="$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')"
-  if [[ -z "${results}" || -z "${reports}" || -z "${libs}" ]]; then
+  results="$(flow_var "${unit}" "${config}" RESULTS_DIR)"
+  reports="$(flow_var "${unit}" "${config}" REPORTS_DIR)"
+  libs="$(flow_var "${unit}" "${config}" LIB_FILES)"
+  sources="$(flow_var "${unit}" "${config}" VERILOG_FILES)"
+  if [[ -z "${results}" || -z "${reports}" || -z "${libs}" || -z "${sources}" ]]; then
     echo "run_synth: ${unit} ${tag}: flow variables not found" >&2
     exit 1
+  fi
+
+  # The whole block links the unit netlists of this configuration: each must exist and be
+  # newer than every source and the flow settings (the flow's technology mapping takes its
+  # clock period from syn/config.mk, not from an SDC file).
+  netlists=()
+  unit_area=0
+  if [[ "${unit}" == top ]]; then
+    link_dir="${work}/link_${tag}"
+    rm -rf "${link_dir}"
+    mkdir -p "${link_dir}"
+    for u in "${units[@]}"; do
+      u_net="$(flow_var "${u}" "${config}" RESULTS_DIR)/1_2_yosys.v"
+      u_stat="$(flow_var "${u}" "${config}" REPORTS_DIR)/synth_stat.txt"
+      u_src="$(flow_var "${u}" "${config}" VERILOG_FILES)"
+      if [[ ! -s "${u_net}" || ! -s "${u_stat}" || ! -s "${work}/${u}_${tag}.sum" ]]; then
+        echo "run_synth: top ${tag}: no finished run of ${u}:${config} in ${work}" >&2
+        exit 1
+      fi
+      # shellcheck disable=SC2086
+      newer="$(find ${u_src} "${root}/syn/config.mk" -newer "${u_net}" -print -quit)"
+      if [[ -n "${newer}" ]]; then
+        echo "run_synth: top ${tag}: ${u}:${config} netlist older than ${newer}; run it again" >&2
+        exit 1
+      fi
+      u_area="$(sed -n "s/^ *Chip area for module '\\\\ri_syn_${u}': *\([0-9.]*\)$/\1/p" \
+        "${u_stat}")"
+      if [[ -z "${u_area}" ]]; then
+        echo "run_synth: top ${tag}: no area in ${u_stat}" >&2
+        exit 1
+      fi
+      unit_area="$(awk -v a="${unit_area}" -v b="${u_area}" 'BEGIN { printf "%.2f", a + b }')"
+      if [[ "$(grep -c "^module ri_syn_${u}(" "${u_net}")" -ne 1 ]]; then
+        echo "run_synth: top ${tag}: ${u_net} does not hold module ri_syn_${u}" >&2
+        exit 1
+      fi
+      sed "s/^module ri_syn_${u}(/module ri_${u}_top(/" "${u_net}" > "${link_dir}/${u}.v"
+      netlists+=("${link_dir}/${u}.v")
+    done
   fi
 
   # The Yosys netlist is the last file of the flow's synthesis step that timing needs; the
@@ -118,6 +176,28 @@ for run in "${runs[@]}"; do
     echo "run_synth: ${unit} ${tag}: no area in ${stat}" >&2
     exit 1
   fi
+  if [[ "${unit}" == top ]]; then
+    # The glue netlist's units are black-box instances with parameter values; OpenSTA
+    # links them by name, so the values are dropped from the copy it reads.
+    python3 - "${netlist}" "${link_dir}/top.v" "${units[@]}" <<'EOF'
+import re
+import sys
+src, dst, units = sys.argv[1], sys.argv[2], sys.argv[3:]
+text = open(src).read()
+count = 0
+for u in units:
+    pat = re.compile(r"^(\s*)ri_%s_top\s*#\(.*?\)\s*(u_%s\s*\()" % (u, u), re.M | re.S)
+    text, n = pat.subn(r"\1ri_%s_top \2" % u, text)
+    if n != 1:
+        sys.exit("run_synth: glue netlist has %d instances of ri_%s_top" % (n, u))
+    count += n
+open(dst, "w").write(text)
+EOF
+    netlists=("${link_dir}/top.v" "${netlists[@]}")
+    area="$(awk -v a="${area}" -v b="${unit_area}" 'BEGIN { printf "%.2f", a + b }')"
+  else
+    netlists=("${netlist}")
+  fi
 
   echo "run_synth: ${unit} ${tag}: timing ($(date -u +%H:%M))"
   sta_log="${work}/${unit}_${tag}_sta.log"
@@ -125,13 +205,21 @@ for run in "${runs[@]}"; do
   if [[ "${unit}" != top ]]; then
     io=1
   fi
-  if ! RI_LIBS="${libs}" RI_NETLIST="${netlist}" RI_TOP="${design}" RI_SDC="${sdc}" \
+  if ! RI_LIBS="${libs}" RI_NETLIST="${netlists[*]}" RI_TOP="${design}" RI_SDC="${sdc}" \
     RI_IOPATHS="${io}" sta -no_init -exit "${root}/syn/ri_unit_sta.tcl" > "${sta_log}" 2>&1
   then
     echo "run_synth: ${unit} ${tag}: timing failed, see ${sta_log}" >&2
     exit 1
   fi
-  line="$(grep '^RI_STA ' "${sta_log}" || true)"
+  # Reading and linking the netlists must be clean: a warning there (an unknown port, a
+  # width mismatch, a missing cell) means the timed design is not the synthesized one.
+  link_warn="$(sed -n '/^RI_STA libs_read$/,/^RI_STA linked$/p' "${sta_log}" |
+    grep -i -E 'warning|error' || true)"
+  if ! grep -q '^RI_STA linked$' "${sta_log}" || [[ -n "${link_warn}" ]]; then
+    echo "run_synth: ${unit} ${tag}: netlist did not link cleanly, see ${sta_log}" >&2
+    exit 1
+  fi
+  line="$(grep '^RI_STA cells=' "${sta_log}" || true)"
   field() {
     sed -n "s/.* $1=\([^ ]*\).*/\1/p" <<< " ${line}"
   }
@@ -143,17 +231,27 @@ for run in "${runs[@]}"; do
   fanout="$(field max_fanout)"
   start="$(field start)"
   end="$(field end)"
-  for v in cells macros slack r2r depth fanout start end; do
+  icg="$(field icg)"
+  icg_ps="$(field icg_ps)"
+  unclocked="$(field unclocked)"
+  for v in cells macros slack r2r depth fanout start end icg icg_ps unclocked; do
     if [[ -z "${!v}" ]]; then
       echo "run_synth: ${unit} ${tag}: '${v}' missing from ${sta_log}" >&2
       exit 1
     fi
   done
-  if awk -v s="${slack}" 'BEGIN { exit !(s < 0) }'; then
-    late=1
+  if [[ "${unclocked}" != 0 ]]; then
+    echo "run_synth: ${unit} ${tag}: ${unclocked} registers without a clock, see ${sta_log}" >&2
+    exit 1
   fi
+  for v in slack r2r icg_ps; do
+    if [[ "${!v}" != none ]] && awk -v s="${!v}" 'BEGIN { exit !(s < 0) }'; then
+      late=1
+    fi
+  done
 
   npairs=-
+  : > "${work}/${unit}_${tag}.io"
   if [[ -n "${io}" ]]; then
     npairs="$(sed -n 's/^RI_IOPATHS count=\([0-9]*\)$/\1/p' "${sta_log}")"
     if [[ -z "${npairs}" ]]; then
@@ -172,12 +270,14 @@ for run in "${runs[@]}"; do
         bad_io=1
       fi
       printf '%-5s %-6s %-24s %-24s %9s  %s\n' "${unit}" "${tag}" "${pin}" "${pout}" \
-        "${pslack}" "${verdict}" >> "${iopaths}"
+        "${pslack}" "${verdict}" >> "${work}/${unit}_${tag}.io"
     done < <(grep '^RI_IOPATH ' "${sta_log}")
   fi
-  printf '%-5s %-6s %8s %6s %11s %9s %9s %5s %6s %7s  %s -> %s\n' "${unit}" "${tag}" \
-    "${cells}" "${macros}" "${area}" "${slack}" "${r2r}" "${depth}" "${fanout}" "${npairs}" \
-    "${start}" "${end}" >> "${summary}"
+  printf '%-5s %-6s %8s %6s %11s %9s %9s %5s %6s %4s %8s %7s  %s -> %s\n' "${unit}" \
+    "${tag}" "${cells}" "${macros}" "${area}" "${slack}" "${r2r}" "${depth}" "${fanout}" \
+    "${icg}" "${icg_ps}" "${npairs}" "${start}" "${end}" > "${work}/${unit}_${tag}.sum"
+  cat "${work}/${unit}_${tag}.sum" >> "${summary}"
+  cat "${work}/${unit}_${tag}.io" >> "${iopaths}"
 done
 
 cat "${summary}"

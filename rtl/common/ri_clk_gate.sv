@@ -1,8 +1,12 @@
-// ri_clk_gate: clock gate wrapper, latch-based (integrated clock gating cell pattern).
+// ri_clk_gate: clock gate wrapper (integrated clock-gating cell).
 // The enable is captured by a latch transparent while i_clk is low, so o_gclk only ever
 // gets whole high phases of i_clk and never glitches. i_test_en forces the clock on for
 // scan. Latency: an enable change takes effect from the next rising edge of i_clk.
-// Technology mapping point: synthesis maps this body to the ASAP7 ICG cell.
+// Technology mapping: under SYNTHESIS the body is the ASAP7 integrated clock-gating cell
+// ICGx1_ASAP7_75t_R (latch on the low phase, ENA or SE opens the gate), so the timer
+// checks i_en and i_test_en against the rising edge of i_clk at the cell's enable pins
+// and propagates the clock through the cell to the gated registers. Otherwise (simulation,
+// lint, elaboration checks) it is the behavioural latch and AND gate of the same function.
 module ri_clk_gate (
     input  logic i_clk,      // free-running clock
     input  logic i_en,       // functional enable, from the i_clk domain
@@ -10,6 +14,14 @@ module ri_clk_gate (
     output logic o_gclk      // gated clock
 );
 
+`ifdef SYNTHESIS
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (i_clk),
+      .ENA (i_en),
+      .SE  (i_test_en),
+      .GCLK(o_gclk)
+  );
+`else
   logic en_latch;
 
   // Transparent while the clock is low: the enable settles before the rising edge.
@@ -21,7 +33,6 @@ module ri_clk_gate (
 
   assign o_gclk = i_clk && en_latch;
 
-`ifndef SYNTHESIS
   a_en_known :
   assert property (@(posedge i_clk) !$isunknown({i_en, i_test_en}))
   else $error("ri_clk_gate: enable unknown");
