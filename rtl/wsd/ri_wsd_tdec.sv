@@ -70,42 +70,59 @@ module ri_wsd_tdec
   localparam int unsigned RELW = 11;  // value bytes consumed in a segment
 
   // ------------------------------------------------------------ state
-  logic [    PW-1:0]            i0_r;  // position of the first tile not yet delivered
-  logic [  RELW-1:0]            rel_r;  // value bytes of the delivered tiles of the segment
-  logic [ COL_W-1:0]            pcol_r;  // column of the last delivered tile
+  logic [    PW-1:0]             i0_r;  // position of the first tile not yet delivered
+  logic [  RELW-1:0]             rel_r;  // value bytes of the delivered tiles of the segment
+  logic [ COL_W-1:0]             pcol_r;  // column of the last delivered tile
 
   // ------------------------------------------------------------ per position
-  logic [    NP-1:0][   PW-1:0] pos;
-  logic [    NP-1:0][     31:0] hdr;
-  logic [    NP-1:0]            hpois;
-  logic [    NP-1:0][COL_W-1:0] col;
-  logic [    NP-1:0]            cpois;
-  logic [    NP-1:0][      4:0] pc;
-  logic [    NP-1:0][      5:0] nbytes;
-  logic [    NP-1:0]            ex;
-  logic [    NP-1:0]            hv;
-  logic [    NP-1:0]            inseg;
-  logic [    NP-1:0][      3:0] terr;  // check failed by the tile at the position
-  logic [    NP-1:0][      3:0] xerr;  // check failed by the column ending the segment
-  logic [    NP-1:0]            terr_hdr;  // the failing item is the header
-  logic [      NP:0][  BSW-1:0] bsum;
-  logic [    NP-1:0]            stop;
-  logic [TIDX_W-1:0]            rowlen;
-  logic [VOFF_W-1:0]            vrem;
-  logic [      16:0]            kc_end;
-  logic [    PW-1:0]            ks;  // tile columns of the layer's K-slice (BF16: KS / 2)
-  logic [    NP-1:0][COL_W-1:0] prevcol;
+  logic [    NP-1:0][    PW-1:0] pos;
+  logic [    NP-1:0][      31:0] hdr;
+  logic [    NP-1:0]             hpois;
+  logic [    NP-1:0][ COL_W-1:0] col;
+  logic [    NP-1:0]             cpois;
+  logic [    NP-1:0][       4:0] pc;
+  logic [    NP-1:0][       5:0] nbytes;
+  logic [    NP-1:0]             ex;
+  logic [    NP-1:0]             hv;
+  logic [    NP-1:0]             inseg;
+  logic [    NP-1:0][       3:0] terr;  // check failed by the tile at the position
+  logic [    NP-1:0][       3:0] xerr;  // check failed by the column ending the segment
+  logic [    NP-1:0]             terr_hdr;  // the failing item is the header
+  logic [      NP:0][   BSW-1:0] bsum;
+  logic [    NP-1:0]             stop;
+  logic [TIDX_W-1:0]             rowlen;
+  logic [VOFF_W-1:0]             vrem;
+  logic [      16:0]             kc_end;
+  logic [    PW-1:0]             ks;  // tile columns of the layer's K-slice (BF16: KS / 2)
+  logic [    NP-1:0][ COL_W-1:0] prevcol;
+
+  // ------------------------------------------------------------ per position, ahead
+  // Cursor and report fields of every position, computed beside the checks so that the
+  // decision only selects among them (no adder after the position select).
+  logic [    NP-1:0][TIDX_W-1:0] tidx_p;  // tile index
+  logic [    NP-1:0][VOFF_W-1:0] voff_p;  // value offset of its first byte
+  logic [    NP-1:0][TPOS_W-1:0] tpos_p;  // tile offset in the block row
+  logic [    NP-1:0][SPM_AW-1:0] ahdr_p;  // header address
+  logic [    NP-1:0][SPM_AW-1:0] acol_p;  // column-index address
+  logic [    NP-1:0][       3:0] chk_p;  // check reported if the bundle stops here
+  logic [    NP-1:0]             chdr_p;  // the reported item is the header
+  logic [VOFF_W-1:0]             vbase;
 
   // ------------------------------------------------------------ decision
-  logic [    PW-1:0]            n;  // tiles delivered this cycle
-  logic                         seg_end;
-  logic                         err;
-  logic [       3:0]            err_chk;
-  logic                         err_hdr;
-  logic                         fire;
-  logic [    PW-1:0]            pos_n;
-  logic [ COL_W-1:0]            col_n;
-  logic [   BSW-1:0]            bsum_n;
+  logic [    NP-1:0]             first;  // the first position that stops the bundle
+  logic [    PW-1:0]             n;  // tiles delivered this cycle
+  logic                          seg_end;
+  logic                          err;
+  logic [       3:0]             err_chk;
+  logic                          err_hdr;
+  logic                          fire;
+  logic [ COL_W-1:0]             col_n;
+  logic [   BSW-1:0]             bsum_n;
+  logic [TIDX_W-1:0]             tidx_n;
+  logic [VOFF_W-1:0]             voff_n;
+  logic [TPOS_W-1:0]             tpos_n;
+  logic [SPM_AW-1:0]             ahdr_n;
+  logic [SPM_AW-1:0]             acol_n;
 
   assign rowlen = i_mseg.tile_end - i_mseg.tile;
   // Value bytes the block row has left before this cycle's tiles; computed beside the
@@ -220,35 +237,62 @@ module ri_wsd_tdec
     end
   end
 
-  always_comb begin
-    n = PW'(TPC);
-    for (int k = NP - 1; k >= 0; k--) begin
-      if (stop[k]) begin
-        n = PW'(k);
+  // Position fields ahead of the decision.
+  assign vbase = i_mseg.voff + VOFF_W'(rel_r);
+  for (genvar k = 0; k < NP; k++) begin : g_ahead
+    assign tidx_p[k] = i_mseg.tile + TIDX_W'(pos[k]);
+    assign voff_p[k] = vbase + VOFF_W'(bsum[k]);
+    assign tpos_p[k] = TPOS_W'(tidx_p[k] - i_mseg.tile_row0);
+    assign ahdr_p[k] = i_layer.wt_hdr_base + SPM_AW'({tidx_p[k], 2'b00});
+    assign acol_p[k] = i_layer.wt_col_base + SPM_AW'({tidx_p[k], 1'b0});
+    always_comb begin
+      chk_p[k]  = FMT_NONE;
+      chdr_p[k] = 1'b0;
+      if (!inseg[k]) begin
+        chk_p[k] = xerr[k];
+      end else if (k < TPC) begin
+        chk_p[k]  = terr[k];
+        chdr_p[k] = terr_hdr[k];
       end
     end
   end
 
+  // The first stopping position, one-hot (the look-ahead position always stops), and the
+  // tiles delivered before it.
   always_comb begin
-    pos_n   = '0;
+    logic any;
+    any = 1'b0;
+    n   = '0;
+    for (int k = 0; k < NP; k++) begin
+      first[k] = stop[k] && !any;
+      any      = any || stop[k];
+      n        = n | (first[k] ? PW'(k) : '0);
+    end
+  end
+
+  // AND-OR selects of the stopping position's fields.
+  always_comb begin
     col_n   = '0;
     bsum_n  = '0;
     seg_end = 1'b0;
     err_chk = FMT_NONE;
     err_hdr = 1'b0;
+    tidx_n  = '0;
+    voff_n  = '0;
+    tpos_n  = '0;
+    ahdr_n  = '0;
+    acol_n  = '0;
     for (int k = 0; k < NP; k++) begin
-      if (n == PW'(k)) begin
-        pos_n   = pos[k];
-        col_n   = col[k];
-        bsum_n  = bsum[k];
-        seg_end = !inseg[k];
-        if (!inseg[k]) begin
-          err_chk = xerr[k];
-        end else if (k < TPC) begin
-          err_chk = terr[k];
-          err_hdr = terr_hdr[k];
-        end
-      end
+      col_n   = col_n | (first[k] ? col[k] : '0);
+      bsum_n  = bsum_n | (first[k] ? bsum[k] : '0);
+      seg_end = seg_end | (first[k] && !inseg[k]);
+      err_chk = err_chk | (first[k] ? chk_p[k] : '0);
+      err_hdr = err_hdr | (first[k] && chdr_p[k]);
+      tidx_n  = tidx_n | (first[k] ? tidx_p[k] : '0);
+      voff_n  = voff_n | (first[k] ? voff_p[k] : '0);
+      tpos_n  = tpos_n | (first[k] ? tpos_p[k] : '0);
+      ahdr_n  = ahdr_n | (first[k] ? ahdr_p[k] : '0);
+      acol_n  = acol_n | (first[k] ? acol_p[k] : '0);
     end
   end
 
@@ -296,22 +340,19 @@ module ri_wsd_tdec
   assign o_wb_valid = fire && !i_mseg.null_seg && seg_end && !err;
   always_comb begin
     o_wb.entry = i_mseg.entry;
-    o_wb.tile  = i_mseg.tile + TIDX_W'(pos_n);
-    o_wb.voff  = i_mseg.voff + VOFF_W'(rel_r) + VOFF_W'(bsum_n);
+    o_wb.tile  = tidx_n;
+    o_wb.voff  = voff_n;
     o_wb.ncol  = col_n;
     o_wb.epoch = i_mseg.epoch;
   end
 
   always_comb begin
-    logic [TIDX_W-1:0] tidx;
-    tidx = i_mseg.tile + TIDX_W'(pos_n);
-    o_err = '0;
+    o_err       = '0;
     o_err.valid = fire && !i_mseg.null_seg && err;
     o_err.check = err_chk;
-    o_err.brow = i_mseg.brow;
-    o_err.tpos = TPOS_W'(tidx - i_mseg.tile_row0);
-    o_err.addr   = err_hdr ? i_layer.wt_hdr_base + SPM_AW'({tidx, 2'b00}) :
-        i_layer.wt_col_base + SPM_AW'({tidx, 1'b0});
+    o_err.brow  = i_mseg.brow;
+    o_err.tpos  = tpos_n;
+    o_err.addr  = err_hdr ? ahdr_n : acol_n;
   end
 
   // ------------------------------------------------------------ position state

@@ -45,12 +45,17 @@ module ri_syn_cp
     input  logic                      i_cpl_b_valid,
     output logic                      o_cpl_b_ready,
     input  logic       [         1:0] i_cpl_b_resp,
-    // DMA tasks
-    output logic                      o_dma_task_valid,
-    input  logic                      i_dma_task_ready,
-    output dma_task_t                 o_dma_task,
-    input  logic                      i_dma_done,
-    input  dma_done_t                 i_dma_result,
+    // DMA tasks: load port and store port
+    output logic                      o_ld_task_valid,
+    input  logic                      i_ld_task_ready,
+    output dma_task_t                 o_ld_task,
+    input  logic                      i_ld_done,
+    input  dma_done_t                 i_ld_result,
+    output logic                      o_st_task_valid,
+    input  logic                      i_st_task_ready,
+    output dma_task_t                 o_st_task,
+    input  logic                      i_st_done,
+    input  dma_done_t                 i_st_result,
     output logic                      o_dma_abort,
     input  logic                      i_dma_idle,
     // layer parameters of the running compute or pool command

@@ -17,14 +17,18 @@ module ri_syn_dma
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
-    output logic o_err_lost,  // an error report was dropped
     input  csr_t                     i_csr,
-    // DMA task from the command processor
-    input  logic                     i_task_valid,
-    output logic                     o_task_ready,
-    input  dma_task_t                i_task,
-    output logic                     o_task_done,
-    output dma_done_t                o_task_result,
+    // DMA load task port and store task port from the command processor
+    input  logic                     i_ld_task_valid,
+    output logic                     o_ld_task_ready,
+    input  dma_task_t                i_ld_task,
+    output logic                     o_ld_done,
+    output dma_done_t                o_ld_result,
+    input  logic                     i_st_task_valid,
+    output logic                     o_st_task_ready,
+    input  dma_task_t                i_st_task,
+    output logic                     o_st_done,
+    output dma_done_t                o_st_result,
     input  logic                     i_abort,
     output logic                     o_idle,
     // descriptor fetch read client
@@ -102,6 +106,7 @@ module ri_syn_dma
     input  logic      [    NSUB-1:0] i_axi_rpoison,
     // reliability
     output err_evt_t                 o_err,
+    output logic                     o_err_lost,           // a report was dropped (pulse)
     output logic                     o_hung,
     output logic                     o_inj_done
 );
