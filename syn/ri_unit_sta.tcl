@@ -1,11 +1,17 @@
-# Setup timing of one synthesized unit or of the whole block with OpenSTA at the corner
-# whose Liberty files are given (run_synth.sh passes the flow's LIB_FILES for CORNER = WC).
-# Ideal clock, no wire parasitics: the synthesized netlist is not placed, so only cell
-# delays and pin loads count and the figures are optimistic by the wire delay.
+# Setup timing of one synthesized unit or of the whole block at the corner whose Liberty
+# files are given (run_synth.sh passes the flow's LIB_FILES for CORNER = WC). Ideal clock,
+# no wire parasitics: the synthesized netlist is not placed, so only cell delays and pin
+# loads count and the figures are optimistic by the wire delay.
+# A unit runs in OpenROAD (RI_LEFS and RI_REPAIRED set): after the raw netlist's worst
+# slack, the resizer's electrical repair (repair_design: the Liberty's slew, capacitance
+# and fanout limits, as the layout flow applies before placement; no timing-driven
+# change) sizes the drivers that synthesis could not see loaded (a net into many memory
+# macro pins is one output to the technology mapper), the repaired netlist is written to
+# RI_REPAIRED and timed. The whole block runs in OpenSTA on the repaired unit netlists.
 # Environment: RI_LIBS (Liberty files), RI_NETLIST (one netlist, or for the whole block
 # the glue netlist and the unit netlists, linked hierarchically), RI_TOP, RI_SDC;
-# RI_IOPATHS non-empty also lists the combinational paths from an input port to an
-# output port.
+# RI_LEFS, RI_REPAIRED as above; RI_IOPATHS non-empty also lists the combinational paths
+# from an input port to an output port.
 # Prints "RI_STA libs_read" and "RI_STA linked" around the netlist reading and linking
 # (run_synth.sh fails on a warning between them), then the full worst path, the
 # unconstrained-endpoint check and the WNS/TNS reports, then one line
@@ -14,6 +20,15 @@
 # through the instance's input pins; with RI_IOPATHS, one line
 # "RI_IOPATH <input> <output> <worst slack ps>" per pair of port names (bus indices
 # dropped) joined by a combinational path, then "RI_IOPATHS count=N".
+proc ri_env { name } {
+  if { [info exists ::env($name)] } {
+    return $::env($name)
+  }
+  return ""
+}
+foreach lef [ri_env RI_LEFS] {
+  read_lef $lef
+}
 foreach lib $::env(RI_LIBS) {
   read_liberty $lib
 }
@@ -25,11 +40,6 @@ link_design $::env(RI_TOP)
 puts "RI_STA linked"
 read_sdc $::env(RI_SDC)
 
-check_setup -verbose -unconstrained_endpoints -no_clock -loops
-report_checks -path_delay max -fields {fanout cap slew} -digits 1
-report_worst_slack -max -digits 1
-report_tns -digits 1
-
 # The worst of the path ends that find_timing_paths returns, one per path group (clock).
 proc ri_worst_end { ends } {
   set worst ""
@@ -40,6 +50,25 @@ proc ri_worst_end { ends } {
   }
   return $worst
 }
+
+set raw_ps none
+if { [ri_env RI_REPAIRED] != "" } {
+  set raw_end [ri_worst_end [find_timing_paths -path_delay max -group_path_count 1]]
+  if { $raw_end == "" } {
+    puts "RI_STA error=no_constrained_path"
+    exit 1
+  }
+  set raw_ps [sta::format_time [$raw_end slack] 1]
+  puts "RI_STA raw worst path, before the electrical repair"
+  report_checks -path_delay max -fields {fanout cap slew} -digits 1
+  repair_design
+  write_verilog [ri_env RI_REPAIRED]
+}
+
+check_setup -verbose -unconstrained_endpoints -no_clock -loops
+report_checks -path_delay max -fields {fanout cap slew} -digits 1
+report_worst_slack -max -digits 1
+report_tns -digits 1
 
 set path_end [ri_worst_end [find_timing_paths -path_delay max -group_path_count 1]]
 if { $path_end == "" } {
@@ -119,7 +148,7 @@ set unclocked [expr [llength [all_registers]] - $clocked]
 
 puts "RI_STA cells=$cells macros=$macros slack_ps=$wns_ps r2r_ps=$r2r_ps arrival_ps=$arrival_ps\
  depth=$depth\
-max_fanout=$max_fanout icg=[llength $icgs] icg_ps=$icg_ps unclocked=$unclocked\
+max_fanout=$max_fanout icg=[llength $icgs] icg_ps=$icg_ps unclocked=$unclocked raw_ps=$raw_ps\
  start=$start_name end=$end_name"
 
 # Unit boundaries of the whole block: the worst path through each unit's input pins.

@@ -2,29 +2,35 @@
 # ASAP7 synthesis and setup timing of Rialto-NPU: every unit on its own and the whole block.
 # A unit (wrapper syn/wrap/ri_syn_<unit>.sv, constraints syn/ri_unit.sdc, or syn/ri_npu.sdc
 # for ras, which has the APB clock too) goes through the stock OpenROAD flow's synthesis
-# step on asap7 with the settings of syn/config.mk (memory macros included), then OpenSTA
-# times its netlist at the WC corner (syn/ri_unit_sta.tcl). The whole block (unit name
-# top) is hierarchical: the flow synthesizes ri_npu_top with every unit a black box (the
-# glue logic and reset synchronizers), and OpenSTA links that netlist with the unit
-# netlists of the same configuration from this work folder (each module renamed from
-# ri_syn_<unit> to the unit's ri_<unit>_top) and times the whole block with
-# syn/ri_npu.sdc, every path between units through the units' own gates.
-# Usage: bash syn/run_synth.sh [unit:config ...]   config 0 Vision-inference, 1 Sensor-hub
-#   default: every unit at config 1, the Sensor-hub block, every unit at config 0, the
-#   Vision-inference block. top:c needs the unit netlists of config c in the work folder,
-#   each newer than every source and setting; a missing or older one fails the run.
+# step on asap7 with the settings of syn/config.mk (memory macros included), then OpenROAD
+# times its netlist at the WC corner before and after the resizer's electrical repair
+# (syn/ri_unit_sta.tcl; the repaired netlist is kept beside the synthesized one). The
+# whole block (unit name top) is hierarchical: the flow synthesizes ri_npu_top with every
+# unit a black box (the glue logic and reset synchronizers), and OpenSTA links that
+# netlist with the repaired unit netlists of the same configuration from this work folder
+# (each module renamed from ri_syn_<unit> to the unit's ri_<unit>_top) and times the
+# whole block with syn/ri_npu.sdc, every path between units through the units' own gates.
+# Usage: bash syn/run_synth.sh [--timing-only] [unit:config ...]
+#   config 0 Vision-inference, 1 Sensor-hub; default: every unit at config 1, the
+#   Sensor-hub block, every unit at config 0, the Vision-inference block. top:c needs the
+#   unit netlists of config c in the work folder, each newer than the unit's sources (its
+#   folder, rtl/pkg, rtl/common, its wrapper) and syn/config.mk; a missing or older one
+#   fails the run. --timing-only times the netlists already in the work folder again
+#   (the same age check applies to every run) instead of synthesizing them.
 # Environment: FLOW_HOME (OpenROAD-flow-scripts flow folder), RI_SYN_WORK (work folder,
 # default build/synth), NUM_CORES (default 2).
 # Output, in the work folder: per-run logs; summary.txt, one line per run of this call:
-# cells (memory macros counted as one cell each), macros, area (um2, macros included),
-# worst setup slack (ps) over all paths and over register-to-register paths only, the
-# worst path's logic depth, largest fanout, start and end point, the number of clock-gate
-# cells and the worst slack at their enable pins, and the number of input-to-output
-# combinational port pairs of a unit; iopaths.txt, those pairs, each checked against
-# syn/io_paths_allowed.txt; <unit>_<tag>.sum and .io, the same lines of one run.
+# cells of the timed netlist (memory macros counted as one cell each), macros, area (um2,
+# macros included, of the synthesized netlist), worst setup slack (ps) of a unit's
+# synthesized netlist before the electrical repair (raw), then of the timed netlist over
+# all paths and over register-to-register paths only, the worst path's logic depth,
+# largest fanout, start and end point, the number of clock-gate cells and the worst slack
+# at their enable pins, and the number of input-to-output combinational port pairs of a
+# unit; iopaths.txt, those pairs, each checked against syn/io_paths_allowed.txt;
+# <unit>_<tag>.sum and .io, the same lines of one run.
 # Exit status: 1 when a step fails, a report line cannot be parsed, a register has no
-# clock or a netlist does not link cleanly; 2 when every step ran and a run has negative
-# setup slack or a unit has a combinational input-to-output path that
+# clock or a netlist does not link cleanly; 2 when every step ran and a timed netlist has
+# negative setup slack or a unit has a combinational input-to-output path that
 # syn/io_paths_allowed.txt does not list; 0 otherwise.
 set -euo pipefail
 
@@ -44,6 +50,11 @@ if [[ ! -f "${allowed}" ]]; then
 fi
 
 units=(mac bsch awin wsd cp dma vpp acc spm ras)
+timing_only=0
+if [[ "${1:-}" == --timing-only ]]; then
+  timing_only=1
+  shift
+fi
 if [[ $# -gt 0 ]]; then
   runs=("$@")
 else
@@ -76,12 +87,42 @@ flow_var() {
     sed -n "s/^${var}: *//p"
 }
 
+# Sources a unit netlist depends on: its folder, the packages, the common cells and macro
+# models, its wrapper and the flow settings (the flow's technology mapping takes its clock
+# period from syn/config.mk, not from an SDC file).
+unit_sources() {
+  local u="$1"
+  echo "${root}/rtl/${u}" "${root}/rtl/pkg" "${root}/rtl/common" \
+    "${root}/syn/wrap/ri_syn_${u}.sv" "${root}/syn/config.mk"
+}
+
+# Fails when a netlist is missing or older than a source of the unit (top: the glue).
+check_fresh() {
+  local u="$1" net="$2" newer src
+  if [[ ! -s "${net}" ]]; then
+    echo "run_synth: no netlist ${net}" >&2
+    exit 1
+  fi
+  if [[ "${u}" == top ]]; then
+    src="${root}/rtl/top ${root}/rtl/pkg ${root}/rtl/common ${root}/syn/config.mk"
+  else
+    src="$(unit_sources "${u}")"
+  fi
+  # shellcheck disable=SC2086
+  newer="$(find ${src} -newer "${net}" -print -quit)"
+  if [[ -n "${newer}" ]]; then
+    echo "run_synth: ${net} is older than ${newer}; synthesize it again" >&2
+    exit 1
+  fi
+}
+
 mkdir -p "${work}"
 summary="${work}/summary.txt"
 iopaths="${work}/iopaths.txt"
-sum_head="$(printf '%-5s %-6s %8s %6s %11s %9s %9s %5s %6s %4s %8s %7s  %s' unit config \
-  cells macros area_um2 slack_ps r2r_ps depth fanout icg icg_ps iopaths \
-  "worst path (start -> end)")"
+sum_fmt='%-5s %-6s %8s %6s %11s %9s %9s %9s %5s %6s %4s %8s %7s  %s\n'
+# shellcheck disable=SC2059
+sum_head="$(printf "${sum_fmt}" unit config cells macros area_um2 raw_ps slack_ps r2r_ps \
+  depth fanout icg icg_ps iopaths "worst path (start -> end)")"
 io_head="$(printf '%-5s %-6s %-24s %-24s %9s  %s' unit config input output slack_ps verdict)"
 echo "${sum_head}" > "${summary}"
 echo "${io_head}" > "${iopaths}"
@@ -110,22 +151,24 @@ for run in "${runs[@]}"; do
   log="${work}/${unit}_${tag}.log"
   rm -f "${work}/${unit}_${tag}.sum" "${work}/${unit}_${tag}.io"
 
-  # Start from nothing: the flow's own dependencies do not cover syn/config.mk.
-  for d in results logs reports objects; do
-    rm -rf "${work}/${d}/asap7/${unit}_${tag}"
-  done
   results="$(flow_var "${unit}" "${config}" RESULTS_DIR)"
   reports="$(flow_var "${unit}" "${config}" REPORTS_DIR)"
   libs="$(flow_var "${unit}" "${config}" LIB_FILES)"
-  sources="$(flow_var "${unit}" "${config}" VERILOG_FILES)"
-  if [[ -z "${results}" || -z "${reports}" || -z "${libs}" || -z "${sources}" ]]; then
+  lefs="$(flow_var "${unit}" "${config}" TECH_LEF) $(flow_var "${unit}" "${config}" SC_LEF)"
+  lefs="${lefs} $(flow_var "${unit}" "${config}" ADDITIONAL_LEFS)"
+  if [[ -z "${results}" || -z "${reports}" || -z "${libs}" || -z "${lefs// /}" ]]; then
     echo "run_synth: ${unit} ${tag}: flow variables not found" >&2
     exit 1
   fi
+  if [[ ${timing_only} -eq 0 ]]; then
+    # Start from nothing: the flow's own dependencies do not cover syn/config.mk.
+    for d in results logs reports objects; do
+      rm -rf "${work}/${d}/asap7/${unit}_${tag}"
+    done
+  fi
 
-  # The whole block links the unit netlists of this configuration: each must exist and be
-  # newer than every source and the flow settings (the flow's technology mapping takes its
-  # clock period from syn/config.mk, not from an SDC file).
+  # The whole block links the repaired unit netlists of this configuration: each must
+  # exist, come from a finished run and be newer than the unit's sources.
   netlists=()
   unit_area=0
   if [[ "${unit}" == top ]]; then
@@ -133,17 +176,16 @@ for run in "${runs[@]}"; do
     rm -rf "${link_dir}"
     mkdir -p "${link_dir}"
     for u in "${units[@]}"; do
-      u_net="$(flow_var "${u}" "${config}" RESULTS_DIR)/1_2_yosys.v"
+      u_res="$(flow_var "${u}" "${config}" RESULTS_DIR)"
+      u_net="${u_res}/1_2_repaired.v"
       u_stat="$(flow_var "${u}" "${config}" REPORTS_DIR)/synth_stat.txt"
-      u_src="$(flow_var "${u}" "${config}" VERILOG_FILES)"
-      if [[ ! -s "${u_net}" || ! -s "${u_stat}" || ! -s "${work}/${u}_${tag}.sum" ]]; then
+      if [[ ! -s "${u_stat}" || ! -s "${work}/${u}_${tag}.sum" ]]; then
         echo "run_synth: top ${tag}: no finished run of ${u}:${config} in ${work}" >&2
         exit 1
       fi
-      # shellcheck disable=SC2086
-      newer="$(find ${u_src} "${root}/syn/config.mk" -newer "${u_net}" -print -quit)"
-      if [[ -n "${newer}" ]]; then
-        echo "run_synth: top ${tag}: ${u}:${config} netlist older than ${newer}; run it again" >&2
+      check_fresh "${u}" "${u_res}/1_2_yosys.v"
+      if [[ ! "${u_net}" -nt "${u_res}/1_2_yosys.v" ]]; then
+        echo "run_synth: top ${tag}: ${u_net} missing or older than its netlist" >&2
         exit 1
       fi
       u_area="$(sed -n "s/^ *Chip area for module '\\\\ri_syn_${u}': *\([0-9.]*\)$/\1/p" \
@@ -153,11 +195,11 @@ for run in "${runs[@]}"; do
         exit 1
       fi
       unit_area="$(awk -v a="${unit_area}" -v b="${u_area}" 'BEGIN { printf "%.2f", a + b }')"
-      if [[ "$(grep -c "^module ri_syn_${u}(" "${u_net}")" -ne 1 ]]; then
+      if [[ "$(grep -c "^module ri_syn_${u}[ (]" "${u_net}")" -ne 1 ]]; then
         echo "run_synth: top ${tag}: ${u_net} does not hold module ri_syn_${u}" >&2
         exit 1
       fi
-      sed "s/^module ri_syn_${u}(/module ri_${u}_top(/" "${u_net}" > "${link_dir}/${u}.v"
+      sed "s/^module ri_syn_${u}\([ (]\)/module ri_${u}_top\1/" "${u_net}" > "${link_dir}/${u}.v"
       netlists+=("${link_dir}/${u}.v")
     done
   fi
@@ -165,11 +207,14 @@ for run in "${runs[@]}"; do
   # The Yosys netlist is the last file of the flow's synthesis step that timing needs; the
   # flow's synth target goes on to load it into an OpenROAD database for the layout steps.
   netlist="${results}/1_2_yosys.v"
-  echo "run_synth: ${unit} ${tag}: synthesis ($(date -u +%H:%M))"
-  if ! "${flow[@]}" "${netlist}" > "${log}" 2>&1; then
-    echo "run_synth: ${unit} ${tag}: synthesis failed, see ${log}" >&2
-    exit 1
+  if [[ ${timing_only} -eq 0 ]]; then
+    echo "run_synth: ${unit} ${tag}: synthesis ($(date -u +%H:%M))"
+    if ! "${flow[@]}" "${netlist}" > "${log}" 2>&1; then
+      echo "run_synth: ${unit} ${tag}: synthesis failed, see ${log}" >&2
+      exit 1
+    fi
   fi
+  check_fresh "${unit}" "${netlist}"
   stat="${reports}/synth_stat.txt"
   area="$(sed -n "s/^ *Chip area for module '\\\\${design}': *\([0-9.]*\)$/\1/p" "${stat}")"
   if [[ -z "${area}" ]]; then
@@ -201,12 +246,22 @@ EOF
 
   echo "run_synth: ${unit} ${tag}: timing ($(date -u +%H:%M))"
   sta_log="${work}/${unit}_${tag}_sta.log"
-  io=""
+  # A unit in OpenROAD (electrical repair, repaired netlist written), the whole block in
+  # OpenSTA (the hierarchy of repaired unit netlists as it is).
   if [[ "${unit}" != top ]]; then
     io=1
+    repaired="${results}/1_2_repaired.v"
+    rm -f "${repaired}"
+    timer=(openroad -no_init -exit)
+  else
+    io=""
+    repaired=""
+    lefs=""
+    timer=(sta -no_init -exit)
   fi
-  if ! RI_LIBS="${libs}" RI_NETLIST="${netlists[*]}" RI_TOP="${design}" RI_SDC="${sdc}" \
-    RI_IOPATHS="${io}" sta -no_init -exit "${root}/syn/ri_unit_sta.tcl" > "${sta_log}" 2>&1
+  if ! RI_LIBS="${libs}" RI_LEFS="${lefs}" RI_NETLIST="${netlists[*]}" RI_TOP="${design}" \
+    RI_SDC="${sdc}" RI_IOPATHS="${io}" RI_REPAIRED="${repaired}" \
+    "${timer[@]}" "${root}/syn/ri_unit_sta.tcl" > "${sta_log}" 2>&1
   then
     echo "run_synth: ${unit} ${tag}: timing failed, see ${sta_log}" >&2
     exit 1
@@ -234,12 +289,17 @@ EOF
   icg="$(field icg)"
   icg_ps="$(field icg_ps)"
   unclocked="$(field unclocked)"
-  for v in cells macros slack r2r depth fanout start end icg icg_ps unclocked; do
+  raw="$(field raw_ps)"
+  for v in cells macros slack r2r depth fanout start end icg icg_ps unclocked raw; do
     if [[ -z "${!v}" ]]; then
       echo "run_synth: ${unit} ${tag}: '${v}' missing from ${sta_log}" >&2
       exit 1
     fi
   done
+  if [[ -n "${repaired}" && ! -s "${repaired}" ]]; then
+    echo "run_synth: ${unit} ${tag}: no repaired netlist, see ${sta_log}" >&2
+    exit 1
+  fi
   if [[ "${unclocked}" != 0 ]]; then
     echo "run_synth: ${unit} ${tag}: ${unclocked} registers without a clock, see ${sta_log}" >&2
     exit 1
@@ -273,9 +333,10 @@ EOF
         "${pslack}" "${verdict}" >> "${work}/${unit}_${tag}.io"
     done < <(grep '^RI_IOPATH ' "${sta_log}")
   fi
-  printf '%-5s %-6s %8s %6s %11s %9s %9s %5s %6s %4s %8s %7s  %s -> %s\n' "${unit}" \
-    "${tag}" "${cells}" "${macros}" "${area}" "${slack}" "${r2r}" "${depth}" "${fanout}" \
-    "${icg}" "${icg_ps}" "${npairs}" "${start}" "${end}" > "${work}/${unit}_${tag}.sum"
+  # shellcheck disable=SC2059
+  printf "${sum_fmt}" "${unit}" "${tag}" "${cells}" "${macros}" "${area}" "${raw}" \
+    "${slack}" "${r2r}" "${depth}" "${fanout}" "${icg}" "${icg_ps}" "${npairs}" \
+    "${start} -> ${end}" > "${work}/${unit}_${tag}.sum"
   cat "${work}/${unit}_${tag}.sum" >> "${summary}"
   cat "${work}/${unit}_${tag}.io" >> "${iopaths}"
 done

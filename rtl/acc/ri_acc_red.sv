@@ -142,11 +142,17 @@ module ri_acc_red
   end
   assign o_valid = g_lv[NLV].vld;
 
-  // Busy while any registered level holds a group (an unregistered level repeats the
-  // valid of the level below it).
+  // Busy while any registered level holds a group. An unregistered level repeats the
+  // valid of the level below it, so it is left out: level 1 would repeat i_valid and put a
+  // combinational path from the group inputs to o_busy (the group in its port cycle is
+  // still counted by the scheduler's delay line, which is busy until it has left).
   logic [NLV:1] vld_vec;
   for (genvar lv = 1; lv <= NLV; lv++) begin : g_vv
-    assign vld_vec[lv] = g_lv[lv].vld;
+    if ((lv % 2 == 0) || (lv == NLV)) begin : g_reg
+      assign vld_vec[lv] = g_lv[lv].vld;
+    end else begin : g_comb
+      assign vld_vec[lv] = 1'b0;
+    end
   end
   assign o_busy = |vld_vec[NLV:1];
 
