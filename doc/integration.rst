@@ -284,8 +284,8 @@ instance                    clock       request           resets
 Scan test enable
 ~~~~~~~~~~~~~~~~
 
-``i_test_en`` is connected to the four reset synchronizers (and would force the clock-gate
-wrapper open, which is not instantiated). While it is high each synchronizer passes its
+``i_test_en`` is connected to the four reset synchronizers and forces every clock-gate
+wrapper open. While it is high each synchronizer passes its
 request straight through, so the scan controller drives the resets of both domains from
 ``i_rst_n`` and ``i_presetn``. It must be low in functional operation; the SDC treats it as
 static (false path). No scan chains are inserted by anything in the repository.
@@ -461,18 +461,25 @@ the flow's 4,096-bit memory guard at Vision-inference and are flip-flops by desi
 scheduler's tile queue (16 x 343, read several entries at a time), the DMA store W buffer
 ``u_dma.u_st.u_wbuf`` (32 x 292) and the descriptor-fetch return buffer
 ``u_dma.u_axi_rd.u_fetch_buf`` (16 x 263). ``syn/config.mk`` raises the guard for the
-scheduler (8,192 bits), the DMA engine and the whole block (9,344 bits), with the reason.
+scheduler (8,192 bits), the DMA engine (9,344 bits), the weight decoder's metadata buffers
+(6,144 bits) and the post-processor's stage registers, each with the reason; the whole
+block's glue (units black-boxed) keeps the 4,096-bit guard.
 
 Clock gating
 ------------
 
-``ri_clk_gate`` is the clock-gate wrapper: a latch, transparent while ``i_clk`` is low,
-captures ``i_en || i_test_en`` and the gated clock is ``i_clk`` AND the latch. It is the
-mapping point for the ASAP7 integrated clock-gating cell, and ``lint/elab.tcl`` accepts
-its latch as the only intended one. **No module instantiates it**: the design has no
-clock gating and no gated clock, and no mapping of the wrapper to a library cell exists in
-the repository. The MAC array saves power with register enables instead: an empty slot
-loads none of its operand registers (operand gating, MAC-array chapter).
+``ri_clk_gate`` is the clock-gate wrapper. In simulation, lint and the elaboration check
+it is a latch, transparent while ``i_clk`` is low, that captures ``i_en || i_test_en``,
+and the gated clock is ``i_clk`` AND the latch; ``lint/elab.tcl`` accepts that latch as
+the only intended one. Under ``SYNTHESIS`` (defined by the flow's slang front end) the
+body is the ASAP7 integrated clock-gating cell ``ICGx1_ASAP7_75t_R`` (``CLK``, ``ENA`` =
+``i_en``, ``SE`` = ``i_test_en``, ``GCLK``). The MAC array, the accumulator, the
+activation window and the post-processor instantiate it. The timer propagates
+``core_clk`` through the cell to the gated registers and checks ``i_en`` and
+``i_test_en`` against the rising edge of ``i_clk`` at the cell's enable pins; ``make
+synth`` reports the number of clock-gate cells, the worst slack at their enable pins and
+the registers left without a clock (a run with one fails). The SDC needs no clock-gating
+statement for this.
 
 Technology mapping points
 -------------------------
@@ -490,7 +497,9 @@ wrapper             instances                    replace with
                                                  two-flop chain with asynchronous clear
 ``ri_sync``         ``u_ras.u_core_alive`` and   a library synchronizer cell; the model is
                     two per ``ri_hs_cdc``        a two-flop chain
-``ri_clk_gate``     none                         ASAP7 integrated clock-gating cell
+``ri_clk_gate``     MAC array, accumulator,      done: ``ICGx1_ASAP7_75t_R`` under
+                    window, post-processor       ``SYNTHESIS``; another library's
+                                                 integrated clock-gating cell
 =================== ============================ =========================================
 
 A replacement keeps the port list and the latency of the wrapper it replaces; the unit
@@ -525,34 +534,62 @@ Synthesis (make synth)
 ----------------------
 
 ``make synth`` runs ``syn/run_synth.sh`` (needs ``FLOW_HOME``, the OpenROAD flow scripts;
-``NUM_CORES``, default 2; work folder ``build/synth`` or ``RI_SYN_WORK``). Each run is
+``NUM_CORES``, default 2; work folder ``build/synth`` or ``RI_SYN_WORK``). A unit run is
 the stock flow's synthesis step on the asap7 platform with ``syn/config.mk`` (slang
 front end, memory macros from ``ADDITIONAL_LEFS`` / ``ADDITIONAL_LIBS``), up to the Yosys
-netlist, then OpenSTA (``syn/ri_unit_sta.tcl``) at the WC corner: ideal clocks, no wire
+netlist, then OpenROAD (``syn/ri_unit_sta.tcl``) at the WC corner: ideal clocks, no wire
 parasitics (the netlist is not placed, so the slack is optimistic by the wire delay),
-every memory macro timed through its Liberty arcs.
+every memory macro timed through its Liberty arcs. The unit is timed twice: as
+synthesized (raw) and after the resizer's electrical repair (``repair_design``: the
+Liberty's slew, capacitance and fanout limits, which the layout flow applies before
+placement; no timing-driven change). The technology mapper sees a net into many macro
+pins as one output with one pin load, so it leaves such nets on small drivers (at
+Sensor-hub an ``INVx1`` on the accumulator's write address drives 32 macro pins, 163 fF,
+and takes 1,067 ps); the repair sizes them, and the repaired netlist is the one that is
+timed, kept (``1_2_repaired.v``) and linked into the whole block.
 
+* The whole block is synthesized hierarchically, because a flat Vision-inference run
+  does not fit the machine's memory (the kernel stopped Yosys in technology mapping):
+  the flow synthesizes ``ri_npu_top`` with the ten units as black boxes
+  (``SYNTH_BLACKBOXES``: the glue logic and the reset synchronizers), and OpenSTA links
+  that netlist with the ten repaired unit netlists of the same configuration (each
+  module renamed from ``ri_syn_<unit>`` to ``ri_<unit>_top``; the glue's black-box
+  instances lose their parameter values, which OpenSTA does not read) and times it with
+  ``syn/ri_npu.sdc``. Every path between units is timed through the units' own gates. A
+  warning while the netlists are read and linked (an unknown port, a width mismatch)
+  fails the run. The glue netlist is not repaired.
 * Runs, by default in this order: every unit (``mac bsch awin wsd cp dma vpp acc spm
   ras``) at Sensor-hub, the whole Sensor-hub block, every unit at Vision-inference, the
   whole Vision-inference block. ``bash syn/run_synth.sh unit:config ...`` runs a subset
-  (``top`` is the whole block; config 0 Vision-inference, 1 Sensor-hub).
+  (``top`` is the whole block; config 0 Vision-inference, 1 Sensor-hub); ``top:c`` needs
+  the ten unit runs of configuration ``c`` in the work folder, each newer than the unit's
+  sources (its folder, ``rtl/pkg``, ``rtl/common``, its wrapper, ``syn/config.mk``), and
+  fails otherwise. ``--timing-only`` times the netlists of an earlier run again (with the
+  same age check).
 * Tops and constraints: a unit's top is its wrapper ``syn/wrap/ri_syn_<unit>.sv`` (the
   unit's ports, no logic) with ``syn/ri_unit.sdc`` (400 MHz ``core_clk``, 30 % of the
   period as input and output delay on every port, ``i_rst_n`` false path, because it is
   one unbuffered net before layout); ``ras`` and the whole block (``ri_npu_top``, CONFIG
   0 or 1) take ``syn/ri_npu.sdc`` (core and APB clocks, see Timing constraints).
-* Report: ``summary.txt`` gives per run the cell count (a macro counts as one cell), the
-  macro count, the area (um2, macros included, from the flow's synthesis statistics),
-  the worst setup slack over all paths and over register-to-register paths, and the worst
-  path's logic depth, largest fanout, start and end point.
+* Report: ``summary.txt`` gives per run the cell count of the timed netlist (a macro
+  counts as one cell), the macro count, the area (um2, macros included, from the flow's
+  synthesis statistics; for the whole block the glue plus the ten units), the raw worst
+  setup slack of a unit, the worst setup slack of the timed netlist over all paths and
+  over register-to-register paths, the worst path's logic depth, largest fanout, start
+  and end point, and the clock-gate cells (``ri_clk_gate``, see Clock gating) with the
+  worst slack at their enable pins. A register without a clock fails the run. For the
+  whole block the timing log also lists the worst path through each unit's inputs
+  (``RI_UNIT_IN``).
 * Unit boundaries: for every unit, the timer lists the combinational paths from an input
   port to an output port (fan-in of each output bit through combinational arcs, reduced to
   pairs of port names, with the worst slack of each pair) into ``iopaths.txt``, and the
   run fails on a pair that ``syn/io_paths_allowed.txt`` does not list. That file holds the
   paths the interfaces chapter allows, one per line with its reason: today the
-  scratchpad's ``o_req_ready`` from ``i_req_valid`` and ``i_req_addr``.
-* Exit status: 1 when a step fails or a report line is missing, 2 when a run has negative
-  setup slack or a unit has a path that is not allowed, 0 otherwise.
+  scratchpad's ``o_req_ready`` from ``i_req_valid``, ``i_req_addr`` and ``i_csr`` (the
+  starvation limit).
+* Exit status: 1 when a step fails or a report line is missing, 2 when a timed netlist
+  has negative setup slack (all paths, register to register, or clock-gate enables) or a
+  unit has a path that is not allowed, 0 otherwise.
 
 The flow refuses an inferred memory above ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits); every
 RAM wrapper above that size is a macro tiling (Memory macros), and ``syn/config.mk``

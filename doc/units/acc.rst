@@ -302,15 +302,19 @@ Flush and idle
 products) and the update pipeline and every drain in flight, and returns both banks to the
 allocated state: all valid bits and both full flags clear. A command that aborts thus
 never leaves stale partial sums; the post-processor releases nothing on a flush. ``o_idle``
-is high when no group, held product, drain or queued error report is in flight.
+is high when no group, held product, drain or queued error report is in flight in a
+register of the unit. A group in its port cycle is not counted (only the registered
+levels of the INT8 tree are): the scheduler's accumulator delay line holds that group's
+information until the same cycle and is busy while it does, so the command processor's
+idle test (all units idle) still covers it.
 
 Unit boundary
 -------------
 
 Every output of ``ri_acc_top`` comes from a register or from logic on registers only
-(``o_idle`` is an OR of stage valid flags, ``o_ce`` a compare of the counter, ``o_inj_done``
-an OR of two registered pulses): there is no combinational path from an input to an
-output.
+(``o_idle`` is an OR of registered stage valid flags, ``o_ce`` a compare of the counter,
+``o_inj_done`` an OR of two registered pulses): there is no combinational path from an
+input to an output.
 
 Clock gating
 ------------
