@@ -32,6 +32,10 @@ export ADDITIONAL_LEFS = $(foreach m,$(RI_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(RI_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
 export SYNTH_HDL_FRONTEND = slang
+# Technology branch of the common cells: ri_clk_gate instantiates the platform's
+# integrated clock-gating cell (SYNTHESIS alone does not select it: other Yosys reads of
+# the RTL, such as the elaboration check, define it without the library).
+export VERILOG_DEFINES    = -D RI_ASAP7_CELLS
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 export ABC_CLOCK_PERIOD_IN_PS = 2500
@@ -58,10 +62,10 @@ export SYNTH_BLACKBOXES = $(if $(filter top,$(RI_UNIT)),$(RI_UNIT_TOPS),)
 # that belong in a macro. The guard is raised for this unit.
 RI_MEM_MAX_BITS_bsch = 8192
 # The DMA engine's first-word fall-through FIFOs are flip-flops by design (read in the
-# cycle they are written): at Vision-inference sizes the store W buffer holds 32 x 292 =
-# 9,344 bits and the descriptor-fetch return buffer 16 x 263 = 4,208 bits. The guard is
+# cycle they are written): at Vision-inference sizes the store W buffer holds 32 x 297 =
+# 9,504 bits and the descriptor-fetch return buffer 16 x 268 = 4,288 bits. The guard is
 # raised to the largest of them for the DMA engine.
-RI_MEM_MAX_BITS_dma  = 9344
+RI_MEM_MAX_BITS_dma  = 9504
 # ri_wsd_meta's metadata buffers (mb_hdr_r, mb_col_r) are register arrays outside the RAM
 # wrappers, 8 x 768 = 6,144 bits each at Vision-inference. Whether they belong in a RAM
 # wrapper is the weight decoder's decision, not made yet; until then the guard is raised

@@ -13,10 +13,10 @@
 # Usage: bash syn/run_synth.sh [--timing-only] [unit:config ...]
 #   config 0 Vision-inference, 1 Sensor-hub; default: every unit at config 1, the
 #   Sensor-hub block, every unit at config 0, the Vision-inference block. top:c needs the
-#   unit netlists of config c in the work folder, each newer than the unit's sources (its
-#   folder, rtl/pkg, rtl/common, its wrapper) and syn/config.mk; a missing or older one
-#   fails the run. --timing-only times the netlists already in the work folder again
-#   (the same age check applies to every run) instead of synthesizing them.
+#   unit netlists of config c in the work folder, none of the unit's sources (its folder,
+#   rtl/pkg, rtl/common, its wrapper, syn/config.mk) changed since its synthesis started;
+#   a missing or older one fails the run. --timing-only times the netlists already in the
+#   work folder again (the same age check applies to every run) instead of synthesizing.
 # Environment: FLOW_HOME (OpenROAD-flow-scripts flow folder), RI_SYN_WORK (work folder,
 # default build/synth), NUM_CORES (default 2).
 # Output, in the work folder: per-run logs; summary.txt, one line per run of this call:
@@ -96,11 +96,12 @@ unit_sources() {
     "${root}/syn/wrap/ri_syn_${u}.sv" "${root}/syn/config.mk"
 }
 
-# Fails when a netlist is missing or older than a source of the unit (top: the glue).
+# Fails when a netlist is missing, or a source of the unit (top: the glue) changed after
+# its synthesis started (the stamp file the run touched before starting the flow).
 check_fresh() {
-  local u="$1" net="$2" newer src
-  if [[ ! -s "${net}" ]]; then
-    echo "run_synth: no netlist ${net}" >&2
+  local u="$1" net="$2" stamp="$3" newer src
+  if [[ ! -s "${net}" || ! -f "${stamp}" || ! "${net}" -nt "${stamp}" ]]; then
+    echo "run_synth: no netlist ${net} of a finished synthesis (stamp ${stamp})" >&2
     exit 1
   fi
   if [[ "${u}" == top ]]; then
@@ -109,9 +110,9 @@ check_fresh() {
     src="$(unit_sources "${u}")"
   fi
   # shellcheck disable=SC2086
-  newer="$(find ${src} -newer "${net}" -print -quit)"
+  newer="$(find ${src} -newer "${stamp}" -print -quit)"
   if [[ -n "${newer}" ]]; then
-    echo "run_synth: ${net} is older than ${newer}; synthesize it again" >&2
+    echo "run_synth: ${newer} changed after ${net} was synthesized; synthesize it again" >&2
     exit 1
   fi
 }
@@ -183,7 +184,7 @@ for run in "${runs[@]}"; do
         echo "run_synth: top ${tag}: no finished run of ${u}:${config} in ${work}" >&2
         exit 1
       fi
-      check_fresh "${u}" "${u_res}/1_2_yosys.v"
+      check_fresh "${u}" "${u_res}/1_2_yosys.v" "${work}/${u}_${tag}.stamp"
       if [[ ! "${u_net}" -nt "${u_res}/1_2_yosys.v" ]]; then
         echo "run_synth: top ${tag}: ${u_net} missing or older than its netlist" >&2
         exit 1
@@ -207,14 +208,16 @@ for run in "${runs[@]}"; do
   # The Yosys netlist is the last file of the flow's synthesis step that timing needs; the
   # flow's synth target goes on to load it into an OpenROAD database for the layout steps.
   netlist="${results}/1_2_yosys.v"
+  stamp="${work}/${unit}_${tag}.stamp"
   if [[ ${timing_only} -eq 0 ]]; then
+    touch "${stamp}"
     echo "run_synth: ${unit} ${tag}: synthesis ($(date -u +%H:%M))"
     if ! "${flow[@]}" "${netlist}" > "${log}" 2>&1; then
       echo "run_synth: ${unit} ${tag}: synthesis failed, see ${log}" >&2
       exit 1
     fi
   fi
-  check_fresh "${unit}" "${netlist}"
+  check_fresh "${unit}" "${netlist}" "${stamp}"
   stat="${reports}/synth_stat.txt"
   area="$(sed -n "s/^ *Chip area for module '\\\\${design}': *\([0-9.]*\)$/\1/p" "${stat}")"
   if [[ -z "${area}" ]]; then

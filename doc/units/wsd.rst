@@ -368,20 +368,32 @@ ports, and the window stage puts the words back in order with one word-wide 2:1 
 Timing
 ------
 
-Sensor-hub: +393.3 ps setup slack in the project's flow (Area); the previous version had
-+133.5 ps with an input-to-register worst path that the layer register removed. This
-version adds a 257-bit XOR tree after each tile's value cut (before the tile queue) and
-after the tile queue's read, and one over the head slot's words beside the window shift.
-Vision-inference has not been timed. The tile decoder is the deepest stage: header and
-column extraction (24:1 and 32:1 selects), popcount, the check chain and the byte prefix
-sums feed the position update in one cycle. If it misses 400 MHz at Vision-inference,
-the extraction moves into a stage of its own fed by the next position (the position
-advance is known one cycle ahead except at a segment end). The value stage cuts each
-tile from a 64-byte window (a 64:1 byte select per value byte) after a 32:1 byte shift
-of three words. The value-port sharing adds a port choice and a 2:1 address select
-between the requesters and the scratchpad, and an AND on the way back of the
-scratchpad's combinational ready; its own decisions come from registered state and the
-two requests. These paths have been timed at Sensor-hub only, without wire delay.
+Measured with ``make synth`` (``bash syn/run_synth.sh wsd:0`` and ``wsd:1``: the flow's
+synthesis, then the netlist timed at the WC corner before and after the resizer's
+electrical repair, 2,500 ps clock, 30 % port budgets, no wire delay; integration guide,
+Synthesis). Vision-inference: 175,481 cells, +385.7 ps worst setup slack (register to
+register +387.7 ps), worst path from the injection register field ``i_csr`` into the
+value slots' control parity. Sensor-hub: 83,727 cells, +643.6 ps (register to register
++863.7 ps).
+
+The tile decoder is the deepest stage: header and column extraction (24:1 and 32:1
+selects at Vision-inference), popcount, the check chain and the byte prefix sums decide
+how many tiles leave in the cycle and where the bundle stops. Before this version the
+cursor write-back (``tile + position``, ``value offset + delivered bytes + prefix sum``)
+and the error report's address (``header or column base + 4 or 2 x tile index``) were
+added after the stopping position was selected, and the write-back into the walker's
+working-cursor RAM failed at Vision-inference by 56.8 ps (48 logic levels, the top bit of
+the value offset; the report's address by 0.1 ps). Now every examined position's tile
+index, value offset, tile offset in the block row and both report addresses are computed
+beside the checks (``g_ahead``), the first stopping position is found as a one-hot
+vector, and the decision only selects among the precomputed fields (AND-OR selects, no
+adder after the position select). If the extraction ever becomes the limit, it moves
+into a stage of its own fed by the next position (the position advance is known one
+cycle ahead except at a segment end). The value stage cuts each tile from a 64-byte
+window (a 64:1 byte select per value byte) after a 32:1 byte shift of three words. The
+value-port sharing adds a port choice and a 2:1 address select between the requesters
+and the scratchpad, and an AND on the way back of the scratchpad's combinational ready;
+its own decisions come from registered state and the two requests.
 
 Assertions
 ----------
