@@ -471,9 +471,11 @@ Clock gating
 ``ri_clk_gate`` is the clock-gate wrapper. In simulation, lint and the elaboration check
 it is a latch, transparent while ``i_clk`` is low, that captures ``i_en || i_test_en``,
 and the gated clock is ``i_clk`` AND the latch; ``lint/elab.tcl`` accepts that latch as
-the only intended one. Under ``SYNTHESIS`` (defined by the flow's slang front end) the
-body is the ASAP7 integrated clock-gating cell ``ICGx1_ASAP7_75t_R`` (``CLK``, ``ENA`` =
-``i_en``, ``SE`` = ``i_test_en``, ``GCLK``). The MAC array, the accumulator, the
+the only intended one. With ``RI_ASAP7_CELLS`` defined (``syn/config.mk`` sets it for the
+flow's slang front end; ``SYNTHESIS`` alone does not select it, because Yosys defines
+that for every read, the elaboration check included) the body is the ASAP7 integrated
+clock-gating cell ``ICGx1_ASAP7_75t_R`` (``CLK``, ``ENA`` = ``i_en``, ``SE`` =
+``i_test_en``, ``GCLK``). The MAC array, the accumulator, the
 activation window and the post-processor instantiate it. The timer propagates
 ``core_clk`` through the cell to the gated registers and checks ``i_en`` and
 ``i_test_en`` against the rising edge of ``i_clk`` at the cell's enable pins; ``make
@@ -498,7 +500,7 @@ wrapper             instances                    replace with
 ``ri_sync``         ``u_ras.u_core_alive`` and   a library synchronizer cell; the model is
                     two per ``ri_hs_cdc``        a two-flop chain
 ``ri_clk_gate``     MAC array, accumulator,      done: ``ICGx1_ASAP7_75t_R`` under
-                    window, post-processor       ``SYNTHESIS``; another library's
+                    window, post-processor       ``RI_ASAP7_CELLS``; another library's
                                                  integrated clock-gating cell
 =================== ============================ =========================================
 
@@ -562,10 +564,10 @@ timed, kept (``1_2_repaired.v``) and linked into the whole block.
   ras``) at Sensor-hub, the whole Sensor-hub block, every unit at Vision-inference, the
   whole Vision-inference block. ``bash syn/run_synth.sh unit:config ...`` runs a subset
   (``top`` is the whole block; config 0 Vision-inference, 1 Sensor-hub); ``top:c`` needs
-  the ten unit runs of configuration ``c`` in the work folder, each newer than the unit's
-  sources (its folder, ``rtl/pkg``, ``rtl/common``, its wrapper, ``syn/config.mk``), and
-  fails otherwise. ``--timing-only`` times the netlists of an earlier run again (with the
-  same age check).
+  the ten unit runs of configuration ``c`` in the work folder, none of whose sources (the
+  unit's folder, ``rtl/pkg``, ``rtl/common``, its wrapper, ``syn/config.mk``) changed
+  after its synthesis started, and fails otherwise. ``--timing-only`` times the netlists
+  of an earlier run again (with the same age check).
 * Tops and constraints: a unit's top is its wrapper ``syn/wrap/ri_syn_<unit>.sv`` (the
   unit's ports, no logic) with ``syn/ri_unit.sdc`` (400 MHz ``core_clk``, 30 % of the
   period as input and output delay on every port, ``i_rst_n`` false path, because it is
@@ -596,109 +598,84 @@ RAM wrapper above that size is a macro tiling (Memory macros), and ``syn/config.
 raises the limit only for the flip-flop arrays named there (scheduler tile queue, DMA
 FIFOs), each with its reason.
 
-Results on the RTL of this tree (``bash syn/run_synth.sh`` with the runs named in each
-row, WC corner, 2,500 ps core clock, no wire delay). Cells count each memory macro as one
-cell; the area includes the macros.
+Results (``bash syn/run_synth.sh`` with the runs named below, WC corner, 2,500 ps core
+clock, no wire delay). Cells are those of the timed netlist and count each memory macro
+as one cell; the area is the synthesized area with the macros; raw is the worst setup
+slack of the synthesized netlist, slack and r2r (register to register) those after the
+electrical repair. The revision is the commit whose RTL was synthesized (the later
+commits up to the one that records these figures change no RTL the run reads, except
+where a row says so).
 
-=========== ================ ======= ====== ========== ========== ========== =====
-unit        configuration    cells   macros area (um2) slack (ps) r2r (ps)   depth
-=========== ================ ======= ====== ========== ========== ========== =====
-ri_spm_top  Sensor-hub       24,378  48     19,602     +254.8     +1010.9    18
-ri_acc_top  Sensor-hub       38,335  32     7,877      +447.3     +913.2     31
-ri_dma_top  Sensor-hub       40,528  4      5,915      +557.9     +1399.9    12
-ri_cp_top   Sensor-hub       37,132  0      5,529      +422.8     +1525.6    12
-ri_wsd_top  Sensor-hub       103,559 0      13,421     +136.8     +586.3     20
-ri_mac_top  Sensor-hub       10,316  0      1,268      +1482.6    +1482.6    20
-ri_bsch_top Sensor-hub       30,946  0      4,171      +760.1     +1248.5    6
-ri_awin_top Sensor-hub       21,103  0      2,798      +939.0     +1481.9    17
-ri_vpp_top  Sensor-hub       50,522  0      6,508      +423.1     +886.0     31
-ri_ras_top  Sensor-hub       5,313   0      758        +1278.9    +1881.4    10
-ri_spm_top  Vision-inference 274,031 128    464,888    +114.9     +1061.2    21
-ri_acc_top  Vision-inference 334,357 80     66,657     +21.2      +22.3      30
-ri_dma_top  Vision-inference 141,413 10     21,757     +619.8     +1148.3    11
-ri_cp_top   Vision-inference 24,197  12     4,589      +290.1     +1498.0    6
-ri_wsd_top  Vision-inference 188,214 3      23,623     **-304.2** **-91.4**  40
-ri_bsch_top Vision-inference 139,962 0      17,314     +720.9     +926.5     6
-ri_mac_top  Vision-inference 318,875 0      39,206     +1429.4    +1444.8    6
-ri_awin_top Vision-inference 642,154 0      66,923     +753.7     +1354.5    22
-ri_ras_top  Vision-inference 5,513   0      764        +1318.7    +1942.9    10
-=========== ================ ======= ====== ========== ========== ========== =====
+=========== ================ ======= ====== ========== ======== ========== ======== ===========
+unit        configuration    cells   macros area (um2) raw (ps) slack (ps) r2r (ps) revision
+=========== ================ ======= ====== ========== ======== ========== ======== ===========
+ri_mac_top  Sensor-hub       12,350  0      1,505      +1365.0  +1365.0    +1414.2  fd43050
+ri_bsch_top Sensor-hub       32,150  0      4,309      +944.3   +944.3     +1241.0  fd43050
+ri_awin_top Sensor-hub       21,069  0      2,848      +942.0   +942.0     +1526.1  fd43050
+ri_wsd_top  Sensor-hub       83,727  0      11,038     +643.6   +643.6     +863.7   fd43050
+ri_cp_top   Sensor-hub       40,394  0      5,977      +862.7   +862.7     +1531.6  fd43050
+ri_dma_top  Sensor-hub       46,479  4      6,744      +875.3   +875.3     +1363.8  fd43050
+ri_vpp_top  Sensor-hub       189,599 0      23,765     -156.0   -156.0     +479.4   fd43050
+ri_acc_top  Sensor-hub       83,627  32     13,100     -425.7   +407.8     +571.0   fd43050
+ri_spm_top  Sensor-hub       24,378  48     19,602     +254.8   +254.8     +1010.9  fd43050
+ri_ras_top  Sensor-hub       4,941   0      706        +1283.7  +1283.7    +1918.0  fd43050
+whole block Sensor-hub       538,726 84     89,595     --       -260.3     -260.3   fd43050
+ri_wsd_top  Vision-inference 175,481 3      22,738     +385.7   +385.7     +387.7   fd43050
+ri_cp_top   Vision-inference 27,534  12     5,037      +858.0   +858.0     +1481.0  fd43050
+ri_ras_top  Vision-inference 5,099   0      721        +1303.5  +1303.5    +1822.9  fd43050
+ri_bsch_top Vision-inference 152,712 0      18,674     +647.3   +647.3     +647.3   fd43050
+ri_dma_top  Vision-inference 166,014 10     25,110     +686.2   +686.2     +1010.2  b371ed3
+ri_acc_top  Vision-inference 645,633 80     101,671    -1018.3  -314.3     +160.7   ba85ad0 (1)
+=========== ================ ======= ====== ========== ======== ========== ======== ===========
 
-Slack is the worst setup slack of all paths (ports with their 30 % budgets included), r2r
-the worst register-to-register slack; depth is the logic depth of the worst path. Worst
-paths: spm ``i_csr[100]`` to ``o_req_ready[0]`` (Vision-inference) and to
-``o_req_ready[2]`` (Sensor-hub), a combinational path through the bank arbitration; acc
-``i_slot_valid`` to the row-sum registers of ``u_red`` (30 levels at Vision-inference,
-+21.2 ps, and +22.3 ps register to register: no margin left for wire delay); wsd
-``i_layer[454]`` to ``u_unit.o_err[49]`` (40 levels, **fails** by 304.2 ps at
-Vision-inference; Sensor-hub +136.8 ps through ``i_layer`` to ``o_meta_addr``), and a
-register-to-register path from a register Yosys renamed (``_333245_``) to the same
-``o_err[49]`` that fails by 91.4 ps (55 levels); cp ``i_fetch_r_valid`` to ``o_evt``;
-dma ``i_fetch_ar_len`` to ``o_fetch_ar_ready``; bsch ``i_flush`` to ``o_tile_ready``.
-The weight decoder's failing paths are to be fixed in its RTL (the clock is not relaxed).
+(1) Synthesized before the accumulator's idle fix (its reduction busy flag then still
+included the unregistered first level, so the run found the three input-to-output pairs
+into ``o_idle``); timed by the script of that revision without the repair, and the
+repaired figures by the same OpenROAD repair and report run by hand on its netlist.
 
-The Vision-inference unit runs found the same input-to-output pairs as Sensor-hub for
-spm, acc, dma, cp and bsch (slacks differ), none for mac, awin and ras, and wsd's ``i_layer`` to ``o_meta_addr``
-fails there: -183.6 ps.
+Worst paths after the repair: Sensor-hub vpp from ``i_layer[454]`` (the layer's operand
+type) into the pooling adder ``u_pool.g_fadd[0].u_fadd`` (40 levels); Sensor-hub acc from
+``i_slot_valid`` into the INT8 row sums; Vision-inference acc from ``i_prod`` (input
+budget 750 ps) into the first stage of the BF16 quad tree's first-level binary32 adders
+``u_bred.g_q[*].g_lane[*].g_l1[*].u_l1.u_add`` (alignment and 28-bit add, 46 levels, -314.3
+ps; every failing endpoint of the run is one of them), its worst register-to-register path
+the corrected-error count (write-stage entry compare, decode enable, SECDED correction
+flags of 64 words, popcount, three-operand add into ``ce_pend_r``, +160.7 ps); wsd from the
+injection field ``i_csr`` into the value slots' control parity; bsch inside its tile queue
+(read pointer to ``o_tile_ready``). The raw Sensor-hub accumulator (-425.7 ps) and
+Vision-inference accumulator (-1018.3 ps) are one unsized driver each: the write address
+of the accumulator RAMs into 32 (80) macro pins.
 
-The whole Sensor-hub block (``top:1``, ``ri_npu_top`` with ``syn/ri_npu.sdc``): 343,353
-cells, 84 of them macros (48 fakeram7_256x32, 36 fakeregfile_32x46), 65,735 um2, worst
-setup slack +187.6 ps (core clock; a register-to-register path of 49 logic levels into
-the weight decoder's error report ``u_wsd.o_err[49]``, from a register that Yosys
-renamed, ``_587354_``), APB clock +6869.8 ps, the
-asynchronous reset recovery checks +2230.6 ps. Its units alone add up to 362,132 cells.
-Both figures are about nine times the 40,000 cells up to which the requirements' layout
-target takes the block whole, so ``make pnr`` will take Sensor-hub unit by unit. A
-49-level path with 187.6 ps of slack before wire delay is unlikely to survive layout.
+The whole Sensor-hub block (``top:1``, the glue and the ten repaired unit netlists above):
+538,726 cells (12 of them glue), 84 macros (48 fakeram7_256x32, 36 fakeregfile_32x46),
+89,595 um2, 16 clock-gate cells with +1884.3 ps at their enables, worst setup slack
+**-260.3 ps** on a path through three units in one cycle: a post-processor register,
+its read-address adder and request (``u_vpp``, to 1,437 ps), the scratchpad's
+combinational bank arbitration (``u_spm``, the allowed ``i_req_*`` to ``o_req_ready``
+path, to 1,971 ps) and the DMA engine's load job FIFO count from the grant (``u_dma``,
+``u_ld.u_jobs.o_count``, to 2,741 ps). The worst path through each unit's inputs
+(``RI_UNIT_IN``): dma and spm -260.3 ps (the path above), wsd -197.6 ps and vpp -170.9
+ps (the same post-processor request through the arbitration), awin +296.8, acc +936.9,
+bsch +1390.7, cp +1441.5, ras +1708.9, mac +2041.0 ps. Every unit run of the block passes
+on its own; the 30 % port budgets do not bound a path that crosses the scratchpad's
+combinational arbitration between two units.
 
-The whole Vision-inference block (``top:0``) was started and did not finish: after the
-front end and the flow's memory check (passed: no array of the block above the raised
-guard is left outside a macro), Yosys spent about 80 minutes in the generic optimization
-passes (28 reruns after removed flip-flops) and was in ABC technology mapping when
-the machine ran out of memory and the kernel killed it (Yosys at 5.4 GB resident, after
-1 h 26 min, with other builds sharing the 24 GB). No cell count, area or slack of the
-whole Vision-inference block exists yet; the unit runs above are its timing evidence
-(the measured Vision-inference units, vpp not among them, add up to 2,068,716 cells).
-The run needs more than the 1 h 26 min and 5.4 GB it had used when it was killed.
+The whole Vision-inference block (``top:0``) was not timed: the unit runs take about an
+hour each for the largest units (acc: 66 minutes of synthesis), one at a time on the
+shared machine, and the ten fresh unit netlists it needs were not all made. The run list
+of the last session, in order, was mac, spm, vpp, acc, awin and then the block.
 
-Combinational input-to-output paths found by the unit runs (``iopaths.txt``; slack of the
-worst path of each pair, with the 30 % input and output delays):
+Combinational input-to-output paths found by the unit runs above (``iopaths.txt``):
+the scratchpad's ``i_req_valid``, ``i_req_addr`` and ``i_csr`` to ``o_req_ready``
+(allowed), and the post-processor's ``i_layer`` to ``o_rd_addr`` (-80.4 ps) and
+``o_rd_valid`` (-40.8 ps) at Sensor-hub, which ``syn/io_paths_allowed.txt`` does not
+list, so ``make synth`` fails on them. The accumulator's pairs into ``o_idle`` are gone
+(Sensor-hub run above); the other units have none.
 
-===== ========== ==================== ==================== ==========
-unit  config     input                output               slack (ps)
-===== ========== ==================== ==================== ==========
-spm   Sensor-hub ``i_req_valid``      ``o_req_ready``      +351.9 (allowed)
-spm   Sensor-hub ``i_req_addr``       ``o_req_ready``      +350.1 (allowed)
-spm   Sensor-hub ``i_csr``            ``o_req_ready``      +254.8
-acc   Sensor-hub ``i_valid``          ``o_idle``           +820.1
-dma   Sensor-hub ``i_abort``          ``o_cpl_aw_ready``   +760.2
-dma   Sensor-hub ``i_abort``          ``o_fetch_ar_ready`` +630.5
-dma   Sensor-hub ``i_abort``          ``o_task_ready``     +829.1
-dma   Sensor-hub ``i_axi_arready``    ``o_fetch_ar_ready`` +831.0
-dma   Sensor-hub ``i_axi_awready``    ``o_cpl_aw_ready``   +808.3
-dma   Sensor-hub ``i_axi_wready``     ``o_cpl_w_ready``    +904.5
-dma   Sensor-hub ``i_cpl_aw_valid``   ``o_cpl_aw_ready``   +800.7
-dma   Sensor-hub ``i_fetch_ar_len``   ``o_fetch_ar_ready`` +557.9
-dma   Sensor-hub ``i_fetch_ar_valid`` ``o_fetch_ar_ready`` +578.3
-cp    Sensor-hub ``i_cpl_b_valid``    ``o_evt``            +945.1
-cp    Sensor-hub ``i_csr``            ``o_evt``            +422.8
-cp    Sensor-hub ``i_fetch_r_valid``  ``o_evt``            +846.0
-cp    Sensor-hub ``i_hung``           ``o_evt``            +738.5
-wsd   Sensor-hub ``i_layer``          ``o_meta_addr``      +136.8
-bsch  Sensor-hub ``i_flush``          ``o_tile_ready``     +760.1
-vpp   Sensor-hub ``i_bank_full``      ``o_drain_valid``    +843.9
-vpp   Sensor-hub ``i_wr_ready``       ``o_poison_cnt``     +972.9
-===== ========== ==================== ==================== ==========
-
-Every pair but the first two is outside the interfaces chapter's list, so ``make synth``
-fails on it until the unit registers the output (or the input), or the interfaces
-chapter lists the path with its reason. ``mac``, ``awin`` and ``ras`` have none.
-
-What was not run or did not finish, on this tree: the whole Vision-inference block (see
-above); the Vision-inference post-processor vpp (run not finished when these figures were
-written);
-placement, routing, hold timing and the fast corner (no ``make pnr`` target yet); the
-gate-level simulation of a netlist.
+What was not run or did not finish: the whole Vision-inference block and the
+Vision-inference mac, spm, vpp and awin runs (see above); a fresh Vision-inference acc
+run after its idle fix; placement, routing, hold timing and the fast corner (no ``make
+pnr`` target yet); the gate-level simulation of a netlist.
 
 Software bring-up
 -----------------
