@@ -625,6 +625,7 @@ ri_cp_top   Vision-inference 27,534  12     5,037      +858.0   +858.0     +1481
 ri_ras_top  Vision-inference 5,099   0      721        +1303.5  +1303.5    +1822.9  fd43050
 ri_bsch_top Vision-inference 152,712 0      18,674     +647.3   +647.3     +647.3   fd43050
 ri_dma_top  Vision-inference 166,014 10     25,110     +686.2   +686.2     +1010.2  b371ed3
+ri_mac_top  Vision-inference 384,653 0      46,602     +1221.6  +1221.6    +1221.6  b371ed3
 ri_acc_top  Vision-inference 645,633 80     101,671    -1018.3  -314.3     +160.7   ba85ad0 (1)
 =========== ================ ======= ====== ========== ======== ========== ======== ===========
 
@@ -660,10 +661,12 @@ bsch +1390.7, cp +1441.5, ras +1708.9, mac +2041.0 ps. Every unit run of the blo
 on its own; the 30 % port budgets do not bound a path that crosses the scratchpad's
 combinational arbitration between two units.
 
-The whole Vision-inference block (``top:0``) was not timed: the unit runs take about an
-hour each for the largest units (acc: 66 minutes of synthesis), one at a time on the
-shared machine, and the ten fresh unit netlists it needs were not all made. The run list
-of the last session, in order, was mac, spm, vpp, acc, awin and then the block.
+The whole Vision-inference block (``top:0``) was not timed: the largest unit runs take
+about an hour each (acc: 66 minutes of synthesis, mac: 26), one at a time on the shared
+machine, and the ten fresh unit netlists it needs were not all made (spm was still being
+synthesized when these figures were written; vpp, a fresh acc and awin were still to
+run, then the block). The MAC array's clock gate at Vision-inference: one cell, +1460.7
+ps at its enable.
 
 Combinational input-to-output paths found by the unit runs above (``iopaths.txt``):
 the scratchpad's ``i_req_valid``, ``i_req_addr`` and ``i_csr`` to ``o_req_ready``
@@ -673,8 +676,8 @@ list, so ``make synth`` fails on them. The accumulator's pairs into ``o_idle`` a
 (Sensor-hub run above); the other units have none.
 
 What was not run or did not finish: the whole Vision-inference block and the
-Vision-inference mac, spm, vpp and awin runs (see above); a fresh Vision-inference acc
-run after its idle fix; placement, routing, hold timing and the fast corner (no ``make
+Vision-inference spm, vpp and awin runs (see above); a fresh Vision-inference acc run
+after its idle fix; placement, routing, hold timing and the fast corner (no ``make
 pnr`` target yet); the gate-level simulation of a netlist.
 
 Software bring-up
