@@ -32,6 +32,10 @@ export ADDITIONAL_LEFS = $(foreach m,$(RI_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(RI_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
 export SYNTH_HDL_FRONTEND = slang
+# Technology branch of the common cells: ri_clk_gate instantiates the platform's
+# integrated clock-gating cell (SYNTHESIS alone does not select it: other Yosys reads of
+# the RTL, such as the elaboration check, define it without the library).
+export VERILOG_DEFINES    = -D RI_ASAP7_CELLS
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 export ABC_CLOCK_PERIOD_IN_PS = 2500
@@ -42,25 +46,35 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 
-# No black boxes other than the macros: every array over 4,096 bits is a macro tiling.
-export SYNTH_BLACKBOXES =
+# A unit run has no black boxes other than the macros: every array over 4,096 bits is a
+# macro tiling. The whole block is synthesized hierarchically: ri_npu_top with every unit a
+# black box (the glue logic and the reset synchronizers only), linked for timing with the
+# unit netlists of the same configuration (syn/run_synth.sh); a flat synthesis of
+# Vision-inference does not fit the machine's memory in technology mapping.
+RI_UNIT_TOPS = ri_ras_top ri_cp_top ri_dma_top ri_spm_top ri_wsd_top ri_bsch_top \
+               ri_awin_top ri_mac_top ri_acc_top ri_vpp_top
+export SYNTH_BLACKBOXES = $(if $(filter top,$(RI_UNIT)),$(RI_UNIT_TOPS),)
 
 # ri_bsch_pack's tile queue is a register file by design: TD entries of one encoded tile
 # each, written TPC and read H entries at a time, so no one- or two-port macro can hold
 # it. Yosys still collects it as a memory before mapping it to flops; at Vision-inference
 # sizes (16 x 343 bits) that exceeds the flow's 4,096-bit guard, which is meant for arrays
-# that belong in a macro. The guard is raised for this unit (and the whole block below).
+# that belong in a macro. The guard is raised for this unit.
 RI_MEM_MAX_BITS_bsch = 8192
 # The DMA engine's first-word fall-through FIFOs are flip-flops by design (read in the
-# cycle they are written): at Vision-inference sizes the store W buffer holds 32 x 292 =
-# 9,344 bits and the descriptor-fetch return buffer 16 x 263 = 4,208 bits. The guard is
-# raised to the largest of them for the DMA engine and the whole block (which also holds
-# the decoder's metadata buffers below).
-RI_MEM_MAX_BITS_dma  = 9344
+# cycle they are written): at Vision-inference sizes the store W buffer holds 32 x 297 =
+# 9,504 bits and the descriptor-fetch return buffer 16 x 268 = 4,288 bits. The guard is
+# raised to the largest of them for the DMA engine.
+RI_MEM_MAX_BITS_dma  = 9504
 # ri_wsd_meta's metadata buffers (mb_hdr_r, mb_col_r) are register arrays outside the RAM
 # wrappers, 8 x 768 = 6,144 bits each at Vision-inference. Whether they belong in a RAM
 # wrapper is the weight decoder's decision, not made yet; until then the guard is raised
 # for the decoder so that it synthesizes (as flip-flops) and is timed.
 RI_MEM_MAX_BITS_wsd  = 6144
-RI_MEM_MAX_BITS_top  = 9344
+# ri_vpp_pipe's stage registers (row_r, an unpacked array of one row_t per pipeline stage,
+# each written by its own stage) are flip-flops by design; Yosys still collects them as one
+# memory, 4,576 bits at Sensor-hub. The guard is raised for the post-processor until the
+# stage registers are declared so that they are not collected (a packed array, or one
+# register per generate stage).
+RI_MEM_MAX_BITS_vpp  = 16384
 export SYNTH_MEMORY_MAX_BITS = $(or $(RI_MEM_MAX_BITS_$(RI_UNIT)),4096)
