@@ -126,9 +126,10 @@ instantiate, written here from the macros' pin lists.
 - `make coverage`: line and branch coverage of the RTL and cover-point hits from every
   top-level test of both configurations (not part of the CI command).
 - `make synth`: ASAP7 synthesis and setup timing of every unit of both configurations and
-  of the whole block, with the RAM macros, and a check of each unit's input-to-output
-  paths against `syn/io_paths_allowed.txt` (not part of the CI command: hours, and the
-  whole Vision-inference block does not fit this machine's memory).
+  of the whole block (hierarchically: the units' netlists linked for timing), with the
+  RAM macros, and a check of each unit's input-to-output paths against
+  `syn/io_paths_allowed.txt` (not part of the CI command: the Vision-inference units take
+  up to an hour each).
 
 ## Measured results
 
@@ -147,46 +148,58 @@ that measured it, and each of these tests fails below its target.
 
 Line and branch coverage (`make coverage`) was not run on this tree.
 
-Synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step, then OpenSTA
-at the WC corner with a 2,500 ps core clock, the 10,000 ps APB clock and 30% port delays;
-no placement, so no wire delay). RAM wrappers over 4,096 bits map to the platform's
-fakeram7 and fakeregfile macros (Vision-inference: 128 fakeram7_2048x39 for the
-scratchpad, 93 fakeregfile_128x64, 12 fakeregfile_32x46; Sensor-hub: 48 fakeram7_256x32,
-36 fakeregfile_32x46). The unit runs below were made on each unit's final RTL before
-integration, except spm and ras (unchanged units); the whole-block figure is of the tree
-before the units' changes in this release (integration guide, Synthesis):
+Synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step per unit, the
+resizer's electrical repair only (slew, capacitance, fanout; no timing-driven change),
+then OpenSTA at the WC corner with a 2,500 ps core clock, the 10,000 ps APB clock and 30%
+port delays; no placement, so no wire delay). The whole block is synthesized
+hierarchically: `ri_npu_top` with the units as black boxes, linked in OpenSTA with the
+unit netlists, so every unit-to-unit path is timed through real gates. RAM wrappers over
+4,096 bits map to the platform's fakeram7 and fakeregfile macros; the clock-gate wrapper
+maps to `ICGx1_ASAP7_75t_R`. The runs below are of the RTL before the last changes of
+this release to the window, post-processor, command processor and DMA engine
+(integration guide, Synthesis, names the revision of each run):
 
-| unit | config | cells | worst setup slack (ps) |
-|---|---|---|---|
-| ri_mac_top | Vision-inference / Sensor-hub | 382,538 / 12,614 | +254.7 / +307.7 (input port into the clock-gate latch; register to register +1,104.6) |
-| ri_bsch_top | Vision-inference / Sensor-hub | 152,712 / 32,150 | +647.3 / +944.3 |
-| ri_wsd_top | Sensor-hub | 82,243 | +393.3 |
-| ri_awin_top | Sensor-hub | 20,896 | +471.3 |
-| ri_acc_top | Sensor-hub | 83,149 | +352.2 |
-| ri_spm_top | Vision-inference / Sensor-hub | 274,031 / 24,378 | +114.9 / +254.8 |
-| ri_ras_top | Vision-inference / Sensor-hub | 5,513 / 5,313 | +1,318.7 / +1,278.9 |
-| whole Sensor-hub block (earlier units) | Sensor-hub | 343,353 (84 macros), 65,735 um2 | +187.6 |
+| unit | config | cells | area (um2) | worst setup slack (ps) | register to register (ps) |
+|---|---|---|---|---|---|
+| ri_mac_top | Vision-inference / Sensor-hub | 384,653 / 12,350 | 46,602 / 1,505 | +1,221.6 / +1,365.0 | +1,221.6 / +1,414.2 |
+| ri_bsch_top | Vision-inference / Sensor-hub | 152,712 / 32,150 | 18,674 / 4,309 | +647.3 / +944.3 | +647.3 / +1,241.0 |
+| ri_wsd_top | Vision-inference / Sensor-hub | 175,481 / 83,727 | 22,738 / 11,038 | +385.7 / +643.6 | +387.7 / +863.7 |
+| ri_acc_top | Vision-inference / Sensor-hub | 645,633 / 83,627 | 101,671 / 13,100 | **-314.3** / +407.8 | +160.7 / +571.0 |
+| ri_dma_top | Vision-inference / Sensor-hub | 166,014 / 46,479 | 25,110 / 6,744 | +686.2 / +875.3 | +1,010.2 / +1,363.8 |
+| ri_cp_top | Vision-inference / Sensor-hub | 27,534 / 40,394 | 5,037 / 5,977 | +858.0 / +862.7 | +1,481.0 / +1,531.6 |
+| ri_ras_top | Vision-inference / Sensor-hub | 5,099 / 4,941 | 721 / 706 | +1,303.5 / +1,283.7 | +1,822.9 / +1,918.0 |
+| ri_awin_top | Sensor-hub | 21,069 | 2,848 | +942.0 | +1,526.1 |
+| ri_vpp_top | Sensor-hub | 189,599 | 23,765 | **-156.0** | +479.4 |
+| ri_spm_top | Sensor-hub | 24,378 | 19,602 | +254.8 | +1,010.9 |
+| whole Sensor-hub block | Sensor-hub | 538,726 (84 macros) | 89,595 | **-260.3** | **-260.3** |
 
 ## Known issues
 
 Each line names what is missing or failing and why. Tests named `test:NAME` here are
 reported but do not fail `make test`.
 
-- The whole Vision-inference block was not synthesized: Yosys ran out of memory in
-  technology mapping after 1 h 26 min on the 24 GiB machine; Vision-inference timing rests
-  on the unit runs, and the post-processor, decoder, window, accumulator, DMA engine and
-  command processor of Vision-inference were not re-timed on their final RTL.
-- The Vision-inference weight stream decoder failed timing on the RTL before its rework
-  (worst setup slack -304.2 ps, 40 levels into its error report); its reworked RTL was
-  timed at Sensor-hub only.
-- Sensor-hub is about 343,000 cells, far above the 40,000 up to which its layout runs
-  whole, and `make pnr` does not exist: no placement, routing, hold or fast-corner check.
-- The unit input-to-output path check of `make synth` was last run on the tree before the
-  units registered their outputs (it then found paths in spm, acc, dma, cp, wsd, bsch and
-  vpp); the designers' cone checks in Yosys find none left except the allowed scratchpad
-  paths, but `make synth` was not re-run.
-- The clock-gate wrapper is a latch and an AND gate, not mapped to the ASAP7 integrated
-  clock-gating cell.
+- Whole-block timing of Vision-inference is missing after two attempts: a flat run ran
+  out of memory in technology mapping (1 h 26 min, 24 GiB); the hierarchical flow
+  (`make synth`, `top:0`) needs the ten Vision-inference unit netlists of one tree, and
+  its largest units take about an hour each one at a time (accumulator 66 min), so the
+  window, post-processor and scratchpad of Vision-inference were not re-timed on this
+  tree and the block was not linked.
+- Setup fails at the slow corner, without wire delay: the Vision-inference accumulator
+  by -314.3 ps (the product input, with its 30% port delay, into the first-level BF16
+  adder of the reduction; proposed: one more adder stage at Vision-inference, BF16
+  latency 4 -> 5), the Sensor-hub post-processor by -156.0 ps (the layer's operand type
+  into the pooling reader's adder, RTL before the pooling reader's layer fields were
+  registered; not re-timed), and the whole Sensor-hub block by -260.3 ps (a
+  post-processor read address from a register through an adder, the scratchpad's
+  combinational arbitration, into the DMA engine's load job queue; proposed: drive the
+  post-processor's read request from registers). No attempt was made at these three on
+  this tree.
+- `make synth` fails its unit input-to-output check on the post-processor at Sensor-hub
+  (`i_layer` to `o_rd_addr` and `o_rd_valid`, through the pooling reader) on the RTL it
+  ran; the pooling reader's bounds are registered now, which was not re-checked.
+- Sensor-hub is about 539,000 cells (post-processor 189,599, decoder 83,727,
+  accumulator 83,627), far above the 40,000 up to which its layout runs whole, and
+  `make pnr` does not exist: no placement, routing, hold or fast-corner check.
 - The BF16 MACs have their own multipliers beside the INT8 ones (Vision-inference MAC array
   382,538 cells against 318,875 for INT8 alone).
 - The pooling reader reads four channels of one pixel per cycle: a quarter of the lanes'
