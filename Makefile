@@ -7,16 +7,19 @@
 #   make coverage  line and branch coverage of the RTL from the top-level tests (not in CI)
 #   make synth     ASAP7 synthesis and setup timing of every unit and the whole block (not in CI)
 #   make format    rewrite the RTL in the project's Verible format
+#   make mutants   plant each fault of dv/mutants/mutants.txt in a copy and run its test
+#                  (NUM mutants at a time, default 2; not in CI)
 SHELL     := /bin/bash
 CONFIGS   := 0 1
 RTL_F     := rtl/ri_npu.f
 TOP       := ri_npu_top
 RTL_SRCS   = $(shell find rtl -name '*.sv' | sort)
 JOBS      ?= $(shell nproc)
+NUM       ?= 2
 export TMPDIR := /tmp
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab formal coverage \
-        synth format clean
+        synth format mutants clean
 
 all: lint test elab formal
 
@@ -65,6 +68,9 @@ coverage:
 
 synth:
 	bash syn/run_synth.sh
+
+mutants:
+	nice -n 10 python3 dv/bin/mutants.py --jobs $(NUM)
 
 format:
 	verible-verilog-format --flagfile lint/verible_format.flags --inplace $(RTL_SRCS)
