@@ -163,15 +163,65 @@ def prove(row, copy, timeout):
     return ok, "eqy PASS" if ok else f"eqy failed (rc {p.returncode})"
 
 
-def run_one(row, test, bjobs, btimeout, rtimeout, keep):
-    t0 = time.time()
-    rid = row["id"]
-    copy = os.path.join(WORK, rid)
+def make_copy(name):
+    copy = os.path.join(WORK, name)
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     for item in COPY:
         src = os.path.join(ROOT, item)
         (shutil.copytree if os.path.isdir(src) else shutil.copy2)(src, os.path.join(copy, item))
+    return copy
+
+
+def build(copy, test, bjobs, btimeout, log_name):
+    """Builds the test's testbench in the copy as runtests.py does; returns (mdir, error)."""
+    mdir = os.path.join(copy, "build", "sim")
+    os.makedirs(mdir, exist_ok=True)
+    cmd = ["verilator", *runtests.VFLAGS, "-j", str(bjobs), "-f", test["flist"],
+           "--top-module", test["top"], "-Mdir", mdir, "-o", "sim"]
+    if test["cfg"] == "sensor":
+        cmd.append("+define+RI_CONFIG_SENSOR")
+    blog = os.path.join(WORK, log_name + ".build.log")
+    try:
+        with open(blog, "w") as log:
+            rc = subprocess.call(cmd, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
+                                 timeout=btimeout)
+    except subprocess.TimeoutExpired:
+        return None, "build wall-clock time-out"
+    if rc != 0:
+        return None, f"build failed (rc {rc}, {os.path.relpath(blog, ROOT)})"
+    return mdir, None
+
+
+def simulate(copy, mdir, test, rtimeout, log_name):
+    """Runs the test as runtests.py does; returns (state, why) with state PASS, FAIL (the
+    test's own checks failed) or ERROR (crash, time-out)."""
+    seed = next((a.split("=", 1)[1] for a in test["args"] if a.startswith("+SEED=")), "1")
+    cmd = [os.path.join(mdir, "sim"), *test["args"], "+verilator+rand+reset+2",
+           f"+verilator+seed+{seed}"]
+    try:
+        p = subprocess.run(cmd, cwd=copy, capture_output=True, text=True, timeout=rtimeout)
+    except subprocess.TimeoutExpired:
+        return "ERROR", "run wall-clock time-out"
+    text = p.stdout + p.stderr
+    open(os.path.join(WORK, log_name + ".run.log"), "w").write(text)
+    res = [l for l in text.splitlines() if l.startswith("RESULT:")]
+    passed = bool(res) and res[-1].strip() == "RESULT: PASS"
+    reported = re.search(r"^%(Error|Fatal)\b", text, re.M) and not re.search(
+        r"^%Error: .*(Segmentation|signal)", text, re.M)
+    if not passed:
+        if p.returncode == 0 or reported:
+            return "FAIL", res[-1].strip() if res else text.strip().splitlines()[-1]
+        return "ERROR", f"simulator ended with rc {p.returncode} and no report"
+    if p.returncode != 0:
+        return "ERROR", f"RESULT: PASS but rc {p.returncode}"
+    return "PASS", "RESULT: PASS"
+
+
+def run_one(row, test, bjobs, btimeout, rtimeout, keep):
+    t0 = time.time()
+    rid = row["id"]
+    copy = make_copy(rid)
 
     def done(state, why):
         if not keep:
@@ -181,45 +231,50 @@ def run_one(row, test, bjobs, btimeout, rtimeout, keep):
     err = apply(row, copy)
     if err:
         return done("ERROR", err)
-    mdir = os.path.join(copy, "build", "sim")
-    cmd = ["verilator", *runtests.VFLAGS, "-j", str(bjobs), "-f", test["flist"],
-           "--top-module", test["top"], "-Mdir", mdir, "-o", "sim"]
-    if test["cfg"] == "sensor":
-        cmd.append("+define+RI_CONFIG_SENSOR")
-    blog = os.path.join(WORK, rid + ".build.log")
-    try:
-        with open(blog, "w") as log:
-            rc = subprocess.call(cmd, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                 timeout=btimeout)
-    except subprocess.TimeoutExpired:
-        return done("ERROR", "build wall-clock time-out")
-    if rc != 0:
-        return done("ERROR", f"build failed (rc {rc}, {os.path.relpath(blog, ROOT)})")
-    seed = next((a.split("=", 1)[1] for a in test["args"] if a.startswith("+SEED=")), "1")
-    cmd = [os.path.join(mdir, "sim"), *test["args"], "+verilator+rand+reset+2",
-           f"+verilator+seed+{seed}"]
-    try:
-        p = subprocess.run(cmd, cwd=copy, capture_output=True, text=True, timeout=rtimeout)
-    except subprocess.TimeoutExpired:
-        return done("ERROR", "run wall-clock time-out")
-    text = p.stdout + p.stderr
-    open(os.path.join(WORK, rid + ".run.log"), "w").write(text)
-    res = [l for l in text.splitlines() if l.startswith("RESULT:")]
-    passed = bool(res) and res[-1].strip() == "RESULT: PASS"
-    reported = re.search(r"^%(Error|Fatal)\b", text, re.M) and not re.search(
-        r"^%Error: .*(Segmentation|signal)", text, re.M)
-    if not passed:
-        if p.returncode == 0 or reported:
-            return done("KILLED", res[-1].strip() if res else text.strip().splitlines()[-1])
-        return done("ERROR", f"simulator ended with rc {p.returncode} and no report")
-    if p.returncode != 0:
-        return done("ERROR", f"RESULT: PASS but rc {p.returncode}")
+    mdir, err = build(copy, test, bjobs, btimeout, rid)
+    if err:
+        return done("ERROR", err)
+    state, why = simulate(copy, mdir, test, rtimeout, rid)
+    if state == "FAIL":
+        return done("KILLED", why)
+    if state == "ERROR":
+        return done("ERROR", why)
     if row["status"] == "equivalent":
         ok, why = prove(row, copy, btimeout)
         return done("EQUIVALENT" if ok else "ERROR", why)
     if row["status"] == "waived":
         return done("WAIVED", row["note"])
     return done("SURVIVED", "RESULT: PASS")
+
+
+def baseline(names, tests, a):
+    """Runs tests on an unmutated copy (one build per testbench and configuration)."""
+    keys = {}
+    for n in names:
+        if n not in tests:
+            sys.exit(f"unknown test {n}")
+        t = tests[n]
+        keys.setdefault((t["top"], t["flist"], t["cfg"]), []).append(t)
+
+    def one(item):
+        (top, _, cfg), ts = item
+        name = f"base_{top}_{cfg}"
+        copy = make_copy(name)
+        mdir, err = build(copy, ts[0], a.build_jobs, a.build_timeout, name)
+        out = [(t["name"], "ERROR", err) if err else
+               (t["name"], *simulate(copy, mdir, t, a.timeout, f"{name}_{t['name']}"))
+               for t in ts]
+        if not a.keep:
+            shutil.rmtree(copy, ignore_errors=True)
+        return out
+
+    bad = 0
+    with cf.ThreadPoolExecutor(max_workers=max(1, a.jobs)) as ex:
+        for out in ex.map(one, keys.items()):
+            for n, st, why in out:
+                bad += st != "PASS"
+                print(f"baseline {n:<24} {st:<6} {why}", flush=True)
+    return 1 if bad else 0
 
 
 def main():
@@ -231,10 +286,15 @@ def main():
     ap.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one run")
     ap.add_argument("--keep", action="store_true", help="keep the copies")
     ap.add_argument("--candidates", action="store_true", help="print the candidate lines")
+    ap.add_argument("--baseline", nargs="+", metavar="TEST",
+                    help="run these tests on an unmutated copy instead")
     a = ap.parse_args()
     if a.candidates:
         print("\n".join(candidates(ROOT)))
         return 0
+    if a.baseline:
+        os.makedirs(WORK, exist_ok=True)
+        return baseline(a.baseline, {t["name"]: t for t in runtests.load_tests()}, a)
     start = time.time()
     rows = [r for r in load_table() if not a.only or re.search(a.only, r["id"])]
     if not rows:
