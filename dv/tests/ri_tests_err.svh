@@ -16,6 +16,10 @@
 `include "ri_test_err_race_last.svh"
 `include "ri_test_err_race_count.svh"
 `include "ri_test_err_race_scrub.svh"
+`include "ri_test_err_fatal_dq.svh"
+`include "ri_test_err_rmw_ue.svh"
+`include "ri_test_err_desc.svh"
+`include "ri_test_err_fifo_res.svh"
 
 function automatic ri_test_base make_err_test(string name, ri_env e);
   ri_test_err_rd_bus      t_rd_bus;
@@ -32,6 +36,10 @@ function automatic ri_test_base make_err_test(string name, ri_env e);
   ri_test_err_race_last   t_race_last;
   ri_test_err_race_count  t_race_count;
   ri_test_err_race_scrub  t_race_scrub;
+  ri_test_err_fatal_dq    t_fatal_dq;
+  ri_test_err_rmw_ue      t_rmw_ue;
+  ri_test_err_desc        t_desc;
+  ri_test_err_fifo_res    t_fifo_res;
   case (name)
     "err_rd_bus": begin
       t_rd_bus = new(e, name);
@@ -88,6 +96,22 @@ function automatic ri_test_base make_err_test(string name, ri_env e);
     "err_race_scrub": begin
       t_race_scrub = new(e, name);
       return t_race_scrub;
+    end
+    "err_fatal_dq": begin
+      t_fatal_dq = new(e, name);
+      return t_fatal_dq;
+    end
+    "err_rmw_ue": begin
+      t_rmw_ue = new(e, name);
+      return t_rmw_ue;
+    end
+    "err_desc": begin
+      t_desc = new(e, name);
+      return t_desc;
+    end
+    "err_fifo_res": begin
+      t_fifo_res = new(e, name);
+      return t_fifo_res;
     end
     default: return null;
   endcase
