@@ -108,26 +108,26 @@ def candidates(root):
 
 
 # ---------------------------------------------------------------- table
-def load_table():
+def load_table(table=TABLE):
     rows = []
-    for n, line in enumerate(open(TABLE), 1):
+    for n, line in enumerate(open(table), 1):
         if not line.strip() or line.startswith("#"):
             continue
         f = line.rstrip("\n").split("\t")
         if f[0] == "id":
             continue
         if len(f) != len(COLS):
-            sys.exit(f"{TABLE}:{n}: {len(f)} tab-separated fields, expected {len(COLS)}")
+            sys.exit(f"{table}:{n}: {len(f)} tab-separated fields, expected {len(COLS)}")
         r = dict(zip(COLS, f))
         if r["status"] not in ("test", "equivalent", "waived") or r["class"] not in (
                 "control", "data") or r["config"] not in ("vision", "sensor"):
-            sys.exit(f"{TABLE}:{n}: bad status, class or config")
+            sys.exit(f"{table}:{n}: bad status, class or config")
         if r["status"] != "test" and not r["note"].strip():
-            sys.exit(f"{TABLE}:{n}: an equivalent or waived row needs its reason or proof")
+            sys.exit(f"{table}:{n}: an equivalent or waived row needs its reason or proof")
         rows.append(r)
     ids = [r["id"] for r in rows]
     if len(set(ids)) != len(ids):
-        sys.exit(f"{TABLE}: duplicate ids")
+        sys.exit(f"{table}: duplicate ids")
     return rows
 
 
@@ -285,6 +285,7 @@ def main():
     ap.add_argument("--build-timeout", type=int, default=2400)
     ap.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one run")
     ap.add_argument("--keep", action="store_true", help="keep the copies")
+    ap.add_argument("--table", default=TABLE, help="another table of the same format")
     ap.add_argument("--candidates", action="store_true", help="print the candidate lines")
     ap.add_argument("--baseline", nargs="+", metavar="TEST",
                     help="run these tests on an unmutated copy instead")
@@ -296,7 +297,7 @@ def main():
         os.makedirs(WORK, exist_ok=True)
         return baseline(a.baseline, {t["name"]: t for t in runtests.load_tests()}, a)
     start = time.time()
-    rows = [r for r in load_table() if not a.only or re.search(a.only, r["id"])]
+    rows = [r for r in load_table(a.table) if not a.only or re.search(a.only, r["id"])]
     if not rows:
         sys.exit("no mutant selected")
     tests = {t["name"]: t for t in runtests.load_tests()}

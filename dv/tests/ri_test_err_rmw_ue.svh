@@ -1,17 +1,22 @@
 // ri_test_err_rmw_ue: a DMA load that partly writes a scratchpad sub-word holding an
 // uncorrectable error. A one-word load plants a double-bit error in sub-word 0 of a word
-// (INJ target 1); a 4-byte load then writes bytes 2..5 of that sub-word, which the
-// scratchpad read-modify-writes. The scratchpad chapter (Writes and read-modify-write):
+// (INJ target 1); a load of +LEN bytes (default 4) then starts at byte 2 of that
+// sub-word, which the scratchpad read-modify-writes (LEN 4: bytes 2..5 only, the load's
+// one write; a long LEN: the partial sub-word is the load's first write and more words
+// follow). The scratchpad chapter (Writes and read-modify-write):
 // the uncorrectable read half is reported and the merged sub-word is left poisoned. The
 // errors chapter: SPM_UE is a data error, so under the default policy the load completes
 // POISONED with class SPM_UE although none of the bytes it wrote came poisoned from the
 // bus. Checked: the load's record (status, class), the first-error capture (SPM_UE from
-// SPM at the word's address, sub-word 0), and a store of the word: the written bytes
-// exact, the lane carried with WPOISON (the other bytes of the sub-word are not
+// SPM at the word's address, sub-word 0), and a store of the region: the written bytes
+// exact, sub-word 0 carried with WPOISON (its bytes the load did not write are not
 // specified).
 class ri_test_err_rmw_ue extends ri_test_err_base;
+  int len = 4;
+
   function new(ri_env e, string n);
     super.new(e, n);
+    void'($value$plusargs("LEN=%d", len));
   endfunction
 
   virtual task body();
@@ -19,14 +24,15 @@ class ri_test_err_rmw_ue extends ri_test_err_base;
     int idx;
     int k;
     longint ea;
-    area = spm_region(4 * WBY);
+    int n = spm_round(len + 2);
+    area = spm_region(n);
     submit();
     wait_done();
     clear_first();
     plant(area, 73'h3);
-    // bytes 2..5 of sub-word 0: a partial sub-word write
+    // from byte 2 of sub-word 0: a partial sub-word write first
     idx = next_idx();
-    void'(load_to(area + 2, 4));
+    void'(load_to(area + 2, len));
     submit();
     k = rec_k(idx);
     set_rec(k, CPL_POISONED, ERR_SPM_UE);
@@ -35,11 +41,11 @@ class ri_test_err_rmw_ue extends ri_test_err_base;
     check_rec("partial write on an uncorrectable sub-word", idx, CPL_POISONED, ERR_SPM_UE);
     check_first("partial write on an uncorrectable sub-word", ERR_SPM_UE, SRC_SPM, 1, area,
                 32'hFF, 0);
-    // the merged sub-word is poisoned; its bytes 0, 1, 6 and 7 are not specified
+    // the merged sub-word is poisoned; its bytes the load did not write are not specified
     for (int i = 0; i < 8; i++) env.model.spm_pois[area+i] = 1;
-    ea = store_from(area, WBY);
+    ea = store_from(area, n);
     submit();
-    for (int i = 0; i < 8; i++) if (i < 2 || i > 5) env.model.exp_dontcare[ea+i] = 1;
+    for (int i = 0; i < 8; i++) if (i < 2 || i >= 2 + len) env.model.exp_dontcare[ea+i] = 1;
     wait_done();
   endtask
 endclass
