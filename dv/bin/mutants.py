@@ -132,14 +132,19 @@ def load_table(table=TABLE):
 
 
 # ---------------------------------------------------------------- one mutant
+def norm(text):
+    """A line compared by its text: trimmed, runs of blanks as one (reformatting keeps it)."""
+    return " ".join(text.split())
+
+
 def apply(row, copy):
     path = os.path.join(copy, row["file"])
     lines = open(path).read().split("\n")
-    hits = [i for i, l in enumerate(lines) if l.strip() == row["old"]]
+    hits = [i for i, l in enumerate(lines) if norm(l) == norm(row["old"])]
     if len(hits) != 1:
         return f"old text found {len(hits)} times in {row['file']}"
     i = hits[0]
-    if row["new"].strip() == row["old"]:
+    if norm(row["new"]) == norm(row["old"]):
         return "new text equals old text"
     lines[i] = lines[i][:len(lines[i]) - len(lines[i].lstrip())] + row["new"].strip()
     open(path, "w").write("\n".join(lines))
