@@ -12,7 +12,7 @@ EQUIVALENT (with an eqy proof, re-run here) or WAIVED. Exit status 1 on any erro
 unwaived survivor.
 --candidates prints the candidate lines the rows were drawn from (see the table header).
 """
-import argparse, concurrent.futures as cf, glob, os, re, shutil, subprocess, sys, time
+import argparse, concurrent.futures as cf, fcntl, glob, os, re, shutil, subprocess, sys, time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "bin"))
@@ -298,8 +298,13 @@ def main():
     if a.candidates:
         print("\n".join(candidates(ROOT)))
         return 0
+    os.makedirs(WORK, exist_ok=True)
+    lock = open(os.path.join(WORK, ".lock"), "w")
+    try:
+        fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+    except OSError:
+        sys.exit(f"another mutants run uses {os.path.relpath(WORK, ROOT)}")
     if a.baseline:
-        os.makedirs(WORK, exist_ok=True)
         return baseline(a.baseline, {t["name"]: t for t in runtests.load_tests()}, a)
     start = time.time()
     rows = [r for r in load_table(a.table) if not a.only or re.search(a.only, r["id"])]
@@ -307,7 +312,6 @@ def main():
         sys.exit("no mutant selected")
     tests = {t["name"]: t for t in runtests.load_tests()}
     known = runtests.known_failures()
-    os.makedirs(WORK, exist_ok=True)
     jobs, bad = [], []
     for r in rows:
         t = tests.get(r["test"])
