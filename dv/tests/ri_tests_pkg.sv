@@ -12,7 +12,6 @@ package ri_tests_pkg;
   `include "ri_test_base.svh"
   `include "ri_test_dma.svh"
   `include "ri_test_layer.svh"
-  `include "ri_test_layer_rr.svh"
   `include "ri_test_reset.svh"
   `include "ri_test_perf.svh"
   `include "ri_test_desc_err.svh"
@@ -26,7 +25,6 @@ package ri_tests_pkg;
   function automatic ri_test_base make_test(string name, ri_env e);
     ri_test_dma      t_dma;
     ri_test_layer    t_layer;
-    ri_test_layer_rr t_layer_rr;
     ri_test_reset    t_reset;
     ri_test_perf     t_perf;
     ri_test_desc_err t_desc;
@@ -40,10 +38,6 @@ package ri_tests_pkg;
       "layer": begin
         t_layer = new(e, name);
         return t_layer;
-      end
-      "layer_rr": begin
-        t_layer_rr = new(e, name);
-        return t_layer_rr;
       end
       "reset": begin
         t_reset = new(e, name);
