@@ -2,15 +2,16 @@
 // post-processor's read-response storage: parameter FIFO and residual word buffers)
 // armed while an INT8 residual layer accumulates. The layer is one post-processor job
 // (one pixel group, one channel group) with a deep reduction (3 x 3 kernel over many
-// input channels), so its parameter records are read when the job is accepted and its
-// residual words only when the accumulator bank is full; the shot is armed in between,
-// once the command executes, so that the next ID 11 write is a residual word (the test
-// does not see which storage took it; the poisoned output bytes are logged). The errors
-// chapter: FIFO_DATA is a data error; under the default policy the layer completes
-// POISONED with class FIFO_DATA (source VPP) and the data of that entry is poisoned.
-// Checked: the shot was applied (INJ_CTRL.ARM cleared), the record, the first-error
-// capture, the stored output values exact (model), and at least one output lane stored
-// with WPOISON.
+// input channels) and so few output channels that all its parameter records fit the
+// prefetch's four-word response FIFO (post-processor chapter, Parameter prefetch): they
+// can all be read when the job is accepted, its residual words only once the accumulator
+// bank is full. The shot is armed in between, once the command executes, so that the
+// next ID 11 write is a residual word (the test does not see which storage took it; the
+// poisoned output bytes are logged). The errors chapter: FIFO_DATA is a data error;
+// under the default policy the layer completes POISONED with class FIFO_DATA (source
+// VPP) and the data of that entry is poisoned. Checked: the shot was applied
+// (INJ_CTRL.ARM cleared), the record, the first-error capture, the stored output values
+// exact (model), and at least one output lane stored with WPOISON.
 class ri_test_err_fifo_res extends ri_test_err_base;
   function new(ri_env e, string n);
     super.new(e, n);
@@ -39,7 +40,8 @@ class ri_test_err_fifo_res extends ri_test_err_base;
     l.in_c = (WBY == 32) ? 128 : 256;
     l.out_h = l.in_h;
     l.out_w = l.in_w;
-    l.out_c = (WBY == 32) ? 32 : 4;
+    // every parameter record of the job fits the 4-word response FIFO at once
+    l.out_c = (WBY == 32) ? 8 : 2;
     l.in_pix_pitch = l.cp();
     l.in_row_pitch = l.cp() * l.in_w;
     l.out_pix_pitch = l.out_c;
