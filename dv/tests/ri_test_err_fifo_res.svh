@@ -1,18 +1,19 @@
 // ri_test_err_fifo_res: a single-shot data-field parity injection into FIFO ID 11 (the
 // post-processor's read-response storage: parameter FIFO and residual word buffers)
-// armed while an INT8 residual layer accumulates. The layer is one post-processor job
-// (one pixel group, one channel group) with a deep reduction (3 x 3 kernel over many
-// input channels) and so few output channels that all its parameter records fit the
-// prefetch's four-word response FIFO (post-processor chapter, Parameter prefetch): they
-// can all be read when the job is accepted, its residual words only once the accumulator
-// bank is full. The shot is armed in between, once the command executes, so that the
-// next ID 11 write is a residual word (the test does not see which storage took it; the
-// poisoned output bytes are logged). The errors chapter: FIFO_DATA is a data error;
-// under the default policy the layer completes POISONED with class FIFO_DATA (source
-// VPP) and the data of that entry is poisoned. Checked: the shot was applied
-// (INJ_CTRL.ARM cleared), the record, the first-error capture, the stored output values
-// exact (model), and at least one output lane stored with WPOISON.
+// armed while an INT8 residual layer runs. The layer is one post-processor job (one
+// pixel group, one channel group; its parameter records fit the four-word response FIFO)
+// with a deep reduction (3 x 3 kernel over many input channels); STARVE_LIMIT is 2. The
+// shot is armed ARM_DELAY cycles after the command is seen executing. Which of the two
+// storages takes it is the unit's choice (the dataflow chapter pushes the job after its
+// last K-slice, so its parameter reads usually come first); the poisoned output bytes
+// are logged. The errors chapter: FIFO_DATA is a data error; under the default policy
+// the layer completes POISONED with class FIFO_DATA (source VPP) and the data of that
+// entry is poisoned. Checked: the shot was applied (INJ_CTRL.ARM cleared), the record,
+// the first-error capture, the stored output values exact (model), and at least one
+// output lane stored with WPOISON.
 class ri_test_err_fifo_res extends ri_test_err_base;
+  localparam int ARM_DELAY = 400;  // core cycles from the command's dispatch to the arming
+
   function new(ri_env e, string n);
     super.new(e, n);
   endfunction
@@ -47,6 +48,7 @@ class ri_test_err_fifo_res extends ri_test_err_base;
     l.out_pix_pitch = l.out_c;
     l.out_row_pitch = l.out_c * l.out_w;
     out_n = l.out_h * l.out_row_pitch;
+    env.apb.wr(REG_STARVE_LIMIT, 2);
     l = queue_feat(l, ri_gen_wmat::SP_DENSE, 0, ri_gen_params::PWL_SIGMOID, 0);
     cmp = pending.pop_back();
     void'(pending_irq.pop_back());
@@ -67,6 +69,7 @@ class ri_test_err_fifo_res extends ri_test_err_base;
     end
     for (int i = 0; i < out_n; i++) env.model.exp_dontcare[ea+i] = 1;
     wait_exec(l.tag);
+    repeat (ARM_DELAY) @(posedge env.axi_vif.clk);
     arm(INJ_TGT_FIFO, 73'(11));
     wait_done();
     check_applied("FIFO 11 during the residual layer");
