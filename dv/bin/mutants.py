@@ -2,9 +2,11 @@
 """Mutation run: plants each one-line RTL fault of dv/mutants/mutants.txt in a copy of the
 repository and runs the test that must catch it.
 
-For each row: copy rtl, dv, lint and the Makefile to build/mutants/<id>, replace the row's
-old line (whitespace-trimmed, found exactly once in its file) by its new text, build the
-catching test's testbench with the Verilator flags of runtests.py and run that test.
+First every named test runs on an unmutated copy (a test that fails there makes its rows
+errors). Then for each row: copy rtl, dv, lint and the Makefile to build/mutants/<id>,
+replace the row's old line (compared trimmed, runs of blanks as one; it must be found
+exactly once in its file) by its new text, build the catching test's testbench with the
+Verilator flags of runtests.py and run that test.
 KILLED: the test fails by its own checks (no final 'RESULT: PASS', with a clean exit of the
 simulator or a reported $fatal/$error/assertion). A build failure, a crash or a wall-clock
 time-out is an ERROR, never a kill. A survivor is SURVIVED unless its row is marked
@@ -252,31 +254,37 @@ def run_one(row, test, bjobs, btimeout, rtimeout, keep):
     return done("SURVIVED", "RESULT: PASS")
 
 
+def base_one(key, ts, a):
+    """Builds one testbench and configuration unmutated and runs the tests ts on it."""
+    top, _, cfg = key
+    name = f"base_{top}_{cfg}"
+    copy = make_copy(name)
+    mdir, err = build(copy, ts[0], a.build_jobs, a.build_timeout, name)
+    out = [(t["name"], "ERROR", err) if err else
+           (t["name"], *simulate(copy, mdir, t, a.timeout, f"{name}_{t['name']}"))
+           for t in ts]
+    if not a.keep:
+        shutil.rmtree(copy, ignore_errors=True)
+    return out
+
+
+def group(ts):
+    keys = {}
+    for t in ts:
+        if t not in keys.setdefault((t["top"], t["flist"], t["cfg"]), []):
+            keys[(t["top"], t["flist"], t["cfg"])].append(t)
+    return keys
+
+
 def baseline(names, tests, a):
     """Runs tests on an unmutated copy (one build per testbench and configuration)."""
-    keys = {}
-    for n in names:
-        if n not in tests:
-            sys.exit(f"unknown test {n}")
-        t = tests[n]
-        keys.setdefault((t["top"], t["flist"], t["cfg"]), []).append(t)
-
-    def one(item):
-        (top, _, cfg), ts = item
-        name = f"base_{top}_{cfg}"
-        copy = make_copy(name)
-        mdir, err = build(copy, ts[0], a.build_jobs, a.build_timeout, name)
-        out = [(t["name"], "ERROR", err) if err else
-               (t["name"], *simulate(copy, mdir, t, a.timeout, f"{name}_{t['name']}"))
-               for t in ts]
-        if not a.keep:
-            shutil.rmtree(copy, ignore_errors=True)
-        return out
-
+    if any(n not in tests for n in names):
+        sys.exit(f"unknown test in {names}")
     bad = 0
     with cf.ThreadPoolExecutor(max_workers=max(1, a.jobs)) as ex:
-        for out in ex.map(one, keys.items()):
-            for n, st, why in out:
+        futs = [ex.submit(base_one, k, ts, a) for k, ts in group(tests[n] for n in names).items()]
+        for f in futs:
+            for n, st, why in f.result():
                 bad += st != "PASS"
                 print(f"baseline {n:<24} {st:<6} {why}", flush=True)
     return 1 if bad else 0
@@ -290,6 +298,8 @@ def main():
     ap.add_argument("--build-timeout", type=int, default=2400)
     ap.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one run")
     ap.add_argument("--keep", action="store_true", help="keep the copies")
+    ap.add_argument("--no-baseline", action="store_true",
+                    help="do not run the named tests unmutated first")
     ap.add_argument("--table", default=TABLE, help="another table of the same format")
     ap.add_argument("--candidates", action="store_true", help="print the candidate lines")
     ap.add_argument("--baseline", nargs="+", metavar="TEST",
@@ -327,11 +337,23 @@ def main():
     results = list(bad)
     for r, st, why, _ in bad:
         print(f"{r['id']:<5} {st:<10} {r['test']:<24} {why}", flush=True)
+    # Every named test is first run unmutated (in the same pool, ahead of the mutants): a
+    # test that fails without a fault can kill nothing, so its rows become errors.
+    base = {}
     with cf.ThreadPoolExecutor(max_workers=max(1, a.jobs)) as ex:
+        bfuts = [] if a.no_baseline else [ex.submit(base_one, k, ts, a)
+                                          for k, ts in group(t for _, t in jobs).items()]
         futs = [ex.submit(run_one, r, t, a.build_jobs, a.build_timeout, a.timeout, a.keep)
                 for r, t in jobs]
+        for f in bfuts:
+            for n, st, why in f.result():
+                base[n] = (st, why)
+                print(f"base  {st:<10} {n:<24} {why}", flush=True)
         for f in cf.as_completed(futs):
             r, st, why, dt = f.result()
+            bst, bwhy = base.get(r["test"], ("PASS", ""))
+            if bst != "PASS":
+                st, why = "ERROR", f"the test fails unmutated: {bwhy}"
             results.append((r, st, why, dt))
             print(f"{r['id']:<5} {st:<10} {r['test']:<24} {dt:6.0f}s  {why}", flush=True)
     count = {k: 0 for k in ("KILLED", "SURVIVED", "EQUIVALENT", "WAIVED", "ERROR")}
