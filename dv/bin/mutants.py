@@ -154,7 +154,8 @@ def apply(row, copy):
 
 
 def prove(row, copy, timeout):
-    """Equivalent rows name an eqy script (dv/mutants/<id>.eqy); it must pass here."""
+    """Equivalent rows name an eqy script (dv/mutants/<id>.eqy); it must pass here. It runs in
+    the copy, where rtl/ is the mutant (gate) and gold_rtl/ the unmutated RTL (gold)."""
     m = re.search(r"eqy:(\S+\.eqy)", row["note"])
     if not m:
         return False, "no eqy script named in the note"
@@ -166,7 +167,7 @@ def prove(row, copy, timeout):
     except subprocess.TimeoutExpired:
         return False, "eqy wall-clock time-out"
     open(os.path.join(WORK, row["id"] + ".eqy.log"), "w").write(p.stdout + p.stderr)
-    ok = p.returncode == 0 and "Successfully proved designs equivalent" in p.stdout
+    ok = p.returncode == 0 and "DONE (PASS" in p.stdout + p.stderr
     return ok, "eqy PASS" if ok else f"eqy failed (rc {p.returncode})"
 
 
@@ -235,6 +236,8 @@ def run_one(row, test, bjobs, btimeout, rtimeout, keep):
             shutil.rmtree(copy, ignore_errors=True)
         return row, state, why, time.time() - t0
 
+    if row["status"] == "equivalent":
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(copy, "gold_rtl"))
     err = apply(row, copy)
     if err:
         return done("ERROR", err)
