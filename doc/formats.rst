@@ -145,6 +145,9 @@ word  bits     field         meaning
 Reserved bits must be zero. Activation tensors are stored HWC: input element
 ``(y, x, c)`` is at ``in_base + y*in_row_pitch + x*in_pix_pitch + c*e`` with ``e`` the
 element size (1 INT8, 2 BF16), output likewise.
+BF16 tensors are element-aligned: with BF16 operands, output or residual, the base
+addresses and pitches of those tensors are even (software's obligation; the descriptor
+check does not test it).
 
 Band streaming (compute with ``ext_io = 1``). The input and output tensors are in
 external memory and stream through two input and two output buffers in the scratchpad
@@ -154,23 +157,23 @@ scratchpad: a DMA command loads them before the compute command, and commands ru
 order. These fields change meaning or become defined; with ``ext_io = 0`` the bits
 marked ``[31:20]`` and word 15 ``[31:16]`` are reserved:
 
-===== ======== ============= =======================================================
-word  bits     field         meaning with ``ext_io = 1``
-===== ======== ============= =======================================================
-2     [31:0]   ext_in[31:0]  external byte address of input pixel (0, 0), channel 0
-                             (``in_base`` is not used)
+===== ======== ============== ======================================================
+word  bits     field          meaning with ``ext_io = 1``
+===== ======== ============== ======================================================
+2     [31:0]   ext_in[31:0]   external byte address of input pixel (0, 0), channel 0
+                              (``in_base`` is not used)
 15    [23:16]  ext_in[39:32]
-6     [31:0]   ext_out[31:0] external byte address of output pixel (0, 0), channel 0
-                             (``out_base`` is not used)
+6     [31:0]   ext_out[31:0]  external byte address of output pixel (0, 0), channel 0
+                              (``out_base`` is not used)
 15    [31:24]  ext_out[39:32]
-5     [31:20]  in_buf        scratchpad address of input buffer 0 in 256-byte units;
-                             input buffer 1 follows it at ``256*(in_buf + in_buf_size)``
-10    [31:20]  in_buf_size   bytes per input buffer in 256-byte units, >= 1
-9     [31:20]  out_buf       scratchpad address of output buffer 0 in 256-byte units;
-                             output buffer 1 follows it
-11    [31:20]  out_buf_size  bytes per output buffer in 256-byte units, >= 1
-12    [31:20]  band_rows     output rows per band, >= 1 (the last band may be shorter)
-===== ======== ============= =======================================================
+5     [31:20]  in_buf         scratchpad address of input buffer 0 in 256-byte units;
+                              input buffer 1 follows it at ``256*(in_buf + in_buf_size)``
+10    [31:20]  in_buf_size    bytes per input buffer in 256-byte units, >= 1
+9     [31:20]  out_buf        scratchpad address of output buffer 0 in 256-byte units;
+                              output buffer 1 follows it
+11    [31:20]  out_buf_size   bytes per output buffer in 256-byte units, >= 1
+12    [31:20]  band_rows      output rows per band, >= 1 (the last band may be shorter)
+===== ======== ============== ======================================================
 
 External input element ``(y, x, c)`` is at ``ext_in + y*in_row_pitch + x*in_pix_pitch +
 c*e``, external output element at ``ext_out + y*out_row_pitch + x*out_pix_pitch + c*e``,
@@ -213,8 +216,15 @@ Descriptor checks (any failure: DESC error, the command is not executed):
   parameter records ``[param_base, param_base + 16*out_c)`` (``+ 512`` bytes of table
   with ``act = 3``), nor, with ``residual_en``, the residual tensor
   ``[res_base, res_base + (out_h-1)*out_row_pitch + out_w*out_pix_pitch)``. Ranges are
-  half-open and computed without wrapping. A layer whose band does not fit is rejected
-  here; it never hangs.
+  half-open and computed without wrapping (``V`` here is
+  ``wt_base + 8*(BR+1) + 6*wt_tiles`` rounded up to 4, not a 20-bit address); a buffer
+  region is the whole pair of buffers, also for a layer of one band. In
+  ``out_pix_pitch == out_c*e``, ``e`` is the output element size (2 with ``out_fmt = 1``,
+  1 with ``out_fmt = 0``, whatever ``dtype``). The band-streaming fields are fields only
+  in a compute command with ``ext_io = 1``: in a pool command they are reserved whatever
+  ``ext_io`` says, so a pool command with one of them set fails the reserved-bit check
+  before the ``ext_io`` check. A layer whose band does not fit is rejected here; it never
+  hangs.
 
 Per-channel parameters
 ----------------------
@@ -284,10 +294,13 @@ word  bits     field         meaning
 2     [31:0]   err_addr_lo   address of the first error
 3     [7:0]    err_addr_hi
 3     [31:16]  desc_index    ring index ``i`` (low 16 bits)
-4     [31:0]   poison_count  poisoned 64-bit lanes the command wrote
+4     [31:0]   poison_count  poisoned 64-bit lanes in the command's writes (see below)
 5     [31:0]   cycles        core cycles from dispatch to the record write
 6-7   [63:0]   nz_macs       non-zero weight slot issues times ``NUM_LANES``
 ===== ======== ============= ====================================================
 
 The record is written only after every write the command issued has its response.
-Records are written in ring order.
+Records are written in ring order. ``poison_count`` adds, per write, the poisoned 64-bit
+lanes it writes: a DMA command's scratchpad writes (load) or W beats (store), a compute
+or pool command's post-processor write requests (a lane written by two requests counts
+twice; band tasks of a band-streaming command are not counted).

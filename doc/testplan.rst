@@ -22,7 +22,7 @@ reordering across IDs, optionally interleaved read beats, random ready backpress
 AR/AW/W and valid gaps on R/B.
 
 Cover points are those of ``ri_coverage`` (covergroups ``cg_layer``, ``cg_dma``,
-``cg_feat``, ``cg_bclass``, ``cg_seg``) and of the error coverage ``ri_err_cov``
+``cg_feat``, ``cg_bclass``, ``cg_seg``, ``cg_band``) and of the error coverage ``ri_err_cov``
 (``cg_err``: class, source, policy, status and the cross of class and status, sampled
 once per error a test checked; ``cg_race``: race and cycle offset, sampled once per race
 trial whose alignment the probe confirmed). ``--`` means no cover point.
@@ -117,8 +117,9 @@ AXI rules and limits           monitor on every top-level test (INCR, 16      --
 Completion records, ring       scoreboard on every top-level test             --                       now
 order, write responses before
 record, done interrupt (W1C)
-Descriptor checks, continue    ``desc_err_*``: unknown opcode, compute with   --                       now
-after a rejected descriptor    ``ext_io``, DMA scratchpad overflow
+Descriptor checks, continue    ``desc_err_*``: unknown opcode, pool with      --                       now
+after a rejected descriptor    ``ext_io``, DMA scratchpad overflow, each with
+                               its exact ``err_info`` and address
 Reset under traffic            ``reset_traffic_*``: reset mid command,        --                       now
                                PSLVERR during core reset, clean layer after;
                                ``acc_reset_*``, ``bsch_reset_*`` (unit)
@@ -162,9 +163,14 @@ o_irq_ce threshold             double bit, CE_THRESH 1 and 2, accumulator     ac
                                ``cmn_secded``
 Internal FIFO parity           ``err_fifo_ctrl_*``, ``err_fifo_data_*``: a    ``cg_err`` (fifo_ctrl,   now
 injection                      single shot on every FIFO ID 0..15 followed by fifo_data)
-                               a compute command, a store and a load
-CTRL_PAR (fetch buffer         no test expects it (``err_fifo_ctrl_*`` arms   --                       planned
-control field, fatal)          ID 15 but expects FIFO_CTRL)
+                               a compute command, a store and a load, each
+                               ID against the errors chapter's outcome (IDs
+                               3 and 10 and the single-field FIFOs' missing
+                               field: the shot stays armed; ID 15 data: the
+                               descriptor is rejected); ID 9's control field
+                               is not reached at the top level
+CTRL_PAR (fetch buffer         ``err_fifo_ctrl_*``, last ID: CTRL_PAR,        --                       now
+control field, fatal)          STATUS.FATAL, IRQ_STATUS.FATAL, o_irq_fatal
 Descriptor queue parity        ``fv_cp_dq_*``: detection in the queue alone   ``cg_err`` (dq_parity,   now
 (queue)                        (proof harness run in simulation)              never sampled yet)
 Descriptor queue parity at the no test (INJ target 3, DQ_PARITY, o_irq_fatal) --                       planned
@@ -194,8 +200,70 @@ Common cells                   ``cmn_*``: FIFO, handshake CDC, synchronizers, --
                                reset synchronizer, register slice, SECDED,
                                arbiter, popcount, leading-zero count, RAMs,
                                clock gate
-External band streaming        not built; ``desc_err_*`` only checks that the --                       planned
-(``ext_io``)                   descriptor is rejected with DESC
+Band streaming: descriptor     ``ext_desc_*``: one descriptor per             --                       now
+checks (``ext_io``)            band-streaming check of the formats chapter,
+                               each the first to fail (band_rows 0, output
+                               pixels not dense, rows above 65535 bytes,
+                               buffer pair of size 0 or past the scratchpad,
+                               buffer below a band, buffers overlapping each
+                               other, the weight image, the parameters or the
+                               residual), a pool command with ``ext_io``, a
+                               resident command with a band field; each
+                               ABORTED with DESC, ``err_info`` {word, code}
+                               and ``err_addr`` against the model; the valid
+                               command before and after; ``desc_err_*``
+                               (``ext_io`` with band_rows 0)
+Band streaming: bands, halo    ``ext_conv1x1_*``, ``ext_conv3x3_s1_*``,       ``cg_band``:             now
+rows, buffers, external input  ``ext_conv3x3_s2_*``, ``ext_conv7x7_*``        ``cp_bands``,
+and output                     (padding 3), ``ext_dw3x3_*``,                  ``cp_halo``;
+                               ``ext_matmul_*``, ``ext_bf16_*``,              ``cg_layer``,
+                               ``ext_residual_*``, each over several bands,   ``cg_feat``
+                               and ``ext_rand_*`` (three layers of random
+                               mode, operand type, output format, residual,
+                               activation and band kind: one row, short last
+                               band, one band, any); 200-cycle memory,
+                               reordering across IDs, backpressure; output
+                               rows in external memory at any alignment
+                               (bytes between rows never written), the
+                               buffers' final content (DMA stores after the
+                               command) and the records against the model;
+                               each layer's model result checked against a
+                               resident run of it; ``ext_model_*``: 40 random
+                               layers through the model alone, same check
+Band streaming: poison through ``ext_poison_*``: RPOISON on one lane of the   ``cg_feat`` points       now
+band loads                     external input tensor (band_rows 1, so its
+                               halo rows are loaded by several bands);
+                               WPOISON lanes of the output rows, poison
+                               count, status POISONED and class RPOISON
+                               against the model
+Band streaming: overlap,       ``perf_ext_v``: the 1x1 performance layer with ``cg_band``:             now
+barrier waits, throughput      input and output external at 200 cycles of     ``cp_wait_load``,
+                               latency, band_rows 2; prints MAC utilization   ``cp_wait_in``,
+                               and PERF_BAR_LOAD/IN/OUT/STORE (no target in   ``cp_wait_out``,
+                               the requirements); fails unless band loads and ``cp_wait_store``
+                               band stores took place in cycles in which the
+                               MAC array issued; every ``ext_*`` test prints
+                               and samples the four counters' advances
+16-beat reads beside compute   ``ext_dma_v``: the same layer in two bands of  --                       now
+traffic                        eight rows; band 1's load (64 bursts of 16
+                               beats) runs while band 0 computes; R busy of
+                               its beats asserted at least 85%, and the MAC
+                               array must issue in that window
+Band streaming: error paths    ``ext_err_rd_*`` (SLVERR and RPOISON on band   ``cg_err``: ``cp_cls``   now
+                               n+1's load while band n computes, confirmed
+                               from the bus and the MAC probe; default policy
+                               POISONED against the model, abort policy
+                               drained and clean after), ``ext_err_wr_*``
+                               (SLVERR, DECERR on band stores),
+                               ``ext_err_abort_*`` (software abort with a
+                               load, a store and compute in flight),
+                               ``ext_err_reset_*`` (core reset under
+                               streaming), ``ext_err_wdog_*`` (withheld band
+                               load, TIMEOUT), ``ext_err_desc_*`` (every
+                               band-streaming check code, exact ``err_info``,
+                               and a just-fitting layout accepted); every
+                               abort test checks that the record follows the
+                               last outstanding response
 ============================== ============================================== ======================== =======
 
 Races named by the requirements

@@ -148,9 +148,37 @@ the consumer index up to the producer index in ring order:
   ReLU or the PWL activation table, output bytes in HWC layout. Pool commands (max,
   average, global average) are computed from the scratchpad directly. Poison follows
   operands, parameter records, residual elements and table entries to the outputs;
+* band streaming (compute with ``ext_io``, dataflow chapter, Band streaming): the
+  band-streaming descriptor checks in the data-formats chapter's order after the others
+  (for a rejected descriptor the model also predicts ``err_info``, the descriptor word and
+  the check code 0x50..0x5B, and ``err_addr``, the descriptor address, compared by
+  ``ext_desc_*`` only); then, band after band, the band's load (input rows ``r0 .. r1-1``
+  from external memory into input buffer ``n mod 2``, bus errors and RPOISON as for a DMA
+  load), the loop nest over the band's pixels with the band's window and output bases
+  (padding on the layer's coordinates, residual resident), and the band's store (the
+  ``out_w*out_pix_pitch`` bytes of each row to external memory; WPOISON per bus lane when
+  any byte of it came from a poisoned scratchpad lane). Run in this order the stages leave
+  the scratchpad as the overlapped stages do, since each stage touches only its own buffer
+  and the barriers order the accesses to one buffer: each buffer ends with what the last
+  band that used it left, so a DMA store of a buffer after the command is predicted byte
+  for byte. Pixel groups never span bands, so ``nz_macs`` counts pixel groups band by
+  band; the status is POISONED when a band load met a bus error or RPOISON (class RD_BUS
+  or RPOISON, the first one) or a written lane is poisoned. The barrier-wait counters are
+  not predicted. ``ri_test_ext`` checks this part of the model on every layer against a
+  resident run of the same layer in a second model instance (external output rows, the
+  last band in each buffer, ``nz_macs`` per band);
 * completion record: tag, status, error class, desc_index, poison_count and
   ``nz_macs`` = pixel groups x stored weights x NUM_LANES (every stored non-zero of the
-  streamed block rows once per pass and pixel group); ``cycles`` is not predicted;
+  streamed block rows once per pass and pixel group); ``cycles`` is not predicted.
+  ``poison_count`` of a compute or pool command counts the poisoned 64-bit sub-words of
+  the post-processor's writes, as its chapter defines them (transpose buffer and write
+  port): per job (one output-channel pass over one pixel group) and pixel, the pixel's
+  channels of the pass are written word by word, and the command processor adds up each
+  write's poisoned sub-words, so a lane written by two writes (two pixels or two passes
+  sharing it, or two bands of band streaming rewriting an output buffer) counts twice;
+  a DMA command counts the poisoned lanes it wrote. A scratchpad lane written in part by
+  a band load row or a post-processor write keeps its old poison ORed with the write's
+  (scratchpad chapter, read-modify-write); one written whole takes the write's poison;
 * the bytes the block must write to external memory (DMA stores and records), each with
   the command that writes it; the record's cycles field is "don't care".
 
