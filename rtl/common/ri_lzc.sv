@@ -57,9 +57,9 @@ module ri_lzc #(
 `ifndef SYNTHESIS
   always_comb begin
     if (!$isunknown(i_data)) begin
-      assert (o_zero == (32'(o_count) == WIDTH))
+      assert final (o_zero == (32'(o_count) == WIDTH))
       else $error("ri_lzc: zero flag disagrees with count");
-      assert (32'(o_count) == WIDTH || i_data[WIDTH-1-32'(o_count)])
+      assert final (32'(o_count) == WIDTH || i_data[WIDTH-1-32'(o_count)])
       else $error("ri_lzc: count does not stop at the leading one");
     end
   end
