@@ -125,6 +125,10 @@ instantiate, written here from the macros' pin lists.
   than PASS fails. Each property also runs as concurrent SVA in simulation (`fv_*` tests).
 - `make coverage`: line and branch coverage of the RTL and cover-point hits from every
   top-level test of both configurations (not part of the CI command).
+- `make mutants`: the 30 planted one-line RTL faults of `dv/mutants/mutants.txt`
+  (deliberate test bugs, each applied to a copy under `build/mutants/`, never to the
+  product), each run against the test that must catch it; an error or an unwaived
+  survivor fails (not part of the CI command: about 27 minutes).
 - `make synth`: ASAP7 synthesis and setup timing of every unit of both configurations and
   of the whole block (hierarchically: the units' netlists linked for timing), with the
   RAM macros, and a check of each unit's input-to-output paths against
@@ -211,8 +215,24 @@ reported but do not fail `make test`.
   drain buffer; the DMA row and realigner job FIFOs, store read-response FIFO, B tracker
   and W-order FIFO (errors chapter). FIFO IDs 3 and 10 have no FIFO: an injection aimed at
   them never completes.
-- The mutant target of the requirements (30 planted one-line faults) is not built.
-- Coverage is not part of the CI command and was not measured on this tree.
+- `make mutants` waives three mutants, one more than the requirements allow: two are
+  equivalent by reasoning (a reset value never read, a NaN bypass that gives the same
+  canonical NaN) but eqy cannot prove them (it matches registers by name and the fault
+  changes a register no output sees); the third, a FIFO ID 11 injection steered to the
+  other of its two storages, is visible only to an injection armed within a few tens of
+  cycles, which the registers cannot aim at.
+- `make mutants` and `make coverage` are not part of the CI command (about 27 minutes
+  and about an hour on this machine), so CI does not run two of the targets the
+  requirements add once every unit runs at the top level.
+- Line and branch coverage was not measured on this tree: `make coverage` stopped every
+  test at time 0 on the leading-zero counter's combinational assertions (evaluation order
+  in coverage builds); the assertions are deferred now, and the coverage run was not
+  repeated.
+- `test:err_rmw_ue_s`: a DMA load whose only scratchpad write is partial over a sub-word
+  with an uncorrectable error completes OK: the read-modify-write's SPM_UE report comes
+  after the load's record is taken (it does reach the first-error capture), where the
+  errors chapter makes the load POISONED (`err_rmw_ue_long_s`, the same write as a
+  load's first write, passes).
 - `test:err_race_count_v`, `test:err_race_count_s`: the race "count mismatch after part
   of its block row was scheduled" cannot occur when the bad tile is in the first K-slice:
   the decoder checks a tile when it cuts it into a bundle and waits only for a free value
