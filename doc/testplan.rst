@@ -173,8 +173,22 @@ CTRL_PAR (fetch buffer         ``err_fifo_ctrl_*``, last ID: CTRL_PAR,        --
 control field, fatal)          STATUS.FATAL, IRQ_STATUS.FATAL, o_irq_fatal
 Descriptor queue parity        ``fv_cp_dq_*``: detection in the queue alone   ``cg_err`` (dq_parity,   now
 (queue)                        (proof harness run in simulation)              never sampled yet)
-Descriptor queue parity at the no test (INJ target 3, DQ_PARITY, o_irq_fatal) --                       planned
-top level
+Descriptor queue parity at the ``err_fatal_dq_s``: DQ_PARITY (fatal) while a --                       now
+top level                      long DMA load runs; no burst and no record
+                               afterwards
+Partial write over an          ``err_rmw_ue_long_s``: a load's first write is ``cg_err``: ``cp_cls``   now
+uncorrectable sub-word         partial over a word with a double-bit error:
+                               POISONED, SPM_UE; ``err_rmw_ue_s``: the same
+                               write as the load's only write (fails: README
+                               known issues)
+DMA descriptor boundaries      ``err_desc_s``: 3-D load and store ending at   --                       now
+                               the scratchpad's end run, one row more is
+                               rejected; ``err_info`` of each DMA check
+FIFO ID 11 during a residual   ``err_fifo_res_s``: single shot into the       ``cg_err`` (fifo_data)   now
+layer                          post-processor's parameter FIFO while a
+                               residual layer runs
+BF16 special values through    ``bf16_special_pwl_s``: NaN, infinities and    ``cg_bclass``            now
+the table                      subnormals into the sigmoid table
 Next command within 64 cycles  ``err_latency_*``: load aborted by policy,     --                       now
 after a failed command         store aborted by a B error; first AR of the
                                next command at most 64 cycles after the last
