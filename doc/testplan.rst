@@ -173,14 +173,14 @@ CTRL_PAR (fetch buffer         ``err_fifo_ctrl_*``, last ID: CTRL_PAR,        --
 control field, fatal)          STATUS.FATAL, IRQ_STATUS.FATAL, o_irq_fatal
 Descriptor queue parity        ``fv_cp_dq_*``: detection in the queue alone   ``cg_err`` (dq_parity,   now
 (queue)                        (proof harness run in simulation)              never sampled yet)
-Descriptor queue parity at the ``err_fatal_dq_s``: DQ_PARITY (fatal) while a --                       now
-top level                      long DMA load runs; no burst and no record
+Descriptor queue parity at the ``err_fatal_dq_s``: DQ_PARITY (fatal) while    --                       now
+top level                      a long DMA load runs; no burst and no record
                                afterwards
-Partial write over an          ``err_rmw_ue_long_s``: a load's first write is ``cg_err``: ``cp_cls``   now
-uncorrectable sub-word         partial over a word with a double-bit error:
-                               POISONED, SPM_UE; ``err_rmw_ue_s``: the same
-                               write as the load's only write (fails: README
-                               known issues)
+Partial write over an          ``err_rmw_ue_long_s``: a load's first write    ``cg_err``: ``cp_cls``   now
+uncorrectable sub-word         is partial over a word with a double-bit
+                               error: POISONED, SPM_UE; ``err_rmw_ue_s``:
+                               the same write as the load's only write
+                               (fails: README known issues)
 DMA descriptor boundaries      ``err_desc_s``: 3-D load and store ending at   --                       now
                                the scratchpad's end run, one row more is
                                rejected; ``err_info`` of each DMA check
