@@ -152,6 +152,11 @@ that measured it, and each of these tests fails below its target.
 
 Line and branch coverage (`make coverage`) was not run on this tree.
 
+Mutation testing (`make mutants`, 30 deliberate one-line faults drawn with shuf, table
+`dv/mutants/mutants.txt`): 27 killed by their tests, 0 survived, 3 waived (known issues),
+0 errors, 26.7 minutes, on the tree before the decoder's timing rework; its one row in
+the reworked decoder (M10) was run again on the final RTL and is killed.
+
 Synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step per unit, the
 resizer's electrical repair only (slew, capacitance, fanout; no timing-driven change),
 then OpenSTA at the WC corner with a 2,500 ps core clock, the 10,000 ps APB clock and 30%
