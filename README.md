@@ -164,9 +164,9 @@ port delays; no placement, so no wire delay). The whole block is synthesized
 hierarchically: `ri_npu_top` with the units as black boxes, linked in OpenSTA with the
 unit netlists, so every unit-to-unit path is timed through real gates. RAM wrappers over
 4,096 bits map to the platform's fakeram7 and fakeregfile macros; the clock-gate wrapper
-maps to `ICGx1_ASAP7_75t_R`. The runs below are of the RTL before the last changes of
-this release to the window, post-processor, command processor and DMA engine
-(integration guide, Synthesis, names the revision of each run):
+maps to `ICGx1_ASAP7_75t_R`. The runs below, except the post-processor's (final RTL), are
+of the RTL before the last changes of this release to the window, post-processor, command
+processor and DMA engine (integration guide, Synthesis, names the revision of each run):
 
 | unit | config | cells | area (um2) | worst setup slack (ps) | register to register (ps) |
 |---|---|---|---|---|---|
@@ -178,7 +178,7 @@ this release to the window, post-processor, command processor and DMA engine
 | ri_cp_top | Vision-inference / Sensor-hub | 27,534 / 40,394 | 5,037 / 5,977 | +858.0 / +862.7 | +1,481.0 / +1,531.6 |
 | ri_ras_top | Vision-inference / Sensor-hub | 5,099 / 4,941 | 721 / 706 | +1,303.5 / +1,283.7 | +1,822.9 / +1,918.0 |
 | ri_awin_top | Sensor-hub | 21,069 | 2,848 | +942.0 | +1,526.1 |
-| ri_vpp_top | Sensor-hub | 189,599 | 23,765 | **-156.0** | +479.4 |
+| ri_vpp_top | Sensor-hub | 189,481 | 23,785 | +62.4 | +539.4 |
 | ri_spm_top | Sensor-hub | 24,378 | 19,602 | +254.8 | +1,010.9 |
 | whole Sensor-hub block | Sensor-hub | 538,726 (84 macros) | 89,595 | **-260.3** | **-260.3** |
 
@@ -196,16 +196,13 @@ reported but do not fail `make test`.
 - Setup fails at the slow corner, without wire delay: the Vision-inference accumulator
   by -314.3 ps (the product input, with its 30% port delay, into the first-level BF16
   adder of the reduction; proposed: one more adder stage at Vision-inference, BF16
-  latency 4 -> 5), the Sensor-hub post-processor by -156.0 ps (the layer's operand type
-  into the pooling reader's adder, RTL before the pooling reader's layer fields were
-  registered; not re-timed), and the whole Sensor-hub block by -260.3 ps (a
+  latency 4 -> 5) and the whole Sensor-hub block by -260.3 ps (a
   post-processor read address from a register through an adder, the scratchpad's
   combinational arbitration, into the DMA engine's load job queue; proposed: drive the
-  post-processor's read request from registers). No attempt was made at these three on
-  this tree.
-- `make synth` fails its unit input-to-output check on the post-processor at Sensor-hub
-  (`i_layer` to `o_rd_addr` and `o_rd_valid`, through the pooling reader) on the RTL it
-  ran; the pooling reader's bounds are registered now, which was not re-checked.
+  post-processor's read request from registers). No attempt was made at these two on
+  this tree. (The Sensor-hub post-processor failed by -156.0 ps and had two
+  input-to-output paths before the pooling reader registered its layer fields; its final
+  RTL meets timing with none.)
 - Sensor-hub is about 539,000 cells (post-processor 189,599, decoder 83,727,
   accumulator 83,627), far above the 40,000 up to which its layout runs whole, and
   `make pnr` does not exist: no placement, routing, hold or fast-corner check.
