@@ -635,7 +635,10 @@ into ``o_idle``); timed by the script of that revision without the repair, and t
 repaired figures by the same OpenROAD repair and report run by hand on its netlist.
 
 Worst paths after the repair: Sensor-hub vpp from ``i_layer[454]`` (the layer's operand
-type) into the pooling adder ``u_pool.g_fadd[0].u_fadd`` (40 levels); Sensor-hub acc from
+type) into the pooling adder ``u_pool.g_fadd[0].u_fadd`` (40 levels; on the final RTL,
+where the pooling reader registers its layer fields, ``bash syn/run_synth.sh vpp:1``
+gives 189,481 cells, 23,785 um2, +62.4 ps, register to register +539.4 ps, worst path
+``i_layer[457]`` into the bias adder of lane 0, and no input-to-output path); Sensor-hub acc from
 ``i_slot_valid`` into the INT8 row sums; Vision-inference acc from ``i_prod`` (input
 budget 750 ps) into the first stage of the BF16 quad tree's first-level binary32 adders
 ``u_bred.g_q[*].g_lane[*].g_l1[*].u_l1.u_add`` (alignment and 28-bit add, 46 levels, -314.3
