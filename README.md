@@ -223,9 +223,10 @@ reported but do not fail `make test`.
   changes a register no output sees); the third, a FIFO ID 11 injection steered to the
   other of its two storages, is visible only to an injection armed within a few tens of
   cycles, which the registers cannot aim at.
-- `make mutants` and `make coverage` are not part of the CI command (about 27 minutes
-  and about an hour on this machine), so CI does not run two of the targets the
-  requirements add once every unit runs at the top level.
+- `make mutants` and `make coverage` are not part of the CI command (the mutants took
+  26.7 minutes; the coverage builds alone take about 25 minutes at Vision-inference), so
+  CI does not run two of the targets the requirements add once every unit runs at the
+  top level.
 - Line and branch coverage was not measured on this tree: `make coverage` stopped every
   test at time 0 on the leading-zero counter's combinational assertions (evaluation order
   in coverage builds); the assertions are deferred now, and the coverage run was not
