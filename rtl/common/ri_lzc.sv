@@ -55,10 +55,8 @@ module ri_lzc #(
   end
 
 `ifndef SYNTHESIS
-  // Not checked at time 0, while the initial random values settle through the tree (the
-  // evaluation order of that first settle differs between simulator builds).
   always_comb begin
-    if (!$isunknown(i_data) && $time > 0) begin
+    if (!$isunknown(i_data)) begin
       assert final (o_zero == (32'(o_count) == WIDTH))
       else $error("ri_lzc: zero flag disagrees with count");
       assert final (32'(o_count) == WIDTH || i_data[WIDTH-1-32'(o_count)])
