@@ -227,10 +227,11 @@ reported but do not fail `make test`.
   26.7 minutes; the coverage builds alone take about 25 minutes at Vision-inference), so
   CI does not run two of the targets the requirements add once every unit runs at the
   top level.
-- Line and branch coverage was not measured on this tree: `make coverage` stopped every
-  test at time 0 on the leading-zero counter's combinational assertions (evaluation order
-  in coverage builds); the assertions are deferred now, and the coverage run was not
-  repeated.
+- Line and branch coverage was not measured on this tree: in the coverage builds of
+  `make coverage` the leading-zero counter's combinational immediate assertions see
+  values that have not settled (the instrumented model evaluates the counter's tree in
+  another order) and stop the tests, at time 0 and later; the deferred form
+  (`assert final`) did not change that, and no coverage figure was taken.
 - `test:err_rmw_ue_s`: a DMA load whose only scratchpad write is partial over a sub-word
   with an uncorrectable error completes OK: the read-modify-write's SPM_UE report comes
   after the load's record is taken (it does reach the first-error capture), where the
