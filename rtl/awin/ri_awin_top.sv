@@ -399,10 +399,7 @@ module ri_awin_top
     if (!i_rst_n) begin
       err_r <= '0;
     end else begin
-      err_r       <= '0;
-      err_r.valid <= perr_ctrl || perr_data;
-      err_r.cls   <= perr_ctrl ? ERR_FIFO_CTRL : ERR_FIFO_DATA;
-      err_r.src   <= SRC_AWIN;
+      err_r <= fifo_par_report(perr_ctrl, perr_data, SRC_AWIN);
     end
   end
 

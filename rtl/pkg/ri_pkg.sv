@@ -209,6 +209,19 @@ package ri_pkg;
                                // ECC: {syndrome[15:8], sub-word[7:0]}
   } err_evt_t;
 
+  // Report of an internal FIFO parity error detected in a cycle (errors chapter): a
+  // control-field error is FIFO_CTRL (also when a data-field error comes with it), a
+  // data-field error alone FIFO_DATA; address and detail are zero.
+  function automatic err_evt_t fifo_par_report(input logic perr_ctrl, input logic perr_data,
+                                               input logic [3:0] src);
+    err_evt_t e;
+    e       = '0;
+    e.valid = perr_ctrl || perr_data;
+    e.cls   = perr_ctrl ? ERR_FIFO_CTRL : ERR_FIFO_DATA;
+    e.src   = src;
+    return e;
+  endfunction
+
   // Error report inputs of the command processor and the register file, by unit.
   localparam int unsigned ERRI_DMA = 0;
   localparam int unsigned ERRI_WSD = 1;

@@ -523,10 +523,7 @@ module ri_vpp_top
     if (!i_rst_n) begin
       err_r <= '0;
     end else begin
-      err_r       <= '0;
-      err_r.valid <= perr_data || perr_ctrl;
-      err_r.cls   <= perr_ctrl ? ERR_FIFO_CTRL : ERR_FIFO_DATA;
-      err_r.src   <= SRC_VPP;
+      err_r <= fifo_par_report(perr_ctrl, perr_data, SRC_VPP);
     end
   end
   assign o_err = err_r;
