@@ -77,7 +77,9 @@ the result is absent. Poison is the OR of the present products' poison. The quad
 placed in the row its row tag selects; a group's two quads have different rows (asserted).
 
 * Vision-inference (parallel): every BF16 cycle is a group; quad ``q`` holds position
-  ``c`` on INT8 slot index ``16q + 4c``. 2 quads x 16 lanes x 3 adders = 96 adders.
+  ``c`` on INT8 slot index ``16q + 4c``. The group's products, presence bits and row tags
+  are registered first (operand registers on a clock gated by the group strobe), so no
+  port drives an adder in its cycle. 2 quads x 16 lanes x 3 adders = 96 adders.
 * Sensor-hub (serial): one product per cycle on slot 0 at position ``grp.bpos``. Every
   product is registered in a hold register of its position (with its poison and the
   quad's row tag); the ``qlast`` cycle is the group's cycle, and in the next cycle the
@@ -88,20 +90,21 @@ placed in the row its row tag selects; a group's two quads have different rows (
   a position is not issued twice in a quad, the row tag does not change within a quad,
   ``qlast`` comes with a product, a marker group does not arrive inside an open quad.
 
-``BRED_LAT`` cycles from the group's cycle to the quad sums, for every pattern: 4 on
-Vision-inference (from its port cycle: two additions of two stages), 5 on Sensor-hub (from
-the cycle of its ``qlast`` product: the hold register, then the same four stages). The
-row tags and presence bits of the quads travel in a delay line of the same depth. The
-reduction also gives, in the group's cycle, the group strobe and the row mask (the rows of
-its quads with a product) to the read-modify-write pipeline.
+``BRED_LAT`` (``ACC_BRED_LAT`` = 5) cycles from the group's cycle to the quad sums, for
+every pattern, in both configurations: the operand register (Vision-inference, from the
+port cycle) or the hold register (Sensor-hub, from the ``qlast`` cycle), then two
+additions of two stages. The row tags and presence bits of the quads travel in a delay
+line of the same depth. The reduction also gives, in the group's cycle, the group strobe
+and the row mask (the rows of its quads with a product) to the read-modify-write
+pipeline.
 
 Read-modify-write pipeline
 --------------------------
 
 Stage numbers count cycles after the group enters stage 0. An INT8 group enters stage 0
 in its port cycle (the cycle its products and group information are on the ports); a BF16
-group enters ``PRE = BRED_LAT - U`` cycles later (a delay line in front of stage 0: 1
-cycle Vision-inference, 2 Sensor-hub), so that its quad sums meet it at stage U.
+group enters ``PRE = BRED_LAT - U`` = 2 cycles later (a delay line in front of stage 0),
+so that its quad sums meet it at stage U.
 ``U = max(RED_LAT, 3)`` = 3 in both configurations; Sensor-hub delays the INT8 row sums by
 two registers to meet ``U``.
 
@@ -127,8 +130,8 @@ group writes all four rows of its entry (rows without products add zero); a BF16
 writes only the rows of its quads (the row mask): each row macro has its own write enable.
 So a BF16 group that updates some rows of an entry never overwrites a row whose newer
 value is still in the adder of an earlier group. Latency from the port cycle to the RAM
-write: 4 cycles (INT8), ``WF + PRE`` = 6 (BF16 Vision-inference) or 7 (BF16 Sensor-hub,
-from the ``qlast`` cycle); ``o_bank_full`` rises in the next cycle.
+write: 4 cycles (INT8), ``WF + PRE`` = 7 (BF16; on Sensor-hub from the ``qlast`` cycle);
+``o_bank_full`` rises in the next cycle.
 
 Groups of the two operand types never share the pipeline: a compute command is dispatched
 only after the previous one's post-processor jobs are done, so its first group finds the

@@ -7,8 +7,9 @@
 // Serial mode (Sensor-hub, 1 BF16 slot): one product per cycle on slot 0 at position
 // i_bpos, each registered in a hold register; the cycle with i_qlast is the group's
 // cycle, and the next one feeds the held products to the same adder tree.
-// Latency: BRED_LAT cycles from the group's cycle (parallel: its port cycle, 4 = two
-// additions of two stages; serial: the qlast cycle, 5), whatever the pattern. o_grp, o_rmask
+// Latency: BRED_LAT = ACC_BRED_LAT (5) cycles from the group's cycle (parallel: its port
+// cycle; serial: the qlast cycle), whatever the pattern: the operand registers (parallel)
+// or hold registers (serial), then two additions of two stages. o_grp, o_rmask
 // describe the group of the current cycle (combinational, for the accumulator's group
 // pipeline). No handshake and no stall. The adder levels run on clocks gated by their
 // stage valids (ri_clk_gate).
@@ -20,7 +21,7 @@ module ri_acc_bred
     localparam int unsigned S        = CFG.NUM_SLOTS,
     localparam int unsigned L        = CFG.NUM_LANES,
     localparam int unsigned R        = ACC_ROWS,
-    localparam int unsigned BRED_LAT = (CFG.NUM_SLOTS / 4 == 1) ? 5 : 4
+    localparam int unsigned BRED_LAT = ACC_BRED_LAT
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -53,7 +54,7 @@ module ri_acc_bred
   localparam int unsigned NQ = SERIAL ? 1 : NBS / 4;  // quads per group
   localparam int unsigned NPOS = 4;  // column positions of a quad
   localparam int unsigned ADD_ST = 2;  // stages per addition
-  localparam int unsigned T0 = SERIAL ? 1 : 0;  // stage of the adder tree's input
+  localparam int unsigned T0 = 1;  // stage of the adder tree's input (after a register)
 
   // ------------------------------------------------------------ group strobe and stages
   logic              grp;
@@ -151,25 +152,60 @@ module ri_acc_bred
     else $error("ri_acc_bred: marker group inside an open quad");
 `endif
   end else begin : g_parallel
+    // The products of the group's port cycle are registered first (operand registers on
+    // a clock gated by the group strobe), so no port reaches the adder tree in its cycle.
+    logic [NQ-1:0][NPOS-1:0]              pv;  // position present, port cycle
+    logic [NQ-1:0][NPOS-1:0][L-1:0][31:0] px;
+    logic [NQ-1:0][NPOS-1:0][L-1:0]       pp;
+    logic [NQ-1:0][NPOS-1:0]              opv_r;
+    logic [NQ-1:0][NPOS-1:0][L-1:0][31:0] opx_r;
+    logic [NQ-1:0][NPOS-1:0][L-1:0]       opp_r;
+    logic [NQ-1:0][     1:0]              qrow_r;
+
     always_comb begin
       for (int unsigned q = 0; q < NQ; q++) begin
-        q_row[q] = '0;
+        p_row[q] = '0;
         for (int unsigned c = 0; c < NPOS; c++) begin
-          op_v[q][c] = i_valid && !i_marker && i_slot_valid[16*q+4*c];
-          op_x[q][c] = i_prod[16*q+4*c];
-          op_p[q][c] = i_prod_poison[16*q+4*c];
+          pv[q][c] = i_valid && !i_marker && i_slot_valid[16*q+4*c];
+          px[q][c] = i_prod[16*q+4*c];
+          pp[q][c] = i_prod_poison[16*q+4*c];
         end
         // row tag of the first present position (all present positions carry it)
         for (int c = NPOS - 1; c >= 0; c--) begin
-          if (op_v[q][c]) begin
-            q_row[q] = i_row[16*q+4*c];
+          if (pv[q][c]) begin
+            p_row[q] = i_row[16*q+4*c];
           end
         end
-        q_v[q] = op_v[q] != '0;
+        p_v[q] = pv[q] != '0;
       end
     end
-    assign p_v    = q_v;
-    assign p_row  = q_row;
+
+    logic op_gclk;
+    ri_clk_gate u_cg_op (
+        .i_clk    (i_clk),
+        .i_en     (grp),
+        .i_test_en(i_test_en),
+        .o_gclk   (op_gclk)
+    );
+
+    always_ff @(posedge op_gclk) begin
+      if (grp) begin
+        opv_r  <= pv;
+        opx_r  <= px;
+        opp_r  <= pp;
+        qrow_r <= p_row;
+      end
+    end
+
+    always_comb begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        op_v[q]  = opv_r[q];
+        op_x[q]  = opx_r[q];
+        op_p[q]  = opp_r[q];
+        q_v[q]   = vs[T0] && (opv_r[q] != '0);
+        q_row[q] = qrow_r[q];
+      end
+    end
 
     assign o_busy = (vs_r != '0);
 
@@ -178,14 +214,14 @@ module ri_acc_bred
       for (genvar c = 0; c < NPOS; c++) begin : g_a_c
         a_quad_row :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          op_v[q][c] |-> (i_row[16*q+4*c] == q_row[q]))
+          pv[q][c] |-> (i_row[16*q+4*c] == p_row[q]))
         else $error("ri_acc_bred: quad %0d has two row tags", q);
       end
     end
     if (NQ == 2) begin : g_a_rows
       a_quad_rows_differ :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (q_v[0] && q_v[1]) |-> (q_row[0] != q_row[1]))
+        (p_v[0] && p_v[1]) |-> (p_row[0] != p_row[1]))
       else $error("ri_acc_bred: the two quads of a group have the same row");
     end
 `endif

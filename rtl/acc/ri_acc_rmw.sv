@@ -89,7 +89,7 @@ module ri_acc_rmw
   localparam int unsigned RS = U - 3;  // read stage
   // BF16 quad sums arrive BRED_LAT cycles after the port cycle: a BF16 group enters
   // stage 0 PRE cycles late so that they meet it at U.
-  localparam int unsigned BRED_LAT = (CFG.NUM_SLOTS / 4 == 1) ? 5 : 4;
+  localparam int unsigned BRED_LAT = ACC_BRED_LAT;
   localparam int unsigned PRE = BRED_LAT - U;
   localparam int unsigned S2 = U - 2;  // RAM output stage
   localparam int unsigned S1 = U - 1;  // decode stage

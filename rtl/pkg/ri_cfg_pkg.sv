@@ -74,6 +74,7 @@ package ri_cfg_pkg;
   localparam int unsigned AWIN_SEL_LAT = 1;  // window select stage
   localparam int unsigned MAC_LAT = 3;  // MAC array pipeline stages
   localparam int unsigned ACC_DRAIN_LAT = 3;  // accumulator drain read latency
+  localparam int unsigned ACC_BRED_LAT = 5;  // BF16 quad reduction: operand register + 4
 
   // Derived widths.
   function automatic int unsigned clog2(input int unsigned v);

@@ -23,10 +23,10 @@ package ri_tb_acc_cfg_pkg;
   localparam int unsigned UPD_DEC   = 2;
   localparam int unsigned DRN_DEC   = 2;
   // BF16 (accumulator chapter, Read-modify-write pipeline): the RAM write of a BF16 group
-  // is WF + PRE cycles after its port cycle: 6 at Vision-inference, 7 at Sensor-hub (from
-  // the cycle of its qlast product, one hold register more).
+  // is WF + PRE cycles after its port cycle: 7 in both configurations (Sensor-hub: from
+  // the cycle of its qlast product).
   localparam bit          SENSOR    = `ifdef RI_CONFIG_SENSOR 1'b1 `else 1'b0 `endif;
-  localparam int unsigned STG_WF    = SENSOR ? 7 : 6;
+  localparam int unsigned STG_WF    = 7;
   localparam int unsigned FDIST_MAX = 7;   // distance histogram: index FDIST_MAX = that or more
 
   localparam longint      WATCHDOG   = 1_500_000;  // cycles per test
