@@ -4,7 +4,8 @@
 // address, detail), flush pulses, rising and falling edges of the DMA abort, software-
 // abort pulses, busy edges. Logged only while log_dense is set (they occur every cycle of
 // a transfer): DMA scratchpad writes and scrubber grants with their word address, tile
-// deliveries and MAC issue cycles. Cycle numbers are the AXI monitor's (env.cycle()).
+// deliveries and MAC issue cycles. Counted always: cycles in which a post-processor read
+// waits. Cycle numbers are the AXI monitor's (env.cycle()).
 class ri_probe_mon;
   typedef virtual ri_irq_if vif_t;
   typedef virtual ri_axi_if #(.WB(WB)) axi_vif_t;
@@ -38,6 +39,7 @@ class ri_probe_mon;
   acc_s     scrub[$];
   longint   tile_t[$];
   longint   mac_t[$];
+  longint   n_vpp_rd_wait;
   bit       prev_abort;
   bit       prev_busy;
 
@@ -58,6 +60,7 @@ class ri_probe_mon;
     scrub.delete();
     tile_t.delete();
     mac_t.delete();
+    n_vpp_rd_wait = 0;
   endfunction
 
   task run();
@@ -76,6 +79,7 @@ class ri_probe_mon;
                            info: vif.p_err_info[i]});
       if (vif.p_flush === 1'b1) flush_t.push_back(cyc);
       if (vif.p_sw_abort === 1'b1) sw_abort_t.push_back(cyc);
+      if (vif.p_vpp_rd_wait === 1'b1) n_vpp_rd_wait++;
       if ((vif.p_dma_abort === 1'b1) != prev_abort) begin
         if (!prev_abort) abort_rise_t.push_back(cyc);
         else abort_fall_t.push_back(cyc);

@@ -2,8 +2,9 @@
 // read-only probes of internal nets of the block that the race and alignment tests watch
 // (driven by ri_tb_top through hierarchical references; undriven in benches without the
 // block). Probes: the eight error reports, flush and DMA abort, the DMA scratchpad write
-// handshake, the scrubber's read grant, tile delivery to the scheduler, MAC issue, the
-// software-abort pulse and the command processor's busy flag and tag.
+// handshake, the scrubber's read grant, the post-processor's read waits, tile delivery to
+// the scheduler, MAC issue, the software-abort pulse and the command processor's busy flag
+// and tag.
 interface ri_irq_if (
   input logic clk
 );
@@ -24,6 +25,7 @@ interface ri_irq_if (
   logic [31:0]      p_dma_wr_addr;  // its word address
   logic             p_scrub_hs;     // scrubber read granted
   logic [31:0]      p_scrub_addr;   // its word address
+  logic             p_vpp_rd_wait;  // post-processor read offered and not accepted
   logic             p_tile_hs;      // at least one tile delivered to the scheduler
   logic             p_mac_valid;    // the MAC array issues
   logic             p_sw_abort;     // software-abort pulse in the core domain

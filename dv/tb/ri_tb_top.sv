@@ -114,6 +114,8 @@ module ri_tb_top;
   assign irq.p_dma_wr_addr = 32'(u_dut.spm_req_addr[ri_pkg::SPM_P_DMA_WR]);
   assign irq.p_scrub_hs    = u_dut.u_spm.scrub_valid & u_dut.u_spm.scrub_ready;
   assign irq.p_scrub_addr  = 32'(u_dut.u_spm.scrub_addr);
+  assign irq.p_vpp_rd_wait = u_dut.spm_req_valid[ri_pkg::SPM_P_VPP_RD] &
+      ~u_dut.spm_req_ready[ri_pkg::SPM_P_VPP_RD];
   assign irq.p_tile_hs     = (|u_dut.tile_valid) & u_dut.tile_ready;
   assign irq.p_mac_valid   = u_dut.mac_valid;
   assign irq.p_sw_abort    = u_dut.csr_pulse.sw_abort;

@@ -3,6 +3,8 @@
 // positions read pad_value), average 2x2 stride 1 with padding, and global average over
 // the whole plane. +DTYPE=int8|bf16 selects the element type (output format equal);
 // +SPECIAL=<percent> draws BF16 elements from the special classes; activations random.
+// +STALL runs the scrubber every cycle with STARVE_LIMIT 0 (round-robin in every bank), so
+// the pooling reader's requests wait; the test fails unless some of them waited.
 class ri_test_feat_pool extends ri_test_base;
   function new(ri_env e, string n);
     super.new(e, n);
@@ -12,6 +14,7 @@ class ri_test_feat_pool extends ri_test_base;
     ri_gen_layer g = new();
     string       dts = "int8";
     int          special = 0;
+    bit          stall;
     int          kinds[5][4] = '{
         '{POOL_MAX, 3, 2, 1},
         '{POOL_MAX, 2, 2, 0},
@@ -21,6 +24,13 @@ class ri_test_feat_pool extends ri_test_base;
     };
     void'($value$plusargs("DTYPE=%s", dts));
     void'($value$plusargs("SPECIAL=%d", special));
+    stall = $test$plusargs("STALL");
+    if (stall) begin
+      env.apb.wr(REG_STARVE_LIMIT, 0);
+      env.apb.wr(REG_SCRUB_INTV, 1);
+      env.apb.wr(REG_SCRUB_CTRL, 1);
+      env.prb.clear();
+    end
     g.max_hw = (CFG.NUM_LANES < 16) ? 7 : 11;
     g.max_c = (CFG.NUM_LANES < 16) ? 12 : 40;
     foreach (kinds[i]) begin
@@ -32,6 +42,14 @@ class ri_test_feat_pool extends ri_test_base;
       submit();
       sample_feat(l, -1);
       wait_done();
+    end
+    if (stall) begin
+      env.apb.wr(REG_SCRUB_CTRL, 0);
+      if (env.prb.n_vpp_rd_wait == 0)
+        ri_log::error("feat_pool: no post-processor read waited with the scrubber running");
+      else
+        ri_log::info($sformatf("feat_pool: %0d post-processor read wait cycles",
+                               env.prb.n_vpp_rd_wait));
     end
   endtask
 endclass

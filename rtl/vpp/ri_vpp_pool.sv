@@ -7,7 +7,10 @@
 // straddles a word), pixel after pixel, then the next window position; a group of fewer
 // than ACC_GAP pixels is padded with idle slots so that an accumulator is updated at most
 // once every ACC_GAP cycles (the FP32 adder has a two-cycle latency). Padding positions
-// issue no read: average pooling adds pad_value, maximum pooling skips them.
+// issue no read: average pooling adds pad_value, maximum pooling skips them. The slot
+// sequence computes each slot's read one cycle ahead into an issue register, so the read
+// request (o_rd_valid, o_rd_addr) comes from registers; the sequence advances when the
+// issue register is empty or its slot goes, one slot per cycle.
 // Entries alternate between two accumulator banks, so one entry is computed while the
 // previous one waits for i_ent_ready. Timing: read responses come SPM_RD_LAT cycles after
 // acceptance, without back-pressure (every slot of the pipeline is always accepted); an
@@ -162,7 +165,6 @@ module ri_vpp_pool
   logic        [    CW-1:0] ky_r;
   logic        [    CW-1:0] kx_r;
   logic        [    PW-1:0] pix_r;  // slot within the pixel loop
-  logic                     half_r;  // second read of a straddling group pending
   logic        [SPM_AW-1:0] woff_r;  // ky*in_row_pitch + kx*in_pix_pitch
   logic        [SPM_AW-1:0] wrow_r;  // ky*in_row_pitch
   logic        [SPM_AW-1:0] choff_r;  // byte offset of channel ch0 + 4e
@@ -179,10 +181,11 @@ module ri_vpp_pool
   logic        [SPM_AW-1:0] base_r                                                        [L];
 
   logic                     run_slot;  // the RUN state offers a slot this cycle
-  logic                     slot_go;  // the slot advances this cycle
+  logic                     slot_go;  // the slot moves into the issue register
   logic                     bank_free;  // the entry's bank may start
   logic                     ent_open_r;  // the entry has claimed (cleared) its bank
   logic                     claim;  // claim the entry's bank this cycle
+  logic                     iss_adv;  // the issue register takes a slot this cycle
   logic                     pix_live;  // slot is a pixel of the job
   logic                     in_plane;  // the position lies in_plane the input
   logic                     need_rd;  // the slot reads
@@ -294,8 +297,7 @@ module ri_vpp_pool
     bank_free = !bank_busy_r[ent_r[0]];
     claim = (state_r == ST_RUN) && !ent_open_r && bank_free;
     run_slot = (state_r == ST_RUN) && ent_open_r;
-    // a reading slot advances when its (last) read is accepted
-    slot_go = run_slot && (!need_rd || (i_rd_ready && (half_r || !straddle)));
+    slot_go = run_slot && iss_adv;
   end
 
   // An entry first claims its bank (one cycle: the bank is cleared), then issues.
@@ -309,22 +311,74 @@ module ri_vpp_pool
     end
   end
 
+  // ---------------------------------------------------------------- issue register
+  // The slot the sequence produced last, with its read: valid, whether it reads, the word
+  // address (the second word's once the first of a straddling group was accepted), and
+  // what the slot delay line needs. It goes when its (last) read is accepted, or at once
+  // when it does not read.
+  logic            iv_r;  // the issue register holds a slot
+  logic            inrd_r;  // the slot reads
+  logic [  WA-1:0] iaddr_r;  // word address of its next read
+  logic            ihalf_r;  // first word of a straddling group accepted
+  logic            istrad_r;  // the group spans two words
+  logic [OFFW-1:0] ioff_r;
+  logic [  PW-1:0] ipix_r;
+  logic            ilive_r;  // a pixel of the job
+  logic            ibank_r;
+  logic            ilast_r;  // last slot of its entry
+  logic            iss_go;  // the issued slot goes this cycle
+  logic            iss_first;  // the first word of a straddling group is accepted
+
+  assign iss_go    = iv_r && (!inrd_r || (i_rd_ready && (ihalf_r || !istrad_r)));
+  assign iss_first = iv_r && inrd_r && istrad_r && !ihalf_r && i_rd_ready;
+  assign iss_adv   = !iv_r || iss_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      iv_r    <= 1'b0;
+      ihalf_r <= 1'b0;
+    end else if (slot_go) begin
+      iv_r    <= 1'b1;
+      ihalf_r <= 1'b0;
+    end else if (iss_go) begin
+      iv_r    <= 1'b0;
+      ihalf_r <= 1'b0;
+    end else if (iss_first) begin
+      ihalf_r <= 1'b1;  // the second word follows
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (slot_go) begin
+      inrd_r   <= need_rd;
+      iaddr_r  <= WA'(gaddr >> OFFW);
+      istrad_r <= straddle;
+      ioff_r   <= gaddr[OFFW-1:0];
+      ipix_r   <= pix_r;
+      ilive_r  <= pix_live;
+      ibank_r  <= ent_r[0];
+      ilast_r  <= last_pix && last_kx && last_ky;
+    end else if (iss_first) begin
+      iaddr_r <= iaddr_r + WA'(1);
+    end
+  end
+
   always_comb begin
-    o_rd_valid = run_slot && need_rd;
-    o_rd_addr  = WA'((gaddr >> OFFW) + (half_r ? SPM_AW'(1) : SPM_AW'(0)));
+    o_rd_valid = iv_r && inrd_r;
+    o_rd_addr  = iaddr_r;
   end
 
   always_comb begin
     slot_nxt       = '0;
-    slot_nxt.hold  = need_rd && straddle && !half_r;
+    slot_nxt.hold  = inrd_r && istrad_r && !ihalf_r;
     // a read updates when its (last) word is accepted; a padding position of an average
-    slot_nxt.upd   = run_slot && pix_live && (need_rd ? (i_rd_ready && !slot_nxt.hold) : !is_max);
-    slot_nxt.pad   = !need_rd;
-    slot_nxt.off   = gaddr[OFFW-1:0];
-    slot_nxt.pix   = pix_r;
-    slot_nxt.bank  = ent_r[0];
-    slot_nxt.last  = slot_go && last_pix && last_kx && last_ky;
-    slot_nxt.valid = slot_nxt.upd || slot_nxt.last || (slot_nxt.hold && i_rd_ready && run_slot);
+    slot_nxt.upd   = iv_r && ilive_r && (inrd_r ? (i_rd_ready && !slot_nxt.hold) : !is_max);
+    slot_nxt.pad   = !inrd_r;
+    slot_nxt.off   = ioff_r;
+    slot_nxt.pix   = ipix_r;
+    slot_nxt.bank  = ibank_r;
+    slot_nxt.last  = iss_go && ilast_r;
+    slot_nxt.valid = slot_nxt.upd || slot_nxt.last || (slot_nxt.hold && i_rd_ready && iv_r);
   end
 
   always_comb begin
@@ -345,7 +399,6 @@ module ri_vpp_pool
       ky_r    <= '0;
       kx_r    <= '0;
       pix_r   <= '0;
-      half_r  <= 1'b0;
       woff_r  <= '0;
       wrow_r  <= '0;
       choff_r <= '0;
@@ -356,14 +409,10 @@ module ri_vpp_pool
         ky_r    <= '0;
         kx_r    <= '0;
         pix_r   <= '0;
-        half_r  <= 1'b0;
         woff_r  <= '0;
         wrow_r  <= '0;
         choff_r <= is_bf16 ? SPM_AW'({i_job.ch0, 1'b0}) : SPM_AW'(i_job.ch0);
-      end else if (run_slot && need_rd && straddle && !half_r && i_rd_ready) begin
-        half_r <= 1'b1;  // first word accepted; the second follows
       end else if (slot_go) begin
-        half_r <= 1'b0;
         if (!last_pix) begin
           pix_r <= pix_r + PW'(1);
         end else begin
@@ -651,7 +700,7 @@ module ri_vpp_pool
   end
 
   always_comb begin
-    o_idle     = (state_r == ST_IDLE) && (rd_q == '0) && (full_r == '0);
+    o_idle     = (state_r == ST_IDLE) && !iv_r && (rd_q == '0) && (full_r == '0);
     o_rsp_mine = rd_q[SPM_RD_LAT-1];
   end
 
