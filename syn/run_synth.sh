@@ -10,13 +10,15 @@
 # netlist with the repaired unit netlists of the same configuration from this work folder
 # (each module renamed from ri_syn_<unit> to the unit's ri_<unit>_top) and times the
 # whole block with syn/ri_npu.sdc, every path between units through the units' own gates.
-# Usage: bash syn/run_synth.sh [--timing-only] [unit:config ...]
+# Usage: bash syn/run_synth.sh [--timing-only] [--jobs N] [unit:config ...]
 #   config 0 Vision-inference, 1 Sensor-hub; default: every unit at config 1, the
 #   Sensor-hub block, every unit at config 0, the Vision-inference block. top:c needs the
 #   unit netlists of config c in the work folder, none of the unit's sources (its folder,
 #   rtl/pkg, rtl/common, its wrapper, syn/config.mk) changed since its synthesis started;
 #   a missing or older one fails the run. --timing-only times the netlists already in the
 #   work folder again (the same age check applies to every run) instead of synthesizing.
+#   --jobs N runs up to N unit runs at once (default RI_SYN_JOBS, else 1); the whole-block
+#   runs start after every unit run of the call has finished.
 # Environment: FLOW_HOME (OpenROAD-flow-scripts flow folder), RI_SYN_WORK (work folder,
 # default build/synth), NUM_CORES (default 2).
 # Output, in the work folder: per-run logs; summary.txt, one line per run of this call:
@@ -51,9 +53,17 @@ fi
 
 units=(mac bsch awin wsd cp dma vpp acc spm ras)
 timing_only=0
-if [[ "${1:-}" == --timing-only ]]; then
-  timing_only=1
-  shift
+jobs="${RI_SYN_JOBS:-1}"
+while [[ $# -gt 0 ]]; do
+  case "$1" in
+    --timing-only) timing_only=1; shift ;;
+    --jobs) jobs="${2:-}"; shift 2 ;;
+    *) break ;;
+  esac
+done
+if [[ ! "${jobs}" =~ ^[1-9][0-9]*$ ]]; then
+  echo "run_synth: --jobs needs a positive count" >&2
+  exit 1
 fi
 if [[ $# -gt 0 ]]; then
   runs=("$@")
@@ -125,12 +135,14 @@ sum_fmt='%-5s %-6s %8s %6s %11s %9s %9s %9s %5s %6s %4s %8s %7s  %s\n'
 sum_head="$(printf "${sum_fmt}" unit config cells macros area_um2 raw_ps slack_ps r2r_ps \
   depth fanout icg icg_ps iopaths "worst path (start -> end)")"
 io_head="$(printf '%-5s %-6s %-24s %-24s %9s  %s' unit config input output slack_ps verdict)"
-echo "${sum_head}" > "${summary}"
-echo "${io_head}" > "${iopaths}"
-late=0
-bad_io=0
 
-for run in "${runs[@]}"; do
+# One run (unit:config): synthesis unless --timing-only, timing, then its own summary line
+# (<unit>_<tag>.sum) and input-to-output pairs (<unit>_<tag>.io). Exits 1 on a failure.
+run_one() {
+  local run="$1" unit config tag design sdc flow log results reports libs lefs d
+  local netlists unit_area link_dir u u_res u_net u_stat u_area netlist stamp stat area
+  local sta_log io repaired timer link_warn line cells macros slack r2r depth fanout
+  local start end icg icg_ps unclocked raw v npairs pin pout pslack verdict
   unit="${run%%:*}"
   config="${run##*:}"
   case "${config}" in
@@ -309,7 +321,7 @@ EOF
   fi
   for v in slack r2r icg_ps; do
     if [[ "${!v}" != none ]] && awk -v s="${!v}" 'BEGIN { exit !(s < 0) }'; then
-      late=1
+      :
     fi
   done
 
@@ -330,7 +342,6 @@ EOF
         verdict=allowed
       else
         verdict="NOT ALLOWED"
-        bad_io=1
       fi
       printf '%-5s %-6s %-24s %-24s %9s  %s\n' "${unit}" "${tag}" "${pin}" "${pout}" \
         "${pslack}" "${verdict}" >> "${work}/${unit}_${tag}.io"
@@ -340,8 +351,56 @@ EOF
   printf "${sum_fmt}" "${unit}" "${tag}" "${cells}" "${macros}" "${area}" "${raw}" \
     "${slack}" "${r2r}" "${depth}" "${fanout}" "${icg}" "${icg_ps}" "${npairs}" \
     "${start} -> ${end}" > "${work}/${unit}_${tag}.sum"
+}
+
+# Unit runs, up to $jobs at once, then the whole-block runs in order.
+failed=0
+declare -A pid_of=()
+for run in "${runs[@]}"; do
+  [[ "${run%%:*}" == top ]] && continue
+  while [[ "$(jobs -rp | wc -l)" -ge "${jobs}" ]]; do
+    wait -n || true
+  done
+  run_one "${run}" &
+  pid_of["${run}"]=$!
+done
+for run in "${!pid_of[@]}"; do
+  if ! wait "${pid_of[${run}]}"; then
+    echo "run_synth: ${run} failed" >&2
+    failed=1
+  fi
+done
+if [[ ${failed} -ne 0 ]]; then
+  exit 1
+fi
+for run in "${runs[@]}"; do
+  [[ "${run%%:*}" == top ]] || continue
+  (run_one "${run}") || exit 1
+done
+
+# The summary of this call, in the order of its runs, from the runs' own files.
+echo "${sum_head}" > "${summary}"
+echo "${io_head}" > "${iopaths}"
+late=0
+bad_io=0
+for run in "${runs[@]}"; do
+  unit="${run%%:*}"
+  tag="$([[ "${run##*:}" == 0 ]] && echo vision || echo sensor)"
+  if [[ ! -s "${work}/${unit}_${tag}.sum" || ! -f "${work}/${unit}_${tag}.io" ]]; then
+    echo "run_synth: ${run}: no summary line" >&2
+    exit 1
+  fi
   cat "${work}/${unit}_${tag}.sum" >> "${summary}"
   cat "${work}/${unit}_${tag}.io" >> "${iopaths}"
+  # columns 7, 8 and 12: slack, register to register, clock-gate enables
+  if awk '{ for (i = 7; i <= 12; i += (i == 8 ? 4 : 1))
+            if ($i != "none" && $i + 0 < 0) bad = 1 } END { exit !bad }' \
+    "${work}/${unit}_${tag}.sum"; then
+    late=1
+  fi
+  if grep -q 'NOT ALLOWED' "${work}/${unit}_${tag}.io"; then
+    bad_io=1
+  fi
 done
 
 cat "${summary}"
