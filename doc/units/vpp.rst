@@ -382,7 +382,14 @@ inner, window positions (rows, then columns) outer. A slot is the element group 
 channels of one pixel at one position (4 bytes INT8, 8 bytes BF16) at
 ``base + ky*in_row_pitch + kx*in_pix_pitch + 4e*element size``: one read, or two in
 consecutive accepted cycles when the group straddles a word. A position outside the
-input issues no read: average pooling adds ``pad_value``, maximum pooling skips it. A
+input issues no read: average pooling adds ``pad_value``, maximum pooling skips it. The
+sequence computes each slot one cycle ahead (its read decision from the bounds check, its
+word address, whether it straddles, its byte offset) into an issue register, and the read
+request is that register: ``o_rd_valid`` and ``o_rd_addr`` come from flip-flops, the
+second word of a straddling group from the register incremented when the first is
+accepted. The sequence moves a slot into the issue register when the register is empty or
+its slot goes (its last read accepted, or at once for a slot without a read), so the rate
+stays one slot per cycle. A
 group of fewer than three pixels is padded with idle slots, so an accumulator is
 updated at most once every three cycles: the BF16 sum runs through a two-stage
 ``ri_fp32_add`` per row whose result is written back two cycles after its operands were

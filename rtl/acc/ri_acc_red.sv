@@ -3,8 +3,9 @@
 // tree per row, wrapping like INT32) and ORs their poison bits the same way.
 // INT8 products are 8 x 8 bit signed values sign-extended to 32 bits, so they are exact in
 // PROD_W = 16 bits; level l of the tree is PROD_W + l bits wide and the result is
-// sign-extended back to 32 bits. Registers after every second adder level and after the
-// last one (about two adder levels per 400 MHz stage).
+// sign-extended back to 32 bits. Registers after the last adder level and every second
+// level before it (about two adder levels per 400 MHz stage); with an odd level count the
+// first register follows level 1, so the ports reach the mask and one adder level only.
 // Latency: RED_LAT = ceil(log2(NUM_SLOTS) / 2) cycles from i_valid to o_valid.
 // No handshake and no stall; o_valid is i_valid delayed. Each registered level runs on a
 // clock gated by the valid of the level below (ri_clk_gate).
@@ -44,7 +45,7 @@ module ri_acc_red
   for (genvar lv = 0; lv <= NLV; lv++) begin : g_lv
     localparam int unsigned W = PROD_W + lv;
     localparam int unsigned N = NLEAF >> lv;
-    localparam bit REG = (lv != 0) && ((lv % 2 == 0) || (lv == NLV));
+    localparam bit REG = (lv != 0) && ((lv % 2 == NLV % 2) || (lv == NLV));
 
     logic [R-1:0][L-1:0][N-1:0][W-1:0] sum;
     logic [R-1:0][L-1:0][N-1:0]        pois;
@@ -148,7 +149,7 @@ module ri_acc_red
   // still counted by the scheduler's delay line, which is busy until it has left).
   logic [NLV:1] vld_vec;
   for (genvar lv = 1; lv <= NLV; lv++) begin : g_vv
-    if ((lv % 2 == 0) || (lv == NLV)) begin : g_reg
+    if ((lv % 2 == NLV % 2) || (lv == NLV)) begin : g_reg  // the registered levels
       assign vld_vec[lv] = g_lv[lv].vld;
     end else begin : g_comb
       assign vld_vec[lv] = 1'b0;

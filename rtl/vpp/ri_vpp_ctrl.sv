@@ -107,6 +107,8 @@ module ri_vpp_ctrl
   logic   [4:0] job_npix_r;
   logic   [7:0] job_nent_r;
   logic         job_pool_r;
+  logic         job_pmax_r;  // max-pooling job: bias, multiplier and shift bypassed
+  logic         job_esz2_r;  // the job's output elements are BF16
   logic         job_acc;
   logic         last_issue;  // the last row of the last entry is issued this cycle
   logic         done_nxt;
@@ -151,6 +153,9 @@ module ri_vpp_ctrl
       job_npix_r <= i_job.npix;
       job_nent_r <= i_job.nent;
       job_pool_r <= i_job.pool;
+      // registered with the job, so no layer input reaches the lanes' bias adders
+      job_pmax_r <= i_job.pool && i_pool_max;
+      job_esz2_r <= i_esz2;
     end
   end
 
@@ -353,9 +358,9 @@ module ri_vpp_ctrl
   // INT8 a = acc + 0, t = a * 1, q = t; BF16 f = fadd(acc, -0) = acc, then the scale.
   always_comb begin
     o_param = i_rec;
-    if (job_pool_r && i_pool_max) begin
-      o_param.bias = i_esz2 ? 32'h8000_0000 : 32'h0;
-      if (!i_esz2) begin
+    if (job_pmax_r) begin
+      o_param.bias = job_esz2_r ? 32'h8000_0000 : 32'h0;
+      if (!job_esz2_r) begin
         o_param.mult  = 32'd1;
         o_param.shift = '0;
       end
