@@ -6,6 +6,10 @@
 #   make formal    SymbiYosys proofs: bank arbiter, descriptor queue, outstanding counters
 #   make coverage  line and branch coverage of the RTL from the top-level tests (not in CI)
 #   make synth     ASAP7 synthesis and setup timing of every unit and the whole block (not in CI)
+#                  (SYN_JOBS unit runs at a time, default 1)
+#   make pnr       ASAP7 placement and routing of Sensor-hub unit by unit, then the gate-level
+#                  checks of its synthesized netlist (make gls) (not in CI)
+#   make gls       gate-level checks of the Sensor-hub netlist of make synth (not in CI)
 #   make format    rewrite the RTL in the project's Verible format
 #   make mutants   plant each fault of dv/mutants/mutants.txt in a copy and run its test
 #                  (NUM mutants at a time, default 2; not in CI)
@@ -16,10 +20,11 @@ TOP       := ri_npu_top
 RTL_SRCS   = $(shell find rtl -name '*.sv' | sort)
 JOBS      ?= $(shell nproc)
 NUM       ?= 2
+SYN_JOBS  ?= 1
 export TMPDIR := /tmp
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab formal coverage \
-        synth format mutants clean
+        synth pnr gls format mutants clean
 
 all: lint test elab formal
 
@@ -67,7 +72,14 @@ coverage:
 	python3 dv/bin/coverage.py --jobs $(JOBS)
 
 synth:
-	bash syn/run_synth.sh
+	bash syn/run_synth.sh --jobs $(SYN_JOBS)
+
+pnr:
+	bash syn/run_pnr.sh
+	$(MAKE) gls
+
+gls:
+	bash syn/run_gls.sh
 
 mutants:
 	nice -n 10 python3 dv/bin/mutants.py --jobs $(NUM)

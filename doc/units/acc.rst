@@ -56,12 +56,14 @@ product is an 8 x 8 bit signed value sign-extended to 32 bits, so it is exact in
 level ``l`` of the tree is ``16 + l`` bits wide and the root (21 bits for 32 slots) is
 sign-extended to 32 bits, which equals the INT32 wrapping sum. An assertion checks that
 every valid product of an INT8 group is a sign-extended 16-bit value. Registers follow
-every second level and the last one:
+the last level and every second level before it, so with an odd level count the first
+register follows level 1 and the ports (products, slot valids, row tags) reach the mask
+and one adder level only:
 
 ================ ================= ================== =========================
 configuration    slots (levels)    registered levels  ``RED_LAT`` (cycles)
 ================ ================= ================== =========================
-Vision-inference 32 (5)            2, 4, 5            3
+Vision-inference 32 (5)            1, 3, 5            3
 Sensor-hub       4 (2)             2                  1
 ================ ================= ================== =========================
 
