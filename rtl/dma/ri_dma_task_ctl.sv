@@ -6,7 +6,9 @@
 // while i_abort is high, when its path has nothing outstanding (i_path_drained): o_flush
 // pulses in that cycle and o_done pulses one cycle later with o_result, the first error
 // offered on i_err_* while the task was active and the poisoned lanes counted from
-// i_poison_lanes. o_active: a task is accepted and not yet done.
+// i_poison_lanes (registered first, so the scratchpad grant that decides them reaches
+// no wide adder in its cycle; o_result adds the last cycle's lanes from that register).
+// o_active: a task is accepted and not yet done.
 module ri_dma_task_ctl
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -48,6 +50,7 @@ module ri_dma_task_ctl
   dma_task_t task_r;
   dma_done_t result_r;
   dma_done_t result_nxt;
+  logic [PLW-1:0] pend_r;  // poisoned lanes of the previous cycle, not yet counted
   logic      accept;
   logic      finish;  // the task ends this cycle (completed or drained)
   logic      row_busy;
@@ -116,25 +119,32 @@ module ri_dma_task_ctl
     result_nxt = result_r;
     if (accept) begin
       result_nxt = '0;
-    end else if (active_r) begin
-      if (i_err_valid && (result_r.err_cls == ERR_NONE)) begin
+    end else begin
+      if (active_r && i_err_valid && (result_r.err_cls == ERR_NONE)) begin
         result_nxt.err_cls  = i_err_cls;
         result_nxt.err_addr = i_err_addr;
       end
-      result_nxt.poison_count = result_r.poison_count + 32'(i_poison_lanes);
+      // pend_r is zero except in the cycle after a counted one, so the count stays whole
+      // after the task ends
+      result_nxt.poison_count = result_r.poison_count + 32'(pend_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       result_r <= '0;
+      pend_r   <= '0;
     end else begin
       result_r <= result_nxt;
+      pend_r   <= (active_r && !accept) ? i_poison_lanes : '0;
     end
   end
 
   assign o_done   = done_r;
-  assign o_result = result_r;
+  always_comb begin
+    o_result              = result_r;
+    o_result.poison_count = result_r.poison_count + 32'(pend_r);
+  end
   assign o_active = active_r;
 
 `ifndef SYNTHESIS
