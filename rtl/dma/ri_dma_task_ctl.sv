@@ -43,17 +43,17 @@ module ri_dma_task_ctl
     input  logic      [   PLW-1:0] i_poison_lanes
 );
 
-  logic      active_r;  // a task is accepted and not yet done
-  logic      abort_r;  // i_abort of the previous cycle
-  logic      start_r;  // first cycle of the task: the row walk loads
-  logic      done_r;
-  dma_task_t task_r;
-  dma_done_t result_r;
-  dma_done_t result_nxt;
-  logic [PLW-1:0] pend_r;  // poisoned lanes of the previous cycle, not yet counted
-  logic      accept;
-  logic      finish;  // the task ends this cycle (completed or drained)
-  logic      row_busy;
+  logic                active_r;  // a task is accepted and not yet done
+  logic                abort_r;  // i_abort of the previous cycle
+  logic                start_r;  // first cycle of the task: the row walk loads
+  logic                done_r;
+  dma_task_t           task_r;
+  dma_done_t           result_r;
+  dma_done_t           result_nxt;
+  logic      [PLW-1:0] pend_r;  // poisoned lanes of the previous cycle, not yet counted
+  logic                accept;
+  logic                finish;  // the task ends this cycle (completed or drained)
+  logic                row_busy;
 
   // Ready is a function of registers only. The command processor never offers a task
   // in a cycle it holds the abort (both come from its state register), which the
@@ -140,7 +140,7 @@ module ri_dma_task_ctl
     end
   end
 
-  assign o_done   = done_r;
+  assign o_done = done_r;
   always_comb begin
     o_result              = result_r;
     o_result.poison_count = result_r.poison_count + 32'(pend_r);
