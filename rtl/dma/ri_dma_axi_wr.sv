@@ -210,13 +210,18 @@ module ri_dma_axi_wr
     end
   end
 
+  // WLAST is reset with WVALID: a control output of the port is known from reset on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_valid_r <= 1'b0;
       w_beat_r  <= '0;
+      w_last_r  <= 1'b0;
     end else begin
       w_valid_r <= w_valid_nxt;
       w_beat_r  <= w_beat_nxt;
+      if (w_take) begin
+        w_last_r <= w_last;
+      end
     end
   end
 
@@ -225,7 +230,6 @@ module ri_dma_axi_wr
       w_data_r   <= wo_src_st ? i_st_w_data : i_cpl_w_data;
       w_strb_r   <= wo_src_st ? i_st_w_strb : i_cpl_w_strb;
       w_poison_r <= wo_src_st ? i_st_w_poison : '0;
-      w_last_r   <= w_last;
     end
   end
 
