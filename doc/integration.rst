@@ -38,8 +38,8 @@ The repository holds no netlist, layout or PDK file; the memory macros' LEF and 
 views come from the flow's ASAP7 platform, and ``rtl/common/macros`` holds only
 behavioural models of them written for simulation. ``syn`` holds the block's SDC and the
 synthesis settings of ``make synth`` (one flow config, one unit SDC, one wrapper per
-unit, the timing script and the list of allowed unit input-to-output paths); there are no
-place-and-route settings yet.
+unit, the timing script and the list of allowed unit input-to-output paths) and of ``make
+pnr`` (``pnr.mk``, ``ri_unit_pnr.sdc``, ``run_pnr.sh``; see Place and route).
 
 File lists and compile order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -536,7 +536,9 @@ Synthesis (make synth)
 ----------------------
 
 ``make synth`` runs ``syn/run_synth.sh`` (needs ``FLOW_HOME``, the OpenROAD flow scripts;
-``NUM_CORES``, default 2; work folder ``build/synth`` or ``RI_SYN_WORK``). A unit run is
+``NUM_CORES``, default 2; work folder ``build/synth`` or ``RI_SYN_WORK``; ``make synth
+SYN_JOBS=n`` or ``--jobs n`` runs up to ``n`` unit runs at once, about 4 GB of memory each
+at Vision-inference, and the whole-block runs after them). A unit run is
 the stock flow's synthesis step on the asap7 platform with ``syn/config.mk`` (slang
 front end, memory macros from ``ADDITIONAL_LEFS`` / ``ADDITIONAL_LIBS``), up to the Yosys
 netlist, then OpenROAD (``syn/ri_unit_sta.tcl``) at the WC corner: ideal clocks, no wire
@@ -598,90 +600,135 @@ RAM wrapper above that size is a macro tiling (Memory macros), and ``syn/config.
 raises the limit only for the flip-flop arrays named there (scheduler tile queue, DMA
 FIFOs), each with its reason.
 
-Results (``bash syn/run_synth.sh`` with the runs named below, WC corner, 2,500 ps core
-clock, no wire delay). Cells are those of the timed netlist and count each memory macro
-as one cell; the area is the synthesized area with the macros; raw is the worst setup
-slack of the synthesized netlist, slack and r2r (register to register) those after the
-electrical repair. The revision is the commit whose RTL was synthesized (the later
-commits up to the one that records these figures change no RTL the run reads, except
-where a row says so).
+Results (``syn/run_synth.sh`` calls with ``--jobs`` 2 to 4 over the runs below, the same
+runs as ``make synth``; WC corner, 2,500 ps core clock, no wire delay). Cells are those of the timed
+netlist and count each memory macro as one cell; the area is the synthesized area with
+the macros; raw is the worst setup slack of the synthesized netlist, slack and r2r
+(register to register) those after the electrical repair. Every run is of the RTL of
+this release (the whole-block runs' age check found every unit netlist newer than its
+sources), except the whole Vision-inference block: its DMA engine netlist predates the
+engine's last two changes (a whitespace-only format change of its task control, and the
+write channel's WLAST register given a reset); the Vision-inference DMA row is of the
+final RTL. Every timed netlist meets setup at the WC corner, and every unit's only
+input-to-output paths are the scratchpad's allowed ones (``i_req_valid``,
+``i_req_addr``, ``i_csr`` to ``o_req_ready``).
 
-=========== ================ ======= ====== ========== ======== ========== ======== ===========
-unit        configuration    cells   macros area (um2) raw (ps) slack (ps) r2r (ps) revision
-=========== ================ ======= ====== ========== ======== ========== ======== ===========
-ri_mac_top  Sensor-hub       12,350  0      1,505      +1365.0  +1365.0    +1414.2  fd43050
-ri_bsch_top Sensor-hub       32,150  0      4,309      +944.3   +944.3     +1241.0  fd43050
-ri_awin_top Sensor-hub       21,069  0      2,848      +942.0   +942.0     +1526.1  fd43050
-ri_wsd_top  Sensor-hub       83,727  0      11,038     +643.6   +643.6     +863.7   fd43050
-ri_cp_top   Sensor-hub       40,394  0      5,977      +862.7   +862.7     +1531.6  fd43050
-ri_dma_top  Sensor-hub       46,479  4      6,744      +875.3   +875.3     +1363.8  fd43050
-ri_vpp_top  Sensor-hub       189,599 0      23,765     -156.0   -156.0     +479.4   fd43050
-ri_acc_top  Sensor-hub       83,627  32     13,100     -425.7   +407.8     +571.0   fd43050
-ri_spm_top  Sensor-hub       24,378  48     19,602     +254.8   +254.8     +1010.9  fd43050
-ri_ras_top  Sensor-hub       4,941   0      706        +1283.7  +1283.7    +1918.0  fd43050
-whole block Sensor-hub       538,726 84     89,595     --       -260.3     -260.3   fd43050
-ri_wsd_top  Vision-inference 175,481 3      22,738     +385.7   +385.7     +387.7   fd43050
-ri_cp_top   Vision-inference 27,534  12     5,037      +858.0   +858.0     +1481.0  fd43050
-ri_ras_top  Vision-inference 5,099   0      721        +1303.5  +1303.5    +1822.9  fd43050
-ri_bsch_top Vision-inference 152,712 0      18,674     +647.3   +647.3     +647.3   fd43050
-ri_dma_top  Vision-inference 166,014 10     25,110     +686.2   +686.2     +1010.2  b371ed3
-ri_mac_top  Vision-inference 384,653 0      46,602     +1221.6  +1221.6    +1221.6  b371ed3
-ri_acc_top  Vision-inference 645,633 80     101,671    -1018.3  -314.3     +160.7   ba85ad0 (1)
-=========== ================ ======= ====== ========== ======== ========== ======== ===========
+=========== ================ ========= ====== ========== ======== ========== ========
+unit        configuration    cells     macros area (um2) raw (ps) slack (ps) r2r (ps)
+=========== ================ ========= ====== ========== ======== ========== ========
+ri_mac_top  Sensor-hub       12,350    0      1,505      +1365.0  +1365.0    +1414.2 
+ri_bsch_top Sensor-hub       32,150    0      4,309      +944.3   +944.3     +1241.0 
+ri_awin_top Sensor-hub       21,292    0      2,872      +907.2   +907.2     +1532.1 
+ri_wsd_top  Sensor-hub       83,727    0      11,038     +643.6   +643.6     +863.7  
+ri_cp_top   Sensor-hub       53,891    0      7,866      +686.7   +686.7     +1197.0 
+ri_dma_top  Sensor-hub       48,047    4      7,015      +829.5   +829.5     +1367.0 
+ri_vpp_top  Sensor-hub       190,323   0      23,868     +210.6   +210.6     +563.5  
+ri_acc_top  Sensor-hub       83,627    32     13,100     -425.7   +407.8     +571.0  
+ri_spm_top  Sensor-hub       24,378    48     19,602     +254.8   +254.8     +1010.9 
+ri_ras_top  Sensor-hub       6,014     0      884        +1260.1  +1260.1    +1846.1 
+whole block Sensor-hub       555,811   84     92,059     --       +346.8     +346.8  
+ri_mac_top  Vision-inference 384,653   0      46,602     +1221.6  +1221.6    +1221.6 
+ri_bsch_top Vision-inference 152,712   0      18,674     +647.3   +647.3     +647.3  
+ri_awin_top Vision-inference 633,144   0      66,338     +879.8   +879.8     +1501.7 
+ri_wsd_top  Vision-inference 175,481   3      22,738     +385.7   +385.7     +387.7  
+ri_cp_top   Vision-inference 41,355    12     6,957      +665.6   +665.6     +1269.1 
+ri_dma_top  Vision-inference 166,097   10     25,217     +740.1   +740.1     +1155.3 
+ri_vpp_top  Vision-inference 789,626   0      97,747     +204.3   +204.3     +355.1  
+ri_acc_top  Vision-inference 700,488   80     109,957    -1627.0  +212.1     +212.1  
+ri_spm_top  Vision-inference 274,031   128    464,888    +114.9   +114.9     +1061.2 
+ri_ras_top  Vision-inference 6,043     0      868        +1306.4  +1306.4    +1926.5 
+whole block Vision-inference 3,324,240 233    860,060    --       -233.4     -233.4  
+=========== ================ ========= ====== ========== ======== ========== ========
 
-(1) Synthesized before the accumulator's idle fix (its reduction busy flag then still
-included the unregistered first level, so the run found the three input-to-output pairs
-into ``o_idle``); timed by the script of that revision without the repair, and the
-repaired figures by the same OpenROAD repair and report run by hand on its netlist.
+Worst paths. Vision-inference accumulator: inside the unit, the corrected-error count
+(write-stage entry compare, SECDED correction flags, popcount, add into ``ce_pend_r``,
++212.1 ps); its port paths now end after one adder level (the INT8 reduction registers
+after level 1, the BF16 reduction registers its operands; accumulator chapter): before
+these two changes the same unit failed by -314.3 ps (``i_prod`` into the first BF16
+adders) and, with the BF16 operand register alone, by -52.4 ps (``i_slot_valid`` through
+two INT8 adder levels). Vision-inference post-processor: from ``i_job`` into the
+parameter reader's word count (+204.3 ps); before the max-pooling bias override was
+registered with the job it failed by -20.0 ps (``layer.mode`` into the bias adder of a
+lane). Sensor-hub post-processor +210.6 ps (+68.0 ps before its pooling reader issued
+from a register). The raw accumulator slacks are one unsized driver each (the write
+address of the accumulator RAMs into 32 or 80 macro pins), which the repair sizes.
 
-Worst paths after the repair: Sensor-hub vpp from ``i_layer[454]`` (the layer's operand
-type) into the pooling adder ``u_pool.g_fadd[0].u_fadd`` (40 levels; on the final RTL,
-where the pooling reader registers its layer fields, ``bash syn/run_synth.sh vpp:1``
-gives 189,481 cells, 23,785 um2, +62.4 ps, register to register +539.4 ps, worst path
-``i_layer[457]`` into the bias adder of lane 0, and no input-to-output path); Sensor-hub acc from
-``i_slot_valid`` into the INT8 row sums; Vision-inference acc from ``i_prod`` (input
-budget 750 ps) into the first stage of the BF16 quad tree's first-level binary32 adders
-``u_bred.g_q[*].g_lane[*].g_l1[*].u_l1.u_add`` (alignment and 28-bit add, 46 levels, -314.3
-ps; every failing endpoint of the run is one of them), its worst register-to-register path
-the corrected-error count (write-stage entry compare, decode enable, SECDED correction
-flags of 64 words, popcount, three-operand add into ``ce_pend_r``, +160.7 ps); wsd from the
-injection field ``i_csr`` into the value slots' control parity; bsch inside its tile queue
-(read pointer to ``o_tile_ready``). The raw Sensor-hub accumulator (-425.7 ps) and
-Vision-inference accumulator (-1018.3 ps) are one unsized driver each: the write address
-of the accumulator RAMs into 32 (80) macro pins.
+The whole Sensor-hub block (``top:1``): 555,811 cells (the glue and the ten repaired unit
+netlists), 84 macros (48 fakeram7_256x32, 36 fakeregfile_32x46), 92,059 um2, 16
+clock-gate cells with +1884.3 ps at their enables, worst setup slack +346.8 ps, from the
+decoder's base RAM output register through the scratchpad's combinational arbitration
+into the pooling reader's window-position counter. The worst path through each unit's
+inputs (``RI_UNIT_IN``): spm and vpp +346.8, dma +426.7, wsd +461.0, awin +904.9, acc
++936.9, cp +1340.7, bsch +1390.7, ras +1701.8, mac +2041.0 ps. Before the pooling reader's
+request came from a register, this block failed by -260.3 ps on a path through three units
+in one cycle (post-processor read-address adder, scratchpad arbitration, DMA load job
+queue). Sensor-hub is far above the 40,000 cells up to which its layout runs whole, so
+``make pnr`` runs it unit by unit (Place and route).
 
-The whole Sensor-hub block (``top:1``, the glue and the ten repaired unit netlists above):
-538,726 cells (12 of them glue), 84 macros (48 fakeram7_256x32, 36 fakeregfile_32x46),
-89,595 um2, 16 clock-gate cells with +1884.3 ps at their enables, worst setup slack
-**-260.3 ps** on a path through three units in one cycle: a post-processor register,
-its read-address adder and request (``u_vpp``, to 1,437 ps), the scratchpad's
-combinational bank arbitration (``u_spm``, the allowed ``i_req_*`` to ``o_req_ready``
-path, to 1,971 ps) and the DMA engine's load job FIFO count from the grant (``u_dma``,
-``u_ld.u_jobs.o_count``, to 2,741 ps). The worst path through each unit's inputs
-(``RI_UNIT_IN``): dma and spm -260.3 ps (the path above), wsd -197.6 ps and vpp -170.9
-ps (the same post-processor request through the arbitration), awin +296.8, acc +936.9,
-bsch +1390.7, cp +1441.5, ras +1708.9, mac +2041.0 ps. Every unit run of the block passes
-on its own; the 30 % port budgets do not bound a path that crosses the scratchpad's
-combinational arbitration between two units.
+The whole Vision-inference block (``top:0``): 3,324,240 cells, 233 macros, 860,060 um2, 19
+clock-gate cells with +1862.1 ps at their enables, worst setup slack **-233.4 ps** (total
+negative slack -16,817.5 ps), from the timing log of ``bash syn/run_synth.sh top:0`` (the
+run was stopped during its per-unit input report for lack of memory and time, so it wrote
+no summary line). The worst path runs through three units in one cycle: the decoder's
+base RAM output through its address adder into its scratchpad request (``u_wsd``, to
+1,236 ps), the scratchpad's combinational bank arbitration (``u_spm``, to 1,926 ps) and
+the pooling reader's window-position counter ``kx_r`` behind its read ready (``u_vpp``, to
+2,726 ps). The worst path through each unit's inputs, as far as the report got: dma
+-74.7 ps (the same request and arbitration into the store path's read index
+``rd_idx_r``), awin +412.2, acc +538.0, bsch +1127.0, cp +1320.0, ras +1661.2, mac
++1947.8 ps; spm, vpp and wsd were not reported. Two attempts: the first link failed by
+-301.2 ps (the same request into the DMA load result's poisoned-lane count, which the DMA
+engine now registers before its wide add), the second by -233.4 ps. Each counter behind a
+grant is synthesized with the grant inside its increment chain; proposed: the decoder's
+scratchpad request address from a register (so the arbitration starts at the clock
+edge), which shortens every path of this kind by about 1,000 ps. Every Vision-inference
+unit meets timing on its own with the 30 % port budgets, which do not bound a path that
+crosses the scratchpad's combinational arbitration between two units.
 
-The whole Vision-inference block (``top:0``) was not timed: the largest unit runs take
-about an hour each (acc: 66 minutes of synthesis, mac: 26), one at a time on the shared
-machine, and the ten fresh unit netlists it needs were not all made (spm was still being
-synthesized when these figures were written; vpp, a fresh acc and awin were still to
-run, then the block). The MAC array's clock gate at Vision-inference: one cell, +1460.7
-ps at its enable.
+Area. The largest units are the Vision-inference post-processor (789,626 cells),
+accumulator (700,488), activation window (633,144) and MAC array (384,653); at Sensor-hub
+the post-processor (190,323) is larger than the decoder (83,727) and the accumulator
+(83,627), and the MAC array is 12,350. The flow flattens each unit, so these runs give no
+breakdown inside a unit.
 
-Combinational input-to-output paths found by the unit runs above (``iopaths.txt``):
-the scratchpad's ``i_req_valid``, ``i_req_addr`` and ``i_csr`` to ``o_req_ready``
-(allowed), and the post-processor's ``i_layer`` to ``o_rd_addr`` (-80.4 ps) and
-``o_rd_valid`` (-40.8 ps) at Sensor-hub, which ``syn/io_paths_allowed.txt`` does not
-list, so ``make synth`` fails on them. The accumulator's pairs into ``o_idle`` are gone
-(Sensor-hub run above); the other units have none.
+Place and route (make pnr)
+--------------------------
 
-What was not run or did not finish: the whole Vision-inference block and the
-Vision-inference spm, vpp and awin runs (see above); a fresh Vision-inference acc run
-after its idle fix; placement, routing, hold timing and the fast corner (no ``make
-pnr`` target yet); the gate-level simulation of a netlist.
+``make pnr`` runs ``syn/run_pnr.sh``. Sensor-hub, the smallest
+configuration, is 555,811 cells as a whole (Synthesis), above 40,000, so it is laid out
+unit by unit. Every unit takes one flow configuration, ``syn/pnr.mk`` (it includes
+``syn/config.mk``: the same sources, defines, macros and WC/BC corners; it adds the
+floorplan, 40 % utilization, 50 % for the scratchpad, and a 20 ps hold margin, each with
+its reason), and one constraint file, ``syn/ri_unit_pnr.sdc`` (400 MHz core clock, the
+100 MHz APB clock on ``ras``, 30 % of the period on every port, the resets timed; the one
+exception is the asynchronous clock group of ``ras``, whose crossings all go through the
+common cells). Each unit goes through the stock OpenROAD flow from synthesis to the
+finish report (the GDS merge is not run). The script checks from the flow's own logs and
+reports that the flow's ``check_setup`` finds no unconstrained port or register, that the
+route step's unrouted-net check passed, that the router reports 0 DRC violations, and that
+the worst setup and hold slack of the routed, extracted design are >= 0 over WC and BC;
+it writes ``build/pnr/summary.txt`` and exits 0 only when every unit asked passes
+(``--check-only`` checks finished runs again).
+
+Measured (``syn/run_pnr.sh``, the script of ``make pnr``, Sensor-hub, ``NUM_CORES=3``):
+
+=========== =========== ============ ============ === ======== ===============================
+unit        cells       setup (WC)   hold (BC)    DRC unrouted run time
+=========== =========== ============ ============ === ======== ===============================
+ri_ras_top  7,236       +1094.0 ps   +31.2 ps     0   0        20 min
+ri_mac_top  12,920      +849.8 ps    +46.6 ps     0   0        21 min
+ri_awin_top 21,587      +552.8 ps    +30.5 ps     0   0        46 min
+ri_spm_top  --          --           --           --  --       not routed: the detailed router
+                                                               ran out of memory twice
+=========== =========== ============ ============ === ======== ===============================
+
+The other six units (bsch, cp, dma, acc, wsd, vpp) were not run, so ``make pnr`` has not
+passed on this release (README known issues). The scratchpad's best figures, after global
+route of its second attempt (not routed, so not a result): setup +32.4 ps at WC on its
+allowed combinational path from ``i_csr`` to ``o_req_ready``, hold +19.9 ps at BC. The
+layout runs synthesize each unit again in ``build/pnr``. The gate-level checks of the
+synthesized netlist (one top-level test, reset from X) are not part of ``make pnr`` in this
+release (README known issues).
 
 Software bring-up
 -----------------
@@ -753,6 +800,8 @@ target              what it runs
 ``make synth``      ``syn/run_synth.sh``: ASAP7 synthesis and OpenSTA timing of every unit
                     and of the whole block, both configurations, with the unit
                     boundary check (needs ``FLOW_HOME``; see Synthesis)
+``make pnr``        ``syn/run_pnr.sh``: ASAP7 placement and routing of every Sensor-hub
+                    unit with its checks (needs ``FLOW_HOME``; see Place and route)
 ``make format``     rewrites the RTL with Verible (changes files)
 ``make clean``      removes ``build``
 ``make all``        ``lint``, ``test``, ``elab``, ``formal``

@@ -371,7 +371,7 @@ integrated clock-gating cell. Vision-inference was not synthesized again.
 With the per-fill input base and the injection cell, ``syn/run_synth.sh awin:1`` gives
 21,288 ASAP7 cells, worst setup slack +471.3 ps on the same ``i_test_en`` path and
 +1,074.4 ps register to register, no input-to-output path; the run completed its timing
-step. Vision-inference was not synthesized.
+step. Both configurations on this release: integration guide, Synthesis.
 
 Known limitations
 -----------------

@@ -172,8 +172,8 @@ four registers yet.
 
 Synthesis with the counters (``syn/run_synth.sh ras:1``, Sensor-hub): 6,014 ASAP7 cells,
 worst setup slack +1,260.1 ps (from ``i_cp_sts`` into a barrier-wait counter) and
-+1,846.1 ps register to register; every input-to-output path allowed. Vision-inference
-was not synthesized.
++1,846.1 ps register to register; every input-to-output path allowed. Both
+configurations on this release: integration guide, Synthesis.
 
 Known limits
 ------------

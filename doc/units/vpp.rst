@@ -453,5 +453,6 @@ flow's list does not allow, ``i_layer`` to ``o_rd_addr`` (-27.2 ps) and to
 run through the pooling reader, whose read request is decided in the cycle from the
 bounds check against ``layer.in_h`` and ``layer.in_w``; registering the read-port
 selection and the pooling element type removed the path into the pooling adder
-(-121.6 ps before) and the selection's part of these paths, not this one; this path
-is open. Vision-inference was not synthesized.
+(-121.6 ps before) and the selection's part of these paths, not this one. The pooling
+reader now issues its reads from a register (Pooling reader) and the path is gone; the
+figures of both configurations on this release are in the integration guide, Synthesis.

@@ -133,7 +133,10 @@ instantiate, written here from the macros' pin lists.
   of the whole block (hierarchically: the units' netlists linked for timing), with the
   RAM macros, and a check of each unit's input-to-output paths against
   `syn/io_paths_allowed.txt` (not part of the CI command: the Vision-inference units take
-  up to an hour each).
+  up to 75 minutes each; `SYN_JOBS=n` runs n unit runs at once).
+- `make pnr`: placement and routing of Sensor-hub unit by unit to every net routed, no
+  router DRC violation and no negative setup (WC) or hold (BC) slack (not part of the CI
+  command; it has not passed on this release, see known issues).
 
 ## Measured results
 
@@ -163,49 +166,59 @@ then OpenSTA at the WC corner with a 2,500 ps core clock, the 10,000 ps APB cloc
 port delays; no placement, so no wire delay). The whole block is synthesized
 hierarchically: `ri_npu_top` with the units as black boxes, linked in OpenSTA with the
 unit netlists, so every unit-to-unit path is timed through real gates. RAM wrappers over
-4,096 bits map to the platform's fakeram7 and fakeregfile macros; the clock-gate wrapper
-maps to `ICGx1_ASAP7_75t_R`. The runs below, except the post-processor's (final RTL), are
-of the RTL before the last changes of this release to the window, post-processor, command
-processor and DMA engine (integration guide, Synthesis, names the revision of each run):
+4,096 bits map to the platform's fakeram7 and fakeregfile macros (84 macros at
+Sensor-hub, 233 at Vision-inference); the clock-gate wrapper maps to
+`ICGx1_ASAP7_75t_R`. Every unit of both configurations and the whole Sensor-hub block meet
+setup at 400 MHz; the whole Vision-inference block fails by -233.4 ps (known issues). No
+unit has an input-to-output path other than the scratchpad's allowed ready path. All runs
+are of this release's RTL, except the Vision-inference block, linked before the DMA
+engine's WLAST register got its reset (integration guide, Synthesis):
 
-| unit | config | cells | area (um2) | worst setup slack (ps) | register to register (ps) |
-|---|---|---|---|---|---|
-| ri_mac_top | Vision-inference / Sensor-hub | 384,653 / 12,350 | 46,602 / 1,505 | +1,221.6 / +1,365.0 | +1,221.6 / +1,414.2 |
-| ri_bsch_top | Vision-inference / Sensor-hub | 152,712 / 32,150 | 18,674 / 4,309 | +647.3 / +944.3 | +647.3 / +1,241.0 |
-| ri_wsd_top | Vision-inference / Sensor-hub | 175,481 / 83,727 | 22,738 / 11,038 | +385.7 / +643.6 | +387.7 / +863.7 |
-| ri_acc_top | Vision-inference / Sensor-hub | 645,633 / 83,627 | 101,671 / 13,100 | **-314.3** / +407.8 | +160.7 / +571.0 |
-| ri_dma_top | Vision-inference / Sensor-hub | 166,014 / 46,479 | 25,110 / 6,744 | +686.2 / +875.3 | +1,010.2 / +1,363.8 |
-| ri_cp_top | Vision-inference / Sensor-hub | 27,534 / 40,394 | 5,037 / 5,977 | +858.0 / +862.7 | +1,481.0 / +1,531.6 |
-| ri_ras_top | Vision-inference / Sensor-hub | 5,099 / 4,941 | 721 / 706 | +1,303.5 / +1,283.7 | +1,822.9 / +1,918.0 |
-| ri_awin_top | Sensor-hub | 21,069 | 2,848 | +942.0 | +1,526.1 |
-| ri_vpp_top | Sensor-hub | 189,481 | 23,785 | +62.4 | +539.4 |
-| ri_spm_top | Sensor-hub | 24,378 | 19,602 | +254.8 | +1,010.9 |
-| whole Sensor-hub block | Sensor-hub | 538,726 (84 macros) | 89,595 | **-260.3** | **-260.3** |
+| unit | cells (Vision-inference / Sensor-hub) | area um2 | worst setup slack ps | register to register ps |
+|---|---|---|---|---|
+| ri_mac_top | 384,653 / 12,350 | 46,602 / 1,505 | +1221.6 / +1365.0 | +1221.6 / +1414.2 |
+| ri_bsch_top | 152,712 / 32,150 | 18,674 / 4,309 | +647.3 / +944.3 | +647.3 / +1241.0 |
+| ri_awin_top | 633,144 / 21,292 | 66,338 / 2,872 | +879.8 / +907.2 | +1501.7 / +1532.1 |
+| ri_wsd_top | 175,481 / 83,727 | 22,738 / 11,038 | +385.7 / +643.6 | +387.7 / +863.7 |
+| ri_cp_top | 41,355 / 53,891 | 6,957 / 7,866 | +665.6 / +686.7 | +1269.1 / +1197.0 |
+| ri_dma_top | 166,097 / 48,047 | 25,217 / 7,015 | +740.1 / +829.5 | +1155.3 / +1367.0 |
+| ri_vpp_top | 789,626 / 190,323 | 97,747 / 23,868 | +204.3 / +210.6 | +355.1 / +563.5 |
+| ri_acc_top | 700,488 / 83,627 | 109,957 / 13,100 | +212.1 / +407.8 | +212.1 / +571.0 |
+| ri_spm_top | 274,031 / 24,378 | 464,888 / 19,602 | +114.9 / +254.8 | +1061.2 / +1010.9 |
+| ri_ras_top | 6,043 / 6,014 | 868 / 884 | +1306.4 / +1260.1 | +1926.5 / +1846.1 |
+| whole block | 3,324,240 / 555,811 | 860,060 / 92,059 | **-233.4** / +346.8 | **-233.4** / +346.8 |
+
+Sensor-hub as a whole is 555,811 cells, above the 40,000 up to which its layout runs
+whole, so `make pnr` lays it out unit by unit.
+
+Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk` and
+`syn/ri_unit_pnr.sdc`, WC and BC corners, resets timed): ras, mac and awin are routed with
+0 DRC violations, every net routed, setup +1094.0 / +849.8 / +552.8 ps at WC and hold
++31.2 / +46.6 / +30.5 ps at BC; the scratchpad's detailed route ran out of memory twice and
+six units were not run (known issues; integration guide, Place and route).
 
 ## Known issues
 
 Each line names what is missing or failing and why. Tests named `test:NAME` here are
 reported but do not fail `make test`.
 
-- Whole-block timing of Vision-inference is missing after two attempts: a flat run ran
-  out of memory in technology mapping (1 h 26 min, 24 GiB); the hierarchical flow
-  (`make synth`, `top:0`) needs the ten Vision-inference unit netlists of one tree, and
-  its largest units take about an hour each one at a time (accumulator 66 min), so the
-  window, post-processor and scratchpad of Vision-inference were not re-timed on this
-  tree and the block was not linked.
-- Setup fails at the slow corner, without wire delay: the Vision-inference accumulator
-  by -314.3 ps (the product input, with its 30% port delay, into the first-level BF16
-  adder of the reduction; proposed: one more adder stage at Vision-inference, BF16
-  latency 4 -> 5) and the whole Sensor-hub block by -260.3 ps (a
-  post-processor read address from a register through an adder, the scratchpad's
-  combinational arbitration, into the DMA engine's load job queue; proposed: drive the
-  post-processor's read request from registers). No attempt was made at these two on
-  this tree. (The Sensor-hub post-processor failed by -156.0 ps and had two
-  input-to-output paths before the pooling reader registered its layer fields; its final
-  RTL meets timing with none.)
-- Sensor-hub is about 539,000 cells (post-processor 189,599, decoder 83,727,
-  accumulator 83,627), far above the 40,000 up to which its layout runs whole, and
-  `make pnr` does not exist: no placement, routing, hold or fast-corner check.
+- Whole Vision-inference block fails setup by -233.4 ps after two attempts
+  (`make synth`, `top:0`, timing log; the first link -301.2 ps): the decoder's base RAM
+  output through its request address adder, the scratchpad's combinational arbitration and
+  the pooling reader's position counter behind its read ready, in one cycle; the DMA store
+  index fails by -74.7 ps on the same request. Proposed: drive the decoder's request
+  address from a register. The run was stopped before its per-unit input report ended
+  (spm, vpp, wsd not reported). Every unit and the Sensor-hub block meet timing.
+- `make pnr` has not passed: ras, mac and awin of Sensor-hub are routed and meet every
+  check; the scratchpad's detailed route ran out of memory twice (16 GB limit, then the
+  machine's memory shared with a timing run), and bsch, cp, dma, acc, wsd and vpp were
+  not run (time; the three largest likely need more than the machine's 24 GB).
+- The gate-level checks of the requirements' release list (the Sensor-hub netlist passing
+  one top-level test, and leaving reset from X with every control output known) are not in
+  the repository and `make pnr` does not run them. A reset run of the synthesized
+  Sensor-hub netlist from X in Icarus, made here outside the repository, found
+  `o_axi_wlast` unknown after reset (a datapath register); the write channel now resets
+  it, and that run was not repeated on the new netlist.
 - The BF16 MACs have their own multipliers beside the INT8 ones (Vision-inference MAC array
   382,538 cells against 318,875 for INT8 alone).
 - The pooling reader reads four channels of one pixel per cycle: a quarter of the lanes'
