@@ -7,7 +7,9 @@
 #   make coverage  line and branch coverage of the RTL from the top-level tests (not in CI)
 #   make synth     ASAP7 synthesis and setup timing of every unit and the whole block (not in CI)
 #                  (SYN_JOBS unit runs at a time, default 1)
-#   make pnr       ASAP7 placement and routing of Sensor-hub unit by unit (not in CI)
+#   make pnr       ASAP7 placement and routing of Sensor-hub unit by unit, then make gls
+#                  (not in CI)
+#   make gls       gate-level checks of the Sensor-hub netlist of make synth (not in CI)
 #   make format    rewrite the RTL in the project's Verible format
 #   make mutants   plant each fault of dv/mutants/mutants.txt in a copy and run its test
 #                  (NUM mutants at a time, default 2; not in CI)
@@ -22,7 +24,7 @@ SYN_JOBS  ?= 1
 export TMPDIR := /tmp
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab formal coverage \
-        synth pnr format mutants clean
+        synth pnr gls format mutants clean
 
 all: lint test elab formal
 
@@ -74,6 +76,10 @@ synth:
 
 pnr:
 	bash syn/run_pnr.sh
+	$(MAKE) gls
+
+gls:
+	bash syn/run_gls.sh
 
 mutants:
 	nice -n 10 python3 dv/bin/mutants.py --jobs $(NUM)

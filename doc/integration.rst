@@ -694,7 +694,7 @@ breakdown inside a unit.
 Place and route (make pnr)
 --------------------------
 
-``make pnr`` runs ``syn/run_pnr.sh``. Sensor-hub, the smallest
+``make pnr`` runs ``syn/run_pnr.sh``, then ``make gls``. Sensor-hub, the smallest
 configuration, is 555,811 cells as a whole (Synthesis), above 40,000, so it is laid out
 unit by unit. Every unit takes one flow configuration, ``syn/pnr.mk`` (it includes
 ``syn/config.mk``: the same sources, defines, macros and WC/BC corners; it adds the
@@ -726,9 +726,39 @@ The other six units (bsch, cp, dma, acc, wsd, vpp) were not run, so ``make pnr``
 passed on this release (README known issues). The scratchpad's best figures, after global
 route of its second attempt (not routed, so not a result): setup +32.4 ps at WC on its
 allowed combinational path from ``i_csr`` to ``o_req_ready``, hold +19.9 ps at BC. The
-layout runs synthesize each unit again in ``build/pnr``. The gate-level checks of the
-synthesized netlist (one top-level test, reset from X) are not part of ``make pnr`` in this
-release (README known issues).
+layout runs synthesize each unit again in ``build/pnr``; ``make gls`` checks the
+whole-block netlist of ``make synth``.
+
+Gate-level checks (make gls)
+----------------------------
+
+``make gls`` (``syn/run_gls.sh``) checks the Sensor-hub netlist of the whole-block run of
+``make synth`` (glue netlist and ten unit netlists after electrical repair). It fails when
+a netlist file is missing or older than its sources.
+
+Reset from unknown state (Icarus): ``dv/gls/ri_gls_reset_tb.sv`` runs the netlist with the
+platform's ASAP7 cell models and the memory macro models, no register or macro word
+initialized, 400 MHz core and 100 MHz APB clocks and idle inputs. Both resets are held low
+for 32 core cycles. From 17 cycles after release, for 400 cycles, every valid, ready, last
+and interrupt output must be 0 or 1, and the AXI address fields and write strobes must be
+known while their valid is high.
+
+One top-level test (Verilator): ``conv1x1_s`` runs in ``ri_tb_top`` unchanged, expected
+values from the reference model, with the gate-level shell ``dv/gls/ri_npu_top.sv`` in
+place of the RTL top. Cell functions come from the Liberty files and the clock-gate cell
+from its Verilog model; every register starts random. Seven units are built as separate
+libraries, because one build of the whole netlist needs more memory than the machine has.
+The scrubber's grant and the weight decoder's tile-cut strobe have no net in the netlist,
+so ``err_race_scrub`` and ``err_race_count`` cannot run on it.
+
+Results on the final Sensor-hub netlist: the reset check passes (``bash syn/run_gls.sh
+reset``, 153 s); ``conv1x1_s`` passes, its log line for line the RTL run's, after a rebuild
+of the DMA engine's library and the bench with the script's commands (the other six
+libraries from the previous netlist, whose units had not changed; the full build took
+about 41 minutes). No single ``make gls`` run passed both on one netlist. The netlist
+before the write channel's WLAST reset failed the reset check (``o_axi_wlast`` unknown in
+every checked cycle). Not covered: X propagation in the Verilator test (two-state), timing
+annotation (zero-delay) and the routed netlist.
 
 Software bring-up
 -----------------

@@ -136,7 +136,11 @@ instantiate, written here from the macros' pin lists.
   up to 75 minutes each; `SYN_JOBS=n` runs n unit runs at once).
 - `make pnr`: placement and routing of Sensor-hub unit by unit to every net routed, no
   router DRC violation and no negative setup (WC) or hold (BC) slack (not part of the CI
-  command; it has not passed on this release, see known issues).
+  command; it has not passed on this release, see known issues), then `make gls`.
+- `make gls`: the Sensor-hub netlist of `make synth` (glue and ten repaired unit
+  netlists) leaves reset from X in Icarus with every control output known, and passes the
+  top-level test `conv1x1_s` in Verilator through the gate-level shell `dv/gls/ri_npu_top.sv`
+  (not part of the CI command: about 45 minutes, most of it building the netlist).
 
 ## Measured results
 
@@ -213,12 +217,13 @@ reported but do not fail `make test`.
   check; the scratchpad's detailed route ran out of memory twice (16 GB limit, then the
   machine's memory shared with a timing run), and bsch, cp, dma, acc, wsd and vpp were
   not run (time; the three largest likely need more than the machine's 24 GB).
-- The gate-level checks of the requirements' release list (the Sensor-hub netlist passing
-  one top-level test, and leaving reset from X with every control output known) are not in
-  the repository and `make pnr` does not run them. A reset run of the synthesized
-  Sensor-hub netlist from X in Icarus, made here outside the repository, found
-  `o_axi_wlast` unknown after reset (a datapath register); the write channel now resets
-  it, and that run was not repeated on the new netlist.
+- `make gls` did not run end to end on one netlist: on the final Sensor-hub netlist the
+  reset check passed (`bash syn/run_gls.sh reset`, 153 s) and `conv1x1_s` passed after a
+  rebuild of the DMA engine's part and the bench only (the other unit builds from the
+  previous netlist, whose units were unchanged). The Verilator test is two-state and
+  zero-delay on the synthesized, not the routed, netlist; `err_race_scrub` and
+  `err_race_count` cannot run on it (two probed nets have no netlist net). An earlier
+  netlist failed the reset check on `o_axi_wlast` (now reset with WVALID).
 - The BF16 MACs have their own multipliers beside the INT8 ones (Vision-inference MAC array
   382,538 cells against 318,875 for INT8 alone).
 - The pooling reader reads four channels of one pixel per cycle: a quarter of the lanes'
