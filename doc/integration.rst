@@ -832,6 +832,8 @@ target              what it runs
                     boundary check (needs ``FLOW_HOME``; see Synthesis)
 ``make pnr``        ``syn/run_pnr.sh``: ASAP7 placement and routing of every Sensor-hub
                     unit with its checks (needs ``FLOW_HOME``; see Place and route)
+``make gls``        ``syn/run_gls.sh``: gate-level checks of the Sensor-hub netlist of
+                    ``make synth`` (see Gate-level checks)
 ``make format``     rewrites the RTL with Verible (changes files)
 ``make clean``      removes ``build``
 ``make all``        ``lint``, ``test``, ``elab``, ``formal``
