@@ -285,5 +285,5 @@ reported but do not fail `make test`.
   flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
   with the core or drained first (see the integration chapter).
-- The CI command (`make lint test elab formal`) took 15 min 50 s on an 8-core machine from a
+- The CI command (`make lint test elab formal`) took 14 min 57 s on an 8-core machine from a
   clean clone; the requirements aim lint, test and elab at ten minutes.
