@@ -34,15 +34,14 @@ code class         group   detected by (``err_src_e`` of the report)      defaul
 11   SW_ABORT      command ``CTRL.SW_ABORT`` (CP)                         abort
 12   DQ_PARITY     fatal   descriptor queue parity (CP)                   stop until reset
 13   CTRL_PAR      fatal   parity on other control state (DMA: the        stop until reset
-                           descriptor-fetch buffer's control field)
+                           control fields of IDs 23, 27 and 28)
 14   HUNG          fatal   drain or fetch/record wait > ``DRAIN_LIMIT``   stop until reset
 ==== ============= ======= ============================================== ===============
 
 Sources 7 (MAC) and 12 (RAS) are defined but report nothing in this release; the
 post-processor (source 9) reports only its FIFO parity errors. FIFO_DATA and FIFO_CTRL
-are detected by the internal FIFO parity (below); CTRL_PAR only by the control field of
-the DMA engine's descriptor-fetch buffer (other control state carries no parity in this
-release).
+are detected by the internal FIFO parity (below); CTRL_PAR by the control fields of the
+DMA engine's descriptor-fetch buffer, store B tracker and W-order FIFO.
 
 Exceptions to the table:
 
@@ -65,13 +64,13 @@ abort, a job FIFO parity error, DQ_PARITY and HUNG. A unit with more reports tha
 per cycle queues or selects them; the data a dropped report concerns is still poisoned:
 
 * DMA engine: one pending slot per source (load data errors, store write errors,
-  timeouts, and one per FIFO 13, 14, 15), served in the order timeouts, FIFO parity,
+  timeouts, and one per FIFO 21..28), served in the order timeouts, FIFO parity,
   store write errors, load data errors, so only a stream of reports of one kind can drop
   reports of that kind or a lower one. A report that finds its slot full is dropped and
   ``o_err_lost`` pulses, which sets ``ERR_FIRST0[2]`` LOST until ``ERR_CLEAR.CAPTURE``.
 * Scratchpad: two queued reports per bank; a third uncorrectable word found in one bank
   before the arbiter has taken the first is not reported (LOST is not set).
-* Accumulator: a report queue of 8 entries (internal FIFO 9). The oldest queued report
+* Accumulator: a report queue of 8 entries (internal FIFO 15). The oldest queued report
   leaves first, then the update path's, then the drain path's; the others are queued.
   When the queue is full a drain-path report is dropped and the newest report kept in
   that cycle carries ``info[16]`` = 1, the lost flag (one or more later accumulator
@@ -109,7 +108,7 @@ WR_BUS          burst address (DMA); record address  ``[7:4]`` AXI ID, ``[1:0]``
 TIMEOUT         oldest outstanding burst (load and   ``[8]`` write, ``[7:4]`` AXI ID
                 store IDs); 0 for the fetch and
                 record IDs
-FIFO_DATA,      0                                    DMA: ``[3:0]`` FIFO ID, ``[8]`` 1 for
+FIFO_DATA,      0                                    DMA: ``[4:0]`` FIFO ID, ``[8]`` 1 for
 FIFO_CTRL,                                           the control field; BSCH (both
 CTRL_PAR                                             classes): the group's entry;
                                                      otherwise 0
@@ -299,37 +298,41 @@ bits 0..63 exist. A flipped read beat is not an error by itself: it lands as dat
 Internal FIFO parity
 --------------------
 
-The internal FIFOs of the table below carry even parity; the FIFOs listed after it carry
-none. Each protected FIFO has an ID (0..15: 0-3 command processor, 4-5 weight stream
-decoder, 6-7 activation window, 8 bitmap scheduler, 9-10 accumulator, 11-12
-post-processor, 13-15 DMA engine) and its entries have a data field, a control field or
-both, each with its own parity:
+Every internal FIFO, queue and table of the table below carries even parity; none is
+left unprotected. Each protected storage has an ID, numbered without gaps by unit
+(``ri_pkg::FID_*``, ``FIFO_IDS`` = 29 IDs, 0..28), and its entries have a data field, a
+control field or both, each with its own parity:
 
 * A data-field parity error reports ``ERR_FIFO_DATA``: what the entry carries leaves
   poisoned (the row says how much) and the command continues, unless
   ``ERR_POLICY.FIFO_DATA`` aborts it.
-* A control-field parity error reports ``ERR_FIFO_CTRL``, a command error: the command
-  aborts. The entry is not used as it stands (the row says what is done). The one
-  exception is ID 15, whose control field reports CTRL_PAR (fatal, below).
+* A control-field parity error of storage that the command's abort empties or reloads
+  (job queues, tag queues, cursors, trackers of one command's bursts) reports
+  ``ERR_FIFO_CTRL``, a command error: the command aborts, and the entry is not used as
+  it stands (the row says what is done).
+* A control-field parity error of control state that outlives the command, where a
+  wrong entry pairs the bus's data or responses with the wrong transaction (IDs 23, 27
+  and 28), reports ``ERR_CTRL_PAR``: fatal, the block needs a reset (errors classes
+  above).
 
 Injection (``INJ_CTRL.TARGET`` = 4, INJ_FIFO): the next write (every write with EVERY)
-into the FIFO whose ID is ``inj_mask[3:0]`` is stored with its parity flipped, on the
-data field when ``inj_mask[4]`` = 0 or the control field when ``inj_mask[4]`` = 1; the
-unit pulses its ``o_inj_done`` when a single shot is applied, which clears
+into the storage whose ID is ``inj_mask[4:0]`` is stored with its parity flipped, on the
+data field when ``inj_mask[5]`` = 0 or the control field when ``inj_mask[5]`` = 1; a
+storage with one field takes either value of ``inj_mask[5]`` on that field. The unit
+pulses its ``o_inj_done`` when a single shot is applied, which clears
 ``INJ_CTRL.ARM``. After a single shot no further write is flipped until ARM has been
-seen low. An injection that selects no existing field takes no effect and a single
-shot to it stays armed: IDs 3 and 10 (no FIFO), ID 9 with ``inj_mask[4]`` = 0 (no data
-field) and ID 11 with ``inj_mask[4]`` = 1 (no control field). The command processor's
-queues (IDs 0-2) have a control field only and take either value of ``inj_mask[4]``
-on it. A FIFO that is not written (for example ID 9 while no uncorrectable accumulator
-word is found) does not apply the shot either.
+seen low. Software cannot arm an injection that names no storage: the register file
+refuses (PSLVERR, nothing changes) a write to ``INJ_CTRL`` that sets ARM with TARGET 4
+while ``inj_mask[4:0]`` is 29 or more, and any write to ``INJ_MASK_*`` while ARM is set
+(register chapter). A storage that is not written (for example ID 15 while no
+uncorrectable accumulator word is found) does not apply the shot until it is written.
 
-Reports: ``addr`` 0; ``info`` 0, except the DMA engine (``info[3:0]`` the FIFO ID,
+Reports: ``addr`` 0; ``info`` 0, except the DMA engine (``info[4:0]`` the FIFO ID,
 ``info[8]`` 1 for the control field) and the bitmap scheduler (``info`` the group's
-entry). Sources: CP, WSD, AWIN, BSCH, ACC, VPP and DMA for their own FIFOs.
+entry). Sources: CP, WSD, AWIN, BSCH, ACC, VPP and DMA for their own storage.
 
 ===== ====== ======================== ================================ ==================================
-ID    unit   FIFO                     fields (class of a parity        on a parity error
+ID    unit   storage                  fields (class of a parity        on a parity error
                                       error)
 ===== ====== ======================== ================================ ==================================
 0     cp     loop-nest window-fill    control: the whole entry, one    head held back (never handed
@@ -339,93 +342,110 @@ ID    unit   FIFO                     fields (class of a parity        on a pari
              queue
 2     cp     loop-nest                as ID 0                          as ID 0
              post-processor job queue
-3     cp     --                       reserved: no FIFO                --
-4     wsd    tile queue               data: ``vals`` and ``poison``    data: the tile is delivered
+3     wsd    tile queue               data: ``vals`` and ``poison``    data: the tile is delivered
              (``ri_wsd_tq``)          of each tile (FIFO_DATA);        poisoned, the stream continues.
                                       control: ``pattern``, ``count``, Control: the tile is not
                                       ``tcol``, ``entry``, the last    delivered, nor any after it; the
                                       flags, ``buf_id``, ``bank``      decoder halts as after a format
                                       (FIFO_CTRL)                      error until the flush
-5     wsd    value slots              data: each value word with its   data: every tile of the bundle is
+4     wsd    value slots              data: each value word with its   data: every tile of the bundle is
              (``ri_wsd_val``)         sub-word poison (FIFO_DATA);     delivered poisoned. Control: as
-                                      control: the bundle descriptor   ID 4
+                                      control: the bundle descriptor   ID 3
                                       (FIFO_CTRL)
-6     awin   fill command queue       data: ``in_base``, ``oy0``,      data: every byte of the fill is
+5     wsd    segment queue            control only (FIFO_CTRL)         as ID 3 control
+6     wsd    metadata buffers         control only: headers and        as ID 3 control
+             (headers, column         column indices (FIFO_CTRL)
+             indices)
+7     wsd    metadata read-tag queue  control only (FIFO_CTRL)         as ID 3 control
+8     wsd    value read-tag queue     control only (FIFO_CTRL)         as ID 3 control
+9     wsd    port owner queues        control only (FIFO_CTRL)         as ID 3 control
+10    wsd    cursor tables            control only (FIFO_CTRL)         as ID 3 control; the flush
+                                                                       reloads the cursors
+11    awin   fill command queue       data: ``in_base``, ``oy0``,      data: every byte of the fill is
                                       ``ox0``, ``ky0``, ``kx0``,       poisoned. Control: the command
                                       ``ci0`` (FIFO_DATA); control:    aborts; the walk stays bounded
                                       ``buf_id``, ``npix`` (FIFO_CTRL)
-7     awin   read request queue       data: word address, range end,   data: every position of the
+12    awin   read request queue       data: word address, range end,   data: every position of the
                                       rotation, pad-or-zero, fill      operation is poisoned. Control:
-                                      poison (FIFO_DATA); control:     as ID 6
+                                      poison (FIFO_DATA); control:     as ID 11
                                       read issued, buffer, pixel,
                                       write range, last of fill
                                       (FIFO_CTRL)
-8     bsch   group queue              data: weight values and weight   data: every weight of the group
+13    bsch   group queue              data: weight values and weight   data: every weight of the group
                                       poison of every slot             issues poisoned. Control: the
                                       (FIFO_DATA); control: group      group still issues and the
                                       information, dependency, slot    command aborts. Both in one
                                       valid bits, row tags, tile       entry: one report, FIFO_CTRL
                                       columns, column positions
                                       (FIFO_CTRL)
-9     acc    error-report queue, 8    control only: bank, entry,       the entry leaves in its place as
+14    bsch   tile queue               data: values and poison          data: the tile's weights issue
+                                      (FIFO_DATA); control: pattern,   poisoned. Control: the command
+                                      count, column and group fields   aborts (bitmap scheduler chapter)
+                                      (FIFO_CTRL)
+15    acc    error-report queue, 8    control only: bank, entry,       the entry leaves in its place as
              entries                  syndrome, word index, lost flag  FIFO_CTRL (address and detail 0);
              (``ri_acc_errq``)        (FIFO_CTRL)                      the uncorrectable report it held
                                                                        is lost, its data is still
                                                                        poisoned
-10    acc    --                       not used (the other stages are   --
-                                      fixed-latency registers)
-11    vpp    read-response storage:   data only: one bit per 64-bit    the parameter record or the
-             parameter response FIFO  sub-word over data and poison    residual element is poisoned
-             (4 words) and residual   (FIFO_DATA)                      (every output of the record's
-             word buffers                                              channel in the job, or that
-                                                                       output element)
-12    vpp    pending output words     data: one bit per sub-word over  data: the failing sub-words are
+16    vpp    parameter response FIFO  data only: one bit per 64-bit    the parameter record is poisoned
+             (4 words)                sub-word over data and poison    (every output of the record's
+                                      (FIFO_DATA)                      channel in the job)
+17    vpp    residual word buffers    data only: one bit per 64-bit    the residual element is poisoned
+                                      sub-word over data and poison    (that output element)
+                                      (FIFO_DATA)
+18    vpp    pending output words     data: one bit per sub-word over  data: the failing sub-words are
                                       data and poison (FIFO_DATA);     written poisoned. Control: the
                                       control: one bit over word       write is dropped
                                       address and strobes (FIFO_CTRL)
-13    dma    load path: reorder-      data: one bit per 64-bit lane    data: the lane leaves poisoned
+19    vpp    PWL table                data only: one bit per entry     the outputs computed with the
+                                      (FIFO_DATA)                      table while a failing entry is in
+                                                                       it are poisoned (post-processor
+                                                                       chapter)
+20    vpp    drain buffer (two        data: accumulator values and     data: the outputs of the entry
+             entries)                 poison (FIFO_DATA); control:     are poisoned. Control: the
+                                      the entry's job fields           command aborts (post-processor
+                                      (FIFO_CTRL)                      chapter)
+21    dma    load path: reorder-      data: one bit per 64-bit lane    data: the lane leaves poisoned
              buffer beats (RAM and    over {poison, data}              into the realigner. Control: the
              output FIFO); read       (FIFO_DATA); control: one bit    beat is not written into the
              trackers (address, LEN,  per tracker entry (FIFO_CTRL)    reorder buffer; one report per
              first slot)                                               burst; the abort drains it
-14    dma    store W buffer           data: one bit per 64-bit lane    data: the lane leaves on WPOISON.
+22    dma    store W buffer           data: one bit per 64-bit lane    data: the lane leaves on WPOISON.
                                       over {poison, data}              Control: the beat leaves with no
                                       (FIFO_DATA); control: one bit    strobe set (writes nothing)
                                       over the strobes (FIFO_CTRL)
-15    dma    descriptor-fetch return  data: one bit per 64-bit lane    data: the lane reaches the
+23    dma    descriptor-fetch return  data: one bit per 64-bit lane    data: the lane reaches the
              buffer                   over {poison, data}              command processor poisoned, so
                                       (FIFO_DATA); control: one bit    the descriptor is rejected
                                       over {RLAST, RRESP} (CTRL_PAR,   (RPOISON). Control: the beat
                                       fatal)                           leaves as SLVERR and the error is
                                                                        fatal
+24    dma    row job FIFO             control only (FIFO_CTRL)         the job is not executed; the task
+                                                                       aborts (DMA engine chapter)
+25    dma    realigner job FIFO       control only (FIFO_CTRL)         as ID 24
+26    dma    store scratchpad         data only: one bit per 64-bit    the lane leaves on WPOISON
+             response FIFO            lane over {poison, data}
+                                      (FIFO_DATA)
+27    dma    store B tracker          control only (CTRL_PAR, fatal)   fatal: the block stops issuing
+28    dma    W-order FIFO of the AXI  control only (CTRL_PAR, fatal)   fatal: no further W beat leaves
+             manager
 ===== ====== ======================== ================================ ==================================
 
 Injection applies to one write of the entry: the weight stream decoder's first tile of
-the next push (ID 4) or next value word or bundle (ID 5); the post-processor inverts the
-parity of every sub-word of the entry (ID 11, 12 data) or its control parity; the DMA
-engine flips the lane 0 parity of the next reorder-buffer landing, W buffer push or fetch
-buffer push (data) or the parity of the next tracker push, W or fetch buffer push
-(control). Each unit chapter gives the details.
+the next push (ID 3) or next value word or bundle (ID 4) or the next write of IDs 5-10;
+the post-processor inverts the parity of every sub-word of the entry (IDs 16, 17, 18
+data), of the next table entry written (19) or of the next drain-buffer entry (20), or
+its control parity; the DMA engine flips the lane 0 parity of the next reorder-buffer
+landing, W buffer push, fetch buffer push or response FIFO push (data) or the parity of
+the next tracker, W, fetch buffer or job push (control). Each unit chapter gives the
+details.
 
-Reports of ID 15 concern a descriptor, not the executing command: the command
+Reports of ID 23 concern a descriptor, not the executing command: the command
 processor does not classify them for it (they reach the error log; the control-field
 error is fatal from any source). Its control field reports CTRL_PAR instead of
 FIFO_CTRL because a wrong RLAST misaligns every later descriptor of the fetch stream,
-which no command abort repairs.
-
-FIFOs and queues without parity, as the unit chapters give them:
-
-* command processor: none besides IDs 0-2 (the descriptor queue has its own parity,
-  DQ_PARITY);
-* weight stream decoder: the segment queue, the metadata buffers, the metadata and value
-  read-tag queues, the port owner queues and the cursor tables (the unit has two IDs;
-  the segment queue and the cursors are covered indirectly by the format checks);
-* bitmap scheduler: the tile queue (read several entries at a time, not a FIFO of the
-  common cell);
-* post-processor: the PWL table registers and the two-entry drain buffer;
-* DMA engine: the row and realigner job FIFOs, the store scratchpad response FIFO (it
-  holds data just corrected by the scratchpad's SECDED decoder for at most 8 cycles),
-  the store B tracker and the W-order FIFO of the AXI manager.
+which no command abort repairs; IDs 27 and 28 report CTRL_PAR for the same reason (a
+wrong B tracker entry or W-order entry pairs responses or W beats with the wrong burst).
 
 Outcomes of the required races
 ------------------------------
@@ -457,9 +477,10 @@ processor, DMA engine, weight stream decoder, activation window, bitmap schedule
 accumulator, post-processor, RAS) and the top level ``ri_npu_top``; nothing else of this
 chapter is missing.
 
-* CTRL_PAR on control state other than the DMA engine's descriptor-fetch buffer: no
-  other control register or state machine carries parity (the descriptor queue has its
-  own class, DQ_PARITY).
+* CTRL_PAR on control state other than the DMA engine's descriptor-fetch buffer, store
+  B tracker and W-order FIFO: no state machine or configuration register carries parity
+  (the descriptor queue has its own class, DQ_PARITY; the requirements ask parity of the
+  descriptor queue and the internal FIFOs).
 * Error reports of the MAC array (source 7) and of the RAS block (source 12): neither
   has a detector; the array's operands and products carry poison only.
 * ``ERR_FIRST0.LOST`` from units other than the DMA engine: only the DMA engine's

@@ -82,7 +82,9 @@ bits     field   meaning
 ======== ======= ================================================================
 [7:0]    opcode  ``0x01`` DMA, ``0x02`` compute, ``0x03`` pool; others: DESC error
 [8]      irq_en  raise ``IRQ_STATUS.DONE`` when the completion record is written
-[15:9]   --      must be zero
+[9]      wait    compute: wait for every write of the earlier commands before the
+                 first read (see Command overlap); other opcodes always wait
+[15:10]  --      must be zero
 [31:16]  tag     copied to the completion record
 ======== ======= ================================================================
 
@@ -145,9 +147,21 @@ word  bits     field         meaning
 Reserved bits must be zero. Activation tensors are stored HWC: input element
 ``(y, x, c)`` is at ``in_base + y*in_row_pitch + x*in_pix_pitch + c*e`` with ``e`` the
 element size (1 INT8, 2 BF16), output likewise.
-BF16 tensors are element-aligned: with BF16 operands, output or residual, the base
-addresses and pitches of those tensors are even (software's obligation; the descriptor
-check does not test it).
+BF16 tensors are element-aligned: with BF16 operands the input base and pitches (and
+``ext_in`` with ``ext_io``) and the weight image base are even; with BF16 output the
+output base and pitches (and ``ext_out``) and, with ``residual_en``, the residual base
+are even. The descriptor check rejects each misaligned base or pitch with its own code
+(below); band buffers are 256-byte aligned by their encoding.
+
+Command overlap. A compute command (opcode 0x02, ``ext_io = 0``) that follows a compute
+command with ``ext_io = 0`` and has ``wait = 0`` may start its first slot groups while
+the earlier command's last accumulator bank drains through the post-processor; its
+reads may then see scratchpad words that the earlier command has not yet written.
+Software sets ``wait`` on a command that reads anything an earlier command writes (its
+input, weights, parameters or residual); with ``wait = 1`` the command starts only
+after the earlier command's completion record has been taken, as every DMA, pool and
+band-streaming command does. Records are still written in ring order, and a command's
+record still waits for every write it issued (dataflow chapter, Command overlap).
 
 Band streaming (compute with ``ext_io = 1``). The input and output tensors are in
 external memory and stream through two input and two output buffers in the scratchpad
@@ -203,6 +217,12 @@ Descriptor checks (any failure: DESC error, the command is not executed):
   ``kh``, ``kw``, ``stride`` and the output size formula as a convolution does;
   mode 2 has ``kh = kw = stride = 1``, no padding and ``out_h = out_w = 1`` (its window
   is the whole ``in_h x in_w`` plane);
+* BF16 element alignment (compute and pool), after the checks above and before the
+  band-streaming checks, in this order: with ``dtype`` = 1, ``in_base`` (``ext_io = 0``),
+  ``in_pix_pitch``, ``in_row_pitch``, ``wt_base`` (compute) and ``ext_in``
+  (``ext_io = 1``) even; with ``out_fmt`` = 1, ``out_base`` (``ext_io = 0``),
+  ``out_pix_pitch``, ``out_row_pitch``, ``res_base`` (``residual_en``) and ``ext_out``
+  (``ext_io = 1``) even; each has its own check code (command processor chapter);
 * band streaming (compute with ``ext_io``), after the checks above, in this order:
   ``band_rows >= 1``; ``out_pix_pitch == out_c*e``; ``in_w*in_pix_pitch`` and
   ``out_w*out_pix_pitch`` at most 65535 (a DMA row); each buffer pair inside the

@@ -189,6 +189,16 @@ code   name                word condition that fails
 0x34   DCHK_K_RANGE        4    ``Cp`` above 65535 (compute, pool) or
                                 ``kh*kw*Cp/4`` above 65535 (compute): layer fields are
                                 16 bits; an addition to the formats chapter's list
+0x60   DCHK_BF16_IN_BASE   2    BF16 operands, ``ext_io = 0``, ``in_base`` odd
+0x61   DCHK_BF16_IN_PIX    4    BF16 operands, ``in_pix_pitch`` odd
+0x62   DCHK_BF16_IN_ROW    5    BF16 operands, ``in_row_pitch`` odd
+0x63   DCHK_BF16_WT_BASE   10   compute with BF16 operands, ``wt_base`` odd
+0x64   DCHK_BF16_EXT_IN    2    BF16 operands, ``ext_io = 1``, ``ext_in`` odd
+0x65   DCHK_BF16_OUT_BASE  6    BF16 output, ``ext_io = 0``, ``out_base`` odd
+0x66   DCHK_BF16_OUT_PIX   8    BF16 output, ``out_pix_pitch`` odd
+0x67   DCHK_BF16_OUT_ROW   9    BF16 output, ``out_row_pitch`` odd
+0x68   DCHK_BF16_RES_BASE  14   BF16 output, ``residual_en``, ``res_base`` odd
+0x69   DCHK_BF16_EXT_OUT   6    BF16 output, ``ext_io = 1``, ``ext_out`` odd
 0x50   DCHK_BAND_ROWS      12   ``band_rows == 0``
 0x51   DCHK_EXT_OUT_PITCH  8    ``out_pix_pitch != out_c*e``, ``e`` the output
                                 element size (2 with ``out_fmt = 1``, else 1)
@@ -213,8 +223,9 @@ code   name                word condition that fails
                                 residual tensor
 ====== =================== ==== ====================================================
 
-Codes 0x50..0x5B are made only for a compute command with ``ext_io``, after every other
-check. The table is in check order. Every combination of ``dtype``, ``out_fmt``, ``act`` and
+Codes 0x60..0x69 (BF16 element alignment, data formats chapter) apply to compute and
+pool commands, after the codes above them in the table. Codes 0x50..0x5B are made only
+for a compute command with ``ext_io``, after every other check. The table is in check order. Every combination of ``dtype``, ``out_fmt``, ``act`` and
 ``residual_en`` is a valid compute command, and a pool command may take any ``act``.
 Codes 0x04 and 0x30..0x33 are not produced (they named the pool opcode, BF16 operands,
 BF16 output, the PWL table and residual add, which are accepted now). A pool command is

@@ -5,8 +5,8 @@
 // report without contention therefore leaves one cycle after its decode stage. A report
 // that finds the queue full is dropped, and the newest report kept in that cycle carries
 // the lost flag (info[16]): one or more later accumulator reports were dropped.
-// The queue is internal FIFO ACC_FIFO_ERRQ (ID 9): every entry is one control field
-// with an even parity bit; INJ_FIFO with inj_mask[3:0] = 9 and inj_mask[4] = 1 flips the
+// The queue is internal FIFO ACC_FIFO_ERRQ (FID_ACC_ERRQ): every entry is one control field
+// with an even parity bit; INJ_FIFO naming FID_ACC_ERRQ (either field value) flips the
 // stored parity of the next write (every write with inj_every). A report read with bad
 // parity leaves as ERR_FIFO_CTRL (source ACC, address and detail 0) in its place.
 // A flush does not clear the queue (the words were read before the flush).

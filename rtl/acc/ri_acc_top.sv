@@ -68,7 +68,7 @@ module ri_acc_top
   localparam int unsigned CE_W = 16;  // pending corrected-error pulses
   localparam int unsigned ACC_BANKS_FIXED = 2;
   localparam int unsigned ERRQ_DEPTH = 8;  // error reports queued
-  localparam logic [3:0] ACC_FIFO_ERRQ = 4'd9;  // internal FIFO ID of the report queue
+  localparam fifo_id_t ACC_FIFO_ERRQ = FID_ACC_ERRQ;  // internal FIFO ID of the report queue
 
   logic                      errq_inj_sel;
   logic                      rmw_inj_done;
@@ -289,8 +289,9 @@ module ri_acc_top
       .o_busy     (errq_busy)
   );
 
-  assign errq_inj_sel = (i_csr.inj_target == INJ_FIFO) && (i_csr.inj_mask[3:0] == ACC_FIFO_ERRQ)
-                      && i_csr.inj_mask[4];
+  assign errq_inj_sel = (i_csr.inj_target == INJ_FIFO) && (inj_fifo_id(
+      i_csr.inj_mask
+  ) == ACC_FIFO_ERRQ);
   assign o_inj_done = rmw_inj_done || errq_inj_done;
 
   // ------------------------------------------------------------ corrected-error pulses

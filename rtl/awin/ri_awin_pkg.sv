@@ -12,9 +12,9 @@ package ri_awin_pkg;
   localparam int unsigned REM_W = 17;  // signed channel count remaining in a tap
   localparam int unsigned TAP_W = 3;  // kernel tap index (0..6)
   localparam int unsigned NPIX_W = 5;  // win_fill_t npix field
-  // Error-injection IDs of the window's FIFOs (INJ_FIFO target, inj_mask[3:0]).
-  localparam logic [3:0] FIFO_ID_FILL = 4'd6;  // fill command queue
-  localparam logic [3:0] FIFO_ID_REQ = 4'd7;  // read request queue
+  // Error-injection IDs of the window's FIFOs (INJ_FIFO target, ri_pkg inj_fifo_id).
+  localparam ri_pkg::fifo_id_t FIFO_ID_FILL = ri_pkg::FID_AWIN_FILL;  // fill command queue
+  localparam ri_pkg::fifo_id_t FIFO_ID_REQ = ri_pkg::FID_AWIN_REQ;  // read request queue
 
   // Layer constants, registered from i_layer (shift-and-add of small layer fields).
   typedef struct packed {

@@ -78,7 +78,7 @@ module ri_awin_top
   if (L > (1 << NPIX_W) - 1) begin : g_bad_lanes
     $error("ri_awin_top: NUM_LANES exceeds the npix field of win_fill_t");
   end
-  if (FIFO_ID_REQ != FIFO_ID_FILL + 4'd1) begin : g_bad_fifo_ids
+  if (FIFO_ID_REQ != FIFO_ID_FILL + 5'd1) begin : g_bad_fifo_ids
     $error("ri_awin_top: the injection cell needs consecutive FIFO IDs");
   end
   if (AWIN_SEL_LAT != 1) begin : g_bad_sel_lat
@@ -86,11 +86,11 @@ module ri_awin_top
   end
 
   // ---------------------------------------------------------------- error injection
-  // An armed INJ_FIFO injection whose inj_mask[3:0] names one of the window's FIFOs flips
-  // the stored parity of the next push into it (FIFO 0 of the cell: ID 6, the fill
-  // command queue; FIFO 1: ID 7, the read request queue): the data field when
-  // inj_mask[4] = 0, the control field when it is 1. Both fields of an entry are written
-  // by one push, so each push drives both strobes of its FIFO.
+  // An armed INJ_FIFO injection whose ID field (inj_fifo_id) names one of the window's
+  // FIFOs flips the stored parity of the next push into it (FIFO 0 of the cell:
+  // FID_AWIN_FILL, the fill command queue; FIFO 1: FID_AWIN_REQ, the read request queue):
+  // the data field when the field bit (inj_fifo_ctrl) is 0, the control field when it is
+  // 1. Both fields of an entry are written by one push, so each push drives both strobes.
   localparam int unsigned INJ_N = 2;
   localparam int unsigned INJ_FILL = 0;
   localparam int unsigned INJ_REQ = 1;

@@ -68,7 +68,7 @@ module ri_bsch_top
   localparam int unsigned TD = 1 << $clog2(H + 2 * TPC);  // tile queue depth
   localparam int unsigned TDW = $clog2(TD);
   localparam int unsigned NPW = 3;  // BF16 pop count width
-  localparam logic [3:0] GQ_FIFO_ID = 4'd8;  // injection ID of the group queue
+  localparam fifo_id_t GQ_FIFO_ID = FID_BSCH_GQ;  // injection ID of the group queue
 
   typedef struct packed {
     grp_t          grp;
@@ -250,9 +250,10 @@ module ri_bsch_top
 
   // ------------------------------------------------------------ group queue
   // Injection (FIFO ID 8): the next push (every push with inj_every) stores the parity
-  // of the data field (inj_mask[4] = 0) or of the control field (1) inverted.
-  assign inj_hit = i_csr.inj_arm && (i_csr.inj_target == INJ_FIFO) &&
-      (i_csr.inj_mask[3:0] == GQ_FIFO_ID) && (i_csr.inj_every || !inj_used_r);
+  // of the data field (field bit inj_fifo_ctrl 0) or of the control field (1) inverted.
+  assign inj_hit = i_csr.inj_arm && (i_csr.inj_target == INJ_FIFO) && (inj_fifo_id(
+      i_csr.inj_mask
+  ) == GQ_FIFO_ID) && (i_csr.inj_every || !inj_used_r);
   assign gq_push = pk_grp_valid && gq_push_ready && !i_flush;
   assign inj_apply = gq_push && inj_hit;
 
@@ -267,8 +268,8 @@ module ri_bsch_top
       gq_in.data.wt[s]     = pk_grp.slot[s].wt;
       gq_in.data.poison[s] = pk_grp.slot[s].poison;
     end
-    gq_in.par_ctrl = (^gq_in.ctrl) ^ (inj_apply && i_csr.inj_mask[4]);
-    gq_in.par_data = (^gq_in.data) ^ (inj_apply && !i_csr.inj_mask[4]);
+    gq_in.par_ctrl = (^gq_in.ctrl) ^ (inj_apply && inj_fifo_ctrl(i_csr.inj_mask));
+    gq_in.par_data = (^gq_in.data) ^ (inj_apply && !inj_fifo_ctrl(i_csr.inj_mask));
   end
 
   always_ff @(posedge i_clk) begin

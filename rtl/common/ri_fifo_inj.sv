@@ -1,21 +1,21 @@
 // ri_fifo_inj: INJ_FIFO injection hook of a unit's parity-protected FIFOs (IDs BASE..).
-// While INJ_CTRL is armed with target INJ_FIFO and inj_mask[3:0] names FIFO BASE + i,
-// the next write into that FIFO (every write with inj_every) is stored with its parity
-// flipped: o_flip_data[i] (data-field parity; which bits the unit chapter says) on the
-// next data-field write (i_wr_data) when inj_mask[4] = 0, o_flip_ctrl[i] (control-field
-// parity) on the next control-field write (i_wr_ctrl) when inj_mask[4] = 1. A FIFO whose
-// fields are written together drives both strobes from one write; a FIFO of one field
-// drives both strobes and ORs both flips; a FIFO with no control field ties its control
-// strobe low, so a control-field injection aimed at it stays armed. Users: command
-// processor, DMA engine, activation window, post-processor. o_inj_done pulses the
+// While INJ_CTRL is armed with target INJ_FIFO and the ID field of inj_mask (ri_pkg
+// inj_fifo_id) names FIFO BASE + i, the next write into that FIFO (every write with
+// inj_every) is stored with its parity flipped: o_flip_data[i] (data-field parity; which
+// bits the unit chapter says) on the next data-field write (i_wr_data) when the field bit
+// (inj_fifo_ctrl) is 0, o_flip_ctrl[i] (control-field parity) on the next control-field
+// write (i_wr_ctrl) when it is 1. A FIFO whose fields are written together drives both
+// strobes from one write; a FIFO of one field drives both strobes and ORs both flips, so
+// either value of the field bit reaches it. Users: command processor, DMA engine,
+// activation window, post-processor. o_inj_done pulses the
 // cycle after a single-shot flip; after it no write is flipped until the arm bit has
 // been seen low, so the register file's clearing delay cannot cause a second flip.
 // Latency: o_flip_* combinational from the write strobes in the write cycle.
 module ri_fifo_inj
   import ri_pkg::*;
 #(
-    parameter int unsigned       N    = 3,    // FIFOs of the unit
-    parameter logic        [3:0] BASE = 4'd0  // ID of FIFO 0
+    parameter int unsigned N    = 3,    // FIFOs of the unit
+    parameter fifo_id_t    BASE = '0    // ID of FIFO 0
 ) (
     input  logic         i_clk,
     input  logic         i_rst_n,
@@ -38,13 +38,13 @@ module ri_fifo_inj
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      hit[i] = armed && (i_csr.inj_mask[4] ? i_wr_ctrl[i] : i_wr_data[i]) &&
-               (i_csr.inj_mask[3:0] == BASE + 4'(i));
+      hit[i] = armed && (inj_fifo_ctrl(i_csr.inj_mask) ? i_wr_ctrl[i] : i_wr_data[i]) &&
+          (inj_fifo_id(i_csr.inj_mask) == BASE + FIFO_ID_W'(i));
     end
   end
 
-  assign o_flip_data = i_csr.inj_mask[4] ? '0 : hit;
-  assign o_flip_ctrl = i_csr.inj_mask[4] ? hit : '0;
+  assign o_flip_data = inj_fifo_ctrl(i_csr.inj_mask) ? '0 : hit;
+  assign o_flip_ctrl = inj_fifo_ctrl(i_csr.inj_mask) ? hit : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -62,8 +62,8 @@ module ri_fifo_inj
 
   assign o_inj_done = done_r;
 
-  if (N < 1 || 32'(BASE) + N > 16) begin : g_bad_ids
-    $error("ri_fifo_inj: FIFO IDs must lie in 0..15");
+  if (N < 1 || 32'(BASE) + N > FIFO_IDS) begin : g_bad_ids
+    $error("ri_fifo_inj: FIFO IDs must lie in 0 .. FIFO_IDS - 1");
   end
 
 `ifndef SYNTHESIS

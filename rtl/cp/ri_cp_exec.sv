@@ -243,7 +243,7 @@ module ri_cp_exec
       to_rec[k] = to && (err_in_r[k].info[4+:AXI_IDW] == AXI_ID_CPL);
       fetch_fifo[k] = err_in_r[k].valid && (k == ERRI_DMA) &&
                       (err_in_r[k].cls == ERR_FIFO_DATA || err_in_r[k].cls == ERR_FIFO_CTRL) &&
-                      (err_in_r[k].info[3:0] == FID_DMA_FETCH);
+                      (err_in_r[k].info[FIFO_ID_W-1:0] == FID_DMA_FETCH);
       in_cmd[k]   = (k != ERRI_CP) && err_in_r[k].valid && (err_in_r[k].src != SRC_SCRUB) &&
                     !to_fetch[k] && !to_rec[k] && !fetch_fifo[k];
     end

@@ -512,7 +512,7 @@ module ri_cp_nest
 
   ri_fifo_inj #(
       .N   (NQ),
-      .BASE(4'd0)
+      .BASE(FID_CP_FILL)
   ) u_inj (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

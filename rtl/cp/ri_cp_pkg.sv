@@ -24,10 +24,6 @@ package ri_cp_pkg;
   localparam int unsigned DQ_PGROUPS = DESC_WORDS + 1;  // 16 words + the flag group
   localparam int unsigned DQ_STORE_W = DQ_DATA_W + DQ_PGROUPS;
 
-  // Internal FIFO ID of the DMA engine's descriptor-fetch return buffer: its parity
-  // reports concern a descriptor, not the executing command.
-  localparam logic [3:0] FID_DMA_FETCH = 4'd15;
-
   // ---------------------------------------------------------------- checked command
   typedef enum logic [1:0] {
     CMD_REJECT  = 2'd0,  // not executed: descriptor check failed or descriptor unreadable

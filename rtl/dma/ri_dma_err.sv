@@ -65,14 +65,14 @@ module ri_dma_err
     // FIFO parity, one source per FIFO ID: a control-field error outranks a data-field
     // one of the same cycle. The fetch buffer's control field is fatal control state.
     for (int f = 0; f < NFID; f++) begin
-      logic [3:0] fid;
-      fid = FID_LOAD + 4'(f);
+      fifo_id_t fid;
+      fid = FID_LOAD + FIFO_ID_W'(f);
       evt_new[1+f] = '0;
       evt_new[1+f].valid = i_par_data_err[f] || i_par_ctrl_err[f];
       evt_new[1+f].src = SRC_DMA;
       evt_new[1+f].cls   = i_par_ctrl_err[f] ? ((fid == FID_FETCH) ? ERR_CTRL_PAR : ERR_FIFO_CTRL)
                                            : ERR_FIFO_DATA;
-      evt_new[1+f].info = {23'd0, i_par_ctrl_err[f], 4'd0, fid};
+      evt_new[1+f].info = {23'd0, i_par_ctrl_err[f], 3'd0, fid};
     end
   end
 

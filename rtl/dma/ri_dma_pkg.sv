@@ -46,9 +46,9 @@ package ri_dma_pkg;
 
   // ---------------------------------------------------------------- FIFO parity
   // Internal FIFO IDs of the DMA engine (injection target INJ_FIFO, err_info[3:0]).
-  localparam logic [3:0] FID_LOAD = 4'd13;  // reorder buffer beats, read trackers
-  localparam logic [3:0] FID_STORE = 4'd14;  // store W buffer
-  localparam logic [3:0] FID_FETCH = 4'd15;  // descriptor-fetch return buffer
+  localparam ri_pkg::fifo_id_t FID_LOAD = ri_pkg::FID_DMA_LOAD;  // reorder buffer beats, read trackers
+  localparam ri_pkg::fifo_id_t FID_STORE = ri_pkg::FID_DMA_STORE;  // store W buffer
+  localparam ri_pkg::fifo_id_t FID_FETCH = ri_pkg::FID_DMA_FETCH;  // descriptor-fetch return buffer
   localparam int unsigned NFID = 3;  // FIFO IDs of the unit, FID_LOAD first
   localparam int unsigned MAX_LANES = 4;  // 64-bit lanes of the widest beat
 

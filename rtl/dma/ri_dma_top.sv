@@ -127,7 +127,7 @@ module ri_dma_top
   begin : g_bad_rob
     $error("ri_dma_top: beats up to 32 bytes and a power-of-two ROB of at most 256 beats");
   end
-  if (FID_STORE != FID_LOAD + 4'd1 || FID_FETCH != FID_LOAD + 4'd2) begin : g_bad_fid
+  if (FID_STORE != FID_LOAD + 5'd1 || FID_FETCH != FID_LOAD + 5'd2) begin : g_bad_fid
     $error("ri_dma_top: FIFO IDs of the unit must be consecutive");
   end
   if (CFG.AXI_MAX_RD < 2) begin : g_bad_rd

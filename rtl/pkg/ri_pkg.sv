@@ -351,6 +351,56 @@ package ri_pkg;
     INJ_RDATA = 4'd5    // next AXI read response beat data
   } inj_target_e;
 
+  // ---------------------------------------------------------------- internal FIFO IDs
+  // INJ_FIFO names one parity-protected storage by inj_mask[FIFO_ID_W-1:0] and the field
+  // by inj_mask[INJ_FIFO_CTRL_BIT] (0 data, 1 control); a storage with one field takes
+  // either value. IDs run without gaps from 0 to FIFO_IDS - 1, grouped by unit; the
+  // register file refuses to arm an INJ_FIFO injection naming an ID >= FIFO_IDS
+  // (errors chapter, Internal FIFO parity; register chapter, INJ_CTRL).
+  localparam int unsigned FIFO_ID_W = 5;
+  localparam int unsigned INJ_FIFO_CTRL_BIT = 5;
+  typedef logic [FIFO_ID_W-1:0] fifo_id_t;
+  localparam fifo_id_t FID_CP_FILL = 5'd0;  // loop-nest window-fill queue
+  localparam fifo_id_t FID_CP_WJOB = 5'd1;  // loop-nest weight-job queue
+  localparam fifo_id_t FID_CP_VJOB = 5'd2;  // loop-nest post-processor job queue
+  localparam fifo_id_t FID_WSD_TQ = 5'd3;  // decoder tile queue
+  localparam fifo_id_t FID_WSD_VAL = 5'd4;  // decoder value slots
+  localparam fifo_id_t FID_WSD_SEG = 5'd5;  // decoder segment queue
+  localparam fifo_id_t FID_WSD_META = 5'd6;  // decoder metadata buffers
+  localparam fifo_id_t FID_WSD_MTAG = 5'd7;  // decoder metadata read-tag queue
+  localparam fifo_id_t FID_WSD_VTAG = 5'd8;  // decoder value read-tag queue
+  localparam fifo_id_t FID_WSD_OWN = 5'd9;  // decoder port owner queues
+  localparam fifo_id_t FID_WSD_CUR = 5'd10;  // decoder cursor tables
+  localparam fifo_id_t FID_AWIN_FILL = 5'd11;  // window fill command queue
+  localparam fifo_id_t FID_AWIN_REQ = 5'd12;  // window read request queue
+  localparam fifo_id_t FID_BSCH_GQ = 5'd13;  // scheduler group queue
+  localparam fifo_id_t FID_BSCH_TQ = 5'd14;  // scheduler tile queue
+  localparam fifo_id_t FID_ACC_ERRQ = 5'd15;  // accumulator error-report queue
+  localparam fifo_id_t FID_VPP_PRM = 5'd16;  // post-processor parameter response FIFO
+  localparam fifo_id_t FID_VPP_RES = 5'd17;  // post-processor residual word buffers
+  localparam fifo_id_t FID_VPP_PEND = 5'd18;  // post-processor pending output words
+  localparam fifo_id_t FID_VPP_PWL = 5'd19;  // post-processor PWL table
+  localparam fifo_id_t FID_VPP_DRAIN = 5'd20;  // post-processor drain buffer
+  localparam fifo_id_t FID_DMA_LOAD = 5'd21;  // DMA reorder-buffer beats, read trackers
+  localparam fifo_id_t FID_DMA_STORE = 5'd22;  // DMA store W buffer
+  localparam fifo_id_t FID_DMA_FETCH = 5'd23;  // DMA descriptor-fetch return buffer
+  localparam fifo_id_t FID_DMA_ROW = 5'd24;  // DMA row job FIFO
+  localparam fifo_id_t FID_DMA_RALN = 5'd25;  // DMA realigner job FIFO
+  localparam fifo_id_t FID_DMA_SRSP = 5'd26;  // DMA store scratchpad response FIFO
+  localparam fifo_id_t FID_DMA_BTRK = 5'd27;  // DMA store B tracker
+  localparam fifo_id_t FID_DMA_WORD = 5'd28;  // DMA W-order FIFO
+  localparam int unsigned FIFO_IDS = 29;  // IDs 0 .. FIFO_IDS - 1 name a storage
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the ID and field bits of the mask only
+  function automatic fifo_id_t inj_fifo_id(input logic [72:0] mask);
+    return mask[FIFO_ID_W-1:0];
+  endfunction
+
+  function automatic logic inj_fifo_ctrl(input logic [72:0] mask);
+    return mask[INJ_FIFO_CTRL_BIT];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Command-processor status to the register file.
   typedef struct packed {
     logic        busy;        // a command is executing

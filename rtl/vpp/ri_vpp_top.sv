@@ -472,7 +472,7 @@ module ri_vpp_top
   // FIFO 0 of the injection cell is ID 11 (read-response storage, data field only: its
   // control strobe is never set), FIFO 1 is ID 12 (pending output words, both fields
   // written by one store).
-  localparam logic [3:0] FIFO_ID_RSP = 4'd11;
+  localparam fifo_id_t FIFO_ID_RSP = FID_VPP_PRM;
   localparam int unsigned INJ_N = 2;
   localparam int unsigned INJ_RSP = 0;
   localparam int unsigned INJ_PEND = 1;

@@ -17,9 +17,9 @@ package ri_wsd_pkg;
   localparam int unsigned NMB = 4;  // metadata buffers
   localparam int unsigned MBW = 2;  // metadata buffer index
   localparam int unsigned MWW = 3;  // word index within a metadata buffer
-  // Error-injection IDs of the decoder's FIFOs (INJ_FIFO target, inj_mask[3:0]).
-  localparam logic [3:0] FIFO_ID_TQ = 4'd4;  // tile queue
-  localparam logic [3:0] FIFO_ID_VAL = 4'd5;  // value slots (bundle descriptors, value words)
+  // Error-injection IDs of the decoder's FIFOs (INJ_FIFO target, ri_pkg inj_fifo_id).
+  localparam ri_pkg::fifo_id_t FIFO_ID_TQ = ri_pkg::FID_WSD_TQ;  // tile queue
+  localparam ri_pkg::fifo_id_t FIFO_ID_VAL = ri_pkg::FID_WSD_VAL;  // value slots (bundle descriptors, value words)
 
   // One (block row, K-slice) segment with at least one tile, or a marker-only segment
   // (null_seg) that carries the end markers of a job whose last segment is empty.

@@ -349,8 +349,8 @@ module ri_wsd_top
   end
 
   // ------------------------------------------------------------ error injection
-  // An armed INJ_FIFO injection whose inj_mask[3:0] names one of the decoder's FIFOs
-  // flips the stored parity of its next write: the data field when inj_mask[4] = 0, the
+  // An armed INJ_FIFO injection whose ID field (inj_fifo_id) names one of the decoder's
+  // FIFOs flips the stored parity of its next write: the data field when the field bit is 0, the
   // control field when it is 1. A single shot is applied once until the arm drops.
   logic inj_ok;
   logic inj_used_r;
@@ -359,10 +359,14 @@ module ri_wsd_top
 
   always_comb begin
     inj_ok = i_csr.inj_arm && (i_csr.inj_target == INJ_FIFO) && (i_csr.inj_every || !inj_used_r);
-    inj_tq_data = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_TQ) && !i_csr.inj_mask[4];
-    inj_tq_ctrl = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_TQ) && i_csr.inj_mask[4];
-    inj_val_data = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_VAL) && !i_csr.inj_mask[4];
-    inj_val_ctrl = inj_ok && (i_csr.inj_mask[3:0] == FIFO_ID_VAL) && i_csr.inj_mask[4];
+    inj_tq_data = inj_ok && (inj_fifo_id(i_csr.inj_mask) == FIFO_ID_TQ) &&
+        !inj_fifo_ctrl(i_csr.inj_mask);
+    inj_tq_ctrl = inj_ok && (inj_fifo_id(i_csr.inj_mask) == FIFO_ID_TQ) &&
+        inj_fifo_ctrl(i_csr.inj_mask);
+    inj_val_data = inj_ok && (inj_fifo_id(i_csr.inj_mask) == FIFO_ID_VAL) &&
+        !inj_fifo_ctrl(i_csr.inj_mask);
+    inj_val_ctrl = inj_ok && (inj_fifo_id(i_csr.inj_mask) == FIFO_ID_VAL) &&
+        inj_fifo_ctrl(i_csr.inj_mask);
     inj_applied = inj_tq_applied || inj_val_applied;
   end
 
