@@ -77,16 +77,16 @@ Descriptors
 
 A descriptor is 64 bytes (16 words). Word 0 is common:
 
-======== ======= ================================================================
-bits     field   meaning
-======== ======= ================================================================
-[7:0]    opcode  ``0x01`` DMA, ``0x02`` compute, ``0x03`` pool; others: DESC error
-[8]      irq_en  raise ``IRQ_STATUS.DONE`` when the completion record is written
-[9]      wait    compute: wait for every write of the earlier commands before the
-                 first read (see Command overlap); other opcodes always wait
-[15:10]  --      must be zero
-[31:16]  tag     copied to the completion record
-======== ======= ================================================================
+======== ========= ==============================================================
+bits     field     meaning
+======== ========= ==============================================================
+[7:0]    opcode    ``0x01`` DMA, ``0x02`` compute, ``0x03`` pool; others: DESC error
+[8]      irq_en    raise ``IRQ_STATUS.DONE`` when the completion record is written
+[9]      wait_prev compute: wait for every write of the earlier commands before the
+                   first read (see Command overlap); other opcodes always wait
+[15:10]  --        must be zero
+[31:16]  tag       copied to the completion record
+======== ========= ==============================================================
 
 DMA (opcode 0x01): a 3-D copy between external memory and the scratchpad.
 
@@ -154,11 +154,11 @@ are even. The descriptor check rejects each misaligned base or pitch with its ow
 (below); band buffers are 256-byte aligned by their encoding.
 
 Command overlap. A compute command (opcode 0x02, ``ext_io = 0``) that follows a compute
-command with ``ext_io = 0`` and has ``wait = 0`` may start its first slot groups while
+command with ``ext_io = 0`` and has ``wait_prev = 0`` may start its first slot groups while
 the earlier command's last accumulator bank drains through the post-processor; its
 reads may then see scratchpad words that the earlier command has not yet written.
-Software sets ``wait`` on a command that reads anything an earlier command writes (its
-input, weights, parameters or residual); with ``wait = 1`` the command starts only
+Software sets ``wait_prev`` on a command that reads anything an earlier command writes (its
+input, weights, parameters or residual); with ``wait_prev = 1`` the command starts only
 after the earlier command's completion record has been taken, as every DMA, pool and
 band-streaming command does. Records are still written in ring order, and a command's
 record still waits for every write it issued (dataflow chapter, Command overlap).

@@ -141,7 +141,7 @@ class ri_layer;
     d.w0.opcode = 8'(opcode);
     d.w0.irq_en = irq_en;
     d.w0.tag = 16'(tag);
-    d.w0.rsvd = 7'(rsvd_bits);
+    d.w0.rsvd = 6'(rsvd_bits);
     d.mode = 2'(mode);
     d.dtype = dtype;
     d.out_fmt = out_fmt;

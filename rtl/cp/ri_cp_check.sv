@@ -116,7 +116,7 @@ module ri_cp_check
       32'hFFFF_FF00,
       32'h0000_0000,
       32'hFFFF_FFFE,  // 5..1
-      32'h0000_FE00  // 0
+      32'h0000_FC00  // 0
   };
   localparam logic [DESC_WORDS-1:0][31:0] RSVD_CMP = '{
       32'hFFFF_0000,
@@ -134,7 +134,7 @@ module ri_cp_check
       32'h0000_0000,
       32'hFFF0_0000,
       32'h0000_00FC,  // 5..1
-      32'h0000_FE00  // 0
+      32'h0000_FC00  // 0
   };
   localparam logic [DESC_WORDS-1:0][31:0] RSVD_EXT = '{
       32'h0000_0000,
@@ -152,7 +152,7 @@ module ri_cp_check
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_00FC,  // 5..1
-      32'h0000_FE00  // 0
+      32'h0000_FC00  // 0
   };
 
   // Descriptor word [15:8] and check code [7:0] reported for each flag.
@@ -537,12 +537,13 @@ module ri_cp_check
       end
     end
 
-    res_nxt          = '0;
-    res_nxt.tag      = cd.w0.tag;
-    res_nxt.irq_en   = cd.w0.irq_en;
-    res_nxt.kind     = is_dma_r ? CMD_DMA : CMD_COMPUTE;  // pool runs as a compute command
-    res_nxt.err_cls  = ERR_NONE;
-    res_nxt.err_info = '0;
+    res_nxt           = '0;
+    res_nxt.tag       = cd.w0.tag;
+    res_nxt.irq_en    = cd.w0.irq_en;
+    res_nxt.wait_prev = cd.w0.wait_prev;
+    res_nxt.kind      = is_dma_r ? CMD_DMA : CMD_COMPUTE;  // pool runs as a compute command
+    res_nxt.err_cls   = ERR_NONE;
+    res_nxt.err_info  = '0;
     if (i_head.flags.bus_err || i_head.flags.poison) begin
       res_nxt.kind    = CMD_REJECT;
       res_nxt.tag     = '0;

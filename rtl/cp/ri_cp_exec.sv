@@ -33,7 +33,9 @@ module ri_cp_exec
     /* verilator lint_on UNUSEDSIGNAL */
     // checked command
     input logic i_cmd_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // wait_prev: every command waits in this version
     input cp_cmd_t i_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic o_cmd_take,
     // fatal and command errors of the other submodules
     input logic i_dq_parity,  // pulse: descriptor queue parity error

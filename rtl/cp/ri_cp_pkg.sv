@@ -67,6 +67,7 @@ package ri_cp_pkg;
     logic [1:0]  kind;       // cmd_kind_e
     logic [15:0] tag;        // descriptor tag (0 for an unreadable descriptor)
     logic        irq_en;
+    logic        wait_prev;  // descriptor word 0 bit 9 (formats chapter, Command overlap)
     logic [3:0]  err_cls;    // CMD_REJECT: ERR_DESC, ERR_RD_BUS or ERR_RPOISON
     logic [31:0] err_info;   // CMD_REJECT with ERR_DESC: {16'b0, word[15:8], code[7:0]}
     logic [31:0] pix_total;  // output pixels out_h * out_w (compute)
@@ -111,6 +112,17 @@ package ri_cp_pkg;
     DCHK_POOL_RESIDUAL = 8'h44,  // pool with residual_en (word 1)
     DCHK_POOL_GSHAPE   = 8'h45,  // global average with kernel, stride or pad (word 1)
     DCHK_POOL_GOUT     = 8'h46,  // global average with out_h or out_w != 1 (word 7)
+    // BF16 element alignment (compute and pool; formats chapter, Descriptors)
+    DCHK_BF16_IN_BASE  = 8'h60,  // BF16 operands, resident, in_base odd (word 2)
+    DCHK_BF16_IN_PIX   = 8'h61,  // BF16 operands, in_pix_pitch odd (word 4)
+    DCHK_BF16_IN_ROW   = 8'h62,  // BF16 operands, in_row_pitch odd (word 5)
+    DCHK_BF16_WT_BASE  = 8'h63,  // compute with BF16 operands, wt_base odd (word 10)
+    DCHK_BF16_EXT_IN   = 8'h64,  // BF16 operands, ext_io, ext_in odd (word 2)
+    DCHK_BF16_OUT_BASE = 8'h65,  // BF16 output, resident, out_base odd (word 6)
+    DCHK_BF16_OUT_PIX  = 8'h66,  // BF16 output, out_pix_pitch odd (word 8)
+    DCHK_BF16_OUT_ROW  = 8'h67,  // BF16 output, out_row_pitch odd (word 9)
+    DCHK_BF16_RES_BASE = 8'h68,  // BF16 output, residual_en, res_base odd (word 14)
+    DCHK_BF16_EXT_OUT  = 8'h69,  // BF16 output, ext_io, ext_out odd (word 6)
     // Band streaming (ext_io), checked after every check above:
     DCHK_BAND_ROWS     = 8'h50,  // band_rows == 0 (word 12)
     DCHK_EXT_OUT_PITCH = 8'h51,  // out_pix_pitch != out_c elements (word 8)

@@ -44,10 +44,11 @@ package ri_pkg;
 
   // Word 0, common to every opcode.
   typedef struct packed {
-    logic [15:0] tag;     // [31:16] software tag, copied to the completion record
-    logic [6:0]  rsvd;    // [15:9]  must be zero
-    logic        irq_en;  // [8]     raise the completion interrupt for this command
-    logic [7:0]  opcode;  // [7:0]   opcode_e
+    logic [15:0] tag;        // [31:16] software tag, copied to the completion record
+    logic [5:0]  rsvd;       // [15:10] must be zero
+    logic        wait_prev;  // [9]     compute: wait for the earlier commands' writes
+    logic        irq_en;     // [8]     raise the completion interrupt for this command
+    logic [7:0]  opcode;     // [7:0]   opcode_e
   } desc_w0_t;
 
   typedef struct packed {
