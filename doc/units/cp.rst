@@ -115,7 +115,13 @@ follows the hand-over of the command.
 The checks are those of the formats chapter, without any divide: the output size is
 checked as ``(out-1)*stride <= in + 2*pad - dil*(k-1) - 1 < out*stride`` (stride 1 or 2 is
 a shift, ``dil*(k-1)`` a 4 x 3-bit product); the DMA scratchpad extent uses two
-sequential 20 x 16-bit products. Reserved bits use three masks: DMA; compute and pool, in
+sequential 20 x 16-bit products. The BF16 element-alignment checks (0x60..0x69) test
+bit 0 of each base and pitch and are registered in CK_DEC with the other field checks,
+so they add no cycle to the 22 and 40 above. ``ext_in`` and ``ext_out`` share bit 0 with
+``in_base`` and ``out_base`` (the same descriptor words), so ``ext_io`` selects whether
+an odd bit 0 reports 0x60 or 0x64 (0x65 or 0x69); a pool command with ``ext_io`` has
+already failed 0x03. ``wait_prev`` (word 0 bit 9) is a field for every opcode (the
+reserved mask of word 0 is bits [15:10]); it is copied into ``cp_cmd_t.wait_prev``. Reserved bits use three masks: DMA; compute and pool, in
 which the band fields (words 2, 5, 6, 9, 10, 11, 12 bits [31:20], word 15 [31:16]) are
 reserved; compute with ``ext_io``, in which they are fields. A pool command always takes
 the compute and pool mask: a band field set on a pool command is ``DCHK_RSVD``, ``ext_io``

@@ -5,9 +5,12 @@
 // the checked command until the execution sequencer takes it; the head is popped when
 // the result is written. A compute command with ext_io also runs the band-streaming
 // checks and band decode of ri_cp_check_band. A failed check gives a CMD_REJECT command
-// with ERR_DESC and err_info {word, code} of the first failing check; an unreadable
-// descriptor gives CMD_REJECT with ERR_RD_BUS (or ERR_RPOISON), tag 0. A head failing
-// its parity check is not decoded: o_dq_parity pulses once and the check stops (fatal).
+// with ERR_DESC and err_info {word, code} of the first failing check (field and shape
+// checks, BF16 element alignment 0x60..0x69, then the band checks 0x50..0x5B; the
+// alignment checks read bit 0 of head fields and are registered with the other decode-
+// stage flags, so they add no cycle); an unreadable descriptor gives CMD_REJECT with
+// ERR_RD_BUS (or ERR_RPOISON), tag 0. A head failing its parity check is not decoded:
+// o_dq_parity pulses once and the check stops (fatal).
 // Latency: o_cmd_valid 22 cycles after the first cycle of a valid head (compute with
 // ext_io: 40, the band checks end 18 cycles later); one command held at a time.
 module ri_cp_check
@@ -83,6 +86,16 @@ module ri_cp_check
     F_OW_SIZE,
     F_PIX_PITCH,
     F_K_RANGE,
+    F_BF16_IN_BASE,  // BF16 element alignment, in the order of the specification
+    F_BF16_IN_PIX,
+    F_BF16_IN_ROW,
+    F_BF16_WT_BASE,
+    F_BF16_EXT_IN,
+    F_BF16_OUT_BASE,
+    F_BF16_OUT_PIX,
+    F_BF16_OUT_ROW,
+    F_BF16_RES_BASE,
+    F_BF16_EXT_OUT,
     F_BAND_ROWS,  // band-streaming checks, in the order of ri_cp_check_band
     F_EXT_OUT_PITCH,
     F_EXT_IN_ROW,
@@ -190,6 +203,16 @@ module ri_cp_check
       F_OW_SIZE:       info = {8'd7, DCHK_OUT_W_SIZE};
       F_PIX_PITCH:     info = {8'd4, DCHK_IN_PIX_PITCH};
       F_K_RANGE:       info = {8'd4, DCHK_K_RANGE};
+      F_BF16_IN_BASE:  info = {8'd2, DCHK_BF16_IN_BASE};
+      F_BF16_IN_PIX:   info = {8'd4, DCHK_BF16_IN_PIX};
+      F_BF16_IN_ROW:   info = {8'd5, DCHK_BF16_IN_ROW};
+      F_BF16_WT_BASE:  info = {8'd10, DCHK_BF16_WT_BASE};
+      F_BF16_EXT_IN:   info = {8'd2, DCHK_BF16_EXT_IN};
+      F_BF16_OUT_BASE: info = {8'd6, DCHK_BF16_OUT_BASE};
+      F_BF16_OUT_PIX:  info = {8'd8, DCHK_BF16_OUT_PIX};
+      F_BF16_OUT_ROW:  info = {8'd9, DCHK_BF16_OUT_ROW};
+      F_BF16_RES_BASE: info = {8'd14, DCHK_BF16_RES_BASE};
+      F_BF16_EXT_OUT:  info = {8'd6, DCHK_BF16_EXT_OUT};
       F_BAND_ROWS:     info = {8'd12, DCHK_BAND_ROWS};
       F_EXT_OUT_PITCH: info = {8'd8, DCHK_EXT_OUT_PITCH};
       F_EXT_IN_ROW:    info = {8'd4, DCHK_EXT_IN_ROW};
@@ -375,6 +398,26 @@ module ri_cp_check
                                 (cd.kh != 3'd1 || cd.kw != 3'd1 || cd.stride != 2'd1 ||
                                  cd.pad_top != '0 || cd.pad_left != '0);
       fail_dec[F_POOL_GOUT] = (cd.mode == POOL_GAVG) && (cd.out_h != 16'd1 || cd.out_w != 16'd1);
+    end
+    // BF16 element alignment: every base and pitch of a BF16 tensor is even. The external
+    // addresses of ext_io share bit 0 with in_base and out_base (ext_in[19:0] is word 2,
+    // ext_out[19:0] word 6), so the ext_io flag selects which code an odd bit 0 gives. A
+    // pool command with ext_io has already failed F_EXT_IO, which is reported first.
+    if (op_cmp || op_pool) begin
+      if (cd.dtype == DT_BF16) begin
+        fail_dec[F_BF16_IN_BASE] = !cd.ext_io && cd.in_base[0];
+        fail_dec[F_BF16_IN_PIX]  = cd.in_pix_pitch[0];
+        fail_dec[F_BF16_IN_ROW]  = cd.in_row_pitch[0];
+        fail_dec[F_BF16_WT_BASE] = op_cmp && cd.wt_base[0];
+        fail_dec[F_BF16_EXT_IN]  = cd.ext_io && cd.in_base[0];
+      end
+      if (cd.out_fmt == DT_BF16) begin
+        fail_dec[F_BF16_OUT_BASE] = !cd.ext_io && cd.out_base[0];
+        fail_dec[F_BF16_OUT_PIX]  = cd.out_pix_pitch[0];
+        fail_dec[F_BF16_OUT_ROW]  = cd.out_row_pitch[0];
+        fail_dec[F_BF16_RES_BASE] = cd.residual_en && cd.res_base[0];
+        fail_dec[F_BF16_EXT_OUT]  = cd.ext_io && cd.out_base[0];
+      end
     end
   end
 
