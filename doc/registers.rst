@@ -15,8 +15,9 @@ Access rules
 * PSTRB: a write updates only the bytes whose strobe is set. A pulse or clear bit acts
   only when the strobe of its byte is set.
 * PSLVERR is returned, and nothing changes, for an offset that is not in the map below
-  (including offsets that are not 4-byte aligned), for a write to an RO register, and for
-  any access while the core domain is in reset. A read that fails returns zero.
+  (including offsets that are not 4-byte aligned), for a write to an RO register, for the
+  refused injection writes (INJ_CTRL and INJ_MASK below), and for any access while the
+  core domain is in reset. A read that fails returns zero.
 * Reserved bits read as zero; writes to them are ignored.
 * PPROT is ignored: every register is accessible at every protection level.
 * Every transfer has at least one wait state. Configuration registers take effect in
@@ -164,15 +165,21 @@ INJ_CTRL (0x080, RW)
   write, 4 internal FIFO write (INJ_FIFO), 5 AXI read response data. ``[4]`` EVERY: 0 inject
   once, 1 inject on every access of the target. ``[5]`` ARM: injection armed; with EVERY
   clear, hardware clears ARM once the injection has been applied (a software write of
-  INJ_CTRL in the same cycle wins).
+  INJ_CTRL in the same cycle wins). A write whose value (after the byte strobes) has ARM
+  set and TARGET 4 while INJ_MASK_LO ``[4:0]`` is 29 or more (``ri_pkg::FIFO_IDS``: the
+  ID names no storage, so the injection would never be applied) is refused: PSLVERR,
+  INJ_CTRL keeps its value. Writing the mask first and then INJ_CTRL always works.
 
 INJ_MASK_LO / INJ_MASK_HI / INJ_MASK_X (0x084 / 0x088 / 0x08C, RW)
   73 bits to flip in the target codeword, bit i flipping codeword bit i. Scratchpad
   sub-word: data 0..63, poison 64, check bits 65..72. Accumulator word: data 0..31,
   poison 32, check bits 33..39. AXI read data: data bits 0..63 of the beat. Internal FIFO
-  (target 4): ``[3:0]`` the FIFO ID (errors chapter, Internal FIFO parity), ``[4]`` 0
-  flips the data-field parity, 1 the control-field parity of the next write; bits 5..72
-  are ignored.
+  (target 4): ``[4:0]`` the storage ID, 0..28 (errors chapter, Internal FIFO parity),
+  ``[5]`` 0 flips the data-field parity, 1 the control-field parity of the next write;
+  bits 6..72 are ignored. Any write to one of the three mask registers while
+  INJ_CTRL.ARM is set is refused (PSLVERR, the mask keeps its value), whatever its byte
+  strobes: the mask of an armed injection never changes. ARM is sampled when the write
+  executes in the core domain; a single shot applied in that cycle still counts as armed.
 
 WDOG_RD / WDOG_WR (0x090 / 0x094, RW)
   Core cycles a read burst may stay outstanding (AR grant to last R beat) / a write burst

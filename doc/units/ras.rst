@@ -74,7 +74,15 @@ Register file
 
 * Registers reset (core reset): CTRL 0, RING_SIZE 4, WDOG_RD/WR 4096, DRAIN_LIMIT 65536,
   STARVE_LIMIT 16, SCRUB_INTV 1024, CE_THRESH 1, IRQ_ENABLE 0, everything else 0.
-* Errors: unmapped offset, or a write to a read-only register: PSLVERR, no change.
+* Errors: unmapped offset, a write to a read-only register, or a refused injection
+  write: PSLVERR, no change. Refused are a write to INJ_CTRL whose merged value (old
+  value, write data and byte strobes) has ARM set with TARGET INJ_FIFO while
+  ``inj_fifo_id(inj_mask)`` is ``FIFO_IDS`` or more, and any write to INJ_MASK_LO, _HI or
+  _X while ``inj_arm`` is set. Both conditions are made from the register file's own
+  registers in the execute cycle and enter the response's error bit with the other
+  errors; the response CDC carries it to PSLVERR unchanged, so PSLVERR is exact. As a
+  consequence an armed INJ_FIFO injection always names a storage (assertion
+  ``a_inj_fifo_id``) and an armed mask never changes (``a_inj_mask_held``).
 * Byte strobes: each register is updated as ``(old & ~mask) | (wdata & mask)`` with the
   byte mask from PSTRB. The ring base alignment bits are constant zero.
 * ``o_csr`` is driven straight from the registers (levels); ``o_csr_pulse`` is

@@ -1,8 +1,9 @@
 // ri_ras_regs: core-domain register file. Takes one register access at a time from the
 // request CDC into a local register, executes it the cycle after (write with byte
 // strobes, read through the read multiplexer) and offers the response to the response
-// CDC in that same cycle. Unmapped offsets and writes to read-only registers respond
-// with an error and change nothing. Drives the configuration levels (o_csr), the
+// CDC in that same cycle. Unmapped offsets, writes to read-only registers and the
+// refused injection writes (an INJ_FIFO arm naming no storage, a mask write while armed)
+// respond with an error and change nothing. Drives the configuration levels (o_csr), the
 // one-cycle command pulses (o_csr_pulse), the interrupt status and enable registers and
 // the injection arm bit.
 // Handshakes: valid/ready from the request CDC; the response is offered only when the
@@ -72,6 +73,7 @@ module ri_ras_regs
   logic            mapped;
   logic            read_only;
   logic            acc_err;
+  logic            inj_refuse;  // refused injection write (with the injection registers)
   logic            wr;
   logic     [31:0] wmask;
   logic     [31:0] rdata;
@@ -124,7 +126,7 @@ module ri_ras_regs
     endcase
   end
 
-  assign acc_err = !mapped || (req_r.write && read_only);
+  assign acc_err = !mapped || (req_r.write && read_only) || inj_refuse;
   assign wr      = exec && req_r.write && !acc_err;
   assign wmask   = {{8{req_r.strb[3]}}, {8{req_r.strb[2]}}, {8{req_r.strb[1]}}, {8{req_r.strb[0]}}};
 
@@ -310,6 +312,27 @@ module ri_ras_regs
   logic [            72:0] inj_mask_nxt;
 
   assign inj_ctrl_img = {26'd0, inj_arm_r, inj_every_r, inj_target_r};
+
+  // Refused injection writes (PSLVERR, nothing changes), so that software cannot arm an
+  // injection that is never applied: an INJ_CTRL write whose value after the byte
+  // strobes has ARM set with TARGET INJ_FIFO while the mask names no storage
+  // (inj_mask[FIFO_ID_W-1:0] >= FIFO_IDS), and any INJ_MASK_* write while ARM is set (an
+  // armed injection's mask never changes under it, so a valid ID stays valid). Both are
+  // decided from the registers in the execute cycle: ARM cleared by an applied single
+  // shot in that same cycle still counts as set.
+  always_comb begin
+    logic [31:0] ctrl_w;
+    logic        arm_fifo;
+    logic        bad_id;
+    logic        is_mask;
+    ctrl_w = wmerge(inj_ctrl_img, req_r.wdata, wmask);
+    arm_fifo = ctrl_w[INJ_ARM] && (ctrl_w[INJ_TARGET_LSB+:INJ_TARGET_W] == INJ_TARGET_W'(INJ_FIFO));
+    bad_id = (32'(inj_fifo_id(inj_mask_r)) >= FIFO_IDS);
+    is_mask    = (req_r.addr == REG_INJ_MASK_LO) || (req_r.addr == REG_INJ_MASK_HI) ||
+                 (req_r.addr == REG_INJ_MASK_X);
+    inj_refuse = req_r.write && (((req_r.addr == REG_INJ_CTRL) && arm_fifo && bad_id) ||
+                                 (is_mask && inj_arm_r));
+  end
 
   always_comb begin
     inj_ctrl_nxt = inj_ctrl_img;
@@ -556,6 +579,18 @@ module ri_ras_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_csr_pulse != '0) |=> (o_csr_pulse == '0))
   else $error("ri_ras_regs: command pulse longer than one cycle");
+  // No armed injection names a storage that does not exist: it would never be applied.
+  a_inj_fifo_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    inj_arm_r && (inj_target_r == INJ_TARGET_W'(INJ_FIFO)) |->
+      (32'(inj_fifo_id(
+      inj_mask_r
+  )) < FIFO_IDS))
+  else $error("ri_ras_regs: INJ_FIFO armed with an ID that names no storage");
+  // The mask of an armed injection does not change.
+  a_inj_mask_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inj_arm_r |=> $stable(inj_mask_r))
+  else $error("ri_ras_regs: injection mask changed while armed");
   a_ring_log2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr && req_r.addr == REG_RING_SIZE && req_r.strb[0] |=> ring_log2_r == $past(
