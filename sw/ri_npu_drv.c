@@ -164,10 +164,11 @@ int ri_npu_inject_fifo(const ri_npu_t *dev, uint32_t fifo_id, int ctrl_field, in
 {
   uint32_t ctrl;
 
-  if (dev == NULL || fifo_id > 15u) {
+  if (dev == NULL || fifo_id >= RI_FIFO_IDS) {
     return RI_E_ARG;
   }
-  /* Disarm first, so that a previous single shot's arm state is seen low. */
+  /* Disarm first: the block refuses mask writes while ARM is set, and a previous single
+   * shot's arm state must be seen low before the next one. */
   dev->reg_write(dev->ctx, RI_REG_INJ_CTRL, 0u);
   dev->reg_write(dev->ctx, RI_REG_INJ_MASK_LO, RI_INJ_FIFO_MASK(fifo_id, ctrl_field));
   dev->reg_write(dev->ctx, RI_REG_INJ_MASK_HI, 0u);

@@ -81,8 +81,9 @@ typedef struct {
 int ri_npu_read_first_err(const ri_npu_t *dev, ri_first_err_t *err, int clear);
 
 /* Arms INJ_FIFO: flips the parity of the next write (every write when every is non-zero)
- * into internal FIFO fifo_id (RI_FIFO_*), on its control field when ctrl_field is
- * non-zero, else on its data field. */
+ * into internal storage fifo_id (RI_FIFO_*, below RI_FIFO_IDS, else RI_E_ARG), on its
+ * control field when ctrl_field is non-zero, else on its data field. Disarms any armed
+ * injection first. */
 int ri_npu_inject_fifo(const ri_npu_t *dev, uint32_t fifo_id, int ctrl_field, int every);
 
 /* Barrier-wait counters of band-streaming commands (PERF_BAR_*): core cycles in which

@@ -120,18 +120,49 @@
 #define RI_INJ_FIFO  4u
 #define RI_INJ_RDATA 5u
 
-/* INJ_FIFO (target 4): INJ_MASK_LO selects the FIFO and its field. */
-#define RI_INJ_FIFO_MASK(id, ctrl) (((uint32_t)(id) & 0xFu) | ((ctrl) ? (1u << 4) : 0u))
+/* INJ_FIFO (target 4): INJ_MASK_LO [4:0] selects the storage, [5] its field (0 data,
+ * 1 control). The block refuses (PSLVERR, no change) an INJ_CTRL write that arms
+ * INJ_FIFO while INJ_MASK_LO [4:0] >= RI_FIFO_IDS, and any INJ_MASK_* write while
+ * INJ_CTRL.ARM is set: write the mask with ARM clear, then arm. */
+#define RI_INJ_FIFO_ID_MASK   0x1Fu
+#define RI_INJ_FIFO_CTRL_BIT  5u
+#define RI_INJ_FIFO_MASK(id, ctrl) \
+  (((uint32_t)(id) & RI_INJ_FIFO_ID_MASK) | ((ctrl) ? (1u << RI_INJ_FIFO_CTRL_BIT) : 0u))
 
-/* Internal FIFO IDs of the command processor and DMA engine (errors chapter). */
-#define RI_FIFO_CP_FILL  0u  /* loop-nest window-fill queue */
-#define RI_FIFO_CP_WJOB  1u  /* loop-nest weight-job queue */
-#define RI_FIFO_CP_VJOB  2u  /* loop-nest post-processor job queue */
-#define RI_FIFO_DMA_LOAD 13u /* reorder-buffer beats (data), read trackers (control) */
-#define RI_FIFO_DMA_STORE 14u /* store W buffer */
-#define RI_FIFO_DMA_FETCH 15u /* descriptor-fetch return buffer */
-/* err_info of a DMA FIFO_DATA / FIFO_CTRL / CTRL_PAR report. */
-#define RI_FIFO_INFO_ID(info)   RI_FIELD(info, 0, 0xFu)
+/* Parity-protected internal storage IDs (errors chapter, Internal FIFO parity; ri_pkg
+ * FID_*), numbered without gaps. */
+#define RI_FIFO_CP_FILL   0u  /* loop-nest window-fill queue */
+#define RI_FIFO_CP_WJOB   1u  /* loop-nest weight-job queue */
+#define RI_FIFO_CP_VJOB   2u  /* loop-nest post-processor job queue */
+#define RI_FIFO_WSD_TQ    3u  /* decoder tile queue */
+#define RI_FIFO_WSD_VAL   4u  /* decoder value slots */
+#define RI_FIFO_WSD_SEG   5u  /* decoder segment queue */
+#define RI_FIFO_WSD_META  6u  /* decoder metadata buffers */
+#define RI_FIFO_WSD_MTAG  7u  /* decoder metadata read-tag queue */
+#define RI_FIFO_WSD_VTAG  8u  /* decoder value read-tag queue */
+#define RI_FIFO_WSD_OWN   9u  /* decoder port owner queues */
+#define RI_FIFO_WSD_CUR   10u /* decoder cursor tables */
+#define RI_FIFO_AWIN_FILL 11u /* window fill command queue */
+#define RI_FIFO_AWIN_REQ  12u /* window read request queue */
+#define RI_FIFO_BSCH_GQ   13u /* scheduler group queue */
+#define RI_FIFO_BSCH_TQ   14u /* scheduler tile queue */
+#define RI_FIFO_ACC_ERRQ  15u /* accumulator error-report queue */
+#define RI_FIFO_VPP_PRM   16u /* post-processor parameter response FIFO */
+#define RI_FIFO_VPP_RES   17u /* post-processor residual word buffers */
+#define RI_FIFO_VPP_PEND  18u /* post-processor pending output words */
+#define RI_FIFO_VPP_PWL   19u /* post-processor PWL table */
+#define RI_FIFO_VPP_DRAIN 20u /* post-processor drain buffer */
+#define RI_FIFO_DMA_LOAD  21u /* reorder-buffer beats (data), read trackers (control) */
+#define RI_FIFO_DMA_STORE 22u /* store W buffer */
+#define RI_FIFO_DMA_FETCH 23u /* descriptor-fetch return buffer */
+#define RI_FIFO_DMA_ROW   24u /* row job FIFO */
+#define RI_FIFO_DMA_RALN  25u /* realigner job FIFO */
+#define RI_FIFO_DMA_SRSP  26u /* store scratchpad response FIFO */
+#define RI_FIFO_DMA_BTRK  27u /* store B tracker */
+#define RI_FIFO_DMA_WORD  28u /* W-order FIFO */
+#define RI_FIFO_IDS       29u /* IDs 0 .. RI_FIFO_IDS - 1 name a storage */
+/* FIFO_DATA / FIFO_CTRL reports of the DMA engine: err_info [4:0] ID, [8] control. */
+#define RI_FIFO_INFO_ID(info)   RI_FIELD(info, 0, 0x1Fu)
 #define RI_FIFO_INFO_CTRL(info) RI_FIELD(info, 8, 0x1u)
 
 /* Error classes (ERR_FIRST0.CLASS, completion record err_class). */
@@ -181,6 +212,9 @@
   (((uint32_t)(op) & 0xFFu) | ((irq_en) ? (1u << 8) : 0u) | (((uint32_t)(tag) & 0xFFFFu) << 16))
 #define RI_DESC_W0_OPCODE(v) RI_FIELD(v, 0, 0xFFu)
 #define RI_DESC_W0_IRQ_EN    (1u << 8)
+/* Compute: start only after the earlier commands' writes (data-formats chapter, Command
+ * overlap); DMA, pool and band-streaming commands always wait. OR into RI_DESC_W0(). */
+#define RI_DESC_W0_WAIT_PREV (1u << 9)
 #define RI_DESC_W0_TAG(v)    RI_FIELD(v, 16, 0xFFFFu)
 
 /* DMA descriptor (opcode 0x01). */
@@ -209,7 +243,7 @@ typedef struct {
  * and the [31:20] fields below are defined (RI_CMP_* macros); otherwise those bits are
  * reserved (zero). */
 typedef struct {
-  uint32_t w0;            /* opcode, irq_en, tag */
+  uint32_t w0;            /* opcode, irq_en, wait_prev, tag */
   uint32_t layer;         /* mode, dtype, out_fmt, act, residual, ext_io, kernel, padding */
   uint32_t in_base;       /* [19:0]; ext_io: ext_in[31:0] */
   uint32_t in_hw;         /* [15:0] in_h, [31:16] in_w */
@@ -302,6 +336,31 @@ typedef struct {
 #define RI_DCHK_POOL_RESIDUAL  0x44u
 #define RI_DCHK_POOL_GSHAPE    0x45u
 #define RI_DCHK_POOL_GOUT      0x46u
+/* Band streaming (compute with ext_io), reported after every other check. */
+#define RI_DCHK_BAND_ROWS      0x50u
+#define RI_DCHK_EXT_OUT_PITCH  0x51u
+#define RI_DCHK_EXT_IN_ROW     0x52u
+#define RI_DCHK_EXT_OUT_ROW    0x53u
+#define RI_DCHK_IN_BUF_RANGE   0x54u
+#define RI_DCHK_OUT_BUF_RANGE  0x55u
+#define RI_DCHK_IN_BUF_SIZE    0x56u
+#define RI_DCHK_OUT_BUF_SIZE   0x57u
+#define RI_DCHK_BUF_OVERLAP    0x58u
+#define RI_DCHK_BUF_WEIGHTS    0x59u
+#define RI_DCHK_BUF_PARAMS     0x5Au
+#define RI_DCHK_BUF_RESIDUAL   0x5Bu
+/* BF16 element alignment (compute and pool): an odd base or pitch of a BF16 tensor,
+ * reported after the field and shape checks and before the band-streaming checks. */
+#define RI_DCHK_BF16_IN_BASE   0x60u /* dtype BF16, ext_io 0, in_base */
+#define RI_DCHK_BF16_IN_PIX    0x61u /* dtype BF16, in_pix_pitch */
+#define RI_DCHK_BF16_IN_ROW    0x62u /* dtype BF16, in_row_pitch */
+#define RI_DCHK_BF16_WT_BASE   0x63u /* compute, dtype BF16, wt_base */
+#define RI_DCHK_BF16_EXT_IN    0x64u /* dtype BF16, ext_io 1, ext_in */
+#define RI_DCHK_BF16_OUT_BASE  0x65u /* out_fmt BF16, ext_io 0, out_base */
+#define RI_DCHK_BF16_OUT_PIX   0x66u /* out_fmt BF16, out_pix_pitch */
+#define RI_DCHK_BF16_OUT_ROW   0x67u /* out_fmt BF16, out_row_pitch */
+#define RI_DCHK_BF16_RES_BASE  0x68u /* out_fmt BF16, residual_en, res_base */
+#define RI_DCHK_BF16_EXT_OUT   0x69u /* out_fmt BF16, ext_io 1, ext_out */
 
 /* Any descriptor, as its 16 words. */
 typedef union {
