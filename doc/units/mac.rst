@@ -10,10 +10,16 @@ aligned with the row tags the bitmap scheduler delays for the accumulator.
 ================ ==============================================================
 module           function
 ================ ==============================================================
-``ri_mac_top``   valid pipeline, clock gate, per-slot weight registers, cell
-                 array, one BF16 multiplier per four cells and lane
-``ri_mac_cell``  one cell: activation register, 8 x 8 multiply, product registers
-``ri_bf16_mul``  common cell (``rtl/common``): ``bmul``, used with ``STAGES`` = 0
+``ri_mac_top``   valid pipeline, clock gate, per-slot weight registers and BF16
+                 weight decode, cell array, one ``ri_mac_bf16`` per four cells
+                 and lane
+``ri_mac_cell``  one cell: activation register, multiply, product registers;
+                 parameter ``SIG``: 9 x 9 signed multiplier that also takes
+                 BF16 significands (the first cell of each BF16 MAC), else
+                 8 x 8 signed
+``ri_mac_bf16``  exponent, special cases and binary32 assembly of one BF16
+                 product (``bmul``) around the significand product of cell
+                 ``4j``
 ================ ==============================================================
 
 Ports
@@ -39,8 +45,9 @@ BF16 (cell mapping of the dataflow chapter, Slot grouping (BF16)): the four cell
 slot indices ``4j .. 4j+3`` of a lane form BF16 MAC ``j`` (8 per lane on
 Vision-inference, 1 on Sensor-hub). Its weight is ``i_wt[4j][15:0]``, its validity
 ``i_slot_valid[4j]``, its activation ``{i_act[4j+1][p], i_act[4j][p]}``; the product is
-``bmul(w, x)`` of the numerics chapter (Binary32 operations), computed by
-``ri_bf16_mul``, in ``o_prod[4j][p]``. ``o_prod_poison[4j][p] = i_wpoison[4j] |
+``bmul(w, x)`` of the numerics chapter (Binary32 operations), in ``o_prod[4j][p]``: the
+significand product on the multiplier of cell ``4j``, the rest in ``ri_mac_bf16``
+(Significand product below). ``o_prod_poison[4j][p] = i_wpoison[4j] |
 i_act_poison[4j][p] | i_act_poison[4j+1][p]`` (the dataflow chapter puts the poison of
 a BF16 activation on index ``4j``; including ``4j+1`` only makes the array independent
 of what the window drives there). ``o_prod`` and ``o_prod_poison`` of indices
@@ -60,9 +67,10 @@ input ``t``   ``i_valid``, ``i_dtype``, ``i_slot_valid``, ``i_wt``, ``i_wpoison`
               ``4j`` also holds the high weight byte of a BF16 group), activation and
               activation poison per cell (BF16: cells ``4j`` and ``4j+1`` of a valid
               BF16 slot)
-2 (``t+2``)   16-bit product and its poison per cell. INT8: the 8 x 8 multiply is the
-              only logic. BF16: ``ri_bf16_mul`` (8 x 8 significand multiply, exponent
-              sum, one-bit normalization, range and special cases) between stage 1 and
+2 (``t+2``)   16-bit product and its poison per cell. INT8: the multiply is the only
+              logic. BF16: the significand product on cell ``4j``'s multiplier, then
+              ``ri_mac_bf16`` (exponent sum with the normalization bit as carry,
+              one-bit normalization, range and special cases) between stage 1 and
               stage 2; the binary32 product is stored as its low half in cell ``4j`` and
               its high half in cell ``4j+1``
 3 (``t+3``)   output register per cell; INT8 ``o_prod`` is the sign-extended register
@@ -74,14 +82,45 @@ input ``t``   ``i_valid``, ``i_dtype``, ``i_slot_valid``, ``i_wt``, ``i_wpoison`
 The valid bits (``i_valid``, the BF16 mode bit and the slot valid bits, three stages
 each) are reset and run on the free clock; the operand and product registers are
 datapath registers without reset on the gated clock, each with its slot's valid bit as
-enable. An 8 x 8 multiply fits well within one stage at 400 MHz, and so does the BF16
-product (the significand multiply runs beside the 9-bit exponent sum; normalization is
-one 2:1 select); the third stage makes the reduction network start from a register.
+enable. An 8 x 8 or 9 x 9 multiply fits well within one stage at 400 MHz, and so does
+the BF16 product (the significand multiply, then a 10-bit exponent sum with the
+normalization bit as its carry, one 2:1 select and the special-case select); the third
+stage makes the reduction network start from a register.
 The mode is the same for the whole array in every stage, so a BF16 group and an INT8
-group may follow each other in consecutive cycles. The BF16 MAC shares the registers of
-its cells but not their INT8 multipliers: each BF16 MAC has its own 8 x 8 unsigned
-significand multiplier and exponent logic (128 on Vision-inference, 4 on Sensor-hub),
-which keeps the INT8 cell unchanged and uses the one verified ``bmul`` implementation.
+group may follow each other in consecutive cycles.
+
+Significand product
+-------------------
+
+The BF16 MACs have no multiplier of their own: the significand product is made on the
+INT8 multiplier of the first cell of the MAC. Cells of slot indices ``4j`` (parameter
+``SIG``) have a 9 x 9 signed multiplier; the other cells keep the 8 x 8 signed one. In
+INT8 mode a ``SIG`` cell multiplies its sign-extended bytes, ``{w[7], w} x {a[7], a}``
+(the 16-bit product is that of the 8 x 8 multiply). While stage 1 holds a BF16 group it
+multiplies ``{0, 1, w[6:0]} x {0, 1, x[6:0]}``: the weight's and activation's low bytes
+hold the fractions in bits ``[6:0]`` and the exponent's low bit in bit 7, which the
+operand selection replaces by the hidden bit, so the product is the exact unsigned 8 x
+8-bit significand product, in ``[2^14, 2^16)`` (two gates per operand select the mode).
+
+``ri_mac_bf16`` takes that product with the weight's decode, made once per slot and
+shared by its lanes (sign, ``ew + 1``, zero or subnormal, infinity, NaN), and the
+activation's two stage-1 bytes (cells ``4j`` and ``4j+1``). With ``norm`` the product's
+bit 15, the result exponent is ``ew + ex - 127 + norm = u - 128`` for
+``u = (ew + 1) + ex + norm``: the range checks compare ``u`` with 128 (below 2^-126:
+zero) and 383 (2^128 or more: infinity) and the exponent field is ``u[7:0]`` with bit 7
+inverted; the fraction is the product shifted by ``norm``. The special cases are those
+of ``bmul``. Bits ``[7:0]`` of a BF16 product are always zero (16 of the 24 significand
+bits are filled), so cell ``4j`` stores ``{p[15:8], 8'b0}`` and cell ``4j+1`` stores
+``p[31:16]``; the common cell ``ri_bf16_mul`` is not used by the array (the
+post-processor still uses it).
+
+In a BF16 group the weight register of slot ``4j+1`` loads zero (and no poison): its
+cells hold the high activation bytes, and a zero weight keeps their INT8 multipliers
+from toggling. That costs one gate per weight bit and slot instead of operand isolation
+in every lane. The exponent logic of ``ri_mac_bf16`` is not isolated: it sees the INT8
+activations of cells ``4j`` and ``4j+1`` in INT8 mode, so its exponent adder and decode
+toggle then; isolating them would cost 16 AND gates per BF16 MAC and lane, against the
+area goal below.
 
 Operand gating
 --------------
@@ -89,10 +128,9 @@ Operand gating
 An empty slot (``i_slot_valid[s]`` low, or ``i_valid`` low) loads none of its registers
 in any stage, so its multipliers see no toggling inputs, and its products are forced to
 zero and unpoisoned at the output. A marker group (no valid slot) passes as ``o_valid``
-with all products zero. Operand isolation between the modes: while stage 1 holds a
-BF16 group, the INT8 multipliers of cells ``4j`` and ``4j+1`` see zero operands; while it
-holds an INT8 group (or nothing), the BF16 multipliers see zero operands. Cells ``4j+2``
-and ``4j+3`` load nothing in a BF16 group.
+with all products zero. Between the modes: while stage 1 holds a BF16 group the
+multiplier of cell ``4j`` makes the significand product, that of cell ``4j+1`` multiplies
+by the zero weight of its slot, and cells ``4j+2`` and ``4j+3`` load nothing.
 
 Clock gating
 ------------
@@ -112,14 +150,18 @@ Assertions
 * ``i_valid`` in cycle ``t`` gives ``o_valid`` in ``t + 3``, and no ``o_valid`` without it;
 * slot valid bits are set only with ``i_valid``;
 * a BF16 group has no slot valid bit outside the indices ``4j``;
+* in a BF16 group the significand product of cell ``4j`` is at least 2^14 and the weight
+  register of slot ``4j+1`` is zero and unpoisoned;
+* a NaN product of ``ri_mac_bf16`` is the canonical quiet NaN;
 * no stage register enable while the clock gate enable is low;
 * an empty slot gives zero, unpoisoned products in every lane.
 
 Synthesis estimate
 ------------------
 
-With the BF16 mode and the clock gate, on a run of the project's unit
-synthesis flow (stock OpenROAD flow synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns,
+The figures below were measured on the previous arrangement, in which every BF16 MAC
+had its own significand multiplier beside the INT8 ones. With the BF16 mode and the clock
+gate, on a run of the project's unit synthesis flow (stock OpenROAD flow synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns,
 30 % port delays, no placement; the synthesis wrapper given the new ``i_test_en`` port
 in a private copy, and the timing script's single-path-group check relaxed because the
 clock gate adds a "gated clock" path group):
@@ -138,24 +180,16 @@ register-to-register path was not inspected.
 Verification
 ------------
 
-The unit is verified at the top level by the system testbench. During design private
-checks (not part of the repository) were run:
+The unit is verified at the top level by the system testbench (the BF16 and INT8 layer
+tests of both configurations). ``ri_bf16_mul``, the reference implementation of
+``bmul`` in the repository, is checked against an independent C model by the unit test
+``fp_bmul``. During design a check that is not part of the repository was run:
 
-* ``ri_bf16_mul`` against an independent C model of ``bmul`` (operands widened to
-  double precision, exact product, then the range rules): 24.4 million operand pairs
-  (random, exponent edge classes 0, 1, 2, 63..65, 126..128, 190..192, 253..255 with
-  zero, full and random fractions, every weight against 64 such activations), all three
-  ``STAGES`` values with a random enable; no mismatch.
-* ``ri_mac_top`` on both configurations: 20,000 cycles of random INT8 and BF16 groups
-  (70 % of slots valid, 5 % poison, BF16 operands with zero, subnormal, infinite, NaN
-  and near-overflow exponents, idle stretches that stop the gated clock), every product
-  and poison bit compared with a behavioural model using the same C ``bmul``, with
-  ``i_test_en`` low and high; no mismatch. A mutant gate enable without ``valid_r[1]``
-  was caught by the gate assertion.
+* combinational equivalence, by a Yosys SAT miter over all 2^32 operand pairs, of
+  ``ri_mac_bf16`` fed with the weight decode of ``ri_mac_top`` and the significand
+  product of a ``SIG`` cell's operand selection and 16-bit multiply, against
+  ``ri_bf16_mul`` with ``STAGES`` = 0: proved equal (and a planted fault in the overflow
+  bound and one in the activation's operand selection each gave a counterexample).
 
-With the BF16 mode and the clock gate in place (INT8 layers only, since the rest of the
-block does not run BF16 yet, and with ``i_test_en`` left unconnected by the current top
-level), the top-level tests matmul_v, dw3x3_v, sparse_rand50_v, perf_conv1x1_v,
-matmul_s, conv3x3_s1_s, dw3x3_s, dense_int8_s and sparse_mix_s passed; perf_conv1x1_v
-measured the same figures as before (97.9 % MAC utilization dense, 59.0 % of the dense
-cycles at 50 % zeros).
+The integration (the zero weight of slot ``4j+1``, the product halves, poison, the mode
+selects and the clock gate) is covered by the top-level tests only.

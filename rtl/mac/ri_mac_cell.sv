@@ -3,17 +3,19 @@
 // lanes of the slot and passed in; the cell holds the stage-1 activation register, the
 // stage-2 product register and the stage-3 output register, each loaded only when its
 // slot carries a valid operand (operand gating: an empty slot toggles no register).
-// BF16: four cells of a lane form one BF16 MAC (ri_mac_top). The cell's stage-1
-// activation register holds one byte of the BF16 activation (o_act_r); with i_bf16 the
-// stage-2 register takes one half of the binary32 product (i_alt_prod) instead of the
-// INT8 product, and the INT8 multiplier sees zero operands so that it does not toggle.
+// SIG = 1 (the first cell of each BF16 MAC): the multiplier is 9 x 9 signed, so with
+// i_sig it multiplies the unsigned 8-bit BF16 significands {1, bits [6:0]} of the weight
+// and activation bytes (product below 2^16, on o_mul) with the cells that serve INT8.
+// BF16: with i_alt_sel the stage-2 register takes i_alt_prod (one half of the binary32
+// product, assembled in ri_mac_top) instead of the own product.
 // Latency: operands presented with i_ld_op appear on o_prod three clocks later, while
 // i_out_valid (the INT8 slot valid bit of stage 3) is high; otherwise o_prod is zero.
 // No handshake, no stall, no reset (datapath only; the valid bits live in ri_mac_top).
 module ri_mac_cell #(
-    localparam int unsigned INT8_W = 8,   // INT8 operand width
-    localparam int unsigned MUL_W  = 16,  // signed 8 x 8 product width
-    localparam int unsigned PROD_W = 32   // product field width towards the accumulator
+    parameter bit SIG = 1'b0,  // the multiplier also takes BF16 significands
+    localparam int unsigned INT8_W = 8,  // INT8 operand width
+    localparam int unsigned MUL_W = 16,  // product width (signed INT8, unsigned significand)
+    localparam int unsigned PROD_W = 32  // product field width towards the accumulator
 ) (
     input  logic              i_clk,           // clock (gated by ri_mac_top)
     // stage enables from the slot valid pipeline
@@ -21,18 +23,20 @@ module ri_mac_cell #(
     input  logic              i_ld_prod,       // stage 2: load the product
     input  logic              i_ld_out,        // stage 3: load the output register
     input  logic              i_out_valid,     // stage-3 INT8 slot valid
-    input  logic              i_bf16,          // stage 1 holds BF16 operands
+    input  logic              i_sig,           // stage 1 holds BF16 operands (SIG cells)
+    input  logic              i_alt_sel,       // stage 2 loads i_alt_prod (BF16)
     // operands
     input  logic [INT8_W-1:0] i_act,           // activation byte (stage-1 input)
     input  logic              i_act_poison,    // activation poison (stage-1 input)
     input  logic [INT8_W-1:0] i_wt_r,          // registered stage-1 weight of the slot
     input  logic              i_wpoison_r,     // registered stage-1 weight poison
-    // BF16 product half and poison from the slot's BF16 multiplier (stage-2 input)
+    // BF16 product half and poison (stage-2 input)
     input  logic [ MUL_W-1:0] i_alt_prod,
     input  logic              i_alt_poison,
-    // registered operands and output towards the BF16 MAC
+    // registered operands, the product and the output towards the BF16 MAC
     output logic [INT8_W-1:0] o_act_r,         // stage-1 activation register
     output logic              o_act_poison_r,  // stage-1 activation poison
+    output logic [ MUL_W-1:0] o_mul,           // product of the stage-1 operands
     output logic [ MUL_W-1:0] o_out_r,         // stage-3 output register
     output logic              o_out_poison_r,  // stage-3 output poison
     // INT8 product
@@ -40,15 +44,16 @@ module ri_mac_cell #(
     output logic              o_poison
 );
 
-  logic        [INT8_W-1:0] act_r;
-  logic                     act_poison_r;
-  logic        [INT8_W-1:0] mul_a;
-  logic        [INT8_W-1:0] mul_b;
-  logic signed [ MUL_W-1:0] mul_nxt;
-  logic signed [ MUL_W-1:0] mul_r;
-  logic                     mul_poison_r;
-  logic signed [ MUL_W-1:0] out_r;
-  logic                     out_poison_r;
+  localparam int unsigned FRAC_W = 7;  // BF16 fraction bits in the low byte
+  localparam int unsigned OPD_W = INT8_W + 1;  // 9-bit signed operands of a SIG cell
+
+  logic [INT8_W-1:0] act_r;
+  logic              act_poison_r;
+  logic [ MUL_W-1:0] mul_nxt;
+  logic [ MUL_W-1:0] mul_r;
+  logic              mul_poison_r;
+  logic [ MUL_W-1:0] out_r;
+  logic              out_poison_r;
 
   // Stage 1: activation operand register.
   always_ff @(posedge i_clk) begin
@@ -58,18 +63,38 @@ module ri_mac_cell #(
     end
   end
 
-  // Stage 2: the multiply is the only logic between stage 1 and stage 2. BF16 operands
-  // are held away from the INT8 multiplier (operand isolation).
-  always_comb begin
-    mul_a   = i_bf16 ? '0 : i_wt_r;
-    mul_b   = i_bf16 ? '0 : act_r;
-    mul_nxt = $signed(mul_a) * $signed(mul_b);
+  // Stage 2: the multiply is the only logic between stage 1 and stage 2 (with the
+  // operand selection of a SIG cell, two gates per operand).
+  if (SIG) begin : g_sig
+    logic signed [OPD_W-1:0] mul_a;
+    logic signed [OPD_W-1:0] mul_b;
+    logic signed [MUL_W-1:0] mul_p;
+    // INT8: sign-extended bytes. BF16: {0, 1, fraction}, the hidden bit in place of the
+    // exponent's low bit, so the product is the exact unsigned significand product. Both
+    // products fit the low 16 bits of the 18-bit product, so the multiply is made at 16
+    // bits (the same partial-product array as the INT8 cells' 8 x 8 multiply).
+    always_comb begin
+      mul_a   = i_sig ? {2'b01, i_wt_r[FRAC_W-1:0]} : {i_wt_r[INT8_W-1], i_wt_r};
+      mul_b   = i_sig ? {2'b01, act_r[FRAC_W-1:0]} : {act_r[INT8_W-1], act_r};
+      mul_p   = mul_a * mul_b;
+      mul_nxt = mul_p;
+    end
+  end else begin : g_int8
+    logic signed [MUL_W-1:0] mul_p;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                    unused_sig;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_sig = i_sig;
+    always_comb begin
+      mul_p   = $signed(i_wt_r) * $signed(act_r);
+      mul_nxt = mul_p;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_ld_prod) begin
-      mul_r        <= i_bf16 ? i_alt_prod : mul_nxt;
-      mul_poison_r <= i_bf16 ? i_alt_poison : (i_wpoison_r | act_poison_r);
+      mul_r        <= i_alt_sel ? i_alt_prod : mul_nxt;
+      mul_poison_r <= i_alt_sel ? i_alt_poison : (i_wpoison_r | act_poison_r);
     end
   end
 
@@ -89,6 +114,7 @@ module ri_mac_cell #(
 
   assign o_act_r        = act_r;
   assign o_act_poison_r = act_poison_r;
+  assign o_mul          = mul_nxt;
   assign o_out_r        = out_r;
   assign o_out_poison_r = out_poison_r;
 

@@ -3,13 +3,15 @@
 // product field. BF16 (DT_BF16): one BF16 MAC per four cells; BF16 slot j is slot index
 // 4j, its weight in i_wt[4j], its activation in i_act[4j] (low byte) and i_act[4j+1] (high
 // byte), its binary32 product (bmul) in o_prod[4j] with o_prod_poison[4j]; the other
-// three indices of the slot give zero. Stage 1 registers the operands (one weight
-// register per slot, one activation register per cell), stage 2 the products (a BF16
-// product in the stage-2 registers of cells 4j and 4j+1), stage 3 the outputs. Inputs of
-// cycle t appear at the outputs in cycle t + MAC_LAT; no handshake, no stall. Empty slots
-// are operand-gated (no register of the slot is loaded) and give a zero, unpoisoned
-// product. A product is poisoned when its weight or its activation is. The datapath
-// registers run on a clock gated off (ri_clk_gate) while no operand is in flight.
+// three indices of the slot give zero. The significand product is made by the multiplier
+// of cell 4j (9 x 9 signed, serving INT8 and the significands), exponent and special
+// cases by ri_mac_bf16. Stage 1 registers the operands (one weight register per slot,
+// one activation register per cell), stage 2 the products (a BF16 product in the stage-2
+// registers of cells 4j and 4j+1), stage 3 the outputs. Inputs of cycle t appear at the
+// outputs in cycle t + MAC_LAT; no handshake, no stall. Empty slots are operand-gated (no
+// register of the slot is loaded) and give a zero, unpoisoned product. A product is
+// poisoned when its weight or its activation is. The datapath registers run on a clock
+// gated off (ri_clk_gate) while no operand is in flight.
 module ri_mac_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -114,8 +116,11 @@ module ri_mac_top
   // ---------------------------------------------------------------- slots and cells
   logic [S-1:0][INT8_W-1:0]             wt_r;  // stage-1 weight, low byte
   logic [S-1:0]                         wpoison_r;
+  logic [S-1:0]                         wt_ld;  // stage-1 weight register loads
+  logic [S-1:0][INT8_W-1:0]             wt_in;
   logic [S-1:0][     L-1:0][INT8_W-1:0] act_r;  // stage-1 activations (from the cells)
   logic [S-1:0][     L-1:0]             act_poison_r;
+  logic [S-1:0][     L-1:0][      15:0] mul;  // stage-2 inputs of the cells' multipliers
   logic [S-1:0][     L-1:0][      15:0] out_r;  // stage-3 registers (from the cells)
   logic [S-1:0][     L-1:0]             out_poison_r;
   logic [S-1:0][     L-1:0][      15:0] alt_prod;  // BF16 product halves to the cells
@@ -123,23 +128,42 @@ module ri_mac_top
   logic [S-1:0][     L-1:0][      31:0] i8_prod;  // INT8 products of the cells
   logic [S-1:0][     L-1:0]             i8_poison;
 
+  // Stage-1 weight registers, one per slot, shared by its NUM_LANES cells. In a BF16 group
+  // slot 4j+1 loads a zero weight: its cells hold the high activation bytes, and a zero
+  // weight keeps their INT8 multipliers from toggling (one AND per weight bit and slot
+  // instead of operand isolation in every lane).
+  always_comb begin
+    for (int s = 0; s < S; s++) begin
+      wt_ld[s] = slot_v[0][s];
+      wt_in[s] = i_wt[s][INT8_W-1:0];
+      if (s % QUAD == 1 && bf16_v[0]) begin
+        wt_ld[s] = slot_v[0][s-1];
+        wt_in[s] = '0;
+      end
+    end
+  end
+
   for (genvar s = 0; s < S; s++) begin : g_slot
-    // Stage-1 weight register of the slot, shared by its NUM_LANES cells.
+    localparam bit SIG = (s % QUAD == 0);  // this slot's cells make BF16 significands
+
     always_ff @(posedge gclk) begin
-      if (slot_v[0][s]) begin
-        wt_r[s]      <= i_wt[s][INT8_W-1:0];
-        wpoison_r[s] <= i_wpoison[s];
+      if (wt_ld[s]) begin
+        wt_r[s]      <= wt_in[s];
+        wpoison_r[s] <= i_wpoison[s] && !(s % QUAD == 1 && bf16_v[0]);
       end
     end
 
     for (genvar p = 0; p < L; p++) begin : g_lane
-      ri_mac_cell u_cell (
+      ri_mac_cell #(
+          .SIG(SIG)
+      ) u_cell (
           .i_clk         (gclk),
           .i_ld_op       (cell_ld[0][s]),
           .i_ld_prod     (cell_ld[1][s]),
           .i_ld_out      (cell_ld[2][s]),
           .i_out_valid   (slot_v[3][s] && !bf16_v[3]),
-          .i_bf16        (bf16_v[1] && (s % QUAD < 2)),
+          .i_sig         (bf16_v[1]),
+          .i_alt_sel     (bf16_v[1] && (s % QUAD < 2)),
           .i_act         (i_act[s][p]),
           .i_act_poison  (i_act_poison[s][p]),
           .i_wt_r        (wt_r[s]),
@@ -148,6 +172,7 @@ module ri_mac_top
           .i_alt_poison  (alt_poison[s][p]),
           .o_act_r       (act_r[s][p]),
           .o_act_poison_r(act_poison_r[s][p]),
+          .o_mul         (mul[s][p]),
           .o_out_r       (out_r[s][p]),
           .o_out_poison_r(out_poison_r[s][p]),
           .o_prod        (i8_prod[s][p]),
@@ -157,9 +182,21 @@ module ri_mac_top
   end
 
   // ---------------------------------------------------------------- BF16 MACs
+  // The significand product comes from the multiplier of cell 4j (9 x 9 signed, given the
+  // significands {1, fraction}); the exponent, the special cases and the binary32 result
+  // are assembled per lane by ri_mac_bf16 and stored as two halves in the stage-2
+  // registers of cells 4j and 4j+1. The weight's decode is shared by the slot's lanes.
   for (genvar j = 0; j < NB; j++) begin : g_bf16
     localparam int unsigned S0 = QUAD * j;  // slot index of BF16 slot j
+    localparam int unsigned EXP_W = 8;
+    localparam int unsigned MAN_W = 7;
     logic [INT8_W-1:0] wt_hi_r;  // stage-1 weight, high byte (BF16 only)
+    logic [ EXP_W-1:0] ew;
+    logic              w_fz;
+    logic              w_zero;
+    logic              w_inf;
+    logic              w_nan;
+    logic [   EXP_W:0] w_exp1;
 
     always_ff @(posedge gclk) begin
       if (slot_v[0][S0] && bf16_v[0]) begin
@@ -167,30 +204,38 @@ module ri_mac_top
       end
     end
 
+    // Weight decode, once per slot. A zero exponent is zero or subnormal: both read as zero.
+    always_comb begin
+      ew     = {wt_hi_r[MAN_W-1:0], wt_r[S0][MAN_W]};
+      w_fz   = (wt_r[S0][MAN_W-1:0] == '0);
+      w_zero = (ew == '0);
+      w_inf  = (ew == '1) && w_fz;
+      w_nan  = (ew == '1) && !w_fz;
+      w_exp1 = (EXP_W + 1)'(ew) + (EXP_W + 1)'(1);
+    end
+
     for (genvar p = 0; p < L; p++) begin : g_lane
-      logic [15:0] bw;
-      logic [15:0] bx;
       logic [31:0] bp;
+      /* verilator lint_off UNUSEDSIGNAL */  // bits [7:0] of a BF16 product are zero
+      logic [ 7:0] unused_bp_lo;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-      // Operand isolation: an INT8 group in stage 1 does not toggle the BF16 multiplier.
-      always_comb begin
-        bw = bf16_v[1] ? {wt_hi_r, wt_r[S0]} : '0;
-        bx = bf16_v[1] ? {act_r[S0+1][p], act_r[S0][p]} : '0;
-      end
-
-      ri_bf16_mul #(
-          .STAGES(0)
-      ) u_bmul (
-          .i_clk(gclk),
-          .i_en (1'b0),
-          .i_w  (bw),
-          .i_x  (bx),
-          .o_p  (bp)
+      ri_mac_bf16 u_bf16 (
+          .i_w_sign(wt_hi_r[INT8_W-1]),
+          .i_w_exp1(w_exp1),
+          .i_w_zero(w_zero),
+          .i_w_inf (w_inf),
+          .i_w_nan (w_nan),
+          .i_x_hi  (act_r[S0+1][p]),
+          .i_x_lo  (act_r[S0][p]),
+          .i_sig   (mul[S0][p]),
+          .o_p     (bp)
       );
 
       // Poison of the high activation byte is included (the window sends it on 4j).
       always_comb begin
-        alt_prod[S0][p]     = bp[15:0];
+        unused_bp_lo        = bp[7:0];
+        alt_prod[S0][p]     = {bp[15:8], 8'd0};
         alt_prod[S0+1][p]   = bp[31:16];
         alt_prod[S0+2][p]   = '0;
         alt_prod[S0+3][p]   = '0;
@@ -234,6 +279,18 @@ module ri_mac_top
   a_gate_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cell_ld[0] | cell_ld[1] | cell_ld[2])
       != '0 |-> gclk_en);
+  // In a BF16 group the significand product of cell 4j is at least 2^14 (both hidden
+  // bits set) and the weight of slot 4j+1 is zero.
+  for (genvar j = 0; j < NB; j++) begin : g_chk_bf16
+    for (genvar p = 0; p < L; p++) begin : g_lane
+      a_sig_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        bf16_v[1] && slot_v[1][QUAD*j] |-> mul[QUAD*j][p][15:14] != 2'b00);
+    end
+    a_bf16_zero_wt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bf16_v[1] && slot_v[1][QUAD*j] |-> wt_r[QUAD*j+1] == '0 && !wpoison_r[QUAD*j+1]);
+  end
   // BF16 groups use slot indices 4j only.
   for (genvar s = 0; s < S; s++) begin : g_chk_slot
     if (s % QUAD != 0) begin : g_bf16_idx
