@@ -36,8 +36,10 @@ depend on ``o_req_ready``, and a request must stay unchanged until it is accepte
 starvation bound below assumes it). A read accepted in cycle ``t`` returns
 ``o_rsp_valid``, ``o_rsp_rdata`` and ``o_rsp_poison`` in cycle ``t + SPM_RD_LAT``
 (``SPM_RD_LAT = 3``) with no backpressure, so responses of a port are in request order.
-Writes have no response. ``o_rsp_rdata`` and ``o_rsp_poison`` are driven from the
-bank return registers through a bank-select multiplexer (``SPM_BANKS``:1).
+Writes have no response; ``o_wr_pend`` (below, Write error reports pending) says per port
+that a granted write may still raise an error report. ``o_rsp_rdata`` and
+``o_rsp_poison`` are driven from the bank return registers through a bank-select
+multiplexer (``SPM_BANKS``:1).
 
 Banks and storage
 -----------------
@@ -192,6 +194,42 @@ least one sub-word. Corrections from several banks in one cycle are added into a
 saturating pending count that drains one pulse per cycle, so none is lost unless more
 than 255 are pending. ``o_ce`` is high in the cycles after the correction cycle.
 
+Write error reports pending
+---------------------------
+
+A write can raise an error report after its acceptance: the read half of a
+read-modify-write finds an uncorrectable sub-word in t+3, and its ``ERR_SPM_UE`` report
+(source ``SRC_SPM``, the word's address) leaves ``o_err`` some cycles later, behind the
+bank's error queue and the round-robin report merge. A command's completion record must
+wait for it (errors chapter: an uncorrectable word makes the command POISONED, or aborts
+it under its policy), so ``o_wr_pend [SPM_PORTS-1:0]`` tells the command processor, per
+port, that a report of one of the port's writes may still come:
+
+* ``o_wr_pend[p]`` is high in cycles t+1, t+2 and t+3 after a write of port ``p`` with
+  at least one partial sub-word was granted in t (the bank's read-modify-write busy
+  count and the requester index registered at the grant);
+* then, if the read half is uncorrectable and its report is queued, while the report is
+  in the bank's error queue (a per-requester count of the queued write reports: in at the
+  push, out at the pop; each queued report carries a write flag and the requester) and
+  in the cycle the report is on ``o_err`` (the write flag and requester registered with
+  ``o_err``);
+* so it is continuous from the cycle after the grant to the cycle the last such report is
+  on ``o_err``, and it falls in the cycle after that report left ``o_err``, no earlier.
+
+A write whose sub-words are all full or all untouched reads nothing and raises no report:
+it never makes its port pending. The grant cycle itself is not covered (``o_wr_pend`` is an
+OR of registers, with no path from the requests): a requester reports its work done, or
+idle, only after its last write was accepted (interfaces chapter, Scratchpad requester
+ports), that is in the grant cycle's successor at the earliest, when ``o_wr_pend`` is
+already high.
+
+Consumer timing. The command processor registers every unit report before it classifies
+it, and it takes a port as idle for the record only while ``o_wr_pend`` of the port is low
+(DMA_WR for the DMA engine, VPP_WR for the post-processor). A report on ``o_err`` in cycle
+c is in the command processor's input register in c+1, the first cycle in which the port
+can look idle, so it is classified for the command while the command is still waiting
+for its record. Scrubber reports and reports of reads never make a port pending.
+
 Scrubber
 --------
 
@@ -222,7 +260,19 @@ INJ_MASK_X), so data, poison and check bits can all be flipped.
 Timing
 ------
 
-The cycle of the request is the longest: bank decode of the address, nine-way arbiter
+Request path between units. The arbitration is the only logic between a requester's
+registers and its ready: ``o_req_ready[p]`` is the OR over the banks of the bank grants
+of port ``p``, each grant a function of the bank-select compare of the port's address
+bits, the bank's availability register, the promoted flags (compares of registered
+counts) and the arbiter (fixed-priority chain, round-robin among promoted requesters).
+Every requester must drive ``i_req_valid`` and ``i_req_addr`` from registers and keep
+the logic it hangs on ``o_req_ready`` short (a register enable and a 2:1 select), so the
+cycle holds the requester's clock-to-output, the arbitration and the requester's
+register setup. The scrubber's request (``ri_spm_scrub``) is its valid and address
+registers; the activation window's (SPM_P_WIN) is the head register of its request
+queue (activation window chapter, Request queue).
+
+Inside the bank, the cycle of the request is the longest: bank decode of the address, nine-way arbiter
 (fixed priority, round-robin and promotion select), one-hot crossbar, then the RAM
 address, enables and data, plus the stale compare of the granted address and
 ``o_req_ready``. The port encoders run in parallel with the arbiter; the single-shot
@@ -259,6 +309,10 @@ a_inj_single       top    a single-shot injection is applied once
 a_inj_armed        top    no injection unless armed for the scratchpad
 a_err_class        top    reports carry ERR_SPM_UE and an SPM source
 a_ce_drain         top    the corrected-read count drains one per cycle
+a_pend_report      top    a port is pending while its write report is on ``o_err``
+a_rmw_pend         bank   a read-modify-write makes its requester pending after the grant
+a_wpend_range      bank   the queued write-report count stays within the queue depth
+a_wpend_pop        bank   no write report leaves the queue that was not counted
 ================== ====== ===========================================================
 
 Known limitations
@@ -268,7 +322,10 @@ Known limitations
   requester holds the bank is not written back (it is corrected again on the next read).
 * Error reports are queued two per bank; a third uncorrectable word found in one bank
   before the merge has taken the first is not reported (its data is still returned
-  poisoned and rewritten poisoned). A cover point marks the case.
+  poisoned and rewritten poisoned). A cover point marks the case. When that third word is
+  the read half of a write, the write's port is not kept pending for it, so the command's
+  record can be OK although the merged sub-word is poisoned. The top level takes no
+  lost-report flag from the scratchpad for either case.
 * Two uncorrectable errors in the same word within a few cycles, with a write between
   them, can be reported once instead of twice.
 * A reset during a read-modify-write loses the merged write.

@@ -16,7 +16,8 @@ module ri_cp_top
     parameter cfg_t CFG = CFG_VISION,
     localparam int unsigned WB = CFG.WORD_BITS,
     localparam int unsigned NBY = WB / 8,
-    localparam int unsigned NSUB = WB / SUB_BITS
+    localparam int unsigned NSUB = WB / SUB_BITS,
+    localparam int unsigned NSP = SPM_PORTS  // scratchpad requester ports
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -62,6 +63,10 @@ module ri_cp_top
     input  dma_done_t                 i_st_result,
     output logic                      o_dma_abort,
     input  logic                      i_dma_idle,
+    // scratchpad writes whose error report may still come, per port (ri_pkg SPM_P_*)
+    /* verilator lint_off UNUSEDSIGNAL */  // only the DMA and post-processor write ports
+    input  logic       [     NSP-1:0] i_spm_wr_pend,
+    /* verilator lint_on UNUSEDSIGNAL */
     // layer parameters of the running compute or pool command
     output layer_t                    o_layer,
     output logic                      o_layer_valid,
@@ -130,6 +135,7 @@ module ri_cp_top
   logic                      bar_out;
   logic                      bar_store;
   logic                      compute_idle;
+  logic                      dma_idle;
   logic                      rec_push;
   logic                      rec_ready;
   cpl_rec_t                  rec;
@@ -232,8 +238,11 @@ module ri_cp_top
   );
 
   // ------------------------------------------------------------ execution and abort
+  // A unit is idle for the record only when no scratchpad write it made can still raise
+  // an error report (read-modify-write), so the report is classified before the record.
   assign compute_idle = i_wsd_idle && i_bsch_idle && i_awin_idle && i_acc_idle &&
-                        i_vpp_idle && !nest_busy && !band_busy;
+                        i_vpp_idle && !nest_busy && !band_busy && !i_spm_wr_pend[SPM_P_VPP_WR];
+  assign dma_idle = i_dma_idle && !i_spm_wr_pend[SPM_P_DMA_WR];
 
   ri_cp_exec #(
       .CFG  (CFG),
@@ -260,7 +269,7 @@ module ri_cp_top
       .i_st_done      (i_st_done),
       .i_st_result    (i_st_result),
       .o_dma_abort    (o_dma_abort),
-      .i_dma_idle     (i_dma_idle),
+      .i_dma_idle     (dma_idle),
       .o_layer        (o_layer),
       .o_layer_valid  (o_layer_valid),
       .o_stream       (stream),

@@ -15,6 +15,9 @@
 // and written back with poison set and fresh check bits.
 // Injection: i_inj_apply XORs i_inj_mask into the first written sub-word of the write
 // granted in the same cycle (in t+3 when that sub-word is read-modify-written).
+// Write pending (o_wr_pend[k]): a read-modify-write of requester k granted in t is
+// pending in t+1..t+3 and, when its read half is uncorrectable and reported, while the
+// report waits in the error queue; o_err_wr/o_err_port tag a queued report with it.
 module ri_spm_bank
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -52,7 +55,11 @@ module ri_spm_bank
     output logic o_err_scrub,  // found by the scrubber
     output logic [LA-1:0] o_err_addr,  // bank-local word address
     output logic [SUB_CHK-1:0] o_err_syndrome,  // syndrome of the sub-word
-    output logic [7:0] o_err_sub  // lowest failing sub-word
+    output logic [7:0] o_err_sub,  // lowest failing sub-word
+    output logic o_err_wr,  // found by the read half of a requester's write
+    output logic [IDX_W-1:0] o_err_port,  // that requester
+    // write error reports still to come, per requester (from registers)
+    output logic [N-1:0] o_wr_pend  // a granted write may still raise or hold a report
 );
 
   localparam int unsigned SBY = SUB_BITS / 8;  // bytes per sub-word
@@ -60,7 +67,8 @@ module ri_spm_bank
   localparam int unsigned WBQ_DEPTH = 2;
   localparam int unsigned ERRQ_DEPTH = 2;
   localparam int unsigned POISON_BIT = SUB_BITS;  // poison position in a codeword
-  localparam int unsigned ERR_W = 1 + LA + SUB_CHK + 8;
+  localparam int unsigned ERR_W = 1 + LA + SUB_CHK + 8 + 1 + IDX_W;
+  localparam int unsigned PEND_W = $clog2(ERRQ_DEPTH + 1);  // queued write reports
 
   // Read-modify-write busy counter: loaded at the grant, the write happens at RMW_WR.
   localparam logic [1:0] RMW_START = 2'd3;
@@ -111,6 +119,10 @@ module ri_spm_bank
   logic      [    NBY-1:0]               rmw_strb_r;
   logic      [   NSUB-1:0][     DPW-1:0] rmw_data_r;
   logic      [   NSUB-1:0][     DPW-1:0] merged;
+  logic      [  IDX_W-1:0]               rmw_port_r;
+  logic      [      N-1:0][  PEND_W-1:0] wpend_cnt_r;
+  logic      [      N-1:0][  PEND_W-1:0] wpend_cnt_nxt;
+  logic                                  err_pop;
 
   logic                                  wbq_head_valid;
   logic      [     LA-1:0]               wbq_head_addr;
@@ -244,6 +256,7 @@ module ri_spm_bank
       rmw_part_r <= gnt_part;
       rmw_inj_r  <= inj_sub & gnt_part;
       rmw_strb_r <= gnt_strb;
+      rmw_port_r <= gnt_idx;
       for (int unsigned s = 0; s < NSUB; s++) begin
         rmw_data_r[s] <= gnt_cw[s][DPW-1:0];
       end
@@ -478,8 +491,12 @@ module ri_spm_bank
     end
   end
 
-  assign err_push      = p3_r.valid && p3_ue_any && !p3_dup_now;
-  assign err_push_data = {(p3_r.kind == RD_SCRUB), p3_r.addr, err_syn, err_sub};
+  assign err_push = p3_r.valid && p3_ue_any && !p3_dup_now;
+  // A read-modify-write's report carries the writing requester (its port register is
+  // still held in t+3: the bank takes no grant until t+4).
+  assign err_push_data = {
+    (p3_r.kind == RD_SCRUB), p3_r.addr, err_syn, err_sub, (p3_r.kind == RD_RMW), rmw_port_r
+  };
 
   ri_fifo #(
       .WIDTH (ERR_W),
@@ -503,7 +520,39 @@ module ri_spm_bank
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign {o_err_scrub, o_err_addr, o_err_syndrome, o_err_sub} = err_pop_data;
+  assign {o_err_scrub, o_err_addr, o_err_syndrome, o_err_sub, o_err_wr, o_err_port} = err_pop_data;
+
+  // ------------------------------------------------------------ write reports pending
+  // Per requester, the write reports held in the error queue: counted in at the push
+  // (only when the queue takes it: a report the full queue drops is not pending), out at
+  // the pop. The read-modify-write in flight (t+1..t+3) is pending from rmw_cnt_r.
+  assign err_pop = o_err_valid && i_err_ready;
+
+  always_comb begin
+    for (int unsigned k = 0; k < N; k++) begin
+      wpend_cnt_nxt[k] = wpend_cnt_r[k];
+      if (err_push && err_push_ready && p3_r.kind == RD_RMW && rmw_port_r == IDX_W'(k)) begin
+        wpend_cnt_nxt[k] = wpend_cnt_nxt[k] + 1'b1;
+      end
+      if (err_pop && o_err_wr && o_err_port == IDX_W'(k)) begin
+        wpend_cnt_nxt[k] = wpend_cnt_nxt[k] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wpend_cnt_r <= '0;
+    end else begin
+      wpend_cnt_r <= wpend_cnt_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < N; k++) begin
+      o_wr_pend[k] = (wpend_cnt_r[k] != '0) || (!bank_avail && rmw_port_r == IDX_W'(k));
+    end
+  end
 
   // ------------------------------------------------------------ parameter checks
   if (LA != $clog2(DEPTH)) begin : g_depth_check
@@ -548,6 +597,18 @@ module ri_spm_bank
       {o_err_addr, o_err_syndrome, o_err_sub}
   ))
   else $error("ri_spm_bank: unknown error report");
+  for (genvar k = 0; k < N; k++) begin : g_wpend_sva
+    a_wpend_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wpend_cnt_r[k]) <= ERRQ_DEPTH)
+    else $error("ri_spm_bank: write-report count of requester %0d out of range", k);
+  end
+  a_wpend_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    err_pop && o_err_wr |-> wpend_cnt_r[o_err_port] != '0)
+  else $error("ri_spm_bank: write report popped that was not counted");
+  a_rmw_pend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_rmw |=> o_wr_pend[$past(gnt_idx)])
+  else $error("ri_spm_bank: read-modify-write not pending after its grant");
   // Report losses are possible only when the error queue is full (documented).
   c_err_drop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) err_push && !err_push_ready);

@@ -14,7 +14,10 @@
 // o_err: one uncorrectable-error report per cycle at most (round-robin over the banks'
 // error queues, registered). o_ce: one pulse per corrected read; simultaneous corrections
 // are held in a saturating counter that drains one per cycle. o_inj_done: registered
-// pulse per applied injection.
+// pulse per applied injection. o_wr_pend[p]: a write granted to port p may still raise
+// an SPM_UE report (its read-modify-write is in flight, or its report is queued or in
+// o_err); from registers, high from the cycle after the grant to the cycle after the
+// report left o_err.
 module ri_spm_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -47,7 +50,9 @@ module ri_spm_top
     // reliability reports
     output err_evt_t                   o_err,
     output logic                       o_ce,
-    output logic                       o_inj_done
+    output logic                       o_inj_done,
+    // write error reports still to come, per port (completion waits for them)
+    output logic     [P-1:0]           o_wr_pend
 );
 
   localparam int unsigned N = SPM_REQS;
@@ -62,6 +67,7 @@ module ri_spm_top
   localparam int unsigned INTV_W = $bits(i_csr.scrub_interval);
   localparam int unsigned CE_W = 8;  // pending corrected-read count
   localparam int unsigned BIDX_W = (NB > 1) ? $clog2(NB) : 1;
+  localparam int unsigned IDX_W = $clog2(N);
   // Bank cycles lost after a grant (read-modify-write busy) and the resulting worst
   // wait once promoted: a busy bank, then every other promoted requester ahead once,
   // each followed by a read-modify-write.
@@ -97,6 +103,13 @@ module ri_spm_top
   logic     [          NB-1:0][     LA-1:0]               berr_addr;
   logic     [          NB-1:0][SUB_CHK-1:0]               berr_syn;
   logic     [          NB-1:0][        7:0]               berr_sub;
+  logic     [          NB-1:0]                            berr_wr;
+  logic     [          NB-1:0][  IDX_W-1:0]               berr_port;
+  /* verilator lint_off UNUSEDSIGNAL */  // the scrubber's bit: it never writes
+  logic     [          NB-1:0][      N-1:0]               bank_wr_pend;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                   err_wr_r;
+  logic     [       IDX_W-1:0]                            err_port_r;
   logic     [      BIDX_W-1:0]                            err_sel;
   err_evt_t                                               err_r;
   err_evt_t                                               err_nxt;
@@ -261,7 +274,10 @@ module ri_spm_top
         .o_err_scrub   (berr_scrub[b]),
         .o_err_addr    (berr_addr[b]),
         .o_err_syndrome(berr_syn[b]),
-        .o_err_sub     (berr_sub[b])
+        .o_err_sub     (berr_sub[b]),
+        .o_err_wr      (berr_wr[b]),
+        .o_err_port    (berr_port[b]),
+        .o_wr_pend     (bank_wr_pend[b])
     );
   end
 
@@ -355,6 +371,29 @@ module ri_spm_top
   end
 
   assign o_err = err_r;
+
+  // ------------------------------------------------------------ write reports pending
+  // The report of a port's write in o_err keeps the port pending for that cycle; the
+  // banks cover the read-modify-write in flight and the queued report, so the pending
+  // flag is continuous from the cycle after the grant to the cycle after o_err.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_wr_r   <= 1'b0;
+      err_port_r <= '0;
+    end else begin
+      err_wr_r   <= (berr_valid != '0) && berr_wr[err_sel];
+      err_port_r <= berr_port[err_sel];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < P; k++) begin
+      o_wr_pend[k] = err_r.valid && err_wr_r && (err_port_r == IDX_W'(k));
+      for (int unsigned b = 0; b < NB; b++) begin
+        o_wr_pend[k] = o_wr_pend[k] || bank_wr_pend[b][k];
+      end
+    end
+  end
 
   // ------------------------------------------------------------ parameter checks
   if (!cfg_check(CFG)) begin : g_cfg_check
@@ -450,6 +489,12 @@ module ri_spm_top
     o_err.valid |-> o_err.cls == ERR_SPM_UE
                     && (o_err.src == SRC_SPM || o_err.src == SRC_SCRUB))
   else $error("ri_spm_top: malformed error report");
+  for (genvar k = 0; k < P; k++) begin : g_pend_sva
+    a_pend_report :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err.valid && err_wr_r && err_port_r == IDX_W'(k) |-> o_wr_pend[k])
+    else $error("ri_spm_top: port %0d not pending while its write report is in o_err", k);
+  end
   a_ce_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (ce_pend_r != '0) && (ce_new == '0)

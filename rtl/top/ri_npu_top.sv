@@ -119,6 +119,7 @@ module ri_npu_top
   logic       [       P-1:0][  WB-1:0]       spm_rsp_rdata;
   logic       [       P-1:0][NSUB-1:0]       spm_rsp_poison;
   logic                                      spm_ce;
+  logic       [       P-1:0]                 spm_wr_pend;
 
   // command processor <-> DMA / AXI manager
   logic                                      fetch_ar_valid;
@@ -335,6 +336,7 @@ module ri_npu_top
       .i_st_result     (st_result),
       .o_dma_abort     (dma_abort),
       .i_dma_idle      (dma_idle),
+      .i_spm_wr_pend   (spm_wr_pend),
       .o_layer         (layer),
       .o_layer_valid   (layer_valid),
       .o_fill_valid    (fill_valid),
@@ -473,7 +475,8 @@ module ri_npu_top
       .o_rsp_poison (spm_rsp_poison),
       .o_err        (unit_err[ERRI_SPM]),
       .o_ce         (spm_ce),
-      .o_inj_done   (unit_inj_done[ERRI_SPM])
+      .o_inj_done   (unit_inj_done[ERRI_SPM]),
+      .o_wr_pend    (spm_wr_pend)
   );
 
   // ------------------------------------------------------------ weight stream decoder

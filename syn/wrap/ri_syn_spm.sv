@@ -33,7 +33,9 @@ module ri_syn_spm
     // reliability reports
     output err_evt_t                   o_err,
     output logic                       o_ce,
-    output logic                       o_inj_done
+    output logic                       o_inj_done,
+    // write error reports still to come, per port
+    output logic     [P-1:0]           o_wr_pend
 );
 
   ri_spm_top #(.CFG(CFG)) u_unit (.*);

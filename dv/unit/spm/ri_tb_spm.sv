@@ -16,6 +16,13 @@
 //             o_ce, write-back, poison, one ERR_SPM_UE report, single-shot arming
 //   scrub     whole memory initialised, scrubber on during random traffic, then a
 //             corrected and an uncorrectable word found by the scrubber alone
+//   wrpend    partial writes of the two write ports on clean and on uncorrectable
+//             sub-words, alone and while reads of other uncorrectable words make the
+//             write's report wait for the report merge
+// Every test also checks o_wr_pend against the chapter (Write error reports pending): high
+// in the three cycles after a partial write's acceptance, high in the cycle its expected
+// report (a partial write on a sub-word the model holds uncorrectable) is on o_err, and
+// high only then.
 // +SEED=n seeds the generator. The last line is RESULT: PASS or RESULT: FAIL <reason>.
 module ri_tb_spm;
   import ri_cfg_pkg::*;
@@ -61,6 +68,7 @@ module ri_tb_spm;
   err_evt_t                   err;
   logic                       ce;
   logic                       inj_done;
+  logic     [P-1:0]           wr_pend;
 
   ri_spm_top #(
       .CFG(CFG)
@@ -80,7 +88,8 @@ module ri_tb_spm;
       .o_rsp_poison (rsp_poison),
       .o_err        (err),
       .o_ce         (ce),
-      .o_inj_done   (inj_done)
+      .o_inj_done   (inj_done),
+      .o_wr_pend    (wr_pend)
   );
 
   initial begin
@@ -116,6 +125,10 @@ module ri_tb_spm;
   rsp_t            exp_q[P][$];
   logic [WB-1:0]   mem_d[int unsigned];
   logic [NSUB-1:0] mem_p[int unsigned];
+  logic [NSUB-1:0] mem_ue[int unsigned];  // sub-words stored with a double flip
+  int              pw_cyc[P];       // acceptance cycle of the port's last partial write
+  int unsigned     wrep_q[P][$];    // words whose write report the port still owes
+  int unsigned     wrep_seen;       // write reports matched on o_err
 
   // random generator knobs
   bit              gen_on;
@@ -184,20 +197,29 @@ module ri_tb_spm;
   endfunction
 
   // model update for an accepted write
-  task automatic model_write(input req_t r);
+  task automatic model_write(input req_t r, input int port);
     int unsigned     a;
     logic [WB-1:0]   d;
     logic [NSUB-1:0] p;
+    logic [NSUB-1:0] ue;
     bit              first;
+    bit              owes;
     a = int'(r.addr);
     if (!mem_d.exists(a)) begin
       mem_d[a] = 'x;
       mem_p[a] = '0;
     end
+    if (!mem_ue.exists(a)) mem_ue[a] = '0;
     d = mem_d[a];
     p = mem_p[a];
+    ue = mem_ue[a];
     first = 1'b1;
+    owes = 1'b0;
     for (int s = 0; s < NSUB; s++) begin
+      // a partial sub-word is read-modify-written: an uncorrectable read half is reported
+      // (one report per write) and the sub-word is rewritten clean and poisoned
+      if (r.wstrb[s*8+:8] != 8'h00 && r.wstrb[s*8+:8] != 8'hFF && ue[s]) owes = 1'b1;
+      if (r.wstrb[s*8+:8] != 8'h00) ue[s] = 1'b0;
       if (r.wstrb[s*8+:8] == 8'hFF) p[s] = r.wpoison[s];
       else if (r.wstrb[s*8+:8] != 8'h00) p[s] = p[s] | r.wpoison[s];
       for (int y = 0; y < 8; y++) if (r.wstrb[s*8+y]) d[s*64+y*8+:8] = r.wdata[s*64+y*8+:8];
@@ -208,12 +230,47 @@ module ri_tb_spm;
         if ($countones(inj_model_mask) >= 2) begin
           d[s*64+:64] = d[s*64+:64] ^ inj_model_mask[63:0];
           p[s]        = 1'b1;
+          ue[s]       = 1'b1;
         end
       end
     end
     if (inj_model_on && r.wstrb != '0) inj_model_on = 1'b0;
+    if (owes) wrep_q[port].push_back(a);
     mem_d[a] = d;
     mem_p[a] = p;
+    mem_ue[a] = ue;
+  endtask
+
+  function automatic bit is_partial(input logic [NBY-1:0] strb);
+    for (int s = 0; s < NSUB; s++) if (strb[s*8+:8] != 8'h00 && strb[s*8+:8] != 8'hFF) return 1;
+    return 0;
+  endfunction
+
+  // o_wr_pend against the chapter, in the current cycle
+  task automatic check_wr_pend();
+    bit rep_now[P];
+    for (int p = 0; p < P; p++) begin
+      rep_now[p] = 1'b0;
+      if (err.valid === 1'b1 && err.src == SRC_SPM) begin
+        foreach (wrep_q[p][i]) begin
+          if (AXI_AW'(wrep_q[p][i] * NBY) == err.addr) begin
+            rep_now[p] = 1'b1;
+            wrep_q[p].delete(i);
+            wrep_seen++;
+            break;
+          end
+        end
+      end
+      if (pw_cyc[p] >= 0 && cyc - pw_cyc[p] >= 1 && cyc - pw_cyc[p] <= 3 && wr_pend[p] !== 1'b1)
+        fail($sformatf("port %0d: o_wr_pend low %0d cycles after a partial write", p,
+                       cyc - pw_cyc[p]));
+      if (rep_now[p] && wr_pend[p] !== 1'b1)
+        fail($sformatf("port %0d: o_wr_pend low while its write report is on o_err", p));
+      if (wr_pend[p] === 1'b1 && !rep_now[p] && wrep_q[p].size() == 0 &&
+          !(pw_cyc[p] >= 0 && cyc - pw_cyc[p] >= 1 && cyc - pw_cyc[p] <= 3))
+        fail($sformatf("port %0d: o_wr_pend high with no write report to come", p));
+      if (wr_pend[p] === 1'bx) fail($sformatf("port %0d: o_wr_pend unknown", p));
+    end
   endtask
 
   // ---------------------------------------------------------------- one cycle
@@ -308,6 +365,7 @@ module ri_tb_spm;
     if (ce === 1'b1) ce_cnt++;
     if (ce === 1'b1 && !allow_ce) fail("o_ce on clean traffic");
     if (inj_done === 1'b1) inj_done_cnt++;
+    check_wr_pend();
     if (err.valid === 1'b1) begin
       err_cnt++;
       err_log.push_back(err);
@@ -322,13 +380,16 @@ module ri_tb_spm;
           fail($sformatf("port %0d waited %0d cycles, bound %0d", p, wait_cnt[p],
                          limit_max + WAIT_EXTRA));
         if (cur[p].we) begin
-          model_write(cur[p]);
+          model_write(cur[p], p);
+          if (is_partial(cur[p].wstrb)) pw_cyc[p] = int'(cyc);
           n_wr[p]++;
         end else begin
           e.due = cyc + SPM_RD_LAT;
           if (mem_d.exists(int'(cur[p].addr))) begin
             e.data   = mem_d[int'(cur[p].addr)];
             e.poison = mem_p[int'(cur[p].addr)];
+            // the read reports and rewrites the word poisoned
+            if (mem_ue.exists(int'(cur[p].addr))) mem_ue[int'(cur[p].addr)] = '0;
           end else begin
             fail($sformatf("testbench read an uninitialised word %h", cur[p].addr));
             e.data   = 'x;
@@ -424,6 +485,7 @@ module ri_tb_spm;
   `include "ri_tb_spm_t_prio.svh"
   `include "ri_tb_spm_t_inject.svh"
   `include "ri_tb_spm_t_scrub.svh"
+  `include "ri_tb_spm_t_wrpend.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -463,7 +525,9 @@ module ri_tb_spm;
     limit_max      = 0;
     inj_model_on   = 1'b0;
     inj_model_mask = '0;
+    wrep_seen      = 0;
     for (int p = 0; p < P; p++) begin
+      pw_cyc[p]   = -1;
       busy[p]     = 1'b0;
       wait_cnt[p] = 0;
       max_wait[p] = 0;
@@ -484,6 +548,7 @@ module ri_tb_spm;
           "prio":     t_prio();
           "inject":   t_inject();
           "scrub":    t_scrub();
+          "wrpend":   t_wrpend();
           default:    fail($sformatf("unknown test '%s'", test_name));
         endcase
       end
