@@ -55,12 +55,10 @@ RI_UNIT_TOPS = ri_ras_top ri_cp_top ri_dma_top ri_spm_top ri_wsd_top ri_bsch_top
                ri_awin_top ri_mac_top ri_acc_top ri_vpp_top
 export SYNTH_BLACKBOXES = $(if $(filter top,$(RI_UNIT)),$(RI_UNIT_TOPS),)
 
-# ri_bsch_pack's tile queue is a register file by design: TD entries of one encoded tile
-# each, written TPC and read H entries at a time, so no one- or two-port macro can hold
-# it. Yosys still collects it as a memory before mapping it to flops; at Vision-inference
-# sizes (16 x 343 bits) that exceeds the flow's 4,096-bit guard, which is meant for arrays
-# that belong in a macro. The guard is raised for this unit.
-RI_MEM_MAX_BITS_bsch = 8192
+# The bitmap scheduler keeps the flow's 4,096-bit guard: its tile queue (a register file by
+# design, written WSD_TPC and read H entries at a time) is a packed array, which Yosys
+# does not collect as a memory; its only collected memory is the group queue
+# (ri_fifo, 4 entries, 3,408 bits at Vision-inference).
 # The DMA engine's first-word fall-through FIFOs are flip-flops by design (read in the
 # cycle they are written): at Vision-inference sizes the store W buffer holds 32 x 297 =
 # 9,504 bits and the descriptor-fetch return buffer 16 x 268 = 4,288 bits. The guard is

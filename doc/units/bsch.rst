@@ -18,13 +18,15 @@ module         function
 ri_bsch_pkg    local types: packer tile record, slot
 ri_bsch_penc   priority encoder of one tile (element index of each non-zero, present
                bits, value index of each row's first non-zero)
-ri_bsch_tq     stage I (bundle register, encoders), tile queue, registered tile ready
+ri_bsch_tq     stage I (bundle register, encoders), tile queue with parity per field,
+               registered tile ready
 ri_bsch_pack   INT8 slot packer: decision stage, slot select stage
 ri_bsch_bquad  BF16 quad packer (Vision-inference): decision stage, select stage
 ri_bsch_bprod  BF16 product packer (Sensor-hub): decision stage, item register
 ri_bsch_dly    delay line, valid reset and cleared by flush, data with enables
-ri_bsch_top    packer selection, group queue (parity per field, injection), issue
-               register, FP32 spacing, window barrier, delay lines, error reports
+ri_bsch_top    packer selection, group queue (parity per field), injection of both
+               queues, issue register, FP32 spacing, window barrier, delay lines,
+               error reports
 ============== ==========================================================================
 
 The layer's ``dtype`` (``i_layer``) selects the packer: only that packer sees group room
@@ -40,7 +42,7 @@ port                           dir    meaning
 ``i_clk``, ``i_rst_n``         in     clock, synchronous reset
 ``i_layer``                    in     layer (``dtype`` only)
 ``i_csr``                      in     register fields (``inj_target``, ``inj_every``,
-                                      ``inj_arm``, ``inj_mask[4:0]`` only): FIFO injection
+                                      ``inj_arm``, ``inj_mask[5:0]`` only): FIFO injection
 ``i_tile_valid``, ``i_tile``   in     tile bundle from the weight stream decoder
 ``o_tile_ready``               out    bundle taken (a register)
 ``i_win_full [1:0]``           in     window buffer full flags
@@ -225,20 +227,26 @@ and a stored BF16 non-zero counts once, as an INT8 one does.
 Errors and FIFO injection
 -------------------------
 
-Internal FIFOs of this unit (the shared FIFO ID range gives the scheduler ID 8):
+Internal storage of this unit with parity (errors chapter, Internal FIFO parity, IDs 13
+and 14):
 
 === =========== ========================================================= ===============
-ID  FIFO        fields                                                    class
+ID  storage     fields                                                    class
 === =========== ========================================================= ===============
-8   group queue control: ``grp`` (buffer, bank, entry, markers, dtype,    control
+13  group queue control: ``grp`` (buffer, bank, entry, markers, dtype,    control
                 marker, ``bpos``, ``qlast``), ``dep``, slot valid bits,
                 row tags, tile columns, column positions
-8   group queue data: weight values and weight poison of every slot       data
+13  group queue data: weight values and weight poison of every slot       data
+14  tile queue  control: the tile's pattern as encoded (element indices,  control
+                present bits, row bases), ``count``, ``tcol``,
+                ``entry``, ``seg_last``, ``job_last``, ``pg_last``,
+                ``buf_id``, ``bank``
+14  tile queue  data: ``vals`` and ``poison``                             data
 === =========== ========================================================= ===============
 
-The tile queue has no parity (it is read several entries at a time and is not a FIFO
-of the common cell). Each field has its own even parity bit, written at the push and
-checked when the entry issues:
+Each field of an entry has its own even parity bit, written with the entry.
+
+Group queue (ID 13): both parity bits are checked when the entry issues.
 
 * control-field error: ``o_err`` reports ``ERR_FIFO_CTRL`` from ``SRC_BSCH``, ``info`` =
   the group's entry (``addr`` 0); the group still issues and the command processor
@@ -249,13 +257,48 @@ checked when the entry issues:
   policy aborts it (a data error);
 * both in one entry: one report, ``ERR_FIFO_CTRL``; the weights are poisoned as well.
 
-Injection (``INJ_FIFO`` target): when ``i_csr.inj_arm`` is set, ``inj_target`` is
-``INJ_FIFO`` and ``inj_mask[3:0]`` = 8, the next push into the group queue (every push
-with ``inj_every``) stores the parity of the data field (``inj_mask[4]`` = 0) or of the
-control field (``inj_mask[4]`` = 1) inverted, so the error is reported when that entry
-issues. ``o_inj_done`` pulses one cycle after a single-shot injection is applied; a
-single shot is not repeated until ``inj_arm`` has been cleared (the register file clears
-it on the pulse). No other error is detected here.
+Tile queue (ID 14): the queue is read several entries at a time (the ``H`` oldest tiles
+go to the decision stage), so every head tile is checked where it is shown to the
+packers, in every cycle it is shown; the parity trees sit between the queue's read
+select and the packers.
+
+* data-field error: the tile is shown with ``poison`` set, so every weight taken from it
+  (also the parts of a tile split across groups) issues poisoned; ``o_err`` reports
+  ``ERR_FIFO_DATA`` from ``SRC_BSCH``, ``info`` = the tile's ``entry`` field, ``addr`` 0;
+  the stream continues (a data error, unless the policy aborts);
+* control-field error: the tile is not used as it stands: the valid prefix of the head
+  tiles ends before it, so neither it nor any tile after it is taken, and the packer
+  waits (its open group stays open) until the flush of the command's abort empties the
+  queue; ``o_err`` reports ``ERR_FIFO_CTRL`` (``info`` the tile's ``entry`` field as
+  stored, ``addr`` 0), a command error, so the command aborts; ``o_idle`` stays low
+  while the tile is held;
+* both in one entry: one report, ``ERR_FIFO_CTRL``; the tile is held.
+
+Each entry is reported once: a reported flag per entry (reset, cleared when the entry is
+written, set when its report is taken) keeps a tile that stays in the head window for
+several cycles from reporting again. The first head tile with an unreported error is
+offered each cycle; its report waits in a one-entry register behind a group-queue report
+of the same cycle and behind a flush cycle, so it reaches ``o_err`` two cycles after the
+check at the earliest. While that register is full no further tile-queue report is
+taken; a tile with a control-field error stays in the head window until the flush, so
+its report is never lost, but a second data-field error found while the register waits
+is not reported if its tile leaves the queue before the register frees (its weights are
+still poisoned). A report in the register keeps ``o_idle`` low.
+
+Injection (``INJ_FIFO`` target, through ``ri_fifo_inj`` for both IDs): when
+``i_csr.inj_arm`` is set, ``inj_target`` is ``INJ_FIFO`` and ``inj_mask[4:0]`` names the
+storage, the next write (every write with ``inj_every``) stores the parity of the data
+field (``inj_mask[5]`` = 0) or of the control field (``inj_mask[5]`` = 1) inverted:
+
+* ID 13: the next push into the group queue; the error is reported when that entry
+  issues;
+* ID 14: the next write into the tile queue, which is the cycle's tiles from stage I: a
+  single shot flips the first of them, ``inj_every`` every one; the error is reported
+  when that tile reaches the head window.
+
+``o_inj_done`` pulses one cycle after a single-shot injection is applied; a single shot
+is not repeated until ``inj_arm`` has been cleared (the register file clears it on the
+pulse). No other error is detected here.
 
 Throughput
 ----------
@@ -294,7 +337,9 @@ Assertions
 ----------
 
 Tile bundle prefix-valid; encoder count equals the tile count; tile queue never
-overflows, pops only held tiles, and ``o_tile_ready`` only with room for a bundle; group
+overflows, pops only held tiles, and ``o_tile_ready`` only with room for a bundle; no
+tile with a control-field parity error (or after one) is popped, and a parity report is
+taken only when offered; the injection hook shot is single and one-hot; group
 queue never overflows; each decision stage decides only with room for its group; INT8:
 the open group is never full, the split offset is below the tile's count; BF16: a
 partly taken tile has a row left, no null tile inside a segment, the two quads of a
@@ -310,7 +355,8 @@ alignment, also checked inside each delay line).
 Limitations
 -----------
 
-* The tile queue carries no parity; the group queue does (FIFO ID 8).
+* The tile queue's stage I (bundle register and encoders) has no parity: it is a
+  pipeline register, not storage; the tile queue (ID 14) and the group queue (ID 13) do.
 * The unit testbench has no BF16 model yet; BF16 grouping and spacing were checked only
   on the copy described under Throughput.
 * With the registered tile ready, the BF16 packers and the parity fields in place, the

@@ -8,8 +8,9 @@
 // spacing). Select outputs go to the window at t0, weights to the MAC array at
 // t0 + AWIN_SEL_LAT, row tags and group information to the accumulator at
 // t0 + AWIN_SEL_LAT + MAC_LAT through matched delay lines. Pipeline: encoders (I) ->
-// tile queue -> decision (A) -> select (B) -> group queue (GQ_DEPTH, parity on a data
-// and a control field, FIFO ID 8 for injection) -> issue register (t0) -> delay lines.
+// tile queue (parity on a data and a control field, FIFO ID 14) -> decision (A) ->
+// select (B) -> group queue (GQ_DEPTH, parity on a data and a control field, FIFO ID 13)
+// -> issue register (t0) -> delay lines.
 // After the job_last group of a buffer no group of that buffer issues until the window
 // has dropped i_win_full for it. Handshakes: tile bundle prefix-valid, o_tile_ready (a
 // register) takes every valid tile. Every output is a register or a register ANDed with
@@ -68,7 +69,9 @@ module ri_bsch_top
   localparam int unsigned TD = 1 << $clog2(H + 2 * TPC);  // tile queue depth
   localparam int unsigned TDW = $clog2(TD);
   localparam int unsigned NPW = 3;  // BF16 pop count width
-  localparam fifo_id_t GQ_FIFO_ID = FID_BSCH_GQ;  // injection ID of the group queue
+  localparam int unsigned NFIFO = 2;  // parity-protected storage: group and tile queue
+  localparam int unsigned F_GQ = 0;  // ri_fifo_inj index of the group queue (FID_BSCH_GQ)
+  localparam int unsigned F_TQ = 1;  // ri_fifo_inj index of the tile queue (FID_BSCH_TQ)
 
   typedef struct packed {
     grp_t          grp;
@@ -143,10 +146,21 @@ module ri_bsch_top
   /* verilator lint_off UNUSEDSIGNAL */  // parity is kept per field outside the FIFO
   logic                               gq_fifo_par;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               inj_hit;
-  logic                               inj_apply;
-  logic                               inj_used_r;
-  logic                               inj_done_r;
+  logic      [             NFIFO-1:0] inj_wr;
+  logic      [             NFIFO-1:0] inj_flip_data;
+  logic      [             NFIFO-1:0] inj_flip_ctrl;
+  logic                               tq_wr;
+  logic      [               TPC-1:0] tq_inj_data;
+  logic      [               TPC-1:0] tq_inj_ctrl;
+  logic                               tq_perr_valid;
+  logic                               tq_perr_ctrl;
+  logic      [                   7:0] tq_perr_entry;
+  logic                               tq_perr_take;
+  logic                               tq_pend_r;
+  logic                               tq_pend_ctrl_r;
+  logic      [                   7:0] tq_pend_entry_r;
+  logic                               tq_drain;
+  logic                               gq_err;
   logic                               space_hold;
   logic                               issue;
   logic      [                   1:0] blk_r;
@@ -180,6 +194,13 @@ module ri_bsch_top
       .o_head      (head),
       .o_head_valid(head_valid),
       .i_npop      (npop),
+      .i_inj_data  (tq_inj_data),
+      .i_inj_ctrl  (tq_inj_ctrl),
+      .o_wr        (tq_wr),
+      .o_perr_valid(tq_perr_valid),
+      .o_perr_ctrl (tq_perr_ctrl),
+      .o_perr_entry(tq_perr_entry),
+      .i_perr_take (tq_perr_take),
       .o_empty     (tq_empty)
   );
 
@@ -244,19 +265,41 @@ module ri_bsch_top
     );
   end
 
-  assign npop = bf16 ? (TDW + 1)'(bf_npop) : i8_npop;
+  assign npop         = bf16 ? (TDW + 1)'(bf_npop) : i8_npop;
   assign pk_grp_valid = i8_valid || bf_valid;
-  assign pk_grp = bf16 ? bf_grp : i8_grp;
+  assign pk_grp       = bf16 ? bf_grp : i8_grp;
+
+  // ------------------------------------------------------------ parity injection
+  // FIFO IDs 13 (group queue) and 14 (tile queue): the next write (every write with
+  // inj_every) stores the parity of the data field (field bit inj_fifo_ctrl 0) or of the
+  // control field (1) inverted. A tile-queue write is the cycle's tiles: a single shot
+  // goes to its first tile, inj_every to all of them.
+  assign gq_push      = pk_grp_valid && gq_push_ready && !i_flush;
+  assign inj_wr[F_GQ] = gq_push;
+  assign inj_wr[F_TQ] = tq_wr;
+
+  ri_fifo_inj #(
+      .N   (NFIFO),
+      .BASE(FID_BSCH_GQ)
+  ) u_inj (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_csr      (i_csr),
+      .i_wr_data  (inj_wr),
+      .i_wr_ctrl  (inj_wr),
+      .o_flip_data(inj_flip_data),
+      .o_flip_ctrl(inj_flip_ctrl),
+      .o_inj_done (o_inj_done)
+  );
+
+  always_comb begin
+    for (int k = 0; k < TPC; k++) begin
+      tq_inj_data[k] = inj_flip_data[F_TQ] && (k == 0 || i_csr.inj_every);
+      tq_inj_ctrl[k] = inj_flip_ctrl[F_TQ] && (k == 0 || i_csr.inj_every);
+    end
+  end
 
   // ------------------------------------------------------------ group queue
-  // Injection (FIFO ID 8): the next push (every push with inj_every) stores the parity
-  // of the data field (field bit inj_fifo_ctrl 0) or of the control field (1) inverted.
-  assign inj_hit = i_csr.inj_arm && (i_csr.inj_target == INJ_FIFO) && (inj_fifo_id(
-      i_csr.inj_mask
-  ) == GQ_FIFO_ID) && (i_csr.inj_every || !inj_used_r);
-  assign gq_push = pk_grp_valid && gq_push_ready && !i_flush;
-  assign inj_apply = gq_push && inj_hit;
-
   always_comb begin
     gq_in.ctrl.grp        = pk_grp.grp;
     gq_in.ctrl.dep        = pk_grp.dep;
@@ -268,25 +311,9 @@ module ri_bsch_top
       gq_in.data.wt[s]     = pk_grp.slot[s].wt;
       gq_in.data.poison[s] = pk_grp.slot[s].poison;
     end
-    gq_in.par_ctrl = (^gq_in.ctrl) ^ (inj_apply && inj_fifo_ctrl(i_csr.inj_mask));
-    gq_in.par_data = (^gq_in.data) ^ (inj_apply && !inj_fifo_ctrl(i_csr.inj_mask));
+    gq_in.par_ctrl = (^gq_in.ctrl) ^ inj_flip_ctrl[F_GQ];
+    gq_in.par_data = (^gq_in.data) ^ inj_flip_data[F_GQ];
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inj_used_r <= 1'b0;
-      inj_done_r <= 1'b0;
-    end else begin
-      inj_done_r <= inj_apply && !i_csr.inj_every;
-      if (!i_csr.inj_arm) begin
-        inj_used_r <= 1'b0;
-      end else if (inj_apply && !i_csr.inj_every) begin
-        inj_used_r <= 1'b1;
-      end
-    end
-  end
-
-  assign o_inj_done = inj_done_r;
 
   ri_fifo #(
       .WIDTH ($bits(gq_entry_t)),
@@ -433,30 +460,60 @@ module ri_bsch_top
   assign o_acc_row        = acc_out.row;
 
   // ------------------------------------------------------------ errors and status
-  // One report per popped entry: a control-field error (command error, abort) is
-  // reported before a data-field error of the same entry (data error, poisoned weights).
+  // One report per popped group-queue entry: a control-field error (command error,
+  // abort) is reported before a data-field error of the same entry (data error,
+  // poisoned weights). A tile-queue report waits in a one-entry register (tq_pend_r)
+  // behind a group-queue report of the same cycle and behind the flush cycle; the tile
+  // queue offers its next report only when that register is free or drains this cycle.
+  assign gq_err           = gq_ctrl_err || gq_data_err;
+  assign tq_drain         = tq_pend_r && !gq_err && !i_flush;
+  assign tq_perr_take     = tq_perr_valid && (!tq_pend_r || tq_drain);
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      err_r.valid <= 1'b0;
+    if (!i_rst_n) begin
+      tq_pend_r <= 1'b0;
     end else begin
-      err_r.valid <= gq_ctrl_err || gq_data_err;
+      tq_pend_r <= tq_perr_take || (tq_pend_r && !tq_drain);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (gq_ctrl_err || gq_data_err) begin
+    if (tq_perr_take) begin
+      tq_pend_ctrl_r  <= tq_perr_ctrl;
+      tq_pend_entry_r <= tq_perr_entry;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      err_r.valid <= 1'b0;
+    end else begin
+      err_r.valid <= gq_err || tq_pend_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (gq_err) begin
       err_r.cls  <= gq_ctrl_err ? ERR_FIFO_CTRL : ERR_FIFO_DATA;
       err_r.src  <= SRC_BSCH;
       err_r.addr <= '0;
       err_r.info <= 32'(gq_head.grp.entry);
+    end else if (tq_pend_r) begin
+      err_r.cls  <= tq_pend_ctrl_r ? ERR_FIFO_CTRL : ERR_FIFO_DATA;
+      err_r.src  <= SRC_BSCH;
+      err_r.addr <= '0;
+      err_r.info <= 32'(tq_pend_entry_r);
     end
   end
 
   assign o_err = err_r;
   assign o_idle = tq_empty && i8_idle && bf_idle && !gq_valid && !iss_vld_r && !mac_busy &&
-      !acc_busy;
+      !acc_busy && !tq_pend_r;
 
   // ------------------------------------------------------------ parameter checks
+  if (FID_BSCH_TQ != FID_BSCH_GQ + 1) begin : g_fid_check
+    $error("ri_bsch_top: the tile queue's FIFO ID must follow the group queue's");
+  end
   if (!cfg_check(CFG)) begin : g_cfg_check
     $error("ri_bsch_top: unsupported configuration");
   end

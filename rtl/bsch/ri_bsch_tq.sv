@@ -8,6 +8,14 @@
 // while it is high is taken. A flush (or reset) empties stage I and the queue in one
 // cycle; a bundle taken in the flush cycle is dropped. Latency: a tile taken in cycle t
 // is in o_head from cycle t + 2.
+// Parity (FIFO ID 14): each queue entry stores an even parity bit over its data field
+// (values, poison) and one over its control field (element indices, present bits, row
+// bases, count, column, entry, last flags, buffer, bank), flipped at the write by
+// i_inj_data / i_inj_ctrl. Every head tile is checked where it is shown: a data-field
+// error shows the tile poisoned; a control-field error cuts o_head_valid before the tile
+// (neither it nor a later tile is used until the flush). The first head tile with an
+// error not yet reported is offered on o_perr_* (i_perr_take marks it reported, so each
+// entry is reported once).
 module ri_bsch_tq
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -30,16 +38,40 @@ module ri_bsch_tq
     output ptile_t [  H-1:0] o_head,        // oldest tiles, stream order
     output logic   [  H-1:0] o_head_valid,  // held tiles, a prefix
     input  logic   [  TDW:0] i_npop,        // tiles the packer takes this cycle
+    // parity injection: flip the parity of tile k of this cycle's queue write
+    input  logic   [TPC-1:0] i_inj_data,    // data-field parity
+    input  logic   [TPC-1:0] i_inj_ctrl,    // control-field parity
+    output logic             o_wr,          // tiles are written into the queue this cycle
+    // parity error of a head tile not yet reported
+    output logic             o_perr_valid,  // a head tile fails a parity check
+    output logic             o_perr_ctrl,   // its control field fails (else its data)
+    output logic   [    7:0] o_perr_entry,  // its accumulator entry field
+    input  logic             i_perr_take,   // the report is taken: mark the entry
     // status
     output logic             o_empty        // no tile in stage I or the queue
 );
 
   localparam int unsigned ICW = $clog2(TPC + 1);
+  localparam int unsigned HW = $clog2(H);
+
+  // Parity of each field of a queue entry (even: the XOR of the field's bits).
+  /* verilator lint_off UNUSEDSIGNAL */  // each function reads one field of the entry
+  function automatic logic par_data(input ptile_t t);
+    return ^{t.vals, t.poison};
+  endfunction
+  function automatic logic par_ctrl(input ptile_t t);
+    return ^{t.elem, t.pres, t.rbase, t.count, t.tcol, t.entry, t.seg_last, t.job_last,
+             t.pg_last, t.buf_id, t.bank};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------ state
   logic   [TPC-1:0] in_vld_r;
   tile_t  [TPC-1:0] in_tile_r;
-  ptile_t           tq_r      [TD];
+  ptile_t [ TD-1:0] tq_r;  // packed: a register file by design, never a RAM
+  logic   [ TD-1:0] tq_pd_r;  // data-field parity per entry
+  logic   [ TD-1:0] tq_pc_r;  // control-field parity per entry
+  logic   [ TD-1:0] tq_rep_r;  // the entry's parity error was reported
   logic   [TDW-1:0] rptr_r;
   logic   [TDW-1:0] wptr_r;
   logic   [  TDW:0] tcnt_r;
@@ -52,6 +84,13 @@ module ri_bsch_tq
   logic   [  TDW:0] tcnt_nxt;
   logic   [  TDW:0] in_n_nxt;
   logic   [  TDW:0] free_nxt;
+  ptile_t [  H-1:0] hd;  // head tiles as stored
+  logic   [  H-1:0] hd_valid;
+  logic   [  H-1:0] hd_pd_bad;  // data-field parity fails
+  logic   [  H-1:0] hd_pc_bad;  // control-field parity fails
+  logic   [  H-1:0] hd_new;  // fails and not yet reported
+  logic   [ HW-1:0] perr_k;  // first head position with a new failure
+  logic   [TDW-1:0] perr_slot;
 
   // ------------------------------------------------------------ stage I: encoders
   always_comb begin
@@ -102,7 +141,28 @@ module ri_bsch_tq
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < TPC; k++) begin
       if (in_vld_r[k] && !i_flush) begin
-        tq_r[wptr_r+TDW'(k)] <= enc[k];
+        tq_r[wptr_r+TDW'(k)]    <= enc[k];
+        tq_pd_r[wptr_r+TDW'(k)] <= par_data(enc[k]) ^ i_inj_data[k];
+        tq_pc_r[wptr_r+TDW'(k)] <= par_ctrl(enc[k]) ^ i_inj_ctrl[k];
+      end
+    end
+  end
+
+  assign o_wr = in_vld_r[0] && !i_flush;
+
+  // Reported flags: cleared by the entry's write, set when its report is taken. Control
+  // state: reset, so a stale flag never hides the first report of a new entry.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tq_rep_r <= '0;
+    end else begin
+      if (i_perr_take) begin
+        tq_rep_r[perr_slot] <= 1'b1;
+      end
+      for (int k = 0; k < TPC; k++) begin
+        if (in_vld_r[k] && !i_flush) begin
+          tq_rep_r[wptr_r+TDW'(k)] <= 1'b0;
+        end
       end
     end
   end
@@ -139,14 +199,46 @@ module ri_bsch_tq
   assign o_tile_ready = ready_r;
 
   // ------------------------------------------------------------ head tiles
+  // The parity trees sit between the queue's read select and the packers: the data
+  // check only feeds the poison bit (registered by the packers' select stage), the
+  // control check cuts the valid prefix seen by their decision stage.
   always_comb begin
     for (int k = 0; k < H; k++) begin
-      o_head[k]       = tq_r[rptr_r+TDW'(k)];
-      o_head_valid[k] = (tcnt_r > (TDW + 1)'(k));
+      hd[k]        = tq_r[rptr_r+TDW'(k)];
+      hd_valid[k]  = (tcnt_r > (TDW + 1)'(k));
+      hd_pd_bad[k] = hd_valid[k] && (par_data(hd[k]) != tq_pd_r[rptr_r+TDW'(k)]);
+      hd_pc_bad[k] = hd_valid[k] && (par_ctrl(hd[k]) != tq_pc_r[rptr_r+TDW'(k)]);
+      hd_new[k]    = (hd_pd_bad[k] || hd_pc_bad[k]) && !tq_rep_r[rptr_r+TDW'(k)];
     end
   end
 
-  assign o_empty = (tcnt_r == '0) && (in_vld_r == '0);
+  always_comb begin
+    logic cut;
+    cut = 1'b0;
+    for (int k = 0; k < H; k++) begin
+      cut              = cut || hd_pc_bad[k];
+      o_head[k]        = hd[k];
+      o_head[k].poison = hd[k].poison || hd_pd_bad[k];
+      o_head_valid[k]  = hd_valid[k] && !cut;
+    end
+  end
+
+  // ------------------------------------------------------------ parity reports
+  always_comb begin
+    perr_k = '0;
+    for (int k = H - 1; k >= 0; k--) begin
+      if (hd_new[k]) begin
+        perr_k = HW'(k);
+      end
+    end
+  end
+
+  assign perr_slot    = rptr_r + TDW'(perr_k);
+  assign o_perr_valid = (hd_new != '0);
+  assign o_perr_ctrl  = hd_pc_bad[perr_k];
+  assign o_perr_entry = hd[perr_k].entry;
+
+  assign o_empty      = (tcnt_r == '0) && (in_vld_r == '0);
 
   // ------------------------------------------------------------ parameter checks
   if (TPC < 1 || TPC > 4) begin : g_tpc_check
@@ -171,6 +263,14 @@ module ri_bsch_tq
   a_pop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_npop <= tcnt_r)
   else $error("ri_bsch_tq: pop of tiles not held");
+  a_perr_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_perr_take |-> o_perr_valid)
+  else $error("ri_bsch_tq: parity report taken without one offered");
+  for (genvar k = 0; k < H; k++) begin : g_cut_sva
+    a_cut_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) hd_pc_bad[k] |-> 32'(i_npop) <= k)
+    else $error("ri_bsch_tq: a tile with a control parity error was popped");
+  end
   a_room_for_bundle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       ready_r |-> (32'(tcnt_r) + 32'(in_n_r) + TPC <= TD))

@@ -9,13 +9,15 @@
 //     after its job_last group until the window has dropped i_win_full for it;
 //   t0 + AWIN_SEL_LAT: o_mac_valid, prefix slot valid bits, weights, poison, dtype;
 //   t0 + AWIN_SEL_LAT + MAC_LAT: o_acc_valid, o_acc_grp, slot valid bits, row tags;
-//   no valid output, slot valid bit or o_nz_slots outside those cycles; no o_err;
+//   no valid output, slot valid bit or o_nz_slots outside those cycles; no o_err unless
+//   the test expects reports (they are then logged for the test to check);
 //   o_idle low while accepted tiles have groups not issued, high once drained.
 // A flush or reset (mid-traffic) drops the stream, the expected groups and every output
 // due after that cycle, including a bundle shown in that cycle; the scheduler must
 // restart clean. Tests (+TEST=): random, dense, single, absent, winfull, sweep, flush,
 // reset, perf; BF16: bf16, bf16_rows, bf16_dense, bf16_flush, which also check the FP32
-// spacing at every issue (check_spacing) (one task per file, included below).
+// spacing at every issue (check_spacing); tqpar: tile queue parity injection (one task
+// per file, included below).
 // +SEED=n seeds the generators. The last line is RESULT: PASS or RESULT: FAIL <reason>.
 module ri_tb_bsch;
   import ri_cfg_pkg::*;
@@ -141,6 +143,9 @@ module ri_tb_bsch;
   int unsigned     n_dropped;       // expected groups dropped by flush or reset
   int unsigned     last_fire_cyc;
   int unsigned     issue_cyc[int unsigned];
+  bit              allow_err;       // o_err reports expected: logged, not failed
+  err_evt_t        err_log[$];
+  int unsigned     n_inj_done;
 
   task automatic fail(input string msg);
     errors++;
@@ -382,8 +387,10 @@ module ri_tb_bsch;
       if (acc_slot_valid !== '0) fail($sformatf("o_acc_slot_valid %h outside a valid cycle",
                                                 acc_slot_valid));
     end
-    if (err.valid !== 1'b0)
+    if (err.valid === 1'b1 && allow_err) err_log.push_back(err);
+    else if (err.valid !== 1'b0)
       fail($sformatf("o_err class %0d source %0d info %h", err.cls, err.src, err.info));
+    if (inj_done === 1'b1) n_inj_done++;
     if (pend_h1 && pend_h2 && idle !== 1'b0) fail("o_idle high while accepted tiles wait");
     // window barrier: a drop seen in this cycle lifts it; a job_last issue arms it
     for (int b = 0; b < 2; b++) begin
@@ -540,6 +547,7 @@ module ri_tb_bsch;
   `include "ri_tb_bsch_t_reset.svh"
   `include "ri_tb_bsch_t_perf.svh"
   `include "ri_tb_bsch_t_bf16.svh"
+  `include "ri_tb_bsch_t_tqpar.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -592,6 +600,8 @@ module ri_tb_bsch;
     model.dtype    = DT_INT8;
     flush          = 1'b0;
     csr            = '0;
+    allow_err      = 1'b0;
+    n_inj_done     = 0;
     sp_prev        = null;
     n_dep_seen     = 0;
     n_dep_wait     = 0;
@@ -618,6 +628,7 @@ module ri_tb_bsch;
           "reset":   t_reset();
           "perf":    t_perf();
           "bf16", "bf16_rows", "bf16_dense", "bf16_flush": t_bf16(test_name);
+          "tqpar":   t_tqpar();
           default:   fail($sformatf("unknown test '%s'", test_name));
         endcase
       end
