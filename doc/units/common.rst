@@ -118,11 +118,16 @@ fakeram7 (one port, no write mask) for ``ri_ram_1p``, fakeregfile (one read and 
 write port, both macro clocks on ``i_clk``, write mask held all ones) for
 ``ri_ram_1r1w``.
 
-* Choice: ``macro_pick()`` takes, among the wrapper's candidate macros, the one with the
-  least total Liberty area for ``ceil(DEPTH / words) x ceil(WIDTH / bits)`` macros, with at
-  most four depth tiles (``MAX_DEPTH_TILES``), so that the read path is the macro's
-  clock-to-output delay and one 4:1 select ahead of the caller's register; elaboration
-  fails when no candidate fits. Candidates of ``ri_ram_1p``: fakeram7_2048x39,
+* Choice: ``macro_pick()`` takes, among the wrapper's candidate macros with at most four
+  depth tiles (``MAX_DEPTH_TILES``, so that the read path is the macro's clock-to-output
+  delay and one 4:1 select ahead of the caller's register), the one that needs the fewest
+  macros, ``ceil(DEPTH / words) x ceil(WIDTH / bits)``, and among those the least total
+  Liberty area; the first candidate wins a tie, and elaboration fails when no candidate
+  fits. Fewest macros first: each macro is a placement blockage with its halo, pins to
+  reach and routing around it, so the macro count, more than the macro area, sets the
+  layout's size and the router's memory (the Sensor-hub scratchpad's detailed route ran
+  out of memory with 48 small macros). The price is area where a larger macro is only
+  partly used (table below). Candidates of ``ri_ram_1p``: fakeram7_2048x39,
   256x256, 64x256, 256x34, 256x32, 128x64; of ``ri_ram_1r1w``: fakeregfile_128x64,
   64x64, 32x46.
 * Width: ``NW`` macros side by side share enable and address; the write data is padded
@@ -153,14 +158,15 @@ instance):
 =========================== ================================== ==========================
 RAM                         Vision-inference                   Sensor-hub
 =========================== ================================== ==========================
-scratchpad sub-word (1P)    64 x 2048 x 73: 2 fakeram7_2048x39 4 x 1024 x 73: 4 x 3
-                                                               fakeram7_256x32
-accumulator row (1R1W)      8 x 128 x 640: 10                  8 x 32 x 160: 4
-                            fakeregfile_128x64                 fakeregfile_32x46
-reorder buffer (1R1W)       1 x 256 x 260: 2 x 5               1 x 64 x 65: 2 x 2
-                            fakeregfile_128x64                 fakeregfile_32x46
-descriptor queue (1R1W)     1 x 16 x 531: 12                   flip-flops (2,124 bits)
-                            fakeregfile_32x46
+scratchpad sub-word (1P)    64 x 2048 x 73: 2 fakeram7_2048x39 4 x 1024 x 73: 2
+                                                               fakeram7_2048x39 (half
+                                                               the words used)
+accumulator row (1R1W)      8 x 128 x 640: 10                  8 x 32 x 160: 3
+                            fakeregfile_128x64                 fakeregfile_64x64
+reorder buffer (1R1W)       1 x 256 x 264: 2 x 5               1 x 64 x 66: 2
+                            fakeregfile_128x64                 fakeregfile_64x64
+descriptor queue (1R1W)     1 x 16 x 531: 9                    flip-flops (2,124 bits)
+                            fakeregfile_64x64
 decoder cursor base (1R1W)  1 x 128 x 80: 2                    flip-flops (2,560 bits)
                             fakeregfile_128x64
 decoder cursor work (1R1W)  1 x 128 x 56: 1                    flip-flops (1,792 bits)
@@ -168,8 +174,15 @@ decoder cursor work (1R1W)  1 x 128 x 56: 1                    flip-flops (1,792
 decoder first column (1R1W) flip-flops (2,048 bits)            flip-flops (512 bits)
 =========================== ================================== ==========================
 
-Totals: Vision-inference 128 fakeram7_2048x39, 93 fakeregfile_128x64 and 12
-fakeregfile_32x46; Sensor-hub 48 fakeram7_256x32 and 36 fakeregfile_32x46.
+Totals: Vision-inference 128 fakeram7_2048x39, 93 fakeregfile_128x64 and 9
+fakeregfile_64x64 (230 macros; 233 with the least-area choice: 12 fakeregfile_32x46 for
+the descriptor queue); Sensor-hub 8 fakeram7_2048x39 and 26 fakeregfile_64x64 (34
+macros; 84 with the least-area choice: 48 fakeram7_256x32 and 36 fakeregfile_32x46).
+Liberty macro area of the changed RAMs: Sensor-hub scratchpad 26,831 um2 (16,511 with
+48 fakeram7_256x32), accumulator 5,504 um2 (2,637), reorder buffer 459 um2 (330);
+Vision-inference descriptor queue 2,064 um2 (989). The counts come from the
+elaboration of ``ri_npu_top`` (slang, every instance) with the wrapper's choice printed
+per instance; the areas from the macros' Liberty ``area``.
 
 Assertions: enables known; addresses known and below ``DEPTH`` when used.
 

@@ -49,7 +49,10 @@ the remaining upper bits; each bank holds ``spm_bank_depth(CFG)`` words (2048 or
 A bank has one ``ri_ram_1p`` per sub-word (4 or 1), 73 bits wide, storing
 ``{check[7:0], poison, data[63:0]}`` (Numerics chapter, SECDED codes). Each sub-word RAM has
 its own enable and write enable, so no write mask is needed and a read-modify-write can
-read some sub-words while writing others in the same cycle.
+read some sub-words while writing others in the same cycle. Each sub-word RAM maps to two
+fakeram7_2048x39 macros side by side in both configurations (the wrapper's fewest-macros
+choice, common cells chapter): 128 macros at Vision-inference, 8 at Sensor-hub, where a
+1,024-word bank uses half of each macro's words.
 
 Write codewords are encoded once per port (``ri_secded_enc`` over ``{poison, data}``),
 in parallel with the arbitration, and the bank crossbar selects the granted port's
@@ -272,10 +275,10 @@ register setup. The scrubber's request (``ri_spm_scrub``) is its valid and addre
 registers; the activation window's (SPM_P_WIN) is the head register of its request
 queue (activation window chapter, Request queue).
 
-Inside the bank, the cycle of the request is the longest: bank decode of the address, nine-way arbiter
-(fixed priority, round-robin and promotion select), one-hot crossbar, then the RAM
-address, enables and data, plus the stale compare of the granted address and
-``o_req_ready``. The port encoders run in parallel with the arbiter; the single-shot
+Inside the bank, the cycle of the request is the longest: bank decode of the address,
+nine-way arbiter (fixed priority, round-robin and promotion select), one-hot crossbar,
+then the RAM address, enables and data, plus the stale compare of the granted address
+and ``o_req_ready``. The port encoders run in parallel with the arbiter; the single-shot
 injection adds a priority chain over the banks' write grants and one XOR before the RAM
 data pins. The RAM output is registered before the decoder; the decode of 73 bits (an
 8-bit syndrome tree, column match, correction XOR) fills the next stage alone. The

@@ -47,22 +47,30 @@ module ri_ram_1p #(
       343985
   };
 
-  // Least total macro area over the candidates within MAX_DEPTH_TILES depth tiles; the
-  // first candidate wins a tie. NUM_MACROS when none fits.
+  // Fewest macros over the candidates within MAX_DEPTH_TILES depth tiles, then the least
+  // total macro area among those; the first candidate wins a tie. Fewest macros first:
+  // every macro adds a placement blockage, pin access and routing around it (the
+  // router's memory grows with them), and a wider or deeper macro is cheaper per bit
+  // than its count in small ones suggests once the halo is counted. NUM_MACROS when none
+  // fits.
   function automatic int unsigned macro_pick(input int unsigned w, input int unsigned d);
     int unsigned     best;
+    int unsigned     best_num;
     longint unsigned best_area;
     longint unsigned area;
     int unsigned     nd;
     int unsigned     nw;
     best      = NUM_MACROS;
+    best_num  = '1;
     best_area = '1;
     for (int unsigned m = 0; m < NUM_MACROS; m++) begin
       nd   = (d + MACRO_WORDS[m] - 1) / MACRO_WORDS[m];
       nw   = (w + MACRO_BITS[m] - 1) / MACRO_BITS[m];
       area = longint'(nd) * longint'(nw) * MACRO_AREA[m];
-      if (nd <= MAX_DEPTH_TILES && area < best_area) begin
+      if (nd <= MAX_DEPTH_TILES &&
+          (nd * nw < best_num || (nd * nw == best_num && area < best_area))) begin
         best      = m;
+        best_num  = nd * nw;
         best_area = area;
       end
     end
