@@ -18,8 +18,8 @@ module               function
 ``ri_awin_pkg``      local types: layer constants, fill context
 ==================== ============================================================
 
-Common cells used: ``ri_fifo`` (fill command queue and request queue, each entry with a
-data-field and a control-field parity bit added by the unit), ``ri_fifo_inj`` (when to
+Common cells used: ``ri_fifo`` (fill command queue; it and the request queue store with
+each entry a data-field and a control-field parity bit added by the unit), ``ri_fifo_inj`` (when to
 flip those parity bits for INJ_FIFO) and ``ri_clk_gate`` (one per buffer).
 
 Buffers
@@ -125,10 +125,15 @@ A run with no memory part (out-of-bounds tap, or only zero channels) is one oper
 without a read. Each operation carries its write range, memory range, the byte rotation
 ``(offset - j) mod WBY``, the pixel, the buffer and whether it is the fill's last.
 
-Request queue. A 2-entry FIFO with registered ready separates the walk from the
-scratchpad's ``i_spm_ready``, so the arbiter's grant reaches only the queue head. The head
-requests its word (``o_spm_valid``, ``o_spm_addr`` from a flip-flop) and moves into the
-delay line in the cycle it is accepted; an operation without a read moves on at once.
+Request queue. Two entries with a registered ready (high while the second entry is
+free) separate the walk from the scratchpad's ``i_spm_ready``. The head entry sits in a
+fixed register: ``o_spm_valid`` is its valid flip-flop ANDed with its read bit, and
+``o_spm_addr`` is its word-address flip-flops, so the request comes straight from
+registers. The head moves into the delay line in the cycle it is accepted (an operation
+without a read moves on at once); the accept only selects what the head register loads
+next (the second entry, else the operation arriving now: a 2:1 select and the register
+enables), so the arbiter's grant drives no more than that. One operation enters and one
+leaves per cycle at full rate, as with a 2-entry first-word fall-through FIFO.
 
 Response alignment. The delay line is ``SPM_RD_LAT`` deep with no stall: an operation
 reaches its end in the cycle of its read response (the window port has a fixed latency
@@ -231,31 +236,31 @@ every entry, with the error-injection IDs of the INJ_FIFO target:
 ID  FIFO                  data field (what is written)            control field (where,
                                                                   when)
 === ===================== ======================================= ==========================
-6   fill command queue    ``in_base``, ``oy0``, ``ox0``,          ``buf_id``, ``npix``
+11  fill command queue    ``in_base``, ``oy0``, ``ox0``,          ``buf_id``, ``npix``
                           ``ky0``, ``kx0``, ``ci0``
-7   read request queue    word address, memory range end,         read issued, buffer, pixel,
+12  read request queue    word address, memory range end,         read issued, buffer, pixel,
                           rotation, pad-or-zero, fill poison      write range, last of fill
 === ===================== ======================================= ==========================
 
-The fill's ``in_base`` belongs to the data field of ID 6: like the pixel and K fields it
+The fill's ``in_base`` belongs to the data field of ID 11: like the pixel and K fields it
 decides which addresses are read, not where in the buffer or how many writes happen, so
 a corrupted base leaves the walk bounded and the fill is written poisoned.
 
 Both are checked when the entry is popped. A data-field error is reported as
 ``ERR_FIFO_DATA`` (a data error) and poisons what the entry writes: every byte of the
-fill (ID 6, carried as a poison flag through the setup, the walk and the request queue)
-or every position of the operation (ID 7); the command continues unless the policy
+fill (ID 11, carried as a poison flag through the setup, the walk and the request queue)
+or every position of the operation (ID 12); the command continues unless the policy
 aborts it. A control-field error is reported as ``ERR_FIFO_CTRL`` (a command error): its
 fields cannot be trusted, so the command processor aborts the command; the walk stays
 bounded whatever the corrupted fields hold (at most ``NUM_LANES`` pixels, at most
 ``kh*kw`` runs per pixel). Reports on ``o_err``: one cycle, source ``SRC_AWIN``,
 ``addr`` and ``info`` 0; both classes in one cycle report FIFO_CTRL only.
 
-Injection (``i_csr``, through the common cell ``ri_fifo_inj`` with IDs 6 and 7, each
+Injection (``i_csr``, through the common cell ``ri_fifo_inj`` with IDs 11 and 12, each
 push driving both of its queue's write strobes): while ``inj_arm`` is set,
-``inj_target`` is INJ_FIFO and ``inj_mask[3:0]`` is 6 or 7, the next push into that
-queue has the parity bit of its data field (``inj_mask[4] = 0``) or control field
-(``inj_mask[4] = 1``) flipped. A single shot (``inj_every = 0``) is applied once, pulses
+``inj_target`` is INJ_FIFO and ``inj_mask[4:0]`` is 11 or 12, the next push into that
+queue has the parity bit of its data field (``inj_mask[5] = 0``) or control field
+(``inj_mask[5] = 1``) flipped. A single shot (``inj_every = 0``) is applied once, pulses
 ``o_inj_done`` in the next cycle and is not applied again until ``inj_arm`` has been
 low; with ``inj_every`` every push is flipped and ``o_inj_done`` stays low. A push in a
 flush cycle is not counted (the flush drops it). Poison is not an error here: it travels
@@ -295,7 +300,7 @@ Sensor-hub 283 to 316 fills and 1,874 to 2,685 reads per seed, Vision-inference 
 193 fills and 9,060 to 15,021 reads, all matching. At Sensor-hub, seed 1, a planted
 fault keying the address reuse on ``(oy0, ox0)`` only fails 2,106 address checks, and
 the previous RTL (origin from ``layer.in_base``) 2,609. The same bench checks INJ_FIFO
-on IDs 6 and 7 (single-shot data, single-shot control and every-write data on each):
+on IDs 11 and 12 (single-shot data, single-shot control and every-write data on each):
 reports, ``o_inj_done`` and the poisoned fill or operations are as the errors section
 above says, in both configurations (seed 7). Fill interval with this RTL (1 x 1 layer,
 ``WIN_CH`` channels, ``NUM_LANES`` pixels per fill, every fill a new pixel group with a
@@ -325,7 +330,7 @@ random scratchpad ready and random poison (one sub-word in 20); after each fill 
 every window column through the select stage with the BF16 slot mapping (or INT8) and
 compares every lane of every slot index, the zero indices included, with a model of the
 element definition above. It injects a data and a control parity error into each of
-FIFO IDs 6 and 7 and checks the reports, the poisoned fill or operation and
+FIFO IDs 11 and 12 and checks the reports, the poisoned fill or operation and
 ``o_inj_done``. Seeds 3 to 7 pass in both configurations (about 45,000 compared bytes
 per seed at Sensor-hub, 320,000 to 520,000 at Vision-inference); a planted fault (the
 BF16 pad value's high byte replaced by its low byte) fails 3,880 of 44,480 checks.

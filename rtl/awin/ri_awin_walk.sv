@@ -7,10 +7,11 @@
 // dilation step and a compare per field. The word splitter cuts the memory part of the
 // held run into scratchpad words, one write operation per cycle into a registered
 // operation stage; a run without memory part is one operation without a read. A 2-entry
-// request queue (parity protected) decouples the walk from i_spm_ready: its head issues
-// the read (o_spm_valid/i_spm_ready) and leaves (o_op_*) in the accept cycle; operations
-// without a read leave without a handshake. Throughput one operation per cycle; runs and
-// fills follow each other without idle cycles. Latency: fill start to first request 3.
+// request queue (parity protected) decouples the walk from i_spm_ready: its head register
+// issues the read (o_spm_valid/o_spm_addr straight from it, i_spm_ready) and leaves
+// (o_op_*) in the accept cycle; operations without a read leave without a handshake.
+// Throughput one operation per cycle; runs and fills follow each other without idle
+// cycles. Latency: fill start to first request 3.
 module ri_awin_walk
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -379,10 +380,14 @@ module ri_awin_walk
   localparam int unsigned RQ_CTL_W = 1 + 1 + PW + 2 * JW + 1;
   localparam int unsigned RQ_DAT_W = WA + JW + OB + 1 + 1;
   localparam int unsigned RQ_W = RQ_CTL_W + RQ_DAT_W + 2;
-  localparam int unsigned RQ_CW = 2;
 
   logic [    RQ_W-1:0] rq_in;
   logic [    RQ_W-1:0] rq_out;
+  logic                rq_head_v_r;  // head entry held (it drives the request)
+  logic [    RQ_W-1:0] rq_head_r;
+  logic                rq_tail_v_r;  // second entry held behind the head
+  logic [    RQ_W-1:0] rq_tail_r;
+  logic                rq_head_ld;  // the head register loads this cycle
   logic [RQ_CTL_W-1:0] rq_in_ctl;
   logic [RQ_DAT_W-1:0] rq_in_dat;
   logic [RQ_CTL_W-1:0] rq_out_ctl;
@@ -395,10 +400,6 @@ module ri_awin_walk
   logic                rq_rd;
   logic                rq_pois;
   logic [      WA-1:0] rq_word;
-  /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed: ready/valid suffice
-  logic [   RQ_CW-1:0] rq_count;
-  logic                rq_fifo_par;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     rq_push = op_valid_r && rq_push_ready;
@@ -411,23 +412,40 @@ module ri_awin_walk
     rq_pop = rq_valid && (!rq_rd || i_spm_ready);
   end
 
-  ri_fifo #(
-      .WIDTH (RQ_W),
-      .DEPTH (2),
-      .PARITY(1'b0)
-  ) u_req_q (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_push_valid(op_valid_r),
-      .o_push_ready(rq_push_ready),
-      .i_push_data (rq_in),
-      .o_pop_valid (rq_valid),
-      .i_pop_ready (rq_pop),
-      .o_pop_data  (rq_out),
-      .o_count     (rq_count),
-      .o_parity_err(rq_fifo_par)
-  );
+  // Two entries with a fixed head register: the request (valid, word address) leaves
+  // the head register directly, and the accept (i_spm_ready) only selects what the head
+  // loads next (the tail entry, else the new operation), so neither the request nor the
+  // logic behind the ready has more than a 2:1 select and a register enable. Same
+  // behaviour as a 2-entry first-word fall-through FIFO: push_ready while the tail is
+  // free (a register), one push and one pop per cycle at full rate.
+  assign rq_push_ready = !rq_tail_v_r;
+  assign rq_head_ld    = !rq_head_v_r || rq_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rq_head_v_r <= 1'b0;
+      rq_tail_v_r <= 1'b0;
+    end else begin
+      if (rq_head_ld) begin
+        rq_head_v_r <= rq_tail_v_r || rq_push;
+        rq_tail_v_r <= rq_tail_v_r && rq_push;
+      end else begin
+        rq_tail_v_r <= rq_tail_v_r || rq_push;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rq_head_ld && (rq_tail_v_r || rq_push)) begin
+      rq_head_r <= rq_tail_v_r ? rq_tail_r : rq_in;
+    end
+    if (rq_push && (rq_tail_v_r || !rq_head_ld)) begin
+      rq_tail_r <= rq_in;
+    end
+  end
+
+  assign rq_valid = rq_head_v_r;
+  assign rq_out   = rq_head_r;
 
   always_comb begin
     o_rq_push   = rq_push && !i_flush;
