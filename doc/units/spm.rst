@@ -344,5 +344,14 @@ on all ports against a memory model, directed correctable and uncorrectable inje
 (full and partial writes), a scrubber pass, back-to-back reads of an uncorrectable word,
 random traffic with a single-bit injection on every write and the scrubber running, and
 one bank hammered by every port with ``starve_limit`` 2 and 0 (longest wait observed:
-``starve_limit + 21`` cycles). The unit testbench is written from this specification and
-has not been run against this RTL here.
+``starve_limit + 21`` cycles). The unit testbench is written from this specification.
+
+With the write-report pending flag: the unit testbench (``dv/unit/spm``, 14 tests, both
+configurations, including ``spm_wrpend_*``) passes; on a copy with the ``err_r`` term of
+``o_wr_pend`` removed, ``spm_wrpend_sen`` fails (the bench's check and
+``a_pend_report``). On a copy of the tree whose command processor also waits for the
+idle terms before a record that did not abort, the Sensor-hub top-level tests pass
+except ``err_fifo_ctrl_s``, ``err_fifo_data_s``, ``err_fifo_res_s`` (they name FIFOs by
+their earlier IDs) and the known ``err_race_count_s``; ``err_rmw_ue_s`` and
+``err_rmw_ue_long_s`` pass there. ``perf_conv1x1_v`` passes with this RTL (97.7 %, 16,765
+cycles; 58.7 % sparse).
