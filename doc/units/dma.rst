@@ -19,13 +19,15 @@ ri_dma_task_ctl      task control of one port: task register, row walk, result
 ri_dma_rowgen        3-D address walk, one row descriptor per cycle
 ri_dma_burst_split   row to INCR bursts (at most 16 beats, no 4 KiB crossing)
 ri_dma_ld_path       load: channel assignment, reorder buffer, realigner, writes
+ri_dma_jobq          parity-protected job FIFO with a registered head (IDs 24, 25)
+ri_dma_req_reg       scratchpad request output register with a next-request register
 ri_dma_rob           shared read reorder buffer with per-channel trackers
 ri_dma_realign       byte realigner with strobes and per-byte poison
 ri_dma_st_path       store: scratchpad reads, realigner, W buffer, AW commit, B
 ri_dma_axi_rd        AR arbitration, read counters, R capture, injection, routing
 ri_dma_axi_wr        AW arbitration, write counters, W ordering, B routing
 ri_dma_wdog          per-burst response age watchdogs, abort drain timer
-ri_dma_err           error report queue: six pending slots, one report per cycle
+ri_dma_err           error report queue: eleven pending slots, one report per cycle
 ==================== ==============================================================
 
 It uses the common cells ``ri_fifo``, ``ri_reg_slice``, ``ri_ram_1r1w``, ``ri_rr_arb``
@@ -60,10 +62,14 @@ port, with its result valid in the same cycle:
 A result carries the first error of its own task only, and counts that task's lanes
 only. ``err_cls`` and ``err_addr``: for a load, a read SLVERR/DECERR (``ERR_RD_BUS``,
 address of the beat) before RPOISON (``ERR_RPOISON``) when both are on one beat, a
-watchdog timeout on ``LOAD0`` or ``LOAD1`` (``ERR_TIMEOUT``), then reorder-buffer parity
-(``ERR_FIFO_CTRL`` before ``ERR_FIFO_DATA``); for a store, a B SLVERR/DECERR
-(``ERR_WR_BUS``, address of the burst), a watchdog timeout on ``STORE``, then W-buffer
-parity. ``poison_count`` counts poisoned 64-bit lanes written: lanes with the poison
+watchdog timeout on ``LOAD0`` or ``LOAD1`` (``ERR_TIMEOUT``), then the parity of the
+load path's storage (``ERR_FIFO_CTRL``: read tracker, ID 21, or realigner job, ID 25;
+before ``ERR_FIFO_DATA``: reorder-buffer beat, ID 21); for a store, a B SLVERR/DECERR
+(``ERR_WR_BUS``, address of the burst), a watchdog timeout on ``STORE``, then a B tracker
+parity error (``ERR_CTRL_PAR``, ID 27), then the parity of the store path's storage
+(``ERR_FIFO_CTRL``: W-buffer strobes, ID 22, row job, ID 24, or realigner job, ID 25;
+before ``ERR_FIFO_DATA``: W-buffer lane, ID 22, or response-FIFO lane, ID 26). A W-order
+parity error (ID 28) enters neither result: its entry may name either write source. ``poison_count`` counts poisoned 64-bit lanes written: lanes with the poison
 bit set at scratchpad write handshakes (load) or at W handshakes (store).
 
 Task control
@@ -109,7 +115,8 @@ Load path
 ---------
 
 Each row is accepted only when the realigner job FIFO (``max(4, AXI_MAX_RD)`` rows: 32
-Vision-inference, 4 Sensor-hub) has room; its bursts then flow from the splitter. A
+Vision-inference, 4 Sensor-hub, plus its head register, below) has room; its bursts then
+flow from the splitter. A
 burst is assigned to load channel ``LOAD0`` or ``LOAD1`` alternately. Before it enters
 the channel's AR request register it reserves ``len+1`` beats of the reorder buffer: the
 slots are allocated circularly at the buffer's tail, in burst order, which is the row
@@ -140,23 +147,36 @@ beat alone. The first word is strobed from ``dst_off``, the last up to
 ``(dst_off + row_bytes - 1) mod NBY``. Poison is expanded to one bit per byte and shifted
 with the data, so a destination lane is poisoned exactly when one of its strobed bytes
 came from a poisoned source lane. It is one combinational stage (a two-word byte
-shifter, 5 mux levels at 32-byte beats); a register slice follows it.
+shifter, 5 mux levels at 32-byte beats); the scratchpad request registers follow it.
 
-Scratchpad writes leave the register slice as ``o_spm_wr_*``: word address, data, byte
-strobes (partial sub-words are completed by the scratchpad's read-modify-write) and
-per-sub-word poison, held until ``i_spm_wr_ready``. Consecutive rows that share a
-scratchpad word write it twice, each with its own strobes.
+Job FIFOs (``ri_dma_jobq``). The realigner jobs of both paths and the store path's read
+rows each pass through a flip-flop FIFO and then a head register (a register slice at
+the FIFO's read side): the consumer sees the job from a register, the entry's parity is
+checked as it moves from the FIFO into the head register (FIFO parity, below), and a
+failing entry stays in the head register without being offered. The head register
+reloads in the cycle its job leaves, so consecutive jobs follow without a gap; it adds
+one cycle from the push of a job to its first use.
+
+Scratchpad writes leave the request registers (Scratchpad requester ports, below) as
+``o_spm_wr_*``: word address, data, byte strobes (partial sub-words are completed by the
+scratchpad's read-modify-write) and per-sub-word poison, held until ``i_spm_wr_ready``.
+Consecutive rows that share a scratchpad word write it twice, each with its own strobes.
 
 Store path
 ----------
 
-Each row goes to three FIFOs at once: the scratchpad read sequencer, the realigner job
-FIFO and the burst splitter. The read sequencer registers one read request per cycle
-(``o_spm_rd_*``, held until ``i_spm_rd_ready``) when the 8-entry response FIFO has room
-for it, counting every request not yet answered; the scratchpad answers
-``SPM_RD_LAT`` cycles after acceptance without backpressure, so a response always has a
-place. The realigner turns scratchpad alignment into external alignment and pushes
-beats with strobes and lane poison into the 32-beat W buffer.
+Each row goes to three places at once: the row job FIFO of the scratchpad read
+sequencer (4 rows of ``{first word, words}``), the realigner job FIFO (4 rows) and the
+burst splitter; both FIFOs have a head register (Job FIFOs, above). The read sequencer
+makes one read request per cycle into the request registers (``o_spm_rd_*``, held until
+``i_spm_rd_ready``) when the next-request register is free and the 8-entry response FIFO
+has room for it, counting every request not yet answered (in the request registers or
+in the scratchpad); the scratchpad answers ``SPM_RD_LAT`` cycles after acceptance
+without backpressure, so a response always has a place. A response FIFO entry moves into
+a head register (a register slice) in front of the realigner, where its parity is
+checked; the slot it leaves is counted free from the next cycle. The realigner turns
+scratchpad alignment into external alignment and pushes beats with strobes and lane
+poison into the 32-beat W buffer.
 
 A store AW is requested only when all beats of its burst are in the W buffer and not yet
 claimed by an earlier AW (counter ``uncommitted``). Hence W beats never wait for the
@@ -164,6 +184,39 @@ scratchpad once an AW is out, and an abort never leaves an issued burst without 
 With 32 beats of buffer the realigner fills one burst while the previous one is sent.
 B responses pop a tracker of burst addresses (``AXI_MAX_WR + 1`` entries, for the same
 one-cycle reason as the read trackers); SLVERR/DECERR is reported with the burst address.
+
+Store latency: a row accepted in cycle ``t`` is in the row job head register at ``t+2``,
+its first read request is offered at ``t+3`` and, accepted at once, answered at
+``t+3+SPM_RD_LAT``; the response is in the response head register two cycles later and
+its realigned beat in the W buffer one cycle after that. The two head registers add two
+cycles to a store task's first W beat against a path without them; the stream rate is
+unchanged (one beat per cycle).
+
+Scratchpad requester ports
+--------------------------
+
+Both requester ports of the engine (``SPM_P_DMA_RD``, store reads, and
+``SPM_P_DMA_WR``, load writes) are driven straight from flip-flops: valid, word address
+and, for writes, data, strobes and poison are the outputs of the port's output register
+(``ri_dma_req_reg``), with no logic between the register and the port (the write enable
+of both ports is a constant at the top level). Behind the output register is a
+next-request register. The producer (the read sequencer; the load realigner) may offer
+a request whenever the next-request register is empty, a condition read from a register,
+so no path runs from ``i_spm_rd_ready`` or ``i_spm_wr_ready`` into the sequencer, the
+realigner, the reorder buffer or any counter: the ready only enables the two registers
+and selects what the output register loads (the next-request register when it holds a
+request, else the producer's new one).
+
+Latency: a request made while the output register is empty or being accepted is offered
+in the next cycle, as through a plain register slice, so the request latency of both
+ports is the same as without the next-request register. A request made while the output
+waits goes into the next-request register and is offered in the cycle after the waiting
+one is accepted, so a stream keeps one request per cycle through backpressure with no
+gap; the producer is held for one cycle after the next-request register fills. Under
+``i_abort`` the write port's next-request register is emptied (the word is dropped with
+the other realigned words) and only the output register's word is still offered; the
+read port's registered requests are still offered (their response slots are reserved)
+and their responses dropped.
 
 AXI manager
 -----------
@@ -212,46 +265,88 @@ load and store IDs (zero for the client IDs) and ``info = {write, AXI ID, 0000}`
 leaves the watchdog 2 cycles after the age reached the limit (age register, compare,
 report queue), one more through the error output register.
 
-``o_err`` carries one ``err_evt_t`` per cycle from six sources, each with a one-entry
+``o_err`` carries one ``err_evt_t`` per cycle from eleven sources, each with a one-entry
 pending register: read data errors of the load IDs (``SRC_DMA``, ``ERR_RD_BUS`` or
 ``ERR_RPOISON``, beat address, ``info[7:4]`` ID, ``info[1:0]`` RRESP), store write
 errors (``SRC_DMA``, ``ERR_WR_BUS``, burst address), timeouts (``SRC_AXI``) and the
-parity errors of FIFOs 13, 14 and 15 (below). ``ri_dma_err`` sends the pending report
-of the highest rank each cycle: timeouts, then FIFO parity (13, 14, 15), store write
-errors, load data errors, so command-class reports are never starved by a stream of
-data errors. A report that arrives while its source's pending register is still full
-(and not leaving) is dropped; the task result and the first-error log already hold an
-earlier error of that kind, and ``o_err_lost`` pulses one cycle later (it sets
-``ERR_FIRST0.LOST``, register chapter). Response
-errors on the fetch and completion IDs are returned to those clients in
-``o_fetch_r_resp`` and ``o_cpl_b_resp`` and reported by the command processor.
+parity errors of the unit's storage IDs 21 to 28, one source per ID (below).
+``ri_dma_err`` sends the pending report of the highest rank each cycle: timeouts, then
+FIFO parity (ID 21 first, ID 28 last), store write errors, load data errors, so
+command-class and fatal reports are never starved by a stream of data errors. A report
+that arrives while its source's pending register is still full (and not leaving) is
+dropped; the task result and the first-error log already hold an earlier error of that
+kind, and ``o_err_lost`` pulses one cycle later (it sets ``ERR_FIRST0.LOST``, register
+chapter). Response errors on the fetch and completion IDs are returned to those clients
+in ``o_fetch_r_resp`` and ``o_cpl_b_resp`` and reported by the command processor.
 
-FIFO parity. The unit's internal FIFOs 13..15 (errors chapter, Internal FIFO parity)
-carry even parity, computed at the write and checked as the entry leaves:
+FIFO parity. The unit's storage IDs 21 to 28 (errors chapter, Internal FIFO parity)
+carry even parity, computed at the write and checked when the entry is read; each
+failing entry is reported once. What a failing entry does:
 
-* 13, load: reorder-buffer beats (RAM and output FIFO) with one bit per 64-bit lane
+* 21, load: reorder-buffer beats (RAM and output FIFO) with one bit per 64-bit lane
   over ``{poison, data}``, checked at the output FIFO head as the beat leaves for the
   realigner (a failing lane leaves poisoned, ``ERR_FIFO_DATA``); the read trackers with
   one bit per entry, checked when a beat lands (the beat is not written into the
   buffer; ``ERR_FIFO_CTRL`` once per burst, at its first beat).
-* 14, store W buffer: one bit per lane over ``{poison, data}`` (the lane leaves on
+* 22, store W buffer: one bit per lane over ``{poison, data}`` (the lane leaves on
   WPOISON, ``ERR_FIFO_DATA``) and one over the strobes (the beat leaves with no strobe
   set, ``ERR_FIFO_CTRL``), checked at the W handshake.
-* 15, descriptor-fetch return buffer: one bit per lane over ``{poison, data}`` (the
+* 23, descriptor-fetch return buffer: one bit per lane over ``{poison, data}`` (the
   lane reaches the fetch poisoned, ``ERR_FIFO_DATA``) and one over ``{last, resp}``
   (the beat leaves as SLVERR, ``ERR_CTRL_PAR``, fatal), checked when the fetch pops the
   beat.
+* 24, row job FIFO: the store path's read-row FIFO (``{first word, words}`` of each row)
+  with one bit per entry, checked as the entry moves into its head register. A failing
+  row is held in the head register and never given to the read sequencer: no scratchpad
+  read of it is made, so none of its beats reaches the W buffer and none of its bursts
+  gets an AW (their data is never complete). ``ERR_FIFO_CTRL``; the task cannot end on
+  its own and ends through the abort that the report starts (command processor chapter):
+  the drain takes every outstanding read response and B response of the task as usual,
+  and the flush at its end removes the entry.
+* 25, realigner job FIFOs of both paths, one bit per entry, checked likewise. A failing
+  job is held and never given to the realigner: on the load path the row's beats stay
+  in the reorder buffer (new bursts stop once its slots are reserved), on the store path
+  in the response FIFO (new reads stop once it is full); ``ERR_FIFO_CTRL``, and the task
+  ends through the abort as for ID 24, its outstanding responses drained and dropped.
+* 26, store scratchpad response FIFO: one bit per 64-bit lane over ``{poison, data}``,
+  computed from the response as it is written, checked as the beat moves into the
+  response head register: a failing lane enters the realigner poisoned, so every
+  external lane that takes one of its bytes leaves on WPOISON (and counts in
+  ``poison_count``); ``ERR_FIFO_DATA``, the task continues.
+* 27, store B tracker: one bit per entry (the burst address), checked when a B response
+  pops the entry. The response is used as usual (counters, watchdog, drain); a WR_BUS
+  report of the same response carries address 0, not the untrusted entry; the store
+  result takes ``ERR_CTRL_PAR``. ``ERR_CTRL_PAR`` (fatal): the command processor holds
+  ``i_abort`` from then until reset, so the engine issues no further burst, and it keeps
+  taking every response.
+* 28, W-order FIFO of the AXI manager: one bit per entry (``{source, LEN}``), checked
+  while the entry is at the head, before the first W beat of its burst is taken. A
+  failing entry is never popped: no further W beat leaves for either source (a beat
+  already in the W output register still completes its handshake), since its source and
+  length are not trusted. ``ERR_CTRL_PAR`` (fatal), reported once; it enters no task
+  result. RREADY stays high and B responses are still taken; bursts whose W beats never
+  leave get no B response, so a store task in flight, ``o_idle`` and a completion-record
+  write whose AW was granted do not finish until reset (the drain timer raises
+  ``o_hung`` past a non-zero ``DRAIN_LIMIT``).
 
-Errors found while ``i_abort`` is high (beats dropped by the drain) are not reported.
-The reports use a fourth to sixth pending slot of ``o_err`` (one per FIFO; a control
-error outranks a data error of the same cycle): source DMA, address 0,
-``info = {23'b0, control, 4'b0, FIFO ID}``. Load and store parity errors also enter
-the task result (after read, write and timeout errors). The common cell ``ri_fifo_inj`` applies
-INJ_FIFO: ``inj_mask[3:0]`` selects the FIFO, ``inj_mask[4]`` the field; data
-injections flip the lane 0 parity of the next reorder-buffer landing, W buffer push or
-fetch buffer push, control injections the parity of the next tracker push (ID 13) or of
-the next W or fetch buffer push. Its single-shot pulse is ORed into ``o_inj_done``
-with the read-data injection's (the two targets exclude each other).
+Errors of IDs 21, 22, 24, 25 and 26 found while ``i_abort`` is high (entries dropped by
+the drain) are not reported; IDs 23, 27 and 28 are reported at any time, since their
+storage outlives the command. The reports use the pending slots of IDs 21 to 28 (a
+control error outranks a data error of the same ID in one cycle; the two paths' ID 25
+errors of one cycle make one report): source DMA, address 0,
+``info = {23'b0, control, 3'b0, FIFO ID[4:0]}``, class ``ERR_FIFO_DATA``,
+``ERR_FIFO_CTRL`` or, for the control fields of IDs 23, 27 and 28, ``ERR_CTRL_PAR``.
+Load and store parity errors also enter the task result (Task interface). The common
+cell ``ri_fifo_inj`` (IDs 21 to 28, ``FID_DMA_LOAD`` first) applies INJ_FIFO:
+``inj_mask[4:0]`` selects the ID, ``inj_mask[5]`` the field, and storage with one field
+(IDs 24 to 28) takes either value on it. Data injections flip the lane 0 parity of the
+next reorder-buffer landing (21), W buffer push (22), fetch buffer push (23) or response
+FIFO push (26); control injections the parity of the next tracker push (21, the AR grant
+of either load channel), W buffer push (22), fetch buffer push (23), read-row push (24),
+realigner job push (25; the load path's when both paths push in one cycle), B tracker
+push (27, a store AW grant) or W-order push (28, any AW grant). Its single-shot pulse is
+ORed into ``o_inj_done`` with the read-data injection's (the two targets exclude each
+other).
 
 Error injection: while ``i_csr.inj_arm`` is set with ``inj_target == INJ_RDATA``, the
 next R beat of any ID (every beat with ``inj_every``) has ``inj_mask`` XORed into data
@@ -267,14 +362,17 @@ ports at once. While it is high:
 * no task is accepted on either port, both row walks stop, no burst enters a channel
   request register, pending load AR requests are withdrawn before they are granted, no
   scratchpad read and no store AW is requested; a request already granted into the AR
-  or AW output register stays valid until accepted, as AXI requires;
+  or AW output register stays valid until accepted, as AXI requires, and scratchpad
+  reads already in the read port's output or next-request register are still offered;
 * outstanding read beats still land in the reorder buffer and are dropped; W beats of
   granted store bursts are still sent (their data is already buffered) and their B
-  responses are taken; realigned words are dropped, a word already offered to the
-  scratchpad stays until accepted;
+  responses are taken; realigned words are dropped, and so is a word in the write
+  port's next-request register; a word already in the port's output register stays
+  until accepted;
 * each active task ends on its own when no burst of its path is outstanding (load: both
   trackers empty, no request pending and no scratchpad write offered; store: no
-  scratchpad read in flight, no granted W beat left and no B outstanding): its path is
+  scratchpad read registered or in flight, no granted W beat left and no B
+  outstanding): its path is
   flushed and its done pulses with its result. A port whose task is done, or that had
   none, waits for the other.
 
@@ -327,7 +425,9 @@ Yosys: for every output, the combinational input cone after ``proc; flatten`` co
 no input port). The command processor's AR, AW and W requests enter 2-entry FIFOs
 whose ready outputs are registers (one cycle of latency, full throughput), and
 ``o_ld_task_ready`` and ``o_st_task_ready`` are registered as above. The AXI ready
-inputs reach only registers.
+inputs reach only registers. The scratchpad ready inputs reach only the enables and
+selects of the request registers and, for the load's poison count, one AND gate into a
+register (Scratchpad requester ports).
 
 Assertions
 ----------
@@ -348,7 +448,11 @@ AXI request. Watchdog: an issue-time
 FIFO push always has room, a completion pops a non-empty FIFO, the FIFO holds a burst
 exactly while the ID's counter is non-zero, and only an ID with a burst outstanding
 reports. Injection: at most one FIFO is hit per cycle and a single shot is applied once.
-The error queue sends from one slot per cycle.
+The error queue sends from one slot per cycle. Parity: a job FIFO's held failing entry
+is never offered and stays until the flush; each storage reports only what was read
+(a failing B tracker entry only with a B response, a failing W-order head never takes a
+W beat); the request registers hold their output stable until ready and never accept
+while the next-request register is full.
 
 The age watchdog and the reorder-buffer parity were run in throw-away harnesses (not
 kept): a second burst of one ID issued 30 cycles after the first, the first completing

@@ -49,7 +49,7 @@ module ri_dma_axi_rd
     output logic [     NRD-1:0]             o_rd_issue,
     output logic [     NRD-1:0]             o_rd_done,
     output logic                            o_inj_done,
-    // fetch return buffer parity (FIFO ID 15): injection (no injection when left
+    // fetch return buffer parity (FIFO ID 23): injection (no injection when left
     // unconnected), errors (pulses)
     input  logic                            i_fb_flip_data = 1'b0,
     input  logic                            i_fb_flip_ctrl = 1'b0,

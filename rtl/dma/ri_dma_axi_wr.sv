@@ -5,6 +5,10 @@
 // LEN. AW and W leave from output registers (valid held until ready). B is routed by BID:
 // store responses are always accepted, completion responses wait in a one-entry buffer
 // (BREADY low while it is full).
+// Parity (internal FIFO ID 28): each W-order entry carries one even-parity bit, checked
+// while it is at the head. A failing head is never popped, so no further W beat is taken
+// from either source (its source and LEN are not trusted); o_wo_par_err pulses once. R
+// and B handling does not depend on it. i_wo_flip inverts the parity of the next push.
 // Latency: request to AWVALID one cycle; W beat to WVALID one cycle; B to client one.
 module ri_dma_axi_wr
   import ri_cfg_pkg::*;
@@ -49,6 +53,10 @@ module ri_dma_axi_wr
     output logic [     NWR-1:0][CNTW-1:0] o_wr_cnt,
     output logic [     NWR-1:0]           o_wr_issue,
     output logic [     NWR-1:0]           o_wr_done,
+    // W-order FIFO parity (no injection when left unconnected): push, error (one pulse)
+    input  logic                          i_wo_flip = 1'b0,
+    output logic                          o_wo_push,
+    output logic                          o_wo_par_err,
     // AXI AW, W and B
     output logic                          o_axi_awvalid,
     input  logic                          i_axi_awready,
@@ -75,6 +83,7 @@ module ri_dma_axi_wr
   localparam int unsigned WI_ST = 1;
   localparam int unsigned WOD = CFG.AXI_MAX_WR;  // W-order FIFO entries
   localparam int unsigned WOW = 1 + AXI_LENW;  // {source, LEN}
+  localparam int unsigned WOEW = WOW + 1;  // stored: {parity, source, LEN}
   localparam logic [AXI_IDW-1:0] WR_ID[NWR] = '{AXI_ID_CPL, AXI_ID_STORE};
   localparam logic [2:0] AXSIZE_BEAT = 3'($clog2(NBY));
   localparam logic [3:0] AXCACHE = 4'b0011;
@@ -154,7 +163,11 @@ module ri_dma_axi_wr
   // ---------------------------------------------------------------- W ordering
   logic                       wo_valid;
   logic                       wo_pop;
+  logic [           WOEW-1:0] wo_word;
   logic [            WOW-1:0] wo_head;
+  logic                       wo_bad;  // the head entry fails its parity
+  logic                       wo_ok;  // a trusted head entry
+  logic                       wo_rep_r;  // the failing head was reported
   logic [$clog2(WOD + 1)-1:0] wo_count;
   logic                       wo_perr;
   logic                       wo_src_st;  // head burst belongs to the store channel
@@ -171,7 +184,7 @@ module ri_dma_axi_wr
   logic [           NSUB-1:0] w_poison_r;
 
   ri_fifo #(
-      .WIDTH (WOW),
+      .WIDTH (WOEW),
       .DEPTH (WOD),
       .PARITY(0)
   ) u_worder (
@@ -180,24 +193,39 @@ module ri_dma_axi_wr
       .i_flush     (1'b0),
       .i_push_valid(aw_fire),
       .o_push_ready(wo_push_ready),
-      .i_push_data ({grant[WI_ST], grant_len}),
+      .i_push_data ({(^{grant[WI_ST], grant_len}) ^ i_wo_flip, grant[WI_ST], grant_len}),
       .o_pop_valid (wo_valid),
       .i_pop_ready (wo_pop),
-      .o_pop_data  (wo_head),
+      .o_pop_data  (wo_word),
       .o_count     (wo_count),
       .o_parity_err(wo_perr)
   );
 
+  // The head is checked before its first W beat is taken; a failing head stops W for
+  // good (fatal class: only a reset recovers).
+  assign wo_head       = wo_word[WOW-1:0];
+  assign wo_bad        = wo_valid && (^wo_word);
+  assign wo_ok         = wo_valid && !(^wo_word);
   assign wo_src_st     = wo_head[WOW-1];
   assign wo_len        = wo_head[AXI_LENW-1:0];
   assign w_load        = !w_valid_r || i_axi_wready;
   assign w_src_valid   = wo_src_st ? i_st_w_valid : i_cpl_w_valid;
-  assign w_take        = w_load && wo_valid && w_src_valid;
+  assign w_take        = w_load && wo_ok && w_src_valid;
   assign w_last        = (w_beat_r == wo_len);
   assign wo_pop        = w_take && w_last;
 
-  assign o_st_w_ready  = w_load && wo_valid && wo_src_st;
-  assign o_cpl_w_ready = w_load && wo_valid && !wo_src_st;
+  assign o_st_w_ready  = w_load && wo_ok && wo_src_st;
+  assign o_cpl_w_ready = w_load && wo_ok && !wo_src_st;
+  assign o_wo_push     = aw_fire;
+  assign o_wo_par_err  = wo_bad && !wo_rep_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wo_rep_r <= 1'b0;
+    end else if (wo_bad) begin
+      wo_rep_r <= 1'b1;
+    end
+  end
 
   logic                w_valid_nxt;
   logic [AXI_LENW-1:0] w_beat_nxt;
@@ -344,6 +372,8 @@ module ri_dma_axi_wr
       && $stable(
       {i_cpl_aw_addr, i_cpl_aw_len}
   ));
+  a_wo_bad_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wo_bad |=> wo_bad && !w_take);
   a_aw_no_page_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_awvalid |-> (13'(o_axi_awaddr[11:0])

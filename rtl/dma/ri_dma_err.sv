@@ -1,6 +1,6 @@
-// ri_dma_err: error report queue of the DMA engine. Six sources, each with one pending
-// slot: 0 timeouts (SRC_AXI), 1..3 FIFO parity of internal FIFOs 13..15, 4 store write
-// errors, 5 load data errors (SRC_DMA). The output register takes the pending report of
+// ri_dma_err: error report queue of the DMA engine. Eleven sources, each with one pending
+// slot: 0 timeouts (SRC_AXI), 1..8 FIFO parity of internal FIFOs 21..28 (one per ID), 9
+// store write errors, 10 load data errors (SRC_DMA). The output register takes the pending report of
 // the lowest slot per cycle, so command-class reports go before data errors. A report
 // arriving while its slot is full and not leaving is dropped and o_err_lost pulses.
 // Latency: a report leaves 1 cycle after its pulse when nothing of a lower slot waits.
@@ -38,40 +38,43 @@ module ri_dma_err
   // cycle, always served by its own slot when nothing else waits) cannot starve them.
   // A dropped report has an earlier one of its kind in the task result and the log.
   localparam int unsigned NES = 3 + NFID;
+  localparam int unsigned ES_ST = 1 + NFID;  // slot of the store write errors
+  localparam int unsigned ES_LD = 2 + NFID;  // slot of the load data errors
   err_evt_t           evt_new   [NES];
   err_evt_t           evt_pend_r[NES];
   logic     [NES-1:0] evt_take;
   err_evt_t           err_r;
 
   always_comb begin
-    evt_new[5]       = '0;
-    evt_new[5].valid = i_ld_valid;
-    evt_new[5].cls   = i_ld_cls;
-    evt_new[5].src   = SRC_DMA;
-    evt_new[5].addr  = i_ld_addr;
-    evt_new[5].info  = {24'd0, i_ld_ch ? AXI_ID_LOAD1 : AXI_ID_LOAD0, 2'b00, i_ld_resp};
-    evt_new[4]       = '0;
-    evt_new[4].valid = i_st_valid;
-    evt_new[4].cls   = ERR_WR_BUS;
-    evt_new[4].src   = SRC_DMA;
-    evt_new[4].addr  = i_st_addr;
-    evt_new[4].info  = {24'd0, AXI_ID_STORE, 2'b00, i_st_resp};
-    evt_new[0]       = '0;
-    evt_new[0].valid = i_to_valid;
-    evt_new[0].cls   = ERR_TIMEOUT;
-    evt_new[0].src   = SRC_AXI;
-    evt_new[0].addr  = i_to_addr;
-    evt_new[0].info  = {23'd0, i_to_write, i_to_id, 4'd0};
+    evt_new[ES_LD]       = '0;
+    evt_new[ES_LD].valid = i_ld_valid;
+    evt_new[ES_LD].cls   = i_ld_cls;
+    evt_new[ES_LD].src   = SRC_DMA;
+    evt_new[ES_LD].addr  = i_ld_addr;
+    evt_new[ES_LD].info  = {24'd0, i_ld_ch ? AXI_ID_LOAD1 : AXI_ID_LOAD0, 2'b00, i_ld_resp};
+    evt_new[ES_ST]       = '0;
+    evt_new[ES_ST].valid = i_st_valid;
+    evt_new[ES_ST].cls   = ERR_WR_BUS;
+    evt_new[ES_ST].src   = SRC_DMA;
+    evt_new[ES_ST].addr  = i_st_addr;
+    evt_new[ES_ST].info  = {24'd0, AXI_ID_STORE, 2'b00, i_st_resp};
+    evt_new[0]           = '0;
+    evt_new[0].valid     = i_to_valid;
+    evt_new[0].cls       = ERR_TIMEOUT;
+    evt_new[0].src       = SRC_AXI;
+    evt_new[0].addr      = i_to_addr;
+    evt_new[0].info      = {23'd0, i_to_write, i_to_id, 4'd0};
     // FIFO parity, one source per FIFO ID: a control-field error outranks a data-field
-    // one of the same cycle. The fetch buffer's control field is fatal control state.
+    // one of the same cycle. The control fields of the fetch buffer, the B tracker and
+    // the W-order FIFO are fatal control state.
     for (int f = 0; f < NFID; f++) begin
       fifo_id_t fid;
       fid = FID_LOAD + FIFO_ID_W'(f);
       evt_new[1+f] = '0;
       evt_new[1+f].valid = i_par_data_err[f] || i_par_ctrl_err[f];
       evt_new[1+f].src = SRC_DMA;
-      evt_new[1+f].cls   = i_par_ctrl_err[f] ? ((fid == FID_FETCH) ? ERR_CTRL_PAR : ERR_FIFO_CTRL)
-                                           : ERR_FIFO_DATA;
+      evt_new[1+f].cls = i_par_ctrl_err[f] ? (fid_ctrl_fatal(fid) ? ERR_CTRL_PAR : ERR_FIFO_CTRL) :
+          ERR_FIFO_DATA;
       evt_new[1+f].info = {23'd0, i_par_ctrl_err[f], 3'd0, fid};
     end
   end

@@ -3,7 +3,10 @@
 // in the reorder buffer and is placed in the AR request register of a load channel,
 // alternating between LOAD0 and LOAD1; the AR grant pushes the channel's tracker entry.
 // Drained beats are realigned from external to scratchpad alignment and written through
-// a register slice to the scratchpad write port (byte strobes, per-lane poison).
+// the request registers (ri_dma_req_reg: the port is driven from flip-flops and
+// i_spm_wr_ready only enables them) to the scratchpad write port (byte strobes, per-lane
+// poison). Parity: reorder buffer and trackers (FIFO ID 21, ri_dma_rob), realigner job
+// FIFO (ID 25, ri_dma_jobq: a failing job is held back and the task waits for its abort).
 // i_abort: pending AR requests are withdrawn (never granted), drained and realigned data
 // is dropped; o_drained rises when no burst is outstanding and no write is pending, and
 // the top then pulses i_flush. One beat per cycle from R to the scratchpad.
@@ -58,6 +61,10 @@ module ri_dma_ld_path
     input  logic                                      i_flip_ctrl,
     output logic                                      o_par_data_err,
     output logic                                      o_par_ctrl_err,
+    // realigner job FIFO parity: injection of the next push, error (pulse)
+    input  logic                                      i_flip_job,
+    output logic                                      o_job_push,
+    output logic                                      o_par_job_err,
     output logic     [               1:0][AXI_AW-1:0] o_oldest_addr,
     output logic     [$clog2(NSUB+1)-1:0]             o_poison_lanes,
     output logic                                      o_busy,
@@ -71,15 +78,14 @@ module ri_dma_ld_path
   localparam int unsigned SLW = WA + WB + NBY + NSUB;  // {addr, data, strb, poison}
 
   // ---------------------------------------------------------------- row fan-out
-  logic                            job_push_ready;
-  logic                            split_row_valid;
-  logic                            split_row_ready;
-  dma_rjob_t                       job_in;
-  logic                            job_valid;
-  logic                            job_ready;
-  dma_rjob_t                       job_head;
-  logic      [$clog2(JOB_D+1)-1:0] job_count;
-  logic                            job_perr;
+  logic      job_push_ready;
+  logic      split_row_valid;
+  logic      split_row_ready;
+  dma_rjob_t job_in;
+  logic      job_valid;
+  logic      job_ready;
+  dma_rjob_t job_head;
+  logic      job_busy;
 
   // A row is taken when the splitter cuts its first burst; the job FIFO must have room.
   assign split_row_valid = i_row_valid && job_push_ready;
@@ -95,23 +101,26 @@ module ri_dma_ld_path
     job_in.dst_word  = SPM_AW'(i_row.spm_addr >> BW);
   end
 
-  ri_fifo #(
-      .WIDTH (JOBW),
-      .DEPTH (JOB_D),
-      .PARITY(0)
+  ri_dma_jobq #(
+      .WIDTH(JOBW),
+      .DEPTH(JOB_D)
   ) u_jobs (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
+      .i_abort     (i_abort),
       .i_push_valid(split_row_ready),
       .o_push_ready(job_push_ready),
       .i_push_data (job_in),
+      .i_flip      (i_flip_job),
       .o_pop_valid (job_valid),
       .i_pop_ready (job_ready),
       .o_pop_data  (job_head),
-      .o_count     (job_count),
-      .o_parity_err(job_perr)
+      .o_par_err   (o_par_job_err),
+      .o_busy      (job_busy)
   );
+
+  assign o_job_push = split_row_ready;
 
   // ---------------------------------------------------------------- bursts
   logic       burst_valid;
@@ -238,7 +247,7 @@ module ri_dma_ld_path
   logic              ra_word_last;
   logic              ra_idle;
   logic              sl_in_ready;
-  logic              sl_valid;
+  logic              sl_busy;
   logic [   SLW-1:0] sl_data;
 
   // Under abort the drained beats and any realigned word are dropped.
@@ -272,20 +281,23 @@ module ri_dma_ld_path
 
   assign ra_word_ready = i_abort || sl_in_ready;
 
-  ri_reg_slice #(
+  // The write port is driven from the request registers; under abort the parked word is
+  // dropped with the other realigned words.
+  ri_dma_req_reg #(
       .WIDTH(SLW)
-  ) u_wr_slice (
+  ) u_wr_req (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_drop (i_abort),
       .i_valid(ra_word_valid && !i_abort),
       .o_ready(sl_in_ready),
       .i_data ({WA'(ra_word_addr), ra_word_data, ra_word_strb, ra_word_poison}),
-      .o_valid(sl_valid),
+      .o_valid(o_spm_wr_valid),
       .i_ready(i_spm_wr_ready),
-      .o_data (sl_data)
+      .o_data (sl_data),
+      .o_busy (sl_busy)
   );
 
-  assign o_spm_wr_valid  = sl_valid;
   assign o_spm_wr_addr   = sl_data[SLW-1-:WA];
   assign o_spm_wr_data   = sl_data[NBY+NSUB+:WB];
   assign o_spm_wr_strb   = sl_data[NSUB+:NBY];
@@ -303,12 +315,12 @@ module ri_dma_ld_path
   assign o_poison_lanes = (o_spm_wr_valid && i_spm_wr_ready) ? wr_pois_cnt : '0;
 
   // ---------------------------------------------------------------- status
-  assign o_busy    = !split_idle || job_valid || !ra_idle || (|req_valid_r) || !rob_empty
-                     || sl_valid || !(&trk_empty);
-  assign o_drained = (&trk_empty) && !(|req_valid_r) && !sl_valid;
+  assign o_busy    = !split_idle || job_busy || !ra_idle || (|req_valid_r) || !rob_empty
+                     || sl_busy || !(&trk_empty);
+  assign o_drained = (&trk_empty) && !(|req_valid_r) && !sl_busy;
 
   logic unused_ok;
-  assign unused_ok = &{1'b0, job_count, job_perr, ra_word_last, burst.last, ra_word_addr};
+  assign unused_ok = &{1'b0, ra_word_last, burst.last, ra_word_addr};
 
 `ifndef SYNTHESIS
   a_spm_wr_stable :

@@ -45,11 +45,31 @@ package ri_dma_pkg;
   } dma_rd_trk_t;
 
   // ---------------------------------------------------------------- FIFO parity
-  // Internal FIFO IDs of the DMA engine (injection target INJ_FIFO, err_info[3:0]).
-  localparam ri_pkg::fifo_id_t FID_LOAD = ri_pkg::FID_DMA_LOAD;  // reorder buffer beats, read trackers
+  // Internal FIFO IDs of the DMA engine (injection target INJ_FIFO, err_info[4:0]),
+  // consecutive from FID_LOAD; index f of the unit's parity vectors is ID FID_LOAD + f.
+  localparam ri_pkg::fifo_id_t FID_LOAD = ri_pkg::FID_DMA_LOAD;  // reorder buffer, trackers
   localparam ri_pkg::fifo_id_t FID_STORE = ri_pkg::FID_DMA_STORE;  // store W buffer
-  localparam ri_pkg::fifo_id_t FID_FETCH = ri_pkg::FID_DMA_FETCH;  // descriptor-fetch return buffer
-  localparam int unsigned NFID = 3;  // FIFO IDs of the unit, FID_LOAD first
+  localparam ri_pkg::fifo_id_t FID_FETCH = ri_pkg::FID_DMA_FETCH;  // fetch return buffer
+  localparam ri_pkg::fifo_id_t FID_ROW = ri_pkg::FID_DMA_ROW;  // store read-row FIFO
+  localparam ri_pkg::fifo_id_t FID_RALN = ri_pkg::FID_DMA_RALN;  // realigner job FIFOs
+  localparam ri_pkg::fifo_id_t FID_SRSP = ri_pkg::FID_DMA_SRSP;  // store response FIFO
+  localparam ri_pkg::fifo_id_t FID_BTRK = ri_pkg::FID_DMA_BTRK;  // store B tracker
+  localparam ri_pkg::fifo_id_t FID_WORD = ri_pkg::FID_DMA_WORD;  // W-order FIFO
+  localparam int unsigned NFID = 8;  // FIFO IDs of the unit, FID_LOAD first
+  localparam int unsigned FI_LOAD = 0;  // indices into the parity vectors
+  localparam int unsigned FI_STORE = 1;
+  localparam int unsigned FI_FETCH = 2;
+  localparam int unsigned FI_ROW = 3;
+  localparam int unsigned FI_RALN = 4;
+  localparam int unsigned FI_SRSP = 5;
+  localparam int unsigned FI_BTRK = 6;
+  localparam int unsigned FI_WORD = 7;
+
+  // Control-field parity of storage that outlives a command is fatal (ERR_CTRL_PAR).
+  function automatic logic fid_ctrl_fatal(input ri_pkg::fifo_id_t fid);
+    return (fid == FID_FETCH) || (fid == FID_BTRK) || (fid == FID_WORD);
+  endfunction
+
   localparam int unsigned MAX_LANES = 4;  // 64-bit lanes of the widest beat
 
   // Even parity of each 64-bit lane together with its poison bit ({poison, data} of the

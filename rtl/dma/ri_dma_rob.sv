@@ -5,7 +5,7 @@
 // either ID may arrive interleaved and out of order. The head drains valid slots in
 // allocation order (which is row order) through the 1R1W RAM (one cycle) into a small
 // output FIFO; a read is issued only when that FIFO has room for it.
-// Parity (internal FIFO ID 13): each stored beat carries one even-parity bit per 64-bit
+// Parity (internal FIFO ID 21): each stored beat carries one even-parity bit per 64-bit
 // lane over {poison, data}, computed at landing and checked when the beat leaves the
 // output FIFO; a failing lane leaves poisoned and o_par_data_err pulses. Each tracker
 // entry carries one parity bit, checked when a beat lands: a failing entry's beat is not

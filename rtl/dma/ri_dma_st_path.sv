@@ -8,11 +8,16 @@
 // i_abort: no new scratchpad read and no new AW; beats of granted bursts still go out;
 // o_drained rises when no read, W beat or B response is pending, then the top pulses
 // i_flush. One beat per cycle from scratchpad to W.
-// Parity (internal FIFO ID 14): each W buffer entry carries one even-parity bit per
-// 64-bit lane over {poison, data} (data field) and one over the strobes (control
-// field), checked as the beat leaves: a failing lane leaves poisoned (o_par_data_err), a
-// failing strobe field leaves with no strobe set, so the beat writes nothing
-// (o_par_ctrl_err). i_flip_* invert the parity of the write in their cycle.
+// The scratchpad read port is driven from the request registers (ri_dma_req_reg), so
+// i_spm_rd_ready only enables them. Parity (internal FIFO IDs), each checked on read:
+// W buffer (22): one bit per 64-bit lane over {poison, data} and one over the strobes,
+// checked as the beat leaves: a failing lane leaves poisoned (o_par_data_err), a failing
+// strobe field leaves with no strobe set, so the beat writes nothing (o_par_ctrl_err).
+// Read-row FIFO (24) and realigner job FIFO (25), ri_dma_jobq: a failing entry is held
+// back, so the task waits for its abort. Response FIFO (26): one bit per lane over
+// {poison, data}, checked as the beat enters its head register: a failing lane goes on
+// poisoned. B tracker (27): one bit per entry, checked at its B response (fatal class).
+// i_flip_* invert the parity of the write in their cycle.
 module ri_dma_st_path
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -61,6 +66,16 @@ module ri_dma_st_path
     output logic                          o_par_data_err,
     output logic                          o_par_ctrl_err,
     output logic                          o_wb_push,            // a W buffer write this cycle
+    // row job (24), realigner job (25), response (26) and B tracker (27) parity
+    input  logic                          i_flip_row,
+    input  logic                          i_flip_job,
+    input  logic                          i_flip_rsp,
+    input  logic                          i_flip_btrk,
+    output logic                          o_row_push,           // row into both job FIFOs
+    output logic                          o_par_row_err,
+    output logic                          o_par_job_err,
+    output logic                          o_par_rsp_err,
+    output logic                          o_par_btrk_err,
     output logic                          o_err_valid,
     output logic     [        AXI_AW-1:0] o_err_addr,
     output logic     [               1:0] o_err_resp,
@@ -75,7 +90,8 @@ module ri_dma_st_path
   localparam int unsigned RD_D = 4;
   localparam int unsigned RDW = SPM_AW + BEATW;  // {first word, words}
   localparam int unsigned RSP_D = 8;  // > SPM_RD_LAT + 2 for 1/cycle
-  localparam int unsigned RSPW = WB + NSUB;
+  localparam int unsigned RSPW = WB + NSUB;  // {poison, data} of a response
+  localparam int unsigned RSPEW = RSPW + NSUB;  // stored: {lane parity, poison, data}
   localparam int unsigned RSPCW = $clog2(RSP_D + 1);
   localparam int unsigned WBUF_D = 2 * MAX_BURST;
   localparam int unsigned WBW = WB + NBY + 2 * NSUB + 1;  // {data, strb, dpar, spar, pois}
@@ -84,7 +100,7 @@ module ri_dma_st_path
   // registered B pops the tracker: one extra entry covers a grant in that cycle.
   localparam int unsigned BTRK_D = CFG.AXI_MAX_WR + 1;
 
-  logic      [                 4:0] perr;  // FIFO parity outputs (parity not enabled here)
+  logic      [                 2:0] perr;  // ri_fifo parity outputs (parity kept outside)
   logic      [$clog2(BTRK_D+1)-1:0] btrk_count;
 
   // ---------------------------------------------------------------- row fan-out
@@ -96,7 +112,7 @@ module ri_dma_st_path
   logic                             job_valid;
   logic                             job_ready;
   dma_rjob_t                        job_head;
-  logic      [ $clog2(JOB_D+1)-1:0] job_count;
+  logic                             job_busy;
 
   assign split_row_valid = i_row_valid && job_push_ready && rd_push_ready;
   assign o_row_ready     = split_row_ready;
@@ -111,71 +127,72 @@ module ri_dma_st_path
     job_in.dst_word  = '0;
   end
 
-  ri_fifo #(
-      .WIDTH (JOBW),
-      .DEPTH (JOB_D),
-      .PARITY(0)
+  ri_dma_jobq #(
+      .WIDTH(JOBW),
+      .DEPTH(JOB_D)
   ) u_jobs (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
+      .i_abort     (i_abort),
       .i_push_valid(split_row_ready),
       .o_push_ready(job_push_ready),
       .i_push_data (job_in),
+      .i_flip      (i_flip_job),
       .o_pop_valid (job_valid),
       .i_pop_ready (job_ready),
       .o_pop_data  (job_head),
-      .o_count     (job_count),
-      .o_parity_err(perr[0])
+      .o_par_err   (o_par_job_err),
+      .o_busy      (job_busy)
   );
 
-  // ---------------------------------------------------------------- scratchpad reads
-  logic                      rd_valid;
-  logic                      rd_pop;
-  logic [           RDW-1:0] rd_head;
-  logic [        SPM_AW-1:0] rd_first;
-  logic [         BEATW-1:0] rd_words;
-  logic [         BEATW-1:0] rd_idx_r;  // words of the head row already requested
-  logic [$clog2(RD_D+1)-1:0] rd_count;
-  logic [         RSPCW-1:0] inflight_r;  // reads requested, response not yet in the FIFO
-  logic [         RSPCW-1:0] rsp_count;
-  logic                      rq_load;
-  logic                      rq_issue;
-  logic                      rq_valid_r;
-  logic [            WA-1:0] rq_addr_r;
+  assign o_row_push = split_row_ready;
 
-  ri_fifo #(
-      .WIDTH (RDW),
-      .DEPTH (RD_D),
-      .PARITY(0)
+  // ---------------------------------------------------------------- scratchpad reads
+  logic              rd_valid;
+  logic              rd_pop;
+  logic [   RDW-1:0] rd_head;
+  logic [SPM_AW-1:0] rd_first;
+  logic [ BEATW-1:0] rd_words;
+  logic [ BEATW-1:0] rd_idx_r;  // words of the head row already requested
+  logic              rd_busy;
+  logic [ RSPCW-1:0] inflight_r;  // reads requested, response not yet in the FIFO
+  logic [ RSPCW-1:0] rsp_count;
+  logic              rq_ready;  // the next-request register is free (a register)
+  logic              rq_issue;
+  logic              rq_busy;
+
+  ri_dma_jobq #(
+      .WIDTH(RDW),
+      .DEPTH(RD_D)
   ) u_rd_rows (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
+      .i_abort     (i_abort),
       .i_push_valid(split_row_ready),
       .o_push_ready(rd_push_ready),
       .i_push_data ({SPM_AW'(i_row.spm_addr >> BW), i_row.spm_words}),
+      .i_flip      (i_flip_row),
       .o_pop_valid (rd_valid),
       .i_pop_ready (rd_pop),
       .o_pop_data  (rd_head),
-      .o_count     (rd_count),
-      .o_parity_err(perr[1])
+      .o_par_err   (o_par_row_err),
+      .o_busy      (rd_busy)
   );
 
   assign rd_first = rd_head[RDW-1-:SPM_AW];
   assign rd_words = rd_head[BEATW-1:0];
-  assign rq_load  = !rq_valid_r || i_spm_rd_ready;
-  // Reserve the response slot when the request is registered.
-  assign rq_issue = rq_load && rd_valid && !i_abort && (32'(inflight_r) + 32'(rsp_count) < RSP_D);
+  // Reserve the response slot when the request enters the request registers. The issue
+  // depends on registers only: i_spm_rd_ready reaches the request registers alone.
+  assign rq_issue = rq_ready && rd_valid && !i_abort && (32'(inflight_r) + 32'(rsp_count) < RSP_D);
   assign rd_pop   = rq_issue && (rd_idx_r == rd_words - BEATW'(1));
 
-  logic             rq_valid_nxt;
   logic [BEATW-1:0] rd_idx_nxt;
   logic [RSPCW-1:0] inflight_nxt;
 
   always_comb begin
-    rq_valid_nxt = rq_load ? rq_issue : rq_valid_r;
-    rd_idx_nxt   = rd_idx_r;
+    rd_idx_nxt = rd_idx_r;
     if (i_flush || rd_pop) begin
       rd_idx_nxt = '0;
     end else if (rq_issue) begin
@@ -186,27 +203,39 @@ module ri_dma_st_path
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rq_valid_r <= 1'b0;
       rd_idx_r   <= '0;
       inflight_r <= '0;
     end else begin
-      rq_valid_r <= rq_valid_nxt;
       rd_idx_r   <= rd_idx_nxt;
       inflight_r <= inflight_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (rq_issue) begin
-      rq_addr_r <= WA'(rd_first + SPM_AW'(rd_idx_r));
-    end
-  end
-
-  assign o_spm_rd_valid = rq_valid_r;
-  assign o_spm_rd_addr  = rq_addr_r;
+  // Registered requests are still offered under abort: their response slots are reserved
+  // and the drain waits for their responses.
+  ri_dma_req_reg #(
+      .WIDTH(WA)
+  ) u_rd_req (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_drop (1'b0),
+      .i_valid(rq_issue),
+      .o_ready(rq_ready),
+      .i_data (WA'(rd_first + SPM_AW'(rd_idx_r))),
+      .o_valid(o_spm_rd_valid),
+      .i_ready(i_spm_rd_ready),
+      .o_data (o_spm_rd_addr),
+      .o_busy (rq_busy)
+  );
 
   // ---------------------------------------------------------------- responses, realigner
   logic              rsp_push_ready;
+  logic              rsp_fifo_valid;
+  logic              rsp_fifo_pop;
+  logic [ RSPEW-1:0] rsp_fifo_head;
+  logic [  NSUB-1:0] rsp_par;
+  logic [  NSUB-1:0] rsp_bad;
+  logic              rsp_hd_in_ready;
   logic              rsp_valid;
   logic              rsp_ready;
   logic [  RSPW-1:0] rsp_head;
@@ -220,8 +249,13 @@ module ri_dma_st_path
   logic              ra_word_last;
   logic              ra_idle;
 
+  // Lane parity of the response as it is written (injection: lane 0 of the next push).
+  assign rsp_par = NSUB'(lane_parity(
+      (MAX_LANES * SUB_BITS)'(i_spm_rd_rsp_data), MAX_LANES'(i_spm_rd_rsp_poison), NSUB
+  )) ^ NSUB'(i_flip_rsp);
+
   ri_fifo #(
-      .WIDTH (RSPW),
+      .WIDTH (RSPEW),
       .DEPTH (RSP_D),
       .PARITY(0)
   ) u_rsp (
@@ -230,16 +264,37 @@ module ri_dma_st_path
       .i_flush     (i_flush),
       .i_push_valid(i_spm_rd_rsp_valid),
       .o_push_ready(rsp_push_ready),
-      .i_push_data ({i_spm_rd_rsp_poison, i_spm_rd_rsp_data}),
-      .o_pop_valid (rsp_valid),
-      .i_pop_ready (rsp_ready),
-      .o_pop_data  (rsp_head),
+      .i_push_data ({rsp_par, i_spm_rd_rsp_poison, i_spm_rd_rsp_data}),
+      .o_pop_valid (rsp_fifo_valid),
+      .i_pop_ready (rsp_fifo_pop),
+      .o_pop_data  (rsp_fifo_head),
       .o_count     (rsp_count),
-      .o_parity_err(perr[2])
+      .o_parity_err(perr[0])
   );
 
-  // Under abort the responses and realigned words are dropped.
-  assign rsp_ready = i_abort || ra_beat_ready;
+  // Checked on the move into the head register: a failing lane goes on poisoned.
+  assign rsp_bad = rsp_fifo_head[RSPW+:NSUB] ^ NSUB'(lane_parity(
+      (MAX_LANES * SUB_BITS)'(rsp_fifo_head[WB-1:0]), MAX_LANES'(rsp_fifo_head[WB+:NSUB]), NSUB
+  ));
+  assign rsp_fifo_pop = rsp_fifo_valid && rsp_hd_in_ready && !i_flush;
+  assign o_par_rsp_err = rsp_fifo_pop && (|rsp_bad) && !i_abort;
+
+  // Under abort the responses and realigned words are dropped; the flush empties the
+  // head register with the FIFO.
+  assign rsp_ready = i_abort || ra_beat_ready || i_flush;
+
+  ri_reg_slice #(
+      .WIDTH(RSPW)
+  ) u_rsp_head (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rsp_fifo_valid && !i_flush),
+      .o_ready(rsp_hd_in_ready),
+      .i_data ({rsp_fifo_head[WB+:NSUB] | rsp_bad, rsp_fifo_head[WB-1:0]}),
+      .o_valid(rsp_valid),
+      .i_ready(rsp_ready),
+      .o_data (rsp_head)
+  );
 
   ri_dma_realign #(
       .CFG(CFG)
@@ -293,7 +348,7 @@ module ri_dma_st_path
       .i_pop_ready (i_w_ready),
       .o_pop_data  (wb_head),
       .o_count     (wb_count),
-      .o_parity_err(perr[3])
+      .o_parity_err(perr[1])
   );
 
   // Parity: computed on the push, checked on the head.
@@ -341,7 +396,9 @@ module ri_dma_st_path
   logic                    aw_fire;
   logic                    btrk_push_ready;
   logic                    btrk_valid;
+  logic       [  AXI_AW:0] btrk_word;  // {parity, burst address}
   logic       [AXI_AW-1:0] btrk_head;
+  logic                    btrk_bad;
 
   ri_dma_burst_split #(
       .CFG(CFG)
@@ -381,7 +438,7 @@ module ri_dma_st_path
   end
 
   ri_fifo #(
-      .WIDTH (AXI_AW),
+      .WIDTH (AXI_AW + 1),
       .DEPTH (BTRK_D),
       .PARITY(0)
   ) u_btrk (
@@ -390,32 +447,37 @@ module ri_dma_st_path
       .i_flush     (1'b0),
       .i_push_valid(aw_fire),
       .o_push_ready(btrk_push_ready),
-      .i_push_data (burst.addr),
+      .i_push_data ({(^burst.addr) ^ i_flip_btrk, burst.addr}),
       .o_pop_valid (btrk_valid),
       .i_pop_ready (i_b_valid),
-      .o_pop_data  (btrk_head),
+      .o_pop_data  (btrk_word),
       .o_count     (btrk_count),
-      .o_parity_err(perr[4])
+      .o_parity_err(perr[2])
   );
 
-  assign o_err_valid   = i_b_valid && i_b_resp[1];
-  assign o_err_addr    = btrk_head;
-  assign o_err_resp    = i_b_resp;
-  assign o_oldest_addr = btrk_head;
+  // Checked when a B response pops the entry, under abort too (the class is fatal); the
+  // response itself is used as usual, and a WR_BUS report does not carry the entry.
+  assign btrk_head      = btrk_word[AXI_AW-1:0];
+  assign btrk_bad       = ^btrk_word;
+  assign o_par_btrk_err = i_b_valid && btrk_bad;
+
+  assign o_err_valid    = i_b_valid && i_b_resp[1];
+  assign o_err_addr     = btrk_bad ? '0 : btrk_head;
+  assign o_err_resp     = i_b_resp;
+  assign o_oldest_addr  = btrk_head;
 
   // ---------------------------------------------------------------- status
   logic committed_pending;  // W beats of granted bursts still in the buffer
 
   assign committed_pending = (wb_count != uncommitted_r);
-  assign o_busy    = rd_valid || rq_valid_r || (inflight_r != '0) || rsp_valid || job_valid
-                     || !ra_idle || wb_valid || !split_idle || (i_b_outstanding != '0)
-                     || btrk_valid;
-  assign o_drained = !rq_valid_r && (inflight_r == '0) && !committed_pending
+  assign o_busy    = rd_busy || rq_busy || (inflight_r != '0) || rsp_fifo_valid || rsp_valid
+                     || job_busy || !ra_idle || wb_valid || !split_idle
+                     || (i_b_outstanding != '0) || btrk_valid;
+  assign o_drained = !rq_busy && (inflight_r == '0) && !committed_pending
                      && (i_b_outstanding == '0) && !btrk_valid;
 
   logic unused_ok;
-  assign unused_ok = &{1'b0, job_count, rd_count, ra_word_addr, ra_word_last, perr, burst.last,
-                      btrk_count};
+  assign unused_ok = &{1'b0, ra_word_addr, ra_word_last, perr, burst.last, btrk_count};
 
 `ifndef SYNTHESIS
   a_spm_rd_stable :

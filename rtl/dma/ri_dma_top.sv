@@ -127,7 +127,10 @@ module ri_dma_top
   begin : g_bad_rob
     $error("ri_dma_top: beats up to 32 bytes and a power-of-two ROB of at most 256 beats");
   end
-  if (FID_STORE != FID_LOAD + 5'd1 || FID_FETCH != FID_LOAD + 5'd2) begin : g_bad_fid
+  if (FID_STORE != FID_LOAD + 5'(FI_STORE) || FID_FETCH != FID_LOAD + 5'(FI_FETCH) ||
+      FID_ROW != FID_LOAD + 5'(FI_ROW) || FID_RALN != FID_LOAD + 5'(FI_RALN) ||
+      FID_SRSP != FID_LOAD + 5'(FI_SRSP) || FID_BTRK != FID_LOAD + 5'(FI_BTRK) ||
+      FID_WORD != FID_LOAD + 5'(FI_WORD) || NFID != FI_WORD + 1) begin : g_bad_fid
     $error("ri_dma_top: FIFO IDs of the unit must be consecutive");
   end
   if (CFG.AXI_MAX_RD < 2) begin : g_bad_rd
@@ -337,21 +340,40 @@ module ri_dma_top
   assign unused_cq = ^{fq_count, caq_count, cwq_count, cq_perr};
 
   // ---------------------------------------------------------------- FIFO parity injection
-  // FIFO index 0: load (ID 13, data = reorder-buffer landing, control = tracker push),
-  // 1: store W buffer (ID 14), 2: fetch return buffer (ID 15).
+  // Index f is FIFO ID FID_LOAD + f (21..28): 0 load (data = reorder-buffer landing,
+  // control = tracker push), 1 store W buffer, 2 fetch return buffer, 3 store read-row
+  // FIFO, 4 realigner job FIFOs (the load's push takes a shot when both paths push in one
+  // cycle), 5 store response FIFO, 6 store B tracker, 7 W-order FIFO. Storage of one
+  // field (3..7) drives both write strobes and takes both flips.
   logic [NFID-1:0] flip_data;
   logic [NFID-1:0] flip_ctrl;
+  logic [NFID-1:0] flip_one;  // flip of a storage with one field
   logic [NFID-1:0] par_data_err;
   logic [NFID-1:0] par_ctrl_err;
   logic [NFID-1:0] inj_wr_data;
   logic [NFID-1:0] inj_wr_ctrl;
   logic            fb_push;
   logic            wb_push;
+  logic            ld_job_push;
+  logic            st_row_push;
+  logic            wo_push;
   logic            fifo_inj_done;
   logic            rdata_inj_done;
+  logic            ld_job_perr;
+  logic            st_job_perr;
 
-  assign inj_wr_data = {fb_push, wb_push, ld_r_valid};
-  assign inj_wr_ctrl = {fb_push, wb_push, |(ld_ar_valid & ld_ar_ready)};
+  assign inj_wr_data = {
+    wo_push,
+    st_aw_valid && st_aw_ready,
+    i_spm_rd_rsp_valid,
+    ld_job_push || st_row_push,
+    st_row_push,
+    fb_push,
+    wb_push,
+    ld_r_valid
+  };
+  assign inj_wr_ctrl = {inj_wr_data[NFID-1:FI_ROW], fb_push, wb_push, |(ld_ar_valid & ld_ar_ready)};
+  assign flip_one = flip_data | flip_ctrl;
 
   ri_fifo_inj #(
       .N   (NFID),
@@ -400,11 +422,11 @@ module ri_dma_top
       .o_rd_issue       (rd_issue),
       .o_rd_done        (rd_done),
       .o_inj_done       (rdata_inj_done),
-      .i_fb_flip_data   (flip_data[2]),
-      .i_fb_flip_ctrl   (flip_ctrl[2]),
+      .i_fb_flip_data   (flip_data[FI_FETCH]),
+      .i_fb_flip_ctrl   (flip_ctrl[FI_FETCH]),
       .o_fb_push        (fb_push),
-      .o_fb_par_data_err(par_data_err[2]),
-      .o_fb_par_ctrl_err(par_ctrl_err[2]),
+      .o_fb_par_data_err(par_data_err[FI_FETCH]),
+      .o_fb_par_ctrl_err(par_ctrl_err[FI_FETCH]),
       .o_axi_arvalid    (o_axi_arvalid),
       .i_axi_arready    (i_axi_arready),
       .o_axi_arid       (o_axi_arid),
@@ -454,6 +476,9 @@ module ri_dma_top
       .o_wr_cnt      (wr_cnt),
       .o_wr_issue    (wr_issue),
       .o_wr_done     (wr_done),
+      .i_wo_flip     (flip_one[FI_WORD]),
+      .o_wo_push     (wo_push),
+      .o_wo_par_err  (par_ctrl_err[FI_WORD]),
       .o_axi_awvalid (o_axi_awvalid),
       .i_axi_awready (i_axi_awready),
       .o_axi_awid    (o_axi_awid),
@@ -518,10 +543,13 @@ module ri_dma_top
       .o_err_addr     (ld_err_addr),
       .o_err_resp     (ld_err_resp),
       .o_err_ch       (ld_err_ch),
-      .i_flip_data    (flip_data[0]),
-      .i_flip_ctrl    (flip_ctrl[0]),
-      .o_par_data_err (par_data_err[0]),
-      .o_par_ctrl_err (par_ctrl_err[0]),
+      .i_flip_data    (flip_data[FI_LOAD]),
+      .i_flip_ctrl    (flip_ctrl[FI_LOAD]),
+      .o_par_data_err (par_data_err[FI_LOAD]),
+      .o_par_ctrl_err (par_ctrl_err[FI_LOAD]),
+      .i_flip_job     (flip_one[FI_RALN] && ld_job_push),
+      .o_job_push     (ld_job_push),
+      .o_par_job_err  (ld_job_perr),
       .o_oldest_addr  (ld_oldest_addr),
       .o_poison_lanes (ld_pois_lanes),
       .o_busy         (ld_busy),
@@ -556,11 +584,20 @@ module ri_dma_top
       .i_b_valid          (st_b_valid),
       .i_b_resp           (st_b_resp),
       .i_b_outstanding    (wr_cnt[WI_ST]),
-      .i_flip_data        (flip_data[1]),
-      .i_flip_ctrl        (flip_ctrl[1]),
-      .o_par_data_err     (par_data_err[1]),
-      .o_par_ctrl_err     (par_ctrl_err[1]),
+      .i_flip_data        (flip_data[FI_STORE]),
+      .i_flip_ctrl        (flip_ctrl[FI_STORE]),
+      .o_par_data_err     (par_data_err[FI_STORE]),
+      .o_par_ctrl_err     (par_ctrl_err[FI_STORE]),
       .o_wb_push          (wb_push),
+      .i_flip_row         (flip_one[FI_ROW]),
+      .i_flip_job         (flip_one[FI_RALN] && !ld_job_push),
+      .i_flip_rsp         (flip_one[FI_SRSP]),
+      .i_flip_btrk        (flip_one[FI_BTRK]),
+      .o_row_push         (st_row_push),
+      .o_par_row_err      (par_ctrl_err[FI_ROW]),
+      .o_par_job_err      (st_job_perr),
+      .o_par_rsp_err      (par_data_err[FI_SRSP]),
+      .o_par_btrk_err     (par_ctrl_err[FI_BTRK]),
       .o_err_valid        (st_err_valid),
       .o_err_addr         (st_err_addr),
       .o_err_resp         (st_err_resp),
@@ -624,10 +661,19 @@ module ri_dma_top
       .o_hung    (o_hung)
   );
 
-  assign to_load  = (to_id == AXI_ID_LOAD0) || (to_id == AXI_ID_LOAD1);
-  assign to_store = (to_id == AXI_ID_STORE);
+  assign to_load               = (to_id == AXI_ID_LOAD0) || (to_id == AXI_ID_LOAD1);
+  assign to_store              = (to_id == AXI_ID_STORE);
 
   // ---------------------------------------------------------------- error reports
+  // Storage of one field reports on its control (24, 25, 27, 28) or data (26) field; the
+  // two paths' realigner job errors of one cycle make one report.
+  assign par_ctrl_err[FI_RALN] = ld_job_perr || st_job_perr;
+  assign par_data_err[FI_ROW]  = 1'b0;
+  assign par_data_err[FI_RALN] = 1'b0;
+  assign par_ctrl_err[FI_SRSP] = 1'b0;
+  assign par_data_err[FI_BTRK] = 1'b0;
+  assign par_data_err[FI_WORD] = 1'b0;
+
   ri_dma_err u_err (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -651,13 +697,15 @@ module ri_dma_top
 
   // ---------------------------------------------------------------- task results
   // Each port's result takes only the errors of its own path: read data errors,
-  // load-channel timeouts and reorder-buffer parity for the load; write responses,
-  // store timeouts and W-buffer parity for the store. Priority within one cycle: bus
-  // or data error, timeout, control parity, data parity.
+  // load-channel timeouts and the load path's parity (IDs 21, 25) for the load; write
+  // responses, store timeouts and the store path's parity (IDs 22, 24 to 27) for the
+  // store. The W-order FIFO (ID 28) belongs to no task. Priority within one cycle: bus
+  // or data error, timeout, fatal control parity, control parity, data parity.
   // First error of one side in a cycle: {valid, class, address}.
   function automatic logic [4+AXI_AW:0] first_err(
       input logic bus_valid, input logic [3:0] bus_cls, input logic [AXI_AW-1:0] bus_addr,
-      input logic to, input logic [AXI_AW-1:0] to_addr_in, input logic pctrl, input logic pdata);
+      input logic to, input logic [AXI_AW-1:0] to_addr_in, input logic pfatal, input logic pctrl,
+      input logic pdata);
     logic [       3:0] c;
     logic [AXI_AW-1:0] a;
     c = ERR_NONE;
@@ -668,12 +716,14 @@ module ri_dma_top
     end else if (to) begin
       c = ERR_TIMEOUT;
       a = to_addr_in;
+    end else if (pfatal) begin
+      c = ERR_CTRL_PAR;
     end else if (pctrl) begin
       c = ERR_FIFO_CTRL;
     end else if (pdata) begin
       c = ERR_FIFO_DATA;
     end
-    return {bus_valid || to || pctrl || pdata, c, a};
+    return {bus_valid || to || pfatal || pctrl || pdata, c, a};
   endfunction
 
   assign {ld_first_valid, ld_first_cls, ld_first_addr} = first_err(
@@ -682,8 +732,9 @@ module ri_dma_top
       ld_err_addr,
       to_valid && to_load,
       to_addr,
-      par_ctrl_err[0],
-      par_data_err[0]
+      1'b0,
+      par_ctrl_err[FI_LOAD] || ld_job_perr,
+      par_data_err[FI_LOAD]
   );
   assign {st_first_valid, st_first_cls, st_first_addr} = first_err(
       st_err_valid,
@@ -691,8 +742,9 @@ module ri_dma_top
       st_err_addr,
       to_valid && to_store,
       to_addr,
-      par_ctrl_err[1],
-      par_data_err[1]
+      par_ctrl_err[FI_BTRK],
+      par_ctrl_err[FI_STORE] || par_ctrl_err[FI_ROW] || st_job_perr,
+      par_data_err[FI_STORE] || par_data_err[FI_SRSP]
   );
 
 `ifndef SYNTHESIS
