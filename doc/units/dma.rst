@@ -460,8 +460,8 @@ after 60, reports its TIMEOUT 100 + 3 cycles after its own issue (limit 100), no
 after the first one's completion; a write burst that never completes reports once; a
 data-field injection poisons lane 0 of the beat and reports once, a tracker injection
 keeps the burst's beats out of the buffer and reports once. The unit test
-``dma_conc_timeout_*`` drives read and write TIMEOUTs (below); no unit test drives a
-FIFO injection.
+``dma_conc_timeout_*`` drives read and write TIMEOUTs and ``dma_parity_*`` and
+``dma_parity_fatal_*`` every FIFO injection of the unit but ID 23 (below).
 
 Verification
 ------------
@@ -501,24 +501,51 @@ conc_perf         a long load and a long store together, 200-cycle read latency:
                   W each at least 85% busy while both stream (Vision-inference)
 latency           after an abort: ``o_idle`` at most 3 cycles after the last response,
                   ARVALID of the next load at most 6 cycles after its offer
+parity            single-shot INJ_FIFO injections, each armed with nothing in flight
+                  and checked against FIFO parity above: one report (source, address
+                  0, ``info``, class), one ``o_inj_done``, the task's result class and
+                  the outcome: 21 data (the scratchpad lanes fed by lane 0 of the first
+                  beat written poisoned), 21 control (no scratchpad write, abort), 22
+                  data (lane 0 of the first W beat on WPOISON), 22 control (first W
+                  beat without strobes, abort), 24 (no scratchpad read and no AW of the
+                  held row, abort), 25 load (no scratchpad write), 25 store (no AW),
+                  26 (the W lanes fed by lane 0 of the first response on WPOISON), the
+                  one-field IDs with both values of ``inj_mask[5]``; twice, then clean
+                  tasks on both ports; the bench plays the command processor (abort 3
+                  cycles after a FIFO_CTRL report, held until ``o_idle``)
+parity_fatal      27: the store takes every B response, ends with ``ERR_CTRL_PAR`` and
+                  the engine goes idle under the held abort; 28 with a long load beside
+                  the store: no W beat leaves, the load still drains every R beat and
+                  pulses done, the store does not end, ``o_idle`` stays low and
+                  ``o_hung`` rises past ``DRAIN_LIMIT``; each followed by a reset and
+                  clean tasks
 ================= =====================================================================
 
-Run for this chapter (``runtests.py --filter '^dma_.*_(vis|sen)$'``): 28 of 28 pass.
-Measured: ``conc_perf`` R 100.0% and W 99.6% busy over the 1,877 cycles in which both
-stream at Vision-inference (Sensor-hub 31.2% and 71.1%, its outstanding limits);
-``perf`` 100.0% R busy after the first latency at Vision-inference; ``latency``
+Run for this chapter (``runtests.py --filter '^dma_.*_(vis|sen)$'``): 32 of 32 pass.
+Measured: ``conc_perf`` R 98.2% and W 99.5% busy over the 1,881 cycles in which both
+stream at Vision-inference (Sensor-hub 30.1% and 70.5%, its outstanding limits);
+``perf`` 99.4% R busy after the first latency at Vision-inference; ``latency``
 ``o_idle`` 3 cycles after the last response and ARVALID 5 cycles after the offer, in
-both configurations. The new tests were also run with eight further seeds each (176
-runs, no failure). Fault probes on a copy of the RTL (not kept) were each caught:
-the store result taking load errors (``conc_rderr``), ``o_idle`` ignoring the store
-port (``conc_abort``, ``conc_wrerr``), the load's poison count adding store lanes
-(``conc_poison``), the store result taking load timeouts (``conc_timeout``). The unit
-boundary was rechecked with Yosys (``proc; flatten``, combinational input cone of every
-output) and a probe path from ``i_abort`` to a task ready was found by the same check.
-Top level with this engine: the Sensor-hub DMA and error tests (``dma.*_s``,
-``err_.*_s``) 21 pass and the 3 on the known-issues list fail as listed there;
-``perf_dma_v`` (R busy 99.5%) and ``err_latency_v`` (next read 11 cycles after the last
-response of an aborted load and of an aborted store, requirement 64) pass.
+both configurations. The R figures move by about two points with the responder's
+random order of the two load IDs (``perf`` at Vision-inference: 98.8% to 100.0% over
+ten seeds, 97.5% to 100.0% for the same seeds before the head and request registers;
+the realigner and the scratchpad write port never held the reorder buffer back in
+``perf``); W loses 0.1 point to the store's two added cycles at task start. The
+parity tests were also run with ten seeds each per configuration (no failure). Fault
+probes on a copy of the RTL (not kept), each caught by ``dma_parity_*`` or
+``dma_parity_fatal_*``: a held job offered anyway, W continuing past a failing
+W-order head, a failing response lane not poisoned (caught once the scratchpad model
+stopped poisoning the marked lane itself), the B tracker reporting FIFO_CTRL, the
+control bit missing from ``info``, the load path's job injection lost, the B tracker
+check removed, the read-row injection lost.
+
+Synthesis of the unit (``syn/run_synth.sh dma:1``, Sensor-hub): 50,393 cells, worst
+setup slack +685.9 ps (``i_abort`` through a job FIFO's parity report gate into the
+store result), register to register +1310.0 ps. From the synthesized netlist (OpenSTA,
+same constraints): every ``o_spm_rd_*`` and ``o_spm_wr_*`` output is the clock-to-output
+delay of its flip-flop (99 to 101 ps after the clock); the longest path from
+``i_spm_rd_ready`` is 6 cells to the next-request register's enable (1,012.6 ps
+arrival with the 750 ps input delay), from ``i_spm_wr_ready`` 7 cells (1,043.6 ps).
 
 Known limitations
 -----------------

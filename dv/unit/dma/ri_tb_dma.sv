@@ -17,7 +17,8 @@
 // time (the load and store ports are driven independently). Tests (+TEST=):
 // load, store, mixed, poison, perf (one task at a time); conc, conc_rderr, conc_wrerr,
 // conc_poison, conc_timeout,
-// conc_abort, conc_done, conc_perf, latency (both ports, see their files).
+// conc_abort, conc_done, conc_perf, latency (both ports, see their files); parity,
+// parity_fatal (internal FIFO parity injection, ri_tb_dma_t_parity.svh).
 module ri_tb_dma;
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -354,7 +355,14 @@ module ri_tb_dma;
     return hash8(64'(a), 32'hA7);
   endfunction
 
+  // lanes poisoned by a parity injection (parity test): scratchpad lanes whose response
+  // lane failed (by byte address >> 3), external source lanes whose reorder-buffer lane
+  // failed (by byte address >> 3)
+  bit              xpois_spm[int unsigned];
+  bit              xpois_ext[logic [AXI_AW-1:0]];
+
   function automatic bit spm_lane_pois(input int unsigned a);
+    if (xpois_spm.exists(a >> 3)) return 1'b1;
     return spm_pois.exists(a >> 3) ? spm_pois[a>>3] : 1'b0;
   endfunction
 
@@ -371,7 +379,7 @@ module ri_tb_dma;
   endfunction
   // a source byte is poisoned when its lane had RPOISON or its beat an error response
   function automatic bit ext_src_pois(input logic [AXI_AW-1:0] a);
-    return lane_rpoison(a) || (beat_resp(a) != AXI_RESP_OKAY);
+    return lane_rpoison(a) || (beat_resp(a) != AXI_RESP_OKAY) || xpois_ext.exists(a >> 3);
   endfunction
 
   `include "ri_tb_dma_step.svh"
@@ -386,6 +394,9 @@ module ri_tb_dma;
   `include "ri_tb_dma_t_conc_done.svh"
   `include "ri_tb_dma_t_conc_perf.svh"
   `include "ri_tb_dma_t_latency.svh"
+
+  `include "ri_tb_dma_t_parity.svh"
+
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -418,6 +429,8 @@ module ri_tb_dma;
           "conc_done":  t_conc_done();
           "conc_perf":  t_conc_perf();
           "latency":    t_latency();
+          "parity":     t_parity();
+          "parity_fatal": t_parity_fatal();
           default:  fail($sformatf("unknown test '%s'", test_name));
         endcase
       end

@@ -131,6 +131,7 @@ task automatic check_r();
     r_hs_cyc.push_back(cyc);
   end
   last_r_cyc = cyc;
+  par_on_r(beat_addr(rb_q[r_idx].addr, rb_q[r_idx].beat));
   if (n_rbeats > 1 && rid != last_rid) interleaves++;
   if (r_idx != 0) reorders++;
   last_rid = rid;
@@ -154,6 +155,7 @@ task automatic check_aw();
   aw_prev = pl;
   if (!(awvalid && awready)) return;
   n_aw++;
+  par_on_aw();
   if (awburst != AXI_BURST_INCR) fail($sformatf("AW burst type %b", awburst));
   if (awsize != 3'(SZ)) fail($sformatf("AW size %0d", awsize));
   if (awlen > 8'(MAX_BURST - 1)) fail($sformatf("AW length %0d beats", awlen + 1));
@@ -188,6 +190,7 @@ task automatic check_w();
   w_prev = pl;
   if (!(wvalid && wready)) return;
   n_wbeats++;
+  par_on_w();
   if (perf_on) w_hs_cyc.push_back(cyc);
   if (rvalid && rready) n_rw_cyc++;
   if (aw_q.size() == 0) begin
@@ -227,6 +230,8 @@ task automatic check_w();
         end
       end
     end
+    // a W-buffer lane injection poisons lane 0 of the first W beat after it
+    if (s == 0 && par_w_lane0) exp_p = 1'b1;
     if (any) begin
       if (wpoison[s] !== exp_p)
         fail($sformatf("WPOISON lane %h: %b expected %b", ba + AXI_AW'(s * 8), wpoison[s], exp_p));
@@ -278,6 +283,8 @@ task automatic check_spm();
     for (int i = 0; i < NBY; i++) s.data[i*8+:8] = spm_rd(int'(spm_rd_addr) * NBY + i);
     for (int k = 0; k < NSUB; k++) s.poison[k] = spm_lane_pois(int'(spm_rd_addr) * NBY + k * 8);
     srsp_q.push_back(s);
+    // after the response is formed: the injection is in the DUT, not in the scratchpad
+    par_on_spm_rd(int'(spm_rd_addr) * NBY);
   end
   // write port
   pl = {spm_wr_addr, spm_wr_data, spm_wr_strb, spm_wr_poison};
@@ -287,6 +294,7 @@ task automatic check_spm();
   sw_prev = pl;
   if (spm_wr_valid && spm_wr_ready) begin
     n_spm_wr++;
+    par_on_spm_wr();
     for (int k = 0; k < NSUB; k++) begin
       exp_p = 1'b0;
       any   = 1'b0;
@@ -331,7 +339,9 @@ task automatic check_spm();
 endtask
 
 task automatic check_misc();
-  if (err.valid === 1'b1) begin
+  if (err.valid === 1'b1 && err.cls inside {ERR_FIFO_DATA, ERR_FIFO_CTRL, ERR_CTRL_PAR}) begin
+    par_report();
+  end else if (err.valid === 1'b1) begin
     if (!(err.cls inside {ERR_RD_BUS, ERR_RPOISON, ERR_WR_BUS, ERR_TIMEOUT}))
       fail($sformatf("o_err class %0d", err.cls));
     if (!(err.src inside {SRC_DMA, SRC_AXI})) fail($sformatf("o_err source %0d", err.src));
@@ -360,7 +370,8 @@ task automatic check_misc();
       if (task_active[1]) n_rd_err_in_store++;
     end
   end
-  if (hung !== 1'b0) fail("o_hung");
+  if (hung !== 1'b0 && !allow_hung) fail("o_hung");
+  if (inj_done === 1'b1) par_inj_done();
   if (fetch_r_valid === 1'b1) fail("fetch read data without a fetch request");
   if (cpl_b_valid === 1'b1) fail("completion write response without a request");
   if (task_active[0] && task_active[1]) n_both_cyc++;

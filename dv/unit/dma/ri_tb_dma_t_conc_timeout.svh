@@ -6,7 +6,8 @@
 // queues, at most the reorder buffer or the outstanding writes: a few hundred cycles).
 // A task with a late burst must end with ERR_TIMEOUT, every other task with ERR_NONE,
 // so a timeout on one port never reaches the other port's (clean) task. Checks that
-// each port timed out while a task of the other port was active.
+// each port timed out while a task of the other port was active (each phase runs three
+// rounds, and up to eight until that has happened).
 
 task automatic t_conc_timeout();
   conc_split        = 1'b1;
@@ -20,10 +21,12 @@ task automatic t_conc_timeout();
   long_lat          = 1500;
   p_long_rd         = 80;
   p_long_wr         = 0;
-  repeat (3) conc_round(4, 8, max_row_cfg);
+  // at least three rounds per phase, more (up to eight) until the phase's timeout has
+  // happened while a task of the other port was active
+  for (int r = 0; r < 8 && (r < 3 || n_to_in_other[0] == 0); r++) conc_round(4, 8, max_row_cfg);
   p_long_rd = 0;
   p_long_wr = 80;
-  repeat (3) conc_round(8, 4, max_row_cfg);
+  for (int r = 0; r < 8 && (r < 3 || n_to_in_other[1] == 0); r++) conc_round(8, 4, max_row_cfg);
   p_long_wr         = 0;
   csr.wdog_rd_limit = 32'd0;
   csr.wdog_wr_limit = 32'd0;
