@@ -539,6 +539,18 @@ stopped poisoning the marked lane itself), the B tracker reporting FIFO_CTRL, th
 control bit missing from ``info``, the load path's job injection lost, the B tracker
 check removed, the read-row injection lost.
 
+Top level with this engine, both configurations (the tests whose names begin with
+``dma_rand``, ``err_rd_bus``, ``err_wr_bus``, ``err_rpoison``, ``err_wdog``,
+``err_latency``, ``perf_dma``, ``ext_dma``, ``ext_err``, ``err_race_last``, ``err_rmw``
+or ``err_fifo``): 40 pass; ``err_rmw_ue_s`` fails as on the
+known-issues list; ``err_fifo_ctrl_v``, ``err_fifo_ctrl_s``, ``err_fifo_data_v``,
+``err_fifo_data_s`` and ``err_fifo_res_s`` fail on the FIFO IDs they were written for
+before the IDs were renumbered 0 to 28 (their first messages name FIFO 0, 3 and 11 in
+the old numbering). ``perf_dma_v`` R busy 99.5% (99.7% with the scrubber reading every
+cycle), ``ext_dma_v`` 97.1%, ``err_latency_v`` and ``err_latency_s`` the next read 11
+cycles after the last response of an aborted load and of an aborted store: the same
+figures as before the head and request registers.
+
 Synthesis of the unit (``syn/run_synth.sh dma:1``, Sensor-hub): 50,393 cells, worst
 setup slack +685.9 ps (``i_abort`` through a job FIFO's parity report gate into the
 store result), register to register +1310.0 ps. From the synthesized netlist (OpenSTA,
@@ -557,3 +569,13 @@ Known limitations
   FIFOs; at 256-bit beats they are about 4 and 9 kbit of registers.
 * The issue-time FIFOs of the watchdog are flip-flops: 80 entries of 32 bits at
   Vision-inference (2,560 flip-flops), 10 at Sensor-hub.
+* The write port's next-request register doubles the port's output register (word
+  address, data, strobes and poison: 307 flip-flops at Vision-inference, 85 at
+  Sensor-hub); it is the cost of driving the port from flip-flops with the scratchpad
+  ready reaching only register enables.
+* The 2-entry request FIFOs of the command processor's clients, the completion B buffer
+  and the watchdog's issue-time FIFOs carry no parity; they are not in the errors
+  chapter's table of protected storage.
+* A W-order parity error (ID 28) stops W for both sources until reset, so the
+  completion records already handed to the completion writer are not all written after
+  it (the errors chapter's fatal state writes them for every other fatal error).
