@@ -558,6 +558,12 @@ same constraints): every ``o_spm_rd_*`` and ``o_spm_wr_*`` output is the clock-t
 delay of its flip-flop (99 to 101 ps after the clock); the longest path from
 ``i_spm_rd_ready`` is 6 cells to the next-request register's enable (1,012.6 ps
 arrival with the 750 ps input delay), from ``i_spm_wr_ready`` 7 cells (1,043.6 ps).
+Vision-inference (``dma:0``): 171,515 cells, +788.8 ps (``o_ld_result`` from the result
+register), register to register +1305.0 ps; the ports' outputs 99 to 107 ps after the
+clock, the longest paths from the two readies 986.1 ps and 1,045.2 ps, each ending at a
+next-request register. The synthesis table of the README, run on the RTL before these
+changes, gives the unit 48,047 / 166,097 cells and +829.5 / +740.1 ps (register to
+register +1367.0 / +1155.3 ps), Sensor-hub / Vision-inference.
 
 Known limitations
 -----------------
