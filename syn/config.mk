@@ -66,11 +66,13 @@ RI_MEM_MAX_BITS_bsch = 8192
 # 9,504 bits and the descriptor-fetch return buffer 16 x 268 = 4,288 bits. The guard is
 # raised to the largest of them for the DMA engine.
 RI_MEM_MAX_BITS_dma  = 9504
-# ri_wsd_meta's metadata buffers (mb_hdr_r, mb_col_r) are register arrays outside the RAM
-# wrappers, 8 x 768 = 6,144 bits each at Vision-inference. Whether they belong in a RAM
-# wrapper is the weight decoder's decision, not made yet; until then the guard is raised
-# for the decoder so that it synthesizes (as flip-flops) and is timed.
-RI_MEM_MAX_BITS_wsd  = 6144
+# The weight decoder keeps the flow's guard. Its metadata buffers (ri_wsd_meta mb_hdr_r,
+# mb_col_r: 4 x 768 and 4 x 512 bits at Vision-inference) and value slots (ri_wsd_val,
+# at most 8 x 512 bits) are flip-flops by design, below the guard: the tile decoder and
+# the window stage read every word of the head entry in one cycle, and the words land one
+# at a time from up to three read ports in one cycle, which no one-write-port wrapper
+# without a write mask serves. Its cursor table is a RAM wrapper (macros in both
+# configurations).
 # ri_vpp_pipe's stage registers (row_r, an unpacked array of one row_t per pipeline stage,
 # each written by its own stage) are flip-flops by design; Yosys still collects them as one
 # memory, 4,576 bits at Sensor-hub. The guard is raised for the post-processor until the

@@ -15,14 +15,16 @@ Sub-blocks, one file each in ``rtl/wsd``:
 module         function
 ============== ==========================================================================
 ri_wsd_pkg     local types: segment, cursor write-back, bundle tile, load tag, check report
-ri_wsd_walker  job intake, base-table load and pointer checks, cursor tables, entry walk
+ri_wsd_walker  job intake, base-table load and pointer checks, cursor table, entry walk
 ri_wsd_meta    metadata fetch: NMB segment buffers, header and column issue, read tags,
                flush drop
 ri_wsd_tdec    tile decoder: header and column extraction, tile checks, bundles, write-back
 ri_wsd_val     value fetch on both value ports, carried word, realignment, per-tile values
                and poison
 ri_wsd_rdmux   value-port sharing: value reads first, column reads on idle port cycles,
-               response routing
+               request registers, owner queues, response routing and flush drop
+ri_wsd_rreq    request register with a skid: valid and address to the scratchpad from
+               registers, the scratchpad's ready enabling only those registers
 ri_wsd_tq      tile queue (8 tiles Vision-inference, 4 Sensor-hub), up to ``WSD_TPC``
                pushed and popped per cycle, banked, two-field parity
 ============== ==========================================================================
@@ -54,40 +56,54 @@ L           ``i_layer`` registered once at the unit input (every sub-block uses 
             cycles later through the loop nest's job queue, so the copy is current
 J           job register; ``pg_first`` (or a new base table) clears the cursor valid bits
             and toggles the epoch in the cycle the job is taken
-W1          cursor tables read at entry ``e`` (base, first column, working); one entry per
+W1          cursor table read at entry ``e`` (base, first column, working); one entry per
             cycle; an entry with a segment still in flight waits (hazard list)
 W2          base or working cursor selected by the entry's valid bit; segment test
             ``tile < tile_end`` and ``ncol < kc0 + KS``; segment or null segment queued
 SEG         segment queue (4)
 M           segment takes a metadata buffer (4); its header words are read one per
             cycle on the metadata port, its column words one per cycle on a value port
-            the value fetch leaves idle
+            the value fetch leaves idle; each read passes a request register (one
+            cycle) before the scratchpad
 D           tile decoder on the oldest complete buffer: up to ``WSD_TPC`` tiles, checks,
             bundle out, cursor write-back at the segment end
 V           bundle takes a value slot (8 Vision-inference, 4 Sensor-hub); its words are
-            read on both value ports, except
-            a first word it shares with the previous bundle of its segment
+            read on both value ports (through the port sharing's request registers),
+            except a first word it shares with the previous bundle of its segment
 F2          oldest complete slot: words shifted to the bundle's first byte (value window
             of ``VWIN = 16 x WSD_TPC`` bytes: 64 Vision-inference, 32 Sensor-hub)
 F3          values cut per tile, poison ORed; tiles pushed to the tile queue
 TQ          tile queue (8 / 4), bundle of up to ``WSD_TPC`` prefix-valid tiles
 =========== ============================================================================
 
-Latency from a job to its first tile is about 12 cycles plus the read latency twice
-(metadata, then values) when the base table is loaded; a base-table load adds its own
-cost once per pass (below).
+Latency from a job to its first tile is about 14 cycles plus the read latency twice
+(metadata, then values, each behind its request register) when the base table is
+loaded; a base-table load adds its own cost once per pass (below).
 
 Cursor scheme
 -------------
 
-Two tables in ``ri_ram_1r1w`` wrappers hold one entry per pass entry (``acc_entries``:
-128 / 32):
+One table in a ``ri_ram_1r1w`` wrapper holds one entry per pass entry (``acc_entries``:
+128 / 32), each field with its own even-parity bit (Parity):
 
-* base table: ``{first tile, first value offset, end tile, end value offset}`` from
-  pointers ``b`` and ``b+1``, and (separate RAM) the first column index of the block row;
-* working table: ``{tile, value offset, next column}`` written at the end of every
+* base cursor ``{first tile, first value offset, end tile, end value offset}`` from
+  pointers ``b`` and ``b+1``, and the first column index of the block row;
+* working cursor ``{tile, value offset, next column}`` written at the end of every
   segment: the first tile not streamed yet, its value offset and its column index (read
   as the column that ended the segment, so an empty segment is recognised without a read).
+
+The wrapper writes whole entries through one write port, so every write brings all
+fields: a pointer of the load writes the base fields (first column and working cursor
+zero with even parity; neither is read before it is written); a first column index
+returned in the load's column phase is written with the entry's base fields, which the
+column phase reads again from the table for it (one read-port cycle, the write the cycle
+after); a write-back writes the working cursor with the block row's base fields and
+first column, which its segment carried from the walk (with their stored parity bits, so
+a corrupted field stays detectable). The load and the write-backs never overlap (the load
+waits until every segment in flight is written back), so the write port is never asked
+twice in a cycle. At 155 bits x 32 entries (Sensor-hub) the table is above the wrappers'
+macro threshold and maps to register-file macros; three tables of one field group each
+would each stay below it as flip-flops.
 
 A flop per entry says whether the working cursor belongs to the current pixel group. All
 bits are cleared in the cycle a ``pg_first`` job is taken, so the first job of a pixel
@@ -104,9 +120,9 @@ image (``wt_ptr_base``, ``wt_tiles``, ``wt_val_bytes``) differs, or after a flus
 load waits until every segment in flight is written back, then reads each pointer of
 the pass as two 4-byte halves (one read per cycle; the image base is only 4-byte
 aligned, so a pointer may straddle words), then the first column index of every
-non-empty block row (one read per cycle). The cost is about ``3 x br_cnt`` cycles per
-pass (about 400 cycles for 128 entries, 100 for 32), paid once per pass. The
-load owns the metadata port while it runs.
+non-empty block row (one read per cycle, the returned index written as above). The cost
+is about ``4 x br_cnt`` cycles per pass (about 520 cycles for 128 entries, 130 for 32),
+paid once per pass. The load owns the metadata port while it runs.
 
 Read scheduling
 ---------------
@@ -141,19 +157,31 @@ cycle. Each port keeps its requests in order with its own tag queue; a request t
 not accepted stays offered unchanged. The bundle's slot is reserved before any of its
 reads is issued, so responses (no backpressure) always have room.
 
+Request registers (``ri_wsd_rreq``): every scratchpad request of the unit (metadata port,
+value ports 0 and 1) leaves from an output register, valid and address, with a second
+register (skid) behind it. A request is taken into the skid when the output register
+holds a refused one, and the requester's ready is the skid's empty flag, a register; the
+scratchpad's ready only enables the two registers (the output takes the skid or the new
+request). So no path runs from a requester's address adder into the scratchpad's
+arbitration, nor from the scratchpad's ready into a requester's issue logic, and a
+requester that is accepted every cycle issues one read per cycle, one cycle later than
+without the registers. A held request stays offered, unchanged, until accepted; the
+registers are not flushed (a request taken is issued).
+
 Value-port sharing (``ri_wsd_rdmux``): a value read always has the port it asks for; a
 column read takes a port without a value read (port 1 first, since every bundle's first
-fresh word is on port 0). A request offered to the scratchpad and not accepted stays on
-its port, unchanged, until it is accepted, and holds off the other requester of that
-port. Each port keeps the owner and column tag of its accepted reads in order and
-routes each response back to the value fetch or, with its tag, to the metadata buffer.
-These owner queues are not flushed: every accepted read returns.
+fresh word is on port 0) whose request register can take it. Each port keeps the owner
+and column tag of every request it takes, in order, in its owner queue, and routes each
+response back to the value fetch or, with its tag, to the metadata buffer. Neither the
+owner queues nor the request registers are flushed: every request taken returns.
 
-Every read path counts its outstanding reads. ``i_flush`` turns that count into a drop
-count (including a read accepted in the flush cycle); the responses of those reads are
-discarded as they return. Column reads return on two ports, so none is issued after a
-flush until the column drop count is zero; every column response seen while it is
-non-zero is then one of the earlier reads.
+Outstanding reads and the flush: the metadata port counts its reads from the cycle the
+request register takes them; ``i_flush`` turns that count into a drop count (including a
+read taken in the flush cycle), and the responses of those reads are discarded as they
+return. The value ports drop in the port sharing: at ``i_flush`` each port takes the
+number of reads its owner queue holds (including one taken in the flush cycle) as its
+drop count and passes none of their responses on, so the value fetch and the column
+reads restart their own counts at the flush and issue new reads at once.
 
 Format checks
 -------------
@@ -248,51 +276,85 @@ words a bundle).
 Parity
 ------
 
-Two FIFOs carry an even-parity bit over their data field and one over their control
-field, with the error-injection IDs of the INJ_FIFO target (errors chapter, Error
-injection; the unit's ``i_csr``):
+Every storage of the unit carries even parity with the error-injection IDs of the
+INJ_FIFO target (errors chapter, Internal FIFO parity and Error injection; the unit's
+``i_csr``). IDs 3 and 4 have a data and a control field; IDs 5 to 10 have a control
+field only:
 
-=== ============================ ============================== ==============================
-ID  FIFO                         data field                     control field
-=== ============================ ============================== ==============================
-4   tile queue (``ri_wsd_tq``)   ``vals`` and ``poison`` of     ``pattern``, ``count``,
-                                 each tile                      ``tcol``, ``entry``,
-                                                                ``seg_last``, ``job_last``,
-                                                                ``pg_last``, ``buf_id``,
-                                                                ``bank``
-5   value slots (``ri_wsd_val``) each value word with its       the bundle descriptor: header
-                                 sub-word poison (one bit per   (address, byte count,
-                                 word, also kept for the        ``cont``), tile mask and tile
-                                 carried word)                  descriptors, first word, word
-                                                                count, carry flag
-=== ============================ ============================== ==============================
+=== ============================== ================================ =====================
+ID  storage                        parity bits                      checked when
+=== ============================== ================================ =====================
+3   tile queue (``ri_wsd_tq``)     data: ``vals`` and ``poison`` of the tile queue offers
+                                   each tile; control: ``pattern``, the tile
+                                   ``count``, ``tcol``, ``entry``,
+                                   ``seg_last``, ``job_last``,
+                                   ``pg_last``, ``buf_id``, ``bank``
+4   value slots (``ri_wsd_val``)   data: each value word with its   the window stage
+                                   sub-word poison (one bit per     takes the slot
+                                   word, also kept for the carried
+                                   word); control: the bundle
+                                   descriptor (header, tile mask
+                                   and tile descriptors, first
+                                   word, word count, carry flag)
+5   segment queue and the          one bit per queue entry (the     queue entry: when
+    walker's in-flight list        segment) and per in-flight       popped; in-flight
+                                   entry (the pass entry)           entry: every cycle
+                                                                    it is held
+6   metadata buffers               one bit per header word and per  the tile decoder
+    (``ri_wsd_meta``)              column word (with its poison),   uses the head buffer
+                                   one over the segment descriptor  (words the segment
+                                   and read plan                    reads)
+7   metadata read-tag queue        one bit per tag                  its response returns
+8   value read-tag queues (two)    one bit per tag                  its response returns
+9   port owner queues (two)        one bit per entry (owner and     its response returns
+                                   column tag)
+10  cursor table                   one bit per base cursor, first   the walk tests the
+                                   column and working cursor of     entry (the field it
+                                   each entry                       selects; the base
+                                                                    always), the load's
+                                                                    column phase reads
+                                                                    a first-tile address
+=== ============================== ================================ =====================
 
-Checks: the tile queue checks the tiles it offers; the value slots check the head slot
-at the window stage (every word the bundle uses and the descriptor). A data-field error
-is ERR_FIFO_DATA (a data error): the tile (ID 4) or every tile of the bundle (ID 5) is
-delivered with ``poison`` set and the stream continues, unless the policy makes the
-command processor abort. A control-field error is ERR_FIFO_CTRL (a command error): an
-offered tile that fails is not delivered, nor any tile after it, and the decoder halts
-as after a format check until ``i_flush``. ``o_err`` carries one report per cycle in
-the order FIFO_CTRL, FORMAT, FIFO_DATA; a lower report of the same cycle is dropped (its
-data is poisoned all the same) and nothing is reported once halted. ``addr`` and
-``info`` are 0 for both parity classes.
+Outcome. A data-field error is ERR_FIFO_DATA (a data error): the tile (ID 3) or every
+tile of the bundle (ID 4) is delivered with ``poison`` set and the stream continues,
+unless the policy makes the command processor abort. A control-field error of any ID is
+ERR_FIFO_CTRL (a command error): the decoder halts as after a format check, nothing is
+delivered from the cycle after the report on (the tiles of the failing entry come later
+than that: a segment, metadata buffer, tag or cursor is used at least two cycles before
+any tile it produces reaches the tile queue's output), and it stays halted until
+``i_flush``. An offered tile whose control field fails is not delivered, nor any tile after
+it. A read-tag or owner entry that fails is not used: its response is written nowhere
+(it is still counted as returned, so the flush's drop counts stay exact). The command
+processor's abort flushes the decoder, which empties every queue and buffer, drops the
+responses still due and reloads the cursor table (the flush clears the base table's valid
+flag), so no corrupted entry outlives the command. ``o_err`` carries one report per cycle
+in the order FIFO_CTRL, FORMAT, FIFO_DATA; a lower report of the same cycle is dropped (its
+data is poisoned all the same) and nothing is reported once halted, so each error is
+reported once. ``addr`` and ``info`` are 0 for both parity classes.
 
-Injection: while ``csr.inj_arm`` is set, ``csr.inj_target`` is INJ_FIFO and
-``csr.inj_mask[3:0]`` is 4 or 5, the next write into that FIFO has its stored parity
-bit flipped: the data field when ``inj_mask[4] = 0``, the control field when it is 1.
-For ID 4 the write is the first tile of the next push; for ID 5 it is the next value
-word written from a response (port 0 before port 1) or, for the control field, the next
-bundle taken. A single shot (``inj_every = 0``) is applied once and pulses
-``o_inj_done`` (registered, the cycle after); it is not applied again until
-``inj_arm`` has been low. With ``inj_every`` every write is flipped and ``o_inj_done``
-stays low.
+Injection (``ri_fifo_inj``, IDs 3..10 contiguous): while ``csr.inj_arm`` is set,
+``csr.inj_target`` is INJ_FIFO and ``inj_fifo_id(csr.inj_mask)`` is one of the unit's IDs,
+the next write into that storage has its stored parity bit flipped: for IDs 3 and 4 the
+data field when ``inj_fifo_ctrl(csr.inj_mask)`` is 0, the control field when it is 1; IDs 5
+to 10 take either value on their control field. The write is:
 
-Not protected: the segment queue, the metadata buffers, the metadata and value read-tag
-queues, the port owner queues and the cursor tables (the FIFO ID range of the unit has
-two IDs). The segment queue and the cursors are covered indirectly by the format checks
-(a corrupted cursor reads a header or column that fails them, or a value count that
-fails VAL_BYTES), not by a parity check.
+* ID 3: the first tile of the next push; ID 4: the next value word written from a
+  response (port 0 before port 1) or, for the control field, the next bundle taken;
+* ID 5: the next segment pushed (its queue entry and, for a segment with tiles, its
+  in-flight entry, written in the same cycle);
+* ID 6: the next write into a metadata buffer, in the order descriptor (a segment
+  taking the buffer), header word, column word of value port 0, of port 1;
+* ID 7: the next metadata-port read taken (load or header read); ID 8: the next value
+  read taken (port 0 before port 1); ID 9: the next read taken by either value port
+  (port 0 before port 1);
+* ID 10: the next cursor-table write: the base fields of a pointer, the first column of
+  the column phase or the working cursor of a write-back.
+
+A single shot (``inj_every = 0``) is applied once and pulses ``o_inj_done`` (registered,
+the cycle after); it is not applied again until ``inj_arm`` has been low. With
+``inj_every`` every write is flipped and ``o_inj_done`` stays low. A shot whose write is
+dropped before it is used (for example by a flush) leaves no report.
 
 Unit boundary
 -------------
@@ -307,10 +369,11 @@ path into ``o_err`` (the flow's worst path of the parity version before that reg
 ``i_layer`` to the error register, -28.9 ps at the WC corner with 30 % port delays).
 Checked with Yosys on both configurations: after ``synth -flatten`` and ``splitnets``,
 the combinational input cone of every output port (stopping at flip-flops) contains no
-input port other than the clock and reset. Outputs still depend combinationally on
-registered state inside the unit: ``o_meta_valid``/``o_meta_addr`` (metadata issue and
-load request), ``o_val_valid``/``o_val_addr`` (port sharing of registered requests),
-``o_tile_valid``/``o_tile`` (tile queue read, its parity checks and the halt).
+input port other than the clock and reset. The scratchpad requests ``o_meta_valid``,
+``o_meta_addr``, ``o_val_valid`` and ``o_val_addr`` are flip-flop outputs (request
+registers, Read scheduling), and ``i_meta_ready`` and ``i_val_ready`` reach only the
+enables of those registers. ``o_tile_valid``/``o_tile`` still depend combinationally on
+registered state inside the unit (tile queue read, its parity checks and the halt).
 
 Area
 ----
@@ -444,11 +507,8 @@ Limitations
 * The base table is reused when a new command has the same ``br_base`` and the same image
   base and sizes; a command whose image was rewritten in place between two such commands
   needs a flush in between (or the ``pass_first`` job bit requested from the package).
-* The segment queue, the metadata buffers, the read-tag and owner queues and the cursor
-  tables carry no parity (Parity).
-* The Sensor-hub cursor tables stay flip-flops (three wrappers of at most 2,560 bits):
-  one wrapper of all three fields would exceed the macro threshold but needs the load to
-  write the base fields and the first column together and the write-back to carry the
-  base fields.
+* The cursor valid bits, the epoch and the state of the sub-blocks (pointers, counters,
+  the job register) carry no parity: they are control state, like the state machines
+  of the other units (errors chapter, Not implemented in this release).
 * BF16 is decoded (K-slice, value bytes, VAL_BYTES) and checked on the private bench
   only: the descriptor check rejects BF16 commands, so no top-level test reaches it.

@@ -1,21 +1,22 @@
 // ri_wsd_meta: metadata fetch of the weight stream decoder. Each segment from the walker
 // takes one of NMB metadata buffers (reserved before any read is issued) and reads the
-// header words of its first min(KS, tiles left in the block row) tiles (KS the tile columns
-// of the layer's K-slice: WIN_CH/4 INT8, WIN_CH/8 BF16) and the
-// column-index words of the tiles after its first one, up to the tile that ends the
-// segment; whole words are fetched once and every header or column index in them is
-// used. Header words go on the metadata port, column words on a value port the value
-// fetcher leaves idle (ri_wsd_rdmux): two issue pointers walk the buffers in order, one
-// per kind, so a segment's header and column reads overlap. The buffers fill while
-// earlier segments are decoded, so the next segments' metadata is prefetched while the
-// current one streams. A marker-only segment reads nothing. While the walker loads a
-// base table it owns the metadata port; its reads are tagged and their responses routed
-// back to it.
+// header words of its first min(KS, tiles left in the block row) tiles (KS the K-slice's
+// tile columns: WIN_CH/4 INT8, WIN_CH/8 BF16) and the column-index words of the tiles
+// after its first one, up to the tile that ends the segment; every index of a fetched
+// word is used. Header words go on the metadata port (through a request register,
+// ri_wsd_rreq), column words on a value port the value fetcher leaves idle
+// (ri_wsd_rdmux); two issue pointers walk the buffers in order, so a segment's header
+// and column reads overlap and later segments are prefetched while one streams. A
+// marker-only segment reads nothing. While the walker loads a base table it owns the
+// metadata port; its reads are tagged and their responses routed back to it.
+// Parity (control fields): buffers (FIFO ID 6) one even-parity bit per header and column
+// word (with its poison) and one over the descriptor and read plan, checked when the tile
+// decoder uses the head buffer; read tags (FIFO ID 7) one bit each, checked when the
+// response returns (a failing tag is not used). Flips come from the top (write strobes).
 // Ports: one header (or load) read and one column read per cycle, valid/ready,
-// responses in order per port SPM_RD_LAT cycles after acceptance with no backpressure;
-// after i_flush the responses of earlier reads are counted and dropped, and no column
-// read starts until those of the column reads are. Output: the oldest segment whose
-// words have all arrived, held until i_mseg_pop.
+// responses in order SPM_RD_LAT cycles after acceptance, no backpressure; after i_flush
+// the metadata port's earlier responses are counted and dropped (the port sharing drops
+// the column reads'). Output: the oldest complete segment, held until i_mseg_pop.
 module ri_wsd_meta
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -42,6 +43,7 @@ module ri_wsd_meta
     input  logic                             i_seg_valid,        // segment offered
     output logic                             o_seg_ready,        // a metadata buffer is free
     input  wsd_seg_t                         i_seg,              // segment
+    input  logic                             i_seg_par,          // its stored parity bit
     // base-table load reads of the walker
     input  logic                             i_ld_active,        // walker owns the port
     input  logic                             i_ld_req_valid,     // load read offered
@@ -77,6 +79,14 @@ module ri_wsd_meta
     output logic        [WBYW-3:0]           o_mseg_hoff,        // first header, dword in word 0
     output logic        [WBYW-2:0]           o_mseg_coff,        // second tile's column, halfword
     input  logic                             i_mseg_pop,         // tile decoder is done with it
+    input  logic                             i_mseg_use,         // tile decoder uses it
+    // parity: flips of this cycle's writes, errors of used entries
+    input  logic                             i_inj_meta,         // flip this buffer write
+    output logic                             o_wr_meta,          // a buffer write
+    output logic                             o_perr_meta,        // head buffer failed
+    input  logic                             i_inj_tag,          // flip this tag push
+    output logic                             o_wr_tag,           // a tag push
+    output logic                             o_perr_tag,         // returned tag failed
     // status
     output logic                             o_idle              // no buffer held, no read out
 );
@@ -91,6 +101,7 @@ module ri_wsd_meta
     logic [NWW-1:0] widx;  // word within the buffer: headers first, then columns
     wsd_ld_tag_t    ltag;
   } mtag_t;
+  localparam int unsigned MTW = $bits(mtag_t);
 
   // ------------------------------------------------------------ state
   wsd_seg_t mb_seg_r[NMB];
@@ -105,6 +116,9 @@ module ri_wsd_meta
   logic [HW-1:0][NSUB-1:0] mb_hp_r[NMB];
   logic [CW-1:0][WB-1:0] mb_col_r[NMB];
   logic [CW-1:0][NSUB-1:0] mb_cp_r[NMB];
+  logic [HW-1:0] mb_hpar_r[NMB];  // even parity of each header word with its poison
+  logic [CW-1:0] mb_cpar_r[NMB];  // even parity of each column word with its poison
+  logic mb_dpar_r[NMB];  // even parity of the segment descriptor and read plan
   logic [MBW-1:0] head_r;
   logic [MBW-1:0] tail_r;
   logic [MBW-1:0] iss_r;  // header issue: buffer
@@ -117,8 +131,7 @@ module ri_wsd_meta
   logic [MBW-1:0] ciss_r;  // column issue: buffer
   logic [MBW:0] n_ciss_r;  // buffers with column reads to issue
   logic [NWW-1:0] ciss_w_r;  // column issue: word
-  logic [OUT_W-1:0] cout_r;  // column reads outstanding
-  logic [OUT_W-1:0] cdrop_r;  // column responses still to drop
+  logic [OUT_W-1:0] cout_r;  // column reads outstanding since the last flush
   logic cpend_r;  // column read offered, not accepted
 
   // ------------------------------------------------------------ combinational signals
@@ -142,6 +155,9 @@ module ri_wsd_meta
   logic [1:0] crsp_keep;
   logic [1:0] c_nrsp;
   logic seg_req;
+  logic rq_valid;  // request into the metadata port's request register
+  logic rq_ready;
+  logic [WA-1:0] rq_addr;
   logic seg_fire;
   logic ld_fire;
   logic port_fire;
@@ -150,11 +166,14 @@ module ri_wsd_meta
   logic tagq_valid;
   mtag_t tagq_in;
   mtag_t tagq_out;
-  /* verilator lint_off UNUSEDSIGNAL */  // ready/valid suffice; control queue without parity
+  logic [MTW:0] tagq_ent;  // {parity, tag}
+  /* verilator lint_off UNUSEDSIGNAL */  // ready/valid suffice; parity is checked here
   logic [$clog2(TAGQ+1)-1:0] tagq_count;
   logic tagq_par;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic tag_bad;  // returned tag failed its parity check
   logic rsp_keep;
+  logic rsp_use;  // response of a read since the flush whose tag passed
   logic rsp_seg;
   logic pop;
 
@@ -181,6 +200,27 @@ module ri_wsd_meta
     end
   end
 
+  // Buffer-write injection: the first write of the cycle in the order descriptor, header
+  // word, column word of port 0, of port 1.
+  logic       flip_desc;
+  logic       flip_hdr;
+  logic [1:0] flip_col;
+
+  assign o_wr_meta   = seg_acc || rsp_seg || (crsp_keep != '0);
+  assign flip_desc   = i_inj_meta && seg_acc;
+  assign flip_hdr    = i_inj_meta && rsp_seg && !seg_acc;
+  assign flip_col[0] = i_inj_meta && crsp_keep[0] && !seg_acc && !rsp_seg;
+  assign flip_col[1] = i_inj_meta && crsp_keep[1] && !crsp_keep[0] && !seg_acc && !rsp_seg;
+
+  // The segment's part of the descriptor parity is the bit stored with it in the segment
+  // queue (checked there when it was popped), so only the read plan is added here.
+  always_ff @(posedge i_clk) begin
+    if (seg_acc) begin
+      mb_dpar_r[tail_r] <= i_seg_par ^ (^{ha0[WA+WBYW-1:WBYW], ca0[WA+WBYW-1:WBYW], nh_nxt,
+                                          nc_nxt, ha0[WBYW-1:2], ca0[WBYW-1:1]}) ^ flip_desc;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (seg_acc) begin
       mb_seg_r[tail_r]  <= i_seg;
@@ -198,11 +238,11 @@ module ri_wsd_meta
   assign seg_req = !i_ld_active && (!i_halt || pend_r) && (n_iss_r != '0) &&
       (mb_nh_r[iss_r] != '0) && tagq_ready;
   assign seg_addr = mb_hw0_r[iss_r] + WA'(iss_w_r);
-  assign o_meta_valid = i_ld_active ? (i_ld_req_valid && tagq_ready) : seg_req;
-  assign o_meta_addr = i_ld_active ? i_ld_req_tag.addr[WA+WBYW-1:WBYW] : seg_addr;
-  assign o_ld_req_ready = i_ld_active && i_meta_ready && tagq_ready;
-  assign seg_fire = seg_req && i_meta_ready;
-  assign ld_fire = i_ld_active && i_ld_req_valid && tagq_ready && i_meta_ready;
+  assign rq_valid = i_ld_active ? (i_ld_req_valid && tagq_ready) : seg_req;
+  assign rq_addr = i_ld_active ? i_ld_req_tag.addr[WA+WBYW-1:WBYW] : seg_addr;
+  assign o_ld_req_ready = i_ld_active && rq_ready && tagq_ready;
+  assign seg_fire = seg_req && rq_ready;
+  assign ld_fire = i_ld_active && i_ld_req_valid && tagq_ready && rq_ready;
   assign port_fire = seg_fire || ld_fire;
   // A buffer is done issuing after its last word, or at once when it needs none.
   assign iss_adv = (n_iss_r != '0) &&
@@ -224,15 +264,34 @@ module ri_wsd_meta
     if (!i_rst_n || i_flush) begin
       pend_r <= 1'b0;
     end else begin
-      pend_r <= o_meta_valid && !i_meta_ready;
+      pend_r <= rq_valid && !rq_ready;
     end
   end
 
+  // Request register of the metadata port: valid and address to the scratchpad come
+  // from registers; it is not flushed (a read taken is issued and counted outstanding).
+  /* verilator lint_off UNUSEDSIGNAL */  // the outstanding count covers held requests
+  logic rq_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ri_wsd_rreq #(
+      .WA(WA)
+  ) u_rreq (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_in_valid(rq_valid),
+      .o_in_ready(rq_ready),
+      .i_in_addr (rq_addr),
+      .o_valid   (o_meta_valid),
+      .i_ready   (i_meta_ready),
+      .o_addr    (o_meta_addr),
+      .o_busy    (rq_busy)
+  );
+
   // ------------------------------------------------------------ column read issue
-  // Column reads wait after a flush until the responses of the earlier ones are dropped,
-  // so every response seen while the drop count is non-zero is one of them.
+  // The port sharing discards the column responses of reads taken before a flush.
   assign c_req = (!i_halt || cpend_r) && (n_ciss_r != '0) && (mb_nc_r[ciss_r] != '0) &&
-      (cdrop_r == '0) && (32'(cout_r) < TAGQ);
+      (32'(cout_r) < TAGQ);
   assign o_col_valid = c_req;
   assign o_col_addr = mb_cw0_r[ciss_r] + WA'(ciss_w_r);
   assign o_col_tag.slot = ciss_r;
@@ -265,8 +324,10 @@ module ri_wsd_meta
     tagq_in.ltag = i_ld_req_tag;
   end
 
+  assign o_wr_tag = port_fire;
+
   ri_fifo #(
-      .WIDTH($bits(mtag_t)),
+      .WIDTH(MTW + 1),
       .DEPTH(TAGQ)
   ) u_tagq (
       .i_clk       (i_clk),
@@ -274,18 +335,23 @@ module ri_wsd_meta
       .i_flush     (i_flush),
       .i_push_valid(port_fire),
       .o_push_ready(tagq_ready),
-      .i_push_data (tagq_in),
+      .i_push_data ({(^tagq_in) ^ (i_inj_tag && port_fire), tagq_in}),
       .o_pop_valid (tagq_valid),
       .i_pop_ready (rsp_keep),
-      .o_pop_data  (tagq_out),
+      .o_pop_data  (tagq_ent),
       .o_count     (tagq_count),
       .o_parity_err(tagq_par)
   );
 
   // ------------------------------------------------------------ responses
-  // Responses to reads issued before a flush are counted off and dropped.
-  assign rsp_keep = i_meta_rsp_valid && (drop_r == '0);
-  assign rsp_seg  = rsp_keep && !tagq_out.ld;
+  // Responses to reads issued before a flush are counted off and dropped. A tag that
+  // fails its parity check is not used: the word goes nowhere.
+  assign tagq_out   = tagq_ent[MTW-1:0];
+  assign rsp_keep   = i_meta_rsp_valid && (drop_r == '0);
+  assign tag_bad    = rsp_keep && (^tagq_ent);
+  assign rsp_use    = rsp_keep && !tag_bad;
+  assign rsp_seg    = rsp_use && !tagq_out.ld;
+  assign o_perr_tag = tag_bad && !i_flush;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -302,27 +368,18 @@ module ri_wsd_meta
     end
   end
 
-  assign c_nrsp = 2'(i_col_rsp_valid[0]) + 2'(i_col_rsp_valid[1]);
-  for (genvar p = 0; p < 2; p++) begin : g_crsp
-    assign crsp_keep[p] = i_col_rsp_valid[p] && (cdrop_r == '0);
-  end
+  assign c_nrsp    = 2'(i_col_rsp_valid[0]) + 2'(i_col_rsp_valid[1]);
+  assign crsp_keep = i_col_rsp_valid;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cout_r  <= '0;
-      cdrop_r <= '0;
+    if (!i_rst_n || i_flush) begin
+      cout_r <= '0;
     end else begin
-      // A column read accepted in the flush cycle is outstanding like the earlier ones.
       cout_r <= cout_r + OUT_W'(c_fire) - OUT_W'(c_nrsp);
-      if (i_flush) begin
-        cdrop_r <= cout_r + OUT_W'(c_fire) - OUT_W'(c_nrsp);
-      end else if (cdrop_r != '0) begin
-        cdrop_r <= cdrop_r - OUT_W'(c_nrsp);
-      end
     end
   end
 
-  assign o_ld_rsp_valid  = rsp_keep && tagq_out.ld && !i_flush;
+  assign o_ld_rsp_valid  = rsp_use && tagq_out.ld && !i_flush;
   assign o_ld_rsp_tag    = tagq_out.ltag;
   assign o_ld_rsp_data   = i_meta_rsp_data;
   assign o_ld_rsp_poison = i_meta_rsp_poison;
@@ -331,12 +388,23 @@ module ri_wsd_meta
     if (rsp_seg) begin
       mb_hdr_r[tagq_out.slot][tagq_out.widx] <= i_meta_rsp_data;
       mb_hp_r[tagq_out.slot][tagq_out.widx]  <= i_meta_rsp_poison;
+      for (int w = 0; w < HW; w++) begin
+        if (tagq_out.widx == NWW'(w)) begin
+          mb_hpar_r[tagq_out.slot][w] <= (^{i_meta_rsp_data, i_meta_rsp_poison}) ^ flip_hdr;
+        end
+      end
     end
     // Two column responses in one cycle are different words.
     for (int p = 0; p < 2; p++) begin
       if (crsp_keep[p]) begin
         mb_col_r[i_col_rsp_tag[p].slot][i_col_rsp_tag[p].widx] <= i_col_rsp_data[p];
         mb_cp_r[i_col_rsp_tag[p].slot][i_col_rsp_tag[p].widx]  <= i_col_rsp_poison[p];
+        for (int w = 0; w < CW; w++) begin
+          if (i_col_rsp_tag[p].widx == NWW'(w)) begin
+            mb_cpar_r[i_col_rsp_tag[p].slot][w] <= (^{i_col_rsp_data[p], i_col_rsp_poison[p]}) ^
+                flip_col[p];
+          end
+        end
       end
     end
   end
@@ -389,6 +457,27 @@ module ri_wsd_meta
   assign o_mseg_hoff = mb_hoff_r[head_r];
   assign o_mseg_coff = mb_coff_r[head_r];
 
+  // Parity of the head buffer when the tile decoder uses it: the descriptor and every
+  // word the segment reads (words beyond its counts hold nothing of it).
+  always_comb begin
+    logic bad;
+    bad = (^{mb_seg_r[head_r], mb_hw0_r[head_r], mb_cw0_r[head_r], mb_nh_r[head_r],
+             mb_nc_r[head_r], mb_hoff_r[head_r], mb_coff_r[head_r]}) != mb_dpar_r[head_r];
+    for (int w = 0; w < HW; w++) begin
+      if (NWW'(w) < mb_nh_r[head_r] &&
+          ((^{mb_hdr_r[head_r][w], mb_hp_r[head_r][w]}) != mb_hpar_r[head_r][w])) begin
+        bad = 1'b1;
+      end
+    end
+    for (int w = 0; w < CW; w++) begin
+      if (NWW'(w) < mb_nc_r[head_r] &&
+          ((^{mb_col_r[head_r][w], mb_cp_r[head_r][w]}) != mb_cpar_r[head_r][w])) begin
+        bad = 1'b1;
+      end
+    end
+    o_perr_meta = i_mseg_use && o_mseg_valid && bad;
+  end
+
   assign o_idle = (cnt_r == '0) && (out_r == '0) && (cout_r == '0);
 
   // ------------------------------------------------------------ parameter checks
@@ -410,18 +499,12 @@ module ri_wsd_meta
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_acc |->
       (32'(nh_nxt) <= HW && 32'(nc_nxt) <= CW))
   else $error("ri_wsd_meta: segment needs more metadata words than a buffer holds");
-  a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (o_meta_valid && !i_meta_ready) |=> (o_meta_valid && $stable(
-      o_meta_addr
-  )))
-  else $error("ri_wsd_meta: metadata request withdrawn or changed");
   a_out_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_r) <= TAGQ + 4)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_r) <= 2 * TAGQ)
   else $error("ri_wsd_meta: outstanding read count out of range");
   a_cout_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(cout_r) <= TAGQ && 32'(c_nrsp) <= 32'(cout_r) && cdrop_r <= cout_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      32'(cout_r) <= TAGQ && 32'(c_nrsp) <= 32'(cout_r))
   else $error("ri_wsd_meta: column read count out of range");
   a_col_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

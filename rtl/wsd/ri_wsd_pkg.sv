@@ -1,9 +1,11 @@
 // ri_wsd_pkg: types local to the weight stream decoder (rtl/wsd). The segment descriptor
-// passed from the cursor walker to the metadata fetcher and the tile decoder, the cursor
-// write-back, the tile descriptors of a bundle passed from the tile decoder to the value
-// stage, the read tags of the base-table load and of the column-index reads, and the
-// format-check report. Widths are the largest of any configuration (tile index and value
-// offset 20 bits as the descriptor fields, entries 8 bits as tile_t). No logic.
+// passed from the cursor walker to the metadata fetcher and the tile decoder (with the
+// block row's base cursor, which the write-back rewrites beside the working cursor in the
+// one cursor-table entry), the cursor write-back, the tile descriptors of a bundle passed
+// from the tile decoder to the value stage, the read tags of the base-table load and of
+// the column-index reads, and the format-check report. Widths are the largest of any
+// configuration (tile index and value offset 20 bits as the descriptor fields, entries 8
+// bits as tile_t). No logic.
 package ri_wsd_pkg;
   import ri_cfg_pkg::*;
 
@@ -17,9 +19,6 @@ package ri_wsd_pkg;
   localparam int unsigned NMB = 4;  // metadata buffers
   localparam int unsigned MBW = 2;  // metadata buffer index
   localparam int unsigned MWW = 3;  // word index within a metadata buffer
-  // Error-injection IDs of the decoder's FIFOs (INJ_FIFO target, ri_pkg inj_fifo_id).
-  localparam ri_pkg::fifo_id_t FIFO_ID_TQ = ri_pkg::FID_WSD_TQ;  // tile queue
-  localparam ri_pkg::fifo_id_t FIFO_ID_VAL = ri_pkg::FID_WSD_VAL;  // value slots (bundle descriptors, value words)
 
   // One (block row, K-slice) segment with at least one tile, or a marker-only segment
   // (null_seg) that carries the end markers of a job whose last segment is empty.
@@ -31,8 +30,12 @@ package ri_wsd_pkg;
     logic [TIDX_W-1:0] tile_row0;  // first tile of the block row (error reports)
     logic [TIDX_W-1:0] tile_end;   // first tile of the next block row
     logic [VOFF_W-1:0] voff;       // cursor: value offset of the segment's first tile
+    logic [VOFF_W-1:0] voff_row0;  // value offset of the block row's first tile
     logic [VOFF_W-1:0] voff_end;   // value offset of the next block row
     logic [COL_W-1:0]  ncol;       // cursor: column index of the segment's first tile
+    logic [COL_W-1:0]  col_row0;   // column index of the block row's first tile
+    logic              bpar;       // stored parity of the base fields, as read
+    logic              cpar;       // stored parity of col_row0, as read
     logic [15:0]       kc0;        // first tile column of the K-slice
     logic              job_last;   // entry br_hi of the job: markers on its last tile
     logic              pg_last;
@@ -41,13 +44,21 @@ package ri_wsd_pkg;
     logic              epoch;      // pixel-group epoch of the cursor read
   } wsd_seg_t;
 
-  // Cursor after a segment, written back to the working cursor table.
+  // Cursor after a segment, written back to the cursor table with the block row's base
+  // fields and their stored parity bits as the segment read them.
   typedef struct packed {
     logic [ENT_W-1:0]  entry;
-    logic [TIDX_W-1:0] tile;   // first tile not yet streamed
-    logic [VOFF_W-1:0] voff;   // its value offset
-    logic [COL_W-1:0]  ncol;   // its column index (the column that ended the segment)
-    logic              epoch;  // epoch of the segment; a stale epoch does not validate
+    logic [TIDX_W-1:0] tile;       // first tile not yet streamed
+    logic [VOFF_W-1:0] voff;       // its value offset
+    logic [COL_W-1:0]  ncol;       // its column index (the column that ended the segment)
+    logic              epoch;      // epoch of the segment; a stale epoch does not validate
+    logic [TIDX_W-1:0] tile_row0;  // base fields of the block row
+    logic [VOFF_W-1:0] voff_row0;
+    logic [TIDX_W-1:0] tile_end;
+    logic [VOFF_W-1:0] voff_end;
+    logic [COL_W-1:0]  col_row0;
+    logic              bpar;
+    logic              cpar;
   } wsd_wb_t;
 
   // One tile of a bundle, before its values are attached.

@@ -48,6 +48,7 @@ module ri_wsd_tdec
     input  logic       [WBYW-3:0]           i_mseg_hoff,   // first header, dword in word 0
     input  logic       [WBYW-2:0]           i_mseg_coff,   // second tile's column, halfword
     output logic                            o_mseg_pop,    // segment done
+    output logic                            o_mseg_use,    // head segment used this cycle
     // bundles to the value stage
     output logic                            o_bnd_valid,   // bundle available
     input  logic                            i_bnd_ready,   // bundle taken
@@ -302,6 +303,7 @@ module ri_wsd_tdec
   // ------------------------------------------------------------ outputs
   assign o_bnd_valid = i_mseg_valid && !i_halt && (i_mseg.null_seg || n != '0);
   assign o_mseg_pop  = fire && (i_mseg.null_seg || (seg_end && !err));
+  assign o_mseg_use  = fire;
 
   always_comb begin
     o_bnd_hdr.addr   = i_layer.wt_val_base + SPM_AW'(i_mseg.voff) + SPM_AW'(rel_r);
@@ -339,11 +341,18 @@ module ri_wsd_tdec
 
   assign o_wb_valid = fire && !i_mseg.null_seg && seg_end && !err;
   always_comb begin
-    o_wb.entry = i_mseg.entry;
-    o_wb.tile  = tidx_n;
-    o_wb.voff  = voff_n;
-    o_wb.ncol  = col_n;
-    o_wb.epoch = i_mseg.epoch;
+    o_wb.entry     = i_mseg.entry;
+    o_wb.tile      = tidx_n;
+    o_wb.voff      = voff_n;
+    o_wb.ncol      = col_n;
+    o_wb.epoch     = i_mseg.epoch;
+    o_wb.tile_row0 = i_mseg.tile_row0;
+    o_wb.voff_row0 = i_mseg.voff_row0;
+    o_wb.tile_end  = i_mseg.tile_end;
+    o_wb.voff_end  = i_mseg.voff_end;
+    o_wb.col_row0  = i_mseg.col_row0;
+    o_wb.bpar      = i_mseg.bpar;
+    o_wb.cpar      = i_mseg.cpar;
   end
 
   always_comb begin

@@ -9,9 +9,12 @@
 // -> tile decoder (checks, bundles) -> value fetch and realignment (NBQ slots) -> tile
 // queue. The first failed check is reported on o_err (one cycle) and
 // stops the decoder until i_flush; i_flush drops every job, segment, bundle and tile and
-// drops the responses of reads issued before it. Parity with injection (i_csr, FIFO IDs
-// 4 tile queue and 5 value slots): FIFO_CTRL halts like a format error, FIFO_DATA
-// poisons the tiles concerned; o_inj_done pulses when a single shot was applied.
+// drops the responses of reads issued before it. Every scratchpad request (metadata and
+// both value ports) leaves from a request register. Parity with injection (i_csr, FIFO
+// IDs 3..10: tile queue, value slots, segment queue, metadata buffers, metadata and
+// value read tags, port owner queues, cursor tables): FIFO_CTRL halts like a format
+// error, FIFO_DATA poisons the tiles concerned; o_inj_done pulses when a single shot
+// was applied.
 module ri_wsd_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -26,7 +29,7 @@ module ri_wsd_top
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  layer_t                        i_layer,
-    // registers: error injection (INJ_FIFO, FIFO IDs 4 and 5)
+    // registers: error injection (INJ_FIFO, FIFO IDs 3..10)
     /* verilator lint_off UNUSEDSIGNAL */  // injection fields only
     input  csr_t                          i_csr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -123,21 +126,36 @@ module ri_wsd_top
   logic        [               TPC-1:0]           tq_dperr;
   logic        [               TPC-1:0]           tq_cperr;
   tile_t       [               TPC-1:0]           tq_tiles;
-  logic                                           inj_tq_data;
-  logic                                           inj_tq_ctrl;
-  logic                                           inj_val_data;
-  logic                                           inj_val_ctrl;
-  logic                                           inj_tq_applied;
-  logic                                           inj_val_applied;
   logic                                           val_perr_data;
   logic                                           val_perr_ctrl;
+  logic                                           seg_par;
+  logic                                           val_wr_data;
+  logic                                           val_wr_ctrl;
+  logic                                           mseg_use;
+  // Parity-protected storage, index i = FIFO ID FID_WSD_TQ + i (ri_fifo_inj).
+  localparam int unsigned NFID = 8;
+  localparam int unsigned F_TQ = 0;  // tile queue (data and control)
+  localparam int unsigned F_VAL = 1;  // value slots (data and control)
+  localparam int unsigned F_SEG = 2;  // segment queue and in-flight list
+  localparam int unsigned F_META = 3;  // metadata buffers
+  localparam int unsigned F_MTAG = 4;  // metadata read tags
+  localparam int unsigned F_VTAG = 5;  // value read tags
+  localparam int unsigned F_OWN = 6;  // port owner queues
+  localparam int unsigned F_CUR = 7;  // cursor tables
+  logic   [NFID-1:0] fid_wr_data;
+  logic   [NFID-1:0] fid_wr_ctrl;
+  logic   [NFID-1:0] fid_flip_data;
+  logic   [NFID-1:0] fid_flip_ctrl;
+  logic   [NFID-1:0] fid_flip;  // either field (one-field storage)
+  logic   [NFID-1:0] fid_wr;  // one-field storage written
+  logic   [NFID-1:0] fid_perr;  // control-field errors of one-field storage
 
   // ------------------------------------------------------------ layer register
   // The layer changes only when the command processor dispatches a command, and jobs
   // are offered from the cycle after at the earliest (they pass the loop nest's job
   // queue), so a registered copy is current for every job. It keeps the layer input off
   // the decoder's check and address paths (input to register only).
-  layer_t                                         layer_r;
+  layer_t            layer_r;
 
   always_ff @(posedge i_clk) begin
     layer_r <= i_layer;
@@ -166,9 +184,16 @@ module ri_wsd_top
       .o_seg_valid    (seg_valid),
       .i_seg_ready    (seg_ready),
       .o_seg          (seg),
+      .o_seg_par      (seg_par),
       .i_wb_valid     (wb_valid),
       .i_wb           (wb),
       .o_err          (walk_err),
+      .i_inj_seg      (fid_flip[F_SEG]),
+      .o_wr_seg       (fid_wr[F_SEG]),
+      .o_perr_seg     (fid_perr[F_SEG]),
+      .i_inj_cur      (fid_flip[F_CUR]),
+      .o_wr_cur       (fid_wr[F_CUR]),
+      .o_perr_cur     (fid_perr[F_CUR]),
       .o_idle         (walk_idle)
   );
 
@@ -184,6 +209,7 @@ module ri_wsd_top
       .i_seg_valid      (seg_valid),
       .o_seg_ready      (seg_ready),
       .i_seg            (seg),
+      .i_seg_par        (seg_par),
       .i_ld_active      (ld_active),
       .i_ld_req_valid   (ld_req_valid),
       .o_ld_req_ready   (ld_req_ready),
@@ -215,6 +241,13 @@ module ri_wsd_top
       .o_mseg_hoff      (mseg_hoff),
       .o_mseg_coff      (mseg_coff),
       .i_mseg_pop       (mseg_pop),
+      .i_mseg_use       (mseg_use),
+      .i_inj_meta       (fid_flip[F_META]),
+      .o_wr_meta        (fid_wr[F_META]),
+      .o_perr_meta      (fid_perr[F_META]),
+      .i_inj_tag        (fid_flip[F_MTAG]),
+      .o_wr_tag         (fid_wr[F_MTAG]),
+      .o_perr_tag       (fid_perr[F_MTAG]),
       .o_idle           (meta_idle)
   );
 
@@ -236,6 +269,7 @@ module ri_wsd_top
       .i_mseg_hoff (mseg_hoff),
       .i_mseg_coff (mseg_coff),
       .o_mseg_pop  (mseg_pop),
+      .o_mseg_use  (mseg_use),
       .o_bnd_valid (bnd_valid),
       .i_bnd_ready (bnd_ready),
       .o_bnd_hdr   (bnd_hdr),
@@ -270,11 +304,15 @@ module ri_wsd_top
       .o_tp_mask       (tp_mask),
       .o_tp_tiles      (tp_tiles),
       .i_tp_ready      (tp_ready),
-      .i_inj_data      (inj_val_data),
-      .i_inj_ctrl      (inj_val_ctrl),
-      .o_inj_applied   (inj_val_applied),
+      .i_inj_data      (fid_flip_data[F_VAL]),
+      .i_inj_ctrl      (fid_flip_ctrl[F_VAL]),
+      .o_wr_data       (val_wr_data),
+      .o_wr_ctrl       (val_wr_ctrl),
       .o_perr_data     (val_perr_data),
       .o_perr_ctrl     (val_perr_ctrl),
+      .i_inj_tag       (fid_flip[F_VTAG]),
+      .o_wr_tag        (fid_wr[F_VTAG]),
+      .o_perr_tag      (fid_perr[F_VTAG]),
       .o_idle          (val_idle)
   );
 
@@ -299,6 +337,9 @@ module ri_wsd_top
       .i_ready      (i_val_ready),
       .o_addr       (o_val_addr),
       .i_rsp_valid  (i_val_rsp_valid),
+      .i_inj        (fid_flip[F_OWN]),
+      .o_wr         (fid_wr[F_OWN]),
+      .o_perr       (fid_perr[F_OWN]),
       .o_idle       (mux_idle)
   );
 
@@ -307,21 +348,20 @@ module ri_wsd_top
       .TPC  (TPC),
       .DEPTH(TQ_DEPTH)
   ) u_tq (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_push_mask  (tp_mask),
-      .i_push_tiles (tp_tiles),
-      .o_push_ready (tp_ready),
-      .o_valid      (tq_valid),
-      .o_tiles      (tq_tiles),
-      .i_ready      (i_tile_ready && !halt_r),
-      .o_dperr      (tq_dperr),
-      .o_cperr      (tq_cperr),
-      .i_inj_data   (inj_tq_data),
-      .i_inj_ctrl   (inj_tq_ctrl),
-      .o_inj_applied(inj_tq_applied),
-      .o_count      (tq_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_mask (tp_mask),
+      .i_push_tiles(tp_tiles),
+      .o_push_ready(tp_ready),
+      .o_valid     (tq_valid),
+      .o_tiles     (tq_tiles),
+      .i_ready     (i_tile_ready && !halt_r),
+      .o_dperr     (tq_dperr),
+      .o_cperr     (tq_cperr),
+      .i_inj_data  (fid_flip_data[F_TQ]),
+      .i_inj_ctrl  (fid_flip_ctrl[F_TQ]),
+      .o_count     (tq_count)
   );
 
   // ------------------------------------------------------------ tile delivery
@@ -349,38 +389,43 @@ module ri_wsd_top
   end
 
   // ------------------------------------------------------------ error injection
-  // An armed INJ_FIFO injection whose ID field (inj_fifo_id) names one of the decoder's
-  // FIFOs flips the stored parity of its next write: the data field when the field bit is 0, the
-  // control field when it is 1. A single shot is applied once until the arm drops.
-  logic inj_ok;
-  logic inj_used_r;
-  logic inj_applied;
-  logic inj_done_r;
-
+  // An armed INJ_FIFO injection whose ID names one of the decoder's storages flips the
+  // stored parity of its next write (ri_fifo_inj): for the tile queue and the value
+  // slots the field bit chooses the data or the control field; the other storages have
+  // a control field only and take either value of the field bit.
   always_comb begin
-    inj_ok = i_csr.inj_arm && (i_csr.inj_target == INJ_FIFO) && (i_csr.inj_every || !inj_used_r);
-    inj_tq_data = inj_ok && (inj_fifo_id(i_csr.inj_mask) == FIFO_ID_TQ) &&
-        !inj_fifo_ctrl(i_csr.inj_mask);
-    inj_tq_ctrl = inj_ok && (inj_fifo_id(i_csr.inj_mask) == FIFO_ID_TQ) &&
-        inj_fifo_ctrl(i_csr.inj_mask);
-    inj_val_data = inj_ok && (inj_fifo_id(i_csr.inj_mask) == FIFO_ID_VAL) &&
-        !inj_fifo_ctrl(i_csr.inj_mask);
-    inj_val_ctrl = inj_ok && (inj_fifo_id(i_csr.inj_mask) == FIFO_ID_VAL) &&
-        inj_fifo_ctrl(i_csr.inj_mask);
-    inj_applied = inj_tq_applied || inj_val_applied;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inj_used_r <= 1'b0;
-      inj_done_r <= 1'b0;
-    end else begin
-      inj_used_r <= i_csr.inj_arm && (inj_used_r || (inj_applied && !i_csr.inj_every));
-      inj_done_r <= inj_applied && !i_csr.inj_every;
+    for (int i = 0; i < NFID; i++) begin
+      fid_wr_data[i] = fid_wr[i];
+      fid_wr_ctrl[i] = fid_wr[i];
+      fid_flip[i]    = fid_flip_data[i] || fid_flip_ctrl[i];
     end
+    // The tile queue is written by the first tile of a push; the value slots' data field
+    // by a value word, their control field by a bundle.
+    fid_wr_data[F_TQ]  = tp_mask[0] && tp_ready && !i_flush;
+    fid_wr_ctrl[F_TQ]  = tp_mask[0] && tp_ready && !i_flush;
+    fid_wr_data[F_VAL] = val_wr_data;
+    fid_wr_ctrl[F_VAL] = val_wr_ctrl;
   end
 
-  assign o_inj_done = inj_done_r;
+  // Write strobes of the two-field storages come from their own ports.
+  assign fid_wr[F_TQ]    = 1'b0;
+  assign fid_wr[F_VAL]   = 1'b0;
+  assign fid_perr[F_TQ]  = 1'b0;
+  assign fid_perr[F_VAL] = 1'b0;
+
+  ri_fifo_inj #(
+      .N   (NFID),
+      .BASE(FID_WSD_TQ)
+  ) u_inj (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_csr      (i_csr),
+      .i_wr_data  (fid_wr_data),
+      .i_wr_ctrl  (fid_wr_ctrl),
+      .o_flip_data(fid_flip_data),
+      .o_flip_ctrl(fid_flip_ctrl),
+      .o_inj_done (o_inj_done)
+  );
 
   // ------------------------------------------------------------ first error and halt
   // One report per cycle, in this order: a control-field parity error (FIFO_CTRL; the
@@ -393,7 +438,7 @@ module ri_wsd_top
   logic perr_data;
 
   assign first_err = tdec_err.valid ? tdec_err : walk_err;
-  assign perr_ctrl = tq_ctrl_err || val_perr_ctrl;
+  assign perr_ctrl = tq_ctrl_err || val_perr_ctrl || (fid_perr != '0);
   assign perr_data = tq_data_err || val_perr_data;
 
   always_ff @(posedge i_clk) begin

@@ -17,25 +17,24 @@ module ri_wsd_tq
     parameter  int unsigned DEPTH = 8,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic              i_clk,          // clock
-    input  logic              i_rst_n,        // synchronous reset, active low
-    input  logic              i_flush,        // drop every tile
+    input  logic              i_clk,         // clock
+    input  logic              i_rst_n,       // synchronous reset, active low
+    input  logic              i_flush,       // drop every tile
     // push side
-    input  logic  [  TPC-1:0] i_push_mask,    // tiles pushed, a prefix
-    input  tile_t [  TPC-1:0] i_push_tiles,   // tiles
-    output logic              o_push_ready,   // room for TPC tiles
+    input  logic  [  TPC-1:0] i_push_mask,   // tiles pushed, a prefix
+    input  tile_t [  TPC-1:0] i_push_tiles,  // tiles
+    output logic              o_push_ready,  // room for TPC tiles
     // pop side
-    output logic  [  TPC-1:0] o_valid,        // oldest tiles, a prefix
-    output tile_t [  TPC-1:0] o_tiles,        // tiles
-    input  logic              i_ready,        // every valid tile is taken
-    output logic  [  TPC-1:0] o_dperr,        // offered tile failed its data-field check
-    output logic  [  TPC-1:0] o_cperr,        // offered tile failed its control-field check
-    // error injection (FIFO ID 4): flip a parity bit of the next push's first tile
-    input  logic              i_inj_data,     // data field
-    input  logic              i_inj_ctrl,     // control field
-    output logic              o_inj_applied,  // applied this cycle
+    output logic  [  TPC-1:0] o_valid,       // oldest tiles, a prefix
+    output tile_t [  TPC-1:0] o_tiles,       // tiles
+    input  logic              i_ready,       // every valid tile is taken
+    output logic  [  TPC-1:0] o_dperr,       // offered tile failed its data-field check
+    output logic  [  TPC-1:0] o_cperr,       // offered tile failed its control-field check
+    // error injection (FIFO ID 3): flip a parity bit of this push's first tile
+    input  logic              i_inj_data,    // data field
+    input  logic              i_inj_ctrl,    // control field
     // status
-    output logic  [CNT_W-1:0] o_count         // tiles held
+    output logic  [CNT_W-1:0] o_count        // tiles held
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -76,7 +75,6 @@ module ri_wsd_tq
       push_ent[k].dpar = tile_dpar(i_push_tiles[k]) ^ ((k == 0) && i_inj_data);
       push_ent[k].cpar = tile_cpar(i_push_tiles[k]) ^ ((k == 0) && i_inj_ctrl);
     end
-    o_inj_applied = (i_inj_data || i_inj_ctrl) && i_push_mask[0] && o_push_ready && !i_flush;
   end
 
   assign o_push_ready = (32'(count_r) + TPC <= DEPTH);

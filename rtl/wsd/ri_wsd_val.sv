@@ -4,18 +4,18 @@
 // previous bundle of its segment from the middle of a word takes that word from the
 // carry register (the last word of the previous slot, kept by the window stage) and
 // reads only the words after it, so each value word of a segment is read once. Fresh
-// word i of a bundle goes to value port (i mod 2), so both ports read in parallel (two
-// words, 2 * WORD_BITS / 8 bytes per cycle); each port keeps its requests in order and
-// its own tag queue. When the oldest slot has all its words, the window stage shifts
-// them to the bundle's first value byte (VWIN = TPC * 16 bytes with one poison bit per
-// byte from its 64-bit sub-word); the next stage cuts each tile's values out of the
-// window (value j = j-th non-zero, INT8 one byte, BF16 two bytes little-endian) and ORs
-// the poison of its bytes into tile.poison, then pushes the tiles to the tile queue.
-// Parity (FIFO ID 5): one even-parity bit per stored value word (data field, with its
-// poison) and one per bundle descriptor (control field), checked at the window stage; a
-// data error poisons the bundle's tiles, a control error is reported to the top.
-// Ports: requests valid/ready, responses in order SPM_RD_LAT cycles after acceptance
-// with no backpressure; after i_flush earlier responses are counted and dropped.
+// word i of a bundle goes to value port (i mod 2), so both ports read in parallel; each
+// port keeps its requests in order and its own tag queue. When the oldest slot has all
+// its words, the window stage shifts them to the bundle's first value byte (VWIN =
+// TPC * 16 bytes, one poison bit per byte); the next stage cuts each tile's values out of
+// the window (value j = j-th non-zero, INT8 one byte, BF16 two bytes little-endian), ORs
+// the poison of its bytes into tile.poison and pushes the tiles to the tile queue.
+// Parity: value slots (FIFO ID 4) one bit per value word with its poison (data field)
+// and per bundle descriptor (control field), checked at the window stage; read tags
+// (FIFO ID 8) one bit each, checked when the response returns (a failing tag is not
+// used). Flips come from the top, qualified by the write strobes o_wr_*.
+// Ports: requests valid/ready to the port sharing (ri_wsd_rdmux), which drops the
+// responses of reads taken before i_flush; responses in order, no backpressure.
 // Latency: last word returned to tile push two cycles.
 module ri_wsd_val
   import ri_cfg_pkg::*;
@@ -53,12 +53,17 @@ module ri_wsd_val
     output logic       [TPC-1:0]           o_tp_mask,         // tiles pushed, a prefix
     output tile_t      [TPC-1:0]           o_tp_tiles,        // tiles with values
     input  logic                           i_tp_ready,        // queue has room for TPC
-    // slot parity (FIFO ID 5): injection at the next write, errors at the window stage
-    input  logic                           i_inj_data,        // flip the next value word's
-    input  logic                           i_inj_ctrl,        // or next bundle's parity
-    output logic                           o_inj_applied,     // applied this cycle
+    // slot parity (FIFO ID 4): flips of this cycle's writes, errors at the window stage
+    input  logic                           i_inj_data,        // flip this value word write
+    input  logic                           i_inj_ctrl,        // flip this bundle's parity
+    output logic                           o_wr_data,         // a value word is written
+    output logic                           o_wr_ctrl,         // a bundle is taken
     output logic                           o_perr_data,       // bundle's value words failed
     output logic                           o_perr_ctrl,       // bundle descriptor failed
+    // read-tag parity (FIFO ID 8)
+    input  logic                           i_inj_tag,         // flip this tag push
+    output logic                           o_wr_tag,          // a tag is pushed
+    output logic                           o_perr_tag,        // a returned tag failed
     // status
     output logic                           o_idle             // no bundle, no read out
 );
@@ -86,6 +91,7 @@ module ri_wsd_val
     logic [BQW-1:0] slot;
     logic [NWW-1:0] widx;
   } vtag_t;
+  localparam int unsigned VTW = $bits(vtag_t);
 
   // ------------------------------------------------------------ state
   wsd_bhdr_t bq_hdr_r[NBQ];
@@ -106,6 +112,7 @@ module ri_wsd_val
   logic [NJ1-1:0] bq_wpar1_r[NBQ];
   logic bq_cpar_r[NBQ];  // even parity of the bundle descriptor (control field)
   logic cwpar_r;  // parity of the carried word
+  logic cwbad_r;  // the carried word failed its check in the bundle that read it (reported)
   logic f3_perr_r;  // the bundle in the tile stage failed its data-field check
   logic [BQW-1:0] head_r;
   logic [BQW-1:0] tail_r;
@@ -115,7 +122,6 @@ module ri_wsd_val
   logic [1:0][BQW:0] pn_r;  // slots each port has still to pass
   logic [1:0] pend_r;  // request offered and not yet accepted
   logic [1:0][OUT_W-1:0] out_r;
-  logic [1:0][OUT_W-1:0] drop_r;
   logic [WB-1:0] cw_r;  // carry: last word of the slot that left the window stage last
   logic [NSUB-1:0] cwp_r;
   logic f3_vld_r;
@@ -136,6 +142,9 @@ module ri_wsd_val
   logic [1:0] tq_ready;
   logic [1:0] tq_valid;
   vtag_t [1:0] tq_out;
+  logic [1:0][VTW:0] tq_ent;  // {parity, tag}
+  logic [1:0] tag_flip;
+  logic [1:0] tag_bad;  // returned tag failed its parity check
   logic [1:0] rsp_keep;
   logic head_done;
   logic f2_fire;
@@ -169,8 +178,8 @@ module ri_wsd_val
 
   always_ff @(posedge i_clk) begin
     if (acc) begin
-      bq_cpar_r[tail_r] <= slot_cpar(i_bnd_hdr, i_bnd_vmask, i_bnd_tiles,
-                                     i_bnd_hdr.addr[WA+WBYW-1:WBYW], nw_nxt, fw_nxt) ^ i_inj_ctrl;
+      bq_cpar_r[tail_r] <= slot_cpar(i_bnd_hdr, i_bnd_vmask, i_bnd_tiles, i_bnd_hdr.addr[
+                                     WA+WBYW-1:WBYW], nw_nxt, fw_nxt) ^ (i_inj_ctrl && acc);
     end
   end
 
@@ -186,9 +195,14 @@ module ri_wsd_val
   end
 
   // ------------------------------------------------------------ read issue per port
+  // A tag injection flips the parity of the first tag pushed (port 0 before port 1).
+  assign tag_flip[0] = i_inj_tag && p_fire[0];
+  assign tag_flip[1] = i_inj_tag && p_fire[1] && !p_fire[0];
+  assign o_wr_tag    = |p_fire;
+
   for (genvar p = 0; p < 2; p++) begin : g_port
     vtag_t                      tq_in;
-    /* verilator lint_off UNUSEDSIGNAL */  // ready/valid suffice; control queue without parity
+    /* verilator lint_off UNUSEDSIGNAL */  // ready/valid suffice; parity is checked here
     logic  [$clog2(TAGQ+1)-1:0] tq_count;
     logic                       tq_par;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -233,7 +247,7 @@ module ri_wsd_val
     assign tq_in.widx = NWW'(ij_r[p]);  // the port's word of the slot
 
     ri_fifo #(
-        .WIDTH($bits(vtag_t)),
+        .WIDTH(VTW + 1),
         .DEPTH(TAGQ)
     ) u_tagq (
         .i_clk       (i_clk),
@@ -241,42 +255,41 @@ module ri_wsd_val
         .i_flush     (i_flush),
         .i_push_valid(p_fire[p]),
         .o_push_ready(tq_ready[p]),
-        .i_push_data (tq_in),
+        .i_push_data ({(^tq_in) ^ tag_flip[p], tq_in}),
         .o_pop_valid (tq_valid[p]),
-        .i_pop_ready (rsp_keep[p]),
-        .o_pop_data  (tq_out[p]),
+        .i_pop_ready (i_val_rsp_valid[p]),
+        .o_pop_data  (tq_ent[p]),
         .o_count     (tq_count),
         .o_parity_err(tq_par)
     );
 
-    // Responses to reads issued before a flush are counted off and dropped.
-    assign rsp_keep[p] = i_val_rsp_valid[p] && (drop_r[p] == '0);
+    // The port sharing routes here only responses of reads taken since the last flush.
+    // A tag that fails its parity check is not used (the word is not written).
+    assign tq_out[p]   = tq_ent[p][VTW-1:0];
+    assign tag_bad[p]  = i_val_rsp_valid[p] && (^tq_ent[p]);
+    assign rsp_keep[p] = i_val_rsp_valid[p] && !tag_bad[p];
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        out_r[p]  <= '0;
-        drop_r[p] <= '0;
+      if (!i_rst_n || i_flush) begin
+        out_r[p] <= '0;
       end else begin
-        // A read accepted in the flush cycle is outstanding like the earlier ones.
         out_r[p] <= out_r[p] + OUT_W'(p_fire[p]) - OUT_W'(i_val_rsp_valid[p]);
-        if (i_flush) begin
-          drop_r[p] <= out_r[p] + OUT_W'(p_fire[p]) - OUT_W'(i_val_rsp_valid[p]);
-        end else if (i_val_rsp_valid[p] && drop_r[p] != '0) begin
-          drop_r[p] <= drop_r[p] - 1'b1;
-        end
       end
     end
 
   end
+
+  assign o_perr_tag = |tag_bad;
 
   // Both ports write their words into the slots; two responses never share a word. A
   // data injection flips the parity of the first word written (port 0 before port 1).
   logic [1:0] inj_word;
 
   always_comb begin
-    inj_word[0]   = i_inj_data && rsp_keep[0];
-    inj_word[1]   = i_inj_data && rsp_keep[1] && !rsp_keep[0];
-    o_inj_applied = (i_inj_ctrl && acc) || (i_inj_data && (rsp_keep != '0));
+    inj_word[0] = i_inj_data && rsp_keep[0];
+    inj_word[1] = i_inj_data && rsp_keep[1] && !rsp_keep[0];
+    o_wr_data   = |rsp_keep;
+    o_wr_ctrl   = acc;
   end
 
   always_ff @(posedge i_clk) begin
@@ -394,24 +407,36 @@ module ri_wsd_val
   end
 
   // Parity of the head slot: each word it uses (the carried word from the carry
-  // register) against its stored bit, and the descriptor against its bit.
-  logic head_perr_data;
+  // register) against its stored bit, and the descriptor against its bit. A carried word
+  // is the last word of an earlier bundle of the segment: when it failed there, its
+  // error was reported there, so it poisons this bundle without a second report.
+  logic head_perr_data;  // a word of the bundle failed: its tiles are poisoned
+  logic head_perr_new;  // a word failed that no earlier bundle reported
   logic head_perr_ctrl;
   logic head_lastpar;
+  logic head_lastbad;
+  logic carry_bad;
 
   always_comb begin
+    carry_bad      = (^{cw_r, cwp_r}) != cwpar_r;
     head_perr_data = 1'b0;
+    head_perr_new  = 1'b0;
     head_lastpar   = cwpar_r;
+    head_lastbad   = cwbad_r;
     for (int w = 0; w < NVW; w++) begin
       if (NWW'(w) < bq_nw_r[head_r]) begin
         if (w == 0 && bq_fw_r[head_r]) begin
-          head_perr_data = head_perr_data || ((^{cw_r, cwp_r}) != cwpar_r);
+          head_perr_data = head_perr_data || carry_bad;
+          head_perr_new  = head_perr_new || (carry_bad && !cwbad_r);
+          head_lastbad   = carry_bad;
         end else begin
           head_perr_data = head_perr_data || ((^{hw_d[w], hw_p[w]}) != hw_par[w]);
+          head_perr_new  = head_perr_new || ((^{hw_d[w], hw_p[w]}) != hw_par[w]);
         end
       end
       if (NWW'(w + 1) == bq_nw_r[head_r] && !(w == 0 && bq_fw_r[head_r])) begin
         head_lastpar = hw_par[w];
+        head_lastbad = (^{hw_d[w], hw_p[w]}) != hw_par[w];
       end
     end
     head_perr_ctrl = slot_cpar(
@@ -422,7 +447,7 @@ module ri_wsd_val
       bq_nw_r[head_r],
       bq_fw_r[head_r]
     ) != bq_cpar_r[head_r];
-    o_perr_data = f2_fire && head_perr_data;
+    o_perr_data = f2_fire && head_perr_new;
     o_perr_ctrl = f2_fire && head_perr_ctrl;
   end
 
@@ -431,6 +456,7 @@ module ri_wsd_val
       cw_r    <= head_last;
       cwp_r   <= head_lastp;
       cwpar_r <= head_lastpar;
+      cwbad_r <= head_lastbad;
     end
   end
 
@@ -512,10 +538,10 @@ module ri_wsd_val
 
 `ifndef SYNTHESIS
   a_tag_known0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_keep[0] |-> tq_valid[0])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_val_rsp_valid[0] |-> tq_valid[0])
   else $error("ri_wsd_val: port 0 response without an outstanding read");
   a_tag_known1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_keep[1] |-> tq_valid[1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_val_rsp_valid[1] |-> tq_valid[1])
   else $error("ri_wsd_val: port 1 response without an outstanding read");
   a_port_word_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

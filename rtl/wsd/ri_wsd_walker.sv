@@ -11,6 +11,11 @@
 // and test); non-empty segments and the marker-only segment of a job whose last segment
 // is empty go to the segment queue. An entry with a segment still in flight (not yet
 // written back) is not read until its write-back is done.
+// Parity (control fields, FIFO_CTRL): segment queue and in-flight list (FIFO ID 5, one
+// even-parity bit per entry, both written by a segment's push; the queue entry checked
+// when popped, the in-flight entries whenever they are held), cursor tables (FIFO ID 10,
+// one bit per base, first-column and working entry, checked when the walk or the load
+// uses the entry). Injection flips come from the top, qualified by the write strobes.
 // Handshakes: jobs valid/ready; segments valid/ready (FIFO); load reads valid/ready with
 // responses in order SPM_RD_LAT cycles after acceptance, always accepted.
 module ri_wsd_walker
@@ -46,11 +51,19 @@ module ri_wsd_walker
     output logic                   o_seg_valid,      // segment available
     input  logic                   i_seg_ready,      // segment taken
     output wsd_seg_t               o_seg,            // segment
+    output logic                   o_seg_par,        // its stored parity bit
     // cursor write-back from the tile decoder
     input  logic                   i_wb_valid,       // a segment ended
     input  wsd_wb_t                i_wb,             // cursor after the segment
     // status
     output wsd_ferr_t              o_err,            // failed check (one cycle)
+    // parity: flips of this cycle's writes, errors of used entries
+    input  logic                   i_inj_seg,        // flip this segment push
+    output logic                   o_wr_seg,         // a segment is pushed
+    output logic                   o_perr_seg,       // segment entry failed
+    input  logic                   i_inj_cur,        // flip this cursor-table write
+    output logic                   o_wr_cur,         // a cursor-table write
+    output logic                   o_perr_cur,       // cursor entry failed
     output logic                   o_idle            // no job, segment or load read pending
 );
 
@@ -63,8 +76,6 @@ module ri_wsd_walker
   localparam int unsigned NIF = 8;  // segments in flight between walk and write-back
   localparam int unsigned IFW = $clog2(NIF);
   localparam int unsigned SQW = $clog2(SEGQ + 1);
-  localparam int unsigned BASE_W = 2 * TIDX_W + 2 * VOFF_W;
-  localparam int unsigned WORK_W = TIDX_W + VOFF_W + COL_W;
   localparam int unsigned PCNT_W = ENT_W + 2;  // pointer halves counter
 
   typedef enum logic [2:0] {
@@ -87,93 +98,130 @@ module ri_wsd_walker
     logic [COL_W-1:0]  ncol;
   } work_ent_t;
 
+  // One cursor-table entry: base cursor, first column index and working cursor, each
+  // with its even-parity bit.
+  typedef struct packed {
+    logic             bpar;
+    base_ent_t        base;
+    logic             cpar;
+    logic [COL_W-1:0] col0;
+    logic             wpar;
+    work_ent_t        work;
+  } cur_ent_t;
+
   // ------------------------------------------------------------ state
-  logic                   job_vld_r;
-  wsd_job_t               job_r;
-  logic      [   ENT_W:0] e_r;
-  logic                   need_ld_r;
-  logic                   epoch_r;
-  logic      [    NE-1:0] ent_vld_r;
-  logic                   base_ok_r;
-  logic      [      15:0] base_br_r;
-  logic      [SPM_AW-1:0] sig_ptr_r;
-  logic      [      19:0] sig_tiles_r;
-  logic      [      19:0] sig_vbytes_r;
-  logic      [SPM_AW-1:0] col_base_r;  // column array base of the table being loaded
-  ld_state_e              ld_st_r;
-  logic      [PCNT_W-1:0] pi_r;  // pointer halves issued
-  logic      [PCNT_W-1:0] pr_r;  // pointer halves returned
-  logic      [      31:0] ptile_r;  // tile half of the pointer being assembled
-  logic                   ptpois_r;
-  logic      [      31:0] prev_tile_r;  // previous complete pointer
-  logic      [      31:0] prev_voff_r;
-  logic      [   ENT_W:0] c_rd_e_r;  // next entry read in the column phase
-  logic                   c_out_vld_r;
-  logic      [   ENT_W:0] c_out_e_r;
-  logic      [       4:0] ld_out_r;  // load reads outstanding
-  logic                   ld_pend_r;  // load read offered and not yet accepted
-  logic                   w2_vld_r;
-  logic      [ ENT_W-1:0] w2_e_r;
-  logic                   w2_work_r;
-  logic                   w2_last_r;
-  logic                   w2_none_r;
-  logic                   w2_epoch_r;
+  logic job_vld_r;
+  wsd_job_t job_r;
+  logic [ENT_W:0] e_r;
+  logic need_ld_r;
+  logic epoch_r;
+  logic [NE-1:0] ent_vld_r;
+  logic base_ok_r;
+  logic [15:0] base_br_r;
+  logic [SPM_AW-1:0] sig_ptr_r;
+  logic [19:0] sig_tiles_r;
+  logic [19:0] sig_vbytes_r;
+  logic [SPM_AW-1:0] col_base_r;  // column array base of the table being loaded
+  ld_state_e ld_st_r;
+  logic [PCNT_W-1:0] pi_r;  // pointer halves issued
+  logic [PCNT_W-1:0] pr_r;  // pointer halves returned
+  logic [31:0] ptile_r;  // tile half of the pointer being assembled
+  logic ptpois_r;
+  logic [31:0] prev_tile_r;  // previous complete pointer
+  logic [31:0] prev_voff_r;
+  logic [ENT_W:0] c_rd_e_r;  // next entry read in the column phase
+  logic c_out_vld_r;  // entry c_out_e_r waits for its column read
+  logic [ENT_W:0] c_out_e_r;
+  logic c_hold_r;  // the table output holds entry c_out_e_r
+  logic creq_vld_r;  // first-column read of an entry, offered
+  logic [ENT_W:0] creq_e_r;
+  logic [SPM_AW-1:0] creq_addr_r;
+  logic cw_vld_r;  // first column returned: re-read its entry
+  logic [EW-1:0] cw_e_r;
+  logic [COL_W-1:0] cw_col_r;
+  logic cw_flip_r;
+  logic cr_vld_r;  // re-read entry at the table output: write it
+  logic [EW-1:0] cr_e_r;
+  logic [COL_W-1:0] cr_col_r;
+  logic cr_flip_r;
+  logic [4:0] ld_out_r;  // load reads outstanding
+  logic ld_pend_r;  // load read offered and not yet accepted
+  logic w2_vld_r;
+  logic [ENT_W-1:0] w2_e_r;
+  logic w2_work_r;
+  logic w2_last_r;
+  logic w2_none_r;
+  logic w2_epoch_r;
   /* verilator lint_off UNUSEDSIGNAL */  // the job fields a segment carries
-  wsd_job_t               w2_job_r;
+  wsd_job_t w2_job_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [ ENT_W-1:0] if_ent_r                                                   [NIF];
-  logic      [   NIF-1:0] if_vld_r;
-  logic      [   IFW-1:0] if_head_r;
-  logic      [   IFW-1:0] if_tail_r;
-  logic      [     IFW:0] if_cnt_r;
+  logic [ENT_W-1:0] if_ent_r[NIF];
+  logic [NIF-1:0] if_par_r;  // even parity of each in-flight entry
+  logic [NIF-1:0] if_vld_r;
+  logic [IFW-1:0] if_head_r;
+  logic [IFW-1:0] if_tail_r;
+  logic [IFW:0] if_cnt_r;
 
   // ------------------------------------------------------------ combinational signals
-  logic                   job_acc;
-  logic                   need_ld;
-  logic                   pg_clear;
-  logic                   no_ent;
-  logic                   haz;
-  logic                   space_ok;
-  logic                   w1_fire;
-  logic                   w1_last;
-  logic                   drained;
-  logic      [PCNT_W-1:0] ptr_halves;
-  logic                   ptr_req;
-  logic                   col_req;
-  logic                   ld_fire;
-  logic                   col_stall;
-  logic                   c_adv;
-  logic                   ptr_done;
-  logic                   col_done;
-  base_ent_t              base_rd;
-  logic      [ COL_W-1:0] col0_rd;
-  work_ent_t              work_rd;
-  work_ent_t              cur;
-  logic      [      16:0] kc_end;
-  logic                   nonempty;
-  logic                   below;
-  logic                   seg_push;
-  logic                   null_push;
-  wsd_seg_t               seg_nxt;
-  logic                   segq_push_ready;
-  logic      [   SQW-1:0] segq_count;
-  /* verilator lint_off UNUSEDSIGNAL */  // control queue without parity
-  logic                   segq_par;
+  logic job_acc;
+  logic need_ld;
+  logic pg_clear;
+  logic no_ent;
+  logic haz;
+  logic space_ok;
+  logic w1_fire;
+  logic w1_last;
+  logic drained;
+  logic [PCNT_W-1:0] ptr_halves;
+  logic ptr_req;
+  logic col_req;
+  logic ld_fire;
+  logic c_next;  // the column phase moves to its next entry
+  logic c_take;  // the waiting entry is done (request registered or none)
+  logic c_nonempty;  // the waiting entry's block row has a tile
+  logic c_read;  // the column phase reads the table
+  logic ptr_done;
+  logic col_done;
+  cur_ent_t cur_rd;
+  base_ent_t base_rd;
+  logic [COL_W-1:0] col0_rd;
+  work_ent_t work_rd;
+  logic cur_we;
+  logic [EW-1:0] cur_waddr;
+  cur_ent_t cur_wdata;
+  work_ent_t cur;
+  logic [16:0] kc_end;
+  logic nonempty;
+  logic below;
+  logic seg_push;
+  logic null_push;
+  wsd_seg_t seg_nxt;
+  logic segq_push_ready;
+  logic [SQW-1:0] segq_count;
+  /* verilator lint_off UNUSEDSIGNAL */  // parity is checked here, not by the FIFO
+  logic segq_par;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [      31:0] rsp_dword;
-  logic      [ COL_W-1:0] rsp_col;
-  logic                   rsp_pois;
-  logic                   rsp_ptr_v;
-  logic                   rsp_col_v;
-  wsd_ferr_t              err_ptr;
-  wsd_ferr_t              err_col;
-  wsd_ferr_t              err_w2;
-  logic                   base_we;
-  logic      [    EW-1:0] base_waddr;
-  base_ent_t              base_wdata;
-  logic                   col0_we;
-  logic                   ram_re;
-  logic      [    EW-1:0] ram_raddr;
+  logic [$bits(wsd_seg_t):0] segq_out;  // {parity, segment}
+  logic flip_base;
+  logic flip_col0;
+  logic flip_work;
+  logic base_par;  // stored parity bits of the entry read
+  logic col0_par;
+  logic work_par;
+  logic [31:0] rsp_dword;
+  logic [COL_W-1:0] rsp_col;
+  logic rsp_pois;
+  logic rsp_ptr_v;
+  logic rsp_col_v;
+  wsd_ferr_t err_ptr;
+  wsd_ferr_t err_col;
+  wsd_ferr_t err_w2;
+  logic base_we;
+  logic [EW-1:0] base_waddr;
+  base_ent_t base_wdata;
+  logic col0_we;
+  logic ram_re;
+  logic [EW-1:0] ram_raddr;
 
   // ------------------------------------------------------------ job intake
   assign no_ent = (job_r.br_lo > job_r.br_hi);
@@ -229,10 +277,11 @@ module ri_wsd_walker
   end
 
   // ------------------------------------------------------------ base-table load FSM
-  assign drained    = (if_cnt_r == '0) && !w2_vld_r;
+  assign drained = (if_cnt_r == '0) && !w2_vld_r;
   assign ptr_halves = PCNT_W'({job_r.br_cnt, 1'b0}) + PCNT_W'(2);
-  assign ptr_done   = (pi_r == ptr_halves) && (pr_r == ptr_halves);
-  assign col_done   = (c_rd_e_r == {1'b0, job_r.br_cnt}) && !c_out_vld_r && (ld_out_r == '0);
+  assign ptr_done = (pi_r == ptr_halves) && (pr_r == ptr_halves);
+  assign col_done   = (c_rd_e_r == {1'b0, job_r.br_cnt}) && !c_out_vld_r && (ld_out_r == '0) &&
+      !cw_vld_r && !cr_vld_r && !creq_vld_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -282,7 +331,7 @@ module ri_wsd_walker
 
   // ------------------------------------------------------------ load read requests
   assign ptr_req        = (ld_st_r == LS_PTR) && (pi_r != ptr_halves);
-  assign col_req        = (ld_st_r == LS_COL) && c_out_vld_r && (base_rd.tile0 < base_rd.tile_end);
+  assign col_req        = (ld_st_r == LS_COL) && creq_vld_r;
   // The port passes to the load only after the drain, so the segments in flight finish.
   assign o_ld_active    = (ld_st_r == LS_PTR) || (ld_st_r == LS_COL);
   // After a failed check no new read starts; a read already offered stays offered.
@@ -297,8 +346,8 @@ module ri_wsd_walker
       o_ld_req_tag.addr  = sig_ptr_r + SPM_AW'({base_br_r, 3'b000}) + SPM_AW'({pi_r, 2'b00});
     end else begin
       o_ld_req_tag.kind  = LD_COL0;
-      o_ld_req_tag.index = c_out_e_r;
-      o_ld_req_tag.addr  = col_base_r + SPM_AW'({base_rd.tile0, 1'b0});
+      o_ld_req_tag.index = creq_e_r;
+      o_ld_req_tag.addr  = creq_addr_r;
     end
   end
 
@@ -331,24 +380,79 @@ module ri_wsd_walker
     end
   end
 
-  // Column phase: read the base entry, then request its first column index. While a
-  // request waits for the port, the same entry is re-read so the RAM output holds.
-  assign col_stall = col_req && !ld_fire;
-  assign c_adv     = (ld_st_r == LS_COL) && !col_stall && !i_halt;
+  // Column phase: read the entry, then register the request for its first column index
+  // (the request register holds it until accepted). The table has one write port and
+  // whole-entry writes, so a returned first column is written with the entry's base
+  // fields: the entry is re-read (cw stage, taking the read port that cycle) and written
+  // the cycle after (cr stage). An entry whose output was displaced by a re-read before
+  // its request was registered is read again.
+  assign c_nonempty = (base_rd.tile0 < base_rd.tile_end);
+  assign c_take = (ld_st_r == LS_COL) && !i_halt && c_out_vld_r && c_hold_r &&
+      (!c_nonempty || !creq_vld_r || (ld_fire && col_req));
+  assign c_next = (ld_st_r == LS_COL) && !i_halt && (!c_out_vld_r || c_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || ld_st_r != LS_COL) begin
+      creq_vld_r <= 1'b0;
+    end else if (c_take && c_nonempty) begin
+      creq_vld_r <= 1'b1;
+    end else if (ld_fire && col_req) begin
+      creq_vld_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c_take && c_nonempty) begin
+      creq_e_r    <= c_out_e_r;
+      creq_addr_r <= col_base_r + SPM_AW'({base_rd.tile0, 1'b0});
+    end
+  end
+  assign c_read = (ld_st_r == LS_COL) && !cw_vld_r &&
+      ((c_next && c_rd_e_r != {1'b0, job_r.br_cnt}) || (c_out_vld_r && !c_hold_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || ld_st_r != LS_COL) begin
       c_rd_e_r    <= '0;
       c_out_vld_r <= 1'b0;
       c_out_e_r   <= '0;
-    end else if (c_adv) begin
-      if (c_rd_e_r != {1'b0, job_r.br_cnt}) begin
-        c_out_vld_r <= 1'b1;
+      c_hold_r    <= 1'b0;
+    end else begin
+      if (c_next) begin
+        c_out_vld_r <= (c_rd_e_r != {1'b0, job_r.br_cnt});
         c_out_e_r   <= c_rd_e_r;
-        c_rd_e_r    <= c_rd_e_r + 1'b1;
-      end else begin
-        c_out_vld_r <= 1'b0;
+        if (c_rd_e_r != {1'b0, job_r.br_cnt}) begin
+          c_rd_e_r <= c_rd_e_r + 1'b1;
+        end
       end
+      // The output holds the waiting entry after its own read, until another read.
+      if (cw_vld_r) begin
+        c_hold_r <= 1'b0;
+      end else if (c_read) begin
+        c_hold_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      cw_vld_r <= 1'b0;
+      cr_vld_r <= 1'b0;
+    end else begin
+      cw_vld_r <= col0_we;
+      cr_vld_r <= cw_vld_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (col0_we) begin
+      cw_e_r    <= i_ld_rsp_tag.index[EW-1:0];
+      cw_col_r  <= rsp_col;
+      cw_flip_r <= flip_col0;
+    end
+    if (cw_vld_r) begin
+      cr_e_r    <= cw_e_r;
+      cr_col_r  <= cw_col_r;
+      cr_flip_r <= cw_flip_r;
     end
   end
 
@@ -436,53 +540,98 @@ module ri_wsd_walker
 
   assign col0_we = rsp_col_v && !err_col.valid;
 
-  // ------------------------------------------------------------ cursor tables
-  assign ram_re  = w1_fire || c_adv || col_stall;
+  // ------------------------------------------------------------ cursor table
+  // Reads: the walk (entry e), the column phase (its entry, or an entry to re-read).
+  assign ram_re  = w1_fire || c_read || cw_vld_r;
   always_comb begin
     ram_raddr = e_r[EW-1:0];
-    if (ld_st_r == LS_COL) begin
-      ram_raddr = col_stall ? c_out_e_r[EW-1:0] : c_rd_e_r[EW-1:0];
+    if (cw_vld_r) begin
+      ram_raddr = cw_e_r;
+    end else if (ld_st_r == LS_COL) begin
+      ram_raddr = (c_out_vld_r && !c_hold_r) ? c_out_e_r[EW-1:0] : c_rd_e_r[EW-1:0];
+    end
+  end
+
+  // Writes, never two in a cycle: a pointer of the load (base fields; the first column
+  // and the working cursor are not valid yet and written zero with even parity), a first
+  // column (with the re-read base fields and their stored parity bit), a write-back
+  // (with the base fields and parity bits its segment read). A single-shot injection
+  // flips the parity bit of the field the write brings in.
+  assign o_wr_cur  = cur_we;
+  assign flip_base = i_inj_cur && base_we;
+  assign flip_col0 = i_inj_cur && col0_we;
+  assign flip_work = i_inj_cur && i_wb_valid;
+  assign cur_we    = base_we || cr_vld_r || i_wb_valid;
+
+  always_comb begin
+    cur_wdata = '0;
+    cur_waddr = i_wb.entry[EW-1:0];
+    if (base_we) begin
+      cur_waddr      = base_waddr;
+      cur_wdata.base = base_wdata;
+      cur_wdata.bpar = (^base_wdata) ^ flip_base;
+    end else if (cr_vld_r) begin
+      cur_waddr      = cr_e_r;
+      cur_wdata.base = base_rd;
+      cur_wdata.bpar = base_par;
+      cur_wdata.col0 = cr_col_r;
+      cur_wdata.cpar = (^cr_col_r) ^ cr_flip_r;
+    end else begin
+      cur_wdata.base = '{
+          tile0: i_wb.tile_row0,
+          voff0: i_wb.voff_row0,
+          tile_end: i_wb.tile_end,
+          voff_end: i_wb.voff_end
+      };
+      cur_wdata.bpar = i_wb.bpar;
+      cur_wdata.col0 = i_wb.col_row0;
+      cur_wdata.cpar = i_wb.cpar;
+      cur_wdata.work = '{tile: i_wb.tile, voff: i_wb.voff, ncol: i_wb.ncol};
+      cur_wdata.wpar = (^{i_wb.tile, i_wb.voff, i_wb.ncol}) ^ flip_work;
     end
   end
 
   ri_ram_1r1w #(
-      .WIDTH(BASE_W),
+      .WIDTH($bits(cur_ent_t)),
       .DEPTH(NE)
-  ) u_base_ram (
+  ) u_cur_ram (
       .i_clk  (i_clk),
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
-      .o_rdata(base_rd),
-      .i_we   (base_we),
-      .i_waddr(base_waddr),
-      .i_wdata(base_wdata)
+      .o_rdata(cur_rd),
+      .i_we   (cur_we),
+      .i_waddr(cur_waddr),
+      .i_wdata(cur_wdata)
   );
 
-  ri_ram_1r1w #(
-      .WIDTH(COL_W),
-      .DEPTH(NE)
-  ) u_col0_ram (
-      .i_clk  (i_clk),
-      .i_re   (w1_fire),
-      .i_raddr(e_r[EW-1:0]),
-      .o_rdata(col0_rd),
-      .i_we   (col0_we),
-      .i_waddr(i_ld_rsp_tag.index[EW-1:0]),
-      .i_wdata(rsp_col)
-  );
+  assign base_rd  = cur_rd.base;
+  assign base_par = cur_rd.bpar;
+  assign col0_rd  = cur_rd.col0;
+  assign col0_par = cur_rd.cpar;
+  assign work_rd  = cur_rd.work;
+  assign work_par = cur_rd.wpar;
 
-  ri_ram_1r1w #(
-      .WIDTH(WORK_W),
-      .DEPTH(NE)
-  ) u_work_ram (
-      .i_clk  (i_clk),
-      .i_re   (w1_fire),
-      .i_raddr(e_r[EW-1:0]),
-      .o_rdata(work_rd),
-      .i_we   (i_wb_valid),
-      .i_waddr(i_wb.entry[EW-1:0]),
-      .i_wdata({i_wb.tile, i_wb.voff, i_wb.ncol})
-  );
+  // Cursor entries are checked where they are used: the base entry by the walk (every
+  // entry it tests) and by the column phase of the load (its first-tile address), the
+  // working or the first-column entry when the walk selects it (a first column exists
+  // only for a non-empty block row).
+  always_comb begin
+    o_perr_cur = 1'b0;
+    if (w2_vld_r && !w2_none_r) begin
+      if ((^base_rd) != base_par) begin
+        o_perr_cur = 1'b1;
+      end
+      if (w2_work_r && ((^work_rd) != work_par)) begin
+        o_perr_cur = 1'b1;
+      end
+      if (!w2_work_r && (base_rd.tile0 < base_rd.tile_end) && ((^col0_rd) != col0_par)) begin
+        o_perr_cur = 1'b1;
+      end
+    end
+    if (c_take && c_nonempty && ((^base_rd) != base_par)) begin
+      o_perr_cur = 1'b1;
+    end
+  end
 
   // ------------------------------------------------------------ walk, stage 1 (read)
   always_comb begin
@@ -550,6 +699,10 @@ module ri_wsd_walker
     seg_nxt.tile_end  = base_rd.tile_end;
     seg_nxt.voff      = cur.voff;
     seg_nxt.voff_end  = base_rd.voff_end;
+    seg_nxt.voff_row0 = base_rd.voff0;
+    seg_nxt.col_row0  = col0_rd;
+    seg_nxt.bpar      = base_par;
+    seg_nxt.cpar      = col0_par;
     seg_nxt.ncol      = cur.ncol;
     seg_nxt.kc0       = w2_job_r.kc0;
     seg_nxt.job_last  = w2_last_r;
@@ -559,8 +712,12 @@ module ri_wsd_walker
     seg_nxt.epoch     = w2_epoch_r;
   end
 
+  // Segment queue entries carry an even-parity bit, checked when the entry is popped;
+  // the bit goes on with the segment into its metadata buffer's descriptor parity.
+  assign o_wr_seg = seg_push || null_push;
+
   ri_fifo #(
-      .WIDTH($bits(wsd_seg_t)),
+      .WIDTH($bits(wsd_seg_t) + 1),
       .DEPTH(SEGQ)
   ) u_segq (
       .i_clk       (i_clk),
@@ -568,13 +725,27 @@ module ri_wsd_walker
       .i_flush     (i_flush),
       .i_push_valid(seg_push || null_push),
       .o_push_ready(segq_push_ready),
-      .i_push_data (seg_nxt),
+      .i_push_data ({(^seg_nxt) ^ i_inj_seg, seg_nxt}),
       .o_pop_valid (o_seg_valid),
       .i_pop_ready (i_seg_ready),
-      .o_pop_data  (o_seg),
+      .o_pop_data  (segq_out),
       .o_count     (segq_count),
       .o_parity_err(segq_par)
   );
+
+  assign o_seg     = segq_out[$bits(wsd_seg_t)-1:0];
+  assign o_seg_par = segq_out[$bits(wsd_seg_t)];
+
+  // In-flight entries are compared with the walk's entry every cycle, so each held one
+  // is checked every cycle.
+  always_comb begin
+    o_perr_seg = o_seg_valid && i_seg_ready && (^segq_out);
+    for (int i = 0; i < NIF; i++) begin
+      if (if_vld_r[i] && ((^if_ent_r[i]) != if_par_r[i])) begin
+        o_perr_seg = 1'b1;
+      end
+    end
+  end
 
   // ------------------------------------------------------------ segments in flight
   always_ff @(posedge i_clk) begin
@@ -599,6 +770,7 @@ module ri_wsd_walker
   always_ff @(posedge i_clk) begin
     if (seg_push) begin
       if_ent_r[if_tail_r] <= w2_e_r;
+      if_par_r[if_tail_r] <= (^w2_e_r) ^ i_inj_seg;
     end
   end
 
