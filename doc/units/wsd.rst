@@ -331,7 +331,9 @@ responses still due and reloads the cursor table (the flush clears the base tabl
 flag), so no corrupted entry outlives the command. ``o_err`` carries one report per cycle
 in the order FIFO_CTRL, FORMAT, FIFO_DATA; a lower report of the same cycle is dropped (its
 data is poisoned all the same) and nothing is reported once halted, so each error is
-reported once. ``addr`` and ``info`` are 0 for both parity classes.
+reported once. A value word shared by two bundles of a segment (the carried word, Read
+scheduling) is checked again by the second bundle: when it failed in the first, the
+second's tiles are poisoned too, without a second report. ``addr`` and ``info`` are 0 for both parity classes.
 
 Injection (``ri_fifo_inj``, IDs 3..10 contiguous): while ``csr.inj_arm`` is set,
 ``csr.inj_target`` is INJ_FIFO and ``inj_fifo_id(csr.inj_mask)`` is one of the unit's IDs,
@@ -464,16 +466,18 @@ Assertions
 Segment queue and in-flight list never overflow; every write-back matches the oldest
 segment in flight; walk and base-table load never overlap; no segment is decoded while
 the load owns the port; every response has a tag (or, on a shared value port, an
-owner); a request not accepted stays offered and unchanged (every requester, the column
-reads, and the three scratchpad ports after the sharing); a value port is given to one
-requester per cycle and the column read to one port; segment buffers and value slots
-hold every word a segment or bundle needs; header and column responses land inside their
-buffer, and two column responses of a cycle are different words; the column read count
-stays in range; a carried value word is the word the bundle starts in; position 0 of a
-segment is in the segment; bundles fit the value window and are prefix-valid; the
-decoder progresses when no check fails; the tile bundle is prefix-valid; ``o_err`` is a
-single pulse; no tile is delivered after a failed check; a bundle's first tile starts at
-window byte 0.
+owner); a request not accepted stays offered and unchanged (the load's requests, the
+value fetch's, the column reads', and every request register towards the scratchpad);
+a request register's skid is full only while its output register holds a request; a
+value port is given to one requester per cycle and the column read to one port (one-hot);
+segment buffers and value slots hold every word a segment or bundle needs; header and
+column responses land inside their buffer, and two column responses of a cycle are
+different words; the read counts stay in range; a carried value word is the word the
+bundle starts in; position 0 of a segment is in the segment; bundles fit the value window
+and are prefix-valid; the decoder progresses when no check fails; the tile bundle is
+prefix-valid; ``o_err`` is a single pulse; no tile is delivered after a failed check; a
+bundle's first tile starts at window byte 0; the injection hook applies a single shot
+once and names one storage at a time (``ri_fifo_inj``).
 
 Verification
 ------------
