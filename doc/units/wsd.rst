@@ -60,8 +60,8 @@ W1          cursor table read at entry ``e`` (base, first column, working); one 
             cycle; an entry with a segment still in flight waits (hazard list)
 W2          base or working cursor selected by the entry's valid bit; segment test
             ``tile < tile_end`` and ``ncol < kc0 + KS``; segment or null segment queued
-SEG         segment queue (4)
-M           segment takes a metadata buffer (4); its header words are read one per
+SEG         segment queue (4 Vision-inference, 2 Sensor-hub)
+M           segment takes a metadata buffer (4 / 2); its header words are read one per
             cycle on the metadata port, its column words one per cycle on a value port
             the value fetch leaves idle; each read passes a request register (one
             cycle) before the scratchpad
@@ -137,9 +137,12 @@ Two issue pointers walk the buffers in order: header words go on the metadata po
 (which the base-table load owns while it runs), column words on a value port (below), so
 a segment's header and column reads overlap and a segment of five metadata words takes
 three cycles of the metadata port. The words land in the segment's buffer as they
-return, while earlier segments are decoded; four buffers hide the read latency and let
-the next segments' metadata be fetched while the current one streams. The buffer is
-complete when both pointers have passed it and every word has returned.
+return, while earlier segments are decoded; four buffers at Vision-inference hide the
+read latency and let the next segments' metadata be fetched while the current one
+streams. Sensor-hub has two buffers and a two-entry segment queue: its segments are at
+most four tiles and its scheduler takes at most one tile of four or fewer non-zeros per
+cycle, so a buffer lives longer in decoding than its reads take. The buffer is complete
+when both pointers have passed it and every word has returned.
 
 Values: the tile decoder cuts a segment into bundles of at most ``WSD_TPC`` tiles whose
 value bytes fit the ``VWIN``-byte window (``WSD_TPC`` dense INT8 tiles, so an INT8
@@ -475,7 +478,7 @@ column responses land inside their buffer, and two column responses of a cycle a
 different words; the read counts stay in range; a carried value word is the word the
 bundle starts in; position 0 of a segment is in the segment; bundles fit the value window
 and are prefix-valid; the decoder progresses when no check fails; the tile bundle is
-prefix-valid; ``o_err`` is a single pulse; no tile is delivered after a failed check; a
+prefix-valid; a halting report on ``o_err`` is a single pulse; no tile is delivered after a failed check; a
 bundle's first tile starts at window byte 0; the injection hook applies a single shot
 once and names one storage at a time (``ri_fifo_inj``).
 

@@ -489,8 +489,11 @@ module ri_wsd_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((o_tile_valid & (o_tile_valid + 1'b1)) == '0))
   else $error("ri_wsd_top: tile bundle not prefix-valid");
+  // A halting report is a single pulse; data-field reports (the stream continues) may
+  // follow each other when every write is injected.
   a_err_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid |=> !o_err.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_err.valid && o_err.cls != ERR_FIFO_DATA) |=> !o_err.valid)
   else $error("ri_wsd_top: error reported twice");
   a_no_tile_after_err :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_r |-> o_tile_valid == '0)
