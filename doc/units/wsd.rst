@@ -61,7 +61,7 @@ W1          cursor table read at entry ``e`` (base, first column, working); one 
 W2          base or working cursor selected by the entry's valid bit; segment test
             ``tile < tile_end`` and ``ncol < kc0 + KS``; segment or null segment queued
 SEG         segment queue (4 Vision-inference, 2 Sensor-hub)
-M           segment takes a metadata buffer (4 / 2); its header words are read one per
+M           segment takes a metadata buffer (4); its header words are read one per
             cycle on the metadata port, its column words one per cycle on a value port
             the value fetch leaves idle; each read passes a request register (one
             cycle) before the scratchpad
@@ -137,12 +137,11 @@ Two issue pointers walk the buffers in order: header words go on the metadata po
 (which the base-table load owns while it runs), column words on a value port (below), so
 a segment's header and column reads overlap and a segment of five metadata words takes
 three cycles of the metadata port. The words land in the segment's buffer as they
-return, while earlier segments are decoded; four buffers at Vision-inference hide the
-read latency and let the next segments' metadata be fetched while the current one
-streams. Sensor-hub has two buffers and a two-entry segment queue: its segments are at
-most four tiles and its scheduler takes at most one tile of four or fewer non-zeros per
-cycle, so a buffer lives longer in decoding than its reads take. The buffer is complete
-when both pointers have passed it and every word has returned.
+return, while earlier segments are decoded; four buffers hide the read latency and let
+the next segments' metadata be fetched while the current one streams. The buffer is
+complete when both pointers have passed it and every word has returned. The segment
+queue in front of the buffers holds four segments at Vision-inference and two at
+Sensor-hub, whose segments (at most four tiles) take at least two decoder cycles each.
 
 Values: the tile decoder cuts a segment into bundles of at most ``WSD_TPC`` tiles whose
 value bytes fit the ``VWIN``-byte window (``WSD_TPC`` dense INT8 tiles, so an INT8
@@ -485,20 +484,27 @@ once and names one storage at a time (``ri_fifo_inj``).
 Verification
 ------------
 
-Top-level tests run on this version, with the ``ri_npu_top`` wiring of the new ports
-given under Integration: ``conv3x3_s2_v``, ``sparse_rand50_v``, ``perf_conv1x1_v``, ``dw3x3_s`` and
-``conv7x7_s`` pass; ``perf_conv1x1_v`` measured 16,743 dense and 9,877 sparse cycles,
-the figures above, unchanged. The other top-level tests were not run.
-A private smoke bench (not part of the repository, as the activation window's)
-drives ``ri_wsd_top`` alone in both configurations with three scratchpad read ports
-(latency 3, random ready), random BBCSR images (INT8 and BF16, 1 to 24 block rows, up to
-``3 KS + 2`` tile columns, sparsity from empty rows to dense), the job stream of the loop
-nest (all K-slices of one to three pixel groups, some jobs restricted to an entry range)
-and random tile backpressure, and compares every delivered tile field by field, markers
-and null tiles included, with a model of the tile fields above. It injects one data and
-one control parity error into each of FIFO IDs 4 and 5 and checks the reports, the
-poisoned tiles, the halt and ``o_inj_done``. Seeds 3 to 8 pass in both configurations; a
-planted fault (the BF16 K-slice as wide as the INT8 one) fails 156 of 2,409 checks.
+A private smoke bench (not part of the repository, as the activation window's) drives
+``ri_wsd_top`` alone in both configurations with three scratchpad read ports (latency 3,
+ready high in a random 75 %, 100 % or 50 % of cycles), random BBCSR images (INT8 and
+BF16, 1 to 12 block rows, up to ``3 KS + 2`` tile columns, from empty rows to dense), the
+job stream of the loop nest (all K-slices of one to three pixel groups), random tile
+backpressure and flushes at random points of a stream (reads in flight), and compares
+every delivered tile field by field, markers and null tiles included, with a model of
+the tile fields above. It injects one control-field error into each of FIFO IDs 3 to 10
+and one data-field error into IDs 3 and 4, and checks the single report and its class,
+``o_inj_done``, the halt (control) or the poisoned tiles and the complete stream (data),
+and the stream after the flush. Seeds 1 to 12 pass in both configurations on the final
+RTL (16 seeds at Sensor-hub before the last change). Planted faults in copies of the
+RTL: the column phase writing the first column as zero fails (a cursor parity report
+on every run), and the port sharing keeping no drop count at the flush fails (a value
+response without an outstanding read, asserted); without flushes in flight the second
+was not caught, hence the bench's flushes at random points.
+
+Top-level tests run on this version: see the final report of the change (the tests of
+the decoder's layer, format-error and race paths in both configurations and
+``perf_conv1x1_v``). The top-level injection tests of FIFO IDs 5 to 10 are not part of
+this change.
 
 Integration
 -----------

@@ -1,5 +1,5 @@
 // ri_wsd_meta: metadata fetch of the weight stream decoder. Each segment from the walker
-// takes one of NMBL metadata buffers (reserved before any read is issued) and reads the
+// takes one of NMB metadata buffers (reserved before any read is issued) and reads the
 // header words of its first min(KS, tiles left in the block row) tiles (KS the K-slice's
 // tile columns: WIN_CH/4 INT8, WIN_CH/8 BF16) and the column-index words of the tiles
 // after its first one, up to the tile that ends the segment; every index of a fetched
@@ -92,11 +92,6 @@ module ri_wsd_meta
 );
 
   localparam int unsigned NWW = MWW;  // word index within a buffer (HW + CW <= 7)
-  // Metadata buffers: NMB at Vision-inference (WSD_TPC = 4); two at WSD_TPC <= 2 (Sensor-hub),
-  // whose segments are at most four tiles and whose scheduler takes at most one tile of
-  // four or fewer non-zeros per cycle, so two buffers cover the metadata read latency.
-  localparam int unsigned NMBL = (CFG.WSD_TPC > 2) ? NMB : 2;
-  localparam int unsigned MBL = $clog2(NMBL);  // buffer index
   localparam int unsigned TAGQ = 8;  // reads outstanding
   localparam int unsigned OUT_W = 5;
 
@@ -109,32 +104,32 @@ module ri_wsd_meta
   localparam int unsigned MTW = $bits(mtag_t);
 
   // ------------------------------------------------------------ state
-  wsd_seg_t mb_seg_r[NMBL];
-  logic [WA-1:0] mb_hw0_r[NMBL];
-  logic [WA-1:0] mb_cw0_r[NMBL];
-  logic [NWW-1:0] mb_nh_r[NMBL];
-  logic [NWW-1:0] mb_nc_r[NMBL];
-  logic [NWW-1:0] mb_got_r[NMBL];
-  logic [WBYW-3:0] mb_hoff_r[NMBL];
-  logic [WBYW-2:0] mb_coff_r[NMBL];
-  logic [HW-1:0][WB-1:0] mb_hdr_r[NMBL];
-  logic [HW-1:0][NSUB-1:0] mb_hp_r[NMBL];
-  logic [CW-1:0][WB-1:0] mb_col_r[NMBL];
-  logic [CW-1:0][NSUB-1:0] mb_cp_r[NMBL];
-  logic [HW-1:0] mb_hpar_r[NMBL];  // even parity of each header word with its poison
-  logic [CW-1:0] mb_cpar_r[NMBL];  // even parity of each column word with its poison
-  logic mb_dpar_r[NMBL];  // even parity of the segment descriptor and read plan
-  logic [MBL-1:0] head_r;
-  logic [MBL-1:0] tail_r;
-  logic [MBL-1:0] iss_r;  // header issue: buffer
-  logic [MBL:0] cnt_r;
-  logic [MBL:0] n_iss_r;  // buffers with header reads still to issue
+  wsd_seg_t mb_seg_r[NMB];
+  logic [WA-1:0] mb_hw0_r[NMB];
+  logic [WA-1:0] mb_cw0_r[NMB];
+  logic [NWW-1:0] mb_nh_r[NMB];
+  logic [NWW-1:0] mb_nc_r[NMB];
+  logic [NWW-1:0] mb_got_r[NMB];
+  logic [WBYW-3:0] mb_hoff_r[NMB];
+  logic [WBYW-2:0] mb_coff_r[NMB];
+  logic [HW-1:0][WB-1:0] mb_hdr_r[NMB];
+  logic [HW-1:0][NSUB-1:0] mb_hp_r[NMB];
+  logic [CW-1:0][WB-1:0] mb_col_r[NMB];
+  logic [CW-1:0][NSUB-1:0] mb_cp_r[NMB];
+  logic [HW-1:0] mb_hpar_r[NMB];  // even parity of each header word with its poison
+  logic [CW-1:0] mb_cpar_r[NMB];  // even parity of each column word with its poison
+  logic mb_dpar_r[NMB];  // even parity of the segment descriptor and read plan
+  logic [MBW-1:0] head_r;
+  logic [MBW-1:0] tail_r;
+  logic [MBW-1:0] iss_r;  // header issue: buffer
+  logic [MBW:0] cnt_r;
+  logic [MBW:0] n_iss_r;  // buffers with header reads still to issue
   logic [NWW-1:0] iss_w_r;  // header issue: word
   logic [OUT_W-1:0] out_r;
   logic [OUT_W-1:0] drop_r;
   logic pend_r;  // request offered and not yet accepted
-  logic [MBL-1:0] ciss_r;  // column issue: buffer
-  logic [MBL:0] n_ciss_r;  // buffers with column reads to issue
+  logic [MBW-1:0] ciss_r;  // column issue: buffer
+  logic [MBW:0] n_ciss_r;  // buffers with column reads to issue
   logic [NWW-1:0] ciss_w_r;  // column issue: word
   logic [OUT_W-1:0] cout_r;  // column reads outstanding since the last flush
   logic cpend_r;  // column read offered, not accepted
@@ -183,7 +178,7 @@ module ri_wsd_meta
   logic pop;
 
   // ------------------------------------------------------------ buffer allocation
-  assign o_seg_ready = (32'(cnt_r) < NMBL);
+  assign o_seg_ready = (32'(cnt_r) < NMB);
   assign seg_acc     = i_seg_valid && o_seg_ready;
 
   // Read extent of a segment. Only the low address bits are added to the header and
@@ -299,7 +294,7 @@ module ri_wsd_meta
       (32'(cout_r) < TAGQ);
   assign o_col_valid = c_req;
   assign o_col_addr = mb_cw0_r[ciss_r] + WA'(ciss_w_r);
-  assign o_col_tag.slot = MBW'(ciss_r);
+  assign o_col_tag.slot = ciss_r;
   assign o_col_tag.widx = ciss_w_r;
   assign c_fire = c_req && i_col_ready;
   assign c_adv = (n_ciss_r != '0) &&
@@ -324,7 +319,7 @@ module ri_wsd_meta
   always_comb begin
     tagq_in      = '0;
     tagq_in.ld   = i_ld_active;
-    tagq_in.slot = MBW'(iss_r);
+    tagq_in.slot = iss_r;
     tagq_in.widx = iss_w_r;
     tagq_in.ltag = i_ld_req_tag;
   end
@@ -391,24 +386,22 @@ module ri_wsd_meta
 
   always_ff @(posedge i_clk) begin
     if (rsp_seg) begin
-      mb_hdr_r[tagq_out.slot[MBL-1:0]][tagq_out.widx] <= i_meta_rsp_data;
-      mb_hp_r[tagq_out.slot[MBL-1:0]][tagq_out.widx]  <= i_meta_rsp_poison;
+      mb_hdr_r[tagq_out.slot][tagq_out.widx] <= i_meta_rsp_data;
+      mb_hp_r[tagq_out.slot][tagq_out.widx]  <= i_meta_rsp_poison;
       for (int w = 0; w < HW; w++) begin
         if (tagq_out.widx == NWW'(w)) begin
-          mb_hpar_r[tagq_out.slot[MBL-1:0]][w] <= (^{i_meta_rsp_data, i_meta_rsp_poison}) ^
-              flip_hdr;
+          mb_hpar_r[tagq_out.slot][w] <= (^{i_meta_rsp_data, i_meta_rsp_poison}) ^ flip_hdr;
         end
       end
     end
     // Two column responses in one cycle are different words.
     for (int p = 0; p < 2; p++) begin
       if (crsp_keep[p]) begin
-        mb_col_r[i_col_rsp_tag[p].slot[MBL-1:0]][i_col_rsp_tag[p].widx] <= i_col_rsp_data[p];
-        mb_cp_r[i_col_rsp_tag[p].slot[MBL-1:0]][i_col_rsp_tag[p].widx]  <= i_col_rsp_poison[p];
+        mb_col_r[i_col_rsp_tag[p].slot][i_col_rsp_tag[p].widx] <= i_col_rsp_data[p];
+        mb_cp_r[i_col_rsp_tag[p].slot][i_col_rsp_tag[p].widx]  <= i_col_rsp_poison[p];
         for (int w = 0; w < CW; w++) begin
           if (i_col_rsp_tag[p].widx == NWW'(w)) begin
-            mb_cpar_r[i_col_rsp_tag[p].slot[MBL-1:0]][w] <=
-                (^{i_col_rsp_data[p], i_col_rsp_poison[p]}) ^
+            mb_cpar_r[i_col_rsp_tag[p].slot][w] <= (^{i_col_rsp_data[p], i_col_rsp_poison[p]}) ^
                 flip_col[p];
           end
         end
@@ -417,8 +410,8 @@ module ri_wsd_meta
   end
 
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < NMBL; s++) begin
-      if (seg_acc && tail_r == MBL'(s)) begin
+    for (int s = 0; s < NMB; s++) begin
+      if (seg_acc && tail_r == MBW'(s)) begin
         mb_got_r[s] <= '0;
       end else begin
         mb_got_r[s] <= mb_got_r[s] + NWW'(rsp_seg && tagq_out.slot == MBW'(s)) +
@@ -445,9 +438,9 @@ module ri_wsd_meta
       if (pop) begin
         head_r <= head_r + 1'b1;
       end
-      cnt_r    <= cnt_r + (MBL + 1)'(seg_acc) - (MBL + 1)'(pop);
-      n_iss_r  <= n_iss_r + (MBL + 1)'(seg_acc) - (MBL + 1)'(iss_adv);
-      n_ciss_r <= n_ciss_r + (MBL + 1)'(seg_acc) - (MBL + 1)'(c_adv);
+      cnt_r    <= cnt_r + (MBW + 1)'(seg_acc) - (MBW + 1)'(pop);
+      n_iss_r  <= n_iss_r + (MBW + 1)'(seg_acc) - (MBW + 1)'(iss_adv);
+      n_ciss_r <= n_ciss_r + (MBW + 1)'(seg_acc) - (MBW + 1)'(c_adv);
     end
   end
 
@@ -491,7 +484,7 @@ module ri_wsd_meta
   if (HW + CW >= (1 << NWW)) begin : g_words_check
     $error("ri_wsd_meta: metadata words per segment exceed the word index");
   end
-  if (NMB != (1 << MBW) || NMBL != (1 << MBL) || NMBL > NMB) begin : g_nmb_check
+  if (NMB != (1 << MBW)) begin : g_nmb_check
     $error("ri_wsd_meta: buffer count and buffer index disagree");
   end
   if (WBY < 8) begin : g_word_check
@@ -523,8 +516,8 @@ module ri_wsd_meta
   else $error("ri_wsd_meta: column request withdrawn or changed");
   a_col_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!crsp_keep[0] || i_col_rsp_tag[0].widx < mb_nc_r[i_col_rsp_tag[0].slot[MBL-1:0]]) &&
-      (!crsp_keep[1] || i_col_rsp_tag[1].widx < mb_nc_r[i_col_rsp_tag[1].slot[MBL-1:0]]))
+      (!crsp_keep[0] || i_col_rsp_tag[0].widx < mb_nc_r[i_col_rsp_tag[0].slot]) &&
+      (!crsp_keep[1] || i_col_rsp_tag[1].widx < mb_nc_r[i_col_rsp_tag[1].slot]))
   else $error("ri_wsd_meta: column word outside its buffer");
   a_col_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (crsp_keep == 2'b11) |->
@@ -532,7 +525,7 @@ module ri_wsd_meta
   else $error("ri_wsd_meta: two column responses for one word");
   a_hdr_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_seg |-> tagq_out.widx < mb_nh_r[tagq_out.slot[MBL-1:0]])
+      rsp_seg |-> tagq_out.widx < mb_nh_r[tagq_out.slot])
   else $error("ri_wsd_meta: header word outside its buffer");
 `endif
 

@@ -72,8 +72,9 @@ module ri_wsd_walker
   localparam int unsigned KS = kslice_cols(CFG);  // INT8 K-slice; BF16 half of it
   localparam int unsigned WBY = CFG.WORD_BITS / 8;
   localparam int unsigned WBYW = $clog2(WBY);
-  // Segment queue: four at Vision-inference, two at WSD_TPC <= 2 (Sensor-hub, two
-  // metadata buffers behind it).
+  // Segment queue: four at Vision-inference, two at WSD_TPC <= 2 (Sensor-hub), where a
+  // segment of up to four tiles takes at least two decoder cycles, so two queued
+  // segments keep the metadata buffers behind the queue filled.
   localparam int unsigned SEGQ = (CFG.WSD_TPC > 2) ? 4 : 2;
   localparam int unsigned NIF = 8;  // segments in flight between walk and write-back
   localparam int unsigned IFW = $clog2(NIF);
