@@ -265,15 +265,23 @@ thirds of a bundle, 1.3 tiles, per cycle, and a 4-tile queue keeps four tiles ah
 both were 8 before and halved the value path's storage.
 
 Measured by the top-level performance test (``perf_conv1x1_v``: 1x1 convolution, 256
-input and 128 output channels, 256 pixels, operands in the scratchpad, seed 27):
-dense INT8 16743 cycles (97.9 % of 512 MACs per cycle), the same layer with 50 % random
-weight zeros 9877 cycles (59.0 % of the dense cycles; the requirement is at most 60 %).
-Counters in an instrumented copy of the design (not part of the repository) showed, for
-the sparse layer, a group issued in 9328 of the 9655 cycles the decoder or scheduler was
-busy; about 136 of the others are the base-table load and the first reads, as in the
-dense layer. The same figures were measured again on this version (Verification).
-Sensor-hub throughput was not measured at the top level (32-byte value window, up to 5
-words a bundle).
+input and 128 output channels, 256 pixels, operands in the scratchpad, seed 27): not run
+on this version.
+The previous version measured dense INT8 16,765 cycles (97.7 % of 512 MACs per cycle) and
+the same layer with 50 % random weight zeros 9,836 cycles (58.7 % of the dense cycles;
+the requirement is at most 60 %).
+
+Decoder alone (private bench, Verification; every read port and the tile ready high in
+every cycle; 32 block rows x 64 tile columns, two pixel groups of all K-slices, 4,096
+tiles), this version against the previous one: Vision-inference dense INT8 1,693 cycles
+(1,660) with the base-table load and 1,551 (1,551) for the pass again without it; 50 %
+random zeros 1,199 (1,164) and 1,057 (1,055). So the request registers add no cycle per
+request; the base-table load's column phase (about ``4 x br_cnt`` instead of
+``3 x br_cnt`` cycles) and the registers' one cycle of latency add about 35 cycles once
+per pass. Sensor-hub: dense 6,267 (6,215) and 6,125 (6,106), 50 % zeros 4,223 (4,146) and
+4,081 (4,037), 0.67 and 1.0 tiles per cycle, against the Sensor-hub scheduler's four
+non-zeros per cycle (0.25 dense tiles, about 0.5 half-sparse tiles per cycle). Sensor-hub
+throughput was not measured at the top level.
 
 Parity
 ------
@@ -286,11 +294,13 @@ field only:
 === ============================== ================================ =====================
 ID  storage                        parity bits                      checked when
 === ============================== ================================ =====================
-3   tile queue (``ri_wsd_tq``)     data: ``vals`` and ``poison`` of the tile queue offers
-                                   each tile; control: ``pattern``, the tile
+3   tile queue (``ri_wsd_tq``)     data: ``vals`` and ``poison``    the tile queue offers
+                                   of each tile; control:           the tile
+                                   ``pattern``,
                                    ``count``, ``tcol``, ``entry``,
                                    ``seg_last``, ``job_last``,
-                                   ``pg_last``, ``buf_id``, ``bank``
+                                   ``pg_last``, ``buf_id``,
+                                   ``bank``
 4   value slots (``ri_wsd_val``)   data: each value word with its   the window stage
                                    sub-word poison (one bit per     takes the slot
                                    word, also kept for the carried
@@ -335,7 +345,8 @@ in the order FIFO_CTRL, FORMAT, FIFO_DATA; a lower report of the same cycle is d
 data is poisoned all the same) and nothing is reported once halted, so each error is
 reported once. A value word shared by two bundles of a segment (the carried word, Read
 scheduling) is checked again by the second bundle: when it failed in the first, the
-second's tiles are poisoned too, without a second report. ``addr`` and ``info`` are 0 for both parity classes.
+second's tiles are poisoned too, without a second report. ``addr`` and ``info`` are 0 for
+both parity classes.
 
 Injection (``ri_fifo_inj``, IDs 3..10 contiguous): while ``csr.inj_arm`` is set,
 ``csr.inj_target`` is INJ_FIFO and ``inj_fifo_id(csr.inj_mask)`` is one of the unit's IDs,
@@ -363,74 +374,64 @@ dropped before it is used (for example by a flush) leaves no report.
 Unit boundary
 -------------
 
-No unit input reaches a unit output combinationally. The one path the previous version
-had, ``i_layer`` to ``o_meta_addr`` (the base-table load computed its pointer and
-first-column addresses from ``i_layer.wt_ptr_base`` and ``wt_col_base``), now starts
-from registers: the load takes both bases into registers when it starts, as it already
-did for its image signature, and the whole layer is registered at the unit input
-(Pipeline, stage L), which also takes the input port delay off the tile decoder's check
-path into ``o_err`` (the flow's worst path of the parity version before that register:
-``i_layer`` to the error register, -28.9 ps at the WC corner with 30 % port delays).
-Checked with Yosys on both configurations: after ``synth -flatten`` and ``splitnets``,
-the combinational input cone of every output port (stopping at flip-flops) contains no
-input port other than the clock and reset. The scratchpad requests ``o_meta_valid``,
-``o_meta_addr``, ``o_val_valid`` and ``o_val_addr`` are flip-flop outputs (request
-registers, Read scheduling), and ``i_meta_ready`` and ``i_val_ready`` reach only the
-enables of those registers. ``o_tile_valid``/``o_tile`` still depend combinationally on
-registered state inside the unit (tile queue read, its parity checks and the halt).
+No unit input reaches a unit output combinationally: the base-table load takes its
+bases into registers when it starts, and the whole layer is registered at the unit input
+(Pipeline, stage L), which also keeps the input port delay off the tile decoder's check
+path into ``o_err``. The flow's input-to-output report (``syn/run_synth.sh``) lists no
+path of the unit at Sensor-hub for this version. The scratchpad requests
+``o_meta_valid``, ``o_meta_addr``, ``o_val_valid`` and ``o_val_addr`` are flip-flop
+outputs (request registers, Read scheduling), and ``i_meta_ready`` and ``i_val_ready``
+reach only the enables of those registers. ``o_tile_valid``/``o_tile`` still depend
+combinationally on registered state inside the unit (tile queue read, its parity checks
+and the halt).
 
 Area
 ----
 
-Yosys (``read_slang -D SYNTHESIS`` of the RTL and a copy of the unit's synthesis
-wrapper with the new ports, generic ``synth`` without flattening, ``stat``; generic
-gates, not ASAP7 cells). The previous version was measured the same way from its own
-tree. Cells per group of modules (each with its FIFOs), previous -> this version:
+Measured with the project's flow (``syn/run_synth.sh wsd:1`` and ``wsd:0``: ORFS
+synthesis on ASAP7, memory macros counted as one cell each; integration guide,
+Synthesis). Sensor-hub, ASAP7 cells:
 
-==================================== ================== ====================
-group                                Sensor-hub         Vision-inference
-==================================== ================== ====================
-whole unit                           61,741 -> 44,448   165,083 -> 158,334
-value fetch ``ri_wsd_val``           17,479 -> 9,954    49,861 -> 40,832
-tile queue ``ri_wsd_tq``             14,462 -> 4,202    18,810 -> 20,679
-cursor tables (3 RAM wrappers)       15,287 -> 15,255   60,636 -> 60,469
-metadata fetch and tile decoder      9,409 -> 9,444     29,442 -> 29,449
-walker and segment queue             4,608 -> 4,599     5,830 -> 5,890
-port sharing; top with layer reg.    496 -> 994         504 -> 1,015
-==================================== ================== ====================
+=============================================== ========= ======== ===========
+version                                         cells     macros   flip-flops
+=============================================== ========= ======== ===========
+previous (three cursor tables as flip-flops)    83,727    0        12,406
+one cursor-table wrapper, parity, request regs  62,069    4        7,972
+two-entry segment queue at Sensor-hub           not run
+=============================================== ========= ======== ===========
 
-The project's flow (``syn/run_synth.sh wsd:1`` on a copy of the tree with the wrapper's
-new ports: ORFS synthesis on ASAP7, OpenSTA at the WC corner, 2,500 ps, 30 % port
-delays, no wire delay) gives 82,243 ASAP7 cells at Sensor-hub (104,267 before) and
-+393.3 ps worst setup slack (+133.5 before), worst path inside the walker's cursor
-table read. Vision-inference is not in the flow's default runs and was not run.
+The goal of at most 50,000 cells at Sensor-hub is not met (62,069 cells measured; the
+two-entry segment queue removes about 480 flip-flops more and was not synthesized). What the
+cells are: flip-flop storage with its write enables and read selects (the tile queue,
+4 x 299 bits; the value slots, 4 x 5 words of 64 bits with their descriptors; the
+metadata buffers with their segment descriptors; the segment queue; the tag and owner
+queues; about 8,000 flip-flops in all), the parity trees of the tile queue (four 297-bit
+trees at push and pop), the
+value realignment (a 40-byte window shifted by up to 7 bytes, a 32-byte cut per later
+tile of a bundle) and the tile decoder's per-position extraction, checks and adders.
+The segment descriptor carries 20-bit tile indices and value offsets (the descriptor's
+field widths) in both configurations; narrower Sensor-hub fields (15 bits cover its
+32 KiB scratchpad) would need the pointer checks to reject offsets beyond the
+scratchpad and per-configuration types, and were not made.
 
-What dominated the Sensor-hub unit: flip-flop storage with its write and read selects,
-not per-position logic. The tile queue wrote each of its 8 entries through a
-``WSD_TPC``:1 select and read each output through an 8:1 select of 295-bit tiles; it
-is now ``NB = 2^ceil(log2 WSD_TPC)`` banks with queue position ``i`` in bank
-``i mod NB``, so each bank takes at most one tile per cycle through one rotation and
-each output reads one row of its bank and rotates (same interface, same order, same
-occupancy rule). The value slots and the tile queue are sized by ``WSD_TPC``: 8 slots and
-8 tiles at Vision-inference, 4 and 4 at Sensor-hub (Throughput). A bundle's first tile
-starts at window byte 0, so its value cut has no shifter. The three cursor tables of
-Sensor-hub (2,560 + 1,792 + 512 bits, 32 entries) are RAM wrappers below the 4,096-bit
-macro threshold, so they stay flip-flops (about a third of the unit now); merging them
-into one wrapper above the threshold needs one write port for the base, first-column and
-working fields, which the load's two phases and the write-back do not provide today
-(Limitations). At Vision-inference no flip-flop array is above 4,096 bits:
-the value slots are now two arrays, port 0's words (8 slots x 2 words x 256 bits, 4,096
-bits) and port 1's (2,048 bits), and the metadata buffers hold the header words (3,072
-bits, written by the metadata port) and the column words (2,048 bits, written by either
-value port). All of them are read whole (every word of the head entry in one cycle),
-which no 1R1W macro provides, like the window buffers; the cursor tables above 4,096
-bits (base 10,240 and working 7,168 bits at Vision-inference) are RAM wrappers. Parity
-added about 2,600 cells at Vision-inference (XOR trees over four 257-bit tile data
-fields at the queue's push and pop) and about 1,200 at Sensor-hub. The value words are
-stored per port (fresh word ``i`` of a slot in port ``i mod 2``'s storage as its word
-``i / 2``), so each word register has one writer instead of a 2:1 select between the
-ports, and the window stage puts the words back in order with one word-wide 2:1 select
-(shift by the carried word).
+The cursor table is one ``ri_ram_1r1w`` wrapper of 155-bit entries (Cursor scheme): 4,960
+bits at Sensor-hub, above the wrappers' 4,096-bit macro threshold, so it maps to four
+``fakeregfile_32x46`` macros instead of 5,016 flip-flops with their selects (the three
+tables of the previous version, 2,592 + 544 + 1,824 bits, were each below the threshold);
+at Vision-inference 19,840 bits in three ``fakeregfile_128x64`` macros. The Sensor-hub
+segment queue is two entries deep (Read scheduling); two metadata buffers instead of four
+would save their flip-flops too but cut the Sensor-hub decoder's own rate by about a
+quarter (decoder alone, Verification), so it keeps four. No flip-flop
+array of the unit is above the flow's 4,096-bit memory guard in either configuration
+(Yosys ``memory -nomap`` of the unit at Vision-inference: metadata buffers 4 x 768 and
+4 x 512 bits, value slots 8 x 512 and 8 x 256 bits, tile queue 2,376 bits), so the
+decoder keeps the flow's guard. The metadata buffers and value slots stay flip-flops by
+design: the tile decoder and the window stage read every word of the head entry in one
+cycle, and the words land one at a time from up to three read ports in one cycle, which
+no one-write-port wrapper without a write mask serves. The value words are stored per
+port (fresh word ``i`` of a slot in port ``i mod 2``'s storage as its word ``i / 2``), so
+each word register has one writer, and the window stage puts the words back in order
+with one word-wide 2:1 select (shift by the carried word).
 
 Timing
 ------
@@ -438,29 +439,36 @@ Timing
 Measured with ``make synth`` (``bash syn/run_synth.sh wsd:0`` and ``wsd:1``: the flow's
 synthesis, then the netlist timed at the WC corner before and after the resizer's
 electrical repair, 2,500 ps clock, 30 % port budgets, no wire delay; integration guide,
-Synthesis). Vision-inference: 175,481 cells, +385.7 ps worst setup slack (register to
-register +387.7 ps), worst path from the injection register field ``i_csr`` into the
-value slots' control parity. Sensor-hub: 83,727 cells, +643.6 ps (register to register
-+863.7 ps).
+Synthesis). Sensor-hub (the version before the two-entry segment queue): 62,069 cells,
++632.3 ps worst setup slack (register to register +754.7 ps), worst path from the
+injection field ``i_csr`` into a metadata buffer's descriptor parity bit.
+Vision-inference (the same version; the segment queue's depth there is unchanged):
+170,030 cells with 3 macros, +346.3 ps (register to register +346.3 ps, 42 logic levels),
+worst path from the tile decoder's head segment through the write-back select and its
+parity tree into the cursor table macro's write data. The previous version had
+175,481 cells and +385.7 ps at Vision-inference, 83,727 cells and +643.6 ps at
+Sensor-hub.
+
+The whole Vision-inference block failed setup on the path from the base RAM's output
+through the load's request address adder into the scratchpad's combinational arbitration
+and on into another requester's ready logic. Every scratchpad request of the unit now
+leaves from a request register (Read scheduling), so that path starts at a flip-flop of
+the unit, and the scratchpad's ready reaches only the enables of the request registers
+(no requester's issue logic, counter or tag queue). The whole block was not timed again
+with this version (``top:0`` needs every unit's netlist of the same tree).
 
 The tile decoder is the deepest stage: header and column extraction (24:1 and 32:1
 selects at Vision-inference), popcount, the check chain and the byte prefix sums decide
-how many tiles leave in the cycle and where the bundle stops. Before this version the
-cursor write-back (``tile + position``, ``value offset + delivered bytes + prefix sum``)
-and the error report's address (``header or column base + 4 or 2 x tile index``) were
-added after the stopping position was selected, and the write-back into the walker's
-working-cursor RAM failed at Vision-inference by 56.8 ps (48 logic levels, the top bit of
-the value offset; the report's address by 0.1 ps). Now every examined position's tile
-index, value offset, tile offset in the block row and both report addresses are computed
-beside the checks (``g_ahead``), the first stopping position is found as a one-hot
-vector, and the decision only selects among the precomputed fields (AND-OR selects, no
-adder after the position select). If the extraction ever becomes the limit, it moves
-into a stage of its own fed by the next position (the position advance is known one
-cycle ahead except at a segment end). The value stage cuts each tile from a 64-byte
-window (a 64:1 byte select per value byte) after a 32:1 byte shift of three words. The
-value-port sharing adds a port choice and a 2:1 address select between the requesters
-and the scratchpad, and an AND on the way back of the scratchpad's combinational ready;
-its own decisions come from registered state and the two requests.
+how many tiles leave in the cycle and where the bundle stops. Every examined position's
+tile index, value offset, tile offset in the block row and both report addresses are
+computed beside the checks (``g_ahead``), the first stopping position is found as a
+one-hot vector, and the decision only selects among the precomputed fields (AND-OR
+selects, no adder after the position select); the write-back's parity bit is an XOR
+tree after that select. The value stage cuts each tile from a 64-byte window (a 64:1
+byte select per value byte) after a 32:1 byte shift of three words. Parity checks sit
+where an entry is used and end in the decoder's error and halt registers: the head
+metadata buffer's words (after the buffer select), each returned tag and owner entry,
+the cursor entry read by the walk.
 
 Assertions
 ----------
@@ -477,7 +485,8 @@ column responses land inside their buffer, and two column responses of a cycle a
 different words; the read counts stay in range; a carried value word is the word the
 bundle starts in; position 0 of a segment is in the segment; bundles fit the value window
 and are prefix-valid; the decoder progresses when no check fails; the tile bundle is
-prefix-valid; a halting report on ``o_err`` is a single pulse; no tile is delivered after a failed check; a
+prefix-valid; a halting report on ``o_err`` is a single pulse; no tile is delivered after
+a failed check; a
 bundle's first tile starts at window byte 0; the injection hook applies a single shot
 once and names one storage at a time (``ri_fifo_inj``).
 
@@ -501,18 +510,18 @@ on every run), and the port sharing keeping no drop count at the flush fails (a 
 response without an outstanding read, asserted); without flushes in flight the second
 was not caught, hence the bench's flushes at random points.
 
-Top-level tests run on this version: see the final report of the change (the tests of
-the decoder's layer, format-error and race paths in both configurations and
-``perf_conv1x1_v``). The top-level injection tests of FIFO IDs 5 to 10 are not part of
-this change.
+No top-level test was run on this version. The top-level injection tests of FIFO IDs 5
+to 10 are not part of the unit's work (errors chapter).
 
 Integration
 -----------
 
-Ports added to ``ri_wsd_top``: ``i_csr`` (``csr_t``, input, from the register file's
-``csr``: the injection fields ``inj_target``, ``inj_every``, ``inj_arm``,
-``inj_mask[4:0]``) and ``o_inj_done`` (output, one-cycle pulse, to the register file
-with the other units' ``o_inj_done``).
+``i_csr`` (``csr_t``, input, from the register file's ``csr``) gives the injection fields
+``inj_target``, ``inj_every``, ``inj_arm`` and ``inj_mask`` (ID bits ``[4:0]``, field bit
+``[5]``, ``ri_pkg`` ``inj_fifo_id`` and ``inj_fifo_ctrl``); ``o_inj_done`` (output,
+one-cycle pulse) goes to the register file with the other units' ``o_inj_done``. The
+scratchpad request outputs are registered (Unit boundary); the scratchpad may take a
+request in any cycle it is offered, and the decoder never withdraws one.
 
 Limitations
 -----------
