@@ -15,14 +15,16 @@ Sub-blocks, one file each in ``rtl/wsd``:
 module         function
 ============== ==========================================================================
 ri_wsd_pkg     local types: segment, cursor write-back, bundle tile, load tag, check report
-ri_wsd_walker  job intake, base-table load and pointer checks, cursor tables, entry walk
+ri_wsd_walker  job intake, base-table load and pointer checks, cursor table, entry walk
 ri_wsd_meta    metadata fetch: NMB segment buffers, header and column issue, read tags,
                flush drop
 ri_wsd_tdec    tile decoder: header and column extraction, tile checks, bundles, write-back
 ri_wsd_val     value fetch on both value ports, carried word, realignment, per-tile values
                and poison
 ri_wsd_rdmux   value-port sharing: value reads first, column reads on idle port cycles,
-               response routing
+               request registers, owner queues, response routing and flush drop
+ri_wsd_rreq    request register with a skid: valid and address to the scratchpad from
+               registers, the scratchpad's ready enabling only those registers
 ri_wsd_tq      tile queue (8 tiles Vision-inference, 4 Sensor-hub), up to ``WSD_TPC``
                pushed and popped per cycle, banked, two-field parity
 ============== ==========================================================================
@@ -54,40 +56,54 @@ L           ``i_layer`` registered once at the unit input (every sub-block uses 
             cycles later through the loop nest's job queue, so the copy is current
 J           job register; ``pg_first`` (or a new base table) clears the cursor valid bits
             and toggles the epoch in the cycle the job is taken
-W1          cursor tables read at entry ``e`` (base, first column, working); one entry per
+W1          cursor table read at entry ``e`` (base, first column, working); one entry per
             cycle; an entry with a segment still in flight waits (hazard list)
 W2          base or working cursor selected by the entry's valid bit; segment test
             ``tile < tile_end`` and ``ncol < kc0 + KS``; segment or null segment queued
-SEG         segment queue (4)
+SEG         segment queue (4 Vision-inference, 2 Sensor-hub)
 M           segment takes a metadata buffer (4); its header words are read one per
             cycle on the metadata port, its column words one per cycle on a value port
-            the value fetch leaves idle
+            the value fetch leaves idle; each read passes a request register (one
+            cycle) before the scratchpad
 D           tile decoder on the oldest complete buffer: up to ``WSD_TPC`` tiles, checks,
             bundle out, cursor write-back at the segment end
 V           bundle takes a value slot (8 Vision-inference, 4 Sensor-hub); its words are
-            read on both value ports, except
-            a first word it shares with the previous bundle of its segment
+            read on both value ports (through the port sharing's request registers),
+            except a first word it shares with the previous bundle of its segment
 F2          oldest complete slot: words shifted to the bundle's first byte (value window
             of ``VWIN = 16 x WSD_TPC`` bytes: 64 Vision-inference, 32 Sensor-hub)
 F3          values cut per tile, poison ORed; tiles pushed to the tile queue
 TQ          tile queue (8 / 4), bundle of up to ``WSD_TPC`` prefix-valid tiles
 =========== ============================================================================
 
-Latency from a job to its first tile is about 12 cycles plus the read latency twice
-(metadata, then values) when the base table is loaded; a base-table load adds its own
-cost once per pass (below).
+Latency from a job to its first tile is about 14 cycles plus the read latency twice
+(metadata, then values, each behind its request register) when the base table is
+loaded; a base-table load adds its own cost once per pass (below).
 
 Cursor scheme
 -------------
 
-Two tables in ``ri_ram_1r1w`` wrappers hold one entry per pass entry (``acc_entries``:
-128 / 32):
+One table in a ``ri_ram_1r1w`` wrapper holds one entry per pass entry (``acc_entries``:
+128 / 32), each field with its own even-parity bit (Parity):
 
-* base table: ``{first tile, first value offset, end tile, end value offset}`` from
-  pointers ``b`` and ``b+1``, and (separate RAM) the first column index of the block row;
-* working table: ``{tile, value offset, next column}`` written at the end of every
+* base cursor ``{first tile, first value offset, end tile, end value offset}`` from
+  pointers ``b`` and ``b+1``, and the first column index of the block row;
+* working cursor ``{tile, value offset, next column}`` written at the end of every
   segment: the first tile not streamed yet, its value offset and its column index (read
   as the column that ended the segment, so an empty segment is recognised without a read).
+
+The wrapper writes whole entries through one write port, so every write brings all
+fields: a pointer of the load writes the base fields (first column and working cursor
+zero with even parity; neither is read before it is written); a first column index
+returned in the load's column phase is written with the entry's base fields, which the
+column phase reads again from the table for it (one read-port cycle, the write the cycle
+after); a write-back writes the working cursor with the block row's base fields and
+first column, which its segment carried from the walk (with their stored parity bits, so
+a corrupted field stays detectable). The load and the write-backs never overlap (the load
+waits until every segment in flight is written back), so the write port is never asked
+twice in a cycle. At 155 bits x 32 entries (Sensor-hub) the table is above the wrappers'
+macro threshold and maps to register-file macros; three tables of one field group each
+would each stay below it as flip-flops.
 
 A flop per entry says whether the working cursor belongs to the current pixel group. All
 bits are cleared in the cycle a ``pg_first`` job is taken, so the first job of a pixel
@@ -104,9 +120,9 @@ image (``wt_ptr_base``, ``wt_tiles``, ``wt_val_bytes``) differs, or after a flus
 load waits until every segment in flight is written back, then reads each pointer of
 the pass as two 4-byte halves (one read per cycle; the image base is only 4-byte
 aligned, so a pointer may straddle words), then the first column index of every
-non-empty block row (one read per cycle). The cost is about ``3 x br_cnt`` cycles per
-pass (about 400 cycles for 128 entries, 100 for 32), paid once per pass. The
-load owns the metadata port while it runs.
+non-empty block row (one read per cycle, the returned index written as above). The cost
+is about ``4 x br_cnt`` cycles per pass (about 520 cycles for 128 entries, 130 for 32),
+paid once per pass. The load owns the metadata port while it runs.
 
 Read scheduling
 ---------------
@@ -123,7 +139,9 @@ a segment's header and column reads overlap and a segment of five metadata words
 three cycles of the metadata port. The words land in the segment's buffer as they
 return, while earlier segments are decoded; four buffers hide the read latency and let
 the next segments' metadata be fetched while the current one streams. The buffer is
-complete when both pointers have passed it and every word has returned.
+complete when both pointers have passed it and every word has returned. The segment
+queue in front of the buffers holds four segments at Vision-inference and two at
+Sensor-hub, whose segments (at most four tiles) take at least two decoder cycles each.
 
 Values: the tile decoder cuts a segment into bundles of at most ``WSD_TPC`` tiles whose
 value bytes fit the ``VWIN``-byte window (``WSD_TPC`` dense INT8 tiles, so an INT8
@@ -141,19 +159,31 @@ cycle. Each port keeps its requests in order with its own tag queue; a request t
 not accepted stays offered unchanged. The bundle's slot is reserved before any of its
 reads is issued, so responses (no backpressure) always have room.
 
+Request registers (``ri_wsd_rreq``): every scratchpad request of the unit (metadata port,
+value ports 0 and 1) leaves from an output register, valid and address, with a second
+register (skid) behind it. A request is taken into the skid when the output register
+holds a refused one, and the requester's ready is the skid's empty flag, a register; the
+scratchpad's ready only enables the two registers (the output takes the skid or the new
+request). So no path runs from a requester's address adder into the scratchpad's
+arbitration, nor from the scratchpad's ready into a requester's issue logic, and a
+requester that is accepted every cycle issues one read per cycle, one cycle later than
+without the registers. A held request stays offered, unchanged, until accepted; the
+registers are not flushed (a request taken is issued).
+
 Value-port sharing (``ri_wsd_rdmux``): a value read always has the port it asks for; a
 column read takes a port without a value read (port 1 first, since every bundle's first
-fresh word is on port 0). A request offered to the scratchpad and not accepted stays on
-its port, unchanged, until it is accepted, and holds off the other requester of that
-port. Each port keeps the owner and column tag of its accepted reads in order and
-routes each response back to the value fetch or, with its tag, to the metadata buffer.
-These owner queues are not flushed: every accepted read returns.
+fresh word is on port 0) whose request register can take it. Each port keeps the owner
+and column tag of every request it takes, in order, in its owner queue, and routes each
+response back to the value fetch or, with its tag, to the metadata buffer. Neither the
+owner queues nor the request registers are flushed: every request taken returns.
 
-Every read path counts its outstanding reads. ``i_flush`` turns that count into a drop
-count (including a read accepted in the flush cycle); the responses of those reads are
-discarded as they return. Column reads return on two ports, so none is issued after a
-flush until the column drop count is zero; every column response seen while it is
-non-zero is then one of the earlier reads.
+Outstanding reads and the flush: the metadata port counts its reads from the cycle the
+request register takes them; ``i_flush`` turns that count into a drop count (including a
+read taken in the flush cycle), and the responses of those reads are discarded as they
+return. The value ports drop in the port sharing: at ``i_flush`` each port takes the
+number of reads its owner queue holds (including one taken in the flush cycle) as its
+drop count and passes none of their responses on, so the value fetch and the column
+reads restart their own counts at the flush and issue new reads at once.
 
 Format checks
 -------------
@@ -235,135 +265,173 @@ thirds of a bundle, 1.3 tiles, per cycle, and a 4-tile queue keeps four tiles ah
 both were 8 before and halved the value path's storage.
 
 Measured by the top-level performance test (``perf_conv1x1_v``: 1x1 convolution, 256
-input and 128 output channels, 256 pixels, operands in the scratchpad, seed 27):
-dense INT8 16743 cycles (97.9 % of 512 MACs per cycle), the same layer with 50 % random
-weight zeros 9877 cycles (59.0 % of the dense cycles; the requirement is at most 60 %).
-Counters in an instrumented copy of the design (not part of the repository) showed, for
-the sparse layer, a group issued in 9328 of the 9655 cycles the decoder or scheduler was
-busy; about 136 of the others are the base-table load and the first reads, as in the
-dense layer. The same figures were measured again on this version (Verification).
-Sensor-hub throughput was not measured at the top level (32-byte value window, up to 5
-words a bundle).
+input and 128 output channels, 256 pixels, operands in the scratchpad, seed 27): not run
+on this version.
+The previous version measured dense INT8 16,765 cycles (97.7 % of 512 MACs per cycle) and
+the same layer with 50 % random weight zeros 9,836 cycles (58.7 % of the dense cycles;
+the requirement is at most 60 %).
+
+Decoder alone (private bench, Verification; every read port and the tile ready high in
+every cycle; 32 block rows x 64 tile columns, two pixel groups of all K-slices, 4,096
+tiles), this version against the previous one: Vision-inference dense INT8 1,693 cycles
+(1,660) with the base-table load and 1,551 (1,551) for the pass again without it; 50 %
+random zeros 1,199 (1,164) and 1,057 (1,055). So the request registers add no cycle per
+request; the base-table load's column phase (about ``4 x br_cnt`` instead of
+``3 x br_cnt`` cycles) and the registers' one cycle of latency add about 35 cycles once
+per pass. Sensor-hub: dense 6,267 (6,215) and 6,125 (6,106), 50 % zeros 4,223 (4,146) and
+4,081 (4,037), 0.67 and 1.0 tiles per cycle, against the Sensor-hub scheduler's four
+non-zeros per cycle (0.25 dense tiles, about 0.5 half-sparse tiles per cycle). Sensor-hub
+throughput was not measured at the top level.
 
 Parity
 ------
 
-Two FIFOs carry an even-parity bit over their data field and one over their control
-field, with the error-injection IDs of the INJ_FIFO target (errors chapter, Error
-injection; the unit's ``i_csr``):
+Every storage of the unit carries even parity with the error-injection IDs of the
+INJ_FIFO target (errors chapter, Internal FIFO parity and Error injection; the unit's
+``i_csr``). IDs 3 and 4 have a data and a control field; IDs 5 to 10 have a control
+field only:
 
-=== ============================ ============================== ==============================
-ID  FIFO                         data field                     control field
-=== ============================ ============================== ==============================
-4   tile queue (``ri_wsd_tq``)   ``vals`` and ``poison`` of     ``pattern``, ``count``,
-                                 each tile                      ``tcol``, ``entry``,
-                                                                ``seg_last``, ``job_last``,
-                                                                ``pg_last``, ``buf_id``,
-                                                                ``bank``
-5   value slots (``ri_wsd_val``) each value word with its       the bundle descriptor: header
-                                 sub-word poison (one bit per   (address, byte count,
-                                 word, also kept for the        ``cont``), tile mask and tile
-                                 carried word)                  descriptors, first word, word
-                                                                count, carry flag
-=== ============================ ============================== ==============================
+=== ============================== ================================ =====================
+ID  storage                        parity bits                      checked when
+=== ============================== ================================ =====================
+3   tile queue (``ri_wsd_tq``)     data: ``vals`` and ``poison``    the tile queue offers
+                                   of each tile; control:           the tile
+                                   ``pattern``,
+                                   ``count``, ``tcol``, ``entry``,
+                                   ``seg_last``, ``job_last``,
+                                   ``pg_last``, ``buf_id``,
+                                   ``bank``
+4   value slots (``ri_wsd_val``)   data: each value word with its   the window stage
+                                   sub-word poison (one bit per     takes the slot
+                                   word, also kept for the carried
+                                   word); control: the bundle
+                                   descriptor (header, tile mask
+                                   and tile descriptors, first
+                                   word, word count, carry flag)
+5   segment queue and the          one bit per queue entry (the     queue entry: when
+    walker's in-flight list        segment) and per in-flight       popped; in-flight
+                                   entry (the pass entry)           entry: every cycle
+                                                                    it is held
+6   metadata buffers               one bit per header word and per  the tile decoder
+    (``ri_wsd_meta``)              column word (with its poison),   uses the head buffer
+                                   one over the segment descriptor  (words the segment
+                                   and read plan                    reads)
+7   metadata read-tag queue        one bit per tag                  its response returns
+8   value read-tag queues (two)    one bit per tag                  its response returns
+9   port owner queues (two)        one bit per entry (owner and     its response returns
+                                   column tag)
+10  cursor table                   one bit per base cursor, first   the walk tests the
+                                   column and working cursor of     entry (the field it
+                                   each entry                       selects; the base
+                                                                    always), the load's
+                                                                    column phase reads
+                                                                    a first-tile address
+=== ============================== ================================ =====================
 
-Checks: the tile queue checks the tiles it offers; the value slots check the head slot
-at the window stage (every word the bundle uses and the descriptor). A data-field error
-is ERR_FIFO_DATA (a data error): the tile (ID 4) or every tile of the bundle (ID 5) is
-delivered with ``poison`` set and the stream continues, unless the policy makes the
-command processor abort. A control-field error is ERR_FIFO_CTRL (a command error): an
-offered tile that fails is not delivered, nor any tile after it, and the decoder halts
-as after a format check until ``i_flush``. ``o_err`` carries one report per cycle in
-the order FIFO_CTRL, FORMAT, FIFO_DATA; a lower report of the same cycle is dropped (its
-data is poisoned all the same) and nothing is reported once halted. ``addr`` and
-``info`` are 0 for both parity classes.
+Outcome. A data-field error is ERR_FIFO_DATA (a data error): the tile (ID 3) or every
+tile of the bundle (ID 4) is delivered with ``poison`` set and the stream continues,
+unless the policy makes the command processor abort. A control-field error of any ID is
+ERR_FIFO_CTRL (a command error): the decoder halts as after a format check, nothing is
+delivered from the cycle after the report on (the tiles of the failing entry come later
+than that: a segment, metadata buffer, tag or cursor is used at least two cycles before
+any tile it produces reaches the tile queue's output), and it stays halted until
+``i_flush``. An offered tile whose control field fails is not delivered, nor any tile after
+it. A read-tag or owner entry that fails is not used: its response is written nowhere
+(it is still counted as returned, so the flush's drop counts stay exact). The command
+processor's abort flushes the decoder, which empties every queue and buffer, drops the
+responses still due and reloads the cursor table (the flush clears the base table's valid
+flag), so no corrupted entry outlives the command. ``o_err`` carries one report per cycle
+in the order FIFO_CTRL, FORMAT, FIFO_DATA; a lower report of the same cycle is dropped (its
+data is poisoned all the same) and nothing is reported once halted, so each error is
+reported once. A value word shared by two bundles of a segment (the carried word, Read
+scheduling) is checked again by the second bundle: when it failed in the first, the
+second's tiles are poisoned too, without a second report. ``addr`` and ``info`` are 0 for
+both parity classes.
 
-Injection: while ``csr.inj_arm`` is set, ``csr.inj_target`` is INJ_FIFO and
-``csr.inj_mask[3:0]`` is 4 or 5, the next write into that FIFO has its stored parity
-bit flipped: the data field when ``inj_mask[4] = 0``, the control field when it is 1.
-For ID 4 the write is the first tile of the next push; for ID 5 it is the next value
-word written from a response (port 0 before port 1) or, for the control field, the next
-bundle taken. A single shot (``inj_every = 0``) is applied once and pulses
-``o_inj_done`` (registered, the cycle after); it is not applied again until
-``inj_arm`` has been low. With ``inj_every`` every write is flipped and ``o_inj_done``
-stays low.
+Injection (``ri_fifo_inj``, IDs 3..10 contiguous): while ``csr.inj_arm`` is set,
+``csr.inj_target`` is INJ_FIFO and ``inj_fifo_id(csr.inj_mask)`` is one of the unit's IDs,
+the next write into that storage has its stored parity bit flipped: for IDs 3 and 4 the
+data field when ``inj_fifo_ctrl(csr.inj_mask)`` is 0, the control field when it is 1; IDs 5
+to 10 take either value on their control field. The write is:
 
-Not protected: the segment queue, the metadata buffers, the metadata and value read-tag
-queues, the port owner queues and the cursor tables (the FIFO ID range of the unit has
-two IDs). The segment queue and the cursors are covered indirectly by the format checks
-(a corrupted cursor reads a header or column that fails them, or a value count that
-fails VAL_BYTES), not by a parity check.
+* ID 3: the first tile of the next push; ID 4: the next value word written from a
+  response (port 0 before port 1) or, for the control field, the next bundle taken;
+* ID 5: the next segment pushed (its queue entry and, for a segment with tiles, its
+  in-flight entry, written in the same cycle);
+* ID 6: the next write into a metadata buffer, in the order descriptor (a segment
+  taking the buffer), header word, column word of value port 0, of port 1;
+* ID 7: the next metadata-port read taken (load or header read); ID 8: the next value
+  read taken (port 0 before port 1); ID 9: the next read taken by either value port
+  (port 0 before port 1);
+* ID 10: the next cursor-table write: the base fields of a pointer, the first column of
+  the column phase or the working cursor of a write-back.
+
+A single shot (``inj_every = 0``) is applied once and pulses ``o_inj_done`` (registered,
+the cycle after); it is not applied again until ``inj_arm`` has been low. With
+``inj_every`` every write is flipped and ``o_inj_done`` stays low. A shot whose write is
+dropped before it is used (for example by a flush) leaves no report.
 
 Unit boundary
 -------------
 
-No unit input reaches a unit output combinationally. The one path the previous version
-had, ``i_layer`` to ``o_meta_addr`` (the base-table load computed its pointer and
-first-column addresses from ``i_layer.wt_ptr_base`` and ``wt_col_base``), now starts
-from registers: the load takes both bases into registers when it starts, as it already
-did for its image signature, and the whole layer is registered at the unit input
-(Pipeline, stage L), which also takes the input port delay off the tile decoder's check
-path into ``o_err`` (the flow's worst path of the parity version before that register:
-``i_layer`` to the error register, -28.9 ps at the WC corner with 30 % port delays).
-Checked with Yosys on both configurations: after ``synth -flatten`` and ``splitnets``,
-the combinational input cone of every output port (stopping at flip-flops) contains no
-input port other than the clock and reset. Outputs still depend combinationally on
-registered state inside the unit: ``o_meta_valid``/``o_meta_addr`` (metadata issue and
-load request), ``o_val_valid``/``o_val_addr`` (port sharing of registered requests),
-``o_tile_valid``/``o_tile`` (tile queue read, its parity checks and the halt).
+No unit input reaches a unit output combinationally: the base-table load takes its
+bases into registers when it starts, and the whole layer is registered at the unit input
+(Pipeline, stage L), which also keeps the input port delay off the tile decoder's check
+path into ``o_err``. The flow's input-to-output report (``syn/run_synth.sh``) lists no
+path of the unit at Sensor-hub for this version. The scratchpad requests
+``o_meta_valid``, ``o_meta_addr``, ``o_val_valid`` and ``o_val_addr`` are flip-flop
+outputs (request registers, Read scheduling), and ``i_meta_ready`` and ``i_val_ready``
+reach only the enables of those registers. ``o_tile_valid``/``o_tile`` still depend
+combinationally on registered state inside the unit (tile queue read, its parity checks
+and the halt).
 
 Area
 ----
 
-Yosys (``read_slang -D SYNTHESIS`` of the RTL and a copy of the unit's synthesis
-wrapper with the new ports, generic ``synth`` without flattening, ``stat``; generic
-gates, not ASAP7 cells). The previous version was measured the same way from its own
-tree. Cells per group of modules (each with its FIFOs), previous -> this version:
+Measured with the project's flow (``syn/run_synth.sh wsd:1`` and ``wsd:0``: ORFS
+synthesis on ASAP7, memory macros counted as one cell each; integration guide,
+Synthesis). Sensor-hub, ASAP7 cells:
 
-==================================== ================== ====================
-group                                Sensor-hub         Vision-inference
-==================================== ================== ====================
-whole unit                           61,741 -> 44,448   165,083 -> 158,334
-value fetch ``ri_wsd_val``           17,479 -> 9,954    49,861 -> 40,832
-tile queue ``ri_wsd_tq``             14,462 -> 4,202    18,810 -> 20,679
-cursor tables (3 RAM wrappers)       15,287 -> 15,255   60,636 -> 60,469
-metadata fetch and tile decoder      9,409 -> 9,444     29,442 -> 29,449
-walker and segment queue             4,608 -> 4,599     5,830 -> 5,890
-port sharing; top with layer reg.    496 -> 994         504 -> 1,015
-==================================== ================== ====================
+=============================================== ========= ======== ===========
+version                                         cells     macros   flip-flops
+=============================================== ========= ======== ===========
+previous (three cursor tables as flip-flops)    83,727    0        12,406
+one cursor-table wrapper, parity, request regs  62,069    4        7,972
+two-entry segment queue at Sensor-hub           not run
+=============================================== ========= ======== ===========
 
-The project's flow (``syn/run_synth.sh wsd:1`` on a copy of the tree with the wrapper's
-new ports: ORFS synthesis on ASAP7, OpenSTA at the WC corner, 2,500 ps, 30 % port
-delays, no wire delay) gives 82,243 ASAP7 cells at Sensor-hub (104,267 before) and
-+393.3 ps worst setup slack (+133.5 before), worst path inside the walker's cursor
-table read. Vision-inference is not in the flow's default runs and was not run.
+The goal of at most 50,000 cells at Sensor-hub is not met (62,069 cells measured; the
+two-entry segment queue removes about 480 flip-flops more and was not synthesized). What the
+cells are: flip-flop storage with its write enables and read selects (the tile queue,
+4 x 299 bits; the value slots, 4 x 5 words of 64 bits with their descriptors; the
+metadata buffers with their segment descriptors; the segment queue; the tag and owner
+queues; about 8,000 flip-flops in all), the parity trees of the tile queue (four 297-bit
+trees at push and pop), the
+value realignment (a 40-byte window shifted by up to 7 bytes, a 32-byte cut per later
+tile of a bundle) and the tile decoder's per-position extraction, checks and adders.
+The segment descriptor carries 20-bit tile indices and value offsets (the descriptor's
+field widths) in both configurations; narrower Sensor-hub fields (15 bits cover its
+32 KiB scratchpad) would need the pointer checks to reject offsets beyond the
+scratchpad and per-configuration types, and were not made.
 
-What dominated the Sensor-hub unit: flip-flop storage with its write and read selects,
-not per-position logic. The tile queue wrote each of its 8 entries through a
-``WSD_TPC``:1 select and read each output through an 8:1 select of 295-bit tiles; it
-is now ``NB = 2^ceil(log2 WSD_TPC)`` banks with queue position ``i`` in bank
-``i mod NB``, so each bank takes at most one tile per cycle through one rotation and
-each output reads one row of its bank and rotates (same interface, same order, same
-occupancy rule). The value slots and the tile queue are sized by ``WSD_TPC``: 8 slots and
-8 tiles at Vision-inference, 4 and 4 at Sensor-hub (Throughput). A bundle's first tile
-starts at window byte 0, so its value cut has no shifter. The three cursor tables of
-Sensor-hub (2,560 + 1,792 + 512 bits, 32 entries) are RAM wrappers below the 4,096-bit
-macro threshold, so they stay flip-flops (about a third of the unit now); merging them
-into one wrapper above the threshold needs one write port for the base, first-column and
-working fields, which the load's two phases and the write-back do not provide today
-(Limitations). At Vision-inference no flip-flop array is above 4,096 bits:
-the value slots are now two arrays, port 0's words (8 slots x 2 words x 256 bits, 4,096
-bits) and port 1's (2,048 bits), and the metadata buffers hold the header words (3,072
-bits, written by the metadata port) and the column words (2,048 bits, written by either
-value port). All of them are read whole (every word of the head entry in one cycle),
-which no 1R1W macro provides, like the window buffers; the cursor tables above 4,096
-bits (base 10,240 and working 7,168 bits at Vision-inference) are RAM wrappers. Parity
-added about 2,600 cells at Vision-inference (XOR trees over four 257-bit tile data
-fields at the queue's push and pop) and about 1,200 at Sensor-hub. The value words are
-stored per port (fresh word ``i`` of a slot in port ``i mod 2``'s storage as its word
-``i / 2``), so each word register has one writer instead of a 2:1 select between the
-ports, and the window stage puts the words back in order with one word-wide 2:1 select
-(shift by the carried word).
+The cursor table is one ``ri_ram_1r1w`` wrapper of 155-bit entries (Cursor scheme): 4,960
+bits at Sensor-hub, above the wrappers' 4,096-bit macro threshold, so it maps to four
+``fakeregfile_32x46`` macros instead of 5,016 flip-flops with their selects (the three
+tables of the previous version, 2,592 + 544 + 1,824 bits, were each below the threshold);
+at Vision-inference 19,840 bits in three ``fakeregfile_128x64`` macros. The Sensor-hub
+segment queue is two entries deep (Read scheduling); two metadata buffers instead of four
+would save their flip-flops too but cut the Sensor-hub decoder's own rate by about a
+quarter (decoder alone, Verification), so it keeps four. No flip-flop
+array of the unit is above the flow's 4,096-bit memory guard in either configuration
+(Yosys ``memory -nomap`` of the unit at Vision-inference: metadata buffers 4 x 768 and
+4 x 512 bits, value slots 8 x 512 and 8 x 256 bits, tile queue 2,376 bits), so the
+decoder keeps the flow's guard. The metadata buffers and value slots stay flip-flops by
+design: the tile decoder and the window stage read every word of the head entry in one
+cycle, and the words land one at a time from up to three read ports in one cycle, which
+no one-write-port wrapper without a write mask serves. The value words are stored per
+port (fresh word ``i`` of a slot in port ``i mod 2``'s storage as its word ``i / 2``), so
+each word register has one writer, and the window stage puts the words back in order
+with one word-wide 2:1 select (shift by the carried word).
 
 Timing
 ------
@@ -371,29 +439,36 @@ Timing
 Measured with ``make synth`` (``bash syn/run_synth.sh wsd:0`` and ``wsd:1``: the flow's
 synthesis, then the netlist timed at the WC corner before and after the resizer's
 electrical repair, 2,500 ps clock, 30 % port budgets, no wire delay; integration guide,
-Synthesis). Vision-inference: 175,481 cells, +385.7 ps worst setup slack (register to
-register +387.7 ps), worst path from the injection register field ``i_csr`` into the
-value slots' control parity. Sensor-hub: 83,727 cells, +643.6 ps (register to register
-+863.7 ps).
+Synthesis). Sensor-hub (the version before the two-entry segment queue): 62,069 cells,
++632.3 ps worst setup slack (register to register +754.7 ps), worst path from the
+injection field ``i_csr`` into a metadata buffer's descriptor parity bit.
+Vision-inference (the same version; the segment queue's depth there is unchanged):
+170,030 cells with 3 macros, +346.3 ps (register to register +346.3 ps, 42 logic levels),
+worst path from the tile decoder's head segment through the write-back select and its
+parity tree into the cursor table macro's write data. The previous version had
+175,481 cells and +385.7 ps at Vision-inference, 83,727 cells and +643.6 ps at
+Sensor-hub.
+
+The whole Vision-inference block failed setup on the path from the base RAM's output
+through the load's request address adder into the scratchpad's combinational arbitration
+and on into another requester's ready logic. Every scratchpad request of the unit now
+leaves from a request register (Read scheduling), so that path starts at a flip-flop of
+the unit, and the scratchpad's ready reaches only the enables of the request registers
+(no requester's issue logic, counter or tag queue). The whole block was not timed again
+with this version (``top:0`` needs every unit's netlist of the same tree).
 
 The tile decoder is the deepest stage: header and column extraction (24:1 and 32:1
 selects at Vision-inference), popcount, the check chain and the byte prefix sums decide
-how many tiles leave in the cycle and where the bundle stops. Before this version the
-cursor write-back (``tile + position``, ``value offset + delivered bytes + prefix sum``)
-and the error report's address (``header or column base + 4 or 2 x tile index``) were
-added after the stopping position was selected, and the write-back into the walker's
-working-cursor RAM failed at Vision-inference by 56.8 ps (48 logic levels, the top bit of
-the value offset; the report's address by 0.1 ps). Now every examined position's tile
-index, value offset, tile offset in the block row and both report addresses are computed
-beside the checks (``g_ahead``), the first stopping position is found as a one-hot
-vector, and the decision only selects among the precomputed fields (AND-OR selects, no
-adder after the position select). If the extraction ever becomes the limit, it moves
-into a stage of its own fed by the next position (the position advance is known one
-cycle ahead except at a segment end). The value stage cuts each tile from a 64-byte
-window (a 64:1 byte select per value byte) after a 32:1 byte shift of three words. The
-value-port sharing adds a port choice and a 2:1 address select between the requesters
-and the scratchpad, and an AND on the way back of the scratchpad's combinational ready;
-its own decisions come from registered state and the two requests.
+how many tiles leave in the cycle and where the bundle stops. Every examined position's
+tile index, value offset, tile offset in the block row and both report addresses are
+computed beside the checks (``g_ahead``), the first stopping position is found as a
+one-hot vector, and the decision only selects among the precomputed fields (AND-OR
+selects, no adder after the position select); the write-back's parity bit is an XOR
+tree after that select. The value stage cuts each tile from a 64-byte window (a 64:1
+byte select per value byte) after a 32:1 byte shift of three words. Parity checks sit
+where an entry is used and end in the decoder's error and halt registers: the head
+metadata buffer's words (after the buffer select), each returned tag and owner entry,
+the cursor entry read by the walk.
 
 Assertions
 ----------
@@ -401,42 +476,52 @@ Assertions
 Segment queue and in-flight list never overflow; every write-back matches the oldest
 segment in flight; walk and base-table load never overlap; no segment is decoded while
 the load owns the port; every response has a tag (or, on a shared value port, an
-owner); a request not accepted stays offered and unchanged (every requester, the column
-reads, and the three scratchpad ports after the sharing); a value port is given to one
-requester per cycle and the column read to one port; segment buffers and value slots
-hold every word a segment or bundle needs; header and column responses land inside their
-buffer, and two column responses of a cycle are different words; the column read count
-stays in range; a carried value word is the word the bundle starts in; position 0 of a
-segment is in the segment; bundles fit the value window and are prefix-valid; the
-decoder progresses when no check fails; the tile bundle is prefix-valid; ``o_err`` is a
-single pulse; no tile is delivered after a failed check; a bundle's first tile starts at
-window byte 0.
+owner); a request not accepted stays offered and unchanged (the load's requests, the
+value fetch's, the column reads', and every request register towards the scratchpad);
+a request register's skid is full only while its output register holds a request; a
+value port is given to one requester per cycle and the column read to one port (one-hot);
+segment buffers and value slots hold every word a segment or bundle needs; header and
+column responses land inside their buffer, and two column responses of a cycle are
+different words; the read counts stay in range; a carried value word is the word the
+bundle starts in; position 0 of a segment is in the segment; bundles fit the value window
+and are prefix-valid; the decoder progresses when no check fails; the tile bundle is
+prefix-valid; a halting report on ``o_err`` is a single pulse; no tile is delivered after
+a failed check; a
+bundle's first tile starts at window byte 0; the injection hook applies a single shot
+once and names one storage at a time (``ri_fifo_inj``).
 
 Verification
 ------------
 
-Top-level tests run on this version, with the ``ri_npu_top`` wiring of the new ports
-given under Integration: ``conv3x3_s2_v``, ``sparse_rand50_v``, ``perf_conv1x1_v``, ``dw3x3_s`` and
-``conv7x7_s`` pass; ``perf_conv1x1_v`` measured 16,743 dense and 9,877 sparse cycles,
-the figures above, unchanged. The other top-level tests were not run.
-A private smoke bench (not part of the repository, as the activation window's)
-drives ``ri_wsd_top`` alone in both configurations with three scratchpad read ports
-(latency 3, random ready), random BBCSR images (INT8 and BF16, 1 to 24 block rows, up to
-``3 KS + 2`` tile columns, sparsity from empty rows to dense), the job stream of the loop
-nest (all K-slices of one to three pixel groups, some jobs restricted to an entry range)
-and random tile backpressure, and compares every delivered tile field by field, markers
-and null tiles included, with a model of the tile fields above. It injects one data and
-one control parity error into each of FIFO IDs 4 and 5 and checks the reports, the
-poisoned tiles, the halt and ``o_inj_done``. Seeds 3 to 8 pass in both configurations; a
-planted fault (the BF16 K-slice as wide as the INT8 one) fails 156 of 2,409 checks.
+A private smoke bench (not part of the repository, as the activation window's) drives
+``ri_wsd_top`` alone in both configurations with three scratchpad read ports (latency 3,
+ready high in a random 75 %, 100 % or 50 % of cycles), random BBCSR images (INT8 and
+BF16, 1 to 12 block rows, up to ``3 KS + 2`` tile columns, from empty rows to dense), the
+job stream of the loop nest (all K-slices of one to three pixel groups), random tile
+backpressure and flushes at random points of a stream (reads in flight), and compares
+every delivered tile field by field, markers and null tiles included, with a model of
+the tile fields above. It injects one control-field error into each of FIFO IDs 3 to 10
+and one data-field error into IDs 3 and 4, and checks the single report and its class,
+``o_inj_done``, the halt (control) or the poisoned tiles and the complete stream (data),
+and the stream after the flush. Seeds 1 to 12 pass in both configurations on the final
+RTL (16 seeds at Sensor-hub before the last change). Planted faults in copies of the
+RTL: the column phase writing the first column as zero fails (a cursor parity report
+on every run), and the port sharing keeping no drop count at the flush fails (a value
+response without an outstanding read, asserted); without flushes in flight the second
+was not caught, hence the bench's flushes at random points.
+
+No top-level test was run on this version. The top-level injection tests of FIFO IDs 5
+to 10 are not part of the unit's work (errors chapter).
 
 Integration
 -----------
 
-Ports added to ``ri_wsd_top``: ``i_csr`` (``csr_t``, input, from the register file's
-``csr``: the injection fields ``inj_target``, ``inj_every``, ``inj_arm``,
-``inj_mask[4:0]``) and ``o_inj_done`` (output, one-cycle pulse, to the register file
-with the other units' ``o_inj_done``).
+``i_csr`` (``csr_t``, input, from the register file's ``csr``) gives the injection fields
+``inj_target``, ``inj_every``, ``inj_arm`` and ``inj_mask`` (ID bits ``[4:0]``, field bit
+``[5]``, ``ri_pkg`` ``inj_fifo_id`` and ``inj_fifo_ctrl``); ``o_inj_done`` (output,
+one-cycle pulse) goes to the register file with the other units' ``o_inj_done``. The
+scratchpad request outputs are registered (Unit boundary); the scratchpad may take a
+request in any cycle it is offered, and the decoder never withdraws one.
 
 Limitations
 -----------
@@ -444,11 +529,8 @@ Limitations
 * The base table is reused when a new command has the same ``br_base`` and the same image
   base and sizes; a command whose image was rewritten in place between two such commands
   needs a flush in between (or the ``pass_first`` job bit requested from the package).
-* The segment queue, the metadata buffers, the read-tag and owner queues and the cursor
-  tables carry no parity (Parity).
-* The Sensor-hub cursor tables stay flip-flops (three wrappers of at most 2,560 bits):
-  one wrapper of all three fields would exceed the macro threshold but needs the load to
-  write the base fields and the first column together and the write-back to carry the
-  base fields.
+* The cursor valid bits, the epoch and the state of the sub-blocks (pointers, counters,
+  the job register) carry no parity: they are control state, like the state machines
+  of the other units (errors chapter, Not implemented in this release).
 * BF16 is decoded (K-slice, value bytes, VAL_BYTES) and checked on the private bench
   only: the descriptor check rejects BF16 commands, so no top-level test reaches it.
