@@ -109,6 +109,79 @@ class; the next command starts with empty buffers.
 A resident compute command (``ext_io = 0``) is one band of every output pixel with
 bases ``in_base`` and ``out_base`` and no load or store.
 
+Command overlap
+---------------
+
+Commands start in ring order, and without overlap a command starts only after the
+previous command's record has been taken. A resident compute command B (opcode compute,
+``ext_io = 0``, not pool) with ``wait_prev = 0`` (data formats chapter, Command overlap)
+that follows a resident compute command A starts while A's last accumulator banks drain
+through the post-processor; INT8 and BF16 commands overlap in either order. DMA, pool and
+band-streaming commands, and compute commands with ``wait_prev = 1``, start only after
+the previous record, as before.
+
+Switch. A's front work is done when the loop nest has handed out every window fill and
+weight job of A (its post-processor jobs are pushed and wait) and the decoder, the
+window, the bitmap scheduler (whose delay lines cover the MAC array) and the
+accumulator's update path, with its error report queue, are idle; A has no abort
+pending. After two such cycles (so every report of the front units about A has been
+classified) and with B checked and waiting, B is dispatched: the front units' layer
+becomes B's, the loop nest takes B's band at once, and A becomes the back command. The
+post-processor keeps its own layer register, which stays A's. At most two commands are
+in flight.
+
+Banks. The bank alternation and the bank barrier run on across the switch: B's first
+pixel group uses the bank of A's last group but one and waits, as within a command,
+until that group's post-processor job is done; its second group waits for A's last job.
+The update pipeline holds one operand type at a time, since B's first group reaches the
+accumulator only after A's groups have left it.
+
+Post-processor order. The post-processor serves jobs in ring order: B's post-processor
+jobs stay in the loop nest's job queue until A's record has been handed over. Then the
+post-processor's layer becomes B's (the post-processor is idle, so the table of a PWL
+layer is loaded by B's first job as for any command). B therefore writes nothing while
+A is in flight.
+
+Records. A's record is handed over when the done pulse of A's last post-processor job
+has come, the post-processor is idle with every write reported, and two more cycles have
+passed without an event of A; B's record follows after B's own completion. Each record
+carries its own counts: ``cycles`` from the command's dispatch to its hand-over (the two
+commands' counts overlap), ``nz_macs`` of the command's own slot groups (A's all come
+before the switch), ``poison_count`` of the lanes the post-processor wrote for the
+command (while A is in flight every write is A's).
+
+Errors. While A is the back command, a unit report is A's when it comes from the
+post-processor (``ERRI_VPP``), from the accumulator's drain path (``o_err_drain``), from
+the scratchpad with a post-processor port in its port field, or when a post-processor job
+of A fails its job FIFO parity check; every other report is B's. A command-class or
+policy-selected data error then acts as follows:
+
+* A aborts (B has written nothing): both commands are flushed, the DMA abort and drain
+  run as for any abort, and A's record (ABORTED, its first error) is handed over. B
+  then runs again from its descriptor fields, which the command processor still holds:
+  its cycle, MAC and poison counts restart, its captured first error and data-error flag
+  are kept. If B has an abort of its own pending at that point, B is not run again: its
+  record (ABORTED, its first error) follows A's.
+* B aborts while A drains: B's abort waits. The loop nest pushes no new work of B and
+  B's post-processor jobs stay held; A needs only the post-processor and the
+  accumulator's drain path, which B cannot hold up, so A completes exactly and its
+  record is handed over; then B's flush, drain and ABORTED record follow.
+* Software abort with both commands in flight: both are aborted, and both records say
+  ABORTED with ``ERR_SW_ABORT``, in ring order.
+* Data errors without their ``ERR_POLICY`` bit poison and continue, counted for the
+  command the report belongs to.
+* ``CTRL.STOP_ON_ERR``: the queue stops after an ABORTED record; a B that is to run
+  again waits in the command processor until resume, and a B aborted on its own still
+  gets its record before the queue stops.
+* A fatal error stops both commands (no record is written for either); reset loses both,
+  as it loses every queued command.
+
+Timing. The switch costs the front units' drain after A's last slot group (the last
+groups' way through the MAC array and the accumulator update, then the two settle
+cycles) and B's start (dispatch, the loop nest's first fill and weight job, the first
+window fill and weight reads), while the post-processor drains A's last banks. The
+figures of the Vision-inference measurement are in the command processor chapter.
+
 Slot grouping (INT8)
 --------------------
 

@@ -135,10 +135,16 @@ value is still in the adder of an earlier group. Latency from the port cycle to 
 write: 4 cycles (INT8), ``WF + PRE`` = 7 (BF16; on Sensor-hub from the ``qlast`` cycle);
 ``o_bank_full`` rises in the next cycle.
 
-Groups of the two operand types never share the pipeline: a compute command is dispatched
-only after the previous one's post-processor jobs are done, so its first group finds the
-pipeline empty. This is asserted (``a_no_mix``, ``a_no_mix_entry``), and it lets the two
-write stages share the write port and the forwarding network.
+Groups of the two operand types never share the pipeline: the command processor starts a
+compute command only when the update path holds no group of the previous command, with
+or without command overlap (dataflow chapter, Command overlap: the overlapped command
+starts once ``o_upd_idle`` is high, while the previous command's last banks may still
+drain through the drain port), so its first group finds the pipeline empty. This is
+asserted (``a_no_mix``, ``a_no_mix_entry``), and it lets the two write stages share the
+write port and the forwarding network. The drain port and the update path work on
+different banks (the bank barrier), so a drain of the earlier command's bank beside the
+next command's updates of the other bank needs no forwarding and no new rule; the FP32
+spacing of the scheduler and every forwarding case above are unchanged.
 
 The INT32 accumulate loop is one 2:1 forwarding mux and one 32-bit adder between two
 registers; the FP32 loop is one 2:1 forwarding mux and a 4:1 row select in front of the
@@ -226,7 +232,9 @@ write-back of an update stores it as a clean poisoned word, so it is not reporte
   the lowest-numbered such word: class ``ERR_ACC_UE``, source ``SRC_ACC``, ``addr = bank *
   acc_entries + entry``, ``info = {lost [16], syndrome [15:8], word index r * NUM_LANES + p
   [7:0]}``. Registered, one cycle after the decode stage when no other report is waiting.
-  See Error report queue.
+  See Error report queue. ``o_err_drain`` is high with a report of the drain path (each
+  queue entry keeps its path), so the command processor charges it to the command whose
+  bank is drained; an update-path report is the command whose groups update.
 * Injection: with ``inj_arm`` and ``inj_target == INJ_ACC`` the next entry write that
   writes row 0 (every such write with ``inj_every``) stores word 0 (row 0, lane 0) with
   ``inj_mask[39:0]`` XORed into its code word (bits 0-31 data, 32 poison, 33-39 check).
@@ -308,7 +316,10 @@ products) and the update pipeline and every drain in flight, and returns both ba
 allocated state: all valid bits and both full flags clear. A command that aborts thus
 never leaves stale partial sums; the post-processor releases nothing on a flush. ``o_idle``
 is high when no group, held product, drain or queued error report is in flight in a
-register of the unit. A group in its port cycle is not counted (only the registered
+register of the unit. ``o_upd_idle`` is high when neither reduction network, the BF16
+delay line, the read-modify-write pipeline nor the report queue holds anything: every
+group so far is written and every report about it has left on ``o_err`` (the drain path
+may be busy). The command processor starts an overlapped command only then. A group in its port cycle is not counted (only the registered
 levels of the INT8 tree are): the scheduler's accumulator delay line holds that group's
 information until the same cycle and is busy while it does, so the command processor's
 idle test (all units idle) still covers it.
@@ -317,7 +328,8 @@ Unit boundary
 -------------
 
 Every output of ``ri_acc_top`` comes from a register or from logic on registers only
-(``o_idle`` is an OR of registered stage valid flags, ``o_ce`` a compare of the counter,
+(``o_idle`` and ``o_upd_idle`` are ORs of registered stage valid flags, ``o_err_drain`` a
+register, ``o_ce`` a compare of the counter,
 ``o_inj_done`` an OR of two registered pulses): there is no combinational path from an
 input to an output.
 

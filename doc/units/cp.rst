@@ -3,10 +3,12 @@ Command processor (ri_cp_top)
 
 The command processor fetches descriptors from the ring in external memory, holds them in
 a parity-protected queue, checks and decodes the next command while the current one runs,
-executes one command at a time in queue order (DMA commands as DMA tasks, compute
-commands as bands of the loop nest of the dataflow chapter, streamed through scratchpad
-buffers with ``ext_io``), handles errors and aborts, and writes one completion record per
-descriptor, in ring order, after every write of the command has its response.
+executes the commands in queue order (DMA commands as DMA tasks, compute commands as
+bands of the loop nest of the dataflow chapter, streamed through scratchpad buffers with
+``ext_io``), one at a time except that a resident compute command may start while the
+previous resident compute command's last banks drain (dataflow chapter, Command
+overlap), handles errors and aborts, and writes one completion record per descriptor, in
+ring order, after every write of the command has its response.
 
 Submodules
 ----------
@@ -36,7 +38,8 @@ load task port carries a DMA load command's task or the band loads, the store ta
 DMA store command's task or the band stores (one command runs at a time, so each port has
 one source at a time; the multiplexers in ``ri_cp_top`` select registered offers). The
 check of command ``i+1`` overlaps the execution of command ``i``; the record write of
-command ``i`` overlaps the execution of command ``i+1``.
+command ``i`` overlaps the execution of command ``i+1``. DMA tasks never overlap another
+command, so each task port still has one source at a time.
 
 Ring fetch (ri_cp_fetch)
 ------------------------
@@ -240,17 +243,20 @@ FSM states:
 state          action
 ============== ===================================================================
 EX_IDLE        dispatch the checked command when ``CTRL.ENABLE``, not stopped, not
-               fatal; a rejected command goes straight to EX_REC
+               fatal (or run the front command again after a back command's abort);
+               a rejected command goes straight to EX_REC
 EX_DMA_REQ     offer ``dma_task_t`` on the port of its direction until accepted
 EX_DMA_WAIT    wait for that port's done (a store reports done after its B responses)
 EX_CMP_START   layer and stream registered: start the band sequencer and the nest;
                ``o_layer_valid`` rises
 EX_CMP_RUN     bands running; leaves at the band sequencer's done (the last band's
-               store done, or the resident band's post-processor jobs done)
+               store done, or the resident band's post-processor jobs done); an
+               overlapped dispatch returns to EX_CMP_START (Command overlap)
 EX_SETTLE      two cycles for error reports still in the input registers
 EX_ABORT       ``o_flush`` pulsed, ``o_dma_abort`` held, two cycles
 EX_DRAIN       wait for ``i_dma_idle`` and every compute idle (and the nest idle)
-EX_REC         hand the record to the writer when it is free, then EX_IDLE
+EX_REC         hand the record(s) to the writer when it is free (a back command's
+               first), then EX_IDLE
 EX_FATAL       fatal error: nothing is issued until reset
 ============== ===================================================================
 
@@ -354,10 +360,58 @@ is handed over (the write's address is offered in the next cycle); ``nz_macs`` a
 count; the band tasks' counts of a compute command are not added (dataflow chapter, Band
 streaming: the record counts the poisoned lanes the post-processor wrote).
 
+With a back command in flight its record keeps counting ``cycles`` and takes every
+``i_vpp_poison``; the front command's ``poison_count`` starts with its own post-processor
+jobs, its ``nz_macs`` with its dispatch.
+
 Record status: ABORTED when aborted or rejected, else POISONED when a data error was seen
 or ``poison_count`` is non-zero, else OK. ``err_class``, ``err_info`` and ``err_addr``
 are the first captured error (zero when none). ``desc_index`` is the ring index of the
 command.
+
+Command overlap (ri_cp_exec)
+----------------------------
+
+The execution sequencer keeps two sets of record state: the front command's (the one
+the front units work for) and the back command's (whose post-processor jobs finish).
+Overlapped dispatch, in EX_CMP_RUN: the front command is a resident compute command
+(``cur_res``), no back command is in flight, the front command has no abort request and
+no event in this cycle, its band sequencer's done has not come, ``i_front_free`` has been
+high for this and the two previous cycles (``ff_cnt``), and the checked command is a
+resident compute command (not pool, ``ext_io = 0``) with ``wait_prev = 0``; ``CTRL.ENABLE``
+set, not stopped, not fatal. ``i_front_free`` (``ri_cp_top``) is the nest's
+``o_front_done`` (NS_DRAIN, fill and weight queues empty, the last band's mark still
+waiting) with the decoder, window and scheduler idle and the accumulator's update path
+idle (``o_upd_idle``: reduction, read-modify-write pipeline and report queue empty). In
+that cycle the front state is copied to the back state (``cycles + 1``, the counts of
+the cycle added), the checked command is taken into the front registers (``o_layer``,
+``o_stream``, tag, counts restarted), ``cont`` is set, and EX_CMP_START starts the band
+sequencer and the nest with ``o_nest_cont``. ``o_vpp_layer`` is not changed: it follows
+``o_layer`` at a dispatch from EX_IDLE and takes ``o_layer`` when the back record is
+handed over.
+
+Back command: ``o_back_wait`` (back in flight, its band done not seen) routes the nest's
+band-done pulse to the sequencer instead of the band sequencer; the pulse sets
+``bk_fin``. ``bk_quiet`` counts cycles with ``bk_fin``, ``i_post_idle`` and no back event;
+at ``SETTLE_CYC`` (2), with the writer's queue ready, the back record is handed over
+while the front command is in EX_CMP_START or EX_CMP_RUN. ``o_vjob_hold`` (back in
+flight) keeps the nest from handing out a front command's post-processor job. Unit reports of the post-processor, of the accumulator drain path
+(``i_acc_err_drain``) and of the scratchpad with a post-processor port in
+``info[19:16]`` go to the back command while it is in flight, as does a parity error of
+a back job's head (``i_fifo_par_back``); software abort goes to both. Fatal classes stop
+everything as before.
+
+Aborts with two commands in flight. A back command's abort request leads EX_CMP_RUN to
+EX_ABORT (flush, DMA abort, drain of both), with ``rp_cand`` set; in EX_REC the back
+record (ABORTED) is handed over first; then, if the front command has no abort request,
+``rp`` is set and EX_IDLE dispatches it again from its registers (no queue pop; counts
+restarted, captured error and data flag kept; after ``resume`` when the back record
+stopped the queue), else its own ABORTED record is handed over. A front abort request
+with a back command in flight keeps EX_CMP_RUN (``o_nest_halt`` high, front
+post-processor jobs held) until the back record is handed over, then goes to EX_ABORT
+as usual (a front job handed out in the cycles before the flush is dropped by it). Two records leave
+one per cycle at most, back first; ``desc_index`` is the ring index of the oldest command
+in flight.
 
 Band sequencer (ri_cp_band)
 ---------------------------
@@ -371,7 +425,11 @@ compute command. ``R = band_rows``, ``S = stride``.
 Resident command (``stream.ext_io = 0``): one band ``{oy0 = 0, npix = out_h*out_w,
 in_base = layer.in_base, out_base = layer.out_base, last = 1}``, offered in the cycle
 after the start; no load, no store, no buffer state; the command is done at the nest's
-band-done pulse. So a resident command runs the loop nest exactly as one band.
+band-done pulse. So a resident command runs the loop nest exactly as one band. A start
+may come while a resident command's band is handed out and its done not yet seen (an
+overlapped dispatch): the sequencer then runs the new command, and the earlier band's
+done pulse goes to the execution sequencer (``ri_cp_top`` gates ``i_band_done`` with
+``o_back_wait``).
 
 Band streaming (``ext_io = 1``). Buffer states, one 2-bit state per buffer
 (``IB[0]``, ``IB[1]``, ``OB[0]``, ``OB[1]``), all EMPTY at the start:
@@ -543,8 +601,18 @@ completes while the consumers drop their work.
 Bank barrier: a weight job marked ``pg_first`` (the first of group ``n``) leaves the queue
 only when at most one group is outstanding at the post-processor, i.e. the
 post-processor job of group ``n-2`` (same bank) has pulsed ``i_vpp_done``. The counters
-of started groups, handed-out post-processor jobs and done pulses are reset at the start
-of each command and by a flush. The window-buffer barrier is kept by the window and the
+of started groups, handed-out post-processor jobs and done pulses, the job counts and the
+band marks are reset by a flush and at a start without ``i_cont``; an overlapped start
+(``i_cont``, from NS_DRAIN) keeps them, so the barrier and the band-done pulses run on
+across the two commands.
+
+Overlap (``i_cont``): ``o_front_done`` is high in NS_DRAIN with the fill and weight-job
+queues empty and the last band's mark waiting (not popped in this cycle), so its done
+pulse comes after any start in this cycle. At an overlapped start every queued
+post-processor job is the earlier command's; ``back_left`` counts those not yet handed
+out. While ``i_vjob_hold`` is high only those are handed out (the head is the earlier
+command's while ``back_left`` is non-zero, or in the start cycle while the queue holds a
+job); a bad head of the earlier command is reported on ``o_par_err_back``. The window-buffer barrier is kept by the window and the
 scheduler (``o_win_full``) and needs nothing here. The command finishes when every
 post-processor job it handed out is done and the job queues are empty.
 
@@ -643,11 +711,20 @@ Handshake stability on the fetch address, completion address and data, DMA task 
 withdrawal on abort or fatal), window fill, weight job and post-processor job (except on
 flush); queue bounds (entries plus fetches in flight never above ``DQ_DEPTH``, no push
 into a full queue, no pop of an empty head); fetch responses only with a fetch
-outstanding and RLAST on the expected beat; one command at a time (no DMA task while a
-layer is valid, no jobs without a layer); the record is handed over only with no DMA
-task, no DMA abort and no layer in progress, and leaves the drain only with DMA and
+outstanding and RLAST on the expected beat; no DMA task while a layer is valid, no jobs
+without a layer; a command's own record is handed over only with no DMA task, no DMA
+abort and no layer in progress, and leaves the drain only with DMA and
 compute idle; one completion write in flight; flush is a one-cycle pulse; bank barrier
-outstanding count at most two. DMA ports: a DMA command's task only on the port of its
+outstanding count at most two. Command overlap: an overlapped dispatch only without a
+back command and from a resident compute command, no DMA task while a back command is in
+flight, the front record never handed over while a back command is in flight (and no
+band-sequencer done or EX_SETTLE then), never two records in one cycle, the back record
+only after its last band's done with the post-processor idle (or in EX_REC after an
+abort), no back event without a back command; the nest's overlapped start only from
+NS_DRAIN with the fill and weight queues empty and a mark waiting, a held front job never
+offered, ``back_left`` within the queue count; the band sequencer restarted only from a
+resident command whose band is handed out; cover points for an overlapped dispatch, a
+back abort and a front command run again. DMA ports: a DMA command's task only on the port of its
 direction, each port with one source at a time. Band sequencer: load, store and band
 offers stable until taken (except withdrawal on halt or flush), an offer only in its
 request state, a done pulse of a band-streaming command's port only while that stage
@@ -755,6 +832,16 @@ No synthesis or timing run was made of the band sequencer.
 
 Known limitations
 -----------------
+
+* The scratchpad's reports do not name the requester port yet (``info[19:16]`` is zero
+  in this tree), so while two commands are in flight every scratchpad uncorrectable
+  report is charged to the front command, also one found by a post-processor read or
+  read-modify-write of the back command.
+* A report reaches the command processor a fixed number of cycles after its detection
+  except when a unit queues it (scratchpad bank report queues, accumulator report queue):
+  the overlap waits for the accumulator's queue to be empty, but a scratchpad report of
+  the earlier command's last reads that waits more than two cycles in its bank queue
+  after the front units went idle is charged to the later command.
 
 * ``DCHK_K_RANGE`` is not in the formats chapter's list of checks.
 * The barrier-wait levels are registered: each waiting cycle is reported one cycle

@@ -9,7 +9,9 @@
 // with an even parity bit; INJ_FIFO naming FID_ACC_ERRQ (either field value) flips the
 // stored parity of the next write (every write with inj_every). A report read with bad
 // parity leaves as ERR_FIFO_CTRL (source ACC, address and detail 0) in its place.
-// A flush does not clear the queue (the words were read before the flush).
+// A flush does not clear the queue (the words were read before the flush). Each entry
+// keeps its path; o_err_drain is high with a report of the drain path (the command
+// processor charges it to the command whose bank the post-processor drains).
 // Latency: one cycle without contention; a queued report waits one cycle per older
 // report. No handshake.
 module ri_acc_errq
@@ -40,6 +42,7 @@ module ri_acc_errq
     input  logic     [        7:0] i_drn_idx,
     // report out
     output err_evt_t               o_err,
+    output logic                   o_err_drain,  // o_err is a drain-path report
     output logic                   o_busy        // a report is queued
 );
 
@@ -48,6 +51,7 @@ module ri_acc_errq
   localparam int unsigned LOST_BIT = 16;  // info bit of the lost flag
 
   typedef struct packed {
+    logic               drn;    // found by the drain path
     logic               bank;
     logic [EW-1:0]      entry;
     logic [ACC_CHK-1:0] syn;
@@ -69,8 +73,8 @@ module ri_acc_errq
   rpt_t             upd;
   rpt_t             drn;
 
-  assign upd = '{bank: i_upd_bank, entry: i_upd_entry, syn: i_upd_syn, idx: i_upd_idx};
-  assign drn = '{bank: i_drn_bank, entry: i_drn_entry, syn: i_drn_syn, idx: i_drn_idx};
+  assign upd = '{drn: 1'b0, bank: i_upd_bank, entry: i_upd_entry, syn: i_upd_syn, idx: i_upd_idx};
+  assign drn = '{drn: 1'b1, bank: i_drn_bank, entry: i_drn_entry, syn: i_drn_syn, idx: i_drn_idx};
 
   // ------------------------------------------------------------ selection
   logic       h_v;  // a queued report leaves this cycle
@@ -184,6 +188,7 @@ module ri_acc_errq
   // ------------------------------------------------------------ report register
   err_evt_t err_nxt;
   err_evt_t err_r;
+  logic     err_drn_r;
 
   always_comb begin
     err_nxt       = '0;
@@ -206,12 +211,15 @@ module ri_acc_errq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_r <= '0;
+      err_r     <= '0;
+      err_drn_r <= 1'b0;
     end else begin
-      err_r <= err_nxt;
+      err_r     <= err_nxt;
+      err_drn_r <= out_v && out.rpt.drn;
     end
   end
-  assign o_err = err_r;
+  assign o_err       = err_r;
+  assign o_err_drain = err_drn_r;
 
   // ------------------------------------------------------------ parameter checks
   if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_bad_depth

@@ -15,7 +15,9 @@
 // FP32 from the adder output into the adder input (distance 2, the adder loop), then the
 // same paths one cycle later. The scheduler keeps two quad sums of one (entry, row) at
 // least two cycles apart (asserted). Groups of the two operand types never share the
-// pipeline (a command starts after the previous one drained; asserted).
+// pipeline: a command's first group arrives only after the update path of the previous
+// command is empty (the command processor starts a command, overlapped or not, only
+// then; asserted), so the two write stages share the write port and the forwarding.
 // Latency: write WI (INT8) or WF + PRE (BF16) cycles after the port cycle. No handshake.
 // The entry-wide stage registers and the valid bits run on gated clocks (ri_clk_gate).
 module ri_acc_rmw
@@ -692,7 +694,8 @@ module ri_acc_rmw
   ) <= ((CFG.NUM_SLOTS / 4 == 1) ? 1 : 2)))
   else $error("ri_acc_rmw: BF16 group with more rows than quads");
 
-  // One operand type in the pipeline at a time.
+  // One operand type in the pipeline at a time: the command processor starts a command
+  // only with the update path empty (the previous command's bank may still drain).
   a_no_mix_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(in_int && pre_v_r))
   else $error("ri_acc_rmw: INT8 and BF16 groups enter in the same cycle");

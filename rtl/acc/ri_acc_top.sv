@@ -11,8 +11,10 @@
 // and falls the cycle after i_bank_release of b. o_ce pulses once per corrected word read
 // (at most one per cycle; corrections beyond that wait in a counter). o_err reports the
 // first uncorrectable word of an entry read, one report per cycle, queued when both paths
-// report. i_flush drops every group and drain in flight and returns both banks to the
-// allocated state.
+// report; o_err_drain marks a report of the drain path. i_flush drops every group and
+// drain in flight and returns both banks to the allocated state. o_upd_idle: no group in
+// the reduction networks or the read-modify-write pipeline and no report queued (the
+// drain path may be busy), so every report of the groups so far has left on o_err.
 module ri_acc_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -55,7 +57,9 @@ module ri_acc_top
     // control and reliability
     input  logic                                 i_flush,
     output logic                                 o_idle,
+    output logic                                 o_upd_idle,         // update path empty
     output err_evt_t                             o_err,
+    output logic                                 o_err_drain,        // o_err from the drain path
     output logic                                 o_ce,
     output logic                                 o_inj_done
 );
@@ -286,6 +290,7 @@ module ri_acc_top
       .i_drn_syn  (d_ue_syn),
       .i_drn_idx  (d_ue_idx),
       .o_err      (o_err),
+      .o_err_drain(o_err_drain),
       .o_busy     (errq_busy)
   );
 
@@ -312,9 +317,10 @@ module ri_acc_top
       ce_pend_r <= ce_pend_nxt;
     end
   end
-  assign o_ce   = (ce_pend_r != '0);
+  assign o_ce       = (ce_pend_r != '0);
 
-  assign o_idle = !(red_busy || fred_busy || rmw_busy || drn_busy || errq_busy);
+  assign o_idle     = !(red_busy || fred_busy || rmw_busy || drn_busy || errq_busy);
+  assign o_upd_idle = !(red_busy || fred_busy || rmw_busy || errq_busy);
 
   // ------------------------------------------------------------ parameter checks
   if (acc_entries(CFG) * ACC_BANKS_FIXED * NW * 4 != CFG.ACC_BYTES) begin : g_bad_size

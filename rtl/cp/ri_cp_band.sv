@@ -15,7 +15,9 @@
 // enables 2 cycles (each stage prepares its next band's fields meanwhile). Handshakes:
 // valid/ready on both task ports and the band port, offers registered, withdrawn the
 // cycle after i_halt rises; i_ld_done and i_st_done one pulse per task; i_band_done one
-// pulse per band in band order; o_done one pulse after the last band. o_bar_* are
+// pulse per band in band order; o_done one pulse after the last band. A start may come
+// while a resident command's band is handed out and not done (command overlap: that
+// band's done pulse is routed to the execution sequencer, not here). o_bar_* are
 // registered levels (one cycle behind the stage states).
 module ri_cp_band
   import ri_cfg_pkg::*;
@@ -566,8 +568,11 @@ module ri_cp_band
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r && i_band_done |-> n_d_r < n_c_r);
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  // A start finds the sequencer idle, or (command overlap) a resident command whose band
+  // is handed out and whose done the execution sequencer takes from the nest.
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> !run_r || (!ext_r && c_st_r == C_IDLE && !band_valid_r));
 `endif
 
 endmodule

@@ -1,17 +1,22 @@
-// ri_cp_exec: execution and abort sequencer. Dispatches one checked command at a time in
-// queue order: a DMA command as one DMA task on the port of its direction (waits for that
+// ri_cp_exec: execution and abort sequencer. Dispatches the checked commands in queue
+// order: a DMA command as one DMA task on the port of its direction (waits for that
 // port's done), a compute command as the band sequencer and loop nest with o_layer and
 // o_stream held (waits for the band sequencer's done), a rejected command straight to its
-// record. Captures the first error of the command (unit reports, the load port's result,
-// the store port's, own events), aborts on command-class errors, policy-selected data
-// errors and software abort: pulse o_flush, hold o_dma_abort until i_dma_idle (both ports
-// drained), wait for every compute unit to be idle. Counts cycles, non-zero MAC slots and
-// poisoned lanes (a DMA command's task counts, band tasks do not), then hands the record
-// to the writer (o_rec_push, taken in that cycle) and dispatches the next command. Fatal
-// errors (descriptor queue parity, hung drain or client wait, fatal unit reports) stop
-// everything. Reports of the scrubber and TIMEOUTs of the fetch and record IDs belong to
-// no command: they are not classified for the executing one (ri_cp_err watches the
-// responses those two IDs still owe). Own events leave as one pulse per kind for ri_cp_err.
+// record. Command overlap: when a resident compute command's fills and weight jobs are
+// all handed out and the front units are idle, a following resident compute command
+// without wait_prev is dispatched at once; the earlier one becomes the back command,
+// whose post-processor jobs finish under o_vpp_layer while the new one computes. At most
+// two commands are in flight; the back record is handed over first. Captures the first
+// error of each command (unit reports of the post-processor, the accumulator's drain path
+// and the post-processor's scratchpad ports go to the back command), aborts on
+// command-class errors, policy-selected data errors and software abort: pulse o_flush,
+// hold o_dma_abort until i_dma_idle, wait for every compute unit to be idle. A back
+// command's abort flushes both; the front one is then dispatched again from its
+// registers unless it has an abort of its own. A front command's abort waits until the
+// back record is handed over. Counts cycles, non-zero MAC slots and poisoned lanes per
+// command, hands the records to the writer (o_rec_push, taken in that cycle) in ring
+// order. Fatal errors stop everything. Reports of the scrubber and TIMEOUTs of the fetch
+// and record IDs belong to no command. Own events leave as one pulse per kind.
 // Latency: dispatch to DMA task valid or nest start 1-2 cycles; last idle to record
 // hand-over 1 cycle; hand-over to the next dispatch 1 cycle.
 module ri_cp_exec
@@ -33,13 +38,12 @@ module ri_cp_exec
     /* verilator lint_on UNUSEDSIGNAL */
     // checked command
     input logic i_cmd_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // wait_prev: every command waits in this version
     input cp_cmd_t i_cmd,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic o_cmd_take,
     // fatal and command errors of the other submodules
     input logic i_dq_parity,  // pulse: descriptor queue parity error
-    input logic i_fifo_par,  // pulse: job FIFO parity error
+    input logic i_fifo_par,  // pulse: job FIFO parity error of the front command
+    input logic i_fifo_par_back,  // pulse: job FIFO parity error of a back command's job
     input logic i_rec_bus_err,  // pulse: completion write answered with error
     input logic [AXI_AW-1:0] i_rec_addr,  // address of that completion write
     // DMA task of a DMA command, offered on the port of its direction
@@ -56,21 +60,30 @@ module ri_cp_exec
     output logic o_dma_abort,
     input logic i_dma_idle,
     // compute command
-    output layer_t o_layer,
+    output layer_t o_layer,  // front units: the front command
+    output layer_t o_vpp_layer,  // post-processor: the back command while there is one
     output logic o_layer_valid,
     output cp_stream_t o_stream,
     output logic [31:0] o_pix_total,
     output logic o_nest_start,  // starts the band sequencer and the loop nest
+    output logic o_nest_cont,  // with o_nest_start: the back command's jobs still run
     input logic i_cmp_done,  // band sequencer: every band of the command done
     output logic o_flush,
     output logic o_halt,  // fatal: nothing new is issued
     output logic o_nest_halt,  // abort or fatal: push no new job
     input logic i_compute_idle,  // every compute unit idle
+    // command overlap
+    input logic i_front_free,  // all fills and weight jobs handed out, front units idle
+    output logic o_back_wait,  // the nest's next band-done pulse is the back command's
+    input logic i_back_done,  // that pulse
+    output logic o_vjob_hold,  // hand out no post-processor job of the front command
+    input logic i_post_idle,  // post-processor idle, its writes reported
     // statistics
     input logic [7:0] i_nz_slots,
     input logic [7:0] i_vpp_poison,
     // errors
     input err_evt_t [ERR_IN-1:0] i_err,
+    input logic i_acc_err_drain,  // i_err[ERRI_ACC] comes from the accumulator drain path
     input logic i_hung,  // abort drain of the DMA engine past its limit
     input logic i_client_hung,  // fetch or record response wait past its limit
     output err_evt_t o_fatal_evt,  // own fatal report (pulse)
@@ -101,7 +114,7 @@ module ri_cp_exec
   localparam int unsigned OWN_FIFO = 3;  // job FIFO parity
 
   typedef enum logic [3:0] {
-    EX_IDLE,       // wait for a checked command
+    EX_IDLE,       // wait for a checked command (or a front command to run again)
     EX_DMA_REQ,    // offer the DMA task
     EX_DMA_WAIT,   // wait for the DMA task to finish
     EX_CMP_START,  // layer registered: start the loop nest
@@ -109,9 +122,24 @@ module ri_cp_exec
     EX_SETTLE,     // work done: let error reports in flight arrive
     EX_ABORT,      // flush pulsed, DMA abort held: wait FLUSH_CYC
     EX_DRAIN,      // wait for DMA and compute idle
-    EX_REC,        // hand the completion record to the writer
+    EX_REC,        // hand the completion record(s) to the writer
     EX_FATAL       // fatal error: stop until reset
   } ex_state_e;
+
+  // Per-command record state: one set for the front command, one for the back command.
+  typedef struct packed {
+    logic [15:0]       tag;
+    logic              irq_en;
+    logic              cap_valid;  // an error was captured
+    logic [3:0]        cap_cls;
+    logic [31:0]       cap_info;
+    logic [AXI_AW-1:0] cap_addr;
+    logic              abort_req;  // an abortable error was seen
+    logic              data_err;   // a data error without its policy bit was seen
+    logic [31:0]       cycles;
+    logic [63:0]       nz_macs;
+    logic [31:0]       poison;
+  } cmd_st_t;
 
   // ------------------------------------------------------------ state
   ex_state_e              state_r;
@@ -122,19 +150,20 @@ module ri_cp_exec
   logic                   fatal_r;
   logic                   fatal_set;
   logic      [       3:0] fatal_cls;
-  logic      [      15:0] exec_idx_r;  // ring index of the current command
-  logic                   aborted_r;
-  logic                   abort_req_r;  // an abortable error was seen
-  logic                   data_err_r;  // a data error without its policy bit was seen
-  logic                   cap_valid_r;
-  logic      [       3:0] cap_cls_r;
-  logic      [      31:0] cap_info_r;
-  logic      [AXI_AW-1:0] cap_addr_r;
-  logic      [      15:0] tag_r;
-  logic                   irq_en_r;
-  logic      [      31:0] cycles_r;
-  logic      [      63:0] nz_macs_r;
-  logic      [      31:0] poison_r;
+  logic      [      15:0] exec_idx_r;  // ring index of the oldest command in flight
+  logic                   aborted_r;  // front command: record status ABORTED
+  cmd_st_t                fr_r;  // front command
+  cmd_st_t                fr_nxt;
+  cmd_st_t                bk_r;  // back command
+  cmd_st_t                bk_nxt;
+  logic                   bk_v_r;  // a back command is in flight
+  logic                   bk_fin_r;  // its last band's post-processor jobs are done
+  logic      [       1:0] bk_quiet_r;  // cycles since then with the post-processor idle
+  logic                   rp_cand_r;  // abort of a back command: the front one may run again
+  logic                   rp_r;  // the front command is dispatched again from its registers
+  logic                   cont_r;  // the nest start is an overlapped one
+  logic                   cur_res_r;  // the front command is a resident compute command
+  logic      [       1:0] ff_cnt_r;  // cycles the front has been free
   logic      [       7:0] nz_in_r;
   logic      [       7:0] vpp_poison_in_r;
   logic                   ld_done_r;
@@ -148,9 +177,12 @@ module ri_cp_exec
   logic                   layer_valid_r;
   logic                   flush_r;
   err_evt_t  [ERR_IN-1:0] err_in_r;
+  logic                   acc_drn_r;
   logic                   sw_abort_r;
   logic                   fifo_par_r;
-  logic      [ERR_IN-1:0] in_cmd;  // unit report that belongs to the executing command
+  logic                   fifo_par_bk_r;
+  logic      [ERR_IN-1:0] in_cmd;  // unit report that belongs to a command in flight
+  logic      [ERR_IN-1:0] to_back;  // ... to the back command
 
   logic      [       1:0] wait_nxt;
   logic      [      31:0] drain_cnt_nxt;
@@ -166,51 +198,37 @@ module ri_cp_exec
   logic                   dma_abort_nxt;
   logic                   flush_nxt;
   logic                   layer_valid_nxt;
-  logic                   dispatch;
+  logic                   dispatch;  // a command is dispatched from EX_IDLE
+  logic                   fresh;  // the checked command is taken (EX_IDLE or overlap)
+  logic                   ovl;  // overlapped dispatch: the front command becomes the back
+  logic                   ovl_cmd;  // the checked command may overlap its predecessor
+  logic                   bk_abort;  // the back command aborts (request or this cycle)
+  logic                   bk_push;  // the back record is handed over
+  logic                   fr_push;  // the front record is handed over
+  logic                   replay;  // EX_REC: the front command runs again
   logic                   active;  // a command is between dispatch and record
   logic      [AXI_AW-1:0] desc_addr;
-  logic                   ev_any;
-  logic                   ev_abort;
-  logic                   ev_data;
+  cp_ev_t                 ev;  // this cycle's events of the front command
+  cp_ev_t                 bev;  // ... of the back command
   logic                   ev_fatal;
-  logic      [       3:0] ev_cls;
-  logic      [      31:0] ev_info;
-  logic      [AXI_AW-1:0] ev_addr;
   logic                   drain_timeout;
 
-  // ------------------------------------------------------------ error classes
-  function automatic logic cls_is_data(input logic [3:0] c);
-    return c == ERR_RD_BUS || c == ERR_RPOISON || c == ERR_SPM_UE || c == ERR_ACC_UE ||
-           c == ERR_FIFO_DATA;
-  endfunction
-  function automatic logic cls_is_cmd(input logic [3:0] c);
-    return c == ERR_DESC || c == ERR_FORMAT || c == ERR_WR_BUS || c == ERR_TIMEOUT ||
-           c == ERR_FIFO_CTRL || c == ERR_SW_ABORT;
-  endfunction
-  function automatic logic cls_is_fatal(input logic [3:0] c);
-    return c == ERR_DQ_PARITY || c == ERR_CTRL_PAR || c == ERR_HUNG;
-  endfunction
-  function automatic logic cls_policy(input logic [3:0] c, input logic [POL_W-1:0] p);
-    logic r;
-    case (c)
-      ERR_RD_BUS:    r = p[POL_RD_BUS];
-      ERR_RPOISON:   r = p[POL_RPOISON];
-      ERR_SPM_UE:    r = p[POL_SPM_UE];
-      ERR_ACC_UE:    r = p[POL_ACC_UE];
-      ERR_FIFO_DATA: r = p[POL_FIFO_DATA];
-      default:       r = 1'b0;
-    endcase
-    return r;
-  endfunction
-  // Command errors, and data errors whose policy bit is set, abort the command.
-  function automatic logic cls_aborts(input logic [3:0] c, input logic [POL_W-1:0] p);
-    return cls_is_cmd(c) || (cls_is_data(c) && cls_policy(c, p));
-  endfunction
-
   // ------------------------------------------------------------ dispatch
-  assign dispatch   = (state_r == EX_IDLE) && i_cmd_valid && i_csr.enable && !stopped_r &&
-                      !fatal_r && !fatal_set;
-  assign o_cmd_take = dispatch;
+  // A resident compute command without wait_prev may overlap a resident compute command.
+  assign ovl_cmd = (i_cmd.kind == CMD_COMPUTE) && !i_cmd.layer.is_pool &&
+                   !i_cmd.stream.ext_io && !i_cmd.wait_prev;
+
+  assign dispatch = (state_r == EX_IDLE) && (rp_r || i_cmd_valid) && i_csr.enable &&
+                    !stopped_r && !fatal_r && !fatal_set;
+
+  // The front has been free for SETTLE_CYC cycles, so every report of its units about
+  // the running command has been classified; no event is taken in the switch cycle.
+  assign ovl = (state_r == EX_CMP_RUN) && cur_res_r && !bk_v_r && !fr_r.abort_req &&
+               !ev.any && !i_cmp_done && i_front_free && (ff_cnt_r == 2'(SETTLE_CYC)) &&
+               i_cmd_valid && ovl_cmd && i_csr.enable && !stopped_r && !fatal_r && !fatal_set;
+
+  assign fresh = (dispatch && !rp_r) || ovl;
+  assign o_cmd_take = fresh;
   assign active = (state_r != EX_IDLE) && (state_r != EX_REC) && (state_r != EX_FATAL);
 
   // A DMA command uses the port of its direction only.
@@ -254,61 +272,53 @@ module ri_cp_exec
   assign o_fetch_to = to_fetch[ERRI_DMA];
   assign o_rec_to   = to_rec[ERRI_DMA];
 
+  // With a back command in flight, the post-processor serves only its jobs: reports of
+  // the post-processor, of the accumulator's drain path and of the scratchpad's
+  // post-processor ports are the back command's; every other report is the front's.
   always_comb begin
-    ev_any   = 1'b0;
-    ev_abort = 1'b0;
-    ev_data  = 1'b0;
-    ev_fatal = 1'b0;
-    ev_cls   = ERR_NONE;
-    ev_info  = '0;
-    ev_addr  = '0;
-    if (sw_abort_r) begin
-      ev_any   = 1'b1;
-      ev_abort = 1'b1;
-      ev_cls   = ERR_SW_ABORT;
-    end
-    if (fifo_par_r) begin
-      ev_any   = 1'b1;
-      ev_abort = 1'b1;
-      ev_cls   = ERR_FIFO_CTRL;
-      ev_info  = '0;
-      ev_addr  = '0;
-    end
-    // Both ports may report in one cycle (band streaming): the load's result is taken
-    // first, then the store's; both are classified.
-    if (st_done_r && st_res_r.err_cls != ERR_NONE) begin
-      ev_any   = 1'b1;
-      ev_cls   = st_res_r.err_cls;
-      ev_info  = '0;
-      ev_addr  = st_res_r.err_addr;
-      ev_abort = ev_abort || cls_aborts(st_res_r.err_cls, i_csr.err_policy);
-      ev_data  = ev_data || cls_is_data(st_res_r.err_cls);
-    end
-    if (ld_done_r && ld_res_r.err_cls != ERR_NONE) begin
-      ev_any   = 1'b1;
-      ev_cls   = ld_res_r.err_cls;
-      ev_info  = '0;
-      ev_addr  = ld_res_r.err_addr;
-      ev_abort = ev_abort || cls_aborts(ld_res_r.err_cls, i_csr.err_policy);
-      ev_data  = ev_data || cls_is_data(ld_res_r.err_cls);
-    end
+    logic [SPM_INFO_PORT_W-1:0] port;
+    port = err_in_r[ERRI_SPM].info[SPM_INFO_PORT_LSB+:SPM_INFO_PORT_W];
+    to_back = '0;
+    to_back[ERRI_VPP] = 1'b1;
+    to_back[ERRI_ACC] = acc_drn_r;
+    to_back[ERRI_SPM] = (port == SPM_INFO_PORT_W'(SPM_P_VPP_RD)) ||
+                        (port == SPM_INFO_PORT_W'(SPM_P_VPP_WR));
+    to_back = bk_v_r ? (to_back & in_cmd) : '0;
+  end
+
+  // Precedence within a cycle (lowest first): software abort, job FIFO parity, store
+  // result, load result (both ports may report in one cycle in band streaming; both are
+  // classified), unit reports with the lowest index last, so it wins.
+  always_comb begin
+    logic [POL_W-1:0] pol;
+    pol = i_csr.err_policy;
+    ev = ev_of(sw_abort_r, ERR_SW_ABORT, '0, '0, pol);
+    ev = ev_over(ev, ev_of(fifo_par_r, ERR_FIFO_CTRL, '0, '0, pol));
+    ev = ev_over(
+      ev,
+      ev_of(
+        st_done_r && st_res_r.err_cls != ERR_NONE, st_res_r.err_cls, '0, st_res_r.err_addr, pol)
+    );
+    ev = ev_over(
+      ev,
+      ev_of(
+        ld_done_r && ld_res_r.err_cls != ERR_NONE, ld_res_r.err_cls, '0, ld_res_r.err_addr, pol)
+    );
+    bev = ev_of(sw_abort_r && bk_v_r, ERR_SW_ABORT, '0, '0, pol);
+    bev = ev_over(bev, ev_of(fifo_par_bk_r, ERR_FIFO_CTRL, '0, '0, pol));
     for (int k = ERR_IN - 1; k >= 0; k--) begin
-      if (in_cmd[k] && err_in_r[k].cls != ERR_NONE) begin
-        ev_any  = 1'b1;
-        ev_cls  = err_in_r[k].cls;
-        ev_info = err_in_r[k].info;
-        ev_addr = err_in_r[k].addr;
-      end
+      logic v;
+      v = in_cmd[k] && (err_in_r[k].cls != ERR_NONE);
+      ev = ev_over(
+          ev, ev_of(v && !to_back[k], err_in_r[k].cls, err_in_r[k].info, err_in_r[k].addr, pol));
+      bev = ev_over(
+          bev, ev_of(v && to_back[k], err_in_r[k].cls, err_in_r[k].info, err_in_r[k].addr, pol));
     end
+  end
+
+  always_comb begin
+    ev_fatal = 1'b0;
     for (int k = 0; k < ERR_IN; k++) begin
-      if (in_cmd[k]) begin
-        if (cls_aborts(err_in_r[k].cls, i_csr.err_policy)) begin
-          ev_abort = 1'b1;
-        end
-        if (cls_is_data(err_in_r[k].cls)) begin
-          ev_data = 1'b1;
-        end
-      end
       if (k != ERRI_CP && err_in_r[k].valid && cls_is_fatal(err_in_r[k].cls)) begin
         ev_fatal = 1'b1;
       end
@@ -325,12 +335,78 @@ module ri_cp_exec
     end
   end
 
+  // ------------------------------------------------------------ back command
+  // The back record is handed over after the last band-done pulse of its jobs and
+  // SETTLE_CYC quiet cycles with the post-processor idle, while the front command runs;
+  // after an abort it is handed over in EX_REC, before the front record.
+  assign bk_abort = bk_v_r && (bk_r.abort_req || bev.aborts);
+  assign bk_push = bk_v_r && i_rec_ready && !fatal_set &&
+                   (((state_r == EX_CMP_START || state_r == EX_CMP_RUN) && !bk_abort &&
+                     !bev.any && bk_fin_r && (bk_quiet_r == 2'(SETTLE_CYC))) ||
+                    (state_r == EX_REC));
+  assign replay = (state_r == EX_REC) && !bk_v_r && rp_cand_r && !fr_r.abort_req;
+  assign fr_push = (state_r == EX_REC) && !bk_v_r && !replay && i_rec_ready && !fatal_set;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bk_v_r     <= 1'b0;
+      bk_fin_r   <= 1'b0;
+      bk_quiet_r <= '0;
+      rp_cand_r  <= 1'b0;
+      rp_r       <= 1'b0;
+      cont_r     <= 1'b0;
+      ff_cnt_r   <= '0;
+      cur_res_r  <= 1'b0;
+    end else begin
+      if (ovl) begin
+        bk_v_r <= 1'b1;
+      end else if (bk_push) begin
+        bk_v_r <= 1'b0;
+      end
+      if (ovl || bk_push) begin
+        bk_fin_r <= 1'b0;
+      end else if (i_back_done && o_back_wait) begin
+        bk_fin_r <= 1'b1;
+      end
+      if (bk_fin_r && i_post_idle && !bev.any) begin
+        bk_quiet_r <= (bk_quiet_r == 2'(SETTLE_CYC)) ? bk_quiet_r : bk_quiet_r + 2'd1;
+      end else begin
+        bk_quiet_r <= '0;
+      end
+      if (state_r != EX_ABORT && state_nxt == EX_ABORT && bk_v_r) begin
+        rp_cand_r <= 1'b1;
+      end else if (state_r == EX_REC && !bk_v_r) begin
+        rp_cand_r <= 1'b0;
+      end
+      if (replay) begin
+        rp_r <= 1'b1;
+      end else if (dispatch) begin
+        rp_r <= 1'b0;
+      end
+      if (ovl) begin
+        cont_r <= 1'b1;
+      end else if (dispatch) begin
+        cont_r <= 1'b0;
+      end
+      if (state_r == EX_CMP_RUN && i_front_free && !bk_v_r && !ev.any) begin
+        ff_cnt_r <= (ff_cnt_r == 2'(SETTLE_CYC)) ? ff_cnt_r : ff_cnt_r + 2'd1;
+      end else begin
+        ff_cnt_r <= '0;
+      end
+      if (fresh) begin
+        cur_res_r <= (i_cmd.kind == CMD_COMPUTE) && !i_cmd.layer.is_pool && !i_cmd.stream.ext_io;
+      end
+    end
+  end
+
   // ------------------------------------------------------------ FSM
   always_comb begin
     state_nxt = state_r;
     case (state_r)
       EX_IDLE: begin
-        if (dispatch) begin
+        if (dispatch && rp_r) begin
+          state_nxt = EX_CMP_START;
+        end else if (dispatch) begin
           case (i_cmd.kind)
             CMD_DMA:     state_nxt = EX_DMA_REQ;
             CMD_COMPUTE: state_nxt = EX_CMP_START;
@@ -339,14 +415,14 @@ module ri_cp_exec
         end
       end
       EX_DMA_REQ: begin
-        if (abort_req_r) begin
+        if (fr_r.abort_req) begin
           state_nxt = EX_ABORT;
         end else if (dma_ready) begin
           state_nxt = EX_DMA_WAIT;
         end
       end
       EX_DMA_WAIT: begin
-        if (abort_req_r) begin
+        if (fr_r.abort_req) begin
           state_nxt = EX_ABORT;
         end else if (dma_done) begin
           state_nxt = EX_SETTLE;
@@ -354,14 +430,18 @@ module ri_cp_exec
       end
       EX_CMP_START: state_nxt = EX_CMP_RUN;
       EX_CMP_RUN: begin
-        if (abort_req_r) begin
+        // A front abort waits until the back record is handed over; a back abort
+        // flushes both commands.
+        if (ovl) begin
+          state_nxt = EX_CMP_START;
+        end else if ((bk_v_r && bk_r.abort_req) || (!bk_v_r && fr_r.abort_req)) begin
           state_nxt = EX_ABORT;
-        end else if (i_cmp_done) begin
+        end else if (i_cmp_done && !fr_r.abort_req) begin
           state_nxt = EX_SETTLE;
         end
       end
       EX_SETTLE: begin
-        if (abort_req_r) begin
+        if (fr_r.abort_req) begin
           state_nxt = EX_ABORT;
         end else if (wait_r == 2'(SETTLE_CYC - 1)) begin
           state_nxt = EX_REC;
@@ -369,7 +449,7 @@ module ri_cp_exec
       end
       EX_ABORT:  if (wait_r == 2'(FLUSH_CYC - 1)) state_nxt = EX_DRAIN;
       EX_DRAIN:  if (i_dma_idle && i_compute_idle) state_nxt = EX_REC;
-      EX_REC:    if (i_rec_ready) state_nxt = EX_IDLE;
+      EX_REC:    if (replay || fr_push) state_nxt = EX_IDLE;
       EX_FATAL:  state_nxt = EX_FATAL;
       default:   state_nxt = EX_IDLE;
     endcase
@@ -385,7 +465,7 @@ module ri_cp_exec
     fatal_nxt     = fatal_r || fatal_set;
     exec_idx_nxt  = o_rec_push ? exec_idx_r + 16'd1 : exec_idx_r;
     stopped_nxt   = stopped_r;
-    if (o_rec_push && aborted_r && i_csr.stop_on_error) begin
+    if (o_rec_push && o_rec_aborted && i_csr.stop_on_error) begin
       stopped_nxt = 1'b1;
     end else if (i_csr_pulse.resume) begin
       stopped_nxt = 1'b0;
@@ -441,21 +521,20 @@ module ri_cp_exec
   // while their valid is low, are known from reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_r     <= '0;
-      irq_en_r  <= 1'b0;
       dma_cmd_r <= 1'b0;
-    end else if (dispatch) begin
-      tag_r     <= i_cmd.tag;
-      irq_en_r  <= i_cmd.irq_en;
+    end else if (fresh) begin
       dma_cmd_r <= (i_cmd.kind == CMD_DMA);
     end
   end
 
   // Task and layer registers change only at the dispatch of their own kind of command.
+  // The post-processor's layer follows the front layer at a dispatch without a back
+  // command, and when the back record is handed over (the post-processor is idle then and
+  // no job of the front command has been handed to it).
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_dma_task <= '0;
-    end else if (dispatch && i_cmd.kind == CMD_DMA) begin
+    end else if (fresh && i_cmd.kind == CMD_DMA) begin
       o_dma_task <= i_cmd.dma;
     end
   end
@@ -465,62 +544,41 @@ module ri_cp_exec
       o_layer     <= '0;
       o_stream    <= '0;
       o_pix_total <= '0;
-    end else if (dispatch && i_cmd.kind == CMD_COMPUTE) begin
+    end else if (fresh && i_cmd.kind == CMD_COMPUTE) begin
       o_layer     <= i_cmd.layer;
       o_stream    <= i_cmd.stream;
       o_pix_total <= i_cmd.pix_total;
     end
   end
 
-  // ------------------------------------------------------------ error capture
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_in_r    <= '0;
-      sw_abort_r  <= 1'b0;
-      fifo_par_r  <= 1'b0;
-      ld_done_r   <= 1'b0;
-      st_done_r   <= 1'b0;
-      cap_valid_r <= 1'b0;
-      abort_req_r <= 1'b0;
-      data_err_r  <= 1'b0;
-      aborted_r   <= 1'b0;
-    end else begin
-      err_in_r   <= i_err;
-      sw_abort_r <= i_csr_pulse.sw_abort && active;
-      fifo_par_r <= i_fifo_par && active;
-      ld_done_r  <= i_ld_done && active;
-      st_done_r  <= i_st_done && active;
-      if (dispatch) begin
-        cap_valid_r <= (i_cmd.kind == CMD_REJECT);
-        abort_req_r <= 1'b0;
-        data_err_r  <= 1'b0;
-        aborted_r   <= (i_cmd.kind == CMD_REJECT);
-      end else if (active) begin
-        if (ev_any) begin
-          cap_valid_r <= 1'b1;
-        end
-        if (ev_abort) begin
-          abort_req_r <= 1'b1;
-        end
-        if (ev_data && !ev_abort) begin
-          data_err_r <= 1'b1;
-        end
-        if (state_nxt == EX_ABORT) begin
-          aborted_r <= 1'b1;
-        end
-      end
+      o_vpp_layer <= '0;
+    end else if (dispatch && !rp_r && i_cmd.kind == CMD_COMPUTE) begin
+      o_vpp_layer <= i_cmd.layer;
+    end else if (bk_push) begin
+      o_vpp_layer <= o_layer;
     end
   end
 
+  // ------------------------------------------------------------ event inputs
   always_ff @(posedge i_clk) begin
-    if (dispatch) begin
-      cap_cls_r  <= i_cmd.err_cls;
-      cap_info_r <= i_cmd.err_info;
-      cap_addr_r <= desc_addr;
-    end else if (active && ev_any && !cap_valid_r) begin
-      cap_cls_r  <= ev_cls;
-      cap_info_r <= ev_info;
-      cap_addr_r <= ev_addr;
+    if (!i_rst_n) begin
+      err_in_r      <= '0;
+      acc_drn_r     <= 1'b0;
+      sw_abort_r    <= 1'b0;
+      fifo_par_r    <= 1'b0;
+      fifo_par_bk_r <= 1'b0;
+      ld_done_r     <= 1'b0;
+      st_done_r     <= 1'b0;
+    end else begin
+      err_in_r      <= i_err;
+      acc_drn_r     <= i_acc_err_drain;
+      sw_abort_r    <= i_csr_pulse.sw_abort && active;
+      fifo_par_r    <= i_fifo_par && active;
+      fifo_par_bk_r <= i_fifo_par_back && bk_v_r;
+      ld_done_r     <= i_ld_done && active;
+      st_done_r     <= i_st_done && active;
     end
   end
 
@@ -533,9 +591,10 @@ module ri_cp_exec
     end
   end
 
-  // ------------------------------------------------------------ statistics
+  // ------------------------------------------------------------ per-command state
   // A DMA command's task counts its poisoned lanes; the band tasks of a compute command
-  // do not (the post-processor's count covers what the command wrote).
+  // do not (the post-processor's count covers what the command wrote). While a back
+  // command is in flight the post-processor's count is the back command's.
   always_comb begin
     dma_poison = '0;
     if (dma_cmd_r && ld_done_r) begin
@@ -555,30 +614,104 @@ module ri_cp_exec
     end
   end
 
+  // Front command: captured error, abort and data flags, counts.
+  always_comb begin
+    fr_nxt = fr_r;
+    if (active) begin
+      fr_nxt.cycles  = fr_r.cycles + 32'd1;
+      fr_nxt.nz_macs = fr_r.nz_macs + (64'(nz_in_r) << L_SHIFT);
+      fr_nxt.poison  = fr_r.poison + (bk_v_r ? 32'd0 : 32'(vpp_poison_in_r)) + dma_poison;
+      if (ev.any && !fr_r.cap_valid) begin
+        fr_nxt.cap_valid = 1'b1;
+        fr_nxt.cap_cls   = ev.cls;
+        fr_nxt.cap_info  = ev.info;
+        fr_nxt.cap_addr  = ev.addr;
+      end
+      if (ev.aborts) begin
+        fr_nxt.abort_req = 1'b1;
+      end
+      if (ev.data && !ev.aborts) begin
+        fr_nxt.data_err = 1'b1;
+      end
+    end else if (state_r == EX_REC && !fr_push) begin
+      fr_nxt.cycles = fr_r.cycles + 32'd1;
+    end
+    // A dispatch from the queue starts a new record; a front command that runs again
+    // after a back abort keeps its captured error and data flag, its counts restart.
+    if (fresh) begin
+      fr_nxt.tag       = i_cmd.tag;
+      fr_nxt.irq_en    = i_cmd.irq_en;
+      fr_nxt.cap_valid = (i_cmd.kind == CMD_REJECT);
+      fr_nxt.cap_cls   = i_cmd.err_cls;
+      fr_nxt.cap_info  = i_cmd.err_info;
+      fr_nxt.cap_addr  = desc_addr;
+      fr_nxt.data_err  = 1'b0;
+    end
+    if (dispatch || ovl) begin
+      fr_nxt.abort_req = 1'b0;
+      fr_nxt.cycles    = 32'd1;
+      fr_nxt.nz_macs   = '0;
+      fr_nxt.poison    = '0;
+    end
+  end
+
+  // Back command: at the overlapped dispatch it takes the front command's state of this
+  // cycle (no event is classified in that cycle), then its own events and counts.
+  always_comb begin
+    bk_nxt = bk_r;
+    if (ovl) begin
+      bk_nxt         = fr_r;
+      bk_nxt.cycles  = fr_r.cycles + 32'd1;
+      bk_nxt.nz_macs = fr_r.nz_macs + (64'(nz_in_r) << L_SHIFT);
+      bk_nxt.poison  = fr_r.poison + 32'(vpp_poison_in_r) + dma_poison;
+    end else if (bk_v_r) begin
+      bk_nxt.cycles = bk_r.cycles + 32'd1;
+      bk_nxt.poison = bk_r.poison + 32'(vpp_poison_in_r);
+      if (state_r != EX_REC) begin
+        if (bev.any && !bk_r.cap_valid) begin
+          bk_nxt.cap_valid = 1'b1;
+          bk_nxt.cap_cls   = bev.cls;
+          bk_nxt.cap_info  = bev.info;
+          bk_nxt.cap_addr  = bev.addr;
+        end
+        if (bev.aborts) begin
+          bk_nxt.abort_req = 1'b1;
+        end
+        if (bev.data && !bev.aborts) begin
+          bk_nxt.data_err = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (dispatch) begin
-      cycles_r  <= 32'd1;
-      nz_macs_r <= '0;
-      poison_r  <= '0;
-    end else if (active) begin
-      cycles_r  <= cycles_r + 32'd1;
-      nz_macs_r <= nz_macs_r + (64'(nz_in_r) << L_SHIFT);
-      poison_r  <= poison_r + 32'(vpp_poison_in_r) + dma_poison;
-    end else if (state_r == EX_REC && !o_rec_push) begin
-      cycles_r <= cycles_r + 32'd1;
+    if (!i_rst_n) begin
+      fr_r      <= '0;
+      bk_r      <= '0;
+      aborted_r <= 1'b0;
+    end else begin
+      fr_r <= fr_nxt;
+      bk_r <= bk_nxt;
+      if (fresh) begin
+        aborted_r <= (i_cmd.kind == CMD_REJECT);
+      end else if (dispatch) begin
+        aborted_r <= 1'b0;
+      end else if (active && ev.aborts) begin
+        aborted_r <= 1'b1;
+      end
     end
   end
 
   // ------------------------------------------------------------ own error reports
   // One pulse per kind; ri_cp_err sends them one per cycle without losing any. A fatal
   // unit report is already in the log, so only the command processor's own fatal
-  // detections are reported.
+  // detections are reported. A job FIFO parity error of either command is one report.
   always_comb begin
     o_own_evt = '0;
     for (int s = 0; s < OWN_N; s++) begin
       o_own_evt[s].src = SRC_CP;
     end
-    o_own_evt[OWN_REJ].valid = dispatch && (i_cmd.kind == CMD_REJECT);
+    o_own_evt[OWN_REJ].valid = dispatch && !rp_r && (i_cmd.kind == CMD_REJECT);
     o_own_evt[OWN_REJ].cls = i_cmd.err_cls;
     o_own_evt[OWN_REJ].info = i_cmd.err_info;
     o_own_evt[OWN_REJ].addr = desc_addr;
@@ -587,7 +720,7 @@ module ri_cp_exec
     o_own_evt[OWN_WR].addr = i_rec_addr;
     o_own_evt[OWN_SW].valid = sw_abort_r;
     o_own_evt[OWN_SW].cls = ERR_SW_ABORT;
-    o_own_evt[OWN_FIFO].valid = fifo_par_r;
+    o_own_evt[OWN_FIFO].valid = fifo_par_r || fifo_par_bk_r;
     o_own_evt[OWN_FIFO].cls = ERR_FIFO_CTRL;
     o_fatal_evt = '0;
     o_fatal_evt.src = SRC_CP;
@@ -596,37 +729,48 @@ module ri_cp_exec
   end
 
   // ------------------------------------------------------------ record
+  // While a back command is in flight only its record can be handed over.
   always_comb begin
-    o_rec = '0;
-    o_rec.tag = tag_r;
-    o_rec.status = aborted_r ? CPL_ABORTED : (data_err_r || poison_r != '0) ? CPL_POISONED : CPL_OK;
-    o_rec.err_class = cap_valid_r ? 8'(cap_cls_r) : 8'd0;
-    o_rec.err_info = cap_valid_r ? cap_info_r : 32'd0;
-    o_rec.err_addr_lo = cap_valid_r ? cap_addr_r[31:0] : 32'd0;
-    o_rec.err_addr_hi = cap_valid_r ? cap_addr_r[AXI_AW-1:32] : 8'd0;
-    o_rec.desc_index = exec_idx_r;
-    o_rec.poison_count = poison_r;
-    o_rec.cycles = cycles_r;
-    o_rec.nz_macs_hi = nz_macs_r[63:32];
-    o_rec.nz_macs_lo = nz_macs_r[31:0];
+    cmd_st_t c;
+    logic    ab;
+    c                  = bk_v_r ? bk_r : fr_r;
+    ab                 = bk_v_r ? c.abort_req : aborted_r;
+    o_rec              = '0;
+    o_rec.tag          = c.tag;
+    o_rec.status       = ab ? CPL_ABORTED : (c.data_err || c.poison != '0) ? CPL_POISONED : CPL_OK;
+    o_rec.err_class    = c.cap_valid ? 8'(c.cap_cls) : 8'd0;
+    o_rec.err_info     = c.cap_valid ? c.cap_info : 32'd0;
+    o_rec.err_addr_lo  = c.cap_valid ? c.cap_addr[31:0] : 32'd0;
+    o_rec.err_addr_hi  = c.cap_valid ? c.cap_addr[AXI_AW-1:32] : 8'd0;
+    o_rec.desc_index   = exec_idx_r;
+    o_rec.poison_count = c.poison;
+    o_rec.cycles       = c.cycles;
+    o_rec.nz_macs_hi   = c.nz_macs[63:32];
+    o_rec.nz_macs_lo   = c.nz_macs[31:0];
+    o_rec_irq_en       = c.irq_en;
+    o_rec_aborted      = ab;
   end
 
-  assign o_rec_push      = (state_r == EX_REC) && i_rec_ready && !fatal_set;
-  assign o_rec_irq_en    = irq_en_r;
-  assign o_rec_aborted   = aborted_r;
+  assign o_rec_push      = bk_push || fr_push;
   assign o_ld_task_valid = ld_task_valid_r;
   assign o_st_task_valid = st_task_valid_r;
   assign o_dma_abort     = dma_abort_r;
   assign o_layer_valid   = layer_valid_r;
   assign o_nest_start    = (state_r == EX_CMP_START);
+  assign o_nest_cont     = cont_r;
   assign o_flush         = flush_r;
   assign o_halt          = fatal_r;
-  assign o_nest_halt     = fatal_r || abort_req_r;
+  assign o_nest_halt     = fatal_r || fr_r.abort_req || (bk_v_r && bk_r.abort_req);
+  assign o_back_wait     = bk_v_r && !bk_fin_r;
+  // The front command's post-processor jobs wait for the post-processor's layer. (A
+  // pending abort does not hold them: an offered job stays offered until taken or
+  // flushed.)
+  assign o_vjob_hold     = bk_v_r;
   assign o_busy          = (state_r != EX_IDLE) && (state_r != EX_FATAL);
   assign o_stopped       = stopped_r;
   assign o_fatal         = fatal_r;
   assign o_evt_fatal     = fatal_set;
-  assign o_cur_tag       = tag_r;
+  assign o_cur_tag       = fr_r.tag;
 
   // ------------------------------------------------------------ elaboration checks
   if ((1 << L_SHIFT) != CFG.NUM_LANES) begin : g_bad_lanes
@@ -635,19 +779,22 @@ module ri_cp_exec
   if (OWN_N != 4) begin : g_bad_kinds
     $error("ri_cp_exec: four own report kinds are defined");
   end
+  if (SPM_PORTS + 1 > (1 << SPM_INFO_PORT_W)) begin : g_bad_port_w
+    $error("ri_cp_exec: the scratchpad report's port field is too narrow");
+  end
 
   // ------------------------------------------------------------ assertions
 `ifndef SYNTHESIS
   // Stability of the DMA task offer; it is withdrawn only by an abort or a fatal error.
   a_ld_task_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ld_task_valid && !i_ld_task_ready && !abort_req_r && !fatal_set |=>
+    o_ld_task_valid && !i_ld_task_ready && !fr_r.abort_req && !fatal_set |=>
       o_ld_task_valid && $stable(
       o_dma_task
   ));
   a_st_task_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_st_task_valid && !i_st_task_ready && !abort_req_r && !fatal_set |=>
+    o_st_task_valid && !i_st_task_ready && !fr_r.abort_req && !fatal_set |=>
       o_st_task_valid && $stable(
       o_dma_task
   ));
@@ -655,31 +802,57 @@ module ri_cp_exec
   a_task_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_ld_task_valid && o_dma_task.dir) && !(o_st_task_valid && !o_dma_task.dir));
-  // One command at a time: a DMA task and a compute layer are never both in progress.
+  // A DMA task and a compute layer are never both in progress.
   a_one_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !((o_ld_task_valid || o_st_task_valid) && o_layer_valid));
   a_take_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_take |-> state_r == EX_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cmd_take |-> state_r == EX_IDLE || state_r == EX_CMP_RUN);
+  // Command overlap: two commands at most, both resident compute commands, and the back
+  // record first; the front command cannot finish while the back one is in flight.
+  a_two_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ovl |-> !bk_v_r && cur_res_r);
+  a_back_resident :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bk_v_r |-> !o_ld_task_valid && !o_st_task_valid && cur_res_r);
+  a_back_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fr_push |-> !bk_v_r);
+  a_back_no_cmp_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bk_v_r && !fatal_r |-> !i_cmp_done && state_r != EX_SETTLE);
+  a_push_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bk_push && fr_push));
   // The record is handed over only when nothing of the command is outstanding.
   a_rec_after_resp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rec_push |-> !o_dma_abort && !o_ld_task_valid && !o_st_task_valid && !o_layer_valid);
+    fr_push |-> !o_dma_abort && !o_ld_task_valid && !o_st_task_valid && !o_layer_valid);
+  a_back_rec_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bk_push |-> (bk_fin_r && i_post_idle) || (state_r == EX_REC));
   a_rec_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == EX_DRAIN && state_nxt == EX_REC) |-> i_dma_idle && i_compute_idle);
   a_flush_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |=> !o_flush);
   // Reports that belong to no command (scrubber, fetch and record TIMEOUTs) raise no
-  // event for the executing command: its abort request, data flag and capture stay.
+  // event for either command.
   a_no_cmd_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_cmd == '0 && !sw_abort_r && !fifo_par_r && !ld_done_r && !st_done_r |->
-      !ev_any && !ev_abort && !ev_data)
+    in_cmd == '0 && !sw_abort_r && !fifo_par_r && !fifo_par_bk_r && !ld_done_r && !st_done_r |->
+      !ev.any && !ev.aborts && !ev.data && !bev.any)
   else $error("ri_cp_exec: an event without a command report was classified");
+  a_back_only_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !bk_v_r |-> !bev.any);
   a_abort_until_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dma_abort && !i_dma_idle && !fatal_r |=> o_dma_abort);
+  c_overlap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ovl);
+  c_back_abort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) bk_v_r && bev.aborts);
+  c_replay :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) replay);
 `endif
 
 endmodule

@@ -15,6 +15,11 @@
 // 1 weight job, 2 post-processor job; INJ_FIFO flips the bit of the next write); a bad
 // head is not handed out, o_par_err pulses once for it and the abort's flush removes it.
 // Rate: one slice per 3 cycles plus the normalization steps; a band costs one cycle.
+// Command overlap: o_front_done is high once every fill and weight job of the running
+// command is handed out and its post-processor jobs wait; a start with i_cont then takes
+// the next command's bands while the previous command's jobs finish (job counts, marks
+// and the bank barrier run on), and while i_vjob_hold is high only the previous
+// command's post-processor jobs are handed out (o_par_err_back reports a bad one).
 // i_flush empties everything at once; i_halt freezes the nest.
 module ri_cp_nest
   import ri_cfg_pkg::*;
@@ -26,23 +31,28 @@ module ri_cp_nest
     input  logic      i_clk,
     input  logic      i_rst_n,
     // command
-    input  logic      i_start,       // one-cycle pulse: run the bands of i_layer
+    input  logic      i_start,         // one-cycle pulse: run the bands of i_layer
+    input  logic      i_cont,          // with i_start: the previous command's jobs still run
     /* verilator lint_off UNUSEDSIGNAL */  // the nest uses the shape fields only
-    input  layer_t    i_layer,       // stable from i_start until idle or i_flush
+    input  layer_t    i_layer,         // stable from i_start until idle or i_flush
     /* verilator lint_on UNUSEDSIGNAL */
     // bands of the command (the last one has last set)
     input  logic      i_band_valid,
     output logic      o_band_ready,
     input  cp_band_t  i_band,
-    output logic      o_band_done,   // one-cycle pulse: every job of the oldest band done
-    input  logic      i_flush,       // abort: drop all state and queued jobs
-    input  logic      i_halt,        // fatal: push nothing new
+    output logic      o_band_done,     // one-cycle pulse: every job of the oldest band done
+    input  logic      i_flush,         // abort: drop all state and queued jobs
+    input  logic      i_halt,          // fatal: push nothing new
     /* verilator lint_off UNUSEDSIGNAL */  // only the injection fields are used
-    input  csr_t      i_csr,         // INJ_FIFO error injection
+    input  csr_t      i_csr,           // INJ_FIFO error injection
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic      o_inj_done,    // single-shot injection applied (pulse)
+    output logic      o_inj_done,      // single-shot injection applied (pulse)
     output logic      o_busy,
-    output logic      o_par_err,     // a job FIFO head failed its parity check (pulse)
+    output logic      o_par_err,       // a job FIFO head failed its parity check (pulse)
+    output logic      o_par_err_back,  // ... a post-processor job of the previous command
+    // command overlap
+    output logic      o_front_done,    // every fill and weight job handed out, jobs pending
+    input  logic      i_vjob_hold,     // hand out the previous command's jobs only
     // window fills
     output logic      o_fill_valid,
     input  logic      i_fill_ready,
@@ -167,6 +177,7 @@ module ri_cp_nest
   logic                       wq_perr;
   logic                       vq_perr;
   logic                       barrier_ok;
+  logic                       vq_head_back;  // the queue head is the previous command's
   logic                       all_done;
   logic                       run;
   logic [                4:0] ks;  // tile columns per K-slice of the command
@@ -181,6 +192,13 @@ module ri_cp_nest
     state_nxt = state_r;
     case (state_r)
       NS_IDLE:  if (i_start) state_nxt = NS_BAND;
+      NS_DRAIN: begin
+        if (i_start) begin
+          state_nxt = NS_BAND;
+        end else if (all_done) begin
+          state_nxt = NS_IDLE;
+        end
+      end
       NS_BAND:  if (band_hs) state_nxt = NS_PASS;
       NS_PASS:  state_nxt = NS_GROUP;
       NS_GROUP: state_nxt = i_layer.is_pool ? NS_VJOB : NS_PREP;
@@ -203,7 +221,6 @@ module ri_cp_nest
         end
       end
       NS_GADV:  if (ox0_r < i_layer.out_w) state_nxt = NS_GROUP;
-      NS_DRAIN: if (all_done) state_nxt = NS_IDLE;
       default:  state_nxt = NS_IDLE;
     endcase
   end
@@ -336,7 +353,7 @@ module ri_cp_nest
   assign mark_pop = i_vpp_done && (mark_cnt_r != '0) && (vdone_cnt_r + JW'(1) == mark_r[0]);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || i_start) begin
+    if (!i_rst_n || i_flush || (i_start && !i_cont)) begin
       vpush_cnt_r <= '0;
       vdone_cnt_r <= '0;
       mark_cnt_r  <= '0;
@@ -540,16 +557,51 @@ module ri_cp_nest
   always_comb begin
     o_fill_valid = fq_pop_valid && !fq_perr && !i_flush;
     fq_pop       = o_fill_valid && i_fill_ready;
-    o_vjob_valid = vq_pop_valid && !vq_perr && !i_flush;
+    o_vjob_valid = vq_pop_valid && !vq_perr && !i_flush && (!i_vjob_hold || vq_head_back);
     vq_pop       = o_vjob_valid && i_vjob_ready;
   end
 
   assign all_done  = (fq_count == '0) && (wq_count == '0) && (vq_count == '0) &&
                      (vjob_out_r == vpp_done_r);
-  assign o_par_err = |(q_bad & ~bad_seen_r);
+  // A bad post-processor job head that belongs to the previous command is its error.
+  assign o_par_err = |(q_bad & ~bad_seen_r &{!vq_head_back, 2'b11});
+  assign o_par_err_back = q_bad[2] && !bad_seen_r[2] && vq_head_back;
 
   logic unused_perr;
   assign unused_perr = ^q_perr_unused;  // parity is kept outside the FIFOs
+
+  // ------------------------------------------------------------ command overlap
+  // At a start with i_cont every queued post-processor job is the previous command's (the
+  // nest pushes nothing in NS_DRAIN); back_left counts those not yet handed out, so the
+  // queue head belongs to the previous command while it is non-zero (or, in the start
+  // cycle, while the queue holds a job).
+  logic [CW-1:0] back_left_r;
+  logic [CW-1:0] back_left_nxt;
+
+  assign vq_head_back = i_vjob_hold && ((i_start && i_cont) ? (vq_count != '0) :
+                                                              (back_left_r != '0));
+
+  always_comb begin
+    back_left_nxt = back_left_r;
+    if (i_start && i_cont) begin
+      back_left_nxt = vq_count - CW'(vq_pop);
+    end else if (vq_pop && back_left_r != '0) begin
+      back_left_nxt = back_left_r - CW'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      back_left_r <= '0;
+    end else begin
+      back_left_r <= back_left_nxt;
+    end
+  end
+
+  // Every fill and weight job of the command is handed out and its last band's mark
+  // still waits (so its done pulse comes after this cycle).
+  assign o_front_done = (state_r == NS_DRAIN) && !i_start && (fq_count == '0) &&
+                        (wq_count == '0) && (mark_cnt_r != '0) && !mark_pop;
 
   // ------------------------------------------------------------ registers
   always_ff @(posedge i_clk) begin
@@ -558,7 +610,7 @@ module ri_cp_nest
       grp_started_r <= '0;
       vjob_out_r    <= '0;
       vpp_done_r    <= '0;
-    end else if (i_start) begin
+    end else if (i_start && !i_cont) begin
       state_r       <= state_nxt;
       grp_started_r <= '0;
       vjob_out_r    <= '0;
@@ -612,7 +664,18 @@ module ri_cp_nest
       o_vjob
   ));
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == NS_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> (state_r == NS_IDLE && !i_cont) || (state_r == NS_DRAIN && i_cont));
+  // An overlapped start finds every fill and weight job handed out and no job of the
+  // previous command left unpushed; a held queue head of the new command is not offered.
+  a_cont_front :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start && i_cont |-> fq_count == '0 && wq_count == '0 && mark_cnt_r != '0);
+  a_hold_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_vjob_valid && i_vjob_hold |-> vq_head_back);
+  a_back_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) back_left_r <= vq_count);
   // Band completion: no mark pushed into a full queue, a band done only for a queued
   // mark, marks within the outstanding job count, the last band ends the command.
   a_mark_room :

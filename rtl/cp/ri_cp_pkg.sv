@@ -1,6 +1,7 @@
 // ri_cp_pkg: types shared by the submodules of the command processor: the descriptor
 // queue entry, the checked command handed from the descriptor check to the execution
-// sequencer, and the err_info codes of descriptor (DESC) errors. No logic.
+// sequencer, the err_info codes of descriptor (DESC) errors, and the error-class
+// functions of the execution sequencer.
 package ri_cp_pkg;
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -137,5 +138,84 @@ package ri_cp_pkg;
     DCHK_BUF_PARAMS    = 8'h5A,  // a buffer region overlaps the parameter records (word 13)
     DCHK_BUF_RESIDUAL  = 8'h5B   // a buffer region overlaps the residual tensor (word 14)
   } desc_chk_e;
+
+  // ---------------------------------------------------------------- error classes
+  function automatic logic cls_is_data(input logic [3:0] c);
+    return c == ERR_RD_BUS || c == ERR_RPOISON || c == ERR_SPM_UE || c == ERR_ACC_UE ||
+           c == ERR_FIFO_DATA;
+  endfunction
+
+  function automatic logic cls_is_cmd(input logic [3:0] c);
+    return c == ERR_DESC || c == ERR_FORMAT || c == ERR_WR_BUS || c == ERR_TIMEOUT ||
+           c == ERR_FIFO_CTRL || c == ERR_SW_ABORT;
+  endfunction
+
+  function automatic logic cls_is_fatal(input logic [3:0] c);
+    return c == ERR_DQ_PARITY || c == ERR_CTRL_PAR || c == ERR_HUNG;
+  endfunction
+
+  function automatic logic cls_policy(input logic [3:0] c, input logic [POL_W-1:0] p);
+    logic r;
+    case (c)
+      ERR_RD_BUS:    r = p[POL_RD_BUS];
+      ERR_RPOISON:   r = p[POL_RPOISON];
+      ERR_SPM_UE:    r = p[POL_SPM_UE];
+      ERR_ACC_UE:    r = p[POL_ACC_UE];
+      ERR_FIFO_DATA: r = p[POL_FIFO_DATA];
+      default:       r = 1'b0;
+    endcase
+    return r;
+  endfunction
+
+  // Command errors, and data errors whose policy bit is set, abort the command.
+  function automatic logic cls_aborts(input logic [3:0] c, input logic [POL_W-1:0] p);
+    return cls_is_cmd(c) || (cls_is_data(c) && cls_policy(c, p));
+  endfunction
+
+  // Classified events of one cycle for one command: any event, an abort, a data error,
+  // and the class, detail and address of the first one.
+  typedef struct packed {
+    logic              any;
+    logic              aborts;
+    logic              data;
+    logic [3:0]        cls;
+    logic [31:0]       info;
+    logic [AXI_AW-1:0] addr;
+  } cp_ev_t;
+
+  // Precedence of one cycle's events: the top event's class, detail and address win.
+  function automatic cp_ev_t ev_over(input cp_ev_t base, input cp_ev_t top);
+    cp_ev_t r;
+    r        = base;
+    r.any    = base.any || top.any;
+    r.aborts = base.aborts || top.aborts;
+    r.data   = base.data || top.data;
+    if (top.any) begin
+      r.cls  = top.cls;
+      r.info = top.info;
+      r.addr = top.addr;
+    end
+    return r;
+  endfunction
+
+  // One event of a given class (a DMA result, an own event), classified by the policy.
+  function automatic cp_ev_t ev_of(input logic v, input logic [3:0] c, input logic [31:0] info,
+                                   input logic [AXI_AW-1:0] addr, input logic [POL_W-1:0] p);
+    cp_ev_t r;
+    r        = '0;
+    r.any    = v;
+    r.aborts = v && cls_aborts(c, p);
+    r.data   = v && cls_is_data(c);
+    r.cls    = v ? c : ERR_NONE;
+    r.info   = v ? info : '0;
+    r.addr   = v ? addr : '0;
+    return r;
+  endfunction
+
+  // Scratchpad report field that names the requester port (SPM_P_*) of the read or
+  // read-modify-write that found the word; the execution sequencer charges a report of
+  // a post-processor port to the command whose post-processor jobs run.
+  localparam int unsigned SPM_INFO_PORT_LSB = 16;
+  localparam int unsigned SPM_INFO_PORT_W = 4;
 
 endpackage

@@ -7,7 +7,9 @@
 // ri_cp_nest), aborts on command errors, and writes each completion record after every
 // write of the command has its response (ri_cp_cpl). ri_cp_err sends the unit's own
 // error reports one per cycle and turns a fetch or record response that never comes into
-// a fatal HUNG. All job and task outputs are valid/ready handshakes from registers.
+// a fatal HUNG. Command overlap: a resident compute command may start while the previous
+// one's last banks drain through the post-processor, which keeps that command's layer
+// (o_vpp_layer). All job and task outputs are valid/ready handshakes from registers.
 module ri_cp_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -62,8 +64,10 @@ module ri_cp_top
     input  dma_done_t                 i_st_result,
     output logic                      o_dma_abort,
     input  logic                      i_dma_idle,
-    // layer parameters of the running compute or pool command
+    // layer parameters of the running compute or pool command (front units), and of the
+    // command whose post-processor jobs run (post-processor)
     output layer_t                    o_layer,
+    output layer_t                    o_vpp_layer,
     output logic                      o_layer_valid,
     // window fills
     output logic                      o_fill_valid,
@@ -84,12 +88,14 @@ module ri_cp_top
     input  logic                      i_bsch_idle,
     input  logic                      i_awin_idle,
     input  logic                      i_acc_idle,
+    input  logic                      i_acc_upd_idle,    // accumulator update path empty
     input  logic                      i_vpp_idle,
     // statistics for the completion record
     input  logic       [         7:0] i_nz_slots,
     input  logic       [         7:0] i_vpp_poison,
     // error reports of every unit (ERRI_*), and this unit's own
     input  err_evt_t   [  ERR_IN-1:0] i_err,
+    input  logic                      i_acc_err_drain,   // i_err[ERRI_ACC] from the drain path
     output err_evt_t                  o_err,
     input  logic                      i_hung
 );
@@ -117,6 +123,14 @@ module ri_cp_top
   logic                      nest_start;
   logic                      nest_busy;
   logic                      nest_par_err;
+  logic                      nest_par_err_back;
+  logic                      nest_cont;
+  logic                      nest_front_done;
+  logic                      front_free;
+  logic                      post_idle;
+  logic                      back_wait;
+  logic                      vjob_hold;
+  logic                      band_done_front;
   logic       [        31:0] pix_total;
   cp_stream_t                stream;
   logic                      cmp_done;
@@ -232,8 +246,18 @@ module ri_cp_top
   );
 
   // ------------------------------------------------------------ execution and abort
+  // The post-processor and every write it issued are done: the one term that gates both
+  // kinds of record (a command's own, and a back command's while the next one computes).
+  assign post_idle = i_vpp_idle;
   assign compute_idle = i_wsd_idle && i_bsch_idle && i_awin_idle && i_acc_idle &&
-                        i_vpp_idle && !nest_busy && !band_busy;
+                        post_idle && !nest_busy && !band_busy;
+  // The front units hold no work of the running command: its fills and weight jobs are
+  // all handed out and the decoder, window, scheduler (with the MAC array in its delay
+  // lines) and the accumulator's update path are idle.
+  assign front_free = nest_front_done && i_wsd_idle && i_bsch_idle && i_awin_idle && i_acc_upd_idle;
+  // The nest's band-done pulses come in band order: while the back command waits for its
+  // last band, the pulse is its own, not the band sequencer's.
+  assign band_done_front = band_done && !back_wait;
 
   ri_cp_exec #(
       .CFG  (CFG),
@@ -248,6 +272,7 @@ module ri_cp_top
       .o_cmd_take     (cmd_take),
       .i_dq_parity    (dq_parity),
       .i_fifo_par     (nest_par_err),
+      .i_fifo_par_back(nest_par_err_back),
       .i_rec_bus_err  (rec_bus_err),
       .i_rec_addr     (rec_bus_addr),
       .o_ld_task_valid(ex_ld_valid),
@@ -262,18 +287,26 @@ module ri_cp_top
       .o_dma_abort    (o_dma_abort),
       .i_dma_idle     (i_dma_idle),
       .o_layer        (o_layer),
+      .o_vpp_layer    (o_vpp_layer),
       .o_layer_valid  (o_layer_valid),
       .o_stream       (stream),
       .o_pix_total    (pix_total),
       .o_nest_start   (nest_start),
+      .o_nest_cont    (nest_cont),
       .i_cmp_done     (cmp_done),
       .o_flush        (o_flush),
       .o_halt         (halt),
       .o_nest_halt    (nest_halt),
       .i_compute_idle (compute_idle),
+      .i_front_free   (front_free),
+      .o_back_wait    (back_wait),
+      .i_back_done    (band_done),
+      .o_vjob_hold    (vjob_hold),
+      .i_post_idle    (post_idle),
       .i_nz_slots     (i_nz_slots),
       .i_vpp_poison   (i_vpp_poison),
       .i_err          (i_err),
+      .i_acc_err_drain(i_acc_err_drain),
       .i_hung         (i_hung),
       .i_client_hung  (client_hung),
       .o_fatal_evt    (fatal_evt),
@@ -336,7 +369,7 @@ module ri_cp_top
       .o_band_valid(band_valid),
       .i_band_ready(band_ready),
       .o_band      (band),
-      .i_band_done (band_done),
+      .i_band_done (band_done_front),
       .o_bar_load  (bar_load),
       .o_bar_in    (bar_in),
       .o_bar_out   (bar_out),
@@ -347,30 +380,34 @@ module ri_cp_top
   ri_cp_nest #(
       .CFG(CFG)
   ) u_nest (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (nest_start),
-      .i_layer     (o_layer),
-      .i_band_valid(band_valid),
-      .o_band_ready(band_ready),
-      .i_band      (band),
-      .o_band_done (band_done),
-      .i_flush     (o_flush),
-      .i_halt      (nest_halt),
-      .i_csr       (i_csr),
-      .o_inj_done  (nest_inj_done),
-      .o_busy      (nest_busy),
-      .o_par_err   (nest_par_err),
-      .o_fill_valid(o_fill_valid),
-      .i_fill_ready(i_fill_ready),
-      .o_fill      (o_fill),
-      .o_wjob_valid(o_wjob_valid),
-      .i_wjob_ready(i_wjob_ready),
-      .o_wjob      (o_wjob),
-      .o_vjob_valid(o_vjob_valid),
-      .i_vjob_ready(i_vjob_ready),
-      .o_vjob      (o_vjob),
-      .i_vpp_done  (i_vpp_done)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (nest_start),
+      .i_cont        (nest_cont),
+      .i_layer       (o_layer),
+      .i_band_valid  (band_valid),
+      .o_band_ready  (band_ready),
+      .i_band        (band),
+      .o_band_done   (band_done),
+      .i_flush       (o_flush),
+      .i_halt        (nest_halt),
+      .i_csr         (i_csr),
+      .o_inj_done    (nest_inj_done),
+      .o_busy        (nest_busy),
+      .o_par_err     (nest_par_err),
+      .o_par_err_back(nest_par_err_back),
+      .o_front_done  (nest_front_done),
+      .i_vjob_hold   (vjob_hold),
+      .o_fill_valid  (o_fill_valid),
+      .i_fill_ready  (i_fill_ready),
+      .o_fill        (o_fill),
+      .o_wjob_valid  (o_wjob_valid),
+      .i_wjob_ready  (i_wjob_ready),
+      .o_wjob        (o_wjob),
+      .o_vjob_valid  (o_vjob_valid),
+      .i_vjob_ready  (i_vjob_ready),
+      .o_vjob        (o_vjob),
+      .i_vpp_done    (i_vpp_done)
   );
 
   // ------------------------------------------------------------ completion writer

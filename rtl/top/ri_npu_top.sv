@@ -158,6 +158,9 @@ module ri_npu_top
 
   // command processor -> compute units
   layer_t                                    layer;
+  layer_t                                    vpp_layer;
+  logic                                      acc_upd_idle;
+  logic                                      acc_err_drain;
   logic                                      layer_valid;
   logic                                      fill_valid;
   logic                                      fill_ready;
@@ -336,6 +339,7 @@ module ri_npu_top
       .o_dma_abort     (dma_abort),
       .i_dma_idle      (dma_idle),
       .o_layer         (layer),
+      .o_vpp_layer     (vpp_layer),
       .o_layer_valid   (layer_valid),
       .o_fill_valid    (fill_valid),
       .i_fill_ready    (fill_ready),
@@ -352,10 +356,12 @@ module ri_npu_top
       .i_bsch_idle     (bsch_idle),
       .i_awin_idle     (awin_idle),
       .i_acc_idle      (acc_idle),
+      .i_acc_upd_idle  (acc_upd_idle),
       .i_vpp_idle      (vpp_idle),
       .i_nz_slots      (nz_slots),
       .i_vpp_poison    (vpp_poison),
       .i_err           (unit_err),
+      .i_acc_err_drain (acc_err_drain),
       .o_err           (unit_err[ERRI_CP]),
       .i_hung          (dma_hung)
   );
@@ -615,7 +621,9 @@ module ri_npu_top
       .o_drain_poison   (drain_rsp_poison),
       .i_flush          (flush),
       .o_idle           (acc_idle),
+      .o_upd_idle       (acc_upd_idle),
       .o_err            (unit_err[ERRI_ACC]),
+      .o_err_drain      (acc_err_drain),
       .o_ce             (acc_ce),
       .o_inj_done       (unit_inj_done[ERRI_ACC])
   );
@@ -629,7 +637,7 @@ module ri_npu_top
       .i_test_en        (i_test_en),
       .i_csr            (csr),
       .o_inj_done       (unit_inj_done[ERRI_VPP]),
-      .i_layer          (layer),
+      .i_layer          (vpp_layer),
       .i_job_valid      (vjob_valid),
       .o_job_ready      (vjob_ready),
       .i_job            (vjob),
