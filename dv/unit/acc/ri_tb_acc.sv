@@ -2,7 +2,7 @@
 // (ri_acc_top), written from the accumulator, numerics and dataflow chapters and the
 // port contract of ri_acc_top. The DUT sits on ri_tb_acc_if; the test class chosen by
 // +TEST= (fwd, random, wrap, reset, flush, inject, inject_every; BF16: bf16, bf16_dist,
-// bf16_flush, bf16_reset) drives it through the
+// bf16_flush, bf16_reset; both types with command overlap: mix) drives it through the
 // per-cycle harness, with expected values from the reference model only. +SEED=n seeds
 // the generator. The last line is RESULT: PASS or RESULT: FAIL <reason>; the harness
 // fails the test at its cycle watchdog.
@@ -39,7 +39,9 @@ module ri_tb_acc;
       .o_drain_poison   (u_if.drain_poison),
       .i_flush          (u_if.flush),
       .o_idle           (u_if.idle),
+      .o_upd_idle       (u_if.upd_idle),
       .o_err            (u_if.err),
+      .o_err_drain      (u_if.err_drain),
       .o_ce             (u_if.ce),
       .o_inj_done       (u_if.inj_done)
   );
@@ -61,6 +63,7 @@ module ri_tb_acc;
     ri_tb_acc_t_inject t_inject;
     ri_tb_acc_t_inject_every t_inject_every;
     ri_tb_acc_t_bf16   t_bf16;
+    ri_tb_acc_t_mix    t_mix;
     u_if.rst_n        = 1'b0;
     u_if.test_en      = 1'b0;
     u_if.valid        = 1'b0;
@@ -104,6 +107,10 @@ module ri_tb_acc;
       "bf16", "bf16_dist", "bf16_flush", "bf16_reset": begin
         t_bf16 = new(u_if, test);
         h = t_bf16;
+      end
+      "mix": begin
+        t_mix = new(u_if);
+        h = t_mix;
       end
       default: begin
         $display("RESULT: FAIL unknown test %s", test);

@@ -50,6 +50,7 @@ class ri_tb_acc_harness;
   // expectations, by the cycle they are due
   drn_exp_t       exp_drn[longint];
   err_evt_t       exp_err[longint];
+  bit             exp_err_drn[longint];  // the report's path: 1 drain, 0 update
   bit             exp_inj[longint];
   int unsigned    ce_at[longint];
   longint         ce_avail;        // corrected reads decoded so far
@@ -168,7 +169,7 @@ class ri_tb_acc_harness;
 
   // ---------------------------------------------------------------- expectations
   function void add_err(input longint c, input bit b, input int unsigned e,
-                        input logic [6:0] syn);
+                        input logic [6:0] syn, input bit drn);
     err_evt_t ev;
     ev       = '0;
     ev.valid = 1'b1;
@@ -177,8 +178,10 @@ class ri_tb_acc_harness;
     ev.addr  = AXI_AW'(int'(b) * E + e);
     ev.info  = {16'h0, 1'b0, syn, 8'h00};
     n_ue_exp++;
-    if (!exp_err.exists(c)) exp_err[c] = ev;
-    else fail("testbench: two uncorrectable reports due in one cycle");
+    if (!exp_err.exists(c)) begin
+      exp_err[c]     = ev;
+      exp_err_drn[c] = drn;
+    end else fail("testbench: two uncorrectable reports due in one cycle");
   endfunction
 
   function void add_ce(input longint c);
@@ -193,7 +196,10 @@ class ri_tb_acc_harness;
     foreach (k[i]) exp_drn.delete(k[i]);
     k.delete();
     foreach (exp_err[i]) if (i > c) k.push_back(i);
-    foreach (k[i]) exp_err.delete(k[i]);
+    foreach (k[i]) begin
+      exp_err.delete(k[i]);
+      exp_err_drn.delete(k[i]);
+    end
     k.delete();
     foreach (exp_inj[i]) if (i > c) k.push_back(i);
     foreach (k[i]) exp_inj.delete(k[i]);
@@ -242,7 +248,7 @@ class ri_tb_acc_harness;
                  model.valid[b][e], cyc - model.wr_cyc[b][e], model.wr_flip[b][e], flip);
       r = model.update(b, e, sum, psum, cyc, flip);
       if (r.kind == RD_CE) add_ce(cyc + UPD_DEC);
-      if (r.kind == RD_UE) add_err(cyc + UPD_DEC + 1, 1'(b), e, r.syndrome);
+      if (r.kind == RD_UE) add_err(cyc + UPD_DEC + 1, 1'(b), e, r.syndrome, 1'b0);
     end
     if (n_g.pg_last) begin
       closed[b]      = 1'b1;
@@ -261,7 +267,7 @@ class ri_tb_acc_harness;
     r = model.drain(n_drn_bank, n_drn_entry, x.d, x.p);
     exp_drn[cyc + ACC_DRAIN_LAT] = x;
     if (r.kind == RD_CE) add_ce(cyc + DRN_DEC);
-    if (r.kind == RD_UE) add_err(cyc + DRN_DEC + 1, n_drn_bank, n_drn_entry, r.syndrome);
+    if (r.kind == RD_UE) add_err(cyc + DRN_DEC + 1, n_drn_bank, n_drn_entry, r.syndrome, 1'b1);
     n_drains++;
     last_act = cyc;
     busy_drn = cyc + 2;
@@ -948,6 +954,10 @@ class ri_tb_acc_harness;
     if (exp_err.exists(cyc)) begin
       ev = exp_err[cyc];
       exp_err.delete(cyc);
+      if (vif.err.valid === 1'b1 && vif.err_drain !== exp_err_drn[cyc])
+        fail($sformatf("o_err_drain %b for a report of the %s path, addr %0d", vif.err_drain,
+                       exp_err_drn[cyc] ? "drain" : "update", ev.addr));
+      exp_err_drn.delete(cyc);
       if (vif.err.valid !== 1'b1)
         fail($sformatf("missing ERR_ACC_UE report, addr %0d", ev.addr));
       else if (vif.err.cls !== ev.cls || vif.err.src !== ev.src || vif.err.addr !== ev.addr ||
@@ -959,6 +969,7 @@ class ri_tb_acc_harness;
       fail($sformatf("unexpected o_err cls %0d addr %0d info %h", vif.err.cls, vif.err.addr,
                      vif.err.info));
     end
+    if (vif.err.valid !== 1'b1 && vif.err_drain !== 1'b0) fail("o_err_drain without a report");
     // injection
     if (vif.inj_done === 1'b1) n_inj_seen++;
     if (exp_inj.exists(cyc)) begin
@@ -981,9 +992,13 @@ class ri_tb_acc_harness;
     // idle
     quiet = (cyc - last_act >= IDLE_QUIET) && !n_grp && !n_drn && !n_flush && !bf_open_q;
     if (cyc <= busy_grp_q && vif.idle !== 1'b0) fail("o_idle high with a group in flight");
+    if (cyc <= busy_grp_q && vif.upd_idle !== 1'b0)
+      fail("o_upd_idle high with a group in flight");
+    if (bf_open_q && vif.upd_idle !== 1'b0) fail("o_upd_idle high with a held product");
     if (cyc <= busy_drn_q && vif.idle !== 1'b0) fail("o_idle high with a drain in flight");
     if (bf_open_q && vif.idle !== 1'b0) fail("o_idle high with a held Sensor-hub product");
     if (quiet && vif.idle !== 1'b1) fail("o_idle low with nothing in flight");
+    if (quiet && vif.upd_idle !== 1'b1) fail("o_upd_idle low with nothing in flight");
   endfunction
 
   function void clear_next();

@@ -28,6 +28,8 @@ interface ri_tb_acc_if;
   ent_pois_t      drain_poison;
   logic           flush;
   logic           idle;
+  logic           upd_idle;
+  logic           err_drain;
   err_evt_t       err;
   logic           ce;
   logic           inj_done;

@@ -23,5 +23,6 @@ package ri_tb_acc_pkg;
   `include "ri_tb_acc_t_inject.svh"
   `include "ri_tb_acc_t_inject_every.svh"
   `include "ri_tb_acc_t_bf16.svh"
+  `include "ri_tb_acc_t_mix.svh"
 
 endpackage
