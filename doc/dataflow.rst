@@ -176,11 +176,14 @@ policy-selected data error then acts as follows:
 * A fatal error stops both commands (no record is written for either); reset loses both,
   as it loses every queued command.
 
-Timing. The switch costs the front units' drain after A's last slot group (the last
-groups' way through the MAC array and the accumulator update, then the two settle
-cycles) and B's start (dispatch, the loop nest's first fill and weight job, the first
-window fill and weight reads), while the post-processor drains A's last banks. The
-figures of the Vision-inference measurement are in the command processor chapter.
+Timing. The MAC array idles from A's last slot group to B's first: the front units'
+drain after A's last group (its way through the MAC array and the accumulator update,
+then the two settle cycles) and B's start (dispatch, the loop nest's first fill and
+weight job, the first window fill, the decoder's pointer, header and value reads, the
+scheduler's pipeline), while the post-processor drains A's last banks. B's start is not
+overlapped with A's compute, because the front units take their layer fields from one
+layer register: the figures (command processor chapter, Command overlap) are above the
+64-cycle target.
 
 Slot grouping (INT8)
 --------------------

@@ -319,7 +319,8 @@ is high when no group, held product, drain or queued error report is in flight i
 register of the unit. ``o_upd_idle`` is high when neither reduction network, the BF16
 delay line, the read-modify-write pipeline nor the report queue holds anything: every
 group so far is written and every report about it has left on ``o_err`` (the drain path
-may be busy). The command processor starts an overlapped command only then. A group in its port cycle is not counted (only the registered
+may be busy). The command processor starts an overlapped command only then.
+A group in its port cycle is not counted (only the registered
 levels of the INT8 tree are): the scheduler's accumulator delay line holds that group's
 information until the same cycle and is busy while it does, so the command processor's
 idle test (all units idle) still covers it.

@@ -395,7 +395,8 @@ band-done pulse to the sequencer instead of the band sequencer; the pulse sets
 ``bk_fin``. ``bk_quiet`` counts cycles with ``bk_fin``, ``i_post_idle`` and no back event;
 at ``SETTLE_CYC`` (2), with the writer's queue ready, the back record is handed over
 while the front command is in EX_CMP_START or EX_CMP_RUN. ``o_vjob_hold`` (back in
-flight) keeps the nest from handing out a front command's post-processor job. Unit reports of the post-processor, of the accumulator drain path
+flight) keeps the nest from handing out a front command's post-processor job. Unit
+reports of the post-processor, of the accumulator drain path
 (``i_acc_err_drain``) and of the scratchpad with a post-processor port in
 ``info[19:16]`` go to the back command while it is in flight, as does a parity error of
 a back job's head (``i_fifo_par_back``); software abort goes to both. Fatal classes stop
@@ -412,6 +413,19 @@ post-processor jobs held) until the back record is handed over, then goes to EX_
 as usual (a front job handed out in the cycles before the flush is dropped by it). Two records leave
 one per cycle at most, back first; ``desc_index`` is the ring index of the oldest command
 in flight.
+
+Timing, measured at Vision-inference in a private test (not in the suite) of two
+independent dense resident 1 x 1 INT8 convolutions (256 input channels, 128 output
+channels, 16 x 16 pixels) submitted together, MAC issue cycles from the bench's probe:
+the MAC array idles 151 cycles between them (A's last slot group to B's dispatch 12
+cycles, B's dispatch to its first slot group 140), 150 cycles for an INT8 convolution
+followed by a dense BF16 128 x 128 x 128 matrix multiply, against 329 for the INT8 pair
+with ``wait_prev = 1``. The 64-cycle target is not met: B's start (the loop nest's first
+jobs, the window fill, the decoder's first reads, the scheduler's pipeline) waits until
+the front units are free of A, since they read one layer register. Meeting it needs the
+window, the decoder and the scheduler to take their layer fields with each job (or from
+one of two layer registers selected per job), so that B's first fill and weight job can
+start while A's last K-slice computes.
 
 Band sequencer (ri_cp_band)
 ---------------------------
@@ -612,7 +626,8 @@ pulse comes after any start in this cycle. At an overlapped start every queued
 post-processor job is the earlier command's; ``back_left`` counts those not yet handed
 out. While ``i_vjob_hold`` is high only those are handed out (the head is the earlier
 command's while ``back_left`` is non-zero, or in the start cycle while the queue holds a
-job); a bad head of the earlier command is reported on ``o_par_err_back``. The window-buffer barrier is kept by the window and the
+job); a bad head of the earlier command is reported on ``o_par_err_back``. The
+window-buffer barrier is kept by the window and the
 scheduler (``o_win_full``) and needs nothing here. The command finishes when every
 post-processor job it handed out is done and the job queues are empty.
 
