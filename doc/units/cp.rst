@@ -845,8 +845,26 @@ post-processor's BF16 alignment assertion, and ``ext_poison_v`` found output lan
 poisoned that the model leaves clean (data equal) and poison counts above the model's.
 No synthesis or timing run was made of the band sequencer.
 
+Command overlap was run at the top level at Vision-inference only, in a build of the
+suite's bench with two private test classes added (not committed): two independent dense
+resident 1 x 1 convolutions submitted together, INT8 then INT8 and INT8 then BF16, with
+both outputs stored and compared with the reference model and both records checked by the
+scoreboard (passing except for the idle-cycle target, see Command overlap), and the same
+pair with ``wait_prev = 1`` (passing). With the overlap logic in place the layer, error and
+band-streaming tests ``matmul``, ``conv1x1``, ``conv3x3_s2``, ``dw3x3``, ``bf16_matmul``,
+``int8_bf16out``, ``residual_int8``, ``err_sw_abort``, ``err_stop``, ``err_latency``,
+``err_race_ue``, ``err_wdog_rd``, ``reset_traffic`` and ``ext_err_abort`` passed at
+Vision-inference in the same build. No test drives an error while two commands are in
+flight yet (a software abort with both in flight is written as a private test, not run);
+the back-abort, replay and deferred front-abort paths are exercised by no test.
+
 Known limitations
 -----------------
+
+* Two overlapped resident commands leave the MAC array idle for 151 cycles (INT8 then
+  INT8) and 150 (INT8 then BF16) at Vision-inference, above the 64-cycle target: the
+  next command's start is not overlapped with the previous command's compute (Command
+  overlap, Timing).
 
 * The scratchpad's reports do not name the requester port yet (``info[19:16]`` is zero
   in this tree), so while two commands are in flight every scratchpad uncorrectable
