@@ -2,7 +2,9 @@
 // cg_err is sampled once per error a test has checked (completion record or first-error
 // capture): class, source unit, the ERR_POLICY bits in force and the record's status;
 // cg_race once per race test trial whose cycle alignment the test has confirmed by its
-// probe. Coverage is read from the coverage database of a --coverage-user build.
+// probe (band_load: the band-streaming race of a load error on band n+1 during band n's
+// compute, hit by ext_err_rd_*). Coverage is read from the coverage database of a
+// --coverage-user build.
 class ri_err_cov;
   // Races of the requirements ("Acceptance"), numbered as in the test plan.
   localparam int RACE_UE_ABORT = 1;  // uncorrectable word in the cycle a command aborts
@@ -10,6 +12,7 @@ class ri_err_cov;
   localparam int RACE_COUNT_PART = 3;  // count mismatch after part of the block row
   localparam int RACE_FP32_RAW = 4;  // back-to-back FP32 updates (model engineer's test)
   localparam int RACE_SCRUB_DMA = 5;  // scrubber corrects a word DMA writes
+  localparam int RACE_BAND_LOAD = 6;  // band n+1's load fails while band n computes
 
   int cls;
   int src;
@@ -64,6 +67,7 @@ class ri_err_cov;
       bins last_beat = {RACE_LAST_BEAT};
       bins count_part = {RACE_COUNT_PART};
       bins scrub_dma = {RACE_SCRUB_DMA};
+      bins band_load = {RACE_BAND_LOAD};
     }
     cp_offset: coverpoint race_offset {bins early = {[-3 : -1]}; bins zero = {0};
                                        bins late = {[1 : 3]};}

@@ -185,6 +185,10 @@ class ri_gen_layer;
     if ($urandom_range(99) < slack_pct) l.out_buf_size += $urandom_range(2, 1);
     ext_in_off = $urandom_range(255);
     ext_out_off = $urandom_range(255);
+    // BF16 tensors are element-aligned (the descriptor check rejects an odd ext_in or
+    // ext_out, codes 0x64 and 0x69)
+    if (l.dtype == DT_BF16) ext_in_off &= ~1;
+    if (l.out_fmt) ext_out_off &= ~1;
     out_first = $urandom_range(1);
   endfunction
 

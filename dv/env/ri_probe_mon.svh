@@ -2,10 +2,14 @@
 // block) so that race and alignment tests can check that the cycle relation they aim at
 // really happened. Always logged: every error report (cycle, index, class, source,
 // address, detail), flush pulses, rising and falling edges of the DMA abort, software-
-// abort pulses, busy edges. Logged only while log_dense is set (they occur every cycle of
-// a transfer): DMA scratchpad writes and scrubber grants with their word address, tile
-// deliveries and MAC issue cycles. Counted always: cycles in which a post-processor read
-// waits. Cycle numbers are the AXI monitor's (env.cycle()).
+// abort pulses, busy edges, completion records handed to the writer (cycle and tag).
+// Each error report also carries the band sequencer's finished band loads and stores at
+// that cycle: in a band-streaming command the failing load is band ld_band and the
+// failing store band st_band (loads and stores each run one band at a time). Logged only
+// while log_dense is set (they occur every cycle of a transfer): DMA scratchpad writes and
+// scrubber grants with their word address, tile deliveries and MAC issue cycles. Counted
+// always: cycles in which a post-processor read waits. Cycle numbers are the AXI
+// monitor's (env.cycle()).
 class ri_probe_mon;
   typedef virtual ri_irq_if vif_t;
   typedef virtual ri_axi_if #(.WB(WB)) axi_vif_t;
@@ -17,7 +21,14 @@ class ri_probe_mon;
     int              src;
     longint unsigned addr;
     bit [31:0]       info;
+    int              ld_band;  // band loads finished (index of the load in progress)
+    int              st_band;  // band stores finished (index of the store in progress)
   } err_s;
+
+  typedef struct {
+    longint t;
+    int     tag;
+  } rec_s;
 
   typedef struct {
     longint t;
@@ -35,6 +46,7 @@ class ri_probe_mon;
   longint   sw_abort_t[$];
   longint   busy_rise_t[$];
   longint   busy_fall_t[$];
+  rec_s     recs[$];
   acc_s     dma_wr[$];
   acc_s     scrub[$];
   longint   tile_t[$];
@@ -56,6 +68,7 @@ class ri_probe_mon;
     sw_abort_t.delete();
     busy_rise_t.delete();
     busy_fall_t.delete();
+    recs.delete();
     dma_wr.delete();
     scrub.delete();
     tile_t.delete();
@@ -76,7 +89,9 @@ class ri_probe_mon;
         if (vif.p_err_valid[i] === 1'b1)
           errs.push_back('{t: cyc, idx: i, cls: int'(vif.p_err_cls[i]),
                            src: int'(vif.p_err_src[i]), addr: vif.p_err_addr[i],
-                           info: vif.p_err_info[i]});
+                           info: vif.p_err_info[i], ld_band: int'(vif.p_band_ld),
+                           st_band: int'(vif.p_band_st)});
+      if (vif.p_rec_take === 1'b1) recs.push_back('{t: cyc, tag: int'(vif.p_rec_tag)});
       if (vif.p_flush === 1'b1) flush_t.push_back(cyc);
       if (vif.p_sw_abort === 1'b1) sw_abort_t.push_back(cyc);
       if (vif.p_vpp_rd_wait === 1'b1) n_vpp_rd_wait++;
@@ -105,6 +120,13 @@ class ri_probe_mon;
     out.delete();
     foreach (errs[i])
       if (errs[i].t >= t0 && (cls < 0 || errs[i].cls == cls)) out.push_back(errs[i]);
+  endfunction
+
+  // Cycle the record of the command with tag t was handed to the writer (first at or
+  // after t0), or -1.
+  function longint rec_time(int tag, longint t0 = 0);
+    foreach (recs[i]) if (recs[i].tag == tag && recs[i].t >= t0) return recs[i].t;
+    return -1;
   endfunction
 
   function int n_flush(longint t0, longint t1);

@@ -2,6 +2,7 @@
 // encoding (formats chapter, descriptors) and the descriptor checks.
 class ri_dma_op;
   bit      irq_en;
+  bit      wait_prev = 1;  // word 0 bit 9: a DMA command always waits; set as for compute
   int      tag;
   bit      dir;          // 0 load, 1 store
   longint  ext_addr;
@@ -19,6 +20,7 @@ class ri_dma_op;
     d = '0;
     d.w0.opcode = OP_DMA;
     d.w0.irq_en = irq_en;
+    d.w0.wait_prev = wait_prev;
     d.w0.tag = 16'(tag);
     d.dir = dir;
     d.ext_addr_lo = ext_addr[31:0];
@@ -38,6 +40,7 @@ class ri_dma_op;
     dma_desc_t d;
     d = b;
     irq_en = d.w0.irq_en;
+    wait_prev = d.w0.wait_prev;
     tag = d.w0.tag;
     dir = d.dir;
     ext_addr = {d.ext_addr_hi, d.ext_addr_lo};

@@ -17,10 +17,25 @@ class ri_layer;
   localparam int DCHK_BUF_WEIGHTS = 'h59;
   localparam int DCHK_BUF_PARAMS = 'h5A;
   localparam int DCHK_BUF_RESIDUAL = 'h5B;
+  // BF16 element-alignment check codes (command processor chapter), in check order; they
+  // come after the shape checks and before the band-streaming checks.
+  localparam int DCHK_BF16_IN_BASE = 'h60;
+  localparam int DCHK_BF16_IN_PIX = 'h61;
+  localparam int DCHK_BF16_IN_ROW = 'h62;
+  localparam int DCHK_BF16_WT_BASE = 'h63;
+  localparam int DCHK_BF16_EXT_IN = 'h64;
+  localparam int DCHK_BF16_OUT_BASE = 'h65;
+  localparam int DCHK_BF16_OUT_PIX = 'h66;
+  localparam int DCHK_BF16_OUT_ROW = 'h67;
+  localparam int DCHK_BF16_RES_BASE = 'h68;
+  localparam int DCHK_BF16_EXT_OUT = 'h69;
 
   // word 0
   int  opcode = OP_COMPUTE;
   bit  irq_en;
+  bit  wait_prev = 1;  // word 0 bit 9: set unless a test clears it (formats chapter,
+                       // Command overlap: clear it only on a command that reads nothing
+                       // an earlier command writes; the model flags a violation)
   int  tag;
   // word 1
   int  mode;
@@ -62,7 +77,8 @@ class ri_layer;
   int  out_buf;        // output buffer 0 in 256-byte units
   int  out_buf_size;   // bytes per output buffer / 256
   int  band_rows;      // output rows per band
-  // result of the last check(): 0, or the band-streaming check code and its word
+  // result of the last check(): 0, or the BF16 alignment or band-streaming check code
+  // and its descriptor word (the other checks are not given a code here)
   int  chk_code;
   int  chk_word;
   int  rsvd_bits;      // set non-zero to corrupt a reserved field (descriptor-check tests)
@@ -140,6 +156,7 @@ class ri_layer;
     d = '0;
     d.w0.opcode = 8'(opcode);
     d.w0.irq_en = irq_en;
+    d.w0.wait_prev = wait_prev;
     d.w0.tag = 16'(tag);
     d.w0.rsvd = 6'(rsvd_bits);
     d.mode = 2'(mode);
@@ -193,6 +210,7 @@ class ri_layer;
     d = b;
     opcode = d.w0.opcode;
     irq_en = d.w0.irq_en;
+    wait_prev = d.w0.wait_prev;
     tag = d.w0.tag;
     rsvd_bits = d.w0.rsvd;
     mode = d.mode;
@@ -256,14 +274,18 @@ class ri_layer;
     if (opcode == OP_POOL) begin
       if (mode > POOL_GAVG) return 0;
       if (in_c != out_c || out_fmt != dtype || residual_en || dil != 1) return 0;
-      if (mode == POOL_GAVG)
-        return kh == 1 && kw == 1 && stride == 1 && pad_top == 0 && pad_left == 0 &&
-               out_h == 1 && out_w == 1;
-      if (kh < 1 || kh > 7 || kw < 1 || kw > 7) return 0;
-      if (stride != 1 && stride != 2) return 0;
-      if (out_h != out_dim(in_h, pad_top, dil, kh, stride)) return 0;
-      if (out_w != out_dim(in_w, pad_left, dil, kw, stride)) return 0;
-      return 1;
+      if (mode == POOL_GAVG) begin
+        if (!(kh == 1 && kw == 1 && stride == 1 && pad_top == 0 && pad_left == 0 &&
+              out_h == 1 && out_w == 1)) return 0;
+      end else begin
+        if (kh < 1 || kh > 7 || kw < 1 || kw > 7) return 0;
+        if (stride != 1 && stride != 2) return 0;
+        if (out_h != out_dim(in_h, pad_top, dil, kh, stride)) return 0;
+        if (out_w != out_dim(in_w, pad_left, dil, kw, stride)) return 0;
+      end
+      chk_code = check_bf16();
+      chk_word = bf16_chk_word(chk_code);
+      return chk_code == 0;
     end
     if (mode == MODE_RSVD) return 0;
     if (kh < 1 || kh > 7 || kw < 1 || kw > 7) return 0;
@@ -275,12 +297,55 @@ class ri_layer;
     if (out_h != out_dim(in_h, pad_top, dil, kh, stride)) return 0;
     if (out_w != out_dim(in_w, pad_left, dil, kw, stride)) return 0;
     if (in_pix_pitch < cp() * ein()) return 0;
+    chk_code = check_bf16();
+    chk_word = bf16_chk_word(chk_code);
+    if (chk_code != 0) return 0;
     if (ext_io) begin
       chk_code = check_band(spm_bytes);
       chk_word = band_chk_word(chk_code);
       return chk_code == 0;
     end
     return 1;
+  endfunction
+
+  // BF16 element alignment (formats chapter, Descriptors; command processor chapter,
+  // codes 0x60..0x69), in check order: the first failing check's code, or 0. With BF16
+  // operands the input base (resident) or ext_in (ext_io), the input pitches and the
+  // weight base (compute) are even; with BF16 output the output base (resident) or
+  // ext_out (ext_io), the output pitches and, with residual_en, the residual base.
+  function int check_bf16();
+    if (dtype) begin
+      if (!ext_io && in_base[0]) return DCHK_BF16_IN_BASE;
+      if (in_pix_pitch[0]) return DCHK_BF16_IN_PIX;
+      if (in_row_pitch[0]) return DCHK_BF16_IN_ROW;
+      if (!is_pool() && wt_base[0]) return DCHK_BF16_WT_BASE;
+      if (ext_io && ext_in[0]) return DCHK_BF16_EXT_IN;
+    end
+    if (out_fmt) begin
+      if (!ext_io && out_base[0]) return DCHK_BF16_OUT_BASE;
+      if (out_pix_pitch[0]) return DCHK_BF16_OUT_PIX;
+      if (out_row_pitch[0]) return DCHK_BF16_OUT_ROW;
+      if (residual_en && res_base[0]) return DCHK_BF16_RES_BASE;
+      if (ext_io && ext_out[0]) return DCHK_BF16_EXT_OUT;
+    end
+    return 0;
+  endfunction
+
+  // Descriptor word holding the field of a BF16 alignment check.
+  static function int bf16_chk_word(int code);
+    case (code)
+      DCHK_BF16_IN_BASE: return 2;
+      DCHK_BF16_IN_PIX: return 4;
+      DCHK_BF16_IN_ROW: return 5;
+      DCHK_BF16_WT_BASE: return 10;
+      DCHK_BF16_EXT_IN: return 2;
+      DCHK_BF16_OUT_BASE: return 6;
+      DCHK_BF16_OUT_PIX: return 8;
+      DCHK_BF16_OUT_ROW: return 9;
+      DCHK_BF16_RES_BASE: return 14;
+      DCHK_BF16_EXT_OUT: return 6;
+      default: return 0;
+    endcase
   endfunction
 
   // Descriptor word holding the field of a band-streaming check.

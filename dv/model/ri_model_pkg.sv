@@ -77,6 +77,7 @@ package ri_model_pkg;
   `include "ri_outpath.svh"
   `include "ri_dma_op.svh"
   `include "ri_err_map.svh"
+  `include "ri_fifo_par.svh"
   `include "ri_ref_model.svh"
 
 endpackage

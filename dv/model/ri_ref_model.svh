@@ -7,7 +7,10 @@
 // it), exp_cpl (completion records in ring order) and the interrupt expectation. Bytes of a
 // record's cycles field are "don't care" (checked non-zero only). The model also checks the test
 // itself: reading a scratchpad lane that no command wrote is an environment error (the RAMs start
-// random, so such a read is not predictable).
+// random, so such a read is not predictable), and so is a command with wait_prev = 0 that reads a
+// scratchpad lane an earlier command of its overlap chain writes (formats chapter, Command
+// overlap: the model runs commands strictly in order, the block may not, so such stimulus has no
+// defined result).
 class ri_ref_model;
   cfg_t          cfg;
   ri_sparse_mem  ext;
@@ -56,6 +59,18 @@ class ri_ref_model;
   // poison_count of compute and pool commands: poisoned lanes of the post-processor's
   // writes (post_writes), or with 0 the distinct poisoned lanes written
   bit            pc_per_write = 1;
+  // Command overlap (formats chapter): a resident compute command with wait_prev = 0 that
+  // follows a resident compute command may run while the earlier one drains. ovl_lanes
+  // holds the scratchpad lanes written by the commands such a command may overlap (the
+  // chain of resident compute commands back to the last one that waited); ovl_prev says
+  // whether the previous command was a resident compute command.
+  bit            ovl_lanes[longint];
+  bit            ovl_prev;
+  int            n_ovl_err;        // commands flagged (stimulus errors)
+  bit            ovl_report = 1;   // flag as an error (0: count only, for the model's self-test)
+  // slot groups issued by each compute command (model index), over every pixel group
+  int            cmd_groups[int];
+  int            cur_groups;
 
   function new(cfg_t c, ri_sparse_mem init_ext, ri_err_map e);
     cfg = c;
@@ -85,6 +100,8 @@ class ri_ref_model;
     exp_cpl.delete();
     n_irq_done = 0;
     n_cmd_err = 0;
+    ovl_lanes.delete();
+    ovl_prev = 0;
   endfunction
 
   function void set_ring(longint rb, int log2, longint cb);
@@ -124,6 +141,75 @@ class ri_ref_model;
     ext.wr(a, v, p);
   endfunction
 
+  // ---------------------------------------------------------------- command overlap
+  bit ovl_keep;  // the command being executed continues the overlap chain
+
+  // Lanes [a0, a1) rounded out to whole 64-bit lanes (a partial lane write changes the
+  // lane's poison, so a lane is the unit of a dependency).
+  function void ovl_add(longint a0, longint a1);
+    for (longint ln = a0 >> 3; ln <= (a1 - 1) >> 3; ln++) ovl_lanes[ln] = 1;
+  endfunction
+
+  function longint ovl_hit(longint a0, longint a1);
+    for (longint ln = a0 >> 3; ln <= (a1 - 1) >> 3; ln++) if (ovl_lanes.exists(ln)) return 8 * ln;
+    return -1;
+  endfunction
+
+  // Scratchpad lanes the resident compute command l reads: input rows, weight image,
+  // parameter records (and table), residual rows. Returns the first lane in the chain's
+  // written set, or -1.
+  function longint ovl_reads(ri_layer l, output string what);
+    longint a;
+    for (int y = 0; y < l.in_h; y++) begin
+      longint r0 = l.in_base + longint'(y) * l.in_row_pitch;
+      a = ovl_hit(r0, r0 + longint'(l.in_w - 1) * l.in_pix_pitch + l.cp() * l.ein());
+      if (a >= 0) begin
+        what = "input";
+        return a;
+      end
+    end
+    what = "weight image";
+    a = ovl_hit(l.wt_base, l.wt_base + ri_bbcsr::val_off(l.br(), l.wt_tiles) + l.wt_val_bytes);
+    if (a >= 0) return a;
+    what = "parameters";
+    a = ovl_hit(l.param_base, l.param_base + 16 * l.out_c + ((l.act == ACT_PWL) ? 512 : 0));
+    if (a >= 0) return a;
+    what = "residual";
+    if (l.residual_en)
+      for (int y = 0; y < l.out_h; y++) begin
+        longint r0 = l.res_base + longint'(y) * l.out_row_pitch;
+        a = ovl_hit(r0, r0 + longint'(l.out_w - 1) * l.out_pix_pitch + l.out_c * l.eout());
+        if (a >= 0) return a;
+      end
+    return -1;
+  endfunction
+
+  // Called for an accepted resident compute command before it runs: flags stimulus that
+  // clears wait_prev on a command depending on its overlap chain, then adds the command's
+  // output lanes to the chain.
+  function void ovl_step(ri_layer l, int cmd);
+    if (l.ext_io) return;
+    if (!(ovl_prev && !l.wait_prev)) ovl_lanes.delete();
+    else begin
+      string what;
+      longint a = ovl_reads(l, what);
+      if (a >= 0) begin
+        string msg = $sformatf({"stimulus error: command %0d (tag %04h) has wait_prev = 0 ",
+                                "but reads %s lane %05h that an earlier command it may ",
+                                "overlap writes"}, cmd, l.tag, what, a);
+        n_ovl_err++;
+        if (ovl_report) ri_log::error(msg);
+        else ri_log::info(msg);
+      end
+    end
+    for (int y = 0; y < l.out_h; y++) begin
+      longint r0 = l.out_base + longint'(y) * l.out_row_pitch;
+      ovl_add(r0, r0 + longint'(l.out_w - 1) * l.out_pix_pitch + l.out_c * l.eout());
+    end
+    ovl_prev = 1;
+    ovl_keep = 1;
+  endfunction
+
   // ---------------------------------------------------------------- one descriptor
   function void exec(int idx);
     longint da = ring_base + 64 * (idx & ((1 << ring_log2) - 1));
@@ -145,6 +231,9 @@ class ri_ref_model;
     c.check_detail = 1;
     c.check_class = 1;
     c.irq_en = d[8];
+    // every command but an accepted resident compute command ends an overlap chain
+    // (exec_compute keeps it going)
+    ovl_keep = 0;
     if (dresp || dpois) begin
       // a descriptor that cannot be read: its record carries the read error
       r.status = CPL_ABORTED;
@@ -163,6 +252,10 @@ class ri_ref_model;
           c.check_detail = 0;
         end
       endcase
+    end
+    if (!ovl_keep) begin
+      ovl_lanes.delete();
+      ovl_prev = 0;
     end
     c.rec = r;
     c.cmd = cmd;
@@ -332,6 +425,9 @@ class ri_ref_model;
       end
       return;
     end
+    ovl_step(l, cmd);
+    cur_groups = 0;
+    cmd_groups[cmd] = 0;
     // a K-slice is WIN_CH bytes per pixel: WIN_CH/4 INT8 or WIN_CH/8 BF16 tile columns
     wch = cfg.WIN_CH / l.ein();
     ks = wch / 4;
@@ -478,6 +574,7 @@ class ri_ref_model;
     if (fd_dump != 0 && !l.ext_io && longint'(np) * l.out_c * l.kdim() <= dump_max_macs)
       dump(l, tiles, acc);
     post_end(pcount, first_rd_err, r, c);
+    cmd_groups[cmd] = cur_groups;
   endfunction
 
   // Band streaming, load of band n (dataflow chapter, Band streaming): input rows r0 ..
@@ -542,6 +639,7 @@ class ri_ref_model;
     ri_slot_s grp[$][$];
     int nsplit;
     ri_slot_groups::groups(seg, cfg.NUM_SLOTS, kc0, grp, nsplit);
+    cur_groups += grp.size();
     if (g == 0) begin
       st_groups += grp.size();
       st_split += nsplit;
@@ -569,6 +667,7 @@ class ri_ref_model;
     ri_quad_s grp[$][$];
     bit pair = (cfg.NUM_SLOTS >= 32);
     ri_slot_groups::bf16_groups(seg, pair, grp);
+    cur_groups += grp.size();
     if (g == 0) begin
       st_groups += grp.size();
       foreach (grp[gi]) begin
@@ -623,6 +722,12 @@ class ri_ref_model;
       r.status = CPL_ABORTED;
       r.err_class = ERR_DESC;
       c.check_detail = 0;
+      // a BF16 alignment check: err_info {word, code}, err_addr the descriptor address
+      if (l.chk_code != 0) begin
+        r.err_info = {16'h0, 8'(l.chk_word), 8'(l.chk_code)};
+        r.err_addr_lo = cur_desc_addr[31:0];
+        r.err_addr_hi = cur_desc_addr[39:32];
+      end
       return;
     end
     np = l.pixels();

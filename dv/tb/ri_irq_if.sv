@@ -3,8 +3,11 @@
 // (driven by ri_tb_top through hierarchical references; undriven in benches without the
 // block). Probes: the eight error reports, flush and DMA abort, the DMA scratchpad write
 // handshake, the scrubber's read grant, the post-processor's read waits, tile delivery to
-// the scheduler, MAC issue, the software-abort pulse and the command processor's busy flag
-// and tag.
+// the scheduler, MAC issue, the software-abort pulse, the command processor's busy flag
+// and tag, the hand-over of a completion record to the completion writer (with its tag),
+// and the band sequencer's counts of finished band loads and finished band stores (the
+// index of the band whose load or store is in progress: loads and stores each run one
+// band at a time, in band order).
 interface ri_irq_if (
   input logic clk
 );
@@ -31,4 +34,8 @@ interface ri_irq_if (
   logic             p_sw_abort;     // software-abort pulse in the core domain
   logic             p_busy;         // a command is executing
   logic [15:0]      p_cur_tag;      // tag of the executing command
+  logic             p_rec_take;     // a completion record is handed to the writer
+  logic [15:0]      p_rec_tag;      // its tag
+  logic [15:0]      p_band_ld;      // band loads finished in the executing command
+  logic [15:0]      p_band_st;      // band stores finished in the executing command
 endinterface

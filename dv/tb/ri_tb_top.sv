@@ -121,6 +121,12 @@ module ri_tb_top;
   assign irq.p_sw_abort    = u_dut.csr_pulse.sw_abort;
   assign irq.p_busy        = u_dut.cp_sts.busy;
   assign irq.p_cur_tag     = u_dut.cp_sts.cur_tag;
+  // command processor internals (observation only): record hand-over to the completion
+  // writer, and the band sequencer's finished-load and finished-store counters
+  assign irq.p_rec_take    = u_dut.u_cp.rec_push & u_dut.u_cp.rec_ready;
+  assign irq.p_rec_tag     = u_dut.u_cp.rec.tag;
+  assign irq.p_band_ld     = u_dut.u_cp.u_band.n_ld_r;
+  assign irq.p_band_st     = u_dut.u_cp.u_band.n_sd_r;
 
   initial begin
     ri_env       env;

@@ -26,6 +26,10 @@ class ri_test_base;
   longint feat_tbl_ext;
   longint feat_res_ext;
   real    feat_gain = 1.0;  // output magnitude of generated scales (tables see +-gain)
+  // A fatal error that stops the W channel (errors chapter, W-order FIFO parity) leaves
+  // its write burst outstanding: the test that causes it sets this, and the end-of-test
+  // check then reports the outstanding count instead of failing on it.
+  bit     allow_outstanding;
 
   function new(ri_env e, string n);
     env  = e;
@@ -222,7 +226,10 @@ class ri_test_base;
     env.apb.rd(REG_RING_CONS, v);
     if (v[15:0] != env.model.cons[15:0])
       ri_log::error($sformatf("RING_CONS %0d, model %0d", v[15:0], env.model.cons));
-    if (env.mon.outstanding() != 0)
+    if (env.mon.outstanding() != 0 && allow_outstanding)
+      ri_log::info($sformatf("%0d AXI transactions outstanding at the end (W channel stopped)",
+                             env.mon.outstanding()));
+    else if (env.mon.outstanding() != 0)
       ri_log::error($sformatf(
                     "%0d AXI transactions still outstanding at the end", env.mon.outstanding()));
     env.sb.check_all();

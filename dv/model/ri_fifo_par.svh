@@ -1,0 +1,153 @@
+// ri_fifo_par: the errors chapter's outcome of a single-shot INJ_FIFO injection (Internal
+// FIFO parity: the table of IDs 0..28, their fields, classes and outcomes, and the
+// paragraphs after it). outcome() gives, for an ID and the field bit inj_mask[5], the field
+// that is really flipped (a storage with one field takes either value on that field), the
+// report (class, source, detail), which command first writes the storage, and what happens
+// to that command (abort, poisoned completion, rejected descriptor, fatal stop) under the
+// ERR_POLICY in force; expect_rec() turns that into the completion record. The test that
+// injects compares the block's records, error log and interrupts with this prediction.
+class ri_fifo_par;
+  // Storage classes by the command that writes them first after the shot is armed, in a
+  // test sequence of {compute, store, load} (commands run in order).
+  localparam int W_NONE = -1;  // the storage is not written by these commands
+  localparam int W_COMPUTE = 0;  // the compute command (loop nest, decoder, window, ...)
+  localparam int W_STORE = 1;  // the store (first DMA task of the sequence)
+  localparam int W_LOAD = 2;  // the load
+  localparam int W_FETCH = 3;  // the next descriptor fetched (the compute's)
+  localparam int W_AXI_WR = 4;  // the next AXI write burst: the compute's completion record
+
+  // What the command that writes the storage does.
+  localparam int O_NONE = 0;  // no effect (not written)
+  localparam int O_ABORT = 1;  // the command aborts with the report's class
+  localparam int O_POISON = 2;  // the command completes POISONED with the report's class
+  localparam int O_REJECT = 3;  // its descriptor is rejected (ABORTED, RPOISON, tag 0)
+  localparam int O_FATAL = 4;  // fatal: the block stops issuing, IRQ FATAL
+
+  typedef struct {
+    int        id;
+    int        field;      // flipped field: 0 data, 1 control, -1 no storage
+    int        cls;        // class of the unit's report
+    int        src;        // its source
+    int        writer;     // W_*
+    int        outcome;    // O_*
+    bit [31:0] info_mask;  // detail bits the chapter defines
+    bit [31:0] info;
+    bit        needs_res;  // the storage is written only by a residual command
+    bit        needs_pwl;  // only by a command with act = 3
+    bit        needs_acc_ue;  // only when an uncorrectable accumulator word is reported
+  } out_s;
+
+  // Fields of each ID: 1 data only, 2 control only, 3 both (errors chapter table).
+  static function int fields(int id);
+    case (id)
+      0, 1, 2, 5, 6, 7, 8, 9, 10, 15, 24, 25, 27, 28: return 2;
+      16, 17, 19, 26: return 1;
+      3, 4, 11, 12, 13, 14, 18, 20, 21, 22, 23: return 3;
+      default: return 0;
+    endcase
+  endfunction
+
+  static function int unit_src(int id);
+    if (id <= 2) return SRC_CP;
+    if (id <= 10) return SRC_WSD;
+    if (id <= 12) return SRC_AWIN;
+    if (id <= 14) return SRC_BSCH;
+    if (id == 15) return SRC_ACC;
+    if (id <= 20) return SRC_VPP;
+    return SRC_DMA;
+  endfunction
+
+  // Outcome of a shot on storage id with inj_mask[5] = ctrl, ERR_POLICY pol.
+  static function out_s outcome(int id, bit ctrl, int pol);
+    out_s o;
+    int   f = fields(id);
+    o.id = id;
+    o.needs_res = (id == 17);
+    o.needs_pwl = (id == 19);
+    o.needs_acc_ue = (id == 15);
+    o.info_mask = 32'hFFFF_FFFF;
+    o.info = 0;
+    if (f == 0) begin
+      o.field = -1;
+      o.cls = ERR_NONE;
+      o.src = SRC_NONE;
+      o.writer = W_NONE;
+      o.outcome = O_NONE;
+      return o;
+    end
+    o.field = (f == 1) ? 0 : (f == 2) ? 1 : int'(ctrl);
+    o.src = unit_src(id);
+    // class: control fields of IDs 23, 27 and 28 are fatal (CTRL_PAR)
+    if (o.field == 0) o.cls = ERR_FIFO_DATA;
+    else if (id == 23 || id == 27 || id == 28) o.cls = ERR_CTRL_PAR;
+    else o.cls = ERR_FIFO_CTRL;
+    // who writes it first in {compute, store, load}
+    case (id)
+      21: o.writer = W_LOAD;
+      22, 24, 25, 26, 27: o.writer = W_STORE;
+      23: o.writer = W_FETCH;
+      28: o.writer = W_AXI_WR;
+      default: o.writer = W_COMPUTE;
+    endcase
+    // detail: the DMA engine gives the ID and the field, the scheduler the group's entry
+    if (o.src == SRC_DMA) begin
+      o.info_mask = 32'h1FF;
+      o.info = 32'(id) | (32'(o.field) << 8);
+    end else if (o.src == SRC_BSCH) o.info_mask = 0;
+    // the command's outcome
+    if (o.cls == ERR_CTRL_PAR) o.outcome = O_FATAL;
+    else if (id == 23) o.outcome = O_REJECT;  // data: the descriptor arrives poisoned
+    else if (o.cls == ERR_FIFO_CTRL) o.outcome = O_ABORT;
+    else o.outcome = pol[POL_FIFO_DATA] ? O_ABORT : O_POISON;
+    if (o.needs_acc_ue) begin
+      // written only when an accumulator report is queued: the caller says whether
+      // its commands make one (none of the test's do, see the test)
+      o.writer = W_NONE;
+      o.outcome = O_NONE;
+    end
+    return o;
+  endfunction
+
+  // The record of the writing command: status and class (and detail when chk).
+  static function void expect_rec(out_s o, output int status, output int cls);
+    case (o.outcome)
+      O_ABORT: begin
+        status = CPL_ABORTED;
+        cls = o.cls;
+      end
+      O_POISON: begin
+        status = CPL_POISONED;
+        cls = o.cls;
+      end
+      O_REJECT: begin
+        status = CPL_ABORTED;
+        cls = ERR_RPOISON;
+      end
+      default: begin
+        status = -1;
+        cls = -1;
+      end
+    endcase
+  endfunction
+
+  static function string wname(int w);
+    case (w)
+      W_COMPUTE: return "compute";
+      W_STORE: return "store";
+      W_LOAD: return "load";
+      W_FETCH: return "descriptor fetch";
+      W_AXI_WR: return "first AXI write";
+      default: return "not written";
+    endcase
+  endfunction
+
+  static function string oname(int v);
+    case (v)
+      O_ABORT: return "aborts";
+      O_POISON: return "completes poisoned";
+      O_REJECT: return "descriptor rejected";
+      O_FATAL: return "fatal";
+      default: return "no effect";
+    endcase
+  endfunction
+endclass
