@@ -1,16 +1,15 @@
-// ri_test_err_fifo_res: a single-shot data-field parity injection into FIFO ID 11 (the
-// post-processor's read-response storage: parameter FIFO and residual word buffers)
-// armed while an INT8 residual layer runs. The layer is one post-processor job (one
-// pixel group, one channel group; its parameter records fit the four-word response FIFO)
-// with a deep reduction (3 x 3 kernel over many input channels); STARVE_LIMIT is 2. The
-// shot is armed ARM_DELAY cycles after the command is seen executing. Which of the two
-// storages takes it is the unit's choice (the dataflow chapter pushes the job after its
-// last K-slice, so its parameter reads usually come first); the poisoned output bytes
-// are logged. The errors chapter: FIFO_DATA is a data error; under the default policy
-// the layer completes POISONED with class FIFO_DATA (source VPP) and the data of that
-// entry is poisoned. Checked: the shot was applied (INJ_CTRL.ARM cleared), the record,
-// the first-error capture, the stored output values exact (model), and at least one
-// output lane stored with WPOISON.
+// ri_test_err_fifo_res: a single-shot data-field parity injection into FIFO ID 17 (the
+// post-processor's residual word buffers, errors chapter, Internal FIFO parity) armed
+// while an INT8 residual layer runs. The layer is one post-processor job (one pixel
+// group, one channel group; its parameter records fit the four-word response FIFO) with
+// a deep reduction (3 x 3 kernel over many input channels); STARVE_LIMIT is 2. The shot is
+// armed ARM_DELAY cycles after the command is seen executing; the residual buffers are
+// written only when the job's residual words arrive, after its last K-slice. The errors
+// chapter: FIFO_DATA is a data error; under the default policy the layer completes
+// POISONED with class FIFO_DATA (source VPP) and the residual element is poisoned (that
+// output element). Checked: the shot was applied (INJ_CTRL.ARM cleared), the record, the
+// first-error capture, the stored output values exact (model), and at least one output
+// lane stored with WPOISON.
 class ri_test_err_fifo_res extends ri_test_err_base;
   localparam int ARM_DELAY = 400;  // core cycles from the command's dispatch to the arming
 
@@ -70,11 +69,11 @@ class ri_test_err_fifo_res extends ri_test_err_base;
     for (int i = 0; i < out_n; i++) env.model.exp_dontcare[ea+i] = 1;
     wait_exec(l.tag);
     repeat (ARM_DELAY) @(posedge env.axi_vif.clk);
-    arm(INJ_TGT_FIFO, 73'(11));
+    arm(INJ_TGT_FIFO, 73'(FID_VPP_RES));
     wait_done();
-    check_applied("FIFO 11 during the residual layer");
-    check_rec("FIFO 11 data parity", idx, CPL_POISONED, ERR_FIFO_DATA);
-    check_first("FIFO 11 data parity", ERR_FIFO_DATA, SRC_VPP);
+    check_applied("FIFO 17 during the residual layer");
+    check_rec("FIFO 17 data parity", idx, CPL_POISONED, ERR_FIFO_DATA);
+    check_first("FIFO 17 data parity", ERR_FIFO_DATA, SRC_VPP);
     // outputs: values exact, some lanes poisoned
     foreach (env.mon.wr_log[i]) begin
       ri_axi_wr_txn t = env.mon.wr_log[i];

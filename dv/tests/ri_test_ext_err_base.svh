@@ -241,6 +241,27 @@ class ri_test_ext_err_base extends ri_test_err_base;
     return s;
   endfunction
 
+  // Band index of a failing band load (is_store 0) or store (1), from the probe on the
+  // band sequencer (ri_probe_mon: band loads or stores finished when the report came;
+  // each runs one band at a time in band order, so that is the failing band's index).
+  // The first report of class cls from cycle t0 must name band exp_band; returns it.
+  function int check_band_index(string what, int cls, longint t0, bit is_store, int exp_band);
+    ri_probe_mon::err_s e[$];
+    int b;
+    env.prb.find_errs(cls, t0, e);
+    if (e.size() == 0) begin
+      ri_log::error($sformatf("%s: the probe saw no report of class %0d", what, cls));
+      return -1;
+    end
+    b = is_store ? e[0].st_band : e[0].ld_band;
+    ri_log::info($sformatf("%s: report at cycle %0d during band %0d's %s (probe)", what, e[0].t,
+                           b, is_store ? "store" : "load"));
+    if (b != exp_band)
+      ri_log::error($sformatf("%s: the failing %s is band %0d's, expected band %0d", what,
+                              is_store ? "store" : "load", b, exp_band));
+    return b;
+  endfunction
+
   // Model command number of ring index idx.
   function int cmd_of(int idx);
     return env.model.exp_cpl[rec_k(idx)].cmd;

@@ -15,6 +15,9 @@
 //     record ABORTED with that class and address, written only after every outstanding
 //     load and store burst was answered (AXI monitor), one flush; bytes the aborted
 //     command stored are the model's; the next streaming layer runs clean.
+// Both policies: the band index of the failing load comes from the probe on the band
+// sequencer and must be 2; a confirmed race (band 2's load failing while band 1 computes)
+// is sampled into the error coverage (race bin band_load).
 class ri_test_ext_err_rd extends ri_test_ext_err_base;
   int pol;
 
@@ -100,6 +103,9 @@ class ri_test_ext_err_rd extends ri_test_ext_err_base;
         ri_log::error({what, ": race not seen: band 0's compute was not done at the error"});
       if (dmin > 4)
         ri_log::error({what, ": race not seen: the MAC array was not issuing at the error"});
+      if (check_band_index(what, cls, t0, 0, 2) == 2 && n1 != 0 && late == 0 && t_st0 >= 0 &&
+          t_st0 < t_err && dmin <= 4)
+        env.ecov.sample_race(ri_err_cov::RACE_BAND_LOAD, dmin);
     end
     // ---- the record
     if (pol) begin

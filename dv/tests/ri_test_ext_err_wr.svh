@@ -9,7 +9,9 @@
 // Each failing layer: record ABORTED, class WR_BUS, err_addr the failing burst's address,
 // err_info the store ID and BRESP; the record is written only after every outstanding
 // load and store burst was answered (AXI monitor) and after the failing B; one flush; the
-// bytes the block did store are the model's. The test fails when the faulty B never came.
+// bytes the block did store are the model's; the band index of the failing store, from the
+// probe on the band sequencer, is the band aimed at. The test fails when the faulty B never
+// came.
 class ri_test_ext_err_wr extends ri_test_ext_err_base;
   function new(ri_env e, string n);
     super.new(e, n);
@@ -25,6 +27,7 @@ class ri_test_ext_err_wr extends ri_test_ext_err_base;
     longint lo;
     longint hi;
     int     ru;
+    longint t0;
     string  what = $sformatf("%s on band %0d's store", (resp == AXI_RESP_SLVERR) ? "SLVERR" :
                              "DECERR", bnd);
     s = queue_ext(shape(), 2, ri_gen_wmat::SP_RAND50);
@@ -32,6 +35,7 @@ class ri_test_ext_err_wr extends ri_test_ext_err_base;
     ru = env.errs.add_wr_rule(AXI_ID_STORE, lo, hi, nth, resp, 0);
     clear_first();
     env.prb.log_dense = 1;
+    t0 = env.cycle();
     submit();
     set_rec(rec_k(s.idx), CPL_ABORTED, ERR_WR_BUS);
     outputs_partial(cmd_of(s.idx));
@@ -53,6 +57,7 @@ class ri_test_ext_err_wr extends ri_test_ext_err_base;
         ri_log::error($sformatf("%s: record at %0d not after the failing B at %0d", what, t_rec,
                                 f.t_resp));
       void'(check_partial(what));
+      void'(check_band_index(what, ERR_WR_BUS, t0, 1, bnd));
     end
   endtask
 

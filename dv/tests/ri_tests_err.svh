@@ -1,7 +1,7 @@
-// Factory of the error-path tests (bus errors, poison, format checks, watchdog, injection,
-// abort, races, latency, and the same paths under band streaming): maps a +TEST name to
-// its class, or null when the name is not one of them. The test classes are included
-// here, inside ri_tests_pkg.
+// Factory of the error-path tests (bus errors, poison, format checks, watchdog, injection
+// and its register refusal, BF16 alignment checks, abort, races, latency, and the same
+// paths under band streaming): maps a +TEST name to its class, or null when the name is
+// not one of them. The test classes are included here, inside ri_tests_pkg.
 `include "ri_test_err_base.svh"
 `include "ri_test_err_rd_bus.svh"
 `include "ri_test_err_wr_bus.svh"
@@ -21,6 +21,8 @@
 `include "ri_test_err_rmw_ue.svh"
 `include "ri_test_err_desc.svh"
 `include "ri_test_err_fifo_res.svh"
+`include "ri_test_err_inj_arm.svh"
+`include "ri_test_desc_bf16.svh"
 `include "ri_test_ext_err_base.svh"
 `include "ri_test_ext_err_rd.svh"
 `include "ri_test_ext_err_wr.svh"
@@ -48,6 +50,8 @@ function automatic ri_test_base make_err_test(string name, ri_env e);
   ri_test_err_rmw_ue      t_rmw_ue;
   ri_test_err_desc        t_desc;
   ri_test_err_fifo_res    t_fifo_res;
+  ri_test_err_inj_arm     t_inj_arm;
+  ri_test_desc_bf16       t_desc_bf16;
   ri_test_ext_err_rd      t_ext_rd;
   ri_test_ext_err_wr      t_ext_wr;
   ri_test_ext_err_abort   t_ext_abort;
@@ -126,6 +130,14 @@ function automatic ri_test_base make_err_test(string name, ri_env e);
     "err_fifo_res": begin
       t_fifo_res = new(e, name);
       return t_fifo_res;
+    end
+    "err_inj_arm": begin
+      t_inj_arm = new(e, name);
+      return t_inj_arm;
+    end
+    "desc_bf16": begin
+      t_desc_bf16 = new(e, name);
+      return t_desc_bf16;
     end
     "ext_err_rd": begin
       t_ext_rd = new(e, name);
