@@ -4,12 +4,16 @@
 // channels, 128 output channels, BF16 output): the operands are loaded first, the compute
 // command is then submitted alone and timed from its doorbell to its completion record's
 // address phase (as ri_test_perf); a DMA store follows and the whole output is checked
-// against the model. Fails below the target.
+// against the model. Fails below the target. +RES=1 (perf_bf16_res_v) adds a BF16
+// residual tensor (residual_en, BF16 output), measured and asserted the same way.
 class ri_test_perf_bf16 extends ri_test_base;
+  int res;
+
   function new(ri_env e, string n);
     super.new(e, n);
     random_bus = 0;
     max_cycles = 2000000;
+    void'($value$plusargs("RES=%d", res));
   endfunction
 
   virtual task body();
@@ -25,6 +29,7 @@ class ri_test_perf_bf16 extends ri_test_base;
     l.mode = MODE_MATMUL;
     l.dtype = DT_BF16;
     l.out_fmt = 1;
+    l.residual_en = (res != 0);
     l.in_h = 8;
     l.in_w = 16;
     l.in_c = 128;
@@ -54,8 +59,8 @@ class ri_test_perf_bf16 extends ri_test_base;
     submit();
     wait_done();
     util = (cycles == 0) ? 0.0 : 100.0 * ideal / real'(cycles);
-    $display("PERF bf16_matmul128 cycles=%0d util=%0.1f%% target=85%% (make test, perf_bf16_v)",
-             cycles, util);
+    $display("PERF bf16_matmul128%s cycles=%0d util=%0.1f%% target=85%% (make test, %s)",
+             res ? "_residual" : "", cycles, util, res ? "perf_bf16_res_v" : "perf_bf16_v");
     if (util < 85.0)
       ri_log::error($sformatf("BF16 utilization %0.1f%% below the 85%% target", util));
   endtask

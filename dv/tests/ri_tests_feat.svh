@@ -1,6 +1,6 @@
 // Factory of the feature tests (BF16, output formats, activation table, pooling,
-// residual, band streaming): maps a +TEST name to its class, or null when the name is
-// not one of them.
+// residual, band streaming, pooling throughput, command overlap): maps a +TEST name to
+// its class, or null when the name is not one of them.
 `include "ri_test_feat_layer.svh"
 `include "ri_test_feat_act.svh"
 `include "ri_test_feat_pool.svh"
@@ -12,6 +12,8 @@
 `include "ri_test_ext_perf.svh"
 `include "ri_test_ext_dma.svh"
 `include "ri_test_ext_model.svh"
+`include "ri_test_perf_pool.svh"
+`include "ri_test_overlap.svh"
 
 function automatic ri_test_base make_feat_test(string name, ri_env e);
   ri_test_feat_layer  t_layer;
@@ -25,7 +27,17 @@ function automatic ri_test_base make_feat_test(string name, ri_env e);
   ri_test_ext_perf    t_ext_perf;
   ri_test_ext_dma     t_ext_dma;
   ri_test_ext_model   t_ext_model;
+  ri_test_perf_pool   t_perf_pool;
+  ri_test_overlap     t_overlap;
   case (name)
+    "perf_pool": begin
+      t_perf_pool = new(e, name);
+      return t_perf_pool;
+    end
+    "overlap": begin
+      t_overlap = new(e, name);
+      return t_overlap;
+    end
     "feat_layer": begin
       t_layer = new(e, name);
       return t_layer;
