@@ -161,16 +161,43 @@ o_irq_ce threshold             double bit, CE_THRESH 1 and 2, accumulator     ac
                                ``spm_ce_every_*``, ``spm_scrub_*``,
                                ``acc_inject_*``, ``acc_inj_every_*``,
                                ``cmn_secded``
-Internal FIFO parity           ``err_fifo_ctrl_*``, ``err_fifo_data_*``: a    ``cg_err`` (fifo_ctrl,   now
-injection                      single shot on every FIFO ID 0..15 followed by fifo_data)
-                               a compute command, a store and a load, each
-                               ID against the errors chapter's outcome (IDs
-                               3 and 10 and the single-field FIFOs' missing
-                               field: the shot stays armed; ID 15 data: the
-                               descriptor is rejected); ID 9's control field
-                               is not reached at the top level
-CTRL_PAR (fetch buffer         ``err_fifo_ctrl_*``, last ID: CTRL_PAR,        --                       now
-control field, fatal)          STATUS.FATAL, IRQ_STATUS.FATAL, o_irq_fatal
+Internal FIFO parity injection ``err_fifo_ctrl_*``, ``err_fifo_data_*``,      ``cg_err`` (fifo_ctrl,   now
+                               ``err_fifo_ctrl_btrk_*``,                      fifo_data)
+                               ``err_fifo_ctrl_word_*``,
+                               ``err_fifo_data_word_*``: a single shot on
+                               every storage ID 0..28 of the errors chapter,
+                               each field value, runs split by ``+IDS`` so
+                               every fatal ID ends its own run; each shot
+                               followed by a resident INT8 convolution with
+                               residual and activation table (so IDs 17 and
+                               19 are written), a store and a load; the
+                               expected record, first-error capture and
+                               IRQ_STATUS (CMD_ERR, FATAL) of each ID from
+                               the model's ``ri_fifo_par::outcome`` (the
+                               chapter's rows: field really flipped, class,
+                               source, detail, writing command, abort,
+                               rejected descriptor or fatal stop);
+                               ERR_POLICY.FIFO_DATA set. ID 15 is written
+                               only with an uncorrectable accumulator report,
+                               which these commands do not make: the shot
+                               must stay armed
+CTRL_PAR (fetch buffer, B      ``err_fifo_ctrl_*`` (last ID 23: the next      --                       now
+tracker, W-order FIFO; fatal)  descriptor fetch), ``err_fifo_ctrl_btrk_*``
+                               and ``err_fifo_data_*`` (ID 27: the store's
+                               B), ``err_fifo_ctrl_word_*`` and
+                               ``err_fifo_data_word_*`` (ID 28: the compute's
+                               record write, no W beat leaves, the burst
+                               stays outstanding): STATUS.FATAL,
+                               IRQ_STATUS.FATAL, o_irq_fatal, RING_CONS
+                               stopped, no later record
+Injection register refusal     ``err_inj_arm_*``: arming INJ_FIFO with IDs    --                       now
+                               29..31 (both field bits, with and without
+                               EVERY) and writing INJ_MASK_LO/HI/X while
+                               armed are refused with PSLVERR and change
+                               nothing (read back); IDs 0 and 28 arm; disarm
+                               reopens the masks; another target with ID
+                               field 31 arms; a load and a store afterwards
+                               as the model predicts, error log empty
 Descriptor queue parity        ``fv_cp_dq_*``: detection in the queue alone   ``cg_err`` (dq_parity,   now
 (queue)                        (proof harness run in simulation)              never sampled yet)
 Descriptor queue parity at the ``err_fatal_dq_s``: DQ_PARITY (fatal) while    --                       now
@@ -184,20 +211,64 @@ uncorrectable sub-word         is partial over a word with a double-bit
 DMA descriptor boundaries      ``err_desc_s``: 3-D load and store ending at   --                       now
                                the scratchpad's end run, one row more is
                                rejected; ``err_info`` of each DMA check
-FIFO ID 11 during a residual   ``err_fifo_res_s``: single shot into the       ``cg_err`` (fifo_data)   now
-layer                          post-processor's parameter FIFO while a
-                               residual layer runs
+FIFO ID 17 during a residual   ``err_fifo_res_s``: single shot into the       ``cg_err`` (fifo_data)   now
+layer                          post-processor's residual word buffers while a
+                               residual layer runs: POISONED, FIFO_DATA
+                               (VPP), exact values, some output lane with
+                               WPOISON
 BF16 special values through    ``bf16_special_pwl_s``: NaN, infinities and    ``cg_bclass``            now
 the table                      subnormals into the sigmoid table
 Next command within 64 cycles  ``err_latency_*``: load aborted by policy,     --                       now
 after a failed command         store aborted by a B error; first AR of the
                                next command at most 64 cycles after the last
-                               response, asserted
+                               response, asserted. ``err_latency_ext_*``: the
+                               same failures followed by a band-streaming
+                               command; its first band load's AR at most 64
+                               cycles after the last response, asserted; its
+                               record and outputs against the model
 Performance, INT8 1x1 conv     ``perf_conv1x1_v``: fails below 90 % of 512    --                       now
 dense and 50 % sparse          MACs per cycle, or when the sparse layer takes
                                more than 60 % of the dense cycles
 Performance, BF16 matrix       ``perf_bf16_v``: 128 x 128 x 128, fails below  --                       now
 multiply                       85 % of 128 MACs per cycle
+Performance, BF16 matrix       ``perf_bf16_res_v``: the 128 x 128 x 128 BF16  --                       now
+multiply with residual         layer of ``perf_bf16_v`` with a BF16 residual
+                               tensor, doorbell to record, fails below 85 %
+                               of 128 MACs per cycle; output against the
+                               model
+Performance, pooling           ``perf_pool_max_v`` (3 x 3 stride 2, padding   --                       now
+                               1) and ``perf_pool_gap_v`` (global average) of
+                               a 64-channel 32 x 32 INT8 map: input elements
+                               consumed (window positions inside the input
+                               per output element; global average: every
+                               element once) over the pool command's cycles
+                               from dispatch (busy probe) to its record's
+                               address phase; fails below 80 % of 16 elements
+                               per cycle; output against the model
+BF16 element alignment checks  ``desc_bf16_*``: codes 0x60..0x69, each field  --                       now
+                               alone odd on a resident BF16 layer, a BF16 max
+                               pool and a band-streaming BF16 layer, and
+                               check-order cases (several odd fields; odd
+                               ext_out with band_rows 0; INT8 operands with
+                               BF16 output); record (ABORTED, DESC, err_info
+                               word and code, err_addr) from the model; an
+                               INT8 layer with odd pitches runs
+Command overlap (wait_prev)    ``perf_overlap_v``: two independent resident   --                       now
+                               1x1 INT8 commands, then INT8 followed by BF16,
+                               ``wait_prev = 0``: MAC idle at most 64 cycles
+                               between the first's last slot group and the
+                               second's first (probe, split by the model's
+                               slot-group counts), and the second's first
+                               group before the first's record hand-over
+                               (race confirmed); ``overlap_dep_*``: the
+                               second reads the first's output with
+                               ``wait_prev = 1`` (INT8, and BF16 output into
+                               BF16 operands): no slot group of it before the
+                               first's record hand-over, outputs against the
+                               model, and the model flags the same pair with
+                               ``wait_prev = 0``; ``overlap_rand_*``: a
+                               random mix of independent (0) and dependent
+                               (1) INT8 and BF16 commands against the model
 16-beat read throughput        ``perf_dma_v``: fixed 200-cycle latency,       --                       now
 against 200 cycles             fails below 85 % R busy, alone and with the
                                scrubber; ``dma_perf_*`` (unit) prints the
@@ -277,7 +348,9 @@ Band streaming: error paths    ``ext_err_rd_*`` (SLVERR and RPOISON on band   ``
                                band-streaming check code, exact ``err_info``,
                                and a just-fitting layout accepted); every
                                abort test checks that the record follows the
-                               last outstanding response
+                               last outstanding response; ``ext_err_rd_*``
+                               and ``ext_err_wr_*`` check the failing band's
+                               index from the band-sequencer probe
 ============================== ============================================== ======================== =======
 
 Races named by the requirements
@@ -320,4 +393,11 @@ DMA writes in the same cycle     a region ahead of the scrubber, a DMA load  scr
                                  write came 1..3 cycles after the
                                  scrubber's read grant of that word; the DMA
                                  data stays, CE_SPM counts
+Band n+1's load failing while    ``ext_err_rd_*``: SLVERR and RPOISON a      ``cg_race``:         now
+band n computes (band streaming) quarter into band 2's input; fails unless   band_load,
+                                 band 1's load was answered, band 0's store  ``cp_offset``
+                                 had started and the MAC array issued within
+                                 4 cycles of the error beat; the failing
+                                 band's index (2) from the band-sequencer
+                                 probe
 ================================ =========================================== ==================== =======

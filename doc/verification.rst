@@ -119,9 +119,16 @@ Probe monitor (``ri_probe_mon``)
   in the top level and the scrubber's request handshake inside the scratchpad). Always
   logged: every error report of the eight ``ERRI_*`` inputs (cycle, index, class,
   source, address, detail), flush pulses, rising and falling edges of the DMA abort,
-  software-abort pulses, edges of the command processor's busy flag. Logged only while
-  a test sets ``log_dense``: DMA scratchpad write handshakes and scrubber read grants
-  with their word addresses, tile deliveries to the scheduler and MAC issue cycles.
+  software-abort pulses, edges of the command processor's busy flag, and every
+  completion record handed to the completion writer (cycle and tag: the command
+  processor's ``rec_push`` and ``rec_ready``, ``rec.tag``). Each error report carries the
+  band sequencer's counts of finished band loads and band stores at that cycle
+  (``ri_cp_band`` ``n_ld_r`` and ``n_sd_r``): loads and stores each run one band at a
+  time in band order, so during a band-streaming command the count is the index of the
+  band whose load or store is in progress, and the band-streaming error tests report the
+  failing band from it. Logged only while a test sets ``log_dense``: DMA scratchpad write
+  handshakes and scrubber read grants with their word addresses, tile deliveries to the
+  scheduler and MAC issue cycles (``p_mac_valid``, one per slot group issued).
   The race, alignment and abort tests read these logs to show that the cycle relation
   they aim at happened; nothing is compared with the RTL's own expectations.
 
@@ -132,7 +139,22 @@ Reference model
 poison flag and one "defined" flag per byte. ``doorbell(prod)`` executes descriptors from
 the consumer index up to the producer index in ring order:
 
-* descriptor checks of the data-formats chapter (DESC error, command not executed);
+* descriptor checks of the data-formats chapter (DESC error, command not executed); the
+  BF16 element-alignment checks (codes 0x60..0x69, in the command processor chapter's
+  order, after the shape checks and before the band-streaming checks) also give
+  ``err_info`` (descriptor word and code) and ``err_addr`` (the descriptor address),
+  compared by ``desc_bf16_*``;
+* descriptor word 0 bit 9 ``wait_prev``: the model executes commands in ring order
+  whatever it says; the environment's descriptor builders set it (``ri_layer`` and
+  ``ri_dma_op``), and a test clears it only on a command that reads nothing an earlier
+  command writes. The model checks that rule (formats chapter, Command overlap): a
+  resident compute command with ``wait_prev = 0`` after a resident compute command must
+  not read a scratchpad lane (input rows, weight image, parameter records and table,
+  residual rows) written by the commands it may overlap (the chain of resident compute
+  commands back to the last one that waited); such stimulus is reported as an error.
+  Per compute command it also counts the slot groups issued over all pixel groups
+  (``cmd_groups``), which the overlap tests use to split the MAC issue cycles between
+  two commands;
 * DMA: 3-D copies byte by byte, poison carried per byte, poisoned lanes counted;
 * compute: the BBCSR image is decoded from the scratchpad with the format checks (FORMAT
   error with ``err_info`` and ``err_addr``); the loop nest of the compute dataflow
@@ -185,7 +207,13 @@ the consumer index up to the producer index in ring order:
 The model sees the address ranges of the fault map but not its burst rules, injections,
 watchdogs or software aborts. For those the error-path tests (``ri_test_err_base``) set
 the expected record from the errors chapter, mark the outputs of an aborted command as
-undefined and remove the records a fatal error prevents.
+undefined and remove the records a fatal error prevents. For internal-FIFO injection
+the chapter's table is in the model (``ri_fifo_par::outcome``): for an ID and the field
+bit it gives the field really flipped (a storage with one field takes either value), the
+report's class, source and detail, the command that first writes the storage (compute,
+store, load, the next descriptor fetch, or the next AXI write burst), and the outcome
+under the policy in force (abort, poisoned completion, rejected descriptor, fatal stop);
+``err_fifo_*`` turn it into the expected record, error log and interrupt status.
 
 Scoreboard
 ----------
