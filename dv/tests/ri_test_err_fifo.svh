@@ -133,7 +133,8 @@ class ri_test_err_fifo extends ri_test_err_base;
       c.from_bits(cmp);
       c.tag = tag_next++;
       clear_first();
-      env.apb.wr(REG_IRQ_STATUS, 32'hF);
+      // CMD_ERR and FATAL cleared (DONE stays: the end-of-test check reads it)
+      env.apb.wr(REG_IRQ_STATUS, 32'((1 << IRQ_CMD_ERR) | (1 << IRQ_FATAL)));
       // ARM low first: the register file refuses a mask write while armed
       env.apb.wr(REG_INJ_CTRL, 32'(INJ_TGT_FIFO));
       arm(INJ_TGT_FIFO, 73'(id) | (73'(ctrl) << INJ_FIFO_CTRL_BIT));
