@@ -4,7 +4,8 @@
 // binary32 / BF16 operations, requantization, output paths and pooling against
 // hand-computed cases and the binary32 operations against the floating-point cell
 // bench's C reference on random operands, runs every feature (operand type, output
-// format, activation, residual, pool kind) once, and dumps each layer (input, weights,
+// format, activation, residual, pool kind) once, checks the BF16 alignment check codes
+// and the command-overlap hazard flag on hand-made descriptors, and dumps each layer (input, weights,
 // accumulators; BF16 layers also f2bf and the BF16 output) to the text file given by
 // +DUMP=<file> for the cross-check (dv/py/xcheck.py: onnxruntime, ml-dtypes, numpy).
 // +LAYERS=<n> / +BF_LAYERS=<n> set the number of random layers, +SEED=<n> the seed.
@@ -374,6 +375,86 @@ module ri_tb_model;
     end
   endfunction
 
+  // BF16 element-alignment checks (codes 0x60..0x69 in check order, with their words)
+  // and the command-overlap hazard flag, on hand-made descriptors.
+  task automatic check_desc_rules();
+    ri_layer l = new();
+    ri_layer v;
+    ri_sparse_mem mem = new();
+    ri_err_map errs = new();
+    ri_ref_model m2 = new(CFG, mem, errs);
+    int codes[8] = '{'h60, 'h61, 'h62, 'h63, 'h65, 'h66, 'h67, 'h68};
+    int words[8] = '{2, 4, 5, 10, 6, 8, 9, 14};
+    l.mode = MODE_MATMUL;
+    l.dtype = DT_BF16;
+    l.out_fmt = 1;
+    l.residual_en = 1;
+    l.in_h = 2;
+    l.in_w = 2;
+    l.in_c = 8;
+    l.out_h = 2;
+    l.out_w = 2;
+    l.out_c = 8;
+    l.in_pix_pitch = 16;
+    l.in_row_pitch = 32;
+    l.out_pix_pitch = 16;
+    l.out_row_pitch = 32;
+    l.in_base = 'h100;
+    l.wt_base = 'h200;
+    l.param_base = 'h400;
+    l.res_base = 'h600;
+    l.out_base = 'h800;
+    if (!l.check(l.to_bits(), CFG.SPM_BYTES)) ri_log::error("BF16 check: valid layer rejected");
+    for (int i = 0; i < 8; i++) begin
+      v = new();
+      v.from_bits(l.to_bits());
+      case (i)
+        0: v.in_base++;
+        1: v.in_pix_pitch++;
+        2: v.in_row_pitch++;
+        3: v.wt_base++;
+        4: v.out_base++;
+        5: v.out_pix_pitch++;
+        6: v.out_row_pitch++;
+        default: v.res_base++;
+      endcase
+      if (v.check(v.to_bits(), CFG.SPM_BYTES) || v.chk_code != codes[i] ||
+          v.chk_word != words[i])
+        ri_log::error($sformatf("BF16 check %02h: code %02h word %0d", codes[i], v.chk_code,
+                                v.chk_word));
+    end
+    // INT8 operands and output: odd bases and pitches are not checked
+    v = new();
+    v.from_bits(l.to_bits());
+    v.dtype = DT_INT8;
+    v.out_fmt = 0;
+    v.in_base++;
+    v.out_row_pitch++;
+    v.res_base++;
+    if (!v.check(v.to_bits(), CFG.SPM_BYTES)) ri_log::error("BF16 check: INT8 layer rejected");
+    // overlap: an independent follower is not flagged, a dependent one with wait_prev = 0 is
+    m2.ovl_report = 0;
+    v = new();
+    v.from_bits(l.to_bits());
+    v.in_base = 'h1000;
+    v.out_base = 'h1800;
+    v.residual_en = 0;
+    v.wait_prev = 0;
+    m2.ovl_step(l, 0);
+    m2.ovl_step(v, 1);
+    if (m2.n_ovl_err != 0) ri_log::error("overlap check: an independent command was flagged");
+    v.in_base = l.out_base + 8;
+    m2.ovl_prev = 0;
+    m2.ovl_step(l, 2);
+    m2.ovl_step(v, 3);
+    if (m2.n_ovl_err != 1) ri_log::error("overlap check: a dependent command was not flagged");
+    v.wait_prev = 1;
+    m2.ovl_prev = 0;
+    m2.ovl_step(l, 4);
+    m2.ovl_step(v, 5);
+    if (m2.n_ovl_err != 1) ri_log::error("overlap check: a waiting command was flagged");
+  endtask
+
   task automatic run_model();
     ri_sparse_mem mem = new();
     ri_err_map    errs = new();
@@ -402,6 +483,7 @@ module ri_tb_model;
     check_fp();
     check_fp_random(300000);
     check_outpath();
+    check_desc_rules();
     g.max_hw   = (CFG.NUM_LANES < 16) ? 6 : 9;
     g.max_c    = (CFG.NUM_LANES < 16) ? 24 : 72;
     g.max_m    = (CFG.NUM_LANES < 16) ? 12 : 24;
