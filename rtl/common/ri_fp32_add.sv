@@ -235,6 +235,29 @@ module ri_fp32_add #(
   a_en_known :
   assert property (@(posedge i_clk) !$isunknown(i_en))
   else $error("ri_fp32_add: i_en unknown");
+
+  // Leading-zero count, checked on the edge that registers a result computed from it (the
+  // counter is combinational: these sample its settled output, not its evaluation order).
+  logic [EXT_W-1:0] lz_in;
+  logic             lz_chk;
+  assign lz_in  = sum_q.mag[EXT_W-1:0];
+  assign lz_chk = i_en && !$isunknown(lz_in);
+
+  a_lzc_zero :
+  assert property (@(posedge i_clk) lz_chk |-> lz_zero == (lz_in == '0))
+  else $error("ri_fp32_add: zero flag of the leading-zero count disagrees with its input");
+
+  a_lzc_full :
+  assert property (@(posedge i_clk) lz_chk |-> lz_zero == (32'(lz) == EXT_W))
+  else $error("ri_fp32_add: leading-zero count and its zero flag disagree");
+
+  a_lzc_lead :
+  assert property (@(posedge i_clk) lz_chk && 32'(lz) < EXT_W |-> lz_in[EXT_W-1-32'(lz)])
+  else $error("ri_fp32_add: leading-zero count does not stop at a one");
+
+  a_lzc_above :
+  assert property (@(posedge i_clk) lz_chk && lz != '0 |-> (lz_in >> (EXT_W - 32'(lz))) == '0)
+  else $error("ri_fp32_add: leading-zero count passes over a one");
 `endif
 
 endmodule
