@@ -1,18 +1,23 @@
 # Rialto-NPU build targets. Every target runs from the repository root.
 #   make lint      Verilator -Wall and slang on both configurations, Verible syntax and
 #                  format check, C driver with -Wall -Werror
-#   make test      self-checking unit and top-level tests (dv/**/tests.list)
+#   make test      self-checking unit and top-level tests (dv/**/tests.list); with
+#                  COVERAGE=1 the top-level builds carry coverage and keep its data
+#                  for make coverage (one build serves both, assertions on)
 #   make elab      Yosys (read_slang) elaboration checks on both configurations
 #   make formal    SymbiYosys proofs: bank arbiter, descriptor queue, outstanding counters
-#   make coverage  line and branch coverage of the RTL from the top-level tests (not in CI)
+#   make coverage  line and branch coverage of the RTL and the test plan's cover points from
+#                  the top-level tests; fails below 90 % or on a bin not hit; with
+#                  COVERAGE=1 it reports from the data of make test COVERAGE=1
 #   make synth     ASAP7 synthesis and setup timing of every unit and the whole block (not in CI)
 #                  (SYN_JOBS unit runs at a time, default 1)
 #   make pnr       ASAP7 placement and routing of Sensor-hub unit by unit, then make gls
 #                  (not in CI)
 #   make gls       gate-level checks of the Sensor-hub netlist of make synth (not in CI)
 #   make format    rewrite the RTL in the project's Verible format
-#   make mutants   plant each fault of dv/mutants/mutants.txt in a copy and run its test
-#                  (NUM mutants at a time, default 2; not in CI)
+#   make mutants   plant the faults of dv/mutants/mutants.txt in copies (one build per
+#                  testbench and configuration, NUM builds at a time, default 2) and run
+#                  each against its test (JOBS runs at a time)
 SHELL     := /bin/bash
 CONFIGS   := 0 1
 RTL_F     := rtl/ri_npu.f
@@ -21,14 +26,16 @@ RTL_SRCS   = $(shell find rtl -name '*.sv' | sort)
 JOBS      ?= $(shell nproc)
 NUM       ?= 2
 SYN_JOBS  ?= 1
+COV_DIR   ?= build/cov_test
+COVERAGE  ?=
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab formal coverage \
-        synth pnr gls format mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-mutants test elab formal \
+        coverage synth pnr gls format mutants clean
 
 all: lint test elab formal
 
-lint: lint-verilator lint-slang lint-format lint-sw
+lint: lint-verilator lint-slang lint-format lint-sw lint-mutants
 
 lint-verilator:
 	@for c in $(CONFIGS); do \
@@ -56,8 +63,13 @@ lint-sw:
 	@mkdir -p build/sw && gcc -std=c99 -Wall -Wextra -Werror -pedantic -Isw \
 	  -c sw/ri_npu_drv.c -o build/sw/ri_npu_drv.o
 
+# the mutant table's rows must still name existing lines (a row to redraw fails here)
+lint-mutants:
+	@echo "mutant table against the RTL"
+	@python3 dv/bin/mutants.py --check
+
 test:
-	python3 dv/bin/runtests.py --jobs $(JOBS)
+	python3 dv/bin/runtests.py --jobs $(JOBS) $(if $(COVERAGE),--cov-dir $(COV_DIR))
 
 elab:
 	@for c in $(CONFIGS); do \
@@ -69,7 +81,7 @@ formal:
 	bash dv/formal/run_formal.sh
 
 coverage:
-	python3 dv/bin/coverage.py --jobs $(JOBS)
+	python3 dv/bin/coverage.py --jobs $(JOBS) $(if $(COVERAGE),--reuse $(COV_DIR))
 
 synth:
 	bash syn/run_synth.sh --jobs $(SYN_JOBS)
@@ -82,7 +94,7 @@ gls:
 	bash syn/run_gls.sh
 
 mutants:
-	nice -n 10 python3 dv/bin/mutants.py --jobs $(NUM)
+	nice -n 10 python3 dv/bin/mutants.py --jobs $(JOBS) --build-par $(NUM)
 
 format:
 	verible-verilog-format --flagfile lint/verible_format.flags --inplace $(RTL_SRCS)

@@ -1,30 +1,41 @@
 #!/usr/bin/env python3
 """Code and functional coverage of the RTL from the top-level tests (make coverage).
 
-Builds ri_tb_top (dv/tb/tb.f) for Sensor-hub, then Vision-inference, with the flags of
-dv/bin/runtests.py plus --coverage-line (lines and branches) and --coverage-user (the
-covergroups of dv/env/ri_coverage.svh and the cover properties of the RTL), with the
-exclusions of lint/coverage_waivers.vlt when that file exists. Runs every ri_tb_top test of
-dv/tests/tests.list for each configuration, merges the data with verilator_coverage and
-reports the lines and branches covered in files under rtl/ (per unit and in total; both
-configurations merged) and every cover point with its hit count. Lines are the lcov lines
-that verilator_coverage writes for the line and branch points (a line counts as hit when
-any point on it was hit); branches are Verilator's branch points (if/else arms, case items),
-each counted once over all instances. Verilator puts no point on a continuous assignment.
-Exits non-zero when a build or a test fails (tests named in the README's known-issues list
-are reported and left out of the merge, as in make test) or when the coverage data cannot
-be read. A figure below the 90 % target is reported; it does not fail this script.
-Usage: coverage.py [--work DIR] [--configs sensor,vision] [--no-perf] [--jobs N]
+Builds ri_tb_top (dv/tb/tb.f) for Sensor-hub and Vision-inference as runtests.py does,
+with --coverage-line (lines and branches) and --coverage-user (the covergroups of dv/env
+and the cover properties of the RTL) and the exclusions of lint/coverage_waivers.vlt, and
+runs every ri_tb_top test of the test lists (assertions on). --reuse DIR takes the data of
+a `make test COVERAGE=1` run instead (runtests.py --cov-dir DIR: same builds, same
+runs), after checking that its manifest is of the current tree and holds every ri_tb_top
+test. Merges the data with verilator_coverage and reports the lines and branches covered
+in files under rtl/ (per unit and in total; both configurations merged), every covergroup
+bin and cover property with its hit count, and writes the uncovered lines and branch arms
+per file to <work>/uncovered.txt. Lines are the lcov lines that verilator_coverage writes
+for the line and branch points (a line counts as hit when any point on it was hit);
+branches are Verilator's branch points (if/else arms, case items), each counted once over
+all instances and parameterizations. Verilator puts no point on a continuous assignment.
+The exclusions of the waiver file (coverage_off -file -lines, each under a comment giving
+its reason) are applied at build time and again to the data read here.
+FAILS (exit 1) when a build or a test fails (tests named in the README's known-issues list
+are reported and left out of the merge, as in make test), when the coverage data or a
+report section cannot be read, when a waiver has no reason or points past its file, when
+lines or branches are below 90 %, or when a bin of a test-plan covergroup (dv/env) was
+not hit. Cover properties of the RTL are reported; one not hit does not fail the run.
+--report-only reports from the coverage files already in the work folder.
+Usage: coverage.py [--work DIR] [--reuse DIR | --report-only] [--configs sensor,vision]
+[--jobs N]
 (work folder: --work, else $RI_COV_DIR, else build/cov).
 """
-import argparse, concurrent.futures as cf, os, subprocess, sys, time
+import argparse, concurrent.futures as cf, fnmatch, json, os, re, shlex, subprocess, sys, time
 from collections import defaultdict
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from runtests import ROOT, VFLAGS, load_tests, known_failures  # noqa: E402
+import runtests  # noqa: E402
+from runtests import ROOT  # noqa: E402
 
-TOP, FLIST, TARGET = "ri_tb_top", "dv/tb/tb.f", 90.0
-WAIVERS = "lint/coverage_waivers.vlt"
+TOP, FLIST, TARGET = runtests.COV_TOP, "dv/tb/tb.f", 90.0
+WAIVERS = runtests.COV_WAIVERS
+PLAN_DIR = "dv/env/"  # covergroups of the test plan
 
 
 def sh(cmd, log, mode="w"):
@@ -32,50 +43,64 @@ def sh(cmd, log, mode="w"):
         return subprocess.call(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT) == 0
 
 
-def run_test(t, mdir, timeout):
-    seed = next((a.split("=", 1)[1] for a in t["args"] if a.startswith("+SEED=")), "1")
-    dat = os.path.join(mdir, t["name"] + ".dat")
-    if os.path.exists(dat):
-        os.remove(dat)
-    cmd = [os.path.join(mdir, "sim"), *t["args"], "+verilator+rand+reset+2",
-           f"+verilator+seed+{seed}", f"+verilator+coverage+file+{dat}"]
-    start = time.time()
-    try:
-        out = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        text = out.stdout + out.stderr
-    except subprocess.TimeoutExpired as e:
-        text = (e.stdout or b"").decode(errors="replace") + "\nRESULT: FAIL wall-clock time-out"
-    open(os.path.join(mdir, t["name"] + ".log"), "w").write(text)
-    res = [l.strip() for l in text.splitlines() if l.startswith("RESULT:")]
-    why = res[-1] if res else "no RESULT line"
-    if why == "RESULT: PASS" and not os.path.exists(dat):
-        why = "no coverage file written"
-    return t, why == "RESULT: PASS", why, dat, time.time() - start
+def read_waivers():
+    """coverage_off lines of the waiver file -> [(file glob, first, last)]; exits on a waiver
+    without a reason (a comment line right above it or above its group) or a bad line."""
+    out, reason, errs = [], False, []
+    for n, line in enumerate(open(os.path.join(ROOT, WAIVERS)), 1):
+        s = line.strip()
+        if s.startswith("//"):
+            reason = True
+            continue
+        if not s or s == "`verilator_config":
+            reason = reason and bool(s)
+            continue
+        w = shlex.split(s)
+        if w[0] != "coverage_off" or "-file" not in w or "-lines" not in w:
+            errs.append(f"{WAIVERS}:{n}: not a 'coverage_off -file F -lines A-B' line")
+            continue
+        if not reason:
+            errs.append(f"{WAIVERS}:{n}: exclusion without a reason above it")
+        glob_, rng = w[w.index("-file") + 1], w[w.index("-lines") + 1]
+        a, _, b = rng.partition("-")
+        first, last = int(a), int(b or a)
+        files = [f for f in rtl_files() if fnmatch.fnmatch(f, glob_)]
+        if len(files) != 1:
+            errs.append(f"{WAIVERS}:{n}: {glob_} matches {len(files)} RTL files")
+        elif last > len(open(os.path.join(ROOT, files[0])).read().splitlines()):
+            errs.append(f"{WAIVERS}:{n}: lines {rng} past the end of {files[0]}")
+        out.append((glob_, first, last))
+    if errs:
+        sys.exit("coverage: FAIL\n  " + "\n  ".join(errs))
+    return out
+
+
+def rtl_files():
+    return sorted(os.path.relpath(os.path.join(d, f), ROOT)
+                  for d, _, fs in os.walk(os.path.join(ROOT, "rtl")) for f in fs
+                  if f.endswith(".sv"))
+
+
+def waived(waivers, name, line):
+    return any(fnmatch.fnmatch(name, g) and a <= line <= b for g, a, b in waivers)
 
 
 def config_flow(cfg, tests, work, jobs, timeout):
-    """Builds one configuration and runs its tests; returns (build ok, results)."""
-    mdir = os.path.join(work, cfg)
-    os.makedirs(mdir, exist_ok=True)
-    cmd = ["verilator", *VFLAGS, "--coverage-line", "--coverage-user", "-j", str(jobs),
-           "-f", FLIST, "--top-module", TOP, "-Mdir", mdir, "-o", "sim"]
-    if os.path.exists(os.path.join(ROOT, WAIVERS)):
-        cmd.insert(1, WAIVERS)
-    if cfg == "sensor":
-        cmd.append("+define+RI_CONFIG_SENSOR")
+    """Builds one configuration with coverage and runs its tests; returns the results."""
+    mdir = os.path.join(work, "build_" + cfg)
     start = time.time()
-    ok = sh(cmd, os.path.join(mdir, "build.log"))
-    print(f"BUILD {'ok    ' if ok else 'FAILED'} {TOP} {cfg} {time.time() - start:6.0f}s"
-          f"  ({mdir}/build.log)", flush=True)
-    if not ok:
-        return False, []
+    m = runtests.build((TOP, FLIST, cfg), jobs, cov=True, mdir=mdir)
+    print(f"BUILD {'ok    ' if m else 'FAILED'} {TOP} {cfg} {time.time() - start:6.0f}s"
+          f"  ({os.path.relpath(mdir, ROOT)}/build.log)", flush=True)
+    logs = os.path.join(work, "logs")
+    os.makedirs(logs, exist_ok=True)
     with cf.ThreadPoolExecutor(max_workers=jobs) as ex:
-        return True, list(ex.map(lambda t: run_test(t, mdir, timeout), tests))
+        return list(ex.map(lambda t: runtests.run(t, m, timeout, work, logs), tests))
 
 
-def read_lines(path):
-    """lcov file -> {rtl file: {line: count}}, files under rtl/ only."""
-    files, cur = {}, None
+def read_lines(path, waivers):
+    """lcov file -> {rtl file: {line: count}}, files under rtl/ only, waived lines left out."""
+    files, cur, name = {}, None, None
     for line in open(path):
         key, _, val = line.strip().partition(":")
         if key == "SF":
@@ -83,42 +108,62 @@ def read_lines(path):
             cur = files.setdefault(name, {}) if name.startswith("rtl/") else None
         elif cur is not None and key == "DA":
             ln, cnt = val.split(",")[:2]
-            cur[int(ln)] = max(cur.get(int(ln), 0), int(cnt))
+            if not waived(waivers, name, int(ln)):
+                cur[int(ln)] = max(cur.get(int(ln), 0), int(cnt))
     return files
 
 
-def read_points(path):
-    """Verilator coverage file -> ({rtl file: {branch arm: count}}, {(type, name): count}).
-    A branch arm (file, line, column, arm) counts once over all instances and
-    parameterizations; covergroup bins and cover properties are kept by name."""
-    arms, pts = defaultdict(lambda: defaultdict(int)), defaultdict(int)
+def read_points(path, waivers):
+    """Verilator coverage file -> ({rtl file: {branch arm: count}}, {(type, name): count},
+    unreadable lines). A branch arm (file, line, column, arm) counts once over all instances
+    and parameterizations; covergroup bins (of dv/env) and cover properties by name."""
+    arms, pts, bad = defaultdict(lambda: defaultdict(int)), defaultdict(int), 0
     for line in open(path, encoding="latin-1"):
         if not line.startswith("C '"):
             continue
-        body, cnt = line[3:].rstrip().rsplit("' ", 1)
-        kv = dict(f.split("\x02", 1) for f in body.split("\x01") if "\x02" in f)
+        try:
+            body, cnt = line[3:].rstrip().rsplit("' ", 1)
+            kv = dict(f.split("\x02", 1) for f in body.split("\x01") if "\x02" in f)
+            cnt = int(cnt)
+        except ValueError:
+            bad += 1
+            continue
         name = os.path.relpath(os.path.join(ROOT, kv.get("f", "")), ROOT)
-        if kv.get("t") == "branch" and name.startswith("rtl/"):
-            arms[name][(kv.get("l"), kv.get("n"), kv.get("o"))] += int(cnt)
-        elif kv.get("t") in ("covergroup", "user"):
-            pts[(kv["t"], kv.get("h", "?").replace("__vlAnonCG_", ""))] += int(cnt)
-    return arms, pts
+        typ = kv.get("t")
+        if typ == "branch" and name.startswith("rtl/"):
+            if not waived(waivers, name, int(kv.get("l", "0"))):
+                arms[name][(kv.get("l"), kv.get("n"), kv.get("o"))] += cnt
+        elif typ == "covergroup" and name.startswith(PLAN_DIR):
+            pts[("covergroup", kv.get("h", "?").replace("__vlAnonCG_", ""))] += cnt
+        elif typ == "user" and name.startswith("rtl/"):
+            pts[("user", kv.get("h", "?"))] += cnt
+        elif typ is None:
+            bad += 1
+    return arms, pts, bad
 
 
 def pct(hit, tot):
     return 100.0 * hit / tot if tot else 100.0
 
 
-def report(files, arms, pts):
+def report(files, arms, pts, work):
     units = defaultdict(lambda: [0, 0, 0, 0])
     rows = []
-    for name in sorted(set(files) | set(arms)):
-        das, brs = files.get(name, {}).values(), arms.get(name, {}).values()
-        st = [sum(c > 0 for c in das), len(das), sum(c > 0 for c in brs), len(brs)]
-        rows.append((pct(st[0], st[1]), name, st))
-        u = units[name.split("/")[1]]
-        for i in range(4):
-            u[i] += st[i]
+    with open(os.path.join(work, "uncovered.txt"), "w") as unc:
+        unc.write("RTL lines and branch arms not hit (file: lines; arms as line:column:kind)\n")
+        for name in sorted(set(files) | set(arms)):
+            das, brs = files.get(name, {}), arms.get(name, {})
+            st = [sum(c > 0 for c in das.values()), len(das),
+                  sum(c > 0 for c in brs.values()), len(brs)]
+            rows.append((pct(st[0], st[1]), name, st))
+            u = units[name.split("/")[1]]
+            for i in range(4):
+                u[i] += st[i]
+            miss_l = sorted(ln for ln, c in das.items() if c == 0)
+            miss_b = sorted((int(k[0]), k) for k, c in brs.items() if c == 0)
+            if miss_l or miss_b:
+                unc.write(f"{name}: lines {' '.join(map(str, miss_l)) or '-'}; arms "
+                          f"{' '.join(f'{k[0]}:{k[1]}:{k[2]}' for _, k in miss_b) or '-'}\n")
     print(f"\n{'unit':<8} {'lines':>16} {'branches':>16}")
     tot = [0, 0, 0, 0]
     for unit, u in sorted(units.items()):
@@ -128,7 +173,7 @@ def report(files, arms, pts):
     print(f"{'total':<8} {tot[0]:>5}/{tot[1]:<5} {pct(tot[0], tot[1]):5.1f}% "
           f"{tot[2]:>5}/{tot[3]:<5} {pct(tot[2], tot[3]):5.1f}%")
     print("\nleast covered files (lines, branches):")
-    for p, name, st in sorted(rows)[:10]:
+    for p, name, st in sorted(rows)[:15]:
         print(f"  {name:<34} {p:5.1f}%  {pct(st[2], st[3]):5.1f}%  "
               f"({st[1] - st[0]} lines, {st[3] - st[2]} branches not hit)")
     print("\ncover points (hit count per bin, both configurations):")
@@ -137,45 +182,81 @@ def report(files, arms, pts):
         if typ == "covergroup":
             grp, _, binname = name.rpartition(".")
             groups[grp].append((binname, cnt))
+    missed = []
     for grp, bins in groups.items():
         hit = sum(c > 0 for _, c in bins)
         print(f"  {grp:<22} {hit:>3}/{len(bins):<3} " + " ".join(f"{b}={c}" for b, c in bins))
+        missed += [f"{grp}.{b}" for b, c in bins if c == 0]
     props = [(n, c) for (t, n), c in sorted(pts.items()) if t == "user"]
-    print(f"\ncover properties: {sum(c > 0 for _, c in props)}/{len(props)} hit")
+    print(f"\ncover properties of the RTL: {sum(c > 0 for _, c in props)}/{len(props)} hit")
     for name, cnt in props:
         print(f"  {cnt:>9}  {name}")
-    return pct(tot[0], tot[1]), pct(tot[2], tot[3]), bool(groups)
+    return pct(tot[0], tot[1]), pct(tot[2], tot[3]), groups, missed
+
+
+def from_manifest(cov_dir, plan, cfgs):
+    """Results of a make test COVERAGE=1 run, checked against the tree and the test lists."""
+    path = os.path.join(cov_dir, "manifest.json")
+    if not os.path.exists(path):
+        sys.exit(f"coverage: FAIL no {os.path.relpath(path, ROOT)} (run make test COVERAGE=1)")
+    man = json.load(open(path))
+    if man.get("tree") != runtests.tree_hash():
+        sys.exit("coverage: FAIL the coverage data of make test is from another tree")
+    out = []
+    for c in cfgs:
+        for t in plan[c]:
+            r = man["tests"].get(t["name"])
+            if r is None:
+                sys.exit(f"coverage: FAIL test {t['name']} is not in the make test run")
+            out.append((t, r["ok"], r["why"], 0.0))
+    return out
 
 
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--work", default=os.environ.get("RI_COV_DIR", "build/cov"))
+    ap.add_argument("--reuse", default=None, metavar="DIR",
+                    help="report from the data of make test COVERAGE=1 (runtests --cov-dir)")
+    ap.add_argument("--report-only", action="store_true",
+                    help="report from the .dat files in the work folder (a test without one "
+                         "counts as failed; test results are not read)")
     ap.add_argument("--configs", default="sensor,vision")
-    ap.add_argument("--no-perf", action="store_true", help="leave out the +TEST=perf runs")
     ap.add_argument("--jobs", type=int, default=4)
     ap.add_argument("--timeout", type=int, default=900)
     a = ap.parse_args()
-    work = os.path.join(ROOT, a.work)
+    work = os.path.join(ROOT, a.reuse or a.work)
+    os.makedirs(work, exist_ok=True)
     cfgs = a.configs.split(",")
     start = time.time()
-    known = known_failures()
-    plan = {c: [t for t in load_tests() if t["top"] == TOP and t["flist"] == FLIST
-                and t["cfg"] == c and not (a.no_perf and "+TEST=perf" in t["args"])]
-            for c in cfgs}
+    waivers = read_waivers()
+    known = runtests.known_failures()
+    plan = {c: [t for t in runtests.load_tests() if t["top"] == TOP and t["flist"] == FLIST
+                and t["cfg"] == c] for c in cfgs}
     if not all(plan.values()):
-        sys.exit("coverage: a configuration has no ri_tb_top test")
-    jobs = max(1, a.jobs // len(cfgs))
-    # Sensor-hub is listed first so that its build and tests start first
-    with cf.ThreadPoolExecutor(max_workers=len(cfgs)) as ex:
-        flows = dict(zip(cfgs, ex.map(
-            lambda c: config_flow(c, plan[c], work, jobs, a.timeout), cfgs)))
-    bad, dats = not all(ok for ok, _ in flows.values()), []
-    for cfg in cfgs:
-        for t, ok, why, dat, dt in flows[cfg][1]:
-            state = "PASS  " if ok else ("KNOWN " if t["name"] in known else "FAIL  ")
-            bad |= state == "FAIL  "
-            dats += [dat] if ok else []
-            print(f"{state} {cfg:<7} {t['name']:<22} {dt:6.1f}s  {'' if ok else why}")
+        sys.exit("coverage: FAIL a configuration has no ri_tb_top test")
+    if a.reuse:
+        results = from_manifest(work, plan, cfgs)
+    elif a.report_only:
+        print("coverage: report only, from the coverage files present (no build, no run)")
+        results = [(t, os.path.exists(runtests.cov_file(t, work)), "no coverage file", 0.0)
+                   for c in cfgs for t in plan[c]]
+    else:
+        jobs = max(1, a.jobs // len(cfgs))
+        # Sensor-hub is listed first so that its build and tests start first
+        with cf.ThreadPoolExecutor(max_workers=len(cfgs)) as ex:
+            flows = list(ex.map(lambda c: config_flow(c, plan[c], work, jobs, a.timeout), cfgs))
+        results = [r for f in flows for r in f]
+    bad, dats = [], []
+    for t, ok, why, dt in results:
+        state = "PASS  " if ok else ("KNOWN " if t["name"] in known else "FAIL  ")
+        if state == "FAIL  ":
+            bad.append(f"test {t['name']} failed: {why}")
+        if ok:
+            dats.append(runtests.cov_file(t, work))
+        print(f"{state} {t['cfg']:<7} {t['name']:<26} {dt:6.1f}s  {'' if ok else why}")
+    missing = [d for d in dats if not os.path.exists(d)]
+    if missing:
+        sys.exit(f"coverage: FAIL coverage file missing: {missing[0]}")
     merged, info = os.path.join(work, "merged.dat"), os.path.join(work, "merged.info")
     only = {t: os.path.join(work, t + ".dat") for t in ("line", "branch")}
     for f in (merged, info, *only.values()):
@@ -188,21 +269,35 @@ def main():
     for t, f in only.items():
         ok = ok and sh(["verilator_coverage", "--filter-type", t, "--write", f, merged], log, "a")
     ok = ok and sh(["verilator_coverage", "--write-info", info, *only.values()], log, "a")
+    annotate = os.path.join(work, "annotate")
+    ok = ok and sh(["verilator_coverage", "--annotate", annotate, *only.values()], log, "a")
     if not ok:
         sys.exit(f"coverage: FAIL cannot merge the coverage data ({log})")
-    annotate = os.path.join(work, "annotate")
-    sh(["verilator_coverage", "--annotate", annotate, *only.values()], log, "a")
-    files = read_lines(info)
-    arms, pts = read_points(merged)
-    lines, branches, have_cg = report(files, arms, pts)
-    if not files or not arms or not have_cg:
-        sys.exit("coverage: FAIL no RTL line, branch or covergroup data in " + merged)
+    files = read_lines(info, waivers)
+    arms, pts, unread = read_points(merged, waivers)
+    lines, branches, groups, missed = report(files, arms, pts, work)
     runs = ", ".join(f"{c} {len(plan[c])} tests" for c in cfgs)
-    print(f"\nrun: {runs}{' (perf tests left out)' if a.no_perf else ''}; "
-          f"{len(dats)} coverage files merged; {time.time() - start:.0f}s; "
-          f"uncovered lines marked in {annotate}")
+    print(f"\nrun: {runs}; {len(dats)} coverage files merged"
+          f"{' (from make test)' if a.reuse else ''}; {time.time() - start:.0f}s; "
+          f"uncovered lines in {os.path.relpath(work, ROOT)}/uncovered.txt and annotate/")
+    if unread:
+        bad.append(f"{unread} unreadable lines in {merged}")
+    if not files or not arms:
+        bad.append("no RTL line or branch data in " + merged)
+    if not groups:
+        bad.append("no covergroup data in " + merged)
+    for name in missed:
+        bad.append(f"cover point bin not hit: {name}")
     print(f"COVERAGE rtl branches={branches:.1f}% target={TARGET:.0f}%")
-    print(f"COVERAGE rtl lines={lines:.1f}% target={TARGET:.0f}% (make coverage)")
+    print(f"COVERAGE rtl lines={lines:.1f}% target={TARGET:.0f}%")
+    print(f"COVERAGE covergroup bins not hit={len(missed)}")
+    if lines < TARGET:
+        bad.append(f"lines {lines:.1f}% below {TARGET:.0f}%")
+    if branches < TARGET:
+        bad.append(f"branches {branches:.1f}% below {TARGET:.0f}%")
+    for b in bad:
+        print(f"coverage: FAIL {b}")
+    print(f"coverage: {'FAIL' if bad else 'PASS'}")
     return 1 if bad else 0
 
 

@@ -5,13 +5,34 @@ Line format: name top filelist config plusargs...  (config: vision | sensor).
 top 'python' runs `python3 filelist plusargs...` after all simulations.
 A test passes only when its output ends with 'RESULT: PASS'. Tests named in the
 README's known-issues list (`test:NAME`) are reported but do not fail the run.
+--cov-dir DIR (make test COVERAGE=1): the ri_tb_top builds get Verilator line and user
+coverage (assertions stay on) with the exclusions of lint/coverage_waivers.vlt, every
+ri_tb_top test writes DIR/<config>/<test>.dat, and DIR/manifest.json records the tests,
+their results and a hash of the tree, so that dv/bin/coverage.py --reuse DIR reports from
+this run instead of building and running again.
 """
-import argparse, concurrent.futures as cf, glob, hashlib, os, re, subprocess, sys, time
+import argparse, concurrent.futures as cf, glob, hashlib, json, os, re, subprocess, sys, time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.join(ROOT, "build", "sim")
 VFLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
           "--x-assign", "unique", "--x-initial", "unique", "-O2"]
+COV_TOP = "ri_tb_top"
+COV_FLAGS = ["--coverage-line", "--coverage-user"]
+COV_WAIVERS = "lint/coverage_waivers.vlt"
+
+
+def tree_hash():
+    """Hash of the files a coverage run depends on (rtl, dv, lint, the Makefile)."""
+    h = hashlib.sha1()
+    for top in ("rtl", "dv", "lint", "Makefile"):
+        path = os.path.join(ROOT, top)
+        files = [path] if os.path.isfile(path) else sorted(
+            os.path.join(d, f) for d, _, fs in os.walk(path) for f in fs
+            if "__pycache__" not in d)
+        for f in files:
+            h.update(os.path.relpath(f, ROOT).encode() + b"\0" + open(f, "rb").read())
+    return h.hexdigest()
 
 
 def load_tests():
@@ -34,12 +55,14 @@ def known_failures():
     return set(re.findall(r"test:([A-Za-z0-9_]+)", sect.split("\n## ", 1)[0]))
 
 
-def build(key, jobs):
+def build(key, jobs, cov=False, mdir=None):
+    """Builds one (top, file list, configuration); cov: with coverage (ri_tb_top only)."""
     top, flist, cfg = key
-    tag = hashlib.sha1(f"{top}{flist}{cfg}".encode()).hexdigest()[:8]
-    mdir = os.path.join(BUILD, f"{top}_{cfg}_{tag}")
-    cmd = ["verilator", *VFLAGS, "-j", str(jobs), "-f", flist, "--top-module", top,
-           "-Mdir", mdir, "-o", "sim"]
+    cov = cov and top == COV_TOP
+    tag = hashlib.sha1(f"{top}{flist}{cfg}{'cov' if cov else ''}".encode()).hexdigest()[:8]
+    mdir = mdir or os.path.join(BUILD, f"{top}_{cfg}{'_cov' if cov else ''}_{tag}")
+    cmd = ["verilator", *VFLAGS, *(COV_FLAGS + [COV_WAIVERS] if cov else []), "-j", str(jobs),
+           "-f", flist, "--top-module", top, "-Mdir", mdir, "-o", "sim"]
     if cfg == "sensor":
         cmd.append("+define+RI_CONFIG_SENSOR")
     os.makedirs(mdir, exist_ok=True)
@@ -48,8 +71,20 @@ def build(key, jobs):
     return mdir if rc == 0 else None
 
 
-def run(t, mdir, timeout):
-    log = os.path.join(BUILD, f"{t['name']}.log")
+def cov_file(t, cov_dir):
+    """Coverage file of a test in a coverage run, or None."""
+    if not cov_dir or t["top"] != COV_TOP:
+        return None
+    return os.path.join(cov_dir, t["cfg"], t["name"] + ".dat")
+
+
+def run(t, mdir, timeout, cov_dir=None, log_dir=BUILD):
+    log = os.path.join(log_dir, f"{t['name']}.log")
+    dat = cov_file(t, cov_dir)
+    if dat:
+        os.makedirs(os.path.dirname(dat), exist_ok=True)
+        if os.path.exists(dat):
+            os.remove(dat)
     if t["top"] == "python":
         cmd = [sys.executable, t["flist"], *t["args"]]
     elif mdir is None:
@@ -58,6 +93,8 @@ def run(t, mdir, timeout):
         seed = next((a.split("=", 1)[1] for a in t["args"] if a.startswith("+SEED=")), "1")
         cmd = [os.path.join(mdir, "sim"), *t["args"], "+verilator+rand+reset+2",
                f"+verilator+seed+{seed}"]
+        if dat:
+            cmd.append(f"+verilator+coverage+file+{dat}")
     start = time.time()
     try:
         out = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
@@ -68,7 +105,18 @@ def run(t, mdir, timeout):
     res = [l for l in text.splitlines() if l.startswith("RESULT:")]
     ok = bool(res) and res[-1].strip() == "RESULT: PASS"
     why = res[-1] if res else "no RESULT line"
+    if ok and dat and not os.path.exists(dat):
+        ok, why = False, "no coverage file written"
     return t, ok, why, time.time() - start
+
+
+def write_manifest(cov_dir, results, known, tree):
+    """Records a coverage run: the tree it ran on and every ri_tb_top test's result."""
+    tests = {t["name"]: dict(cfg=t["cfg"], ok=ok, known=t["name"] in known, why=why,
+                             dat=os.path.relpath(cov_file(t, cov_dir), cov_dir))
+             for t, ok, why, _ in results if cov_file(t, cov_dir)}
+    with open(os.path.join(cov_dir, "manifest.json"), "w") as f:
+        json.dump(dict(tree=tree, flags=VFLAGS + COV_FLAGS, tests=tests), f, indent=1)
 
 
 def main():
@@ -76,7 +124,15 @@ def main():
     ap.add_argument("--filter", default=".")
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--timeout", type=int, default=900)
+    ap.add_argument("--cov-dir", default=None,
+                    help="build ri_tb_top with coverage and write the data here")
     a = ap.parse_args()
+    cov_dir = os.path.join(ROOT, a.cov_dir) if a.cov_dir else None
+    tree = tree_hash() if cov_dir else None
+    if cov_dir:
+        os.makedirs(cov_dir, exist_ok=True)
+        if os.path.exists(os.path.join(cov_dir, "manifest.json")):
+            os.remove(os.path.join(cov_dir, "manifest.json"))
     tests = [t for t in load_tests() if re.search(a.filter, t["name"])]
     if not tests:
         sys.exit("no test selected")
@@ -87,14 +143,14 @@ def main():
                   key=lambda k: (k[0] != "ri_tb_top", k[2] != "vision", k))
     bjobs = max(1, min(4, a.jobs // 2))
     with cf.ThreadPoolExecutor(max_workers=2) as ex:
-        mdirs = dict(zip(keys, ex.map(lambda k: build(k, bjobs), keys)))
+        mdirs = dict(zip(keys, ex.map(lambda k: build(k, bjobs, bool(cov_dir)), keys)))
     for k, m in mdirs.items():
         print(f"BUILD {'ok    ' if m else 'FAILED'} {k[0]} {k[2]}", flush=True)
     sims = [t for t in tests if t["top"] != "python"]
     pys = [t for t in tests if t["top"] == "python"]
     results = []
     with cf.ThreadPoolExecutor(max_workers=a.jobs) as ex:
-        futs = [ex.submit(run, t, mdirs.get((t["top"], t["flist"], t["cfg"])), a.timeout)
+        futs = [ex.submit(run, t, mdirs.get((t["top"], t["flist"], t["cfg"])), a.timeout, cov_dir)
                 for t in sims]
         results += [f.result() for f in futs]
     results += [run(t, None, a.timeout) for t in pys]
@@ -112,6 +168,9 @@ def main():
         print(f"{state} {t['name']:<34} {dt:6.1f}s  {'' if ok else why}", flush=True)
     if nknown:
         print(f"{nknown} known failures, listed in README.md under Known issues")
+    if cov_dir:
+        write_manifest(cov_dir, results, known, tree)
+        print(f"coverage data of the ri_tb_top tests in {os.path.relpath(cov_dir, ROOT)}")
     print(f"{npass} passed, {nfail} failed")
     return 1 if nfail else 0
 
