@@ -343,27 +343,66 @@ Coverage
 --------
 
 ``make coverage`` (``dv/bin/coverage.py``) builds ``ri_tb_top`` for both configurations with
-Verilator line and user coverage, runs every ``ri_tb_top`` test of the test lists (the
-top-level, feature and error-path tests; ``--no-perf`` leaves out the ``+TEST=perf``
-runs), merges the data and reports the RTL lines and branches covered per unit and in
-total, and every covergroup bin (``ri_coverage`` and ``ri_err_cov``) and cover property
-with its hit count. Exclusions are in ``lint/coverage_waivers.vlt``, each with its
-reason. A build or test failure or unreadable coverage data fails the script; a figure
-below the 90 % target is reported but does not fail it. Tests named in the README's known
-issues are left out of the merge. The unit testbenches and the model-only runs are not
-part of the merge.
+the flags of ``runtests.py`` (assertions on) plus Verilator line and user coverage and the
+exclusions of ``lint/coverage_waivers.vlt``, runs every ``ri_tb_top`` test of the test lists
+(the top-level, feature and error-path tests, the performance tests included), merges the
+data and reports the RTL lines and branches covered per unit and in total, every
+covergroup bin of the test plan (``ri_coverage`` and ``ri_err_cov`` in ``dv/env``) and
+every cover property of the RTL with its hit count; the uncovered lines and branch arms
+of each file go to ``build/cov/uncovered.txt`` and an annotated copy of the sources to
+``build/cov/annotate``. Lines are the lcov lines that ``verilator_coverage`` writes for the
+line and branch points (a line counts as hit when any point on it was hit); branches are
+Verilator's branch points (if and else arms, case items), each counted once over all
+instances and parameterizations; Verilator puts no point on a continuous assignment.
+
+The target fails (exit status 1) when a build or a test fails (tests named in the
+README's known issues are reported and left out of the merge, as in ``make test``), when
+lines or branches are below 90 %, when a bin of a test-plan covergroup was not hit, when
+a coverage file or a section of the merged data cannot be read, and when an exclusion
+has no reason or points past the end of its file. A cover property of the RTL that was not
+hit is listed but does not fail the target.
+
+Exclusions are the ``coverage_off -file -lines`` lines of ``lint/coverage_waivers.vlt``,
+each under a comment that gives its reason; they are applied to the build and again to
+the data read by the script. Only code that no simulation of a correct design can reach
+is excluded.
+
+One build for two targets: ``make test COVERAGE=1`` builds the two ``ri_tb_top``
+configurations with coverage (the other testbenches as usual), writes each top-level
+test's data to ``build/cov_test/<configuration>/<test>.dat`` and a manifest with the tests,
+their results and a hash of the tree; ``make coverage COVERAGE=1`` then reports from that
+data without building or running again, after checking that the manifest is of the
+current tree and holds every ``ri_tb_top`` test. ``--report-only`` reports from the
+coverage files already in the work folder (analysis; a test without a file counts as
+failed). The unit testbenches and the model-only runs are not part of the merge.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Python packages the tests import and runs the README's test
+command, ``make lint test elab formal``. ``RI_CI_FULL=1 .ci/run`` runs the six targets
+that the requirements add once every unit runs at the top level, with one coverage build
+of each configuration serving both ``make test`` and ``make coverage``::
+
+  make lint test elab coverage formal mutants COVERAGE=1
+
+It is not the default: the measured durations and what fails on this tree are in the
+README (known issues). ``make lint`` includes the mutant table check, so an RTL change
+that removes a mutant row's line fails at once.
 
 Mutation testing
 ----------------
 
-``make mutants`` (``dv/bin/mutants.py``; not part of the CI command) checks that the tests
-catch planted faults. ``dv/mutants/mutants.txt`` is a table of 30 deliberate test bugs:
-one-line RTL faults that the runner plants in copies of the repository, never in the
+``make mutants`` (``dv/bin/mutants.py``) checks that the tests catch planted faults.
+``dv/mutants/mutants.txt`` is a table of 30 deliberate test bugs: one-line RTL faults that
+the runner plants in copies of the repository under ``build/mutants``, never in the
 product; none of them is a switch or option of the RTL. Each row gives the file, the old
 line, its replacement, the class (control or data), the configuration, the test that
-must catch it and, for a waived row, the reason. Rows are kept by text, not by line
-number: the old line is found trimmed, with runs of blanks taken as one, and must occur
-exactly once in its file.
+must catch it and, for a waived or equivalent row, the reason or the proof. Rows are kept
+by text, not by line number: the old line is found trimmed, with runs of blanks taken as
+one, and must occur exactly once in its file. A row whose old line is gone (the RTL
+changed) stops the run before any build with the row named; ``make lint`` runs the same
+check (``mutants.py --check``), so such a change fails at once and the row is redrawn.
 
 Drawing the lines. The table header gives the procedure in full. The candidates
 (``python3 dv/bin/mutants.py --candidates``) are the logic lines of ``rtl/<unit>/*.sv``
@@ -382,19 +421,32 @@ operator swap, a constant change or an off-by-one. A row runs in Sensor-hub unle
 line is built only at Vision-inference (one row, the Vision-inference BF16 scheduler
 path); the common-cell and floating-point benches take their parameters from the bench.
 A row whose old text no longer exists after a change is drawn again by the same commands
-on the new tree (the first drawn line of its class that is not a row yet): after the
+on the new tree: ``python3 dv/bin/mutants.py --redraw [N]`` runs them and prints the first
+N drawn lines in order, with the commit, the candidate count and the lines that are rows
+already; the first drawn line of the replaced row's class that is not a row yet is taken,
+and the commit and draw position go into the table header and the row's note. After the
 band-streaming changes of the command processor one row was replaced this way.
 
-What counts. The runner first runs every named test on an unmutated copy; a test that
-fails there makes its rows errors. Then, two mutants at a time (``NUM=``), it copies
-``rtl``, ``dv``, ``lint`` and the ``Makefile`` to ``build/mutants/<id>``, replaces the
-line, builds the test's testbench with the Verilator flags of ``runtests.py`` and runs
-the test. A mutant is killed only when the test fails by its own checks (scoreboard,
-assertions, cycle watchdog: no final ``RESULT: PASS``, with a clean exit of the
-simulator or a reported ``$fatal`` or ``$error``). A build error, a crash or a
-wall-clock time-out is an error, never a kill. An error or an unwaived survivor fails the
-target. A row marked equivalent names an eqy script, run on the mutated copy against the
-unmutated RTL; no row is marked equivalent.
+Running. The rows whose tests share a testbench and configuration are planted together
+in one copy, each as a run-time select of the smallest expression around its change (the
+tokens that differ between the old and the new line, widened to the nearest brackets,
+assignment, ``;``, ``,``, ``?`` or ``:``, so that the select keeps the parse of the new
+line): ``((ri_mut_pkg::sel == N) ? (new) : (old))``, with ``N`` the row number and
+``ri_mut_pkg`` (written into the copy, compiled first) reading ``+RI_MUTANT=N``. Each copy
+is built once with the Verilator flags of ``runtests.py`` (``NUM=`` builds at a time);
+then every named test runs on it with no mutant selected, and every row's test with its
+mutant selected, ``JOBS`` runs at a time. The run-time select is the same fault as the
+row's new text for every row of the table (each change sits in a whole expression);
+``--textual`` plants the new text itself, one copy and one build per row, as the
+cross-check. ``--only REGEX`` selects rows.
+
+What counts. A test that fails with no mutant selected makes its rows errors. A mutant is
+killed only when the test fails by its own checks (scoreboard, assertions, cycle
+watchdog: no final ``RESULT: PASS``, with a clean exit of the simulator or a reported
+``$fatal`` or ``$error``). A build error, a crash or a wall-clock time-out is an error,
+never a kill. An error, an unwaived survivor or more than two waived rows fail the
+target. A row marked equivalent names an eqy script (``dv/mutants/<id>.eqy``), run on a
+copy with the new text planted against the unmutated RTL (``gold_rtl``); it must pass.
 
 Choice of tests. Each row first named an existing test that exercises its line; 21 of
 the 30 were killed by it. The 9 survivors were run against one other existing test,

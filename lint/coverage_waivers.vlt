@@ -8,3 +8,8 @@
 coverage_off -file "*rtl/common/ri_parity.sv" -lines 18-25
 coverage_off -file "*rtl/common/ri_popcount.sv" -lines 37-44
 coverage_off -file "*rtl/common/ri_secded_dec.sv" -lines 53-62
+//
+// Elaboration-time functions of the RAM wrappers (macro choice from the parameters): they run
+// only to compute constants, never during simulation.
+coverage_off -file "*rtl/common/ri_ram_1p.sv" -lines 52-70
+coverage_off -file "*rtl/common/ri_ram_1r1w.sv" -lines 47-65

@@ -19,9 +19,10 @@ its reason) are applied at build time and again to the data read here.
 FAILS (exit 1) when a build or a test fails (tests named in the README's known-issues list
 are reported and left out of the merge, as in make test), when the coverage data or a
 report section cannot be read, when a waiver has no reason or points past its file, when
-lines or branches are below 90 %, or when a bin of a test-plan covergroup (dv/env) was
-not hit. Cover properties of the RTL are reported; one not hit does not fail the run.
---report-only reports from the coverage files already in the work folder.
+lines or branches are below 90 %, when a bin of a test-plan covergroup (dv/env) was
+not hit (unless the waiver file excludes it, with its reason), or when an excluded bin
+was hit. Cover properties of the RTL are reported; one not hit does not fail the run.
+--report-only reports from the coverage files and test logs already in the work folder.
 Usage: coverage.py [--work DIR] [--reuse DIR | --report-only] [--configs sensor,vision]
 [--jobs N]
 (work folder: --work, else $RI_COV_DIR, else build/cov).
@@ -43,12 +44,24 @@ def sh(cmd, log, mode="w"):
         return subprocess.call(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT) == 0
 
 
+BIN_OFF = re.compile(r"^//\s*coverage_bin_off\s+(\S+)\s*:\s*(.*)$")
+
+
 def read_waivers():
-    """coverage_off lines of the waiver file -> [(file glob, first, last)]; exits on a waiver
-    without a reason (a comment line right above it or above its group) or a bad line."""
-    out, reason, errs = [], False, []
+    """coverage_off lines of the waiver file -> ([(file glob, first, last)], {bin glob:
+    reason}); exits on a waiver without a reason (a comment line right above it or above
+    its group) or a bad line. A covergroup bin that no correct design can reach is
+    excluded by a comment line '// coverage_bin_off <group.point.bin>: <reason>' (Verilator
+    reads it as a comment; this script applies it)."""
+    out, bins, reason, errs = [], {}, False, []
     for n, line in enumerate(open(os.path.join(ROOT, WAIVERS)), 1):
         s = line.strip()
+        m = BIN_OFF.match(s)
+        if m:
+            if not m.group(2).strip():
+                errs.append(f"{WAIVERS}:{n}: bin exclusion without a reason")
+            bins[m.group(1)] = m.group(2).strip()
+            continue
         if s.startswith("//"):
             reason = True
             continue
@@ -72,7 +85,7 @@ def read_waivers():
         out.append((glob_, first, last))
     if errs:
         sys.exit("coverage: FAIL\n  " + "\n  ".join(errs))
-    return out
+    return out, bins
 
 
 def rtl_files():
@@ -212,14 +225,26 @@ def from_manifest(cov_dir, plan, cfgs):
     return out
 
 
+def logged(t, work):
+    """(passed, reason) of a test from its log and coverage file in the work folder."""
+    if not os.path.exists(runtests.cov_file(t, work)):
+        return False, "no coverage file"
+    for log in (os.path.join(work, "logs", t["name"] + ".log"),
+                os.path.join(work, t["cfg"], t["name"] + ".log")):
+        if os.path.exists(log):
+            res = [l.strip() for l in open(log, errors="replace") if l.startswith("RESULT:")]
+            return (bool(res) and res[-1] == "RESULT: PASS"), (res[-1] if res else "no RESULT")
+    return False, "no log"
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--work", default=os.environ.get("RI_COV_DIR", "build/cov"))
     ap.add_argument("--reuse", default=None, metavar="DIR",
                     help="report from the data of make test COVERAGE=1 (runtests --cov-dir)")
     ap.add_argument("--report-only", action="store_true",
-                    help="report from the .dat files in the work folder (a test without one "
-                         "counts as failed; test results are not read)")
+                    help="report from the coverage files and logs in the work folder "
+                         "(no build, no run)")
     ap.add_argument("--configs", default="sensor,vision")
     ap.add_argument("--jobs", type=int, default=4)
     ap.add_argument("--timeout", type=int, default=900)
@@ -228,7 +253,7 @@ def main():
     os.makedirs(work, exist_ok=True)
     cfgs = a.configs.split(",")
     start = time.time()
-    waivers = read_waivers()
+    waivers, bin_waivers = read_waivers()
     known = runtests.known_failures()
     plan = {c: [t for t in runtests.load_tests() if t["top"] == TOP and t["flist"] == FLIST
                 and t["cfg"] == c] for c in cfgs}
@@ -238,8 +263,7 @@ def main():
         results = from_manifest(work, plan, cfgs)
     elif a.report_only:
         print("coverage: report only, from the coverage files present (no build, no run)")
-        results = [(t, os.path.exists(runtests.cov_file(t, work)), "no coverage file", 0.0)
-                   for c in cfgs for t in plan[c]]
+        results = [(t, *logged(t, work), 0.0) for c in cfgs for t in plan[c]]
     else:
         jobs = max(1, a.jobs // len(cfgs))
         # Sensor-hub is listed first so that its build and tests start first
@@ -286,8 +310,19 @@ def main():
         bad.append("no RTL line or branch data in " + merged)
     if not groups:
         bad.append("no covergroup data in " + merged)
+    used = set()
     for name in missed:
-        bad.append(f"cover point bin not hit: {name}")
+        w = next((g for g in bin_waivers if fnmatch.fnmatch(name, g)), None)
+        if w:
+            used.add(w)
+            print(f"coverage: excluded bin {name} ({bin_waivers[w]})")
+        else:
+            bad.append(f"cover point bin not hit: {name}")
+    hit_waived = [g for g in bin_waivers if g not in used and any(
+        fnmatch.fnmatch(f"{grp}.{b}", g) for grp, bs in groups.items() for b, c in bs if c)]
+    for g in hit_waived:
+        bad.append(f"excluded bin {g} was hit: its exclusion is wrong")
+    missed = [m for m in missed if not any(fnmatch.fnmatch(m, g) for g in bin_waivers)]
     print(f"COVERAGE rtl branches={branches:.1f}% target={TARGET:.0f}%")
     print(f"COVERAGE rtl lines={lines:.1f}% target={TARGET:.0f}%")
     print(f"COVERAGE covergroup bins not hit={len(missed)}")

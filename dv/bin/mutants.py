@@ -305,7 +305,7 @@ def row_num(row):
     return int(row["id"][1:])
 
 
-MUT_PKG = """// Mutant select of a make mutants copy (written by dv/bin/mutants.py; never in the RTL).
+MUT_PKG = """// Mutant select of a make mutants copy (dv/bin/mutants.py); never in the RTL.
 package ri_mut_pkg;
   function automatic int unsigned get_sel();
     int unsigned v;
@@ -335,14 +335,31 @@ def prove(row, copy, timeout):
     return ok, "eqy PASS" if ok else f"eqy failed (rc {p.returncode})"
 
 
+def gold_flist(copy):
+    """build/gold.f in the copy: rtl/ri_npu.f expanded, with gold_rtl/ for rtl/."""
+    def expand(f):
+        out = []
+        for line in open(os.path.join(copy, f)):
+            line = line.split("//", 1)[0].strip()
+            if line.startswith("-f "):
+                out += expand(line[3:].strip())
+            elif line:
+                out.append(re.sub(r"^(\+incdir\+)?rtl/", r"\1gold_rtl/", line))
+        return out
+    os.makedirs(os.path.join(copy, "build"), exist_ok=True)
+    open(os.path.join(copy, "build", "gold.f"), "w").write("\n".join(expand("rtl/ri_npu.f")) + "\n")
+
+
 def make_copy(name):
     copy = os.path.join(WORK, name)
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     for item in COPY:
-        src = os.path.join(ROOT, item)
-        (shutil.copytree if os.path.isdir(src) else shutil.copy2)(src, os.path.join(copy, item),
-                                                                   **({"ignore": shutil.ignore_patterns("build")} if os.path.isdir(src) else {}))
+        src, dst = os.path.join(ROOT, item), os.path.join(copy, item)
+        if os.path.isdir(src):
+            shutil.copytree(src, dst, ignore=shutil.ignore_patterns("build", "__pycache__"))
+        else:
+            shutil.copy2(src, dst)
     return copy
 
 
@@ -401,6 +418,7 @@ def verdict(row, state, why, a):
     if row["status"] == "equivalent":
         copy = make_copy(row["id"] + "_eqy")
         shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(copy, "gold_rtl"))
+        gold_flist(copy)
         err = apply(row, copy)
         ok, why = (False, err) if err else prove(row, copy, a.build_timeout)
         if not a.keep:
@@ -582,6 +600,7 @@ def main():
     ap.add_argument("--no-baseline", action="store_true",
                     help="--textual: do not run the named tests unmutated first")
     ap.add_argument("--table", default=TABLE, help="another table of the same format")
+    ap.add_argument("--work", default=None, help="work folder (default build/mutants)")
     ap.add_argument("--candidates", action="store_true", help="print the candidate lines")
     ap.add_argument("--check", action="store_true",
                     help="check the table against the tree only (no build)")
@@ -590,6 +609,9 @@ def main():
     ap.add_argument("--baseline", nargs="+", metavar="TEST",
                     help="run these tests on an unmutated copy instead")
     a = ap.parse_args()
+    if a.work:
+        global WORK
+        WORK = os.path.join(ROOT, a.work)
     if a.candidates:
         print("\n".join(candidates(ROOT)))
         return 0
