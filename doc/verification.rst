@@ -376,6 +376,21 @@ current tree and holds every ``ri_tb_top`` test. ``--report-only`` reports from 
 coverage files already in the work folder (analysis; a test without a file counts as
 failed). The unit testbenches and the model-only runs are not part of the merge.
 
+Results (this tree, both configurations merged, ``coverage.py`` per configuration and
+``--report-only`` for the merge): lines 99.3 % (6,292 of 6,336), branches 98.4 % (2,009
+of 2,042); per unit, lines and branches: acc 99.6 / 91.8, awin 100 / 100, bsch 99.7 /
+98.4, common 99.3 / 98.1, cp 99.7 / 99.5, dma 99.6 / 98.0, mac 100 / 100, ras 98.0 /
+99.1, spm 99.0 / 98.8, vpp 99.3 / 99.7, wsd 98.3 / 97.9. The target fails on this tree:
+five FIFO-injection tests fail (``err_fifo_ctrl_s``/``_v``, ``err_fifo_data_s``/``_v``,
+``err_fifo_res_s``: the FIFO IDs were renumbered ahead of the units), and 16 test-plan
+bins are not hit, 9 of them only by those tests; the other 7 are ``cg_band.cp_wait_in.no``
+and ``cp_wait_store.no`` (every band-streaming layer waits at those barriers),
+``cg_err.cp_policy`` ``acc_ue``, ``rpoison`` and ``spm_ue`` with
+``x_cls_status.acc_ue_x_aborted`` (no test sets those ``ERR_POLICY`` bits),
+``cg_err.cp_src.scrub`` (the scrubber's report is checked but not sampled with its
+source) and ``cg_feat.cp_pool_k.other`` (no pooling window of 4 to 7). The Vision-inference
+coverage build took 82 minutes on the shared machine (Sensor-hub 8 minutes).
+
 Continuous integration
 ----------------------
 
@@ -436,7 +451,7 @@ line): ``((ri_mut_pkg::sel == N) ? (new) : (old))``, with ``N`` the row number a
 is built once with the Verilator flags of ``runtests.py`` (``NUM=`` builds at a time);
 then every named test runs on it with no mutant selected, and every row's test with its
 mutant selected, ``JOBS`` runs at a time. The run-time select is the same fault as the
-row's new text for every row of the table (each change sits in a whole expression);
+row's new text for every row of the table (checked by reading the 30 selects it forms);
 ``--textual`` plants the new text itself, one copy and one build per row, as the
 cross-check. ``--only REGEX`` selects rows.
 
@@ -461,16 +476,20 @@ fault:
 * ``err_desc_s``: a 3-D load and store ending exactly at the end of the scratchpad are
   executed, one row further is rejected, and each DMA descriptor check reports the
   ``err_info`` of the command-processor chapter (two rows);
-* ``bf16_special_pwl_s`` and ``err_fifo_res_s`` (special BF16 values through the
-  activation table; a FIFO ID 11 injection during a residual layer) kill nothing; their
-  mutants are waived;
-* waived, three rows, one more than the requirements allow: the reset value of the
-  pooling reader's row counter (never read: every path to the state that reads it loads
-  it first) and the NaN bypass of the activation table (the table gives the same
-  canonical NaN) are equivalent by reasoning, and eqy cannot prove either, as it
-  compares matched registers and each fault changes a register that no output sees; the
-  third changes only which of the two storages behind FIFO ID 11 takes a single-shot
-  injection, which a test sees only by arming within a window of a few tens of cycles.
+* ``err_fifo_data_s`` for the residual word buffers of the post-processor (M08): while
+  FIFO ID 11 covered both the parameter FIFO and those buffers, the fault only moved a
+  single-shot injection from one storage to the other and was waived (``err_fifo_res_s``
+  and ``bf16_special_pwl_s`` killed nothing); with the buffers on FIFO ID 17 of their own,
+  the fault keeps every ID 17 injection from being applied;
+* waived, two rows, the requirements' limit: the reset value of the pooling reader's row
+  counter (M09: never read, as every path to the state that uses it loads it first; an
+  eqy script, ``dv/mutants/M09.eqy``, was set up and run and did not prove it: eqy
+  compares the next-state logic of matched registers from any state, where the two reset
+  values differ) and the NaN bypass of the activation table (M18). M18 was held
+  equivalent before; it is not: the fault leaves one stage of the NaN flag unloaded, so
+  that flag keeps its power-up value, and a lane that starts at 1 outputs y instead of the
+  table result. The three tests run against it started those lanes at 0. A BF16
+  activation-table test whose seed starts a lane at 1 would kill it; none was run here.
 
 ``err_rmw_ue_s``, the same partial write as a load's only write, fails on the design:
 the uncorrectable read half is reported after the load's record was taken, so the load
@@ -478,8 +497,13 @@ completes OK (README, known issues).
 
 Results (``make mutants``, eight-core machine shared with other builds). Before the merge
 of the units' band-streaming changes: 30 mutants, 27 killed, 0 survived, 0 equivalent,
-3 waived, 0 errors, 24.7 minutes (without the unmutated runs, which then took 3.8 minutes
-on their own). On the merged tree, unmutated runs included: 30 mutants, 27 killed, 0
-survived, 0 equivalent, 3 waived, 0 errors, 26.7 minutes. The decoder's tile stage was
-restructured for timing afterwards; its row (M10) was run again on that RTL alone (see
-the README's measured results).
+3 waived, 0 errors, 24.7 minutes (one build per row). On the merged tree: 30 mutants, 27
+killed, 0 survived, 0 equivalent, 3 waived, 0 errors, 26.7 minutes (one build per row).
+With one build per testbench and configuration (this runner), on the tree with the new
+FIFO IDs, the rows of the unit, formal and floating-point benches were run: 11 mutants
+(M03, M04, M07, M17, M19, M21, M23 to M27), all killed, every named test passing with no
+mutant selected, 35.5 minutes for the eight unit and formal rows on a machine at a load
+of 20 to 25 (their builds took 4 to 35 minutes each there) and 1.7 minutes for the three
+floating-point rows. The 19 top-level Sensor-hub rows were not run on this tree (no
+build slot free in time); all 30 rows planted together as run-time selects pass
+Verilator lint in both configurations.
