@@ -481,15 +481,16 @@ fault:
   single-shot injection from one storage to the other and was waived (``err_fifo_res_s``
   and ``bf16_special_pwl_s`` killed nothing); with the buffers on FIFO ID 17 of their own,
   the fault keeps every ID 17 injection from being applied;
-* waived, two rows, the requirements' limit: the reset value of the pooling reader's row
-  counter (M09: never read, as every path to the state that uses it loads it first; an
-  eqy script, ``dv/mutants/M09.eqy``, was set up and run and did not prove it: eqy
-  compares the next-state logic of matched registers from any state, where the two reset
-  values differ) and the NaN bypass of the activation table (M18). M18 was held
-  equivalent before; it is not: the fault leaves one stage of the NaN flag unloaded, so
-  that flag keeps its power-up value, and a lane that starts at 1 outputs y instead of the
-  table result. The three tests run against it started those lanes at 0. A BF16
-  activation-table test whose seed starts a lane at 1 would kill it; none was run here.
+* ``bf16_special_pwl_s2`` (``dv/tests/cov``: ``bf16_special_pwl_s`` with seed 223) for the
+  NaN bypass of the activation table (M18), waived before as equivalent. It is not: the
+  fault leaves one stage of the NaN flag unloaded, that flag keeps its power-up value, and
+  a lane that starts at 1 outputs y instead of the table result. Seed 222 started every
+  lane at 0; seeds 223 to 227 all kill it;
+* waived, one row: the reset value of the pooling reader's row counter (M09: never read,
+  as every path to the state that uses it loads it first). An eqy script,
+  ``dv/mutants/M09.eqy``, was set up and run and did not prove it: eqy compares the
+  next-state logic of matched registers from any state, where the two reset values
+  differ.
 
 ``err_rmw_ue_s``, the same partial write as a load's only write, fails on the design:
 the uncorrectable read half is reported after the load's record was taken, so the load
@@ -500,10 +501,12 @@ of the units' band-streaming changes: 30 mutants, 27 killed, 0 survived, 0 equiv
 3 waived, 0 errors, 24.7 minutes (one build per row). On the merged tree: 30 mutants, 27
 killed, 0 survived, 0 equivalent, 3 waived, 0 errors, 26.7 minutes (one build per row).
 With one build per testbench and configuration (this runner), on the tree with the new
-FIFO IDs, the rows of the unit, formal and floating-point benches were run: 11 mutants
-(M03, M04, M07, M17, M19, M21, M23 to M27), all killed, every named test passing with no
-mutant selected, 35.5 minutes for the eight unit and formal rows on a machine at a load
-of 20 to 25 (their builds took 4 to 35 minutes each there) and 1.7 minutes for the three
-floating-point rows. The 19 top-level Sensor-hub rows were not run on this tree (no
-build slot free in time); all 30 rows planted together as run-time selects pass
-Verilator lint in both configurations.
+FIFO IDs, in two runs (unit, formal and floating-point rows; top-level Sensor-hub and
+floating-point rows): 30 mutants, 27 killed, 0 survived, 0 equivalent, 2 waived (M09,
+M18), 1 error (M08: ``err_fifo_data_s`` fails with no mutant selected on this tree, whose
+FIFO IDs were renumbered ahead of the units); every other named test passed with no mutant
+selected. The top-level run took 5.9 minutes (its Sensor-hub build 3.7 minutes); the unit
+run took 35.5 minutes on a machine at a load of 20 to 25 (its builds 4 to 35 minutes
+each there). M18 was then run on the same build against ``bf16_special_pwl_s2`` (the
+runner's command with ``+RI_MUTANT=18``): killed, and the test passes with no mutant
+selected; its row now names that test, leaving one waived row. ``--textual`` was not run.
