@@ -200,31 +200,36 @@ class ri_test_desc_bf16 extends ri_test_err_base;
       e.band_rows = 0;
       variant(e, 'h69, "order: ext_out odd, band_rows 0");
     end
-    // ---- submit the variants, then the resident layer again
-    idx0 = next_idx();
-    foreach (vars[i]) add(vars[i].d);
+    // ---- submit the variants (in groups that fit the ring), then the resident layer again
+    for (int i0 = 0; i0 < vars.size(); i0 += 8) begin
+      int n = (vars.size() - i0 < 8) ? vars.size() - i0 : 8;
+      idx0 = next_idx();
+      for (int i = i0; i < i0 + n; i++) add(vars[i].d);
+      submit();
+      for (int i = i0; i < i0 + n; i++) begin
+        int k = rec_k(idx0 + i - i0);
+        cpl_rec_t r = env.model.exp_cpl[k].rec;
+        if (r.status != CPL_ABORTED || r.err_class != ERR_DESC ||
+            r.err_info != {16'h0, 8'(ri_layer::bf16_chk_word(vars[i].code)), 8'(vars[i].code)})
+          ri_log::error($sformatf("stimulus: model record of %s: status %0d class %0d info %08h",
+                                  vars[i].what, r.status, r.err_class, r.err_info));
+        detail_of(k);
+      end
+      wait_done();
+      for (int i = i0; i < i0 + n; i++) begin
+        int k = rec_k(idx0 + i - i0);
+        cpl_rec_t r = env.model.exp_cpl[k].rec;
+        check_rec(vars[i].what, idx0 + i - i0, CPL_ABORTED, ERR_DESC, 1,
+                  {r.err_addr_hi, r.err_addr_lo}, 32'hFFFF_FFFF, r.err_info);
+      end
+    end
     begin
       ri_layer again = copy(base);
       again.tag = tag_next++;
       add(again.to_bits());
       store_blob(base.out_base, base.out_h * base.out_row_pitch);
-    end
-    submit();
-    foreach (vars[i]) begin
-      int k = rec_k(idx0 + i);
-      cpl_rec_t r = env.model.exp_cpl[k].rec;
-      if (r.status != CPL_ABORTED || r.err_class != ERR_DESC ||
-          r.err_info != {16'h0, 8'(ri_layer::bf16_chk_word(vars[i].code)), 8'(vars[i].code)})
-        ri_log::error($sformatf("stimulus: model record of %s: status %0d class %0d info %08h",
-                                vars[i].what, r.status, r.err_class, r.err_info));
-      detail_of(k);
-    end
-    wait_done();
-    foreach (vars[i]) begin
-      int k = rec_k(idx0 + i);
-      cpl_rec_t r = env.model.exp_cpl[k].rec;
-      check_rec(vars[i].what, idx0 + i, CPL_ABORTED, ERR_DESC, 1,
-                {r.err_addr_hi, r.err_addr_lo}, 32'hFFFF_FFFF, r.err_info);
+      submit();
+      wait_done();
     end
   endtask
 endclass
