@@ -21,7 +21,7 @@ ri_vpp_lane    one lane: integer requantization, residual, INT8 sum, PWL, activa
 ri_vpp_lane_fp binary32 front of a lane: bias ``fadd`` or ``i2f``, ``fmul``, ``f2i``,
                BF16 residual ``fadd``
 ri_vpp_xpose   transpose buffer and the write port
-ri_vpp_top     the sub-blocks, parity error injection (FIFO IDs 11, 12, common cell
+ri_vpp_top     the sub-blocks, parity error injection (FIFO IDs 16 to 20, common cell
                ``ri_fifo_inj``) and the error report
 ============== ==========================================================================
 
@@ -169,9 +169,19 @@ Read-port arbiter
 -----------------
 
 ``ri_vpp_rdarb`` shares the VPP_RD port between the parameter reader (records and the
-table) and the residual reader: when both offer a read the grant alternates; a grant is
-held while its read waits for ``i_rd_ready``, so the port request stays stable until
-accepted. The grant depends on registers and the requesters' offers only.
+table) and the residual reader (or, on a pool command, the pooling reader). The port
+request is a register (valid, word address, requester, tag): it takes a requester's read
+when it is empty or its read is accepted in that cycle, and holds it until accepted, so
+``o_rd_valid`` and ``o_rd_addr`` come straight from flip-flops. When both requesters
+offer a read the grant alternates. A requester's ready is the register's load enable
+with its grant: ``i_rd_ready`` only enables register updates (the port register, the
+requesters' counters and request registers). Each read carries its requester's tag (the
+parameter reader's read kind, the residual reader's pixel, the pooling reader's slot
+fields); the arbiter marks the cycle the port accepts a read (``o_prm_acc``,
+``o_res_acc``, ``o_acc_tag``) and each requester tracks its response from that cycle
+(``SPM_RD_LAT`` cycles later, in order). The register adds one cycle between a
+requester's read and the port; the rate stays one read per cycle. A flush withdraws a
+read not yet accepted.
 
 Pixel addresses
 ---------------
@@ -272,8 +282,10 @@ residual element from a poisoned sub-word, or   that output element (residual la
 its buffer word failing parity
 parameter record read poisoned (either          every output of that channel in the job
 sub-word) or failing its FIFO parity
-PWL table word read poisoned                    every output of the command's PWL rows
-                                                (all channels, all jobs of the command)
+PWL table word read poisoned, or a table entry  every output of the command's PWL rows
+failing its parity                              (all channels, all jobs of the command)
+drain-buffer value failing its parity           that output element
+drain-buffer entry failing its control parity   every output of the entry
 pending output word failing its data parity     the failing sub-words of that write
 =============================================== ===========================================
 
@@ -284,34 +296,67 @@ reported; only the parity errors below are reports.
 Parity and error injection
 --------------------------
 
-================ ============================================ ======= =========================
-FIFO ID          storage                                      field   class on a parity error
-================ ============================================ ======= =========================
-11               read-response storage: the parameter         data    FIFO_DATA: the record or
-                 response FIFO (4 words) and the residual             the element is poisoned
-                 word buffers; one even parity bit per
-                 64-bit sub-word over data and poison
-12, data         pending output words: one parity bit per     data    FIFO_DATA: the failing
-                 sub-word over data and poison                        sub-words are written
-                                                                      poisoned
-12, control      pending output words: one parity bit over    control FIFO_CTRL: the write is
-                 word address and strobes                             dropped (command error)
-================ ============================================ ======= =========================
+Five storages carry even parity (errors chapter, Internal FIFO parity); each has its own
+FIFO ID, so software can aim an injection at each of them:
 
-ID 11 has no control field; ``inj_mask[4]`` set with ID 11 injects nothing. The parity
-is computed when an entry is written and checked when it is used: a record when it is
-presented, a residual word at its first element used (reported once per word), a pending
-word when it moves to the output register. With ``INJ_CTRL.TARGET = INJ_FIFO``
-(``i_csr``) and ``inj_mask[3:0]`` = 11 or 12, the next write into that storage (the next
-read-response word stored, or the lowest-numbered pending word stored in that cycle) gets
-the parity bits of all its sub-words (data) or its control parity inverted, so the
-error is found whichever part of the entry is used; a single shot pulses
-``o_inj_done``. The decision is the common cell ``ri_fifo_inj`` (FIFO 0 = ID 11 with
-its data strobe only, FIFO 1 = ID 12 with both strobes on each store), so an ID 11
-control-field injection stays armed. The table registers and the two-entry drain buffer carry no
-parity. ``o_err`` (``SRC_VPP``, ``addr`` and ``info`` zero) pulses the cycle after a
-detection; when errors of both classes are detected in one cycle the report is
-FIFO_CTRL, and detections in the same cycle give one report.
+===== ========================================= ======= ================================
+ID    storage and parity bits                   field   on a parity error
+===== ========================================= ======= ================================
+16    parameter response FIFO (4 words): one    data    FIFO_DATA: the record is
+      bit per 64-bit sub-word over data and             poisoned (every output of its
+      poison                                            channel in the job)
+17    residual word buffers (``NUM_LANES`` x 2  data    FIFO_DATA: the residual element
+      words): one bit per sub-word over data            is poisoned (that output
+      and poison                                        element)
+18    pending output words: one bit per         data    FIFO_DATA: the failing sub-words
+      sub-word over data and poison                     are written poisoned
+18    pending output words: one bit over word   control FIFO_CTRL: the write is
+      address and strobes                               dropped (command error)
+19    PWL table (64 entries): one bit per       data    FIFO_DATA: every output computed
+      entry over its comparison key, slope              with the table while the failing
+      and offset                                        entry is in it is poisoned
+20    drain buffer (two entries): one bit per   data    FIFO_DATA: the failing values'
+      value over the value and its poison               outputs are poisoned
+20    drain buffer: one bit per entry over its  control FIFO_CTRL: every output of the
+      entry number and accumulator bank                 entry is poisoned; the command
+                                                        aborts
+===== ========================================= ======= ================================
+
+IDs 16, 17 and 19 have a data field only; either value of ``inj_mask[5]`` injects into
+them. The parity is computed when an entry is written and checked when it is used:
+
+* ID 16: a record when it is presented to the row issue (both sub-words of the record);
+  a failing word is reported once, at its first record presented (at Vision-inference a
+  word holds two records, both poisoned when their sub-words fail).
+* ID 17: a residual word at its first element used, reported once per word.
+* ID 18: a pending word when it moves to the output register.
+* ID 19: the table is checked as a whole, continuously, one cycle behind the registers
+  (a registered OR of the 64 entry checks); no row uses the table within two cycles of
+  a table write (asserted), so every row sees the check of the complete table. While
+  any entry fails, every row of an activation-table (PWL) layer is issued poisoned, in
+  every job of the command: exactly the outputs computed with the table while the
+  failing entry is in it (the table is rewritten only by the next PWL command's first
+  job). The error is reported once per table load, at the first PWL row issued.
+* ID 20: both fields of a buffer entry at every row issued from it (the row's
+  ``NUM_LANES`` values and the entry's control field). A failing value is issued
+  poisoned; a failing control field poisons every value of the entry. Each field of an
+  entry reports once. The entry's rows are still issued, so the pipeline and the write
+  credits stay consistent until the command processor's flush.
+
+Injection (``INJ_CTRL.TARGET = INJ_FIFO``, ``i_csr``): the next write into the storage
+whose ID is ``inj_mask[4:0]`` (every write with EVERY) is stored with inverted parity:
+ID 16 or 17, every sub-word of the next response word stored; ID 18, every sub-word
+(data) or the control bit of the lowest-numbered pending word stored in that cycle; ID
+19, the lowest-numbered table entry written in the next cycle that writes the table (a
+table word carries ``WORD_BITS/64`` entries); ID 20, every value (data) or the control
+bit of the next entry written into the drain buffer (from the accumulator or the pooling
+reader). A single shot pulses ``o_inj_done``. The decision is the common cell
+``ri_fifo_inj`` with five FIFOs, IDs 16 to 20 in order; the storages with one field
+drive both of its write strobes and take either flip.
+
+``o_err`` (``SRC_VPP``, ``addr`` and ``info`` zero) pulses the cycle after a detection;
+when errors of both classes are detected in one cycle the report is FIFO_CTRL, and
+detections in the same cycle give one report.
 
 Flush and idle
 --------------
@@ -327,14 +372,17 @@ Unit boundary
 -------------
 
 No combinational path from an input to an output: ``o_drain_valid`` uses the registered
-bank-full level, ``o_poison_cnt`` is registered, ``o_rd_valid``/``o_rd_addr`` come from
-the requesters' registers through the arbiter (whose grant does not depend on
-``i_rd_ready``) and a registered copy of ``layer.is_pool`` that picks the residual or the
-pooling reader, ``o_err`` and ``o_inj_done`` are registers. The pooling reader's element
-type and pooling kind are registered from the layer as well, so no input reaches its
-adders in the same cycle. Both copies rely on the layer being loaded at least one cycle
-before the first job of its command (interfaces chapter, layer_t), which assertions
-check at every job and read. The ports added in this
+bank-full level, ``o_poison_cnt`` is registered, ``o_rd_valid``/``o_rd_addr`` are the
+arbiter's port register and ``o_wr_*`` the transpose buffer's output register; behind
+``i_rd_ready`` and ``i_wr_ready`` there are only register enables. ``o_err`` and
+``o_inj_done`` are registers. The arbiter's choice between the residual and the pooling
+reader is a registered copy of ``layer.is_pool``; the pooling reader's element type,
+pooling kind, plane bounds and window size are registered from the layer as well, so no
+input reaches its read decision or its adders in the same cycle. Both copies rely on the
+layer being loaded at least one cycle before the first job of its command and held until
+its last job is done (interfaces chapter, layer_t), which assertions check at every job
+and read; while the unit is idle the copies follow ``i_layer`` but nothing acts on them,
+so a layer that changes between commands while the unit is idle is harmless. The ports added in this
 release: ``i_csr`` (``csr_t``, the injection fields), ``i_test_en`` (clock-gate test
 enable), ``o_inj_done`` (pulse).
 
@@ -376,34 +424,48 @@ of the accumulator drain. Ports, all on ``i_clk``:
 Sequence. A start computes, one pixel per cycle in a three-stage pipeline, each pixel's
 window origin ``(oy*stride - pad_top, ox*stride - pad_left)`` and its base address
 ``in_base + origin_y*in_row_pitch + origin_x*in_pix_pitch`` (global average: origin 0,
-window ``in_h x in_w``). Then, per entry: the entry claims one of two accumulator banks
-(one cycle, the bank is cleared), and the reader issues one slot per cycle, pixels
-inner, window positions (rows, then columns) outer. A slot is the element group of four
-channels of one pixel at one position (4 bytes INT8, 8 bytes BF16) at
-``base + ky*in_row_pitch + kx*in_pix_pitch + 4e*element size``: one read, or two in
-consecutive accepted cycles when the group straddles a word. A position outside the
-input issues no read: average pooling adds ``pad_value``, maximum pooling skips it. The
-sequence computes each slot one cycle ahead (its read decision from the bounds check, its
-word address, whether it straddles, its byte offset) into an issue register, and the read
-request is that register: ``o_rd_valid`` and ``o_rd_addr`` come from flip-flops, the
-second word of a straddling group from the register incremented when the first is
-accepted. The sequence moves a slot into the issue register when the register is empty or
-its slot goes (its last read accepted, or at once for a slot without a read), so the rate
-stays one slot per cycle. A
-group of fewer than three pixels is padded with idle slots, so an accumulator is
-updated at most once every three cycles: the BF16 sum runs through a two-stage
-``ri_fp32_add`` per row whose result is written back two cycles after its operands were
-read. The response of a slot's last read (with the kept first word of a straddling
-group) is aligned and registered (extract stage), then accumulated: INT32 add or signed
-maximum, binary32 ``fadd`` or maximum by value (NaN sticky, ``+0`` above ``-0``). The
-entry is offered three cycles after its last slot, while the next entry fills the other
-bank.
+window ``in_h x in_w``). The job's entries are then taken in blocks of one scratchpad
+word of channels: ``WORD_BITS/32`` entries (``WORD_BITS/8`` INT8 channels: 32 at
+Vision-inference, 8 at Sensor-hub) or ``WORD_BITS/64`` entries for BF16 (16 and 4
+channels); the last block of a job may be shorter. Per block: the block claims one of
+two accumulator banks (one cycle, the bank is cleared), and the reader issues one slot
+per cycle, pixels inner, window positions (rows, then columns) outer. A slot is the
+block's channels of one pixel at one position, the bytes from ``base + ky*in_row_pitch +
+kx*in_pix_pitch + (ch0 + 4*first entry)*element size``: one word read, or two when they
+straddle a word boundary (the pixel pitch or the input base not a multiple of the word).
+A position outside the input issues no read: average pooling adds ``pad_value`` to every
+channel, maximum pooling skips it. The sequence computes each slot one cycle ahead (its
+read decision from the bounds check, its word address, whether it straddles, its byte
+offset) into an issue register, and the read request is that register; the read port
+arbiter takes it into the port register (hand-off) and the slot's fields travel with the
+read as its tag. A read slot leaves the issue register at the hand-off of its (last)
+read; a slot without a read leaves when no read of the pooling reader waits in the port
+register, so every slot reaches the accumulate stage in issue order, at most one per
+cycle: a read slot in the cycle the port accepts its read (from the arbiter's
+acceptance and tag), a slot without a read as it leaves.
 
-Throughput: one element group (four channels of one pixel) per cycle, two cycles for a
-straddling group; a pool job of ``nent`` entries, ``P`` pixels and ``W`` window
-positions takes about ``nent * W * max(P, 3)`` cycles plus the setup. This is a quarter
-of the lanes' rate of one element per lane and cycle (Vision-inference); the README's
-known issues list it.
+The response of a slot's last read (with the kept first word of a straddling slot) is
+aligned (a byte rotation by the slot's offset of the two words) and registered (extract
+stage), then accumulated for every channel of the block at once: INT32 add or signed
+maximum in one cycle (an INT8 accumulator may be updated in consecutive cycles, as the
+global average of one pixel does), binary32 maximum by value (NaN sticky, ``+0`` above
+``-0``) in one cycle, or binary32 ``fadd`` through one two-stage ``ri_fp32_add`` per BF16
+channel of the block, written back two cycles after its operands were read. For a BF16
+sum a block of fewer than three pixels is therefore padded with idle slots, so an
+accumulator is updated at most once every three cycles (asserted). The accumulators are
+flip-flops: two banks of ``WORD_BITS/8`` channels x ``NUM_LANES`` pixels of 32 bits
+(with poison, seen and NaN flags). A block is complete three cycles after its last slot
+reached the accumulate stage; its entries are then offered in order (entry ``e'`` of the
+block is its channels ``4e' .. 4e'+3``), while the next block fills the other bank.
+
+Throughput: one slot per cycle while the port accepts a read per cycle, that is one word
+of channels of one pixel per cycle (32 INT8 or 16 BF16 elements at Vision-inference);
+a straddling slot takes two cycles, a BF16 sum over fewer than three pixels three cycles
+per slot. A pool job of ``nent`` entries, ``P`` pixels and ``W`` window positions takes
+about ``ceil(nent/B) * (W * P + 2)`` cycles (``B`` entries per block) plus the setup of
+about ``NUM_LANES + 4`` cycles and, after the last block, its entries through the row
+pipeline (four rows per entry). The parameter reader shares the port (one record word per
+two channels at Vision-inference).
 
 Hook-up. The controller accepts a pool job like a compute job (parameter prefetch and
 pixel addresses start), pulses ``i_start``, takes entries from the reader into its
@@ -413,10 +475,11 @@ no residual). For maximum pooling the controller replaces the record's bias by 0
 or ``-0.0`` (BF16, ``fadd(x, -0) = x``), and the INT8 multiplier and shift by 1 and 0,
 so the lanes give ``q = acc`` and ``f = acc`` as the numerics chapter requires.
 
-Assertions: read held until accepted, every accepted read answered after
-``SPM_RD_LAT``, entry held until taken, start only when idle and only for a pool job
-with non-empty fields, no accumulator updated twice within three cycles, a bank cleared
-only when free.
+Assertions: read held until handed off, only a handed-off read accepted, a slot without
+a read never entering beside an accepted read, entry held until taken, start only when
+idle and only for a pool job with non-empty fields, the registered layer decode matching
+the layer at the start, no BF16 sum updated twice within three cycles, a block within a
+bank, a bank cleared only when free.
 
 Verification
 ------------
@@ -434,14 +497,14 @@ ox*out_pix_pitch + m*e`` and that the residual reads are exactly the words of
 bench; every other read must lie in the parameter region. Seeds 1 to 3 pass (Sensor-hub
 92 to 104 jobs, Vision-inference 35 to 54 jobs per seed). At Sensor-hub, seed 1, the
 previous RTL (``layer.out_base``) fails 4,218 checks, and a planted fault that keeps the
-residual offset ``res_base - layer.out_base`` fails 64. The same bench checks INJ_FIFO
-on IDs 11 and 12 (single-shot data, single-shot control, every-write data): an ID 11
-shot gives one report, or two at Vision-inference when the word held two parameter
-records; an ID 11 control shot does nothing and stays armed; an ID 12 control shot drops
-one write; every-write on ID 12 flips one pending word per store cycle. On the same
-seeds (4 and 5) the previous RTL with ``ri_vpp_inj`` gives the same report classes,
-report counts and ``o_inj_done`` pulses for every single-shot case; the every-write
-counts differ with the write traffic, which changes with the addresses.
+residual offset ``res_base - layer.out_base`` fails 64. The same bench checked INJ_FIFO
+on the storages then numbered 11 (parameter response FIFO and residual word buffers,
+one shared ID; now IDs 16 and 17) and 12 (pending output words, now ID 18): single-shot
+data, single-shot control and every-write data; at that time a shot into a word holding
+two parameter records gave two reports (now one). That bench was not rerun on the
+present numbering, nor on IDs 19 and 20; on the same seeds (4 and 5) the previous RTL
+with ``ri_vpp_inj`` gave the same report classes, report counts and ``o_inj_done``
+pulses for every single-shot case; the every-write counts differ with the write traffic, which changes with the addresses.
 
 Synthesis (``syn/run_synth.sh vpp:1``, Sensor-hub). The previous RTL stopped in the
 flow's memory check ("Synthesized memory size 4096 exceeds SYNTH_MEMORY_MAX_BITS"): the

@@ -10,7 +10,12 @@
 // After the last entry's last row is issued the bank is released (o_bank_release, one
 // cycle); o_job_done pulses once the pipeline and the transpose buffer are empty, i.e.
 // after the job's last write was accepted. i_flush abandons the job: nothing is
-// released, the buffer, credits and counters reset.
+// released, the buffer, credits and counters reset. Drain-buffer parity (FIFO ID 20):
+// each value carries one even-parity bit over its data and poison (data field), each
+// entry one bit over its entry number and bank (control field); both are written with
+// the entry (inverted on i_eb_flip_*) and checked at every row issued from it. A failing
+// value is issued poisoned; a failing control field poisons every row of the entry and is
+// reported (FIFO_CTRL, the command aborts); each field of an entry reports once.
 // Handshakes: i_job_valid/o_job_ready; drain requests and row issue have no handshake.
 module ri_vpp_ctrl
   import ri_cfg_pkg::*;
@@ -22,75 +27,81 @@ module ri_vpp_ctrl
     localparam int unsigned EW = acc_entry_w(CFG),
     localparam int unsigned NBY = CFG.WORD_BITS / 8
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic                                     i_flush,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
     // layer fields
-    input  logic      [      15:0]                   i_out_c,
-    input  logic      [SPM_AW-1:0]                   i_param_base,
-    input  logic      [       1:0]                   i_act,
-    input  logic                                     i_res_en,
-    input  logic                                     i_esz2,             // BF16 output elements
+    input logic [15:0] i_out_c,
+    input logic [SPM_AW-1:0] i_param_base,
+    input logic [1:0] i_act,
+    input logic i_res_en,
+    input logic i_esz2,  // BF16 output elements
     // jobs
-    input  logic                                     i_job_valid,
-    output logic                                     o_job_ready,
+    input logic i_job_valid,
+    output logic o_job_ready,
     /* verilator lint_off UNUSEDSIGNAL */  // oy0 and ox0 are used by ri_vpp_addr
-    input  vpp_job_t                                 i_job,
+    input vpp_job_t i_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                     o_job_done,
+    output logic o_job_done,
     // accumulator banks and drain port
-    input  logic      [       1:0]                   i_bank_full,
-    output logic                                     o_bank_release,
-    output logic                                     o_bank_release_id,
-    output logic                                     o_drain_valid,
-    output logic                                     o_drain_bank,
-    output logic      [    EW-1:0]                   o_drain_entry,
-    input  logic                                     i_drain_valid,
-    input  logic      [     R-1:0][     L-1:0][31:0] i_drain_data,
-    input  logic      [     R-1:0][     L-1:0]       i_drain_poison,
+    input logic [1:0] i_bank_full,
+    output logic o_bank_release,
+    output logic o_bank_release_id,
+    output logic o_drain_valid,
+    output logic o_drain_bank,
+    output logic [EW-1:0] o_drain_entry,
+    input logic i_drain_valid,
+    input logic [R-1:0][L-1:0][31:0] i_drain_data,
+    input logic [R-1:0][L-1:0] i_drain_poison,
     // pooling reader (pool jobs take their entries from it instead of a bank)
-    input  logic                                     i_pool_max,         // max pooling
-    output logic                                     o_pool_start,
-    input  logic                                     i_pool_ent_valid,
-    output logic                                     o_pool_ent_ready,
-    input  logic      [     R-1:0][     L-1:0][31:0] i_pool_ent_data,
-    input  logic      [     R-1:0][     L-1:0]       i_pool_ent_poison,
+    input logic i_pool_max,  // max pooling
+    output logic o_pool_start,
+    input logic i_pool_ent_valid,
+    output logic o_pool_ent_ready,
+    input logic [R-1:0][L-1:0][31:0] i_pool_ent_data,
+    input logic [R-1:0][L-1:0] i_pool_ent_poison,
     // parameter prefetch
-    output logic                                     o_prm_start,
-    output logic      [SPM_AW-1:0]                   o_prm_base,
-    output logic      [       9:0]                   o_prm_nrec,
-    input  logic                                     i_rec_valid,
-    input  ch_param_t                                i_rec,
-    input  logic                                     i_rec_poison,
-    output logic                                     o_rec_pop,
-    input  logic                                     i_prm_busy,
-    output logic                                     o_tbl_load,
-    output logic      [SPM_AW-1:0]                   o_tbl_base,
-    input  logic                                     i_tbl_poison,
+    output logic o_prm_start,
+    output logic [SPM_AW-1:0] o_prm_base,
+    output logic [9:0] o_prm_nrec,
+    input logic i_rec_valid,
+    input ch_param_t i_rec,
+    input logic i_rec_poison,
+    output logic o_rec_pop,
+    input logic i_prm_busy,
+    output logic o_tbl_load,
+    output logic [SPM_AW-1:0] o_tbl_base,
+    input logic i_tbl_poison,
     // residual reader
-    output logic                                     o_res_start,
-    output logic      [      10:0]                   o_res_nbytes,
-    input  logic      [     L-1:0]                   i_res_avail,
-    input  logic                                     i_res_busy,
+    output logic o_res_start,
+    output logic [10:0] o_res_nbytes,
+    input logic [L-1:0] i_res_avail,
+    input logic i_res_busy,
     // pixel addresses
-    output logic                                     o_addr_start,
-    input  logic                                     i_addr_done,
-    input  logic      [     L-1:0][SPM_AW-1:0]       i_pix_addr,
+    output logic o_addr_start,
+    input logic i_addr_done,
+    input logic [L-1:0][SPM_AW-1:0] i_pix_addr,
     // row issue to the lane pipeline
-    output logic                                     o_row_valid,
-    output logic                                     o_row_first,
-    output logic                                     o_row_last,
-    output logic      [     L-1:0]                   o_lane_mask,
-    output logic      [     L-1:0]                   o_comp_mask,
-    output logic      [       1:0]                   o_act,
-    output logic                                     o_res_en,
-    output ch_param_t                                o_param,
-    output logic      [     L-1:0][      31:0]       o_acc,
-    output logic      [     L-1:0]                   o_poison,
+    output logic o_row_valid,
+    output logic o_row_first,
+    output logic o_row_last,
+    output logic [L-1:0] o_lane_mask,
+    output logic [L-1:0] o_comp_mask,
+    output logic [1:0] o_act,
+    output logic o_res_en,
+    output ch_param_t o_param,
+    output logic [L-1:0][31:0] o_acc,
+    output logic [L-1:0] o_poison,
+    // drain-buffer parity (FIFO ID 20)
+    output logic o_eb_store,  // an entry is written
+    input logic i_eb_flip_data,  // ... data parity inverted
+    input logic i_eb_flip_ctrl,  // ... control parity inverted
+    output logic o_eb_perr_data,  // a value failed parity
+    output logic o_eb_perr_ctrl,  // an entry's fields failed
     // transpose-buffer credits and back-end status
-    input  logic      [     L-1:0]                   i_credit_ret,
-    input  logic                                     i_be_busy,
-    output logic                                     o_busy
+    input logic [L-1:0] i_credit_ret,
+    input logic i_be_busy,
+    output logic o_busy
 );
 
   localparam int unsigned LB = $clog2(NBY);
@@ -247,17 +258,49 @@ module ri_vpp_ctrl
     end
   end
 
-  // Two-entry buffer of drained data (datapath).
-  logic [1:0][R-1:0][L-1:0][31:0] eb_data_r;
-  logic [1:0][R-1:0][L-1:0]       eb_pois_r;
+  // Two-entry buffer of drained data (datapath), with parity: one bit per value over its
+  // data and poison, one bit per entry over its entry number and bank (the fields that
+  // name the accumulator entry the data belongs to).
+  logic [  1:0][R-1:0][L-1:0][31:0] eb_data_r;
+  logic [  1:0][R-1:0][L-1:0]       eb_pois_r;
+  logic [  1:0][R-1:0][L-1:0]       eb_par_r;
+  logic [  1:0][  7:0]              eb_ent_r;  // entry number within the job
+  logic [  1:0]                     eb_bank_r;  // accumulator bank of the job
+  logic [  1:0]                     eb_cpar_r;  // control parity
+  logic [  7:0]                     wr_e_r;  // entries written into the buffer in this job
+  logic [R-1:0][L-1:0][ 31:0]       ent_data;
+  logic [R-1:0][L-1:0]              ent_pois;
+  logic [R-1:0][L-1:0]              ent_par;
+
+  always_comb begin
+    ent_data = drn_rsp ? i_drain_data : i_pool_ent_data;
+    ent_pois = drn_rsp ? i_drain_poison : i_pool_ent_poison;
+    for (int unsigned r = 0; r < R; r++) begin
+      for (int unsigned p = 0; p < L; p++) begin
+        ent_par[r][p] = ^{ent_data[r][p], ent_pois[r][p]} ^ i_eb_flip_data;
+      end
+    end
+  end
+  assign o_eb_store = ent_in;
 
   always_ff @(posedge i_clk) begin
-    if (drn_rsp) begin
-      eb_data_r[eb_wr_r] <= i_drain_data;
-      eb_pois_r[eb_wr_r] <= i_drain_poison;
-    end else if (pool_take) begin
-      eb_data_r[eb_wr_r] <= i_pool_ent_data;
-      eb_pois_r[eb_wr_r] <= i_pool_ent_poison;
+    if (ent_in) begin
+      eb_data_r[eb_wr_r] <= ent_data;
+      eb_pois_r[eb_wr_r] <= ent_pois;
+      eb_par_r[eb_wr_r]  <= ent_par;
+      eb_ent_r[eb_wr_r]  <= wr_e_r;
+      eb_bank_r[eb_wr_r] <= job_bank_r;
+      eb_cpar_r[eb_wr_r] <= ^{wr_e_r, job_bank_r} ^ i_eb_flip_ctrl;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_e_r <= '0;
+    end else if (i_flush || job_acc) begin
+      wr_e_r <= '0;
+    end else if (ent_in) begin
+      wr_e_r <= wr_e_r + 8'd1;
     end
   end
 
@@ -366,10 +409,42 @@ module ri_vpp_ctrl
       end
     end
   end
+  // Parity checks of the entry being issued: each value of the row, and the entry's
+  // control field. Each field of a buffer slot reports once per entry written.
+  logic [L-1:0] val_perr;
+  logic         ctl_perr;
+  logic [  1:0] rep_d_r;  // the slot's data error was reported
+  logic [  1:0] rep_c_r;  // the slot's control error was reported
+
+  always_comb begin
+    for (int unsigned p = 0; p < L; p++) begin
+      val_perr[p] = ^{eb_data_r[eb_rd_r][row_r][p], eb_pois_r[eb_rd_r][row_r][p],
+                      eb_par_r[eb_rd_r][row_r][p]};
+    end
+    ctl_perr = ^{eb_ent_r[eb_rd_r], eb_bank_r[eb_rd_r], eb_cpar_r[eb_rd_r]};
+  end
+
+  assign o_eb_perr_data = issue && row_ok && ((val_perr & lane_mask) != '0) && !rep_d_r[eb_rd_r];
+  assign o_eb_perr_ctrl = issue && row_ok && ctl_perr && !rep_c_r[eb_rd_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rep_d_r <= '0;
+      rep_c_r <= '0;
+    end else begin
+      if (o_eb_perr_data) rep_d_r[eb_rd_r] <= 1'b1;
+      if (o_eb_perr_ctrl) rep_c_r[eb_rd_r] <= 1'b1;
+      if (ent_in) begin
+        rep_d_r[eb_wr_r] <= 1'b0;
+        rep_c_r[eb_wr_r] <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned p = 0; p < L; p++) begin
       o_acc[p] = eb_data_r[eb_rd_r][row_r][p];
-      o_poison[p] = eb_pois_r[eb_rd_r][row_r][p] | i_rec_poison
+      o_poison[p] = eb_pois_r[eb_rd_r][row_r][p] | val_perr[p] | ctl_perr | i_rec_poison
                  | ((act_e'(i_act) == ACT_PWL) && i_tbl_poison);
     end
   end
@@ -425,6 +500,11 @@ module ri_vpp_ctrl
       i_flush, 2
   )))
   else $error("ri_vpp_ctrl: drain response not ACC_DRAIN_LAT cycles after its request");
+  a_eb_fields :  // the control field names the entry being issued
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (issue && row_ok && !ctl_perr) |-> (eb_ent_r[eb_rd_r] == ent_r
+      && eb_bank_r[eb_rd_r] == job_bank_r))
+  else $error("ri_vpp_ctrl: drain-buffer entry issued out of order");
   a_credit_ret :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_credit_ret & credit_r) == '0)

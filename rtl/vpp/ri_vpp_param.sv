@@ -7,8 +7,11 @@
 // back-pressured; table reads need no room. Records leave in order on o_rec_*
 // (first-word fall-through, i_rec_pop takes one). WORD_BITS >= 128: a word holds
 // WORD_BITS/128 records, the first one selected by the base address. WORD_BITS = 64: a
-// record is two words, so at most one record every two cycles. A record is poisoned when
-// any sub-word it came from is. Every accepted read is tracked for SPM_RD_LAT cycles;
+// record is two words, so at most one record every two cycles. Reads are handed to the
+// read port arbiter (i_rd_ready) with their kind as tag; i_acc marks the cycle the port
+// accepted one, from which its response is tracked. A record is poisoned when
+// any sub-word it came from is, or fails its parity (FIFO ID 16, one bit per sub-word over
+// data and poison); a failing word is reported once (o_perr), at its first record. Every accepted read is tracked for SPM_RD_LAT cycles;
 // the response in that cycle belongs to this reader. i_flush drops the FIFO and marks the
 // tracked reads for discard (o_idle stays low until they have responded).
 // Latency: first record SPM_RD_LAT + 1 cycles after its read is accepted; the table is
@@ -36,10 +39,13 @@ module ri_vpp_param
     output logic                   o_rd_valid,
     input  logic                   i_rd_ready,
     output logic      [    WA-1:0] o_rd_addr,
+    output logic                   o_rd_tag,         // the read is a table read
+    input  logic                   i_acc,            // the port accepted a read of ours
+    input  logic                   i_acc_tag,        // ... its tag
     input  logic      [    WB-1:0] i_rd_rsp_data,    // response bus (every requester)
     input  logic      [  NSUB-1:0] i_rd_rsp_poison,
     output logic                   o_rsp_mine,       // this cycle's response is this reader's
-    output logic                   o_rsp_store,      // a record word enters the FIFO (ID 11)
+    output logic                   o_rsp_store,      // a record word enters the FIFO (ID 16)
     input  logic                   i_rsp_flip,       // store it with inverted parity
     // table words
     output logic                   o_tbl_wr,         // a table word arrived
@@ -91,7 +97,8 @@ module ri_vpp_param
   assign rd_tbl     = (twords_r != '0);
   assign o_rd_valid = rd_tbl || ((rwords_r != '0) && ((32'(rec_infl_r) + 32'(fifo_cnt)) < DEPTH));
   assign o_rd_addr  = raddr_r;
-  assign rd_acc     = o_rd_valid && i_rd_ready;
+  assign o_rd_tag   = rd_tbl;
+  assign rd_acc     = o_rd_valid && i_rd_ready;  // handed to the port register
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,8 +130,10 @@ module ri_vpp_param
   end
 
   // ------------------------------------------------------------ response tracking
-  // Stage k holds the read accepted k cycles ago: valid (for o_rd_busy), keep (cleared by
-  // a flush) and kind. Stage LAT is the cycle of its response.
+  // Stage k holds the read the port accepted k cycles ago: valid (for o_rd_busy), keep
+  // (cleared by a flush) and kind. Stage LAT is the cycle of its response. in_port_r: a
+  // read handed off waits in the port register (at most one).
+  logic         in_port_r;
   logic [LAT:1] trk_vld_r;
   logic [LAT:1] trk_keep_r;
   logic [LAT:1] trk_tbl_r;
@@ -136,8 +145,8 @@ module ri_vpp_param
       trk_vld_r  <= '0;
       trk_keep_r <= '0;
     end else begin
-      trk_vld_r[1]  <= rd_acc;
-      trk_keep_r[1] <= rd_acc && !i_flush;
+      trk_vld_r[1]  <= i_acc;
+      trk_keep_r[1] <= i_acc && !i_flush;
       for (int unsigned k = 2; k <= LAT; k++) begin
         trk_vld_r[k]  <= trk_vld_r[k-1];
         trk_keep_r[k] <= trk_keep_r[k-1] && !i_flush;
@@ -145,7 +154,14 @@ module ri_vpp_param
     end
   end
   always_ff @(posedge i_clk) begin
-    trk_tbl_r[1] <= rd_tbl;
+    if (!i_rst_n || i_flush) begin
+      in_port_r <= 1'b0;
+    end else begin
+      in_port_r <= (in_port_r && !i_acc) || rd_acc;
+    end
+  end
+  always_ff @(posedge i_clk) begin
+    trk_tbl_r[1] <= i_acc_tag;
     for (int unsigned k = 2; k <= LAT; k++) begin
       trk_tbl_r[k] <= trk_tbl_r[k-1];
     end
@@ -270,10 +286,23 @@ module ri_vpp_param
       assign slot_r = '0;
     end
 
+    // A failing head word is reported once, at the first of its records presented.
+    logic rep_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rep_r <= 1'b0;
+      end else if (i_flush || i_start || fifo_pop) begin
+        rep_r <= 1'b0;
+      end else if (o_perr) begin
+        rep_r <= 1'b1;
+      end
+    end
+
     assign o_rec_valid  = fifo_valid && (rrec_r != '0);
     assign o_rec        = ch_param_t'(rec_bits);
     assign o_rec_poison = rec_pois || rec_perr;
-    assign o_perr       = o_rec_valid && i_rec_pop && rec_perr;
+    assign o_perr       = o_rec_valid && i_rec_pop && rec_perr && !rep_r;
     // The head word is done after its last slot or the job's last record.
     assign fifo_pop     = o_rec_valid && i_rec_pop && ((32'(slot_r) == RPW - 1) || rec_last);
   end else begin : g_narrow
@@ -309,8 +338,8 @@ module ri_vpp_param
     assign fifo_pop = (fifo_valid && !have_low_r && (rrec_r != '0)) || (o_rec_valid && i_rec_pop);
   end
 
-  assign o_busy    = (rwords_r != '0) || (twords_r != '0) || (|trk_vld_r) || fifo_valid;
-  assign o_rd_busy = |trk_vld_r;
+  assign o_busy = (rwords_r != '0) || (twords_r != '0) || in_port_r || (|trk_vld_r) || fifo_valid;
+  assign o_rd_busy = in_port_r || (|trk_vld_r);
 
   // ------------------------------------------------------------ parameter checks
   if (WB != 64 && (WB % 128) != 0) begin : g_bad_wb
@@ -324,6 +353,9 @@ module ri_vpp_param
       o_rd_addr
   )))
   else $error("ri_vpp_param: read request changed before it was accepted");
+  a_acc_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_acc |-> in_port_r)
+  else $error("ri_vpp_param: a read accepted that was not handed off");
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_rec |-> fifo_push_ready)
   else $error("ri_vpp_param: response arrived without FIFO room");

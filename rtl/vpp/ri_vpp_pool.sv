@@ -1,22 +1,23 @@
 // ri_vpp_pool: pooling reader of the post-processor. For a pool job (vpp_job_t.pool) it
-// reads the input tensor through the post-processor's scratchpad read port and produces,
-// entry after entry, the values of channels ch0 + 4e .. ch0 + 4e + 3 for the pixels of
-// the job (numerics chapter, Pooling): INT32 sum or sign-extended maximum for INT8,
-// binary32 fadd sum or bf2f of the maximum for BF16. Per cycle it issues one element
-// group (four channels of one pixel at one window position; two reads when the group
-// straddles a word), pixel after pixel, then the next window position; a group of fewer
-// than ACC_GAP pixels is padded with idle slots so that an accumulator is updated at most
-// once every ACC_GAP cycles (the FP32 adder has a two-cycle latency). Padding positions
-// issue no read: average pooling adds pad_value, maximum pooling skips them. The slot
-// sequence computes each slot's read one cycle ahead into an issue register, so the read
-// request (o_rd_valid, o_rd_addr) comes from registers; the sequence advances when the
-// issue register is empty or its slot goes, one slot per cycle.
-// Entries alternate between two accumulator banks, so one entry is computed while the
-// previous one waits for i_ent_ready. Timing: read responses come SPM_RD_LAT cycles after
-// acceptance, without back-pressure (every slot of the pipeline is always accepted); an
-// entry is offered ACC_TAIL cycles after its last slot. Handshakes: i_start pulse with
-// i_job; o_rd_valid/i_rd_ready (request held until accepted); o_ent_valid/i_ent_ready.
-// i_flush drops the job; responses of reads issued before it are dropped by position.
+// reads the input tensor through the post-processor's read port and produces, entry after
+// entry, the values of channels ch0 + 4e .. ch0 + 4e + 3 for the pixels of the job
+// (numerics chapter, Pooling): INT32 sum or sign-extended maximum for INT8, binary32 fadd
+// sum or bf2f of the maximum for BF16. The job's entries are taken in blocks of one
+// scratchpad word of channels (WORD_BITS/32 entries INT8, WORD_BITS/64 BF16); per block
+// it issues one slot per cycle, pixels inner, window positions (rows, then columns) outer:
+// a slot reads the block's channels of one pixel at one position, one word (two when the
+// block's bytes straddle a word), and updates the block's accumulators of that pixel in
+// one cycle, every channel at once. Padding positions issue no read: average pooling adds
+// pad_value, maximum pooling skips them. A BF16 sum over fewer than ACC_GAP pixels is
+// padded with idle slots, so an accumulator is updated at most once every ACC_GAP cycles
+// (two-cycle FP32 adder). Blocks alternate between two accumulator banks, so one block is
+// computed while the previous one is offered entry by entry.
+// Reads: o_rd_valid/o_rd_addr/o_rd_tag come from the issue register; i_rd_ready is the
+// read port arbiter's hand-off (the read moves into the port register); i_acc/i_acc_tag
+// mark the cycle the port accepted a read of this reader, and its response follows
+// SPM_RD_LAT cycles later without back-pressure. Slots without a read follow the reads in
+// order. Handshakes: i_start pulse with i_job; o_ent_valid/i_ent_ready. i_flush drops the
+// job; responses of reads accepted before it are dropped by position.
 module ri_vpp_pool
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -27,42 +28,49 @@ module ri_vpp_pool
     localparam int unsigned WB = CFG.WORD_BITS,
     localparam int unsigned NBY = WB / 8,
     localparam int unsigned NSUB = WB / SUB_BITS,
-    localparam int unsigned WA = spm_waddr_w(CFG)
+    localparam int unsigned WA = spm_waddr_w(CFG),
+    localparam int unsigned TAG_W = clog2(NBY) + 10  // slot fields carried by a read
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_flush,          // abort: drop the job
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_flush,          // abort: drop the job
     // layer and job
     /* verilator lint_off UNUSEDSIGNAL */  // the compute-only fields of the layer
-    input  layer_t                           i_layer,          // pool command fields
+    input  layer_t                            i_layer,          // pool command fields
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                             i_start,          // job accepted (pulse)
-    input  vpp_job_t                         i_job,            // job, with i_start
+    input  logic                              i_start,          // job accepted (pulse)
+    /* verilator lint_off UNUSEDSIGNAL */  // the output base and bank are not used here
+    input  vpp_job_t                          i_job,            // job, with i_start
+    /* verilator lint_on UNUSEDSIGNAL */
     // values, one entry at a time
-    output logic                             o_ent_valid,
-    input  logic                             i_ent_ready,
-    output logic     [   R-1:0][L-1:0][31:0] o_ent_data,
-    output logic     [   R-1:0][L-1:0]       o_ent_poison,
-    // scratchpad reads through the post-processor's read port
-    output logic                             o_rd_valid,
-    input  logic                             i_rd_ready,
-    output logic     [  WA-1:0]              o_rd_addr,
-    input  logic                             i_rd_rsp_valid,
-    input  logic     [  WB-1:0]              i_rd_rsp_data,
-    input  logic     [NSUB-1:0]              i_rd_rsp_poison,
-    output logic                             o_rsp_mine,       // a response of this reader
+    output logic                              o_ent_valid,
+    input  logic                              i_ent_ready,
+    output logic     [    R-1:0][L-1:0][31:0] o_ent_data,
+    output logic     [    R-1:0][L-1:0]       o_ent_poison,
+    // scratchpad reads through the post-processor's read port arbiter
+    output logic                              o_rd_valid,
+    input  logic                              i_rd_ready,       // read handed to the port
+    output logic     [   WA-1:0]              o_rd_addr,
+    output logic     [TAG_W-1:0]              o_rd_tag,         // slot of the read
+    input  logic                              i_acc,            // a read of ours accepted
+    input  logic     [TAG_W-1:0]              i_acc_tag,        // ... its slot
+    input  logic     [   WB-1:0]              i_rd_rsp_data,
+    input  logic     [ NSUB-1:0]              i_rd_rsp_poison,
+    output logic                              o_rsp_mine,       // a response of this reader
     // status
-    output logic                             o_idle
+    output logic                              o_idle
 );
 
   // ---------------------------------------------------------------- constants
   localparam int unsigned PW = 5;  // pixel counter (0..L-1, and ACC_GAP)
   localparam int unsigned PIW = clog2(L);  // pixel index of the per-pixel arrays
-  localparam int unsigned ACC_GAP = 3;  // cycles between updates of one accumulator
-  localparam int unsigned XLAT = SPM_RD_LAT + 1;  // issue to accumulate (extract stage)
-  localparam int unsigned ACC_TAIL = 3;  // accumulate stage to entry complete
+  localparam int unsigned ACC_GAP = 3;  // cycles between updates of one BF16 sum
+  localparam int unsigned ACC_TAIL = 3;  // accumulate stage to block complete
   localparam int unsigned OFFW = clog2(NBY);  // byte offset in a word
-  localparam int unsigned GRP_BITS = 64;  // element group: 4 x INT8 or 4 x BF16
+  localparam int unsigned NBE = NBY / 4;  // entries per INT8 block (one word of channels)
+  localparam int unsigned NBE_W = clog2(NBE);
+  localparam int unsigned NC = NBY;  // accumulator channels per bank (INT8 block)
+  localparam int unsigned NCB = NBY / 2;  // BF16 channels per block
   localparam int unsigned CW = 16;  // window and pixel coordinates
   localparam logic [31:0] QNAN = 32'h7FC0_0000;
 
@@ -73,130 +81,118 @@ module ri_vpp_pool
     ST_DONE  = 2'd3
   } state_e;
 
-  // One slot of the issue sequence, carried beside the read to the accumulate stage.
+  // One slot of the issue sequence, carried with its read to the accumulate stage.
   typedef struct packed {
-    logic            valid;  // a read, a padding element or an entry marker
-    logic            upd;    // update the accumulator with the slot's elements
+    logic            valid;  // a read, a padding element or a block marker
+    logic            upd;    // update the accumulators with the slot's elements
     logic            pad;    // padding element: no read, value pad_value
-    logic            hold;   // first read of a straddling group: keep the word
-    logic [OFFW-1:0] off;    // byte offset of the group in its first word
+    logic            hold;   // first read of a straddling block: keep the word
+    logic [OFFW-1:0] off;    // byte offset of the block in its first word
     logic [PW-1:0]   pix;    // pixel of the job
-    logic            bank;   // accumulator bank of the entry
-    logic            last;   // last slot of the entry
+    logic            bank;   // accumulator bank of the block
+    logic            last;   // last slot of the block
   } slot_t;
 
   // ---------------------------------------------------------------- parameter checks
   if (L > (1 << (PW - 1))) begin : g_bad_lanes
     $error("ri_vpp_pool: NUM_LANES above the pixel counter width");
   end
-  if (NBY < 8) begin : g_bad_word
-    $error("ri_vpp_pool: a scratchpad word must hold an element group of 8 bytes");
+  if (NBY < 8 || (NBY & (NBY - 1)) != 0) begin : g_bad_word
+    $error("ri_vpp_pool: a scratchpad word must be a power of two of at least 8 bytes");
+  end
+  if ($bits(slot_t) - 1 != TAG_W) begin : g_bad_tag
+    $error("ri_vpp_pool: read tag width does not match the slot fields");
   end
 
   // ---------------------------------------------------------------- layer decode
-  // The element type and the pooling kind steer the accumulate datapath, so they are
-  // registered: no input reaches it in the same cycle. The layer is loaded at least one
-  // cycle before the first job of its command is offered (interfaces chapter, layer_t),
-  // so the registered copies hold from the start of every job (asserted).
+  // The element type, the pooling kind, the plane bounds and the window size steer the
+  // read decision and the accumulate datapath, so they are registered: no input reaches
+  // them in the same cycle. The layer is loaded at least one cycle before the first job
+  // of its command is offered and holds until the command's last job is done
+  // (interfaces chapter, layer_t), so the registered copies hold for every job
+  // (asserted at the start).
   logic          is_bf16;
   logic          is_max;
-  logic          is_bf16_r;
-  logic          is_max_r;
-  logic          is_gavg_r;
+  logic          is_gavg;
   logic [  15:0] in_h_r;
   logic [  15:0] in_w_r;
-  logic [CW-1:0] win_h_r;
-  logic [CW-1:0] win_w_r;
-  logic          is_gavg;
   logic [CW-1:0] win_h;
   logic [CW-1:0] win_w;
   logic [   1:0] stride;
   logic [   2:0] pad_top;
   logic [   2:0] pad_left;
-  logic [   3:0] grp_bytes;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      is_bf16_r <= 1'b0;
-      is_max_r  <= 1'b0;
+      is_bf16 <= 1'b0;
+      is_max  <= 1'b0;
+      is_gavg <= 1'b0;
+      in_h_r  <= '0;
+      in_w_r  <= '0;
+      win_h   <= '0;
+      win_w   <= '0;
     end else begin
-      is_bf16_r <= (i_layer.dtype == DT_BF16);
-      is_max_r  <= (i_layer.mode == POOL_MAX);
+      is_bf16 <= (i_layer.dtype == DT_BF16);
+      is_max  <= (i_layer.mode == POOL_MAX);
+      is_gavg <= (i_layer.mode == POOL_GAVG);
+      in_h_r  <= i_layer.in_h;
+      in_w_r  <= i_layer.in_w;
+      win_h   <= (i_layer.mode == POOL_GAVG) ? CW'(i_layer.in_h) : CW'(i_layer.kh);
+      win_w   <= (i_layer.mode == POOL_GAVG) ? CW'(i_layer.in_w) : CW'(i_layer.kw);
     end
   end
 
-  // Plane bounds and window size feed the read decision (o_rd_valid) of the same cycle:
-  // registered copies keep the layer input off the read request path.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      is_gavg_r <= 1'b0;
-      in_h_r    <= '0;
-      in_w_r    <= '0;
-      win_h_r   <= '0;
-      win_w_r   <= '0;
-    end else begin
-      is_gavg_r <= (i_layer.mode == POOL_GAVG);
-      in_h_r    <= i_layer.in_h;
-      in_w_r    <= i_layer.in_w;
-      win_h_r   <= (i_layer.mode == POOL_GAVG) ? CW'(i_layer.in_h) : CW'(i_layer.kh);
-      win_w_r   <= (i_layer.mode == POOL_GAVG) ? CW'(i_layer.in_w) : CW'(i_layer.kw);
-    end
-  end
-
-  always_comb begin
-    is_bf16   = is_bf16_r;
-    is_max    = is_max_r;
-    is_gavg   = is_gavg_r;
-    win_h     = win_h_r;
-    win_w     = win_w_r;
-    stride    = is_gavg ? 2'd1 : i_layer.stride;
-    pad_top   = is_gavg ? 3'd0 : i_layer.pad_top;
-    pad_left  = is_gavg ? 3'd0 : i_layer.pad_left;
-    grp_bytes = is_bf16 ? 4'd8 : 4'd4;
-  end
+  assign stride   = is_gavg ? 2'd1 : i_layer.stride;
+  assign pad_top  = is_gavg ? 3'd0 : i_layer.pad_top;
+  assign pad_left = is_gavg ? 3'd0 : i_layer.pad_left;
 
   // ---------------------------------------------------------------- state
-  state_e                   state_r;
-  state_e                   state_nxt;
-  /* verilator lint_off UNUSEDSIGNAL */  // oy0 and ox0 are used at the start only
-  vpp_job_t                 job_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [       7:0] ent_r;  // entry being issued
-  logic        [    CW-1:0] ky_r;
-  logic        [    CW-1:0] kx_r;
-  logic        [    PW-1:0] pix_r;  // slot within the pixel loop
-  logic        [SPM_AW-1:0] woff_r;  // ky*in_row_pitch + kx*in_pix_pitch
-  logic        [SPM_AW-1:0] wrow_r;  // ky*in_row_pitch
-  logic        [SPM_AW-1:0] choff_r;  // byte offset of channel ch0 + 4e
-  logic        [       1:0] bank_busy_r;  // bank holds an entry being computed or offered
-  logic                     obank_r;  // bank offered next at the output
+  state_e state_r;
+  state_e state_nxt;
+  logic [4:0] npix_r;  // pixels of the job
+  logic [7:0] nent_r;  // entries of the job
+  logic [7:0] eb_r;  // first entry of the block being issued
+  logic [OFFW:0] bbytes_r;  // bytes of that block
+  logic [CW-1:0] ky_r;
+  logic [CW-1:0] kx_r;
+  logic [PW-1:0] pix_r;  // slot within the pixel loop
+  logic [SPM_AW-1:0] woff_r;  // ky*in_row_pitch + kx*in_pix_pitch
+  logic [SPM_AW-1:0] wrow_r;  // ky*in_row_pitch
+  logic [SPM_AW-1:0] choff_r;  // byte offset of the block's first channel
+  logic bptr_r;  // bank of the next block
+  logic [1:0] bank_busy_r;  // bank holds a block being computed or offered
+  logic [1:0][3:0] bank_ne_r;  // entries of the bank's block
+  logic obank_r;  // bank offered next at the output
+  logic [NBE_W-1:0] oe_r;  // entry of that bank offered next
 
-  // per-pixel setup: window origin and base address, one pixel per cycle
-  logic        [    PW-1:0] su_pix_r;
-  logic        [    CW-1:0] su_oy_r;
-  logic        [    CW-1:0] su_ox_r;
-  logic                     su_done_r;
-  logic signed [      CW:0] iy0_r                                                         [L];
-  logic signed [      CW:0] ix0_r                                                         [L];
-  logic        [SPM_AW-1:0] base_r                                                        [L];
+  // per-pixel setup: window origin and base address, one pixel per cycle (flip-flops)
+  logic [PW-1:0] su_pix_r;
+  logic [CW-1:0] su_oy_r;
+  logic [CW-1:0] su_ox_r;
+  logic su_done_r;
+  logic [L-1:0][CW:0] iy0_r;
+  logic [L-1:0][CW:0] ix0_r;
+  logic [L-1:0][SPM_AW-1:0] base_r;
 
-  logic                     run_slot;  // the RUN state offers a slot this cycle
-  logic                     slot_go;  // the slot moves into the issue register
-  logic                     bank_free;  // the entry's bank may start
-  logic                     ent_open_r;  // the entry has claimed (cleared) its bank
-  logic                     claim;  // claim the entry's bank this cycle
-  logic                     iss_adv;  // the issue register takes a slot this cycle
-  logic                     pix_live;  // slot is a pixel of the job
-  logic                     in_plane;  // the position lies in_plane the input
-  logic                     need_rd;  // the slot reads
-  logic                     straddle;  // the group spans two words
-  logic        [SPM_AW-1:0] gaddr;  // byte address of the group
-  logic        [    PW-1:0] np_pad;  // pixel loop length
-  logic                     last_pix;
-  logic                     last_kx;
-  logic                     last_ky;
-  logic                     last_ent;
-  slot_t                    slot_nxt;
+  logic run_slot;  // the RUN state offers a slot this cycle
+  logic slot_go;  // the slot moves into the issue register
+  logic blk_open_r;  // the block has claimed (cleared) its bank
+  logic claim;  // claim the block's bank this cycle
+  logic iss_adv;  // the issue register takes a slot this cycle
+  logic pix_live;  // slot is a pixel of the job
+  logic in_plane;  // the position lies inside the input
+  logic need_rd;  // the slot reads
+  logic straddle;  // the block's bytes span two words
+  logic [SPM_AW-1:0] gaddr;  // byte address of the block's first element
+  logic [PW-1:0] np_pad;  // pixel loop length
+  logic last_pix;
+  logic last_kx;
+  logic last_ky;
+  logic last_blk;
+  logic blk_end;  // the block's last slot moves this cycle
+  logic [3:0] bne;  // entries of the block that claims
+  logic signed [CW+1:0] py;  // position of the slot in the input
+  logic signed [CW+1:0] px;
 
   // ---------------------------------------------------------------- setup
   // Pixel p of the job is the p-th pixel in raster order from (oy0, ox0), wrapping at
@@ -281,70 +277,91 @@ module ri_vpp_pool
 
   // ---------------------------------------------------------------- issue sequence
   always_comb begin
-    np_pad = (job_r.npix < 5'(ACC_GAP)) ? PW'(ACC_GAP) : PW'(job_r.npix);
-    pix_live = (pix_r < PW'(job_r.npix));
-    in_plane = ($signed(iy0_r[pix_r[PIW-1:0]]) + $signed({1'b0, ky_r}) >= 0) &&
-        ($signed(iy0_r[pix_r[PIW-1:0]]) + $signed({1'b0, ky_r}) < $signed({1'b0, in_h_r})) &&
-        ($signed(ix0_r[pix_r[PIW-1:0]]) + $signed({1'b0, kx_r}) >= 0) &&
-        ($signed(ix0_r[pix_r[PIW-1:0]]) + $signed({1'b0, kx_r}) < $signed({1'b0, in_w_r}));
+    // BF16 sums wait ACC_GAP cycles between updates of one accumulator
+    np_pad = (is_bf16 && !is_max && npix_r < 5'(ACC_GAP)) ? PW'(ACC_GAP) : PW'(npix_r);
+    pix_live = (pix_r < PW'(npix_r));
+    py = $signed({iy0_r[pix_r[PIW-1:0]][CW], iy0_r[pix_r[PIW-1:0]]}) + $signed({2'b00, ky_r});
+    px = $signed({ix0_r[pix_r[PIW-1:0]][CW], ix0_r[pix_r[PIW-1:0]]}) + $signed({2'b00, kx_r});
+    in_plane = (py >= 0) && (py < $signed({2'b00, in_h_r})) && (px >= 0) &&
+        (px < $signed({2'b00, in_w_r}));
     need_rd = pix_live && in_plane;
     gaddr = base_r[pix_r[PIW-1:0]] + woff_r + choff_r;
-    straddle = ({1'b0, gaddr[OFFW-1:0]} + (OFFW + 1)'(grp_bytes)) > (OFFW + 1)'(NBY);
+    straddle = ({1'b0, gaddr[OFFW-1:0]} + bbytes_r) > (OFFW + 1)'(NBY);
     last_pix = (pix_r == np_pad - PW'(1));
     last_kx = (kx_r == win_w - CW'(1));
     last_ky = (ky_r == win_h - CW'(1));
-    last_ent = (ent_r == job_r.nent - 8'd1);
-    bank_free = !bank_busy_r[ent_r[0]];
-    claim = (state_r == ST_RUN) && !ent_open_r && bank_free;
-    run_slot = (state_r == ST_RUN) && ent_open_r;
+    last_blk = (9'(eb_r) + (is_bf16 ? 9'(NBE / 2) : 9'(NBE))) >= 9'(nent_r);
+    bne      = (9'(nent_r) - 9'(eb_r) > (is_bf16 ? 9'(NBE / 2) : 9'(NBE))) ?
+        (is_bf16 ? 4'(NBE / 2) : 4'(NBE)) : 4'(nent_r - eb_r);
+    claim = (state_r == ST_RUN) && !blk_open_r && !bank_busy_r[bptr_r];
+    run_slot = (state_r == ST_RUN) && blk_open_r;
     slot_go = run_slot && iss_adv;
+    blk_end = slot_go && last_pix && last_kx && last_ky;
   end
 
-  // An entry first claims its bank (one cycle: the bank is cleared), then issues.
+  // A block first claims its bank (one cycle: the bank is cleared), then issues.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_start) begin
-      ent_open_r <= 1'b0;
+      blk_open_r <= 1'b0;
     end else if (claim) begin
-      ent_open_r <= 1'b1;
-    end else if (slot_go && last_pix && last_kx && last_ky) begin
-      ent_open_r <= 1'b0;
+      blk_open_r <= 1'b1;
+    end else if (blk_end) begin
+      blk_open_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (claim) begin
+      bbytes_r <= is_bf16 ? (OFFW + 1)'({bne, 3'b000}) : (OFFW + 1)'({bne, 2'b00});
     end
   end
 
   // ---------------------------------------------------------------- issue register
-  // The slot the sequence produced last, with its read: valid, whether it reads, the word
-  // address (the second word's once the first of a straddling group was accepted), and
-  // what the slot delay line needs. It goes when its (last) read is accepted, or at once
-  // when it does not read.
-  logic            iv_r;  // the issue register holds a slot
-  logic            inrd_r;  // the slot reads
-  logic [  WA-1:0] iaddr_r;  // word address of its next read
-  logic            ihalf_r;  // first word of a straddling group accepted
-  logic            istrad_r;  // the group spans two words
-  logic [OFFW-1:0] ioff_r;
-  logic [  PW-1:0] ipix_r;
-  logic            ilive_r;  // a pixel of the job
-  logic            ibank_r;
-  logic            ilast_r;  // last slot of its entry
-  logic            iss_go;  // the issued slot goes this cycle
-  logic            iss_first;  // the first word of a straddling group is accepted
+  // The slot the sequence produced last, with its read: whether it reads, the word
+  // address (the second word's once the first of a straddling block was handed off), and
+  // the fields its read carries. A read slot goes when its (last) read is handed to the
+  // port register; a slot without a read goes when no read of this reader waits there,
+  // so that every slot reaches the accumulate stage in order, one per cycle at most.
+  logic             iv_r;  // the issue register holds a slot
+  logic             inrd_r;  // the slot reads
+  logic  [  WA-1:0] iaddr_r;  // word address of its next read
+  logic             ihalf_r;  // first word of a straddling block handed off
+  logic             istrad_r;  // the block spans two words
+  logic  [OFFW-1:0] ioff_r;
+  logic  [  PW-1:0] ipix_r;
+  logic             ilive_r;  // a pixel of the job
+  logic             ibank_r;
+  logic             ilast_r;  // last slot of its block
+  logic             handoff;  // a read moves into the port register
+  logic             iss_go;  // the issued slot goes this cycle
+  logic             iss_first;  // the first word of a straddling block is handed off
+  logic             in_port_r;  // a read of this reader waits in the port register
+  /* verilator lint_off UNUSEDSIGNAL */  // its valid bit is implied by the read
+  slot_t            rd_slot;  // slot fields of the offered read
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_t            pad_slot;  // a slot without a read entering the accumulate path
 
-  assign iss_go    = iv_r && (!inrd_r || (i_rd_ready && (ihalf_r || !istrad_r)));
-  assign iss_first = iv_r && inrd_r && istrad_r && !ihalf_r && i_rd_ready;
+  assign handoff   = o_rd_valid && i_rd_ready;
+  assign iss_go    = iv_r && (inrd_r ? (handoff && (ihalf_r || !istrad_r)) : !in_port_r);
+  assign iss_first = handoff && istrad_r && !ihalf_r;
   assign iss_adv   = !iv_r || iss_go;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_start) begin
-      iv_r    <= 1'b0;
-      ihalf_r <= 1'b0;
-    end else if (slot_go) begin
-      iv_r    <= 1'b1;
-      ihalf_r <= 1'b0;
-    end else if (iss_go) begin
-      iv_r    <= 1'b0;
-      ihalf_r <= 1'b0;
-    end else if (iss_first) begin
-      ihalf_r <= 1'b1;  // the second word follows
+      iv_r      <= 1'b0;
+      ihalf_r   <= 1'b0;
+      in_port_r <= 1'b0;
+    end else begin
+      in_port_r <= (in_port_r && !i_acc) || handoff;
+      if (slot_go) begin
+        iv_r    <= 1'b1;
+        ihalf_r <= 1'b0;
+      end else if (iss_go) begin
+        iv_r    <= 1'b0;
+        ihalf_r <= 1'b0;
+      end else if (iss_first) begin
+        ihalf_r <= 1'b1;  // the second word follows
+      end
     end
   end
 
@@ -356,7 +373,7 @@ module ri_vpp_pool
       ioff_r   <= gaddr[OFFW-1:0];
       ipix_r   <= pix_r;
       ilive_r  <= pix_live;
-      ibank_r  <= ent_r[0];
+      ibank_r  <= !bptr_r;  // the bank the block claimed
       ilast_r  <= last_pix && last_kx && last_ky;
     end else if (iss_first) begin
       iaddr_r <= iaddr_r + WA'(1);
@@ -364,30 +381,35 @@ module ri_vpp_pool
   end
 
   always_comb begin
-    o_rd_valid = iv_r && inrd_r;
-    o_rd_addr  = iaddr_r;
+    rd_slot        = '0;
+    rd_slot.hold   = istrad_r && !ihalf_r;
+    rd_slot.upd    = ilive_r && !rd_slot.hold;
+    rd_slot.off    = ioff_r;
+    rd_slot.pix    = ipix_r;
+    rd_slot.bank   = ibank_r;
+    rd_slot.last   = ilast_r && !rd_slot.hold;
+    rd_slot.valid  = 1'b1;
+    pad_slot       = '0;
+    pad_slot.upd   = ilive_r && !is_max;  // an average adds pad_value at padding positions
+    pad_slot.pad   = 1'b1;
+    pad_slot.off   = ioff_r;
+    pad_slot.pix   = ipix_r;
+    pad_slot.bank  = ibank_r;
+    pad_slot.last  = ilast_r;
+    pad_slot.valid = pad_slot.upd || pad_slot.last;
   end
 
-  always_comb begin
-    slot_nxt       = '0;
-    slot_nxt.hold  = inrd_r && istrad_r && !ihalf_r;
-    // a read updates when its (last) word is accepted; a padding position of an average
-    slot_nxt.upd   = iv_r && ilive_r && (inrd_r ? (i_rd_ready && !slot_nxt.hold) : !is_max);
-    slot_nxt.pad   = !inrd_r;
-    slot_nxt.off   = ioff_r;
-    slot_nxt.pix   = ipix_r;
-    slot_nxt.bank  = ibank_r;
-    slot_nxt.last  = iss_go && ilast_r;
-    slot_nxt.valid = slot_nxt.upd || slot_nxt.last || (slot_nxt.hold && i_rd_ready && iv_r);
-  end
+  assign o_rd_valid = iv_r && inrd_r;
+  assign o_rd_addr  = iaddr_r;
+  assign o_rd_tag   = rd_slot[TAG_W-1:0];
 
   always_comb begin
     state_nxt = state_r;
     case (state_r)
       ST_IDLE:  if (i_start) state_nxt = ST_SETUP;
       ST_SETUP: if (su_done_r) state_nxt = ST_RUN;
-      ST_RUN:   if (slot_go && last_pix && last_kx && last_ky && last_ent) state_nxt = ST_DONE;
-      ST_DONE:  if (bank_busy_r == 2'b00) state_nxt = ST_IDLE;
+      ST_RUN:   if (blk_end && last_blk) state_nxt = ST_DONE;
+      ST_DONE:  if (bank_busy_r == 2'b00 && !iv_r) state_nxt = ST_IDLE;
       default:  state_nxt = ST_IDLE;
     endcase
   end
@@ -395,23 +417,28 @@ module ri_vpp_pool
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       state_r <= ST_IDLE;
-      ent_r   <= '0;
+      eb_r    <= '0;
       ky_r    <= '0;
       kx_r    <= '0;
       pix_r   <= '0;
       woff_r  <= '0;
       wrow_r  <= '0;
       choff_r <= '0;
+      bptr_r  <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      if (claim) begin
+        bptr_r <= !bptr_r;
+      end
       if (i_start) begin
-        ent_r   <= '0;
+        eb_r    <= '0;
         ky_r    <= '0;
         kx_r    <= '0;
         pix_r   <= '0;
         woff_r  <= '0;
         wrow_r  <= '0;
         choff_r <= is_bf16 ? SPM_AW'({i_job.ch0, 1'b0}) : SPM_AW'(i_job.ch0);
+        bptr_r  <= 1'b0;
       end else if (slot_go) begin
         if (!last_pix) begin
           pix_r <= pix_r + PW'(1);
@@ -430,8 +457,8 @@ module ri_vpp_pool
             ky_r    <= '0;
             wrow_r  <= '0;
             woff_r  <= '0;
-            ent_r   <= ent_r + 8'd1;
-            choff_r <= choff_r + (is_bf16 ? SPM_AW'(8) : SPM_AW'(4));
+            eb_r    <= eb_r + (is_bf16 ? 8'(NBE / 2) : 8'(NBE));
+            choff_r <= choff_r + SPM_AW'(NBY);  // a block is one word of channels
           end
         end
       end
@@ -439,20 +466,35 @@ module ri_vpp_pool
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) job_r <= i_job;
+    if (i_start) begin
+      npix_r <= i_job.npix;
+      nent_r <= i_job.nent;
+    end
   end
 
   // ---------------------------------------------------------------- slot delay line
-  // slot_q[k] describes the slot issued k + 1 cycles ago; a read's response arrives with
+  // Every slot enters once, in order: a read slot in the cycle the port accepts its read
+  // (its fields come back as i_acc_tag), a slot without a read when it goes. slot_q[k] is
+  // the slot that entered k + 1 cycles ago; a read's response arrives with
   // slot_q[SPM_RD_LAT - 1]. rd_q tracks every accepted read, flushed or not, for o_idle.
-  slot_t [      XLAT-1:0] slot_q;
+  slot_t                  slot_in;
+  slot_t [SPM_RD_LAT-1:0] slot_q;
   logic  [SPM_RD_LAT-1:0] rd_q;
+
+  always_comb begin
+    slot_in = '0;
+    if (i_acc) begin
+      slot_in = slot_t'({1'b1, i_acc_tag});
+    end else if (iv_r && !inrd_r && !in_port_r) begin
+      slot_in = pad_slot;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       slot_q <= '0;
     end else begin
-      slot_q <= {slot_q[XLAT-2:0], slot_nxt};
+      slot_q <= {slot_q[SPM_RD_LAT-2:0], slot_in};
     end
   end
 
@@ -460,29 +502,27 @@ module ri_vpp_pool
     if (!i_rst_n) begin
       rd_q <= '0;
     end else begin
-      rd_q <= {rd_q[SPM_RD_LAT-2:0], o_rd_valid && i_rd_ready};
+      rd_q <= {rd_q[SPM_RD_LAT-2:0], i_acc};
     end
   end
 
   // ---------------------------------------------------------------- extract stage
   // The response of a slot's (last) read arrives with slot_q[SPM_RD_LAT-1]; a straddling
-  // group's first word was kept one cycle earlier. The group's eight bytes are taken at
-  // its byte offset from {second word, first word} and registered.
-  slot_t                rs;
-  logic  [      WB-1:0] hold_data_r;
-  logic  [    NSUB-1:0] hold_pois_r;
-  logic  [    2*WB-1:0] win;
-  logic  [   2*NBY-1:0] win_bpois;
-  logic  [GRP_BITS-1:0] grp_nxt;
-  logic  [         7:0] grp_bpois_nxt;
-  logic  [GRP_BITS-1:0] grp_r;
-  logic  [         7:0] grp_bpois_r;
-  slot_t                xs_r;
-  logic                 held_r;  // the first word of a straddling group is kept
+  // block's first word was kept one response earlier. The block's bytes are taken at its
+  // byte offset from {second word, first word} and registered.
+  slot_t             rs;
+  logic  [   WB-1:0] hold_data_r;
+  logic  [ NSUB-1:0] hold_pois_r;
+  logic  [ 2*WB-1:0] win;
+  logic  [2*NBY-1:0] win_bpois;
+  logic  [   WB-1:0] grp_nxt;
+  logic  [  NBY-1:0] grp_bpois_nxt;
+  logic  [   WB-1:0] grp_r;
+  logic  [  NBY-1:0] grp_bpois_r;
+  slot_t             xs_r;
+  logic              held_r;  // the first word of a straddling block is kept
 
-  always_comb begin
-    rs = slot_q[SPM_RD_LAT-1];
-  end
+  assign rs = slot_q[SPM_RD_LAT-1];
 
   always_ff @(posedge i_clk) begin
     if (rs.valid && rs.hold) begin
@@ -491,8 +531,8 @@ module ri_vpp_pool
     end
   end
 
-  // The second read of a straddling group is the next read after its first: the slot
-  // does not advance between them, so nothing else is issued in between.
+  // The second read of a straddling block is this reader's next read after its first:
+  // the slot does not advance between them.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       held_r <= 1'b0;
@@ -504,7 +544,6 @@ module ri_vpp_pool
   end
 
   always_comb begin
-    // a straddling group: the first word was kept; a single-word group: the response
     if (held_r) begin
       win = {i_rd_rsp_data, hold_data_r};
       for (int b = 0; b < NBY; b++) begin
@@ -518,10 +557,10 @@ module ri_vpp_pool
         win_bpois[NBY+b] = 1'b0;
       end
     end
-    grp_nxt       = win[{1'b0, rs.off, 3'b000}+:GRP_BITS];
-    grp_bpois_nxt = win_bpois[{1'b0, rs.off}+:8];
+    grp_nxt       = win[{1'b0, rs.off, 3'b000}+:WB];
+    grp_bpois_nxt = win_bpois[{1'b0, rs.off}+:NBY];
     if (rs.pad) begin
-      grp_nxt       = is_bf16 ? {4{i_layer.pad_value}} : {8{i_layer.pad_value[7:0]}};
+      grp_nxt       = is_bf16 ? {NCB{i_layer.pad_value}} : {NBY{i_layer.pad_value[7:0]}};
       grp_bpois_nxt = '0;
     end
   end
@@ -545,57 +584,76 @@ module ri_vpp_pool
   end
 
   // ---------------------------------------------------------------- accumulate stage
-  // acc_r[bank][row][pixel]; seen_r marks a maximum that has its first element. BF16 sums
-  // go through a two-stage fadd per row; the write-back lands ACC_GAP - 1 cycles later.
-  logic [31:0] acc_r[2][R][L];
-  logic pois_r[2][R][L];
-  logic seen_r[2][R][L];
-  logic nan_r[2][R][L];
-  logic [1:0] clr_bank;
-  logic [R-1:0][31:0] elem;  // element of each row, widened
-  logic [R-1:0] elem_pois;
-  logic [R-1:0][31:0] cur;  // accumulator read for the slot
-  logic [R-1:0][31:0] fsum;  // fadd result, two cycles later
-  slot_t fs_q[2];  // slot of the fadd in flight
+  // acc_r[bank][channel of the block][pixel], packed flip-flops; seen_r marks a maximum
+  // that has its first element. INT8 sums and maxima update in one cycle (a pixel may be
+  // updated every cycle); BF16 sums go through a two-stage fadd per channel whose result
+  // is written back ACC_GAP - 1 cycles after its operands were read.
+  logic  [    1:0][ NC-1:0][L-1:0][31:0] acc_r;
+  logic  [    1:0][ NC-1:0][L-1:0]       pois_r;
+  logic  [    1:0][ NC-1:0][L-1:0]       seen_r;
+  logic  [    1:0][NCB-1:0][L-1:0]       nan_r;
+  logic  [    1:0]                       clr_bank;
+  logic  [ NC-1:0][   31:0]              elem;  // element of each channel, widened
+  logic  [ NC-1:0]                       elem_pois;
+  logic  [ NC-1:0]                       elem_nan;
+  logic  [ NC-1:0][   31:0]              cur;  // accumulator read for the slot
+  logic  [NCB-1:0][   31:0]              fsum;  // fadd result, two cycles later
+  slot_t [    1:0]                       fs_q;  // slot of the fadd in flight
+  logic                                  fadd_en;
+  logic  [PIW-1:0]                       xp;  // pixel of the accumulate stage
+  logic  [PIW-1:0]                       fp;  // pixel of the fadd write-back
+
+  assign xp = xs_r.pix[PIW-1:0];
+  assign fp = fs_q[1].pix[PIW-1:0];
 
   always_comb begin
     clr_bank = '0;
-    if (claim) clr_bank[ent_r[0]] = 1'b1;
+    if (claim) clr_bank[bptr_r] = 1'b1;
   end
 
   always_comb begin
-    for (int r = 0; r < R; r++) begin
+    for (int c = 0; c < NC; c++) begin
       if (is_bf16) begin
         // bf2f: exact; subnormal inputs flushed to zero of their sign
-        elem[r] = (grp_r[16*r+7+:8] == 8'h00) ? {grp_r[16*r+15], 31'h0} : {grp_r[16*r+:16], 16'h0};
-        elem_pois[r] = grp_bpois_r[2*r] || grp_bpois_r[2*r+1];
+        if (c < NCB) begin
+          elem[c] = (grp_r[16*c+7+:8] == 8'h00) ? {grp_r[16*c+15], 31'h0} :
+              {grp_r[16*c+:16], 16'h0};
+          elem_pois[c] = grp_bpois_r[2*c] || grp_bpois_r[2*c+1];
+          elem_nan[c] = (grp_r[16*c+7+:8] == 8'hFF) && (grp_r[16*c+:7] != '0);
+        end else begin
+          elem[c]      = '0;
+          elem_pois[c] = 1'b0;
+          elem_nan[c]  = 1'b0;
+        end
       end else begin
-        elem[r]      = {{24{grp_r[8*r+7]}}, grp_r[8*r+:8]};
-        elem_pois[r] = grp_bpois_r[r];
+        elem[c]      = {{24{grp_r[8*c+7]}}, grp_r[8*c+:8]};
+        elem_pois[c] = grp_bpois_r[c];
+        elem_nan[c]  = 1'b0;
       end
-      cur[r] = acc_r[xs_r.bank][r][xs_r.pix[PIW-1:0]];
+      cur[c] = acc_r[xs_r.bank][c][xp];
     end
   end
 
-  for (genvar r = 0; r < R; r++) begin : g_fadd
+  // The binary32 adders advance only while a BF16 sum runs (operand gating).
+  assign fadd_en = is_bf16 && !is_max;
+
+  for (genvar c = 0; c < NCB; c++) begin : g_fadd
     ri_fp32_add #(
         .STAGES(2)
     ) u_fadd (
         .i_clk(i_clk),
-        .i_en (1'b1),
-        .i_a  (cur[r]),
-        .i_b  (elem[r]),
-        .o_sum(fsum[r])
+        .i_en (fadd_en),
+        .i_a  (cur[c]),
+        .i_b  (elem[c]),
+        .o_sum(fsum[c])
     );
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      fs_q[0] <= '0;
-      fs_q[1] <= '0;
+      fs_q <= '0;
     end else begin
-      fs_q[0] <= xs_r;
-      fs_q[1] <= fs_q[0];
+      fs_q <= {fs_q[0], xs_r};
     end
   end
 
@@ -607,59 +665,61 @@ module ri_vpp_pool
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < 2; b++) begin
       if (clr_bank[b]) begin
-        for (int r = 0; r < R; r++) begin
-          for (int p = 0; p < L; p++) begin
-            acc_r[b][r][p]  <= '0;
-            pois_r[b][r][p] <= 1'b0;
-            seen_r[b][r][p] <= 1'b0;
-            nan_r[b][r][p]  <= 1'b0;
-          end
+        for (int c = 0; c < NC; c++) begin
+          acc_r[b][c]  <= '0;
+          pois_r[b][c] <= '0;
+          seen_r[b][c] <= '0;
         end
+        nan_r[b] <= '0;
       end
     end
-    // INT8 and BF16 maximum: one cycle
+    // INT8 sum and maximum, BF16 maximum: one cycle
     if (xs_r.upd && !(is_bf16 && !is_max)) begin
-      for (int r = 0; r < R; r++) begin
+      for (int c = 0; c < NC; c++) begin
         if (!is_max) begin
-          acc_r[xs_r.bank][r][xs_r.pix[PIW-1:0]] <= cur[r] + elem[r];
+          acc_r[xs_r.bank][c][xp] <= cur[c] + elem[c];
         end else if (!is_bf16) begin
-          if (!seen_r[xs_r.bank][r][xs_r.pix[PIW-1:0]] || ($signed(elem[r]) > $signed(cur[r])))
-            acc_r[xs_r.bank][r][xs_r.pix[PIW-1:0]] <= elem[r];
+          if (!seen_r[xs_r.bank][c][xp] || ($signed(elem[c]) > $signed(cur[c]))) begin
+            acc_r[xs_r.bank][c][xp] <= elem[c];
+          end
         end else begin
-          if (!seen_r[xs_r.bank][r][xs_r.pix[PIW-1:0]] || (key16(
-                  elem[r][31:16]
-              ) > key16(
-                  cur[r][31:16]
-              )))
-            acc_r[xs_r.bank][r][xs_r.pix[PIW-1:0]] <= elem[r];
-          if ((grp_r[16*r+7+:8] == 8'hFF) && (grp_r[16*r+:7] != '0))
-            nan_r[xs_r.bank][r][xs_r.pix[PIW-1:0]] <= 1'b1;
+          if (!seen_r[xs_r.bank][c][xp] || (key16(elem[c][31:16]) > key16(cur[c][31:16]))) begin
+            acc_r[xs_r.bank][c][xp] <= elem[c];
+          end
         end
-        seen_r[xs_r.bank][r][xs_r.pix[PIW-1:0]] <= 1'b1;
-        pois_r[xs_r.bank][r][xs_r.pix[PIW-1:0]] <= pois_r[xs_r.bank][r][xs_r.pix[PIW-1:0]]
-                                                || elem_pois[r];
+        seen_r[xs_r.bank][c][xp] <= 1'b1;
+      end
+    end
+    if (xs_r.upd && is_bf16 && is_max) begin
+      for (int c = 0; c < NCB; c++) begin
+        if (elem_nan[c]) nan_r[xs_r.bank][c][xp] <= 1'b1;
+      end
+    end
+    if (xs_r.upd) begin
+      for (int c = 0; c < NC; c++) begin
+        pois_r[xs_r.bank][c][xp] <= pois_r[xs_r.bank][c][xp] || elem_pois[c];
       end
     end
     // BF16 sum: the fadd result of the slot two cycles back
     if (fs_q[1].upd && is_bf16 && !is_max) begin
-      for (int r = 0; r < R; r++) begin
-        acc_r[fs_q[1].bank][r][fs_q[1].pix[PIW-1:0]] <= fsum[r];
-      end
-    end
-    if (xs_r.upd && is_bf16 && !is_max) begin
-      for (int r = 0; r < R; r++) begin
-        pois_r[xs_r.bank][r][xs_r.pix[PIW-1:0]] <= pois_r[xs_r.bank][r][xs_r.pix[PIW-1:0]]
-                                                || elem_pois[r];
+      for (int c = 0; c < NCB; c++) begin
+        acc_r[fs_q[1].bank][c][fp] <= fsum[c];
       end
     end
   end
 
   // ---------------------------------------------------------------- entry hand-over
-  // The entry is complete ACC_TAIL cycles after its last slot reached the accumulate
-  // stage (the BF16 write-back is two cycles behind it).
+  // The block is complete ACC_TAIL cycles after its last slot reached the accumulate
+  // stage (the BF16 write-back is two cycles behind it); its entries are then offered in
+  // order, entry e' being the block's channels 4e' .. 4e' + 3.
   logic [ACC_TAIL-1:0] tail_q;
   logic [ACC_TAIL-1:0] tail_bank_q;
   logic [         1:0] full_r;
+  logic                ent_take;
+  logic                ent_last;  // the offered entry is its bank's last
+
+  assign ent_take = o_ent_valid && i_ent_ready;
+  assign ent_last = (4'(oe_r) == bank_ne_r[obank_r] - 4'd1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -676,16 +736,26 @@ module ri_vpp_pool
       bank_busy_r <= '0;
       full_r      <= '0;
       obank_r     <= 1'b0;
+      oe_r        <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (clr_bank[b]) bank_busy_r[b] <= 1'b1;
         if (tail_q[ACC_TAIL-1] && tail_bank_q[ACC_TAIL-1] == b[0]) full_r[b] <= 1'b1;
-        if (o_ent_valid && i_ent_ready && obank_r == b[0]) begin
+        if (ent_take && ent_last && obank_r == b[0]) begin
           full_r[b]      <= 1'b0;
           bank_busy_r[b] <= 1'b0;
         end
       end
-      if (o_ent_valid && i_ent_ready) obank_r <= ~obank_r;
+      if (ent_take) begin
+        oe_r <= ent_last ? '0 : oe_r + NBE_W'(1);
+        if (ent_last) obank_r <= !obank_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (clr_bank[b]) bank_ne_r[b] <= bne;
     end
   end
 
@@ -693,29 +763,33 @@ module ri_vpp_pool
     o_ent_valid = full_r[obank_r];
     for (int r = 0; r < R; r++) begin
       for (int p = 0; p < L; p++) begin
-        o_ent_data[r][p]   = (is_bf16 && nan_r[obank_r][r][p]) ? QNAN : acc_r[obank_r][r][p];
-        o_ent_poison[r][p] = pois_r[obank_r][r][p];
+        o_ent_data[r][p]   = acc_r[obank_r][{oe_r, 2'(r)}][p];
+        o_ent_poison[r][p] = pois_r[obank_r][{oe_r, 2'(r)}][p];
+        if (is_bf16 && ({oe_r, 2'(r)} < (NBE_W + 2)'(NCB))) begin
+          if (nan_r[obank_r][{oe_r, 2'(r)}][p]) o_ent_data[r][p] = QNAN;
+        end
       end
     end
   end
 
   always_comb begin
-    o_idle     = (state_r == ST_IDLE) && !iv_r && (rd_q == '0) && (full_r == '0);
+    o_idle     = (state_r == ST_IDLE) && !iv_r && !in_port_r && (rd_q == '0) && (full_r == '0);
     o_rsp_mine = rd_q[SPM_RD_LAT-1];
   end
 
   // ---------------------------------------------------------------- assertions
 `ifndef SYNTHESIS
-  // A read request is held until accepted.
+  // A read request is held until handed off.
   a_rd_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
       o_rd_addr
+  ) && $stable(
+      o_rd_tag
   ));
-  // Read responses come exactly SPM_RD_LAT cycles after an accepted read (the port is
-  // shared, so responses of other readers come as well).
-  a_rsp_lat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_q[SPM_RD_LAT-1] |-> i_rd_rsp_valid);
+  // At most one read of this reader waits in the port register; only it is accepted.
+  a_acc_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_acc |-> in_port_r);
   // An offered entry stays until taken.
   a_ent_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -726,20 +800,30 @@ module ri_vpp_pool
   // The registered layer decode matches the layer from the start of every job.
   a_start_decoded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> (is_bf16_r == (i_layer.dtype == DT_BF16))
-             && (is_max_r == (i_layer.mode == POOL_MAX)) && (in_h_r == i_layer.in_h)
+    i_start |-> (is_bf16 == (i_layer.dtype == DT_BF16))
+             && (is_max == (i_layer.mode == POOL_MAX)) && (in_h_r == i_layer.in_h)
              && (in_w_r == i_layer.in_w));
   a_job_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> (i_job.nent != 0) && (i_job.npix != 0) && (i_job.npix <= 5'(L)));
-  // An accumulator is never updated in two slots less than ACC_GAP cycles apart.
+  // A BF16 sum is never updated in two slots less than ACC_GAP cycles apart.
   a_gap1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    xs_r.upd && fs_q[0].upd |-> (xs_r.pix != fs_q[0].pix) || (xs_r.bank != fs_q[0].bank));
+    is_bf16 && !is_max && xs_r.upd && fs_q[0].upd |-> (xs_r.pix != fs_q[0].pix)
+      || (xs_r.bank != fs_q[0].bank));
   a_gap2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    xs_r.upd && fs_q[1].upd |-> (xs_r.pix != fs_q[1].pix) || (xs_r.bank != fs_q[1].bank));
-  // A bank is cleared only when it holds no entry.
+    is_bf16 && !is_max && xs_r.upd && fs_q[1].upd |-> (xs_r.pix != fs_q[1].pix)
+      || (xs_r.bank != fs_q[1].bank));
+  // A slot without a read never enters the delay line beside an accepted read.
+  a_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_acc |-> !(iv_r && !inrd_r && !in_port_r));
+  // A block's bytes fit in two words, and its entries in a bank.
+  a_blk_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    claim |-> (bne != 0) && (32'(bne) <= NBE));
+  // A bank is cleared only when it holds no block.
   for (genvar b = 0; b < 2; b++) begin : g_chk_bank
     a_clr_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

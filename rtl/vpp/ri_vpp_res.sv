@@ -5,9 +5,10 @@
 // takes the element at the pixel's byte lane, and the next word, prefetched. On i_start
 // (with i_en) every valid pixel's run is read word by word: a request register is loaded
 // from the pixels that have words left and a free buffer slot (read in flight counts as
-// taken), in round-robin order, and offered on the requester port until accepted. Every
-// accepted read is tracked for SPM_RD_LAT cycles; its response is written into its pixel's
-// buffer. o_avail[p] is high when pixel p's current word is present (always with the
+// taken), in round-robin order, and offered on the requester port until the read port
+// arbiter takes it (i_rd_ready) with the pixel as tag. Every read the port accepted
+// (i_acc, i_acc_tag) is tracked for SPM_RD_LAT cycles; its response is written into its
+// pixel's buffer. o_avail[p] is high when pixel p's current word is present (always with the
 // residual off or for lanes without a pixel). i_pop (a row issued) advances every valid
 // pixel's byte lane by the element size; the current word is dropped at its last element
 // or at the job's last row. i_flush empties the buffers and marks tracked reads for
@@ -17,48 +18,51 @@ module ri_vpp_res
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-    parameter  cfg_t        CFG  = CFG_VISION,
-    localparam int unsigned L    = CFG.NUM_LANES,
-    localparam int unsigned WB   = CFG.WORD_BITS,
-    localparam int unsigned NBY  = WB / 8,
-    localparam int unsigned NSUB = WB / SUB_BITS,
-    localparam int unsigned WA   = spm_waddr_w(CFG)
+    parameter  cfg_t        CFG   = CFG_VISION,
+    localparam int unsigned L     = CFG.NUM_LANES,
+    localparam int unsigned WB    = CFG.WORD_BITS,
+    localparam int unsigned NBY   = WB / 8,
+    localparam int unsigned NSUB  = WB / SUB_BITS,
+    localparam int unsigned WA    = spm_waddr_w(CFG),
+    localparam int unsigned PIX_W = (L > 1) ? $clog2(L) : 1
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_flush,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_flush,
     // job
-    input  logic                        i_start,          // pixel addresses are valid
-    input  logic                        i_en,             // the layer adds a residual
-    input  logic                        i_esz2,           // two-byte elements (BF16)
-    input  logic [    10:0]             i_nbytes,         // bytes per pixel, 1..1024
-    input  logic [   L-1:0]             i_lane_mask,      // lanes holding a pixel
-    input  logic [   L-1:0][SPM_AW-1:0] i_res_addr,       // byte address of element ch0
+    input  logic                         i_start,          // pixel addresses are valid
+    input  logic                         i_en,             // the layer adds a residual
+    input  logic                         i_esz2,           // two-byte elements (BF16)
+    input  logic [     10:0]             i_nbytes,         // bytes per pixel, 1..1024
+    input  logic [    L-1:0]             i_lane_mask,      // lanes holding a pixel
+    input  logic [    L-1:0][SPM_AW-1:0] i_res_addr,       // byte address of element ch0
     // requester port of the shared scratchpad read port
-    output logic                        o_rd_valid,
-    input  logic                        i_rd_ready,
-    output logic [  WA-1:0]             o_rd_addr,
-    input  logic [  WB-1:0]             i_rd_rsp_data,    // response bus (every requester)
-    input  logic [NSUB-1:0]             i_rd_rsp_poison,
-    output logic                        o_rsp_mine,       // this cycle's response is ours
-    output logic                        o_rsp_store,      // a word is stored (FIFO ID 11)
-    input  logic                        i_rsp_flip,       // store it with inverted parity
-    input  logic                        i_test_en,        // clock-gate test enable
+    output logic                         o_rd_valid,
+    input  logic                         i_rd_ready,
+    output logic [   WA-1:0]             o_rd_addr,
+    output logic [PIX_W-1:0]             o_rd_tag,         // pixel of the read
+    input  logic                         i_acc,            // the port accepted a read of ours
+    input  logic [PIX_W-1:0]             i_acc_tag,        // ... its pixel
+    input  logic [   WB-1:0]             i_rd_rsp_data,    // response bus (every requester)
+    input  logic [ NSUB-1:0]             i_rd_rsp_poison,
+    output logic                         o_rsp_mine,       // this cycle's response is ours
+    output logic                         o_rsp_store,      // a word is stored (FIFO ID 17)
+    input  logic                         i_rsp_flip,       // store it with inverted parity
+    input  logic                         i_test_en,        // clock-gate test enable
     // elements of the next row
-    output logic [   L-1:0]             o_avail,
-    output logic [   L-1:0][      15:0] o_elem,
-    output logic [   L-1:0]             o_elem_poison,    // poisoned or failed parity
-    output logic                        o_perr,           // a used word failed parity
-    input  logic                        i_pop,            // a row was issued
-    input  logic                        i_row_last,       // it is the job's last row
+    output logic [    L-1:0]             o_avail,
+    output logic [    L-1:0][      15:0] o_elem,
+    output logic [    L-1:0]             o_elem_poison,    // poisoned or failed parity
+    output logic                         o_perr,           // a used word failed parity
+    input  logic                         i_pop,            // a row was issued
+    input  logic                         i_row_last,       // it is the job's last row
     // status
-    output logic                        o_busy,
-    output logic                        o_rd_busy         // tracked reads (incl. discarded)
+    output logic                         o_busy,
+    output logic                         o_rd_busy         // tracked reads (incl. discarded)
 );
 
   localparam int unsigned LB = $clog2(NBY);
   localparam int unsigned D = 2;  // words buffered per pixel
-  localparam int unsigned PIX_W = (L > 1) ? $clog2(L) : 1;
   localparam int unsigned LAT = SPM_RD_LAT;
   localparam int unsigned SUB_B = SUB_BITS / 8;
   localparam int unsigned SUB_W = (NSUB > 1) ? $clog2(NSUB) : 1;
@@ -157,19 +161,21 @@ module ri_vpp_res
 
   assign o_rd_valid = req_v_r;
   assign o_rd_addr  = req_addr_r;
+  assign o_rd_tag   = req_pix_r;
 
   // ------------------------------------------------------------ response tracking
   logic [LAT:1]            trk_vld_r;
   logic [LAT:1]            trk_keep_r;
   logic [LAT:1][PIX_W-1:0] trk_pix_r;
+  logic                    in_port_r;  // a read handed off waits in the port register
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trk_vld_r  <= '0;
       trk_keep_r <= '0;
     end else begin
-      trk_vld_r[1]  <= rd_acc;
-      trk_keep_r[1] <= rd_acc && !i_flush;
+      trk_vld_r[1]  <= i_acc;
+      trk_keep_r[1] <= i_acc && !i_flush;
       for (int unsigned k = 2; k <= LAT; k++) begin
         trk_vld_r[k]  <= trk_vld_r[k-1];
         trk_keep_r[k] <= trk_keep_r[k-1] && !i_flush;
@@ -177,7 +183,14 @@ module ri_vpp_res
     end
   end
   always_ff @(posedge i_clk) begin
-    trk_pix_r[1] <= req_pix_r;
+    if (!i_rst_n || i_flush) begin
+      in_port_r <= 1'b0;
+    end else begin
+      in_port_r <= (in_port_r && !i_acc) || rd_acc;
+    end
+  end
+  always_ff @(posedge i_clk) begin
+    trk_pix_r[1] <= i_acc_tag;
     for (int unsigned k = 2; k <= LAT; k++) begin
       trk_pix_r[k] <= trk_pix_r[k-1];
     end
@@ -326,14 +339,14 @@ module ri_vpp_res
   assign o_perr = |new_err;
 
   always_comb begin
-    o_busy = req_v_r || (|trk_vld_r);
+    o_busy = req_v_r || in_port_r || (|trk_vld_r);
     for (int unsigned p = 0; p < L; p++) begin
       if (cnt_r[p] != '0 || infl_r[p] != '0 || wleft_r[p] != '0) begin
         o_busy = 1'b1;
       end
     end
   end
-  assign o_rd_busy = |trk_vld_r;
+  assign o_rd_busy = in_port_r || (|trk_vld_r);
 
   // ------------------------------------------------------------ parameter checks
   if (NBY < SUB_B || (NBY & (NBY - 1)) != 0) begin : g_bad_word

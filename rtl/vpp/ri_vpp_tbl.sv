@@ -8,8 +8,13 @@
 //   BF16 output: the BF16 value as a signed integer of its magnitude with its sign
 //                (-0 = +0 = 0, a subnormal reads as zero, order by value); a NaN
 //                breakpoint compares above every lane value (bp <= y never holds).
-// o_poison is set when any table word arrived poisoned since the last i_clear.
-// Latency: a write is visible the next cycle. No handshake.
+// Parity (FIFO ID 19, data field only): each entry stores one even-parity bit over its
+// key, slope and offset, computed at the write (inverted for the lowest entry written in
+// a cycle of i_flip). The check runs on the stored entries and is registered (tbl_perr_r);
+// o_poison is set while any entry fails it, and when any table word arrived poisoned since
+// the last i_clear. o_perr reports a failing table once per load, at the first row that
+// uses it (i_use). Latency: a write is visible the next cycle, its parity check the cycle
+// after (no row uses the table within two cycles of a write, asserted). No handshake.
 module ri_vpp_tbl
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -29,6 +34,10 @@ module ri_vpp_tbl
     input  logic [     7:0]         i_wr_idx,     // entry of sub-word 0 (signed)
     input  logic [  WB-1:0]         i_wr_data,
     input  logic [NSUB-1:0]         i_wr_poison,
+    output logic                    o_store,      // a table entry is written (FIFO ID 19)
+    input  logic                    i_flip,       // ... with its parity inverted
+    input  logic                    i_use,        // a row using the table is issued
+    output logic                    o_perr,       // the table fails parity (once per load)
     // table contents
     output logic [  NE-1:0][KW-1:0] o_key,        // entry 0's key is unused
     output logic [  NE-1:0][  15:0] o_slope,
@@ -39,8 +48,14 @@ module ri_vpp_tbl
   logic     [  NE-1:0][  15:0] slope_r;
   logic     [  NE-1:0][  15:0] offset_r;
   logic     [  NE-1:0][KW-1:0] key_r;
+  logic     [  NE-1:0]         par_r;  // even parity over key, slope and offset
   logic                        pois_r;
+  logic                        tbl_perr_r;  // a stored entry fails its parity check
+  logic                        rep_r;  // the failing table was reported
   pwl_ent_t [NSUB-1:0]         wr_ent;
+  logic     [NSUB-1:0]         wr_in;  // sub-word s lands in the table
+  logic     [NSUB-1:0]         wr_flip;  // sub-word s is stored with inverted parity
+  logic     [NSUB-1:0][KW-1:0] wr_key;
 
   // Comparison key of one breakpoint.
   function automatic logic [KW-1:0] bp_key(input logic [15:0] bp, input logic bf16);
@@ -71,17 +86,59 @@ module ri_vpp_tbl
   assign wr_ent = i_wr_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Sub-words inside the table; the injection flips the lowest one of the cycle.
+  always_comb begin
+    for (int unsigned s = 0; s < NSUB; s++) begin
+      wr_in[s]  = i_wr && ((i_wr_idx + 8'(s)) < 8'(NE));
+      wr_key[s] = bp_key(wr_ent[s].bp, i_bf16);
+    end
+  end
+
+  always_comb begin
+    wr_flip = '0;
+    for (int unsigned s = 0; s < NSUB; s++) begin
+      wr_flip[s] = i_flip && wr_in[s] && ((wr_in & ((NSUB'(1) << s) - NSUB'(1))) == '0);
+    end
+  end
+  assign o_store = |wr_in;
+
   always_ff @(posedge i_clk) begin
     for (int unsigned e = 0; e < NE; e++) begin
       for (int unsigned s = 0; s < NSUB; s++) begin
         if (i_wr && (i_wr_idx + 8'(s) == 8'(e))) begin
           slope_r[e]  <= wr_ent[s].slope;
           offset_r[e] <= wr_ent[s].offset;
-          key_r[e]    <= bp_key(wr_ent[s].bp, i_bf16);
+          key_r[e]    <= wr_key[s];
+          par_r[e]    <= ^{wr_key[s], wr_ent[s].slope, wr_ent[s].offset} ^ wr_flip[s];
         end
       end
     end
   end
+
+  // Parity check of the stored table, registered: the 64 checks and their OR are a stage
+  // of their own, off the row issue path.
+  logic [NE-1:0] ent_perr;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NE; e++) begin
+      ent_perr[e] = ^{key_r[e], slope_r[e], offset_r[e], par_r[e]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tbl_perr_r <= 1'b0;
+      rep_r      <= 1'b0;
+    end else begin
+      tbl_perr_r <= |ent_perr;
+      if (i_clear) begin
+        rep_r <= 1'b0;
+      end else if (o_perr) begin
+        rep_r <= 1'b1;
+      end
+    end
+  end
+  assign o_perr = i_use && tbl_perr_r && !rep_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -104,7 +161,7 @@ module ri_vpp_tbl
       o_offset[e] = offset_r[e];
     end
   end
-  assign o_poison = pois_r;
+  assign o_poison = pois_r || tbl_perr_r;
 
   // ------------------------------------------------------------ parameter checks
   if ($bits(pwl_ent_t) != SUB_BITS) begin : g_bad_ent
@@ -115,6 +172,9 @@ module ri_vpp_tbl
   a_wr_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_wr))
   else $error("ri_vpp_tbl: write strobe unknown");
+  a_use_after_load :  // the registered parity check covers every write before a use
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_use |-> !i_wr && !$past(i_wr))
+  else $error("ri_vpp_tbl: a row used the table within two cycles of a table write");
 `endif
 
 endmodule

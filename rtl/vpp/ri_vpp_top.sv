@@ -12,7 +12,8 @@
 // up (Sensor-hub: one per two cycles, a record spanning two scratchpad words).
 // o_poison_cnt is the number of poisoned 64-bit lanes of the write accepted in the
 // previous cycle. i_flush abandons the job without releasing its bank. o_err reports
-// parity errors of the read-response storage and the pending output words. Output and
+// parity errors of the parameter response FIFO, the residual word buffers, the pending
+// output words, the PWL table and the drain buffer (FIFO IDs 16..20). Output and
 // residual addresses follow the job's out_base (vpp_job_t). No combinational path from
 // an input to an output.
 module ri_vpp_top
@@ -72,6 +73,12 @@ module ri_vpp_top
     output logic                                 o_inj_done
 );
 
+  // Read tags: the parameter reader's read kind, the residual reader's pixel, the pooling
+  // reader's slot; the arbiter carries the widest.
+  localparam int unsigned POOL_TAG_W = clog2(NBY) + 10;
+  localparam int unsigned RPIX_W = (L > 1) ? $clog2(L) : 1;
+  localparam int unsigned ARB_TAG_W = (POOL_TAG_W > RPIX_W) ? POOL_TAG_W : RPIX_W;
+
   // ------------------------------------------------------------ controller
   logic                                          prm_start;
   logic      [     SPM_AW-1:0]                   prm_base;
@@ -100,7 +107,16 @@ module ri_vpp_top
   logic                                          row_res_en;
   logic                                          prm_rsp_store;
   logic                                          res_rsp_store;
-  logic                                          flip_rsp;
+  logic                                          flip_prm;
+  logic                                          flip_res;
+  logic                                          tbl_store;
+  logic                                          flip_tbl;
+  logic                                          tbl_perr;
+  logic                                          eb_store;
+  logic                                          flip_eb_data;
+  logic                                          flip_eb_ctrl;
+  logic                                          eb_perr_data;
+  logic                                          eb_perr_ctrl;
   logic                                          prm_perr;
   logic                                          res_perr;
   logic                                          pend_store;
@@ -136,6 +152,14 @@ module ri_vpp_top
   logic                                          pool_rd_valid;
   logic                                          pool_rd_ready;
   logic      [         WA-1:0]                   pool_rd_addr;
+  logic      [ POOL_TAG_W-1:0]                   pool_rd_tag;
+  logic                                          prm_rd_tag;
+  logic      [     RPIX_W-1:0]                   res_rd_tag;
+  logic                                          prm_acc;
+  logic                                          res_port_acc;
+  logic      [  ARB_TAG_W-1:0]                   acc_tag;
+  logic                                          arb_busy;
+  logic                                          is_pool_r;
   logic                                          pool_rsp_mine;
   logic                                          pool_idle;
   logic                                          tbl_wr;
@@ -183,7 +207,7 @@ module ri_vpp_top
       .i_rec            (rec),
       .i_rec_poison     (rec_poison),
       .o_rec_pop        (rec_pop),
-      .i_prm_busy       (prm_busy),
+      .i_prm_busy       (prm_busy || arb_busy),
       .o_tbl_load       (tbl_load),
       .o_tbl_base       (tbl_base),
       .i_tbl_poison     (tbl_poison),
@@ -204,6 +228,11 @@ module ri_vpp_top
       .o_param          (row_param),
       .o_acc            (row_acc),
       .o_poison         (row_poison),
+      .o_eb_store       (eb_store),
+      .i_eb_flip_data   (flip_eb_data),
+      .i_eb_flip_ctrl   (flip_eb_ctrl),
+      .o_eb_perr_data   (eb_perr_data),
+      .o_eb_perr_ctrl   (eb_perr_ctrl),
       .i_credit_ret     (credit_ret),
       .i_be_busy        (pipe_busy || xp_busy),
       .o_busy           (ctrl_busy)
@@ -224,11 +253,14 @@ module ri_vpp_top
       .o_rd_valid     (prm_rd_valid),
       .i_rd_ready     (prm_rd_ready),
       .o_rd_addr      (prm_rd_addr),
+      .o_rd_tag       (prm_rd_tag),
+      .i_acc          (prm_acc),
+      .i_acc_tag      (acc_tag[0]),
       .i_rd_rsp_data  (i_rd_rsp_data),
       .i_rd_rsp_poison(i_rd_rsp_poison),
       .o_rsp_mine     (prm_rsp_mine),
       .o_rsp_store    (prm_rsp_store),
-      .i_rsp_flip     (flip_rsp),
+      .i_rsp_flip     (flip_prm),
       .o_tbl_wr       (tbl_wr),
       .o_tbl_wr_idx   (tbl_wr_idx),
       .o_tbl_wr_data  (tbl_wr_data),
@@ -254,6 +286,10 @@ module ri_vpp_top
       .i_wr_idx   (tbl_wr_idx),
       .i_wr_data  (tbl_wr_data),
       .i_wr_poison(tbl_wr_poison),
+      .o_store    (tbl_store),
+      .i_flip     (flip_tbl),
+      .i_use      (row_valid && (act_e'(row_act) == ACT_PWL)),
+      .o_perr     (tbl_perr),
       .o_key      (tbl_key),
       .o_slope    (tbl_slope),
       .o_offset   (tbl_offset),
@@ -294,11 +330,14 @@ module ri_vpp_top
       .o_rd_valid     (res_rd_valid),
       .i_rd_ready     (res_rd_ready),
       .o_rd_addr      (res_rd_addr),
+      .o_rd_tag       (res_rd_tag),
+      .i_acc          (res_port_acc && !is_pool_r),
+      .i_acc_tag      (acc_tag[RPIX_W-1:0]),
       .i_rd_rsp_data  (i_rd_rsp_data),
       .i_rd_rsp_poison(i_rd_rsp_poison),
       .o_rsp_mine     (res_rsp_mine),
       .o_rsp_store    (res_rsp_store),
-      .i_rsp_flip     (flip_rsp),
+      .i_rsp_flip     (flip_res),
       .i_test_en      (i_test_en),
       .o_avail        (res_avail),
       .o_elem         (res_elem),
@@ -315,7 +354,6 @@ module ri_vpp_top
   // no input reaches o_rd_valid or o_rd_addr. The layer is loaded at least one cycle
   // before the first job of its command, and a reader offers reads only after its job
   // was accepted (asserted).
-  logic is_pool_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -326,7 +364,8 @@ module ri_vpp_top
   end
 
   ri_vpp_rdarb #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .TAG_W(ARB_TAG_W)
   ) u_rdarb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -334,12 +373,18 @@ module ri_vpp_top
       .i_prm_valid(prm_rd_valid),
       .o_prm_ready(prm_rd_ready),
       .i_prm_addr (prm_rd_addr),
+      .i_prm_tag  (ARB_TAG_W'(prm_rd_tag)),
       .i_res_valid(is_pool_r ? pool_rd_valid : res_rd_valid),
       .o_res_ready(res_port_ready),
       .i_res_addr (is_pool_r ? pool_rd_addr : res_rd_addr),
+      .i_res_tag  (is_pool_r ? ARB_TAG_W'(pool_rd_tag) : ARB_TAG_W'(res_rd_tag)),
       .o_rd_valid (o_rd_valid),
       .i_rd_ready (i_rd_ready),
-      .o_rd_addr  (o_rd_addr)
+      .o_rd_addr  (o_rd_addr),
+      .o_prm_acc  (prm_acc),
+      .o_res_acc  (res_port_acc),
+      .o_acc_tag  (acc_tag),
+      .o_busy     (arb_busy)
   );
 
   // A pool command has no residual: its pooling reader takes the residual reader's slot of
@@ -364,7 +409,9 @@ module ri_vpp_top
       .o_rd_valid     (pool_rd_valid),
       .i_rd_ready     (pool_rd_ready),
       .o_rd_addr      (pool_rd_addr),
-      .i_rd_rsp_valid (i_rd_rsp_valid),
+      .o_rd_tag       (pool_rd_tag),
+      .i_acc          (res_port_acc && is_pool_r),
+      .i_acc_tag      (acc_tag[POOL_TAG_W-1:0]),
       .i_rd_rsp_data  (i_rd_rsp_data),
       .i_rd_rsp_poison(i_rd_rsp_poison),
       .o_rsp_mine     (pool_rsp_mine),
@@ -466,49 +513,54 @@ module ri_vpp_top
   );
 
   assign o_idle = !(ctrl_busy || prm_busy || prm_rd_busy || res_busy || res_rd_busy || !pool_idle
-                  || pipe_busy || xp_busy);
+                  || arb_busy || pipe_busy || xp_busy);
 
   // ------------------------------------------------------------ parity injection, reports
-  // FIFO 0 of the injection cell is ID 11 (read-response storage, data field only: its
-  // control strobe is never set), FIFO 1 is ID 12 (pending output words, both fields
-  // written by one store).
-  localparam fifo_id_t FIFO_ID_RSP = FID_VPP_PRM;
-  localparam int unsigned INJ_N = 2;
-  localparam int unsigned INJ_RSP = 0;
-  localparam int unsigned INJ_PEND = 1;
+  // FIFOs of the injection cell, IDs FID_VPP_PRM .. FID_VPP_DRAIN in order: the parameter
+  // response FIFO, the residual word buffers and the PWL table have a data field only
+  // (both strobes driven, both flips ORed, so either field bit reaches them); the pending
+  // output words and the drain buffer write both fields with one store.
+  localparam int unsigned INJ_N = 5;
+  localparam int unsigned INJ_PRM = 0;
+  localparam int unsigned INJ_RES = 1;
+  localparam int unsigned INJ_PEND = 2;
+  localparam int unsigned INJ_PWL = 3;
+  localparam int unsigned INJ_DRAIN = 4;
 
-  logic [INJ_N-1:0] inj_wr_data;
-  logic [INJ_N-1:0] inj_wr_ctrl;
+  logic [INJ_N-1:0] inj_wr;
   logic [INJ_N-1:0] inj_flip_data;
   logic [INJ_N-1:0] inj_flip_ctrl;
-  logic             unused_flip_rsp_ctrl;
 
   always_comb begin
-    inj_wr_data           = '0;
-    inj_wr_ctrl           = '0;
-    inj_wr_data[INJ_RSP]  = prm_rsp_store || res_rsp_store;
-    inj_wr_data[INJ_PEND] = pend_store;
-    inj_wr_ctrl[INJ_PEND] = pend_store;
+    inj_wr            = '0;
+    inj_wr[INJ_PRM]   = prm_rsp_store;
+    inj_wr[INJ_RES]   = res_rsp_store;
+    inj_wr[INJ_PEND]  = pend_store;
+    inj_wr[INJ_PWL]   = tbl_store;
+    inj_wr[INJ_DRAIN] = eb_store;
   end
 
   ri_fifo_inj #(
       .N   (INJ_N),
-      .BASE(FIFO_ID_RSP)
+      .BASE(FID_VPP_PRM)
   ) u_inj (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_csr      (i_csr),
-      .i_wr_data  (inj_wr_data),
-      .i_wr_ctrl  (inj_wr_ctrl),
+      .i_wr_data  (inj_wr),
+      .i_wr_ctrl  (inj_wr),
       .o_flip_data(inj_flip_data),
       .o_flip_ctrl(inj_flip_ctrl),
       .o_inj_done (o_inj_done)
   );
 
-  assign flip_rsp             = inj_flip_data[INJ_RSP];
-  assign flip_pend_data       = inj_flip_data[INJ_PEND];
-  assign flip_pend_ctrl       = inj_flip_ctrl[INJ_PEND];
-  assign unused_flip_rsp_ctrl = inj_flip_ctrl[INJ_RSP];  // ID 11 has no control field
+  assign flip_prm       = inj_flip_data[INJ_PRM] || inj_flip_ctrl[INJ_PRM];
+  assign flip_res       = inj_flip_data[INJ_RES] || inj_flip_ctrl[INJ_RES];
+  assign flip_pend_data = inj_flip_data[INJ_PEND];
+  assign flip_pend_ctrl = inj_flip_ctrl[INJ_PEND];
+  assign flip_tbl       = inj_flip_data[INJ_PWL] || inj_flip_ctrl[INJ_PWL];
+  assign flip_eb_data   = inj_flip_data[INJ_DRAIN];
+  assign flip_eb_ctrl   = inj_flip_ctrl[INJ_DRAIN];
 
   // A data-field or control-field parity error detected in a cycle gives one registered
   // report the cycle after (the control class when both occur); addr and info are zero.
@@ -516,8 +568,8 @@ module ri_vpp_top
   logic     perr_data;
   logic     perr_ctrl;
 
-  assign perr_data = prm_perr || res_perr || pend_perr_data;
-  assign perr_ctrl = pend_perr_ctrl;
+  assign perr_data = prm_perr || res_perr || pend_perr_data || tbl_perr || eb_perr_data;
+  assign perr_ctrl = pend_perr_ctrl || eb_perr_ctrl;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -527,6 +579,13 @@ module ri_vpp_top
     end
   end
   assign o_err = err_r;
+
+  // The injection cell numbers its FIFOs from FID_VPP_PRM on.
+  if (32'(FID_VPP_RES) != 32'(FID_VPP_PRM) + INJ_RES || 32'(FID_VPP_PEND) != 32'(FID_VPP_PRM) + INJ_PEND
+      || 32'(FID_VPP_PWL) != 32'(FID_VPP_PRM) + INJ_PWL
+      || 32'(FID_VPP_DRAIN) != 32'(FID_VPP_PRM) + INJ_DRAIN) begin : g_bad_ids
+    $error("ri_vpp_top: post-processor FIFO IDs must be consecutive from FID_VPP_PRM");
+  end
 
 `ifndef SYNTHESIS
   a_bf16_align :

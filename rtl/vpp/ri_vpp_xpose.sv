@@ -6,7 +6,7 @@
 // at the job's last row (partial word, byte strobes). The issue logic sends a completing
 // row only while the pixel's pending register is free (one credit per pixel, returned on
 // o_credit_ret when the word moves to the output register), so a completed word never
-// finds its pending register occupied. Pending words carry parity (FIFO ID 12): a data
+// finds its pending register occupied. Pending words carry parity (FIFO ID 18): a data
 // error poisons the failing sub-words, a control error drops the write (o_perr_*).
 // Write port: the output register holds one word with address, strobes and per-64-bit
 // poison until i_wr_ready (valid/ready, stable while waiting); the lowest-numbered
@@ -49,7 +49,7 @@ module ri_vpp_xpose
     output logic [ NBY-1:0]             o_wr_strb,
     output logic [NSUB-1:0]             o_wr_poison,
     output logic [     7:0]             o_poison_cnt,  // of the write accepted last cycle
-    // parity of the pending words (FIFO ID 12)
+    // parity of the pending words (FIFO ID 18)
     output logic                        o_pend_store,  // a pending word is stored
     input  logic                        i_flip_data,   // store it with inverted data parity
     input  logic                        i_flip_ctrl,   // ... or inverted control parity
