@@ -6,24 +6,25 @@ bias, requantization or conversion to BF16, residual add and activation, exactly
 numerics chapter (Output path, PWL table) defines them. Sub-blocks, one file each in
 ``rtl/vpp``:
 
-============== ==========================================================================
-module         function
-============== ==========================================================================
-ri_vpp_ctrl    job sequencing, drain requests, two-entry buffer, row issue, write credits
-ri_vpp_param   parameter record prefetch and PWL table load through the read port
-ri_vpp_tbl     PWL table registers and breakpoint comparison keys
-ri_vpp_res     residual reader: per-pixel two-word buffers, element extraction
-ri_vpp_rdarb   read-port arbiter of the parameter and residual (or pooling) readers
-ri_vpp_pool    pooling reader: pool job values from the input tensor
-ri_vpp_addr    output address of each pixel of the job
-ri_vpp_pipe    row pipeline: control fields and parameters beside ``NUM_LANES`` lanes
-ri_vpp_lane    one lane: integer requantization, residual, INT8 sum, PWL, activation
-ri_vpp_lane_fp binary32 front of a lane: bias ``fadd`` or ``i2f``, ``fmul``, ``f2i``,
-               BF16 residual ``fadd``
-ri_vpp_xpose   transpose buffer and the write port
-ri_vpp_top     the sub-blocks, parity error injection (FIFO IDs 16 to 20, common cell
-               ``ri_fifo_inj``) and the error report
-============== ==========================================================================
+=============== ==========================================================================
+module          function
+=============== ==========================================================================
+ri_vpp_ctrl     job sequencing, drain requests, two-entry buffer, row issue, write credits
+ri_vpp_param    parameter record prefetch and PWL table load through the read port
+ri_vpp_tbl      PWL table registers and breakpoint comparison keys
+ri_vpp_res      residual reader: per-pixel two-word buffers, element extraction
+ri_vpp_rdarb    read-port arbiter of the parameter and residual (or pooling) readers
+ri_vpp_pool     pooling reader: pool job values from the input tensor
+ri_vpp_pool_org window origins and base addresses of a pool job's pixels
+ri_vpp_addr     output address of each pixel of the job
+ri_vpp_pipe     row pipeline: control fields and parameters beside ``NUM_LANES`` lanes
+ri_vpp_lane     one lane: integer requantization, residual, INT8 sum, PWL, activation
+ri_vpp_lane_fp  binary32 front of a lane: bias ``fadd`` or ``i2f``, ``fmul``, ``f2i``,
+                BF16 residual ``fadd``
+ri_vpp_xpose    transpose buffer and the write port
+ri_vpp_top      the sub-blocks, parity error injection (FIFO IDs 16 to 20, common cell
+                ``ri_fifo_inj``) and the error report
+=============== ==========================================================================
 
 The binary32 cells are common cells (``rtl/common``, listed in ``rtl/vpp/vpp.f`` until
 they move to the common list): ``ri_fp32_mul`` (``fmul``), ``ri_fp_cvt_i2f``,
@@ -77,10 +78,15 @@ residual costs one word per pixel per 32 rows (plus one per pixel for a misalign
 start), a BF16 residual one word per pixel per 16 rows. BF16 outputs fill a word every 16
 rows per pixel, so they need one write word per row on Vision-inference.
 
-Measured in a private unit check with the scratchpad always ready, from job acceptance
-to the bank release, a full pass of 128 entries (512 rows, 16 pixels; the figures
-include the parameter latency, address set-up and drain latency; the first job of a PWL
-command also loads the table):
+With the record cache (Vision-inference) only a pass's first job reads records; the
+later jobs of the pass read the residual only, one word per row for a BF16 residual, so
+the unit keeps one row per cycle with a BF16 output and a BF16 residual while the read
+port accepts a word per cycle (the pass's first job: 1.5 words per row).
+
+Measured before the record cache, in a private unit check with the scratchpad always
+ready, from job acceptance to the bank release, a full pass of 128 entries (512 rows, 16
+pixels; the figures include the parameter latency, address set-up and drain latency;
+the first job of a PWL command also loads the table):
 
 =========================================== ================ =====================
 case (Vision-inference)                     cycles           port limit
@@ -95,9 +101,7 @@ BF16 output, BF16 residual                  641 - 1017       1.5 read words per 
 Sensor-hub (32 entries, 128 rows): 338 - 405 cycles without and 358 - 380 with an INT8
 residual; its 64-bit read port needs two words per record, so it issues at most one row
 every two cycles. Between jobs the unit adds the pipeline depth (17) and the last writes
-(about 20 + ``NUM_LANES`` cycles). These rates are above the array's rate for the layers
-of the performance targets (INT8, no residual); a BF16 residual layer is limited by the
-single read port.
+(about 20 + ``NUM_LANES`` cycles). That unit check was not rerun with the record cache.
 
 Parameter prefetch
 ------------------
@@ -111,9 +115,29 @@ Sensor-hub (64-bit words) assembles a record from two words. A record is poisone
 either of its sub-words was returned poisoned or fails its parity check; the poison is
 ORed into every output of that channel.
 
-Every read the prefetcher has accepted is tracked for ``SPM_RD_LAT`` cycles; the
-response in that cycle is its own. A flush marks the tracked reads for discard;
+Every read the port accepted for the prefetcher is tracked for ``SPM_RD_LAT`` cycles;
+the response in that cycle is its own. A flush marks the tracked reads for discard;
 ``o_idle`` stays low until they have responded.
+
+Record cache (``WORD_BITS`` >= 128, Vision-inference). The pixel groups of a pass use
+the same records (the command processor's loop nest runs the groups of a pass one after
+the other), so the prefetcher keeps the words of one pass's records in a RAM
+(``ri_ram_1p``, ``4*E/2`` = 256 words of 256 data bits with their four poison and four
+parity bits; by the wrapper's least-area rule eight ``fakeram7_256x34`` macros side by
+side). The cache is named by the first record
+word and the word count of the job that filled it. A job with the same first word and
+count takes its record words from the cache, one per cycle, under the same credit as
+scratchpad reads (FIFO room), and issues no record read; any other job reads its records
+from the scratchpad and writes each arriving word into the cache (when the pass fits, at
+most 256 words). The first job of every command (the job at the origin, which also loads
+the PWL table) never uses the cache, so records written by software between commands are
+always read again; within a command the parameter region is not written (resident
+operands). The cache words keep the parity computed on arrival, with the poison bits:
+a word corrupted in the RAM fails its parity check when its record is presented, exactly
+like a word of the response FIFO (ID 16: the record is poisoned and the error reported);
+an ID 16 injection inverts the parity of the next word stored in the FIFO, from either
+source, and never of the cache copy. A flush empties the cache. Sensor-hub has no cache
+(a record is two 64-bit words; its rate is one row per two cycles in any case).
 
 PWL table
 ---------
@@ -417,9 +441,12 @@ of the accumulator drain. Ports, all on ``i_clk``:
   INT32 (sign-extended maximum or sum); BF16 values are binary32 (``bf2f`` of the
   maximum or the ``fadd`` sum). A value is poisoned when any element read for it came
   from a poisoned sub-word.
-* Reads: ``o_rd_valid``/``i_rd_ready``/``o_rd_addr`` (held until accepted), responses
-  ``SPM_RD_LAT`` cycles after acceptance; ``o_rsp_mine`` marks the cycles that carry a
-  response of this reader (the port is shared).
+* Reads: ``o_rd_valid``/``i_rd_ready``/``o_rd_addr``/``o_rd_tag`` (held until the
+  arbiter takes the read into the port register), ``i_acc``/``i_acc_tag`` (the port
+  accepted a read of this reader, with its slot fields), responses ``SPM_RD_LAT`` cycles
+  after acceptance; ``o_rsp_mine`` marks the cycles that carry a response of this reader
+  (the port is shared). The window origins and base addresses of the pixels come from
+  ``ri_vpp_pool_org``.
 
 Sequence. A start computes, one pixel per cycle in a three-stage pipeline, each pixel's
 window origin ``(oy*stride - pad_top, ox*stride - pad_left)`` and its base address
@@ -467,6 +494,29 @@ about ``NUM_LANES + 4`` cycles and, after the last block, its entries through th
 pipeline (four rows per entry). The parameter reader shares the port (one record word per
 two channels at Vision-inference).
 
+Measured (Vision-inference, private check from the top-level bench, from the command's
+doorbell to its completion record, input elements consumed per cycle: every element of
+a window position inside the input counts once per output pixel; the operands resident,
+the bus ideal):
+
+=================================================== ========== ======== ============
+pool command (64 channels, 32 x 32 input, HWC,      elements   cycles   elements per
+dense)                                                                  cycle
+=================================================== ========== ======== ============
+INT8 max 3 x 3, stride 2, padding 1 (16 x 16 out)   141,376    6,574    21.5
+INT8 global average                                 65,536     2,213    29.6
+BF16 max 3 x 3, stride 2, padding 1                 141,376    11,139   12.7
+BF16 global average                                 65,536     16,518   4.0
+=================================================== ========== ======== ============
+
+The target (INT8, Vision-inference) is 80 % of 16 elements per cycle, 12.8: both INT8
+cases meet it. The previous reader (four channels of one pixel per slot, one slot per
+cycle) was bounded by 4 elements per cycle. BF16 blocks are half as wide (16 channels);
+the BF16 global average has one pixel, so every slot is followed by two idle slots (the
+fadd spacing): 16 elements per three cycles at best, measured 4.0. Interleaving the
+blocks of a pixel would remove the idle slots but needs every block's accumulators at
+once; it is not done.
+
 Hook-up. The controller accepts a pool job like a compute job (parameter prefetch and
 pixel addresses start), pulses ``i_start``, takes entries from the reader into its
 two-entry buffer instead of draining a bank, and neither waits for nor releases a bank.
@@ -484,7 +534,31 @@ bank, a bank cleared only when free.
 Verification
 ------------
 
-Per-job output base (this version): a private bench (not part of the repository)
+Parity IDs, pooling on full words, registered read port and record cache (this
+version): the top-level tests ``conv1x1``, ``bf16_matmul``, ``int8_bf16out``,
+``bf16_int8out``, ``act_int8``, ``act_bf16``, ``residual_int8``, ``residual_bf16``,
+``fused_int8``, ``fused_bf16``, ``pool_int8``, ``pool_bf16``, ``pool_stall`` and
+``poison_feat`` pass in both configurations (``_v``, ``_s``), checked byte for byte
+against the reference model. The pooling and BF16 residual figures above come from a
+private variant of the top-level BF16 performance test (not part of the repository).
+The unit bench ``dv/unit/vpp`` (``ri_tb_vpp_param``, runs ``vpp_param_vis``,
+``vpp_param_vis2``, ``vpp_param_sen``) drives the parameter reader behind the read-port
+arbiter with a scratchpad model of random read ready and a random record consumer, over
+commands of one to several passes and one to four pixel groups per pass: every record
+and its poison against the memory image, the table words of a command's first job, the
+record words read per job (all of them for a pass's first job, after a flush and on a
+command whose region was rewritten; none for a later job of a pass at
+Vision-inference), and one report with the poison of that word's records for a word
+injected in the FIFO (from the scratchpad or from the cache). Seeds 1 to 6 pass in both
+configurations (Vision-inference: 36 to 55 jobs per seed, 15 to 29 from the cache, 4 to
+9 injections into cached words). Planted faults in a copy of ``ri_vpp_param``: the cache
+never used, the injection not applied to cached words, the cache write address not
+advanced, the flush not emptying the cache, each fail on seeds 1 and 2; the cache used on
+a command's first job fails on seed 2 only (seed 1 rewrites no region under the same
+key); dropping the word count from the key is not detected (within a command a pass's
+first word determines its count, so the compare is redundant).
+
+Per-job output base (previous version): a private bench (not part of the repository)
 drives ``ri_vpp_top`` alone in both configurations with 12 random layers per seed (INT8
 or BF16 output, ``out_c`` 1..40, padded pixel and row pitches, residual on or off, up to
 four entries per pass) and gives every job a random base (the previous job's base one

@@ -27,81 +27,82 @@ module ri_vpp_ctrl
     localparam int unsigned EW = acc_entry_w(CFG),
     localparam int unsigned NBY = CFG.WORD_BITS / 8
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_flush,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_flush,
     // layer fields
-    input logic [15:0] i_out_c,
-    input logic [SPM_AW-1:0] i_param_base,
-    input logic [1:0] i_act,
-    input logic i_res_en,
-    input logic i_esz2,  // BF16 output elements
+    input  logic      [      15:0]                   i_out_c,
+    input  logic      [SPM_AW-1:0]                   i_param_base,
+    input  logic      [       1:0]                   i_act,
+    input  logic                                     i_res_en,
+    input  logic                                     i_esz2,             // BF16 output elements
     // jobs
-    input logic i_job_valid,
-    output logic o_job_ready,
+    input  logic                                     i_job_valid,
+    output logic                                     o_job_ready,
     /* verilator lint_off UNUSEDSIGNAL */  // oy0 and ox0 are used by ri_vpp_addr
-    input vpp_job_t i_job,
+    input  vpp_job_t                                 i_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic o_job_done,
+    output logic                                     o_job_done,
     // accumulator banks and drain port
-    input logic [1:0] i_bank_full,
-    output logic o_bank_release,
-    output logic o_bank_release_id,
-    output logic o_drain_valid,
-    output logic o_drain_bank,
-    output logic [EW-1:0] o_drain_entry,
-    input logic i_drain_valid,
-    input logic [R-1:0][L-1:0][31:0] i_drain_data,
-    input logic [R-1:0][L-1:0] i_drain_poison,
+    input  logic      [       1:0]                   i_bank_full,
+    output logic                                     o_bank_release,
+    output logic                                     o_bank_release_id,
+    output logic                                     o_drain_valid,
+    output logic                                     o_drain_bank,
+    output logic      [    EW-1:0]                   o_drain_entry,
+    input  logic                                     i_drain_valid,
+    input  logic      [     R-1:0][     L-1:0][31:0] i_drain_data,
+    input  logic      [     R-1:0][     L-1:0]       i_drain_poison,
     // pooling reader (pool jobs take their entries from it instead of a bank)
-    input logic i_pool_max,  // max pooling
-    output logic o_pool_start,
-    input logic i_pool_ent_valid,
-    output logic o_pool_ent_ready,
-    input logic [R-1:0][L-1:0][31:0] i_pool_ent_data,
-    input logic [R-1:0][L-1:0] i_pool_ent_poison,
+    input  logic                                     i_pool_max,         // max pooling
+    output logic                                     o_pool_start,
+    input  logic                                     i_pool_ent_valid,
+    output logic                                     o_pool_ent_ready,
+    input  logic      [     R-1:0][     L-1:0][31:0] i_pool_ent_data,
+    input  logic      [     R-1:0][     L-1:0]       i_pool_ent_poison,
     // parameter prefetch
-    output logic o_prm_start,
-    output logic [SPM_AW-1:0] o_prm_base,
-    output logic [9:0] o_prm_nrec,
-    input logic i_rec_valid,
-    input ch_param_t i_rec,
-    input logic i_rec_poison,
-    output logic o_rec_pop,
-    input logic i_prm_busy,
-    output logic o_tbl_load,
-    output logic [SPM_AW-1:0] o_tbl_base,
-    input logic i_tbl_poison,
+    output logic                                     o_prm_start,
+    output logic      [SPM_AW-1:0]                   o_prm_base,
+    output logic      [       9:0]                   o_prm_nrec,
+    input  logic                                     i_rec_valid,
+    input  ch_param_t                                i_rec,
+    input  logic                                     i_rec_poison,
+    output logic                                     o_rec_pop,
+    input  logic                                     i_prm_busy,
+    output logic                                     o_prm_first,        // job at the origin
+    output logic                                     o_tbl_load,
+    output logic      [SPM_AW-1:0]                   o_tbl_base,
+    input  logic                                     i_tbl_poison,
     // residual reader
-    output logic o_res_start,
-    output logic [10:0] o_res_nbytes,
-    input logic [L-1:0] i_res_avail,
-    input logic i_res_busy,
+    output logic                                     o_res_start,
+    output logic      [      10:0]                   o_res_nbytes,
+    input  logic      [     L-1:0]                   i_res_avail,
+    input  logic                                     i_res_busy,
     // pixel addresses
-    output logic o_addr_start,
-    input logic i_addr_done,
-    input logic [L-1:0][SPM_AW-1:0] i_pix_addr,
+    output logic                                     o_addr_start,
+    input  logic                                     i_addr_done,
+    input  logic      [     L-1:0][SPM_AW-1:0]       i_pix_addr,
     // row issue to the lane pipeline
-    output logic o_row_valid,
-    output logic o_row_first,
-    output logic o_row_last,
-    output logic [L-1:0] o_lane_mask,
-    output logic [L-1:0] o_comp_mask,
-    output logic [1:0] o_act,
-    output logic o_res_en,
-    output ch_param_t o_param,
-    output logic [L-1:0][31:0] o_acc,
-    output logic [L-1:0] o_poison,
+    output logic                                     o_row_valid,
+    output logic                                     o_row_first,
+    output logic                                     o_row_last,
+    output logic      [     L-1:0]                   o_lane_mask,
+    output logic      [     L-1:0]                   o_comp_mask,
+    output logic      [       1:0]                   o_act,
+    output logic                                     o_res_en,
+    output ch_param_t                                o_param,
+    output logic      [     L-1:0][      31:0]       o_acc,
+    output logic      [     L-1:0]                   o_poison,
     // drain-buffer parity (FIFO ID 20)
-    output logic o_eb_store,  // an entry is written
-    input logic i_eb_flip_data,  // ... data parity inverted
-    input logic i_eb_flip_ctrl,  // ... control parity inverted
-    output logic o_eb_perr_data,  // a value failed parity
-    output logic o_eb_perr_ctrl,  // an entry's fields failed
+    output logic                                     o_eb_store,         // entry written
+    input  logic                                     i_eb_flip_data,     // invert data parity
+    input  logic                                     i_eb_flip_ctrl,     // invert ctrl parity
+    output logic                                     o_eb_perr_data,     // value failed parity
+    output logic                                     o_eb_perr_ctrl,     // entry fields failed
     // transpose-buffer credits and back-end status
-    input logic [L-1:0] i_credit_ret,
-    input logic i_be_busy,
-    output logic o_busy
+    input  logic      [     L-1:0]                   i_credit_ret,
+    input  logic                                     i_be_busy,
+    output logic                                     o_busy
 );
 
   localparam int unsigned LB = $clog2(NBY);
@@ -182,9 +183,10 @@ module ri_vpp_ctrl
   assign o_prm_base = i_param_base + SPM_AW'({i_job.ch0, 4'h0});
   assign o_prm_nrec = nrec;
   assign o_addr_start = job_acc;
-  // The first job of a command starts at the origin; the table follows the last record.
-  assign o_tbl_load = (act_e'(i_act) == ACT_PWL) && (i_job.ch0 == '0) && (i_job.oy0 == '0)
-                   && (i_job.ox0 == '0);
+  // The first job of a command starts at the origin: it loads the table (PWL layers) and
+  // refills the parameter cache.
+  assign o_prm_first = (i_job.ch0 == '0) && (i_job.oy0 == '0) && (i_job.ox0 == '0);
+  assign o_tbl_load = (act_e'(i_act) == ACT_PWL) && o_prm_first;
   assign o_tbl_base = i_param_base + SPM_AW'({i_out_c, 4'h0});
 
   always_ff @(posedge i_clk) begin

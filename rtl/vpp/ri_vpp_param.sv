@@ -1,21 +1,20 @@
-// ri_vpp_param: per-channel parameter prefetch and PWL table load. On i_start it reads,
-// through its requester port of the shared read port, first the 64-entry PWL table when
-// i_tbl_load is set (512 bytes from i_tbl_base, written straight into the table registers
-// on o_tbl_wr_*), then the scratchpad words holding the i_nrec 16-byte records from
-// i_base, as fast as the port accepts. Record reads are limited by a credit (record
-// reads in flight + words held <= response FIFO depth), since responses cannot be
-// back-pressured; table reads need no room. Records leave in order on o_rec_*
-// (first-word fall-through, i_rec_pop takes one). WORD_BITS >= 128: a word holds
-// WORD_BITS/128 records, the first one selected by the base address. WORD_BITS = 64: a
-// record is two words, so at most one record every two cycles. Reads are handed to the
-// read port arbiter (i_rd_ready) with their kind as tag; i_acc marks the cycle the port
-// accepted one, from which its response is tracked. A record is poisoned when
-// any sub-word it came from is, or fails its parity (FIFO ID 16, one bit per sub-word over
-// data and poison); a failing word is reported once (o_perr), at its first record. Every accepted read is tracked for SPM_RD_LAT cycles;
-// the response in that cycle belongs to this reader. i_flush drops the FIFO and marks the
-// tracked reads for discard (o_idle stays low until they have responded).
-// Latency: first record SPM_RD_LAT + 1 cycles after its read is accepted; the table is
-// complete before the first record is presented (in-order responses).
+// ri_vpp_param: per-channel parameter prefetch and PWL table load. On i_start it reads
+// first the 64-entry PWL table when i_tbl_load is set (512 bytes from i_tbl_base, written
+// into the table registers on o_tbl_wr_*), then the words holding the i_nrec 16-byte
+// records from i_base, as fast as the read port arbiter takes them (i_rd_ready, with the
+// read kind as tag; i_acc marks the port's acceptance, SPM_RD_LAT cycles before the
+// response). Record reads are limited by a credit (reads in flight + words held <= FIFO
+// depth); table reads need no room. Records leave in order on o_rec_* (first-word
+// fall-through). WORD_BITS >= 128: WORD_BITS/128 records per word; WORD_BITS = 64: two
+// words per record, one record per two cycles at most. A record is poisoned when a
+// sub-word it came from is, or fails its parity (FIFO ID 16, one bit per sub-word over
+// data and poison; a failing word reports once on o_perr). Record cache (WORD_BITS >= 128,
+// a RAM of one pass's record words with their poison and parity): a job with the cached
+// pass's first word and word count, other than a command's first job (i_first), takes its
+// words from it, one per cycle under the same credit, and reads no record; any other job
+// reads and refills it. i_flush drops the FIFO, the cache and the tracked reads.
+// Latency: first record SPM_RD_LAT + 1 cycles after its read is accepted (two cycles
+// after the start from the cache); the table is complete before the first record.
 module ri_vpp_param
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -31,6 +30,9 @@ module ri_vpp_param
     input  logic                   i_flush,
     // job
     input  logic                   i_start,          // one-cycle start of a job's records
+    /* verilator lint_off UNUSEDSIGNAL */  // used by the record cache only
+    input  logic                   i_first,          // with i_start: the command's first job
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [SPM_AW-1:0] i_base,           // byte address of the first record
     input  logic      [       9:0] i_nrec,           // records of the job, 1..pass_channels
     input  logic                   i_tbl_load,       // with i_start: load the PWL table first
@@ -71,6 +73,9 @@ module ri_vpp_param
   localparam int unsigned LAT = SPM_RD_LAT;
   localparam int unsigned TBL_BYTES = PWL_ENTRIES * PWL_ENT_BYTES;
   localparam int unsigned SUB_B = SUB_BITS / 8;
+  localparam bit CACHE = (WB >= 128);  // records of a pass kept for its later jobs
+  localparam int unsigned CD = (ACC_ROWS * acc_entries(CFG) + RPW - 1) / RPW;  // words
+  localparam int unsigned CAW = clog2(CD);
 
   // ------------------------------------------------------------ read issue
   logic [    WA-1:0] raddr_r;  // next word to read
@@ -87,6 +92,10 @@ module ri_vpp_param
   /* verilator lint_on UNUSEDSIGNAL */
   logic [      10:0] nwords;
   logic [       7:0] ntwords;
+  logic              c_hit;  // with i_start: the job's records are cached
+  logic              c_rd;  // a cache word is read this cycle
+  logic              c_rsp;  // a cache word arrives (RAM read data) this cycle
+  logic              c_busy;  // cache words still to read or arriving
 
   // Words spanned: from the first record's word to the last record's last byte.
   assign last_byte  = i_base + SPM_AW'({i_nrec, 4'h0}) - SPM_AW'(1);
@@ -108,7 +117,7 @@ module ri_vpp_param
       rwords_r <= '0;
       twords_r <= '0;
     end else if (i_start) begin
-      rwords_r <= nwords;
+      rwords_r <= c_hit ? 11'd0 : nwords;
       twords_r <= i_tbl_load ? ntwords : 8'd0;
     end else if (rd_acc) begin
       if (rd_tbl) begin
@@ -177,7 +186,8 @@ module ri_vpp_param
     end else if (i_flush) begin
       rec_infl_r <= '0;
     end else begin
-      rec_infl_r <= rec_infl_r + CNT_W'(rd_acc && !rd_tbl) - CNT_W'(rsp_rec);
+      rec_infl_r <= rec_infl_r + CNT_W'(rd_acc && !rd_tbl) + CNT_W'(c_rd) - CNT_W'(rsp_rec)
+          - CNT_W'(c_rsp);
     end
   end
 
@@ -213,7 +223,26 @@ module ri_vpp_param
       head_perr[j] = ^{fifo_data[SUB_BITS*j+:SUB_BITS], fifo_data[WB+j], fifo_data[WB+NSUB+j]};
     end
   end
-  assign o_rsp_store = rsp_rec;
+  logic            fifo_push;
+  logic [  FW-1:0] fifo_in;
+  logic [  FW-1:0] c_rdata;  // cache word: {parity, poison, data}
+  /* verilator lint_off UNUSEDSIGNAL */  // used by the record cache only
+  logic [NSUB-1:0] rsp_par;  // parity of the arriving word, not inverted
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned j = 0; j < NSUB; j++) begin
+      rsp_par[j] = ^{i_rd_rsp_data[SUB_BITS*j+:SUB_BITS], i_rd_rsp_poison[j]};
+    end
+  end
+
+  // A word enters the FIFO from the scratchpad or from the cache (never both in a cycle:
+  // a job takes its records from one of them); either way an injection inverts the
+  // parity of the word stored in the FIFO.
+  assign fifo_push = rsp_rec || c_rsp;
+  assign fifo_in = c_rsp ? {c_rdata[FW-1-:NSUB] ^ {NSUB{i_rsp_flip}}, c_rdata[WB+NSUB-1:0]}
+                         : {push_par, i_rd_rsp_poison, i_rd_rsp_data};
+  assign o_rsp_store = fifo_push;
   logic fifo_perr;
 
   ri_fifo #(
@@ -224,15 +253,99 @@ module ri_vpp_param
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
-      .i_push_valid(rsp_rec),
+      .i_push_valid(fifo_push),
       .o_push_ready(fifo_push_ready),
-      .i_push_data ({push_par, i_rd_rsp_poison, i_rd_rsp_data}),
+      .i_push_data (fifo_in),
       .o_pop_valid (fifo_valid),
       .i_pop_ready (fifo_pop),
       .o_pop_data  (fifo_data),
       .o_count     (fifo_cnt),
       .o_parity_err(fifo_perr)
   );
+
+  // ------------------------------------------------------------ record cache
+  if (CACHE) begin : g_cache
+    logic           key_v_r;  // the cache holds the words of the pass named by the key
+    logic [ WA-1:0] key_addr_r;  // first record word of that pass
+    logic [   10:0] key_n_r;  // its word count
+    logic           fill_r;  // the job's record words are written into the cache
+    logic [CAW-1:0] fidx_r;  // cache entry of the next arriving record word
+    logic [   10:0] crd_r;  // cache words still to read (a cached job)
+    logic [CAW-1:0] cidx_r;  // next cache word to read
+    logic           c_rsp_r;  // the RAM read data is valid
+    logic           c_wr;
+
+    assign c_hit = key_v_r && !i_first && (key_addr_r == WA'(i_base[SPM_AW-1:LB]))
+                && (key_n_r == nwords);
+    assign c_rd = (crd_r != '0) && ((32'(rec_infl_r) + 32'(fifo_cnt)) < DEPTH);
+    assign c_wr = fill_r && rsp_rec;
+    assign c_rsp = c_rsp_r && !i_flush;
+    assign c_busy = (crd_r != '0) || c_rsp_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        key_v_r <= 1'b0;
+        fill_r  <= 1'b0;
+        crd_r   <= '0;
+        c_rsp_r <= 1'b0;
+      end else begin
+        c_rsp_r <= c_rd;
+        if (i_start) begin
+          crd_r <= c_hit ? nwords : 11'd0;
+          if (!c_hit) begin
+            // a pass that does not fit is not cached
+            key_v_r <= (32'(nwords) <= CD);
+            fill_r  <= (32'(nwords) <= CD);
+          end
+        end else if (c_rd) begin
+          crd_r <= crd_r - 11'd1;
+        end
+        if (c_wr && 32'(fidx_r) == CD - 1) begin
+          fill_r <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_start) begin
+        cidx_r <= '0;
+        fidx_r <= '0;
+        if (!c_hit) begin
+          key_addr_r <= WA'(i_base[SPM_AW-1:LB]);
+          key_n_r    <= nwords;
+        end
+      end else begin
+        if (c_rd) cidx_r <= cidx_r + CAW'(1);
+        if (c_wr) fidx_r <= fidx_r + CAW'(1);
+      end
+    end
+
+    // The cache keeps the words' true parity; an injection applies to the FIFO only.
+    ri_ram_1p #(
+        .WIDTH(FW),
+        .DEPTH(CD)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (c_rd || c_wr),
+        .i_we   (c_wr),
+        .i_addr (c_wr ? fidx_r : cidx_r),
+        .i_wdata({rsp_par, i_rd_rsp_poison, i_rd_rsp_data}),
+        .o_rdata(c_rdata)
+    );
+
+`ifndef SYNTHESIS
+    a_cache_port :  // a job fills the cache or reads it, never both
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(c_rd && c_wr));
+    a_cache_src :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(c_rsp && rsp_rec));
+`endif
+  end else begin : g_no_cache
+    assign c_hit   = 1'b0;
+    assign c_rd    = 1'b0;
+    assign c_rsp   = 1'b0;
+    assign c_busy  = 1'b0;
+    assign c_rdata = '0;
+  end
 
   // ------------------------------------------------------------ record extraction
   logic [9:0] rrec_r;  // records still to present
@@ -338,7 +451,8 @@ module ri_vpp_param
     assign fifo_pop = (fifo_valid && !have_low_r && (rrec_r != '0)) || (o_rec_valid && i_rec_pop);
   end
 
-  assign o_busy = (rwords_r != '0) || (twords_r != '0) || in_port_r || (|trk_vld_r) || fifo_valid;
+  assign o_busy = (rwords_r != '0) || (twords_r != '0) || in_port_r || (|trk_vld_r) || fifo_valid
+      || c_busy;
   assign o_rd_busy = in_port_r || (|trk_vld_r);
 
   // ------------------------------------------------------------ parameter checks

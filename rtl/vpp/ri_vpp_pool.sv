@@ -165,11 +165,8 @@ module ri_vpp_pool
   logic obank_r;  // bank offered next at the output
   logic [NBE_W-1:0] oe_r;  // entry of that bank offered next
 
-  // per-pixel setup: window origin and base address, one pixel per cycle (flip-flops)
-  logic [PW-1:0] su_pix_r;
-  logic [CW-1:0] su_oy_r;
-  logic [CW-1:0] su_ox_r;
-  logic su_done_r;
+  // per-pixel window origin and base address (ri_vpp_pool_org)
+  logic su_done;
   logic [L-1:0][CW:0] iy0_r;
   logic [L-1:0][CW:0] ix0_r;
   logic [L-1:0][SPM_AW-1:0] base_r;
@@ -195,85 +192,28 @@ module ri_vpp_pool
   logic signed [CW+1:0] px;
 
   // ---------------------------------------------------------------- setup
-  // Pixel p of the job is the p-th pixel in raster order from (oy0, ox0), wrapping at
-  // out_w; its window origin is (oy*stride - pad_top, ox*stride - pad_left) and its base
-  // address in_base + origin_y*in_row_pitch + origin_x*in_pix_pitch. One pixel per cycle:
-  // origin (stage 1), the two products (stage 2), the sum (stage 3).
-  localparam int unsigned MW = SPM_AW + CW + 2;  // product width
-  logic signed [   CW:0] su_iy0;
-  logic signed [   CW:0] su_ix0;
-  logic                  su_v1_r;
-  logic                  su_v2_r;
-  logic        [PIW-1:0] su_p1_r;
-  logic        [PIW-1:0] su_p2_r;
-  logic signed [   CW:0] su_iy1_r;
-  logic signed [   CW:0] su_ix1_r;
-  /* verilator lint_off UNUSEDSIGNAL */  // addresses wrap at SPM_AW bits
-  logic signed [ MW-1:0] su_my2_r;
-  logic signed [ MW-1:0] su_mx2_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                  su_last_r;
-
-  always_comb begin
-    su_iy0 = $signed({1'b0, (stride == 2'd2) ? {su_oy_r[CW-2:0], 1'b0} : su_oy_r}) -
-        $signed({{(CW - 2) {1'b0}}, pad_top});
-    su_ix0 = $signed({1'b0, (stride == 2'd2) ? {su_ox_r[CW-2:0], 1'b0} : su_ox_r}) -
-        $signed({{(CW - 2) {1'b0}}, pad_left});
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || i_start) begin
-      su_v1_r <= 1'b0;
-      su_v2_r <= 1'b0;
-    end else begin
-      su_v1_r <= (state_r == ST_SETUP) && !su_last_r;
-      su_v2_r <= su_v1_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    su_p1_r  <= su_pix_r[PIW-1:0];
-    su_iy1_r <= su_iy0;
-    su_ix1_r <= su_ix0;
-    su_p2_r  <= su_p1_r;
-    su_my2_r <= MW'(su_iy1_r * $signed({1'b0, i_layer.in_row_pitch}));
-    su_mx2_r <= MW'(su_ix1_r * $signed({1'b0, i_layer.in_pix_pitch}));
-    if (su_v1_r) begin
-      iy0_r[su_p1_r] <= su_iy1_r;
-      ix0_r[su_p1_r] <= su_ix1_r;
-    end
-    if (su_v2_r) begin
-      base_r[su_p2_r] <= i_layer.in_base + SPM_AW'(su_my2_r) + SPM_AW'(su_mx2_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      su_pix_r  <= '0;
-      su_oy_r   <= '0;
-      su_ox_r   <= '0;
-      su_last_r <= 1'b0;
-      su_done_r <= 1'b0;
-    end else if (i_start) begin
-      su_pix_r  <= '0;
-      su_oy_r   <= i_job.oy0;
-      su_ox_r   <= i_job.ox0;
-      su_last_r <= 1'b0;
-      su_done_r <= 1'b0;
-    end else if (state_r == ST_SETUP) begin
-      su_done_r <= su_last_r && !su_v1_r && !su_v2_r;
-      if (!su_last_r) begin
-        su_pix_r  <= su_pix_r + PW'(1);
-        su_last_r <= (su_pix_r == PW'(L - 1));
-        if (su_ox_r == i_layer.out_w - 16'd1) begin
-          su_ox_r <= '0;
-          su_oy_r <= su_oy_r + 16'd1;
-        end else begin
-          su_ox_r <= su_ox_r + 16'd1;
-        end
-      end
-    end
-  end
+  ri_vpp_pool_org #(
+      .CFG(CFG)
+  ) u_org (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_start    (i_start),
+      .i_oy0      (i_job.oy0),
+      .i_ox0      (i_job.ox0),
+      .i_run      (state_r == ST_SETUP),
+      .i_stride   (stride),
+      .i_pad_top  (pad_top),
+      .i_pad_left (pad_left),
+      .i_out_w    (i_layer.out_w),
+      .i_row_pitch(i_layer.in_row_pitch),
+      .i_pix_pitch(i_layer.in_pix_pitch),
+      .i_in_base  (i_layer.in_base),
+      .o_done     (su_done),
+      .o_iy0      (iy0_r),
+      .o_ix0      (ix0_r),
+      .o_base     (base_r)
+  );
 
   // ---------------------------------------------------------------- issue sequence
   always_comb begin
@@ -407,7 +347,7 @@ module ri_vpp_pool
     state_nxt = state_r;
     case (state_r)
       ST_IDLE:  if (i_start) state_nxt = ST_SETUP;
-      ST_SETUP: if (su_done_r) state_nxt = ST_RUN;
+      ST_SETUP: if (su_done) state_nxt = ST_RUN;
       ST_RUN:   if (blk_end && last_blk) state_nxt = ST_DONE;
       ST_DONE:  if (bank_busy_r == 2'b00 && !iv_r) state_nxt = ST_IDLE;
       default:  state_nxt = ST_IDLE;

@@ -125,6 +125,7 @@ module ri_vpp_top
   logic                                          pend_perr_data;
   logic                                          pend_perr_ctrl;
   logic                                          tbl_load;
+  logic                                          prm_first;
   logic      [     SPM_AW-1:0]                   tbl_base;
   logic                                          tbl_poison;
   logic                                          res_start;
@@ -208,6 +209,7 @@ module ri_vpp_top
       .i_rec_poison     (rec_poison),
       .o_rec_pop        (rec_pop),
       .i_prm_busy       (prm_busy || arb_busy),
+      .o_prm_first      (prm_first),
       .o_tbl_load       (tbl_load),
       .o_tbl_base       (tbl_base),
       .i_tbl_poison     (tbl_poison),
@@ -246,6 +248,7 @@ module ri_vpp_top
       .i_rst_n        (i_rst_n),
       .i_flush        (i_flush),
       .i_start        (prm_start),
+      .i_first        (prm_first),
       .i_base         (prm_base),
       .i_nrec         (prm_nrec),
       .i_tbl_load     (tbl_load),
@@ -581,7 +584,8 @@ module ri_vpp_top
   assign o_err = err_r;
 
   // The injection cell numbers its FIFOs from FID_VPP_PRM on.
-  if (32'(FID_VPP_RES) != 32'(FID_VPP_PRM) + INJ_RES || 32'(FID_VPP_PEND) != 32'(FID_VPP_PRM) + INJ_PEND
+  if (32'(FID_VPP_RES) != 32'(FID_VPP_PRM) + INJ_RES
+      || 32'(FID_VPP_PEND) != 32'(FID_VPP_PRM) + INJ_PEND
       || 32'(FID_VPP_PWL) != 32'(FID_VPP_PRM) + INJ_PWL
       || 32'(FID_VPP_DRAIN) != 32'(FID_VPP_PRM) + INJ_DRAIN) begin : g_bad_ids
     $error("ri_vpp_top: post-processor FIFO IDs must be consecutive from FID_VPP_PRM");

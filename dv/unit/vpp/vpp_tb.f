@@ -1,0 +1,5 @@
+// Post-processor unit benches: packages, common cells, the post-processor, the benches.
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+-f rtl/vpp/vpp.f
+dv/unit/vpp/ri_tb_vpp_param.sv
