@@ -163,9 +163,9 @@ module ri_tb_vpp_param;
       lat_v[k] <= lat_v[k-1];
       lat_d[k] <= lat_d[k-1];
     end
-    if (rsp_store) n_push++;
+    if (rst_n && rsp_store) n_push++;
     // the read kind travels as the arbiter's tag (1: table word)
-    if (prm_acc) begin
+    if (rst_n && prm_acc) begin
       if (!acc_tag[0]) n_rec_rd++;
       else n_tbl_rd++;
       if (!acc_tag[0] && (WA'(rd_addr - rec_lo) > WA'(rec_hi - rec_lo))) begin
@@ -173,7 +173,7 @@ module ri_tb_vpp_param;
         $display("ERROR record read of word %h outside %h..%h", rd_addr, rec_lo, rec_hi);
       end
     end
-    if (tbl_wr) n_tbl_wr++;
+    if (rst_n && tbl_wr) n_tbl_wr++;
   end
 
   always_comb begin
@@ -185,7 +185,7 @@ module ri_tb_vpp_param;
   logic [SPM_AW-1:0] tb_base;
 
   always_ff @(posedge clk) begin
-    if (tbl_wr) begin
+    if (rst_n && tbl_wr) begin
       for (int s = 0; s < NSUB; s++) begin
         int e;
         e = int'($signed(tbl_idx)) + s;
@@ -216,8 +216,8 @@ module ri_tb_vpp_param;
   assign rec_pop = rec_valid && pop_r;
 
   always_ff @(posedge clk) begin
-    if (perr) n_perr++;
-    if (rec_valid && rec_pop) begin
+    if (rst_n && perr) n_perr++;
+    if (rst_n && rec_valid && rec_pop) begin
       logic [SPM_AW-1:0] ra;
       logic [127:0] exp_bits;
       logic exp_pois;
