@@ -71,10 +71,4 @@ RI_MEM_MAX_BITS_dma  = 9504
 # wrapper is the weight decoder's decision, not made yet; until then the guard is raised
 # for the decoder so that it synthesizes (as flip-flops) and is timed.
 RI_MEM_MAX_BITS_wsd  = 6144
-# ri_vpp_pipe's stage registers (row_r, an unpacked array of one row_t per pipeline stage,
-# each written by its own stage) are flip-flops by design; Yosys still collects them as one
-# memory, 4,576 bits at Sensor-hub. The guard is raised for the post-processor until the
-# stage registers are declared so that they are not collected (a packed array, or one
-# register per generate stage).
-RI_MEM_MAX_BITS_vpp  = 16384
 export SYNTH_MEMORY_MAX_BITS = $(or $(RI_MEM_MAX_BITS_$(RI_UNIT)),4096)
