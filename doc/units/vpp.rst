@@ -406,9 +406,9 @@ input reaches its read decision or its adders in the same cycle. Both copies rel
 layer being loaded at least one cycle before the first job of its command and held until
 its last job is done (interfaces chapter, layer_t), which assertions check at every job
 and read; while the unit is idle the copies follow ``i_layer`` but nothing acts on them,
-so a layer that changes between commands while the unit is idle is harmless. The ports added in this
-release: ``i_csr`` (``csr_t``, the injection fields), ``i_test_en`` (clock-gate test
-enable), ``o_inj_done`` (pulse).
+so a layer that changes between commands while the unit is idle is harmless. The ports
+added in this release: ``i_csr`` (``csr_t``, the injection fields), ``i_test_en``
+(clock-gate test enable), ``o_inj_done`` (pulse).
 
 Assertions
 ----------
@@ -559,37 +559,47 @@ key); dropping the word count from the key is not detected (within a command a p
 first word determines its count, so the compare is redundant).
 
 Per-job output base (previous version): a private bench (not part of the repository)
-drives ``ri_vpp_top`` alone in both configurations with 12 random layers per seed (INT8
-or BF16 output, ``out_c`` 1..40, padded pixel and row pitches, residual on or off, up to
-four entries per pass) and gives every job a random base (the previous job's base one
-time in four), so consecutive jobs, and passes over the same pixels, change
-``out_base``; ``layer.out_base`` is random and unrelated. The accumulator, read port
-and write port are modelled with random read and write ready. After each job it checks
-that the bytes written are exactly the job's elements at ``out_base + oy*out_row_pitch +
-ox*out_pix_pitch + m*e`` and that the residual reads are exactly the words of
-``res_base + oy*out_row_pitch + ox*out_pix_pitch + ch0*e`` onwards, both computed in the
-bench; every other read must lie in the parameter region. Seeds 1 to 3 pass (Sensor-hub
-92 to 104 jobs, Vision-inference 35 to 54 jobs per seed). At Sensor-hub, seed 1, the
-previous RTL (``layer.out_base``) fails 4,218 checks, and a planted fault that keeps the
-residual offset ``res_base - layer.out_base`` fails 64. The same bench checked INJ_FIFO
-on the storages then numbered 11 (parameter response FIFO and residual word buffers,
-one shared ID; now IDs 16 and 17) and 12 (pending output words, now ID 18): single-shot
-data, single-shot control and every-write data; at that time a shot into a word holding
-two parameter records gave two reports (now one). That bench was not rerun on the
-present numbering, nor on IDs 19 and 20; on the same seeds (4 and 5) the previous RTL
-with ``ri_vpp_inj`` gave the same report classes, report counts and ``o_inj_done``
-pulses for every single-shot case; the every-write counts differ with the write traffic, which changes with the addresses.
+drives ``ri_vpp_top`` alone in both configurations with 12 random layers per seed (INT8 or
+BF16 output, ``out_c`` 1..40, padded pixel and row pitches, residual on or off, up to four
+entries per pass) and gives every job a random base (the previous job's base one time in
+four), so consecutive jobs, and passes over the same pixels, change ``out_base``;
+``layer.out_base`` is random and unrelated. The accumulator, read port and write port are
+modelled with random read and write ready. After each job it checks that the bytes written
+are exactly the job's elements at ``out_base + oy*out_row_pitch + ox*out_pix_pitch + m*e``
+and that the residual reads are exactly the words of ``res_base + oy*out_row_pitch +
+ox*out_pix_pitch + ch0*e`` onwards, both computed in the bench; every other read must lie
+in the parameter region. Seeds 1 to 3 pass (Sensor-hub 92 to 104 jobs, Vision-inference 35
+to 54 jobs per seed). At Sensor-hub, seed 1, the previous RTL (``layer.out_base``) fails
+4,218 checks, and a planted fault that keeps the residual offset ``res_base -
+layer.out_base`` fails 64. The same bench checked INJ_FIFO on the storages then numbered
+11 (parameter response FIFO and residual word buffers, one shared ID; now IDs 16 and 17)
+and 12 (pending output words, now ID 18): single-shot data, single-shot control and
+every-write data; at that time a shot into a word holding two parameter records gave two
+reports (now one). That bench was not rerun on the present numbering, nor on IDs 19 and
+20; on the same seeds (4 and 5) the previous RTL with ``ri_vpp_inj`` gave the same report
+classes, report counts and ``o_inj_done`` pulses for every single-shot case; the
+every-write counts differ with the write traffic, which changes with the addresses.
 
-Synthesis (``syn/run_synth.sh vpp:1``, Sensor-hub). The previous RTL stopped in the
-flow's memory check ("Synthesized memory size 4096 exceeds SYNTH_MEMORY_MAX_BITS"): the
-row pipeline's unpacked stage array (18 x 143 bits) was inferred as one memory. With the
-stages as a packed array the run completes: 189,915 ASAP7 cells, register-to-register
-slack +509.5 ps, but worst setup slack -27.2 ps and two input-to-output paths that the
-flow's list does not allow, ``i_layer`` to ``o_rd_addr`` (-27.2 ps) and to
-``o_rd_valid`` (-9.3 ps), both with the unit constraints' input and output delays. They
-run through the pooling reader, whose read request is decided in the cycle from the
-bounds check against ``layer.in_h`` and ``layer.in_w``; registering the read-port
-selection and the pooling element type removed the path into the pooling adder
+Memory guard (this version): the unit uses the flow's limit (4,096 bits, no raise in
+``syn/config.mk``). Yosys (``read_slang``, ``proc``, ``memory_collect`` on
+``ri_syn_vpp``, Sensor-hub) collects two memories only: the parameter response FIFO
+(4 x 66 bits) and each lane's three-entry INT8 delay (3 x 8 bits); the row pipeline,
+the pooling accumulators and the per-pixel origins are packed flip-flops. The same check
+at Vision-inference did not finish within 20 minutes and is not reported; there the
+record cache is a RAM wrapper (macros), and the largest flip-flop array Yosys could
+collect is the response FIFO (4 x 264 bits). The flow's synthesis of this version
+(``syn/run_synth.sh vpp:1``) was not run.
+
+Synthesis (``syn/run_synth.sh vpp:1``, Sensor-hub, previous version). The previous RTL
+stopped in the flow's memory check ("Synthesized memory size 4096 exceeds
+SYNTH_MEMORY_MAX_BITS"): the row pipeline's unpacked stage array (18 x 143 bits) was
+inferred as one memory. With the stages as a packed array the run completes: 189,915 ASAP7
+cells, register-to-register slack +509.5 ps, but worst setup slack -27.2 ps and two
+input-to-output paths that the flow's list does not allow, ``i_layer`` to ``o_rd_addr``
+(-27.2 ps) and to ``o_rd_valid`` (-9.3 ps), both with the unit constraints' input and
+output delays. They run through the pooling reader, whose read request is decided in the
+cycle from the bounds check against ``layer.in_h`` and ``layer.in_w``; registering the
+read-port selection and the pooling element type removed the path into the pooling adder
 (-121.6 ps before) and the selection's part of these paths, not this one. The pooling
 reader now issues its reads from a register (Pooling reader) and the path is gone; the
 figures of both configurations on this release are in the integration guide, Synthesis.
