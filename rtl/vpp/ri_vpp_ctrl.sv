@@ -10,7 +10,12 @@
 // After the last entry's last row is issued the bank is released (o_bank_release, one
 // cycle); o_job_done pulses once the pipeline and the transpose buffer are empty, i.e.
 // after the job's last write was accepted. i_flush abandons the job: nothing is
-// released, the buffer, credits and counters reset.
+// released, the buffer, credits and counters reset. Drain-buffer parity (FIFO ID 20):
+// each value carries one even-parity bit over its data and poison (data field), each
+// entry one bit over its entry number and bank (control field); both are written with
+// the entry (inverted on i_eb_flip_*) and checked at every row issued from it. A failing
+// value is issued poisoned; a failing control field poisons every row of the entry and is
+// reported (FIFO_CTRL, the command aborts); each field of an entry reports once.
 // Handshakes: i_job_valid/o_job_ready; drain requests and row issue have no handshake.
 module ri_vpp_ctrl
   import ri_cfg_pkg::*;
@@ -64,6 +69,7 @@ module ri_vpp_ctrl
     input  logic                                     i_rec_poison,
     output logic                                     o_rec_pop,
     input  logic                                     i_prm_busy,
+    output logic                                     o_prm_first,        // job at the origin
     output logic                                     o_tbl_load,
     output logic      [SPM_AW-1:0]                   o_tbl_base,
     input  logic                                     i_tbl_poison,
@@ -87,6 +93,12 @@ module ri_vpp_ctrl
     output ch_param_t                                o_param,
     output logic      [     L-1:0][      31:0]       o_acc,
     output logic      [     L-1:0]                   o_poison,
+    // drain-buffer parity (FIFO ID 20)
+    output logic                                     o_eb_store,         // entry written
+    input  logic                                     i_eb_flip_data,     // invert data parity
+    input  logic                                     i_eb_flip_ctrl,     // invert ctrl parity
+    output logic                                     o_eb_perr_data,     // value failed parity
+    output logic                                     o_eb_perr_ctrl,     // entry fields failed
     // transpose-buffer credits and back-end status
     input  logic      [     L-1:0]                   i_credit_ret,
     input  logic                                     i_be_busy,
@@ -171,9 +183,10 @@ module ri_vpp_ctrl
   assign o_prm_base = i_param_base + SPM_AW'({i_job.ch0, 4'h0});
   assign o_prm_nrec = nrec;
   assign o_addr_start = job_acc;
-  // The first job of a command starts at the origin; the table follows the last record.
-  assign o_tbl_load = (act_e'(i_act) == ACT_PWL) && (i_job.ch0 == '0) && (i_job.oy0 == '0)
-                   && (i_job.ox0 == '0);
+  // The first job of a command starts at the origin: it loads the table (PWL layers) and
+  // refills the parameter cache.
+  assign o_prm_first = (i_job.ch0 == '0) && (i_job.oy0 == '0) && (i_job.ox0 == '0);
+  assign o_tbl_load = (act_e'(i_act) == ACT_PWL) && o_prm_first;
   assign o_tbl_base = i_param_base + SPM_AW'({i_out_c, 4'h0});
 
   always_ff @(posedge i_clk) begin
@@ -247,17 +260,49 @@ module ri_vpp_ctrl
     end
   end
 
-  // Two-entry buffer of drained data (datapath).
-  logic [1:0][R-1:0][L-1:0][31:0] eb_data_r;
-  logic [1:0][R-1:0][L-1:0]       eb_pois_r;
+  // Two-entry buffer of drained data (datapath), with parity: one bit per value over its
+  // data and poison, one bit per entry over its entry number and bank (the fields that
+  // name the accumulator entry the data belongs to).
+  logic [  1:0][R-1:0][L-1:0][31:0] eb_data_r;
+  logic [  1:0][R-1:0][L-1:0]       eb_pois_r;
+  logic [  1:0][R-1:0][L-1:0]       eb_par_r;
+  logic [  1:0][  7:0]              eb_ent_r;  // entry number within the job
+  logic [  1:0]                     eb_bank_r;  // accumulator bank of the job
+  logic [  1:0]                     eb_cpar_r;  // control parity
+  logic [  7:0]                     wr_e_r;  // entries written into the buffer in this job
+  logic [R-1:0][L-1:0][ 31:0]       ent_data;
+  logic [R-1:0][L-1:0]              ent_pois;
+  logic [R-1:0][L-1:0]              ent_par;
+
+  always_comb begin
+    ent_data = drn_rsp ? i_drain_data : i_pool_ent_data;
+    ent_pois = drn_rsp ? i_drain_poison : i_pool_ent_poison;
+    for (int unsigned r = 0; r < R; r++) begin
+      for (int unsigned p = 0; p < L; p++) begin
+        ent_par[r][p] = ^{ent_data[r][p], ent_pois[r][p]} ^ i_eb_flip_data;
+      end
+    end
+  end
+  assign o_eb_store = ent_in;
 
   always_ff @(posedge i_clk) begin
-    if (drn_rsp) begin
-      eb_data_r[eb_wr_r] <= i_drain_data;
-      eb_pois_r[eb_wr_r] <= i_drain_poison;
-    end else if (pool_take) begin
-      eb_data_r[eb_wr_r] <= i_pool_ent_data;
-      eb_pois_r[eb_wr_r] <= i_pool_ent_poison;
+    if (ent_in) begin
+      eb_data_r[eb_wr_r] <= ent_data;
+      eb_pois_r[eb_wr_r] <= ent_pois;
+      eb_par_r[eb_wr_r]  <= ent_par;
+      eb_ent_r[eb_wr_r]  <= wr_e_r;
+      eb_bank_r[eb_wr_r] <= job_bank_r;
+      eb_cpar_r[eb_wr_r] <= ^{wr_e_r, job_bank_r} ^ i_eb_flip_ctrl;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_e_r <= '0;
+    end else if (i_flush || job_acc) begin
+      wr_e_r <= '0;
+    end else if (ent_in) begin
+      wr_e_r <= wr_e_r + 8'd1;
     end
   end
 
@@ -366,10 +411,42 @@ module ri_vpp_ctrl
       end
     end
   end
+  // Parity checks of the entry being issued: each value of the row, and the entry's
+  // control field. Each field of a buffer slot reports once per entry written.
+  logic [L-1:0] val_perr;
+  logic         ctl_perr;
+  logic [  1:0] rep_d_r;  // the slot's data error was reported
+  logic [  1:0] rep_c_r;  // the slot's control error was reported
+
+  always_comb begin
+    for (int unsigned p = 0; p < L; p++) begin
+      val_perr[p] = ^{eb_data_r[eb_rd_r][row_r][p], eb_pois_r[eb_rd_r][row_r][p],
+                      eb_par_r[eb_rd_r][row_r][p]};
+    end
+    ctl_perr = ^{eb_ent_r[eb_rd_r], eb_bank_r[eb_rd_r], eb_cpar_r[eb_rd_r]};
+  end
+
+  assign o_eb_perr_data = issue && row_ok && ((val_perr & lane_mask) != '0) && !rep_d_r[eb_rd_r];
+  assign o_eb_perr_ctrl = issue && row_ok && ctl_perr && !rep_c_r[eb_rd_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rep_d_r <= '0;
+      rep_c_r <= '0;
+    end else begin
+      if (o_eb_perr_data) rep_d_r[eb_rd_r] <= 1'b1;
+      if (o_eb_perr_ctrl) rep_c_r[eb_rd_r] <= 1'b1;
+      if (ent_in) begin
+        rep_d_r[eb_wr_r] <= 1'b0;
+        rep_c_r[eb_wr_r] <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned p = 0; p < L; p++) begin
       o_acc[p] = eb_data_r[eb_rd_r][row_r][p];
-      o_poison[p] = eb_pois_r[eb_rd_r][row_r][p] | i_rec_poison
+      o_poison[p] = eb_pois_r[eb_rd_r][row_r][p] | val_perr[p] | ctl_perr | i_rec_poison
                  | ((act_e'(i_act) == ACT_PWL) && i_tbl_poison);
     end
   end
@@ -425,6 +502,11 @@ module ri_vpp_ctrl
       i_flush, 2
   )))
   else $error("ri_vpp_ctrl: drain response not ACC_DRAIN_LAT cycles after its request");
+  a_eb_fields :  // the control field names the entry being issued
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (issue && row_ok && !ctl_perr) |-> (eb_ent_r[eb_rd_r] == ent_r
+      && eb_bank_r[eb_rd_r] == job_bank_r))
+  else $error("ri_vpp_ctrl: drain-buffer entry issued out of order");
   a_credit_ret :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_credit_ret & credit_r) == '0)
