@@ -194,6 +194,31 @@ outside a command it is ignored. When several errors reach the command processor
 cycle, the record takes, in order of precedence: a unit report (lowest ``ERRI_*``
 index), the DMA task result, a job FIFO parity error, a software abort.
 
+Two commands in flight
+----------------------
+
+With command overlap (compute dataflow chapter, Command overlap) a resident compute
+command B may run while the previous resident compute command A drains its last banks
+through the post-processor. While A is in flight, a report belongs to A when it comes
+from the post-processor, from the accumulator's drain path, or from the scratchpad with a
+post-processor port in its port field, and when a post-processor job of A fails its job
+FIFO parity check; every other report belongs to B. Each record carries its own first
+error, poison count and statistics.
+
+* A aborts: both commands are flushed and drained as for any abort; A's record is ABORTED
+  with its first error. B has written nothing (the post-processor serves jobs in order
+  and holds B's jobs until A's record): it runs again from its descriptor, keeping the
+  first error and data-error flag it captured, with its counts restarted; if B has an
+  abort of its own by then, its record (ABORTED, its first error) follows A's instead.
+* B aborts while A drains: the abort waits until A's record has been handed over (A
+  completes exactly: it needs only the post-processor and the accumulator drain path),
+  then B's flush, drain and ABORTED record follow.
+* Software abort: both commands in flight are aborted (two ABORTED records, class
+  SW_ABORT, in ring order).
+* Stop on error: the queue stops after an ABORTED record; a B that is to run again waits
+  until resume; a B aborted on its own gets its record first.
+* Fatal errors and reset end both commands without records, as for one command.
+
 Fatal errors
 ------------
 
@@ -388,8 +413,10 @@ ID    unit   storage                  fields (class of a parity        on a pari
                                                                        is lost, its data is still
                                                                        poisoned
 16    vpp    parameter response FIFO  data only: one bit per 64-bit    the parameter record is poisoned
-             (4 words)                sub-word over data and poison    (every output of the record's
-                                      (FIFO_DATA)                      channel in the job)
+             (4 words) and, at        sub-word over data and poison    (every output of the record's
+             Vision-inference, the    (FIFO_DATA); cached words keep   channel in the job)
+             record cache             their arrival parity, checked
+                                      at use
 17    vpp    residual word buffers    data only: one bit per 64-bit    the residual element is poisoned
                                       sub-word over data and poison    (that output element)
                                       (FIFO_DATA)
@@ -400,11 +427,12 @@ ID    unit   storage                  fields (class of a parity        on a pari
 19    vpp    PWL table                data only: one bit per entry     the outputs computed with the
                                       (FIFO_DATA)                      table while a failing entry is in
                                                                        it are poisoned (post-processor
-                                                                       chapter)
-20    vpp    drain buffer (two        data: accumulator values and     data: the outputs of the entry
-             entries)                 poison (FIFO_DATA); control:     are poisoned. Control: the
-                                      the entry's job fields           command aborts (post-processor
-                                      (FIFO_CTRL)                      chapter)
+                                                                       chapter); reported once per table
+                                                                       load
+20    vpp    drain buffer (two        data: accumulator values and     data: the failing values are
+             entries)                 poison (FIFO_DATA); control:     poisoned. Control: every output
+                                      the entry's number and bank      of the entry is poisoned and the
+                                      (FIFO_CTRL)                      command aborts
 21    dma    load path: reorder-      data: one bit per 64-bit lane    data: the lane leaves poisoned
              buffer beats (RAM and    over {poison, data}              into the realigner. Control: the
              output FIFO); read       (FIFO_DATA); control: one bit    beat is not written into the

@@ -232,8 +232,11 @@ Popcount and leading-zero count
 padding bits zero). ``ri_lzc`` combines (all-zero, count) pairs in a binary tree: a node's
 count is its upper half's count, or the upper half's width plus the lower half's count
 when the upper half is zero; an input padded to a power of two gets a one below its LSB,
-so a zero input counts exactly ``WIDTH``. ``o_zero`` flags a zero input. Both check their
-result against ``$countones`` or the leading one in simulation.
+so a zero input counts exactly ``WIDTH``. ``o_zero`` flags a zero input. ``ri_popcount``
+checks its result against ``$countones`` in simulation; ``ri_lzc`` has no check of its own
+(a combinational check is evaluated before the tree settles in coverage builds):
+``ri_fp32_add``, its only user, checks the count against its input with clocked
+assertions on the edge that registers the rounded sum.
 
 Verification
 ------------
