@@ -222,8 +222,9 @@ error, poison count and statistics.
 Fatal errors
 ------------
 
-DQ_PARITY (a descriptor queue head fails its parity check), CTRL_PAR (the control field
-of the DMA engine's descriptor-fetch buffer, the only detector of this class) and HUNG (an abort drain longer than
+DQ_PARITY (a descriptor queue head fails its parity check), CTRL_PAR (the control fields
+of the DMA engine's descriptor-fetch buffer, store B tracker and W-order FIFO, IDs 23, 27
+and 28) and HUNG (an abort drain longer than
 ``DRAIN_LIMIT``, measured by the DMA engine while it drains and by the command processor
 while it waits in step 4, or a wait longer than ``DRAIN_LIMIT`` for a descriptor-fetch or
 record-write response after its TIMEOUT) need a reset. The command processor then:
@@ -232,7 +233,9 @@ record-write response after its TIMEOUT) need a reset. The command processor the
   new completion record; the executing command gets no record and ``RING_CONS`` stops;
 * keeps accepting responses: RREADY stays high, read data of aborted loads is dropped,
   store B responses are taken, and the records already handed to the completion
-  writer (the one being written and up to two queued) are written;
+  writer (the one being written and up to two queued) are written, except after a
+  W-order parity error (ID 28), which stops W beats of both sources, so a record whose
+  W has not left is not written;
 * sets ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` (``o_irq_fatal`` when enabled).
 
 There is no flush: compute work already generated (jobs in the loop nest's FIFOs and
@@ -448,9 +451,10 @@ ID    unit   storage                  fields (class of a parity        on a pari
                                       over {RLAST, RRESP} (CTRL_PAR,   (RPOISON). Control: the beat
                                       fatal)                           leaves as SLVERR and the error is
                                                                        fatal
-24    dma    row job FIFO             control only (FIFO_CTRL)         the job is not executed; the task
+24    dma    store read-row FIFO      control only (FIFO_CTRL)         the job is not executed; the task
                                                                        aborts (DMA engine chapter)
-25    dma    realigner job FIFO       control only (FIFO_CTRL)         as ID 24
+25    dma    realigner job FIFOs      control only (FIFO_CTRL)         as ID 24
+             (load and store)
 26    dma    store scratchpad         data only: one bit per 64-bit    the lane leaves on WPOISON
              response FIFO            lane over {poison, data}
                                       (FIFO_DATA)
