@@ -32,7 +32,7 @@ module ri_wsd_rdmux
     output logic      [   1:0]         o_v_rsp_valid,  // value word returned
     // column-index reads of the metadata fetcher, one per cycle
     input  logic                       i_c_valid,      // column read offered
-    output logic                       o_c_ready,      // column read taken
+    output logic                       o_c_ready,      // a column read would be taken
     input  logic      [WA-1:0]         i_c_addr,       // word address
     input  wsd_ctag_t                  i_c_tag,        // buffer and word
     output logic      [   1:0]         o_c_rsp_valid,  // column word returned per port
@@ -160,7 +160,7 @@ module ri_wsd_rdmux
     assign o_c_rsp_tag[p]   = own[p].tag;
   end
 
-  assign o_c_ready = |(c_sel &{2{i_c_valid}});
+  assign o_c_ready = |c_sel;  // a port can take the column read
   assign o_perr    = |bad;
   assign o_idle    = !oq_valid[0] && !oq_valid[1] && !busy[0] && !busy[1];
 

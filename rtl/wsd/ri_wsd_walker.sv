@@ -548,10 +548,12 @@ module ri_wsd_walker
   assign ram_re  = w1_fire || c_read || cw_vld_r;
   always_comb begin
     ram_raddr = e_r[EW-1:0];
+    if (ld_st_r == LS_COL) begin
+      ram_raddr = (c_out_vld_r && !c_hold_r) ? c_out_e_r[EW-1:0] : c_rd_e_r[EW-1:0];
+    end
+    // A re-read of the column phase takes the port first.
     if (cw_vld_r) begin
       ram_raddr = cw_e_r;
-    end else if (ld_st_r == LS_COL) begin
-      ram_raddr = (c_out_vld_r && !c_hold_r) ? c_out_e_r[EW-1:0] : c_rd_e_r[EW-1:0];
     end
   end
 
