@@ -265,11 +265,11 @@ thirds of a bundle, 1.3 tiles, per cycle, and a 4-tile queue keeps four tiles ah
 both were 8 before and halved the value path's storage.
 
 Measured by the top-level performance test (``perf_conv1x1_v``: 1x1 convolution, 256
-input and 128 output channels, 256 pixels, operands in the scratchpad, seed 27): not run
-on this version.
-The previous version measured dense INT8 16,765 cycles (97.7 % of 512 MACs per cycle) and
-the same layer with 50 % random weight zeros 9,836 cycles (58.7 % of the dense cycles;
-the requirement is at most 60 %).
+input and 128 output channels, 256 pixels, operands in the scratchpad, seed 27): dense
+INT8 16,800 cycles (97.5 % of 512 MACs per cycle; the requirement is at least 90 %), the
+same layer with 50 % random weight zeros 9,871 cycles (58.8 % of the dense cycles; the
+requirement is at most 60 %). The previous version measured 16,765 and 9,836 cycles
+(97.7 % and 58.7 %): about 35 cycles more per layer, as the decoder alone shows below.
 
 Decoder alone (private bench, Verification; every read port and the tile ready high in
 every cycle; 32 block rows x 64 tile columns, two pixel groups of all K-slices, 4,096
@@ -510,8 +510,15 @@ on every run), and the port sharing keeping no drop count at the flush fails (a 
 response without an outstanding read, asserted); without flushes in flight the second
 was not caught, hence the bench's flushes at random points.
 
-No top-level test was run on this version. The top-level injection tests of FIFO IDs 5
-to 10 are not part of the unit's work (errors chapter).
+Top-level tests (``dv/bin/runtests.py``) on this version before its last three changes
+(the two-entry Sensor-hub segment queue, the column-read ready taken from the port
+choice alone, the relaxed single-pulse assertion): ``matmul``, ``conv1x1``,
+``conv3x3_s2``, ``dw3x3``, ``dense_int8``, ``bf16_matmul`` and ``bf16_rand50`` in both
+configurations, ``sparse_rand50_v``, ``sparse_block_v``, ``sparse_rows_v``,
+``sparse_runs_v``, ``matmul_rand50_v``, ``sparse_mix_s``, ``matmul_block_s``, the four
+``err_fmt_*`` tests and ``err_race_count_ks`` in both configurations, and
+``perf_conv1x1_v``: 32 passed, 0 failed. The top-level injection tests of FIFO IDs 5 to
+10 are not part of the unit's work (errors chapter).
 
 Integration
 -----------
