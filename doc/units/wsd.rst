@@ -510,14 +510,14 @@ on every run), and the port sharing keeping no drop count at the flush fails (a 
 response without an outstanding read, asserted); without flushes in flight the second
 was not caught, hence the bench's flushes at random points.
 
-Top-level tests (``dv/bin/runtests.py``) on this version before its last three changes
-(the two-entry Sensor-hub segment queue, the column-read ready taken from the port
-choice alone, the relaxed single-pulse assertion): ``matmul``, ``conv1x1``,
+Top-level tests (``dv/bin/runtests.py``) on this version: ``matmul``, ``conv1x1``,
 ``conv3x3_s2``, ``dw3x3``, ``dense_int8``, ``bf16_matmul`` and ``bf16_rand50`` in both
 configurations, ``sparse_rand50_v``, ``sparse_block_v``, ``sparse_rows_v``,
 ``sparse_runs_v``, ``matmul_rand50_v``, ``sparse_mix_s``, ``matmul_block_s``, the four
-``err_fmt_*`` tests and ``err_race_count_ks`` in both configurations, and
-``perf_conv1x1_v``: 32 passed, 0 failed. The top-level injection tests of FIFO IDs 5 to
+``err_fmt_*`` tests and ``err_race_count_ks`` in both configurations,
+``err_sw_abort`` in both configurations and ``perf_conv1x1_v``: 34 passed, 0 failed;
+``err_race_count_v`` and ``_s`` fail as listed in the known issues (the race cannot occur
+in the first K-slice). The top-level injection tests of FIFO IDs 5 to
 10 are not part of the unit's work (errors chapter).
 
 Integration
