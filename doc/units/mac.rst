@@ -183,7 +183,7 @@ Verification
 The unit is verified at the top level by the system testbench (the BF16 and INT8 layer
 tests of both configurations). ``ri_bf16_mul``, the reference implementation of
 ``bmul`` in the repository, is checked against an independent C model by the unit test
-``fp_bmul``. During design a check that is not part of the repository was run:
+``fp_bmul``. During design two checks that are not part of the repository were run:
 
 * combinational equivalence, by a Yosys SAT miter over all 2^32 operand pairs, of
   ``ri_mac_bf16`` fed with the weight decode of ``ri_mac_top`` and the significand
@@ -191,5 +191,12 @@ tests of both configurations). ``ri_bf16_mul``, the reference implementation of
   ``ri_bf16_mul`` with ``STAGES`` = 0: proved equal (and a planted fault in the overflow
   bound and one in the activation's operand selection each gave a counterexample).
 
-The integration (the zero weight of slot ``4j+1``, the product halves, poison, the mode
-selects and the clock gate) is covered by the top-level tests only.
+* ``ri_mac_top`` of both configurations against a behavioural model (INT8: the signed
+  8 x 8 product; BF16: ``ri_bf16_mul`` on the same operands; poison as stated above):
+  20,000 cycles of random groups (75 % valid, INT8 or BF16 chosen per group, 70 % of the
+  slots valid, 5 % poison, BF16 operands biased to zero, subnormal, infinite, NaN and
+  range-end exponents, idle stretches that stop the gated clock, ``i_test_en`` high in
+  the second half), every product and poison bit compared: no mismatch (10.2 million
+  product comparisons at Vision-inference, about 7,300 BF16 groups per configuration).
+  Dropping the high activation byte's poison gave 913 mismatches; loading slot
+  ``4j+1``'s weight unchanged in a BF16 group fired ``a_bf16_zero_wt``.
