@@ -159,23 +159,25 @@ Assertions
 Synthesis estimate
 ------------------
 
-The figures below were measured on the previous arrangement, in which every BF16 MAC
-had its own significand multiplier beside the INT8 ones. With the BF16 mode and the clock
-gate, on a run of the project's unit synthesis flow (stock OpenROAD flow synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns,
-30 % port delays, no placement; the synthesis wrapper given the new ``i_test_en`` port
-in a private copy, and the timing script's single-path-group check relaxed because the
-clock gate adds a "gated clock" path group):
+With the BF16 significand product on the cell multipliers, runs of the project's unit
+synthesis flow (``syn/run_synth.sh``: stock OpenROAD flow synthesis on ASAP7, OpenSTA at
+the WC corner, 2.5 ns, no placement):
 
-* Sensor-hub: 12,614 cells (10,316 before, INT8 only), worst register-to-register
-  slack +1,104.6 ps, worst slack overall +307.7 ps on ``i_valid`` (input port, 750 ps
-  budget) into the clock-gate latch, which must settle by the falling clock edge;
-* Vision-inference: 382,538 cells (318,875 before), register-to-register +1,104.6 ps,
-  worst slack overall +254.7 ps on the same input-port path into the latch.
+* Sensor-hub (``mac:1``): 11,131 cells, worst setup slack +1,108.9 ps over all paths and
+  over register-to-register paths (a stage-2 product register of cell 4j+1, from the
+  clock-gate cell); one clock-gate cell, +1,513.7 ps at its enable. That is 7.9 % above
+  the INT8-only array (10,316 cells) and 1,483 cells below the arrangement with a
+  separate BF16 multiplier per MAC (12,614), about 204 cells per BF16 MAC and lane.
+* Vision-inference (``mac:0``): the run was started but had not finished when this
+  text was written; no figure is given for this arrangement. The goal is at most
+  334,819 cells (5 % above the INT8-only 318,875); the Sensor-hub figure per BF16 MAC
+  (204 cells, times 128) puts it near 345,000, about 8 % above, so the goal is likely
+  not met.
 
-Inside the block ``i_valid`` comes from a scheduler register, so the latch input has most
-of a cycle. The clock-gating check itself has +1,189.5 ps. The latch and AND are generic
-cells: the wrapper is not yet mapped to the ASAP7 clock-gating cell. The
-register-to-register path was not inspected.
+The goal for the array is 5 % above the INT8-only cell count (one BF16 MAC per four cells
+without a multiplier of its own). What remains per BF16 MAC and lane is the wider
+multiplier of cell ``4j``, the exponent adder and decode, the special-case and
+normalization selects and the stage-2 selects of cells ``4j`` and ``4j+1``.
 
 Verification
 ------------
