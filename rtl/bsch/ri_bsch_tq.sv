@@ -84,6 +84,10 @@ module ri_bsch_tq
   logic   [  TDW:0] tcnt_nxt;
   logic   [  TDW:0] in_n_nxt;
   logic   [  TDW:0] free_nxt;
+  logic   [ TD-1:0] wr_we;  // entry written this cycle
+  ptile_t [ TD-1:0] wr_tile;  // what it takes
+  logic   [ TD-1:0] wr_pd;
+  logic   [ TD-1:0] wr_pc;
   ptile_t [  H-1:0] hd;  // head tiles as stored
   logic   [  H-1:0] hd_valid;
   logic   [  H-1:0] hd_pd_bad;  // data-field parity fails
@@ -138,12 +142,31 @@ module ri_bsch_tq
   end
 
   // ------------------------------------------------------------ tile queue
+  // Per-entry write enables: entry e takes tile k when wptr_r + k == e (at most one k per
+  // entry), so each entry has one compare per tile and an AND-OR select of the tiles.
+  always_comb begin
+    for (int e = 0; e < TD; e++) begin
+      wr_we[e]   = 1'b0;
+      wr_tile[e] = '0;
+      wr_pd[e]   = 1'b0;
+      wr_pc[e]   = 1'b0;
+      for (int k = 0; k < TPC; k++) begin
+        if (in_vld_r[k] && !i_flush && (wptr_r + TDW'(k) == TDW'(e))) begin
+          wr_we[e]   = 1'b1;
+          wr_tile[e] = wr_tile[e] | enc[k];
+          wr_pd[e]   = wr_pd[e] | (par_data(enc[k]) ^ i_inj_data[k]);
+          wr_pc[e]   = wr_pc[e] | (par_ctrl(enc[k]) ^ i_inj_ctrl[k]);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < TPC; k++) begin
-      if (in_vld_r[k] && !i_flush) begin
-        tq_r[wptr_r+TDW'(k)]    <= enc[k];
-        tq_pd_r[wptr_r+TDW'(k)] <= par_data(enc[k]) ^ i_inj_data[k];
-        tq_pc_r[wptr_r+TDW'(k)] <= par_ctrl(enc[k]) ^ i_inj_ctrl[k];
+    for (int e = 0; e < TD; e++) begin
+      if (wr_we[e]) begin
+        tq_r[e]    <= wr_tile[e];
+        tq_pd_r[e] <= wr_pd[e];
+        tq_pc_r[e] <= wr_pc[e];
       end
     end
   end
@@ -159,9 +182,9 @@ module ri_bsch_tq
       if (i_perr_take) begin
         tq_rep_r[perr_slot] <= 1'b1;
       end
-      for (int k = 0; k < TPC; k++) begin
-        if (in_vld_r[k] && !i_flush) begin
-          tq_rep_r[wptr_r+TDW'(k)] <= 1'b0;
+      for (int e = 0; e < TD; e++) begin
+        if (wr_we[e]) begin
+          tq_rep_r[e] <= 1'b0;
         end
       end
     end
