@@ -375,10 +375,9 @@ Limitations
   (36 logic levels); Sensor-hub 32,150 cells, worst slack +944.3 ps (``i_layer.dtype``
   through the packer selection and the parity trees into the group queue),
   register to register +1,241.0 ps.
-* Synthesis with the tile queue parity (``bash syn/run_synth.sh bsch:1``, the same flow,
-  on the RTL before the per-entry write enables of the tile queue): Sensor-hub 47,227
-  cells (32,150 before the parity), worst slack +644.1 ps (``i_csr`` injection fields
+* Synthesis with the tile queue parity (``bash syn/run_synth.sh bsch:1``, the same flow):
+  Sensor-hub 44,052 cells, 5,755 um2 (32,150 cells before the parity; 47,227 with indexed
+  writes into the packed queue), worst slack +718.7 ps (``i_csr`` injection fields
   through the injection hook into a tile queue parity bit), register to register
-  +774.3 ps. The cell growth is not analysed; the per-entry write enables that replaced
-  the queue's indexed writes afterwards were not synthesized here, nor was
-  Vision-inference.
+  +719.7 ps. The cell growth (parity trees on every head tile, per-entry flags and write
+  selects) is not analysed further; Vision-inference was not synthesized.
