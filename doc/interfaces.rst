@@ -50,13 +50,27 @@ cp_evt_t    ri_cp_top                  ri_ras_top                 pulse per fiel
 err_evt_t   every unit (``ERRI_*``)    cp and ri_ras_top          pulse (``valid``)
 dma_task_t  cp                         dma (load, store port)     valid/ready per port
 dma_done_t  dma                        cp                         pulse per port
-layer_t     cp (ri_cp_exec)            wsd, bsch, awin, vpp, nest level, ``o_layer_valid``
+layer_t     cp (ri_cp_exec)            wsd, bsch, awin, nest;     level, ``o_layer_valid``
+                                       vpp (``o_vpp_layer``)      (vpp: changes only while
+                                                                  the vpp is idle)
 win_fill_t  cp (ri_cp_nest)            awin                       valid/ready
 wsd_job_t   cp (ri_cp_nest)            wsd                        valid/ready
 vpp_job_t   cp (ri_cp_nest)            vpp                        valid/ready
 tile_t      wsd                        bsch                       bundle, valid/ready
 grp_t       bsch                       awin (t0), acc (t0+4)      fixed latency
 =========== ========================== ========================== ========================
+
+Besides the structs, three levels cross units for the command processor's records and
+command overlap (dataflow chapter, Command overlap):
+
+* spm to cp, ``o_wr_pend [SPM_PORTS]`` (from registers): per port, a granted write may
+  still raise an SPM_UE report (its read-modify-write in flight, its report queued or on
+  ``o_err``); high from the cycle after the grant to the cycle the report is on
+  ``o_err``. The command processor treats its DMA and post-processor write ports as busy
+  for the record while their bit is high (scratchpad chapter). A write with a partial
+  sub-word can thus raise an uncorrectable-error report after it was accepted.
+* acc to cp, ``o_upd_idle``: no group in the accumulator's update path; and
+  ``o_err_drain``: the accumulator's ``o_err`` comes from the drain path.
 
 Units own private structs as well (``ri_cp_pkg::dq_entry_t`` and ``cp_cmd_t``, the
 register access ``ri_ras_pkg::ras_req_t``/``ras_rsp_t`` across the clock-domain

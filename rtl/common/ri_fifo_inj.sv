@@ -6,10 +6,11 @@
 // (inj_fifo_ctrl) is 0, o_flip_ctrl[i] (control-field parity) on the next control-field
 // write (i_wr_ctrl) when it is 1. A FIFO whose fields are written together drives both
 // strobes from one write; a FIFO of one field drives both strobes and ORs both flips, so
-// either value of the field bit reaches it. Users: command processor, DMA engine,
-// activation window, post-processor. o_inj_done pulses the
-// cycle after a single-shot flip; after it no write is flipped until the arm bit has
-// been seen low, so the register file's clearing delay cannot cause a second flip.
+// either value of the field bit reaches it. Users: command processor, DMA engine, weight
+// stream decoder, bitmap scheduler, activation window, post-processor. o_inj_done
+// pulses the cycle after a single-shot flip; after it no write is flipped until the arm
+// bit has been seen low, so the register file's clearing delay cannot cause a second
+// flip.
 // Latency: o_flip_* combinational from the write strobes in the write cycle.
 module ri_fifo_inj
   import ri_pkg::*;

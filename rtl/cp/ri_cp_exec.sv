@@ -443,7 +443,9 @@ module ri_cp_exec
       EX_SETTLE: begin
         if (fr_r.abort_req) begin
           state_nxt = EX_ABORT;
-        end else if (wait_r == 2'(SETTLE_CYC - 1)) begin
+        end else if (wait_r >= 2'(SETTLE_CYC - 1) && i_dma_idle && i_compute_idle) begin
+          // The idle inputs include the scratchpad's pending write reports, so a
+          // read-modify-write's late SPM_UE is classified before the record.
           state_nxt = EX_REC;
         end
       end
@@ -460,7 +462,7 @@ module ri_cp_exec
 
   // ------------------------------------------------------------ control next state
   always_comb begin
-    wait_nxt      = (state_nxt == state_r) ? wait_r + 2'd1 : 2'd0;
+    wait_nxt      = (state_nxt != state_r) ? 2'd0 : (wait_r == 2'd3) ? wait_r : wait_r + 2'd1;
     drain_cnt_nxt = (state_r == EX_DRAIN) ? drain_cnt_r + 32'd1 : 32'd0;
     fatal_nxt     = fatal_r || fatal_set;
     exec_idx_nxt  = o_rec_push ? exec_idx_r + 16'd1 : exec_idx_r;
@@ -833,6 +835,9 @@ module ri_cp_exec
   a_rec_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == EX_DRAIN && state_nxt == EX_REC) |-> i_dma_idle && i_compute_idle);
+  a_rec_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EX_SETTLE && state_nxt == EX_REC) |-> i_dma_idle && i_compute_idle);
   a_flush_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |=> !o_flush);
   // Reports that belong to no command (scrubber, fetch and record TIMEOUTs) raise no

@@ -15,7 +15,7 @@ module ri_syn_acc
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
-    input  logic i_test_en,  // clock-gate test enable
+    input  logic                                 i_test_en,          // clock-gate test enable
     // only the injection fields are used here
     input  csr_t                                 i_csr,
     // products from the MAC array
@@ -42,7 +42,9 @@ module ri_syn_acc
     // control and reliability
     input  logic                                 i_flush,
     output logic                                 o_idle,
+    output logic                                 o_upd_idle,
     output err_evt_t                             o_err,
+    output logic                                 o_err_drain,
     output logic                                 o_ce,
     output logic                                 o_inj_done
 );
