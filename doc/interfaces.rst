@@ -196,6 +196,7 @@ win_fill_t (loop nest to activation window, valid/ready)
   group, K-slice). Source: a 2-entry parity FIFO; the window queues two more.
 
 wsd_job_t (loop nest to weight stream decoder, valid/ready)
+  ``cmd_first`` (the command's first job: the decoder reloads its block-row base table),
   ``pg_first``, ``pg_last``, ``kc0 [15:0]`` first tile column of the slice,
   ``br_base [15:0]`` block row of pass entry 0, ``br_lo``, ``br_hi`` (8 bits) entries
   streamed, ``br_cnt [7:0]`` entries of the pass, ``buf_id``, ``bank``. One per (pixel

@@ -533,9 +533,10 @@ request in any cycle it is offered, and the decoder never withdraws one.
 Limitations
 -----------
 
-* The base table is reused when a new command has the same ``br_base`` and the same image
-  base and sizes; a command whose image was rewritten in place between two such commands
-  needs a flush in between (or the ``pass_first`` job bit requested from the package).
+* The base table is kept from one pass to the next while ``br_base`` and the image
+  fields are the same, and always reloaded by the first weight job of a command
+  (``wsd_job_t.cmd_first``), so a weight image rewritten in place between two commands
+  is never read through a stale table.
 * The cursor valid bits, the epoch and the state of the sub-blocks (pointers, counters,
   the job register) carry no parity: they are control state, like the state machines
   of the other units (errors chapter, Not implemented in this release).

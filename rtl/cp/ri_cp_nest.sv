@@ -123,6 +123,7 @@ module ri_cp_nest
   logic      [       7:0] br_lo_nxt;
   logic      [       7:0] br_hi_nxt;
   logic                   slice_first_r;
+  logic                   cmd_first_r;  // no weight job of this command handed out yet
   logic      [       7:0] br_lo_r;
   logic      [       7:0] br_hi_r;
   logic                   buf_r;  // running slice count mod 2
@@ -352,6 +353,19 @@ module ri_cp_nest
   assign mark_new = vpush_cnt_r + JW'(1);
   assign mark_pop = i_vpp_done && (mark_cnt_r != '0) && (vdone_cnt_r + JW'(1) == mark_r[0]);
 
+  // The decoder keeps its block-row base table across commands with the same image
+  // fields; the first weight job of every command makes it reload the table, so an image
+  // rewritten in place (same base, tile count and value bytes) is never read stale.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_first_r <= 1'b0;
+    end else if (i_start) begin
+      cmd_first_r <= 1'b1;
+    end else if (fq_push) begin
+      cmd_first_r <= 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || (i_start && !i_cont)) begin
       vpush_cnt_r <= '0;
@@ -415,33 +429,34 @@ module ri_cp_nest
   end
 
   always_comb begin
-    fill_nxt.in_base  = band_in_base_r;
-    fill_nxt.buf_id   = buf_r;
-    fill_nxt.oy0      = oy0_r;
-    fill_nxt.ox0      = ox0_r;
-    fill_nxt.npix     = npix_r;
-    fill_nxt.ky0      = ky0_r;
-    fill_nxt.kx0      = kx0_r;
-    fill_nxt.ci0      = ci0_r[15:0];
+    fill_nxt.in_base   = band_in_base_r;
+    fill_nxt.buf_id    = buf_r;
+    fill_nxt.oy0       = oy0_r;
+    fill_nxt.ox0       = ox0_r;
+    fill_nxt.npix      = npix_r;
+    fill_nxt.ky0       = ky0_r;
+    fill_nxt.kx0       = kx0_r;
+    fill_nxt.ci0       = ci0_r[15:0];
 
-    wjob_nxt.pg_first = slice_first_r;
-    wjob_nxt.pg_last  = slice_last_r;
-    wjob_nxt.kc0      = kc0_r[15:0];
-    wjob_nxt.br_base  = br_base_r;
-    wjob_nxt.br_lo    = br_lo_r;
-    wjob_nxt.br_hi    = br_hi_r;
-    wjob_nxt.br_cnt   = nent_r;
-    wjob_nxt.buf_id   = buf_r;
-    wjob_nxt.bank     = bank_r;
+    wjob_nxt.cmd_first = cmd_first_r;
+    wjob_nxt.pg_first  = slice_first_r;
+    wjob_nxt.pg_last   = slice_last_r;
+    wjob_nxt.kc0       = kc0_r[15:0];
+    wjob_nxt.br_base   = br_base_r;
+    wjob_nxt.br_lo     = br_lo_r;
+    wjob_nxt.br_hi     = br_hi_r;
+    wjob_nxt.br_cnt    = nent_r;
+    wjob_nxt.buf_id    = buf_r;
+    wjob_nxt.bank      = bank_r;
 
-    vjob_nxt.out_base = band_out_base_r;
-    vjob_nxt.bank     = bank_r;
-    vjob_nxt.oy0      = oy0_r;
-    vjob_nxt.ox0      = ox0_r;
-    vjob_nxt.npix     = npix_r;
-    vjob_nxt.nent     = nent_r;
-    vjob_nxt.ch0      = 16'(br_base_r << 2);
-    vjob_nxt.pool     = i_layer.is_pool;
+    vjob_nxt.out_base  = band_out_base_r;
+    vjob_nxt.bank      = bank_r;
+    vjob_nxt.oy0       = oy0_r;
+    vjob_nxt.ox0       = ox0_r;
+    vjob_nxt.npix      = npix_r;
+    vjob_nxt.nent      = nent_r;
+    vjob_nxt.ch0       = 16'(br_base_r << 2);
+    vjob_nxt.pool      = i_layer.is_pool;
   end
 
   // ------------------------------------------------------------ output FIFOs

@@ -500,15 +500,16 @@ package ri_pkg;
 
   // Weight job (CP -> weight stream decoder). One per (pixel group, K-slice).
   typedef struct packed {
-    logic        pg_first;  // first K-slice of the pixel group: reload the cursors
-    logic        pg_last;   // last K-slice of the pixel group: bank complete after it
-    logic [15:0] kc0;       // first tile column of the K-slice
-    logic [15:0] br_base;   // absolute block row of pass entry 0
-    logic [7:0]  br_lo;     // first pass entry streamed (depthwise restricts the range)
-    logic [7:0]  br_hi;     // last pass entry streamed, inclusive
-    logic [7:0]  br_cnt;    // pass entries whose cursors are reloaded at pg_first, 1..
-    logic        buf_id;    // window buffer holding the K-slice
-    logic        bank;      // accumulator bank of the pixel group
+    logic        cmd_first;  // first weight job of the command: reload the base table
+    logic        pg_first;   // first K-slice of the pixel group: reload the cursors
+    logic        pg_last;    // last K-slice of the pixel group: bank complete after it
+    logic [15:0] kc0;        // first tile column of the K-slice
+    logic [15:0] br_base;    // absolute block row of pass entry 0
+    logic [7:0]  br_lo;      // first pass entry streamed (depthwise restricts the range)
+    logic [7:0]  br_hi;      // last pass entry streamed, inclusive
+    logic [7:0]  br_cnt;     // pass entries whose cursors are reloaded at pg_first, 1..
+    logic        buf_id;     // window buffer holding the K-slice
+    logic        bank;       // accumulator bank of the pixel group
   } wsd_job_t;
 
   // Tile (weight stream decoder -> bitmap scheduler). Values are packed in bitmap order;

@@ -231,7 +231,7 @@ module ri_wsd_walker
   assign w1_last = no_ent || (e_r[ENT_W-1:0] == job_r.br_hi);
   assign o_job_ready = !i_halt && (!job_vld_r || (w1_fire && w1_last));
   assign job_acc = i_job_valid && o_job_ready;
-  assign need_ld = !base_ok_r || (i_job.br_base != base_br_r) ||
+  assign need_ld = !base_ok_r || i_job.cmd_first || (i_job.br_base != base_br_r) ||
       (i_layer.wt_ptr_base != sig_ptr_r) || (i_layer.wt_tiles != sig_tiles_r) ||
       (i_layer.wt_val_bytes != sig_vbytes_r);
   // A new pixel group (or a new base table) invalidates every working cursor.
