@@ -461,14 +461,18 @@ control lines (FSM next state, handshakes, counters, enables, select logic, chec
 15 data lines (arithmetic, datapath values, bit selects and widths, reported fields),
 from positions 1 to 48 of the draw. Each line got one fault: a condition inversion, an
 operator swap, a constant change or an off-by-one. A row runs in Sensor-hub unless its
-line is built only at Vision-inference (one row, the Vision-inference BF16 scheduler
-path); the common-cell and floating-point benches take their parameters from the bench.
+line is built only at Vision-inference (two rows, both on the Vision-inference BF16
+scheduler path); the common-cell and floating-point benches take their parameters from the bench.
 A row whose old text no longer exists after a change is drawn again by the same commands
 on the new tree: ``python3 dv/bin/mutants.py --redraw [N]`` runs them and prints the first
 N drawn lines in order, with the commit, the candidate count and the lines that are rows
 already; the first drawn line of the replaced row's class that is not a row yet is taken,
 and the commit and draw position go into the table header and the row's note. After the
-band-streaming changes of the command processor one row was replaced this way.
+band-streaming changes of the command processor one row was replaced this way (M02 by
+M31). After the second merge of the units six rows were replaced (4,371 candidates on
+that commit): in table order, each took the first unused drawn line of its class, so M05,
+M06, M09 and M13 (control) became M32, M33, M34 and M36 (positions 1, 2, 4 and 6) and M12
+and M29 (data) became M35 and M37 (positions 3 and 5); no drawn line was skipped.
 
 Running. The rows whose tests share a testbench and configuration are planted together
 in one copy, each as a run-time select of the smallest expression around its change (the
@@ -491,8 +495,9 @@ never a kill. An error, an unwaived survivor or more than two waived rows fail t
 target. A row marked equivalent names an eqy script (``dv/mutants/<id>.eqy``), run on a
 copy with the new text planted against the unmutated RTL (``gold_rtl``); it must pass.
 
-Choice of tests. Each row first named an existing test that exercises its line; 21 of
-the 30 were killed by it. The 9 survivors were run against one other existing test,
+Choice of tests. Each row first named an existing test that exercises its line; of the
+30 rows of the first draw, 21 were killed by it, and the six rows of the second redraw
+(M32 to M37) were each killed by the first test they named. The 9 survivors were run against one other existing test,
 which killed two (``dense_int8_s``: a column-read handshake and a column word count of
 the weight decoder). The others got new tests, or a waiver where no test can see the
 fault:
@@ -500,7 +505,8 @@ fault:
 * ``err_fatal_dq_s``: a descriptor-queue parity error (fatal) while a long DMA load
   runs; nothing is issued afterwards, the load gets no record;
 * ``err_rmw_ue_long_s``: a load whose first scratchpad write is partial over a sub-word
-  with an uncorrectable error completes POISONED with class SPM_UE;
+  with an uncorrectable error completes POISONED with class SPM_UE (written for M06, a row
+  the second redraw removed; the test stays in its test list);
 * ``err_desc_s``: a 3-D load and store ending exactly at the end of the scratchpad are
   executed, one row further is rejected, and each DMA descriptor check reports the
   ``err_info`` of the command-processor chapter (two rows);
@@ -514,11 +520,11 @@ fault:
   fault leaves one stage of the NaN flag unloaded, that flag keeps its power-up value, and
   a lane that starts at 1 outputs y instead of the table result. Seed 222 started every
   lane at 0; seeds 223 to 227 all kill it;
-* waived, one row: the reset value of the pooling reader's row counter (M09: never read,
-  as every path to the state that uses it loads it first). An eqy script,
-  ``dv/mutants/M09.eqy``, was set up and run and did not prove it: eqy compares the
-  next-state logic of matched registers from any state, where the two reset values
-  differ.
+* waived, one row until the second redraw: the reset value of the pooling reader's row
+  counter (M09: never read, as every path to the state that uses it loads it first). An
+  eqy script, ``dv/mutants/M09.eqy``, was set up and run and did not prove it: eqy
+  compares the next-state logic of matched registers from any state, where the two reset
+  values differ. The redraw removed M09 and its waiver with it; no row is waived now.
 
 ``err_rmw_ue_s``, the same partial write as a load's only write, fails on the design:
 the uncorrectable read half is reported after the load's record was taken, so the load
@@ -538,3 +544,9 @@ run took 35.5 minutes on a machine at a load of 20 to 25 (its builds 4 to 35 min
 each there). M18 was then run on the same build against ``bf16_special_pwl_s2`` (the
 runner's command with ``+RI_MUTANT=18``): killed, and the test passes with no mutant
 selected; its row now names that test, leaving one waived row. ``--textual`` was not run.
+
+On the tree of the second merge, the six redrawn rows and M08 (``mutants.py --only
+'^M(08|3[2-7])$'``, one build per testbench and configuration, three builds): 7 mutants,
+7 killed, 0 survived, 0 equivalent, 0 waived, 0 errors, 5.2 minutes (the Sensor-hub
+top-level build 4.0 minutes); every named test passed with no mutant selected. M08 was
+killed by ``err_fifo_data_s`` (the ID 17 single-shot injection stays armed).
