@@ -552,6 +552,6 @@ top-level build 4.0 minutes); every named test passed with no mutant selected. M
 killed by ``err_fifo_data_s`` (the ID 17 single-shot injection stays armed). The whole table
 on that tree (``make mutants JOBS=4 NUM=2``, eight-core machine at a load of 11 to 23 from
 other builds): 30 mutants, 30 killed, 0 survived, 0 equivalent, 0 waived, 0 errors, 16.9
-minutes (its eight builds 16 seconds to 16 minutes each there); every named test passed
+minutes (its eight builds, two at a time, all done 16.1 minutes after the start); every named test passed
 with no mutant selected. ``--textual`` was run for M34 alone: killed, with the same
 failure as its run-time select.
