@@ -269,6 +269,16 @@ Command overlap (wait_prev)    ``perf_overlap_v``: two independent resident   --
                                ``wait_prev = 0``; ``overlap_rand_*``: a
                                random mix of independent (0) and dependent
                                (1) INT8 and BF16 commands against the model
+Weight image rewritten in      ``wt_reload_*``: per round (1x1 and 3x3        --                       now
+place between commands         INT8 layers, one decoder pass) command 1 with
+(wsd_job_t.cmd_first)          image A, a DMA load of image B at the same
+                               ``wt_base`` with the same ``wt_tiles`` and
+                               ``wt_val_bytes`` but tiles moved between block
+                               rows (pointers asserted different) and other
+                               columns, patterns and values, then command 2
+                               (``wait_prev = 1`` asserted in its descriptor)
+                               on the same shape: both outputs and records
+                               against the model
 16-beat read throughput        ``perf_dma_v``: fixed 200-cycle latency,       --                       now
 against 200 cycles             fails below 85 % R busy, alone and with the
                                scrubber; ``dma_perf_*`` (unit) prints the

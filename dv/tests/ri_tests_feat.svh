@@ -14,6 +14,7 @@
 `include "ri_test_ext_model.svh"
 `include "ri_test_perf_pool.svh"
 `include "ri_test_overlap.svh"
+`include "ri_test_wt_reload.svh"
 
 function automatic ri_test_base make_feat_test(string name, ri_env e);
   ri_test_feat_layer  t_layer;
@@ -29,6 +30,7 @@ function automatic ri_test_base make_feat_test(string name, ri_env e);
   ri_test_ext_model   t_ext_model;
   ri_test_perf_pool   t_perf_pool;
   ri_test_overlap     t_overlap;
+  ri_test_wt_reload   t_wt_reload;
   case (name)
     "perf_pool": begin
       t_perf_pool = new(e, name);
@@ -37,6 +39,10 @@ function automatic ri_test_base make_feat_test(string name, ri_env e);
     "overlap": begin
       t_overlap = new(e, name);
       return t_overlap;
+    end
+    "wt_reload": begin
+      t_wt_reload = new(e, name);
+      return t_wt_reload;
     end
     "feat_layer": begin
       t_layer = new(e, name);
