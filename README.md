@@ -47,7 +47,8 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
   (pad value per layer), depthwise convolution as block-diagonal weights through the
   sparse path.
 - Slot packing of non-zeros from successive tiles into 32 slots per cycle (INT8), or two
-  quads of BF16 non-zeros on eight BF16 MACs (one per four cells); segmented reduction into
+  quads of BF16 non-zeros on eight BF16 MACs (one per four cells, the significand product
+  on the cells' INT8 multipliers); segmented reduction into
   up to four row sums per lane (INT8) or FP32 quad sums; accumulator buffer in two
   ping-pong banks with SECDED words, poison bits, read-modify-write forwarding at every
   distance, and FP32 accumulate spacing at issue.
@@ -55,9 +56,13 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
   rounding shift, zero point, saturation) to INT8 or scaling and conversion to BF16,
   residual add (quantized INT8 add or FP32 add), ReLU, clipped ReLU and a 64-entry
   piecewise-linear table (parallel breakpoint compare), max, average and global-average
-  pooling, output through a transpose buffer.
+  pooling on whole scratchpad words (every lane busy), a per-pass parameter record cache
+  at Vision-inference (a BF16 residual costs one read word per row), output through a
+  transpose buffer.
 - Scratchpad: word-interleaved banks, 64-bit sub-words {data, poison, 8 check bits}, SECDED
-  correct-on-read with write-back, per-bank arbiters with starvation counters, scrubber.
+  correct-on-read with write-back, per-bank arbiters with starvation counters, scrubber;
+  every requester drives its request from registers, and a command's record waits for
+  every error report its writes can still raise (read-modify-write included).
 - DMA: 3-D strided transfers at any byte alignment, INCR bursts of at most 16 beats that
   never cross 4 KiB, two load channels and a store channel with their own AXI IDs, a load
   task and a store task running at the same time, a shared read reorder buffer,
@@ -66,22 +71,29 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
 - Command processor: descriptor ring fetch into a parity-protected queue, descriptor checks,
   the loop nest (passes, pixel groups, K-slices of 16 INT8 or 8 BF16 tile columns, block
   rows; pool commands), in-order completion records written after every B response,
-  completion interrupt, per-class abort policy, stop-on-error and resume, software abort.
+  completion interrupt, per-class abort policy, stop-on-error and resume, software abort;
+  BF16 element alignment of every base and pitch checked (codes 0x60..0x69).
+- Command overlap: a resident compute command with ``wait_prev = 0`` starts while the
+  previous resident compute command's last accumulator banks drain through the
+  post-processor (INT8 and BF16 in either order; each record keeps its own counts and
+  errors; the errors chapter fixes aborts with two commands in flight).
 - Band streaming: a compute layer whose input and output live in external memory
   (``ext_io``) runs in bands of output rows through two input and two output buffers in
   the scratchpad; the load of band n+1, the compute of band n and the store of band n-1
   overlap, with full/empty barriers per buffer, halo rows, stride and dilation handled,
   buffer placement checked by the descriptor check, and four barrier-wait counters
   (PERF_BAR_*) that show which stage bounds a layer.
-- Reliability: parity with register-controlled injection on the descriptor queue and the
-  internal FIFOs listed in the errors chapter; first-error capture with a lost-report flag,
+- Reliability: parity with register-controlled injection on the descriptor queue and on
+  every internal FIFO, queue and table of the errors chapter (29 storages, IDs 0..28;
+  the register file refuses an injection that names no storage); first-error capture with a lost-report flag,
   corrected-error counters and threshold interrupt; level interrupts `o_irq_done`,
   `o_irq_ce`, `o_irq_fatal`.
 - Registers on APB4 in their own clock domain (handshake CDC).
 - Clock gating of the MAC array, the window buffers, the accumulator banks and the
   post-processor buffers through the clock-gate wrapper, with the test enable.
 - RAM wrappers map arrays over 4,096 bits to the ASAP7 fakeram and fakeregfile macros,
-  with simulation models of those macros used by every test.
+  with simulation models of those macros used by every test; each wrapper takes the
+  tiling with the fewest macros, then the least area.
 - C register header and driver in `sw/`.
 
 ## Configurations
@@ -124,11 +136,17 @@ instantiate, written here from the macros' pin lists.
   and the outstanding-read and -write counters (limits, no underflow); any result other
   than PASS fails. Each property also runs as concurrent SVA in simulation (`fv_*` tests).
 - `make coverage`: line and branch coverage of the RTL and cover-point hits from every
-  top-level test of both configurations (not part of the CI command).
+  top-level test of both configurations; fails below 90% of lines or branches, on a test
+  plan bin not hit or on a report section it cannot read (exclusions, each with its
+  reason, in `lint/coverage_waivers.vlt`); `make test COVERAGE=1` builds the top level
+  with coverage so that `make coverage COVERAGE=1` only merges (not part of the CI
+  command, see known issues).
 - `make mutants`: the 30 planted one-line RTL faults of `dv/mutants/mutants.txt`
-  (deliberate test bugs, each applied to a copy under `build/mutants/`, never to the
-  product), each run against the test that must catch it; an error or an unwaived
-  survivor fails (not part of the CI command: about 27 minutes).
+  (deliberate test bugs, planted in copies under `build/mutants/`, never in the product;
+  one build per testbench and configuration, each fault a run-time select of the copy),
+  each run against the test that must catch it; an error, an unwaived survivor or more
+  than two waivers fail (not part of the CI command: 16.9 minutes). `make lint` checks
+  that every row's line is still in the RTL.
 - `make synth`: ASAP7 synthesis and setup timing of every unit of both configurations and
   of the whole block (hierarchically: the units' netlists linked for timing), with the
   RAM macros, and a check of each unit's input-to-output paths against
@@ -149,112 +167,134 @@ that measured it, and each of these tests fails below its target.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| dense INT8 1x1 conv, 256 in, 128 out, 256 pixels, Vision-inference: MAC utilization | 90% | 97.7% (16,765 cycles) | `make test` (`perf_conv1x1_v`) |
-| same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 58.7% (9,836 cycles) | `make test` (`perf_conv1x1_v`) |
-| dense BF16 128x128x128 matrix multiply, Vision-inference: utilization of 128 MACs | 85% | 97.0% (16,884 cycles) | `make test` (`perf_bf16_v`) |
+| dense INT8 1x1 conv, 256 in, 128 out, 256 pixels, Vision-inference: MAC utilization | 90% | 97.5% (16,799 cycles) | `make test` (`perf_conv1x1_v`) |
+| same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 58.8% (9,870 cycles) | `make test` (`perf_conv1x1_v`) |
+| dense BF16 128x128x128 matrix multiply, Vision-inference: utilization of 128 MACs | 85% | 96.8% (16,920 cycles) | `make test` (`perf_bf16_v`) |
+| the same matrix multiply with a BF16 residual add | 85% | 96.8% (16,920 cycles) | `make test` (`perf_bf16_res_v`) |
+| 3x3 stride-2 max pooling (pad 1) of a 64-channel 32x32 INT8 map, Vision-inference: input elements per cycle (window positions read, dispatch to record) | 80% of 16 (12.8) | 22.5 (141,376 in 6,284 cycles) | `make test` (`perf_pool_max_v`) |
+| global average pooling of the same map | 80% of 16 (12.8) | 30.3 (65,536 in 2,163 cycles) | `make test` (`perf_pool_gap_v`) |
+| MAC array idle cycles between two back-to-back independent resident 1x1 INT8 commands (command overlap), and between an INT8 and a BF16 one, Vision-inference | at most 64 | **128 / 125** (known issues) | `make test` (`perf_overlap_v`) |
 | 16-beat DMA loads through the scratchpad arbiter against a fixed 200-cycle latency, Vision-inference: R-channel busy cycles | 85% | 99.5%; 99.7% with the scrubber reading every cycle | `make test` (`perf_dma_v`) |
 | 16-beat reads of a band load into the scratchpad while the previous band computes (window fills, weight reads and post-processor traffic in the same bank arbiters), Vision-inference: R-channel busy cycles | 85% | 97.1% | `make test` (`ext_dma_v`) |
 | next command's first read after the last response of a failed load / store | at most 64 cycles | 11 / 11 cycles (both configurations) | `make test` (`err_latency_v`, `err_latency_s`) |
+| the same when the next command is a band-streaming one (its first band load) | at most 64 cycles | 15 / 15 cycles (both configurations) | `make test` (`err_latency_ext_v`, `err_latency_ext_s`) |
 | the dense INT8 1x1 layer above with input and output in external memory (band streaming, 8 bands of 2 rows, 200-cycle memory latency), Vision-inference: MAC utilization, and barrier waits PERF_BAR_LOAD / IN / OUT / STORE | none in the requirements | 91.8% (17,844 cycles); 9,587 / 493 / 0 / 14,625 cycles | `make test` (`perf_ext_v`) |
 
-Line and branch coverage (`make coverage`) was not run on this tree.
+Line and branch coverage (`make coverage`, both configurations merged, on the tree before
+the last merges of this release; `lint/coverage_waivers.vlt`): lines 99.3% (6,292 of
+6,336), branches 98.4% (2,009 of 2,042), every unit at or above 91.8%; the target fails
+on 16 test-plan bins not hit on that tree (9 of them hit only by FIFO-injection tests that
+failed there and pass now; 7 with no test: known issues).
 
 Mutation testing (`make mutants`, 30 deliberate one-line faults drawn with shuf, table
-`dv/mutants/mutants.txt`): 27 killed by their tests, 0 survived, 3 waived (known issues),
-0 errors, 26.7 minutes, on the tree before the decoder's timing rework; its one row in
-the reworked decoder (M10) was run again on the final RTL and is killed.
+`dv/mutants/mutants.txt`): 30 killed by their tests, 0 survived, 0 waived, 0 errors,
+16.9 minutes, on the merged tree of this release before its last RTL commit (the
+decoder's base-table reload; six rows redrawn after the merge, as the table's header
+documents; the table check of `make lint` passes on the final tree).
 
 Synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step per unit, the
 resizer's electrical repair only (slew, capacitance, fanout; no timing-driven change),
 then OpenSTA at the WC corner with a 2,500 ps core clock, the 10,000 ps APB clock and 30%
 port delays; no placement, so no wire delay). The whole block is synthesized
 hierarchically: `ri_npu_top` with the units as black boxes, linked in OpenSTA with the
-unit netlists, so every unit-to-unit path is timed through real gates. RAM wrappers over
-4,096 bits map to the platform's fakeram7 and fakeregfile macros (84 macros at
-Sensor-hub, 233 at Vision-inference); the clock-gate wrapper maps to
-`ICGx1_ASAP7_75t_R`. Every unit of both configurations and the whole Sensor-hub block meet
-setup at 400 MHz; the whole Vision-inference block fails by -233.4 ps (known issues). No
-unit has an input-to-output path other than the scratchpad's allowed ready path. All runs
-are of this release's RTL, except the Vision-inference block, linked before the DMA
-engine's WLAST register got its reset (integration guide, Synthesis):
+unit netlists. RAM wrappers over 4,096 bits map to the platform's fakeram7 and
+fakeregfile macros, the clock-gate wrapper to `ICGx1_ASAP7_75t_R`. This release changed
+every unit; the table gives, per unit, the runs made on the unit's final RTL of this
+release, and says where a figure is from earlier RTL. The whole blocks were not run again
+on this release's RTL (known issues).
 
-| unit | cells (Vision-inference / Sensor-hub) | area um2 | worst setup slack ps | register to register ps |
+| unit | cells (Vision-inference / Sensor-hub) | macros | worst setup slack ps | RTL of the figure |
 |---|---|---|---|---|
-| ri_mac_top | 384,653 / 12,350 | 46,602 / 1,505 | +1221.6 / +1365.0 | +1221.6 / +1414.2 |
-| ri_bsch_top | 152,712 / 32,150 | 18,674 / 4,309 | +647.3 / +944.3 | +647.3 / +1241.0 |
-| ri_awin_top | 633,144 / 21,292 | 66,338 / 2,872 | +879.8 / +907.2 | +1501.7 / +1532.1 |
-| ri_wsd_top | 175,481 / 83,727 | 22,738 / 11,038 | +385.7 / +643.6 | +387.7 / +863.7 |
-| ri_cp_top | 41,355 / 53,891 | 6,957 / 7,866 | +665.6 / +686.7 | +1269.1 / +1197.0 |
-| ri_dma_top | 166,097 / 48,047 | 25,217 / 7,015 | +740.1 / +829.5 | +1155.3 / +1367.0 |
-| ri_vpp_top | 789,626 / 190,323 | 97,747 / 23,868 | +204.3 / +210.6 | +355.1 / +563.5 |
-| ri_acc_top | 700,488 / 83,627 | 109,957 / 13,100 | +212.1 / +407.8 | +212.1 / +571.0 |
-| ri_spm_top | 274,031 / 24,378 | 464,888 / 19,602 | +114.9 / +254.8 | +1061.2 / +1010.9 |
-| ri_ras_top | 6,043 / 6,014 | 868 / 884 | +1306.4 / +1260.1 | +1926.5 / +1846.1 |
-| whole block | 3,324,240 / 555,811 | 860,060 / 92,059 | **-233.4** / +346.8 | **-233.4** / +346.8 |
+| ri_mac_top | not run / 11,131 (INT8 alone 10,316) | 0 | not run / +1108.9 | final |
+| ri_bsch_top | not run / 44,052 | 0 | not run / +718.7 | final |
+| ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | final |
+| ri_wsd_top | 170,030 / 62,069 | 3 / 4 | +346.3 / +632.3 | before its last RTL changes (parity reports, column-read ready, base-table reload) |
+| ri_cp_top | 41,355 / 53,891 | | +665.6 / +686.7 | before command overlap and the alignment checks |
+| ri_dma_top | 171,515 / 50,393 | | +788.8 / +685.9 | final |
+| ri_vpp_top | 789,626 / 190,323 | | +204.3 / +210.6 | before this release's pooling, cache and parity |
+| ri_acc_top | 700,488 / 83,627 | | +212.1 / +407.8 | before command overlap |
+| ri_spm_top | not run / 22,893 | 8 (2 x fakeram7_2048x39 per bank) | not run / +238.1 | final |
+| ri_ras_top | 6,043 / 6,014 | 0 | +1306.4 / +1260.1 | before the injection refusal |
+| whole block | 3,324,240 / 555,811 | 233 / 84 | **-233.4** / +346.8 | before this release's changes |
+
+Every run of the table meets setup at 400 MHz except the whole Vision-inference block;
+no unit run has an input-to-output path other than the scratchpad's allowed ready path.
+The integration guide (Synthesis) keeps the earlier runs with their paths.
 
 Sensor-hub as a whole is 555,811 cells, above the 40,000 up to which its layout runs
 whole, so `make pnr` lays it out unit by unit.
 
 Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk` and
-`syn/ri_unit_pnr.sdc`, WC and BC corners, resets timed): ras, mac and awin are routed with
-0 DRC violations, every net routed, setup +1094.0 / +849.8 / +552.8 ps at WC and hold
-+31.2 / +46.6 / +30.5 ps at BC; the scratchpad's detailed route ran out of memory twice and
-six units were not run (known issues; integration guide, Place and route).
+`syn/ri_unit_pnr.sdc`, WC and BC corners, resets timed): on earlier RTL of this release,
+ras, mac and awin were routed with 0 DRC violations, every net routed, setup +1094.0 /
++849.8 / +552.8 ps at WC and hold +31.2 / +46.6 / +30.5 ps at BC; all three have changed
+since. On this release's RTL the scratchpad (8 macros instead of 48) was started and had
+reached detailed routing when this README was written; no unit has a layout of its final
+RTL (known issues; integration guide, Place and route).
 
 ## Known issues
 
 Each line names what is missing or failing and why. Tests named `test:NAME` here are
 reported but do not fail `make test`.
 
-- Whole Vision-inference block fails setup by -233.4 ps after two attempts
-  (`make synth`, `top:0`, timing log; the first link -301.2 ps): the decoder's base RAM
-  output through its request address adder, the scratchpad's combinational arbitration and
-  the pooling reader's position counter behind its read ready, in one cycle; the DMA store
-  index fails by -74.7 ps on the same request. Proposed: drive the decoder's request
-  address from a register. The run was stopped before its per-unit input report ended
-  (spm, vpp, wsd not reported). Every unit and the Sensor-hub block meet timing.
-- `make pnr` has not passed: ras, mac and awin of Sensor-hub are routed and meet every
-  check; the scratchpad's detailed route ran out of memory twice (16 GB limit, then the
-  machine's memory shared with a timing run), and bsch, cp, dma, acc, wsd and vpp were
-  not run (time; the three largest likely need more than the machine's 24 GB).
-- `make gls` did not run end to end on one netlist: on the final Sensor-hub netlist the
-  reset check passed (`bash syn/run_gls.sh reset`, 153 s) and `conv1x1_s` passed after a
-  rebuild of the DMA engine's part and the bench only (the other unit builds from the
-  previous netlist, whose units were unchanged). The Verilator test is two-state and
-  zero-delay on the synthesized, not the routed, netlist; `err_race_scrub` and
-  `err_race_count` cannot run on it (two probed nets have no netlist net). An earlier
-  netlist failed the reset check on `o_axi_wlast` (now reset with WVALID).
-- The BF16 MACs have their own multipliers beside the INT8 ones (Vision-inference MAC array
-  382,538 cells against 318,875 for INT8 alone).
-- The pooling reader reads four channels of one pixel per cycle: a quarter of the lanes'
-  rate at Vision-inference.
-- A BF16 output with a BF16 residual reads 1.5 words per row through the post-processor's
-  single read port, below one row per cycle.
-- FIFOs without parity: the decoder's segment queue, metadata buffers, tag and owner
-  queues and cursor tables; the scheduler's tile queue; the post-processor's table and
-  drain buffer; the DMA row and realigner job FIFOs, store read-response FIFO, B tracker
-  and W-order FIFO (errors chapter). FIFO IDs 3 and 10 have no FIFO: an injection aimed at
-  them never completes.
-- `make mutants` waives three mutants, one more than the requirements allow: two are
-  equivalent by reasoning (a reset value never read, a NaN bypass that gives the same
-  canonical NaN) but eqy cannot prove them (it matches registers by name and the fault
-  changes a register no output sees); the third, a FIFO ID 11 injection steered to the
-  other of its two storages, is visible only to an injection armed within a few tens of
-  cycles, which the registers cannot aim at.
-- `make mutants` and `make coverage` are not part of the CI command (the mutants took
-  26.7 minutes; the coverage builds alone take about 25 minutes at Vision-inference), so
-  CI does not run two of the targets the requirements add once every unit runs at the
-  top level.
-- Line and branch coverage was not measured on this tree: in the coverage builds of
-  `make coverage` the leading-zero counter's combinational immediate assertions see
-  values that have not settled (the instrumented model evaluates the counter's tree in
-  another order) and stop the tests, at time 0 and later; the deferred form
-  (`assert final`) did not change that, and no coverage figure was taken.
-- `test:err_rmw_ue_s`: a DMA load whose only scratchpad write is partial over a sub-word
-  with an uncorrectable error completes OK: the read-modify-write's SPM_UE report comes
-  after the load's record is taken (it does reach the first-error capture), where the
-  errors chapter makes the load POISONED (`err_rmw_ue_long_s`, the same write as a
-  load's first write, passes).
+- Whole Vision-inference block: the last run (`make synth`, `top:0`, before this
+  release's changes) failed setup by -233.4 ps after two attempts (first -301.2 ps): the
+  decoder's base RAM output through its request address adder and the scratchpad's
+  arbitration into the pooling reader, with the DMA store index at -74.7 ps on the same
+  request. Every scratchpad requester now drives its request from registers (decoder, DMA,
+  window, post-processor; the scratchpad's ready only enables registers), but the whole
+  block was not run again on this RTL (a Vision-inference unit run takes up to 75
+  minutes), so its slack and per-unit input report are not known.
+- Units of this release not synthesized on their final RTL: the post-processor, the
+  accumulator, the command processor and the register file at both configurations, and
+  every unit at Vision-inference except the decoder (on slightly earlier RTL) and the
+  DMA engine; the whole Sensor-hub block likewise (synthesis table).
+- Sensor-hub units above the 50,000 synthesized cells that a unit layout on this machine
+  allows: the decoder 62,069 (flip-flop storage of the tile queue, value slots and
+  metadata buffers, tile-queue parity, value realignment), the DMA engine 50,393, the
+  post-processor (190,323 on earlier RTL; its area was not worked on) and the accumulator
+  (83,627 on earlier RTL).
+- `make pnr` has not passed: no Sensor-hub unit has a layout of its final RTL (ras, mac
+  and awin were routed on earlier RTL; the scratchpad's run on this RTL was not finished;
+  bsch, cp, dma, acc, wsd and vpp were not run: time, and the units above 50,000 cells).
+- `make gls` was not run on this release's RTL (it needs the Sensor-hub netlists of
+  `make synth`); on the earlier netlist the reset check and `conv1x1_s` passed in two
+  separate runs, two-state and zero-delay on the synthesized, not the routed, netlist.
+- BF16 MACs on the INT8 multipliers: the Sensor-hub MAC array is 11,131 cells, 7.9% above
+  INT8 alone (10,316), against the 5% goal; Vision-inference was not synthesized on this
+  arrangement (estimate about 345,000 cells against 318,875 for INT8 alone).
+- `test:perf_overlap_v`: command overlap leaves the MAC array idle 128 cycles between two
+  independent resident 1x1 INT8 commands and 125 between an INT8 and a BF16 one, against
+  at most 64 (one attempt): the next command starts only when the front units hold none of
+  the previous command's work, because the decoder, window and scheduler read one layer
+  register, so its start (first fill, weight reads, scheduler pipeline, about 115 cycles)
+  is not overlapped with the previous command's last K-slice.
+- During command overlap the scratchpad's SPM_UE reports carry no requester port, so an
+  uncorrectable word found by the earlier command's post-processor reads is charged to
+  the later command's record.
+- BF16 global average pooling runs at 4 input elements per cycle (one pixel per cycle:
+  each channel waits out the two-cycle binary32 adder); the requirements set no BF16
+  pooling target; INT8 pooling meets the 80% figure.
+- A BF16 output with a BF16 residual still reads 1.5 words per row on the first job of each
+  pass at Vision-inference (the record cache serves the later jobs) and on every job at
+  Sensor-hub, which has no cache; the asserted BF16 residual figure is met.
+- Storage outside the errors chapter's parity table: the DMA engine's client request
+  FIFOs, completion B buffer and watchdog issue-time FIFOs, the decoder's cursor valid
+  bits and epoch, and every state machine (control state; DMA chapter and decoder
+  chapter, Limitations). After a W-order parity error (ID 28) records already handed to
+  the completion writer whose W has not left are not written.
+- A scratchpad bank whose 2-entry error queue is full drops a write's SPM_UE report (no
+  lost flag reaches the error log from the scratchpad) and its port is then not kept
+  pending, so that command's record can be OK where the errors chapter makes it POISONED.
+- `make coverage` fails: lines 99.3% and branches 98.4% (above 90%), but 7 test-plan bins
+  have no test (cg_band wait_in / wait_store "no", cg_err policy bits acc_ue, rpoison and
+  spm_ue and the acc_ue x aborted pair, cg_err source scrub, cg_feat pool kernel 4-7), and
+  the figure was taken before the last merges; cg_race has no bin for the back-to-back FP32
+  update race.
+- `make coverage` and `make mutants` are not part of the CI command: the Vision-inference
+  coverage build took 82 minutes on the shared machine and `make formal`'s descriptor
+  queue proof hit its 600 s limit under that load, so the six targets' half hour on 8
+  cores is not shown (`RI_CI_FULL=1 bash .ci/run` runs them).
 - `test:err_race_count_v`, `test:err_race_count_s`: the race "count mismatch after part
   of its block row was scheduled" cannot occur when the bad tile is in the first K-slice:
   the decoder checks a tile when it cuts it into a bundle and waits only for a free value
@@ -262,28 +302,25 @@ reported but do not fail `make test`.
   bundles, cut in consecutive cycles, and a tile reaches the scheduler 7 to 9 cycles after
   its cut; the probe sees no delivery before the report. `err_race_count_ks_*` (bad tile
   in the second K-slice) provokes the race and passes.
-- BF16 tensors must be element-aligned (even bases and pitches, data-formats chapter);
-  the descriptor check does not test it, and an odd output address trips a
-  post-processor assertion in simulation.
-- The next command's first read after a failed command when that command is a
-  band-streaming one (its first band load, about 16 cycles after the last response)
-  comes from reading the RTL; `err_latency_*` measure DMA commands only.
-- The band-streaming error tests show that band n computes while band n+1's load fails
-  from bus traffic, the MAC probe and the barrier rules; no probe reports the band index,
-  and the error coverage has no bin for that race.
 - The reference model keeps poison per byte for DMA commands: the scratchpad's rule that
   a partly written lane keeps its old poison, and per-bus-lane WPOISON of unaligned
   stores, are modelled for band streaming and post-processor writes only.
-- The reference model does not model policy aborts, write errors, watchdogs, injection or
-  software abort: those tests compute the expected record from the specification.
+- The reference model predicts the records of FIFO-parity injection and of the
+  descriptor checks, but not those of policy aborts, write errors, watchdogs or software
+  abort: those tests compute the expected record from the specification.
 - The model's format-check addresses (COL_RANGE and COL_ORDER, PTR_ORDER) differ from the
   decoder chapter, and it compares subnormal BF16 clip bounds and breakpoints without
   flushing them; the tests use the chapter's values and avoid subnormal bounds.
-- The accumulator assumes a command starts only after the previous one has drained (INT8
-  and BF16 groups never share its pipeline; asserted).
+- FIFO ID 15 (the accumulator's error-report queue) is written only by an uncorrectable
+  accumulator report, and only one injection target can be armed at a time, so no test
+  applies a shot to it (err_fifo checks that the shot stays armed and nothing is reported).
+- The command overlap's abort paths (the earlier command aborting while the later one
+  has started, and the later one's abort deferred) and software abort with two commands
+  in flight have no test of their own; the overlap tests run without errors.
 - The per-burst watchdog keeps the issue time of every outstanding burst (about 2,560
   flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
   with the core or drained first (see the integration chapter).
 - The CI command (`make lint test elab formal`) took 14 min 57 s on an 8-core machine from a
-  clean clone; the requirements aim lint, test and elab at ten minutes.
+  clean clone on the previous release; the requirements aim lint, test and elab at ten
+  minutes.
