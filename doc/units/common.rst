@@ -22,6 +22,8 @@ ri_hs_cdc      2-3 destination cycles one-word request/acknowledge CDC
                cycles back
 ri_fifo        1 cycle                first-word fall-through FIFO, optional parity
 ri_reg_slice   1 cycle                full-throughput valid/ready register slice
+ri_req_reg     1 cycle                requester output register with a next-request register:
+                                      valid and request from flip-flops, ready registered
 ri_ram_1p      1 cycle read           single-port synchronous RAM wrapper
 ri_ram_1r1w    1 cycle read           1R1W synchronous RAM wrapper, old data on a
                                       same-address read

@@ -20,7 +20,7 @@ ri_dma_rowgen        3-D address walk, one row descriptor per cycle
 ri_dma_burst_split   row to INCR bursts (at most 16 beats, no 4 KiB crossing)
 ri_dma_ld_path       load: channel assignment, reorder buffer, realigner, writes
 ri_dma_jobq          parity-protected job FIFO with a registered head (IDs 24, 25)
-ri_dma_req_reg       scratchpad request output register with a next-request register
+ri_req_reg       scratchpad request output register with a next-request register
 ri_dma_rob           shared read reorder buffer with per-channel trackers
 ri_dma_realign       byte realigner with strobes and per-byte poison
 ri_dma_st_path       store: scratchpad reads, realigner, W buffer, AW commit, B
@@ -198,7 +198,7 @@ Scratchpad requester ports
 Both requester ports of the engine (``SPM_P_DMA_RD``, store reads, and
 ``SPM_P_DMA_WR``, load writes) are driven straight from flip-flops: valid, word address
 and, for writes, data, strobes and poison are the outputs of the port's output register
-(``ri_dma_req_reg``), with no logic between the register and the port (the write enable
+(``ri_req_reg``), with no logic between the register and the port (the write enable
 of both ports is a constant at the top level). Behind the output register is a
 next-request register. The producer (the read sequencer; the load realigner) may offer
 a request whenever the next-request register is empty, a condition read from a register,

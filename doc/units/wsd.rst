@@ -23,7 +23,7 @@ ri_wsd_val     value fetch on both value ports, carried word, realignment, per-t
                and poison
 ri_wsd_rdmux   value-port sharing: value reads first, column reads on idle port cycles,
                request registers, owner queues, response routing and flush drop
-ri_wsd_rreq    request register with a skid: valid and address to the scratchpad from
+ri_req_reg    request register with a skid: valid and address to the scratchpad from
                registers, the scratchpad's ready enabling only those registers
 ri_wsd_tq      tile queue (8 tiles Vision-inference, 4 Sensor-hub), up to ``WSD_TPC``
                pushed and popped per cycle, banked, two-field parity
@@ -159,7 +159,7 @@ cycle. Each port keeps its requests in order with its own tag queue; a request t
 not accepted stays offered unchanged. The bundle's slot is reserved before any of its
 reads is issued, so responses (no backpressure) always have room.
 
-Request registers (``ri_wsd_rreq``): every scratchpad request of the unit (metadata port,
+Request registers (``ri_req_reg``): every scratchpad request of the unit (metadata port,
 value ports 0 and 1) leaves from an output register, valid and address, with a second
 register (skid) behind it. A request is taken into the skid when the output register
 holds a refused one, and the requester's ready is the skid's empty flag, a register; the

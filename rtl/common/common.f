@@ -4,6 +4,7 @@ rtl/common/ri_reset_sync.sv
 rtl/common/ri_hs_cdc.sv
 rtl/common/ri_fifo.sv
 rtl/common/ri_reg_slice.sv
+rtl/common/ri_req_reg.sv
 rtl/common/macros/fakeram7_2048x39.sv
 rtl/common/macros/fakeram7_256x256.sv
 rtl/common/macros/fakeram7_64x256.sv

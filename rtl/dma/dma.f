@@ -3,7 +3,6 @@ rtl/dma/ri_dma_rowgen.sv
 rtl/dma/ri_dma_burst_split.sv
 rtl/dma/ri_dma_realign.sv
 rtl/dma/ri_dma_jobq.sv
-rtl/dma/ri_dma_req_reg.sv
 rtl/dma/ri_dma_rob.sv
 rtl/dma/ri_dma_ld_path.sv
 rtl/dma/ri_dma_st_path.sv

@@ -3,7 +3,7 @@
 // in the reorder buffer and is placed in the AR request register of a load channel,
 // alternating between LOAD0 and LOAD1; the AR grant pushes the channel's tracker entry.
 // Drained beats are realigned from external to scratchpad alignment and written through
-// the request registers (ri_dma_req_reg: the port is driven from flip-flops and
+// the request registers (ri_req_reg: the port is driven from flip-flops and
 // i_spm_wr_ready only enables them) to the scratchpad write port (byte strobes, per-lane
 // poison). Parity: reorder buffer and trackers (FIFO ID 21, ri_dma_rob), realigner job
 // FIFO (ID 25, ri_dma_jobq: a failing job is held back and the task waits for its abort).
@@ -283,7 +283,7 @@ module ri_dma_ld_path
 
   // The write port is driven from the request registers; under abort the parked word is
   // dropped with the other realigned words.
-  ri_dma_req_reg #(
+  ri_req_reg #(
       .WIDTH(SLW)
   ) u_wr_req (
       .i_clk  (i_clk),

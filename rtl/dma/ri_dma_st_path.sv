@@ -8,7 +8,7 @@
 // i_abort: no new scratchpad read and no new AW; beats of granted bursts still go out;
 // o_drained rises when no read, W beat or B response is pending, then the top pulses
 // i_flush. One beat per cycle from scratchpad to W.
-// The scratchpad read port is driven from the request registers (ri_dma_req_reg), so
+// The scratchpad read port is driven from the request registers (ri_req_reg), so
 // i_spm_rd_ready only enables them. Parity (internal FIFO IDs), each checked on read:
 // W buffer (22): one bit per 64-bit lane over {poison, data} and one over the strobes,
 // checked as the beat leaves: a failing lane leaves poisoned (o_par_data_err), a failing
@@ -213,7 +213,7 @@ module ri_dma_st_path
 
   // Registered requests are still offered under abort: their response slots are reserved
   // and the drain waits for their responses.
-  ri_dma_req_reg #(
+  ri_req_reg #(
       .WIDTH(WA)
   ) u_rd_req (
       .i_clk  (i_clk),

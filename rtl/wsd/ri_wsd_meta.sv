@@ -4,7 +4,7 @@
 // tile columns: WIN_CH/4 INT8, WIN_CH/8 BF16) and the column-index words of the tiles
 // after its first one, up to the tile that ends the segment; every index of a fetched
 // word is used. Header words go on the metadata port (through a request register,
-// ri_wsd_rreq), column words on a value port the value fetcher leaves idle
+// ri_req_reg), column words on a value port the value fetcher leaves idle
 // (ri_wsd_rdmux); two issue pointers walk the buffers in order, so a segment's header
 // and column reads overlap and later segments are prefetched while one streams. A
 // marker-only segment reads nothing. While the walker loads a base table it owns the
@@ -274,18 +274,19 @@ module ri_wsd_meta
   logic rq_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ri_wsd_rreq #(
-      .WA(WA)
+  ri_req_reg #(
+      .WIDTH(WA)
   ) u_rreq (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_in_valid(rq_valid),
-      .o_in_ready(rq_ready),
-      .i_in_addr (rq_addr),
-      .o_valid   (o_meta_valid),
-      .i_ready   (i_meta_ready),
-      .o_addr    (o_meta_addr),
-      .o_busy    (rq_busy)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_drop (1'b0),
+      .i_valid(rq_valid),
+      .o_ready(rq_ready),
+      .i_data (rq_addr),
+      .o_valid(o_meta_valid),
+      .i_ready(i_meta_ready),
+      .o_data (o_meta_addr),
+      .o_busy (rq_busy)
   );
 
   // ------------------------------------------------------------ column read issue

@@ -2,7 +2,7 @@
 // column-index reads of the metadata fetcher. A value request on a port always goes
 // first; a column read takes a port without a value request (port 1 first, as the value
 // fetcher puts the first fresh word of every bundle on port 0). Each port's request goes
-// through a request register with a skid (ri_wsd_rreq), so the scratchpad sees valid
+// through a request register with a skid (ri_req_reg), so the scratchpad sees valid
 // and address from registers and its ready only enables those registers; a requester's
 // ready here comes from registered state (skid empty, owner queue not full). Each port
 // keeps the owner and the column tag of every request it takes in an owner queue, in
@@ -109,18 +109,19 @@ module ri_wsd_rdmux
     assign own_in.tag   = i_c_tag;
     assign oq_in[p]     = {(^own_in) ^ flip[p], own_in};
 
-    ri_wsd_rreq #(
-        .WA(WA)
+    ri_req_reg #(
+        .WIDTH(WA)
     ) u_rreq (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_in_valid(use_c[p] || use_v[p]),
-        .o_in_ready(rq_ready[p]),
-        .i_in_addr (use_c[p] ? i_c_addr : i_v_addr[p]),
-        .o_valid   (o_valid[p]),
-        .i_ready   (i_ready[p]),
-        .o_addr    (o_addr[p]),
-        .o_busy    (busy[p])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_drop (1'b0),
+        .i_valid(use_c[p] || use_v[p]),
+        .o_ready(rq_ready[p]),
+        .i_data (use_c[p] ? i_c_addr : i_v_addr[p]),
+        .o_valid(o_valid[p]),
+        .i_ready(i_ready[p]),
+        .o_data (o_addr[p]),
+        .o_busy (busy[p])
     );
 
     ri_fifo #(

@@ -3,7 +3,6 @@ rtl/wsd/ri_wsd_walker.sv
 rtl/wsd/ri_wsd_meta.sv
 rtl/wsd/ri_wsd_tdec.sv
 rtl/wsd/ri_wsd_val.sv
-rtl/wsd/ri_wsd_rreq.sv
 rtl/wsd/ri_wsd_rdmux.sv
 rtl/wsd/ri_wsd_tq.sv
 rtl/wsd/ri_wsd_top.sv

@@ -1,5 +1,5 @@
-// ri_dma_req_reg: request output register of a scratchpad requester port, with a
-// next-request register behind it. o_valid and o_data are the output register itself
+// ri_req_reg: request output register of a requester port (the scratchpad's requesters
+// drive valid and request from it), with a next-request register behind it. o_valid and o_data are the output register itself
 // (no logic to the port). o_ready, the producer's ready, is a register (the next-request
 // register is empty), so i_ready reaches only the load enables of the two registers and
 // the select of what the output register loads: the next-request register when it holds
@@ -10,7 +10,7 @@
 // is accepted, so one request per cycle passes through backpressure with no gap.
 // i_drop empties the next-request register (the output register's request stays until
 // accepted). Handshakes: valid/ready on both sides.
-module ri_dma_req_reg #(
+module ri_req_reg #(
     parameter int unsigned WIDTH = 32
 ) (
     input  logic             i_clk,
@@ -90,7 +90,7 @@ module ri_dma_req_reg #(
   assign o_busy  = out_valid_r || nxt_valid_r;
 
   if (WIDTH < 1) begin : g_width_check
-    $error("ri_dma_req_reg: WIDTH must be at least 1");
+    $error("ri_req_reg: WIDTH must be at least 1");
   end
 
 `ifndef SYNTHESIS
