@@ -228,9 +228,10 @@ Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk
 `syn/ri_unit_pnr.sdc`, WC and BC corners, resets timed): on earlier RTL of this release,
 ras, mac and awin were routed with 0 DRC violations, every net routed, setup +1094.0 /
 +849.8 / +552.8 ps at WC and hold +31.2 / +46.6 / +30.5 ps at BC; all three have changed
-since. On this release's RTL the scratchpad (8 macros instead of 48) was started and had
-reached detailed routing when this README was written; no unit has a layout of its final
-RTL (known issues; integration guide, Place and route).
+since. On this release's RTL the scratchpad (8 macros instead of 48) got through
+placement, clock tree and global route; its detailed route was stopped at 60% of the
+first iteration (3,240 violations, 11 GB, 34 minutes) for lack of time, so no unit has a
+layout of its final RTL (known issues; integration guide, Place and route).
 
 ## Known issues
 
@@ -255,7 +256,8 @@ reported but do not fail `make test`.
   post-processor (190,323 on earlier RTL; its area was not worked on) and the accumulator
   (83,627 on earlier RTL).
 - `make pnr` has not passed: no Sensor-hub unit has a layout of its final RTL (ras, mac
-  and awin were routed on earlier RTL; the scratchpad's run on this RTL was not finished;
+  and awin were routed on earlier RTL; the scratchpad's run on this RTL was stopped in
+  its first detailed-route iteration;
   bsch, cp, dma, acc, wsd and vpp were not run: time, and the units above 50,000 cells).
 - `make gls` was not run on this release's RTL (it needs the Sensor-hub netlists of
   `make synth`); on the earlier netlist the reset check and `conv1x1_s` passed in two
