@@ -319,17 +319,16 @@ reported but do not fail `make test`.
 - The command overlap's abort paths (the earlier command aborting while the later one
   has started, and the later one's abort deferred) and software abort with two commands
   in flight have no test of their own; the overlap tests run without errors.
-- `make elab` of Vision-inference takes more than 25 minutes on this RTL (it took a few
-  minutes before): the post-processor's pooling accumulators are written at a dynamic
-  bank and pixel index inside per-channel loops (`ri_vpp_pool`), which Yosys's `proc`
-  expands slowly; the post-processor alone had not finished `proc` after 6 minutes while
-  every other unit took at most 30 s. Writing them with constant indices and enables
-  would remove this; not done (no time to re-run the tests).
+- `make elab` of Vision-inference takes more than 30 minutes on this RTL (it took a few
+  minutes before): the post-processor is the slow unit (alone it had not finished Yosys's
+  `proc` after 6 minutes, while every other unit took at most 30 s); the construct was not
+  isolated (a first rewrite of the pooling accumulators' variable-index writes was not
+  faster and was not kept).
 - The per-burst watchdog keeps the issue time of every outstanding burst (about 2,560
   flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
   with the core or drained first (see the integration chapter).
 - The CI command (`make lint test elab formal`) on a clean clone of this tree with an empty
   HOME, 8 cores: lint and `make test` (349 passed, 0 failed, 3 known) took 30 minutes,
-  `make elab` of Vision-inference more than 25 minutes more (above); the requirements aim
+  `make elab` of Vision-inference more than 30 minutes more (above); the requirements aim
   lint, test and elab at ten minutes.
