@@ -535,7 +535,9 @@ module ri_vpp_pool
   logic  [    1:0]                       clr_bank;
   logic  [ NC-1:0][   31:0]              elem;  // element of each channel, widened
   logic  [ NC-1:0]                       elem_pois;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the BF16 channels can be NaN
   logic  [ NC-1:0]                       elem_nan;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic  [ NC-1:0][   31:0]              cur;  // accumulator read for the slot
   logic  [NCB-1:0][   31:0]              fsum;  // fadd result, two cycles later
   slot_t [    1:0]                       fs_q;  // slot of the fadd in flight
@@ -602,48 +604,78 @@ module ri_vpp_pool
     return x[15] ? ~x : {1'b1, x[14:0]};
   endfunction
 
-  always_ff @(posedge i_clk) begin
+  // One update value and write enable per channel, computed once from the accumulator the
+  // slot reads (cur); the flip-flops of the slot's bank and pixel take it through a
+  // decoded enable, so no index of the array is computed on the write side.
+  logic [NC-1:0][ 31:0] nv;  // one-cycle update value of each channel
+  logic [NC-1:0]        nv_we;  // ... and whether it replaces the accumulator
+  logic [NC-1:0]        seen_cur;
+  logic                 one_upd;  // the slot updates in one cycle (not a BF16 sum)
+  logic                 nan_upd;  // the slot may mark a BF16 maximum NaN
+  logic                 fs_upd;  // the fadd result of the slot two cycles back is written
+  logic [   1:0][L-1:0] sel_x;  // bank and pixel of the accumulate stage
+  logic [   1:0][L-1:0] sel_f;  // bank and pixel of the fadd write-back
+
+  assign one_upd = xs_r.upd && !(is_bf16 && !is_max);
+  assign nan_upd = xs_r.upd && is_bf16 && is_max;
+  assign fs_upd  = fs_q[1].upd && is_bf16 && !is_max;
+
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      seen_cur[c] = seen_r[xs_r.bank][c][xp];
+      if (!is_max) begin
+        nv[c]    = cur[c] + elem[c];
+        nv_we[c] = 1'b1;
+      end else if (!is_bf16) begin
+        nv[c]    = elem[c];
+        nv_we[c] = !seen_cur[c] || ($signed(elem[c]) > $signed(cur[c]));
+      end else begin
+        nv[c]    = elem[c];
+        nv_we[c] = !seen_cur[c] || (key16(elem[c][31:16]) > key16(cur[c][31:16]));
+      end
+    end
     for (int b = 0; b < 2; b++) begin
-      if (clr_bank[b]) begin
-        for (int c = 0; c < NC; c++) begin
-          acc_r[b][c]  <= '0;
-          pois_r[b][c] <= '0;
-          seen_r[b][c] <= '0;
-        end
-        nan_r[b] <= '0;
+      for (int p = 0; p < L; p++) begin
+        sel_x[b][p] = (xs_r.bank == b[0]) && (xp == PIW'(p));
+        sel_f[b][p] = (fs_q[1].bank == b[0]) && (fp == PIW'(p));
       end
     end
-    // INT8 sum and maximum, BF16 maximum: one cycle
-    if (xs_r.upd && !(is_bf16 && !is_max)) begin
-      for (int c = 0; c < NC; c++) begin
-        if (!is_max) begin
-          acc_r[xs_r.bank][c][xp] <= cur[c] + elem[c];
-        end else if (!is_bf16) begin
-          if (!seen_r[xs_r.bank][c][xp] || ($signed(elem[c]) > $signed(cur[c]))) begin
-            acc_r[xs_r.bank][c][xp] <= elem[c];
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_acc_bank
+    for (genvar c = 0; c < NC; c++) begin : g_acc_ch
+      for (genvar p = 0; p < L; p++) begin : g_acc_pix
+        always_ff @(posedge i_clk) begin
+          if (clr_bank[b]) begin
+            acc_r[b][c][p]  <= '0;
+            pois_r[b][c][p] <= 1'b0;
+            seen_r[b][c][p] <= 1'b0;
           end
-        end else begin
-          if (!seen_r[xs_r.bank][c][xp] || (key16(elem[c][31:16]) > key16(cur[c][31:16]))) begin
-            acc_r[xs_r.bank][c][xp] <= elem[c];
+          // INT8 sum and maximum, BF16 maximum: one cycle
+          if (one_upd && sel_x[b][p]) begin
+            if (nv_we[c]) acc_r[b][c][p] <= nv[c];
+            seen_r[b][c][p] <= 1'b1;
+          end
+          if (xs_r.upd && sel_x[b][p]) begin
+            pois_r[b][c][p] <= pois_r[b][c][p] || elem_pois[c];
+          end
+          // BF16 sum: the fadd result of the slot two cycles back
+          if (c < NCB) begin
+            if (fs_upd && sel_f[b][p]) acc_r[b][c][p] <= fsum[c];
           end
         end
-        seen_r[xs_r.bank][c][xp] <= 1'b1;
       end
     end
-    if (xs_r.upd && is_bf16 && is_max) begin
-      for (int c = 0; c < NCB; c++) begin
-        if (elem_nan[c]) nan_r[xs_r.bank][c][xp] <= 1'b1;
-      end
-    end
-    if (xs_r.upd) begin
-      for (int c = 0; c < NC; c++) begin
-        pois_r[xs_r.bank][c][xp] <= pois_r[xs_r.bank][c][xp] || elem_pois[c];
-      end
-    end
-    // BF16 sum: the fadd result of the slot two cycles back
-    if (fs_q[1].upd && is_bf16 && !is_max) begin
-      for (int c = 0; c < NCB; c++) begin
-        acc_r[fs_q[1].bank][c][fp] <= fsum[c];
+    for (genvar c = 0; c < NCB; c++) begin : g_nan_ch
+      for (genvar p = 0; p < L; p++) begin : g_nan_pix
+        always_ff @(posedge i_clk) begin
+          if (clr_bank[b]) begin
+            nan_r[b][c][p] <= 1'b0;
+          end
+          if (nan_upd && sel_x[b][p] && elem_nan[c]) begin
+            nan_r[b][c][p] <= 1'b1;
+          end
+        end
       end
     end
   end

@@ -319,11 +319,6 @@ reported but do not fail `make test`.
 - The command overlap's abort paths (the earlier command aborting while the later one
   has started, and the later one's abort deferred) and software abort with two commands
   in flight have no test of their own; the overlap tests run without errors.
-- `make elab` of Vision-inference takes more than 30 minutes on this RTL (it took a few
-  minutes before): the post-processor is the slow unit (alone it had not finished Yosys's
-  `proc` after 6 minutes, while every other unit took at most 30 s); the construct was not
-  isolated (a first rewrite of the pooling accumulators' variable-index writes was not
-  faster and was not kept).
 - The per-burst watchdog keeps the issue time of every outstanding burst (about 2,560
   flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
