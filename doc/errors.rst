@@ -93,7 +93,10 @@ class           ``addr``                             ``info``
 =============== ==================================== ========================================
 RD_BUS, RPOISON external byte address of the beat    ``[7:4]`` AXI ID, ``[1:0]`` RRESP
                 (DMA); descriptor address (CP)       (DMA); 0 (CP)
-SPM_UE          scratchpad byte address of the word  ``[15:8]`` syndrome, ``[7:0]`` lowest
+SPM_UE          scratchpad byte address of the word  ``[19:16]`` requester (``SPM_P_*`` port
+                                                     of the read or read-modify-write, 8
+                                                     for the scrubber), ``[15:8]``
+                                                     syndrome, ``[7:0]`` lowest
                                                      uncorrectable sub-word
 ACC_UE          ``bank * acc_entries + entry``       ``[16]`` lost flag, ``[15:8]``
                                                      syndrome, ``[7:0]`` word

@@ -65,7 +65,10 @@ Arbitration
 Each bank has one ``ri_spm_arb`` over nine requesters: the eight ports and the scrubber
 (``SPM_P_SCRUB``). A requester requests a bank when its valid is high and its address
 selects that bank; the bank is unavailable (no request eligible) while a read-modify-write
-is in progress.
+is in progress. A request that reads the RAM (a read, the scrubber's read, or a write with
+a partial sub-word) is also not eligible while the bank's error queue lacks room for its
+report (below, Error reports: error-queue room); a write whose sub-words are all full or
+untouched reads nothing and stays eligible.
 
 Fixed priority, highest first:
 
@@ -102,9 +105,13 @@ because it is promoted after ``L`` waiting cycles; the bank may then still be bu
 read-modify-write for ``B`` cycles; and round-robin lets each of the other ``N - 1``
 promoted requesters in at most once, each grant possibly a read-modify-write. A granted
 requester is no longer promoted (its counter clears), so it cannot overtake again before
-waiting ``L`` cycles; write-backs never take a cycle from a promoted requester. The
-top-level assertion ``a_bounded_wait`` checks the bound for every requester (against the
-largest ``starve_limit`` seen during the wait).
+waiting ``L`` cycles; write-backs never take a cycle from a promoted requester. Cycles in
+which the bank holds a reading request for error-queue room are not counted in the bound:
+they occur only while the bank has a report queued, and their number is set by how fast
+the report merge takes the reports of all banks (one per cycle), not by the arbitration.
+The top-level assertion ``a_bounded_wait`` checks the bound for every requester (against
+the largest ``starve_limit`` seen during the wait), counting the waiting cycles in which
+the requester's bank had error-queue room or the request reads nothing.
 
 Read pipeline and latency
 -------------------------
@@ -185,12 +192,48 @@ Error reports and corrected-read count
 
 An uncorrectable word is reported once on ``o_err``: class ``ERR_SPM_UE``, source
 ``SRC_SCRUB`` for a scrubber read and ``SRC_SPM`` otherwise, ``addr`` = byte address of
-the word (word address times the word bytes), ``info = {16'b0, syndrome[7:0], sub-word}``
-of the lowest uncorrectable sub-word. Reads of the same bad word that were already in
-flight do not report again: a read is not reported when an uncorrectable entry of the word
-is queued, or when that word's write-back was written or dropped while the read was in
-the pipeline. Each bank queues reports in a 2-entry ``ri_fifo``; a round-robin arbiter
-over the banks moves one report per cycle into the ``o_err`` register (one cycle later).
+the word (word address times the word bytes), and ``info``:
+
+=========== ================================================================
+bits        field
+=========== ================================================================
+``[31:20]`` 0
+``[19:16]`` requester whose read found the word: the port index ``SPM_P_*``
+            (0..7) of the read or of the write whose read half (read-modify-
+            write) found it, or ``SPM_P_SCRUB`` (8) for a scrubber read
+``[15:8]``  syndrome of the lowest uncorrectable sub-word
+``[7:0]``   index of the lowest uncorrectable sub-word
+=========== ================================================================
+
+The requester travels with the read down the pipeline (t..t+3) and into the error queue
+entry. The command processor uses it to charge a report to the command whose
+post-processor jobs made the read (``SPM_P_VPP_RD``, ``SPM_P_VPP_WR``) while two commands
+are in flight (errors chapter, Two commands in flight).
+
+Reads of the same bad word that were already in flight do not report again: a read is not
+reported when an uncorrectable entry of the word is queued, or when that word's write-back
+was written or dropped while the read was in the pipeline. Each bank queues reports in an
+``ri_fifo`` of ``SPM_RD_LAT + 1`` (4) entries; a round-robin arbiter over the banks moves
+one report per cycle into the ``o_err`` register (one cycle later).
+
+Error-queue room. No report is ever dropped. Every read in flight (the reads granted in
+the three cycles before, in p1..p3) may push a report in its t+3, and the queue may pop
+none meanwhile, so a request that reads the RAM is granted only when
+
+  ``queued reports + reads in flight < SPM_RD_LAT + 1``
+
+(``o_rd_room`` of the bank, from the queue's count register and the pipeline valid
+registers; it masks the reading requests before the arbiter). Then queued reports plus
+reads in flight never exceed the depth (``a_errq_bound``) and every push finds room
+(``a_errq_room``). Cost: with an empty queue the three reads in flight leave room, so a
+bank reads back to back and the rule costs nothing while no uncorrectable word is found.
+With one report queued and three reads in flight, the bank holds its reads for a cycle;
+when uncorrectable words are found faster than the merge takes them (more than one report
+per cycle over all banks, or one bank losing the round-robin), each bank's reads slow to
+the rate at which its reports leave, and writes that read nothing still go on. The unit
+test ``spm_errstorm_*`` drives that case (every read and read-modify-write of a burst on
+uncorrectable words, all ports at once): every report arrives with its requester, and the
+queues are full in 186 (Vision-inference) and 3 (Sensor-hub) bank-cycles of the run.
 
 ``o_ce`` pulses once per read (port, scrubber or read-modify-write) that corrected at
 least one sub-word. Corrections from several banks in one cycle are added into an 8-bit
@@ -215,7 +258,8 @@ port, that a report of one of the port's writes may still come:
   in the bank's error queue (a per-requester count of the queued write reports: in at the
   push, out at the pop; each queued report carries a write flag and the requester) and
   in the cycle the report is on ``o_err`` (the write flag and requester registered with
-  ``o_err``);
+  ``o_err``); the queue always takes the report (Error reports, error-queue room), so
+  every write report is counted;
 * so it is continuous from the cycle after the grant to the cycle the last such report is
   on ``o_err``, and it falls in the cycle after that report left ``o_err``, no earlier.
 
@@ -316,19 +360,20 @@ a_pend_report      top    a port is pending while its write report is on ``o_err
 a_rmw_pend         bank   a read-modify-write makes its requester pending after the grant
 a_wpend_range      bank   the queued write-report count stays within the queue depth
 a_wpend_pop        bank   no write report leaves the queue that was not counted
+a_errq_room        bank   a report is never pushed into a full error queue
+a_errq_bound       bank   queued reports plus reads in flight stay within the depth
+a_errq_hold        bank   no reading request is granted without error-queue room
+a_req_rd           bank   the top's read flag of the granted request matches its strobes
+a_rmw_port         bank   a read-modify-write's read half carries its requester in t+3
 ================== ====== ===========================================================
+
+The cover point ``c_errq_full`` (bank) marks a full error queue.
 
 Known limitations
 -----------------
 
 * A correction that arrives while the bank's write-back queue is full and a promoted
   requester holds the bank is not written back (it is corrected again on the next read).
-* Error reports are queued two per bank; a third uncorrectable word found in one bank
-  before the merge has taken the first is not reported (its data is still returned
-  poisoned and rewritten poisoned). A cover point marks the case. When that third word is
-  the read half of a write, the write's port is not kept pending for it, so the command's
-  record can be OK although the merged sub-word is poisoned. The top level takes no
-  lost-report flag from the scratchpad for either case.
 * Two uncorrectable errors in the same word within a few cycles, with a write between
   them, can be reported once instead of twice.
 * A reset during a read-modify-write loses the merged write.

@@ -3,21 +3,21 @@
 // one requester per cycle and drives the RAMs in the grant cycle.
 // Read pipeline (fixed, no stalls): grant cycle t reads the RAMs, t+1 registers the RAM
 // output, t+2 decodes and corrects into the return register, o_ret_* valid in t+3.
-// Writes: sub-words with all strobes set are written in the grant cycle (codewords are
-// encoded per port before the crossbar). Sub-words with partial strobes are read in the
-// grant cycle t, go down the read pipeline, are merged with the write bytes and
-// re-encoded in t+3 and written in t+3; the bank takes no grant in t+1..t+3.
-// Correct-on-read: a read (not a read-modify-write) with a corrected or uncorrectable
-// sub-word pushes a write-back entry in t+3; the queue writes it back in a cycle with
-// no grant and no read-modify-write write. Any requester write granted to the word
-// between the read and the write-back makes the entry stale and it is dropped.
+// Writes: full sub-words are written in the grant cycle (codewords encoded per port);
+// partial sub-words are read in t, merged with the write bytes, re-encoded and written in
+// t+3; the bank takes no grant in t+1..t+3.
+// Correct-on-read: a read with a corrected or uncorrectable sub-word pushes a write-back
+// entry in t+3, written in a cycle with no grant and no merge write; a requester write
+// to the word in between makes the entry stale (dropped).
 // An uncorrectable word is reported once through the error queue (o_err_*, valid/ready)
-// and written back with poison set and fresh check bits.
+// with the requester that read it, and rewritten poisoned with fresh check bits. The
+// queue cannot overflow: a request that reads (read, partial write) is eligible only
+// while queued reports plus reads in flight are fewer than ERRQ_DEPTH (o_rd_room).
 // Injection: i_inj_apply XORs i_inj_mask into the first written sub-word of the write
 // granted in the same cycle (in t+3 when that sub-word is read-modify-written).
 // Write pending (o_wr_pend[k]): a read-modify-write of requester k granted in t is
-// pending in t+1..t+3 and, when its read half is uncorrectable and reported, while the
-// report waits in the error queue; o_err_wr/o_err_port tag a queued report with it.
+// pending in t+1..t+3 and, when its read half is uncorrectable, while its report is
+// queued; o_err_wr tags a queued write report, o_err_port names the requester.
 module ri_spm_bank
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -37,6 +37,7 @@ module ri_spm_bank
     input logic [N-1:0] i_req,  // request valid for this bank
     input logic [N-1:0] i_promoted,  // requester is promoted
     input logic [N-1:0] i_req_we,  // write
+    input logic [N-1:0] i_req_rd,  // request reads the RAM (read or partial sub-word)
     input logic [N-1:0][LA-1:0] i_req_addr,  // bank-local word address
     input logic [N-1:0][NSUB-1:0][CWB-1:0] i_req_cw,  // encoded write sub-words
     input logic [N-1:0][NBY-1:0] i_req_wstrb,  // byte strobes
@@ -57,7 +58,8 @@ module ri_spm_bank
     output logic [SUB_CHK-1:0] o_err_syndrome,  // syndrome of the sub-word
     output logic [7:0] o_err_sub,  // lowest failing sub-word
     output logic o_err_wr,  // found by the read half of a requester's write
-    output logic [IDX_W-1:0] o_err_port,  // that requester
+    output logic [IDX_W-1:0] o_err_port,  // requester whose read or write found it
+    output logic o_rd_room,  // error queue has room for one more read (from registers)
     // write error reports still to come, per requester (from registers)
     output logic [N-1:0] o_wr_pend  // a granted write may still raise or hold a report
 );
@@ -65,7 +67,10 @@ module ri_spm_bank
   localparam int unsigned SBY = SUB_BITS / 8;  // bytes per sub-word
   localparam int unsigned DEPTH = spm_bank_depth(CFG);
   localparam int unsigned WBQ_DEPTH = 2;
-  localparam int unsigned ERRQ_DEPTH = 2;
+  // Every read in flight (t+1..t+3) may push a report: one entry more than the read
+  // pipeline holds lets reads run back to back while the queue is empty.
+  localparam int unsigned ERRQ_DEPTH = SPM_RD_LAT + 1;
+  localparam int unsigned ERRQ_CNT_W = $clog2(ERRQ_DEPTH + 1);
   localparam int unsigned POISON_BIT = SUB_BITS;  // poison position in a codeword
   localparam int unsigned ERR_W = 1 + LA + SUB_CHK + 8 + 1 + IDX_W;
   localparam int unsigned PEND_W = $clog2(ERRQ_DEPTH + 1);  // queued write reports
@@ -83,111 +88,121 @@ module ri_spm_bank
   // One read in flight. stale: a requester write to the word was granted after the read.
   // dup: the word's error was already handled (reported or rewritten) by another read.
   typedef struct packed {
-    logic            valid;
-    rd_kind_e        kind;
-    logic            stale;
-    logic            dup;
-    logic [NSUB-1:0] mask;   // sub-words read
-    logic [LA-1:0]   addr;
+    logic             valid;
+    rd_kind_e         kind;
+    logic             stale;
+    logic             dup;
+    logic [NSUB-1:0]  mask;   // sub-words read
+    logic [IDX_W-1:0] port;   // requester of the read or read-modify-write
+    logic [LA-1:0]    addr;
   } rd_stage_t;
 
   // ------------------------------------------------------------ signals
-  logic      [        1:0]               rmw_cnt_r;
-  logic      [        1:0]               rmw_cnt_nxt;
-  logic                                  bank_avail;
-  logic                                  rmw_wr;
-  logic      [      N-1:0]               elig;
-  logic                                  wb_force;
-  logic      [  IDX_W-1:0]               gnt_idx;
-  logic                                  gnt_any;
-  logic                                  gnt_we;
-  logic      [     LA-1:0]               gnt_addr;
-  logic      [   NSUB-1:0][     CWB-1:0] gnt_cw;
-  logic      [    NBY-1:0]               gnt_strb;
-  logic      [   NSUB-1:0]               sub_any;
-  logic      [   NSUB-1:0]               sub_full;
-  logic                                  gnt_rd;
-  logic      [   NSUB-1:0]               gnt_wr_sub;
-  logic      [   NSUB-1:0]               gnt_part;
-  logic                                  gnt_rmw;
-  logic      [   NSUB-1:0]               inj_sub;
-  logic                                  mark_wr;
+  logic      [           1:0]               rmw_cnt_r;
+  logic      [           1:0]               rmw_cnt_nxt;
+  logic                                     bank_avail;
+  logic                                     rmw_wr;
+  logic      [         N-1:0]               elig;
+  logic                                     wb_force;
+  logic      [     IDX_W-1:0]               gnt_idx;
+  logic                                     gnt_any;
+  logic                                     gnt_we;
+  logic      [        LA-1:0]               gnt_addr;
+  logic      [      NSUB-1:0][     CWB-1:0] gnt_cw;
+  logic      [       NBY-1:0]               gnt_strb;
+  logic      [      NSUB-1:0]               sub_any;
+  logic      [      NSUB-1:0]               sub_full;
+  logic                                     gnt_rd;
+  logic      [      NSUB-1:0]               gnt_wr_sub;
+  logic      [      NSUB-1:0]               gnt_part;
+  logic                                     gnt_rmw;
+  logic      [      NSUB-1:0]               inj_sub;
+  logic                                     mark_wr;
 
-  logic      [     LA-1:0]               rmw_addr_r;
-  logic      [   NSUB-1:0]               rmw_part_r;
-  logic      [   NSUB-1:0]               rmw_inj_r;
-  logic      [    NBY-1:0]               rmw_strb_r;
-  logic      [   NSUB-1:0][     DPW-1:0] rmw_data_r;
-  logic      [   NSUB-1:0][     DPW-1:0] merged;
-  logic      [  IDX_W-1:0]               rmw_port_r;
-  logic      [      N-1:0][  PEND_W-1:0] wpend_cnt_r;
-  logic      [      N-1:0][  PEND_W-1:0] wpend_cnt_nxt;
-  logic                                  err_pop;
+  logic      [        LA-1:0]               rmw_addr_r;
+  logic      [      NSUB-1:0]               rmw_part_r;
+  logic      [      NSUB-1:0]               rmw_inj_r;
+  logic      [       NBY-1:0]               rmw_strb_r;
+  logic      [      NSUB-1:0][     DPW-1:0] rmw_data_r;
+  logic      [      NSUB-1:0][     DPW-1:0] merged;
+  logic      [     IDX_W-1:0]               rmw_port_r;
+  logic      [ERRQ_CNT_W-1:0]               errq_cnt;
+  logic      [ERRQ_CNT_W-1:0]               errq_used;
+  logic                                     rd_room;
+  logic      [         N-1:0][  PEND_W-1:0] wpend_cnt_r;
+  logic      [         N-1:0][  PEND_W-1:0] wpend_cnt_nxt;
+  logic                                     err_pop;
 
-  logic                                  wbq_head_valid;
-  logic      [     LA-1:0]               wbq_head_addr;
-  logic      [   NSUB-1:0][     DPW-1:0] wbq_head_data;
-  logic      [   NSUB-1:0]               wbq_head_mask;
-  logic                                  wbq_head_ue;
-  logic                                  wbq_head_stale;
-  logic                                  wbq_full;
-  logic                                  wbq_pop;
-  logic                                  wbq_push;
-  logic      [   NSUB-1:0][     DPW-1:0] wbq_push_data;
-  logic                                  wbq_q_live;
-  logic                                  wbq_q_ue_live;
-  logic                                  wbq_q_ue;
-  logic                                  wb_go;
-  logic                                  pop_written;
-  logic                                  pop_stale_ue;
+  logic                                     wbq_head_valid;
+  logic      [        LA-1:0]               wbq_head_addr;
+  logic      [      NSUB-1:0][     DPW-1:0] wbq_head_data;
+  logic      [      NSUB-1:0]               wbq_head_mask;
+  logic                                     wbq_head_ue;
+  logic                                     wbq_head_stale;
+  logic                                     wbq_full;
+  logic                                     wbq_pop;
+  logic                                     wbq_push;
+  logic      [      NSUB-1:0][     DPW-1:0] wbq_push_data;
+  logic                                     wbq_q_live;
+  logic                                     wbq_q_ue_live;
+  logic                                     wbq_q_ue;
+  logic                                     wb_go;
+  logic                                     pop_written;
+  logic                                     pop_stale_ue;
 
-  logic      [   NSUB-1:0][     DPW-1:0] enc_in;
-  logic      [   NSUB-1:0][ SUB_CHK-1:0] enc_chk;
-  logic      [   NSUB-1:0][     CWB-1:0] bank_cw;
+  logic      [      NSUB-1:0][     DPW-1:0] enc_in;
+  logic      [      NSUB-1:0][ SUB_CHK-1:0] enc_chk;
+  logic      [      NSUB-1:0][     CWB-1:0] bank_cw;
 
-  logic      [   NSUB-1:0]               ram_en;
-  logic      [   NSUB-1:0]               ram_we;
-  logic      [     LA-1:0]               ram_addr;
-  logic      [   NSUB-1:0][     CWB-1:0] ram_wdata;
-  logic      [   NSUB-1:0][     CWB-1:0] ram_rdata;
+  logic      [      NSUB-1:0]               ram_en;
+  logic      [      NSUB-1:0]               ram_we;
+  logic      [        LA-1:0]               ram_addr;
+  logic      [      NSUB-1:0][     CWB-1:0] ram_wdata;
+  logic      [      NSUB-1:0][     CWB-1:0] ram_rdata;
 
-  rd_stage_t                             p1_r;
-  rd_stage_t                             p1_nxt;
-  rd_stage_t                             p2_r;
-  rd_stage_t                             p2_nxt;
-  rd_stage_t                             p3_r;
-  rd_stage_t                             p3_nxt;
-  logic      [   NSUB-1:0][     CWB-1:0] rd_r;
+  rd_stage_t                                p1_r;
+  rd_stage_t                                p1_nxt;
+  rd_stage_t                                p2_r;
+  rd_stage_t                                p2_nxt;
+  rd_stage_t                                p3_r;
+  rd_stage_t                                p3_nxt;
+  logic      [      NSUB-1:0][     CWB-1:0] rd_r;
 
-  logic      [   NSUB-1:0][     DPW-1:0] dec_data;
-  logic      [   NSUB-1:0][ SUB_CHK-1:0] dec_syn;
-  logic      [   NSUB-1:0]               dec_ce;
-  logic      [   NSUB-1:0]               dec_ue;
-  logic      [   NSUB-1:0][SUB_BITS-1:0] ret_data_r;
-  logic      [   NSUB-1:0]               ret_poison_r;
-  logic      [   NSUB-1:0]               ce_r;
-  logic      [   NSUB-1:0]               ue_r;
-  logic      [   NSUB-1:0][ SUB_CHK-1:0] syn_r;
+  logic      [      NSUB-1:0][     DPW-1:0] dec_data;
+  logic      [      NSUB-1:0][ SUB_CHK-1:0] dec_syn;
+  logic      [      NSUB-1:0]               dec_ce;
+  logic      [      NSUB-1:0]               dec_ue;
+  logic      [      NSUB-1:0][SUB_BITS-1:0] ret_data_r;
+  logic      [      NSUB-1:0]               ret_poison_r;
+  logic      [      NSUB-1:0]               ce_r;
+  logic      [      NSUB-1:0]               ue_r;
+  logic      [      NSUB-1:0][ SUB_CHK-1:0] syn_r;
 
-  logic                                  p3_stale_now;
-  logic                                  p3_dup_now;
-  logic      [   NSUB-1:0]               p3_ce_sub;
-  logic      [   NSUB-1:0]               p3_ue_sub;
-  logic                                  p3_ce_any;
-  logic                                  p3_ue_any;
-  logic                                  err_push;
-  logic                                  err_push_ready;
-  logic      [  ERR_W-1:0]               err_push_data;
-  logic      [  ERR_W-1:0]               err_pop_data;
-  logic      [SUB_CHK-1:0]               err_syn;
-  logic      [        7:0]               err_sub;
+  logic                                     p3_stale_now;
+  logic                                     p3_dup_now;
+  logic      [      NSUB-1:0]               p3_ce_sub;
+  logic      [      NSUB-1:0]               p3_ue_sub;
+  logic                                     p3_ce_any;
+  logic                                     p3_ue_any;
+  logic                                     err_push;
+  logic                                     err_push_ready;
+  logic      [     ERR_W-1:0]               err_push_data;
+  logic      [     ERR_W-1:0]               err_pop_data;
+  logic      [   SUB_CHK-1:0]               err_syn;
+  logic      [           7:0]               err_sub;
 
   // ------------------------------------------------------------ availability
   assign bank_avail = (rmw_cnt_r == '0);
-  assign rmw_wr     = (rmw_cnt_r == RMW_WR);
-  assign elig       = i_req & {N{bank_avail}};
+  assign rmw_wr = (rmw_cnt_r == RMW_WR);
+  // Error-queue room for a read granted now: its report is pushed in t+3, after the reads
+  // already in p1..p3, and the queue may not have popped any entry by then.
+  assign errq_used  = errq_cnt + ERRQ_CNT_W'(p1_r.valid) + ERRQ_CNT_W'(p2_r.valid)
+                      + ERRQ_CNT_W'(p3_r.valid);
+  assign rd_room = (errq_used < ERRQ_CNT_W'(ERRQ_DEPTH));
+  assign o_rd_room = rd_room;
+  assign elig = i_req & {N{bank_avail}} & (rd_room ? {N{1'b1}} : ~i_req_rd);
   // A full queue takes a cycle from requesters that are not promoted.
-  assign wb_force   = wbq_full && !wbq_head_stale;
+  assign wb_force = wbq_full && !wbq_head_stale;
 
   // ------------------------------------------------------------ arbiter
   ri_spm_arb u_arb (
@@ -349,6 +364,7 @@ module ri_spm_bank
     p1_nxt       = '0;
     p1_nxt.valid = gnt_rd || gnt_rmw;
     p1_nxt.addr  = gnt_addr;
+    p1_nxt.port  = gnt_idx;
     if (gnt_rmw) begin
       p1_nxt.kind = RD_RMW;
       p1_nxt.mask = gnt_part;
@@ -492,10 +508,10 @@ module ri_spm_bank
   end
 
   assign err_push = p3_r.valid && p3_ue_any && !p3_dup_now;
-  // A read-modify-write's report carries the writing requester (its port register is
-  // still held in t+3: the bank takes no grant until t+4).
+  // Every report carries the requester of its read (SPM_P_SCRUB for the scrubber); a
+  // read-modify-write's report also carries the write flag.
   assign err_push_data = {
-    (p3_r.kind == RD_SCRUB), p3_r.addr, err_syn, err_sub, (p3_r.kind == RD_RMW), rmw_port_r
+    (p3_r.kind == RD_SCRUB), p3_r.addr, err_syn, err_sub, (p3_r.kind == RD_RMW), p3_r.port
   };
 
   ri_fifo #(
@@ -512,9 +528,8 @@ module ri_spm_bank
       .o_pop_valid (o_err_valid),
       .i_pop_ready (i_err_ready),
       .o_pop_data  (err_pop_data),
+      .o_count     (errq_cnt),
       /* verilator lint_off PINCONNECTEMPTY */
-      // The fill level is not needed: a full queue is seen on o_push_ready.
-      .o_count     (),
       // PARITY is off, so there is no parity error to observe.
       .o_parity_err()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -523,15 +538,15 @@ module ri_spm_bank
   assign {o_err_scrub, o_err_addr, o_err_syndrome, o_err_sub, o_err_wr, o_err_port} = err_pop_data;
 
   // ------------------------------------------------------------ write reports pending
-  // Per requester, the write reports held in the error queue: counted in at the push
-  // (only when the queue takes it: a report the full queue drops is not pending), out at
-  // the pop. The read-modify-write in flight (t+1..t+3) is pending from rmw_cnt_r.
+  // Per requester, the write reports held in the error queue: counted in at the push (the
+  // queue always takes it, see o_rd_room), out at the pop. The read-modify-write in
+  // flight (t+1..t+3) is pending from rmw_cnt_r.
   assign err_pop = o_err_valid && i_err_ready;
 
   always_comb begin
     for (int unsigned k = 0; k < N; k++) begin
       wpend_cnt_nxt[k] = wpend_cnt_r[k];
-      if (err_push && err_push_ready && p3_r.kind == RD_RMW && rmw_port_r == IDX_W'(k)) begin
+      if (err_push && p3_r.kind == RD_RMW && p3_r.port == IDX_W'(k)) begin
         wpend_cnt_nxt[k] = wpend_cnt_nxt[k] + 1'b1;
       end
       if (err_pop && o_err_wr && o_err_port == IDX_W'(k)) begin
@@ -609,9 +624,26 @@ module ri_spm_bank
   a_rmw_pend :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_rmw |=> o_wr_pend[$past(gnt_idx)])
   else $error("ri_spm_bank: read-modify-write not pending after its grant");
-  // Report losses are possible only when the error queue is full (documented).
-  c_err_drop :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) err_push && !err_push_ready);
+  // No report is lost: the reads in flight and the queued reports never exceed the depth.
+  a_errq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_push |-> err_push_ready)
+  else $error("ri_spm_bank: error report pushed into a full queue");
+  a_errq_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(errq_used) <= ERRQ_DEPTH)
+  else $error("ri_spm_bank: reads in flight and queued reports exceed the error queue");
+  a_errq_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rd_room |-> (o_grant & i_req_rd) == '0)
+  else $error("ri_spm_bank: read granted without error-queue room");
+  a_rmw_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p3_r.valid && p3_r.kind == RD_RMW |-> p3_r.port == rmw_port_r)
+  else $error("ri_spm_bank: read-modify-write read half lost its requester");
+  a_req_rd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    gnt_any |-> i_req_rd[gnt_idx] == (gnt_rd || gnt_rmw))
+  else $error("ri_spm_bank: read flag of the granted request disagrees with its strobes");
+  c_errq_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) 32'(errq_cnt) == ERRQ_DEPTH);
 `endif
 
 endmodule

@@ -6,18 +6,18 @@
 // o_req_ready is combinational from i_req_valid and i_req_addr (bank arbitration in the
 // request cycle); a request must stay stable until it is accepted.
 // Banks are word-interleaved (bank = low address bits); each bank (ri_spm_bank) holds
-// one RAM per 64-bit sub-word, a read pipeline with SECDED correction, read-modify-write
-// for partial sub-words, a write-back queue and an error queue. The scrubber is the
-// lowest-priority requester of every bank. Starvation counters (ri_spm_starve) promote
-// a requester after i_csr.starve_limit waiting cycles; a request then waits at most
-// starve_limit + WAIT_EXTRA cycles in total.
-// o_err: one uncorrectable-error report per cycle at most (round-robin over the banks'
-// error queues, registered). o_ce: one pulse per corrected read; simultaneous corrections
-// are held in a saturating counter that drains one per cycle. o_inj_done: registered
-// pulse per applied injection. o_wr_pend[p]: a write granted to port p may still raise
-// an SPM_UE report (its read-modify-write is in flight, or its report is queued or in
-// o_err); from registers, high from the cycle after the grant to the cycle after the
-// report left o_err.
+// one RAM per 64-bit sub-word, a read pipeline with SECDED correction, read-modify-write,
+// a write-back queue and an error queue. The scrubber is the lowest-priority requester.
+// Starvation counters (ri_spm_starve) promote a requester after i_csr.starve_limit
+// waiting cycles; it then waits at most starve_limit + WAIT_EXTRA cycles in which its
+// bank has error-queue room (a bank holds reads while its reports could not be queued).
+// o_err: at most one uncorrectable-error report per cycle (round-robin over the banks'
+// error queues, registered), none lost; info[19:16] names the requester (SPM_P_*, or
+// SPM_P_SCRUB) of the read or read-modify-write that found the word. o_ce: one pulse per
+// corrected read, held in a saturating count draining one per cycle. o_inj_done: pulse
+// per applied injection. o_wr_pend[p]: a write of port p may still raise an SPM_UE report
+// (read-modify-write in flight, report queued or in o_err); from registers, high from the
+// cycle after the grant to the cycle the report is in o_err.
 module ri_spm_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -73,6 +73,9 @@ module ri_spm_top
   // each followed by a read-modify-write.
   localparam int unsigned RMW_BUSY = 3;
   localparam int unsigned WAIT_EXTRA = RMW_BUSY + (N - 1) * (1 + RMW_BUSY);
+  // SPM_UE detail field naming the requester (errors chapter, addr and info by class)
+  localparam int unsigned INFO_PORT_LSB = 16;
+  localparam int unsigned INFO_PORT_W = 4;
 
   // ------------------------------------------------------------ signals
   logic                                                   scrub_valid;
@@ -82,6 +85,7 @@ module ri_spm_top
   logic     [           N-1:0]                            rq_valid;
   logic     [           N-1:0]                            rq_ready;
   logic     [           N-1:0]                            rq_we;
+  logic     [           N-1:0]                            rq_rd;
   logic     [           N-1:0][     WA-1:0]               rq_addr;
   logic     [           N-1:0][     LA-1:0]               rq_laddr;
   logic     [           N-1:0][     BW-1:0]               rq_bank;
@@ -104,6 +108,7 @@ module ri_spm_top
   logic     [          NB-1:0][SUB_CHK-1:0]               berr_syn;
   logic     [          NB-1:0][        7:0]               berr_sub;
   logic     [          NB-1:0]                            berr_wr;
+  logic     [          NB-1:0]                            bank_rd_room;
   logic     [          NB-1:0][  IDX_W-1:0]               berr_port;
   /* verilator lint_off UNUSEDSIGNAL */  // the scrubber's bit: it never writes
   logic     [          NB-1:0][      N-1:0]               bank_wr_pend;
@@ -152,6 +157,17 @@ module ri_spm_top
     for (int unsigned k = 0; k < N; k++) begin
       rq_bank[k]  = rq_addr[k][BW-1:0];
       rq_laddr[k] = rq_addr[k][WA-1:BW];
+    end
+  end
+
+  // A request reads the RAM when it is a read or writes part of a sub-word (the read half
+  // of a read-modify-write): only such a request can raise an error report.
+  always_comb begin
+    for (int unsigned k = 0; k < N; k++) begin
+      rq_rd[k] = !rq_we[k];
+      for (int unsigned s = 0; s < NSUB; s++) begin
+        rq_rd[k] = rq_rd[k] || (|rq_wstrb[k][s*8+:8] && !(&rq_wstrb[k][s*8+:8]));
+      end
     end
   end
 
@@ -259,6 +275,7 @@ module ri_spm_top
         .i_req         (bank_req[b]),
         .i_promoted    (promoted),
         .i_req_we      (rq_we),
+        .i_req_rd      (rq_rd),
         .i_req_addr    (rq_laddr),
         .i_req_cw      (rq_cw),
         .i_req_wstrb   (rq_wstrb),
@@ -277,6 +294,7 @@ module ri_spm_top
         .o_err_sub     (berr_sub[b]),
         .o_err_wr      (berr_wr[b]),
         .o_err_port    (berr_port[b]),
+        .o_rd_room     (bank_rd_room[b]),
         .o_wr_pend     (bank_wr_pend[b])
     );
   end
@@ -354,12 +372,15 @@ module ri_spm_top
   );
 
   always_comb begin
-    err_nxt       = '0;
+    err_nxt = '0;
     err_nxt.valid = (berr_valid != '0);
-    err_nxt.cls   = ERR_SPM_UE;
-    err_nxt.src   = berr_scrub[err_sel] ? SRC_SCRUB : SRC_SPM;
-    err_nxt.addr  = AXI_AW'({berr_addr[err_sel], BW'(err_sel)}) << BYTE_SH;
-    err_nxt.info  = {16'b0, berr_syn[err_sel], berr_sub[err_sel]};
+    err_nxt.cls = ERR_SPM_UE;
+    err_nxt.src = berr_scrub[err_sel] ? SRC_SCRUB : SRC_SPM;
+    err_nxt.addr = AXI_AW'({berr_addr[err_sel], BW'(err_sel)}) << BYTE_SH;
+    err_nxt.info = '0;
+    err_nxt.info[INFO_PORT_LSB+:INFO_PORT_W] = INFO_PORT_W'(berr_port[err_sel]);
+    err_nxt.info[15:8] = berr_syn[err_sel];
+    err_nxt.info[7:0] = berr_sub[err_sel];
   end
 
   always_ff @(posedge i_clk) begin
@@ -408,13 +429,18 @@ module ri_spm_top
   if (LAT < 2) begin : g_lat_check
     $error("ri_spm_top: SPM_RD_LAT below 2 is not supported");
   end
+  if (N > (1 << INFO_PORT_W) || IDX_W > INFO_PORT_W) begin : g_port_check
+    $error("ri_spm_top: the report's requester field is too narrow");
+  end
   if (SUB_CHK != 8 || WB % SUB_BITS != 0) begin : g_sub_check
     $error("ri_spm_top: sub-word layout must be 64 data, 1 poison, 8 check bits");
   end
 
 `ifndef SYNTHESIS
   // Bounded wait: consecutive waiting cycles of each requester, checked against the
-  // largest starvation limit seen during the wait.
+  // largest starvation limit seen during the wait. A cycle in which the bank holds the
+  // requester's read for lack of error-queue room is not counted (the bound is the
+  // arbitration's; the error-report merge sets the pace of those cycles).
   logic [N-1:0][     15:0] sva_wait_r;
   logic [N-1:0][LIM_W-1:0] sva_lim_r;
 
@@ -424,7 +450,9 @@ module ri_spm_top
         sva_wait_r[k] <= '0;
         sva_lim_r[k]  <= i_csr.starve_limit;
       end else begin
-        sva_wait_r[k] <= sva_wait_r[k] + 1'b1;
+        if (bank_rd_room[rq_bank[k]] || !rq_rd[k]) begin
+          sva_wait_r[k] <= sva_wait_r[k] + 1'b1;
+        end
         if (i_csr.starve_limit > sva_lim_r[k]) begin
           sva_lim_r[k] <= i_csr.starve_limit;
         end

@@ -19,10 +19,20 @@
 //   wrpend    partial writes of the two write ports on clean and on uncorrectable
 //             sub-words, alone and while reads of other uncorrectable words make the
 //             write's report wait for the report merge
+//   errstorm  uncorrectable words planted in every bank, then read back to back by every
+//             read port and read-modify-written by both write ports at once, so that
+//             reports arrive faster than the report merge takes them: every report must
+//             come, with its requester; an error queue must have been full at least once
 // Every test also checks o_wr_pend against the chapter (Write error reports pending): high
 // in the three cycles after a partial write's acceptance, high in the cycle its expected
 // report (a partial write on a sub-word the model holds uncorrectable) is on o_err, and
-// high only then.
+// high only then. Every test also predicts each ERR_SPM_UE report (a read of a word the
+// model holds uncorrectable, a partial write on such a sub-word): each report on o_err
+// must match a predicted one by address, with the requester of that read or write in
+// info[19:16] (SPM_P_SCRUB for a scrubber report), and no predicted report may be missing
+// at the end. The starvation bound is checked on waiting cycles in which the request's
+// bank has no predicted report outstanding (a bank holds its reads while its error queue
+// lacks room; scratchpad chapter, Error reports).
 // +SEED=n seeds the generator. The last line is RESULT: PASS or RESULT: FAIL <reason>.
 module ri_tb_spm;
   import ri_cfg_pkg::*;
@@ -129,6 +139,16 @@ module ri_tb_spm;
   int              pw_cyc[P];       // acceptance cycle of the port's last partial write
   int unsigned     wrep_q[P][$];    // words whose write report the port still owes
   int unsigned     wrep_seen;       // write reports matched on o_err
+  // predicted uncorrectable reports: word, requester, bank; per bank the outstanding count
+  typedef struct {
+    int unsigned addr;
+    int unsigned port;
+  } rep_t;
+  rep_t            exp_rep[$];
+  int unsigned     pend_rep[NB];
+  int unsigned     rep_matched;     // reports matched with a prediction
+  bit              strict_rep;      // every report must have been predicted
+  int unsigned     wait_room[P];    // waiting cycles with no report of the bank outstanding
 
   // random generator knobs
   bit              gen_on;
@@ -235,10 +255,52 @@ module ri_tb_spm;
       end
     end
     if (inj_model_on && r.wstrb != '0) inj_model_on = 1'b0;
-    if (owes) wrep_q[port].push_back(a);
+    if (owes) begin
+      wrep_q[port].push_back(a);
+      expect_rep(a, port);
+    end
     mem_d[a] = d;
     mem_p[a] = p;
     mem_ue[a] = ue;
+  endtask
+
+  function automatic void expect_rep(input int unsigned a, input int unsigned port);
+    rep_t r;
+    r.addr = a;
+    r.port = port;
+    exp_rep.push_back(r);
+    pend_rep[bank_of(WA'(a))]++;
+  endfunction
+
+  // a report on o_err against the predictions: address, requester field
+  task automatic check_report();
+    int unsigned a;
+    int unsigned port;
+    bit          found;
+    a     = int'(err.addr) / NBY;
+    port  = int'(err.info[19:16]);
+    found = 1'b0;
+    if (err.info[31:20] != '0) fail($sformatf("report info %08h: bits 31:20 set", err.info));
+    if (err.src == SRC_SCRUB) begin
+      if (port != SPM_P_SCRUB)
+        fail($sformatf("scrubber report at word %h names requester %0d", a, port));
+      // the scrubber rewrote the word poisoned: later reads do not report it
+      if (mem_ue.exists(a)) mem_ue[a] = '0;
+    end
+    foreach (exp_rep[i]) begin
+      if (exp_rep[i].addr == a) begin
+        if (err.src != SRC_SCRUB && exp_rep[i].port != port)
+          fail($sformatf("report at word %h names requester %0d, expected %0d", a, port,
+                         exp_rep[i].port));
+        exp_rep.delete(i);
+        pend_rep[bank_of(WA'(a))]--;
+        found = 1'b1;
+        rep_matched++;
+        break;
+      end
+    end
+    if (!found && err.src != SRC_SCRUB && strict_rep)
+      fail($sformatf("report at word %h (requester %0d) not predicted", a, port));
   endtask
 
   function automatic bit is_partial(input logic [NBY-1:0] strb);
@@ -293,7 +355,8 @@ module ri_tb_spm;
           cur[p]  = make_rand_req();
           busy[p] = 1'b1;
         end
-        wait_cnt[p] = 0;
+        wait_cnt[p]  = 0;
+        wait_room[p] = 0;
       end
       req_valid[p]   = busy[p];
       req_we[p]      = busy[p] ? cur[p].we : 1'b0;
@@ -370,15 +433,16 @@ module ri_tb_spm;
       err_cnt++;
       err_log.push_back(err);
       if (!allow_err) fail($sformatf("unexpected o_err class %0d addr %h", err.cls, err.addr));
+      check_report();
     end
     @(posedge clk);
     // acceptance: model and expected responses
     for (int p = 0; p < P; p++) begin
       if (fire[p]) begin
         if (wait_cnt[p] > max_wait[p]) max_wait[p] = wait_cnt[p];
-        if (wait_cnt[p] > limit_max + WAIT_EXTRA)
-          fail($sformatf("port %0d waited %0d cycles, bound %0d", p, wait_cnt[p],
-                         limit_max + WAIT_EXTRA));
+        if (wait_room[p] > limit_max + WAIT_EXTRA)
+          fail($sformatf("port %0d waited %0d cycles (%0d counted), bound %0d", p, wait_cnt[p],
+                         wait_room[p], limit_max + WAIT_EXTRA));
         if (cur[p].we) begin
           model_write(cur[p], p);
           if (is_partial(cur[p].wstrb)) pw_cyc[p] = int'(cyc);
@@ -389,7 +453,10 @@ module ri_tb_spm;
             e.data   = mem_d[int'(cur[p].addr)];
             e.poison = mem_p[int'(cur[p].addr)];
             // the read reports and rewrites the word poisoned
-            if (mem_ue.exists(int'(cur[p].addr))) mem_ue[int'(cur[p].addr)] = '0;
+            if (mem_ue.exists(int'(cur[p].addr))) begin
+              if (mem_ue[int'(cur[p].addr)] != '0) expect_rep(int'(cur[p].addr), p);
+              mem_ue[int'(cur[p].addr)] = '0;
+            end
           end else begin
             fail($sformatf("testbench read an uninitialised word %h", cur[p].addr));
             e.data   = 'x;
@@ -401,6 +468,9 @@ module ri_tb_spm;
         busy[p] = 1'b0;
       end else if (busy[p]) begin
         wait_cnt[p]++;
+        if (!(cur[p].we && !is_partial(cur[p].wstrb)) && pend_rep[bank_of(cur[p].addr)] != 0)
+          ;  // the bank may hold this read for error-queue room: not counted
+        else wait_room[p]++;
       end
     end
     cyc++;
@@ -486,6 +556,7 @@ module ri_tb_spm;
   `include "ri_tb_spm_t_inject.svh"
   `include "ri_tb_spm_t_scrub.svh"
   `include "ri_tb_spm_t_wrpend.svh"
+  `include "ri_tb_spm_t_errstorm.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -526,10 +597,14 @@ module ri_tb_spm;
     inj_model_on   = 1'b0;
     inj_model_mask = '0;
     wrep_seen      = 0;
+    rep_matched    = 0;
+    strict_rep     = 1'b0;
+    foreach (pend_rep[b]) pend_rep[b] = 0;
     for (int p = 0; p < P; p++) begin
       pw_cyc[p]   = -1;
       busy[p]     = 1'b0;
       wait_cnt[p] = 0;
+      wait_room[p] = 0;
       max_wait[p] = 0;
       n_rd[p]     = 0;
       n_wr[p]     = 0;
@@ -549,6 +624,7 @@ module ri_tb_spm;
           "inject":   t_inject();
           "scrub":    t_scrub();
           "wrpend":   t_wrpend();
+          "errstorm": t_errstorm();
           default:    fail($sformatf("unknown test '%s'", test_name));
         endcase
       end
@@ -557,6 +633,11 @@ module ri_tb_spm;
         fail($sformatf("watchdog: %0d cycles", WATCHDOG));
       end
     join_any
+    // no predicted report may be missing (a lost report)
+    foreach (exp_rep[i])
+      fail($sformatf("report of word %h (requester %0d) never seen", exp_rep[i].addr,
+                     exp_rep[i].port));
+    $display("reports: %0d on o_err, %0d matched with a prediction", err_cnt, rep_matched);
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL %0d errors, first: %s", errors, first_error);
     $finish;
