@@ -400,3 +400,16 @@ except ``err_fifo_ctrl_s``, ``err_fifo_data_s``, ``err_fifo_res_s`` (they name F
 their earlier IDs) and the known ``err_race_count_s``; ``err_rmw_ue_s`` and
 ``err_rmw_ue_long_s`` pass there. ``perf_conv1x1_v`` passes with this RTL (97.7 %, 16,765
 cycles; 58.7 % sparse).
+
+With the error-queue room rule and the requester field: the unit testbench (16 tests,
+both configurations, ``spm_errstorm_*`` included) passes; every test predicts each
+report and checks its requester field, and none may be missing. On a copy with the
+earlier scratchpad RTL (2-entry queues, no requester field) ``spm_errstorm_*``,
+``spm_inject_*`` and ``spm_wrpend_*`` fail: the requester field is 0, and after the three
+rounds of ``spm_errstorm`` 64 (Vision-inference) and 51 (Sensor-hub) of the 144 predicted
+reports are missing. Verilator ``-Wall`` and slang lint of both configurations pass.
+At the Sensor-hub top level, 48 tests of the error paths, the scrubber, command overlap
+and residual add pass with this RTL (``err_race_count_s``, a known issue, fails as
+before), and ``spmerr_ovl_s`` passes (the report of the earlier command's post-processor
+read comes 47 cycles after the later command started and is charged to the earlier one).
+Synthesis was not run on this RTL.
