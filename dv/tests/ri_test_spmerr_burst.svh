@@ -30,8 +30,10 @@ class ri_test_spmerr_burst extends ri_test_err_base;
   localparam int unsigned PORT_DMA_WR = 1;  // SPM_P_DMA_WR
   localparam int unsigned PORT_SCRUB = 8;  // SPM_P_SCRUB
 
-  bit span  = 1;
-  bit ideal = 1;
+  bit span   = 1;
+  bit ideal  = 1;
+  int nr_arg = 0;  // +NR: words of region R, even (0: the configuration's default)
+  int slim   = -1;  // +SLIM: STARVE_LIMIT during the burst (-1: its reset value)
 
   function new(ri_env e, string n);
     int v;
@@ -40,6 +42,8 @@ class ri_test_spmerr_burst extends ri_test_err_base;
     if ($value$plusargs("SPAN=%d", v)) span = (v != 0);
     if ($value$plusargs("IDEAL=%d", v)) ideal = (v != 0);
     if (ideal) random_bus = 0;
+    void'($value$plusargs("NR=%d", nr_arg));
+    void'($value$plusargs("SLIM=%d", slim));
   endfunction
 
   // Loads n words at a with the scratchpad injection on every write (sub-word 0 of each
@@ -76,6 +80,7 @@ class ri_test_spmerr_burst extends ri_test_err_base;
     int n_over2;
     bit [31:0] v;
     if (ideal) env.acfg.ideal();
+    if (nr_arg > 0) nr = nr_arg & ~1;
     spm_next = 0;
     sa       = spm_alloc(ns * WBY);
     ca       = spm_alloc(gap * WBY);
@@ -106,6 +111,7 @@ class ri_test_spmerr_burst extends ri_test_err_base;
     op.ext_row_stride = op.row_bytes;
     op.spm_row_stride = span ? 2 * WBY : WBY;
     idx               = next_idx();
+    if (slim >= 0) env.apb.wr(REG_STARVE_LIMIT, 32'(slim));
     add_dma(op);
     submit();
     k = rec_k(idx);
