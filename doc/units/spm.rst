@@ -411,5 +411,12 @@ reports are missing. Verilator ``-Wall`` and slang lint of both configurations p
 At the Sensor-hub top level, 48 tests of the error paths, the scrubber, command overlap
 and residual add pass with this RTL (``err_race_count_s``, a known issue, fails as
 before), and ``spmerr_ovl_s`` passes (the report of the earlier command's post-processor
-read comes 47 cycles after the later command started and is charged to the earlier one).
-Synthesis was not run on this RTL.
+read comes after the later command started and before the earlier command's record, and
+is charged to the earlier one). ``spmerr_burst_s`` fails on its race check only: every one
+of the 360 reports (128 read-modify-writes, 232 scrubber reads) comes once with its
+requester and the load's record is POISONED with SPM_UE, and a bank held more than two
+reports 232 times (what the earlier 2-entry queue dropped), but no bank queue was full
+(at most 3 of 4; also with ``+SLIM=0`` and ``+NR=512``); at the Sensor-hub top level the
+merge serves each of the 4 banks within 4 cycles, so the fourth entry was not reached.
+The Vision-inference top-level tests (``spmerr_*_v`` and the regression) were not run on
+this RTL, and synthesis was not run.
