@@ -416,7 +416,8 @@ is charged to the earlier one). ``spmerr_burst_s`` fails on its race check only:
 of the 360 reports (128 read-modify-writes, 232 scrubber reads) comes once with its
 requester and the load's record is POISONED with SPM_UE, and a bank held more than two
 reports 232 times (what the earlier 2-entry queue dropped), but no bank queue was full
-(at most 3 of 4; also with ``+SLIM=0`` and ``+NR=512``); at the Sensor-hub top level the
-merge serves each of the 4 banks within 4 cycles, so the fourth entry was not reached.
+(at most 3 of 4; also with ``+SLIM=0`` and ``+NR=512``), probably because the merge serves
+each of the 4 Sensor-hub banks within 4 cycles and the traffic gives no bank three
+reporting reads in a row (not analysed further).
 The Vision-inference top-level tests (``spmerr_*_v`` and the regression) were not run on
 this RTL, and synthesis was not run.
