@@ -22,6 +22,7 @@ package ri_tests_pkg;
   `include "ri_tests_feat.svh"
   `include "ri_tests_err.svh"
   `include "ri_tests_rand.svh"
+  `include "ri_tests_spmerr.svh"
 
   function automatic ri_test_base make_test(string name, ri_env e);
     ri_test_dma      t_dma;
@@ -63,7 +64,9 @@ package ri_tests_pkg;
       default: begin
         ri_test_base t = make_feat_test(name, e);
         if (t == null) t = make_err_test(name, e);
-        return (t != null) ? t : make_rand_test(name, e);
+        if (t == null) t = make_rand_test(name, e);
+        if (t == null) t = make_spmerr_test(name, e);
+        return t;
       end
     endcase
   endfunction
