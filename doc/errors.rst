@@ -68,8 +68,9 @@ per cycle queues or selects them; the data a dropped report concerns is still po
   store write errors, load data errors, so only a stream of reports of one kind can drop
   reports of that kind or a lower one. A report that finds its slot full is dropped and
   ``o_err_lost`` pulses, which sets ``ERR_FIRST0[2]`` LOST until ``ERR_CLEAR.CAPTURE``.
-* Scratchpad: two queued reports per bank; a third uncorrectable word found in one bank
-  before the arbiter has taken the first is not reported (LOST is not set).
+* Scratchpad: a report queue of ``SPM_RD_LAT + 1`` (4) entries per bank; a bank holds its
+  reads while the queue lacks room for their reports, so no report is dropped (scratchpad
+  chapter, Error reports).
 * Accumulator: a report queue of 8 entries (internal FIFO 15). The oldest queued report
   leaves first, then the update path's, then the drain path's; the others are queued.
   When the queue is full a drain-path report is dropped and the newest report kept in
@@ -519,9 +520,9 @@ chapter is missing.
 * Error reports of the MAC array (source 7) and of the RAS block (source 12): neither
   has a detector; the array's operands and products carry poison only.
 * ``ERR_FIRST0.LOST`` from units other than the DMA engine: only the DMA engine's
-  ``o_err_lost`` is connected to the error log. A report dropped by the scratchpad (a
-  third one in a bank) or by the weight stream decoder (a lower report of the same
-  cycle) leaves no trace in LOST; the accumulator records its drops in ``info[16]`` of
+  ``o_err_lost`` is connected to the error log. A report dropped by the weight stream
+  decoder (a lower report of the same cycle) leaves no trace in LOST (the scratchpad
+  drops none); the accumulator records its drops in ``info[16]`` of
   a kept report instead.
 * Band streaming (``ext_io``) on a pool command: rejected with DESC (check code 0x03);
   pool operands are resident in the scratchpad.

@@ -872,10 +872,6 @@ Known limitations
   next command's start is not overlapped with the previous command's compute (Command
   overlap, Timing).
 
-* The scratchpad's reports do not name the requester port yet (``info[19:16]`` is zero
-  in this tree), so while two commands are in flight every scratchpad uncorrectable
-  report is charged to the front command, also one found by a post-processor read or
-  read-modify-write of the back command.
 * A report reaches the command processor a fixed number of cycles after its detection
   except when a unit queues it (scratchpad bank report queues, accumulator report queue):
   the overlap waits for the accumulator's queue to be empty, but a scratchpad report of

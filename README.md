@@ -271,9 +271,6 @@ reported but do not fail `make test`.
   the previous command's work, because the decoder, window and scheduler read one layer
   register, so its start (first fill, weight reads, scheduler pipeline, about 115 cycles)
   is not overlapped with the previous command's last K-slice.
-- During command overlap the scratchpad's SPM_UE reports carry no requester port, so an
-  uncorrectable word found by the earlier command's post-processor reads is charged to
-  the later command's record.
 - BF16 global average pooling runs at 4 input elements per cycle (one pixel per cycle:
   each channel waits out the two-cycle binary32 adder); the requirements set no BF16
   pooling target; INT8 pooling meets the 80% figure.
@@ -285,9 +282,6 @@ reported but do not fail `make test`.
   bits and epoch, and every state machine (control state; DMA chapter and decoder
   chapter, Limitations). After a W-order parity error (ID 28) records already handed to
   the completion writer whose W has not left are not written.
-- A scratchpad bank whose 2-entry error queue is full drops a write's SPM_UE report (no
-  lost flag reaches the error log from the scratchpad) and its port is then not kept
-  pending, so that command's record can be OK where the errors chapter makes it POISONED.
 - `make coverage` fails: lines 99.3% and branches 98.4% (above 90%), but 7 test-plan bins
   have no test (cg_band wait_in / wait_store "no", cg_err policy bits acc_ue, rpoison and
   spm_ue and the acc_ue x aborted pair, cg_err source scrub, cg_feat pool kernel 4-7), and
