@@ -176,14 +176,16 @@ policy-selected data error then acts as follows:
 * A fatal error stops both commands (no record is written for either); reset loses both,
   as it loses every queued command.
 
-Timing. The MAC array idles from A's last slot group to B's first: the front units'
-drain after A's last group (its way through the MAC array and the accumulator update,
-then the two settle cycles) and B's start (dispatch, the loop nest's first fill and
-weight job, the first window fill, the decoder's pointer, header and value reads, the
-scheduler's pipeline), while the post-processor drains A's last banks. B's start is not
-overlapped with A's compute, because the front units take their layer fields from one
-layer register: the figures (command processor chapter, Command overlap) are above the
-64-cycle target.
+Timing. The MAC array idles from A's last slot group to B's first. B's first pixel group
+uses the bank of A's last group but one, so its first weight job leaves only when the
+post-processor job of that group is done (the bank barrier; with the post-processor
+slower than the MAC array this is after A's last group), and B's first weight job carries
+the decoder's base-table load of a new weight image (every pointer of the pass, then the
+first column index of every block row) before its first tile. The front units are free
+of A before the barrier releases B's first weight job, so their one layer register is not
+what delays B; the load is, because the decoder takes B's job only when it holds no work
+of A and the load then precedes B's walk. The figures and their parts are in the command
+processor chapter (Command overlap); they are above the 64-cycle target.
 
 Slot grouping (INT8)
 --------------------

@@ -426,18 +426,46 @@ as usual (a front job handed out in the cycles before the flush is dropped by it
 one per cycle at most, back first; ``desc_index`` is the ring index of the oldest command
 in flight.
 
-Timing, measured at Vision-inference in a private test (not in the suite) of two
-independent dense resident 1 x 1 INT8 convolutions (256 input channels, 128 output
-channels, 16 x 16 pixels) submitted together, MAC issue cycles from the bench's probe:
-the MAC array idles 151 cycles between them (A's last slot group to B's dispatch 12
-cycles, B's dispatch to its first slot group 140), 150 cycles for an INT8 convolution
-followed by a dense BF16 128 x 128 x 128 matrix multiply, against 329 for the INT8 pair
-with ``wait_prev = 1``. The 64-cycle target is not met: B's start (the loop nest's first
-jobs, the window fill, the decoder's first reads, the scheduler's pipeline) waits until
-the front units are free of A, since they read one layer register. Meeting it needs the
-window, the decoder and the scheduler to take their layer fields with each job (or from
-one of two layer registers selected per job), so that B's first fill and weight job can
-start while A's last K-slice computes.
+Timing, measured in ``perf_overlap_v`` (Vision-inference: two independent resident 1 x 1
+convolutions of 8 x 8 pixels, 64 input and 64 output channels, random 50 % sparse
+weights, four pixel groups each), with the handshake cycles of the fill, weight-job and
+post-processor-job ports, the post-processor's done pulses and the scheduler's tile and
+MAC issue cycles printed by a trace build (not in the suite): the MAC array idles 128
+cycles between the INT8 pair and 125 between the INT8 and the BF16 command. Of the 128:
+
+* A's last slot group to the done pulse of A's third post-processor job (of four): 20
+  cycles. That pulse is the bank barrier of B's first pixel group (it uses the bank of
+  A's last group but one); B's first weight job leaves in the cycle after it.
+* B's first weight job to B's first tile at the scheduler: 102 cycles, then 6 more to its
+  first slot group. About 80 of them are the decoder's base-table load of a new command
+  (``cmd_first``: every pointer of the pass read as two 4-byte halves, then the first
+  column index of every block row); a weight job without a load takes 22 cycles to its
+  first tile and 29 to its first slot group. A's own first job takes the same 102.
+
+INT8 to BF16: barrier 18 cycles after A's last group, B's first weight job to its first
+slot group 107. The front units' single layer register is not on this path: they are free
+of A (``i_front_free``) 10 to 11 cycles before the done pulse that releases B's first
+weight job. The pair is post-processor bound: the post-processor takes about 123 cycles per pixel group
+of 64 channels, so the MAC array idles 49 to 70 cycles between the pixel groups of one
+command as well (the bank barrier holds group n + 2 until group n is drained).
+
+The 64-cycle target is not met. A switch of the front units' layer per unit was built and
+measured (the window and the decoder with the scheduler's packing stages each keeping
+A's layer until idle, B's fills and weight jobs held until then, B dispatched once the
+nest had handed out A's jobs, the scheduler holding a group of the other operand type
+until the accumulator's update path is empty): the MAC array idled 142 and 126 cycles, as
+B's first weight job still waited for the barrier (whose done pulse came 14 cycles later
+than without the switch) and then for the load; that build also
+counted A's slot groups issued after the switch in B's ``nz_macs`` and failed the output
+comparison of ``perf_overlap_v`` (6 bytes, not analysed), and was not kept. Meeting the
+target needs B's base-table load to be done before the barrier releases B's first
+weight job, that is while the decoder still delivers A's last job: the walker taking B's
+layer and job while the metadata fetch, the tile decoder and the value fetch finish A's
+(an epoch carried by the decoder's segments, bundles and tiles), with the load's wait for
+A's cursor write-backs (``LS_DRAIN``) bounded for a new command; or a base-table load about
+three times shorter (fewer pointer reads, a pipelined column phase). B's first slot group
+would then follow the barrier by the latency of a job without a load (29 cycles), about
+49 cycles after A's last group.
 
 Band sequencer (ri_cp_band)
 ---------------------------
