@@ -23,6 +23,7 @@ package ri_tests_pkg;
   `include "ri_tests_err.svh"
   `include "ri_tests_rand.svh"
   `include "ri_tests_spmerr.svh"
+  `include "ri_tests_ovl.svh"
 
   function automatic ri_test_base make_test(string name, ri_env e);
     ri_test_dma      t_dma;
@@ -66,6 +67,7 @@ package ri_tests_pkg;
         if (t == null) t = make_err_test(name, e);
         if (t == null) t = make_rand_test(name, e);
         if (t == null) t = make_spmerr_test(name, e);
+        if (t == null) t = make_ovl_test(name, e);
         return t;
       end
     endcase
