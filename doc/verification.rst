@@ -85,9 +85,8 @@ AXI memory agent (``ri_axi_mem_agent``)
     chosen B response; and its read data (the whole burst, or the chosen beat only) or
     its B can be withheld for a number of cycles or until ``release_all()``. Every firing
     is logged with the cycle its address was accepted and the cycle its chosen beat or B
-    was accepted, so a test can check the alignment it aimed at. The model does not see
-    burst rules: the test that sets one also sets the expected record (error-path tests,
-    below).
+    was accepted, so a test can check the alignment it aimed at. The model matches the
+    same rules against its own bursts (Reference model, errors, below).
 
   A write burst answered with SLVERR or DECERR is not applied to memory; withholding a B
   delays only the response (the data is applied when the last beat arrives).
@@ -155,7 +154,14 @@ the consumer index up to the producer index in ring order:
   Per compute command it also counts the slot groups issued over all pixel groups
   (``cmd_groups``), which the overlap tests use to split the MAC issue cycles between
   two commands;
-* DMA: 3-D copies byte by byte, poison carried per byte, poisoned lanes counted;
+* DMA: 3-D copies row by row and burst by burst, as the DMA engine chapter cuts the
+  bursts (at most 16 beats, none across 4 KiB). Poison is per 64-bit lane: an R beat's
+  RPOISON lanes (fault-map ranges and rules, or a lane holding a byte stored poisoned), an
+  error response poisoning the whole beat; a scratchpad lane a row covers whole takes the
+  poison of the bytes the row writes into it, one it covers in part keeps its old poison
+  ORed with them; a store sets WPOISON on each 64-bit lane of a beat that receives a byte
+  of a poisoned scratchpad lane. ``poison_count`` counts, row by row, the poisoned lanes of
+  the scratchpad writes (load) or of the W beats (store);
 * compute: the BBCSR image is decoded from the scratchpad with the format checks (FORMAT
   error with ``err_info`` and ``err_addr``); the loop nest of the compute dataflow
   chapter runs pixel groups x K-slices x block rows; each (block row, K-slice) segment is
@@ -167,7 +173,8 @@ the consumer index up to the producer index in ring order:
   patterns, round to nearest even, flush to zero, canonical NaN). The output path
   (``ri_outpath``) then gives INT8 or BF16 outputs from either operand type:
   requantization or the binary32 bias and scale, optional residual add, ReLU, clipped
-  ReLU or the PWL activation table, output bytes in HWC layout. Pool commands (max,
+  ReLU or the PWL activation table (a subnormal BF16 clip bound or breakpoint read as zero
+  of its sign), output bytes in HWC layout. Pool commands (max,
   average, global average) are computed from the scratchpad directly. Poison follows
   operands, parameter records, residual elements and table entries to the outputs;
 * band streaming (compute with ``ext_io``, dataflow chapter, Band streaming): the
@@ -198,22 +205,56 @@ the consumer index up to the producer index in ring order:
   channels of the pass are written word by word, and the command processor adds up each
   write's poisoned sub-words, so a lane written by two writes (two pixels or two passes
   sharing it, or two bands of band streaming rewriting an output buffer) counts twice;
-  a DMA command counts the poisoned lanes it wrote. A scratchpad lane written in part by
-  a band load row or a post-processor write keeps its old poison ORed with the write's
-  (scratchpad chapter, read-modify-write); one written whole takes the write's poison;
+  a DMA command counts the poisoned lanes it wrote, row by row. A scratchpad lane written
+  in part by a DMA or band load row or a post-processor write keeps its old poison ORed
+  with the write's (scratchpad chapter, read-modify-write); one written whole takes the
+  write's poison;
 * the bytes the block must write to external memory (DMA stores and records), each with
   the command that writes it; the record's cycles field is "don't care".
 
-The model sees the address ranges of the fault map but not its burst rules, injections,
-watchdogs or software aborts. For those the error-path tests (``ri_test_err_base``) set
-the expected record from the errors chapter, mark the outputs of an aborted command as
-undefined and remove the records a fatal error prevents. For internal-FIFO injection
-the chapter's table is in the model (``ri_fifo_par::outcome``): for an ID and the field
-bit it gives the field really flipped (a storage with one field takes either value), the
-report's class, source and detail, the command that first writes the storage (compute,
-store, load, the next descriptor fetch, or the next AXI write burst), and the outcome
-under the policy in force (abort, poisoned completion, rejected descriptor, fatal stop);
-``err_fifo_*`` turn it into the expected record, error log and interrupt status.
+Errors (errors chapter, register chapter). The model predicts, for each command, the
+record (status, class, ``err_info``, ``err_addr``, counts), the error reports in order
+(``ri_errlog_model``: the first-error capture ERR_FIRST0..3 with MULTI) and the
+interrupt events (IRQ_STATUS DONE, CE, FATAL, CMD_ERR) from the stimulus the test hands
+it:
+
+* the fault map (``ri_bus_faults``): read responses per beat and RPOISON per lane (address
+  ranges, and burst rules matched with the model's own count of matching bursts), write
+  responses per B, and withheld responses against ``WDOG_RD``/``WDOG_WR`` and
+  ``DRAIN_LIMIT`` (a hold within 600 cycles of a limit is a stimulus error). Load data
+  errors report RD_BUS before RPOISON per beat; a store B error aborts with WR_BUS (burst
+  address, ``{STORE, BRESP}``); a timeout aborts a load or store with TIMEOUT (the burst's
+  address) and is logged only on the fetch and record IDs; past ``DRAIN_LIMIT`` it is
+  HUNG: the command and the ones after it get no record and the consumer index stops. A
+  descriptor fetch with an error response or RPOISON is rejected (tag 0, the descriptor
+  address); a record B error is logged only and the record is not applied;
+* ``ERR_POLICY`` (``set_policy``): the first data error of a class whose bit is set aborts
+  the command; the record names the command's first error;
+* a software abort (``sw_abort(idx, at)``): the command at ring index ``idx`` aborts with
+  SW_ABORT after ``at`` bytes of its transfer (compute and pool commands at their start);
+* scratchpad SECDED injection (``inject_spm``, INJ_CTRL target 1): the first sub-word of
+  the next load is stored with the mask's codeword bits flipped; a store reading it
+  corrects one bit (CE_SPM, IRQ_STATUS.CE from ``CE_THRESH``) or reports two as SPM_UE
+  (word address, sub-word) and returns the sub-word poisoned, written back poisoned; a
+  partial write of it is read-modify-written (counted, or reported and left poisoned).
+
+The outputs of an aborted command are undefined (its scratchpad bytes unknown, its
+external bytes may be written with any value or not at all); its statistics are not
+predicted. A report is kept as certain and in place, certain only, or possible (bursts
+already issued when a command aborts, bursts of the two load IDs whose order is not
+fixed, a descriptor fetch running ahead of earlier commands); the capture is checked only
+where the first report and MULTI are determined. Not predicted: internal-FIFO injection
+(for it the chapter's table is in the model, ``ri_fifo_par::outcome``: for an ID and the
+field bit it gives the field really flipped, the report's class, source and detail, the
+command that first writes the storage and the outcome under the policy in force;
+``err_fifo_*`` turn it into the expected record, error log and interrupt status),
+accumulator injection (``err_secded`` sets that record), descriptor-queue parity, the
+scrubber, reads of an injected scratchpad word by compute units, and the load ID
+(LOAD0 or LOAD1) in ``info[7:4]`` of a load's report. A rule naming one load ID is a
+stimulus error. Format checks follow the decoder chapter (priority order, block row,
+position and the address of the pointer, header or column index); with several K-slices
+the model reports the first failure in block-row order, while the decoder streams every
+block row's first K-slice first.
 
 Scoreboard
 ----------
@@ -269,6 +310,9 @@ The error-path tests (``dv/tests/err/tests.list``, classes ``ri_test_err_*``) bu
 ``ri_test_err_base``: helpers to read and check the first-error capture (class, source,
 address, detail bits under a mask), to check a written record against status and class,
 to arm a single-shot injection and check that it was applied (``INJ_CTRL.ARM`` cleared),
+to hand the policy and limits to the model with the registers (``set_policy``,
+``set_limits``), to compare the capture and IRQ_STATUS with the model's prediction
+(``check_log``, ``check_irq_status``),
 to plant a corrupted scratchpad word, to corrupt a weight image before its load, and to
 poll ``RING_CONS`` and ``STATUS``. Each checked error is sampled into ``cg_err``. The
 feature tests (``ri_test_feat_layer``, ``_act``, ``_pool``, ``_poison``,

@@ -6,8 +6,12 @@
 // after a record of an irq_en command was written; the fatal and corrected-error
 // interrupts stay low unless the test expects them. Bytes a test marks in maybe_wr (the
 // outputs of an aborted command, which the specification leaves undefined) may be
-// written with any value or not at all. An aborted command's poison count and nz_macs
-// are "the statistics so far" and are not compared, except for a rejected descriptor
+// written with any value or not at all, as may the model's exp_maybe bytes (its own
+// prediction of the same), except that a byte of an aborted command the model computed
+// (exp_part_v) must have the model's value and poison when written. err_info and err_addr are compared where the model predicts
+// them (check_detail, except info_dc bits and addr_dc). An aborted command's poison
+// count and nz_macs are "the statistics so far" and are not compared, except for a
+// rejected descriptor
 // (never executed: both zero).
 class ri_scoreboard;
   ri_ref_model   model;
@@ -82,7 +86,15 @@ class ri_scoreboard;
       end
     end
     foreach (act[a]) begin
-      if (!model.exp_wr.exists(a) && !maybe_wr.exists(a)) begin
+      if (!model.exp_wr.exists(a) && !maybe_wr.exists(a) && model.exp_part_v.exists(a) &&
+          (act[a] != model.exp_part_v[a] || act_p[a] != model.exp_part_p[a])) begin
+        if (++nbad <= max_print)
+          ri_log::error($sformatf(
+                        "memory %010h: aborted command %0d wrote %02h poison %0d, expected %02h %0d",
+                        a, model.exp_part_cmd[a], act[a], act_p[a], model.exp_part_v[a],
+                        model.exp_part_p[a]));
+      end
+      if (!model.exp_wr.exists(a) && !maybe_wr.exists(a) && !model.exp_maybe.exists(a)) begin
         if (++nextra <= max_print)
           ri_log::error($sformatf("memory %010h: unexpected write of %02h", a, act[a]));
       end
@@ -196,8 +208,9 @@ class ri_scoreboard;
                       }
                       ));
       if (r.cycles == 0) ri_log::error({s, "cycles is zero"});
-      if (e.check_detail && (r.err_info != e.rec.err_info || r.err_addr_lo != e.rec.err_addr_lo
-                             || r.err_addr_hi != e.rec.err_addr_hi))
+      if (e.check_detail && (((r.err_info ^ e.rec.err_info) & ~e.info_dc) != 0 ||
+                             (!e.addr_dc && {r.err_addr_hi, r.err_addr_lo} !=
+                              {e.rec.err_addr_hi, e.rec.err_addr_lo})))
         ri_log::error($sformatf(
                       "%serr_info %08h addr %02h%08h, expected %08h %02h%08h",
                       s,
@@ -265,7 +278,7 @@ class ri_scoreboard;
             ));
     end else if (irq.rise[0].size() != 0)
       ri_log::error($sformatf("irq_done rose at cycle %0d with no irq_en record", irq.rise[0][0]));
-    if (!expect_fatal && irq.rise[2].size() != 0)
+    if (!expect_fatal && !model.elog.ev_fatal && irq.rise[2].size() != 0)
       ri_log::error($sformatf("irq_fatal rose at cycle %0d", irq.rise[2][0]));
     if (!expect_ce && irq.rise[1].size() != 0)
       ri_log::error($sformatf("irq_ce rose at cycle %0d", irq.rise[1][0]));

@@ -6,6 +6,7 @@
 package ri_model_pkg;
   import ri_cfg_pkg::*;
   import ri_pkg::*;
+  import ri_reg_pkg::*;
 
   // One stored weight tile as decoded from a BBCSR image.
   typedef struct {
@@ -65,7 +66,24 @@ package ri_model_pkg;
     bit          irq_en;
     bit          check_detail; // compare err_info / err_addr
     bit          check_class;  // compare err_class
+    bit [31:0]   info_dc;      // with check_detail: err_info bits not predicted
+    bit          addr_dc;      // with check_detail: err_addr not predicted
   } ri_exp_cpl_s;
+
+  // One error report as the error log sees it (errors chapter, Error reports and
+  // First-error capture), in the order the model predicts them.
+  typedef struct {
+    int          cls;          // err_class_e
+    int          src;          // err_src_e, -1 not predicted
+    longint      addr;
+    bit [31:0]   info;
+    bit [31:0]   info_dc;      // info bits not predicted
+    bit          addr_dc;      // address not predicted
+    int          tag;          // tag of the command executing at capture, -1 not predicted
+    bit          made;         // certainly made
+    bit          sure;         // made, and its place in the order is fixed
+    int          cmd;          // model command it belongs to, -1 none
+  } ri_err_rep_s;
 
   `include "ri_log.svh"
   `include "ri_fp.svh"
@@ -78,6 +96,8 @@ package ri_model_pkg;
   `include "ri_dma_op.svh"
   `include "ri_err_map.svh"
   `include "ri_fifo_par.svh"
+  `include "ri_bus_faults.svh"
+  `include "ri_errlog_model.svh"
   `include "ri_ref_model.svh"
 
 endpackage

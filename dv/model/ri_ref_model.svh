@@ -11,6 +11,13 @@
 // scratchpad lane an earlier command of its overlap chain writes (formats chapter, Command
 // overlap: the model runs commands strictly in order, the block may not, so such stimulus has no
 // defined result).
+// Errors (errors chapter): the model predicts the record, the error reports with their
+// order (elog: first-error capture) and the interrupt events of the bus faults of the
+// fault map (read and write responses per beat and per B, RPOISON per lane, withheld
+// responses against the watchdog and drain limits, through ri_bus_faults), of the
+// ERR_POLICY bits, of a software abort at a given point of a command (sw_abort) and of
+// the descriptor and format checks. A fatal error (HUNG) stops the model as it stops the
+// block: the command and the ones after it get no record.
 class ri_ref_model;
   cfg_t          cfg;
   ri_sparse_mem  ext;
@@ -30,6 +37,12 @@ class ri_ref_model;
   int            exp_wr_cmd[longint unsigned];
   bit            exp_wr_pois[longint unsigned];
   bit            exp_dontcare[longint unsigned];
+  bit            exp_maybe[longint unsigned];  // may be written with any value, or not at all
+  // the bytes of an aborted command: each may be left unwritten, but a byte it writes has
+  // this value and poison (nothing written before the abort is undone, errors chapter)
+  bit [7:0]      exp_part_v[longint unsigned];
+  bit            exp_part_p[longint unsigned];
+  int            exp_part_cmd[longint unsigned];
   ri_exp_cpl_s   exp_cpl[$];
   int            n_cmds;
   int            n_irq_done;       // records written with irq_en
@@ -72,10 +85,47 @@ class ri_ref_model;
   int            cmd_groups[int];
   int            cur_groups;
 
+  // errors
+  ri_bus_faults   bus;
+  ri_errlog_model elog;
+  bit            fatal;            // a fatal error stopped the block
+  longint        sw_abort_at[int]; // ring index -> abort point (bytes of the command done)
+  int            cur_cmd;
+  int            cur_tag;
+  int            db_rep0;          // first report of the current doorbell (elog.reps)
+  bit            db_cp_rep;        // the doorbell made a fetch, descriptor or record report
+  // first error of the executing command and whether it aborts
+  int            ce_cls;
+  longint        ce_addr;
+  bit [31:0]     ce_info;
+  bit [31:0]     ce_info_dc;
+  bit            ce_addr_dc;
+  bit            ce_abort;
+  bit            ce_hung;
+  // Scratchpad SECDED (scratchpad chapter; errors chapter, Corrected errors and Error
+  // injection): codeword bits flipped in a stored sub-word (lane index -> mask), the armed
+  // single-shot injection of INJ_CTRL target 1, the corrected-read counter and threshold.
+  bit [72:0]     spm_cw_err[longint];
+  bit            spm_inj_armed;
+  bit [72:0]     spm_inj_mask;
+  longint        ce_spm;
+  longint        ce_thresh = 1;
+  // Accumulator SECDED injection (INJ_CTRL target 2, accumulator chapter): the armed mask,
+  // the corrected-word counter, the output element of the current command made
+  // uncorrectable (-1 none) and the scratchpad bytes whose value is not predicted (an
+  // output computed from an uncorrectable accumulator word).
+  bit            acc_inj_armed;
+  bit [39:0]     acc_inj_mask;
+  longint        ce_acc;
+  int            acc_x_idx;
+  bit            spm_vx[longint];
+
   function new(cfg_t c, ri_sparse_mem init_ext, ri_err_map e);
     cfg = c;
     ext = init_ext.copy();
     errs = e;
+    bus = new(e, c.WORD_BITS / 8);
+    elog = new();
     spm = new[c.SPM_BYTES];
     spm_pois = new[c.SPM_BYTES];
     spm_def = new[c.SPM_BYTES];
@@ -97,11 +147,185 @@ class ri_ref_model;
     exp_wr_cmd.delete();
     exp_wr_pois.delete();
     exp_dontcare.delete();
+    exp_maybe.delete();
+    exp_part_v.delete();
+    exp_part_p.delete();
+    exp_part_cmd.delete();
     exp_cpl.delete();
     n_irq_done = 0;
     n_cmd_err = 0;
     ovl_lanes.delete();
     ovl_prev = 0;
+    fatal = 0;
+    sw_abort_at.delete();
+    spm_cw_err.delete();
+    spm_inj_armed = 0;
+    ce_spm = 0;
+    ce_thresh = 1;
+    acc_inj_armed = 0;
+    ce_acc = 0;
+    spm_vx.delete();
+    elog.block_reset();
+    bus.policy = 0;
+    bus.wdog_rd = 4096;
+    bus.wdog_wr = 4096;
+    bus.drain = 65536;
+  endfunction
+
+  // ---------------------------------------------------------------- error stimulus
+  // ERR_POLICY, WDOG_RD, WDOG_WR, DRAIN_LIMIT as written by the test.
+  function void set_policy(int p);
+    bus.policy = p;
+  endfunction
+
+  function void set_limits(longint wd_rd, longint wd_wr, longint drain_limit);
+    bus.wdog_rd = wd_rd;
+    bus.wdog_wr = wd_wr;
+    bus.drain = drain_limit;
+  endfunction
+
+  // CTRL.SW_ABORT while the command at ring index idx (its next execution) executes,
+  // after 'at' bytes of its transfer (DMA; 0 for a compute or pool command): data errors
+  // on beats wholly before that point come first and are its record's first error.
+  function void sw_abort(int idx, longint at = 0);
+    sw_abort_at[idx & 16'hFFFF] = at;
+  endfunction
+
+  // INJ_CTRL target 1 armed (single shot) with the 73-bit mask: the first sub-word the
+  // next DMA or band load writes is stored with those codeword bits flipped (data 0..63,
+  // poison 64, check bits 65..72). One flipped bit is corrected on every read until a
+  // read writes it back; two make the sub-word uncorrectable; more are not predicted.
+  function void inject_spm(bit [72:0] mask);
+    spm_inj_armed = 1;
+    spm_inj_mask = mask;
+    if ($countones(mask) > 2)
+      ri_log::error($sformatf("stimulus error: %0d flipped codeword bits are not predicted",
+                              $countones(mask)));
+  endfunction
+
+  // INJ_CTRL target 2 armed (single shot): the next accumulator entry write that writes
+  // row 0 stores word 0 (row 0, lane 0) with the mask's code word bits flipped (data 0..31,
+  // poison 32, check 33..39). That write is the first slot group of the next compute
+  // command's first pixel group whose block row has a row-0 element (INT8: any; BF16: a
+  // quad of row tag 0), so the word holds output channel 4 * (block row) of the group's
+  // first pixel. One flipped bit is corrected at the next read (CE_ACC); two make the
+  // word uncorrectable: ACC_UE (source ACC, the entry's address not predicted, word 0)
+  // and that output poisoned, its value not predicted.
+  function void inject_acc(bit [39:0] mask);
+    acc_inj_armed = 1;
+    acc_inj_mask = mask;
+    if ($countones(mask) > 2)
+      ri_log::error($sformatf("stimulus error: %0d flipped code word bits are not predicted",
+                              $countones(mask)));
+  endfunction
+
+  // The armed accumulator injection at the first group of block row b of pixel group p0.
+  function void acc_inject_at(ri_layer l, const ref ri_tile_s seg[$], input int b,
+                              input int p0, input int np, ref bit accp[]);
+    bit row0 = 0;
+    int m = 4 * b;
+    foreach (seg[i]) if (l.dtype == DT_INT8 || seg[i].pattern[15:12] != 0) row0 = 1;
+    if (!acc_inj_armed || !row0) return;
+    acc_inj_armed = 0;
+    if ($countones(acc_inj_mask) == 1) begin
+      if (ce_acc != 32'hFFFF_FFFF) ce_acc++;
+      if (ce_thresh != 0 && ce_acc >= ce_thresh) elog.ev_ce = 1;
+      return;
+    end
+    cmd_err(ERR_ACC_UE, SRC_ACC, 0, 0, bus.pol(ERR_ACC_UE), 32'h1_FF00, 1);
+    if (m < l.out_c) begin
+      accp[m * np + p0] = 1;
+      acc_x_idx = m * np + p0;
+    end
+  endfunction
+
+  // ERR_CLEAR.CE and CE_THRESH.
+  function void clear_ce();
+    ce_spm = 0;
+    ce_acc = 0;
+  endfunction
+
+  function void set_ce_thresh(longint t);
+    ce_thresh = t;
+  endfunction
+
+  // A read (or the read half of a read-modify-write) that corrected a sub-word.
+  function void count_ce();
+    if (ce_spm != 32'hFFFF_FFFF) ce_spm++;
+    if (ce_thresh != 0 && ce_spm >= ce_thresh) elog.ev_ce = 1;
+  endfunction
+
+  // Reads of the scratchpad words holding bytes [a, a + n) by a DMA or band store: each
+  // word with a corrected sub-word counts once and is written back; an uncorrectable
+  // sub-word is reported (SPM_UE, source SPM, the word's byte address, info[7:0] the lowest
+  // uncorrectable sub-word, the syndrome not predicted), returns poisoned and is written
+  // back poisoned, so a later read reports nothing.
+  function void spm_read_words(longint a, longint n);
+    int wby = cfg.WORD_BITS / 8;
+    if (spm_cw_err.num() == 0) return;
+    for (longint w = a / wby; w <= (a + n - 1) / wby; w++) begin
+      bit ce = 0;
+      int ue = -1;
+      for (int s = 0; s < wby / 8; s++) begin
+        longint ln = w * wby / 8 + s;
+        if (!spm_cw_err.exists(ln)) continue;
+        if ($countones(spm_cw_err[ln]) == 1) ce = 1;
+        else begin
+          if (ue < 0) ue = s;
+          for (int i = 0; i < 8; i++) spm_pois[8 * ln + i] = 1;
+        end
+        spm_cw_err.delete(ln);
+      end
+      if (ce) count_ce();
+      if (ue >= 0) cmd_err(ERR_SPM_UE, SRC_SPM, w * wby, 32'(ue), bus.pol(ERR_SPM_UE), 32'hFF00);
+    end
+  endfunction
+
+  // The armed injection, applied to the first sub-word of a load row written at s0.
+  function void spm_inject_at(longint s0);
+    longint ln = s0 >> 3;
+    if (!spm_inj_armed) return;
+    spm_inj_armed = 0;
+    spm_cw_err[ln] = spm_inj_mask;
+    // an uncorrectable sub-word is returned as stored
+    if ($countones(spm_inj_mask) >= 2)
+      for (int i = 0; i < 64; i++) if (spm_inj_mask[i]) spm[8 * ln + i / 8][i % 8] ^= 1'b1;
+  endfunction
+
+  // IRQ_STATUS bits the model expects set (DONE, CE, FATAL, CMD_ERR).
+  function bit [3:0] exp_irq_status();
+    bit [3:0] v = '0;
+    v[IRQ_DONE] = n_irq_done > 0;
+    v[IRQ_CE] = elog.ev_ce;
+    v[IRQ_CMD_ERR] = elog.ev_cmd_err;
+    v[IRQ_FATAL] = elog.ev_fatal;
+    return v;
+  endfunction
+
+  // An error of the executing command: reported, taken as the record's first error if it
+  // is the first, and an abort when abort is set. Reports after the command's abort may
+  // or may not be made (responses of bursts already issued).
+  function void cmd_err(int cls, int src, longint addr, bit [31:0] info, bit ab,
+                        bit [31:0] info_dc = 0, bit addr_dc = 0, bit sure = 1);
+    elog.report(cls, src, addr, info, cur_cmd, cur_tag, sure && !ce_abort, info_dc, addr_dc,
+                !ce_abort);
+    if (ce_cls == ERR_NONE) begin
+      ce_cls = cls;
+      ce_addr = addr;
+      ce_info = info;
+      ce_info_dc = info_dc;
+      ce_addr_dc = addr_dc;
+    end
+    if (ab) ce_abort = 1;
+  endfunction
+
+  // A report of the command processor's bus clients (fetch, record) or of a descriptor
+  // check: it may come before reports of earlier commands of the same doorbell (the
+  // fetch and the checks run ahead of execution), so the doorbell's order is not fixed.
+  function void cp_report(int cls, int src, longint addr, bit [31:0] info, bit [31:0] info_dc = 0,
+                          bit addr_dc = 0);
+    elog.report(cls, src, addr, info, -1, -1, 1, info_dc, addr_dc);
+    db_cp_rep = 1;
   endfunction
 
   function void set_ring(longint rb, int log2, longint cb);
@@ -112,9 +336,18 @@ class ri_ref_model;
 
   // Executes descriptors cons .. prod-1 (16-bit indices).
   function void doorbell(int prod);
-    while (!stopped && cons != (prod & 16'hFFFF)) begin
+    db_rep0 = elog.reps.size();
+    db_cp_rep = 0;
+    while (!stopped && !fatal && cons != (prod & 16'hFFFF)) begin
       exec(cons);
-      cons = (cons + 1) & 16'hFFFF;
+      if (!fatal) cons = (cons + 1) & 16'hFFFF;
+    end
+    // a fetch, check or record report among reports of the doorbell's commands: their
+    // order is open
+    if (db_cp_rep) begin
+      bit any_cmd = 0;
+      for (int i = db_rep0; i < elog.reps.size(); i++) if (elog.reps[i].cmd >= 0) any_cmd = 1;
+      if (any_cmd) for (int i = db_rep0; i < elog.reps.size(); i++) elog.reps[i].sure = 0;
     end
   endfunction
 
@@ -135,6 +368,11 @@ class ri_ref_model;
   endfunction
 
   function void put_ext(longint unsigned a, bit [7:0] v, bit p, int cmd);
+    if (exp_part_v.exists(a)) begin
+      exp_part_v.delete(a);
+      exp_part_p.delete(a);
+      exp_part_cmd.delete(a);
+    end
     exp_wr[a] = v;
     exp_wr_cmd[a] = cmd;
     exp_wr_pois[a] = p;
@@ -219,12 +457,40 @@ class ri_ref_model;
     ri_exp_cpl_s c;
     cpl_rec_t r;
     int cmd = n_cmds++;
+    int fr;
+    int nby = cfg.WORD_BITS / 8;
     cur_desc_addr = da;
+    cur_cmd = cmd;
+    cur_tag = -1;
+    // the fetch: one read burst of the descriptor slot on the fetch ID
+    fr = bus.match(0, AXI_ID_FETCH, da);
     for (int i = 0; i < DESC_BYTES; i++) begin
+      int b = i / nby;
       d[8*i +: 8] = ext.rd(da + i);
-      dpois |= ext.rd_pois(da + i) | errs.rd_poison(da + i);
+      dpois |= ext.rd_pois(da + i) |
+               bus.rd_pois(fr, b, DESC_BYTES / nby - 1, da + b * nby, da + i);
+      if (bus.rd_resp(fr, b, DESC_BYTES / nby - 1, da + b * nby) != 0) dresp = 1;
     end
-    if (errs.rd_resp(da, DESC_BYTES) != 0) dresp = 1;
+    case (bus.hold_outcome(fr, 0))
+      ri_bus_faults::HOLD_TIMEOUT:
+        cp_report(ERR_TIMEOUT, SRC_AXI, 0, 32'(AXI_ID_FETCH << 4));
+      ri_bus_faults::HOLD_HUNG: begin
+        // the fetch never returns: HUNG after DRAIN_LIMIT, no record from here on
+        cp_report(ERR_TIMEOUT, SRC_AXI, 0, 32'(AXI_ID_FETCH << 4));
+        cp_report(ERR_HUNG, -1, 0, 0, '1, 1);
+        fatal = 1;
+        n_cmds--;
+        return;
+      end
+      default: ;
+    endcase
+    ce_cls = ERR_NONE;
+    ce_addr = 0;
+    ce_info = 0;
+    ce_info_dc = 0;
+    ce_addr_dc = 0;
+    ce_abort = 0;
+    ce_hung = 0;
     r = '0;
     r.tag = d[31:16];
     r.desc_index = 16'(idx);
@@ -234,14 +500,20 @@ class ri_ref_model;
     // every command but an accepted resident compute command ends an overlap chain
     // (exec_compute keeps it going)
     ovl_keep = 0;
+    c.info_dc = 0;
+    c.addr_dc = 0;
     if (dresp || dpois) begin
-      // a descriptor that cannot be read: its record carries the read error
+      // a descriptor that cannot be read: rejected, its record carries the read error
+      // with the descriptor address (errors chapter, exceptions to the class table)
       r.status = CPL_ABORTED;
       r.err_class = dresp ? ERR_RD_BUS : ERR_RPOISON;
+      r.err_addr_lo = da[31:0];
+      r.err_addr_hi = da[39:32];
       r.tag = 0;
       c.irq_en = 0;
-      c.check_detail = 0;
+      cp_report(int'(r.err_class), SRC_CP, da, 0);
     end else begin
+      cur_tag = int'(d[31:16]);
       case (d[7:0])
         OP_DMA:     exec_dma(d, cmd, r, c);
         OP_COMPUTE: exec_compute(d, cmd, r, c);
@@ -252,40 +524,97 @@ class ri_ref_model;
           c.check_detail = 0;
         end
       endcase
+      if (r.status == CPL_ABORTED && r.err_class == ERR_DESC)
+        desc_report(r, c);
     end
     if (!ovl_keep) begin
       ovl_lanes.delete();
       ovl_prev = 0;
     end
+    if (ce_hung) begin
+      // fatal during the command: no record, nothing after it executes
+      fatal = 1;
+      n_cmds--;
+      return;
+    end
     c.rec = r;
     c.cmd = cmd;
     exp_cpl.push_back(c);
-    // the record itself
-    begin
-      longint ca = cpl_base + 32 * (idx & ((1 << ring_log2) - 1));
-      bit [CPL_BITS-1:0] rb = r;
-      for (int i = 0; i < CPL_BYTES; i++) begin
-        put_ext(ca + i, rb[8*i +: 8], 0, cmd);
-        // cycles, and detail fields the model does not predict, are judged by the
-        // scoreboard's record check instead
-        if (i >= 20 && i < 24) exp_dontcare[ca + i] = 1;
-        if (!c.check_detail && i >= 4 && i < 15) exp_dontcare[ca + i] = 1;
-        if (!c.check_class && i == 3) exp_dontcare[ca + i] = 1;
+    write_record(idx, c);
+  endfunction
+
+  // The log entry of a rejected descriptor (DESC, source CP, the descriptor address;
+  // info {word, code} where the model knows the check code).
+  function void desc_report(const ref cpl_rec_t r, const ref ri_exp_cpl_s c);
+    bit known = c.check_detail || r.err_info != 0;
+    cp_report(ERR_DESC, SRC_CP, cur_desc_addr, known ? r.err_info : 0, known ? 0 : '1);
+  endfunction
+
+  // The record write of expected record c at ring index idx: its bytes, its B response
+  // (a B error is logged only; a withheld B reports TIMEOUT on the record ID, or stops
+  // the block with HUNG), the interrupt events and stop on error.
+  function void write_record(int idx, ri_exp_cpl_s c);
+    longint ca = cpl_base + 32 * (idx & ((1 << ring_log2) - 1));
+    bit [CPL_BITS-1:0] rb = c.rec;
+    int rr = bus.match(1, AXI_ID_CPL, ca);
+    bit [1:0] bresp = bus.wr_resp(rr, ca, CPL_BYTES);
+    int ho = bus.hold_outcome(rr, 1);
+    for (int i = 0; i < CPL_BYTES; i++) begin
+      if (bresp != 0) begin
+        // a write answered with an error is not applied: the record may be seen on the
+        // bus only
+        exp_maybe[ca + i] = 1;
+        continue;
       end
+      put_ext(ca + i, rb[8*i +: 8], 0, c.cmd);
+      // cycles, and detail fields the model does not predict, are judged by the
+      // scoreboard's record check instead
+      if (i >= 20 && i < 24) exp_dontcare[ca + i] = 1;
+      if ((!c.check_detail || c.info_dc != 0 || c.addr_dc) && i >= 4 && i < 15)
+        exp_dontcare[ca + i] = 1;
+      if (!c.check_class && i == 3) exp_dontcare[ca + i] = 1;
+    end
+    if (bresp != 0) cp_report(ERR_WR_BUS, SRC_CP, ca, 0);
+    if (ho != ri_bus_faults::HOLD_NONE)
+      cp_report(ERR_TIMEOUT, SRC_AXI, 0, 32'h100 | 32'(AXI_ID_CPL << 4));
+    if (ho == ri_bus_faults::HOLD_HUNG) begin
+      // written, but its B never comes: the consumer index stops before it
+      cp_report(ERR_HUNG, -1, 0, 0, '1, 1);
+      fatal = 1;
+      return;
     end
     if (c.irq_en) n_irq_done++;
-    if (r.status == CPL_ABORTED) begin
+    if (c.rec.status == CPL_ABORTED) begin
       n_cmd_err++;
+      elog.ev_cmd_err = 1;
       if (stop_on_err) stopped = 1;
     end
   endfunction
 
   // ---------------------------------------------------------------- DMA
+  // A DMA command, row by row and burst by burst as the DMA engine cuts them. Load: each
+  // R beat answers the fault map's response (a rule's on its chosen beats, else the
+  // address ranges') and RPOISON per 64-bit lane (ranges, a rule's lanes, or stored
+  // poison of any byte of the lane); an error response poisons the whole beat. A
+  // scratchpad lane takes the poison of the bytes the row writes into it when the row
+  // covers it whole, else its old poison ORed with them (scratchpad chapter,
+  // read-modify-write). Each beat with SLVERR/DECERR reports RD_BUS (before RPOISON on
+  // the same beat), each other beat with RPOISON on a lane the row uses reports RPOISON;
+  // with the class's ERR_POLICY bit set the first one aborts. Store: WPOISON per 64-bit
+  // lane of a beat when any byte the row writes into it comes from a poisoned scratchpad
+  // lane; a B with SLVERR/DECERR aborts (WR_BUS, burst address). A withheld response
+  // past the watchdog limit aborts with TIMEOUT (address of the burst), past DRAIN_LIMIT
+  // as well it is fatal (HUNG). poison_count counts, row by row, the poisoned lanes of
+  // the scratchpad writes (load) or of the W beats (store).
   function void exec_dma(bit [DESC_BITS-1:0] d, int cmd, inout cpl_rec_t r,
                          inout ri_exp_cpl_s c);
     ri_dma_op op = new();
-    bit lane_p[longint unsigned];
-    int first_rd_err = ERR_NONE;
+    int nby = cfg.WORD_BITS / 8;
+    int npois = 0;
+    int nbst = 0;          // bursts of the command so far (load: ID parity)
+    int err_bst = -1;      // burst of the command's first load data error
+    longint done = 0;      // bytes of the transfer before the current beat
+    longint ab_at = -1;    // software abort point, -1 none
     op.from_bits(d);
     if (!op.check(d, cfg.SPM_BYTES)) begin
       r.status = CPL_ABORTED;
@@ -293,44 +622,219 @@ class ri_ref_model;
       c.check_detail = 0;
       return;
     end
+    if (sw_abort_at.exists(r.desc_index)) begin
+      ab_at = sw_abort_at[r.desc_index];
+      sw_abort_at.delete(r.desc_index);
+    end
     for (int pl = 0; pl < op.planes; pl++) begin
       for (int rw = 0; rw < op.rows; rw++) begin
         longint e0 = op.ext_addr + pl * op.ext_plane_stride + rw * op.ext_row_stride;
         longint s0 = op.spm_addr + pl * op.spm_plane_stride + rw * op.spm_row_stride;
         e0 &= 40'hFF_FFFF_FFFF;
-        if (op.dir == 0) begin
-          for (int b = 0; b < op.row_bytes; b++) begin
-            longint unsigned e = e0 + b;
-            // an error response poisons the whole beat it arrives on
-            bit be = errs.rd_resp(e & ~longint'(cfg.WORD_BITS / 8 - 1), cfg.WORD_BITS / 8) != 0;
-            bit p = ext.rd_pois(e) | errs.rd_poison(e) | be;
-            if (first_rd_err == ERR_NONE && be) first_rd_err = ERR_RD_BUS;
-            if (first_rd_err == ERR_NONE && p) first_rd_err = ERR_RPOISON;
-            spm[s0 + b] = ext.rd(e);
-            spm_pois[s0 + b] = p;
-            spm_def[s0 + b] = 1;
-            if (p) lane_p[(s0 + b) >> 3] = 1;
-          end
-        end else begin
+        if (op.dir == 0) load_row(e0, s0, op.row_bytes, ab_at, npois, nbst, err_bst, done);
+        else begin
+          bit elp[longint unsigned];
           spm_check_range(s0, op.row_bytes, "DMA store");
+          spm_read_words(s0, op.row_bytes);
+          for (int b = 0; b < op.row_bytes; b++)
+            if (spm_lane_pois(s0 + b)) elp[(e0 + b) >> 3] = 1;
+          npois += elp.num();
           for (int b = 0; b < op.row_bytes; b++) begin
             longint unsigned e = e0 + b;
-            bit p = spm_lane_pois(s0 + b);
-            put_ext(e, spm[s0 + b], p, cmd);
-            if (p) lane_p[e >> 3] = 1;
+            put_ext(e, spm[s0 + b], elp.exists(e >> 3), cmd);
+            if (spm_vx.exists(s0 + b)) exp_dontcare[e] = 1;
           end
+          store_bursts(e0, op.row_bytes, ab_at, done);
         end
       end
     end
-    // a scratchpad lane holds one poison bit: a poisoned byte poisons its whole lane
-    if (op.dir == 0) foreach (lane_p[l]) for (int i = 0; i < 8; i++) spm_pois[8 * l + i] = 1;
-    r.poison_count = lane_p.num();
-    if (lane_p.num() != 0) begin
+    if (ab_at >= 0 && !ce_abort) sw_abort_now();
+    if (ce_abort) begin
+      abort_rec(r, c);
+      if (op.dir == 0) dma_undef(op);
+      else outputs_maybe(cmd);
+      return;
+    end
+    r.poison_count = npois;
+    if (npois != 0 || ce_cls != ERR_NONE) begin
       r.status = CPL_POISONED;
-      r.err_class = (op.dir == 0) ? first_rd_err : ERR_NONE;
+      r.err_class = ce_cls;
       c.check_detail = 0;
       // a store of stored poison reports no new error: its class is not specified
-      c.check_class = (op.dir == 0);
+      c.check_class = (op.dir == 0) || ce_cls != ERR_NONE;
+    end
+  endfunction
+
+  // One load row of nbytes from external e0 to scratchpad s0 (a DMA load row or a band
+  // load row), burst by burst: data, poison and the load data errors and timeouts of its
+  // beats (exec_dma). npois adds the row's lanes written with poison; nbst counts the
+  // bursts of the command, err_bst is the burst of its first data error and done the
+  // bytes of its transfer before the row; ab_at is a software abort point (-1 none).
+  function void load_row(longint unsigned e0, longint s0, longint nbytes, longint ab_at,
+                         inout int npois, inout int nbst, inout int err_bst,
+                         inout longint done);
+    int nby = cfg.WORD_BITS / 8;
+    longint unsigned e1 = e0 + nbytes;
+    ri_bus_faults::burst_s bl[$];
+    bit old_l[longint];
+    bit newp[longint];
+    bus.split(e0, nbytes, bl);
+    lane_write_begin(s0, s0 + nbytes, old_l);
+    foreach (bl[k]) begin
+      int ru = bus.match(0, -2, bl[k].addr);
+      int ho = bus.hold_outcome(ru, 0);
+      if (ho != ri_bus_faults::HOLD_NONE && !ce_abort)
+        dma_timeout(bl[k].addr, 0, AXI_ID_LOAD0, ho);
+      for (int b = 0; b <= bl[k].len; b++) begin
+        longint unsigned ba = (bl[k].addr + b * nby) & 40'hFF_FFFF_FFFF;
+        bit [1:0] resp = bus.rd_resp(ru, b, bl[k].len, ba);
+        bit rpois = 0;
+        longint unsigned lo = (ba > e0) ? ba : e0;
+        longint unsigned hi = (ba + nby < e1) ? ba + nby : e1;
+        if (ab_at >= 0 && !ce_abort && done + longint'(hi - lo) > ab_at) sw_abort_now();
+        for (longint unsigned e = lo; e < hi; e++) begin
+          longint unsigned la = e & ~longint'(7);
+          longint sa = s0 + longint'(e - e0);
+          bit p = bus.rd_pois(ru, b, bl[k].len, ba, e);
+          for (int j = 0; j < 8; j++) p |= ext.rd_pois(la + j);
+          rpois |= p;
+          p |= (resp != 0);
+          spm[sa] = ext.rd(e);
+          spm_pois[sa] = p;
+          spm_def[sa] = 1;
+          if (spm_vx.num() != 0) spm_vx.delete(sa);
+          if (p) newp[sa >> 3] = 1;
+        end
+        done += longint'(hi - lo);
+        if (resp != 0 || rpois) begin
+          int cls = (resp != 0) ? ERR_RD_BUS : ERR_RPOISON;
+          // order: the first error is sure only while every error beat lies in a burst
+          // of the same load ID (bursts alternate between the two)
+          bit in_order = (err_bst < 0) || ((nbst - err_bst) % 2 == 0);
+          if (err_bst < 0) err_bst = nbst;
+          if (!in_order) unsure_cmd_reps();
+          cmd_err(cls, SRC_DMA, ba, 32'(AXI_ID_LOAD0 << 4) | 32'(resp), bus.pol(cls), 32'h10,
+                  0, in_order);
+        end
+      end
+      nbst++;
+    end
+    lane_write_end(s0, s0 + nbytes, old_l);
+    spm_write_lanes(s0, s0 + nbytes);
+    spm_inject_at(s0);
+    npois += newp.num();
+  endfunction
+
+  // A requester write of bytes [a0, a1): a sub-word written whole gets a fresh codeword;
+  // one written in part is read-modify-written: a corrected read half is counted, an
+  // uncorrectable one is reported and leaves the merged sub-word poisoned (scratchpad
+  // chapter, Writes and read-modify-write).
+  function void spm_write_lanes(longint a0, longint a1);
+    int wby = cfg.WORD_BITS / 8;
+    if (spm_cw_err.num() == 0) return;
+    for (longint ln = a0 >> 3; ln <= (a1 - 1) >> 3; ln++) begin
+      if (!spm_cw_err.exists(ln)) continue;
+      if (!(8 * ln >= a0 && 8 * ln + 8 <= a1)) begin
+        if ($countones(spm_cw_err[ln]) == 1) count_ce();
+        else begin
+          for (int i = 0; i < 8; i++) spm_pois[8 * ln + i] = 1;
+          cmd_err(ERR_SPM_UE, SRC_SPM, (8 * ln) / wby * wby, 32'((8 * ln % wby) / 8),
+                  bus.pol(ERR_SPM_UE), 32'hFF00);
+        end
+      end
+      spm_cw_err.delete(ln);
+    end
+  endfunction
+
+  // The B responses of a store row of nbytes to external e0 (a DMA store row or a band
+  // store row): a B with SLVERR/DECERR aborts the command (WR_BUS, burst address, info
+  // {STORE, BRESP}); a withheld B past WDOG_WR aborts it with TIMEOUT. ab_at and done as
+  // for load_row.
+  function void store_bursts(longint unsigned e0, longint nbytes, longint ab_at,
+                             inout longint done);
+    int nby = cfg.WORD_BITS / 8;
+    longint unsigned e1 = e0 + nbytes;
+    ri_bus_faults::burst_s bl[$];
+    bus.split(e0, nbytes, bl);
+    foreach (bl[k]) begin
+      int ru = bus.match(1, AXI_ID_STORE, bl[k].addr);
+      int ho = bus.hold_outcome(ru, 1);
+      longint unsigned lo = (bl[k].addr > e0) ? bl[k].addr : e0;
+      longint unsigned hi = bl[k].addr + (bl[k].len + 1) * nby;
+      bit [1:0] bresp;
+      if (hi > e1) hi = e1;
+      bresp = bus.wr_resp(ru, lo, longint'(hi - lo));
+      if (ab_at >= 0 && !ce_abort && done + longint'(hi - lo) > ab_at) sw_abort_now();
+      done += longint'(hi - lo);
+      if (bresp != 0)
+        cmd_err(ERR_WR_BUS, SRC_DMA, bl[k].addr, 32'((AXI_ID_STORE << 4) | bresp), 1);
+      if (ho != ri_bus_faults::HOLD_NONE && !ce_abort)
+        dma_timeout(bl[k].addr, 1, AXI_ID_STORE, ho);
+    end
+  endfunction
+
+  // A withheld load or store response past its watchdog limit (ri_bus_faults::
+  // hold_outcome ho): TIMEOUT of the burst, and HUNG when the abort drain passes
+  // DRAIN_LIMIT. A load's ID is LOAD0 or LOAD1 (not predicted).
+  function void dma_timeout(longint unsigned ba, bit wr, int id, int ho);
+    cmd_err(ERR_TIMEOUT, SRC_AXI, ba, 32'(wr) << 8 | 32'(id << 4), 1, wr ? 0 : 32'h10, 0);
+    // bursts of the same ID issued behind the withheld one wait for it and may time out
+    // in turn
+    elog.report(ERR_TIMEOUT, SRC_AXI, 0, 0, cur_cmd, cur_tag, 0, '1, 1, 0);
+    if (ho == ri_bus_faults::HOLD_HUNG) begin
+      elog.report(ERR_HUNG, -1, 0, 0, cur_cmd, -1, 1, '1, 1);
+      ce_hung = 1;
+    end
+  endfunction
+
+  // CTRL.SW_ABORT reaches the executing command.
+  function void sw_abort_now();
+    cmd_err(ERR_SW_ABORT, SRC_CP, 0, 0, 1);
+  endfunction
+
+  // Reports of the executing command so far: their order is not fixed.
+  function void unsure_cmd_reps();
+    foreach (elog.reps[i]) if (elog.reps[i].cmd == cur_cmd) elog.reps[i].sure = 0;
+  endfunction
+
+  // Record of an aborted command: status ABORTED with its first error (which may be an
+  // earlier data error); the statistics so far are not predicted.
+  function void abort_rec(inout cpl_rec_t r, inout ri_exp_cpl_s c);
+    r.status = CPL_ABORTED;
+    r.err_class = 8'(ce_cls);
+    r.err_info = ce_info;
+    r.err_addr_lo = ce_addr[31:0];
+    r.err_addr_hi = ce_addr[39:32];
+    r.poison_count = 0;
+    c.check_detail = 1;
+    c.check_class = 1;
+    c.info_dc = ce_info_dc;
+    c.addr_dc = ce_addr_dc;
+  endfunction
+
+  // The scratchpad bytes of an aborted load may or may not have been written.
+  function void dma_undef(ri_dma_op op);
+    for (int pl = 0; pl < op.planes; pl++)
+      for (int rw = 0; rw < op.rows; rw++) begin
+        longint s0 = op.spm_addr + pl * op.spm_plane_stride + rw * op.spm_row_stride;
+        for (longint a = s0; a < s0 + op.row_bytes && a < cfg.SPM_BYTES; a++) spm_def[a] = 0;
+      end
+  endfunction
+
+  // The external bytes command cmd writes (not its record) may or may not be written; a
+  // byte it does write must have the model's value and poison.
+  function void outputs_maybe(int cmd);
+    longint unsigned a[$];
+    foreach (exp_wr_cmd[x]) if (exp_wr_cmd[x] == cmd) a.push_back(x);
+    foreach (a[i]) begin
+      exp_maybe[a[i]] = 1;
+      exp_part_v[a[i]] = exp_wr[a[i]];
+      exp_part_p[a[i]] = exp_wr_pois[a[i]];
+      exp_part_cmd[a[i]] = cmd;
+      exp_wr.delete(a[i]);
+      exp_wr_cmd.delete(a[i]);
+      exp_wr_pois.delete(a[i]);
+      exp_dontcare.delete(a[i]);
     end
   endfunction
 
@@ -406,7 +910,10 @@ class ri_ref_model;
     int nb;
     int pgi = 0;
     int pcount = 0;
-    int first_rd_err = ERR_NONE;
+    int bl_pois = 0;
+    int bl_nbst = 0;
+    int bl_err_bst = -1;
+    longint bl_done = 0;
     l.from_bits(d);
     last_layer = l;
     st_bands = 0;
@@ -415,17 +922,24 @@ class ri_ref_model;
       r.status = CPL_ABORTED;
       r.err_class = ERR_DESC;
       c.check_detail = 0;
-      // A band-streaming check: err_info {word, code}, err_addr the descriptor address.
-      // Predicted but, as for every DESC record, not compared unless a test sets
-      // check_detail (the codes of the other checks are not modelled).
+      // A check whose code the model knows (BF16 alignment, band streaming): err_info
+      // {word, code}, err_addr the descriptor address, compared (the codes of the other
+      // checks are not modelled)
       if (l.chk_code != 0) begin
         r.err_info = {16'h0, 8'(l.chk_word), 8'(l.chk_code)};
         r.err_addr_lo = cur_desc_addr[31:0];
         r.err_addr_hi = cur_desc_addr[39:32];
+        c.check_detail = 1;
       end
       return;
     end
     ovl_step(l, cmd);
+    acc_x_idx = -1;
+    // a software abort while the command executes: at its start
+    if (sw_abort_at.exists(r.desc_index)) begin
+      sw_abort_at.delete(r.desc_index);
+      sw_abort_now();
+    end
     cur_groups = 0;
     cmd_groups[cmd] = 0;
     // a K-slice is WIN_CH bytes per pixel: WIN_CH/4 INT8 or WIN_CH/8 BF16 tile columns
@@ -443,11 +957,9 @@ class ri_ref_model;
     ri_bbcsr::decode(spm, spm_pois, l.wt_base, br, kc, l.wt_tiles, l.wt_val_bytes,
                      tiles, ferr, l.dtype);
     if (ferr.fail) begin
-      r.status = CPL_ABORTED;
-      r.err_class = ERR_FORMAT;
-      r.err_info = {16'(ferr.brow), 12'(ferr.tpos), 4'(ferr.check)};
-      r.err_addr_lo = ferr.addr[31:0];
-      c.check_detail = 1;
+      cmd_err(ERR_FORMAT, SRC_WSD, ferr.addr, {16'(ferr.brow), 12'(ferr.tpos), 4'(ferr.check)},
+              1);
+      abort_rec(r, c);
       // outputs of an aborted layer are not defined (band streaming: the buffers)
       if (l.ext_io) mark_bufs_undefined(l);
       else mark_out_dontcare(l, cmd);
@@ -501,7 +1013,7 @@ class ri_ref_model;
       p_lo = 0;
       p_hi = np;
       if (l.ext_io) begin
-        band_load(l, n, first_rd_err);
+        band_load(l, n, bl_pois, bl_nbst, bl_err_bst, bl_done);
         lb = new();
         lb.from_bits(d);
         lb.in_base = int'(l.ib(n % 2) - longint'(l.band_r0(n)) * l.in_row_pitch);
@@ -552,6 +1064,7 @@ class ri_ref_model;
             ri_slot_groups::segment(tiles, b, kc0, ks, seg);
             if (seg.size() == 0) continue;
             job_has_group = 1;
+            if (acc_inj_armed && pgi == 0) acc_inject_at(l, seg, b, p0, np, accp);
             if (l.dtype == DT_INT8)
               int8_segment(l, seg, b, kc0, pgi, p0, pn, np, xv, xp, acc, accp);
             else bf16_segment(l, seg, b, kc0, pgi, p0, pn, np, xv, xp, acc, accp);
@@ -573,37 +1086,31 @@ class ri_ref_model;
     r.nz_macs_hi = last_nz_macs[63:32];
     if (fd_dump != 0 && !l.ext_io && longint'(np) * l.out_c * l.kdim() <= dump_max_macs)
       dump(l, tiles, acc);
-    post_end(pcount, first_rd_err, r, c);
     cmd_groups[cmd] = cur_groups;
+    if (ce_abort) begin
+      abort_rec(r, c);
+      if (l.ext_io) mark_bufs_undefined(l);
+      else mark_out_dontcare(l, cmd);
+      outputs_maybe(cmd);
+      return;
+    end
+    post_end(pcount, ce_cls, r, c);
   endfunction
 
   // Band streaming, load of band n (dataflow chapter, Band streaming): input rows r0 ..
   // r1-1 from ext_in + r*in_row_pitch, in_w*in_pix_pitch bytes each, into input buffer
-  // n mod 2 at (r - r0)*in_row_pitch. Poison and bus errors as for a DMA load: an error
-  // response poisons the whole beat, a poisoned byte poisons its scratchpad lane, and a
-  // lane the row covers in part keeps its old poison (read-modify-write).
-  function void band_load(ri_layer l, int n, inout int first_err);
+  // n mod 2 at (r - r0)*in_row_pitch. Poison, bus errors, timeouts and ERR_POLICY as for
+  // a DMA load row (load_row).
+  function void band_load(ri_layer l, int n, inout int npois, inout int nbst,
+                          inout int err_bst, inout longint done);
     int r0 = l.band_r0(n);
     int r1 = l.band_r1(n);
     longint sb = l.ib(n % 2);
     int nbytes = l.in_w * l.in_pix_pitch;
-    int wby = cfg.WORD_BITS / 8;
     for (int y = r0; y < r1; y++) begin
       longint e0 = (l.ext_in + longint'(y) * l.in_row_pitch) & 40'hFF_FFFF_FFFF;
       longint s0 = sb + longint'(y - r0) * l.in_row_pitch;
-      bit old_l[longint];
-      lane_write_begin(s0, s0 + nbytes, old_l);
-      for (int i = 0; i < nbytes; i++) begin
-        longint unsigned e = (e0 + i) & 40'hFF_FFFF_FFFF;
-        bit be = errs.rd_resp(e & ~longint'(wby - 1), wby) != 0;
-        bit p = ext.rd_pois(e) | errs.rd_poison(e) | be;
-        if (first_err == ERR_NONE && be) first_err = ERR_RD_BUS;
-        if (first_err == ERR_NONE && p) first_err = ERR_RPOISON;
-        spm[s0 + i] = ext.rd(e);
-        spm_pois[s0 + i] = p;
-        spm_def[s0 + i] = 1;
-      end
-      lane_write_end(s0, s0 + nbytes, old_l);
+      load_row(e0, s0, nbytes, -1, npois, nbst, err_bst, done);
     end
   endfunction
 
@@ -611,6 +1118,7 @@ class ri_ref_model;
   // out_w*out_pix_pitch bytes of each, to ext_out + y*out_row_pitch (the bytes between
   // rows are not written). WPOISON is per 64-bit lane of the bus: a lane is poisoned when
   // any of its bytes written by the row came from a poisoned scratchpad lane.
+  longint bst_done;
   function void band_store(ri_layer l, int n, int cmd);
     int y0 = l.band_y0(n);
     longint sb = l.ob(n % 2);
@@ -621,12 +1129,15 @@ class ri_ref_model;
       bit elp[longint unsigned];
       elp.delete();
       spm_check_range(s0, nbytes, "band store");
+      spm_read_words(s0, nbytes);
       for (int i = 0; i < nbytes; i++)
         if (spm_lane_pois(s0 + i)) elp[((e0 + i) & 40'hFF_FFFF_FFFF) >> 3] = 1;
       for (int i = 0; i < nbytes; i++) begin
         longint unsigned e = (e0 + i) & 40'hFF_FFFF_FFFF;
         put_ext(e, spm[s0 + i], elp.exists(e >> 3), cmd);
+        if (spm_vx.exists(s0 + i)) exp_dontcare[e] = 1;
       end
+      store_bursts(e0, nbytes, -1, bst_done);
     end
   endfunction
 
@@ -727,6 +1238,7 @@ class ri_ref_model;
         r.err_info = {16'h0, 8'(l.chk_word), 8'(l.chk_code)};
         r.err_addr_lo = cur_desc_addr[31:0];
         r.err_addr_hi = cur_desc_addr[39:32];
+        c.check_detail = 1;
       end
       return;
     end
@@ -797,6 +1309,13 @@ class ri_ref_model;
     end
     last_nz_macs = 0;
     post_process(l, acc, accp, r, c);
+    // a software abort while the command executes: at its start
+    if (sw_abort_at.exists(r.desc_index)) begin
+      sw_abort_at.delete(r.desc_index);
+      sw_abort_now();
+      abort_rec(r, c);
+      mark_out_dontcare(l, cmd);
+    end
   endfunction
 
   // ---------------------------------------------------------------- output path
@@ -916,6 +1435,8 @@ class ri_ref_model;
             spm[oa + i] = y[8*i +: 8];
             spm_pois[oa + i] = yp;
             spm_def[oa + i] = 1;
+            if (m * np + p == acc_x_idx) spm_vx[oa + i] = 1;
+            else if (spm_vx.num() != 0) spm_vx.delete(oa + i);
             if (yp) lane_p[(oa + i) >> 3] = 1;
           end
         end
@@ -976,6 +1497,11 @@ class ri_ref_model;
     foreach (old_l[ln]) begin
       bit pz = lfull.exists(ln) ? lnew.exists(ln) : (old_l[ln] | lnew.exists(ln));
       for (int i = 0; i < 8; i++) spm_pois[8 * ln + i] = pz;
+      // a stored codeword error: fresh codeword when written whole, else read-modify-write
+      if (spm_cw_err.exists(ln)) begin
+        if (lfull.exists(ln)) spm_cw_err.delete(ln);
+        else spm_write_lanes(8 * ln, 8 * ln + 1);
+      end
     end
     return n;
   endfunction

@@ -1,10 +1,13 @@
 // ri_test_err_base: common helpers of the error-path tests. The reference model predicts
-// what it can (descriptor checks, format checks, read errors and poison under the default
-// policy); where the outcome depends on a fault the model does not see (policy aborts,
-// write errors, watchdogs, injection, software abort, fatal errors) the test sets the
-// expected record from the errors chapter with set_rec(), marks the outputs of an
-// aborted command as undefined (outputs_maybe, spm_undef) and checks the error log. Each
-// checked error is sampled into the error coverage.
+// the records, error reports, first-error capture (check_log) and interrupt events
+// (check_irq_status) of the descriptor and format checks, read and write responses,
+// RPOISON, ERR_POLICY, withheld responses against the watchdog and drain limits, and
+// software aborts (env.model.sw_abort before the doorbell); the tests hand it the
+// registers through set_policy, set_limits and clear_first. Where the outcome depends
+// on stimulus the model does not see (internal FIFO and memory injection, planted
+// words) a test sets the expected record from the errors chapter with set_rec(), marks
+// the outputs of an aborted command as undefined (outputs_maybe, spm_undef) and checks
+// the error log itself. Each checked error is sampled into the error coverage.
 class ri_test_err_base extends ri_test_base;
   localparam int unsigned INJ_TGT_SPM = 1;
   localparam int unsigned INJ_TGT_ACC = 2;
@@ -20,11 +23,49 @@ class ri_test_err_base extends ri_test_base;
   // ---------------------------------------------------------------- registers
   task set_policy(int p);
     policy = p;
+    env.model.set_policy(p);
     env.apb.wr(REG_ERR_POLICY, 32'(p));
   endtask
 
+  // WDOG_RD, WDOG_WR and DRAIN_LIMIT, written and handed to the model.
+  task set_limits(int wd_rd, int wd_wr, int drain);
+    env.model.set_limits(wd_rd, wd_wr, drain);
+    env.apb.wr(REG_WDOG_RD, 32'(wd_rd));
+    env.apb.wr(REG_WDOG_WR, 32'(wd_wr));
+    env.apb.wr(REG_DRAIN_LIMIT, 32'(drain));
+  endtask
+
+  // ERR_CLEAR.CAPTURE after every submitted command completed (the model's capture too).
   task clear_first();
+    env.model.elog.clear_capture();
     env.apb.wr(REG_ERR_CLEAR, 32'h1);
+  endtask
+
+  // Compares the first-error capture with the model's prediction and samples the
+  // coverage with what was read.
+  task check_log(string what);
+    bit [31:0] f0;
+    bit [31:0] f1;
+    bit [31:0] f2;
+    bit [31:0] f3;
+    rd(REG_ERR_FIRST0, f0);
+    rd(REG_ERR_FIRST1, f1);
+    rd(REG_ERR_FIRST2, f2);
+    rd(REG_ERR_FIRST3, f3);
+    ri_log::info($sformatf("%s: ERR_FIRST %08h %08h %08h %08h", what, f0, f1, f2, f3));
+    void'(env.model.elog.check(what, f0, f1, f2, f3));
+    if (f0[0]) env.ecov.sample_err(int'(f0[11:8]), int'(f0[15:12]), policy, -1);
+  endtask
+
+  // Compares IRQ_STATUS DONE, FATAL and CMD_ERR with the model's interrupt events.
+  task check_irq_status(string what);
+    bit [31:0] v;
+    bit [ 3:0] e = env.model.exp_irq_status();
+    bit [ 3:0] m = 4'((1 << IRQ_DONE) | (1 << IRQ_FATAL) | (1 << IRQ_CMD_ERR));
+    rd(REG_IRQ_STATUS, v);
+    if (((v[3:0] ^ e) & m) != 0)
+      ri_log::error($sformatf("%s: IRQ_STATUS %08h, model expects %01h under %01h", what, v, e,
+                              m));
   endtask
 
   task rd(bit [11:0] a, output bit [31:0] v);
@@ -189,9 +230,11 @@ class ri_test_err_base extends ri_test_base;
   endtask
 
   // Loads one word (random data) at scratchpad word address a with a single-shot
-  // scratchpad injection of mask: the stored sub-word 0 has those codeword bits flipped.
+  // scratchpad injection of mask: the stored sub-word 0 has those codeword bits flipped
+  // (the model is told the same).
   task plant(int a, bit [72:0] mask);
     arm(INJ_TGT_SPM, mask);
+    env.model.inject_spm(mask);
     void'(load_to(a, WBY));
     submit();
     wait_done();

@@ -177,7 +177,6 @@ class ri_test_err_latency extends ri_test_err_base;
     end
     t0 = env.cycle();
     submit();
-    set_rec(rec_k(idx), CPL_ABORTED, ERR_RD_BUS);
     wait_done();
     check_rec("aborted load", idx, CPL_ABORTED, ERR_RD_BUS);
     if (ext) check_rec("streaming command after the aborted load", idx + 1, CPL_OK, ERR_NONE);
@@ -196,8 +195,6 @@ class ri_test_err_latency extends ri_test_err_base;
     end
     t0 = env.cycle();
     submit();
-    set_rec(rec_k(idx), CPL_ABORTED, ERR_WR_BUS);
-    outputs_maybe(env.model.exp_cpl[rec_k(idx)].cmd);
     wait_done();
     check_rec("aborted store", idx, CPL_ABORTED, ERR_WR_BUS);
     if (ext) check_rec("streaming command after the aborted store", idx + 1, CPL_OK, ERR_NONE);

@@ -55,7 +55,6 @@ class ri_test_err_race_last extends ri_test_err_base;
     ru = env.errs.add_rd_rule(-1, ea, ea, 0, ri_err_map::BEAT_LAST, 2'b00, '0, 60, 1);
     env.prb.log_dense = 1;
     submit();
-    if (pol) set_rec(rec_k(idx), CPL_ABORTED, ERR_RD_BUS);
     wait_done();
     env.prb.log_dense = 0;
     t_bad = env.errs.fires[env.errs.fires.size() - 1].t_resp;
@@ -75,8 +74,12 @@ class ri_test_err_race_last extends ri_test_err_base;
     if (pol) begin
       check_rec("last-beat error, abort policy", idx, CPL_ABORTED, ERR_RD_BUS, 1, lb, 32'h3,
                 32'(AXI_RESP_SLVERR));
-      // lanes holding bytes of the failed beat, and everything after it, are undefined
-      spm_undef((dst + (BEATS - 1) * WBY) & ~7, WBY + 8);
+      // The model leaves the whole region of the aborted load undefined (which words
+      // reached the scratchpad before the abort depends on timing). Here the probe shows
+      // the earlier beats written before the failing one (one burst, in order, 20-cycle
+      // latency against the 60-cycle hold), so the lanes holding no byte of the failed
+      // beat are taken as written, with the model's values.
+      for (int a = reg_a; a < ((dst + (BEATS - 1) * WBY) & ~7); a++) env.model.spm_def[a] = 1;
       void'(store_from(reg_a, ((dst + (BEATS - 1) * WBY) & ~7) - reg_a));
     end else begin
       check_rec("last-beat error, default policy", idx, CPL_POISONED, ERR_RD_BUS);
@@ -85,6 +88,7 @@ class ri_test_err_race_last extends ri_test_err_base;
     submit();
     wait_done();
     check_first("last-beat error", ERR_RD_BUS, SRC_DMA, 1, lb, 32'h3, 32'(AXI_RESP_SLVERR));
+    check_log("last-beat error");
   endtask
 
   virtual task body();

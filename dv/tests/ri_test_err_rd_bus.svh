@@ -1,4 +1,6 @@
-// ri_test_err_rd_bus: read SLVERR and DECERR at the top level.
+// ri_test_err_rd_bus: read SLVERR and DECERR at the top level. The model predicts every
+// record, the first-error capture and the interrupt status from the fault map and the
+// policy; the test also checks the chapter's outcome of each case itself.
 // 1. Default policy: a load meets SLVERR on one beat, another DECERR on one beat: both
 //    complete POISONED with class RD_BUS (model), the stores carry the poison out on
 //    WPOISON; the first-error capture holds the first one (source DMA, beat address,
@@ -50,6 +52,7 @@ class ri_test_err_rd_bus extends ri_test_err_base;
     submit();
     wait_done();
     check_first("SLVERR, default policy", ERR_RD_BUS, SRC_DMA, 1, b1, 32'h3, 32'(AXI_RESP_SLVERR));
+    check_log("SLVERR, default policy");
     // ---- 2. policy: abort
     set_policy(1 << 0);
     clear_first();
@@ -58,10 +61,6 @@ class ri_test_err_rd_bus extends ri_test_err_base;
     b4 = bad_load(rd_, n, AXI_RESP_DECERR, 3, ea);
     void'(store_from(ra, n));
     submit();
-    set_rec(rec_k(idx), CPL_ABORTED, ERR_RD_BUS);
-    set_rec(rec_k(idx + 1), CPL_ABORTED, ERR_RD_BUS);
-    spm_undef(rc, n);
-    spm_undef(rd_, n);
     wait_done();
     check_rec("SLVERR, abort policy", idx, CPL_ABORTED, ERR_RD_BUS, 1, b3, 32'h3,
               32'(AXI_RESP_SLVERR));
@@ -76,6 +75,7 @@ class ri_test_err_rd_bus extends ri_test_err_base;
     end
     check_first("SLVERR, abort policy", ERR_RD_BUS, SRC_DMA, 1, b3, 32'h3,
                 32'(AXI_RESP_SLVERR));
+    check_log("SLVERR, abort policy");
     // ---- 3. descriptor fetch errors (policy still set: rejection does not depend on it)
     for (int i = 0; i < 2; i++) begin
       longint da;
@@ -90,6 +90,8 @@ class ri_test_err_rd_bus extends ri_test_err_base;
       env.errs.rd.pop_back();
       check_rec("descriptor fetch error", idx, CPL_ABORTED, ERR_RD_BUS, 1, da);
       check_first("descriptor fetch error", ERR_RD_BUS, SRC_CP, 1, da);
+      check_log("descriptor fetch error");
     end
+    check_irq_status("read errors");
   endtask
 endclass

@@ -10,7 +10,9 @@
 // bus. Checked: the load's record (status, class), the first-error capture (SPM_UE from
 // SPM at the word's address, sub-word 0), and a store of the region: the written bytes
 // exact, sub-word 0 carried with WPOISON (its bytes the load did not write are not
-// specified).
+// specified). The model is told the injection (plant) and predicts the record, the
+// capture and the store; the merged sub-word's bytes the load did not write hold the data
+// as stored (the uncorrectable read half, scratchpad chapter).
 class ri_test_err_rmw_ue extends ri_test_err_base;
   int len = 4;
 
@@ -35,17 +37,16 @@ class ri_test_err_rmw_ue extends ri_test_err_base;
     void'(load_to(area + 2, len));
     submit();
     k = rec_k(idx);
-    set_rec(k, CPL_POISONED, ERR_SPM_UE);
+    // the write's own poison is clear: poison_count of the load is not specified
     env.sb.pc_loose[env.model.exp_cpl[k].cmd] = 1;
     wait_done();
     check_rec("partial write on an uncorrectable sub-word", idx, CPL_POISONED, ERR_SPM_UE);
     check_first("partial write on an uncorrectable sub-word", ERR_SPM_UE, SRC_SPM, 1, area,
                 32'hFF, 0);
-    // the merged sub-word is poisoned; its bytes the load did not write are not specified
-    for (int i = 0; i < 8; i++) env.model.spm_pois[area+i] = 1;
+    check_log("partial write on an uncorrectable sub-word");
     ea = store_from(area, n);
     submit();
-    for (int i = 0; i < 8; i++) if (i < 2 || i >= 2 + len) env.model.exp_dontcare[ea+i] = 1;
     wait_done();
+    check_irq_status("partial write on an uncorrectable sub-word");
   endtask
 endclass

@@ -40,6 +40,7 @@ class ri_test_err_rpoison extends ri_test_err_base;
     submit();
     wait_done();
     check_first("RPOISON", ERR_RPOISON, SRC_DMA, 1, first_beat);
+    check_log("RPOISON");
     begin
       int k = env.model.exp_cpl.size();
       // loads: act, weights, params, output init, guard; then compute, store
@@ -50,6 +51,7 @@ class ri_test_err_rpoison extends ri_test_err_base;
       if (env.model.exp_cpl[k-2].rec.poison_count == 0)
         ri_log::error("model: compute record without poisoned lanes; test is not effective");
     end
+    check_irq_status("RPOISON");
   endtask
 
   // External address of the parameter load: third DMA load of the layer.

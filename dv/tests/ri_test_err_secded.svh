@@ -15,6 +15,8 @@
 //   double bit: record POISONED, class ACC_UE, capture ACC_UE from ACC with word 0 in
 //     info[7:0]; the output lane of pixel 0, channel 0 is poisoned (WPOISON on the store,
 //     that byte's value undefined), every other output exact.
+// The model is told every injection (plant, inject_acc) and predicts the stores, records,
+// captures, CE_SPM, CE_ACC and IRQ_STATUS.CE; the test checks the chapter's outcome too.
 class ri_test_err_secded extends ri_test_err_base;
   function new(ri_env e, string n);
     super.new(e, n);
@@ -24,6 +26,12 @@ class ri_test_err_secded extends ri_test_err_base;
     bit [31:0] v;
     rd(reg_a, v);
     if (v != 32'(exp)) ri_log::error($sformatf("%s: counter %0d, expected %0d", what, v, exp));
+    if (reg_a == REG_CE_SPM && env.model.ce_spm != longint'(exp))
+      ri_log::error($sformatf("%s: model CE_SPM %0d, the test expects %0d", what,
+                              env.model.ce_spm, exp));
+    if (reg_a == REG_CE_ACC && env.model.ce_acc != longint'(exp))
+      ri_log::error($sformatf("%s: model CE_ACC %0d, the test expects %0d", what,
+                              env.model.ce_acc, exp));
   endtask
 
   task ce_irq(bit exp, string what);
@@ -32,6 +40,9 @@ class ri_test_err_secded extends ri_test_err_base;
     rd(REG_IRQ_STATUS, v);
     if (v[IRQ_CE] != exp) ri_log::error($sformatf("%s: IRQ_STATUS %08h, CE expected %0d", what, v,
                                                   exp));
+    if (env.model.elog.ev_ce != exp)
+      ri_log::error($sformatf("%s: model IRQ_STATUS.CE %0d, the test expects %0d", what,
+                              env.model.elog.ev_ce, exp));
     if (env.irqm.level(1) != exp) ri_log::error($sformatf("%s: o_irq_ce %0d, expected %0d", what,
                                                           env.irqm.level(1), exp));
   endtask
@@ -39,11 +50,12 @@ class ri_test_err_secded extends ri_test_err_base;
   task clear_ce();
     env.apb.wr(REG_ERR_CLEAR, 32'h2);
     env.apb.wr(REG_IRQ_STATUS, 32'(1 << IRQ_CE));
+    env.model.clear_ce();
+    env.model.elog.ev_ce = 0;
   endtask
 
   virtual task body();
     int area;
-    int k;
     int idx;
     longint ea;
     ri_layer l;
@@ -63,9 +75,11 @@ class ri_test_err_secded extends ri_test_err_base;
     ce_count(REG_CE_SPM, 1, "scratchpad single bit");
     ce_irq(1, "scratchpad single bit, threshold 1");
     env.apb.wr(REG_IRQ_STATUS, 32'(1 << IRQ_CE));
+    env.model.elog.ev_ce = 0;
     ce_irq(0, "after W1C of IRQ_STATUS.CE");
     // ---- threshold 2
     env.apb.wr(REG_CE_THRESH, 2);
+    env.model.set_ce_thresh(2);
     clear_ce();
     plant(area + WBY, 73'(1) << 40);
     void'(store_from(area + WBY, WBY));
@@ -84,27 +98,24 @@ class ri_test_err_secded extends ri_test_err_base;
     // ---- scratchpad, double bit
     clear_ce();
     env.apb.wr(REG_CE_THRESH, 1);
+    env.model.set_ce_thresh(1);
     plant(area + 3 * WBY, 73'h3);
     idx = next_idx();
     ea = store_from(area + 3 * WBY, WBY);
     submit();
-    k = rec_k(idx);
-    env.model.exp_wr[ea] = env.model.exp_wr[ea] ^ 8'h03;
-    for (int i = 0; i < 8; i++) env.model.exp_wr_pois[ea+i] = 1;
-    set_rec(k, CPL_POISONED, ERR_SPM_UE, 0, 0, 0, 1);
     wait_done();
     check_rec("scratchpad double bit", idx, CPL_POISONED, ERR_SPM_UE);
     check_first("scratchpad double bit", ERR_SPM_UE, SRC_SPM, 1, area + 3 * WBY, 32'hFF, 0);
+    check_log("scratchpad double bit");
     ce_count(REG_CE_SPM, 0, "scratchpad double bit");
-    // the word is stored poisoned now: read again, poisoned, no new report
-    env.model.spm[area+3*WBY] ^= 8'h03;
-    for (int i = 0; i < 8; i++) env.model.spm_pois[area+3*WBY+i] = 1;
+    // the word is stored poisoned now: read again, poisoned, no new report (model)
     clear_first();
     void'(store_from(area + 3 * WBY, WBY));
     submit();
     wait_done();
     rd(REG_ERR_FIRST0, v);
     if (v[0]) ri_log::error($sformatf("ERR_FIRST0 %08h: a poisoned word read again reported", v));
+    check_log("poisoned word read again");
     // ---- accumulator, single then double bit
     for (int dbl = 0; dbl < 2; dbl++) begin
       int cidx;
@@ -120,15 +131,10 @@ class ri_test_err_secded extends ri_test_err_base;
         clear_ce();
         clear_first();
         arm(INJ_TGT_ACC, dbl ? (73'h3 << 3) : (73'h1 << 3));
+        env.model.inject_acc(dbl ? (40'h3 << 3) : (40'h1 << 3));
         add(cmp);
       end
       submit();
-      if (dbl) begin
-        k = rec_k(cidx);
-        set_rec(k, CPL_POISONED, ERR_ACC_UE);
-        env.sb.pc_loose[env.model.exp_cpl[k].cmd] = 1;
-        for (int i = 0; i < 8; i++) env.model.spm_pois[l.out_base+i] = 1;
-      end
       wait_done();
       check_applied("accumulator injection");
       if (!dbl) begin
@@ -141,12 +147,13 @@ class ri_test_err_secded extends ri_test_err_base;
         if (written_rec(env.model.exp_cpl[rec_k(cidx)].cmd, r) && r.poison_count == 0)
           ri_log::error("accumulator double bit: record counts no poisoned lane");
         check_first("accumulator double bit", ERR_ACC_UE, SRC_ACC, 0, 0, 32'hFF, 0);
+        check_log("accumulator double bit");
         ce_count(REG_CE_ACC, 0, "accumulator double bit");
       end
       ea = store_from(l.out_base, l.out_h * l.out_row_pitch);
       submit();
-      if (dbl) env.model.exp_dontcare[ea] = 1;  // value of pixel 0, channel 0
       wait_done();
     end
+    check_irq_status("SECDED");
   endtask
 endclass

@@ -8,6 +8,7 @@
 //    way; a store submitted while stopped is fetched (prefetching continues while
 //    stopped) but does not run until RESUME.
 // 3. STOP_ON_ERR clear again: an aborted command is followed at once by the next.
+// The model predicts the aborts from the B rules and stops as the queue must.
 class ri_test_err_stop extends ri_test_err_base;
   function new(ri_env e, string n);
     super.new(e, n);
@@ -34,7 +35,9 @@ class ri_test_err_stop extends ri_test_err_base;
                               cons));
     rd(REG_IRQ_STATUS, v);
     if (!v[IRQ_CMD_ERR]) ri_log::error($sformatf("%s: IRQ_STATUS %08h without CMD_ERR", what, v));
+    check_irq_status(what);
     env.apb.wr(REG_IRQ_STATUS, 32'(1 << IRQ_CMD_ERR));
+    env.model.elog.ev_cmd_err = 0;
   endtask
 
   task resume(string what);
@@ -75,9 +78,7 @@ class ri_test_err_stop extends ri_test_err_base;
     e1 = store_from(ra, 2048);
     void'(env.errs.add_wr_rule(AXI_ID_STORE, e1, e1 + 2047, 0, AXI_RESP_SLVERR, 0));
     submit();
-    set_rec(rec_k(idx), CPL_ABORTED, ERR_WR_BUS);
-    outputs_maybe(env.model.exp_cpl[rec_k(idx)].cmd);
-    env.model.stopped = 1;
+    if (!env.model.stopped) ri_log::error("model did not stop after the store error");
     wait_cons(idx + 1);
     void'(store_from(ra, 512));
     t1 = env.cycle();
@@ -92,9 +93,9 @@ class ri_test_err_stop extends ri_test_err_base;
     void'(env.errs.add_wr_rule(AXI_ID_STORE, e1, e1 + 2047, 0, AXI_RESP_DECERR, 0));
     void'(store_from(ra + 1024, 1024));
     submit();
-    set_rec(rec_k(idx), CPL_ABORTED, ERR_WR_BUS);
-    outputs_maybe(env.model.exp_cpl[rec_k(idx)].cmd);
     wait_done();
+    check_rec("continue", idx, CPL_ABORTED, ERR_WR_BUS);
     check_rec("continue", idx + 1, CPL_OK, ERR_NONE);
+    check_irq_status("continue");
   endtask
 endclass

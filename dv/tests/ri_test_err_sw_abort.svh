@@ -6,6 +6,8 @@
 //    undefined afterwards; the next command (a store of another region) completes OK.
 // 3. While idle: SW_ABORT is ignored (no record, no error captured, STATUS clean).
 // The probe also checks that the abort pulse reached the core while the command was busy.
+// The model is told which command is aborted (sw_abort) and predicts its record, the
+// capture and the undefined outputs.
 class ri_test_err_sw_abort extends ri_test_err_base;
   function new(ri_env e, string n);
     super.new(e, n);
@@ -46,13 +48,13 @@ class ri_test_err_sw_abort extends ri_test_err_base;
     add(cmp);
     nf0 = env.prb.flush_t.size();
     t0 = env.cycle();
+    env.model.sw_abort(cidx);
     submit();
-    set_rec(rec_k(cidx), CPL_ABORTED, ERR_SW_ABORT);
-    spm_undef(l.out_base, l.out_h * l.out_row_pitch);
     abort_now(l.tag, "compute");
     wait_done();
     check_rec("abort during compute", cidx, CPL_ABORTED, ERR_SW_ABORT);
     check_first("abort during compute", ERR_SW_ABORT, SRC_CP);
+    check_log("abort during compute");
     if (env.prb.flush_t.size() - nf0 != 1)
       ri_log::error($sformatf("abort during compute: %0d flush pulses, expected 1",
                               env.prb.flush_t.size() - nf0));
@@ -69,14 +71,14 @@ class ri_test_err_sw_abort extends ri_test_err_base;
     begin
       int a = spm_alloc(n);
       void'(load_to(a, n));
-      spm_undef(a, n);
+      env.model.sw_abort(didx);
       submit();
-      set_rec(rec_k(didx), CPL_ABORTED, ERR_SW_ABORT);
       abort_now(tag_next - 1, "DMA");
     end
     wait_done();
     check_rec("abort during DMA", didx, CPL_ABORTED, ERR_SW_ABORT);
     check_first("abort during DMA", ERR_SW_ABORT, SRC_CP);
+    check_log("abort during DMA");
     void'(store_from(ra, 4096));
     submit();
     wait_done();
@@ -88,8 +90,10 @@ class ri_test_err_sw_abort extends ri_test_err_base;
     if (v[0]) ri_log::error($sformatf("ERR_FIRST0 %08h after an idle software abort", v));
     rd(REG_STATUS, v);
     if (v[2:0] != 0) ri_log::error($sformatf("STATUS %08h after an idle software abort", v));
+    check_log("idle software abort");
     void'(store_from(ra, 1024));
     submit();
     wait_done();
+    check_irq_status("software abort");
   endtask
 endclass

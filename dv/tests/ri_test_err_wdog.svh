@@ -17,6 +17,9 @@
 //               block keeps accepting responses).
 //   hung_fetch  a descriptor fetch withheld for good: after its TIMEOUT the wait passes
 //               DRAIN_LIMIT: HUNG, fatal as above.
+// The limits go to the model with the registers (set_limits); it predicts each case from
+// the hold rules (records, the records a fatal error prevents, consumer index, capture
+// and interrupt status); the test also checks the chapter's outcome itself.
 class ri_test_err_wdog extends ri_test_err_base;
   localparam int WDOG = 1000;
   string part = "rd";
@@ -62,8 +65,9 @@ class ri_test_err_wdog extends ri_test_err_base;
     if (v[15:0] != 16'(idx_stop))
       ri_log::error($sformatf("RING_CONS %0d after the fatal error, expected %0d", v[15:0],
                               idx_stop));
-    no_records_from(idx_stop);
-    env.sb.expect_fatal = 1;
+    if (env.model.cons != idx_stop || !env.model.fatal)
+      ri_log::error($sformatf("model: consumer index %0d fatal %0d, expected %0d and fatal",
+                              env.model.cons, env.model.fatal, idx_stop));
     // the withheld response arrives: the block still accepts it
     env.errs.release_all();
     repeat (3000) @(posedge env.axi_vif.clk);
@@ -82,8 +86,7 @@ class ri_test_err_wdog extends ri_test_err_base;
     rb = spm_region(n);
     submit();
     wait_done();
-    env.apb.wr(REG_WDOG_RD, WDOG);
-    env.apb.wr(REG_WDOG_WR, WDOG);
+    set_limits(WDOG, WDOG, (part inside {"hung", "hung_fetch"}) ? 2 * WDOG : 65536);
     clear_first();
     case (part)
       "rd": begin
@@ -94,8 +97,6 @@ class ri_test_err_wdog extends ri_test_err_base;
                                   ri_err_map::BEAT_ALL, 2'b00, '0, 3 * WDOG);
         void'(store_from(rb, n));
         submit();
-        set_rec(rec_k(idx), CPL_ABORTED, ERR_TIMEOUT);
-        spm_undef(ra, n);
         wait_done();
         if (env.errs.rules[ru].fired != 1) ri_log::error("withheld burst never requested");
         else begin
@@ -104,11 +105,11 @@ class ri_test_err_wdog extends ri_test_err_base;
                     32'(f.id << 4));
           check_first("read watchdog", ERR_TIMEOUT, SRC_AXI, 1, f.addr, 32'h1F0, 32'(f.id << 4));
         end
+        check_log("read watchdog");
       end
       "fetch", "hung_fetch": begin
         longint da;
         bit hung = (part == "hung_fetch");
-        if (hung) env.apb.wr(REG_DRAIN_LIMIT, 2 * WDOG);
         if (hung) env.apb.wr(REG_IRQ_ENABLE, 32'((1 << IRQ_DONE) | (1 << IRQ_FATAL)));
         void'(store_from(ra, n));  // runs while the next descriptor's fetch is withheld
         idx = next_idx();
@@ -123,6 +124,7 @@ class ri_test_err_wdog extends ri_test_err_base;
           check_rec("fetch watchdog", idx, CPL_OK, ERR_NONE);
         end
         check_first("fetch watchdog", ERR_TIMEOUT, SRC_AXI, 1, 0, 32'h1F0, 32'(AXI_ID_FETCH << 4));
+        check_log("fetch watchdog");
       end
       "cpl": begin
         idx = next_idx();
@@ -135,9 +137,9 @@ class ri_test_err_wdog extends ri_test_err_base;
         check_rec("record watchdog, next command", idx + 1, CPL_OK, ERR_NONE);
         check_first("record watchdog", ERR_TIMEOUT, SRC_AXI, 1, 0, 32'h1F0,
                     32'h100 | 32'(AXI_ID_CPL << 4));
+        check_log("record watchdog");
       end
       "hung": begin
-        env.apb.wr(REG_DRAIN_LIMIT, 2 * WDOG);
         env.apb.wr(REG_IRQ_ENABLE, 32'((1 << IRQ_DONE) | (1 << IRQ_FATAL)));
         idx = next_idx();
         ea = load_to(ra, n);
@@ -147,10 +149,12 @@ class ri_test_err_wdog extends ri_test_err_base;
         submit();
         check_fatal(idx);
         check_first("hung drain", ERR_TIMEOUT, SRC_AXI);
+        check_log("hung drain");
         rd(REG_ERR_FIRST0, v);
         if (!v[1]) ri_log::error($sformatf("ERR_FIRST0 %08h: MULTI not set by the HUNG report", v));
       end
       default: ri_log::error({"unknown +PART=", part});
     endcase
+    check_irq_status({"watchdog ", part});
   endtask
 endclass

@@ -1,4 +1,6 @@
-// ri_test_err_wr_bus: write SLVERR and DECERR at the top level (command errors).
+// ri_test_err_wr_bus: write SLVERR and DECERR at the top level (command errors). The
+// model predicts the records (from the B rules and its burst split), the first-error
+// capture and the interrupt status; the test also checks the chapter's outcome itself.
 // 1. A store whose second burst's B answers SLVERR, then one whose first burst's B
 //    answers DECERR: each aborts (record ABORTED, class WR_BUS, err_addr the burst
 //    address, info[7:4] the store ID, info[1:0] the BRESP); the store's external bytes
@@ -32,13 +34,12 @@ class ri_test_err_wr_bus extends ri_test_err_base;
       void'(env.errs.add_wr_rule(AXI_ID_STORE, e1, e1 + n - 1, nth, resp, 0));
       e2 = store_from(ra + 64, n - 64);
       submit();
-      set_rec(rec_k(idx), CPL_ABORTED, ERR_WR_BUS);
-      outputs_maybe(env.model.exp_cpl[rec_k(idx)].cmd);
       wait_done();
       check_rec("store B error", idx, CPL_ABORTED, ERR_WR_BUS, 1, ba, 32'hF3,
                 32'((AXI_ID_STORE << 4) | resp));
       check_first("store B error", ERR_WR_BUS, SRC_DMA, 1, ba, 32'hF3,
                   32'((AXI_ID_STORE << 4) | resp));
+      check_log("store B error");
     end
     // ---- 2. completion-record B error: logged, not an abort
     clear_first();
@@ -50,5 +51,7 @@ class ri_test_err_wr_bus extends ri_test_err_base;
     wait_done();
     check_rec("record B error", idx, CPL_OK, ERR_NONE);
     check_first("record B error", ERR_WR_BUS, SRC_CP, 1, slot(idx));
+    check_log("record B error");
+    check_irq_status("write errors");
   endtask
 endclass

@@ -41,8 +41,8 @@ class ri_test_ext_err_abort extends ri_test_ext_err_base;
     clear_first();
     env.prb.log_dense = 1;
     nab0 = env.prb.sw_abort_t.size();
+    env.model.sw_abort(s.idx);
     submit();
-    set_rec(rec_k(s.idx), CPL_ABORTED, ERR_SW_ABORT);
     outputs_partial(cmd_of(s.idx));
     wait_all_in_flight(200000, ok);
     if (!ok) ri_log::error("load, compute and store never in flight together");
@@ -56,6 +56,7 @@ class ri_test_ext_err_abort extends ri_test_ext_err_base;
         ri_log::error("race not seen: load, compute and store not all in flight at the abort");
       check_rec("software abort mid-stream", s.idx, CPL_ABORTED, ERR_SW_ABORT);
       check_first("software abort mid-stream", ERR_SW_ABORT, SRC_CP);
+      check_log("software abort mid-stream");
       void'(check_drained("software abort mid-stream", s.idx, t_ab));
       void'(check_partial("software abort mid-stream"));
     end

@@ -9,9 +9,10 @@
 // 200-cycle read and write latency, reordering across IDs, interleaved read beats, ready
 // backpressure and valid gaps. The evidence of a race or a drain comes from the AXI
 // monitor's logs (AR, RLAST, error beats, write bursts with their B) and the probe
-// monitor's MAC issue cycles. Expected records of aborted commands come from the errors
-// chapter (set_rec), their data from the model: outputs_partial() lets an aborted command
-// leave bytes unwritten but checks every byte it did write against the model.
+// monitor's MAC issue cycles. Expected records, captures and outputs of aborted commands
+// come from the model (which leaves an aborted command's bytes optional but checks every
+// byte it wrote); outputs_partial() takes them so check_partial() can count and report
+// the bytes the aborted command wrote.
 class ri_test_ext_err_base extends ri_test_err_base;
   localparam int UNIT = 256;  // buffer address and size unit (formats chapter)
   localparam int NEW_BURST_SLACK = 16;  // cycles an offered address may wait for ready
@@ -276,6 +277,11 @@ class ri_test_ext_err_base extends ri_test_err_base;
     longint hi = cpl_base + 32 * (1 << ring_log2);
     part_v.delete();
     part_p.delete();
+    foreach (env.model.exp_part_cmd[a])
+      if (env.model.exp_part_cmd[a] == cmd) begin
+        part_v[a] = env.model.exp_part_v[a];
+        part_p[a] = env.model.exp_part_p[a];
+      end
     foreach (env.model.exp_wr_cmd[a])
       if (env.model.exp_wr_cmd[a] == cmd && !(a >= lo && a < hi)) begin
         part_v[a] = env.model.exp_wr[a];

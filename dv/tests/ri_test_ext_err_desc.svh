@@ -206,15 +206,23 @@ class ri_test_ext_err_desc extends ri_test_ext_err_base;
       for (int i = 0; i < nb; i++) add(bad[b0+i].d);
       if (b0 + nb == bad.size()) void'(store_from(l.param_base, 256));
       submit();
-      for (int i = 0; i < nb; i++)
-        set_rec(rec_k(idx0 + i), CPL_ABORTED, ERR_DESC, 1,
-                32'((bad[b0+i].word << 8) | bad[b0+i].code), slot_desc(idx0 + i));
+      // the model's prediction (compared by the scoreboard) must be the chapter's
+      for (int i = 0; i < nb; i++) begin
+        ri_exp_cpl_s e = env.model.exp_cpl[rec_k(idx0 + i)];
+        if (e.rec.status != CPL_ABORTED || e.rec.err_class != ERR_DESC || !e.check_detail ||
+            e.rec.err_info != 32'((bad[b0+i].word << 8) | bad[b0+i].code) ||
+            {e.rec.err_addr_hi, e.rec.err_addr_lo} != 40'(slot_desc(idx0 + i)))
+          ri_log::error($sformatf("%s: model predicts status %0d class %0d info %08h, %s",
+                                  bad[b0+i].what, e.rec.status, e.rec.err_class,
+                                  e.rec.err_info, "not the chapter's check"));
+      end
       wait_done();
       for (int i = 0; i < nb; i++)
         check_rec(bad[b0+i].what, idx0 + i, CPL_ABORTED, ERR_DESC, 1, slot_desc(idx0 + i),
                   32'hFFFF_FFFF, 32'((bad[b0+i].word << 8) | bad[b0+i].code));
       if (b0 == 0) check_first("first rejection", ERR_DESC, SRC_CP, 1, slot_desc(idx0), 32'hFFFF,
                                32'((bad[0].word << 8) | bad[0].code));
+      if (b0 == 0) check_log("first rejection");
     end
   endtask
 

@@ -56,10 +56,7 @@ class ri_test_ext_err_rd extends ri_test_ext_err_base;
     env.prb.log_dense = 1;
     t0 = env.cycle();
     submit();
-    if (pol) begin
-      set_rec(rec_k(s.idx), CPL_ABORTED, cls);
-      outputs_partial(cmd_of(s.idx));
-    end
+    if (pol) outputs_partial(cmd_of(s.idx));
     wait_done();
     env.prb.log_dense = 0;
     // ---- the race
@@ -126,6 +123,7 @@ class ri_test_ext_err_rd extends ri_test_ext_err_base;
         ri_log::error($sformatf("%s: err_info %08h does not name a load ID", what, r.err_info));
     end
     check_first(what, cls, SRC_DMA, 1, ba, 32'h3, 32'(resp));
+    check_log(what);
     env.errs.rd.pop_back();
   endtask
 

@@ -30,11 +30,10 @@ class ri_test_ext_err_wdog extends ri_test_ext_err_base;
     band_in_range(s, 2, lo, hi);
     ru = env.errs.add_rd_rule(-1, lo & ~longint'(WBY - 1), hi, 0, ri_err_map::BEAT_ALL, 2'b00,
                               '0, 3 * WDOG);
-    env.apb.wr(REG_WDOG_RD, WDOG);
+    set_limits(WDOG, 4096, 65536);
     clear_first();
     env.prb.log_dense = 1;
     submit();
-    set_rec(rec_k(s.idx), CPL_ABORTED, ERR_TIMEOUT);
     outputs_partial(cmd_of(s.idx));
     wait_done();
     env.prb.log_dense = 0;
@@ -56,6 +55,7 @@ class ri_test_ext_err_wdog extends ri_test_ext_err_base;
                 32'(f.id << 4));
       check_first("band load watchdog", ERR_TIMEOUT, SRC_AXI, 1, f.addr, 32'h1F0,
                   32'(f.id << 4));
+      check_log("band load watchdog");
       t_rec = check_drained("band load watchdog", s.idx, (to.size() != 0) ? to[0].t : f.t_addr);
       foreach (env.mon.rl_log_t[i])
         if (env.mon.rl_log_id[i] == f.id && env.mon.rl_log_t[i] >= f.t_resp && t_last < 0)
@@ -65,7 +65,7 @@ class ri_test_ext_err_wdog extends ri_test_ext_err_base;
                                 t_last));
       void'(check_partial("band load watchdog"));
     end
-    env.apb.wr(REG_WDOG_RD, 4096);  // the reset value
+    set_limits(4096, 4096, 65536);  // the reset values
     s2 = queue_ext(shape(), 2, ri_gen_wmat::SP_RAND50);
     submit();
     wait_done();

@@ -37,7 +37,6 @@ class ri_test_ext_err_wr extends ri_test_ext_err_base;
     env.prb.log_dense = 1;
     t0 = env.cycle();
     submit();
-    set_rec(rec_k(s.idx), CPL_ABORTED, ERR_WR_BUS);
     outputs_partial(cmd_of(s.idx));
     wait_done();
     env.prb.log_dense = 0;
@@ -52,6 +51,7 @@ class ri_test_ext_err_wr extends ri_test_ext_err_base;
       check_rec(what, s.idx, CPL_ABORTED, ERR_WR_BUS, 1, f.addr, 32'hF3,
                 32'((AXI_ID_STORE << 4) | resp));
       check_first(what, ERR_WR_BUS, SRC_DMA, 1, f.addr, 32'hF3, 32'((AXI_ID_STORE << 4) | resp));
+      check_log(what);
       t_rec = check_drained(what, s.idx, f.t_resp);
       if (t_rec >= 0 && t_rec <= f.t_resp)
         ri_log::error($sformatf("%s: record at %0d not after the failing B at %0d", what, t_rec,

@@ -62,6 +62,15 @@ class ri_test_rd_err extends ri_test_base;
     env.apb.rd(REG_ERR_FIRST0, v);
     if (!v[0] || v[11:8] != ERR_RD_BUS)
       ri_log::error($sformatf("ERR_FIRST0 %08h: expected a valid RD_BUS capture", v));
+    begin
+      bit [31:0] f1;
+      bit [31:0] f2;
+      bit [31:0] f3;
+      env.apb.rd(REG_ERR_FIRST1, f1);
+      env.apb.rd(REG_ERR_FIRST2, f2);
+      env.apb.rd(REG_ERR_FIRST3, f3);
+      void'(env.model.elog.check("read errors", v, f1, f2, f3));
+    end
     store_blob(area, 3 * n);
     submit();
     wait_done();
