@@ -98,9 +98,35 @@ class ri_bbcsr;
     return {16'h0, mem[a + 1], mem[a]};
   endfunction
 
+  // Poison of the scratchpad lanes holding bytes [a, a + n).
+  static function bit pois_of(const ref bit pois[], input longint a, input int n);
+    for (longint l = a & ~longint'(7); l < a + n; l += 8)
+      for (int j = 0; j < 8; j++) if (pois[l + j]) return 1;
+    return 0;
+  endfunction
+
+  static function ri_fmt_err_s fmt_err(int check, int brow, int tpos, longint addr);
+    return '{fail: 1, check: check, brow: brow, tpos: tpos, addr: addr};
+  endfunction
+
   // Decodes the image at base. tiles_out holds the stored tiles of every block row in
   // stream order. On a format failure err.fail is set and decoding stops. bf16 selects
   // two-byte values (bvals; VAL_BYTES compares the counts with half the offset difference).
+  // The checks follow the weight stream decoder chapter (Format checks), in its priority
+  // order and with its addresses, in block-row order (one K-slice):
+  // * pointer p, as it is loaded (pointer b+1 before the tiles of block row b): POISON
+  //   (either half), PTR_BOUND, PTR_ORDER (below pointer p-1), and VAL_BYTES of block row
+  //   p-1 when it is empty but its offsets differ; block row p (p-1 for that VAL_BYTES),
+  //   position 0, address of pointer p;
+  // * the first column of block row b, as it is loaded: POISON, COL_RANGE; position 0,
+  //   column address;
+  // * each tile: POISON of the header or of the column word, POPCOUNT, ZERO_COUNT,
+  //   COL_RANGE, COL_ORDER, and VAL_BYTES after the last tile of the row; the header
+  //   address for POISON of the header, POPCOUNT, ZERO_COUNT and VAL_BYTES, the column
+  //   address otherwise.
+  // With several K-slices the decoder streams every block row's first K-slice before any
+  // second one, so of two failures in different K-slices the block may report the other
+  // one first; the model reports the first in block-row order.
   static function void decode(const ref byte unsigned mem[], const ref bit pois[],
                               input longint base, input int br, input int kc,
                               input int tiles, input int val_bytes,
@@ -110,71 +136,88 @@ class ri_bbcsr;
     longint ph = base + hdr_off(br);
     longint pc = base + col_off(br, tiles);
     longint pv = base + val_off(br, tiles);
-    longint lane;
+    int pt[];
+    int pvo[];
     err = '{fail: 0, check: 0, brow: 0, tpos: 0, addr: 0};
     tiles_out.delete();
-    for (int b = 0; b < br; b++) begin
-      int t0 = rd32(mem, base + 8 * b);
-      int v0 = rd32(mem, base + 8 * b + 4);
-      int t1 = rd32(mem, base + 8 * b + 8);
-      int v1 = rd32(mem, base + 8 * b + 12);
-      int prev_col = -1;
-      int vsum = 0;
-      if (t0 < 0 || t1 < 0 || t0 > tiles || t1 > tiles || v0 < 0 || v1 < 0 ||
-          v0 > val_bytes || v1 > val_bytes) begin
-        err = '{fail: 1, check: FMT_PTR_BOUND, brow: b, tpos: 0, addr: base + 8 * b};
-        return;
+    pt = new[br + 1];
+    pvo = new[br + 1];
+    for (int p = 0; p <= br; p++) begin
+      longint pa = base + 8 * p;
+      pt[p] = rd32(mem, pa);
+      pvo[p] = rd32(mem, pa + 4);
+      // pointer p is loaded before the tiles of block row p-1
+      if (pois_of(pois, pa, 8)) err = fmt_err(FMT_POISON, p, 0, pa);
+      else if (pt[p] < 0 || pt[p] > tiles || pvo[p] < 0 || pvo[p] > val_bytes)
+        err = fmt_err(FMT_PTR_BOUND, p, 0, pa);
+      else if (p >= 1 && (pt[p] < pt[p - 1] || pvo[p] < pvo[p - 1]))
+        err = fmt_err(FMT_PTR_ORDER, p, 0, pa);
+      else if (p >= 1 && pt[p] == pt[p - 1] && pvo[p] != pvo[p - 1])
+        err = fmt_err(FMT_VAL_BYTES, p - 1, 0, pa);
+      if (err.fail) return;
+      if (p == 0) continue;
+      // the first column of block row p-1, loaded with its pointers
+      if (pt[p] > pt[p - 1]) begin
+        longint ca = pc + 2 * pt[p - 1];
+        if (pois_of(pois, ca, 2)) err = fmt_err(FMT_POISON, p - 1, 0, ca);
+        else if (rd16(mem, ca) >= kc) err = fmt_err(FMT_COL_RANGE, p - 1, 0, ca);
+        if (err.fail) return;
       end
-      if (t1 < t0 || v1 < v0) begin
-        err = '{fail: 1, check: FMT_PTR_ORDER, brow: b, tpos: 0, addr: base + 8 * b};
-        return;
+      decode_row(mem, pois, p - 1, pt[p - 1], pt[p], pvo[p - 1], pvo[p], ph, pc, pv, kc, eb,
+                 tiles_out, err);
+      if (err.fail) return;
+    end
+  endfunction
+
+  // Checks of the tiles of block row b (t0, t1, v0, v1: its pointers).
+  static function void decode_row(const ref byte unsigned mem[], const ref bit pois[],
+                                  input int b, input int t0, input int t1, input int v0,
+                                  input int v1, input longint ph, input longint pc,
+                                  input longint pv, input int kc, input int eb,
+                                  ref ri_tile_s tiles_out[$], output ri_fmt_err_s err);
+    int prev_col = -1;
+    int vsum = 0;
+    err = '{fail: 0, check: 0, brow: 0, tpos: 0, addr: 0};
+    for (int t = t0; t < t1; t++) begin
+      ri_tile_s ts;
+      longint ha = ph + 4 * t;
+      longint ca = pc + 2 * t;
+      int hdr = rd32(mem, ha);
+      ts.brow = b;
+      ts.col = rd16(mem, ca);
+      ts.pattern = hdr & 16'hFFFF;
+      ts.count = (hdr >> 16) & 16'hFFFF;
+      ts.hdr_addr = int'(ha);
+      ts.val_off = v0 + eb * vsum;
+      if (pois_of(pois, ha, 4)) err = fmt_err(FMT_POISON, b, t - t0, ha);
+      else if (pois_of(pois, ca, 2)) err = fmt_err(FMT_POISON, b, t - t0, ca);
+      else if ($countones(ts.pattern) != ts.count)
+        err = fmt_err(FMT_POPCOUNT, b, t - t0, ha);
+      else if (ts.count == 0) err = fmt_err(FMT_ZERO_COUNT, b, t - t0, ha);
+      else if (ts.col >= kc) err = fmt_err(FMT_COL_RANGE, b, t - t0, ca);
+      else if (ts.col <= prev_col) err = fmt_err(FMT_COL_ORDER, b, t - t0, ca);
+      if (err.fail) return;
+      prev_col = ts.col;
+      for (int i = 0; i < 16; i++) begin
+        ts.vals[i] = 0;
+        ts.bvals[i] = 0;
+        ts.vpois[i] = 0;
       end
-      for (int t = t0; t < t1; t++) begin
-        ri_tile_s ts;
-        int hdr = rd32(mem, ph + 4 * t);
-        ts.brow = b;
-        ts.col = rd16(mem, pc + 2 * t);
-        ts.pattern = hdr & 16'hFFFF;
-        ts.count = (hdr >> 16) & 16'hFFFF;
-        ts.hdr_addr = int'(ph + 4 * t);
-        ts.val_off = v0 + eb * vsum;
-        if (ts.count == 0) begin
-          err = '{fail: 1, check: FMT_ZERO_COUNT, brow: b, tpos: t - t0, addr: ph + 4 * t};
-          return;
+      for (int i = 0; i < ts.count; i++) begin
+        for (int h = 0; h < eb; h++) begin
+          longint va = pv + ts.val_off + eb * i + h;
+          longint lane;
+          if (h == 0) ts.vals[i] = byte'(mem[va]);
+          ts.bvals[i][8*h +: 8] = mem[va];
+          // one poison bit per 64-bit scratchpad lane
+          lane = va / 8 * 8;
+          for (int j = 0; j < 8; j++) ts.vpois[i] |= pois[lane + j];
         end
-        if ($countones(ts.pattern) != ts.count) begin
-          err = '{fail: 1, check: FMT_POPCOUNT, brow: b, tpos: t - t0, addr: ph + 4 * t};
-          return;
-        end
-        if (ts.col >= kc) begin
-          err = '{fail: 1, check: FMT_COL_RANGE, brow: b, tpos: t - t0, addr: ph + 4 * t};
-          return;
-        end
-        if (ts.col <= prev_col) begin
-          err = '{fail: 1, check: FMT_COL_ORDER, brow: b, tpos: t - t0, addr: ph + 4 * t};
-          return;
-        end
-        prev_col = ts.col;
-        for (int i = 0; i < 16; i++) begin
-          ts.vals[i] = 0;
-          ts.bvals[i] = 0;
-          ts.vpois[i] = 0;
-        end
-        for (int i = 0; i < ts.count; i++) begin
-          for (int h = 0; h < eb; h++) begin
-            longint va = pv + ts.val_off + eb * i + h;
-            if (h == 0) ts.vals[i] = byte'(mem[va]);
-            ts.bvals[i][8*h +: 8] = mem[va];
-            // one poison bit per 64-bit scratchpad lane
-            lane = va / 8 * 8;
-            for (int j = 0; j < 8; j++) ts.vpois[i] |= pois[lane + j];
-          end
-        end
-        vsum += ts.count;
-        tiles_out.push_back(ts);
       end
-      if (eb * vsum != v1 - v0) begin
-        err = '{fail: 1, check: FMT_VAL_BYTES, brow: b, tpos: t1 - t0, addr: base + 8 * b};
+      vsum += ts.count;
+      tiles_out.push_back(ts);
+      if (t == t1 - 1 && eb * vsum != v1 - v0) begin
+        err = fmt_err(FMT_VAL_BYTES, b, t - t0, ha);
         return;
       end
     end

@@ -484,6 +484,7 @@ module ri_tb_model;
     check_fp_random(300000);
     check_outpath();
     check_desc_rules();
+    check_fmt_cases();
     g.max_hw   = (CFG.NUM_LANES < 16) ? 6 : 9;
     g.max_c    = (CFG.NUM_LANES < 16) ? 24 : 72;
     g.max_m    = (CFG.NUM_LANES < 16) ? 12 : 24;
@@ -699,6 +700,83 @@ module ri_tb_model;
   // element (NaN), BF16 global average of 1, 2, 3, -0 with scale 0.25 (1.5), and INT8
   // average 3x3 stride 1 pad 1 (every window holds the four elements and five padding
   // zeros: 6 with the same reciprocal of 4 gives 2).
+  // One format-check case: name and the expected check, block row, position, address.
+  typedef struct {
+    string name;
+    int    check;
+    int    brow;
+    int    tpos;
+    int    addr;
+  } fcase_s;
+
+  // Format checks of the weight stream decoder chapter on a dense INT8 image of three
+  // block rows of four tiles (headers at 32, column indices at 80, values at 104): each
+  // case corrupts one or two fields (or poisons one lane) and expects the chapter's check,
+  // block row, tile position and item address.
+  function automatic void check_fmt_cases();
+    fcase_s       cs[$];
+    ri_wmat       w = new(12, 16);
+    byte unsigned img[];
+    byte unsigned mem[];
+    bit           pois[];
+    int           tiles;
+    int           vb;
+    ri_tile_s     tl[$];
+    ri_fmt_err_s  e;
+    ri_bbcsr::encode(w, 1, img, tiles, vb);
+    if (tiles != 12 || ri_bbcsr::hdr_off(3) != 32 || ri_bbcsr::col_off(3, 12) != 80) begin
+      ri_log::error($sformatf("format cases: image layout %0d tiles", tiles));
+      return;
+    end
+    cs = '{'{"popcount", FMT_POPCOUNT, 1, 1, 52}, '{"zero count", FMT_ZERO_COUNT, 1, 2, 56},
+           '{"zero count with a pattern", FMT_POPCOUNT, 1, 3, 60},
+           '{"column range", FMT_COL_RANGE, 1, 2, 92},
+           '{"first column range before popcount", FMT_COL_RANGE, 1, 0, 88},
+           '{"column order", FMT_COL_ORDER, 1, 2, 92},
+           '{"pointer order", FMT_PTR_ORDER, 2, 0, 16},
+           '{"pointer 0 bound", FMT_PTR_BOUND, 0, 0, 0},
+           '{"pointer 3 bound", FMT_PTR_BOUND, 3, 0, 24},
+           '{"value bytes of the last tile", FMT_VAL_BYTES, 1, 3, 60},
+           '{"value bytes of an empty row", FMT_VAL_BYTES, 1, 0, 16},
+           '{"poisoned pointer", FMT_POISON, 1, 0, 8},
+           '{"poisoned header", FMT_POISON, 1, 0, 48},
+           '{"poisoned column", FMT_POISON, 1, 0, 88}};
+    foreach (cs[i]) begin
+      mem = new[img.size() + 64];
+      pois = new[img.size() + 64];
+      foreach (mem[j]) mem[j] = (j < img.size()) ? img[j] : 0;
+      foreach (pois[j]) pois[j] = 0;
+      case (i)
+        0: mem[52 + 2] = 15;  // tile 5 count
+        1: {mem[56], mem[57], mem[58], mem[59]} = '0;  // tile 6 pattern and count
+        2: {mem[60 + 2], mem[60 + 3]} = '0;  // tile 7 count
+        3: mem[92] = 4;  // tile 6 column = kc
+        4: begin
+          mem[88] = 9;  // tile 4 column
+          mem[48 + 2] = 3;  // and its count
+        end
+        5: mem[92] = 1;  // tile 6 column = tile 5's
+        6: mem[16] = 3;  // pointer 2 tiles below pointer 1 (4)
+        7: mem[0] = 13;  // pointer 0 tiles > 12
+        8: mem[24 + 4] = 193;  // pointer 3 value offset > 192
+        9: mem[16 + 4] = 127;  // pointer 2 value offset: row 1 holds 63 bytes
+        10: mem[16] = 4;  // row 1 empty, its offsets 64 and 128
+        11: for (int j = 8; j < 16; j++) pois[j] = 1;
+        12: for (int j = 48; j < 56; j++) pois[j] = 1;
+        13: for (int j = 88; j < 96; j++) pois[j] = 1;
+        default: ;
+      endcase
+      ri_bbcsr::decode(mem, pois, 0, 3, 4, tiles, vb, tl, e);
+      if (!e.fail || e.check != cs[i].check || e.brow != cs[i].brow || e.tpos != cs[i].tpos ||
+          e.addr != cs[i].addr)
+        ri_log::error($sformatf("format case %s: fail %0d check %0d row %0d pos %0d addr %0d, %s",
+                                cs[i].name, e.fail, e.check, e.brow, e.tpos, e.addr,
+                                $sformatf("expected check %0d row %0d pos %0d addr %0d",
+                                          cs[i].check, cs[i].brow, cs[i].tpos, cs[i].addr)));
+    end
+    ri_log::info($sformatf("format checks: %0d corrupted images decoded", cs.size()));
+  endfunction
+
   function automatic void check_pool_cases(ri_ref_model m, int i0);
     int cases[5][4] = '{'{POOL_MAX, 0, 2, 16'h07}, '{POOL_AVG, 0, 2, 16'h02},
                         '{POOL_MAX, 1, 2, 16'h7FC0}, '{POOL_GAVG, 1, 1, 16'h3FC0},

@@ -6,7 +6,8 @@
 // chapter defines them (header for POPCOUNT, column index for COL_RANGE, pointer for the
 // pointer checks). A clean layer after it must run exactly as the model predicts (the
 // abort flushed the partial sums with the banks). The outputs of the aborted layer are
-// not stored (undefined).
+// not stored (undefined). The model predicts the record and the capture; the test also
+// checks that its prediction is the chapter's.
 //   popcount  count field of tile position P of block row 0 set to 15 (dense: 16 stored)
 //   colrange  column index of the middle tile of block row 1 set to the tile-column count
 //   ptrorder  tile field of pointer 2 set one below pointer 1
@@ -101,18 +102,19 @@ class ri_test_err_fmt extends ri_test_err_base;
     k = rec_k(idx);
     info = {16'(exp_brow), 12'(exp_tpos), 4'(exp_check)};
     addr = l.wt_base + exp_off;
+    // the model's prediction is what the scoreboard compares; the chapter's values are
+    // checked below as well
     if (env.model.exp_cpl[k].rec.err_class != ERR_FORMAT ||
         env.model.exp_cpl[k].rec.err_info != info || env.model.exp_cpl[k].rec.err_addr_lo != addr)
-      ri_log::warn($sformatf({"reference model predicts class %0d info %08h addr %05h, the ",
-                              "weight decoder chapter %0d %08h %05h: the test expects the ",
-                              "chapter's values"}, env.model.exp_cpl[k].rec.err_class,
-                             env.model.exp_cpl[k].rec.err_info,
-                             env.model.exp_cpl[k].rec.err_addr_lo, ERR_FORMAT, info, addr));
-    set_rec(k, CPL_ABORTED, ERR_FORMAT, 1, info, addr);
-    spm_undef(l.out_base, l.out_h * l.out_row_pitch);
+      ri_log::error($sformatf({"reference model predicts class %0d info %08h addr %05h, the ",
+                               "weight decoder chapter %0d %08h %05h"},
+                              env.model.exp_cpl[k].rec.err_class,
+                              env.model.exp_cpl[k].rec.err_info,
+                              env.model.exp_cpl[k].rec.err_addr_lo, ERR_FORMAT, info, addr));
     wait_done();
     check_rec({"format ", check}, idx, CPL_ABORTED, ERR_FORMAT, 1, addr, 32'hFFFF_FFFF, info);
     check_first({"format ", check}, ERR_FORMAT, SRC_WSD, 1, addr, 32'hFFFF_FFFF, info);
+    check_log({"format ", check});
   endtask
 
   // A clean layer in a fresh part of the scratchpad, stored and checked by the model.
