@@ -165,8 +165,13 @@ class ri_fp;
     return 0;
   endfunction
 
+  // A BF16 operand as the numerics chapter reads it: a subnormal is zero of its sign.
+  static function bit [15:0] bf_flush(bit [15:0] x);
+    return (x[14:7] == 0) ? {x[15], 15'h0} : x;
+  endfunction
+
   // BF16 ordering by value (-0 = +0); false when either is NaN. Subnormal values order
-  // by their value (they are not flushed by a comparison).
+  // by their value here: callers flush the operands the chapter flushes (bf_flush).
   static function int bf_key(bit [15:0] x);
     int mag = x[14:0];
     return x[15] ? -mag : mag;

@@ -67,7 +67,8 @@ class ri_outpath;
 
   static function int pwl_seg_bf16(const ref ri_pwl_s t, input bit [15:0] y);
     int i = 0;
-    for (int j = 1; j < 64; j++) if (ri_fp::bf_le(t.bp[j], y)) i++;
+    // a subnormal breakpoint reads as zero of its sign (numerics chapter, PWL table)
+    for (int j = 1; j < 64; j++) if (ri_fp::bf_le(ri_fp::bf_flush(t.bp[j]), y)) i++;
     return i;
   endfunction
 
@@ -87,8 +88,11 @@ class ri_outpath;
     case (act)
       ACT_RELU: if (y[15] && !ri_fp::bf_is_nan(y)) v = 16'h0000;
       ACT_CLIP: begin
-        if (ri_fp::bf_lt(v, lo)) v = lo;
-        if (ri_fp::bf_lt(hi, v)) v = hi;
+        // a subnormal bound reads as zero of its sign (numerics chapter, BF16 output)
+        bit [15:0] lo_f = ri_fp::bf_flush(lo);
+        bit [15:0] hi_f = ri_fp::bf_flush(hi);
+        if (ri_fp::bf_lt(v, lo_f)) v = lo_f;
+        if (ri_fp::bf_lt(hi_f, v)) v = hi_f;
       end
       ACT_PWL: v = pwl_bf16(t, y, seg);
       default: ;

@@ -264,6 +264,22 @@ module ri_tb_model;
         ri_outpath::bf16_act(16'h8000, ACT_CLIP, 16'h0000, 16'h3F80, t, seg) != 16'h8000 ||
         ri_outpath::bf16_act(16'h0000, ACT_CLIP, 16'h8000, 16'h8000, t, seg) != 16'h0000)
       ri_log::error("bf16 clipped ReLU cases");
+    // subnormal bounds read as zero of their sign: [-sub, +sub] clips to -0 and +0
+    if (ri_outpath::bf16_act(16'hBF80, ACT_CLIP, 16'h8001, 16'h007F, t, seg) != 16'h8000 ||
+        ri_outpath::bf16_act(16'h3F80, ACT_CLIP, 16'h8001, 16'h007F, t, seg) != 16'h0000 ||
+        ri_outpath::bf16_act(16'h8000, ACT_CLIP, 16'h0040, 16'h3F80, t, seg) != 16'h8000 ||
+        ri_outpath::bf16_act(16'hBF80, ACT_CLIP, 16'h0040, 16'h3F80, t, seg) != 16'h0000)
+      ri_log::error("bf16 clipped ReLU with subnormal bounds");
+    // a subnormal breakpoint reads as zero: +0 lies in the segment of a breakpoint 0x0001
+    begin
+      ri_pwl_s ts = t;
+      ts.bp[1] = 16'h0001;
+      y16 = ri_outpath::pwl_bf16(ts, 16'h0000, seg);
+      if (seg != 1) ri_log::error($sformatf("pwl bf16 subnormal breakpoint: segment %0d", seg));
+      ts.bp[1] = 16'h0040;
+      y16 = ri_outpath::pwl_bf16(ts, 16'h8000, seg);
+      if (seg != 1) ri_log::error($sformatf("pwl bf16 subnormal breakpoint: segment %0d", seg));
+    end
     // BF16 operands, INT8 output: f2i(fmul(fadd(acc, bias), scale))
     begin
       longint q[4];

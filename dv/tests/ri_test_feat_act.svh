@@ -8,10 +8,58 @@
 // values before the activation spread over the table (a Sensor-hub layer with padding on
 // a 1x1 kernel and a one-tile weight image, and a depthwise 1x1 layer of one sparse tile,
 // had all their outputs in one segment). A table layer whose outputs used fewer than two
-// segments fails.
+// segments fails. BF16 output: every third channel of the clipped ReLU layer gets
+// subnormal clip bounds and every table one subnormal breakpoint (the numerics chapter
+// reads a subnormal bound or breakpoint as zero of its sign; the model flushes them).
 class ri_test_feat_act extends ri_test_feat_layer;
   function new(ri_env e, string n);
     super.new(e, n);
+  endfunction
+
+  // run_layer() with subnormal bounds and breakpoints written into the parameter image
+  // in external memory before the doorbell.
+  task run_act_layer(int i);
+    ri_layer                  l;
+    ri_gen_wmat::sparsity_e   sp;
+    ri_gen_params::pwl_kind_e pk;
+    sp = (sps == "mix") ? ri_gen_wmat::sparsity_e'($urandom_range(ri_gen_wmat::SP_NUM - 1)) :
+        ri_gen_wmat::from_name(sps);
+    pk = ri_gen_params::pwl_from_name(pwls);
+    g.fix_act = act_code(acts);
+    draw(l);
+    spm_next = 0;
+    l = queue_feat(l, sp, special, pk);
+    subnormal_params(l);
+    submit();
+    sample_feat(l, int'(sp), int'(pk));
+    ri_log::info($sformatf("model: %0d tiles, %0d groups, %0d table segments", env.model.st_tiles,
+                           env.model.st_groups, env.model.st_seg_hits.num()));
+    wait_done();
+  endtask
+
+  function void subnormal_params(ri_layer l);
+    byte unsigned b[];
+    if (l.out_fmt == 0) return;
+    b = new[2];
+    if (l.act == ACT_CLIP)
+      for (int c = 0; c < l.out_c; c += 3) begin
+        bit [15:0] lo = {1'b1, 8'h00, 7'($urandom_range(127, 1))};
+        bit [15:0] hi = {1'($urandom_range(1)), 8'h00, 7'($urandom_range(127, 1))};
+        b[0] = lo[7:0];
+        b[1] = lo[15:8];
+        env.put_ext(feat_par_ext + 16 * c + 8, b);
+        b[0] = hi[7:0];
+        b[1] = hi[15:8];
+        env.put_ext(feat_par_ext + 16 * c + 10, b);
+      end
+    if (l.act == ACT_PWL) begin
+      int j = $urandom_range(63, 1);
+      bit [15:0] bp = {1'($urandom_range(1)), 8'h00, 7'($urandom_range(127, 1))};
+      b[0] = bp[7:0];
+      b[1] = bp[15:8];
+      env.put_ext(feat_par_ext + 16 * l.out_c + 8 * j, b);
+      ri_log::info($sformatf("breakpoint %0d set to the subnormal %04h", j, bp));
+    end
   endfunction
 
   virtual task body();
@@ -37,7 +85,7 @@ class ri_test_feat_act extends ri_test_feat_layer;
         if (g.fix_dil < 0) g.fix_dil = 1;
         sps = ($urandom_range(1) != 0) ? "dense" : "rand50";
       end
-      run_layer(i);
+      run_act_layer(i);
       g.fix_pad = pad_keep;
       g.fix_mode = mode_keep;
       g.fix_k = k_keep;
