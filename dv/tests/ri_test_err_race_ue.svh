@@ -67,6 +67,8 @@ class ri_test_err_race_ue extends ri_test_err_base;
       if (nfl != 1 || nab != 1)
         ri_log::error($sformatf("trial %0d: %0d flush pulses and %0d DMA-abort rises, expected 1",
                                 trial, nfl, nab));
+      // which report comes first is a matter of timing the model does not see: the record
+      // is set from the probe's report cycles
       cls = (tu >= 0 && off < 0) ? ERR_SPM_UE : ERR_WR_BUS;
       set_rec(rec_k(idx), CPL_ABORTED, cls);
       outputs_maybe(env.model.exp_cpl[rec_k(idx)].cmd);
@@ -99,15 +101,12 @@ class ri_test_err_race_ue extends ri_test_err_base;
     end
     // a later read returns the word poisoned, with no new report
     begin
-      int idx = next_idx();
       longint ea;
       clear_first();
-      for (int i = 0; i < 8; i++) env.model.spm_pois[ra+hit_k*WBY+i] = 1;
-      env.model.spm[ra+hit_k*WBY] ^= 8'h03;
-      env.model.spm_def[ra+hit_k*WBY] = 1;
+      // the model holds the word as stored and poisoned (planted, then read in the hit
+      // trial)
       ea = store_from(ra + hit_k * WBY, WBY);
       submit();
-      set_rec(rec_k(idx), CPL_POISONED, ERR_NONE, 0, 0, 0, 1);
       wait_done();
       begin
         bit [31:0] v;
