@@ -138,11 +138,12 @@ Reference model
 poison flag and one "defined" flag per byte. ``doorbell(prod)`` executes descriptors from
 the consumer index up to the producer index in ring order:
 
-* descriptor checks of the data-formats chapter (DESC error, command not executed); the
-  BF16 element-alignment checks (codes 0x60..0x69, in the command processor chapter's
-  order, after the shape checks and before the band-streaming checks) also give
-  ``err_info`` (descriptor word and code) and ``err_addr`` (the descriptor address),
-  compared by ``desc_bf16_*``;
+* descriptor checks of the data-formats chapter (DESC error, command not executed), in
+  the order and with the codes of the command processor chapter's table (opcode,
+  reserved bits with the lowest such word, DMA, shape, pool, BF16 element-alignment codes
+  0x60..0x69 and the band-streaming codes 0x50..0x5B last): every rejected record's
+  ``err_info`` (descriptor word and code) and ``err_addr`` (the descriptor address) are
+  predicted and compared;
 * descriptor word 0 bit 9 ``wait_prev``: the model executes commands in ring order
   whatever it says; the environment's descriptor builders set it (``ri_layer`` and
   ``ri_dma_op``), and a test clears it only on a command that reads nothing an earlier
@@ -178,10 +179,8 @@ the consumer index up to the producer index in ring order:
   average, global average) are computed from the scratchpad directly. Poison follows
   operands, parameter records, residual elements and table entries to the outputs;
 * band streaming (compute with ``ext_io``, dataflow chapter, Band streaming): the
-  band-streaming descriptor checks in the data-formats chapter's order after the others
-  (for a rejected descriptor the model also predicts ``err_info``, the descriptor word and
-  the check code 0x50..0x5B, and ``err_addr``, the descriptor address, compared by
-  ``ext_desc_*`` only); then, band after band, the band's load (input rows ``r0 .. r1-1``
+  band-streaming descriptor checks in the data-formats chapter's order after the others;
+  then, band after band, the band's load (input rows ``r0 .. r1-1``
   from external memory into input buffer ``n mod 2``, bus errors and RPOISON as for a DMA
   load), the loop nest over the band's pixels with the band's window and output bases
   (padding on the layer's coordinates, residual resident), and the band's store (the

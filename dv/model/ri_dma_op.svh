@@ -54,17 +54,41 @@ class ri_dma_op;
     spm_plane_stride = d.spm_plane_stride;
   endfunction
 
+  // Descriptor checks of the formats chapter in the command processor chapter's order:
+  // chk_code and chk_word (the word of the failing field) name the first that fails.
+  int      chk_code;
+  int      chk_word;
   function bit check(bit [DESC_BITS-1:0] b, int spm_bytes);
     dma_desc_t d;
+    dma_desc_t m;
     longint ext;
     d = b;
-    if (d.w0.rsvd != 0 || d.rsvd1 != 0 || d.rsvd3 != 0 || d.rsvd4 != 0 || d.rsvd6 != 0 ||
-        d.rsvd9 != 0 || d.rsvd10 != 0 || d.rsvd15_11 != 0) return 0;
-    if (row_bytes < 1 || rows < 1 || planes < 1) return 0;
+    m = '0;
+    m.w0.rsvd = '1;
+    m.rsvd1 = '1;
+    m.rsvd3 = '1;
+    m.rsvd4 = '1;
+    m.rsvd6 = '1;
+    m.rsvd9 = '1;
+    m.rsvd10 = '1;
+    m.rsvd15_11 = '1;
+    chk_code = 0;
+    chk_word = 0;
+    for (int w = 0; w < DESC_BITS / 32; w++)
+      if ((b[32*w +: 32] & m[32*w +: 32]) != 0) return fail(DCHK_RSVD, w);
+    if (row_bytes < 1) return fail(DCHK_DMA_ROW_BYTES, 5);
+    if (rows < 1) return fail(DCHK_DMA_ROWS, 5);
+    if (planes < 1) return fail(DCHK_DMA_PLANES, 6);
     ext = longint'(spm_addr) + longint'(planes - 1) * spm_plane_stride +
           longint'(rows - 1) * spm_row_stride + row_bytes;
-    if (ext > spm_bytes) return 0;
+    if (ext > spm_bytes) return fail(DCHK_DMA_EXTENT, 4);
     return 1;
+  endfunction
+
+  function bit fail(int code, int word);
+    chk_code = code;
+    chk_word = word;
+    return 0;
   endfunction
 
   function string sprint();

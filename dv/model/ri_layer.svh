@@ -253,50 +253,81 @@ class ri_layer;
     // reserved fields of words 1..15 are checked by the caller on the raw bits
   endfunction
 
-  // Descriptor checks of the formats chapter for compute and pool. Returns 1 when valid.
-  // Pool commands: mode 0..2, in_c == out_c, out_fmt == dtype, no residual, dil 1;
-  // global average (mode 2) has a 1x1 kernel, stride 1, no padding and a 1x1 output.
-  // A compute command with ext_io then passes the band-streaming checks (check_band);
-  // chk_code / chk_word name the band-streaming check that failed (0 for the others).
+  // Lowest descriptor word (32-bit, 1..15) of b holding a set bit under mask m, or -1.
+  static function int lowest_word(bit [DESC_BITS-1:0] b, bit [DESC_BITS-1:0] m);
+    for (int w = 0; w < DESC_BITS / 32; w++) if ((b[32*w +: 32] & m[32*w +: 32]) != 0) return w;
+    return -1;
+  endfunction
+
+  // Reserved bits of compute and pool descriptors (command processor chapter): word 0
+  // [15:10], word 1 [7:2], words 13 and 14 [31:20]; without ext_io (and always for a pool
+  // command) also the band fields, words 2, 5, 6, 9, 10, 11, 12 [31:20] and word 15
+  // [31:16].
+  static function bit [DESC_BITS-1:0] rsvd_mask(bit band_fields);
+    cmp_desc_t m;
+    m = '0;
+    m.w0.rsvd = '1;
+    m.rsvd1 = '1;
+    m.rsvd13 = '1;
+    m.rsvd14 = '1;
+    if (!band_fields) begin
+      m.in_base_hi = '1;
+      m.in_buf = '1;
+      m.out_base_hi = '1;
+      m.out_buf = '1;
+      m.in_buf_size = '1;
+      m.out_buf_size = '1;
+      m.band_rows = '1;
+      m.ext_in_hi = '1;
+      m.ext_out_hi = '1;
+    end
+    return m;
+  endfunction
+
+  // Descriptor checks of the formats chapter for compute and pool, in the order and with
+  // the codes of the command processor chapter's table: chk_code and chk_word (the word
+  // of the failing field) name the first one that fails. Returns 1 when valid.
   function bit check(bit [DESC_BITS-1:0] b, longint spm_bytes);
-    cmp_desc_t d;
-    d = b;
+    int rw;
     chk_code = 0;
     chk_word = 0;
-    if (d.w0.rsvd != 0 || d.rsvd1 != 0 || d.rsvd13 != 0 || d.rsvd14 != 0) return 0;
-    // the band-streaming fields count as reserved without ext_io
-    if (!d.ext_io && (d.in_base_hi != 0 || d.in_buf != 0 || d.out_base_hi != 0 ||
-                      d.out_buf != 0 || d.in_buf_size != 0 || d.out_buf_size != 0 ||
-                      d.band_rows != 0 || d.ext_in_hi != 0 || d.ext_out_hi != 0)) return 0;
-    if (opcode != OP_COMPUTE && opcode != OP_POOL) return 0;
-    if (ext_io && opcode == OP_POOL) return 0;
-    if (in_h < 1 || in_w < 1 || in_c < 1 || out_h < 1 || out_w < 1 || out_c < 1) return 0;
+    if (opcode != OP_COMPUTE && opcode != OP_POOL) return fail(DCHK_OPCODE, 0);
+    rw = lowest_word(b, rsvd_mask(ext_io && opcode == OP_COMPUTE));
+    if (rw >= 0) return fail(DCHK_RSVD, rw);
+    if (ext_io && opcode == OP_POOL) return fail(DCHK_EXT_IO, 1);
+    if (opcode == OP_COMPUTE && mode == MODE_RSVD) return fail(DCHK_MODE, 1);
+    if (opcode == OP_POOL && mode > POOL_GAVG) return fail(DCHK_POOL_MODE, 1);
+    if (kh == 0) return fail(DCHK_KH, 1);
+    if (kw == 0) return fail(DCHK_KW, 1);
+    if (stride != 1 && stride != 2) return fail(DCHK_STRIDE, 1);
+    if (opcode == OP_COMPUTE && (dil < 1 || dil > 8)) return fail(DCHK_DIL, 1);
+    if (opcode == OP_POOL && dil != 1) return fail(DCHK_POOL_DIL, 1);
+    if (in_h == 0) return fail(DCHK_IN_H, 3);
+    if (in_w == 0) return fail(DCHK_IN_W, 3);
+    if (in_c == 0) return fail(DCHK_IN_C, 4);
+    if (out_h == 0) return fail(DCHK_OUT_H, 7);
+    if (out_w == 0) return fail(DCHK_OUT_W, 7);
+    if (out_c == 0) return fail(DCHK_OUT_C, 8);
+    if (opcode == OP_COMPUTE && mode == MODE_MATMUL &&
+        (kh != 1 || kw != 1 || stride != 1 || dil != 1 || pad_top != 0 || pad_left != 0))
+      return fail(DCHK_MATMUL_SHAPE, 1);
+    if (opcode == OP_COMPUTE && mode == MODE_DEPTHWISE && out_c != in_c)
+      return fail(DCHK_DW_CHANNELS, 8);
     if (opcode == OP_POOL) begin
-      if (mode > POOL_GAVG) return 0;
-      if (in_c != out_c || out_fmt != dtype || residual_en || dil != 1) return 0;
-      if (mode == POOL_GAVG) begin
-        if (!(kh == 1 && kw == 1 && stride == 1 && pad_top == 0 && pad_left == 0 &&
-              out_h == 1 && out_w == 1)) return 0;
-      end else begin
-        if (kh < 1 || kh > 7 || kw < 1 || kw > 7) return 0;
-        if (stride != 1 && stride != 2) return 0;
-        if (out_h != out_dim(in_h, pad_top, dil, kh, stride)) return 0;
-        if (out_w != out_dim(in_w, pad_left, dil, kw, stride)) return 0;
-      end
-      chk_code = check_bf16();
-      chk_word = bf16_chk_word(chk_code);
-      return chk_code == 0;
+      if (out_c != in_c) return fail(DCHK_POOL_CHANNELS, 8);
+      if (out_fmt != dtype) return fail(DCHK_POOL_OUT_FMT, 1);
+      if (residual_en) return fail(DCHK_POOL_RESIDUAL, 1);
+      if (mode == POOL_GAVG && (kh != 1 || kw != 1 || stride != 1 || pad_top != 0 ||
+                                pad_left != 0)) return fail(DCHK_POOL_GSHAPE, 1);
+      if (mode == POOL_GAVG && (out_h != 1 || out_w != 1)) return fail(DCHK_POOL_GOUT, 7);
     end
-    if (mode == MODE_RSVD) return 0;
-    if (kh < 1 || kh > 7 || kw < 1 || kw > 7) return 0;
-    if (stride != 1 && stride != 2) return 0;
-    if (dil < 1 || dil > 8) return 0;
-    if (mode == MODE_MATMUL && (kh != 1 || kw != 1 || stride != 1 || dil != 1 ||
-                                pad_top != 0 || pad_left != 0)) return 0;
-    if (mode == MODE_DEPTHWISE && out_c != in_c) return 0;
-    if (out_h != out_dim(in_h, pad_top, dil, kh, stride)) return 0;
-    if (out_w != out_dim(in_w, pad_left, dil, kw, stride)) return 0;
-    if (in_pix_pitch < cp() * ein()) return 0;
+    if (!(opcode == OP_POOL && mode == POOL_GAVG)) begin
+      if (out_h != out_dim(in_h, pad_top, dil, kh, stride)) return fail(DCHK_OUT_H_SIZE, 7);
+      if (out_w != out_dim(in_w, pad_left, dil, kw, stride)) return fail(DCHK_OUT_W_SIZE, 7);
+    end
+    if (opcode == OP_COMPUTE && in_pix_pitch < cp() * ein()) return fail(DCHK_IN_PIX_PITCH, 4);
+    if (cp() > 65535 || (opcode == OP_COMPUTE && longint'(kh * kw) * cp() / 4 > 65535))
+      return fail(DCHK_K_RANGE, 4);
     chk_code = check_bf16();
     chk_word = bf16_chk_word(chk_code);
     if (chk_code != 0) return 0;
@@ -306,6 +337,12 @@ class ri_layer;
       return chk_code == 0;
     end
     return 1;
+  endfunction
+
+  function bit fail(int code, int word);
+    chk_code = code;
+    chk_word = word;
+    return 0;
   endfunction
 
   // BF16 element alignment (formats chapter, Descriptors; command processor chapter,

@@ -85,6 +85,41 @@ package ri_model_pkg;
     int          cmd;          // model command it belongs to, -1 none
   } ri_err_rep_s;
 
+  // Descriptor check codes of the command processor chapter (err_info[7:0] of a rejected
+  // descriptor, the descriptor word in err_info[15:8]); the BF16 alignment and the
+  // band-streaming codes are in ri_layer.
+  localparam int DCHK_OPCODE = 'h01;
+  localparam int DCHK_RSVD = 'h02;
+  localparam int DCHK_EXT_IO = 'h03;
+  localparam int DCHK_DMA_ROW_BYTES = 'h10;
+  localparam int DCHK_DMA_ROWS = 'h11;
+  localparam int DCHK_DMA_PLANES = 'h12;
+  localparam int DCHK_DMA_EXTENT = 'h13;
+  localparam int DCHK_MODE = 'h20;
+  localparam int DCHK_KH = 'h21;
+  localparam int DCHK_KW = 'h22;
+  localparam int DCHK_STRIDE = 'h23;
+  localparam int DCHK_DIL = 'h24;
+  localparam int DCHK_IN_H = 'h25;
+  localparam int DCHK_IN_W = 'h26;
+  localparam int DCHK_IN_C = 'h27;
+  localparam int DCHK_OUT_H = 'h28;
+  localparam int DCHK_OUT_W = 'h29;
+  localparam int DCHK_OUT_C = 'h2A;
+  localparam int DCHK_MATMUL_SHAPE = 'h2B;
+  localparam int DCHK_DW_CHANNELS = 'h2C;
+  localparam int DCHK_OUT_H_SIZE = 'h2D;
+  localparam int DCHK_OUT_W_SIZE = 'h2E;
+  localparam int DCHK_IN_PIX_PITCH = 'h2F;
+  localparam int DCHK_K_RANGE = 'h34;
+  localparam int DCHK_POOL_MODE = 'h40;
+  localparam int DCHK_POOL_DIL = 'h41;
+  localparam int DCHK_POOL_CHANNELS = 'h42;
+  localparam int DCHK_POOL_OUT_FMT = 'h43;
+  localparam int DCHK_POOL_RESIDUAL = 'h44;
+  localparam int DCHK_POOL_GSHAPE = 'h45;
+  localparam int DCHK_POOL_GOUT = 'h46;
+
   `include "ri_log.svh"
   `include "ri_fp.svh"
   `include "ri_sparse_mem.svh"

@@ -518,11 +518,7 @@ class ri_ref_model;
         OP_DMA:     exec_dma(d, cmd, r, c);
         OP_COMPUTE: exec_compute(d, cmd, r, c);
         OP_POOL:    exec_pool(d, cmd, r, c);
-        default: begin
-          r.status = CPL_ABORTED;
-          r.err_class = ERR_DESC;
-          c.check_detail = 0;
-        end
+        default: desc_reject(DCHK_OPCODE, 0, r, c);
       endcase
       if (r.status == CPL_ABORTED && r.err_class == ERR_DESC)
         desc_report(r, c);
@@ -543,11 +539,21 @@ class ri_ref_model;
     write_record(idx, c);
   endfunction
 
-  // The log entry of a rejected descriptor (DESC, source CP, the descriptor address;
-  // info {word, code} where the model knows the check code).
+  // A rejected descriptor (command processor chapter, descriptor checks): ABORTED, DESC,
+  // err_info {word, code} of the first failing check, err_addr the descriptor address.
+  function void desc_reject(int code, int word, inout cpl_rec_t r, inout ri_exp_cpl_s c);
+    r.status = CPL_ABORTED;
+    r.err_class = ERR_DESC;
+    r.err_info = {16'h0, 8'(word), 8'(code)};
+    r.err_addr_lo = cur_desc_addr[31:0];
+    r.err_addr_hi = cur_desc_addr[39:32];
+    c.check_detail = 1;
+  endfunction
+
+  // The log entry of a rejected descriptor (DESC, source CP, the descriptor address,
+  // info {word, code}).
   function void desc_report(const ref cpl_rec_t r, const ref ri_exp_cpl_s c);
-    bit known = c.check_detail || r.err_info != 0;
-    cp_report(ERR_DESC, SRC_CP, cur_desc_addr, known ? r.err_info : 0, known ? 0 : '1);
+    cp_report(ERR_DESC, SRC_CP, cur_desc_addr, r.err_info);
   endfunction
 
   // The record write of expected record c at ring index idx: its bytes, its B response
@@ -617,9 +623,7 @@ class ri_ref_model;
     longint ab_at = -1;    // software abort point, -1 none
     op.from_bits(d);
     if (!op.check(d, cfg.SPM_BYTES)) begin
-      r.status = CPL_ABORTED;
-      r.err_class = ERR_DESC;
-      c.check_detail = 0;
+      desc_reject(op.chk_code, op.chk_word, r, c);
       return;
     end
     if (sw_abort_at.exists(r.desc_index)) begin
@@ -919,18 +923,7 @@ class ri_ref_model;
     st_bands = 0;
     st_halo = 0;
     if (!l.check(d, cfg.SPM_BYTES)) begin
-      r.status = CPL_ABORTED;
-      r.err_class = ERR_DESC;
-      c.check_detail = 0;
-      // A check whose code the model knows (BF16 alignment, band streaming): err_info
-      // {word, code}, err_addr the descriptor address, compared (the codes of the other
-      // checks are not modelled)
-      if (l.chk_code != 0) begin
-        r.err_info = {16'h0, 8'(l.chk_word), 8'(l.chk_code)};
-        r.err_addr_lo = cur_desc_addr[31:0];
-        r.err_addr_hi = cur_desc_addr[39:32];
-        c.check_detail = 1;
-      end
+      desc_reject(l.chk_code, l.chk_word, r, c);
       return;
     end
     ovl_step(l, cmd);
@@ -1230,16 +1223,7 @@ class ri_ref_model;
     l.from_bits(d);
     last_layer = l;
     if (!l.check(d, cfg.SPM_BYTES)) begin
-      r.status = CPL_ABORTED;
-      r.err_class = ERR_DESC;
-      c.check_detail = 0;
-      // a BF16 alignment check: err_info {word, code}, err_addr the descriptor address
-      if (l.chk_code != 0) begin
-        r.err_info = {16'h0, 8'(l.chk_word), 8'(l.chk_code)};
-        r.err_addr_lo = cur_desc_addr[31:0];
-        r.err_addr_hi = cur_desc_addr[39:32];
-        c.check_detail = 1;
-      end
+      desc_reject(l.chk_code, l.chk_word, r, c);
       return;
     end
     np = l.pixels();

@@ -4,7 +4,9 @@
 // extent overflows; each must complete with status ABORTED, error class DESC, err_addr
 // the descriptor address and err_info {descriptor word, check code} of the command
 // processor chapter (0x0001, 0x0103, 0x0413) while the queue continues (stop-on-error
-// off) and the good commands around them complete exactly as the model predicts.
+// off) and the good commands around them complete exactly as the model predicts. The
+// model predicts the rejections too; the test checks that its prediction is the
+// chapter's.
 class ri_test_desc_err extends ri_test_err_base;
   function new(ri_env e, string n);
     super.new(e, n);
@@ -62,9 +64,16 @@ class ri_test_desc_err extends ri_test_err_base;
     // a good store after the errors
     store_blob(l.out_base, l.out_h * l.out_row_pitch);
     submit();
-    for (int i = 0; i < 3; i++)
-      set_rec(rec_k(idx0 + i), CPL_ABORTED, ERR_DESC, 1, info[i],
-              ring_base + 64 * ((idx0 + i) & ((1 << ring_log2) - 1)));
+    // the model predicts the records (compared by the scoreboard); they must be the
+    // chapter's
+    for (int i = 0; i < 3; i++) begin
+      ri_exp_cpl_s e = env.model.exp_cpl[rec_k(idx0 + i)];
+      if (e.rec.status != CPL_ABORTED || e.rec.err_class != ERR_DESC || !e.check_detail ||
+          e.rec.err_info != info[i] || {e.rec.err_addr_hi, e.rec.err_addr_lo} !=
+          40'(ring_base + 64 * ((idx0 + i) & ((1 << ring_log2) - 1))))
+        ri_log::error($sformatf("model predicts status %0d class %0d info %08h, not %08h",
+                                e.rec.status, e.rec.err_class, e.rec.err_info, info[i]));
+    end
     wait_done();
     for (int i = 0; i < 3; i++)
       check_rec("rejected descriptor", idx0 + i, CPL_ABORTED, ERR_DESC, 1,
