@@ -79,8 +79,10 @@ class ri_layer;
   int  band_rows;      // output rows per band
   // result of the last check(): 0, or the BF16 alignment or band-streaming check code
   // and its descriptor word (the other checks are not given a code here)
-  int  chk_code;
+  int  chk_code;   // BF16 alignment or band-streaming check that failed, else 0
   int  chk_word;
+  int  dchk_code;  // any check that failed (command processor chapter's code), else 0
+  int  dchk_word;
   int  rsvd_bits;      // set non-zero to corrupt a reserved field (descriptor-check tests)
 
   // element sizes in bytes of the input (dtype) and of the output and residual (out_fmt)
@@ -285,12 +287,15 @@ class ri_layer;
   endfunction
 
   // Descriptor checks of the formats chapter for compute and pool, in the order and with
-  // the codes of the command processor chapter's table: chk_code and chk_word (the word
-  // of the failing field) name the first one that fails. Returns 1 when valid.
+  // the codes of the command processor chapter's table: dchk_code and dchk_word (the word
+  // of the failing field) name the first one that fails; chk_code and chk_word name it
+  // only when it is a BF16 alignment or band-streaming check. Returns 1 when valid.
   function bit check(bit [DESC_BITS-1:0] b, longint spm_bytes);
     int rw;
     chk_code = 0;
     chk_word = 0;
+    dchk_code = 0;
+    dchk_word = 0;
     if (opcode != OP_COMPUTE && opcode != OP_POOL) return fail(DCHK_OPCODE, 0);
     rw = lowest_word(b, rsvd_mask(ext_io && opcode == OP_COMPUTE));
     if (rw >= 0) return fail(DCHK_RSVD, rw);
@@ -330,18 +335,18 @@ class ri_layer;
       return fail(DCHK_K_RANGE, 4);
     chk_code = check_bf16();
     chk_word = bf16_chk_word(chk_code);
-    if (chk_code != 0) return 0;
-    if (ext_io) begin
+    if (chk_code == 0 && ext_io) begin
       chk_code = check_band(spm_bytes);
       chk_word = band_chk_word(chk_code);
-      return chk_code == 0;
     end
-    return 1;
+    dchk_code = chk_code;
+    dchk_word = chk_word;
+    return chk_code == 0;
   endfunction
 
   function bit fail(int code, int word);
-    chk_code = code;
-    chk_word = word;
+    dchk_code = code;
+    dchk_word = word;
     return 0;
   endfunction
 

@@ -923,7 +923,7 @@ class ri_ref_model;
     st_bands = 0;
     st_halo = 0;
     if (!l.check(d, cfg.SPM_BYTES)) begin
-      desc_reject(l.chk_code, l.chk_word, r, c);
+      desc_reject(l.dchk_code, l.dchk_word, r, c);
       return;
     end
     ovl_step(l, cmd);
@@ -1223,7 +1223,7 @@ class ri_ref_model;
     l.from_bits(d);
     last_layer = l;
     if (!l.check(d, cfg.SPM_BYTES)) begin
-      desc_reject(l.chk_code, l.chk_word, r, c);
+      desc_reject(l.dchk_code, l.dchk_word, r, c);
       return;
     end
     np = l.pixels();
