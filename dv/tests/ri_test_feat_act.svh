@@ -37,14 +37,17 @@ class ri_test_feat_act extends ri_test_feat_layer;
     wait_done();
   endtask
 
+  // The values are a function of the layer's tag and channel, not drawn, so the layer
+  // draws of the test are those it makes without them.
   function void subnormal_params(ri_layer l);
     byte unsigned b[];
+    int           h = l.tag * 37;
     if (l.out_fmt == 0) return;
     b = new[2];
     if (l.act == ACT_CLIP)
       for (int c = 0; c < l.out_c; c += 3) begin
-        bit [15:0] lo = {1'b1, 8'h00, 7'($urandom_range(127, 1))};
-        bit [15:0] hi = {1'($urandom_range(1)), 8'h00, 7'($urandom_range(127, 1))};
+        bit [15:0] lo = {1'b1, 8'h00, 7'(1 + (h + 11 * c) % 127)};
+        bit [15:0] hi = {1'((h + c) % 2), 8'h00, 7'(1 + (h + 29 * c) % 127)};
         b[0] = lo[7:0];
         b[1] = lo[15:8];
         env.put_ext(feat_par_ext + 16 * c + 8, b);
@@ -53,8 +56,8 @@ class ri_test_feat_act extends ri_test_feat_layer;
         env.put_ext(feat_par_ext + 16 * c + 10, b);
       end
     if (l.act == ACT_PWL) begin
-      int j = $urandom_range(63, 1);
-      bit [15:0] bp = {1'($urandom_range(1)), 8'h00, 7'($urandom_range(127, 1))};
+      int j = 1 + h % 63;
+      bit [15:0] bp = {1'(h % 2), 8'h00, 7'(1 + h % 127)};
       b[0] = bp[7:0];
       b[1] = bp[15:8];
       env.put_ext(feat_par_ext + 16 * l.out_c + 8 * j, b);
