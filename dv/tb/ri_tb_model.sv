@@ -393,6 +393,125 @@ module ri_tb_model;
 
   // BF16 element-alignment checks (codes 0x60..0x69 in check order, with their words)
   // and the command-overlap hazard flag, on hand-made descriptors.
+  // Codes and words of the command processor chapter's descriptor checks before the BF16
+  // ones, each on a valid INT8 3x3 convolution (or a 2x2 max pool, or a DMA load) with one
+  // field broken.
+  function automatic void check_desc_codes();
+    int nbad = 0;
+    for (int i = 0; i < 12; i++) begin
+      ri_layer l = new();
+      int code;
+      int word;
+      l.mode = MODE_CONV;
+      l.kh = 3;
+      l.kw = 3;
+      l.pad_top = 1;
+      l.pad_left = 1;
+      l.in_h = 4;
+      l.in_w = 4;
+      l.in_c = 8;
+      l.out_h = 4;
+      l.out_w = 4;
+      l.out_c = 8;
+      l.in_pix_pitch = 8;
+      l.in_row_pitch = 32;
+      l.out_pix_pitch = 8;
+      l.out_row_pitch = 32;
+      l.wt_base = 'h200;
+      l.param_base = 'h400;
+      l.out_base = 'h800;
+      case (i)
+        0: begin
+          code = 'h02;  // a reserved bit of word 1 (below)
+          word = 1;
+        end
+        1: begin
+          l.opcode = OP_POOL;
+          l.mode = POOL_MAX;
+          l.pad_top = 0;
+          l.pad_left = 0;
+          l.kh = 2;
+          l.kw = 2;
+          l.stride = 2;
+          l.out_h = 2;
+          l.out_w = 2;
+          l.ext_io = 1;
+          code = 'h03;
+          word = 1;
+        end
+        2: begin
+          l.mode = 3;
+          code = 'h20;
+          word = 1;
+        end
+        3: begin
+          l.kh = 0;
+          code = 'h21;
+          word = 1;
+        end
+        4: begin
+          l.stride = 3;
+          code = 'h23;
+          word = 1;
+        end
+        5: begin
+          l.dil = 9;
+          code = 'h24;
+          word = 1;
+        end
+        6: begin
+          l.in_w = 0;
+          code = 'h26;
+          word = 3;
+        end
+        7: begin
+          l.out_c = 0;
+          code = 'h2A;
+          word = 8;
+        end
+        8: begin
+          l.mode = MODE_MATMUL;
+          code = 'h2B;
+          word = 1;
+        end
+        9: begin
+          l.out_w = 3;
+          code = 'h2E;
+          word = 7;
+        end
+        10: begin
+          l.in_pix_pitch = 7;
+          code = 'h2F;
+          word = 4;
+        end
+        default: begin
+          l.in_buf = 1;  // a band field on a resident command: reserved, word 5
+          code = 'h02;
+          word = 5;
+        end
+      endcase
+      if (l.check(l.to_bits() | ((i == 0) ? (DESC_BITS'(1) << 36) : '0), CFG.SPM_BYTES) ||
+          l.dchk_code != code || l.dchk_word != word || l.chk_code != 0) begin
+        ri_log::error($sformatf("descriptor case %0d: code %02h word %0d (chk_code %02h), %s",
+                                i, l.dchk_code, l.dchk_word, l.chk_code,
+                                $sformatf("expected %02h word %0d", code, word)));
+        nbad++;
+      end
+    end
+    begin
+      ri_dma_op op = new();
+      op.row_bytes = 64;
+      op.rows = 0;
+      if (op.check(op.to_bits(), CFG.SPM_BYTES) || op.chk_code != 'h11 || op.chk_word != 5)
+        ri_log::error($sformatf("DMA rows 0: code %02h word %0d", op.chk_code, op.chk_word));
+      op.rows = 1;
+      op.spm_addr = CFG.SPM_BYTES - 32;
+      if (op.check(op.to_bits(), CFG.SPM_BYTES) || op.chk_code != 'h13 || op.chk_word != 4)
+        ri_log::error($sformatf("DMA extent: code %02h word %0d", op.chk_code, op.chk_word));
+    end
+    ri_log::info($sformatf("descriptor checks: 14 cases, %0d wrong", nbad));
+  endfunction
+
   task automatic check_desc_rules();
     ri_layer l = new();
     ri_layer v;
@@ -500,6 +619,7 @@ module ri_tb_model;
     check_fp_random(300000);
     check_outpath();
     check_desc_rules();
+    check_desc_codes();
     check_fmt_cases();
     g.max_hw   = (CFG.NUM_LANES < 16) ? 6 : 9;
     g.max_c    = (CFG.NUM_LANES < 16) ? 24 : 72;
