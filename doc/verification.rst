@@ -324,7 +324,9 @@ Python cross-check
 
 ``ri_tb_model`` runs random small INT8 and BF16 layers of every mode and sparsity
 pattern through the model alone (no DUT, seconds). It checks the BBCSR encoder against
-the decoder, the INT8 and BF16 grouping rules against their definitions, the binary32 and
+the decoder, the format checks on fourteen corrupted images and the descriptor check
+codes on fourteen broken descriptors against the decoder and command processor
+chapters, the INT8 and BF16 grouping rules against their definitions, the binary32 and
 BF16 operations, requantization, output paths and pooling against hand-computed cases,
 and the binary32 operations against the C reference of the floating-point cell bench on
 random operands (including subnormal, infinite, NaN, huge and nearly cancelling values);
