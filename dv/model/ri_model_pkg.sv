@@ -6,6 +6,7 @@
 package ri_model_pkg;
   import ri_cfg_pkg::*;
   import ri_pkg::*;
+  import ri_reg_pkg::*;
 
   // One stored weight tile as decoded from a BBCSR image.
   typedef struct {
@@ -65,7 +66,59 @@ package ri_model_pkg;
     bit          irq_en;
     bit          check_detail; // compare err_info / err_addr
     bit          check_class;  // compare err_class
+    bit [31:0]   info_dc;      // with check_detail: err_info bits not predicted
+    bit          addr_dc;      // with check_detail: err_addr not predicted
   } ri_exp_cpl_s;
+
+  // One error report as the error log sees it (errors chapter, Error reports and
+  // First-error capture), in the order the model predicts them.
+  typedef struct {
+    int          cls;          // err_class_e
+    int          src;          // err_src_e, -1 not predicted
+    longint      addr;
+    bit [31:0]   info;
+    bit [31:0]   info_dc;      // info bits not predicted
+    bit          addr_dc;      // address not predicted
+    int          tag;          // tag of the command executing at capture, -1 not predicted
+    bit          made;         // certainly made
+    bit          sure;         // made, and its place in the order is fixed
+    int          cmd;          // model command it belongs to, -1 none
+  } ri_err_rep_s;
+
+  // Descriptor check codes of the command processor chapter (err_info[7:0] of a rejected
+  // descriptor, the descriptor word in err_info[15:8]); the BF16 alignment and the
+  // band-streaming codes are in ri_layer.
+  localparam int DCHK_OPCODE = 'h01;
+  localparam int DCHK_RSVD = 'h02;
+  localparam int DCHK_EXT_IO = 'h03;
+  localparam int DCHK_DMA_ROW_BYTES = 'h10;
+  localparam int DCHK_DMA_ROWS = 'h11;
+  localparam int DCHK_DMA_PLANES = 'h12;
+  localparam int DCHK_DMA_EXTENT = 'h13;
+  localparam int DCHK_MODE = 'h20;
+  localparam int DCHK_KH = 'h21;
+  localparam int DCHK_KW = 'h22;
+  localparam int DCHK_STRIDE = 'h23;
+  localparam int DCHK_DIL = 'h24;
+  localparam int DCHK_IN_H = 'h25;
+  localparam int DCHK_IN_W = 'h26;
+  localparam int DCHK_IN_C = 'h27;
+  localparam int DCHK_OUT_H = 'h28;
+  localparam int DCHK_OUT_W = 'h29;
+  localparam int DCHK_OUT_C = 'h2A;
+  localparam int DCHK_MATMUL_SHAPE = 'h2B;
+  localparam int DCHK_DW_CHANNELS = 'h2C;
+  localparam int DCHK_OUT_H_SIZE = 'h2D;
+  localparam int DCHK_OUT_W_SIZE = 'h2E;
+  localparam int DCHK_IN_PIX_PITCH = 'h2F;
+  localparam int DCHK_K_RANGE = 'h34;
+  localparam int DCHK_POOL_MODE = 'h40;
+  localparam int DCHK_POOL_DIL = 'h41;
+  localparam int DCHK_POOL_CHANNELS = 'h42;
+  localparam int DCHK_POOL_OUT_FMT = 'h43;
+  localparam int DCHK_POOL_RESIDUAL = 'h44;
+  localparam int DCHK_POOL_GSHAPE = 'h45;
+  localparam int DCHK_POOL_GOUT = 'h46;
 
   `include "ri_log.svh"
   `include "ri_fp.svh"
@@ -78,6 +131,8 @@ package ri_model_pkg;
   `include "ri_dma_op.svh"
   `include "ri_err_map.svh"
   `include "ri_fifo_par.svh"
+  `include "ri_bus_faults.svh"
+  `include "ri_errlog_model.svh"
   `include "ri_ref_model.svh"
 
 endpackage

@@ -264,6 +264,22 @@ module ri_tb_model;
         ri_outpath::bf16_act(16'h8000, ACT_CLIP, 16'h0000, 16'h3F80, t, seg) != 16'h8000 ||
         ri_outpath::bf16_act(16'h0000, ACT_CLIP, 16'h8000, 16'h8000, t, seg) != 16'h0000)
       ri_log::error("bf16 clipped ReLU cases");
+    // subnormal bounds read as zero of their sign: [-sub, +sub] clips to -0 and +0
+    if (ri_outpath::bf16_act(16'hBF80, ACT_CLIP, 16'h8001, 16'h007F, t, seg) != 16'h8000 ||
+        ri_outpath::bf16_act(16'h3F80, ACT_CLIP, 16'h8001, 16'h007F, t, seg) != 16'h0000 ||
+        ri_outpath::bf16_act(16'h8000, ACT_CLIP, 16'h0040, 16'h3F80, t, seg) != 16'h8000 ||
+        ri_outpath::bf16_act(16'hBF80, ACT_CLIP, 16'h0040, 16'h3F80, t, seg) != 16'h0000)
+      ri_log::error("bf16 clipped ReLU with subnormal bounds");
+    // a subnormal breakpoint reads as zero: +0 lies in the segment of a breakpoint 0x0001
+    begin
+      ri_pwl_s ts = t;
+      ts.bp[1] = 16'h0001;
+      y16 = ri_outpath::pwl_bf16(ts, 16'h0000, seg);
+      if (seg != 1) ri_log::error($sformatf("pwl bf16 subnormal breakpoint: segment %0d", seg));
+      ts.bp[1] = 16'h0040;
+      y16 = ri_outpath::pwl_bf16(ts, 16'h8000, seg);
+      if (seg != 1) ri_log::error($sformatf("pwl bf16 subnormal breakpoint: segment %0d", seg));
+    end
     // BF16 operands, INT8 output: f2i(fmul(fadd(acc, bias), scale))
     begin
       longint q[4];
@@ -377,6 +393,125 @@ module ri_tb_model;
 
   // BF16 element-alignment checks (codes 0x60..0x69 in check order, with their words)
   // and the command-overlap hazard flag, on hand-made descriptors.
+  // Codes and words of the command processor chapter's descriptor checks before the BF16
+  // ones, each on a valid INT8 3x3 convolution (or a 2x2 max pool, or a DMA load) with one
+  // field broken.
+  function automatic void check_desc_codes();
+    int nbad = 0;
+    for (int i = 0; i < 12; i++) begin
+      ri_layer l = new();
+      int code;
+      int word;
+      l.mode = MODE_CONV;
+      l.kh = 3;
+      l.kw = 3;
+      l.pad_top = 1;
+      l.pad_left = 1;
+      l.in_h = 4;
+      l.in_w = 4;
+      l.in_c = 8;
+      l.out_h = 4;
+      l.out_w = 4;
+      l.out_c = 8;
+      l.in_pix_pitch = 8;
+      l.in_row_pitch = 32;
+      l.out_pix_pitch = 8;
+      l.out_row_pitch = 32;
+      l.wt_base = 'h200;
+      l.param_base = 'h400;
+      l.out_base = 'h800;
+      case (i)
+        0: begin
+          code = 'h02;  // a reserved bit of word 1 (below)
+          word = 1;
+        end
+        1: begin
+          l.opcode = OP_POOL;
+          l.mode = POOL_MAX;
+          l.pad_top = 0;
+          l.pad_left = 0;
+          l.kh = 2;
+          l.kw = 2;
+          l.stride = 2;
+          l.out_h = 2;
+          l.out_w = 2;
+          l.ext_io = 1;
+          code = 'h03;
+          word = 1;
+        end
+        2: begin
+          l.mode = 3;
+          code = 'h20;
+          word = 1;
+        end
+        3: begin
+          l.kh = 0;
+          code = 'h21;
+          word = 1;
+        end
+        4: begin
+          l.stride = 3;
+          code = 'h23;
+          word = 1;
+        end
+        5: begin
+          l.dil = 9;
+          code = 'h24;
+          word = 1;
+        end
+        6: begin
+          l.in_w = 0;
+          code = 'h26;
+          word = 3;
+        end
+        7: begin
+          l.out_c = 0;
+          code = 'h2A;
+          word = 8;
+        end
+        8: begin
+          l.mode = MODE_MATMUL;
+          code = 'h2B;
+          word = 1;
+        end
+        9: begin
+          l.out_w = 3;
+          code = 'h2E;
+          word = 7;
+        end
+        10: begin
+          l.in_pix_pitch = 7;
+          code = 'h2F;
+          word = 4;
+        end
+        default: begin
+          l.in_buf = 1;  // a band field on a resident command: reserved, word 5
+          code = 'h02;
+          word = 5;
+        end
+      endcase
+      if (l.check(l.to_bits() | ((i == 0) ? (DESC_BITS'(1) << 36) : '0), CFG.SPM_BYTES) ||
+          l.dchk_code != code || l.dchk_word != word || l.chk_code != 0) begin
+        ri_log::error($sformatf("descriptor case %0d: code %02h word %0d (chk_code %02h), %s",
+                                i, l.dchk_code, l.dchk_word, l.chk_code,
+                                $sformatf("expected %02h word %0d", code, word)));
+        nbad++;
+      end
+    end
+    begin
+      ri_dma_op op = new();
+      op.row_bytes = 64;
+      op.rows = 0;
+      if (op.check(op.to_bits(), CFG.SPM_BYTES) || op.chk_code != 'h11 || op.chk_word != 5)
+        ri_log::error($sformatf("DMA rows 0: code %02h word %0d", op.chk_code, op.chk_word));
+      op.rows = 1;
+      op.spm_addr = CFG.SPM_BYTES - 32;
+      if (op.check(op.to_bits(), CFG.SPM_BYTES) || op.chk_code != 'h13 || op.chk_word != 4)
+        ri_log::error($sformatf("DMA extent: code %02h word %0d", op.chk_code, op.chk_word));
+    end
+    ri_log::info($sformatf("descriptor checks: 14 cases, %0d wrong", nbad));
+  endfunction
+
   task automatic check_desc_rules();
     ri_layer l = new();
     ri_layer v;
@@ -484,6 +619,8 @@ module ri_tb_model;
     check_fp_random(300000);
     check_outpath();
     check_desc_rules();
+    check_desc_codes();
+    check_fmt_cases();
     g.max_hw   = (CFG.NUM_LANES < 16) ? 6 : 9;
     g.max_c    = (CFG.NUM_LANES < 16) ? 24 : 72;
     g.max_m    = (CFG.NUM_LANES < 16) ? 12 : 24;
@@ -699,6 +836,83 @@ module ri_tb_model;
   // element (NaN), BF16 global average of 1, 2, 3, -0 with scale 0.25 (1.5), and INT8
   // average 3x3 stride 1 pad 1 (every window holds the four elements and five padding
   // zeros: 6 with the same reciprocal of 4 gives 2).
+  // One format-check case: name and the expected check, block row, position, address.
+  typedef struct {
+    string name;
+    int    check;
+    int    brow;
+    int    tpos;
+    int    addr;
+  } fcase_s;
+
+  // Format checks of the weight stream decoder chapter on a dense INT8 image of three
+  // block rows of four tiles (headers at 32, column indices at 80, values at 104): each
+  // case corrupts one or two fields (or poisons one lane) and expects the chapter's check,
+  // block row, tile position and item address.
+  function automatic void check_fmt_cases();
+    fcase_s       cs[$];
+    ri_wmat       w = new(12, 16);
+    byte unsigned img[];
+    byte unsigned mem[];
+    bit           pois[];
+    int           tiles;
+    int           vb;
+    ri_tile_s     tl[$];
+    ri_fmt_err_s  e;
+    ri_bbcsr::encode(w, 1, img, tiles, vb);
+    if (tiles != 12 || ri_bbcsr::hdr_off(3) != 32 || ri_bbcsr::col_off(3, 12) != 80) begin
+      ri_log::error($sformatf("format cases: image layout %0d tiles", tiles));
+      return;
+    end
+    cs = '{'{"popcount", FMT_POPCOUNT, 1, 1, 52}, '{"zero count", FMT_ZERO_COUNT, 1, 2, 56},
+           '{"zero count with a pattern", FMT_POPCOUNT, 1, 3, 60},
+           '{"column range", FMT_COL_RANGE, 1, 2, 92},
+           '{"first column range before popcount", FMT_COL_RANGE, 1, 0, 88},
+           '{"column order", FMT_COL_ORDER, 1, 2, 92},
+           '{"pointer order", FMT_PTR_ORDER, 2, 0, 16},
+           '{"pointer 0 bound", FMT_PTR_BOUND, 0, 0, 0},
+           '{"pointer 3 bound", FMT_PTR_BOUND, 3, 0, 24},
+           '{"value bytes of the last tile", FMT_VAL_BYTES, 1, 3, 60},
+           '{"value bytes of an empty row", FMT_VAL_BYTES, 1, 0, 16},
+           '{"poisoned pointer", FMT_POISON, 1, 0, 8},
+           '{"poisoned header", FMT_POISON, 1, 0, 48},
+           '{"poisoned column", FMT_POISON, 1, 0, 88}};
+    foreach (cs[i]) begin
+      mem = new[img.size() + 64];
+      pois = new[img.size() + 64];
+      foreach (mem[j]) mem[j] = (j < img.size()) ? img[j] : 0;
+      foreach (pois[j]) pois[j] = 0;
+      case (i)
+        0: mem[52 + 2] = 15;  // tile 5 count
+        1: {mem[56], mem[57], mem[58], mem[59]} = '0;  // tile 6 pattern and count
+        2: {mem[60 + 2], mem[60 + 3]} = '0;  // tile 7 count
+        3: mem[92] = 4;  // tile 6 column = kc
+        4: begin
+          mem[88] = 9;  // tile 4 column
+          mem[48 + 2] = 3;  // and its count
+        end
+        5: mem[92] = 1;  // tile 6 column = tile 5's
+        6: mem[16] = 3;  // pointer 2 tiles below pointer 1 (4)
+        7: mem[0] = 13;  // pointer 0 tiles > 12
+        8: mem[24 + 4] = 193;  // pointer 3 value offset > 192
+        9: mem[16 + 4] = 127;  // pointer 2 value offset: row 1 holds 63 bytes
+        10: mem[16] = 4;  // row 1 empty, its offsets 64 and 128
+        11: for (int j = 8; j < 16; j++) pois[j] = 1;
+        12: for (int j = 48; j < 56; j++) pois[j] = 1;
+        13: for (int j = 88; j < 96; j++) pois[j] = 1;
+        default: ;
+      endcase
+      ri_bbcsr::decode(mem, pois, 0, 3, 4, tiles, vb, tl, e);
+      if (!e.fail || e.check != cs[i].check || e.brow != cs[i].brow || e.tpos != cs[i].tpos ||
+          e.addr != cs[i].addr)
+        ri_log::error($sformatf("format case %s: fail %0d check %0d row %0d pos %0d addr %0d, %s",
+                                cs[i].name, e.fail, e.check, e.brow, e.tpos, e.addr,
+                                $sformatf("expected check %0d row %0d pos %0d addr %0d",
+                                          cs[i].check, cs[i].brow, cs[i].tpos, cs[i].addr)));
+    end
+    ri_log::info($sformatf("format checks: %0d corrupted images decoded", cs.size()));
+  endfunction
+
   function automatic void check_pool_cases(ri_ref_model m, int i0);
     int cases[5][4] = '{'{POOL_MAX, 0, 2, 16'h07}, '{POOL_AVG, 0, 2, 16'h02},
                         '{POOL_MAX, 1, 2, 16'h7FC0}, '{POOL_GAVG, 1, 1, 16'h3FC0},
