@@ -19,17 +19,19 @@ ri_vpp_pool_org window origins and base addresses of a pool job's pixels
 ri_vpp_addr     output address of each pixel of the job
 ri_vpp_pipe     row pipeline: control fields and parameters beside ``NUM_LANES`` lanes
 ri_vpp_lane     one lane: integer requantization, residual, INT8 sum, PWL, activation
-ri_vpp_lane_fp  binary32 front of a lane: bias ``fadd`` or ``i2f``, ``fmul``, ``f2i``,
-                BF16 residual ``fadd``
+ri_vpp_mul      the lane multiplier, shared by ``t = a * mult`` (INT8 rows) and
+                ``fmul(f, scale)`` (binary32 rows)
+ri_vpp_lane_fp  binary32 front of a lane: bias ``fadd`` or ``i2f``, ``f2i``, BF16
+                residual ``fadd``
 ri_vpp_xpose    transpose buffer and the write port
 ri_vpp_top      the sub-blocks, parity error injection (FIFO IDs 16 to 20, common cell
                 ``ri_fifo_inj``) and the error report
 =============== ==========================================================================
 
 The binary32 cells are common cells (``rtl/common``, listed in ``rtl/vpp/vpp.f`` until
-they move to the common list): ``ri_fp32_mul`` (``fmul``), ``ri_fp_cvt_i2f``,
-``ri_fp_cvt_f2i``, ``ri_fp_cvt_f2bf``; the lanes also use ``ri_fp32_add`` and
-``ri_bf16_mul``. Each has the ports ``i_clk``, ``i_en`` (advance every register of the
+they move to the common list): ``ri_fp_cvt_i2f``, ``ri_fp_cvt_f2i``, ``ri_fp_cvt_f2bf``;
+the lanes also use ``ri_fp32_add`` and ``ri_bf16_mul``. A lane's ``fmul`` is not the
+common cell ``ri_fp32_mul`` but ``ri_vpp_mul`` (below), with the same results. Each has the ports ``i_clk``, ``i_en`` (advance every register of the
 cell), operands, result, and a parameter ``STAGES`` (latency in enabled cycles):
 
 ============== ======= ====================================================================
@@ -227,24 +229,30 @@ Lane pipeline
 
 Parameter fields travel in the shared row pipeline and reach each lane at the stage that
 uses them. One row enters per cycle; nothing stalls. Each stage holds at most one
-16 x 16 class multiply or two 32-bit adds. The binary32 cells of a lane advance only while
-a row of a layer with BF16 operands or BF16 output is in their stages (operand gating);
-INT8 layers leave them still.
+multiply by a 16-bit operand (stage 4 holds two side by side, 32 x 17 and 32 x 16, each
+as deep as a 16 x 16 multiply plus a wider final add) or two 32-bit adds. The binary32
+cells of a lane advance only while a row of a layer with BF16 operands or BF16 output is
+in their stages (operand gating); INT8 layers leave them still. The lane multiplier
+(stages 4 to 6) advances with every row.
 
 ======= ==========================================================================
 stage   operation (per lane)
 ======= ==========================================================================
 1       ``a = acc + bias`` (32-bit wrap); ``d = res - res_zp`` (INT8 residual, else 0);
         BF16 operands: ``fadd(acc, bias)`` part 1
-2       four 17 x 17 signed partial products of ``a`` and ``mult``; ``u = d * res_mult``;
-        ``fadd`` part 2; INT8 operands: ``i2f(a)`` part 1
-3       middle sum and low word of ``t``; ``v = (u >>> res_shift) + u[res_shift-1]``;
-        ``f`` = ``fadd`` or ``i2f`` result
-4       high word: ``t = a * mult`` exact; ``fmul(f, scale)`` part 1
-5       ``q = t >>> shift`` saturated to 26 bits; round bit ``t[shift-1]``; ``fmul`` part 2
-6       ``g = fmul(f, scale)``; ``q``, round bit, ``v`` wait for the binary32 path
-7-8     ``f2i(g)`` (BF16 operands, INT8 output); BF16 output with residual:
-        ``g = fadd(g, bf2f(res))``
+2       ``u = d * res_mult``; ``fadd`` part 2; INT8 operands: ``i2f(a)`` part 1
+3       ``v = (u >>> res_shift) + u[res_shift-1]``; ``f`` = ``fadd`` or ``i2f`` result
+4       lane multiplier part 1: the partial products ``x * y[15:0]`` (32 x 17) and
+        ``x * y[31:16]`` (32 x 16), with ``x, y = a, mult`` (INT8 rows) or the 24-bit
+        significands of ``f`` and ``scale`` (binary32 rows); ``fmul``'s sign, exponent
+        sum and special cases
+5       part 2: the low 48 bits of the product and their carry
+6       part 3: INT8 rows, the high 16 bits: ``t = a * mult`` exact; binary32 rows,
+        normalization and rounding: ``g = fmul(f, scale)``
+7       ``q = t >>> shift`` saturated to 26 bits; round bit ``t[shift-1]``;
+        ``f2i(g)`` (BF16 operands, INT8 output) part 1; BF16 output with residual:
+        ``g = fadd(g, bf2f(res))`` part 1
+8       ``q``, round bit and ``v`` wait; ``f2i`` or the residual ``fadd`` part 2
 9       INT8 output: ``y = clamp(q + round + v + out_zp, -128, 127)`` (``q`` is the
         integer result or ``f2i(g)`` without a round bit); BF16 output: ``y = f2bf(g)``
 10      PWL compares and group popcounts; BF16 NaN flag
@@ -257,6 +265,15 @@ stage   operation (per lane)
 16      BF16: ``z = f2bf(...)``
 17      activation: none; ReLU; clipped ReLU; PWL (a BF16 NaN ``y`` passes as NaN)
 ======= ==========================================================================
+
+The lane multiplier serves both paths because a row takes exactly one of them: an INT8
+row (INT8 operands and INT8 output) uses ``t`` and leaves the binary32 front still; a row
+with BF16 operands or BF16 output uses ``g`` and ignores ``t``. Both products use the
+``mult`` field (the binary32 ``scale`` of a BF16 layer), so the record gives the
+multiplier its operand at stage 3 in either case. The binary32 product is the
+significand product in the low 48 bits of the same array, normalized and rounded exactly
+as the common cell ``ri_fp32_mul`` (unit bench ``vpp_mul`` compares the two on random,
+special and tie operands, and the integer product against the exact 64-bit product).
 
 ``(t + 2^(s-1)) >> s`` equals ``(t >> s) + t[s-1]``, so rounding needs no 65-bit add and
 cannot overflow; the residual shift uses the same identity. ``q`` is saturated to 26 bits

@@ -1,12 +1,13 @@
 // ri_vpp_lane: one post-processor lane, the output path of one accumulator value per cycle
 // (numerics chapter, Output path; PWL table). Integer stages:
 //   st1  a = acc + bias (INT32, wraps); d = res - res_zp (residual off: d = 0)
-//   st2  four 17 x 17 signed partial products of a * mult; u = d * res_mult (exact)
-//   st3  middle sum and low word of the 64-bit product; v = (u >>> res_shift) + round
-//   st4  high word: t = a * mult exact
-//   st5  q = t >>> shift, round bit t[shift-1]; q saturated to 26 bits (|v| < 2^23, so
+//   st2  u = d * res_mult (exact); a waits for the binary32 front's f (st3)
+//   st3  v = (u >>> res_shift) + round
+//   st4-6 the lane multiplier (ri_vpp_mul), shared with the binary32 front: t = a * mult
+//        exact (INT8 rows), or g = fmul(f, scale) (binary32 rows)
+//   st7  q = t >>> shift, round bit t[shift-1]; q saturated to 26 bits (|v| < 2^23, so
 //        the clamped sum cannot change)
-//   st6-8 q, round bit and v wait for the binary32 front (ri_vpp_lane_fp), which gives
+//   st8  q, round bit and v wait for the binary32 front (ri_vpp_lane_fp), which gives
 //        f2i(g) (BF16 operands, INT8 output) and g (BF16 output) at st8
 //   st9  INT8 output: y = clamp(q + round + v + out_zp, -128, 127); BF16: y = f2bf(g)
 //   st10 PWL: bp_j <= y for j = 1..63 (keys from ri_vpp_tbl), counted in groups of 8
@@ -39,15 +40,13 @@ module ri_vpp_lane
     input  logic [    7:0]         i_res_zp,
     input  logic [   15:0]         i_fres,       // residual element (BF16)
     // stage 1
-    input  logic [   31:0]         i_mult,
     input  logic [   15:0]         i_res_mult,
     // stage 2
     input  logic [    4:0]         i_res_shift,
     // stage 3
-    input  logic [   31:0]         i_scale,
-    // stage 4
-    input  logic [    5:0]         i_shift,
+    input  logic [   31:0]         i_mult,       // INT32 multiplier, or binary32 scale
     // stage 6
+    input  logic [    5:0]         i_shift,
     input  logic                   i_fres_en,    // BF16 output adds the residual
     // stage 8
     input  logic                   i_bf8,        // BF16 output
@@ -70,7 +69,9 @@ module ri_vpp_lane
 
   localparam int unsigned SAT_W = 26;  // width q is saturated to before the sum
   localparam int unsigned NG = NE / 8;  // breakpoint groups of 8
-  localparam int unsigned Q_FIRST = 5;  // first stage holding q
+  localparam int unsigned V_FIRST = 4;  // first stage holding v after its round
+  localparam int unsigned V_LAST = 8;  // last stage holding v
+  localparam int unsigned Q_FIRST = 7;  // first stage holding q
   localparam int unsigned Q_LAST = 8;  // last stage holding q
   localparam int unsigned Y_FIRST = 9;  // first stage holding y
   localparam int unsigned NFP = 8;  // binary32 front stages
@@ -102,82 +103,60 @@ module ri_vpp_lane
     end
   end
 
-  // ------------------------------------------------------------ st2: partial products
-  logic signed [16:0] a_hi;
-  logic signed [16:0] a_lo;
-  logic signed [16:0] m_hi;
-  logic signed [16:0] m_lo;
-  logic        [31:0] p_ll_r;  // a_lo * m_lo, an unsigned 32-bit value
-  logic signed [33:0] p_lh_r;  // a_lo * m_hi
-  logic signed [33:0] p_hl_r;  // a_hi * m_lo
-  logic signed [31:0] p_hh_r;  // a_hi * m_hi, within 32 signed bits
+  // ------------------------------------------------------------ st2-3: residual, a waits
+  logic        [31:0] a2_r;
+  logic        [31:0] a3_r;
   logic signed [24:0] u_r;  // (res - res_zp) * res_mult, |u| < 2^23
-
-  assign a_hi = {a_r[31], a_r[31:16]};
-  assign a_lo = {1'b0, a_r[15:0]};
-  assign m_hi = {i_mult[31], i_mult[31:16]};
-  assign m_lo = {1'b0, i_mult[15:0]};
-
-  always_ff @(posedge i_clk) begin
-    if (i_vld[1]) begin
-      p_ll_r <= 32'(a_lo * m_lo);
-      p_lh_r <= a_lo * m_hi;
-      p_hl_r <= a_hi * m_lo;
-      p_hh_r <= 32'(a_hi * m_hi);
-      u_r    <= 25'(d_r * $signed(i_res_mult));
-    end
-  end
-
-  // ------------------------------------------------------------ st3: middle and low word
-  // t = p_hh * 2^32 + (p_lh + p_hl) * 2^16 + p_ll
-  logic signed [34:0] mid;
-  logic        [32:0] lo_sum;
-  logic signed [18:0] mid_hi_r;
-  logic        [31:0] t_lo_r;
-  logic               carry_r;
-  logic signed [31:0] p_hh2_r;
   logic signed [31:0] u_ext;
   logic signed [24:0] v3_r;
 
-  assign mid    = 35'(p_lh_r) + 35'(p_hl_r);
-  assign lo_sum = {1'b0, p_ll_r} + {1'b0, mid[15:0], 16'h0};
-  assign u_ext  = 32'(u_r);
+  assign u_ext = 32'(u_r);
 
   always_ff @(posedge i_clk) begin
+    if (i_vld[1]) begin
+      a2_r <= a_r;
+      u_r  <= 25'(d_r * $signed(i_res_mult));
+    end
     if (i_vld[2]) begin
-      mid_hi_r <= mid[34:16];
-      t_lo_r <= lo_sum[31:0];
-      carry_r <= lo_sum[32];
-      p_hh2_r <= p_hh_r;
+      a3_r <= a2_r;
       // (u + 2^(s-1)) >> s = (u >> s) + u[s-1]; cannot overflow 25 bits
       v3_r <= 25'(u_ext >>> i_res_shift) + 25'((i_res_shift != 5'd0) && u_ext[i_res_shift-5'd1]);
     end
   end
 
-  // ------------------------------------------------------------ st4: high word
-  logic signed [63:0] t_r;
-  logic        [31:0] t_hi;
-  logic signed [24:0] v4_r;
+  // ------------------------------------------------------------ st4-6: multiplier
+  logic [          63:0]       t6;  // t (INT8 row) or g in [31:0] (binary32 row)
+  logic [          31:0]       f3;  // binary32 front's f at stage 3
+  logic [V_LAST:V_FIRST][24:0] v_r;  // v, carried to stage 8
 
-  assign t_hi = p_hh2_r + 32'(mid_hi_r) + 32'(carry_r);
+  ri_vpp_mul u_mul (
+      .i_clk(i_clk),
+      .i_en (i_vld[5:3]),
+      .i_fp (fp_r[3]),
+      .i_a  (a3_r),
+      .i_f  (f3),
+      .i_m  (i_mult),
+      .o_res(t6)
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_vld[3]) begin
-      t_r  <= {t_hi, t_lo_r};
-      v4_r <= v3_r;
+      v_r[V_FIRST] <= v3_r;
+    end
+    for (int unsigned k = V_FIRST + 1; k <= V_LAST; k++) begin
+      if (i_vld[k-1]) v_r[k] <= v_r[k-1];
     end
   end
 
-  // ------------------------------------------------------------ st5: shift
+  // ------------------------------------------------------------ st7: shift
   logic signed [          63:0]            q_sh;
   logic        [Q_LAST:Q_FIRST][SAT_W-1:0] q_r;  // q saturated, carried to stage 8
   logic        [Q_LAST:Q_FIRST]            rbit_r;
-  logic        [Q_LAST:Q_FIRST][     24:0] v_r;
 
-  assign q_sh = t_r >>> i_shift;
+  assign q_sh = $signed(t6) >>> i_shift;
 
   always_ff @(posedge i_clk) begin
-    if (i_vld[4]) begin
+    if (i_vld[Q_FIRST-1]) begin
       if (q_sh > 64'(2 ** (SAT_W - 1) - 1)) begin
         q_r[Q_FIRST] <= SAT_W'(2 ** (SAT_W - 1) - 1);
       end else if (q_sh < -64'(2 ** (SAT_W - 1))) begin
@@ -185,14 +164,12 @@ module ri_vpp_lane
       end else begin
         q_r[Q_FIRST] <= q_sh[SAT_W-1:0];
       end
-      rbit_r[Q_FIRST] <= (i_shift != 6'd0) && t_r[i_shift-6'd1];
-      v_r[Q_FIRST]    <= v4_r;
+      rbit_r[Q_FIRST] <= (i_shift != 6'd0) && t6[i_shift-6'd1];
     end
     for (int unsigned k = Q_FIRST + 1; k <= Q_LAST; k++) begin
       if (i_vld[k-1]) begin
         q_r[k]    <= q_r[k-1];
         rbit_r[k] <= rbit_r[k-1];
-        v_r[k]    <= v_r[k-1];
       end
     end
   end
@@ -216,7 +193,8 @@ module ri_vpp_lane
       .i_acc   (i_acc),
       .i_bias  (i_bias),
       .i_a     (a_r),
-      .i_scale (i_scale),
+      .o_f     (f3),
+      .i_g     (t6[31:0]),
       .i_res_en(i_fres_en),
       .i_res   (fres_r[6]),
       .o_q     (fq8),
@@ -239,7 +217,7 @@ module ri_vpp_lane
     end else begin
       q_sel = fq8[SAT_W-1:0];
     end
-    y_wide = (SAT_W + 2)'(q_sel) + (SAT_W + 2)'($signed(v_r[Q_LAST])) +
+    y_wide = (SAT_W + 2)'(q_sel) + (SAT_W + 2)'($signed(v_r[V_LAST])) +
         (SAT_W + 2)'($signed(i_zp8)) + (SAT_W + 2)'(rbit_r[Q_LAST] && !i_fq8);
   end
 

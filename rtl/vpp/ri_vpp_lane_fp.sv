@@ -4,10 +4,12 @@
 // stages (operand gating), so the data of a row stays aligned with the row pipeline:
 //   st1-3 BF16 operands: f = fadd(acc, bias) (ri_fp32_add, 3 stages);
 //         INT8 operands: f = i2f(a) of the lane's a = acc + bias (st1), 2 stages
-//   st4-6 g = fmul(f, scale) (ri_fp32_mul, 3 stages)
+//   st4-6 g = fmul(f, scale) in the lane's multiplier (ri_vpp_mul, shared with the
+//         integer requantization): o_f out at stage 3, i_g back at stage 6
 //   st7-8 q = f2i(g) (INT8 output, 2 stages); residual g = fadd(g, bf2f(res)) (BF16
 //         output with residual, 2 stages), else g delayed
-// Outputs at stage 8: o_q (INT32) and o_g (binary32). Latency: 8 cycles, no stall.
+// Outputs: o_f at stage 3; o_q (INT32) and o_g (binary32) at stage 8. Latency: 8 cycles
+// with the multiplier's three, no stall.
 module ri_vpp_lane_fp
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -23,8 +25,9 @@ module ri_vpp_lane_fp
     // stage 1
     input  logic [   31:0] i_a,       // acc + bias, INT32 (INT8 operands)
     // stage 3
-    input  logic [   31:0] i_scale,
+    output logic [   31:0] o_f,       // f = fadd(acc, bias) or i2f(a)
     // stage 6
+    input  logic [   31:0] i_g,       // g = fmul(f, scale) from the lane multiplier
     input  logic           i_res_en,  // add the BF16 residual
     input  logic [   15:0] i_res,     // BF16 residual element
     // stage 8
@@ -34,7 +37,7 @@ module ri_vpp_lane_fp
 
   localparam int unsigned ADD_ST = 3;  // bias adder stages
   localparam int unsigned I2F_ST = 2;
-  localparam int unsigned MUL_ST = 3;
+  localparam int unsigned MUL_ST = 3;  // lane multiplier stages
   localparam int unsigned F2I_ST = 2;
   localparam int unsigned RES_ST = 2;
 
@@ -81,17 +84,11 @@ module ri_vpp_lane_fp
   end
 
   // ------------------------------------------------------------ st4-6: g = f * scale
+  // The product is formed by the lane's multiplier (ri_vpp_mul) from o_f.
   logic [31:0] g6;
 
-  ri_fp32_mul #(
-      .STAGES(MUL_ST)
-  ) u_scale_mul (
-      .i_clk (i_clk),
-      .i_en  (win(i_fp_vld, ADD_ST, MUL_ST)),
-      .i_a   ((dt_r[ADD_ST] == DT_BF16) ? f_add : f_cvt),
-      .i_b   (i_scale),
-      .o_prod(g6)
-  );
+  assign o_f = (dt_r[ADD_ST] == DT_BF16) ? f_add : f_cvt;
+  assign g6  = i_g;
 
   // ------------------------------------------------------------ st7-8: f2i, residual
   logic [    31:0]       res_f;

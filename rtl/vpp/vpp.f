@@ -1,3 +1,4 @@
+rtl/vpp/ri_vpp_mul.sv
 rtl/vpp/ri_vpp_lane_fp.sv
 rtl/vpp/ri_vpp_lane.sv
 rtl/vpp/ri_vpp_pipe.sv
