@@ -575,6 +575,24 @@ a command's first job fails on seed 2 only (seed 1 rewrites no region under the 
 key); dropping the word count from the key is not detected (within a command a pass's
 first word determines its count, so the compare is redundant).
 
+Lane multiplier (this version): the unit bench ``ri_tb_vpp_mul`` (runs ``vpp_mul``,
+``vpp_mul2``) feeds ``ri_vpp_mul`` 20,000 rows per seed, INT8 or binary32 at random, with
+bubbles: INT8 rows against the exact signed 64-bit product computed in the bench, binary32
+rows against the common cell ``ri_fp32_mul`` fed the same operands (zero, subnormal,
+infinite, NaN, overflowing, flushing and tie operands among them; at least ten exact ties
+per run are required), and the result held through bubbles. Planted faults in a copy: the
+rounding without its tie-to-even term fails (32 errors on seed 1, after the tie class was
+added; the first version of the bench without it passed), the high word without the
+sign of the low partial product fails. A private bench (not part of the repository) ran
+the row pipeline of this version and of the previous one (renamed copies) side by side
+at Vision-inference on the same random rows (40 layers per seed over the four operand and
+output combinations, every activation, residual on or off, random PWL tables): seeds 1 to
+3, about 63,500 rows of 16 lanes each, no output differs; the high-word fault above gives
+2,877 differing rows on seed 1. The top-level tests of the post-processor
+(``--filter '(pool|act|res|bf16|fmt|feat|poison|perf_pool|perf_bf16).*_v$'``, 36 tests)
+pass at Vision-inference, with the same ``perf_bf16_res_v`` (96.8%), ``perf_pool_max_v``
+(22.5 per cycle) and ``perf_pool_gap_v`` (30.3 per cycle) figures as before.
+
 Per-job output base (previous version): a private bench (not part of the repository)
 drives ``ri_vpp_top`` alone in both configurations with 12 random layers per seed (INT8 or
 BF16 output, ``out_c`` 1..40, padded pixel and row pitches, residual on or off, up to four
@@ -620,3 +638,58 @@ read-port selection and the pooling element type removed the path into the pooli
 (-121.6 ps before) and the selection's part of these paths, not this one. The pooling
 reader now issues its reads from a register (Pooling reader) and the path is gone; the
 figures of both configurations on this release are in the integration guide, Synthesis.
+
+Area (Sensor-hub, this version)
+-------------------------------
+
+The limit is the requirements' layout bound: a Sensor-hub unit that ``make pnr`` lays out
+has at most 50,000 synthesized cells. ``syn/run_synth.sh vpp:1`` on the version before the
+shared lane multiplier: 204,694 cells (25,745 um2), worst setup slack +163.3 ps (an input
+path into the controller), register to register +556.9 ps; 17,529 flip-flops. Its
+consumers, from a hierarchical synthesis of the same RTL with the same flow settings
+(``SYNTH_HIERARCHICAL``, cells and flip-flops counted per module; 226,606 cells and
+17,701 flip-flops in all, as the module
+boundaries stop some optimization):
+
+==================== ========= ============ ===============================================
+block                cells     flip-flops   largest parts
+==================== ========= ============ ===============================================
+4 lanes              145,260   6,988        per lane: integer 32 x 32 product (about
+                                            6,000), PWL compares and 64:1 slope and offset
+                                            selection (about 7,000), ``fmul`` 4,442, three
+                                            ``fadd`` 6,676, ``i2f``, ``f2i``, ``bmul``
+pooling reader       35,847    3,191        accumulators 2 x 8 x 4 x 32 bits with their
+                                            update and read selects; four ``fadd``
+PWL table            14,164    3,203        64 entries with keys, the continuous parity
+                                            check of every entry
+controller           10,014    1,228        drain buffer (two entries of 16 values)
+residual reader      6,127     706
+transpose buffer     5,080     791
+top, row pipeline    3,931     938
+addresses            3,463     242
+parameter reader     2,450     414
+==================== ========= ============ ===============================================
+
+The lane multiplier (Lane pipeline) removes the lane's separate ``fmul`` multiplier:
+``syn/run_synth.sh vpp:1`` on this version gives 188,800 cells (23,717 um2, 15,894 cells
+and 7.9% of the area fewer), worst setup slack +120.3 ps (the same input path into the
+controller), register to register +306.8 ps (the pooling reader's ``fadd``, whose RTL
+did not change: the whole netlist's paths came out about 250 ps slower in this run; the
+lane multiplier's first stage is at +339.5 ps, the binary32 residual adder at +322.5 ps),
+no input-to-output path. A lane
+on its own (``ri_vpp_lane`` as the design, the flow's settings) is then 30,003 cells
+(3,509 um2, 1,555 flip-flops), register-to-register slack +505.9 ps, the multiplier's
+first stage +551.9 ps (OpenSTA on the synthesized netlist at the WC corner, ideal clock).
+The rest of the unit, synthesized with the four lanes as black boxes, is 73,482 cells:
+pooling reader 28,602, PWL table 14,097, controller 9,978, transpose buffer 4,811, the
+lanes' port drivers and glue 4,275, residual reader 4,161, row pipeline 2,889, addresses
+2,267, parameter reader 2,122 (the figures per block come from the output-net names of
+the flat netlist, an attribution, not a hierarchical count).
+
+The unit as a whole is far above the limit at Sensor-hub, and no change of its
+microarchitecture that keeps the features and the one row per cycle brings it there:
+four lanes alone need about 120,000 cells. The requirements let ``make pnr`` lay out a
+repeated unit once; with the lane as that unit, the lane (30,003) meets the limit and the
+rest (73,482) does not, by the pooling reader and the PWL table. The lane's ports are
+mostly the PWL table (3,136 of about 3,400 input bits), a dense pin edge for a block of
+its size; its inputs come from registers of the row pipeline and the table.
