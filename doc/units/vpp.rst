@@ -591,7 +591,9 @@ output combinations, every activation, residual on or off, random PWL tables): s
 2,877 differing rows on seed 1. The top-level tests of the post-processor
 (``--filter '(pool|act|res|bf16|fmt|feat|poison|perf_pool|perf_bf16).*_v$'``, 36 tests)
 pass at Vision-inference, with the same ``perf_bf16_res_v`` (96.8%), ``perf_pool_max_v``
-(22.5 per cycle) and ``perf_pool_gap_v`` (30.3 per cycle) figures as before.
+(22.5 per cycle) and ``perf_pool_gap_v`` (30.3 per cycle) figures as before; every
+Sensor-hub top-level test (``--filter '_s$'``, 100 tests) passes except
+``err_race_count_s``, a known issue of the scheduler unrelated to this unit.
 
 Per-job output base (previous version): a private bench (not part of the repository)
 drives ``ri_vpp_top`` alone in both configurations with 12 random layers per seed (INT8 or
