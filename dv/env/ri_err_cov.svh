@@ -3,14 +3,15 @@
 // capture): class, source unit, the ERR_POLICY bits in force and the record's status;
 // cg_race once per race test trial whose cycle alignment the test has confirmed by its
 // probe (band_load: the band-streaming race of a load error on band n+1 during band n's
-// compute, hit by ext_err_rd_*). Coverage is read from the coverage database of a
-// --coverage-user build.
+// compute, hit by ext_err_rd_*; fp32_raw: two quad sums of one FP32 accumulator two
+// cycles apart across a run of absent tiles, hit by bf16_race_cov_*). Coverage is read
+// from the coverage database of a --coverage-user build.
 class ri_err_cov;
   // Races of the requirements ("Acceptance"), numbered as in the test plan.
   localparam int RACE_UE_ABORT = 1;  // uncorrectable word in the cycle a command aborts
   localparam int RACE_LAST_BEAT = 2;  // bus error on the last beat, earlier beats written
   localparam int RACE_COUNT_PART = 3;  // count mismatch after part of the block row
-  localparam int RACE_FP32_RAW = 4;  // back-to-back FP32 updates (model engineer's test)
+  localparam int RACE_FP32_RAW = 4;  // back-to-back FP32 updates to one accumulator
   localparam int RACE_SCRUB_DMA = 5;  // scrubber corrects a word DMA writes
   localparam int RACE_BAND_LOAD = 6;  // band n+1's load fails while band n computes
 
@@ -66,6 +67,7 @@ class ri_err_cov;
       bins ue_abort = {RACE_UE_ABORT};
       bins last_beat = {RACE_LAST_BEAT};
       bins count_part = {RACE_COUNT_PART};
+      bins fp32_raw = {RACE_FP32_RAW};
       bins scrub_dma = {RACE_SCRUB_DMA};
       bins band_load = {RACE_BAND_LOAD};
     }

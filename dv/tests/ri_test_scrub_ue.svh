@@ -6,7 +6,9 @@
 // The scrubber reads for no command, so the stores complete exactly as the model
 // predicts (status OK), with +POLICY=1 (ERR_POLICY.SPM_UE: abort) as with +POLICY=0.
 // The first-error capture holds one SPM_UE from source SCRUB at the planted word, lowest
-// sub-word 0, with the tag of one of the stores; no corrected error is counted.
+// sub-word 0, with the tag of one of the stores; no corrected error is counted. The
+// capture is sampled into the error coverage (cg_err: class, source, ERR_POLICY in force,
+// no record status).
 class ri_test_scrub_ue extends ri_test_base;
   localparam int unsigned INJ_TARGET_SPM = 1;  // INJ_CTRL.TARGET: scratchpad write
   localparam int unsigned SRC_CODE_SCRUB = 11;  // ERR_FIRST0[15:12]: scrubber
@@ -73,6 +75,7 @@ class ri_test_scrub_ue extends ri_test_base;
     if (!v[0] || v[11:8] != ERR_SPM_UE || v[15:12] != SRC_CODE_SCRUB)
       ri_log::error($sformatf("ERR_FIRST0 %08h: expected a valid SPM_UE capture from SCRUB", v));
     if (v[1]) ri_log::error($sformatf("ERR_FIRST0 %08h: MULTI set, one error expected", v));
+    if (v[0]) env.ecov.sample_err(int'(v[11:8]), int'(v[15:12]), (policy != 0) ? 4 : 0, -1);
     env.apb.rd(REG_ERR_FIRST1, v);
     if (v != 32'(plant))
       ri_log::error($sformatf("ERR_FIRST1 %08h: expected the planted word %08h", v, plant));

@@ -21,6 +21,7 @@ package ri_tests_pkg;
   // its own factory function returning null for a name it does not know.
   `include "ri_tests_feat.svh"
   `include "ri_tests_err.svh"
+  `include "ri_tests_cov.svh"
 
   function automatic ri_test_base make_test(string name, ri_env e);
     ri_test_dma      t_dma;
@@ -61,6 +62,7 @@ package ri_tests_pkg;
       end
       default: begin
         ri_test_base t = make_feat_test(name, e);
+        if (t == null) t = make_cov_test(name, e);
         return (t != null) ? t : make_err_test(name, e);
       end
     endcase

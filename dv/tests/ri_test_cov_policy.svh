@@ -1,0 +1,158 @@
+// ri_test_cov_policy: each data-error class whose ERR_POLICY bit is the only one set
+// aborts the executing command (errors chapter, Data errors), and a class whose bit is
+// clear still poisons and continues. Expected records from the errors chapter where the
+// model predicts the default policy (set_rec), outputs of aborted commands undefined.
+//   +PART=rpoison: ERR_POLICY = RPOISON. A load whose beat carries RPOISON on one lane
+//     aborts (ABORTED, RPOISON, err_addr the beat address, a load ID in err_info[7:4]);
+//     a load meeting SLVERR completes POISONED, RD_BUS (the model); a store afterwards OK.
+//   +PART=spm_ue: ERR_POLICY = SPM_UE. A word stored with two data bits flipped
+//     (scratchpad injection) read by a DMA store aborts it (ABORTED, SPM_UE at the word);
+//     the same for a 1x1 convolution whose first input word is planted; a store of a
+//     clean region afterwards OK.
+//   +PART=acc_ue: ERR_POLICY = ACC_UE. A 1x1 convolution with one weight, so accumulator
+//     entry 0 is written once and read once by the drain, with two data bits of word 0 of
+//     its entry write flipped (accumulator injection): ABORTED, ACC_UE, first-error
+//     capture from ACC with word 0 in info[7:0]; the same layer again without injection
+//     against the model.
+class ri_test_cov_policy extends ri_test_err_base;
+  string part = "rpoison";
+
+  function new(ri_env e, string n);
+    super.new(e, n);
+    void'($value$plusargs("PART=%s", part));
+  endfunction
+
+  // A layer whose operands are loaded (submitted and done); its compute descriptor is
+  // returned, not queued.
+  task layer_loaded(ri_layer l, ri_gen_wmat::sparsity_e sp, output ri_layer lo,
+                    output bit [DESC_BITS-1:0] cmp);
+    spm_next = (spm_next + 4095) / 4096 * 4096;
+    lo       = queue_layer_x(l, sp, 0);
+    cmp      = pending.pop_back();
+    void'(pending_irq.pop_back());
+    submit();
+    wait_done();
+  endtask
+
+  task part_rpoison();
+    int     n = (WBY == 32) ? 4096 : 1024;
+    int     ra = spm_region(n);
+    int     rb;
+    int     idx;
+    longint ea;
+    longint pa;
+    longint ba;
+    submit();
+    wait_done();
+    set_policy(1 << 1);
+    clear_first();
+    // RPOISON on lane 0 of beat 5: abort
+    rb  = spm_alloc(n);
+    idx = next_idx();
+    ea  = load_to(rb, n);
+    pa  = (ea & ~longint'(WBY - 1)) + 5 * WBY;
+    env.errs.add_rd(pa, pa + 7, AXI_RESP_OKAY, 1);
+    submit();
+    set_rec(rec_k(idx), CPL_ABORTED, ERR_RPOISON);
+    spm_undef(rb, n);
+    wait_done();
+    check_rec("RPOISON, policy RPOISON", idx, CPL_ABORTED, ERR_RPOISON, 1, pa);
+    begin
+      cpl_rec_t r;
+      if (written_rec(
+              env.model.exp_cpl[rec_k(idx)].cmd, r
+          ) && !(r.err_info[7:4] inside {AXI_ID_LOAD0, AXI_ID_LOAD1}))
+        ri_log::error($sformatf("record %0d: err_info %08h does not name a load ID", idx, r.err_info
+                      ));
+    end
+    check_first("RPOISON, policy RPOISON", ERR_RPOISON, SRC_DMA, 1, pa);
+    // SLVERR on one beat: the RD_BUS bit is clear, the load completes POISONED (model)
+    clear_first();
+    idx = next_idx();
+    ea  = load_to(ra, n);
+    ba  = (ea & ~longint'(WBY - 1)) + 9 * WBY;
+    env.errs.add_rd(ba, ba, AXI_RESP_SLVERR, 0);
+    void'(store_from(ra, n));
+    submit();
+    wait_done();
+    check_rec("SLVERR, policy RPOISON", idx, CPL_POISONED, ERR_RD_BUS, 1, ba, 32'h3,
+              32'(AXI_RESP_SLVERR));
+    check_first("SLVERR, policy RPOISON", ERR_RD_BUS, SRC_DMA, 1, ba);
+  endtask
+
+  task part_spm_ue();
+    int                      area = spm_region(4 * WBY);
+    int                      idx;
+    int                      k;
+    ri_layer                 l;
+    bit      [DESC_BITS-1:0] cmp;
+    submit();
+    wait_done();
+    set_policy(1 << 2);
+    // a DMA store reading the planted word
+    plant(area + WBY, 73'h3);
+    clear_first();
+    idx = next_idx();
+    void'(store_from(area, 3 * WBY));
+    submit();
+    k = rec_k(idx);
+    set_rec(k, CPL_ABORTED, ERR_SPM_UE);
+    outputs_maybe(env.model.exp_cpl[k].cmd);
+    wait_done();
+    check_rec("store, policy SPM_UE", idx, CPL_ABORTED, ERR_SPM_UE, 1, area + WBY, 32'hFF, 0);
+    check_first("store, policy SPM_UE", ERR_SPM_UE, SRC_SPM, 1, area + WBY, 32'hFF, 0);
+    // a convolution reading it in its first input word
+    l = (WBY == 32) ? conv1x1(4, 4, 32, 16) : conv1x1(2, 4, 8, 8);
+    layer_loaded(l, ri_gen_wmat::SP_RAND50, l, cmp);
+    plant(l.in_base, 73'h3 << 20);
+    clear_first();
+    idx = next_idx();
+    add(cmp);
+    submit();
+    set_rec(rec_k(idx), CPL_ABORTED, ERR_SPM_UE);
+    spm_undef(l.out_base, l.out_h * l.out_row_pitch);
+    wait_done();
+    check_rec("compute, policy SPM_UE", idx, CPL_ABORTED, ERR_SPM_UE, 1, l.in_base, 32'hFF, 0);
+    check_first("compute, policy SPM_UE", ERR_SPM_UE, SRC_SPM, 1, l.in_base, 32'hFF, 0);
+    // a clean store afterwards
+    void'(store_from(area + 2 * WBY, 2 * WBY));
+    submit();
+    wait_done();
+  endtask
+
+  task part_acc_ue();
+    ri_layer                 l;
+    ri_layer                 l2;
+    int                      idx;
+    bit      [DESC_BITS-1:0] cmp;
+    set_policy(1 << 3);
+    l = (WBY == 32) ? conv1x1(4, 4, 4, 4) : conv1x1(2, 2, 4, 4);
+    layer_loaded(l, ri_gen_wmat::SP_SINGLE, l, cmp);
+    clear_first();
+    arm(INJ_TGT_ACC, 73'h3 << 3);
+    idx = next_idx();
+    add(cmp);
+    submit();
+    set_rec(rec_k(idx), CPL_ABORTED, ERR_ACC_UE);
+    spm_undef(l.out_base, l.out_h * l.out_row_pitch);
+    wait_done();
+    check_applied("accumulator injection");
+    check_rec("compute, policy ACC_UE", idx, CPL_ABORTED, ERR_ACC_UE);
+    check_first("compute, policy ACC_UE", ERR_ACC_UE, SRC_ACC, 0, 0, 32'hFF, 0);
+    // the same layer without injection: exact against the model
+    l2       = (WBY == 32) ? conv1x1(4, 4, 4, 4) : conv1x1(2, 2, 4, 4);
+    spm_next = (spm_next + 4095) / 4096 * 4096;
+    void'(queue_layer_x(l2, ri_gen_wmat::SP_SINGLE, 1));
+    submit();
+    wait_done();
+  endtask
+
+  virtual task body();
+    case (part)
+      "rpoison": part_rpoison();
+      "spm_ue":  part_spm_ue();
+      "acc_ue":  part_acc_ue();
+      default:   ri_log::error({"unknown +PART=", part});
+    endcase
+  endtask
+endclass
