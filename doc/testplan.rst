@@ -96,10 +96,14 @@ Activations and PWL table      ``act_int8_*``, ``act_bf16_*``: none, ReLU,    ``
 Residual add                   ``residual_int8_*``, ``residual_bf16_*``,      ``cp_res``,              now
                                ``fused_int8_*``, ``fused_bf16_*``             ``x_out_res``
 Pooling                        ``pool_int8_*``, ``pool_bf16_*`` (BF16 with    ``cp_pool``,             now
-                               special values): max 3x3 stride 2 padded,      ``cp_pool_k``,
-                               max 2x2 stride 2, average 3x3 stride 2         ``x_pool_dtype``
-                               padded, average 2x2 stride 1 padded, global
-                               average
+                               special values): max 3x3 stride 2 padded, max  ``cp_pool_k``
+                               2x2 stride 2, average 3x3 stride 2 padded,     (``other``: kernels 4 to
+                               average 2x2 stride 1 padded, global average;   7), ``x_pool_dtype``
+                               ``pool_k4to7_int8_*``, ``pool_k4to7_bf16_*``:
+                               max 4x4 stride 2 padding 1, average 5x5 stride
+                               1 padding 2, max 6x6 stride 2 padding 2,
+                               average 7x7 stride 1 padding 3, max 7x7 stride
+                               2 unpadded
 Poison through the feature     ``poison_feat_*``: RPOISON in a BF16           ``cg_feat`` points       now
 paths                          convolution input, a residual tensor, an
                                average-pool input and an activation-table
@@ -154,10 +158,23 @@ Stop on error and resume       ``err_stop_*``: rejected descriptor and store  --
                                RESUME, no stop when STOP_ON_ERR is clear
 Software abort                 ``err_sw_abort_*``: during compute, during     ``cg_err`` (sw_abort)    now
                                DMA, ignored while idle
-SECDED, corrected counters,    ``err_secded_*``: scratchpad single and        ``cg_err`` (spm_ue,      now
-o_irq_ce threshold             double bit, CE_THRESH 1 and 2, accumulator     acc_ue, source scrub)
-                               single and double bit; ``scrub_ue_*``,
-                               ``scrub_ue_pol_*``; unit: ``spm_inject_*``,
+ERR_POLICY, one data-error     ``pol_rpoison_*``: RPOISON bit alone: a load   ``cg_err``:              now
+class alone                    beat with RPOISON aborts (ABORTED, RPOISON,    ``cp_policy`` (rpoison,
+                               beat address, load ID), a load with SLVERR     spm_ue, acc_ue),
+                               completes POISONED, RD_BUS; ``pol_spm_ue_*``:  ``x_cls_status`` (acc_ue
+                               SPM_UE bit alone: a DMA store and a 1x1        x aborted)
+                               convolution reading a planted uncorrectable
+                               word abort (SPM_UE at the word);
+                               ``pol_acc_ue_*``: ACC_UE bit alone: an
+                               uncorrectable accumulator word found by the
+                               drain aborts (ACC_UE, word 0), the layer again
+                               exact; first-error capture of each; a clean
+                               command after
+SECDED, corrected counters,    ``err_secded_*``: scratchpad single and double ``cg_err`` (spm_ue,      now
+o_irq_ce threshold             bit, CE_THRESH 1 and 2, accumulator single and acc_ue, source scrub,
+                               double bit; ``scrub_ue_*``, ``scrub_ue_pol_*`` policy spm_ue)
+                               (the scrubber's capture sampled with its
+                               source and policy); unit: ``spm_inject_*``,
                                ``spm_ce_every_*``, ``spm_scrub_*``,
                                ``acc_inject_*``, ``acc_inj_every_*``,
                                ``cmn_secded``
@@ -269,6 +286,32 @@ Command overlap (wait_prev)    ``perf_overlap_v``: two independent resident   --
                                ``wait_prev = 0``; ``overlap_rand_*``: a
                                random mix of independent (0) and dependent
                                (1) INT8 and BF16 commands against the model
+Command overlap: aborts with   ``ovl_err_a_*``, ``ovl_err_b_*``,              ``cg_err`` (fifo_ctrl,   now
+two commands in flight         ``ovl_err_ab_*``, ``ovl_sw_abort_*``: A, a     spm_ue, sw_abort)
+                               resident 1x1 INT8 convolution whose
+                               post-processor drain per pixel group is
+                               several times its compute, then B (``wait_prev
+                               = 0``); a probe thread samples the front tag,
+                               record hand-overs, reports, flush and
+                               software-abort pulses in one place and each
+                               part fails unless its events came with B front
+                               and A's record pending. ``ovl_err_a_*``: a
+                               drain-buffer control parity shot (ID 20) armed
+                               once B is front: A ABORTED, FIFO_CTRL; B runs
+                               again (after A's record the MAC array issues
+                               exactly the model's slot-group count of B),
+                               its record and outputs against the model.
+                               ``ovl_err_b_*``: ERR_POLICY.SPM_UE alone, B's
+                               first input word uncorrectable: no flush
+                               before A's record, A's record and outputs
+                               against the model, then B ABORTED, SPM_UE at
+                               the word. ``ovl_err_ab_*``: both, the shot
+                               armed after B's report: A ABORTED, FIFO_CTRL,
+                               then B ABORTED, SPM_UE, B not run again (no
+                               MAC issue after A's record).
+                               ``ovl_sw_abort_*``: CTRL.SW_ABORT once B is
+                               front: both ABORTED, SW_ABORT, in ring order.
+                               One flush in each part
 Weight image rewritten in      ``wt_reload_*``: per round (1x1 and 3x3        --                       now
 place between commands         INT8 layers, one decoder pass) command 1 with
 (wsd_job_t.cmd_first)          image A, a DMA load of image B at the same
@@ -335,10 +378,10 @@ Band streaming: overlap,       ``perf_ext_v``: the 1x1 performance layer with ``
 barrier waits, throughput      input and output external at 200 cycles of     ``cp_wait_load``,
                                latency, band_rows 2; prints MAC utilization   ``cp_wait_in``,
                                and PERF_BAR_LOAD/IN/OUT/STORE (no target in   ``cp_wait_out``,
-                               the requirements); fails unless band loads and ``cp_wait_store``
-                               band stores took place in cycles in which the
-                               MAC array issued; every ``ext_*`` test prints
-                               and samples the four counters' advances
+                               the requirements); fails unless band loads and ``cp_wait_store`` (their
+                               band stores took place in cycles in which the  ``no`` bins for IN and
+                               MAC array issued; every ``ext_*`` test prints  STORE cannot be hit: see
+                               and samples the four counters' advances        below)
 16-beat reads beside compute   ``ext_dma_v``: the same layer in two bands of  --                       now
 traffic                        eight rows; band 1's load (64 bursts of 16
                                beats) runs while band 0 computes; R busy of
@@ -362,6 +405,15 @@ Band streaming: error paths    ``ext_err_rd_*`` (SLVERR and RPOISON on band   ``
                                and ``ext_err_wr_*`` check the failing band's
                                index from the band-sequencer probe
 ============================== ============================================== ======================== =======
+
+Two ``cg_band`` bins cannot be hit by a block that meets the compute dataflow chapter
+(Band streaming, Barrier waits): ``cp_wait_in.no`` and ``cp_wait_store.no``. At the start
+of every band-streaming command both buffers are empty, so the compute stage waits on
+input buffer 0 while band 0's load runs (at least the load stage's three set-up cycles
+even when the band loads nothing, with the loop nest ready for a band from the cycle
+after the start) and the store stage waits on output buffer 0 while band 0 computes; so
+``PERF_BAR_IN`` and ``PERF_BAR_STORE`` advance in every such command. Their exclusion
+belongs in ``lint/coverage_waivers.vlt`` (``coverage_bin_off``, with that reason).
 
 Races named by the requirements
 -------------------------------
@@ -390,13 +442,14 @@ of its block row was scheduled   ``err_race_count_ks_*`` (two K-slices):     cou
                                  POPCOUNT in tile position P of block row 0;
                                  fails when no tile reached the scheduler
                                  between dispatch and the FORMAT report
-Back-to-back FP32 updates to one ``bf16_race_v``, ``bf16_race_s``: BF16      ``cp_bf_adj`` of     now
-accumulator across a run of      layers with one-row tiles in runs of        ``cg_feat``
-absent tiles                     absent tiles; fails when no two quad sums   (``cg_race`` has no
-                                                                             bin for it)
-                                 of one accumulator arrived exactly two
-                                 cycles apart, and when two arrived in
-                                 consecutive cycles
+Back-to-back FP32 updates to one ``bf16_race_v``, ``bf16_race_s``: BF16      ``cg_race``:         now
+accumulator across a run of      layers with one-row tiles in runs of absent fp32_raw,
+absent tiles                     tiles; fails when no two quad sums of one   ``cp_offset``;
+                                 accumulator arrived exactly two cycles      ``cp_bf_adj`` of
+                                 apart, and when two arrived in consecutive  ``cg_feat``
+                                 cycles; ``bf16_race_cov_*``: the same test
+                                 (a subclass) with other seeds, each run the
+                                 probe confirmed sampled into ``cg_race``
 Scrubber correcting a word that  ``err_race_scrub_*``: single-bit errors in  ``cg_race``:         now
 DMA writes in the same cycle     a region ahead of the scrubber, a DMA load  scrub_dma,
                                  catches up with it; fails unless a DMA      ``cp_offset``
