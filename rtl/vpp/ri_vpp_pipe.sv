@@ -102,7 +102,12 @@ module ri_vpp_pipe
     end
   end
 
-  // BF16 output: the record's clip bounds are BF16 (ch_param_bf16_t).
+  // BF16 output: the record's clip bounds are BF16 (ch_param_bf16_t); a subnormal bound
+  // reads as zero of its sign (numerics chapter, BF16 output path).
+  function automatic logic [15:0] bf_flush(input logic [15:0] x);
+    return (x[14:7] == 8'h00) ? {x[15], 15'h0000} : x;
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */  // only the clip fields are read through this view
   ch_param_bf16_t        prm16;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -110,8 +115,8 @@ module ri_vpp_pipe
   logic           [15:0] clip_hi16;
 
   assign prm16     = ch_param_bf16_t'(row[16].param);
-  assign clip_lo16 = row[16].out_fmt ? prm16.clip_lo : {8'h00, row[16].param.clip_lo};
-  assign clip_hi16 = row[16].out_fmt ? prm16.clip_hi : {8'h00, row[16].param.clip_hi};
+  assign clip_lo16 = row[16].out_fmt ? bf_flush(prm16.clip_lo) : {8'h00, row[16].param.clip_lo};
+  assign clip_hi16 = row[16].out_fmt ? bf_flush(prm16.clip_hi) : {8'h00, row[16].param.clip_hi};
 
   for (genvar p = 0; p < L; p++) begin : g_lane
     ri_vpp_lane u_lane (
