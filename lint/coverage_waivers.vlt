@@ -35,3 +35,5 @@ coverage_off -file "*rtl/common/ri_ram_1r1w.sv" -lines 47-65
 // coverage_bin_off cg_err.x_cls_status.sw_abort_x_[op]*: command error, always ABORTED
 // coverage_bin_off cg_err.x_cls_status.dq_parity_x_*: fatal error, no record
 // coverage_bin_off cg_err.x_cls_status.hung_x_*: fatal error, no record
+// coverage_bin_off cg_band.cp_wait_in.no: every band-streaming command's compute stage waits on input buffer 0 while band 0 loads, so PERF_BAR_IN always advances (dataflow chapter, Band streaming)
+// coverage_bin_off cg_band.cp_wait_store.no: every band-streaming command's store stage waits on output buffer 0 while band 0 computes, so PERF_BAR_STORE always advances

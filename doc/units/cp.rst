@@ -894,9 +894,11 @@ pair with ``wait_prev = 1`` (passing). With the overlap logic in place the layer
 band-streaming tests ``matmul``, ``conv1x1``, ``conv3x3_s2``, ``dw3x3``, ``bf16_matmul``,
 ``int8_bf16out``, ``residual_int8``, ``err_sw_abort``, ``err_stop``, ``err_latency``,
 ``err_race_ue``, ``err_wdog_rd``, ``reset_traffic`` and ``ext_err_abort`` passed at
-Vision-inference in the same build. No test drives an error while two commands are in
-flight yet (a software abort with both in flight is written as a private test, not run);
-the back-abort, replay and deferred front-abort paths are exercised by no test.
+Vision-inference in the same build. ``ovl_err_a_*``, ``ovl_err_b_*``, ``ovl_err_ab_*`` and
+``ovl_sw_abort_*`` drive the front-command abort with the replay of the back command, the
+deferred abort of the back command, both together, and software abort with two commands
+in flight; ``overlap_sw_abort_*`` and ``overlap_defer_abort_*`` drive the last two again
+with other stimulus (test plan).
 
 Known limitations
 -----------------

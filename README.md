@@ -62,7 +62,9 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
 - Scratchpad: word-interleaved banks, 64-bit sub-words {data, poison, 8 check bits}, SECDED
   correct-on-read with write-back, per-bank arbiters with starvation counters, scrubber;
   every requester drives its request from registers, and a command's record waits for
-  every error report its writes can still raise (read-modify-write included).
+  every error report its writes can still raise (read-modify-write included); a bank
+  holds its reads while its error queue lacks room, so no report is dropped, and each
+  uncorrectable-word report names its requester.
 - DMA: 3-D strided transfers at any byte alignment, INCR bursts of at most 16 beats that
   never cross 4 KiB, two load channels and a store channel with their own AXI IDs, a load
   task and a store task running at the same time, a shared read reorder buffer,
@@ -211,10 +213,10 @@ on this release's RTL (known issues).
 | ri_wsd_top | 170,030 / 62,069 | 3 / 4 | +346.3 / +632.3 | before its last RTL changes (parity reports, column-read ready, base-table reload) |
 | ri_cp_top | 41,355 / 53,891 | | +665.6 / +686.7 | before command overlap and the alignment checks |
 | ri_dma_top | 171,515 / 50,393 | | +788.8 / +685.9 | final |
-| ri_vpp_top | 789,626 / 190,323 | | +204.3 / +210.6 | before this release's pooling, cache and parity |
+| ri_vpp_top | not run / 188,800 (789,626 on earlier RTL) | | not run / +120.3 | final at Sensor-hub |
 | ri_acc_top | 700,488 / 83,627 | | +212.1 / +407.8 | before command overlap |
 | ri_spm_top | not run / 22,893 | 8 (2 x fakeram7_2048x39 per bank) | not run / +238.1 | final |
-| ri_ras_top | 6,043 / 6,014 | 0 | +1306.4 / +1260.1 | before the injection refusal |
+| ri_ras_top | not run / 5,941 (6,043 on earlier RTL) | 0 | not run / +1241.2 | final at Sensor-hub |
 | whole block | 3,324,240 / 555,811 | 233 / 84 | **-233.4** / +346.8 | before this release's changes |
 
 Every run of the table meets setup at 400 MHz except the whole Vision-inference block;
@@ -265,12 +267,14 @@ reported but do not fail `make test`.
 - BF16 MACs on the INT8 multipliers: the Sensor-hub MAC array is 11,131 cells, 7.9% above
   INT8 alone (10,316), against the 5% goal; Vision-inference was not synthesized on this
   arrangement (estimate about 345,000 cells against 318,875 for INT8 alone).
-- `test:perf_overlap_v`: command overlap leaves the MAC array idle 128 cycles between two
-  independent resident 1x1 INT8 commands and 125 between an INT8 and a BF16 one, against
-  at most 64 (one attempt): the next command starts only when the front units hold none of
-  the previous command's work, because the decoder, window and scheduler read one layer
-  register, so its start (first fill, weight reads, scheduler pipeline, about 115 cycles)
-  is not overlapped with the previous command's last K-slice.
+- `test:perf_overlap_v`: 128 / 125 MAC idle cycles (INT8 then INT8 / INT8 then BF16)
+  against at most 64, after two attempts (the second, per-unit layer switching with B
+  dispatched once the nest has handed out A's jobs, measured 142 / 126 and broke B's
+  counts and output, so it was not kept): B's first weight job waits for the bank barrier
+  (A's last-but-one post-processor job, 18 to 20 cycles after A's last group) and then
+  carries the decoder's base-table load of the new weight image (about 80 of its 102
+  cycles to the first tile), which the decoder starts only when it holds no work of A
+  (command processor chapter, Command overlap).
 - BF16 global average pooling runs at 4 input elements per cycle (one pixel per cycle:
   each channel waits out the two-cycle binary32 adder); the requirements set no BF16
   pooling target; INT8 pooling meets the 80% figure.
@@ -298,21 +302,27 @@ reported but do not fail `make test`.
   bundles, cut in consecutive cycles, and a tile reaches the scheduler 7 to 9 cycles after
   its cut; the probe sees no delivery before the report. `err_race_count_ks_*` (bad tile
   in the second K-slice) provokes the race and passes.
-- The reference model keeps poison per byte for DMA commands: the scratchpad's rule that
-  a partly written lane keeps its old poison, and per-bus-lane WPOISON of unaligned
-  stores, are modelled for band streaming and post-processor writes only.
-- The reference model predicts the records of FIFO-parity injection and of the
-  descriptor checks, but not those of policy aborts, write errors, watchdogs or software
-  abort: those tests compute the expected record from the specification.
-- The model's format-check addresses (COL_RANGE and COL_ORDER, PTR_ORDER) differ from the
-  decoder chapter, and it compares subnormal BF16 clip bounds and breakpoints without
-  flushing them; the tests use the chapter's values and avoid subnormal bounds.
 - FIFO ID 15 (the accumulator's error-report queue) is written only by an uncorrectable
   accumulator report, and only one injection target can be armed at a time, so no test
   applies a shot to it (err_fifo checks that the shot stays armed and nothing is reported).
-- The command overlap's abort paths (the earlier command aborting while the later one
-  has started, and the later one's abort deferred) and software abort with two commands
-  in flight have no test of their own; the overlap tests run without errors.
+- The command overlap's replay path (the earlier command aborts after the later one
+  started, and the later one runs again) has no test of its own.
+- `test:spmerr_burst_s`: under its burst of uncorrectable words at Sensor-hub no bank's
+  error queue fills (at most 3 of 4 entries; every report arrives and the record is
+  correct), so the race it names (a report pushed into a full queue's last entry) is not
+  shown there (the unit bench's `spm_errstorm` fills the queues in both configurations).
+- The random regression (`rand_v`, `rand_s`) mixes no write bus errors, policy aborts,
+  software abort, watchdogs or SECDED injection (the model predicts them, the test was
+  written before), and runs its steps one after another (no command overlap).
+- The reference model does not predict internal-FIFO and descriptor-queue parity
+  injection (err_fifo uses the errors chapter's table through ri_fifo_par), the
+  scrubber, the load ID of a load's report, or which of two same-cycle reports comes
+  first in err_race_ue; those tests set that part of the expected outcome themselves.
+- Post-processor above the 50,000-cell layout limit at Sensor-hub: 188,800 cells
+  (`make synth`, vpp:1; the lanes share one multiplier for requantization and binary32
+  scaling). A lane alone is 30,003 cells, but the rest with the lanes as black boxes is
+  73,482 (pooling reader 28,602, PWL table 14,097), so laying out the repeated lane once
+  is not enough.
 - The per-burst watchdog keeps the issue time of every outstanding burst (about 2,560
   flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
