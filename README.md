@@ -305,8 +305,6 @@ reported but do not fail `make test`.
 - FIFO ID 15 (the accumulator's error-report queue) is written only by an uncorrectable
   accumulator report, and only one injection target can be armed at a time, so no test
   applies a shot to it (err_fifo checks that the shot stays armed and nothing is reported).
-- The command overlap's replay path (the earlier command aborts after the later one
-  started, and the later one runs again) has no test of its own.
 - `test:spmerr_burst_s`: under its burst of uncorrectable words at Sensor-hub no bank's
   error queue fills (at most 3 of 4 entries; every report arrives and the record is
   correct), so the race it names (a report pushed into a full queue's last entry) is not
