@@ -312,6 +312,42 @@ two commands in flight         ``ovl_err_ab_*``, ``ovl_sw_abort_*``: A, a     sp
                                ``ovl_sw_abort_*``: CTRL.SW_ABORT once B is
                                front: both ABORTED, SW_ABORT, in ring order.
                                One flush in each part
+Command overlap: aborts,       ``overlap_sw_abort_*``: software abort with    ``cg_err``               now
+second stimulus                both commands in flight (both ABORTED,
+                               SW_ABORT, ring order);
+                               ``overlap_defer_abort_*``: the later command's
+                               FORMAT abort waits until the earlier command's
+                               record is handed over; each checks from the
+                               probe that both commands were in flight at the
+                               event
+Scratchpad error reports never ``spmerr_burst_*``: uncorrectable words under  ``cg_err`` (spm_ue)      now
+dropped, with requester        read-modify-write and scrubber traffic, every
+                               report in the log once with its requester in
+                               info[19:16], record POISONED per the model,
+                               the probe's count of a full bank queue
+                               asserted non-zero; ``spmerr_ovl_*``: an SPM_UE
+                               on a post-processor read during command
+                               overlap charged to the earlier command;
+                               ``spm_errstorm_*`` (unit): every report
+                               predicted and checked
+Random regression              ``rand_v``, ``rand_s``: about 20 steps in an   ``cg_layer``,            now
+                               order drawn from the seed, each a batch of     ``cg_feat``, ``cg_dma``,
+                               descriptors behind one doorbell: resident      ``cg_err``
+                               compute layers (matrix multiply, 1x1, 3x3,
+                               strided, dilated, padded, depthwise), pool
+                               commands, random 3-D DMA batches, band-
+                               streaming layers (RPOISON on the external
+                               input in one of three), descriptor and
+                               descriptor-fetch errors, read errors on loads,
+                               a weight count error, a parity injection, a
+                               fatal parity error recovered by reset, reset
+                               under traffic; data type, output format,
+                               activation, residual and sparsity pattern each
+                               take the value used least so far; memory,
+                               records, ring order and interrupts against the
+                               model; every kind it names counted and
+                               asserted non-zero; more seeds outside CI with
+                               ``+SEED=<n> +STEPS=<n>``
 Weight image rewritten in      ``wt_reload_*``: per round (1x1 and 3x3        --                       now
 place between commands         INT8 layers, one decoder pass) command 1 with
 (wsd_job_t.cmd_first)          image A, a DMA load of image B at the same
