@@ -278,6 +278,11 @@ dropped; the task result and the first-error log already hold an earlier error o
 kind, and ``o_err_lost`` pulses one cycle later (it sets ``ERR_FIRST0.LOST``, register
 chapter). Response errors on the fetch and completion IDs are returned to those clients
 in ``o_fetch_r_resp`` and ``o_cpl_b_resp`` and reported by the command processor.
+A pending register holds only what its source varies: a FIFO parity source its
+control-field bit (class, source, FIFO ID and zero address are rebuilt when it is sent),
+the timeout source the address, ID and direction, the store source the address and
+BRESP, the load source the class, address, RRESP and channel; the report sent is the same
+``err_evt_t`` as if the whole record were stored.
 
 FIFO parity. The unit's storage IDs 21 to 28 (errors chapter, Internal FIFO parity)
 carry even parity, computed at the write and checked when the entry is read; each

@@ -37,74 +37,134 @@ module ri_dma_err
   // Command-class reports go first, so a stream of load data errors (at most one per
   // cycle, always served by its own slot when nothing else waits) cannot starve them.
   // A dropped report has an earlier one of its kind in the task result and the log.
+  // Each slot holds only the fields its source can vary: the class, source and the
+  // constant parts of the address and detail are rebuilt when the slot is sent.
   localparam int unsigned NES = 3 + NFID;
+  localparam int unsigned ES_TO = 0;  // slot of the timeouts
+  localparam int unsigned ES_PAR = 1;  // first FIFO parity slot
   localparam int unsigned ES_ST = 1 + NFID;  // slot of the store write errors
   localparam int unsigned ES_LD = 2 + NFID;  // slot of the load data errors
-  err_evt_t           evt_new   [NES];
-  err_evt_t           evt_pend_r[NES];
-  logic     [NES-1:0] evt_take;
-  err_evt_t           err_r;
+
+  typedef struct packed {
+    logic               write;
+    logic [AXI_IDW-1:0] id;
+    logic [AXI_AW-1:0]  addr;
+  } to_slot_t;
+  typedef struct packed {
+    logic [AXI_AW-1:0] addr;
+    logic [1:0]        resp;
+  } st_slot_t;
+  typedef struct packed {
+    logic [3:0]        cls;
+    logic [AXI_AW-1:0] addr;
+    logic [1:0]        resp;
+    logic              ch;
+  } ld_slot_t;
+
+  logic     [ NES-1:0] new_v;  // a report arrives for the slot
+  logic     [ NES-1:0] pend_r;  // the slot holds a report (control state)
+  logic     [ NES-1:0] take;  // the slot's report leaves now
+  logic     [ NES-1:0] load;  // the slot takes its new report
+  to_slot_t            to_r;
+  logic     [NFID-1:0] par_ctrl_r;  // FIFO slots: control-field error
+  st_slot_t            st_r;
+  ld_slot_t            ld_r;
+  err_evt_t            evt_out;  // report of the slot that leaves
+  err_evt_t            err_r;
 
   always_comb begin
-    evt_new[ES_LD]       = '0;
-    evt_new[ES_LD].valid = i_ld_valid;
-    evt_new[ES_LD].cls   = i_ld_cls;
-    evt_new[ES_LD].src   = SRC_DMA;
-    evt_new[ES_LD].addr  = i_ld_addr;
-    evt_new[ES_LD].info  = {24'd0, i_ld_ch ? AXI_ID_LOAD1 : AXI_ID_LOAD0, 2'b00, i_ld_resp};
-    evt_new[ES_ST]       = '0;
-    evt_new[ES_ST].valid = i_st_valid;
-    evt_new[ES_ST].cls   = ERR_WR_BUS;
-    evt_new[ES_ST].src   = SRC_DMA;
-    evt_new[ES_ST].addr  = i_st_addr;
-    evt_new[ES_ST].info  = {24'd0, AXI_ID_STORE, 2'b00, i_st_resp};
-    evt_new[0]           = '0;
-    evt_new[0].valid     = i_to_valid;
-    evt_new[0].cls       = ERR_TIMEOUT;
-    evt_new[0].src       = SRC_AXI;
-    evt_new[0].addr      = i_to_addr;
-    evt_new[0].info      = {23'd0, i_to_write, i_to_id, 4'd0};
-    // FIFO parity, one source per FIFO ID: a control-field error outranks a data-field
-    // one of the same cycle. The control fields of the fetch buffer, the B tracker and
-    // the W-order FIFO are fatal control state.
-    for (int f = 0; f < NFID; f++) begin
-      fifo_id_t fid;
-      fid = FID_LOAD + FIFO_ID_W'(f);
-      evt_new[1+f] = '0;
-      evt_new[1+f].valid = i_par_data_err[f] || i_par_ctrl_err[f];
-      evt_new[1+f].src = SRC_DMA;
-      evt_new[1+f].cls = i_par_ctrl_err[f] ? (fid_ctrl_fatal(fid) ? ERR_CTRL_PAR : ERR_FIFO_CTRL) :
-          ERR_FIFO_DATA;
-      evt_new[1+f].info = {23'd0, i_par_ctrl_err[f], 3'd0, fid};
+    new_v               = '0;
+    new_v[ES_TO]        = i_to_valid;
+    new_v[ES_PAR+:NFID] = i_par_data_err | i_par_ctrl_err;
+    new_v[ES_ST]        = i_st_valid;
+    new_v[ES_LD]        = i_ld_valid;
+  end
+
+  // Lowest pending slot leaves.
+  always_comb begin
+    take = '0;
+    for (int s = NES - 1; s >= 0; s--) begin
+      if (pend_r[s]) begin
+        take    = '0;
+        take[s] = 1'b1;
+      end
+    end
+  end
+  assign load = ~pend_r | take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= '0;
+    end else begin
+      pend_r <= (pend_r & ~load) | (new_v & load);
     end
   end
 
-  always_comb begin
-    evt_take = '0;
-    for (int s = NES - 1; s >= 0; s--) begin
-      if (evt_pend_r[s].valid) begin
-        evt_take    = '0;
-        evt_take[s] = 1'b1;
+  // Slot fields: datapath, loaded with the slot's report.
+  always_ff @(posedge i_clk) begin
+    if (load[ES_TO] && i_to_valid) begin
+      to_r.write <= i_to_write;
+      to_r.id    <= i_to_id;
+      to_r.addr  <= i_to_addr;
+    end
+    for (int f = 0; f < NFID; f++) begin
+      if (load[ES_PAR+f] && new_v[ES_PAR+f]) begin
+        par_ctrl_r[f] <= i_par_ctrl_err[f];
       end
     end
+    if (load[ES_ST] && i_st_valid) begin
+      st_r.addr <= i_st_addr;
+      st_r.resp <= i_st_resp;
+    end
+    if (load[ES_LD] && i_ld_valid) begin
+      ld_r.cls  <= i_ld_cls;
+      ld_r.addr <= i_ld_addr;
+      ld_r.resp <= i_ld_resp;
+      ld_r.ch   <= i_ld_ch;
+    end
+  end
+
+  // The report of the leaving slot. FIFO parity, one source per FIFO ID: a control-field
+  // error outranks a data-field one of the same cycle. The control fields of the fetch
+  // buffer, the B tracker and the W-order FIFO are fatal control state.
+  always_comb begin
+    evt_out = '0;
+    if (take[ES_TO]) begin
+      evt_out.cls  = ERR_TIMEOUT;
+      evt_out.src  = SRC_AXI;
+      evt_out.addr = to_r.addr;
+      evt_out.info = {23'd0, to_r.write, to_r.id, 4'd0};
+    end
+    for (int f = 0; f < NFID; f++) begin
+      fifo_id_t fid;
+      fid = FID_LOAD + FIFO_ID_W'(f);
+      if (take[ES_PAR+f]) begin
+        evt_out.src = SRC_DMA;
+        evt_out.cls = par_ctrl_r[f] ? (fid_ctrl_fatal(fid) ? ERR_CTRL_PAR : ERR_FIFO_CTRL) :
+            ERR_FIFO_DATA;
+        evt_out.info = {23'd0, par_ctrl_r[f], 3'd0, fid};
+      end
+    end
+    if (take[ES_ST]) begin
+      evt_out.cls  = ERR_WR_BUS;
+      evt_out.src  = SRC_DMA;
+      evt_out.addr = st_r.addr;
+      evt_out.info = {24'd0, AXI_ID_STORE, 2'b00, st_r.resp};
+    end
+    if (take[ES_LD]) begin
+      evt_out.cls  = ld_r.cls;
+      evt_out.src  = SRC_DMA;
+      evt_out.addr = ld_r.addr;
+      evt_out.info = {24'd0, ld_r.ch ? AXI_ID_LOAD1 : AXI_ID_LOAD0, 2'b00, ld_r.resp};
+    end
+    evt_out.valid = take != '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < NES; s++) begin
-        evt_pend_r[s] <= '0;
-      end
       err_r <= '0;
     end else begin
-      err_r <= '0;
-      for (int s = 0; s < NES; s++) begin
-        if (evt_take[s]) begin
-          err_r <= evt_pend_r[s];
-        end
-        if (!evt_pend_r[s].valid || evt_take[s]) begin
-          evt_pend_r[s] <= evt_new[s];
-        end
-      end
+      err_r <= evt_out;
     end
   end
 
@@ -117,12 +177,7 @@ module ri_dma_err
     if (!i_rst_n) begin
       err_lost_r <= 1'b0;
     end else begin
-      err_lost_r <= 1'b0;
-      for (int s = 0; s < NES; s++) begin
-        if (evt_new[s].valid && evt_pend_r[s].valid && !evt_take[s]) begin
-          err_lost_r <= 1'b1;
-        end
-      end
+      err_lost_r <= (new_v & ~load) != '0;
     end
   end
 
@@ -130,7 +185,7 @@ module ri_dma_err
 
 `ifndef SYNTHESIS
   a_err_onehot_src :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(evt_take));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take));
 `endif
 
 endmodule
