@@ -8,16 +8,51 @@ accepts one group per cycle and never stalls. Sub-blocks, one file each in ``rtl
 ============== ==========================================================================
 module         function
 ============== ==========================================================================
-ri_acc_red     INT8 segmented reduction network (masked adder tree per row and lane)
-ri_acc_bred    BF16 quad reduction: per lane and quad ``fadd(fadd(p0, p1), fadd(p2, p3))``
+ri_acc_ctl     stage-0 group (BF16 delay line), update RAM read, row valid bits, bank
+               full flags, valid-bit look-ups of the update and drain paths
+ri_acc_lane    one lane slice: the datapath of one pixel lane (the blocks below marked
+               "slice"), one instance per lane
+ri_acc_red     slice: INT8 segmented reduction network (masked adder tree per row)
+ri_acc_bgrp    BF16 group strobe and row mask (in ``ri_acc_ctl`` and every ``ri_acc_bred``)
+ri_acc_bred    slice: BF16 quad reduction, per quad ``fadd(fadd(p0, p1), fadd(p2, p3))``
 ri_acc_fadd_pt one ``fadd`` of the quad reduction with absent operands passed through
-ri_acc_rmw     read-modify-write pipeline, forwarding, valid bits, bank full, injection
-ri_acc_facc    FP32 accumulate adders of one entry (two-stage ``fadd``, one per quad and lane)
+ri_acc_rmw     slice: read-modify-write pipeline, forwarding, injection
+ri_acc_facc    slice: FP32 accumulate adders (two-stage ``fadd``, one per quad)
 ri_acc_mem     two banks of ``ACC_ROWS`` ``ri_ram_1r1w`` macros, read-port sharing
-ri_acc_drain   drain port: read, register, SECDED decode, register
-ri_acc_ecc_dec SECDED decode of a whole entry with an error summary
+ri_acc_drain   slice: drain path, register, SECDED decode, register
+ri_acc_ecc_dec SECDED decode of the slice's words of an entry with an error summary
 ri_acc_errq    uncorrectable-error report queue (internal FIFO 9, parity)
 ============== ==========================================================================
+
+Lane slices
+-----------
+
+Every word of an entry belongs to one pixel lane, and nothing in the datapath mixes
+lanes: the reductions sum over slots per lane, the adders, SECDED coders and forwarding
+selects work per word. The unit is therefore built as ``NUM_LANES`` identical lane slices
+(``ri_acc_lane``, 16 Vision-inference, 4 Sensor-hub), each the reduction, read-modify-write
+and drain datapath of one lane for all four rows of the entry, around one control block
+(``ri_acc_ctl``), the RAMs (``ri_acc_mem``) and the report queue. A slice is the existing
+sub-blocks elaborated for a configuration of one lane with the same entries, slots and
+banks, so its stages, forwarding cases and latencies are those described below.
+
+* ``ri_acc_ctl`` forms the group at stage 0 (an INT8 group in its port cycle, a BF16 group
+  after the delay line), issues the RAM read of the update path, looks up the entry's row
+  valid bits, and gives all of this to every slice. The slices run one group pipeline in
+  step: slice 0's write address, row enables and full strobe address the RAMs and update
+  the valid bits and full flags, and its stage flags give ``o_idle`` and ``o_upd_idle``
+  (an assertion checks every slice against slice 0).
+* Each slice writes its lane's words of the rows it writes; the RAM write is one write of
+  the whole row (all lanes), as before.
+* Read errors: each slice reports its corrected words and its lowest uncorrectable row
+  with that word's syndrome; the top sums the counts and picks the lowest word index
+  ``r * NUM_LANES + p`` over the slices, which is the lowest uncorrectable word of the
+  entry, as the error report defines it.
+* Injection targets word 0 (row 0, lane 0): only slice 0 has ``i_inj_acc`` high.
+
+The slices are the unit's repeated sub-unit for layout: a slice and the rest (control,
+RAMs, report queue and merge) can be laid out separately from the same configuration and
+constraints (see Synthesis).
 
 The common cell ``ri_fp32_add`` (``rtl/common``) is the binary32 adder of both BF16
 paths.
@@ -84,11 +119,21 @@ placed in the row its row tag selects; a group's two quads have different rows (
   port drives an adder in its cycle. 2 quads x 16 lanes x 3 adders = 96 adders.
 * Sensor-hub (serial): one product per cycle on slot 0 at position ``grp.bpos``. Every
   product is registered in a hold register of its position (with its poison and the
-  quad's row tag); the ``qlast`` cycle is the group's cycle, and in the next cycle the
-  quad's held products enter the tree from these registers, so no port drives an adder
-  through the position select. A new quad may start in that cycle: the tree reads the
-  holds before the new product replaces one. A cycle without ``qlast`` is not a group for
-  the read-modify-write pipeline. 1 quad x 4 lanes x 3 adders = 12 adders. Asserted:
+  quad's row tag); the ``qlast`` cycle ``q`` is the group's cycle. The products arrive one
+  per cycle, so one first-level adder per lane serves both pairs, every select coming from
+  registers: a pair whose second product arrives in cycle ``c`` enters the adder in
+  ``c + 1`` from the hold registers; the last product's pair ``k`` enters in ``q + 1``,
+  completed or single (passed through). The other pair ``j`` is held for the second
+  level: its sum when it completed before ``q`` (it left the adder by ``q + 2``), or its
+  one product, copied in ``q + 1`` (the holds are intact until the next quad's first
+  product lands at the end of ``q + 1``). The second-level addition takes pair 0's and
+  pair 1's results in ``q + 3``, so the quad sum leaves in ``q + 5``, with the additions
+  of the tree above. The adder takes at most one pair per cycle (asserted): one product
+  arrives per cycle, and the product that closes a quad either completes its pair or
+  leaves it single. The next quad replaces the held pair in ``q + 3`` at the earliest
+  (a copy, after the read) or in ``q + 5`` (a sum). No port drives an adder. A cycle
+  without ``qlast`` is not a group for the read-modify-write pipeline. 1 quad x 4 lanes x
+  2 adders = 8 adders. Asserted:
   a position is not issued twice in a quad, the row tag does not change within a quad,
   ``qlast`` comes with a product, a marker group does not arrive inside an open quad.
 
@@ -163,8 +208,10 @@ of the RAM write port.
 Row valid bits
 ~~~~~~~~~~~~~~
 
-Each entry has one valid bit per row (``2 x E x 4`` flip-flops: 1,024 Vision-inference,
-256 Sensor-hub), cleared for the whole bank at allocation and set by a write of the row.
+Each entry has one valid bit per row (``2 x E x 4`` flip-flops in ``ri_acc_ctl``: 1,024
+Vision-inference, 256 Sensor-hub), cleared for the whole bank at allocation and set by a
+write of the row; the update path samples the entry's bits at its RAM read (stage U-3) and
+the drain path at its request, both from the registers before that cycle's write.
 A row read with its bit clear is zero (``+0.0``) and its RAM word is not decoded, so the
 first update of a row adds to zero, and a row never updated drains as zero.
 
@@ -346,8 +393,11 @@ not change what is stored.
 registers                               gate enable                     bits (Vision / Sensor)
 ======================================= =============================== =====================
 INT8 tree levels 2, 4, 5 (level 2 only) a group in the level below      13,824 / 304
-BF16 first-level adders                 a group at stage 0 or 1         96 adders / 12
-BF16 second-level adders                a group at stage 2 or 3         same
+BF16 first-level adders                 a group at stage 0 or 1         64 adders / 4
+                                        (Sensor-hub: a pair entering
+                                        or in its first stage)
+BF16 second-level adders                a group at stage 2 or 3         32 adders / 4
+                                        (Sensor-hub: 3 or 4)
 RAM output register (update path)       an update at U-2                2,560 / 640
 decode register                         an update at U-1                2,112 / 528
 INT32 result register                   an INT8 update at U             2,112 / 528
@@ -373,7 +423,9 @@ group (``a_fp_rows``); never INT8 and BF16 groups in the pipeline together; shad
 of every updated row's old value; INT8 products sign-extended; BF16 quad rows consistent
 and different within a group, Sensor-hub quad issue order (above); every present quad
 reaching the output with a sum; drain response exactly ``ACC_DRAIN_LAT`` cycles after its
-request. Report queue: count within the depth,
+request; every lane slice in step with slice 0 (write rows, address and full strobe,
+drain valid, busy flags, the entry of each error summary; ``a_lane_same``,
+``a_lane_ue``). Report queue: count within the depth,
 a drop only with a full queue, no update-path report dropped, and a reference queue in
 simulation that checks every report leaves in order with its address and detail; cover
 properties count the cycles with two and with three reports, drops and parity errors.

@@ -1,5 +1,6 @@
 rtl/acc/ri_acc_red.sv
 rtl/acc/ri_acc_fadd_pt.sv
+rtl/acc/ri_acc_bgrp.sv
 rtl/acc/ri_acc_bred.sv
 rtl/acc/ri_acc_facc.sv
 rtl/acc/ri_acc_ecc_dec.sv
@@ -7,4 +8,6 @@ rtl/acc/ri_acc_mem.sv
 rtl/acc/ri_acc_rmw.sv
 rtl/acc/ri_acc_drain.sv
 rtl/acc/ri_acc_errq.sv
+rtl/acc/ri_acc_ctl.sv
+rtl/acc/ri_acc_lane.sv
 rtl/acc/ri_acc_top.sv

@@ -6,13 +6,15 @@
 // INT8 slot index 16q + 4c; every BF16 cycle is a group.
 // Serial mode (Sensor-hub, 1 BF16 slot): one product per cycle on slot 0 at position
 // i_bpos, each registered in a hold register; the cycle with i_qlast is the group's
-// cycle, and the next one feeds the held products to the same adder tree.
+// cycle. One first-level adder per lane takes each pair the cycle after its second
+// product and the last product's single pair the cycle after qlast; the second level adds
+// both pair results three cycles after qlast.
 // Latency: BRED_LAT = ACC_BRED_LAT (5) cycles from the group's cycle (parallel: its port
 // cycle; serial: the qlast cycle), whatever the pattern: the operand registers (parallel)
-// or hold registers (serial), then two additions of two stages. o_grp, o_rmask
-// describe the group of the current cycle (combinational, for the accumulator's group
-// pipeline). No handshake and no stall. The adder levels run on clocks gated by their
-// stage valids (ri_clk_gate).
+// or hold registers (serial), then two additions of two stages. The group strobe and the
+// quads' row tags come from ri_acc_bgrp, as in the accumulator control (ri_acc_ctl).
+// No handshake and no stall. The adder levels run on clocks gated by their stage valids
+// (ri_clk_gate).
 module ri_acc_bred
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -39,9 +41,6 @@ module ri_acc_bred
     input  logic [S-1:0]              i_slot_valid,
     input  logic [S-1:0][  1:0]       i_row,
     /* verilator lint_on UNUSEDSIGNAL */
-    // the current cycle as a group of the accumulator
-    output logic                      o_grp,          // this cycle is a group (or a marker)
-    output logic [R-1:0]              o_rmask,        // rows its quad sums update
     // quad sums, BRED_LAT cycles after the group's cycle
     output logic                      o_valid,
     output logic [R-1:0][L-1:0][31:0] o_sum,
@@ -61,9 +60,7 @@ module ri_acc_bred
   logic [BRED_LAT:1] vs_r;  // stage k holds a group
   logic [BRED_LAT:0] vs;
 
-  assign grp   = i_valid && (!SERIAL || i_qlast || i_marker);
-  assign o_grp = grp;
-  assign vs    = {vs_r, grp};
+  assign vs = {vs_r, grp};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -76,13 +73,28 @@ module ri_acc_bred
   end
 
   // ------------------------------------------------------------ operands of each quad
-  logic [NQ-1:0][NPOS-1:0]              op_v;
-  logic [NQ-1:0][NPOS-1:0][L-1:0][31:0] op_x;
-  logic [NQ-1:0][NPOS-1:0][L-1:0]       op_p;
-  logic [NQ-1:0]                        q_v;  // quad has a product (tree input)
-  logic [NQ-1:0][     1:0]              q_row;
-  logic [NQ-1:0]                        p_v;  // the same in the group's port cycle
-  logic [NQ-1:0][     1:0]              p_row;
+  logic [NQ-1:0]              q_v;  // quad has a product (tree input)
+  logic [NQ-1:0][  1:0]       q_row;
+  logic [NQ-1:0]              p_v;  // the same in the group's port cycle
+  logic [NQ-1:0][  1:0]       p_row;
+  logic [ R-1:0]              rmask;  // rows of the group (ri_acc_ctl's use)
+  logic [NQ-1:0][L-1:0]       s_v;  // quad sum present (stage BRED_LAT)
+  logic [NQ-1:0][L-1:0][31:0] s_x;
+  logic [NQ-1:0][L-1:0]       s_p;
+
+  ri_acc_bgrp #(
+      .S(S)
+  ) u_bgrp (
+      .i_valid     (i_valid),
+      .i_marker    (i_marker),
+      .i_qlast     (i_qlast),
+      .i_slot_valid(i_slot_valid),
+      .i_row       (i_row),
+      .o_grp       (grp),
+      .o_qv        (p_v),
+      .o_qrow      (p_row),
+      .o_rmask     (rmask)
+  );
 
   if (SERIAL) begin : g_serial
     // Every product is registered first (the hold registers), so the adder tree starts
@@ -123,34 +135,181 @@ module ri_acc_bred
     end
 
     always_comb begin
-      op_v[0]  = tv_r;
-      op_x[0]  = hx_r;
-      op_p[0]  = hp_r;
       q_v[0]   = vs[T0] && (tv_r != '0);
       q_row[0] = hrow_r;
-      p_v[0]   = grp && cur;
-      p_row[0] = i_row[0];
     end
 
     assign o_busy = (vs_r != '0) || (col_r != '0);
 
+    // ---------------------------------------------------------- adder tree
+    // One first-level adder per lane serves both pairs of a quad; every select comes from
+    // registers. A pair whose second product arrives in cycle c enters the adder in c + 1
+    // from the hold registers. In the qlast cycle q the last product's pair k either
+    // completes (it enters in q + 1) or holds one product (it enters in q + 1 and passes
+    // through). The other pair j is held for the second level: its sum when it completed
+    // before q (it left the adder by q + 2), its one product copied in q + 1 (the hold
+    // registers are intact until the next quad's first product lands at the end of
+    // q + 1). The second level adds pair 0 and pair 1 in q + 3, so the quad sum leaves in
+    // q + 5, as with two first-level adders. The adder takes at most one pair per cycle:
+    // one product arrives per cycle, and the product that closes a quad either completes
+    // its pair or leaves it single, never both. The next quad's writes of the held pair
+    // come in q + 3 (a copy, read-before-write) or in q + 5 or later (a sum).
+    localparam int unsigned DL = 4;  // qlast delay line: pair k at 1, second level at 3
+    logic          qz;  // a quad with a product closes (qlast cycle)
+    logic          comp;  // the product completes its pair
+    logic          comp_r;  // a pair completed last cycle: it enters the adder now
+    logic          cpair_r;  // ... that pair
+    logic [   3:1] cj_r;  // a pair completed before its quad's qlast cycle, by age
+    logic          ks_r;  // the last cycle closed a quad with its last pair single
+    logic [  DL:1] qz_r;
+    logic [DL-1:1] yk_r;  // pair of the last product (pair k), by age
+    logic [   3:2] jv_r;  // pair j holds a product, from q + 2
+
+    assign qz   = cur && i_qlast;
+    assign comp = cur && col_r[i_bpos^2'd1];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        comp_r <= 1'b0;
+        cj_r   <= '0;
+        ks_r   <= 1'b0;
+        qz_r   <= '0;
+        jv_r   <= '0;
+      end else begin
+        comp_r <= comp;
+        cj_r   <= {cj_r[2:1], comp && !i_qlast};
+        ks_r   <= qz && !comp;
+        qz_r   <= {qz_r[DL-1:1], qz};
+        jv_r   <= {jv_r[2], qz_r[1] && (tv_r[2*!yk_r[1]+:2] != '0)};
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      cpair_r <= i_bpos[1];
+      yk_r    <= {yk_r[DL-2:1], i_bpos[1]};
+    end
+
+    // First level: the pair that completed last cycle, else the last pair of the quad
+    // that closed last cycle (one product, passed through).
+    logic       iss;  // a pair enters the first level
+    logic       iss_r;
+    logic       op_pair;
+    logic [1:0] op_pv;
+    logic       j_pair;  // pair j of the quad that closed last cycle
+    logic [1:0] j_pv;  // its positions
+    logic       j_copy;  // pair j holds one product: copy it for the second level
+
+    assign iss     = comp_r || ks_r;
+    assign op_pair = comp_r ? cpair_r : yk_r[1];
+    assign op_pv   = comp_r ? 2'b11 : tv_r[2*yk_r[1]+:2];
+    assign j_pair  = !yk_r[1];
+    assign j_pv    = tv_r[2*j_pair+:2];
+    assign j_copy  = qz_r[1] && (j_pv == 2'b01 || j_pv == 2'b10);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        iss_r <= 1'b0;
+      end else begin
+        iss_r <= iss;
+      end
+    end
+
+    logic en1;  // first level: a pair entering or in its first stage
+    logic en2;  // second level: a quad at q + 3 or q + 4
+    assign en1 = iss || iss_r;
+    assign en2 = qz_r[3] || qz_r[4];
+
+    // Each adder level runs on a clock gated by its enable (ri_clk_gate); the enable also
+    // stays on its registers.
+    logic l1_gclk;
+    ri_clk_gate u_cg_l1 (
+        .i_clk    (i_clk),
+        .i_en     (en1),
+        .i_test_en(i_test_en),
+        .o_gclk   (l1_gclk)
+    );
+    logic l2_gclk;
+    ri_clk_gate u_cg_l2 (
+        .i_clk    (i_clk),
+        .i_en     (en2),
+        .i_test_en(i_test_en),
+        .o_gclk   (l2_gclk)
+    );
+
+    for (genvar p = 0; p < L; p++) begin : g_lane
+      logic        l1_v;
+      logic [31:0] l1_x;
+      logic        l1_p;
+      logic [31:0] hs_x_r;  // pair j for the second level: its sum or its one product
+      logic        hs_p_r;
+
+      ri_acc_fadd_pt #(
+          .STAGES(ADD_ST)
+      ) u_l1 (
+          .i_clk(l1_gclk),
+          .i_en (en1),
+          .i_va (op_pv[0]),
+          .i_a  (hx_r[2*op_pair][p]),
+          .i_pa (hp_r[2*op_pair][p]),
+          .i_vb (op_pv[1]),
+          .i_b  (hx_r[2*op_pair+1][p]),
+          .i_pb (hp_r[2*op_pair+1][p]),
+          .o_v  (l1_v),
+          .o_s  (l1_x),
+          .o_p  (l1_p)
+      );
+
+      always_ff @(posedge i_clk) begin
+        if (cj_r[3]) begin
+          hs_x_r <= l1_x;
+          hs_p_r <= l1_p;
+        end else if (j_copy) begin
+          hs_x_r <= hx_r[2*j_pair+j_pv[1]][p];
+          hs_p_r <= hp_r[2*j_pair+j_pv[1]][p];
+        end
+      end
+
+      // Second level: fadd(pair 0 sum, pair 1 sum); pair k comes from the adder output.
+      logic        va;
+      logic [31:0] a;
+      logic        pa;
+      logic        vb;
+      logic [31:0] b;
+      logic        pb;
+      always_comb begin
+        if (yk_r[3]) begin
+          {va, a, pa} = {jv_r[3], hs_x_r, hs_p_r};
+          {vb, b, pb} = {l1_v, l1_x, l1_p};
+        end else begin
+          {va, a, pa} = {l1_v, l1_x, l1_p};
+          {vb, b, pb} = {jv_r[3], hs_x_r, hs_p_r};
+        end
+      end
+
+      ri_acc_fadd_pt #(
+          .STAGES(ADD_ST)
+      ) u_l2 (
+          .i_clk(l2_gclk),
+          .i_en (en2),
+          .i_va (va),
+          .i_a  (a),
+          .i_pa (pa),
+          .i_vb (vb),
+          .i_b  (b),
+          .i_pb (pb),
+          .o_v  (s_v[0][p]),
+          .o_s  (s_x[0][p]),
+          .o_p  (s_p[0][p])
+      );
+    end
+
 `ifndef SYNTHESIS
-    a_pos_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) cur |-> !col_r[i_bpos])
-    else $error("ri_acc_bred: position %0d of a quad issued twice", i_bpos);
-    a_row_same :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cur && (col_r != '0)) |-> (i_row[0] == hrow_r))
-    else $error("ri_acc_bred: row tag changes within a quad");
-    a_qlast_prod :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid && i_qlast && !i_marker) |-> cur)
-    else $error("ri_acc_bred: qlast without a product");
-    a_marker_closed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid && i_marker) |-> (col_r == '0))
-    else $error("ri_acc_bred: marker group inside an open quad");
+    // The schedule's premise: at most one pair enters the first level per cycle.
+    a_one_pair :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(comp_r && ks_r))
+    else $error("ri_acc_bred: two pairs enter the first-level adder in one cycle");
 `endif
+
   end else begin : g_parallel
     // The products of the group's port cycle are registered first (operand registers on
     // a clock gated by the group strobe), so no port reaches the adder tree in its cycle.
@@ -161,22 +320,17 @@ module ri_acc_bred
     logic [NQ-1:0][NPOS-1:0][L-1:0][31:0] opx_r;
     logic [NQ-1:0][NPOS-1:0][L-1:0]       opp_r;
     logic [NQ-1:0][     1:0]              qrow_r;
+    logic [NQ-1:0][NPOS-1:0]              op_v;  // adder tree input
+    logic [NQ-1:0][NPOS-1:0][L-1:0][31:0] op_x;
+    logic [NQ-1:0][NPOS-1:0][L-1:0]       op_p;
 
     always_comb begin
       for (int unsigned q = 0; q < NQ; q++) begin
-        p_row[q] = '0;
         for (int unsigned c = 0; c < NPOS; c++) begin
           pv[q][c] = i_valid && !i_marker && i_slot_valid[16*q+4*c];
           px[q][c] = i_prod[16*q+4*c];
           pp[q][c] = i_prod_poison[16*q+4*c];
         end
-        // row tag of the first present position (all present positions carry it)
-        for (int c = NPOS - 1; c >= 0; c--) begin
-          if (pv[q][c]) begin
-            p_row[q] = i_row[16*q+4*c];
-          end
-        end
-        p_v[q] = pv[q] != '0;
       end
     end
 
@@ -209,6 +363,73 @@ module ri_acc_bred
 
     assign o_busy = (vs_r != '0);
 
+    // ---------------------------------------------------------- adder tree
+    logic en1;  // first-level additions: a group at stage 0 or 1
+    logic en2;  // second level: a group at stage 2 or 3
+
+    assign en1 = vs[T0] || vs[T0+1];
+    assign en2 = vs[T0+2] || vs[T0+3];
+
+    // Each adder level runs on a clock gated by its enable (ri_clk_gate); the enable also
+    // stays on its registers.
+    logic l1_gclk;
+    ri_clk_gate u_cg_l1 (
+        .i_clk    (i_clk),
+        .i_en     (en1),
+        .i_test_en(i_test_en),
+        .o_gclk   (l1_gclk)
+    );
+    logic l2_gclk;
+    ri_clk_gate u_cg_l2 (
+        .i_clk    (i_clk),
+        .i_en     (en2),
+        .i_test_en(i_test_en),
+        .o_gclk   (l2_gclk)
+    );
+
+
+    for (genvar q = 0; q < NQ; q++) begin : g_q
+      for (genvar p = 0; p < L; p++) begin : g_lane
+        logic [1:0]       l1_v;
+        logic [1:0][31:0] l1_x;
+        logic [1:0]       l1_p;
+
+        for (genvar h = 0; h < 2; h++) begin : g_l1
+          ri_acc_fadd_pt #(
+              .STAGES(ADD_ST)
+          ) u_l1 (
+              .i_clk(l1_gclk),
+              .i_en (en1),
+              .i_va (op_v[q][2*h]),
+              .i_a  (op_x[q][2*h][p]),
+              .i_pa (op_p[q][2*h][p]),
+              .i_vb (op_v[q][2*h+1]),
+              .i_b  (op_x[q][2*h+1][p]),
+              .i_pb (op_p[q][2*h+1][p]),
+              .o_v  (l1_v[h]),
+              .o_s  (l1_x[h]),
+              .o_p  (l1_p[h])
+          );
+        end
+
+        ri_acc_fadd_pt #(
+            .STAGES(ADD_ST)
+        ) u_l2 (
+            .i_clk(l2_gclk),
+            .i_en (en2),
+            .i_va (l1_v[0]),
+            .i_a  (l1_x[0]),
+            .i_pa (l1_p[0]),
+            .i_vb (l1_v[1]),
+            .i_b  (l1_x[1]),
+            .i_pb (l1_p[1]),
+            .o_v  (s_v[q][p]),
+            .o_s  (s_x[q][p]),
+            .o_p  (s_p[q][p])
+        );
+      end
+    end
+
 `ifndef SYNTHESIS
     for (genvar q = 0; q < NQ; q++) begin : g_a_q
       for (genvar c = 0; c < NPOS; c++) begin : g_a_c
@@ -227,85 +448,8 @@ module ri_acc_bred
 `endif
   end
 
-  // Rows the group updates: the rows of its quads with a product.
-  always_comb begin
-    o_rmask = '0;
-    for (int unsigned q = 0; q < NQ; q++) begin
-      if (grp && p_v[q]) begin
-        o_rmask[p_row[q]] = 1'b1;
-      end
-    end
-  end
-
-  // ------------------------------------------------------------ adder tree
-  logic en1;  // first-level additions: a group at stage 0 or 1
-  logic en2;  // second level: a group at stage 2 or 3
-
-  assign en1 = vs[T0] || vs[T0+1];
-  assign en2 = vs[T0+2] || vs[T0+3];
-
-  // Each adder level runs on a clock gated by its enable (ri_clk_gate); the enable also
-  // stays on its registers.
-  logic l1_gclk;
-  ri_clk_gate u_cg_l1 (
-      .i_clk    (i_clk),
-      .i_en     (en1),
-      .i_test_en(i_test_en),
-      .o_gclk   (l1_gclk)
-  );
-  logic l2_gclk;
-  ri_clk_gate u_cg_l2 (
-      .i_clk    (i_clk),
-      .i_en     (en2),
-      .i_test_en(i_test_en),
-      .o_gclk   (l2_gclk)
-  );
-
-  logic [NQ-1:0][L-1:0]       s_v;  // quad sum present (stage BRED_LAT)
-  logic [NQ-1:0][L-1:0][31:0] s_x;
-  logic [NQ-1:0][L-1:0]       s_p;
-
-  for (genvar q = 0; q < NQ; q++) begin : g_q
-    for (genvar p = 0; p < L; p++) begin : g_lane
-      logic [1:0]       l1_v;
-      logic [1:0][31:0] l1_x;
-      logic [1:0]       l1_p;
-
-      for (genvar h = 0; h < 2; h++) begin : g_l1
-        ri_acc_fadd_pt #(
-            .STAGES(ADD_ST)
-        ) u_l1 (
-            .i_clk(l1_gclk),
-            .i_en (en1),
-            .i_va (op_v[q][2*h]),
-            .i_a  (op_x[q][2*h][p]),
-            .i_pa (op_p[q][2*h][p]),
-            .i_vb (op_v[q][2*h+1]),
-            .i_b  (op_x[q][2*h+1][p]),
-            .i_pb (op_p[q][2*h+1][p]),
-            .o_v  (l1_v[h]),
-            .o_s  (l1_x[h]),
-            .o_p  (l1_p[h])
-        );
-      end
-
-      ri_acc_fadd_pt #(
-          .STAGES(ADD_ST)
-      ) u_l2 (
-          .i_clk(l2_gclk),
-          .i_en (en2),
-          .i_va (l1_v[0]),
-          .i_a  (l1_x[0]),
-          .i_pa (l1_p[0]),
-          .i_vb (l1_v[1]),
-          .i_b  (l1_x[1]),
-          .i_pb (l1_p[1]),
-          .o_v  (s_v[q][p]),
-          .o_s  (s_x[q][p]),
-          .o_p  (s_p[q][p])
-      );
-    end
-  end
+  logic unused_rmask;
+  assign unused_rmask = ^{rmask, p_v, p_row};  // serial mode uses neither quad field
 
   // ------------------------------------------------------------ row tags, delayed
   logic [BRED_LAT:T0][NQ-1:0]      dq_v;

@@ -1,5 +1,6 @@
-// ri_acc_drain: accumulator drain port. A request (bank, entry) in cycle t reads the
-// entry's RAMs in t; the RAM output is registered in t + 1, SECDED-decoded and registered
+// ri_acc_drain: accumulator drain path of one lane slice. A request (bank, entry) in
+// cycle t reads the entry's RAMs in t (the caller addresses them, and looks up the entry's
+// row valid bits, i_ev); the RAM output is registered in t + 1, SECDED-decoded and registered
 // again in t + 2, and presented on o_drain_* in t + ACC_DRAIN_LAT (3). A row whose
 // valid bit is clear (never written since allocation) returns zero, unpoisoned, and
 // reports no error. An uncorrectable
@@ -28,11 +29,8 @@ module ri_acc_drain
     input  logic                                         i_drain_valid,
     input  logic                                         i_drain_bank,
     input  logic [     EW-1:0]                           i_drain_entry,
-    input  logic [        1:0][E-1:0][R-1:0]             i_entry_valid,
-    // storage
-    output logic                                         o_re,
-    output logic                                         o_rbank,
-    output logic [     EW-1:0]                           o_rentry,
+    input  logic [      R-1:0]                           i_ev,            // row valid bits
+    // storage (read in cycle t by the caller)
     input  logic [        1:0][R-1:0][L-1:0][CODE_W-1:0] i_rdata,
     // response (cycle t + 3)
     output logic                                         o_drain_valid,
@@ -59,10 +57,6 @@ module ri_acc_drain
   logic [R-1:0][ L-1:0][    PW-1:0] dec_word;
   logic [R-1:0][ L-1:0][    PW-1:0] out_r;
 
-  assign o_re     = i_drain_valid;
-  assign o_rbank  = i_drain_bank;
-  assign o_rentry = i_drain_entry;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       v_r <= '0;
@@ -78,7 +72,7 @@ module ri_acc_drain
     if (i_drain_valid) begin
       bank_r[0]  <= i_drain_bank;
       entry_r[0] <= i_drain_entry;
-      ev_r[0]    <= i_entry_valid[i_drain_bank][i_drain_entry];
+      ev_r[0]    <= i_ev;
     end
     if (v_r[0]) begin
       bank_r[1]  <= bank_r[0];

@@ -1,25 +1,22 @@
-// ri_acc_rmw: accumulator read-modify-write pipeline with forwarding, per-row valid bits,
-// bank-full flags and error injection. One group enters per cycle and is never stalled.
-// An INT8 group enters stage 0 in its port cycle, a BF16 group PRE = BRED_LAT - U cycles
-// later (1 Vision-inference, 2 Sensor-hub), when its quad sums reach U. U = 3:
-//   U-3  RAM read of the group's entry; row valid bits sampled
-//   U-2  RAM output, rows replaced by a forwarded write word; registered
-//   U-1  SECDED decode of the registered word, rows replaced by the write-stage value
-//   U    INT32: old + row sums (one forwarding mux, one adder); FP32: fadd stage 1
-//   U+1  INT32: write stage WI. FP32: fadd stage 2
-//   U+2  FP32: write stage WF
-// The write stage encodes, injects and writes the group's rows (row mask: all rows for
-// INT8, the rows of its quads for BF16), sets their valid bits and, for a pg_last group,
-// the bank's full flag. Forwarding is per row, newest write first: INT32 from the adder
-// loop (distance 1), the write stage at U-1 and U-2, the last-write register at U-2;
-// FP32 from the adder output into the adder input (distance 2, the adder loop), then the
-// same paths one cycle later. The scheduler keeps two quad sums of one (entry, row) at
-// least two cycles apart (asserted). Groups of the two operand types never share the
-// pipeline: a command's first group arrives only after the update path of the previous
-// command is empty (the command processor starts a command, overlapped or not, only
-// then; asserted), so the two write stages share the write port and the forwarding.
+// ri_acc_rmw: accumulator read-modify-write pipeline of one lane slice (its lanes' words
+// in every row of the entry) with forwarding and error injection. One group enters per
+// cycle, never stalled. The control (ri_acc_ctl) gives the group at stage 0 (INT8 in its
+// port cycle, BF16 PRE = BRED_LAT - U cycles later), reads the RAMs and looks up the
+// entry's row valid bits, taken at U-2. U = 3:
+//   U-3  RAM read of the group's entry; U-2  RAM output, rows replaced by a forwarded
+//   write word, registered; U-1  SECDED decode, rows replaced by the write-stage value;
+//   U    INT32 old + row sums (one forwarding mux, one adder), FP32 fadd stage 1;
+//   U+1  INT32 write stage WI, FP32 fadd stage 2;  U+2  FP32 write stage WF
+// The write stage encodes, injects and writes the group's rows (all rows for INT8, the
+// rows of its quads for BF16); o_we, o_wbank, o_wentry and o_wfull (pg_last) let the
+// control set valid bits and the full flag. Forwarding is per row, newest write first:
+// INT32 from the adder loop (distance 1), the write stage at U-1 and U-2, the last-write
+// register at U-2; FP32 from the adder output into its input (distance 2), then the same
+// paths one cycle later. The scheduler keeps two quad sums of one (entry, row) two cycles
+// apart (asserted). INT8 and BF16 groups never share the pipeline (a command starts only
+// with the update path empty; asserted), so the two write stages share the write port.
 // Latency: write WI (INT8) or WF + PRE (BF16) cycles after the port cycle. No handshake.
-// The entry-wide stage registers and the valid bits run on gated clocks (ri_clk_gate).
+// The entry-wide stage registers run on gated clocks (ri_clk_gate).
 module ri_acc_rmw
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -43,14 +40,15 @@ module ri_acc_rmw
     input logic i_inj_every,
     input logic i_inj_acc,  // inj_target == INJ_ACC
     input logic [CODE_W-1:0] i_inj_mask,
-    // group in its port cycle
-    input logic i_valid,
-    input logic i_marker,
-    input logic i_bank,
-    input logic [EW-1:0] i_entry,
-    input logic i_pg_last,
-    input logic i_dtype,
-    input logic [R-1:0] i_rmask,  // BF16: rows the group's quad sums update
+    // group at stage 0 (ri_acc_ctl), the RAM read of its entry in this cycle
+    input logic i_s0_vld,  // a group (update or marker)
+    input logic i_s0_upd,  // an update (not a marker)
+    input logic i_s0_bank,
+    input logic [EW-1:0] i_s0_entry,
+    input logic i_s0_pg_last,
+    input logic i_s0_fp,  // BF16 group
+    input logic [R-1:0] i_s0_rmask,  // rows written (all rows for INT8)
+    input logic [R-1:0] i_s0_ev,  // row valid bits of its entry (before this cycle's write)
     // INT8 row sums (RED_LAT cycles after the port cycle)
     input logic i_sum_valid,
     input logic [R-1:0][L-1:0][31:0] i_sum,
@@ -60,19 +58,17 @@ module ri_acc_rmw
     input logic [R-1:0][L-1:0][31:0] i_fsum,
     input logic [R-1:0][L-1:0] i_fsum_poison,
     // storage
-    output logic o_upd_re,
-    output logic o_upd_bank,
-    output logic [EW-1:0] o_upd_entry,
     input logic [1:0][R-1:0][L-1:0][CODE_W-1:0] i_rdata,
     output logic [R-1:0] o_we,  // per accumulator row
     output logic o_wbank,
     output logic [EW-1:0] o_wentry,
+    output logic o_wfull,  // the write completes its bank (pg_last group or marker)
     output logic [R-1:0][L-1:0][CODE_W-1:0] o_wdata,
-    // bank state
-    output logic [1:0][E-1:0][R-1:0] o_entry_valid,
-    output logic [1:0] o_bank_full,
+    // bank release (assertions and the shadow model only)
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic i_bank_release,
     input logic i_bank_release_id,
+    /* verilator lint_on UNUSEDSIGNAL */
     // read errors of the update path (stage U-1)
     output logic [CNT_W-1:0] o_ce_cnt,
     output logic o_ue,
@@ -90,9 +86,8 @@ module ri_acc_rmw
   localparam int unsigned WF = U + 2;  // FP32 write stage
   localparam int unsigned RS = U - 3;  // read stage
   // BF16 quad sums arrive BRED_LAT cycles after the port cycle: a BF16 group enters
-  // stage 0 PRE cycles late so that they meet it at U.
+  // stage 0 BRED_LAT - U cycles late (ri_acc_ctl) so that they meet it at U.
   localparam int unsigned BRED_LAT = ACC_BRED_LAT;
-  localparam int unsigned PRE = BRED_LAT - U;
   localparam int unsigned S2 = U - 2;  // RAM output stage
   localparam int unsigned S1 = U - 1;  // decode stage
   localparam int unsigned PW = ACC_DW + 1;
@@ -114,64 +109,24 @@ module ri_acc_rmw
     rmask_t rmask;  // rows written
   } fld_t;
 
-  logic [   WF:0] vld;  // stage holds a group (update or marker)
-  logic [   WF:0] upd;  // stage holds an update (not a marker)
-  fld_t           fld                                                   [WF+1];
+  logic [WF:0] vld;  // stage holds a group (update or marker)
+  logic [WF:0] upd;  // stage holds an update (not a marker)
+  fld_t        fld                                            [WF+1];
 
-  logic [   WF:1] vld_r;
-  logic [   WF:1] upd_r;
-  fld_t           fld_r                                                 [WF+1];
+  logic [WF:1] vld_r;
+  logic [WF:1] upd_r;
+  fld_t        fld_r                                          [WF+1];
 
   // ------------------------------------------------------------ group pipeline
-  fld_t           in_fld;
-  logic           in_int;  // INT8 group in its port cycle: stage 0 now
-  logic           pre_v_r;  // BF16 group of PRE cycles ago: stage 0 now
-  logic           pre_u_r;
-  fld_t           pre_fld_r;
-  logic [PRE-1:0] pv_r;  // BF16 delay line in front of stage 0
-  logic [PRE-1:0] pu_r;
-  fld_t           pf_r                                                  [ PRE];
-
-  assign in_fld.adr.bank  = i_bank;
-  assign in_fld.adr.entry = i_entry;
-  assign in_fld.pg_last   = i_pg_last;
-  assign in_fld.fp        = (i_dtype == DT_BF16);
-  assign in_fld.rmask     = in_fld.fp ? i_rmask : '1;
-  assign in_int           = i_valid && !in_fld.fp;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pv_r <= '0;
-      pu_r <= '0;
-    end else begin
-      pv_r[0] <= i_valid && in_fld.fp && !i_flush;
-      pu_r[0] <= i_valid && in_fld.fp && !i_marker && !i_flush;
-      for (int unsigned k = 1; k < PRE; k++) begin
-        pv_r[k] <= pv_r[k-1] && !i_flush;
-        pu_r[k] <= pu_r[k-1] && !i_flush;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid && in_fld.fp) begin
-      pf_r[0] <= in_fld;
-    end
-    for (int unsigned k = 1; k < PRE; k++) begin
-      if (pv_r[k-1]) begin
-        pf_r[k] <= pf_r[k-1];
-      end
-    end
-  end
-  assign pre_v_r   = pv_r[PRE-1];
-  assign pre_u_r   = pu_r[PRE-1];
-  assign pre_fld_r = pf_r[PRE-1];
-
-  assign vld[0]    = in_int || pre_v_r;
-  assign upd[0]    = (in_int && !i_marker) || pre_u_r;
-  assign fld[0]    = pre_v_r ? pre_fld_r : in_fld;
-  assign vld[WF:1] = vld_r;
-  assign upd[WF:1] = upd_r;
+  assign vld[0]           = i_s0_vld;
+  assign upd[0]           = i_s0_upd;
+  assign fld[0].adr.bank  = i_s0_bank;
+  assign fld[0].adr.entry = i_s0_entry;
+  assign fld[0].pg_last   = i_s0_pg_last;
+  assign fld[0].fp        = i_s0_fp;
+  assign fld[0].rmask     = i_s0_rmask;
+  assign vld[WF:1]        = vld_r;
+  assign upd[WF:1]        = upd_r;
   for (genvar k = 1; k <= WF; k++) begin : g_fld
     assign fld[k] = fld_r[k];
   end
@@ -272,64 +227,12 @@ module ri_acc_rmw
   assign w_mask    = w_upd ? w_fld.rmask : '0;
   assign w_pg_last = w_fp ? fld[WF].pg_last : (vld[WI] && !fld[WI].fp && fld[WI].pg_last);
 
-  // ------------------------------------------------------------ bank state
-  logic [1:0][E-1:0][R-1:0] ev_r;  // row valid bits per entry
-  logic [1:0]               full_r;  // bank full flags
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      full_r <= '0;
-    end else if (i_flush) begin
-      // Flush discards the contents of both banks: they return to the allocated state.
-      full_r <= '0;
-    end else begin
-      if (w_pg_last) begin
-        full_r[w_fld.adr.bank] <= 1'b1;
-      end
-      if (i_bank_release) begin
-        full_r[i_bank_release_id] <= 1'b0;
-      end
-    end
-  end
-
-  // The valid bits change only on reset, flush, a write or a release: clock-gated.
-  logic ev_en;
-  assign ev_en = !i_rst_n || i_flush || w_upd || i_bank_release;
-  logic ev_gclk;
-  ri_clk_gate u_cg_ev (
-      .i_clk    (i_clk),
-      .i_en     (ev_en),
-      .i_test_en(i_test_en),
-      .o_gclk   (ev_gclk)
-  );
-
-  always_ff @(posedge ev_gclk) begin
-    if (!i_rst_n) begin
-      ev_r <= '0;
-    end else if (i_flush) begin
-      ev_r <= '0;
-    end else begin
-      if (w_upd) begin
-        ev_r[w_fld.adr.bank][w_fld.adr.entry] <= ev_r[w_fld.adr.bank][w_fld.adr.entry] | w_mask;
-      end
-      if (i_bank_release) begin
-        ev_r[i_bank_release_id] <= '0;
-      end
-    end
-  end
-  assign o_entry_valid = ev_r;
-  assign o_bank_full   = full_r;
-
   // ------------------------------------------------------------ stage RS: RAM read
   rmask_t ev2_r;  // stage U-2: row valid bits sampled at the read
 
-  assign o_upd_re    = upd[RS];
-  assign o_upd_bank  = fld[RS].adr.bank;
-  assign o_upd_entry = fld[RS].adr.entry;
-
   always_ff @(posedge i_clk) begin
     if (upd[RS]) begin
-      ev2_r <= ev_r[fld[RS].adr.bank][fld[RS].adr.entry];
+      ev2_r <= i_s0_ev;
     end
   end
 
@@ -558,6 +461,7 @@ module ri_acc_rmw
   assign o_we     = w_mask;
   assign o_wbank  = w_fld.adr.bank;
   assign o_wentry = w_fld.adr.entry;
+  assign o_wfull  = w_pg_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -592,7 +496,7 @@ module ri_acc_rmw
     end
   end
 
-  assign o_busy = (vld_r != '0) || (pv_r != '0);
+  assign o_busy = (vld_r != '0);
 
   // ------------------------------------------------------------ parameter checks
   if (EW > 8) begin : g_bad_ew
@@ -694,11 +598,6 @@ module ri_acc_rmw
   ) <= ((CFG.NUM_SLOTS / 4 == 1) ? 1 : 2)))
   else $error("ri_acc_rmw: BF16 group with more rows than quads");
 
-  // One operand type in the pipeline at a time: the command processor starts a command
-  // only with the update path empty (the previous command's bank may still drain).
-  a_no_mix_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(in_int && pre_v_r))
-  else $error("ri_acc_rmw: INT8 and BF16 groups enter in the same cycle");
   for (genvar k = 1; k <= WF; k++) begin : g_a_mix
     a_no_mix :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -706,26 +605,14 @@ module ri_acc_rmw
     else $error("ri_acc_rmw: INT8 and BF16 groups in the pipeline together");
   end
 
-  // No update or marker to a full bank; no release while the bank is updated.
-  a_no_update_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !full_r[i_bank])
-  else $error("ri_acc_rmw: group for full bank %0d", i_bank);
+  // One operand type in the pipeline at a time (ri_acc_ctl checks the entry); no release
+  // while a group of the bank is in the pipeline.
   for (genvar k = 1; k <= WF; k++) begin : g_a_rel
     a_release_busy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_bank_release && vld[k]) |-> (fld[k].adr.bank != i_bank_release_id))
     else $error("ri_acc_rmw: bank %0d released with a group in stage %0d", i_bank_release_id, k);
   end
-  for (genvar k = 0; k < PRE; k++) begin : g_a_pre
-    a_release_pre :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_bank_release && pv_r[k]) |-> (pf_r[k].adr.bank != i_bank_release_id))
-    else $error("ri_acc_rmw: bank %0d released with a BF16 group entering", i_bank_release_id);
-  end
-  a_entry_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_valid && !i_marker) |-> (32'(i_entry) < E))
-  else $error("ri_acc_rmw: entry %0d beyond the bank", i_entry);
 
   // Forwarding cases, for coverage.
   c_fwd_loop :

@@ -4,9 +4,10 @@
 // of SECDED words with poison) with forwarding, INT32 wrapping or FP32 fadd, so every
 // update sees every earlier one. Accepts one group per cycle, never stalls.
 // Drain port: a request in cycle t returns the entry in cycle t + ACC_DRAIN_LAT.
-// Sub-blocks: ri_acc_red (INT8 reduction), ri_acc_bred (BF16 quad reduction), ri_acc_rmw
-// (read-modify-write pipeline, bank state, injection), ri_acc_mem (RAMs), ri_acc_drain
-// (drain path), ri_acc_errq (error report queue).
+// Sub-blocks: ri_acc_ctl (stage-0 group, RAM read, row valid bits, bank full flags), one
+// ri_acc_lane per pixel lane (INT8 and BF16 reduction, read-modify-write pipeline,
+// injection, drain path of that lane's words), ri_acc_mem (RAMs), ri_acc_errq (error
+// report queue); the lowest uncorrectable word and the corrected count are merged here.
 // o_bank_full[b] rises the cycle after the write of the group marked pg_last for bank b
 // and falls the cycle after i_bank_release of b. o_ce pulses once per corrected word read
 // (at most one per cycle; corrections beyond that wait in a counter). o_err reports the
@@ -65,150 +66,190 @@ module ri_acc_top
 );
 
   localparam int unsigned R = ACC_ROWS;
-  localparam int unsigned E = acc_entries(CFG);
   localparam int unsigned CODE_W = ACC_DW + 1 + ACC_CHK;
   localparam int unsigned NW = R * L;
   localparam int unsigned CNT_W = $clog2(NW + 1);
+  localparam int unsigned LCNT_W = $clog2(R + 1);  // corrected words of one lane slice
   localparam int unsigned CE_W = 16;  // pending corrected-error pulses
   localparam int unsigned ACC_BANKS_FIXED = 2;
   localparam int unsigned ERRQ_DEPTH = 8;  // error reports queued
   localparam fifo_id_t ACC_FIFO_ERRQ = FID_ACC_ERRQ;  // internal FIFO ID of the report queue
 
-  logic                      errq_inj_sel;
-  logic                      rmw_inj_done;
-
-  // ------------------------------------------------------------ reduction network
-  logic                      red_valid;
-  logic [R-1:0][L-1:0][31:0] red_sum;
-  logic [R-1:0][L-1:0]       red_poison;
-  logic                      red_busy;
-  logic                      int_valid;  // INT8 group
-  logic                      bf_valid;  // BF16 cycle (Sensor-hub: one product of a quad)
+  logic errq_inj_sel;
 
   // A group needs its products and its group information. After a flush the MAC array
   // (which has no flush) still delivers the products of groups the scheduler dropped:
   // without group information they are ignored, so no stale update reaches a bank.
+  logic int_valid;  // INT8 group
+  logic bf_valid;  // BF16 cycle (Sensor-hub: one product of a quad)
+
   assign int_valid = i_valid && i_grp_valid && (i_grp.dtype == DT_INT8);
   assign bf_valid  = i_valid && i_grp_valid && (i_grp.dtype == DT_BF16);
 
-  ri_acc_red #(
+  // ------------------------------------------------------------ control
+  logic                  s0_vld;
+  logic                  s0_upd;
+  logic                  s0_bank;
+  logic [EW-1:0]         s0_entry;
+  logic                  s0_pg_last;
+  logic                  s0_fp;
+  logic [ R-1:0]         s0_rmask;
+  logic [ R-1:0]         s0_ev;
+  logic [ R-1:0]         drn_ev;
+  logic                  upd_re;
+  logic                  upd_bank;
+  logic [EW-1:0]         upd_entry;
+  logic [ L-1:0][ R-1:0] we;  // per lane slice; slice 0 addresses the RAMs
+  logic [ L-1:0]         wbank;
+  logic [ L-1:0][EW-1:0] wentry;
+  logic [ L-1:0]         wfull;
+  logic                  ctl_busy;
+
+  ri_acc_ctl #(
       .CFG(CFG)
-  ) u_red (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_test_en    (i_test_en),
-      .i_flush      (i_flush),
-      .i_valid      (int_valid),
-      .i_prod       (i_prod),
-      .i_prod_poison(i_prod_poison),
-      .i_slot_valid (i_slot_valid),
-      .i_row        (i_row),
-      .o_valid      (red_valid),
-      .o_sum        (red_sum),
-      .o_poison     (red_poison),
-      .o_busy       (red_busy)
-  );
-
-  // ------------------------------------------------------------ BF16 quad reduction
-  logic                      bf_grp;
-  logic [R-1:0]              bf_rmask;
-  logic                      fred_valid;
-  logic [R-1:0][L-1:0][31:0] fred_sum;
-  logic [R-1:0][L-1:0]       fred_poison;
-  logic                      fred_busy;
-
-  ri_acc_bred #(
-      .CFG(CFG)
-  ) u_bred (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_test_en    (i_test_en),
-      .i_flush      (i_flush),
-      .i_valid      (bf_valid),
-      .i_marker     (i_grp.marker),
-      .i_bpos       (i_grp.bpos),
-      .i_qlast      (i_grp.qlast),
-      .i_prod       (i_prod),
-      .i_prod_poison(i_prod_poison),
-      .i_slot_valid (i_slot_valid),
-      .i_row        (i_row),
-      .o_grp        (bf_grp),
-      .o_rmask      (bf_rmask),
-      .o_valid      (fred_valid),
-      .o_sum        (fred_sum),
-      .o_poison     (fred_poison),
-      .o_busy       (fred_busy)
-  );
-
-  // ------------------------------------------------------------ read-modify-write
-  logic                                              upd_re;
-  logic                                              upd_bank;
-  logic [     EW-1:0]                                upd_entry;
-  logic [        1:0][R-1:0][     L-1:0][CODE_W-1:0] rdata;
-  logic [      R-1:0]                                we;
-  logic                                              wbank;
-  logic [     EW-1:0]                                wentry;
-  logic [      R-1:0][L-1:0][CODE_W-1:0]             wdata;
-  logic [        1:0][E-1:0][     R-1:0]             entry_valid;
-  logic [  CNT_W-1:0]                                u_ce_cnt;
-  logic                                              u_ue;
-  logic [        7:0]                                u_ue_idx;
-  logic [ACC_CHK-1:0]                                u_ue_syn;
-  logic                                              u_ue_bank;
-  logic [     EW-1:0]                                u_ue_entry;
-  logic                                              rmw_busy;
-
-  ri_acc_rmw #(
-      .CFG(CFG)
-  ) u_rmw (
+  ) u_ctl (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_test_en        (i_test_en),
       .i_flush          (i_flush),
-      .i_inj_arm        (i_csr.inj_arm),
-      .i_inj_every      (i_csr.inj_every),
-      .i_inj_acc        (i_csr.inj_target == INJ_ACC),
-      .i_inj_mask       (i_csr.inj_mask[CODE_W-1:0]),
-      .i_valid          (int_valid || bf_grp),
-      .i_marker         (i_grp.marker),
-      .i_bank           (i_grp.bank),
-      .i_entry          (i_grp.entry[EW-1:0]),
-      .i_pg_last        (i_grp.pg_last),
-      .i_dtype          (i_grp.dtype),
-      .i_rmask          (bf_rmask),
-      .i_sum_valid      (red_valid),
-      .i_sum            (red_sum),
-      .i_sum_poison     (red_poison),
-      .i_fsum_valid     (fred_valid),
-      .i_fsum           (fred_sum),
-      .i_fsum_poison    (fred_poison),
+      .i_int_valid      (int_valid),
+      .i_bf_valid       (bf_valid),
+      .i_grp            (i_grp),
+      .i_slot_valid     (i_slot_valid),
+      .i_row            (i_row),
+      .o_s0_vld         (s0_vld),
+      .o_s0_upd         (s0_upd),
+      .o_s0_bank        (s0_bank),
+      .o_s0_entry       (s0_entry),
+      .o_s0_pg_last     (s0_pg_last),
+      .o_s0_fp          (s0_fp),
+      .o_s0_rmask       (s0_rmask),
+      .o_s0_ev          (s0_ev),
       .o_upd_re         (upd_re),
       .o_upd_bank       (upd_bank),
       .o_upd_entry      (upd_entry),
-      .i_rdata          (rdata),
-      .o_we             (we),
-      .o_wbank          (wbank),
-      .o_wentry         (wentry),
-      .o_wdata          (wdata),
-      .o_entry_valid    (entry_valid),
+      .i_we             (we[0]),
+      .i_wbank          (wbank[0]),
+      .i_wentry         (wentry[0]),
+      .i_wfull          (wfull[0]),
       .o_bank_full      (o_bank_full),
       .i_bank_release   (i_bank_release),
       .i_bank_release_id(i_bank_release_id),
-      .o_ce_cnt         (u_ce_cnt),
-      .o_ue             (u_ue),
-      .o_ue_idx         (u_ue_idx),
-      .o_ue_syn         (u_ue_syn),
-      .o_ue_bank        (u_ue_bank),
-      .o_ue_entry       (u_ue_entry),
-      .o_inj_done       (rmw_inj_done),
-      .o_busy           (rmw_busy)
+      .i_drain_bank     (i_drain_bank),
+      .i_drain_entry    (i_drain_entry),
+      .o_drn_ev         (drn_ev),
+      .o_busy           (ctl_busy)
   );
 
-  // ------------------------------------------------------------ storage
-  logic          drn_re;
-  logic          drn_bank;
-  logic [EW-1:0] drn_entry;
+  // ------------------------------------------------------------ lane slices
+  logic [  1:0][      R-1:0][     L-1:0][CODE_W-1:0] rdata;
+  logic [R-1:0][      L-1:0][CODE_W-1:0]             wdata;
+  logic [L-1:0][ LCNT_W-1:0]                         u_ce_l;
+  logic [L-1:0]                                      u_ue_l;
+  logic [L-1:0][        1:0]                         u_row_l;
+  logic [L-1:0][ACC_CHK-1:0]                         u_syn_l;
+  logic [L-1:0]                                      u_bank_l;
+  logic [L-1:0][     EW-1:0]                         u_entry_l;
+  logic [L-1:0][ LCNT_W-1:0]                         d_ce_l;
+  logic [L-1:0]                                      d_ue_l;
+  logic [L-1:0][        1:0]                         d_row_l;
+  logic [L-1:0][ACC_CHK-1:0]                         d_syn_l;
+  logic [L-1:0]                                      d_bank_l;
+  logic [L-1:0][     EW-1:0]                         d_entry_l;
+  logic [L-1:0]                                      drn_valid_l;
+  logic [L-1:0]                                      inj_done_l;
+  logic [L-1:0]                                      upd_busy_l;
+  logic [L-1:0]                                      drn_busy_l;
 
+  for (genvar p = 0; p < L; p++) begin : g_lane
+    logic [S-1:0][      31:0]             prod;
+    logic [S-1:0]                         prod_poison;
+    logic [  1:0][     R-1:0][CODE_W-1:0] l_rdata;
+    logic [R-1:0][CODE_W-1:0]             l_wdata;
+    logic [R-1:0][      31:0]             l_drain_data;
+    logic [R-1:0]                         l_drain_poison;
+
+    always_comb begin
+      for (int unsigned s = 0; s < S; s++) begin
+        prod[s]        = i_prod[s][p];
+        prod_poison[s] = i_prod_poison[s][p];
+      end
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned r = 0; r < R; r++) begin
+          l_rdata[b][r] = rdata[b][r][p];
+        end
+      end
+      for (int unsigned r = 0; r < R; r++) begin
+        wdata[r][p]          = l_wdata[r];
+        o_drain_data[r][p]   = l_drain_data[r];
+        o_drain_poison[r][p] = l_drain_poison[r];
+      end
+    end
+
+    ri_acc_lane #(
+        .CFG(CFG)
+    ) u_lane (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_test_en        (i_test_en),
+        .i_flush          (i_flush),
+        .i_inj_arm        (i_csr.inj_arm),
+        .i_inj_every      (i_csr.inj_every),
+        .i_inj_acc        ((p == 0) && (i_csr.inj_target == INJ_ACC)),
+        .i_inj_mask       (i_csr.inj_mask[CODE_W-1:0]),
+        .i_int_valid      (int_valid),
+        .i_bf_valid       (bf_valid),
+        .i_grp            (i_grp),
+        .i_prod           (prod),
+        .i_prod_poison    (prod_poison),
+        .i_slot_valid     (i_slot_valid),
+        .i_row            (i_row),
+        .i_s0_vld         (s0_vld),
+        .i_s0_upd         (s0_upd),
+        .i_s0_bank        (s0_bank),
+        .i_s0_entry       (s0_entry),
+        .i_s0_pg_last     (s0_pg_last),
+        .i_s0_fp          (s0_fp),
+        .i_s0_rmask       (s0_rmask),
+        .i_s0_ev          (s0_ev),
+        .i_rdata          (l_rdata),
+        .o_we             (we[p]),
+        .o_wbank          (wbank[p]),
+        .o_wentry         (wentry[p]),
+        .o_wfull          (wfull[p]),
+        .o_wdata          (l_wdata),
+        .i_bank_release   (i_bank_release),
+        .i_bank_release_id(i_bank_release_id),
+        .i_drain_valid    (i_drain_valid),
+        .i_drain_bank     (i_drain_bank),
+        .i_drain_entry    (i_drain_entry),
+        .i_drn_ev         (drn_ev),
+        .o_drain_valid    (drn_valid_l[p]),
+        .o_drain_data     (l_drain_data),
+        .o_drain_poison   (l_drain_poison),
+        .o_u_ce_cnt       (u_ce_l[p]),
+        .o_u_ue           (u_ue_l[p]),
+        .o_u_ue_row       (u_row_l[p]),
+        .o_u_ue_syn       (u_syn_l[p]),
+        .o_u_ue_bank      (u_bank_l[p]),
+        .o_u_ue_entry     (u_entry_l[p]),
+        .o_d_ce_cnt       (d_ce_l[p]),
+        .o_d_ue           (d_ue_l[p]),
+        .o_d_ue_row       (d_row_l[p]),
+        .o_d_ue_syn       (d_syn_l[p]),
+        .o_d_ue_bank      (d_bank_l[p]),
+        .o_d_ue_entry     (d_entry_l[p]),
+        .o_inj_done       (inj_done_l[p]),
+        .o_upd_busy       (upd_busy_l[p]),
+        .o_drn_busy       (drn_busy_l[p])
+    );
+  end
+
+  // Every slice runs the same group pipeline and drain stages: slice 0's write address,
+  // drain valid and busy flags stand for all (the others are unused; asserted equal).
+  assign o_drain_valid = drn_valid_l[0];
+
+  // ------------------------------------------------------------ storage
   ri_acc_mem #(
       .CFG(CFG)
   ) u_mem (
@@ -216,51 +257,60 @@ module ri_acc_top
       .i_upd_re   (upd_re),
       .i_upd_bank (upd_bank),
       .i_upd_entry(upd_entry),
-      .i_drn_re   (drn_re),
-      .i_drn_bank (drn_bank),
-      .i_drn_entry(drn_entry),
+      .i_drn_re   (i_drain_valid),
+      .i_drn_bank (i_drain_bank),
+      .i_drn_entry(i_drain_entry),
       .o_rdata    (rdata),
-      .i_we       (we),
-      .i_wbank    (wbank),
-      .i_wentry   (wentry),
+      .i_we       (we[0]),
+      .i_wbank    (wbank[0]),
+      .i_wentry   (wentry[0]),
       .i_wdata    (wdata)
   );
 
-  // ------------------------------------------------------------ drain port
+  // ------------------------------------------------------------ read error summaries
+  // The lowest-numbered uncorrectable word of an entry (word r * L + p) is, over the
+  // lanes, the lowest of each slice's lowest uncorrectable row; the corrected words are
+  // the sum of the slices' counts.
+  logic [  CNT_W-1:0] u_ce_cnt;
+  logic               u_ue;
+  logic [        7:0] u_ue_idx;
+  logic [ACC_CHK-1:0] u_ue_syn;
   logic [  CNT_W-1:0] d_ce_cnt;
   logic               d_ue;
   logic [        7:0] d_ue_idx;
   logic [ACC_CHK-1:0] d_ue_syn;
-  logic               d_ue_bank;
-  logic [     EW-1:0] d_ue_entry;
-  logic               drn_busy;
 
-  ri_acc_drain #(
-      .CFG(CFG)
-  ) u_drain (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_test_en     (i_test_en),
-      .i_flush       (i_flush),
-      .i_drain_valid (i_drain_valid),
-      .i_drain_bank  (i_drain_bank),
-      .i_drain_entry (i_drain_entry),
-      .i_entry_valid (entry_valid),
-      .o_re          (drn_re),
-      .o_rbank       (drn_bank),
-      .o_rentry      (drn_entry),
-      .i_rdata       (rdata),
-      .o_drain_valid (o_drain_valid),
-      .o_drain_data  (o_drain_data),
-      .o_drain_poison(o_drain_poison),
-      .o_ce_cnt      (d_ce_cnt),
-      .o_ue          (d_ue),
-      .o_ue_idx      (d_ue_idx),
-      .o_ue_syn      (d_ue_syn),
-      .o_ue_bank     (d_ue_bank),
-      .o_ue_entry    (d_ue_entry),
-      .o_busy        (drn_busy)
-  );
+  always_comb begin
+    u_ce_cnt = '0;
+    d_ce_cnt = '0;
+    for (int unsigned p = 0; p < L; p++) begin
+      u_ce_cnt = u_ce_cnt + CNT_W'(u_ce_l[p]);
+      d_ce_cnt = d_ce_cnt + CNT_W'(d_ce_l[p]);
+    end
+  end
+
+  always_comb begin
+    u_ue     = 1'b0;
+    u_ue_idx = '0;
+    u_ue_syn = '0;
+    d_ue     = 1'b0;
+    d_ue_idx = '0;
+    d_ue_syn = '0;
+    for (int r = R - 1; r >= 0; r--) begin
+      for (int p = L - 1; p >= 0; p--) begin
+        if (u_ue_l[p] && (32'(u_row_l[p]) == r)) begin
+          u_ue     = 1'b1;
+          u_ue_idx = 8'(r * L + p);
+          u_ue_syn = u_syn_l[p];
+        end
+        if (d_ue_l[p] && (32'(d_row_l[p]) == r)) begin
+          d_ue     = 1'b1;
+          d_ue_idx = 8'(r * L + p);
+          d_ue_syn = d_syn_l[p];
+        end
+      end
+    end
+  end
 
   // ------------------------------------------------------------ error report
   // Both read paths can find an uncorrectable word in the same cycle, but o_err carries
@@ -280,13 +330,13 @@ module ri_acc_top
       .i_inj_sel  (errq_inj_sel),
       .o_inj_done (errq_inj_done),
       .i_upd_v    (u_ue),
-      .i_upd_bank (u_ue_bank),
-      .i_upd_entry(u_ue_entry),
+      .i_upd_bank (u_bank_l[0]),
+      .i_upd_entry(u_entry_l[0]),
       .i_upd_syn  (u_ue_syn),
       .i_upd_idx  (u_ue_idx),
       .i_drn_v    (d_ue),
-      .i_drn_bank (d_ue_bank),
-      .i_drn_entry(d_ue_entry),
+      .i_drn_bank (d_bank_l[0]),
+      .i_drn_entry(d_entry_l[0]),
       .i_drn_syn  (d_ue_syn),
       .i_drn_idx  (d_ue_idx),
       .o_err      (o_err),
@@ -297,7 +347,7 @@ module ri_acc_top
   assign errq_inj_sel = (i_csr.inj_target == INJ_FIFO) && (inj_fifo_id(
       i_csr.inj_mask
   ) == ACC_FIFO_ERRQ);
-  assign o_inj_done = rmw_inj_done || errq_inj_done;
+  assign o_inj_done = inj_done_l[0] || errq_inj_done;
 
   // ------------------------------------------------------------ corrected-error pulses
   logic [CE_W-1:0] ce_pend_r;
@@ -319,8 +369,8 @@ module ri_acc_top
   end
   assign o_ce       = (ce_pend_r != '0);
 
-  assign o_idle     = !(red_busy || fred_busy || rmw_busy || drn_busy || errq_busy);
-  assign o_upd_idle = !(red_busy || fred_busy || rmw_busy || errq_busy);
+  assign o_idle     = !(ctl_busy || upd_busy_l[0] || drn_busy_l[0] || errq_busy);
+  assign o_upd_idle = !(ctl_busy || upd_busy_l[0] || errq_busy);
 
   // ------------------------------------------------------------ parameter checks
   if (acc_entries(CFG) * ACC_BANKS_FIXED * NW * 4 != CFG.ACC_BYTES) begin : g_bad_size
@@ -361,6 +411,20 @@ module ri_acc_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_err.valid |-> (o_err.cls == ERR_ACC_UE || o_err.cls == ERR_FIFO_CTRL))
   else $error("ri_acc_top: unexpected error class");
+  // The lane slices run one group pipeline and one drain pipeline: slice 0 stands for all.
+  for (genvar p = 1; p < L; p++) begin : g_a_lane
+    a_lane_same :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (we[p] == we[0]) && (wfull[p] == wfull[0]) && (drn_valid_l[p] == drn_valid_l[0]) &&
+      (upd_busy_l[p] == upd_busy_l[0]) && (drn_busy_l[p] == drn_busy_l[0]) &&
+      ((we[0] == '0) || (wbank[p] == wbank[0] && wentry[p] == wentry[0])) && !inj_done_l[p])
+    else $error("ri_acc_top: lane slice %0d out of step with slice 0", p);
+    a_lane_ue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!u_ue_l[p] || (u_bank_l[p] == u_bank_l[0] && u_entry_l[p] == u_entry_l[0])) &&
+      (!d_ue_l[p] || (d_bank_l[p] == d_bank_l[0] && d_entry_l[p] == d_entry_l[0])))
+    else $error("ri_acc_top: lane slice %0d reports another entry than slice 0", p);
+  end
   a_ce_sat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ce_pend_r != '1)
   else $warning("ri_acc_top: corrected-error pulse counter saturated");
