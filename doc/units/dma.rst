@@ -169,12 +169,15 @@ Each row goes to three places at once: the row job FIFO of the scratchpad read
 sequencer (4 rows of ``{first word, words}``), the realigner job FIFO (4 rows) and the
 burst splitter; both FIFOs have a head register (Job FIFOs, above). The read sequencer
 makes one read request per cycle into the request registers (``o_spm_rd_*``, held until
-``i_spm_rd_ready``) when the next-request register is free and the 8-entry response FIFO
-has room for it, counting every request not yet answered (in the request registers or
-in the scratchpad); the scratchpad answers ``SPM_RD_LAT`` cycles after acceptance
-without backpressure, so a response always has a place. A response FIFO entry moves into
-a head register (a register slice) in front of the realigner, where its parity is
-checked; the slot it leaves is counted free from the next cycle. The realigner turns
+``i_spm_rd_ready``) when the next-request register is free and the response FIFO
+(``SPM_RD_LAT + 3`` = 6 entries) has room for it, counting every request not yet answered
+(in the request registers or in the scratchpad); the scratchpad answers ``SPM_RD_LAT``
+cycles after acceptance without backpressure, so a response always has a place. A
+response FIFO entry moves into a head register (a register slice) in front of the
+realigner, where its parity is checked; the slot it leaves is counted free from the next
+cycle. A read thus holds its slot from the cycle after its request to the cycle after
+its response leaves the FIFO, ``SPM_RD_LAT + 2`` cycles when the scratchpad accepts it
+at once and the realigner takes every response, so six slots keep one read per cycle. The realigner turns
 scratchpad alignment into external alignment and pushes beats with strobes and lane
 poison into the 32-beat W buffer.
 
@@ -256,14 +259,15 @@ count is pushed into a per-ID FIFO of issue times at each AR or AW grant (the cy
 outstanding counter increments; depth ``AXI_MAX_RD/2`` per read ID, ``AXI_MAX_WR`` per
 write ID: 16 / 2 and 16 / 2) and popped at the burst's completion (last R beat or B).
 AXI returns the bursts of one ID in order, so the FIFO head is the oldest burst; its age
-(count minus issue time, modulo 2^32, exact below 2^32 cycles) is registered, then
-compared with ``i_csr.wdog_rd_limit`` (reads) or ``wdog_wr_limit`` (writes), zero
-meaning off. When the age reaches the limit the ID reports ``ERR_TIMEOUT`` once; at the
+(count minus issue time, modulo 2^32, exact below 2^32 cycles) is compared with
+``i_csr.wdog_rd_limit`` (reads) or ``wdog_wr_limit`` (writes) and the result is
+registered (one subtraction and one compare, one stage; a one-bit register per ID
+instead of the 32-bit age), zero meaning off (tested in the next cycle). When the age reaches the limit the ID reports ``ERR_TIMEOUT`` once; at the
 completion of that burst the next one becomes the oldest and reports in turn if it is
 over the limit. The report carries the address of the oldest outstanding burst for the
 load and store IDs (zero for the client IDs) and ``info = {write, AXI ID, 0000}``. It
-leaves the watchdog 2 cycles after the age reached the limit (age register, compare,
-report queue), one more through the error output register.
+leaves the watchdog 2 cycles after the age reached the limit (compare register, report
+queue), one more through the error output register.
 
 ``o_err`` carries one ``err_evt_t`` per cycle from eleven sources, each with a one-entry
 pending register: read data errors of the load IDs (``SRC_DMA``, ``ERR_RD_BUS`` or

@@ -1,8 +1,10 @@
 // ri_dma_err: error report queue of the DMA engine. Eleven sources, each with one pending
-// slot: 0 timeouts (SRC_AXI), 1..8 FIFO parity of internal FIFOs 21..28 (one per ID), 9
-// store write errors, 10 load data errors (SRC_DMA). The output register takes the pending report of
-// the lowest slot per cycle, so command-class reports go before data errors. A report
-// arriving while its slot is full and not leaving is dropped and o_err_lost pulses.
+// slot: 0 timeouts (SRC_AXI), 1..8 FIFO parity of internal FIFOs 21..28 (one per ID),
+// 9 store write errors, 10 load data errors (SRC_DMA). A slot keeps only the fields its
+// source varies; the report is rebuilt when it is sent. The output register takes the
+// pending report of the lowest slot per cycle, so command-class reports go before data
+// errors. A report arriving while its slot is full and not leaving is dropped and
+// o_err_lost pulses.
 // Latency: a report leaves 1 cycle after its pulse when nothing of a lower slot waits.
 module ri_dma_err
   import ri_cfg_pkg::*;

@@ -89,7 +89,10 @@ module ri_dma_st_path
   localparam int unsigned JOBW = $bits(dma_rjob_t);
   localparam int unsigned RD_D = 4;
   localparam int unsigned RDW = SPM_AW + BEATW;  // {first word, words}
-  localparam int unsigned RSP_D = 8;  // > SPM_RD_LAT + 2 for 1/cycle
+  // Response slots: a read is counted from the cycle after its request until the cycle
+  // after its response leaves the FIFO for the head register, SPM_RD_LAT + 2 cycles, so
+  // one read per cycle needs one slot more.
+  localparam int unsigned RSP_D = SPM_RD_LAT + 3;
   localparam int unsigned RSPW = WB + NSUB;  // {poison, data} of a response
   localparam int unsigned RSPEW = RSPW + NSUB;  // stored: {lane parity, poison, data}
   localparam int unsigned RSPCW = $clog2(RSP_D + 1);

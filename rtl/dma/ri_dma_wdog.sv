@@ -6,8 +6,9 @@
 // every burst of the ID. When that age reaches the read or write limit (0 = off) the ID
 // reports one TIMEOUT, then stays quiet until its oldest burst completes (last R beat or
 // B); the next burst then becomes the oldest and reports in turn when it is over the
-// limit, so every burst outstanding longer than the limit is reported. The age compare
-// is registered: a report leaves 2 cycles after the age reaches the limit. Reports queue
+// limit, so every burst outstanding longer than the limit is reported. The age and its
+// compare with the limit are one registered stage: a report leaves 2 cycles after the
+// age reaches the limit. Reports queue
 // as one pending bit per ID and leave one per cycle (o_to_*, one-cycle pulse, lowest ID
 // index first). Drain: while i_abort is high and the engine is not idle a counter runs;
 // past drain_limit (0 = off) o_hung rises and stays high until reset.
@@ -45,7 +46,7 @@ module ri_dma_wdog
   logic [ TW-1:0]             now_r;  // free-running cycle count (issue time stamps)
   logic [NID-1:0][    TW-1:0] head_ts;  // issue time of the oldest burst per ID
   logic [NID-1:0]             head_valid;
-  logic [NID-1:0][    TW-1:0] age_r;  // registered age of the oldest burst
+  logic [NID-1:0]             over_r;  // the oldest burst's age has reached its limit
   logic [NID-1:0]             age_valid_r;  // age_r belongs to the current oldest burst
   logic [NID-1:0]             fired_r;
   logic [NID-1:0]             fire;
@@ -105,11 +106,17 @@ module ri_dma_wdog
   end
 
   // ---------------------------------------------------------------- per-ID ages
-  // Stage 1: age of the oldest burst (one subtraction). Stage 2: compare with the limit.
-  // A completion invalidates the registered age, since the next burst becomes the oldest.
+  // Stage 1: age of the oldest burst (one subtraction) against the limit, registered (a
+  // subtraction and a compare, about two adder levels). Stage 2: the report decision. A
+  // completion invalidates the registered compare, since the next burst becomes the
+  // oldest.
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NID; i++) begin
-      age_r[i] <= now_r - head_ts[i];
+      logic [TW-1:0] age;
+      logic [TW-1:0] lim;
+      age = now_r - head_ts[i];  // modulo 2^TW, as the time stamps
+      lim = (i < NRD) ? i_csr.wdog_rd_limit : i_csr.wdog_wr_limit;
+      over_r[i] <= (age >= lim);
     end
   end
 
@@ -118,7 +125,7 @@ module ri_dma_wdog
       logic [TW-1:0] lim;
       lim = (i < NRD) ? i_csr.wdog_rd_limit : i_csr.wdog_wr_limit;
       fire[i] = age_valid_r[i] && head_valid[i] && !i_done[i] && !fired_r[i] &&
-                (lim != '0) && (age_r[i] >= lim);
+                (lim != '0) && over_r[i];
     end
   end
 
