@@ -287,7 +287,9 @@ write-back of an update stores it as a clean poisoned word, so it is not reporte
   ``inj_mask[39:0]`` XORed into its code word (bits 0-31 data, 32 poison, 33-39 check).
   Every INT8 write writes row 0; a BF16 write does when one of its quads has row tag 0.
   ``o_inj_done`` pulses one cycle after each injected write. A single shot is not
-  repeated while ``inj_arm`` stays high.
+  repeated while ``inj_arm`` stays high. Each lane slice registers the injection fields
+  once (so no slice input reaches the RAM write data in its cycle), so arming takes
+  effect one cycle after the fields reach the unit.
 
 Error report queue
 ~~~~~~~~~~~~~~~~~~

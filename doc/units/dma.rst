@@ -76,7 +76,9 @@ Task control
 ------------
 
 ``ri_dma_task_ctl`` is instantiated once per port. On acceptance the task is
-registered; the next cycle (``start``) loads the port's row walk. The task ends
+registered and the port's row walk loads the task's start addresses from the task port
+in the same cycle (the registered task's start addresses are not read again); the walk
+offers its first row in the next cycle (``start``). The task ends
 (``finish``) when its row walk has no row left and its path is empty (load: burst
 splitter, job FIFO, channel requests, read trackers, reorder buffer, realigner and
 write slice; store: read rows, scratchpad reads in flight, responses, realigner, W
@@ -394,8 +396,8 @@ of aborted reads are accepted and dropped.
 Latency after a failed command (command-processor chapter): ``o_idle`` rises 3 cycles
 after the handshake of the last outstanding response (the R capture register, the
 tracker pop and ``finish``); a load task offered when its port is ready (the cycle
-after the abort falls) has ARVALID 5 cycles after the offer (``start``, row walk,
-burst splitter, channel request and AR output registers). Both were measured by the
+after the abort falls) has ARVALID 4 cycles after the offer (row walk, burst splitter,
+channel request and AR output registers). Both were measured by the
 unit test ``dma_latency_*`` (below), with a load alone and with a load and a store
 aborted together.
 
@@ -535,7 +537,9 @@ Measured: ``conc_perf`` R 98.2% and W 99.5% busy over the 1,881 cycles in which 
 stream at Vision-inference (Sensor-hub 30.1% and 70.5%, its outstanding limits);
 ``perf`` 99.4% R busy after the first latency at Vision-inference; ``latency``
 ``o_idle`` 3 cycles after the last response and ARVALID 5 cycles after the offer, in
-both configurations. The R figures move by about two points with the responder's
+both configurations. After the row walk started at acceptance and the response FIFO went
+to six entries (same tests, same seeds): ``conc_perf`` R 98.6% and W 99.5% (Sensor-hub
+unchanged), ``perf`` 97.6%, ARVALID 4 cycles after the offer, ``o_idle`` 3 cycles. The R figures move by about two points with the responder's
 random order of the two load IDs (``perf`` at Vision-inference: 98.8% to 100.0% over
 ten seeds, 97.5% to 100.0% for the same seeds before the head and request registers;
 the realigner and the scratchpad write port never held the reorder buffer back in

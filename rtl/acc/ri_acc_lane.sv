@@ -149,6 +149,32 @@ module ri_acc_lane
       .o_busy       (fred_busy)
   );
 
+  // ------------------------------------------------------------ injection fields
+  // Registered once in the slice, so no slice input reaches the RAM write data in its
+  // cycle (a slice can be laid out on its own); arming takes effect one cycle later.
+  logic              inj_arm_r;
+  logic              inj_every_r;
+  logic              inj_acc_r;
+  logic [CODE_W-1:0] inj_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_arm_r   <= 1'b0;
+      inj_every_r <= 1'b0;
+      inj_acc_r   <= 1'b0;
+    end else begin
+      inj_arm_r   <= i_inj_arm;
+      inj_every_r <= i_inj_every;
+      inj_acc_r   <= i_inj_acc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_inj_arm) begin
+      inj_mask_r <= i_inj_mask;
+    end
+  end
+
   // ------------------------------------------------------------ read-modify-write
   logic [7:0] u_ue_idx;
   logic       rmw_busy;
@@ -160,10 +186,10 @@ module ri_acc_lane
       .i_rst_n          (i_rst_n),
       .i_test_en        (i_test_en),
       .i_flush          (i_flush),
-      .i_inj_arm        (i_inj_arm),
-      .i_inj_every      (i_inj_every),
-      .i_inj_acc        (i_inj_acc),
-      .i_inj_mask       (i_inj_mask),
+      .i_inj_arm        (inj_arm_r),
+      .i_inj_every      (inj_every_r),
+      .i_inj_acc        (inj_acc_r),
+      .i_inj_mask       (inj_mask_r),
       .i_s0_vld         (i_s0_vld),
       .i_s0_upd         (i_s0_upd),
       .i_s0_bank        (i_s0_bank),

@@ -1,8 +1,8 @@
 // ri_dma_rowgen: 3-D address walk of one DMA task (planes x rows) producing one row
 // descriptor per cycle: external and scratchpad start addresses, length and the number
 // of external beats and scratchpad words that cover the row.
-// i_start (one cycle, task fields stable from then until the task ends) loads plane 0,
-// row 0. Output handshake o_row_valid/i_row_ready; o_row is a function of registers plus
+// i_start (one cycle, with the task's start addresses; the other task fields stable from
+// the next cycle until the task ends) loads plane 0, row 0. Output handshake o_row_valid/i_row_ready; o_row is a function of registers plus
 // one short add. i_stop (abort) ends the walk at once; o_busy is high while rows remain.
 // Address arithmetic wraps modulo the address width (strides are unsigned).
 module ri_dma_rowgen
@@ -14,17 +14,19 @@ module ri_dma_rowgen
     localparam int unsigned NBY = CFG.WORD_BITS / 8,
     localparam int unsigned BW = $clog2(NBY)
 ) (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
     // task control
-    input  logic      i_start,
-    input  dma_task_t i_task,
-    input  logic      i_stop,
-    output logic      o_busy,
+    input  logic                   i_start,
+    input  logic      [AXI_AW-1:0] i_start_ext,  // external start address, with i_start
+    input  logic      [SPM_AW-1:0] i_start_spm,  // scratchpad start address, with i_start
+    input  dma_task_t              i_task,
+    input  logic                   i_stop,
+    output logic                   o_busy,
     // row stream
-    output logic      o_row_valid,
-    input  logic      i_row_ready,
-    output dma_row_t  o_row
+    output logic                   o_row_valid,
+    input  logic                   i_row_ready,
+    output dma_row_t               o_row
 );
 
   logic              busy_r;
@@ -71,7 +73,8 @@ module ri_dma_rowgen
   assign o_busy      = busy_r;
 
   logic unused_dir;
-  assign unused_dir = i_task.dir;  // the direction is the top's business
+  // the direction is the top's business; the start addresses come with i_start
+  assign unused_dir = ^{i_task.dir, i_task.ext_addr, i_task.spm_addr};
 
   // ---------------------------------------------------------------- walk state
   always_comb begin
@@ -93,10 +96,10 @@ module ri_dma_rowgen
     if (i_start) begin
       row_idx_nxt   = '0;
       plane_idx_nxt = '0;
-      row_ext_nxt   = i_task.ext_addr;
-      plane_ext_nxt = i_task.ext_addr;
-      row_spm_nxt   = i_task.spm_addr;
-      plane_spm_nxt = i_task.spm_addr;
+      row_ext_nxt   = i_start_ext;
+      plane_ext_nxt = i_start_ext;
+      row_spm_nxt   = i_start_spm;
+      plane_spm_nxt = i_start_spm;
     end else if (row_fire && last_row_of_plane) begin
       row_idx_nxt   = '0;
       plane_idx_nxt = plane_idx_r + 16'd1;
@@ -141,7 +144,7 @@ module ri_dma_rowgen
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
   a_task_sizes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> (i_task.rows != 16'd0) && (i_task.planes != 16'd0)
+    i_start |=> (i_task.rows != 16'd0) && (i_task.planes != 16'd0)
                 && (i_task.row_bytes != 16'd0));
 `endif
 

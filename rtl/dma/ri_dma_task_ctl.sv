@@ -1,7 +1,8 @@
 // ri_dma_task_ctl: task control of one DMA task port (load or store, parameter DIR).
 // Takes a dma_task_t on i_task_valid/o_task_ready when the port has no task and i_abort
-// was low in the previous cycle (o_task_ready is a function of registers only); the
-// task is registered and the row walk (ri_dma_rowgen) starts the cycle after acceptance.
+// was low in the previous cycle (o_task_ready is a function of registers only). The
+// task is registered; the row walk (ri_dma_rowgen) takes the start addresses from the
+// port at acceptance and walks from the next cycle on the registered task's other fields.
 // The task ends when every row was walked and its path is empty (i_path_busy low) or,
 // while i_abort is high, when its path has nothing outstanding (i_path_drained): o_flush
 // pulses in that cycle and o_done pulses one cycle later with o_result, the first error
@@ -45,7 +46,7 @@ module ri_dma_task_ctl
 
   logic                active_r;  // a task is accepted and not yet done
   logic                abort_r;  // i_abort of the previous cycle
-  logic                start_r;  // first cycle of the task: the row walk loads
+  logic                start_r;  // first cycle of the task (the row walk's first row)
   logic                done_r;
   dma_task_t           task_r;
   dma_done_t           result_r;
@@ -105,7 +106,9 @@ module ri_dma_task_ctl
   ) u_rowgen (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_start    (start_r),
+      .i_start    (accept),
+      .i_start_ext(i_task.ext_addr),
+      .i_start_spm(i_task.spm_addr),
       .i_task     (task_r),
       .i_stop     (i_abort),
       .o_busy     (row_busy),
