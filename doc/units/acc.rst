@@ -434,3 +434,29 @@ properties count the cycles with two and with three reports, drops and parity er
 
 The unit testbench's INT8 tests run with these assertions on. No committed test drives
 BF16 groups, the report queue beyond two reports in a cycle, or FIFO injection yet.
+
+Synthesis
+---------
+
+Sensor-hub, ``syn/run_synth.sh`` (ASAP7, 400 MHz, this RTL unless stated):
+
+================================ ========= ======= ================ ======================
+run                              cells     macros  worst setup (ps) register to register
+================================ ========= ======= ================ ======================
+``acc:1``, whole unit            78,052    24      +413.6           +536.0
+``acc:1`` before the lane        82,342    24      +432.6           +606.5
+slices and the shared BF16 adder
+one lane slice (``ri_acc_lane``) 18,776    0       +520.4           +787.0
+the rest, slices black boxes     5,338     24      not timed        not timed
+================================ ========= ======= ================ ======================
+
+The whole unit stays above the 50,000 cells that a unit layout on the build machine
+allows: its four lane slices are 75,104 cells. A slice and the rest are each far below
+it, so the unit is laid out as the slice, hardened once, and the rest around four
+instances of it, from the same configuration and constraints. The slice run and the rest
+run used synthesis wrappers and flow settings that are not part of the flow files yet
+(the slice wrapper has the ports of ``ri_acc_lane``; the rest is ``ri_acc_top`` with every
+``ri_acc_lane`` a black box, so its timing run cannot link and its paths were not timed;
+its slack is covered by the whole-unit run). The slice has no input-to-output path. The
+worst paths of both timed runs start at the product and row-tag inputs (the INT8 tree's
+first level). Vision-inference was not run on this RTL.

@@ -564,6 +564,12 @@ cycle), ``ext_dma_v`` 97.1%, ``err_latency_v`` and ``err_latency_s`` the next re
 cycles after the last response of an aborted load and of an aborted store: the same
 figures as before the head and request registers.
 
+Synthesis of the unit on this RTL (``syn/run_synth.sh dma:1``, Sensor-hub): 49,476 cells
+(2 macros), worst setup slack +732.9 ps (``i_abort`` into the store result register),
+register to register +1222.4 ps, no input-to-output path; the same run on the RTL before
+the error-queue slots, the watchdog compare stage, the six-entry response FIFO and the
+row walk's start at acceptance gave 50,595 cells and +791.1 ps (register to register
++1297.7 ps). Vision-inference was not run again on this RTL. Earlier figures follow.
 Synthesis of the unit (``syn/run_synth.sh dma:1``, Sensor-hub): 50,393 cells, worst
 setup slack +685.9 ps (``i_abort`` through a job FIFO's parity report gate into the
 store result), register to register +1310.0 ps. From the synthesized netlist (OpenSTA,
