@@ -76,7 +76,9 @@ Task control
 ------------
 
 ``ri_dma_task_ctl`` is instantiated once per port. On acceptance the task is
-registered; the next cycle (``start``) loads the port's row walk. The task ends
+registered and the port's row walk loads the task's start addresses from the task port
+in the same cycle (the registered task's start addresses are not read again); the walk
+offers its first row in the next cycle (``start``). The task ends
 (``finish``) when its row walk has no row left and its path is empty (load: burst
 splitter, job FIFO, channel requests, read trackers, reorder buffer, realigner and
 write slice; store: read rows, scratchpad reads in flight, responses, realigner, W
@@ -169,12 +171,15 @@ Each row goes to three places at once: the row job FIFO of the scratchpad read
 sequencer (4 rows of ``{first word, words}``), the realigner job FIFO (4 rows) and the
 burst splitter; both FIFOs have a head register (Job FIFOs, above). The read sequencer
 makes one read request per cycle into the request registers (``o_spm_rd_*``, held until
-``i_spm_rd_ready``) when the next-request register is free and the 8-entry response FIFO
-has room for it, counting every request not yet answered (in the request registers or
-in the scratchpad); the scratchpad answers ``SPM_RD_LAT`` cycles after acceptance
-without backpressure, so a response always has a place. A response FIFO entry moves into
-a head register (a register slice) in front of the realigner, where its parity is
-checked; the slot it leaves is counted free from the next cycle. The realigner turns
+``i_spm_rd_ready``) when the next-request register is free and the response FIFO
+(``SPM_RD_LAT + 3`` = 6 entries) has room for it, counting every request not yet answered
+(in the request registers or in the scratchpad); the scratchpad answers ``SPM_RD_LAT``
+cycles after acceptance without backpressure, so a response always has a place. A
+response FIFO entry moves into a head register (a register slice) in front of the
+realigner, where its parity is checked; the slot it leaves is counted free from the next
+cycle. A read thus holds its slot from the cycle after its request to the cycle after
+its response leaves the FIFO, ``SPM_RD_LAT + 2`` cycles when the scratchpad accepts it
+at once and the realigner takes every response, so six slots keep one read per cycle. The realigner turns
 scratchpad alignment into external alignment and pushes beats with strobes and lane
 poison into the 32-beat W buffer.
 
@@ -256,14 +261,15 @@ count is pushed into a per-ID FIFO of issue times at each AR or AW grant (the cy
 outstanding counter increments; depth ``AXI_MAX_RD/2`` per read ID, ``AXI_MAX_WR`` per
 write ID: 16 / 2 and 16 / 2) and popped at the burst's completion (last R beat or B).
 AXI returns the bursts of one ID in order, so the FIFO head is the oldest burst; its age
-(count minus issue time, modulo 2^32, exact below 2^32 cycles) is registered, then
-compared with ``i_csr.wdog_rd_limit`` (reads) or ``wdog_wr_limit`` (writes), zero
-meaning off. When the age reaches the limit the ID reports ``ERR_TIMEOUT`` once; at the
+(count minus issue time, modulo 2^32, exact below 2^32 cycles) is compared with
+``i_csr.wdog_rd_limit`` (reads) or ``wdog_wr_limit`` (writes) and the result is
+registered (one subtraction and one compare, one stage; a one-bit register per ID
+instead of the 32-bit age), zero meaning off (tested in the next cycle). When the age reaches the limit the ID reports ``ERR_TIMEOUT`` once; at the
 completion of that burst the next one becomes the oldest and reports in turn if it is
 over the limit. The report carries the address of the oldest outstanding burst for the
 load and store IDs (zero for the client IDs) and ``info = {write, AXI ID, 0000}``. It
-leaves the watchdog 2 cycles after the age reached the limit (age register, compare,
-report queue), one more through the error output register.
+leaves the watchdog 2 cycles after the age reached the limit (compare register, report
+queue), one more through the error output register.
 
 ``o_err`` carries one ``err_evt_t`` per cycle from eleven sources, each with a one-entry
 pending register: read data errors of the load IDs (``SRC_DMA``, ``ERR_RD_BUS`` or
@@ -278,6 +284,11 @@ dropped; the task result and the first-error log already hold an earlier error o
 kind, and ``o_err_lost`` pulses one cycle later (it sets ``ERR_FIRST0.LOST``, register
 chapter). Response errors on the fetch and completion IDs are returned to those clients
 in ``o_fetch_r_resp`` and ``o_cpl_b_resp`` and reported by the command processor.
+A pending register holds only what its source varies: a FIFO parity source its
+control-field bit (class, source, FIFO ID and zero address are rebuilt when it is sent),
+the timeout source the address, ID and direction, the store source the address and
+BRESP, the load source the class, address, RRESP and channel; the report sent is the same
+``err_evt_t`` as if the whole record were stored.
 
 FIFO parity. The unit's storage IDs 21 to 28 (errors chapter, Internal FIFO parity)
 carry even parity, computed at the write and checked when the entry is read; each
@@ -385,8 +396,8 @@ of aborted reads are accepted and dropped.
 Latency after a failed command (command-processor chapter): ``o_idle`` rises 3 cycles
 after the handshake of the last outstanding response (the R capture register, the
 tracker pop and ``finish``); a load task offered when its port is ready (the cycle
-after the abort falls) has ARVALID 5 cycles after the offer (``start``, row walk,
-burst splitter, channel request and AR output registers). Both were measured by the
+after the abort falls) has ARVALID 4 cycles after the offer (row walk, burst splitter,
+channel request and AR output registers). Both were measured by the
 unit test ``dma_latency_*`` (below), with a load alone and with a load and a store
 aborted together.
 
@@ -526,7 +537,9 @@ Measured: ``conc_perf`` R 98.2% and W 99.5% busy over the 1,881 cycles in which 
 stream at Vision-inference (Sensor-hub 30.1% and 70.5%, its outstanding limits);
 ``perf`` 99.4% R busy after the first latency at Vision-inference; ``latency``
 ``o_idle`` 3 cycles after the last response and ARVALID 5 cycles after the offer, in
-both configurations. The R figures move by about two points with the responder's
+both configurations. After the row walk started at acceptance and the response FIFO went
+to six entries (same tests, same seeds): ``conc_perf`` R 98.6% and W 99.5% (Sensor-hub
+unchanged), ``perf`` 97.6%, ARVALID 4 cycles after the offer, ``o_idle`` 3 cycles. The R figures move by about two points with the responder's
 random order of the two load IDs (``perf`` at Vision-inference: 98.8% to 100.0% over
 ten seeds, 97.5% to 100.0% for the same seeds before the head and request registers;
 the realigner and the scratchpad write port never held the reorder buffer back in
@@ -551,6 +564,12 @@ cycle), ``ext_dma_v`` 97.1%, ``err_latency_v`` and ``err_latency_s`` the next re
 cycles after the last response of an aborted load and of an aborted store: the same
 figures as before the head and request registers.
 
+Synthesis of the unit on this RTL (``syn/run_synth.sh dma:1``, Sensor-hub): 49,476 cells
+(2 macros), worst setup slack +732.9 ps (``i_abort`` into the store result register),
+register to register +1222.4 ps, no input-to-output path; the same run on the RTL before
+the error-queue slots, the watchdog compare stage, the six-entry response FIFO and the
+row walk's start at acceptance gave 50,595 cells and +791.1 ps (register to register
++1297.7 ps). Vision-inference was not run again on this RTL. Earlier figures follow.
 Synthesis of the unit (``syn/run_synth.sh dma:1``, Sensor-hub): 50,393 cells, worst
 setup slack +685.9 ps (``i_abort`` through a job FIFO's parity report gate into the
 store result), register to register +1310.0 ps. From the synthesized netlist (OpenSTA,
