@@ -212,9 +212,9 @@ on this release's RTL (known issues).
 | ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | final |
 | ri_wsd_top | 170,030 / 62,069 | 3 / 4 | +346.3 / +632.3 | before its last RTL changes (parity reports, column-read ready, base-table reload) |
 | ri_cp_top | 41,355 / 53,891 | | +665.6 / +686.7 | before command overlap and the alignment checks |
-| ri_dma_top | 171,515 / 50,393 | | +788.8 / +685.9 | final |
+| ri_dma_top | 171,515 (earlier RTL) / 49,476 | | +788.8 (earlier RTL) / +732.9 | final at Sensor-hub |
 | ri_vpp_top | not run / 188,800 (789,626 on earlier RTL) | | not run / +120.3 | final at Sensor-hub |
-| ri_acc_top | 700,488 / 83,627 | | +212.1 / +407.8 | before command overlap |
+| ri_acc_top | 700,488 (earlier RTL) / 78,052; one lane slice ri_acc_lane 18,776 | | +212.1 (earlier RTL) / +413.6; slice +520.4 | final at Sensor-hub |
 | ri_spm_top | not run / 22,893 | 8 (2 x fakeram7_2048x39 per bank) | not run / +238.1 | final |
 | ri_ras_top | not run / 5,941 (6,043 on earlier RTL) | 0 | not run / +1241.2 | final at Sensor-hub |
 | whole block | 3,324,240 / 555,811 | 233 / 84 | **-233.4** / +346.8 | before this release's changes |
@@ -254,9 +254,12 @@ reported but do not fail `make test`.
   DMA engine; the whole Sensor-hub block likewise (synthesis table).
 - Sensor-hub units above the 50,000 synthesized cells that a unit layout on this machine
   allows: the decoder 62,069 (flip-flop storage of the tile queue, value slots and
-  metadata buffers, tile-queue parity, value realignment), the DMA engine 50,393, the
-  post-processor (190,323 on earlier RTL; its area was not worked on) and the accumulator
-  (83,627 on earlier RTL).
+  metadata buffers, tile-queue parity, value realignment), the post-processor 188,800
+  (below) and the accumulator 78,052. The accumulator is now four identical lane slices
+  (ri_acc_lane, 18,776 cells) around a 5,338-cell rest, so a layout of one slice plus the
+  rest fits, but the flow's hierarchical mode for it (syn/pnr.mk BLOCKS, a slice
+  wrapper, linking the slice's netlist in the rest's timing run) is not set up. The DMA
+  engine is 49,476, 524 cells under the limit.
 - `make pnr` has not passed: no Sensor-hub unit has a layout of its final RTL (ras, mac
   and awin were routed on earlier RTL; the scratchpad's run on this RTL was stopped in
   its first detailed-route iteration;
