@@ -16,18 +16,13 @@ Submodules
 =============== ===================================================================
 module          function
 =============== ===================================================================
-ri_cp_pkg       queue entry, checked-command struct, DESC ``err_info`` codes, record
-                state of a command in flight (``cmd_st_t``) and its event capture
-                (``st_capture``)
+ri_cp_pkg       queue entry, checked-command struct, DESC ``err_info`` codes
 ri_cp_fetch     ring fetch: read bursts, beat assembly, queue push
 ri_cp_dq        descriptor queue: 1R1W RAM, parity per 32 bits, injection, head register
 ri_cp_check     descriptor checks and layer decode (two ri_cp_mul instances)
 ri_cp_mul       sequential shift-add multiplier, one multiplier bit per cycle
-ri_cp_exec      dispatch, DMA command tasks, abort sequence, command overlap, fatal
-                errors, record hand-over (instantiates ri_cp_rec)
-ri_cp_rec       event inputs and their classification for the front and the back
-                command, record state and statistics of both, completion record,
-                own error reports
+ri_cp_exec      dispatch, DMA command tasks, error capture of both DMA ports, abort
+                sequence, statistics, record hand-over
 ri_cp_err       own error reports (one per cycle, none lost), fetch and record response
                 waits (HUNG)
 ri_cp_band      band sequencer: band load tasks, bands to the nest, band store tasks,
@@ -271,8 +266,8 @@ EX_REC         hand the record(s) to the writer when it is free (a back command'
 EX_FATAL       fatal error: nothing is issued until reset
 ============== ===================================================================
 
-Error capture (ri_cp_rec). Unit reports (``i_err``, every index except the command
-processor's own, whose events enter directly) are registered once. Two kinds of report belong to no
+Error capture. Unit reports (``i_err``, every index except the command processor's own,
+whose events enter directly) are registered once. Two kinds of report belong to no
 command and are not classified for the executing one (they reach the error log, which
 takes ``i_err`` directly, and nothing else): a report with source ``SRC_SCRUB`` (the
 scrubber reads on its own schedule, so its uncorrectable word is no data of the command,
@@ -383,9 +378,8 @@ command.
 Command overlap (ri_cp_exec)
 ----------------------------
 
-The execution sequencer keeps two sets of record state (in ri_cp_rec, both updated by the
-same capture function): the front command's (the one the front units work for) and the
-back command's (whose post-processor jobs finish).
+The execution sequencer keeps two sets of record state: the front command's (the one
+the front units work for) and the back command's (whose post-processor jobs finish).
 Overlapped dispatch, in EX_CMP_RUN: the front command is a resident compute command
 (``cur_res``), no back command is in flight, the front command has no abort request and
 no event in this cycle, its band sequencer's done has not come, ``i_front_free`` has been

@@ -6,7 +6,6 @@ rtl/cp/ri_cp_check_band.sv
 rtl/cp/ri_cp_check.sv
 rtl/cp/ri_cp_band.sv
 rtl/cp/ri_cp_nest.sv
-rtl/cp/ri_cp_rec.sv
 rtl/cp/ri_cp_exec.sv
 rtl/cp/ri_cp_err.sv
 rtl/cp/ri_cp_cpl.sv

@@ -212,42 +212,6 @@ package ri_cp_pkg;
     return r;
   endfunction
 
-  // Record state of one command in flight (front or back command of the execution
-  // sequencer): the first event, the abort request, the data-error flag and the counts.
-  typedef struct packed {
-    logic [15:0]       tag;
-    logic              irq_en;
-    logic              cap_valid;  // an error was captured
-    logic [3:0]        cap_cls;
-    logic [31:0]       cap_info;
-    logic [AXI_AW-1:0] cap_addr;
-    logic              abort_req;  // an abortable error was seen
-    logic              data_err;   // a data error without its policy bit was seen
-    logic [31:0]       cycles;
-    logic [63:0]       nz_macs;
-    logic [31:0]       poison;
-  } cmd_st_t;
-
-  // One cycle's events into a command's record state: the first event is captured, an
-  // aborting event sets the abort request, a data error without it the data-error flag.
-  function automatic cmd_st_t st_capture(input cmd_st_t s, input cp_ev_t e);
-    cmd_st_t r;
-    r = s;
-    if (e.any && !s.cap_valid) begin
-      r.cap_valid = 1'b1;
-      r.cap_cls   = e.cls;
-      r.cap_info  = e.info;
-      r.cap_addr  = e.addr;
-    end
-    if (e.aborts) begin
-      r.abort_req = 1'b1;
-    end
-    if (e.data && !e.aborts) begin
-      r.data_err = 1'b1;
-    end
-    return r;
-  endfunction
-
   // Scratchpad report field that names the requester port (SPM_P_*) of the read or
   // read-modify-write that found the word; the execution sequencer charges a report of
   // a post-processor port to the command whose post-processor jobs run.
