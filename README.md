@@ -329,6 +329,9 @@ reported but do not fail `make test`.
   scaling). A lane alone is 30,003 cells, but the rest with the lanes as black boxes is
   73,482 (pooling reader 28,602, PWL table 14,097), so laying out the repeated lane once
   is not enough.
+- `rtl/cp/ri_cp_exec.sv` is about 850 lines against the coding standard's 600 per module
+  and repeats its front and back event capture; a split into a sequencer and a record
+  module was written but not run at the top level, so it is not in this tree.
 - The per-burst watchdog keeps the issue time of every outstanding burst (about 2,560
   flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
