@@ -215,7 +215,7 @@ on this release's RTL (known issues).
 | ri_dma_top | 171,515 (earlier RTL) / 49,476 | | +788.8 (earlier RTL) / +732.9 | final at Sensor-hub |
 | ri_vpp_top | not run / 188,800 (789,626 on earlier RTL) | | not run / +120.3 | final at Sensor-hub |
 | ri_acc_top | 700,488 (earlier RTL) / 78,052; one lane slice ri_acc_lane 18,776 | | +212.1 (earlier RTL) / +413.6; slice +520.4 | final at Sensor-hub |
-| ri_spm_top | not run / 22,893 | 8 (2 x fakeram7_2048x39 per bank) | not run / +238.1 | final |
+| ri_spm_top | not run / 24,658 | 8 (2 x fakeram7_2048x39 per bank) | not run / +257.1 | final at Sensor-hub (with the error-queue hold) |
 | ri_ras_top | not run / 5,941 (6,043 on earlier RTL) | 0 | not run / +1241.2 | final at Sensor-hub |
 | whole block | 3,324,240 / 555,811 | 233 / 84 | **-233.4** / +346.8 | before this release's changes |
 
@@ -253,10 +253,11 @@ reported but do not fail `make test`.
   window, post-processor; the scratchpad's ready only enables registers), but the whole
   block was not run again on this RTL (a Vision-inference unit run takes up to 75
   minutes), so its slack and per-unit input report are not known.
-- Units of this release not synthesized on their final RTL: the post-processor, the
-  accumulator, the command processor and the register file at both configurations, and
-  every unit at Vision-inference except the decoder (on slightly earlier RTL) and the
-  DMA engine; the whole Sensor-hub block likewise (synthesis table).
+- Units of this release not synthesized on their final RTL: the command processor at
+  both configurations, every unit at Vision-inference (the decoder and the DMA engine were
+  run on earlier RTL), and the whole blocks of both configurations (synthesis table). A
+  run of every Sensor-hub unit and the whole Sensor-hub block on this RTL, followed by
+  `make gls`, was started and stopped when the machine ran out of memory.
 - Sensor-hub units above the 50,000 synthesized cells that a unit layout on this machine
   allows: the decoder 62,069 (flip-flop storage of the tile queue, value slots and
   metadata buffers, tile-queue parity, value realignment), the post-processor 188,800
@@ -294,11 +295,14 @@ reported but do not fail `make test`.
   bits and epoch, and every state machine (control state; DMA chapter and decoder
   chapter, Limitations). After a W-order parity error (ID 28) records already handed to
   the completion writer whose W has not left are not written.
-- `make coverage` fails: lines 99.3% and branches 98.4% (above 90%), but 7 test-plan bins
-  have no test (cg_band wait_in / wait_store "no", cg_err policy bits acc_ue, rpoison and
-  spm_ue and the acc_ue x aborted pair, cg_err source scrub, cg_feat pool kernel 4-7), and
-  the figure was taken before the last merges; cg_race has no bin for the back-to-back FP32
-  update race.
+- `make coverage` was not run again after the tests for the test plan's missing bins were
+  added (its run on this tree was stopped when the machine ran out of memory): the last
+  figure (lines 99.3%, branches 98.4%) is from the tree before this release's last merges;
+  the bins that had no test now have tests (`pol_*`, `pool_k4to7_*`, `scrub_ue_*`,
+  `bf16_race_cov_*` for the new cg_race bin `fp32_raw`), each checked by the test's own
+  assertions, not yet by the coverage report; cg_band `cp_wait_in.no` and
+  `cp_wait_store.no` cannot be hit (every band-streaming command waits at both barriers
+  for band 0) and are excluded in `lint/coverage_waivers.vlt`.
 - `make coverage` and `make mutants` are not part of the CI command: the Vision-inference
   coverage build took 82 minutes on the shared machine and `make formal`'s descriptor
   queue proof hit its 600 s limit under that load, so the six targets' half hour on 8
