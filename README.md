@@ -190,9 +190,10 @@ failed there and pass now; 7 with no test: known issues).
 
 Mutation testing (`make mutants`, 30 deliberate one-line faults drawn with shuf, table
 `dv/mutants/mutants.txt`): 30 killed by their tests, 0 survived, 0 waived, 0 errors,
-16.9 minutes, on the merged tree of this release before its last RTL commit (the
-decoder's base-table reload; six rows redrawn after the merge, as the table's header
-documents; the table check of `make lint` passes on the final tree).
+16.9 minutes, on an earlier tree of this release (before the last merges changed the
+scratchpad's error queue, the accumulator's lane slices, the DMA engine and the
+post-processor lane); not run again on this tree. Row M23 now names the accumulator's
+control block, where its line moved; the table check of `make lint` passes on this tree.
 
 Synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step per unit, the
 resizer's electrical repair only (slew, capacitance, fanout; no timing-driven change),
