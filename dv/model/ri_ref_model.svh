@@ -258,9 +258,9 @@ class ri_ref_model;
   // Reads of the scratchpad words holding bytes [a, a + n) by a DMA or band store: each
   // word with a corrected sub-word counts once and is written back; an uncorrectable
   // sub-word is reported (SPM_UE, source SPM, the word's byte address, info[7:0] the lowest
-  // uncorrectable sub-word, the syndrome not predicted), returns poisoned and is written
-  // back poisoned, so a later read reports nothing.
-  function void spm_read_words(longint a, longint n);
+  // uncorrectable sub-word, info[19:16] the requester port, the syndrome not predicted),
+  // returns poisoned and is written back poisoned, so a later read reports nothing.
+  function void spm_read_words(longint a, longint n, int unsigned port);
     int wby = cfg.WORD_BITS / 8;
     if (spm_cw_err.num() == 0) return;
     for (longint w = a / wby; w <= (a + n - 1) / wby; w++) begin
@@ -277,7 +277,9 @@ class ri_ref_model;
         spm_cw_err.delete(ln);
       end
       if (ce) count_ce();
-      if (ue >= 0) cmd_err(ERR_SPM_UE, SRC_SPM, w * wby, 32'(ue), bus.pol(ERR_SPM_UE), 32'hFF00);
+      if (ue >= 0)
+        cmd_err(ERR_SPM_UE, SRC_SPM, w * wby, (32'(port) << 16) | 32'(ue), bus.pol(ERR_SPM_UE),
+                32'hFF00);
     end
   endfunction
 
@@ -639,7 +641,7 @@ class ri_ref_model;
         else begin
           bit elp[longint unsigned];
           spm_check_range(s0, op.row_bytes, "DMA store");
-          spm_read_words(s0, op.row_bytes);
+          spm_read_words(s0, op.row_bytes, SPM_P_DMA_RD);
           for (int b = 0; b < op.row_bytes; b++)
             if (spm_lane_pois(s0 + b)) elp[(e0 + b) >> 3] = 1;
           npois += elp.num();
@@ -724,7 +726,7 @@ class ri_ref_model;
       nbst++;
     end
     lane_write_end(s0, s0 + nbytes, old_l);
-    spm_write_lanes(s0, s0 + nbytes);
+    spm_write_lanes(s0, s0 + nbytes, SPM_P_DMA_WR);
     spm_inject_at(s0);
     npois += newp.num();
   endfunction
@@ -732,8 +734,8 @@ class ri_ref_model;
   // A requester write of bytes [a0, a1): a sub-word written whole gets a fresh codeword;
   // one written in part is read-modify-written: a corrected read half is counted, an
   // uncorrectable one is reported and leaves the merged sub-word poisoned (scratchpad
-  // chapter, Writes and read-modify-write).
-  function void spm_write_lanes(longint a0, longint a1);
+  // chapter, Writes and read-modify-write); info[19:16] of the report is the requester port.
+  function void spm_write_lanes(longint a0, longint a1, int unsigned port);
     int wby = cfg.WORD_BITS / 8;
     if (spm_cw_err.num() == 0) return;
     for (longint ln = a0 >> 3; ln <= (a1 - 1) >> 3; ln++) begin
@@ -742,8 +744,8 @@ class ri_ref_model;
         if ($countones(spm_cw_err[ln]) == 1) count_ce();
         else begin
           for (int i = 0; i < 8; i++) spm_pois[8 * ln + i] = 1;
-          cmd_err(ERR_SPM_UE, SRC_SPM, (8 * ln) / wby * wby, 32'((8 * ln % wby) / 8),
-                  bus.pol(ERR_SPM_UE), 32'hFF00);
+          cmd_err(ERR_SPM_UE, SRC_SPM, (8 * ln) / wby * wby,
+                  (32'(port) << 16) | 32'((8 * ln % wby) / 8), bus.pol(ERR_SPM_UE), 32'hFF00);
         end
       end
       spm_cw_err.delete(ln);
@@ -1122,7 +1124,7 @@ class ri_ref_model;
       bit elp[longint unsigned];
       elp.delete();
       spm_check_range(s0, nbytes, "band store");
-      spm_read_words(s0, nbytes);
+      spm_read_words(s0, nbytes, SPM_P_DMA_RD);
       for (int i = 0; i < nbytes; i++)
         if (spm_lane_pois(s0 + i)) elp[((e0 + i) & 40'hFF_FFFF_FFFF) >> 3] = 1;
       for (int i = 0; i < nbytes; i++) begin
@@ -1484,7 +1486,7 @@ class ri_ref_model;
       // a stored codeword error: fresh codeword when written whole, else read-modify-write
       if (spm_cw_err.exists(ln)) begin
         if (lfull.exists(ln)) spm_cw_err.delete(ln);
-        else spm_write_lanes(8 * ln, 8 * ln + 1);
+        else spm_write_lanes(8 * ln, 8 * ln + 1, SPM_P_VPP_WR);
       end
     end
     return n;
