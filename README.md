@@ -186,7 +186,8 @@ Line and branch coverage (`make coverage`, both configurations merged, on the tr
 the last merges of this release; `lint/coverage_waivers.vlt`): lines 99.3% (6,292 of
 6,336), branches 98.4% (2,009 of 2,042), every unit at or above 91.8%; the target fails
 on 16 test-plan bins not hit on that tree (9 of them hit only by FIFO-injection tests that
-failed there and pass now; 7 with no test: known issues).
+failed there and pass now; 7 with no test then, which now have tests or a waiver with its
+reason; not measured again on this tree: known issues).
 
 Mutation testing (`make mutants`, 30 deliberate one-line faults drawn with shuf, table
 `dv/mutants/mutants.txt`): 30 killed by their tests, 0 survived, 0 waived, 0 errors,
