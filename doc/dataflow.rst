@@ -23,6 +23,24 @@ Depthwise: a K-slice that lies inside one tap covers channels ``ci0 .. ci0+WIN_C
 its weight job streams only the block rows of those channels. Otherwise all block rows
 of the pass are streamed (a block row with no tile in the slice costs no read).
 
+INT4 weights (``wt_int4``). The nest above runs with two changes (architecture, section
+12.1):
+
+* K-slice: ``KS = min(G/4, WIN_CH/4)`` tile columns with INT8 activations and
+  ``min(G/4, WIN_CH/8)`` with BF16 activations (``layer.ks_cols``), so a K-slice never
+  spans two weight groups (every ``KS`` divides ``G/4``; K-slice ``s`` lies in group
+  ``floor(s*KS*4/G)``). The window fill of a narrower K-slice is unchanged (it fills the
+  buffer; the decoder delivers only the tiles of the K-slice).
+* Pass: an accumulator holds two words (the group partial and the running sum), so a
+  pass covers ``E/2`` block rows (64 Vision-inference, 16 Sensor-hub) and a post-processor
+  job drains ``nent <= E/2`` entries.
+
+Each weight job carries ``gend`` (its K-slice is the last of its weight group: ``(s+1)*KS*4``
+a multiple of ``G``, or ``s`` the last K-slice) and ``grp`` (the group index). A depthwise
+``gend`` job streams the union of the block-row ranges of its group's K-slices, so every
+block row that updated a partial in the group sees the group end (a block row of the
+union without a tile in the K-slice costs one marker cycle, below).
+
 Barriers
 --------
 
@@ -272,6 +290,43 @@ the quad's pattern. The scheduler never lets two quad sums of the same accumulat
 group (Sensor-hub: the later quad's last product) by one cycle. Forwarding covers every
 other read-after-write, also across a run of absent tiles. No quad sum is dropped or
 reordered. INT8 groups are never spaced.
+
+Weight groups (INT4)
+--------------------
+
+Segments, slot groups and their order are those of INT8 (W4A8) or BF16 (W4A16) above; the
+values are the nibbles of the image, sign-extended to INT8 or converted exactly to BF16 by
+the bitmap scheduler before the slots.
+
+* Group end. In a ``gend`` job, the last tile of every block row's segment carries
+  ``seg_last`` and ``gend``. A block row of the job's range with no tile in the K-slice
+  gets a null tile (count 0, ``seg_last``, ``gend``), so every block row of the range
+  closes the group. The slot group that closes a ``gend`` segment carries ``grp.gend``;
+  a null tile gives a group without valid slots that carries ``grp.gend`` (and the job's
+  end markers when it is the job's last), and unlike a marker group it folds the entry.
+* Scales. For every tile with ``seg_last && gend`` the decoder reads the block row's
+  scale record for ``grp`` (data formats chapter, Scale table) through its metadata port
+  and hands it to the scheduler on the scale channel (``wsc_t``), in tile order, before
+  or with that tile. The scheduler puts the record on the group that closes the segment
+  (``grp.scale``, ``grp.sc_poison``); it travels the delay stages with the row tags to
+  the accumulator. Nothing else reads scales.
+* Accumulator words. An INT4 entry (block row ``b`` of the pass) holds, per row and lane,
+  the group partial and the running sum: logical entry ``e`` keeps its partials in
+  physical entry ``e`` and its sums in physical entry ``e + E/2`` of its bank, and a group
+  reads and writes both in the cycle of one update (the RAM of each row is split so the two
+  halves have their own ports). Every group adds its row sums or quad sums into the
+  partials by the INT8 or BF16 rules; a ``gend`` group then folds every present partial of
+  the entry (numerics chapter, INT4 weights: ``t = smul(P, s)``, ``A = fadd(A, t)``, the
+  partial emptied), its own products included. A bank drains the sums (``+0.0`` where no
+  group folded).
+* Spacing. The scheduler issues no group of a (bank, entry) in the cycle after a ``gend``
+  group of the same (bank, entry) (the fold empties every row of the entry); the FP32
+  spacing below also applies to the partials of W4A16. So two ``gend`` groups of an entry
+  are at least two cycles apart, and the accumulator forwards both words at every other
+  distance. No product, partial or fold is dropped or reordered.
+* Poison and errors: SECDED and poison cover both words; an uncorrectable word read for
+  an update poisons that word's result as for every accumulator word; a poisoned scale
+  record poisons the sums it is folded into.
 
 Pipeline timing
 ---------------

@@ -332,7 +332,7 @@ Internal FIFO parity
 
 Every internal FIFO, queue and table of the table below carries even parity; none is
 left unprotected. Each protected storage has an ID, numbered without gaps by unit
-(``ri_pkg::FID_*``, ``FIFO_IDS`` = 29 IDs, 0..28), and its entries have a data field, a
+(``ri_pkg::FID_*``, ``FIFO_IDS`` = 30 IDs, 0..29), and its entries have a data field, a
 control field or both, each with its own parity:
 
 * A data-field parity error reports ``ERR_FIFO_DATA``: what the entry carries leaves
@@ -355,7 +355,7 @@ pulses its ``o_inj_done`` when a single shot is applied, which clears
 ``INJ_CTRL.ARM``. After a single shot no further write is flipped until ARM has been
 seen low. Software cannot arm an injection that names no storage: the register file
 refuses (PSLVERR, nothing changes) a write to ``INJ_CTRL`` that sets ARM with TARGET 4
-while ``inj_mask[4:0]`` is 29 or more, and any write to ``INJ_MASK_*`` while ARM is set
+while ``inj_mask[4:0]`` is 30 or more, and any write to ``INJ_MASK_*`` while ARM is set
 (register chapter). A storage that is not written (for example ID 15 while no
 uncorrectable accumulator word is found) does not apply the shot until it is written.
 
@@ -465,7 +465,12 @@ ID    unit   storage                  fields (class of a parity        on a pari
 27    dma    store B tracker          control only (CTRL_PAR, fatal)   fatal: the block stops issuing
 28    dma    W-order FIFO of the AXI  control only (CTRL_PAR, fatal)   fatal: no further W beat leaves
              manager
+29    wsd    scale-record queue       data: the four scales and their  data: the record leaves poisoned
+             (INT4)                   poison (FIFO_DATA); control: the (its sums are poisoned). Control:
+                                      entry (FIFO_CTRL)                as ID 3 control
 ===== ====== ======================== ================================ ==================================
+
+ID 29 was added with INT4 weights after the IDs grouped by unit; later storages follow it.
 
 Injection applies to one write of the entry: the weight stream decoder's first tile of
 the next push (ID 3) or next value word or bundle (ID 4) or the next write of IDs 5-10;

@@ -40,6 +40,26 @@ values         ``V = C + 2*wt_tiles`` rounded up to 4  ``wt_val_bytes`` bytes
 * All-zero tiles are absent. Dense weights are stored with pattern ``0xFFFF`` and count
   16 in every tile.
 
+INT4 weights (compute with ``wt_int4 = 1``). The image is the same except for the value
+bytes: INT4 values (two's complement, -8..7) are packed two per byte, low nibble first,
+in bitmap order; each tile's values start on a byte boundary, so a tile of ``count``
+non-zeros takes ``ceil(count/2)`` bytes and an odd count leaves the high nibble of its last
+byte zero and uncounted (the decoder ignores it). Value offsets of the block-row pointers
+count bytes. Headers, column indices, pointers and every format check keep their meaning,
+with a tile's value byte count ``ceil(count/2)``. A zero nibble is a legal stored value
+(as a zero INT8 value is). The weights of output channel ``m`` and K element ``k`` are
+scaled per weight group: group ``g`` is the ``G`` consecutive K elements
+``g*G .. g*G+G-1`` of the K ordering below, ``G = 32 << wt_gsel`` (32, 64, 128 or 256),
+and ``NG = ceil(K/G)`` groups per output channel (the last group may be short).
+
+Scale table (INT4). One BF16 scale per output channel and weight group, in the
+scratchpad at ``S = 256*scale_base``: the record of block row ``b`` and group ``g`` is
+8 bytes at ``S + b*scale_pitch + 8*g`` and holds the scales of channels ``4b .. 4b+3``
+(channel ``4b + r`` in bytes ``2r .. 2r+1``). Records of channels ``>= M`` are read and
+their scales do not matter. ``scale_pitch`` is a multiple of 8 and at least ``8*NG``, so
+a record is one aligned 64-bit sub-word, and a poisoned sub-word poisons its four scales.
+The table spans ``[S, S + (BR-1)*scale_pitch + 8*NG)``.
+
 K ordering. For a convolution ``K = kh*kw*Cp`` with ``Cp = in_c`` rounded up to a
 multiple of 4, and ``k = tap*Cp + ci`` with ``tap = ky*kw + kx``. Padding channels
 ``ci >= in_c`` have zero weight. A matrix multiply is the 1 x 1 case. Depthwise weights
@@ -64,7 +84,8 @@ PTR_BOUND    a pointer's tile index above ``wt_tiles`` or value offset above
              ``wt_val_bytes``
 VAL_BYTES    the counts of a block row's tiles do not add up to the difference of
              its two value offsets (INT8: bytes; BF16: bytes / 2, and an odd
-             difference fails)
+             difference fails; INT4: the sum of ``ceil(count/2)`` over the tiles
+             against the byte difference)
 POISON       a pointer, header or column index was read poisoned (it cannot be
              trusted, so the command aborts; poisoned values only poison products)
 ============ ==================================================================
@@ -113,6 +134,9 @@ word  bits     field         meaning
 ===== ======== ============= =======================================================
 1     [1:0]    mode          compute: 0 matrix multiply, 1 convolution, 2 depthwise;
                              pool: 0 max, 1 average
+1     [2]      wt_int4       compute: INT4 weights with per-group BF16 scales (above);
+                             activations stay ``dtype`` (W4A8 or W4A16)
+1     [5:3]    wt_gsel       with ``wt_int4``: group size ``G = 32 << wt_gsel``, 0..3
 1     [8]      dtype         0 INT8, 1 BF16 operands
 1     [9]      out_fmt       0 INT8 output (requantized), 1 BF16 output
 1     [11:10]  act           0 none, 1 ReLU, 2 clipped ReLU, 3 PWL table
@@ -140,11 +164,14 @@ word  bits     field         meaning
 11    [19:0]   wt_tiles      stored tiles in the image
 12    [19:0]   wt_val_bytes  bytes in the value array
 13    [19:0]   param_base    per-channel parameter records (16-byte aligned)
+13    [31:20]  scale_base    with ``wt_int4``: scale table address in 256-byte units
 14    [19:0]   res_base      residual tensor (output layout, output pitches)
+14    [31:20]  scale_pitch   with ``wt_int4``: bytes between block rows' scale records
 15    [15:0]   pad_value     value of padding positions (INT8 in [7:0])
 ===== ======== ============= =======================================================
 
-Reserved bits must be zero. Activation tensors are stored HWC: input element
+Reserved bits must be zero; ``wt_gsel``, ``scale_base`` and ``scale_pitch`` are reserved
+unless ``wt_int4`` is set, and ``wt_int4`` is reserved in a pool command. Activation tensors are stored HWC: input element
 ``(y, x, c)`` is at ``in_base + y*in_row_pitch + x*in_pix_pitch + c*e`` with ``e`` the
 element size (1 INT8, 2 BF16), output likewise.
 BF16 tensors are element-aligned: with BF16 operands the input base and pitches (and
@@ -223,6 +250,11 @@ Descriptor checks (any failure: DESC error, the command is not executed):
   (``ext_io = 1``) even; with ``out_fmt`` = 1, ``out_base`` (``ext_io = 0``),
   ``out_pix_pitch``, ``out_row_pitch``, ``res_base`` (``residual_en``) and ``ext_out``
   (``ext_io = 1``) even; each has its own check code (command processor chapter);
+* INT4 weights (compute with ``wt_int4``), after the BF16 element alignment and before
+  the band-streaming checks, in this order (command processor chapter, codes 0x70..0x73):
+  ``wt_gsel <= 3``; ``scale_pitch`` a multiple of 8 (a misaligned table); ``scale_pitch >=
+  8*NG`` (rows of the table would overlap; this bounds ``NG`` by 511); the table end
+  ``S + (BR-1)*scale_pitch + 8*NG`` at most the scratchpad size;
 * band streaming (compute with ``ext_io``), after the checks above, in this order:
   ``band_rows >= 1``; ``out_pix_pitch == out_c*e``; ``in_w*in_pix_pitch`` and
   ``out_w*out_pix_pitch`` at most 65535 (a DMA row); each buffer pair inside the
@@ -235,7 +267,8 @@ Descriptor checks (any failure: DESC error, the command is not executed):
   overlap each other, nor the weight image ``[wt_base, V + wt_val_bytes)``, nor the
   parameter records ``[param_base, param_base + 16*out_c)`` (``+ 512`` bytes of table
   with ``act = 3``), nor, with ``residual_en``, the residual tensor
-  ``[res_base, res_base + (out_h-1)*out_row_pitch + out_w*out_pix_pitch)``. Ranges are
+  ``[res_base, res_base + (out_h-1)*out_row_pitch + out_w*out_pix_pitch)``, nor, with
+  ``wt_int4``, the scale table (code 0x5C, after 0x5B). Ranges are
   half-open and computed without wrapping (``V`` here is
   ``wt_base + 8*(BR+1) + 6*wt_tiles`` rounded up to 4, not a 20-bit address); a buffer
   region is the whole pair of buffers, also for a layer of one band. In
@@ -251,7 +284,8 @@ Per-channel parameters
 
 Compute and pool commands read one 16-byte record per output channel ``m`` at
 ``param_base + 16*m``. Its layout depends on the output format (numerics chapter gives
-the arithmetic):
+the arithmetic). A layer with INT4 weights has binary32 accumulators, so its records
+take the meaning given for BF16 operands (FP32 bias, FP32 scale), whatever ``dtype``:
 
 INT8 output (``out_fmt = 0``, ``ri_pkg::ch_param_t``):
 

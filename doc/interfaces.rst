@@ -57,6 +57,7 @@ win_fill_t  cp (ri_cp_nest)            awin                       valid/ready
 wsd_job_t   cp (ri_cp_nest)            wsd                        valid/ready
 vpp_job_t   cp (ri_cp_nest)            vpp                        valid/ready
 tile_t      wsd                        bsch                       bundle, valid/ready
+wsc_t       wsd                        bsch                       valid/ready (INT4)
 grp_t       bsch                       awin (t0), acc (t0+4)      fixed latency
 =========== ========================== ========================== ========================
 
@@ -182,6 +183,12 @@ layer_t (command processor to compute units, level)
   out_h, out_w, out_c, out_pix_pitch,
   out_row_pitch, wt_tiles, wt_val_bytes,
   param_base, res_base
+  wt_int4, gsel, scale_base, scale_pitch    INT4 weights: word 1 ``wt_int4``, ``wt_gsel``
+                                            (2 bits), ``256*scale_base`` (bytes),
+                                            ``scale_pitch``
+  ks_cols                                   tile columns per K-slice (dataflow chapter,
+                                            Loop nest); units take it from here
+  fp_acc                                    binary32 accumulators (BF16 operands or INT4)
   cp                                        ``in_c`` rounded up to a multiple of 4
   br_total, kc_total                        ``ceil(out_c/4)``; ``kh*kw*cp/4``
   wt_ptr_base, wt_hdr_base, wt_col_base,    the four array bases of the weight image
@@ -199,8 +206,9 @@ wsd_job_t (loop nest to weight stream decoder, valid/ready)
   ``cmd_first`` (the command's first job: the decoder reloads its block-row base table),
   ``pg_first``, ``pg_last``, ``kc0 [15:0]`` first tile column of the slice,
   ``br_base [15:0]`` block row of pass entry 0, ``br_lo``, ``br_hi`` (8 bits) entries
-  streamed, ``br_cnt [7:0]`` entries of the pass, ``buf_id``, ``bank``. One per (pixel
-  group, K-slice). A ``pg_first`` job is offered only when the bank barrier allows it
+  streamed, ``br_cnt [7:0]`` entries of the pass, ``buf_id``, ``bank``, and with INT4
+  weights ``gend`` (the K-slice ends its weight group) and ``grp [15:0]`` (its group
+  index). One per (pixel group, K-slice). A ``pg_first`` job is offered only when the bank barrier allows it
   (dataflow chapter, Barriers).
 
 vpp_job_t (loop nest to post-processor, valid/ready)
@@ -219,15 +227,25 @@ vpp_job_t (loop nest to post-processor, valid/ready)
 tile_t (weight stream decoder to bitmap scheduler, bundle)
   ``pattern [15:0]``, ``count [4:0]`` (0 only for a null tile that carries markers),
   ``tcol [3:0]`` column relative to ``kc0``, ``entry [7:0]``, ``seg_last``,
+  ``gend`` (INT4: with ``seg_last``, the segment ends a weight group),
   ``job_last``, ``pg_last``, ``buf_id``, ``bank``, ``poison``, ``vals [16][16]``
-  (``j``-th non-zero in bitmap order; INT8 in bits [7:0]). A bundle is ``TPC`` tiles
+  (``j``-th non-zero in bitmap order; INT8 in bits [7:0], INT4 in bits [3:0]). A bundle is ``TPC`` tiles
   with a prefix-valid mask ``o_tile_valid``; ``i_tile_ready`` takes every valid tile of
   the bundle. The offer is always the oldest tiles and may grow while not taken.
+
+wsc_t (weight stream decoder to bitmap scheduler, INT4, valid/ready)
+  ``poison``, ``entry [7:0]``, ``scale [4][16]``: the scale record of one tile with
+  ``seg_last && gend``, one record per such tile and in tile order; the decoder offers it
+  no later than the bundle holding that tile, and the scheduler takes it when it closes
+  the segment (``o_wsc_valid``, ``o_wsc``, ``i_wsc_ready``). Source: the decoder's
+  scale-record queue (parity, FIFO ID 29).
 
 grp_t (bitmap scheduler to window and accumulator, fixed latency)
   ``buf_id``, ``bank``, ``entry [7:0]``, ``job_last``, ``pg_last``, ``dtype``,
   ``marker`` (no valid slot), ``bpos [1:0]`` and ``qlast`` (Sensor-hub BF16: column
-  position of the cycle's product and last product of its quad; zero otherwise). Issued
+  position of the cycle's product and last product of its quad; zero otherwise), and
+  with INT4 weights ``int4``, ``gend``, ``sc_poison`` and ``scale [4][16]`` (dataflow
+  chapter, Weight groups). Issued
   at ``t0`` with the window selects, and again at ``t0 + AWIN_SEL_LAT + MAC_LAT`` with
   the row tags (below).
 

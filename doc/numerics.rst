@@ -44,12 +44,52 @@ BF16 products and sums
 * The accumulator adds the quad sums of an entry in stream order, one ``fadd`` each,
   starting from ``+0.0`` (an entry never updated drains as ``+0.0``).
 
+INT4 weights
+------------
+
+The rule below is the one of "Rialto-NPU architecture" (the block-level decisions), section
+12.1. A weight nibble ``w4`` (-8..7) enters the array as the INT8 value ``w4`` with INT8
+activations (W4A8) or as the BF16 value of ``w4`` (exact) with BF16 activations (W4A16);
+products, row sums and quad sums are then those of the INT8 or BF16 rules above.
+
+For each accumulator (entry, row ``r``, lane ``p``) of an INT4 layer there are two words:
+the group partial ``P`` (INT32 for W4A8, binary32 for W4A16) and the running sum ``A``
+(binary32), both starting empty (``A`` reads as ``+0.0``). Within weight group ``g`` the
+partial takes the group's products in stream order exactly as an INT8 (wrapping INT32) or
+BF16 (``fadd`` of quad sums, from ``+0.0``) accumulator does. At the end of the group:
+
+1. ``t = smul(P, s)`` with ``s`` the BF16 scale of the row's channel for group ``g``;
+2. ``A = fadd(A, t)``;
+3. ``P`` becomes empty.
+
+``smul(P, s)``: the exact product of the value of ``P`` (an INT32 integer, or a binary32
+value) and the value of ``s`` (widened exactly, a subnormal ``s`` flushed to zero of its
+sign), rounded once to binary32 with RNE and the flush rule of Binary32 operations. NaN in
+(``s`` NaN, or ``P`` NaN) or ``0 * inf`` gives the canonical NaN ``0x7FC00000``; ``inf``
+times a non-zero value gives infinity of the product's sign; a magnitude at least
+``2^128`` after rounding gives infinity. An INT32 ``P = 0`` is ``+0``, so ``t`` is a zero
+of the sign of ``s``.
+
+A partial is present when a group of weight group ``g`` wrote it: in W4A8 every group of
+a block row writes all four rows of its entry (as INT8 groups do), so the four rows of
+block row ``b`` are present exactly when ``b`` has a non-zero weight in group ``g``; in
+W4A16 row ``r`` is present when output channel ``4b + r`` has a non-zero weight in group
+``g``. A partial that is not present contributes nothing: ``A`` keeps its value and
+encoding (no ``fadd`` with a zero). Groups fold in increasing ``g`` (K order). The
+accumulator value of the output path is ``A`` (``+0.0`` when no group folded); it takes the
+binary32 steps of the output path below ("BF16 operands"), whatever ``dtype``.
+
+Poison: a partial is poisoned when a product added into it is; ``t`` is poisoned when the
+partial or the scale record is; ``A`` is poisoned once a poisoned ``t`` is added and stays
+so until the bank is released. A scale record of a partial that is not present poisons
+nothing.
+
 Output path
 -----------
 
 Per output channel ``m`` with its parameter record (data formats chapter), for each
 accumulator (or pooled) value ``acc``, by operand type ``dtype`` and output format
-``out_fmt``. Steps run in this order; a step that is not enabled passes its input.
+``out_fmt``; an INT4 layer takes the steps of BF16 operands (binary32 accumulators). Steps run in this order; a step that is not enabled passes its input.
 
 INT8 operands, INT8 output (the INT8 requantization):
 

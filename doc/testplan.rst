@@ -182,7 +182,7 @@ Internal FIFO parity injection ``err_fifo_ctrl_*``, ``err_fifo_data_*``,      ``
                                ``err_fifo_ctrl_btrk_*``,                      fifo_data)
                                ``err_fifo_ctrl_word_*``,
                                ``err_fifo_data_word_*``: a single shot on
-                               every storage ID 0..28 of the errors chapter,
+                               every storage ID 0..29 of the errors chapter,
                                each field value, runs split by ``+IDS`` so
                                every fatal ID ends its own run; each shot
                                followed by a resident INT8 convolution with

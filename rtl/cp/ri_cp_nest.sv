@@ -448,6 +448,8 @@ module ri_cp_nest
     wjob_nxt.br_cnt    = nent_r;
     wjob_nxt.buf_id    = buf_r;
     wjob_nxt.bank      = bank_r;
+    wjob_nxt.gend      = 1'b0;  // INT4 weight groups: not produced yet
+    wjob_nxt.grp       = 16'd0;
 
     vjob_nxt.out_base  = band_out_base_r;
     vjob_nxt.bank      = bank_r;

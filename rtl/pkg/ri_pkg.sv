@@ -42,6 +42,11 @@ package ri_pkg;
   localparam logic DT_INT8 = 1'b0;
   localparam logic DT_BF16 = 1'b1;
 
+  // INT4 weights with per-group scales (formats chapter, INT4 weights): weight group size
+  // G = 32 << wt_gsel K elements; codes above GSEL_MAX are rejected by the descriptor check.
+  localparam int unsigned GSEL_MAX = 3;
+  localparam int unsigned SCALE_REC_BYTES = 8;  // four BF16 scales per (block row, group)
+
   // Word 0, common to every opcode.
   typedef struct packed {
     logic [15:0] tag;        // [31:16] software tag, copied to the completion record
@@ -77,9 +82,9 @@ package ri_pkg;
     logic [7:0]  ext_out_hi;     // word 15 [31:24]: ext_io: external output address [39:32]
     logic [7:0]  ext_in_hi;      // word 15 [23:16]: ext_io: external input address [39:32]
     logic [15:0] pad_value;      // word 15: INT8 pad in [7:0], BF16 pad in [15:0]
-    logic [11:0] rsvd14;
+    logic [11:0] scale_pitch;    // word 14 [31:20]: INT4: bytes between block rows' scales
     logic [19:0] res_base;       // word 14: residual tensor, output layout
-    logic [11:0] rsvd13;
+    logic [11:0] scale_base;     // word 13 [31:20]: INT4: scale table address / 256
     logic [19:0] param_base;     // word 13: per-channel parameter records
     logic [11:0] band_rows;      // word 12 [31:20]: ext_io: output rows per band
     logic [19:0] wt_val_bytes;   // word 12: value array length in bytes
@@ -114,7 +119,9 @@ package ri_pkg;
     logic [1:0]  act;            // word 1 [11:10]: act_e
     logic        out_fmt;        // word 1 [9]: 0 INT8, 1 BF16
     logic        dtype;          // word 1 [8]: DT_INT8 / DT_BF16
-    logic [5:0]  rsvd1;          // word 1 [7:2]
+    logic [1:0]  rsvd1;          // word 1 [7:6]
+    logic [2:0]  wt_gsel;        // word 1 [5:3]: INT4: group size G = 32 << wt_gsel (0..3)
+    logic        wt_int4;        // word 1 [2]: INT4 weights with per-group BF16 scales
     logic [1:0]  mode;           // word 1 [1:0]: cmp_mode_e, or POOL_MAX/POOL_AVG
     desc_w0_t    w0;
   } cmp_desc_t;
@@ -390,6 +397,8 @@ package ri_pkg;
   localparam fifo_id_t FID_DMA_SRSP = 5'd26;  // DMA store scratchpad response FIFO
   localparam fifo_id_t FID_DMA_BTRK = 5'd27;  // DMA store B tracker
   localparam fifo_id_t FID_DMA_WORD = 5'd28;  // DMA W-order FIFO
+  localparam fifo_id_t FID_WSD_SCQ = 5'd29;  // decoder scale-record queue (INT4; counted
+                                             // in FIFO_IDS once the queue exists)
   localparam int unsigned FIFO_IDS = 29;  // IDs 0 .. FIFO_IDS - 1 name a storage
 
   /* verilator lint_off UNUSEDSIGNAL */  // the ID and field bits of the mask only
@@ -484,6 +493,14 @@ package ri_pkg;
     logic [15:0]       kc_total;       // tile columns = kh * kw * cp / 4
     logic [SPM_AW-1:0] param_base;
     logic [SPM_AW-1:0] res_base;
+    // INT4 weights (formats chapter, INT4 weights; dataflow chapter, Weight groups):
+    logic              wt_int4;        // values are nibbles; accumulators hold two words
+    logic [1:0]        gsel;           // G = 32 << gsel K elements
+    logic [SPM_AW-1:0] scale_base;     // scale table byte address (= 256 * descriptor field)
+    logic [11:0]       scale_pitch;    // bytes between block rows' scale records
+    logic [4:0]        ks_cols;        // tile columns per K-slice: WIN_CH/4 (INT8 operands),
+                                       // WIN_CH/8 (BF16); INT4: min(G/4, that)
+    logic              fp_acc;         // accumulators drained are binary32 (BF16 or INT4)
   } layer_t;
 
   // Window fill command (CP -> activation window). One per (pixel group, K-slice).
@@ -510,6 +527,8 @@ package ri_pkg;
     logic [7:0]  br_cnt;     // pass entries whose cursors are reloaded at pg_first, 1..
     logic        buf_id;     // window buffer holding the K-slice
     logic        bank;       // accumulator bank of the pixel group
+    logic        gend;       // INT4: the K-slice ends its weight group (or is the last)
+    logic [15:0] grp;        // INT4: weight group index of the K-slice (kc0 * 4 / G)
   } wsd_job_t;
 
   // Tile (weight stream decoder -> bitmap scheduler). Values are packed in bitmap order;
@@ -520,13 +539,23 @@ package ri_pkg;
     logic [3:0]        tcol;      // tile column relative to the K-slice start
     logic [7:0]        entry;     // block row within the pass = accumulator entry
     logic              seg_last;  // last tile of the (block row, K-slice) segment
+    logic              gend;      // INT4, with seg_last: the segment ends a weight group
     logic              job_last;  // last tile of the job: window buffer released after it
     logic              pg_last;   // last tile of the pixel group: bank complete after it
     logic              buf_id;
     logic              bank;
     logic              poison;    // a value of the tile is poisoned
-    logic [15:0][15:0] vals;
+    logic [15:0][15:0] vals;      // INT8 [7:0], BF16 [15:0], INT4 [3:0] (two's complement)
   } tile_t;
+
+  // Scale record of one group-end segment (weight stream decoder -> bitmap scheduler), one
+  // per tile with seg_last && gend, in tile order: the four BF16 scales of the block row
+  // (channel 4b + r in scale[r]) for the weight group that the segment ends.
+  typedef struct packed {
+    logic             poison;  // the record was read poisoned
+    logic [7:0]       entry;   // accumulator entry of the segment (checked, not used)
+    logic [3:0][15:0] scale;
+  } wsc_t;
 
   // Slot group side information (bitmap scheduler -> window, MAC, accumulator).
   typedef struct packed {
@@ -540,6 +569,12 @@ package ri_pkg;
     // Sensor-hub BF16 only (one product per lane and cycle); zero otherwise:
     logic [1:0] bpos;      // column position c of the product in BF16 slot 0
     logic       qlast;     // last product of its quad: the quad sum is complete
+    // INT4 weights (dataflow chapter, Weight groups); zero otherwise:
+    logic             int4;       // the entry holds a group partial and a running sum
+    logic             gend;       // the group closes a segment that ends a weight group:
+                                  // fold every present partial of the entry into its sum
+    logic             sc_poison;  // with gend: the scale record is poisoned
+    logic [3:0][15:0] scale;      // with gend: BF16 scale of row r in scale[r]
   } grp_t;
 
   // Post-processor job (CP -> vector post-processor). One per (pass, pixel group).
