@@ -559,16 +559,16 @@ package ri_pkg;
 
   // Slot group side information (bitmap scheduler -> window, MAC, accumulator).
   typedef struct packed {
-    logic       buf_id;    // window buffer read at the select stage
-    logic       bank;      // accumulator bank
-    logic [7:0] entry;     // accumulator entry (block row within the pass)
-    logic       job_last;  // last group of the job: release the window buffer
-    logic       pg_last;   // last group of the pixel group: bank complete
-    logic       dtype;
-    logic       marker;    // no valid slot: carries markers only
+    logic             buf_id;     // window buffer read at the select stage
+    logic             bank;       // accumulator bank
+    logic [7:0]       entry;      // accumulator entry (block row within the pass)
+    logic             job_last;   // last group of the job: release the window buffer
+    logic             pg_last;    // last group of the pixel group: bank complete
+    logic             dtype;
+    logic             marker;     // no valid slot: carries markers only
     // Sensor-hub BF16 only (one product per lane and cycle); zero otherwise:
-    logic [1:0] bpos;      // column position c of the product in BF16 slot 0
-    logic       qlast;     // last product of its quad: the quad sum is complete
+    logic [1:0]       bpos;       // column position c of the product in BF16 slot 0
+    logic             qlast;      // last product of its quad: the quad sum is complete
     // INT4 weights (dataflow chapter, Weight groups); zero otherwise:
     logic             int4;       // the entry holds a group partial and a running sum
     logic             gend;       // the group closes a segment that ends a weight group:

@@ -186,6 +186,11 @@ module ri_npu_top
   logic       [     TPC-1:0]                 tile_valid;
   tile_t      [     TPC-1:0]                 tile;
   logic                                      tile_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // until both ends of the channel are connected
+  logic                                      wsc_valid;  // INT4 scale records
+  wsc_t                                      wsc;
+  logic                                      wsc_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // bitmap scheduler -> window, MAC array, accumulator
   logic       [         1:0]                 win_full;
@@ -484,6 +489,12 @@ module ri_npu_top
       .o_inj_done   (unit_inj_done[ERRI_SPM]),
       .o_wr_pend    (spm_wr_pend)
   );
+
+  // INT4 scale-record channel (decoder -> scheduler): not driven until the two units have
+  // their ports.
+  assign wsc_valid = 1'b0;
+  assign wsc       = '0;
+  assign wsc_ready = 1'b1;
 
   // ------------------------------------------------------------ weight stream decoder
   ri_wsd_top #(
