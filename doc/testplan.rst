@@ -22,7 +22,11 @@ reordering across IDs, optionally interleaved read beats, random ready backpress
 AR/AW/W and valid gaps on R/B.
 
 Cover points are those of ``ri_coverage`` (covergroups ``cg_layer``, ``cg_dma``,
-``cg_feat``, ``cg_bclass``, ``cg_seg``, ``cg_band``) and of the error coverage ``ri_err_cov``
+``cg_feat``, ``cg_bclass``, ``cg_seg``, ``cg_band``, ``cg_wtype``: weight type INT8, BF16,
+INT4-A8, INT4-A16 and the INT4 group size, per compute command; ``cg_gend``: INT4
+group-end cases, a group end on a real tile, on a null tile, on the last K-slice of a
+short last group, a fold with a row of the entry not present, and two group ends of one
+entry two cycles apart, each crossed with W4A8 and W4A16) and of the error coverage ``ri_err_cov``
 (``cg_err``: class, source, policy, status and the cross of class and status, sampled
 once per error a test checked; ``cg_race``: race and cycle offset, sampled once per race
 trial whose alignment the probe confirmed). ``--`` means no cover point.
@@ -440,6 +444,94 @@ Band streaming: error paths    ``ext_err_rd_*`` (SLVERR and RPOISON on band   ``
                                last outstanding response; ``ext_err_rd_*``
                                and ``ext_err_wr_*`` check the failing band's
                                index from the band-sequencer probe
+INT4 weights: matrix multiply  ``int4_matmul_a8_*``, ``int4_matmul_a16_*``,   ``cg_wtype``:            now
+and convolutions, every G      ``int4_conv1x1_a8_*``, ``int4_conv1x1_a16_*``, ``cp_wtype``,
+                               ``int4_conv3x3_a8_*``, ``int4_conv3x3_a16_*``: ``cp_gsize``,
+                               one layer per group size (32, 64, 128, 256), K ``cp_gsize_a8``,
+                               over two or three groups (some with a short    ``cp_gsize_a16``;
+                               last group), dense or 50 % sparse, random      ``cg_gend``
+                               output format, activation and residual;
+                               outputs and records against the model; the
+                               accumulator's group stream (probe) has exactly
+                               one group end per pixel group, block row and
+                               weight group, null tiles where the block row
+                               has no tile in the group-end K-slice, and no
+                               group of an entry in the cycle after its group
+                               end
+INT4 odd counts, padding       ``int4_odd_*``: every stored tile an odd count ``cg_gend``              now
+nibble, stored zero nibbles    (zero padding nibbles, asserted), then junk in
+                               every padding nibble (ignored), then a stored
+                               zero nibble in the padding position of odd
+                               tiles (count made even, VAL_BYTES unchanged);
+                               against the model
+INT4 sparsity and absent tiles ``int4_sparse_*``: random 50 % zeros (about    ``cg_gend``:             now
+                               half stored, asserted), 2x2 blocks, runs and   ``null_tile``,
+                               an empty block row (absent tiles asserted),    ``fold_absent``
+                               single non-zeros (count 1); null tiles counted
+                               as above
+INT4 depthwise, group-end      ``int4_dw_*``: 3x3 depthwise, G below and      ``cg_gend``              now
+union of block rows            above Cp, W4A8 and W4A16; each layer has a
+                               block row with a tile in a group but none in
+                               its group-end K-slice (asserted), and at least
+                               one group end per pixel group and (block row,
+                               group) with a tile
+INT4 scales: negative,         ``int4_scale_*``: one layer per kind, the kind --                       now
+subnormal, zero                asserted present in a record that is folded;
+                               against the model
+INT4 poisoned scale records    ``int4_poison_*``: RPOISON on the external     --                       now
+                               copy of the scale table: a record of a block
+                               row with elements in its group (POISONED, some
+                               but not all outputs poisoned, as the model
+                               says), a record of a block row without
+                               elements in its group (nothing poisoned,
+                               record OK)
+INT4 group ends of one entry   ``int4_b2b_v``: one block row, one element per ``cg_gend``:             now
+two cycles apart               group, one K-slice per group, one pixel, W4A8  ``back_to_back``
+                               and W4A16: fails unless two group ends of the
+                               entry came exactly two cycles apart (never
+                               one); Sensor-hub cannot produce it (two
+                               K-slices per group or more)
+INT4 format checks             ``int4_fmt_popcount_*`` (odd count raised by   ``cg_err`` (format)      now
+                               one, pattern unchanged),
+                               ``int4_fmt_valbytes_*`` (even count raised by
+                               one with a pattern bit: the row's
+                               ceil(count/2) byte sum grows): ABORTED,
+                               FORMAT, ``err_info`` and ``err_addr`` as the
+                               decoder chapter defines, the model's
+                               prediction checked against it; a clean INT4
+                               layer after
+INT4 descriptor checks         ``int4_desc_*``: codes 0x70..0x73 and 0x5C     --                       now
+                               each first to fail, check order (0x70 before
+                               0x71 before 0x72 before 0x73, BF16 alignment
+                               before 0x70, 0x70 before band checks, 0x5B
+                               before 0x5C), reserved wt_gsel, scale_base,
+                               scale_pitch without wt_int4 and wt_int4 on a
+                               pool (DCHK_RSVD, word); ABORTED, DESC, code
+                               from the chapter, err_info and err_addr from
+                               the model; the valid layer again with its
+                               table ending at the scratchpad's end
+INT4 band streaming            ``int4_ext_*``: two band-streaming INT4 layers ``cg_band``,             now
+                               of two bands or more, W4A8 and W4A16, scale    ``cg_wtype``
+                               table resident beside the buffers; external
+                               output rows, buffers and records against the
+                               model, each layer's result against a resident
+                               run in a second model
+INT4 command overlap           ``int4_ovl_*``: INT8, W4A8, BF16, W4A16, INT8  ``cg_wtype``             now
+                               behind one doorbell with ``wait_prev = 0``:
+                               the group stream shows the five commands in
+                               order, and each later command's first group
+                               reaches the accumulator before the earlier
+                               record's hand-over (overlap confirmed);
+                               outputs against the model
+Performance, INT4 weights      ``perf_int4_a8_v``: the dense 1x1 performance  --                       now
+                               layer with INT4 weights, G = 64: fails below
+                               90 % of 512 MACs per cycle;
+                               ``perf_int4_a16_v``: dense 128 x 128 x 128
+                               matrix multiply, G = 128, BF16 activations:
+                               fails below 85 % of 128 MACs per cycle; each
+                               prints the decoder's weight bytes read (read
+                               grants of its three ports) beside the INT8 or
+                               BF16 version of the layer
 ============================== ============================================== ======================== =======
 
 Two ``cg_band`` bins cannot be hit by a block that meets the compute dataflow chapter
@@ -450,6 +542,16 @@ even when the band loads nothing, with the loop nest ready for a band from the c
 after the start) and the store stage waits on output buffer 0 while band 0 computes; so
 ``PERF_BAR_IN`` and ``PERF_BAR_STORE`` advance in every such command. Their exclusion
 belongs in ``lint/coverage_waivers.vlt`` (``coverage_bin_off``, with that reason).
+
+``cg_gend`` is sampled by the INT4 tests from what the accumulator's group stream showed
+(a group end with valid slots, one without, two group ends of one entry two cycles apart)
+and from the layer and its stored image read back (a short last group; a fold with a row
+that has no partial). ``back_to_back`` needs two consecutive weight jobs that both end a
+group, that is one K-slice per group: only Vision-inference has it (G = 32, or G = 64 with
+INT8 activations). At Sensor-hub every group has two K-slices or more, and the weight job
+between two group ends of an entry issues a group of that entry (a marker group when it
+has no tile) or the other entries' groups first, so two group ends of one entry are at
+least three cycles apart and a Sensor-hub run never samples the bin.
 
 Races named by the requirements
 -------------------------------

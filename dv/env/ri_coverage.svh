@@ -5,7 +5,11 @@
 // kind and kernel, residual, BF16 special-value classes read, activation-table segments
 // used, BF16 grouping statistics), and once per band-streaming (ext_io) command (band
 // count, halo rows, and which stages waited on a barrier: the PERF_BAR_* counters that
-// advanced during the command).
+// advanced during the command). Every compute command also samples its weight type and,
+// with INT4 weights, its group size (cg_wtype); the INT4 tests sample the group-end cases
+// they saw (cg_gend): from the accumulator's group stream (a group end on a real tile, on
+// a null tile, two group ends of one entry two cycles apart) and from the layer and its
+// stored image (a short last group, a fold with a row that has no partial).
 // Coverage is read from the coverage database of a --coverage-user build.
 class ri_coverage;
   int mode;
@@ -47,6 +51,23 @@ class ri_coverage;
   int b_wait_in;
   int b_wait_out;
   int b_wait_store;
+  int w_type;   // WT_* below
+  int w_gsize;  // INT4 group size G (0 without INT4 weights)
+  int w_gsize_a8;   // G of a W4A8 command, else -1
+  int w_gsize_a16;  // G of a W4A16 command, else -1
+  int w_gend;   // GE_* below
+
+  // weight types of cg_wtype
+  localparam int WT_INT8 = 0;
+  localparam int WT_BF16 = 1;
+  localparam int WT_INT4_A8 = 2;
+  localparam int WT_INT4_A16 = 3;
+  // group-end cases of cg_gend
+  localparam int GE_REAL = 0;        // a group end closes a segment with a real tile
+  localparam int GE_NULL = 1;        // a group end on a null tile (no tile in the K-slice)
+  localparam int GE_LAST_SHORT = 2;  // the last K-slice closes a short last group
+  localparam int GE_FOLD_ABSENT = 3; // a fold with a row of the entry not present
+  localparam int GE_B2B = 4;         // two group ends of one entry two cycles apart
 
   covergroup cg_layer;
     cp_mode: coverpoint mode { bins matmul = {0}; bins conv = {1}; bins dw = {2}; }
@@ -130,7 +151,33 @@ class ri_coverage;
     cp_wait_store: coverpoint b_wait_store { bins no = {0}; bins waited = {1}; }
   endgroup
 
+  // one sample per compute command; the group size points take only INT4 commands
+  // (w_gsize_a8 / w_gsize_a16 are -1 otherwise)
+  covergroup cg_wtype;
+    cp_wtype: coverpoint w_type { bins int8 = {WT_INT8}; bins bf16 = {WT_BF16};
+                                  bins int4_a8 = {WT_INT4_A8}; bins int4_a16 = {WT_INT4_A16}; }
+    cp_gsize: coverpoint w_gsize { bins g32 = {32}; bins g64 = {64}; bins g128 = {128};
+                                   bins g256 = {256}; }
+    cp_gsize_a8: coverpoint w_gsize_a8 { bins g32 = {32}; bins g64 = {64}; bins g128 = {128};
+                                         bins g256 = {256}; }
+    cp_gsize_a16: coverpoint w_gsize_a16 { bins g32 = {32}; bins g64 = {64};
+                                           bins g128 = {128}; bins g256 = {256}; }
+  endgroup
+
+  // one sample per group-end case an INT4 command showed
+  covergroup cg_gend;
+    cp_gend: coverpoint w_gend { bins real_tile = {GE_REAL}; bins null_tile = {GE_NULL};
+                                 bins last_short = {GE_LAST_SHORT};
+                                 bins fold_absent = {GE_FOLD_ABSENT};
+                                 bins back_to_back = {GE_B2B}; }
+    cp_gend_type: coverpoint w_type { bins int4_a8 = {WT_INT4_A8};
+                                      bins int4_a16 = {WT_INT4_A16}; }
+    x_gend_type: cross cp_gend, cp_gend_type;
+  endgroup
+
   function new();
+    cg_wtype = new();
+    cg_gend = new();
     cg_band = new();
     cg_layer = new();
     cg_dma = new();
@@ -179,6 +226,31 @@ class ri_coverage;
     empty_brows = m.st_empty_brows;
     act = l.act;
     cg_layer.sample();
+    sample_wtype(l);
+  endfunction
+
+  static function int wtype_of(ri_layer l);
+    if (l.wt_int4) return (l.dtype == DT_BF16) ? WT_INT4_A16 : WT_INT4_A8;
+    return (l.dtype == DT_BF16) ? WT_BF16 : WT_INT8;
+  endfunction
+
+  // Weight type and group size of a compute command.
+  function void sample_wtype(ri_layer l);
+    w_type = wtype_of(l);
+    w_gsize = l.wt_int4 ? l.gsize() : 0;
+    w_gsize_a8 = (w_type == WT_INT4_A8) ? w_gsize : -1;
+    w_gsize_a16 = (w_type == WT_INT4_A16) ? w_gsize : -1;
+    cg_wtype.sample();
+  endfunction
+
+  // The group-end cases of an INT4 command: seen[GE_*] set for each case it showed.
+  function void sample_gend(ri_layer l, bit seen[5]);
+    w_type = wtype_of(l);
+    foreach (seen[i])
+      if (seen[i]) begin
+        w_gend = i;
+        cg_gend.sample();
+      end
   endfunction
 
   // A band-streaming command: its band count and halo rows, and the advance of each

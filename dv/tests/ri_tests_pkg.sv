@@ -25,6 +25,7 @@ package ri_tests_pkg;
   `include "ri_tests_spmerr.svh"
   `include "ri_tests_ovl.svh"
   `include "ri_tests_cov.svh"
+  `include "ri_tests_int4.svh"
 
   function automatic ri_test_base make_test(string name, ri_env e);
     ri_test_dma      t_dma;
@@ -70,6 +71,7 @@ package ri_tests_pkg;
         if (t == null) t = make_spmerr_test(name, e);
         if (t == null) t = make_ovl_test(name, e);
         if (t == null) t = make_cov_test(name, e);
+        if (t == null) t = make_int4_test(name, e);
         return t;
       end
     endcase
