@@ -8,7 +8,9 @@
 // buffer sizes (exact or with slack), a dense output pixel pitch and the alignments of
 // the external tensors; place_bufs() puts the two buffer pairs in the scratchpad on
 // 256-byte boundaries, in a random order and with random gaps, from a free offset on
-// (the caller keeps weights, parameters and residual outside that range).
+// (the caller keeps weights, parameters and residual outside that range). INT4 weights:
+// wt_int4 makes make() set wt_int4 and draw wt_gsel 0..3 (fix_gsel pins it); the scale
+// table's address and pitch are left to the caller (ri_gen_params::gen_scales).
 class ri_gen_layer;
   rand int mode;
   rand int kh;
@@ -37,6 +39,8 @@ class ri_gen_layer;
   int out_fmt = 0;      // 0 INT8, 1 BF16 output
   bit residual = 0;     // residual_en
   int fix_act = -1;     // pins the activation (3: PWL table)
+  bit wt_int4 = 0;      // INT4 weights with per-group scales (W4A8 or W4A16 by dtype)
+  int fix_gsel = -1;    // pins wt_gsel (group size 32 << wt_gsel), else drawn 0..3
   // band streaming knobs
   int band_kind = -1;   // BAND_*: pins how band_rows is drawn (-1 any)
   int fix_band_rows = -1;
@@ -114,6 +118,10 @@ class ri_gen_layer;
     // BF16 padding: a normal value of moderate range, or zero
     if (dtype == DT_BF16)
       l.pad_value = ($urandom_range(1) != 0) ? 0 : ri_gen_wmat::bf_normal();
+    if (wt_int4) begin
+      l.wt_int4 = 1;
+      l.wt_gsel = (fix_gsel >= 0) ? fix_gsel : $urandom_range(3);
+    end
     return l;
   endfunction
 

@@ -5,7 +5,75 @@
 // for INT8 operands with a BF16 output) and BF16 clip bounds. Residual fields (multiplier,
 // shift, zero point) are random. Tables approximate sigmoid, tanh or GELU, or are random
 // (sometimes with breakpoints out of order, which the segment count still defines).
+// INT4 weights: gen_scales() fills the scale table (formats chapter, Scale table) with
+// BF16 scales of a chosen kind and sets the layer's scale_pitch.
 class ri_gen_params;
+  typedef enum int {
+    SC_NORMAL,   // positive normal scales, 1/8 .. 2
+    SC_NEG,      // normal scales of both signs, 1/8 .. 2 in magnitude
+    SC_SPECIAL,  // a mix: negative, +-0, subnormal, large, and an occasional inf or NaN
+    SC_ZERO,     // every scale +0
+    SC_NUM
+  } scale_kind_e;
+
+  static function string scale_name(scale_kind_e k);
+    case (k)
+      SC_NORMAL:  return "normal";
+      SC_NEG:     return "neg";
+      SC_SPECIAL: return "special";
+      SC_ZERO:    return "zero";
+      default:    return "?";
+    endcase
+  endfunction
+
+  static function scale_kind_e scale_from_name(string s);
+    for (int i = 0; i < SC_NUM; i++) if (scale_name(scale_kind_e'(i)) == s) return scale_kind_e'(i);
+    ri_log::error({"unknown scale kind ", s});
+    return SC_NORMAL;
+  endfunction
+
+  // One BF16 scale of kind k. Normal scales have exponents -3..0 (1/8 .. 2), so a sum of
+  // scaled partials stays near the partials' magnitude.
+  static function bit [15:0] scale_val(scale_kind_e k);
+    bit [15:0] v = {1'b0, 8'(124 + $urandom_range(3)), 7'($urandom)};
+    case (k)
+      SC_NEG: v[15] = $urandom_range(1);
+      SC_ZERO: v = 16'h0000;
+      SC_SPECIAL: begin
+        v[15] = $urandom_range(1);
+        case ($urandom_range(19))
+          0, 1: v = {1'($urandom), 15'h0};  // +0 or -0
+          2, 3: v = {1'($urandom), 8'h00, 7'($urandom_range(127, 1))};  // subnormal
+          4, 5: v = {1'($urandom), 8'(170 + $urandom_range(60)), 7'($urandom)};  // large
+          6: v = {1'($urandom), 8'(1 + $urandom_range(20)), 7'($urandom)};  // tiny
+          7: v = ($urandom_range(3) == 0) ? {1'($urandom), 8'hFF, 7'($urandom_range(127, 1))} :
+                 {1'($urandom), 15'h7F80};  // occasional NaN, else infinity
+          default: ;
+        endcase
+      end
+      default: ;
+    endcase
+    return v;
+  endfunction
+
+  // The scale table of layer l: BR rows of scale_pitch bytes, record (b, g) at
+  // b*scale_pitch + 8*g with the scale of channel 4b + r in bytes 2r .. 2r+1, every
+  // scale of kind k (channels >= M as well: they are read, and do not matter); slack
+  // bytes after each row's 8*NG are random. Sets l.scale_pitch = 8*NG + slack (slack a
+  // multiple of 8; a negative slack is taken as 0).
+  static function void gen_scales(ri_layer l, scale_kind_e k, int slack,
+                                  ref byte unsigned tbl[]);
+    int ng = l.ngroups();
+    int sl = (slack < 0) ? 0 : slack;
+    if (sl % 8 != 0) ri_log::error($sformatf("gen_scales: slack %0d not a multiple of 8", sl));
+    l.scale_pitch = 8 * ng + sl;
+    tbl = new[l.br() * l.scale_pitch];
+    foreach (tbl[i]) tbl[i] = 8'($urandom);
+    for (int b = 0; b < l.br(); b++)
+      for (int g = 0; g < ng; g++)
+        for (int r = 0; r < 4; r++) put16(tbl, b * l.scale_pitch + 8 * g + 2 * r, scale_val(k));
+  endfunction
+
   typedef enum int {
     PWL_SIGMOID,
     PWL_TANH,

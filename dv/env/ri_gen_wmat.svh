@@ -4,7 +4,8 @@
 // values (also used for activations and residuals) are normal numbers of moderate range,
 // or with a chosen percentage drawn from the special classes: subnormals, signed zeros,
 // infinities, NaNs, huge and tiny magnitudes (products that overflow or underflow) and
-// values that cancel (+v and -v).
+// values that cancel (+v and -v). INT4 matrices (int4) have the same presence with values
+// -8..-1 and 1..7 at the non-zero positions.
 class ri_gen_wmat;
   typedef enum int {
     SP_DENSE,       // every element random (stored dense, pattern 0xFFFF)
@@ -37,6 +38,13 @@ class ri_gen_wmat;
   static function byte nzval();
     byte v;
     do v = byte'($urandom); while (v == 0);
+    return v;
+  endfunction
+
+  // A non-zero INT4 weight: -8..-1 or 1..7.
+  static function byte nzval4();
+    byte v;
+    do v = byte'($urandom_range(15)) - 8; while (v == 0);
     return v;
   endfunction
 
@@ -90,10 +98,11 @@ class ri_gen_wmat;
   endfunction
 
   // m x (taps*cp) matrix; in_c real channels per tap. bf16 selects BF16 values with
-  // special_pct percent special values.
+  // special_pct percent special values; int4 selects INT4 values (bf16 is then ignored).
   static function ri_wmat gen(int m, int taps, int cp, int in_c, bit depthwise,
-                              sparsity_e sp, bit bf16 = 0, int special_pct = 0);
-    ri_wmat w = new(m, taps * cp, bf16);
+                              sparsity_e sp, bit bf16 = 0, int special_pct = 0,
+                              bit int4 = 0);
+    ri_wmat w = new(m, taps * cp, bf16, int4);
     int kc = (taps * cp) / 4;
     int br = (m + 3) / 4;
     bit tile_on[];
@@ -144,9 +153,14 @@ class ri_gen_wmat;
           default:   v = ($urandom_range(3) == 0) ? 8'sd0 : nzval();
         endcase
         if (depthwise && sp != SP_DENSE && v == 0 && $urandom_range(1)) v = nzval();
+        if (int4) begin
+          // the same presence (an INT8 draw of zero stays absent), an INT4 value
+          w.set(r, k, (v != 0) ? nzval4() : 8'sd0);
+          continue;
+        end
         w.set(r, k, v);
         // BF16: the same presence, a BF16 value for every non-zero INT8 draw
-        if (bf16) w.set16(r, k, (v != 0) ? bf_val(special_pct) : 16'h0000);
+        if (w.bf16) w.set16(r, k, (v != 0) ? bf_val(special_pct) : 16'h0000);
       end
     end
     return w;

@@ -1,6 +1,8 @@
 // ri_bbcsr: encoder and decoder of the BBCSR weight image (formats chapter, weight image).
 // encode() builds the image bytes from a matrix (INT8: one byte per value; BF16: two bytes,
-// little-endian); dense stores every tile with pattern 0xFFFF. decode() reads an image
+// little-endian; INT4: two values per byte, low nibble first, each tile's values starting
+// on a byte boundary, so a tile takes ceil(count/2) bytes and value offsets count bytes);
+// dense stores every tile with pattern 0xFFFF. decode() reads an image
 // from a scratchpad byte array the way the weight stream decoder must, runs the format
 // checks in the order the items are read (pointers of a block row, then each tile's header
 // and column index) and returns the tiles.
@@ -52,6 +54,25 @@ class ri_bbcsr;
         t_brow.push_back(b);
         t_col.push_back(c);
         t_pat.push_back(pat);
+        if (wm.is_int4) begin
+          // nibbles in bitmap order, two per byte, low nibble first; an odd count leaves
+          // the last high nibble zero
+          int n = 0;
+          byte unsigned cur = 0;
+          for (int e = 0; e < 16; e++) begin
+            if (pat & (1 << (15 - e))) begin
+              byte v = wm.get(4 * b + e / 4, 4 * c + e % 4);
+              if (n % 2 == 0) cur = 8'(v) & 8'h0F;
+              else begin
+                cur |= (8'(v) & 8'h0F) << 4;
+                t_vals.push_back(byte'(cur));
+              end
+              n++;
+            end
+          end
+          if (n % 2 == 1) t_vals.push_back(byte'(cur));
+          continue;
+        end
         for (int e = 0; e < 16; e++) begin
           if (pat & (1 << (15 - e))) begin
             if (wm.bf16) begin
@@ -112,6 +133,10 @@ class ri_bbcsr;
   // Decodes the image at base. tiles_out holds the stored tiles of every block row in
   // stream order. On a format failure err.fail is set and decoding stops. bf16 selects
   // two-byte values (bvals; VAL_BYTES compares the counts with half the offset difference).
+  // int4 selects nibbles (it takes precedence over bf16): tile t's values start at byte
+  // v0 + the sum of ceil(count/2) over the row's earlier tiles, value i is nibble i % 2 of
+  // byte i / 2 (a padding nibble is ignored), sign-extended into vals and converted
+  // exactly into bvals; VAL_BYTES compares the sum of ceil(count/2) with the difference.
   // The checks follow the weight stream decoder chapter (Format checks), in its priority
   // order and with its addresses, in block-row order (one K-slice):
   // * pointer p, as it is loaded (pointer b+1 before the tiles of block row b): POISON
@@ -131,8 +156,8 @@ class ri_bbcsr;
                               input longint base, input int br, input int kc,
                               input int tiles, input int val_bytes,
                               output ri_tile_s tiles_out[$], output ri_fmt_err_s err,
-                              input bit bf16 = 0);
-    int eb = bf16 ? 2 : 1;
+                              input bit bf16 = 0, input bit int4 = 0);
+    int eb = int4 ? 0 : bf16 ? 2 : 1;  // bytes per value, 0 for INT4 (half a byte)
     longint ph = base + hdr_off(br);
     longint pc = base + col_off(br, tiles);
     longint pv = base + val_off(br, tiles);
@@ -169,14 +194,15 @@ class ri_bbcsr;
     end
   endfunction
 
-  // Checks of the tiles of block row b (t0, t1, v0, v1: its pointers).
+  // Checks of the tiles of block row b (t0, t1, v0, v1: its pointers). eb: bytes per value
+  // (1 INT8, 2 BF16, 0 INT4 nibbles).
   static function void decode_row(const ref byte unsigned mem[], const ref bit pois[],
                                   input int b, input int t0, input int t1, input int v0,
                                   input int v1, input longint ph, input longint pc,
                                   input longint pv, input int kc, input int eb,
                                   ref ri_tile_s tiles_out[$], output ri_fmt_err_s err);
     int prev_col = -1;
-    int vsum = 0;
+    int vsum = 0;  // bytes of the row's values so far
     err = '{fail: 0, check: 0, brow: 0, tpos: 0, addr: 0};
     for (int t = t0; t < t1; t++) begin
       ri_tile_s ts;
@@ -188,7 +214,7 @@ class ri_bbcsr;
       ts.pattern = hdr & 16'hFFFF;
       ts.count = (hdr >> 16) & 16'hFFFF;
       ts.hdr_addr = int'(ha);
-      ts.val_off = v0 + eb * vsum;
+      ts.val_off = v0 + vsum;
       if (pois_of(pois, ha, 4)) err = fmt_err(FMT_POISON, b, t - t0, ha);
       else if (pois_of(pois, ca, 2)) err = fmt_err(FMT_POISON, b, t - t0, ca);
       else if ($countones(ts.pattern) != ts.count)
@@ -203,7 +229,14 @@ class ri_bbcsr;
         ts.bvals[i] = 0;
         ts.vpois[i] = 0;
       end
-      for (int i = 0; i < ts.count; i++) begin
+      for (int i = 0; i < ts.count && eb == 0; i++) begin
+        longint va = pv + ts.val_off + i / 2;
+        bit [3:0] nb = (i % 2 == 0) ? mem[va][3:0] : mem[va][7:4];
+        ts.vals[i] = byte'(signed'(nb));
+        ts.bvals[i] = ri_fp::bf_of_int(int'(signed'(nb)));
+        for (int j = 0; j < 8; j++) ts.vpois[i] |= pois[va / 8 * 8 + j];
+      end
+      for (int i = 0; i < ts.count && eb != 0; i++) begin
         for (int h = 0; h < eb; h++) begin
           longint va = pv + ts.val_off + eb * i + h;
           longint lane;
@@ -214,9 +247,9 @@ class ri_bbcsr;
           for (int j = 0; j < 8; j++) ts.vpois[i] |= pois[lane + j];
         end
       end
-      vsum += ts.count;
+      vsum += (eb == 0) ? (ts.count + 1) / 2 : eb * ts.count;
       tiles_out.push_back(ts);
-      if (t == t1 - 1 && eb * vsum != v1 - v0) begin
+      if (t == t1 - 1 && vsum != v1 - v0) begin
         err = fmt_err(FMT_VAL_BYTES, b, t - t0, ha);
         return;
       end

@@ -155,6 +155,40 @@ class ri_fp;
     return a[31] ? -int'(q) : int'(q);
   endfunction
 
+  // BF16 value of a small integer (|n| < 256, exact): an INT4 weight entering the array
+  // with BF16 activations (numerics chapter, INT4 weights). Zero gives +0.
+  static function bit [15:0] bf_of_int(int n);
+    int a = (n < 0) ? -n : n;
+    int p = 0;
+    if (n == 0) return 16'h0000;
+    for (int i = 0; i < 8; i++) if (a >= (1 << i)) p = i;
+    // a < 2^8: the 8-bit significand holds it exactly
+    return {n < 0, 8'(127 + p), 7'((a << (7 - p)) & 8'h7F)};
+  endfunction
+
+  // smul of the numerics chapter (INT4 weights): the exact product of a group partial and
+  // a BF16 scale s (a subnormal s flushed to zero of its sign), rounded once to binary32
+  // with RNE and the flush rule; NaN in or 0 * inf gives the canonical NaN, inf times a
+  // non-zero value gives infinity of the product's sign, a magnitude at least 2^128 after
+  // rounding gives infinity. smul_i takes an INT32 partial (W4A8; 0 is +0), smul_f a
+  // binary32 one (W4A16; a subnormal partial is read as zero, as every operation does).
+  static function bit [31:0] smul_i(int p, bit [15:0] s);
+    bit sg = (p < 0) ^ s[15];
+    longint unsigned mp;
+    if (bf_is_nan(s)) return QNAN;
+    if (s[14:7] == 8'hFF) return (p == 0) ? QNAN : {sg, 31'h7F80_0000};
+    if (s[14:7] == 0 || p == 0) return {sg, 31'h0};
+    mp = (p < 0) ? longint'(-longint'(p)) : longint'(p);
+    // |p| <= 2^31 times an 8-bit significand: at most 39 bits, exact
+    return round_pack(sg, int'(s[14:7]) - 127 - 7, mp * longint'({1'b1, s[6:0]}));
+  endfunction
+
+  static function bit [31:0] smul_f(bit [31:0] p, bit [15:0] s);
+    // bf2f widens exactly (flushing a subnormal), fmul rounds the exact 24 x 8-bit
+    // significand product once
+    return fmul(p, bf2f(s));
+  endfunction
+
   // Class of a BF16 value (coverage): 0 normal, 1 subnormal, 2 zero, 3 infinity, 4 NaN,
   // 5 huge (exponent >= 2^63), 6 tiny (exponent <= 2^-63).
   static function int bclass(bit [15:0] x);

@@ -1,7 +1,9 @@
 // ri_layer: a compute (or pool) command as a transaction, with its 64-byte descriptor
 // encoding (formats chapter, descriptors) and the descriptor checks, band-streaming
 // (ext_io) fields and checks included, and the band geometry of the dataflow chapter
-// (Band streaming): band rows, input rows r0/r1 and the buffer bases.
+// (Band streaming): band rows, input rows r0/r1 and the buffer bases; INT4 weights
+// (formats chapter, INT4 weights and Scale table): group size, group count, K-slice width
+// and the scale table's extent.
 class ri_layer;
   // Band-streaming check codes, in the check order of the formats chapter (reported in
   // err_info[7:0] of a rejected descriptor, with the descriptor word in err_info[15:8]).
@@ -17,6 +19,13 @@ class ri_layer;
   localparam int DCHK_BUF_WEIGHTS = 'h59;
   localparam int DCHK_BUF_PARAMS = 'h5A;
   localparam int DCHK_BUF_RESIDUAL = 'h5B;
+  localparam int DCHK_BUF_SCALES = 'h5C;  // INT4: a buffer region overlaps the scale table
+  // INT4 weight check codes (formats chapter, Descriptors), in check order; they come
+  // after the BF16 alignment checks and before the band-streaming checks.
+  localparam int DCHK_INT4_GSEL = 'h70;    // wt_gsel above 3, word 1
+  localparam int DCHK_SCALE_ALIGN = 'h71;  // scale_pitch not a multiple of 8, word 14
+  localparam int DCHK_SCALE_PITCH = 'h72;  // scale_pitch below 8*NG, word 14
+  localparam int DCHK_SCALE_RANGE = 'h73;  // scale table end above the scratchpad, word 13
   // BF16 element-alignment check codes (command processor chapter), in check order; they
   // come after the shape checks and before the band-streaming checks.
   localparam int DCHK_BF16_IN_BASE = 'h60;
@@ -69,6 +78,11 @@ class ri_layer;
   int  param_base;
   int  res_base;
   int  pad_value;
+  // INT4 weights (compute): word 1 [2] and [5:3], word 13 [31:20], word 14 [31:20]
+  bit  wt_int4;
+  int  wt_gsel;        // G = 32 << wt_gsel K elements
+  int  scale_base;     // scale table address in 256-byte units
+  int  scale_pitch;    // bytes between block rows' scale records
   // band streaming (ext_io = 1)
   longint ext_in;      // external address of input pixel (0, 0), channel 0
   longint ext_out;     // external address of output pixel (0, 0), channel 0
@@ -77,9 +91,9 @@ class ri_layer;
   int  out_buf;        // output buffer 0 in 256-byte units
   int  out_buf_size;   // bytes per output buffer / 256
   int  band_rows;      // output rows per band
-  // result of the last check(): 0, or the BF16 alignment or band-streaming check code
-  // and its descriptor word (the other checks are not given a code here)
-  int  chk_code;   // BF16 alignment or band-streaming check that failed, else 0
+  // result of the last check(): 0, or the BF16 alignment, INT4 or band-streaming check
+  // code and its descriptor word (the other checks are not given a code here)
+  int  chk_code;   // BF16 alignment, INT4 or band-streaming check that failed, else 0
   int  chk_word;
   int  dchk_code;  // any check that failed (command processor chapter's code), else 0
   int  dchk_word;
@@ -109,6 +123,37 @@ class ri_layer;
   endfunction
   function int pixels();
     return out_h * out_w;
+  endfunction
+  // INT4 weights: group size G in K elements, groups per output channel NG = ceil(K/G),
+  // the scale table's byte address and its end (formats chapter, Scale table).
+  function int gsize();
+    return 32 << wt_gsel;
+  endfunction
+  function int ngroups();
+    return (kdim() + gsize() - 1) / gsize();
+  endfunction
+  function longint scale_addr();
+    return 256 * longint'(scale_base);
+  endfunction
+  function longint scale_end();
+    return scale_addr() + longint'(br() - 1) * scale_pitch + 8 * longint'(ngroups());
+  endfunction
+  // Byte address of the scale record of block row b and group g.
+  function longint scale_rec(int b, int g);
+    return scale_addr() + longint'(b) * scale_pitch + 8 * g;
+  endfunction
+  // Tile columns per K-slice for a window of win_ch INT8 K elements (dataflow chapter,
+  // Loop nest): win_ch/4 with INT8 operands, win_ch/8 with BF16, and with INT4 weights
+  // at most G/4, so a K-slice never spans two groups.
+  function int ks_cols(int win_ch);
+    int ks = win_ch / ein() / 4;
+    if (wt_int4 && gsize() / 4 < ks) ks = gsize() / 4;
+    return ks;
+  endfunction
+  // binary32 accumulators: BF16 operands or INT4 weights (the output path's "BF16
+  // operands" steps and the parameter records' FP32 meaning)
+  function bit fp_acc();
+    return dtype == DT_BF16 || wt_int4;
   endfunction
   static function int out_dim(int in_d, int pad, int dl, int k, int s);
     int num = in_d + 2 * pad - dl * (k - 1) - 1;
@@ -162,6 +207,10 @@ class ri_layer;
     d.w0.tag = 16'(tag);
     d.w0.rsvd = 6'(rsvd_bits);
     d.mode = 2'(mode);
+    d.wt_int4 = wt_int4;
+    d.wt_gsel = 3'(wt_gsel);
+    d.scale_base = 12'(scale_base);
+    d.scale_pitch = 12'(scale_pitch);
     d.dtype = dtype;
     d.out_fmt = out_fmt;
     d.act = 2'(act);
@@ -216,6 +265,10 @@ class ri_layer;
     tag = d.w0.tag;
     rsvd_bits = d.w0.rsvd;
     mode = d.mode;
+    wt_int4 = d.wt_int4;
+    wt_gsel = d.wt_gsel;
+    scale_base = d.scale_base;
+    scale_pitch = d.scale_pitch;
     dtype = d.dtype;
     out_fmt = d.out_fmt;
     act = d.act;
@@ -262,16 +315,22 @@ class ri_layer;
   endfunction
 
   // Reserved bits of compute and pool descriptors (command processor chapter): word 0
-  // [15:10], word 1 [7:2], words 13 and 14 [31:20]; without ext_io (and always for a pool
-  // command) also the band fields, words 2, 5, 6, 9, 10, 11, 12 [31:20] and word 15
-  // [31:16].
-  static function bit [DESC_BITS-1:0] rsvd_mask(bit band_fields);
+  // [15:10], word 1 [7:6]; without ext_io (and always for a pool command) also the band
+  // fields, words 2, 5, 6, 9, 10, 11, 12 [31:20] and word 15 [31:16]; without wt_int4
+  // (and always for a pool command) wt_gsel (word 1 [5:3]), scale_base (word 13 [31:20])
+  // and scale_pitch (word 14 [31:20]); in a pool command also wt_int4 (word 1 [2]).
+  static function bit [DESC_BITS-1:0] rsvd_mask(bit band_fields, bit int4_fields = 0,
+                                                bit pool = 0);
     cmp_desc_t m;
     m = '0;
     m.w0.rsvd = '1;
     m.rsvd1 = '1;
-    m.rsvd13 = '1;
-    m.rsvd14 = '1;
+    if (!int4_fields) begin
+      m.wt_gsel = '1;
+      m.scale_base = '1;
+      m.scale_pitch = '1;
+    end
+    if (pool) m.wt_int4 = 1'b1;
     if (!band_fields) begin
       m.in_base_hi = '1;
       m.in_buf = '1;
@@ -297,7 +356,8 @@ class ri_layer;
     dchk_code = 0;
     dchk_word = 0;
     if (opcode != OP_COMPUTE && opcode != OP_POOL) return fail(DCHK_OPCODE, 0);
-    rw = lowest_word(b, rsvd_mask(ext_io && opcode == OP_COMPUTE));
+    rw = lowest_word(b, rsvd_mask(ext_io && opcode == OP_COMPUTE,
+                                  wt_int4 && opcode == OP_COMPUTE, opcode == OP_POOL));
     if (rw >= 0) return fail(DCHK_RSVD, rw);
     if (ext_io && opcode == OP_POOL) return fail(DCHK_EXT_IO, 1);
     if (opcode == OP_COMPUTE && mode == MODE_RSVD) return fail(DCHK_MODE, 1);
@@ -335,6 +395,10 @@ class ri_layer;
       return fail(DCHK_K_RANGE, 4);
     chk_code = check_bf16();
     chk_word = bf16_chk_word(chk_code);
+    if (chk_code == 0 && wt_int4 && opcode == OP_COMPUTE) begin
+      chk_code = check_int4(spm_bytes);
+      chk_word = int4_chk_word(chk_code);
+    end
     if (chk_code == 0 && ext_io) begin
       chk_code = check_band(spm_bytes);
       chk_word = band_chk_word(chk_code);
@@ -390,6 +454,26 @@ class ri_layer;
     endcase
   endfunction
 
+  // INT4 weight checks of the formats chapter, in their order: wt_gsel <= 3, scale_pitch
+  // a multiple of 8, scale_pitch >= 8*NG, the table end within the scratchpad.
+  function int check_int4(longint spm_bytes);
+    if (wt_gsel > GSEL_MAX) return DCHK_INT4_GSEL;
+    if (scale_pitch % 8 != 0) return DCHK_SCALE_ALIGN;
+    if (scale_pitch < 8 * ngroups()) return DCHK_SCALE_PITCH;
+    if (scale_end() > spm_bytes) return DCHK_SCALE_RANGE;
+    return 0;
+  endfunction
+
+  static function int int4_chk_word(int code);
+    case (code)
+      DCHK_INT4_GSEL: return 1;
+      DCHK_SCALE_ALIGN: return 14;
+      DCHK_SCALE_PITCH: return 14;
+      DCHK_SCALE_RANGE: return 13;
+      default: return 0;
+    endcase
+  endfunction
+
   // Descriptor word holding the field of a band-streaming check.
   static function int band_chk_word(int code);
     case (code)
@@ -405,6 +489,7 @@ class ri_layer;
       DCHK_BUF_WEIGHTS: return 10;
       DCHK_BUF_PARAMS: return 13;
       DCHK_BUF_RESIDUAL: return 14;
+      DCHK_BUF_SCALES: return 13;
       default: return 0;
     endcase
   endfunction
@@ -443,6 +528,9 @@ class ri_layer;
       return DCHK_BUF_PARAMS;
     if (residual_en && (overlap(ir0, ir1, res_base, res1) || overlap(or0, or1, res_base, res1)))
       return DCHK_BUF_RESIDUAL;
+    if (wt_int4 && (overlap(ir0, ir1, scale_addr(), scale_end()) ||
+                    overlap(or0, or1, scale_addr(), scale_end())))
+      return DCHK_BUF_SCALES;
     return 0;
   endfunction
 
@@ -452,6 +540,8 @@ class ri_layer;
                      is_pool() ? "pool" : "compute", mode, dtype ? "bf16" : "int8",
                      out_fmt ? "bf16" : "int8", in_h, in_w, in_c, out_h, out_w, out_c, kh, kw,
                      stride, dil, pad_top, pad_left, wt_tiles, wt_val_bytes, act, residual_en),
+            (wt_int4 ? $sformatf(" int4 G=%0d NG=%0d scales=%05h pitch=%0d", gsize(),
+                                 ngroups(), scale_addr(), scale_pitch) : ""),
             (ext_io ? $sformatf({" ext_in=%010h ext_out=%010h band_rows=%0d bands=%0d",
                                 " halo=%0d ib=%05h+%0dx256 ob=%05h+%0dx256"}, ext_in, ext_out,
                                band_rows, n_bands(), halo(), ib(0), in_buf_size, ob(0),

@@ -26,6 +26,12 @@ class ri_test_base;
   longint feat_tbl_ext;
   longint feat_res_ext;
   real    feat_gain = 1.0;  // output magnitude of generated scales (tables see +-gain)
+  // INT4 weights (l.wt_int4): the kind of the generated scale table, the slack bytes per
+  // block row of it (-1: a random multiple of 8 in 0..32) and the external address of
+  // the table's load (feat_sc_ext; a test poisons it with RPOISON bus faults)
+  ri_gen_params::scale_kind_e scale_kind = ri_gen_params::SC_NORMAL;
+  int     scale_slack = -1;
+  longint feat_sc_ext;
   // A fatal error that stops the W channel (errors chapter, W-order FIFO parity) leaves
   // its write burst outstanding: the test that causes it sets this, and the end-of-test
   // check then reports the outstanding count instead of failing on it.
@@ -251,6 +257,28 @@ class ri_test_base;
                  ));
   endtask
 
+  // ---------------------------------------------------------------- INT4 scales
+  // Lets a test rewrite the generated scale table of an INT4 layer (tbl[b*scale_pitch +
+  // 8*g + 2*r] is the scale of channel 4b + r, group g) before it is loaded.
+  virtual function void scale_hook(ri_layer l, ref byte unsigned tbl[]);
+  endfunction
+
+  // The scale table of INT4 layer l: generated (scale_kind, scale_slack), hooked, placed
+  // on a 256-byte boundary (l.scale_base = address / 256, l.scale_pitch set) and queued
+  // as a DMA load; feat_sc_ext is the load's external address.
+  function void queue_scales(ri_layer l);
+    byte unsigned tbl[];
+    int           sa;
+    int           slack = (scale_slack >= 0) ? scale_slack : 8 * $urandom_range(4);
+    ri_gen_params::gen_scales(l, scale_kind, slack, tbl);
+    scale_hook(l, tbl);
+    spm_next = (spm_next + 255) / 256 * 256;
+    sa = spm_alloc(tbl.size());
+    l.scale_base = sa / 256;
+    load_blob(sa, tbl);
+    feat_sc_ext = last_blob_ext;
+  endfunction
+
   // ---------------------------------------------------------------- layers
   // Places a layer in the scratchpad, generates its operands and queues the whole flow:
   // DMA loads of activations, weights, parameters and the output region (so every lane
@@ -266,10 +294,13 @@ class ri_test_base;
     int           vbytes;
     int           act_n = l.in_h * l.in_row_pitch;
     int           out_n = l.out_h * l.out_row_pitch;
-    w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, l.mode == MODE_DEPTHWISE, sp);
+    w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, l.mode == MODE_DEPTHWISE, sp, 0,
+                         0, l.wt_int4);
     ri_bbcsr::encode(w, sp == ri_gen_wmat::SP_DENSE, img, tiles, vbytes,
                      (l.mode == MODE_DEPTHWISE) ? l.cp() : 0);
-    ri_gen_params::gen(l.out_c, l.kdim(), par);
+    // INT4 weights: binary32 accumulators, so FP32 bias and scale records
+    if (l.wt_int4) ri_gen_params::gen_fp(l.out_c, DT_BF16, l.out_fmt, feat_mag(l), par);
+    else ri_gen_params::gen(l.out_c, l.kdim(), par);
     act = new[act_n];
     foreach (act[i]) act[i] = 8'($urandom);
     outi = new[out_n];
@@ -284,6 +315,7 @@ class ri_test_base;
     load_blob(l.in_base, act);
     load_blob(l.wt_base, img);
     load_blob(l.param_base, par);
+    if (l.wt_int4) queue_scales(l);
     load_blob(l.out_base, outi);
     // a defined guard after the last region: a unit may read whole words (or a prefetch
     // word) past the end of an operand, and the RAMs start random
@@ -319,6 +351,8 @@ class ri_test_base;
     else n = (l.mode == MODE_DEPTHWISE) ? l.kh * l.kw : l.kh * l.kw * l.in_c / 2.0 + 1;
     if (l.is_pool() && l.mode == POOL_MAX) return (l.dtype == DT_BF16) ? 16.0 : 100.0;
     if (l.is_pool()) return ((l.dtype == DT_BF16) ? 8.0 : 70.0) * $sqrt(n);
+    // INT4 weights (-8..7, rms about 4.8) times normal scales (rms about 0.85)
+    if (l.wt_int4) return ((l.dtype == DT_BF16) ? 30.0 : 300.0) * $sqrt(n);
     return ((l.dtype == DT_BF16) ? 40.0 : 5000.0) * $sqrt(n);
   endfunction
 
@@ -349,8 +383,9 @@ class ri_test_base;
     bit           dw = !l.is_pool() && l.mode == MODE_DEPTHWISE;
     real          mag = feat_mag(l) / feat_gain;
     if (!l.is_pool() && w == null)
-      w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, dw, sp, l.dtype, special_pct);
-    if (l.dtype == DT_INT8 && l.out_fmt == 0) begin
+      w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, dw, sp, l.dtype, special_pct,
+                           !l.is_pool() && l.wt_int4);
+    if (l.dtype == DT_INT8 && l.out_fmt == 0 && !(l.wt_int4 && !l.is_pool())) begin
       ri_gen_params::gen(l.out_c, l.kdim(), par);
       if (l.is_pool()) begin
         // average: the reciprocal of the window size, mult / 2^30
@@ -362,7 +397,8 @@ class ri_test_base;
         end
       end
     end else begin
-      ri_gen_params::gen_fp(l.out_c, l.dtype, l.out_fmt, mag, par);
+      // INT4 weights: binary32 accumulators, FP32 bias and scale whatever dtype
+      ri_gen_params::gen_fp(l.out_c, l.fp_acc(), l.out_fmt, mag, par);
       if (l.is_pool()) begin
         int n = (l.mode == POOL_GAVG) ? l.in_h * l.in_w : l.kh * l.kw;
         for (int c = 0; c < l.out_c; c++)
@@ -412,6 +448,7 @@ class ri_test_base;
     load_blob(l.param_base, par);
     feat_par_ext = last_blob_ext;
     feat_tbl_ext = last_blob_ext + 16 * l.out_c;
+    if (!l.is_pool() && l.wt_int4) queue_scales(l);
     if (l.residual_en) begin
       res = new[out_n];
       foreach (res[i]) res[i] = 8'($urandom);
@@ -424,9 +461,11 @@ class ri_test_base;
     load_blob(spm_alloc(4 * WBY), guard);
     add(l.to_bits());
     if (do_store) store_blob(l.out_base, out_n);
-    ri_log::info($sformatf("feature layer %s sparsity %s special %0d%%%s", l.sprint(),
+    ri_log::info($sformatf("feature layer %s sparsity %s special %0d%%%s%s", l.sprint(),
                            ri_gen_wmat::name(sp), special_pct,
-                           (l.act == ACT_PWL) ? {" table ", ri_gen_params::pwl_name(pk)} : ""));
+                           (l.act == ACT_PWL) ? {" table ", ri_gen_params::pwl_name(pk)} : "",
+                           l.wt_int4 ? {" scales ", ri_gen_params::scale_name(scale_kind)} :
+                           ""));
     return l;
   endfunction
 
