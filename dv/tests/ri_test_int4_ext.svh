@@ -1,16 +1,17 @@
 // ri_test_int4_ext: band streaming (ext_io) of layers with INT4 weights (formats chapter,
 // Band streaming and INT4 weights). Per layer, as ri_test_ext: both buffer pairs loaded
 // with random bytes, the resident operands (INT4 weight image, binary32 parameter records,
-// the scale table on its own 256-byte units, the residual) loaded, the input tensor in
-// external memory at any alignment, the command, DMA stores of both buffer pairs; the
-// scoreboard checks the external output rows, the buffers and the record against the
-// model, and each layer's model result is compared with a resident run of the same layer
-// in a second model (check_model). The buffer pairs never overlap the scale table (the
-// descriptor check 0x5C would reject the layer). Every layer has at least two bands and
-// two weight groups or more (G the largest size below K, else 32), with INT8 or BF16
-// activations (+WT=a8|a16|mix); the group stream is watched by ri_int4_probe (no group
-// of an entry in the cycle after its group end; group ends and INT4 groups seen).
-// Plusargs of ri_test_ext (+MODE, +K, +SPARSITY=dense|rand50, +LAYERS, +BAND, +RES).
+// the scale table on its own 256-byte units, scales of both signs, the residual) loaded,
+// the input tensor in external memory at any alignment, the command, DMA stores of both
+// buffer pairs; the scoreboard checks the external output rows, the buffers and the
+// record against the model, and each layer's model result is compared with a resident run
+// of the same layer in a second model (check_model). The buffer pairs never overlap the
+// scale table (the descriptor check 0x5C would reject the layer). Every layer has at
+// least two bands and two weight groups or more (G the largest size below K, else 32),
+// with INT8 or BF16 activations (+WT=a8|a16|mix); the group stream is watched by
+// ri_int4_probe (no group of an entry in the cycle after its group end; group ends and
+// INT4 groups seen). Plusargs of ri_test_ext (+MODE, +K, +SPARSITY=dense|rand50,
+// +LAYERS, +BAND, +RES).
 class ri_test_int4_ext extends ri_test_ext;
   string        wts = "mix";
   ri_int4_probe prb4;
@@ -24,27 +25,12 @@ class ri_test_int4_ext extends ri_test_ext;
 
   // INT4 weights of layer l: stored elements random non-zero (-8..7), dense or half.
   function ri_wmat wmat4(ri_layer l, bit dense);
-    ri_wmat w = new(l.out_c, l.kdim());
-    w.is_int4 = 1;
+    ri_wmat w = new(l.out_c, l.kdim(), 0, 1);
     for (int m = 0; m < l.out_c; m++)
       for (int k = 0; k < l.kdim(); k++)
         if (ri_test_int4::legal(l, m, k) && (dense || $urandom_range(1)))
           w.set(m, k, ri_test_int4::nz4());
     return w;
-  endfunction
-
-  // Scale table of l (records at b*scale_pitch + 8*g): normal BF16 values of either sign.
-  static function void gen_table(ri_layer l, output byte unsigned tbl[]);
-    tbl = new[(l.br() - 1) * l.scale_pitch + 8 * l.ngroups()];
-    foreach (tbl[i]) tbl[i] = 8'($urandom);
-    for (int b = 0; b < l.br(); b++)
-      for (int g = 0; g < l.ngroups(); g++)
-        for (int r = 0; r < 4; r++) begin
-          bit [15:0] s = ri_gen_wmat::bf_normal();
-          int a = b * l.scale_pitch + 8 * g + 2 * r;
-          tbl[a] = s[7:0];
-          tbl[a+1] = s[15:8];
-        end
   endfunction
 
   function ri_layer queue_ext4(ri_layer l, bit dense);
@@ -73,8 +59,7 @@ class ri_test_int4_ext extends ri_test_ext;
     foreach (act[i]) act[i] = 8'($urandom);
     if (l.dtype == DT_BF16) fill_bf16(act, 0);
     ri_bbcsr::encode(w, dense, img, tiles, vbytes, dw ? l.cp() : 0);
-    l.scale_pitch = 8 * l.ngroups() + 8 * $urandom_range(1);
-    gen_table(l, tbl);
+    ri_gen_params::gen_scales(l, ri_gen_params::SC_NEG, 8 * $urandom_range(1), tbl);
     spm_next = 0;
     if (bufs_first) g.place_bufs(l, spm_next);
     l.wt_base = spm_alloc(img.size());
