@@ -72,9 +72,10 @@ of the sign of ``s``.
 
 A partial is present when a group of weight group ``g`` wrote it: in W4A8 every group of
 a block row writes all four rows of its entry (as INT8 groups do), so the four rows of
-block row ``b`` are present exactly when ``b`` has a non-zero weight in group ``g``; in
-W4A16 row ``r`` is present when output channel ``4b + r`` has a non-zero weight in group
-``g``. A partial that is not present contributes nothing: ``A`` keeps its value and
+block row ``b`` are present exactly when ``b`` has a stored weight in group ``g``; in
+W4A16 row ``r`` is present when output channel ``4b + r`` has a stored weight in group
+``g``. A stored weight is a set bitmap position, whatever its value (a stored zero, as in
+dense tiles, counts). A partial that is not present contributes nothing: ``A`` keeps its value and
 encoding (no ``fadd`` with a zero). Groups fold in increasing ``g`` (K order). The
 accumulator value of the output path is ``A`` (``+0.0`` when no group folded); it takes the
 binary32 steps of the output path below ("BF16 operands"), whatever ``dtype``.
