@@ -141,7 +141,9 @@ the consumer index up to the producer index in ring order:
 * descriptor checks of the data-formats chapter (DESC error, command not executed), in
   the order and with the codes of the command processor chapter's table (opcode,
   reserved bits with the lowest such word, DMA, shape, pool, BF16 element-alignment codes
-  0x60..0x69 and the band-streaming codes 0x50..0x5B last): every rejected record's
+  0x60..0x69, the INT4 codes 0x70..0x73 and the band-streaming codes 0x50..0x5C last;
+  ``wt_gsel``, ``scale_base`` and ``scale_pitch`` count as reserved without
+  ``wt_int4``, and ``wt_int4`` in a pool command): every rejected record's
   ``err_info`` (descriptor word and code) and ``err_addr`` (the descriptor address) are
   predicted and compared;
 * descriptor word 0 bit 9 ``wait_prev``: the model executes commands in ring order
@@ -150,7 +152,8 @@ the consumer index up to the producer index in ring order:
   command writes. The model checks that rule (formats chapter, Command overlap): a
   resident compute command with ``wait_prev = 0`` after a resident compute command must
   not read a scratchpad lane (input rows, weight image, parameter records and table,
-  residual rows) written by the commands it may overlap (the chain of resident compute
+  INT4 scale table, residual rows) written by the commands it may overlap (the chain of
+  resident compute
   commands back to the last one that waited); such stimulus is reported as an error.
   Per compute command it also counts the slot groups issued over all pixel groups
   (``cmd_groups``), which the overlap tests use to split the MAC issue cycles between
@@ -178,6 +181,31 @@ the consumer index up to the producer index in ring order:
   of its sign), output bytes in HWC layout. Pool commands (max,
   average, global average) are computed from the scratchpad directly. Poison follows
   operands, parameter records, residual elements and table entries to the outputs;
+* INT4 weights (``wt_int4``; numerics chapter, INT4 weights; dataflow chapter, Loop nest
+  and Weight groups): the image is decoded with nibble values (``ceil(count/2)`` bytes a
+  tile, the padding nibble ignored, VAL_BYTES on those byte counts), each sign-extended
+  to INT8 (W4A8) or converted exactly to BF16 (W4A16); K-slices are ``min(G/4, KS)``
+  tile columns (``ri_layer::ks_cols``). Each (entry, row, lane) keeps a group partial
+  (INT32 wrapping, or binary32 quad sums in stream order through the INT8 and BF16
+  segment code) with its poison and presence, and a binary32 sum ``A`` from ``+0.0``. At
+  the end of each group (the last K-slice of the group, for every block row, also one
+  without a tile in that K-slice) every present partial folds: ``t = smul(P, s)``
+  (``ri_fp::smul_i`` / ``smul_f``: the exact product rounded once), ``A = fadd(A, t)``,
+  the partial empties; a partial is present when a slot group wrote it (W4A8: a tile of
+  the block row in the group, all four rows; W4A16: a stored element of that row in the
+  group). The model takes a stored zero nibble as a stored value, so it makes its
+  partial present (the numerics chapter's "non-zero weight" read as the bitmap's stored
+  element). The scale of row ``r`` comes from the record at ``S + b*scale_pitch + 8*g``
+  in the scratchpad image; a poisoned record (64-bit lane) or partial poisons ``t`` and
+  so ``A``; a record of a partial that is not present poisons nothing. The sums take
+  the binary32 output path (FP32 bias and scale) whatever ``dtype``. Passes of ``E/2``
+  block rows do not change any value (each accumulator's order is its K order), so the
+  model does not cut them. Group-end null tiles are counted as slot groups without valid
+  slots (statistics only); ``nz_macs`` stays valid slots x lanes. Not modelled for INT4:
+  SECDED errors of a scale-table word read by the decoder, and scale-record queue
+  parity (FIFO ID 29). The records the decoder reads (every block row and group) must
+  be defined lanes. Band streaming runs the same loop nest band by band with the table
+  resident;
 * band streaming (compute with ``ext_io``, dataflow chapter, Band streaming): the
   band-streaming descriptor checks in the data-formats chapter's order after the others;
   then, band after band, the band's load (input rows ``r0 .. r1-1``
@@ -290,7 +318,16 @@ infinities, NaNs, huge and tiny magnitudes, cancelling pairs), ``ri_gen_params``
 (INT8: bias, multiplier, shift, zero point, clip bounds; BF16 operands or output:
 binary32 bias and scale and BF16 clip bounds; residual fields; activation tables
 approximating sigmoid, tanh or GELU, or random, sometimes with breakpoints out of
-order). Arrays are filled with ``$urandom`` after the scalar randomization.
+order; INT4 scale tables with ``gen_scales``: positive normal scales 1/8 .. 2, both
+signs, a special mix with signed zeros, subnormals, large and tiny magnitudes and an
+occasional infinity or NaN, or all zero, and the table pitch ``8*NG`` plus a slack).
+INT4 weights come from ``ri_gen_wmat`` with the same presence patterns and values
+-8..-1, 1..7 (``ri_wmat::set_zero_stored`` marks a stored zero nibble); ``ri_gen_layer``
+sets ``wt_int4`` and draws ``wt_gsel`` 0..3 (``fix_gsel`` pins it). ``ri_test_base``
+places, hooks (``scale_hook``) and loads the scale table of an INT4 layer on a 256-byte
+boundary (``queue_scales``; ``feat_sc_ext`` is its external copy) and gives INT4 layers
+FP32 parameter records scaled for the expected sums. Arrays are filled with ``$urandom``
+after the scalar randomization.
 
 ``ri_coverage`` holds ``cg_layer`` and ``cg_dma`` (shapes, sparsity, tile and group
 statistics of the model, DMA shapes and alignment), ``cg_feat`` (operand type, output
@@ -336,7 +373,26 @@ each INT8 layer as an ONNX ``ConvInteger`` (grouped for depthwise) or ``MatMulIn
 graph, runs onnxruntime and compares every INT32 accumulator exactly. Each BF16 layer is
 recomputed from the numerics chapter, independently of the model's grouping, with numpy
 float32 arithmetic and ml-dtypes bfloat16 conversions (flush to zero emulated, NaN
-matches NaN); accumulators, f2bf and BF16 outputs are compared bit for bit. It prints
+matches NaN); accumulators, f2bf and BF16 outputs are compared bit for bit. INT4 layers
+(``+Q_LAYERS``, W4A8 and W4A16 alternately, every scale kind and group size, some with
+stored zero nibbles; QLAYER records with the input, the nibbles, every channel's scales
+per group, the binary32 sums, the FP32 bias and scale and the BF16 output) are
+recomputed from the numerics chapter with numpy, per output channel and group in K
+order: the W4A8 partial as an INT32 sum, the W4A16 partial by the float32 quad sums in
+tile-column order, presence from the stored elements, ``t`` as the float64 product (exact
+for both partial types) rounded once to 24 bits with the flush and overflow rules, and
+the float32 running sum; sums and BF16 outputs are compared bit for bit. Before that
+``ri_tb_model`` checks ``smul`` on twenty hand-computed cases and, for partials below
+2^24 (exact in binary32), on random operands against the C reference's ``fmul``, the
+INT4 descriptor checks and reserved fields on seventeen broken descriptors, the nibble
+packing and INT4 VAL_BYTES on a hand-made image, the value byte count of every random
+INT4 image against the matrix, scale-record poison on two matrix multiplies (W4A8 and
+W4A16; the records of a block row with stored weights poison every output of its
+channels, those of a block row without any poison nothing, checked per 64-bit output
+lane), that the outputs of each INT4 layer with normal scales are neither all saturated
+nor all zero before residual, zero point and activation (the generators' magnitudes),
+and four INT4 band-streaming layers against the resident run of the same operands
+(every stored output byte equal). It prints
 ``N passed, N failed`` and fails when no layer was checked.
 
 Running

@@ -152,9 +152,11 @@ class ri_gen_params;
     foreach (img[i]) img[i] = 0;
     for (int c = 0; c < m; c++) begin
       real sc = (out_fmt ? 1.0 : 64.0) / mag * (0.5 + $urandom_range(100) / 100.0);
+      // signed draw: $urandom_range is unsigned, so the difference is taken as an int
+      int bq = $urandom_range(200);
       if ($urandom_range(7) == 0) sc = -sc;
       if (dtype == DT_INT8) put32(img, 16 * c, 32'($urandom_range(4000) - 2000));
-      else put32(img, 16 * c, ri_fp::from_real(mag * ($urandom_range(200) - 100) / 400.0));
+      else put32(img, 16 * c, ri_fp::from_real(mag * (bq - 100) / 400.0));
       put32(img, 16 * c + 4, ri_fp::from_real(sc));
       if (out_fmt == 0) begin
         img[16 * c + 8] = 0;
@@ -194,9 +196,12 @@ class ri_gen_params;
           put16(img, 8 * j + 2, 16'($urandom_range(1024) - 512));
           put16(img, 8 * j + 4, 16'($urandom_range(300) - 150));
         end else begin
+          // signed draws: $urandom_range is unsigned, the differences are taken as ints
+          int sl = $urandom_range(400);
+          int of = $urandom_range(400);
           put16(img, 8 * j, ri_fp::bf_from_real(bps[j] / 16.0));
-          put16(img, 8 * j + 2, ri_fp::bf_from_real(($urandom_range(400) - 200) / 100.0));
-          put16(img, 8 * j + 4, ri_fp::bf_from_real(($urandom_range(400) - 200) / 100.0));
+          put16(img, 8 * j + 2, ri_fp::bf_from_real((sl - 200) / 100.0));
+          put16(img, 8 * j + 4, ri_fp::bf_from_real((of - 200) / 100.0));
         end
       end
       return;

@@ -1,7 +1,8 @@
 // ri_ref_model: transaction-level reference model. It owns a copy of external memory and a
 // scratchpad image; doorbell() executes every descriptor from the consumer index up to the new
 // producer index, in order, as the command processor must: DMA copies, compute layers (loop nest,
-// slot grouping, INT32 accumulation, requantization), band streaming of compute layers with ext_io
+// slot grouping, INT32 accumulation, requantization; INT4 weights with per-group scales: group
+// partials, folds into binary32 sums), band streaming of compute layers with ext_io
 // (band loads, band computes and band stores through the scratchpad buffers) and completion
 // records. Outputs: exp_wr (every external byte the block must write, with the command that writes
 // it), exp_cpl (completion records in ring order) and the interrupt expectation. Bytes of a
@@ -66,6 +67,15 @@ class ri_ref_model;
   int            st_inf_out;       // BF16 outputs that are infinite
   int            st_bands;         // bands of the last compute command (1 resident)
   int            st_halo;          // its halo rows (band streaming)
+  int            st_int4_layers;   // INT4 compute commands run
+  // outputs of the last compute or pool command before residual, zero point and
+  // activation (generator checks): all, saturated (INT8: q outside -128..127; BF16:
+  // infinite or NaN) and zero
+  int            st_q_n;
+  int            st_q_sat;
+  int            st_q_zero;
+  longint        st_folds;         // INT4 partials folded into sums (all commands)
+  bit            st_sclass[int];   // INT4 scale classes folded (ri_fp::bclass)
   longint        last_nz_macs;
   ri_layer       last_layer;
   longint        cur_desc_addr;    // external address of the executing descriptor
@@ -396,8 +406,8 @@ class ri_ref_model;
   endfunction
 
   // Scratchpad lanes the resident compute command l reads: input rows, weight image,
-  // parameter records (and table), residual rows. Returns the first lane in the chain's
-  // written set, or -1.
+  // parameter records (and table), INT4 scale table, residual rows. Returns the first
+  // lane in the chain's written set, or -1.
   function longint ovl_reads(ri_layer l, output string what);
     longint a;
     for (int y = 0; y < l.in_h; y++) begin
@@ -414,6 +424,11 @@ class ri_ref_model;
     what = "parameters";
     a = ovl_hit(l.param_base, l.param_base + 16 * l.out_c + ((l.act == ACT_PWL) ? 512 : 0));
     if (a >= 0) return a;
+    what = "scale table";
+    if (l.wt_int4) begin
+      a = ovl_hit(l.scale_addr(), l.scale_end());
+      if (a >= 0) return a;
+    end
     what = "residual";
     if (l.residual_en)
       for (int y = 0; y < l.out_h; y++) begin
@@ -912,6 +927,12 @@ class ri_ref_model;
     int wch;
     int acc[];
     bit accp[];
+    // INT4 weights: group partials (INT32 or binary32), their poison and presence; acc
+    // and accp hold the running sums A and their poison
+    int pacc[];
+    bit paccp[];
+    bit pres[];
+    int ng = 1;
     longint nnz = 0;
     int nb;
     int pgi = 0;
@@ -937,9 +958,10 @@ class ri_ref_model;
     end
     cur_groups = 0;
     cmd_groups[cmd] = 0;
-    // a K-slice is WIN_CH bytes per pixel: WIN_CH/4 INT8 or WIN_CH/8 BF16 tile columns
+    // a K-slice is WIN_CH bytes per pixel: WIN_CH/4 INT8 or WIN_CH/8 BF16 tile columns,
+    // with INT4 weights at most G/4 (the window fill is unchanged)
     wch = cfg.WIN_CH / l.ein();
-    ks = wch / 4;
+    ks = l.ks_cols(cfg.WIN_CH);
     br = l.br();
     kc = l.kc();
     np = l.pixels();
@@ -949,8 +971,14 @@ class ri_ref_model;
     spm_check_range(l.wt_base, ri_bbcsr::val_off(br, l.wt_tiles) + l.wt_val_bytes,
                     "weight image");
     spm_check_range(l.param_base, 16 * l.out_c, "parameters");
+    // INT4: the decoder reads the record of every (block row, group)
+    if (l.wt_int4) begin
+      ng = l.ngroups();
+      for (int b = 0; b < br; b++)
+        for (int g = 0; g < ng; g++) spm_check_range(l.scale_rec(b, g), 8, "scale table");
+    end
     ri_bbcsr::decode(spm, spm_pois, l.wt_base, br, kc, l.wt_tiles, l.wt_val_bytes,
-                     tiles, ferr, l.dtype);
+                     tiles, ferr, l.dtype, l.wt_int4);
     if (ferr.fail) begin
       cmd_err(ERR_FORMAT, SRC_WSD, ferr.addr, {16'(ferr.brow), 12'(ferr.tpos), 4'(ferr.check)},
               1);
@@ -984,6 +1012,16 @@ class ri_ref_model;
     foreach (acc[i]) begin
       acc[i] = 0;
       accp[i] = 0;
+    end
+    if (l.wt_int4) begin
+      pacc = new[l.out_c * np];
+      paccp = new[l.out_c * np];
+      pres = new[l.out_c * np];
+      foreach (pacc[i]) begin
+        pacc[i] = 0;
+        paccp[i] = 0;
+        pres[i] = 0;
+      end
     end
     // A resident command is one band of every output pixel with the layer's bases; a
     // band-streaming command runs, band after band, the load of the band's input rows
@@ -1035,8 +1073,14 @@ class ri_ref_model;
         for (int s = 0; s < nslice; s++) begin
           int kc0 = s * ks;
           bit job_has_group = 0;
+          // INT4: the slice's weight group, and whether it ends the group
+          int grp = (s * ks * 4) / l.gsize();
+          bit gend = l.wt_int4 && ((((s + 1) * ks * 4) % l.gsize()) == 0 || s == nslice - 1);
+          int dlo = 0;
+          int dhi = br - 1;
           bit [15:0] xv[][];
           bit xp[][];
+          if (gend) int4_job_rows(l, s, ks, nslice, dlo, dhi);
           xv = new[pn];
           xp = new[pn];
           for (int q = 0; q < pn; q++) begin
@@ -1057,6 +1101,19 @@ class ri_ref_model;
           for (int b = 0; b < br; b++) begin
             ri_tile_s seg[$];
             ri_slot_groups::segment(tiles, b, kc0, ks, seg);
+            if (l.wt_int4) begin
+              if (seg.size() != 0) begin
+                job_has_group = 1;
+                if (acc_inj_armed && pgi == 0) acc_inject_at(l, seg, b, p0, np, accp);
+                int4_segment(l, seg, b, kc0, pgi, p0, pn, np, xv, xp, pacc, paccp, pres);
+              end else if (gend && b >= dlo && b <= dhi) begin
+                // a null tile closes the block row's group: one group without valid slots
+                cur_groups++;
+                if (pgi == 0) st_groups++;
+              end
+              if (gend) int4_fold(l, b, grp, p0, pn, np, pacc, paccp, pres, acc, accp);
+              continue;
+            end
             if (seg.size() == 0) continue;
             job_has_group = 1;
             if (acc_inj_armed && pgi == 0) acc_inject_at(l, seg, b, p0, np, accp);
@@ -1081,6 +1138,7 @@ class ri_ref_model;
     r.nz_macs_hi = last_nz_macs[63:32];
     if (fd_dump != 0 && !l.ext_io && longint'(np) * l.out_c * l.kdim() <= dump_max_macs)
       dump(l, tiles, acc);
+    if (l.wt_int4) st_int4_layers++;
     cmd_groups[cmd] = cur_groups;
     if (ce_abort) begin
       abort_rec(r, c);
@@ -1201,6 +1259,93 @@ class ri_ref_model;
           if (pp) accp[m * np + p0 + q] = 1;
         end
       end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- INT4 weights
+  // One segment of an INT4 layer (numerics chapter, INT4 weights): the nibbles entered
+  // the array as INT8 values (W4A8: int8_segment into the INT32 partials) or as exact
+  // BF16 values (W4A16: bf16_segment into the binary32 partials, quad sums in stream
+  // order). Presence: W4A8 writes all four rows of the entry; W4A16 the rows of the
+  // segment's quads. A stored zero nibble is a stored value, so it writes its partial.
+  function void int4_segment(ri_layer l, const ref ri_tile_s seg[$], input int b,
+                             input int kc0, input int g, input int p0, input int pn,
+                             input int np, const ref bit [15:0] xv[][],
+                             const ref bit xp[][], ref int pacc[], ref bit paccp[],
+                             ref bit pres[]);
+    bit [3:0] rows = 0;
+    if (l.dtype == DT_INT8) begin
+      int8_segment(l, seg, b, kc0, g, p0, pn, np, xv, xp, pacc, paccp);
+      rows = 4'hF;
+    end else begin
+      bf16_segment(l, seg, b, kc0, g, p0, pn, np, xv, xp, pacc, paccp);
+      foreach (seg[t])
+        for (int r = 0; r < 4; r++) if (seg[t].pattern[15-4*r -: 4] != 0) rows[r] = 1;
+    end
+    for (int r = 0; r < 4; r++) begin
+      int m = 4 * b + r;
+      if (!rows[r] || m >= l.out_c) continue;
+      for (int q = 0; q < pn; q++) pres[m * np + p0 + q] = 1;
+    end
+  endfunction
+
+  // The end of weight group grp for block row b and the pixels p0 .. p0+pn-1: every
+  // present partial P of the entry folds, t = smul(P, s) with the BF16 scale of its
+  // channel from the scale record (b, grp), A = fadd(A, t), and P empties. A poisoned
+  // partial or scale record poisons t, a poisoned t poisons A; a record of a partial that
+  // is not present poisons nothing. A partial that is not present leaves A as it is.
+  function void int4_fold(ri_layer l, int b, int grp, int p0, int pn, int np, ref int pacc[],
+                          ref bit paccp[], ref bit pres[], ref int acc[], ref bit accp[]);
+    longint ra = l.scale_rec(b, grp);
+    bit sp = spm_lane_pois(ra);
+    for (int r = 0; r < 4; r++) begin
+      int m = 4 * b + r;
+      bit [15:0] sc = ri_bbcsr::rd16(spm, ra + 2 * r);
+      if (m >= l.out_c) continue;
+      for (int q = 0; q < pn; q++) begin
+        int i = m * np + p0 + q;
+        bit [31:0] t;
+        if (!pres[i]) continue;
+        t = (l.dtype == DT_INT8) ? ri_fp::smul_i(pacc[i], sc) : ri_fp::smul_f(pacc[i], sc);
+        acc[i] = ri_fp::fadd(acc[i], t);
+        if (paccp[i] || sp) accp[i] = 1;
+        st_sclass[ri_fp::bclass(sc)] = 1;
+        st_folds++;
+        pacc[i] = 0;
+        paccp[i] = 0;
+        pres[i] = 0;
+      end
+    end
+  endfunction
+
+  // Block rows streamed by the group-end job of K-slice s (dataflow chapter, Loop nest
+  // INT4 paragraph): all of them, or for a depthwise layer the union of the block-row
+  // ranges of the K-slices of its group (a K-slice inside one tap covers the block rows of
+  // its channels, one spanning taps all of them). Used for the null-tile statistics only.
+  function void int4_job_rows(ri_layer l, int s, int ks, int nslice, output int lo,
+                              output int hi);
+    int g = (s * ks * 4) / l.gsize();
+    lo = 0;
+    hi = l.br() - 1;
+    if (l.mode != MODE_DEPTHWISE) return;
+    lo = l.br();
+    hi = -1;
+    for (int s2 = 0; s2 < nslice; s2++) begin
+      int k0 = s2 * ks * 4;
+      int k1 = (k0 + ks * 4 < l.kdim()) ? k0 + ks * 4 : l.kdim();
+      int b0;
+      int b1;
+      if ((s2 * ks * 4) / l.gsize() != g) continue;
+      if (k0 / l.cp() == (k1 - 1) / l.cp()) begin
+        b0 = (k0 % l.cp()) / 4;
+        b1 = ((k1 - 1) % l.cp()) / 4;
+        if (b1 > l.br() - 1) b1 = l.br() - 1;
+      end else begin
+        b0 = 0;
+        b1 = l.br() - 1;
+      end
+      if (b0 < lo) lo = b0;
+      if (b1 > hi) hi = b1;
     end
   endfunction
 
@@ -1335,6 +1480,9 @@ class ri_ref_model;
   ri_pwl_s pp_tbl;
   bit      pp_tbl_pois;
   function void post_begin(ri_layer l);
+    st_q_n = 0;
+    st_q_sat = 0;
+    st_q_zero = 0;
     st_seg_hits.delete();
     st_nan_out = 0;
     st_inf_out = 0;
@@ -1397,17 +1545,24 @@ class ri_ref_model;
           longint q;
           longint v;
           if (pool_max) q = acc[m * np + p];
-          else if (l.dtype == DT_INT8)
+          else if (!l.fp_acc())
             q = ri_outpath::requant_q(acc[m * np + p], bias, mult, shift);
           else q = ri_outpath::bf16_q(acc[m * np + p], bias, mult);
+          st_q_n++;
+          if (q > 127 || q < -128) st_q_sat++;
+          if (q == 0) st_q_zero++;
           v = l.residual_en ? ri_outpath::residual_v(byte'(res[7:0]), res_zp, res_mult,
                                                      res_shift) : 0;
           y = {8'h0, ri_outpath::int8_tail(q, v, zp, clo, chi, l.act, pp_tbl, seg)};
         end else begin
           bit [31:0] f;
           if (pool_max) f = acc[m * np + p];
-          else if (l.dtype == DT_INT8) f = ri_fp::i2f(acc[m * np + p] + bias);
+          else if (!l.fp_acc()) f = ri_fp::i2f(acc[m * np + p] + bias);
           else f = ri_fp::fadd(acc[m * np + p], bias);
+          y = ri_outpath::bf16_y(f, mult, 0, 0);
+          st_q_n++;
+          if (y[14:7] == 8'hFF) st_q_sat++;
+          if (y[14:0] == 0) st_q_zero++;
           y = ri_outpath::bf16_y(f, mult, l.residual_en, res);
           y = ri_outpath::bf16_act(y, l.act, blo, bhi, pp_tbl, seg);
           if (ri_fp::bf_is_nan(y)) st_nan_out++;
@@ -1560,6 +1715,10 @@ class ri_ref_model;
     int np = l.pixels();
     int cpn = l.cp();
     byte pv = byte'(l.pad_value[7:0]);
+    if (l.wt_int4) begin
+      dump_int4(l, tiles, acc);
+      return;
+    end
     if (l.dtype == DT_BF16) begin
       dump_bf16(l, tiles, acc);
       return;
@@ -1593,6 +1752,80 @@ class ri_ref_model;
     $fwrite(fd_dump, "\nACC");
     for (int m = 0; m < l.out_c; m++)
       for (int p = 0; p < np; p++) $fwrite(fd_dump, " %0d", acc[m * np + p]);
+    $fwrite(fd_dump, "\n");
+    n_dumped++;
+  endfunction
+
+  // INT4 layer for the numpy cross-check (QLAYER): the header of the other records plus
+  // dtype and G, the input (INT8 decimal or BF16 hex, HWC, Cp channels), the weights
+  // (INT4 decimal, '-' where the image stores no element), the BF16 scales of every
+  // channel and group (channel-major) read from the scale table, the binary32 sums, the
+  // FP32 bias and scale of each channel and the BF16 output f2bf(fmul(fadd(A, bias),
+  // scale)) before residual and activation.
+  function void dump_int4(ri_layer l, const ref ri_tile_s tiles[$], const ref int acc[]);
+    int kd = l.kdim();
+    int np = l.pixels();
+    int cpn = l.cp();
+    byte wd[];
+    bit wpres[];
+    wd = new[l.out_c * kd];
+    wpres = new[l.out_c * kd];
+    foreach (wd[i]) begin
+      wd[i] = 0;
+      wpres[i] = 0;
+    end
+    foreach (tiles[t]) begin
+      int vi = 0;
+      for (int e = 0; e < 16; e++) begin
+        if (tiles[t].pattern & (1 << (15 - e))) begin
+          int m = 4 * tiles[t].brow + e / 4;
+          int k = 4 * tiles[t].col + e % 4;
+          if (m < l.out_c && k < kd) begin
+            wd[m * kd + k] = tiles[t].vals[vi];
+            wpres[m * kd + k] = 1;
+          end
+          vi++;
+        end
+      end
+    end
+    $fdisplay(fd_dump,
+              "QLAYER %0d %0d %0d %0d %0d %0d %0d %0d %04h %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+              n_dumped, l.mode, l.kh, l.kw, l.stride, l.dil, l.pad_top,
+              l.pad_left, 16'(l.pad_value), l.in_h, l.in_w, l.in_c, cpn, l.out_h, l.out_w,
+              l.out_c, l.dtype, l.gsize());
+    $fwrite(fd_dump, "X");
+    for (int y = 0; y < l.in_h; y++)
+      for (int x = 0; x < l.in_w; x++)
+        for (int ci = 0; ci < cpn; ci++) begin
+          longint xa = l.in_base + longint'(y) * l.in_row_pitch +
+                       longint'(x) * l.in_pix_pitch + l.ein() * ci;
+          if (l.dtype == DT_BF16) $fwrite(fd_dump, " %02h%02h", spm[xa + 1], spm[xa]);
+          else $fwrite(fd_dump, " %0d", byte'(spm[xa]));
+        end
+    $fwrite(fd_dump, "\nW");
+    foreach (wd[i]) begin
+      if (wpres[i]) $fwrite(fd_dump, " %0d", wd[i]);
+      else $fwrite(fd_dump, " -");
+    end
+    $fwrite(fd_dump, "\nS");
+    for (int m = 0; m < l.out_c; m++)
+      for (int g = 0; g < l.ngroups(); g++)
+        $fwrite(fd_dump, " %04h", ri_bbcsr::rd16(spm, l.scale_rec(m / 4, g) + 2 * (m % 4)));
+    $fwrite(fd_dump, "\nACC");
+    for (int m = 0; m < l.out_c; m++)
+      for (int p = 0; p < np; p++) $fwrite(fd_dump, " %08h", acc[m * np + p]);
+    $fwrite(fd_dump, "\nPAR");
+    for (int m = 0; m < l.out_c; m++)
+      $fwrite(fd_dump, " %08h %08h", ri_bbcsr::rd32(spm, l.param_base + 16 * m),
+              ri_bbcsr::rd32(spm, l.param_base + 16 * m + 4));
+    $fwrite(fd_dump, "\nY");
+    for (int m = 0; m < l.out_c; m++) begin
+      bit [31:0] bias = ri_bbcsr::rd32(spm, l.param_base + 16 * m);
+      bit [31:0] scale = ri_bbcsr::rd32(spm, l.param_base + 16 * m + 4);
+      for (int p = 0; p < np; p++)
+        $fwrite(fd_dump, " %04h", ri_outpath::bf16_y(ri_fp::fadd(acc[m * np + p], bias), scale,
+                                                     0, 0));
+    end
     $fwrite(fd_dump, "\n");
     n_dumped++;
   endfunction

@@ -29,6 +29,19 @@ first); the generators' values keep products far from that range, and any such c
 would show as a failure, not be hidden. A NaN matches a NaN; the model's NaNs must
 also be canonical (0x7FC00000, BF16 0x7FC0).
 
+INT4 layers (QLAYER records: W4A8 with INT8 activations, W4A16 with BF16 activations)
+are checked with numpy from the numerics chapter (INT4 weights), again independently of
+the model's K-slices and slot groups: K splits into groups of G consecutive elements;
+per output channel m and group g the partial is, for W4A8, the INT32 (wrapping) sum of
+w * x over the group, and for W4A16 +0.0 plus, in increasing tile column, the float32
+quad sums of the group's tiles as above; the partial is present when block row m // 4
+(W4A8) or row m (W4A16) stores an element in the group. A present partial folds:
+t = partial * s rounded once (the exact product is formed in float64, which holds an
+INT32 times an 8-bit significand, or a 24-bit times an 8-bit one, exactly; it is rounded
+to 24 significant bits with an unbounded exponent, then flushed below 2^-126 and taken to
+infinity from 2^128), then A = fadd(A, t) from +0.0 in increasing g. The dump also holds
+the FP32 bias and scale and the BF16 output of the sums, checked as for BF16 layers.
+
 usage: xcheck.py DUMP [DUMP ...]
 """
 import sys
@@ -62,6 +75,17 @@ def parse(path):
                 if lines[i][0] != tag:
                     raise ValueError(f"{path}: layer {lay['idx']}: expected {tag}")
                 lay[tag] = np.array(list(map(int, lines[i][1:])), dtype=np.int64)
+        elif head[0] == "QLAYER":
+            vals = head[1:]
+            lay = {k: (int(v, 16) if k == "pad_value" else int(v)) for k, v in zip(KEYS, vals)}
+            lay["dtype"], lay["G"] = int(vals[len(KEYS)]), int(vals[len(KEYS) + 1])
+            lay["bf16"] = False
+            lay["int4"] = True
+            for tag in ("X", "W", "S", "ACC", "PAR", "Y"):
+                i += 1
+                if lines[i][0] != tag:
+                    raise ValueError(f"{path}: layer {lay['idx']}: expected {tag}")
+                lay[tag] = lines[i][1:]
         elif head[0] == "BLAYER":
             vals = head[1:]
             lay = {k: (int(v, 16) if k == "pad_value" else int(v)) for k, v in zip(KEYS, vals)}
@@ -72,7 +96,7 @@ def parse(path):
                     raise ValueError(f"{path}: layer {lay['idx']}: expected {tag}")
                 lay[tag] = lines[i][1:]
         else:
-            raise ValueError(f"{path}: expected LAYER or BLAYER, got {head[0]}")
+            raise ValueError(f"{path}: expected LAYER, BLAYER or QLAYER, got {head[0]}")
         layers.append(lay)
         i += 1
     return layers
@@ -184,6 +208,118 @@ def check_bf16_layer(l):
     return "; ".join(why) if why else None
 
 
+def smul(p, s):
+    """t = p * s rounded once to binary32 (float64 inputs: exact products), RNE to 24
+    significant bits with an unbounded exponent, flush below 2^-126, inf from 2^128."""
+    with np.errstate(all="ignore"):
+        v = np.asarray(p, dtype=np.float64) * np.asarray(s, dtype=np.float64)
+        r = v.astype(np.float32)
+        # below 2^-126: round in a scaled range (24 bits, no subnormal grid); a result that
+        # rounds up to 2^-126 stays, anything else flushes to zero of its sign
+        small = np.abs(v) < 2.0 ** -126
+        rs = np.abs((v * 2.0 ** 100).astype(np.float32))
+        low = np.where(rs >= np.float32(2.0 ** -26), np.float32(2.0 ** -126), np.float32(0.0))
+        r = np.where(small, np.copysign(low, v).astype(np.float32), r)
+    return r.astype(np.float32)
+
+
+def im2col(l, x, pad, dtype):
+    kh, kw, cp = l["kh"], l["kw"], l["cp"]
+    in_h, in_w = l["in_h"], l["in_w"]
+    pt, pl, st, dl = l["pad_top"], l["pad_left"], l["stride"], l["dil"]
+    ow = l["out_w"]
+    kdim = kh * kw * cp
+    npix = l["out_h"] * ow
+    cols = np.full((npix, kdim), pad, dtype=dtype)
+    for p in range(npix):
+        oy, ox = divmod(p, ow)
+        for k in range(kdim):
+            tap, ci = divmod(k, cp)
+            ky, kx = divmod(tap, kw)
+            iy, ix = oy * st - pt + ky * dl, ox * st - pl + kx * dl
+            if 0 <= iy < in_h and 0 <= ix < in_w:
+                cols[p, k] = x[iy, ix, ci]
+    return cols
+
+
+def check_int4_layer(l):
+    kh, kw, cp, m = l["kh"], l["kw"], l["cp"], l["out_c"]
+    in_h, in_w = l["in_h"], l["in_w"]
+    G, bf = l["G"], l["dtype"] == 1
+    kdim = kh * kw * cp
+    npix = l["out_h"] * l["out_w"]
+    ng = (kdim + G - 1) // G
+    pres = np.array([v != "-" for v in l["W"]]).reshape(m, kdim)
+    w = np.array([0 if v == "-" else int(v) for v in l["W"]], dtype=np.int64).reshape(m, kdim)
+    if w.min(initial=0) < -8 or w.max(initial=0) > 7:
+        return "weights outside -8..7"
+    with np.errstate(all="ignore"):
+        sc = bf2f(np.array([int(v, 16) for v in l["S"]])).astype(np.float64).reshape(m, ng)
+    acc_m = np.array([int(v, 16) for v in l["ACC"]], dtype=np.uint32).reshape(m, npix)
+    par = np.array([int(v, 16) for v in l["PAR"]], dtype=np.uint32).reshape(m, 2)
+    y_m = np.array([int(v, 16) for v in l["Y"]], dtype=np.uint16).reshape(m, npix)
+    if bf:
+        x = bf2f(np.array([int(v, 16) for v in l["X"]])).reshape(in_h, in_w, cp)
+        cols = im2col(l, x, bf2f(np.array([l["pad_value"]]))[0], np.float32)
+        wf = w.astype(np.float32)  # -8..7 as BF16 values: exact
+    else:
+        x = np.array([int(v) for v in l["X"]], dtype=np.int64).reshape(in_h, in_w, cp)
+        pv = l["pad_value"] & 0xFF
+        cols = im2col(l, x, pv - 256 if pv >= 128 else pv, np.int64)
+    acc = np.zeros((m, npix), dtype=np.float32)
+    for r in range(m):
+        a = np.zeros(npix, dtype=np.float32)
+        b = r // 4
+        for g in range(ng):
+            k0, k1 = g * G, min(kdim, g * G + G)
+            if bf:
+                if not pres[r, k0:k1].any():
+                    continue
+                part = np.zeros(npix, dtype=np.float32)
+                for tc in range(k0 // 4, k1 // 4):
+                    ks = [4 * tc + c for c in range(4) if pres[r, 4 * tc + c]]
+                    if not ks:
+                        continue
+                    prod = {k: fmul(np.full(npix, wf[r, k], dtype=np.float32), cols[:, k])
+                            for k in ks}
+                    def pair(c0, c1):
+                        q0, q1 = 4 * tc + c0, 4 * tc + c1
+                        if q0 in prod and q1 in prod:
+                            return fadd(prod[q0], prod[q1])
+                        return prod.get(q0, prod.get(q1))
+                    s01, s23 = pair(0, 1), pair(2, 3)
+                    qs = s01 if s23 is None else s23 if s01 is None else fadd(s01, s23)
+                    part = fadd(part, qs)
+                t = smul(ftz(part).astype(np.float64), sc[r, g])
+            else:
+                if not pres[4 * b:4 * b + 4, k0:k1].any():
+                    continue
+                part = (cols[:, k0:k1] * w[r, k0:k1]).sum(axis=1)
+                part = ((part + 2 ** 31) % 2 ** 32) - 2 ** 31  # INT32 wrap
+                t = smul(part.astype(np.float64), sc[r, g])
+            a = fadd(a, t)
+        acc[r] = a
+    why = []
+    ok = same32(acc, acc_m)
+    if not ok.all():
+        c, p = np.argwhere(~ok)[0]
+        why.append(f"{(~ok).sum()} sums differ, first channel {c} pixel {p}: "
+                   f"numpy {bits32(acc[c, p]):08x} model {acc_m[c, p]:08x}")
+    nan_m = np.isnan(acc_m.view(np.float32))
+    if (acc_m[nan_m] != 0x7FC00000).any():
+        why.append("model sum NaN not canonical")
+    bias = par[:, 0].view(np.float32)[:, None]
+    scale = par[:, 1].view(np.float32)[:, None]
+    g = fmul(fadd(acc_m.view(np.float32), bias), scale)
+    yb = f2bf(g)
+    oky = np.where(np.isnan(g), y_m == 0x7FC0, yb == y_m)
+    if not oky.all():
+        c, p = np.argwhere(~oky)[0]
+        why.append(f"{(~oky).sum()} outputs differ, first channel {c} pixel {p}: "
+                   f"ml-dtypes {yb[c, p]:04x} model {y_m[c, p]:04x}")
+    return "; ".join(why) if why else None
+
+
 def run(graph_nodes, inputs, outputs, feeds):
     graph = helper.make_graph(graph_nodes, "xcheck", inputs, outputs)
     model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 13)])
@@ -275,9 +411,15 @@ def main():
             print(f"{path}: no layers")
             nfail += 1
         for l in layers:
-            why = check_bf16_layer(l) if l["bf16"] else check_layer(l)
+            if l.get("int4"):
+                why = check_int4_layer(l)
+            else:
+                why = check_bf16_layer(l) if l["bf16"] else check_layer(l)
             kind = ("matmul", "conv", "depthwise")[l["mode"]]
-            kind = ("bf16 " if l["bf16"] else "int8 ") + kind
+            if l.get("int4"):
+                kind = ("w4a16 " if l["dtype"] else "w4a8 ") + f"G{l['G']} " + kind
+            else:
+                kind = ("bf16 " if l["bf16"] else "int8 ") + kind
             desc = (f"{path} layer {l['idx']} {kind} {l['in_h']}x{l['in_w']}x{l['in_c']} "
                     f"-> {l['out_h']}x{l['out_w']}x{l['out_c']} k{l['kh']}x{l['kw']} "
                     f"s{l['stride']} d{l['dil']} p{l['pad_top']}")

@@ -5,10 +5,16 @@
 // hand-computed cases and the binary32 operations against the floating-point cell
 // bench's C reference on random operands, runs every feature (operand type, output
 // format, activation, residual, pool kind) once, checks the BF16 alignment check codes
-// and the command-overlap hazard flag on hand-made descriptors, and dumps each layer (input, weights,
-// accumulators; BF16 layers also f2bf and the BF16 output) to the text file given by
+// and the command-overlap hazard flag on hand-made descriptors, and dumps each layer (input,
+// weights, accumulators; BF16 layers also f2bf and the BF16 output) to the file given by
 // +DUMP=<file> for the cross-check (dv/py/xcheck.py: onnxruntime, ml-dtypes, numpy).
-// +LAYERS=<n> / +BF_LAYERS=<n> set the number of random layers, +SEED=<n> the seed.
+// INT4 weights: smul against hand-computed cases and (partials below 2^24) the C
+// reference, the INT4 descriptor checks (0x70..0x73, 0x5C, reserved fields) and the
+// INT4 VAL_BYTES check on hand-made cases, random W4A8 and W4A16 layers (image round
+// trip, value bytes, nz_macs; dumped as QLAYER records), and INT4 band streaming against
+// the resident run of the same layer.
+// +LAYERS=<n> / +BF_LAYERS=<n> / +Q_LAYERS=<n> set the number of random layers, +SEED=<n>
+// the seed.
 `timescale 1ps / 1ps
 module ri_tb_model;
   import "DPI-C" function int unsigned ri_ref_fadd(int unsigned a, int unsigned b);
@@ -598,11 +604,13 @@ module ri_tb_model;
     string        dump = "";
     int           nl = 24;
     int           nbl = 18;
+    int           nql = 16;
     int           seed = 1;
     int           n_ok = 0;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("LAYERS=%d", nl));
     void'($value$plusargs("BF_LAYERS=%d", nbl));
+    void'($value$plusargs("Q_LAYERS=%d", nql));
     void'($value$plusargs("DUMP=%s", dump));
     process::self().srandom(seed);
     void'($urandom(seed));
@@ -621,6 +629,9 @@ module ri_tb_model;
     check_desc_rules();
     check_desc_codes();
     check_fmt_cases();
+    check_smul();
+    check_int4_desc();
+    check_int4_fmt();
     g.max_hw   = (CFG.NUM_LANES < 16) ? 6 : 9;
     g.max_c    = (CFG.NUM_LANES < 16) ? 24 : 72;
     g.max_m    = (CFG.NUM_LANES < 16) ? 12 : 24;
@@ -725,7 +736,22 @@ module ri_tb_model;
                    ));
     end
     for (int i = 0; i < nbl; i++) if (run_bf16_layer(m, g, nl + i)) n_ok++;
-    run_feature_layers(m, nl + nbl);
+    // INT4 layers: both activation types, every scale kind (each fourth one SC_SPECIAL
+    // or SC_ZERO)
+    for (int i = 0; i < nql; i++) begin
+      ri_layer ql;
+      if (run_int4_layer(m, g, nl + nbl + i, i % 2, ri_gen_params::scale_kind_e'((i / 2) % 4), ql))
+        n_ok++;
+    end
+    run_feature_layers(m, nl + nbl + nql);
+    run_int4_poison(m, DT_INT8);
+    run_int4_poison(m, DT_BF16);
+    for (int i = 0; i < 4; i++) if (!run_int4_band(m, i % 2, i % 4))
+      ri_log::error($sformatf("INT4 band case %0d failed", i));
+    ri_log::info($sformatf("INT4 layers: %0d outputs, %0d saturated, %0d zero", n_q, n_q_sat,
+                           n_q_zero));
+    if (m.st_int4_layers < nql + 4 || m.st_folds == 0)
+      ri_log::error($sformatf("INT4: %0d layers run, %0d folds", m.st_int4_layers, m.st_folds));
     check_pool_cases(m, 0);
     if (m.fd_dump != 0) $fclose(m.fd_dump);
     ri_log::info($sformatf("%0d layers run by the model, %0d dumped", n_ok, m.n_dumped));
@@ -1040,6 +1066,647 @@ module ri_tb_model;
         i++;
       end
   endtask
+
+  // ---------------------------------------------------------------- INT4 weights
+  // smul (numerics chapter, INT4 weights) on hand-computed cases: INT32 partials (W4A8)
+  // and binary32 partials (W4A16); then random partials against the C reference: an
+  // INT32 partial below 2^24 is exact in binary32, so smul_i(P, s) = fmul(i2f(P), s).
+  task automatic check_smul();
+    int ci[14][3] = '{
+        '{3, 'h3F80, 'h40400000},  // 3 * 1
+        '{0, 'hBF80, 'h80000000},  // +0 * -1: zero of the sign of s
+        '{0, 'h3F80, 'h00000000},
+        '{0, 'h7F80, 'h7FC00000},  // 0 * inf
+        '{-5, 'h7F80, 'hFF800000},  // inf of the product's sign
+        '{7, 'h7FC1, 'h7FC00000},  // NaN scale
+        '{5, 'h0001, 'h00000000},  // subnormal scale flushed
+        '{-5, 'h0001, 'h80000000},
+        '{'h7FFFFFFF, 'h3F80, 'h4F000000},  // 2^31 - 1 rounds to 2^31
+        '{'h01000001, 'h3F80, 'h4B800000},  // 2^24 + 1: tie to even
+        '{'h01000001, 'h3FC0, 'h4BC00001},  // (2^24 + 1) * 1.5 rounds up, one rounding
+        '{'h40000000, 'h7F00, 'h7F800000},  // 2^30 * 2^127 overflows
+        '{1, 'h0080, 'h00800000},  // 2^-126 stays
+        '{'h80000000, 'hBF80, 'h4F000000}  // -2^31 * -1
+    };
+    bit [31:0] cf[6][3] = '{
+        '{32'h7F800000, 32'h0000, 32'h7FC00000},  // inf * 0
+        '{32'h7F800000, 32'hBF80, 32'hFF800000},
+        '{32'h00000001, 32'h3F80, 32'h00000000},  // subnormal partial flushed
+        '{32'h3F000000, 32'h0080, 32'h00000000},  // 2^-127 flushed
+        '{32'h3FFFFFFF, 32'h3FC0, 32'h403FFFFF},  // 3 - 3*2^-24 rounds once
+        '{32'hFFC00000, 32'h3F80, 32'h7FC00000}  // NaN partial: canonical NaN
+    };
+    int bad = 0;
+    foreach (ci[i]) begin
+      bit [31:0] got = ri_fp::smul_i(ci[i][0], 16'(ci[i][1]));
+      if (got != 32'(ci[i][2]))
+        ri_log::error($sformatf("smul INT32 case %0d (%08h x %04h): got %08h expected %08h", i,
+                                ci[i][0], ci[i][1], got, ci[i][2]));
+    end
+    foreach (cf[i]) begin
+      bit [31:0] got = ri_fp::smul_f(cf[i][0], cf[i][1][15:0]);
+      if (got != cf[i][2])
+        ri_log::error($sformatf("smul binary32 case %0d (%08h x %04h): got %08h expected %08h",
+                                i, cf[i][0], cf[i][1], got, cf[i][2]));
+    end
+    for (int i = 0; i < 100000; i++) begin
+      bit [31:0] a = fp_rnd();
+      bit [15:0] sc = fp_rnd() >> 16;
+      int p = int'($urandom) >>> $urandom_range(31, 8);
+      bit [31:0] g0 = ri_fp::smul_f(a, sc);
+      bit [31:0] e0 = ri_ref_fmul(a, {sc, 16'h0});
+      bit [31:0] g1 = ri_fp::smul_i(p, sc);
+      bit [31:0] e1 = ri_ref_fmul(ri_ref_i2f(p), {sc, 16'h0});
+      // an INT32 zero is +0, so its product's sign is the scale's (the C fmul agrees)
+      if ((g0 != e0 || g1 != e1) && ++bad <= 10)
+        ri_log::error($sformatf("smul random a=%08h p=%0d s=%04h: model %08h %08h C %08h %08h",
+                                a, p, sc, g0, g1, e0, e1));
+    end
+    // the exact BF16 value of every INT4 weight
+    for (int v = -8; v < 8; v++)
+      if (ri_fp::to_real(ri_fp::bf2f(ri_fp::bf_of_int(v))) != real'(v) ||
+          (v == 0 && ri_fp::bf_of_int(v) != 16'h0000))
+        ri_log::error($sformatf("bf_of_int(%0d) = %04h", v, ri_fp::bf_of_int(v)));
+    ri_log::info($sformatf("smul: %0d + %0d cases, 100000 random pairs, %0d differ", 14, 6, bad));
+  endtask
+
+  // A valid INT4 layer for the descriptor cases: 3x3 convolution, 4x4x40 -> 4x4x8, K = 9*40
+  // = 360, G = 64 (NG = 6), scale table at 0x4000 with pitch 48.
+  function automatic ri_layer int4_desc_layer();
+    ri_layer l = new();
+    l.mode = MODE_CONV;
+    l.kh = 3;
+    l.kw = 3;
+    l.pad_top = 1;
+    l.pad_left = 1;
+    l.in_h = 4;
+    l.in_w = 4;
+    l.in_c = 40;
+    l.out_h = 4;
+    l.out_w = 4;
+    l.out_c = 8;
+    l.in_pix_pitch = 40;
+    l.in_row_pitch = 160;
+    l.out_pix_pitch = 8;
+    l.out_row_pitch = 32;
+    l.in_base = 'h0;
+    l.wt_base = 'h1000;
+    l.param_base = 'h2000;
+    l.out_base = 'h3000;
+    l.wt_int4 = 1;
+    l.wt_gsel = 1;
+    l.scale_base = 'h40;
+    l.scale_pitch = 48;
+    return l;
+  endfunction
+
+  // INT4 descriptor checks (formats chapter, Descriptors; codes 0x70..0x73 and 0x5C) and
+  // reserved-field rules: each case breaks one field of the valid layer above.
+  function automatic void check_int4_desc();
+    int nbad = 0;
+    ri_layer l = int4_desc_layer();
+    if (!l.check(l.to_bits(), CFG.SPM_BYTES) || l.ngroups() != 6 || l.gsize() != 64)
+      ri_log::error($sformatf("INT4 descriptor: valid layer rejected (code %02h) or NG %0d",
+                              l.dchk_code, l.ngroups()));
+    for (int i = 0; i < 14; i++) begin
+      ri_layer v = int4_desc_layer();
+      int code;
+      int word;
+      case (i)
+        0: begin
+          v.wt_gsel = 4;
+          code = 'h70;
+          word = 1;
+        end
+        1: begin
+          v.scale_pitch = 52;
+          code = 'h71;
+          word = 14;
+        end
+        2: begin
+          v.scale_pitch = 40;  // 8*NG - 8
+          code = 'h72;
+          word = 14;
+        end
+        3: begin
+          v.wt_gsel = 0;  // G = 32: NG = 12 needs 96 bytes
+          code = 'h72;
+          word = 14;
+        end
+        4: begin
+          // end = S + (BR-1)*256 + 48 = size + 48
+          v.scale_base = CFG.SPM_BYTES / 256 - 1;
+          v.scale_pitch = 256;
+          code = 'h73;
+          word = 13;
+        end
+        5: begin
+          v.wt_gsel = 4;  // with a BF16 alignment error: 0x60 first
+          v.dtype = DT_BF16;
+          v.in_pix_pitch = 80;
+          v.in_row_pitch = 320;
+          v.in_base = 1;
+          code = 'h60;
+          word = 2;
+        end
+        6: begin
+          v.wt_int4 = 0;  // wt_gsel reserved without wt_int4
+          code = 'h02;
+          word = 1;
+        end
+        7: begin
+          v.wt_int4 = 0;
+          v.wt_gsel = 0;  // scale_base reserved
+          code = 'h02;
+          word = 13;
+        end
+        8: begin
+          v.wt_int4 = 0;
+          v.wt_gsel = 0;
+          v.scale_base = 0;  // scale_pitch reserved
+          code = 'h02;
+          word = 14;
+        end
+        9: begin
+          // wt_int4 in a pool command: reserved
+          v.opcode = OP_POOL;
+          v.mode = POOL_MAX;
+          v.in_c = 8;
+          v.in_pix_pitch = 8;
+          v.in_row_pitch = 32;
+          v.wt_gsel = 0;
+          v.scale_base = 0;
+          v.scale_pitch = 0;
+          code = 'h02;
+          word = 1;
+        end
+        10: begin
+          v.wt_gsel = 3;  // G = 256: NG = 2, pitch 16 is enough
+          v.scale_pitch = 16;
+          code = 0;
+          word = 0;
+        end
+        11: begin
+          v.scale_pitch = 0;  // 0 is a multiple of 8, below 8*NG
+          code = 'h72;
+          word = 14;
+        end
+        12: begin
+          v.scale_base = CFG.SPM_BYTES / 256 - 1;  // end S + 208 + 48 = the scratchpad size
+          v.scale_pitch = 208;
+          code = 0;
+          word = 0;
+        end
+        default: begin
+          v.mode = MODE_DEPTHWISE;  // K = 9*40 for a depthwise layer too
+          v.out_c = 40;
+          v.out_pix_pitch = 40;
+          v.out_row_pitch = 160;
+          v.scale_pitch = 48;  // BR = 10: end 0x4000 + 9*48 + 48
+          code = 0;
+          word = 0;
+        end
+      endcase
+      if (v.check(v.to_bits(), CFG.SPM_BYTES) != (code == 0) || v.dchk_code != code ||
+          v.dchk_word != word) begin
+        ri_log::error($sformatf("INT4 descriptor case %0d: code %02h word %0d, %s", i,
+                                v.dchk_code, v.dchk_word,
+                                $sformatf("expected %02h word %0d", code, word)));
+        nbad++;
+      end
+    end
+    // band streaming: a buffer over the scale table is 0x5C, after the residual's 0x5B
+    for (int i = 0; i < 3; i++) begin
+      ri_layer v = int4_desc_layer();
+      int code = (i == 0) ? 0 : (i == 1) ? 'h5C : 'h5B;
+      v.mode = MODE_MATMUL;
+      v.kh = 1;
+      v.kw = 1;
+      v.pad_top = 0;
+      v.pad_left = 0;
+      v.in_c = 64;
+      v.in_pix_pitch = 64;
+      v.in_row_pitch = 256;
+      v.wt_gsel = 0;  // NG = 2
+      v.scale_pitch = 16;
+      v.ext_io = 1;
+      v.ext_in = 40'h10_0000_0000;
+      v.ext_out = 40'h11_0000_0000;
+      v.band_rows = 1;
+      v.in_buf = 'h50;
+      v.in_buf_size = 1;
+      v.out_buf = 'h60;
+      v.out_buf_size = 1;
+      v.out_row_pitch = 32;
+      if (i >= 1) v.out_buf = 'h40;  // over the table at 0x4000
+      if (i == 2) begin
+        v.residual_en = 1;
+        v.res_base = 'h4000;
+      end
+      if (v.check(v.to_bits(), CFG.SPM_BYTES) != (code == 0) || v.dchk_code != code ||
+          v.dchk_word != ((code == 'h5C) ? 13 : (code == 'h5B) ? 14 : 0)) begin
+        ri_log::error($sformatf("INT4 band case %0d: code %02h word %0d, expected %02h", i,
+                                v.dchk_code, v.dchk_word, code));
+        nbad++;
+      end
+    end
+    ri_log::info($sformatf("INT4 descriptor checks: 17 cases, %0d wrong", nbad));
+  endfunction
+
+  // INT4 image: tiles of 3, 16 and 1 non-zeros take 2, 8 and 1 value bytes, values
+  // round-trip through the nibble packing (low nibble first, padding nibble ignored),
+  // and VAL_BYTES compares the sum of ceil(count/2) with the offset difference.
+  function automatic void check_int4_fmt();
+    ri_wmat       w = new(4, 12, 0, 1);
+    byte unsigned img[];
+    byte unsigned mem[];
+    bit           pois[];
+    int           tiles;
+    int           vb;
+    ri_tile_s     tl[$];
+    ri_fmt_err_s  e;
+    w.set(0, 0, -8);
+    w.set(1, 2, 7);
+    w.set(3, 3, -1);
+    for (int r = 0; r < 4; r++) for (int c = 4; c < 8; c++) w.set(r, c, byte'((r * 4 + c) % 7 + 1));
+    w.set_zero_stored(2, 6);  // a stored zero nibble
+    w.set(2, 9, 3);
+    ri_bbcsr::encode(w, 0, img, tiles, vb);
+    if (tiles != 3 || vb != 11)
+      ri_log::error($sformatf("INT4 image: %0d tiles %0d value bytes, expected 3 and 11", tiles,
+                              vb));
+    // value array at val_off(1, 3) = 16 + 12 + 6 = 34 rounded to 36
+    if (img[36] != 8'h78 || img[37] != 8'h0F || img[46] != 8'h03)
+      ri_log::error($sformatf("INT4 packing: %02h %02h .. %02h", img[36], img[37], img[46]));
+    mem = new[img.size() + 64];
+    pois = new[img.size() + 64];
+    foreach (mem[j]) mem[j] = (j < img.size()) ? img[j] : 0;
+    foreach (pois[j]) pois[j] = 0;
+    mem[37][7:4] = 4'h5;  // the padding nibble of the first tile is ignored
+    ri_bbcsr::decode(mem, pois, 0, 1, 3, tiles, vb, tl, e, 0, 1);
+    if (e.fail || tl.size() != 3 || tl[0].vals[0] != -8 || tl[0].vals[1] != 7 ||
+        tl[0].vals[2] != -1 || tl[1].val_off != 2 || tl[2].val_off != 10 ||
+        tl[1].vals[10] != 0 || tl[2].vals[0] != 3 || tl[0].bvals[0] != 16'hC100)
+      ri_log::error($sformatf("INT4 decode: fail %0d check %0d tiles %0d", e.fail, e.check,
+                              tl.size()));
+    for (int i = 0; i < 16; i++) begin
+      int ex = (i == 10) ? 0 : ((i / 4) * 4 + 4 + i % 4) % 7 + 1;
+      if (tl[1].vals[i] != ex)
+        ri_log::error($sformatf("INT4 decode: tile 1 value %0d = %0d, expected %0d", i,
+                                tl[1].vals[i], ex));
+    end
+    // pointer 1 value offset 12 (one byte too many): VAL_BYTES at the last tile's header
+    mem[8 + 4] = 12;
+    ri_bbcsr::decode(mem, pois, 0, 1, 3, tiles, 12, tl, e, 0, 1);
+    if (!e.fail || e.check != FMT_VAL_BYTES || e.brow != 0 || e.tpos != 2 || e.addr != 16 + 8)
+      ri_log::error($sformatf("INT4 VAL_BYTES: fail %0d check %0d row %0d pos %0d addr %0d",
+                              e.fail, e.check, e.brow, e.tpos, e.addr));
+    ri_log::info("INT4 image: packing, decode and VAL_BYTES cases run");
+  endfunction
+
+  // Places the operands of an INT4 layer (as run_cmd, plus the scale table sct on a 256-byte
+  // boundary), runs the command and checks its record; end returns the first free byte.
+  function automatic bit run_cmd4(ri_ref_model m, ri_layer l, int i, byte unsigned img[],
+                                  byte unsigned par[], byte unsigned sct[], int special_pct,
+                                  output int end_a, input int pois_b0 = -1,
+                                  input int pois_b1 = -1);
+    int a = 0;
+    bit [DESC_BITS-1:0] d;
+    end_a = 0;
+    l.in_base = a;
+    a += (l.in_h * l.in_row_pitch + 63) / 64 * 64;
+    l.wt_base = a;
+    a += (img.size() + 63) / 64 * 64;
+    l.param_base = a;
+    a += (par.size() + 63) / 64 * 64;
+    l.out_base = a;
+    a += (l.out_h * l.out_row_pitch + 63) / 64 * 64;
+    a = (a + 255) / 256 * 256;
+    l.scale_base = a / 256;
+    a += (sct.size() + 63) / 64 * 64;
+    if (a > CFG.SPM_BYTES) begin
+      ri_log::error("model test layer does not fit the scratchpad");
+      return 0;
+    end
+    for (int j = 0; j < a; j += 2) begin
+      bit [15:0] v = (l.dtype == DT_BF16) ? ri_gen_wmat::bf_val(special_pct) : 16'($urandom);
+      m.spm[j] = v[7:0];
+      m.spm[j+1] = v[15:8];
+      m.spm_def[j] = 1;
+      m.spm_def[j+1] = 1;
+      m.spm_pois[j] = 0;
+      m.spm_pois[j+1] = 0;
+    end
+    foreach (img[j]) m.spm[l.wt_base+j] = img[j];
+    foreach (par[j]) m.spm[l.param_base+j] = par[j];
+    foreach (sct[j]) m.spm[256*l.scale_base+j] = sct[j];
+    // poisoned scale records: every group of block rows pois_b0 and pois_b1
+    for (int g = 0; g < l.ngroups(); g++)
+      for (int j = 0; j < 8; j++) begin
+        if (pois_b0 >= 0) m.spm_pois[l.scale_rec(pois_b0, g) + j] = 1;
+        if (pois_b1 >= 0) m.spm_pois[l.scale_rec(pois_b1, g) + j] = 1;
+      end
+    l.tag = i;
+    d = l.to_bits();
+    for (int j = 0; j < DESC_BYTES; j++) m.ext.wr(40'h80_0000_0000 + 64 * (i % 16) + j, d[8*j+:8]);
+    m.doorbell((i + 1) & 16'hFFFF);
+    end_a = a;
+    if (pois_b0 >= 0 || pois_b1 >= 0) return 1;
+    if (m.exp_cpl[$].rec.status != CPL_OK) begin
+      ri_log::error($sformatf("layer %0d: status %0d class %0d code %04h for a valid command (%s)",
+                              i, m.exp_cpl[$].rec.status, m.exp_cpl[$].rec.err_class,
+                              m.exp_cpl[$].rec.err_info[15:0], l.sprint()));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Typical INT4 sum magnitude, as ri_test_base::feat_mag gives it.
+  function automatic real int4_mag(ri_layer l);
+    real n = (l.mode == MODE_DEPTHWISE) ? l.kh * l.kw : l.kh * l.kw * l.in_c / 2.0 + 1;
+    return ((l.dtype == DT_BF16) ? 30.0 : 300.0) * $sqrt(n);
+  endfunction
+
+  // outputs of the INT4 layers before residual, zero point and activation: all,
+  // saturated, zero
+  longint n_q;
+  longint n_q_sat;
+  longint n_q_zero;
+
+  // A random INT4 layer (W4A8 with dt 0, W4A16 with dt 1), scale kind sk, dumped for the
+  // numpy cross-check, with the image round trip, the value byte count ceil(count/2) per
+  // tile computed from the matrix, and nz_macs (valid slots x lanes).
+  function automatic bit run_int4_layer(ri_ref_model m, ri_gen_layer g, int i, int dt,
+                                        ri_gen_params::scale_kind_e sk, output ri_layer lo);
+    ri_layer                l;
+    ri_wmat                 w;
+    byte unsigned           img[];
+    byte unsigned           par[];
+    byte unsigned           sct[];
+    ri_tile_s               tiles[$];
+    ri_fmt_err_s            ferr;
+    int                     tiles_n;
+    int                     vb;
+    int                     vb_exp = 0;
+    int                     end_a;
+    longint                 nnz = 0;
+    longint                 exp_nz;
+    int                     special = (sk == ri_gen_params::SC_SPECIAL) ? 5 : 0;
+    ri_gen_wmat::sparsity_e sp = ri_gen_wmat::sparsity_e'(i % ri_gen_wmat::SP_NUM);
+    g.fix_mode = i % 3;
+    g.dtype = dt;
+    g.out_fmt = $urandom_range(1);
+    g.fix_act = -1;
+    g.wt_int4 = 1;
+    g.fix_gsel = -1;
+    void'(g.draw(l));
+    g.dtype = DT_INT8;
+    g.out_fmt = 0;
+    g.wt_int4 = 0;
+    lo = l;
+    w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, l.mode == MODE_DEPTHWISE, sp, 0,
+                         0, 1);
+    // now and then a stored zero nibble
+    if (i % 4 == 1) for (int r = 0; r < l.out_c; r++) w.set_zero_stored(r, r % l.in_c);
+    ri_bbcsr::encode(w, sp == ri_gen_wmat::SP_DENSE, img, tiles_n, vb,
+                     (l.mode == MODE_DEPTHWISE) ? l.cp() : 0);
+    // value bytes from the matrix: ceil(count/2) per stored tile
+    for (int b = 0; b < l.br(); b++)
+      for (int c = 0; c < l.kc(); c++) begin
+        int n = 0;
+        for (int e = 0; e < 16; e++)
+          if ((sp == ri_gen_wmat::SP_DENSE && !(l.mode == MODE_DEPTHWISE)) ||
+              (sp == ri_gen_wmat::SP_DENSE && 4 * b + e / 4 < l.out_c &&
+               (4 * c + e % 4) % l.cp() == 4 * b + e / 4) ||
+              w.nz(4 * b + e / 4, 4 * c + e % 4)) n++;
+        vb_exp += (n + 1) / 2;
+      end
+    if (vb != vb_exp)
+      ri_log::error($sformatf("layer %0d: INT4 value bytes %0d, expected %0d", i, vb, vb_exp));
+    // the magnitudes of ri_test_base::feat_mag for INT4 layers
+    ri_gen_params::gen_fp(l.out_c, DT_BF16, l.out_fmt, int4_mag(l), par);
+    ri_gen_params::gen_scales(l, sk, 8 * $urandom_range(3), sct);
+    l.wt_tiles = tiles_n;
+    l.wt_val_bytes = vb;
+    if (!run_cmd4(m, l, i, img, par, sct, special, end_a)) return 0;
+    // normal scales with the generated parameters: the outputs before residual, zero
+    // point and activation are neither all saturated nor all zero
+    if ((sk == ri_gen_params::SC_NORMAL || sk == ri_gen_params::SC_NEG) && m.st_q_n >= 16 &&
+        (m.st_q_sat == m.st_q_n || m.st_q_zero == m.st_q_n))
+      ri_log::error($sformatf("layer %0d: INT4 outputs %0d, saturated %0d, zero %0d (%s)", i,
+                              m.st_q_n, m.st_q_sat, m.st_q_zero, l.sprint()));
+    n_q += m.st_q_n;
+    n_q_sat += m.st_q_sat;
+    n_q_zero += m.st_q_zero;
+    ri_bbcsr::decode(m.spm, m.spm_pois, l.wt_base, l.br(), l.kc(), tiles_n, vb, tiles, ferr,
+                     dt, 1);
+    if (ferr.fail) ri_log::error($sformatf("layer %0d: INT4 image fails check %0d", i, ferr.check));
+    foreach (tiles[t]) begin
+      nnz += tiles[t].count;
+      for (int v = 0; v < tiles[t].count; v++) begin
+        int e = ri_bbcsr::elem_of(tiles[t].pattern, v);
+        int r = 4 * tiles[t].brow + e / 4;
+        int k = 4 * tiles[t].col + e % 4;
+        if (r < l.out_c && (tiles[t].vals[v] != w.get(r, k) ||
+                            tiles[t].bvals[v] != ri_fp::bf_of_int(w.get(r, k))))
+          ri_log::error($sformatf("layer %0d: INT4 image value differs at %0d,%0d", i, r, k));
+      end
+    end
+    if (sp != ri_gen_wmat::SP_DENSE && nnz != w.nonzeros())
+      ri_log::error($sformatf("layer %0d: INT4 image holds %0d of %0d values", i, nnz,
+                              w.nonzeros()));
+    exp_nz = longint'((l.pixels() + CFG.NUM_LANES - 1) / CFG.NUM_LANES) * nnz * CFG.NUM_LANES;
+    if ({m.exp_cpl[$].rec.nz_macs_hi, m.exp_cpl[$].rec.nz_macs_lo} != exp_nz)
+      ri_log::error($sformatf("layer %0d: INT4 nz_macs differ", i));
+    ri_log::info($sformatf("layer %0d int4 %s %s scales %s: %s groups=%0d out %0d sat %0d zero %0d",
+                           i, dt ? "w4a16" : "w4a8", ri_gen_wmat::name(sp),
+                           ri_gen_params::scale_name(sk), l.sprint(), m.st_groups, m.st_q_n,
+                           m.st_q_sat, m.st_q_zero));
+    return 1;
+  endfunction
+
+  // INT4 scale-record poison: a matrix multiply whose block row 1 stores no weight, the
+  // records of block rows 0 and 1 poisoned. Channels 0..3 with a stored weight (W4A8:
+  // all four, block row 0 has one) fold poisoned records, so all their outputs are
+  // poisoned; the records of block row 1 belong to partials that are never present, so
+  // channels 4..7 stay clean, as do channels 8.. (numerics chapter, INT4 weights: Poison).
+  function automatic void run_int4_poison(ri_ref_model m, int dt);
+    ri_gen_layer  g = new();
+    ri_layer      l;
+    ri_wmat       w;
+    byte unsigned img[];
+    byte unsigned par[];
+    byte unsigned sct[];
+    int           tn;
+    int           vb;
+    int           end_a;
+    int           nbad = 0;
+    int           npois = 0;
+    int           nclean = 0;
+    bit           exp_l[longint];
+    g.max_hw = 4;
+    g.max_c = 40;
+    g.fix_mode = MODE_MATMUL;
+    g.dtype = dt;
+    g.out_fmt = 1;
+    g.wt_int4 = 1;
+    g.fix_act = ACT_NONE;
+    g.max_m = 16;
+    do void'(g.draw(l)); while (l.out_c < 12);
+    // BF16 outputs, pixels on 64-bit lanes: channels 4c .. 4c+3 fill one lane of their own
+    l.out_pix_pitch = (2 * l.out_c + 7) / 8 * 8;
+    l.out_row_pitch = l.out_pix_pitch * l.out_w;
+    w = ri_gen_wmat::gen(l.out_c, 1, l.cp(), l.in_c, 0, ri_gen_wmat::SP_RAND50, 0, 0, 1);
+    for (int r = 4; r < 8; r++) for (int k = 0; k < l.kdim(); k++) w.set(r, k, 0);
+    w.set(0, 0, 3);  // block row 0 stores a weight
+    ri_bbcsr::encode(w, 0, img, tn, vb, 0);
+    ri_gen_params::gen_fp(l.out_c, DT_BF16, l.out_fmt, int4_mag(l), par);
+    ri_gen_params::gen_scales(l, ri_gen_params::SC_NORMAL, 0, sct);
+    l.wt_tiles = tn;
+    l.wt_val_bytes = vb;
+    void'(run_cmd4(m, l, m.cons, img, par, sct, 0, end_a, 0, 1));
+    // element poison as expected, then per 64-bit lane (a lane's poison is the OR of its
+    // elements: the outputs of one lane may belong to several channels)
+    for (int c = 0; c < l.out_c; c++) begin
+      bit present = 0;
+      if (c < 4)
+        for (int k = 0; k < l.kdim(); k++) begin
+          if (dt == DT_INT8) begin
+            for (int r = 0; r < 4; r++) if (w.nz(r, k)) present = 1;
+          end else if (w.nz(c, k)) present = 1;
+        end
+      for (int p = 0; p < l.pixels(); p++) begin
+        longint oa = l.out_base + (p / l.out_w) * l.out_row_pitch +
+                     (p % l.out_w) * l.out_pix_pitch + c * l.eout();
+        if (!exp_l.exists(oa >> 3)) exp_l[oa >> 3] = 0;
+        if (present) exp_l[oa >> 3] = 1;
+      end
+    end
+    for (int c = 0; c < l.out_c; c++)
+      for (int p = 0; p < l.pixels(); p++) begin
+        longint oa = l.out_base + (p / l.out_w) * l.out_row_pitch +
+                     (p % l.out_w) * l.out_pix_pitch + c * l.eout();
+        if (m.spm_pois[oa] != exp_l[oa >> 3] && ++nbad <= 5)
+          ri_log::error($sformatf("INT4 poison: channel %0d pixel %0d poison %0d, expected %0d",
+                                  c, p, m.spm_pois[oa], exp_l[oa >> 3]));
+        npois += m.spm_pois[oa];
+      end
+    foreach (exp_l[ln]) if (!exp_l[ln]) nclean++;
+    if (m.exp_cpl[$].rec.status != CPL_POISONED || npois == 0 || nclean == 0)
+      ri_log::error($sformatf("INT4 poison: status %0d, %0d poisoned outputs",
+                              m.exp_cpl[$].rec.status, npois));
+    ri_log::info($sformatf("INT4 poison %s: %0d poisoned outputs, %0d clean lanes, %0d wrong",
+                           l.sprint(), npois, nclean, nbad));
+  endfunction
+
+  // INT4 band streaming in the model: a convolution run resident, then the same operands
+  // as a band-streaming command (input copied to external memory, scale table, weights
+  // and parameters resident); every output element the bands store must equal the
+  // resident output.
+  function automatic bit run_int4_band(ri_ref_model m, int dt, int kind);
+    ri_gen_layer  g = new();
+    ri_layer      l;
+    ri_layer      lb;
+    ri_wmat       w;
+    byte unsigned img[];
+    byte unsigned par[];
+    byte unsigned sct[];
+    byte unsigned ro[];
+    int           tn;
+    int           vb;
+    int           end_a;
+    int           i = m.cons;
+    int           nbad = 0;
+    longint       ei = 40'h90_0000_0000;
+    longint       eo = 40'h91_0000_0000;
+    bit [DESC_BITS-1:0] d;
+    g.max_hw = 8;
+    g.max_c = 24;
+    g.max_m = 12;
+    g.fix_mode = MODE_CONV;
+    g.fix_k = 3;
+    g.fix_pad = 1;
+    g.fix_stride = 1;
+    g.fix_dil = 1;
+    g.dtype = dt;
+    g.out_fmt = $urandom_range(1);
+    g.wt_int4 = 1;
+    g.fix_act = ACT_NONE;
+    void'(g.draw(l));
+    w = ri_gen_wmat::gen(l.out_c, 9, l.cp(), l.in_c, 0, ri_gen_wmat::SP_RAND50, 0, 0, 1);
+    ri_bbcsr::encode(w, 0, img, tn, vb, 0);
+    ri_gen_params::gen_fp(l.out_c, DT_BF16, l.out_fmt, int4_mag(l), par);
+    ri_gen_params::gen_scales(l, ri_gen_params::SC_NEG, 0, sct);
+    l.wt_tiles = tn;
+    l.wt_val_bytes = vb;
+    if (!run_cmd4(m, l, i, img, par, sct, 0, end_a)) return 0;
+    // the resident output, element by element
+    ro = new[l.out_h * l.out_w * l.out_c * l.eout()];
+    foreach (ro[j]) begin
+      int e = j % l.eout();
+      int c = (j / l.eout()) % l.out_c;
+      int p = j / l.eout() / l.out_c;
+      ro[j] = m.spm[l.out_base + (p / l.out_w) * l.out_row_pitch + (p % l.out_w) * l.out_pix_pitch +
+                    c * l.eout() + e];
+    end
+    // the same layer streamed in bands
+    lb = new();
+    lb.from_bits(l.to_bits());
+    g.band_kind = kind;
+    g.min_bands = 2;
+    g.make_band(lb);
+    begin
+      int nx = end_a;
+      g.place_bufs(lb, nx);
+      if (nx > CFG.SPM_BYTES) begin
+        ri_log::info("INT4 band case does not fit the scratchpad: skipped");
+        return 0;
+      end
+    end
+    // the buffers hold defined data before the command (as a test loads them first): a
+    // band row may fill a 64-bit lane in part
+    for (longint a = lb.ib(0); a < lb.ib(2); a++) begin
+      m.spm[a] = 8'($urandom);
+      m.spm_def[a] = 1;
+      m.spm_pois[a] = 0;
+    end
+    for (longint a = lb.ob(0); a < lb.ob(2); a++) begin
+      m.spm[a] = 8'($urandom);
+      m.spm_def[a] = 1;
+      m.spm_pois[a] = 0;
+    end
+    lb.ext_in = ei + g.ext_in_off;
+    lb.ext_out = eo + g.ext_out_off;
+    for (int y = 0; y < l.in_h; y++)
+      for (int j = 0; j < l.in_row_pitch; j++)
+        m.ext.wr(lb.ext_in + y * l.in_row_pitch + j, m.spm[l.in_base + y * l.in_row_pitch + j], 0);
+    i = m.cons;
+    lb.tag = i;
+    d = lb.to_bits();
+    for (int j = 0; j < DESC_BYTES; j++) m.ext.wr(40'h80_0000_0000 + 64 * (i % 16) + j, d[8*j+:8]);
+    m.doorbell((i + 1) & 16'hFFFF);
+    if (m.exp_cpl[$].rec.status != CPL_OK) begin
+      ri_log::error($sformatf("INT4 band layer: status %0d class %0d code %04h (%s)",
+                              m.exp_cpl[$].rec.status, m.exp_cpl[$].rec.err_class,
+                              m.exp_cpl[$].rec.err_info[15:0], lb.sprint()));
+      return 0;
+    end
+    foreach (ro[j]) begin
+      int e = j % l.eout();
+      int c = (j / l.eout()) % l.out_c;
+      int p = j / l.eout() / l.out_c;
+      longint unsigned a = lb.ext_out + (p / l.out_w) * lb.out_row_pitch +
+                           (p % l.out_w) * lb.out_pix_pitch + c * l.eout() + e;
+      if (!m.exp_wr.exists(a) || m.exp_wr[a] != ro[j])
+        if (++nbad <= 5)
+          ri_log::error($sformatf("INT4 band layer: pixel %0d channel %0d byte %0d: %s %02h%s%02h",
+                                  p, c, e, "band", m.exp_wr.exists(a) ? m.exp_wr[a] : 8'hXX,
+                                  ", resident ", ro[j]));
+    end
+    ri_log::info($sformatf("INT4 band layer %s: %0d output bytes, %0d differ from the resident run",
+                           lb.sprint(), ro.size(), nbad));
+    return nbad == 0;
+  endfunction
 
   initial run_model();
 endmodule
