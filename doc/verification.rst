@@ -202,8 +202,9 @@ the consumer index up to the producer index in ring order:
   block rows do not change any value (each accumulator's order is its K order), so the
   model does not cut them. Group-end null tiles are counted as slot groups without valid
   slots (statistics only); ``nz_macs`` stays valid slots x lanes. Not modelled for INT4:
-  SECDED errors of a scale-table word read by the decoder, and scale-record queue
-  parity (FIFO ID 29). The records the decoder reads (every block row and group) must
+  SECDED errors of a scale-table word read by the decoder, and the sums a data-parity
+  shot on the scale-record queue (FIFO ID 29) poisons (``ri_fifo_par`` has the ID's row:
+  data and control fields, source WSD, written only by an INT4 command). The records the decoder reads (every block row and group) must
   be defined lanes. Band streaming runs the same loop nest band by band with the table
   resident;
 * band streaming (compute with ``ext_io``, dataflow chapter, Band streaming): the

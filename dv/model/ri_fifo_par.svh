@@ -1,5 +1,5 @@
 // ri_fifo_par: the errors chapter's outcome of a single-shot INJ_FIFO injection (Internal
-// FIFO parity: the table of IDs 0..28, their fields, classes and outcomes, and the
+// FIFO parity: the table of IDs 0..29, their fields, classes and outcomes, and the
 // paragraphs after it). outcome() gives, for an ID and the field bit inj_mask[5], the field
 // that is really flipped (a storage with one field takes either value on that field), the
 // report (class, source, detail), which command first writes the storage, and what happens
@@ -34,6 +34,7 @@ class ri_fifo_par;
     bit [31:0] info;
     bit        needs_res;  // the storage is written only by a residual command
     bit        needs_pwl;  // only by a command with act = 3
+    bit        needs_int4;  // only by a compute command with INT4 weights (ID 29)
     bit        needs_acc_ue;  // only when an uncorrectable accumulator word is reported
   } out_s;
 
@@ -42,12 +43,13 @@ class ri_fifo_par;
     case (id)
       0, 1, 2, 5, 6, 7, 8, 9, 10, 15, 24, 25, 27, 28: return 2;
       16, 17, 19, 26: return 1;
-      3, 4, 11, 12, 13, 14, 18, 20, 21, 22, 23: return 3;
+      3, 4, 11, 12, 13, 14, 18, 20, 21, 22, 23, 29: return 3;
       default: return 0;
     endcase
   endfunction
 
   static function int unit_src(int id);
+    if (id == 29) return SRC_WSD;  // the decoder's scale-record queue, added after 28
     if (id <= 2) return SRC_CP;
     if (id <= 10) return SRC_WSD;
     if (id <= 12) return SRC_AWIN;
@@ -64,6 +66,7 @@ class ri_fifo_par;
     o.id = id;
     o.needs_res = (id == 17);
     o.needs_pwl = (id == 19);
+    o.needs_int4 = (id == 29);
     o.needs_acc_ue = (id == 15);
     o.info_mask = 32'hFFFF_FFFF;
     o.info = 0;
