@@ -244,7 +244,8 @@ typedef struct {
  * reserved (zero). */
 typedef struct {
   uint32_t w0;            /* opcode, irq_en, wait_prev, tag */
-  uint32_t layer;         /* mode, dtype, out_fmt, act, residual, ext_io, kernel, padding */
+  uint32_t layer;         /* mode, wt_int4, wt_gsel, dtype, out_fmt, act, residual, ext_io,
+                           * kernel, padding */
   uint32_t in_base;       /* [19:0]; ext_io: ext_in[31:0] */
   uint32_t in_hw;         /* [15:0] in_h, [31:16] in_w */
   uint32_t in_c_pitch;    /* [15:0] in_c, [31:16] in_pix_pitch */
@@ -257,8 +258,9 @@ typedef struct {
                            * in_buf_size */
   uint32_t wt_tiles;      /* [19:0] stored tiles; ext_io: [31:20] out_buf_size */
   uint32_t wt_val_bytes;  /* [19:0] value array bytes; ext_io: [31:20] band_rows */
-  uint32_t param_base;    /* [19:0] per-channel parameters, 16-byte aligned */
-  uint32_t res_base;      /* [19:0] residual tensor */
+  uint32_t param_base;    /* [19:0] per-channel parameters, 16-byte aligned; wt_int4:
+                           * [31:20] scale_base */
+  uint32_t res_base;      /* [19:0] residual tensor; wt_int4: [31:20] scale_pitch */
   uint32_t pad_value;     /* [15:0] padding value (INT8 in [7:0]); ext_io: [23:16]
                            * ext_in[39:32], [31:24] ext_out[39:32] */
 } ri_cmp_desc_t;
@@ -275,6 +277,15 @@ typedef struct {
 #define RI_CMP_EXT_OUT_HI(v)    (((uint32_t)(v) & 0xFFu) << 24) /* word 15 */
 #define RI_CMP_BUF_UNIT         256u
 
+/* INT4 weights (compute with RI_LAYER_WT_INT4; data-formats chapter, Scale table): the
+ * scale table address in 256-byte units and the bytes between block rows' scale records
+ * (a multiple of 8, at least 8 * ceil(K / G)), ORed into the words named. Reserved (zero)
+ * without RI_LAYER_WT_INT4. */
+#define RI_CMP_SCALE_BASE(v)    RI_CMP_HI12(v) /* word 13, param_base */
+#define RI_CMP_SCALE_PITCH(v)   RI_CMP_HI12(v) /* word 14, res_base */
+#define RI_CMP_SCALE_UNIT       256u
+#define RI_CMP_SCALE_REC_BYTES  8u /* one record: four BF16 scales */
+
 /* Fields of ri_cmp_desc_t.layer (word 1). */
 #define RI_MODE_MATMUL    0u
 #define RI_MODE_CONV      1u
@@ -289,6 +300,11 @@ typedef struct {
 #define RI_ACT_CLIP       2u
 #define RI_ACT_PWL        3u
 #define RI_LAYER_MODE(v)        (((uint32_t)(v) & 0x3u) << 0)
+/* INT4 weights with per-group BF16 scales (compute only; reserved in a pool command);
+ * group size G = 32 << gsel K elements, gsel 0..3, reserved without RI_LAYER_WT_INT4. */
+#define RI_LAYER_WT_INT4        (1u << 2)
+#define RI_LAYER_WT_GSEL(v)     (((uint32_t)(v) & 0x7u) << 3)
+#define RI_WT_GSEL_MAX          3u
 #define RI_LAYER_DTYPE(v)       (((uint32_t)(v) & 0x1u) << 8)
 #define RI_LAYER_OUT_FMT(v)     (((uint32_t)(v) & 0x1u) << 9)
 #define RI_LAYER_ACT(v)         (((uint32_t)(v) & 0x3u) << 10)
@@ -349,6 +365,7 @@ typedef struct {
 #define RI_DCHK_BUF_WEIGHTS    0x59u
 #define RI_DCHK_BUF_PARAMS     0x5Au
 #define RI_DCHK_BUF_RESIDUAL   0x5Bu
+#define RI_DCHK_BUF_SCALES     0x5Cu /* wt_int4: a buffer region overlaps the scale table */
 /* BF16 element alignment (compute and pool): an odd base or pitch of a BF16 tensor,
  * reported after the field and shape checks and before the band-streaming checks. */
 #define RI_DCHK_BF16_IN_BASE   0x60u /* dtype BF16, ext_io 0, in_base */
@@ -361,6 +378,12 @@ typedef struct {
 #define RI_DCHK_BF16_OUT_ROW   0x67u /* out_fmt BF16, out_row_pitch */
 #define RI_DCHK_BF16_RES_BASE  0x68u /* out_fmt BF16, residual_en, res_base */
 #define RI_DCHK_BF16_EXT_OUT   0x69u /* out_fmt BF16, ext_io 1, ext_out */
+/* INT4 weights (compute with wt_int4), after the BF16 element alignment and before the
+ * band-streaming checks; NG = ceil(K / G) weight groups per output channel. */
+#define RI_DCHK_INT4_GSEL      0x70u /* word 1: wt_gsel above 3 */
+#define RI_DCHK_SCALE_ALIGN    0x71u /* word 14: scale_pitch not a multiple of 8 */
+#define RI_DCHK_SCALE_PITCH    0x72u /* word 14: scale_pitch below 8 * NG */
+#define RI_DCHK_SCALE_RANGE    0x73u /* word 13: scale table end above the scratchpad */
 
 /* Any descriptor, as its 16 words. */
 typedef union {

@@ -13,24 +13,30 @@ ring order, after every write of the command has its response.
 Submodules
 ----------
 
-=============== ===================================================================
-module          function
-=============== ===================================================================
-ri_cp_pkg       queue entry, checked-command struct, DESC ``err_info`` codes
-ri_cp_fetch     ring fetch: read bursts, beat assembly, queue push
-ri_cp_dq        descriptor queue: 1R1W RAM, parity per 32 bits, injection, head register
-ri_cp_check     descriptor checks and layer decode (two ri_cp_mul instances)
-ri_cp_mul       sequential shift-add multiplier, one multiplier bit per cycle
-ri_cp_exec      dispatch, DMA command tasks, error capture of both DMA ports, abort
-                sequence, statistics, record hand-over
-ri_cp_err       own error reports (one per cycle, none lost), fetch and record response
-                waits (HUNG)
-ri_cp_band      band sequencer: band load tasks, bands to the nest, band store tasks,
-                input and output buffer states, barrier waits
-ri_cp_nest      loop nest over each band: window fills, weight jobs, post-processor
-                jobs, bank barrier, band completion, job FIFO parity
-ri_cp_cpl       completion record writer, consumer index, done / command-error events
-=============== ===================================================================
+================ ===================================================================
+module           function
+================ ===================================================================
+ri_cp_pkg        queue entry, checked-command struct, DESC ``err_info`` codes
+ri_cp_chk_pkg    tables of the descriptor check: failing-check flags in check order,
+                 their words and codes, reserved-bit masks
+ri_cp_fetch      ring fetch: read bursts, beat assembly, queue push
+ri_cp_dq         descriptor queue: 1R1W RAM, parity per 32 bits, injection, head register
+ri_cp_check      descriptor checks and layer decode (two ri_cp_mul instances)
+ri_cp_check_int4 INT4-weight checks 0x70..0x73 and the scale table range (one
+                 ri_cp_mul instance)
+ri_cp_mul        sequential shift-add multiplier, one multiplier bit per cycle
+ri_cp_exec       dispatch, DMA command tasks, error capture of both DMA ports, abort
+                 sequence, statistics, record hand-over
+ri_cp_err        own error reports (one per cycle, none lost), fetch and record response
+                 waits (HUNG)
+ri_cp_band       band sequencer: band load tasks, bands to the nest, band store tasks,
+                 input and output buffer states, barrier waits
+ri_cp_nest       loop nest over each band: window fills, weight jobs, post-processor
+                 jobs, bank barrier, band completion, job FIFO parity
+ri_cp_nest_slice weight-job fields of a K-slice: last flag, depthwise block-row range,
+                 INT4 group end, group index and group union
+ri_cp_cpl        completion record writer, consumer index, done / command-error events
+================ ===================================================================
 
 Data flows fetch -> queue -> check -> exec; exec drives the layer, starts the band
 sequencer and the nest, offers a DMA command's task, and hands records to the writer. The
@@ -91,11 +97,38 @@ until reset). Counted from the first cycle the head is valid with the result reg
 free (cycle 0) to the first cycle of ``o_cmd_valid``, a command is checked in 22 cycles
 (CK_DEC 1, CK_MUL 2..18, CK_SUM 19, CK_FIN 20, CK_OUT 21), a compute command with
 ``ext_io`` in 40 (CK_BAND 21..38, CK_OUT 39); other commands never enter CK_BAND.
+A compute command with ``wt_int4`` takes the same 22 (40 with ``ext_io``): the INT4 checks
+add no cycle (below).
+
+INT4 weights (ri_cp_check_int4), compute with ``wt_int4`` only (formats chapter, INT4
+weights and Scale table). ``G = 32 << wt_gsel`` and ``NG = ceil(K/G)``, computed with a
+shift: ``NG = (kc_total + G/4 - 1) >> log2(G/4)`` (``G/4 = 8 << wt_gsel``; ``K = 4*kc_total``
+since ``Cp`` is a multiple of 4), ``BR - 1 = (out_c - 1) >> 2``, ``S = 256*scale_base``.
+Timing from the check's states:
+
+* CK_DEC: ``wt_gsel > 3`` (0x70) and ``scale_pitch[2:0] != 0`` (0x71) are registered with
+  ``S``; a third sequential multiplier (``ri_cp_mul``, 14 x 12 bits, one step per bit of
+  ``scale_pitch``) starts ``(BR-1)*scale_pitch`` with the two multipliers of the check;
+* CK_MUL: its 12 steps end four cycles before the other two (asserted complete in
+  CK_SUM);
+* CK_SUM: ``NG`` from the tile-column product ``kc_total`` (a 17-bit add and a four-way
+  shift) and ``S + (BR-1)*scale_pitch`` (28 bits) are registered;
+* CK_FIN: ``scale_pitch < 8*NG`` (0x72) and the table end ``S + (BR-1)*scale_pitch + 8*NG``
+  above the scratchpad size (0x73) are registered with the end (a 28-bit add and a
+  compare, beside the DMA extent compare of the same state).
+
+So the four flags are ready in CK_OUT with the others, and the table range
+``[S, S + (BR-1)*scale_pitch + 8*NG)`` is held from the cycle after CK_FIN until the next
+command's CK_DEC; the band check reads it in its last state (``BD_SUM``, 16 cycles later)
+for code 0x5C. No range wraps: every bound is at most 28 bits. Code 0x72 bounds ``NG`` by
+511 (``scale_pitch`` is 12 bits, at most 4088 as a multiple of 8), which the weight stream
+decoder's group index and scale-record address rely on. The checks use ``kc_total`` after
+the range check 0x34, which precedes them, so a wrapped ``kc_total`` is never reported.
 
 Band check (ri_cp_check_band), compute with ``ext_io`` only, started in CK_DEC and done
 37 cycles later: ``BD_LOAD`` (round 1 loaded), ``BD_MUL1`` (17 cycles; in its last cycle
 the round 1 products are compared and round 2 is loaded), ``BD_MUL2`` (17 cycles),
-``BD_SUM`` (residual overlap). Four sequential multipliers (``ri_cp_mul``, 20 x 16 bits):
+``BD_SUM`` (residual and scale table overlaps). Four sequential multipliers (``ri_cp_mul``, 20 x 16 bits):
 
 * round 1: ``in_w*in_pix_pitch``, ``out_w*out_pix_pitch``,
   ``min(in_span, in_h)*in_row_pitch``, ``min(band_rows, out_h)*out_row_pitch``;
@@ -109,8 +142,9 @@ units), ``in_buf + in_buf_size``, ``out_buf + out_buf_size``, the parameter end
 shifted terms). Checks 0x50 and 0x51 come from these registers; 0x54, 0x55, 0x58 and 0x5A
 settle during round 1; 0x52, 0x53, 0x56 and 0x57 are compared at its end; 0x59 settles
 during round 2 (weight image end ``V + wt_val_bytes``); 0x5B is made in BD_SUM (residual
-end ``res_base + (out_h-1)*out_row_pitch + out_w*out_pix_pitch``, two adds). Range bounds
-are 40 bits wide, so no sum wraps. Two half-open ranges overlap when each starts below the
+end ``res_base + (out_h-1)*out_row_pitch + out_w*out_pix_pitch``, two adds), and so is
+0x5C with ``wt_int4`` (the scale table range of ri_cp_check_int4, settled since CK_FIN; a
+non-empty range, ``NG >= 1``). Range bounds are 40 bits wide, so no sum wraps. Two half-open ranges overlap when each starts below the
 other's end; every range compared is non-empty once the earlier checks have passed. The
 band fields stay in the band unit's registers and multipliers until its next start, which
 follows the hand-over of the command.
@@ -128,7 +162,15 @@ reserved mask of word 0 is bits [15:10]); it is copied into ``cp_cmd_t.wait_prev
 which the band fields (words 2, 5, 6, 9, 10, 11, 12 bits [31:20], word 15 [31:16]) are
 reserved; compute with ``ext_io``, in which they are fields. A pool command always takes
 the compute and pool mask: a band field set on a pool command is ``DCHK_RSVD``, ``ext_io``
-alone ``DCHK_EXT_IO``. Derived layer fields:
+alone ``DCHK_EXT_IO``. The INT4 fields are reserved in the compute and pool masks and are
+taken out of them by the opcode and ``wt_int4``: ``wt_int4`` (word 1 bit 2) is a field of
+a compute command and reserved in a pool command; ``wt_gsel`` (word 1 bits [5:3]),
+``scale_base`` (word 13 [31:20]) and ``scale_pitch`` (word 14 [31:20]) are fields only of a
+compute command with ``wt_int4`` (with or without ``ext_io``). A pool command with
+``wt_int4`` therefore fails ``DCHK_RSVD`` with word 1 (the lowest), whatever its other
+INT4 fields hold; a compute command without ``wt_int4`` and a non-zero ``scale_base``
+fails it with word 13 unless a lower word also has a reserved bit set. Derived layer
+fields:
 
 * ``cp = (in_c + 3) & ~3``; ``br_total = (out_c + 3) >> 2`` (depthwise checks
   ``out_c == in_c``);
@@ -136,7 +178,22 @@ alone ``DCHK_EXT_IO``. Derived layer fields:
   sequential multipliers;
 * ``wt_hdr_base = wt_base + 8*(br_total+1)``, ``wt_col_base = wt_hdr_base + 4*wt_tiles``,
   ``wt_val_base = (wt_col_base + 2*wt_tiles + 3) & ~3`` (computed in 24 bits; the layer's
-  scratchpad addresses are their low 20 bits).
+  scratchpad addresses are their low 20 bits). The image arrays of an INT4 layer are at
+  the same offsets (only the value bytes are packed differently).
+* ``wt_int4`` (compute with ``wt_int4`` only), ``gsel = wt_gsel[1:0]``, ``scale_base =
+  256*scale_base`` (a byte address) and ``scale_pitch``; all four are zero without
+  ``wt_int4`` and for a pool command.
+* ``ks_cols``, tile columns per K-slice, for every layer: ``WIN_CH/4`` (16 / 4) with INT8
+  operands, ``WIN_CH/8`` (8 / 2) with BF16 operands; with ``wt_int4`` the smaller of that
+  and ``G/4 = 8 << gsel``. Both are powers of two (the check and the nest refuse to
+  elaborate otherwise), so the smaller divides the larger and a K-slice never spans two
+  weight groups. Vision-inference: W4A8 8 with ``G = 32`` and 16 otherwise, W4A16 always 8;
+  Sensor-hub: W4A8 4, W4A16 2 (every ``G/4`` is at least 8). A pool command takes the value
+  of its ``dtype`` (no K-slice is run).
+* ``fp_acc = (dtype == BF16) || wt_int4``: the drained values are binary32 (BF16 operands
+  or INT4 weights). For a pool command it equals ``dtype``: BF16 pooled values are
+  binary32 as well, so the post-processor takes one selection for both (post-processor
+  chapter).
 
 Band fields (``cp_cmd_t.stream``; zero unless the command is an accepted compute command
 with ``ext_io``): ``ext_io = 1``; ``ext_in = {ext_in_hi, in_base_hi, in_base}``,
@@ -208,6 +265,15 @@ code   name                word condition that fails
 0x67   DCHK_BF16_OUT_ROW   9    BF16 output, ``out_row_pitch`` odd
 0x68   DCHK_BF16_RES_BASE  14   BF16 output, ``residual_en``, ``res_base`` odd
 0x69   DCHK_BF16_EXT_OUT   6    BF16 output, ``ext_io = 1``, ``ext_out`` odd
+0x70   DCHK_INT4_GSEL      1    compute with ``wt_int4``, ``wt_gsel`` above 3
+0x71   DCHK_SCALE_ALIGN    14   compute with ``wt_int4``, ``scale_pitch`` not a
+                                multiple of 8 (a misaligned scale table)
+0x72   DCHK_SCALE_PITCH    14   compute with ``wt_int4``, ``scale_pitch`` below
+                                ``8*NG`` (``NG = ceil(K/G)``: the block rows'
+                                records would overlap)
+0x73   DCHK_SCALE_RANGE    13   compute with ``wt_int4``, scale table end
+                                ``256*scale_base + (BR-1)*scale_pitch + 8*NG``
+                                above the scratchpad size
 0x50   DCHK_BAND_ROWS      12   ``band_rows == 0``
 0x51   DCHK_EXT_OUT_PITCH  8    ``out_pix_pitch != out_c*e``, ``e`` the output
                                 element size (2 with ``out_fmt = 1``, else 1)
@@ -230,11 +296,15 @@ code   name                word condition that fails
                                 (and the table with ``act = 3``)
 0x5B   DCHK_BUF_RESIDUAL   14   ``residual_en`` and a buffer region overlaps the
                                 residual tensor
+0x5C   DCHK_BUF_SCALES     13   ``wt_int4`` and a buffer region overlaps the scale
+                                table ``[S, S + (BR-1)*scale_pitch + 8*NG)``
 ====== =================== ==== ====================================================
 
 Codes 0x60..0x69 (BF16 element alignment, data formats chapter) apply to compute and
-pool commands, after the codes above them in the table. Codes 0x50..0x5B are made only
-for a compute command with ``ext_io``, after every other check. The table is in check order. Every combination of ``dtype``, ``out_fmt``, ``act`` and
+pool commands, after the codes above them in the table. Codes 0x70..0x73 are made only for
+a compute command with ``wt_int4``, after the alignment codes. Codes 0x50..0x5C are made
+only for a compute command with ``ext_io`` (0x5C only with ``wt_int4`` as well), after
+every other check. The table is in check order. Every combination of ``dtype``, ``out_fmt``, ``act`` and
 ``residual_en`` is a valid compute command, and a pool command may take any ``act``.
 Codes 0x04 and 0x30..0x33 are not produced (they named the pool opcode, BF16 operands,
 BF16 output, the PWL table and residual add, which are accepted now). A pool command is
@@ -572,15 +642,18 @@ Loop nest (ri_cp_nest)
 ----------------------
 
 The nest follows the dataflow chapter with ``E`` = accumulator entries per bank (128 /
-32), ``KS`` = tile columns per K-slice, ``L`` = lanes (16 / 4). A window buffer holds
-``WIN_CH`` bytes per pixel, so ``KS = WIN_CH/4`` (16 / 4) and a slice covers
-``CH = WIN_CH`` K elements for INT8 operands, and ``KS = WIN_CH/8`` (8 / 2) and
-``CH = WIN_CH/2`` K elements for BF16 operands (``layer.dtype``). The nest runs the
-passes, pixel groups and K-slices over the pixels of one band at a time. FSM states:
+32), ``KS`` = tile columns per K-slice, ``L`` = lanes (16 / 4). ``KS`` is the layer's
+``ks_cols`` (descriptor check, derived layer fields) and a slice covers ``CH = 4*KS`` K
+elements: a window buffer holds ``WIN_CH`` bytes per pixel, so ``KS = WIN_CH/4`` (16 / 4,
+``CH = WIN_CH``) for INT8 operands and ``KS = WIN_CH/8`` (8 / 2, ``CH = WIN_CH/2``) for
+BF16 operands, and with INT4 weights ``KS`` is at most ``G/4``. ``PE`` = block rows per
+pass is ``E``, or ``E/2`` (64 / 16) with INT4 weights (``layer.wt_int4``: an entry holds
+the group partial and the running sum). The nest runs the passes, pixel groups and
+K-slices over the pixels of one band at a time. FSM states:
 ``NS_IDLE``, ``NS_BAND`` (take the next band, ``o_band_ready``; block row 0),
-``NS_PASS`` (entries of the pass ``min(E, br_left)``, the band's first pixel),
+``NS_PASS`` (entries of the pass ``min(PE, br_left)``, the band's first pixel),
 ``NS_GROUP`` (pixel count ``min(L, pix_left)``, slice position 0), ``NS_PREP`` (last-slice
-flag, depthwise block-row range), ``NS_EMIT`` (push fill and weight job), ``NS_NORM``,
+flag, depthwise block-row range, INT4 group end: ri_cp_nest_slice), ``NS_EMIT`` (push fill and weight job), ``NS_NORM``,
 ``NS_VJOB`` (push post-processor job; after the band's last job NS_BAND, or NS_DRAIN
 after the last band's), ``NS_GADV``, ``NS_DRAIN`` (wait until every post-processor job is
 done and the job queues are empty, then NS_IDLE).
@@ -612,7 +685,9 @@ Position arithmetic is incremental, without divide or modulo:
   fill carries. After each slice ``kc0 += KS`` and ``ci0 += CH``, then in
   NS_NORM ``while ci0 >= Cp: ci0 -= Cp`` and the tap advances (``kx0`` wraps at ``kw``
   into ``ky0``). The last slice is ``kc0 + KS >= kc_total``.
-* Passes: ``br_base += E``, ``br_left -= E`` after the last group of a pass.
+* Passes: ``br_base += PE``, ``br_left -= PE`` after the last group of a pass, so the
+  post-processor jobs of an INT4 layer have ``nent <= E/2`` and their ``ch0 = 4*br_base``
+  steps by ``4*E/2`` channels (256 / 64).
 
 Depthwise restriction: a slice that lies inside one tap (``ci0 + CH <= Cp``, or the
 slice starts in the last tap) covers block rows ``ci0/4 .. ci0/4 + KS - 1``; its weight
@@ -620,7 +695,46 @@ job streams their intersection with the pass (``br_lo``, ``br_hi`` relative to
 ``br_base``). An empty intersection is clamped to one entry, which has no tile in the
 slice and costs no value read. Other slices stream every entry of the pass.
 
-Pool commands (``layer.is_pool``): the nest runs the same passes (``E`` block rows of
+INT4 weight groups (``layer.wt_int4``; dataflow chapter, Loop nest and Weight groups). The
+nest is the one above with ``KS = ks_cols`` and ``PE = E/2``; the window fills are
+unchanged apart from the slice width (a fill still fills the whole buffer from the
+slice's first K element; the decoder delivers only the slice's tiles). Each weight job
+also carries:
+
+* ``gend``: the slice is the last of its weight group, ``(s+1)*KS*4`` a multiple of ``G``,
+  or the pixel group's last slice. Since ``kc0 = s*KS`` and ``KS`` divides ``G/4``, this is
+  ``(kc0 + KS) mod (G/4) == 0``: the low ``3 + gsel`` bits of ``kc0 + KS`` (a 6-bit add
+  and a mask), or the last-slice flag. Registered in NS_PREP with the other slice fields.
+* ``grp``: the slice's group index ``kc0*4/G``, kept as a counter: zero at the pixel
+  group's first slice (NS_GROUP), plus one after each ``gend`` job is pushed (asserted
+  equal to ``kc0 >> (3 + gsel)``). No divide.
+* Depthwise union: a ``gend`` job streams the union of the block-row ranges of its
+  group's slices, ``br_lo = min`` and ``br_hi = max`` over the group's jobs (each range the
+  depthwise restriction above, clamped to the pass), so every block row that updated a
+  partial in the group receives the group end (the decoder gives a block row of the range
+  without a tile in the slice a null tile). The running minimum and maximum of the
+  group's earlier jobs are registered when each job is pushed and cleared after a
+  ``gend`` job and at NS_GROUP; the job's fields are one 8-bit compare and select of
+  registers. The union of a non-depthwise job is the whole pass, as its own range is.
+  Since a group's slices may cross a tap boundary (``Cp`` not a multiple of ``G``), the
+  union is the smallest interval holding every range, not their exact set union; the
+  extra block rows cost one null tile each.
+
+Limits (all from the descriptor check): ``NG <= 511`` (code 0x72 with a 12-bit
+``scale_pitch``), so ``grp`` fits 9 bits of its 16-bit field; ``G/4`` is 8 to 64 tile
+columns and ``KS`` 2 to 16, so one group is 1 to 32 slices. Non-INT4 layers have
+``gend = 0`` and ``grp = 0`` in every job and run as before. The rate is unchanged: one
+slice per three cycles plus the normalization steps; an INT4 layer with a narrower slice
+(Vision-inference W4A8 with ``G = 32``: 8 tile columns) has twice the slices of the INT8
+layer, each half the array work.
+
+Band streaming and command overlap of INT4 layers are those of every compute command:
+bands are cut by pixels, so each band runs the passes of ``PE`` block rows; an
+overlapped dispatch still needs ``i_front_free``, which includes the accumulator's idle
+update path, so an INT4 command after or before an INT8 or BF16 command (or another INT4
+command) starts only when the update path holds no group of the earlier one.
+
+Pool commands (``layer.is_pool``, never ``wt_int4``): the nest runs the same passes (``E`` block rows of
 four channels, i.e. ``pass_channels = 4*E`` channels, 512 / 128) and pixel groups, but
 pushes no window fill and no weight job: after NS_GROUP it goes straight to NS_VJOB and
 pushes one post-processor job per (pass, pixel group) with ``pool = 1``, ``ch0 = 4 *
@@ -894,6 +1008,48 @@ deferred abort of the back command, both together, and software abort with two c
 in flight; ``overlap_sw_abort_*`` and ``overlap_defer_abort_*`` drive the last two again
 with other stimulus (test plan).
 
+INT4 weights (descriptor fields, checks 0x70..0x73 and 0x5C, layer fields, nest). Lint:
+Verilator ``-Wall`` and slang on ``ri_npu_top`` for both configurations, and the Verible
+format check, are clean. The INT4 jobs of ``ri_cp_nest`` were run in a throw-away harness
+(not kept) of the nest alone, with its assertions on, random fill, weight-job and
+post-processor readiness and post-processor done pulses 3 to 23 cycles after each job:
+a loop-nest model in the harness, written with plain division and modulo from the
+dataflow chapter, gave every expected weight job (``pg_first``, ``pg_last``, ``kc0``,
+``br_base``, ``br_cnt``, ``br_lo``, ``br_hi``, ``gend``, ``grp``, the depthwise union
+included), post-processor job (``nent``, ``ch0``, ``npix``) and window fill (``ky0``,
+``kx0``, ``ci0``). Per run 182 commands: for each ``wt_gsel`` 0..3 a 3 x 3 convolution
+(W4A8 and W4A16), a matrix multiply of several passes, depthwise layers with ``Cp`` 100
+(W4A8 and W4A16), 24 (groups across taps, 5 x 5) and 260 (two passes); four non-INT4
+layers; 150 random commands (mode, kernel 1..5, 1 to 300 input channels, up to
+``4E + 40`` output channels, INT8 or BF16, INT4 in three of four). Seeds 1 to 5 passed
+in both configurations. Three deliberate faults in a copy were caught: the union not
+applied (harness mismatches), the group-end mask one ``gsel`` too small (assertion
+``a_grp_index``), passes of ``E`` block rows with INT4 (assertion ``a_int4_pass``). The
+loop-nest model is the designer's, so this is no independent test.
+
+At the top level the test ``desc_int4`` (class ``ri_test_desc_int4``; its entries in the
+test list and the test factory are not part of this change) sends 25 INT4 descriptors, each
+with the code and word it must fail written from the formats chapter (the reference
+model must give the same, and the records are compared in full with the model's): every
+code 0x70..0x73 and 0x5C, their order among themselves and after the BF16 alignment and
+shape checks, the reserved INT4 fields, and boundaries that must pass every INT4 check
+(a table ending at the scratchpad end, ``scale_pitch = 8*NG``, ``NG = 511``, ``wt_gsel = 3``;
+made band-streaming commands with ``band_rows = 0`` so that they fail 0x50). It passed on
+Sensor-hub, with the existing tests ``matmul_s``, ``conv3x3_s1_s``, ``dw3x3_s``,
+``dw_rows_s``, ``desc_err_s``, ``desc_bf16_s``, ``err_desc_s``, ``ext_desc_s``,
+``ext_err_desc_s``, ``ext_conv3x3_s1_s``, ``ext_dw3x3_s``, ``ext_matmul_s``, ``bf16_matmul_s``,
+``bf16_dw_s``, ``int8_bf16out_s``, ``bf16_int8out_s``, ``act_bf16_s``, ``residual_bf16_s``,
+``pool_bf16_s``, ``overlap_dep_s``, ``overlap_rand_s``, ``overlap_sw_abort_s`` and
+``overlap_defer_abort_s`` (24 passed, 0 failed). These runs used the reference model's INT4
+descriptor fields and checks, which are not part of this change; the test bench does not
+compile against the model without them (the model's reserved-bit mask names fields that
+the shared package now calls ``scale_base`` and ``scale_pitch``). No INT4 command was
+executed (no accepted INT4 descriptor is submitted): the weight stream decoder, the bitmap
+scheduler and the accumulator of this tree have no INT4 path. The statement that the INT4
+checks add no check cycle follows from the state machine, which has no added state, and
+from assertion ``a_mul_done`` (the product is complete when CK_SUM reads it); no cycle
+count was measured. No synthesis or timing run was made of the INT4 additions.
+
 Known limitations
 -----------------
 
@@ -911,3 +1067,12 @@ Known limitations
 * ``DCHK_K_RANGE`` is not in the formats chapter's list of checks.
 * The barrier-wait levels are registered: each waiting cycle is reported one cycle
   later, so a ``PERF_BAR_*`` count read during a command may lag by one cycle.
+* INT4 K-slices narrower than the window (Vision-inference W4A8 with ``G = 32``: 8 tile
+  columns) keep the window fill of a full buffer: each fill reads ``WIN_CH`` channels of
+  which ``4*KS`` are used, so such a layer has twice the fills of the INT8 layer with
+  half the array work per fill, and may be bound by the window fills. Not measured.
+* The depthwise union of a ``gend`` job is an interval: when a weight group's K-slices
+  cross a tap boundary (``Cp`` not a multiple of ``G``) it holds block rows that had no
+  tile in the group, each costing a null tile (one marker cycle) in the decoder.
+* No INT4 command has been executed at the top level with this unit: the INT4 jobs of the
+  nest were checked in a throw-away harness only (Verification status).

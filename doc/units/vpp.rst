@@ -231,16 +231,16 @@ Parameter fields travel in the shared row pipeline and reach each lane at the st
 uses them. One row enters per cycle; nothing stalls. Each stage holds at most one
 multiply by a 16-bit operand (stage 4 holds two side by side, 32 x 17 and 32 x 16, each
 as deep as a 16 x 16 multiply plus a wider final add) or two 32-bit adds. The binary32
-cells of a lane advance only while a row of a layer with BF16 operands or BF16 output is
-in their stages (operand gating); INT8 layers leave them still. The lane multiplier
+cells of a lane advance only while a row of a layer with binary32 accumulators
+(``layer.fp_acc``, below) or BF16 output is in their stages (operand gating); INT8 layers leave them still. The lane multiplier
 (stages 4 to 6) advances with every row.
 
 ======= ==========================================================================
 stage   operation (per lane)
 ======= ==========================================================================
 1       ``a = acc + bias`` (32-bit wrap); ``d = res - res_zp`` (INT8 residual, else 0);
-        BF16 operands: ``fadd(acc, bias)`` part 1
-2       ``u = d * res_mult``; ``fadd`` part 2; INT8 operands: ``i2f(a)`` part 1
+        binary32 accumulator: ``fadd(acc, bias)`` part 1
+2       ``u = d * res_mult``; ``fadd`` part 2; INT32 accumulator: ``i2f(a)`` part 1
 3       ``v = (u >>> res_shift) + u[res_shift-1]``; ``f`` = ``fadd`` or ``i2f`` result
 4       lane multiplier part 1: the partial products ``x * y[15:0]`` (32 x 17) and
         ``x * y[31:16]`` (32 x 16), with ``x, y = a, mult`` (INT8 rows) or the 24-bit
@@ -250,7 +250,7 @@ stage   operation (per lane)
 6       part 3: INT8 rows, the high 16 bits: ``t = a * mult`` exact; binary32 rows,
         normalization and rounding: ``g = fmul(f, scale)``
 7       ``q = t >>> shift`` saturated to 26 bits; round bit ``t[shift-1]``;
-        ``f2i(g)`` (BF16 operands, INT8 output) part 1; BF16 output with residual:
+        ``f2i(g)`` (binary32 accumulator, INT8 output) part 1; BF16 output with residual:
         ``g = fadd(g, bf2f(res))`` part 1
 8       ``q``, round bit and ``v`` wait; ``f2i`` or the residual ``fadd`` part 2
 9       INT8 output: ``y = clamp(q + round + v + out_zp, -128, 127)`` (``q`` is the
@@ -267,9 +267,9 @@ stage   operation (per lane)
 ======= ==========================================================================
 
 The lane multiplier serves both paths because a row takes exactly one of them: an INT8
-row (INT8 operands and INT8 output) uses ``t`` and leaves the binary32 front still; a row
-with BF16 operands or BF16 output uses ``g`` and ignores ``t``. Both products use the
-``mult`` field (the binary32 ``scale`` of a BF16 layer), so the record gives the
+row (INT32 accumulator and INT8 output) uses ``t`` and leaves the binary32 front still; a
+row with a binary32 accumulator or BF16 output uses ``g`` and ignores ``t``. Both products
+use the ``mult`` field (the binary32 ``scale`` of a binary32 layer), so the record gives the
 multiplier its operand at stage 3 in either case. The binary32 product is the
 significand product in the low 48 bits of the same array, normalized and rounded exactly
 as the common cell ``ri_fp32_mul`` (unit bench ``vpp_mul`` compares the two on random,
@@ -282,6 +282,33 @@ sum to be unchanged. (The numerics chapter's remark that any range wider than 12
 will do holds only without a residual; with one, 25 bits are the least.) The BF16
 activations compare by value: ``-0 = +0``, a subnormal bound reads as zero (the flush
 rule), a NaN value passes unchanged and a NaN bound is ignored.
+
+Accumulator type (layer.fp_acc)
+-------------------------------
+
+The lane path is chosen per layer by two fields. ``layer.fp_acc`` (binary32 accumulators:
+BF16 operands, or INT4 weights whatever ``dtype``; data formats chapter, Per-channel
+parameters; numerics chapter, INT4 weights) selects, in ``ri_vpp_pipe``, the binary32
+front's ``fadd(acc, bias)`` instead of ``i2f(acc + bias)``, the binary32 front for every
+row (``i_fp``), and ``f2i(g)`` as ``q`` for an INT8 output (``i_fq8``); the records are
+read with the BF16-operand meaning (FP32 bias at bytes 0-3, FP32 scale at bytes 4-7,
+``shift`` unused), which needs nothing more, since the record's fields reach the lane
+unchanged and the selected path gives them their meaning. ``layer.out_fmt`` selects, as
+before, the output format, the record layout of the clip bounds, the residual format
+(INT8 residual with ``res_mult``/``res_shift``/``res_zp``, or the BF16 residual ``fadd``)
+and the output element size. ``layer.dtype`` is still used where it means the activation
+element: the pooling reader's element size and pad value (a pool command has no INT4
+weights), and nothing else in the post-processor. So an INT4 layer (W4A8 or W4A16) drains
+binary32 running sums and takes exactly the steps of a BF16-operand layer with the same
+``out_fmt``, ``act`` and ``residual_en``. For a pool command ``fp_acc`` equals ``dtype``
+(BF16 pooled values are binary32), so pool commands run as before.
+
+An INT4 job has ``nent <= E/2`` (the loop nest's passes of ``E/2`` block rows) and is
+drained like any job: entries ``0 .. nent-1`` are requested on the drain port and row
+``r`` of entry ``e`` is channel ``ch0 + 4e + r``. Which physical words an INT4 entry's
+running sums occupy is the accumulator's (dataflow chapter, Weight groups: the sums of
+logical entry ``e`` in physical entry ``e + E/2``); the drain port returns them for the
+logical entry, so the post-processor has no INT4 state of its own.
 
 Transpose buffer
 ----------------
@@ -574,6 +601,16 @@ advanced, the flush not emptying the cache, each fail on seeds 1 and 2; the cach
 a command's first job fails on seed 2 only (seed 1 rewrites no region under the same
 key); dropping the word count from the key is not detected (within a command a pass's
 first word determines its count, so the compare is redundant).
+
+Accumulator type (``layer.fp_acc`` in place of ``dtype`` for the lane path, this
+version): lint (Verilator ``-Wall`` and slang, both configurations) is clean, and the
+Sensor-hub tests ``bf16_matmul``, ``bf16_dw``, ``int8_bf16out``, ``bf16_int8out``,
+``act_bf16``, ``residual_bf16`` and ``pool_bf16`` pass against the reference model with
+it (results in the command processor chapter, Verification status). For every layer of
+those tests ``fp_acc`` equals ``dtype``, so they show that the selection is unchanged for
+INT8, BF16 and pool layers; no INT4 layer has run through the post-processor (the
+decoder, scheduler and accumulator of this tree have no INT4 path), so the INT4 case,
+binary32 sums with an INT8 ``dtype``, is not exercised.
 
 Lane multiplier (this version): the unit bench ``ri_tb_vpp_mul`` (runs ``vpp_mul``,
 ``vpp_mul2``) feeds ``ri_vpp_mul`` 20,000 rows per seed, INT8 or binary32 at random, with

@@ -1,14 +1,15 @@
 // ri_cp_check: descriptor check and decode. Takes the queue head (left in place during
 // the check), makes the descriptor checks of the specification, derives the layer
-// parameters (Cp, block rows, tile columns, weight array bases, pixel count) with
-// shifts, small products and two sequential multipliers, never a divide, and holds
+// parameters (Cp, block rows, tile columns, weight array bases, pixel count, INT4 and
+// K-slice fields) with shifts, small products and sequential multipliers (two here, one
+// in ri_cp_check_int4), never a divide, and holds
 // the checked command until the execution sequencer takes it; the head is popped when
 // the result is written. A compute command with ext_io also runs the band-streaming
 // checks and band decode of ri_cp_check_band. A failed check gives a CMD_REJECT command
 // with ERR_DESC and err_info {word, code} of the first failing check (field and shape
-// checks, BF16 element alignment 0x60..0x69, then the band checks 0x50..0x5B; the
-// alignment checks read bit 0 of head fields and are registered with the other decode-
-// stage flags, so they add no cycle); an unreadable descriptor gives CMD_REJECT with
+// checks, BF16 element alignment 0x60..0x69, INT4 weights 0x70..0x73 (ri_cp_check_int4),
+// then the band checks 0x50..0x5C; the alignment and INT4 checks settle within the
+// multiplier phase, so they add no cycle); an unreadable descriptor gives CMD_REJECT with
 // ERR_RD_BUS (or ERR_RPOISON), tag 0. A head failing its parity check is not decoded:
 // o_dq_parity pulses once and the check stops (fatal).
 // Latency: o_cmd_valid 22 cycles after the first cycle of a valid head (compute with
@@ -17,6 +18,7 @@ module ri_cp_check
   import ri_cfg_pkg::*;
   import ri_pkg::*;
   import ri_cp_pkg::*;
+  import ri_cp_chk_pkg::*;
 #(
     parameter cfg_t CFG = CFG_VISION
 ) (
@@ -40,7 +42,10 @@ module ri_cp_check
   localparam int unsigned MUL_P_W = MUL_A_W + MUL_B_W;
   localparam int unsigned SW = 20;  // signed width of the output size arithmetic
   localparam int unsigned WT_W = 24;  // weight array bases without wrapping
-  localparam int unsigned BAND_N = 12;  // band-streaming checks
+  localparam int unsigned BAND_N = 13;  // band-streaming checks
+  localparam int unsigned INT4_N = 4;  // INT4-weight checks
+  localparam int unsigned OV_W = 40;  // range bounds of the band check
+  localparam int unsigned KS = kslice_cols(CFG);  // INT8 tile columns per K-slice
 
   typedef enum logic [2:0] {
     CK_IDLE,  // wait for a head and a free result register
@@ -53,181 +58,18 @@ module ri_cp_check
     CK_STOP   // parity error on the head: fatal, nothing more is decoded
   } ck_state_e;
 
-  // Failing-check flags in check order (index 0 is reported first).
-  typedef enum int unsigned {
-    F_OPCODE,
-    F_RSVD,
-    F_EXT_IO,
-    F_ROW_BYTES,
-    F_ROWS,
-    F_PLANES,
-    F_EXTENT,
-    F_MODE,
-    F_POOL_MODE,
-    F_KH,
-    F_KW,
-    F_STRIDE,
-    F_DIL,
-    F_POOL_DIL,
-    F_IN_H,
-    F_IN_W,
-    F_IN_C,
-    F_OUT_H,
-    F_OUT_W,
-    F_OUT_C,
-    F_MM_SHAPE,
-    F_DW_CH,
-    F_POOL_CH,
-    F_POOL_FMT,
-    F_POOL_RES,
-    F_POOL_GSHAPE,
-    F_POOL_GOUT,
-    F_OH_SIZE,
-    F_OW_SIZE,
-    F_PIX_PITCH,
-    F_K_RANGE,
-    F_BF16_IN_BASE,  // BF16 element alignment, in the order of the specification
-    F_BF16_IN_PIX,
-    F_BF16_IN_ROW,
-    F_BF16_WT_BASE,
-    F_BF16_EXT_IN,
-    F_BF16_OUT_BASE,
-    F_BF16_OUT_PIX,
-    F_BF16_OUT_ROW,
-    F_BF16_RES_BASE,
-    F_BF16_EXT_OUT,
-    F_BAND_ROWS,  // band-streaming checks, in the order of ri_cp_check_band
-    F_EXT_OUT_PITCH,
-    F_EXT_IN_ROW,
-    F_EXT_OUT_ROW,
-    F_IN_BUF_RANGE,
-    F_OUT_BUF_RANGE,
-    F_IN_BUF_SIZE,
-    F_OUT_BUF_SIZE,
-    F_BUF_OVERLAP,
-    F_BUF_WEIGHTS,
-    F_BUF_PARAMS,
-    F_BUF_RESIDUAL,
-    F_NUM
-  } fail_e;
+  // Failing-check flags (fail_e), their codes (fail_info) and the reserved-bit masks are
+  // in ri_cp_chk_pkg.
 
-  // Reserved bits per descriptor word: DMA, compute/pool, and compute with ext_io (the
-  // band fields of words 2, 5, 6, 9..12 [31:20] and word 15 [31:16] are defined).
-  localparam logic [DESC_WORDS-1:0][31:0] RSVD_DMA = '{
-      32'hFFFF_FFFF,
-      32'hFFFF_FFFF,
-      32'hFFFF_FFFF,
-      32'hFFFF_FFFF,
-      32'hFFFF_FFFF,  // 15..11
-      32'hFFF0_0000,
-      32'hFFF0_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'hFFFF_0000,  // 10..6
-      32'h0000_0000,
-      32'hFFF0_0000,
-      32'hFFFF_FF00,
-      32'h0000_0000,
-      32'hFFFF_FFFE,  // 5..1
-      32'h0000_FC00  // 0
-  };
-  localparam logic [DESC_WORDS-1:0][31:0] RSVD_CMP = '{
-      32'hFFFF_0000,
-      32'hFFF0_0000,
-      32'hFFF0_0000,
-      32'hFFF0_0000,
-      32'hFFF0_0000,  // 15..11
-      32'hFFF0_0000,
-      32'hFFF0_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'hFFF0_0000,  // 10..6
-      32'hFFF0_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'hFFF0_0000,
-      32'h0000_00FC,  // 5..1
-      32'h0000_FC00  // 0
-  };
-  localparam logic [DESC_WORDS-1:0][31:0] RSVD_EXT = '{
-      32'h0000_0000,
-      32'hFFF0_0000,
-      32'hFFF0_0000,
-      32'h0000_0000,
-      32'h0000_0000,  // 15..11
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h0000_0000,  // 10..6
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h0000_00FC,  // 5..1
-      32'h0000_FC00  // 0
-  };
-
-  // Descriptor word [15:8] and check code [7:0] reported for each flag.
-  function automatic logic [15:0] fail_info(input int unsigned f, input logic [3:0] rw);
-    logic [15:0] info;
-    case (f)
-      F_OPCODE:        info = {8'd0, DCHK_OPCODE};
-      F_RSVD:          info = {8'(rw), DCHK_RSVD};
-      F_EXT_IO:        info = {8'd1, DCHK_EXT_IO};
-      F_ROW_BYTES:     info = {8'd5, DCHK_DMA_ROW_BYTES};
-      F_ROWS:          info = {8'd5, DCHK_DMA_ROWS};
-      F_PLANES:        info = {8'd6, DCHK_DMA_PLANES};
-      F_EXTENT:        info = {8'd4, DCHK_DMA_EXTENT};
-      F_MODE:          info = {8'd1, DCHK_MODE};
-      F_POOL_MODE:     info = {8'd1, DCHK_POOL_MODE};
-      F_KH:            info = {8'd1, DCHK_KH};
-      F_KW:            info = {8'd1, DCHK_KW};
-      F_STRIDE:        info = {8'd1, DCHK_STRIDE};
-      F_DIL:           info = {8'd1, DCHK_DIL};
-      F_POOL_DIL:      info = {8'd1, DCHK_POOL_DIL};
-      F_IN_H:          info = {8'd3, DCHK_IN_H};
-      F_IN_W:          info = {8'd3, DCHK_IN_W};
-      F_IN_C:          info = {8'd4, DCHK_IN_C};
-      F_OUT_H:         info = {8'd7, DCHK_OUT_H};
-      F_OUT_W:         info = {8'd7, DCHK_OUT_W};
-      F_OUT_C:         info = {8'd8, DCHK_OUT_C};
-      F_MM_SHAPE:      info = {8'd1, DCHK_MATMUL_SHAPE};
-      F_DW_CH:         info = {8'd8, DCHK_DW_CHANNELS};
-      F_POOL_CH:       info = {8'd8, DCHK_POOL_CHANNELS};
-      F_POOL_FMT:      info = {8'd1, DCHK_POOL_OUT_FMT};
-      F_POOL_RES:      info = {8'd1, DCHK_POOL_RESIDUAL};
-      F_POOL_GSHAPE:   info = {8'd1, DCHK_POOL_GSHAPE};
-      F_POOL_GOUT:     info = {8'd7, DCHK_POOL_GOUT};
-      F_OH_SIZE:       info = {8'd7, DCHK_OUT_H_SIZE};
-      F_OW_SIZE:       info = {8'd7, DCHK_OUT_W_SIZE};
-      F_PIX_PITCH:     info = {8'd4, DCHK_IN_PIX_PITCH};
-      F_K_RANGE:       info = {8'd4, DCHK_K_RANGE};
-      F_BF16_IN_BASE:  info = {8'd2, DCHK_BF16_IN_BASE};
-      F_BF16_IN_PIX:   info = {8'd4, DCHK_BF16_IN_PIX};
-      F_BF16_IN_ROW:   info = {8'd5, DCHK_BF16_IN_ROW};
-      F_BF16_WT_BASE:  info = {8'd10, DCHK_BF16_WT_BASE};
-      F_BF16_EXT_IN:   info = {8'd2, DCHK_BF16_EXT_IN};
-      F_BF16_OUT_BASE: info = {8'd6, DCHK_BF16_OUT_BASE};
-      F_BF16_OUT_PIX:  info = {8'd8, DCHK_BF16_OUT_PIX};
-      F_BF16_OUT_ROW:  info = {8'd9, DCHK_BF16_OUT_ROW};
-      F_BF16_RES_BASE: info = {8'd14, DCHK_BF16_RES_BASE};
-      F_BF16_EXT_OUT:  info = {8'd6, DCHK_BF16_EXT_OUT};
-      F_BAND_ROWS:     info = {8'd12, DCHK_BAND_ROWS};
-      F_EXT_OUT_PITCH: info = {8'd8, DCHK_EXT_OUT_PITCH};
-      F_EXT_IN_ROW:    info = {8'd4, DCHK_EXT_IN_ROW};
-      F_EXT_OUT_ROW:   info = {8'd8, DCHK_EXT_OUT_ROW};
-      F_IN_BUF_RANGE:  info = {8'd5, DCHK_IN_BUF_RANGE};
-      F_OUT_BUF_RANGE: info = {8'd9, DCHK_OUT_BUF_RANGE};
-      F_IN_BUF_SIZE:   info = {8'd10, DCHK_IN_BUF_SIZE};
-      F_OUT_BUF_SIZE:  info = {8'd11, DCHK_OUT_BUF_SIZE};
-      F_BUF_OVERLAP:   info = {8'd9, DCHK_BUF_OVERLAP};
-      F_BUF_WEIGHTS:   info = {8'd10, DCHK_BUF_WEIGHTS};
-      F_BUF_PARAMS:    info = {8'd13, DCHK_BUF_PARAMS};
-      F_BUF_RESIDUAL:  info = {8'd14, DCHK_BUF_RESIDUAL};
-      default:         info = {8'd0, DCHK_NONE};
-    endcase
-    return info;
+  // Tile columns per K-slice: WIN_CH/4 (INT8 operands), WIN_CH/8 (BF16); with INT4
+  // weights at most G/4 = 8 << gsel, so a K-slice never spans two weight groups (both are
+  // powers of two, so the smaller divides the larger).
+  function automatic logic [4:0] ks_cols_of(input logic dt, input logic i4, input logic [1:0] g);
+    logic [6:0] base;
+    logic [6:0] gcols;
+    base  = (dt == DT_BF16) ? 7'(KS / 2) : 7'(KS);
+    gcols = 7'd8 << g;
+    return 5'((i4 && gcols < base) ? gcols : base);
   endfunction
 
   // ------------------------------------------------------------ state
@@ -249,6 +91,7 @@ module ri_cp_check
   logic                               is_pool_r;
   logic                               is_gavg_r;  // pool mode 2: no output size formula
   logic                               is_ext_r;  // compute with ext_io: band checks run
+  logic                               is_int4_r;  // compute with wt_int4: INT4 checks
   logic        [          16:0]       cp_r;  // in_c rounded up to a multiple of 4 (17 bits)
   logic        [          16:0]       cp_dec;
   logic        [          15:0]       br_total_r;
@@ -294,6 +137,11 @@ module ri_cp_check
   logic        [    BAND_N-1:0]       band_fail;
   cp_stream_t                         band_stream;
 
+  // INT4-weight checks
+  logic        [    INT4_N-1:0]       int4_fail;
+  logic        [      OV_W-1:0]       sc_lo;
+  logic        [      OV_W-1:0]       sc_hi;
+
   /* verilator lint_off UNUSEDSIGNAL */  // reserved fields are checked on the raw words
   dma_desc_t                          dd;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -304,13 +152,15 @@ module ri_cp_check
   logic                               op_dma;
   logic                               op_cmp;
   logic                               op_pool;
+  logic                               int4_dec;  // compute command with INT4 weights
 
-  assign dd      = dma_desc_t'(i_head.desc);
-  assign cd      = cmp_desc_t'(i_head.desc);
-  assign words   = i_head.desc;
-  assign op_dma  = (cd.w0.opcode == OP_DMA);
-  assign op_cmp  = (cd.w0.opcode == OP_COMPUTE);
-  assign op_pool = (cd.w0.opcode == OP_POOL);
+  assign dd       = dma_desc_t'(i_head.desc);
+  assign cd       = cmp_desc_t'(i_head.desc);
+  assign words    = i_head.desc;
+  assign op_dma   = (cd.w0.opcode == OP_DMA);
+  assign op_cmp   = (cd.w0.opcode == OP_COMPUTE);
+  assign op_pool  = (cd.w0.opcode == OP_POOL);
+  assign int4_dec = op_cmp && cd.wt_int4;
 
   // ------------------------------------------------------------ FSM
   always_comb begin
@@ -343,10 +193,19 @@ module ri_cp_check
 
   // ------------------------------------------------------------ decode-stage checks
   always_comb begin
-    logic [DESC_WORDS-1:0] rsvd_hit;
+    logic [DESC_WORDS-1:0]       rsvd_hit;
+    logic [DESC_WORDS-1:0][31:0] rmask;
+    rmask = op_dma ? RSVD_DMA : (op_cmp && cd.ext_io) ? RSVD_EXT : RSVD_CMP;
+    if (op_cmp) begin
+      rmask[1] = rmask[1] & ~W1_INT4;
+    end
+    if (int4_dec) begin
+      rmask[1]             = rmask[1] & ~W1_GSEL;
+      rmask[W_SCALE_BASE]  = rmask[W_SCALE_BASE] & ~W_HI12;
+      rmask[W_SCALE_PITCH] = rmask[W_SCALE_PITCH] & ~W_HI12;
+    end
     for (int w = 0; w < DESC_WORDS; w++) begin
-      rsvd_hit[w] = |(words[w] & (op_dma ? RSVD_DMA[w] :
-                                  (op_cmp && cd.ext_io) ? RSVD_EXT[w] : RSVD_CMP[w]));
+      rsvd_hit[w] = |(words[w] & rmask[w]);
     end
     rsvd_word = '0;
     for (int w = DESC_WORDS - 1; w >= 0; w--) begin
@@ -483,6 +342,7 @@ module ri_cp_check
       is_pool_r   <= op_pool;
       is_gavg_r   <= op_pool && (cd.mode == POOL_GAVG);
       is_ext_r    <= op_cmp && cd.ext_io;
+      is_int4_r   <= int4_dec;
       cp_r        <= cp_dec;
       br_total_r  <= 16'((17'(cd.out_c) + 17'd3) >> 2);
       sm_h_r      <= sm_h_dec;
@@ -523,16 +383,38 @@ module ri_cp_check
   // Runs beside the multiplier phase; val_base_r has settled before the band unit reads it.
   ri_cp_check_band #(
       .CFG (CFG),
-      .WT_W(WT_W)
+      .WT_W(WT_W),
+      .OV_W(OV_W)
   ) u_band (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_start      (band_start),
       .i_desc       (cd),
       .i_wt_val_base(val_base_r),
+      .i_sc_lo      (sc_lo),
+      .i_sc_hi      (sc_hi),
       .o_done       (band_done),
       .o_fail       (band_fail),
       .o_stream     (band_stream)
+  );
+
+  // ------------------------------------------------------------ INT4 weights
+  // Its multiplier starts with the two above and ends four steps earlier; NG and the
+  // table end settle in CK_SUM and CK_FIN, before the band check's last stage reads them.
+  ri_cp_check_int4 #(
+      .CFG (CFG),
+      .OV_W(OV_W)
+  ) u_int4 (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (state_r == CK_DEC),
+      .i_sum     (state_r == CK_SUM),
+      .i_fin     (state_r == CK_FIN),
+      .i_desc    (cd),
+      .i_kc_total(mul_b_prod[15:0]),
+      .o_fail    (int4_fail),
+      .o_sc_lo   (sc_lo),
+      .o_sc_hi   (sc_hi)
   );
 
   // ------------------------------------------------------------ sum and extent stages
@@ -564,6 +446,9 @@ module ri_cp_check
       fail[F_OW_SIZE]   = ow_bad_r;
       fail[F_PIX_PITCH] = pitch_bad_r;
       fail[F_K_RANGE]   = krange_bad_r;
+      if (is_int4_r) begin
+        fail[F_INT4_GSEL+:INT4_N] = int4_fail;
+      end
       if (is_ext_r) begin
         fail[F_BAND_ROWS+:BAND_N] = band_fail;
       end
@@ -646,6 +531,14 @@ module ri_cp_check
     res_nxt.layer.kc_total       = mul_b_prod[15:0];
     res_nxt.layer.param_base     = cd.param_base;
     res_nxt.layer.res_base       = cd.res_base;
+    // INT4 weights: zero unless a compute command with wt_int4. K-slice width for every
+    // layer; binary32 accumulators with BF16 operands or INT4 weights.
+    res_nxt.layer.wt_int4        = is_int4_r;
+    res_nxt.layer.gsel           = is_int4_r ? cd.wt_gsel[1:0] : 2'd0;
+    res_nxt.layer.scale_base     = is_int4_r ? (SPM_AW'(cd.scale_base) << 8) : '0;
+    res_nxt.layer.scale_pitch    = is_int4_r ? cd.scale_pitch : '0;
+    res_nxt.layer.ks_cols        = ks_cols_of(cd.dtype, is_int4_r, cd.wt_gsel[1:0]);
+    res_nxt.layer.fp_acc         = (cd.dtype == DT_BF16) || is_int4_r;
   end
 
   always_comb begin
@@ -688,6 +581,9 @@ module ri_cp_check
   // ------------------------------------------------------------ elaboration checks
   if (CFG.SPM_BYTES > (1 << SPM_AW) || MUL_P_W + 2 > 64) begin : g_bad_cfg
     $error("ri_cp_check: scratchpad larger than the descriptor address field");
+  end
+  if (KS < 2 || KS > 16 || (KS & (KS - 1)) != 0) begin : g_bad_ks
+    $error("ri_cp_check: INT4 K-slices need a power-of-two slice width of 2..16 columns");
   end
 
   // ------------------------------------------------------------ assertions

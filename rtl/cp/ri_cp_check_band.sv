@@ -1,5 +1,5 @@
 // ri_cp_check_band: band-streaming part of the descriptor check for a compute command
-// with ext_io (data formats chapter, Descriptors). Makes the checks 0x50..0x5B and
+// with ext_io (data formats chapter, Descriptors). Makes the checks 0x50..0x5C and
 // decodes the band fields (cp_stream_t) from the queue head, which the caller holds
 // stable from i_start until it takes the result. Products come from four sequential
 // multipliers in two rounds: round 1 the row sizes and band sizes of the checks, round 2
@@ -8,7 +8,8 @@
 // Handshake: i_start (one cycle, unit idle) starts a check; o_done rises when o_fail and
 // o_stream are valid; both are registers (or the multipliers' products) and hold until
 // the next i_start, so the head may be popped meanwhile. i_wt_val_base (the unwrapped
-// weight value-array base) must be valid from the fourth cycle after i_start on.
+// weight value-array base) must be valid from the fourth cycle after i_start on, the
+// scale table range i_sc_lo/i_sc_hi (wt_int4, from ri_cp_check_int4) from round 2 on.
 // Latency: o_done high 37 cycles after i_start.
 module ri_cp_check_band
   import ri_cfg_pkg::*;
@@ -17,7 +18,8 @@ module ri_cp_check_band
 #(
     parameter  cfg_t        CFG    = CFG_VISION,
     parameter  int unsigned WT_W   = 24,          // width of the unwrapped weight addresses
-    localparam int unsigned FAIL_N = 12           // band-streaming checks 0x50..0x5B
+    parameter  int unsigned OV_W   = 40,          // width of every range bound (no wrap)
+    localparam int unsigned FAIL_N = 13           // band-streaming checks 0x50..0x5C
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -27,9 +29,11 @@ module ri_cp_check_band
     input  cmp_desc_t               i_desc,         // queue head, stable during the check
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [  WT_W-1:0] i_wt_val_base,  // value-array base V, not wrapped
+    input  logic       [  OV_W-1:0] i_sc_lo,        // wt_int4: scale table [lo, hi)
+    input  logic       [  OV_W-1:0] i_sc_hi,
     // result
     output logic                    o_done,         // o_fail and o_stream valid
-    output logic       [FAIL_N-1:0] o_fail,         // failing checks 0x50..0x5B (bit 0: 0x50)
+    output logic       [FAIL_N-1:0] o_fail,         // failing checks 0x50..0x5C (bit 0: 0x50)
     output cp_stream_t              o_stream        // decoded band fields
 );
 
@@ -41,13 +45,13 @@ module ri_cp_check_band
   localparam int unsigned UNIT_W = BUF_W + 2;  // buffer + 2 * size, 256-byte units
   localparam int unsigned UNIT_SH = 8;  // log2 of the 256-byte buffer unit
   localparam int unsigned SPM_UNITS = CFG.SPM_BYTES / 256;  // scratchpad, 256-byte units
-  localparam int unsigned OV_W = 40;  // width of every range bound (no wrap)
   localparam int unsigned ROW_MAX = 65535;  // bytes of one DMA row
   // Resident regions that no buffer region may overlap.
   localparam int unsigned R_WT = 0;  // weight image
   localparam int unsigned R_PAR = 1;  // parameter records and activation table
   localparam int unsigned R_RES = 2;  // residual tensor
-  localparam int unsigned R_NUM = 3;
+  localparam int unsigned R_SC = 3;  // scale table (wt_int4)
+  localparam int unsigned R_NUM = 4;
   localparam logic [9:0] PWL_BYTES = 10'(PWL_ENTRIES * PWL_ENT_BYTES);
 
   // Failing-check flags, in check order.
@@ -64,6 +68,7 @@ module ri_cp_check_band
     B_BUF_WEIGHTS,
     B_BUF_PARAMS,
     B_BUF_RESIDUAL,
+    B_BUF_SCALES,
     B_NUM
   } band_fail_e;
 
@@ -72,7 +77,7 @@ module ri_cp_check_band
     BD_LOAD,  // start round 1
     BD_MUL1,  // round 1 runs; buffer ranges and overlaps settle; at its end round 2 starts
     BD_MUL2,  // round 2 runs; the weight image end and its overlap settle
-    BD_SUM    // residual overlap
+    BD_SUM    // residual and scale table overlaps
   } bd_state_e;
 
   // Non-empty half-open ranges [a_lo, a_hi) and [b_lo, b_hi) share a byte. Every range
@@ -134,6 +139,7 @@ module ri_cp_check_band
   logic      [  OV_W-1:0]              wt_end_r;
   logic                                wt_ovl_r;
   logic                                res_ovl_r;
+  logic                                sc_ovl_r;
 
   // multipliers
   logic                                mul_start;
@@ -222,6 +228,8 @@ module ri_cp_check_band
   assign rgn_hi[R_PAR] = par_end_r;
   assign rgn_lo[R_RES] = OV_W'(i_desc.res_base);
   assign rgn_hi[R_RES] = res_end_r;
+  assign rgn_lo[R_SC]  = i_sc_lo;
+  assign rgn_hi[R_SC]  = i_sc_hi;
 
   always_comb begin
     for (int r = 0; r < R_NUM; r++) begin
@@ -315,6 +323,7 @@ module ri_cp_check_band
   always_ff @(posedge i_clk) begin
     if (state_r == BD_SUM) begin
       res_ovl_r <= i_desc.residual_en && rgn_ovl[R_RES];
+      sc_ovl_r  <= i_desc.wt_int4 && rgn_ovl[R_SC];
     end
   end
 
@@ -333,6 +342,7 @@ module ri_cp_check_band
     o_fail[B_BUF_WEIGHTS]   = wt_ovl_r;
     o_fail[B_BUF_PARAMS]    = par_ovl_r;
     o_fail[B_BUF_RESIDUAL]  = res_ovl_r;
+    o_fail[B_BUF_SCALES]    = sc_ovl_r;
   end
 
   always_comb begin
@@ -385,6 +395,11 @@ module ri_cp_check_band
   a_wt_base_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == BD_MUL2 |-> $stable(
       i_wt_val_base
+  ));
+  // The scale table range has settled before the last stage reads it.
+  a_sc_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == BD_SUM |-> $stable(
+      {i_sc_lo, i_sc_hi}
   ));
   a_stream_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && !i_start |=> $stable(

@@ -1,7 +1,8 @@
 // ri_cp_nest: compute loop nest. Takes the command's bands (cp_band_t, valid/ready) and,
-// for each band, pass q (E block rows), pixel group g (L pixels of the band in raster
-// order) and K-slice s (KS tile columns INT8, KS/2 BF16) pushes a window fill and a
-// weight job, and after the last slice of a group a post-processor job; fills carry the
+// for each band, pass q (E block rows, E/2 with INT4 weights), pixel group g (L pixels of
+// the band in raster order) and K-slice s (layer.ks_cols tile columns) pushes a window
+// fill and a weight job (slice fields from ri_cp_nest_slice: depthwise range, INT4 group
+// end and index), and after the last slice of a group a post-processor job; fills carry the
 // band's input base, post-processor jobs its output base. A pool command has no slices:
 // one post-processor job with pool set per (pass of 4*E channels, group). Positions are
 // incremental: the next group's (oy0, ox0) and the next slice's (ky0, kx0, ci0) are
@@ -71,9 +72,6 @@ module ri_cp_nest
   localparam int unsigned L = CFG.NUM_LANES;
   localparam int unsigned E = acc_entries(CFG);
   localparam int unsigned KS = kslice_cols(CFG);
-  localparam int unsigned WIN_CH = CFG.WIN_CH;
-  localparam int unsigned KS_BF = KS / 2;  // BF16: WIN_CH/8 tile columns per K-slice
-  localparam int unsigned CH_BF = WIN_CH / 2;  // BF16: WIN_CH/2 K elements per K-slice
   localparam int unsigned FQ_D = 2;
   localparam int unsigned CW = $clog2(FQ_D + 1);
   localparam int unsigned MQ_D = 2;  // bands whose jobs are pushed but not all done
@@ -119,13 +117,12 @@ module ri_cp_nest
   logic      [       2:0] kx0_r;
   logic      [      16:0] ci0_r;  // channel of the slice's first K element (may exceed Cp)
   logic                   slice_last_r;
-  logic                   slice_last_nxt;
-  logic      [       7:0] br_lo_nxt;
-  logic      [       7:0] br_hi_nxt;
   logic                   slice_first_r;
   logic                   cmd_first_r;  // no weight job of this command handed out yet
-  logic      [       7:0] br_lo_r;
+  logic      [       7:0] br_lo_r;  // the job's range (ri_cp_nest_slice)
   logic      [       7:0] br_hi_r;
+  logic                   gend_r;  // INT4: the job's K-slice ends its weight group
+  logic      [      15:0] grp_r;  // INT4: its weight group index
   logic                   buf_r;  // running slice count mod 2
   logic                   bank_r;  // running pixel-group count mod 2
   logic      [       7:0] grp_started_r;  // pg_first weight jobs handed out this command
@@ -183,10 +180,12 @@ module ri_cp_nest
   logic                       run;
   logic [                4:0] ks;  // tile columns per K-slice of the command
   logic [                7:0] slice_ch;  // K elements (channels) per K-slice of the command
+  logic [                7:0] pe;  // block rows (entries) per pass: E, or E/2 with INT4
 
   assign run      = !i_halt && !i_flush;
-  assign ks       = i_layer.dtype ? 5'(KS_BF) : 5'(KS);
-  assign slice_ch = i_layer.dtype ? 8'(CH_BF) : 8'(WIN_CH);
+  assign ks       = i_layer.ks_cols;
+  assign slice_ch = {1'b0, i_layer.ks_cols, 2'b00};
+  assign pe       = i_layer.wt_int4 ? 8'(E / 2) : 8'(E);
 
   // ------------------------------------------------------------ FSM
   always_comb begin
@@ -214,7 +213,7 @@ module ri_cp_nest
         if (vq_ready) begin
           if (pix_left_r > 32'(L)) begin
             state_nxt = NS_GADV;
-          end else if (br_left_r > 16'(E)) begin
+          end else if (br_left_r > 16'(pe)) begin
             state_nxt = NS_PASS;
           end else begin
             state_nxt = band_last_r ? NS_DRAIN : NS_BAND;
@@ -233,7 +232,7 @@ module ri_cp_nest
   // A band is taken only with room for its completion mark.
   assign o_band_ready = run && (state_r == NS_BAND) && (mark_cnt_r < 2'(MQ_D));
   assign band_hs      = i_band_valid && o_band_ready;
-  assign band_end     = vq_push && (pix_left_r <= 32'(L)) && (br_left_r <= 16'(E));
+  assign band_end     = vq_push && (pix_left_r <= 32'(L)) && (br_left_r <= 16'(pe));
 
   // ------------------------------------------------------------ pass and group position
   always_comb begin
@@ -250,7 +249,7 @@ module ri_cp_nest
         br_left_nxt = i_layer.br_total;
       end
       NS_PASS: begin
-        nent_nxt     = (br_left_r > 16'(E)) ? 8'(E) : br_left_r[7:0];
+        nent_nxt     = (br_left_r > 16'(pe)) ? pe : br_left_r[7:0];
         pix_left_nxt = band_npix_r;
         oy0_nxt      = band_oy0_r;
         ox0_nxt      = '0;
@@ -263,8 +262,8 @@ module ri_cp_nest
           pix_left_nxt = pix_left_r - 32'(L);
           ox0_nxt      = ox0_r + 16'(L);
           if (pix_left_r <= 32'(L)) begin
-            br_base_nxt = br_base_r + 16'(E);
-            br_left_nxt = br_left_r - 16'(E);
+            br_base_nxt = br_base_r + 16'(pe);
+            br_left_nxt = br_left_r - 16'(pe);
           end
         end
       end
@@ -396,37 +395,27 @@ module ri_cp_nest
   assign o_band_done = band_done_r;
 
   // ------------------------------------------------------------ slice outputs
-  // Depthwise: a slice inside one tap covers channels ci0 .. ci0+slice_ch-1, i.e. block
-  // rows ci0/4 .. ci0/4+ks-1; the job streams their intersection with the pass. An empty
-  // intersection clamps to one entry that has no tile in the slice (costs no value read).
-  always_comb begin
-    logic               last_tap;
-    logic               in_tap;
-    logic signed [17:0] rel_lo;
-    logic signed [17:0] rel_hi;
-    logic signed [17:0] top;
-    last_tap       = (ky0_r == i_layer.kh - 3'd1) && (kx0_r == i_layer.kw - 3'd1);
-    in_tap         = (ci0_r + 17'(slice_ch) <= 17'(i_layer.cp)) || last_tap;
-    rel_lo         = 18'(ci0_r >> 2) - 18'(br_base_r);
-    rel_hi         = rel_lo + 18'(ks) - 18'sd1;
-    top            = 18'(nent_r) - 18'sd1;
-    slice_last_nxt = (kc0_r + 17'(ks) >= 17'(i_layer.kc_total));
-    if (i_layer.mode == MODE_DEPTHWISE && in_tap) begin
-      br_lo_nxt = (rel_lo < 0) ? 8'd0 : (rel_lo > top) ? top[7:0] : rel_lo[7:0];
-      br_hi_nxt = (rel_hi < 0) ? 8'd0 : (rel_hi > top) ? top[7:0] : rel_hi[7:0];
-    end else begin
-      br_lo_nxt = 8'd0;
-      br_hi_nxt = top[7:0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (run && state_r == NS_PREP) begin
-      slice_last_r <= slice_last_nxt;
-      br_lo_r      <= br_lo_nxt;
-      br_hi_r      <= br_hi_nxt;
-    end
-  end
+  ri_cp_nest_slice u_slice (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_prep   (run && state_r == NS_PREP),
+      .i_group  (run && state_r == NS_GROUP),
+      .i_push   (fq_push),
+      .i_layer  (i_layer),
+      .i_ks     (ks),
+      .i_ch     (slice_ch),
+      .i_kc0    (kc0_r),
+      .i_ci0    (ci0_r),
+      .i_ky0    (ky0_r),
+      .i_kx0    (kx0_r),
+      .i_br_base(br_base_r),
+      .i_nent   (nent_r),
+      .o_last   (slice_last_r),
+      .o_br_lo  (br_lo_r),
+      .o_br_hi  (br_hi_r),
+      .o_gend   (gend_r),
+      .o_grp    (grp_r)
+  );
 
   always_comb begin
     fill_nxt.in_base   = band_in_base_r;
@@ -448,8 +437,8 @@ module ri_cp_nest
     wjob_nxt.br_cnt    = nent_r;
     wjob_nxt.buf_id    = buf_r;
     wjob_nxt.bank      = bank_r;
-    wjob_nxt.gend      = 1'b0;  // INT4 weight groups: not produced yet
-    wjob_nxt.grp       = 16'd0;
+    wjob_nxt.gend      = gend_r;
+    wjob_nxt.grp       = grp_r;
 
     vjob_nxt.out_base  = band_out_base_r;
     vjob_nxt.bank      = bank_r;
@@ -659,8 +648,9 @@ module ri_cp_nest
   end
 
   // ------------------------------------------------------------ elaboration checks
-  if (E < 1 || E > 128 || L < 1 || L > 16 || KS < 2 || KS > 16 || KS % 2 != 0) begin : g_bad_cfg
-    $error("ri_cp_nest: entries 1..128, lanes 1..16, an even 2..16 slice columns supported");
+  if (E < 2 || E > 128 || E % 2 != 0 || L < 1 || L > 16 || KS < 2 || KS > 16 ||
+      (KS & (KS - 1)) != 0) begin : g_bad_cfg
+    $error("ri_cp_nest: even entries 2..128, lanes 1..16, power-of-two 2..16 slice columns");
   end
 
   // ------------------------------------------------------------ assertions
@@ -721,6 +711,15 @@ module ri_cp_nest
   a_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wjob_valid |-> o_wjob.br_lo <= o_wjob.br_hi && o_wjob.br_hi < o_wjob.br_cnt);
+  // K-slice width: WIN_CH/4 INT8, WIN_CH/8 BF16, with INT4 weights at most G/4; a pass
+  // of an INT4 layer covers at most E/2 block rows.
+  a_ks_cols :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_busy && !i_layer.is_pool |-> ks != '0 && ks <= (i_layer.dtype ? 5'(KS / 2) : 5'(KS)) &&
+      (i_layer.wt_int4 || ks == (i_layer.dtype ? 5'(KS / 2) : 5'(KS))));
+  a_int4_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_vjob_valid && i_layer.wt_int4 && !i_vjob_hold |-> o_vjob.nent <= 8'(E / 2));
 `endif
 
 endmodule

@@ -124,6 +124,11 @@ package ri_cp_pkg;
     DCHK_BF16_OUT_ROW  = 8'h67,  // BF16 output, out_row_pitch odd (word 9)
     DCHK_BF16_RES_BASE = 8'h68,  // BF16 output, residual_en, res_base odd (word 14)
     DCHK_BF16_EXT_OUT  = 8'h69,  // BF16 output, ext_io, ext_out odd (word 6)
+    // INT4 weights (compute with wt_int4), after the alignment checks:
+    DCHK_INT4_GSEL     = 8'h70,  // wt_gsel above 3 (word 1)
+    DCHK_SCALE_ALIGN   = 8'h71,  // scale_pitch not a multiple of 8 (word 14)
+    DCHK_SCALE_PITCH   = 8'h72,  // scale_pitch below 8 * NG (word 14)
+    DCHK_SCALE_RANGE   = 8'h73,  // scale table end above the scratchpad size (word 13)
     // Band streaming (ext_io), checked after every check above:
     DCHK_BAND_ROWS     = 8'h50,  // band_rows == 0 (word 12)
     DCHK_EXT_OUT_PITCH = 8'h51,  // out_pix_pitch != out_c elements (word 8)
@@ -136,7 +141,8 @@ package ri_cp_pkg;
     DCHK_BUF_OVERLAP   = 8'h58,  // input and output buffer regions overlap (word 9)
     DCHK_BUF_WEIGHTS   = 8'h59,  // a buffer region overlaps the weight image (word 10)
     DCHK_BUF_PARAMS    = 8'h5A,  // a buffer region overlaps the parameter records (word 13)
-    DCHK_BUF_RESIDUAL  = 8'h5B   // a buffer region overlaps the residual tensor (word 14)
+    DCHK_BUF_RESIDUAL  = 8'h5B,  // a buffer region overlaps the residual tensor (word 14)
+    DCHK_BUF_SCALES    = 8'h5C   // wt_int4: a buffer region overlaps the scale table (w 13)
   } desc_chk_e;
 
   // ---------------------------------------------------------------- error classes

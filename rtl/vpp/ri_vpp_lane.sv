@@ -8,7 +8,7 @@
 //   st7  q = t >>> shift, round bit t[shift-1]; q saturated to 26 bits (|v| < 2^23, so
 //        the clamped sum cannot change)
 //   st8  q, round bit and v wait for the binary32 front (ri_vpp_lane_fp), which gives
-//        f2i(g) (BF16 operands, INT8 output) and g (BF16 output) at st8
+//        f2i(g) (binary32 accumulators, INT8 output) and g (BF16 output) at st8
 //   st9  INT8 output: y = clamp(q + round + v + out_zp, -128, 127); BF16: y = f2bf(g)
 //   st10 PWL: bp_j <= y for j = 1..63 (keys from ri_vpp_tbl), counted in groups of 8
 //   st11 segment i = sum of the group counts
@@ -33,7 +33,7 @@ module ri_vpp_lane
     input  logic [   31:0]         i_acc,
     input  logic                   i_poison,
     input  logic [   31:0]         i_bias,
-    input  logic                   i_dtype,      // operand type
+    input  logic                   i_fp_acc,     // binary32 accumulator (layer.fp_acc)
     input  logic                   i_fp,         // the row takes the binary32 front
     input  logic                   i_res_en,     // INT8 output adds the residual
     input  logic [    7:0]         i_res,        // residual element (INT8)
@@ -50,7 +50,7 @@ module ri_vpp_lane
     input  logic                   i_fres_en,    // BF16 output adds the residual
     // stage 8
     input  logic                   i_bf8,        // BF16 output
-    input  logic                   i_fq8,        // q comes from f2i (BF16 operands)
+    input  logic                   i_fq8,        // q comes from f2i (binary32 accumulator)
     input  logic [    7:0]         i_zp8,
     // stages 9 and 11: PWL table (static during the layer)
     input  logic [ NE-1:0][KW-1:0] i_key,
@@ -189,7 +189,7 @@ module ri_vpp_lane
   ri_vpp_lane_fp u_fp (
       .i_clk   (i_clk),
       .i_fp_vld(i_vld[NFP-1:0] & {fp_r[NFP-1:1], i_fp}),
-      .i_dtype (i_dtype),
+      .i_fp_acc(i_fp_acc),
       .i_acc   (i_acc),
       .i_bias  (i_bias),
       .i_a     (a_r),

@@ -1,9 +1,11 @@
 // ri_vpp_lane_fp: binary32 front of one post-processor lane (numerics chapter, Output
-// path: BF16 operands, BF16 output). Stage k of the lane is the k-th register after the
-// row enters; every cell advances while a row of a binary32 layer is anywhere in its
-// stages (operand gating), so the data of a row stays aligned with the row pipeline:
-//   st1-3 BF16 operands: f = fadd(acc, bias) (ri_fp32_add, 3 stages);
-//         INT8 operands: f = i2f(a) of the lane's a = acc + bias (st1), 2 stages
+// path: binary32 accumulators, BF16 output). Stage k of the lane is the k-th register
+// after the row enters; every cell advances while a row of a binary32 layer is anywhere
+// in its stages (operand gating), so the data of a row stays aligned with the row
+// pipeline:
+//   st1-3 binary32 accumulator (layer.fp_acc: BF16 operands or INT4 weights):
+//         f = fadd(acc, bias) (ri_fp32_add, 3 stages); INT32 accumulator (INT8
+//         operands, INT8 weights): f = i2f(a) of the lane's a = acc + bias (st1), 2 stages
 //   st4-6 g = fmul(f, scale) in the lane's multiplier (ri_vpp_mul, shared with the
 //         integer requantization): o_f out at stage 3, i_g back at stage 6
 //   st7-8 q = f2i(g) (INT8 output, 2 stages); residual g = fadd(g, bf2f(res)) (BF16
@@ -19,11 +21,11 @@ module ri_vpp_lane_fp
     input  logic           i_clk,
     input  logic [NFP-1:0] i_fp_vld,  // [k-1]: a binary32 row loads stage k
     // stage 0
-    input  logic           i_dtype,   // operand type of the row
+    input  logic           i_fp_acc,  // the row's accumulator is binary32
     input  logic [   31:0] i_acc,
     input  logic [   31:0] i_bias,
     // stage 1
-    input  logic [   31:0] i_a,       // acc + bias, INT32 (INT8 operands)
+    input  logic [   31:0] i_a,       // acc + bias, INT32 (INT32 accumulator)
     // stage 3
     output logic [   31:0] o_f,       // f = fadd(acc, bias) or i2f(a)
     // stage 6
@@ -55,7 +57,7 @@ module ri_vpp_lane_fp
   // ------------------------------------------------------------ st1-3: f
   logic [    31:0] f_add;
   logic [    31:0] f_cvt;
-  logic [ADD_ST:1] dt_r;  // operand type beside the cells
+  logic [ADD_ST:1] fa_r;  // accumulator type beside the cells
 
   ri_fp32_add #(
       .STAGES(ADD_ST)
@@ -77,9 +79,9 @@ module ri_vpp_lane_fp
   );
 
   always_ff @(posedge i_clk) begin
-    if (i_fp_vld[0]) dt_r[1] <= i_dtype;
+    if (i_fp_vld[0]) fa_r[1] <= i_fp_acc;
     for (int unsigned k = 2; k <= ADD_ST; k++) begin
-      if (i_fp_vld[k-1]) dt_r[k] <= dt_r[k-1];
+      if (i_fp_vld[k-1]) fa_r[k] <= fa_r[k-1];
     end
   end
 
@@ -87,7 +89,7 @@ module ri_vpp_lane_fp
   // The product is formed by the lane's multiplier (ri_vpp_mul) from o_f.
   logic [31:0] g6;
 
-  assign o_f = (dt_r[ADD_ST] == DT_BF16) ? f_add : f_cvt;
+  assign o_f = fa_r[ADD_ST] ? f_add : f_cvt;
   assign g6  = i_g;
 
   // ------------------------------------------------------------ st7-8: f2i, residual

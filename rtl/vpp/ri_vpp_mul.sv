@@ -1,7 +1,8 @@
 // ri_vpp_mul: the multiplier of one post-processor lane, shared by the integer
 // requantization and the binary32 scaling (numerics chapter, Output path). A row takes one
-// of them, never both: an INT8 row (INT8 operands and INT8 output) forms the exact product
-// t = a * mult (INT32 x INT32, 64 bits); a binary32 row (BF16 operands or BF16 output)
+// of them, never both: an INT8 row (INT32 accumulators, INT8 output) forms the exact
+// product t = a * mult (INT32 x INT32, 64 bits); a binary32 row (binary32 accumulators:
+// BF16 operands or INT4 weights, or BF16 output)
 // forms g = fmul(f, scale), bit for bit the common cell ri_fp32_mul (RNE rounding, a
 // subnormal input read as zero, results below 2^-126 flushed, canonical NaN, overflow to
 // infinity). Both use one array: the operands x and y (a and mult, or the two 24-bit

@@ -29,7 +29,7 @@ module ri_vpp_pipe
     input  ch_param_t                  i_param,
     input  logic      [ L-1:0][  31:0] i_acc,
     input  logic      [ L-1:0]         i_poison,
-    input  logic                       i_dtype,       // operand type of the layer
+    input  logic                       i_fp_acc,      // binary32 accumulators (layer.fp_acc)
     input  logic                       i_out_fmt,     // output format of the layer
     input  logic      [ L-1:0][  15:0] i_res,         // residual element per lane
     input  logic      [ L-1:0]         i_res_poison,
@@ -55,7 +55,7 @@ module ri_vpp_pipe
     logic [L-1:0] comp_mask;
     logic [1:0]   act;
     logic         res_en;
-    logic         dtype;
+    logic         fp_acc;
     logic         out_fmt;
     ch_param_t    param;
   } row_t;
@@ -75,7 +75,7 @@ module ri_vpp_pipe
   assign row[0].comp_mask = i_comp_mask;
   assign row[0].act       = i_act;
   assign row[0].res_en    = i_res_en;
-  assign row[0].dtype     = i_dtype;
+  assign row[0].fp_acc    = i_fp_acc;
   assign row[0].out_fmt   = i_out_fmt;
   assign row[0].param     = i_param;
   for (genvar k = 1; k <= NST; k++) begin : g_row
@@ -125,8 +125,8 @@ module ri_vpp_pipe
         .i_acc      (i_acc[p]),
         .i_poison   (i_poison[p] || (i_res_en && i_res_poison[p])),
         .i_bias     (row[0].param.bias),
-        .i_dtype    (row[0].dtype),
-        .i_fp       (row[0].dtype == DT_BF16 || row[0].out_fmt == DT_BF16),
+        .i_fp_acc   (row[0].fp_acc),
+        .i_fp       (row[0].fp_acc || row[0].out_fmt == DT_BF16),
         .i_res_en   (row[0].res_en && row[0].out_fmt == DT_INT8),
         .i_res      (i_res[p][7:0]),
         .i_res_zp   (row[0].param.res_zp),
@@ -137,7 +137,7 @@ module ri_vpp_pipe
         .i_res_shift(row[2].param.res_shift),
         .i_shift    (row[6].param.shift),
         .i_bf8      (row[8].out_fmt == DT_BF16),
-        .i_fq8      (row[8].dtype == DT_BF16),
+        .i_fq8      (row[8].fp_acc),
         .i_zp8      (row[8].param.out_zp),
         .i_key      (i_key),
         .i_slope    (i_slope),

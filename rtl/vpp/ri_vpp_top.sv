@@ -465,7 +465,7 @@ module ri_vpp_top
       .i_param     (row_param),
       .i_acc       (row_acc),
       .i_poison    (row_poison),
-      .i_dtype     (i_layer.dtype),
+      .i_fp_acc    (i_layer.fp_acc),
       .i_out_fmt   (i_layer.out_fmt),
       .i_res       (res_elem),
       .i_res_poison(res_elem_poison),
