@@ -18,7 +18,7 @@ module           function
 ================ ===================================================================
 ri_cp_pkg        queue entry, checked-command struct, DESC ``err_info`` codes
 ri_cp_chk_pkg    tables of the descriptor check: failing-check flags in check order,
-                 their words and codes, reserved-bit masks
+                 reserved-bit masks
 ri_cp_fetch      ring fetch: read bursts, beat assembly, queue push
 ri_cp_dq         descriptor queue: 1R1W RAM, parity per 32 bits, injection, head register
 ri_cp_check      descriptor checks and layer decode (two ri_cp_mul instances)
@@ -1034,16 +1034,21 @@ model must give the same, and the records are compared in full with the model's)
 code 0x70..0x73 and 0x5C, their order among themselves and after the BF16 alignment and
 shape checks, the reserved INT4 fields, and boundaries that must pass every INT4 check
 (a table ending at the scratchpad end, ``scale_pitch = 8*NG``, ``NG = 511``, ``wt_gsel = 3``;
-made band-streaming commands with ``band_rows = 0`` so that they fail 0x50). It passed on
-Sensor-hub, with the existing tests ``matmul_s``, ``conv3x3_s1_s``, ``dw3x3_s``,
-``dw_rows_s``, ``desc_err_s``, ``desc_bf16_s``, ``err_desc_s``, ``ext_desc_s``,
-``ext_err_desc_s``, ``ext_conv3x3_s1_s``, ``ext_dw3x3_s``, ``ext_matmul_s``, ``bf16_matmul_s``,
-``bf16_dw_s``, ``int8_bf16out_s``, ``bf16_int8out_s``, ``act_bf16_s``, ``residual_bf16_s``,
-``pool_bf16_s``, ``overlap_dep_s``, ``overlap_rand_s``, ``overlap_sw_abort_s`` and
-``overlap_defer_abort_s`` (24 passed, 0 failed). These runs used the reference model's INT4
-descriptor fields and checks, which are not part of this change; the test bench does not
-compile against the model without them (the model's reserved-bit mask names fields that
-the shared package now calls ``scale_base`` and ``scale_pitch``). No INT4 command was
+made band-streaming commands with ``band_rows = 0`` so that they fail 0x50). On Sensor-hub
+it passed with the existing tests ``desc_err_s``, ``desc_bf16_s``, ``err_desc_s``,
+``ext_desc_s``, ``ext_err_desc_s``, ``matmul_s``, ``conv_rand_s``, ``dw3x3_s``, ``dw_rows_s``,
+``bf16_dw_s``, ``bf16_int8out_s``, ``pool_bf16_s``, ``ext_dw3x3_s`` and ``overlap_rand_s``
+(15 passed, 0 failed). A revision that differed only in where the check's flag codes are
+declared also passed ``conv3x3_s1_s``, ``bf16_matmul_s``, ``bf16_conv3x3_s2_s``,
+``bf16_conv7x7_s``, ``int8_bf16out_s``, ``act_bf16_s``, ``residual_bf16_s``,
+``pool_int8_s``, ``pool_stall_s``, ``pool_k4to7_int8_s``, ``pool_k4to7_bf16_s``,
+``ext_conv3x3_s1_s``, ``ext_matmul_s``, ``overlap_dep_s``, ``overlap_sw_abort_s`` and
+``overlap_defer_abort_s`` (31 passed, 0 failed in that run). The Vision-inference build of
+that run was stopped by the compiler running out of memory (no test ran). These runs
+used the reference model's INT4 descriptor fields and checks, which are not part of this
+change; the test bench does not compile against the model without them (the model's
+reserved-bit mask names fields that the shared package now calls ``scale_base`` and
+``scale_pitch``). No INT4 command was
 executed (no accepted INT4 descriptor is submitted): the weight stream decoder, the bitmap
 scheduler and the accumulator of this tree have no INT4 path. The statement that the INT4
 checks add no check cycle follows from the state machine, which has no added state, and

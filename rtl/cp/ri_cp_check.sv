@@ -58,8 +58,74 @@ module ri_cp_check
     CK_STOP   // parity error on the head: fatal, nothing more is decoded
   } ck_state_e;
 
-  // Failing-check flags (fail_e), their codes (fail_info) and the reserved-bit masks are
-  // in ri_cp_chk_pkg.
+  // The failing-check flags (fail_e) and the reserved-bit masks are in ri_cp_chk_pkg.
+
+  // Descriptor word [15:8] and check code [7:0] reported for each flag.
+  function automatic logic [15:0] fail_info(input int unsigned f, input logic [3:0] rw);
+    logic [15:0] info;
+    case (f)
+      F_OPCODE:        info = {8'd0, DCHK_OPCODE};
+      F_RSVD:          info = {8'(rw), DCHK_RSVD};
+      F_EXT_IO:        info = {8'd1, DCHK_EXT_IO};
+      F_ROW_BYTES:     info = {8'd5, DCHK_DMA_ROW_BYTES};
+      F_ROWS:          info = {8'd5, DCHK_DMA_ROWS};
+      F_PLANES:        info = {8'd6, DCHK_DMA_PLANES};
+      F_EXTENT:        info = {8'd4, DCHK_DMA_EXTENT};
+      F_MODE:          info = {8'd1, DCHK_MODE};
+      F_POOL_MODE:     info = {8'd1, DCHK_POOL_MODE};
+      F_KH:            info = {8'd1, DCHK_KH};
+      F_KW:            info = {8'd1, DCHK_KW};
+      F_STRIDE:        info = {8'd1, DCHK_STRIDE};
+      F_DIL:           info = {8'd1, DCHK_DIL};
+      F_POOL_DIL:      info = {8'd1, DCHK_POOL_DIL};
+      F_IN_H:          info = {8'd3, DCHK_IN_H};
+      F_IN_W:          info = {8'd3, DCHK_IN_W};
+      F_IN_C:          info = {8'd4, DCHK_IN_C};
+      F_OUT_H:         info = {8'd7, DCHK_OUT_H};
+      F_OUT_W:         info = {8'd7, DCHK_OUT_W};
+      F_OUT_C:         info = {8'd8, DCHK_OUT_C};
+      F_MM_SHAPE:      info = {8'd1, DCHK_MATMUL_SHAPE};
+      F_DW_CH:         info = {8'd8, DCHK_DW_CHANNELS};
+      F_POOL_CH:       info = {8'd8, DCHK_POOL_CHANNELS};
+      F_POOL_FMT:      info = {8'd1, DCHK_POOL_OUT_FMT};
+      F_POOL_RES:      info = {8'd1, DCHK_POOL_RESIDUAL};
+      F_POOL_GSHAPE:   info = {8'd1, DCHK_POOL_GSHAPE};
+      F_POOL_GOUT:     info = {8'd7, DCHK_POOL_GOUT};
+      F_OH_SIZE:       info = {8'd7, DCHK_OUT_H_SIZE};
+      F_OW_SIZE:       info = {8'd7, DCHK_OUT_W_SIZE};
+      F_PIX_PITCH:     info = {8'd4, DCHK_IN_PIX_PITCH};
+      F_K_RANGE:       info = {8'd4, DCHK_K_RANGE};
+      F_BF16_IN_BASE:  info = {8'd2, DCHK_BF16_IN_BASE};
+      F_BF16_IN_PIX:   info = {8'd4, DCHK_BF16_IN_PIX};
+      F_BF16_IN_ROW:   info = {8'd5, DCHK_BF16_IN_ROW};
+      F_BF16_WT_BASE:  info = {8'd10, DCHK_BF16_WT_BASE};
+      F_BF16_EXT_IN:   info = {8'd2, DCHK_BF16_EXT_IN};
+      F_BF16_OUT_BASE: info = {8'd6, DCHK_BF16_OUT_BASE};
+      F_BF16_OUT_PIX:  info = {8'd8, DCHK_BF16_OUT_PIX};
+      F_BF16_OUT_ROW:  info = {8'd9, DCHK_BF16_OUT_ROW};
+      F_BF16_RES_BASE: info = {8'd14, DCHK_BF16_RES_BASE};
+      F_BF16_EXT_OUT:  info = {8'd6, DCHK_BF16_EXT_OUT};
+      F_INT4_GSEL:     info = {8'd1, DCHK_INT4_GSEL};
+      F_SCALE_ALIGN:   info = {8'd14, DCHK_SCALE_ALIGN};
+      F_SCALE_PITCH:   info = {8'd14, DCHK_SCALE_PITCH};
+      F_SCALE_RANGE:   info = {8'd13, DCHK_SCALE_RANGE};
+      F_BAND_ROWS:     info = {8'd12, DCHK_BAND_ROWS};
+      F_EXT_OUT_PITCH: info = {8'd8, DCHK_EXT_OUT_PITCH};
+      F_EXT_IN_ROW:    info = {8'd4, DCHK_EXT_IN_ROW};
+      F_EXT_OUT_ROW:   info = {8'd8, DCHK_EXT_OUT_ROW};
+      F_IN_BUF_RANGE:  info = {8'd5, DCHK_IN_BUF_RANGE};
+      F_OUT_BUF_RANGE: info = {8'd9, DCHK_OUT_BUF_RANGE};
+      F_IN_BUF_SIZE:   info = {8'd10, DCHK_IN_BUF_SIZE};
+      F_OUT_BUF_SIZE:  info = {8'd11, DCHK_OUT_BUF_SIZE};
+      F_BUF_OVERLAP:   info = {8'd9, DCHK_BUF_OVERLAP};
+      F_BUF_WEIGHTS:   info = {8'd10, DCHK_BUF_WEIGHTS};
+      F_BUF_PARAMS:    info = {8'd13, DCHK_BUF_PARAMS};
+      F_BUF_RESIDUAL:  info = {8'd14, DCHK_BUF_RESIDUAL};
+      F_BUF_SCALES:    info = {8'd13, DCHK_BUF_SCALES};
+      default:         info = {8'd0, DCHK_NONE};
+    endcase
+    return info;
+  endfunction
 
   // Tile columns per K-slice: WIN_CH/4 (INT8 operands), WIN_CH/8 (BF16); with INT4
   // weights at most G/4 = 8 << gsel, so a K-slice never spans two weight groups (both are
