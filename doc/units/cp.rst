@@ -1043,8 +1043,11 @@ declared also passed ``conv3x3_s1_s``, ``bf16_matmul_s``, ``bf16_conv3x3_s2_s``,
 ``bf16_conv7x7_s``, ``int8_bf16out_s``, ``act_bf16_s``, ``residual_bf16_s``,
 ``pool_int8_s``, ``pool_stall_s``, ``pool_k4to7_int8_s``, ``pool_k4to7_bf16_s``,
 ``ext_conv3x3_s1_s``, ``ext_matmul_s``, ``overlap_dep_s``, ``overlap_sw_abort_s`` and
-``overlap_defer_abort_s`` (31 passed, 0 failed in that run). The Vision-inference build of
-that run was stopped by the compiler running out of memory (no test ran). These runs
+``overlap_defer_abort_s`` (31 passed, 0 failed in that run; its Vision-inference build
+was stopped by the compiler running out of memory). On Vision-inference, with the final
+RTL of this change, ``desc_int4_v``, ``desc_bf16_v``, ``desc_err_v``, ``ext_desc_v``,
+``matmul_v``, ``dw3x3_v``, ``dw_block_v``, ``bf16_dw_v``, ``bf16_int8out_v``, ``pool_bf16_v``
+and ``perf_conv1x1_v`` passed (11 passed, 0 failed). These runs
 used the reference model's INT4 descriptor fields and checks, which are not part of this
 change; the test bench does not compile against the model without them (the model's
 reserved-bit mask names fields that the shared package now calls ``scale_base`` and

@@ -605,8 +605,9 @@ first word determines its count, so the compare is redundant).
 Accumulator type (``layer.fp_acc`` in place of ``dtype`` for the lane path, this
 version): lint (Verilator ``-Wall`` and slang, both configurations) is clean, and the
 Sensor-hub tests ``bf16_matmul``, ``bf16_dw``, ``int8_bf16out``, ``bf16_int8out``,
-``act_bf16``, ``residual_bf16`` and ``pool_bf16`` pass against the reference model with
-it (results in the command processor chapter, Verification status). For every layer of
+``act_bf16``, ``residual_bf16`` and ``pool_bf16``, and the Vision-inference tests
+``bf16_dw_v``, ``bf16_int8out_v`` and ``pool_bf16_v``, pass against the reference model
+with it (runs in the command processor chapter, Verification status). For every layer of
 those tests ``fp_acc`` equals ``dtype``, so they show that the selection is unchanged for
 INT8, BF16 and pool layers; no INT4 layer has run through the post-processor (the
 decoder, scheduler and accumulator of this tree have no INT4 path), so the INT4 case,
