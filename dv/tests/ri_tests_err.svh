@@ -23,6 +23,7 @@
 `include "ri_test_err_fifo_res.svh"
 `include "ri_test_err_inj_arm.svh"
 `include "ri_test_desc_bf16.svh"
+`include "ri_test_desc_int4.svh"
 `include "ri_test_ext_err_base.svh"
 `include "ri_test_ext_err_rd.svh"
 `include "ri_test_ext_err_wr.svh"
@@ -52,6 +53,7 @@ function automatic ri_test_base make_err_test(string name, ri_env e);
   ri_test_err_fifo_res    t_fifo_res;
   ri_test_err_inj_arm     t_inj_arm;
   ri_test_desc_bf16       t_desc_bf16;
+  ri_test_desc_int4       t_desc_int4;
   ri_test_ext_err_rd      t_ext_rd;
   ri_test_ext_err_wr      t_ext_wr;
   ri_test_ext_err_abort   t_ext_abort;
@@ -138,6 +140,10 @@ function automatic ri_test_base make_err_test(string name, ri_env e);
     "desc_bf16": begin
       t_desc_bf16 = new(e, name);
       return t_desc_bf16;
+    end
+    "desc_int4": begin
+      t_desc_int4 = new(e, name);
+      return t_desc_int4;
     end
     "ext_err_rd": begin
       t_ext_rd = new(e, name);
