@@ -2,8 +2,10 @@ Reduction and accumulator buffer
 ================================
 
 ``ri_acc_top`` merges the products of a slot group into the row sums (INT8) or quad sums
-(BF16) of its output channels and read-modify-writes them into an accumulator entry. It
-accepts one group per cycle and never stalls. Sub-blocks, one file each in ``rtl/acc``:
+(BF16) of its output channels and read-modify-writes them into an accumulator entry; for
+an INT4 layer the entry holds group partials and running sums, and a group that ends a
+weight group folds the partials into the sums (INT4 layers, below). It accepts one group
+per cycle and never stalls. Sub-blocks, one file each in ``rtl/acc``:
 
 ============== ==========================================================================
 module         function
@@ -18,10 +20,14 @@ ri_acc_bred    slice: BF16 quad reduction, per quad ``fadd(fadd(p0, p1), fadd(p2
 ri_acc_fadd_pt one ``fadd`` of the quad reduction with absent operands passed through
 ri_acc_rmw     slice: read-modify-write pipeline, forwarding, injection
 ri_acc_facc    slice: FP32 accumulate adders (two-stage ``fadd``, one per quad)
-ri_acc_mem     two banks of ``ACC_ROWS`` ``ri_ram_1r1w`` macros, read-port sharing
+ri_acc_fold    slice: INT4 group-end fold: ``smul`` per row, sum read-modify-write with
+               forwarding, sum write
+ri_acc_smul    ``smul(P, s)`` of one word (four registered parts)
+ri_acc_mem     two banks of ``ACC_ROWS`` x 2 half-depth ``ri_ram_1r1w`` macros, read and
+               write port sharing
 ri_acc_drain   slice: drain path, register, SECDED decode, register
 ri_acc_ecc_dec SECDED decode of the slice's words of an entry with an error summary
-ri_acc_errq    uncorrectable-error report queue (internal FIFO 9, parity)
+ri_acc_errq    uncorrectable-error report queue (internal FIFO 9, parity), three sources
 ============== ==========================================================================
 
 Lane slices
@@ -262,6 +268,223 @@ cover properties count each forwarding path. Marker groups read and write nothin
 travel the stages of their type and set the bank's full flag at its write stage, so
 ``o_bank_full`` rises after every earlier write of the pixel group.
 
+INT4 layers
+-----------
+
+The numerics chapter (INT4 weights) defines the words, ``smul``, the fold, presence and
+poison; the dataflow chapter (Weight groups (INT4)) the mapping and the spacing. Every
+group of an INT4 layer carries ``grp.int4``; a group that closes a weight group carries
+``grp.gend`` with the scale record (``grp.scale[r]`` for row ``r``, ``grp.sc_poison``).
+INT4 groups of both operand types (W4A8: ``grp.dtype`` INT8, W4A16: BF16) take the stages
+of their type above for the partials, and a ``gend`` group continues through the fold
+stages below. INT4 and other groups never share the pipeline (``a_no_mix`` compares
+``int4`` as well as the operand type).
+
+Mapping
+~~~~~~~
+
+Logical entry ``e < E/2`` (``E/2`` = 64 Vision-inference, 16 Sensor-hub) keeps its
+partials in physical entry ``e`` and its running sums in physical entry ``e + E/2`` of
+its bank. Each row of a bank is two ``ri_ram_1r1w`` macros of ``E/2`` entries, the lower
+half (physical ``0 .. E/2-1``) and the upper half (``E/2 .. E-1``), each with its own read
+and write port (``ri_acc_mem``). An INT8 or BF16 layer uses the two as one RAM of ``E``
+entries: the physical entry's top bit selects the half for every read and write, and
+nothing else changes. An INT4 layer reads and writes partials in the lower half and sums
+in the upper half at the same index, in the same cycles where needed: the partial ports
+serve the partial stages, the upper-half ports the fold stages. The row valid bits cover
+both words (one bit per physical entry and row): a partial's bit is its presence, a sum's
+bit says it was folded into since the allocation.
+
+Partials
+~~~~~~~~
+
+A group adds its products into the partials exactly as an INT8 (W4A8, all four rows, row
+sums of rows without products are zero) or BF16 group (W4A16, the rows of its quads)
+does: same stages, same write stage (``WI`` or ``WF``), same forwarding. A ``gend`` group
+then folds every present partial row of the entry (the rows its own products made
+present included) and empties the entry: at its partial write stage it writes no RAM
+word and clears the four partial valid bits of the entry (``o_wclr``); for the forwarding
+network it is a write of all four rows with value zero and "not present", so a later
+group at every distance finds the partials empty (a row read empty is zero, and the next
+``fadd`` starts from ``+0.0``). A ``gend`` group with the marker bit (the null tile's
+group) adds no products (its product-row mask is zero) and still folds. A group's
+partial read mask is its product rows, or all four rows for a ``gend`` group (it reads
+every row it folds).
+
+Partial forwarding, ``G`` at ``U`` in cycle ``c``, ``H`` of the same entry ``d`` cycles
+earlier, for the rows both use (H's product rows, or all rows when either is ``gend``):
+
+===== ================================================================================
+``d`` W4A8 (INT32 partials, H writes at WI)
+===== ================================================================================
+1     H without ``gend``: INT32 adder loop. H ``gend``: the rows are empty (a select
+      resolved one cycle early, ``m1z``). The scheduler issues no group of the entry in
+      the cycle after a ``gend`` group; the unit still handles a group without ``gend``
+      there (tested) and asserts only the case it needs (below).
+2     decode register loaded with the write-stage value and presence
+3     RAM output register loaded with the encoded write word and presence
+4     last-write register (value and presence)
+>= 5  RAM and the valid bits (cleared by the emptying)
+===== ================================================================================
+
+===== ================================================================================
+``d`` W4A16 (binary32 partials, H writes at WF)
+===== ================================================================================
+1     H ``gend``: empty (``m1z``). H without ``gend``, a row both add a quad sum to:
+      excluded (FP32 spacing, ``a_fp_spacing``). H without ``gend``, a row only a
+      ``gend`` G folds: present; its value is H's write, taken at G's stage WI into the
+      fold's partial register (the late forward, ``m1f``; H is then at WF).
+2     H without ``gend``: FP32 adder-output loop. H ``gend``: empty.
+3     decode register; 4 RAM output register; 5 last-write register (as for BF16)
+>= 6  RAM and the valid bits
+===== ================================================================================
+
+Fold
+~~~~
+
+The partials a fold takes: W4A8, the INT32 result register at stage 4 (WI), all four
+rows; W4A16, at stage 5 (WF), the adder output for the rows of the group's quads and, for
+the other rows, the old values of stage U held two stages with the late forward above.
+The presence of each row (its valid bit, or the presence a forward carries, OR the
+group's product rows) is formed at stage U and travels with the group. Per lane slice
+``ri_acc_fold`` has four ``smul`` cells and four sum adders (one per row: W4A8 folds all
+four rows in one group), ``ri_fp32_add`` with two stages; the FP32 accumulate adders are
+not shared.
+
+``smul`` (``ri_acc_smul``), four parts, each registered:
+
+* A (INT32 only, stage 4): sign and 32-bit magnitude (a 32-bit negate; ``-2^31`` gives
+  ``2^31``).
+* B (stage 5): the partial as sign, significand normalized to bit 31 and exponent. INT32:
+  32-bit leading-zero count (``ri_lzc``) and shift, exponent ``31 - lz``, zero flag.
+  binary32: unpacked (a subnormal is zero of its sign; infinity, NaN), the 24-bit
+  significand placed at bits 31..8. A binary32 partial enters here, so both types
+  leave ``smul`` in the same cycle.
+* C (stage 6): the scale (registered in the slice at the end of stage 5) unpacked (a
+  subnormal is zero of its sign), the exact 32 x 8 significand product (40 bits, in
+  ``[2^38, 2^40)``), the exponent sum, and the special result: NaN for a NaN operand or
+  ``0 * inf``, infinity of the product's sign for an infinite operand otherwise, zero of
+  the product's sign for a zero operand (an INT32 zero is ``+0``, so ``t`` is a zero of
+  the sign of ``s``).
+* D (stage 7): one-bit normalization, RNE on 24 bits (guard bit, sticky OR of the rest),
+  carry into the exponent, overflow to infinity at a biased exponent of 255 or more,
+  flush to zero of the sign below 1 (magnitude below ``2^-126`` after rounding with an
+  unbounded exponent).
+
+Estimated depth at the slow corner: part A a 32-bit increment (about 8 gate levels), B a
+32-bit leading-zero count and a 5-level shifter (about 20), C an 8-row carry-save tree and
+a 40-bit carry-propagate adder (about 20), D a 24-bit increment and the exponent compares
+(about 15). Poison of ``t``: the partial's poison OR ``grp.sc_poison``, delayed with the
+product.
+
+Sum read-modify-write (``ri_acc_fold``), the stages of the BF16 update shifted by five:
+
+======= =====================================================================================
+stage   action (INT4 ``gend`` groups; stage numbers as above, ``U`` = 3)
+======= =====================================================================================
+4       W4A8 partials enter ``smul`` part A; the group's fold fields (bank, entry, presence,
+        ``pg_last``) enter the fold pipeline (every INT4 group does, markers included)
+5  SR   the control reads the sums (upper half, index ``e``) and samples their valid bits;
+        W4A16 partials enter ``smul`` part B; the scale record reaches the slices
+6       sum RAM output of the bank selected, rows replaced by a forwarded sum write,
+        registered; ``smul`` part C
+7       SECDED decode of the present rows (errors reported here), rows replaced by the
+        sum write stage; registered; ``smul`` part D
+8  F1   old sum = sum-adder forward, decoded row or ``+0.0`` (never folded); ``fadd(old,
+        t)`` stage 1, poison = old poison OR poison of ``t``
+9       ``fadd`` stage 2
+10 WS   encode, inject (word 0), write the present rows of the sum; the valid bits of the
+        written sum rows are set; full strobe of a ``pg_last`` INT4 group
+======= =====================================================================================
+
+A row whose partial is not present is not read for an error report and not written: its
+sum keeps its value and encoding. A ``gend`` group with no present row writes nothing.
+
+Sum forwarding, ``G`` at F1 in cycle ``c``, ``H`` a fold of the same entry ``d`` cycles
+earlier (issue distance; both types), rows present in both:
+
+===== ====================== ==========================================================
+``d`` where G is then         how G sees H's sum
+===== ====================== ==========================================================
+1     --                      excluded: the scheduler issues no group of the entry in
+                              the cycle after a ``gend`` group (``a_gend_spacing``
+                              checks that two folds of one entry are never in
+                              consecutive cycles)
+2     F1 (adder input)        sum-adder output loop (H at WS)
+3     7 (decode)              decode register loaded with the write-stage value
+4     6 (RAM output)          RAM output register loaded with the encoded write word
+5     6                       sum last-write register (H wrote in G's read cycle)
+>= 6  --                      the RAM read returns it
+===== ====================== ==========================================================
+
+Newest write first in every case; forwarded sums are clean and report nothing. In
+simulation a shadow copy of every sum row checks the old sum of every present row at F1
+(``a_fwd_shadow_sum``), the partial shadow (``a_fwd_shadow``) knows the emptying, and at
+a ``gend`` group's partial write stage the partials and presence it folds for rows
+without its products are checked against the shadow (``a_fold_shadow``).
+
+Latencies and bank full
+~~~~~~~~~~~~~~~~~~~~~~~
+
+From the port cycle (W4A16: add ``PRE`` = 2; Sensor-hub from the ``qlast`` cycle):
+
+=========================================== =========== ===========
+event                                       W4A8        W4A16
+=========================================== =========== ===========
+partial RAM write or emptying               4           7
+sum RAM write                               10          12
+``o_bank_full`` after a ``pg_last`` group   11          13
+=========================================== =========== ===========
+
+Every INT4 group travels to WS, so the full strobe of the ``pg_last`` group comes after
+every partial and sum write of the pixel group (the last fold's sum write included).
+``o_upd_idle`` covers the fold stages. The control records, at the full strobe, whether
+the bank's pixel group is INT4 (``int4`` per bank: every pixel group has at least one
+group, markers included, and the strobe of an INT4 group comes from the fold stages); a
+drain request for entry ``e`` of an INT4 bank reads physical entry ``e + E/2`` (the sums,
+``+0.0`` for a row never folded; ``e < E/2`` is asserted, ``a_drain_int4``). ``o_drain_*``
+are unchanged.
+
+ECC, errors and injection (INT4)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both words are SECDED words as above. An uncorrectable partial found at stage U-1 is
+reported and used poisoned as for INT8 and BF16. An uncorrectable sum row read at a fold
+(stage 7) is added poisoned, so the new sum is poisoned, its write-back is a clean
+poisoned word, and it is reported as ``ERR_ACC_UE`` with ``addr = bank * acc_entries +
+e + E/2``: the report names the physical entry of the sum word, so the partial and the sum
+of one logical entry are told apart; the word index is ``r * NUM_LANES + p`` as for every
+entry. A drain of an INT4 bank reports the same physical entry. The fold path is the
+report queue's third source (Error report queue). Corrected sum words count on ``o_ce``
+like the others.
+
+Injection targets word 0 of the entry written: an INT4 partial write with products in
+row 0 (a ``gend`` group's emptying writes no word and takes no injection) or a sum write
+of row 0 (physical entry ``e + E/2``). A sum write and a partial write in one cycle (of two
+groups) take one injection: the sum write's.
+
+Area
+~~~~
+
+Per lane slice: four ``smul`` cells (a 32 x 8 multiplier, a 32-bit negate, leading-zero
+count and shifter each) and four two-stage binary32 adders, the fold's entry-wide
+registers (sum RAM output 160, decode 132, last-write 160, adder poison and ``t`` poison
+about 12 bits, the scale record 65), the binary32 partial hold registers (2 x 132) and
+the presence bits. Control: the fold fields and scale record of stages 1 to 5 (5 x 71
+bits) and the scale record in the BF16 delay line (2 x 65 bits).
+
+Storage: each bank row is now two macros of half depth. Vision-inference: 16 arrays of
+640 x 64 (each ten ``fakeregfile_64x64``) in place of 8 arrays of 640 x 128 (each ten
+``fakeregfile_128x64``): 160 macros in place of 80. Sensor-hub: 16 arrays of 160 x 16 =
+2,560 bits, below the wrapper's 4,096-bit macro threshold (``ri_ram_1r1w``
+``MACRO_MIN_BITS``, and below the flow's ``SYNTH_MEMORY_MAX_BITS`` guard of the same
+value, so synthesis accepts them), so they become flip-flop arrays: 24 macros become 0
+and 40,960 storage flip-flops (with their write decode and read selects) are added to the
+part of the unit outside the lane slices. This is a weakness of this change for the
+Sensor-hub layout (the rest around the slices was 5,338 cells); keeping macros needs a
+wrapper option that forces the macro tiling for a small array, which is outside this
+unit's files. No synthesis was run on this RTL.
+
 ECC and injection
 -----------------
 
@@ -294,19 +517,21 @@ write-back of an update stores it as a clean poisoned word, so it is not reporte
 Error report queue
 ~~~~~~~~~~~~~~~~~~
 
-``o_err`` carries one report per cycle, and the update and drain paths can each produce
-one per cycle. ``ri_acc_errq`` orders them: the oldest queued report first, then the
-update path, then the drain path. The first leaves on ``o_err`` (registered), the others
-enter a queue of 8 entries. A report without contention therefore leaves one cycle after
+``o_err`` carries one report per cycle, and the update path (partial words, stage U-1),
+the INT4 fold (sum words, stage 7) and the drain path can each produce one per cycle.
+``ri_acc_errq`` orders them: the oldest queued report first, then the update path, the
+fold, the drain path. The first leaves on ``o_err`` (registered), the others enter a
+queue of 8 entries (up to three a cycle). A report without contention therefore leaves one cycle after
 its decode stage; a queued report waits one cycle per older report. No report loses its
 address or detail while the queue has room: with the queue, the update path and the drain
 path all holding a report in one cycle, the queued one leaves and the two new ones are
 queued. The queue fills only when both paths find uncorrectable entries in more than 8
-cycles of a short window (at most two reports enter and one leaves per cycle); a report
-that finds it full is dropped (only a drain-path report can be: the update report of the
-cycle always has the room the leaving report frees), and the newest report kept in that
-cycle carries ``info[16]`` = 1, the lost flag: one or more later accumulator reports were
-dropped. The data of a dropped report is still returned poisoned. A flush does not clear
+cycles of a short window (at most three reports enter and one leaves per cycle); a report
+that finds it full is dropped (the reports dropped are the last of their cycle in the
+order above: the update report of the cycle always has the room the leaving report frees;
+with INT4 a fold report behind it in a cycle with a full queue can be dropped as well as a
+drain report), and the newest report kept in that cycle carries ``info[16]`` = 1, the lost
+flag: one or more later accumulator reports were dropped. The data of a dropped report is still returned poisoned. A flush does not clear
 the queue (the words were read before the flush); ``o_idle`` is low while it holds a
 report.
 
@@ -336,10 +561,13 @@ Banks and the barrier
 ---------------------
 
 Two banks of ``acc_entries(CFG)`` entries (128 Vision-inference, 32 Sensor-hub), each
-made of four ``ri_ram_1r1w`` macros, one per accumulator row, ``NUM_LANES * 40`` bits wide
-(640 x 128 and 160 x 32), each with its own write enable. The read port of a bank serves
-either the update pipeline or the drain port; the bank barrier guarantees they never
-address the same bank in one cycle (asserted in ``ri_acc_mem``). A bank's row valid bits
+made of eight ``ri_ram_1r1w`` arrays, two per accumulator row (the lower and upper half
+of the entries, INT4 layers), ``NUM_LANES * 40`` bits wide (640 x 64 and 160 x 16), each
+with its own write enable. A half's read port serves the update pipeline, the INT4 sum
+read (upper half) or the drain port; the bank barrier guarantees the drain never
+addresses a bank the update path reads in the same cycle, and INT4 partials stay in the
+lower half (asserted in ``ri_acc_mem``: at most one read of a half per cycle, no partial
+and sum write to one half in a cycle). A bank's row valid bits
 (flops) and full flag clear on ``i_bank_release`` of that bank.
 
 Drain port
@@ -356,6 +584,9 @@ t+3          ``o_drain_valid``, data and poison (``ACC_DRAIN_LAT`` = 3)
 
 A drained bank is full, so no write can be in flight to it and the drain needs no
 forwarding. One request per cycle may be issued. The data of a BF16 entry is binary32.
+The request's entry is the physical one for INT8 and BF16 banks; for an INT4 bank entry
+``e`` reads physical ``e + E/2``, the running sums (binary32, ``+0.0`` where never
+folded).
 
 Flush and idle
 --------------
@@ -405,7 +636,13 @@ decode register                         an update at U-1                2,112 / 
 INT32 result register                   an INT8 update at U             2,112 / 528
 last-write register                     a write                         2,560 / 640
 FP32 accumulate adders                  a BF16 update at U or U+1       32 adders / 4
-row valid bits                          reset, flush, write or release  1,024 / 256
+binary32 partial hold (INT4)            a W4A16 ``gend`` group at U     4,224 / 1,056
+                                        or WI
+sum RAM output, decode, last-write      a fold in the stage (a sum      7,232 / 1,808
+registers (INT4)                        write)
+sum adders (INT4)                       a fold at F1 or F1+1            64 adders / 16
+row valid bits                          reset, flush, write, emptying,  1,024 / 256
+                                        sum write or release
 drain RAM output and output registers   a drain in the stage            4,672 / 1,168
 ======================================= =============================== =====================
 
@@ -414,6 +651,16 @@ stay on ``i_clk``.
 
 Assertions
 ----------
+
+INT4: two folds of one (bank, entry) never in consecutive cycles (``a_gend_spacing``);
+INT4 entries below ``E/2``, drains of an INT4 bank below ``E/2`` (``a_drain_int4``); the
+partial and sum writes of a cycle in different halves (``a_wr_halves``, and per half in
+``ri_acc_mem``); one reader per RAM half and cycle; no release with a fold in flight; the
+shadow checks of both words (``a_fwd_shadow``, ``a_fold_shadow``,
+``a_fwd_shadow_sum``); the ``smul`` product normalized (``a_norm``); every lane slice's
+sum write, emptying and INT4 full strobe in step with slice 0 (``a_lane_same``). Cover
+properties count the emptied-partial forward, the late forward and each sum forwarding
+path.
 
 Group information aligned with the products (``i_grp_valid == i_valid``) and with the
 row sums and quad sums at stage U (``a_sum_align``, ``a_fsum_align``); no group for a full
@@ -432,13 +679,14 @@ a drop only with a full queue, no update-path report dropped, and a reference qu
 simulation that checks every report leaves in order with its address and detail; cover
 properties count the cycles with two and with three reports, drops and parity errors.
 
-The unit testbench's INT8 tests run with these assertions on. No committed test drives
-BF16 groups, the report queue beyond two reports in a cycle, or FIFO injection yet.
+The unit testbench's tests (INT8, BF16, INT4) run with these assertions on. No committed
+test drives the report queue beyond two reports in a cycle or FIFO injection.
 
 Synthesis
 ---------
 
-Sensor-hub, ``syn/run_synth.sh`` (ASAP7, 400 MHz, this RTL unless stated):
+Sensor-hub, ``syn/run_synth.sh`` (ASAP7, 400 MHz), on the RTL before the INT4 layers
+(not rerun after them: see INT4 layers, Area, for the expected storage change):
 
 ================================ ========= ======= ================ ======================
 run                              cells     macros  worst setup (ps) register to register

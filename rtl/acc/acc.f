@@ -3,9 +3,11 @@ rtl/acc/ri_acc_fadd_pt.sv
 rtl/acc/ri_acc_bgrp.sv
 rtl/acc/ri_acc_bred.sv
 rtl/acc/ri_acc_facc.sv
+rtl/acc/ri_acc_smul.sv
 rtl/acc/ri_acc_ecc_dec.sv
 rtl/acc/ri_acc_mem.sv
 rtl/acc/ri_acc_rmw.sv
+rtl/acc/ri_acc_fold.sv
 rtl/acc/ri_acc_drain.sv
 rtl/acc/ri_acc_errq.sv
 rtl/acc/ri_acc_ctl.sv

@@ -1,13 +1,13 @@
-// ri_acc_drain: accumulator drain path of one lane slice. A request (bank, entry) in
-// cycle t reads the entry's RAMs in t (the caller addresses them, and looks up the entry's
-// row valid bits, i_ev); the RAM output is registered in t + 1, SECDED-decoded and registered
-// again in t + 2, and presented on o_drain_* in t + ACC_DRAIN_LAT (3). A row whose
-// valid bit is clear (never written since allocation) returns zero, unpoisoned, and
-// reports no error. An uncorrectable
-// word is returned poisoned. The drained bank is full, so no write can be in flight to
-// it and no forwarding is needed (the read-modify-write pipeline asserts the barrier).
-// No handshake: one request per cycle may be issued. The entry-wide registers run on
-// clocks gated by their stage valid (ri_clk_gate).
+// ri_acc_drain: accumulator drain path of one lane slice. A request (bank, physical
+// entry: e + E/2 for the sums of an INT4 bank) in cycle t reads the entry's RAMs in t (the
+// caller addresses them and looks up the entry's row valid bits, i_ev); the RAM output of
+// the entry's half is registered in t + 1, SECDED-decoded and registered again in t + 2,
+// and presented on o_drain_* in t + ACC_DRAIN_LAT (3). A row whose valid bit is clear
+// (never written since allocation) returns zero, unpoisoned, and reports no error. An
+// uncorrectable word is returned poisoned. The drained bank is full, so no write can be
+// in flight to it and no forwarding is needed (the read-modify-write pipeline asserts the
+// barrier). No handshake: one request per cycle may be issued. The entry-wide registers
+// run on clocks gated by their stage valid (ri_clk_gate).
 module ri_acc_drain
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -21,29 +21,29 @@ module ri_acc_drain
     localparam int unsigned NW     = R * CFG.NUM_LANES,
     localparam int unsigned CNT_W  = $clog2(NW + 1)
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_test_en,       // clock-gate test enable
-    input  logic                                         i_flush,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_en,  // clock-gate test enable
+    input logic i_flush,
     // request (cycle t)
-    input  logic                                         i_drain_valid,
-    input  logic                                         i_drain_bank,
-    input  logic [     EW-1:0]                           i_drain_entry,
-    input  logic [      R-1:0]                           i_ev,            // row valid bits
+    input logic i_drain_valid,
+    input logic i_drain_bank,
+    input logic [EW-1:0] i_drain_entry,
+    input logic [R-1:0] i_ev,  // row valid bits
     // storage (read in cycle t by the caller)
-    input  logic [        1:0][R-1:0][L-1:0][CODE_W-1:0] i_rdata,
+    input logic [1:0][1:0][R-1:0][L-1:0][CODE_W-1:0] i_rdata,  // [bank][half]
     // response (cycle t + 3)
-    output logic                                         o_drain_valid,
-    output logic [      R-1:0][L-1:0][ 31:0]             o_drain_data,
-    output logic [      R-1:0][L-1:0]                    o_drain_poison,
+    output logic o_drain_valid,
+    output logic [R-1:0][L-1:0][31:0] o_drain_data,
+    output logic [R-1:0][L-1:0] o_drain_poison,
     // read errors (cycle t + 2)
-    output logic [  CNT_W-1:0]                           o_ce_cnt,
-    output logic                                         o_ue,
-    output logic [        7:0]                           o_ue_idx,
-    output logic [ACC_CHK-1:0]                           o_ue_syn,
-    output logic                                         o_ue_bank,
-    output logic [     EW-1:0]                           o_ue_entry,
-    output logic                                         o_busy
+    output logic [CNT_W-1:0] o_ce_cnt,
+    output logic o_ue,
+    output logic [7:0] o_ue_idx,
+    output logic [ACC_CHK-1:0] o_ue_syn,
+    output logic o_ue_bank,
+    output logic [EW-1:0] o_ue_entry,
+    output logic o_busy
 );
 
   localparam int unsigned PW = ACC_DW + 1;
@@ -92,7 +92,7 @@ module ri_acc_drain
 
   always_ff @(posedge rdq_gclk) begin
     if (v_r[0]) begin
-      rdq_r <= i_rdata[bank_r[0]];
+      rdq_r <= i_rdata[bank_r[0]][entry_r[0][EW-1]];
     end
   end
 

@@ -1,10 +1,11 @@
-// ri_acc_errq: uncorrectable-error report queue of the accumulator. The update and the
-// drain path can each find an uncorrectable entry in a cycle; o_err carries one report
-// per cycle. Order: the oldest queued report, then the update path, then the drain path;
-// the first leaves on o_err (registered), the others enter the queue (DEPTH entries). A
-// report without contention therefore leaves one cycle after its decode stage. A report
-// that finds the queue full is dropped, and the newest report kept in that cycle carries
-// the lost flag (info[16]): one or more later accumulator reports were dropped.
+// ri_acc_errq: uncorrectable-error report queue of the accumulator. The update path
+// (partial words), the INT4 fold (sum words) and the drain path can each find an
+// uncorrectable entry in a cycle; o_err carries one report per cycle. Order: the oldest
+// queued report, then the update path, the fold, the drain path; the first leaves on
+// o_err (registered), the others enter the queue (DEPTH entries). A report without
+// contention therefore leaves one cycle after its decode stage. A report that finds the
+// queue full is dropped, and the newest report kept in that cycle carries the lost flag
+// (info[16]): one or more later accumulator reports were dropped.
 // The queue is internal FIFO ACC_FIFO_ERRQ (FID_ACC_ERRQ): every entry is one control field
 // with an even parity bit; INJ_FIFO naming FID_ACC_ERRQ (either field value) flips the
 // stored parity of the next write (every write with inj_every). A report read with bad
@@ -35,6 +36,11 @@ module ri_acc_errq
     input  logic     [     EW-1:0] i_upd_entry,
     input  logic     [ACC_CHK-1:0] i_upd_syn,
     input  logic     [        7:0] i_upd_idx,
+    input  logic                   i_sum_v,
+    input  logic                   i_sum_bank,
+    input  logic     [     EW-1:0] i_sum_entry,
+    input  logic     [ACC_CHK-1:0] i_sum_syn,
+    input  logic     [        7:0] i_sum_idx,
     input  logic                   i_drn_v,
     input  logic                   i_drn_bank,
     input  logic     [     EW-1:0] i_drn_entry,
@@ -49,6 +55,7 @@ module ri_acc_errq
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned LOST_BIT = 16;  // info bit of the lost flag
+  localparam int unsigned NIN = 3;  // report sources
 
   typedef struct packed {
     logic               drn;    // found by the drain path
@@ -70,63 +77,91 @@ module ri_acc_errq
   logic [PTR_W-1:0] head_r;
   logic [CNT_W-1:0] cnt_r;
 
-  rpt_t             upd;
-  rpt_t             drn;
+  rpt_t [  NIN-1:0] cand;  // this cycle's reports, in order
+  logic [  NIN-1:0] cand_v;
 
-  assign upd = '{drn: 1'b0, bank: i_upd_bank, entry: i_upd_entry, syn: i_upd_syn, idx: i_upd_idx};
-  assign drn = '{drn: 1'b1, bank: i_drn_bank, entry: i_drn_entry, syn: i_drn_syn, idx: i_drn_idx};
+  assign cand[0] = '{
+          drn: 1'b0,
+          bank: i_upd_bank,
+          entry: i_upd_entry,
+          syn: i_upd_syn,
+          idx: i_upd_idx
+      };
+  assign cand[1] = '{
+          drn: 1'b0,
+          bank: i_sum_bank,
+          entry: i_sum_entry,
+          syn: i_sum_syn,
+          idx: i_sum_idx
+      };
+  assign cand[2] = '{
+          drn: 1'b1,
+          bank: i_drn_bank,
+          entry: i_drn_entry,
+          syn: i_drn_syn,
+          idx: i_drn_idx
+      };
+  assign cand_v = {i_drn_v, i_sum_v, i_upd_v};
 
   // ------------------------------------------------------------ selection
-  logic       h_v;  // a queued report leaves this cycle
-  ent_t       h;
-  logic       h_bad;  // its parity fails
-  logic       out_v;
-  ent_t       out;
-  logic [1:0] push_v;  // reports that enter the queue, in age order
-  rpt_t [1:0] push;
-  logic [1:0] keep;  // ... that find room
-  logic [1:0] lost;  // lost flag of each pushed entry
-  logic       drop;  // a report finds the queue full
+  logic           h_v;  // a queued report leaves this cycle
+  ent_t           h;
+  logic           h_bad;  // its parity fails
+  logic           out_v;
+  ent_t           out;
+  logic [NIN-1:0] push_v;  // reports that enter the queue, in order (a prefix)
+  rpt_t [NIN-1:0] push;
+  logic [NIN-1:0] keep;  // ... that find room (a prefix of push_v)
+  logic [NIN-1:0] lost;  // lost flag of each pushed entry
+  logic           drop;  // a report finds the queue full
 
   assign h_v   = (cnt_r != '0);
   assign h     = q_r[head_r];
   assign h_bad = h_v && ((^h) != qpar_r[head_r]);
 
+  // The queue head leaves first; otherwise the first report of the cycle. The others are
+  // packed, in order, into the pushes.
   always_comb begin
+    logic                     taken;
+    logic [$clog2(NIN+1)-1:0] n;
     out    = '0;
-    out_v  = 1'b1;
+    out_v  = h_v;
     push_v = '0;
     push   = '0;
+    taken  = h_v;
+    n      = '0;
     if (h_v) begin
-      out     = h;
-      push_v  = {i_drn_v, i_upd_v};
-      push[0] = upd;
-      push[1] = drn;
-      if (!i_upd_v) begin
-        push_v  = {1'b0, i_drn_v};
-        push[0] = drn;
+      out = h;
+    end
+    for (int unsigned k = 0; k < NIN; k++) begin
+      if (cand_v[k]) begin
+        if (!taken) begin
+          out.rpt = cand[k];
+          out_v   = 1'b1;
+          taken   = 1'b1;
+        end else begin
+          push[n]   = cand[k];
+          push_v[n] = 1'b1;
+          n         = n + 1'b1;
+        end
       end
-    end else if (i_upd_v) begin
-      out.rpt   = upd;
-      push_v[0] = i_drn_v;
-      push[0]   = drn;
-    end else begin
-      out.rpt = drn;
-      out_v   = i_drn_v;
     end
   end
 
   // Room: the entry that leaves frees its slot in the same cycle.
   always_comb begin
     logic [CNT_W:0] room;
-    room    = (CNT_W + 1)'(DEPTH) - (CNT_W + 1)'(cnt_r) + (CNT_W + 1)'(h_v);
-    keep[0] = push_v[0] && (room >= (CNT_W + 1)'(1));
-    keep[1] = push_v[1] && (room >= (CNT_W + 1)'(2));
-    drop    = (push_v[0] && !keep[0]) || (push_v[1] && !keep[1]);
+    room = (CNT_W + 1)'(DEPTH) - (CNT_W + 1)'(cnt_r) + (CNT_W + 1)'(h_v);
+    drop = 1'b0;
+    for (int unsigned k = 0; k < NIN; k++) begin
+      keep[k] = push_v[k] && (room >= (CNT_W + 1)'(k + 1));
+      drop    = drop || (push_v[k] && !keep[k]);
+    end
     // The newest kept entry of the cycle carries the flag. A drop needs a full queue,
     // which always has an entry leaving, so the first push is kept.
-    lost[0] = drop && !keep[1];
-    lost[1] = 1'b0;
+    for (int unsigned k = 0; k < NIN; k++) begin
+      lost[k] = drop && keep[k] && ((k == NIN - 1) || !keep[(k+1)%NIN]);
+    end
   end
 
   // ------------------------------------------------------------ injection
@@ -152,15 +187,13 @@ module ri_acc_errq
   assign o_inj_done = inj_done_r;
 
   // ------------------------------------------------------------ queue
-  logic [PTR_W-1:0] wp0;
-  logic [PTR_W-1:0] wp1;
-  ent_t             w0;
-  ent_t             w1;
+  logic [NIN-1:0][PTR_W-1:0] wp;
+  ent_t [NIN-1:0]            wq;
 
-  assign wp0 = head_r + PTR_W'(cnt_r);
-  assign wp1 = wp0 + PTR_W'(1);
-  assign w0  = '{lost: lost[0], rpt: push[0]};
-  assign w1  = '{lost: lost[1], rpt: push[1]};
+  for (genvar k = 0; k < NIN; k++) begin : g_wp
+    assign wp[k] = head_r + PTR_W'(cnt_r) + PTR_W'(k);
+    assign wq[k] = '{lost: lost[k], rpt: push[k]};
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -168,18 +201,16 @@ module ri_acc_errq
       cnt_r  <= '0;
     end else begin
       head_r <= head_r + PTR_W'(h_v);
-      cnt_r  <= cnt_r - CNT_W'(h_v) + CNT_W'(keep[0]) + CNT_W'(keep[1]);
+      cnt_r  <= cnt_r - CNT_W'(h_v) + CNT_W'($countones(keep));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (keep[0]) begin
-      q_r[wp0]    <= w0;
-      qpar_r[wp0] <= (^w0) ^ inj_apply;
-    end
-    if (keep[1]) begin
-      q_r[wp1]    <= w1;
-      qpar_r[wp1] <= ^w1;
+    for (int unsigned k = 0; k < NIN; k++) begin
+      if (keep[k]) begin
+        q_r[wp[k]]    <= wq[k];
+        qpar_r[wp[k]] <= (^wq[k]) ^ ((k == 0) && inj_apply);
+      end
     end
   end
 
@@ -230,21 +261,24 @@ module ri_acc_errq
   end
 
 `ifndef SYNTHESIS
-  // Reference queue: every report not dropped leaves in arrival order (update before
-  // drain within a cycle), with its address and detail; only a drain-path report can be
-  // dropped (a_upd_kept), so the reference drops exactly the reports the queue drops.
+  // Reference queue: every report not dropped leaves in arrival order (update, fold,
+  // drain within a cycle), with its address and detail; the reports dropped are the last
+  // of their cycle (the first always has room), so the reference keeps the first
+  // (reports of the cycle - reports dropped) of them.
   rpt_t sva_q   [$];
   rpt_t sva_exp;
+  int   sva_n;
   /* verilator lint_off BLKSEQ */
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       sva_q.delete();
     end else begin
-      if (i_upd_v) begin
-        sva_q.push_back(upd);
-      end
-      if (i_drn_v && !drop) begin
-        sva_q.push_back(drn);
+      sva_n = $countones(cand_v) - $countones(push_v & ~keep);
+      for (int k = 0; k < NIN; k++) begin
+        if (cand_v[k] && sva_n > 0) begin
+          sva_q.push_back(cand[k]);
+          sva_n--;
+        end
       end
       if (out_v) begin
         sva_exp = sva_q.pop_front();
@@ -267,6 +301,8 @@ module ri_acc_errq
   else $error("ri_acc_errq: update-path report dropped");
   c_both :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_v && i_drn_v);
+  c_sum :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_sum_v);
   c_three :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) h_v && i_upd_v && i_drn_v);
   c_drop :

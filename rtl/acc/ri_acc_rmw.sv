@@ -1,20 +1,20 @@
 // ri_acc_rmw: accumulator read-modify-write pipeline of one lane slice (its lanes' words
 // in every row of the entry) with forwarding and error injection. One group enters per
-// cycle, never stalled. The control (ri_acc_ctl) gives the group at stage 0 (INT8 in its
-// port cycle, BF16 PRE = BRED_LAT - U cycles later), reads the RAMs and looks up the
-// entry's row valid bits, taken at U-2. U = 3:
-//   U-3  RAM read of the group's entry; U-2  RAM output, rows replaced by a forwarded
-//   write word, registered; U-1  SECDED decode, rows replaced by the write-stage value;
-//   U    INT32 old + row sums (one forwarding mux, one adder), FP32 fadd stage 1;
-//   U+1  INT32 write stage WI, FP32 fadd stage 2;  U+2  FP32 write stage WF
-// The write stage encodes, injects and writes the group's rows (all rows for INT8, the
-// rows of its quads for BF16); o_we, o_wbank, o_wentry and o_wfull (pg_last) let the
-// control set valid bits and the full flag. Forwarding is per row, newest write first:
-// INT32 from the adder loop (distance 1), the write stage at U-1 and U-2, the last-write
-// register at U-2; FP32 from the adder output into its input (distance 2), then the same
-// paths one cycle later. The scheduler keeps two quad sums of one (entry, row) two cycles
-// apart (asserted). INT8 and BF16 groups never share the pipeline (a command starts only
-// with the update path empty; asserted), so the two write stages share the write port.
+// cycle, never stalled; the control (ri_acc_ctl) gives it at stage 0, reads the RAMs and
+// looks up the entry's row valid bits, taken at U-2. U = 3:
+//   U-3 RAM read; U-2 RAM output (the entry's half), rows replaced by a forwarded write,
+//   registered; U-1 SECDED decode, rows replaced by the write-stage value; U INT32 old +
+//   row sums (one forwarding mux, one adder), FP32 fadd stage 1; U+1 INT32 write WI,
+//   FP32 fadd stage 2; U+2 FP32 write WF.
+// The write stage encodes, injects and writes the group's rows; o_we, o_wclr, o_wbank,
+// o_wentry and o_wfull let the control set or clear valid bits and the full flag.
+// Forwarding per row, newest write first: INT32 adder loop (distance 1), FP32 adder output
+// (distance 2), the write stage at U-1 and U-2, the last-write register at U-2. INT4
+// layers: the words here are the group partials; a gend group reads all rows, empties
+// them at its write stage (forwarded as empty, no RAM write) and hands its partials and
+// their presence to the fold (ri_acc_fold: INT32 at stage 4, binary32 at stage 5, with a
+// late forward of a BF16 write one cycle ahead). FP32 spacing and one operand type and
+// layer kind in the pipeline are asserted, so the write stages share the write port.
 // Latency: write WI (INT8) or WF + PRE (BF16) cycles after the port cycle. No handshake.
 // The entry-wide stage registers run on gated clocks (ri_clk_gate).
 module ri_acc_rmw
@@ -47,7 +47,9 @@ module ri_acc_rmw
     input logic [EW-1:0] i_s0_entry,
     input logic i_s0_pg_last,
     input logic i_s0_fp,  // BF16 group
-    input logic [R-1:0] i_s0_rmask,  // rows written (all rows for INT8)
+    input logic i_s0_int4,  // INT4 layer: partial words, folded at gend
+    input logic i_s0_gend,  // INT4 gend group: folds and empties the entry's partials
+    input logic [R-1:0] i_s0_rmask,  // rows with products (INT8: all, marker: none)
     input logic [R-1:0] i_s0_ev,  // row valid bits of its entry (before this cycle's write)
     // INT8 row sums (RED_LAT cycles after the port cycle)
     input logic i_sum_valid,
@@ -58,12 +60,26 @@ module ri_acc_rmw
     input logic [R-1:0][L-1:0][31:0] i_fsum,
     input logic [R-1:0][L-1:0] i_fsum_poison,
     // storage
-    input logic [1:0][R-1:0][L-1:0][CODE_W-1:0] i_rdata,
+    input logic [1:0][1:0][R-1:0][L-1:0][CODE_W-1:0] i_rdata,  // [bank][half]
     output logic [R-1:0] o_we,  // per accumulator row
+    output logic o_wclr,  // INT4 gend: the entry's partials become empty
     output logic o_wbank,
     output logic [EW-1:0] o_wentry,
     output logic o_wfull,  // the write completes its bank (pg_last group or marker)
     output logic [R-1:0][L-1:0][CODE_W-1:0] o_wdata,
+    // INT4 group at stage 4 and its partials (ri_acc_fold)
+    output logic o_f4_vld,
+    output logic o_f4_fold,
+    output logic o_f4_fp,
+    output logic o_f4_bank,
+    output logic [EW-2:0] o_f4_entry,
+    output logic o_f4_pg_last,
+    output logic [R-1:0] o_f4_pres,
+    output logic [R-1:0][L-1:0][ACC_DW:0] o_p_int,  // stage 4
+    output logic [R-1:0][L-1:0][ACC_DW:0] o_p_fp,  // stage 5
+    // injection into the sum write of the same cycle (ri_acc_fold)
+    input logic i_srow0,
+    output logic o_sinj,
     // bank release (assertions and the shadow model only)
     /* verilator lint_off UNUSEDSIGNAL */
     input logic i_bank_release,
@@ -106,7 +122,9 @@ module ri_acc_rmw
     adr_t   adr;
     logic   pg_last;
     logic   fp;     // BF16 group: FP32 accumulate, write at WF
-    rmask_t rmask;  // rows written
+    logic   int4;   // INT4 layer
+    logic   gend;   // INT4 gend: reads and empties every partial row
+    rmask_t rmask;  // rows with products
   } fld_t;
 
   logic [WF:0] vld;  // stage holds a group (update or marker)
@@ -124,6 +142,8 @@ module ri_acc_rmw
   assign fld[0].adr.entry = i_s0_entry;
   assign fld[0].pg_last   = i_s0_pg_last;
   assign fld[0].fp        = i_s0_fp;
+  assign fld[0].int4      = i_s0_int4;
+  assign fld[0].gend      = i_s0_gend;
   assign fld[0].rmask     = i_s0_rmask;
   assign vld[WF:1]        = vld_r;
   assign upd[WF:1]        = upd_r;
@@ -151,11 +171,17 @@ module ri_acc_rmw
     end
   end
 
-  // Rows of the same entry that both stages update (pg_last and fp are not compared).
   /* verilator lint_off UNUSEDSIGNAL */
+  // Partial rows a group reads and writes: its product rows, every row for a gend group
+  // (it folds all and empties all).
+  function automatic rmask_t pmask(input fld_t a);
+    return a.gend ? '1 : a.rmask;
+  endfunction
+
+  // Rows of the same entry that both stages use (pg_last and fp are not compared).
   function automatic rmask_t rows_match(input logic ua, input fld_t a, input logic ub,
                                         input fld_t b);
-    return (ua && ub && (a.adr == b.adr)) ? (a.rmask & b.rmask) : '0;
+    return (ua && ub && (a.adr == b.adr)) ? (pmask(a) & pmask(b)) : '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -220,12 +246,20 @@ module ri_acc_rmw
   logic   w_upd;  // the write stage writes rows of its entry
   rmask_t w_mask;
   logic   w_pg_last;  // the write stage completes its bank
+  logic   w_gend;  // the write stage empties the entry's partials (INT4 gend)
+  logic   w_pres;  // the rows it writes hold a value afterwards
+  rmask_t w_ram;  // rows written to the RAM
 
-  assign w_fp      = vld[WF] && fld[WF].fp;
-  assign w_fld     = w_fp ? fld[WF] : fld[WI];
-  assign w_upd     = w_fp ? upd[WF] : (upd[WI] && !fld[WI].fp);
-  assign w_mask    = w_upd ? w_fld.rmask : '0;
-  assign w_pg_last = w_fp ? fld[WF].pg_last : (vld[WI] && !fld[WI].fp && fld[WI].pg_last);
+  assign w_fp = vld[WF] && fld[WF].fp;
+  assign w_fld = w_fp ? fld[WF] : fld[WI];
+  assign w_upd = w_fp ? upd[WF] : (upd[WI] && !fld[WI].fp);
+  assign w_mask = w_upd ? pmask(w_fld) : '0;
+  assign w_gend = w_upd && w_fld.gend;
+  assign w_pres = !w_fld.gend;
+  assign w_ram = (w_upd && !w_fld.gend) ? w_fld.rmask : '0;
+  // An INT4 group completes its bank at the sum write stage (ri_acc_fold).
+  assign w_pg_last = !w_fld.int4 &&
+      (w_fp ? fld[WF].pg_last : (vld[WI] && !fld[WI].fp && fld[WI].pg_last));
 
   // ------------------------------------------------------------ stage RS: RAM read
   rmask_t ev2_r;  // stage U-2: row valid bits sampled at the read
@@ -240,22 +274,25 @@ module ri_acc_rmw
   entry_t wb_r;  // stage WI: INT32 result
   entry_t fnew;  // stage WF: FP32 result (adder output)
   entry_t w_val;  // value of the write stage
+  entry_t w_valf;  // value it leaves in the rows it writes: zero (empty) for a gend group
   code_t  wcode;  // encoded, before injection
   code_t  wl_code_r;  // last cycle's written code words
   logic   wl_vld_r;
   fld_t   wl_fld_r;
+  logic   wl_pres_r;
 
-  assign w_val = w_fp ? fnew : wb_r;
+  assign w_val  = w_fp ? fnew : wb_r;
+  assign w_valf = w_gend ? '0 : w_val;
 
   for (genvar w = 0; w < NW; w++) begin : g_enc
     logic [ACC_CHK-1:0] chk;
     ri_secded_enc #(
         .DW(PW)
     ) u_enc (
-        .i_data (w_val[w/L][w%L]),
+        .i_data (w_valf[w/L][w%L]),
         .o_check(chk)
     );
-    assign wcode[w/L][w%L] = {chk, w_val[w/L][w%L]};
+    assign wcode[w/L][w%L] = {chk, w_valf[w/L][w%L]};
   end
 
   // ------------------------------------------------------------ stage U-2: RAM output
@@ -264,6 +301,7 @@ module ri_acc_rmw
   rmask_t rdq_fwd_nxt;
   rmask_t rdq_fwd_r;  // row came from a forwarded write (clean, bypass errors)
   rmask_t rdq_ev_r;  // row holds a valid value
+  rmask_t rdq_ev_nxt;
   rmask_t m_w2;  // the write stage writes these rows of this group's entry now
   rmask_t m_l2;  // the write of the read cycle, which the RAM missed
 
@@ -273,14 +311,17 @@ module ri_acc_rmw
   // The newest write wins: this cycle's write over the one of the read cycle.
   always_comb begin
     for (int unsigned r = 0; r < R; r++) begin
-      rdq_nxt[r]     = i_rdata[fld[S2].adr.bank][r];
+      rdq_nxt[r]     = i_rdata[fld[S2].adr.bank][fld[S2].adr.entry[EW-1]][r];
       rdq_fwd_nxt[r] = 1'b0;
+      rdq_ev_nxt[r]  = ev2_r[r];
       if (m_w2[r]) begin
         rdq_nxt[r]     = wcode[r];
         rdq_fwd_nxt[r] = 1'b1;
+        rdq_ev_nxt[r]  = w_pres;
       end else if (m_l2[r]) begin
         rdq_nxt[r]     = wl_code_r[r];
         rdq_fwd_nxt[r] = 1'b1;
+        rdq_ev_nxt[r]  = wl_pres_r;
       end
     end
   end
@@ -297,7 +338,7 @@ module ri_acc_rmw
     if (upd[S2]) begin
       rdq_r     <= rdq_nxt;
       rdq_fwd_r <= rdq_fwd_nxt;
-      rdq_ev_r  <= ev2_r | rdq_fwd_nxt;
+      rdq_ev_r  <= rdq_ev_nxt;
     end
   end
 
@@ -316,11 +357,12 @@ module ri_acc_rmw
   // A RAM row that a forwarded value replaces is not used, so its errors are not
   // reported: replaced now by the write stage (m_w1) or in the next cycle by an adder
   // loop (m_u1, m_f1: the compares that set m1_r and m2_r). Rows a BF16 group does not
-  // update are not used either; their errors are reported when the entry is drained.
+  // update are not used either (an INT4 gend group uses every row: it folds them); their
+  // errors are reported when the entry is drained.
   assign m_w1   = rows_match(w_upd, w_fld, upd[S1], fld[S1]);
   assign m_u1   = rows_match(upd[S1], fld[S1], upd[U], fld[U]);
   assign m_f1   = rows_match(upd[S1], fld[S1], upd[WI] && fld[WI].fp, fld[WI]);
-  assign dec_en = (upd[S1] ? fld[S1].rmask : '0) & rdq_ev_r & ~rdq_fwd_r & ~m_w1 & ~m_u1 & ~m_f1;
+  assign dec_en = (upd[S1] ? pmask(fld[S1]) : '0) & rdq_ev_r & ~rdq_fwd_r & ~m_w1 & ~m_u1 & ~m_f1;
 
   ri_acc_ecc_dec #(
       .CFG(CFG)
@@ -339,7 +381,7 @@ module ri_acc_rmw
 
   always_comb begin
     for (int unsigned r = 0; r < R; r++) begin
-      dec_nxt[r] = m_w1[r] ? w_val[r] : dec_word[r];
+      dec_nxt[r] = m_w1[r] ? w_valf[r] : dec_word[r];
     end
   end
 
@@ -354,23 +396,33 @@ module ri_acc_rmw
   always_ff @(posedge dec_gclk) begin
     if (upd[S1]) begin
       dec_r    <= dec_nxt;
-      dec_ev_r <= rdq_ev_r | m_w1;
+      dec_ev_r <= (rdq_ev_r & ~m_w1) | (m_w1 & {R{w_pres}});
       ue_u_r   <= ue_nxt;
     end
   end
 
   // Adder-loop selects for stage U, resolved one cycle early from registered fields:
   // INT32 takes the group now at U (at WI next cycle), FP32 the group now in adder stage
-  // 2 (at WF next cycle, its result on the adder output).
+  // 2 (at WF next cycle, its result on the adder output). A gend group ahead leaves the
+  // rows empty (m1z). A BF16 group one cycle ahead updates rows this (gend) group only
+  // folds: present, their value is taken at WI from its write (m1f, the late forward).
   rmask_t m1_r;
+  rmask_t m1z_r;
+  rmask_t m1f_r;
   rmask_t m2_r;
+  rmask_t m_f1x;  // the FP32 forward of rows the newer group does not cover
+  assign m_f1x = m_f1 & ~m_u1;
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      m1_r <= '0;
-      m2_r <= '0;
+    if (!i_rst_n || i_flush) begin
+      m1_r  <= '0;
+      m1z_r <= '0;
+      m1f_r <= '0;
+      m2_r  <= '0;
     end else begin
-      m1_r <= i_flush ? '0 : m_u1;
-      m2_r <= i_flush ? '0 : m_f1;
+      m1_r  <= (fld[U].gend || fld[U].fp) ? '0 : m_u1;
+      m1f_r <= (fld[U].gend || !fld[U].fp) ? '0 : m_u1;
+      m1z_r <= (fld[U].gend ? m_u1 : '0) | (fld[WI].gend ? m_f1x : '0);
+      m2_r  <= fld[WI].gend ? '0 : m_f1x;
     end
   end
 
@@ -378,7 +430,20 @@ module ri_acc_rmw
   entry_t old_u;  // INT32 old value
   entry_t new_u;
   entry_t fold_u;  // FP32 old value
+  entry_t sum_m;  // row sums of the rows with products
+  rmask_t dec_sel;  // the decoded row is the old value
+  rmask_t pres_u;  // partial rows present after this group's update
   logic   f_en;  // FP32 adder pipeline advances
+
+  assign dec_sel = dec_ev_r & ~m1z_r;
+  always_comb begin
+    for (int unsigned r = 0; r < R; r++) begin
+      pres_u[r] = fld[U].rmask[r] || m1_r[r] || m1f_r[r] || m2_r[r] || dec_sel[r];
+      for (int unsigned p = 0; p < L; p++) begin
+        sum_m[r][p] = fld[U].rmask[r] ? sum_u[r][p] : '0;
+      end
+    end
+  end
 
   // INT32: one forwarding mux and one 32-bit add per word, the INT32 accumulate loop.
   always_comb begin
@@ -386,13 +451,13 @@ module ri_acc_rmw
       for (int unsigned p = 0; p < L; p++) begin
         if (m1_r[r]) begin
           old_u[r][p] = wb_r[r][p];
-        end else if (dec_ev_r[r]) begin
+        end else if (dec_sel[r]) begin
           old_u[r][p] = dec_r[r][p];
         end else begin
           old_u[r][p] = '0;
         end
-        new_u[r][p][ACC_DW-1:0] = old_u[r][p][ACC_DW-1:0] + sum_u[r][p][ACC_DW-1:0];
-        new_u[r][p][ACC_DW]     = old_u[r][p][ACC_DW] | sum_u[r][p][ACC_DW];
+        new_u[r][p][ACC_DW-1:0] = old_u[r][p][ACC_DW-1:0] + sum_m[r][p][ACC_DW-1:0];
+        new_u[r][p][ACC_DW]     = old_u[r][p][ACC_DW] | sum_m[r][p][ACC_DW];
       end
     end
   end
@@ -418,7 +483,7 @@ module ri_acc_rmw
       for (int unsigned p = 0; p < L; p++) begin
         if (m2_r[r]) begin
           fold_u[r][p] = fnew[r][p];
-        end else if (dec_ev_r[r]) begin
+        end else if (dec_sel[r]) begin
           fold_u[r][p] = dec_r[r][p];
         end else begin
           fold_u[r][p] = '0;
@@ -441,14 +506,83 @@ module ri_acc_rmw
       .o_new    (fnew)
   );
 
+  // ------------------------------------------------------------ INT4: partials to the fold
+  // INT32 partials are the result register at stage 4 (WI). Binary32 partials are complete
+  // at stage 5 (WF): the rows with products on the adder output, the other rows the old
+  // values of stage U, delayed, with the write of a BF16 group one cycle ahead taken at
+  // stage 4 (the late forward of m1f rows).
+  rmask_t pres4_r;  // present partial rows, stage 4
+  rmask_t pres5_r;
+  entry_t fo4_r;  // binary32 old values, stage 4
+  entry_t fo5_r;
+  entry_t fo5_nxt;
+  rmask_t m_lw;  // rows the write stage writes now (a BF16 group one cycle ahead)
+  logic   fo_en4;
+  logic   fo_en5;
+
+  assign fo_en4 = upd[U] && fld[U].fp && fld[U].gend;
+  assign fo_en5 = upd[WI] && fld[WI].fp && fld[WI].gend;
+  assign m_lw   = rows_match(upd[WI], fld[WI], w_upd, w_fld);
+
+  always_ff @(posedge i_clk) begin
+    if (vld[U]) begin
+      pres4_r <= pres_u;
+    end
+    if (vld[WI]) begin
+      pres5_r <= pres4_r;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < R; r++) begin
+      fo5_nxt[r] = m_lw[r] ? w_valf[r] : fo4_r[r];
+    end
+  end
+
+  logic fo_gclk;
+  ri_clk_gate u_cg_fo (
+      .i_clk    (i_clk),
+      .i_en     (fo_en4 || fo_en5),
+      .i_test_en(i_test_en),
+      .o_gclk   (fo_gclk)
+  );
+
+  always_ff @(posedge fo_gclk) begin
+    if (fo_en4) begin
+      fo4_r <= fold_u;
+    end
+    if (fo_en5) begin
+      fo5_r <= fo5_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < R; r++) begin
+      o_p_fp[r] = fld[WF].rmask[r] ? fnew[r] : fo5_r[r];
+    end
+  end
+  assign o_p_int      = wb_r;
+  assign o_f4_vld     = vld[WI] && fld[WI].int4;
+  assign o_f4_fold    = upd[WI] && fld[WI].int4 && fld[WI].gend;
+  assign o_f4_fp      = fld[WI].fp;
+  assign o_f4_bank    = fld[WI].adr.bank;
+  assign o_f4_entry   = fld[WI].adr.entry[EW-2:0];
+  assign o_f4_pg_last = fld[WI].pg_last;
+  assign o_f4_pres    = pres4_r;
+
   // ------------------------------------------------------------ write stage
   logic inj_used_r;  // single-shot injection already applied while armed
+  logic inj_ok;
   logic inj_apply;
   logic inj_done_r;
 
   // Injection needs word 0 (row 0, lane 0) in the write: every INT8 write, a BF16 write
-  // that updates row 0.
-  assign inj_apply = w_mask[0] && i_inj_arm && i_inj_acc && (i_inj_every || !inj_used_r);
+  // that updates row 0, an INT4 partial write with products in row 0 or a sum write of
+  // row 0. A sum write (ri_acc_fold) takes it before a partial write of the same cycle:
+  // one injection per cycle.
+  assign inj_ok    = i_inj_arm && i_inj_acc && (i_inj_every || !inj_used_r);
+  assign o_sinj    = i_srow0 && inj_ok;
+  assign inj_apply = w_ram[0] && inj_ok && !i_srow0;
 
   // Injection flips bits of the stored code word of word 0 only; the forwarded copies
   // stay clean.
@@ -458,7 +592,8 @@ module ri_acc_rmw
       o_wdata[0][0] = wcode[0][0] ^ i_inj_mask;
     end
   end
-  assign o_we     = w_mask;
+  assign o_we     = w_ram;
+  assign o_wclr   = w_gend;
   assign o_wbank  = w_fld.adr.bank;
   assign o_wentry = w_fld.adr.entry;
   assign o_wfull  = w_pg_last;
@@ -469,10 +604,10 @@ module ri_acc_rmw
       inj_done_r <= 1'b0;
       wl_vld_r   <= 1'b0;
     end else begin
-      inj_done_r <= inj_apply;
+      inj_done_r <= inj_apply || o_sinj;
       if (!i_inj_arm) begin
         inj_used_r <= 1'b0;
-      end else if (inj_apply && !i_inj_every) begin
+      end else if ((inj_apply || o_sinj) && !i_inj_every) begin
         inj_used_r <= 1'b1;
       end
       wl_vld_r <= w_upd && !i_flush;
@@ -490,17 +625,17 @@ module ri_acc_rmw
 
   always_ff @(posedge wl_gclk) begin
     if (w_upd) begin
-      wl_code_r      <= wcode;
-      wl_fld_r       <= w_fld;
-      wl_fld_r.rmask <= w_mask;
+      wl_code_r <= wcode;
+      wl_fld_r  <= w_fld;
+      wl_pres_r <= w_pres;
     end
   end
 
   assign o_busy = (vld_r != '0);
 
   // ------------------------------------------------------------ parameter checks
-  if (EW > 8) begin : g_bad_ew
-    $error("ri_acc_rmw: entry index wider than grp_t.entry");
+  if (EW > 8 || EW < 2) begin : g_bad_ew
+    $error("ri_acc_rmw: entry index wider than grp_t.entry or too narrow for two halves");
   end
   if (CODE_W != 40) begin : g_bad_code
     $error("ri_acc_rmw: accumulator code word is not 40 bits");
@@ -531,7 +666,8 @@ module ri_acc_rmw
       shadow_v_r <= '0;
     end else begin
       if (w_upd) begin
-        shadow_v_r[sh_idx_w] <= shadow_v_r[sh_idx_w] | w_mask;
+        shadow_v_r[sh_idx_w] <= w_pres ? (shadow_v_r[sh_idx_w] | w_mask)
+                                       : (shadow_v_r[sh_idx_w] & ~w_mask);
       end
       if (i_bank_release) begin
         for (int unsigned e = 0; e < E; e++) begin
@@ -541,16 +677,50 @@ module ri_acc_rmw
     end
     for (int unsigned r = 0; r < R; r++) begin
       if (w_mask[r]) begin
-        shadow_r[sh_idx_w][r] <= w_val[r];
+        shadow_r[sh_idx_w][r] <= w_valf[r];
       end
     end
   end
+
+  // A gend group folds the rows it has no products for with their current partials: at
+  // its write stage they must be the shadow's (present rows) or absent.
+  logic   ue4_r;
+  logic   ue5_r;
+  rmask_t gd_bad;
+  entry_t gd_p;
+  rmask_t gd_pres;
+  always_ff @(posedge i_clk) begin
+    if (vld[U]) ue4_r <= ue_u_r;
+    if (vld[WI]) ue5_r <= ue4_r;
+  end
+  assign gd_p    = w_fp ? fo5_r : wb_r;
+  assign gd_pres = w_fp ? pres5_r : pres4_r;
+  always_comb begin
+    gd_bad = '0;
+    for (int unsigned r = 0; r < R; r++) begin
+      if (!w_fld.rmask[r] && ((gd_pres[r] != shadow_v_r[sh_idx_w][r]) ||
+                              (gd_pres[r] && gd_p[r] != shadow_r[sh_idx_w][r]))) begin
+        gd_bad[r] = 1'b1;
+      end
+    end
+  end
+
+  a_fold_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (w_gend && !(w_fp ? ue5_r : ue4_r)) |-> (gd_bad == '0))
+  else
+    $error(
+        "ri_acc_rmw: gend group of bank %0d entry %0d folds wrong partials in rows %b",
+        w_fld.adr.bank,
+        w_fld.adr.entry,
+        gd_bad
+    );
 
   always_comb begin
     sh_rows = '0;
     for (int unsigned r = 0; r < R; r++) begin
       if (w_mask[r] && sh_idx_w == sh_idx_u) begin
-        shadow_exp[r] = w_val[r];
+        shadow_exp[r] = w_valf[r];
       end else if (shadow_v_r[sh_idx_u][r]) begin
         shadow_exp[r] = shadow_r[sh_idx_u][r];
       end else begin
@@ -583,7 +753,8 @@ module ri_acc_rmw
   // FP32 spacing: two quad sums of one (bank, entry, row) are never in consecutive
   // cycles (the adder would not have the earlier result yet).
   a_fp_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (upd[U] && fld[U].fp) |-> (m1_r == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (upd[U] && fld[U].fp) |-> ((m1f_r & fld[U].rmask) == '0))
   else
     $error(
         "ri_acc_rmw: quad sums of bank %0d entry %0d in consecutive cycles",
@@ -601,8 +772,8 @@ module ri_acc_rmw
   for (genvar k = 1; k <= WF; k++) begin : g_a_mix
     a_no_mix :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (vld[0] && vld[k]) |-> (fld[0].fp == fld[k].fp))
-    else $error("ri_acc_rmw: INT8 and BF16 groups in the pipeline together");
+      (vld[0] && vld[k]) |-> (fld[0].fp == fld[k].fp && fld[0].int4 == fld[k].int4))
+    else $error("ri_acc_rmw: groups of two operand types or layer kinds in the pipeline");
   end
 
   // One operand type in the pipeline at a time (ri_acc_ctl checks the entry); no release
@@ -623,6 +794,10 @@ module ri_acc_rmw
   cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S1] && (m_w1 != '0));
   c_fwd_ram :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S2] && (m_w2 != '0));
+  c_fwd_empty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[U] && (m1z_r != '0));
+  c_fwd_late :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fo_en5 && (m_lw != '0));
   c_fwd_last :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S2] && ((m_l2 & ~m_w2) != '0));
   c_fp_rows :

@@ -1,8 +1,9 @@
 // ri_acc_top: reduction network and accumulator buffer. INT8: per lane the tagged products
 // of a group reduce to four INT32 row sums; BF16: per lane each quad gives one binary32
 // quad sum. Either read-modify-writes the group's entry in its bank (two ping-pong banks
-// of SECDED words with poison) with forwarding, INT32 wrapping or FP32 fadd, so every
-// update sees every earlier one. Accepts one group per cycle, never stalls.
+// of SECDED words with poison) with forwarding, so every update sees every earlier one;
+// INT4 layers keep group partials and running sums, folded at gend groups (smul, fadd).
+// Accepts one group per cycle, never stalls.
 // Drain port: a request in cycle t returns the entry in cycle t + ACC_DRAIN_LAT.
 // Sub-blocks: ri_acc_ctl (stage-0 group, RAM read, row valid bits, bank full flags), one
 // ri_acc_lane per pixel lane (INT8 and BF16 reduction, read-modify-write pipeline,
@@ -23,7 +24,8 @@ module ri_acc_top
     parameter cfg_t CFG = CFG_VISION,
     localparam int unsigned S = CFG.NUM_SLOTS,
     localparam int unsigned L = CFG.NUM_LANES,
-    localparam int unsigned EW = acc_entry_w(CFG)
+    localparam int unsigned EW = acc_entry_w(CFG),
+    localparam int unsigned HW = EW - 1
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -93,6 +95,8 @@ module ri_acc_top
   logic [EW-1:0]         s0_entry;
   logic                  s0_pg_last;
   logic                  s0_fp;
+  logic                  s0_int4;
+  logic                  s0_gend;
   logic [ R-1:0]         s0_rmask;
   logic [ R-1:0]         s0_ev;
   logic [ R-1:0]         drn_ev;
@@ -103,6 +107,18 @@ module ri_acc_top
   logic [ L-1:0]         wbank;
   logic [ L-1:0][EW-1:0] wentry;
   logic [ L-1:0]         wfull;
+  logic [ L-1:0]         wclr;
+  logic [ L-1:0][ R-1:0] swe;
+  logic [ L-1:0]         sbank;
+  logic [ L-1:0][HW-1:0] sentry;
+  logic [ L-1:0]         sfull;
+  logic                  sum_re;
+  logic                  sum_bank;
+  logic [HW-1:0]         sum_entry;
+  logic [ R-1:0][  15:0] s5_scale;
+  logic                  s5_scp;
+  logic [ R-1:0]         s5_sev;
+  logic [EW-1:0]         drn_entry;  // physical
   logic                  ctl_busy;
 
   ri_acc_ctl #(
@@ -123,51 +139,74 @@ module ri_acc_top
       .o_s0_entry       (s0_entry),
       .o_s0_pg_last     (s0_pg_last),
       .o_s0_fp          (s0_fp),
+      .o_s0_int4        (s0_int4),
+      .o_s0_gend        (s0_gend),
       .o_s0_rmask       (s0_rmask),
       .o_s0_ev          (s0_ev),
       .o_upd_re         (upd_re),
       .o_upd_bank       (upd_bank),
       .o_upd_entry      (upd_entry),
+      .o_sum_re         (sum_re),
+      .o_sum_bank       (sum_bank),
+      .o_sum_entry      (sum_entry),
+      .o_s5_scale       (s5_scale),
+      .o_s5_scp         (s5_scp),
+      .o_s5_sev         (s5_sev),
       .i_we             (we[0]),
+      .i_wclr           (wclr[0]),
       .i_wbank          (wbank[0]),
       .i_wentry         (wentry[0]),
       .i_wfull          (wfull[0]),
+      .i_swe            (swe[0]),
+      .i_sbank          (sbank[0]),
+      .i_sentry         (sentry[0]),
+      .i_sfull          (sfull[0]),
       .o_bank_full      (o_bank_full),
       .i_bank_release   (i_bank_release),
       .i_bank_release_id(i_bank_release_id),
+      .i_drain_valid    (i_drain_valid),
       .i_drain_bank     (i_drain_bank),
       .i_drain_entry    (i_drain_entry),
+      .o_drn_entry      (drn_entry),
       .o_drn_ev         (drn_ev),
       .o_busy           (ctl_busy)
   );
 
   // ------------------------------------------------------------ lane slices
-  logic [  1:0][      R-1:0][     L-1:0][CODE_W-1:0] rdata;
-  logic [R-1:0][      L-1:0][CODE_W-1:0]             wdata;
-  logic [L-1:0][ LCNT_W-1:0]                         u_ce_l;
-  logic [L-1:0]                                      u_ue_l;
-  logic [L-1:0][        1:0]                         u_row_l;
-  logic [L-1:0][ACC_CHK-1:0]                         u_syn_l;
-  logic [L-1:0]                                      u_bank_l;
-  logic [L-1:0][     EW-1:0]                         u_entry_l;
-  logic [L-1:0][ LCNT_W-1:0]                         d_ce_l;
-  logic [L-1:0]                                      d_ue_l;
-  logic [L-1:0][        1:0]                         d_row_l;
-  logic [L-1:0][ACC_CHK-1:0]                         d_syn_l;
-  logic [L-1:0]                                      d_bank_l;
-  logic [L-1:0][     EW-1:0]                         d_entry_l;
-  logic [L-1:0]                                      drn_valid_l;
-  logic [L-1:0]                                      inj_done_l;
-  logic [L-1:0]                                      upd_busy_l;
-  logic [L-1:0]                                      drn_busy_l;
+  logic [  1:0][        1:0][     R-1:0][L-1:0][CODE_W-1:0] rdata;
+  logic [R-1:0][      L-1:0][CODE_W-1:0]                    wdata;
+  logic [R-1:0][      L-1:0][CODE_W-1:0]                    swdata;
+  logic [L-1:0][ LCNT_W-1:0]                                s_ce_l;
+  logic [L-1:0]                                             s_ue_l;
+  logic [L-1:0][        1:0]                                s_row_l;
+  logic [L-1:0][ACC_CHK-1:0]                                s_syn_l;
+  logic [L-1:0]                                             s_bank_l;
+  logic [L-1:0][     EW-1:0]                                s_entry_l;
+  logic [L-1:0][ LCNT_W-1:0]                                u_ce_l;
+  logic [L-1:0]                                             u_ue_l;
+  logic [L-1:0][        1:0]                                u_row_l;
+  logic [L-1:0][ACC_CHK-1:0]                                u_syn_l;
+  logic [L-1:0]                                             u_bank_l;
+  logic [L-1:0][     EW-1:0]                                u_entry_l;
+  logic [L-1:0][ LCNT_W-1:0]                                d_ce_l;
+  logic [L-1:0]                                             d_ue_l;
+  logic [L-1:0][        1:0]                                d_row_l;
+  logic [L-1:0][ACC_CHK-1:0]                                d_syn_l;
+  logic [L-1:0]                                             d_bank_l;
+  logic [L-1:0][     EW-1:0]                                d_entry_l;
+  logic [L-1:0]                                             drn_valid_l;
+  logic [L-1:0]                                             inj_done_l;
+  logic [L-1:0]                                             upd_busy_l;
+  logic [L-1:0]                                             drn_busy_l;
 
   for (genvar p = 0; p < L; p++) begin : g_lane
-    logic [S-1:0][      31:0]             prod;
-    logic [S-1:0]                         prod_poison;
-    logic [  1:0][     R-1:0][CODE_W-1:0] l_rdata;
-    logic [R-1:0][CODE_W-1:0]             l_wdata;
-    logic [R-1:0][      31:0]             l_drain_data;
-    logic [R-1:0]                         l_drain_poison;
+    logic [S-1:0][      31:0]                    prod;
+    logic [S-1:0]                                prod_poison;
+    logic [  1:0][       1:0][R-1:0][CODE_W-1:0] l_rdata;
+    logic [R-1:0][CODE_W-1:0]                    l_wdata;
+    logic [R-1:0][CODE_W-1:0]                    l_swdata;
+    logic [R-1:0][      31:0]                    l_drain_data;
+    logic [R-1:0]                                l_drain_poison;
 
     always_comb begin
       for (int unsigned s = 0; s < S; s++) begin
@@ -175,12 +214,15 @@ module ri_acc_top
         prod_poison[s] = i_prod_poison[s][p];
       end
       for (int unsigned b = 0; b < 2; b++) begin
-        for (int unsigned r = 0; r < R; r++) begin
-          l_rdata[b][r] = rdata[b][r][p];
+        for (int unsigned h = 0; h < 2; h++) begin
+          for (int unsigned r = 0; r < R; r++) begin
+            l_rdata[b][h][r] = rdata[b][h][r][p];
+          end
         end
       end
       for (int unsigned r = 0; r < R; r++) begin
         wdata[r][p]          = l_wdata[r];
+        swdata[r][p]         = l_swdata[r];
         o_drain_data[r][p]   = l_drain_data[r];
         o_drain_poison[r][p] = l_drain_poison[r];
       end
@@ -210,19 +252,30 @@ module ri_acc_top
         .i_s0_entry       (s0_entry),
         .i_s0_pg_last     (s0_pg_last),
         .i_s0_fp          (s0_fp),
+        .i_s0_int4        (s0_int4),
+        .i_s0_gend        (s0_gend),
         .i_s0_rmask       (s0_rmask),
         .i_s0_ev          (s0_ev),
+        .i_s5_scale       (s5_scale),
+        .i_s5_scp         (s5_scp),
+        .i_s5_sev         (s5_sev),
         .i_rdata          (l_rdata),
         .o_we             (we[p]),
+        .o_wclr           (wclr[p]),
         .o_wbank          (wbank[p]),
         .o_wentry         (wentry[p]),
         .o_wfull          (wfull[p]),
         .o_wdata          (l_wdata),
+        .o_swe            (swe[p]),
+        .o_sbank          (sbank[p]),
+        .o_sentry         (sentry[p]),
+        .o_swdata         (l_swdata),
+        .o_sfull          (sfull[p]),
         .i_bank_release   (i_bank_release),
         .i_bank_release_id(i_bank_release_id),
         .i_drain_valid    (i_drain_valid),
         .i_drain_bank     (i_drain_bank),
-        .i_drain_entry    (i_drain_entry),
+        .i_drain_entry    (drn_entry),
         .i_drn_ev         (drn_ev),
         .o_drain_valid    (drn_valid_l[p]),
         .o_drain_data     (l_drain_data),
@@ -233,6 +286,12 @@ module ri_acc_top
         .o_u_ue_syn       (u_syn_l[p]),
         .o_u_ue_bank      (u_bank_l[p]),
         .o_u_ue_entry     (u_entry_l[p]),
+        .o_s_ce_cnt       (s_ce_l[p]),
+        .o_s_ue           (s_ue_l[p]),
+        .o_s_ue_row       (s_row_l[p]),
+        .o_s_ue_syn       (s_syn_l[p]),
+        .o_s_ue_bank      (s_bank_l[p]),
+        .o_s_ue_entry     (s_entry_l[p]),
         .o_d_ce_cnt       (d_ce_l[p]),
         .o_d_ue           (d_ue_l[p]),
         .o_d_ue_row       (d_row_l[p]),
@@ -254,17 +313,25 @@ module ri_acc_top
       .CFG(CFG)
   ) u_mem (
       .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_upd_re   (upd_re),
       .i_upd_bank (upd_bank),
       .i_upd_entry(upd_entry),
+      .i_sum_re   (sum_re),
+      .i_sum_bank (sum_bank),
+      .i_sum_entry(sum_entry),
       .i_drn_re   (i_drain_valid),
       .i_drn_bank (i_drain_bank),
-      .i_drn_entry(i_drain_entry),
+      .i_drn_entry(drn_entry),
       .o_rdata    (rdata),
       .i_we       (we[0]),
       .i_wbank    (wbank[0]),
       .i_wentry   (wentry[0]),
-      .i_wdata    (wdata)
+      .i_wdata    (wdata),
+      .i_swe      (swe[0]),
+      .i_sbank    (sbank[0]),
+      .i_sentry   (sentry[0]),
+      .i_swdata   (swdata)
   );
 
   // ------------------------------------------------------------ read error summaries
@@ -275,6 +342,10 @@ module ri_acc_top
   logic               u_ue;
   logic [        7:0] u_ue_idx;
   logic [ACC_CHK-1:0] u_ue_syn;
+  logic [  CNT_W-1:0] s_ce_cnt;
+  logic               s_ue;
+  logic [        7:0] s_ue_idx;
+  logic [ACC_CHK-1:0] s_ue_syn;
   logic [  CNT_W-1:0] d_ce_cnt;
   logic               d_ue;
   logic [        7:0] d_ue_idx;
@@ -282,9 +353,11 @@ module ri_acc_top
 
   always_comb begin
     u_ce_cnt = '0;
+    s_ce_cnt = '0;
     d_ce_cnt = '0;
     for (int unsigned p = 0; p < L; p++) begin
       u_ce_cnt = u_ce_cnt + CNT_W'(u_ce_l[p]);
+      s_ce_cnt = s_ce_cnt + CNT_W'(s_ce_l[p]);
       d_ce_cnt = d_ce_cnt + CNT_W'(d_ce_l[p]);
     end
   end
@@ -293,6 +366,9 @@ module ri_acc_top
     u_ue     = 1'b0;
     u_ue_idx = '0;
     u_ue_syn = '0;
+    s_ue     = 1'b0;
+    s_ue_idx = '0;
+    s_ue_syn = '0;
     d_ue     = 1'b0;
     d_ue_idx = '0;
     d_ue_syn = '0;
@@ -302,6 +378,11 @@ module ri_acc_top
           u_ue     = 1'b1;
           u_ue_idx = 8'(r * L + p);
           u_ue_syn = u_syn_l[p];
+        end
+        if (s_ue_l[p] && (32'(s_row_l[p]) == r)) begin
+          s_ue     = 1'b1;
+          s_ue_idx = 8'(r * L + p);
+          s_ue_syn = s_syn_l[p];
         end
         if (d_ue_l[p] && (32'(d_row_l[p]) == r)) begin
           d_ue     = 1'b1;
@@ -334,6 +415,11 @@ module ri_acc_top
       .i_upd_entry(u_entry_l[0]),
       .i_upd_syn  (u_ue_syn),
       .i_upd_idx  (u_ue_idx),
+      .i_sum_v    (s_ue),
+      .i_sum_bank (s_bank_l[0]),
+      .i_sum_entry(s_entry_l[0]),
+      .i_sum_syn  (s_ue_syn),
+      .i_sum_idx  (s_ue_idx),
       .i_drn_v    (d_ue),
       .i_drn_bank (d_bank_l[0]),
       .i_drn_entry(d_entry_l[0]),
@@ -351,13 +437,13 @@ module ri_acc_top
 
   // ------------------------------------------------------------ corrected-error pulses
   logic [CE_W-1:0] ce_pend_r;
-  logic [  CE_W:0] ce_sum;
+  logic [CE_W+1:0] ce_sum;
   logic [CE_W-1:0] ce_pend_nxt;
 
   always_comb begin
-    ce_sum = (CE_W + 1)'(ce_pend_r) + (CE_W + 1)'(u_ce_cnt) + (CE_W + 1)'(d_ce_cnt)
-           - (CE_W + 1)'(ce_pend_r != '0);
-    ce_pend_nxt = ce_sum[CE_W] ? '1 : ce_sum[CE_W-1:0];  // saturate
+    ce_sum = (CE_W + 2)'(ce_pend_r) + (CE_W + 2)'(u_ce_cnt) + (CE_W + 2)'(s_ce_cnt)
+           + (CE_W + 2)'(d_ce_cnt) - (CE_W + 2)'(ce_pend_r != '0);
+    ce_pend_nxt = (ce_sum[CE_W+1:CE_W] != '0) ? '1 : ce_sum[CE_W-1:0];  // saturate
   end
 
   always_ff @(posedge i_clk) begin
@@ -416,12 +502,15 @@ module ri_acc_top
     a_lane_same :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (we[p] == we[0]) && (wfull[p] == wfull[0]) && (drn_valid_l[p] == drn_valid_l[0]) &&
+      (wclr[p] == wclr[0]) && (swe[p] == swe[0]) && (sfull[p] == sfull[0]) &&
+      ((swe[0] == '0) || (sbank[p] == sbank[0] && sentry[p] == sentry[0])) &&
       (upd_busy_l[p] == upd_busy_l[0]) && (drn_busy_l[p] == drn_busy_l[0]) &&
       ((we[0] == '0) || (wbank[p] == wbank[0] && wentry[p] == wentry[0])) && !inj_done_l[p])
     else $error("ri_acc_top: lane slice %0d out of step with slice 0", p);
     a_lane_ue :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!u_ue_l[p] || (u_bank_l[p] == u_bank_l[0] && u_entry_l[p] == u_entry_l[0])) &&
+      (!s_ue_l[p] || (s_bank_l[p] == s_bank_l[0] && s_entry_l[p] == s_entry_l[0])) &&
       (!d_ue_l[p] || (d_bank_l[p] == d_bank_l[0] && d_entry_l[p] == d_entry_l[0])))
     else $error("ri_acc_top: lane slice %0d reports another entry than slice 0", p);
   end

@@ -8,3 +8,4 @@ dv/unit/acc/ri_tb_acc_if.sv
 dv/unit/acc/ri_tb_acc_pkg.sv
 dv/unit/acc/ri_tb_acc.sv
 dv/unit/fp/ri_tb_fp_ref.c
+dv/unit/acc/ri_tb_acc_smul_ref.c

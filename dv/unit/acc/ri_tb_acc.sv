@@ -2,7 +2,8 @@
 // (ri_acc_top), written from the accumulator, numerics and dataflow chapters and the
 // port contract of ri_acc_top. The DUT sits on ri_tb_acc_if; the test class chosen by
 // +TEST= (fwd, random, wrap, reset, flush, inject, inject_every; BF16: bf16, bf16_dist,
-// bf16_flush, bf16_reset; both types with command overlap: mix) drives it through the
+// bf16_flush, bf16_reset; both types with command overlap: mix; INT4 layers: int4_fwd,
+// int4_w8, int4_w16, int4_wrap, int4_inject) drives it through the
 // per-cycle harness, with expected values from the reference model only. +SEED=n seeds
 // the generator. The last line is RESULT: PASS or RESULT: FAIL <reason>; the harness
 // fails the test at its cycle watchdog.
@@ -64,6 +65,7 @@ module ri_tb_acc;
     ri_tb_acc_t_inject_every t_inject_every;
     ri_tb_acc_t_bf16   t_bf16;
     ri_tb_acc_t_mix    t_mix;
+    ri_tb_acc_t_int4   t_int4;
     u_if.rst_n        = 1'b0;
     u_if.test_en      = 1'b0;
     u_if.valid        = 1'b0;
@@ -111,6 +113,10 @@ module ri_tb_acc;
       "mix": begin
         t_mix = new(u_if);
         h = t_mix;
+      end
+      "int4_fwd", "int4_w8", "int4_w16", "int4_wrap", "int4_inject": begin
+        t_int4 = new(u_if, test);
+        h = t_int4;
       end
       default: begin
         $display("RESULT: FAIL unknown test %s", test);

@@ -28,6 +28,15 @@ package ri_tb_acc_cfg_pkg;
   localparam bit          SENSOR    = `ifdef RI_CONFIG_SENSOR 1'b1 `else 1'b0 `endif;
   localparam int unsigned STG_WF    = 7;
   localparam int unsigned FDIST_MAX = 7;   // distance histogram: index FDIST_MAX = that or more
+  // INT4 (accumulator chapter, INT4 layers): the sum write of a group is STG_WS cycles
+  // after its port cycle (W4A8; W4A16 adds PRE = 2), the sum decode SUM_DEC; a fold reads
+  // a sum row from the RAM when the row's last write was SUM_RAM_DIST or more cycles
+  // earlier (issue distance).
+  localparam int unsigned STG_WS       = 10;
+  localparam int unsigned BF_PRE       = 2;
+  localparam int unsigned SUM_DEC      = 7;
+  localparam int unsigned SUM_RAM_DIST = 6;
+  localparam int unsigned I4DIST_MAX   = 9;  // histograms: index I4DIST_MAX = that or more
 
   localparam longint      WATCHDOG   = 1_500_000;  // cycles per test
   localparam int unsigned IDLE_QUIET = 8;          // quiet cycles after which o_idle is due

@@ -96,6 +96,59 @@ class ri_tb_acc_harness;
     if (errors <= max_print) $display("ERROR @cycle %0d: %s", cyc, msg);
   endfunction
 
+  // ---------------------------------------------------------------- INT4 layers
+  // Groups of an INT4 layer (dataflow chapter, Weight groups (INT4)): grp.int4 on every
+  // group of the pixel group, logical entries below E/2, grp.gend with a scale record on
+  // the groups that close a weight group (a null tile: a gend marker group). Spacing as
+  // the scheduler keeps it: no group of a (bank, entry) in the cycle after a gend group of
+  // it (i4_d1_ok lets a directed test place a group without gend there, which the unit
+  // also handles), plus the FP32 spacing of W4A16 partials.
+  bit             i4_on;           // the engines issue INT4 groups
+  int unsigned    i4_gend_pct;     // percent of groups with gend
+  int unsigned    i4_null_pct;     // percent of gend groups that are null tiles
+  int unsigned    i4_spec_pct;     // percent of special scales
+  int unsigned    i4_scp_pct;      // percent of poisoned scale records
+  bit             i4_d1_ok;
+  longint         glast[2][256];   // issue cycle of the last gend group of (bank, entry)
+  longint         i4last[2][256];  // issue cycle of the last INT4 update of (bank, entry)
+  int unsigned    n_pg_dist[I4DIST_MAX+1];  // non-gend update after a gend, by distance
+  int unsigned    n_gg_dist[I4DIST_MAX+1];  // gend after a gend of the entry, by distance
+  int unsigned    n_gend, n_null, n_scale_spec, n_late, n_i4_inj;
+
+  function logic [15:0] rand_scale();
+    logic [15:0] v;
+    v       = 16'($urandom());
+    v[14:7] = 8'($urandom_range(112, 140));
+    if ($urandom_range(0, 99) < i4_spec_pct) begin
+      n_scale_spec++;
+      case ($urandom_range(0, 7))
+        0: v = 16'h0000;
+        1: v = 16'h8000;
+        2: v = 16'h7F80;
+        3: v = 16'hFF80;
+        4: v = {1'($urandom()), 8'hFF, 7'($urandom_range(1, 127))};              // NaN
+        5: v = {1'($urandom()), 8'h00, 7'($urandom_range(1, 127))};              // subnormal
+        6: v = {1'($urandom()), 8'($urandom_range(236, 254)), 7'($urandom())};  // overflow
+        default: v = {1'($urandom()), 8'($urandom_range(1, 12)), 7'($urandom())};  // flush
+      endcase
+    end
+    return v;
+  endfunction
+
+  // INT4 fields of a group: a gend group gets a scale record, other groups random scale
+  // bits that the unit must ignore
+  function void i4_set(inout grp_t g, input bit gend);
+    g.int4 = 1'b1;
+    g.gend = gend;
+    for (int r = 0; r < ACC_ROWS; r++) g.scale[r] = gend ? rand_scale() : 16'($urandom());
+    g.sc_poison = gend ? ($urandom_range(0, 99) < i4_scp_pct) : 1'($urandom());
+  endfunction
+
+  // a group of (b, e) issued next cycle would follow a gend group of it directly
+  function bit g_conflict(input bit b, input int unsigned e);
+    return glast[b][e] == cyc;
+  endfunction
+
   // ---------------------------------------------------------------- group construction
   function logic [7:0] rand_op();
     int unsigned x;
@@ -227,11 +280,16 @@ class ri_tb_acc_harness;
     int unsigned   e;
     b = n_g.bank;
     e = n_g.entry;
+    if (n_g.int4) begin
+      model.reduce(n_prod, n_ppois, n_sv, n_row, sum, psum);
+      issue_group4(1'b0, n_g.marker ? 4'b0000 : 4'b1111, sum, psum);
+      return;
+    end
     if (full_m[b] || closed[b]) fail($sformatf("testbench: group for closed bank %0d", b));
     if (e >= E) fail($sformatf("testbench: entry %0d out of range", e));
     n_groups++;
-    last_act   = cyc;
-    busy_grp   = cyc + 3;
+    if (last_act < cyc) last_act = cyc;
+    if (busy_grp < cyc + 3) busy_grp = cyc + 3;  // both signed (longint)
     if (n_g.marker) begin
       n_markers++;
     end else begin
@@ -257,6 +315,68 @@ class ri_tb_acc_harness;
     end
   endfunction
 
+  // issue-time accounting of an INT4 group (fp: W4A16; mask, sum, pois: its product rows
+  // and their row or quad sums)
+  function void issue_group4(input bit fp, input logic [3:0] mask, input ent_data_t sum,
+                             input ent_pois_t pois);
+    int unsigned   b;
+    int unsigned   e;
+    longint        pre;
+    longint        d;
+    logic [CW-1:0] flip;
+    rd_res_t       r;
+    b   = n_g.bank;
+    e   = n_g.entry;
+    pre = fp ? BF_PRE : 0;
+    model.b_int4[b] = 1'b1;  // every group of the pixel group is of the INT4 layer
+    if (full_m[b] || closed[b]) fail($sformatf("testbench: group for closed bank %0d", b));
+    if (e >= E / 2) fail($sformatf("testbench: INT4 entry %0d out of range", e));
+    n_groups++;
+    if (last_act < cyc + pre + 3) last_act = cyc + pre + 3;
+    if (busy_grp < cyc + longint'(STG_WS) + pre - 1) busy_grp = cyc + longint'(STG_WS) + pre - 1;
+    if (n_g.marker && !n_g.gend) begin
+      n_markers++;
+    end else begin
+      d = cyc - glast[b][e];
+      if (d == 1 && (n_g.gend || !i4_d1_ok))
+        fail($sformatf("testbench: group of b%0d e%0d the cycle after its gend group", b, e));
+      if (n_g.gend) n_gg_dist[(d >= I4DIST_MAX) ? I4DIST_MAX : d]++;
+      else n_pg_dist[(d >= I4DIST_MAX) ? I4DIST_MAX : d]++;
+      if (fp && n_g.gend && (cyc - i4last[b][e] == 1)) n_late++;
+      flip = '0;
+      if (inj_active()) begin
+        if (n_g.gend && (model.p4v[b][e][0] || mask[0])) begin
+          flip      = csr.inj_mask[CW-1:0];
+          shot_used = !csr.inj_every;
+          exp_inj[cyc+longint'(STG_WS)+pre+1] = 1'b1;
+          n_inj_exp++;
+          n_i4_inj++;
+        end else if (!n_g.gend && mask[0]) begin
+          fail("testbench: injection into an INT4 partial word is not modelled");
+        end
+      end
+      if (trace)
+        $display("I4 %0d b%0d e%0d fp%b rows %b gend %b pres %b sc %h", cyc, b, e, fp, mask,
+                 n_g.gend, model.p4v[b][e], n_g.scale);
+      r = model.update4(b, e, fp, mask, sum, pois, n_g.gend, n_g.scale, n_g.sc_poison, cyc,
+                        flip);
+      if (r.kind == RD_CE) add_ce(cyc + longint'(SUM_DEC) + pre);
+      if (r.kind == RD_UE)
+        add_err(cyc + longint'(SUM_DEC) + pre + 1, 1'(b), e + E / 2, r.syndrome, 1'b0);
+      if (n_g.gend) begin
+        glast[b][e] = cyc;
+        n_gend++;
+        if (n_g.marker) n_null++;
+      end
+      i4last[b][e] = cyc;
+    end
+    if (n_g.pg_last) begin
+      closed[b]      = 1'b1;
+      full_set_at[b] = cyc + longint'(STG_WS) + pre + 1;
+      n_pg++;
+    end
+  endfunction
+
   function void issue_drain();
     drn_exp_t x;
     rd_res_t  r;
@@ -267,9 +387,12 @@ class ri_tb_acc_harness;
     r = model.drain(n_drn_bank, n_drn_entry, x.d, x.p);
     exp_drn[cyc + ACC_DRAIN_LAT] = x;
     if (r.kind == RD_CE) add_ce(cyc + DRN_DEC);
-    if (r.kind == RD_UE) add_err(cyc + DRN_DEC + 1, n_drn_bank, n_drn_entry, r.syndrome, 1'b1);
+    // an INT4 bank's sums are physical entry e + E/2, the entry the report names
+    if (r.kind == RD_UE)
+      add_err(cyc + DRN_DEC + 1, n_drn_bank, n_drn_entry + (model.b_int4[n_drn_bank] ? E / 2 : 0),
+              r.syndrome, 1'b1);
     n_drains++;
-    last_act = cyc;
+    if (last_act < cyc) last_act = cyc;
     busy_drn = cyc + 2;
   endfunction
 
@@ -339,7 +462,8 @@ class ri_tb_acc_harness;
     if (!cp_active) begin
       if (cp_pg_left == 0 || !bank_free_next(cp_bank)) return;
       cp_active = 1'b1;
-      cp_nent   = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 4) : $urandom_range(1, E);
+      cp_nent   = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 4)
+                                              : $urandom_range(1, i4_on ? E / 2 : E);
       cp_left   = ($urandom_range(0, 4) == 0) ? $urandom_range(1, 3)
                                               : $urandom_range(2, 3 * cp_nent + 8);
       cp_last   = $urandom_range(0, cp_nent - 1);
@@ -357,7 +481,17 @@ class ri_tb_acc_harness;
     else e = $urandom_range(0, cp_nent - 1);
     last = (cp_left == 1);
     mk   = last ? ($urandom_range(0, 99) < cp_mlast_pct) : ($urandom_range(0, 99) < cp_marker_pct);
-    mk_group(cp_bank, e, last, mk);
+    if (i4_on) begin
+      bit gend;
+      // the scheduler delays a group that would follow a gend group of its entry
+      if (g_conflict(cp_bank, e)) return;
+      gend = ($urandom_range(0, 99) < i4_gend_pct);
+      if (gend && $urandom_range(0, 99) < i4_null_pct) mk = 1'b1;
+      mk_group(cp_bank, e, last, mk);
+      i4_set(n_g, gend);
+    end else begin
+      mk_group(cp_bank, e, last, mk);
+    end
     if (!mk) begin
       cp_hist = '{cp_last, cp_hist[0], cp_hist[1], cp_hist[2]};
       cp_last = e;
@@ -387,10 +521,12 @@ class ri_tb_acc_harness;
       vpp_bank   = vpp_queue.pop_front();
       vpp_active = 1'b1;
       vpp_list.delete();
-      for (int unsigned e = 0; e < E; e++) vpp_list.push_back(e);
+      // an INT4 bank drains its E/2 logical entries (the sums)
+      t = model.b_int4[vpp_bank] ? E / 2 : E;
+      for (int unsigned e = 0; e < t; e++) vpp_list.push_back(e);
       vpp_list.shuffle();
       k = $urandom_range(0, 3);
-      repeat (k) vpp_list.insert($urandom_range(0, vpp_list.size()), $urandom_range(0, E - 1));
+      repeat (k) vpp_list.insert($urandom_range(0, vpp_list.size()), $urandom_range(0, t - 1));
       vpp_pct      = ($urandom_range(0, 2) == 0) ? 100 : $urandom_range(30, 100);
       t            = $urandom_range(0, 3);
       vpp_rel_wait = (t == 0) ? 1 : (t == 1) ? $urandom_range(2, 4) : $urandom_range(4, 12);
@@ -485,6 +621,8 @@ class ri_tb_acc_harness;
       for (int e = 0; e < 256; e++) begin
         elast[b][e]      = -100;
         emask_last[b][e] = '0;
+        glast[b][e]      = -100;
+        i4last[b][e]     = -100;
         for (int r = 0; r < ACC_ROWS; r++) rlast[b][e][r] = -100;
       end
   endfunction
@@ -684,6 +822,7 @@ class ri_tb_acc_harness;
     it = sq[0];
     if (it.g.qlast) begin
       if (bf_conflict(it.g.bank, it.g.entry, sq_mask, cyc + 1)) return;
+      if (it.g.int4 && g_conflict(it.g.bank, it.g.entry)) return;
       if ($urandom_range(0, 99) < bf_hold_pct) begin
         n_qhold++;
         return;
@@ -713,6 +852,7 @@ class ri_tb_acc_harness;
     int unsigned r1;
     bit          last;
     bit          mk;
+    bit          gend;
     logic [3:0]  m;
     if (!bf_on || n_grp) return;
     if (sq.size() != 0) begin
@@ -723,7 +863,7 @@ class ri_tb_acc_harness;
       if (bf_pg_left == 0 || !bank_free_next(bf_bank)) return;
       bf_active = 1'b1;
       bf_nent   = bf_one_entry ? 1 : ($urandom_range(0, 1) == 0) ? $urandom_range(1, 3)
-                                                               : $urandom_range(1, E);
+                                                 : $urandom_range(1, i4_on ? E / 2 : E);
       bf_left   = $urandom_range(2, 4 * bf_nent + 12);
       bf_last   = $urandom_range(0, bf_nent - 1);
       bf_gap    = 0;
@@ -754,6 +894,11 @@ class ri_tb_acc_harness;
         if (nq == 2) m[r1] = 1'b1;
       end while (bf_conflict(bf_bank, e, m, cyc + 1));
     end
+    if (i4_on) begin
+      if (g_conflict(bf_bank, e)) return;
+      gend = ($urandom_range(0, 99) < i4_gend_pct);
+      if (gend && $urandom_range(0, 99) < i4_null_pct) mk = 1'b1;
+    end
     if (SENSOR) begin
       if (mk) begin
         bf_clear_slots();
@@ -762,12 +907,15 @@ class ri_tb_acc_harness;
         n_g.marker   = 1'b1;
         n_g.pg_last  = last;
         n_g.job_last = last;
+        if (i4_on) i4_set(n_g, gend);
       end else begin
         mk_bquad_s(bf_bank, e, last, last | 1'($urandom_range(0, 7) == 0), r0);
+        if (i4_on) foreach (sq[i]) i4_set(sq[i].g, gend && sq[i].g.qlast);
         bf_pop_s();
       end
     end else begin
       mk_bgroup_v(bf_bank, e, last, mk, nq, r0, r1);
+      if (i4_on) i4_set(n_g, gend);
     end
     if (!mk) bf_last = e;
     bf_left--;
@@ -789,8 +937,24 @@ class ri_tb_acc_harness;
     e = n_g.entry;
     if (full_m[b] || closed[b]) fail($sformatf("testbench: group for closed bank %0d", b));
     if (e >= E) fail($sformatf("testbench: entry %0d out of range", e));
-    last_act = cyc;
+    if (last_act < cyc) last_act = cyc;
     if (busy_grp < cyc + STG_WF - 1) busy_grp = cyc + STG_WF - 1;
+    if (n_g.int4 && !(SENSOR && !n_g.marker && !n_g.qlast)) begin
+      bf_open = 1'b0;
+      if (SENSOR && !n_g.marker) n_bprod++;
+      if (!n_g.marker) begin
+        for (int r = 0; r < ACC_ROWS; r++) begin
+          if (n_bmask[r]) begin
+            d = cyc - rlast[b][e][r];
+            if (d == 1) fail($sformatf("testbench: FP32 spacing broken, b%0d e%0d row %0d", b, e, r));
+            n_fdist[(d >= FDIST_MAX) ? FDIST_MAX : d]++;
+            rlast[b][e][r] = cyc;
+          end
+        end
+      end
+      issue_group4(1'b1, n_g.marker ? 4'b0000 : n_bmask, n_bsum, n_bpois);
+      return;
+    end
     if (SENSOR && !n_g.marker && !n_g.qlast) begin
       bf_open = 1'b1;
       n_bprod++;
@@ -990,7 +1154,7 @@ class ri_tb_acc_harness;
       ce_seen = ce_avail;
     end
     // idle
-    quiet = (cyc - last_act >= IDLE_QUIET) && !n_grp && !n_drn && !n_flush && !bf_open_q;
+    quiet = (cyc - last_act >= longint'(IDLE_QUIET)) && !n_grp && !n_drn && !n_flush && !bf_open_q;
     if (cyc <= busy_grp_q && vif.idle !== 1'b0) fail("o_idle high with a group in flight");
     if (cyc <= busy_grp_q && vif.upd_idle !== 1'b0)
       fail("o_upd_idle high with a group in flight");
@@ -1174,6 +1338,15 @@ class ri_tb_acc_harness;
     bf_pg_left     = 0;
     bf_one_entry   = 1'b0;
     n_fdist        = '{default: 0};
+    n_pg_dist      = '{default: 0};
+    n_gg_dist      = '{default: 0};
+    {n_gend, n_null, n_scale_spec, n_late, n_i4_inj} = '0;
+    i4_on          = 1'b0;
+    i4_d1_ok       = 1'b0;
+    i4_gend_pct    = 30;
+    i4_null_pct    = 10;
+    i4_spec_pct    = 5;
+    i4_scp_pct     = 5;
     {n_ed1, n_partial, n_q1, n_q2, n_qnan, n_qinf, n_qzero, n_qtiny, n_qhold} = '0;
     {n_bprod, n_open_cut} = '0;
     cp_knobs();

@@ -19,6 +19,22 @@ class ri_tb_acc_model;
   int unsigned     n_dist[RAM_DIST+1];
   int unsigned     n_first;
   int unsigned     n_upd;
+  // INT4 layers (numerics chapter, INT4 weights): per logical entry e < E/2 and row the
+  // group partial (data, poison, present) and the running sum (data, poison, ever
+  // written); the issue cycle and injection flips of the last sum write of row 0.
+  bit              b_int4[2];
+  ent_data_t       p4d[2][E/2];
+  ent_pois_t       p4p[2][E/2];
+  logic [3:0]      p4v[2][E/2];
+  ent_data_t       a4d[2][E/2];
+  ent_pois_t       a4p[2][E/2];
+  logic [3:0]      a4v[2][E/2];
+  longint          a4_cyc[2][E/2];
+  logic [CW-1:0]   a4_flip[2][E/2];
+  int unsigned     n_fold;          // folds of a present row (per row)
+  int unsigned     n_fold_none;     // gend groups with no present row
+  int unsigned     n_fold_abs;      // rows not present at a fold
+  int unsigned     n_t_nan, n_t_inf, n_t_zero, n_t_pois, n_sum_ram;
 
   function new();
     hs = new();
@@ -36,6 +52,17 @@ class ri_tb_acc_model;
       wr_cyc[b][e]  = 0;
       data[b][e]    = '0;
       pois[b][e]    = '0;
+    end
+    b_int4[b] = 1'b0;
+    for (int unsigned e = 0; e < E / 2; e++) begin
+      p4d[b][e]     = '0;
+      p4p[b][e]     = '0;
+      p4v[b][e]     = '0;
+      a4d[b][e]     = '0;
+      a4p[b][e]     = '0;
+      a4v[b][e]     = '0;
+      a4_cyc[b][e]  = 0;
+      a4_flip[b][e] = '0;
     end
   endfunction
 
@@ -149,11 +176,91 @@ class ri_tb_acc_model;
     wr_flip[b][e] = '0;
   endfunction
 
+  // one INT4 group issued in cycle t (fp: W4A16, binary32 partials): the rows of 'mask'
+  // add their row or quad sums into the partials; a gend group then folds every present
+  // row: t = smul(P, s) with the C reference, A = fadd(A, t) from +0.0, poison of t the
+  // partial's OR the scale record's; the partials become empty. 'flip' is the injection
+  // applied to the sum write of row 0, lane 0 (a fold of a present row 0). The sum of
+  // row 0 is read from the RAM (decoded with its flips) when the fold is at least
+  // SUM_RAM_DIST cycles after that row's last sum write, else forwarded clean.
+  function rd_res_t update4(input int unsigned b, input int unsigned e, input bit fp,
+                            input logic [3:0] mask, input ent_data_t sum,
+                            input ent_pois_t psum, input bit gend,
+                            input logic [3:0][15:0] scale, input bit scp, input longint t,
+                            input logic [CW-1:0] flip);
+    rd_res_t     r;
+    ent_data_t   od;
+    ent_pois_t   op;
+    logic [31:0] tv;
+    bit          tp;
+    r.kind     = RD_CLEAN;
+    r.syndrome = '0;
+    b_int4[b]  = 1'b1;
+    n_upd++;
+    for (int unsigned rr = 0; rr < ACC_ROWS; rr++) begin
+      if (mask[rr]) begin
+        for (int unsigned p = 0; p < L; p++) begin
+          if (fp) p4d[b][e][rr][p] = ri_ref_fadd(p4v[b][e][rr] ? p4d[b][e][rr][p] : 32'h0,
+                                                 sum[rr][p]);
+          else p4d[b][e][rr][p] = (p4v[b][e][rr] ? p4d[b][e][rr][p] : 32'h0) + sum[rr][p];
+          p4p[b][e][rr][p] = (p4v[b][e][rr] && p4p[b][e][rr][p]) | psum[rr][p];
+        end
+        p4v[b][e][rr] = 1'b1;
+      end
+    end
+    if (!gend) return r;
+    if (p4v[b][e] == '0) n_fold_none++;
+    od = a4d[b][e];
+    op = a4p[b][e];
+    if (p4v[b][e][0] && a4v[b][e][0] && (t - a4_cyc[b][e] >= SUM_RAM_DIST)) begin
+      r = decode0(a4_flip[b][e], od, op);
+      n_sum_ram++;
+    end
+    for (int unsigned rr = 0; rr < ACC_ROWS; rr++) begin
+      if (p4v[b][e][rr]) begin
+        n_fold++;
+        for (int unsigned p = 0; p < L; p++) begin
+          tv = fp ? ri_ref_smul_f(p4d[b][e][rr][p], scale[rr])
+                  : ri_ref_smul_i(p4d[b][e][rr][p], scale[rr]);
+          tp = p4p[b][e][rr][p] | scp;
+          if (tv[30:23] == 8'hFF && tv[22:0] != 0) n_t_nan++;
+          else if (tv[30:0] == {8'hFF, 23'h0}) n_t_inf++;
+          else if (tv[30:0] == 0) n_t_zero++;
+          if (tp) n_t_pois++;
+          a4d[b][e][rr][p] = ri_ref_fadd(a4v[b][e][rr] ? od[rr][p] : 32'h0, tv);
+          a4p[b][e][rr][p] = (a4v[b][e][rr] && op[rr][p]) | tp;
+        end
+        a4v[b][e][rr] = 1'b1;
+      end else begin
+        n_fold_abs++;
+      end
+    end
+    if (p4v[b][e][0]) begin
+      a4_cyc[b][e]  = t;
+      a4_flip[b][e] = flip;
+    end
+    p4v[b][e] = '0;
+    p4d[b][e] = '0;
+    p4p[b][e] = '0;
+    return r;
+  endfunction
+
   function rd_res_t drain(input int unsigned b, input int unsigned e,
                           output ent_data_t d, output ent_pois_t p);
     rd_res_t r;
     r.kind     = RD_CLEAN;
     r.syndrome = '0;
+    if (b_int4[b]) begin
+      // an INT4 bank drains the sums; a row never folded is +0.0
+      for (int unsigned rr = 0; rr < ACC_ROWS; rr++) begin
+        for (int unsigned q = 0; q < L; q++) begin
+          d[rr][q] = a4v[b][e][rr] ? a4d[b][e][rr][q] : 32'h0;
+          p[rr][q] = a4v[b][e][rr] ? a4p[b][e][rr][q] : 1'b0;
+        end
+      end
+      if (a4v[b][e][0]) r = decode0(a4_flip[b][e], d, p);
+      return r;
+    end
     if (!valid[b][e]) begin
       d = '0;
       p = '0;

@@ -11,6 +11,10 @@ package ri_tb_acc_pkg;
   import "DPI-C" function int unsigned ri_ref_fadd(input int unsigned a, input int unsigned b);
   import "DPI-C" function int unsigned ri_ref_bmul(input shortint unsigned w,
                                                    input shortint unsigned x);
+  // smul of the numerics chapter (INT4 weights), this bench's own C reference
+  import "DPI-C" function int unsigned ri_ref_smul_i(input int p, input shortint unsigned s);
+  import "DPI-C" function int unsigned ri_ref_smul_f(input int unsigned p,
+                                                     input shortint unsigned s);
 
   `include "ri_tb_acc_hsiao.svh"
   `include "ri_tb_acc_model.svh"
@@ -24,5 +28,6 @@ package ri_tb_acc_pkg;
   `include "ri_tb_acc_t_inject_every.svh"
   `include "ri_tb_acc_t_bf16.svh"
   `include "ri_tb_acc_t_mix.svh"
+  `include "ri_tb_acc_t_int4.svh"
 
 endpackage
