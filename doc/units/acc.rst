@@ -50,10 +50,10 @@ banks, so its stages, forwarding cases and latencies are those described below.
   (an assertion checks every slice against slice 0).
 * Each slice writes its lane's words of the rows it writes; the RAM write is one write of
   the whole row (all lanes), as before.
-* Read errors: each slice reports its corrected words and its lowest uncorrectable row
-  with that word's syndrome; the top sums the counts and picks the lowest word index
-  ``r * NUM_LANES + p`` over the slices, which is the lowest uncorrectable word of the
-  entry, as the error report defines it.
+* Read errors: each slice reports, per read path (update, INT4 fold, drain), its
+  corrected words and its lowest uncorrectable row with that word's syndrome; the top
+  sums the counts and picks the lowest word index ``r * NUM_LANES + p`` over the slices,
+  which is the lowest uncorrectable word of the entry, as the error report defines it.
 * Injection targets word 0 (row 0, lane 0): only slice 0 has ``i_inj_acc`` high.
 
 The slices are the unit's repeated sub-unit for layout: a slice and the rest (control,
