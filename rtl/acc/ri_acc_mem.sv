@@ -83,8 +83,9 @@ module ri_acc_mem
 
       for (genvar r = 0; r < ACC_ROWS; r++) begin : g_row
         ri_ram_1r1w #(
-            .WIDTH(L * CODE_W),
-            .DEPTH(E / 2)
+            .WIDTH      (L * CODE_W),
+            .DEPTH      (E / 2),
+            .FORCE_MACRO(L * CODE_W * E > 4096)  // macros wherever the whole row had them
         ) u_ram (
             .i_clk  (i_clk),
             .i_re   (re),

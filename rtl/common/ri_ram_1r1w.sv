@@ -8,11 +8,14 @@
 // macro_pick(): ND depth tiles selected by the high address bits (read and write tile
 // decoded separately), the read's tile kept in a register for the output select, and
 // NW macros side by side with the write mask set, so a write writes the whole word.
-// Smaller arrays stay flops (g_flops). Under FORMAL the macro branch keeps a behavioural
-// array: proofs take this contract as given, simulation checks the tiling.
+// Smaller arrays stay flops (g_flops) unless FORCE_MACRO asks for macros (a caller whose
+// array is split for port reasons keeps the macros of the whole). Under FORMAL the macro
+// branch keeps a behavioural array: proofs take this contract as given, simulation
+// checks the tiling.
 module ri_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
+    parameter bit FORCE_MACRO = 1'b0,  // macros even at or below MACRO_MIN_BITS
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             i_clk,    // clock
@@ -27,7 +30,7 @@ module ri_ram_1r1w #(
 );
 
   localparam int unsigned MACRO_MIN_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH) > MACRO_MIN_BITS;
+  localparam bit USE_MACRO = FORCE_MACRO || (WIDTH * DEPTH) > MACRO_MIN_BITS;
 
   // ------------------------------------------------------------ macro candidates
   // ASAP7 fakeregfile macros: words, bits and Liberty area (um2 x 1000). The deepest
