@@ -5,17 +5,23 @@ Weight stream decoder
 pass entry ``e`` in ``br_lo .. br_hi`` of a job it streams the stored tiles of block row
 ``br_base + e`` whose column lies in ``[kc0, kc0 + KS)``, checks every header, column
 index and pointer it reads (the format checks of the data formats chapter) and delivers
-up to ``WSD_TPC`` tiles per cycle. ``KS`` is the K-slice of the layer's element type
-(compute dataflow chapter): ``WIN_CH/4`` tile columns for INT8 (16 Vision-inference, 4
-Sensor-hub) and ``WIN_CH/8`` for BF16 (8 and 2), selected by ``layer.dtype``; the
-segment test, the metadata read extent and the tile decoder's slice limit all use it.
-Sub-blocks, one file each in ``rtl/wsd``:
+up to ``WSD_TPC`` tiles per cycle. ``KS`` is the layer's K-slice, ``layer.ks_cols`` tile
+columns (compute dataflow chapter, Loop nest): ``WIN_CH/4`` for INT8 activations (16
+Vision-inference, 4 Sensor-hub), ``WIN_CH/8`` for BF16 (8 and 2), and with INT4 weights
+``min(G/4, that)``; the segment test, the metadata read extent and the tile decoder's
+slice limit all use it, and the buffers are sized for the largest, ``WIN_CH/4``. A
+``ks_cols`` of zero (a layer source that does not set the field) selects the element
+type's full K-slice, ``WIN_CH/4`` or ``WIN_CH/8`` (the layer register, Pipeline). With
+INT4 weights (``layer.wt_int4``) the values are nibbles and every ``gend`` job closes the
+weight group of each block row of its range and hands the scheduler one scale record per
+group-end tile (Weight groups, below). Sub-blocks, one file each in ``rtl/wsd``:
 
 ============== ==========================================================================
 module         function
 ============== ==========================================================================
 ri_wsd_pkg     local types: segment, cursor write-back, bundle tile, load tag, check report
 ri_wsd_walker  job intake, base-table load and pointer checks, cursor table, entry walk
+ri_wsd_sadr    scale-record address of the walked entry (INT4, gend jobs)
 ri_wsd_meta    metadata fetch: NMB segment buffers, header and column issue, read tags,
                flush drop
 ri_wsd_tdec    tile decoder: header and column extraction, tile checks, bundles, write-back
@@ -23,10 +29,12 @@ ri_wsd_val     value fetch on both value ports, carried word, realignment, per-t
                and poison
 ri_wsd_rdmux   value-port sharing: value reads first, column reads on idle port cycles,
                request registers, owner queues, response routing and flush drop
-ri_req_reg    request register with a skid: valid and address to the scratchpad from
+ri_req_reg     request register with a skid: valid and address to the scratchpad from
                registers, the scratchpad's ready enabling only those registers
 ri_wsd_tq      tile queue (8 tiles Vision-inference, 4 Sensor-hub), up to ``WSD_TPC``
                pushed and popped per cycle, banked, two-field parity
+ri_wsd_scq     scale-record queue (INT4; 41 records Vision-inference, 23 Sensor-hub),
+               one push and one pop per cycle, two-field parity (FIFO ID 29)
 ============== ==========================================================================
 
 Tile fields
@@ -40,7 +48,20 @@ segment is empty the markers ride on a null tile (``count = 0``, pattern 0, entr
 ``br_hi``, ``seg_last = 1``). ``vals[j]`` is the ``j``-th non-zero: INT8 in bits
 ``[7:0]`` with the upper bits zero; BF16 in bits ``[15:0]``, the two value bytes
 little-endian (byte ``2j`` of the tile's values in ``[7:0]``, byte ``2j+1`` in
-``[15:8]``). Entries beyond ``count`` are zero. ``poison`` is set when any value byte of
+``[15:8]``); INT4 in bits ``[3:0]`` with bits ``[15:4]`` zero, nibble ``j`` of the tile's
+values (the low nibble of value byte ``j/2`` for even ``j``, its high nibble for odd
+``j``; two's complement, not sign-extended: the scheduler extends it). Entries beyond
+``count`` are zero, so the padding nibble of an odd INT4 count is never delivered; the
+byte that holds it is read, and its poison counts for the tile.
+
+``gend`` (INT4 weights, ``wsd_job_t.gend``): in a ``gend`` job the last tile of every
+segment carries ``seg_last`` and ``gend``, and every pass entry ``e`` of the job's range
+``br_lo .. br_hi`` without a tile in the K-slice gets a null tile (``count = 0``, pattern
+0, ``tcol`` 0, entry ``e``, ``seg_last``, ``gend``, ``buf_id`` and ``bank``, and
+``job_last`` with the job's ``pg_last`` when ``e = br_hi``). A job without ``gend``
+produces exactly the stream above (a null tile only for an empty last segment, without
+``gend``). The decoder does not require ``wt_int4`` for ``gend``; the loop nest sets it
+only with INT4 weights. ``poison`` is set when any value byte of
 the tile came from a poisoned 64-bit sub-word, or when the tile or its values failed a
 data-field parity check inside the decoder (Parity, below). A segment with no tile
 produces nothing and reads nothing.
@@ -52,21 +73,25 @@ Pipeline
 stage       action
 =========== ============================================================================
 L           ``i_layer`` registered once at the unit input (every sub-block uses the
-            copy); the layer changes only at a command's dispatch and jobs come a few
-            cycles later through the loop nest's job queue, so the copy is current
+            copy; a zero ``ks_cols`` becomes the element type's ``WIN_CH/4`` or
+            ``WIN_CH/8``); the layer changes only at a command's dispatch and jobs come a
+            few cycles later through the loop nest's job queue, so the copy is current
 J           job register; ``pg_first`` (or a new base table) clears the cursor valid bits
             and toggles the epoch in the cycle the job is taken
 W1          cursor table read at entry ``e`` (base, first column, working); one entry per
             cycle; an entry with a segment still in flight waits (hazard list)
 W2          base or working cursor selected by the entry's valid bit; segment test
-            ``tile < tile_end`` and ``ncol < kc0 + KS``; segment or null segment queued
+            ``tile < tile_end`` and ``ncol < kc0 + KS``; segment or null segment queued,
+            with its scale-record address (gend jobs, Weight groups)
 SEG         segment queue (4 Vision-inference, 2 Sensor-hub)
 M           segment takes a metadata buffer (4); its header words are read one per
             cycle on the metadata port, its column words one per cycle on a value port
-            the value fetch leaves idle; each read passes a request register (one
+            the value fetch leaves idle; a gend segment then reads its scale record's
+            word on the metadata port; each read passes a request register (one
             cycle) before the scratchpad
 D           tile decoder on the oldest complete buffer: up to ``WSD_TPC`` tiles, checks,
-            bundle out, cursor write-back at the segment end
+            bundle out, cursor write-back at the segment end; the bundle holding a
+            group-end tile pushes the segment's scale record into the scale-record queue
 V           bundle takes a value slot (8 Vision-inference, 4 Sensor-hub); its words are
             read on both value ports (through the port sharing's request registers),
             except a first word it shares with the previous bundle of its segment
@@ -78,7 +103,9 @@ TQ          tile queue (8 / 4), bundle of up to ``WSD_TPC`` prefix-valid tiles
 
 Latency from a job to its first tile is about 14 cycles plus the read latency twice
 (metadata, then values, each behind its request register) when the base table is
-loaded; a base-table load adds its own cost once per pass (below).
+loaded; a base-table load adds its own cost once per pass (below). A ``gend`` segment's
+buffer completes one metadata-port cycle later (its scale word follows its header
+words).
 
 Cursor scheme
 -------------
@@ -146,8 +173,11 @@ Sensor-hub, whose segments (at most four tiles) take at least two decoder cycles
 Values: the tile decoder cuts a segment into bundles of at most ``WSD_TPC`` tiles whose
 value bytes fit the ``VWIN``-byte window (``WSD_TPC`` dense INT8 tiles, so an INT8
 bundle always holds ``WSD_TPC`` tiles unless the segment ends; ``WSD_TPC/2`` dense BF16
-tiles, whose values take ``2 x count`` bytes). Value offsets advance by the tile's value
-bytes: ``count`` for INT8, ``2 x count`` for BF16. A bundle covers ``NVW`` words at most
+tiles, whose values take ``2 x count`` bytes; an INT4 bundle holds ``WSD_TPC`` tiles
+like INT8, whose values take ``ceil(count/2)`` bytes, so a dense INT4 bundle is half a
+window). Value offsets advance by the tile's value bytes: ``count`` for INT8, ``2 x
+count`` for BF16, ``ceil(count/2)`` for INT4 (each INT4 tile starts on a byte, data
+formats chapter). A bundle covers ``NVW`` words at most
 (3 Vision-inference, 5 Sensor-hub). The bundles of a segment are contiguous in the value
 array, so a bundle that continues the previous one of its segment (``cont``) from the
 middle of a word shares that word with it: the word is not read again but taken from the
@@ -185,6 +215,72 @@ number of reads its owner queue holds (including one taken in the flush cycle) a
 drop count and passes none of their responses on, so the value fetch and the column
 reads restart their own counts at the flush and issue new reads at once.
 
+Weight groups (INT4)
+--------------------
+
+Ports (``ri_wsd_top``): ``o_wsc_valid`` (output), ``o_wsc`` (``wsc_t``, output) and
+``i_wsc_ready`` (input), valid/ready: one scale record per tile delivered with
+``seg_last && gend``, in tile order, ``poison``, ``entry`` and ``scale[r]`` the BF16
+scale of channel ``4b + r`` (bytes ``2r .. 2r+1`` of the record). The record is offered
+no later than the bundle that holds its tile: it enters the scale-record queue in the
+cycle the tile decoder emits that tile, at least three cycles (the value stage's two,
+the tile queue's one) before the tile can be offered. The scheduler takes it when it
+closes the segment; the decoder does not wait for that (the queue is deep enough,
+below). ``o_wsc_valid`` is low while the decoder is halted and in the cycle after a
+record's control field failed (Parity).
+
+Segments. A ``gend`` job produces one segment for every entry of its range: the stored
+tiles in the K-slice, or a null segment (no metadata words) when there is none; the
+segment's last tile (or its null tile) carries ``gend``. Each ``gend`` segment reads its
+scale record: the walker computes the record's address at W2 and the segment carries it
+through the segment queue into its metadata buffer.
+
+Addresses, without a multiplier in a per-cycle path. The record of pass entry ``e`` and
+group ``grp`` is at ``scale_base + (br_base + e) x scale_pitch + 8 x grp`` (data formats
+chapter, Scale table). The walker keeps ``scale_base + base_br x scale_pitch`` in two
+registers (a 16 x 12-bit product, then the add) that change only when a base-table load
+takes a new ``br_base``; the walk restarts after the load's pointer and column phases,
+many cycles later, so they are settled (asserted at every walk cycle). For each job it
+registers ``br_lo x scale_pitch`` (an 8 x 12-bit product) and the pass base plus ``8 x
+grp`` from the job register in the cycles between the job's intake and its first walk
+cycle (W1); its first entry's address at W2 is their sum, and every later entry's the
+previous one plus ``scale_pitch`` (entries are walked in order, one per cycle). Each
+product has a register stage of its own and is smaller than a 16 x 16 multiply (about
+1.5 ns at the slow corner, against the 2.5 ns cycle); W2 adds one adder and a 2:1
+select. This version was not synthesized (Timing).
+
+Scale reads. A ``gend`` segment's metadata buffer reads, after its header words, the
+scratchpad word that holds the record, on the metadata port through the same issue
+pointer, request register and tag queue (the tag says the word is the scale word and
+which 64-bit sub-word is the record); the response stores only that sub-word and its
+poison bit in the buffer, which is complete when its header, column and scale words
+have all returned. So a ``gend`` segment costs one metadata-port read more (one read for
+a null segment, which costs none otherwise), the records follow segment order, and a
+segment's tiles are decoded only once its record has arrived (the tile waits for its
+record). During a base-table load the load owns the port: a null ``gend`` segment
+already queued waits for its scale read until the load ends.
+
+Queue (``ri_wsd_scq``, FIFO ID 29): first-word fall-through, one push (tile decoder) and
+one pop (``i_wsc_ready``) per cycle, ``SCQ_DEPTH`` = value slots + 1 + tile queue +
+``WSD_TPC`` + the scheduler's tile queue (``TD``, ``ri_bsch_tq``: ``2^ceil(log2(3 x
+WSD_TPC + 2))``) + the scheduler's group queue (4) = 8 + 1 + 8 + 4 + 16 + 4 = 41 records
+at Vision-inference and 4 + 1 + 4 + 2 + 8 + 4 = 23 at Sensor-hub. Why: a record waits from
+the cycle its tile leaves the tile decoder until the scheduler closes that tile's
+segment, so the records held are at most the tiles between the two points when every
+segment has one tile (a bundle never mixes segments, so a value slot then holds one
+tile): the value slots, the window-stage register, the decoder's tile queue, and in the
+scheduler its input stage, tile queue and group queue. A bundle of a ``gend`` segment
+is not emitted while the queue is full (the tile decoder's fire waits for
+``o_push_ready``, a register), which a dense or 1-tile-segment stream does not reach
+with this depth unless the scheduler holds more tiles than listed. At 75 bits per
+entry with its two parity bits, the queue is 3,075 flip-flops at Vision-inference and
+1,725 at Sensor-hub (below the 4,096-bit memory guard). The depth formula repeats the
+scheduler's tile-queue depth; a change there needs the same change here (the reason is
+written beside the parameter).
+
+Flush and errors: ``i_flush`` empties the queue with the tile queue. A failed format
+check stops the decoder: the tile is not delivered and no record is offered any more.
+
 Format checks
 -------------
 
@@ -192,7 +288,12 @@ Reported on ``o_err`` with class ``ERR_FORMAT``, source ``SRC_WSD``, ``info =
 {block row [31:16], tile position in the block row [15:4], check [3:0]}`` and ``addr``
 the scratchpad byte address of the item (header, column index or pointer). The first
 failure stops the decoder: no new reads start, no tile is delivered, and nothing moves
-until ``i_flush``. Tiles of the stream before the failing one have been delivered.
+until ``i_flush``. Tiles of the stream before the failing one are delivered only if
+they left the tile queue by the cycle of the report: the halt, registered in that cycle,
+stops the tile queue's output, so the tiles of the failing bundle before the failing
+tile (and any still in the value stage or the queue) are not delivered; the unit bench
+measures this (``wsd_valbytes_sen``: 51 of the 56 tiles before the failing one
+delivered; ``wsd_valbytes_vis``: 700 of 716).
 
 ========================= ====================================================================
 where                     checks, in priority order
@@ -206,8 +307,9 @@ tile (decoder)            POISON (header or column word), POPCOUNT (popcount != 
                           count), ZERO_COUNT, COL_RANGE, COL_ORDER (not above the
                           previous column of the row), VAL_BYTES (last tile of the row: value
                           offset after it != end offset, the offset advancing by ``count``
-                          bytes per tile for INT8 and ``2 x count`` for BF16, so a BF16 row
-                          whose offsets differ by an odd byte count always fails); header
+                          bytes per tile for INT8, ``2 x count`` for BF16 and
+                          ``ceil(count/2)`` for INT4, so a BF16 row whose offsets differ by
+                          an odd byte count always fails); header
                           address for POISON of the
                           header, POPCOUNT, ZERO_COUNT and VAL_BYTES, column address otherwise
 column ending a segment   POISON, COL_RANGE; it is read with the segment, so it is checked
@@ -258,6 +360,31 @@ The top-level BF16 matmul
 target cannot be measured yet: the descriptor check still rejects BF16 commands and the
 scheduler's BF16 packing is another unit's work.
 
+INT4 weights: the tiles, bundles and segments are those of INT8 (the same ``WSD_TPC``
+tiles per bundle and cycle), with half the value bytes per non-zero (``ceil(count/2)``
+per tile), so the value ports carry at most half the INT8 words for the same tiles and
+the value fetch keeps the INT8 rate. The metadata port carries one read more per
+``gend`` segment (its scale word) and one per null ``gend`` segment. A dense segment of
+``KS`` tiles has two or three header words, so with its scale word it stays within the
+decoder's ``KS / WSD_TPC`` cycles per segment (4 at Vision-inference for ``G >= 64``, 2
+for ``G = 32``); a segment of one tile needs two metadata-port cycles (header and scale
+word) where the decoder would take one, so in a ``gend`` job of single-tile segments the
+metadata port, not the value path, sets the rate (about two cycles per segment), against
+one slot group per segment in the scheduler. Measured on the unit bench (``wsd_perf_*``,
+every port and the tile ready always high, one pass of ``E/2`` block rows, four INT8
+K-slices of tile columns, two pixel groups, ``G = 256``; the same tiles as INT8 and as
+INT4 with the loop nest's ``gend`` jobs; seeds of the test list): Vision-inference dense
+8,192 tiles, INT8 3,362 cycles, INT4 2,341; 50 % of the tiles present with random
+patterns, 4,082 tiles, INT8 1,777, INT4 1,765. Sensor-hub dense 512 tiles, INT8 845,
+INT4 588; 248 random tiles, INT8 425, INT4 416. The target (INT4 no slower than INT8 for
+the same tiles) is asserted by those tests. Single-tile segments, ``G = 32``
+(``wsd_seg1``, measured only, no target): Vision-inference 512 segments, 1,248 cycles
+without ``gend`` and 1,442 with it (every job ends a group, 512 records: 2.4 and 2.8
+cycles per segment; without ``gend`` the four metadata buffers' turnaround, about
+``SPM_RD_LAT`` plus the request register and the decode, already sets the rate of
+single-tile segments); Sensor-hub 128 segments, 337 and 377 cycles (64 records, every
+other K-slice ends a group).
+
 Sensor-hub: the scheduler takes at most four non-zeros per cycle, so at most one tile
 of four or fewer non-zeros per cycle. Four value slots (a slot lives about
 ``SPM_RD_LAT + 3`` cycles from its reservation to the window stage) give about two
@@ -288,7 +415,7 @@ Parity
 
 Every storage of the unit carries even parity with the error-injection IDs of the
 INJ_FIFO target (errors chapter, Internal FIFO parity and Error injection; the unit's
-``i_csr``). IDs 3 and 4 have a data and a control field; IDs 5 to 10 have a control
+``i_csr``). IDs 3, 4 and 29 have a data and a control field; IDs 5 to 10 have a control
 field only:
 
 === ============================== ================================ =====================
@@ -298,9 +425,9 @@ ID  storage                        parity bits                      checked when
                                    of each tile; control:           the tile
                                    ``pattern``,
                                    ``count``, ``tcol``, ``entry``,
-                                   ``seg_last``, ``job_last``,
-                                   ``pg_last``, ``buf_id``,
-                                   ``bank``
+                                   ``seg_last``, ``gend``,
+                                   ``job_last``, ``pg_last``,
+                                   ``buf_id``, ``bank``
 4   value slots (``ri_wsd_val``)   data: each value word with its   the window stage
                                    sub-word poison (one bit per     takes the slot
                                    word, also kept for the carried
@@ -314,8 +441,10 @@ ID  storage                        parity bits                      checked when
                                                                     it is held
 6   metadata buffers               one bit per header word and per  the tile decoder
     (``ri_wsd_meta``)              column word (with its poison),   uses the head buffer
-                                   one over the segment descriptor  (words the segment
-                                   and read plan                    reads)
+                                   one over the scale record (the   (words the segment
+                                   64-bit sub-word with its         reads; the record
+                                   poison), one over the segment    of a gend segment)
+                                   descriptor and read plan
 7   metadata read-tag queue        one bit per tag                  its response returns
 8   value read-tag queues (two)    one bit per tag                  its response returns
 9   port owner queues (two)        one bit per entry (owner and     its response returns
@@ -326,11 +455,20 @@ ID  storage                        parity bits                      checked when
                                                                     always), the load's
                                                                     column phase reads
                                                                     a first-tile address
+29  scale-record queue             data: the four scales and the    the queue offers the
+    (``ri_wsd_scq``, INT4)         poison bit; control: the entry   record
 === ============================== ================================ =====================
 
+The scale record is data in the queue (ID 29) but, while it waits in its metadata
+buffer, part of ID 6, which has a control field only: a parity error of a buffered
+record halts the decoder (FIFO_CTRL) like one of its segment's headers.
+
 Outcome. A data-field error is ERR_FIFO_DATA (a data error): the tile (ID 3) or every
-tile of the bundle (ID 4) is delivered with ``poison`` set and the stream continues,
-unless the policy makes the command processor abort. A control-field error of any ID is
+tile of the bundle (ID 4) is delivered with ``poison`` set, or the scale record (ID 29)
+is offered with ``poison`` set and reported when the scheduler takes it, and the stream
+continues, unless the policy makes the command processor abort. A scale record whose
+control field (ID 29, the entry) fails is not offered, nor any record after it, and the
+decoder halts as for ID 3's control field. A control-field error of any ID is
 ERR_FIFO_CTRL (a command error): the decoder halts as after a format check, nothing is
 delivered from the cycle after the report on (the tiles of the failing entry come later
 than that: a segment, metadata buffer, tag or cursor is used at least two cycles before
@@ -348,7 +486,8 @@ scheduling) is checked again by the second bundle: when it failed in the first, 
 second's tiles are poisoned too, without a second report. ``addr`` and ``info`` are 0 for
 both parity classes.
 
-Injection (``ri_fifo_inj``, IDs 3..10 contiguous): while ``csr.inj_arm`` is set,
+Injection (``ri_fifo_inj``, IDs 3..10 contiguous, and a second hook for ID 29): while
+``csr.inj_arm`` is set,
 ``csr.inj_target`` is INJ_FIFO and ``inj_fifo_id(csr.inj_mask)`` is one of the unit's IDs,
 the next write into that storage has its stored parity bit flipped: for IDs 3 and 4 the
 data field when ``inj_fifo_ctrl(csr.inj_mask)`` is 0, the control field when it is 1; IDs 5
@@ -356,10 +495,15 @@ to 10 take either value on their control field. The write is:
 
 * ID 3: the first tile of the next push; ID 4: the next value word written from a
   response (port 0 before port 1) or, for the control field, the next bundle taken;
+* ID 29: the next scale record pushed (data field when ``inj_fifo_ctrl`` is 0, control
+  field when it is 1). Its hook is built only while ``ri_pkg::FIFO_IDS`` counts ID 29
+  (``FID_WSD_SCQ < FIFO_IDS``): the package of this version still has ``FIFO_IDS`` = 29,
+  so the register file cannot arm it and the queue's parity is tested by forcing the
+  flip (Verification); with ``FIFO_IDS`` = 30 the hook is built without other change;
 * ID 5: the next segment pushed (its queue entry and, for a segment with tiles, its
   in-flight entry, written in the same cycle);
 * ID 6: the next write into a metadata buffer, in the order descriptor (a segment
-  taking the buffer), header word, column word of value port 0, of port 1;
+  taking the buffer), header or scale word, column word of value port 0, of port 1;
 * ID 7: the next metadata-port read taken (load or header read); ID 8: the next value
   read taken (port 0 before port 1); ID 9: the next read taken by either value port
   (port 0 before port 1);
@@ -388,7 +532,8 @@ and the halt).
 Area
 ----
 
-Measured with the project's flow (``syn/run_synth.sh wsd:1`` and ``wsd:0``: ORFS
+The figures below are of the version before INT4 weights; this version was not
+synthesized. Measured with the project's flow (``syn/run_synth.sh wsd:1`` and ``wsd:0``: ORFS
 synthesis on ASAP7, memory macros counted as one cell each; integration guide,
 Synthesis). Sensor-hub, ASAP7 cells:
 
@@ -436,7 +581,11 @@ with one word-wide 2:1 select (shift by the carried word).
 Timing
 ------
 
-Measured with ``make synth`` (``bash syn/run_synth.sh wsd:0`` and ``wsd:1``: the flow's
+Of the version before INT4 weights (this version was not synthesized or timed; its
+additions on timing paths are the scale-address adder and select at W2, the scale-word
+address select before the metadata request register, one term more in the tile
+decoder's fire and the INT4 value-byte select). Measured with ``make synth`` (``bash
+syn/run_synth.sh wsd:0`` and ``wsd:1``: the flow's
 synthesis, then the netlist timed at the WC corner before and after the resizer's
 electrical repair, 2,500 ps clock, 30 % port budgets, no wire delay; integration guide,
 Synthesis). Sensor-hub (the version before the two-entry segment queue): 62,069 cells,
@@ -490,11 +639,58 @@ a failed check; a
 bundle's first tile starts at window byte 0; the injection hook applies a single shot
 once and names one storage at a time (``ri_fifo_inj``).
 
+INT4 weights and group ends: a scale record is pushed with every bundle that holds a
+group-end tile and only then (tile decoder, both directions); every delivered tile with
+``seg_last && gend`` had its record pushed, in tile order and with its entry (a shadow
+list of the pushed entries in the top, simulation only); ``gend`` only with
+``seg_last``; the scale-record queue never overflows; a scale word is read only for a
+``gend`` segment and lands in its buffer; an INT4 value has bits ``[15:4]`` zero and
+nothing is delivered beyond ``count`` (the padding nibble is ignored); the pass base of
+the record addresses is settled at every walk cycle; ``ks_cols`` lies in ``1 ..
+WIN_CH/4``.
+
 Verification
 ------------
 
-A private smoke bench (not part of the repository, as the activation window's) drives
-``ri_wsd_top`` alone in both configurations with three scratchpad read ports (latency 3,
+Unit bench (``dv/unit/wsd``, ``ri_tb_wsd``, tests ``wsd_*`` in its ``tests.list``, both
+configurations), written from the data formats, dataflow and interfaces chapters: a
+scratchpad responder serves the metadata port and both value ports (latency
+``SPM_RD_LAT``, each port's ready high in a random 75 % of cycles, 50 % in the poison
+tests, always in the performance tests; poison per 64-bit sub-word); the bench's own
+encoder builds INT8 and INT4 images (pointers, headers, columns, values packed as the
+formats chapter says, a scale table with a random pitch of at least ``8 x NG``) from
+randomly generated tiles (random, dense or single-bit patterns, 5 % to 100 % tile
+density, up to 80 block rows and ``3 KS + 2`` tile columns at Vision-inference, 24 and
+14 at Sensor-hub), and the jobs follow the loop nest (passes of ``E`` or ``E/2``
+entries, one or two pixel groups, K-slices of ``ks_cols``, ``gend`` and ``grp`` as the
+dataflow chapter defines them, or ``gend`` off; optionally a random entry range per
+K-slice, the image then having no tile outside it). The expected tiles and records are
+computed from the generated tiles, not from the encoded bytes: every tile is compared
+field by field (pattern, count, tcol, entry, seg_last, gend, job_last, pg_last, buf_id,
+bank, poison, all 16 values), null tiles included, and every scale record (poison,
+entry, four scales); the bench takes a record only after its group-end tile was
+delivered (as the scheduler does) and then requires ``o_wsc_valid``, which checks that
+the record was offered no later than its tile. Tests: ``wsd_int8``, ``wsd_int4``,
+``wsd_int4_nogend``, ``wsd_mixed_rng`` (INT8 and INT4, entry ranges), ``wsd_int4_pois``
+(poisoned value sub-words and scale records, 40 % tile and record ready), ``wsd_valbytes``
+(an INT4 row with one value byte more than the sum of ``ceil(count/2)``: one FORMAT
+report with its block row, position, VAL_BYTES and header address, only tiles before the
+failing one, idle after the flush), ``wsd_scqpar_d`` and ``_c`` (ID 29 parity: the flip
+is forced on the queue's flip input for one push, since the register-file hook is not
+built while ``FIFO_IDS`` = 29; data: the record offered poisoned and one FIFO_DATA;
+control: one FIFO_CTRL, no record from the failing one on, no tile after the report),
+``wsd_perf`` and ``wsd_perf_sp`` (the INT4-against-INT8 target, Throughput) and
+``wsd_seg1`` (measured only), each ``_vis`` and ``_sen``: 22 passed, 0 failed
+(``python3 dv/bin/runtests.py --filter '^wsd_'``, this version). Planted faults in
+copies of the RTL, each run on three seeds of one stream test at Sensor-hub, all caught:
+INT4 nibbles swapped, no null tile for an empty entry of a ``gend`` job, record poison
+dropped, record address stepping by 8 instead of the pitch, ``br_lo x scale_pitch``
+taken as zero (ranged test), the null tile of a ``gend`` job always carrying
+``job_last``.
+
+A private smoke bench (not part of the repository, as the activation window's) drove
+the previous version (before INT4 weights);
+it ran ``ri_wsd_top`` alone in both configurations with three scratchpad read ports (latency 3,
 ready high in a random 75 %, 100 % or 50 % of cycles), random BBCSR images (INT8 and
 BF16, 1 to 12 block rows, up to ``3 KS + 2`` tile columns, from empty rows to dense), the
 job stream of the loop nest (all K-slices of one to three pixel groups), random tile
@@ -530,6 +726,13 @@ one-cycle pulse) goes to the register file with the other units' ``o_inj_done``.
 scratchpad request outputs are registered (Unit boundary); the scratchpad may take a
 request in any cycle it is offered, and the decoder never withdraws one.
 
+``o_wsc_valid``, ``o_wsc`` (``wsc_t``) and ``i_wsc_ready`` connect to the bitmap
+scheduler's scale-record input (Weight groups); ``o_wsc_valid`` and ``o_wsc`` come from
+the queue's registers through its parity check and the halt. The ID 29 injection hook
+follows ``ri_pkg::FIFO_IDS``: it is built when ``FID_WSD_SCQ < FIFO_IDS`` (30 IDs), with
+no other change. ``o_idle`` also requires the scale-record queue to be empty, so a
+scheduler that does not take records keeps the decoder from reporting idle.
+
 Limitations
 -----------
 
@@ -542,3 +745,19 @@ Limitations
   of the other units (errors chapter, Not implemented in this release).
 * BF16 is decoded (K-slice, value bytes, VAL_BYTES) and checked on the private bench
   only: the descriptor check rejects BF16 commands, so no top-level test reaches it.
+* INT4 weights run on the unit bench only in this version: the command processor does
+  not produce ``gend`` jobs or set ``ks_cols`` yet, and the scheduler does not take
+  scale records, so no top-level test reaches the INT4 path.
+* The scale-record queue's depth assumes the scheduler holds at most its input stage,
+  tile queue and group queue of tiles between taking a tile and closing its segment; a
+  scheduler that holds more only makes the decoder wait (no loss of data), at a cost in
+  rate for 1-tile ``gend`` segments.
+* In a ``gend`` job of single-tile segments the metadata port carries two reads per
+  segment (header and scale words), so the decoder delivers about one segment every two
+  cycles there (Throughput); fetching scale records on idle value-port cycles, as the
+  column indices are, would remove that limit and was not done (the record is to be
+  read through the metadata port).
+* This version was neither synthesized nor timed (Area and Timing give the previous
+  version's figures); the walker stays above the house limit of about 600 logic lines
+  (669 non-comment lines outside the assertions before this version, 694 now, with the
+  scale-record address in ``ri_wsd_sadr``); it is not split in this version.

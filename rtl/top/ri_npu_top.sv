@@ -492,8 +492,6 @@ module ri_npu_top
 
   // INT4 scale-record channel (decoder -> scheduler): not driven until the two units have
   // their ports.
-  assign wsc_valid = 1'b0;
-  assign wsc       = '0;
   assign wsc_ready = 1'b1;
 
   // ------------------------------------------------------------ weight stream decoder
@@ -523,6 +521,9 @@ module ri_npu_top
       .o_tile_valid     (tile_valid),
       .o_tile           (tile),
       .i_tile_ready     (tile_ready),
+      .o_wsc_valid      (wsc_valid),
+      .o_wsc            (wsc),
+      .i_wsc_ready      (wsc_ready),
       .i_flush          (flush),
       .o_idle           (wsd_idle),
       .o_err            (unit_err[ERRI_WSD])

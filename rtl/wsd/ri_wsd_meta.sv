@@ -1,18 +1,19 @@
 // ri_wsd_meta: metadata fetch of the weight stream decoder. Each segment from the walker
 // takes one of NMB metadata buffers (reserved before any read is issued) and reads the
-// header words of its first min(KS, tiles left in the block row) tiles (KS the K-slice's
-// tile columns: WIN_CH/4 INT8, WIN_CH/8 BF16) and the column-index words of the tiles
-// after its first one, up to the tile that ends the segment; every index of a fetched
-// word is used. Header words go on the metadata port (through a request register,
-// ri_req_reg), column words on a value port the value fetcher leaves idle
-// (ri_wsd_rdmux); two issue pointers walk the buffers in order, so a segment's header
-// and column reads overlap and later segments are prefetched while one streams. A
+// header words of its first min(i_layer.ks_cols, tiles left in the block row) tiles and
+// the column-index words of the tiles after its first one, up to the tile that ends the
+// segment; every index of a fetched word is used. Header words go on the metadata port
+// (through a request register, ri_req_reg), column words on a value port the value
+// fetcher leaves idle (ri_wsd_rdmux); two issue pointers walk the buffers in order, so a
+// segment's header and column reads overlap and later segments are prefetched while one
+// streams. A segment of a gend job (null or not) then reads its scale record's word on
+// the metadata port and keeps the record's 64-bit sub-word and poison bit; another
 // marker-only segment reads nothing. While the walker loads a base table it owns the
 // metadata port; its reads are tagged and their responses routed back to it.
-// Parity (control fields): buffers (FIFO ID 6) one even-parity bit per header and column
-// word (with its poison) and one over the descriptor and read plan, checked when the tile
-// decoder uses the head buffer; read tags (FIFO ID 7) one bit each, checked when the
-// response returns (a failing tag is not used). Flips come from the top (write strobes).
+// Parity (control fields): buffers (FIFO ID 6) one even-parity bit per header, column
+// and scale word (with its poison) and one over the descriptor and read plan, checked
+// when the tile decoder uses the head buffer; read tags (FIFO ID 7) one bit each, checked
+// when the response returns (a failing tag is not used). Flips come from the top.
 // Ports: one header (or load) read and one column read per cycle, valid/ready,
 // responses in order SPM_RD_LAT cycles after acceptance, no backpressure; after i_flush
 // the metadata port's earlier responses are counted and dropped (the port sharing drops
@@ -32,74 +33,79 @@ module ri_wsd_meta
     localparam int unsigned HW = (WBY - 4 + 4 * KS + WBY - 1) / WBY,
     localparam int unsigned CW = (WBY - 2 + 2 * KS + WBY - 1) / WBY
 ) (
-    input  logic                             i_clk,              // clock
-    input  logic                             i_rst_n,            // synchronous reset, active low
+    input logic i_clk,  // clock
+    input logic i_rst_n,  // synchronous reset, active low
     /* verilator lint_off UNUSEDSIGNAL */  // header and column bases and dtype only
-    input  layer_t                           i_layer,            // layer of the running command
+    input layer_t i_layer,  // layer of the running command
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                             i_flush,            // drop buffers and tags
-    input  logic                             i_halt,             // stop issuing reads
+    input logic i_flush,  // drop buffers and tags
+    input logic i_halt,  // stop issuing reads
     // segments from the walker
-    input  logic                             i_seg_valid,        // segment offered
-    output logic                             o_seg_ready,        // a metadata buffer is free
-    input  wsd_seg_t                         i_seg,              // segment
-    input  logic                             i_seg_par,          // its stored parity bit
+    input logic i_seg_valid,  // segment offered
+    output logic o_seg_ready,  // a metadata buffer is free
+    input wsd_seg_t i_seg,  // segment
+    input logic i_seg_par,  // its stored parity bit
     // base-table load reads of the walker
-    input  logic                             i_ld_active,        // walker owns the port
-    input  logic                             i_ld_req_valid,     // load read offered
-    output logic                             o_ld_req_ready,     // load read accepted
-    input  wsd_ld_tag_t                      i_ld_req_tag,       // item address and kind
-    output logic                             o_ld_rsp_valid,     // load read returned
-    output wsd_ld_tag_t                      o_ld_rsp_tag,       // its tag
-    output logic        [  WB-1:0]           o_ld_rsp_data,      // word
-    output logic        [NSUB-1:0]           o_ld_rsp_poison,    // poison per sub-word
+    input logic i_ld_active,  // walker owns the port
+    input logic i_ld_req_valid,  // load read offered
+    output logic o_ld_req_ready,  // load read accepted
+    input wsd_ld_tag_t i_ld_req_tag,  // item address and kind
+    output logic o_ld_rsp_valid,  // load read returned
+    output wsd_ld_tag_t o_ld_rsp_tag,  // its tag
+    output logic [WB-1:0] o_ld_rsp_data,  // word
+    output logic [NSUB-1:0] o_ld_rsp_poison,  // poison per sub-word
     // scratchpad metadata port
-    output logic                             o_meta_valid,       // read request
-    input  logic                             i_meta_ready,       // request accepted
-    output logic        [  WA-1:0]           o_meta_addr,        // word address
-    input  logic                             i_meta_rsp_valid,   // read data returned
-    input  logic        [  WB-1:0]           i_meta_rsp_data,    // word
-    input  logic        [NSUB-1:0]           i_meta_rsp_poison,  // poison per sub-word
+    output logic o_meta_valid,  // read request
+    input logic i_meta_ready,  // request accepted
+    output logic [WA-1:0] o_meta_addr,  // word address
+    input logic i_meta_rsp_valid,  // read data returned
+    input logic [WB-1:0] i_meta_rsp_data,  // word
+    input logic [NSUB-1:0] i_meta_rsp_poison,  // poison per sub-word
     // column-index reads on the value ports (through the port sharing)
-    output logic                             o_col_valid,        // column read offered
-    input  logic                             i_col_ready,        // column read accepted
-    output logic        [  WA-1:0]           o_col_addr,         // word address
-    output wsd_ctag_t                        o_col_tag,          // buffer and word
-    input  logic        [     1:0]           i_col_rsp_valid,    // column word per port
-    input  wsd_ctag_t   [     1:0]           i_col_rsp_tag,      // its tag
-    input  logic        [     1:0][  WB-1:0] i_col_rsp_data,     // word
-    input  logic        [     1:0][NSUB-1:0] i_col_rsp_poison,   // poison per sub-word
+    output logic o_col_valid,  // column read offered
+    input logic i_col_ready,  // column read accepted
+    output logic [WA-1:0] o_col_addr,  // word address
+    output wsd_ctag_t o_col_tag,  // buffer and word
+    input logic [1:0] i_col_rsp_valid,  // column word per port
+    input wsd_ctag_t [1:0] i_col_rsp_tag,  // its tag
+    input logic [1:0][WB-1:0] i_col_rsp_data,  // word
+    input logic [1:0][NSUB-1:0] i_col_rsp_poison,  // poison per sub-word
     // segment with its metadata, to the tile decoder
-    output logic                             o_mseg_valid,       // oldest segment complete
-    output wsd_seg_t                         o_mseg,             // segment
-    output logic        [  HW-1:0][  WB-1:0] o_mseg_hdr,         // header words
-    output logic        [  HW-1:0][NSUB-1:0] o_mseg_hpois,       // their poison
-    output logic        [  CW-1:0][  WB-1:0] o_mseg_col,         // column-index words
-    output logic        [  CW-1:0][NSUB-1:0] o_mseg_cpois,       // their poison
-    output logic        [WBYW-3:0]           o_mseg_hoff,        // first header, dword in word 0
-    output logic        [WBYW-2:0]           o_mseg_coff,        // second tile's column, halfword
-    input  logic                             i_mseg_pop,         // tile decoder is done with it
-    input  logic                             i_mseg_use,         // tile decoder uses it
+    output logic o_mseg_valid,  // oldest segment complete
+    output wsd_seg_t o_mseg,  // segment
+    output logic [HW-1:0][WB-1:0] o_mseg_hdr,  // header words
+    output logic [HW-1:0][NSUB-1:0] o_mseg_hpois,  // their poison
+    output logic [CW-1:0][WB-1:0] o_mseg_col,  // column-index words
+    output logic [CW-1:0][NSUB-1:0] o_mseg_cpois,  // their poison
+    output logic [WBYW-3:0] o_mseg_hoff,  // first header, dword in word 0
+    output logic [WBYW-2:0] o_mseg_coff,  // second tile's column, halfword
+    output logic [SUB_BITS-1:0] o_mseg_sc,  // scale record (gend)
+    output logic o_mseg_scp,  // its poison
+    input logic i_mseg_pop,  // tile decoder is done with it
+    input logic i_mseg_use,  // tile decoder uses it
     // parity: flips of this cycle's writes, errors of used entries
-    input  logic                             i_inj_meta,         // flip this buffer write
-    output logic                             o_wr_meta,          // a buffer write
-    output logic                             o_perr_meta,        // head buffer failed
-    input  logic                             i_inj_tag,          // flip this tag push
-    output logic                             o_wr_tag,           // a tag push
-    output logic                             o_perr_tag,         // returned tag failed
+    input logic i_inj_meta,  // flip this buffer write
+    output logic o_wr_meta,  // a buffer write
+    output logic o_perr_meta,  // head buffer failed
+    input logic i_inj_tag,  // flip this tag push
+    output logic o_wr_tag,  // a tag push
+    output logic o_perr_tag,  // returned tag failed
     // status
-    output logic                             o_idle              // no buffer held, no read out
+    output logic o_idle  // no buffer held, no read out
 );
 
-  localparam int unsigned NWW = MWW;  // word index within a buffer (HW + CW <= 7)
+  localparam int unsigned NWW = MWW;  // word index within a buffer (HW + 1 + CW <= 7)
   localparam int unsigned TAGQ = 8;  // reads outstanding
   localparam int unsigned OUT_W = 5;
+  localparam int unsigned SUBW = (NSUB > 1) ? $clog2(NSUB) : 1;  // sub-word index
 
   typedef struct packed {
-    logic           ld;    // load read of the walker
-    logic [MBW-1:0] slot;  // metadata buffer
-    logic [NWW-1:0] widx;  // word within the buffer: headers first, then columns
-    wsd_ld_tag_t    ltag;
+    logic            ld;    // load read of the walker
+    logic [MBW-1:0]  slot;  // metadata buffer
+    logic [NWW-1:0]  widx;  // word within the buffer: headers first, then columns
+    logic            sc;    // the scale-record word of the segment
+    logic [SUBW-1:0] ssub;  // with sc: sub-word of the record
+    wsd_ld_tag_t     ltag;
   } mtag_t;
   localparam int unsigned MTW = $bits(mtag_t);
 
@@ -108,6 +114,12 @@ module ri_wsd_meta
   logic [WA-1:0] mb_hw0_r[NMB];
   logic [WA-1:0] mb_cw0_r[NMB];
   logic [NWW-1:0] mb_nh_r[NMB];
+  logic [NWW-1:0] mb_ni_r[NMB];  // metadata-port reads: headers, then the scale word
+  logic [WA-1:0] mb_sw_r[NMB];  // scale-record word
+  logic [SUBW-1:0] mb_ssub_r[NMB];  // scale-record sub-word
+  logic [SUB_BITS-1:0] mb_sc_r[NMB];  // scale record
+  logic mb_scp_r[NMB];  // its poison
+  logic mb_spar_r[NMB];  // even parity of the scale record with its poison
   logic [NWW-1:0] mb_nc_r[NMB];
   logic [NWW-1:0] mb_got_r[NMB];
   logic [WBYW-3:0] mb_hoff_r[NMB];
@@ -148,6 +160,9 @@ module ri_wsd_meta
   logic [WBYW+5:0] ca1_lo;
   logic [NWW-1:0] nh_nxt;
   logic [NWW-1:0] nc_nxt;
+  logic [NWW-1:0] ni_nxt;
+  logic [SUBW-1:0] ssub_nxt;
+  logic iss_sc;  // the header issue is at the scale word
   logic iss_adv;
   logic c_req;
   logic c_fire;
@@ -185,7 +200,7 @@ module ri_wsd_meta
   // column counts, so the word counts come from short adders.
   always_comb begin
     rowlen   = i_seg.tile_end - i_seg.tile;
-    ks       = (i_layer.dtype == DT_BF16) ? TIDX_W'(KS / 2) : TIDX_W'(KS);
+    ks       = TIDX_W'(i_layer.ks_cols);
     seg_len  = (rowlen > ks) ? (KS + 1)'(ks) : (KS + 1)'(rowlen);
     seg_ncol = (rowlen > ks) ? (KS + 1)'(ks) : (KS + 1)'(rowlen - 1'b1);
     ha0      = i_layer.wt_hdr_base + SPM_AW'({i_seg.tile, 2'b00});
@@ -198,6 +213,9 @@ module ri_wsd_meta
       nh_nxt = '0;
       nc_nxt = '0;
     end
+    ni_nxt   = nh_nxt + NWW'(i_seg.gend);
+    // 64-bit sub-word of the record within its word (none to select in a 64-bit word).
+    ssub_nxt = (NSUB > 1) ? SUBW'(i_seg.saddr[SPM_AW-1:3]) : '0;
   end
 
   // Buffer-write injection: the first write of the cycle in the order descriptor, header
@@ -217,7 +235,8 @@ module ri_wsd_meta
   always_ff @(posedge i_clk) begin
     if (seg_acc) begin
       mb_dpar_r[tail_r] <= i_seg_par ^ (^{ha0[WA+WBYW-1:WBYW], ca0[WA+WBYW-1:WBYW], nh_nxt,
-                                          nc_nxt, ha0[WBYW-1:2], ca0[WBYW-1:1]}) ^ flip_desc;
+                                          nc_nxt, ha0[WBYW-1:2], ca0[WBYW-1:1], ni_nxt,
+                                          i_seg.saddr[WA+WBYW-1:WBYW], ssub_nxt}) ^ flip_desc;
     end
   end
 
@@ -228,6 +247,9 @@ module ri_wsd_meta
       mb_cw0_r[tail_r]  <= ca0[WA+WBYW-1:WBYW];
       mb_nh_r[tail_r]   <= nh_nxt;
       mb_nc_r[tail_r]   <= nc_nxt;
+      mb_ni_r[tail_r]   <= ni_nxt;
+      mb_sw_r[tail_r]   <= i_seg.saddr[WA+WBYW-1:WBYW];
+      mb_ssub_r[tail_r] <= ssub_nxt;
       mb_hoff_r[tail_r] <= ha0[WBYW-1:2];
       mb_coff_r[tail_r] <= ca0[WBYW-1:1];
     end
@@ -235,9 +257,11 @@ module ri_wsd_meta
 
   // ------------------------------------------------------------ header read issue
   // After a failed check no new read starts; a read already offered stays offered.
+  // Header words first, then (gend) the scale-record word.
   assign seg_req = !i_ld_active && (!i_halt || pend_r) && (n_iss_r != '0) &&
-      (mb_nh_r[iss_r] != '0) && tagq_ready;
-  assign seg_addr = mb_hw0_r[iss_r] + WA'(iss_w_r);
+      (mb_ni_r[iss_r] != '0) && tagq_ready;
+  assign iss_sc = (iss_w_r == mb_nh_r[iss_r]);
+  assign seg_addr = iss_sc ? mb_sw_r[iss_r] : mb_hw0_r[iss_r] + WA'(iss_w_r);
   assign rq_valid = i_ld_active ? (i_ld_req_valid && tagq_ready) : seg_req;
   assign rq_addr = i_ld_active ? i_ld_req_tag.addr[WA+WBYW-1:WBYW] : seg_addr;
   assign o_ld_req_ready = i_ld_active && rq_ready && tagq_ready;
@@ -246,7 +270,7 @@ module ri_wsd_meta
   assign port_fire = seg_fire || ld_fire;
   // A buffer is done issuing after its last word, or at once when it needs none.
   assign iss_adv = (n_iss_r != '0) &&
-      ((mb_nh_r[iss_r] == '0) || (seg_fire && (iss_w_r == mb_nh_r[iss_r] - 1'b1)));
+      ((mb_ni_r[iss_r] == '0) || (seg_fire && (iss_w_r == mb_ni_r[iss_r] - 1'b1)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -322,6 +346,8 @@ module ri_wsd_meta
     tagq_in.ld   = i_ld_active;
     tagq_in.slot = iss_r;
     tagq_in.widx = iss_w_r;
+    tagq_in.sc   = !i_ld_active && iss_sc;
+    tagq_in.ssub = mb_ssub_r[iss_r];
     tagq_in.ltag = i_ld_req_tag;
   end
 
@@ -386,7 +412,13 @@ module ri_wsd_meta
   assign o_ld_rsp_poison = i_meta_rsp_poison;
 
   always_ff @(posedge i_clk) begin
-    if (rsp_seg) begin
+    if (rsp_seg && tagq_out.sc) begin
+      mb_sc_r[tagq_out.slot] <= i_meta_rsp_data[SUB_BITS*tagq_out.ssub+:SUB_BITS];
+      mb_scp_r[tagq_out.slot] <= i_meta_rsp_poison[tagq_out.ssub];
+      mb_spar_r[tagq_out.slot] <= (^{i_meta_rsp_data[SUB_BITS*tagq_out.ssub+:SUB_BITS],
+                                     i_meta_rsp_poison[tagq_out.ssub]}) ^ flip_hdr;
+    end
+    if (rsp_seg && !tagq_out.sc) begin
       mb_hdr_r[tagq_out.slot][tagq_out.widx] <= i_meta_rsp_data;
       mb_hp_r[tagq_out.slot][tagq_out.widx]  <= i_meta_rsp_poison;
       for (int w = 0; w < HW; w++) begin
@@ -449,7 +481,7 @@ module ri_wsd_meta
   // The head buffer is complete when both issue pointers passed it and every read
   // returned.
   assign o_mseg_valid = (cnt_r != '0) && (n_iss_r < cnt_r) && (n_ciss_r < cnt_r) &&
-      (mb_got_r[head_r] == mb_nh_r[head_r] + mb_nc_r[head_r]);
+      (mb_got_r[head_r] == mb_ni_r[head_r] + mb_nc_r[head_r]);
   assign o_mseg = mb_seg_r[head_r];
   assign o_mseg_hdr = mb_hdr_r[head_r];
   assign o_mseg_hpois = mb_hp_r[head_r];
@@ -457,13 +489,20 @@ module ri_wsd_meta
   assign o_mseg_cpois = mb_cp_r[head_r];
   assign o_mseg_hoff = mb_hoff_r[head_r];
   assign o_mseg_coff = mb_coff_r[head_r];
+  assign o_mseg_sc = mb_sc_r[head_r];
+  assign o_mseg_scp = mb_scp_r[head_r];
 
   // Parity of the head buffer when the tile decoder uses it: the descriptor and every
   // word the segment reads (words beyond its counts hold nothing of it).
   always_comb begin
     logic bad;
     bad = (^{mb_seg_r[head_r], mb_hw0_r[head_r], mb_cw0_r[head_r], mb_nh_r[head_r],
-             mb_nc_r[head_r], mb_hoff_r[head_r], mb_coff_r[head_r]}) != mb_dpar_r[head_r];
+             mb_nc_r[head_r], mb_hoff_r[head_r], mb_coff_r[head_r], mb_ni_r[head_r],
+             mb_sw_r[head_r], mb_ssub_r[head_r]}) != mb_dpar_r[head_r];
+    if (mb_seg_r[head_r].gend &&
+        ((^{mb_sc_r[head_r], mb_scp_r[head_r]}) != mb_spar_r[head_r])) begin
+      bad = 1'b1;
+    end
     for (int w = 0; w < HW; w++) begin
       if (NWW'(w) < mb_nh_r[head_r] &&
           ((^{mb_hdr_r[head_r][w], mb_hp_r[head_r][w]}) != mb_hpar_r[head_r][w])) begin
@@ -482,7 +521,7 @@ module ri_wsd_meta
   assign o_idle = (cnt_r == '0) && (out_r == '0) && (cout_r == '0);
 
   // ------------------------------------------------------------ parameter checks
-  if (HW + CW >= (1 << NWW)) begin : g_words_check
+  if (HW + CW + 1 >= (1 << NWW)) begin : g_words_check
     $error("ri_wsd_meta: metadata words per segment exceed the word index");
   end
   if (NMB != (1 << MBW)) begin : g_nmb_check
@@ -524,9 +563,13 @@ module ri_wsd_meta
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (crsp_keep == 2'b11) |->
       (i_col_rsp_tag[0] != i_col_rsp_tag[1]))
   else $error("ri_wsd_meta: two column responses for one word");
+  a_sc_of_gend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rsp_seg && tagq_out.sc) |-> mb_seg_r[tagq_out.slot].gend)
+  else $error("ri_wsd_meta: scale word for a segment that ends no group");
   a_hdr_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_seg |-> tagq_out.widx < mb_nh_r[tagq_out.slot])
+      (rsp_seg && !tagq_out.sc) |-> tagq_out.widx < mb_nh_r[tagq_out.slot])
   else $error("ri_wsd_meta: header word outside its buffer");
 `endif
 

@@ -3,7 +3,9 @@
 // block row's base cursor, which the write-back rewrites beside the working cursor in the
 // one cursor-table entry), the cursor write-back, the tile descriptors of a bundle passed
 // from the tile decoder to the value stage, the read tags of the base-table load and of
-// the column-index reads, and the format-check report. Widths are the largest of any
+// the column-index reads, and the format-check report. A segment of a group-end job
+// (wsd_job_t.gend) also carries the scratchpad byte address of its block row's scale
+// record (INT4 weights), read with its metadata. Widths are the largest of any
 // configuration (tile index and value offset 20 bits as the descriptor fields, entries 8
 // bits as tile_t). No logic.
 package ri_wsd_pkg;
@@ -21,9 +23,12 @@ package ri_wsd_pkg;
   localparam int unsigned MWW = 3;  // word index within a metadata buffer
 
   // One (block row, K-slice) segment with at least one tile, or a marker-only segment
-  // (null_seg) that carries the end markers of a job whose last segment is empty.
+  // (null_seg) that carries the end markers of a job whose last segment is empty, or the
+  // group end of a block row with no tile in the K-slice of a gend job.
   typedef struct packed {
     logic              null_seg;   // no tile: deliver one count-0 tile with the markers
+    logic              gend;       // the segment ends a weight group: read its scale record
+    logic [SPM_AW-1:0] saddr;      // with gend: byte address of the scale record
     logic [ENT_W-1:0]  entry;      // pass entry = accumulator entry
     logic [BROW_W-1:0] brow;       // absolute block row (error reports)
     logic [TIDX_W-1:0] tile;       // cursor: first tile of the segment
@@ -68,6 +73,7 @@ package ri_wsd_pkg;
     logic [3:0]        tcol;
     logic [ENT_W-1:0]  entry;
     logic              seg_last;
+    logic              gend;
     logic              job_last;
     logic              pg_last;
     logic              buf_id;

@@ -3,18 +3,21 @@
 // as bundles: consecutive tiles of one segment whose value bytes fit one value window
 // (VWIN bytes: TPC dense INT8 or TPC/2 dense BF16 tiles). Position i of the segment is
 // tile (cursor tile + i); it belongs to the segment while it exists in the block row and
-// its column is below kc0 + ks (ks = WIN_CH/4 tile columns INT8, WIN_CH/8 BF16; position
-// 0 always belongs). TPC + 1 positions are examined per cycle so the tile that ends the
-// segment is seen with the segment's last tile, which then carries seg_last (and the
-// job's markers on the job's last segment). Each bundle says whether it continues the
-// previous one of its segment. Checks per tile, in order: POISON (header or column
-// word), POPCOUNT, ZERO_COUNT, COL_RANGE, COL_ORDER, VAL_BYTES (last tile of the block
-// row, value bytes = count INT8, 2 x count BF16); the column that ends a segment is
-// checked for POISON and COL_RANGE. A failing tile is not delivered, the tiles before it
-// are; the report goes out in the same cycle and the top halts the decoder. At the end
-// of a segment the cursor {next tile, value offset, its column} is written back.
+// its column is below kc0 + i_layer.ks_cols (position 0 always belongs). TPC + 1
+// positions are examined per cycle so the tile that ends the segment is seen with the
+// segment's last tile, which then carries seg_last (gend in a gend segment, and the job's
+// markers on the job's last segment). Each bundle says whether it continues the previous
+// one of its segment. Checks per tile, in order: POISON (header or column word),
+// POPCOUNT, ZERO_COUNT, COL_RANGE, COL_ORDER, VAL_BYTES (last tile of the block row,
+// value bytes = count INT8, 2 x count BF16, ceil(count/2) INT4); the column that ends a
+// segment is checked for POISON and COL_RANGE. A failing tile is not delivered, the tiles
+// before it are; the report goes out in the same cycle and the top halts the decoder. At
+// the end of a segment the cursor {next tile, value offset, its column} is written back.
+// The bundle holding a gend segment's last (or null) tile pushes the segment's scale
+// record into the scale-record queue; a gend segment's bundles wait while it is full.
 // Handshakes: segment in by valid (held by the metadata buffer) and pop; bundles out by
-// valid/ready. Latency: combinational from the head buffer to the bundle.
+// valid/ready; scale records out by push with i_sc_ready. Latency: combinational from the
+// head buffer to the bundle.
 module ri_wsd_tdec
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -31,36 +34,44 @@ module ri_wsd_tdec
     localparam int unsigned TPC = CFG.WSD_TPC,
     localparam int unsigned VWIN = TILE_ELEMS * TPC  // value window: TPC dense INT8 tiles
 ) (
-    input  logic                            i_clk,         // clock
-    input  logic                            i_rst_n,       // synchronous reset, active low
+    input  logic                                i_clk,         // clock
+    input  logic                                i_rst_n,       // synchronous reset, active low
     /* verilator lint_off UNUSEDSIGNAL */  // bases, kc_total and dtype only
-    input  layer_t                          i_layer,       // layer of the running command
+    input  layer_t                              i_layer,       // layer of the running command
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            i_flush,       // restart at a segment start
-    input  logic                            i_halt,        // a check failed: stop
+    input  logic                                i_flush,       // restart at a segment start
+    input  logic                                i_halt,        // a check failed: stop
     // head segment and its metadata
-    input  logic                            i_mseg_valid,  // metadata complete
-    input  wsd_seg_t                        i_mseg,        // segment
-    input  logic       [  HW-1:0][  WB-1:0] i_mseg_hdr,    // header words
-    input  logic       [  HW-1:0][NSUB-1:0] i_mseg_hpois,  // their poison
-    input  logic       [  CW-1:0][  WB-1:0] i_mseg_col,    // column-index words
-    input  logic       [  CW-1:0][NSUB-1:0] i_mseg_cpois,  // their poison
-    input  logic       [WBYW-3:0]           i_mseg_hoff,   // first header, dword in word 0
-    input  logic       [WBYW-2:0]           i_mseg_coff,   // second tile's column, halfword
-    output logic                            o_mseg_pop,    // segment done
-    output logic                            o_mseg_use,    // head segment used this cycle
+    input  logic                                i_mseg_valid,  // metadata complete
+    /* verilator lint_off UNUSEDSIGNAL */  // saddr: the metadata fetcher reads the record
+    input  wsd_seg_t                            i_mseg,        // segment
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [      HW-1:0][  WB-1:0] i_mseg_hdr,    // header words
+    input  logic       [      HW-1:0][NSUB-1:0] i_mseg_hpois,  // their poison
+    input  logic       [      CW-1:0][  WB-1:0] i_mseg_col,    // column-index words
+    input  logic       [      CW-1:0][NSUB-1:0] i_mseg_cpois,  // their poison
+    input  logic       [    WBYW-3:0]           i_mseg_hoff,   // first header, dword in word 0
+    input  logic       [    WBYW-2:0]           i_mseg_coff,   // second tile's column, halfword
+    input  logic       [SUB_BITS-1:0]           i_mseg_sc,     // scale record (gend)
+    input  logic                                i_mseg_scp,    // its poison
+    output logic                                o_mseg_pop,    // segment done
+    output logic                                o_mseg_use,    // head segment used this cycle
     // bundles to the value stage
-    output logic                            o_bnd_valid,   // bundle available
-    input  logic                            i_bnd_ready,   // bundle taken
-    output wsd_bhdr_t                       o_bnd_hdr,     // value bytes of the bundle
-    output logic       [ TPC-1:0]           o_bnd_vmask,   // valid tiles, a prefix
-    output wsd_btile_t [ TPC-1:0]           o_bnd_tiles,   // tiles
+    output logic                                o_bnd_valid,   // bundle available
+    input  logic                                i_bnd_ready,   // bundle taken
+    output wsd_bhdr_t                           o_bnd_hdr,     // value bytes of the bundle
+    output logic       [     TPC-1:0]           o_bnd_vmask,   // valid tiles, a prefix
+    output wsd_btile_t [     TPC-1:0]           o_bnd_tiles,   // tiles
+    // scale records to the scale-record queue
+    output logic                                o_sc_push,     // record pushed
+    input  logic                                i_sc_ready,    // queue has room
+    output wsc_t                                o_sc,          // record
     // cursor write-back to the walker
-    output logic                            o_wb_valid,    // segment ended
-    output wsd_wb_t                         o_wb,          // cursor after the segment
+    output logic                                o_wb_valid,    // segment ended
+    output wsd_wb_t                             o_wb,          // cursor after the segment
     // status
-    output wsd_ferr_t                       o_err,         // failed check (one cycle)
-    output logic                            o_idle         // at a segment start
+    output wsd_ferr_t                           o_err,         // failed check (one cycle)
+    output logic                                o_idle         // at a segment start
 );
 
   localparam int unsigned NP = TPC + 1;  // positions examined per cycle
@@ -129,7 +140,7 @@ module ri_wsd_tdec
   // Value bytes the block row has left before this cycle's tiles; computed beside the
   // header selects so the VAL_BYTES check is only an equality with a byte prefix sum.
   assign vrem   = i_mseg.voff_end - i_mseg.voff - VOFF_W'(rel_r);
-  assign ks     = (i_layer.dtype == DT_BF16) ? PW'(KS / 2) : PW'(KS);
+  assign ks     = PW'(i_layer.ks_cols);
   assign kc_end = {1'b0, i_mseg.kc0} + 17'(ks);
 
   // Metadata of each examined position. Header dword and column halfword indices are
@@ -175,8 +186,17 @@ module ri_wsd_tdec
         .o_count(pc[k])
     );
 
-    assign cnt16      = hdr[k][31:16];
-    assign nbytes[k]  = (i_layer.dtype == DT_BF16) ? {cnt16[4:0], 1'b0} : {1'b0, cnt16[4:0]};
+    assign cnt16 = hdr[k][31:16];
+    // Value bytes of the tile: INT8 count, BF16 2 x count, INT4 ceil(count / 2).
+    always_comb begin
+      if (i_layer.wt_int4) begin
+        nbytes[k] = 6'((6'(cnt16[4:0]) + 6'd1) >> 1);
+      end else if (i_layer.dtype == DT_BF16) begin
+        nbytes[k] = {cnt16[4:0], 1'b0};
+      end else begin
+        nbytes[k] = {1'b0, cnt16[4:0]};
+      end
+    end
     assign ex[k]      = (TIDX_W'(pos[k]) < rowlen);
     assign hv[k]      = ex[k] && (pos[k] < ks);
     assign inseg[k]   = ex[k] && ((pos[k] == '0) || ({1'b0, col[k]} < kc_end));
@@ -297,13 +317,16 @@ module ri_wsd_tdec
     end
   end
 
-  assign err         = (err_chk != FMT_NONE);
-  assign fire        = i_mseg_valid && !i_halt && i_bnd_ready;
+  assign err = (err_chk != FMT_NONE);
+  // A bundle of a gend segment waits while the scale-record queue is full (the queue is
+  // sized so that this does not happen in a stream, see the unit chapter).
+  assign fire = i_mseg_valid && !i_halt && i_bnd_ready && (!i_mseg.gend || i_sc_ready);
 
   // ------------------------------------------------------------ outputs
-  assign o_bnd_valid = i_mseg_valid && !i_halt && (i_mseg.null_seg || n != '0);
-  assign o_mseg_pop  = fire && (i_mseg.null_seg || (seg_end && !err));
-  assign o_mseg_use  = fire;
+  assign o_bnd_valid = i_mseg_valid && !i_halt && (!i_mseg.gend || i_sc_ready) &&
+      (i_mseg.null_seg || n != '0);
+  assign o_mseg_pop = fire && (i_mseg.null_seg || (seg_end && !err));
+  assign o_mseg_use = fire;
 
   always_comb begin
     o_bnd_hdr.addr   = i_layer.wt_val_base + SPM_AW'(i_mseg.voff) + SPM_AW'(rel_r);
@@ -319,27 +342,42 @@ module ri_wsd_tdec
       o_bnd_tiles[k].tcol     = col[k][3:0] - i_mseg.kc0[3:0];
       o_bnd_tiles[k].entry    = i_mseg.entry;
       o_bnd_tiles[k].seg_last = last;
+      o_bnd_tiles[k].gend     = last && i_mseg.gend;
       o_bnd_tiles[k].job_last = last && i_mseg.job_last;
       o_bnd_tiles[k].pg_last  = last && i_mseg.job_last && i_mseg.pg_last;
       o_bnd_tiles[k].buf_id   = i_mseg.buf_id;
       o_bnd_tiles[k].bank     = i_mseg.bank;
       o_bnd_tiles[k].boff     = BOFF_W'(bsum[k]);
     end
-    // Marker-only tile of a job whose last segment is empty.
+    // Null tile: the markers of a job whose last segment is empty, or the group end of a
+    // block row without a tile in the K-slice of a gend job (then with the job's markers
+    // only for the job's last entry).
     if (i_mseg.null_seg) begin
       o_bnd_vmask             = '0;
       o_bnd_vmask[0]          = 1'b1;
       o_bnd_tiles[0]          = '0;
       o_bnd_tiles[0].entry    = i_mseg.entry;
       o_bnd_tiles[0].seg_last = 1'b1;
-      o_bnd_tiles[0].job_last = 1'b1;
-      o_bnd_tiles[0].pg_last  = i_mseg.pg_last;
+      o_bnd_tiles[0].gend     = i_mseg.gend;
+      o_bnd_tiles[0].job_last = i_mseg.job_last;
+      o_bnd_tiles[0].pg_last  = i_mseg.job_last && i_mseg.pg_last;
       o_bnd_tiles[0].buf_id   = i_mseg.buf_id;
       o_bnd_tiles[0].bank     = i_mseg.bank;
     end
   end
 
   assign o_wb_valid = fire && !i_mseg.null_seg && seg_end && !err;
+
+  // Scale record of a gend segment, with the bundle that holds its last (or null) tile.
+  assign o_sc_push  = fire && i_mseg.gend && (i_mseg.null_seg || (seg_end && !err));
+  always_comb begin
+    o_sc        = '0;
+    o_sc.poison = i_mseg_scp;
+    o_sc.entry  = i_mseg.entry;
+    for (int r = 0; r < ACC_ROWS; r++) begin
+      o_sc.scale[r] = i_mseg_sc[16*r+:16];
+    end
+  end
   always_comb begin
     o_wb.entry     = i_mseg.entry;
     o_wb.tile      = tidx_n;
@@ -400,6 +438,12 @@ module ri_wsd_tdec
   end
 
 `ifndef SYNTHESIS
+  logic [TPC-1:0] gend_mask;  // tiles of the bundle that end a weight group
+  always_comb begin
+    for (int k = 0; k < TPC; k++) begin
+      gend_mask[k] = o_bnd_tiles[k].gend && o_bnd_tiles[k].seg_last;
+    end
+  end
   a_pos0_in_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_mseg_valid && !i_mseg.null_seg) |-> inseg[0])
@@ -412,6 +456,14 @@ module ri_wsd_tdec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bnd_valid |->
       ((o_bnd_vmask & (o_bnd_vmask + 1'b1)) == '0))
   else $error("ri_wsd_tdec: bundle tiles not a prefix");
+  a_sc_with_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sc_push |-> (o_bnd_valid && i_bnd_ready && (o_bnd_vmask & gend_mask) != '0))
+  else $error("ri_wsd_tdec: scale record pushed without its group-end tile");
+  a_gend_has_sc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (fire && (o_bnd_vmask & gend_mask) != '0) |-> o_sc_push)
+  else $error("ri_wsd_tdec: group-end tile without its scale record");
   a_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (fire && !i_mseg.null_seg && !err) |-> (n != '0))

@@ -2,7 +2,10 @@
 // pass (reset from the pointers at pg_first at no cycle cost), reads headers and column
 // indices on the metadata port and values on the two value ports, runs the format checks
 // and delivers up to WSD_TPC tiles per cycle in stream order through a tile queue at
-// least four tiles deep. Tile bundle: o_tile_valid is a prefix mask; i_tile_ready takes
+// least four tiles deep (K-slice layer.ks_cols; INT8, BF16 or INT4 values). INT4 group
+// ends (gend jobs): a scale record per group-end tile, read on the metadata port, leaves
+// in tile order through the scale-record queue (o_wsc_*, valid/ready, FIFO ID 29) no later
+// than its tile. Tile bundle: o_tile_valid is a prefix mask; i_tile_ready takes
 // every valid tile of the bundle. Scratchpad reads return SPM_RD_LAT cycles after grant.
 // Pipeline: walker (job, base table, cursor read) -> segment queue -> metadata fetch
 // (NMB buffers; headers on the metadata port, column indices on idle value-port cycles)
@@ -12,9 +15,9 @@
 // drops the responses of reads issued before it. Every scratchpad request (metadata and
 // both value ports) leaves from a request register. Parity with injection (i_csr, FIFO
 // IDs 3..10: tile queue, value slots, segment queue, metadata buffers, metadata and
-// value read tags, port owner queues, cursor tables): FIFO_CTRL halts like a format
-// error, FIFO_DATA poisons the tiles concerned; o_inj_done pulses when a single shot
-// was applied.
+// value read tags, port owner queues, cursor tables; ID 29 the scale-record queue):
+// FIFO_CTRL halts like a format error, FIFO_DATA poisons the tiles or record concerned;
+// o_inj_done pulses when a single shot was applied.
 module ri_wsd_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -56,6 +59,10 @@ module ri_wsd_top
     output logic     [ TPC-1:0]           o_tile_valid,
     output tile_t    [ TPC-1:0]           o_tile,
     input  logic                          i_tile_ready,
+    // INT4 scale records to the bitmap scheduler (one per group-end tile, in tile order)
+    output logic                          o_wsc_valid,
+    output wsc_t                          o_wsc,
+    input  logic                          i_wsc_ready,
     // control
     input  logic                          i_flush,
     output logic                          o_idle,
@@ -69,69 +76,93 @@ module ri_wsd_top
   localparam int unsigned CW = (WBY - 2 + 2 * KS + WBY - 1) / WBY;
   // Tile queue: at least four tiles and two bundles (8 Vision-inference, 4 Sensor-hub).
   localparam int unsigned TQ_DEPTH = (TPC > 2) ? 8 : 4;
+  // Scale-record queue: a record is pushed when the tile decoder emits its group-end tile
+  // and popped when the scheduler closes that tile's segment, so it holds at most one
+  // record per tile (1-tile segments) between the two: the value slots (one bundle each,
+  // ri_wsd_val), the window-stage register, the tile queue, and in the scheduler the
+  // input stage (TPC tiles), its tile queue (BSCH_TD, ri_bsch_tq) and its group queue.
+  // 41 records at Vision-inference, 23 at Sensor-hub: the decoder never waits for room.
+  localparam int unsigned VAL_SLOTS = (TPC > 2) ? 8 : 4;
+  localparam int unsigned BSCH_TD = 1 << $clog2(3 * TPC + 2);
+  localparam int unsigned BSCH_GQ = 4;
+  localparam int unsigned SCQ_DEPTH = VAL_SLOTS + 1 + TQ_DEPTH + TPC + BSCH_TD + BSCH_GQ;
 
   // ------------------------------------------------------------ interconnect
-  logic                                           halt_r;
-  err_evt_t                                       err_r;
-  wsd_ferr_t                                      walk_err;
-  wsd_ferr_t                                      tdec_err;
-  wsd_ferr_t                                      first_err;
-  logic                                           ld_active;
-  logic                                           ld_req_valid;
-  logic                                           ld_req_ready;
-  wsd_ld_tag_t                                    ld_req_tag;
-  logic                                           ld_rsp_valid;
-  wsd_ld_tag_t                                    ld_rsp_tag;
-  logic        [                WB-1:0]           ld_rsp_data;
-  logic        [              NSUB-1:0]           ld_rsp_poison;
-  logic                                           seg_valid;
-  logic                                           seg_ready;
-  wsd_seg_t                                       seg;
-  logic                                           wb_valid;
-  wsd_wb_t                                        wb;
-  logic                                           mseg_valid;
-  wsd_seg_t                                       mseg;
-  logic        [                HW-1:0][  WB-1:0] mseg_hdr;
-  logic        [                HW-1:0][NSUB-1:0] mseg_hpois;
-  logic        [                CW-1:0][  WB-1:0] mseg_col;
-  logic        [                CW-1:0][NSUB-1:0] mseg_cpois;
-  logic        [              WBYW-3:0]           mseg_hoff;
-  logic        [              WBYW-2:0]           mseg_coff;
-  logic                                           mseg_pop;
-  logic                                           bnd_valid;
-  logic                                           bnd_ready;
-  wsd_bhdr_t                                      bnd_hdr;
-  logic        [               TPC-1:0]           bnd_vmask;
-  wsd_btile_t  [               TPC-1:0]           bnd_tiles;
-  logic        [               TPC-1:0]           tp_mask;
-  tile_t       [               TPC-1:0]           tp_tiles;
-  logic                                           tp_ready;
-  logic        [               TPC-1:0]           tq_valid;
-  logic        [$clog2(TQ_DEPTH+1)-1:0]           tq_count;
-  logic                                           walk_idle;
-  logic                                           meta_idle;
-  logic                                           tdec_idle;
-  logic                                           val_idle;
-  logic                                           mux_idle;
-  logic                                           col_valid;
-  logic                                           col_ready;
-  logic        [                WA-1:0]           col_addr;
-  wsd_ctag_t                                      col_tag;
-  logic        [                   1:0]           col_rsp_valid;
-  wsd_ctag_t   [                   1:0]           col_rsp_tag;
-  logic        [                   1:0]           v_valid;
-  logic        [                   1:0]           v_ready;
-  logic        [                   1:0][  WA-1:0] v_addr;
-  logic        [                   1:0]           v_rsp_valid;
-  logic        [               TPC-1:0]           tq_dperr;
-  logic        [               TPC-1:0]           tq_cperr;
-  tile_t       [               TPC-1:0]           tq_tiles;
-  logic                                           val_perr_data;
-  logic                                           val_perr_ctrl;
-  logic                                           seg_par;
-  logic                                           val_wr_data;
-  logic                                           val_wr_ctrl;
-  logic                                           mseg_use;
+  logic                                            halt_r;
+  err_evt_t                                        err_r;
+  wsd_ferr_t                                       walk_err;
+  wsd_ferr_t                                       tdec_err;
+  wsd_ferr_t                                       first_err;
+  logic                                            ld_active;
+  logic                                            ld_req_valid;
+  logic                                            ld_req_ready;
+  wsd_ld_tag_t                                     ld_req_tag;
+  logic                                            ld_rsp_valid;
+  wsd_ld_tag_t                                     ld_rsp_tag;
+  logic        [                 WB-1:0]           ld_rsp_data;
+  logic        [               NSUB-1:0]           ld_rsp_poison;
+  logic                                            seg_valid;
+  logic                                            seg_ready;
+  wsd_seg_t                                        seg;
+  logic                                            wb_valid;
+  wsd_wb_t                                         wb;
+  logic                                            mseg_valid;
+  wsd_seg_t                                        mseg;
+  logic        [                 HW-1:0][  WB-1:0] mseg_hdr;
+  logic        [                 HW-1:0][NSUB-1:0] mseg_hpois;
+  logic        [                 CW-1:0][  WB-1:0] mseg_col;
+  logic        [                 CW-1:0][NSUB-1:0] mseg_cpois;
+  logic        [               WBYW-3:0]           mseg_hoff;
+  logic        [               WBYW-2:0]           mseg_coff;
+  logic                                            mseg_pop;
+  logic                                            bnd_valid;
+  logic                                            bnd_ready;
+  wsd_bhdr_t                                       bnd_hdr;
+  logic        [                TPC-1:0]           bnd_vmask;
+  wsd_btile_t  [                TPC-1:0]           bnd_tiles;
+  logic        [                TPC-1:0]           tp_mask;
+  tile_t       [                TPC-1:0]           tp_tiles;
+  logic                                            tp_ready;
+  logic        [                TPC-1:0]           tq_valid;
+  logic        [ $clog2(TQ_DEPTH+1)-1:0]           tq_count;
+  logic                                            walk_idle;
+  logic                                            meta_idle;
+  logic                                            tdec_idle;
+  logic                                            val_idle;
+  logic                                            mux_idle;
+  logic                                            col_valid;
+  logic                                            col_ready;
+  logic        [                 WA-1:0]           col_addr;
+  wsd_ctag_t                                       col_tag;
+  logic        [                    1:0]           col_rsp_valid;
+  wsd_ctag_t   [                    1:0]           col_rsp_tag;
+  logic        [                    1:0]           v_valid;
+  logic        [                    1:0]           v_ready;
+  logic        [                    1:0][  WA-1:0] v_addr;
+  logic        [                    1:0]           v_rsp_valid;
+  logic        [                TPC-1:0]           tq_dperr;
+  logic        [                TPC-1:0]           tq_cperr;
+  tile_t       [                TPC-1:0]           tq_tiles;
+  logic                                            val_perr_data;
+  logic                                            val_perr_ctrl;
+  logic                                            seg_par;
+  logic                                            val_wr_data;
+  logic                                            val_wr_ctrl;
+  logic                                            mseg_use;
+  logic        [           SUB_BITS-1:0]           mseg_sc;
+  logic                                            mseg_scp;
+  logic                                            sc_push;
+  logic                                            sc_ready;
+  wsc_t                                            sc_rec;
+  logic                                            scq_valid;
+  wsc_t                                            scq_rec;
+  logic                                            scq_dperr;
+  logic                                            scq_cperr;
+  logic        [$clog2(SCQ_DEPTH+1)-1:0]           scq_count;
+  logic                                            scq_flip_data;
+  logic                                            scq_flip_ctrl;
+  logic                                            scq_inj_done;
+  logic                                            fid_inj_done;
   // Parity-protected storage, index i = FIFO ID FID_WSD_TQ + i (ri_fifo_inj).
   localparam int unsigned NFID = 8;
   localparam int unsigned F_TQ = 0;  // tile queue (data and control)
@@ -155,10 +186,15 @@ module ri_wsd_top
   // are offered from the cycle after at the earliest (they pass the loop nest's job
   // queue), so a registered copy is current for every job. It keeps the layer input off
   // the decoder's check and address paths (input to register only).
+  // A ks_cols of zero (a layer source that does not set the field) selects the element
+  // type's full K-slice (WIN_CH/4 tile columns INT8, WIN_CH/8 BF16).
   layer_t            layer_r;
 
   always_ff @(posedge i_clk) begin
     layer_r <= i_layer;
+    if (i_layer.ks_cols == '0) begin
+      layer_r.ks_cols <= (i_layer.dtype == DT_BF16) ? 5'(KS / 2) : 5'(KS);
+    end
   end
 
   // ------------------------------------------------------------ cursor walker
@@ -240,6 +276,8 @@ module ri_wsd_top
       .o_mseg_cpois     (mseg_cpois),
       .o_mseg_hoff      (mseg_hoff),
       .o_mseg_coff      (mseg_coff),
+      .o_mseg_sc        (mseg_sc),
+      .o_mseg_scp       (mseg_scp),
       .i_mseg_pop       (mseg_pop),
       .i_mseg_use       (mseg_use),
       .i_inj_meta       (fid_flip[F_META]),
@@ -268,6 +306,8 @@ module ri_wsd_top
       .i_mseg_cpois(mseg_cpois),
       .i_mseg_hoff (mseg_hoff),
       .i_mseg_coff (mseg_coff),
+      .i_mseg_sc   (mseg_sc),
+      .i_mseg_scp  (mseg_scp),
       .o_mseg_pop  (mseg_pop),
       .o_mseg_use  (mseg_use),
       .o_bnd_valid (bnd_valid),
@@ -275,6 +315,9 @@ module ri_wsd_top
       .o_bnd_hdr   (bnd_hdr),
       .o_bnd_vmask (bnd_vmask),
       .o_bnd_tiles (bnd_tiles),
+      .o_sc_push   (sc_push),
+      .i_sc_ready  (sc_ready),
+      .o_sc        (sc_rec),
       .o_wb_valid  (wb_valid),
       .o_wb        (wb),
       .o_err       (tdec_err),
@@ -364,6 +407,42 @@ module ri_wsd_top
       .o_count     (tq_count)
   );
 
+  // ------------------------------------------------------------ scale-record queue
+  // Records enter with the bundle that holds their group-end tile (tile decoder) and so
+  // are queued at least the value stage's two cycles and the tile queue's one before that
+  // tile is offered. A record whose control field (entry) fails its check is not offered,
+  // nor any after it (the decoder halts, as for the tile queue's control field); one whose
+  // data field fails is offered poisoned and reported (FIFO_DATA) when taken.
+  ri_wsd_scq #(
+      .DEPTH(SCQ_DEPTH)
+  ) u_scq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(sc_push),
+      .o_push_ready(sc_ready),
+      .i_push_rec  (sc_rec),
+      .o_valid     (scq_valid),
+      .o_rec       (scq_rec),
+      .i_ready     (i_wsc_ready && o_wsc_valid),
+      .o_dperr     (scq_dperr),
+      .o_cperr     (scq_cperr),
+      .i_inj_data  (scq_flip_data),
+      .i_inj_ctrl  (scq_flip_ctrl),
+      .o_count     (scq_count)
+  );
+
+  logic scq_ctrl_err;
+  logic scq_data_err;
+
+  always_comb begin
+    o_wsc        = scq_rec;
+    o_wsc.poison = scq_rec.poison || scq_dperr;
+  end
+  assign o_wsc_valid  = scq_valid && !scq_cperr && !halt_r;
+  assign scq_ctrl_err = scq_valid && scq_cperr;
+  assign scq_data_err = o_wsc_valid && i_wsc_ready && scq_dperr;
+
   // ------------------------------------------------------------ tile delivery
   // Nothing is delivered after a failed check. An offered tile whose control field fails
   // its parity check is not delivered, nor any after it (the decoder halts); a tile
@@ -424,8 +503,32 @@ module ri_wsd_top
       .i_wr_ctrl  (fid_wr_ctrl),
       .o_flip_data(fid_flip_data),
       .o_flip_ctrl(fid_flip_ctrl),
-      .o_inj_done (o_inj_done)
+      .o_inj_done (fid_inj_done)
   );
+
+  // The scale-record queue (ID FID_WSD_SCQ, not contiguous with IDs 3..10): both fields
+  // are written by each push. Its hook is only built while the package counts the ID.
+  if (32'(FID_WSD_SCQ) < FIFO_IDS) begin : g_scq_inj
+    ri_fifo_inj #(
+        .N   (1),
+        .BASE(FID_WSD_SCQ)
+    ) u_scq_inj (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_csr      (i_csr),
+        .i_wr_data  (sc_push && sc_ready && !i_flush),
+        .i_wr_ctrl  (sc_push && sc_ready && !i_flush),
+        .o_flip_data(scq_flip_data),
+        .o_flip_ctrl(scq_flip_ctrl),
+        .o_inj_done (scq_inj_done)
+    );
+  end else begin : g_scq_noinj
+    assign scq_flip_data = 1'b0;
+    assign scq_flip_ctrl = 1'b0;
+    assign scq_inj_done  = 1'b0;
+  end
+
+  assign o_inj_done = fid_inj_done || scq_inj_done;
 
   // ------------------------------------------------------------ first error and halt
   // One report per cycle, in this order: a control-field parity error (FIFO_CTRL; the
@@ -438,8 +541,8 @@ module ri_wsd_top
   logic perr_data;
 
   assign first_err = tdec_err.valid ? tdec_err : walk_err;
-  assign perr_ctrl = tq_ctrl_err || val_perr_ctrl || (fid_perr != '0);
-  assign perr_data = tq_data_err || val_perr_data;
+  assign perr_ctrl = tq_ctrl_err || val_perr_ctrl || (fid_perr != '0) || scq_ctrl_err;
+  assign perr_data = tq_data_err || val_perr_data || scq_data_err;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -472,13 +575,17 @@ module ri_wsd_top
     end
   end
 
-  assign o_err  = err_r;
+  assign o_err = err_r;
 
-  assign o_idle = walk_idle && meta_idle && tdec_idle && val_idle && mux_idle && (tq_count == '0);
+  assign o_idle = walk_idle && meta_idle && tdec_idle && val_idle && mux_idle &&
+      (tq_count == '0) && (scq_count == '0);
 
   // ------------------------------------------------------------ parameter checks
   if (!cfg_check(CFG)) begin : g_cfg_check
     $error("ri_wsd_top: unsupported configuration");
+  end
+  if (SCQ_DEPTH < 2) begin : g_scq_check
+    $error("ri_wsd_top: scale-record queue too shallow");
   end
   if (KS > 16 || (KS & (KS - 1)) != 0) begin : g_ks_check
     $error("ri_wsd_top: tile columns per K-slice must be a power of two up to 16");
@@ -498,6 +605,34 @@ module ri_wsd_top
   a_no_tile_after_err :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_r |-> o_tile_valid == '0)
   else $error("ri_wsd_top: tile delivered after a failed check");
+  // Every delivered group-end tile has had its scale record pushed, in tile order (a
+  // shadow list of the entries of the records pushed since the last flush).
+  int unsigned sh_q[$];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      sh_q.delete();
+    end else begin
+      if (sc_push && sc_ready) begin
+        sh_q.push_back(32'(sc_rec.entry));
+      end
+      if (i_tile_ready) begin
+        for (int k = 0; k < TPC; k++) begin
+          if (o_tile_valid[k] && o_tile[k].seg_last && o_tile[k].gend) begin
+            a_sc_for_gend :
+            assert (sh_q.size() != 0 && sh_q[0] == 32'(o_tile[k].entry))
+            else $error("ri_wsd_top: group-end tile without its scale record");
+            if (sh_q.size() != 0) begin
+              void'(sh_q.pop_front());
+            end
+          end
+        end
+      end
+    end
+  end
+  a_gend_on_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tile_valid[0] && o_tile[0].gend) |-> o_tile[0].seg_last)
+  else $error("ri_wsd_top: gend on a tile that does not end its segment");
   a_meta_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ld_active |-> !(mseg_valid && !mseg.null_seg))

@@ -55,8 +55,8 @@ module ri_wsd_tq
     return ^{t.vals, t.poison};
   endfunction
   function automatic logic tile_cpar(input tile_t t);
-    return ^{t.pattern, t.count, t.tcol, t.entry, t.seg_last, t.job_last, t.pg_last, t.buf_id,
-             t.bank};
+    return ^{t.pattern, t.count, t.tcol, t.entry, t.seg_last, t.gend, t.job_last, t.pg_last,
+             t.buf_id, t.bank};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -8,7 +8,8 @@
 // port keeps its requests in order and its own tag queue. When the oldest slot has all
 // its words, the window stage shifts them to the bundle's first value byte (VWIN =
 // TPC * 16 bytes, one poison bit per byte); the next stage cuts each tile's values out of
-// the window (value j = j-th non-zero, INT8 one byte, BF16 two bytes little-endian), ORs
+// the window (value j = j-th non-zero, INT8 one byte, BF16 two bytes little-endian, INT4
+// the low nibble of byte j/2 for even j and its high nibble for odd j), ORs
 // the poison of its bytes into tile.poison and pushes the tiles to the tile queue.
 // Parity: value slots (FIFO ID 4) one bit per value word with its poison (data field)
 // and per bundle descriptor (control field), checked at the window stage; read tags
@@ -499,8 +500,19 @@ module ri_wsd_val
       assign win_sh = f3_win_r >> {f3_t_r[k].boff, 3'b000};
       assign wp_sh  = f3_wp_r >> f3_t_r[k].boff;
     end
-    assign tbytes = (i_layer.dtype == DT_BF16) ? {f3_t_r[k].count, 1'b0} : {1'b0, f3_t_r[k].count};
-    assign bmask  = ~({VWIN{1'b1}} << tbytes);
+    // Value bytes of the tile: INT8 count, BF16 2 x count, INT4 ceil(count / 2) (the high
+    // nibble of an odd count's last byte is padding: not delivered, its byte's poison
+    // counts as the byte is read).
+    always_comb begin
+      if (i_layer.wt_int4) begin
+        tbytes = 6'((6'(f3_t_r[k].count) + 6'd1) >> 1);
+      end else if (i_layer.dtype == DT_BF16) begin
+        tbytes = {f3_t_r[k].count, 1'b0};
+      end else begin
+        tbytes = {1'b0, f3_t_r[k].count};
+      end
+    end
+    assign bmask = ~({VWIN{1'b1}} << tbytes);
 
     always_comb begin
       o_tp_tiles[k]          = '0;
@@ -509,6 +521,7 @@ module ri_wsd_val
       o_tp_tiles[k].tcol     = f3_t_r[k].tcol;
       o_tp_tiles[k].entry    = f3_t_r[k].entry;
       o_tp_tiles[k].seg_last = f3_t_r[k].seg_last;
+      o_tp_tiles[k].gend     = f3_t_r[k].gend;
       o_tp_tiles[k].job_last = f3_t_r[k].job_last;
       o_tp_tiles[k].pg_last  = f3_t_r[k].pg_last;
       o_tp_tiles[k].buf_id   = f3_t_r[k].buf_id;
@@ -517,7 +530,9 @@ module ri_wsd_val
       o_tp_tiles[k].poison   = |(wp_sh & bmask) || f3_perr_r;
       for (int j = 0; j < TILE_ELEMS; j++) begin
         if (5'(j) < f3_t_r[k].count) begin
-          if (i_layer.dtype == DT_BF16) begin
+          if (i_layer.wt_int4) begin
+            o_tp_tiles[k].vals[j] = {12'h000, win_sh[j/2][4*(j%2)+:4]};
+          end else if (i_layer.dtype == DT_BF16) begin
             o_tp_tiles[k].vals[j] = {win_sh[2*j+1], win_sh[2*j]};
           end else begin
             o_tp_tiles[k].vals[j] = {8'h00, win_sh[j]};
@@ -537,6 +552,18 @@ module ri_wsd_val
   end
 
 `ifndef SYNTHESIS
+  /* verilator lint_off UNUSEDSIGNAL */  // values and count only
+  function automatic logic int4_vals_ok(input tile_t t);
+    logic ok;
+    ok = 1'b1;
+    for (int v = 0; v < TILE_ELEMS; v++) begin
+      if (t.vals[v][15:4] != '0 || (5'(v) >= t.count && t.vals[v] != '0)) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
   a_tag_known0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_val_rsp_valid[0] |-> tq_valid[0])
   else $error("ri_wsd_val: port 0 response without an outstanding read");
@@ -583,6 +610,16 @@ module ri_wsd_val
   a_first_at_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) f3_vld_r |-> (f3_t_r[0].boff == '0))
   else $error("ri_wsd_val: first tile of a bundle does not start at window byte 0");
+  // INT4: a value is one nibble (bits 15:4 zero) and nothing beyond count is delivered,
+  // so the padding nibble of an odd count never reaches the scheduler.
+  for (genvar k = 0; k < TPC; k++) begin : g_a_int4
+    a_int4_vals :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_tp_mask[k] && i_layer.wt_int4) |-> int4_vals_ok(
+        o_tp_tiles[k]
+    ))
+    else $error("ri_wsd_val: INT4 value beyond its nibble or beyond count");
+  end
   a_push_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((o_tp_mask & (o_tp_mask + 1'b1)) == '0))
   else $error("ri_wsd_val: pushed tiles not a prefix");

@@ -8,16 +8,16 @@
 // cleared at every pg_first job, selects the working or the base cursor, so the reset at
 // a pixel group costs no cycle; write-backs carry the epoch of their segment and a stale
 // one does not set the valid bit. Walk: one pass entry per cycle (RAM read, then select
-// and test); non-empty segments and the marker-only segment of a job whose last segment
-// is empty go to the segment queue. An entry with a segment still in flight (not yet
-// written back) is not read until its write-back is done.
-// Parity (control fields, FIFO_CTRL): segment queue and in-flight list (FIFO ID 5, one
-// even-parity bit per entry, both written by a segment's push; the queue entry checked
-// when popped, the in-flight entries whenever they are held), cursor tables (FIFO ID 10,
-// one bit per base, first-column and working entry, checked when the walk or the load
-// uses the entry). Injection flips come from the top, qualified by the write strobes.
-// Handshakes: jobs valid/ready; segments valid/ready (FIFO); load reads valid/ready with
-// responses in order SPM_RD_LAT cycles after acceptance, always accepted.
+// and test against i_layer.ks_cols tile columns); non-empty segments, the marker-only
+// segment of a job whose last segment is empty and, in a gend job, a null segment for
+// each entry without a tile go to the segment queue with their scale-record address
+// (ri_wsd_sadr). An entry with a segment in flight (not yet written back) is not read
+// until its write-back is done. Parity (control fields, FIFO_CTRL): segment queue and
+// in-flight list (FIFO ID 5, one even-parity bit per entry, both written by a segment's
+// push; the queue entry checked when popped, the in-flight entries whenever held),
+// cursor tables (FIFO ID 10, one bit per base, first-column and working entry, checked
+// when the walk or the load uses it). Handshakes: jobs and segments valid/ready; load
+// reads valid/ready, responses in order SPM_RD_LAT cycles after acceptance.
 module ri_wsd_walker
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -69,7 +69,6 @@ module ri_wsd_walker
 
   localparam int unsigned NE = acc_entries(CFG);
   localparam int unsigned EW = acc_entry_w(CFG);
-  localparam int unsigned KS = kslice_cols(CFG);  // INT8 K-slice; BF16 half of it
   localparam int unsigned WBY = CFG.WORD_BITS / 8;
   localparam int unsigned WBYW = $clog2(WBY);
   // Segment queue: four at Vision-inference, two at WSD_TPC <= 2 (Sensor-hub), where a
@@ -164,6 +163,10 @@ module ri_wsd_walker
   logic [IFW-1:0] if_head_r;
   logic [IFW-1:0] if_tail_r;
   logic [IFW:0] if_cnt_r;
+  // Scale-record addresses (gend jobs).
+  logic job_first_r;  // no walk cycle of the job yet
+  logic w2_first_r;  // the entry in W2 is the first of its job
+  logic [SPM_AW-1:0] sc_cur;  // scale-record address of the entry in W2
 
   // ------------------------------------------------------------ combinational signals
   logic job_acc;
@@ -263,6 +266,29 @@ module ri_wsd_walker
       job_r <= i_job;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      job_first_r <= 1'b0;
+    end else if (job_acc) begin
+      job_first_r <= 1'b1;
+    end else if (w1_fire) begin
+      job_first_r <= 1'b0;
+    end
+  end
+
+  // ------------------------------------------------------------ scale-record addresses
+  ri_wsd_sadr u_sadr (
+      .i_clk      (i_clk),
+      .i_layer    (i_layer),
+      .i_job      (job_r),
+      .i_pass_br  (base_br_r),
+      .i_job_first(job_first_r),
+      .i_w1_fire  (w1_fire),
+      .i_w2_valid (w2_vld_r),
+      .i_w2_first (w2_first_r),
+      .o_addr     (sc_cur)
+  );
 
   // ------------------------------------------------------------ cursor valid bits
   always_ff @(posedge i_clk) begin
@@ -671,19 +697,22 @@ module ri_wsd_walker
       w2_none_r  <= no_ent;
       w2_epoch_r <= epoch_r;
       w2_job_r   <= job_r;
+      w2_first_r <= job_first_r;
     end
   end
 
   // ------------------------------------------------------------ walk, stage 2 (test)
   assign cur = w2_work_r ? work_rd : '{tile: base_rd.tile0, voff: base_rd.voff0, ncol: col0_rd};
-  // A BF16 K-slice is WIN_CH/2 elements, half the tile columns of an INT8 one.
-  assign kc_end = {1'b0, w2_job_r.kc0} + ((i_layer.dtype == DT_BF16) ? 17'(KS / 2) : 17'(KS));
+  // The K-slice is the layer's ks_cols tile columns (dataflow chapter, Loop nest).
+  assign kc_end = {1'b0, w2_job_r.kc0} + 17'(i_layer.ks_cols);
   assign nonempty = !w2_none_r && (cur.tile < base_rd.tile_end) && ({1'b0, cur.ncol} < kc_end);
   // A next tile before the K-slice was skipped by an earlier job: the image does not
   // follow the layout the loop nest streams (depthwise tile off the block diagonal).
   assign below = nonempty && (cur.ncol < w2_job_r.kc0);
   assign seg_push = w2_vld_r && nonempty && !below;
-  assign null_push = w2_vld_r && !nonempty && w2_last_r;
+  // A gend job closes the group of every entry of its range: an entry without a tile in
+  // the K-slice gets a null segment; otherwise only the job's last entry does.
+  assign null_push = w2_vld_r && !nonempty && (w2_last_r || w2_job_r.gend);
 
   always_comb begin
     err_w2       = '0;
@@ -697,6 +726,8 @@ module ri_wsd_walker
   always_comb begin
     seg_nxt           = '0;
     seg_nxt.null_seg  = !nonempty;
+    seg_nxt.gend      = w2_job_r.gend;
+    seg_nxt.saddr     = sc_cur;
     seg_nxt.entry     = w2_e_r;
     seg_nxt.brow      = w2_job_r.br_base + 16'(w2_e_r);
     seg_nxt.tile      = cur.tile;
@@ -815,6 +846,12 @@ module ri_wsd_walker
   a_no_walk_in_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w1_fire |-> !o_ld_active)
   else $error("ri_wsd_walker: walk during a base-table load");
+  a_ks_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w1_fire |-> (i_layer.ks_cols != '0 && 32'(i_layer.ks_cols) <= kslice_cols(
+      CFG
+  )))
+  else $error("ri_wsd_walker: K-slice width outside 1 .. WIN_CH/4");
   a_ld_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (o_ld_req_valid && !i_ld_req_ready) |=> o_ld_req_valid)
