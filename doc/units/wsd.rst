@@ -226,8 +226,10 @@ no later than the bundle that holds its tile: it enters the scale-record queue i
 cycle the tile decoder emits that tile, at least three cycles (the value stage's two,
 the tile queue's one) before the tile can be offered. The scheduler takes it when it
 closes the segment; the decoder does not wait for that (the queue is deep enough,
-below). ``o_wsc_valid`` is low while the decoder is halted and in the cycle after a
-record's control field failed (Parity).
+below). ``poison`` is the poison bit of the record's 64-bit sub-word as read (or a
+data-field parity error in the queue, Parity). ``o_wsc_valid`` is low for a head record
+whose control field fails its check and from then on (the decoder halts), and while the
+decoder is halted for any other reason.
 
 Segments. A ``gend`` job produces one segment for every entry of its range: the stored
 tiles in the K-slice, or a null segment (no metadata words) when there is none; the
@@ -272,7 +274,10 @@ tile): the value slots, the window-stage register, the decoder's tile queue, and
 scheduler its input stage, tile queue and group queue. A bundle of a ``gend`` segment
 is not emitted while the queue is full (the tile decoder's fire waits for
 ``o_push_ready``, a register), which a dense or 1-tile-segment stream does not reach
-with this depth unless the scheduler holds more tiles than listed. At 75 bits per
+with this depth unless the scheduler holds more tiles than listed. The wait cannot
+deadlock: every queued record belongs to a tile that has left the tile decoder, and the
+tiles behind it flow on to the scheduler without the queue, so the scheduler can close
+those segments and take their records. At 75 bits per
 entry with its two parity bits, the queue is 3,075 flip-flops at Vision-inference and
 1,725 at Sensor-hub (below the 4,096-bit memory guard). The depth formula repeats the
 scheduler's tile-queue depth; a change there needs the same change here (the reason is
@@ -657,7 +662,8 @@ configurations), written from the data formats, dataflow and interfaces chapters
 scratchpad responder serves the metadata port and both value ports (latency
 ``SPM_RD_LAT``, each port's ready high in a random 75 % of cycles, 50 % in the poison
 tests, always in the performance tests; poison per 64-bit sub-word); the bench's own
-encoder builds INT8 and INT4 images (pointers, headers, columns, values packed as the
+encoder builds INT8 and INT4 images (INT4 with INT8 or, one command in three, BF16
+activations: ``ks_cols`` then ``min(G/4, WIN_CH/8)``; pointers, headers, columns, values packed as the
 formats chapter says, a scale table with a random pitch of at least ``8 x NG``) from
 randomly generated tiles (random, dense or single-bit patterns, 5 % to 100 % tile
 density, up to 80 block rows and ``3 KS + 2`` tile columns at Vision-inference, 24 and

@@ -285,7 +285,7 @@ module ri_tb_wsd;
     release u_dut.scq_flip_ctrl;
   end
 
-  // ---------------------------------------------------------------- helpers
+  // ---------------------------------------------------------------- utilities
   task automatic reset_dut();
     rst_n = 1'b0;
     flush = 1'b0;
@@ -295,11 +295,11 @@ module ri_tb_wsd;
   endtask
 
   // Layer fields of an image (formats and interfaces chapters).
-  function automatic layer_t mk_layer(ri_tb_wsd_img im, int unsigned ks);
+  function automatic layer_t mk_layer(ri_tb_wsd_img im, int unsigned ks, bit bf16 = 1'b0);
     layer_t l;
     l              = '0;
     l.mode         = MODE_MATMUL;
-    l.dtype        = DT_INT8;
+    l.dtype        = bf16 ? DT_BF16 : DT_INT8;
     l.wt_ptr_base  = SPM_AW'(im.wt_base);
     l.wt_hdr_base  = SPM_AW'(im.hdr_base);
     l.wt_col_base  = SPM_AW'(im.col_base);
@@ -317,11 +317,14 @@ module ri_tb_wsd;
     return l;
   endfunction
 
-  // K-slice of the layer (dataflow chapter): INT8 WIN_CH/4; INT4 min(G/4, WIN_CH/4).
-  function automatic int unsigned ks_of(bit int4, int unsigned gsel);
+  // K-slice of the layer (dataflow chapter): WIN_CH/4 with INT8 activations, WIN_CH/8 with
+  // BF16 activations (W4A16), with INT4 weights at most G/4.
+  function automatic int unsigned ks_of(bit int4, int unsigned gsel, bit bf16 = 1'b0);
     int unsigned g4;
+    int unsigned ka;
     g4 = (32 << gsel) / 4;
-    return (int4 && g4 < KS8) ? g4 : KS8;
+    ka = bf16 ? KS8 / 2 : KS8;
+    return (int4 && g4 < ka) ? g4 : ka;
   endfunction
 
   function automatic void load_spm(ri_tb_wsd_img im);
@@ -334,13 +337,14 @@ module ri_tb_wsd;
   // Runs one command: layer, jobs, waits until every expected tile and record is through
   // and the decoder is idle (or stalls). Returns the cycles from the first job offered to
   // the last tile taken.
-  task automatic run_cmd(ri_tb_wsd_img im, ri_tb_wsd_jobs jb, output longint unsigned cycles);
+  task automatic run_cmd(ri_tb_wsd_img im, ri_tb_wsd_jobs jb, output longint unsigned cycles,
+                         input bit bf16 = 1'b0);
     longint unsigned t0;
     longint unsigned idle_cyc;
     load_spm(im);
     mdl = new();
     mdl.build(im, jb);
-    layer <= mk_layer(im, jb.ks);
+    layer <= mk_layer(im, jb.ks, bf16);
     repeat (3) @(posedge clk);
     t0 = cyc;
     last_tile_cyc = cyc;
