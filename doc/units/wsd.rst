@@ -712,7 +712,16 @@ on every run), and the port sharing keeping no drop count at the flush fails (a 
 response without an outstanding read, asserted); without flushes in flight the second
 was not caught, hence the bench's flushes at random points.
 
-Top-level tests (``dv/bin/runtests.py``) on this version: ``matmul``, ``conv1x1``,
+Top-level tests on this version (Sensor-hub only): ``conv1x1_s``, ``matmul_s``,
+``dw3x3_s``, ``dense_int8_s``, ``sparse_mix_s``, ``matmul_block_s``, ``err_sw_abort_s``,
+``err_race_count_ks_s`` and the four ``err_fmt_*_s``: 12 passed, 0 failed. At this tree the top-level bench does not build as committed: the reference
+model's reserved-bit mask of compute descriptors names ``rsvd13`` and ``rsvd14``, which
+the package now calls ``scale_base`` and ``scale_pitch``; the run used a copy with those
+two lines renamed (the mask unchanged for layers without INT4 weights). The
+Vision-inference top-level build was stopped by the machine (a terminated compiler)
+before any test ran, and was not repeated; none of these tests has INT4 weights.
+
+Top-level tests (``dv/bin/runtests.py``) on the previous version: ``matmul``, ``conv1x1``,
 ``conv3x3_s2``, ``dw3x3``, ``dense_int8``, ``bf16_matmul`` and ``bf16_rand50`` in both
 configurations, ``sparse_rand50_v``, ``sparse_block_v``, ``sparse_rows_v``,
 ``sparse_runs_v``, ``matmul_rand50_v``, ``sparse_mix_s``, ``matmul_block_s``, the four
