@@ -397,9 +397,8 @@ package ri_pkg;
   localparam fifo_id_t FID_DMA_SRSP = 5'd26;  // DMA store scratchpad response FIFO
   localparam fifo_id_t FID_DMA_BTRK = 5'd27;  // DMA store B tracker
   localparam fifo_id_t FID_DMA_WORD = 5'd28;  // DMA W-order FIFO
-  localparam fifo_id_t FID_WSD_SCQ = 5'd29;  // decoder scale-record queue (INT4; counted
-                                             // in FIFO_IDS once the queue exists)
-  localparam int unsigned FIFO_IDS = 29;  // IDs 0 .. FIFO_IDS - 1 name a storage
+  localparam fifo_id_t FID_WSD_SCQ = 5'd29;  // decoder scale-record queue (INT4)
+  localparam int unsigned FIFO_IDS = 30;  // IDs 0 .. FIFO_IDS - 1 name a storage
 
   /* verilator lint_off UNUSEDSIGNAL */  // the ID and field bits of the mask only
   function automatic fifo_id_t inj_fifo_id(input logic [72:0] mask);
