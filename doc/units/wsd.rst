@@ -501,10 +501,9 @@ to 10 take either value on their control field. The write is:
 * ID 3: the first tile of the next push; ID 4: the next value word written from a
   response (port 0 before port 1) or, for the control field, the next bundle taken;
 * ID 29: the next scale record pushed (data field when ``inj_fifo_ctrl`` is 0, control
-  field when it is 1). Its hook is built only while ``ri_pkg::FIFO_IDS`` counts ID 29
-  (``FID_WSD_SCQ < FIFO_IDS``): the package of this version still has ``FIFO_IDS`` = 29,
-  so the register file cannot arm it and the queue's parity is tested by forcing the
-  flip (Verification); with ``FIFO_IDS`` = 30 the hook is built without other change;
+  field when it is 1). Its hook is built while ``ri_pkg::FIFO_IDS`` counts ID 29
+  (``FID_WSD_SCQ < FIFO_IDS``, as in this version: ``FIFO_IDS`` = 30); the unit bench
+  forces the flip on the queue's input (Verification);
 * ID 5: the next segment pushed (its queue entry and, for a segment with tiles, its
   in-flight entry, written in the same cycle);
 * ID 6: the next write into a metadata buffer, in the order descriptor (a segment
@@ -682,8 +681,7 @@ the record was offered no later than its tile. Tests: ``wsd_int8``, ``wsd_int4``
 (an INT4 row with one value byte more than the sum of ``ceil(count/2)``: one FORMAT
 report with its block row, position, VAL_BYTES and header address, only tiles before the
 failing one, idle after the flush), ``wsd_scqpar_d`` and ``_c`` (ID 29 parity: the flip
-is forced on the queue's flip input for one push, since the register-file hook is not
-built while ``FIFO_IDS`` = 29; data: the record offered poisoned and one FIFO_DATA;
+is forced on the queue's flip input for one push (the bench has no register file); data: the record offered poisoned and one FIFO_DATA;
 control: one FIFO_CTRL, no record from the failing one on, no tile after the report),
 ``wsd_perf`` and ``wsd_perf_sp`` (the INT4-against-INT8 target, Throughput) and
 ``wsd_seg1`` (measured only), each ``_vis`` and ``_sen``: 22 passed, 0 failed
