@@ -71,11 +71,13 @@ input ``t``   ``i_valid``, ``i_dtype``, ``i_slot_valid``, ``i_wt``, ``i_wpoison`
               logic. BF16: the significand product on cell ``4j``'s multiplier, then
               ``ri_mac_bf16`` (exponent sum with the normalization bit as carry,
               one-bit normalization, range and special cases) between stage 1 and
-              stage 2; the binary32 product is stored as its low half in cell ``4j`` and
-              its high half in cell ``4j+1``
+              stage 2; bits ``[31:16]`` of the binary32 product are stored in cell
+              ``4j+1``, bits ``[15:8]`` in the upper byte of cell ``4j`` (its low byte
+              keeps the cell's own product, which the output drops)
 3 (``t+3``)   output register per cell; INT8 ``o_prod`` is the sign-extended register
               ANDed with the stage-3 slot valid bit; BF16 ``o_prod[4j]`` is the pair of
-              output registers of cells ``4j+1`` and ``4j``; ``o_valid`` is the stage-3
+              output register of cell ``4j+1`` and the upper byte of that of cell ``4j``,
+              above eight zero bits; ``o_valid`` is the stage-3
               valid bit
 ============= =========================================================================
 
@@ -110,9 +112,26 @@ bit 15, the result exponent is ``ew + ex - 127 + norm = u - 128`` for
 zero) and 383 (2^128 or more: infinity) and the exponent field is ``u[7:0]`` with bit 7
 inverted; the fraction is the product shifted by ``norm``. The special cases are those
 of ``bmul``. Bits ``[7:0]`` of a BF16 product are always zero (16 of the 24 significand
-bits are filled), so cell ``4j`` stores ``{p[15:8], 8'b0}`` and cell ``4j+1`` stores
-``p[31:16]``; the common cell ``ri_bf16_mul`` is not used by the array (the
-post-processor still uses it).
+bits are filled), so cell ``4j+1`` stores ``p[31:16]`` and the upper byte of cell ``4j``
+stores ``p[15:8]``; the low byte of cell ``4j`` keeps the low byte of its own multiplier
+output (no select on those bits) and the output drops it, giving ``o_prod[4j][p] =
+{out(4j+1), out(4j)[15:8], 8'b0}``. The common cell ``ri_bf16_mul`` is not used by the
+array (the post-processor still uses it).
+
+Logic form (area): the exponent sum ``u`` is written as a ripple-carry chain with
+``norm`` as its carry-in, and the range checks ``u <= 128`` and ``u >= 383`` bit by bit
+(``128 = 0_1000_0000``, ``383 = 1_0111_1111``), because the synthesis flow maps an
+adder or comparison operator to a parallel-prefix (Kogge-Stone) carry network, several
+times the cells of a 10-bit chain on every BF16 MAC and lane. The chain fits the stage:
+its operands are stage-1 registers and only the carry-in follows the multiply (timing
+below). The result is selected by AND-OR terms (NaN; infinity, from an infinite operand
+or ``u >= 383``; zero, from a zero operand or ``u <= 128``; else the normal product)
+instead of a priority chain.
+
+In a BF16 group the stage-2 poison bit of cell ``4j+1`` takes its INT8 value
+(``wpoison | act_poison`` of the cell, that is the high activation byte's poison, as
+the weight poison of slot ``4j+1`` is then zero): only index ``4j``'s poison leaves the
+array in a BF16 group, so cell ``4j+1``'s needs no select.
 
 In a BF16 group the weight register of slot ``4j+1`` loads zero (and no poison): its
 cells hold the high activation bytes, and a zero weight keeps their INT8 multipliers

@@ -28,8 +28,6 @@ module ri_mac_bf16 #(
   localparam int unsigned FRAC_W = 23;  // binary32 fraction
   localparam int unsigned U_W = EXP_W + 2;  // biased result exponent + 128, no overflow
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
-  localparam logic [U_W-1:0] U_MIN = U_W'(128);  // result exponent 0: below 2^-126
-  localparam logic [U_W-1:0] U_MAX = U_W'(383);  // result exponent 255: at least 2^128
   localparam logic [31:0] QNAN = 32'h7FC0_0000;
 
   logic [ EXP_W-1:0] ex;
@@ -57,9 +55,22 @@ module ri_mac_bf16 #(
   // The product is in [1, 4): one bit of normalization, no rounding. The result exponent
   // is ew + ex - 127 + norm = u - 128 with u = (ew + 1) + ex + norm, so the range checks
   // compare u with constants and the exponent field is u[7:0] with bit 7 inverted.
+  // The sum is a ripple-carry chain with norm as its carry-in: the flow maps an adder
+  // operator to a parallel-prefix adder, which costs several times the cells of this
+  // 10-bit chain on every BF16 MAC and lane, and the chain fits the stage (the exponent
+  // operands are registers; only the carry-in follows the multiply).
   always_comb begin
+    logic c;
+    logic a;
+    logic b;
     norm = i_sig[SIG_W-1];
-    u    = U_W'(i_w_exp1) + U_W'(ex) + U_W'(norm);
+    c    = norm;
+    for (int i = 0; i < U_W; i++) begin
+      a    = (i <= EXP_W) ? i_w_exp1[i] : 1'b0;
+      b    = (i < EXP_W) ? ex[i] : 1'b0;
+      u[i] = a ^ b ^ c;
+      c    = (a & b) | (c & (a ^ b));
+    end
     if (norm) begin
       frac = {i_sig[SIG_W-2:0], (FRAC_W - SIG_W + 1)'(0)};
     end else begin
@@ -67,24 +78,29 @@ module ri_mac_bf16 #(
     end
   end
 
+  // Result select as AND-OR terms: NaN, then infinity (an infinite operand, or u >= 383:
+  // at least 2^128), then zero (a zero operand, or u <= 128: below 2^-126), else the
+  // normal product. u <= 128 and u >= 383 are compared bit by bit (128 = 0_1000_0000,
+  // 383 = 1_0111_1111).
   always_comb begin
     logic res_nan;
     logic res_inf;
     logic res_zero;
-    res_nan  = i_w_nan || x_nan || (i_w_inf && x_zero) || (x_inf && i_w_zero);
-    res_inf  = i_w_inf || x_inf;
-    res_zero = i_w_zero || x_zero;
-    if (res_nan) begin
-      o_p = QNAN;
-    end else if (res_inf) begin
-      o_p = {sign, EXP_MAX, FRAC_W'(0)};
-    end else if (res_zero || u <= U_MIN) begin
-      o_p = {sign, 31'd0};
-    end else if (u >= U_MAX) begin
-      o_p = {sign, EXP_MAX, FRAC_W'(0)};
-    end else begin
-      o_p = {sign, ~u[EXP_W-1], u[EXP_W-2:0], frac};
-    end
+    logic unf;
+    logic ovf;
+    logic normal;
+    logic big;
+    res_nan    = i_w_nan || x_nan || (i_w_inf && x_zero) || (x_inf && i_w_zero);
+    res_inf    = i_w_inf || x_inf;
+    res_zero   = i_w_zero || x_zero;
+    unf        = !u[EXP_W+1] && !u[EXP_W] && (!u[EXP_W-1] || (u[EXP_W-2:0] == '0));
+    ovf        = u[EXP_W+1] || (u[EXP_W] && (u[EXP_W-1] || (u[EXP_W-2:0] == '1)));
+    normal     = !res_nan && !res_inf && !res_zero && !unf && !ovf;
+    big        = !res_nan && (res_inf || (!res_zero && ovf));
+    o_p[31]    = sign && !res_nan;
+    o_p[30:23] = ({EXP_W{normal}} & {~u[EXP_W-1], u[EXP_W-2:0]}) | {EXP_W{big || res_nan}};
+    o_p[22]    = (normal && frac[FRAC_W-1]) || res_nan;
+    o_p[21:0]  = {(FRAC_W - 1) {normal}} & frac[FRAC_W-2:0];
   end
 
 `ifndef SYNTHESIS
