@@ -71,13 +71,11 @@ input ``t``   ``i_valid``, ``i_dtype``, ``i_slot_valid``, ``i_wt``, ``i_wpoison`
               logic. BF16: the significand product on cell ``4j``'s multiplier, then
               ``ri_mac_bf16`` (exponent sum with the normalization bit as carry,
               one-bit normalization, range and special cases) between stage 1 and
-              stage 2; bits ``[31:16]`` of the binary32 product are stored in cell
-              ``4j+1``, bits ``[15:8]`` in the upper byte of cell ``4j`` (its low byte
-              keeps the cell's own product, which the output drops)
+              stage 2; the binary32 product is stored as its low half in cell ``4j`` and
+              its high half in cell ``4j+1``
 3 (``t+3``)   output register per cell; INT8 ``o_prod`` is the sign-extended register
               ANDed with the stage-3 slot valid bit; BF16 ``o_prod[4j]`` is the pair of
-              output register of cell ``4j+1`` and the upper byte of that of cell ``4j``,
-              above eight zero bits; ``o_valid`` is the stage-3
+              output registers of cells ``4j+1`` and ``4j``; ``o_valid`` is the stage-3
               valid bit
 ============= =========================================================================
 
@@ -112,26 +110,19 @@ bit 15, the result exponent is ``ew + ex - 127 + norm = u - 128`` for
 zero) and 383 (2^128 or more: infinity) and the exponent field is ``u[7:0]`` with bit 7
 inverted; the fraction is the product shifted by ``norm``. The special cases are those
 of ``bmul``. Bits ``[7:0]`` of a BF16 product are always zero (16 of the 24 significand
-bits are filled), so cell ``4j+1`` stores ``p[31:16]`` and the upper byte of cell ``4j``
-stores ``p[15:8]``; the low byte of cell ``4j`` keeps the low byte of its own multiplier
-output (no select on those bits) and the output drops it, giving ``o_prod[4j][p] =
-{out(4j+1), out(4j)[15:8], 8'b0}``. The common cell ``ri_bf16_mul`` is not used by the
-array (the post-processor still uses it).
+bits are filled), so cell ``4j`` stores ``{p[15:8], 8'b0}`` and cell ``4j+1`` stores
+``p[31:16]``; the common cell ``ri_bf16_mul`` is not used by the array (the
+post-processor still uses it).
 
-Logic form (area): the exponent sum ``u`` is written as a ripple-carry chain with
-``norm`` as its carry-in, and the range checks ``u <= 128`` and ``u >= 383`` bit by bit
-(``128 = 0_1000_0000``, ``383 = 1_0111_1111``), because the synthesis flow maps an
-adder or comparison operator to a parallel-prefix (Kogge-Stone) carry network, several
-times the cells of a 10-bit chain on every BF16 MAC and lane. The chain fits the stage:
-its operands are stage-1 registers and only the carry-in follows the multiply (timing
-below). The result is selected by AND-OR terms (NaN; infinity, from an infinite operand
-or ``u >= 383``; zero, from a zero operand or ``u <= 128``; else the normal product)
-instead of a priority chain.
-
-In a BF16 group the stage-2 poison bit of cell ``4j+1`` takes its INT8 value
-(``wpoison | act_poison`` of the cell, that is the high activation byte's poison, as
-the weight poison of slot ``4j+1`` is then zero): only index ``4j``'s poison leaves the
-array in a BF16 group, so cell ``4j+1``'s needs no select.
+Logic form (area): the result of ``ri_mac_bf16`` is selected by AND-OR terms (NaN;
+infinity, from an infinite operand or ``u >= 383``; zero, from a zero operand or
+``u <= 128``; else the normal product) instead of a priority chain, and the range checks
+are written bit by bit (``128 = 0_1000_0000``, ``383 = 1_0111_1111``) instead of
+comparison operators; the weight's ``ew + 1`` (once per slot) is a ripple of half
+adders. The synthesis flow maps comparison and adder operators to a parallel-prefix
+(Kogge-Stone) carry network; measured effects are in Area below. The lane's exponent sum
+``u`` stays an adder operator: written as a ripple-carry chain it gave more cells, not
+fewer (the flow's delay-driven mapping rebuilds the chain).
 
 In a BF16 group the weight register of slot ``4j+1`` loads zero (and no poison): its
 cells hold the high activation bytes, and a zero weight keeps their INT8 multipliers
@@ -175,49 +166,73 @@ Assertions
 * no stage register enable while the clock gate enable is low;
 * an empty slot gives zero, unpoisoned products in every lane.
 
-Synthesis estimate
-------------------
-
-With the BF16 significand product on the cell multipliers, runs of the project's unit
-synthesis flow (``syn/run_synth.sh``: stock OpenROAD flow synthesis on ASAP7, OpenSTA at
-the WC corner, 2.5 ns, no placement):
-
-* Sensor-hub (``mac:1``): 11,131 cells, worst setup slack +1,108.9 ps over all paths and
-  over register-to-register paths (a stage-2 product register of cell 4j+1, from the
-  clock-gate cell); one clock-gate cell, +1,513.7 ps at its enable. That is 7.9 % above
-  the INT8-only array (10,316 cells) and 1,483 cells below the arrangement with a
-  separate BF16 multiplier per MAC (12,614), about 204 cells per BF16 MAC and lane.
-* Vision-inference (``mac:0``): the run was started but had not finished when this
-  text was written; no figure is given for this arrangement. The goal is at most
-  334,819 cells (5 % above the INT8-only 318,875); the Sensor-hub figure per BF16 MAC
-  (204 cells, times 128) puts it near 345,000, about 8 % above, so the goal is likely
-  not met.
+Area
+----
 
 The goal for the array is 5 % above the INT8-only cell count (one BF16 MAC per four cells
-without a multiplier of its own). What remains per BF16 MAC and lane is the wider
-multiplier of cell ``4j``, the exponent adder and decode, the special-case and
-normalization selects and the stage-2 selects of cells ``4j`` and ``4j+1``.
+without a multiplier of its own). Figures of ``make synth``'s script for the unit
+(``syn/run_synth.sh mac:1``: stock OpenROAD flow synthesis on ASAP7, OpenSTA at the WC
+corner, 2.5 ns, no placement), Sensor-hub:
+
+* this RTL: 10,941 cells, worst setup slack +1,152.2 ps over all paths and over
+  register-to-register paths (a stage-2 product register, from the clock-gate cell), one
+  clock-gate cell with +1,513.7 ps at its enable, no input-to-output path;
+* the previous RTL (priority-chain select, comparison operators, ``ew + 1`` as an adder
+  operator), same script on the same tree: 11,131 cells, +1,108.9 ps;
+* INT8 alone: 10,316 cells (the figure of the release notes); a copy of this tree with
+  the BF16 mode bit tied to INT8 and every cell 8 x 8, through the flow's synthesis step
+  only (its cell report, which equalled the timed netlist's count in every run above),
+  gave 10,261.
+
+This RTL is 6.1 % above 10,316 (6.6 % above 10,261): the goal is not met. It cuts 190 of
+the 815 extra cells. The same flow step on variants (cells): the previous RTL with the
+BF16 product forced to zero, which removes ``ri_mac_bf16`` and the logic feeding it,
+10,241, so nearly all of the remaining 625 to 680 extra cells (about 160 per BF16 MAC
+and lane) are the exponent sum, decode, range checks, normalization and special-case
+selects and their stage-2 selects, and the wider multiplier of cell ``4j`` costs almost
+nothing; AND-OR select with bit-by-bit range checks, 10,988 (from 11,131); the same with
+the lane's exponent sum as an explicit ripple-carry chain, 11,095 (kept as an adder
+operator); adding the ripple ``ew + 1``, 10,941 (this RTL). Two further changes, cell
+``4j`` keeping its own low product byte in a BF16 group (the output dropping it) and
+cell ``4j+1`` keeping its own stage-2 poison, gave 10,944 and 10,965 in two
+combinations and were not kept. Run-to-run differences of this size (tens of cells)
+follow from the flow's delay-driven technology mapping, not from the logic alone.
+Not tried: moving the BF16 assembly between stages 2 and 3 so that its selects merge
+with the stage-3 register inputs, and splitting the significand product over the four
+cells' 8 x 8 multipliers.
+
+Vision-inference (``mac:0``) was not synthesized for this RTL (the run takes far longer
+than the Sensor-hub one and much memory); the goal there is at most 334,819 cells (5 %
+above the INT8-only 318,875).
 
 Verification
 ------------
 
 The unit is verified at the top level by the system testbench (the BF16 and INT8 layer
-tests of both configurations). ``ri_bf16_mul``, the reference implementation of
+tests of both configurations). On the tree of this RTL the system testbench did not
+build (the model sets descriptor fields ``rsvd13`` and ``rsvd14`` that the package no
+longer has), so no top-level test was run on it. ``ri_bf16_mul``, the reference implementation of
 ``bmul`` in the repository, is checked against an independent C model by the unit test
-``fp_bmul``. During design two checks that are not part of the repository were run:
+``fp_bmul``. The repository has no unit bench of the array. Checks run outside the
+repository (on this RTL unless stated):
 
 * combinational equivalence, by a Yosys SAT miter over all 2^32 operand pairs, of
-  ``ri_mac_bf16`` fed with the weight decode of ``ri_mac_top`` and the significand
-  product of a ``SIG`` cell's operand selection and 16-bit multiply, against
-  ``ri_bf16_mul`` with ``STAGES`` = 0: proved equal (and a planted fault in the overflow
-  bound and one in the activation's operand selection each gave a counterexample).
+  ``ri_mac_bf16`` fed with a copy of the weight decode of ``ri_mac_top`` and the
+  significand product of a ``SIG`` cell's operand selection and 16-bit multiply, against
+  ``ri_bf16_mul`` with ``STAGES`` = 0: proved equal; a planted fault in the underflow
+  check (``u[6:1]`` for ``u[6:0]``) gave a counterexample.
 
-* ``ri_mac_top`` of both configurations against a behavioural model (INT8: the signed
-  8 x 8 product; BF16: ``ri_bf16_mul`` on the same operands; poison as stated above):
-  20,000 cycles of random groups (75 % valid, INT8 or BF16 chosen per group, 70 % of the
-  slots valid, 5 % poison, BF16 operands biased to zero, subnormal, infinite, NaN and
-  range-end exponents, idle stretches that stop the gated clock, ``i_test_en`` high in
-  the second half), every product and poison bit compared: no mismatch (10.2 million
-  product comparisons at Vision-inference, about 7,300 BF16 groups per configuration).
-  Dropping the high activation byte's poison gave 913 mismatches; loading slot
-  ``4j+1``'s weight unchanged in a BF16 group fired ``a_bf16_zero_wt``.
+* ``ri_mac_top`` against a behavioural model (INT8: the signed 8 x 8 product; BF16: the
+  C reference ``bmul`` of the ``fp`` unit bench; poison as stated above), every product
+  and poison bit compared every cycle: at Sensor-hub, 100,000 cycles of random groups
+  (75 % valid, INT8 or BF16 chosen per group, 70 % of the slots valid, 5 % poison, BF16
+  operands biased to zero, subnormal, infinite, NaN and range-end exponents, idle
+  stretches that stop the gated clock, ``i_test_en`` high in the second half): no
+  mismatch (101,008 BF16 products); at Vision-inference, 20,000 cycles of the same
+  random groups (10.2 million product comparisons, 645,824 of them BF16): no mismatch;
+  every BF16 weight and activation pair once (2^32 products, 33.6 million cycles of
+  eight weights by sixteen activations) on an intermediate form (the lane's exponent sum
+  as a ripple-carry chain, cell ``4j``'s low product byte and cell ``4j+1``'s stage-2
+  poison without a select): no mismatch; on this RTL, every pair of one weight in eight
+  (2^29 products): no mismatch. On the previous RTL the same random bench passed, and
+  dropping the high activation byte's poison gave 960 mismatches.

@@ -55,22 +55,9 @@ module ri_mac_bf16 #(
   // The product is in [1, 4): one bit of normalization, no rounding. The result exponent
   // is ew + ex - 127 + norm = u - 128 with u = (ew + 1) + ex + norm, so the range checks
   // compare u with constants and the exponent field is u[7:0] with bit 7 inverted.
-  // The sum is a ripple-carry chain with norm as its carry-in: the flow maps an adder
-  // operator to a parallel-prefix adder, which costs several times the cells of this
-  // 10-bit chain on every BF16 MAC and lane, and the chain fits the stage (the exponent
-  // operands are registers; only the carry-in follows the multiply).
   always_comb begin
-    logic c;
-    logic a;
-    logic b;
     norm = i_sig[SIG_W-1];
-    c    = norm;
-    for (int i = 0; i < U_W; i++) begin
-      a    = (i <= EXP_W) ? i_w_exp1[i] : 1'b0;
-      b    = (i < EXP_W) ? ex[i] : 1'b0;
-      u[i] = a ^ b ^ c;
-      c    = (a & b) | (c & (a ^ b));
-    end
+    u    = U_W'(i_w_exp1) + U_W'(ex) + U_W'(norm);
     if (norm) begin
       frac = {i_sig[SIG_W-2:0], (FRAC_W - SIG_W + 1)'(0)};
     end else begin
@@ -78,10 +65,11 @@ module ri_mac_bf16 #(
     end
   end
 
-  // Result select as AND-OR terms: NaN, then infinity (an infinite operand, or u >= 383:
-  // at least 2^128), then zero (a zero operand, or u <= 128: below 2^-126), else the
-  // normal product. u <= 128 and u >= 383 are compared bit by bit (128 = 0_1000_0000,
-  // 383 = 1_0111_1111).
+  // Result select as AND-OR terms rather than a priority chain (fewer cells after the
+  // flow's mapping): NaN, then infinity (an infinite operand, or u >= 383: at least
+  // 2^128), then zero (a zero operand, or u <= 128: below 2^-126), else the normal
+  // product. u <= 128 and u >= 383 are compared bit by bit (128 = 0_1000_0000,
+  // 383 = 1_0111_1111) instead of by comparison operators.
   always_comb begin
     logic res_nan;
     logic res_inf;

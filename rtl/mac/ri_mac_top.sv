@@ -211,7 +211,17 @@ module ri_mac_top
       w_zero = (ew == '0);
       w_inf  = (ew == '1) && w_fz;
       w_nan  = (ew == '1) && !w_fz;
-      w_exp1 = (EXP_W + 1)'(ew) + (EXP_W + 1)'(1);
+      // ew + 1 as a ripple of half adders: an adder operator maps to a parallel-prefix
+      // carry network, larger than this 9-bit chain (measured, see the unit chapter).
+      begin
+        logic c;
+        c = 1'b1;
+        for (int i = 0; i < EXP_W; i++) begin
+          w_exp1[i] = ew[i] ^ c;
+          c         = c & ew[i];
+        end
+        w_exp1[EXP_W] = c;
+      end
     end
 
     for (genvar p = 0; p < L; p++) begin : g_lane
@@ -232,17 +242,15 @@ module ri_mac_top
           .o_p     (bp)
       );
 
-      // Poison of the high activation byte is included (the window sends it on 4j). The
-      // low byte of cell 4j keeps its own product (bits [7:0] of a BF16 product are zero
-      // and the output drops them), so only bits [15:8] of the cell take the BF16 half.
+      // Poison of the high activation byte is included (the window sends it on 4j).
       always_comb begin
         unused_bp_lo        = bp[7:0];
-        alt_prod[S0][p]     = {bp[15:8], mul[S0][p][7:0]};
+        alt_prod[S0][p]     = {bp[15:8], 8'd0};
         alt_prod[S0+1][p]   = bp[31:16];
         alt_prod[S0+2][p]   = '0;
         alt_prod[S0+3][p]   = '0;
         alt_poison[S0][p]   = wpoison_r[S0] | act_poison_r[S0][p] | act_poison_r[S0+1][p];
-        alt_poison[S0+1][p] = wpoison_r[S0+1] | act_poison_r[S0+1][p];  // as in INT8
+        alt_poison[S0+1][p] = alt_poison[S0][p];
         alt_poison[S0+2][p] = 1'b0;
         alt_poison[S0+3][p] = 1'b0;
       end
@@ -259,7 +267,7 @@ module ri_mac_top
           o_prod[s][p]        = '0;
           o_prod_poison[s][p] = 1'b0;
           if (s % QUAD == 0 && slot_v[3][s]) begin
-            o_prod[s][p]        = {out_r[s+1][p], out_r[s][p][15:8], 8'd0};
+            o_prod[s][p]        = {out_r[s+1][p], out_r[s][p]};
             o_prod_poison[s][p] = out_poison_r[s][p];
           end
         end
