@@ -122,7 +122,7 @@ comparison operators; the weight's ``ew + 1`` (once per slot) is a ripple of hal
 adders. The synthesis flow maps comparison and adder operators to a parallel-prefix
 (Kogge-Stone) carry network; measured effects are in Area below. The lane's exponent sum
 ``u`` stays an adder operator: written as a ripple-carry chain it gave more cells, not
-fewer (the flow's delay-driven mapping rebuilds the chain).
+fewer (11,095 against 10,988; the cause in the mapping was not analysed).
 
 In a BF16 group the weight register of slot ``4j+1`` loads zero (and no poison): its
 cells hold the high activation bytes, and a zero weight keeps their INT8 multipliers
