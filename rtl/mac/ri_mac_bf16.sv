@@ -28,8 +28,6 @@ module ri_mac_bf16 #(
   localparam int unsigned FRAC_W = 23;  // binary32 fraction
   localparam int unsigned U_W = EXP_W + 2;  // biased result exponent + 128, no overflow
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
-  localparam logic [U_W-1:0] U_MIN = U_W'(128);  // result exponent 0: below 2^-126
-  localparam logic [U_W-1:0] U_MAX = U_W'(383);  // result exponent 255: at least 2^128
   localparam logic [31:0] QNAN = 32'h7FC0_0000;
 
   logic [ EXP_W-1:0] ex;
@@ -67,24 +65,30 @@ module ri_mac_bf16 #(
     end
   end
 
+  // Result select as AND-OR terms rather than a priority chain (fewer cells after the
+  // flow's mapping): NaN, then infinity (an infinite operand, or u >= 383: at least
+  // 2^128), then zero (a zero operand, or u <= 128: below 2^-126), else the normal
+  // product. u <= 128 and u >= 383 are compared bit by bit (128 = 0_1000_0000,
+  // 383 = 1_0111_1111) instead of by comparison operators.
   always_comb begin
     logic res_nan;
     logic res_inf;
     logic res_zero;
-    res_nan  = i_w_nan || x_nan || (i_w_inf && x_zero) || (x_inf && i_w_zero);
-    res_inf  = i_w_inf || x_inf;
-    res_zero = i_w_zero || x_zero;
-    if (res_nan) begin
-      o_p = QNAN;
-    end else if (res_inf) begin
-      o_p = {sign, EXP_MAX, FRAC_W'(0)};
-    end else if (res_zero || u <= U_MIN) begin
-      o_p = {sign, 31'd0};
-    end else if (u >= U_MAX) begin
-      o_p = {sign, EXP_MAX, FRAC_W'(0)};
-    end else begin
-      o_p = {sign, ~u[EXP_W-1], u[EXP_W-2:0], frac};
-    end
+    logic unf;
+    logic ovf;
+    logic normal;
+    logic big;
+    res_nan    = i_w_nan || x_nan || (i_w_inf && x_zero) || (x_inf && i_w_zero);
+    res_inf    = i_w_inf || x_inf;
+    res_zero   = i_w_zero || x_zero;
+    unf        = !u[EXP_W+1] && !u[EXP_W] && (!u[EXP_W-1] || (u[EXP_W-2:0] == '0));
+    ovf        = u[EXP_W+1] || (u[EXP_W] && (u[EXP_W-1] || (u[EXP_W-2:0] == '1)));
+    normal     = !res_nan && !res_inf && !res_zero && !unf && !ovf;
+    big        = !res_nan && (res_inf || (!res_zero && ovf));
+    o_p[31]    = sign && !res_nan;
+    o_p[30:23] = ({EXP_W{normal}} & {~u[EXP_W-1], u[EXP_W-2:0]}) | {EXP_W{big || res_nan}};
+    o_p[22]    = (normal && frac[FRAC_W-1]) || res_nan;
+    o_p[21:0]  = {(FRAC_W - 1) {normal}} & frac[FRAC_W-2:0];
   end
 
 `ifndef SYNTHESIS
