@@ -330,22 +330,37 @@ dropped, with requester        read-modify-write and scrubber traffic, every
                                overlap charged to the earlier command;
                                ``spm_errstorm_*`` (unit): every report
                                predicted and checked
-Random regression              ``rand_v``, ``rand_s``: about 20 steps in an   ``cg_layer``,            now
+Random regression              ``rand_v``, ``rand_s``: about 30 steps in an   ``cg_layer``,            now
                                order drawn from the seed, each a batch of     ``cg_feat``, ``cg_dma``,
                                descriptors behind one doorbell: resident      ``cg_err``
                                compute layers (matrix multiply, 1x1, 3x3,
                                strided, dilated, padded, depthwise), pool
-                               commands, random 3-D DMA batches, band-
-                               streaming layers (RPOISON on the external
+                               commands, random 3-D DMA batches,
+                               band-streaming layers (RPOISON on the external
                                input in one of three), descriptor and
                                descriptor-fetch errors, read errors on loads,
                                a weight count error, a parity injection, a
                                fatal parity error recovered by reset, reset
-                               under traffic; data type, output format,
-                               activation, residual and sparsity pattern each
-                               take the value used least so far; memory,
-                               records, ring order and interrupts against the
-                               model; every kind it names counted and
+                               under traffic, write bus errors (a store B
+                               SLVERR or DECERR aborts, a record B error is
+                               logged), ERR_POLICY aborts (RD_BUS, RPOISON,
+                               SPM_UE and ACC_UE each abort with its bit set,
+                               an error of a clear class poisons), software
+                               abort (during compute, during DMA, idle),
+                               response watchdogs (a withheld load burst,
+                               store B, descriptor fetch and record B:
+                               TIMEOUT aborts or is logged), HUNG on a
+                               withheld load and fetch recovered by reset,
+                               SECDED injection (one and two flipped bits in
+                               a scratchpad word and an accumulator word);
+                               data type, output format, activation, residual
+                               and sparsity pattern each take the value used
+                               least so far, and so does each error step's
+                               variant; memory, records, ring order,
+                               first-error capture, IRQ_STATUS, CE_SPM,
+                               CE_ACC and the interrupt lines against the
+                               model; every kind and variant it names counted
+                               from the records, registers and probes and
                                asserted non-zero; more seeds outside CI with
                                ``+SEED=<n> +STEPS=<n>``
 Weight image rewritten in      ``wt_reload_*``: per round (1x1 and 3x3        --                       now

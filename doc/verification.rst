@@ -319,6 +319,37 @@ feature tests (``ri_test_feat_layer``, ``_act``, ``_pool``, ``_poison``,
 activations, residual, pooling and poison end to end against the model. The test plan
 lists every test with what it checks.
 
+The random regression (``dv/tests/rand/tests.list``, ``ri_test_rand`` on
+``ri_test_rand_err``) runs one shuffled list of steps per seed, each a batch of
+descriptors behind one doorbell run to its last record: every kind of step once (each
+resident layer shape once, pool three times, policy aborts four times; DMA, band
+streaming, watchdogs and HUNG twice), then ``+STEPS=<n>`` kinds drawn at random; a reset
+or fatal step is never first or last. The kinds: resident compute layers, pool commands,
+random 3-D DMA batches, band-streaming layers, descriptor and descriptor-fetch errors,
+read errors on loads, a weight-format error, a single-shot FIFO parity injection, a
+fatal parity error and reset under traffic (the last two recovered by reset), write bus
+errors (store B and record B), ``ERR_POLICY`` aborts, software abort (during a compute
+command, during a DMA load under a slow bus, while idle), response watchdogs (a load
+burst, store B, descriptor fetch or record B withheld for twice ``WDOG_RD``/``WDOG_WR``
+of 1000 cycles, under the run's bus profile with latencies cut to 120 cycles), HUNG (a
+load burst or descriptor fetch withheld for good, ``DRAIN_LIMIT`` equal to the watchdog;
+the response is released, the run judged and the block reset) and SECDED injection into
+the scratchpad (``CE_THRESH`` words with one flipped bit, 1 or 2, and one with two) and
+the accumulator (one, then two flipped bits in word 0). Operand type, output format,
+activation, residual and sparsity of a compute layer, and the variant of each error step
+(policy class, withheld response, HUNG point, store B response), take the value used
+least so far. The test hands the model the stimulus only (fault rules, ``set_policy``,
+``set_limits``, ``sw_abort``, ``inject_spm``, ``inject_acc``; the FIFO parity outcome
+from ``ri_fifo_par``) and compares with its prediction the memory, records and ring
+order (scoreboard, before each reset and at the end), and after each error batch the
+first-error capture, IRQ_STATUS, CE_SPM, CE_ACC and the interrupt lines. At the end it
+prints the count of every kind, feature value, variant and piece of evidence it names
+(records by status and class as written, captures and counters as read, probe pulses)
+and fails on any zero. A record write answered with an error may or may not be applied;
+the model leaves the bytes of the slot's earlier record (the ring wraps) as expected, so
+the test drops them (``stale_slot``). It does not run commands with ``wait_prev = 0``
+overlapping (every step waits for its batch).
+
 Python cross-check
 ------------------
 

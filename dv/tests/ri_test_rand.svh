@@ -1,22 +1,21 @@
 // ri_test_rand: random regression against the reference model. One run executes a
-// shuffled list of steps, each a batch of descriptors submitted with one doorbell and run
-// to the last record: resident compute layers (matrix multiply, 1x1, 3x3, strided,
-// dilated, padded and depthwise convolutions, each pinned once, then drawn freely), pool
-// commands, random 3-D DMA batches, band-streaming layers (ext_io, optionally RPOISON on
-// the external input), descriptor errors (unknown opcode, scratchpad extent, ext_io on a
-// pool command), read errors on loads (SLVERR, DECERR, RPOISON; the poison carried
-// through a compute layer and out by the stores), a weight-format error (tile count
-// against its pattern), a single-shot parity injection into an internal storage, a fatal
-// parity error recovered by reset, and reset under traffic. Rejected descriptors are also
-// inserted at random into the layer, pool and DMA batches. Operand type, output format,
-// activation, residual and sparsity pattern of each compute layer take the value used
-// least so far, so every value occurs once the run has enough compute layers. Expected memory images and
-// records come from the model (the injection's record from its rendering of the errors
-// chapter, ri_fifo_par); the scoreboard checks them before each reset and at the end.
-// At the end every kind and feature value the test names is printed with its count and
-// must have occurred. Plusargs: +STEPS=<n> random steps after the fixed list (default
-// 0), +SEED as usual; more seeds outside CI: +SEED=<n> +STEPS=<n>.
-class ri_test_rand extends ri_test_err_base;
+// shuffled list of steps, each a batch of descriptors behind one doorbell run to its last
+// record: resident compute layers (matrix multiply, 1x1, 3x3, strided, dilated, padded,
+// depthwise, each pinned once, then drawn freely), pool commands, random 3-D DMA batches,
+// band-streaming layers (optionally RPOISON on the external input), descriptor and fetch
+// errors, read errors on loads, a weight-format error, a single-shot FIFO parity
+// injection, a fatal parity error and reset under traffic (both recovered by reset), and
+// the error steps of ri_test_rand_err: write bus errors, ERR_POLICY aborts, software
+// abort, response watchdogs, HUNG (recovered by reset) and SECDED injection. Rejected
+// descriptors are also inserted at random into the layer, pool and DMA batches. Operand
+// type, output format, activation, residual and sparsity of each compute layer, and each
+// error step's variant, take the value used least so far. Expected memory, records,
+// capture, counters and interrupts come from the model (the FIFO injection's record from
+// its rendering of the errors chapter, ri_fifo_par); the scoreboard checks memory and
+// records before each reset and at the end. At the end every kind, feature value,
+// variant and piece of evidence the test names is printed with its count and must be
+// non-zero. Plusargs: +STEPS=<n> random steps after the fixed list (default 0), +SEED.
+class ri_test_rand extends ri_test_rand_err;
   typedef enum int {
     K_LAYER = 0,
     K_POOL  = 1,
@@ -28,7 +27,13 @@ class ri_test_rand extends ri_test_err_base;
     K_FIFO  = 7,
     K_RESET = 8,
     K_FATAL = 9,
-    K_NUM   = 10
+    K_WRERR = 10,
+    K_POL   = 11,
+    K_SWAB  = 12,
+    K_WDOG  = 13,
+    K_HUNG  = 14,
+    K_ECC   = 15,
+    K_NUM   = 16
   } kind_e;
 
   // compute layer shapes pinned once each (FL_ANY: nothing pinned)
@@ -60,21 +65,12 @@ class ri_test_rand extends ri_test_err_base;
   int n_pool[];  // by pool mode
   int n_poolk[];  // by entry of the pool step's table
   int n_desc_ins;  // rejected descriptors inserted into other batches
-  // evidence from the written records and the bus (what actually happened)
-  int ev_ok;  // records OK
-  int ev_pois;  // records POISONED
-  int ev_abort;  // records ABORTED
-  int ev_desc;  // records ABORTED with class DESC
-  int ev_rd_bus;  // records with class RD_BUS
-  int ev_rpoison;  // records with class RPOISON
-  int ev_format;  // records with class FORMAT
+  // evidence from the written records and the bus (more in ri_test_rand_err)
   int ev_fifo;  // records with a FIFO parity class, shot applied
   int ev_reset;  // resets asserted with AXI transactions outstanding
   int ev_reset_cmd;  // commands lost to a reset (not completed when it came)
   int ev_fetch;  // descriptors rejected for a fetch error (tag 0)
   int ev_fatal;  // fatal parity errors (STATUS.FATAL, o_irq_fatal)
-  int ev_after_rst;  // records OK after a reset
-  int n_resets;
   int ev_bands;  // band-streaming records with more than one band
   int ev_wpois;  // write bursts with WPOISON
   bit fmt_on;  // corrupt() applies the count error
@@ -97,22 +93,6 @@ class ri_test_rand extends ri_test_err_base;
   endfunction
 
   // ---------------------------------------------------------------- small helpers
-  // Index of a least-used value of cnt (ties broken at random).
-  static function int least(const ref int cnt[], input int n);
-    int best = -1;
-    int nb = 0;
-    for (int i = 0; i < n; i++) begin
-      if (best < 0 || cnt[i] < cnt[best]) begin
-        best = i;
-        nb   = 1;
-      end else if (cnt[i] == cnt[best]) begin
-        nb++;
-        if ($urandom_range(nb - 1) == 0) best = i;
-      end
-    end
-    return best;
-  endfunction
-
   function void limits_compute();
     g.max_hw   = (CFG.NUM_LANES < 16) ? 6 : 10;
     g.max_c    = (CFG.NUM_LANES < 16) ? 20 : 64;
@@ -251,44 +231,6 @@ class ri_test_rand extends ri_test_err_base;
     pending_irq.insert(pos, 1'b0);
     n_desc_ins++;
   endfunction
-
-  // ---------------------------------------------------------------- evidence
-  // Counts the written records of the model's records from k0 on.
-  function void tally_recs(int k0, output int n_abort_desc, output int n_cls[16]);
-    n_abort_desc = 0;
-    foreach (n_cls[i]) n_cls[i] = 0;
-    env.sb.collect_records();
-    for (int k = k0; k < env.model.exp_cpl.size(); k++) begin
-      cpl_rec_t r;
-      if (!written_rec(env.model.exp_cpl[k].cmd, r)) continue;
-      if (r.status == CPL_OK && n_resets > 0) ev_after_rst++;
-      case (r.status)
-        CPL_OK:       ev_ok++;
-        CPL_POISONED: ev_pois++;
-        default:      ev_abort++;
-      endcase
-      n_cls[r.err_class[3:0]]++;
-      if (r.status == CPL_ABORTED && r.err_class == ERR_DESC) n_abort_desc++;
-    end
-  endfunction
-
-  function void tally_step(int k0);
-    int nd;
-    int nc [16];
-    tally_recs(k0, nd, nc);
-    ev_desc += nd;
-    ev_rd_bus += nc[ERR_RD_BUS];
-    ev_rpoison += nc[ERR_RPOISON];
-    ev_format += nc[ERR_FORMAT];
-  endfunction
-
-  // Runs the pending batch to its last record and counts what its records show.
-  task run_batch();
-    int k0 = env.model.exp_cpl.size();
-    submit();
-    wait_done();
-    tally_step(k0);
-  endtask
 
   // ---------------------------------------------------------------- steps
   // A resident compute layer of flavour f with the least-used features, optionally a
@@ -659,39 +601,6 @@ class ri_test_rand extends ri_test_err_base;
     do_reset();
   endtask
 
-  // Core and APB resets (one APB access during the core reset must end with PSLVERR),
-  // the model restarted from the memory as the bus left it, the rings programmed again
-  // from index 0 at fresh addresses.
-  task do_reset();
-    bit [31:0] v;
-    bit        slverr;
-    n_resets++;
-    env.axi_vif.rst_n <= 1'b0;
-    repeat (5) @(posedge env.axi_vif.clk);
-    env.apb.read(REG_ID, v, slverr);
-    if (!slverr) ri_log::error("APB read during core reset completed without PSLVERR");
-    repeat (20) @(posedge env.axi_vif.clk);
-    env.apb_vif.presetn <= 1'b0;
-    repeat (8) @(posedge env.apb_vif.pclk);
-    env.apb_vif.presetn <= 1'b1;
-    @(posedge env.axi_vif.clk);
-    env.axi_vif.rst_n <= 1'b1;
-    repeat (10) @(posedge env.axi_vif.clk);
-    env.model.block_reset(env.mem);
-    env.sb.epoch        = env.mon.epoch;
-    env.sb.expect_fatal = 0;
-    env.irqm.clear();
-    env.errs.clear();
-    policy   = 0;
-    prod     = 0;
-    spm_next = 0;
-    ring_base += 4096;
-    cpl_base += 4096;
-    init_regs();
-    env.apb.rd(REG_RING_CONS, v);
-    if (v[15:0] != 0) ri_log::error($sformatf("RING_CONS %0d after reset", v[15:0]));
-  endtask
-
   // Fatal parity error and recovery by reset: a single shot into a control field the
   // errors chapter makes fatal (descriptor fetch buffer ID 23, B tracker ID 27, W-order
   // FIFO ID 28) with a {compute, store, load} batch queued. The block must stop issuing
@@ -928,8 +837,9 @@ class ri_test_rand extends ri_test_err_base;
   endtask
 
   // ---------------------------------------------------------------- plan and body
-  // Every kind once (every shape flavour once as a compute layer, pool three times, DMA
-  // and band streaming twice), then steps_extra random steps; shuffled.
+  // Every kind once (every shape flavour once as a compute layer, pool three times, policy
+  // aborts four times; DMA, band streaming, watchdogs and HUNG twice, so that each of
+  // their variants occurs), then steps_extra random steps; shuffled.
   function void make_plan();
     kind_e ks[$];
     flav_e fs[$];
@@ -938,7 +848,8 @@ class ri_test_rand extends ri_test_err_base;
       fs.push_back(flav_e'(f));
     end
     for (int k = K_POOL; k < K_NUM; k++) begin
-      int reps = (k == K_POOL) ? 3 : (k == K_DMA || k == K_BAND) ? 2 : 1;
+      int reps = (k == K_POOL || k == K_POL) ? ((k == K_POL) ? 4 : 3) :
+          (k inside {K_DMA, K_BAND, K_WDOG, K_HUNG}) ? 2 : 1;
       for (int r = 0; r < reps; r++) begin
         ks.push_back(kind_e'(k));
         fs.push_back(FL_ANY);
@@ -978,7 +889,7 @@ class ri_test_rand extends ri_test_err_base;
   endfunction
 
   static function bit is_rst(kind_e k);
-    return k == K_RESET || k == K_FATAL;
+    return k == K_RESET || k == K_FATAL || k == K_HUNG;
   endfunction
 
   static function string kname(int k);
@@ -993,6 +904,12 @@ class ri_test_rand extends ri_test_err_base;
       K_FIFO:  return "fifo_parity";
       K_RESET: return "reset";
       K_FATAL: return "fatal_parity";
+      K_WRERR: return "wr_err";
+      K_POL:   return "policy_abort";
+      K_SWAB:  return "sw_abort";
+      K_WDOG:  return "watchdog";
+      K_HUNG:  return "hung";
+      K_ECC:   return "secded";
       default: return "?";
     endcase
   endfunction
@@ -1043,6 +960,30 @@ class ri_test_rand extends ri_test_err_base;
     need("commands lost to reset", ev_reset_cmd);
     need("write bursts with WPOISON", ev_wpois);
     need("rejected descriptors inserted", n_desc_ins);
+    need("records ABORTED WR_BUS", ev_sc[CPL_ABORTED][ERR_WR_BUS]);
+    need("record B errors logged", ev_rec_b);
+    need("policy aborts RD_BUS", ev_pol[PV_RD_BUS]);
+    need("policy aborts RPOISON", ev_pol[PV_RPOISON]);
+    need("policy aborts SPM_UE", ev_pol[PV_SPM_UE]);
+    need("policy aborts ACC_UE", ev_pol[PV_ACC_UE]);
+    need("poisoned, policy bit clear", ev_pol_cont);
+    need("software aborts while busy", ev_swab);
+    need("records ABORTED SW_ABORT", ev_sc[CPL_ABORTED][ERR_SW_ABORT]);
+    need("software aborts while idle", ev_swab_idle);
+    need("records ABORTED TIMEOUT", ev_sc[CPL_ABORTED][ERR_TIMEOUT]);
+    need("TIMEOUT logged, no abort", ev_tmo_log);
+    need("watchdog load held", n_wdog[WV_LOAD]);
+    need("watchdog store B held", n_wdog[WV_STORE]);
+    need("watchdog fetch held", n_wdog[WV_FETCH]);
+    need("watchdog record B held", n_wdog[WV_CPL]);
+    need("HUNG fatal errors", ev_hung);
+    need("HUNG on a load", n_hung[0]);
+    need("HUNG on a fetch", n_hung[1]);
+    need("CE_SPM corrected words", ev_ce_spm);
+    need("CE_ACC corrected words", ev_ce_acc);
+    need("records POISONED SPM_UE", ev_sc[CPL_POISONED][ERR_SPM_UE]);
+    need("records POISONED ACC_UE", ev_sc[CPL_POISONED][ERR_ACC_UE]);
+    need("o_irq_ce rises", ev_irq_ce);
   endfunction
 
   // Write bursts with WPOISON since the last reset (from the bus monitor).
@@ -1064,7 +1005,7 @@ class ri_test_rand extends ri_test_err_base;
     foreach (plan[i]) begin
       ri_log::info($sformatf("rand step %0d: %s", i, kname(plan[i])));
       n_kind[plan[i]]++;
-      if (plan[i] == K_RESET || plan[i] == K_FATAL) ev_wpois += wpois_bursts();
+      if (is_rst(plan[i])) ev_wpois += wpois_bursts();
       case (plan[i])
         K_LAYER: step_layer(plan_fl[i]);
         K_POOL:  step_pool();
@@ -1076,6 +1017,12 @@ class ri_test_rand extends ri_test_err_base;
         K_FIFO:  step_fifo();
         K_RESET: step_reset();
         K_FATAL: step_fatal();
+        K_WRERR: step_wrerr();
+        K_POL:   step_policy();
+        K_SWAB:  step_swabort();
+        K_WDOG:  step_wdog();
+        K_HUNG:  step_hung();
+        K_ECC:   step_secded();
         default: ;
       endcase
     end
