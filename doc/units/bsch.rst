@@ -6,7 +6,9 @@ cycle (32 Vision-inference, 4 Sensor-hub), each with its value, poison, row tag 
 column, issued to the activation window, the MAC array and the accumulator with the
 delays of their pipelines. INT8 layers fill every slot with one weight; BF16 layers use
 slot index ``4j`` for BF16 slot ``j`` (the cell mapping of the dataflow chapter, Slot
-grouping (BF16)). It follows the bitmap scheduler and the bitmap-controlled datapath of
+grouping (BF16)). Layers with INT4 weights (``layer.wt_int4``) group as INT8 (W4A8) or
+BF16 (W4A16) after converting each weight nibble, and carry the per-group scales to the
+accumulator (INT4 weights, below). It follows the bitmap scheduler and the bitmap-controlled datapath of
 "Acceleration of Engineering & Scientific Applications using Trivial Operand
 Processing", chapters 7.10.2 and 7.10.5: priority encoders compact each tile's non-zeros,
 and delay registers (M-dly, A-dly) keep the selects beside the data. Sub-blocks, one file
@@ -18,19 +20,22 @@ module         function
 ri_bsch_pkg    local types: packer tile record, slot
 ri_bsch_penc   priority encoder of one tile (element index of each non-zero, present
                bits, value index of each row's first non-zero)
-ri_bsch_tq     stage I (bundle register, encoders), tile queue with parity per field,
-               registered tile ready
+ri_bsch_tq     stage I (bundle register, encoders, INT4 value conversion), tile queue
+               with parity per field, registered tile ready
 ri_bsch_pack   INT8 slot packer: decision stage, slot select stage
 ri_bsch_bquad  BF16 quad packer (Vision-inference): decision stage, select stage
 ri_bsch_bprod  BF16 product packer (Sensor-hub): decision stage, item register
+ri_bsch_gq     group queue (parity per field), ``grp.int4``, INT4 spacing mark
+ri_bsch_err    error reports of both queues (one-entry wait register)
 ri_bsch_dly    delay line, valid reset and cleared by flush, data with enables
-ri_bsch_top    packer selection, group queue (parity per field), injection of both
-               queues, issue register, FP32 spacing, window barrier, delay lines,
-               error reports
+ri_bsch_top    scale-record buffer, packer selection, injection of both queues, issue
+               register, FP32 and INT4 spacing, window barrier, delay lines
 ============== ==========================================================================
 
 The layer's ``dtype`` (``i_layer``) selects the packer: only that packer sees group room
-and pops tiles; the other keeps its (empty) state. The layer does not change while tiles
+and pops tiles; the other keeps its (empty) state. ``wt_int4`` turns on the INT4
+conversion, the ``gend`` flag of the tiles and the scale records; without it ``gend`` is
+ignored and the scheduler is the INT8 / BF16 one, cycle for cycle. The layer does not change while tiles
 are held (a command ends with the scheduler idle or flushed).
 
 Ports
@@ -40,11 +45,16 @@ Ports
 port                           dir    meaning
 ============================== ====== ========================================================
 ``i_clk``, ``i_rst_n``         in     clock, synchronous reset
-``i_layer``                    in     layer (``dtype`` only)
+``i_layer``                    in     layer (``dtype``, ``wt_int4`` only)
 ``i_csr``                      in     register fields (``inj_target``, ``inj_every``,
                                       ``inj_arm``, ``inj_mask[5:0]`` only): FIFO injection
 ``i_tile_valid``, ``i_tile``   in     tile bundle from the weight stream decoder
 ``o_tile_ready``               out    bundle taken (a register)
+``i_wsc_valid``, ``i_wsc``     in     INT4 scale record (``wsc_t``) from the weight stream
+                                      decoder: one per ``seg_last && gend`` tile, in tile
+                                      order
+``o_wsc_ready``                out    record taken (from the record buffer's count
+                                      register alone)
 ``i_win_full [1:0]``           in     window buffer full flags
 ``o_sel_*``                    out    t0 to the window (``o_sel_valid``, ``o_sel_grp``,
                                       ``o_sel_kcol [S][KW]``)
@@ -63,7 +73,8 @@ port                           dir    meaning
 
 Unit boundary: no output depends combinationally on an input. Every output is a
 register, or a register ANDed with a registered valid bit (``o_mac_slot_valid``,
-``o_acc_slot_valid``), or an AND of registered status bits (``o_idle``). In particular
+``o_acc_slot_valid``), or an AND of registered status bits (``o_idle``), or a compare of a
+count register (``o_wsc_ready``). In particular
 ``o_tile_ready`` is registered (below), so this unit adds no valid/ready path to the
 interface chapter's list.
 
@@ -153,6 +164,56 @@ segment's ``job_last``/``pg_last`` only on the last non-zero of the ``seg_last``
 null tile gives one marker item (``bpos`` and ``qlast`` zero). The BF16 K-slice is 2 tile
 columns (``tcol`` 0..1). A dense tile takes 16 cycles.
 
+INT4 weights
+------------
+
+The rules are the dataflow chapter's (Weight groups (INT4)) and the numerics chapter's
+(INT4 weights). Packing, grouping, slot placement, the FP32 spacing, the Sensor-hub
+one-product-per-cycle issue and every delay are those of INT8 (``dtype`` INT8, W4A8) or
+BF16 (W4A16); only the values, three group fields and one spacing rule differ.
+
+* Values. Stage I (``ri_bsch_tq``) replaces each value ``vals[j]`` of a tile by the value
+  of its nibble ``w4 = vals[j][3:0]`` (two's complement, -8..7) before the tile queue:
+  W4A8 ``{8'h00, sign-extended w4}`` (the INT8 value in bits [7:0], as INT8 tiles carry
+  it), W4A16 the exact BF16 value of ``w4`` from a 16-entry constant table (0 gives
+  ``+0.0``, e.g. -8 is ``0xC100``, 7 is ``0x40E0``). Bits [15:4] of an INT4 value are
+  ignored. All 16 values of every tile are converted (those beyond ``count`` are never
+  selected); the tile queue stores and protects the converted values.
+* Group end. The tile's ``gend`` is kept only with ``wt_int4``. The group that takes the
+  last non-zero of a ``seg_last && gend`` tile (the segment's closing group) carries
+  ``grp.gend = 1``, ``grp.scale`` = the record's scales and ``grp.sc_poison`` = the
+  record's poison; every other group has them zero. INT8 and Vision-inference BF16: the
+  group that closes the segment; Sensor-hub BF16: the quad's last product, the item that
+  also carries ``job_last``/``pg_last``. A null tile with ``gend`` gives a group without
+  valid slot (``marker = 1``) with ``gend`` and its record (and the job's end markers
+  when it is the job's last tile). ``grp.int4 = wt_int4`` on every group of the layer,
+  marker groups too. The fields travel in the group queue, the issue register and the
+  A-dly line unchanged to ``o_acc_grp``, and are on ``o_sel_grp`` at t0.
+* Scale records. ``i_wsc`` enters a two-entry record buffer (``ri_fifo``, 2 x 74 bits,
+  one even parity bit per entry), so ``o_wsc_ready`` needs no input and one record per
+  cycle is accepted. The scheduler takes a record at the port ahead of its segment
+  (records arrive in tile order, so the buffer's head always belongs to the oldest open
+  ``gend`` segment); the decision stage takes the head when it decides the segment's
+  closing group and registers its scales and poison with the group. If the head is not
+  there at that decision (a decoder that is late against the interfaces chapter), the
+  decision waits, tiles and groups stay in order, nothing is dropped; the throughput is
+  then the decoder's. A record whose parity fails is used with its poison set (no report:
+  the errors chapter gives this buffer no ID; Limitations). An assertion checks that the
+  record's ``entry`` equals the segment's entry (the entry is not used otherwise). A flush
+  empties the buffer with the queues. ``o_idle`` is low while a record is held.
+* Spacing (INT4). A group whose predecessor in stream order is a ``gend`` group of the
+  same bank and entry (markers included, on either side) is marked ``dep`` when it is
+  pushed into the group queue (``ri_bsch_gq`` keeps the bank, entry and ``gend`` of the
+  last push, forgotten at a flush). At issue a ``dep`` group waits while the previous
+  cycle issued a group (below, FP32 spacing); since groups issue in stream order that is
+  its predecessor, so it waits exactly one cycle, and only then. A group of another entry
+  after a ``gend`` group issues in the next cycle; the scheduler does not reorder groups
+  to fill the bubble. With W4A16 the FP32 spacing marks groups as for BF16; a group may
+  be marked for both reasons and still waits one cycle. Sensor-hub BF16: the rule applies
+  to every item, so an item of the entry never issues in the cycle after the ``gend``
+  item (the one-product case is the one the accumulator needs; the others cost at most
+  one cycle per weight group and entry).
+
 FP32 spacing
 ------------
 
@@ -175,14 +236,16 @@ Pipeline
 ========= ==============================================================================
 stage     action
 ========= ==============================================================================
-I         tile bundle registered; one priority encoder per tile; tiles written to the
-          tile queue (``TD`` = 16 / 8 tiles)
+I         tile bundle registered; one priority encoder per tile; INT4 values
+          converted; tiles written to the tile queue (``TD`` = 16 / 8 tiles); scale
+          records enter their buffer (2 entries)
 A         decision on the oldest tiles (INT8: ``H`` = ``WSD_TPC + 2``; BF16: two, or one
           on Sensor-hub), one group per cycle at most
 B         slot select (INT8: and merge with the open group); a complete group is pushed
           to the group queue
 GQ        group queue, 4 entries, parity on a data and a control field; stage A runs
           only while the queue can take two more groups (one in B, one decided now)
+          and, for a ``gend`` segment's closing group, while a scale record is held
 t0        issue register: ``o_sel_*`` to the window
 t0+1      ``o_mac_*`` (``AWIN_SEL_LAT`` = 1 delay stage, the M-dly line)
 t0+4      ``o_acc_*`` (``AWIN_SEL_LAT + MAC_LAT`` = 4 delay stages, the A-dly line)
@@ -206,8 +269,8 @@ issue register stalls.
 Issue
 -----
 
-The oldest group issues when ``i_win_full[buf_id]`` is set and, for a BF16 ``dep``
-group, the previous cycle issued nothing (FP32 spacing). After the group marked
+The oldest group issues when ``i_win_full[buf_id]`` is set and, for a ``dep`` group
+(BF16 FP32 spacing, INT4 spacing), the previous cycle issued nothing. After the group marked
 ``job_last`` of a buffer issues, no further group of that buffer issues until the window
 has dropped ``i_win_full`` for it (it releases the buffer when the marker passes its
 select stage and sets the bit again when the next fill is complete), so a late release
@@ -234,14 +297,15 @@ and 14):
 ID  storage     fields                                                    class
 === =========== ========================================================= ===============
 13  group queue control: ``grp`` (buffer, bank, entry, markers, dtype,    control
-                marker, ``bpos``, ``qlast``), ``dep``, slot valid bits,
-                row tags, tile columns, column positions
-13  group queue data: weight values and weight poison of every slot       data
+                marker, ``bpos``, ``qlast``, ``int4``, ``gend``), ``dep``,
+                slot valid bits, row tags, tile columns, column positions
+13  group queue data: weight values and weight poison of every slot,      data
+                ``grp.scale``, ``grp.sc_poison``
 14  tile queue  control: the tile's pattern as encoded (element indices,  control
                 present bits, row bases), ``count``, ``tcol``,
-                ``entry``, ``seg_last``, ``job_last``, ``pg_last``,
+                ``entry``, ``seg_last``, ``gend``, ``job_last``, ``pg_last``,
                 ``buf_id``, ``bank``
-14  tile queue  data: ``vals`` and ``poison``                             data
+14  tile queue  data: ``vals`` (INT4: converted) and ``poison``           data
 === =========== ========================================================= ===============
 
 Each field of an entry has its own even parity bit, written with the entry.
@@ -252,8 +316,9 @@ Group queue (ID 13): both parity bits are checked when the entry issues.
   the group's entry (``addr`` 0); the group still issues and the command processor
   aborts the command (a command error);
 * data-field error: ``o_err`` reports ``ERR_FIFO_DATA`` (same source and ``info``); every
-  weight of the group is issued poisoned (``o_mac_wpoison`` set on all slots), so its
-  products and accumulators are poisoned, and the command continues unless the error
+  weight of the group is issued poisoned (``o_mac_wpoison`` set on all slots), and a
+  ``gend`` group issues with ``sc_poison`` set (its scales are in the field), so its
+  products, accumulators and (INT4) running sums are poisoned, and the command continues unless the error
   policy aborts it (a data error);
 * both in one entry: one report, ``ERR_FIFO_CTRL``; the weights are poisoned as well.
 
@@ -303,6 +368,16 @@ pulse). No other error is detected here.
 Throughput
 ----------
 
+INT4 layers have the throughput of INT8 (W4A8) or BF16 (W4A16) layers with the same
+patterns: the conversion sits in stage I and the records are taken ahead. The only added
+cost is the INT4 spacing: one cycle when a group of an entry directly follows, in stream
+order, the ``gend`` group of that entry and would issue in the next cycle. In a dense
+layer a ``gend`` segment is followed by the next block row's segment, so there is no
+bubble; consecutive same-entry groups across a ``gend`` happen when a job streams one
+block row (or the last block row of a job is the first of the next and both segments are
+short), at most one bubble per weight group and entry. A record that arrives after its
+segment's tiles holds the decision until it arrives.
+
 One group per cycle is the ceiling. INT8: dense tiles (16 non-zeros) fill a 32-slot group
 from two tiles, so two tiles per cycle give a full group every cycle. Tiles with about 8
 non-zeros need four to five tiles per group (one of them split); ``H = 6`` covers that,
@@ -333,10 +408,48 @@ push; INT8 and BF16, both configurations) saw exactly the expected reports, pois
 weights and ``o_inj_done`` pulses. A mutant without the spacing wait was caught by the
 spacing assertion.
 
+INT4 unit tests
+---------------
+
+The unit testbench's model (``ri_tb_bsch_model``) is written from the dataflow and
+numerics chapters: values from the nibble (W4A16 through the binary64 encoding of the
+integer, independent of the scheduler's table), ``int4`` on every group, ``gend``, scale
+and ``sc_poison`` on the closing group of each ``seg_last && gend`` tile, the INT4
+``dep`` mark. The generator makes ``gend`` jobs as the decoder does (the segment's last
+tile, a null tile with ``gend`` for a block row without a tile, random upper value
+bits) with one record per such tile; a record driver offers the records in tile order,
+0..8 tiles before their tile and at the latest with its bundle, or (late tests) only
+0..20 cycles after the tile was taken. Every group is checked at its three cycles as for
+INT8 and BF16 (side information including the scales, slot values, poison, row tags,
+window columns); at every issue, no group of a (bank, entry) in the cycle after its
+``gend`` group, a ``gend`` group only after its record was taken, and no bubble after a
+``gend`` group when the next group (not ``dep``, same buffer) was already in the group
+queue (its count is read from the design as a precondition only); with W4A16 also the
+FP32 spacing checks. Tests, on both configurations: ``int4_a8``, ``int4_a16`` (mixed
+patterns, half the jobs ``gend``), ``int4_space_a8``/``_a16`` (one-tile segments of one
+entry back to back: every group after the first waits exactly one cycle; then two
+entries: no wait), ``int4_late_*`` (records late: groups held), ``int4_null_*`` (mostly
+null ``gend`` tiles), ``int4_flush`` (flushes with records in flight, W4A8 and W4A16),
+``int4_gqpar`` (group queue data-field injection on a ``gend`` group: weights poisoned,
+``sc_poison`` set, one ``ERR_FIFO_DATA`` report). Each test also requires what it claims
+to cover (records taken, ``gend`` groups with and without poisoned records, spaced and
+unspaced neighbours, late records, null ``gend`` tiles).
+
+Non-INT4 layers: the 34 earlier unit tests pass; in addition every one of them was run
+once with the issue trace (``+TRACE``) against the scheduler before the INT4 change, with
+the same seeds: every group issued in the same cycle with the same number (INT8 and
+BF16, both configurations). That comparison is not a test of the repository (it needs
+the earlier design).
+
 Assertions
 ----------
 
-Tile bundle prefix-valid; encoder count equals the tile count; tile queue never
+Tile bundle prefix-valid; encoder count equals the tile count; INT4: a record taken has
+the entry of its segment, only one packer takes a record and only one that is held, no
+``gend``, scale or ``sc_poison`` on a group of a layer without INT4 weights (nor a scale
+record on a group without ``gend``), ``int4`` equals the layer's on every group, and no
+group of a (bank, entry) issues in the cycle after a ``gend`` group of that (bank,
+entry); BF16: end markers only on a group that closes its segment; tile queue never
 overflows, pops only held tiles, and ``o_tile_ready`` only with room for a bundle; no
 tile with a control-field parity error (or after one) is popped, and a parity report is
 taken only when offered; the injection hook shot is single and one-hot; group
@@ -355,10 +468,24 @@ alignment, also checked inside each delay line).
 Limitations
 -----------
 
+* INT4 has run only on the unit bench (INT4 unit tests, below): the top level has no
+  INT4 layer yet and ties the decoder's side of the record channel off until it exists.
+* The scale-record buffer (2 entries) has a parity bit per entry that poisons a failing
+  record, but no error report and no injection: the errors chapter lists no ID for it.
+  So no test reaches that check (a copy of the scheduler with the check removed passed
+  ``int4_a8``). A FIFO ID for it (or its inclusion in ID 13) is a change of the errors
+  chapter.
+* The record's ``entry`` is compared with the segment's only by an assertion (simulation);
+  a decoder that sends records out of order is not detected in silicon.
 * The tile queue's stage I (bundle register and encoders) has no parity: it is a
   pipeline register, not storage; the tile queue (ID 14) and the group queue (ID 13) do.
-* The unit testbench has no BF16 model yet; BF16 grouping and spacing were checked only
-  on the copy described under Throughput.
+* The unit testbench's BF16 model and tests (``bsch_bf16_*``) replaced the copy described
+  under Throughput.
+* Synthesis was not run with the INT4 changes: the unit synthesis wrapper
+  (``syn/wrap/ri_syn_bsch.sv``) does not have the three record ports yet. The INT8
+  decision's pop count, on the worst Vision-inference path, now also waits for the
+  record check (an AND of the ``gend`` tile flag and the record buffer's valid bit, in
+  parallel with the pop count, one gate at its end); its slack is not measured.
 * With the registered tile ready, the BF16 packers and the parity fields in place, the
   INT8 unit tests (``bsch_*``, 24) and the top-level tests matmul_v, dw3x3_v,
   sparse_rand50_v, perf_conv1x1_v, matmul_s, conv3x3_s1_s, dw3x3_s, dense_int8_s and

@@ -5,4 +5,6 @@ rtl/bsch/ri_bsch_tq.sv
 rtl/bsch/ri_bsch_pack.sv
 rtl/bsch/ri_bsch_bquad.sv
 rtl/bsch/ri_bsch_bprod.sv
+rtl/bsch/ri_bsch_gq.sv
+rtl/bsch/ri_bsch_err.sv
 rtl/bsch/ri_bsch_top.sv

@@ -6,10 +6,11 @@
 // segment's job_last and pg_last. A null tile (count 0) makes a marker item. Stage A
 // (decision) also marks a single-product quad whose accumulator (bank, entry, row) had
 // the quad sum just before it in stream order (o_grp_dep), for the FP32 spacing at issue:
-// both quad sums would otherwise complete in consecutive cycles. Stage B registers the
-// item; the value sits on slot index 0, the other slot indices are zero. Handshakes:
-// o_npop tiles leave the queue per cycle; items by i_grp_room (room for two more; low
-// also while the layer is INT8). Latency: head tile to item two cycles.
+// both quad sums would otherwise complete in consecutive cycles. INT4: the segment's last
+// item (with job_last/pg_last) takes the head scale record when the segment ends a weight
+// group (o_wsc_take), held until one is there. Stage B registers the item on slot index
+// 0 (other indices zero). Handshakes: o_npop tiles per cycle; items by i_grp_room (room
+// for two more; low also while the layer is INT8). Latency: head tile to item 2 cycles.
 module ri_bsch_bprod
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -28,6 +29,12 @@ module ri_bsch_bprod
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             i_head_valid,      // it is held
     output logic   [NPW-1:0] o_npop,            // tiles taken this cycle, 0..1
+    // INT4 scale record at the head of the scheduler's record buffer
+    input  logic             i_wsc_valid,       // a record is held
+    /* verilator lint_off UNUSEDSIGNAL */  // entry: assertion only
+    input  wsc_t             i_wsc,             // the record (poison includes its parity)
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic             o_wsc_take,        // the segment's last item takes it
     // items (one product each)
     input  logic             i_grp_room,        // consumer can take two items
     output logic             o_grp_valid,       // an item is complete
@@ -60,6 +67,7 @@ module ri_bsch_bprod
   logic  [       3:0] elem;
   logic  [       1:0] row;
   logic               dep;
+  logic               gend_close;  // last item of a segment that ends a weight group
   grp_t               grp_nxt;
   slot_t              slot_nxt;
 
@@ -70,7 +78,9 @@ module ri_bsch_bprod
   assign last_in_tile = (5'(off_r) + 5'd1 >= i_head.count);
   assign qlast        = last_in_tile || (i_head.elem[off_r+1'b1][3:2] != row);
   assign qfirst       = (off_r == '0) || (i_head.elem[off_r-1'b1][3:2] != row);
-  assign dec          = i_head_valid && i_grp_room && !i_flush;
+  assign gend_close   = (marker || last_in_tile) && i_head.seg_last && i_head.gend;
+  assign dec          = i_head_valid && i_grp_room && !i_flush && (!gend_close || i_wsc_valid);
+  assign o_wsc_take   = dec && gend_close;
   assign o_npop       = (dec && (marker || last_in_tile)) ? NPW'(1) : '0;
 
   always_comb begin
@@ -87,6 +97,11 @@ module ri_bsch_bprod
     if (!marker) begin
       grp_nxt.bpos  = elem[1:0];
       grp_nxt.qlast = qlast;
+    end
+    if (gend_close) begin
+      grp_nxt.gend      = 1'b1;
+      grp_nxt.scale     = i_wsc.scale;
+      grp_nxt.sc_poison = i_wsc.poison;
     end
   end
 
@@ -160,6 +175,10 @@ module ri_bsch_bprod
   a_group_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_vld_r |-> $past(i_grp_room))
   else $error("ri_bsch_bprod: decision without item room");
+  a_wsc_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wsc_take |-> (i_wsc.entry == i_head.entry))
+  else $error("ri_bsch_bprod: scale record of another entry than the segment's");
   a_offset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (off_r != '0) |-> (i_head_valid && 5'(off_r) < i_head.count))

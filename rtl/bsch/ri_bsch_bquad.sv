@@ -9,9 +9,10 @@
 // row) with the group before it in stream order (o_grp_dep), for the FP32 spacing at
 // issue. Stage B (select) places column c of quad q on slot index 16q + 4c: value, tile
 // poison, row tag, tile column and c; absent positions and the other slot indices are
-// zero. Handshakes: o_npop tiles leave the queue per cycle; groups by i_grp_room (room
-// for two more groups; low also while the layer is INT8). Latency: head tile to group
-// two cycles.
+// zero. INT4: the group that takes the last quad of a seg_last tile with gend (or its
+// null tile) takes the head scale record (o_wsc_take), held until one is there.
+// Handshakes: o_npop tiles per cycle; groups by i_grp_room (room for two more groups;
+// low also while the layer is INT8). Latency: head tile to group two cycles.
 module ri_bsch_bquad
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -28,6 +29,12 @@ module ri_bsch_bquad
     input  ptile_t [    1:0] i_head,            // oldest tiles, stream order
     input  logic   [    1:0] i_head_valid,      // held tiles, a prefix
     output logic   [NPW-1:0] o_npop,            // tiles taken this cycle, 0..2
+    // INT4 scale record at the head of the scheduler's record buffer
+    input  logic             i_wsc_valid,       // a record is held
+    /* verilator lint_off UNUSEDSIGNAL */  // entry: assertion only
+    input  wsc_t             i_wsc,             // the record (poison includes its parity)
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic             o_wsc_take,        // the closing group of a gend segment takes it
     // groups
     input  logic             i_grp_room,        // consumer can take two groups
     output logic             o_grp_valid,       // a group is complete
@@ -65,7 +72,12 @@ module ri_bsch_bquad
   logic   [TILE_DIM-1:0]      b1_oh;
   logic                       marker;
   logic                       two_in_0;  // two quads left in tile 0
+  logic                       cand;  // a group can be formed from the tiles held
   logic                       dec;  // a group is decided
+  logic   [     NPW-1:0]      npop_c;  // tiles and rows taken when it is decided
+  logic   [TILE_DIM-1:0]      tk_c;
+  logic                       seg_close;  // the group takes its segment's last quad
+  logic                       gend_close;  // and that segment ends a weight group
   logic   [      NQ-1:0]      qv;
   logic   [      NQ-1:0]      qsrc;
   logic   [      NQ-1:0][1:0] qrow;
@@ -104,51 +116,69 @@ module ri_bsch_bquad
 
   // Quads taken, tiles popped and the row state of the oldest tile.
   always_comb begin
-    dec    = 1'b0;
+    cand   = 1'b0;
     qv     = '0;
     qsrc   = '0;
     qrow   = '0;
-    npop   = '0;
-    tk_nxt = tk_r;
-    if (i_head_valid[0] && i_grp_room && !i_flush) begin
+    npop_c = '0;
+    tk_c   = tk_r;
+    if (i_head_valid[0]) begin
       if (marker) begin
-        dec  = 1'b1;
-        npop = NPW'(1);
+        cand   = 1'b1;
+        npop_c = NPW'(1);
       end else if (two_in_0) begin
-        dec     = 1'b1;
+        cand    = 1'b1;
         qv      = 2'b11;
         qrow[0] = oh_idx(a_oh);
         qrow[1] = oh_idx(b0_oh);
         if ((rm0 & ~a_oh & ~b0_oh) == '0) begin
-          npop   = NPW'(1);
-          tk_nxt = '0;
+          npop_c = NPW'(1);
+          tk_c   = '0;
         end else begin
-          tk_nxt = tk_r | a_oh | b0_oh;
+          tk_c = tk_r | a_oh | b0_oh;
         end
       end else if (i_head[0].seg_last || (i_head_valid[1] && b1_oh == a_oh)) begin
         // Last quad of the segment, or the next quad has the same row: one quad.
-        dec     = 1'b1;
+        cand    = 1'b1;
         qv      = 2'b01;
         qrow[0] = oh_idx(a_oh);
-        npop    = NPW'(1);
-        tk_nxt  = '0;
+        npop_c  = NPW'(1);
+        tk_c    = '0;
       end else if (i_head_valid[1]) begin
-        dec     = 1'b1;
+        cand    = 1'b1;
         qv      = 2'b11;
         qsrc[1] = 1'b1;
         qrow[0] = oh_idx(a_oh);
         qrow[1] = oh_idx(b1_oh);
         if ((rm1 & ~b1_oh) == '0) begin
-          npop   = NPW'(2);
-          tk_nxt = '0;
+          npop_c = NPW'(2);
+          tk_c   = '0;
         end else begin
-          npop   = NPW'(1);
-          tk_nxt = b1_oh;
+          npop_c = NPW'(1);
+          tk_c   = b1_oh;
         end
       end
       // Otherwise the next tile of the segment has not arrived: wait.
     end
   end
+
+  // The segment's last quad: tile 1 (seg_last) taken whole, or tile 0 (seg_last) popped
+  // without a quad of tile 1; a null tile is always seg_last. A gend segment closes only
+  // with its scale record at hand.
+  always_comb begin
+    if (npop_c == NPW'(2)) begin
+      seg_close  = i_head[1].seg_last;
+      gend_close = i_head[1].seg_last && i_head[1].gend;
+    end else begin
+      seg_close  = (npop_c == NPW'(1)) && !qsrc[1] && i_head[0].seg_last;
+      gend_close = seg_close && i_head[0].gend;
+    end
+  end
+
+  assign dec        = cand && i_grp_room && !i_flush && (!gend_close || i_wsc_valid);
+  assign npop       = dec ? npop_c : '0;
+  assign tk_nxt     = dec ? tk_c : tk_r;
+  assign o_wsc_take = dec && gend_close;
 
   // Group information; the end markers ride on the group that takes the seg_last
   // tile's last quad.
@@ -159,12 +189,17 @@ module ri_bsch_bquad
     grp_nxt.entry  = i_head[0].entry;
     grp_nxt.dtype  = DT_BF16;
     grp_nxt.marker = marker;
-    if (npop == NPW'(2)) begin
+    if (npop_c == NPW'(2)) begin
       grp_nxt.job_last = i_head[1].seg_last && i_head[1].job_last;
       grp_nxt.pg_last  = i_head[1].seg_last && i_head[1].pg_last;
-    end else if (npop == NPW'(1) && !qsrc[1]) begin
+    end else if (npop_c == NPW'(1) && !qsrc[1]) begin
       grp_nxt.job_last = i_head[0].seg_last && i_head[0].job_last;
       grp_nxt.pg_last  = i_head[0].seg_last && i_head[0].pg_last;
+    end
+    if (gend_close) begin
+      grp_nxt.gend      = 1'b1;
+      grp_nxt.scale     = i_wsc.scale;
+      grp_nxt.sc_poison = i_wsc.poison;
     end
   end
 
@@ -269,6 +304,14 @@ module ri_bsch_bquad
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_head_valid[1] && !i_head[0].seg_last) |-> (i_head[1].count != '0))
   else $error("ri_bsch_bquad: null tile inside a segment");
+  a_wsc_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wsc_take |-> (i_wsc.entry == i_head[0].entry))
+  else $error("ri_bsch_bquad: scale record of another entry than the segment's");
+  a_seg_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (dec && (grp_nxt.job_last || grp_nxt.pg_last)) |-> seg_close)
+  else $error("ri_bsch_bquad: end markers on a group that does not close its segment");
   a_quad_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (dec && qv == 2'b11) |-> (qrow[0] != qrow[1]))

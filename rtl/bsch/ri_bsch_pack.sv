@@ -10,8 +10,9 @@
 // merges the slots filled in earlier cycles; a closing group goes out with its slots
 // valid as a prefix. Handshakes: o_npop tiles leave the queue per cycle; groups by
 // i_grp_room (the consumer can take two more groups, one from stage B and one decided
-// in this cycle; low also while the layer is BF16). Latency: head tile to group two
-// cycles.
+// in this cycle; low also while the layer is BF16). INT4: the group that takes a seg_last
+// tile with gend takes the head scale record (o_wsc_take) onto grp.gend/scale/sc_poison;
+// without a record it is not decided (held). Latency: head tile to group two cycles.
 module ri_bsch_pack
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -31,6 +32,12 @@ module ri_bsch_pack
     input  ptile_t [H-1:0] i_head,            // oldest tiles, stream order
     input  logic   [H-1:0] i_head_valid,      // held tiles, a prefix
     output logic   [TDW:0] o_npop,            // tiles taken this cycle
+    // INT4 scale record at the head of the scheduler's record buffer
+    input  logic           i_wsc_valid,       // a record is held
+    /* verilator lint_off UNUSEDSIGNAL */  // entry: assertion only
+    input  wsc_t           i_wsc,             // the record (poison includes its parity)
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           o_wsc_take,        // the closing group of a gend segment takes it
     // groups
     input  logic           i_grp_room,        // consumer can take two groups
     output logic           o_grp_valid,       // a group closes
@@ -68,6 +75,7 @@ module ri_bsch_pack
   logic   [SW-1:0]          space;
   logic   [SW-1:0]          taken;
   logic                     seg_end;
+  logic                     gend_close;  // the seg_last tile taken ends a weight group
   logic                     close;
   logic                     adv;
   logic   [ TDW:0]          npop;
@@ -101,19 +109,23 @@ module ri_bsch_pack
   assign space = SW'(S) - f_r;
 
   always_comb begin
-    seg_end = 1'b0;
+    seg_end    = 1'b0;
+    gend_close = 1'b0;
     for (int k = 0; k < H; k++) begin
       full[k] = incl[k] && (psum[k+1] <= PSW'(space));
       part[k] = incl[k] && (psum[k] < PSW'(space)) && (psum[k+1] > PSW'(space));
       if (full[k] && ht[k].seg_last) begin
-        seg_end = 1'b1;
+        seg_end    = 1'b1;
+        gend_close = ht[k].gend;
       end
     end
   end
 
-  assign taken = (psum[H] >= PSW'(space)) ? space : SW'(psum[H]);
-  assign close = (psum[H] >= PSW'(space)) || seg_end;
-  assign adv   = i_grp_room && !i_flush;
+  assign taken      = (psum[H] >= PSW'(space)) ? space : SW'(psum[H]);
+  assign close      = (psum[H] >= PSW'(space)) || seg_end;
+  // A gend segment closes only with its scale record at hand.
+  assign adv        = i_grp_room && !i_flush && (!gend_close || i_wsc_valid);
+  assign o_wsc_take = adv && gend_close;
 
   always_comb begin
     npop    = '0;
@@ -141,6 +153,11 @@ module ri_bsch_pack
         grp_nxt.job_last = ht[k].job_last;
         grp_nxt.pg_last  = ht[k].pg_last;
       end
+    end
+    if (gend_close) begin
+      grp_nxt.gend      = 1'b1;
+      grp_nxt.scale     = i_wsc.scale;
+      grp_nxt.sc_poison = i_wsc.poison;
     end
   end
 
@@ -232,6 +249,10 @@ module ri_bsch_pack
   a_fill_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(f_r) < S)
   else $error("ri_bsch_pack: open group full but not closed");
+  a_wsc_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wsc_take |-> (i_wsc.entry == grp_nxt.entry))
+  else $error("ri_bsch_pack: scale record of another entry than the segment's");
   a_head_offset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (off_r != '0) |-> (hvalid[0] && 5'(off_r) < ht[0].count))

@@ -3,7 +3,8 @@
 // priority encoder produced: element j of the record is the j-th non-zero in bitmap
 // order (element index 4r + c ascending), with value vals[j] and index elem[j]; for
 // BF16 quad packing it also holds the present bits in element order and the value index
-// of the first non-zero of each tile row. No logic.
+// of the first non-zero of each tile row. INT4 layers hold the values already converted
+// (INT8 sign extension or the exact BF16 value), and gend only with INT4. No logic.
 package ri_bsch_pkg;
   import ri_cfg_pkg::*;
 
@@ -20,6 +21,7 @@ package ri_bsch_pkg;
     logic [3:0]                        tcol;      // tile column within the K-slice
     logic [7:0]                        entry;     // accumulator entry
     logic                              seg_last;  // last tile of its segment
+    logic                              gend;      // INT4, with seg_last: ends a weight group
     logic                              job_last;  // last tile of its job
     logic                              pg_last;   // last tile of its pixel group
     logic                              buf_id;    // window buffer

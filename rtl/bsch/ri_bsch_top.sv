@@ -2,19 +2,20 @@
 // (row, column) non-zeros; INT8: the slot packer fills NUM_SLOTS slots per cycle from
 // successive tiles of one segment, closing a group only when full or at the segment end;
 // BF16: the quad packer groups up to two tile rows of one segment with different rows
-// (Vision-inference), or issues one product per cycle (Sensor-hub). A group is issued
-// (t0) only when its window buffer is full, and a BF16 group one cycle late when its
-// quad sums would reach an accumulator in the cycle after the previous group's (FP32
-// spacing). Select outputs go to the window at t0, weights to the MAC array at
-// t0 + AWIN_SEL_LAT, row tags and group information to the accumulator at
-// t0 + AWIN_SEL_LAT + MAC_LAT through matched delay lines. Pipeline: encoders (I) ->
-// tile queue (parity on a data and a control field, FIFO ID 14) -> decision (A) ->
-// select (B) -> group queue (GQ_DEPTH, parity on a data and a control field, FIFO ID 13)
-// -> issue register (t0) -> delay lines.
-// After the job_last group of a buffer no group of that buffer issues until the window
-// has dropped i_win_full for it. Handshakes: tile bundle prefix-valid, o_tile_ready (a
-// register) takes every valid tile. Every output is a register or a register ANDed with
-// a registered valid bit. Nothing after the issue register stalls.
+// (Vision-inference), or issues one product per cycle (Sensor-hub). INT4 weights: values
+// converted before the queue, the group closing a gend segment takes the next scale
+// record (two-entry buffer behind o_wsc_ready) and is held without one. A group issues
+// (t0) only when its window buffer is full, and one cycle late when its quad sums would
+// reach an accumulator in the cycle after the previous group's (FP32 spacing) or it
+// follows a gend group of its bank and entry (INT4 spacing). Select outputs go to the
+// window at t0, weights to the MAC array at t0 + AWIN_SEL_LAT, row tags and group
+// information to the accumulator at t0 + AWIN_SEL_LAT + MAC_LAT through delay lines.
+// Pipeline: encoders (I) -> tile queue (ID 14) -> decision (A) -> select (B) -> group
+// queue (ID 13, ri_bsch_gq) -> issue register (t0) -> delay lines. After the job_last
+// group of a buffer no group of that buffer issues until the window has dropped
+// i_win_full for it. Handshakes: tile bundle prefix-valid, o_tile_ready (a register)
+// takes every valid tile; o_wsc_ready from the record buffer's count. No output depends
+// combinationally on an input. Nothing after the issue register stalls.
 module ri_bsch_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -36,6 +37,10 @@ module ri_bsch_top
     input  logic     [TPC-1:0]         i_tile_valid,
     input  tile_t    [TPC-1:0]         i_tile,
     output logic                       o_tile_ready,
+    // INT4 scale records from the weight stream decoder, one per seg_last && gend tile
+    input  logic                       i_wsc_valid,
+    input  wsc_t                       i_wsc,
+    output logic                       o_wsc_ready,
     // window buffer status
     input  logic     [    1:0]         i_win_full,
     // select stage (t0) to the activation window
@@ -63,6 +68,7 @@ module ri_bsch_top
 );
 
   localparam int unsigned GQ_DEPTH = 4;
+  localparam int unsigned WQ_DEPTH = 2;  // scale-record buffer: one record per cycle
   localparam int unsigned MAC_D = AWIN_SEL_LAT;
   localparam int unsigned ACC_D = AWIN_SEL_LAT + MAC_LAT;
   localparam int unsigned H = TPC + 2;  // tiles examined by the INT8 decision
@@ -79,30 +85,6 @@ module ri_bsch_top
     logic [S-1:0]  slot_valid;
     slot_t [S-1:0] slot;
   } group_t;
-
-  // Group queue entry: the control field (group information, slot valid bits, row tags,
-  // window columns) and the data field (weight values and their poison), each with its
-  // own even parity bit.
-  typedef struct packed {
-    grp_t              grp;
-    logic              dep;
-    logic [S-1:0]      slot_valid;
-    logic [S-1:0][1:0] row;
-    logic [S-1:0][3:0] tcol;
-    logic [S-1:0][1:0] col;
-  } gq_ctrl_t;
-
-  typedef struct packed {
-    logic [S-1:0][VAL_W-1:0] wt;
-    logic [S-1:0]            poison;
-  } gq_data_t;
-
-  typedef struct packed {
-    logic     par_ctrl;
-    logic     par_data;
-    gq_ctrl_t ctrl;
-    gq_data_t data;
-  } gq_entry_t;
 
   typedef struct packed {
     logic               dtype;
@@ -136,15 +118,21 @@ module ri_bsch_top
   logic                               grp_room;
   logic                               gq_push;
   logic                               gq_push_ready;
-  gq_entry_t                          gq_in;
-  gq_entry_t                          gq_out;
   logic                               gq_valid;
   group_t                             gq_head;
   logic      [$clog2(GQ_DEPTH+1)-1:0] gq_count;
   logic                               gq_ctrl_err;
   logic                               gq_data_err;
-  /* verilator lint_off UNUSEDSIGNAL */  // parity is kept per field outside the FIFO
-  logic                               gq_fifo_par;
+  logic                               int4;
+  logic                               wq_valid;
+  logic      [        $bits(wsc_t):0] wq_out;  // {parity, record}
+  wsc_t                               wq_rec;
+  logic                               wq_take;
+  logic                               i8_take;
+  logic                               bf_take;
+  /* verilator lint_off UNUSEDSIGNAL */  // record buffer: count and FIFO parity unused
+  logic      [$clog2(WQ_DEPTH+1)-1:0] wq_count;
+  logic                               wq_fifo_par;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [             NFIFO-1:0] inj_wr;
   logic      [             NFIFO-1:0] inj_flip_data;
@@ -157,10 +145,6 @@ module ri_bsch_top
   logic      [                   7:0] tq_perr_entry;
   logic                               tq_perr_take;
   logic                               tq_pend_r;
-  logic                               tq_pend_ctrl_r;
-  logic      [                   7:0] tq_pend_entry_r;
-  logic                               tq_drain;
-  logic                               gq_err;
   logic                               space_hold;
   logic                               issue;
   logic      [                   1:0] blk_r;
@@ -176,9 +160,9 @@ module ri_bsch_top
   acc_side_t                          acc_out;
   logic                               mac_busy;
   logic                               acc_busy;
-  err_evt_t                           err_r;
 
   assign bf16 = (i_layer.dtype == DT_BF16);
+  assign int4 = i_layer.wt_int4;
 
   // ------------------------------------------------------------ tile queue
   ri_bsch_tq #(
@@ -188,6 +172,8 @@ module ri_bsch_top
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
+      .i_int4      (int4),
+      .i_bf16      (bf16),
       .i_tile_valid(i_tile_valid),
       .i_tile      (i_tile),
       .o_tile_ready(o_tile_ready),
@@ -204,6 +190,34 @@ module ri_bsch_top
       .o_empty     (tq_empty)
   );
 
+  // ------------------------------------------------------------ scale records
+  // INT4: a two-entry buffer (o_wsc_ready from its count register alone) holds records
+  // ahead of their tiles; the packer that closes a gend segment takes the head. One even
+  // parity bit per entry: a mismatch poisons the record (no report).
+  ri_fifo #(
+      .WIDTH ($bits(wsc_t) + 1),
+      .DEPTH (WQ_DEPTH),
+      .PARITY(1'b0)
+  ) u_wq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(i_wsc_valid),
+      .o_push_ready(o_wsc_ready),
+      .i_push_data ({^i_wsc, i_wsc}),
+      .o_pop_valid (wq_valid),
+      .i_pop_ready (wq_take),
+      .o_pop_data  (wq_out),
+      .o_count     (wq_count),
+      .o_parity_err(wq_fifo_par)
+  );
+
+  always_comb begin
+    wq_rec        = wsc_t'(wq_out[$bits(wsc_t)-1:0]);
+    wq_rec.poison = wq_rec.poison || (^wq_out);
+  end
+  assign wq_take  = i8_take || bf_take;
+
   // ------------------------------------------------------------ packers
   // Room for the group in stage B and the one decided this cycle. Only the packer of
   // the layer's element type runs; the other one sees no room and keeps its state.
@@ -218,6 +232,9 @@ module ri_bsch_top
       .i_head          (head),
       .i_head_valid    (head_valid),
       .o_npop          (i8_npop),
+      .i_wsc_valid     (wq_valid),
+      .i_wsc           (wq_rec),
+      .o_wsc_take      (i8_take),
       .i_grp_room      (grp_room && !bf16),
       .o_grp_valid     (i8_valid),
       .o_grp           (i8_grp.grp),
@@ -237,6 +254,9 @@ module ri_bsch_top
         .i_head          (head[0]),
         .i_head_valid    (head_valid[0]),
         .o_npop          (bf_npop),
+        .i_wsc_valid     (wq_valid),
+        .i_wsc           (wq_rec),
+        .o_wsc_take      (bf_take),
         .i_grp_room      (grp_room && bf16),
         .o_grp_valid     (bf_valid),
         .o_grp           (bf_grp.grp),
@@ -255,6 +275,9 @@ module ri_bsch_top
         .i_head          (head[1:0]),
         .i_head_valid    (head_valid[1:0]),
         .o_npop          (bf_npop),
+        .i_wsc_valid     (wq_valid),
+        .i_wsc           (wq_rec),
+        .o_wsc_take      (bf_take),
         .i_grp_room      (grp_room && bf16),
         .o_grp_valid     (bf_valid),
         .o_grp           (bf_grp.grp),
@@ -300,59 +323,37 @@ module ri_bsch_top
   end
 
   // ------------------------------------------------------------ group queue
-  always_comb begin
-    gq_in.ctrl.grp        = pk_grp.grp;
-    gq_in.ctrl.dep        = pk_grp.dep;
-    gq_in.ctrl.slot_valid = pk_grp.slot_valid;
-    for (int s = 0; s < S; s++) begin
-      gq_in.ctrl.row[s]    = pk_grp.slot[s].row;
-      gq_in.ctrl.tcol[s]   = pk_grp.slot[s].tcol;
-      gq_in.ctrl.col[s]    = pk_grp.slot[s].col;
-      gq_in.data.wt[s]     = pk_grp.slot[s].wt;
-      gq_in.data.poison[s] = pk_grp.slot[s].poison;
-    end
-    gq_in.par_ctrl = (^gq_in.ctrl) ^ inj_flip_ctrl[F_GQ];
-    gq_in.par_data = (^gq_in.data) ^ inj_flip_data[F_GQ];
-  end
-
-  ri_fifo #(
-      .WIDTH ($bits(gq_entry_t)),
-      .DEPTH (GQ_DEPTH),
-      .PARITY(1'b0)
+  ri_bsch_gq #(
+      .CFG  (CFG),
+      .DEPTH(GQ_DEPTH)
   ) u_gq (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
+      .i_int4      (int4),
       .i_push_valid(pk_grp_valid),
       .o_push_ready(gq_push_ready),
-      .i_push_data (gq_in),
-      .o_pop_valid (gq_valid),
-      .i_pop_ready (issue),
-      .o_pop_data  (gq_out),
+      .i_grp       (pk_grp.grp),
+      .i_dep       (pk_grp.dep),
+      .i_slot_valid(pk_grp.slot_valid),
+      .i_slot      (pk_grp.slot),
+      .i_flip_ctrl (inj_flip_ctrl[F_GQ]),
+      .i_flip_data (inj_flip_data[F_GQ]),
+      .o_valid     (gq_valid),
+      .i_pop       (issue),
+      .o_grp       (gq_head.grp),
+      .o_dep       (gq_head.dep),
+      .o_slot_valid(gq_head.slot_valid),
+      .o_slot      (gq_head.slot),
       .o_count     (gq_count),
-      .o_parity_err(gq_fifo_par)
+      .o_ctrl_err  (gq_ctrl_err),
+      .o_data_err  (gq_data_err)
   );
 
-  always_comb begin
-    gq_head.grp        = gq_out.ctrl.grp;
-    gq_head.dep        = gq_out.ctrl.dep;
-    gq_head.slot_valid = gq_out.ctrl.slot_valid;
-    for (int s = 0; s < S; s++) begin
-      gq_head.slot[s].row    = gq_out.ctrl.row[s];
-      gq_head.slot[s].tcol   = gq_out.ctrl.tcol[s];
-      gq_head.slot[s].col    = gq_out.ctrl.col[s];
-      gq_head.slot[s].wt     = gq_out.data.wt[s];
-      gq_head.slot[s].poison = gq_out.data.poison[s];
-    end
-  end
-
-  // Parity of the popped entry: checked in the cycle it issues.
-  assign gq_ctrl_err = issue && ((^gq_out.ctrl) != gq_out.par_ctrl);
-  assign gq_data_err = issue && ((^gq_out.data) != gq_out.par_data);
-
   // ------------------------------------------------------------ issue (t0)
-  // FP32 spacing: a BF16 group marked dep waits one cycle when the group before it (its
-  // predecessor in the queue) issued in the previous cycle.
+  // FP32 spacing, and INT4 spacing after a gend group of the same bank and entry: a group
+  // marked dep waits one cycle when the group before it (its predecessor in the queue)
+  // issued in the previous cycle.
   assign space_hold = gq_head.dep && iss_vld_r;
   assign issue = gq_valid && i_win_full[gq_head.grp.buf_id] && !blk_r[gq_head.grp.buf_id] &&
       !space_hold;
@@ -391,10 +392,12 @@ module ri_bsch_top
     end
   end
 
-  // A data-field parity error poisons every weight of the group.
+  // A data-field parity error poisons every weight of the group and, on a gend group,
+  // its scale record.
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      iss_r <= gq_head;
+      iss_r               <= gq_head;
+      iss_r.grp.sc_poison <= gq_head.grp.sc_poison || (gq_data_err && gq_head.grp.gend);
       for (int s = 0; s < S; s++) begin
         iss_r.slot[s].poison <= gq_head.slot[s].poison || gq_data_err;
       end
@@ -460,55 +463,23 @@ module ri_bsch_top
   assign o_acc_row        = acc_out.row;
 
   // ------------------------------------------------------------ errors and status
-  // One report per popped group-queue entry: a control-field error (command error,
-  // abort) is reported before a data-field error of the same entry (data error,
-  // poisoned weights). A tile-queue report waits in a one-entry register (tq_pend_r)
-  // behind a group-queue report of the same cycle and behind the flush cycle; the tile
-  // queue offers its next report only when that register is free or drains this cycle.
-  assign gq_err           = gq_ctrl_err || gq_data_err;
-  assign tq_drain         = tq_pend_r && !gq_err && !i_flush;
-  assign tq_perr_take     = tq_perr_valid && (!tq_pend_r || tq_drain);
+  ri_bsch_err u_err (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (i_flush),
+      .i_gq_ctrl (gq_ctrl_err),
+      .i_gq_data (gq_data_err),
+      .i_gq_entry(gq_head.grp.entry),
+      .i_tq_valid(tq_perr_valid),
+      .i_tq_ctrl (tq_perr_ctrl),
+      .i_tq_entry(tq_perr_entry),
+      .o_tq_take (tq_perr_take),
+      .o_err     (o_err),
+      .o_pend    (tq_pend_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tq_pend_r <= 1'b0;
-    end else begin
-      tq_pend_r <= tq_perr_take || (tq_pend_r && !tq_drain);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tq_perr_take) begin
-      tq_pend_ctrl_r  <= tq_perr_ctrl;
-      tq_pend_entry_r <= tq_perr_entry;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      err_r.valid <= 1'b0;
-    end else begin
-      err_r.valid <= gq_err || tq_pend_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (gq_err) begin
-      err_r.cls  <= gq_ctrl_err ? ERR_FIFO_CTRL : ERR_FIFO_DATA;
-      err_r.src  <= SRC_BSCH;
-      err_r.addr <= '0;
-      err_r.info <= 32'(gq_head.grp.entry);
-    end else if (tq_pend_r) begin
-      err_r.cls  <= tq_pend_ctrl_r ? ERR_FIFO_CTRL : ERR_FIFO_DATA;
-      err_r.src  <= SRC_BSCH;
-      err_r.addr <= '0;
-      err_r.info <= 32'(tq_pend_entry_r);
-    end
-  end
-
-  assign o_err = err_r;
   assign o_idle = tq_empty && i8_idle && bf_idle && !gq_valid && !iss_vld_r && !mac_busy &&
-      !acc_busy && !tq_pend_r;
+      !acc_busy && !tq_pend_r && !wq_valid;
 
   // ------------------------------------------------------------ parameter checks
   if (FID_BSCH_TQ != FID_BSCH_GQ + 1) begin : g_fid_check
@@ -583,6 +554,32 @@ module ri_bsch_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (issue && gq_head.dep) |-> !iss_vld_r)
   else $error("ri_bsch_top: two quad sums of one accumulator in consecutive cycles");
+  a_one_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i8_take && bf_take))
+  else $error("ri_bsch_top: both packers took a scale record");
+  a_take_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_take |-> wq_valid)
+  else $error("ri_bsch_top: scale record taken while none is held");
+  // INT4 spacing (dataflow chapter, Weight groups): no group of a (bank, entry) in the
+  // cycle after a gend group of that (bank, entry).
+  logic       sel_prev_gend;
+  logic       sel_prev_bank;
+  logic [7:0] sel_prev_entry;
+  always_ff @(posedge i_clk) begin
+    sel_prev_gend  <= o_sel_valid && o_sel_grp.gend && !i_flush;
+    sel_prev_bank  <= o_sel_grp.bank;
+    sel_prev_entry <= o_sel_grp.entry;
+  end
+  a_int4_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (o_sel_valid && sel_prev_gend) |->
+      (sel_prev_bank != o_sel_grp.bank || sel_prev_entry != o_sel_grp.entry))
+  else $error("ri_bsch_top: a group of an entry in the cycle after its gend group");
+  a_int4_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_valid |->
+      (o_sel_grp.int4 == int4 && (int4 || (!o_sel_grp.gend && o_sel_grp.scale == '0 &&
+      !o_sel_grp.sc_poison))))
+  else $error("ri_bsch_top: INT4 group fields on a layer without INT4 weights");
   a_int8_no_bpos :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sel_valid && !o_sel_grp.dtype) |->
       (o_sel_grp.bpos == '0 && !o_sel_grp.qlast))

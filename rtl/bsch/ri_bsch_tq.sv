@@ -7,10 +7,12 @@
 // room for the tiles in stage I and a full bundle; every valid tile of a bundle offered
 // while it is high is taken. A flush (or reset) empties stage I and the queue in one
 // cycle; a bundle taken in the flush cycle is dropped. Latency: a tile taken in cycle t
-// is in o_head from cycle t + 2.
+// is in o_head from cycle t + 2. INT4 layers (i_int4): stage I converts each value's
+// nibble vals[j][3:0] to the INT8 value (sign extension, i_bf16 low) or to the exact BF16
+// value (i_bf16 high) before the queue, and keeps the tile's gend (zero otherwise).
 // Parity (FIFO ID 14): each queue entry stores an even parity bit over its data field
 // (values, poison) and one over its control field (element indices, present bits, row
-// bases, count, column, entry, last flags, buffer, bank), flipped at the write by
+// bases, count, column, entry, last flags, gend, buffer, bank), flipped at the write by
 // i_inj_data / i_inj_ctrl. Every head tile is checked where it is shown: a data-field
 // error shows the tile poisoned; a control-field error cuts o_head_valid before the tile
 // (neither it nor a later tile is used until the flush). The first head tile with an
@@ -30,6 +32,8 @@ module ri_bsch_tq
     input  logic             i_clk,         // clock
     input  logic             i_rst_n,       // synchronous reset, active low
     input  logic             i_flush,       // drop every tile
+    input  logic             i_int4,        // layer has INT4 weights
+    input  logic             i_bf16,        // layer dtype is BF16
     // tile bundle from the weight stream decoder
     input  logic   [TPC-1:0] i_tile_valid,  // valid tiles, a prefix
     input  tile_t  [TPC-1:0] i_tile,        // tiles
@@ -60,8 +64,33 @@ module ri_bsch_tq
     return ^{t.vals, t.poison};
   endfunction
   function automatic logic par_ctrl(input ptile_t t);
-    return ^{t.elem, t.pres, t.rbase, t.count, t.tcol, t.entry, t.seg_last, t.job_last,
-             t.pg_last, t.buf_id, t.bank};
+    return ^{t.elem, t.pres, t.rbase, t.count, t.tcol, t.entry, t.seg_last, t.gend,
+             t.job_last, t.pg_last, t.buf_id, t.bank};
+  endfunction
+
+  // INT4 weight value (numerics chapter, INT4 weights): the nibble as an INT8 value in
+  // bits [7:0] (W4A8), or its exact BF16 value (W4A16).
+  function automatic logic [VAL_W-1:0] w4_val(input logic [3:0] n, input logic bf);
+    logic [VAL_W-1:0] b;
+    case (n)
+      4'h0:    b = 16'h0000;  // 0
+      4'h1:    b = 16'h3F80;  // 1
+      4'h2:    b = 16'h4000;  // 2
+      4'h3:    b = 16'h4040;  // 3
+      4'h4:    b = 16'h4080;  // 4
+      4'h5:    b = 16'h40A0;  // 5
+      4'h6:    b = 16'h40C0;  // 6
+      4'h7:    b = 16'h40E0;  // 7
+      4'h8:    b = 16'hC100;  // -8
+      4'h9:    b = 16'hC0E0;  // -7
+      4'hA:    b = 16'hC0C0;  // -6
+      4'hB:    b = 16'hC0A0;  // -5
+      4'hC:    b = 16'hC080;  // -4
+      4'hD:    b = 16'hC040;  // -3
+      4'hE:    b = 16'hC000;  // -2
+      default: b = 16'hBF80;  // -1
+    endcase
+    return bf ? b : {8'h00, {4{n[3]}}, n};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -130,7 +159,12 @@ module ri_bsch_tq
         .o_row_base(enc[k].rbase),
         .o_count   (enc[k].count)
     );
-    assign enc[k].vals     = in_tile_r[k].vals;
+    for (genvar j = 0; j < TILE_ELEMS; j++) begin : g_val
+      assign enc[k].vals[j] = i_int4 ? w4_val(
+          in_tile_r[k].vals[j][3:0], i_bf16
+      ) : in_tile_r[k].vals[j];
+    end
+    assign enc[k].gend     = i_int4 && in_tile_r[k].gend;
     assign enc[k].tcol     = in_tile_r[k].tcol;
     assign enc[k].entry    = in_tile_r[k].entry;
     assign enc[k].seg_last = in_tile_r[k].seg_last;

@@ -494,7 +494,6 @@ module ri_npu_top
   // their ports.
   assign wsc_valid = 1'b0;
   assign wsc       = '0;
-  assign wsc_ready = 1'b1;
 
   // ------------------------------------------------------------ weight stream decoder
   ri_wsd_top #(
@@ -540,6 +539,9 @@ module ri_npu_top
       .i_tile_valid    (tile_valid),
       .i_tile          (tile),
       .o_tile_ready    (tile_ready),
+      .i_wsc_valid     (wsc_valid),
+      .i_wsc           (wsc),
+      .o_wsc_ready     (wsc_ready),
       .i_win_full      (win_full),
       .o_sel_valid     (sel_valid),
       .o_sel_grp       (sel_grp),

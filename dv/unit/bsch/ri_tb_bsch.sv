@@ -17,8 +17,11 @@
 // restart clean. Tests (+TEST=): random, dense, single, absent, winfull, sweep, flush,
 // reset, perf; BF16: bf16, bf16_rows, bf16_dense, bf16_flush, which also check the FP32
 // spacing at every issue (check_spacing); tqpar: tile queue parity injection (one task
-// per file, included below).
-// +SEED=n seeds the generators. The last line is RESULT: PASS or RESULT: FAIL <reason>.
+// per file, included below). INT4 (int4_*): a record driver plays the decoder's scale
+// channel (records in tile order, offered no later than the bundle holding their tile,
+// or late on purpose), and the INT4 spacing is checked at every issue (check_spacing4).
+// +SEED=n seeds the generators; +TRACE prints the issue cycle and number of every group.
+// The last line is RESULT: PASS or RESULT: FAIL <reason>.
 module ri_tb_bsch;
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -55,6 +58,9 @@ module ri_tb_bsch;
   err_evt_t                  err;
   csr_t                      csr;             // injection disarmed: no parity flip
   logic                      inj_done;
+  logic                      wsc_valid;
+  wsc_t                      wsc;
+  logic                      wsc_ready;
 
   ri_bsch_top #(
       .CFG(CFG)
@@ -65,6 +71,9 @@ module ri_tb_bsch;
       .i_tile_valid    (tile_valid),
       .i_tile          (tile),
       .o_tile_ready    (tile_ready),
+      .i_wsc_valid     (wsc_valid),
+      .i_wsc           (wsc),
+      .o_wsc_ready     (wsc_ready),
       .i_win_full      (win_full),
       .o_sel_valid     (sel_valid),
       .o_sel_grp       (sel_grp),
@@ -146,6 +155,33 @@ module ri_tb_bsch;
   bit              allow_err;       // o_err reports expected: logged, not failed
   err_evt_t        err_log[$];
   int unsigned     n_inj_done;
+  bit              trace;
+
+  // INT4 scale-record driver: records of the tiles not yet taken (or taken, when late),
+  // in tile order, each with the sequence number of its tile, its closing group and the
+  // way it is offered: once its tile is fewer than lead tiles from the front of the port
+  // queue, at the latest with the bundle holding it (the channel busy with an earlier
+  // record can delay it); late: only rq_late cycles after its tile was taken (the record
+  // "somehow absent" when the group closes)
+  wsc_t            rq[$];
+  int unsigned     rq_seq[$];
+  int unsigned     rq_gid[$];
+  int unsigned     rq_lead[$];
+  int              rq_late[$];      // -1: not late; otherwise the delay in cycles
+  int unsigned     rq_ready_at;     // late head: cycle from which it may be offered
+  bit              rq_armed;        // rq_ready_at set for the late head
+  bit              rec_held;        // the head record is offered, not yet taken
+  int unsigned     tile_seq;        // sequence number of the next tile added
+  int unsigned     sq_seq[$];
+  int unsigned     rec_lead_max;    // knob: records offered up to this many tiles early
+  int unsigned     rec_late_pct;    // knob: percent of late records
+  int unsigned     rec_late_max;    // knob: their delay after the tile, cycles
+  int unsigned     rec_take_cyc[int unsigned];  // closing group id -> cycle its record was taken
+  bit              rec_late_of[int unsigned];   // closing group id -> its record was late
+  int unsigned     n_rec_taken;
+  int unsigned     n_rec_late;      // late records taken
+  int unsigned     n_rec_hold;      // gend groups issued after a late record (held)
+  int unsigned     n_wsc_wait;      // cycles a record was offered and not taken
 
   task automatic fail(input string msg);
     errors++;
@@ -178,9 +214,81 @@ module ri_tb_bsch;
 
   // a directed tile: pushed to the port queue and the model
   task automatic add_tile(input tile_t t);
+    int unsigned gid;
+    bit          rec;
+    rec = t.seg_last && t.gend && model.int4;
+    if (rec) begin
+      if (gen.rec_out.size() == 0) fail("stream generator: gend tile without a scale record");
+      else model.rec = gen.rec_out.pop_front();
+    end
     sq.push_back(t);
-    sq_gid.push_back(model.push(t));
+    sq_seq.push_back(tile_seq);
+    gid = model.push(t);
+    sq_gid.push_back(gid);
+    if (rec) add_rec(model.rec, gid);
+    tile_seq++;
     take_groups();
+  endtask
+
+  // the record of tile tile_seq, closing group gid
+  task automatic add_rec(input wsc_t r, input int unsigned gid);
+    rq.push_back(r);
+    rq_seq.push_back(tile_seq);
+    rq_gid.push_back(gid);
+    rq_lead.push_back($urandom_range(0, rec_lead_max));
+    if (rec_late_pct != 0 && $urandom_range(0, 99) < rec_late_pct)
+      rq_late.push_back($urandom_range(0, rec_late_max));
+    else rq_late.push_back(-1);
+  endtask
+
+  // scale channel of this cycle (after the bundle is chosen): the head record is offered
+  // when its rule allows, and then held until taken
+  task automatic drive_wsc(input bit drop);
+    int unsigned front;
+    bit          offer;
+    wsc_valid = 1'b0;
+    wsc = '0;
+    if (model.int4) wsc = wsc_t'({$urandom(), $urandom(), $urandom()});
+    if (drop || rq.size() == 0) return;
+    front = (sq_seq.size() != 0) ? sq_seq[0] : tile_seq;
+    offer = rec_held;
+    if (!offer && rq_late[0] >= 0) begin
+      // late: wait until its tile was taken, then the delay
+      if (!rq_armed && rq_seq[0] < front) begin
+        rq_armed = 1'b1;
+        rq_ready_at = cyc + rq_late[0];
+      end
+      offer = rq_armed && cyc >= rq_ready_at;
+    end else if (!offer) begin
+      // early or with its bundle, never after it
+      offer = (rq_seq[0] < front) || (rq_seq[0] - front < rq_lead[0]) ||
+              (bundle_n != 0 && rq_seq[0] - front < bundle_n);
+    end
+    if (offer) begin
+      wsc_valid = 1'b1;
+      wsc = rq[0];
+      rec_held = 1'b1;
+    end
+  endtask
+
+  // a record offered this cycle and taken
+  task automatic take_wsc();
+    int unsigned gid;
+    if (!(wsc_valid === 1'b1 && wsc_ready === 1'b1)) begin
+      if (wsc_valid === 1'b1) n_wsc_wait++;
+      return;
+    end
+    gid = rq_gid.pop_front();
+    rec_take_cyc[gid] = cyc;
+    rec_late_of[gid] = (rq_late[0] >= 0);
+    if (rq_late[0] >= 0) n_rec_late++;
+    void'(rq.pop_front());
+    void'(rq_seq.pop_front());
+    void'(rq_lead.pop_front());
+    void'(rq_late.pop_front());
+    rq_armed = 1'b0;
+    rec_held = 1'b0;
+    n_rec_taken++;
   endtask
 
   task automatic refill_stream();
@@ -199,6 +307,15 @@ module ri_tb_bsch;
     n_dropped += exp_q.size();
     sq.delete();
     sq_gid.delete();
+    sq_seq.delete();
+    rq.delete();
+    rq_seq.delete();
+    rq_gid.delete();
+    rq_lead.delete();
+    rq_late.delete();
+    rq_armed = 1'b0;
+    rec_held = 1'b0;
+    gen.rec_out.delete();
     exp_q.delete();
     model.clear();
     while (mac_due.size() != 0 && mac_due[mac_due.size()-1] > cyc) begin
@@ -216,6 +333,7 @@ module ri_tb_bsch;
     bundle_n = 0;
     gap_left = 0;
     sp_prev = null;
+    g4_prev = null;
     ready_cyc.delete();
   endtask
 
@@ -305,7 +423,7 @@ module ri_tb_bsch;
     // before, same segment, no dep
     if (sp_prev != null && sp_prev.id + 1 == g.id && !g.dep && !g.grp.marker &&
         !sp_prev.grp.marker && sp_prev.seg == g.seg && ready_cyc.exists(g.id) &&
-        ready_cyc[g.id] + BF_MARGIN <= sp_prev_cyc) begin
+        ready_cyc[g.id] + BF_MARGIN <= sp_prev_cyc && rec_ok(g, sp_prev_cyc)) begin
       n_b2b_check++;
       if (cyc != sp_prev_cyc + 1) begin
         n_bubble++;
@@ -315,6 +433,52 @@ module ri_tb_bsch;
     end
     sp_prev     = g;
     sp_prev_cyc = cyc;
+  endtask
+
+  // a gend group's record was taken well before cyc (it cannot hold the group then)
+  function automatic bit rec_ok(input ri_tb_bsch_grp g, input int unsigned c);
+    if (!g.grp.gend) return 1'b1;
+    return rec_take_cyc.exists(g.id) && rec_take_cyc[g.id] + BF_MARGIN <= c;
+  endfunction
+
+  // INT4 spacing (dataflow chapter, Weight groups (INT4)): no group of a (bank, entry) in
+  // the cycle after a gend group of that (bank, entry). No needless bubble: the group
+  // after a gend group (not job_last), in the same buffer and without dep, that was in the
+  // scheduler's group queue behind it when that group issued (a white-box precondition:
+  // the queue count, never an expected value), issues in the next cycle. A gend group
+  // issues only after its record was taken.
+  ri_tb_bsch_grp g4_prev;
+  int unsigned   g4_prev_cyc;
+  int unsigned   g4_prev_gq;      // groups in the group queue when it issued (white box)
+  int unsigned   gq_cnt_last;     // u_dut's group queue count in the previous cycle
+  int unsigned   n_gdep_seen;     // gdep groups issued
+  int unsigned   n_gdep_wait;     // of those: two cycles after their gend predecessor
+  int unsigned   n_g4_b2b;        // groups after a gend group checked for a needless bubble
+
+  task automatic check_spacing4(input ri_tb_bsch_grp g);
+    if (g4_prev != null && g4_prev_cyc + 1 == cyc && g4_prev.grp.gend &&
+        g4_prev.grp.bank == g.grp.bank && g4_prev.grp.entry == g.grp.entry)
+      fail($sformatf("INT4 spacing: %s issued in the cycle after the gend %s", g.str(),
+                     g4_prev.str()));
+    if (g.grp.gend) begin
+      if (!rec_take_cyc.exists(g.id) || rec_take_cyc[g.id] >= cyc)
+        fail($sformatf("%s issued before its scale record was taken", g.str()));
+      else if (rec_late_of[g.id]) n_rec_hold++;
+    end
+    if (g.gdep) begin
+      n_gdep_seen++;
+      if (g4_prev != null && g4_prev.id + 1 == g.id && g4_prev_cyc + 2 == cyc) n_gdep_wait++;
+    end
+    if (g.grp.int4 && g4_prev != null && g4_prev.id + 1 == g.id && g4_prev.grp.gend && !g.dep &&
+        !g4_prev.grp.job_last && g4_prev.grp.buf_id == g.grp.buf_id && g4_prev_gq >= 2) begin
+      n_g4_b2b++;
+      if (cyc != g4_prev_cyc + 1)
+        fail($sformatf("%s issued %0d cycles after the gend %s with no dependence", g.str(),
+                       cyc - g4_prev_cyc, g4_prev.str()));
+    end
+    g4_prev     = g;
+    g4_prev_cyc = cyc;
+    g4_prev_gq  = gq_cnt_last;
   endtask
 
   task automatic monitor();
@@ -335,6 +499,8 @@ module ri_tb_bsch;
         acc_due.push_back(cyc + ACC_DLY);
         acc_g.push_back(g);
         issue_cyc[g.id] = cyc;
+        if (trace) $display("TRACE %0d %0d", cyc, g.id);
+        check_spacing4(g);
         check_spacing(g);
         n_issued++;
         n_slots += g.n;
@@ -454,19 +620,23 @@ module ri_tb_bsch;
                                                           $urandom_range(0, NE - 1));
       end
     end
+    drive_wsc(drop);
     #1;
     if (checking) monitor();
+    if (!drop) take_wsc();
     fire = !drop && bundle_n != 0 && tile_ready === 1'b1;
     if (!drop && bundle_n != 0 && tile_ready !== 1'b1) n_offer_wait++;
     if (fire) begin
       for (int unsigned i = 0; i < bundle_n; i++) begin
         void'(sq.pop_front());
+        void'(sq_seq.pop_front());
         n = sq_gid.pop_front();
         if (int'(n) > max_pend_id) begin
-          // groups below n are complete in the tiles taken; group n may still be open
-          for (int k = (max_pend_id + 1 > int'(n) - 64) ? max_pend_id + 1 : int'(n) - 64;
+          // groups below n are complete in the tiles taken (group max_pend_id too, which
+          // was the newest when the last tile was taken); group n may still be open
+          for (int k = (max_pend_id > int'(n) - 64) ? max_pend_id : int'(n) - 64;
                k < int'(n); k++)
-            ready_cyc[k] = cyc;
+            if (k >= 0) ready_cyc[k] = cyc;
           max_pend_id = int'(n);
         end
         n_acc_tiles++;
@@ -481,6 +651,7 @@ module ri_tb_bsch;
       last_progress = cyc;
     end
     if (!rst_n) checking = 1'b1;
+    gq_cnt_last = int'(u_dut.gq_count);
     pend = (exp_q.size() != 0) && (max_pend_id >= int'(exp_q[0].id));
     pend_h2 = pend_h1;
     pend_h1 = pend;
@@ -504,7 +675,7 @@ module ri_tb_bsch;
 
   function automatic bit drained();
     return jobs_left == 0 && sq.size() == 0 && bundle_n == 0 && exp_q.size() == 0 &&
-           mac_due.size() == 0 && acc_due.size() == 0;
+           mac_due.size() == 0 && acc_due.size() == 0 && rq.size() == 0;
   endfunction
 
   // generate n more jobs and wait until every group is issued and out of the delay lines;
@@ -548,6 +719,7 @@ module ri_tb_bsch;
   `include "ri_tb_bsch_t_perf.svh"
   `include "ri_tb_bsch_t_bf16.svh"
   `include "ri_tb_bsch_t_tqpar.svh"
+  `include "ri_tb_bsch_t_int4.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -556,6 +728,7 @@ module ri_tb_bsch;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+    trace = $test$plusargs("TRACE");
     $display("ri_tb_bsch: test %s seed %0d, %s: %0d slots, %0d tiles per bundle", test_name, seed,
              CFG_NAME, S, TPC);
     cyc            = 0;
@@ -597,6 +770,7 @@ module ri_tb_bsch;
     last_fire_cyc  = 0;
     layer          = rand_layer();
     layer.dtype    = DT_INT8;
+    layer.wt_int4  = 1'b0;
     model.dtype    = DT_INT8;
     flush          = 1'b0;
     csr            = '0;
@@ -607,6 +781,22 @@ module ri_tb_bsch;
     n_dep_wait     = 0;
     n_b2b_check    = 0;
     n_bubble       = 0;
+    g4_prev        = null;
+    n_gdep_seen    = 0;
+    n_gdep_wait    = 0;
+    n_g4_b2b       = 0;
+    rq_armed       = 1'b0;
+    rec_held       = 1'b0;
+    tile_seq       = 0;
+    rec_lead_max   = 8;
+    rec_late_pct   = 0;
+    rec_late_max   = 20;
+    n_rec_taken    = 0;
+    n_rec_late     = 0;
+    n_rec_hold     = 0;
+    n_wsc_wait     = 0;
+    wsc_valid      = 1'b0;
+    wsc            = '0;
     tile_valid     = '0;
     win_full       = '0;
     // start from the random initial state, then reset
@@ -629,6 +819,9 @@ module ri_tb_bsch;
           "perf":    t_perf();
           "bf16", "bf16_rows", "bf16_dense", "bf16_flush": t_bf16(test_name);
           "tqpar":   t_tqpar();
+          "int4_a8", "int4_a16", "int4_space_a8", "int4_space_a16", "int4_late_a8",
+          "int4_late_a16", "int4_null_a8", "int4_null_a16", "int4_flush": t_int4(test_name);
+          "int4_gqpar": t_int4_gqpar();
           default:   fail($sformatf("unknown test '%s'", test_name));
         endcase
       end

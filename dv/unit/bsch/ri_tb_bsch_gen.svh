@@ -8,6 +8,12 @@
 // every pixel group (a random number of K-slices). Values are random non-zero INT8 bytes
 // in bits [7:0] with zero upper bits, zero beyond count. In source mode the patterns come
 // from src (the exhaustive sweep) instead of the pattern class.
+// INT4 (int4, dataflow chapter, Weight groups (INT4)): values are random nibbles in bits
+// [3:0] with random upper bits (not part of the value); gend_pct of the jobs are gend
+// jobs: every segment's last tile carries seg_last and gend, and every block row of the
+// range without a tile gets a null tile (count 0, seg_last, gend), so the job's last
+// segment is never empty. Each seg_last && gend tile has a scale record (rec_out, in tile
+// order: entry, random scales, poison with rec_poison_pct).
 class ri_tb_bsch_gen;
   // knobs
   pat_mode_e     pat_mode;
@@ -25,6 +31,16 @@ class ri_tb_bsch_gen;
   bit            bf16;           // BF16 values: random non-zero 16-bit words
   int unsigned   row_pct;        // percent of tiles with one non-empty row (BF16 quads)
   int unsigned   nrows;          // rows used by such tiles: 0 .. nrows-1
+  bit            int4;           // INT4 weights: nibble values, gend jobs, scale records
+  int unsigned   gend_pct;       // percent of gend jobs (INT4)
+  int unsigned   rec_poison_pct; // percent of poisoned scale records
+  bit            one_tile;       // non-empty segments have exactly one tile
+  int            fixed_lo;       // >= 0 (INT4): every job streams entries fixed_lo ..
+  int unsigned   fixed_n;        //   fixed_lo + fixed_n - 1
+  wsc_t          rec_out[$];     // scale records of the gend tiles in out, in order
+  int unsigned   n_rec;
+  int unsigned   n_gend_jobs;
+  int unsigned   n_gend_null;    // null tiles with gend
   // state
   bit            buf_id;
   bit            bank;
@@ -51,6 +67,15 @@ class ri_tb_bsch_gen;
     bf16           = 1'b0;
     row_pct        = 0;
     nrows          = 4;
+    int4           = 1'b0;
+    gend_pct       = 50;
+    rec_poison_pct = 15;
+    one_tile       = 1'b0;
+    fixed_lo       = -1;
+    fixed_n        = 1;
+    n_rec          = 0;
+    n_gend_jobs    = 0;
+    n_gend_null    = 0;
     buf_id         = 1'($urandom());
     bank           = 1'($urandom());
     slice_in_pg    = 0;
@@ -108,8 +133,9 @@ class ri_tb_bsch_gen;
     t.bank = bank;
     t.poison = (n != 0) && ($urandom_range(0, 99) < poison_pct);
     for (int unsigned j = 0; j < 16; j++)
-      t.vals[j] = (j < n) ? (bf16 ? 16'($urandom_range(1, 65535))
-                                  : {8'h00, 8'($urandom_range(1, 255))}) : 16'h0000;
+      if (int4) t.vals[j] = (j < n) ? 16'($urandom()) : 16'h0000;
+      else t.vals[j] = (j < n) ? (bf16 ? 16'($urandom_range(1, 65535))
+                                       : {8'h00, 8'($urandom_range(1, 255))}) : 16'h0000;
     return t;
   endfunction
 
@@ -127,6 +153,7 @@ class ri_tb_bsch_gen;
     bit          all_empty;
     bit          last_empty;
     bit          pg_last;
+    bit          gend;
     tile_t       jt[$];
     tile_t       t;
     if (src_empty()) return 1'b0;
@@ -134,6 +161,14 @@ class ri_tb_bsch_gen;
     pg_last = (slice_in_pg == slices_this_pg - 1);
     nent = $urandom_range(1, max_entries);
     lo = $urandom_range(0, NE - nent);
+    gend = 1'b0;
+    if (int4) begin
+      gend = ($urandom_range(0, 99) < gend_pct);
+      if (fixed_lo >= 0) begin
+        nent = fixed_n;
+        lo = fixed_lo;
+      end
+    end
     hi = lo + nent - 1;
     all_empty = use_src ? null_pending : ($urandom_range(0, 99) < null_job_pct);
     if (use_src && null_pending) null_pending = 1'b0;
@@ -141,6 +176,7 @@ class ri_tb_bsch_gen;
     for (int unsigned e = lo; e <= hi; e++) begin
       if (all_empty || $urandom_range(0, 99) < empty_pct) ntiles = 0;
       else if (full_seg) ntiles = ks;
+      else if (one_tile) ntiles = 1;
       else ntiles = $urandom_range(min_tiles, ks);
       if (use_src && ntiles > src.size()) ntiles = src.size();
       if (ntiles == 0) n_empty_seg++;
@@ -151,10 +187,19 @@ class ri_tb_bsch_gen;
           t = make_tile(use_src ? src.pop_front() : pattern(), c, e);
           need--;
           t.seg_last = (need == 0);
+          t.gend = gend && t.seg_last;
           jt.push_back(t);
         end
       end
-      last_empty = (ntiles == 0);
+      if (gend && ntiles == 0) begin
+        // a block row of a gend job without a tile closes its group with a null tile
+        t = make_tile(16'h0000, $urandom_range(0, ks - 1), e);
+        t.seg_last = 1'b1;
+        t.gend = 1'b1;
+        jt.push_back(t);
+        n_gend_null++;
+      end
+      last_empty = (ntiles == 0) && !gend;
       if (use_src && src.size() == 0) begin
         hi = e;
         break;
@@ -169,7 +214,18 @@ class ri_tb_bsch_gen;
     end
     jt[jt.size()-1].job_last = 1'b1;
     jt[jt.size()-1].pg_last  = pg_last;
-    foreach (jt[i]) out.push_back(jt[i]);
+    foreach (jt[i]) begin
+      out.push_back(jt[i]);
+      if (jt[i].seg_last && jt[i].gend) begin
+        wsc_t r;
+        r.poison = ($urandom_range(0, 99) < rec_poison_pct);
+        r.entry  = jt[i].entry;
+        r.scale  = {$urandom(), $urandom()};
+        rec_out.push_back(r);
+        n_rec++;
+      end
+    end
+    if (gend) n_gend_jobs++;
     n_tiles += jt.size();
     n_jobs++;
     buf_id = ~buf_id;

@@ -17,6 +17,8 @@ class ri_tb_bsch_grp;
   logic [3:0]      rows;
   bit              dep;
   int unsigned     seg;      // segment number in the stream (BF16)
+  bit              gdep;     // INT4: dep because the group before it is a gend group of its
+                             // bank and entry
 
   function new(input int unsigned id_i);
     id = id_i;
@@ -33,12 +35,14 @@ class ri_tb_bsch_grp;
     rows = '0;
     dep  = 1'b0;
     seg  = 0;
+    gdep = 1'b0;
   endfunction
 
   function string grp_str(input grp_t g);
     return $sformatf({"buf %0d bank %0d entry %0d job_last %0d pg_last %0d dtype %0d marker %0d",
-                      " bpos %0d qlast %0d"}, g.buf_id, g.bank, g.entry, g.job_last, g.pg_last,
-                     g.dtype, g.marker, g.bpos, g.qlast);
+                      " bpos %0d qlast %0d int4 %0d gend %0d sc_poison %0d scale %h"}, g.buf_id,
+                     g.bank, g.entry, g.job_last, g.pg_last, g.dtype, g.marker, g.bpos, g.qlast,
+                     g.int4, g.gend, g.sc_poison, g.scale);
   endfunction
 
   function string str();

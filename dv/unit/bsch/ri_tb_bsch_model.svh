@@ -7,6 +7,12 @@
 // non-zero is taken, never for timing. The closing group of a segment carries the
 // seg_last tile's job_last and pg_last; a null tile (count 0) makes a marker group with
 // no valid slot. Tiles are pushed in stream order, independent of when they are sent.
+// INT4 (int4, dataflow chapter, Weight groups (INT4); numerics chapter, INT4 weights):
+// grouping as INT8 or BF16; each value is the nibble vals[j][3:0] as the INT8 value
+// (W4A8) or the exact BF16 value (W4A16, from the binary64 encoding of the integer);
+// every group carries int4; the group closing a seg_last && gend tile (a null one too)
+// carries gend and the record rec set before the push (scale, sc_poison); a group whose
+// predecessor in stream order is a gend group of the same bank and entry is dep (gdep).
 class ri_tb_bsch_model;
   logic            dtype;      // layer dtype, carried by every group
   ri_tb_bsch_grp   open;       // group being filled, null when none
@@ -20,6 +26,16 @@ class ri_tb_bsch_model;
   int unsigned     n_part;     // groups closed by the segment end with 1..S-1 slots
   int unsigned     n_marker;
   int unsigned     n_pois;     // poisoned slots
+  // INT4
+  bit              int4;
+  wsc_t            rec;        // scale record of the next seg_last && gend tile
+  bit              last_gend;  // the last group closed is a gend group
+  logic            last_bank;
+  logic [7:0]      last_entry;
+  int unsigned     n_gend;     // gend groups
+  int unsigned     n_gend_mk;  // of those: from a null tile
+  int unsigned     n_gdep;     // groups spaced after a gend group of their entry
+  int unsigned     n_scp;      // gend groups with a poisoned scale record
 
   function new();
     dtype = DT_INT8;
@@ -37,6 +53,51 @@ class ri_tb_bsch_model;
     n_two = 0;
     n_same_row = 0;
     n_dep = 0;
+    int4 = 1'b0;
+    rec = '0;
+    last_gend = 1'b0;
+    n_gend = 0;
+    n_gend_mk = 0;
+    n_gdep = 0;
+    n_scp = 0;
+  endfunction
+
+  // INT4 weight value: W4A8 the INT8 value of the nibble, W4A16 its BF16 value
+  static function logic [15:0] w4_value(input logic [3:0] nib, input bit bf);
+    int          v;
+    logic [63:0] d;
+    v = int'($signed(nib));
+    if (!bf) return {8'h00, 8'(v)};
+    if (v == 0) return 16'h0000;
+    d = $realtobits(real'(v));
+    return {d[63], 8'(int'(d[62:52]) - 1023 + 127), d[51:45]};
+  endfunction
+
+  function logic [15:0] value(input tile_t t, input int unsigned j);
+    if (int4) return w4_value(t.vals[j][3:0], dtype == DT_BF16);
+    return t.vals[j];
+  endfunction
+
+  function void set_gend(input ri_tb_bsch_grp g);
+    g.grp.gend      = 1'b1;
+    g.grp.scale     = rec.scale;
+    g.grp.sc_poison = rec.poison;
+    n_gend++;
+    if (g.grp.marker) n_gend_mk++;
+    if (rec.poison) n_scp++;
+  endfunction
+
+  // every closed group leaves through here: INT4 spacing after a gend group
+  function void emit(input ri_tb_bsch_grp g);
+    if (int4 && last_gend && last_bank == g.grp.bank && last_entry == g.grp.entry) begin
+      g.dep  = 1'b1;
+      g.gdep = 1'b1;
+      n_gdep++;
+    end
+    last_gend  = g.grp.gend;
+    last_bank  = g.grp.bank;
+    last_entry = g.grp.entry;
+    out.push_back(g);
   endfunction
 
   // element indices of the non-zeros of a pattern, in ascending element order
@@ -58,6 +119,7 @@ class ri_tb_bsch_model;
     open = null;
     out.delete();
     prev_ok = 1'b0;
+    last_gend = 1'b0;
     seg_no++;
   endfunction
 
@@ -97,7 +159,7 @@ class ri_tb_bsch_model;
         break;
       end
     end
-    out.push_back(g);
+    emit(g);
   endfunction
 
   function void bf_push(input tile_t t);
@@ -124,6 +186,7 @@ class ri_tb_bsch_model;
       g.grp.job_last = t.job_last;
       g.grp.pg_last  = t.pg_last;
       g.grp.marker   = 1'b1;
+      if (t.gend) set_gend(g);
       bf_close(g);
       n_marker++;
       first_gid = g.id;
@@ -143,7 +206,7 @@ class ri_tb_bsch_model;
           g.seg      = seg_no;
           g.n        = 1;
           g.vm[0]    = 1'b1;
-          g.wt[0]    = t.vals[j];
+          g.wt[0]    = value(t, j);
           g.pois[0]  = t.poison;
           g.row[0]   = 2'(r);
           g.kcol[0]  = KW'(4 * int'(t.tcol) + int'(elem[j] & 3));
@@ -155,6 +218,7 @@ class ri_tb_bsch_model;
           if (t.seg_last && j + 1 == n) begin
             g.grp.job_last = t.job_last;
             g.grp.pg_last  = t.pg_last;
+            if (t.gend) set_gend(g);
           end
           if (t.poison) n_pois++;
           bf_close(g);
@@ -178,7 +242,7 @@ class ri_tb_bsch_model;
         while (j < n && (elem[j] >> 2) == r) begin
           idx = 16 * q + 4 * (elem[j] & 3);
           open.vm[idx]   = 1'b1;
-          open.wt[idx]   = t.vals[j];
+          open.wt[idx]   = value(t, j);
           open.pois[idx] = t.poison;
           open.row[idx]  = 2'(r);
           open.kcol[idx] = KW'(4 * int'(t.tcol) + int'(elem[j] & 3));
@@ -190,6 +254,7 @@ class ri_tb_bsch_model;
         if (t.seg_last && j == n) begin
           open.grp.job_last = t.job_last;
           open.grp.pg_last  = t.pg_last;
+          if (t.gend) set_gend(open);
         end
         if (q == 1 || (t.seg_last && j == n)) begin
           bf_close(open);
@@ -211,6 +276,7 @@ class ri_tb_bsch_model;
     g.grp.pg_last  = 1'b0;
     g.grp.dtype    = dtype;
     g.grp.marker   = 1'b0;
+    g.grp.int4     = int4;
     return g;
   endfunction
 
@@ -240,7 +306,8 @@ class ri_tb_bsch_model;
       g.grp.job_last = t.job_last;
       g.grp.pg_last  = t.pg_last;
       g.grp.marker   = 1'b1;
-      out.push_back(g);
+      if (t.gend) set_gend(g);
+      emit(g);
       n_marker++;
       first_gid = g.id;
       return g.id;
@@ -255,7 +322,7 @@ class ri_tb_bsch_model;
       if (j == 0) first_gid = open.id;
       if (j == 0 || open.n == 0) groups_touched++;
       k = open.n;
-      open.wt[k]   = t.vals[j];
+      open.wt[k]   = value(t, j);
       open.pois[k] = t.poison;
       open.row[k]  = 2'(elem[j] >> 2);
       open.kcol[k] = KW'(4 * int'(t.tcol) + int'(elem[j] & 3));
@@ -266,10 +333,11 @@ class ri_tb_bsch_model;
         if (t.seg_last && j == n - 1) begin
           open.grp.job_last = t.job_last;
           open.grp.pg_last  = t.pg_last;
+          if (t.gend) set_gend(open);
         end
         if (open.n == S) n_full++;
         else n_part++;
-        out.push_back(open);
+        emit(open);
         open = null;
       end
     end
