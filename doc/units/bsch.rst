@@ -470,9 +470,12 @@ Limitations
 
 * INT4 has run only on the unit bench (INT4 unit tests, below): the top level has no
   INT4 layer yet and ties the decoder's side of the record channel off until it exists.
-* No top-level test has run with these changes: the top-level testbench does not build
-  on this tree (its model, ``dv/model/ri_layer.svh``, still names the descriptor fields
-  ``rsvd13``/``rsvd14`` that became ``scale_base``/``scale_pitch``).
+* The top-level testbench does not build on this tree (its model,
+  ``dv/model/ri_layer.svh``, still names the descriptor fields ``rsvd13``/``rsvd14`` that
+  became ``scale_base``/``scale_pitch``). On a copy with those two names replaced, the 21
+  Sensor-hub top-level tests conv1x1_s, ext_conv1x1_s and the BF16 ones (``bf16_*_s``,
+  ``int8_bf16out_s``, ``act_bf16_s``, ``residual_bf16_s``, ``fused_bf16_s``,
+  ``pool_bf16_s``, ``desc_bf16_s``) passed; no Vision-inference top-level test ran.
 * The scale-record buffer (2 entries) has a parity bit per entry that poisons a failing
   record, but no error report and no injection: the errors chapter lists no ID for it.
   So no test reaches that check (a copy of the scheduler with the check removed passed
