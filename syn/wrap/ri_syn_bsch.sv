@@ -23,6 +23,10 @@ module ri_syn_bsch
     input  logic     [TPC-1:0]         i_tile_valid,
     input  tile_t    [TPC-1:0]         i_tile,
     output logic                       o_tile_ready,
+    // INT4 scale records from the weight stream decoder
+    input  logic                       i_wsc_valid,
+    input  wsc_t                       i_wsc,
+    output logic                       o_wsc_ready,
     // window buffer status
     input  logic     [    1:0]         i_win_full,
     // select stage (t0) to the activation window

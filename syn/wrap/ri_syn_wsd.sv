@@ -42,6 +42,10 @@ module ri_syn_wsd
     output logic     [ TPC-1:0]           o_tile_valid,
     output tile_t    [ TPC-1:0]           o_tile,
     input  logic                          i_tile_ready,
+    // INT4 scale records to the bitmap scheduler
+    output logic                          o_wsc_valid,
+    output wsc_t                          o_wsc,
+    input  logic                          i_wsc_ready,
     // control
     input  logic                          i_flush,
     output logic                          o_idle,
