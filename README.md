@@ -86,7 +86,7 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
   buffer placement checked by the descriptor check, and four barrier-wait counters
   (PERF_BAR_*) that show which stage bounds a layer.
 - Reliability: parity with register-controlled injection on the descriptor queue and on
-  every internal FIFO, queue and table of the errors chapter (29 storages, IDs 0..28;
+  every internal FIFO, queue and table of the errors chapter (30 storages, IDs 0..29;
   the register file refuses an injection that names no storage); first-error capture with a lost-report flag,
   corrected-error counters and threshold interrupt; level interrupts `o_irq_done`,
   `o_irq_ce`, `o_irq_fatal`.
@@ -209,7 +209,7 @@ on this release's RTL (known issues).
 
 | unit | cells (Vision-inference / Sensor-hub) | macros | worst setup slack ps | RTL of the figure |
 |---|---|---|---|---|
-| ri_mac_top | not run / 11,131 (INT8 alone 10,316) | 0 | not run / +1108.9 | final |
+| ri_mac_top | not run / 10,941 (INT8 alone 10,316) | 0 | not run / +1152.2 | final |
 | ri_bsch_top | not run / 44,052 | 0 | not run / +718.7 | final |
 | ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | final |
 | ri_wsd_top | 170,030 / 62,069 | 3 / 4 | +346.3 / +632.3 | before its last RTL changes (parity reports, column-read ready, base-table reload) |
@@ -275,9 +275,11 @@ reported but do not fail `make test`.
 - `make gls` was not run on this release's RTL (it needs the Sensor-hub netlists of
   `make synth`); on the earlier netlist the reset check and `conv1x1_s` passed in two
   separate runs, two-state and zero-delay on the synthesized, not the routed, netlist.
-- BF16 MACs on the INT8 multipliers: the Sensor-hub MAC array is 11,131 cells, 7.9% above
-  INT8 alone (10,316), against the 5% goal; Vision-inference was not synthesized on this
-  arrangement (estimate about 345,000 cells against 318,875 for INT8 alone).
+- BF16 MACs on the INT8 multipliers, after two attempts: the Sensor-hub MAC array is 10,941
+  cells (`make synth`, mac:1), 6.1% above INT8 alone (10,316), against the 5% goal; the rest
+  is the per-lane exponent, decode, normalization and special-case logic of each BF16 MAC
+  (about 160 cells per MAC and lane; MAC array chapter, Area). Vision-inference was not
+  synthesized on this arrangement (memory and time).
 - `test:perf_overlap_v`: 128 / 125 MAC idle cycles (INT8 then INT8 / INT8 then BF16)
   against at most 64, after two attempts (the second, per-unit layer switching with B
   dispatched once the nest has handed out A's jobs, measured 142 / 126 and broke B's
@@ -323,9 +325,9 @@ reported but do not fail `make test`.
   error queue fills (at most 3 of 4 entries; every report arrives and the record is
   correct), so the race it names (a report pushed into a full queue's last entry) is not
   shown there (the unit bench's `spm_errstorm` fills the queues in both configurations).
-- The random regression (`rand_v`, `rand_s`) mixes no write bus errors, policy aborts,
-  software abort, watchdogs or SECDED injection (the model predicts them, the test was
-  written before), and runs its steps one after another (no command overlap).
+- The random regression (`rand_v`, `rand_s`) runs its steps one after another (no command
+  overlap); its software aborts hit resident commands only, and its write bus errors no
+  band store.
 - The reference model does not predict internal-FIFO and descriptor-queue parity
   injection (err_fifo uses the errors chapter's table through ri_fifo_par), the
   scrubber, the load ID of a load's report, or which of two same-cycle reports comes
