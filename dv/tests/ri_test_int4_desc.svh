@@ -258,6 +258,20 @@ class ri_test_int4_desc extends ri_test_err_base;
         op.spm_addr = top;
         op.row_bytes = len;
         add_dma(op);
+        // a defined guard up to the scratchpad's end: the decoder reads whole scratchpad
+        // words, and a word's sub-words past the table would otherwise hold the RAM's
+        // random contents (an uncorrectable word), as queue_layer's guard avoids elsewhere
+        if (top + len < CFG.SPM_BYTES) begin
+          ri_dma_op gop = new();
+          longint ga = ext_alloc(CFG.SPM_BYTES - top - len);
+          byte unsigned gz[] = new[CFG.SPM_BYTES - top - len];
+          env.put_ext(ga, gz);
+          gop.dir = 0;
+          gop.ext_addr = ga;
+          gop.spm_addr = top + len;
+          gop.row_bytes = CFG.SPM_BYTES - top - len;
+          add_dma(gop);
+        end
       end
       add(v.to_bits());
       store_blob(l.out_base, l.out_h * l.out_row_pitch);
