@@ -46,6 +46,15 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
   matrix multiply, convolution with kernels 1 to 7, stride 1 and 2, dilation and padding
   (pad value per layer), depthwise convolution as block-diagonal weights through the
   sparse path.
+- INT4 weights with per-group scales (one of the requirements' next-release features,
+  complete here): nibble-packed BBCSR values (two per byte, each tile byte-aligned), one
+  BF16 scale per output channel and group of G = 32, 64, 128 or 256 K elements from a
+  scale table in the scratchpad, W4A8 (INT8 activations, INT8 products) and W4A16 (BF16
+  activations, BF16 products) at the INT8 and BF16 rates; K-slices never span a group; each
+  accumulator holds a group partial and a binary32 running sum (SECDED, poison), and the
+  group-end update `sum = fadd(sum, smul(partial, scale))` rounds once per step in the
+  numerics chapter's order; sums take the binary32 output path; descriptor checks 0x70..0x73
+  and 0x5C; band streaming and command overlap of INT4 layers.
 - Slot packing of non-zeros from successive tiles into 32 slots per cycle (INT8), or two
   quads of BF16 non-zeros on eight BF16 MACs (one per four cells, the significand product
   on the cells' INT8 multipliers); segmented reduction into
@@ -173,6 +182,8 @@ that measured it, and each of these tests fails below its target.
 | same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 58.8% (9,870 cycles) | `make test` (`perf_conv1x1_v`) |
 | dense BF16 128x128x128 matrix multiply, Vision-inference: utilization of 128 MACs | 85% | 96.8% (16,920 cycles) | `make test` (`perf_bf16_v`) |
 | the same matrix multiply with a BF16 residual add | 85% | 96.8% (16,920 cycles) | `make test` (`perf_bf16_res_v`) |
+| the dense 1x1 layer above with INT4 weights, G = 64, W4A8: MAC utilization; weight bytes read (decoder's scratchpad read grants x 32) beside the INT8 layer's | 90% | 97.5% (16,806 cycles); 724,032 bytes against 920,640 | `make test` (`perf_int4_a8_v`) |
+| the dense 128x128x128 matrix multiply with INT4 weights, G = 128, W4A16: utilization of 128 MACs; weight bytes read beside the BF16 layer's | 85% | 96.8% (16,924 cycles); 224,320 bytes against 412,736 | `make test` (`perf_int4_a16_v`) |
 | 3x3 stride-2 max pooling (pad 1) of a 64-channel 32x32 INT8 map, Vision-inference: input elements per cycle (window positions read, dispatch to record) | 80% of 16 (12.8) | 22.5 (141,376 in 6,284 cycles) | `make test` (`perf_pool_max_v`) |
 | global average pooling of the same map | 80% of 16 (12.8) | 30.3 (65,536 in 2,163 cycles) | `make test` (`perf_pool_gap_v`) |
 | MAC array idle cycles between two back-to-back independent resident 1x1 INT8 commands (command overlap), and between an INT8 and a BF16 one, Vision-inference | at most 64 | **128 / 125** (known issues) | `make test` (`perf_overlap_v`) |
@@ -210,13 +221,13 @@ on this release's RTL (known issues).
 | unit | cells (Vision-inference / Sensor-hub) | macros | worst setup slack ps | RTL of the figure |
 |---|---|---|---|---|
 | ri_mac_top | not run / 10,941 (INT8 alone 10,316) | 0 | not run / +1152.2 | final |
-| ri_bsch_top | not run / 44,052 | 0 | not run / +718.7 | final |
+| ri_bsch_top | not run / 44,052 | 0 | not run / +718.7 | before INT4 weights |
 | ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | final |
-| ri_wsd_top | 170,030 / 62,069 | 3 / 4 | +346.3 / +632.3 | before its last RTL changes (parity reports, column-read ready, base-table reload) |
-| ri_cp_top | 41,355 / 53,891 | | +665.6 / +686.7 | before command overlap and the alignment checks |
+| ri_wsd_top | 170,030 / 62,069 | 3 / 4 | +346.3 / +632.3 | before its last RTL changes (parity reports, column-read ready, base-table reload, INT4 weights) |
+| ri_cp_top | 41,355 / 53,891 | | +665.6 / +686.7 | before command overlap, the alignment checks and INT4 weights |
 | ri_dma_top | 171,515 (earlier RTL) / 49,476 | | +788.8 (earlier RTL) / +732.9 | final at Sensor-hub |
-| ri_vpp_top | not run / 188,800 (789,626 on earlier RTL) | | not run / +120.3 | final at Sensor-hub |
-| ri_acc_top | 700,488 (earlier RTL) / 78,052; one lane slice ri_acc_lane 18,776 | | +212.1 (earlier RTL) / +413.6; slice +520.4 | final at Sensor-hub |
+| ri_vpp_top | not run / 188,800 (789,626 on earlier RTL) | | not run / +120.3 | before INT4 weights (binary32 path selected by the layer's accumulator type) |
+| ri_acc_top | 700,488 (earlier RTL) / 78,052; one lane slice ri_acc_lane 18,776 | | +212.1 (earlier RTL) / +413.6; slice +520.4 | before INT4 weights (two-word entries, fold datapath, half-depth RAMs) |
 | ri_spm_top | not run / 24,658 | 8 (2 x fakeram7_2048x39 per bank) | not run / +257.1 | final at Sensor-hub (with the error-queue hold) |
 | ri_ras_top | not run / 5,941 (6,043 on earlier RTL) | 0 | not run / +1241.2 | final at Sensor-hub |
 | whole block | 3,324,240 / 555,811 | 233 / 84 | **-233.4** / +346.8 | before this release's changes |
@@ -311,6 +322,35 @@ reported but do not fail `make test`.
   coverage build took 82 minutes on the shared machine and `make formal`'s descriptor
   queue proof hit its 600 s limit under that load, so the six targets' half hour on 8
   cores is not shown (`RI_CI_FULL=1 bash .ci/run` runs them).
+- INT4 weights: the decoder, scheduler, accumulator, command processor and post-processor
+  changed for them, and none of these was synthesized on this RTL (synthesis table): the
+  400 MHz figure of the changed units is not shown.
+- INT4 two-word accumulator entries split every accumulator row RAM into two half-depth
+  macros so that a fold reads partial and sum in one cycle: Vision-inference goes from 80
+  to 160 fakeregfile macros, Sensor-hub from 24 to 48 half-used ones (accumulator
+  chapter); not synthesized.
+- `test:int4_b2b_v`: the race it names (two group ends of one accumulator entry two cycles
+  apart) does not occur at the top level: the decoder delivers a one-block-row group-end
+  segment at most every 2.8 cycles (two metadata reads per segment, decoder chapter,
+  Throughput); the accumulator's unit bench covers fold after fold at distances 2 to 8.
+- `test:int4_ovl_v`: of the four overlapped pairs INT8 / W4A8 / BF16 / W4A16 / INT8, the
+  W4A16 to INT8 pair did not overlap (the INT8 command's first group 10 cycles after the
+  W4A16 record): the next command waits for the update path to empty, which a W4A16 fold
+  holds 12 cycles after its port cycle, and then for its weight image's base-table load
+  (the path of `perf_overlap_v` below), longer than the W4A16 command's last drain.
+- The scheduler's two-entry scale-record buffer has parity that poisons a record, but no
+  error report and no injection ID (the errors chapter's table has no row for it).
+- An uncorrectable-error report of an INT4 fold can be dropped when the accumulator's
+  report queue is full (the lost flag is set); before INT4 only a drain report could be.
+- INT4 group-end jobs with one-tile segments take 2.8 decoder cycles per segment against
+  2.4 without group ends (the scale record's metadata read); dense layers meet their
+  targets (measured results). W4A8 with G = 32 on Vision-inference halves the K-slice but
+  still fills the whole window buffer, so such layers may be bound by window fills (not
+  measured).
+- The reference model does not predict an uncorrectable scale-table word read by the
+  decoder, the poisoned sums after a data-parity shot on the scale-record queue (ID 29),
+  or an accumulator injection into an INT4 word (approximated as poisoning the sum).
+- `rtl/wsd/ri_wsd_walker.sv` is 694 lines of logic against the coding standard's 600.
 - `test:err_race_count_v`, `test:err_race_count_s`: the race "count mismatch after part
   of its block row was scheduled" cannot occur when the bad tile is in the first K-slice:
   the decoder checks a tile when it cuts it into a bundle and waits only for a free value
