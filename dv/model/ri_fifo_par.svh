@@ -4,8 +4,9 @@
 // that is really flipped (a storage with one field takes either value on that field), the
 // report (class, source, detail), which command first writes the storage, and what happens
 // to that command (abort, poisoned completion, rejected descriptor, fatal stop) under the
-// ERR_POLICY in force; expect_rec() turns that into the completion record. The test that
-// injects compares the block's records, error log and interrupts with this prediction.
+// ERR_POLICY in force; writes() says which command kind writes a storage. The reference
+// model (inject_fifo) applies the outcome at the first command that writes the storage and
+// predicts its record, the error log and the interrupts from it.
 class ri_fifo_par;
   // Storage classes by the command that writes them first after the shot is armed, in a
   // test sequence of {compute, store, load} (commands run in order).
@@ -130,6 +131,34 @@ class ri_fifo_par;
         status = -1;
         cls = -1;
       end
+    endcase
+  endfunction
+
+  // Command kinds of the reference model, for writes().
+  localparam int K_COMPUTE = 0;  // resident compute command
+  localparam int K_STORE = 1;  // DMA store (its scratchpad reads, W beats and B trackers)
+  localparam int K_LOAD = 2;  // DMA load (its R beats and trackers)
+  localparam int K_FETCH = 3;  // a descriptor fetch
+  localparam int K_AXI_WR = 4;  // an AXI write burst (a store's first burst or a record)
+
+  // Whether a command of kind k (a compute command with residual res, activation table
+  // pwl, INT4 weights int4) writes storage id (the table's unit and storage column): the
+  // loop nest, decoder, window, scheduler and post-processor storages by every resident
+  // compute command (17 only with a residual, 19 only with the activation table, 29 only
+  // with INT4 weights); 15 by no command kind here (only when an uncorrectable
+  // accumulator word is queued); 21 by a load; 22, 24, 26 and 27 by a store; 25 (the
+  // realigner job FIFOs of both directions) by a load or a store; 23 by the descriptor
+  // fetch; 28 by the first AXI write burst.
+  static function bit writes(int id, int k, bit res = 0, bit pwl = 0, bit int4 = 0);
+    case (k)
+      K_COMPUTE:
+      return (id <= 14 && id >= 0) || id == 16 || id == 18 || id == 20 || (id == 17 && res) ||
+          (id == 19 && pwl) || (id == 29 && int4);
+      K_STORE: return id == 22 || id == 24 || id == 25 || id == 26 || id == 27;
+      K_LOAD: return id == 21 || id == 25;
+      K_FETCH: return id == 23;
+      K_AXI_WR: return id == 28;
+      default: return 0;
     endcase
   endfunction
 

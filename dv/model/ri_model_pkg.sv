@@ -68,6 +68,7 @@ package ri_model_pkg;
     bit          check_class;  // compare err_class
     bit [31:0]   info_dc;      // with check_detail: err_info bits not predicted
     bit          addr_dc;      // with check_detail: err_addr not predicted
+    bit          pc_dc;        // poison_count not predicted (lanes a FIFO error poisoned)
   } ri_exp_cpl_s;
 
   // One error report as the error log sees it (errors chapter, Error reports and

@@ -129,6 +129,38 @@ class ri_ref_model;
   longint        ce_acc;
   int            acc_x_idx;
   bit            spm_vx[longint];
+  // Scratchpad injection on every write (INJ_CTRL.EVERY with target 1) until disarmed.
+  bit            spm_inj_every;
+  // Codeword errors removed by a later full write: lane -> mask and the model command
+  // whose write removed it (a scrubber read that the probe saw before that write still
+  // met the error, scrub_read).
+  bit [72:0]     spm_cw_hist[longint];
+  int            spm_cw_hist_cmd[longint];
+  // Uncorrectable sub-words found by a command's reads: undone when the observed reports
+  // show the read did not happen (observed_reports).
+  typedef struct {
+    int        cmd;
+    longint    ln;
+    bit [72:0] mask;
+    bit        pois;
+    longint    waddr;
+  } ue_read_s;
+  ue_read_s      spm_ue_reads[$];
+  // Internal FIFO parity injection (INJ_CTRL target 4; errors chapter, Internal FIFO
+  // parity): the armed single shot, and its outcome once a command wrote the storage.
+  bit            fifo_inj_armed;
+  int            fifo_inj_id;
+  bit            fifo_inj_ctrl;
+  ri_fifo_par::out_s fifo_o;
+  bit            axi_w_stuck;      // a W-order FIFO error: its write burst stays outstanding
+  // Poison not predicted after a data-field FIFO error: scratchpad lanes -> group (the
+  // model command that wrote them); a group marked in pdc_sure holds at least one
+  // poisoned lane. External bytes whose value is predicted but whose poison is not.
+  int            spm_pdc[longint];
+  bit            pdc_sure[int];
+  bit            exp_pois_dc[longint unsigned];
+  // descriptor of every executed command (model index)
+  bit [DESC_BITS-1:0] cmd_desc[int];
 
   function new(cfg_t c, ri_sparse_mem init_ext, ri_err_map e);
     cfg = c;
@@ -175,6 +207,14 @@ class ri_ref_model;
     acc_inj_armed = 0;
     ce_acc = 0;
     spm_vx.delete();
+    spm_inj_every = 0;
+    spm_cw_hist.delete();
+    spm_cw_hist_cmd.delete();
+    spm_ue_reads.delete();
+    fifo_inj_armed = 0;
+    axi_w_stuck = 0;
+    spm_pdc.delete();
+    pdc_sure.delete();
     elog.block_reset();
     bus.policy = 0;
     bus.wdog_rd = 4096;
@@ -205,9 +245,12 @@ class ri_ref_model;
   // next DMA or band load writes is stored with those codeword bits flipped (data 0..63,
   // poison 64, check bits 65..72). One flipped bit is corrected on every read until a
   // read writes it back; two make the sub-word uncorrectable; more are not predicted.
-  function void inject_spm(bit [72:0] mask);
+  // With every set (INJ_CTRL.EVERY) every requester write of a DMA or band load stores its
+  // first written sub-word so until inject_spm_off() (ARM cleared).
+  function void inject_spm(bit [72:0] mask, bit every = 0);
     spm_inj_armed = 1;
     spm_inj_mask = mask;
+    spm_inj_every = every;
     if ($countones(mask) > 2)
       ri_log::error($sformatf("stimulus error: %0d flipped codeword bits are not predicted",
                               $countones(mask)));
@@ -242,11 +285,311 @@ class ri_ref_model;
       if (ce_thresh != 0 && ce_acc >= ce_thresh) elog.ev_ce = 1;
       return;
     end
+    if (fifo_inj_armed && fifo_inj_id == 15)
+      ri_log::error("stimulus error: FIFO 15 shot with an accumulator report is not predicted");
     cmd_err(ERR_ACC_UE, SRC_ACC, 0, 0, bus.pol(ERR_ACC_UE), 32'h1_FF00, 1);
     if (m < l.out_c) begin
       accp[m * np + p0] = 1;
       acc_x_idx = m * np + p0;
     end
+  endfunction
+
+  // ---------------------------------------------------------------- internal FIFO parity
+  // INJ_CTRL target 4 armed (single shot) with inj_mask[4:0] = id and inj_mask[5] = ctrl
+  // while the block is idle, before the doorbell of the commands it concerns: the first
+  // command of the model's order that writes the storage (ri_fifo_par::writes: a compute
+  // command, a store, a load, the next descriptor fetch or the next AXI write burst) takes
+  // the errors chapter's outcome (ri_fifo_par::outcome under the ERR_POLICY in force): the
+  // unit's report, and the command aborts, completes POISONED, has its descriptor rejected
+  // (ID 23 data: RPOISON, tag 0) or the block stops (CTRL_PAR: no record from that
+  // command on). Which lanes a data-field error poisons is a cycle-level event (the entry
+  // the shot lands in): the model marks the lanes the command writes as poison not
+  // predicted (spm_pdc; a compute command's outputs hold at least one poisoned lane) and
+  // its poison count as not predicted. A storage no command writes keeps the shot armed
+  // (fifo_inj_armed).
+  function void inject_fifo(int id, bit ctrl);
+    fifo_inj_armed = 1;
+    fifo_inj_id = id;
+    fifo_inj_ctrl = ctrl;
+  endfunction
+
+  // INJ_CTRL.ARM cleared by software.
+  function void inject_fifo_off();
+    fifo_inj_armed = 0;
+  endfunction
+
+  // The armed shot when a command of kind k (ri_fifo_par::K_*) writes its storage: taken
+  // (the block clears ARM), its outcome in fifo_o.
+  function bit fifo_shot(int k, bit res = 0, bit pwl = 0, bit int4 = 0);
+    if (!fifo_inj_armed || !ri_fifo_par::writes(fifo_inj_id, k, res, pwl, int4)) return 0;
+    fifo_inj_armed = 0;
+    fifo_o = ri_fifo_par::outcome(fifo_inj_id, fifo_inj_ctrl, bus.policy);
+    return 1;
+  endfunction
+
+  // A command whose storages the model does not list (pool commands, the DMA storages of
+  // band streaming): an armed shot that it may write is a stimulus error.
+  function void fifo_unpredicted(bit hit, string what);
+    if (fifo_inj_armed && hit)
+      ri_log::error($sformatf("stimulus error: FIFO %0d shot armed across %s is not predicted",
+                              fifo_inj_id, what));
+  endfunction
+
+  // The shot's outcome in the executing command: the report (address 0, the detail the
+  // chapter defines), abort unless it is a data error under a clear policy bit, fatal
+  // for CTRL_PAR. Returns 1 for a poisoned completion.
+  function bit fifo_cmd_err();
+    ri_fifo_par::out_s o = fifo_o;
+    cmd_err(o.cls, o.src, 0, o.info, o.outcome != ri_fifo_par::O_POISON, ~o.info_mask);
+    if (o.outcome == ri_fifo_par::O_FATAL) ce_hung = 1;
+    return o.outcome == ri_fifo_par::O_POISON;
+  endfunction
+
+  // Scratchpad lanes [a0, a1) get poison not predicted, in group g.
+  function void pdc_mark(longint a0, longint a1, int g, bit sure);
+    for (longint ln = a0 >> 3; ln <= (a1 - 1) >> 3; ln++) spm_pdc[ln] = g;
+    if (sure) pdc_sure[g] = 1;
+  endfunction
+
+  // ---------------------------------------------------------------- descriptor queue
+  // INJ_CTRL target 3 armed with a mask the head check detects (an odd count of flipped
+  // bits in a 32-bit group), observed to land on a descriptor fetched while ring index idx
+  // executes (the test arms it once STATUS shows idx executing; the fetch of the next
+  // descriptor follows the doorbell): DQ_PARITY (source CP, address and detail 0, the
+  // tag of idx at capture), fatal (errors chapter, Fatal errors): idx and every later
+  // command get no record, RING_CONS stays at idx, the scratchpad bytes idx writes are
+  // undefined and its external bytes may or may not be written. The model executed idx
+  // at its doorbell; this takes its record back.
+  function void inject_dq(int idx);
+    ri_exp_cpl_s keep[$];
+    int          cmd = -1;
+    int          tag = -1;
+    idx &= 16'hFFFF;
+    foreach (exp_cpl[k])
+      if (exp_cpl[k].rec.desc_index == 16'(idx)) begin
+        cmd = exp_cpl[k].cmd;
+        tag = int'(exp_cpl[k].rec.tag);
+      end
+    if (cmd < 0) begin
+      ri_log::error($sformatf("inject_dq: ring index %0d has not executed", idx));
+      return;
+    end
+    foreach (exp_cpl[k]) begin
+      ri_exp_cpl_s c = exp_cpl[k];
+      if (c.cmd < cmd) begin
+        keep.push_back(c);
+        continue;
+      end
+      rec_retract(c);
+    end
+    exp_cpl = keep;
+    elog.report(ERR_DQ_PARITY, SRC_CP, 0, 0, cmd, tag, 1);
+    fatal = 1;
+    cons = idx;
+  endfunction
+
+  // Record c and its command's effects are taken back (a fatal error ended the command
+  // before its record): the record slot may keep an earlier record, the command's external
+  // bytes may or may not be written, its scratchpad bytes are undefined.
+  function void rec_retract(ri_exp_cpl_s c);
+    longint ca = cpl_base + 32 * (c.rec.desc_index & ((1 << ring_log2) - 1));
+    for (int i = 0; i < CPL_BYTES; i++) begin
+      exp_wr.delete(ca + i);
+      exp_wr_cmd.delete(ca + i);
+      exp_dontcare.delete(ca + i);
+      exp_maybe[ca+i] = 1;
+    end
+    outputs_maybe(c.cmd);
+    if (c.irq_en) n_irq_done--;
+    if (c.rec.status == CPL_ABORTED) n_cmd_err--;
+    if (cmd_desc.exists(c.cmd)) begin
+      bit [DESC_BITS-1:0] d = cmd_desc[c.cmd];
+      if (d[7:0] == OP_DMA) begin
+        ri_dma_op op = new();
+        op.from_bits(d);
+        if (op.dir == 0) dma_undef(op);
+      end else if (d[7:0] == OP_COMPUTE || d[7:0] == OP_POOL) begin
+        ri_layer l = new();
+        l.from_bits(d);
+        if (l.ext_io) mark_bufs_undefined(l);
+        else mark_out_dontcare(l, c.cmd);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- scrubber
+  // The scrubber read word w (observed from the probe's scrubber grants, in grant order;
+  // scratchpad chapter, Scrubber and Correct-on-read): a sub-word with one flipped
+  // codeword bit is corrected (CE_SPM) and written back; an uncorrectable one is reported
+  // (SPM_UE, source SCRUB, the word's byte address, info[19:16] SPM_P_SCRUB, [7:0] the
+  // lowest uncorrectable sub-word, the syndrome not predicted) to the error log only (the
+  // scrubber reads for no command: no record changes; the tag at capture is not
+  // predicted) and is written back poisoned. before_cmd >= 0: the probe saw the read
+  // granted before model command before_cmd wrote the word: the read met the codeword
+  // error that write removed, and the write marked its write-back stale (drop rule), so
+  // only the count and the report follow. A read of a word no command defined is not
+  // predicted (stimulus error).
+  function void scrub_read(int w, int before_cmd = -1);
+    int wby = cfg.WORD_BITS / 8;
+    bit ce = 0;
+    int ue = -1;
+    for (int s = 0; s < wby / 8; s++) begin
+      longint    ln = longint'(w) * wby / 8 + s;
+      bit [72:0] m = 0;
+      bit        cur = 0;
+      for (int i = 0; i < 8; i++)
+        if (8 * ln + i >= cfg.SPM_BYTES || !spm_def[8*ln+i]) begin
+          ri_log::error($sformatf("stimulus error: scrubber read of undefined word %0d", w));
+          return;
+        end
+      if (before_cmd >= 0 && spm_cw_hist.exists(ln) && spm_cw_hist_cmd[ln] == before_cmd)
+        m = spm_cw_hist[ln];
+      else if (spm_cw_err.exists(ln)) begin
+        m = spm_cw_err[ln];
+        cur = 1;
+      end
+      if (m == 0) continue;
+      if ($countones(m) == 1) ce = 1;
+      else begin
+        if (ue < 0) ue = s;
+        if (cur) for (int i = 0; i < 8; i++) spm_pois[8*ln+i] = 1;
+      end
+      if (cur) spm_cw_err.delete(ln);
+    end
+    if (ce) count_ce();
+    if (ue >= 0) begin
+      // its order against reports of commands running meanwhile is not fixed
+      bit alone = 1;
+      foreach (elog.reps[i])
+        if (elog.reps[i].made) begin
+          alone = 0;
+          elog.reps[i].sure = 0;
+        end
+      elog.report(ERR_SPM_UE, SRC_SCRUB, longint'(w) * wby,
+                  (32'(SPM_P_SCRUB) << 16) | 32'(ue), -1, -1, alone, 32'hFF00);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- observed order
+  // The error reports a probe saw for the command at ring index idx (its latest
+  // execution): class, ERRI_* index and cycle of each. Which of two reports reaches the
+  // command processor first is a cycle-level event; the chapter's rule then decides: the
+  // first by cycle, among reports of one cycle the lowest ERRI_* index (errors chapter,
+  // Command errors: precedence; Outcomes of the required races). The record's first error
+  // becomes the model's report of the first observed class, and the error log takes the
+  // observed order. A report the model predicted that the probe did not see is allowed
+  // only for an uncorrectable word read by an aborted command (the abort stopped the
+  // read): the word keeps its codeword error and its old poison. An observed report the
+  // model does not predict for the command is an error.
+  function void observed_reports(int idx, int cls[$], int erri[$], longint t[$]);
+    int          k = -1;
+    int          cmd;
+    int          ord[$];
+    int          pos[$];
+    bit          used[int];
+    ri_err_rep_s seq[$];
+    ri_err_rep_s nrep[$];
+    idx &= 16'hFFFF;
+    for (int i = exp_cpl.size() - 1; i >= 0 && k < 0; i--)
+      if (exp_cpl[i].rec.desc_index == 16'(idx)) k = i;
+    if (k < 0) begin
+      ri_log::error($sformatf("observed_reports: no record of ring index %0d", idx));
+      return;
+    end
+    cmd = exp_cpl[k].cmd;
+    // observed reports sorted by cycle, then ERRI_* index
+    foreach (cls[i]) begin
+      int at = ord.size();
+      foreach (ord[j])
+        if (t[i] < t[ord[j]] || (t[i] == t[ord[j]] && erri[i] < erri[ord[j]])) begin
+          at = j;
+          break;
+        end
+      ord.insert(at, i);
+    end
+    foreach (elog.reps[i]) if (elog.reps[i].cmd == cmd) pos.push_back(i);
+    foreach (ord[j]) begin
+      int hit = -1;
+      foreach (pos[q])
+        if (!used.exists(q) && elog.reps[pos[q]].cls == cls[ord[j]]) begin
+          hit = q;
+          break;
+        end
+      if (hit < 0) begin
+        ri_log::error($sformatf("ring index %0d: observed report of class %0d (index %0d) %s",
+                                idx, cls[ord[j]], erri[ord[j]], "not predicted by the model"));
+        continue;
+      end
+      used[hit] = 1;
+      begin
+        ri_err_rep_s r = elog.reps[pos[hit]];
+        r.made = 1;
+        r.sure = 1;
+        seq.push_back(r);
+      end
+    end
+    foreach (pos[q]) begin
+      ri_err_rep_s r = elog.reps[pos[q]];
+      if (used.exists(q) || !r.made) continue;
+      if (r.cls == ERR_SPM_UE && exp_cpl[k].rec.status == CPL_ABORTED) ue_undo(cmd, r.addr);
+      else
+        ri_log::error($sformatf("ring index %0d: predicted report of class %0d not observed",
+                                idx, r.cls));
+    end
+    // the error log: the command's reports in the observed order, in place of its
+    // predicted ones
+    foreach (elog.reps[i]) begin
+      if (pos.size() != 0 && i == pos[0]) foreach (seq[j]) nrep.push_back(seq[j]);
+      if (elog.reps[i].cmd != cmd) nrep.push_back(elog.reps[i]);
+    end
+    elog.reps = nrep;
+    if (seq.size() == 0 || exp_cpl[k].rec.status == CPL_OK) return;
+    begin
+      ri_exp_cpl_s c = exp_cpl[k];
+      c.rec.err_class = 8'(seq[0].cls);
+      c.rec.err_info = seq[0].info;
+      c.rec.err_addr_lo = seq[0].addr[31:0];
+      c.rec.err_addr_hi = seq[0].addr[39:32];
+      c.info_dc = seq[0].info_dc;
+      c.addr_dc = seq[0].addr_dc;
+      c.check_detail = 1;
+      c.check_class = 1;
+      exp_cpl[k] = c;
+      rec_bytes(c);
+    end
+  endfunction
+
+  // An uncorrectable read of word address wa by command cmd that did not happen.
+  function void ue_undo(int cmd, longint wa);
+    for (int i = spm_ue_reads.size() - 1; i >= 0; i--)
+      if (spm_ue_reads[i].cmd == cmd && spm_ue_reads[i].waddr == wa) begin
+        longint ln = spm_ue_reads[i].ln;
+        spm_cw_err[ln] = spm_ue_reads[i].mask;
+        for (int j = 0; j < 8; j++) spm_pois[8*ln+j] = spm_ue_reads[i].pois;
+        spm_ue_reads.delete(i);
+      end
+  endfunction
+
+  // The expected bytes of record c rewritten (as write_record puts them).
+  function void rec_bytes(ri_exp_cpl_s c);
+    longint ca = cpl_base + 32 * (c.rec.desc_index & ((1 << ring_log2) - 1));
+    bit [CPL_BITS-1:0] rb = c.rec;
+    for (int i = 0; i < CPL_BYTES; i++) begin
+      if (!exp_wr.exists(ca + i)) continue;
+      exp_wr[ca+i] = rb[8*i+:8];
+      exp_dontcare.delete(ca + i);
+      if (i >= 20 && i < 24) exp_dontcare[ca+i] = 1;
+      if ((!c.check_detail || c.info_dc != 0 || c.addr_dc) && i >= 4 && i < 15)
+        exp_dontcare[ca+i] = 1;
+      if (!c.check_class && i == 3) exp_dontcare[ca+i] = 1;
+    end
+  endfunction
+
+  // IRQ_STATUS bits written 1 by software (write-one-to-clear).
+  function void irq_clear(bit [31:0] v);
+    if (v[IRQ_CMD_ERR]) elog.ev_cmd_err = 0;
+    if (v[IRQ_FATAL]) elog.ev_fatal = 0;
+    if (v[IRQ_CE]) elog.ev_ce = 0;
   endfunction
 
   // ERR_CLEAR.CE and CE_THRESH.
@@ -282,6 +625,8 @@ class ri_ref_model;
         if ($countones(spm_cw_err[ln]) == 1) ce = 1;
         else begin
           if (ue < 0) ue = s;
+          spm_ue_reads.push_back('{cmd: cur_cmd, ln: ln, mask: spm_cw_err[ln],
+                                   pois: spm_lane_pois(8 * ln), waddr: w * wby});
           for (int i = 0; i < 8; i++) spm_pois[8 * ln + i] = 1;
         end
         spm_cw_err.delete(ln);
@@ -293,11 +638,27 @@ class ri_ref_model;
     end
   endfunction
 
-  // The armed injection, applied to the first sub-word of a load row written at s0.
-  function void spm_inject_at(longint s0);
-    longint ln = s0 >> 3;
-    if (!spm_inj_armed) return;
+  function void inject_spm_off();
     spm_inj_armed = 0;
+    spm_inj_every = 0;
+  endfunction
+
+  // The armed injection, applied to the first sub-word of a load row written at s0 (with
+  // EVERY, to the first written sub-word of every word the row of n bytes writes: the DMA
+  // engine writes a word per scratchpad request).
+  function void spm_inject_at(longint s0, longint n = 1);
+    int wby = cfg.WORD_BITS / 8;
+    if (!spm_inj_armed) return;
+    if (!spm_inj_every) begin
+      spm_inject_ln(s0 >> 3);
+      spm_inj_armed = 0;
+      return;
+    end
+    for (longint w = s0 / wby; w <= (s0 + n - 1) / wby; w++)
+      spm_inject_ln(((w * wby > s0) ? w * wby : s0) >> 3);
+  endfunction
+
+  function void spm_inject_ln(longint ln);
     spm_cw_err[ln] = spm_inj_mask;
     // an uncorrectable sub-word is returned as stored
     if ($countones(spm_inj_mask) >= 2)
@@ -501,6 +862,18 @@ class ri_ref_model;
       end
       default: ;
     endcase
+    cmd_desc[cmd] = d;
+    // an armed shot on the descriptor-fetch return buffer (ID 23): data, the descriptor
+    // arrives poisoned and is rejected; control, fatal before the command runs
+    if (fifo_shot(ri_fifo_par::K_FETCH)) begin
+      cp_report(fifo_o.cls, fifo_o.src, 0, fifo_o.info, ~fifo_o.info_mask);
+      if (fifo_o.outcome == ri_fifo_par::O_FATAL) begin
+        fatal = 1;
+        n_cmds--;
+        return;
+      end
+      dpois = 1;
+    end
     ce_cls = ERR_NONE;
     ce_addr = 0;
     ce_info = 0;
@@ -582,6 +955,15 @@ class ri_ref_model;
     int rr = bus.match(1, AXI_ID_CPL, ca);
     bit [1:0] bresp = bus.wr_resp(rr, ca, CPL_BYTES);
     int ho = bus.hold_outcome(rr, 1);
+    if (fifo_shot(ri_fifo_par::K_AXI_WR)) begin
+      // the W-order FIFO entry of the record's burst fails: fatal, no further W beat
+      // leaves, so the record is not written and its burst stays outstanding
+      cp_report(fifo_o.cls, fifo_o.src, 0, fifo_o.info, ~fifo_o.info_mask);
+      fatal = 1;
+      axi_w_stuck = 1;
+      void'(exp_cpl.pop_back());
+      return;
+    end
     for (int i = 0; i < CPL_BYTES; i++) begin
       if (bresp != 0) begin
         // a write answered with an error is not applied: the record may be seen on the
@@ -638,6 +1020,8 @@ class ri_ref_model;
     int err_bst = -1;      // burst of the command's first load data error
     longint done = 0;      // bytes of the transfer before the current beat
     longint ab_at = -1;    // software abort point, -1 none
+    bit fpois = 0;         // a data-field FIFO error poisons lanes not predicted
+    bit pdc_g[int];        // groups of not-predicted poison the store reads
     op.from_bits(d);
     if (!op.check(d, cfg.SPM_BYTES)) begin
       desc_reject(op.chk_code, op.chk_word, r, c);
@@ -646,6 +1030,13 @@ class ri_ref_model;
     if (sw_abort_at.exists(r.desc_index)) begin
       ab_at = sw_abort_at[r.desc_index];
       sw_abort_at.delete(r.desc_index);
+    end
+    // an armed FIFO shot on a storage of the transfer: its first write is the task's
+    // first (store: its first W burst is also the next AXI write burst)
+    if (fifo_shot((op.dir == 0) ? ri_fifo_par::K_LOAD : ri_fifo_par::K_STORE)) fpois = fifo_cmd_err();
+    else if (op.dir == 1 && fifo_shot(ri_fifo_par::K_AXI_WR)) begin
+      void'(fifo_cmd_err());
+      axi_w_stuck = 1;
     end
     for (int pl = 0; pl < op.planes; pl++) begin
       for (int rw = 0; rw < op.rows; rw++) begin
@@ -664,6 +1055,11 @@ class ri_ref_model;
             longint unsigned e = e0 + b;
             put_ext(e, spm[s0 + b], elp.exists(e >> 3), cmd);
             if (spm_vx.exists(s0 + b)) exp_dontcare[e] = 1;
+            if (fpois) exp_pois_dc[e] = 1;
+            if (spm_pdc.num() != 0 && spm_pdc.exists((s0 + b) >> 3)) begin
+              exp_pois_dc[e] = 1;
+              pdc_g[spm_pdc[(s0 + b) >> 3]] = 1;
+            end
           end
           store_bursts(e0, op.row_bytes, ab_at, done);
         end
@@ -676,6 +1072,24 @@ class ri_ref_model;
       else outputs_maybe(cmd);
       return;
     end
+    if (op.dir == 0 && fpois) pdc_mark(op.spm_addr, op.spm_addr + op.row_bytes, cmd, 0);
+    if (op.dir == 0 && op.planes * op.rows != 1 && fpois)
+      ri_log::error("stimulus error: a FIFO data error in a load of several rows is not predicted");
+    if (op.dir == 1 && pdc_g.num() != 0) begin
+      // lanes whose poison is not predicted: the status is known only when the store reads
+      // every lane of a group with at least one poisoned lane
+      bit whole = 0;
+      foreach (pdc_g[g]) begin
+        bit all = pdc_sure.exists(g);
+        foreach (spm_pdc[ln]) if (spm_pdc[ln] == g && !store_reads(op, ln)) all = 0;
+        if (all) whole = 1;
+      end
+      c.pc_dc = 1;
+      if (!whole && npois == 0 && ce_cls == ERR_NONE)
+        ri_log::error("stimulus error: a store of lanes whose poison is not predicted");
+      npois += whole ? 1 : 0;
+    end
+    if (fpois) c.pc_dc = 1;
     r.poison_count = npois;
     if (npois != 0 || ce_cls != ERR_NONE) begin
       r.status = CPL_POISONED;
@@ -723,6 +1137,7 @@ class ri_ref_model;
           spm[sa] = ext.rd(e);
           spm_pois[sa] = p;
           spm_def[sa] = 1;
+          if (spm_pdc.num() != 0) spm_pdc.delete(sa >> 3);
           if (spm_vx.num() != 0) spm_vx.delete(sa);
           if (p) newp[sa >> 3] = 1;
         end
@@ -742,7 +1157,7 @@ class ri_ref_model;
     end
     lane_write_end(s0, s0 + nbytes, old_l);
     spm_write_lanes(s0, s0 + nbytes, SPM_P_DMA_WR);
-    spm_inject_at(s0);
+    spm_inject_at(s0, nbytes);
     npois += newp.num();
   endfunction
 
@@ -762,6 +1177,9 @@ class ri_ref_model;
           cmd_err(ERR_SPM_UE, SRC_SPM, (8 * ln) / wby * wby,
                   (32'(port) << 16) | 32'((8 * ln % wby) / 8), bus.pol(ERR_SPM_UE), 32'hFF00);
         end
+      end else begin
+        spm_cw_hist[ln] = spm_cw_err[ln];
+        spm_cw_hist_cmd[ln] = cur_cmd;
       end
       spm_cw_err.delete(ln);
     end
@@ -842,6 +1260,16 @@ class ri_ref_model;
       end
   endfunction
 
+  // Whether DMA store op reads scratchpad lane ln.
+  function bit store_reads(ri_dma_op op, longint ln);
+    for (int pl = 0; pl < op.planes; pl++)
+      for (int rw = 0; rw < op.rows; rw++) begin
+        longint s0 = op.spm_addr + pl * op.spm_plane_stride + rw * op.spm_row_stride;
+        if (8 * ln + 8 > s0 && 8 * ln < s0 + op.row_bytes) return 1;
+      end
+    return 0;
+  endfunction
+
   // The external bytes command cmd writes (not its record) may or may not be written; a
   // byte it does write must have the model's value and poison.
   function void outputs_maybe(int cmd);
@@ -898,6 +1326,9 @@ class ri_ref_model;
 
   // Element of e bytes (1 or 2, little-endian) at a with the poison of its lanes.
   function void rd_elem(longint a, int e, output bit [15:0] v, output bit p);
+    if (spm_pdc.num() != 0 && (spm_pdc.exists(a >> 3) || spm_pdc.exists((a + e - 1) >> 3)))
+      ri_log::error($sformatf("stimulus error: compute read of lane %0h, poison not predicted",
+                              a));
     v = {8'h0, spm[a]};
     p = spm_lane_pois(a);
     if (e == 2) begin
@@ -941,6 +1372,7 @@ class ri_ref_model;
     int bl_nbst = 0;
     int bl_err_bst = -1;
     longint bl_done = 0;
+    bit fpois = 0;
     l.from_bits(d);
     last_layer = l;
     st_bands = 0;
@@ -956,6 +1388,14 @@ class ri_ref_model;
       sw_abort_at.delete(r.desc_index);
       sw_abort_now();
     end
+    // an armed FIFO shot on a compute storage: taken by the command's first write of it
+    if (l.ext_io)
+      fifo_unpredicted(ri_fifo_par::writes(fifo_inj_id, ri_fifo_par::K_LOAD) ||
+                       ri_fifo_par::writes(fifo_inj_id, ri_fifo_par::K_STORE) ||
+                       ri_fifo_par::writes(fifo_inj_id, ri_fifo_par::K_AXI_WR),
+                       "the band transfers of a compute command");
+    if (fifo_shot(ri_fifo_par::K_COMPUTE, l.residual_en, l.act == ACT_PWL, l.wt_int4))
+      fpois = fifo_cmd_err();
     cur_groups = 0;
     cmd_groups[cmd] = 0;
     // a K-slice is WIN_CH bytes per pixel: WIN_CH/4 INT8 or WIN_CH/8 BF16 tile columns,
@@ -1148,6 +1588,21 @@ class ri_ref_model;
       return;
     end
     post_end(pcount, ce_cls, r, c);
+    if (fpois) begin
+      // which outputs the data-field error poisons is not predicted; one at least
+      if (l.ext_io) ri_log::error("stimulus error: FIFO data error in band streaming");
+      else mark_out_pdc(l, cmd);
+      c.pc_dc = 1;
+    end
+  endfunction
+
+  // The output lanes of resident command l: poison not predicted, at least one poisoned.
+  function void mark_out_pdc(ri_layer l, int cmd);
+    for (int p = 0; p < l.pixels(); p++) begin
+      longint oa = l.out_base + longint'(p / l.out_w) * l.out_row_pitch +
+                   longint'(p % l.out_w) * l.out_pix_pitch;
+      pdc_mark(oa, oa + l.out_c * l.eout(), cmd, 1);
+    end
   endfunction
 
   // Band streaming, load of band n (dataflow chapter, Band streaming): input rows r0 ..
@@ -1373,6 +1828,8 @@ class ri_ref_model;
       desc_reject(l.dchk_code, l.dchk_word, r, c);
       return;
     end
+    fifo_unpredicted(ri_fifo_par::writes(fifo_inj_id, ri_fifo_par::K_COMPUTE, 1, 1, 1),
+                     "a pool command");
     np = l.pixels();
     st_bclass.delete();
     st_bf_adj = 0;
@@ -1576,6 +2033,7 @@ class ri_ref_model;
             spm[oa + i] = y[8*i +: 8];
             spm_pois[oa + i] = yp;
             spm_def[oa + i] = 1;
+            if (spm_pdc.num() != 0) spm_pdc.delete((oa + i) >> 3);
             if (m * np + p == acc_x_idx) spm_vx[oa + i] = 1;
             else if (spm_vx.num() != 0) spm_vx.delete(oa + i);
             if (yp) lane_p[(oa + i) >> 3] = 1;

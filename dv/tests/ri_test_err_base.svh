@@ -1,13 +1,15 @@
 // ri_test_err_base: common helpers of the error-path tests. The reference model predicts
 // the records, error reports, first-error capture (check_log) and interrupt events
 // (check_irq_status) of the descriptor and format checks, read and write responses,
-// RPOISON, ERR_POLICY, withheld responses against the watchdog and drain limits, and
-// software aborts (env.model.sw_abort before the doorbell); the tests hand it the
-// registers through set_policy, set_limits and clear_first. Where the outcome depends
-// on stimulus the model does not see (internal FIFO and memory injection, planted
-// words) a test sets the expected record from the errors chapter with set_rec(), marks
-// the outputs of an aborted command as undefined (outputs_maybe, spm_undef) and checks
-// the error log itself. Each checked error is sampled into the error coverage.
+// RPOISON, ERR_POLICY, withheld responses against the watchdog and drain limits, software
+// aborts (env.model.sw_abort before the doorbell), scratchpad and accumulator injection
+// (plant, env.model.inject_spm/inject_acc), internal FIFO parity injection
+// (arm_fifo: env.model.inject_fifo), descriptor-queue parity (env.model.inject_dq), the
+// scrubber (env.model.scrub_read, from the probe's scrubber grants) and the order of
+// reports that meet in one cycle (env.model.observed_reports, from the probe's report
+// cycles); the tests hand it the registers through set_policy, set_limits, clear_first
+// and irq_clear. Where a test still sets an expected record from the errors chapter
+// (set_rec) it says why. Each checked error is sampled into the error coverage.
 class ri_test_err_base extends ri_test_base;
   localparam int unsigned INJ_TGT_SPM = 1;
   localparam int unsigned INJ_TGT_ACC = 2;
@@ -96,6 +98,67 @@ class ri_test_err_base extends ri_test_base;
                               info, info_mask));
     env.ecov.sample_err(int'(f0[11:8]), int'(f0[15:12]), policy, -1);
   endtask
+
+  // IRQ_STATUS bits cleared (write one to clear), in the block and the model.
+  task irq_clear(bit [31:0] v);
+    env.apb.wr(REG_IRQ_STATUS, v);
+    env.model.irq_clear(v);
+  endtask
+
+  // Arms a single-shot INJ_FIFO injection on storage id (field bit ctrl) in the block and
+  // the model; ARM is cleared first (the register file refuses a mask write while armed).
+  task arm_fifo(int id, bit ctrl);
+    env.apb.wr(REG_INJ_CTRL, 32'(INJ_TGT_FIFO));
+    env.model.inject_fifo_off();
+    arm(INJ_TGT_FIFO, 73'(id) | (73'(ctrl) << INJ_FIFO_CTRL_BIT));
+    env.model.inject_fifo(id, ctrl);
+  endtask
+
+  // INJ_CTRL.ARM against the model: a shot the model applied is cleared by the block, one
+  // whose storage no command wrote is still armed.
+  task check_armed(string what);
+    bit [31:0] v;
+    rd(REG_INJ_CTRL, v);
+    if (v[INJ_ARM] != env.model.fifo_inj_armed)
+      ri_log::error($sformatf("%s: INJ_CTRL %08h, model expects ARM %0d", what, v,
+                              env.model.fifo_inj_armed));
+  endtask
+
+  // Records whose poison count the model does not predict (a data-field FIFO error:
+  // which lanes it poisons is a cycle-level event) are judged by the scoreboard without
+  // it; bytes whose poison the model does not predict are compared here by value
+  // (returns the number of such bytes stored with WPOISON) and left out of the
+  // scoreboard's image check.
+  function int pois_dc_check(string what);
+    int npois = 0;
+    int nbad = 0;
+    foreach (env.model.exp_cpl[k]) if (env.model.exp_cpl[k].pc_dc)
+      env.sb.pc_loose[env.model.exp_cpl[k].cmd] = 1;
+    foreach (env.mon.wr_log[i]) begin
+      ri_axi_wr_txn t = env.mon.wr_log[i];
+      foreach (t.bytes[a]) begin
+        if (!env.model.exp_pois_dc.exists(a)) continue;
+        if (!env.model.exp_wr.exists(a) || t.bytes[a] != env.model.exp_wr[a]) nbad++;
+        if (t.pois[a]) npois++;
+      end
+    end
+    foreach (env.model.exp_pois_dc[a]) env.model.exp_dontcare[a] = 1;
+    ri_log::info($sformatf("%s: %0d bytes of unpredicted poison: %0d stored poisoned, %0d %s",
+                           what, env.model.exp_pois_dc.num(), npois, nbad, "values wrong"));
+    if (nbad != 0)
+      ri_log::error($sformatf("%s: %0d stored bytes differ from the model", what, nbad));
+    return npois;
+  endfunction
+
+  // Checks the written record of ring index idx against the model's expectation (status,
+  // class when predicted, detail and address under the model's don't-care bits).
+  function void check_model_rec(string what, int idx);
+    ri_exp_cpl_s e = env.model.exp_cpl[rec_k(idx)];
+    check_rec(what, idx, int'(e.rec.status),
+              e.check_class ? int'(e.rec.err_class) : -1, e.check_detail && !e.addr_dc,
+              {e.rec.err_addr_hi, e.rec.err_addr_lo}, e.check_detail ? ~e.info_dc : 0,
+              e.rec.err_info);
+  endfunction
 
   // ---------------------------------------------------------------- expectations
   // Index in the model's expected records of the latest record for ring index idx.
@@ -189,8 +252,8 @@ class ri_test_err_base extends ri_test_base;
     return 1;
   endfunction
 
-  // Checks the written record of ring index idx against status and class (and the
-  // address when chk_addr, detail bits under info_mask) and samples the coverage.
+  // Checks the written record of ring index idx against status and class (cls < 0: any;
+  // and the address when chk_addr, detail bits under info_mask) and samples the coverage.
   function void check_rec(string what, int idx, int status, int cls, bit chk_addr = 0,
                           longint addr = 0, bit [31:0] info_mask = 0, bit [31:0] info = 0);
     cpl_rec_t r;
@@ -202,7 +265,7 @@ class ri_test_err_base extends ri_test_base;
     ri_log::info($sformatf("%s: record %0d status %0d class %0d info %08h addr %02h%08h",
                            what, idx, r.status, r.err_class, r.err_info, r.err_addr_hi,
                            r.err_addr_lo));
-    if (int'(r.status) != status || int'(r.err_class) != cls)
+    if (int'(r.status) != status || (cls >= 0 && int'(r.err_class) != cls))
       ri_log::error($sformatf("%s: record %0d status %0d class %0d, expected %0d %0d", what, idx,
                               r.status, r.err_class, status, cls));
     if (chk_addr && {r.err_addr_hi, r.err_addr_lo} != 40'(addr))

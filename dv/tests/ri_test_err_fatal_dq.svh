@@ -4,11 +4,16 @@
 // queue with it: its head check reports DQ_PARITY. The errors chapter (Fatal errors): the
 // command processor stops issuing (no fetch, no DMA burst, no record), the executing load
 // gets no record and RING_CONS stops, responses are still taken, STATUS.FATAL,
-// IRQ_STATUS.FATAL and o_irq_fatal are set. Checked: the DQ_PARITY report from the
-// command processor and the first-error capture; no AR or AW accepted later than
-// STOP_CYC cycles after the report (the test's allowance for the requests already
-// registered); the race happened (the load still had bursts to issue at the report); no
-// record of the load or the store; no transaction outstanding at the end.
+// IRQ_STATUS.FATAL and o_irq_fatal are set. The model is told that the injection landed
+// on a descriptor fetched while the load executed (inject_dq with the load's ring index,
+// as STATUS showed it) and predicts the rest: the DQ_PARITY report, the load's record
+// taken back, nothing executed after it. Checked: the DQ_PARITY report from the command
+// processor (probe) and the first-error capture, STATUS.FATAL, IRQ_STATUS and
+// o_irq_fatal against the model; no AR or AW accepted later than STOP_CYC cycles after the
+// report (the test's allowance for the requests already registered); the race happened
+// (the load still had bursts to issue at the report); RING_CONS at the model's consumer
+// index, no record of the load or the store (scoreboard); no transaction outstanding at
+// the end.
 class ri_test_err_fatal_dq extends ri_test_err_base;
   localparam int STOP_CYC = 16;
 
@@ -44,8 +49,9 @@ class ri_test_err_fatal_dq extends ri_test_err_base;
     t_load = env.cycle();
     submit(0);
     wait_exec(tag_next - 1);
-    // the next descriptor enters the queue with one flipped bit
+    // the next descriptor enters the queue with one flipped bit, while the load executes
     arm(INJ_TGT_DQ, 73'(1) << 40);
+    env.model.inject_dq(idx);
     void'(store_from(rb, 4 * WBY));
     submit();
     // the fatal report
@@ -64,11 +70,10 @@ class ri_test_err_fatal_dq extends ri_test_err_base;
     check_applied("descriptor queue injection");
     rd(REG_STATUS, v);
     if (!v[2]) ri_log::error($sformatf("STATUS %08h: FATAL not set", v));
-    rd(REG_IRQ_STATUS, v);
-    if (!v[IRQ_FATAL]) ri_log::error($sformatf("IRQ_STATUS %08h without FATAL", v));
+    check_irq_status("descriptor queue parity");
     repeat (10) @(posedge env.axi_vif.clk);
     if (!env.irqm.level(2)) ri_log::error("o_irq_fatal not high after the fatal error");
-    check_first("descriptor queue parity", ERR_DQ_PARITY, SRC_CP);
+    check_log("descriptor queue parity");
     // nothing is issued after the fatal error; the load's remaining bursts are dropped
     repeat (bursts * 200 / CFG.AXI_MAX_RD + 2000) @(posedge env.axi_vif.clk);
     foreach (env.mon.ar_log_t[i]) begin
@@ -87,10 +92,9 @@ class ri_test_err_fatal_dq extends ri_test_err_base;
       ri_log::error($sformatf("%0d AR/AW accepted more than %0d cycles after the fatal error",
                               n_late, STOP_CYC));
     rd(REG_RING_CONS, v);
-    if (v[15:0] != 16'(idx))
-      ri_log::error($sformatf("RING_CONS %0d after the fatal error, expected %0d", v[15:0], idx));
-    no_records_from(idx);
-    spm_undef(ra, n);
-    env.sb.expect_fatal = 1;
+    if (v[15:0] != env.model.cons[15:0])
+      ri_log::error($sformatf("RING_CONS %0d after the fatal error, model expects %0d", v[15:0],
+                              env.model.cons));
+    env.sb.expect_fatal = env.model.fatal;
   endtask
 endclass

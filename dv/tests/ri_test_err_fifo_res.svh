@@ -4,12 +4,17 @@
 // group, one channel group; its parameter records fit the four-word response FIFO) with
 // a deep reduction (3 x 3 kernel over many input channels); STARVE_LIMIT is 2. The shot is
 // armed ARM_DELAY cycles after the command is seen executing; the residual buffers are
-// written only when the job's residual words arrive, after its last K-slice. The errors
-// chapter: FIFO_DATA is a data error; under the default policy the layer completes
-// POISONED with class FIFO_DATA (source VPP) and the residual element is poisoned (that
-// output element). Checked: the shot was applied (INJ_CTRL.ARM cleared), the record, the
-// first-error capture, the stored output values exact (model), and at least one output
-// lane stored with WPOISON.
+// written only when the job's residual words arrive, after its last K-slice, so the shot
+// lands in the layer's residual words (checked: INJ_CTRL.ARM cleared) and the model is
+// told so (inject_fifo before the doorbell). The model predicts from the errors chapter:
+// FIFO_DATA is a data error; under the default policy the layer completes POISONED with
+// class FIFO_DATA (source VPP), the error log holds that one report, and the residual
+// element is poisoned. Which element is a cycle-level event (the residual word the shot
+// lands in), so the model leaves the poison of the layer's outputs and the poison counts
+// of the layer and of the store of its outputs open, with at least one output lane
+// poisoned, which makes the store POISONED. Checked: the shot was applied, both records,
+// the first-error capture, IRQ_STATUS, the stored output values exact (model), and at
+// least one output lane stored with WPOISON.
 class ri_test_err_fifo_res extends ri_test_err_base;
   localparam int ARM_DELAY = 400;  // core cycles from the command's dispatch to the arming
 
@@ -21,10 +26,7 @@ class ri_test_err_fifo_res extends ri_test_err_base;
     ri_layer l = new();
     bit [DESC_BITS-1:0] cmp;
     int idx;
-    int k;
-    int npois = 0;
-    int nbad = 0;
-    longint ea;
+    int npois;
     int out_n;
     l.mode = MODE_CONV;
     l.dtype = DT_INT8;
@@ -56,35 +58,21 @@ class ri_test_err_fifo_res extends ri_test_err_base;
     clear_first();
     idx = next_idx();
     add(cmp);
-    ea = store_from(l.out_base, out_n);
+    void'(store_from(l.out_base, out_n));
+    env.model.inject_fifo(FID_VPP_RES, 0);
     submit();
-    k = rec_k(idx);
-    set_rec(k, CPL_POISONED, ERR_FIFO_DATA);
-    env.sb.pc_loose[env.model.exp_cpl[k].cmd] = 1;
-    begin
-      int ks = rec_k(idx + 1);
-      set_rec(ks, CPL_POISONED, ERR_NONE);
-      env.sb.pc_loose[env.model.exp_cpl[ks].cmd] = 1;
-    end
-    for (int i = 0; i < out_n; i++) env.model.exp_dontcare[ea+i] = 1;
     wait_exec(l.tag);
     repeat (ARM_DELAY) @(posedge env.axi_vif.clk);
     arm(INJ_TGT_FIFO, 73'(FID_VPP_RES));
     wait_done();
     check_applied("FIFO 17 during the residual layer");
-    check_rec("FIFO 17 data parity", idx, CPL_POISONED, ERR_FIFO_DATA);
-    check_first("FIFO 17 data parity", ERR_FIFO_DATA, SRC_VPP);
+    check_armed("FIFO 17 during the residual layer");
+    check_model_rec("FIFO 17 data parity", idx);
+    check_model_rec("store of the outputs", idx + 1);
+    check_log("FIFO 17 data parity");
+    check_irq_status("FIFO 17 data parity");
     // outputs: values exact, some lanes poisoned
-    foreach (env.mon.wr_log[i]) begin
-      ri_axi_wr_txn t = env.mon.wr_log[i];
-      foreach (t.bytes[a]) begin
-        if (a < ea || a >= ea + out_n) continue;
-        if (t.bytes[a] != env.model.exp_wr[a]) nbad++;
-        if (t.pois[a]) npois++;
-      end
-    end
-    ri_log::info($sformatf("stored outputs: %0d bytes poisoned, %0d wrong", npois, nbad));
-    if (nbad != 0) ri_log::error($sformatf("%0d stored output bytes differ from the model", nbad));
+    npois = pois_dc_check("stored outputs");
     if (npois == 0) ri_log::error("no output lane stored with WPOISON after the injection");
   endtask
 endclass

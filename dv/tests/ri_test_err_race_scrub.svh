@@ -6,12 +6,15 @@
 // about a word per cycle, so the load catches up with the scrubber inside R. The probe
 // logs the scrubber's read grants and the DMA write grants with their word addresses;
 // the race happened when DMA wrote a word 1..3 cycles after the scrubber's read of it was
-// granted (the read is being corrected; its write-back is not yet written). Outcome
-// (scratchpad chapter, drop rule): the DMA data stays: a store of R returns exactly the
-// load's data, unpoisoned (model); CE_SPM counts the scrubber's corrections; no error is
-// captured. Up to six attempts with different distances; the test fails if the race
-// never happened. Every word the scrubber reads during the test was written before, so
-// it meets no undefined word.
+// granted (the read is being corrected; its write-back is not yet written). The model is
+// told of the injection (inject_spm with EVERY) and of every scrubber read the probe
+// logged, each with whether it was granted before the load's write of its word
+// (scrub_read); it predicts the outcome (scratchpad chapter, drop rule): the DMA data
+// stays: a store of R returns exactly the load's data, unpoisoned; CE_SPM counts the
+// scrubber's corrections (checked against the model after every attempt); no error is
+// captured (checked against the model). Up to six attempts with different distances; the
+// test fails if the race never happened. Every word the scrubber reads during the test
+// was written before, so it meets no undefined word (the model flags such a read).
 class ri_test_err_race_scrub extends ri_test_err_base;
   localparam int NW = 512;
 
@@ -31,6 +34,7 @@ class ri_test_err_race_scrub extends ri_test_err_base;
     env.apb.wr(REG_SCRUB_CTRL, 0);
     repeat (10) @(posedge env.axi_vif.clk);
     env.prb.log_dense = 0;
+    for (int i = n0; i < env.prb.scrub.size(); i++) env.model.scrub_read(env.prb.scrub[i].addr);
     if (env.prb.scrub.size() == n0) begin
       ri_log::error("scrubber made no read within 5000 cycles of being enabled");
       s = 0;
@@ -55,6 +59,10 @@ class ri_test_err_race_scrub extends ri_test_err_base;
       int nsr = 0;
       longint t0;
       int first_wr[int];
+      int n1;
+      int idx;
+      int ld_cmd;
+      int n_sr;
       scrub_pos(s);
       if (s + 64 + NW > def_n / WBY) begin
         if (def_n / WBY < words) begin
@@ -62,6 +70,7 @@ class ri_test_err_race_scrub extends ri_test_err_base;
           break;
         end
         // wrap the scrubber to the start of the scratchpad
+        n1 = env.prb.scrub.size();
         env.prb.log_dense = 1;
         env.apb.wr(REG_SCRUB_CTRL, 1);
         for (int i = 0; i < 4 * words && env.prb.scrub[$].addr > 8; i++)
@@ -69,6 +78,8 @@ class ri_test_err_race_scrub extends ri_test_err_base;
         env.apb.wr(REG_SCRUB_CTRL, 0);
         repeat (10) @(posedge env.axi_vif.clk);
         env.prb.log_dense = 0;
+        for (int i = n1; i < env.prb.scrub.size(); i++)
+          env.model.scrub_read(env.prb.scrub[i].addr);
         s = env.prb.scrub[$].addr + 1;
       end
       r0 = s + 16 + 8 * att;
@@ -76,12 +87,16 @@ class ri_test_err_race_scrub extends ri_test_err_base;
                              r0, r0 + NW - 1));
       // plant a single-bit error in every word of R
       arm(INJ_TGT_SPM, 73'(1) << 9, 1);
+      env.model.inject_spm(73'(1) << 9, 1);
       void'(load_to(r0 * WBY, NW * WBY));
       submit();
       wait_done();
       env.apb.wr(REG_INJ_CTRL, 0);
+      env.model.inject_spm_off();
       env.apb.wr(REG_ERR_CLEAR, 32'h2);
+      env.model.clear_ce();
       // the race: the scrubber at half a word per cycle, the load behind it
+      idx = next_idx();
       void'(load_to(r0 * WBY, NW * WBY));
       t0 = env.cycle();
       env.prb.log_dense = 1;
@@ -95,6 +110,18 @@ class ri_test_err_race_scrub extends ri_test_err_base;
       foreach (env.prb.dma_wr[i])
         if (env.prb.dma_wr[i].t >= t0 && !first_wr.exists(env.prb.dma_wr[i].addr))
           first_wr[env.prb.dma_wr[i].addr] = i;
+      // every scrubber read of the attempt to the model, with whether it came before the
+      // load's write of its word
+      ld_cmd = env.model.exp_cpl[rec_k(idx)].cmd;
+      n_sr = 0;
+      foreach (env.prb.scrub[i]) begin
+        longint ts = env.prb.scrub[i].t;
+        int w = env.prb.scrub[i].addr;
+        if (ts < t0) continue;
+        n_sr++;
+        env.model.scrub_read(w, (first_wr.exists(w) && env.prb.dma_wr[first_wr[w]].t > ts) ?
+                             ld_cmd : -1);
+      end
       foreach (env.prb.scrub[i]) begin
         longint ts = env.prb.scrub[i].t;
         int w = env.prb.scrub[i].addr;
@@ -111,10 +138,11 @@ class ri_test_err_race_scrub extends ri_test_err_base;
         end
       end
       rd(REG_CE_SPM, v);
-      ri_log::info($sformatf("attempt %0d: %0d scrubber reads before the DMA write, CE_SPM %0d",
-                             att, nsr, v));
-      if (nsr > 0 && v == 0)
-        ri_log::error("scrubber read planted words but CE_SPM counted no correction");
+      ri_log::info($sformatf("attempt %0d: %0d scrubber reads, %0d before the DMA write, %s %0d",
+                             att, n_sr, nsr, "CE_SPM", v));
+      if (v != 32'(env.model.ce_spm))
+        ri_log::error($sformatf("attempt %0d: CE_SPM %0d, model expects %0d", att, v,
+                                env.model.ce_spm));
     end
     if (!hit)
       ri_log::error("race not provoked: no DMA write 1..3 cycles after a scrubber read of it");
@@ -122,7 +150,7 @@ class ri_test_err_race_scrub extends ri_test_err_base;
     void'(store_from(r0 * WBY, NW * WBY));
     submit();
     wait_done();
-    rd(REG_ERR_FIRST0, v);
-    if (v[0]) ri_log::error($sformatf("ERR_FIRST0 %08h: no error expected", v));
+    check_log("scrubber race");
+    check_irq_status("scrubber race");
   endtask
 endclass

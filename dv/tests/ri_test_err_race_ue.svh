@@ -5,11 +5,15 @@
 // word K; the DMA engine reports WR_BUS when the B arrives. With an ideal bus the two
 // report cycles are fixed functions of K and the write latency, so the test measures the
 // distance (probe of the two units' error outputs) and moves K until both reports are on
-// the error outputs in the same cycle. Outcome (errors chapter, races): the command
-// aborts once (one flush, one DMA-abort rise), its record names the error that comes
-// first by precedence (same cycle: the DMA report, lower index; UE first: SPM_UE), and a
-// later read of the word returns it poisoned without a new report. The test fails if
-// the alignment is never reached.
+// the error outputs in the same cycle. Which report comes first is a cycle-level event:
+// the test hands the model the reports the probe saw, with their cycles and ERRI_*
+// indices (observed_reports), and the model decides by the errors chapter's precedence
+// (same cycle: the DMA report, lower index; UE first: SPM_UE) and predicts the rest: a
+// report not seen because the abort stopped the read leaves the word as planted.
+// Checked every trial: one flush and one DMA-abort rise, the record and the first-error
+// capture (class, source, address, detail, MULTI, tag) against the model; at the end a
+// later read of the word returns it poisoned without a new report (scoreboard and
+// capture against the model). The test fails if the alignment is never reached.
 class ri_test_err_race_ue extends ri_test_err_base;
   localparam int NW = 64;
   localparam int TRIALS = 14;
@@ -40,8 +44,8 @@ class ri_test_err_race_ue extends ri_test_err_base;
       int off;
       int nfl;
       int nab;
-      int cls;
       ri_probe_mon::err_s ev[$];
+      clear_first();
       plant(ra + kw * WBY, 73'h3);
       t0 = env.cycle();
       idx = next_idx();
@@ -67,12 +71,23 @@ class ri_test_err_race_ue extends ri_test_err_base;
       if (nfl != 1 || nab != 1)
         ri_log::error($sformatf("trial %0d: %0d flush pulses and %0d DMA-abort rises, expected 1",
                                 trial, nfl, nab));
-      // which report comes first is a matter of timing the model does not see: the record
-      // is set from the probe's report cycles
-      cls = (tu >= 0 && off < 0) ? ERR_SPM_UE : ERR_WR_BUS;
-      set_rec(rec_k(idx), CPL_ABORTED, cls);
-      outputs_maybe(env.model.exp_cpl[rec_k(idx)].cmd);
-      check_rec($sformatf("race trial %0d", trial), idx, CPL_ABORTED, cls);
+      // which report comes first is a cycle-level event: the model takes the probe's
+      // reports (cycle and unit index of each) and applies the chapter's precedence
+      begin
+        int     oc[$];
+        int     oi[$];
+        longint ot[$];
+        foreach (ev[i]) begin
+          oc.push_back(ev[i].cls);
+          oi.push_back(ev[i].idx);
+          ot.push_back(ev[i].t);
+        end
+        env.model.observed_reports(idx, oc, oi, ot);
+      end
+      check_model_rec($sformatf("race trial %0d", trial), idx);
+      check_log($sformatf("race trial %0d", trial));
+      if (env.model.exp_cpl[rec_k(idx)].rec.status != CPL_ABORTED)
+        ri_log::error($sformatf("trial %0d: the model does not abort the store", trial));
       if (tu >= 0) env.ecov.sample_race(ri_err_cov::RACE_UE_ABORT, off);
       if (off == 0) begin
         hit = 1;
@@ -108,11 +123,7 @@ class ri_test_err_race_ue extends ri_test_err_base;
       ea = store_from(ra + hit_k * WBY, WBY);
       submit();
       wait_done();
-      begin
-        bit [31:0] v;
-        rd(REG_ERR_FIRST0, v);
-        if (v[0]) ri_log::error($sformatf("ERR_FIRST0 %08h: the poisoned word reported again", v));
-      end
+      check_log("later read of the poisoned word");
     end
   endtask
 endclass
