@@ -265,21 +265,65 @@ it:
   corrects one bit (CE_SPM, IRQ_STATUS.CE from ``CE_THRESH``) or reports two as SPM_UE
   (word address, sub-word) and returns the sub-word poisoned, written back poisoned; a
   partial write of it is read-modify-written (counted, or reported and left poisoned).
+  With ``every`` (INJ_CTRL.EVERY) the first written sub-word of every word a load
+  writes is stored so until ``inject_spm_off``;
+* internal FIFO parity injection (``inject_fifo(id, ctrl)``, INJ_CTRL target 4, armed
+  while the block is idle, before the doorbell): the errors chapter's table is in
+  ``ri_fifo_par`` (``outcome``: the field really flipped, the report's class, source and
+  detail, the outcome under the policy in force; ``writes``: which command kind writes
+  the storage). The first command of the model's order that writes the storage takes
+  the shot: a resident compute command (IDs 0..14, 16, 18, 20; 17 with a residual, 19
+  with the activation table, 29 with INT4 weights), a store (22, 24, 26, 27; 25 also a
+  load), a load (21), the next descriptor fetch (23) or the next AXI write burst (28: a
+  store's first burst or a completion record). The model predicts the report (address
+  0), the command's abort, POISONED completion, rejected descriptor (ID 23 data:
+  ABORTED, RPOISON, tag 0, with the DMA report first and MULTI) or the fatal stop
+  (CTRL_PAR: no record from that command on, RING_CONS stops; ID 28 leaves its burst
+  outstanding), with the records, error log and interrupt events that follow, and
+  whether the shot is still armed (``fifo_inj_armed``: ID 15 with no uncorrectable
+  accumulator word). Which lanes a data-field error poisons depends on the entry the shot
+  lands in, a cycle-level event: the model leaves the poison of the lanes that command
+  writes (and the poison count of its record, ``pc_dc``) open, with at least one
+  poisoned output lane of a compute command; a store that reads all of those lanes is
+  POISONED with its poison count and the bytes' WPOISON open (``exp_pois_dc``: the test
+  compares those bytes by value). A pool command, the DMA storages of band streaming,
+  a load of several rows with a data error, a compute read of such a lane and ID 15 with
+  an accumulator report are stimulus errors;
+* descriptor-queue parity (``inject_dq(idx)``, INJ_CTRL target 3): the test hands the
+  model the observed event, that the flipped descriptor was fetched while ring index
+  ``idx`` executed (STATUS); the model reports DQ_PARITY (source CP, the tag of ``idx``)
+  and stops: ``idx`` and every later command get no record (their external bytes may be
+  written, their scratchpad bytes are undefined), RING_CONS stays at ``idx``, FATAL;
+* the scrubber (``scrub_read(w, before_cmd)``): the test hands the model every scrubber
+  grant the probe logged (word address, in grant order), and for a grant that came
+  before a command's write of the word that command (the probe's DMA write grants). One
+  flipped bit is counted in CE_SPM and written back, two are reported (SPM_UE, source
+  SCRUB, requester 8, the sub-word) to the error log only and the sub-word is written
+  back poisoned; a read granted before a write met the error that write removed, and its
+  write-back is dropped (drop rule). Scrubber reports change no record; their order
+  against reports of commands running meanwhile is open, and so is the tag at capture.
+  A scrubber read of an undefined word is a stimulus error;
+* the order of reports that meet (``observed_reports(idx, class, index, cycle)``): which
+  of two reports of one command reaches the command processor first is a cycle-level
+  event; the test hands the model the probe's reports with their cycles and ``ERRI_*``
+  indices, and the model applies the chapter's precedence (first by cycle, then the
+  lowest index) to the record's first error and the error log's order. A predicted
+  uncorrectable read not seen (the abort stopped the read) leaves the word as planted; any
+  other difference between the predicted and the observed reports is an error.
 
 The outputs of an aborted command are undefined (its scratchpad bytes unknown, its
 external bytes may be written with any value or not at all); its statistics are not
 predicted. A report is kept as certain and in place, certain only, or possible (bursts
 already issued when a command aborts, bursts of the two load IDs whose order is not
-fixed, a descriptor fetch running ahead of earlier commands); the capture is checked only
-where the first report and MULTI are determined. Not predicted: internal-FIFO injection
-(for it the chapter's table is in the model, ``ri_fifo_par::outcome``: for an ID and the
-field bit it gives the field really flipped, the report's class, source and detail, the
-command that first writes the storage and the outcome under the policy in force;
-``err_fifo_*`` turn it into the expected record, error log and interrupt status),
-accumulator injection (``err_secded`` sets that record), descriptor-queue parity, the
-scrubber, reads of an injected scratchpad word by compute units, and the load ID
-(LOAD0 or LOAD1) in ``info[7:4]`` of a load's report. A rule naming one load ID is a
-stimulus error. Format checks follow the decoder chapter (priority order, block row,
+fixed, a descriptor fetch running ahead of earlier commands, a scrubber report); the
+capture is checked only where the first report and MULTI are determined. Not predicted:
+reads of an injected scratchpad word by compute units; the load ID (LOAD0 or LOAD1) in
+``info[7:4]`` of a load's report (bursts alternate between the two IDs, but the DMA
+engine chapter does not say where the alternation starts: at each task, each row, or
+carried over from the previous task; the bit is "don't care"); which
+lanes a data-field FIFO error poisons (above); a FIFO shot armed while a command runs
+(the test arms it at a point the model is told of, as ``err_fifo_res`` does for ID 17);
+the syndrome of an uncorrectable word. A rule naming one load ID is a stimulus error. Format checks follow the decoder chapter (priority order, block row,
 position and the address of the pointer, header or column index); with several K-slices
 the model reports the first failure in block-row order, while the decoder streams every
 block row's first K-slice first.

@@ -959,6 +959,8 @@ class ri_ref_model;
       // the W-order FIFO entry of the record's burst fails: fatal, no further W beat
       // leaves, so the record is not written and its burst stays outstanding
       cp_report(fifo_o.cls, fifo_o.src, 0, fifo_o.info, ~fifo_o.info_mask);
+      // its B never comes: the record ID's watchdog may report a TIMEOUT later
+      elog.report(ERR_TIMEOUT, SRC_AXI, 0, 32'h100 | 32'(AXI_ID_CPL << 4), -1, -1, 0, 0, 1, 0);
       fatal = 1;
       axi_w_stuck = 1;
       void'(exp_cpl.pop_back());
@@ -1036,6 +1038,9 @@ class ri_ref_model;
     if (fifo_shot((op.dir == 0) ? ri_fifo_par::K_LOAD : ri_fifo_par::K_STORE)) fpois = fifo_cmd_err();
     else if (op.dir == 1 && fifo_shot(ri_fifo_par::K_AXI_WR)) begin
       void'(fifo_cmd_err());
+      // the burst's B never comes: the store ID's watchdog may report a TIMEOUT later
+      elog.report(ERR_TIMEOUT, SRC_AXI, 0, 32'h100 | 32'(AXI_ID_STORE << 4), cmd, cur_tag, 0, 0, 1,
+                  0);
       axi_w_stuck = 1;
     end
     for (int pl = 0; pl < op.planes; pl++) begin
