@@ -126,9 +126,10 @@ class ri_test_err_base extends ri_test_base;
 
   // Records whose poison count the model does not predict (a data-field FIFO error:
   // which lanes it poisons is a cycle-level event) are judged by the scoreboard without
-  // it; bytes whose poison the model does not predict are compared here by value
-  // (returns the number of such bytes stored with WPOISON) and left out of the
-  // scoreboard's image check.
+  // it; bytes whose poison the model does not predict are compared here by value (the
+  // model's value, or for an aborted command the value it computed, when written;
+  // returns the number of such bytes stored with WPOISON) and left out of the
+  // scoreboard's image check (an aborted command's bytes stay optional).
   function int pois_dc_check(string what);
     int npois = 0;
     int nbad = 0;
@@ -138,11 +139,18 @@ class ri_test_err_base extends ri_test_base;
       ri_axi_wr_txn t = env.mon.wr_log[i];
       foreach (t.bytes[a]) begin
         if (!env.model.exp_pois_dc.exists(a)) continue;
-        if (!env.model.exp_wr.exists(a) || t.bytes[a] != env.model.exp_wr[a]) nbad++;
+        if (env.model.exp_wr.exists(a)) begin
+          if (t.bytes[a] != env.model.exp_wr[a]) nbad++;
+        end else if (env.model.exp_part_v.exists(a)) begin
+          if (t.bytes[a] != env.model.exp_part_v[a]) nbad++;
+        end else nbad++;
         if (t.pois[a]) npois++;
       end
     end
-    foreach (env.model.exp_pois_dc[a]) env.model.exp_dontcare[a] = 1;
+    foreach (env.model.exp_pois_dc[a]) begin
+      if (env.model.exp_wr.exists(a)) env.model.exp_dontcare[a] = 1;
+      else if (env.model.exp_part_v.exists(a)) env.sb.maybe_wr[a] = 1;
+    end
     ri_log::info($sformatf("%s: %0d bytes of unpredicted poison: %0d stored poisoned, %0d %s",
                            what, env.model.exp_pois_dc.num(), npois, nbad, "values wrong"));
     if (nbad != 0)

@@ -16,7 +16,9 @@
 // is ri_test_err_fifo_res). Checked for every ID against the model: INJ_CTRL.ARM (cleared
 // by the block when the shot was applied, still set for a storage these commands do not
 // write); each of the three records (status, class, detail and address where predicted),
-// then every byte by the scoreboard at the end; the first-error capture (valid, class,
+// then every byte by the scoreboard at the end (the bytes of a store a data-field error
+// aborted by value only: which lane leaves poisoned is a cycle-level event); the
+// first-error capture (valid, class,
 // source, address, detail, MULTI, tag); and IRQ_STATUS DONE, CMD_ERR and FATAL. A fatal
 // outcome (control field of IDs 23, 27, 28, and IDs 27, 28 with either field value) ends
 // the run, so it must be the last ID of its run: STATUS.FATAL, IRQ_STATUS.FATAL,
@@ -162,5 +164,7 @@ class ri_test_err_fifo extends ri_test_err_base;
       check_log(what);
       check_irq_status(what);
     end
+    // bytes of stores whose poison a data-field error left open: values against the model
+    void'(pois_dc_check("FIFO data-field errors"));
   endtask
 endclass
