@@ -1023,6 +1023,7 @@ class ri_ref_model;
     longint done = 0;      // bytes of the transfer before the current beat
     longint ab_at = -1;    // software abort point, -1 none
     bit fpois = 0;         // a data-field FIFO error poisons lanes not predicted
+    bit fdata = 0;         // a data-field FIFO error, poisoned completion or abort
     bit pdc_g[int];        // groups of not-predicted poison the store reads
     op.from_bits(d);
     if (!op.check(d, cfg.SPM_BYTES)) begin
@@ -1035,8 +1036,10 @@ class ri_ref_model;
     end
     // an armed FIFO shot on a storage of the transfer: its first write is the task's
     // first (store: its first W burst is also the next AXI write burst)
-    if (fifo_shot((op.dir == 0) ? ri_fifo_par::K_LOAD : ri_fifo_par::K_STORE)) fpois = fifo_cmd_err();
-    else if (op.dir == 1 && fifo_shot(ri_fifo_par::K_AXI_WR)) begin
+    if (fifo_shot((op.dir == 0) ? ri_fifo_par::K_LOAD : ri_fifo_par::K_STORE)) begin
+      fpois = fifo_cmd_err();
+      fdata = fifo_o.cls == ERR_FIFO_DATA;
+    end else if (op.dir == 1 && fifo_shot(ri_fifo_par::K_AXI_WR)) begin
       void'(fifo_cmd_err());
       // the burst's B never comes: the store ID's watchdog may report a TIMEOUT later
       elog.report(ERR_TIMEOUT, SRC_AXI, 0, 32'h100 | 32'(AXI_ID_STORE << 4), cmd, cur_tag, 0, 0, 1,
@@ -1060,7 +1063,7 @@ class ri_ref_model;
             longint unsigned e = e0 + b;
             put_ext(e, spm[s0 + b], elp.exists(e >> 3), cmd);
             if (spm_vx.exists(s0 + b)) exp_dontcare[e] = 1;
-            if (fpois) exp_pois_dc[e] = 1;
+            if (fdata) exp_pois_dc[e] = 1;
             if (spm_pdc.num() != 0 && spm_pdc.exists((s0 + b) >> 3)) begin
               exp_pois_dc[e] = 1;
               pdc_g[spm_pdc[(s0 + b) >> 3]] = 1;
