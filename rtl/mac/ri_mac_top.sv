@@ -211,7 +211,17 @@ module ri_mac_top
       w_zero = (ew == '0);
       w_inf  = (ew == '1) && w_fz;
       w_nan  = (ew == '1) && !w_fz;
-      w_exp1 = (EXP_W + 1)'(ew) + (EXP_W + 1)'(1);
+      // ew + 1 as a ripple of half adders: an adder operator maps to a parallel-prefix
+      // carry network, larger than this 9-bit chain (measured, see the unit chapter).
+      begin
+        logic c;
+        c = 1'b1;
+        for (int i = 0; i < EXP_W; i++) begin
+          w_exp1[i] = ew[i] ^ c;
+          c         = c & ew[i];
+        end
+        w_exp1[EXP_W] = c;
+      end
     end
 
     for (genvar p = 0; p < L; p++) begin : g_lane

@@ -186,11 +186,9 @@ module ri_npu_top
   logic       [     TPC-1:0]                 tile_valid;
   tile_t      [     TPC-1:0]                 tile;
   logic                                      tile_ready;
-  /* verilator lint_off UNUSEDSIGNAL */  // until both ends of the channel are connected
   logic                                      wsc_valid;  // INT4 scale records
   wsc_t                                      wsc;
   logic                                      wsc_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // bitmap scheduler -> window, MAC array, accumulator
   logic       [         1:0]                 win_full;
@@ -490,12 +488,6 @@ module ri_npu_top
       .o_wr_pend    (spm_wr_pend)
   );
 
-  // INT4 scale-record channel (decoder -> scheduler): not driven until the two units have
-  // their ports.
-  assign wsc_valid = 1'b0;
-  assign wsc       = '0;
-  assign wsc_ready = 1'b1;
-
   // ------------------------------------------------------------ weight stream decoder
   ri_wsd_top #(
       .CFG(CFG)
@@ -523,6 +515,9 @@ module ri_npu_top
       .o_tile_valid     (tile_valid),
       .o_tile           (tile),
       .i_tile_ready     (tile_ready),
+      .o_wsc_valid      (wsc_valid),
+      .o_wsc            (wsc),
+      .i_wsc_ready      (wsc_ready),
       .i_flush          (flush),
       .o_idle           (wsd_idle),
       .o_err            (unit_err[ERRI_WSD])
@@ -540,6 +535,9 @@ module ri_npu_top
       .i_tile_valid    (tile_valid),
       .i_tile          (tile),
       .o_tile_ready    (tile_ready),
+      .i_wsc_valid     (wsc_valid),
+      .i_wsc           (wsc),
+      .o_wsc_ready     (wsc_ready),
       .i_win_full      (win_full),
       .o_sel_valid     (sel_valid),
       .o_sel_grp       (sel_grp),
