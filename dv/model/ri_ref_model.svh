@@ -969,7 +969,11 @@ class ri_ref_model;
     for (int i = 0; i < CPL_BYTES; i++) begin
       if (bresp != 0) begin
         // a write answered with an error is not applied: the record may be seen on the
-        // bus only
+        // bus only, and whatever an earlier record left in the slot may stay or not
+        exp_wr.delete(ca + i);
+        exp_wr_cmd.delete(ca + i);
+        exp_wr_pois.delete(ca + i);
+        exp_dontcare.delete(ca + i);
         exp_maybe[ca + i] = 1;
         continue;
       end

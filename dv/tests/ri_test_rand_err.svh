@@ -244,27 +244,11 @@ class ri_test_rand_err extends ri_test_err_base;
     void'(store_from(ra, 512));
     void'(store_from(ra + 512, 512));
     run_batch();
-    stale_slot(ca);
     err_end("record B error");
     first_is(ERR_WR_BUS, SRC_CP, yes);
     if (yes) ev_rec_b++;
     clear_faults();
   endtask
-
-  // A record write answered with an error may or may not have been applied (errors
-  // chapter): the model marks the slot's bytes as "maybe" but keeps the bytes an earlier
-  // record left there (the ring wraps every 16 records in this test), so the slot's
-  // earlier expected bytes are dropped here, as the model's own rule for such a write
-  // says (any value or none).
-  function void stale_slot(longint ca);
-    for (int i = 0; i < CPL_BYTES; i++)
-    if (env.model.exp_maybe.exists(ca + i)) begin
-      env.model.exp_wr.delete(ca + i);
-      env.model.exp_wr_cmd.delete(ca + i);
-      env.model.exp_wr_pois.delete(ca + i);
-      env.model.exp_dontcare.delete(ca + i);
-    end
-  endfunction
 
   // ---------------------------------------------------------------- policy aborts
   // ERR_POLICY (errors chapter, Data errors): the least-used of RD_BUS, RPOISON, SPM_UE
