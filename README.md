@@ -368,10 +368,13 @@ reported but do not fail `make test`.
 - The random regression (`rand_v`, `rand_s`) runs its steps one after another (no command
   overlap); its software aborts hit resident commands only, and its write bus errors no
   band store.
-- The reference model does not predict internal-FIFO and descriptor-queue parity
-  injection (err_fifo uses the errors chapter's table through ri_fifo_par), the
-  scrubber, the load ID of a load's report, or which of two same-cycle reports comes
-  first in err_race_ue; those tests set that part of the expected outcome themselves.
+- The reference model does not predict which lanes a data-field internal-FIFO parity error
+  poisons (a cycle-level event: `err_fifo` and `err_fifo_res` compare those bytes by value
+  and `err_fifo_res` requires one poisoned), the load ID (LOAD0/LOAD1) in a load report's
+  info[7:4] (the DMA engine chapter does not say where the alternation starts), or an
+  INJ_FIFO shot armed while a command runs; the tests hand it the cycle-level events
+  (scrubber grants, the command executing at a descriptor-queue injection, the cycles of
+  reports that meet) from the probe.
 - Post-processor above the 50,000-cell layout limit at Sensor-hub: 188,800 cells
   (`make synth`, vpp:1; the lanes share one multiplier for requantization and binary32
   scaling). A lane alone is 30,003 cells, but the rest with the lanes as black boxes is
