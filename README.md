@@ -240,15 +240,18 @@ Sensor-hub as a whole is 555,811 cells, above the 40,000 up to which its layout 
 whole, so `make pnr` lays it out unit by unit.
 
 Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk` and
-`syn/ri_unit_pnr.sdc`, WC and BC corners, resets timed), runs of this release's final RTL
-(`bash syn/run_pnr.sh ras mac`, one call, every check of the script passed):
+`syn/ri_unit_pnr.sdc`, WC and BC corners, resets timed), one call `bash syn/run_pnr.sh ras
+mac`, every check of the script passed; ras is this tree's RTL, mac the RTL before its BF16
+area change (MAC array chapter, Area):
 
 | unit | cells | area um2 | utilization | setup (WC) ps | hold (BC) ps | DRC | unrouted | run time |
 |---|---|---|---|---|---|---|---|---|
 | ri_ras_top | 7,098 | 946.3 | 44.8% | +1102.0 | +31.1 | 0 | 0 | 52 min |
 | ri_mac_top | 11,750 | 1,420.5 | 41.5% | +623.7 | +46.4 | 0 | 0 | 61 min |
 
-awin was routed on earlier RTL (+552.8 ps setup, +30.5 ps hold). On this release's RTL
+awin was routed on earlier RTL (+552.8 ps setup, +30.5 ps hold); two runs of awin on this
+tree's RTL (unchanged since) were killed in detailed route by the machine's memory limit
+while test builds ran beside them (5.7 and 7.0 GB peak). On this release's RTL
 the scratchpad (8 macros instead of 48) got through placement, clock tree and global
 route; its detailed route was stopped at 60% of the first iteration (3,240 violations,
 11 GB, 34 minutes) for lack of time (known issues; integration guide, Place and route).
@@ -279,8 +282,9 @@ reported but do not fail `make test`.
   rest fits, but the flow's hierarchical mode for it (syn/pnr.mk BLOCKS, a slice
   wrapper, linking the slice's netlist in the rest's timing run) is not set up. The DMA
   engine is 49,476, 524 cells under the limit.
-- `make pnr` has not passed: of the ten Sensor-hub units, ras and mac have layouts of
-  their final RTL; awin was routed on earlier RTL, the scratchpad's run on this RTL was
+- `make pnr` has not passed: of the ten Sensor-hub units, ras has a layout of this RTL and
+  mac of the RTL before its BF16 area change; awin was routed on earlier RTL (its runs on
+  this RTL were killed by the machine's memory limit), the scratchpad's run on this RTL was
   stopped in its first detailed-route iteration, and bsch, cp, dma, acc, wsd and vpp were
   not run (time, and the units above 50,000 cells).
 - `make gls` was not run on this release's RTL (it needs the Sensor-hub netlists of
