@@ -221,9 +221,9 @@ on this release's RTL (known issues).
 | unit | cells (Vision-inference / Sensor-hub) | macros | worst setup slack ps | RTL of the figure |
 |---|---|---|---|---|
 | ri_mac_top | not run / 10,941 (INT8 alone 10,316) | 0 | not run / +1152.2 | final |
-| ri_bsch_top | not run / 44,052 | 0 | not run / +718.7 | before INT4 weights |
+| ri_bsch_top | not run / 51,017 (44,052 before INT4 weights) | 0 | not run / +624.9 (+718.7 before) | final at Sensor-hub |
 | ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | final |
-| ri_wsd_top | 170,030 / 62,069 | 3 / 4 | +346.3 / +632.3 | before its last RTL changes (parity reports, column-read ready, base-table reload, INT4 weights) |
+| ri_wsd_top | 170,030 (earlier RTL) / 74,282 (62,069 before its last changes and INT4 weights) | 3 / 3 | +346.3 (earlier RTL) / +605.3 (+632.3 before) | final at Sensor-hub |
 | ri_cp_top | 41,355 / 53,891 | | +665.6 / +686.7 | before command overlap, the alignment checks and INT4 weights |
 | ri_dma_top | 171,515 (earlier RTL) / 49,476 | | +788.8 (earlier RTL) / +732.9 | final at Sensor-hub |
 | ri_vpp_top | not run / 188,800 (789,626 on earlier RTL) | | not run / +120.3 | before INT4 weights (binary32 path selected by the layer's accumulator type) |
@@ -326,9 +326,12 @@ reported but do not fail `make test`.
   coverage build took 82 minutes on the shared machine and `make formal`'s descriptor
   queue proof hit its 600 s limit under that load, so the six targets' half hour on 8
   cores is not shown (`RI_CI_FULL=1 bash .ci/run` runs them).
-- INT4 weights: the decoder, scheduler, accumulator, command processor and post-processor
-  changed for them, and none of these was synthesized on this RTL (synthesis table): the
-  400 MHz figure of the changed units is not shown.
+- INT4 weights: of the units they changed, the decoder (74,282 cells, +605.3 ps) and the
+  scheduler (51,017 cells, +624.9 ps) were synthesized on this RTL at Sensor-hub only
+  (`make synth`, wsd:1, bsch:1); the accumulator, command processor and post-processor at
+  both configurations, and every changed unit at Vision-inference, were not (memory and
+  time), so their 400 MHz figure is not shown. The scheduler is now above the 50,000 cells
+  of a unit layout.
 - INT4 two-word accumulator entries split every accumulator row RAM into two half-depth
   macros so that a fold reads partial and sum in one cycle: Vision-inference goes from 80
   to 160 fakeregfile macros, Sensor-hub from 24 to 48 half-used ones (accumulator
