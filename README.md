@@ -275,7 +275,7 @@ reported but do not fail `make test`.
   run of every Sensor-hub unit and the whole Sensor-hub block on this RTL, followed by
   `make gls`, was started and stopped when the machine ran out of memory.
 - Sensor-hub units above the 50,000 synthesized cells that a unit layout on this machine
-  allows: the decoder 62,069 (flip-flop storage of the tile queue, value slots and
+  allows: the decoder 74,282 (flip-flop storage of the tile queue, value slots and
   metadata buffers, tile-queue parity, value realignment), the post-processor 188,800
   (below) and the accumulator 78,052. The accumulator is now four identical lane slices
   (ri_acc_lane, 18,776 cells) around a 5,338-cell rest, so a layout of one slice plus the
