@@ -394,9 +394,8 @@ reported but do not fail `make test`.
   flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
   with the core or drained first (see the integration chapter).
-- The CI command (`make lint test elab formal`) on a clean clone of this tree with an empty
-  HOME, 8 cores: pip install, lint and `make test` took 22 minutes (380 passed, 4 known
-  failures; the two tests it then failed, `err_rmw_ue_s` and `err_rmw_ue_long_s`, were the
-  model's missing requester field, fixed after and passed on their own), `make elab` 3
-  minutes and `make formal` 9 minutes, run separately on the same tree; the requirements aim
-  lint, test and elab at ten minutes.
+- The CI command (`make lint test elab formal`) on a clean clone of this tree (its last RTL
+  and test change; later commits change README only) with an empty HOME, 8 cores: 23
+  minutes in all, lint, pip install, `make test` (473 passed, 0 failed, 6 known failures),
+  `make elab` and `make formal` (12 tasks PASS); the requirements aim lint, test and elab at
+  ten minutes.
