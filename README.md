@@ -227,7 +227,7 @@ on this release's RTL (known issues).
 | ri_cp_top | 41,355 / 53,891 | | +665.6 / +686.7 | before command overlap, the alignment checks and INT4 weights |
 | ri_dma_top | 171,515 (earlier RTL) / 49,476 | | +788.8 (earlier RTL) / +732.9 | final at Sensor-hub |
 | ri_vpp_top | not run / 188,800 (789,626 on earlier RTL) | | not run / +120.3 | before INT4 weights (binary32 path selected by the layer's accumulator type) |
-| ri_acc_top | 700,488 (earlier RTL) / 78,052; one lane slice ri_acc_lane 18,776 | | +212.1 (earlier RTL) / +413.6; slice +520.4 | before INT4 weights (two-word entries, fold datapath, half-depth RAMs) |
+| ri_acc_top | 700,488 (earlier RTL) / 189,628 (78,052 before INT4 weights; lane slice ri_acc_lane 18,776 then) | 48 at Sensor-hub | +212.1 (earlier RTL) / +165.0 (+413.6 before) | final at Sensor-hub |
 | ri_spm_top | not run / 24,658 | 8 (2 x fakeram7_2048x39 per bank) | not run / +257.1 | final at Sensor-hub (with the error-queue hold) |
 | ri_ras_top | not run / 5,941 (6,043 on earlier RTL) | 0 | not run / +1241.2 | final at Sensor-hub |
 | whole block | 3,324,240 / 555,811 | 233 / 84 | **-233.4** / +346.8 | before this release's changes |
@@ -326,12 +326,14 @@ reported but do not fail `make test`.
   coverage build took 82 minutes on the shared machine and `make formal`'s descriptor
   queue proof hit its 600 s limit under that load, so the six targets' half hour on 8
   cores is not shown (`RI_CI_FULL=1 bash .ci/run` runs them).
-- INT4 weights: of the units they changed, the decoder (74,282 cells, +605.3 ps) and the
-  scheduler (51,017 cells, +624.9 ps) were synthesized on this RTL at Sensor-hub only
-  (`make synth`, wsd:1, bsch:1); the accumulator, command processor and post-processor at
-  both configurations, and every changed unit at Vision-inference, were not (memory and
-  time), so their 400 MHz figure is not shown. The scheduler is now above the 50,000 cells
-  of a unit layout.
+- INT4 weights: of the units they changed, the decoder (74,282 cells, +605.3 ps), the
+  scheduler (51,017 cells, +624.9 ps) and the accumulator (189,628 cells, +165.0 ps) were
+  synthesized on this RTL at Sensor-hub only (`make synth`, wsd:1, bsch:1, acc:1); the
+  command processor and post-processor, and every changed unit at Vision-inference, were
+  not (memory and time), so their 400 MHz figure is not shown. The Sensor-hub accumulator
+  grew from 78,052 cells to 189,628 (four smul cells and four binary32 sum adders per lane
+  slice, sum forwarding) and the scheduler to 51,017, both above the 50,000 cells of a unit
+  layout; the fold datapath was not yet shared with the BF16 accumulate adders.
 - INT4 two-word accumulator entries split every accumulator row RAM into two half-depth
   macros so that a fold reads partial and sum in one cycle: Vision-inference goes from 80
   to 160 fakeregfile macros, Sensor-hub from 24 to 48 half-used ones (accumulator
