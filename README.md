@@ -277,9 +277,10 @@ reported but do not fail `make test`.
 - Sensor-hub units above the 50,000 synthesized cells that a unit layout on this machine
   allows: the decoder 74,282 (flip-flop storage of the tile queue, value slots and
   metadata buffers, tile-queue parity, value realignment), the post-processor 188,800
-  (below) and the accumulator 78,052. The accumulator is now four identical lane slices
-  (ri_acc_lane, 18,776 cells) around a 5,338-cell rest, so a layout of one slice plus the
-  rest fits, but the flow's hierarchical mode for it (syn/pnr.mk BLOCKS, a slice
+  (below), the accumulator 189,628 with INT4 weights (78,052 before) and the scheduler
+  51,017. The accumulator is four identical lane slices (ri_acc_lane, 18,776 cells
+  before INT4 weights, not measured since) around the control, RAMs and report queue; the
+  flow's hierarchical mode for a slice-plus-rest layout (syn/pnr.mk BLOCKS, a slice
   wrapper, linking the slice's netlist in the rest's timing run) is not set up. The DMA
   engine is 49,476, 524 cells under the limit.
 - `make pnr` has not passed: of the ten Sensor-hub units, ras has a layout of this RTL and
