@@ -137,6 +137,21 @@ def same32(got, exp):
     return np.where(gn | en, gn & en, bits32(got) == exp)
 
 
+def cmp_acc(acc, acc_m, what, one):
+    """Compares numpy's binary32 accumulators with the model's bits (same32) and checks that
+    every model NaN is canonical; returns the list of differences found."""
+    why = []
+    ok = same32(acc, acc_m)
+    if not ok.all():
+        c, p = np.argwhere(~ok)[0]
+        why.append(f"{(~ok).sum()} {what} differ, first channel {c} pixel {p}: "
+                   f"numpy {bits32(acc[c, p]):08x} model {acc_m[c, p]:08x}")
+    nan_m = np.isnan(acc_m.view(np.float32))
+    if (acc_m[nan_m] != 0x7FC00000).any():
+        why.append(f"model {one} NaN not canonical")
+    return why
+
+
 def check_bf16_layer(l):
     kh, kw, cp, m = l["kh"], l["kw"], l["cp"], l["out_c"]
     in_h, in_w, in_c = l["in_h"], l["in_w"], l["in_c"]
@@ -179,15 +194,7 @@ def check_bf16_layer(l):
             qs = s01 if s23 is None else s23 if s01 is None else fadd(s01, s23)
             a = fadd(a, qs)
         acc[r] = a
-    why = []
-    ok = same32(acc, acc_m)
-    if not ok.all():
-        c, p = np.argwhere(~ok)[0]
-        why.append(f"{(~ok).sum()} accumulators differ, first channel {c} pixel {p}: "
-                   f"numpy {bits32(acc[c, p]):08x} model {acc_m[c, p]:08x}")
-    nan_m = np.isnan(acc_m.view(np.float32))
-    if (acc_m[nan_m] != 0x7FC00000).any():
-        why.append("model accumulator NaN not canonical")
+    why = cmp_acc(acc, acc_m, "accumulators", "accumulator")
     # f2bf of the model's accumulators
     fb = f2bf(acc_m.view(np.float32))
     okb = np.where(np.isnan(acc_m.view(np.float32)), f2bf_m == 0x7FC0, fb == f2bf_m)
@@ -299,15 +306,7 @@ def check_int4_layer(l):
                 t = smul(part.astype(np.float64), sc[r, g])
             a = fadd(a, t)
         acc[r] = a
-    why = []
-    ok = same32(acc, acc_m)
-    if not ok.all():
-        c, p = np.argwhere(~ok)[0]
-        why.append(f"{(~ok).sum()} sums differ, first channel {c} pixel {p}: "
-                   f"numpy {bits32(acc[c, p]):08x} model {acc_m[c, p]:08x}")
-    nan_m = np.isnan(acc_m.view(np.float32))
-    if (acc_m[nan_m] != 0x7FC00000).any():
-        why.append("model sum NaN not canonical")
+    why = cmp_acc(acc, acc_m, "sums", "sum")
     bias = par[:, 0].view(np.float32)[:, None]
     scale = par[:, 1].view(np.float32)[:, None]
     g = fmul(fadd(acc_m.view(np.float32), bias), scale)
