@@ -1,13 +1,13 @@
-// ri_wsd_pkg: types local to the weight stream decoder (rtl/wsd). The segment descriptor
-// passed from the cursor walker to the metadata fetcher and the tile decoder (with the
-// block row's base cursor, which the write-back rewrites beside the working cursor in the
-// one cursor-table entry), the cursor write-back, the tile descriptors of a bundle passed
-// from the tile decoder to the value stage, the read tags of the base-table load and of
-// the column-index reads, and the format-check report. A segment of a group-end job
-// (wsd_job_t.gend) also carries the scratchpad byte address of its block row's scale
-// record (INT4 weights), read with its metadata. Widths are the largest of any
-// configuration (tile index and value offset 20 bits as the descriptor fields, entries 8
-// bits as tile_t). No logic.
+// ri_wsd_pkg: types local to the weight stream decoder (rtl/wsd). The cursor-table fields
+// (base and working cursor), the segment descriptor passed from the cursor walker to the
+// metadata fetcher and the tile decoder (with the block row's base cursor, which the
+// write-back rewrites beside the working cursor in the one cursor-table entry), the cursor
+// write-back, the tile descriptors of a bundle passed from the tile decoder to the value
+// stage, the read tags of the base-table load and of the column-index reads, and the
+// format-check report. A segment of a group-end job (wsd_job_t.gend) also carries the
+// scratchpad byte address of its block row's scale record (INT4 weights), read with its
+// metadata. Widths are the largest of any configuration (tile index and value offset 20
+// bits as the descriptor fields, entries 8 bits as tile_t). No logic.
 package ri_wsd_pkg;
   import ri_cfg_pkg::*;
 
@@ -48,6 +48,21 @@ package ri_wsd_pkg;
     logic              bank;
     logic              epoch;      // pixel-group epoch of the cursor read
   } wsd_seg_t;
+
+  // Cursor-table fields of one pass entry: the base cursor from the pointers of the block
+  // row and the working cursor written back after each segment.
+  typedef struct packed {
+    logic [TIDX_W-1:0] tile0;     // first tile of the block row
+    logic [VOFF_W-1:0] voff0;     // its value offset
+    logic [TIDX_W-1:0] tile_end;  // first tile of the next block row
+    logic [VOFF_W-1:0] voff_end;  // its value offset
+  } wsd_base_t;
+
+  typedef struct packed {
+    logic [TIDX_W-1:0] tile;  // first tile not yet streamed
+    logic [VOFF_W-1:0] voff;  // its value offset
+    logic [COL_W-1:0]  ncol;  // its column index
+  } wsd_work_t;
 
   // Cursor after a segment, written back to the cursor table with the block row's base
   // fields and their stored parity bits as the segment read them.

@@ -1,5 +1,6 @@
 rtl/wsd/ri_wsd_pkg.sv
 rtl/wsd/ri_wsd_sadr.sv
+rtl/wsd/ri_wsd_bload.sv
 rtl/wsd/ri_wsd_walker.sv
 rtl/wsd/ri_wsd_meta.sv
 rtl/wsd/ri_wsd_tdec.sv
