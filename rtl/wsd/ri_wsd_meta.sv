@@ -72,7 +72,7 @@ module ri_wsd_meta
     input logic [1:0][NSUB-1:0] i_col_rsp_poison,  // poison per sub-word
     // segment with its metadata, to the tile decoder
     output logic o_mseg_valid,  // oldest segment complete
-    output wsd_seg_t o_mseg,  // segment
+    output wsd_seg_t o_mseg,  // segment (saddr zero: the record is read here)
     output logic [HW-1:0][WB-1:0] o_mseg_hdr,  // header words
     output logic [HW-1:0][NSUB-1:0] o_mseg_hpois,  // their poison
     output logic [CW-1:0][WB-1:0] o_mseg_col,  // column-index words
@@ -232,9 +232,18 @@ module ri_wsd_meta
 
   // The segment's part of the descriptor parity is the bit stored with it in the segment
   // queue (checked there when it was popped), so only the read plan is added here.
+  // The record address is kept as its word and sub-word (mb_sw_r, mb_ssub_r), so the
+  // descriptor copy holds it as zero and its parity moves into the stored bit.
+  wsd_seg_t seg_st;
+
+  always_comb begin
+    seg_st       = i_seg;
+    seg_st.saddr = '0;
+  end
+
   always_ff @(posedge i_clk) begin
     if (seg_acc) begin
-      mb_dpar_r[tail_r] <= i_seg_par ^ (^{ha0[WA+WBYW-1:WBYW], ca0[WA+WBYW-1:WBYW], nh_nxt,
+      mb_dpar_r[tail_r] <= i_seg_par ^ (^i_seg.saddr) ^ (^{ha0[WA+WBYW-1:WBYW], ca0[WA+WBYW-1:WBYW], nh_nxt,
                                           nc_nxt, ha0[WBYW-1:2], ca0[WBYW-1:1], ni_nxt,
                                           i_seg.saddr[WA+WBYW-1:WBYW], ssub_nxt}) ^ flip_desc;
     end
@@ -242,7 +251,7 @@ module ri_wsd_meta
 
   always_ff @(posedge i_clk) begin
     if (seg_acc) begin
-      mb_seg_r[tail_r]  <= i_seg;
+      mb_seg_r[tail_r]  <= seg_st;
       mb_hw0_r[tail_r]  <= ha0[WA+WBYW-1:WBYW];
       mb_cw0_r[tail_r]  <= ca0[WA+WBYW-1:WBYW];
       mb_nh_r[tail_r]   <= nh_nxt;

@@ -259,13 +259,22 @@ module ri_wsd_tdec
   end
 
   // Position fields ahead of the decision.
+  // The segment's first tile gives one full-width base per field; each position adds
+  // only its small offset (the same sums modulo the field widths).
+  logic [TPOS_W-1:0] tpos0;  // tile offset of position 0 in the block row
+  logic [SPM_AW-1:0] ahdr0;  // header address of position 0
+  logic [SPM_AW-1:0] acol0;  // column-index address of position 0
+
   assign vbase = i_mseg.voff + VOFF_W'(rel_r);
+  assign tpos0 = TPOS_W'(i_mseg.tile - i_mseg.tile_row0);
+  assign ahdr0 = i_layer.wt_hdr_base + SPM_AW'({i_mseg.tile, 2'b00});
+  assign acol0 = i_layer.wt_col_base + SPM_AW'({i_mseg.tile, 1'b0});
   for (genvar k = 0; k < NP; k++) begin : g_ahead
     assign tidx_p[k] = i_mseg.tile + TIDX_W'(pos[k]);
     assign voff_p[k] = vbase + VOFF_W'(bsum[k]);
-    assign tpos_p[k] = TPOS_W'(tidx_p[k] - i_mseg.tile_row0);
-    assign ahdr_p[k] = i_layer.wt_hdr_base + SPM_AW'({tidx_p[k], 2'b00});
-    assign acol_p[k] = i_layer.wt_col_base + SPM_AW'({tidx_p[k], 1'b0});
+    assign tpos_p[k] = tpos0 + TPOS_W'(pos[k]);
+    assign ahdr_p[k] = ahdr0 + SPM_AW'({pos[k], 2'b00});
+    assign acol_p[k] = acol0 + SPM_AW'({pos[k], 1'b0});
     always_comb begin
       chk_p[k]  = FMT_NONE;
       chdr_p[k] = 1'b0;
