@@ -87,6 +87,7 @@ module ri_wsd_val
   localparam int unsigned TAGQ = 8;
   localparam int unsigned OUT_W = 5;
   localparam int unsigned CATB = NVW * WBY;  // bytes of a slot's words
+  localparam int unsigned VOW = $clog2(VWIN);  // byte offset inside the value window
 
   typedef struct packed {
     logic [BQW-1:0] slot;
@@ -497,8 +498,12 @@ module ri_wsd_val
       assign win_sh = f3_win_r;
       assign wp_sh  = f3_wp_r;
     end else begin : g_later
-      assign win_sh = f3_win_r >> {f3_t_r[k].boff, 3'b000};
-      assign wp_sh  = f3_wp_r >> f3_t_r[k].boff;
+      // A later tile of a bundle starts inside the window (its offset plus its value bytes,
+      // at least one, fit VWIN), so the offset's bits below VWIN suffice for the shift.
+      logic [VOW-1:0] sh;
+      assign sh     = f3_t_r[k].boff[VOW-1:0];
+      assign win_sh = f3_win_r >> {sh, 3'b000};
+      assign wp_sh  = f3_wp_r >> sh;
     end
     // Value bytes of the tile: INT8 count, BF16 2 x count, INT4 ceil(count / 2) (the high
     // nibble of an odd count's last byte is padding: not delivered, its byte's poison
@@ -607,6 +612,12 @@ module ri_wsd_val
       o_val_addr[1]
   )))
   else $error("ri_wsd_val: port 1 request withdrawn or changed");
+  for (genvar k = 1; k < TPC; k++) begin : g_a_boff
+    a_later_in_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (f3_vld_r && f3_vm_r[k]) |-> 32'(f3_t_r[k].boff) < VWIN)
+    else $error("ri_wsd_val: later tile of a bundle starts outside the value window");
+  end
   a_first_at_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) f3_vld_r |-> (f3_t_r[0].boff == '0))
   else $error("ri_wsd_val: first tile of a bundle does not start at window byte 0");
