@@ -69,6 +69,11 @@ RI_MEM_MAX_BITS_dma  = 9504
 # at most 8 x 512 bits) are flip-flops by design, below the guard: the tile decoder and
 # the window stage read every word of the head entry in one cycle, and the words land one
 # at a time from up to three read ports in one cycle, which no one-write-port wrapper
-# without a write mask serves. Its cursor table is a RAM wrapper (macros in both
-# configurations).
+# without a write mask serves. The tile queue (ri_wsd_tq, 8 / 4 tiles of 299 bits) stays
+# flip-flops too: up to WSD_TPC tiles are written and read per cycle (one per bank, two
+# rows per bank) and a pushed tile is offered the next cycle, so a one-cycle-read RAM
+# would need a bypass register per row. Its two cursor tables (base and working cursors)
+# and its scale-record queue (ri_wsd_scq), each written and read once per cycle, are RAM
+# wrappers with FORCE_MACRO (below the wrapper threshold at Sensor-hub): macros in both
+# configurations.
 export SYNTH_MEMORY_MAX_BITS = $(or $(RI_MEM_MAX_BITS_$(RI_UNIT)),4096)

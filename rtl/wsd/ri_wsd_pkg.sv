@@ -1,13 +1,12 @@
 // ri_wsd_pkg: types local to the weight stream decoder (rtl/wsd). The cursor-table fields
 // (base and working cursor), the segment descriptor passed from the cursor walker to the
-// metadata fetcher and the tile decoder (with the block row's base cursor, which the
-// write-back rewrites beside the working cursor in the one cursor-table entry), the cursor
-// write-back, the tile descriptors of a bundle passed from the tile decoder to the value
-// stage, the read tags of the base-table load and of the column-index reads, and the
-// format-check report. A segment of a group-end job (wsd_job_t.gend) also carries the
-// scratchpad byte address of its block row's scale record (INT4 weights), read with its
-// metadata. Widths are the largest of any configuration (tile index and value offset 20
-// bits as the descriptor fields, entries 8 bits as tile_t). No logic.
+// metadata fetcher and the tile decoder, the cursor write-back, the tile descriptors of a
+// bundle passed from the tile decoder to the value stage, the read tags of the base-table
+// load and of the column-index reads, and the format-check report. A segment of a
+// group-end job (wsd_job_t.gend) also carries the scratchpad byte address of its block
+// row's scale record (INT4 weights), read with its metadata. Widths are the largest of any
+// configuration (tile index and value offset 20 bits as the descriptor fields, entries 8
+// bits as tile_t). No logic.
 package ri_wsd_pkg;
   import ri_cfg_pkg::*;
 
@@ -26,27 +25,23 @@ package ri_wsd_pkg;
   // (null_seg) that carries the end markers of a job whose last segment is empty, or the
   // group end of a block row with no tile in the K-slice of a gend job.
   typedef struct packed {
-    logic              null_seg;   // no tile: deliver one count-0 tile with the markers
-    logic              gend;       // the segment ends a weight group: read its scale record
-    logic [SPM_AW-1:0] saddr;      // with gend: byte address of the scale record
-    logic [ENT_W-1:0]  entry;      // pass entry = accumulator entry
-    logic [BROW_W-1:0] brow;       // absolute block row (error reports)
-    logic [TIDX_W-1:0] tile;       // cursor: first tile of the segment
-    logic [TIDX_W-1:0] tile_row0;  // first tile of the block row (error reports)
-    logic [TIDX_W-1:0] tile_end;   // first tile of the next block row
-    logic [VOFF_W-1:0] voff;       // cursor: value offset of the segment's first tile
-    logic [VOFF_W-1:0] voff_row0;  // value offset of the block row's first tile
-    logic [VOFF_W-1:0] voff_end;   // value offset of the next block row
-    logic [COL_W-1:0]  ncol;       // cursor: column index of the segment's first tile
-    logic [COL_W-1:0]  col_row0;   // column index of the block row's first tile
-    logic              bpar;       // stored parity of the base fields, as read
-    logic              cpar;       // stored parity of col_row0, as read
-    logic [15:0]       kc0;        // first tile column of the K-slice
-    logic              job_last;   // entry br_hi of the job: markers on its last tile
+    logic              null_seg;  // no tile: deliver one count-0 tile with the markers
+    logic              gend;      // the segment ends a weight group: read its scale record
+    logic [SPM_AW-1:0] saddr;     // with gend: byte address of the scale record
+    logic [ENT_W-1:0]  entry;     // pass entry = accumulator entry
+    logic [BROW_W-1:0] brow;      // absolute block row (error reports)
+    logic [TIDX_W-1:0] tile;      // cursor: first tile of the segment
+    logic [TPOS_W-1:0] tpos0;     // its position in the block row (error reports)
+    logic [TIDX_W-1:0] tile_end;  // first tile of the next block row
+    logic [VOFF_W-1:0] voff;      // cursor: value offset of the segment's first tile
+    logic [VOFF_W-1:0] voff_end;  // value offset of the next block row
+    logic [COL_W-1:0]  ncol;      // cursor: column index of the segment's first tile
+    logic [15:0]       kc0;       // first tile column of the K-slice
+    logic              job_last;  // entry br_hi of the job: markers on its last tile
     logic              pg_last;
     logic              buf_id;
     logic              bank;
-    logic              epoch;      // pixel-group epoch of the cursor read
+    logic              epoch;     // pixel-group epoch of the cursor read
   } wsd_seg_t;
 
   // Cursor-table fields of one pass entry: the base cursor from the pointers of the block
@@ -64,21 +59,13 @@ package ri_wsd_pkg;
     logic [COL_W-1:0]  ncol;  // its column index
   } wsd_work_t;
 
-  // Cursor after a segment, written back to the cursor table with the block row's base
-  // fields and their stored parity bits as the segment read them.
+  // Cursor after a segment, written back to the working-cursor table.
   typedef struct packed {
     logic [ENT_W-1:0]  entry;
-    logic [TIDX_W-1:0] tile;       // first tile not yet streamed
-    logic [VOFF_W-1:0] voff;       // its value offset
-    logic [COL_W-1:0]  ncol;       // its column index (the column that ended the segment)
-    logic              epoch;      // epoch of the segment; a stale epoch does not validate
-    logic [TIDX_W-1:0] tile_row0;  // base fields of the block row
-    logic [VOFF_W-1:0] voff_row0;
-    logic [TIDX_W-1:0] tile_end;
-    logic [VOFF_W-1:0] voff_end;
-    logic [COL_W-1:0]  col_row0;
-    logic              bpar;
-    logic              cpar;
+    logic [TIDX_W-1:0] tile;   // first tile not yet streamed
+    logic [VOFF_W-1:0] voff;   // its value offset
+    logic [COL_W-1:0]  ncol;   // its column index (the column that ended the segment)
+    logic              epoch;  // epoch of the segment; a stale epoch does not validate
   } wsd_wb_t;
 
   // One tile of a bundle, before its values are attached.

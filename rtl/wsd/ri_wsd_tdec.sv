@@ -266,7 +266,7 @@ module ri_wsd_tdec
   logic [SPM_AW-1:0] acol0;  // column-index address of position 0
 
   assign vbase = i_mseg.voff + VOFF_W'(rel_r);
-  assign tpos0 = TPOS_W'(i_mseg.tile - i_mseg.tile_row0);
+  assign tpos0 = i_mseg.tpos0;
   assign ahdr0 = i_layer.wt_hdr_base + SPM_AW'({i_mseg.tile, 2'b00});
   assign acol0 = i_layer.wt_col_base + SPM_AW'({i_mseg.tile, 1'b0});
   for (genvar k = 0; k < NP; k++) begin : g_ahead
@@ -388,18 +388,11 @@ module ri_wsd_tdec
     end
   end
   always_comb begin
-    o_wb.entry     = i_mseg.entry;
-    o_wb.tile      = tidx_n;
-    o_wb.voff      = voff_n;
-    o_wb.ncol      = col_n;
-    o_wb.epoch     = i_mseg.epoch;
-    o_wb.tile_row0 = i_mseg.tile_row0;
-    o_wb.voff_row0 = i_mseg.voff_row0;
-    o_wb.tile_end  = i_mseg.tile_end;
-    o_wb.voff_end  = i_mseg.voff_end;
-    o_wb.col_row0  = i_mseg.col_row0;
-    o_wb.bpar      = i_mseg.bpar;
-    o_wb.cpar      = i_mseg.cpar;
+    o_wb.entry = i_mseg.entry;
+    o_wb.tile  = tidx_n;
+    o_wb.voff  = voff_n;
+    o_wb.ncol  = col_n;
+    o_wb.epoch = i_mseg.epoch;
   end
 
   always_comb begin

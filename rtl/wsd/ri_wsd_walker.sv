@@ -1,4 +1,4 @@
-// ri_wsd_walker: job intake, cursor table and cursor walk of the weight stream decoder.
+// ri_wsd_walker: job intake, cursor tables and cursor walk of the weight stream decoder.
 // The base table (ri_wsd_bload, once per pass, when br_base or the weight image changes)
 // holds each entry's base cursor {first tile, first value offset, end tile, end value
 // offset} and first column index. Working cursors {tile, value offset, next column} are
@@ -13,7 +13,7 @@
 // until its write-back is done. Parity (control fields, FIFO_CTRL): segment queue and
 // in-flight list (FIFO ID 5, one even-parity bit per entry, both written by a segment's
 // push; the queue entry checked when popped, the in-flight entries whenever held),
-// cursor table (FIFO ID 10, one bit per base, first-column and working field, checked
+// cursor tables (FIFO ID 10, one bit per base, first-column and working field, checked
 // when the walk or the load uses it). Handshakes: jobs and segments valid/ready; load
 // reads valid/ready, responses in order SPM_RD_LAT cycles after acceptance.
 module ri_wsd_walker
@@ -75,16 +75,20 @@ module ri_wsd_walker
   localparam int unsigned IFW = $clog2(NIF);
   localparam int unsigned SQW = $clog2(SEGQ + 1);
 
-  // One cursor-table entry: base cursor, first column index and working cursor, each
-  // with its even-parity bit.
+  // Cursor-table entries, each field with its even-parity bit: the base table (base
+  // cursor and first column index, written by the load only) and the working-cursor table
+  // (written by the write-backs only), two RAM wrappers read together at one address.
   typedef struct packed {
     logic             bpar;
     wsd_base_t        base;
     logic             cpar;
     logic [COL_W-1:0] col0;
-    logic             wpar;
-    wsd_work_t        work;
-  } cur_ent_t;
+  } base_ent_t;
+
+  typedef struct packed {
+    logic      wpar;
+    wsd_work_t work;
+  } work_ent_t;
 
   // ------------------------------------------------------------ state
   logic                           job_vld_r;
@@ -124,13 +128,13 @@ module ri_wsd_walker
   logic                           w1_fire;
   logic                           w1_last;
   logic                           drained;
-  cur_ent_t                       cur_rd;
+  base_ent_t                      bt_rd;
+  work_ent_t                      wt_rd;
   wsd_base_t                      base_rd;
   logic      [         COL_W-1:0] col0_rd;
   wsd_work_t                      work_rd;
-  logic                           cur_we;
-  logic      [            EW-1:0] cur_waddr;
-  cur_ent_t                       cur_wdata;
+  base_ent_t                      bt_wdata;
+  work_ent_t                      wt_wdata;
   wsd_work_t                      cur;
   logic      [              16:0] kc_end;
   logic                           nonempty;
@@ -294,57 +298,60 @@ module ri_wsd_walker
   assign ram_re    = w1_fire || ld_re;
   assign ram_raddr = ld_rd_own ? ld_raddr : e_r[EW-1:0];
 
-  // Writes, never two in a cycle: a write of the load (base fields with a zero or the
-  // returned first column), or a write-back (with the base fields and parity bits its
-  // segment read). A single-shot injection flips the parity bit of the field the write
-  // brings in.
-  assign o_wr_cur  = cur_we;
+  // Writes: the load writes the base table (base fields with a zero or the returned
+  // first column), a write-back the working cursor; the load waits until every segment
+  // in flight is written back, so the two never meet. A single-shot injection flips the
+  // parity bit of the field the write brings in. Neither table is written elsewhere: a
+  // working cursor is read only after a write-back of the current pixel group set its
+  // valid bit.
+  assign o_wr_cur  = ld_we || i_wb_valid;
   assign flip_work = i_inj_cur && i_wb_valid;
-  assign cur_we    = ld_we || i_wb_valid;
 
   always_comb begin
-    cur_wdata = '0;
-    cur_waddr = i_wb.entry[EW-1:0];
-    if (ld_we) begin
-      cur_waddr      = ld_waddr;
-      cur_wdata.base = ld_wbase;
-      cur_wdata.bpar = ld_wbpar;
-      cur_wdata.col0 = ld_wcol0;
-      cur_wdata.cpar = ld_wcpar;
-    end else begin
-      cur_wdata.base = '{
-          tile0: i_wb.tile_row0,
-          voff0: i_wb.voff_row0,
-          tile_end: i_wb.tile_end,
-          voff_end: i_wb.voff_end
-      };
-      cur_wdata.bpar = i_wb.bpar;
-      cur_wdata.col0 = i_wb.col_row0;
-      cur_wdata.cpar = i_wb.cpar;
-      cur_wdata.work = '{tile: i_wb.tile, voff: i_wb.voff, ncol: i_wb.ncol};
-      cur_wdata.wpar = (^{i_wb.tile, i_wb.voff, i_wb.ncol}) ^ flip_work;
-    end
+    bt_wdata.base = ld_wbase;
+    bt_wdata.bpar = ld_wbpar;
+    bt_wdata.col0 = ld_wcol0;
+    bt_wdata.cpar = ld_wcpar;
+    wt_wdata.work = '{tile: i_wb.tile, voff: i_wb.voff, ncol: i_wb.ncol};
+    wt_wdata.wpar = (^{i_wb.tile, i_wb.voff, i_wb.ncol}) ^ flip_work;
   end
 
+  // Both tables keep the macros of the one table they replace (FORCE_MACRO: each is below
+  // the wrapper's threshold at Sensor-hub).
   ri_ram_1r1w #(
-      .WIDTH($bits(cur_ent_t)),
-      .DEPTH(NE)
-  ) u_cur_ram (
+      .WIDTH      ($bits(base_ent_t)),
+      .DEPTH      (NE),
+      .FORCE_MACRO(1'b1)
+  ) u_base_ram (
       .i_clk  (i_clk),
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
-      .o_rdata(cur_rd),
-      .i_we   (cur_we),
-      .i_waddr(cur_waddr),
-      .i_wdata(cur_wdata)
+      .o_rdata(bt_rd),
+      .i_we   (ld_we),
+      .i_waddr(ld_waddr),
+      .i_wdata(bt_wdata)
   );
 
-  assign base_rd  = cur_rd.base;
-  assign base_par = cur_rd.bpar;
-  assign col0_rd  = cur_rd.col0;
-  assign col0_par = cur_rd.cpar;
-  assign work_rd  = cur_rd.work;
-  assign work_par = cur_rd.wpar;
+  ri_ram_1r1w #(
+      .WIDTH      ($bits(work_ent_t)),
+      .DEPTH      (NE),
+      .FORCE_MACRO(1'b1)
+  ) u_work_ram (
+      .i_clk  (i_clk),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(wt_rd),
+      .i_we   (i_wb_valid),
+      .i_waddr(i_wb.entry[EW-1:0]),
+      .i_wdata(wt_wdata)
+  );
+
+  assign base_rd  = bt_rd.base;
+  assign base_par = bt_rd.bpar;
+  assign col0_rd  = bt_rd.col0;
+  assign col0_par = bt_rd.cpar;
+  assign work_rd  = wt_rd.work;
+  assign work_par = wt_rd.wpar;
 
   // Cursor entries are checked where they are used: the base entry by the walk (every
   // entry it tests) and by the column phase of the load (its first-tile address), the
@@ -428,28 +435,24 @@ module ri_wsd_walker
   end
 
   always_comb begin
-    seg_nxt           = '0;
-    seg_nxt.null_seg  = !nonempty;
-    seg_nxt.gend      = w2_job_r.gend;
-    seg_nxt.saddr     = sc_cur;
-    seg_nxt.entry     = w2_e_r;
-    seg_nxt.brow      = w2_job_r.br_base + 16'(w2_e_r);
-    seg_nxt.tile      = cur.tile;
-    seg_nxt.tile_row0 = base_rd.tile0;
-    seg_nxt.tile_end  = base_rd.tile_end;
-    seg_nxt.voff      = cur.voff;
-    seg_nxt.voff_end  = base_rd.voff_end;
-    seg_nxt.voff_row0 = base_rd.voff0;
-    seg_nxt.col_row0  = col0_rd;
-    seg_nxt.bpar      = base_par;
-    seg_nxt.cpar      = col0_par;
-    seg_nxt.ncol      = cur.ncol;
-    seg_nxt.kc0       = w2_job_r.kc0;
-    seg_nxt.job_last  = w2_last_r;
-    seg_nxt.pg_last   = w2_job_r.pg_last;
-    seg_nxt.buf_id    = w2_job_r.buf_id;
-    seg_nxt.bank      = w2_job_r.bank;
-    seg_nxt.epoch     = w2_epoch_r;
+    seg_nxt          = '0;
+    seg_nxt.null_seg = !nonempty;
+    seg_nxt.gend     = w2_job_r.gend;
+    seg_nxt.saddr    = sc_cur;
+    seg_nxt.entry    = w2_e_r;
+    seg_nxt.brow     = w2_job_r.br_base + 16'(w2_e_r);
+    seg_nxt.tile     = cur.tile;
+    seg_nxt.tpos0    = TPOS_W'(cur.tile - base_rd.tile0);
+    seg_nxt.tile_end = base_rd.tile_end;
+    seg_nxt.voff     = cur.voff;
+    seg_nxt.voff_end = base_rd.voff_end;
+    seg_nxt.ncol     = cur.ncol;
+    seg_nxt.kc0      = w2_job_r.kc0;
+    seg_nxt.job_last = w2_last_r;
+    seg_nxt.pg_last  = w2_job_r.pg_last;
+    seg_nxt.buf_id   = w2_job_r.buf_id;
+    seg_nxt.bank     = w2_job_r.bank;
+    seg_nxt.epoch    = w2_epoch_r;
   end
 
   // Segment queue entries carry an even-parity bit, checked when the entry is popped;
@@ -537,6 +540,9 @@ module ri_wsd_walker
   a_if_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_push |-> 32'(if_cnt_r) < NIF)
   else $error("ri_wsd_walker: in-flight list overflow");
+  a_one_table_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ld_we && i_wb_valid))
+  else $error("ri_wsd_walker: load and write-back write the cursor tables in one cycle");
   a_wb_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_valid |->
       (if_cnt_r != '0 && if_ent_r[if_head_r] == i_wb.entry))
