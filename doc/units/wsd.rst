@@ -20,7 +20,10 @@ group-end tile (Weight groups, below). Sub-blocks, one file each in ``rtl/wsd``:
 module         function
 ============== ==========================================================================
 ri_wsd_pkg     local types: segment, cursor write-back, bundle tile, load tag, check report
-ri_wsd_walker  job intake, base-table load and pointer checks, cursor table, entry walk
+ri_wsd_walker  job intake, cursor table, cursor valid bits, entry walk, segment queue,
+               segments in flight
+ri_wsd_bload   base-table load of the walker: pointer and first-column reads, their
+               checks, the table writes of the load
 ri_wsd_sadr    scale-record address of the walked entry (INT4, gend jobs)
 ri_wsd_meta    metadata fetch: NMB segment buffers, header and column issue, read tags,
                flush drop
@@ -34,7 +37,8 @@ ri_req_reg     request register with a skid: valid and address to the scratchpad
 ri_wsd_tq      tile queue (8 tiles Vision-inference, 4 Sensor-hub), up to ``WSD_TPC``
                pushed and popped per cycle, banked, two-field parity
 ri_wsd_scq     scale-record queue (INT4; 41 records Vision-inference, 23 Sensor-hub),
-               one push and one pop per cycle, two-field parity (FIFO ID 29)
+               one push and one pop per cycle, two-field parity (FIFO ID 29), records
+               in a RAM wrapper
 ============== ==========================================================================
 
 Tile fields
@@ -110,27 +114,32 @@ words).
 Cursor scheme
 -------------
 
-One table in a ``ri_ram_1r1w`` wrapper holds one entry per pass entry (``acc_entries``:
-128 / 32), each field with its own even-parity bit (Parity):
+Two tables in ``ri_ram_1r1w`` wrappers hold one entry per pass entry (``acc_entries``:
+128 / 32) each, every field with its own even-parity bit (Parity), and are read together
+at one address:
 
-* base cursor ``{first tile, first value offset, end tile, end value offset}`` from
-  pointers ``b`` and ``b+1``, and the first column index of the block row;
-* working cursor ``{tile, value offset, next column}`` written at the end of every
+* base table: base cursor ``{first tile, first value offset, end tile, end value
+  offset}`` from pointers ``b`` and ``b+1``, and the first column index of the block row;
+  written by the base-table load only (``ri_wsd_bload``);
+* working-cursor table: ``{tile, value offset, next column}`` written at the end of every
   segment: the first tile not streamed yet, its value offset and its column index (read
-  as the column that ended the segment, so an empty segment is recognised without a read).
+  as the column that ended the segment, so an empty segment is recognised without a
+  read); written by the write-backs only.
 
-The wrapper writes whole entries through one write port, so every write brings all
-fields: a pointer of the load writes the base fields (first column and working cursor
-zero with even parity; neither is read before it is written); a first column index
-returned in the load's column phase is written with the entry's base fields, which the
-column phase reads again from the table for it (one read-port cycle, the write the cycle
-after); a write-back writes the working cursor with the block row's base fields and
-first column, which its segment carried from the walk (with their stored parity bits, so
-a corrupted field stays detectable). The load and the write-backs never overlap (the load
-waits until every segment in flight is written back), so the write port is never asked
-twice in a cycle. At 155 bits x 32 entries (Sensor-hub) the table is above the wrappers'
-macro threshold and maps to register-file macros; three tables of one field group each
-would each stay below it as flip-flops.
+Each wrapper writes whole entries through one write port: a pointer of the load writes
+the base fields (first column zero with even parity; it is not read before it is
+written); a first column index returned in the load's column phase is written with the
+entry's base fields, which the column phase reads again from the table for it (one
+read-port cycle, the write the cycle after); a write-back writes the working cursor
+alone. A working cursor is used only after a write-back of the current pixel group has
+set its valid bit (below), so the load does not clear the working table. The load and
+the write-backs never overlap (the load waits until every segment in flight is written
+back; asserted). So a segment carries only the fields the tile decoder needs, not the
+base fields for a rewrite. The tables are 98 and 57 bits wide; at Sensor-hub (32
+entries) each is below the wrappers' 4,096-bit macro threshold and keeps macros with
+``FORCE_MACRO``: two ``fakeregfile_64x64`` and one, the three macros of the single
+155-bit table of the previous version; at Vision-inference two and one
+``fakeregfile_128x64``, also three as before.
 
 A flop per entry says whether the working cursor belongs to the current pixel group. All
 bits are cleared in the cycle a ``pg_first`` job is taken, so the first job of a pixel
@@ -278,8 +287,17 @@ with this depth unless the scheduler holds more tiles than listed. The wait cann
 deadlock: every queued record belongs to a tile that has left the tile decoder, and the
 tiles behind it flow on to the scheduler without the queue, so the scheduler can close
 those segments and take their records. At 75 bits per
-entry with its two parity bits, the queue is 3,075 flip-flops at Vision-inference and
-1,725 at Sensor-hub (below the 4,096-bit memory guard). The depth formula repeats the
+entry with its two parity bits, the queue holds 3,075 bits at Vision-inference and 1,725
+at Sensor-hub. It is written once (push) and read once (the next head) per cycle, so the
+records sit in a ``ri_ram_1r1w`` wrapper with ``FORCE_MACRO`` (the array is below the
+wrapper's 4,096-bit macro threshold, which would leave it as flip-flops with their write
+enables and a 23:1 or 41:1 read select): two ``fakeregfile_32x46`` macros at Sensor-hub,
+two ``fakeregfile_64x64`` at Vision-inference. The RAM reads the next cycle's head entry
+in every cycle (its output holds the head); a record pushed into a queue that is empty
+after the cycle's pop is the next head but readable from the RAM only the cycle after
+its write, so it is also kept in one bypass register and offered from there for that
+cycle. Push to offer stays one cycle, the count, ready and valid are those of a
+flip-flop FIFO, and the parity bits are stored and checked as before. The depth formula repeats the
 scheduler's tile-queue depth; a change there needs the same change here (the reason is
 written beside the parameter).
 
@@ -692,6 +710,19 @@ dropped, record address stepping by 8 instead of the pitch, ``br_lo x scale_pitc
 taken as zero (ranged test), the null tile of a ``gend`` job always carrying
 ``job_last``.
 
+The split of the base-table load out of the walker (``ri_wsd_bload``) and the area
+changes of this version (scale-record queue in a RAM wrapper, the tile decoder's address
+and position fields from one full-width base each, the metadata buffer's descriptor
+without the record address, the value stage's later-tile shift on the window's offset
+bits) were compared with the version before them on the unit bench: a private binding
+(not in the repository) wrote every port of ``ri_wsd_top`` each cycle (job ready,
+request valid and address of the three scratchpad ports, tile valid and tile fields,
+record valid and fields, idle, error report; a payload compared only while its valid is
+high), and every test of the unit list, both configurations, ran on both trees with the
+same seed and zero-initialised state: the traces are identical (22 of 22, 100 % of
+cycles), and the 22 tests pass on both. The walker split alone was also compared with the
+payloads unmasked: identical.
+
 A private smoke bench (not part of the repository, as the activation window's) drove
 the previous version (before INT4 weights);
 it ran ``ri_wsd_top`` alone in both configurations with three scratchpad read ports (latency 3,
@@ -770,7 +801,7 @@ Limitations
   cycles there (Throughput); fetching scale records on idle value-port cycles, as the
   column indices are, would remove that limit and was not done (the record is to be
   read through the metadata port).
-* This version was neither synthesized nor timed (Area and Timing give the previous
-  version's figures); the walker stays above the house limit of about 600 logic lines
-  (669 non-comment lines outside the assertions before this version, 694 now, with the
-  scale-record address in ``ri_wsd_sadr``); it is not split in this version.
+* Module sizes (non-comment lines outside the assertions): ``ri_wsd_walker`` 434 (694
+  before the base-table load moved to ``ri_wsd_bload``), ``ri_wsd_top`` 489,
+  ``ri_wsd_val`` 451, ``ri_wsd_meta`` 448, ``ri_wsd_tdec`` 360, ``ri_wsd_bload`` 374; every module is within
+  the house limit of about 600.
