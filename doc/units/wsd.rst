@@ -554,38 +554,54 @@ and the halt).
 Area
 ----
 
-The figures below are of the version before INT4 weights; this version was not
-synthesized. Measured with the project's flow (``syn/run_synth.sh wsd:1`` and ``wsd:0``: ORFS
-synthesis on ASAP7, memory macros counted as one cell each; integration guide,
-Synthesis). Sensor-hub, ASAP7 cells:
+Measured with the project's flow (``make synth``: ``syn/run_synth.sh wsd:1`` and
+``wsd:0``, ORFS synthesis on ASAP7, memory macros counted as one cell each; integration
+guide, Synthesis). Sensor-hub, ASAP7 cells:
 
 =============================================== ========= ======== ===========
 version                                         cells     macros   flip-flops
 =============================================== ========= ======== ===========
-previous (three cursor tables as flip-flops)    83,727    0        12,406
+three cursor tables as flip-flops               83,727    0        12,406
 one cursor-table wrapper, parity, request regs  62,069    4        7,972
-two-entry segment queue at Sensor-hub           not run
+INT4 weights, two-entry segment queue           74,282    3        9,926
+this version                                    62,758    5        7,963
 =============================================== ========= ======== ===========
 
-The goal of at most 50,000 cells at Sensor-hub is not met (62,069 cells measured; the
-two-entry segment queue removes about 480 flip-flops more and was not synthesized). What the
-cells are: flip-flop storage with its write enables and read selects (the tile queue,
-4 x 299 bits; the value slots, 4 x 5 words of 64 bits with their descriptors; the
-metadata buffers with their segment descriptors; the segment queue; the tag and owner
-queues; about 8,000 flip-flops in all), the parity trees of the tile queue (four 297-bit
-trees at push and pop), the
-value realignment (a 40-byte window shifted by up to 7 bytes, a 32-byte cut per later
-tile of a bundle) and the tile decoder's per-position extraction, checks and adders.
-The segment descriptor carries 20-bit tile indices and value offsets (the descriptor's
-field widths) in both configurations; narrower Sensor-hub fields (15 bits cover its
-32 KiB scratchpad) would need the pointer checks to reject offsets beyond the
-scratchpad and per-configuration types, and were not made.
+This version against the one before it: the scale-record queue's 1,725 bits moved from
+flip-flops (with their write enables and a 23:1 read select) into two register-file
+macros (Weight groups, Queue); the cursor table became two wrappers, so segments (two in
+the segment queue, four in the metadata buffers) no longer carry the block row's first
+value offset, first column and their two parity bits for the rewrite, and carry the
+cursor's 12-bit position in the block row instead of the row's 20-bit first tile (46
+bits fewer each), and the table's write select is gone; the tile decoder computes each position's
+header address, column address and block-row position from one full-width base each
+(small adds per position instead of one 20-bit adder per position and field); the
+metadata buffers keep the record address only as its word and sub-word; a later tile's
+value shift uses the five offset bits inside the 32-byte window. No feature, check,
+parity bit or throughput was removed (Verification: identical port traces).
 
-The cursor table is one ``ri_ram_1r1w`` wrapper of 155-bit entries (Cursor scheme): 4,960
-bits at Sensor-hub, above the wrappers' 4,096-bit macro threshold, so it maps to four
-``fakeregfile_32x46`` macros instead of 5,016 flip-flops with their selects (the three
-tables of the previous version, 2,592 + 544 + 1,824 bits, were each below the threshold);
-at Vision-inference 19,840 bits in three ``fakeregfile_128x64`` macros. The Sensor-hub
+The goal of at most 50,000 cells at Sensor-hub is not met: 62,758. What the cells are
+(a per-module Yosys count of the RTL before this version, generic gates, hierarchy kept:
+value stage 10,662, metadata fetch 7,191, tile decoder 4,740, walker 4,732 with the
+scale-address multipliers 1,851 and the segment queue 689, tile queue 4,213,
+scale-record queue 4,852, which this version removed): flip-flop storage with its write
+enables and read selects (metadata buffers about 2,600 flip-flops, value slots and the
+window register about 2,300, tile queue 4 x 299 bits, segment queue, tag and owner
+queues), the parity trees of the tile queue (297-bit trees at push and pop per tile),
+the value realignment (a 40-byte window shifted by up to 7 bytes, a 32-byte cut per
+later tile) and the tile decoder's per-position extraction, checks and adders. The
+storage that is left is read whole or written from several ports in one cycle, or is
+at most eight entries deep, where a one-cycle-read RAM would need a bypass entry as wide
+as the rows it replaces (Limitations). The segment descriptor carries 20-bit tile
+indices and value offsets (the descriptor's field widths) in both configurations;
+narrower Sensor-hub fields (15 bits cover its 32 KiB scratchpad) would need the pointer
+checks to reject offsets beyond the scratchpad (the descriptor check does not bound the
+weight image by the scratchpad) and per-configuration types, and were not made.
+
+The cursor tables are two ``ri_ram_1r1w`` wrappers (Cursor scheme): 98 and 57 bits x 32
+entries at Sensor-hub, each below the wrappers' 4,096-bit threshold, kept as macros
+(``FORCE_MACRO``: two and one ``fakeregfile_64x64``) instead of flip-flops with their
+selects; at Vision-inference 128 entries in two and one ``fakeregfile_128x64``. The Sensor-hub
 segment queue is two entries deep (Read scheduling); two metadata buffers instead of four
 would save their flip-flops too but cut the Sensor-hub decoder's own rate by about a
 quarter (decoder alone, Verification), so it keeps four. No flip-flop
@@ -603,10 +619,15 @@ with one word-wide 2:1 select (shift by the carried word).
 Timing
 ------
 
-Of the version before INT4 weights (this version was not synthesized or timed; its
-additions on timing paths are the scale-address adder and select at W2, the scale-word
-address select before the metadata request register, one term more in the tile
-decoder's fire and the INT4 value-byte select). Measured with ``make synth`` (``bash
+This version at Sensor-hub (``make synth``, wsd:1): 62,758 cells, +560.8 ps worst setup
+slack (register to register +642.2 ps, 28 logic levels), worst path from the metadata
+port's read data ``i_meta_rsp_data`` through the base-table load's pointer checks into
+the error register; the version before it (INT4 weights) measured +605.3 ps at 74,282
+cells. The new paths of this version: the scale-record queue's macro output through its
+parity check to ``o_wsc_valid``, and ``i_wsc_ready`` through the pop into the macro's
+read address. Vision-inference: see below.
+
+Of the version before INT4 weights: measured with ``make synth`` (``bash
 syn/run_synth.sh wsd:0`` and ``wsd:1``: the flow's
 synthesis, then the netlist timed at the WC corner before and after the resizer's
 electrical repair, 2,500 ps clock, 30 % port budgets, no wire delay; integration guide,
@@ -801,7 +822,22 @@ Limitations
   cycles there (Throughput); fetching scale records on idle value-port cycles, as the
   column indices are, would remove that limit and was not done (the record is to be
   read through the metadata port).
-* Module sizes (non-comment lines outside the assertions): ``ri_wsd_walker`` 434 (694
+* The Sensor-hub decoder is 62,758 cells (``make synth``, wsd:1), above the 50,000 cells
+  of a unit layout on the project's machine (Area). What is left is storage that must
+  stay flip-flops (the metadata buffers and value slots: the head entry is read whole and
+  its words are written from up to three ports in one cycle; the tile queue: up to
+  ``WSD_TPC`` tiles written and read per cycle, a pushed tile offered the next cycle) with
+  its parity trees, and the per-tile value cut. Smaller arrays that are written and read
+  once per cycle (segment queue 2 x 176 bits, read-tag queues, owner queues) stay
+  ``ri_fifo`` flip-flops: in a one-cycle-read RAM wrapper they would need a bypass entry
+  and a select beside the flop rows the wrapper keeps below its threshold, which adds
+  cells; as ``FORCE_MACRO`` register files they would be macros of 32 words used for 2 to
+  8. Not tried for lack of time: a serial product for the pass's scale base
+  (``ri_wsd_sadr``, about 1,000 generic gates of its 1,851), and the tile queue holding
+  bundles (the window and tile descriptors, about 370 bits a bundle) with the value cut
+  after it, which would remove the window register and about 800 flip-flops but moves the
+  cut onto the tile output path and pops tiles of two bundles in one cycle.
+* Module sizes (non-comment lines outside the assertions): ``ri_wsd_walker`` 430 (694
   before the base-table load moved to ``ri_wsd_bload``), ``ri_wsd_top`` 489,
-  ``ri_wsd_val`` 451, ``ri_wsd_meta`` 448, ``ri_wsd_tdec`` 360, ``ri_wsd_bload`` 374; every module is within
-  the house limit of about 600.
+  ``ri_wsd_val`` 451, ``ri_wsd_meta`` 448, ``ri_wsd_tdec`` 353, ``ri_wsd_bload`` 374;
+  every module is within the house limit of about 600.
