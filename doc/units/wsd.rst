@@ -743,6 +743,15 @@ high), and every test of the unit list, both configurations, ran on both trees w
 same seed and zero-initialised state: the traces are identical (22 of 22, 100 % of
 cycles), and the 22 tests pass on both. The walker split alone was also compared with the
 payloads unmasked: identical.
+Top-level tests were not run on this version: the Verilator builds of ``ri_tb_top``
+for the Vision-inference performance tests (``perf_conv1x1_v``, ``perf_bf16_v``,
+``perf_int4_a8_v``, ``perf_int4_a16_v``) and for the Sensor-hub subset (66 tests:
+``conv*``, ``matmul*``, ``sparse*``, ``int4_*``, ``err_fifo_*``, ``err_fmt_*``,
+``err_desc_s``, ``ext_*``, ``rand_s``) were each stopped by the shared machine's memory
+limit (the C++ compiler killed), so every one of those tests counts as failed, not run.
+As the decoder's ports behave cycle for cycle as before on the unit bench, the
+performance figures of the previous version (Throughput) are expected unchanged; that
+is not measured.
 
 A private smoke bench (not part of the repository, as the activation window's) drove
 the previous version (before INT4 weights);
