@@ -601,7 +601,9 @@ weight image by the scratchpad) and per-configuration types, and were not made.
 The cursor tables are two ``ri_ram_1r1w`` wrappers (Cursor scheme): 98 and 57 bits x 32
 entries at Sensor-hub, each below the wrappers' 4,096-bit threshold, kept as macros
 (``FORCE_MACRO``: two and one ``fakeregfile_64x64``) instead of flip-flops with their
-selects; at Vision-inference 128 entries in two and one ``fakeregfile_128x64``. The Sensor-hub
+selects; at Vision-inference 128 entries in two and one ``fakeregfile_128x64``, and the
+scale-record queue two ``fakeregfile_64x64`` (176,807 cells, 5 macros in all,
+``make synth``, wsd:0). The Sensor-hub
 segment queue is two entries deep (Read scheduling); two metadata buffers instead of four
 would save their flip-flops too but cut the Sensor-hub decoder's own rate by about a
 quarter (decoder alone, Verification), so it keeps four. No flip-flop
@@ -625,7 +627,12 @@ port's read data ``i_meta_rsp_data`` through the base-table load's pointer check
 the error register; the version before it (INT4 weights) measured +605.3 ps at 74,282
 cells. The new paths of this version: the scale-record queue's macro output through its
 parity check to ``o_wsc_valid``, and ``i_wsc_ready`` through the pop into the macro's
-read address. Vision-inference: see below.
+read address. Vision-inference (``make synth``, wsd:0, this version): 176,807 cells with 5
+macros (20,129 flip-flops), +247.2 ps (register to register +247.2 ps, 47 logic levels),
+worst path from the tile decoder's head segment through the write-back's cursor select
+and parity tree into the working-cursor table macro's write data; the version before
+this one (INT4 weights) was not synthesized at Vision-inference, so no before figure of
+the same RTL exists (the version before INT4 weights: 170,030 cells, +346.3 ps, below).
 
 Of the version before INT4 weights: measured with ``make synth`` (``bash
 syn/run_synth.sh wsd:0`` and ``wsd:1``: the flow's
