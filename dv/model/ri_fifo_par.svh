@@ -1,5 +1,5 @@
 // ri_fifo_par: the errors chapter's outcome of a single-shot INJ_FIFO injection (Internal
-// FIFO parity: the table of IDs 0..29, their fields, classes and outcomes, and the
+// FIFO parity: the table of IDs 0..30, their fields, classes and outcomes, and the
 // paragraphs after it). outcome() gives, for an ID and the field bit inj_mask[5], the field
 // that is really flipped (a storage with one field takes either value on that field), the
 // report (class, source, detail), which command first writes the storage, and what happens
@@ -35,7 +35,7 @@ class ri_fifo_par;
     bit [31:0] info;
     bit        needs_res;  // the storage is written only by a residual command
     bit        needs_pwl;  // only by a command with act = 3
-    bit        needs_int4;  // only by a compute command with INT4 weights (ID 29)
+    bit        needs_int4;  // only by a compute command with INT4 weights (IDs 29, 30)
     bit        needs_acc_ue;  // only when an uncorrectable accumulator word is reported
   } out_s;
 
@@ -43,7 +43,7 @@ class ri_fifo_par;
   static function int fields(int id);
     case (id)
       0, 1, 2, 5, 6, 7, 8, 9, 10, 15, 24, 25, 27, 28: return 2;
-      16, 17, 19, 26: return 1;
+      16, 17, 19, 26, 30: return 1;
       3, 4, 11, 12, 13, 14, 18, 20, 21, 22, 23, 29: return 3;
       default: return 0;
     endcase
@@ -51,6 +51,7 @@ class ri_fifo_par;
 
   static function int unit_src(int id);
     if (id == 29) return SRC_WSD;  // the decoder's scale-record queue, added after 28
+    if (id == 30) return SRC_BSCH;  // the scheduler's scale-record buffer, added after 29
     if (id <= 2) return SRC_CP;
     if (id <= 10) return SRC_WSD;
     if (id <= 12) return SRC_AWIN;
@@ -67,7 +68,7 @@ class ri_fifo_par;
     o.id = id;
     o.needs_res = (id == 17);
     o.needs_pwl = (id == 19);
-    o.needs_int4 = (id == 29);
+    o.needs_int4 = (id == 29 || id == 30);
     o.needs_acc_ue = (id == 15);
     o.info_mask = 32'hFFFF_FFFF;
     o.info = 0;
@@ -93,7 +94,8 @@ class ri_fifo_par;
       28: o.writer = W_AXI_WR;
       default: o.writer = W_COMPUTE;
     endcase
-    // detail: the DMA engine gives the ID and the field, the scheduler the group's entry
+    // detail: the DMA engine gives the ID and the field, the scheduler an entry field (the
+    // group's, the tile's or the record's: not predicted here)
     if (o.src == SRC_DMA) begin
       o.info_mask = 32'h1FF;
       o.info = 32'(id) | (32'(o.field) << 8);
@@ -144,8 +146,8 @@ class ri_fifo_par;
   // Whether a command of kind k (a compute command with residual res, activation table
   // pwl, INT4 weights int4) writes storage id (the table's unit and storage column): the
   // loop nest, decoder, window, scheduler and post-processor storages by every resident
-  // compute command (17 only with a residual, 19 only with the activation table, 29 only
-  // with INT4 weights); 15 by no command kind here (only when an uncorrectable
+  // compute command (17 only with a residual, 19 only with the activation table, 29 and 30
+  // only with INT4 weights); 15 by no command kind here (only when an uncorrectable
   // accumulator word is queued); 21 by a load; 22, 24, 26 and 27 by a store; 25 (the
   // realigner job FIFOs of both directions) by a load or a store; 23 by the descriptor
   // fetch; 28 by the first AXI write burst.
@@ -153,7 +155,7 @@ class ri_fifo_par;
     case (k)
       K_COMPUTE:
       return (id <= 14 && id >= 0) || id == 16 || id == 18 || id == 20 || (id == 17 && res) ||
-          (id == 19 && pwl) || (id == 29 && int4);
+          (id == 19 && pwl) || ((id == 29 || id == 30) && int4);
       K_STORE: return id == 22 || id == 24 || id == 25 || id == 26 || id == 27;
       K_LOAD: return id == 21 || id == 25;
       K_FETCH: return id == 23;

@@ -1,7 +1,12 @@
 // ri_test_err_fifo: parity errors injected into every internal storage of the errors
-// chapter (Internal FIFO parity: IDs 0..28; INJ target 4, ID in INJ_MASK[4:0], field bit
+// chapter (Internal FIFO parity: IDs 0..30; INJ target 4, ID in INJ_MASK[4:0], field bit
 // INJ_MASK[5]: 0 data, 1 control), +FIELD=ctrl|data, +IDS=the IDs of this run in order
-// (ranges and commas, for example 0-22,24-26,23). For each ID a single shot is armed while
+// (ranges and commas, for example 0-22,24-26,23). +WT=a8|a16 makes the compute command's
+// weights INT4 (G = 32, W4A8 or W4A16 activations), so that the INT4-only storages are
+// written (ID 30, the scheduler's scale-record buffer; the decoder's ID 29 likewise);
+// without it the compute is INT8 and they are not written. +POL=poison leaves
+// ERR_POLICY.FIFO_DATA clear (a data-field error completes the writing command POISONED
+// instead of aborting it). For each ID a single shot is armed while
 // the block is idle and handed to the reference model (inject_fifo), then three
 // independent commands run: a resident INT8 1x1 convolution with a residual add and the
 // activation table (act = 3), so that every compute storage is written (the residual word
@@ -11,9 +16,9 @@
 // first writes the storage (compute, store, load, the next descriptor fetch, or the next
 // AXI write burst, which is the compute's completion record), the report (class, source,
 // detail), and whether that command aborts, is rejected or stops the block, with the
-// records, error log and interrupts that follow. ERR_POLICY.FIFO_DATA is set, so a
-// data-field error aborts the command that wrote the storage (the poisoned completion path
-// is ri_test_err_fifo_res). Checked for every ID against the model: INJ_CTRL.ARM (cleared
+// records, error log and interrupts that follow. ERR_POLICY.FIFO_DATA is set (unless
+// +POL=poison), so a data-field error aborts the command that wrote the storage (the
+// poisoned completion path is also ri_test_err_fifo_res). Checked for every ID against the model: INJ_CTRL.ARM (cleared
 // by the block when the shot was applied, still set for a storage these commands do not
 // write); each of the three records (status, class, detail and address where predicted),
 // then every byte by the scoreboard at the end (the bytes of a store a data-field error
@@ -31,12 +36,16 @@
 class ri_test_err_fifo extends ri_test_err_base;
   string field = "ctrl";
   string ids_arg = "0-28";
+  string wts = "";
+  string pol_arg = "abort";
   int    ids[$];
 
   function new(ri_env e, string n);
     super.new(e, n);
     void'($value$plusargs("FIELD=%s", field));
     void'($value$plusargs("IDS=%s", ids_arg));
+    void'($value$plusargs("WT=%s", wts));
+    void'($value$plusargs("POL=%s", pol_arg));
   endfunction
 
   // "0-22,24-26,23" -> 0 .. 22, 24, 25, 26, 23
@@ -82,11 +91,22 @@ class ri_test_err_fifo extends ri_test_err_base;
     env.sb.expect_fatal = 1;
   endtask
 
-  // The compute command: INT8 1x1 convolution with residual and activation table.
+  // The compute command: INT8 1x1 convolution with residual and activation table; with
+  // +WT, INT4 weights with G = 32 (BF16 activations with a16: the input pitches in
+  // two-byte elements).
   function ri_layer compute_layer();
     ri_layer l = (WBY == 32) ? conv1x1(4, 4, 64, 16) : conv1x1(2, 2, 16, 8);
     l.residual_en = 1;
     l.act = ACT_PWL;
+    if (wts != "") begin
+      l.wt_int4 = 1;
+      l.wt_gsel = 0;
+      l.dtype = (wts == "a16") ? DT_BF16 : DT_INT8;
+      if (l.dtype == DT_BF16) begin
+        l.in_pix_pitch = 2 * l.cp();
+        l.in_row_pitch = l.in_pix_pitch * l.in_w;
+      end
+    end
     return l;
   endfunction
 
@@ -97,23 +117,27 @@ class ri_test_err_fifo extends ri_test_err_base;
     int rb;
     int nb = (WBY == 32) ? 2048 : 512;
     bit ctrl = (field == "ctrl");
+    int pol = (pol_arg == "poison") ? 0 : (1 << POL_FIFO_DATA);
     bit [31:0] v;
     if (field != "ctrl" && field != "data") ri_log::error({"unknown +FIELD=", field});
+    if (wts != "" && wts != "a8" && wts != "a16") ri_log::error({"unknown +WT=", wts});
+    if (pol_arg != "abort" && pol_arg != "poison") ri_log::error({"unknown +POL=", pol_arg});
     parse_ids(ids_arg);
     foreach (ids[i]) begin
-      ri_fifo_par::out_s o = ri_fifo_par::outcome(ids[i], ctrl, 1 << POL_FIFO_DATA);
+      ri_fifo_par::out_s o = ri_fifo_par::outcome(ids[i], ctrl, pol);
       if (ids[i] >= FIFO_IDS) ri_log::error($sformatf("+IDS: %0d names no storage", ids[i]));
       if (o.outcome == ri_fifo_par::O_FATAL && i != ids.size() - 1)
         ri_log::error($sformatf("+IDS: fatal ID %0d is not the last of the run", ids[i]));
     end
     l = queue_feat(compute_layer(), ri_gen_wmat::SP_RAND50, 0, ri_gen_params::PWL_SIGMOID, 0);
+    if (wts != "" && !l.wt_int4) ri_log::error("+WT: the compute command has no INT4 weights");
     cmp = pending.pop_back();
     void'(pending_irq.pop_back());
     ra = spm_region(nb);
     rb = spm_alloc(nb);
     submit();
     wait_done();
-    set_policy(1 << POL_FIFO_DATA);
+    set_policy(pol);
     env.apb.wr(REG_IRQ_ENABLE, 32'((1 << IRQ_DONE) | (1 << IRQ_FATAL)));
     foreach (ids[n]) begin
       int                id = ids[n];

@@ -4,14 +4,14 @@
 // BF16: the quad packer groups up to two tile rows of one segment with different rows
 // (Vision-inference), or issues one product per cycle (Sensor-hub). INT4 weights: values
 // converted before the queue, the group closing a gend segment takes the next scale
-// record (two-entry buffer behind o_wsc_ready) and is held without one. A group issues
+// record (two-entry buffer behind o_wsc_ready, parity ID 30) and is held without one. A group issues
 // (t0) only when its window buffer is full, and one cycle late when its quad sums would
 // reach an accumulator in the cycle after the previous group's (FP32 spacing) or it
 // follows a gend group of its bank and entry (INT4 spacing). Select outputs go to the
 // window at t0, weights to the MAC array at t0 + AWIN_SEL_LAT, row tags and group
 // information to the accumulator at t0 + AWIN_SEL_LAT + MAC_LAT through delay lines.
 // Pipeline: encoders (I) -> tile queue (ID 14) -> decision (A) -> select (B) -> group
-// queue (ID 13, ri_bsch_gq) -> issue register (t0) -> delay lines. After the job_last
+// queue (ID 13, ri_bsch_gq) -> issue register (t0) -> delay lines; records (ID 30) -> A. After the job_last
 // group of a buffer no group of that buffer issues until the window has dropped
 // i_win_full for it. Handshakes: tile bundle prefix-valid, o_tile_ready (a register)
 // takes every valid tile; o_wsc_ready from the record buffer's count. No output depends
@@ -130,6 +130,13 @@ module ri_bsch_top
   logic                               wq_take;
   logic                               i8_take;
   logic                               bf_take;
+  logic                               wq_push;
+  logic                               wq_perr;
+  logic                               wq_flip_data;
+  logic                               wq_flip_ctrl;
+  logic                               wq_inj_done;
+  logic                               gq_inj_done;
+  logic                               wq_pend;
   /* verilator lint_off UNUSEDSIGNAL */  // record buffer: count and FIFO parity unused
   logic      [$clog2(WQ_DEPTH+1)-1:0] wq_count;
   logic                               wq_fifo_par;
@@ -193,7 +200,32 @@ module ri_bsch_top
   // ------------------------------------------------------------ scale records
   // INT4: a two-entry buffer (o_wsc_ready from its count register alone) holds records
   // ahead of their tiles; the packer that closes a gend segment takes the head. One even
-  // parity bit per entry: a mismatch poisons the record (no report).
+  // parity bit per entry over the whole record, a data field (FIFO ID 30): a mismatch
+  // poisons the record, and the take of a failing record reports ERR_FIFO_DATA
+  // (ri_bsch_err). Injection: the next push (every push with inj_every) stores the bit
+  // inverted, whichever field bit inj_mask names (one field).
+  assign wq_push = i_wsc_valid && o_wsc_ready && !i_flush;
+
+  if (32'(FID_BSCH_SCB) < FIFO_IDS) begin : g_wq_inj
+    ri_fifo_inj #(
+        .N   (1),
+        .BASE(FID_BSCH_SCB)
+    ) u_wq_inj (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_csr      (i_csr),
+        .i_wr_data  (wq_push),
+        .i_wr_ctrl  (wq_push),
+        .o_flip_data(wq_flip_data),
+        .o_flip_ctrl(wq_flip_ctrl),
+        .o_inj_done (wq_inj_done)
+    );
+  end else begin : g_wq_noinj
+    assign wq_flip_data = 1'b0;
+    assign wq_flip_ctrl = 1'b0;
+    assign wq_inj_done  = 1'b0;
+  end
+
   ri_fifo #(
       .WIDTH ($bits(wsc_t) + 1),
       .DEPTH (WQ_DEPTH),
@@ -204,7 +236,7 @@ module ri_bsch_top
       .i_flush     (i_flush),
       .i_push_valid(i_wsc_valid),
       .o_push_ready(o_wsc_ready),
-      .i_push_data ({^i_wsc, i_wsc}),
+      .i_push_data ({(^i_wsc) ^ wq_flip_data ^ wq_flip_ctrl, i_wsc}),
       .o_pop_valid (wq_valid),
       .i_pop_ready (wq_take),
       .o_pop_data  (wq_out),
@@ -214,8 +246,9 @@ module ri_bsch_top
 
   always_comb begin
     wq_rec        = wsc_t'(wq_out[$bits(wsc_t)-1:0]);
-    wq_rec.poison = wq_rec.poison || (^wq_out);
+    wq_rec.poison = wq_rec.poison || wq_perr;
   end
+  assign wq_perr  = ^wq_out;
   assign wq_take  = i8_take || bf_take;
 
   // ------------------------------------------------------------ packers
@@ -312,8 +345,10 @@ module ri_bsch_top
       .i_wr_ctrl  (inj_wr),
       .o_flip_data(inj_flip_data),
       .o_flip_ctrl(inj_flip_ctrl),
-      .o_inj_done (o_inj_done)
+      .o_inj_done (gq_inj_done)
   );
+
+  assign o_inj_done = gq_inj_done || wq_inj_done;
 
   always_comb begin
     for (int k = 0; k < TPC; k++) begin
@@ -474,12 +509,15 @@ module ri_bsch_top
       .i_tq_ctrl (tq_perr_ctrl),
       .i_tq_entry(tq_perr_entry),
       .o_tq_take (tq_perr_take),
+      .i_wq_err  (wq_take && wq_perr),
+      .i_wq_entry(wq_rec.entry),
       .o_err     (o_err),
-      .o_pend    (tq_pend_r)
+      .o_pend    (tq_pend_r),
+      .o_wq_pend (wq_pend)
   );
 
   assign o_idle = tq_empty && i8_idle && bf_idle && !gq_valid && !iss_vld_r && !mac_busy &&
-      !acc_busy && !tq_pend_r && !wq_valid;
+      !acc_busy && !tq_pend_r && !wq_pend && !wq_valid;
 
   // ------------------------------------------------------------ parameter checks
   if (FID_BSCH_TQ != FID_BSCH_GQ + 1) begin : g_fid_check
@@ -557,6 +595,9 @@ module ri_bsch_top
   a_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i8_take && bf_take))
   else $error("ri_bsch_top: both packers took a scale record");
+  a_wq_inj_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(gq_inj_done && wq_inj_done))
+  else $error("ri_bsch_top: two injection hooks applied a shot in one cycle");
   a_take_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_take |-> wq_valid)
   else $error("ri_bsch_top: scale record taken while none is held");

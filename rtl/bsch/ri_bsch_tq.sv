@@ -17,7 +17,10 @@
 // error shows the tile poisoned; a control-field error cuts o_head_valid before the tile
 // (neither it nor a later tile is used until the flush). The first head tile with an
 // error not yet reported is offered on o_perr_* (i_perr_take marks it reported, so each
-// entry is reported once).
+// entry is reported once). Structure: the queue's entries are TPC interleaved banks
+// (entry e in bank e mod TPC), so stage I rotates its tiles once by the write pointer and
+// each entry takes its bank's tile; the H head tiles come out of one logarithmic rotator
+// by the read pointer, whose stages the head positions share.
 module ri_bsch_tq
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -57,6 +60,9 @@ module ri_bsch_tq
 
   localparam int unsigned ICW = $clog2(TPC + 1);
   localparam int unsigned HW = $clog2(H);
+  localparam int unsigned TPW = (TPC > 1) ? $clog2(TPC) : 1;
+  // Banked writes need TPC to divide TD (TD is a power of two): TPC 1, 2 or 4.
+  localparam bit BANKED = ((TPC & (TPC - 1)) == 0);
 
   // Parity of each field of a queue entry (even: the XOR of the field's bits).
   /* verilator lint_off UNUSEDSIGNAL */  // each function reads one field of the entry
@@ -94,36 +100,57 @@ module ri_bsch_tq
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A tile with its two parity bits as written, and an entry with its reported flag as
+  // read.
+  typedef struct packed {
+    ptile_t t;
+    logic   pd;
+    logic   pc;
+  } wr_ent_t;
+
+  typedef struct packed {
+    ptile_t t;
+    logic   pd;
+    logic   pc;
+    logic   rep;
+  } rd_ent_t;
+
   // ------------------------------------------------------------ state
-  logic   [TPC-1:0] in_vld_r;
-  tile_t  [TPC-1:0] in_tile_r;
-  ptile_t [ TD-1:0] tq_r;  // packed: a register file by design, never a RAM
-  logic   [ TD-1:0] tq_pd_r;  // data-field parity per entry
-  logic   [ TD-1:0] tq_pc_r;  // control-field parity per entry
-  logic   [ TD-1:0] tq_rep_r;  // the entry's parity error was reported
-  logic   [TDW-1:0] rptr_r;
-  logic   [TDW-1:0] wptr_r;
-  logic   [  TDW:0] tcnt_r;
-  logic             ready_r;
+  logic    [TPC-1:0] in_vld_r;
+  tile_t   [TPC-1:0] in_tile_r;
+  ptile_t  [ TD-1:0] tq_r;  // packed: a register file by design, never a RAM
+  logic    [ TD-1:0] tq_pd_r;  // data-field parity per entry
+  logic    [ TD-1:0] tq_pc_r;  // control-field parity per entry
+  logic    [ TD-1:0] tq_rep_r;  // the entry's parity error was reported
+  logic    [TDW-1:0] rptr_r;
+  logic    [TDW-1:0] wptr_r;
+  logic    [  TDW:0] tcnt_r;
+  logic              ready_r;
 
   // ------------------------------------------------------------ combinational signals
-  ptile_t [TPC-1:0] enc;
-  logic   [ICW-1:0] in_n;
-  logic   [ICW-1:0] in_n_r;
-  logic   [  TDW:0] tcnt_nxt;
-  logic   [  TDW:0] in_n_nxt;
-  logic   [  TDW:0] free_nxt;
-  logic   [ TD-1:0] wr_we;  // entry written this cycle
-  ptile_t [ TD-1:0] wr_tile;  // what it takes
-  logic   [ TD-1:0] wr_pd;
-  logic   [ TD-1:0] wr_pc;
-  ptile_t [  H-1:0] hd;  // head tiles as stored
-  logic   [  H-1:0] hd_valid;
-  logic   [  H-1:0] hd_pd_bad;  // data-field parity fails
-  logic   [  H-1:0] hd_pc_bad;  // control-field parity fails
-  logic   [  H-1:0] hd_new;  // fails and not yet reported
-  logic   [ HW-1:0] perr_k;  // first head position with a new failure
-  logic   [TDW-1:0] perr_slot;
+  ptile_t  [TPC-1:0] enc;
+  logic    [ICW-1:0] in_n;
+  logic    [ICW-1:0] in_n_r;
+  logic    [  TDW:0] tcnt_nxt;
+  logic    [  TDW:0] in_n_nxt;
+  logic    [  TDW:0] free_nxt;
+  logic    [ TD-1:0] wr_we;  // entry written this cycle
+  ptile_t  [ TD-1:0] wr_tile;  // what it takes
+  logic    [ TD-1:0] wr_pd;
+  logic    [ TD-1:0] wr_pc;
+  wr_ent_t [TPC-1:0] wr_in;  // stage I tiles with their parity bits
+  rd_ent_t [ TD-1:0] rd_ent;  // every entry as stored
+  rd_ent_t [  H-1:0] rd_hd;  // the H oldest entries
+  ptile_t  [  H-1:0] hd;  // head tiles as stored
+  logic    [  H-1:0] hd_pd;  // their stored parity bits and reported flags
+  logic    [  H-1:0] hd_pc;
+  logic    [  H-1:0] hd_rep;
+  logic    [  H-1:0] hd_valid;
+  logic    [  H-1:0] hd_pd_bad;  // data-field parity fails
+  logic    [  H-1:0] hd_pc_bad;  // control-field parity fails
+  logic    [  H-1:0] hd_new;  // fails and not yet reported
+  logic    [ HW-1:0] perr_k;  // first head position with a new failure
+  logic    [TDW-1:0] perr_slot;
 
   // ------------------------------------------------------------ stage I: encoders
   always_comb begin
@@ -177,19 +204,50 @@ module ri_bsch_tq
 
   // ------------------------------------------------------------ tile queue
   // Per-entry write enables: entry e takes tile k when wptr_r + k == e (at most one k per
-  // entry), so each entry has one compare per tile and an AND-OR select of the tiles.
+  // entry, one compare per tile).
   always_comb begin
+    for (int k = 0; k < TPC; k++) begin
+      wr_in[k].t  = enc[k];
+      wr_in[k].pd = par_data(enc[k]) ^ i_inj_data[k];
+      wr_in[k].pc = par_ctrl(enc[k]) ^ i_inj_ctrl[k];
+    end
     for (int e = 0; e < TD; e++) begin
-      wr_we[e]   = 1'b0;
-      wr_tile[e] = '0;
-      wr_pd[e]   = 1'b0;
-      wr_pc[e]   = 1'b0;
+      wr_we[e] = 1'b0;
       for (int k = 0; k < TPC; k++) begin
         if (in_vld_r[k] && !i_flush && (wptr_r + TDW'(k) == TDW'(e))) begin
-          wr_we[e]   = 1'b1;
-          wr_tile[e] = wr_tile[e] | enc[k];
-          wr_pd[e]   = wr_pd[e] | (par_data(enc[k]) ^ i_inj_data[k]);
-          wr_pc[e]   = wr_pc[e] | (par_ctrl(enc[k]) ^ i_inj_ctrl[k]);
+          wr_we[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  if (BANKED) begin : g_wr_bank
+    // Entry e lies in bank e mod TPC; the tile that can write it is tile (e - wptr_r) mod
+    // TPC, so one TPC-input rotation of the stage I tiles serves every entry of a bank.
+    wr_ent_t [TPC-1:0] bank_in;
+    always_comb begin
+      for (int b = 0; b < TPC; b++) begin
+        bank_in[b] = wr_in[(TPW'(b)-wptr_r[TPW-1:0])&TPW'(TPC-1)];
+      end
+      for (int e = 0; e < TD; e++) begin
+        wr_tile[e] = bank_in[TPW'(e)&TPW'(TPC-1)].t;
+        wr_pd[e]   = bank_in[TPW'(e)&TPW'(TPC-1)].pd;
+        wr_pc[e]   = bank_in[TPW'(e)&TPW'(TPC-1)].pc;
+      end
+    end
+  end else begin : g_wr_sel
+    // Other tile counts: an AND-OR select of the tiles per entry.
+    always_comb begin
+      for (int e = 0; e < TD; e++) begin
+        wr_tile[e] = '0;
+        wr_pd[e]   = 1'b0;
+        wr_pc[e]   = 1'b0;
+        for (int k = 0; k < TPC; k++) begin
+          if (wptr_r + TDW'(k) == TDW'(e)) begin
+            wr_tile[e] = wr_tile[e] | wr_in[k].t;
+            wr_pd[e]   = wr_pd[e] | wr_in[k].pd;
+            wr_pc[e]   = wr_pc[e] | wr_in[k].pc;
+          end
         end
       end
     end
@@ -259,13 +317,48 @@ module ri_bsch_tq
   // The parity trees sit between the queue's read select and the packers: the data
   // check only feeds the poison bit (registered by the packers' select stage), the
   // control check cuts the valid prefix seen by their decision stage.
+  // Read rotator: level i holds the H - 1 + 2^i entries from rptr_r with its bits below
+  // i cleared; level 0 holds the H oldest entries. Level TDW is the queue in entry order
+  // (wrapped), each lower level one 2:1 select by one pointer bit.
+  always_comb begin
+    for (int e = 0; e < TD; e++) begin
+      rd_ent[e].t   = tq_r[e];
+      rd_ent[e].pd  = tq_pd_r[e];
+      rd_ent[e].pc  = tq_pc_r[e];
+      rd_ent[e].rep = tq_rep_r[e];
+    end
+  end
+
+  for (genvar i = 0; i <= TDW; i++) begin : g_rot
+    localparam int unsigned N = H - 1 + (1 << i);
+    rd_ent_t [N-1:0] v;
+    if (i == TDW) begin : g_top
+      always_comb begin
+        for (int j = 0; j < N; j++) begin
+          v[j] = rd_ent[TDW'(j)];
+        end
+      end
+    end else begin : g_lvl
+      always_comb begin
+        for (int j = 0; j < N; j++) begin
+          v[j] = rptr_r[i] ? g_rot[i+1].v[j+(1<<i)] : g_rot[i+1].v[j];
+        end
+      end
+    end
+  end
+
+  assign rd_hd = g_rot[0].v;
+
   always_comb begin
     for (int k = 0; k < H; k++) begin
-      hd[k]        = tq_r[rptr_r+TDW'(k)];
+      hd[k]        = rd_hd[k].t;
+      hd_pd[k]     = rd_hd[k].pd;
+      hd_pc[k]     = rd_hd[k].pc;
+      hd_rep[k]    = rd_hd[k].rep;
       hd_valid[k]  = (tcnt_r > (TDW + 1)'(k));
-      hd_pd_bad[k] = hd_valid[k] && (par_data(hd[k]) != tq_pd_r[rptr_r+TDW'(k)]);
-      hd_pc_bad[k] = hd_valid[k] && (par_ctrl(hd[k]) != tq_pc_r[rptr_r+TDW'(k)]);
-      hd_new[k]    = (hd_pd_bad[k] || hd_pc_bad[k]) && !tq_rep_r[rptr_r+TDW'(k)];
+      hd_pd_bad[k] = hd_valid[k] && (par_data(hd[k]) != hd_pd[k]);
+      hd_pc_bad[k] = hd_valid[k] && (par_ctrl(hd[k]) != hd_pc[k]);
+      hd_new[k]    = (hd_pd_bad[k] || hd_pc_bad[k]) && !hd_rep[k];
     end
   end
 

@@ -398,7 +398,8 @@ package ri_pkg;
   localparam fifo_id_t FID_DMA_BTRK = 5'd27;  // DMA store B tracker
   localparam fifo_id_t FID_DMA_WORD = 5'd28;  // DMA W-order FIFO
   localparam fifo_id_t FID_WSD_SCQ = 5'd29;  // decoder scale-record queue (INT4)
-  localparam int unsigned FIFO_IDS = 30;  // IDs 0 .. FIFO_IDS - 1 name a storage
+  localparam fifo_id_t FID_BSCH_SCB = 5'd30;  // scheduler scale-record buffer (INT4)
+  localparam int unsigned FIFO_IDS = 31;  // IDs 0 .. FIFO_IDS - 1 name a storage
 
   /* verilator lint_off UNUSEDSIGNAL */  // the ID and field bits of the mask only
   function automatic fifo_id_t inj_fifo_id(input logic [72:0] mask);

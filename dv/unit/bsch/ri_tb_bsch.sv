@@ -720,6 +720,7 @@ module ri_tb_bsch;
   `include "ri_tb_bsch_t_bf16.svh"
   `include "ri_tb_bsch_t_tqpar.svh"
   `include "ri_tb_bsch_t_int4.svh"
+  `include "ri_tb_bsch_t_scbpar.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -822,6 +823,7 @@ module ri_tb_bsch;
           "int4_a8", "int4_a16", "int4_space_a8", "int4_space_a16", "int4_late_a8",
           "int4_late_a16", "int4_null_a8", "int4_null_a16", "int4_flush": t_int4(test_name);
           "int4_gqpar": t_int4_gqpar();
+          "int4_scbpar": t_int4_scbpar();
           default:   fail($sformatf("unknown test '%s'", test_name));
         endcase
       end
