@@ -332,7 +332,7 @@ Internal FIFO parity
 
 Every internal FIFO, queue and table of the table below carries even parity; none is
 left unprotected. Each protected storage has an ID, numbered without gaps by unit
-(``ri_pkg::FID_*``, ``FIFO_IDS`` = 30 IDs, 0..29), and its entries have a data field, a
+(``ri_pkg::FID_*``, ``FIFO_IDS`` = 31 IDs, 0..30), and its entries have a data field, a
 control field or both, each with its own parity:
 
 * A data-field parity error reports ``ERR_FIFO_DATA``: what the entry carries leaves
@@ -355,7 +355,7 @@ pulses its ``o_inj_done`` when a single shot is applied, which clears
 ``INJ_CTRL.ARM``. After a single shot no further write is flipped until ARM has been
 seen low. Software cannot arm an injection that names no storage: the register file
 refuses (PSLVERR, nothing changes) a write to ``INJ_CTRL`` that sets ARM with TARGET 4
-while ``inj_mask[4:0]`` is 30 or more, and any write to ``INJ_MASK_*`` while ARM is set
+while ``inj_mask[4:0]`` is 31 or more, and any write to ``INJ_MASK_*`` while ARM is set
 (register chapter). A storage that is not written (for example ID 15 while no
 uncorrectable accumulator word is found) does not apply the shot until it is written.
 
@@ -468,6 +468,10 @@ ID    unit   storage                  fields (class of a parity        on a pari
 29    wsd    scale-record queue       data: the four scales and their  data: the record leaves poisoned
              (INT4)                   poison (FIFO_DATA); control: the (its sums are poisoned). Control:
                                       entry (FIFO_CTRL)                as ID 3 control
+30    bsch   scale-record buffer      data only: one bit over the      the record leaves poisoned (its
+             (INT4, 2 entries)        whole record, the four scales,   sums are poisoned); reported when
+                                      their poison and the entry       the record is taken, ``info`` its
+                                      (FIFO_DATA)                      entry field as stored
 ===== ====== ======================== ================================ ==================================
 
 ID 29 was added with INT4 weights after the IDs grouped by unit; later storages follow it.

@@ -186,7 +186,7 @@ Internal FIFO parity injection ``err_fifo_ctrl_*``, ``err_fifo_data_*``,      ``
                                ``err_fifo_ctrl_btrk_*``,                      fifo_data)
                                ``err_fifo_ctrl_word_*``,
                                ``err_fifo_data_word_*``: a single shot on
-                               every storage ID 0..29 of the errors chapter,
+                               every storage ID 0..30 of the errors chapter,
                                each field value, runs split by ``+IDS`` so
                                every fatal ID ends its own run; each shot
                                followed by a resident INT8 convolution with
@@ -201,7 +201,12 @@ Internal FIFO parity injection ``err_fifo_ctrl_*``, ``err_fifo_data_*``,      ``
                                ERR_POLICY.FIFO_DATA set. ID 15 is written
                                only with an uncorrectable accumulator report,
                                which these commands do not make: the shot
-                               must stay armed
+                               must stay armed. ``err_fifo_*_int4_*``: ID 30
+                               (scheduler scale-record buffer, data only)
+                               with the compute's weights INT4 (``+WT``):
+                               data run on both configurations, the control
+                               field bit and ERR_POLICY.FIFO_DATA clear
+                               (POISONED completion) at Sensor-hub
 CTRL_PAR (fetch buffer, B      ``err_fifo_ctrl_*`` (last ID 23: the next      --                       now
 tracker, W-order FIFO; fatal)  descriptor fetch), ``err_fifo_ctrl_btrk_*``
                                and ``err_fifo_data_*`` (ID 27: the store's
@@ -211,14 +216,15 @@ tracker, W-order FIFO; fatal)  descriptor fetch), ``err_fifo_ctrl_btrk_*``
                                stays outstanding): STATUS.FATAL,
                                IRQ_STATUS.FATAL, o_irq_fatal, RING_CONS
                                stopped, no later record
-Injection register refusal     ``err_inj_arm_*``: arming INJ_FIFO with IDs    --                       now
-                               29..31 (both field bits, with and without
-                               EVERY) and writing INJ_MASK_LO/HI/X while
-                               armed are refused with PSLVERR and change
-                               nothing (read back); IDs 0 and 28 arm; disarm
-                               reopens the masks; another target with ID
-                               field 31 arms; a load and a store afterwards
-                               as the model predicts, error log empty
+Injection register refusal     ``err_inj_arm_*``: arming INJ_FIFO with ID 31  --                       now
+                               (``FIFO_IDS``; both field bits, with and
+                               without EVERY) and writing INJ_MASK_LO/HI/X
+                               while armed are refused with PSLVERR and
+                               change nothing (read back); IDs 0 and 30 arm;
+                               disarm reopens the masks; another target with
+                               ID field 31 arms; a load and a store
+                               afterwards as the model predicts, error log
+                               empty
 Descriptor queue parity        ``fv_cp_dq_*``: detection in the queue alone   ``cg_err`` (dq_parity,   now
 (queue)                        (proof harness run in simulation)              never sampled yet)
 Descriptor queue parity at the ``err_fatal_dq_s``: DQ_PARITY (fatal) while    --                       now

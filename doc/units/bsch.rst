@@ -21,15 +21,18 @@ ri_bsch_pkg    local types: packer tile record, slot
 ri_bsch_penc   priority encoder of one tile (element index of each non-zero, present
                bits, value index of each row's first non-zero)
 ri_bsch_tq     stage I (bundle register, encoders, INT4 value conversion), tile queue
-               with parity per field, registered tile ready
+               with parity per field (banked writes, rotator read), registered tile
+               ready
 ri_bsch_pack   INT8 slot packer: decision stage, slot select stage
 ri_bsch_bquad  BF16 quad packer (Vision-inference): decision stage, select stage
 ri_bsch_bprod  BF16 product packer (Sensor-hub): decision stage, item register
 ri_bsch_gq     group queue (parity per field), ``grp.int4``, INT4 spacing mark
-ri_bsch_err    error reports of both queues (one-entry wait register)
+ri_bsch_err    error reports of both queues and the scale-record buffer (one-entry
+               wait registers)
 ri_bsch_dly    delay line, valid reset and cleared by flush, data with enables
-ri_bsch_top    scale-record buffer, packer selection, injection of both queues, issue
-               register, FP32 and INT4 spacing, window barrier, delay lines
+ri_bsch_top    scale-record buffer (ID 30), packer selection, injection of the three
+               storages, issue register, FP32 and INT4 spacing, window barrier, delay
+               lines
 ============== ==========================================================================
 
 The layer's ``dtype`` (``i_layer``) selects the packer: only that packer sees group room
@@ -197,8 +200,8 @@ BF16 (W4A16); only the values, three group fields and one spacing rule differ.
   closing group and registers its scales and poison with the group. If the head is not
   there at that decision (a decoder that is late against the interfaces chapter), the
   decision waits, tiles and groups stay in order, nothing is dropped; the throughput is
-  then the decoder's. A record whose parity fails is used with its poison set (no report:
-  the errors chapter gives this buffer no ID; Limitations). An assertion checks that the
+  then the decoder's. A record whose parity fails is used with its poison set and is
+  reported (FIFO ID 30, Errors and FIFO injection). An assertion checks that the
   record's ``entry`` equals the segment's entry (the entry is not used otherwise). A flush
   empties the buffer with the queues. ``o_idle`` is low while a record is held.
 * Spacing (INT4). A group whose predecessor in stream order is a ``gend`` group of the
@@ -290,22 +293,26 @@ and a stored BF16 non-zero counts once, as an INT8 one does.
 Errors and FIFO injection
 -------------------------
 
-Internal storage of this unit with parity (errors chapter, Internal FIFO parity, IDs 13
-and 14):
+Internal storage of this unit with parity (errors chapter, Internal FIFO parity, IDs 13,
+14 and 30):
 
 === =========== ========================================================= ===============
 ID  storage     fields                                                    class
 === =========== ========================================================= ===============
-13  group queue control: ``grp`` (buffer, bank, entry, markers, dtype,    control
-                marker, ``bpos``, ``qlast``, ``int4``, ``gend``), ``dep``,
-                slot valid bits, row tags, tile columns, column positions
+13  group queue control: ``grp`` (buffer, bank, entry, markers,           control
+                dtype, marker, ``bpos``, ``qlast``, ``int4``,
+                ``gend``), ``dep``, slot valid bits, row tags, tile
+                columns, column positions
 13  group queue data: weight values and weight poison of every slot,      data
                 ``grp.scale``, ``grp.sc_poison``
-14  tile queue  control: the tile's pattern as encoded (element indices,  control
-                present bits, row bases), ``count``, ``tcol``,
-                ``entry``, ``seg_last``, ``gend``, ``job_last``, ``pg_last``,
-                ``buf_id``, ``bank``
+14  tile queue  control: the tile's pattern as encoded (element           control
+                indices, present bits, row bases), ``count``,
+                ``tcol``, ``entry``, ``seg_last``, ``gend``,
+                ``job_last``, ``pg_last``, ``buf_id``, ``bank``
 14  tile queue  data: ``vals`` (INT4: converted) and ``poison``           data
+30  scale-      data only: the whole record (``wsc_t``: the four          data
+    record      scales, ``poison``, ``entry``), one bit
+    buffer
 === =========== ========================================================= ===============
 
 Each field of an entry has its own even parity bit, written with the entry.
@@ -339,6 +346,27 @@ select and the packers.
   while the tile is held;
 * both in one entry: one report, ``ERR_FIFO_CTRL``; the tile is held.
 
+Scale-record buffer (ID 30, INT4 layers only): the record's one parity bit is checked at
+the buffer's head, where the decision stage takes it.
+
+* a mismatch: the record is taken with ``poison`` set, so the closing group carries
+  ``sc_poison`` and the group's running sums in the accumulator are poisoned (the group's
+  weights are not); ``o_err`` reports ``ERR_FIFO_DATA`` from ``SRC_BSCH``, ``info`` = the
+  record's ``entry`` field as stored (which the failing bit may be), ``addr`` 0; the
+  command continues unless the error policy aborts it (a data error). The record's
+  ``entry`` is inside the protected field because the scheduler does not use it (an
+  assertion compares it), so a wrong ``entry`` is a data error like a wrong scale;
+* the report is made when the record is taken (one take per record, so once per record)
+  and waits in a one-entry register of its own behind a group-queue report of the same
+  cycle, a waiting tile-queue report and the flush cycle; it reaches ``o_err`` two
+  cycles after the take at the earliest, and keeps ``o_idle`` low while it waits. A
+  record cannot wait for the register (the take is not stalled by error reporting): a
+  second failing record taken while the register is full and not draining is poisoned
+  but not reported. The register drains in the cycle after its take unless a
+  group-queue report, a waiting tile-queue report or a flush cycle holds it, so failing
+  records taken back to back are all reported; a report is lost only when one of those
+  holds the register in the cycle of the next failing take.
+
 Each entry is reported once: a reported flag per entry (reset, cleared when the entry is
 written, set when its report is taken) keeps a tile that stays in the head window for
 several cycles from reporting again. The first head tile with an unreported error is
@@ -350,7 +378,8 @@ its report is never lost, but a second data-field error found while the register
 is not reported if its tile leaves the queue before the register frees (its weights are
 still poisoned). A report in the register keeps ``o_idle`` low.
 
-Injection (``INJ_FIFO`` target, through ``ri_fifo_inj`` for both IDs): when
+Injection (``INJ_FIFO`` target, through ``ri_fifo_inj``: one hook for IDs 13 and 14, one
+for ID 30, which is not contiguous with them): when
 ``i_csr.inj_arm`` is set, ``inj_target`` is ``INJ_FIFO`` and ``inj_mask[4:0]`` names the
 storage, the next write (every write with ``inj_every``) stores the parity of the data
 field (``inj_mask[5]`` = 0) or of the control field (``inj_mask[5]`` = 1) inverted:
@@ -360,9 +389,14 @@ field (``inj_mask[5]`` = 0) or of the control field (``inj_mask[5]`` = 1) invert
 * ID 14: the next write into the tile queue, which is the cycle's tiles from stage I: a
   single shot flips the first of them, ``inj_every`` every one; the error is reported
   when that tile reaches the head window.
+* ID 30: the next record pushed into the scale-record buffer (every push with
+  ``inj_every``) is stored with its parity bit inverted; the buffer has one field, so
+  either value of ``inj_mask[5]`` flips it. The error is reported when that record is
+  taken. Only layers with INT4 weights push records, so a shot armed for another layer
+  stays armed.
 
-``o_inj_done`` pulses one cycle after a single-shot injection is applied; a single shot
-is not repeated until ``inj_arm`` has been cleared (the register file clears it on the
+``o_inj_done`` (the OR of both hooks) pulses one cycle after a single-shot injection is
+applied; a single shot is not repeated until ``inj_arm`` has been cleared (the register file clears it on the
 pulse). No other error is detected here.
 
 Throughput
@@ -430,6 +464,14 @@ patterns, half the jobs ``gend``), ``int4_space_a8``/``_a16`` (one-tile segments
 entry back to back: every group after the first waits exactly one cycle; then two
 entries: no wait), ``int4_late_*`` (records late: groups held), ``int4_null_*`` (mostly
 null ``gend`` tiles), ``int4_flush`` (flushes with records in flight, W4A8 and W4A16),
+``int4_scbpar`` (scale-record buffer, ID 30: with the scheduler drained, a single shot
+with a random field bit and ARM left set over three ``gend`` jobs of clean tiles and
+records: only the first record is poisoned, so only its closing group has
+``sc_poison``, its weights are not poisoned, one ``ERR_FIFO_DATA`` report with
+``info`` = that record's entry, one ``o_inj_done`` pulse; then ``inj_every`` over one
+job: every record poisoned and reported in order, no pulse; eight rounds, W4A8 and
+W4A16 by turns; three scheduler copies, without the poison, without the report, and
+with the flip on the data strobe only, each failed it),
 ``int4_gqpar`` (group queue data-field injection on a ``gend`` group: weights poisoned,
 ``sc_poison`` set, one ``ERR_FIFO_DATA`` report). Each test also requires what it claims
 to cover (records taken, ``gend`` groups with and without poisoned records, spaced and
@@ -476,11 +518,8 @@ Limitations
   Sensor-hub top-level tests conv1x1_s, ext_conv1x1_s and the BF16 ones (``bf16_*_s``,
   ``int8_bf16out_s``, ``act_bf16_s``, ``residual_bf16_s``, ``fused_bf16_s``,
   ``pool_bf16_s``, ``desc_bf16_s``) passed; no Vision-inference top-level test ran.
-* The scale-record buffer (2 entries) has a parity bit per entry that poisons a failing
-  record, but no error report and no injection: the errors chapter lists no ID for it.
-  So no test reaches that check (a copy of the scheduler with the check removed passed
-  ``int4_a8``). A FIFO ID for it (or its inclusion in ID 13) is a change of the errors
-  chapter.
+* Scale-record buffer (ID 30): a second failing record taken while the first one's
+  report still waits is poisoned but not reported (Errors and FIFO injection).
 * The record's ``entry`` is compared with the segment's only by an assertion (simulation);
   a decoder that sends records out of order is not detected in silicon.
 * The tile queue's stage I (bundle register and encoders) has no parity: it is a
