@@ -115,6 +115,23 @@ module ri_bsch_tq
     logic   rep;
   } rd_ent_t;
 
+  // Entries p .. p + H - 1 (wrapping) of e. Level i (from TDW - 1 down to 0) selects by
+  // pointer bit i: afterwards c[j] is entry (p with its bits below i cleared) + j, for the
+  // H - 1 + 2^i positions the lower levels still read. Each level updates c in place in
+  // ascending j, so c[j + 2^i] is still the previous level's value when read.
+  function automatic rd_ent_t [H-1:0] rot_read(input rd_ent_t [TD-1:0] e, input logic [TDW-1:0] p);
+    rd_ent_t [H+TD-2:0] c;
+    for (int j = 0; j < H + TD - 1; j++) begin
+      c[j] = e[j&(TD-1)];
+    end
+    for (int i = TDW - 1; i >= 0; i--) begin
+      for (int j = 0; j < H - 1 + (1 << i); j++) begin
+        c[j] = p[i] ? c[j+(1<<i)] : c[j];
+      end
+    end
+    return c[H-1:0];
+  endfunction
+
   // ------------------------------------------------------------ state
   logic    [TPC-1:0] in_vld_r;
   tile_t   [TPC-1:0] in_tile_r;
@@ -224,15 +241,19 @@ module ri_bsch_tq
   if (BANKED) begin : g_wr_bank
     // Entry e lies in bank e mod TPC; the tile that can write it is tile (e - wptr_r) mod
     // TPC, so one TPC-input rotation of the stage I tiles serves every entry of a bank.
+    // Indices are unsigned (a size cast of an int is signed, and a negative index is out
+    // of range).
     wr_ent_t [TPC-1:0] bank_in;
     always_comb begin
       for (int b = 0; b < TPC; b++) begin
-        bank_in[b] = wr_in[(TPW'(b)-wptr_r[TPW-1:0])&TPW'(TPC-1)];
+        logic [TPW-1:0] bsel;
+        bsel       = (TPW'(unsigned'(b)) - wptr_r[TPW-1:0]) & TPW'(unsigned'(TPC - 1));
+        bank_in[b] = wr_in[bsel];
       end
       for (int e = 0; e < TD; e++) begin
-        wr_tile[e] = bank_in[TPW'(e)&TPW'(TPC-1)].t;
-        wr_pd[e]   = bank_in[TPW'(e)&TPW'(TPC-1)].pd;
-        wr_pc[e]   = bank_in[TPW'(e)&TPW'(TPC-1)].pc;
+        wr_tile[e] = bank_in[e&(TPC-1)].t;
+        wr_pd[e]   = bank_in[e&(TPC-1)].pd;
+        wr_pc[e]   = bank_in[e&(TPC-1)].pc;
       end
     end
   end else begin : g_wr_sel
@@ -317,9 +338,8 @@ module ri_bsch_tq
   // The parity trees sit between the queue's read select and the packers: the data
   // check only feeds the poison bit (registered by the packers' select stage), the
   // control check cuts the valid prefix seen by their decision stage.
-  // Read rotator: level i holds the H - 1 + 2^i entries from rptr_r with its bits below
-  // i cleared; level 0 holds the H oldest entries. Level TDW is the queue in entry order
-  // (wrapped), each lower level one 2:1 select by one pointer bit.
+  // Read rotator (rot_read): the H oldest entries by the read pointer, as a logarithmic
+  // rotation whose 2:1 stages the head positions share.
   always_comb begin
     for (int e = 0; e < TD; e++) begin
       rd_ent[e].t   = tq_r[e];
@@ -329,25 +349,7 @@ module ri_bsch_tq
     end
   end
 
-  for (genvar i = 0; i <= TDW; i++) begin : g_rot
-    localparam int unsigned N = H - 1 + (1 << i);
-    rd_ent_t [N-1:0] v;
-    if (i == TDW) begin : g_top
-      always_comb begin
-        for (int j = 0; j < N; j++) begin
-          v[j] = rd_ent[TDW'(j)];
-        end
-      end
-    end else begin : g_lvl
-      always_comb begin
-        for (int j = 0; j < N; j++) begin
-          v[j] = rptr_r[i] ? g_rot[i+1].v[j+(1<<i)] : g_rot[i+1].v[j];
-        end
-      end
-    end
-  end
-
-  assign rd_hd = g_rot[0].v;
+  assign rd_hd = rot_read(rd_ent, rptr_r);
 
   always_comb begin
     for (int k = 0; k < H; k++) begin
