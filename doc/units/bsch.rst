@@ -483,6 +483,53 @@ the same seeds: every group issued in the same cycle with the same number (INT8 
 BF16, both configurations). That comparison is not a test of the repository (it needs
 the earlier design).
 
+Tile queue structure and area
+-----------------------------
+
+The tile queue is a register file of ``TD`` entries of ``ptile_t`` (376 bits, plus the
+two parity bits and the reported flag) that is written up to ``WSD_TPC`` entries per
+cycle and read ``H`` entries per cycle; its selects were the unit's largest consumer
+(Sensor-hub, ``make synth`` bsch:1 before this structure: 51,017 cells, of which the
+tile queue was about three quarters in a per-module count of a generic-gate Yosys
+synthesis of the same RTL, 29,076 of 38,696 generic cells).
+
+* Writes: the entries form ``WSD_TPC`` interleaved banks (entry ``e`` in bank
+  ``e mod WSD_TPC``; ``TD`` is a power of two, so this holds for ``WSD_TPC`` 1, 2 and 4;
+  other counts keep an AND-OR select per entry). The tile that can write entry ``e`` is
+  tile ``(e - wptr) mod WSD_TPC``, so stage I rotates its tiles (with their parity bits
+  as written) once by the write pointer's low bits and every entry of a bank takes its
+  bank's input under its write enable: ``WSD_TPC`` selects per bit instead of ``TD``.
+* Reads: the ``H`` head entries come out of one logarithmic rotator by the read pointer
+  (``rot_read``): level ``i`` keeps ``H - 1 + 2^i`` candidates with one 2:1 select by
+  pointer bit ``i``, and the head positions share every level. That is 16 2:1 selects
+  per bit at Sensor-hub (``H`` = 4, ``TD`` = 8) and 35 at Vision-inference (6, 16),
+  against ``H * (TD - 1)`` = 28 and 90 for one ``TD``-to-1 select per head. The parity
+  checks, the reported flags and everything after the head are unchanged.
+
+Behaviour is the same cycle for cycle (same registers, same head tiles). The unit tests
+(``bsch_*``, 56 on both configurations) passed on it; the Sensor-hub top-level tests
+``int4_*_s``, ``err_fifo*_s``, ``bf16*_s``, ``sparse*_s`` and ``rand_s`` (40) passed on
+the version before the index fix below, which the simulator reads the same way. An induction
+proof of the old against the new tile queue as the synthesis front end reads them
+(Yosys ``equiv_make``, ``equiv_simple``, ``equiv_induct`` on ``ri_bsch_tq`` at
+Sensor-hub) did not finish within 25 minutes on the shared machine (undecided, so no
+proof is claimed). What the front end reads was checked instead by the register count
+of the elaborated tile queue (all ``8 x 376`` queue bits kept): a first version indexed
+with a size cast of a loop integer (``TDW'(j)``), which is signed, and a negative
+index reads nothing in synthesis although the simulator used the bits unsigned, so
+half of the queue was removed from the netlist; the indices are unsigned now.
+
+Measured (``make synth``, bsch:1, the project's unit flow: stock OpenROAD flow synthesis
+on ASAP7, OpenSTA at the WC corner, 2.5 ns, no placement), with FIFO ID 30 included:
+Sensor-hub 48,521 cells, 6,388 um2, 6,366 flip-flops, worst setup slack +745.1 ps
+(``i_csr`` injection fields through the hook into a tile-queue control parity bit),
+register to register +828.0 ps; before (same flow, the RTL without ID 30 and with one
+select per head and per entry): 51,017 cells, 6,713 um2, +624.9 ps. The version with the
+signed index synthesized to 37,659 cells with only half of the queue, a wrong netlist
+(the figure is not a result). Vision-inference (bsch:0) before: 166,790 cells, +222.6 ps
+(from ``rptr_r`` through the head read and the INT8 decision into ``o_tile_ready``);
+after: not finished when this was written (its run was started last).
+
 Assertions
 ----------
 
