@@ -507,9 +507,9 @@ synthesis of the same RTL, 29,076 of 38,696 generic cells).
   checks, the reported flags and everything after the head are unchanged.
 
 Behaviour is the same cycle for cycle (same registers, same head tiles). The unit tests
-(``bsch_*``, 56 on both configurations) passed on it; the Sensor-hub top-level tests
-``int4_*_s``, ``err_fifo*_s``, ``bf16*_s``, ``sparse*_s`` and ``rand_s`` (40) passed on
-the version before the index fix below, which the simulator reads the same way. An induction
+(``bsch_*``, 56 on both configurations) and the Sensor-hub top-level tests
+``int4_*_s``, ``err_fifo*_s``, ``bf16*_s``, ``sparse*_s``, ``rand_s`` (40) and
+``err_inj_arm_s`` passed on it; no Vision-inference top-level test ran on it. An induction
 proof of the old against the new tile queue as the synthesis front end reads them
 (Yosys ``equiv_make``, ``equiv_simple``, ``equiv_induct`` on ``ri_bsch_tq`` at
 Sensor-hub) did not finish within 25 minutes on the shared machine (undecided, so no
