@@ -526,9 +526,13 @@ Sensor-hub 48,521 cells, 6,388 um2, 6,366 flip-flops, worst setup slack +745.1 p
 register to register +828.0 ps; before (same flow, the RTL without ID 30 and with one
 select per head and per entry): 51,017 cells, 6,713 um2, +624.9 ps. The version with the
 signed index synthesized to 37,659 cells with only half of the queue, a wrong netlist
-(the figure is not a result). Vision-inference (bsch:0) before: 166,790 cells, +222.6 ps
-(from ``rptr_r`` through the head read and the INT8 decision into ``o_tile_ready``);
-after: not finished when this was written (its run was started last).
+(the figure is not a result). Vision-inference (``make synth``, bsch:0): 145,733 cells, 18,301 um2, worst setup slack
++101.5 ps (51 logic levels), register to register, from ``rptr_r`` through the head
+read and the INT8 decision's pop count into ``o_tile_ready``; before: 166,790 cells,
+20,479 um2, +222.6 ps (48 levels) on the same path. The rotator is smaller but its
+pointer bits fan out to every select of a level (6 x 379 at the last level), and that
+buffer tree is on this path, so the slack fell by 121 ps; 400 MHz still holds. Both
+configurations' input-to-output paths are the allowed ones.
 
 Assertions
 ----------
