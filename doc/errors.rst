@@ -360,8 +360,8 @@ while ``inj_mask[4:0]`` is 31 or more, and any write to ``INJ_MASK_*`` while ARM
 uncorrectable accumulator word is found) does not apply the shot until it is written.
 
 Reports: ``addr`` 0; ``info`` 0, except the DMA engine (``info[4:0]`` the FIFO ID,
-``info[8]`` 1 for the control field) and the bitmap scheduler (``info`` the group's
-entry). Sources: CP, WSD, AWIN, BSCH, ACC, VPP and DMA for their own storage.
+``info[8]`` 1 for the control field) and the bitmap scheduler (``info`` the entry
+field of the group, tile or scale record). Sources: CP, WSD, AWIN, BSCH, ACC, VPP and DMA for their own storage.
 
 ===== ====== ======================== ================================ ==================================
 ID    unit   storage                  fields (class of a parity        on a parity error

@@ -160,7 +160,9 @@
 #define RI_FIFO_DMA_SRSP  26u /* store scratchpad response FIFO */
 #define RI_FIFO_DMA_BTRK  27u /* store B tracker */
 #define RI_FIFO_DMA_WORD  28u /* W-order FIFO */
-#define RI_FIFO_IDS       29u /* IDs 0 .. RI_FIFO_IDS - 1 name a storage */
+#define RI_FIFO_WSD_SCQ   29u /* decoder scale-record queue (INT4) */
+#define RI_FIFO_BSCH_SCB  30u /* scheduler scale-record buffer (INT4) */
+#define RI_FIFO_IDS       31u /* IDs 0 .. RI_FIFO_IDS - 1 name a storage */
 /* FIFO_DATA / FIFO_CTRL reports of the DMA engine: err_info [4:0] ID, [8] control. */
 #define RI_FIFO_INFO_ID(info)   RI_FIELD(info, 0, 0x1Fu)
 #define RI_FIFO_INFO_CTRL(info) RI_FIELD(info, 8, 0x1u)

@@ -1,12 +1,12 @@
 // ri_test_err_inj_arm: the register file's refusal of an internal-FIFO injection that
 // names no storage (errors chapter, Internal FIFO parity: a write to INJ_CTRL that sets
-// ARM with TARGET 4 while inj_mask[4:0] is 30 or more, and any write to INJ_MASK_* while
-// ARM is set, is refused with PSLVERR and changes nothing). No command runs while a shot
+// ARM with TARGET 4 while inj_mask[4:0] is FIFO_IDS (31) or more, and any write to
+// INJ_MASK_* while ARM is set, is refused with PSLVERR and changes nothing). No command runs while a shot
 // is armed, so no storage is written and nothing can be applied. Checked, from the APB
 // responses and read-back values:
-//   arming TARGET 4 with IDs 30 and 31 (field bit 0 and 1): PSLVERR, INJ_CTRL keeps
+//   arming TARGET 4 with ID 31 (field bits 0 and 1): PSLVERR, INJ_CTRL keeps
 //   its value (ARM clear), INJ_MASK_LO keeps the ID;
-//   arming TARGET 4 with IDs 0 and 29 (the first and last storage, both field bits):
+//   arming TARGET 4 with IDs 0 and 30 (the first and last storage, both field bits):
 //   accepted, ARM reads back set;
 //   while armed, a write to INJ_MASK_LO, INJ_MASK_HI and INJ_MASK_X: PSLVERR, the mask
 //   registers keep their values and ARM stays set; clearing ARM is accepted, and the mask

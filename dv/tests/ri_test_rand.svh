@@ -485,7 +485,8 @@ class ri_test_rand extends ri_test_rand_err;
       id   = $urandom_range(FIFO_IDS - 1);
       ctrl = $urandom_range(1);
       o    = ri_fifo_par::outcome(id, ctrl, policy);
-    end while (o.outcome == ri_fifo_par::O_FATAL || o.outcome == ri_fifo_par::O_NONE);
+    end while (o.outcome == ri_fifo_par::O_FATAL || o.outcome == ri_fifo_par::O_NONE ||
+             o.needs_int4);
     what = $sformatf(
         "FIFO %0d field %0d (%s %s)",
         id,
