@@ -9,6 +9,8 @@ rtl/cp/ri_cp_check.sv
 rtl/cp/ri_cp_band.sv
 rtl/cp/ri_cp_nest_slice.sv
 rtl/cp/ri_cp_nest.sv
+rtl/cp/ri_cp_ev.sv
+rtl/cp/ri_cp_rec.sv
 rtl/cp/ri_cp_exec.sv
 rtl/cp/ri_cp_err.sv
 rtl/cp/ri_cp_cpl.sv

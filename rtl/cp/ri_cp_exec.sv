@@ -16,7 +16,9 @@
 // back record is handed over. Counts cycles, non-zero MAC slots and poisoned lanes per
 // command, hands the records to the writer (o_rec_push, taken in that cycle) in ring
 // order. Fatal errors stop everything. Reports of the scrubber and TIMEOUTs of the fetch
-// and record IDs belong to no command. Own events leave as one pulse per kind.
+// and record IDs belong to no command. Own events leave as one pulse per kind. This
+// module is the sequencer (dispatch, overlap, abort, fatal, task and layer registers);
+// ri_cp_rec keeps the event inputs and each command's record state.
 // Latency: dispatch to DMA task valid or nest start 1-2 cycles; last idle to record
 // hand-over 1 cycle; hand-over to the next dispatch 1 cycle.
 module ri_cp_exec
@@ -104,14 +106,9 @@ module ri_cp_exec
     output logic [15:0] o_cur_tag
 );
 
-  localparam int unsigned L_SHIFT = $clog2(CFG.NUM_LANES);
   localparam int unsigned SETTLE_CYC = 2;  // error report pipeline depth
   localparam int unsigned FLUSH_CYC = 2;  // cycles after o_flush before idles are trusted
   localparam int unsigned SLOT_SHIFT = $clog2(DESC_BYTES);
-  localparam int unsigned OWN_REJ = 0;  // rejected descriptor
-  localparam int unsigned OWN_WR = 1;  // completion write answered with an error
-  localparam int unsigned OWN_SW = 2;  // software abort
-  localparam int unsigned OWN_FIFO = 3;  // job FIFO parity
 
   typedef enum logic [3:0] {
     EX_IDLE,       // wait for a checked command (or a front command to run again)
@@ -126,92 +123,62 @@ module ri_cp_exec
     EX_FATAL       // fatal error: stop until reset
   } ex_state_e;
 
-  // Per-command record state: one set for the front command, one for the back command.
-  typedef struct packed {
-    logic [15:0]       tag;
-    logic              irq_en;
-    logic              cap_valid;  // an error was captured
-    logic [3:0]        cap_cls;
-    logic [31:0]       cap_info;
-    logic [AXI_AW-1:0] cap_addr;
-    logic              abort_req;  // an abortable error was seen
-    logic              data_err;   // a data error without its policy bit was seen
-    logic [31:0]       cycles;
-    logic [63:0]       nz_macs;
-    logic [31:0]       poison;
-  } cmd_st_t;
-
   // ------------------------------------------------------------ state
-  ex_state_e              state_r;
-  ex_state_e              state_nxt;
-  logic      [       1:0] wait_r;  // settle / flush cycle counter
-  logic      [      31:0] drain_cnt_r;
-  logic                   stopped_r;
-  logic                   fatal_r;
-  logic                   fatal_set;
-  logic      [       3:0] fatal_cls;
-  logic      [      15:0] exec_idx_r;  // ring index of the oldest command in flight
-  logic                   aborted_r;  // front command: record status ABORTED
-  cmd_st_t                fr_r;  // front command
-  cmd_st_t                fr_nxt;
-  cmd_st_t                bk_r;  // back command
-  cmd_st_t                bk_nxt;
-  logic                   bk_v_r;  // a back command is in flight
-  logic                   bk_fin_r;  // its last band's post-processor jobs are done
-  logic      [       1:0] bk_quiet_r;  // cycles since then with the post-processor idle
-  logic                   rp_cand_r;  // abort of a back command: the front one may run again
-  logic                   rp_r;  // the front command is dispatched again from its registers
-  logic                   cont_r;  // the nest start is an overlapped one
-  logic                   cur_res_r;  // the front command is a resident compute command
-  logic      [       1:0] ff_cnt_r;  // cycles the front has been free
-  logic      [       7:0] nz_in_r;
-  logic      [       7:0] vpp_poison_in_r;
-  logic                   ld_done_r;
-  logic                   st_done_r;
-  dma_done_t              ld_res_r;
-  dma_done_t              st_res_r;
-  logic                   dma_cmd_r;  // the command is a DMA command (its poison counts)
-  logic                   ld_task_valid_r;
-  logic                   st_task_valid_r;
-  logic                   dma_abort_r;
-  logic                   layer_valid_r;
-  logic                   flush_r;
-  err_evt_t  [ERR_IN-1:0] err_in_r;
-  logic                   acc_drn_r;
-  logic                   sw_abort_r;
-  logic                   fifo_par_r;
-  logic                   fifo_par_bk_r;
-  logic      [ERR_IN-1:0] in_cmd;  // unit report that belongs to a command in flight
-  logic      [ERR_IN-1:0] to_back;  // ... to the back command
+  ex_state_e                   state_r;
+  ex_state_e                   state_nxt;
+  logic      [       1:0]      wait_r;  // settle / flush cycle counter
+  logic      [      31:0]      drain_cnt_r;
+  logic                        stopped_r;
+  logic                        fatal_r;
+  logic                        fatal_set;
+  logic      [       3:0]      fatal_cls;
+  logic      [      15:0]      exec_idx_r;  // ring index of the oldest command in flight
+  logic                        bk_v_r;  // a back command is in flight
+  logic                        bk_fin_r;  // its last band's post-processor jobs are done
+  logic      [       1:0]      bk_quiet_r;  // cycles since then with the post-processor idle
+  logic                        rp_cand_r;  // abort of a back command: the front one may run again
+  logic                        rp_r;  // the front command is dispatched again from its registers
+  logic                        cont_r;  // the nest start is an overlapped one
+  logic                        cur_res_r;  // the front command is a resident compute command
+  logic      [       1:0]      ff_cnt_r;  // cycles the front has been free
+  logic                        ld_task_valid_r;
+  logic                        st_task_valid_r;
+  logic                        dma_abort_r;
+  logic                        layer_valid_r;
+  logic                        flush_r;
 
-  logic      [       1:0] wait_nxt;
-  logic      [      31:0] drain_cnt_nxt;
-  logic                   fatal_nxt;
-  logic      [      15:0] exec_idx_nxt;
-  logic                   stopped_nxt;
-  logic                   ld_task_valid_nxt;
-  logic                   st_task_valid_nxt;
-  logic                   task_dir;  // direction of the DMA command's task
-  logic                   dma_ready;  // its port is ready
-  logic                   dma_done;  // its port's done pulse
-  logic      [      31:0] dma_poison;  // poisoned lanes of a DMA command's task
-  logic                   dma_abort_nxt;
-  logic                   flush_nxt;
-  logic                   layer_valid_nxt;
-  logic                   dispatch;  // a command is dispatched from EX_IDLE
-  logic                   fresh;  // the checked command is taken (EX_IDLE or overlap)
-  logic                   ovl;  // overlapped dispatch: the front command becomes the back
-  logic                   ovl_cmd;  // the checked command may overlap its predecessor
-  logic                   bk_abort;  // the back command aborts (request or this cycle)
-  logic                   bk_push;  // the back record is handed over
-  logic                   fr_push;  // the front record is handed over
-  logic                   replay;  // EX_REC: the front command runs again
-  logic                   active;  // a command is between dispatch and record
-  logic      [AXI_AW-1:0] desc_addr;
-  cp_ev_t                 ev;  // this cycle's events of the front command
-  cp_ev_t                 bev;  // ... of the back command
-  logic                   ev_fatal;
-  logic                   drain_timeout;
+  logic      [       1:0]      wait_nxt;
+  logic      [      31:0]      drain_cnt_nxt;
+  logic                        fatal_nxt;
+  logic      [      15:0]      exec_idx_nxt;
+  logic                        stopped_nxt;
+  logic                        ld_task_valid_nxt;
+  logic                        st_task_valid_nxt;
+  logic                        task_dir;  // direction of the DMA command's task
+  logic                        dma_ready;  // its port is ready
+  logic                        dma_done;  // its port's done pulse
+  logic                        dma_abort_nxt;
+  logic                        flush_nxt;
+  logic                        layer_valid_nxt;
+  logic                        dispatch;  // a command is dispatched from EX_IDLE
+  logic                        fresh;  // the checked command is taken (EX_IDLE or overlap)
+  logic                        ovl;  // overlapped dispatch: the front command becomes the back
+  logic                        ovl_cmd;  // the checked command may overlap its predecessor
+  logic                        bk_abort;  // the back command aborts (request or this cycle)
+  logic                        bk_push;  // the back record is handed over
+  logic                        fr_push;  // the front record is handed over
+  logic                        replay;  // EX_REC: the front command runs again
+  logic                        active;  // a command is between dispatch and record
+  logic      [AXI_AW-1:0]      desc_addr;
+  logic                        ev_any;  // this cycle's front command event (ri_cp_rec)
+  logic                        bev_any;  // ... back command event
+  logic                        bev_aborts;  // ... that aborts
+  logic                        fr_abort;  // abort of the front command requested
+  logic                        bk_abort_req;  // abort of the back command requested
+  logic                        ev_fatal;  // fatal unit report
+  logic      [ERR_IN-1:0]      rpt_v;  // registered unit reports (ri_cp_rec): valid
+  logic      [ERR_IN-1:0][3:0] rpt_cls;  // ... and class
+  logic                        drain_timeout;
 
   // ------------------------------------------------------------ dispatch
   // A resident compute command without wait_prev may overlap a resident compute command.
@@ -223,8 +190,8 @@ module ri_cp_exec
 
   // The front has been free for SETTLE_CYC cycles, so every report of its units about
   // the running command has been classified; no event is taken in the switch cycle.
-  assign ovl = (state_r == EX_CMP_RUN) && cur_res_r && !bk_v_r && !fr_r.abort_req &&
-               !ev.any && !i_cmp_done && i_front_free && (ff_cnt_r == 2'(SETTLE_CYC)) &&
+  assign ovl = (state_r == EX_CMP_RUN) && cur_res_r && !bk_v_r && !fr_abort &&
+               !ev_any && !i_cmp_done && i_front_free && (ff_cnt_r == 2'(SETTLE_CYC)) &&
                i_cmd_valid && ovl_cmd && i_csr.enable && !stopped_r && !fatal_r && !fatal_set;
 
   assign fresh = (dispatch && !rp_r) || ovl;
@@ -243,83 +210,61 @@ module ri_cp_exec
                 (AXI_AW'(exec_idx_r & slot_mask) << SLOT_SHIFT);
   end
 
-  // ------------------------------------------------------------ error events
-  // Unit reports are registered once; the command processor's own report (index ERRI_CP)
-  // is not taken back, its events enter here directly. The lowest index is first.
-  // The scrubber reads on its own (source SRC_SCRUB), and a TIMEOUT of the fetch or
-  // record ID concerns a descriptor or a record, not the executing command: these reach
-  // the error log only. So do parity reports of the DMA engine's descriptor-fetch buffer
-  // (their descriptor is rejected through its poisoned or failed beats). A fatal class
-  // is fatal from any source.
-  logic [ERR_IN-1:0] to_fetch;  // TIMEOUT of the descriptor-fetch ID
-  logic [ERR_IN-1:0] to_rec;  // TIMEOUT of the completion-record ID
-  logic [ERR_IN-1:0] fetch_fifo;  // parity report of the DMA's descriptor-fetch buffer
+  // ------------------------------------------------------------ record state
+  ri_cp_rec #(
+      .CFG  (CFG),
+      .OWN_N(OWN_N)
+  ) u_rec (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_err_policy   (i_csr.err_policy),
+      .i_sw_abort     (i_csr_pulse.sw_abort),
+      .i_cmd          (i_cmd),
+      .i_active       (active),
+      .i_fresh        (fresh),
+      .i_dispatch     (dispatch),
+      .i_restart      (dispatch || ovl),
+      .i_ovl          (ovl),
+      .i_rej          (dispatch && !rp_r && (i_cmd.kind == CMD_REJECT)),
+      .i_in_rec       (state_r == EX_REC),
+      .i_fr_push      (fr_push),
+      .i_bk_v         (bk_v_r),
+      .i_desc_addr    (desc_addr),
+      .i_exec_idx     (exec_idx_r),
+      .i_fifo_par     (i_fifo_par),
+      .i_fifo_par_back(i_fifo_par_back),
+      .i_rec_bus_err  (i_rec_bus_err),
+      .i_rec_addr     (i_rec_addr),
+      .i_ld_done      (i_ld_done),
+      .i_ld_result    (i_ld_result),
+      .i_st_done      (i_st_done),
+      .i_st_result    (i_st_result),
+      .i_nz_slots     (i_nz_slots),
+      .i_vpp_poison   (i_vpp_poison),
+      .i_err          (i_err),
+      .i_acc_err_drain(i_acc_err_drain),
+      .o_ev_any       (ev_any),
+      .o_bev_any      (bev_any),
+      .o_bev_aborts   (bev_aborts),
+      .o_fr_abort     (fr_abort),
+      .o_bk_abort     (bk_abort_req),
+      .o_rpt_v        (rpt_v),
+      .o_rpt_cls      (rpt_cls),
+      .o_fetch_to     (o_fetch_to),
+      .o_rec_to       (o_rec_to),
+      .o_cur_tag      (o_cur_tag),
+      .o_own_evt      (o_own_evt),
+      .o_rec          (o_rec),
+      .o_rec_irq_en   (o_rec_irq_en),
+      .o_rec_aborted  (o_rec_aborted)
+  );
 
-  always_comb begin
-    for (int k = 0; k < ERR_IN; k++) begin
-      logic to;
-      to = err_in_r[k].valid && err_in_r[k].cls == ERR_TIMEOUT && err_in_r[k].src == SRC_AXI;
-      to_fetch[k] = to && (err_in_r[k].info[4+:AXI_IDW] == AXI_ID_FETCH);
-      to_rec[k] = to && (err_in_r[k].info[4+:AXI_IDW] == AXI_ID_CPL);
-      fetch_fifo[k] = err_in_r[k].valid && (k == ERRI_DMA) &&
-                      (err_in_r[k].cls == ERR_FIFO_DATA || err_in_r[k].cls == ERR_FIFO_CTRL) &&
-                      (err_in_r[k].info[FIFO_ID_W-1:0] == FID_DMA_FETCH);
-      in_cmd[k]   = (k != ERRI_CP) && err_in_r[k].valid && (err_in_r[k].src != SRC_SCRUB) &&
-                    !to_fetch[k] && !to_rec[k] && !fetch_fifo[k];
-    end
-  end
-
-  assign o_fetch_to = to_fetch[ERRI_DMA];
-  assign o_rec_to   = to_rec[ERRI_DMA];
-
-  // With a back command in flight, the post-processor serves only its jobs: reports of
-  // the post-processor, of the accumulator's drain path and of the scratchpad's
-  // post-processor ports are the back command's; every other report is the front's.
-  always_comb begin
-    logic [SPM_INFO_PORT_W-1:0] port;
-    port = err_in_r[ERRI_SPM].info[SPM_INFO_PORT_LSB+:SPM_INFO_PORT_W];
-    to_back = '0;
-    to_back[ERRI_VPP] = 1'b1;
-    to_back[ERRI_ACC] = acc_drn_r;
-    to_back[ERRI_SPM] = (port == SPM_INFO_PORT_W'(SPM_P_VPP_RD)) ||
-                        (port == SPM_INFO_PORT_W'(SPM_P_VPP_WR));
-    to_back = bk_v_r ? (to_back & in_cmd) : '0;
-  end
-
-  // Precedence within a cycle (lowest first): software abort, job FIFO parity, store
-  // result, load result (both ports may report in one cycle in band streaming; both are
-  // classified), unit reports with the lowest index last, so it wins.
-  always_comb begin
-    logic [POL_W-1:0] pol;
-    pol = i_csr.err_policy;
-    ev = ev_of(sw_abort_r, ERR_SW_ABORT, '0, '0, pol);
-    ev = ev_over(ev, ev_of(fifo_par_r, ERR_FIFO_CTRL, '0, '0, pol));
-    ev = ev_over(
-      ev,
-      ev_of(
-        st_done_r && st_res_r.err_cls != ERR_NONE, st_res_r.err_cls, '0, st_res_r.err_addr, pol)
-    );
-    ev = ev_over(
-      ev,
-      ev_of(
-        ld_done_r && ld_res_r.err_cls != ERR_NONE, ld_res_r.err_cls, '0, ld_res_r.err_addr, pol)
-    );
-    bev = ev_of(sw_abort_r && bk_v_r, ERR_SW_ABORT, '0, '0, pol);
-    bev = ev_over(bev, ev_of(fifo_par_bk_r, ERR_FIFO_CTRL, '0, '0, pol));
-    for (int k = ERR_IN - 1; k >= 0; k--) begin
-      logic v;
-      v = in_cmd[k] && (err_in_r[k].cls != ERR_NONE);
-      ev = ev_over(
-          ev, ev_of(v && !to_back[k], err_in_r[k].cls, err_in_r[k].info, err_in_r[k].addr, pol));
-      bev = ev_over(
-          bev, ev_of(v && to_back[k], err_in_r[k].cls, err_in_r[k].info, err_in_r[k].addr, pol));
-    end
-  end
-
+  // ------------------------------------------------------------ fatal errors
+  // A fatal class is fatal from any source.
   always_comb begin
     ev_fatal = 1'b0;
     for (int k = 0; k < ERR_IN; k++) begin
-      if (k != ERRI_CP && err_in_r[k].valid && cls_is_fatal(err_in_r[k].cls)) begin
+      if (k != ERRI_CP && rpt_v[k] && cls_is_fatal(rpt_cls[k])) begin
         ev_fatal = 1'b1;
       end
     end
@@ -339,12 +284,12 @@ module ri_cp_exec
   // The back record is handed over after the last band-done pulse of its jobs and
   // SETTLE_CYC quiet cycles with the post-processor idle, while the front command runs;
   // after an abort it is handed over in EX_REC, before the front record.
-  assign bk_abort = bk_v_r && (bk_r.abort_req || bev.aborts);
+  assign bk_abort = bk_v_r && (bk_abort_req || bev_aborts);
   assign bk_push = bk_v_r && i_rec_ready && !fatal_set &&
                    (((state_r == EX_CMP_START || state_r == EX_CMP_RUN) && !bk_abort &&
-                     !bev.any && bk_fin_r && (bk_quiet_r == 2'(SETTLE_CYC))) ||
+                     !bev_any && bk_fin_r && (bk_quiet_r == 2'(SETTLE_CYC))) ||
                     (state_r == EX_REC));
-  assign replay = (state_r == EX_REC) && !bk_v_r && rp_cand_r && !fr_r.abort_req;
+  assign replay = (state_r == EX_REC) && !bk_v_r && rp_cand_r && !fr_abort;
   assign fr_push = (state_r == EX_REC) && !bk_v_r && !replay && i_rec_ready && !fatal_set;
 
   always_ff @(posedge i_clk) begin
@@ -368,7 +313,7 @@ module ri_cp_exec
       end else if (i_back_done && o_back_wait) begin
         bk_fin_r <= 1'b1;
       end
-      if (bk_fin_r && i_post_idle && !bev.any) begin
+      if (bk_fin_r && i_post_idle && !bev_any) begin
         bk_quiet_r <= (bk_quiet_r == 2'(SETTLE_CYC)) ? bk_quiet_r : bk_quiet_r + 2'd1;
       end else begin
         bk_quiet_r <= '0;
@@ -388,7 +333,7 @@ module ri_cp_exec
       end else if (dispatch) begin
         cont_r <= 1'b0;
       end
-      if (state_r == EX_CMP_RUN && i_front_free && !bk_v_r && !ev.any) begin
+      if (state_r == EX_CMP_RUN && i_front_free && !bk_v_r && !ev_any) begin
         ff_cnt_r <= (ff_cnt_r == 2'(SETTLE_CYC)) ? ff_cnt_r : ff_cnt_r + 2'd1;
       end else begin
         ff_cnt_r <= '0;
@@ -415,14 +360,14 @@ module ri_cp_exec
         end
       end
       EX_DMA_REQ: begin
-        if (fr_r.abort_req) begin
+        if (fr_abort) begin
           state_nxt = EX_ABORT;
         end else if (dma_ready) begin
           state_nxt = EX_DMA_WAIT;
         end
       end
       EX_DMA_WAIT: begin
-        if (fr_r.abort_req) begin
+        if (fr_abort) begin
           state_nxt = EX_ABORT;
         end else if (dma_done) begin
           state_nxt = EX_SETTLE;
@@ -434,14 +379,14 @@ module ri_cp_exec
         // flushes both commands.
         if (ovl) begin
           state_nxt = EX_CMP_START;
-        end else if ((bk_v_r && bk_r.abort_req) || (!bk_v_r && fr_r.abort_req)) begin
+        end else if ((bk_v_r && bk_abort_req) || (!bk_v_r && fr_abort)) begin
           state_nxt = EX_ABORT;
-        end else if (i_cmp_done && !fr_r.abort_req) begin
+        end else if (i_cmp_done && !fr_abort) begin
           state_nxt = EX_SETTLE;
         end
       end
       EX_SETTLE: begin
-        if (fr_r.abort_req) begin
+        if (fr_abort) begin
           state_nxt = EX_ABORT;
         end else if (wait_r >= 2'(SETTLE_CYC - 1) && i_dma_idle && i_compute_idle) begin
           // The idle inputs include the scratchpad's pending write reports, so a
@@ -520,16 +465,8 @@ module ri_cp_exec
 
   // ------------------------------------------------------------ command registers
   // Reset so that the status and the task and layer outputs, which other units may decode
-  // while their valid is low, are known from reset.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dma_cmd_r <= 1'b0;
-    end else if (fresh) begin
-      dma_cmd_r <= (i_cmd.kind == CMD_DMA);
-    end
-  end
-
-  // Task and layer registers change only at the dispatch of their own kind of command.
+  // while their valid is low, are known from reset. Task and layer registers change only
+  // at the dispatch of their own kind of command.
   // The post-processor's layer follows the front layer at a dispatch without a back
   // command, and when the back record is handed over (the post-processor is idle then and
   // no job of the front command has been handed to it).
@@ -563,194 +500,14 @@ module ri_cp_exec
     end
   end
 
-  // ------------------------------------------------------------ event inputs
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_in_r      <= '0;
-      acc_drn_r     <= 1'b0;
-      sw_abort_r    <= 1'b0;
-      fifo_par_r    <= 1'b0;
-      fifo_par_bk_r <= 1'b0;
-      ld_done_r     <= 1'b0;
-      st_done_r     <= 1'b0;
-    end else begin
-      err_in_r      <= i_err;
-      acc_drn_r     <= i_acc_err_drain;
-      sw_abort_r    <= i_csr_pulse.sw_abort && active;
-      fifo_par_r    <= i_fifo_par && active;
-      fifo_par_bk_r <= i_fifo_par_back && bk_v_r;
-      ld_done_r     <= i_ld_done && active;
-      st_done_r     <= i_st_done && active;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_ld_done) begin
-      ld_res_r <= i_ld_result;
-    end
-    if (i_st_done) begin
-      st_res_r <= i_st_result;
-    end
-  end
-
-  // ------------------------------------------------------------ per-command state
-  // A DMA command's task counts its poisoned lanes; the band tasks of a compute command
-  // do not (the post-processor's count covers what the command wrote). While a back
-  // command is in flight the post-processor's count is the back command's.
+  // ------------------------------------------------------------ own fatal report
+  // A fatal unit report is already in the log, so only the command processor's own fatal
+  // detections are reported.
   always_comb begin
-    dma_poison = '0;
-    if (dma_cmd_r && ld_done_r) begin
-      dma_poison = ld_res_r.poison_count;
-    end else if (dma_cmd_r && st_done_r) begin
-      dma_poison = st_res_r.poison_count;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      nz_in_r         <= '0;
-      vpp_poison_in_r <= '0;
-    end else begin
-      nz_in_r         <= i_nz_slots;
-      vpp_poison_in_r <= i_vpp_poison;
-    end
-  end
-
-  // Front command: captured error, abort and data flags, counts.
-  always_comb begin
-    fr_nxt = fr_r;
-    if (active) begin
-      fr_nxt.cycles  = fr_r.cycles + 32'd1;
-      fr_nxt.nz_macs = fr_r.nz_macs + (64'(nz_in_r) << L_SHIFT);
-      fr_nxt.poison  = fr_r.poison + (bk_v_r ? 32'd0 : 32'(vpp_poison_in_r)) + dma_poison;
-      if (ev.any && !fr_r.cap_valid) begin
-        fr_nxt.cap_valid = 1'b1;
-        fr_nxt.cap_cls   = ev.cls;
-        fr_nxt.cap_info  = ev.info;
-        fr_nxt.cap_addr  = ev.addr;
-      end
-      if (ev.aborts) begin
-        fr_nxt.abort_req = 1'b1;
-      end
-      if (ev.data && !ev.aborts) begin
-        fr_nxt.data_err = 1'b1;
-      end
-    end else if (state_r == EX_REC && !fr_push) begin
-      fr_nxt.cycles = fr_r.cycles + 32'd1;
-    end
-    // A dispatch from the queue starts a new record; a front command that runs again
-    // after a back abort keeps its captured error and data flag, its counts restart.
-    if (fresh) begin
-      fr_nxt.tag       = i_cmd.tag;
-      fr_nxt.irq_en    = i_cmd.irq_en;
-      fr_nxt.cap_valid = (i_cmd.kind == CMD_REJECT);
-      fr_nxt.cap_cls   = i_cmd.err_cls;
-      fr_nxt.cap_info  = i_cmd.err_info;
-      fr_nxt.cap_addr  = desc_addr;
-      fr_nxt.data_err  = 1'b0;
-    end
-    if (dispatch || ovl) begin
-      fr_nxt.abort_req = 1'b0;
-      fr_nxt.cycles    = 32'd1;
-      fr_nxt.nz_macs   = '0;
-      fr_nxt.poison    = '0;
-    end
-  end
-
-  // Back command: at the overlapped dispatch it takes the front command's state of this
-  // cycle (no event is classified in that cycle), then its own events and counts.
-  always_comb begin
-    bk_nxt = bk_r;
-    if (ovl) begin
-      bk_nxt         = fr_r;
-      bk_nxt.cycles  = fr_r.cycles + 32'd1;
-      bk_nxt.nz_macs = fr_r.nz_macs + (64'(nz_in_r) << L_SHIFT);
-      bk_nxt.poison  = fr_r.poison + 32'(vpp_poison_in_r) + dma_poison;
-    end else if (bk_v_r) begin
-      bk_nxt.cycles = bk_r.cycles + 32'd1;
-      bk_nxt.poison = bk_r.poison + 32'(vpp_poison_in_r);
-      if (state_r != EX_REC) begin
-        if (bev.any && !bk_r.cap_valid) begin
-          bk_nxt.cap_valid = 1'b1;
-          bk_nxt.cap_cls   = bev.cls;
-          bk_nxt.cap_info  = bev.info;
-          bk_nxt.cap_addr  = bev.addr;
-        end
-        if (bev.aborts) begin
-          bk_nxt.abort_req = 1'b1;
-        end
-        if (bev.data && !bev.aborts) begin
-          bk_nxt.data_err = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fr_r      <= '0;
-      bk_r      <= '0;
-      aborted_r <= 1'b0;
-    end else begin
-      fr_r <= fr_nxt;
-      bk_r <= bk_nxt;
-      if (fresh) begin
-        aborted_r <= (i_cmd.kind == CMD_REJECT);
-      end else if (dispatch) begin
-        aborted_r <= 1'b0;
-      end else if (active && ev.aborts) begin
-        aborted_r <= 1'b1;
-      end
-    end
-  end
-
-  // ------------------------------------------------------------ own error reports
-  // One pulse per kind; ri_cp_err sends them one per cycle without losing any. A fatal
-  // unit report is already in the log, so only the command processor's own fatal
-  // detections are reported. A job FIFO parity error of either command is one report.
-  always_comb begin
-    o_own_evt = '0;
-    for (int s = 0; s < OWN_N; s++) begin
-      o_own_evt[s].src = SRC_CP;
-    end
-    o_own_evt[OWN_REJ].valid = dispatch && !rp_r && (i_cmd.kind == CMD_REJECT);
-    o_own_evt[OWN_REJ].cls = i_cmd.err_cls;
-    o_own_evt[OWN_REJ].info = i_cmd.err_info;
-    o_own_evt[OWN_REJ].addr = desc_addr;
-    o_own_evt[OWN_WR].valid = i_rec_bus_err;
-    o_own_evt[OWN_WR].cls = ERR_WR_BUS;
-    o_own_evt[OWN_WR].addr = i_rec_addr;
-    o_own_evt[OWN_SW].valid = sw_abort_r;
-    o_own_evt[OWN_SW].cls = ERR_SW_ABORT;
-    o_own_evt[OWN_FIFO].valid = fifo_par_r || fifo_par_bk_r;
-    o_own_evt[OWN_FIFO].cls = ERR_FIFO_CTRL;
-    o_fatal_evt = '0;
-    o_fatal_evt.src = SRC_CP;
+    o_fatal_evt       = '0;
+    o_fatal_evt.src   = SRC_CP;
     o_fatal_evt.valid = fatal_set && (i_dq_parity || drain_timeout || i_hung || i_client_hung);
-    o_fatal_evt.cls = fatal_cls;
-  end
-
-  // ------------------------------------------------------------ record
-  // While a back command is in flight only its record can be handed over.
-  always_comb begin
-    cmd_st_t c;
-    logic    ab;
-    c                  = bk_v_r ? bk_r : fr_r;
-    ab                 = bk_v_r ? c.abort_req : aborted_r;
-    o_rec              = '0;
-    o_rec.tag          = c.tag;
-    o_rec.status       = ab ? CPL_ABORTED : (c.data_err || c.poison != '0) ? CPL_POISONED : CPL_OK;
-    o_rec.err_class    = c.cap_valid ? 8'(c.cap_cls) : 8'd0;
-    o_rec.err_info     = c.cap_valid ? c.cap_info : 32'd0;
-    o_rec.err_addr_lo  = c.cap_valid ? c.cap_addr[31:0] : 32'd0;
-    o_rec.err_addr_hi  = c.cap_valid ? c.cap_addr[AXI_AW-1:32] : 8'd0;
-    o_rec.desc_index   = exec_idx_r;
-    o_rec.poison_count = c.poison;
-    o_rec.cycles       = c.cycles;
-    o_rec.nz_macs_hi   = c.nz_macs[63:32];
-    o_rec.nz_macs_lo   = c.nz_macs[31:0];
-    o_rec_irq_en       = c.irq_en;
-    o_rec_aborted      = ab;
+    o_fatal_evt.cls   = fatal_cls;
   end
 
   assign o_rec_push      = bk_push || fr_push;
@@ -762,7 +519,7 @@ module ri_cp_exec
   assign o_nest_cont     = cont_r;
   assign o_flush         = flush_r;
   assign o_halt          = fatal_r;
-  assign o_nest_halt     = fatal_r || fr_r.abort_req || (bk_v_r && bk_r.abort_req);
+  assign o_nest_halt     = fatal_r || fr_abort || (bk_v_r && bk_abort_req);
   assign o_back_wait     = bk_v_r && !bk_fin_r;
   // The front command's post-processor jobs wait for the post-processor's layer. (A
   // pending abort does not hold them: an offered job stays offered until taken or
@@ -772,17 +529,10 @@ module ri_cp_exec
   assign o_stopped       = stopped_r;
   assign o_fatal         = fatal_r;
   assign o_evt_fatal     = fatal_set;
-  assign o_cur_tag       = fr_r.tag;
 
   // ------------------------------------------------------------ elaboration checks
-  if ((1 << L_SHIFT) != CFG.NUM_LANES) begin : g_bad_lanes
-    $error("ri_cp_exec: NUM_LANES must be a power of two (MAC count is a shift)");
-  end
   if (OWN_N != 4) begin : g_bad_kinds
     $error("ri_cp_exec: four own report kinds are defined");
-  end
-  if (SPM_PORTS + 1 > (1 << SPM_INFO_PORT_W)) begin : g_bad_port_w
-    $error("ri_cp_exec: the scratchpad report's port field is too narrow");
   end
 
   // ------------------------------------------------------------ assertions
@@ -790,13 +540,13 @@ module ri_cp_exec
   // Stability of the DMA task offer; it is withdrawn only by an abort or a fatal error.
   a_ld_task_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ld_task_valid && !i_ld_task_ready && !fr_r.abort_req && !fatal_set |=>
+    o_ld_task_valid && !i_ld_task_ready && !fr_abort && !fatal_set |=>
       o_ld_task_valid && $stable(
       o_dma_task
   ));
   a_st_task_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_st_task_valid && !i_st_task_ready && !fr_r.abort_req && !fatal_set |=>
+    o_st_task_valid && !i_st_task_ready && !fr_abort && !fatal_set |=>
       o_st_task_valid && $stable(
       o_dma_task
   ));
@@ -840,22 +590,11 @@ module ri_cp_exec
     (state_r == EX_SETTLE && state_nxt == EX_REC) |-> i_dma_idle && i_compute_idle);
   a_flush_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |=> !o_flush);
-  // Reports that belong to no command (scrubber, fetch and record TIMEOUTs) raise no
-  // event for either command.
-  a_no_cmd_report :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_cmd == '0 && !sw_abort_r && !fifo_par_r && !fifo_par_bk_r && !ld_done_r && !st_done_r |->
-      !ev.any && !ev.aborts && !ev.data && !bev.any)
-  else $error("ri_cp_exec: an event without a command report was classified");
-  a_back_only_overlap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !bk_v_r |-> !bev.any);
   a_abort_until_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dma_abort && !i_dma_idle && !fatal_r |=> o_dma_abort);
   c_overlap :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) ovl);
-  c_back_abort :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) bk_v_r && bev.aborts);
   c_replay :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) replay);
 `endif

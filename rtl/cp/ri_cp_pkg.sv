@@ -1,7 +1,7 @@
 // ri_cp_pkg: types shared by the submodules of the command processor: the descriptor
 // queue entry, the checked command handed from the descriptor check to the execution
 // sequencer, the err_info codes of descriptor (DESC) errors, and the error-class
-// functions of the execution sequencer.
+// functions, event and per-command record types of the execution sequencer.
 package ri_cp_pkg;
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -188,6 +188,23 @@ package ri_cp_pkg;
     logic [31:0]       info;
     logic [AXI_AW-1:0] addr;
   } cp_ev_t;
+
+  // Record state of one command in flight (execution sequencer: front and back command):
+  // tag and interrupt enable, the first captured error, the abort and data-error flags,
+  // and the record's counts.
+  typedef struct packed {
+    logic [15:0]       tag;
+    logic              irq_en;
+    logic              cap_valid;  // an error was captured
+    logic [3:0]        cap_cls;
+    logic [31:0]       cap_info;
+    logic [AXI_AW-1:0] cap_addr;
+    logic              abort_req;  // an abortable error was seen
+    logic              data_err;   // a data error without its policy bit was seen
+    logic [31:0]       cycles;
+    logic [63:0]       nz_macs;
+    logic [31:0]       poison;
+  } cp_cst_t;
 
   // Precedence of one cycle's events: the top event's class, detail and address win.
   function automatic cp_ev_t ev_over(input cp_ev_t base, input cp_ev_t top);
