@@ -3,10 +3,11 @@
 // computed at the write; an armed INJ_DQ injection then flips inj_mask[63:0] in
 // descriptor bits [63:0] (words 0 and 1) and inj_mask[72:64] in the parity bits of
 // words 0..8 of that write, so one flipped bit per parity group is detected.
-// The head entry is registered after the RAM output and checked there: o_parity_err is
-// high while the head fails its check. Pop side is first-word fall-through: o_pop_valid
-// with o_pop_data, i_pop takes the head. Latency: push to head three cycles (RAM read,
-// output register). Capacity counts RAM entries, the read in flight and the head.
+// The head entry is the RAM's read data, which holds until the next read (issued only
+// into an empty or popped head), and is checked there: o_parity_err is high while the
+// head fails its check. Pop side is first-word fall-through: o_pop_valid with o_pop_data,
+// i_pop takes the head. Latency: push to head three cycles (RAM read, head valid one
+// cycle after the read data). Capacity counts RAM entries, the read in flight and the head.
 module ri_cp_dq
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -49,7 +50,6 @@ module ri_cp_dq
   logic                  rd_pend_r;  // RAM read issued last cycle
   logic                  head_valid_r;
   logic                  head_valid_nxt;
-  logic [DQ_STORE_W-1:0] head_r;
   logic                  inj_used_r;  // single shot taken; wait for the arm to drop
   logic                  inj_used_nxt;
 
@@ -107,9 +107,13 @@ module ri_cp_dq
   assign o_inj_done = inj_now && !i_inj_every;
 
   // ------------------------------------------------------------ storage
+  // Macros at every depth: Sensor-hub's four entries (2,124 bits) would otherwise be a
+  // flop array with its write enables and read multiplexer, about a sixth of the unit's
+  // cells; the macro tiling is the one Vision-inference's sixteen entries take anyway.
   ri_ram_1r1w #(
-      .WIDTH(DQ_STORE_W),
-      .DEPTH(DEPTH)
+      .WIDTH      (DQ_STORE_W),
+      .DEPTH      (DEPTH),
+      .FORCE_MACRO(1'b1)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (ram_re),
@@ -151,8 +155,12 @@ module ri_cp_dq
   end
 
   // ------------------------------------------------------------ head check
-  assign head_data = head_r[DQ_DATA_W-1:0];
-  assign head_par  = head_r[DQ_DATA_W+:DQ_PGROUPS];
+  // The head is the RAM's read data: it arrives the cycle after the read and holds until
+  // the next read, which is issued only when the head is empty or popped, so it is stable
+  // from the cycle head_valid_r rises (one cycle after it arrived, the cycle the former
+  // head register took it) until the pop. Its parity check starts at the macro output.
+  assign head_data = ram_rdata[DQ_DATA_W-1:0];
+  assign head_par  = ram_rdata[DQ_DATA_W+:DQ_PGROUPS];
 
   for (genvar g = 0; g < DESC_WORDS; g++) begin : g_rd_par
     ri_parity #(
@@ -190,12 +198,6 @@ module ri_cp_dq
       rd_pend_r    <= ram_re;
       head_valid_r <= head_valid_nxt;
       inj_used_r   <= inj_used_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_pend_r) begin
-      head_r <= ram_rdata;
     end
   end
 

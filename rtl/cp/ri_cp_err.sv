@@ -6,7 +6,8 @@
 // parity). A kind that is not sent waits in its pending register. A new report of a kind
 // whose pending register still waits is merged into it; by the kinds' rates that happens
 // only for the fixed-content kinds (software abort, FIFO parity), whose reports are
-// identical.
+// identical. A pending register keeps only what varies in its kind: the whole report of a
+// rejected descriptor, the address of a record write error, the valid bit of the others.
 // Client waits: a TIMEOUT of the descriptor-fetch or the completion-record ID that finds
 // that ID with a response outstanding starts a wait; the next response of the ID (last R
 // beat, B) or the ID going idle ends it. A wait longer than a non-zero drain limit means
@@ -36,6 +37,8 @@ module ri_cp_err
     output logic                 o_client_hung
 );
 
+  localparam int unsigned OWN_REJ = 0;  // rejected descriptor: class, detail, address
+  localparam int unsigned OWN_WR = 1;  // record write error: address only
   localparam int unsigned OWN_SW = 2;  // kinds whose reports are identical
   localparam int unsigned OWN_FIFO = 3;
   // Longest wait of a pending report. A rejected descriptor comes at most every second
@@ -49,19 +52,39 @@ module ri_cp_err
   localparam int unsigned WAIT_LOW = 24;
 
   // ------------------------------------------------------------ report queue
-  err_evt_t [OWN_N-1:0] pend_r;
-  err_evt_t [OWN_N-1:0] pend_nxt;
-  err_evt_t             err_r;
-  err_evt_t             err_nxt;
-  logic     [OWN_N-1:0] pend_v;
-  logic     [OWN_N-1:0] new_v;
-  logic     [OWN_N-1:0] take_pend;  // pending register sent this cycle
-  logic     [OWN_N-1:0] take_new;  // new report sent without waiting
-  logic     [OWN_N-1:0] merge;
+  err_evt_t              rej_pend_r;  // pending report of a rejected descriptor
+  logic     [ OWN_N-1:0] pend_v_r;  // kinds with a pending report
+  logic     [ OWN_N-1:0] pend_v_nxt;
+  logic     [AXI_AW-1:0] wr_addr_r;  // address of the pending record write error
+  err_evt_t [ OWN_N-1:0] pend_r;  // pending reports, fixed fields restored
+  err_evt_t [ OWN_N-1:0] pend_nxt;
+  err_evt_t              err_r;
+  err_evt_t              err_nxt;
+  logic     [ OWN_N-1:0] pend_v;
+  logic     [ OWN_N-1:0] new_v;
+  logic     [ OWN_N-1:0] take_pend;  // pending register sent this cycle
+  logic     [ OWN_N-1:0] take_new;  // new report sent without waiting
+  logic     [ OWN_N-1:0] merge;
 
+  // The fixed fields of a kind are those the execution sequencer gives it (ri_cp_rec).
   always_comb begin
+    pend_r                 = '0;
+    pend_r[OWN_REJ]        = rej_pend_r;
+    pend_r[OWN_WR].valid   = pend_v_r[OWN_WR];
+    pend_r[OWN_WR].src     = SRC_CP;
+    pend_r[OWN_WR].cls     = ERR_WR_BUS;
+    pend_r[OWN_WR].addr    = wr_addr_r;
+    pend_r[OWN_SW].valid   = pend_v_r[OWN_SW];
+    pend_r[OWN_SW].src     = SRC_CP;
+    pend_r[OWN_SW].cls     = ERR_SW_ABORT;
+    pend_r[OWN_FIFO].valid = pend_v_r[OWN_FIFO];
+    pend_r[OWN_FIFO].src   = SRC_CP;
+    pend_r[OWN_FIFO].cls   = ERR_FIFO_CTRL;
     for (int s = 0; s < OWN_N; s++) begin
-      pend_v[s] = pend_r[s].valid;
+      if (!pend_v_r[s]) begin
+        pend_r[s] = '0;
+      end
+      pend_v[s] = pend_v_r[s];
       new_v[s]  = i_own_evt[s].valid;
     end
   end
@@ -102,13 +125,23 @@ module ri_cp_err
     end
   end
 
+  always_comb begin
+    for (int s = 0; s < OWN_N; s++) begin
+      pend_v_nxt[s] = pend_nxt[s].valid;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r <= '0;
-      err_r  <= '0;
+      rej_pend_r <= '0;
+      pend_v_r   <= '0;
+      wr_addr_r  <= '0;
+      err_r      <= '0;
     end else begin
-      pend_r <= pend_nxt;
-      err_r  <= err_nxt;
+      rej_pend_r <= pend_nxt[OWN_REJ];
+      pend_v_r   <= pend_v_nxt;
+      wr_addr_r  <= pend_nxt[OWN_WR].addr;
+      err_r      <= err_nxt;
     end
   end
 
@@ -194,6 +227,24 @@ module ri_cp_err
       else $error("ri_cp_err: merged report of kind %0d differs from the pending one", s);
     end
   end
+  // The kinds kept by their valid bit (and address) carry the fixed fields restored above.
+  a_fixed_wr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_own_evt[OWN_WR].valid |-> i_own_evt[OWN_WR].src == SRC_CP &&
+      i_own_evt[OWN_WR].cls == ERR_WR_BUS && i_own_evt[OWN_WR].info == '0)
+  else $error("ri_cp_err: record write report with unexpected fields");
+  a_fixed_sw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_own_evt[OWN_SW].valid |-> i_own_evt[OWN_SW].src == SRC_CP &&
+      i_own_evt[OWN_SW].cls == ERR_SW_ABORT && i_own_evt[OWN_SW].info == '0 &&
+      i_own_evt[OWN_SW].addr == '0)
+  else $error("ri_cp_err: software abort report with unexpected fields");
+  a_fixed_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_own_evt[OWN_FIFO].valid |-> i_own_evt[OWN_FIFO].src == SRC_CP &&
+      i_own_evt[OWN_FIFO].cls == ERR_FIFO_CTRL && i_own_evt[OWN_FIFO].info == '0 &&
+      i_own_evt[OWN_FIFO].addr == '0)
+  else $error("ri_cp_err: job FIFO report with unexpected fields");
   a_err_src :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid |-> o_err.src == SRC_CP)
   else $error("ri_cp_err: own report without the command processor as its source");
