@@ -56,7 +56,7 @@ module ri_cp_err
   logic     [ OWN_N-1:0] pend_v_r;  // kinds with a pending report
   logic     [ OWN_N-1:0] pend_v_nxt;
   logic     [AXI_AW-1:0] wr_addr_r;  // address of the pending record write error
-  err_evt_t [ OWN_N-1:0] pend_r;  // pending reports, fixed fields restored
+  err_evt_t [ OWN_N-1:0] pend;  // pending reports, fixed fields restored (combinational)
   err_evt_t [ OWN_N-1:0] pend_nxt;
   err_evt_t              err_r;
   err_evt_t              err_nxt;
@@ -68,21 +68,21 @@ module ri_cp_err
 
   // The fixed fields of a kind are those the execution sequencer gives it (ri_cp_rec).
   always_comb begin
-    pend_r                 = '0;
-    pend_r[OWN_REJ]        = rej_pend_r;
-    pend_r[OWN_WR].valid   = pend_v_r[OWN_WR];
-    pend_r[OWN_WR].src     = SRC_CP;
-    pend_r[OWN_WR].cls     = ERR_WR_BUS;
-    pend_r[OWN_WR].addr    = wr_addr_r;
-    pend_r[OWN_SW].valid   = pend_v_r[OWN_SW];
-    pend_r[OWN_SW].src     = SRC_CP;
-    pend_r[OWN_SW].cls     = ERR_SW_ABORT;
-    pend_r[OWN_FIFO].valid = pend_v_r[OWN_FIFO];
-    pend_r[OWN_FIFO].src   = SRC_CP;
-    pend_r[OWN_FIFO].cls   = ERR_FIFO_CTRL;
+    pend                 = '0;
+    pend[OWN_REJ]        = rej_pend_r;
+    pend[OWN_WR].valid   = pend_v_r[OWN_WR];
+    pend[OWN_WR].src     = SRC_CP;
+    pend[OWN_WR].cls     = ERR_WR_BUS;
+    pend[OWN_WR].addr    = wr_addr_r;
+    pend[OWN_SW].valid   = pend_v_r[OWN_SW];
+    pend[OWN_SW].src     = SRC_CP;
+    pend[OWN_SW].cls     = ERR_SW_ABORT;
+    pend[OWN_FIFO].valid = pend_v_r[OWN_FIFO];
+    pend[OWN_FIFO].src   = SRC_CP;
+    pend[OWN_FIFO].cls   = ERR_FIFO_CTRL;
     for (int s = 0; s < OWN_N; s++) begin
       if (!pend_v_r[s]) begin
-        pend_r[s] = '0;
+        pend[s] = '0;
       end
       pend_v[s] = pend_v_r[s];
       new_v[s]  = i_own_evt[s].valid;
@@ -101,7 +101,7 @@ module ri_cp_err
       take_pend = pend_v & (~pend_v + 1'b1);  // lowest pending kind
       for (int s = 0; s < OWN_N; s++) begin
         if (take_pend[s]) begin
-          err_nxt = pend_r[s];
+          err_nxt = pend[s];
         end
       end
     end else begin
@@ -118,7 +118,7 @@ module ri_cp_err
   always_comb begin
     for (int s = 0; s < OWN_N; s++) begin
       merge[s]    = pend_v[s] && !take_pend[s] && new_v[s];
-      pend_nxt[s] = pend_r[s];
+      pend_nxt[s] = pend[s];
       if (!pend_v[s] || take_pend[s]) begin
         pend_nxt[s] = (new_v[s] && !take_new[s]) ? i_own_evt[s] : '0;
       end
@@ -222,8 +222,7 @@ module ri_cp_err
       else $error("ri_cp_err: report of kind %0d arrived while its pending one waited", s);
     end else begin : g_merge_same
       a_merge_same :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        merge[s] |-> i_own_evt[s] == pend_r[s])
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) merge[s] |-> i_own_evt[s] == pend[s])
       else $error("ri_cp_err: merged report of kind %0d differs from the pending one", s);
     end
   end
