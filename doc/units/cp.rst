@@ -25,8 +25,12 @@ ri_cp_check      descriptor checks and layer decode (two ri_cp_mul instances)
 ri_cp_check_int4 INT4-weight checks 0x70..0x73 and the scale table range (one
                  ri_cp_mul instance)
 ri_cp_mul        sequential shift-add multiplier, one multiplier bit per cycle
-ri_cp_exec       dispatch, DMA command tasks, error capture of both DMA ports, abort
-                 sequence, statistics, record hand-over
+ri_cp_exec       execution sequencer: dispatch, overlap, DMA command tasks, abort
+                 sequence, fatal errors, layer and task registers, record hand-over
+ri_cp_rec        record state of the front and the back command: event input
+                 registers, report sorting, statistics, own reports, the record
+ri_cp_ev         event capture of one command (two instances in ri_cp_rec): precedence,
+                 classification by the abort policy, first-error capture
 ri_cp_err        own error reports (one per cycle, none lost), fetch and record response
                  waits (HUNG)
 ri_cp_band       band sequencer: band load tasks, bands to the nest, band store tasks,
@@ -69,9 +73,15 @@ Descriptor queue (ri_cp_dq)
 
 ``DQ_DEPTH`` entries (16 / 4) in a ``ri_ram_1r1w`` of 531 bits: the 512 descriptor bits,
 the two fetch flags and 17 even-parity bits (one per descriptor word, one for the flags,
-computed with ``ri_parity``). The RAM output is registered into the head register and the
-parity is checked there, so the head is presented first-word fall-through three cycles
-after its push. A head that fails its check is never decoded: the check module stops and
+computed with ``ri_parity``). The RAM is macros in both configurations
+(``FORCE_MACRO``): nine ``fakeregfile_64x64`` side by side, of which Sensor-hub uses four
+words (Area). The head is the RAM's read data, not a copy of it: a read is issued only
+into an empty or popped head (one read in flight), the data arrive the cycle after the
+read and the RAM holds them until its next read, so the head is stable from the cycle
+``o_pop_valid`` rises until the pop. ``o_pop_valid`` rises one cycle after the data
+arrive (the cycle a head register would have taken them), so the head is presented
+first-word fall-through three cycles after its push, and the parity is checked on the
+read data. The check reads the head only while it is valid. A head that fails its check is never decoded: the check module stops and
 raises a fatal error ``ERR_DQ_PARITY`` (``o_evt.fatal``, ``o_sts.fatal``), no command is
 issued afterwards, responses in flight are still accepted.
 
@@ -312,6 +322,22 @@ dispatched as a compute command with ``layer.is_pool`` set.
 
 Execution sequencer (ri_cp_exec)
 --------------------------------
+
+Structure. ``ri_cp_exec`` (the ports ``ri_cp_top`` connects) holds the state machine,
+dispatch and overlap decisions, the back-command control (``bk_v``, ``bk_fin``,
+``bk_quiet``, replay), the fatal detection, the abort drain counter, the stop and ring
+index registers and the task and layer registers. ``ri_cp_rec`` holds everything of a
+command's record: the event input registers (unit reports, both DMA ports' done pulses and
+results, software abort, job FIFO parity, the statistics inputs), the sorting of the unit
+reports (no command, front, back), the front and back record state (``cp_cst_t`` of
+``ri_cp_pkg``), the ``ABORTED`` flag of the front record, the own reports and the record
+presented to the writer. The sequencer gives it its phase (active, dispatch, overlap,
+record state, back command in flight) combinationally and takes back the event and abort
+flags, all from ``ri_cp_rec``'s registers. ``ri_cp_ev`` is the event capture of one
+command: the precedence chain and classification of one cycle's events and the capture
+of the first error into the record state; the front instance has both DMA ports, the back
+instance none (the back command is a resident compute command). The split changed no
+cycle at any port of ``ri_cp_top`` (Verification status: equivalence check).
 
 FSM states:
 
@@ -798,6 +824,7 @@ order. After a fatal error no record is accepted, but queued records are still w
 Own error reports (ri_cp_err, o_err)
 ------------------------------------
 
+
 Source ``SRC_CP``, registered, one per cycle. The execution sequencer raises four kinds,
 each a one-cycle pulse: a rejected descriptor (class DESC, RD_BUS or RPOISON, descriptor
 address, ``err_info``; at dispatch), a completion write error (WR_BUS, record address),
@@ -824,6 +851,12 @@ capture and MULTI are unchanged. Those two kinds are asserted to wait at most 24
 is a register write, at least eight cycles apart; FIFO parity errors stop with the
 abort's flush).
 
+Each pending register keeps only what varies in its kind: the whole report of a rejected
+descriptor, the address of a record write error, and only the valid bit of the software
+abort and FIFO parity kinds; the fixed fields (source, class, zero detail and address)
+are restored at the register output, and assertions check that the sequencer's reports of
+those kinds carry exactly those fields.
+
 Client response waits (ri_cp_err)
 ---------------------------------
 
@@ -843,6 +876,51 @@ fetch or record response that never comes becomes fatal within ``WDOG_RD`` (fetc
 TIMEOUT whose response arrived while the report was in flight starts the wait only if
 another burst of the ID is still outstanding; that wait then bounds the next response
 of the ID, which is itself watched by the ID's timer.
+
+Area
+----
+
+A unit layout on this machine allows about 50,000 synthesized cells. ``make synth``
+(``cp:1``, ``cp:0``; cells of the timed netlist, each memory macro one cell; setup slack
+at 400 MHz, all paths and register to register):
+
+================================= ============================== ==============================
+RTL                               Sensor-hub (cp:1)              Vision-inference (cp:0)
+================================= ============================== ==============================
+before the changes below          60,971 cells, 0 macros,        47,439 cells, 9 macros,
+                                  8,829 um2, +739.9 / +1,315.3   8,907 um2, +660.5 / +1,155.3
+queue macros, pending reports     48,461 cells, 9 macros,        not run
+                                  9,095 um2, +663.3 / +1,049.6
+and the head read from the RAM    47,304 cells, 9 macros,        45,820 cells, 9 macros,
+                                  8,843 um2, +700.5 / +1,133.1   8,641 um2, +586.3 / +1,024.1
+================================= ============================== ==============================
+
+The flow flattens the unit, so the consumers were found with a hierarchical Yosys mapping
+of the unit onto the same ASAP7 cells (a throw-away script, not kept, not the flow; 53,712
+cells at Sensor-hub before, 42,957 after): the Sensor-hub descriptor queue's flip-flop RAM was 10,101 cells (2,124
+storage bits with write enables and a 4:1 read multiplexer, and the RAM's 531-bit read
+register), the queue's head register 531 flip-flops more, the execution sequencer 11,478
+(2,874 flip-flops: layer, stream, task and post-processor layer registers, both commands'
+record state, the unit-report input registers), the descriptor check with its band and
+INT4 checks and seven sequential multipliers about 11,900, the band sequencer 4,325, the
+four ``ri_fifo`` (record queue, three job queues) 4,152, the own-report registers 2,033.
+What changed, with no feature, check or cycle removed:
+
+* the descriptor queue RAM is macros at both configurations (``FORCE_MACRO``, nine
+  ``fakeregfile_64x64``, the tiling Vision-inference had already, 2,064 um2 of macro
+  area): together with the third item the Sensor-hub unit area rose from 8,829 to
+  9,095 um2, and the second item brought it back to 8,843 um2;
+* the head is the RAM's held read data instead of a register copy (Descriptor queue); the
+  parity check and the descriptor check's decode then start at the macro output (about
+  220 ps clock to output against a flip-flop's 50 ps), inside the slack above;
+* the own-report pending registers keep only their kind's varying fields (Own error
+  reports).
+
+The split of the execution sequencer (Execution sequencer, Structure) adds no cell in the
+flattened flow. Not reduced, and the next candidates: the record queue and job queues
+(``ri_fifo``, flip-flops), the sequencer's layer, stream and task registers (each output
+register is reset so that other units read known values while its valid is low), and the
+unit-report input registers (all eight reports, registered once, with reset).
 
 Unit boundary
 -------------
@@ -1057,6 +1135,30 @@ scheduler and the accumulator of this tree have no INT4 path. The statement that
 checks add no check cycle follows from the state machine, which has no added state, and
 from assertion ``a_mul_done`` (the product is complete when CK_SUM reads it); no cycle
 count was measured. No synthesis or timing run was made of the INT4 additions.
+
+Execution sequencer split and area changes. Logic lines per module (without comments,
+blank lines and the assertion block): ``ri_cp_exec`` was 655 before the split; now
+``ri_cp_exec`` 442, ``ri_cp_rec`` 318, ``ri_cp_ev`` 47. ``ri_cp_nest`` (545) and
+``ri_cp_check`` (551) are under 600 and were not split. Equivalence of the split: Yosys
+``equiv_make``, ``equiv_simple -seq 5`` and ``equiv_induct`` on ``ri_cp_top`` (through
+its synthesis wrapper, ``proc; flatten; memory_map``) of the tree before and after the
+split, with the moved registers' names mapped back, every output and register matched:
+all 50,946 equivalence points proven at Sensor-hub, so no port of ``ri_cp_top``
+changed in any cycle there. At Vision-inference the same check (89,068 points, the
+queue's macro models included as flip-flops) was stopped unfinished, with 68,007 points
+proven and none failed, when the machine ran short of memory: it is not a proof. The queue and own-report changes change
+registers, so they have no such proof: the descriptor queue's proof (``make formal``
+tasks ``sensor``, ``vision``, ``cover``) and its harness simulation pass with the two
+harness lines that name the RAM branch and the former head register changed (the
+harness is outside this unit's files); the own-report change is covered by the
+assertions on the fixed fields and by the top-level tests. Lint: Verilator ``-Wall`` and
+slang on ``ri_npu_top`` for both configurations and the Verible format check, clean. At
+the top level, Sensor-hub, every test named ``desc_*``, ``err_*``, ``ext_*``,
+``int4_*``, ``ovl*``, ``overlap*``, ``rand*``, ``conv*`` and ``matmul*`` (91 tests): 90
+passed, 0 failed, and the known failure ``err_race_count_s`` (race not provoked, as
+before). The Vision-inference subset (``perf_conv1x1_v``, ``perf_overlap_v``,
+``desc_*_v``, ``rand_v``, ``int4_ovl_v``) did not run: its build was terminated (signal 15)
+while the machine had no memory left.
 
 Known limitations
 -----------------
