@@ -6,19 +6,15 @@
 // all handed out and the front units are idle, a following resident compute command
 // without wait_prev is dispatched at once; the earlier one becomes the back command,
 // whose post-processor jobs finish under o_vpp_layer while the new one computes. At most
-// two commands are in flight; the back record is handed over first. Captures the first
-// error of each command (unit reports of the post-processor, the accumulator's drain path
-// and the post-processor's scratchpad ports go to the back command), aborts on
-// command-class errors, policy-selected data errors and software abort: pulse o_flush,
-// hold o_dma_abort until i_dma_idle, wait for every compute unit to be idle. A back
-// command's abort flushes both; the front one is then dispatched again from its
-// registers unless it has an abort of its own. A front command's abort waits until the
-// back record is handed over. Counts cycles, non-zero MAC slots and poisoned lanes per
-// command, hands the records to the writer (o_rec_push, taken in that cycle) in ring
-// order. Fatal errors stop everything. Reports of the scrubber and TIMEOUTs of the fetch
-// and record IDs belong to no command. Own events leave as one pulse per kind. This
-// module is the sequencer (dispatch, overlap, abort, fatal, task and layer registers);
-// ri_cp_rec keeps the event inputs and each command's record state.
+// two commands are in flight; the back record is handed over first. Aborts on the events
+// ri_cp_rec classifies (command errors, policy-selected data errors, software abort):
+// pulse o_flush, hold o_dma_abort until i_dma_idle, wait for every compute unit to be
+// idle. A back command's abort flushes both; the front one is then dispatched again from
+// its registers unless it has an abort of its own. A front command's abort waits until
+// the back record is handed over. Hands the records (ri_cp_rec: first error, counts) to
+// the writer (o_rec_push, taken in that cycle) in ring order. Fatal errors stop
+// everything. This module holds the state machine, the overlap and fatal decisions and
+// the task and layer registers; ri_cp_rec the event inputs and the record state.
 // Latency: dispatch to DMA task valid or nest start 1-2 cycles; last idle to record
 // hand-over 1 cycle; hand-over to the next dispatch 1 cycle.
 module ri_cp_exec

@@ -9,8 +9,10 @@
 // rejected descriptor, a record write error, a software abort and a job FIFO parity
 // error, and presents the record to hand over (the back record while there is a back
 // command). The sequencer's phase inputs (i_active, i_fresh, i_restart, ...) are
-// combinational from its state; every output but o_own_evt[OWN_REJ] and the record's
-// desc_index comes from this module's registers.
+// combinational from its state; every output is a function of registers (this module's,
+// the sequencer's back-command flag and ring index, the policy register) except the
+// rejected-descriptor report, which is taken with the command at its dispatch.
+// Latency: an input event is classified one cycle after it arrives (input registers).
 module ri_cp_rec
   import ri_cfg_pkg::*;
   import ri_pkg::*;
