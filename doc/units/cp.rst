@@ -81,9 +81,10 @@ read and the RAM holds them until its next read, so the head is stable from the 
 ``o_pop_valid`` rises until the pop. ``o_pop_valid`` rises one cycle after the data
 arrive (the cycle a head register would have taken them), so the head is presented
 first-word fall-through three cycles after its push, and the parity is checked on the
-read data. The check reads the head only while it is valid. A head that fails its check is never decoded: the check module stops and
-raises a fatal error ``ERR_DQ_PARITY`` (``o_evt.fatal``, ``o_sts.fatal``), no command is
-issued afterwards, responses in flight are still accepted.
+read data. The descriptor check uses the head only while it is valid (from CK_DEC to
+CK_OUT, which pops it). A head that fails its check is never decoded: the check module
+stops and raises a fatal error ``ERR_DQ_PARITY`` (``o_evt.fatal``, ``o_sts.fatal``), no
+command is issued afterwards, responses in flight are still accepted.
 
 Injection: while ``INJ_CTRL`` is armed with target ``INJ_DQ``, the next queue write (every
 write when ``INJ_EVERY``) is stored with ``inj_mask`` applied after the parity was
@@ -916,8 +917,10 @@ What changed, with no feature, check or cycle removed:
 * the own-report pending registers keep only their kind's varying fields (Own error
   reports).
 
-The split of the execution sequencer (Execution sequencer, Structure) adds no cell in the
-flattened flow. Not reduced, and the next candidates: the record queue and job queues
+The split of the execution sequencer (Execution sequencer, Structure) was not synthesized
+alone in the flow; the hierarchical mapping, which keeps module boundaries, counts 1,561
+cells more for ``ri_cp_exec``, ``ri_cp_rec`` and ``ri_cp_ev`` together than for the single
+module. Not reduced, and the next candidates: the record queue and job queues
 (``ri_fifo``, flip-flops), the sequencer's layer, stream and task registers (each output
 register is reset so that other units read known values while its valid is low), and the
 unit-report input registers (all eight reports, registered once, with reset).
@@ -1146,8 +1149,8 @@ split, with the moved registers' names mapped back, every output and register ma
 all 50,946 equivalence points proven at Sensor-hub, so no port of ``ri_cp_top``
 changed in any cycle there. At Vision-inference the same check (89,068 points, the
 queue's macro models included as flip-flops) was stopped unfinished, with 68,007 points
-proven and none failed, when the machine ran short of memory: it is not a proof. The queue and own-report changes change
-registers, so they have no such proof: the descriptor queue's proof (``make formal``
+proven and none failed, when the machine ran short of memory: it is not a proof. The
+queue and own-report changes change registers, so they have no such proof: the descriptor queue's proof (``make formal``
 tasks ``sensor``, ``vision``, ``cover``) and its harness simulation pass with the two
 harness lines that name the RAM branch and the former head register changed (the
 harness is outside this unit's files); the own-report change is covered by the
