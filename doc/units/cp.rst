@@ -1161,7 +1161,9 @@ the top level, Sensor-hub, every test named ``desc_*``, ``err_*``, ``ext_*``,
 passed, 0 failed, and the known failure ``err_race_count_s`` (race not provoked, as
 before). The Vision-inference subset (``perf_conv1x1_v``, ``perf_overlap_v``,
 ``desc_*_v``, ``rand_v``, ``int4_ovl_v``) did not run: its build was terminated (signal 15)
-while the machine had no memory left.
+while the machine had no memory left, and a second attempt waited 50 minutes for a build
+slot with enough free memory and was withdrawn. The rest of the Sensor-hub suite was not
+run either (the same wait).
 
 Known limitations
 -----------------
