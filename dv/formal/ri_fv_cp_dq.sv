@@ -220,11 +220,12 @@ module ri_fv_cp_dq
   assert property (@(posedge i_clk) !i_rst_n || o_inj_done == inj_single);
 
   // Helper invariants, proved with the properties (they make them inductive). They name
-  // the queue's internal state: pointers, RAM words, the read in flight and the head
-  // register, whose word is {parity bits, entry}. The tracked entry is at the head, in the
-  // RAM read register, or in the RAM word rd_ptr + entries ahead of it in the RAM.
+  // the queue's internal state: pointers, RAM words and the RAM's read data, which is the
+  // head (no head register), whose word is {parity bits, entry}. The tracked entry is at
+  // the head or in the read in flight (both the RAM read data), or in the RAM word
+  // rd_ptr + entries ahead of it in the RAM.
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam bit RAM_MACRO = (DQ_STORE_W * DEPTH) > 4096;  // branch of ri_ram_1r1w
+  localparam bit RAM_MACRO = 1'b1;  // branch of ri_ram_1r1w: the queue forces macros
 
   logic [DQ_STORE_W-1:0] ram_word                                                     [DEPTH];
   logic [DQ_STORE_W-1:0] ram_rd_word;
@@ -264,10 +265,8 @@ module ri_fv_cp_dq
     trk_in_read             = trk_valid_r && (trk_ahead_r == '0) && u_dq.rd_pend_r;
     trk_in_ram              = trk_valid_r && ((CNT_W + 1)'(h_cnt) <= trk_ahead_r);
     trk_slot                = u_dq.rd_ptr_r + PTR_W'(in_ram_ahead);
-    if (trk_in_head) begin
-      trk_store = u_dq.head_r;
-    end else if (trk_in_read) begin
-      trk_store = ram_rd_word;
+    if (trk_in_head || trk_in_read) begin
+      trk_store = ram_rd_word;  // the head is the RAM's read data
     end else begin
       trk_store = ram_word[trk_slot];
     end
