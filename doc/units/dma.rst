@@ -119,7 +119,14 @@ Load path
 Each row is accepted only when the realigner job FIFO (``max(4, AXI_MAX_RD)`` rows: 32
 Vision-inference, 4 Sensor-hub, plus its head register, below) has room; its bursts then
 flow from the splitter. A
-burst is assigned to load channel ``LOAD0`` or ``LOAD1`` alternately. Before it enters
+burst is assigned to load channel ``LOAD0`` or ``LOAD1`` alternately, starting with
+``LOAD0`` at every task: the channel select is cleared at reset and by the flush at the
+end of each task (aborted or not) and toggles with every burst that enters a channel
+request register, so burst ``n`` of a task (counted from 0 in row order, and within a row
+in burst order) goes to ``LOAD0`` when ``n`` is even and to ``LOAD1`` when it is odd. The
+band loads of a band-streaming command are tasks of their own, each starting with
+``LOAD0``. This fixes the ID that a load's data-error report names in ``info[7:4]`` and
+the ID whose watchdog reports a withheld burst. Before it enters
 the channel's AR request register it reserves ``len+1`` beats of the reorder buffer: the
 slots are allocated circularly at the buffer's tail, in burst order, which is the row
 byte order. When the manager grants the AR, the burst's ``{address, len, first slot}``

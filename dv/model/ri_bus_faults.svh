@@ -6,9 +6,14 @@
 // beats. Burst rules are matched as the agent matches them (ri_err_map::match), with the
 // model's own count of matching bursts per rule, so a rule set up before a doorbell
 // selects the same burst in the model as on the bus as long as only the model's commands
-// issue bursts in the rule's address range. The load path gives its bursts to LOAD0 and
-// LOAD1 alternately from a state the model does not see, so a rule naming one load ID is
-// not predictable and is reported as a stimulus error.
+// issue bursts in the rule's address range. The load path gives the bursts of each load
+// task to LOAD0 and LOAD1 alternately, starting with LOAD0 (DMA engine chapter, Load
+// path), so the caller names the burst's own ID and a rule naming one load ID selects the
+// same bursts as on the bus (the bursts of one ID are issued in order). A rule with nth
+// that names no ID counts the bursts of both load IDs in the order the model cuts them,
+// while the agent counts them in AR order, which may differ when the AR channel
+// backpressures with both load channels waiting: such a rule is safe only while its
+// range holds one burst per task or the AR channel is not backpressured.
 class ri_bus_faults;
   typedef struct {
     longint unsigned addr;  // start address (beat aligned)
@@ -63,18 +68,12 @@ class ri_bus_faults;
     end
   endfunction
 
-  // The rule that applies to a burst of AXI ID id (-2: one of the load IDs) starting at
-  // a, or -1.
+  // The rule that applies to a burst of AXI ID id starting at a, or -1.
   function int match(bit wr, int id, longint unsigned a);
     if (errs.rules.size() == 0) mseen.delete();
     foreach (errs.rules[i]) begin
       if (errs.rules[i].wr != wr) continue;
       if (a < errs.rules[i].lo || a > errs.rules[i].hi) continue;
-      if (id == -2 && errs.rules[i].id inside {AXI_ID_LOAD0, AXI_ID_LOAD1}) begin
-        ri_log::error($sformatf({"stimulus error: burst rule %0d names one load ID; the ",
-                                 "model cannot tell which load bursts it selects"}, i));
-        continue;
-      end
       if (errs.rules[i].id >= 0 && errs.rules[i].id != id) continue;
       if (!mseen.exists(i)) mseen[i] = 0;
       mseen[i]++;

@@ -153,6 +153,19 @@ class ri_ref_model;
   bit            fifo_inj_ctrl;
   ri_fifo_par::out_s fifo_o;
   bit            axi_w_stuck;      // a W-order FIFO error: its write burst stays outstanding
+  // A shot armed while a command executes (inject_fifo_mid): ring index -> shot, and the
+  // shot the executing command takes (fifo_mid_take; fifo_mid_hit once taken).
+  typedef struct {
+    int id;
+    bit ctrl;
+    bit in_cmd;
+  } fifo_mid_s;
+  fifo_mid_s     fifo_mid[int];
+  bit            fifo_mid_cur;     // the executing command takes the shot
+  fifo_mid_s     fifo_mid_shot;
+  bit            fifo_mid_hit;
+  // INT4: the next scale record pushed leaves the queue poisoned (ID 29 data shot)
+  bit            sc_q_pois;
   // Poison not predicted after a data-field FIFO error: scratchpad lanes -> group (the
   // model command that wrote them); a group marked in pdc_sure holds at least one
   // poisoned lane. External bytes whose value is predicted but whose poison is not.
@@ -311,6 +324,34 @@ class ri_ref_model;
     fifo_inj_armed = 1;
     fifo_inj_id = id;
     fifo_inj_ctrl = ctrl;
+  endfunction
+
+  // INJ_CTRL target 4 armed (single shot, storage id, field bit ctrl) while the command
+  // at ring index idx executes (its next execution), declared before the doorbell that
+  // runs it. The errors chapter gives the shot to the next write of the storage after the
+  // arm; whether idx still writes the storage after the arm is a cycle-level event that
+  // the test hands the model as in_cmd (its stimulus makes it certain, and it checks the
+  // outcome from INJ_CTRL.ARM and the bus): in_cmd = 1, idx takes the shot (a command
+  // kind that never writes the storage is a stimulus error) with the outcome of
+  // ri_fifo_par; the lanes a data-field error poisons are not predicted over all of the
+  // command's outputs (a load: every row it writes), and the report's order against the
+  // command's other reports is not predicted. in_cmd = 0: idx writes no more of it, so
+  // the shot is armed from the end of idx as between commands (inject_fifo). IDs 23 (the
+  // descriptor fetch runs ahead of execution) and 28 (the completion records of earlier
+  // commands share the W-order FIFO) are not predicted mid-command.
+  function void inject_fifo_mid(int idx, int id, bit ctrl, bit in_cmd);
+    fifo_mid[idx & 16'hFFFF] = '{id: id, ctrl: ctrl, in_cmd: in_cmd};
+  endfunction
+
+  // The shot declared for the executing command (inject_fifo_mid with in_cmd = 1) when a
+  // command of kind k writes its storage: taken once, its outcome in fifo_o.
+  function bit fifo_mid_take(int k, bit res = 0, bit pwl = 0, bit int4 = 0);
+    if (!fifo_mid_cur || fifo_mid_hit ||
+        !ri_fifo_par::writes(fifo_mid_shot.id, k, res, pwl, int4))
+      return 0;
+    fifo_mid_hit = 1;
+    fifo_o = ri_fifo_par::outcome(fifo_mid_shot.id, fifo_mid_shot.ctrl, bus.policy);
+    return 1;
   endfunction
 
   // INJ_CTRL.ARM cleared by software.
@@ -827,6 +868,8 @@ class ri_ref_model;
   endfunction
 
   // ---------------------------------------------------------------- one descriptor
+  bit mid_after;  // the shot declared for this command is armed at its end
+
   function void exec(int idx);
     longint da = ring_base + 64 * (idx & ((1 << ring_log2) - 1));
     bit [DESC_BITS-1:0] d;
@@ -881,6 +924,22 @@ class ri_ref_model;
     ce_addr_dc = 0;
     ce_abort = 0;
     ce_hung = 0;
+    // a shot armed while this command executes (inject_fifo_mid)
+    fifo_mid_cur = 0;
+    fifo_mid_hit = 0;
+    mid_after = 0;
+    if (fifo_mid.exists(idx & 16'hFFFF)) begin
+      fifo_mid_s m = fifo_mid[idx & 16'hFFFF];
+      fifo_mid.delete(idx & 16'hFFFF);
+      if (m.id == FID_DMA_FETCH || m.id == FID_DMA_WORD)
+        ri_log::error($sformatf("stimulus error: FIFO %0d shot armed mid-command %s", m.id,
+                                "is not predicted"));
+      // the new shot replaces an armed one (software clears ARM before the mask write)
+      fifo_inj_armed = 0;
+      fifo_mid_shot = m;
+      if (m.in_cmd) fifo_mid_cur = 1;
+      else mid_after = 1;
+    end
     r = '0;
     r.tag = d[31:16];
     r.desc_index = 16'(idx);
@@ -917,6 +976,21 @@ class ri_ref_model;
       ovl_lanes.delete();
       ovl_prev = 0;
     end
+    if (fifo_mid_cur && !fifo_mid_hit)
+      ri_log::error($sformatf("stimulus error: command %0d does not write FIFO %0d, so it %s",
+                              cmd, fifo_mid_shot.id, "cannot take the shot armed while it runs"));
+    if (fifo_mid_hit) begin
+      // the shot's report against the command's other reports: order not predicted
+      int nrep = 0;
+      foreach (elog.reps[i]) if (elog.reps[i].cmd == cmd) nrep++;
+      if (nrep > 1) begin
+        unsure_cmd_reps();
+        c.check_class = 0;
+        c.check_detail = 0;
+      end
+    end
+    fifo_mid_cur = 0;
+    if (mid_after) inject_fifo(fifo_mid_shot.id, fifo_mid_shot.ctrl);
     if (ce_hung) begin
       // fatal during the command: no record, nothing after it executes
       fatal = 1;
@@ -1040,7 +1114,8 @@ class ri_ref_model;
     end
     // an armed FIFO shot on a storage of the transfer: its first write is the task's
     // first (store: its first W burst is also the next AXI write burst)
-    if (fifo_shot((op.dir == 0) ? ri_fifo_par::K_LOAD : ri_fifo_par::K_STORE)) begin
+    if (fifo_shot((op.dir == 0) ? ri_fifo_par::K_LOAD : ri_fifo_par::K_STORE) ||
+        fifo_mid_take((op.dir == 0) ? ri_fifo_par::K_LOAD : ri_fifo_par::K_STORE)) begin
       fpois = fifo_cmd_err();
       fdata = fifo_o.cls == ERR_FIFO_DATA;
     end else if (op.dir == 1 && fifo_shot(ri_fifo_par::K_AXI_WR)) begin
@@ -1084,9 +1159,19 @@ class ri_ref_model;
       else outputs_maybe(cmd);
       return;
     end
-    if (op.dir == 0 && fpois) pdc_mark(op.spm_addr, op.spm_addr + op.row_bytes, cmd, 0);
-    if (op.dir == 0 && op.planes * op.rows != 1 && fpois)
-      ri_log::error("stimulus error: a FIFO data error in a load of several rows is not predicted");
+    if (op.dir == 0 && fpois && fifo_mid_hit) begin
+      // armed mid-command: the landing beat may be in any row
+      for (int pl = 0; pl < op.planes; pl++)
+        for (int rw = 0; rw < op.rows; rw++) begin
+          longint s0 = op.spm_addr + pl * op.spm_plane_stride + rw * op.spm_row_stride;
+          pdc_mark(s0, s0 + op.row_bytes, cmd, 0);
+        end
+    end else begin
+      if (op.dir == 0 && fpois) pdc_mark(op.spm_addr, op.spm_addr + op.row_bytes, cmd, 0);
+      if (op.dir == 0 && op.planes * op.rows != 1 && fpois)
+        ri_log::error(
+            "stimulus error: a FIFO data error in a load of several rows is not predicted");
+    end
     if (op.dir == 1 && pdc_g.num() != 0) begin
       // lanes whose poison is not predicted: the status is known only when the store reads
       // every lane of a group with at least one poisoned lane
@@ -1109,14 +1194,37 @@ class ri_ref_model;
       c.check_detail = 0;
       // a store of stored poison reports no new error: its class is not specified
       c.check_class = (op.dir == 0) || ce_cls != ERR_NONE;
+      first_detail(r, c);
     end
+  endfunction
+
+  // The detail and address of a completed command's first error (formats chapter,
+  // completion record), predicted when the model is sure which of the command's reports
+  // came first (its first report is sure; observed_reports settles the order otherwise).
+  function void first_detail(inout cpl_rec_t r, inout ri_exp_cpl_s c);
+    if (ce_cls == ERR_NONE) return;
+    foreach (elog.reps[i])
+      if (elog.reps[i].cmd == cur_cmd && elog.reps[i].made) begin
+        if (!elog.reps[i].sure || elog.reps[i].cls != ce_cls) return;
+        break;
+      end
+    r.err_info = ce_info;
+    r.err_addr_lo = ce_addr[31:0];
+    r.err_addr_hi = ce_addr[39:32];
+    c.info_dc = ce_info_dc;
+    c.addr_dc = ce_addr_dc;
+    c.check_detail = 1;
   endfunction
 
   // One load row of nbytes from external e0 to scratchpad s0 (a DMA load row or a band
   // load row), burst by burst: data, poison and the load data errors and timeouts of its
   // beats (exec_dma). npois adds the row's lanes written with poison; nbst counts the
-  // bursts of the command, err_bst is the burst of its first data error and done the
-  // bytes of its transfer before the row; ab_at is a software abort point (-1 none).
+  // bursts of the load task so far (a DMA load command, or one band's load), err_bst is
+  // the task's burst of its first data error and done the bytes of its transfer before
+  // the row; ab_at is a software abort point (-1 none). Load ID (DMA engine chapter, Load
+  // path): the task's bursts, in row and burst order, go to LOAD0, LOAD1, LOAD0, ...
+  // from its first burst on, so burst nbst has ID LOAD0 + nbst mod 2; it names the ID in
+  // info[7:4] of the burst's reports and selects the burst rules that name one load ID.
   function void load_row(longint unsigned e0, longint s0, longint nbytes, longint ab_at,
                          inout int npois, inout int nbst, inout int err_bst,
                          inout longint done);
@@ -1128,10 +1236,10 @@ class ri_ref_model;
     bus.split(e0, nbytes, bl);
     lane_write_begin(s0, s0 + nbytes, old_l);
     foreach (bl[k]) begin
-      int ru = bus.match(0, -2, bl[k].addr);
+      int lid = load_id(nbst);
+      int ru = bus.match(0, lid, bl[k].addr);
       int ho = bus.hold_outcome(ru, 0);
-      if (ho != ri_bus_faults::HOLD_NONE && !ce_abort)
-        dma_timeout(bl[k].addr, 0, AXI_ID_LOAD0, ho);
+      if (ho != ri_bus_faults::HOLD_NONE && !ce_abort) dma_timeout(bl[k].addr, 0, lid, ho);
       for (int b = 0; b <= bl[k].len; b++) begin
         longint unsigned ba = (bl[k].addr + b * nby) & 40'hFF_FFFF_FFFF;
         bit [1:0] resp = bus.rd_resp(ru, b, bl[k].len, ba);
@@ -1157,12 +1265,11 @@ class ri_ref_model;
         if (resp != 0 || rpois) begin
           int cls = (resp != 0) ? ERR_RD_BUS : ERR_RPOISON;
           // order: the first error is sure only while every error beat lies in a burst
-          // of the same load ID (bursts alternate between the two)
+          // of the same load ID (AXI orders the beats of one ID only)
           bit in_order = (err_bst < 0) || ((nbst - err_bst) % 2 == 0);
           if (err_bst < 0) err_bst = nbst;
           if (!in_order) unsure_cmd_reps();
-          cmd_err(cls, SRC_DMA, ba, 32'(AXI_ID_LOAD0 << 4) | 32'(resp), bus.pol(cls), 32'h10,
-                  0, in_order);
+          cmd_err(cls, SRC_DMA, ba, 32'(lid << 4) | 32'(resp), bus.pol(cls), 0, 0, in_order);
         end
       end
       nbst++;
@@ -1224,11 +1331,18 @@ class ri_ref_model;
     end
   endfunction
 
+  // AXI ID of burst n (from 0) of a load task: the load path alternates from LOAD0 at
+  // every task (its channel select is cleared when the task ends: DMA engine chapter,
+  // Load path).
+  static function int load_id(int n);
+    return (n % 2 == 0) ? AXI_ID_LOAD0 : AXI_ID_LOAD1;
+  endfunction
+
   // A withheld load or store response past its watchdog limit (ri_bus_faults::
-  // hold_outcome ho): TIMEOUT of the burst, and HUNG when the abort drain passes
-  // DRAIN_LIMIT. A load's ID is LOAD0 or LOAD1 (not predicted).
+  // hold_outcome ho): TIMEOUT of the burst (ID id), and HUNG when the abort drain passes
+  // DRAIN_LIMIT.
   function void dma_timeout(longint unsigned ba, bit wr, int id, int ho);
-    cmd_err(ERR_TIMEOUT, SRC_AXI, ba, 32'(wr) << 8 | 32'(id << 4), 1, wr ? 0 : 32'h10, 0);
+    cmd_err(ERR_TIMEOUT, SRC_AXI, ba, 32'(wr) << 8 | 32'(id << 4), 1, 0, 0);
     // bursts of the same ID issued behind the withheld one wait for it and may time out
     // in turn
     elog.report(ERR_TIMEOUT, SRC_AXI, 0, 0, cur_cmd, cur_tag, 0, '1, 1, 0);
@@ -1406,8 +1520,19 @@ class ri_ref_model;
                        ri_fifo_par::writes(fifo_inj_id, ri_fifo_par::K_STORE) ||
                        ri_fifo_par::writes(fifo_inj_id, ri_fifo_par::K_AXI_WR),
                        "the band transfers of a compute command");
-    if (fifo_shot(ri_fifo_par::K_COMPUTE, l.residual_en, l.act == ACT_PWL, l.wt_int4))
+    sc_q_pois = 0;
+    if (fifo_shot(ri_fifo_par::K_COMPUTE, l.residual_en, l.act == ACT_PWL, l.wt_int4) ||
+        fifo_mid_take(ri_fifo_par::K_COMPUTE, l.residual_en, l.act == ACT_PWL, l.wt_int4))
+    begin
       fpois = fifo_cmd_err();
+      // ID 29, data field, between commands: the command's first scale record leaves the
+      // queue poisoned, which the model follows exactly (int4_fold)
+      if (fpois && fifo_o.id == FID_WSD_SCQ && fifo_o.field == 0 && !fifo_mid_hit) begin
+        fpois = 0;
+        sc_q_pois = 1;
+      end
+    end
+
     cur_groups = 0;
     cmd_groups[cmd] = 0;
     // a K-slice is WIN_CH bytes per pixel: WIN_CH/4 INT8 or WIN_CH/8 BF16 tile columns,
@@ -1474,6 +1599,8 @@ class ri_ref_model;
         paccp[i] = 0;
         pres[i] = 0;
       end
+      // an armed accumulator injection lands in a partial or a sum word
+      if (acc_inj_armed) int4_acc_inject(l, tiles, ks, nslice, np, accp);
     end
     // A resident command is one band of every output pixel with the layer's bases; a
     // band-streaming command runs, band after band, the load of the band's input rows
@@ -1554,16 +1681,23 @@ class ri_ref_model;
             ri_tile_s seg[$];
             ri_slot_groups::segment(tiles, b, kc0, ks, seg);
             if (l.wt_int4) begin
+              bit qp = 0;
               if (seg.size() != 0) begin
                 job_has_group = 1;
-                if (acc_inj_armed && pgi == 0) acc_inject_at(l, seg, b, p0, np, accp);
                 int4_segment(l, seg, b, kc0, pgi, p0, pn, np, xv, xp, pacc, paccp, pres);
               end else if (gend && b >= dlo && b <= dhi) begin
                 // a null tile closes the block row's group: one group without valid slots
                 cur_groups++;
                 if (pgi == 0) st_groups++;
               end
-              if (gend) int4_fold(l, b, grp, p0, pn, np, pacc, paccp, pres, acc, accp);
+              // a group-end segment (tiles or a null tile) reads its scale record on the
+              // metadata port and pushes it into the scale-record queue (ID 29)
+              if (gend && (seg.size() != 0 || (b >= dlo && b <= dhi))) begin
+                scale_read(l, b, grp);
+                qp = sc_q_pois;
+                sc_q_pois = 0;
+              end
+              if (gend) int4_fold(l, b, grp, p0, pn, np, pacc, paccp, pres, acc, accp, qp);
               continue;
             end
             if (seg.size() == 0) continue;
@@ -1603,17 +1737,18 @@ class ri_ref_model;
     if (fpois) begin
       // which outputs the data-field error poisons is not predicted; one at least
       if (l.ext_io) ri_log::error("stimulus error: FIFO data error in band streaming");
-      else mark_out_pdc(l, cmd);
+      else mark_out_pdc(l, cmd, !fifo_mid_hit);
       c.pc_dc = 1;
     end
   endfunction
 
-  // The output lanes of resident command l: poison not predicted, at least one poisoned.
-  function void mark_out_pdc(ri_layer l, int cmd);
+  // The output lanes of resident command l: poison not predicted, with sure at least one
+  // poisoned.
+  function void mark_out_pdc(ri_layer l, int cmd, bit sure = 1);
     for (int p = 0; p < l.pixels(); p++) begin
       longint oa = l.out_base + longint'(p / l.out_w) * l.out_row_pitch +
                    longint'(p % l.out_w) * l.out_pix_pitch;
-      pdc_mark(oa, oa + l.out_c * l.eout(), cmd, 1);
+      pdc_mark(oa, oa + l.out_c * l.eout(), cmd, sure);
     end
   endfunction
 
@@ -1627,6 +1762,10 @@ class ri_ref_model;
     int r1 = l.band_r1(n);
     longint sb = l.ib(n % 2);
     int nbytes = l.in_w * l.in_pix_pitch;
+    // each band's load is a task of its own: its bursts start again at LOAD0, and the
+    // reports of an earlier band's task all come before this one's first AR
+    nbst = 0;
+    err_bst = -1;
     for (int y = r0; y < r1; y++) begin
       longint e0 = (l.ext_in + longint'(y) * l.in_row_pitch) & 40'hFF_FFFF_FFFF;
       longint s0 = sb + longint'(y - r0) * l.in_row_pitch;
@@ -1730,6 +1869,161 @@ class ri_ref_model;
   endfunction
 
   // ---------------------------------------------------------------- INT4 weights
+  // The scale record (b, grp) read by a group-end segment: the decoder reads the whole
+  // scratchpad word that holds it on the metadata port (weight stream decoder chapter,
+  // Scale reads), so a corrected sub-word of the word counts in CE_SPM and an
+  // uncorrectable one is reported once (SPM_UE, source SPM, the word's byte address,
+  // info[19:16] SPM_P_WMETA, [7:0] the lowest uncorrectable sub-word) and written back
+  // poisoned; the record takes the poison of its own sub-word (int4_fold), its scales the
+  // data as stored. Every group-end segment of every pixel group reads its record; only
+  // the first read of the word meets the error.
+  function void scale_read(ri_layer l, int b, int grp);
+    if (spm_cw_err.num() == 0) return;
+    spm_read_words(l.scale_rec(b, grp), 8, SPM_P_WMETA);
+  endfunction
+
+  // One slot group of an INT4 command's group stream (int4_acc_inject): its entry, whether
+  // it ends the weight group, the partial rows it writes to the RAM and the sum rows it
+  // writes (a fold of the present rows).
+  typedef struct {
+    int       b;
+    bit       gend;
+    bit [3:0] prow;
+    bit [3:0] srow;
+  } grp4_s;
+
+  // INT4 weights and an armed accumulator injection (INJ_CTRL target 2, accumulator
+  // chapter, ECC, errors and injection (INT4)): the next entry write that writes word 0
+  // (row 0, lane 0) takes it, either a partial write of a group without gend (W4A8:
+  // every such group writes all four rows, as INT8 groups do, and the RTL's row mask is
+  // all rows; W4A16: a group with a quad of row 0; a gend group's emptying writes no
+  // word) or the sum write of a fold whose row 0 is present. The model walks the slot
+  // groups of the first pixel group in stream order (marker groups left out, so its
+  // distances are lower bounds of the issue distances in cycles):
+  // * the first group that writes row 0 is a partial write: it takes the shot, since every
+  //   later write is later;
+  // * it is a fold: a partial write of a group up to dPS - 1 groups later (dPS = 6 W4A8,
+  //   5 W4A16: the sum write is 10 / 12 cycles after the port cycle, the partial write 4 /
+  //   7) may come first: not predicted; else the sum write takes it (a sum write and a
+  //   partial write in one cycle: the sum write's).
+  // The word is then read by the next group of its entry that reads row 0 (partial: the
+  // next group with row-0 products or the gend group, which reads every row; sum: the next
+  // fold of the entry with row 0 present, or the drain). A read at an issue distance of
+  // less than 5 (W4A8 partials) or 6 (W4A16 partials, sums) may take the clean forwarded
+  // value instead of the RAM word: not predicted. Otherwise one flipped bit is corrected
+  // and counted (CE_ACC); two are reported (ACC_UE, source ACC, the entry's physical
+  // address not predicted, word 0, the syndrome not predicted) and poison the partial or
+  // the sum, so output channel 4b of the first pixel is poisoned and its value not
+  // predicted. A case the model cannot decide is a stimulus error.
+  function void int4_acc_inject(ri_layer l, const ref ri_tile_s tiles[$], input int ks,
+                                input int nslice, input int np, ref bit accp[]);
+    grp4_s    gl[$];
+    bit [3:0] prs[int];
+    bit       a8 = (l.dtype == DT_INT8);
+    int       d_ps = a8 ? 6 : 5;
+    int       d_fp = a8 ? 5 : 6;
+    int       d_fs = 6;
+    int       ist = -1;
+    int       rd = -1;
+    int       m;
+    for (int s = 0; s < nslice; s++) begin
+      int kc0 = s * ks;
+      bit gend = ((((s + 1) * ks * 4) % l.gsize()) == 0 || s == nslice - 1);
+      int dlo;
+      int dhi;
+      int_job_rows_all(l, s, ks, nslice, gend, dlo, dhi);
+      for (int b = 0; b < l.br(); b++) begin
+        ri_tile_s seg[$];
+        bit [3:0] rows[$];
+        if (!prs.exists(b)) prs[b] = 0;
+        ri_slot_groups::segment(tiles, b, kc0, ks, seg);
+        if (seg.size() != 0) begin
+          if (a8) begin
+            ri_slot_s grp[$][$];
+            int nsplit;
+            ri_slot_groups::groups(seg, cfg.NUM_SLOTS, kc0, grp, nsplit);
+            foreach (grp[gi]) rows.push_back(4'hF);
+          end else begin
+            ri_quad_s qg[$][$];
+            ri_slot_groups::bf16_groups(seg, cfg.NUM_SLOTS >= 32, qg);
+            foreach (qg[gi]) begin
+              bit [3:0] r = 0;
+              foreach (qg[gi][qi]) r[qg[gi][qi].row] = 1;
+              rows.push_back(r);
+            end
+          end
+          foreach (rows[gi]) begin
+            if (gend && gi == rows.size() - 1) begin
+              gl.push_back('{b: b, gend: 1, prow: 0, srow: prs[b] | rows[gi]});
+              prs[b] = 0;
+            end else begin
+              gl.push_back('{b: b, gend: 0, prow: rows[gi], srow: 0});
+              prs[b] |= rows[gi];
+            end
+          end
+        end else if (gend && b >= dlo && b <= dhi) begin
+          gl.push_back('{b: b, gend: 1, prow: 0, srow: prs[b]});
+          prs[b] = 0;
+        end
+      end
+    end
+    foreach (gl[i])
+      if (ist < 0 && (gl[i].prow[0] || gl[i].srow[0])) ist = i;
+    if (ist < 0) return;  // no write of word 0: the shot stays armed
+    acc_inj_armed = 0;
+    m = 4 * gl[ist].b;
+    if (!gl[ist].gend) begin
+      for (int k = ist + 1; k < gl.size() && rd < 0; k++)
+        if (gl[k].b == gl[ist].b && (gl[k].gend || gl[k].prow[0])) rd = k;
+      if (rd < 0 || rd - ist < d_fp) begin
+        ri_log::error($sformatf({"stimulus error: INT4 accumulator injection in the partial ",
+                                 "of block row %0d, read again %0d groups later: a forwarded ",
+                                 "value may hide it (not predicted)"}, gl[ist].b, rd - ist));
+        return;
+      end
+    end else begin
+      // the next pixel group (another bank) repeats the stream
+      for (int j = ist + 1; j < ist + d_ps; j++)
+        if ((j < gl.size() && gl[j].prow[0]) ||
+            (j >= gl.size() && np > cfg.NUM_LANES && gl[(j - gl.size()) % gl.size()].prow[0]))
+        begin
+          ri_log::error($sformatf({"stimulus error: INT4 accumulator injection: the fold of ",
+                                   "block row %0d and a partial write %0d groups later may ",
+                                   "take it (not predicted)"}, gl[ist].b, j - ist));
+          return;
+        end
+      for (int k = ist + 1; k < gl.size() && rd < 0; k++)
+        if (gl[k].b == gl[ist].b && gl[k].gend && gl[k].srow[0]) rd = k;
+      if (rd >= 0 && rd - ist < d_fs) begin
+        ri_log::error($sformatf({"stimulus error: INT4 accumulator injection in the sum of ",
+                                 "block row %0d, folded again %0d groups later: a forwarded ",
+                                 "sum may hide it (not predicted)"}, gl[ist].b, rd - ist));
+        return;
+      end
+    end
+    if ($countones(acc_inj_mask) == 1) begin
+      if (ce_acc != 32'hFFFF_FFFF) ce_acc++;
+      if (ce_thresh != 0 && ce_acc >= ce_thresh) elog.ev_ce = 1;
+      return;
+    end
+    if (fifo_inj_armed && fifo_inj_id == 15)
+      ri_log::error("stimulus error: FIFO 15 shot with an accumulator report is not predicted");
+    cmd_err(ERR_ACC_UE, SRC_ACC, 0, 0, bus.pol(ERR_ACC_UE), 32'h1_FF00, 1);
+    if (m < l.out_c) begin
+      accp[m * np] = 1;
+      acc_x_idx = m * np;
+    end
+  endfunction
+
+  // Block rows of the group-end job of K-slice s (int4_job_rows), for a K-slice that ends
+  // a weight group; every block row otherwise (unused).
+  function void int_job_rows_all(ri_layer l, int s, int ks, int nslice, bit gend,
+                                 output int lo, output int hi);
+    lo = 0;
+    hi = l.br() - 1;
+    if (gend) int4_job_rows(l, s, ks, nslice, lo, hi);
+  endfunction
+
   // One segment of an INT4 layer (numerics chapter, INT4 weights): the nibbles entered
   // the array as INT8 values (W4A8: int8_segment into the INT32 partials) or as exact
   // BF16 values (W4A16: bf16_segment into the binary32 partials, quad sums in stream
@@ -1761,10 +2055,12 @@ class ri_ref_model;
   // channel from the scale record (b, grp), A = fadd(A, t), and P empties. A poisoned
   // partial or scale record poisons t, a poisoned t poisons A; a record of a partial that
   // is not present poisons nothing. A partial that is not present leaves A as it is.
+  // qp: the record left the scale-record queue poisoned (a data-field parity error, ID 29).
   function void int4_fold(ri_layer l, int b, int grp, int p0, int pn, int np, ref int pacc[],
-                          ref bit paccp[], ref bit pres[], ref int acc[], ref bit accp[]);
+                          ref bit paccp[], ref bit pres[], ref int acc[], ref bit accp[],
+                          input bit qp = 0);
     longint ra = l.scale_rec(b, grp);
-    bit sp = spm_lane_pois(ra);
+    bit sp = spm_lane_pois(ra) | qp;
     for (int r = 0; r < 4; r++) begin
       int m = 4 * b + r;
       bit [15:0] sc = ri_bbcsr::rd16(spm, ra + 2 * r);
@@ -1967,6 +2263,7 @@ class ri_ref_model;
       r.status = CPL_POISONED;
       r.err_class = first_err;
       c.check_detail = 0;
+      if (first_err != ERR_NONE) first_detail(r, c);
     end
   endfunction
 

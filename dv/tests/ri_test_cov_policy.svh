@@ -1,19 +1,22 @@
 // ri_test_cov_policy: each data-error class whose ERR_POLICY bit is the only one set
 // aborts the executing command (errors chapter, Data errors), and a class whose bit is
-// clear still poisons and continues. Expected records from the errors chapter where the
-// model predicts the default policy (set_rec), outputs of aborted commands undefined.
+// clear still poisons and continues. The model takes ERR_POLICY with the register and
+// predicts each record and the capture; the test checks that the prediction is the case
+// it provokes and compares the block with it. Outputs of aborted commands undefined.
 //   +PART=rpoison: ERR_POLICY = RPOISON. A load whose beat carries RPOISON on one lane
-//     aborts (ABORTED, RPOISON, err_addr the beat address, a load ID in err_info[7:4]);
-//     a load meeting SLVERR completes POISONED, RD_BUS (the model); a store afterwards OK.
+//     aborts (ABORTED, RPOISON, err_addr the beat address, the burst's load ID in
+//     err_info[7:4]); a load meeting SLVERR completes POISONED, RD_BUS; a store
+//     afterwards OK.
 //   +PART=spm_ue: ERR_POLICY = SPM_UE. A word stored with two data bits flipped
 //     (scratchpad injection) read by a DMA store aborts it (ABORTED, SPM_UE at the word);
-//     the same for a 1x1 convolution whose first input word is planted; a store of a
-//     clean region afterwards OK.
+//     the same for a 1x1 convolution whose first input word is planted (the model does
+//     not follow uncorrectable words into the window's reads: that record is set from
+//     the errors chapter, set_rec); a store of a clean region afterwards OK.
 //   +PART=acc_ue: ERR_POLICY = ACC_UE. A 1x1 convolution with one weight, so accumulator
 //     entry 0 is written once and read once by the drain, with two data bits of word 0 of
-//     its entry write flipped (accumulator injection): ABORTED, ACC_UE, first-error
-//     capture from ACC with word 0 in info[7:0]; the same layer again without injection
-//     against the model.
+//     its entry write flipped (accumulator injection, handed to the model): ABORTED,
+//     ACC_UE, first-error capture from ACC with word 0 in info[7:0]; the same layer
+//     again without injection against the model.
 class ri_test_cov_policy extends ri_test_err_base;
   string part = "rpoison";
 
@@ -53,19 +56,9 @@ class ri_test_cov_policy extends ri_test_err_base;
     pa  = (ea & ~longint'(WBY - 1)) + 5 * WBY;
     env.errs.add_rd(pa, pa + 7, AXI_RESP_OKAY, 1);
     submit();
-    set_rec(rec_k(idx), CPL_ABORTED, ERR_RPOISON);
-    spm_undef(rb, n);
     wait_done();
-    check_rec("RPOISON, policy RPOISON", idx, CPL_ABORTED, ERR_RPOISON, 1, pa);
-    begin
-      cpl_rec_t r;
-      if (written_rec(
-              env.model.exp_cpl[rec_k(idx)].cmd, r
-          ) && !(r.err_info[7:4] inside {AXI_ID_LOAD0, AXI_ID_LOAD1}))
-        ri_log::error($sformatf("record %0d: err_info %08h does not name a load ID", idx, r.err_info
-                      ));
-    end
-    check_first("RPOISON, policy RPOISON", ERR_RPOISON, SRC_DMA, 1, pa);
+    check_case("RPOISON, policy RPOISON", idx, CPL_ABORTED, ERR_RPOISON);
+    check_log_case("RPOISON, policy RPOISON", ERR_RPOISON, SRC_DMA);
     // SLVERR on one beat: the RD_BUS bit is clear, the load completes POISONED (model)
     clear_first();
     idx = next_idx();
@@ -75,9 +68,8 @@ class ri_test_cov_policy extends ri_test_err_base;
     void'(store_from(ra, n));
     submit();
     wait_done();
-    check_rec("SLVERR, policy RPOISON", idx, CPL_POISONED, ERR_RD_BUS, 1, ba, 32'h3,
-              32'(AXI_RESP_SLVERR));
-    check_first("SLVERR, policy RPOISON", ERR_RD_BUS, SRC_DMA, 1, ba);
+    check_case("SLVERR, policy RPOISON", idx, CPL_POISONED, ERR_RD_BUS);
+    check_log_case("SLVERR, policy RPOISON", ERR_RD_BUS, SRC_DMA);
   endtask
 
   task part_spm_ue();
@@ -95,12 +87,9 @@ class ri_test_cov_policy extends ri_test_err_base;
     idx = next_idx();
     void'(store_from(area, 3 * WBY));
     submit();
-    k = rec_k(idx);
-    set_rec(k, CPL_ABORTED, ERR_SPM_UE);
-    outputs_maybe(env.model.exp_cpl[k].cmd);
     wait_done();
-    check_rec("store, policy SPM_UE", idx, CPL_ABORTED, ERR_SPM_UE, 1, area + WBY, 32'hFF, 0);
-    check_first("store, policy SPM_UE", ERR_SPM_UE, SRC_SPM, 1, area + WBY, 32'hFF, 0);
+    check_case("store, policy SPM_UE", idx, CPL_ABORTED, ERR_SPM_UE);
+    check_log_case("store, policy SPM_UE", ERR_SPM_UE, SRC_SPM);
     // a convolution reading it in its first input word
     l = (WBY == 32) ? conv1x1(4, 4, 32, 16) : conv1x1(2, 4, 8, 8);
     layer_loaded(l, ri_gen_wmat::SP_RAND50, l, cmp);
@@ -130,15 +119,14 @@ class ri_test_cov_policy extends ri_test_err_base;
     layer_loaded(l, ri_gen_wmat::SP_SINGLE, l, cmp);
     clear_first();
     arm(INJ_TGT_ACC, 73'h3 << 3);
+    env.model.inject_acc(40'h3 << 3);
     idx = next_idx();
     add(cmp);
     submit();
-    set_rec(rec_k(idx), CPL_ABORTED, ERR_ACC_UE);
-    spm_undef(l.out_base, l.out_h * l.out_row_pitch);
     wait_done();
     check_applied("accumulator injection");
-    check_rec("compute, policy ACC_UE", idx, CPL_ABORTED, ERR_ACC_UE);
-    check_first("compute, policy ACC_UE", ERR_ACC_UE, SRC_ACC, 0, 0, 32'hFF, 0);
+    check_case("compute, policy ACC_UE", idx, CPL_ABORTED, ERR_ACC_UE);
+    check_log_case("compute, policy ACC_UE", ERR_ACC_UE, SRC_ACC);
     // the same layer without injection: exact against the model
     l2       = (WBY == 32) ? conv1x1(4, 4, 4, 4) : conv1x1(2, 2, 4, 4);
     spm_next = (spm_next + 4095) / 4096 * 4096;

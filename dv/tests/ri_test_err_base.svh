@@ -168,6 +168,35 @@ class ri_test_err_base extends ri_test_base;
               e.rec.err_info);
   endfunction
 
+  // The case a test provokes, with the expected values from the model: the model's record
+  // of ring index idx must have status and class cls (cls < 0: any), which checks the
+  // stimulus (a test whose fault missed its target fails here), then the written record
+  // is compared with the model's (check_model_rec: class, detail and address where the
+  // model predicts them).
+  function void check_case(string what, int idx, int status, int cls);
+    ri_exp_cpl_s e = env.model.exp_cpl[rec_k(idx)];
+    if (int'(e.rec.status) != status || (cls >= 0 && int'(e.rec.err_class) != cls))
+      ri_log::error($sformatf({"%s: the model predicts record %0d status %0d class %0d; the ",
+                               "test provokes status %0d class %0d"}, what, idx, e.rec.status,
+                              e.rec.err_class, status, cls));
+    check_model_rec(what, idx);
+  endfunction
+
+  // Likewise for the first-error capture: the model must predict a capture of class cls
+  // from source src (src < 0: any) as the first report, then the capture is compared with
+  // the model's (check_log).
+  task check_log_case(string what, int cls, int src);
+    int          valid;
+    int          multi;
+    ri_err_rep_s e;
+    env.model.elog.capture(valid, e, multi);
+    if (valid != 1 || e.cls != cls || (src >= 0 && e.src != src))
+      ri_log::error($sformatf({"%s: the model predicts a capture valid %0d class %0d source ",
+                               "%0d; the test provokes class %0d source %0d"}, what, valid,
+                              e.cls, e.src, cls, src));
+    check_log(what);
+  endtask
+
   // ---------------------------------------------------------------- expectations
   // Index in the model's expected records of the latest record for ring index idx.
   function int rec_k(int idx);

@@ -1,13 +1,15 @@
 // ri_test_err_rd_bus: read SLVERR and DECERR at the top level. The model predicts every
 // record, the first-error capture and the interrupt status from the fault map and the
-// policy; the test also checks the chapter's outcome of each case itself.
+// policy; the test checks that the model's prediction is the case it provokes (status,
+// class, capture class and source) and compares the block with the model.
 // 1. Default policy: a load meets SLVERR on one beat, another DECERR on one beat: both
 //    complete POISONED with class RD_BUS (model), the stores carry the poison out on
 //    WPOISON; the first-error capture holds the first one (source DMA, beat address,
-//    RRESP in info[1:0]).
+//    RRESP in info[1:0], the burst's load ID in info[7:4]).
 // 2. ERR_POLICY.RD_BUS set: a load meeting SLVERR, then one meeting DECERR, each abort:
 //    record ABORTED, class RD_BUS, err_addr the beat address, info[1:0] the RRESP and
-//    info[7:4] a load ID; a following store of an untouched region completes OK.
+//    info[7:4] the load ID of the beat's burst (the model: bursts of a task alternate
+//    from LOAD0); a following store of an untouched region completes OK.
 // 3. Descriptor fetch errors: a ring slot answering SLVERR, later one answering DECERR:
 //    each descriptor is rejected (ABORTED, class RD_BUS, tag 0, err_addr the descriptor
 //    address, whatever the policy) and the next command runs.
@@ -45,14 +47,16 @@ class ri_test_err_rd_bus extends ri_test_err_base;
     wait_done();
     // ---- 1. default policy: poison and continue
     clear_first();
+    idx = next_idx();
     b1 = bad_load(ra, n, AXI_RESP_SLVERR, 37, ea);
     b2 = bad_load(rb, n, AXI_RESP_DECERR, 70, ea);
     void'(store_from(ra, n));
     void'(store_from(rb, n));
     submit();
     wait_done();
-    check_first("SLVERR, default policy", ERR_RD_BUS, SRC_DMA, 1, b1, 32'h3, 32'(AXI_RESP_SLVERR));
-    check_log("SLVERR, default policy");
+    check_case("SLVERR, default policy", idx, CPL_POISONED, ERR_RD_BUS);
+    check_case("DECERR, default policy", idx + 1, CPL_POISONED, ERR_RD_BUS);
+    check_log_case("SLVERR, default policy", ERR_RD_BUS, SRC_DMA);
     // ---- 2. policy: abort
     set_policy(1 << 0);
     clear_first();
@@ -62,20 +66,9 @@ class ri_test_err_rd_bus extends ri_test_err_base;
     void'(store_from(ra, n));
     submit();
     wait_done();
-    check_rec("SLVERR, abort policy", idx, CPL_ABORTED, ERR_RD_BUS, 1, b3, 32'h3,
-              32'(AXI_RESP_SLVERR));
-    check_rec("DECERR, abort policy", idx + 1, CPL_ABORTED, ERR_RD_BUS, 1, b4, 32'h3,
-              32'(AXI_RESP_DECERR));
-    begin
-      cpl_rec_t r;
-      if (written_rec(env.model.exp_cpl[rec_k(idx)].cmd, r) && !(r.err_info[7:4] inside
-                                                                  {AXI_ID_LOAD0, AXI_ID_LOAD1}))
-        ri_log::error($sformatf("record %0d: err_info %08h does not name a load ID", idx,
-                                r.err_info));
-    end
-    check_first("SLVERR, abort policy", ERR_RD_BUS, SRC_DMA, 1, b3, 32'h3,
-                32'(AXI_RESP_SLVERR));
-    check_log("SLVERR, abort policy");
+    check_case("SLVERR, abort policy", idx, CPL_ABORTED, ERR_RD_BUS);
+    check_case("DECERR, abort policy", idx + 1, CPL_ABORTED, ERR_RD_BUS);
+    check_log_case("SLVERR, abort policy", ERR_RD_BUS, SRC_DMA);
     // ---- 3. descriptor fetch errors (policy still set: rejection does not depend on it)
     for (int i = 0; i < 2; i++) begin
       longint da;
@@ -88,9 +81,8 @@ class ri_test_err_rd_bus extends ri_test_err_base;
       submit();
       wait_done();
       env.errs.rd.pop_back();
-      check_rec("descriptor fetch error", idx, CPL_ABORTED, ERR_RD_BUS, 1, da);
-      check_first("descriptor fetch error", ERR_RD_BUS, SRC_CP, 1, da);
-      check_log("descriptor fetch error");
+      check_case("descriptor fetch error", idx, CPL_ABORTED, ERR_RD_BUS);
+      check_log_case("descriptor fetch error", ERR_RD_BUS, SRC_CP);
     end
     check_irq_status("read errors");
   endtask

@@ -1,9 +1,10 @@
 // ri_test_err_wdog: response watchdogs and hung buses (+PART=rd|fetch|cpl|hung|hung_fetch).
 // WDOG_RD and WDOG_WR are set to WDOG cycles; the memory agent withholds one response:
-//   rd          the third read burst of a load, for 3*WDOG cycles: the load ID reports
-//               TIMEOUT (source AXI, address of the withheld burst, info[8] = 0 and the
-//               ID), the load aborts (ABORTED, TIMEOUT), the late data is accepted and
-//               dropped, the record follows, the next command runs.
+//   rd          the third read burst of a load (the second on LOAD0: a task's bursts
+//               alternate from LOAD0), for 3*WDOG cycles: LOAD0 reports TIMEOUT (source
+//               AXI, address of the withheld burst, info[8] = 0 and the ID), the load
+//               aborts (ABORTED, TIMEOUT), the late data is accepted and dropped, the
+//               record follows, the next command runs.
 //   fetch       the fetch of a descriptor, for 3*WDOG cycles: TIMEOUT of the fetch ID
 //               (address 0, ID 0) is logged, no command aborts, the descriptor executes
 //               when it arrives.
@@ -19,7 +20,8 @@
 //               DRAIN_LIMIT: HUNG, fatal as above.
 // The limits go to the model with the registers (set_limits); it predicts each case from
 // the hold rules (records, the records a fatal error prevents, consumer index, capture
-// and interrupt status); the test also checks the chapter's outcome itself.
+// and interrupt status); the test checks that the model's prediction is the case it
+// provokes and compares the block with it.
 class ri_test_err_wdog extends ri_test_err_base;
   localparam int WDOG = 1000;
   string part = "rd";
@@ -93,7 +95,7 @@ class ri_test_err_wdog extends ri_test_err_base;
         int ru;
         idx = next_idx();
         ea = load_to(ra, n);
-        ru = env.errs.add_rd_rule(-1, ea & ~longint'(WBY - 1), ea + n, 2,
+        ru = env.errs.add_rd_rule(AXI_ID_LOAD0, ea & ~longint'(WBY - 1), ea + n, 1,
                                   ri_err_map::BEAT_ALL, 2'b00, '0, 3 * WDOG);
         void'(store_from(rb, n));
         submit();
@@ -101,11 +103,16 @@ class ri_test_err_wdog extends ri_test_err_base;
         if (env.errs.rules[ru].fired != 1) ri_log::error("withheld burst never requested");
         else begin
           ri_err_map::fire_s f = env.errs.fires[env.errs.fires.size() - 1];
-          check_rec("read watchdog", idx, CPL_ABORTED, ERR_TIMEOUT, 1, f.addr, 32'h1F0,
-                    32'(f.id << 4));
-          check_first("read watchdog", ERR_TIMEOUT, SRC_AXI, 1, f.addr, 32'h1F0, 32'(f.id << 4));
+          ri_bus_faults::burst_s bl[$];
+          // the withheld burst must be the load's third as the model cuts them
+          env.model.bus.split(ea, n, bl);
+          if (bl.size() < 3 || f.addr != bl[2].addr || f.id != AXI_ID_LOAD0)
+            ri_log::error($sformatf({"read watchdog: withheld burst %010h ID %0d, the ",
+                                     "model's third burst is %010h on LOAD0"}, f.addr, f.id,
+                                    (bl.size() < 3) ? 0 : bl[2].addr));
+          check_case("read watchdog", idx, CPL_ABORTED, ERR_TIMEOUT);
         end
-        check_log("read watchdog");
+        check_log_case("read watchdog", ERR_TIMEOUT, SRC_AXI);
       end
       "fetch", "hung_fetch": begin
         longint da;
@@ -121,10 +128,9 @@ class ri_test_err_wdog extends ri_test_err_base;
         if (hung) check_fatal(idx);
         else begin
           wait_done();
-          check_rec("fetch watchdog", idx, CPL_OK, ERR_NONE);
+          check_case("fetch watchdog", idx, CPL_OK, ERR_NONE);
         end
-        check_first("fetch watchdog", ERR_TIMEOUT, SRC_AXI, 1, 0, 32'h1F0, 32'(AXI_ID_FETCH << 4));
-        check_log("fetch watchdog");
+        check_log_case("fetch watchdog", ERR_TIMEOUT, SRC_AXI);
       end
       "cpl": begin
         idx = next_idx();
@@ -133,11 +139,9 @@ class ri_test_err_wdog extends ri_test_err_base;
         void'(store_from(rb, 1024));
         submit();
         wait_done();
-        check_rec("record watchdog", idx, CPL_OK, ERR_NONE);
-        check_rec("record watchdog, next command", idx + 1, CPL_OK, ERR_NONE);
-        check_first("record watchdog", ERR_TIMEOUT, SRC_AXI, 1, 0, 32'h1F0,
-                    32'h100 | 32'(AXI_ID_CPL << 4));
-        check_log("record watchdog");
+        check_case("record watchdog", idx, CPL_OK, ERR_NONE);
+        check_case("record watchdog, next command", idx + 1, CPL_OK, ERR_NONE);
+        check_log_case("record watchdog", ERR_TIMEOUT, SRC_AXI);
       end
       "hung": begin
         env.apb.wr(REG_IRQ_ENABLE, 32'((1 << IRQ_DONE) | (1 << IRQ_FATAL)));

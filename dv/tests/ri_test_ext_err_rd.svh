@@ -8,7 +8,8 @@
 // has started (so band 0's compute is done and band 2's cannot start before its load
 // ends: the array works on band 1), and the MAC array issues within 4 cycles of it.
 //   default policy (+POLICY=0): each layer completes POISONED with class RD_BUS
-//     (RPOISON), err_addr the beat address, err_info the RRESP and a load ID; outputs,
+//     (RPOISON), err_addr the beat address, err_info the RRESP and the load ID of the
+//     beat's burst (band 2's load task alternates from LOAD0); record, capture, outputs,
 //     poisoned output lanes and the poison count against the model. A third layer, a
 //     3x3 convolution, has a DECERR beat in a halo row that bands 1 and 2 both load.
 //   abort policy (+POLICY=1, ERR_POLICY.RD_BUS and RPOISON set): each layer aborts:
@@ -105,25 +106,21 @@ class ri_test_ext_err_rd extends ri_test_ext_err_base;
         env.ecov.sample_race(ri_err_cov::RACE_BAND_LOAD, dmin);
     end
     // ---- the record
+    if (env.model.exp_cpl[rec_k(s.idx)].rec.err_addr_lo != ba[31:0])
+      ri_log::error($sformatf("%s: the model's record names %08h, not the error beat %010h",
+                              what, env.model.exp_cpl[rec_k(s.idx)].rec.err_addr_lo, ba));
     if (pol) begin
-      check_rec(what, s.idx, CPL_ABORTED, cls, 1, ba, 32'h3, 32'(resp));
+      check_case(what, s.idx, CPL_ABORTED, cls);
       void'(check_drained(what, s.idx, t_err));
       void'(check_partial(what));
     end else begin
       cpl_rec_t r;
-      check_rec(what, s.idx, CPL_POISONED, cls, 1, ba, 32'h3, 32'(resp));
+      check_case(what, s.idx, CPL_POISONED, cls);
       // the poisoned input lane must reach the outputs (count and lanes: scoreboard)
       if (written_rec(cmd_of(s.idx), r) && r.poison_count == 0)
         ri_log::error({what, ": no poisoned output lane counted"});
     end
-    begin
-      cpl_rec_t r;
-      if (written_rec(cmd_of(s.idx), r) && !(r.err_info[7:4] inside {AXI_ID_LOAD0,
-                                                                     AXI_ID_LOAD1}))
-        ri_log::error($sformatf("%s: err_info %08h does not name a load ID", what, r.err_info));
-    end
-    check_first(what, cls, SRC_DMA, 1, ba, 32'h3, 32'(resp));
-    check_log(what);
+    check_log_case(what, cls, SRC_DMA);
     env.errs.rd.pop_back();
   endtask
 
@@ -160,8 +157,7 @@ class ri_test_ext_err_rd extends ri_test_ext_err_base;
     ri_log::info($sformatf("DECERR in a halo row: %0d error beats", nerr));
     if (nerr != 2) ri_log::error($sformatf("DECERR in a halo row: %0d error beats, expected 2",
                                            nerr));
-    check_rec("DECERR in a halo row", s.idx, CPL_POISONED, ERR_RD_BUS, 1, ba, 32'h3,
-              32'(AXI_RESP_DECERR));
+    check_case("DECERR in a halo row", s.idx, CPL_POISONED, ERR_RD_BUS);
     env.errs.rd.pop_back();
   endtask
 
@@ -175,6 +171,6 @@ class ri_test_ext_err_rd extends ri_test_ext_err_base;
     s = queue_ext(shape(), 2, ri_gen_wmat::SP_RAND50, 5, 3);
     submit();
     wait_done();
-    check_rec("clean layer after the read errors", s.idx, CPL_OK, ERR_NONE);
+    check_case("clean layer after the read errors", s.idx, CPL_OK, ERR_NONE);
   endtask
 endclass

@@ -2,8 +2,10 @@
 // Watchdogs; dataflow chapter, Band streaming: a watchdog TIMEOUT aborts). WDOG_RD is set
 // to WDOG cycles, well above the longest natural response time of this bus (200 cycles of
 // latency plus at most 32 / 4 bursts of 16 beats ahead on the R channel). The first read
-// burst of band 2's load of a four-band layer is withheld for 3*WDOG cycles. The load ID
-// reports TIMEOUT (source AXI, address of the withheld burst, info[8] = 0 and its ID); the
+// burst of band 2's load of a four-band layer (on LOAD0: each band's load task starts its
+// alternation there) is withheld for 3*WDOG cycles. LOAD0 reports TIMEOUT (source AXI,
+// address of the withheld burst, info[8] = 0 and the ID; record and capture against the
+// model, which must predict this case); the
 // record is ABORTED with class TIMEOUT and that address, written only after the withheld
 // burst and every other outstanding burst were answered (late data accepted and dropped),
 // with one flush; the bytes the block did store are the model's. The test fails when the
@@ -28,8 +30,8 @@ class ri_test_ext_err_wdog extends ri_test_ext_err_base;
     int     ru;
     s = queue_ext(shape(), 2, ri_gen_wmat::SP_RAND50);
     band_in_range(s, 2, lo, hi);
-    ru = env.errs.add_rd_rule(-1, lo & ~longint'(WBY - 1), hi, 0, ri_err_map::BEAT_ALL, 2'b00,
-                              '0, 3 * WDOG);
+    ru = env.errs.add_rd_rule(AXI_ID_LOAD0, lo & ~longint'(WBY - 1), hi, 0,
+                              ri_err_map::BEAT_ALL, 2'b00, '0, 3 * WDOG);
     set_limits(WDOG, 4096, 65536);
     clear_first();
     env.prb.log_dense = 1;
@@ -51,11 +53,11 @@ class ri_test_ext_err_wdog extends ri_test_ext_err_base;
       else if (to[0].t - f.t_addr < WDOG || to[0].t - f.t_addr > WDOG + 20)
         ri_log::error($sformatf("TIMEOUT reported %0d cycles after the AR, limit %0d",
                                 to[0].t - f.t_addr, WDOG));
-      check_rec("band load watchdog", s.idx, CPL_ABORTED, ERR_TIMEOUT, 1, f.addr, 32'h1F0,
-                32'(f.id << 4));
-      check_first("band load watchdog", ERR_TIMEOUT, SRC_AXI, 1, f.addr, 32'h1F0,
-                  32'(f.id << 4));
-      check_log("band load watchdog");
+      if (f.addr != (lo & ~longint'(WBY - 1)))
+        ri_log::error($sformatf("withheld burst %010h is not the first of band 2's load (%010h)",
+                                f.addr, lo & ~longint'(WBY - 1)));
+      check_case("band load watchdog", s.idx, CPL_ABORTED, ERR_TIMEOUT);
+      check_log_case("band load watchdog", ERR_TIMEOUT, SRC_AXI);
       t_rec = check_drained("band load watchdog", s.idx, (to.size() != 0) ? to[0].t : f.t_addr);
       foreach (env.mon.rl_log_t[i])
         if (env.mon.rl_log_id[i] == f.id && env.mon.rl_log_t[i] >= f.t_resp && t_last < 0)
@@ -69,6 +71,6 @@ class ri_test_ext_err_wdog extends ri_test_ext_err_base;
     s2 = queue_ext(shape(), 2, ri_gen_wmat::SP_RAND50);
     submit();
     wait_done();
-    check_rec("streaming layer after the watchdog abort", s2.idx, CPL_OK, ERR_NONE);
+    check_case("streaming layer after the watchdog abort", s2.idx, CPL_OK, ERR_NONE);
   endtask
 endclass

@@ -22,6 +22,7 @@
 `include "ri_test_err_desc.svh"
 `include "ri_test_err_fifo_res.svh"
 `include "ri_test_err_inj_arm.svh"
+`include "ri_test_err_inj_mid.svh"
 `include "ri_test_desc_bf16.svh"
 `include "ri_test_desc_int4.svh"
 `include "ri_test_ext_err_base.svh"
@@ -52,6 +53,7 @@ function automatic ri_test_base make_err_test(string name, ri_env e);
   ri_test_err_desc        t_desc;
   ri_test_err_fifo_res    t_fifo_res;
   ri_test_err_inj_arm     t_inj_arm;
+  ri_test_err_inj_mid     t_inj_mid;
   ri_test_desc_bf16       t_desc_bf16;
   ri_test_desc_int4       t_desc_int4;
   ri_test_ext_err_rd      t_ext_rd;
@@ -136,6 +138,10 @@ function automatic ri_test_base make_err_test(string name, ri_env e);
     "err_inj_arm": begin
       t_inj_arm = new(e, name);
       return t_inj_arm;
+    end
+    "err_inj_mid": begin
+      t_inj_mid = new(e, name);
+      return t_inj_mid;
     end
     "desc_bf16": begin
       t_desc_bf16 = new(e, name);
