@@ -201,12 +201,29 @@ the consumer index up to the producer index in ring order:
   the binary32 output path (FP32 bias and scale) whatever ``dtype``. Passes of ``E/2``
   block rows do not change any value (each accumulator's order is its K order), so the
   model does not cut them. Group-end null tiles are counted as slot groups without valid
-  slots (statistics only); ``nz_macs`` stays valid slots x lanes. Not modelled for INT4:
-  SECDED errors of a scale-table word read by the decoder, and the sums a data-parity
-  shot on the scale-record queue (FIFO ID 29) poisons (``ri_fifo_par`` has the ID's row:
-  data and control fields, source WSD, written only by an INT4 command). The records the decoder reads (every block row and group) must
-  be defined lanes. Band streaming runs the same loop nest band by band with the table
-  resident;
+  slots (statistics only); ``nz_macs`` stays valid slots x lanes. Every group-end
+  segment (with tiles, or the null tile of a block row in the job's range) of every
+  pixel group reads its record's scratchpad word on the metadata port
+  (``scale_read``): a corrected sub-word of the word counts in CE_SPM, an uncorrectable
+  one is reported once (SPM_UE, source SPM, the word's address, requester
+  ``SPM_P_WMETA``, the sub-word) and written back poisoned, so the record takes its
+  sub-word's poison from then on and its scales the data as stored. A data-field shot
+  on the scale-record queue (FIFO ID 29) armed between commands poisons the first record
+  the command pushes, the record of its first group-end segment in stream order (first
+  pixel group, first group-end K-slice, first block row of the job's range), so exactly
+  the sums that fold with it are poisoned; its control field aborts the command
+  (FIFO_CTRL). An accumulator injection on an INT4 command (``int4_acc_inject``) goes to
+  the first write of word 0 (row 0, lane 0) in the first pixel group's slot-group
+  stream: a partial write of a group without group end (W4A8: every such group writes
+  all four rows, W4A16: a group with a quad of row 0) or the sum write of a fold with
+  row 0 present. A fold followed within 6 (W4A8) or 5 (W4A16) groups by a partial write
+  of row 0 (the partial write lands 6 or 5 cycles earlier in the pipeline than the sum
+  write), and a word read again by its entry within the forwarding distance (5 groups
+  for W4A8 partials, 6 for W4A16 partials and for sums: it may take the clean forwarded
+  value), are stimulus errors; otherwise one flipped bit counts in CE_ACC and two report
+  ACC_UE and poison output channel ``4b`` of the first pixel (its value not predicted).
+  The records the decoder reads (every block row and group) must be defined lanes. Band
+  streaming runs the same loop nest band by band with the table resident;
 * band streaming (compute with ``ext_io``, dataflow chapter, Band streaming): the
   band-streaming descriptor checks in the data-formats chapter's order after the others;
   then, band after band, the band's load (input rows ``r0 .. r1-1``
@@ -289,6 +306,18 @@ it:
   compares those bytes by value). A pool command, the DMA storages of band streaming,
   a load of several rows with a data error, a compute read of such a lane and ID 15 with
   an accumulator report are stimulus errors;
+* an internal FIFO shot armed while a command runs (``inject_fifo_mid(idx, id, ctrl,
+  in_cmd)``, declared before the doorbell): the errors chapter gives the shot to the
+  next write of the storage after the arm, and whether the command at ring index
+  ``idx`` still writes it after the arm is a cycle-level event that the test hands the
+  model (``in_cmd``) and checks from the bus (``err_inj_mid``: the store's bursts after
+  the arm, INJ_CTRL.ARM, where the poisoned bytes lie). ``in_cmd`` = 1: ``idx`` takes
+  the shot with the outcome of ``ri_fifo_par``, the poison of every lane it writes left
+  open for a data field (a load: every row), the report's order against the command's
+  other reports open; a command kind that never writes the storage is a stimulus error.
+  ``in_cmd`` = 0: the shot is armed from the end of ``idx`` on, as between commands.
+  IDs 23 and 28 are not predicted mid-command (the descriptor fetch runs ahead of
+  execution; earlier commands' records share the W-order FIFO);
 * descriptor-queue parity (``inject_dq(idx)``, INJ_CTRL target 3): the test hands the
   model the observed event, that the flipped descriptor was fetched while ring index
   ``idx`` executed (STATUS); the model reports DQ_PARITY (source CP, the tag of ``idx``)
@@ -316,14 +345,15 @@ external bytes may be written with any value or not at all); its statistics are 
 predicted. A report is kept as certain and in place, certain only, or possible (bursts
 already issued when a command aborts, bursts of the two load IDs whose order is not
 fixed, a descriptor fetch running ahead of earlier commands, a scrubber report); the
-capture is checked only where the first report and MULTI are determined. Not predicted:
-reads of an injected scratchpad word by compute units; the load ID (LOAD0 or LOAD1) in
-``info[7:4]`` of a load's report (bursts alternate between the two IDs, but the DMA
-engine chapter does not say where the alternation starts: at each task, each row, or
-carried over from the previous task; the bit is "don't care"); which
-lanes a data-field FIFO error poisons (above); a FIFO shot armed while a command runs
-(the test arms it at a point the model is told of, as ``err_fifo_res`` does for ID 17);
-the syndrome of an uncorrectable word. A rule naming one load ID is a stimulus error. Format checks follow the decoder chapter (priority order, block row,
+capture is checked only where the first report and MULTI are determined. The detail
+and address of a completed (POISONED) command's first error are predicted when its first
+report is certain in place. The load ID in ``info[7:4]`` of a load's data-error and
+timeout reports is predicted: the bursts of each load task (a DMA load, or one band's
+load) go to LOAD0, LOAD1, LOAD0, ... from the task's first burst (DMA engine chapter,
+Load path), and a burst rule naming one load ID selects the bursts of that ID in order.
+Not predicted: reads of an injected scratchpad word by compute units other than the
+decoder's scale reads; which lanes a data-field FIFO error poisons (above); the syndrome
+of an uncorrectable word. Format checks follow the decoder chapter (priority order, block row,
 position and the address of the pointer, header or column index); with several K-slices
 the model reports the first failure in block-row order, while the decoder streams every
 block row's first K-slice first.

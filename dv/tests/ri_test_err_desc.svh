@@ -82,6 +82,6 @@ class ri_test_err_desc extends ri_test_err_base;
     submit();
     wait_done();
     foreach (idx[i])
-      check_rec(what[i], idx[i], CPL_ABORTED, ERR_DESC, 0, 0, 32'hFFFF_FFFF, 32'(info[i]));
+      check_case(what[i], idx[i], CPL_ABORTED, ERR_DESC);
   endtask
 endclass

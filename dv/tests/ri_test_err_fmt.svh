@@ -112,9 +112,8 @@ class ri_test_err_fmt extends ri_test_err_base;
                               env.model.exp_cpl[k].rec.err_info,
                               env.model.exp_cpl[k].rec.err_addr_lo, ERR_FORMAT, info, addr));
     wait_done();
-    check_rec({"format ", check}, idx, CPL_ABORTED, ERR_FORMAT, 1, addr, 32'hFFFF_FFFF, info);
-    check_first({"format ", check}, ERR_FORMAT, SRC_WSD, 1, addr, 32'hFFFF_FFFF, info);
-    check_log({"format ", check});
+    check_case({"format ", check}, idx, CPL_ABORTED, ERR_FORMAT);
+    check_log_case({"format ", check}, ERR_FORMAT, SRC_WSD);
   endtask
 
   // A clean layer in a fresh part of the scratchpad, stored and checked by the model.

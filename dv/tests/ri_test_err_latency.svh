@@ -178,8 +178,8 @@ class ri_test_err_latency extends ri_test_err_base;
     t0 = env.cycle();
     submit();
     wait_done();
-    check_rec("aborted load", idx, CPL_ABORTED, ERR_RD_BUS);
-    if (ext) check_rec("streaming command after the aborted load", idx + 1, CPL_OK, ERR_NONE);
+    check_case("aborted load", idx, CPL_ABORTED, ERR_RD_BUS);
+    if (ext) check_case("streaming command after the aborted load", idx + 1, CPL_OK, ERR_NONE);
     measure(ext ? "ext_after_load_abort" : "after_load_abort", t0, 0, e1, e1 + n, e2, e2hi);
     // ---- aborted store
     idx = next_idx();
@@ -196,8 +196,8 @@ class ri_test_err_latency extends ri_test_err_base;
     t0 = env.cycle();
     submit();
     wait_done();
-    check_rec("aborted store", idx, CPL_ABORTED, ERR_WR_BUS);
-    if (ext) check_rec("streaming command after the aborted store", idx + 1, CPL_OK, ERR_NONE);
+    check_case("aborted store", idx, CPL_ABORTED, ERR_WR_BUS);
+    if (ext) check_case("streaming command after the aborted store", idx + 1, CPL_OK, ERR_NONE);
     measure(ext ? "ext_after_store_abort" : "after_store_abort", t0, 1, e1, e1 + n, e2, e2hi);
   endtask
 endclass

@@ -72,8 +72,7 @@ class ri_test_err_race_last extends ri_test_err_base;
                      "failing beat"});
     else env.ecov.sample_race(ri_err_cov::RACE_LAST_BEAT, 0);
     if (pol) begin
-      check_rec("last-beat error, abort policy", idx, CPL_ABORTED, ERR_RD_BUS, 1, lb, 32'h3,
-                32'(AXI_RESP_SLVERR));
+      check_case("last-beat error, abort policy", idx, CPL_ABORTED, ERR_RD_BUS);
       // The model leaves the whole region of the aborted load undefined (which words
       // reached the scratchpad before the abort depends on timing). Here the probe shows
       // the earlier beats written before the failing one (one burst, in order, 20-cycle
@@ -82,13 +81,12 @@ class ri_test_err_race_last extends ri_test_err_base;
       for (int a = reg_a; a < ((dst + (BEATS - 1) * WBY) & ~7); a++) env.model.spm_def[a] = 1;
       void'(store_from(reg_a, ((dst + (BEATS - 1) * WBY) & ~7) - reg_a));
     end else begin
-      check_rec("last-beat error, default policy", idx, CPL_POISONED, ERR_RD_BUS);
+      check_case("last-beat error, default policy", idx, CPL_POISONED, ERR_RD_BUS);
       void'(store_from(reg_a, n + 2 * WBY));
     end
     submit();
     wait_done();
-    check_first("last-beat error", ERR_RD_BUS, SRC_DMA, 1, lb, 32'h3, 32'(AXI_RESP_SLVERR));
-    check_log("last-beat error");
+    check_log_case("last-beat error", ERR_RD_BUS, SRC_DMA);
   endtask
 
   virtual task body();

@@ -40,10 +40,8 @@ class ri_test_err_rmw_ue extends ri_test_err_base;
     // the write's own poison is clear: poison_count of the load is not specified
     env.sb.pc_loose[env.model.exp_cpl[k].cmd] = 1;
     wait_done();
-    check_rec("partial write on an uncorrectable sub-word", idx, CPL_POISONED, ERR_SPM_UE);
-    check_first("partial write on an uncorrectable sub-word", ERR_SPM_UE, SRC_SPM, 1, area,
-                32'hFF, 0);
-    check_log("partial write on an uncorrectable sub-word");
+    check_case("partial write on an uncorrectable sub-word", idx, CPL_POISONED, ERR_SPM_UE);
+    check_log_case("partial write on an uncorrectable sub-word", ERR_SPM_UE, SRC_SPM);
     ea = store_from(area, n);
     submit();
     wait_done();

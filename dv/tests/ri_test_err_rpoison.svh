@@ -39,15 +39,13 @@ class ri_test_err_rpoison extends ri_test_err_base;
     clear_first();
     submit();
     wait_done();
-    check_first("RPOISON", ERR_RPOISON, SRC_DMA, 1, first_beat);
-    check_log("RPOISON");
+    check_log_case("RPOISON", ERR_RPOISON, SRC_DMA);
     begin
       int k = env.model.exp_cpl.size();
       // loads: act, weights, params, output init, guard; then compute, store
-      check_rec("activation load", int'(env.model.exp_cpl[k-7].rec.desc_index), CPL_POISONED,
-                ERR_RPOISON);
-      check_rec("compute", int'(env.model.exp_cpl[k-2].rec.desc_index), CPL_POISONED,
-                ERR_NONE);
+      check_case("activation load", int'(env.model.exp_cpl[k-7].rec.desc_index), CPL_POISONED,
+                 ERR_RPOISON);
+      check_case("compute", int'(env.model.exp_cpl[k-2].rec.desc_index), CPL_POISONED, ERR_NONE);
       if (env.model.exp_cpl[k-2].rec.poison_count == 0)
         ri_log::error("model: compute record without poisoned lanes; test is not effective");
     end

@@ -16,7 +16,8 @@
 //     info[7:0]; the output lane of pixel 0, channel 0 is poisoned (WPOISON on the store,
 //     that byte's value undefined), every other output exact.
 // The model is told every injection (plant, inject_acc) and predicts the stores, records,
-// captures, CE_SPM, CE_ACC and IRQ_STATUS.CE; the test checks the chapter's outcome too.
+// captures, CE_SPM, CE_ACC and IRQ_STATUS.CE; the test checks that each prediction is the
+// case it provokes (status, class, capture class and source) and compares the block with it.
 class ri_test_err_secded extends ri_test_err_base;
   function new(ri_env e, string n);
     super.new(e, n);
@@ -104,9 +105,8 @@ class ri_test_err_secded extends ri_test_err_base;
     ea = store_from(area + 3 * WBY, WBY);
     submit();
     wait_done();
-    check_rec("scratchpad double bit", idx, CPL_POISONED, ERR_SPM_UE);
-    check_first("scratchpad double bit", ERR_SPM_UE, SRC_SPM, 1, area + 3 * WBY, 32'hFF, 0);
-    check_log("scratchpad double bit");
+    check_case("scratchpad double bit", idx, CPL_POISONED, ERR_SPM_UE);
+    check_log_case("scratchpad double bit", ERR_SPM_UE, SRC_SPM);
     ce_count(REG_CE_SPM, 0, "scratchpad double bit");
     // the word is stored poisoned now: read again, poisoned, no new report (model)
     clear_first();
@@ -143,11 +143,10 @@ class ri_test_err_secded extends ri_test_err_base;
         if (v[0]) ri_log::error($sformatf("ERR_FIRST0 %08h after a corrected word", v));
       end else begin
         cpl_rec_t r;
-        check_rec("accumulator double bit", cidx, CPL_POISONED, ERR_ACC_UE);
+        check_case("accumulator double bit", cidx, CPL_POISONED, ERR_ACC_UE);
         if (written_rec(env.model.exp_cpl[rec_k(cidx)].cmd, r) && r.poison_count == 0)
           ri_log::error("accumulator double bit: record counts no poisoned lane");
-        check_first("accumulator double bit", ERR_ACC_UE, SRC_ACC, 0, 0, 32'hFF, 0);
-        check_log("accumulator double bit");
+        check_log_case("accumulator double bit", ERR_ACC_UE, SRC_ACC);
         ce_count(REG_CE_ACC, 0, "accumulator double bit");
       end
       ea = store_from(l.out_base, l.out_h * l.out_row_pitch);

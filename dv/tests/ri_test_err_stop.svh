@@ -85,7 +85,7 @@ class ri_test_err_stop extends ri_test_err_base;
     submit();  // model: stopped, executes nothing
     expect_stopped(idx + 1, "store error", t1);
     resume("store error");
-    check_rec("store error", idx, CPL_ABORTED, ERR_WR_BUS);
+    check_case("store error", idx, CPL_ABORTED, ERR_WR_BUS);
     // ---- 3. continue after an error
     init_regs(0);
     idx = next_idx();
@@ -94,8 +94,8 @@ class ri_test_err_stop extends ri_test_err_base;
     void'(store_from(ra + 1024, 1024));
     submit();
     wait_done();
-    check_rec("continue", idx, CPL_ABORTED, ERR_WR_BUS);
-    check_rec("continue", idx + 1, CPL_OK, ERR_NONE);
+    check_case("continue", idx, CPL_ABORTED, ERR_WR_BUS);
+    check_case("continue", idx + 1, CPL_OK, ERR_NONE);
     check_irq_status("continue");
   endtask
 endclass

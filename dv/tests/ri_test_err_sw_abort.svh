@@ -52,9 +52,8 @@ class ri_test_err_sw_abort extends ri_test_err_base;
     submit();
     abort_now(l.tag, "compute");
     wait_done();
-    check_rec("abort during compute", cidx, CPL_ABORTED, ERR_SW_ABORT);
-    check_first("abort during compute", ERR_SW_ABORT, SRC_CP);
-    check_log("abort during compute");
+    check_case("abort during compute", cidx, CPL_ABORTED, ERR_SW_ABORT);
+    check_log_case("abort during compute", ERR_SW_ABORT, SRC_CP);
     if (env.prb.flush_t.size() - nf0 != 1)
       ri_log::error($sformatf("abort during compute: %0d flush pulses, expected 1",
                               env.prb.flush_t.size() - nf0));
@@ -76,9 +75,8 @@ class ri_test_err_sw_abort extends ri_test_err_base;
       abort_now(tag_next - 1, "DMA");
     end
     wait_done();
-    check_rec("abort during DMA", didx, CPL_ABORTED, ERR_SW_ABORT);
-    check_first("abort during DMA", ERR_SW_ABORT, SRC_CP);
-    check_log("abort during DMA");
+    check_case("abort during DMA", didx, CPL_ABORTED, ERR_SW_ABORT);
+    check_log_case("abort during DMA", ERR_SW_ABORT, SRC_CP);
     void'(store_from(ra, 4096));
     submit();
     wait_done();

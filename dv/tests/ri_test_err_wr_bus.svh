@@ -1,6 +1,7 @@
 // ri_test_err_wr_bus: write SLVERR and DECERR at the top level (command errors). The
 // model predicts the records (from the B rules and its burst split), the first-error
-// capture and the interrupt status; the test also checks the chapter's outcome itself.
+// capture and the interrupt status; the test checks that each prediction is the case it
+// provokes (status, class, capture class and source) and compares the block with it.
 // 1. A store whose second burst's B answers SLVERR, then one whose first burst's B
 //    answers DECERR: each aborts (record ABORTED, class WR_BUS, err_addr the burst
 //    address, info[7:4] the store ID, info[1:0] the BRESP); the store's external bytes
@@ -35,11 +36,8 @@ class ri_test_err_wr_bus extends ri_test_err_base;
       e2 = store_from(ra + 64, n - 64);
       submit();
       wait_done();
-      check_rec("store B error", idx, CPL_ABORTED, ERR_WR_BUS, 1, ba, 32'hF3,
-                32'((AXI_ID_STORE << 4) | resp));
-      check_first("store B error", ERR_WR_BUS, SRC_DMA, 1, ba, 32'hF3,
-                  32'((AXI_ID_STORE << 4) | resp));
-      check_log("store B error");
+      check_case("store B error", idx, CPL_ABORTED, ERR_WR_BUS);
+      check_log_case("store B error", ERR_WR_BUS, SRC_DMA);
     end
     // ---- 2. completion-record B error: logged, not an abort
     clear_first();
@@ -49,9 +47,8 @@ class ri_test_err_wr_bus extends ri_test_err_base;
     void'(store_from(ra + 512, 512));
     submit();
     wait_done();
-    check_rec("record B error", idx, CPL_OK, ERR_NONE);
-    check_first("record B error", ERR_WR_BUS, SRC_CP, 1, slot(idx));
-    check_log("record B error");
+    check_case("record B error", idx, CPL_OK, ERR_NONE);
+    check_log_case("record B error", ERR_WR_BUS, SRC_CP);
     check_irq_status("write errors");
   endtask
 endclass

@@ -54,9 +54,8 @@ class ri_test_ext_err_abort extends ri_test_ext_err_base;
       t_ab = env.prb.sw_abort_t[$];
       if (!all_in_flight_at("software abort", t_ab, 16))
         ri_log::error("race not seen: load, compute and store not all in flight at the abort");
-      check_rec("software abort mid-stream", s.idx, CPL_ABORTED, ERR_SW_ABORT);
-      check_first("software abort mid-stream", ERR_SW_ABORT, SRC_CP);
-      check_log("software abort mid-stream");
+      check_case("software abort mid-stream", s.idx, CPL_ABORTED, ERR_SW_ABORT);
+      check_log_case("software abort mid-stream", ERR_SW_ABORT, SRC_CP);
       void'(check_drained("software abort mid-stream", s.idx, t_ab));
       void'(check_partial("software abort mid-stream"));
     end
@@ -65,6 +64,6 @@ class ri_test_ext_err_abort extends ri_test_ext_err_base;
                    ri_gen_wmat::SP_RAND50, 2, 0);
     submit();
     wait_done();
-    check_rec("streaming layer after the abort", s2.idx, CPL_OK, ERR_NONE);
+    check_case("streaming layer after the abort", s2.idx, CPL_OK, ERR_NONE);
   endtask
 endclass

@@ -92,7 +92,7 @@ class ri_test_ext_err_desc extends ri_test_ext_err_base;
                            CFG.SPM_BYTES));
     submit();
     wait_done();
-    check_rec("just-fitting streaming layer", s.idx, CPL_OK, ERR_NONE);
+    check_case("just-fitting streaming layer", s.idx, CPL_OK, ERR_NONE);
     // ---- rejected descriptors, one check each, in check order
     begin
       ri_layer p = new();  // a valid 2x2 max pool, asking for band streaming
@@ -218,11 +218,8 @@ class ri_test_ext_err_desc extends ri_test_ext_err_base;
       end
       wait_done();
       for (int i = 0; i < nb; i++)
-        check_rec(bad[b0+i].what, idx0 + i, CPL_ABORTED, ERR_DESC, 1, slot_desc(idx0 + i),
-                  32'hFFFF_FFFF, 32'((bad[b0+i].word << 8) | bad[b0+i].code));
-      if (b0 == 0) check_first("first rejection", ERR_DESC, SRC_CP, 1, slot_desc(idx0), 32'hFFFF,
-                               32'((bad[0].word << 8) | bad[0].code));
-      if (b0 == 0) check_log("first rejection");
+        check_case(bad[b0+i].what, idx0 + i, CPL_ABORTED, ERR_DESC);
+      if (b0 == 0) check_log_case("first rejection", ERR_DESC, SRC_CP);
     end
   endtask
 

@@ -67,6 +67,6 @@ class ri_test_ext_err_reset extends ri_test_ext_err_base;
     s = queue_ext(l, 1, ri_gen_wmat::SP_RAND50, 3, 1);
     submit();
     wait_done();
-    check_rec("streaming layer after reset", s.idx, CPL_OK, ERR_NONE);
+    check_case("streaming layer after reset", s.idx, CPL_OK, ERR_NONE);
   endtask
 endclass

@@ -48,10 +48,8 @@ class ri_test_ext_err_wr extends ri_test_ext_err_base;
       ri_log::info($sformatf("%s: burst %010h, B at %0d; %0d loads outstanding, %0d MAC %s",
                              what, f.addr, f.t_resp, ld_out_at(f.t_resp),
                              mac_in(f.t_resp - 50, f.t_resp + 50), "issues within 50 cycles"));
-      check_rec(what, s.idx, CPL_ABORTED, ERR_WR_BUS, 1, f.addr, 32'hF3,
-                32'((AXI_ID_STORE << 4) | resp));
-      check_first(what, ERR_WR_BUS, SRC_DMA, 1, f.addr, 32'hF3, 32'((AXI_ID_STORE << 4) | resp));
-      check_log(what);
+      check_case(what, s.idx, CPL_ABORTED, ERR_WR_BUS);
+      check_log_case(what, ERR_WR_BUS, SRC_DMA);
       t_rec = check_drained(what, s.idx, f.t_resp);
       if (t_rec >= 0 && t_rec <= f.t_resp)
         ri_log::error($sformatf("%s: record at %0d not after the failing B at %0d", what, t_rec,
@@ -72,11 +70,11 @@ class ri_test_ext_err_wr extends ri_test_ext_err_base;
     idx = next_idx() - 2;
     submit();
     wait_done();
-    check_rec("resident layer after the abort", idx, CPL_OK, ERR_NONE);
+    check_case("resident layer after the abort", idx, CPL_OK, ERR_NONE);
     one(2, 0, AXI_RESP_DECERR);
     s = queue_ext(shape(), 2, ri_gen_wmat::SP_RAND50, 0, 5);
     submit();
     wait_done();
-    check_rec("streaming layer after the abort", s.idx, CPL_OK, ERR_NONE);
+    check_case("streaming layer after the abort", s.idx, CPL_OK, ERR_NONE);
   endtask
 endclass
