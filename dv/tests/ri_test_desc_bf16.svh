@@ -219,8 +219,7 @@ class ri_test_desc_bf16 extends ri_test_err_base;
       for (int i = i0; i < i0 + n; i++) begin
         int k = rec_k(idx0 + i - i0);
         cpl_rec_t r = env.model.exp_cpl[k].rec;
-        check_rec(vars[i].what, idx0 + i - i0, CPL_ABORTED, ERR_DESC, 1,
-                  {r.err_addr_hi, r.err_addr_lo}, 32'hFFFF_FFFF, r.err_info);
+        check_case(vars[i].what, idx0 + i - i0, CPL_ABORTED, ERR_DESC);
       end
     end
     begin

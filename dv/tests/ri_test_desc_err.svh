@@ -76,7 +76,6 @@ class ri_test_desc_err extends ri_test_err_base;
     end
     wait_done();
     for (int i = 0; i < 3; i++)
-      check_rec("rejected descriptor", idx0 + i, CPL_ABORTED, ERR_DESC, 1,
-                ring_base + 64 * ((idx0 + i) & ((1 << ring_log2) - 1)), 32'hFFFF_FFFF, info[i]);
+      check_case("rejected descriptor", idx0 + i, CPL_ABORTED, ERR_DESC);
   endtask
 endclass

@@ -152,8 +152,7 @@ class ri_test_err_wdog extends ri_test_err_base;
         void'(store_from(rb, n));
         submit();
         check_fatal(idx);
-        check_first("hung drain", ERR_TIMEOUT, SRC_AXI);
-        check_log("hung drain");
+        check_log_case("hung drain", ERR_TIMEOUT, SRC_AXI);
         rd(REG_ERR_FIRST0, v);
         if (!v[1]) ri_log::error($sformatf("ERR_FIRST0 %08h: MULTI not set by the HUNG report", v));
       end

@@ -281,8 +281,6 @@ class ri_test_int4_desc extends ri_test_err_base;
       if (env.model.exp_cpl[i].rec.err_class == ERR_DESC) env.model.exp_cpl[i].check_detail = 1;
     wait_done();
     foreach (vidx[i])
-      check_rec(vname[i], vidx[i], CPL_ABORTED, ERR_DESC, 0, 0,
-                (words[i] >= 0) ? 32'hFFFF : 32'hFF,
-                (words[i] >= 0) ? {16'b0, 8'(words[i]), 8'(codes[i])} : 32'(codes[i]));
+      check_case(vname[i], vidx[i], CPL_ABORTED, ERR_DESC);
   endtask
 endclass

@@ -110,10 +110,8 @@ class ri_test_int4_fmt extends ri_test_err_base;
                               env.model.exp_cpl[k].rec.err_info,
                               env.model.exp_cpl[k].rec.err_addr_lo, ERR_FORMAT, info, addr));
     wait_done();
-    check_rec({"int4 format ", check}, idx, CPL_ABORTED, ERR_FORMAT, 1, addr, 32'hFFFF_FFFF,
-              info);
-    check_first({"int4 format ", check}, ERR_FORMAT, SRC_WSD, 1, addr, 32'hFFFF_FFFF, info);
-    check_log({"int4 format ", check});
+    check_case({"int4 format ", check}, idx, CPL_ABORTED, ERR_FORMAT);
+    check_log_case({"int4 format ", check}, ERR_FORMAT, SRC_WSD);
     // a clean INT4 layer in a fresh region
     begin
       ri_layer l2 = shape(32 << ((gsel_next(gs)) % 4));
@@ -121,7 +119,7 @@ class ri_test_int4_fmt extends ri_test_err_base;
       l2 = queue_feat(l2, ri_gen_wmat::SP_RAND50);
       submit();
       wait_done();
-      check_rec("int4 clean layer after the format error", next_idx() - 2, CPL_OK, ERR_NONE);
+      check_case("int4 clean layer after the format error", next_idx() - 2, CPL_OK, ERR_NONE);
     end
   endtask
 
