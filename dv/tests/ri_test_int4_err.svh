@@ -112,21 +112,32 @@ class ri_test_int4_err extends ri_test_int4;
                               r.err_class, cls));
   endfunction
 
-  // Output elements of layer l the model has poisoned, and those of channels lo .. hi.
-  function void pois_out(ri_layer l, int lo, int hi, output int n, output int nin, output int all);
+  // Output elements of layer l that the model has poisoned (the scratchpad keeps poison
+  // per 64-bit lane, so an element shares its lane's poison): n all of them, nin those of
+  // channels lo .. hi of pixels below p_hi, nout those in a lane holding no such element.
+  function void pois_out(ri_layer l, int lo, int hi, int p_hi, output int n, output int nin,
+                         output int nout, output int all);
+    bit tgt[longint];
     n = 0;
     nin = 0;
+    nout = 0;
     all = 0;
+    for (int p = 0; p < l.pixels() && p < p_hi; p++)
+      for (int m = lo; m <= hi && m < l.out_c; m++) tgt[out_addr(l, p, m) >> 3] = 1;
     for (int p = 0; p < l.pixels(); p++)
       for (int m = 0; m < l.out_c; m++) begin
-        longint a = l.out_base + (p / l.out_w) * l.out_row_pitch + (p % l.out_w) *
-            l.out_pix_pitch + m * l.eout();
+        longint a = out_addr(l, p, m);
         all++;
-        if (env.model.spm_pois[a]) begin
-          n++;
-          if (m >= lo && m <= hi) nin++;
-        end
+        if (!env.model.spm_pois[a]) continue;
+        n++;
+        if (m >= lo && m <= hi && p < p_hi) nin++;
+        else if (!tgt.exists(a >> 3)) nout++;
       end
+  endfunction
+
+  function longint out_addr(ri_layer l, int p, int m);
+    return l.out_base + (p / l.out_w) * l.out_row_pitch + (p % l.out_w) * l.out_pix_pitch +
+        m * l.eout();
   endfunction
 
   // A matrix multiply with all Cp channels real (no padding channel) and K = ng groups.
@@ -148,6 +159,7 @@ class ri_test_int4_err extends ri_test_int4;
       bit [72:0]          mask = 73'h1 | (73'h1 << 65);
       int                 n;
       int                 nin;
+      int                 nout;
       int                 all;
       string              what = $sformatf("uncorrectable scale-table word W4A%0d G=%0d",
                                            dt ? 16 : 8, gs);
@@ -180,12 +192,13 @@ class ri_test_int4_err extends ri_test_int4;
       expect_class(l, ERR_SPM_UE, what);
       check_arm(what, 0);
       check_capture(what, ERR_SPM_UE, SRC_SPM);
-      pois_out(l, 0, 3, n, nin, all);
+      pois_out(l, 0, 3, l.pixels(), n, nin, nout, all);
       ri_log::info($sformatf("%s: %0d of %0d outputs poisoned in the model, %0d in block row 0",
                              what, n, all, nin));
-      if (n == 0 || n != nin)
-        ri_log::error($sformatf("%s: the model poisons %0d outputs, %0d of block row 0 %s", what,
-                                n, nin, "(the record poisons block row 0's sums only)"));
+      if (nin == 0 || nout != 0)
+        ri_log::error($sformatf("%s: the model poisons %0d outputs of block row 0 and %0d %s",
+                                what, nin, nout,
+                                "in other lanes (the record poisons block row 0)"));
     end
   endtask
 
@@ -197,22 +210,33 @@ class ri_test_int4_err extends ri_test_int4;
       int      gs = 32 << $urandom_range(1);
       int      n;
       int      nin;
+      int      nout;
       int      all;
-      string   what = $sformatf("scale-record queue %s W4A%0d G=%0d", ctrl ? "control" : "data",
-                                dt ? 16 : 8, gs);
+      string   fld;
+      string   what;
+      if (ctrl) fld = "control";
+      else fld = "data";
+      what = $sformatf("scale-record queue %s W4A%0d G=%0d", fld, dt ? 16 : 8, gs);
       l = mk_mm(gs, 2, (CFG.NUM_LANES < 16) ? 12 : 24, dt);
       clear_capture();
       l = queue4(l, ri_gen_wmat::SP_RAND50, what);
+      if (ctrl) begin
+        // the aborted command's outputs are undefined: no store of them
+        void'(pending.pop_back());
+        void'(pending_irq.pop_back());
+      end
       inj_arm(T_FIFO, 73'(FID_WSD_SCQ) | (73'(ctrl) << INJ_FIFO_CTRL_BIT));
       env.model.inject_fifo(FID_WSD_SCQ, ctrl);
       if (!ctrl) begin
         run4(l, ri_gen_wmat::SP_RAND50, what, CPL_POISONED);
         expect_class(l, ERR_FIFO_DATA, what);
-        pois_out(l, 0, 3, n, nin, all);
-        ri_log::info($sformatf("%s: %0d of %0d outputs poisoned in the model", what, n, all));
-        if (n == 0 || n != nin || n > CFG.NUM_LANES * 4)
-          ri_log::error($sformatf("%s: the model poisons %0d outputs (%0d of block row 0): %s",
-                                  what, n, nin, "the first record poisons one fold"));
+        pois_out(l, 0, 3, CFG.NUM_LANES, n, nin, nout, all);
+        ri_log::info($sformatf("%s: %0d of %0d outputs poisoned in the model, %0d %s", what, n,
+                               all, nin, "of block row 0 in the first pixel group"));
+        if (nin == 0 || nout != 0)
+          ri_log::error($sformatf("%s: the model poisons %0d outputs of the first fold and %0d %s",
+                                  what, nin, nout,
+                                  "in other lanes (the first record poisons one fold)"));
       end else begin
         submit();
         expect_status(l, CPL_ABORTED, what);
@@ -232,13 +256,15 @@ class ri_test_int4_err extends ri_test_int4;
       int      gs;
       int      n;
       int      nin;
+      int      nout;
       int      all;
       string   what;
       if (fold) gs = 32;
       else if (CFG.NUM_LANES < 16) gs = 32;
       else gs = dt ? 64 : 128;
-      what = $sformatf("accumulator injection, %s first, W4A%0d G=%0d",
-                       fold ? "fold" : "partial write", dt ? 16 : 8, gs);
+      if (fold) what = "fold";
+      else what = "partial write";
+      what = $sformatf("accumulator injection, %s first, W4A%0d G=%0d", what, dt ? 16 : 8, gs);
       l = mk_mm(gs, 1, fold ? 16 : ((CFG.NUM_LANES < 16) ? 24 : 28), dt);
       if (!fold && ri_int4_img::ks_cols(l) * 4 >= gs)
         ri_log::error({what, ": the group has one K-slice"});
@@ -252,11 +278,13 @@ class ri_test_int4_err extends ri_test_int4;
       expect_class(l, ERR_ACC_UE, what);
       check_arm(what, 0);
       check_capture(what, ERR_ACC_UE, SRC_ACC);
-      pois_out(l, 0, 0, n, nin, all);
-      ri_log::info($sformatf("%s: %0d of %0d outputs poisoned in the model", what, n, all));
-      if (n != 1 || nin != 1)
-        ri_log::error($sformatf("%s: the model poisons %0d outputs (%0d of channel 0), %s", what,
-                                n, nin, "expected channel 0 of the first pixel only"));
+      pois_out(l, 0, 0, 1, n, nin, nout, all);
+      ri_log::info($sformatf("%s: %0d of %0d outputs poisoned in the model, %0d %s", what, n,
+                             all, nin, "of them channel 0 of the first pixel"));
+      if (nin != 1 || nout != 0)
+        ri_log::error($sformatf("%s: the model poisons channel 0 of pixel 0 %0d times and %0d %s",
+                                what, nin, nout,
+                                "outputs in other lanes (expected that output only)"));
     end
   endtask
 
