@@ -23,29 +23,33 @@ class ri_test_err_secded extends ri_test_err_base;
     super.new(e, n);
   endfunction
 
+  // CE_SPM or CE_ACC against the model's counter; exp is the count the test provokes (a
+  // check of the stimulus: the model must predict it).
   task ce_count(bit [11:0] reg_a, int exp, string what);
     bit [31:0] v;
+    longint    mv = (reg_a == REG_CE_SPM) ? env.model.ce_spm : env.model.ce_acc;
+    if (mv != longint'(exp))
+      ri_log::error($sformatf("%s: the model predicts %s %0d, the test provokes %0d", what,
+                              (reg_a == REG_CE_SPM) ? "CE_SPM" : "CE_ACC", mv, exp));
     rd(reg_a, v);
-    if (v != 32'(exp)) ri_log::error($sformatf("%s: counter %0d, expected %0d", what, v, exp));
-    if (reg_a == REG_CE_SPM && env.model.ce_spm != longint'(exp))
-      ri_log::error($sformatf("%s: model CE_SPM %0d, the test expects %0d", what,
-                              env.model.ce_spm, exp));
-    if (reg_a == REG_CE_ACC && env.model.ce_acc != longint'(exp))
-      ri_log::error($sformatf("%s: model CE_ACC %0d, the test expects %0d", what,
-                              env.model.ce_acc, exp));
+    if (longint'(v) != mv)
+      ri_log::error($sformatf("%s: counter %0d, the model expects %0d", what, v, mv));
   endtask
 
+  // IRQ_STATUS.CE and o_irq_ce against the model's event; exp as for ce_count.
   task ce_irq(bit exp, string what);
     bit [31:0] v;
+    bit        me = env.model.elog.ev_ce;
     repeat (10) @(posedge env.axi_vif.clk);
+    if (me != exp)
+      ri_log::error($sformatf("%s: the model predicts IRQ_STATUS.CE %0d, the test provokes %0d",
+                              what, me, exp));
     rd(REG_IRQ_STATUS, v);
-    if (v[IRQ_CE] != exp) ri_log::error($sformatf("%s: IRQ_STATUS %08h, CE expected %0d", what, v,
-                                                  exp));
-    if (env.model.elog.ev_ce != exp)
-      ri_log::error($sformatf("%s: model IRQ_STATUS.CE %0d, the test expects %0d", what,
-                              env.model.elog.ev_ce, exp));
-    if (env.irqm.level(1) != exp) ri_log::error($sformatf("%s: o_irq_ce %0d, expected %0d", what,
-                                                          env.irqm.level(1), exp));
+    if (v[IRQ_CE] != me)
+      ri_log::error($sformatf("%s: IRQ_STATUS %08h, the model expects CE %0d", what, v, me));
+    if (env.irqm.level(1) != me)
+      ri_log::error($sformatf("%s: o_irq_ce %0d, the model expects %0d", what, env.irqm.level(1),
+                              me));
   endtask
 
   task clear_ce();

@@ -33,8 +33,11 @@ class ri_test_err_stop extends ri_test_err_base;
     if (!fetched)
       ri_log::error($sformatf("%s: descriptor %0d not fetched while the queue was stopped", what,
                               cons));
-    rd(REG_IRQ_STATUS, v);
-    if (!v[IRQ_CMD_ERR]) ri_log::error($sformatf("%s: IRQ_STATUS %08h without CMD_ERR", what, v));
+    // the model must predict CMD_ERR (the stopping record), then IRQ_STATUS against it
+    v = 32'(env.model.exp_irq_status());
+    if (!v[IRQ_CMD_ERR])
+      ri_log::error($sformatf("%s: the model predicts IRQ_STATUS %01h without CMD_ERR", what,
+                              v[3:0]));
     check_irq_status(what);
     env.apb.wr(REG_IRQ_STATUS, 32'(1 << IRQ_CMD_ERR));
     env.model.elog.ev_cmd_err = 0;
