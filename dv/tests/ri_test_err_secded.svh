@@ -16,35 +16,40 @@
 //     info[7:0]; the output lane of pixel 0, channel 0 is poisoned (WPOISON on the store,
 //     that byte's value undefined), every other output exact.
 // The model is told every injection (plant, inject_acc) and predicts the stores, records,
-// captures, CE_SPM, CE_ACC and IRQ_STATUS.CE; the test checks the chapter's outcome too.
+// captures, CE_SPM, CE_ACC and IRQ_STATUS.CE; the test checks that each prediction is the
+// case it provokes (status, class, capture class and source) and compares the block with it.
 class ri_test_err_secded extends ri_test_err_base;
   function new(ri_env e, string n);
     super.new(e, n);
   endfunction
 
+  // CE_SPM or CE_ACC against the model's counter; exp is the count the test provokes (a
+  // check of the stimulus: the model must predict it).
   task ce_count(bit [11:0] reg_a, int exp, string what);
     bit [31:0] v;
+    longint    mv = (reg_a == REG_CE_SPM) ? env.model.ce_spm : env.model.ce_acc;
+    if (mv != longint'(exp))
+      ri_log::error($sformatf("%s: the model predicts %s %0d, the test provokes %0d", what,
+                              (reg_a == REG_CE_SPM) ? "CE_SPM" : "CE_ACC", mv, exp));
     rd(reg_a, v);
-    if (v != 32'(exp)) ri_log::error($sformatf("%s: counter %0d, expected %0d", what, v, exp));
-    if (reg_a == REG_CE_SPM && env.model.ce_spm != longint'(exp))
-      ri_log::error($sformatf("%s: model CE_SPM %0d, the test expects %0d", what,
-                              env.model.ce_spm, exp));
-    if (reg_a == REG_CE_ACC && env.model.ce_acc != longint'(exp))
-      ri_log::error($sformatf("%s: model CE_ACC %0d, the test expects %0d", what,
-                              env.model.ce_acc, exp));
+    if (longint'(v) != mv)
+      ri_log::error($sformatf("%s: counter %0d, the model expects %0d", what, v, mv));
   endtask
 
+  // IRQ_STATUS.CE and o_irq_ce against the model's event; exp as for ce_count.
   task ce_irq(bit exp, string what);
     bit [31:0] v;
+    bit        me = env.model.elog.ev_ce;
     repeat (10) @(posedge env.axi_vif.clk);
+    if (me != exp)
+      ri_log::error($sformatf("%s: the model predicts IRQ_STATUS.CE %0d, the test provokes %0d",
+                              what, me, exp));
     rd(REG_IRQ_STATUS, v);
-    if (v[IRQ_CE] != exp) ri_log::error($sformatf("%s: IRQ_STATUS %08h, CE expected %0d", what, v,
-                                                  exp));
-    if (env.model.elog.ev_ce != exp)
-      ri_log::error($sformatf("%s: model IRQ_STATUS.CE %0d, the test expects %0d", what,
-                              env.model.elog.ev_ce, exp));
-    if (env.irqm.level(1) != exp) ri_log::error($sformatf("%s: o_irq_ce %0d, expected %0d", what,
-                                                          env.irqm.level(1), exp));
+    if (v[IRQ_CE] != me)
+      ri_log::error($sformatf("%s: IRQ_STATUS %08h, the model expects CE %0d", what, v, me));
+    if (env.irqm.level(1) != me)
+      ri_log::error($sformatf("%s: o_irq_ce %0d, the model expects %0d", what, env.irqm.level(1),
+                              me));
   endtask
 
   task clear_ce();
@@ -104,9 +109,8 @@ class ri_test_err_secded extends ri_test_err_base;
     ea = store_from(area + 3 * WBY, WBY);
     submit();
     wait_done();
-    check_rec("scratchpad double bit", idx, CPL_POISONED, ERR_SPM_UE);
-    check_first("scratchpad double bit", ERR_SPM_UE, SRC_SPM, 1, area + 3 * WBY, 32'hFF, 0);
-    check_log("scratchpad double bit");
+    check_case("scratchpad double bit", idx, CPL_POISONED, ERR_SPM_UE);
+    check_log_case("scratchpad double bit", ERR_SPM_UE, SRC_SPM);
     ce_count(REG_CE_SPM, 0, "scratchpad double bit");
     // the word is stored poisoned now: read again, poisoned, no new report (model)
     clear_first();
@@ -143,11 +147,10 @@ class ri_test_err_secded extends ri_test_err_base;
         if (v[0]) ri_log::error($sformatf("ERR_FIRST0 %08h after a corrected word", v));
       end else begin
         cpl_rec_t r;
-        check_rec("accumulator double bit", cidx, CPL_POISONED, ERR_ACC_UE);
+        check_case("accumulator double bit", cidx, CPL_POISONED, ERR_ACC_UE);
         if (written_rec(env.model.exp_cpl[rec_k(cidx)].cmd, r) && r.poison_count == 0)
           ri_log::error("accumulator double bit: record counts no poisoned lane");
-        check_first("accumulator double bit", ERR_ACC_UE, SRC_ACC, 0, 0, 32'hFF, 0);
-        check_log("accumulator double bit");
+        check_log_case("accumulator double bit", ERR_ACC_UE, SRC_ACC);
         ce_count(REG_CE_ACC, 0, "accumulator double bit");
       end
       ea = store_from(l.out_base, l.out_h * l.out_row_pitch);

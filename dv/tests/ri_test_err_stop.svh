@@ -33,8 +33,11 @@ class ri_test_err_stop extends ri_test_err_base;
     if (!fetched)
       ri_log::error($sformatf("%s: descriptor %0d not fetched while the queue was stopped", what,
                               cons));
-    rd(REG_IRQ_STATUS, v);
-    if (!v[IRQ_CMD_ERR]) ri_log::error($sformatf("%s: IRQ_STATUS %08h without CMD_ERR", what, v));
+    // the model must predict CMD_ERR (the stopping record), then IRQ_STATUS against it
+    v = 32'(env.model.exp_irq_status());
+    if (!v[IRQ_CMD_ERR])
+      ri_log::error($sformatf("%s: the model predicts IRQ_STATUS %01h without CMD_ERR", what,
+                              v[3:0]));
     check_irq_status(what);
     env.apb.wr(REG_IRQ_STATUS, 32'(1 << IRQ_CMD_ERR));
     env.model.elog.ev_cmd_err = 0;
@@ -85,7 +88,7 @@ class ri_test_err_stop extends ri_test_err_base;
     submit();  // model: stopped, executes nothing
     expect_stopped(idx + 1, "store error", t1);
     resume("store error");
-    check_rec("store error", idx, CPL_ABORTED, ERR_WR_BUS);
+    check_case("store error", idx, CPL_ABORTED, ERR_WR_BUS);
     // ---- 3. continue after an error
     init_regs(0);
     idx = next_idx();
@@ -94,8 +97,8 @@ class ri_test_err_stop extends ri_test_err_base;
     void'(store_from(ra + 1024, 1024));
     submit();
     wait_done();
-    check_rec("continue", idx, CPL_ABORTED, ERR_WR_BUS);
-    check_rec("continue", idx + 1, CPL_OK, ERR_NONE);
+    check_case("continue", idx, CPL_ABORTED, ERR_WR_BUS);
+    check_case("continue", idx + 1, CPL_OK, ERR_NONE);
     check_irq_status("continue");
   endtask
 endclass
