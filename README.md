@@ -95,7 +95,7 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
   buffer placement checked by the descriptor check, and four barrier-wait counters
   (PERF_BAR_*) that show which stage bounds a layer.
 - Reliability: parity with register-controlled injection on the descriptor queue and on
-  every internal FIFO, queue and table of the errors chapter (30 storages, IDs 0..29;
+  every internal FIFO, queue and table of the errors chapter (31 storages, IDs 0..30;
   the register file refuses an injection that names no storage); first-error capture with a lost-report flag,
   corrected-error counters and threshold interrupt; level interrupts `o_irq_done`,
   `o_irq_ce`, `o_irq_fatal`.
@@ -193,18 +193,20 @@ that measured it, and each of these tests fails below its target.
 | the same when the next command is a band-streaming one (its first band load) | at most 64 cycles | 15 / 15 cycles (both configurations) | `make test` (`err_latency_ext_v`, `err_latency_ext_s`) |
 | the dense INT8 1x1 layer above with input and output in external memory (band streaming, 8 bands of 2 rows, 200-cycle memory latency), Vision-inference: MAC utilization, and barrier waits PERF_BAR_LOAD / IN / OUT / STORE | none in the requirements | 91.8% (17,844 cycles); 9,587 / 493 / 0 / 14,625 cycles | `make test` (`perf_ext_v`) |
 
-Line and branch coverage (`make coverage`, both configurations merged, on the tree before
-the last merges of this release; `lint/coverage_waivers.vlt`): lines 99.3% (6,292 of
-6,336), branches 98.4% (2,009 of 2,042), every unit at or above 91.8%; the target fails
-on 16 test-plan bins not hit on that tree (9 of them hit only by FIFO-injection tests that
-failed there and pass now; 7 with no test then, which now have tests or a waiver with its
-reason; not measured again on this tree: known issues).
+Line and branch coverage (`make coverage` reading the data of `make test COVERAGE=1`,
+Sensor-hub only, on the tree before this change's scheduler, decoder, command-processor
+and model changes; `lint/coverage_waivers.vlt`): lines 99.2% (7,228 of 7,283), branches
+98.0% (2,345 of 2,394), every unit at or above 92.1% (the accumulator's branches); 7
+test-plan bins not hit at Sensor-hub alone (known issues). The Vision-inference coverage
+build of that run was stopped by the machine's memory limit, so no merged figure of both
+configurations exists for this release's final tree (known issues).
 
 Mutation testing (`make mutants`, 30 deliberate one-line faults drawn with shuf, table
 `dv/mutants/mutants.txt`): 30 killed by their tests, 0 survived, 0 waived, 0 errors,
 16.9 minutes, on an earlier tree of this release (before the last merges changed the
-scratchpad's error queue, the accumulator's lane slices, the DMA engine and the
-post-processor lane); not run again on this tree. Row M23 now names the accumulator's
+scratchpad's error queue, the accumulator's lane slices, the DMA engine, the
+post-processor lane, INT4 weights and this change's area cuts); not run again on this
+tree (known issues). Row M23 now names the accumulator's
 control block, where its line moved; the table check of `make lint` passes on this tree.
 
 Synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step per unit, the
@@ -213,31 +215,35 @@ then OpenSTA at the WC corner with a 2,500 ps core clock, the 10,000 ps APB cloc
 port delays; no placement, so no wire delay). The whole block is synthesized
 hierarchically: `ri_npu_top` with the units as black boxes, linked in OpenSTA with the
 unit netlists. RAM wrappers over 4,096 bits map to the platform's fakeram7 and
-fakeregfile macros, the clock-gate wrapper to `ICGx1_ASAP7_75t_R`. This release changed
-every unit; the table gives, per unit, the runs made on the unit's final RTL of this
-release, and says where a figure is from earlier RTL. The whole blocks were not run again
-on this release's RTL (known issues).
+fakeregfile macros, the clock-gate wrapper to `ICGx1_ASAP7_75t_R`. The table gives,
+per unit, the runs on this tree's RTL ("final"); "before" names the run on the RTL just
+before this tree's area changes of the scheduler (tile queue), decoder (walker split,
+RAM-wrapped scale queue and cursor tables) and command processor (descriptor-queue
+macros, split sequencer), where that run was made.
 
 | unit | cells (Vision-inference / Sensor-hub) | macros | worst setup slack ps | RTL of the figure |
 |---|---|---|---|---|
-| ri_mac_top | not run / 10,941 (INT8 alone 10,316) | 0 | not run / +1152.2 | final |
-| ri_bsch_top | not run / 51,017 (44,052 before INT4 weights) | 0 | not run / +624.9 (+718.7 before) | final at Sensor-hub |
-| ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | final |
-| ri_wsd_top | 170,030 (earlier RTL) / 74,282 (62,069 before its last changes and INT4 weights) | 3 / 3 | +346.3 (earlier RTL) / +605.3 (+632.3 before) | final at Sensor-hub |
-| ri_cp_top | 41,355 / 53,891 | | +665.6 / +686.7 | before command overlap, the alignment checks and INT4 weights |
-| ri_dma_top | 171,515 (earlier RTL) / 49,476 | | +788.8 (earlier RTL) / +732.9 | final at Sensor-hub |
-| ri_vpp_top | not run / 188,800 (789,626 on earlier RTL) | | not run / +120.3 | before INT4 weights (binary32 path selected by the layer's accumulator type) |
-| ri_acc_top | 700,488 (earlier RTL) / 189,628 (78,052 before INT4 weights; lane slice ri_acc_lane 18,776 then) | 48 at Sensor-hub | +212.1 (earlier RTL) / +165.0 (+413.6 before) | final at Sensor-hub |
-| ri_spm_top | not run / 24,658 | 8 (2 x fakeram7_2048x39 per bank) | not run / +257.1 | final at Sensor-hub (with the error-queue hold) |
-| ri_ras_top | not run / 5,941 (6,043 on earlier RTL) | 0 | not run / +1241.2 | final at Sensor-hub |
-| whole block | 3,324,240 / 555,811 | 233 / 84 | **-233.4** / +346.8 | before this release's changes |
+| ri_mac_top | not run / 10,941 (INT8 alone 10,316) | 0 | not run / +1152.2 | final at Sensor-hub |
+| ri_bsch_top | 145,733 (166,790 before) / 48,521 (51,017 before; 44,052 before INT4 weights) | 0 | +101.5 (+222.6 before) / +745.1 (+624.9 before) | final |
+| ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | final at Sensor-hub |
+| ri_wsd_top | 176,807 (194,647 before) / 62,758 (74,282 before) | 5 / 5 (3 / 3 before) | +247.2 (+287.2 before) / +560.8 (+605.3 before) | final |
+| ri_cp_top | 45,820 (47,439 before) / 47,304 (60,971 before) | 9 / 9 (9 / 0 before) | +586.3 (+660.5 before) / +700.5 (+739.9 before) | final |
+| ri_dma_top | 171,515 (earlier RTL) / 49,476 | 2 at Sensor-hub | +788.8 (earlier RTL) / +732.9 | final at Sensor-hub |
+| ri_vpp_top | not finished / 189,149 | 0 | not finished / +288.6 | final at Sensor-hub |
+| ri_acc_top | not finished / 189,628 (78,052 before INT4 weights) | 48 at Sensor-hub | not finished / +165.0 (+413.6 before INT4 weights) | final at Sensor-hub |
+| ri_spm_top | not run / 24,658 | 8 (2 x fakeram7_2048x39 per bank) | not run / +257.1 | final at Sensor-hub |
+| ri_ras_top | not run / 5,688 | 0 | not run / +1229.1 | final at Sensor-hub |
+| whole block | 3,324,240 (earlier RTL) / 676,968 (before) | 233 / 61 | **-233.4** (earlier RTL) / +165.0 | Sensor-hub: every unit of the RTL before |
 
-Every run of the table meets setup at 400 MHz except the whole Vision-inference block;
-no unit run has an input-to-output path other than the scratchpad's allowed ready path.
-The integration guide (Synthesis) keeps the earlier runs with their paths.
+Every unit run of the table meets setup at 400 MHz. The whole Sensor-hub block of the RTL
+before this tree's area changes (`make synth`, top:1: the glue linked with the ten unit
+netlists of that RTL) meets both clocks with no unit input-to-output path other than the
+scratchpad's allowed ready path; its worst path is in the accumulator (+165.0 ps). The
+whole Vision-inference block was not run on this release's RTL (known issues). The
+integration guide (Synthesis) keeps the earlier runs with their paths.
 
-Sensor-hub as a whole is 555,811 cells, above the 40,000 up to which its layout runs
-whole, so `make pnr` lays it out unit by unit.
+Sensor-hub as a whole is 676,968 cells (RTL before), above the 40,000 up to which its
+layout runs whole, so `make pnr` lays it out unit by unit.
 
 Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk` and
 `syn/ri_unit_pnr.sdc`, WC and BC corners, resets timed), one call `bash syn/run_pnr.sh ras
@@ -251,7 +257,9 @@ area change (MAC array chapter, Area):
 
 awin was routed on earlier RTL (+552.8 ps setup, +30.5 ps hold); two runs of awin on this
 tree's RTL (unchanged since) were killed in detailed route by the machine's memory limit
-while test builds ran beside them (5.7 and 7.0 GB peak). On this release's RTL
+while test builds ran beside them (5.7 and 7.0 GB peak), and a third was stopped in its
+second detailed-route iteration (5,288 violations after the first, 6.9 GB, 87 minutes
+into the run) when the machine's memory ran out beside synthesis and test builds. On this release's RTL
 the scratchpad (8 macros instead of 48) got through placement, clock tree and global
 route; its detailed route was stopped at 60% of the first iteration (3,240 violations,
 11 GB, 34 minutes) for lack of time (known issues; integration guide, Place and route).
@@ -267,29 +275,39 @@ reported but do not fail `make test`.
   arbitration into the pooling reader, with the DMA store index at -74.7 ps on the same
   request. Every scratchpad requester now drives its request from registers (decoder, DMA,
   window, post-processor; the scratchpad's ready only enables registers), but the whole
-  block was not run again on this RTL (a Vision-inference unit run takes up to 75
-  minutes), so its slack and per-unit input report are not known.
-- Units of this release not synthesized on their final RTL: the command processor at
-  both configurations, every unit at Vision-inference (the decoder and the DMA engine were
-  run on earlier RTL), and the whole blocks of both configurations (synthesis table). A
-  run of every Sensor-hub unit and the whole Sensor-hub block on this RTL, followed by
-  `make gls`, was started and stopped when the machine ran out of memory.
+  block was not run again on this RTL (of its units only the command processor,
+  scheduler and decoder have runs of this tree; the post-processor and accumulator runs
+  did not finish in time beside the test builds, and mac, awin, dma, spm and ras were not
+  started), so its slack and per-unit input report are not known.
+- Units not synthesized at Vision-inference on this tree: mac, awin, vpp, acc, spm and
+  ras (the DMA engine was run on earlier RTL); the post-processor and accumulator runs
+  were started and had not finished at the time of this tree (synthesis table).
 - Sensor-hub units above the 50,000 synthesized cells that a unit layout on this machine
-  allows: the decoder 74,282 (flip-flop storage of the tile queue, value slots and
-  metadata buffers, tile-queue parity, value realignment), the post-processor 188,800
-  (below), the accumulator 189,628 with INT4 weights (78,052 before) and the scheduler
-  51,017. The accumulator is four identical lane slices (ri_acc_lane, 18,776 cells
-  before INT4 weights, not measured since) around the control, RAMs and report queue; the
-  flow's hierarchical mode for a slice-plus-rest layout (syn/pnr.mk BLOCKS, a slice
-  wrapper, linking the slice's netlist in the rest's timing run) is not set up. The DMA
-  engine is 49,476, 524 cells under the limit.
+  allows: the decoder 62,758 (metadata buffers, value slots and tile queue are flip-flops
+  by design: read whole in one cycle, written from up to three ports; tile-queue parity,
+  value realignment), the post-processor 189,149 (below) and the accumulator 189,628 with
+  INT4 weights (78,052 before). The accumulator is four identical lane slices
+  (ri_acc_lane, 18,776 cells before INT4 weights, not measured since) around the control,
+  RAMs and report queue; the flow's hierarchical mode for a slice-plus-rest layout
+  (syn/pnr.mk BLOCKS, a slice wrapper, linking the slice's netlist in the rest's timing
+  run) is not set up. The DMA engine (49,476), the command processor (47,304) and the
+  scheduler (48,521) are under the limit by 524 to 2,696 cells.
+- Small RAMs forced into macros to bring the command processor and decoder under the
+  layout limit: at Sensor-hub the descriptor queue is nine fakeregfile_64x64 macros of
+  which 4 of 64 words are used (the unit's area goes from 8,829 to 8,843 um2, so the cut
+  is in cells, not area), and the decoder's scale-record queue and two cursor tables are
+  macros in both configurations (5 instead of 3). The descriptor queue's head is now the RAM's
+  read data (no head register), so its decode starts after the macro's clock-to-output (command processor chapter, Area).
 - `make pnr` has not passed: of the ten Sensor-hub units, ras has a layout of this RTL and
-  mac of the RTL before its BF16 area change; awin was routed on earlier RTL (its runs on
-  this RTL were killed by the machine's memory limit), the scratchpad's run on this RTL was
-  stopped in its first detailed-route iteration, and bsch, cp, dma, acc, wsd and vpp were
-  not run (time, and the units above 50,000 cells).
-- `make gls` was not run on this release's RTL (it needs the Sensor-hub netlists of
-  `make synth`); on the earlier netlist the reset check and `conv1x1_s` passed in two
+  mac of the RTL before its BF16 area change; awin was routed on earlier RTL (its three
+  runs on this RTL were killed or stopped in detailed route by the machine's memory limit),
+  the scratchpad's run on this RTL was stopped in its first detailed-route iteration, and
+  bsch, cp, dma, acc, wsd and vpp were not run (time, memory, and the units above 50,000
+  cells; bsch and cp are under it since this tree).
+- `make gls` has no result on this release's RTL: a run on the whole Sensor-hub netlist of
+  the RTL before this tree's area changes (676,968 cells, synthesis table) was stopped in
+  the Icarus compile of its reset check (4.6 GB after 45 minutes) when the machine's
+  memory ran out beside the test builds; on the earlier netlist the reset check and `conv1x1_s` passed in two
   separate runs, two-state and zero-delay on the synthesized, not the routed, netlist.
 - BF16 MACs on the INT8 multipliers, after two attempts: the Sensor-hub MAC array is 10,941
   cells (`make synth`, mac:1), 6.1% above INT8 alone (10,316), against the 5% goal; the rest
@@ -315,26 +333,35 @@ reported but do not fail `make test`.
   bits and epoch, and every state machine (control state; DMA chapter and decoder
   chapter, Limitations). After a W-order parity error (ID 28) records already handed to
   the completion writer whose W has not left are not written.
-- `make coverage` was not run again after the tests for the test plan's missing bins were
-  added (its run on this tree was stopped when the machine ran out of memory): the last
-  figure (lines 99.3%, branches 98.4%) is from the tree before this release's last merges;
-  the bins that had no test now have tests (`pol_*`, `pool_k4to7_*`, `scrub_ue_*`,
-  `bf16_race_cov_*` for the new cg_race bin `fp32_raw`), each checked by the test's own
-  assertions, not yet by the coverage report; cg_band `cp_wait_in.no` and
-  `cp_wait_store.no` cannot be hit (every band-streaming command waits at both barriers
-  for band 0) and are excluded in `lint/coverage_waivers.vlt`.
-- `make coverage` and `make mutants` are not part of the CI command: the Vision-inference
-  coverage build took 82 minutes on the shared machine and `make formal`'s descriptor
-  queue proof hit its 600 s limit under that load, so the six targets' half hour on 8
-  cores is not shown (`RI_CI_FULL=1 bash .ci/run` runs them).
-- INT4 weights: of the units they changed, the decoder (74,282 cells, +605.3 ps), the
-  scheduler (51,017 cells, +624.9 ps) and the accumulator (189,628 cells, +165.0 ps) were
-  synthesized on this RTL at Sensor-hub only (`make synth`, wsd:1, bsch:1, acc:1); the
-  command processor and post-processor, and every changed unit at Vision-inference, were
-  not (memory and time), so their 400 MHz figure is not shown. The Sensor-hub accumulator
-  grew from 78,052 cells to 189,628 (four smul cells and four binary32 sum adders per lane
-  slice, sum forwarding) and the scheduler to 51,017, both above the 50,000 cells of a unit
-  layout; the fold datapath was not yet shared with the BF16 accumulate adders.
+- `make coverage` has no figure of both configurations on this release's final tree. Its
+  last figure (Sensor-hub only, on the tree before this change, from the data of a
+  `make test COVERAGE=1` run) is lines 99.2%, branches 98.0%, with 7 test-plan bins not
+  hit at Sensor-hub alone: cg_feat `cp_bf_pairs.some` and cg_layer `cp_pixels.big` and
+  `x_mode_sp.dw_x_s[4]` (layers that only the Vision-inference tests run: two-quad BF16
+  groups exist only there), cg_gend `back_to_back` and its two crosses (the race of
+  `test:int4_b2b_v`, not provoked at the top level) and cg_gend `x_gend_type`
+  `fold_absent_x_int4_a8`. The Vision-inference coverage build of that run (about 13 GB
+  with its four compile jobs) was killed by the machine's memory limit twice, beside
+  synthesis and test builds. cg_band `cp_wait_in.no` and `cp_wait_store.no` cannot be hit
+  (every band-streaming command waits at both barriers for band 0) and are excluded in
+  `lint/coverage_waivers.vlt`.
+- `make mutants` was not run on this tree (the 30 mutants' builds need the machine to
+  themselves; last run on an earlier tree, measured results).
+- `make coverage` and `make mutants` are not part of the CI command: the six targets
+  (`RI_CI_FULL=1 bash .ci/run`) were started once on this release's tree on 8 cores and
+  did not finish: lint passed, and `make test COVERAGE=1` passed every Sensor-hub test
+  (337 passed) but lost its Vision-inference coverage build to the memory limit while
+  synthesis and other builds ran beside it, so their duration on an idle machine, and the
+  half hour the requirements aim at, are not shown.
+- INT4 weights: of the units they changed, the decoder (176,807 / 62,758 cells,
+  +247.2 / +560.8 ps), the scheduler (145,733 / 48,521, +101.5 / +745.1 ps) and the
+  command processor (45,820 / 47,304, +586.3 / +700.5 ps) meet 400 MHz at both
+  configurations on this tree, the post-processor (189,149, +288.6 ps) and the
+  accumulator (189,628, +165.0 ps) at Sensor-hub (`make synth`); the post-processor's and
+  accumulator's Vision-inference runs had not finished. The Sensor-hub accumulator grew
+  from 78,052 cells to 189,628 (four smul cells and four binary32 sum adders per lane
+  slice, sum forwarding), above the 50,000 cells of a unit layout; the fold datapath is
+  not shared with the BF16 accumulate adders.
 - INT4 two-word accumulator entries split every accumulator row RAM into two half-depth
   macros so that a fold reads partial and sum in one cycle: Vision-inference goes from 80
   to 160 fakeregfile macros, Sensor-hub from 24 to 48 half-used ones (accumulator
@@ -348,8 +375,11 @@ reported but do not fail `make test`.
   W4A16 record): the next command waits for the update path to empty, which a W4A16 fold
   holds 12 cycles after its port cycle, and then for its weight image's base-table load
   (the path of `perf_overlap_v` below), longer than the W4A16 command's last drain.
-- The scheduler's two-entry scale-record buffer has parity that poisons a record, but no
-  error report and no injection ID (the errors chapter's table has no row for it).
+- A second failing scale record taken by the scheduler while its FIFO ID 30 report is
+  held (behind a group-queue or tile-queue report, or a flush cycle) is poisoned but not
+  reported (bitmap scheduler chapter). The Yosys equivalence run of the scheduler's old and
+  new tile queue did not decide (stopped after 15 and 25 minutes); the new queue rests on
+  the unit bench and the top-level tests.
 - An uncorrectable-error report of an INT4 fold can be dropped when the accumulator's
   report queue is full (the lost flag is set); before INT4 only a drain report could be.
 - INT4 group-end jobs with one-tile segments take 2.8 decoder cycles per segment against
@@ -357,10 +387,14 @@ reported but do not fail `make test`.
   targets (measured results). W4A8 with G = 32 on Vision-inference halves the K-slice but
   still fills the whole window buffer, so such layers may be bound by window fills (not
   measured).
-- The reference model does not predict an uncorrectable scale-table word read by the
-  decoder, the poisoned sums after a data-parity shot on the scale-record queue (ID 29),
-  or an accumulator injection into an INT4 word (approximated as poisoning the sum).
-- `rtl/wsd/ri_wsd_walker.sv` is 694 lines of logic against the coding standard's 600.
+- The reference model predicts an accumulator injection on an INT4 layer only where the
+  slot-group stream fixes which write takes it and the word is read back from the RAM;
+  otherwise it reports a stimulus error.
+- Tests that still set an expected record from the errors chapter because the model
+  cannot predict it: `ovl_err_*`, `ovl_sw_abort_*`, `overlap_*_abort_*`, `spmerr_ovl_*`
+  (two commands in flight; the model runs commands one at a time), the compute case of
+  `pol_spm_ue_*` (the model does not follow an uncorrectable input word into the
+  window's reads), and `spmerr_burst_*`.
 - `test:err_race_count_v`, `test:err_race_count_s`: the race "count mismatch after part
   of its block row was scheduled" cannot occur when the bad tile is in the first K-slice:
   the decoder checks a tile when it cuts it into a bundle and waits only for a free value
@@ -379,20 +413,20 @@ reported but do not fail `make test`.
   overlap); its software aborts hit resident commands only, and its write bus errors no
   band store.
 - The reference model does not predict which lanes a data-field internal-FIFO parity error
-  poisons (a cycle-level event: `err_fifo` and `err_fifo_res` compare those bytes by value
-  and `err_fifo_res` requires one poisoned), the load ID (LOAD0/LOAD1) in a load report's
-  info[7:4] (the DMA engine chapter does not say where the alternation starts), or an
-  INJ_FIFO shot armed while a command runs; the tests hand it the cycle-level events
-  (scrubber grants, the command executing at a descriptor-queue injection, the cycles of
-  reports that meet) from the probe.
-- Post-processor above the 50,000-cell layout limit at Sensor-hub: 188,800 cells
+  poisons (a cycle-level event: `err_fifo`, `err_fifo_res` and `err_inj_mid` compare
+  those bytes by value and require one poisoned), nor an INJ_FIFO shot on ID 23 or 28
+  armed while a command runs; for other IDs the test states whether the running command
+  still writes the storage after the arm (`err_inj_mid` checks it from the bus). The tests
+  hand it the cycle-level events (scrubber grants, the command executing at a
+  descriptor-queue injection, the cycles of reports that meet) from the probe.
+- Post-processor above the 50,000-cell layout limit at Sensor-hub: 189,149 cells
   (`make synth`, vpp:1; the lanes share one multiplier for requantization and binary32
-  scaling). A lane alone is 30,003 cells, but the rest with the lanes as black boxes is
-  73,482 (pooling reader 28,602, PWL table 14,097), so laying out the repeated lane once
-  is not enough.
-- `rtl/cp/ri_cp_exec.sv` is about 850 lines against the coding standard's 600 per module
-  and repeats its front and back event capture; a split into a sequencer and a record
-  module was written but not run at the top level, so it is not in this tree.
+  scaling). On earlier RTL a lane alone was 30,003 cells and the rest with the lanes as
+  black boxes 73,482 (pooling reader 28,602, PWL table 14,097), so laying out the
+  repeated lane once is not enough.
+- `rtl/vpp/ri_vpp_pool.sv` (665 lines that are not comments or blank, its assertions
+  included) and `rtl/acc/ri_acc_rmw.sv` (653) are at or above the coding standard's about
+  600 lines of logic per module; `ri_vpp_mul` repeats `ri_fp32_mul`'s rounding step.
 - The per-burst watchdog keeps the issue time of every outstanding burst (about 2,560
   flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
