@@ -458,8 +458,10 @@ entry. A drain of an INT4 bank reports the same physical entry. The fold path is
 report queue's third source (Error report queue). Corrected sum words count on ``o_ce``
 like the others.
 
-Injection targets word 0 of the entry written: an INT4 partial write with products in
-row 0 (a ``gend`` group's emptying writes no word and takes no injection) or a sum write
+Injection targets word 0 of the entry written: an INT4 partial write that writes row 0
+(every W4A8 partial write writes all four rows; a W4A16 one writes row 0 when one of its
+quads has row tag 0; a ``gend`` group's emptying writes no word and takes no injection) or
+a sum write
 of row 0 (physical entry ``e + E/2``). A sum write and a partial write in one cycle (of two
 groups) take one injection: the sum write's.
 
