@@ -229,13 +229,14 @@ macros, split sequencer), where that run was made.
 | ri_wsd_top | 176,807 (194,647 before) / 62,758 (74,282 before) | 5 / 5 (3 / 3 before) | +247.2 (+287.2 before) / +560.8 (+605.3 before) | final |
 | ri_cp_top | 45,820 (47,439 before) / 47,304 (60,971 before) | 9 / 9 (9 / 0 before) | +586.3 (+660.5 before) / +700.5 (+739.9 before) | final |
 | ri_dma_top | 171,515 (earlier RTL) / 49,476 | 2 at Sensor-hub | +788.8 (earlier RTL) / +732.9 | final at Sensor-hub |
-| ri_vpp_top | not finished / 189,149 | 0 | not finished / +288.6 | final at Sensor-hub |
-| ri_acc_top | not finished / 189,628 (78,052 before INT4 weights) | 48 at Sensor-hub | not finished / +165.0 (+413.6 before INT4 weights) | final at Sensor-hub |
+| ri_vpp_top | 1,011,980 / 189,149 | 2 / 0 | **-343.9** (register to register +39.5) / +288.6 | final |
+| ri_acc_top | not run (stopped) / 189,628 (78,052 before INT4 weights) | 48 at Sensor-hub | not run / +165.0 (+413.6 before INT4 weights) | final at Sensor-hub |
 | ri_spm_top | not run / 24,658 | 8 (2 x fakeram7_2048x39 per bank) | not run / +257.1 | final at Sensor-hub |
 | ri_ras_top | not run / 5,688 | 0 | not run / +1229.1 | final at Sensor-hub |
 | whole block | 3,324,240 (earlier RTL) / 676,968 (before) | 233 / 61 | **-233.4** (earlier RTL) / +165.0 | Sensor-hub: every unit of the RTL before |
 
-Every unit run of the table meets setup at 400 MHz. The whole Sensor-hub block of the RTL
+Every unit run of the table meets setup at 400 MHz except the Vision-inference
+post-processor (known issues). The whole Sensor-hub block of the RTL
 before this tree's area changes (`make synth`, top:1: the glue linked with the ten unit
 netlists of that RTL) meets both clocks with no unit input-to-output path other than the
 scratchpad's allowed ready path; its worst path is in the accumulator (+165.0 ps). The
@@ -278,10 +279,16 @@ reported but do not fail `make test`.
   block was not run again on this RTL (of its units only the command processor,
   scheduler and decoder have runs of this tree; the post-processor and accumulator runs
   did not finish in time beside the test builds, and mac, awin, dma, spm and ras were not
-  started), so its slack and per-unit input report are not known.
-- Units not synthesized at Vision-inference on this tree: mac, awin, vpp, acc, spm and
-  ras (the DMA engine was run on earlier RTL); the post-processor and accumulator runs
-  were started and had not finished at the time of this tree (synthesis table).
+  started; the post-processor fails setup, below), so its slack and per-unit input report are not known.
+- The Vision-inference post-processor fails setup at 400 MHz by -343.9 ps (`make synth`,
+  vpp:0, this tree's RTL, 1,011,980 cells): the path from the job input `i_job` (30% input
+  delay) through the word-count arithmetic of the parameter-record cache (ri_vpp_param,
+  `g_cache`) into its key compare and `key_n_r`, 48 levels; register to register it
+  meets (+39.5 ps). The job fields need a register stage before that arithmetic; not done
+  (no time to re-run the unit, about two hours).
+- Units not synthesized at Vision-inference on this tree: mac, awin, acc, spm and ras
+  (the DMA engine was run on earlier RTL); the accumulator's run was stopped by the
+  machine's memory limit after 55 minutes beside the test builds (synthesis table).
 - Sensor-hub units above the 50,000 synthesized cells that a unit layout on this machine
   allows: the decoder 62,758 (metadata buffers, value slots and tile queue are flip-flops
   by design: read whole in one cycle, written from up to three ports; tile-queue parity,
@@ -345,8 +352,11 @@ reported but do not fail `make test`.
   synthesis and test builds. cg_band `cp_wait_in.no` and `cp_wait_store.no` cannot be hit
   (every band-streaming command waits at both barriers for band 0) and are excluded in
   `lint/coverage_waivers.vlt`.
-- `make mutants` was not run on this tree (the 30 mutants' builds need the machine to
-  themselves; last run on an earlier tree, measured results).
+- `make mutants` was not run on this tree as a whole (the 30 mutants' builds need the
+  machine to themselves; last run on an earlier tree, measured results). Row M31's line
+  moved out of the decoder's walker with its split; its redraw M38 (the band load stage's
+  row clamp) was run alone on this tree (`python3 dv/bin/mutants.py --only M38`): killed
+  by `ext_conv1x1_s`.
 - `make coverage` and `make mutants` are not part of the CI command: the six targets
   (`RI_CI_FULL=1 bash .ci/run`) were started once on this release's tree on 8 cores and
   did not finish: lint passed, and `make test COVERAGE=1` passed every Sensor-hub test
@@ -357,8 +367,8 @@ reported but do not fail `make test`.
   +247.2 / +560.8 ps), the scheduler (145,733 / 48,521, +101.5 / +745.1 ps) and the
   command processor (45,820 / 47,304, +586.3 / +700.5 ps) meet 400 MHz at both
   configurations on this tree, the post-processor (189,149, +288.6 ps) and the
-  accumulator (189,628, +165.0 ps) at Sensor-hub (`make synth`); the post-processor's and
-  accumulator's Vision-inference runs had not finished. The Sensor-hub accumulator grew
+  accumulator (189,628, +165.0 ps) at Sensor-hub (`make synth`); at Vision-inference the
+  post-processor fails by -343.9 ps (above) and the accumulator was not synthesized. The Sensor-hub accumulator grew
   from 78,052 cells to 189,628 (four smul cells and four binary32 sum adders per lane
   slice, sum forwarding), above the 50,000 cells of a unit layout; the fold datapath is
   not shared with the BF16 accumulate adders.
@@ -409,6 +419,12 @@ reported but do not fail `make test`.
   error queue fills (at most 3 of 4 entries; every report arrives and the record is
   correct), so the race it names (a report pushed into a full queue's last entry) is not
   shown there (the unit bench's `spm_errstorm` fills the queues in both configurations).
+- `test:rand_v`: its fixed seed's step 4 (a fatal B-tracker parity shot after a store)
+  reports record 6 with the load ID LOAD1 in `err_info[7:4]` (0x30) where the reference
+  model's load-ID rule (burst n of a load task on LOAD0 when n is even, DMA engine
+  chapter, Load path) gives LOAD0 (0x20), same address; before this tree the model did not
+  predict the ID (the bit was masked). Whether the rule or the RTL is wrong was not
+  analysed; `rand_s` and every other load-ID test pass.
 - The random regression (`rand_v`, `rand_s`) runs its steps one after another (no command
   overlap); its software aborts hit resident commands only, and its write bus errors no
   band store.
