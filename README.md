@@ -419,8 +419,8 @@ reported but do not fail `make test`.
   error queue fills (at most 3 of 4 entries; every report arrives and the record is
   correct), so the race it names (a report pushed into a full queue's last entry) is not
   shown there (the unit bench's `spm_errstorm` fills the queues in both configurations).
-- `test:rand_v`: its fixed seed's step 4 (a fatal B-tracker parity shot after a store)
-  reports record 6 with the load ID LOAD1 in `err_info[7:4]` (0x30) where the reference
+- `test:rand_v`: in its fixed seed's step 4 (a fatal parity shot on the DMA's B tracker)
+  the check of record 6 finds the load ID LOAD1 in `err_info[7:4]` (0x30) where the reference
   model's load-ID rule (burst n of a load task on LOAD0 when n is even, DMA engine
   chapter, Load path) gives LOAD0 (0x20), same address; before this tree the model did not
   predict the ID (the bit was masked). Whether the rule or the RTL is wrong was not
