@@ -447,9 +447,8 @@ reported but do not fail `make test`.
   flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
   with the core or drained first (see the integration chapter).
-- The CI command (`make lint test elab formal`) on a clean clone of this tree (its last RTL
-  and test change; later commits change README and fold a repeated comparison of
-  dv/py/xcheck.py into one function, run on its own with the same result) with an empty HOME, 8 cores: 23
-  minutes in all, lint, pip install, `make test` (473 passed, 0 failed, 6 known failures),
-  `make elab` and `make formal` (12 tasks PASS); the requirements aim lint, test and elab at
-  ten minutes.
+- The CI command (`make lint test elab formal`) on a clean clone of this tree (its last RTL,
+test and table change; later commits change README only) with an empty HOME, 8 cores: 26
+minutes in all, lint, pip install, `make test` (486 passed, 0 failed, 7 known failures),
+`make elab` and `make formal` (12 tasks PASS); the requirements aim lint, test and elab at
+ten minutes.
