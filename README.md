@@ -156,7 +156,7 @@ instantiate, written here from the macros' pin lists.
   (deliberate test bugs, planted in copies under `build/mutants/`, never in the product;
   one build per testbench and configuration, each fault a run-time select of the copy),
   each run against the test that must catch it; an error, an unwaived survivor or more
-  than two waivers fail (not part of the CI command: 16.9 minutes). `make lint` checks
+  than two waivers fail (not part of the CI command: 5.1 minutes on 8 cores). `make lint` checks
   that every row's line is still in the RTL.
 - `make synth`: ASAP7 synthesis and setup timing of every unit of both configurations and
   of the whole block (hierarchically: the units' netlists linked for timing), with the
@@ -202,12 +202,10 @@ build of that run was stopped by the machine's memory limit, so no merged figure
 configurations exists for this release's final tree (known issues).
 
 Mutation testing (`make mutants`, 30 deliberate one-line faults drawn with shuf, table
-`dv/mutants/mutants.txt`): 30 killed by their tests, 0 survived, 0 waived, 0 errors,
-16.9 minutes, on an earlier tree of this release (before the last merges changed the
-scratchpad's error queue, the accumulator's lane slices, the DMA engine, the
-post-processor lane, INT4 weights and this change's area cuts); not run again on this
-tree (known issues). Row M23 now names the accumulator's
-control block, where its line moved; the table check of `make lint` passes on this tree.
+`dv/mutants/mutants.txt`; these are deliberate test bugs, planted in copies): on this tree
+30 killed by their tests, 0 survived, 0 waived, 0 errors, 5.1 minutes (8 cores, the
+machine otherwise idle). Row M31's line left the decoder's walker with its split and was
+redrawn as M38 by the table's procedure (the table header says how).
 
 Synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step per unit, the
 resizer's electrical repair only (slew, capacitance, fanout; no timing-driven change),
@@ -352,15 +350,10 @@ reported but do not fail `make test`.
   synthesis and test builds. cg_band `cp_wait_in.no` and `cp_wait_store.no` cannot be hit
   (every band-streaming command waits at both barriers for band 0) and are excluded in
   `lint/coverage_waivers.vlt`.
-- `make mutants` was not run on this tree as a whole (the 30 mutants' builds need the
-  machine to themselves; last run on an earlier tree, measured results). Row M31's line
-  moved out of the decoder's walker with its split; its redraw M38 (the band load stage's
-  row clamp) was run alone on this tree (`python3 dv/bin/mutants.py --only M38`): killed
-  by `ext_conv1x1_s`.
 - `make coverage` and `make mutants` are not part of the CI command: the six targets
-  (`RI_CI_FULL=1 bash .ci/run`) were started once on this release's tree on 8 cores and
-  did not finish: lint passed, and `make test COVERAGE=1` passed every Sensor-hub test
-  (337 passed) but lost its Vision-inference coverage build to the memory limit while
+  (`RI_CI_FULL=1 bash .ci/run`) were started once on the tree before this change on 8
+  cores and did not finish: lint passed, and `make test COVERAGE=1` passed its Sensor-hub
+  top-level tests and unit benches (337 passed) but lost its Vision-inference coverage build to the memory limit while
   synthesis and other builds ran beside it, so their duration on an idle machine, and the
   half hour the requirements aim at, are not shown.
 - INT4 weights: of the units they changed, the decoder (176,807 / 62,758 cells,
