@@ -193,13 +193,13 @@ that measured it, and each of these tests fails below its target.
 | the same when the next command is a band-streaming one (its first band load) | at most 64 cycles | 15 / 15 cycles (both configurations) | `make test` (`err_latency_ext_v`, `err_latency_ext_s`) |
 | the dense INT8 1x1 layer above with input and output in external memory (band streaming, 8 bands of 2 rows, 200-cycle memory latency), Vision-inference: MAC utilization, and barrier waits PERF_BAR_LOAD / IN / OUT / STORE | none in the requirements | 91.8% (17,844 cycles); 9,587 / 493 / 0 / 14,625 cycles | `make test` (`perf_ext_v`) |
 
-Line and branch coverage (`make coverage` reading the data of `make test COVERAGE=1`,
-Sensor-hub only, on the tree before this change's scheduler, decoder, command-processor
-and model changes; `lint/coverage_waivers.vlt`): lines 99.2% (7,228 of 7,283), branches
-98.0% (2,345 of 2,394), every unit at or above 92.1% (the accumulator's branches); 7
-test-plan bins not hit at Sensor-hub alone (known issues). The Vision-inference coverage
-build of that run was stopped by the machine's memory limit, so no merged figure of both
-configurations exists for this release's final tree (known issues).
+Line and branch coverage (`dv/bin/coverage.py --configs sensor`, the flow of `make
+coverage` for Sensor-hub alone, on this tree; `lint/coverage_waivers.vlt`): lines 99.3%
+(7,289 of 7,343), branches 98.0% (2,366 of 2,414), every unit at or above 92.1% (the
+accumulator's branches), 4 minutes on 8 cores with the machine otherwise idle; 7 test-plan
+bins not hit at Sensor-hub alone (known issues). No merged figure of both configurations
+exists for this tree: the Vision-inference coverage build did not finish in time (known
+issues).
 
 Mutation testing (`make mutants`, 30 deliberate one-line faults drawn with shuf, table
 `dv/mutants/mutants.txt`; these are deliberate test bugs, planted in copies): on this tree
@@ -338,22 +338,23 @@ reported but do not fail `make test`.
   bits and epoch, and every state machine (control state; DMA chapter and decoder
   chapter, Limitations). After a W-order parity error (ID 28) records already handed to
   the completion writer whose W has not left are not written.
-- `make coverage` has no figure of both configurations on this release's final tree. Its
-  last figure (Sensor-hub only, on the tree before this change, from the data of a
-  `make test COVERAGE=1` run) is lines 99.2%, branches 98.0%, with 7 test-plan bins not
+- `make coverage` has no figure of both configurations on this tree. Its Sensor-hub
+  figure (measured results) is lines 99.3%, branches 98.0%, with 7 test-plan bins not
   hit at Sensor-hub alone: cg_feat `cp_bf_pairs.some` and cg_layer `cp_pixels.big` and
   `x_mode_sp.dw_x_s[4]` (layers that only the Vision-inference tests run: two-quad BF16
   groups exist only there), cg_gend `back_to_back` and its two crosses (the race of
   `test:int4_b2b_v`, not provoked at the top level) and cg_gend `x_gend_type`
-  `fold_absent_x_int4_a8`. The Vision-inference coverage build of that run (about 13 GB
-  with its four compile jobs) was killed by the machine's memory limit twice, beside
-  synthesis and test builds. cg_band `cp_wait_in.no` and `cp_wait_store.no` cannot be hit
-  (every band-streaming command waits at both barriers for band 0) and are excluded in
+  `fold_absent_x_int4_a8`. The Vision-inference coverage build (about 13 GB with four
+  compile jobs) was killed twice by the machine's memory limit beside synthesis and test
+  builds, and a third build on the idle machine had not finished after 25 minutes.
+  cg_band `cp_wait_in.no` and `cp_wait_store.no` cannot be hit (every band-streaming
+  command waits at both barriers for band 0) and are excluded in
   `lint/coverage_waivers.vlt`.
 - `make coverage` and `make mutants` are not part of the CI command: the six targets
   (`RI_CI_FULL=1 bash .ci/run`) were started once on the tree before this change on 8
   cores and did not finish: lint passed, and `make test COVERAGE=1` passed its Sensor-hub
-  top-level tests and unit benches (337 passed) but lost its Vision-inference coverage build to the memory limit while
+  top-level tests and unit benches (337 passed) but lost its Vision-inference coverage
+  build to the memory limit while
   synthesis and other builds ran beside it, so their duration on an idle machine, and the
   half hour the requirements aim at, are not shown.
 - INT4 weights: of the units they changed, the decoder (176,807 / 62,758 cells,
