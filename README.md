@@ -354,9 +354,10 @@ reported but do not fail `make test`.
   (`RI_CI_FULL=1 bash .ci/run`) were started once on the tree before this change on 8
   cores and did not finish: lint passed, and `make test COVERAGE=1` passed its Sensor-hub
   top-level tests and unit benches (337 passed) but lost its Vision-inference coverage
-  build to the memory limit while
-  synthesis and other builds ran beside it, so their duration on an idle machine, and the
-  half hour the requirements aim at, are not shown.
+  build to the memory limit while synthesis and other builds ran beside it, so their
+  duration on an idle machine, and the half hour the requirements aim at, are not shown
+  (on the idle machine `make mutants` took 5.1 minutes and the Sensor-hub coverage flow
+  4 minutes; the Vision-inference coverage build is the unknown).
 - INT4 weights: of the units they changed, the decoder (176,807 / 62,758 cells,
   +247.2 / +560.8 ps), the scheduler (145,733 / 48,521, +101.5 / +745.1 ps) and the
   command processor (45,820 / 47,304, +586.3 / +700.5 ps) meet 400 MHz at both
