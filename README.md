@@ -309,10 +309,12 @@ reported but do not fail `make test`.
   the scratchpad's run on this RTL was stopped in its first detailed-route iteration, and
   bsch, cp, dma, acc, wsd and vpp were not run (time, memory, and the units above 50,000
   cells; bsch and cp are under it since this tree).
-- `make gls` has no result on this release's RTL: a run on the whole Sensor-hub netlist of
-  the RTL before this tree's area changes (676,968 cells, synthesis table) was stopped in
-  the Icarus compile of its reset check (4.6 GB after 45 minutes) when the machine's
-  memory ran out beside the test builds; on the earlier netlist the reset check and `conv1x1_s` passed in two
+- `make gls` has not passed on this release's RTL. On the whole Sensor-hub netlist of the
+  RTL before this tree's area changes (676,968 cells, synthesis table) the reset check
+  passed (every control output known after reset, 400 core cycles checked; 214 s), and
+  the test part failed to build: the top-level bench's probes (`u_dut.u_cp` in
+  `dv/tb/ri_tb_top.sv`, `u_dut.accg_*` in `dv/tests/ri_test_int4_lib.svh`) have no
+  counterpart in the gate-level shell `dv/gls/ri_npu_top.sv` (52 minutes in all). On the earlier netlist the reset check and `conv1x1_s` passed in two
   separate runs, two-state and zero-delay on the synthesized, not the routed, netlist.
 - BF16 MACs on the INT8 multipliers, after two attempts: the Sensor-hub MAC array is 10,941
   cells (`make synth`, mac:1), 6.1% above INT8 alone (10,316), against the 5% goal; the rest
