@@ -144,7 +144,7 @@ module ri_dma_err
         evt_out.src = SRC_DMA;
         evt_out.cls = par_ctrl_r[f] ? (fid_ctrl_fatal(fid) ? ERR_CTRL_PAR : ERR_FIFO_CTRL) :
             ERR_FIFO_DATA;
-        evt_out.info = {23'd0, par_ctrl_r[f], 3'd0, fid};
+        evt_out.info = {23'd0, par_ctrl_r[f], 2'd0, fid};
       end
     end
     if (take[ES_ST]) begin
