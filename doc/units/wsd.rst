@@ -438,8 +438,8 @@ Parity
 
 Every storage of the unit carries even parity with the error-injection IDs of the
 INJ_FIFO target (errors chapter, Internal FIFO parity and Error injection; the unit's
-``i_csr``). IDs 3, 4 and 29 have a data and a control field; IDs 5 to 10 have a control
-field only:
+``i_csr``). IDs 3, 4 and 29 have a data and a control field; IDs 5 to 10, 34 and 35 have a
+control field only:
 
 === ============================== ================================ =====================
 ID  storage                        parity bits                      checked when
@@ -480,7 +480,17 @@ ID  storage                        parity bits                      checked when
                                                                     a first-tile address
 29  scale-record queue             data: the four scales and the    the queue offers the
     (``ri_wsd_scq``, INT4)         poison bit; control: the entry   record
+34  cursor valid bits (walker)     one even-parity bit over the     every cycle
+                                   ``acc_entries`` valid bits
+35  epoch (walker)                 a parity bit equal to the epoch  every cycle
 === ============================== ================================ =====================
+
+IDs 34 and 35 are control state (errors chapter, error classes: parity on other control
+state): a mismatch is ERR_CTRL_PAR, fatal, reported before any other report of the cycle;
+the decoder halts as for FIFO_CTRL, and the command processor stops the block until reset.
+The valid bits' parity bit is cleared with the bits (a ``pg_first`` job, a new base table,
+a flush) and toggles when a write-back of the current epoch sets a bit that was clear
+(the bit read at the write-back's entry); the epoch's parity bit toggles with the epoch.
 
 The scale record is data in the queue (ID 29) but, while it waits in its metadata
 buffer, part of ID 6, which has a control field only: a parity error of a buffered
@@ -509,7 +519,8 @@ scheduling) is checked again by the second bundle: when it failed in the first, 
 second's tiles are poisoned too, without a second report. ``addr`` and ``info`` are 0 for
 both parity classes.
 
-Injection (``ri_fifo_inj``, IDs 3..10 contiguous, and a second hook for ID 29): while
+Injection (``ri_fifo_inj``, IDs 3..10 contiguous, a second hook for ID 29 and a third for
+IDs 34 and 35): while
 ``csr.inj_arm`` is set,
 ``csr.inj_target`` is INJ_FIFO and ``inj_fifo_id(csr.inj_mask)`` is one of the unit's IDs,
 the next write into that storage has its stored parity bit flipped: for IDs 3 and 4 the
@@ -530,7 +541,11 @@ to 10 take either value on their control field. The write is:
   read taken (port 0 before port 1); ID 9: the next read taken by either value port
   (port 0 before port 1);
 * ID 10: the next cursor-table write: the base fields of a pointer, the first column of
-  the column phase or the working cursor of a write-back.
+  the column phase or the working cursor of a write-back;
+* ID 34: the next write of the cursor valid bits (their clear at a ``pg_first`` job or a
+  new base table, or a write-back setting a bit); ID 35: the next epoch toggle. Both
+  take either value of the field bit; their hook (a third ``ri_fifo_inj``) is built
+  while ``FIFO_IDS`` counts ID 35.
 
 A single shot (``inj_every = 0``) is applied once and pulses ``o_inj_done`` (registered,
 the cycle after); it is not applied again until ``inj_arm`` has been low. With
@@ -729,9 +744,12 @@ report with its block row, position, VAL_BYTES and header address, only tiles be
 failing one, idle after the flush), ``wsd_scqpar_d`` and ``_c`` (ID 29 parity: the flip
 is forced on the queue's flip input for one push (the bench has no register file); data: the record offered poisoned and one FIFO_DATA;
 control: one FIFO_CTRL, no record from the failing one on, no tile after the report),
-``wsd_perf`` and ``wsd_perf_sp`` (the INT4-against-INT8 target, Throughput) and
-``wsd_seg1`` (measured only), each ``_vis`` and ``_sen``: 22 passed, 0 failed
-(``python3 dv/bin/runtests.py --filter '^wsd_'``, this version). Planted faults in
+``wsd_perf`` and ``wsd_perf_sp`` (the INT4-against-INT8 target, Throughput),
+``wsd_seg1`` (measured only), ``wsd_curv_par`` and ``wsd_epoch_par`` (IDs 34 and 35: a
+single shot armed through the bench's ``i_csr`` injection fields, as the register file
+drives them, at a random cycle of an INT8 stream; one ``o_inj_done``, exactly one
+CTRL_PAR report from the decoder, no tile after it beyond the bundle of the report
+cycle, the tiles before it as the model gives them), each ``_vis`` and ``_sen``. Planted faults in
 copies of the RTL, each run on three seeds of one stream test at Sensor-hub, all caught:
 INT4 nibbles swapped, no null tile for an empty entry of a ``gend`` job, record poison
 dropped, record address stepping by 8 instead of the pitch, ``br_lo x scale_pitch``
@@ -821,9 +839,10 @@ Limitations
   fields are the same, and always reloaded by the first weight job of a command
   (``wsd_job_t.cmd_first``), so a weight image rewritten in place between two commands
   is never read through a stale table.
-* The cursor valid bits, the epoch and the state of the sub-blocks (pointers, counters,
-  the job register) carry no parity: they are control state, like the state machines
-  of the other units (errors chapter, Not implemented in this release).
+* The state of the sub-blocks other than the cursor valid bits and the epoch (pointers,
+  counters, the job register, the load's state) carries no parity: it is control state,
+  like the state machines of the other units (errors chapter, Not implemented in this
+  release).
 * BF16 is decoded (K-slice, value bytes, VAL_BYTES) and checked on the private bench
   only: the descriptor check rejects BF16 commands, so no top-level test reaches it.
 * INT4 weights run on the unit bench only in this version: the command processor does

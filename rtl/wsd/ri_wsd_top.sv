@@ -15,9 +15,9 @@
 // drops the responses of reads issued before it. Every scratchpad request (metadata and
 // both value ports) leaves from a request register. Parity with injection (i_csr, FIFO
 // IDs 3..10: tile queue, value slots, segment queue, metadata buffers, metadata and
-// value read tags, port owner queues, cursor tables; ID 29 the scale-record queue):
-// FIFO_CTRL halts like a format error, FIFO_DATA poisons the tiles or record concerned;
-// o_inj_done pulses when a single shot was applied.
+// value read tags, port owner queues, cursor tables; ID 29 the scale-record queue; IDs
+// 34, 35 the cursor valid bits and epoch, CTRL_PAR, fatal): FIFO_CTRL halts like a format
+// error, FIFO_DATA poisons the tiles or record concerned; o_inj_done pulses per shot.
 module ri_wsd_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -32,7 +32,7 @@ module ri_wsd_top
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  layer_t                        i_layer,
-    // registers: error injection (INJ_FIFO, FIFO IDs 3..10)
+    // registers: error injection (INJ_FIFO, FIFO IDs 3..10, 29, 34, 35)
     /* verilator lint_off UNUSEDSIGNAL */  // injection fields only
     input  csr_t                          i_csr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -180,6 +180,14 @@ module ri_wsd_top
   logic   [NFID-1:0] fid_flip;  // either field (one-field storage)
   logic   [NFID-1:0] fid_wr;  // one-field storage written
   logic   [NFID-1:0] fid_perr;  // control-field errors of one-field storage
+  // Walker control state with parity: index 0 the cursor valid bits (FID_WSD_CURV), 1
+  // the epoch (FID_WSD_EPOCH); one field each.
+  logic   [     1:0] st_wr;
+  logic   [     1:0] st_flip_data;
+  logic   [     1:0] st_flip_ctrl;
+  logic   [     1:0] st_flip;
+  logic              st_perr;
+  logic              st_inj_done;
 
   // ------------------------------------------------------------ layer register
   // The layer changes only when the command processor dispatches a command, and jobs
@@ -230,6 +238,11 @@ module ri_wsd_top
       .i_inj_cur      (fid_flip[F_CUR]),
       .o_wr_cur       (fid_wr[F_CUR]),
       .o_perr_cur     (fid_perr[F_CUR]),
+      .i_inj_curv     (st_flip[0]),
+      .o_wr_curv      (st_wr[0]),
+      .i_inj_epoch    (st_flip[1]),
+      .o_wr_epoch     (st_wr[1]),
+      .o_perr_state   (st_perr),
       .o_idle         (walk_idle)
   );
 
@@ -528,11 +541,35 @@ module ri_wsd_top
     assign scq_inj_done  = 1'b0;
   end
 
-  assign o_inj_done = fid_inj_done || scq_inj_done;
+  // The walker's cursor valid bits and epoch (IDs FID_WSD_CURV and FID_WSD_EPOCH, one
+  // field each, so either value of the field bit reaches them).
+  if (32'(FID_WSD_EPOCH) < FIFO_IDS && FID_WSD_EPOCH == FID_WSD_CURV + 1'b1) begin : g_st_inj
+    ri_fifo_inj #(
+        .N   (2),
+        .BASE(FID_WSD_CURV)
+    ) u_st_inj (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_csr      (i_csr),
+        .i_wr_data  (st_wr),
+        .i_wr_ctrl  (st_wr),
+        .o_flip_data(st_flip_data),
+        .o_flip_ctrl(st_flip_ctrl),
+        .o_inj_done (st_inj_done)
+    );
+  end else begin : g_st_noinj
+    assign st_flip_data = '0;
+    assign st_flip_ctrl = '0;
+    assign st_inj_done  = 1'b0;
+  end
+  assign st_flip    = st_flip_data | st_flip_ctrl;
+
+  assign o_inj_done = fid_inj_done || scq_inj_done || st_inj_done;
 
   // ------------------------------------------------------------ first error and halt
-  // One report per cycle, in this order: a control-field parity error (FIFO_CTRL; the
-  // decoder halts), a format check (FORMAT; halts), a data-field parity error
+  // One report per cycle, in this order: a parity error of the walker's control state
+  // (cursor valid bits, epoch: CTRL_PAR, fatal; the decoder halts), a control-field
+  // parity error (FIFO_CTRL; the decoder halts), a format check (FORMAT; halts), a data-field parity error
   // (FIFO_DATA; the data is poisoned and the stream continues). A lower report in the
   // same cycle is dropped; its data is poisoned all the same. Nothing is reported once
   // halted. The tile decoder works on earlier segments than the walker, so its format
@@ -549,17 +586,21 @@ module ri_wsd_top
       halt_r      <= 1'b0;
       err_r.valid <= 1'b0;
     end else begin
-      err_r.valid <= !halt_r && (perr_ctrl || first_err.valid || perr_data);
-      if (perr_ctrl || first_err.valid) begin
+      err_r.valid <= !halt_r && (st_perr || perr_ctrl || first_err.valid || perr_data);
+      if (st_perr || perr_ctrl || first_err.valid) begin
         halt_r <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!halt_r && (perr_ctrl || first_err.valid || perr_data)) begin
+    if (!halt_r && (st_perr || perr_ctrl || first_err.valid || perr_data)) begin
       err_r.src <= SRC_WSD;
-      if (perr_ctrl) begin
+      if (st_perr) begin
+        err_r.cls  <= ERR_CTRL_PAR;
+        err_r.addr <= '0;
+        err_r.info <= '0;
+      end else if (perr_ctrl) begin
         err_r.cls  <= ERR_FIFO_CTRL;
         err_r.addr <= '0;
         err_r.info <= '0;

@@ -14,8 +14,8 @@
 // in-flight list (FIFO ID 5, one even-parity bit per entry, both written by a segment's
 // push; the queue entry checked when popped, the in-flight entries whenever held),
 // cursor tables (FIFO ID 10, one bit per base, first-column and working field, checked
-// when the walk or the load uses it). Handshakes: jobs and segments valid/ready; load
-// reads valid/ready, responses in order SPM_RD_LAT cycles after acceptance.
+// when the walk or the load uses it), cursor valid bits and epoch (IDs 34 and 35, one
+// bit each, checked every cycle, fatal). Handshakes: jobs and segments valid/ready.
 module ri_wsd_walker
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -62,6 +62,11 @@ module ri_wsd_walker
     input  logic                   i_inj_cur,        // flip this cursor-table write
     output logic                   o_wr_cur,         // a cursor-table write
     output logic                   o_perr_cur,       // cursor entry failed
+    input  logic                   i_inj_curv,       // flip this valid-bit write
+    output logic                   o_wr_curv,        // the valid bits are written
+    input  logic                   i_inj_epoch,      // flip this epoch write
+    output logic                   o_wr_epoch,       // the epoch is written
+    output logic                   o_perr_state,     // valid bits or epoch failed (fatal)
     output logic                   o_idle            // no job, segment or load read pending
 );
 
@@ -96,7 +101,9 @@ module ri_wsd_walker
   logic      [           ENT_W:0] e_r;
   logic                           need_ld_r;
   logic                           epoch_r;
+  logic                           epoch_par_r;  // parity of the epoch: equal to it
   logic      [            NE-1:0] ent_vld_r;
+  logic                           vld_par_r;  // even parity over the valid bits
   logic                           w2_vld_r;
   logic      [         ENT_W-1:0] w2_e_r;
   logic                           w2_work_r;
@@ -120,6 +127,7 @@ module ri_wsd_walker
 
   // ------------------------------------------------------------ combinational signals
   logic                           job_acc;
+  logic                           vld_set;
   logic                           need_ld;
   logic                           pg_clear;
   logic                           no_ent;
@@ -234,22 +242,40 @@ module ri_wsd_walker
   );
 
   // ------------------------------------------------------------ cursor valid bits
+  // The valid bits and the epoch are control state, each with a parity bit kept with
+  // every write (FIFO IDs FID_WSD_CURV and FID_WSD_EPOCH): the valid bits' even parity
+  // toggles when a write-back sets a bit that was clear, the epoch's parity bit is a copy
+  // toggled with it. A single-shot injection flips the parity bit of the next write.
+  assign vld_set = i_wb_valid && (i_wb.epoch == epoch_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      epoch_r   <= 1'b0;
-      ent_vld_r <= '0;
+      epoch_r     <= 1'b0;
+      epoch_par_r <= 1'b0;
+      ent_vld_r   <= '0;
+      vld_par_r   <= 1'b0;
     end else if (i_flush) begin
       ent_vld_r <= '0;
+      vld_par_r <= 1'b0;
     end else if (pg_clear) begin
-      epoch_r   <= !epoch_r;
-      ent_vld_r <= '0;
-    end else if (i_wb_valid && (i_wb.epoch == epoch_r)) begin
+      epoch_r     <= !epoch_r;
+      epoch_par_r <= !epoch_par_r ^ i_inj_epoch;
+      ent_vld_r   <= '0;
+      vld_par_r   <= i_inj_curv;
+    end else if (vld_set) begin
       ent_vld_r[i_wb.entry[EW-1:0]] <= 1'b1;
+      vld_par_r                     <= vld_par_r ^ !ent_vld_r[i_wb.entry[EW-1:0]] ^ i_inj_curv;
     end
   end
 
+  assign o_wr_curv    = !i_flush && (pg_clear || vld_set);
+  assign o_wr_epoch   = !i_flush && pg_clear;
+  // Both are checked in every cycle: every walk cycle reads a valid bit and every
+  // write-back compares the epoch.
+  assign o_perr_state = ((^ent_vld_r) != vld_par_r) || (epoch_r != epoch_par_r);
+
   // ------------------------------------------------------------ base-table load
-  assign drained = (if_cnt_r == '0) && !w2_vld_r;
+  assign drained      = (if_cnt_r == '0) && !w2_vld_r;
 
   ri_wsd_bload #(
       .CFG(CFG)

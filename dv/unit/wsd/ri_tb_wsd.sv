@@ -15,7 +15,8 @@
 // Tests (+TEST=): stream (INT8 or INT4 images, with or without gend, random sparsity,
 // ranges, backpressure, poisoned values and scale records), valbytes (VAL_BYTES on an
 // INT4 image), perf (INT4 against INT8 cycles for the same tiles), scqpar (parity of the
-// scale-record queue, data and control field). One task per file.
+// scale-record queue, data and control field), stpar (parity of the cursor valid bits and
+// the epoch, injected through the register fields). One task per file.
 // +SEED=n seeds the generators. The last line is RESULT: PASS or RESULT: FAIL <reason>.
 module ri_tb_wsd;
   import ri_cfg_pkg::*;
@@ -368,6 +369,7 @@ module ri_tb_wsd;
   `include "ri_tb_wsd_t_valbytes.svh"
   `include "ri_tb_wsd_t_perf.svh"
   `include "ri_tb_wsd_t_scqpar.svh"
+  `include "ri_tb_wsd_t_stpar.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -401,6 +403,7 @@ module ri_tb_wsd;
       "valbytes": t_valbytes();
       "perf":     t_perf();
       "scqpar":   t_scqpar();
+      "stpar":    t_stpar();
       default:    fail($sformatf("unknown test %s", test));
     endcase
     repeat (5) @(posedge clk);
