@@ -20,9 +20,11 @@ group-end tile (Weight groups, below). Sub-blocks, one file each in ``rtl/wsd``:
 module         function
 ============== ==========================================================================
 ri_wsd_pkg     local types: segment, cursor write-back, bundle tile, load tag, check report
-ri_wsd_walker  job intake, cursor table, cursor valid bits, entry walk, segment queue,
-               segments in flight
-ri_wsd_bload   base-table load of the walker: pointer and first-column reads, their
+ri_wsd_walker  job intake, cursor tables (two halves of the base and first-column tables),
+               table selection and swap, preload start, cursor valid bits and epoch,
+               entry walk, segment queue, segments in flight
+ri_wsd_bload   base-table load of the walker (for a job or the next command's preload):
+               pointer reads, pipelined first-column reads (request queue), their
                checks, the table writes of the load
 ri_wsd_sadr    scale-record address of the walked entry (INT4, gend jobs)
 ri_wsd_meta    metadata fetch: NMB segment buffers, header and column issue, read tags,
@@ -114,32 +116,28 @@ words).
 Cursor scheme
 -------------
 
-Two tables in ``ri_ram_1r1w`` wrappers hold one entry per pass entry (``acc_entries``:
-128 / 32) each, every field with its own even-parity bit (Parity), and are read together
-at one address:
+Three tables in ``ri_ram_1r1w`` wrappers, every field with its own even-parity bit
+(Parity), are read together at one entry:
 
 * base table: base cursor ``{first tile, first value offset, end tile, end value
-  offset}`` from pointers ``b`` and ``b+1``, and the first column index of the block row;
-  written by the base-table load only (``ri_wsd_bload``);
+  offset}`` from pointers ``b`` and ``b+1``;
+* first-column table: the first column index of each non-empty block row;
 * working-cursor table: ``{tile, value offset, next column}`` written at the end of every
   segment: the first tile not streamed yet, its value offset and its column index (read
   as the column that ended the segment, so an empty segment is recognised without a
   read); written by the write-backs only.
 
-Each wrapper writes whole entries through one write port: a pointer of the load writes
-the base fields (first column zero with even parity; it is not read before it is
-written); a first column index returned in the load's column phase is written with the
-entry's base fields, which the column phase reads again from the table for it (one
-read-port cycle, the write the cycle after); a write-back writes the working cursor
-alone. A working cursor is used only after a write-back of the current pixel group has
-set its valid bit (below), so the load does not clear the working table. The load and
-the write-backs never overlap (the load waits until every segment in flight is written
-back; asserted). So a segment carries only the fields the tile decoder needs, not the
-base fields for a rewrite. The tables are 98 and 57 bits wide; at Sensor-hub (32
-entries) each is below the wrappers' 4,096-bit macro threshold and keeps macros with
-``FORCE_MACRO``: two ``fakeregfile_64x64`` and one, the three macros of the single
-155-bit table of the previous version; at Vision-inference two and one
-``fakeregfile_128x64``, also three as before.
+The base and first-column tables have two halves of ``acc_entries`` (128 / 32) entries:
+the walk reads the current half, a base-table load (``ri_wsd_bload``) writes the other
+(the spare) and never the current one (asserted), so a load runs beside the walk. A
+pointer of the load writes its entry's base fields, a returned first column its entry's
+first-column field, each through its table's own write port, so neither write reads the
+table again; a write-back writes the working cursor. A working cursor is used only after
+a write-back of the current pixel group has set its valid bit (below), so no table is
+cleared. A segment carries only the fields the tile decoder needs. The tables are 81,
+17 and 57 bits wide, 256, 256 and 128 entries at Vision-inference, 64, 64 and 32 at
+Sensor-hub, all with ``FORCE_MACRO`` (the wrapper chooses the macros; no area run was
+made of this arrangement).
 
 A flop per entry says whether the working cursor belongs to the current pixel group. All
 bits are cleared in the cycle a ``pg_first`` job is taken, so the first job of a pixel
@@ -151,14 +149,53 @@ back: the walker keeps the entries of the segments between W2 and the write-back
 8) and stalls W1 on a match. Jobs that cover few entries (depthwise) can meet this
 hazard; jobs covering many entries never do.
 
-The base table is loaded when a job's ``br_base`` differs from the loaded one, or the
-image (``wt_ptr_base``, ``wt_tiles``, ``wt_val_bytes``) differs, or after a flush. The
-load waits until every segment in flight is written back, then reads each pointer of
-the pass as two 4-byte halves (one read per cycle; the image base is only 4-byte
-aligned, so a pointer may straddle words), then the first column index of every
-non-empty block row (one read per cycle, the returned index written as above). The cost
-is about ``4 x br_cnt`` cycles per pass (about 520 cycles for 128 entries, 130 for 32),
-paid once per pass. The load owns the metadata port while it runs.
+Table selection, in the job register: a job uses the current half when it holds the
+job's pass (``br_base``) and image (``wt_ptr_base``, ``wt_col_base``, ``wt_tiles``,
+``wt_val_bytes``, ``kc_total``) and the job is not its command's first (``cmd_first``);
+else the spare half when a completed load left exactly that pass (``br_base``,
+``br_cnt``) and image there, which becomes current in one cycle (swap; the walk starts
+three cycles later, when the scale-record pass base of ``ri_wsd_sadr`` has followed the
+new ``br_base``); else a load of the spare half for the job, then the swap. A flush
+invalidates both halves.
+
+Load (``ri_wsd_bload``): each pointer of the pass is read as the one scratchpad word that
+holds it, or as two words when it straddles one (the image base is only 4-byte aligned;
+at Vision-inference one pointer in four of a misaligned image, at Sensor-hub every
+pointer of one), one read per cycle, and checked when complete; pointer ``b`` writes the
+base cursor of entry ``b-1`` and, for a non-empty block row, queues the first-column
+read of the entry (an 8-entry request queue with even parity, FIFO ID 10), which goes
+out before the next pointer read, so the column reads are pipelined behind the pointers
+instead of following them as a second phase. A returned first column is checked and
+written. A column report is held until every pointer is checked, so the reports keep the
+order of the previous version (pointer checks of the pass first, then first columns in
+entry order). The load's reads take the metadata port in the cycles without a segment
+read, so segments of earlier jobs keep their metadata reads during a load.
+
+Preload of the next command (``i_pre_valid``, ``i_pre_layer``, registered at the unit
+input): while the command processor announces the next command (it will run next, may
+overlap, and the running command is in its last pass, so none of its jobs needs another
+table), the decoder loads that command's first pass (``br_base`` 0, ``min(br_total, E)``
+entries, ``E/2`` with INT4 weights) into the spare half, once per announcement, when the
+spare half holds no unused table and no job waits for a load. The command's first job
+then finds it and swaps. A preload reports nothing: a failed check or a poisoned word
+leaves the half unusable, and the command's first job loads it again and reports the
+error as for any load. A job that needs the load engine while a preload of another pass
+runs stops the preload (no new read; its outstanding reads are counted off). The
+announcement is withdrawn at an abort of the running command, and the flush drops the
+table. So a weight image that a DMA command rewrites in place is never read through a
+stale table: such a command lies between the two in the queue, and the later command is
+then not announced.
+
+Cost per pass (unit bench ``wsd_perf_vis`` and ``wsd_perf_sen``, every port ready in
+every cycle, a job's wait for its table from the job register to the walk, bench
+monitor ``table wait``): the previous version took 273 cycles for 64 entries at
+Vision-inference and 80 for 16 at Sensor-hub (pointers as two halves, then the column
+phase: about ``4 x br_cnt``, about 520 cycles for 128 entries by extrapolation); this
+version 137 and 44 (about ``2 x br_cnt``: one metadata-port read per pointer and per
+non-empty block row, plus the read latency), and 1 cycle (the swap, then three to the
+walk) when the table was preloaded (``wsd_pre_*``). The same bench monitor on the
+streams of ``wsd_int8_vis``: 155 cycles for 48 entries, 199 for 65 (ports ready in a
+random 75 % of cycles).
 
 Read scheduling
 ---------------
@@ -170,7 +207,8 @@ segment is the next segment's cursor. Word counts come from the low address bits
 segment needs at most ``HW`` header words and ``CW`` column words (3 and 2 in both
 configurations); each word is read once and every header or column index in it is used.
 Two issue pointers walk the buffers in order: header words go on the metadata port
-(which the base-table load owns while it runs), column words on a value port (below), so
+(the base-table load's reads take its cycles without a header read), column words on a
+value port (below), so
 a segment's header and column reads overlap and a segment of five metadata words takes
 three cycles of the metadata port. The words land in the segment's buffer as they
 return, while earlier segments are decoded; four buffers hide the read latency and let
@@ -249,9 +287,9 @@ through the segment queue into its metadata buffer.
 Addresses, without a multiplier in a per-cycle path. The record of pass entry ``e`` and
 group ``grp`` is at ``scale_base + (br_base + e) x scale_pitch + 8 x grp`` (data formats
 chapter, Scale table). The walker keeps ``scale_base + base_br x scale_pitch`` in two
-registers (a 16 x 12-bit product, then the add) that change only when a base-table load
-takes a new ``br_base``; the walk restarts after the load's pointer and column phases,
-many cycles later, so they are settled (asserted at every walk cycle). For each job it
+registers (a 16 x 12-bit product, then the add) that change only when a table swap
+takes a new ``br_base``; the walk restarts three cycles after the swap at the earliest,
+so they are settled (asserted at every walk cycle). For each job it
 registers ``br_lo x scale_pitch`` (an 8 x 12-bit product) and the pass base plus ``8 x
 grp`` from the job register in the cycles between the job's intake and its first walk
 cycle (W1); its first entry's address at W2 is their sum, and every later entry's the
@@ -268,8 +306,8 @@ poison bit in the buffer, which is complete when its header, column and scale wo
 have all returned. So a ``gend`` segment costs one metadata-port read more (one read for
 a null segment, which costs none otherwise), the records follow segment order, and a
 segment's tiles are decoded only once its record has arrived (the tile waits for its
-record). During a base-table load the load owns the port: a null ``gend`` segment
-already queued waits for its scale read until the load ends.
+record). A base-table load takes only the metadata-port cycles without a segment read,
+so a queued segment's header and scale reads go first.
 
 Queue (``ri_wsd_scq``, FIFO ID 29): first-word fall-through, one push (tile decoder) and
 one pop (``i_wsc_ready``) per cycle, ``SCQ_DEPTH`` = value slots + 1 + tile queue +
@@ -556,7 +594,8 @@ Unit boundary
 -------------
 
 No unit input reaches a unit output combinationally: the base-table load takes its
-bases into registers when it starts, and the whole layer is registered at the unit input
+bases into registers when it starts (the next command's layer is registered at the unit
+input), and the whole layer is registered at the unit input
 (Pipeline, stage L), which also keeps the input port delay off the tile decoder's check
 path into ``o_err``. The flow's input-to-output report (``syn/run_synth.sh``) lists no
 path of the unit at Sensor-hub for this version. The scratchpad requests
@@ -688,8 +727,10 @@ Assertions
 ----------
 
 Segment queue and in-flight list never overflow; every write-back matches the oldest
-segment in flight; walk and base-table load never overlap; no segment is decoded while
-the load owns the port; every response has a tag (or, on a shared value port, an
+segment in flight; a load never writes the table half being walked; a swap happens only
+with no load running and no walk cycle; the walk uses a loaded table; the load's
+column-request queue never overflows and one single-shot flip reaches one write; every
+load response has a read outstanding; every response has a tag (or, on a shared value port, an
 owner); a request not accepted stays offered and unchanged (the load's requests, the
 value fetch's, the column reads', and every request register towards the scratchpad);
 a request register's skid is full only while its output register holds a request; a
@@ -749,7 +790,16 @@ control: one FIFO_CTRL, no record from the failing one on, no tile after the rep
 single shot armed through the bench's ``i_csr`` injection fields, as the register file
 drives them, at a random cycle of an INT8 stream; one ``o_inj_done``, exactly one
 CTRL_PAR report from the decoder, no tile after it beyond the bundle of the report
-cycle, the tiles before it as the model gives them), each ``_vis`` and ``_sen``. Planted faults in
+cycle, the tiles before it as the model gives them), each ``_vis`` and ``_sen``;
+``wsd_pre_vis``, ``wsd_pre_sen`` and ``wsd_pre_bp_sen`` (preload: 8 to 10 INT8 commands of
+one pass, their images in disjoint scratchpad regions; while a command runs, from a random
+cycle after its first job, the bench announces the next one as the command processor
+does, one announcement in four a decoy that differs in one image field; every tile is
+checked, and the loads started for jobs are counted: one for the first command and one
+per decoy, so every other command's first job took the preloaded table and no decoy was
+used; the last with ports ready in a random 50 % and tiles in 40 % of cycles). Run on
+this version: all 29 tests of the list passed (``python3 dv/bin/runtests.py --filter
+'^wsd_'``). Planted faults in
 copies of the RTL, each run on three seeds of one stream test at Sensor-hub, all caught:
 INT4 nibbles swapped, no null tile for an empty entry of a ``gend`` job, record poison
 dropped, record address stepping by 8 instead of the pitch, ``br_lo x scale_pitch``
@@ -825,6 +875,11 @@ one-cycle pulse) goes to the register file with the other units' ``o_inj_done``.
 scratchpad request outputs are registered (Unit boundary); the scratchpad may take a
 request in any cycle it is offered, and the decoder never withdraws one.
 
+``i_pre_valid`` and ``i_pre_layer`` (``layer_t``) connect to the command processor's
+``o_wsd_pre_valid`` and ``o_wsd_pre_layer`` (the next command's announcement, Cursor
+scheme); both are registered at the unit input. Tied low, the decoder loads every table
+for its job, as before.
+
 ``o_wsc_valid``, ``o_wsc`` (``wsc_t``) and ``i_wsc_ready`` connect to the bitmap
 scheduler's scale-record input (Weight groups); ``o_wsc_valid`` and ``o_wsc`` come from
 the queue's registers through its parity check and the halt. The ID 29 injection hook
@@ -836,9 +891,11 @@ Limitations
 -----------
 
 * The base table is kept from one pass to the next while ``br_base`` and the image
-  fields are the same, and always reloaded by the first weight job of a command
-  (``wsd_job_t.cmd_first``), so a weight image rewritten in place between two commands
-  is never read through a stale table.
+  fields are the same, and the first weight job of a command (``wsd_job_t.cmd_first``)
+  takes only a table loaded for it: by its own load, or by the preload made while the
+  previous command ran its last pass with this command announced as the next (nothing
+  runs between the two), so a weight image rewritten in place between two commands is
+  never read through a stale table (``wt_reload_*``).
 * The state of the sub-blocks other than the cursor valid bits and the epoch (pointers,
   counters, the job register, the load's state) carries no parity: it is control state,
   like the state machines of the other units (errors chapter, Not implemented in this
@@ -872,7 +929,17 @@ Limitations
   bundles (the window and tile descriptors, about 370 bits a bundle) with the value cut
   after it, which would remove the window register and about 800 flip-flops but moves the
   cut onto the tile output path and pops tiles of two bundles in one cycle.
-* Module sizes (non-comment lines outside the assertions): ``ri_wsd_walker`` 430 (694
-  before the base-table load moved to ``ri_wsd_bload``), ``ri_wsd_top`` 489,
-  ``ri_wsd_val`` 451, ``ri_wsd_meta`` 448, ``ri_wsd_tdec`` 353, ``ri_wsd_bload`` 374;
-  every module is within the house limit of about 600.
+* Module sizes (non-blank, non-comment lines before the assertions, declarations
+  included): ``ri_wsd_walker`` 550, ``ri_wsd_bload`` 375 (this version, with the table
+  halves and the preload); the other modules as listed before: ``ri_wsd_top`` 489,
+  ``ri_wsd_val`` 451, ``ri_wsd_meta`` 448, ``ri_wsd_tdec`` 353; every module is within
+  the house limit of about 600.
+* Pointers are read one word per pointer (two for a straddling one), not a whole word
+  for every pointer it holds: at Vision-inference a word holds four pointers, so the
+  pointer reads of a pass could be a quarter; with the first-column reads (one per
+  non-empty block row) on the same port the load would then take about ``1.25 x
+  br_cnt`` port cycles instead of about ``2 x br_cnt``. Not done: it needs up to four
+  pointer checks, base writes and column requests per returned word (a banked base
+  table or a pointer buffer with its own parity). The preload hides the load of a
+  command's first pass when it follows an overlapping command; other passes and other
+  commands pay it.

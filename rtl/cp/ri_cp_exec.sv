@@ -72,6 +72,9 @@ module ri_cp_exec
     input logic i_compute_idle,  // every compute unit idle
     // command overlap
     input logic i_front_free,  // all fills and weight jobs handed out, front units idle
+    input logic i_nest_last,  // the loop nest runs the front command's last pass
+    output logic o_pre_valid,  // the checked command follows the front one, may overlap
+    output layer_t o_pre_layer,  // its layer (the decoder loads its first base table)
     output logic o_back_wait,  // the nest's next band-done pulse is the back command's
     input logic i_back_done,  // that pulse
     output logic o_vjob_hold,  // hand out no post-processor job of the front command
@@ -191,6 +194,15 @@ module ri_cp_exec
                i_cmd_valid && ovl_cmd && i_csr.enable && !stopped_r && !fatal_r && !fatal_set;
 
   assign fresh = (dispatch && !rp_r) || ovl;
+
+  // Next-command announcement to the weight stream decoder: the checked command is the
+  // next to run and may overlap the front command, which is in its last pass, so no
+  // weight job of the front command needs another base table and nothing runs between
+  // the two (a DMA command that could rewrite the weights would come first in the
+  // queue). An abort of the front command withdraws it (the flush drops the table).
+  assign o_pre_valid = (state_r == EX_CMP_RUN) && cur_res_r && !fr_abort && i_nest_last &&
+                       i_cmd_valid && ovl_cmd && i_csr.enable && !stopped_r && !fatal_r;
+  assign o_pre_layer = i_cmd.layer;
   assign o_cmd_take = fresh;
   assign active = (state_r != EX_IDLE) && (state_r != EX_REC) && (state_r != EX_FATAL);
 

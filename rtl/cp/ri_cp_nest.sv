@@ -53,6 +53,7 @@ module ri_cp_nest
     output logic      o_par_err_back,  // ... a post-processor job of the previous command
     // command overlap
     output logic      o_front_done,    // every fill and weight job handed out, jobs pending
+    output logic      o_last_pass,     // the command's last pass runs: no new base table
     input  logic      i_vjob_hold,     // hand out the previous command's jobs only
     // window fills
     output logic      o_fill_valid,
@@ -603,6 +604,22 @@ module ri_cp_nest
       back_left_r <= back_left_nxt;
     end
   end
+
+  // The pass being run is the last of the last band: the command's weight jobs need no
+  // other base table (the decoder may load the next command's table meanwhile).
+  logic last_pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      last_pass_r <= 1'b0;
+    end else if (state_r == NS_IDLE || state_r == NS_BAND) begin
+      last_pass_r <= 1'b0;
+    end else if (state_r == NS_PASS) begin
+      last_pass_r <= band_last_r && (br_left_r <= 16'(pe));
+    end
+  end
+
+  assign o_last_pass = last_pass_r;
 
   // Every fill and weight job of the command is handed out and its last band's mark
   // still waits (so its done pulse comes after this cycle).

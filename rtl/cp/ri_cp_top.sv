@@ -78,7 +78,9 @@ module ri_cp_top
     output logic                      o_fill_valid,
     input  logic                      i_fill_ready,
     output win_fill_t                 o_fill,
-    // weight jobs
+    // weight jobs, and the next command announced to the decoder (its first base table)
+    output logic                      o_wsd_pre_valid,
+    output layer_t                    o_wsd_pre_layer,
     output logic                      o_wjob_valid,
     input  logic                      i_wjob_ready,
     output wsd_job_t                  o_wjob,
@@ -131,6 +133,7 @@ module ri_cp_top
   logic                      nest_par_err_back;
   logic                      nest_cont;
   logic                      nest_front_done;
+  logic                      nest_last_pass;
   logic                      front_free;
   logic                      post_idle;
   logic                      back_wait;
@@ -309,6 +312,9 @@ module ri_cp_top
       .o_nest_halt    (nest_halt),
       .i_compute_idle (compute_idle),
       .i_front_free   (front_free),
+      .i_nest_last    (nest_last_pass),
+      .o_pre_valid    (o_wsd_pre_valid),
+      .o_pre_layer    (o_wsd_pre_layer),
       .o_back_wait    (back_wait),
       .i_back_done    (band_done),
       .o_vjob_hold    (vjob_hold),
@@ -407,6 +413,7 @@ module ri_cp_top
       .o_par_err     (nest_par_err),
       .o_par_err_back(nest_par_err_back),
       .o_front_done  (nest_front_done),
+      .o_last_pass   (nest_last_pass),
       .i_vjob_hold   (vjob_hold),
       .o_fill_valid  (o_fill_valid),
       .i_fill_ready  (i_fill_ready),

@@ -1,18 +1,22 @@
-// ri_wsd_bload: base-table load of the weight stream decoder's cursor walker. Started by
-// the walker when a job needs a new table (i_start), it waits until every segment in
-// flight is written back (i_drained), takes the image fields and the pass's br_base into
-// registers, then reads every pointer of the pass as two 4-byte halves, checks each
-// (POISON, PTR_BOUND, PTR_ORDER, VAL_BYTES of an empty block row) and writes the base
-// cursor {first tile, first value offset, end tile, end value offset} of entry b-1 with
-// pointer b; then it reads the first column index of every non-empty block row, checks it
-// (POISON, COL_RANGE) and writes it with the entry's base fields, which it reads again
-// from the table for that (one read-port cycle, the write the cycle after). The walker's
-// cursor table (ri_wsd_walker) gives this module its read port while o_rd_own and its
-// write port while o_we (the load and the write-backs never overlap). Parity: a
-// single-shot injection (i_inj_cur) flips the parity bit of the field a write brings in;
-// a base entry read for a first-column address is checked (o_perr). Handshakes: load
-// reads valid/ready, a read offered stays offered; responses in order. Latency: the load
-// takes about 4 x br_cnt cycles; o_done is high in its last cycle.
+// ri_wsd_bload: base-table load of the weight stream decoder's cursor walker. A load
+// fills the spare half of the base and first-column tables (i_half) for one pass: for a
+// job that waits for its table (i_start, fields from i_layer and the job; failed checks
+// are reported), or ahead of the next command (i_pre_start, fields from i_pre_layer,
+// first pass; nothing is reported: a failed preload only leaves the half unusable and the
+// command's first job loads again and reports). Pointers: each pointer of the pass is
+// read as the one scratchpad word that holds it (two words when it straddles one), one
+// read per cycle, and checked when complete (POISON, PTR_BOUND, PTR_ORDER, VAL_BYTES of an
+// empty block row); pointer b writes the base cursor of entry b-1 and, for a non-empty
+// block row, queues its first-column read, which goes out ahead of the next pointer read
+// (column-request queue, 8 entries, even parity). A returned first column is checked
+// (POISON, COL_RANGE) and written to the first-column table; a column report waits until
+// every pointer is checked, so reports keep the order pointers, then columns. i_cancel
+// (a job needs the load engine) stops a preload: no new read, the queue dropped, the
+// outstanding reads counted off. Parity: a single-shot injection (i_inj_cur) flips the
+// parity bit of one write (base, first column, column request); a column request that
+// fails its check is reported (o_perr). Handshakes: reads valid/ready, a read offered
+// stays offered; responses in order. Latency: about br_cnt + 1 metadata-port cycles for
+// the pointers plus one per non-empty block row, overlapped; o_done pulses at the end.
 module ri_wsd_bload
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -27,21 +31,24 @@ module ri_wsd_bload
     input  logic                    i_rst_n,          // synchronous reset, active low
     /* verilator lint_off UNUSEDSIGNAL */  // image bases and sizes only
     input  layer_t                  i_layer,          // layer of the running command
+    input  layer_t                  i_pre_layer,      // layer of the next command
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    i_flush,          // drop the load and the table
+    input  logic                    i_flush,          // drop the load
     input  logic                    i_halt,           // a check failed: stop
     // control from the walker
-    input  logic                    i_start,          // a job waits for a new table
+    input  logic                    i_start,          // load for the waiting job
     input  logic        [     15:0] i_br_base,        // its pass's block row of entry 0
     input  logic        [      7:0] i_br_cnt,         // its pass's entries
-    input  logic                    i_drained,        // no segment in flight
-    output logic                    o_fsm_idle,       // no load running
+    input  logic                    i_pre_start,      // load the next command's first pass
+    input  logic        [      7:0] i_pre_cnt,        // entries of that pass
+    input  logic                    i_cancel,         // stop a preload
+    input  logic                    i_half,           // table half to write
+    output logic                    o_busy,           // a load runs
+    output logic                    o_pre,            // it is a preload
     output logic                    o_done,           // the load ends this cycle
-    output logic                    o_base_ok,        // the table is loaded
-    output logic        [     15:0] o_base_br,        // br_base of the table
-    output logic                    o_sig_same,       // i_layer's image is the table's
-    // load reads (the load owns the metadata port while o_ld_active)
-    output logic                    o_ld_active,      // base-table load in progress
+    output logic                    o_ok,             // with o_done: no check failed
+    output wsd_tsig_t               o_sig,            // pass and image of the load
+    // load reads on the metadata port
     output logic                    o_ld_req_valid,   // read offered
     input  logic                    i_ld_req_ready,   // read accepted
     output wsd_ld_tag_t             o_ld_req_tag,     // item address and kind
@@ -49,328 +56,298 @@ module ri_wsd_bload
     input  wsd_ld_tag_t             i_ld_rsp_tag,     // tag of the returned read
     input  logic        [   WB-1:0] i_ld_rsp_data,    // word
     input  logic        [ NSUB-1:0] i_ld_rsp_poison,  // poison per 64-bit sub-word
-    // cursor table of the walker
-    output logic                    o_rd_own,         // the load drives the read address
-    output logic                    o_re,             // read of the load
-    output logic        [   EW-1:0] o_raddr,          // its entry
-    input  wsd_base_t               i_rd_base,        // base fields at the table output
-    input  logic                    i_rd_bpar,        // their stored parity bit
-    output logic                    o_we,             // write of the load
-    output logic        [   EW-1:0] o_waddr,          // its entry
-    output wsd_base_t               o_wbase,          // base fields
-    output logic                    o_wbpar,          // their parity bit
-    output logic        [COL_W-1:0] o_wcol0,          // first column index
-    output logic                    o_wcpar,          // its parity bit
+    // table writes (the spare half)
+    output logic                    o_bwe,            // base cursor write
+    output logic        [     EW:0] o_bwaddr,         // {half, entry}
+    output wsd_base_t               o_bwbase,         // base fields
+    output logic                    o_bwpar,          // their parity bit
+    output logic                    o_cwe,            // first-column write
+    output logic        [     EW:0] o_cwaddr,         // {half, entry}
+    output logic        [COL_W-1:0] o_cwcol,          // first column index
+    output logic                    o_cwpar,          // its parity bit
     // status and parity
     output wsd_ferr_t               o_err,            // failed check (one cycle)
-    input  logic                    i_inj_cur,        // flip this cursor-table write
-    output logic                    o_perr,           // base entry read failed its check
+    input  logic                    i_inj_cur,        // flip one write of this cycle
+    output logic                    o_wr_cur,         // a table or request write
+    output logic                    o_perr,           // a column request failed its check
     output logic                    o_idle            // no load running, no read out
 );
 
   localparam int unsigned WBY = CFG.WORD_BITS / 8;
   localparam int unsigned WBYW = $clog2(WBY);
-  localparam int unsigned PCNT_W = ENT_W + 2;  // pointer halves counter
+  localparam int unsigned PW = ENT_W + 1;  // pointer index 0 .. entries
+  localparam int unsigned CQ = 8;  // column-request queue
+  localparam int unsigned CQW = $clog2(CQ + 1);
 
-  typedef enum logic [2:0] {
-    LS_IDLE  = 3'd0,  // no load
-    LS_DRAIN = 3'd1,  // wait until every segment in flight is written back
-    LS_PTR   = 3'd2,  // read and check the pointers
-    LS_COL   = 3'd3   // read and check the first column index of each block row
+  typedef enum logic [1:0] {
+    LS_IDLE   = 2'd0,  // no load
+    LS_RUN    = 2'd1,  // pointer and first-column reads
+    LS_CANCEL = 2'd2   // preload stopped: wait for its reads
   } ld_state_e;
 
+  // Column request: entry and column-array byte address of its first tile.
+  typedef struct packed {
+    logic [ENT_W-1:0]  entry;
+    logic [SPM_AW-1:0] addr;
+  } creq_t;
+
   // ------------------------------------------------------------ state
-  logic                   base_ok_r;
-  logic      [      15:0] base_br_r;
-  logic      [SPM_AW-1:0] sig_ptr_r;
-  logic      [      19:0] sig_tiles_r;
-  logic      [      19:0] sig_vbytes_r;
-  logic      [SPM_AW-1:0] col_base_r;  // column array base of the table being loaded
-  ld_state_e              ld_st_r;
-  logic      [PCNT_W-1:0] pi_r;  // pointer halves issued
-  logic      [PCNT_W-1:0] pr_r;  // pointer halves returned
-  logic      [      31:0] ptile_r;  // tile half of the pointer being assembled
-  logic                   ptpois_r;
-  logic      [      31:0] prev_tile_r;  // previous complete pointer
-  logic      [      31:0] prev_voff_r;
-  logic      [   ENT_W:0] c_rd_e_r;  // next entry read in the column phase
-  logic                   c_out_vld_r;  // entry c_out_e_r waits for its column read
-  logic      [   ENT_W:0] c_out_e_r;
-  logic                   c_hold_r;  // the table output holds entry c_out_e_r
-  logic                   creq_vld_r;  // first-column read of an entry, offered
-  logic      [   ENT_W:0] creq_e_r;
-  logic      [SPM_AW-1:0] creq_addr_r;
-  logic                   cw_vld_r;  // first column returned: re-read its entry
-  logic      [    EW-1:0] cw_e_r;
-  logic      [ COL_W-1:0] cw_col_r;
-  logic                   cw_flip_r;
-  logic                   cr_vld_r;  // re-read entry at the table output: write it
-  logic      [    EW-1:0] cr_e_r;
-  logic      [ COL_W-1:0] cr_col_r;
-  logic                   cr_flip_r;
-  logic      [       4:0] ld_out_r;  // load reads outstanding
-  logic                   ld_pend_r;  // load read offered and not yet accepted
+  ld_state_e                   st_r;
+  logic                        pre_r;  // the load is a preload (no reports)
+  logic                        half_r;
+  wsd_tsig_t                   sig_r;
+  logic      [         PW-1:0] pi_r;  // pointers whose reads are all issued
+  logic                        pi_hi_r;  // the straddling pointer pi_r has its first word issued
+  logic      [         PW-1:0] pr_r;  // pointers complete
+  logic      [            3:0] pin_r;  // pointers issued and not complete
+  logic      [           31:0] ptile_r;  // tile half of a straddling pointer
+  logic                        ptpois_r;
+  logic      [           31:0] prev_tile_r;  // previous complete pointer
+  logic      [           31:0] prev_voff_r;
+  logic      [            4:0] out_r;  // load reads outstanding
+  logic                        pend_r;  // a read offered and not yet accepted
+  logic                        fail_r;  // a check of this load failed
+  logic                        pcol_r;  // the pending read is a column read
+  wsd_ferr_t                   cerr_r;  // first column report, held until the pointers end
 
   // ------------------------------------------------------------ combinational signals
-  logic      [PCNT_W-1:0] ptr_halves;
-  logic                   ptr_req;
-  logic                   col_req;
-  logic                   ld_fire;
-  logic                   c_next;  // the column phase moves to its next entry
-  logic                   c_take;  // the waiting entry is done (request registered or none)
-  logic                   c_nonempty;  // the waiting entry's block row has a tile
-  logic                   c_read;  // the column phase reads the table
-  logic                   ptr_done;
-  logic                   col_done;
-  logic                   flip_base;
-  logic                   flip_col0;
-  logic      [      31:0] rsp_dword;
-  logic      [ COL_W-1:0] rsp_col;
-  logic                   rsp_pois;
-  logic                   rsp_ptr_v;
-  logic                   rsp_col_v;
-  wsd_ferr_t              err_ptr;
-  wsd_ferr_t              err_col;
-  logic                   base_we;
-  logic      [    EW-1:0] base_waddr;
-  wsd_base_t              base_wdata;
-  logic                   col0_we;
+  logic      [         PW-1:0] np;  // pointers of the pass
+  logic      [     SPM_AW-1:0] paddr;  // byte address of pointer pi_r
+  logic                        pstr;  // it straddles a word
+  logic                        ptr_req;
+  logic                        col_req;
+  logic                        fire;
+  logic                        ptrs_done;
+  logic                        all_done;
+  logic      [           31:0] rsp_dw0;  // dword at the response address
+  logic      [           31:0] rsp_dw1;  // the next dword of the same word
+  logic      [      COL_W-1:0] rsp_col;
+  logic                        rsp_pois0;
+  logic                        rsp_pois1;
+  logic                        rsp_ptr;  // a pointer completes
+  logic                        rsp_col_v;
+  logic      [           31:0] cur_tile;
+  logic      [           31:0] cur_voff;
+  logic                        cur_pois;
+  logic      [         PW-1:0] cur_idx;
+  wsd_ferr_t                   err_ptr;
+  wsd_ferr_t                   err_col;
+  logic                        cq_push;
+  creq_t                       cq_in;
+  logic                        cq_ready;
+  logic                        cq_valid;
+  logic      [$bits(creq_t):0] cq_out;
+  creq_t                       cq_head;
+  logic      [        CQW-1:0] cq_count;
+  logic                        cq_par;
+  logic                        cq_flush;
+  logic                        start;
+  logic                        cancel;  // a preload stops this cycle
+  logic                        fail_set;
+  logic                        flip_b;
+  logic                        flip_c;
+  logic                        flip_q;
 
   // ------------------------------------------------------------ load FSM
-  assign ptr_halves = PCNT_W'({i_br_cnt, 1'b0}) + PCNT_W'(2);
-  assign ptr_done = (pi_r == ptr_halves) && (pr_r == ptr_halves);
-  assign col_done   = (c_rd_e_r == {1'b0, i_br_cnt}) && !c_out_vld_r && (ld_out_r == '0) &&
-      !cw_vld_r && !cr_vld_r && !creq_vld_r;
+  assign start     = (st_r == LS_IDLE) && !i_halt && (i_start || i_pre_start);
+  // A preload is stopped only while no read of it is pending, so an offered read stays.
+  assign cancel    = (st_r == LS_RUN) && pre_r && i_cancel && !pend_r;
+  assign np        = PW'(sig_r.cnt) + PW'(1);
+  assign ptrs_done = (pr_r == np);
+  // A failed load ends once its reads are back; no further read is issued for it.
+  assign all_done  = ((ptrs_done && !cq_valid) || fail_r) && (out_r == '0) && !pend_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      ld_st_r   <= LS_IDLE;
-      base_ok_r <= 1'b0;
+      st_r <= LS_IDLE;
     end else begin
-      case (ld_st_r)
-        LS_IDLE: begin
-          if (i_start && !i_halt) begin
-            ld_st_r <= LS_DRAIN;
+      case (st_r)
+        LS_IDLE:   if (start) st_r <= LS_RUN;
+        LS_RUN: begin
+          if (cancel) begin
+            st_r <= LS_CANCEL;
+          end else if (all_done) begin
+            st_r <= LS_IDLE;
           end
         end
-        LS_DRAIN: begin
-          if (i_drained) begin
-            ld_st_r   <= LS_PTR;
-            base_ok_r <= 1'b0;
-          end
-        end
-        LS_PTR: begin
-          if (ptr_done) begin
-            ld_st_r <= LS_COL;
-          end
-        end
-        LS_COL: begin
-          if (col_done) begin
-            ld_st_r   <= LS_IDLE;
-            base_ok_r <= 1'b1;
-          end
-        end
-        default: ld_st_r <= LS_IDLE;
+        LS_CANCEL: if (out_r == '0) st_r <= LS_IDLE;
+        default:   st_r <= LS_IDLE;
       endcase
     end
   end
 
-  assign o_fsm_idle = (ld_st_r == LS_IDLE);
-  assign o_done = (ld_st_r == LS_COL) && col_done;
-  assign o_base_ok = base_ok_r;
-  assign o_base_br = base_br_r;
-  assign o_sig_same = (i_layer.wt_ptr_base == sig_ptr_r) && (i_layer.wt_tiles == sig_tiles_r) &&
-      (i_layer.wt_val_bytes == sig_vbytes_r);
-
-  // Image signature and pass of the table, taken when the load starts. The load's read
-  // addresses come from these registers, not from i_layer, so no unit input reaches the
-  // metadata port's address combinationally.
+  // Pass and image of the load, taken at its start; the read addresses and the checks
+  // use these registers, so no unit input reaches the metadata port's address.
   always_ff @(posedge i_clk) begin
-    if (ld_st_r == LS_DRAIN && i_drained) begin
-      base_br_r    <= i_br_base;
-      sig_ptr_r    <= i_layer.wt_ptr_base;
-      sig_tiles_r  <= i_layer.wt_tiles;
-      sig_vbytes_r <= i_layer.wt_val_bytes;
-      col_base_r   <= i_layer.wt_col_base;
+    if (start) begin
+      pre_r  <= !i_start;
+      half_r <= i_half;
+      if (i_start) begin
+        sig_r.br       <= i_br_base;
+        sig_r.cnt      <= i_br_cnt;
+        sig_r.ptr_base <= i_layer.wt_ptr_base;
+        sig_r.col_base <= i_layer.wt_col_base;
+        sig_r.tiles    <= i_layer.wt_tiles;
+        sig_r.vbytes   <= i_layer.wt_val_bytes;
+        sig_r.kc_total <= i_layer.kc_total;
+      end else begin
+        sig_r.br       <= '0;
+        sig_r.cnt      <= i_pre_cnt;
+        sig_r.ptr_base <= i_pre_layer.wt_ptr_base;
+        sig_r.col_base <= i_pre_layer.wt_col_base;
+        sig_r.tiles    <= i_pre_layer.wt_tiles;
+        sig_r.vbytes   <= i_pre_layer.wt_val_bytes;
+        sig_r.kc_total <= i_pre_layer.kc_total;
+      end
     end
   end
 
-  // ------------------------------------------------------------ load read requests
-  assign ptr_req        = (ld_st_r == LS_PTR) && (pi_r != ptr_halves);
-  assign col_req        = (ld_st_r == LS_COL) && creq_vld_r;
-  // The port passes to the load only after the drain, so the segments in flight finish.
-  assign o_ld_active    = (ld_st_r == LS_PTR) || (ld_st_r == LS_COL);
-  // After a failed check no new read starts; a read already offered stays offered.
-  assign o_ld_req_valid = (!i_halt || ld_pend_r) && (ptr_req || col_req);
-  assign ld_fire        = o_ld_req_valid && i_ld_req_ready;
+  assign o_busy = (st_r != LS_IDLE);
+  assign o_pre = pre_r;
+  assign o_done = (st_r == LS_RUN) && all_done && !cancel;
+  assign o_ok = !fail_r && !cerr_r.valid;
+  assign o_sig = sig_r;
+
+  // ------------------------------------------------------------ read requests
+  // Column requests go first, so the queue drains; a pointer read is issued only while
+  // the queue has room for every pointer in flight, so a completed pointer always finds
+  // room. After a failed check (or a cancel) no new read starts; a read already offered
+  // stays offered.
+  assign paddr = sig_r.ptr_base + SPM_AW'({sig_r.br, 3'b000}) + SPM_AW'({pi_r, 3'b000});
+  assign pstr = (paddr[WBYW-1:2] == '1);
+  assign col_req = (st_r == LS_RUN) && (pend_r ? pcol_r : (cq_valid && !fail_r));
+  assign ptr_req = (st_r == LS_RUN) && (pend_r ? !pcol_r : (!cq_valid && !fail_r &&
+      (pi_r != np) && (32'(pin_r) + 32'(cq_count) < CQ)));
+  assign o_ld_req_valid = pend_r || (!i_halt && !cancel && (col_req || ptr_req));
+  assign fire = o_ld_req_valid && i_ld_req_ready;
 
   always_comb begin
     o_ld_req_tag = '0;
-    if (ld_st_r == LS_PTR) begin
-      o_ld_req_tag.kind  = pi_r[0] ? LD_PTR_VOFF : LD_PTR_TILE;
-      o_ld_req_tag.index = pi_r[ENT_W+1:1];
-      o_ld_req_tag.addr  = sig_ptr_r + SPM_AW'({base_br_r, 3'b000}) + SPM_AW'({pi_r, 2'b00});
-    end else begin
+    if (col_req) begin
       o_ld_req_tag.kind  = LD_COL0;
-      o_ld_req_tag.index = creq_e_r;
-      o_ld_req_tag.addr  = creq_addr_r;
+      o_ld_req_tag.index = {1'b0, cq_head.entry};
+      o_ld_req_tag.addr  = cq_head.addr;
+    end else begin
+      o_ld_req_tag.index = pi_r;
+      if (!pstr) begin
+        o_ld_req_tag.kind = LD_PTR_FULL;
+        o_ld_req_tag.addr = paddr;
+      end else if (!pi_hi_r) begin
+        o_ld_req_tag.kind = LD_PTR_TILE;
+        o_ld_req_tag.addr = paddr;
+      end else begin
+        o_ld_req_tag.kind = LD_PTR_VOFF;
+        o_ld_req_tag.addr = paddr + SPM_AW'(4);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      pi_r     <= '0;
-      pr_r     <= '0;
-      ld_out_r <= '0;
+      pi_r    <= '0;
+      pi_hi_r <= 1'b0;
+      pr_r    <= '0;
+      pin_r   <= '0;
+      out_r   <= '0;
+      pend_r  <= 1'b0;
     end else begin
-      if (ld_st_r == LS_DRAIN) begin
-        pi_r <= '0;
-        pr_r <= '0;
+      if (start) begin
+        pi_r    <= '0;
+        pi_hi_r <= 1'b0;
+        pr_r    <= '0;
+        pin_r   <= '0;
       end else begin
-        if (ld_fire && ptr_req) begin
-          pi_r <= pi_r + 1'b1;
+        if (fire && !col_req && (!pstr || pi_hi_r)) begin
+          pi_r    <= pi_r + 1'b1;
+          pi_hi_r <= 1'b0;
+        end else if (fire && !col_req) begin
+          pi_hi_r <= 1'b1;
         end
-        if (rsp_ptr_v) begin
+        if (rsp_ptr) begin
           pr_r <= pr_r + 1'b1;
         end
+        pin_r <= pin_r + 4'(fire && !col_req && (!pstr || pi_hi_r)) - 4'(rsp_ptr);
       end
-      ld_out_r <= ld_out_r + 5'(ld_fire) - 5'(i_ld_rsp_valid);
+      out_r  <= out_r + 5'(fire) - 5'(i_ld_rsp_valid);
+      pend_r <= o_ld_req_valid && !i_ld_req_ready;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      ld_pend_r <= 1'b0;
-    end else begin
-      ld_pend_r <= o_ld_req_valid && !i_ld_req_ready;
+    if (o_ld_req_valid && !pend_r) begin
+      pcol_r <= col_req;
     end
   end
 
-  // Column phase: read the entry, then register the request for its first column index
-  // (the request register holds it until accepted). The table has one write port and
-  // whole-entry writes, so a returned first column is written with the entry's base
-  // fields: the entry is re-read (cw stage, taking the read port that cycle) and written
-  // the cycle after (cr stage). An entry whose output was displaced by a re-read before
-  // its request was registered is read again.
-  assign c_nonempty = (i_rd_base.tile0 < i_rd_base.tile_end);
-  assign c_take = (ld_st_r == LS_COL) && !i_halt && c_out_vld_r && c_hold_r &&
-      (!c_nonempty || !creq_vld_r || (ld_fire && col_req));
-  assign c_next = (ld_st_r == LS_COL) && !i_halt && (!c_out_vld_r || c_take);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || ld_st_r != LS_COL) begin
-      creq_vld_r <= 1'b0;
-    end else if (c_take && c_nonempty) begin
-      creq_vld_r <= 1'b1;
-    end else if (ld_fire && col_req) begin
-      creq_vld_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (c_take && c_nonempty) begin
-      creq_e_r    <= c_out_e_r;
-      creq_addr_r <= col_base_r + SPM_AW'({i_rd_base.tile0, 1'b0});
-    end
-  end
-  assign c_read = (ld_st_r == LS_COL) && !cw_vld_r &&
-      ((c_next && c_rd_e_r != {1'b0, i_br_cnt}) || (c_out_vld_r && !c_hold_r));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || ld_st_r != LS_COL) begin
-      c_rd_e_r    <= '0;
-      c_out_vld_r <= 1'b0;
-      c_out_e_r   <= '0;
-      c_hold_r    <= 1'b0;
-    end else begin
-      if (c_next) begin
-        c_out_vld_r <= (c_rd_e_r != {1'b0, i_br_cnt});
-        c_out_e_r   <= c_rd_e_r;
-        if (c_rd_e_r != {1'b0, i_br_cnt}) begin
-          c_rd_e_r <= c_rd_e_r + 1'b1;
-        end
-      end
-      // The output holds the waiting entry after its own read, until another read.
-      if (cw_vld_r) begin
-        c_hold_r <= 1'b0;
-      end else if (c_read) begin
-        c_hold_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      cw_vld_r <= 1'b0;
-      cr_vld_r <= 1'b0;
-    end else begin
-      cw_vld_r <= col0_we;
-      cr_vld_r <= cw_vld_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (col0_we) begin
-      cw_e_r    <= i_ld_rsp_tag.index[EW-1:0];
-      cw_col_r  <= rsp_col;
-      cw_flip_r <= flip_col0;
-    end
-    if (cw_vld_r) begin
-      cr_e_r    <= cw_e_r;
-      cr_col_r  <= cw_col_r;
-      cr_flip_r <= cw_flip_r;
-    end
-  end
-
-  // ------------------------------------------------------------ load responses
+  // ------------------------------------------------------------ responses
   always_comb begin
-    rsp_dword = i_ld_rsp_data[32*i_ld_rsp_tag.addr[WBYW-1:2]+:32];
+    rsp_dw0   = i_ld_rsp_data[32*i_ld_rsp_tag.addr[WBYW-1:2]+:32];
+    // a whole pointer lies in its word, so its second dword is the next one of the word
+    rsp_dw1   = i_ld_rsp_data[32*(WBYW-2)'(i_ld_rsp_tag.addr[WBYW-1:2]+1'b1)+:32];
     rsp_col   = i_ld_rsp_data[16*i_ld_rsp_tag.addr[WBYW-1:1]+:16];
-    rsp_pois  = i_ld_rsp_poison[0];
+    rsp_pois0 = i_ld_rsp_poison[0];
+    rsp_pois1 = i_ld_rsp_poison[0];
     for (int s = 0; s < NSUB; s++) begin
       if (32'(i_ld_rsp_tag.addr[WBYW-1:0] >> 3) == s) begin
-        rsp_pois = i_ld_rsp_poison[s];
+        rsp_pois0 = i_ld_rsp_poison[s];
+      end
+      if (((32'(i_ld_rsp_tag.addr[WBYW-1:0]) + 32'd4) >> 3) == s) begin
+        rsp_pois1 = i_ld_rsp_poison[s];
       end
     end
   end
 
-  assign rsp_ptr_v = i_ld_rsp_valid && (i_ld_rsp_tag.kind != LD_COL0);
-  assign rsp_col_v = i_ld_rsp_valid && (i_ld_rsp_tag.kind == LD_COL0);
+  assign rsp_ptr   = i_ld_rsp_valid && (st_r == LS_RUN) &&
+      ((i_ld_rsp_tag.kind == LD_PTR_FULL) || (i_ld_rsp_tag.kind == LD_PTR_VOFF));
+  assign rsp_col_v = i_ld_rsp_valid && (st_r == LS_RUN) && (i_ld_rsp_tag.kind == LD_COL0);
 
   always_ff @(posedge i_clk) begin
-    if (rsp_ptr_v && i_ld_rsp_tag.kind == LD_PTR_TILE) begin
-      ptile_r  <= rsp_dword;
-      ptpois_r <= rsp_pois;
+    if (i_ld_rsp_valid && i_ld_rsp_tag.kind == LD_PTR_TILE) begin
+      ptile_r  <= rsp_dw0;
+      ptpois_r <= rsp_pois0;
     end
-    if (rsp_ptr_v && i_ld_rsp_tag.kind == LD_PTR_VOFF) begin
-      prev_tile_r <= ptile_r;
-      prev_voff_r <= rsp_dword;
+    if (rsp_ptr) begin
+      prev_tile_r <= cur_tile;
+      prev_voff_r <= cur_voff;
     end
   end
 
-  // Pointer checks when its second half arrives; entry b-1 is complete with pointer b.
+  // The complete pointer of this response: both halves from one word, or the tile half
+  // from the register and the value half from this word.
+  always_comb begin
+    cur_idx = i_ld_rsp_tag.index;
+    if (i_ld_rsp_tag.kind == LD_PTR_FULL) begin
+      cur_tile = rsp_dw0;
+      cur_voff = rsp_dw1;
+      cur_pois = rsp_pois0 || rsp_pois1;
+    end else begin
+      cur_tile = ptile_r;
+      cur_voff = rsp_dw0;
+      cur_pois = ptpois_r || rsp_pois0;
+    end
+  end
+
+  // Pointer checks; entry b-1 is complete with pointer b.
   always_comb begin
     logic [15:0] brow;
-    logic        pois;
     logic        first;
-    err_ptr      = '0;
-    brow         = base_br_r + 16'(i_ld_rsp_tag.index);
-    pois         = ptpois_r || rsp_pois;
-    first        = (i_ld_rsp_tag.index == '0);
-    err_ptr.addr = i_ld_rsp_tag.addr - SPM_AW'(4);
+    err_ptr = '0;
+    brow = sig_r.br + 16'(cur_idx);
+    first = (cur_idx == '0);
+    err_ptr.addr = (i_ld_rsp_tag.kind == LD_PTR_FULL) ? i_ld_rsp_tag.addr :
+        i_ld_rsp_tag.addr - SPM_AW'(4);
     err_ptr.brow = brow;
-    if (rsp_ptr_v && i_ld_rsp_tag.kind == LD_PTR_VOFF) begin
-      if (pois) begin
+    if (rsp_ptr) begin
+      if (cur_pois) begin
         err_ptr.valid = 1'b1;
         err_ptr.check = FMT_POISON;
-      end else if ((ptile_r > 32'(i_layer.wt_tiles)) ||
-                   (rsp_dword > 32'(i_layer.wt_val_bytes))) begin
+      end else if ((cur_tile > 32'(sig_r.tiles)) || (cur_voff > 32'(sig_r.vbytes))) begin
         err_ptr.valid = 1'b1;
         err_ptr.check = FMT_PTR_BOUND;
-      end else if (!first && ((ptile_r < prev_tile_r) || (rsp_dword < prev_voff_r))) begin
+      end else if (!first && ((cur_tile < prev_tile_r) || (cur_voff < prev_voff_r))) begin
         err_ptr.valid = 1'b1;
         err_ptr.check = FMT_PTR_ORDER;
-      end else if (!first && (ptile_r == prev_tile_r) && (rsp_dword != prev_voff_r)) begin
+      end else if (!first && (cur_tile == prev_tile_r) && (cur_voff != prev_voff_r)) begin
         err_ptr.valid = 1'b1;
         err_ptr.check = FMT_VAL_BYTES;
         err_ptr.brow  = brow - 16'd1;
@@ -378,85 +355,124 @@ module ri_wsd_bload
     end
   end
 
-  assign base_we = rsp_ptr_v && (i_ld_rsp_tag.kind == LD_PTR_VOFF) &&
-      (i_ld_rsp_tag.index != '0) && !err_ptr.valid;
-  assign base_waddr = EW'(i_ld_rsp_tag.index - 1'b1);
-  assign base_wdata = '{
+  // Base cursor of entry b-1 and, for a non-empty block row, its first-column request.
+  assign o_bwe = rsp_ptr && (cur_idx != '0) && !err_ptr.valid && !fail_r;
+  assign o_bwaddr = {half_r, EW'(cur_idx - 1'b1)};
+  assign o_bwbase = '{
           tile0: prev_tile_r[TIDX_W-1:0],
           voff0: prev_voff_r[VOFF_W-1:0],
-          tile_end: ptile_r[TIDX_W-1:0],
-          voff_end: rsp_dword[VOFF_W-1:0]
+          tile_end: cur_tile[TIDX_W-1:0],
+          voff_end: cur_voff[VOFF_W-1:0]
       };
 
-  // First column index checks.
+  assign cq_push = o_bwe && (prev_tile_r < cur_tile);
+  assign cq_in.entry = ENT_W'(cur_idx - 1'b1);
+  assign cq_in.addr = sig_r.col_base + SPM_AW'({prev_tile_r[TIDX_W-1:0], 1'b0});
+
+  // First column index checks; a report waits in cerr_r until every pointer is checked.
   always_comb begin
     err_col      = '0;
     err_col.addr = i_ld_rsp_tag.addr;
-    err_col.brow = base_br_r + 16'(i_ld_rsp_tag.index);
+    err_col.brow = sig_r.br + 16'(i_ld_rsp_tag.index);
     if (rsp_col_v) begin
-      if (rsp_pois) begin
+      if (rsp_pois0) begin
         err_col.valid = 1'b1;
         err_col.check = FMT_POISON;
-      end else if (rsp_col >= i_layer.kc_total) begin
+      end else if (rsp_col >= sig_r.kc_total) begin
         err_col.valid = 1'b1;
         err_col.check = FMT_COL_RANGE;
       end
     end
   end
 
-  assign col0_we  = rsp_col_v && !err_col.valid;
+  assign o_cwe    = rsp_col_v && !err_col.valid;
+  assign o_cwaddr = {half_r, i_ld_rsp_tag.index[EW-1:0]};
+  assign o_cwcol  = rsp_col;
 
-  // ------------------------------------------------------------ cursor table access
-  // Reads: the column phase's entry, or an entry to re-read (which takes the port first).
-  assign o_rd_own = (ld_st_r == LS_COL) || cw_vld_r;
-  assign o_re     = c_read || cw_vld_r;
-  always_comb begin
-    o_raddr = (c_out_vld_r && !c_hold_r) ? c_out_e_r[EW-1:0] : c_rd_e_r[EW-1:0];
-    if (cw_vld_r) begin
-      o_raddr = cw_e_r;
-    end
-  end
+  // A pointer report, a failed column request or the held column report (once every
+  // pointer is checked) fails the load.
+  assign fail_set = err_ptr.valid || o_perr || (cerr_r.valid && ptrs_done);
 
-  // Writes, never two in a cycle: a pointer (base fields; the first column is not valid
-  // yet and written zero with even parity) or a first column (with the re-read base fields
-  // and their stored parity bit). A single-shot injection flips the parity bit of the field
-  // the write brings in.
-  assign flip_base = i_inj_cur && base_we;
-  assign flip_col0 = i_inj_cur && col0_we;
-  assign o_we      = base_we || cr_vld_r;
-
-  always_comb begin
-    if (base_we) begin
-      o_waddr = base_waddr;
-      o_wbase = base_wdata;
-      o_wbpar = (^base_wdata) ^ flip_base;
-      o_wcol0 = '0;
-      o_wcpar = 1'b0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || start) begin
+      fail_r <= 1'b0;
+      cerr_r <= '0;
     end else begin
-      o_waddr = cr_e_r;
-      o_wbase = i_rd_base;
-      o_wbpar = i_rd_bpar;
-      o_wcol0 = cr_col_r;
-      o_wcpar = (^cr_col_r) ^ cr_flip_r;
+      if (fail_set) begin
+        fail_r <= 1'b1;
+      end
+      if (err_col.valid && !cerr_r.valid) begin
+        cerr_r <= err_col;
+      end
     end
   end
 
-  // The base entry of the column phase is checked where its first-tile address is used.
-  assign o_perr = c_take && c_nonempty && ((^i_rd_base) != i_rd_bpar);
+  // ------------------------------------------------------------ column-request queue
+  // One write of the cycle takes a single-shot flip: the base write, else the column
+  // write, else the queue push.
+  assign flip_b   = i_inj_cur && o_bwe;
+  assign flip_c   = i_inj_cur && o_cwe && !o_bwe;
+  assign flip_q   = i_inj_cur && cq_push && !o_bwe && !o_cwe;
+  assign o_bwpar  = (^o_bwbase) ^ flip_b;
+  assign o_cwpar  = (^rsp_col) ^ flip_c;
+  assign o_wr_cur = o_bwe || o_cwe || cq_push;
+  assign cq_flush = i_flush || start || cancel || (st_r == LS_CANCEL);
+
+  ri_fifo #(
+      .WIDTH($bits(creq_t) + 1),
+      .DEPTH(CQ)
+  ) u_cq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (cq_flush),
+      .i_push_valid(cq_push && !cq_flush),
+      .o_push_ready(cq_ready),
+      .i_push_data ({(^cq_in) ^ flip_q, cq_in}),
+      .o_pop_valid (cq_valid),
+      .i_pop_ready (fire && col_req),
+      .o_pop_data  (cq_out),
+      .o_count     (cq_count),
+      .o_parity_err(cq_par)
+  );
+
+  assign cq_head = cq_out[$bits(creq_t)-1:0];
+  // The head is checked when its read is issued; a failed entry is not used as it stands
+  // (the decoder halts at the report).
+  assign o_perr  = fire && col_req && (^cq_out);
 
   // ------------------------------------------------------------ status
-  assign o_err  = err_ptr.valid ? err_ptr : err_col;
+  // Reports only for a load of a waiting job: pointers as they complete, the held column
+  // report once every pointer is checked.
+  always_comb begin
+    o_err = '0;
+    if (!pre_r && st_r == LS_RUN) begin
+      if (err_ptr.valid && !fail_r) begin
+        o_err = err_ptr;
+      end else if (cerr_r.valid && ptrs_done && !fail_r) begin
+        o_err = cerr_r;
+      end
+    end
+  end
 
-  assign o_idle = (ld_st_r == LS_IDLE) && (ld_out_r == '0);
+  assign o_idle = (st_r == LS_IDLE) && (out_r == '0);
 
 `ifndef SYNTHESIS
+  // cq_par (the FIFO's own check of the popped entry) equals the check above.
+  logic unused_par;
+  assign unused_par = cq_par;
   a_ld_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (o_ld_req_valid && !i_ld_req_ready) |=> o_ld_req_valid)
   else $error("ri_wsd_bload: load request withdrawn");
-  a_one_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(base_we && cr_vld_r))
-  else $error("ri_wsd_bload: two cursor-table writes in one cycle");
+  a_cq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cq_push && !cq_flush) |-> cq_ready)
+  else $error("ri_wsd_bload: column-request queue overflow");
+  a_one_shot_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({flip_b, flip_c, flip_q}))
+  else $error("ri_wsd_bload: one flip applied to two writes");
+  a_rsp_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ld_rsp_valid |-> out_r != '0)
+  else $error("ri_wsd_bload: load response without a read");
 `endif
 
 endmodule

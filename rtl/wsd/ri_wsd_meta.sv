@@ -8,8 +8,8 @@
 // segment's header and column reads overlap and later segments are prefetched while one
 // streams. A segment of a gend job (null or not) then reads its scale record's word on
 // the metadata port and keeps the record's 64-bit sub-word and poison bit; another
-// marker-only segment reads nothing. While the walker loads a base table it owns the
-// metadata port; its reads are tagged and their responses routed back to it.
+// marker-only segment reads nothing. The walker's base-table load takes the metadata
+// port in cycles without a segment read; its reads are tagged and routed back to it.
 // Parity (control fields): buffers (FIFO ID 6) one even-parity bit per header, column
 // and scale word (with its poison) and one over the descriptor and read plan, checked
 // when the tile decoder uses the head buffer; read tags (FIFO ID 7) one bit each, checked
@@ -46,7 +46,6 @@ module ri_wsd_meta
     input wsd_seg_t i_seg,  // segment
     input logic i_seg_par,  // its stored parity bit
     // base-table load reads of the walker
-    input logic i_ld_active,  // walker owns the port
     input logic i_ld_req_valid,  // load read offered
     output logic o_ld_req_ready,  // load read accepted
     input wsd_ld_tag_t i_ld_req_tag,  // item address and kind
@@ -139,7 +138,7 @@ module ri_wsd_meta
   logic [NWW-1:0] iss_w_r;  // header issue: word
   logic [OUT_W-1:0] out_r;
   logic [OUT_W-1:0] drop_r;
-  logic pend_r;  // request offered and not yet accepted
+  logic pend_r;  // header or scale read offered and not yet accepted
   logic [MBW-1:0] ciss_r;  // column issue: buffer
   logic [MBW:0] n_ciss_r;  // buffers with column reads to issue
   logic [NWW-1:0] ciss_w_r;  // column issue: word
@@ -267,15 +266,17 @@ module ri_wsd_meta
   // ------------------------------------------------------------ header read issue
   // After a failed check no new read starts; a read already offered stays offered.
   // Header words first, then (gend) the scale-record word.
-  assign seg_req = !i_ld_active && (!i_halt || pend_r) && (n_iss_r != '0) &&
-      (mb_ni_r[iss_r] != '0) && tagq_ready;
+  // The port serves the segments' reads first and the base-table load's in the cycles
+  // without one; a refused request of either stays offered (the request register holds
+  // the one it took).
+  assign seg_req = (!i_halt || pend_r) && (n_iss_r != '0) && (mb_ni_r[iss_r] != '0) && tagq_ready;
   assign iss_sc = (iss_w_r == mb_nh_r[iss_r]);
   assign seg_addr = iss_sc ? mb_sw_r[iss_r] : mb_hw0_r[iss_r] + WA'(iss_w_r);
-  assign rq_valid = i_ld_active ? (i_ld_req_valid && tagq_ready) : seg_req;
-  assign rq_addr = i_ld_active ? i_ld_req_tag.addr[WA+WBYW-1:WBYW] : seg_addr;
-  assign o_ld_req_ready = i_ld_active && rq_ready && tagq_ready;
+  assign rq_valid = seg_req || (i_ld_req_valid && tagq_ready);
+  assign rq_addr = seg_req ? seg_addr : i_ld_req_tag.addr[WA+WBYW-1:WBYW];
+  assign o_ld_req_ready = !seg_req && rq_ready && tagq_ready;
   assign seg_fire = seg_req && rq_ready;
-  assign ld_fire = i_ld_active && i_ld_req_valid && tagq_ready && rq_ready;
+  assign ld_fire = !seg_req && i_ld_req_valid && tagq_ready && rq_ready;
   assign port_fire = seg_fire || ld_fire;
   // A buffer is done issuing after its last word, or at once when it needs none.
   assign iss_adv = (n_iss_r != '0) &&
@@ -297,7 +298,7 @@ module ri_wsd_meta
     if (!i_rst_n || i_flush) begin
       pend_r <= 1'b0;
     end else begin
-      pend_r <= rq_valid && !rq_ready;
+      pend_r <= seg_req && !rq_ready;
     end
   end
 
@@ -352,10 +353,10 @@ module ri_wsd_meta
 
   always_comb begin
     tagq_in      = '0;
-    tagq_in.ld   = i_ld_active;
+    tagq_in.ld   = !seg_req;
     tagq_in.slot = iss_r;
     tagq_in.widx = iss_w_r;
-    tagq_in.sc   = !i_ld_active && iss_sc;
+    tagq_in.sc   = seg_req && iss_sc;
     tagq_in.ssub = mb_ssub_r[iss_r];
     tagq_in.ltag = i_ld_req_tag;
   end

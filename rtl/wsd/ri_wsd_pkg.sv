@@ -90,12 +90,24 @@ package ri_wsd_pkg;
     logic              cont;    // continues the previous bundle of its segment
   } wsd_bhdr_t;
 
-  // Metadata read tag of the base-table load (pointer halves and first column indices).
+  // Metadata read tag of the base-table load (pointers and first column indices).
   typedef enum logic [1:0] {
-    LD_PTR_TILE = 2'd0,  // pointer bytes 0-3: tile index
-    LD_PTR_VOFF = 2'd1,  // pointer bytes 4-7: value offset
-    LD_COL0     = 2'd2   // first column index of a block row
+    LD_PTR_TILE = 2'd0,  // word with pointer bytes 0-3 (tile index) of a straddling pointer
+    LD_PTR_VOFF = 2'd1,  // word with its bytes 4-7 (value offset)
+    LD_COL0     = 2'd2,  // first column index of a block row
+    LD_PTR_FULL = 2'd3   // word holding the whole pointer
   } wsd_ld_kind_e;
+
+  // Pass and weight image a base table was loaded for.
+  typedef struct packed {
+    logic [15:0]       br;        // block row of entry 0
+    logic [7:0]        cnt;       // entries
+    logic [SPM_AW-1:0] ptr_base;  // pointer array
+    logic [SPM_AW-1:0] col_base;  // column-index array
+    logic [19:0]       tiles;     // stored tiles
+    logic [19:0]       vbytes;    // value bytes
+    logic [15:0]       kc_total;  // tile columns
+  } wsd_tsig_t;
 
   typedef struct packed {
     logic [1:0]        kind;   // wsd_ld_kind_e

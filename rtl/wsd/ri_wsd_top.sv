@@ -32,6 +32,9 @@ module ri_wsd_top
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  layer_t                        i_layer,
+    // next command: its base table is loaded ahead (while i_pre_valid, from the register)
+    input  logic                          i_pre_valid,        // the next command follows
+    input  layer_t                        i_pre_layer,        // its layer
     // registers: error injection (INJ_FIFO, FIFO IDs 3..10, 29, 34, 35)
     /* verilator lint_off UNUSEDSIGNAL */  // injection fields only
     input  csr_t                          i_csr,
@@ -93,7 +96,6 @@ module ri_wsd_top
   wsd_ferr_t                                       walk_err;
   wsd_ferr_t                                       tdec_err;
   wsd_ferr_t                                       first_err;
-  logic                                            ld_active;
   logic                                            ld_req_valid;
   logic                                            ld_req_ready;
   wsd_ld_tag_t                                     ld_req_tag;
@@ -214,10 +216,11 @@ module ri_wsd_top
       .i_layer        (layer_r),
       .i_flush        (i_flush),
       .i_halt         (halt_r),
+      .i_pre_valid    (i_pre_valid),
+      .i_pre_layer    (i_pre_layer),
       .i_job_valid    (i_job_valid),
       .o_job_ready    (o_job_ready),
       .i_job          (i_job),
-      .o_ld_active    (ld_active),
       .o_ld_req_valid (ld_req_valid),
       .i_ld_req_ready (ld_req_ready),
       .o_ld_req_tag   (ld_req_tag),
@@ -259,7 +262,6 @@ module ri_wsd_top
       .o_seg_ready      (seg_ready),
       .i_seg            (seg),
       .i_seg_par        (seg_par),
-      .i_ld_active      (ld_active),
       .i_ld_req_valid   (ld_req_valid),
       .o_ld_req_ready   (ld_req_ready),
       .i_ld_req_tag     (ld_req_tag),
@@ -674,10 +676,6 @@ module ri_wsd_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_tile_valid[0] && o_tile[0].gend) |-> o_tile[0].seg_last)
   else $error("ri_wsd_top: gend on a tile that does not end its segment");
-  a_meta_one_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ld_active |-> !(mseg_valid && !mseg.null_seg))
-  else $error("ri_wsd_top: segment decoded during a base-table load");
 `endif
 
 endmodule

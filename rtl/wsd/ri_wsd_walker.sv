@@ -32,12 +32,16 @@ module ri_wsd_walker
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   i_flush,          // drop jobs, segments and the base table
     input  logic                   i_halt,           // a format check failed: stop
+    // next command (preload of its first pass's base table)
+    input  logic                   i_pre_valid,      // the next command follows this one
+    /* verilator lint_off UNUSEDSIGNAL */  // image bases and sizes only
+    input  layer_t                 i_pre_layer,      // its layer
+    /* verilator lint_on UNUSEDSIGNAL */
     // weight jobs
     input  logic                   i_job_valid,      // job offered
     output logic                   o_job_ready,      // job taken
     input  wsd_job_t               i_job,            // job
-    // base-table load reads (the walker owns the metadata port while o_ld_active)
-    output logic                   o_ld_active,      // base-table load in progress
+    // base-table load reads (metadata port, after the segments' header reads)
     output logic                   o_ld_req_valid,   // read offered
     input  logic                   i_ld_req_ready,   // read accepted
     output wsd_ld_tag_t            o_ld_req_tag,     // item address and kind
@@ -81,14 +85,19 @@ module ri_wsd_walker
   localparam int unsigned SQW = $clog2(SEGQ + 1);
 
   // Cursor-table entries, each field with its even-parity bit: the base table (base
-  // cursor and first column index, written by the load only) and the working-cursor table
-  // (written by the write-backs only), two RAM wrappers read together at one address.
+  // cursor), the first-column table (both written by the load only, two halves of
+  // acc_entries each: the walk reads the current half, a load writes the other) and the
+  // working-cursor table (written by the write-backs only), three RAM wrappers read
+  // together at one entry.
   typedef struct packed {
-    logic             bpar;
-    wsd_base_t        base;
+    logic      bpar;
+    wsd_base_t base;
+  } base_ent_t;
+
+  typedef struct packed {
     logic             cpar;
     logic [COL_W-1:0] col0;
-  } base_ent_t;
+  } col_ent_t;
 
   typedef struct packed {
     logic      wpar;
@@ -135,8 +144,9 @@ module ri_wsd_walker
   logic                           space_ok;
   logic                           w1_fire;
   logic                           w1_last;
-  logic                           drained;
   base_ent_t                      bt_rd;
+  col_ent_t                       ct_rd;
+  col_ent_t                       ct_wdata;
   work_ent_t                      wt_rd;
   wsd_base_t                      base_rd;
   logic      [         COL_W-1:0] col0_rd;
@@ -163,33 +173,51 @@ module ri_wsd_walker
   wsd_ferr_t                      err_w2;
   logic                           ram_re;
   logic      [            EW-1:0] ram_raddr;
+  // base tables: the current half (walked) and the spare half (loaded)
+  logic                           cur_half_r;
+  logic                           cur_ok_r;
+  wsd_tsig_t                      cur_sig_r;
+  logic                           sp_ok_r;  // the spare half holds a complete table
+  wsd_tsig_t                      sp_sig_r;
+  logic                           pre_v_r;  // next command announced
+  layer_t                         pre_layer_r;
+  logic                           pre_tried_r;  // its preload ran (or runs)
+  logic      [               7:0] pre_cnt;
+  logic      [               7:0] pe;
+  logic                           cur_same;
+  logic                           sp_hit;
+  logic                           swap;
+  logic                           ld_start;
+  logic      [               1:0] sw_wait_r;  // cycles after a swap before the walk
+  logic                           pre_start;
+  logic                           ld_cancel;
   // base-table load
-  logic                           ld_fsm_idle;
+  logic                           ld_busy;
+  logic                           ld_pre;
   logic                           ld_done;
-  logic                           ld_base_ok;
-  logic      [              15:0] ld_base_br;
-  logic                           ld_sig_same;
-  logic                           ld_rd_own;
-  logic                           ld_re;
-  logic      [            EW-1:0] ld_raddr;
-  logic                           ld_we;
-  logic      [            EW-1:0] ld_waddr;
-  wsd_base_t                      ld_wbase;
-  logic                           ld_wbpar;
-  logic      [         COL_W-1:0] ld_wcol0;
-  logic                           ld_wcpar;
+  logic                           ld_ok;
+  wsd_tsig_t                      ld_sig;
+  logic                           ld_bwe;
+  logic      [              EW:0] ld_bwaddr;
+  wsd_base_t                      ld_bwbase;
+  logic                           ld_bwpar;
+  logic                           ld_cwe;
+  logic      [              EW:0] ld_cwaddr;
+  logic      [         COL_W-1:0] ld_cwcol;
+  logic                           ld_cwpar;
   wsd_ferr_t                      ld_err;
   logic                           ld_perr;
+  logic                           ld_wr;
   logic                           ld_idle;
 
   // ------------------------------------------------------------ job intake
-  assign no_ent = (job_r.br_lo > job_r.br_hi);
-  assign w1_last = no_ent || (e_r[ENT_W-1:0] == job_r.br_hi);
+  assign no_ent      = (job_r.br_lo > job_r.br_hi);
+  assign w1_last     = no_ent || (e_r[ENT_W-1:0] == job_r.br_hi);
   assign o_job_ready = !i_halt && (!job_vld_r || (w1_fire && w1_last));
-  assign job_acc = i_job_valid && o_job_ready;
-  assign need_ld = !ld_base_ok || i_job.cmd_first || (i_job.br_base != ld_base_br) || !ld_sig_same;
+  assign job_acc     = i_job_valid && o_job_ready;
+  assign need_ld     = !cur_ok_r || i_job.cmd_first || (i_job.br_base != cur_sig_r.br) || !cur_same;
   // A new pixel group (or a new base table) invalidates every working cursor.
-  assign pg_clear = job_acc && (i_job.pg_first || need_ld);
+  assign pg_clear    = job_acc && (i_job.pg_first || need_ld);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -206,7 +234,7 @@ module ri_wsd_walker
       end else if (w1_fire) begin
         e_r <= e_r + 1'b1;
       end
-      if (ld_done) begin
+      if (swap) begin
         need_ld_r <= 1'b0;
       end
     end
@@ -233,7 +261,7 @@ module ri_wsd_walker
       .i_clk      (i_clk),
       .i_layer    (i_layer),
       .i_job      (job_r),
-      .i_pass_br  (ld_base_br),
+      .i_pass_br  (cur_sig_r.br),
       .i_job_first(job_first_r),
       .i_w1_fire  (w1_fire),
       .i_w2_valid (w2_vld_r),
@@ -274,27 +302,116 @@ module ri_wsd_walker
   // write-back compares the epoch.
   assign o_perr_state = ((^ent_vld_r) != vld_par_r) || (epoch_r != epoch_par_r);
 
-  // ------------------------------------------------------------ base-table load
-  assign drained      = (if_cnt_r == '0) && !w2_vld_r;
+  // ------------------------------------------------------------ base tables
+  // The job register's table: the current half if it holds the job's pass and image
+  // (and the job is not its command's first), else the spare half if a load left that
+  // pass and image there (a load for this job, or the preload of the next command's
+  // first pass), which becomes current in one cycle (swap); else a load of the spare half
+  // for the job. The image is compared on every field a load uses.
+  /* verilator lint_off UNUSEDSIGNAL */  // image fields of the layer only
+  function automatic logic sig_match(wsd_tsig_t t, layer_t l, logic [15:0] br, logic [7:0] cnt);
+    return (t.br == br) && (t.cnt == cnt) && (t.ptr_base == l.wt_ptr_base) &&
+        (t.col_base == l.wt_col_base) && (t.tiles == l.wt_tiles) &&
+        (t.vbytes == l.wt_val_bytes) && (t.kc_total == l.kc_total);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  assign cur_same = sig_match(cur_sig_r, i_layer, cur_sig_r.br, cur_sig_r.cnt);
+  assign sp_hit = job_vld_r && need_ld_r && sp_ok_r && !ld_busy && sig_match(
+      sp_sig_r, i_layer, job_r.br_base, job_r.br_cnt
+  );
+  assign swap = sp_hit && !i_halt;
+  // A load for the job starts once the engine is free; a running preload of another
+  // pass is stopped for it (ld_cancel).
+  assign ld_start = job_vld_r && need_ld_r && !sp_hit && !ld_busy && !ld_done && !i_halt;
+  assign ld_cancel = job_vld_r && need_ld_r && ld_busy && ld_pre && !sig_match(
+      ld_sig, i_layer, job_r.br_base, job_r.br_cnt
+  );
+
+  // Next command: the loop nest's first pass (E entries, E/2 with INT4 weights), loaded
+  // once per announcement while the spare half is free and no job waits for a table.
+  assign pe = pre_layer_r.wt_int4 ? 8'(NE / 2) : 8'(NE);
+  assign pre_cnt = (pre_layer_r.br_total > 16'(pe)) ? pe : pre_layer_r.br_total[7:0];
+  assign pre_start = pre_v_r && !pre_tried_r && !sp_ok_r && !ld_busy && !ld_done &&
+      !(job_vld_r && need_ld_r) && (pre_cnt != '0) && !i_halt;
+
+  always_ff @(posedge i_clk) begin
+    pre_layer_r <= i_pre_layer;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pre_v_r     <= 1'b0;
+      pre_tried_r <= 1'b0;
+      cur_half_r  <= 1'b0;
+      cur_ok_r    <= 1'b0;
+      sp_ok_r     <= 1'b0;
+    end else begin
+      pre_v_r <= i_pre_valid;
+      // A new announcement, a swap or a load for a job lets the preload run again.
+      if (!pre_v_r || swap || ld_start) begin
+        pre_tried_r <= 1'b0;
+      end else if (pre_start) begin
+        pre_tried_r <= 1'b1;
+      end
+      if (ld_start || pre_start) begin
+        sp_ok_r <= 1'b0;
+      end else if (ld_done && ld_ok) begin
+        sp_ok_r <= 1'b1;
+      end else if (swap) begin
+        sp_ok_r <= 1'b0;
+      end
+      if (swap) begin
+        cur_half_r <= !cur_half_r;
+        cur_ok_r   <= 1'b1;
+      end
+    end
+  end
+
+  // The scale-record pass base (ri_wsd_sadr) follows the table's br_base through two
+  // registers and the job's group base through a third: the walk waits three cycles
+  // after a swap.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      sw_wait_r <= '0;
+    end else if (swap) begin
+      sw_wait_r <= 2'd3;
+    end else if (sw_wait_r != '0) begin
+      sw_wait_r <= sw_wait_r - 2'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ld_done) begin
+      sp_sig_r <= ld_sig;
+    end
+    if (swap) begin
+      cur_sig_r <= sp_sig_r;
+    end
+  end
+
+  // ------------------------------------------------------------ base-table load
   ri_wsd_bload #(
       .CFG(CFG)
   ) u_bload (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_layer        (i_layer),
+      .i_pre_layer    (pre_layer_r),
       .i_flush        (i_flush),
       .i_halt         (i_halt),
-      .i_start        (job_vld_r && need_ld_r),
+      .i_start        (ld_start),
       .i_br_base      (job_r.br_base),
       .i_br_cnt       (job_r.br_cnt),
-      .i_drained      (drained),
-      .o_fsm_idle     (ld_fsm_idle),
+      .i_pre_start    (pre_start),
+      .i_pre_cnt      (pre_cnt),
+      .i_cancel       (ld_cancel),
+      .i_half         (!cur_half_r),
+      .o_busy         (ld_busy),
+      .o_pre          (ld_pre),
       .o_done         (ld_done),
-      .o_base_ok      (ld_base_ok),
-      .o_base_br      (ld_base_br),
-      .o_sig_same     (ld_sig_same),
-      .o_ld_active    (o_ld_active),
+      .o_ok           (ld_ok),
+      .o_sig          (ld_sig),
       .o_ld_req_valid (o_ld_req_valid),
       .i_ld_req_ready (i_ld_req_ready),
       .o_ld_req_tag   (o_ld_req_tag),
@@ -302,60 +419,70 @@ module ri_wsd_walker
       .i_ld_rsp_tag   (i_ld_rsp_tag),
       .i_ld_rsp_data  (i_ld_rsp_data),
       .i_ld_rsp_poison(i_ld_rsp_poison),
-      .o_rd_own       (ld_rd_own),
-      .o_re           (ld_re),
-      .o_raddr        (ld_raddr),
-      .i_rd_base      (base_rd),
-      .i_rd_bpar      (base_par),
-      .o_we           (ld_we),
-      .o_waddr        (ld_waddr),
-      .o_wbase        (ld_wbase),
-      .o_wbpar        (ld_wbpar),
-      .o_wcol0        (ld_wcol0),
-      .o_wcpar        (ld_wcpar),
+      .o_bwe          (ld_bwe),
+      .o_bwaddr       (ld_bwaddr),
+      .o_bwbase       (ld_bwbase),
+      .o_bwpar        (ld_bwpar),
+      .o_cwe          (ld_cwe),
+      .o_cwaddr       (ld_cwaddr),
+      .o_cwcol        (ld_cwcol),
+      .o_cwpar        (ld_cwpar),
       .o_err          (ld_err),
       .i_inj_cur      (i_inj_cur),
+      .o_wr_cur       (ld_wr),
       .o_perr         (ld_perr),
       .o_idle         (ld_idle)
   );
 
-  // ------------------------------------------------------------ cursor table
-  // Reads: the walk (entry e) or the load (its entry, or an entry to re-read).
-  assign ram_re    = w1_fire || ld_re;
-  assign ram_raddr = ld_rd_own ? ld_raddr : e_r[EW-1:0];
-
-  // Writes: the load writes the base table (base fields with a zero or the returned
-  // first column), a write-back the working cursor; the load waits until every segment
-  // in flight is written back, so the two never meet. A single-shot injection flips the
-  // parity bit of the field the write brings in. Neither table is written elsewhere: a
-  // working cursor is read only after a write-back of the current pixel group set its
-  // valid bit.
-  assign o_wr_cur  = ld_we || i_wb_valid;
-  assign flip_work = i_inj_cur && i_wb_valid;
+  // ------------------------------------------------------------ cursor tables
+  // Reads: the walk only (entry e of the current half). Writes: the load writes the
+  // spare half's base and first-column entries, a write-back the working cursor. A
+  // single-shot injection flips the parity bit of the field one write of the cycle
+  // brings in (the load's first, else the write-back's). A working cursor is read only
+  // after a write-back of the current pixel group set its valid bit, so no table is
+  // cleared.
+  assign ram_re    = w1_fire;
+  assign ram_raddr = e_r[EW-1:0];
+  assign o_wr_cur  = ld_wr || i_wb_valid;
+  assign flip_work = i_inj_cur && i_wb_valid && !ld_wr;
 
   always_comb begin
-    bt_wdata.base = ld_wbase;
-    bt_wdata.bpar = ld_wbpar;
-    bt_wdata.col0 = ld_wcol0;
-    bt_wdata.cpar = ld_wcpar;
+    bt_wdata.base = ld_bwbase;
+    bt_wdata.bpar = ld_bwpar;
+    ct_wdata.col0 = ld_cwcol;
+    ct_wdata.cpar = ld_cwpar;
     wt_wdata.work = '{tile: i_wb.tile, voff: i_wb.voff, ncol: i_wb.ncol};
     wt_wdata.wpar = (^{i_wb.tile, i_wb.voff, i_wb.ncol}) ^ flip_work;
   end
 
-  // Both tables keep the macros of the one table they replace (FORCE_MACRO: each is below
-  // the wrapper's threshold at Sensor-hub).
+  // The tables keep macros (FORCE_MACRO: at Sensor-hub each is below the wrapper's
+  // threshold).
   ri_ram_1r1w #(
       .WIDTH      ($bits(base_ent_t)),
-      .DEPTH      (NE),
+      .DEPTH      (2 * NE),
       .FORCE_MACRO(1'b1)
   ) u_base_ram (
       .i_clk  (i_clk),
       .i_re   (ram_re),
-      .i_raddr(ram_raddr),
+      .i_raddr({cur_half_r, ram_raddr}),
       .o_rdata(bt_rd),
-      .i_we   (ld_we),
-      .i_waddr(ld_waddr),
+      .i_we   (ld_bwe),
+      .i_waddr(ld_bwaddr),
       .i_wdata(bt_wdata)
+  );
+
+  ri_ram_1r1w #(
+      .WIDTH      ($bits(col_ent_t)),
+      .DEPTH      (2 * NE),
+      .FORCE_MACRO(1'b1)
+  ) u_col_ram (
+      .i_clk  (i_clk),
+      .i_re   (ram_re),
+      .i_raddr({cur_half_r, ram_raddr}),
+      .o_rdata(ct_rd),
+      .i_we   (ld_cwe),
+      .i_waddr(ld_cwaddr),
+      .i_wdata(ct_wdata)
   );
 
   ri_ram_1r1w #(
@@ -374,15 +501,15 @@ module ri_wsd_walker
 
   assign base_rd  = bt_rd.base;
   assign base_par = bt_rd.bpar;
-  assign col0_rd  = bt_rd.col0;
-  assign col0_par = bt_rd.cpar;
+  assign col0_rd  = ct_rd.col0;
+  assign col0_par = ct_rd.cpar;
   assign work_rd  = wt_rd.work;
   assign work_par = wt_rd.wpar;
 
   // Cursor entries are checked where they are used: the base entry by the walk (every
-  // entry it tests) and by the column phase of the load (its first-tile address), the
-  // working or the first-column entry when the walk selects it (a first column exists
-  // only for a non-empty block row).
+  // entry it tests), the working or the first-column entry when the walk selects it (a
+  // first column exists only for a non-empty block row); the load checks its column
+  // requests.
   always_comb begin
     o_perr_cur = 1'b0;
     if (w2_vld_r && !w2_none_r) begin
@@ -416,7 +543,7 @@ module ri_wsd_walker
 
   assign space_ok = (32'(segq_count) + 32'(w2_vld_r) < SEGQ) &&
       (32'(if_cnt_r) + 32'(w2_vld_r) < NIF);
-  assign w1_fire = job_vld_r && !need_ld_r && ld_fsm_idle && !i_halt && !haz && space_ok;
+  assign w1_fire = job_vld_r && !need_ld_r && (sw_wait_r == '0) && !i_halt && !haz && space_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -566,9 +693,13 @@ module ri_wsd_walker
   a_if_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_push |-> 32'(if_cnt_r) < NIF)
   else $error("ri_wsd_walker: in-flight list overflow");
-  a_one_table_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ld_we && i_wb_valid))
-  else $error("ri_wsd_walker: load and write-back write the cursor tables in one cycle");
+  a_load_spare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!ld_bwe || ld_bwaddr[EW] != cur_half_r) && (!ld_cwe || ld_cwaddr[EW] != cur_half_r))
+  else $error("ri_wsd_walker: a load writes the half being walked");
+  a_swap_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> !ld_busy && !w1_fire)
+  else $error("ri_wsd_walker: table swap during a load or a walk");
   a_wb_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_valid |->
       (if_cnt_r != '0 && if_ent_r[if_head_r] == i_wb.entry))
@@ -576,9 +707,9 @@ module ri_wsd_walker
   a_entry_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (w1_fire && !no_ent) |-> 32'(e_r) < NE)
   else $error("ri_wsd_walker: pass entry beyond the cursor tables");
-  a_no_walk_in_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w1_fire |-> !o_ld_active)
-  else $error("ri_wsd_walker: walk during a base-table load");
+  a_walk_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w1_fire |-> cur_ok_r)
+  else $error("ri_wsd_walker: walk without a loaded table");
   a_ks_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w1_fire |-> (i_layer.ks_cols != '0 && 32'(i_layer.ks_cols) <= kslice_cols(

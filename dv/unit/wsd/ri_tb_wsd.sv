@@ -16,7 +16,8 @@
 // ranges, backpressure, poisoned values and scale records), valbytes (VAL_BYTES on an
 // INT4 image), perf (INT4 against INT8 cycles for the same tiles), scqpar (parity of the
 // scale-record queue, data and control field), stpar (parity of the cursor valid bits and
-// the epoch, injected through the register fields). One task per file.
+// the epoch, injected through the register fields), pre (preload of the next command's
+// base table, decoy announcements). One task per file.
 // +SEED=n seeds the generators. The last line is RESULT: PASS or RESULT: FAIL <reason>.
 module ri_tb_wsd;
   import ri_cfg_pkg::*;
@@ -29,6 +30,8 @@ module ri_tb_wsd;
   logic                              clk;
   logic                              rst_n;
   layer_t                            layer;
+  logic                              pre_valid;  // next command announced (preload)
+  layer_t                            pre_layer;
   csr_t                              csr;
   logic                              inj_done;
   logic                              job_valid;
@@ -63,6 +66,8 @@ module ri_tb_wsd;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_layer          (layer),
+      .i_pre_valid      (pre_valid),
+      .i_pre_layer      (pre_layer),
       .i_csr            (csr),
       .o_inj_done       (inj_done),
       .i_job_valid      (job_valid),
@@ -286,6 +291,20 @@ module ri_tb_wsd;
     release u_dut.scq_flip_ctrl;
   end
 
+  // Base-table wait of a job (measured only, Throughput): cycles from a job taken with a
+  // table to load until the walk may start (walker need_ld_r), with the job's br_cnt.
+  longint unsigned tw_t0;
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if (u_dut.u_walker.job_vld_r && u_dut.u_walker.need_ld_r && tw_t0 == 0) tw_t0 = cyc;
+      if (tw_t0 != 0 && !(u_dut.u_walker.job_vld_r && u_dut.u_walker.need_ld_r)) begin
+        $display("table wait: %0d cycles, br_cnt %0d", cyc - tw_t0,
+                 u_dut.u_walker.job_r.br_cnt);
+        tw_t0 = 0;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- utilities
   task automatic reset_dut();
     rst_n = 1'b0;
@@ -370,6 +389,7 @@ module ri_tb_wsd;
   `include "ri_tb_wsd_t_perf.svh"
   `include "ri_tb_wsd_t_scqpar.svh"
   `include "ri_tb_wsd_t_stpar.svh"
+  `include "ri_tb_wsd_t_pre.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -382,12 +402,15 @@ module ri_tb_wsd;
     if (!$value$plusargs("TRDY=%d", trdy_pct)) trdy_pct = 75;
     csr        = '0;
     layer      = '0;
+    pre_valid  = 1'b0;
+    pre_layer  = '0;
     job        = '0;
     job_valid  = 1'b0;
     tile_ready = 1'b0;
     wsc_rdy_r  = 1'b0;
     p_ready    = '0;
     errors     = 0;
+    tw_t0      = 0;
     owed       = 0;
     cyc        = 0;
     check_owed = 1'b1;
@@ -404,6 +427,7 @@ module ri_tb_wsd;
       "perf":     t_perf();
       "scqpar":   t_scqpar();
       "stpar":    t_stpar();
+      "pre":      t_pre();
       default:    fail($sformatf("unknown test %s", test));
     endcase
     repeat (5) @(posedge clk);
