@@ -197,13 +197,15 @@ policy-selected data error then acts as follows:
 Timing. The MAC array idles from A's last slot group to B's first. B's first pixel group
 uses the bank of A's last group but one, so its first weight job leaves only when the
 post-processor job of that group is done (the bank barrier; with the post-processor
-slower than the MAC array this is after A's last group), and B's first weight job carries
-the decoder's base-table load of a new weight image (every pointer of the pass, then the
-first column index of every block row) before its first tile. The front units are free
-of A before the barrier releases B's first weight job, so their one layer register is not
-what delays B; the load is, because the decoder takes B's job only when it holds no work
-of A and the load then precedes B's walk. The figures and their parts are in the command
-processor chapter (Command overlap); they are above the 64-cycle target.
+slower than the MAC array this is after A's last group). B's base table is not loaded
+then: while A runs its last pass, the command processor announces B to the weight stream
+decoder (B is checked, will run next and may overlap A), and the decoder loads B's first
+base table into the spare half of its tables beside A's walk, on the metadata-port cycles
+A's segments leave free (decoder chapter, Cursor scheme). B's first weight job then finds
+the table and swaps it in, so it follows the barrier by the latency of a job without a
+load. The front units are free of A before the barrier releases B's first weight job, so
+their one layer register is not what delays B. The figures are in the command processor
+chapter (Command overlap).
 
 Slot grouping (INT8)
 --------------------

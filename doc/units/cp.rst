@@ -36,7 +36,10 @@ ri_cp_err        own error reports (one per cycle, none lost), fetch and record 
 ri_cp_band       band sequencer: band load tasks, bands to the nest, band store tasks,
                  input and output buffer states, barrier waits
 ri_cp_nest       loop nest over each band: window fills, weight jobs, post-processor
-                 jobs, bank barrier, band completion, job FIFO parity
+                 jobs, band completion, last-pass flag
+ri_cp_nest_jobq  job queues of the nest: fill, weight-job and post-processor job FIFOs,
+                 their parity and injection, bank barrier, group and job counts, hold of
+                 a later command's post-processor jobs
 ri_cp_nest_slice weight-job fields of a K-slice: last flag, depthwise block-row range,
                  INT4 group end, group index and group union
 ri_cp_cpl        completion record writer, consumer index, done / command-error events
@@ -493,6 +496,18 @@ sequencer and the nest with ``o_nest_cont``. ``o_vpp_layer`` is not changed: it 
 ``o_layer`` at a dispatch from EX_IDLE and takes ``o_layer`` when the back record is
 handed over.
 
+Next-command announcement (``o_pre_valid``, ``o_pre_layer`` to the top's
+``o_wsd_pre_valid`` and ``o_wsd_pre_layer``, combinational from registers): high in
+EX_CMP_RUN while the front command is a resident compute command in its last pass
+(the nest's ``o_last_pass``) without an abort request, the checked command may overlap
+it (the condition of the overlapped dispatch on the checked command) and the queue is
+enabled, not stopped, not fatal; ``o_pre_layer`` is the checked command's layer. The
+weight stream decoder loads that command's first base table meanwhile (decoder chapter,
+Cursor scheme), so its first weight job finds the table. The announced command runs next
+whether it overlaps or starts after the front record; a DMA command between the two
+(which could rewrite the weights) would itself be the checked command, so the later one
+is not announced while an earlier command runs.
+
 Back command: ``o_back_wait`` (back in flight, its band done not seen) routes the nest's
 band-done pulse to the sequencer instead of the band sequencer; the pulse sets
 ``bk_fin``. ``bk_quiet`` counts cycles with ``bk_fin``, ``i_post_idle`` and no back event;
@@ -540,23 +555,24 @@ weight job. The pair is post-processor bound: the post-processor takes about 123
 of 64 channels, so the MAC array idles 49 to 70 cycles between the pixel groups of one
 command as well (the bank barrier holds group n + 2 until group n is drained).
 
-The 64-cycle target is not met. A switch of the front units' layer per unit was built and
-measured (the window and the decoder with the scheduler's packing stages each keeping
-A's layer until idle, B's fills and weight jobs held until then, B dispatched once the
-nest had handed out A's jobs, the scheduler holding a group of the other operand type
-until the accumulator's update path is empty): the MAC array idled 142 and 126 cycles, as
-B's first weight job still waited for the barrier (whose done pulse came 14 cycles later
-than without the switch) and then for the load; that build also
-counted A's slot groups issued after the switch in B's ``nz_macs`` and failed the output
-comparison of ``perf_overlap_v`` (6 bytes, not analysed), and was not kept. Meeting the
-target needs B's base-table load to be done before the barrier releases B's first
-weight job, that is while the decoder still delivers A's last job: the walker taking B's
-layer and job while the metadata fetch, the tile decoder and the value fetch finish A's
-(an epoch carried by the decoder's segments, bundles and tiles), with the load's wait for
-A's cursor write-backs (``LS_DRAIN``) bounded for a new command; or a base-table load about
-three times shorter (fewer pointer reads, a pipelined column phase). B's first slot group
-would then follow the barrier by the latency of a job without a load (29 cycles), about
-49 cycles after A's last group.
+Those figures are of the previous version, in which the decoder loaded B's base table
+after the barrier, with B's first weight job. A switch of the front units' layer per unit
+was built and measured then (the window and the decoder with the scheduler's packing
+stages each keeping A's layer until idle, B's fills and weight jobs held until then, B
+dispatched once the nest had handed out A's jobs): the MAC array idled 142 and 126
+cycles, as B's first weight job still waited for the barrier and then for the load, and
+that build miscounted A's slot groups in B's ``nz_macs``; it was not kept.
+
+This version takes the load off that path: the sequencer announces the checked command
+to the decoder while the front command runs its last pass (``o_pre_valid``, above), the
+decoder loads the announced command's first base table into the spare half of its tables
+beside the walk, and B's first weight job swaps it in (one cycle, then three before the
+walk) instead of loading it. B's first slot group then follows the barrier by the latency
+of a job without a load (29 cycles to the first slot group in the previous version, plus
+the swap's four), about 54 cycles after A's last group by the parts above; that sum is
+an estimate, not a measurement. The barrier itself is unchanged: it still holds B's
+first weight job in the nest's queue until A's last group but one is drained (the
+weight jobs are not decoded ahead of it).
 
 Band sequencer (ri_cp_band)
 ---------------------------
@@ -777,8 +793,8 @@ Window buffer and bank alternate globally: ``buf_id`` toggles with every slice p
 Rate: one slice per three cycles (NS_PREP, NS_EMIT, NS_NORM) plus one cycle per extra
 subtraction and one cycle per band (NS_BAND), against a window fill of at least 32 cycles
 (Vision-inference) or 8 (Sensor-hub); fills, weight jobs and post-processor jobs leave
-through 2-entry ``ri_fifo`` queues with one even-parity bit per entry (internal FIFO IDs
-0 fill, 1 weight job, 2 post-processor job; ID 3 is reserved). The entries are control
+through 2-entry ``ri_fifo`` queues (``ri_cp_nest_jobq``) with one even-parity bit per
+entry (internal FIFO IDs 0 fill, 1 weight job, 2 post-processor job; ID 3 is reserved). The entries are control
 fields only: a head that fails its check is never handed out, is reported once
 (``ERR_FIFO_CTRL``, the command aborts) and is removed by the abort's flush. The common
 cell ``ri_fifo_inj`` applies INJ_FIFO to the next write of the selected queue (either
@@ -794,6 +810,10 @@ of started groups, handed-out post-processor jobs and done pulses, the job count
 band marks are reset by a flush and at a start without ``i_cont``; an overlapped start
 (``i_cont``, from NS_DRAIN) keeps them, so the barrier and the band-done pulses run on
 across the two commands.
+
+Last pass (``o_last_pass``, a register): set in NS_PASS when the pass is the last of the
+last band (the block rows left fit one pass), cleared in NS_BAND, NS_IDLE and by a
+flush; no weight job of the command after it needs another base table of the decoder.
 
 Overlap (``i_cont``): ``o_front_done`` is high in NS_DRAIN with the fill and weight-job
 queues empty and the last band's mark waiting (not popped in this cycle), so its done
@@ -1141,8 +1161,17 @@ count was measured. No synthesis or timing run was made of the INT4 additions.
 
 Execution sequencer split and area changes. Logic lines per module (without comments,
 blank lines and the assertion block): ``ri_cp_exec`` was 655 before the split; now
-``ri_cp_exec`` 442, ``ri_cp_rec`` 318, ``ri_cp_ev`` 47. ``ri_cp_nest`` (545) and
-``ri_cp_check`` (551) are under 600 and were not split. Equivalence of the split: Yosys
+``ri_cp_exec`` 442, ``ri_cp_rec`` 318, ``ri_cp_ev`` 47. ``ri_cp_check`` (551) is under
+600 and was not split. ``ri_cp_nest`` grew to 605 lines of logic (non-blank, non-comment
+lines before the assertions, declarations included; 725 in all) and is split into
+``ri_cp_nest`` (the state machine, positions, slice fields, band registers and
+completion marks, last-pass flag, buffer and bank alternation: 428 by the same count)
+and ``ri_cp_nest_jobq`` (the three job FIFOs with their parity, injection and reports,
+the bank barrier, the group and job counters, the overlap hold: 205); the moved logic is
+unchanged, the two state updates of the nest's state register merged into one
+condition, and the assertions went with the signals they check. No equivalence run was
+made of this split; it was run at the top level (Sensor-hub list under Command overlap
+below). Equivalence of the split: Yosys
 ``equiv_make``, ``equiv_simple -seq 5`` and ``equiv_induct`` on ``ri_cp_top`` (through
 its synthesis wrapper, ``proc; flatten; memory_map``) of the tree before and after the
 split, with the moved registers' names mapped back, every output and register matched:
@@ -1168,10 +1197,11 @@ run either (the same wait).
 Known limitations
 -----------------
 
-* Two overlapped resident commands leave the MAC array idle for 151 cycles (INT8 then
-  INT8) and 150 (INT8 then BF16) at Vision-inference, above the 64-cycle target: the
-  next command's start is not overlapped with the previous command's compute (Command
-  overlap, Timing).
+* Two overlapped resident commands left the MAC array idle for 128 cycles (INT8 then
+  INT8) and 125 (INT8 then BF16) at Vision-inference in the previous version, above the
+  64-cycle target; this version takes the next command's base-table load off that path
+  (Command overlap, Timing), and ``perf_overlap_v`` was not run on it (see the
+  verification status of Command overlap).
 
 * A report reaches the command processor a fixed number of cycles after its detection
   except when a unit queues it (scratchpad bank report queues, accumulator report queue):

@@ -8,6 +8,7 @@ rtl/cp/ri_cp_check_int4.sv
 rtl/cp/ri_cp_check.sv
 rtl/cp/ri_cp_band.sv
 rtl/cp/ri_cp_nest_slice.sv
+rtl/cp/ri_cp_nest_jobq.sv
 rtl/cp/ri_cp_nest.sv
 rtl/cp/ri_cp_ev.sv
 rtl/cp/ri_cp_rec.sv

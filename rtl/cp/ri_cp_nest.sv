@@ -2,26 +2,21 @@
 // for each band, pass q (E block rows, E/2 with INT4 weights), pixel group g (L pixels of
 // the band in raster order) and K-slice s (layer.ks_cols tile columns) pushes a window
 // fill and a weight job (slice fields from ri_cp_nest_slice: depthwise range, INT4 group
-// end and index), and after the last slice of a group a post-processor job; fills carry the
-// band's input base, post-processor jobs its output base. A pool command has no slices:
-// one post-processor job with pool set per (pass of 4*E channels, group). Positions are
-// incremental: the next group's (oy0, ox0) and the next slice's (ky0, kx0, ci0) are
-// normalized by repeated subtraction, one step per cycle, no divide. The next band is
-// taken as soon as the previous band's jobs are pushed. Window buffer and accumulator
-// bank alternate globally. A group's first weight job (pg_first) leaves only when the
-// post-processor job of the previous group on the same bank is done (bank barrier,
-// i_vpp_done pulses in job order). o_band_done pulses once per band, in band order, one
-// cycle after the done pulse of the band's last post-processor job. Outputs leave
-// through 2-entry FIFOs with an even-parity bit per entry (internal FIFO IDs 0 fill,
-// 1 weight job, 2 post-processor job; INJ_FIFO flips the bit of the next write); a bad
-// head is not handed out, o_par_err pulses once for it and the abort's flush removes it.
-// Rate: one slice per 3 cycles plus the normalization steps; a band costs one cycle.
-// Command overlap: o_front_done is high once every fill and weight job of the running
-// command is handed out and its post-processor jobs wait; a start with i_cont then takes
-// the next command's bands while the previous command's jobs finish (job counts, marks
-// and the bank barrier run on), and while i_vjob_hold is high only the previous
-// command's post-processor jobs are handed out (o_par_err_back reports a bad one).
-// i_flush empties everything at once; i_halt freezes the nest.
+// end and index), and after the last slice of a group a post-processor job; fills carry
+// the band's input base, post-processor jobs its output base. A pool command has no
+// slices: one post-processor job with pool set per (pass of 4*E channels, group).
+// Positions are incremental: the next group's (oy0, ox0) and the next slice's (ky0, kx0,
+// ci0) are normalized by repeated subtraction, one step per cycle, no divide. The next
+// band is taken as soon as the previous band's jobs are pushed. Window buffer and bank
+// alternate globally. The job queues, their parity and injection (FIFO IDs 0..2), the
+// bank barrier and the hold of a later command's post-processor jobs are in
+// ri_cp_nest_jobq. o_band_done pulses once per band, in band order, one cycle after the
+// done pulse of the band's last post-processor job. Rate: one slice per 3 cycles plus
+// the normalization steps; a band costs one cycle. Command overlap: o_front_done once
+// every fill and weight job is handed out; a start with i_cont then takes the next
+// command's bands while the previous command's jobs finish (counts, marks and the bank
+// barrier run on). o_last_pass: the last pass of the last band runs (no further base
+// table for the decoder). i_flush empties everything at once; i_halt freezes the nest.
 module ri_cp_nest
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -73,8 +68,7 @@ module ri_cp_nest
   localparam int unsigned L = CFG.NUM_LANES;
   localparam int unsigned E = acc_entries(CFG);
   localparam int unsigned KS = kslice_cols(CFG);
-  localparam int unsigned FQ_D = 2;
-  localparam int unsigned CW = $clog2(FQ_D + 1);
+  localparam int unsigned CW = $clog2(2 + 1);  // job queue counts (ri_cp_nest_jobq)
   localparam int unsigned MQ_D = 2;  // bands whose jobs are pushed but not all done
   localparam int unsigned JW = 16;  // job count width of the band completion marks
 
@@ -126,9 +120,6 @@ module ri_cp_nest
   logic      [      15:0] grp_r;  // INT4: its weight group index
   logic                   buf_r;  // running slice count mod 2
   logic                   bank_r;  // running pixel-group count mod 2
-  logic      [       7:0] grp_started_r;  // pg_first weight jobs handed out this command
-  logic      [       7:0] vjob_out_r;  // post-processor jobs handed out this command
-  logic      [       7:0] vpp_done_r;  // post-processor jobs done this command
   // band
   logic                   band_hs;  // band taken
   logic      [      15:0] band_oy0_r;
@@ -145,43 +136,22 @@ module ri_cp_nest
   logic                   mark_pop;
   logic                   band_done_r;
 
-  // FIFO interface
+  // job queues (ri_cp_nest_jobq)
   logic                   fq_push;
   logic                   fq_ready;
   logic                   wq_ready;
   logic                   vq_push;
   logic                   vq_ready;
-  logic                   wq_pop_valid;
-  logic                   fq_pop_valid;
-  logic                   fq_pop;
-  logic                   vq_pop_valid;
-  logic                   vq_pop;
-  logic                   wq_pop;
-  wsd_job_t               wq_head;
   win_fill_t              fill_nxt;
   wsd_job_t               wjob_nxt;
   vpp_job_t               vjob_nxt;
   logic      [    CW-1:0] fq_count;
   logic      [    CW-1:0] wq_count;
-  logic      [    CW-1:0] vq_count;
-  localparam int unsigned NQ = 3;  // job FIFOs (internal FIFO IDs 0..2)
-  logic [$bits(win_fill_t):0] fq_word;  // {parity, entry}
-  logic [ $bits(wsd_job_t):0] wq_word;
-  logic [ $bits(vpp_job_t):0] vq_word;
-  logic [             NQ-1:0] q_bad;  // head valid and failing its parity
-  logic [             NQ-1:0] bad_seen_r;  // that head was reported
-  logic [             NQ-1:0] inj_flip;
-  logic [             NQ-1:0] q_perr_unused;
-  logic                       fq_perr;
-  logic                       wq_perr;
-  logic                       vq_perr;
-  logic                       barrier_ok;
-  logic                       vq_head_back;  // the queue head is the previous command's
-  logic                       all_done;
-  logic                       run;
-  logic [                4:0] ks;  // tile columns per K-slice of the command
-  logic [                7:0] slice_ch;  // K elements (channels) per K-slice of the command
-  logic [                7:0] pe;  // block rows (entries) per pass: E, or E/2 with INT4
+  logic                   all_done;
+  logic                   run;
+  logic      [       4:0] ks;  // tile columns per K-slice of the command
+  logic      [       7:0] slice_ch;  // K elements (channels) per K-slice of the command
+  logic      [       7:0] pe;  // block rows (entries) per pass: E, or E/2 with INT4
 
   assign run      = !i_halt && !i_flush;
   assign ks       = i_layer.ks_cols;
@@ -451,159 +421,41 @@ module ri_cp_nest
     vjob_nxt.pool      = i_layer.is_pool;
   end
 
-  // ------------------------------------------------------------ output FIFOs
-  ri_fifo #(
-      .WIDTH ($bits(win_fill_t) + 1),
-      .DEPTH (FQ_D),
-      .PARITY(1'b0)
-  ) u_fill_q (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_push_valid(fq_push),
-      .o_push_ready(fq_ready),
-      .i_push_data ({(^fill_nxt) ^ inj_flip[0], fill_nxt}),
-      .o_pop_valid (fq_pop_valid),
-      .i_pop_ready (fq_pop),
-      .o_pop_data  (fq_word),
-      .o_count     (fq_count),
-      .o_parity_err(q_perr_unused[0])
+  // ------------------------------------------------------------ job queues
+  ri_cp_nest_jobq u_jobq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_start       (i_start),
+      .i_cont        (i_cont),
+      .i_compute     (o_busy && !i_layer.is_pool),
+      .i_csr         (i_csr),
+      .o_inj_done    (o_inj_done),
+      .i_slice_push  (fq_push),
+      .i_fill        (fill_nxt),
+      .i_wjob        (wjob_nxt),
+      .o_fill_ready  (fq_ready),
+      .o_wjob_ready  (wq_ready),
+      .i_vjob_push   (vq_push),
+      .i_vjob        (vjob_nxt),
+      .o_vjob_ready  (vq_ready),
+      .o_fill_count  (fq_count),
+      .o_wjob_count  (wq_count),
+      .o_jobs_done   (all_done),
+      .o_par_err     (o_par_err),
+      .o_par_err_back(o_par_err_back),
+      .i_vjob_hold   (i_vjob_hold),
+      .o_fill_valid  (o_fill_valid),
+      .i_fill_ready  (i_fill_ready),
+      .o_fill        (o_fill),
+      .o_wjob_valid  (o_wjob_valid),
+      .i_wjob_ready  (i_wjob_ready),
+      .o_wjob        (o_wjob),
+      .o_vjob_valid  (o_vjob_valid),
+      .i_vjob_ready  (i_vjob_ready),
+      .o_vjob        (o_vjob),
+      .i_vpp_done    (i_vpp_done)
   );
-
-  ri_fifo #(
-      .WIDTH ($bits(wsd_job_t) + 1),
-      .DEPTH (FQ_D),
-      .PARITY(1'b0)
-  ) u_wjob_q (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_push_valid(fq_push),
-      .o_push_ready(wq_ready),
-      .i_push_data ({(^wjob_nxt) ^ inj_flip[1], wjob_nxt}),
-      .o_pop_valid (wq_pop_valid),
-      .i_pop_ready (wq_pop),
-      .o_pop_data  (wq_word),
-      .o_count     (wq_count),
-      .o_parity_err(q_perr_unused[1])
-  );
-
-  ri_fifo #(
-      .WIDTH ($bits(vpp_job_t) + 1),
-      .DEPTH (FQ_D),
-      .PARITY(1'b0)
-  ) u_vjob_q (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_push_valid(vq_push),
-      .o_push_ready(vq_ready),
-      .i_push_data ({(^vjob_nxt) ^ inj_flip[2], vjob_nxt}),
-      .o_pop_valid (vq_pop_valid),
-      .i_pop_ready (vq_pop),
-      .o_pop_data  (vq_word),
-      .o_count     (vq_count),
-      .o_parity_err(q_perr_unused[2])
-  );
-
-  // ------------------------------------------------------------ parity and injection
-  // A bad head is held back (never handed out) and reported once; the abort's flush
-  // removes it.
-  assign o_fill = win_fill_t'(fq_word[$bits(win_fill_t)-1:0]);
-  assign wq_head = wsd_job_t'(wq_word[$bits(wsd_job_t)-1:0]);
-  assign o_vjob = vpp_job_t'(vq_word[$bits(vpp_job_t)-1:0]);
-  assign q_bad = {
-    vq_pop_valid && (^vq_word), wq_pop_valid && (^wq_word), fq_pop_valid && (^fq_word)
-  };
-  assign fq_perr = q_bad[0];
-  assign wq_perr = q_bad[1];
-  assign vq_perr = q_bad[2];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      bad_seen_r <= '0;
-    end else begin
-      bad_seen_r <= bad_seen_r | q_bad;
-    end
-  end
-
-  // The job FIFOs hold control fields only: both strobes, either flip.
-  logic [NQ-1:0] inj_wr;
-  logic [NQ-1:0] inj_flip_data;
-  logic [NQ-1:0] inj_flip_ctrl;
-  assign inj_wr   = {vq_push && vq_ready, fq_push && wq_ready, fq_push && fq_ready};
-  assign inj_flip = inj_flip_data | inj_flip_ctrl;
-
-  ri_fifo_inj #(
-      .N   (NQ),
-      .BASE(FID_CP_FILL)
-  ) u_inj (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_csr      (i_csr),
-      .i_wr_data  (inj_wr),
-      .i_wr_ctrl  (inj_wr),
-      .o_flip_data(inj_flip_data),
-      .o_flip_ctrl(inj_flip_ctrl),
-      .o_inj_done (o_inj_done)
-  );
-
-  // Bank barrier: group n may start when at most group n-1 is outstanding at the
-  // post-processor (started - done <= 1), i.e. group n-2 on the same bank is drained.
-  // The condition only becomes true while a head waits, so o_wjob_valid never drops.
-  always_comb begin
-    logic [7:0] outstanding;
-    outstanding  = grp_started_r - vpp_done_r;
-    barrier_ok   = !wq_head.pg_first || (outstanding <= 8'd1);
-    o_wjob_valid = wq_pop_valid && !wq_perr && barrier_ok && !i_flush;
-    wq_pop       = o_wjob_valid && i_wjob_ready;
-    o_wjob       = wq_head;
-  end
-
-  // No job is handed out in the flush cycle: the consumers drop their work in that cycle.
-  always_comb begin
-    o_fill_valid = fq_pop_valid && !fq_perr && !i_flush;
-    fq_pop       = o_fill_valid && i_fill_ready;
-    o_vjob_valid = vq_pop_valid && !vq_perr && !i_flush && (!i_vjob_hold || vq_head_back);
-    vq_pop       = o_vjob_valid && i_vjob_ready;
-  end
-
-  assign all_done  = (fq_count == '0) && (wq_count == '0) && (vq_count == '0) &&
-                     (vjob_out_r == vpp_done_r);
-  // A bad post-processor job head that belongs to the previous command is its error.
-  assign o_par_err = |(q_bad & ~bad_seen_r &{!vq_head_back, 2'b11});
-  assign o_par_err_back = q_bad[2] && !bad_seen_r[2] && vq_head_back;
-
-  logic unused_perr;
-  assign unused_perr = ^q_perr_unused;  // parity is kept outside the FIFOs
-
-  // ------------------------------------------------------------ command overlap
-  // At a start with i_cont every queued post-processor job is the previous command's (the
-  // nest pushes nothing in NS_DRAIN); back_left counts those not yet handed out, so the
-  // queue head belongs to the previous command while it is non-zero (or, in the start
-  // cycle, while the queue holds a job).
-  logic [CW-1:0] back_left_r;
-  logic [CW-1:0] back_left_nxt;
-
-  assign vq_head_back = i_vjob_hold && ((i_start && i_cont) ? (vq_count != '0) :
-                                                              (back_left_r != '0));
-
-  always_comb begin
-    back_left_nxt = back_left_r;
-    if (i_start && i_cont) begin
-      back_left_nxt = vq_count - CW'(vq_pop);
-    end else if (vq_pop && back_left_r != '0) begin
-      back_left_nxt = back_left_r - CW'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      back_left_r <= '0;
-    end else begin
-      back_left_r <= back_left_nxt;
-    end
-  end
 
   // The pass being run is the last of the last band: the command's weight jobs need no
   // other base table (the decoder may load the next command's table meanwhile).
@@ -629,22 +481,9 @@ module ri_cp_nest
   // ------------------------------------------------------------ registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      state_r       <= NS_IDLE;
-      grp_started_r <= '0;
-      vjob_out_r    <= '0;
-      vpp_done_r    <= '0;
-    end else if (i_start && !i_cont) begin
-      state_r       <= state_nxt;
-      grp_started_r <= '0;
-      vjob_out_r    <= '0;
-      vpp_done_r    <= '0;
-    end else begin
-      if (!i_halt) begin
-        state_r <= state_nxt;
-      end
-      grp_started_r <= grp_started_r + 8'(wq_pop && wq_head.pg_first);
-      vjob_out_r    <= vjob_out_r + 8'(o_vjob_valid && i_vjob_ready);
-      vpp_done_r    <= vpp_done_r + 8'(i_vpp_done);
+      state_r <= NS_IDLE;
+    end else if ((i_start && !i_cont) || !i_halt) begin
+      state_r <= state_nxt;
     end
   end
 
@@ -672,21 +511,6 @@ module ri_cp_nest
 
   // ------------------------------------------------------------ assertions
 `ifndef SYNTHESIS
-  a_fill_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
-      o_fill
-  ));
-  a_wjob_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_wjob_valid && !i_wjob_ready |=> o_wjob_valid && $stable(
-      o_wjob
-  ));
-  a_vjob_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_vjob_valid && !i_vjob_ready |=> o_vjob_valid && $stable(
-      o_vjob
-  ));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> (state_r == NS_IDLE && !i_cont) || (state_r == NS_DRAIN && i_cont));
@@ -695,11 +519,6 @@ module ri_cp_nest
   a_cont_front :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start && i_cont |-> fq_count == '0 && wq_count == '0 && mark_cnt_r != '0);
-  a_hold_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_vjob_valid && i_vjob_hold |-> vq_head_back);
-  a_back_left :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) back_left_r <= vq_count);
   // Band completion: no mark pushed into a full queue, a band done only for a queued
   // mark, marks within the outstanding job count, the last band ends the command.
   a_mark_room :
@@ -714,20 +533,12 @@ module ri_cp_nest
     state_r == NS_DRAIN && all_done |-> mark_cnt_r == '0);
   a_band_taken_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) band_hs |-> state_r == NS_BAND);
-  a_done_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vpp_done |-> vpp_done_r != vjob_out_r);
-  // Bank barrier bound; a pool command starts no group on a bank (no weight job).
-  a_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_busy && !i_layer.is_pool |-> 8'(grp_started_r - vpp_done_r) <= 8'd2);
+  // A pool command starts no slice.
   a_pool_no_slice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_layer.is_pool && o_busy |-> !fq_push);
   a_ci0_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == NS_PREP |-> ci0_r < 17'(i_layer.cp));
-  a_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wjob_valid |-> o_wjob.br_lo <= o_wjob.br_hi && o_wjob.br_hi < o_wjob.br_cnt);
   // K-slice width: WIN_CH/4 INT8, WIN_CH/8 BF16, with INT4 weights at most G/4; a pass
   // of an INT4 layer covers at most E/2 block rows.
   a_ks_cols :
