@@ -1194,6 +1194,22 @@ while the machine had no memory left, and a second attempt waited 50 minutes for
 slot with enough free memory and was withdrawn. The rest of the Sensor-hub suite was not
 run either (the same wait).
 
+Command overlap with the decoder's preload, and the nest split (this version), with the
+weight stream decoder of the same tree and the top level's two connections of
+``o_wsd_pre_valid`` and ``o_wsd_pre_layer`` to the decoder: Sensor-hub ``ovl_err_a_s``,
+``ovl_err_b_s``, ``ovl_sw_abort_s``, ``ovl_err_ab_s``, ``overlap_sw_abort_s``,
+``overlap_defer_abort_s``, ``overlap_dep_s``, ``overlap_rand_s``, ``int4_ovl_s`` (all four
+pairs overlapped, by 48, 55, 46 and 35 cycles), ``matmul_s``, the ten ``conv*_s``,
+``dense_int8_s``, ``sparse_mix_s``, the four ``err_fmt_*_s``, ``err_desc_s``,
+``err_fifo_ctrl_s``, ``int4_matmul_a8_s``, ``int4_conv3x3_a16_s`` and ``wt_reload_s``: 29
+passed, 0 failed (``dv/bin/runtests.py``, run twice on the same tree). Lint (Verilator
+``-Wall`` on ``ri_npu_top``, both configurations) is clean with those connections. The
+Vision-inference tests (``perf_overlap_v``, ``int4_ovl_v``, ``perf_conv1x1_v``,
+``perf_bf16_v``, ``perf_int4_a8_v``, ``perf_int4_a16_v``, ``overlap_*_v``, ``ovl_*_v``)
+did not run: their build was stopped twice by the machine's memory limit (the compiler
+killed, signal 9), so each counts as failed, not run, and the idle-cycle figure of this
+version is not measured.
+
 Known limitations
 -----------------
 

@@ -510,12 +510,12 @@ ID  storage                        parity bits                      checked when
 8   value read-tag queues (two)    one bit per tag                  its response returns
 9   port owner queues (two)        one bit per entry (owner and     its response returns
                                    column tag)
-10  cursor table                   one bit per base cursor, first   the walk tests the
-                                   column and working cursor of     entry (the field it
-                                   each entry                       selects; the base
-                                                                    always), the load's
-                                                                    column phase reads
-                                                                    a first-tile address
+10  cursor tables and the load's   one bit per base cursor, first   the walk tests the
+    column-request queue           column and working cursor of     entry (the field it
+                                   each entry, one per queued       selects; the base
+                                   column request                   always); a request
+                                                                    when its read is
+                                                                    issued
 29  scale-record queue             data: the four scales and the    the queue offers the
     (``ri_wsd_scq``, INT4)         poison bit; control: the entry   record
 34  cursor valid bits (walker)     one even-parity bit over the     every cycle
@@ -578,8 +578,9 @@ to 10 take either value on their control field. The write is:
 * ID 7: the next metadata-port read taken (load or header read); ID 8: the next value
   read taken (port 0 before port 1); ID 9: the next read taken by either value port
   (port 0 before port 1);
-* ID 10: the next cursor-table write: the base fields of a pointer, the first column of
-  the column phase or the working cursor of a write-back;
+* ID 10: the next write of the cursor tables or the load's column-request queue; of
+  several in one cycle the load's base write, else its first-column write, else its
+  request push, else a write-back's working cursor takes the flip;
 * ID 34: the next write of the cursor valid bits (their clear at a ``pg_first`` job or a
   new base table, or a write-back setting a bit); ID 35: the next epoch toggle. Both
   take either value of the field bit; their hook (a third ``ri_fifo_inj``) is built
@@ -818,7 +819,14 @@ high), and every test of the unit list, both configurations, ran on both trees w
 same seed and zero-initialised state: the traces are identical (22 of 22, 100 % of
 cycles), and the 22 tests pass on both. The walker split alone was also compared with the
 payloads unmasked: identical.
-Top-level tests were not run on this version: the Verilator builds of ``ri_tb_top``
+Top-level tests on the version with the table halves and the preload (with the command
+processor's announcement connected at the top level): the Sensor-hub list of the command
+processor chapter (Verification status, command overlap with the decoder's preload), 29
+passed, 0 failed, among them ``err_fmt_*_s`` (pointer and column reports unchanged),
+``err_fifo_ctrl_s`` (ID 10 among the control-field IDs) and ``wt_reload_s``; the
+Vision-inference tests were not run (build stopped by the machine's memory limit twice).
+
+On the version before it, top-level tests were not run: the Verilator builds of ``ri_tb_top``
 for the Vision-inference performance tests (``perf_conv1x1_v``, ``perf_bf16_v``,
 ``perf_int4_a8_v``, ``perf_int4_a16_v``) and for the Sensor-hub subset (66 tests:
 ``conv*``, ``matmul*``, ``sparse*``, ``int4_*``, ``err_fifo_*``, ``err_fmt_*``,

@@ -571,10 +571,10 @@ module ri_wsd_top
   // ------------------------------------------------------------ first error and halt
   // One report per cycle, in this order: a parity error of the walker's control state
   // (cursor valid bits, epoch: CTRL_PAR, fatal; the decoder halts), a control-field
-  // parity error (FIFO_CTRL; the decoder halts), a format check (FORMAT; halts), a data-field parity error
-  // (FIFO_DATA; the data is poisoned and the stream continues). A lower report in the
-  // same cycle is dropped; its data is poisoned all the same. Nothing is reported once
-  // halted. The tile decoder works on earlier segments than the walker, so its format
+  // parity error (FIFO_CTRL; the decoder halts), a format check (FORMAT; halts), a
+  // data-field parity error (FIFO_DATA; the data is poisoned and the stream continues).
+  // A lower report in the same cycle is dropped; its data is poisoned all the same.
+  // Nothing is reported once halted. The tile decoder works on earlier segments than the walker, so its format
   // report wins over the walker's.
   logic perr_ctrl;
   logic perr_data;
