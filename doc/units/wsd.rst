@@ -195,7 +195,10 @@ version 137 and 44 (about ``2 x br_cnt``: one metadata-port read per pointer and
 non-empty block row, plus the read latency), and 1 cycle (the swap, then three to the
 walk) when the table was preloaded (``wsd_pre_*``). The same bench monitor on the
 streams of ``wsd_int8_vis``: 155 cycles for 48 entries, 199 for 65 (ports ready in a
-random 75 % of cycles).
+random 75 % of cycles). From a command's layer to its first tile (``wsd_pre_fast_vis``,
+ports and tiles always ready, the bench offering each job with 90 % probability per
+cycle; measured only): 179 cycles for the first command (65 entries, loaded), 23 to 26
+for the seven preloaded ones (29 to 65 entries), whatever the pass size.
 
 Read scheduling
 ---------------
@@ -792,14 +795,15 @@ single shot armed through the bench's ``i_csr`` injection fields, as the registe
 drives them, at a random cycle of an INT8 stream; one ``o_inj_done``, exactly one
 CTRL_PAR report from the decoder, no tile after it beyond the bundle of the report
 cycle, the tiles before it as the model gives them), each ``_vis`` and ``_sen``;
-``wsd_pre_vis``, ``wsd_pre_sen`` and ``wsd_pre_bp_sen`` (preload: 8 to 10 INT8 commands of
+``wsd_pre_vis``, ``wsd_pre_fast_vis``, ``wsd_pre_sen`` and ``wsd_pre_bp_sen`` (preload: 8 to 10 INT8 commands of
 one pass, their images in disjoint scratchpad regions; while a command runs, from a random
 cycle after its first job, the bench announces the next one as the command processor
 does, one announcement in four a decoy that differs in one image field; every tile is
 checked, and the loads started for jobs are counted: one for the first command and one
 per decoy, so every other command's first job took the preloaded table and no decoy was
-used; the last with ports ready in a random 50 % and tiles in 40 % of cycles). Run on
-this version: all 29 tests of the list passed (``python3 dv/bin/runtests.py --filter
+used; ``_fast`` with every port and the tile ready always high, ``_bp`` with ports ready
+in a random 50 % and tiles in 40 % of cycles). Run on this version: all 30 tests of the
+list passed (``python3 dv/bin/runtests.py --filter
 '^wsd_'``). Planted faults in
 copies of the RTL, each run on three seeds of one stream test at Sensor-hub, all caught:
 INT4 nibbles swapped, no null tile for an empty entry of a ``gend`` job, record poison

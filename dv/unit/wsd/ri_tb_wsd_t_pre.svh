@@ -62,6 +62,8 @@ task automatic t_pre();
   join_none
   for (int unsigned c = 0; c < ncmd; c++) begin
     longint unsigned t0;
+    longint unsigned t_ft;  // first tile of the command (measured only)
+    int unsigned     tiles0;
     int unsigned     t_ann;
     bit              decoy;
     layer_t          nl;
@@ -74,6 +76,8 @@ task automatic t_pre();
     last_tile_cyc = cyc;
     foreach (jbs[c].q[i]) jq.push_back(jbs[c].q[i]);
     t_ann = $urandom_range(2, 40);
+    tiles0 = n_tiles;
+    t_ft = 0;
     decoy = 1'b0;
     if (c + 1 < ncmd) begin
       nl    = mk_layer(ims[c+1], kss[c+1]);
@@ -91,6 +95,7 @@ task automatic t_pre();
     end
     while (1) begin
       @(posedge clk);
+      if (t_ft == 0 && n_tiles != tiles0) t_ft = cyc;
       if (c + 1 < ncmd && cyc - t0 == t_ann) begin
         pre_layer <= nl;
         pre_valid <= 1'b1;
@@ -102,8 +107,9 @@ task automatic t_pre();
         break;
       end
     end
-    $display("pre: command %0d (br %0d, %0d tiles) done in %0d cycles%s", c, ims[c].br,
-             ims[c].tiles, last_tile_cyc - t0, decoy ? ", next announced with a decoy" : "");
+    $display("pre: command %0d (br %0d, %0d tiles) done in %0d cycles, first tile at %0d%s",
+             c, ims[c].br, ims[c].tiles, last_tile_cyc - t0, (t_ft != 0) ? t_ft - t0 : 0,
+             decoy ? ", next announced with a decoy" : "");
     if (errors != 0) break;
   end
   pre_valid <= 1'b0;
