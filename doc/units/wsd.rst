@@ -109,7 +109,8 @@ TQ          tile queue (8 / 4), bundle of up to ``WSD_TPC`` prefix-valid tiles
 
 Latency from a job to its first tile is about 14 cycles plus the read latency twice
 (metadata, then values, each behind its request register) when the base table is
-loaded; a base-table load adds its own cost once per pass (below). A ``gend`` segment's
+loaded; a base-table load adds its own cost once per pass (below), a swap of a preloaded
+table four cycles (Cursor scheme). A ``gend`` segment's
 buffer completes one metadata-port cycle later (its scale word follows its header
 words).
 
@@ -637,6 +638,12 @@ header address, column address and block-row position from one full-width base e
 metadata buffers keep the record address only as its word and sub-word; a later tile's
 value shift uses the five offset bits inside the 32-byte window. No feature, check,
 parity bit or throughput was removed (Verification: identical port traces).
+
+The version with the table halves and the preload (cursor tables of 2 x 128 and 2 x 32
+entries for the base and first-column tables, an 8-entry column-request queue, the next
+command's layer register) was not synthesized: its cell, macro and flip-flop counts are
+not measured. The registered ``i_pre_layer`` is a full ``layer_t``; synthesis keeps only
+the seven fields the preload reads.
 
 The goal of at most 50,000 cells at Sensor-hub is not met: 62,758. What the cells are
 (a per-module Yosys count of the RTL before this version, generic gates, hierarchy kept:
