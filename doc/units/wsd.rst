@@ -643,7 +643,7 @@ The version with the table halves and the preload (cursor tables of 2 x 128 and 
 entries for the base and first-column tables, an 8-entry column-request queue, the next
 command's layer register) was not synthesized: its cell, macro and flip-flop counts are
 not measured. The registered ``i_pre_layer`` is a full ``layer_t``; synthesis keeps only
-the seven fields the preload reads.
+the fields the preload reads (five image fields, ``br_total``, ``wt_int4``).
 
 The goal of at most 50,000 cells at Sensor-hub is not met: 62,758. What the cells are
 (a per-module Yosys count of the RTL before this version, generic gates, hierarchy kept:
