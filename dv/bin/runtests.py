@@ -10,8 +10,13 @@ coverage (assertions stay on) with the exclusions of lint/coverage_waivers.vlt, 
 ri_tb_top test writes DIR/<config>/<test>.dat, and DIR/manifest.json records the tests,
 their results and a hash of the tree, so that dv/bin/coverage.py --reuse DIR reports from
 this run instead of building and running again.
+--suite ci (make test, the default) leaves out the tests named in dv/regress.list; --suite
+regress (make regress) runs those and the extra test lines of that file; --suite all both.
+Compile jobs (verilator -j) are bounded by the cores and by the memory free at build time
+(MemAvailable of /proc/meminfo, GB_PER_JOB per job of a top-level build, 1 GB otherwise).
 """
-import argparse, concurrent.futures as cf, glob, hashlib, json, os, re, subprocess, sys, time
+import argparse, concurrent.futures as cf, glob, hashlib, json, os, re, subprocess, sys, \
+    threading, time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.join(ROOT, "build", "sim")
@@ -20,6 +25,8 @@ VFLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-s
 COV_TOP = "ri_tb_top"
 COV_FLAGS = ["--coverage-line", "--coverage-user"]
 COV_WAIVERS = "lint/coverage_waivers.vlt"
+REGRESS = "dv/regress.list"
+GB_PER_JOB = {"vision": 3.5, "sensor": 1.5}  # top-level build, measured with coverage
 
 
 def tree_hash():
@@ -35,18 +42,49 @@ def tree_hash():
     return h.hexdigest()
 
 
-def load_tests():
+def parse(path, names=None):
+    """Test lines of a list file; with names, one-word lines (a test name) go there."""
     tests = []
-    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "**", "tests.list"), recursive=True)):
-        for n, line in enumerate(open(path), 1):
-            line = line.split("#", 1)[0].strip()
-            if not line:
-                continue
-            f = line.split()
-            if len(f) < 4 or f[3] not in ("vision", "sensor", "-"):
+    for n, line in enumerate(open(path), 1):
+        line = line.split("#", 1)[0].strip()
+        f = line.split()
+        if names is not None and len(f) == 1:
+            names.append(f[0])
+        elif len(f) < 4 or f[3] not in ("vision", "sensor", "-"):
+            if f:
                 sys.exit(f"{path}:{n}: cannot parse '{line}'")
+        else:
             tests.append(dict(name=f[0], top=f[1], flist=f[2], cfg=f[3], args=f[4:]))
     return tests
+
+
+def load_tests(suite="all"):
+    """Tests of every dv/**/tests.list and of dv/regress.list, selected by suite: ci (the
+    tests.list tests not named in dv/regress.list), regress (the named ones and the
+    file's own test lines) or all."""
+    tests = [t for p in sorted(glob.glob(os.path.join(ROOT, "dv", "**", "tests.list"),
+                                         recursive=True)) for t in parse(p)]
+    names = []
+    extra = parse(os.path.join(ROOT, REGRESS), names)
+    known = {t["name"] for t in tests}
+    if set(names) - known or known & {t["name"] for t in extra}:
+        sys.exit(f"{REGRESS}: names no test, or repeats one: "
+                 f"{sorted(set(names) - known or known & {t['name'] for t in extra})}")
+    if suite == "ci":
+        return [t for t in tests if t["name"] not in names]
+    if suite == "regress":
+        return [t for t in tests if t["name"] in names] + extra
+    return tests + extra
+
+
+def compile_jobs(jobs, top, cfg, share=1):
+    """verilator -j: at most jobs, and what 1/share of the free memory holds (at least 1)."""
+    for line in open("/proc/meminfo"):
+        if line.startswith("MemAvailable:"):
+            free = int(line.split()[1]) / 2**20 / share
+            per = GB_PER_JOB.get(cfg, 1.5) if top == COV_TOP else 1.0
+            return max(1, min(jobs, int(free // per)))
+    sys.exit("runtests: no MemAvailable in /proc/meminfo")
 
 
 def known_failures():
@@ -55,19 +93,38 @@ def known_failures():
     return set(re.findall(r"test:([A-Za-z0-9_]+)", sect.split("\n## ", 1)[0]))
 
 
-def build(key, jobs, cov=False, mdir=None):
+def call(cmd, log, timeout=None):
+    """Runs cmd with its output into file log; returns (exit code or None on a time-out,
+    CPU seconds of cmd and its children)."""
+    with open(log, "w") as f:
+        p = subprocess.Popen(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT,
+                             start_new_session=True)
+        expired = threading.Event()
+        timer = threading.Timer(timeout or 1e9, lambda: (expired.set(), subprocess.call(
+            ["kill", "-9", f"-{p.pid}"], stderr=subprocess.DEVNULL)))
+        timer.start()
+        _, status, ru = os.wait4(p.pid, 0)
+        timer.cancel()
+        expired = expired.is_set()
+    return (None if expired else os.waitstatus_to_exitcode(status)), ru.ru_utime + ru.ru_stime
+
+
+def build(key, jobs, cov=False, mdir=None, share=1):
     """Builds one (top, file list, configuration); cov: with coverage (ri_tb_top only)."""
     top, flist, cfg = key
     cov = cov and top == COV_TOP
     tag = hashlib.sha1(f"{top}{flist}{cfg}{'cov' if cov else ''}".encode()).hexdigest()[:8]
     mdir = mdir or os.path.join(BUILD, f"{top}_{cfg}{'_cov' if cov else ''}_{tag}")
+    jobs = compile_jobs(jobs, top, cfg, share)
+    start = time.time()
     cmd = ["verilator", *VFLAGS, *(COV_FLAGS + [COV_WAIVERS] if cov else []), "-j", str(jobs),
            "-f", flist, "--top-module", top, "-Mdir", mdir, "-o", "sim"]
     if cfg == "sensor":
         cmd.append("+define+RI_CONFIG_SENSOR")
     os.makedirs(mdir, exist_ok=True)
-    with open(os.path.join(mdir, "build.log"), "w") as log:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    rc, cpu = call(cmd, os.path.join(mdir, "build.log"))
+    print(f"BUILD {'ok    ' if rc == 0 else 'FAILED'} {top} {cfg} -j {jobs} "
+          f"{time.time() - start:6.0f}s wall {cpu:6.0f}s CPU", flush=True)
     return mdir if rc == 0 else None
 
 
@@ -95,19 +152,17 @@ def run(t, mdir, timeout, cov_dir=None, log_dir=BUILD):
                f"+verilator+seed+{seed}"]
         if dat:
             cmd.append(f"+verilator+coverage+file+{dat}")
-    start = time.time()
-    try:
-        out = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        text = out.stdout + out.stderr
-    except subprocess.TimeoutExpired as e:
-        text = (e.stdout or b"").decode(errors="replace") + "\nRESULT: FAIL wall-clock time-out"
-    open(log, "w").write(text)
+    rc, cpu = call(cmd, log, timeout)
+    text = open(log, errors="replace").read()
+    if rc is None:
+        text += "\nRESULT: FAIL wall-clock time-out"
+        open(log, "a").write("\nRESULT: FAIL wall-clock time-out\n")
     res = [l for l in text.splitlines() if l.startswith("RESULT:")]
     ok = bool(res) and res[-1].strip() == "RESULT: PASS"
     why = res[-1] if res else "no RESULT line"
     if ok and dat and not os.path.exists(dat):
         ok, why = False, "no coverage file written"
-    return t, ok, why, time.time() - start
+    return t, ok, why, cpu
 
 
 def write_manifest(cov_dir, results, known, tree):
@@ -122,6 +177,7 @@ def write_manifest(cov_dir, results, known, tree):
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--filter", default=".")
+    ap.add_argument("--suite", default="ci", choices=("ci", "regress", "all"))
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--cov-dir", default=None,
@@ -133,7 +189,7 @@ def main():
         os.makedirs(cov_dir, exist_ok=True)
         if os.path.exists(os.path.join(cov_dir, "manifest.json")):
             os.remove(os.path.join(cov_dir, "manifest.json"))
-    tests = [t for t in load_tests() if re.search(a.filter, t["name"])]
+    tests = [t for t in load_tests(a.suite) if re.search(a.filter, t["name"])]
     if not tests:
         sys.exit("no test selected")
     known = known_failures()
@@ -143,9 +199,7 @@ def main():
                   key=lambda k: (k[0] != "ri_tb_top", k[2] != "vision", k))
     bjobs = max(1, min(4, a.jobs // 2))
     with cf.ThreadPoolExecutor(max_workers=2) as ex:
-        mdirs = dict(zip(keys, ex.map(lambda k: build(k, bjobs, bool(cov_dir)), keys)))
-    for k, m in mdirs.items():
-        print(f"BUILD {'ok    ' if m else 'FAILED'} {k[0]} {k[2]}", flush=True)
+        mdirs = dict(zip(keys, ex.map(lambda k: build(k, bjobs, bool(cov_dir), share=2), keys)))
     sims = [t for t in tests if t["top"] != "python"]
     pys = [t for t in tests if t["top"] == "python"]
     results = []
@@ -165,7 +219,7 @@ def main():
         else:
             nfail += 1
             state = "FAIL  "
-        print(f"{state} {t['name']:<34} {dt:6.1f}s  {'' if ok else why}", flush=True)
+        print(f"{state} {t['name']:<34} {dt:6.1f}s CPU  {'' if ok else why}", flush=True)
     if nknown:
         print(f"{nknown} known failures, listed in README.md under Known issues")
     if cov_dir:
