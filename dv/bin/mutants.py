@@ -1,27 +1,20 @@
 #!/usr/bin/env python3
-"""Mutation run: plants each one-line RTL fault of dv/mutants/mutants.txt in a copy of the
-repository and runs the test that must catch it.
+"""make mutants: plants each one-line RTL fault of dv/mutants/mutants.txt in a copy of the
+repository and runs the test that must catch it (the table header gives the procedure).
 
-Default (one build per testbench and configuration): the rows whose tests share a
-testbench and configuration are planted together in one copy (build/mutants/<group>),
-each as a run-time select: the smallest expression around the changed tokens (bounded by
-brackets, an assignment, ';', ',', '?' or ':') becomes
-    ((ri_mut_pkg::sel == N) ? (new expression) : (old expression))
-with N the row number (M05 -> 5); ri_mut_pkg reads +RI_MUTANT=N (0: no mutant). The copy is
-built once; each row's test then runs with +RI_MUTANT=N, and every named test first runs
-with no mutant selected on the same build (a test that fails there makes its rows errors).
---textual plants each row's new text literally in a copy of its own and builds it (the
-table's fault exactly; slower, for a cross-check of the run-time select).
-Every row's old line (compared trimmed, runs of blanks as one) must be found exactly once
-in its file: otherwise the run stops before any build and names the rows to redraw.
-KILLED: the test fails by its own checks (no final 'RESULT: PASS', with a clean exit of the
-simulator or a reported $fatal/$error/assertion). A build failure, a crash or a wall-clock
-time-out is an ERROR, never a kill. A survivor is SURVIVED unless its row is marked
-EQUIVALENT (its eqy proof is run on a copy with the literal fault and must pass) or
-WAIVED. Exit status 1 on any error or unwaived survivor.
---check only checks the table against the tree; --candidates prints the candidate lines
-the rows were drawn from; --redraw prints the draw of the table header on the current
-tree (see the table header).
+The rows whose tests share a testbench and configuration are planted together in one copy
+(build/mutants/<group>), each as a run-time select of the smallest expression around its
+change, ((ri_mut_pkg::sel == N) ? (new) : (old)) with N the row number, chosen by
++RI_MUTANT=N. Each copy is built once; every named test first runs with no mutant selected
+(a test that fails there makes its rows errors), then each row's test with its mutant.
+KILLED: the test fails by its own checks (no final 'RESULT: PASS', with a clean simulator
+exit or a $fatal/$error/assertion report). A build failure, a crash or a time-out is an
+ERROR. A survivor is SURVIVED unless its row is EQUIVALENT (its eqy script is run on a copy
+with the literal fault and must pass) or WAIVED. Exit 1 on an error, an unwaived survivor or
+more than two waived rows.
+--check: each row's old text once in its file (trimmed, blanks as one) with an expression
+around its change (make lint); --candidates: the candidate lines; --redraw [N]: the table
+header's draw on the current tree.
 """
 import argparse, concurrent.futures as cf, fcntl, glob, os, re, shutil, subprocess, sys, time
 
@@ -31,8 +24,20 @@ import runtests  # noqa: E402  (VFLAGS, load_tests, known_failures)
 
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.txt")
 WORK = os.path.join(ROOT, "build", "mutants")
-COPY = ["rtl", "dv", "lint", "Makefile"]
 COLS = ["id", "file", "class", "config", "test", "status", "old", "new", "note"]
+DRAW = ("python3 dv/bin/mutants.py --candidates | shuf -n 200 --random-source=<(openssl enc "
+        "-aes-256-ctr -pass pass:rialto-mutants -nosalt -pbkdf2 </dev/zero 2>/dev/null)")
+MUT_PKG = """// Mutant select of a make mutants copy (dv/bin/mutants.py); never in the RTL.
+package ri_mut_pkg;
+  function automatic int unsigned get_sel();
+    int unsigned v;
+    if (!$value$plusargs("RI_MUTANT=%d", v)) v = 0;
+    return v;
+  endfunction
+  int unsigned sel = get_sel();
+endpackage
+"""
+
 
 # ---------------------------------------------------------------- candidate lines
 DECL = re.compile(r"^(logic|wire|reg|bit|byte|int|integer|shortint|longint|genvar|input|output|"
@@ -118,38 +123,34 @@ def candidates(root):
     return out
 
 
-# ---------------------------------------------------------------- table
-def load_table(table=TABLE):
+# ---------------------------------------------------------------- table and rows
+def load_table():
     rows = []
-    for n, line in enumerate(open(table), 1):
-        if not line.strip() or line.startswith("#"):
-            continue
+    for n, line in enumerate(open(TABLE), 1):
         f = line.rstrip("\n").split("\t")
-        if f[0] == "id":
+        if not line.strip() or line.startswith("#") or f[0] == "id":
             continue
-        if len(f) != len(COLS):
-            sys.exit(f"{table}:{n}: {len(f)} tab-separated fields, expected {len(COLS)}")
         r = dict(zip(COLS, f))
-        if r["status"] not in ("test", "equivalent", "waived") or r["class"] not in (
-                "control", "data") or r["config"] not in ("vision", "sensor"):
-            sys.exit(f"{table}:{n}: bad status, class or config")
+        if len(f) != len(COLS) or not re.fullmatch(r"M\d+", r["id"]) or \
+                r["status"] not in ("test", "equivalent", "waived") or \
+                r["class"] not in ("control", "data") or r["config"] not in ("vision", "sensor"):
+            sys.exit(f"{TABLE}:{n}: bad row (9 tab-separated fields, id M<n>, status, class, "
+                     f"config)")
         if r["status"] != "test" and not r["note"].strip():
-            sys.exit(f"{table}:{n}: an equivalent or waived row needs its reason or proof")
+            sys.exit(f"{TABLE}:{n}: an equivalent or waived row needs its reason or proof")
         rows.append(r)
-    ids = [r["id"] for r in rows]
-    if len(set(ids)) != len(ids):
-        sys.exit(f"{table}: duplicate ids")
+    if len({r["id"] for r in rows}) != len(rows):
+        sys.exit(f"{TABLE}: duplicate ids")
     return rows
 
 
-# ---------------------------------------------------------------- one mutant
 def norm(text):
     """A line compared by its text: trimmed, runs of blanks as one (reformatting keeps it)."""
     return " ".join(text.split())
 
 
 def find_old(row, root=ROOT):
-    """Index of the row's old line in its file, or an error text."""
+    """(lines of the row's file, index of its old line) or (None, error text)."""
     path = os.path.join(root, row["file"])
     if not os.path.exists(path):
         return None, f"file {row['file']} not found"
@@ -159,19 +160,11 @@ def find_old(row, root=ROOT):
         return None, f"old text found {len(hits)} times in {row['file']}"
     if norm(row["new"]) == norm(row["old"]):
         return None, "new text equals old text"
-    return hits[0], None
+    return lines, hits[0]
 
 
-def apply(row, copy):
-    """Plants the row's new text literally in the copy."""
-    i, err = find_old(row, copy)
-    if err:
-        return err
-    path = os.path.join(copy, row["file"])
-    lines = open(path).read().split("\n")
-    lines[i] = lines[i][:len(lines[i]) - len(lines[i].lstrip())] + row["new"].strip()
-    open(path, "w").write("\n".join(lines))
-    return None
+def row_num(row):
+    return int(row["id"][1:])
 
 
 # Tokens of one line of RTL: sized and unsized literals, casts' size prefixes, names,
@@ -286,75 +279,38 @@ def wrap_line(row, num, line):
     return indent + old[:ot[lo][1]] + sel + old[ot[hi - 1][2]:]
 
 
-def plant_select(row, copy):
-    """Plants the row in the copy as a run-time select; returns an error text or None."""
-    i, err = find_old(row, copy)
-    if err:
-        return err
-    path = os.path.join(copy, row["file"])
-    lines = open(path).read().split("\n")
-    new = wrap_line(row, row_num(row), lines[i])
+def plant(row, copy, literal=False):
+    """Plants the row in the copy, as a run-time select or (literal) as its new text;
+    returns an error text or None."""
+    lines, i = find_old(row, copy)
+    if lines is None:
+        return i
+    indent = lines[i][:len(lines[i]) - len(lines[i].lstrip())]
+    new = indent + row["new"].strip() if literal else wrap_line(row, row_num(row), lines[i])
     if new is None:
-        return "no expression around the change (use --textual for this row)"
+        return "no expression around the change for the run-time select"
     lines[i] = new
-    open(path, "w").write("\n".join(lines))
+    open(os.path.join(copy, row["file"]), "w").write("\n".join(lines))
     return None
 
 
-def row_num(row):
-    return int(row["id"][1:])
+def check_table(rows):
+    errs = []
+    for r in rows:
+        lines, i = find_old(r)
+        if lines is None:
+            errs.append(f"{r['id']}: {i}: the row must be redrawn (--redraw, table header)")
+        elif wrap_line(r, row_num(r), lines[i]) is None:
+            errs.append(f"{r['id']}: no expression around the change for the run-time select")
+    return errs
 
 
-MUT_PKG = """// Mutant select of a make mutants copy (dv/bin/mutants.py); never in the RTL.
-package ri_mut_pkg;
-  function automatic int unsigned get_sel();
-    int unsigned v;
-    if (!$value$plusargs("RI_MUTANT=%d", v)) v = 0;
-    return v;
-  endfunction
-  int unsigned sel = get_sel();
-endpackage
-"""
-
-
-def prove(row, copy, timeout):
-    """Equivalent rows name an eqy script (dv/mutants/<id>.eqy); it must pass here. It runs in
-    the copy, where rtl/ is the mutant (gate) and gold_rtl/ the unmutated RTL (gold)."""
-    m = re.search(r"eqy:(\S+\.eqy)", row["note"])
-    if not m:
-        return False, "no eqy script named in the note"
-    script = os.path.join(copy, m.group(1))
-    wd = os.path.join(copy, "build", "eqy_" + row["id"])
-    try:
-        p = subprocess.run(["eqy", "-f", "-d", wd, script], cwd=copy, capture_output=True,
-                           text=True, timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
-    except subprocess.TimeoutExpired:
-        return False, "eqy wall-clock time-out"
-    open(os.path.join(WORK, row["id"] + ".eqy.log"), "w").write(p.stdout + p.stderr)
-    ok = p.returncode == 0 and "DONE (PASS" in p.stdout + p.stderr
-    return ok, "eqy PASS" if ok else f"eqy failed (rc {p.returncode})"
-
-
-def gold_flist(copy):
-    """build/gold.f in the copy: rtl/ri_npu.f expanded, with gold_rtl/ for rtl/."""
-    def expand(f):
-        out = []
-        for line in open(os.path.join(copy, f)):
-            line = line.split("//", 1)[0].strip()
-            if line.startswith("-f "):
-                out += expand(line[3:].strip())
-            elif line:
-                out.append(re.sub(r"^(\+incdir\+)?rtl/", r"\1gold_rtl/", line))
-        return out
-    os.makedirs(os.path.join(copy, "build"), exist_ok=True)
-    open(os.path.join(copy, "build", "gold.f"), "w").write("\n".join(expand("rtl/ri_npu.f")) + "\n")
-
-
+# ---------------------------------------------------------------- copies, builds, runs
 def make_copy(name):
     copy = os.path.join(WORK, name)
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
-    for item in COPY:
+    for item in ("rtl", "dv", "lint", "Makefile"):
         src, dst = os.path.join(ROOT, item), os.path.join(copy, item)
         if os.path.isdir(src):
             shutil.copytree(src, dst, ignore=shutil.ignore_patterns("build", "__pycache__"))
@@ -363,220 +319,136 @@ def make_copy(name):
     return copy
 
 
-def build(copy, test, bjobs, btimeout, log_name, pre=()):
-    """Builds the test's testbench in the copy as runtests.py does (pre: files compiled
-    first); returns (mdir, error)."""
-    mdir = os.path.join(copy, "build", "sim")
+def build(copy, key, a, name):
+    """Builds testbench key = (top, file list, config) in the copy as runtests.py does, with
+    the mutant select package first; returns (mdir, error)."""
+    top, flist, cfg = key
+    pkg, mdir = os.path.join(copy, "build", "ri_mut_pkg.sv"), os.path.join(copy, "build", "sim")
     os.makedirs(mdir, exist_ok=True)
-    cmd = ["verilator", *runtests.VFLAGS, "-j", str(bjobs), *pre, "-f", test["flist"],
-           "--top-module", test["top"], "-Mdir", mdir, "-o", "sim"]
-    if test["cfg"] == "sensor":
-        cmd.append("+define+RI_CONFIG_SENSOR")
-    blog = os.path.join(WORK, log_name + ".build.log")
+    open(pkg, "w").write(MUT_PKG)
+    jobs = runtests.compile_jobs(a.build_jobs, top, cfg, a.build_par)
+    cmd = ["verilator", *runtests.VFLAGS, "-j", str(jobs), pkg, "-f", flist, "--top-module",
+           top, "-Mdir", mdir, "-o", "sim"] + (["+define+RI_CONFIG_SENSOR"] if cfg == "sensor"
+                                               else [])
+    blog = os.path.join(WORK, name + ".build.log")
     try:
         with open(blog, "w") as log:
             rc = subprocess.call(cmd, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                 timeout=btimeout)
+                                 timeout=a.build_timeout)
     except subprocess.TimeoutExpired:
         return None, "build wall-clock time-out"
-    if rc != 0:
-        return None, f"build failed (rc {rc}, {os.path.relpath(blog, ROOT)})"
-    return mdir, None
+    return (mdir, None) if rc == 0 else (None, f"build failed ({os.path.relpath(blog, ROOT)})")
 
 
-def simulate(copy, mdir, test, rtimeout, log_name, extra=()):
-    """Runs the test as runtests.py does; returns (state, why) with state PASS, FAIL (the
-    test's own checks failed) or ERROR (crash, time-out)."""
-    seed = next((a.split("=", 1)[1] for a in test["args"] if a.startswith("+SEED=")), "1")
+def simulate(copy, mdir, test, a, log_name, extra=()):
+    """Runs the test as runtests.py does: (PASS | FAIL (its own checks) | ERROR, why)."""
+    seed = next((x.split("=", 1)[1] for x in test["args"] if x.startswith("+SEED=")), "1")
     cmd = [os.path.join(mdir, "sim"), *test["args"], "+verilator+rand+reset+2",
            f"+verilator+seed+{seed}", *extra]
     try:
-        p = subprocess.run(cmd, cwd=copy, capture_output=True, text=True, timeout=rtimeout)
+        p = subprocess.run(cmd, cwd=copy, capture_output=True, text=True, timeout=a.timeout)
     except subprocess.TimeoutExpired:
         return "ERROR", "run wall-clock time-out"
     text = p.stdout + p.stderr
     open(os.path.join(WORK, log_name + ".run.log"), "w").write(text)
-    res = [l for l in text.splitlines() if l.startswith("RESULT:")]
-    passed = bool(res) and res[-1].strip() == "RESULT: PASS"
+    res = [l.strip() for l in text.splitlines() if l.startswith("RESULT:")]
+    if res and res[-1] == "RESULT: PASS":
+        return ("PASS", res[-1]) if p.returncode == 0 else ("ERROR", f"PASS but rc {p.returncode}")
     reported = re.search(r"^%(Error|Fatal)\b", text, re.M) and not re.search(
         r"^%Error: .*(Segmentation|signal)", text, re.M)
-    if not passed:
-        if p.returncode == 0 or reported:
-            return "FAIL", res[-1].strip() if res else text.strip().splitlines()[-1]
-        return "ERROR", f"simulator ended with rc {p.returncode} and no report"
-    if p.returncode != 0:
-        return "ERROR", f"RESULT: PASS but rc {p.returncode}"
-    return "PASS", "RESULT: PASS"
+    if p.returncode == 0 or reported:
+        return "FAIL", res[-1] if res else text.strip().splitlines()[-1]
+    return "ERROR", f"simulator ended with rc {p.returncode} and no report"
+
+
+def prove(row, a):
+    """An equivalent row's eqy script (eqy:dv/mutants/<id>.eqy in its note), run in a copy
+    where rtl/ holds the literal fault (gate) and gold_rtl/ the RTL (gold, build/gold.f)."""
+    m = re.search(r"eqy:(\S+\.eqy)", row["note"])
+    if not m:
+        return "ERROR", "no eqy script named in the note"
+    copy = make_copy(row["id"] + "_eqy")
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(copy, "gold_rtl"))
+
+    def expand(f):
+        out = []
+        for line in open(os.path.join(copy, f)):
+            line = line.split("//", 1)[0].strip()
+            out += expand(line[3:].strip()) if line.startswith("-f ") else \
+                [re.sub(r"^(\+incdir\+)?rtl/", r"\1gold_rtl/", line)] if line else []
+        return out
+    open(os.path.join(copy, "build", "gold.f"), "w").write("\n".join(expand("rtl/ri_npu.f")))
+    err = plant(row, copy, literal=True)
+    if err:
+        return "ERROR", err
+    try:
+        p = subprocess.run(["eqy", "-f", "-d", os.path.join(copy, "build", "eqy"), m.group(1)],
+                           cwd=copy, capture_output=True, text=True, timeout=a.build_timeout)
+    except subprocess.TimeoutExpired:
+        return "ERROR", "eqy wall-clock time-out"
+    open(os.path.join(WORK, row["id"] + ".eqy.log"), "w").write(p.stdout + p.stderr)
+    ok = p.returncode == 0 and "DONE (PASS" in p.stdout + p.stderr
+    return ("EQUIVALENT", "eqy PASS") if ok else ("ERROR", f"eqy failed (rc {p.returncode})")
 
 
 def verdict(row, state, why, a):
-    """Result of a mutant run (state of simulate) with its row's status."""
-    if state == "FAIL":
-        return "KILLED", why
-    if state == "ERROR":
-        return "ERROR", why
+    if state in ("FAIL", "ERROR"):
+        return ("KILLED" if state == "FAIL" else "ERROR"), why
     if row["status"] == "equivalent":
-        copy = make_copy(row["id"] + "_eqy")
-        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(copy, "gold_rtl"))
-        gold_flist(copy)
-        err = apply(row, copy)
-        ok, why = (False, err) if err else prove(row, copy, a.build_timeout)
-        if not a.keep:
-            shutil.rmtree(copy, ignore_errors=True)
-        return ("EQUIVALENT" if ok else "ERROR"), why
-    if row["status"] == "waived":
-        return "WAIVED", row["note"]
-    return "SURVIVED", "RESULT: PASS"
-
-
-def run_textual(row, test, a):
-    """One row planted literally in a copy of its own, built and run."""
-    t0 = time.time()
-    copy = make_copy(row["id"])
-    err = apply(row, copy)
-    mdir = None
-    if not err:
-        mdir, err = build(copy, test, a.build_jobs, a.build_timeout, row["id"])
-    st, why = ("ERROR", err) if err else verdict(
-        row, *simulate(copy, mdir, test, a.timeout, row["id"]), a)
-    if not a.keep:
-        shutil.rmtree(copy, ignore_errors=True)
-    return row, st, why, time.time() - t0
-
-
-def group_name(key):
-    top, flist, cfg = key
-    return f"{top}_{cfg}_{os.path.basename(flist).split('.')[0]}"
+        return prove(row, a)
+    return ("WAIVED", row["note"]) if row["status"] == "waived" else ("SURVIVED", why)
 
 
 def build_group(key, rows, a):
-    """Plants the rows of one testbench and configuration as run-time selects in one copy
-    and builds it once; returns (copy, mdir, error)."""
-    copy = make_copy(group_name(key))
-    for r in rows:
-        err = plant_select(r, copy)
-        if err:
-            return copy, None, f"{r['id']}: {err}"
-    pkg = os.path.join(copy, "build", "ri_mut_pkg.sv")
-    os.makedirs(os.path.dirname(pkg), exist_ok=True)
-    open(pkg, "w").write(MUT_PKG)
-    test = dict(top=key[0], flist=key[1], cfg=key[2])
-    mdir, err = build(copy, test, a.build_jobs, a.build_timeout, group_name(key),
-                      pre=[pkg])
-    return copy, mdir, err
+    """One copy with the rows of testbench key as run-time selects, built once."""
+    name = f"{key[0]}_{key[2]}_{os.path.basename(key[1]).split('.')[0]}"
+    copy = make_copy(name)
+    err = next((f"{r['id']}: {e}" for r in rows for e in [plant(r, copy)] if e), None)
+    mdir, err = (None, err) if err else build(copy, key, a, name)
+    return name, copy, mdir, err
 
 
-def run_selects(jobs, a):
-    """Default mode: one build per testbench and configuration, then every unmutated test
-    and every mutant run on it, in parallel. Yields (row, state, why, seconds) and the
-    unmutated results as (None, state, test name, seconds)."""
+def run_all(jobs, a):
+    """Builds the groups (build_par at a time) and runs each group's tests unmutated, then
+    its mutants, as its build ends. Yields (row or None, test, state, why)."""
     groups = {}
     for r, t in jobs:
         groups.setdefault((t["top"], t["flist"], t["cfg"]), []).append((r, t))
-    # the top-level builds are the longest: start them first
-    order = sorted(groups, key=lambda k: (k[0] != "ri_tb_top", k))
-    with cf.ThreadPoolExecutor(max_workers=max(1, a.build_par)) as bex, \
-            cf.ThreadPoolExecutor(max_workers=max(1, a.jobs)) as rex:
-        t_build = {k: time.time() for k in order}
+    order = sorted(groups, key=lambda k: (k[0] != "ri_tb_top", k))  # longest builds first
+    with cf.ThreadPoolExecutor(a.build_par) as bex, cf.ThreadPoolExecutor(a.jobs) as rex:
+        t0 = time.time()
         bfuts = {bex.submit(build_group, k, [r for r, _ in groups[k]], a): k for k in order}
         rfuts = []
         for f in cf.as_completed(bfuts):
-            k = bfuts[f]
-            copy, mdir, err = f.result()
-            dt = time.time() - t_build[k]
-            print(f"build {'ok   ' if not err else 'ERROR'} {group_name(k):<34} {dt:6.0f}s"
+            name, copy, mdir, err = f.result()
+            print(f"build {'ok   ' if not err else 'ERROR'} {name:<34} {time.time() - t0:6.0f}s"
                   f"  {err or ''}", flush=True)
-            tests = []
-            for _, t in groups[k]:
-                if t not in tests:
-                    tests.append(t)
-            for t in tests:
-                rfuts.append(rex.submit(lambda t=t, copy=copy, mdir=mdir, err=err: (
-                    None, t, *(("ERROR", err) if err else simulate(
-                        copy, mdir, t, a.timeout, f"base_{t['name']}")))))
-            for r, t in groups[k]:
-                rfuts.append(rex.submit(lambda r=r, t=t, copy=copy, mdir=mdir, err=err: (
-                    r, t, *(("ERROR", err) if err else simulate(
-                        copy, mdir, t, a.timeout, r["id"], [f"+RI_MUTANT={row_num(r)}"])))))
+            runs = [(None, t) for t in {t["name"]: t for _, t in groups[bfuts[f]]}.values()]
+            for r, t in runs + groups[bfuts[f]]:
+                extra = [f"+RI_MUTANT={row_num(r)}"] if r else []
+                rfuts.append(rex.submit(lambda r=r, t=t, c=copy, m=mdir, e=err, x=extra: (
+                    r, t, *(("ERROR", e) if e else simulate(
+                        c, m, t, a, r["id"] if r else f"base_{t['name']}", x)))))
         for f in cf.as_completed(rfuts):
             yield f.result()
-    if not a.keep:
-        for k in order:
-            shutil.rmtree(os.path.join(WORK, group_name(k)), ignore_errors=True)
+    for k in order:
+        shutil.rmtree(os.path.join(WORK, f"{k[0]}_{k[2]}_{os.path.basename(k[1]).split('.')[0]}"),
+                      ignore_errors=True)
 
 
-def base_one(key, ts, a):
-    """Builds one testbench and configuration unmutated and runs the tests ts on it."""
-    top, _, cfg = key
-    name = f"base_{top}_{cfg}"
-    copy = make_copy(name)
-    mdir, err = build(copy, ts[0], a.build_jobs, a.build_timeout, name)
-    out = [(t["name"], "ERROR", err) if err else
-           (t["name"], *simulate(copy, mdir, t, a.timeout, f"{name}_{t['name']}"))
-           for t in ts]
-    if not a.keep:
-        shutil.rmtree(copy, ignore_errors=True)
-    return out
-
-
-def group(ts):
-    keys = {}
-    for t in ts:
-        if t not in keys.setdefault((t["top"], t["flist"], t["cfg"]), []):
-            keys[(t["top"], t["flist"], t["cfg"])].append(t)
-    return keys
-
-
-def baseline(names, tests, a):
-    """Runs tests on an unmutated copy (one build per testbench and configuration)."""
-    if any(n not in tests for n in names):
-        sys.exit(f"unknown test in {names}")
-    bad = 0
-    with cf.ThreadPoolExecutor(max_workers=max(1, a.jobs)) as ex:
-        futs = [ex.submit(base_one, k, ts, a) for k, ts in group(tests[n] for n in names).items()]
-        for f in futs:
-            for n, st, why in f.result():
-                bad += st != "PASS"
-                print(f"baseline {n:<24} {st:<6} {why}", flush=True)
-    return 1 if bad else 0
-
-
-# ---------------------------------------------------------------- checks and redraw
-def check_table(rows):
-    """Every row's old text once in its file and, for the run-time select, an expression
-    around its change. Returns the error lines."""
-    errs = []
-    for r in rows:
-        i, err = find_old(r)
-        if err:
-            errs.append(f"{r['id']}: {err}: the row must be redrawn (--redraw, table header)")
-            continue
-        line = open(os.path.join(ROOT, r["file"])).read().split("\n")[i]
-        if wrap_line(r, row_num(r), line) is None:
-            errs.append(f"{r['id']}: no expression around the change for the run-time select "
-                        f"(run it with --textual)")
-    return errs
-
-
-DRAW = ("python3 dv/bin/mutants.py --candidates | shuf -n 200 --random-source=<(openssl enc "
-        "-aes-256-ctr -pass pass:rialto-mutants -nosalt -pbkdf2 </dev/zero 2>/dev/null)")
-
-
+# ---------------------------------------------------------------- redraw and main
 def redraw(rows, count):
-    """The table header's draw on the current tree, in drawn order, with the lines that are
-    rows already marked. The person redrawing takes the first line of the replaced row's
-    class that is not a row and writes the commit and position into the table."""
+    """The header's draw on the current tree in drawn order, each line marked with the row
+    it already is (or -); the first unmarked line of the replaced row's class is taken."""
     p = subprocess.run(["bash", "-c", DRAW], cwd=ROOT, capture_output=True, text=True)
     if p.returncode != 0 or not p.stdout.strip():
         sys.exit(f"redraw: the draw failed: {p.stderr.strip()}")
-    head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True,
-                          text=True).stdout.strip() or "(no git commit)"
-    dirty = subprocess.run(["git", "status", "--porcelain", "rtl"], cwd=ROOT,
-                           capture_output=True, text=True).stdout.strip()
-    n_cand = len(candidates(ROOT))
-    taken = {(r["file"], norm(r["old"])) for r in rows}
+    git = lambda *c: subprocess.run(["git", *c], cwd=ROOT, capture_output=True,  # noqa: E731
+                                    text=True).stdout.strip()
+    head, dirty = git("rev-parse", "HEAD") or "(no git commit)", git("status", "--porcelain", "rtl")
     print(f"draw on commit {head}{' (rtl has uncommitted changes)' if dirty else ''}: "
-          f"{n_cand} candidates; first {count} drawn lines (position, row or -, file, line)")
+          f"{len(candidates(ROOT))} candidates; first {count} drawn lines (position, row or -, "
+          f"file, line)")
     for pos, line in enumerate(p.stdout.splitlines()[:count], 1):
         f, _, text = line.partition("\t")
         mark = next((r["id"] for r in rows if (r["file"], norm(r["old"])) == (f, norm(text))),
@@ -587,114 +459,72 @@ def redraw(rows, count):
 
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
-                    help="mutant runs at a time")
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="runs at a time")
     ap.add_argument("--build-par", type=int, default=2, help="builds at a time")
     ap.add_argument("--build-jobs", type=int, default=4, help="verilator -j of each build")
     ap.add_argument("--only", default=None, help="regex on mutant ids")
     ap.add_argument("--build-timeout", type=int, default=2400)
     ap.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one run")
-    ap.add_argument("--keep", action="store_true", help="keep the copies")
-    ap.add_argument("--textual", action="store_true",
-                    help="plant each row literally in a copy of its own (one build per row)")
-    ap.add_argument("--no-baseline", action="store_true",
-                    help="--textual: do not run the named tests unmutated first")
-    ap.add_argument("--table", default=TABLE, help="another table of the same format")
-    ap.add_argument("--work", default=None, help="work folder (default build/mutants)")
     ap.add_argument("--candidates", action="store_true", help="print the candidate lines")
-    ap.add_argument("--check", action="store_true",
-                    help="check the table against the tree only (no build)")
+    ap.add_argument("--check", action="store_true", help="check the table only (no build)")
     ap.add_argument("--redraw", type=int, nargs="?", const=60, metavar="N",
                     help="print the first N lines of the table's draw on the current tree")
-    ap.add_argument("--baseline", nargs="+", metavar="TEST",
-                    help="run these tests on an unmutated copy instead")
     a = ap.parse_args()
-    if a.work:
-        global WORK
-        WORK = os.path.join(ROOT, a.work)
     if a.candidates:
         print("\n".join(candidates(ROOT)))
         return 0
-    all_rows = load_table(a.table)
+    all_rows = load_table()
     if a.redraw:
         return redraw(all_rows, a.redraw)
     rows = [r for r in all_rows if not a.only or re.search(a.only, r["id"])]
     if not rows:
         sys.exit("no mutant selected")
-    if any(not re.fullmatch(r"M\d+", r["id"]) for r in rows):
-        sys.exit("mutant ids are M<number>")
-    errs = check_table(rows) if not a.textual else [
-        f"{r['id']}: {e}: the row must be redrawn (--redraw, table header)"
-        for r in rows for e in [find_old(r)[1]] if e]
+    errs = check_table(rows)
     for e in errs:
         print(f"mutants: FAIL {e}", flush=True)
     if errs or a.check:
         print(f"mutants: table check: {len(rows)} rows, {len(errs)} errors")
         return 1 if errs else 0
-    waived = sum(r["status"] == "waived" for r in all_rows)
     os.makedirs(WORK, exist_ok=True)
     lock = open(os.path.join(WORK, ".lock"), "w")
     try:
         fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
     except OSError:
         sys.exit(f"another mutants run uses {os.path.relpath(WORK, ROOT)}")
-    if a.baseline:
-        return baseline(a.baseline, {t["name"]: t for t in runtests.load_tests()}, a)
     start = time.time()
     tests = {t["name"]: t for t in runtests.load_tests()}
     known = runtests.known_failures()
-    jobs, bad = [], []
+    jobs, results = [], []
     for r in rows:
         t = tests.get(r["test"])
-        if t is None or t["top"] == "python":
-            bad.append((r, "ERROR", f"test {r['test']} is not a simulation in a tests.list", 0))
-        elif t["cfg"] != r["config"]:
-            bad.append((r, "ERROR", f"test {r['test']} runs {t['cfg']}, row says {r['config']}",
-                        0))
-        elif t["name"] in known:
-            bad.append((r, "ERROR", f"test {r['test']} is a known failure", 0))
+        why = (f"test {r['test']} is not a simulation in a tests.list" if t is None or
+               t["top"] == "python" else f"test {r['test']} runs {t['cfg']}, row says "
+               f"{r['config']}" if t["cfg"] != r["config"] else f"test {r['test']} is a known "
+               f"failure" if t["name"] in known else None)
+        if why:
+            results.append((r, "ERROR", why))
+            print(f"{r['id']:<5} {'ERROR':<10} {r['test']:<24} {why}", flush=True)
         else:
             jobs.append((r, t))
-    results = list(bad)
-    for r, st, why, _ in bad:
-        print(f"{r['id']:<5} {st:<10} {r['test']:<24} {why}", flush=True)
     base, late = {}, []
-    if a.textual:
-        # Every named test is first run unmutated (in the same pool, ahead of the mutants): a
-        # test that fails without a fault can kill nothing, so its rows become errors.
-        with cf.ThreadPoolExecutor(max_workers=max(1, a.jobs)) as ex:
-            bfuts = [] if a.no_baseline else [ex.submit(base_one, k, ts, a)
-                                              for k, ts in group(t for _, t in jobs).items()]
-            futs = [ex.submit(run_textual, r, t, a) for r, t in jobs]
-            for f in bfuts:
-                for n, st, why in f.result():
-                    base[n] = (st, why)
-                    print(f"base  {st:<10} {n:<24} {why}", flush=True)
-            late = [f.result() for f in cf.as_completed(futs)]
-    else:
-        t0 = {r["id"]: time.time() for r, _ in jobs}
-        for r, t, st, why in run_selects(jobs, a):
-            if r is None:
-                base[t["name"]] = (st, why)
-                print(f"base  {st:<10} {t['name']:<24} {why}", flush=True)
-            else:
-                late.append((r, *verdict(r, st, why, a), time.time() - t0[r["id"]]))
-    for r, st, why, dt in late:
-        bst, bwhy = base.get(r["test"], ("PASS", "")) if not a.no_baseline or not a.textual \
-            else ("PASS", "")
-        if r["test"] not in base and not (a.textual and a.no_baseline):
-            st, why = "ERROR", "the test was not run unmutated"
-        elif bst != "PASS":
-            st, why = "ERROR", f"the test fails unmutated: {bwhy}"
-        results.append((r, st, why, dt))
-        print(f"{r['id']:<5} {st:<10} {r['test']:<24} {dt:6.0f}s  {why}", flush=True)
-    count = {k: 0 for k in ("KILLED", "SURVIVED", "EQUIVALENT", "WAIVED", "ERROR")}
-    for _, st, _, _ in results:
-        count[st] += 1
-    el = time.time() - start
+    for r, t, st, why in run_all(jobs, a):
+        if r is None:
+            base[t["name"]] = (st, why)
+            print(f"base  {st:<10} {t['name']:<24} {why}", flush=True)
+        else:
+            late.append((r, st, why))
+    for r, st, why in late:
+        bst, bwhy = base.get(r["test"], ("ERROR", "the test was not run unmutated"))
+        st, why = verdict(r, st, why, a) if bst == "PASS" else (
+            "ERROR", f"the test fails unmutated: {bwhy}")
+        results.append((r, st, why))
+        print(f"{r['id']:<5} {st:<10} {r['test']:<24} {why}", flush=True)
+    count = {k: sum(st == k for _, st, _ in results)
+             for k in ("KILLED", "SURVIVED", "EQUIVALENT", "WAIVED", "ERROR")}
+    waived = sum(r["status"] == "waived" for r in all_rows)
     print(f"mutants: {len(results)}, killed {count['KILLED']}, survived {count['SURVIVED']}, "
           f"equivalent {count['EQUIVALENT']}, waived {count['WAIVED']}, errors "
-          f"{count['ERROR']} ({el / 60:.1f} min, {'textual' if a.textual else 'run-time select'})")
+          f"{count['ERROR']} ({(time.time() - start) / 60:.1f} min)")
     if waived > 2:
         print(f"mutants: FAIL {waived} rows of the table are waived, at most two may be")
     return 1 if count["SURVIVED"] or count["ERROR"] or waived > 2 else 0
