@@ -1,9 +1,12 @@
 # Rialto-NPU build targets. Every target runs from the repository root.
 #   make lint      Verilator -Wall and slang on both configurations, Verible syntax and
 #                  format check, C driver with -Wall -Werror
-#   make test      self-checking unit and top-level tests (dv/**/tests.list); with
-#                  COVERAGE=1 the top-level builds carry coverage and keep its data
-#                  for make coverage (one build serves both, assertions on)
+#   make test      self-checking unit and top-level tests (dv/**/tests.list) but those
+#                  named in dv/regress.list; with COVERAGE=1 the top-level builds carry
+#                  coverage and keep its data for make coverage (one build serves both,
+#                  assertions on)
+#   make regress   the long tests of dv/regress.list (random seeds, long Vision-inference
+#                  runs), outside CI; a release passes make test and make regress
 #   make elab      Yosys (read_slang) elaboration checks on both configurations
 #   make formal    SymbiYosys proofs: bank arbiter, descriptor queue, outstanding counters
 #   make coverage  line and branch coverage of the RTL and the test plan's cover points from
@@ -30,8 +33,8 @@ COV_DIR   ?= build/cov_test
 COVERAGE  ?=
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-mutants test elab formal \
-        coverage synth pnr gls format mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-mutants test regress elab \
+        formal coverage synth pnr gls format mutants clean
 
 all: lint test elab formal
 
@@ -70,6 +73,9 @@ lint-mutants:
 
 test:
 	python3 dv/bin/runtests.py --jobs $(JOBS) $(if $(COVERAGE),--cov-dir $(COV_DIR))
+
+regress:
+	python3 dv/bin/runtests.py --suite regress --jobs $(JOBS)
 
 elab:
 	@for c in $(CONFIGS); do \

@@ -4,9 +4,9 @@
 Builds ri_tb_top (dv/tb/tb.f) for Sensor-hub and Vision-inference as runtests.py does,
 with --coverage-line (lines and branches) and --coverage-user (the covergroups of dv/env
 and the cover properties of the RTL) and the exclusions of lint/coverage_waivers.vlt, and
-runs every ri_tb_top test of the test lists (assertions on). --reuse DIR takes the data of
-a `make test COVERAGE=1` run instead (runtests.py --cov-dir DIR: same builds, same
-runs), after checking that its manifest is of the current tree and holds every ri_tb_top
+runs every ri_tb_top test of make test (runtests.py --suite ci; assertions on). --reuse
+DIR takes the data of a `make test COVERAGE=1` run instead (runtests.py --cov-dir DIR:
+same builds, same runs), after checking that its manifest is of the current tree and holds every ri_tb_top
 test. Merges the data with verilator_coverage and reports the lines and branches covered
 in files under rtl/ (per unit and in total; both configurations merged), every covergroup
 bin and cover property with its hit count, and writes the uncovered lines and branch arms
@@ -98,11 +98,11 @@ def waived(waivers, name, line):
     return any(fnmatch.fnmatch(name, g) and a <= line <= b for g, a, b in waivers)
 
 
-def config_flow(cfg, tests, work, jobs, timeout):
+def config_flow(cfg, tests, work, jobs, timeout, bjobs, share):
     """Builds one configuration with coverage and runs its tests; returns the results."""
     mdir = os.path.join(work, "build_" + cfg)
     start = time.time()
-    m = runtests.build((TOP, FLIST, cfg), jobs, cov=True, mdir=mdir)
+    m = runtests.build((TOP, FLIST, cfg), bjobs, cov=True, mdir=mdir, share=share)
     print(f"BUILD {'ok    ' if m else 'FAILED'} {TOP} {cfg} {time.time() - start:6.0f}s"
           f"  ({os.path.relpath(mdir, ROOT)}/build.log)", flush=True)
     logs = os.path.join(work, "logs")
@@ -247,6 +247,8 @@ def main():
                          "(no build, no run)")
     ap.add_argument("--configs", default="sensor,vision")
     ap.add_argument("--jobs", type=int, default=4)
+    ap.add_argument("--build-jobs", type=int, default=None,
+                    help="verilator -j of each build (default: jobs per configuration)")
     ap.add_argument("--timeout", type=int, default=900)
     a = ap.parse_args()
     work = os.path.join(ROOT, a.reuse or a.work)
@@ -255,7 +257,7 @@ def main():
     start = time.time()
     waivers, bin_waivers = read_waivers()
     known = runtests.known_failures()
-    plan = {c: [t for t in runtests.load_tests() if t["top"] == TOP and t["flist"] == FLIST
+    plan = {c: [t for t in runtests.load_tests("ci") if t["top"] == TOP and t["flist"] == FLIST
                 and t["cfg"] == c] for c in cfgs}
     if not all(plan.values()):
         sys.exit("coverage: FAIL a configuration has no ri_tb_top test")
@@ -268,7 +270,8 @@ def main():
         jobs = max(1, a.jobs // len(cfgs))
         # Sensor-hub is listed first so that its build and tests start first
         with cf.ThreadPoolExecutor(max_workers=len(cfgs)) as ex:
-            flows = list(ex.map(lambda c: config_flow(c, plan[c], work, jobs, a.timeout), cfgs))
+            flows = list(ex.map(lambda c: config_flow(c, plan[c], work, jobs, a.timeout,
+                                                  a.build_jobs or jobs, len(cfgs)), cfgs))
         results = [r for f in flows for r in f]
     bad, dats = [], []
     for t, ok, why, dt in results:
@@ -277,7 +280,7 @@ def main():
             bad.append(f"test {t['name']} failed: {why}")
         if ok:
             dats.append(runtests.cov_file(t, work))
-        print(f"{state} {t['cfg']:<7} {t['name']:<26} {dt:6.1f}s  {'' if ok else why}")
+        print(f"{state} {t['cfg']:<7} {t['name']:<26} {dt:6.1f}s CPU  {'' if ok else why}")
     missing = [d for d in dats if not os.path.exists(d)]
     if missing:
         sys.exit(f"coverage: FAIL coverage file missing: {missing[0]}")
