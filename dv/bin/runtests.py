@@ -27,6 +27,7 @@ COV_FLAGS = ["--coverage-line", "--coverage-user"]
 COV_WAIVERS = "lint/coverage_waivers.vlt"
 REGRESS = "dv/regress.list"
 GB_PER_JOB = {"vision": 3.5, "sensor": 1.5}  # top-level build, measured with coverage
+OUT_GROUPS = 16
 
 
 def tree_hash():
@@ -77,6 +78,11 @@ def load_tests(suite="all"):
     return tests + extra
 
 
+def jflags(top, jobs):
+    """-j, and for the top level 16 C++ files (a few huge ones would each need gigabytes)."""
+    return ["-j", str(jobs)] + (["--output-groups", str(OUT_GROUPS)] if top == COV_TOP else [])
+
+
 def compile_jobs(jobs, top, cfg, share=1):
     """verilator -j: at most jobs, and what 1/share of the free memory holds (at least 1)."""
     for line in open("/proc/meminfo"):
@@ -117,8 +123,8 @@ def build(key, jobs, cov=False, mdir=None, share=1):
     mdir = mdir or os.path.join(BUILD, f"{top}_{cfg}{'_cov' if cov else ''}_{tag}")
     jobs = compile_jobs(jobs, top, cfg, share)
     start = time.time()
-    cmd = ["verilator", *VFLAGS, *(COV_FLAGS + [COV_WAIVERS] if cov else []), "-j", str(jobs),
-           "-f", flist, "--top-module", top, "-Mdir", mdir, "-o", "sim"]
+    cmd = ["verilator", *VFLAGS, *(COV_FLAGS + [COV_WAIVERS] if cov else []),
+           *jflags(top, jobs), "-f", flist, "--top-module", top, "-Mdir", mdir, "-o", "sim"]
     if cfg == "sensor":
         cmd.append("+define+RI_CONFIG_SENSOR")
     os.makedirs(mdir, exist_ok=True)
