@@ -10,8 +10,9 @@ same builds, same runs), after checking that its manifest is of the current tree
 holds every ri_tb_top test. Merges the data with verilator_coverage and reports the
 lines and branches covered in files under rtl/ (per unit and in total; both
 configurations merged), every covergroup bin and cover property with its hit count, and
-writes the uncovered lines and branch arms per file to <work>/uncovered.txt. Lines are the lcov lines that verilator_coverage writes
-for the line and branch points (a line counts as hit when any point on it was hit);
+writes the uncovered lines and branch arms per file to <work>/uncovered.txt. Lines are
+the lcov lines that verilator_coverage writes for the line and branch points (a line
+counts as hit when any point on it was hit);
 branches are Verilator's branch points (if/else arms, case items), each counted once over
 all instances and parameterizations. Verilator puts no point on a continuous assignment.
 The exclusions of the waiver file (coverage_off -file -lines, each under a comment giving
