@@ -327,8 +327,8 @@ def build(copy, key, a, name):
     os.makedirs(mdir, exist_ok=True)
     open(pkg, "w").write(MUT_PKG)
     jobs = runtests.compile_jobs(a.build_jobs, top, cfg, a.build_par)
-    cmd = ["verilator", *runtests.VFLAGS, "-j", str(jobs), pkg, "-f", flist, "--top-module",
-           top, "-Mdir", mdir, "-o", "sim"] + (["+define+RI_CONFIG_SENSOR"] if cfg == "sensor"
+    cmd = ["verilator", *runtests.VFLAGS, *runtests.jflags(top, jobs), pkg, "-f", flist,
+           "--top-module", top, "-Mdir", mdir, "-o", "sim"] + (["+define+RI_CONFIG_SENSOR"] if cfg == "sensor"
                                                else [])
     blog = os.path.join(WORK, name + ".build.log")
     try:
