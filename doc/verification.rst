@@ -506,10 +506,18 @@ Running
 
 ``make test`` (``dv/bin/runtests.py``) builds each (top, file list, configuration) once
 with ``--binary --timing --assert --x-assign unique --x-initial unique -O2`` and runs
-every test of every ``tests.list`` under ``dv`` with ``+verilator+rand+reset+2``;
-``--filter REGEX`` selects tests, ``--jobs N`` the parallel builds and runs, and
-``--timeout`` the wall-clock limit of one run. Tests named ``test:NAME`` in the README's
-known issues are reported apart. A run that does not end with ``RESULT: PASS`` fails.
+every test of every ``tests.list`` under ``dv`` with ``+verilator+rand+reset+2``, except
+the tests that ``dv/regress.list`` names; ``make regress`` (``--suite regress``) runs
+those and the extra test lines of that file (more random seeds), outside CI; a release
+passes both. ``--filter REGEX`` selects tests, ``--jobs N`` the parallel runs (two builds
+at a time, each with ``N/2`` compile jobs, at most 4), and ``--timeout`` the wall-clock
+limit of one run. Compile jobs are also bounded by memory: a build takes no more jobs than
+half the memory free when it starts (``MemAvailable``) holds at 3.5 GB per job for a
+Vision-inference top-level build and 1.5 GB otherwise, and the top-level builds write
+their C++ in 16 files so that no single compile needs several gigabytes. Each build and
+each test prints its CPU seconds (the figures of the CI budget below). Tests named
+``test:NAME`` in the README's known issues are reported apart. A run that does not end
+with ``RESULT: PASS`` fails.
 One top-level test by hand, from the repository root::
 
   verilator --binary --timing --assert -Wno-fatal --x-assign unique \
@@ -629,16 +637,23 @@ coverage build took 82 minutes on the shared machine (Sensor-hub 8 minutes).
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the Python packages the tests import and runs the README's test
-command, ``make lint test elab formal``. ``RI_CI_FULL=1 .ci/run`` runs the six targets
-that the requirements add once every unit runs at the top level, with one coverage build
-of each configuration serving both ``make test`` and ``make coverage``::
+``.ci/run`` installs the Python packages the tests import and runs the requirements' six
+targets in this order, with one coverage build of each configuration serving both
+``make test`` and ``make coverage``::
 
-  make lint test elab coverage formal mutants COVERAGE=1
+  make lint; make test COVERAGE=1; make elab; make coverage COVERAGE=1; make formal;
+  make mutants
 
-It is not the default: the measured durations and what fails on this tree are in the
-README (known issues). ``make lint`` includes the mutant table check, so an RTL change
-that removes a mutant row's line fails at once.
+and prints each target's duration and the total at the end (it stops at the first target
+that fails). ``RI_CI_TARGETS="lint test elab formal" .ci/run`` runs the first stage's
+command, ``make lint test elab formal``, without coverage. ``make lint`` includes the
+mutant table check, so an RTL change that removes a mutant row's line fails at once.
+
+The CI time is planned in core-minutes, as it must pass inside two hours on a two-core
+machine with 24 GB and aims at half an hour on eight cores: ``JOBS`` and ``NUM`` follow
+the cores, and compile jobs the free memory (Running, above). What ``make test`` leaves
+to ``make regress`` is listed by name in ``dv/regress.list``; every test of the test lists
+runs in one of the two. The measured durations are in the README (Measured results).
 
 Mutation testing
 ----------------
@@ -690,9 +705,8 @@ line): ``((ri_mut_pkg::sel == N) ? (new) : (old))``, with ``N`` the row number a
 is built once with the Verilator flags of ``runtests.py`` (``NUM=`` builds at a time);
 then every named test runs on it with no mutant selected, and every row's test with its
 mutant selected, ``JOBS`` runs at a time. The run-time select is the same fault as the
-row's new text for every row of the table (checked by reading the 30 selects it forms);
-``--textual`` plants the new text itself, one copy and one build per row, as the
-cross-check. ``--only REGEX`` selects rows.
+row's new text for every row of the table (checked by reading the 30 selects it forms).
+``--only REGEX`` selects rows.
 
 What counts. A test that fails with no mutant selected makes its rows errors. A mutant is
 killed only when the test fails by its own checks (scoreboard, assertions, cycle

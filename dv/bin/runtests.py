@@ -200,20 +200,18 @@ def main():
         sys.exit("no test selected")
     known = known_failures()
     os.makedirs(BUILD, exist_ok=True)
-    # the top-level Vision-inference build is by far the longest: start it first
-    keys = sorted({(t["top"], t["flist"], t["cfg"]) for t in tests if t["top"] != "python"},
-                  key=lambda k: (k[0] != "ri_tb_top", k[2] != "vision", k))
-    bjobs = max(1, min(4, a.jobs // 2))
-    with cf.ThreadPoolExecutor(max_workers=2) as ex:
-        mdirs = dict(zip(keys, ex.map(lambda k: build(k, bjobs, bool(cov_dir), share=2), keys)))
+    # the top-level Vision-inference build is by far the longest: start it first; the tests
+    # of a build start when it is done, beside the builds still running
+    key = lambda t: (t["top"], t["flist"], t["cfg"])  # noqa: E731
     sims = [t for t in tests if t["top"] != "python"]
-    pys = [t for t in tests if t["top"] == "python"]
-    results = []
-    with cf.ThreadPoolExecutor(max_workers=a.jobs) as ex:
-        futs = [ex.submit(run, t, mdirs.get((t["top"], t["flist"], t["cfg"])), a.timeout, cov_dir)
-                for t in sims]
-        results += [f.result() for f in futs]
-    results += [run(t, None, a.timeout) for t in pys]
+    keys = sorted({key(t) for t in sims}, key=lambda k: (k[0] != COV_TOP, k[2] != "vision", k))
+    bjobs = max(1, min(4, a.jobs // 2))
+    with cf.ThreadPoolExecutor(2) as bex, cf.ThreadPoolExecutor(a.jobs) as rex:
+        bfuts = {bex.submit(build, k, bjobs, bool(cov_dir), None, 2): k for k in keys}
+        rfuts = [rex.submit(run, t, f.result(), a.timeout, cov_dir)
+                 for f in cf.as_completed(bfuts) for t in sims if key(t) == bfuts[f]]
+        results = sorted((f.result() for f in rfuts), key=lambda r: sims.index(r[0]))
+    results += [run(t, None, a.timeout) for t in tests if t["top"] == "python"]
     npass = nfail = nknown = 0
     for t, ok, why, dt in results:
         if ok:
