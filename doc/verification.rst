@@ -510,8 +510,9 @@ every test of every ``tests.list`` under ``dv`` with ``+verilator+rand+reset+2``
 the tests that ``dv/regress.list`` names; ``make regress`` (``--suite regress``) runs
 those and the extra test lines of that file (more random seeds), outside CI; a release
 passes both. ``--filter REGEX`` selects tests, ``--jobs N`` the parallel runs (two builds
-at a time, each with ``N/2`` compile jobs, at most 4), and ``--timeout`` the wall-clock
-limit of one run. Compile jobs are also bounded by memory: a build takes no more jobs than
+at a time, the Vision-inference top level first, each with ``N/2`` compile jobs, at most
+4; a build's tests start when it is done), and ``--timeout`` the wall-clock limit of one
+run. Compile jobs are also bounded by memory: a build takes no more jobs than
 half the memory free when it starts (``MemAvailable``) holds at 3.5 GB per job for a
 Vision-inference top-level build and 1.5 GB otherwise, and the top-level builds write
 their C++ in 16 files so that no single compile needs several gigabytes. Each build and
