@@ -620,20 +620,22 @@ current tree and holds every ``ri_tb_top`` test. ``--report-only`` reports from 
 coverage files already in the work folder (analysis; a test without a file counts as
 failed). The unit testbenches and the model-only runs are not part of the merge.
 
-Results (this tree, both configurations merged, ``coverage.py`` per configuration and
-``--report-only`` for the merge): lines 99.3 % (6,292 of 6,336), branches 98.4 % (2,009
-of 2,042); per unit, lines and branches: acc 99.6 / 91.8, awin 100 / 100, bsch 99.7 /
-98.4, common 99.3 / 98.1, cp 99.7 / 99.5, dma 99.6 / 98.0, mac 100 / 100, ras 98.0 /
-99.1, spm 99.0 / 98.8, vpp 99.3 / 99.7, wsd 98.3 / 97.9. The target fails on this tree:
-five FIFO-injection tests fail (``err_fifo_ctrl_s``/``_v``, ``err_fifo_data_s``/``_v``,
-``err_fifo_res_s``: the FIFO IDs were renumbered ahead of the units), and 16 test-plan
-bins are not hit, 9 of them only by those tests; the other 7 are ``cg_band.cp_wait_in.no``
-and ``cp_wait_store.no`` (every band-streaming layer waits at those barriers),
-``cg_err.cp_policy`` ``acc_ue``, ``rpoison`` and ``spm_ue`` with
-``x_cls_status.acc_ue_x_aborted`` (no test sets those ``ERR_POLICY`` bits),
-``cg_err.cp_src.scrub`` (the scrubber's report is checked but not sampled with its
-source) and ``cg_feat.cp_pool_k.other`` (no pooling window of 4 to 7). The Vision-inference
-coverage build took 82 minutes on the shared machine (Sensor-hub 8 minutes).
+Results (``make coverage``'s flow for Sensor-hub alone, ``coverage.py --configs sensor``,
+on this tree; 140 tests, 138 coverage files merged, the two known failures
+``err_race_count_s`` and ``spmerr_burst_s`` left out): lines 99.3 % (7,289 of 7,343),
+branches 98.0 % (2,366 of 2,414); per unit, lines and branches: acc 98.0 / 92.1, awin
+100 / 100, bsch 100 / 100, common 98.4 / 98.0, cp 99.8 / 99.4, dma 99.8 / 99.1, mac
+99.3 / 100, ras 98.1 / 99.1, spm 99.7 / 96.8, top 100 / 100, vpp 99.8 / 99.5, wsd 98.4 /
+96.8. Seven test-plan bins are not hit at Sensor-hub: ``cg_feat.cp_bf_pairs.some``,
+``cg_layer.cp_pixels.big`` and ``cg_layer.x_mode_sp.dw_x_s[4]`` (layers that only the
+Vision-inference tests run), ``cg_gend.cp_gend.back_to_back`` with its crosses
+``back_to_back_x_int4_a8`` and ``back_to_back_x_int4_a16`` (Sensor-hub cannot produce it,
+test plan; at Vision-inference its test ``int4_b2b_v`` does not provoke it, README known
+issues) and ``cg_gend.x_gend_type.fold_absent_x_int4_a8``. The figure merged over both
+configurations is not known for this tree: the Vision-inference coverage build was
+stopped each time it ran (memory taken by other builds on the shared machine), so the
+target's result over both configurations, and the Vision-inference bins above, were not
+measured.
 
 Continuous integration
 ----------------------
