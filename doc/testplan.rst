@@ -7,8 +7,9 @@ a test list (``dv/tests/tests.list``, ``dv/tests/err/tests.list``, ``dv/unit/*/t
 ``dv/formal/tests.list``); **planned** = no test exists yet. The status says nothing about
 whether a test passes: the results and the known failures are in the README. Expected
 values come from the reference model (``dv/model``), from onnxruntime and ml-dtypes, or
-from the C reference of the floating-point bench, never from the RTL. ``make test`` runs
-every test list. Top-level names end in ``_v`` (Vision-inference) or ``_s`` (Sensor-hub);
+from the C reference of the floating-point bench, never from the RTL. ``make test`` (CI)
+runs every test list except the tests named in ``dv/regress.list``; ``make regress`` runs
+those and that file's own test lines (more random seeds) before a release. Top-level names end in ``_v`` (Vision-inference) or ``_s`` (Sensor-hub);
 ``name_*`` below means both configurations, and unit-bench names end in ``_vis`` /
 ``_sen``.
 
@@ -371,7 +372,9 @@ Random regression              ``rand_v``, ``rand_s``: about 30 steps in an   ``
                                CE_ACC and the interrupt lines against the
                                model; every kind and variant it names counted
                                from the records, registers and probes and
-                               asserted non-zero; more seeds outside CI with
+                               asserted non-zero; six more seeds in
+                               ``make regress`` (``rand_v_503`` to
+                               ``rand_s_508``), others with
                                ``+SEED=<n> +STEPS=<n>``
 Weight image rewritten in      ``wt_reload_*``: per round (1x1 and 3x3        --                       now
 place between commands         INT8 layers, one decoder pass) command 1 with
