@@ -79,8 +79,10 @@ def load_tests(suite="all"):
 
 
 def jflags(top, jobs):
-    """-j, and for the top level 16 C++ files (a few huge ones would each need gigabytes)."""
-    return ["-j", str(jobs)] + (["--output-groups", str(OUT_GROUPS)] if top == COV_TOP else [])
+    """-j, and for the top level and the accumulator bench 16 C++ files (a few huge ones
+    would each need gigabytes)."""
+    big = top in (COV_TOP, "ri_tb_acc")
+    return ["-j", str(jobs)] + (["--output-groups", str(OUT_GROUPS)] if big else [])
 
 
 def compile_jobs(jobs, top, cfg, share=1):
