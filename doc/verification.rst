@@ -767,7 +767,9 @@ selected. The top-level run took 5.9 minutes (its Sensor-hub build 3.7 minutes);
 run took 35.5 minutes on a machine at a load of 20 to 25 (its builds 4 to 35 minutes
 each there). M18 was then run on the same build against ``bf16_special_pwl_s2`` (the
 runner's command with ``+RI_MUTANT=18``): killed, and the test passes with no mutant
-selected; its row now names that test, leaving one waived row. ``--textual`` was not run.
+selected; its row now names that test, leaving one waived row. ``--textual`` (the
+runner's former mode with one copy and build per row and the new text planted literally,
+since removed) was not run.
 
 On the tree of the second merge, the six redrawn rows and M08 (``mutants.py --only
 '^M(08|3[2-7])$'``, one build per testbench and configuration, three builds): 7 mutants,
