@@ -781,3 +781,14 @@ other builds): 30 mutants, 30 killed, 0 survived, 0 equivalent, 0 waived, 0 erro
 minutes (its eight builds, two at a time, all done 16.1 minutes after the start); every named test passed
 with no mutant selected. ``--textual`` was run for M34 alone: killed, with the same
 failure as its run-time select.
+
+On this tree (``mutants.py --jobs 3 --build-par 2``, the command of ``make mutants``
+without its ``nice``, in three runs on the shared eight-core machine at a load of 9 to 16
+with other builds beside): the 13 rows of the unit, floating-point and formal-harness
+benches (``--only`` those rows; six builds), 10 killed and 3 errors (M07, M19, M23: the
+accumulator bench's build was stopped by the machine's memory limit); those three again
+(``--only '^(M07|M19|M23)$'``, the bench now built in 16 C++ files), 3 killed; the 17
+top-level Sensor-hub rows (one build), 17 killed. In all: 30 mutants, 30 killed, 0
+survived, 0 equivalent, 0 waived, 0 errors; every named test passed with no mutant
+selected; 7.3, 6.5 and 11.8 minutes, 7.7, 6.2 and 11.6 core-minutes (the top-level
+build 9.8 minutes of them at one compile job).
