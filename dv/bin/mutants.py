@@ -377,6 +377,7 @@ def prove(row, a):
             out += expand(line[3:].strip()) if line.startswith("-f ") else \
                 [re.sub(r"^(\+incdir\+)?rtl/", r"\1gold_rtl/", line)] if line else []
         return out
+    os.makedirs(os.path.join(copy, "build"))
     open(os.path.join(copy, "build", "gold.f"), "w").write("\n".join(expand("rtl/ri_npu.f")))
     err = plant(row, copy, literal=True)
     if err:
