@@ -588,8 +588,9 @@ Coverage
 
 ``make coverage`` (``dv/bin/coverage.py``) builds ``ri_tb_top`` for both configurations with
 the flags of ``runtests.py`` (assertions on) plus Verilator line and user coverage and the
-exclusions of ``lint/coverage_waivers.vlt``, runs every ``ri_tb_top`` test of the test lists
-(the top-level, feature and error-path tests, the performance tests included), merges the
+exclusions of ``lint/coverage_waivers.vlt``, runs every ``ri_tb_top`` test of ``make test``
+(the top-level, feature and error-path tests, the performance tests included; not those
+of ``make regress``), merges the
 data and reports the RTL lines and branches covered per unit and in total, every
 covergroup bin of the test plan (``ri_coverage`` and ``ri_err_cov`` in ``dv/env``) and
 every cover property of the RTL with its hit count; the uncovered lines and branch arms
