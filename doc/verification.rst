@@ -514,8 +514,9 @@ at a time, the Vision-inference top level first, each with ``N/2`` compile jobs,
 4; a build's tests start when it is done), and ``--timeout`` the wall-clock limit of one
 run. Compile jobs are also bounded by memory: a build takes no more jobs than
 half the memory free when it starts (``MemAvailable``) holds at 3.5 GB per job for a
-Vision-inference top-level build and 1.5 GB otherwise, and the top-level builds write
-their C++ in 16 files so that no single compile needs several gigabytes. Each build and
+Vision-inference top-level build and 1.5 GB otherwise, and the top-level builds and the
+accumulator bench write their C++ in 16 files so that no single compile needs several
+gigabytes. Each build and
 each test prints its CPU seconds (the figures of the CI budget below). Tests named
 ``test:NAME`` in the README's known issues are reported apart. A run that does not end
 with ``RESULT: PASS`` fails.
