@@ -506,10 +506,20 @@ Running
 
 ``make test`` (``dv/bin/runtests.py``) builds each (top, file list, configuration) once
 with ``--binary --timing --assert --x-assign unique --x-initial unique -O2`` and runs
-every test of every ``tests.list`` under ``dv`` with ``+verilator+rand+reset+2``;
-``--filter REGEX`` selects tests, ``--jobs N`` the parallel builds and runs, and
-``--timeout`` the wall-clock limit of one run. Tests named ``test:NAME`` in the README's
-known issues are reported apart. A run that does not end with ``RESULT: PASS`` fails.
+every test of every ``tests.list`` under ``dv`` with ``+verilator+rand+reset+2``, except
+the tests that ``dv/regress.list`` names; ``make regress`` (``--suite regress``) runs
+those and the extra test lines of that file (more random seeds), outside CI; a release
+passes both. ``--filter REGEX`` selects tests, ``--jobs N`` the parallel runs (two builds
+at a time, the Vision-inference top level first, each with ``N/2`` compile jobs, at most
+4; a build's tests start when it is done), and ``--timeout`` the wall-clock limit of one
+run. Compile jobs are also bounded by memory: a build takes no more jobs than
+half the memory free when it starts (``MemAvailable``) holds at 3.5 GB per job for a
+Vision-inference top-level build and 1.5 GB otherwise, and the top-level builds and the
+accumulator bench write their C++ in 16 files so that no single compile needs several
+gigabytes. Each build and
+each test prints its CPU seconds (the figures of the CI budget below). Tests named
+``test:NAME`` in the README's known issues are reported apart. A run that does not end
+with ``RESULT: PASS`` fails.
 One top-level test by hand, from the repository root::
 
   verilator --binary --timing --assert -Wno-fatal --x-assign unique \
@@ -579,8 +589,9 @@ Coverage
 
 ``make coverage`` (``dv/bin/coverage.py``) builds ``ri_tb_top`` for both configurations with
 the flags of ``runtests.py`` (assertions on) plus Verilator line and user coverage and the
-exclusions of ``lint/coverage_waivers.vlt``, runs every ``ri_tb_top`` test of the test lists
-(the top-level, feature and error-path tests, the performance tests included), merges the
+exclusions of ``lint/coverage_waivers.vlt``, runs every ``ri_tb_top`` test of ``make test``
+(the top-level, feature and error-path tests, the performance tests included; not those
+of ``make regress``), merges the
 data and reports the RTL lines and branches covered per unit and in total, every
 covergroup bin of the test plan (``ri_coverage`` and ``ri_err_cov`` in ``dv/env``) and
 every cover property of the RTL with its hit count; the uncovered lines and branch arms
@@ -611,34 +622,43 @@ current tree and holds every ``ri_tb_top`` test. ``--report-only`` reports from 
 coverage files already in the work folder (analysis; a test without a file counts as
 failed). The unit testbenches and the model-only runs are not part of the merge.
 
-Results (this tree, both configurations merged, ``coverage.py`` per configuration and
-``--report-only`` for the merge): lines 99.3 % (6,292 of 6,336), branches 98.4 % (2,009
-of 2,042); per unit, lines and branches: acc 99.6 / 91.8, awin 100 / 100, bsch 99.7 /
-98.4, common 99.3 / 98.1, cp 99.7 / 99.5, dma 99.6 / 98.0, mac 100 / 100, ras 98.0 /
-99.1, spm 99.0 / 98.8, vpp 99.3 / 99.7, wsd 98.3 / 97.9. The target fails on this tree:
-five FIFO-injection tests fail (``err_fifo_ctrl_s``/``_v``, ``err_fifo_data_s``/``_v``,
-``err_fifo_res_s``: the FIFO IDs were renumbered ahead of the units), and 16 test-plan
-bins are not hit, 9 of them only by those tests; the other 7 are ``cg_band.cp_wait_in.no``
-and ``cp_wait_store.no`` (every band-streaming layer waits at those barriers),
-``cg_err.cp_policy`` ``acc_ue``, ``rpoison`` and ``spm_ue`` with
-``x_cls_status.acc_ue_x_aborted`` (no test sets those ``ERR_POLICY`` bits),
-``cg_err.cp_src.scrub`` (the scrubber's report is checked but not sampled with its
-source) and ``cg_feat.cp_pool_k.other`` (no pooling window of 4 to 7). The Vision-inference
-coverage build took 82 minutes on the shared machine (Sensor-hub 8 minutes).
+Results (``make coverage``'s flow for Sensor-hub alone, ``coverage.py --configs sensor``,
+on this tree; 140 tests, 138 coverage files merged, the two known failures
+``err_race_count_s`` and ``spmerr_burst_s`` left out): lines 99.3 % (7,289 of 7,343),
+branches 98.0 % (2,366 of 2,414); per unit, lines and branches: acc 98.0 / 92.1, awin
+100 / 100, bsch 100 / 100, common 98.4 / 98.0, cp 99.8 / 99.4, dma 99.8 / 99.1, mac
+99.3 / 100, ras 98.1 / 99.1, spm 99.7 / 96.8, top 100 / 100, vpp 99.8 / 99.5, wsd 98.4 /
+96.8. Seven test-plan bins are not hit at Sensor-hub: ``cg_feat.cp_bf_pairs.some``,
+``cg_layer.cp_pixels.big`` and ``cg_layer.x_mode_sp.dw_x_s[4]`` (layers that only the
+Vision-inference tests run), ``cg_gend.cp_gend.back_to_back`` with its crosses
+``back_to_back_x_int4_a8`` and ``back_to_back_x_int4_a16`` (Sensor-hub cannot produce it,
+test plan; at Vision-inference its test ``int4_b2b_v`` does not provoke it, README known
+issues) and ``cg_gend.x_gend_type.fold_absent_x_int4_a8``. The figure merged over both
+configurations is not known for this tree: the Vision-inference coverage build was
+stopped each time it ran (memory taken by other builds on the shared machine), so the
+target's result over both configurations, and the Vision-inference bins above, were not
+measured.
 
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the Python packages the tests import and runs the README's test
-command, ``make lint test elab formal``. ``RI_CI_FULL=1 .ci/run`` runs the six targets
-that the requirements add once every unit runs at the top level, with one coverage build
-of each configuration serving both ``make test`` and ``make coverage``::
+``.ci/run`` installs the Python packages the tests import and runs the requirements' six
+targets in this order, with one coverage build of each configuration serving both
+``make test`` and ``make coverage``::
 
-  make lint test elab coverage formal mutants COVERAGE=1
+  make lint; make test COVERAGE=1; make elab; make coverage COVERAGE=1; make formal;
+  make mutants
 
-It is not the default: the measured durations and what fails on this tree are in the
-README (known issues). ``make lint`` includes the mutant table check, so an RTL change
-that removes a mutant row's line fails at once.
+and prints each target's duration and the total at the end (it stops at the first target
+that fails). ``RI_CI_TARGETS="lint test elab formal" .ci/run`` runs the first stage's
+command, ``make lint test elab formal``, without coverage. ``make lint`` includes the
+mutant table check, so an RTL change that removes a mutant row's line fails at once.
+
+The CI time is planned in core-minutes, as it must pass inside two hours on a two-core
+machine with 24 GB and aims at half an hour on eight cores: ``JOBS`` and ``NUM`` follow
+the cores, and compile jobs the free memory (Running, above). What ``make test`` leaves
+to ``make regress`` is listed by name in ``dv/regress.list``; every test of the test lists
+runs in one of the two. The measured durations are in the README (Measured results).
 
 Mutation testing
 ----------------
@@ -690,9 +710,8 @@ line): ``((ri_mut_pkg::sel == N) ? (new) : (old))``, with ``N`` the row number a
 is built once with the Verilator flags of ``runtests.py`` (``NUM=`` builds at a time);
 then every named test runs on it with no mutant selected, and every row's test with its
 mutant selected, ``JOBS`` runs at a time. The run-time select is the same fault as the
-row's new text for every row of the table (checked by reading the 30 selects it forms);
-``--textual`` plants the new text itself, one copy and one build per row, as the
-cross-check. ``--only REGEX`` selects rows.
+row's new text for every row of the table (checked by reading the 30 selects it forms).
+``--only REGEX`` selects rows.
 
 What counts. A test that fails with no mutant selected makes its rows errors. A mutant is
 killed only when the test fails by its own checks (scoreboard, assertions, cycle
@@ -750,7 +769,9 @@ selected. The top-level run took 5.9 minutes (its Sensor-hub build 3.7 minutes);
 run took 35.5 minutes on a machine at a load of 20 to 25 (its builds 4 to 35 minutes
 each there). M18 was then run on the same build against ``bf16_special_pwl_s2`` (the
 runner's command with ``+RI_MUTANT=18``): killed, and the test passes with no mutant
-selected; its row now names that test, leaving one waived row. ``--textual`` was not run.
+selected; its row now names that test, leaving one waived row. ``--textual`` (the
+runner's former mode with one copy and build per row and the new text planted literally,
+since removed) was not run.
 
 On the tree of the second merge, the six redrawn rows and M08 (``mutants.py --only
 '^M(08|3[2-7])$'``, one build per testbench and configuration, three builds): 7 mutants,
@@ -762,3 +783,14 @@ other builds): 30 mutants, 30 killed, 0 survived, 0 equivalent, 0 waived, 0 erro
 minutes (its eight builds, two at a time, all done 16.1 minutes after the start); every named test passed
 with no mutant selected. ``--textual`` was run for M34 alone: killed, with the same
 failure as its run-time select.
+
+On this tree (``mutants.py --jobs 3 --build-par 2``, the command of ``make mutants``
+without its ``nice``, in three runs on the shared eight-core machine at a load of 9 to 16
+with other builds beside): the 13 rows of the unit, floating-point and formal-harness
+benches (``--only`` those rows; six builds), 10 killed and 3 errors (M07, M19, M23: the
+accumulator bench's build was stopped by the machine's memory limit); those three again
+(``--only '^(M07|M19|M23)$'``, the bench now built in 16 C++ files), 3 killed; the 17
+top-level Sensor-hub rows (one build), 17 killed. In all: 30 mutants, 30 killed, 0
+survived, 0 equivalent, 0 waived, 0 errors; every named test passed with no mutant
+selected; 7.3, 6.5 and 11.8 minutes, 7.7, 6.2 and 11.6 core-minutes (the top-level
+build 9.8 minutes of them at one compile job).
