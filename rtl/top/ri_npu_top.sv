@@ -163,6 +163,8 @@ module ri_npu_top
   logic                                      acc_upd_idle;
   logic                                      acc_err_drain;
   logic                                      layer_valid;
+  logic                                      wsd_pre_valid;  // next command announced
+  layer_t                                    wsd_pre_layer;  // its layer (decoder preload)
   logic                                      fill_valid;
   logic                                      fill_ready;
   win_fill_t                                 fill;
@@ -346,6 +348,8 @@ module ri_npu_top
       .o_layer         (layer),
       .o_vpp_layer     (vpp_layer),
       .o_layer_valid   (layer_valid),
+      .o_wsd_pre_valid (wsd_pre_valid),
+      .o_wsd_pre_layer (wsd_pre_layer),
       .o_fill_valid    (fill_valid),
       .i_fill_ready    (fill_ready),
       .o_fill          (fill),
@@ -497,6 +501,8 @@ module ri_npu_top
       .i_csr            (csr),
       .o_inj_done       (unit_inj_done[ERRI_WSD]),
       .i_layer          (layer),
+      .i_pre_valid      (wsd_pre_valid),
+      .i_pre_layer      (wsd_pre_layer),
       .i_job_valid      (wjob_valid),
       .o_job_ready      (wjob_ready),
       .i_job            (wjob),
