@@ -11,4 +11,8 @@ rtl/dma/ri_dma_axi_wr.sv
 rtl/dma/ri_dma_wdog.sv
 rtl/dma/ri_dma_task_ctl.sv
 rtl/dma/ri_dma_err.sv
+rtl/dma/ri_dma_creq.sv
+rtl/dma/ri_dma_inj.sv
+rtl/dma/ri_dma_route.sv
+rtl/dma/ri_dma_ras.sv
 rtl/dma/ri_dma_top.sv

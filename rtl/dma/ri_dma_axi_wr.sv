@@ -9,6 +9,9 @@
 // while it is at the head. A failing head is never popped, so no further W beat is taken
 // from either source (its source and LEN are not trusted); o_wo_par_err pulses once. R
 // and B handling does not depend on it. i_wo_flip inverts the parity of the next push.
+// Parity (ID 32): the completion B buffer stores one even-parity bit over BRESP (inverted
+// by i_cplb_flip); a failing entry reaches the client as SLVERR, o_cplb_par_err pulsing at
+// its handshake.
 // Latency: request to AWVALID one cycle; W beat to WVALID one cycle; B to client one.
 module ri_dma_axi_wr
   import ri_cfg_pkg::*;
@@ -57,6 +60,10 @@ module ri_dma_axi_wr
     input  logic                          i_wo_flip = 1'b0,
     output logic                          o_wo_push,
     output logic                          o_wo_par_err,
+    // completion B buffer parity: flip of the next write, write strobe, error (pulse)
+    input  logic                          i_cplb_flip = 1'b0,
+    output logic                          o_cplb_push,
+    output logic                          o_cplb_par_err,
     // AXI AW, W and B
     output logic                          o_axi_awvalid,
     input  logic                          i_axi_awready,
@@ -273,6 +280,8 @@ module ri_dma_axi_wr
   logic [NWR-1:0] issue;
   logic           cplb_valid_r;
   logic [    1:0] cplb_resp_r;
+  logic           cplb_par_r;  // even parity over cplb_resp_r
+  logic           cplb_bad;  // the buffered response fails its parity
   logic           stb_valid_r;
   logic [    1:0] stb_resp_r;
 
@@ -319,16 +328,21 @@ module ri_dma_axi_wr
     end
     if (b_done[WI_CPL]) begin
       cplb_resp_r <= i_axi_bresp;
+      cplb_par_r  <= (^i_axi_bresp) ^ i_cplb_flip;
     end
   end
 
-  assign o_cpl_b_valid = cplb_valid_r;
-  assign o_cpl_b_resp  = cplb_resp_r;
-  assign o_st_b_valid  = stb_valid_r;
-  assign o_st_b_resp   = stb_resp_r;
-  assign o_wr_cnt      = cnt_r;
-  assign o_wr_issue    = issue;
-  assign o_wr_done     = b_done;
+  // An untrusted response is given to the client as SLVERR (control state, fatal).
+  assign cplb_bad       = cplb_par_r ^ (^cplb_resp_r);
+  assign o_cpl_b_valid  = cplb_valid_r;
+  assign o_cpl_b_resp   = cplb_bad ? AXI_RESP_SLVERR : cplb_resp_r;
+  assign o_cplb_push    = b_done[WI_CPL];
+  assign o_cplb_par_err = cplb_valid_r && i_cpl_b_ready && cplb_bad;
+  assign o_st_b_valid   = stb_valid_r;
+  assign o_st_b_resp    = stb_resp_r;
+  assign o_wr_cnt       = cnt_r;
+  assign o_wr_issue     = issue;
+  assign o_wr_done      = b_done;
 
   logic unused_ok;
   assign unused_ok = &{1'b0, grant_idx, wo_count, wo_perr};

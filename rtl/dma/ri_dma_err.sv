@@ -1,7 +1,7 @@
-// ri_dma_err: error report queue of the DMA engine. Eleven sources, each with one pending
-// slot: 0 timeouts (SRC_AXI), 1..8 FIFO parity of internal FIFOs 21..28 (one per ID),
-// 9 store write errors, 10 load data errors (SRC_DMA). A slot keeps only the fields its
-// source varies; the report is rebuilt when it is sent. The output register takes the
+// ri_dma_err: error report queue of the DMA engine. Fourteen sources, each with one
+// pending slot: 0 timeouts (SRC_AXI), 1..11 FIFO parity of internal FIFOs 21..28 and
+// 31..33 (one per ID), 12 store write errors, 13 load data errors (SRC_DMA). A slot
+// keeps only the fields its source varies; the report is rebuilt when it is sent. The output register takes the
 // pending report of the lowest slot per cycle, so command-class reports go before data
 // errors. A report arriving while its slot is full and not leaving is dropped and
 // o_err_lost pulses.
@@ -28,7 +28,7 @@ module ri_dma_err
     input  logic     [AXI_IDW-1:0] i_to_id,
     input  logic                   i_to_write,
     input  logic     [ AXI_AW-1:0] i_to_addr,
-    // FIFO parity errors, index 0 = FIFO ID FID_LOAD
+    // FIFO parity errors, index f = FIFO ID fid_of(f)
     input  logic     [   NFID-1:0] i_par_data_err,
     input  logic     [   NFID-1:0] i_par_ctrl_err,
     // reports
@@ -128,7 +128,8 @@ module ri_dma_err
 
   // The report of the leaving slot. FIFO parity, one source per FIFO ID: a control-field
   // error outranks a data-field one of the same cycle. The control fields of the fetch
-  // buffer, the B tracker and the W-order FIFO are fatal control state.
+  // buffer, the B tracker, the W-order FIFO, the client request FIFOs, the completion B
+  // buffer and the watchdog's issue-time FIFOs are fatal control state.
   always_comb begin
     evt_out = '0;
     if (take[ES_TO]) begin
@@ -139,7 +140,7 @@ module ri_dma_err
     end
     for (int f = 0; f < NFID; f++) begin
       fifo_id_t fid;
-      fid = FID_LOAD + FIFO_ID_W'(f);
+      fid = fid_of(f);
       if (take[ES_PAR+f]) begin
         evt_out.src = SRC_DMA;
         evt_out.cls = par_ctrl_r[f] ? (fid_ctrl_fatal(fid) ? ERR_CTRL_PAR : ERR_FIFO_CTRL) :

@@ -45,8 +45,10 @@ package ri_dma_pkg;
   } dma_rd_trk_t;
 
   // ---------------------------------------------------------------- FIFO parity
-  // Internal FIFO IDs of the DMA engine (injection target INJ_FIFO, err_info[4:0]),
-  // consecutive from FID_LOAD; index f of the unit's parity vectors is ID FID_LOAD + f.
+  // Internal FIFO IDs of the DMA engine (injection target INJ_FIFO, err_info[5:0]): IDs
+  // 21..28 consecutive from FID_LOAD, then 31..33 consecutive from FID_CREQ. Index f of
+  // the unit's parity vectors is ID fid_of(f): FID_LOAD + f below NFID_A, else FID_CREQ +
+  // f - NFID_A.
   localparam ri_pkg::fifo_id_t FID_LOAD = ri_pkg::FID_DMA_LOAD;  // reorder buffer, trackers
   localparam ri_pkg::fifo_id_t FID_STORE = ri_pkg::FID_DMA_STORE;  // store W buffer
   localparam ri_pkg::fifo_id_t FID_FETCH = ri_pkg::FID_DMA_FETCH;  // fetch return buffer
@@ -55,7 +57,12 @@ package ri_dma_pkg;
   localparam ri_pkg::fifo_id_t FID_SRSP = ri_pkg::FID_DMA_SRSP;  // store response FIFO
   localparam ri_pkg::fifo_id_t FID_BTRK = ri_pkg::FID_DMA_BTRK;  // store B tracker
   localparam ri_pkg::fifo_id_t FID_WORD = ri_pkg::FID_DMA_WORD;  // W-order FIFO
-  localparam int unsigned NFID = 8;  // FIFO IDs of the unit, FID_LOAD first
+  localparam ri_pkg::fifo_id_t FID_CREQ = ri_pkg::FID_DMA_CREQ;  // client request FIFOs
+  localparam ri_pkg::fifo_id_t FID_CPLB = ri_pkg::FID_DMA_CPLB;  // completion B buffer
+  localparam ri_pkg::fifo_id_t FID_WDOG = ri_pkg::FID_DMA_WDOG;  // watchdog issue times
+  localparam int unsigned NFID_A = 8;  // IDs from FID_LOAD (21..28)
+  localparam int unsigned NFID_B = 3;  // IDs from FID_CREQ (31..33)
+  localparam int unsigned NFID = NFID_A + NFID_B;  // FIFO IDs of the unit
   localparam int unsigned FI_LOAD = 0;  // indices into the parity vectors
   localparam int unsigned FI_STORE = 1;
   localparam int unsigned FI_FETCH = 2;
@@ -64,10 +71,22 @@ package ri_dma_pkg;
   localparam int unsigned FI_SRSP = 5;
   localparam int unsigned FI_BTRK = 6;
   localparam int unsigned FI_WORD = 7;
+  localparam int unsigned FI_CREQ = 8;
+  localparam int unsigned FI_CPLB = 9;
+  localparam int unsigned FI_WDOG = 10;
+
+  // FIFO ID of index f of the parity vectors.
+  function automatic ri_pkg::fifo_id_t fid_of(input int unsigned f);
+    if (f < NFID_A) begin
+      return FID_LOAD + ri_pkg::FIFO_ID_W'(f);
+    end
+    return FID_CREQ + ri_pkg::FIFO_ID_W'(f - NFID_A);
+  endfunction
 
   // Control-field parity of storage that outlives a command is fatal (ERR_CTRL_PAR).
   function automatic logic fid_ctrl_fatal(input ri_pkg::fifo_id_t fid);
-    return (fid == FID_FETCH) || (fid == FID_BTRK) || (fid == FID_WORD);
+    return (fid == FID_FETCH) || (fid == FID_BTRK) || (fid == FID_WORD) || (fid == FID_CREQ) ||
+        (fid == FID_CPLB) || (fid == FID_WDOG);
   endfunction
 
   localparam int unsigned MAX_LANES = 4;  // 64-bit lanes of the widest beat

@@ -8,10 +8,11 @@
 // both may pulse in one cycle. The manager halves (ri_dma_axi_rd, ri_dma_axi_wr)
 // arbitrate the paths and the fetch and completion clients onto one AXI4 port with
 // registered AR/AW/W outputs, per-ID and total outstanding limits, RREADY always high;
-// ri_dma_wdog watches every ID. i_abort (level, held until o_idle) drains both ports: no
-// new burst, outstanding responses accepted and dropped, each active task then pulses
-// its done. o_idle: no task on either port, no load or store burst outstanding. o_err:
-// one report per cycle; o_err_lost: a report dropped; o_hung: drain past its limit.
+// ri_dma_wdog watches every ID; ri_dma_creq holds the clients' requests. i_abort (level,
+// held until o_idle) drains both ports: no new burst, outstanding responses accepted and
+// dropped, each active task then pulses its done. o_idle: no task on either port, no
+// load or store burst outstanding. o_err: one report per cycle (ri_dma_err); o_err_lost:
+// a report dropped; o_hung: drain past its limit.
 module ri_dma_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -127,12 +128,6 @@ module ri_dma_top
   begin : g_bad_rob
     $error("ri_dma_top: beats up to 32 bytes and a power-of-two ROB of at most 256 beats");
   end
-  if (FID_STORE != FID_LOAD + 5'(FI_STORE) || FID_FETCH != FID_LOAD + 5'(FI_FETCH) ||
-      FID_ROW != FID_LOAD + 5'(FI_ROW) || FID_RALN != FID_LOAD + 5'(FI_RALN) ||
-      FID_SRSP != FID_LOAD + 5'(FI_SRSP) || FID_BTRK != FID_LOAD + 5'(FI_BTRK) ||
-      FID_WORD != FID_LOAD + 5'(FI_WORD) || NFID != FI_WORD + 1) begin : g_bad_fid
-    $error("ri_dma_top: FIFO IDs of the unit must be consecutive");
-  end
   if (CFG.AXI_MAX_RD < 2) begin : g_bad_rd
     $error("ri_dma_top: AXI_MAX_RD must allow one burst per load channel");
   end
@@ -140,15 +135,9 @@ module ri_dma_top
   localparam int unsigned RCW = $clog2(CFG.AXI_MAX_RD + 1);
   localparam int unsigned WCW = $clog2(CFG.AXI_MAX_WR + 1);
   localparam int unsigned PLW = $clog2(NSUB + 1);
-  localparam int unsigned RI_FETCH = 0;
   localparam int unsigned RI_LD0 = 1;
   localparam int unsigned RI_LD1 = 2;
-  localparam int unsigned WI_CPL = 0;
   localparam int unsigned WI_ST = 1;
-  localparam int unsigned NID = 5;  // watchdog order: fetch, load0, load1, cpl, store
-  localparam logic [NID-1:0][AXI_IDW-1:0] WD_IDS = {
-    AXI_ID_STORE, AXI_ID_CPL, AXI_ID_LOAD1, AXI_ID_LOAD0, AXI_ID_FETCH
-  };
 
   // ---------------------------------------------------------------- task control
   // One task control and row walk per port: a load task and a store task run at the
@@ -230,167 +219,128 @@ module ri_dma_top
   );
 
   // ---------------------------------------------------------------- AXI manager
-  logic [       1:0]             ld_ar_valid;
-  logic [       1:0]             ld_ar_ready;
-  logic [       1:0][AXI_AW-1:0] ld_ar_addr;
-  logic [       1:0][ BLENW-1:0] ld_ar_len;
-  logic                          ld_r_valid;
-  logic                          ld_r_ch;
-  logic [    WB-1:0]             ld_r_data;
-  logic [  NSUB-1:0]             ld_r_poison;
-  logic [       1:0]             ld_r_resp;
-  logic                          ld_r_last;
-  logic [       2:0][   RCW-1:0] rd_cnt;
-  logic [       2:0]             rd_issue;
-  logic [       2:0]             rd_done;
-  logic                          st_aw_valid;
-  logic                          st_aw_ready;
-  logic [AXI_AW-1:0]             st_aw_addr;
-  logic [ BLENW-1:0]             st_aw_len;
-  logic                          st_w_valid;
-  logic                          st_w_ready;
-  logic [    WB-1:0]             st_w_data;
-  logic [   NBY-1:0]             st_w_strb;
-  logic [  NSUB-1:0]             st_w_poison;
-  logic                          st_b_valid;
-  logic [       1:0]             st_b_resp;
-  logic [       1:0][   WCW-1:0] wr_cnt;
-  logic [       1:0]             wr_issue;
-  logic [       1:0]             wr_done;
+  logic [         1:0]             ld_ar_valid;
+  logic [         1:0]             ld_ar_ready;
+  logic [         1:0][AXI_AW-1:0] ld_ar_addr;
+  logic [         1:0][ BLENW-1:0] ld_ar_len;
+  logic                            ld_r_valid;
+  logic                            ld_r_ch;
+  logic [      WB-1:0]             ld_r_data;
+  logic [    NSUB-1:0]             ld_r_poison;
+  logic [         1:0]             ld_r_resp;
+  logic                            ld_r_last;
+  logic [         2:0][   RCW-1:0] rd_cnt;
+  logic [         2:0]             rd_issue;
+  logic [         2:0]             rd_done;
+  logic                            st_aw_valid;
+  logic                            st_aw_ready;
+  logic [  AXI_AW-1:0]             st_aw_addr;
+  logic [   BLENW-1:0]             st_aw_len;
+  logic                            st_w_valid;
+  logic                            st_w_ready;
+  logic [      WB-1:0]             st_w_data;
+  logic [     NBY-1:0]             st_w_strb;
+  logic [    NSUB-1:0]             st_w_poison;
+  logic                            st_b_valid;
+  logic [         1:0]             st_b_resp;
+  logic [         1:0][   WCW-1:0] wr_cnt;
+  logic [         1:0]             wr_issue;
+  logic [         1:0]             wr_done;
 
   // ---------------------------------------------------------------- client requests
-  // The command processor's AR, AW and W requests enter 2-entry FIFOs, whose ready is a
-  // register: no combinational path runs from the AXI ready inputs or the arbitration to
-  // the clients' ready outputs. Full throughput, one cycle of latency.
-  localparam int unsigned CRW = AXI_AW + AXI_LENW;  // {addr, len}
-  localparam int unsigned CWW = WB + NBY + 1;  // {data, strb, last}
-  logic                fq_valid;
-  logic                fq_ready;
-  logic [  AXI_AW-1:0] fq_addr;
-  logic [AXI_LENW-1:0] fq_len;
-  logic                caq_valid;
-  logic                caq_ready;
-  logic [  AXI_AW-1:0] caq_addr;
-  logic [AXI_LENW-1:0] caq_len;
-  logic                cwq_valid;
-  logic                cwq_ready;
-  logic [      WB-1:0] cwq_data;
-  logic [     NBY-1:0] cwq_strb;
-  logic                cwq_last;
-  logic [         1:0] fq_count;
-  logic [         1:0] caq_count;
-  logic [         1:0] cwq_count;
-  logic [         2:0] cq_perr;
+  // The command processor's AR, AW and W requests enter 2-entry FIFOs whose ready is a
+  // register (ri_dma_creq, parity ID 31).
+  logic                            fq_valid;
+  logic                            fq_ready;
+  logic [  AXI_AW-1:0]             fq_addr;
+  logic [AXI_LENW-1:0]             fq_len;
+  logic                            caq_valid;
+  logic                            caq_ready;
+  logic [  AXI_AW-1:0]             caq_addr;
+  logic [AXI_LENW-1:0]             caq_len;
+  logic                            cwq_valid;
+  logic                            cwq_ready;
+  logic [      WB-1:0]             cwq_data;
+  logic [     NBY-1:0]             cwq_strb;
+  logic                            cwq_last;
 
-  ri_fifo #(
-      .WIDTH (CRW),
-      .DEPTH (2),
-      .PARITY(1'b0)
-  ) u_fetch_arq (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(i_fetch_ar_valid),
-      .o_push_ready(o_fetch_ar_ready),
-      .i_push_data ({i_fetch_ar_addr, i_fetch_ar_len}),
-      .o_pop_valid (fq_valid),
-      .i_pop_ready (fq_ready),
-      .o_pop_data  ({fq_addr, fq_len}),
-      .o_count     (fq_count),
-      .o_parity_err(cq_perr[0])
+  // FIFO parity injection: index f is FIFO ID fid_of(f) (ri_dma_inj).
+  logic [    NFID-1:0]             flip_data;
+  logic [    NFID-1:0]             flip_ctrl;
+  logic [    NFID-1:0]             flip_one;  // flip of a storage with one field
+  logic [    NFID-1:0]             par_data_err;
+  logic [    NFID-1:0]             par_ctrl_err;
+  logic                            fb_push;
+  logic                            wb_push;
+  logic                            ld_job_push;
+  logic                            st_row_push;
+  logic                            wo_push;
+  logic                            creq_push;
+  logic                            cplb_push;
+  logic                            wdog_push;
+  logic                            rdata_inj_done;
+  logic                            ld_job_perr;
+  logic                            st_job_perr;
+
+  ri_dma_creq #(
+      .CFG(CFG)
+  ) u_creq (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_fetch_ar_valid(i_fetch_ar_valid),
+      .o_fetch_ar_ready(o_fetch_ar_ready),
+      .i_fetch_ar_addr (i_fetch_ar_addr),
+      .i_fetch_ar_len  (i_fetch_ar_len),
+      .o_fetch_ar_valid(fq_valid),
+      .i_fetch_ar_ready(fq_ready),
+      .o_fetch_ar_addr (fq_addr),
+      .o_fetch_ar_len  (fq_len),
+      .i_cpl_aw_valid  (i_cpl_aw_valid),
+      .o_cpl_aw_ready  (o_cpl_aw_ready),
+      .i_cpl_aw_addr   (i_cpl_aw_addr),
+      .i_cpl_aw_len    (i_cpl_aw_len),
+      .o_cpl_aw_valid  (caq_valid),
+      .i_cpl_aw_ready  (caq_ready),
+      .o_cpl_aw_addr   (caq_addr),
+      .o_cpl_aw_len    (caq_len),
+      .i_cpl_w_valid   (i_cpl_w_valid),
+      .o_cpl_w_ready   (o_cpl_w_ready),
+      .i_cpl_w_data    (i_cpl_w_data),
+      .i_cpl_w_strb    (i_cpl_w_strb),
+      .i_cpl_w_last    (i_cpl_w_last),
+      .o_cpl_w_valid   (cwq_valid),
+      .i_cpl_w_ready   (cwq_ready),
+      .o_cpl_w_data    (cwq_data),
+      .o_cpl_w_strb    (cwq_strb),
+      .o_cpl_w_last    (cwq_last),
+      .i_flip          (flip_one[FI_CREQ]),
+      .o_push          (creq_push),
+      .o_par_err       (par_ctrl_err[FI_CREQ])
   );
 
-  ri_fifo #(
-      .WIDTH (CRW),
-      .DEPTH (2),
-      .PARITY(1'b0)
-  ) u_cpl_awq (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(i_cpl_aw_valid),
-      .o_push_ready(o_cpl_aw_ready),
-      .i_push_data ({i_cpl_aw_addr, i_cpl_aw_len}),
-      .o_pop_valid (caq_valid),
-      .i_pop_ready (caq_ready),
-      .o_pop_data  ({caq_addr, caq_len}),
-      .o_count     (caq_count),
-      .o_parity_err(cq_perr[1])
+  ri_dma_inj u_inj (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_csr           (i_csr),
+      .i_rob_land      (ld_r_valid),
+      .i_trk_push      (|(ld_ar_valid & ld_ar_ready)),
+      .i_wb_push       (wb_push),
+      .i_fb_push       (fb_push),
+      .i_row_push      (st_row_push),
+      .i_ld_job_push   (ld_job_push),
+      .i_st_job_push   (st_row_push),
+      .i_srsp_push     (i_spm_rd_rsp_valid),
+      .i_btrk_push     (st_aw_valid && st_aw_ready),
+      .i_wo_push       (wo_push),
+      .i_creq_push     (creq_push),
+      .i_cplb_push     (cplb_push),
+      .i_wdog_push     (wdog_push),
+      .i_rdata_inj_done(rdata_inj_done),
+      .o_flip_data     (flip_data),
+      .o_flip_ctrl     (flip_ctrl),
+      .o_flip_one      (flip_one),
+      .o_inj_done      (o_inj_done)
   );
-
-  ri_fifo #(
-      .WIDTH (CWW),
-      .DEPTH (2),
-      .PARITY(1'b0)
-  ) u_cpl_wq (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(i_cpl_w_valid),
-      .o_push_ready(o_cpl_w_ready),
-      .i_push_data ({i_cpl_w_data, i_cpl_w_strb, i_cpl_w_last}),
-      .o_pop_valid (cwq_valid),
-      .i_pop_ready (cwq_ready),
-      .o_pop_data  ({cwq_data, cwq_strb, cwq_last}),
-      .o_count     (cwq_count),
-      .o_parity_err(cq_perr[2])
-  );
-
-  logic unused_cq;
-  assign unused_cq = ^{fq_count, caq_count, cwq_count, cq_perr};
-
-  // ---------------------------------------------------------------- FIFO parity injection
-  // Index f is FIFO ID FID_LOAD + f (21..28): 0 load (data = reorder-buffer landing,
-  // control = tracker push), 1 store W buffer, 2 fetch return buffer, 3 store read-row
-  // FIFO, 4 realigner job FIFOs (the load's push takes a shot when both paths push in one
-  // cycle), 5 store response FIFO, 6 store B tracker, 7 W-order FIFO. Storage of one
-  // field (3..7) drives both write strobes and takes both flips.
-  logic [NFID-1:0] flip_data;
-  logic [NFID-1:0] flip_ctrl;
-  logic [NFID-1:0] flip_one;  // flip of a storage with one field
-  logic [NFID-1:0] par_data_err;
-  logic [NFID-1:0] par_ctrl_err;
-  logic [NFID-1:0] inj_wr_data;
-  logic [NFID-1:0] inj_wr_ctrl;
-  logic            fb_push;
-  logic            wb_push;
-  logic            ld_job_push;
-  logic            st_row_push;
-  logic            wo_push;
-  logic            fifo_inj_done;
-  logic            rdata_inj_done;
-  logic            ld_job_perr;
-  logic            st_job_perr;
-
-  assign inj_wr_data = {
-    wo_push,
-    st_aw_valid && st_aw_ready,
-    i_spm_rd_rsp_valid,
-    ld_job_push || st_row_push,
-    st_row_push,
-    fb_push,
-    wb_push,
-    ld_r_valid
-  };
-  assign inj_wr_ctrl = {inj_wr_data[NFID-1:FI_ROW], fb_push, wb_push, |(ld_ar_valid & ld_ar_ready)};
-  assign flip_one = flip_data | flip_ctrl;
-
-  ri_fifo_inj #(
-      .N   (NFID),
-      .BASE(FID_LOAD)
-  ) u_inj (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_csr      (i_csr),
-      .i_wr_data  (inj_wr_data),
-      .i_wr_ctrl  (inj_wr_ctrl),
-      .o_flip_data(flip_data),
-      .o_flip_ctrl(flip_ctrl),
-      .o_inj_done (fifo_inj_done)
-  );
-
-  // Read-data and FIFO injections use different targets, so at most one pulses.
-  assign o_inj_done = rdata_inj_done || fifo_inj_done;
 
   ri_dma_axi_rd #(
       .CFG(CFG)
@@ -479,6 +429,9 @@ module ri_dma_top
       .i_wo_flip     (flip_one[FI_WORD]),
       .o_wo_push     (wo_push),
       .o_wo_par_err  (par_ctrl_err[FI_WORD]),
+      .i_cplb_flip   (flip_one[FI_CPLB]),
+      .o_cplb_push   (cplb_push),
+      .o_cplb_par_err(par_ctrl_err[FI_CPLB]),
       .o_axi_awvalid (o_axi_awvalid),
       .i_axi_awready (i_axi_awready),
       .o_axi_awid    (o_axi_awid),
@@ -607,144 +560,64 @@ module ri_dma_top
       .o_drained          (st_drained)
   );
 
-  // ---------------------------------------------------------------- watchdog, idle
-  logic [    NID-1:0]             wd_busy;
-  logic [    NID-1:0]             wd_done;
-  logic [    NID-1:0]             wd_issue;
-  logic [    NID-1:0][AXI_AW-1:0] wd_addr;
-  logic                           to_valid;
-  logic [AXI_IDW-1:0]             to_id;
-  logic                           to_write;
-  logic [ AXI_AW-1:0]             to_addr;
-  logic                           to_load;  // the timeout is on a load channel ID
-  logic                           to_store;  // the timeout is on the store ID
-
-  assign wd_busy = {
-    wr_cnt[WI_ST] != '0,
-    wr_cnt[WI_CPL] != '0,
-    rd_cnt[RI_LD1] != '0,
-    rd_cnt[RI_LD0] != '0,
-    rd_cnt[RI_FETCH] != '0
-  };
-  assign wd_done = {
-    wr_done[WI_ST], wr_done[WI_CPL], rd_done[RI_LD1], rd_done[RI_LD0], rd_done[RI_FETCH]
-  };
-  assign wd_issue = {
-    wr_issue[WI_ST], wr_issue[WI_CPL], rd_issue[RI_LD1], rd_issue[RI_LD0], rd_issue[RI_FETCH]
-  };
-  // Client IDs report no address: their clients know what they asked for.
-  assign wd_addr = {st_oldest_addr, AXI_AW'(0), ld_oldest_addr[1], ld_oldest_addr[0], AXI_AW'(0)};
-
+  // ---------------------------------------------------------------- idle
   assign o_idle = !ld_active && !st_active && (rd_cnt[RI_LD0] == '0) && (rd_cnt[RI_LD1] == '0)
                   && (wr_cnt[WI_ST] == '0);
 
-  ri_dma_wdog #(
-      .NID   (NID),
-      .NRD   (3),
-      .IDS   (WD_IDS),
-      .MAX_RD((CFG.AXI_MAX_RD / 2 > 0) ? CFG.AXI_MAX_RD / 2 : 1),
-      .MAX_WR(CFG.AXI_MAX_WR)
-  ) u_wdog (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_csr     (i_csr),
-      .i_busy    (wd_busy),
-      .i_issue   (wd_issue),
-      .i_done    (wd_done),
-      .i_addr    (wd_addr),
-      .o_to_valid(to_valid),
-      .o_to_id   (to_id),
-      .o_to_write(to_write),
-      .o_to_addr (to_addr),
-      .i_abort   (i_abort),
-      .i_idle    (o_idle),
-      .o_hung    (o_hung)
-  );
-
-  assign to_load               = (to_id == AXI_ID_LOAD0) || (to_id == AXI_ID_LOAD1);
-  assign to_store              = (to_id == AXI_ID_STORE);
-
   // ---------------------------------------------------------------- error reports
-  // Storage of one field reports on its control (24, 25, 27, 28) or data (26) field; the
-  // two paths' realigner job errors of one cycle make one report.
+  // Storage of one field reports on its control (24, 25, 27, 28, 31..33) or data (26)
+  // field; the two paths' realigner job errors of one cycle make one report.
   assign par_ctrl_err[FI_RALN] = ld_job_perr || st_job_perr;
-  assign par_data_err[FI_ROW]  = 1'b0;
+  assign par_data_err[FI_ROW] = 1'b0;
   assign par_data_err[FI_RALN] = 1'b0;
   assign par_ctrl_err[FI_SRSP] = 1'b0;
   assign par_data_err[FI_BTRK] = 1'b0;
   assign par_data_err[FI_WORD] = 1'b0;
+  assign par_data_err[FI_CREQ] = 1'b0;
+  assign par_data_err[FI_CPLB] = 1'b0;
+  assign par_data_err[FI_WDOG] = 1'b0;
 
-  ri_dma_err u_err (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_ld_valid    (ld_err_valid),
-      .i_ld_cls      (ld_err_cls),
-      .i_ld_addr     (ld_err_addr),
-      .i_ld_resp     (ld_err_resp),
-      .i_ld_ch       (ld_err_ch),
-      .i_st_valid    (st_err_valid),
-      .i_st_addr     (st_err_addr),
-      .i_st_resp     (st_err_resp),
-      .i_to_valid    (to_valid),
-      .i_to_id       (to_id),
-      .i_to_write    (to_write),
-      .i_to_addr     (to_addr),
-      .i_par_data_err(par_data_err),
-      .i_par_ctrl_err(par_ctrl_err),
-      .o_err         (o_err),
-      .o_err_lost    (o_err_lost)
-  );
-
-  // ---------------------------------------------------------------- task results
-  // Each port's result takes only the errors of its own path: read data errors,
-  // load-channel timeouts and the load path's parity (IDs 21, 25) for the load; write
-  // responses, store timeouts and the store path's parity (IDs 22, 24 to 27) for the
-  // store. The W-order FIFO (ID 28) belongs to no task. Priority within one cycle: bus
-  // or data error, timeout, fatal control parity, control parity, data parity.
-  // First error of one side in a cycle: {valid, class, address}.
-  function automatic logic [4+AXI_AW:0] first_err(
-      input logic bus_valid, input logic [3:0] bus_cls, input logic [AXI_AW-1:0] bus_addr,
-      input logic to, input logic [AXI_AW-1:0] to_addr_in, input logic pfatal, input logic pctrl,
-      input logic pdata);
-    logic [       3:0] c;
-    logic [AXI_AW-1:0] a;
-    c = ERR_NONE;
-    a = '0;
-    if (bus_valid) begin
-      c = bus_cls;
-      a = bus_addr;
-    end else if (to) begin
-      c = ERR_TIMEOUT;
-      a = to_addr_in;
-    end else if (pfatal) begin
-      c = ERR_CTRL_PAR;
-    end else if (pctrl) begin
-      c = ERR_FIFO_CTRL;
-    end else if (pdata) begin
-      c = ERR_FIFO_DATA;
-    end
-    return {bus_valid || to || pfatal || pctrl || pdata, c, a};
-  endfunction
-
-  assign {ld_first_valid, ld_first_cls, ld_first_addr} = first_err(
-      ld_err_valid,
-      ld_err_cls,
-      ld_err_addr,
-      to_valid && to_load,
-      to_addr,
-      1'b0,
-      par_ctrl_err[FI_LOAD] || ld_job_perr,
-      par_data_err[FI_LOAD]
-  );
-  assign {st_first_valid, st_first_cls, st_first_addr} = first_err(
-      st_err_valid,
-      ERR_WR_BUS,
-      st_err_addr,
-      to_valid && to_store,
-      to_addr,
-      par_ctrl_err[FI_BTRK],
-      par_ctrl_err[FI_STORE] || par_ctrl_err[FI_ROW] || st_job_perr,
-      par_data_err[FI_STORE] || par_data_err[FI_SRSP]
+  // ---------------------------------------------------------------- watchdog, reports
+  ri_dma_ras #(
+      .CFG(CFG)
+  ) u_ras (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_csr           (i_csr),
+      .i_rd_cnt        (rd_cnt),
+      .i_rd_issue      (rd_issue),
+      .i_rd_done       (rd_done),
+      .i_wr_cnt        (wr_cnt),
+      .i_wr_issue      (wr_issue),
+      .i_wr_done       (wr_done),
+      .i_ld_oldest_addr(ld_oldest_addr),
+      .i_st_oldest_addr(st_oldest_addr),
+      .i_abort         (i_abort),
+      .i_idle          (o_idle),
+      .o_hung          (o_hung),
+      .i_wdog_flip     (flip_one[FI_WDOG]),
+      .o_wdog_push     (wdog_push),
+      .o_wdog_par_err  (par_ctrl_err[FI_WDOG]),
+      .i_ld_err_valid  (ld_err_valid),
+      .i_ld_err_cls    (ld_err_cls),
+      .i_ld_err_addr   (ld_err_addr),
+      .i_ld_err_resp   (ld_err_resp),
+      .i_ld_err_ch     (ld_err_ch),
+      .i_ld_job_perr   (ld_job_perr),
+      .i_st_err_valid  (st_err_valid),
+      .i_st_err_addr   (st_err_addr),
+      .i_st_err_resp   (st_err_resp),
+      .i_st_job_perr   (st_job_perr),
+      .i_par_data_err  (par_data_err),
+      .i_par_ctrl_err  (par_ctrl_err),
+      .o_err           (o_err),
+      .o_err_lost      (o_err_lost),
+      .o_ld_first_valid(ld_first_valid),
+      .o_ld_first_cls  (ld_first_cls),
+      .o_ld_first_addr (ld_first_addr),
+      .o_st_first_valid(st_first_valid),
+      .o_st_first_cls  (st_first_cls),
+      .o_st_first_addr (st_first_addr)
   );
 
 `ifndef SYNTHESIS

@@ -10,8 +10,10 @@
 // compare with the limit are one registered stage: a report leaves 2 cycles after the
 // age reaches the limit. Reports queue
 // as one pending bit per ID and leave one per cycle (o_to_*, one-cycle pulse, lowest ID
-// index first). Drain: while i_abort is high and the engine is not idle a counter runs;
-// past drain_limit (0 = off) o_hung rises and stays high until reset.
+// index first). Parity (FIFO ID 33): each issue time carries one even-parity bit, inverted
+// by i_flip on the lowest-index push of the cycle; a failing head is never compared (no
+// TIMEOUT for its burst) and pulses o_par_err once. Drain: while i_abort is high and the
+// engine is not idle a counter runs; past drain_limit (0 = off) o_hung rises until reset.
 module ri_dma_wdog
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -30,6 +32,10 @@ module ri_dma_wdog
     input  logic [    NID-1:0]             i_issue,     // a burst of the ID was granted
     input  logic [    NID-1:0]             i_done,      // the ID's oldest burst completed
     input  logic [    NID-1:0][AXI_AW-1:0] i_addr,
+    // issue-time parity: injection flip of the next push, push strobe, error (pulse)
+    input  logic                           i_flip,
+    output logic                           o_push,
+    output logic                           o_par_err,
     // timeout reports
     output logic                           o_to_valid,
     output logic [AXI_IDW-1:0]             o_to_id,
@@ -46,6 +52,9 @@ module ri_dma_wdog
   logic [ TW-1:0]             now_r;  // free-running cycle count (issue time stamps)
   logic [NID-1:0][    TW-1:0] head_ts;  // issue time of the oldest burst per ID
   logic [NID-1:0]             head_valid;
+  logic [NID-1:0]             head_bad;  // the oldest burst's issue time fails its parity
+  logic [NID-1:0]             bad_rep_r;  // the failing head was reported
+  logic [NID-1:0]             flip;  // the push of FIFO i takes the injection flip
   logic [NID-1:0]             over_r;  // the oldest burst's age has reached its limit
   logic [NID-1:0]             age_valid_r;  // age_r belongs to the current oldest burst
   logic [NID-1:0]             fired_r;
@@ -66,16 +75,28 @@ module ri_dma_wdog
 
   // ---------------------------------------------------------------- issue-time FIFOs
   // Pushed at the grant, popped at the completion of the oldest burst; the outstanding
-  // counters of the manager bound the depth (asserted by the FIFO's push ready).
+  // counters of the manager bound the depth (asserted by the FIFO's push ready). Each
+  // entry is {parity, issue time}; the head's parity is checked while it is the oldest.
+  always_comb begin
+    flip = '0;
+    for (int i = NID - 1; i >= 0; i--) begin
+      if (i_issue[i]) begin
+        flip    = '0;
+        flip[i] = i_flip;
+      end
+    end
+  end
+
   for (genvar i = 0; i < NID; i++) begin : g_ts
     localparam int unsigned DEPTH = (i < NRD) ? MAX_RD : MAX_WR;
     localparam int unsigned TCW = $clog2(DEPTH + 1);
     logic           ts_ready;
     logic [TCW-1:0] ts_count;
     logic           ts_perr;
+    logic           ts_par;
 
     ri_fifo #(
-        .WIDTH (TW),
+        .WIDTH (TW + 1),
         .DEPTH (DEPTH),
         .PARITY(1'b0)
     ) u_ts_q (
@@ -84,13 +105,15 @@ module ri_dma_wdog
         .i_flush     (1'b0),
         .i_push_valid(i_issue[i]),
         .o_push_ready(ts_ready),
-        .i_push_data (now_r),
+        .i_push_data ({(^now_r) ^ flip[i], now_r}),
         .o_pop_valid (head_valid[i]),
         .i_pop_ready (i_done[i]),
-        .o_pop_data  (head_ts[i]),
+        .o_pop_data  ({ts_par, head_ts[i]}),
         .o_count     (ts_count),
         .o_parity_err(ts_perr)
     );
+
+    assign head_bad[i] = head_valid[i] && (ts_par ^ (^head_ts[i]));
 
     logic unused_ts;
     assign unused_ts = ^{ts_count, ts_perr};
@@ -104,6 +127,18 @@ module ri_dma_wdog
     assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid[i] == i_busy[i]);
 `endif
   end
+
+  // A failing head is reported once; the flag clears when the burst completes.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bad_rep_r <= '0;
+    end else begin
+      bad_rep_r <= (bad_rep_r | head_bad) & ~i_done;
+    end
+  end
+
+  assign o_push    = |i_issue;
+  assign o_par_err = (head_bad & ~bad_rep_r) != '0;
 
   // ---------------------------------------------------------------- per-ID ages
   // Stage 1: age of the oldest burst (one subtraction) against the limit, registered (a
@@ -124,7 +159,7 @@ module ri_dma_wdog
     for (int i = 0; i < NID; i++) begin
       logic [TW-1:0] lim;
       lim = (i < NRD) ? i_csr.wdog_rd_limit : i_csr.wdog_wr_limit;
-      fire[i] = age_valid_r[i] && head_valid[i] && !i_done[i] && !fired_r[i] &&
+      fire[i] = age_valid_r[i] && head_valid[i] && !head_bad[i] && !i_done[i] && !fired_r[i] &&
                 (lim != '0) && over_r[i];
     end
   end
@@ -230,6 +265,9 @@ module ri_dma_wdog
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fire != '0 |=> (fire & $past(
       fire
   )) == '0);
+  // A failing issue time is never compared.
+  a_bad_no_fire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire & head_bad) == '0);
   // Only an ID with an outstanding burst reports.
   a_fire_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire & ~i_busy) == '0);

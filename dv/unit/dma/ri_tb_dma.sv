@@ -14,7 +14,9 @@
 // pulse per task on its own port, after the last scratchpad write (load) or last B
 // response (store), with the expected error class and poison count of that task; o_idle
 // only with no task on either port. A load task and a store task may run at the same
-// time (the load and store ports are driven independently). Tests (+TEST=):
+// time (the load and store ports are driven independently). The command processor's
+// fetch and completion clients are idle except in parity_fatal (IDs 31 and 32), where
+// the bench pushes fetch AR requests and completion record writes. Tests (+TEST=):
 // load, store, mixed, poison, perf (one task at a time); conc, conc_rderr, conc_wrerr,
 // conc_poison, conc_timeout,
 // conc_abort, conc_done, conc_perf, latency (both ports, see their files); parity,
@@ -43,14 +45,24 @@ module ri_tb_dma;
   csr_t                csr;
   logic                abort;
   logic                idle;
+  logic                fetch_ar_valid;
   logic                fetch_ar_ready;
+  logic [AXI_AW-1:0]   fetch_ar_addr;
+  logic [AXI_LENW-1:0] fetch_ar_len;
   logic                fetch_r_valid;
   logic [WB-1:0]       fetch_r_data;
   logic [NSUB-1:0]     fetch_r_poison;
   logic [1:0]          fetch_r_resp;
   logic                fetch_r_last;
+  logic                cpl_aw_valid;
   logic                cpl_aw_ready;
+  logic [AXI_AW-1:0]   cpl_aw_addr;
+  logic [AXI_LENW-1:0] cpl_aw_len;
+  logic                cpl_w_valid;
   logic                cpl_w_ready;
+  logic [WB-1:0]       cpl_w_data;
+  logic [NBY-1:0]      cpl_w_strb;
+  logic                cpl_w_last;
   logic                cpl_b_valid;
   logic [1:0]          cpl_b_resp;
   logic                spm_rd_valid;
@@ -134,25 +146,25 @@ module ri_tb_dma;
       .o_st_result        (st_result),
       .i_abort            (abort),
       .o_idle             (idle),
-      .i_fetch_ar_valid   (1'b0),
+      .i_fetch_ar_valid   (fetch_ar_valid),
       .o_fetch_ar_ready   (fetch_ar_ready),
-      .i_fetch_ar_addr    ('0),
-      .i_fetch_ar_len     ('0),
+      .i_fetch_ar_addr    (fetch_ar_addr),
+      .i_fetch_ar_len     (fetch_ar_len),
       .o_fetch_r_valid    (fetch_r_valid),
       .i_fetch_r_ready    (1'b1),
       .o_fetch_r_data     (fetch_r_data),
       .o_fetch_r_poison   (fetch_r_poison),
       .o_fetch_r_resp     (fetch_r_resp),
       .o_fetch_r_last     (fetch_r_last),
-      .i_cpl_aw_valid     (1'b0),
+      .i_cpl_aw_valid     (cpl_aw_valid),
       .o_cpl_aw_ready     (cpl_aw_ready),
-      .i_cpl_aw_addr      ('0),
-      .i_cpl_aw_len       ('0),
-      .i_cpl_w_valid      (1'b0),
+      .i_cpl_aw_addr      (cpl_aw_addr),
+      .i_cpl_aw_len       (cpl_aw_len),
+      .i_cpl_w_valid      (cpl_w_valid),
       .o_cpl_w_ready      (cpl_w_ready),
-      .i_cpl_w_data       ('0),
-      .i_cpl_w_strb       ('0),
-      .i_cpl_w_last       (1'b0),
+      .i_cpl_w_data       (cpl_w_data),
+      .i_cpl_w_strb       (cpl_w_strb),
+      .i_cpl_w_last       (cpl_w_last),
       .o_cpl_b_valid      (cpl_b_valid),
       .i_cpl_b_ready      (1'b1),
       .o_cpl_b_resp       (cpl_b_resp),

@@ -160,11 +160,17 @@ task automatic check_aw();
   if (awsize != 3'(SZ)) fail($sformatf("AW size %0d", awsize));
   if (awlen > 8'(MAX_BURST - 1)) fail($sformatf("AW length %0d beats", awlen + 1));
   if (awcache != 4'b0011 || awprot != 3'b000) fail("AW cache / prot attributes");
-  if (awid != AXI_ID_STORE) fail($sformatf("AW with ID %0d from the DMA store path", awid));
+  if (awid == AXI_ID_CPL) begin
+    // a completion record write of the bench's client (parity_fatal only)
+    if (!cli_on) fail("AW of the completion ID without a client request");
+    cli_aw_on_bus(awaddr, awlen);
+  end else if (awid != AXI_ID_STORE) begin
+    fail($sformatf("AW with ID %0d", awid));
+  end
   last_byte = beat_addr(awaddr, awlen) + AXI_AW'(NBY - 1);
   if ((awaddr >> 12) != (last_byte >> 12))
     fail($sformatf("AW %h + %0d beats crosses 4 KiB", awaddr, awlen + 1));
-  if (!task_active[1]) fail("AW without an active store task");
+  if (awid == AXI_ID_STORE && !task_active[1]) fail("AW without an active store task");
   if (abort) n_aw_abort++;
   w.id   = awid;
   w.addr = awaddr;
@@ -200,6 +206,19 @@ task automatic check_w();
   ba = beat_addr(aw_q[0].addr, aw_q[0].beat);
   if (wlast !== (aw_q[0].beat == aw_q[0].len - 1))
     fail($sformatf("WLAST %b on beat %0d of %0d", wlast, aw_q[0].beat + 1, aw_q[0].len));
+  if (aw_q[0].id == AXI_ID_CPL) begin
+    // a completion record beat: as the client pushed it, never poisoned
+    cli_w_on_bus();
+    aw_q[0].beat++;
+    if (aw_q[0].beat == aw_q[0].len) begin
+      b.id    = AXI_ID_CPL;
+      b.resp  = AXI_RESP_OKAY;
+      b.ready = cyc + $urandom_range(1, b_lat_max);
+      b_q.push_back(b);
+      void'(aw_q.pop_front());
+    end
+    return;
+  end
   for (int i = 0; i < NBY; i++) begin
     if (aw_q[0].beat == 0 && AXI_AW'(i) < (aw_q[0].addr & AXI_AW'(NBY - 1)) && wstrb[i])
       fail("WSTRB set below the start address of the burst");
@@ -372,8 +391,8 @@ task automatic check_misc();
   end
   if (hung !== 1'b0 && !allow_hung) fail("o_hung");
   if (inj_done === 1'b1) par_inj_done();
-  if (fetch_r_valid === 1'b1) fail("fetch read data without a fetch request");
-  if (cpl_b_valid === 1'b1) fail("completion write response without a request");
+  if (fetch_r_valid === 1'b1) fail("fetch read data without a fetch AR on the bus");
+  if (cpl_b_valid === 1'b1) cli_b();
   if (task_active[0] && task_active[1]) n_both_cyc++;
   if (ld_done === 1'b1 && st_done === 1'b1) n_same_done++;
   if (ld_done === 1'b1) port_done(0);
