@@ -120,12 +120,12 @@
 #define RI_INJ_FIFO  4u
 #define RI_INJ_RDATA 5u
 
-/* INJ_FIFO (target 4): INJ_MASK_LO [4:0] selects the storage, [5] its field (0 data,
+/* INJ_FIFO (target 4): INJ_MASK_LO [5:0] selects the storage, [6] its field (0 data,
  * 1 control). The block refuses (PSLVERR, no change) an INJ_CTRL write that arms
- * INJ_FIFO while INJ_MASK_LO [4:0] >= RI_FIFO_IDS, and any INJ_MASK_* write while
+ * INJ_FIFO while INJ_MASK_LO [5:0] >= RI_FIFO_IDS, and any INJ_MASK_* write while
  * INJ_CTRL.ARM is set: write the mask with ARM clear, then arm. */
-#define RI_INJ_FIFO_ID_MASK   0x1Fu
-#define RI_INJ_FIFO_CTRL_BIT  5u
+#define RI_INJ_FIFO_ID_MASK   0x3Fu
+#define RI_INJ_FIFO_CTRL_BIT  6u
 #define RI_INJ_FIFO_MASK(id, ctrl) \
   (((uint32_t)(id) & RI_INJ_FIFO_ID_MASK) | ((ctrl) ? (1u << RI_INJ_FIFO_CTRL_BIT) : 0u))
 
@@ -162,9 +162,15 @@
 #define RI_FIFO_DMA_WORD  28u /* W-order FIFO */
 #define RI_FIFO_WSD_SCQ   29u /* decoder scale-record queue (INT4) */
 #define RI_FIFO_BSCH_SCB  30u /* scheduler scale-record buffer (INT4) */
-#define RI_FIFO_IDS       31u /* IDs 0 .. RI_FIFO_IDS - 1 name a storage */
-/* FIFO_DATA / FIFO_CTRL reports of the DMA engine: err_info [4:0] ID, [8] control. */
-#define RI_FIFO_INFO_ID(info)   RI_FIELD(info, 0, 0x1Fu)
+#define RI_FIFO_DMA_CREQ  31u /* client request FIFOs (descriptor fetch, record writes) */
+#define RI_FIFO_DMA_CPLB  32u /* completion B buffer */
+#define RI_FIFO_DMA_WDOG  33u /* watchdog issue-time FIFOs */
+#define RI_FIFO_WSD_CURV  34u /* decoder cursor valid bits */
+#define RI_FIFO_WSD_EPOCH 35u /* decoder command epoch */
+#define RI_FIFO_IDS       36u /* IDs 0 .. RI_FIFO_IDS - 1 name a storage */
+/* FIFO_DATA / FIFO_CTRL / CTRL_PAR reports of the DMA engine: err_info [5:0] ID,
+ * [8] control. */
+#define RI_FIFO_INFO_ID(info)   RI_FIELD(info, 0, 0x3Fu)
 #define RI_FIFO_INFO_CTRL(info) RI_FIELD(info, 8, 0x1u)
 
 /* Error classes (ERR_FIRST0.CLASS, completion record err_class). */
@@ -421,5 +427,6 @@ typedef char ri_dma_desc_size_check[(sizeof(ri_dma_desc_t) == RI_DESC_BYTES) ? 1
 typedef char ri_cmp_desc_size_check[(sizeof(ri_cmp_desc_t) == RI_DESC_BYTES) ? 1 : -1];
 typedef char ri_desc_size_check[(sizeof(ri_desc_t) == RI_DESC_BYTES) ? 1 : -1];
 typedef char ri_cpl_size_check[(sizeof(ri_cpl_t) == RI_CPL_BYTES) ? 1 : -1];
+typedef char ri_fifo_id_check[(RI_FIFO_IDS <= RI_INJ_FIFO_ID_MASK + 1u) ? 1 : -1];
 
 #endif /* RI_NPU_REGS_H */

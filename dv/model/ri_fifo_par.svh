@@ -1,6 +1,6 @@
 // ri_fifo_par: the errors chapter's outcome of a single-shot INJ_FIFO injection (Internal
-// FIFO parity: the table of IDs 0..30, their fields, classes and outcomes, and the
-// paragraphs after it). outcome() gives, for an ID and the field bit inj_mask[5], the field
+// FIFO parity: the table of IDs 0..35, their fields, classes and outcomes, and the
+// paragraphs after it). outcome() gives, for an ID and the field bit inj_mask[6], the field
 // that is really flipped (a storage with one field takes either value on that field), the
 // report (class, source, detail), which command first writes the storage, and what happens
 // to that command (abort, poisoned completion, rejected descriptor, fatal stop) under the
@@ -16,6 +16,7 @@ class ri_fifo_par;
   localparam int W_LOAD = 2;  // the load
   localparam int W_FETCH = 3;  // the next descriptor fetched (the compute's)
   localparam int W_AXI_WR = 4;  // the next AXI write burst: the compute's completion record
+  localparam int W_CPL_B = 5;  // the next completion record's B: the compute's record
 
   // What the command that writes the storage does.
   localparam int O_NONE = 0;  // no effect (not written)
@@ -42,7 +43,7 @@ class ri_fifo_par;
   // Fields of each ID: 1 data only, 2 control only, 3 both (errors chapter table).
   static function int fields(int id);
     case (id)
-      0, 1, 2, 5, 6, 7, 8, 9, 10, 15, 24, 25, 27, 28: return 2;
+      0, 1, 2, 5, 6, 7, 8, 9, 10, 15, 24, 25, 27, 28, 31, 32, 33, 34, 35: return 2;
       16, 17, 19, 26, 30: return 1;
       3, 4, 11, 12, 13, 14, 18, 20, 21, 22, 23, 29: return 3;
       default: return 0;
@@ -52,6 +53,7 @@ class ri_fifo_par;
   static function int unit_src(int id);
     if (id == 29) return SRC_WSD;  // the decoder's scale-record queue, added after 28
     if (id == 30) return SRC_BSCH;  // the scheduler's scale-record buffer, added after 29
+    if (id == 34 || id == 35) return SRC_WSD;  // the decoder's cursor valid bits, epoch
     if (id <= 2) return SRC_CP;
     if (id <= 10) return SRC_WSD;
     if (id <= 12) return SRC_AWIN;
@@ -61,7 +63,14 @@ class ri_fifo_par;
     return SRC_DMA;
   endfunction
 
-  // Outcome of a shot on storage id with inj_mask[5] = ctrl, ERR_POLICY pol.
+  // Control state (CTRL_PAR, fatal): the control fields of IDs 23, 27 and 28 and the
+  // storages 31 to 35 (client request FIFOs, completion B buffer, watchdog issue times,
+  // the decoder's cursor valid bits and epoch).
+  static function bit ctrl_state(int id);
+    return id == 23 || id == 27 || id == 28 || (id >= 31 && id <= 35);
+  endfunction
+
+  // Outcome of a shot on storage id with inj_mask[6] = ctrl, ERR_POLICY pol.
   static function out_s outcome(int id, bit ctrl, int pol);
     out_s o;
     int   f = fields(id);
@@ -82,16 +91,19 @@ class ri_fifo_par;
     end
     o.field = (f == 1) ? 0 : (f == 2) ? 1 : int'(ctrl);
     o.src = unit_src(id);
-    // class: control fields of IDs 23, 27 and 28 are fatal (CTRL_PAR)
+    // class: the control fields of control state are fatal (CTRL_PAR)
     if (o.field == 0) o.cls = ERR_FIFO_DATA;
-    else if (id == 23 || id == 27 || id == 28) o.cls = ERR_CTRL_PAR;
+    else if (ctrl_state(id)) o.cls = ERR_CTRL_PAR;
     else o.cls = ERR_FIFO_CTRL;
-    // who writes it first in {compute, store, load}
+    // who writes it first in {compute, store, load}: the descriptor fetch's AR request
+    // enters the client request FIFO (31) and its grant the watchdog's issue-time FIFO of
+    // the fetch ID (33) before any other write after the doorbell
     case (id)
       21: o.writer = W_LOAD;
       22, 24, 25, 26, 27: o.writer = W_STORE;
-      23: o.writer = W_FETCH;
+      23, 31, 33: o.writer = W_FETCH;
       28: o.writer = W_AXI_WR;
+      32: o.writer = W_CPL_B;
       default: o.writer = W_COMPUTE;
     endcase
     // detail: the DMA engine gives the ID and the field, the scheduler an entry field (the
@@ -142,6 +154,7 @@ class ri_fifo_par;
   localparam int K_LOAD = 2;  // DMA load (its R beats and trackers)
   localparam int K_FETCH = 3;  // a descriptor fetch
   localparam int K_AXI_WR = 4;  // an AXI write burst (a store's first burst or a record)
+  localparam int K_CPL_B = 5;  // the B response of a completion record write
 
   // Whether a command of kind k (a compute command with residual res, activation table
   // pwl, INT4 weights int4) writes storage id (the table's unit and storage column): the
@@ -149,17 +162,20 @@ class ri_fifo_par;
   // compute command (17 only with a residual, 19 only with the activation table, 29 and 30
   // only with INT4 weights); 15 by no command kind here (only when an uncorrectable
   // accumulator word is queued); 21 by a load; 22, 24, 26 and 27 by a store; 25 (the
-  // realigner job FIFOs of both directions) by a load or a store; 23 by the descriptor
-  // fetch; 28 by the first AXI write burst.
+  // realigner job FIFOs of both directions) by a load or a store; 23, 31 (its AR request)
+  // and 33 (its grant's issue time) by the descriptor fetch; 28 by the first AXI write
+  // burst; 32 by the B response of a completion record; 34 and 35 (the decoder's cursor
+  // valid bits and epoch) by every resident compute command.
   static function bit writes(int id, int k, bit res = 0, bit pwl = 0, bit int4 = 0);
     case (k)
       K_COMPUTE:
       return (id <= 14 && id >= 0) || id == 16 || id == 18 || id == 20 || (id == 17 && res) ||
-          (id == 19 && pwl) || ((id == 29 || id == 30) && int4);
+          (id == 19 && pwl) || ((id == 29 || id == 30) && int4) || id == 34 || id == 35;
       K_STORE: return id == 22 || id == 24 || id == 25 || id == 26 || id == 27;
       K_LOAD: return id == 21 || id == 25;
-      K_FETCH: return id == 23;
+      K_FETCH: return id == 23 || id == 31 || id == 33;
       K_AXI_WR: return id == 28;
+      K_CPL_B: return id == 32;
       default: return 0;
     endcase
   endfunction
@@ -171,6 +187,7 @@ class ri_fifo_par;
       W_LOAD: return "load";
       W_FETCH: return "descriptor fetch";
       W_AXI_WR: return "first AXI write";
+      W_CPL_B: return "first record B";
       default: return "not written";
     endcase
   endfunction

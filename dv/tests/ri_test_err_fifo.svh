@@ -1,6 +1,6 @@
 // ri_test_err_fifo: parity errors injected into every internal storage of the errors
-// chapter (Internal FIFO parity: IDs 0..30; INJ target 4, ID in INJ_MASK[4:0], field bit
-// INJ_MASK[5]: 0 data, 1 control), +FIELD=ctrl|data, +IDS=the IDs of this run in order
+// chapter (Internal FIFO parity: IDs 0..35; INJ target 4, ID in INJ_MASK[5:0], field bit
+// INJ_MASK[6]: 0 data, 1 control), +FIELD=ctrl|data, +IDS=the IDs of this run in order
 // (ranges and commas, for example 0-22,24-26,23). +WT=a8|a16 makes the compute command's
 // weights INT4 (G = 32, W4A8 or W4A16 activations), so that the INT4-only storages are
 // written (ID 30, the scheduler's scale-record buffer; the decoder's ID 29 likewise);
@@ -14,7 +14,8 @@
 // store and a DMA load (operands loaded beforehand; the convolution's outputs are not
 // read). The model predicts from the errors chapter's rows (ri_fifo_par): the command that
 // first writes the storage (compute, store, load, the next descriptor fetch, or the next
-// AXI write burst, which is the compute's completion record), the report (class, source,
+// AXI write burst, which is the compute's completion record, or the B of that record),
+// the report (class, source,
 // detail), and whether that command aborts, is rejected or stops the block, with the
 // records, error log and interrupts that follow. ERR_POLICY.FIFO_DATA is set (unless
 // +POL=poison), so a data-field error aborts the command that wrote the storage (the
@@ -25,7 +26,7 @@
 // aborted by value only: which lane leaves poisoned is a cycle-level event); the
 // first-error capture (valid, class,
 // source, address, detail, MULTI, tag); and IRQ_STATUS DONE, CMD_ERR and FATAL. A fatal
-// outcome (control field of IDs 23, 27, 28, and IDs 27, 28 with either field value) ends
+// outcome (control field of ID 23, and IDs 27, 28 and 31 to 35 with either field value) ends
 // the run, so it must be the last ID of its run: STATUS.FATAL, IRQ_STATUS.FATAL,
 // o_irq_fatal, RING_CONS stopped at the model's consumer index and no record from it on;
 // with ID 28 no further W beat leaves, so the stuck write burst stays outstanding at the

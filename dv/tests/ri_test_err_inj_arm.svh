@@ -1,17 +1,18 @@
 // ri_test_err_inj_arm: the register file's refusal of an internal-FIFO injection that
 // names no storage (errors chapter, Internal FIFO parity: a write to INJ_CTRL that sets
-// ARM with TARGET 4 while inj_mask[4:0] is FIFO_IDS (31) or more, and any write to
-// INJ_MASK_* while ARM is set, is refused with PSLVERR and changes nothing). No command runs while a shot
-// is armed, so no storage is written and nothing can be applied. Checked, from the APB
-// responses and read-back values:
-//   arming TARGET 4 with ID 31 (field bits 0 and 1): PSLVERR, INJ_CTRL keeps
-//   its value (ARM clear), INJ_MASK_LO keeps the ID;
-//   arming TARGET 4 with IDs 0 and 30 (the first and last storage, both field bits):
+// ARM with TARGET 4 while inj_mask[5:0] is FIFO_IDS (36) or more, and any write to
+// INJ_MASK_* while ARM is set, is refused with PSLVERR and changes nothing). No command
+// runs while a shot is armed, so no storage is written and nothing can be applied.
+// Checked, from the APB responses and read-back values:
+//   arming TARGET 4 with every ID from FIFO_IDS to 2**FIFO_ID_W - 1 (36 to 63, field bits
+//   0 and 1, with and without EVERY): PSLVERR, INJ_CTRL keeps its value (ARM clear),
+//   INJ_MASK_LO keeps the ID;
+//   arming TARGET 4 with IDs 0 and 35 (the first and last storage, both field bits):
 //   accepted, ARM reads back set;
 //   while armed, a write to INJ_MASK_LO, INJ_MASK_HI and INJ_MASK_X: PSLVERR, the mask
 //   registers keep their values and ARM stays set; clearing ARM is accepted, and the mask
 //   registers are writable again;
-//   a mask ID of 31 with another target (scratchpad, 1) arms: the refusal is INJ_FIFO's.
+//   a mask ID of 63 with another target (scratchpad, 1) arms: the refusal is INJ_FIFO's.
 // Afterwards a load and a store complete exactly as the model predicts and the error log
 // is empty (no injection was applied).
 class ri_test_err_inj_arm extends ri_test_err_base;
@@ -42,7 +43,7 @@ class ri_test_err_inj_arm extends ri_test_err_base;
     int nb = 4 * WBY;
     bit [31:0] v;
     // ---- IDs that name no storage
-    for (int id = FIFO_IDS; id < 32; id++)
+    for (int id = FIFO_IDS; id < 2 ** FIFO_ID_W; id++)
       for (int f = 0; f < 2; f++) begin
         bit [31:0] m = 32'(id) | (32'(f) << INJ_FIFO_CTRL_BIT);
         string what = $sformatf("arm INJ_FIFO with ID %0d field %0d", id, f);
@@ -78,10 +79,10 @@ class ri_test_err_inj_arm extends ri_test_err_base;
       rd_expect({what, ": mask after disarm"}, REG_INJ_MASK_HI, 32'h0000_0001);
       wr_expect({what, ": mask after disarm"}, REG_INJ_MASK_HI, 32'h0000_0000, 0);
     end
-    // ---- another target with an ID field of 31 arms (then disarmed before any write)
-    wr_expect("scratchpad target, mask 31", REG_INJ_MASK_LO, 32'd31, 0);
-    wr_expect("scratchpad target, mask 31", REG_INJ_CTRL, 32'((1 << INJ_ARM) | INJ_TGT_SPM), 0);
-    rd_expect("scratchpad target, mask 31", REG_INJ_CTRL, 32'((1 << INJ_ARM) | INJ_TGT_SPM),
+    // ---- another target with an ID field of 63 arms (then disarmed before any write)
+    wr_expect("scratchpad target, mask 63", REG_INJ_MASK_LO, 32'(2 ** FIFO_ID_W - 1), 0);
+    wr_expect("scratchpad target, mask 63", REG_INJ_CTRL, 32'((1 << INJ_ARM) | INJ_TGT_SPM), 0);
+    rd_expect("scratchpad target, mask 63", REG_INJ_CTRL, 32'((1 << INJ_ARM) | INJ_TGT_SPM),
               32'h3F);
     wr_expect("scratchpad target, disarm", REG_INJ_CTRL, 32'(INJ_TGT_SPM), 0);
     wr_expect("clear", REG_INJ_CTRL, 0, 0);
