@@ -34,14 +34,17 @@ code class         group   detected by (``err_src_e`` of the report)      defaul
 11   SW_ABORT      command ``CTRL.SW_ABORT`` (CP)                         abort
 12   DQ_PARITY     fatal   descriptor queue parity (CP)                   stop until reset
 13   CTRL_PAR      fatal   parity on other control state (DMA: the        stop until reset
-                           control fields of IDs 23, 27 and 28)
+                           control fields of IDs 23, 27 and 28, IDs 31
+                           to 33; WSD: IDs 34, 35)
 14   HUNG          fatal   drain or fetch/record wait > ``DRAIN_LIMIT``   stop until reset
 ==== ============= ======= ============================================== ===============
 
 Sources 7 (MAC) and 12 (RAS) are defined but report nothing in this release; the
 post-processor (source 9) reports only its FIFO parity errors. FIFO_DATA and FIFO_CTRL
 are detected by the internal FIFO parity (below); CTRL_PAR by the control fields of the
-DMA engine's descriptor-fetch buffer, store B tracker and W-order FIFO.
+DMA engine's descriptor-fetch buffer, store B tracker and W-order FIFO, by its client
+request FIFOs, completion B buffer and watchdog issue-time FIFOs (IDs 31 to 33), and by
+the weight stream decoder's cursor valid bits and epoch (IDs 34, 35).
 
 Exceptions to the table:
 
@@ -64,7 +67,7 @@ abort, a job FIFO parity error, DQ_PARITY and HUNG. A unit with more reports tha
 per cycle queues or selects them; the data a dropped report concerns is still poisoned:
 
 * DMA engine: one pending slot per source (load data errors, store write errors,
-  timeouts, and one per FIFO 21..28), served in the order timeouts, FIFO parity,
+  timeouts, and one per FIFO 21..28 and 31..33), served in the order timeouts, FIFO parity,
   store write errors, load data errors, so only a stream of reports of one kind can drop
   reports of that kind or a lower one. A report that finds its slot full is dropped and
   ``o_err_lost`` pulses, which sets ``ERR_FIRST0[2]`` LOST until ``ERR_CLEAR.CAPTURE``.
@@ -112,7 +115,7 @@ WR_BUS          burst address (DMA); record address  ``[7:4]`` AXI ID, ``[1:0]``
 TIMEOUT         oldest outstanding burst (load and   ``[8]`` write, ``[7:4]`` AXI ID
                 store IDs); 0 for the fetch and
                 record IDs
-FIFO_DATA,      0                                    DMA: ``[4:0]`` FIFO ID, ``[8]`` 1 for
+FIFO_DATA,      0                                    DMA: ``[5:0]`` FIFO ID, ``[8]`` 1 for
 FIFO_CTRL,                                           the control field; BSCH (both
 CTRL_PAR                                             classes): the group's entry;
                                                      otherwise 0
@@ -228,7 +231,8 @@ Fatal errors
 
 DQ_PARITY (a descriptor queue head fails its parity check), CTRL_PAR (the control fields
 of the DMA engine's descriptor-fetch buffer, store B tracker and W-order FIFO, IDs 23, 27
-and 28) and HUNG (an abort drain longer than
+and 28; its client request FIFOs, completion B buffer and watchdog issue-time FIFOs, IDs
+31 to 33; the decoder's cursor valid bits and epoch, IDs 34 and 35) and HUNG (an abort drain longer than
 ``DRAIN_LIMIT``, measured by the DMA engine while it drains and by the command processor
 while it waits in step 4, or a wait longer than ``DRAIN_LIMIT`` for a descriptor-fetch or
 record-write response after its TIMEOUT) need a reset. The command processor then:
@@ -239,7 +243,8 @@ record-write response after its TIMEOUT) need a reset. The command processor the
   store B responses are taken, and the records already handed to the completion
   writer (the one being written and up to two queued) are written, except after a
   W-order parity error (ID 28), which stops W beats of both sources, so a record whose
-  W has not left is not written;
+  W has not left is not written, and after a parity error of the record AW or W request
+  FIFO (ID 31), whose failing entry never leaves, so neither does any record behind it;
 * sets ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` (``o_irq_fatal`` when enabled).
 
 There is no flush: compute work already generated (jobs in the loop nest's FIFOs and
@@ -315,10 +320,10 @@ target what is flipped (mask bit ``i`` flips bit ``i`` unless stated)
 3      descriptor      next queue write: mask 0..63 flip descriptor bits 0..63 (words
        queue           0, 1), mask 64..72 the parity bits of words 0..8; an odd count
                        per 32-bit group is detected (DQ_PARITY, fatal)
-4      internal FIFO   next write into the internal FIFO whose ID is ``inj_mask[3:0]``
+4      internal FIFO   next write into the internal FIFO whose ID is ``inj_mask[5:0]``
                        (every write with EVERY): its stored parity is flipped, on the
-                       data field when ``inj_mask[4]`` = 0, on the control field when
-                       ``inj_mask[4]`` = 1 (see Internal FIFO parity)
+                       data field when ``inj_mask[6]`` = 0, on the control field when
+                       ``inj_mask[6]`` = 1 (see Internal FIFO parity)
 5      AXI read data   next R beat of any ID at the capture register: data bits 0..63
 ====== =============== ============================================================
 
@@ -332,7 +337,7 @@ Internal FIFO parity
 
 Every internal FIFO, queue and table of the table below carries even parity; none is
 left unprotected. Each protected storage has an ID, numbered without gaps by unit
-(``ri_pkg::FID_*``, ``FIFO_IDS`` = 31 IDs, 0..30), and its entries have a data field, a
+(``ri_pkg::FID_*``, ``FIFO_IDS`` = 36 IDs, 0..35, six-bit IDs), and its entries have a data field, a
 control field or both, each with its own parity:
 
 * A data-field parity error reports ``ERR_FIFO_DATA``: what the entry carries leaves
@@ -344,22 +349,24 @@ control field or both, each with its own parity:
   it stands (the row says what is done).
 * A control-field parity error of control state that outlives the command, where a
   wrong entry pairs the bus's data or responses with the wrong transaction (IDs 23, 27
-  and 28), reports ``ERR_CTRL_PAR``: fatal, the block needs a reset (errors classes
+  and 28), carries a request or response of the command processor's own clients or the
+  issue time of any burst (IDs 31 to 33), or holds the decoder's cursor validity and
+  epoch (IDs 34, 35), reports ``ERR_CTRL_PAR``: fatal, the block needs a reset (errors classes
   above).
 
 Injection (``INJ_CTRL.TARGET`` = 4, INJ_FIFO): the next write (every write with EVERY)
-into the storage whose ID is ``inj_mask[4:0]`` is stored with its parity flipped, on the
-data field when ``inj_mask[5]`` = 0 or the control field when ``inj_mask[5]`` = 1; a
-storage with one field takes either value of ``inj_mask[5]`` on that field. The unit
+into the storage whose ID is ``inj_mask[5:0]`` is stored with its parity flipped, on the
+data field when ``inj_mask[6]`` = 0 or the control field when ``inj_mask[6]`` = 1; a
+storage with one field takes either value of ``inj_mask[6]`` on that field. The unit
 pulses its ``o_inj_done`` when a single shot is applied, which clears
 ``INJ_CTRL.ARM``. After a single shot no further write is flipped until ARM has been
 seen low. Software cannot arm an injection that names no storage: the register file
 refuses (PSLVERR, nothing changes) a write to ``INJ_CTRL`` that sets ARM with TARGET 4
-while ``inj_mask[4:0]`` is 31 or more, and any write to ``INJ_MASK_*`` while ARM is set
+while ``inj_mask[5:0]`` is 36 or more, and any write to ``INJ_MASK_*`` while ARM is set
 (register chapter). A storage that is not written (for example ID 15 while no
 uncorrectable accumulator word is found) does not apply the shot until it is written.
 
-Reports: ``addr`` 0; ``info`` 0, except the DMA engine (``info[4:0]`` the FIFO ID,
+Reports: ``addr`` 0; ``info`` 0, except the DMA engine (``info[5:0]`` the FIFO ID,
 ``info[8]`` 1 for the control field) and the bitmap scheduler (``info`` the entry
 field of the group, tile or scale record). Sources: CP, WSD, AWIN, BSCH, ACC, VPP and DMA for their own storage.
 
@@ -472,9 +479,24 @@ ID    unit   storage                  fields (class of a parity        on a pari
              (INT4, 2 entries)        whole record, the four scales,   sums are poisoned); reported when
                                       their poison and the entry       the record is taken, ``info`` its
                                       (FIFO_DATA)                      entry field as stored
+31    dma    client request FIFOs     control only: one bit per entry  fatal: the failing entry is held at
+             (descriptor-fetch AR,    (CTRL_PAR, fatal)                its FIFO's head and never leaves:
+             record AW, record W; 2                                    no AR, AW or W of it; a held W
+             entries each)                                             beat stops W of both sources
+32    dma    completion B buffer      control only: one bit over       fatal: the response reaches the
+                                      BRESP (CTRL_PAR, fatal)          command processor as SLVERR,
+                                                                       reported at its handshake
+33    dma    watchdog issue-time      control only: one bit per entry  fatal: the failing burst is never
+             FIFOs (all five IDs)     (CTRL_PAR, fatal)                timed (no TIMEOUT for it); its
+                                                                       response is taken as usual
+34    wsd    cursor valid bits        control only (CTRL_PAR, fatal)   fatal: the block stops issuing
+                                                                       (weight stream decoder chapter)
+35    wsd    command epoch            control only (CTRL_PAR, fatal)   as ID 34
 ===== ====== ======================== ================================ ==================================
 
-ID 29 was added with INT4 weights after the IDs grouped by unit; later storages follow it.
+ID 29 was added with INT4 weights after the IDs grouped by unit; later storages follow it
+(30 to 35). IDs 34 and 35 are the weight stream decoder's; their detection is that
+chapter's.
 
 Injection applies to one write of the entry: the weight stream decoder's first tile of
 the next push (ID 3) or next value word or bundle (ID 4) or the next write of IDs 5-10;
@@ -482,7 +504,10 @@ the post-processor inverts the parity of every sub-word of the entry (IDs 16, 17
 data), of the next table entry written (19) or of the next drain-buffer entry (20), or
 its control parity; the DMA engine flips the lane 0 parity of the next reorder-buffer
 landing, W buffer push, fetch buffer push or response FIFO push (data) or the parity of
-the next tracker, W, fetch buffer or job push (control). Each unit chapter gives the
+the next tracker, W, fetch buffer or job push (control), of the next push into a client
+request FIFO (31: the fetch AR FIFO's when several push in one cycle, then the record
+AW's), of the next completion B buffer write (32) or of the next issue-time push (33: any
+AR or AW grant, the lowest watchdog index when several are granted in one cycle). Each unit chapter gives the
 details.
 
 Reports of ID 23 concern a descriptor, not the executing command: the command
@@ -491,6 +516,10 @@ error is fatal from any source). Its control field reports CTRL_PAR instead of
 FIFO_CTRL because a wrong RLAST misaligns every later descriptor of the fetch stream,
 which no command abort repairs; IDs 27 and 28 report CTRL_PAR for the same reason (a
 wrong B tracker entry or W-order entry pairs responses or W beats with the wrong burst).
+IDs 31 to 33 are control state shared with the command processor's own clients (a fetch
+or record request, a record's response) or with every burst (the issue times): no
+command owns them and no command abort reloads them, so they report CTRL_PAR and enter
+no DMA task result.
 
 Outcomes of the required races
 ------------------------------
@@ -523,7 +552,9 @@ accumulator, post-processor, RAS) and the top level ``ri_npu_top``; nothing else
 chapter is missing.
 
 * CTRL_PAR on control state other than the DMA engine's descriptor-fetch buffer, store
-  B tracker and W-order FIFO: no state machine or configuration register carries parity
+  B tracker, W-order FIFO, client request FIFOs, completion B buffer and watchdog
+  issue-time FIFOs and the decoder's cursor valid bits and epoch: no state machine or
+  configuration register carries parity
   (the descriptor queue has its own class, DQ_PARITY; the requirements ask parity of the
   descriptor queue and the internal FIFOs).
 * Error reports of the MAC array (source 7) and of the RAS block (source 12): neither

@@ -166,7 +166,7 @@ INJ_CTRL (0x080, RW)
   once, 1 inject on every access of the target. ``[5]`` ARM: injection armed; with EVERY
   clear, hardware clears ARM once the injection has been applied (a software write of
   INJ_CTRL in the same cycle wins). A write whose value (after the byte strobes) has ARM
-  set and TARGET 4 while INJ_MASK_LO ``[4:0]`` is 31 or more (``ri_pkg::FIFO_IDS``: the
+  set and TARGET 4 while INJ_MASK_LO ``[5:0]`` is 36 or more (``ri_pkg::FIFO_IDS``: the
   ID names no storage, so the injection would never be applied) is refused: PSLVERR,
   INJ_CTRL keeps its value. Writing the mask first and then INJ_CTRL always works.
 
@@ -174,9 +174,9 @@ INJ_MASK_LO / INJ_MASK_HI / INJ_MASK_X (0x084 / 0x088 / 0x08C, RW)
   73 bits to flip in the target codeword, bit i flipping codeword bit i. Scratchpad
   sub-word: data 0..63, poison 64, check bits 65..72. Accumulator word: data 0..31,
   poison 32, check bits 33..39. AXI read data: data bits 0..63 of the beat. Internal FIFO
-  (target 4): ``[4:0]`` the storage ID, 0..30 (errors chapter, Internal FIFO parity),
-  ``[5]`` 0 flips the data-field parity, 1 the control-field parity of the next write;
-  bits 6..72 are ignored. Any write to one of the three mask registers while
+  (target 4): ``[5:0]`` the storage ID, 0..35 (errors chapter, Internal FIFO parity;
+  ``ri_pkg::FIFO_ID_W`` = 6), ``[6]`` 0 flips the data-field parity, 1 the control-field
+  parity of the next write; bits 7..72 are ignored. Any write to one of the three mask registers while
   INJ_CTRL.ARM is set is refused (PSLVERR, the mask keeps its value), whatever its byte
   strobes: the mask of an armed injection never changes. ARM is sampled when the write
   executes in the core domain; a single shot applied in that cycle still counts as armed.

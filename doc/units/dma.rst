@@ -14,20 +14,24 @@ command processor's descriptor fetch and its completion-record writes on one AXI
 module               function
 ==================== ==============================================================
 ri_dma_pkg           unit types: row descriptor, realigner job, burst, read tracker
-ri_dma_top           per-port error routing, client request FIFOs, idle, instances
+ri_dma_top           unit boundary, idle, parity vectors, instances
 ri_dma_task_ctl      task control of one port: task register, row walk, result
 ri_dma_rowgen        3-D address walk, one row descriptor per cycle
 ri_dma_burst_split   row to INCR bursts (at most 16 beats, no 4 KiB crossing)
 ri_dma_ld_path       load: channel assignment, reorder buffer, realigner, writes
 ri_dma_jobq          parity-protected job FIFO with a registered head (IDs 24, 25)
-ri_req_reg       scratchpad request output register with a next-request register
+ri_req_reg           scratchpad request output register with a next-request register
 ri_dma_rob           shared read reorder buffer with per-channel trackers
 ri_dma_realign       byte realigner with strobes and per-byte poison
 ri_dma_st_path       store: scratchpad reads, realigner, W buffer, AW commit, B
 ri_dma_axi_rd        AR arbitration, read counters, R capture, injection, routing
 ri_dma_axi_wr        AW arbitration, write counters, W ordering, B routing
-ri_dma_wdog          per-burst response age watchdogs, abort drain timer
-ri_dma_err           error report queue: eleven pending slots, one report per cycle
+ri_dma_creq          client request FIFOs (fetch AR, record AW and W), parity ID 31
+ri_dma_inj           INJ_FIFO injection of IDs 21 to 28 and 31 to 33
+ri_dma_ras           error side: watchdogs, report queue and result routing
+ri_dma_wdog          per-burst response age watchdogs (parity ID 33), abort drain timer
+ri_dma_err           error report queue: fourteen pending slots, one report per cycle
+ri_dma_route         per-port first-error routing into the task results
 ==================== ==============================================================
 
 It uses the common cells ``ri_fifo``, ``ri_reg_slice``, ``ri_ram_1r1w``, ``ri_rr_arb``
@@ -69,7 +73,10 @@ before ``ERR_FIFO_DATA``: reorder-buffer beat, ID 21); for a store, a B SLVERR/D
 parity error (``ERR_CTRL_PAR``, ID 27), then the parity of the store path's storage
 (``ERR_FIFO_CTRL``: W-buffer strobes, ID 22, row job, ID 24, or realigner job, ID 25;
 before ``ERR_FIFO_DATA``: W-buffer lane, ID 22, or response-FIFO lane, ID 26). A W-order
-parity error (ID 28) enters neither result: its entry may name either write source. ``poison_count`` counts poisoned 64-bit lanes written: lanes with the poison
+parity error (ID 28) enters neither result: its entry may name either write source; nor
+do the errors of the client request FIFOs, the completion B buffer and the watchdog's
+issue times (IDs 31 to 33), storage shared with the command processor's clients or with
+every burst. ``poison_count`` counts poisoned 64-bit lanes written: lanes with the poison
 bit set at scratchpad write handshakes (load) or at W handshakes (store).
 
 Task control
@@ -276,15 +283,18 @@ completion of that burst the next one becomes the oldest and reports in turn if 
 over the limit. The report carries the address of the oldest outstanding burst for the
 load and store IDs (zero for the client IDs) and ``info = {write, AXI ID, 0000}``. It
 leaves the watchdog 2 cycles after the age reached the limit (compare register, report
-queue), one more through the error output register.
+queue), one more through the error output register. Each issue time carries one
+even-parity bit (FIFO ID 33), checked while its burst is the oldest of its ID: a failing
+head is never compared (its burst gets no TIMEOUT) and is reported once; the burst's
+completion pops it as usual and the next one is checked in turn.
 
-``o_err`` carries one ``err_evt_t`` per cycle from eleven sources, each with a one-entry
+``o_err`` carries one ``err_evt_t`` per cycle from fourteen sources, each with a one-entry
 pending register: read data errors of the load IDs (``SRC_DMA``, ``ERR_RD_BUS`` or
 ``ERR_RPOISON``, beat address, ``info[7:4]`` ID, ``info[1:0]`` RRESP), store write
 errors (``SRC_DMA``, ``ERR_WR_BUS``, burst address), timeouts (``SRC_AXI``) and the
-parity errors of the unit's storage IDs 21 to 28, one source per ID (below).
+parity errors of the unit's storage IDs 21 to 28 and 31 to 33, one source per ID (below).
 ``ri_dma_err`` sends the pending report of the highest rank each cycle: timeouts, then
-FIFO parity (ID 21 first, ID 28 last), store write errors, load data errors, so
+FIFO parity (ID 21 first, ID 33 last), store write errors, load data errors, so
 command-class and fatal reports are never starved by a stream of data errors. A report
 that arrives while its source's pending register is still full (and not leaving) is
 dropped; the task result and the first-error log already hold an earlier error of that
@@ -297,7 +307,8 @@ the timeout source the address, ID and direction, the store source the address a
 BRESP, the load source the class, address, RRESP and channel; the report sent is the same
 ``err_evt_t`` as if the whole record were stored.
 
-FIFO parity. The unit's storage IDs 21 to 28 (errors chapter, Internal FIFO parity)
+FIFO parity. The unit's storage IDs 21 to 28 and 31 to 33 (errors chapter, Internal FIFO
+parity)
 carry even parity, computed at the write and checked when the entry is read; each
 failing entry is reported once. What a failing entry does:
 
@@ -346,25 +357,45 @@ failing entry is reported once. What a failing entry does:
   leave get no B response, so a store task in flight, ``o_idle`` and a completion-record
   write whose AW was granted do not finish until reset (the drain timer raises
   ``o_hung`` past a non-zero ``DRAIN_LIMIT``).
+* 31, client request FIFOs (``ri_dma_creq``: the descriptor fetch's AR requests, the
+  completion writer's AW requests and W beats, 2 entries each): one bit per entry,
+  checked while the entry is at its FIFO's head. A failing head is never offered to the
+  manager and never popped, so no AR, AW or W carries an untrusted address, length or
+  last flag; ``ERR_CTRL_PAR`` (fatal), reported once per FIFO. A held fetch request
+  leaves its descriptor unread; a held record AW leaves the record and every later one
+  unwritten; a held record W beat also stops W for the store (the W-order FIFO's head is
+  the record's burst), as for ID 28.
+* 32, completion B buffer (one entry, in ``ri_dma_axi_wr``): one bit over BRESP, checked
+  at the client's handshake. A failing response reaches the command processor as
+  SLVERR (it is not trusted to be OKAY) and ``ERR_CTRL_PAR`` (fatal) is reported in the
+  same cycle; BREADY and the counters behave as usual.
+* 33, watchdog issue-time FIFOs (``ri_dma_wdog``, all five IDs): one bit per entry,
+  checked while the entry is the oldest of its ID. A failing issue time is never
+  compared with the limit, so its burst gets no TIMEOUT; its completion pops it as usual;
+  ``ERR_CTRL_PAR`` (fatal), reported once per entry.
 
 Errors of IDs 21, 22, 24, 25 and 26 found while ``i_abort`` is high (entries dropped by
-the drain) are not reported; IDs 23, 27 and 28 are reported at any time, since their
-storage outlives the command. The reports use the pending slots of IDs 21 to 28 (a
-control error outranks a data error of the same ID in one cycle; the two paths' ID 25
-errors of one cycle make one report): source DMA, address 0,
-``info = {23'b0, control, 3'b0, FIFO ID[4:0]}``, class ``ERR_FIFO_DATA``,
-``ERR_FIFO_CTRL`` or, for the control fields of IDs 23, 27 and 28, ``ERR_CTRL_PAR``.
-Load and store parity errors also enter the task result (Task interface). The common
-cell ``ri_fifo_inj`` (IDs 21 to 28, ``FID_DMA_LOAD`` first) applies INJ_FIFO:
-``inj_mask[4:0]`` selects the ID, ``inj_mask[5]`` the field, and storage with one field
-(IDs 24 to 28) takes either value on it. Data injections flip the lane 0 parity of the
-next reorder-buffer landing (21), W buffer push (22), fetch buffer push (23) or response
-FIFO push (26); control injections the parity of the next tracker push (21, the AR grant
-of either load channel), W buffer push (22), fetch buffer push (23), read-row push (24),
-realigner job push (25; the load path's when both paths push in one cycle), B tracker
-push (27, a store AW grant) or W-order push (28, any AW grant). Its single-shot pulse is
-ORed into ``o_inj_done`` with the read-data injection's (the two targets exclude each
-other).
+the drain) are not reported; IDs 23, 27, 28 and 31 to 33 are reported at any time, since
+their storage outlives the command. The reports use the pending slots of IDs 21 to 28
+and 31 to 33 (a control error outranks a data error of the same ID in one cycle; the two
+paths' ID 25 errors of one cycle make one report, and so do the FIFOs of one ID 31 or 33
+in one cycle): source DMA, address 0, ``info = {23'b0, control, 2'b0, FIFO ID[5:0]}``,
+class ``ERR_FIFO_DATA``, ``ERR_FIFO_CTRL`` or, for the control fields of IDs 23, 27, 28
+and 31 to 33, ``ERR_CTRL_PAR``. Load and store parity errors also enter the task result
+(Task interface). ``ri_dma_inj`` applies INJ_FIFO through two ``ri_fifo_inj`` cells (IDs
+21 to 28, ``FID_DMA_LOAD`` first; IDs 31 to 33, ``FID_DMA_CREQ`` first):
+``inj_mask[5:0]`` selects the ID, ``inj_mask[6]`` the field, and storage with one field
+(IDs 24 to 28, 31 to 33) takes either value on it. Data injections flip the lane 0
+parity of the next reorder-buffer landing (21), W buffer push (22), fetch buffer push
+(23) or response FIFO push (26); control injections the parity of the next tracker push
+(21, the AR grant of either load channel), W buffer push (22), fetch buffer push (23),
+read-row push (24), realigner job push (25; the load path's when both paths push in one
+cycle), B tracker push (27, a store AW grant), W-order push (28, any AW grant), client
+request push (31; the fetch AR FIFO's, then the record AW FIFO's, when several push in
+one cycle), completion B buffer write (32) or issue-time push (33, any AR or AW grant;
+the lowest watchdog index, fetch first, when several are granted in one cycle). The
+single-shot pulses of both cells are ORed into ``o_inj_done`` with the read-data
+injection's (the targets exclude each other).
 
 Error injection: while ``i_csr.inj_arm`` is set with ``inj_target == INJ_RDATA``, the
 next R beat of any ID (every beat with ``inj_every``) has ``inj_mask`` XORed into data
@@ -465,11 +496,12 @@ stable while active; ``i_abort`` falls only after ``o_idle``; no task is offered
 AXI request. Watchdog: an issue-time
 FIFO push always has room, a completion pops a non-empty FIFO, the FIFO holds a burst
 exactly while the ID's counter is non-zero, and only an ID with a burst outstanding
-reports. Injection: at most one FIFO is hit per cycle and a single shot is applied once.
+reports; a failing issue time never fires a TIMEOUT. Injection: at most one FIFO is hit
+per cycle (and only one of the two injection cells) and a single shot is applied once.
 The error queue sends from one slot per cycle. Parity: a job FIFO's held failing entry
 is never offered and stays until the flush; each storage reports only what was read
 (a failing B tracker entry only with a B response, a failing W-order head never takes a
-W beat); the request registers hold their output stable until ready and never accept
+W beat, a failing client request head is never popped); the request registers hold their output stable until ready and never accept
 while the next-request register is full.
 
 The age watchdog and the reorder-buffer parity were run in throw-away harnesses (not
@@ -485,7 +517,8 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/dma``, top ``ri_tb_dma``) drives both task ports
-independently around an AXI responder (random latency, reordering and interleaving
+independently (and, in ``parity_fatal`` only, the descriptor-fetch AR client and the
+completion record client) around an AXI responder (random latency, reordering and interleaving
 across IDs, R gaps, random AR/AW/W ready, random B latency and order, error responses
 and RPOISON drawn from a hash of the address) and a scratchpad model (random ready,
 fixed read latency). Expected values come from the bench's own memory models: every
@@ -535,11 +568,24 @@ parity_fatal      27: the store takes every B response, ends with ``ERR_CTRL_PAR
                   the engine goes idle under the held abort; 28 with a long load beside
                   the store: no W beat leaves, the load still drains every R beat and
                   pulses done, the store does not end, ``o_idle`` stays low and
-                  ``o_hung`` rises past ``DRAIN_LIMIT``; each followed by a reset and
-                  clean tasks
+                  ``o_hung`` rises past ``DRAIN_LIMIT``; a clean completion record
+                  write through the bench's client (B OKAY); 31 on the fetch AR FIFO
+                  (no AR leaves, the FIFO keeps room for a second request), on the
+                  record AW FIFO (no AW leaves) and on the record W FIFO with the AW
+                  already out (no W beat leaves); 32 with both values of
+                  ``inj_mask[6]`` (the record's AW and W leave, its B reaches the
+                  client once, as SLVERR, the report after that handshake); 33 on a
+                  load and on a store (the first AR or AW grant: the task drains under
+                  the fatal abort, ends ``ERR_NONE``, no TIMEOUT, nothing outstanding,
+                  ``o_idle``); each case of 31 to 33 with one CTRL_PAR report (info
+                  control bit and ID) and one ``o_inj_done``, each followed by a reset
+                  and clean tasks
 ================= =====================================================================
 
-Run for this chapter (``runtests.py --filter '^dma_.*_(vis|sen)$'``): 32 of 32 pass.
+Run for this chapter (``runtests.py --filter '^dma_.*_(vis|sen)$'``): 32 of 32 pass,
+also on the RTL with parity on IDs 31 to 33 and the top split into ``ri_dma_creq``,
+``ri_dma_inj``, ``ri_dma_ras`` and ``ri_dma_route`` (the figures below were not measured
+again on it).
 Measured: ``conc_perf`` R 98.2% and W 99.5% busy over the 1,881 cycles in which both
 stream at Vision-inference (Sensor-hub 30.1% and 70.5%, its outstanding limits);
 ``perf`` 99.4% R busy after the first latency at Vision-inference; ``latency``
@@ -571,7 +617,10 @@ cycle), ``ext_dma_v`` 97.1%, ``err_latency_v`` and ``err_latency_s`` the next re
 cycles after the last response of an aborted load and of an aborted store: the same
 figures as before the head and request registers.
 
-Synthesis of the unit on this RTL (``syn/run_synth.sh dma:1``, Sensor-hub): 49,476 cells
+Synthesis was not run on the RTL with parity on IDs 31 to 33 (about 40 more flip-flops
+at Sensor-hub and 100 at Vision-inference, and the parity trees of the 2-entry request
+FIFOs and the issue-time heads). Synthesis of the unit on the RTL before it
+(``syn/run_synth.sh dma:1``, Sensor-hub): 49,476 cells
 (2 macros), worst setup slack +732.9 ps (``i_abort`` into the store result register),
 register to register +1222.4 ps, no input-to-output path; the same run on the RTL before
 the error-queue slots, the watchdog compare stage, the six-entry response FIFO and the
@@ -605,9 +654,9 @@ Known limitations
   address, data, strobes and poison: 307 flip-flops at Vision-inference, 85 at
   Sensor-hub); it is the cost of driving the port from flip-flops with the scratchpad
   ready reaching only register enables.
-* The 2-entry request FIFOs of the command processor's clients, the completion B buffer
-  and the watchdog's issue-time FIFOs carry no parity; they are not in the errors
-  chapter's table of protected storage.
+* A parity error of a record AW or W request (ID 31) stops that record and every later
+  one, and a held W beat stops W for the store too, until reset (as ID 28 does); a held
+  fetch request leaves its descriptor unread. The block is fatal then in any case.
 * A W-order parity error (ID 28) stops W for both sources until reset, so the
   completion records already handed to the completion writer are not all written after
   it (the errors chapter's fatal state writes them for every other fatal error).
