@@ -617,6 +617,16 @@ cycle), ``ext_dma_v`` 97.1%, ``err_latency_v`` and ``err_latency_s`` the next re
 cycles after the last response of an aborted load and of an aborted store: the same
 figures as before the head and request registers.
 
+Top level on the RTL with parity on IDs 31 to 33 and the split top, Sensor-hub only
+(``runtests.py --filter
+'^(err_fifo_(ctrl|data)_(creq|cplb|wdog)_s|err_fifo_ctrl_(curv|epoch)_s|err_inj_arm_s|dma_rand_s|err_rd_bus_s|err_wr_bus_s|err_wdog.*_s|err_fifo_ctrl_s|err_fifo_data_s|err_fifo_ctrl_btrk_s|err_fifo_ctrl_word_s|err_fifo_data_word_s)$'``):
+18 of 22 pass; ``err_fifo_ctrl_cplb_s`` and ``err_fifo_data_cplb_s`` fail because the
+reference model has no writer for ID 32 (it keeps the shot armed and expects every
+record, while the block stops at the compute's record B), ``err_fifo_ctrl_curv_s`` and
+``err_fifo_ctrl_epoch_s`` because IDs 34 and 35 are not implemented in the decoder of
+this tree (no storage takes the shot). The Vision-inference runs were not made (their
+build was killed for lack of memory on the shared machine, then not run again).
+
 Synthesis was not run on the RTL with parity on IDs 31 to 33 (about 40 more flip-flops
 at Sensor-hub and 100 at Vision-inference, and the parity trees of the 2-entry request
 FIFOs and the issue-time heads). Synthesis of the unit on the RTL before it
