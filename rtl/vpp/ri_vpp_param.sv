@@ -13,8 +13,9 @@
 // pass's first word and word count, other than a command's first job (i_first), takes its
 // words from it, one per cycle under the same credit, and reads no record; any other job
 // reads and refills it. i_flush drops the FIFO, the cache and the tracked reads.
-// Latency: first record SPM_RD_LAT + 1 cycles after its read is accepted (two cycles
-// after the start from the cache); the table is complete before the first record.
+// The job fields are registered first: the first read is offered one cycle after i_start.
+// Latency: first record SPM_RD_LAT + 1 cycles after its read is accepted (three cycles
+// after i_start from the cache); the table is complete before the first record.
 module ri_vpp_param
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -30,9 +31,7 @@ module ri_vpp_param
     input  logic                   i_flush,
     // job
     input  logic                   i_start,          // one-cycle start of a job's records
-    /* verilator lint_off UNUSEDSIGNAL */  // used by the record cache only
     input  logic                   i_first,          // with i_start: the command's first job
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [SPM_AW-1:0] i_base,           // byte address of the first record
     input  logic      [       9:0] i_nrec,           // records of the job, 1..pass_channels
     input  logic                   i_tbl_load,       // with i_start: load the PWL table first
@@ -77,6 +76,38 @@ module ri_vpp_param
   localparam int unsigned CD = (ACC_ROWS * acc_entries(CFG) + RPW - 1) / RPW;  // words
   localparam int unsigned CAW = clog2(CD);
 
+  // ------------------------------------------------------------ start register
+  // The job's fields are registered before the word-count arithmetic, the cache key
+  // compare and the counters: no input of the unit reaches that logic in the cycle it
+  // arrives (the fields come from the job handshake and the layer). The job's first read
+  // is offered one cycle after i_start.
+  logic              st_r;  // i_start one cycle later
+  /* verilator lint_off UNUSEDSIGNAL */  // used by the record cache only
+  logic              st_first_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SPM_AW-1:0] st_base_r;
+  logic [       9:0] st_nrec_r;
+  logic              st_tbl_load_r;
+  logic [SPM_AW-1:0] st_tbl_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      st_r <= 1'b0;
+    end else begin
+      st_r <= i_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      st_first_r    <= i_first;
+      st_base_r     <= i_base;
+      st_nrec_r     <= i_nrec;
+      st_tbl_load_r <= i_tbl_load;
+      st_tbl_base_r <= i_tbl_base;
+    end
+  end
+
   // ------------------------------------------------------------ read issue
   logic [    WA-1:0] raddr_r;  // next word to read
   logic [    WA-1:0] rec_waddr_r;  // first record word (read after the table)
@@ -92,16 +123,16 @@ module ri_vpp_param
   /* verilator lint_on UNUSEDSIGNAL */
   logic [      10:0] nwords;
   logic [       7:0] ntwords;
-  logic              c_hit;  // with i_start: the job's records are cached
+  logic              c_hit;  // with st_r: the job's records are cached
   logic              c_rd;  // a cache word is read this cycle
   logic              c_rsp;  // a cache word arrives (RAM read data) this cycle
   logic              c_busy;  // cache words still to read or arriving
 
   // Words spanned: from the first record's word to the last record's last byte.
-  assign last_byte  = i_base + SPM_AW'({i_nrec, 4'h0}) - SPM_AW'(1);
-  assign nwords     = 11'(last_byte[SPM_AW-1:LB]) - 11'(i_base[SPM_AW-1:LB]) + 11'd1;
-  assign tbl_last   = i_tbl_base + SPM_AW'(TBL_BYTES - 1);
-  assign ntwords    = 8'(tbl_last[SPM_AW-1:LB] - i_tbl_base[SPM_AW-1:LB]) + 8'd1;
+  assign last_byte  = st_base_r + SPM_AW'({st_nrec_r, 4'h0}) - SPM_AW'(1);
+  assign nwords     = 11'(last_byte[SPM_AW-1:LB]) - 11'(st_base_r[SPM_AW-1:LB]) + 11'd1;
+  assign tbl_last   = st_tbl_base_r + SPM_AW'(TBL_BYTES - 1);
+  assign ntwords    = 8'(tbl_last[SPM_AW-1:LB] - st_tbl_base_r[SPM_AW-1:LB]) + 8'd1;
 
   assign rd_tbl     = (twords_r != '0);
   assign o_rd_valid = rd_tbl || ((rwords_r != '0) && ((32'(rec_infl_r) + 32'(fifo_cnt)) < DEPTH));
@@ -116,9 +147,9 @@ module ri_vpp_param
     end else if (i_flush) begin
       rwords_r <= '0;
       twords_r <= '0;
-    end else if (i_start) begin
+    end else if (st_r) begin
       rwords_r <= c_hit ? 11'd0 : nwords;
-      twords_r <= i_tbl_load ? ntwords : 8'd0;
+      twords_r <= st_tbl_load_r ? ntwords : 8'd0;
     end else if (rd_acc) begin
       if (rd_tbl) begin
         twords_r <= twords_r - 8'd1;
@@ -129,9 +160,9 @@ module ri_vpp_param
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      raddr_r     <= i_tbl_load ? WA'(i_tbl_base[SPM_AW-1:LB]) : WA'(i_base[SPM_AW-1:LB]);
-      rec_waddr_r <= WA'(i_base[SPM_AW-1:LB]);
+    if (st_r) begin
+      raddr_r     <= st_tbl_load_r ? WA'(st_tbl_base_r[SPM_AW-1:LB]) : WA'(st_base_r[SPM_AW-1:LB]);
+      rec_waddr_r <= WA'(st_base_r[SPM_AW-1:LB]);
     end else if (rd_acc) begin
       // After the last table word the records follow from their own first word.
       raddr_r <= (rd_tbl && twords_r == 8'd1) ? rec_waddr_r : raddr_r + WA'(1);
@@ -197,8 +228,8 @@ module ri_vpp_param
   logic [7:0] tbl_idx_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      tbl_idx_r <= 8'(0) - 8'(i_tbl_base[LB-1:0] / SUB_B);
+    if (st_r) begin
+      tbl_idx_r <= 8'(0) - 8'(st_tbl_base_r[LB-1:0] / SUB_B);
     end else if (rsp_tbl) begin
       tbl_idx_r <= tbl_idx_r + 8'(NSUB);
     end
@@ -275,7 +306,7 @@ module ri_vpp_param
     logic           c_rsp_r;  // the RAM read data is valid
     logic           c_wr;
 
-    assign c_hit = key_v_r && !i_first && (key_addr_r == WA'(i_base[SPM_AW-1:LB]))
+    assign c_hit = key_v_r && !st_first_r && (key_addr_r == WA'(st_base_r[SPM_AW-1:LB]))
                 && (key_n_r == nwords);
     assign c_rd = (crd_r != '0) && ((32'(rec_infl_r) + 32'(fifo_cnt)) < DEPTH);
     assign c_wr = fill_r && rsp_rec;
@@ -290,7 +321,7 @@ module ri_vpp_param
         c_rsp_r <= 1'b0;
       end else begin
         c_rsp_r <= c_rd;
-        if (i_start) begin
+        if (st_r) begin
           crd_r <= c_hit ? nwords : 11'd0;
           if (!c_hit) begin
             // a pass that does not fit is not cached
@@ -307,11 +338,11 @@ module ri_vpp_param
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_start) begin
+      if (st_r) begin
         cidx_r <= '0;
         fidx_r <= '0;
         if (!c_hit) begin
-          key_addr_r <= WA'(i_base[SPM_AW-1:LB]);
+          key_addr_r <= WA'(st_base_r[SPM_AW-1:LB]);
           key_n_r    <= nwords;
         end
       end else begin
@@ -355,8 +386,8 @@ module ri_vpp_param
       rrec_r <= '0;
     end else if (i_flush) begin
       rrec_r <= '0;
-    end else if (i_start) begin
-      rrec_r <= i_nrec;
+    end else if (st_r) begin
+      rrec_r <= st_nrec_r;
     end else if (o_rec_valid && i_rec_pop) begin
       rrec_r <= rrec_r - 10'd1;
     end
@@ -389,8 +420,8 @@ module ri_vpp_param
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           slot_r <= '0;
-        end else if (i_start) begin
-          slot_r <= SLOT_W'(i_base[LB-1:4]);
+        end else if (st_r) begin
+          slot_r <= SLOT_W'(st_base_r[LB-1:4]);
         end else if (o_rec_valid && i_rec_pop) begin
           slot_r <= (32'(slot_r) == RPW - 1) ? '0 : slot_r + SLOT_W'(1);
         end
@@ -405,7 +436,7 @@ module ri_vpp_param
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         rep_r <= 1'b0;
-      end else if (i_flush || i_start || fifo_pop) begin
+      end else if (i_flush || st_r || fifo_pop) begin
         rep_r <= 1'b0;
       end else if (o_perr) begin
         rep_r <= 1'b1;
@@ -428,7 +459,7 @@ module ri_vpp_param
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         have_low_r <= 1'b0;
-      end else if (i_flush || i_start) begin
+      end else if (i_flush || st_r) begin
         have_low_r <= 1'b0;
       end else if (fifo_valid && !have_low_r && (rrec_r != '0)) begin
         have_low_r <= 1'b1;
@@ -451,7 +482,7 @@ module ri_vpp_param
     assign fifo_pop = (fifo_valid && !have_low_r && (rrec_r != '0)) || (o_rec_valid && i_rec_pop);
   end
 
-  assign o_busy = (rwords_r != '0) || (twords_r != '0) || in_port_r || (|trk_vld_r) || fifo_valid
+  assign o_busy = st_r || (rwords_r != '0) || (twords_r != '0) || in_port_r || (|trk_vld_r) || fifo_valid
       || c_busy;
   assign o_rd_busy = in_port_r || (|trk_vld_r);
 
@@ -478,7 +509,7 @@ module ri_vpp_param
   else $error("ri_vpp_param: parity error from a FIFO built without parity");
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> (rwords_r == '0 && twords_r == '0 && rrec_r == '0))
+    i_start |-> (!st_r && rwords_r == '0 && twords_r == '0 && rrec_r == '0))
   else $error("ri_vpp_param: job started while records are pending");
   a_base_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
