@@ -5,7 +5,7 @@
 // 0x7FC00000; overflow gives infinity of the product's sign.
 // Three parts: unpack and two 24 x 12 partial products of the significands; their sum
 // (the exact 48-bit product) and the biased exponent sum; normalize (product in [1, 4)),
-// RNE rounding and the exponent range.
+// RNE rounding and the exponent range (common cell ri_fp32_mul_rnd).
 // Latency: STAGES (1..3) cycles of i_en. STAGES = 1 registers after the rounding only;
 // 2 after the product sum and the rounding; 3 after each part. i_en advances every
 // register of the pipeline together. No reset: a datapath cell; the caller tracks
@@ -120,39 +120,14 @@ module ri_fp32_mul #(
   // ------------------------------------------------------------ part 3: normalize, round
   logic [31:0] res_c;
 
-  always_comb begin : p_round
-    logic [SIG_W-1:0] mant;
-    logic             guard;
-    logic             sticky;
-    logic             inc;
-    logic [  SIG_W:0] mant_r;
-    logic [EXS_W-1:0] exr;
-    if (pr_q.prod[PROD_W-1]) begin
-      mant   = pr_q.prod[PROD_W-1-:SIG_W];
-      guard  = pr_q.prod[SIG_W-1];
-      sticky = |pr_q.prod[SIG_W-2:0];
-      exr    = pr_q.exs + EXS_W'(1);
-    end else begin
-      mant   = pr_q.prod[PROD_W-2-:SIG_W];
-      guard  = pr_q.prod[SIG_W-2];
-      sticky = |pr_q.prod[SIG_W-3:0];
-      exr    = pr_q.exs;
-    end
-    inc    = guard && (sticky || mant[0]);
-    mant_r = {1'b0, mant} + (SIG_W + 1)'(inc);
-    if (mant_r[SIG_W]) begin
-      exr = exr + EXS_W'(1);  // rounded up to the next power of two: fraction is zero
-    end
-    if (pr_q.spec) begin
-      res_c = pr_q.spec_val;
-    end else if ($signed(exr) >= $signed(EXS_W'(255))) begin
-      res_c = {pr_q.sign, 8'hFF, 23'h0};
-    end else if ($signed(exr) <= $signed(EXS_W'(0))) begin
-      res_c = {pr_q.sign, 31'h0};  // below 2^-126 after rounding: flushed
-    end else begin
-      res_c = {pr_q.sign, exr[EXP_W-1:0], mant_r[FRAC_W-1:0]};
-    end
-  end
+  ri_fp32_mul_rnd u_rnd (
+      .i_prod    (pr_q.prod),
+      .i_exs     (pr_q.exs),
+      .i_sign    (pr_q.sign),
+      .i_spec    (pr_q.spec),
+      .i_spec_val(pr_q.spec_val),
+      .o_res     (res_c)
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_en) o_prod <= res_c;

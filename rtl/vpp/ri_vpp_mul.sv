@@ -12,7 +12,7 @@
 //   part 2 (stage 5): the low 48 bits of the product (the whole binary32 significand
 //          product) and its carry
 //   part 3 (stage 6): INT8 row, the high 16 bits: o_res = t; binary32 row, normalization,
-//          rounding and exponent range: o_res[31:0] = g
+//          rounding and exponent range (common cell ri_fp32_mul_rnd): o_res[31:0] = g
 // Latency: three enabled cycles (i_en[k] loads part k + 1). No stall, no reset: a
 // datapath cell; the lane tracks validity.
 module ri_vpp_mul (
@@ -122,45 +122,22 @@ module ri_vpp_mul (
   end
 
   // ------------------------------------------------------------ part 3: high word, rounding
-  logic [63:0] res_c;
+  logic [63-PROD_W:0] t_hi;  // t[63:48]
+  logic [       31:0] g;  // fmul(f, scale), the rounding step of ri_fp32_mul
+  logic [       63:0] res_c;
 
-  always_comb begin : p_round
-    logic [  SIG_W-1:0] mant;
-    logic               guard;
-    logic               sticky;
-    logic               inc;
-    logic [    SIG_W:0] mant_r;
-    logic [  EXS_W-1:0] exr;
-    logic [63-PROD_W:0] t_hi;
-    t_hi = pl_hi_r + ph_hi_r + 16'(lo_c_r);
-    if (lo_r[PROD_W-1]) begin
-      mant   = lo_r[PROD_W-1-:SIG_W];
-      guard  = lo_r[SIG_W-1];
-      sticky = |lo_r[SIG_W-2:0];
-      exr    = fpf2_r.exs + EXS_W'(1);
-    end else begin
-      mant   = lo_r[PROD_W-2-:SIG_W];
-      guard  = lo_r[SIG_W-2];
-      sticky = |lo_r[SIG_W-3:0];
-      exr    = fpf2_r.exs;
-    end
-    inc    = guard && (sticky || mant[0]);
-    mant_r = {1'b0, mant} + (SIG_W + 1)'(inc);
-    if (mant_r[SIG_W]) begin
-      exr = exr + EXS_W'(1);  // rounded up to the next power of two: fraction is zero
-    end
-    if (!fpf2_r.fp) begin
-      res_c = {t_hi, lo_r};
-    end else if (fpf2_r.spec) begin
-      res_c = {32'h0, fpf2_r.spec_val};
-    end else if ($signed(exr) >= $signed(EXS_W'(255))) begin
-      res_c = {32'h0, fpf2_r.sign, 8'hFF, 23'h0};
-    end else if ($signed(exr) <= $signed(EXS_W'(0))) begin
-      res_c = {32'h0, fpf2_r.sign, 31'h0};  // below 2^-126 after rounding: flushed
-    end else begin
-      res_c = {32'h0, fpf2_r.sign, exr[EXP_W-1:0], mant_r[FRAC_W-1:0]};
-    end
-  end
+  assign t_hi = pl_hi_r + ph_hi_r + 16'(lo_c_r);
+
+  ri_fp32_mul_rnd u_rnd (
+      .i_prod    (lo_r),
+      .i_exs     (fpf2_r.exs),
+      .i_sign    (fpf2_r.sign),
+      .i_spec    (fpf2_r.spec),
+      .i_spec_val(fpf2_r.spec_val),
+      .o_res     (g)
+  );
+
+  assign res_c = fpf2_r.fp ? {32'h0, g} : {t_hi, lo_r};
 
   always_ff @(posedge i_clk) begin
     if (i_en[2]) o_res <= res_c;
