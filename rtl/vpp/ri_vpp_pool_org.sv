@@ -5,8 +5,10 @@
 // (addresses wrap at SPM_AW bits). After i_start, while i_run is high, one pixel per
 // cycle through three stages: origin, the two products (one 17 x 20 multiply each), the
 // sum; all NUM_LANES pixels are computed (the reader ignores those past npix). The
-// results are flip-flops, stable from o_done until the next i_start.
-// Latency: o_done NUM_LANES + 3 cycles of i_run after i_start. No handshake.
+// results are flip-flops, stable from o_done until the next i_start; pixel p is written
+// p cycles after o_first rises (i_run held), so a reader taking pixel p at least p + 1
+// cycles after o_first never sees it unwritten.
+// Latency: o_first 4, o_done NUM_LANES + 3 cycles of i_run after i_start. No handshake.
 module ri_vpp_pool_org
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -32,6 +34,7 @@ module ri_vpp_pool_org
     input  logic [SPM_AW-1:0]             i_in_base,
     // per pixel
     output logic                          o_done,       // every pixel is computed
+    output logic                          o_first,      // pixel 0 is computed
     output logic [     L-1:0][      CW:0] o_iy0,        // window origin row (signed)
     output logic [     L-1:0][      CW:0] o_ix0,        // window origin column (signed)
     output logic [     L-1:0][SPM_AW-1:0] o_base        // byte address of the origin
@@ -46,6 +49,7 @@ module ri_vpp_pool_org
   logic        [ CW-1:0]             su_ox_r;
   logic                              su_last_r;
   logic                              su_done_r;
+  logic                              su_first_r;
   logic signed [   CW:0]             su_iy0;
   logic signed [   CW:0]             su_ix0;
   logic                              su_v1_r;
@@ -76,11 +80,13 @@ module ri_vpp_pool_org
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_start) begin
-      su_v1_r <= 1'b0;
-      su_v2_r <= 1'b0;
+      su_v1_r    <= 1'b0;
+      su_v2_r    <= 1'b0;
+      su_first_r <= 1'b0;
     end else begin
       su_v1_r <= i_run && !su_last_r;
       su_v2_r <= su_v1_r;
+      if (su_v2_r && su_p2_r == '0) su_first_r <= 1'b1;
     end
   end
 
@@ -130,15 +136,21 @@ module ri_vpp_pool_org
     end
   end
 
-  assign o_done = su_done_r;
-  assign o_iy0  = iy0_r;
-  assign o_ix0  = ix0_r;
-  assign o_base = base_r;
+  assign o_done  = su_done_r;
+  assign o_first = su_first_r;
+  assign o_iy0   = iy0_r;
+  assign o_ix0   = ix0_r;
+  assign o_base  = base_r;
 
 `ifndef SYNTHESIS
   a_start_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> !o_done)
   else $error("ri_vpp_pool_org: done right after a start");
+  // Once pixel 0 is out, the walk goes on one pixel per cycle: i_run stays high.
+  a_run_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_start)
+    o_first && !o_done |-> i_run)
+  else $error("ri_vpp_pool_org: walk paused after the first pixel");
 `endif
 
 endmodule

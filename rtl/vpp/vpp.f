@@ -9,6 +9,7 @@ rtl/vpp/ri_vpp_rdarb.sv
 rtl/vpp/ri_vpp_addr.sv
 rtl/vpp/ri_vpp_xpose.sv
 rtl/vpp/ri_vpp_pool_org.sv
+rtl/vpp/ri_vpp_pool_acc.sv
 rtl/vpp/ri_vpp_pool.sv
 rtl/vpp/ri_vpp_ctrl.sv
 rtl/vpp/ri_vpp_top.sv
