@@ -1,12 +1,15 @@
 // ri_test_perf_pool: pooling throughput of the post-processor with the operands in the
 // scratchpad (Vision-inference; target at least 80 % of 16 input elements per cycle, one
 // element per post-processor lane and cycle). +POOL=max: 3 x 3 stride-2 maximum pooling
-// with one row and column of padding of a 32 x 32 INT8 map of 64 channels (16 x 16
-// outputs); +POOL=gap: global average pooling of the same map (one output per channel).
+// with one row and column of padding of a 32 x 32 map of 64 channels (16 x 16 outputs);
+// +POOL=avg: 3 x 3 stride-2 average pooling of the same map with the same padding
+// (padding positions add pad_value); +POOL=gap: global average pooling of the same map
+// (one output per channel). +DTYPE=int8 (default) or bf16: the element type, the output
+// format equal (BF16 sums are binary32 additions in the numerics chapter's order).
 // The measure: input elements consumed = the sum over every output element (pixel and
-// channel) of the window positions that lie inside the input (maximum pooling skips
-// padding positions, which read nothing; global average: every element of the map once:
-// 32*32*64 = 65536), divided by the pool command's cycles from its dispatch (rise of the
+// channel) of the window positions that lie inside the input (padding positions read
+// nothing; global average: every element of the map once: 32*32*64 = 65536), divided by
+// the pool command's cycles from its dispatch (rise of the
 // command processor's busy flag, probe p_busy) to the address phase of its completion
 // record (AXI monitor). The input, parameters and output region are loaded first; the
 // pool command is then submitted alone (no other command runs while it executes). The
@@ -39,6 +42,8 @@ class ri_test_perf_pool extends ri_test_base;
   virtual task body();
     ri_layer l = new();
     string kind = "max";
+    string dts = "int8";
+    int ein;
     bit [DESC_BITS-1:0] cmd;
     longint ca;
     longint t_rec = -1;
@@ -48,20 +53,24 @@ class ri_test_perf_pool extends ri_test_base;
     real rate;
     real pct;
     void'($value$plusargs("POOL=%s", kind));
+    void'($value$plusargs("DTYPE=%s", dts));
     env.acfg.ideal();
     if (CFG.NUM_LANES != 16) ri_log::error("pool perf test runs on Vision-inference only");
-    if (kind != "max" && kind != "gap") ri_log::error({"unknown +POOL=", kind});
+    if (kind != "max" && kind != "avg" && kind != "gap") ri_log::error({"unknown +POOL=", kind});
+    if (dts != "int8" && dts != "bf16") ri_log::error({"unknown +DTYPE=", dts});
+    ein = (dts == "bf16") ? 2 : 1;
     l.opcode = OP_POOL;
-    l.dtype = DT_INT8;
-    l.out_fmt = 0;
+    l.dtype = (dts == "bf16") ? DT_BF16 : DT_INT8;
+    l.out_fmt = l.dtype;
+    l.pad_value = (dts == "bf16") ? ri_gen_wmat::bf_normal() : 8'($urandom_range(255));
     l.in_h = 32;
     l.in_w = 32;
     l.in_c = 64;
     l.out_c = 64;
-    l.in_pix_pitch = 64;
-    l.in_row_pitch = 64 * 32;
-    if (kind == "max") begin
-      l.mode = POOL_MAX;
+    l.in_pix_pitch = 64 * ein;
+    l.in_row_pitch = 64 * ein * 32;
+    if (kind == "max" || kind == "avg") begin
+      l.mode = (kind == "max") ? POOL_MAX : POOL_AVG;
       l.kh = 3;
       l.kw = 3;
       l.stride = 2;
@@ -74,8 +83,8 @@ class ri_test_perf_pool extends ri_test_base;
       l.out_h = 1;
       l.out_w = 1;
     end
-    l.out_pix_pitch = 64;
-    l.out_row_pitch = 64 * l.out_w;
+    l.out_pix_pitch = 64 * ein;
+    l.out_row_pitch = 64 * ein * l.out_w;
     spm_next = 0;
     l = queue_feat(l, ri_gen_wmat::SP_DENSE, 0, ri_gen_params::PWL_SIGMOID, 0);
     cmd = pending.pop_back();
@@ -101,10 +110,10 @@ class ri_test_perf_pool extends ri_test_base;
     store_blob(l.out_base, l.out_h * l.out_row_pitch);
     submit();
     wait_done();
-    $display("PERF pool_%s elements=%0d cycles=%0d rate=%0.2f/cycle util=%0.1f%% target=%0.0f%% %s",
-             kind, n_el, cycles, rate, pct, TARGET_PCT, "(make test, perf_pool_*_v)");
+    $display("PERF pool_%s_%s elements=%0d cycles=%0d rate=%0.2f/cycle util=%0.1f%% target=%0.0f%% %s",
+             kind, dts, n_el, cycles, rate, pct, TARGET_PCT, "(make test, perf_pool_*_v)");
     if (pct < TARGET_PCT)
-      ri_log::error($sformatf("perf_pool: %s pooling at %0.1f%% of %0.0f elements per cycle, %s",
-                              kind, pct, LANES, "below the 80% target"));
+      ri_log::error($sformatf("perf_pool: %s %s pooling at %0.1f%% of %0.0f elements per cycle, %s",
+                              dts, kind, pct, LANES, "below the 80% target"));
   endtask
 endclass
