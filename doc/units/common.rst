@@ -11,30 +11,32 @@ and the RAM wrappers (no reset). Every cell checks its parameters at elaboration
 Cell summary
 ------------
 
-============== ====================== ============================================
-cell           latency                function
-============== ====================== ============================================
-ri_sync        STAGES cycles          multi-flop synchronizer of level signals
-ri_reset_sync  assert 0, release      reset synchronizer, asynchronous assertion,
-               STAGES cycles          synchronous release, scan bypass
-ri_hs_cdc      2-3 destination cycles one-word request/acknowledge CDC
-               forward, 2-3 source
-               cycles back
-ri_fifo        1 cycle                first-word fall-through FIFO, optional parity
-ri_reg_slice   1 cycle                full-throughput valid/ready register slice
-ri_req_reg     1 cycle                requester output register with a next-request register:
-                                      valid and request from flip-flops, ready registered
-ri_ram_1p      1 cycle read           single-port synchronous RAM wrapper
-ri_ram_1r1w    1 cycle read           1R1W synchronous RAM wrapper, old data on a
-                                      same-address read
-ri_clk_gate    next rising edge       latch-based clock gate wrapper
-ri_secded_enc  combinational          Hsiao SECDED check-bit generator
-ri_secded_dec  combinational          Hsiao SECDED syndrome, correction, CE/UE
-ri_parity      combinational          even parity (XOR of all bits)
-ri_rr_arb      combinational grant    round-robin arbiter
-ri_popcount    combinational          set-bit count, balanced adder tree
-ri_lzc         combinational          leading-zero count from the MSB, tree
-============== ====================== ============================================
+================ ====================== ============================================
+cell             latency                function
+================ ====================== ============================================
+ri_sync          STAGES cycles          multi-flop synchronizer of level signals
+ri_reset_sync    assert 0, release      reset synchronizer, asynchronous assertion,
+                 STAGES cycles          synchronous release, scan bypass
+ri_hs_cdc        2-3 destination cycles one-word request/acknowledge CDC
+                 forward, 2-3 source
+                 cycles back
+ri_fifo          1 cycle                first-word fall-through FIFO, optional parity
+ri_reg_slice     1 cycle                full-throughput valid/ready register slice
+ri_req_reg       1 cycle                requester output register with a next-request register:
+                                        valid and request from flip-flops, ready registered
+ri_ram_1p        1 cycle read           single-port synchronous RAM wrapper
+ri_ram_1r1w      1 cycle read           1R1W synchronous RAM wrapper, old data on a
+                                        same-address read
+ri_clk_gate      next rising edge       latch-based clock gate wrapper
+ri_secded_enc    combinational          Hsiao SECDED check-bit generator
+ri_secded_dec    combinational          Hsiao SECDED syndrome, correction, CE/UE
+ri_parity        combinational          even parity (XOR of all bits)
+ri_rr_arb        combinational grant    round-robin arbiter
+ri_popcount      combinational          set-bit count, balanced adder tree
+ri_lzc           combinational          leading-zero count from the MSB, tree
+ri_fp32_mul_rnd  combinational          binary32 product: normalization, RNE rounding,
+                                        exponent range (see below)
+================ ====================== ============================================
 
 Synchronizers and reset
 -----------------------
@@ -239,6 +241,27 @@ checks its result against ``$countones`` in simulation; ``ri_lzc`` has no check 
 (a combinational check is evaluated before the tree settles in coverage builds):
 ``ri_fp32_add``, its only user, checks the count against its input with clocked
 assertions on the edge that registers the rounded sum.
+
+Binary32 product rounding (ri_fp32_mul_rnd)
+-------------------------------------------
+
+The last step of ``fmul(a, b)`` (numerics chapter, Binary32 operations), one cell for
+every binary32 multiplier of the block: ``ri_fp32_mul`` (its third part) and the
+post-processor's lane multiplier ``ri_vpp_mul`` (its third part, for binary32 rows)
+instantiate it, so both round the same way by construction. Inputs: the exact 48-bit
+significand product of two normal operands (in ``[2^46, 2^48)``), the signed exponent sum
+``ea + eb - 127`` (10 bits), the product's sign, and a special result (NaN, infinity or a
+zero operand) with its flag, which the caller decides from the operands. The product is
+normalized (one bit right when it is at least ``2^47``), rounded to 24 significant bits
+with round to nearest even (guard bit, sticky OR of the rest; a carry out of the
+significand raises the exponent with a zero fraction), then the exponent range applies:
+255 or more gives infinity of the product's sign, 0 or less zero of its sign (a result
+below ``2^-126`` after rounding is flushed). A flagged special result passes unchanged.
+The cell is combinational; the caller registers its output. It is checked through its
+users: the floating-point unit bench (``dv/unit/fp``, ``fp_fmul``: ``ri_fp32_mul``
+against the C reference on random, special and tie operands) and the lane-multiplier
+bench (``dv/unit/vpp``, ``vpp_mul``, ``vpp_mul2``: ``ri_vpp_mul`` against
+``ri_fp32_mul`` and the exact integer product).
 
 Verification
 ------------

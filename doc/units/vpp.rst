@@ -14,7 +14,9 @@ ri_vpp_param    parameter record prefetch and PWL table load through the read po
 ri_vpp_tbl      PWL table registers and breakpoint comparison keys
 ri_vpp_res      residual reader: per-pixel two-word buffers, element extraction
 ri_vpp_rdarb    read-port arbiter of the parameter and residual (or pooling) readers
-ri_vpp_pool     pooling reader: pool job values from the input tensor
+ri_vpp_pool     pooling reader: issue sequence and reads of a pool job
+ri_vpp_pool_acc pooling accumulators: extraction, INT32 and binary32 sums and maxima,
+                entry hand-over
 ri_vpp_pool_org window origins and base addresses of a pool job's pixels
 ri_vpp_addr     output address of each pixel of the job
 ri_vpp_pipe     row pipeline: control fields and parameters beside ``NUM_LANES`` lanes
@@ -31,7 +33,8 @@ ri_vpp_top      the sub-blocks, parity error injection (FIFO IDs 16 to 20, commo
 The binary32 cells are common cells (``rtl/common``, listed in ``rtl/vpp/vpp.f`` until
 they move to the common list): ``ri_fp_cvt_i2f``, ``ri_fp_cvt_f2i``, ``ri_fp_cvt_f2bf``;
 the lanes also use ``ri_fp32_add`` and ``ri_bf16_mul``. A lane's ``fmul`` is not the
-common cell ``ri_fp32_mul`` but ``ri_vpp_mul`` (below), with the same results. Each has the ports ``i_clk``, ``i_en`` (advance every register of the
+common cell ``ri_fp32_mul`` but ``ri_vpp_mul`` (below), with the same results: both end in
+the one common rounding cell ``ri_fp32_mul_rnd`` (common cells chapter). Each has the ports ``i_clk``, ``i_en`` (advance every register of the
 cell), operands, result, and a parameter ``STAGES`` (latency in enabled cycles):
 
 ============== ======= ====================================================================
@@ -108,7 +111,15 @@ every two cycles. Between jobs the unit adds the pipeline depth (17) and the las
 Parameter prefetch
 ------------------
 
-Records are 16 bytes at ``param_base + 16*m`` (16-byte aligned). The prefetcher reads the
+Records are 16 bytes at ``param_base + 16*m`` (16-byte aligned). The job's record fields
+(first record address ``param_base + 16*ch0``, record count, first-job and table flags,
+table address) are registered in the cycle the job is accepted, and the prefetcher starts
+from those registers one cycle later: the word-count arithmetic, the record cache's key
+compare and the read counters see no unit input in the same cycle (the job handshake and
+the layer both arrive with the port input delay). This adds one cycle between the job's
+acceptance and its first record read, and none between jobs: a job is accepted only when
+the unit is idle, and the register is loaded in the acceptance cycle itself. The
+prefetcher reads the
 words spanned by the job's records in address order as fast as the read port accepts,
 limited by a credit: record reads in flight plus words held never exceed the four-word
 response FIFO, because responses cannot be back-pressured. Vision-inference (256-bit
@@ -495,14 +506,21 @@ of the accumulator drain. Ports, all on ``i_clk``:
 Sequence. A start computes, one pixel per cycle in a three-stage pipeline, each pixel's
 window origin ``(oy*stride - pad_top, ox*stride - pad_left)`` and its base address
 ``in_base + origin_y*in_row_pitch + origin_x*in_pix_pitch`` (global average: origin 0,
-window ``in_h x in_w``). The job's entries are then taken in blocks of one scratchpad
+window ``in_h x in_w``). The slots start once pixel 0 is computed (four cycles after the
+start); pixel ``p`` is computed ``p`` cycles after pixel 0 and its first slot comes at
+least ``p + 1`` cycles after, so the slots never wait for the rest of the setup. The
+job's entries are taken in blocks of one scratchpad
 word of channels: ``WORD_BITS/32`` entries (``WORD_BITS/8`` INT8 channels: 32 at
 Vision-inference, 8 at Sensor-hub) or ``WORD_BITS/64`` entries for BF16 (16 and 4
-channels); the last block of a job may be shorter. Per block: the block claims one of
-two accumulator banks (one cycle, the bank is cleared), and the reader issues one slot
-per cycle, pixels inner, window positions (rows, then columns) outer. A slot is the
-block's channels of one pixel at one position, the bytes from ``base + ky*in_row_pitch +
-kx*in_pix_pitch + (ch0 + 4*first entry)*element size``: one word read, or two when they
+channels); the last block of a job may be shorter. Blocks are issued in groups: a group
+is one block, except for a BF16 sum (average or global average) of a job of fewer than
+three pixels (the global average has one), whose group holds up to ``NUM_LANES`` blocks
+(one pixel) or ``NUM_LANES/2`` blocks (two pixels), as many as the job has left. Per
+group: the group claims one of two accumulator banks (one cycle, the bank is cleared),
+and the reader issues one slot per cycle, the job's pixels inner, then the group's
+blocks, window positions (rows, then columns) outer. A slot is one block's channels of
+one pixel at one position, the bytes from ``base + ky*in_row_pitch + kx*in_pix_pitch +
+(ch0 + 4*first entry of the block)*element size``: one word read, or two when they
 straddle a word boundary (the pixel pitch or the input base not a multiple of the word).
 A position outside the input issues no read: average pooling adds ``pad_value`` to every
 channel, maximum pooling skips it. The sequence computes each slot one cycle ahead (its
@@ -521,21 +539,30 @@ stage), then accumulated for every channel of the block at once: INT32 add or si
 maximum in one cycle (an INT8 accumulator may be updated in consecutive cycles, as the
 global average of one pixel does), binary32 maximum by value (NaN sticky, ``+0`` above
 ``-0``) in one cycle, or binary32 ``fadd`` through one two-stage ``ri_fp32_add`` per BF16
-channel of the block, written back two cycles after its operands were read. For a BF16
-sum a block of fewer than three pixels is therefore padded with idle slots, so an
-accumulator is updated at most once every three cycles (asserted). The accumulators are
-flip-flops: two banks of ``WORD_BITS/8`` channels x ``NUM_LANES`` pixels of 32 bits
-(with poison, seen and NaN flags). A block is complete three cycles after its last slot
-reached the accumulate stage; its entries are then offered in order (entry ``e'`` of the
-block is its channels ``4e' .. 4e'+3``), while the next block fills the other bank.
+channel of the block, written back two cycles after its operands were read, so a BF16
+sum must not be updated twice within three cycles (asserted). The accumulators are
+flip-flops (``ri_vpp_pool_acc``): two banks of ``WORD_BITS/8`` channels x ``NUM_LANES``
+accumulator pixels of 32 bits (with poison, seen and NaN flags). Slot ``k`` of a position
+updates accumulator pixel ``k``: in a group of ``G`` blocks over ``P`` pixels, block ``j``
+pixel ``p`` is accumulator pixel ``j*P + p`` (BF16 uses the bank's first ``WORD_BITS/16``
+channels), so the ``G*P`` slots of one position update ``G*P`` different sums, and each
+sum still takes its elements in the window's raster order starting from ``+0.0``, the
+numerics chapter's addition order, bit for bit. A group with fewer than three slots per
+position (a last single block of a one- or two-pixel job) is padded with idle slots. A
+group is complete three cycles after its last slot reached the accumulate stage; its
+entries are then offered in order (entry ``e`` of the group is block ``e / B'``, its
+channels ``4(e mod B') .. +3``, ``B'`` the entries of a BF16 block; lane ``p`` takes
+accumulator pixel ``p + j*P``, an offset that only lanes 0 and 1 need), while the next
+group fills the other bank.
 
 Throughput: one slot per cycle while the port accepts a read per cycle, that is one word
 of channels of one pixel per cycle (32 INT8 or 16 BF16 elements at Vision-inference);
-a straddling slot takes two cycles, a BF16 sum over fewer than three pixels three cycles
-per slot. A pool job of ``nent`` entries, ``P`` pixels and ``W`` window positions takes
-about ``ceil(nent/B) * (W * P + 2)`` cycles (``B`` entries per block) plus the setup of
-about ``NUM_LANES + 4`` cycles and, after the last block, its entries through the row
-pipeline (four rows per entry). The parameter reader shares the port (one record word per
+a straddling slot takes two cycles; only a last single BF16 block of a one- or two-pixel
+job takes three cycles per position. A pool job of ``nent`` entries, ``P`` pixels and
+``W`` window positions takes about ``ceil(nent/B) * (W * P + 2)`` cycles (``B`` entries
+per block; a BF16 sum of fewer than three pixels: ``W * max(3, G*P) + 2`` per group of
+``G`` blocks) plus the setup of about 5 cycles and, after the last group, its entries
+through the row pipeline (four rows per entry). The parameter reader shares the port (one record word per
 two channels at Vision-inference).
 
 Measured (Vision-inference, private check from the top-level bench, from the command's
@@ -553,13 +580,17 @@ BF16 max 3 x 3, stride 2, padding 1                 141,376    11,139   12.7
 BF16 global average                                 65,536     16,518   4.0
 =================================================== ========== ======== ============
 
-The target (INT8, Vision-inference) is 80 % of 16 elements per cycle, 12.8: both INT8
-cases meet it. The previous reader (four channels of one pixel per slot, one slot per
-cycle) was bounded by 4 elements per cycle. BF16 blocks are half as wide (16 channels);
-the BF16 global average has one pixel, so every slot is followed by two idle slots (the
-fadd spacing): 16 elements per three cycles at best, measured 4.0. Interleaving the
-blocks of a pixel would remove the idle slots but needs every block's accumulators at
-once; it is not done.
+The target (Vision-inference) is 80 % of 16 elements per cycle, 12.8: both INT8 cases
+meet it. The previous reader (four channels of one pixel per slot, one slot per cycle)
+was bounded by 4 elements per cycle. BF16 blocks are half as wide (16 channels); the
+figures above were measured before the block groups and the early start of the slots,
+when the BF16 global average (one pixel) followed every slot by two idle slots (the fadd
+spacing). With the groups its four blocks (64 channels) are one group of four slots per
+position, so the BF16 global average, like the BF16 3 x 3 average, is bounded by the read
+port's 16 elements per cycle. The asserted tests ``perf_pool_max_v``, ``perf_pool_gap_v``
+(INT8), ``perf_pool_avg_bf16_v`` (BF16 3 x 3 stride-2 average, padding 1) and
+``perf_pool_gap_bf16_v`` (BF16 global average) measure the same layers from the command's
+dispatch to its completion record (``make test``; results in the README).
 
 Hook-up. The controller accepts a pool job like a compute job (parameter prefetch and
 pixel addresses start), pulses ``i_start``, takes entries from the reader into its
@@ -572,8 +603,10 @@ so the lanes give ``q = acc`` and ``f = acc`` as the numerics chapter requires.
 Assertions: read held until handed off, only a handed-off read accepted, a slot without
 a read never entering beside an accepted read, entry held until taken, start only when
 idle and only for a pool job with non-empty fields, the registered layer decode matching
-the layer at the start, no BF16 sum updated twice within three cycles, a block within a
-bank, a bank cleared only when free.
+the layer at the start, no BF16 sum updated twice within three cycles, a group of one
+block unless interleaved BF16 sums, within the accumulator pixels, a slot's pixels in
+range, a lane offset only in an interleaved group, a bank cleared only when free, the
+origin walk not paused after its first pixel.
 
 Verification
 ------------
