@@ -611,6 +611,35 @@ origin walk not paused after its first pixel.
 Verification
 ------------
 
+Parameter start register, shared rounding cell, pooling groups (this version). The unit
+bench ``ri_tb_vpp_pool`` (runs ``vpp_pool_vis``, ``vpp_pool_vis2``, ``vpp_pool_sen``,
+``vpp_pool_sen2``) drives the pooling reader with a read-port model (port register, random
+acceptance, responses ``SPM_RD_LAT`` cycles later, a random poison bit per sub-word) and a
+random entry consumer: 150 random pool jobs per seed (INT8 or BF16; maximum, average with
+padding or global average; one to ``NUM_LANES`` pixels, one and two pixels drawn often;
+channel offsets and pitches that straddle words; BF16 elements near 1 with zeros,
+subnormals, infinities and NaNs among them), every value and its poison against the
+numerics chapter's pooling rules computed in the bench (BF16 sums with the floating-point
+bench's C reference for ``fadd`` and ``bf2f``, in window raster order from ``+0.0``). It
+requires some jobs with interleaved blocks (39 to 49 per seed) and a BF16 global average
+of 64 channels over an 8 x 8 plane within 1.15 cycles per position and block (measured:
+287 cycles for 4 blocks at Vision-inference, 1,046 for 16 at Sensor-hub, start to last
+entry). All four pass; a planted fault that leaves the hand-over's pixel offset at 0 fails
+on seed 1. The benches ``vpp_param_*``, ``vpp_tbl_*`` and ``vpp_mul*`` pass, and the
+floating-point bench's six runs (``fp_fadd`` to ``fp_f2bf``) pass with
+``ri_fp32_mul_rnd`` added to its file list. Sensor-hub top-level tests ``pool_int8_s``,
+``pool_bf16_s``, ``pool_stall_s``, ``pool_k4to7_int8_s``, ``pool_k4to7_bf16_s``,
+``act_int8_s``, ``act_bf16_s``, ``residual_int8_s``, ``residual_bf16_s``,
+``fused_int8_s``, ``fused_bf16_s``, ``int8_bf16out_s``, ``bf16_int8out_s``,
+``poison_feat_s``, ``err_fifo_data_s`` and ``matmul_s`` pass against the reference model.
+``syn/run_synth.sh vpp:1`` on this RTL: 191,350 cells, worst setup slack +7.3 ps,
+register to register +293.1 ps, no input-to-output path. The worst path is another job
+input path, ``i_job`` through the controller's record count (``ch0 + 4*nent`` against
+``out_c``, ``out_c - ch0``) into its last-channel register ``ch_last_r``
+(``ch0 + nrec - 1``), 45 levels, with the 30 % input delay; forming ``ch_last_r`` one
+cycle after the acceptance from registers would remove it, and is not done. The
+Vision-inference unit (about two hours of synthesis) was not run on this RTL.
+
 Parity IDs, pooling on full words, registered read port and record cache (this
 version): the top-level tests ``conv1x1``, ``bf16_matmul``, ``int8_bf16out``,
 ``bf16_int8out``, ``act_int8``, ``act_bf16``, ``residual_int8``, ``residual_bf16``,
