@@ -590,7 +590,13 @@ position, so the BF16 global average, like the BF16 3 x 3 average, is bounded by
 port's 16 elements per cycle. The asserted tests ``perf_pool_max_v``, ``perf_pool_gap_v``
 (INT8), ``perf_pool_avg_bf16_v`` (BF16 3 x 3 stride-2 average, padding 1) and
 ``perf_pool_gap_bf16_v`` (BF16 global average) measure the same layers from the command's
-dispatch to its completion record (``make test``; results in the README).
+dispatch to its completion record, outputs checked against the reference model
+(``make test``, this version): INT8 maximum 23.45 elements per cycle (141,376 in 6,028
+cycles), INT8 global average 30.52 (65,536 in 2,147), BF16 average 13.50 (141,376 in
+10,474; 84.4 % of 16), BF16 global average 15.53 (65,536 in 4,219; 97.1 %). The BF16
+average is bounded by the read port (one word of 16 channels per cycle) and the job
+overhead (about 80 cycles per job of 16 pixels: the last group's rows through the lane
+pipeline and the writes, then the next job's acceptance and setup).
 
 Hook-up. The controller accepts a pool job like a compute job (parameter prefetch and
 pixel addresses start), pulses ``i_start``, takes entries from the reader into its
@@ -631,7 +637,12 @@ floating-point bench's six runs (``fp_fadd`` to ``fp_f2bf``) pass with
 ``pool_bf16_s``, ``pool_stall_s``, ``pool_k4to7_int8_s``, ``pool_k4to7_bf16_s``,
 ``act_int8_s``, ``act_bf16_s``, ``residual_int8_s``, ``residual_bf16_s``,
 ``fused_int8_s``, ``fused_bf16_s``, ``int8_bf16out_s``, ``bf16_int8out_s``,
-``poison_feat_s``, ``err_fifo_data_s`` and ``matmul_s`` pass against the reference model.
+``poison_feat_s``, ``err_fifo_data_s`` and ``matmul_s`` pass against the reference model,
+and at Vision-inference ``perf_pool_max_v``, ``perf_pool_gap_v``,
+``perf_pool_avg_bf16_v``, ``perf_pool_gap_bf16_v`` (figures under Pooling reader),
+``pool_int8_v``, ``pool_bf16_v``, ``pool_stall_v``, ``pool_k4to7_int8_v``,
+``pool_k4to7_bf16_v``, ``conv1x1_v``, ``bf16_matmul_v``, ``residual_bf16_v``,
+``act_int8_v`` and ``err_fifo_data_v``.
 ``syn/run_synth.sh vpp:1`` on this RTL: 191,350 cells, worst setup slack +7.3 ps,
 register to register +293.1 ps, no input-to-output path. The worst path is another job
 input path, ``i_job`` through the controller's record count (``ch0 + 4*nent`` against
