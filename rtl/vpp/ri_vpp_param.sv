@@ -482,8 +482,8 @@ module ri_vpp_param
     assign fifo_pop = (fifo_valid && !have_low_r && (rrec_r != '0)) || (o_rec_valid && i_rec_pop);
   end
 
-  assign o_busy = st_r || (rwords_r != '0) || (twords_r != '0) || in_port_r || (|trk_vld_r) || fifo_valid
-      || c_busy;
+  assign o_busy = st_r || (rwords_r != '0) || (twords_r != '0) || in_port_r || (|trk_vld_r)
+      || fifo_valid || c_busy;
   assign o_rd_busy = in_port_r || (|trk_vld_r);
 
   // ------------------------------------------------------------ parameter checks

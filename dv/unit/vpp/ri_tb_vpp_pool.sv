@@ -386,8 +386,8 @@ module ri_tb_vpp_pool;
       nblk = 64 / (NBY / 2);
       // slots: 64 positions x blocks; per group of up to L blocks, at least 3 per position
       bound = int'(1.15 * 64.0 * nblk) + 2 * L + 40;
-      $display("perf: BF16 global average 8 x 8 x 64: %0d cycles from start to last entry, %0d blocks, bound %0d",
-               cyc, nblk, bound);
+      $display("perf: BF16 global average 8 x 8 x 64: %0d cycles from start to last %s",
+               cyc, $sformatf("entry, %0d blocks, bound %0d", nblk, bound));
       if (cyc > bound) begin
         errs++;
         $display("ERROR BF16 global average took %0d cycles, above %0d", cyc, bound);
