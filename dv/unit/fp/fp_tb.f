@@ -2,6 +2,7 @@
 rtl/common/ri_lzc.sv
 rtl/common/ri_fp32_add.sv
 rtl/common/ri_bf16_mul.sv
+rtl/common/ri_fp32_mul_rnd.sv
 rtl/common/ri_fp32_mul.sv
 rtl/common/ri_fp_cvt_i2f.sv
 rtl/common/ri_fp_cvt_f2i.sv
