@@ -5,7 +5,8 @@ Reduction and accumulator buffer
 (BF16) of its output channels and read-modify-writes them into an accumulator entry; for
 an INT4 layer the entry holds group partials and running sums, and a group that ends a
 weight group folds the partials into the sums (INT4 layers, below). It accepts one group
-per cycle and never stalls. Sub-blocks, one file each in ``rtl/acc``:
+per cycle; the group issuer must pause only while the error-report queue holds (Error
+report queue). Sub-blocks, one file each in ``rtl/acc``:
 
 ============== ==========================================================================
 module         function
@@ -18,7 +19,14 @@ ri_acc_red     slice: INT8 segmented reduction network (masked adder tree per ro
 ri_acc_bgrp    BF16 group strobe and row mask (in ``ri_acc_ctl`` and every ``ri_acc_bred``)
 ri_acc_bred    slice: BF16 quad reduction, per quad ``fadd(fadd(p0, p1), fadd(p2, p3))``
 ri_acc_fadd_pt one ``fadd`` of the quad reduction with absent operands passed through
-ri_acc_rmw     slice: read-modify-write pipeline, forwarding, injection
+ri_acc_rmw     slice: read-modify-write pipeline: group stages, RAM output and decode
+               stages with forwarding, adder-loop selects, shadow checks
+ri_acc_rmw_add slice: stage U: row sums aligned to U, INT32 accumulate loop, FP32 old
+               value select and ``ri_acc_facc``
+ri_acc_rmw_wb  slice: write stage: SECDED encode, injection, RAM write port, last-write
+               register
+ri_acc_rmw_i4  slice: INT4 fold issue: the group's fields, partials and presence to
+               ``ri_acc_fold`` (binary32 partial hold, late forward)
 ri_acc_facc    slice: FP32 accumulate adders (two-stage ``fadd``, one per quad)
 ri_acc_fold    slice: INT4 group-end fold: ``smul`` per row, sum read-modify-write with
                forwarding, sum write
@@ -27,7 +35,8 @@ ri_acc_mem     two banks of ``ACC_ROWS`` x 2 half-depth ``ri_ram_1r1w`` macros, 
                write port sharing
 ri_acc_drain   slice: drain path, register, SECDED decode, register
 ri_acc_ecc_dec SECDED decode of the slice's words of an entry with an error summary
-ri_acc_errq    uncorrectable-error report queue (internal FIFO 9, parity), three sources
+ri_acc_errq    uncorrectable-error report queue (internal FIFO 15, parity), three
+               sources, hold of the group issue
 ============== ==========================================================================
 
 Lane slices
@@ -523,19 +532,44 @@ Error report queue
 the INT4 fold (sum words, stage 7) and the drain path can each produce one per cycle.
 ``ri_acc_errq`` orders them: the oldest queued report first, then the update path, the
 fold, the drain path. The first leaves on ``o_err`` (registered), the others enter a
-queue of 8 entries (up to three a cycle). A report without contention therefore leaves one cycle after
-its decode stage; a queued report waits one cycle per older report. No report loses its
-address or detail while the queue has room: with the queue, the update path and the drain
-path all holding a report in one cycle, the queued one leaves and the two new ones are
-queued. The queue fills only when both paths find uncorrectable entries in more than 8
-cycles of a short window (at most three reports enter and one leaves per cycle); a report
-that finds it full is dropped (the reports dropped are the last of their cycle in the
-order above: the update report of the cycle always has the room the leaving report frees;
-with INT4 a fold report behind it in a cycle with a full queue can be dropped as well as a
-drain report), and the newest report kept in that cycle carries ``info[16]`` = 1, the lost
-flag: one or more later accumulator reports were dropped. The data of a dropped report is still returned poisoned. A flush does not clear
-the queue (the words were read before the flush); ``o_idle`` is low while it holds a
-report.
+queue of 32 entries (up to three a cycle). A report without contention leaves one cycle
+after its decode stage; a queued report waits one cycle per older report.
+
+No report is dropped. While uncorrectable words are read (``inj_every``, or a failing RAM
+macro) the update path alone can report every cycle, as fast as ``o_err`` carries
+reports, so with fold and drain reports beside it no queue depth is enough by itself:
+the queue holds the issue of groups instead, as the scratchpad holds its reads. Its hold
+(``errq_hold``, a register) is high while more than ``HOLD_THR`` = 5 reports are queued,
+and no product may enter the unit once the hold was high in each of the
+``ERRQ_HOLD_LAT`` = 6 cycles before (asserted, ``a_hold_obeyed``). Bound, in
+``ri_acc_errq``:
+
+* the count rises by at most two a cycle (three reports in, one out), so it is at most
+  7 in the cycle the hold rises;
+* the groups that can still report after that are those that entered up to 4 cycles
+  before it (the update decode is U-1 = 2 cycles after stage 0, BF16 ``PRE`` = 2 later),
+  or up to 9 cycles before it for the fold (decode at stage 7, BF16 2 later), and the at
+  most 6 that enter after it, each with at most one update and one fold report:
+  2 x 6 + 4 + 9 = 25 reports;
+* the drain path gives at most one report a cycle, matched by the one that leaves (the
+  queue is not empty while the hold is up).
+
+So the count stays at most 7 + 25 = 32, the depth: no report finds the queue full
+(asserted, ``a_no_drop``; the depth is checked against the bound at elaboration). Drains
+are not held (the drain port has no handshake). The hold costs throughput only while more
+than five reports wait; one uncorrectable word never raises it. The lost flag
+(``info[16]``) keeps its meaning for a queue overrun (the reports of a cycle that find the
+queue full are dropped and the newest kept one carries the flag), which the hold rules
+out; ``info[16]`` is 0 in every report. The data of an uncorrectable word is poisoned
+whatever happens to its report. A flush does not clear the queue (the words were read
+before the flush). ``o_idle`` and ``o_upd_idle`` are low while the queue holds a report,
+so every report of a command's groups leaves on ``o_err`` before the command processor
+can see the unit idle and hand the command's record over, and the report's path
+(``o_err_drain``) charges it to its command (command processor chapter, Command overlap).
+
+``errq_hold`` is not an output of ``ri_acc_top`` in this tree and the bitmap scheduler
+does not take it (README, known issues): the unit bench holds its groups as the issuer
+must; at the top level ``a_hold_obeyed`` and ``a_no_drop`` check that no test needs it.
 
 Internal FIFOs
 ~~~~~~~~~~~~~~
@@ -543,18 +577,18 @@ Internal FIFOs
 === ======================== ===================================== ===========================
 ID  FIFO                     fields                                class
 === ======================== ===================================== ===========================
-9   error report queue       bank, entry, syndrome, word index,    control (one parity bit)
-    (``ri_acc_errq``)        lost flag
-10  --                       not used: the drain path and the      --
-                             other stages are fixed-latency
-                             registers, not FIFOs
+15  error report queue       bank, entry, syndrome, word index,    control (one parity bit)
+    (``ri_acc_errq``, 32     lost flag, path
+    entries)
+--  --                       the drain path and the other stages   --
+                             are fixed-latency registers, not
+                             FIFOs
 === ======================== ===================================== ===========================
 
 Each queue entry is stored with an even parity bit. With ``inj_arm``, ``inj_target ==
-INJ_FIFO``, ``inj_mask[3:0] = 9`` and ``inj_mask[4] = 1`` the next write into the queue
-(every write with ``inj_every``) stores its parity bit flipped, and ``o_inj_done`` pulses
-one cycle later. ``inj_mask[4] = 0`` (data field) selects nothing in this FIFO, so an armed
-single shot stays armed. An entry read with a parity error leaves in its place as class
+INJ_FIFO`` and ``inj_mask[5:0] = 15`` (``FID_ACC_ERRQ``; ``inj_mask[6]`` either value, the
+queue has one field) the next write into the queue (every write with ``inj_every``)
+stores its parity bit flipped, and ``o_inj_done`` pulses one cycle later. An entry read with a parity error leaves in its place as class
 ``ERR_FIFO_CTRL``, source ``SRC_ACC``, address and detail 0 (a command error: the command
 processor aborts the command); the uncorrectable report it held is lost, its data is still
 poisoned.
@@ -677,12 +711,20 @@ reaching the output with a sum; drain response exactly ``ACC_DRAIN_LAT`` cycles 
 request; every lane slice in step with slice 0 (write rows, address and full strobe,
 drain valid, busy flags, the entry of each error summary; ``a_lane_same``,
 ``a_lane_ue``). Report queue: count within the depth,
-a drop only with a full queue, no update-path report dropped, and a reference queue in
-simulation that checks every report leaves in order with its address and detail; cover
-properties count the cycles with two and with three reports, drops and parity errors.
+a drop only with a full queue, no report dropped (``a_no_drop``), no product entering
+against the hold (``a_hold_obeyed``), and a reference queue in simulation that checks
+every report leaves in order with its address and detail; cover properties count the
+cycles with two and with three reports, the hold, drops and parity errors.
 
-The unit testbench's tests (INT8, BF16, INT4) run with these assertions on. No committed
-test drives the report queue beyond two reports in a cycle or FIFO injection.
+The unit testbench's tests (INT8, BF16, INT4) run with these assertions on. Its harness
+checks every report against its own reference queue (the model's reports, in order, the
+whole ``info`` with the lost flag clear) and holds its groups as the issuer must, after a
+reaction of 1 to 6 cycles. ``acc_errq_*`` fills the queue with fold and drain reports
+(W4A8, every group a gend group, every write injected with two flips, drains every
+cycle), then with update and drain reports (INT8), with a reaction of 6 cycles, and
+requires fold, drain and update reports queued behind older ones, more than ``HOLD_THR``
++ 2 reports waiting and groups held. No committed test applies FIFO injection to the
+queue.
 
 Synthesis
 ---------

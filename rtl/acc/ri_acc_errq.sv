@@ -2,26 +2,25 @@
 // (partial words), the INT4 fold (sum words) and the drain path can each find an
 // uncorrectable entry in a cycle; o_err carries one report per cycle. Order: the oldest
 // queued report, then the update path, the fold, the drain path; the first leaves on
-// o_err (registered), the others enter the queue (DEPTH entries). A report without
-// contention therefore leaves one cycle after its decode stage. A report that finds the
-// queue full is dropped, and the newest report kept in that cycle carries the lost flag
-// (info[16]): one or more later accumulator reports were dropped.
-// The queue is internal FIFO ACC_FIFO_ERRQ (FID_ACC_ERRQ): every entry is one control field
-// with an even parity bit; INJ_FIFO naming FID_ACC_ERRQ (either field value) flips the
-// stored parity of the next write (every write with inj_every). A report read with bad
-// parity leaves as ERR_FIFO_CTRL (source ACC, address and detail 0) in its place.
-// A flush does not clear the queue (the words were read before the flush). Each entry
-// keeps its path; o_err_drain is high with a report of the drain path (the command
-// processor charges it to the command whose bank the post-processor drains).
-// Latency: one cycle without contention; a queued report waits one cycle per older
-// report. No handshake.
+// o_err (registered), the others enter the queue (DEPTH entries). o_hold (a register) is
+// high while more than HOLD_THR reports are queued: the group issuer stops (no group
+// enters once o_hold was high in each of the HOLD_LAT cycles before), so the queue holds
+// every report of the groups in flight and of the drain beside them and never overflows
+// (a_no_drop). A report that found the queue full would be dropped, the newest kept one
+// carrying the lost flag (info[16]); the hold rules it out. The queue is internal FIFO
+// FID_ACC_ERRQ: one control field with an even parity bit per entry; INJ_FIFO naming it
+// flips the stored parity of the next write (every write with inj_every); an entry read
+// with bad parity leaves as ERR_FIFO_CTRL (source ACC, address and detail 0). A flush
+// does not clear the queue. o_err_drain marks a report of the drain path.
+// Latency: one cycle without contention; a queued report waits one cycle per older one.
 module ri_acc_errq
   import ri_cfg_pkg::*;
   import ri_pkg::*;
 #(
-    parameter  cfg_t        CFG   = CFG_VISION,
-    parameter  int unsigned DEPTH = 8,
-    localparam int unsigned EW    = acc_entry_w(CFG)
+    parameter  cfg_t        CFG      = CFG_VISION,
+    parameter  int unsigned DEPTH    = 32,
+    parameter  int unsigned HOLD_LAT = 6,                // issuer's reaction to o_hold
+    localparam int unsigned EW       = acc_entry_w(CFG)
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
@@ -49,13 +48,25 @@ module ri_acc_errq
     // report out
     output err_evt_t               o_err,
     output logic                   o_err_drain,  // o_err is a drain-path report
-    output logic                   o_busy        // a report is queued
+    output logic                   o_hold,       // queue lacks room: hold the issue of groups
+    output logic                   o_busy        // a report is queued or on o_err
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned LOST_BIT = 16;  // info bit of the lost flag
   localparam int unsigned NIN = 3;  // report sources
+  // Reports that can still arrive once o_hold is up, beyond the drain reports (at most one
+  // a cycle, matched by the report leaving): each group that enters in the HOLD_LAT cycles
+  // after it, or that entered up to UPD_RPT (FOLD_RPT) cycles before, gives at most one
+  // update (fold) report. Its port cycle to the update decode is at most 4 cycles (BF16:
+  // PRE + U - 1), to the fold decode at most 9 (PRE + 7). The count rises by at most two a
+  // cycle (three reports enter, one leaves), so it is at most HOLD_THR + 2 when o_hold
+  // rises, and at most HOLD_THR + 2 + INFL while it stays up.
+  localparam int unsigned UPD_RPT = 4;
+  localparam int unsigned FOLD_RPT = 9;
+  localparam int unsigned INFL = 2 * HOLD_LAT + UPD_RPT + FOLD_RPT;
+  localparam int unsigned HOLD_THR = DEPTH - INFL - 2;
 
   typedef struct packed {
     logic               drn;    // found by the drain path
@@ -187,8 +198,11 @@ module ri_acc_errq
   assign o_inj_done = inj_done_r;
 
   // ------------------------------------------------------------ queue
-  logic [NIN-1:0][PTR_W-1:0] wp;
-  ent_t [NIN-1:0]            wq;
+  logic [  NIN-1:0][PTR_W-1:0] wp;
+  ent_t [  NIN-1:0]            wq;
+  logic [CNT_W-1:0]            cnt_nxt;
+
+  assign cnt_nxt = cnt_r - CNT_W'(h_v) + CNT_W'($countones(keep));
 
   for (genvar k = 0; k < NIN; k++) begin : g_wp
     assign wp[k] = head_r + PTR_W'(cnt_r) + PTR_W'(k);
@@ -201,7 +215,7 @@ module ri_acc_errq
       cnt_r  <= '0;
     end else begin
       head_r <= head_r + PTR_W'(h_v);
-      cnt_r  <= cnt_r - CNT_W'(h_v) + CNT_W'($countones(keep));
+      cnt_r  <= cnt_nxt;
     end
   end
 
@@ -214,7 +228,18 @@ module ri_acc_errq
     end
   end
 
-  assign o_busy = h_v;
+
+  // ------------------------------------------------------------ hold
+  logic hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+    end else begin
+      hold_r <= (cnt_nxt > CNT_W'(HOLD_THR));
+    end
+  end
+  assign o_hold = hold_r;
 
   // ------------------------------------------------------------ report register
   err_evt_t err_nxt;
@@ -251,10 +276,17 @@ module ri_acc_errq
   end
   assign o_err       = err_r;
   assign o_err_drain = err_drn_r;
+  // Busy until the last report has left o_err: a unit's idle then follows its last
+  // report by a cycle, so the command processor has classified it before it hands over
+  // the command's record.
+  assign o_busy      = h_v || err_r.valid;
 
   // ------------------------------------------------------------ parameter checks
   if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_bad_depth
     $error("ri_acc_errq: DEPTH must be a power of two >= 2");
+  end
+  if (DEPTH < INFL + 3) begin : g_bad_hold
+    $error("ri_acc_errq: DEPTH too small for the reports in flight behind o_hold");
   end
   if (ENT_W + 1 > 64) begin : g_bad_width
     $error("ri_acc_errq: queue entry too wide");
@@ -293,6 +325,10 @@ module ri_acc_errq
   a_cnt_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_r <= CNT_W'(DEPTH))
   else $error("ri_acc_errq: count beyond the depth");
+  // No report is dropped: the hold keeps room for every report in flight.
+  a_no_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !drop)
+  else $error("ri_acc_errq: report dropped (count %0d)", cnt_r);
   a_drop_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> (cnt_r == CNT_W'(DEPTH)))
   else $error("ri_acc_errq: report dropped with room in the queue");
@@ -307,6 +343,10 @@ module ri_acc_errq
   cover property (@(posedge i_clk) disable iff (!i_rst_n) h_v && i_upd_v && i_drn_v);
   c_drop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) drop);
+  c_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) hold_r);
+  c_full_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) hold_r && (cnt_r > CNT_W'(HOLD_THR + 4)));
   c_parity :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) h_bad);
 `endif

@@ -6,17 +6,18 @@
 //   registered; U-1 SECDED decode, rows replaced by the write-stage value; U INT32 old +
 //   row sums (one forwarding mux, one adder), FP32 fadd stage 1; U+1 INT32 write WI,
 //   FP32 fadd stage 2; U+2 FP32 write WF.
-// The write stage encodes, injects and writes the group's rows; o_we, o_wclr, o_wbank,
-// o_wentry and o_wfull let the control set or clear valid bits and the full flag.
+// The write stage (ri_acc_rmw_wb) encodes, injects and writes the group's rows; o_we,
+// o_wclr, o_wbank, o_wentry and o_wfull let the control set or clear valid bits and flag.
 // Forwarding per row, newest write first: INT32 adder loop (distance 1), FP32 adder output
 // (distance 2), the write stage at U-1 and U-2, the last-write register at U-2. INT4
 // layers: the words here are the group partials; a gend group reads all rows, empties
 // them at its write stage (forwarded as empty, no RAM write) and hands its partials and
-// their presence to the fold (ri_acc_fold: INT32 at stage 4, binary32 at stage 5, with a
-// late forward of a BF16 write one cycle ahead). FP32 spacing and one operand type and
-// layer kind in the pipeline are asserted, so the write stages share the write port.
+// their presence to the fold (ri_acc_rmw_i4 to ri_acc_fold: INT32 at stage 4, binary32
+// at stage 5, with a late forward of a BF16 write one cycle ahead). Stage U accumulates in
+// ri_acc_rmw_add. FP32 spacing and one operand type and layer kind in the pipeline are
+// asserted, so the write stages share the write port.
 // Latency: write WI (INT8) or WF + PRE (BF16) cycles after the port cycle. No handshake.
-// The entry-wide stage registers run on gated clocks (ri_clk_gate).
+// Entry-wide registers on gated clocks.
 module ri_acc_rmw
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -185,59 +186,8 @@ module ri_acc_rmw
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ------------------------------------------------------------ row sums at stage U
-  entry_t sum_u;  // INT8 row sums
-  logic   sum_vld_u;
-  entry_t fsum_u;  // BF16 quad sums
-
-  if (U == RED_LAT) begin : g_sum_direct
-    always_comb begin
-      for (int unsigned r = 0; r < R; r++) begin
-        for (int unsigned p = 0; p < L; p++) begin
-          sum_u[r][p] = {i_sum_poison[r][p], i_sum[r][p]};
-        end
-      end
-    end
-    assign sum_vld_u = i_sum_valid;
-  end else begin : g_sum_delay
-    localparam int unsigned D = U - RED_LAT;
-    entry_t         dly_r[D];
-    logic   [D-1:0] dv_r;
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        dv_r <= '0;
-      end else begin
-        dv_r[0] <= i_sum_valid && !i_flush;
-        for (int unsigned k = 1; k < D; k++) begin
-          dv_r[k] <= dv_r[k-1] && !i_flush;
-        end
-      end
-    end
-    always_ff @(posedge i_clk) begin
-      if (i_sum_valid) begin
-        for (int unsigned r = 0; r < R; r++) begin
-          for (int unsigned p = 0; p < L; p++) begin
-            dly_r[0][r][p] <= {i_sum_poison[r][p], i_sum[r][p]};
-          end
-        end
-      end
-      for (int unsigned k = 1; k < D; k++) begin
-        if (dv_r[k-1]) begin
-          dly_r[k] <= dly_r[k-1];
-        end
-      end
-    end
-    assign sum_u     = dly_r[D-1];
-    assign sum_vld_u = dv_r[D-1];
-  end
-
-  always_comb begin
-    for (int unsigned r = 0; r < R; r++) begin
-      for (int unsigned p = 0; p < L; p++) begin
-        fsum_u[r][p] = {i_fsum_poison[r][p], i_fsum[r][p]};
-      end
-    end
-  end
+  // ------------------------------------------------------------ stage U operands
+  logic   sum_vld_u;  // INT8 row sums at stage U (ri_acc_rmw_add)
 
   // ------------------------------------------------------------ write stage selection
   // Only one operand type is in the pipeline, so at most one write stage is active.
@@ -271,11 +221,11 @@ module ri_acc_rmw
   end
 
   // ------------------------------------------------------------ write stage values
-  entry_t wb_r;  // stage WI: INT32 result
-  entry_t fnew;  // stage WF: FP32 result (adder output)
   entry_t w_val;  // value of the write stage
   entry_t w_valf;  // value it leaves in the rows it writes: zero (empty) for a gend group
-  code_t  wcode;  // encoded, before injection
+  entry_t wb_r;  // stage WI: INT32 result
+  entry_t fnew;  // stage WF: FP32 result (adder output)
+  code_t  wcode;  // encoded, before injection (ri_acc_rmw_wb)
   code_t  wl_code_r;  // last cycle's written code words
   logic   wl_vld_r;
   fld_t   wl_fld_r;
@@ -284,15 +234,50 @@ module ri_acc_rmw
   assign w_val  = w_fp ? fnew : wb_r;
   assign w_valf = w_gend ? '0 : w_val;
 
-  for (genvar w = 0; w < NW; w++) begin : g_enc
-    logic [ACC_CHK-1:0] chk;
-    ri_secded_enc #(
-        .DW(PW)
-    ) u_enc (
-        .i_data (w_valf[w/L][w%L]),
-        .o_check(chk)
-    );
-    assign wcode[w/L][w%L] = {chk, w_valf[w/L][w%L]};
+  ri_acc_rmw_wb #(
+      .CFG(CFG)
+  ) u_wb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_en  (i_test_en),
+      .i_inj_arm  (i_inj_arm),
+      .i_inj_every(i_inj_every),
+      .i_inj_acc  (i_inj_acc),
+      .i_inj_mask (i_inj_mask),
+      .i_upd      (w_upd),
+      .i_ram      (w_ram),
+      .i_gend     (w_gend),
+      .i_full     (w_pg_last),
+      .i_bank     (w_fld.adr.bank),
+      .i_entry    (w_fld.adr.entry),
+      .i_val      (w_valf),
+      .o_wcode    (wcode),
+      .o_wl_code  (wl_code_r),
+      .o_we       (o_we),
+      .o_wclr     (o_wclr),
+      .o_wbank    (o_wbank),
+      .o_wentry   (o_wentry),
+      .o_wfull    (o_wfull),
+      .o_wdata    (o_wdata),
+      .i_srow0    (i_srow0),
+      .o_sinj     (o_sinj),
+      .o_inj_done (o_inj_done)
+  );
+
+  // The fields of the last write, for the forwarding at the RAM output stage.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wl_vld_r <= 1'b0;
+    end else begin
+      wl_vld_r <= w_upd && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_upd) begin
+      wl_fld_r  <= w_fld;
+      wl_pres_r <= w_pres;
+    end
   end
 
   // ------------------------------------------------------------ stage U-2: RAM output
@@ -428,208 +413,87 @@ module ri_acc_rmw
 
   // ------------------------------------------------------------ stage U: accumulate
   entry_t old_u;  // INT32 old value
-  entry_t new_u;
   entry_t fold_u;  // FP32 old value
-  entry_t sum_m;  // row sums of the rows with products
   rmask_t dec_sel;  // the decoded row is the old value
   rmask_t pres_u;  // partial rows present after this group's update
-  logic   f_en;  // FP32 adder pipeline advances
 
   assign dec_sel = dec_ev_r & ~m1z_r;
   always_comb begin
     for (int unsigned r = 0; r < R; r++) begin
       pres_u[r] = fld[U].rmask[r] || m1_r[r] || m1f_r[r] || m2_r[r] || dec_sel[r];
-      for (int unsigned p = 0; p < L; p++) begin
-        sum_m[r][p] = fld[U].rmask[r] ? sum_u[r][p] : '0;
-      end
     end
   end
 
-  // INT32: one forwarding mux and one 32-bit add per word, the INT32 accumulate loop.
-  always_comb begin
-    for (int unsigned r = 0; r < R; r++) begin
-      for (int unsigned p = 0; p < L; p++) begin
-        if (m1_r[r]) begin
-          old_u[r][p] = wb_r[r][p];
-        end else if (dec_sel[r]) begin
-          old_u[r][p] = dec_r[r][p];
-        end else begin
-          old_u[r][p] = '0;
-        end
-        new_u[r][p][ACC_DW-1:0] = old_u[r][p][ACC_DW-1:0] + sum_m[r][p][ACC_DW-1:0];
-        new_u[r][p][ACC_DW]     = old_u[r][p][ACC_DW] | sum_m[r][p][ACC_DW];
-      end
-    end
-  end
-
-  logic wb_gclk;
-  ri_clk_gate u_cg_wb (
-      .i_clk    (i_clk),
-      .i_en     (upd[U] && !fld[U].fp),
-      .i_test_en(i_test_en),
-      .o_gclk   (wb_gclk)
-  );
-
-  always_ff @(posedge wb_gclk) begin
-    if (upd[U] && !fld[U].fp) begin
-      wb_r <= new_u;
-    end
-  end
-
-  // FP32: one forwarding mux in front of the two-stage adder, the FP32 accumulate loop.
-  // A row never written is +0.0 (all zero bits, as for INT32).
-  always_comb begin
-    for (int unsigned r = 0; r < R; r++) begin
-      for (int unsigned p = 0; p < L; p++) begin
-        if (m2_r[r]) begin
-          fold_u[r][p] = fnew[r][p];
-        end else if (dec_sel[r]) begin
-          fold_u[r][p] = dec_r[r][p];
-        end else begin
-          fold_u[r][p] = '0;
-        end
-      end
-    end
-  end
-
-  assign f_en = (upd[U] && fld[U].fp) || (upd[WI] && fld[WI].fp);
-
-  ri_acc_facc #(
+  // INT32 and FP32 accumulate loops (ri_acc_rmw_add); the FP32 adder advances with a
+  // BF16 update at U or in its second stage.
+  ri_acc_rmw_add #(
       .CFG(CFG)
-  ) u_facc (
-      .i_clk    (i_clk),
-      .i_test_en(i_test_en),
-      .i_en     (f_en),
-      .i_rmask  (fld[U].rmask),
-      .i_old    (fold_u),
-      .i_sum    (fsum_u),
-      .o_new    (fnew)
+  ) u_add (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
+      .i_flush      (i_flush),
+      .i_sum_valid  (i_sum_valid),
+      .i_sum        (i_sum),
+      .i_sum_poison (i_sum_poison),
+      .i_fsum       (i_fsum),
+      .i_fsum_poison(i_fsum_poison),
+      .i_int_en     (upd[U] && !fld[U].fp),
+      .i_f_en       ((upd[U] && fld[U].fp) || (upd[WI] && fld[WI].fp)),
+      .i_rmask      (fld[U].rmask),
+      .i_m1         (m1_r),
+      .i_m2         (m2_r),
+      .i_dec_sel    (dec_sel),
+      .i_dec        (dec_r),
+      .o_sum_vld    (sum_vld_u),
+      .o_old_int    (old_u),
+      .o_old_fp     (fold_u),
+      .o_wb         (wb_r),
+      .o_fnew       (fnew)
   );
 
   // ------------------------------------------------------------ INT4: partials to the fold
-  // INT32 partials are the result register at stage 4 (WI). Binary32 partials are complete
-  // at stage 5 (WF): the rows with products on the adder output, the other rows the old
-  // values of stage U, delayed, with the write of a BF16 group one cycle ahead taken at
-  // stage 4 (the late forward of m1f rows).
-  rmask_t pres4_r;  // present partial rows, stage 4
-  rmask_t pres5_r;
-  entry_t fo4_r;  // binary32 old values, stage 4
-  entry_t fo5_r;
-  entry_t fo5_nxt;
+  rmask_t pres5;  // present partial rows of the group at stage 5
+  entry_t fo5;  // its binary32 partials of the rows without products
   rmask_t m_lw;  // rows the write stage writes now (a BF16 group one cycle ahead)
-  logic   fo_en4;
-  logic   fo_en5;
 
-  assign fo_en4 = upd[U] && fld[U].fp && fld[U].gend;
-  assign fo_en5 = upd[WI] && fld[WI].fp && fld[WI].gend;
-  assign m_lw   = rows_match(upd[WI], fld[WI], w_upd, w_fld);
+  assign m_lw = rows_match(upd[WI], fld[WI], w_upd, w_fld);
 
-  always_ff @(posedge i_clk) begin
-    if (vld[U]) begin
-      pres4_r <= pres_u;
-    end
-    if (vld[WI]) begin
-      pres5_r <= pres4_r;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned r = 0; r < R; r++) begin
-      fo5_nxt[r] = m_lw[r] ? w_valf[r] : fo4_r[r];
-    end
-  end
-
-  logic fo_gclk;
-  ri_clk_gate u_cg_fo (
-      .i_clk    (i_clk),
-      .i_en     (fo_en4 || fo_en5),
-      .i_test_en(i_test_en),
-      .o_gclk   (fo_gclk)
+  ri_acc_rmw_i4 #(
+      .CFG(CFG)
+  ) u_i4 (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_test_en   (i_test_en),
+      .i_u_vld     (vld[U]),
+      .i_u_hold    (upd[U] && fld[U].fp && fld[U].gend),
+      .i_u_pres    (pres_u),
+      .i_u_old     (fold_u),
+      .i_wi_vld    (vld[WI]),
+      .i_wi_upd    (upd[WI]),
+      .i_wi_int4   (fld[WI].int4),
+      .i_wi_gend   (fld[WI].gend),
+      .i_wi_fp     (fld[WI].fp),
+      .i_wi_bank   (fld[WI].adr.bank),
+      .i_wi_entry  (fld[WI].adr.entry),
+      .i_wi_pg_last(fld[WI].pg_last),
+      .i_m_lw      (m_lw),
+      .i_w_val     (w_valf),
+      .i_wb        (wb_r),
+      .i_wf_rmask  (fld[WF].rmask),
+      .i_fnew      (fnew),
+      .o_f4_vld    (o_f4_vld),
+      .o_f4_fold   (o_f4_fold),
+      .o_f4_fp     (o_f4_fp),
+      .o_f4_bank   (o_f4_bank),
+      .o_f4_entry  (o_f4_entry),
+      .o_f4_pg_last(o_f4_pg_last),
+      .o_f4_pres   (o_f4_pres),
+      .o_p_int     (o_p_int),
+      .o_p_fp      (o_p_fp),
+      .o_pres5     (pres5),
+      .o_fo5       (fo5)
   );
-
-  always_ff @(posedge fo_gclk) begin
-    if (fo_en4) begin
-      fo4_r <= fold_u;
-    end
-    if (fo_en5) begin
-      fo5_r <= fo5_nxt;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned r = 0; r < R; r++) begin
-      o_p_fp[r] = fld[WF].rmask[r] ? fnew[r] : fo5_r[r];
-    end
-  end
-  assign o_p_int      = wb_r;
-  assign o_f4_vld     = vld[WI] && fld[WI].int4;
-  assign o_f4_fold    = upd[WI] && fld[WI].int4 && fld[WI].gend;
-  assign o_f4_fp      = fld[WI].fp;
-  assign o_f4_bank    = fld[WI].adr.bank;
-  assign o_f4_entry   = fld[WI].adr.entry[EW-2:0];
-  assign o_f4_pg_last = fld[WI].pg_last;
-  assign o_f4_pres    = pres4_r;
-
-  // ------------------------------------------------------------ write stage
-  logic inj_used_r;  // single-shot injection already applied while armed
-  logic inj_ok;
-  logic inj_apply;
-  logic inj_done_r;
-
-  // Injection needs word 0 (row 0, lane 0) in the write: every INT8 write, a BF16 write
-  // that updates row 0, an INT4 partial write with products in row 0 or a sum write of
-  // row 0. A sum write (ri_acc_fold) takes it before a partial write of the same cycle:
-  // one injection per cycle.
-  assign inj_ok    = i_inj_arm && i_inj_acc && (i_inj_every || !inj_used_r);
-  assign o_sinj    = i_srow0 && inj_ok;
-  assign inj_apply = w_ram[0] && inj_ok && !i_srow0;
-
-  // Injection flips bits of the stored code word of word 0 only; the forwarded copies
-  // stay clean.
-  always_comb begin
-    o_wdata = wcode;
-    if (inj_apply) begin
-      o_wdata[0][0] = wcode[0][0] ^ i_inj_mask;
-    end
-  end
-  assign o_we     = w_ram;
-  assign o_wclr   = w_gend;
-  assign o_wbank  = w_fld.adr.bank;
-  assign o_wentry = w_fld.adr.entry;
-  assign o_wfull  = w_pg_last;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inj_used_r <= 1'b0;
-      inj_done_r <= 1'b0;
-      wl_vld_r   <= 1'b0;
-    end else begin
-      inj_done_r <= inj_apply || o_sinj;
-      if (!i_inj_arm) begin
-        inj_used_r <= 1'b0;
-      end else if ((inj_apply || o_sinj) && !i_inj_every) begin
-        inj_used_r <= 1'b1;
-      end
-      wl_vld_r <= w_upd && !i_flush;
-    end
-  end
-  assign o_inj_done = inj_done_r;
-
-  logic wl_gclk;
-  ri_clk_gate u_cg_wl (
-      .i_clk    (i_clk),
-      .i_en     (w_upd),
-      .i_test_en(i_test_en),
-      .o_gclk   (wl_gclk)
-  );
-
-  always_ff @(posedge wl_gclk) begin
-    if (w_upd) begin
-      wl_code_r <= wcode;
-      wl_fld_r  <= w_fld;
-      wl_pres_r <= w_pres;
-    end
-  end
 
   assign o_busy = (vld_r != '0);
 
@@ -693,8 +557,8 @@ module ri_acc_rmw
     if (vld[U]) ue4_r <= ue_u_r;
     if (vld[WI]) ue5_r <= ue4_r;
   end
-  assign gd_p    = w_fp ? fo5_r : wb_r;
-  assign gd_pres = w_fp ? pres5_r : pres4_r;
+  assign gd_p    = w_fp ? fo5 : wb_r;
+  assign gd_pres = w_fp ? pres5 : o_f4_pres;
   always_comb begin
     gd_bad = '0;
     for (int unsigned r = 0; r < R; r++) begin
@@ -797,7 +661,8 @@ module ri_acc_rmw
   c_fwd_empty :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[U] && (m1z_r != '0));
   c_fwd_late :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) fo_en5 && (m_lw != '0));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    upd[WI] && fld[WI].fp && fld[WI].gend && (m_lw != '0));
   c_fwd_last :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) upd[S2] && ((m_l2 & ~m_w2) != '0));
   c_fp_rows :

@@ -3,20 +3,20 @@
 // quad sum. Either read-modify-writes the group's entry in its bank (two ping-pong banks
 // of SECDED words with poison) with forwarding, so every update sees every earlier one;
 // INT4 layers keep group partials and running sums, folded at gend groups (smul, fadd).
-// Accepts one group per cycle, never stalls.
-// Drain port: a request in cycle t returns the entry in cycle t + ACC_DRAIN_LAT.
-// Sub-blocks: ri_acc_ctl (stage-0 group, RAM read, row valid bits, bank full flags), one
-// ri_acc_lane per pixel lane (INT8 and BF16 reduction, read-modify-write pipeline,
-// injection, drain path of that lane's words), ri_acc_mem (RAMs), ri_acc_errq (error
-// report queue); the lowest uncorrectable word and the corrected count are merged here.
-// o_bank_full[b] rises the cycle after the write of the group marked pg_last for bank b
-// and falls the cycle after i_bank_release of b. o_ce pulses once per corrected word read
-// (at most one per cycle; corrections beyond that wait in a counter). o_err reports the
-// first uncorrectable word of an entry read, one report per cycle, queued when both paths
-// report; o_err_drain marks a report of the drain path. i_flush drops every group and
-// drain in flight and returns both banks to the allocated state. o_upd_idle: no group in
-// the reduction networks or the read-modify-write pipeline and no report queued (the
-// drain path may be busy), so every report of the groups so far has left on o_err.
+// Accepts one group per cycle. Drain port: a request in cycle t returns the entry in cycle
+// t + ACC_DRAIN_LAT. Sub-blocks: ri_acc_ctl (stage-0 group, RAM read, row valid bits,
+// bank full flags), one ri_acc_lane per pixel lane (reduction, read-modify-write, INT4
+// fold, injection, drain path of that lane's words), ri_acc_mem (RAMs), ri_acc_errq
+// (error report queue); the lowest uncorrectable word and the corrected count are merged
+// here. o_bank_full[b] rises the cycle after the write of the group marked pg_last for
+// bank b and falls the cycle after i_bank_release of b. o_ce pulses once per corrected
+// word read (at most one per cycle; the rest wait in a counter). o_err reports the first
+// uncorrectable word of an entry read, one per cycle, queued when several paths report;
+// o_err_drain marks a drain-path report. The queue's hold (errq_hold) needs the group
+// issuer to stop: no product may enter once it was high in each of the ERRQ_HOLD_LAT
+// cycles before (a_hold_obeyed). i_flush drops every group and drain in flight and returns
+// both banks to the allocated state. o_upd_idle: no group in the reduction networks or
+// the read-modify-write pipeline and no report queued (the drain path may be busy).
 module ri_acc_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -74,7 +74,8 @@ module ri_acc_top
   localparam int unsigned LCNT_W = $clog2(R + 1);  // corrected words of one lane slice
   localparam int unsigned CE_W = 16;  // pending corrected-error pulses
   localparam int unsigned ACC_BANKS_FIXED = 2;
-  localparam int unsigned ERRQ_DEPTH = 8;  // error reports queued
+  localparam int unsigned ERRQ_DEPTH = 32;  // error reports queued
+  localparam int unsigned ERRQ_HOLD_LAT = 6;  // issuer's reaction to the queue's hold
   localparam fifo_id_t ACC_FIFO_ERRQ = FID_ACC_ERRQ;  // internal FIFO ID of the report queue
 
   logic errq_inj_sel;
@@ -399,10 +400,12 @@ module ri_acc_top
   // the others, with a lost flag if it ever overflows.
   logic errq_busy;
   logic errq_inj_done;
+  logic errq_hold;  // the report queue lacks room: the issue of groups must stop
 
   ri_acc_errq #(
-      .CFG  (CFG),
-      .DEPTH(ERRQ_DEPTH)
+      .CFG     (CFG),
+      .DEPTH   (ERRQ_DEPTH),
+      .HOLD_LAT(ERRQ_HOLD_LAT)
   ) u_errq (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -427,6 +430,7 @@ module ri_acc_top
       .i_drn_idx  (d_ue_idx),
       .o_err      (o_err),
       .o_err_drain(o_err_drain),
+      .o_hold     (errq_hold),
       .o_busy     (errq_busy)
   );
 
@@ -514,6 +518,16 @@ module ri_acc_top
       (!d_ue_l[p] || (d_bank_l[p] == d_bank_l[0] && d_entry_l[p] == d_entry_l[0])))
     else $error("ri_acc_top: lane slice %0d reports another entry than slice 0", p);
   end
+  // Hold contract of the report queue: no product enters once the hold was high in each of
+  // the ERRQ_HOLD_LAT cycles before (the queue's depth covers the groups in flight).
+  logic [ERRQ_HOLD_LAT-1:0] hold_q;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) hold_q <= '0;
+    else hold_q <= {hold_q[ERRQ_HOLD_LAT-2:0], errq_hold};
+  end
+  a_hold_obeyed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grp_valid |-> (hold_q != '1))
+  else $error("ri_acc_top: a group entered with the report queue's hold up");
   a_ce_sat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ce_pend_r != '1)
   else $warning("ri_acc_top: corrected-error pulse counter saturated");

@@ -3,7 +3,7 @@
 // port contract of ri_acc_top. The DUT sits on ri_tb_acc_if; the test class chosen by
 // +TEST= (fwd, random, wrap, reset, flush, inject, inject_every; BF16: bf16, bf16_dist,
 // bf16_flush, bf16_reset; both types with command overlap: mix; INT4 layers: int4_fwd,
-// int4_w8, int4_w16, int4_wrap, int4_inject) drives it through the
+// int4_w8, int4_w16, int4_wrap, int4_inject; the report queue: errq) drives it through the
 // per-cycle harness, with expected values from the reference model only. +SEED=n seeds
 // the generator. The last line is RESULT: PASS or RESULT: FAIL <reason>; the harness
 // fails the test at its cycle watchdog.
@@ -47,6 +47,8 @@ module ri_tb_acc;
       .o_inj_done       (u_if.inj_done)
   );
 
+  assign u_if.err_hold = u_dut.errq_hold;
+
   initial begin
     u_if.clk = 1'b0;
     forever #5 u_if.clk = ~u_if.clk;
@@ -66,6 +68,7 @@ module ri_tb_acc;
     ri_tb_acc_t_bf16   t_bf16;
     ri_tb_acc_t_mix    t_mix;
     ri_tb_acc_t_int4   t_int4;
+    ri_tb_acc_t_errq   t_errq;
     u_if.rst_n        = 1'b0;
     u_if.test_en      = 1'b0;
     u_if.valid        = 1'b0;
@@ -117,6 +120,10 @@ module ri_tb_acc;
       "int4_fwd", "int4_w8", "int4_w16", "int4_wrap", "int4_inject": begin
         t_int4 = new(u_if, test);
         h = t_int4;
+      end
+      "errq": begin
+        t_errq = new(u_if);
+        h = t_errq;
       end
       default: begin
         $display("RESULT: FAIL unknown test %s", test);

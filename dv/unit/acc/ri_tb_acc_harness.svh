@@ -7,9 +7,12 @@
 // in random order, then releases it). Checked every cycle: drain response exactly
 // ACC_DRAIN_LAT cycles after its request with exact data and poison; o_bank_full rising
 // the cycle after the pg_last group's write stage and falling the cycle after the
-// release; o_err (class, source, address, syndrome, word index) one cycle after the
-// decode stage; o_inj_done one cycle after each injected write; o_ce never ahead of the
-// corrected reads and equal to them at the end; o_idle low while a group or drain is in
+// release; o_err (class, source, address, whole info: syndrome, word index, lost flag
+// clear) in the order of a reference report queue (reports due in a cycle in the order
+// update, fold, drain, one leaving per cycle from one cycle after the decode stage);
+// groups held while the unit's report-queue hold has been up for hold_lim cycles;
+// o_inj_done one cycle after each injected write; o_ce never ahead of the corrected reads
+// and equal to them at the end; o_idle low while a group or drain is in
 // its pipeline and high after a quiet period; no X on a control output. Tests extend this
 // class and override run().
 class ri_tb_acc_harness;
@@ -49,8 +52,23 @@ class ri_tb_acc_harness;
 
   // expectations, by the cycle they are due
   drn_exp_t       exp_drn[longint];
-  err_evt_t       exp_err[longint];
-  bit             exp_err_drn[longint];  // the report's path: 1 drain, 0 update
+  typedef struct {
+    err_evt_t    ev;
+    bit          drn;   // the report's path: 1 drain, 0 update or fold
+    int unsigned rank;  // order within a cycle: 0 update, 1 fold, 2 drain
+  } rpt_exp_t;
+  rpt_exp_t       exp_err[longint][$];  // reports by the cycle they leave without contention
+  rpt_exp_t       err_pend[$];     // reference report queue: due, not seen yet
+  int unsigned    err_pend_max;    // its largest size
+  int unsigned    n_err_queued;    // reports that found an older one waiting
+  int unsigned    n_err_q_fold;    // ... fold reports among them
+  int unsigned    n_err_q_drn;     // ... drain reports among them
+  bit             both_ok;         // let update and drain find errors in one cycle
+  // report-queue hold: groups wait once it has been up for hold_lim cycles (1..6)
+  int unsigned    hold_lim;
+  int unsigned    hold_run;        // cycles the hold has been up, to the last check
+  int unsigned    n_hold_cyc;      // cycles with the hold up
+  int unsigned    n_held;          // cycles a group waited for the hold
   bit             exp_inj[longint];
   int unsigned    ce_at[longint];
   longint         ce_avail;        // corrected reads decoded so far
@@ -222,8 +240,10 @@ class ri_tb_acc_harness;
 
   // ---------------------------------------------------------------- expectations
   function void add_err(input longint c, input bit b, input int unsigned e,
-                        input logic [6:0] syn, input bit drn);
-    err_evt_t ev;
+                        input logic [6:0] syn, input bit drn, input int unsigned rank);
+    err_evt_t    ev;
+    rpt_exp_t    x;
+    int unsigned k;
     ev       = '0;
     ev.valid = 1'b1;
     ev.cls   = ERR_ACC_UE;
@@ -231,10 +251,18 @@ class ri_tb_acc_harness;
     ev.addr  = AXI_AW'(int'(b) * E + e);
     ev.info  = {16'h0, 1'b0, syn, 8'h00};
     n_ue_exp++;
+    x.ev   = ev;
+    x.drn  = drn;
+    x.rank = rank;
     if (!exp_err.exists(c)) begin
-      exp_err[c]     = ev;
-      exp_err_drn[c] = drn;
-    end else fail("testbench: two uncorrectable reports due in one cycle");
+      exp_err[c].push_back(x);
+      return;
+    end
+    foreach (exp_err[c][i])
+      if (exp_err[c][i].rank == rank) fail("testbench: two reports of one path due in one cycle");
+    k = 0;
+    while (k < exp_err[c].size() && exp_err[c][k].rank < rank) k++;
+    exp_err[c].insert(k, x);
   endfunction
 
   function void add_ce(input longint c);
@@ -249,10 +277,7 @@ class ri_tb_acc_harness;
     foreach (k[i]) exp_drn.delete(k[i]);
     k.delete();
     foreach (exp_err[i]) if (i > c) k.push_back(i);
-    foreach (k[i]) begin
-      exp_err.delete(k[i]);
-      exp_err_drn.delete(k[i]);
-    end
+    foreach (k[i]) exp_err.delete(k[i]);
     k.delete();
     foreach (exp_inj[i]) if (i > c) k.push_back(i);
     foreach (k[i]) exp_inj.delete(k[i]);
@@ -306,7 +331,7 @@ class ri_tb_acc_harness;
                  model.valid[b][e], cyc - model.wr_cyc[b][e], model.wr_flip[b][e], flip);
       r = model.update(b, e, sum, psum, cyc, flip);
       if (r.kind == RD_CE) add_ce(cyc + UPD_DEC);
-      if (r.kind == RD_UE) add_err(cyc + UPD_DEC + 1, 1'(b), e, r.syndrome, 1'b0);
+      if (r.kind == RD_UE) add_err(cyc + UPD_DEC + 1, 1'(b), e, r.syndrome, 1'b0, 0);
     end
     if (n_g.pg_last) begin
       closed[b]      = 1'b1;
@@ -362,7 +387,7 @@ class ri_tb_acc_harness;
                         flip);
       if (r.kind == RD_CE) add_ce(cyc + longint'(SUM_DEC) + pre);
       if (r.kind == RD_UE)
-        add_err(cyc + longint'(SUM_DEC) + pre + 1, 1'(b), e + E / 2, r.syndrome, 1'b0);
+        add_err(cyc + longint'(SUM_DEC) + pre + 1, 1'(b), e + E / 2, r.syndrome, 1'b0, 1);
       if (n_g.gend) begin
         glast[b][e] = cyc;
         n_gend++;
@@ -390,7 +415,7 @@ class ri_tb_acc_harness;
     // an INT4 bank's sums are physical entry e + E/2, the entry the report names
     if (r.kind == RD_UE)
       add_err(cyc + DRN_DEC + 1, n_drn_bank, n_drn_entry + (model.b_int4[n_drn_bank] ? E / 2 : 0),
-              r.syndrome, 1'b1);
+              r.syndrome, 1'b1, 2);
     n_drains++;
     if (last_act < cyc) last_act = cyc;
     busy_drn = cyc + 2;
@@ -420,6 +445,7 @@ class ri_tb_acc_harness;
   int unsigned    cp_marker_pct;   // percent of marker groups inside a pixel group
   int unsigned    cp_mlast_pct;    // percent of pixel groups closed by a marker
   int unsigned    cp_hist[4];
+  bit             cp_spread;       // every pass over all entries, back to back, no markers
 
   // post-processor side: drain every entry of a full bank, then release it
   bit             vpp_on;
@@ -429,6 +455,7 @@ class ri_tb_acc_harness;
   int unsigned    vpp_list[$];
   int unsigned    vpp_pct;         // percent of cycles with a drain request
   int unsigned    vpp_rel_wait;    // cycles from the last drain request to the release
+  bit             vpp_fast;        // a drain request every cycle
   longint         vpp_last;
 
   function void engines_reset();
@@ -451,6 +478,12 @@ class ri_tb_acc_harness;
     g_one_row_pct = $urandom_range(0, 30);
     g_pois_pct    = $urandom_range(0, 30);
     g_ext_pct     = $urandom_range(0, 40);
+    if (cp_spread) begin
+      cp_dense_pct  = 100;
+      cp_same_pct   = 0;
+      cp_near_pct   = 0;
+      cp_marker_pct = 0;
+    end
   endfunction
 
   function void cp_step();
@@ -462,7 +495,8 @@ class ri_tb_acc_harness;
     if (!cp_active) begin
       if (cp_pg_left == 0 || !bank_free_next(cp_bank)) return;
       cp_active = 1'b1;
-      cp_nent   = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 4)
+      cp_nent   = cp_spread ? (i4_on ? E / 2 : E) :
+                  ($urandom_range(0, 2) == 0) ? $urandom_range(1, 4)
                                               : $urandom_range(1, i4_on ? E / 2 : E);
       cp_left   = ($urandom_range(0, 4) == 0) ? $urandom_range(1, 3)
                                               : $urandom_range(2, 3 * cp_nent + 8);
@@ -527,7 +561,7 @@ class ri_tb_acc_harness;
       vpp_list.shuffle();
       k = $urandom_range(0, 3);
       repeat (k) vpp_list.insert($urandom_range(0, vpp_list.size()), $urandom_range(0, t - 1));
-      vpp_pct      = ($urandom_range(0, 2) == 0) ? 100 : $urandom_range(30, 100);
+      vpp_pct      = (vpp_fast || $urandom_range(0, 2) == 0) ? 100 : $urandom_range(30, 100);
       t            = $urandom_range(0, 3);
       vpp_rel_wait = (t == 0) ? 1 : (t == 1) ? $urandom_range(2, 4) : $urandom_range(4, 12);
       vpp_last     = cyc;
@@ -1039,6 +1073,8 @@ class ri_tb_acc_harness;
     if (n_rst) begin
       model.reset_all();
       drop_after(cyc - 1);
+      err_pend.delete();
+      hold_run    = 0;
       full_m      = '{1'b0, 1'b0};
       closed      = '{1'b0, 1'b0};
       full_set_at = '{-1, -1};
@@ -1074,6 +1110,7 @@ class ri_tb_acc_harness;
     drn_exp_t x;
     err_evt_t ev;
     bit       quiet;
+    bit       rpt_now;  // a report is due on o_err this cycle
     if (trace)
       $display("T %0d rst %b grp %b b%0d e%0d m%b pl%b | drn %b b%0d e%0d | rel %b b%0d | fl %b |"
                , cyc, n_rst, n_grp, n_g.bank, n_g.entry, n_g.marker, n_g.pg_last, n_drn,
@@ -1113,27 +1150,49 @@ class ri_tb_acc_harness;
     // bank full flags
     if (vif.bank_full !== {full_m[1], full_m[0]})
       fail($sformatf("o_bank_full %b expected %b", vif.bank_full, {full_m[1], full_m[0]}));
-    // uncorrectable reports
+    // uncorrectable reports: the reports due now join the reference queue, whose head
+    // must leave on o_err now
     if (vif.err.valid === 1'b1) n_err_seen++;
     if (exp_err.exists(cyc)) begin
-      ev = exp_err[cyc];
+      foreach (exp_err[cyc][i]) begin
+        if (err_pend.size() != 0 || i != 0) begin
+          n_err_queued++;
+          if (exp_err[cyc][i].rank == 1) n_err_q_fold++;
+          if (exp_err[cyc][i].rank == 2) n_err_q_drn++;
+        end
+        err_pend.push_back(exp_err[cyc][i]);
+      end
       exp_err.delete(cyc);
-      if (vif.err.valid === 1'b1 && vif.err_drain !== exp_err_drn[cyc])
-        fail($sformatf("o_err_drain %b for a report of the %s path, addr %0d", vif.err_drain,
-                       exp_err_drn[cyc] ? "drain" : "update", ev.addr));
-      exp_err_drn.delete(cyc);
+      if (err_pend.size() > err_pend_max) err_pend_max = err_pend.size();
+    end
+    rpt_now = (err_pend.size() != 0);
+    if (err_pend.size() != 0) begin
+      rpt_exp_t x;
+      x = err_pend.pop_front();
+      ev = x.ev;
       if (vif.err.valid !== 1'b1)
         fail($sformatf("missing ERR_ACC_UE report, addr %0d", ev.addr));
       else if (vif.err.cls !== ev.cls || vif.err.src !== ev.src || vif.err.addr !== ev.addr ||
-               vif.err.info[15:0] !== ev.info[15:0])
+               vif.err.info !== ev.info)
         fail($sformatf("o_err cls %0d src %0d addr %0d info %h, expected %0d %0d %0d %h",
                        vif.err.cls, vif.err.src, vif.err.addr, vif.err.info, ev.cls, ev.src,
                        ev.addr, ev.info));
+      else if (vif.err_drain !== x.drn)
+        fail($sformatf("o_err_drain %b for a report of the %s path, addr %0d", vif.err_drain,
+                       x.drn ? "drain" : "update", ev.addr));
     end else if (vif.err.valid !== 1'b0) begin
       fail($sformatf("unexpected o_err cls %0d addr %0d info %h", vif.err.cls, vif.err.addr,
                      vif.err.info));
     end
     if (vif.err.valid !== 1'b1 && vif.err_drain !== 1'b0) fail("o_err_drain without a report");
+    // report-queue hold
+    if (vif.err_hold === 1'b1) begin
+      hold_run++;
+      n_hold_cyc++;
+    end else begin
+      if (vif.err_hold !== 1'b0) fail("X on the report-queue hold");
+      hold_run = 0;
+    end
     // injection
     if (vif.inj_done === 1'b1) n_inj_seen++;
     if (exp_inj.exists(cyc)) begin
@@ -1154,7 +1213,13 @@ class ri_tb_acc_harness;
       ce_seen = ce_avail;
     end
     // idle
-    quiet = (cyc - last_act >= longint'(IDLE_QUIET)) && !n_grp && !n_drn && !n_flush && !bf_open_q;
+    quiet = (cyc - last_act >= longint'(IDLE_QUIET)) && !n_grp && !n_drn && !n_flush &&
+            !bf_open_q && !rpt_now && (err_pend.size() == 0);
+    // a report queued or on o_err keeps both idles low
+    if ((rpt_now || err_pend.size() != 0) && vif.idle !== 1'b0)
+      fail("o_idle high with a report queued or on o_err");
+    if ((rpt_now || err_pend.size() != 0) && vif.upd_idle !== 1'b0)
+      fail("o_upd_idle high with a report queued or on o_err");
     if (cyc <= busy_grp_q && vif.idle !== 1'b0) fail("o_idle high with a group in flight");
     if (cyc <= busy_grp_q && vif.upd_idle !== 1'b0)
       fail("o_upd_idle high with a group in flight");
@@ -1176,7 +1241,7 @@ class ri_tb_acc_harness;
   // both paths failing in one cycle: the chapter orders the reports but leaves the
   // second one's cycle open, so the testbench postpones such a drain by one cycle
   function void resolve();
-    if (n_grp && !n_g.marker && n_drn && !n_rst && !n_flush &&
+    if (!both_ok && n_grp && !n_g.marker && n_drn && !n_rst && !n_flush &&
         model.update_ue(n_g.bank, n_g.entry, cyc + 1) &&
         model.drain_ue(n_drn_bank, n_drn_entry)) begin
       n_drn = 1'b0;
@@ -1185,7 +1250,20 @@ class ri_tb_acc_harness;
     end
   endfunction
 
+  // A group waits while the report-queue hold has been up for hold_lim cycles (the issuer's
+  // reaction; the unit needs it within six); drains, releases and other stimulus go on.
   task tick();
+    while (n_grp && !n_rst && !n_flush && hold_run >= hold_lim) begin
+      n_grp = 1'b0;
+      n_held++;
+      tick_one();
+      n_grp = 1'b1;
+      vpp_step();
+    end
+    tick_one();
+  endtask
+
+  task tick_one();
     resolve();
     @(posedge vif.clk);
     cyc++;
@@ -1286,11 +1364,15 @@ class ri_tb_acc_harness;
              n_nonzero_words, n_poison_words, n_zero_entries);
     $display("  corrected %0d/%0d seen/expected, uncorrectable %0d/%0d, injections %0d/%0d",
              ce_seen, n_ce_exp, n_err_seen, n_ue_exp, n_inj_seen, n_inj_exp);
+    $display("  reports queued %0d (fold %0d, drain %0d), queue up to %0d, hold %0d cycles,",
+             n_err_queued, n_err_q_fold, n_err_q_drn, err_pend_max, n_hold_cyc,
+             " groups held %0d cycles (reaction %0d)", n_held, hold_lim);
   endfunction
 
   function void finish_test();
     if (exp_drn.size() != 0) fail($sformatf("%0d drain responses never seen", exp_drn.size()));
-    if (exp_err.size() != 0) fail($sformatf("%0d error reports never seen", exp_err.size()));
+    if (exp_err.size() != 0 || err_pend.size() != 0)
+      fail($sformatf("%0d error reports never seen", exp_err.size() + err_pend.size()));
     if (exp_inj.size() != 0) fail($sformatf("%0d o_inj_done never seen", exp_inj.size()));
     if (ce_seen != ce_avail || ce_at.size() != 0)
       fail($sformatf("o_ce pulses %0d, corrected reads %0d", ce_seen, ce_avail));
@@ -1327,6 +1409,12 @@ class ri_tb_acc_harness;
     csr.inj_arm    = 1'b0;
     csr.inj_target = INJ_NONE;
     auto_disarm    = 1'b1;
+    both_ok        = 1'b0;
+    hold_lim       = $urandom_range(1, 6);
+    hold_run       = 0;
+    {n_hold_cyc, n_held, err_pend_max, n_err_queued, n_err_q_fold, n_err_q_drn} = '0;
+    cp_spread      = 1'b0;
+    vpp_fast       = 1'b0;
     full_m         = '{1'b0, 1'b0};
     closed         = '{1'b0, 1'b0};
     full_set_at    = '{-1, -1};

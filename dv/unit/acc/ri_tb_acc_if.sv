@@ -33,4 +33,7 @@ interface ri_tb_acc_if;
   err_evt_t       err;
   logic           ce;
   logic           inj_done;
+  // the report queue's hold (ri_acc_errq o_hold, inside the unit): the harness stops the
+  // issue of groups as the group issuer must (accumulator chapter, Error report queue)
+  logic           err_hold;
 endinterface

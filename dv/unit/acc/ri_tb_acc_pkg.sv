@@ -29,5 +29,6 @@ package ri_tb_acc_pkg;
   `include "ri_tb_acc_t_bf16.svh"
   `include "ri_tb_acc_t_mix.svh"
   `include "ri_tb_acc_t_int4.svh"
+  `include "ri_tb_acc_t_errq.svh"
 
 endpackage
