@@ -174,6 +174,21 @@ class ri_ref_model;
   bit            exp_pois_dc[longint unsigned];
   // descriptor of every executed command (model index)
   bit [DESC_BITS-1:0] cmd_desc[int];
+  // Load bursts in the order the model executes them (load_row), recorded while ld_log
+  // is set: model command, burst address and length, burst index within its load task
+  // and the load ID the DMA engine chapter's rule (Load path) gives it; after_abort: the
+  // command had aborted by then (the block may not issue the burst).
+  typedef struct {
+    int              cmd;
+    longint unsigned addr;
+    int              len;
+    int              n;
+    int              id;
+    bit              after_abort;
+  } ld_bst_s;
+  bit            ld_log;
+  int            rmw_ue_cmd = -1;  // last command with an uncorrectable read-modify-write
+  ld_bst_s       ld_bst[$];
 
   function new(cfg_t c, ri_sparse_mem init_ext, ri_err_map e);
     cfg = c;
@@ -213,6 +228,7 @@ class ri_ref_model;
     ovl_prev = 0;
     fatal = 0;
     sw_abort_at.delete();
+    sw_abort_prev.delete();
     spm_cw_err.delete();
     spm_inj_armed = 0;
     ce_spm = 0;
@@ -252,6 +268,16 @@ class ri_ref_model;
   // on beats wholly before that point come first and are its record's first error.
   function void sw_abort(int idx, longint at = 0);
     sw_abort_at[idx & 16'hFFFF] = at;
+  endfunction
+
+  // CTRL.SW_ABORT while two commands are in flight (command overlap): the earlier at ring
+  // index ia draining, the later at ib executing (the test sees both in flight from the
+  // probe). Both records are ABORTED with class SW_ABORT, in ring order; the abort pulse
+  // makes one report (errors chapter, Two commands in flight).
+  bit            sw_abort_prev[int]; // ring index -> aborted by the earlier command's abort
+  function void sw_abort_two(int ia, int ib);
+    sw_abort_at[ia & 16'hFFFF] = 0;
+    sw_abort_prev[ib & 16'hFFFF] = 1;
   endfunction
 
   // INJ_CTRL target 1 armed (single shot) with the 73-bit mask: the first sub-word the
@@ -649,7 +675,8 @@ class ri_ref_model;
     if (ce_thresh != 0 && ce_spm >= ce_thresh) elog.ev_ce = 1;
   endfunction
 
-  // Reads of the scratchpad words holding bytes [a, a + n) by a DMA or band store: each
+  // Reads of the scratchpad words holding bytes [a, a + n) by a DMA or band store, a
+  // window fill or the post-processor's residual read: each
   // word with a corrected sub-word counts once and is written back; an uncorrectable
   // sub-word is reported (SPM_UE, source SPM, the word's byte address, info[7:0] the lowest
   // uncorrectable sub-word, info[19:16] the requester port, the syndrome not predicted),
@@ -1239,6 +1266,9 @@ class ri_ref_model;
       int lid = load_id(nbst);
       int ru = bus.match(0, lid, bl[k].addr);
       int ho = bus.hold_outcome(ru, 0);
+      if (ld_log)
+        ld_bst.push_back('{cmd: cur_cmd, addr: bl[k].addr, len: bl[k].len, n: nbst, id: lid,
+                           after_abort: ce_abort});
       if (ho != ri_bus_faults::HOLD_NONE && !ce_abort) dma_timeout(bl[k].addr, 0, lid, ho);
       for (int b = 0; b <= bl[k].len; b++) begin
         longint unsigned ba = (bl[k].addr + b * nby) & 40'hFF_FFFF_FFFF;
@@ -1295,6 +1325,10 @@ class ri_ref_model;
           for (int i = 0; i < 8; i++) spm_pois[8 * ln + i] = 1;
           cmd_err(ERR_SPM_UE, SRC_SPM, (8 * ln) / wby * wby,
                   (32'(port) << 16) | 32'((8 * ln % wby) / 8), bus.pol(ERR_SPM_UE), 32'hFF00);
+          // the reports of several words leave their banks' error queues in no fixed
+          // order (scratchpad chapter, Error reports): the command's first is not known
+          if (rmw_ue_cmd == cur_cmd) unsure_cmd_reps();
+          rmw_ue_cmd = cur_cmd;
         end
       end else begin
         spm_cw_hist[ln] = spm_cw_err[ln];
@@ -1514,6 +1548,12 @@ class ri_ref_model;
       sw_abort_at.delete(r.desc_index);
       sw_abort_now();
     end
+    // the same abort with the previous command in flight: no report of its own
+    if (sw_abort_prev.exists(r.desc_index)) begin
+      sw_abort_prev.delete(r.desc_index);
+      ce_cls = ERR_SW_ABORT;
+      ce_abort = 1;
+    end
     // an armed FIFO shot on a compute storage: taken by the command's first write of it
     if (l.ext_io)
       fifo_unpredicted(ri_fifo_par::writes(fifo_inj_id, ri_fifo_par::K_LOAD) ||
@@ -1642,7 +1682,12 @@ class ri_ref_model;
           bit pz;
           longint a;
           x_elem16(lb, p / l.out_w, p % l.out_w, tap * l.cp(), v, pz, a);
-          if (a >= 0) spm_check_range(a, l.cp() * l.ein(), "activations");
+          if (a >= 0) begin
+            spm_check_range(a, l.cp() * l.ein(), "activations");
+            // the window fill's reads: a corrected word counts, an uncorrectable one is
+            // reported (requester WIN) and poisons what the window takes from it
+            spm_read_words(a, l.cp() * l.ein(), SPM_P_WIN);
+          end
         end
       // loop nest: pixel groups (never across bands) x K-slices x block rows, groups in
       // stream order; pgi counts pixel groups over the command (statistics of the first)
@@ -2305,6 +2350,8 @@ class ri_ref_model;
         int seg = -1;
         if (l.residual_en) begin
           spm_check_range(ra, l.eout(), "residual");
+          // the post-processor's residual read (requester VPP_RD)
+          spm_read_words(ra, l.eout(), SPM_P_VPP_RD);
           rd_elem(ra, l.eout(), res, resp);
         end
         if (l.out_fmt == 0) begin

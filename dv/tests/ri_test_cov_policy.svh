@@ -9,9 +9,10 @@
 //     afterwards OK.
 //   +PART=spm_ue: ERR_POLICY = SPM_UE. A word stored with two data bits flipped
 //     (scratchpad injection) read by a DMA store aborts it (ABORTED, SPM_UE at the word);
-//     the same for a 1x1 convolution whose first input word is planted (the model does
-//     not follow uncorrectable words into the window's reads: that record is set from
-//     the errors chapter, set_rec); a store of a clean region afterwards OK.
+//     the same for a 1x1 convolution whose first input word is planted (the model
+//     follows the word into the window fill's reads: record and capture against the
+//     model, which must name the word and requester WIN); a store of a clean region
+//     afterwards OK.
 //   +PART=acc_ue: ERR_POLICY = ACC_UE. A 1x1 convolution with one weight, so accumulator
 //     entry 0 is written once and read once by the drain, with two data bits of word 0 of
 //     its entry write flipped (accumulator injection, handed to the model): ABORTED,
@@ -98,11 +99,17 @@ class ri_test_cov_policy extends ri_test_err_base;
     idx = next_idx();
     add(cmp);
     submit();
-    set_rec(rec_k(idx), CPL_ABORTED, ERR_SPM_UE);
-    spm_undef(l.out_base, l.out_h * l.out_row_pitch);
     wait_done();
-    check_rec("compute, policy SPM_UE", idx, CPL_ABORTED, ERR_SPM_UE, 1, l.in_base, 32'hFF, 0);
-    check_first("compute, policy SPM_UE", ERR_SPM_UE, SRC_SPM, 1, l.in_base, 32'hFF, 0);
+    check_case("compute, policy SPM_UE", idx, CPL_ABORTED, ERR_SPM_UE);
+    check_log_case("compute, policy SPM_UE", ERR_SPM_UE, SRC_SPM);
+    // the model's first error: the planted word, from the window fill
+    begin
+      ri_exp_cpl_s e = env.model.exp_cpl[rec_k(idx)];
+      if ({e.rec.err_addr_hi, e.rec.err_addr_lo} != 40'(l.in_base) ||
+          int'(e.rec.err_info[19:16]) != SPM_P_WIN || e.rec.err_info[7:0] != 0)
+        ri_log::error($sformatf("compute, policy SPM_UE: the model names %02h%08h info %08h",
+                                e.rec.err_addr_hi, e.rec.err_addr_lo, e.rec.err_info));
+    end
     // a clean store afterwards
     void'(store_from(area + 2 * WBY, 2 * WBY));
     submit();

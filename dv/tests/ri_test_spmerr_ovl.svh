@@ -6,13 +6,15 @@
 // independent resident INT8 1x1 convolution with wait_prev = 0. Their operands are loaded
 // first; then the last word of A's residual tensor (read by A's post-processor on its
 // last pixel group, after B has started) gets two data bits of sub-word 0 flipped by the
-// scratchpad injection, and the model is given the word as stored with its lane poisoned.
+// scratchpad injection; the model follows the word into the post-processor's residual
+// read (requester VPP_RD) and charges the report to A.
 // Checked:
 //  * the race: the post-processor read's report (SPM_UE, source SPM, requester VPP_RD)
 //    is on the unit's report output after B is the executing command (probe of the
 //    command processor's current tag) and before A's record is handed to the writer;
-//  * A's record POISONED (the model's status from the poisoned residual lane, its poison
-//    count) with class SPM_UE, the word's address and requester VPP_RD in err_info;
+//  * A's record against the model: POISONED, SPM_UE, the word's address and requester
+//    VPP_RD in err_info (the model must predict these), its poison count; the capture
+//    against the model;
 //  * B's record as the model predicts it (OK: none of its reads met the word);
 //  * both outputs against the model (A's lanes that take the poisoned residual carry
 //    WPOISON).
@@ -70,8 +72,6 @@ class ri_test_spmerr_ovl extends ri_test_err_base;
     // the last word of A's residual tensor, planted uncorrectable
     bad = (la.res_base + la.out_h * la.out_row_pitch - 1) / WBY * WBY;
     plant(bad, 73'h3);
-    env.model.spm[bad] ^= 8'h03;
-    for (int i = 0; i < 8; i++) env.model.spm_pois[bad+i] = 1;
     clear_first();
     // the two compute commands back to back
     ia = next_idx();
@@ -95,7 +95,12 @@ class ri_test_spmerr_ovl extends ri_test_err_base;
     if (env.model.exp_cpl[kb].rec.status != CPL_OK)
       ri_log::error($sformatf(
                     "the model predicts B status %0d, not OK", env.model.exp_cpl[kb].rec.status));
-    set_rec(ka, CPL_POISONED, ERR_SPM_UE, 0, 0, 0);
+    if (int'(env.model.exp_cpl[ka].rec.err_class) != ERR_SPM_UE ||
+        {env.model.exp_cpl[ka].rec.err_addr_hi, env.model.exp_cpl[ka].rec.err_addr_lo} !=
+        40'(bad) || int'(env.model.exp_cpl[ka].rec.err_info[19:16]) != PORT_VPP_RD)
+      ri_log::error($sformatf("the model predicts A class %0d info %08h, not SPM_UE from VPP_RD",
+                              env.model.exp_cpl[ka].rec.err_class,
+                              env.model.exp_cpl[ka].rec.err_info));
     wait_done();
     watch = 0;
     // the report and the race
@@ -137,9 +142,9 @@ class ri_test_spmerr_ovl extends ri_test_err_base;
                     t_cur_b,
                     t_rec_a
                     ));
-    check_rec("overlap, earlier command", ia, CPL_POISONED, ERR_SPM_UE, 1, bad, 32'h000F_0000,
-              32'(PORT_VPP_RD) << 16);
-    check_rec("overlap, later command", ib, CPL_OK, ERR_NONE);
+    check_case("overlap, earlier command", ia, CPL_POISONED, ERR_SPM_UE);
+    check_case("overlap, later command", ib, CPL_OK, -1);
+    check_log_case("overlap", ERR_SPM_UE, SRC_SPM);
     // outputs against the model
     store_blob(la.out_base, la.out_h * la.out_row_pitch);
     store_blob(lb.out_base, lb.out_h * lb.out_row_pitch);

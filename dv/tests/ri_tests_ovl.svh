@@ -6,14 +6,16 @@
 // overlap, Errors; errors chapter, Two commands in flight). Two independent resident 1x1
 // INT8 convolutions A and B (wait_prev = 0 on B) are loaded first, then submitted together.
 //   +PART=sw (overlap_sw_abort_v/_s): once STATUS shows B executing, CTRL.SW_ABORT is
-//     written. Both records are ABORTED with class SW_ABORT, A's first (ring order), one
-//     flush pulse, the first error SW_ABORT from the command processor. The race is
+//     written. The model is told the abort meets both commands in flight (sw_abort_two)
+//     and predicts both records ABORTED with class SW_ABORT, A's first (ring order), the
+//     first error SW_ABORT from the command processor; one flush pulse. The race is
 //     checked: the abort pulse reached the core before A's record was handed over (both
 //     commands in flight). A clean pair afterwards runs exactly as the model predicts.
 //   +PART=defer (overlap_defer_abort_v/_s): B's weight image has the tile field of pointer
 //     0 above its tile count, so B's base-table load reports FORMAT (PTR_BOUND) while A
 //     drains. A completes exactly (record OK, outputs against the model), then B's record
-//     is ABORTED with class FORMAT and the decoder chapter's info and address; no flush
+//     is ABORTED with class FORMAT and the decoder chapter's info and address (records and
+//     capture against the model, which must predict that info and address); no flush
 //     before A's record, one after it. The race is checked: B's FORMAT report came before
 //     A's record was handed over.
 class ri_test_ovl_abort extends ri_test_err_base;
@@ -84,11 +86,8 @@ class ri_test_ovl_abort extends ri_test_err_base;
     ib = next_idx();
     add(db);
     t0 = env.cycle();
+    env.model.sw_abort_two(ia, ib);
     submit();
-    set_rec(rec_k(ia), CPL_ABORTED, ERR_SW_ABORT);
-    set_rec(rec_k(ib), CPL_ABORTED, ERR_SW_ABORT);
-    spm_undef(a.out_base, a.out_h * a.out_row_pitch);
-    spm_undef(b.out_base, b.out_h * b.out_row_pitch);
     wait_exec(b.tag);
     env.apb.wr(REG_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_SW_ABORT)));
     wait_done();
@@ -104,9 +103,9 @@ class ri_test_ovl_abort extends ri_test_err_base;
     if (t_ra < 0 || t_rb < 0 || t_rb <= t_ra)
       ri_log::error($sformatf("overlap sw abort: records at %0d (A) and %0d (B), not in order",
                               t_ra, t_rb));
-    check_rec("overlap sw abort, first command", ia, CPL_ABORTED, ERR_SW_ABORT);
-    check_rec("overlap sw abort, second command", ib, CPL_ABORTED, ERR_SW_ABORT);
-    check_first("overlap sw abort", ERR_SW_ABORT, SRC_CP);
+    check_case("overlap sw abort, first command", ia, CPL_ABORTED, ERR_SW_ABORT);
+    check_case("overlap sw abort, second command", ib, CPL_ABORTED, ERR_SW_ABORT);
+    check_log_case("overlap sw abort", ERR_SW_ABORT, SRC_CP);
     if (env.prb.n_flush(t0, env.cycle()) != 1)
       ri_log::error($sformatf("overlap sw abort: %0d flush pulses, expected 1",
                               env.prb.n_flush(t0, env.cycle())));
@@ -137,8 +136,14 @@ class ri_test_ovl_abort extends ri_test_err_base;
     submit();
     info = {16'd0, 12'd0, 4'(FMT_PTR_BOUND)};
     addr = b.wt_base;
-    set_rec(rec_k(ib), CPL_ABORTED, ERR_FORMAT, 1, info, addr);
-    spm_undef(b.out_base, b.out_h * b.out_row_pitch);
+    // the model runs A, then B: B's FORMAT abort of the errors chapter's deferred case
+    begin
+      ri_exp_cpl_s e = env.model.exp_cpl[rec_k(ib)];
+      if (!e.check_detail || e.rec.err_info != info || {e.rec.err_addr_hi, e.rec.err_addr_lo} !=
+          40'(addr))
+        ri_log::error($sformatf("overlap deferred abort: the model predicts B info %08h %s",
+                                e.rec.err_info, "and address, not the pointer-bound error"));
+    end
     wait_done();
     t_ra = env.prb.rec_time(a.tag, t0);
     t_rb = env.prb.rec_time(b.tag, t0);
@@ -161,10 +166,9 @@ class ri_test_ovl_abort extends ri_test_err_base;
         ri_log::error($sformatf("overlap deferred abort: %0d flush pulses between the records",
                                 env.prb.n_flush(t_ra, t_rb)));
     end
-    check_rec("overlap deferred abort, first command", ia, CPL_OK, 0);
-    check_rec("overlap deferred abort, second command", ib, CPL_ABORTED, ERR_FORMAT, 1, addr,
-              32'hFFFF_FFFF, info);
-    check_first("overlap deferred abort", ERR_FORMAT, SRC_WSD, 1, addr, 32'hFFFF_FFFF, info);
+    check_case("overlap deferred abort, first command", ia, CPL_OK, -1);
+    check_case("overlap deferred abort, second command", ib, CPL_ABORTED, ERR_FORMAT);
+    check_log_case("overlap deferred abort", ERR_FORMAT, SRC_WSD);
   endtask
 
   // A clean pair in a fresh part of the scratchpad, stored and checked by the model.
