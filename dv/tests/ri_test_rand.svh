@@ -6,7 +6,11 @@
 // errors, read errors on loads, a weight-format error, a single-shot FIFO parity
 // injection, a fatal parity error and reset under traffic (both recovered by reset), and
 // the error steps of ri_test_rand_err: write bus errors, ERR_POLICY aborts, software
-// abort, response watchdogs, HUNG (recovered by reset) and SECDED injection. Rejected
+// abort, response watchdogs, HUNG (recovered by reset) and SECDED injection, and command
+// overlap (two resident convolutions in flight, clean, with an uncorrectable word in
+// either, aborts of either, a software abort of both). Layer steps alternate INT4
+// weights (not on depthwise layers); band steps alternate plain, a band store's B error
+// and a software abort. Rejected
 // descriptors are also inserted at random into the layer, pool and DMA batches. Operand
 // type, output format, activation, residual and sparsity of each compute layer, and each
 // error step's variant, take the value used least so far. Expected memory, records,
@@ -14,7 +18,8 @@
 // its rendering of the errors chapter, ri_fifo_par); the scoreboard checks memory and
 // records before each reset and at the end. At the end every kind, feature value,
 // variant and piece of evidence the test names is printed with its count and must be
-// non-zero. Plusargs: +STEPS=<n> random steps after the fixed list (default 0), +SEED.
+// non-zero. The FIFO step draws IDs 0..30 only: IDs 31..35 name storages the RTL does
+// not have yet. Plusargs: +STEPS=<n> random steps after the fixed list (default 0), +SEED.
 class ri_test_rand extends ri_test_rand_err;
   typedef enum int {
     K_LAYER = 0,
@@ -33,8 +38,38 @@ class ri_test_rand extends ri_test_rand_err;
     K_WDOG  = 13,
     K_HUNG  = 14,
     K_ECC   = 15,
-    K_NUM   = 16
+    K_OVL   = 16,
+    K_NUM   = 17
   } kind_e;
+
+  // band-streaming step variants: plain (RPOISON on the input in one of three), a band
+  // store's B error, a software abort
+  typedef enum int {
+    BV_PLAIN = 0,
+    BV_WRERR = 1,
+    BV_SWAB  = 2,
+    BV_NUM   = 3
+  } band_e;
+
+  // command-overlap step variants (two resident 1x1 convolutions, the later with
+  // wait_prev = 0): clean; an uncorrectable word in A's residual (poisons A); the same
+  // with ERR_POLICY.SPM_UE (A aborts with B started, B runs again); an uncorrectable word
+  // in B's first input word with ERR_POLICY.SPM_UE (B's abort waits for A's record); a
+  // software abort with both in flight
+  typedef enum int {
+    OV_CLEAN   = 0,
+    OV_A_POIS  = 1,
+    OV_A_ABORT = 2,
+    OV_B_ABORT = 3,
+    OV_SW      = 4,
+    OV_NUM     = 5
+  } ovl_e;
+
+  // Parity storages exist in the RTL below this ID: the IDs FIFO_IDS names above it (31 ..
+  // 35: DMA client request FIFOs, completion B buffer, watchdog issue-time FIFOs, the
+  // decoder's cursor valid bits and epoch) have no parity storage yet, so the FIFO step
+  // does not draw them
+  localparam int FIFO_IDS_BUILT = 31;
 
   // compute layer shapes pinned once each (FL_ANY: nothing pinned)
   typedef enum int {
@@ -74,6 +109,15 @@ class ri_test_rand extends ri_test_rand_err;
   int ev_bands;  // band-streaming records with more than one band
   int ev_wpois;  // write bursts with WPOISON
   bit fmt_on;  // corrupt() applies the count error
+  int n_bv[];  // band step variants drawn
+  int n_ov[];  // overlap step variants drawn
+  int n_w4[];  // layer steps without / with INT4 weights
+  int ev_int4;  // INT4 layer records written, not rejected
+  int ev_band_wr;  // band-streaming records ABORTED WR_BUS
+  int ev_band_swab;  // band-streaming records ABORTED SW_ABORT
+  int ev_ov[];  // per overlap variant: both commands seen in flight, records as drawn
+  longint t_front;  // first cycle the watched tag is the executing command (-1 none)
+  bit watching;
 
   function new(ri_env e, string n);
     super.new(e, n);
@@ -88,6 +132,10 @@ class ri_test_rand extends ri_test_rand_err;
     n_sp       = new[ri_gen_wmat::SP_NUM];
     n_pool     = new[3];
     n_poolk    = new[5];
+    n_bv       = new[BV_NUM];
+    n_ov       = new[OV_NUM];
+    n_w4       = new[2];
+    ev_ov      = new[OV_NUM];
     max_cycles = 6000000;
     void'($value$plusargs("STEPS=%d", steps_extra));
   endfunction
@@ -239,17 +287,32 @@ class ri_test_rand extends ri_test_rand_err;
     ri_layer                  l;
     ri_gen_wmat::sparsity_e   sp = ri_gen_wmat::sparsity_e'(least(n_sp, ri_gen_wmat::SP_NUM));
     ri_gen_params::pwl_kind_e pk;
+    int                       k0;
     pk = ri_gen_params::pwl_kind_e'($urandom_range(ri_gen_params::PWL_NUM - 1));
     limits_compute();
     pin(f);
     pick_feat();
+    // INT4 weights (W4A8 or W4A16 by the operand type) on the least-used side, not on
+    // depthwise layers
+    g.wt_int4 = !(f inside {FL_DW, FL_ANY}) && least(n_w4, 2) == 1;
     draw_layer(f, l);
+    g.wt_int4 = 0;
+    n_w4[l.wt_int4]++;
     spm_next = 0;
     l        = queue_feat(l, sp, (l.dtype == DT_BF16 && $urandom_range(2) == 0) ? 5 : 0, pk);
     if ($urandom_range(1) == 0) insert_bad();
     tally_feat(l, sp);
     sample_feat(l, int'(sp), int'(pk));
+    k0 = env.model.exp_cpl.size();
     run_batch();
+    if (l.wt_int4)
+      for (int k = k0; k < env.model.exp_cpl.size(); k++) begin
+        cpl_rec_t r;
+        if (env.model.exp_cpl[k].rec.tag == 16'(l.tag) && written_rec(
+                env.model.exp_cpl[k].cmd, r
+            ) && r.status != CPL_ABORTED)
+          ev_int4++;
+      end
   endtask
 
   // A pool command (max 3x3/2 padded, max 2x2/2, average 3x3/2 padded, average 2x2/1
@@ -482,7 +545,7 @@ class ri_test_rand extends ri_test_rand_err;
     run_batch();
     set_policy(1 << POL_FIFO_DATA);
     do begin
-      id   = $urandom_range(FIFO_IDS - 1);
+      id   = $urandom_range(FIFO_IDS_BUILT - 1);
       ctrl = $urandom_range(1);
       o    = ri_fifo_par::outcome(id, ctrl, policy);
     end while (o.outcome == ri_fifo_par::O_FATAL || o.outcome == ri_fifo_par::O_NONE ||
@@ -790,13 +853,36 @@ class ri_test_rand extends ri_test_rand_err;
     return l;
   endfunction
 
-  // A band-streaming layer of at least two bands, the least-used features; RPOISON on
-  // one lane of the external input tensor in one of three.
+  // Bursts of a transfer of nbytes from external e0 (at most 16 beats, never across 4 KiB).
+  static function int n_bursts(longint unsigned e0, longint nbytes);
+    longint unsigned a = e0 & ~longint'(WBY - 1);
+    longint beats = ((e0 % WBY) + nbytes + WBY - 1) / WBY;
+    int n = 0;
+    while (beats > 0) begin
+      longint k = (beats < 16) ? beats : 16;
+      longint to4k = (4096 - (a % 4096)) / WBY;
+      if (to4k < k) k = to4k;
+      a += k * WBY;
+      beats -= k;
+      n++;
+    end
+    return n;
+  endfunction
+
+  // A band-streaming layer of at least two bands, the least-used features and the
+  // least-used variant: plain (RPOISON on one lane of the external input tensor in one
+  // of three), SLVERR or DECERR on the B of one of the first three bursts of its band
+  // stores (ABORTED, WR_BUS), or CTRL.SW_ABORT while it executes (ABORTED, SW_ABORT; the
+  // model is told, sw_abort). An aborted command leaves its buffers undefined, so the
+  // buffer stores are left out of that batch.
   task step_band();
     ri_layer                  l;
     ri_gen_wmat::sparsity_e   sp = ri_gen_wmat::sparsity_e'(least(n_sp, ri_gen_wmat::SP_NUM));
     ri_gen_params::pwl_kind_e pk;
     int                       k0;
+    int                       idx;
+    band_e                    bv = band_e'(least(n_bv, BV_NUM));
+    n_bv[bv]++;
     pk = ri_gen_params::pwl_kind_e'($urandom_range(ri_gen_params::PWL_NUM - 1));
     limits_compute();
     unpin();
@@ -810,8 +896,27 @@ class ri_test_rand extends ri_test_rand_err;
     end
     g.make_band(l);
     l = queue_band(l, sp, pk);
-    env.errs.clear();
-    if ($urandom_range(2) == 0) begin
+    idx = next_idx() - 3;  // the command, then the two buffer stores
+    clear_faults();
+    if (bv != BV_PLAIN)
+      repeat (2) begin
+        void'(pending.pop_back());
+        void'(pending_irq.pop_back());
+      end
+    if (bv == BV_WRERR) begin
+      int       nb = 0;
+      bit [1:0] resp = $urandom_range(1) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      int       nth;
+      for (int y = 0; y < l.out_h; y++)
+        nb += n_bursts(l.ext_out + longint'(y) * l.out_row_pitch, l.out_w * l.out_pix_pitch);
+      nth = $urandom_range((nb < 3) ? nb - 1 : 2);
+      void'(env.errs.add_wr_rule(AXI_ID_STORE, l.ext_out & ~longint'(WBY - 1),
+                                 l.ext_out + l.out_h * l.out_row_pitch - 1, nth, resp, 0));
+      ri_log::info($sformatf("band store B %s on burst %0d of %0d", resp == AXI_RESP_DECERR ?
+                             "DECERR" : "SLVERR", nth, nb));
+    end
+    if (bv == BV_SWAB) env.model.sw_abort(idx);
+    if (bv == BV_PLAIN && $urandom_range(2) == 0) begin
       longint a = (l.ext_in + $urandom_range(
           l.in_h - 1
       ) * l.in_row_pitch + $urandom_range(
@@ -823,18 +928,119 @@ class ri_test_rand extends ri_test_rand_err;
     tally_feat(l, sp);
     sample_feat(l, int'(sp), int'(pk));
     k0 = env.model.exp_cpl.size();
+    if (bv != BV_PLAIN) err_begin();
     submit();
+    if (bv == BV_SWAB) abort_at(l.tag, "abort during band streaming");
     wait_done();
     tally_step(k0);
+    if (bv != BV_PLAIN) err_end((bv == BV_SWAB) ? "band abort" : "band store B error");
     begin
       cpl_rec_t r;
       for (int k = k0; k < env.model.exp_cpl.size(); k++)
-      if (env.model.exp_cpl[k].rec.tag == l.tag && written_rec(
-              env.model.exp_cpl[k].cmd, r
-          ) && r.status != CPL_ABORTED && l.n_bands() > 1)
-        ev_bands++;
+      if (env.model.exp_cpl[k].rec.tag == l.tag && written_rec(env.model.exp_cpl[k].cmd, r)) begin
+        if (r.status != CPL_ABORTED && l.n_bands() > 1) ev_bands++;
+        if (r.status == CPL_ABORTED && r.err_class == ERR_WR_BUS) ev_band_wr++;
+        if (r.status == CPL_ABORTED && r.err_class == ERR_SW_ABORT) ev_band_swab++;
+      end
     end
-    env.errs.clear();
+    clear_faults();
+  endtask
+
+  // ---------------------------------------------------------------- command overlap
+  task watch_front(int tag);
+    t_front = -1;
+    while (watching) begin
+      @(posedge env.axi_vif.clk);
+      if (t_front < 0 && env.irq_vif.p_cur_tag === 16'(tag)) t_front = env.cycle();
+    end
+  endtask
+
+  // Command overlap (compute dataflow chapter, Command overlap; errors chapter, Two
+  // commands in flight): two independent resident INT8 1x1 convolutions A (with an INT8
+  // residual, so its post-processor drains for hundreds of cycles) and B (wait_prev = 0)
+  // submitted together, in the least-used variant (ovl_e). The uncorrectable words are
+  // planted by the scratchpad injection; the model follows them into A's residual read
+  // and B's window fill, and is told of a software abort with both in flight
+  // (sw_abort_two); records, capture, IRQ_STATUS and outputs against the model. Outputs
+  // of an aborted command are not stored. The variant counts only when the probe shows
+  // B executing before A's record was handed over (and the abort pulse before it).
+  task step_ovl();
+    ovl_e                   v = ovl_e'(least(n_ov, OV_NUM));
+    ri_layer                la = (WBY == 32) ? conv1x1(8, 8, 64, 64) : conv1x1(4, 8, 16, 64);
+    ri_layer                lb = (WBY == 32) ? conv1x1(8, 8, 64, 64) : conv1x1(4, 8, 16, 64);
+    bit     [DESC_BITS-1:0] da;
+    bit     [DESC_BITS-1:0] db;
+    int                     ia;
+    int                     ib;
+    int                     k0;
+    longint                 t0;
+    longint                 t_ra;
+    longint                 t_sw = -1;
+    bit                     ok;
+    string                  what = $sformatf("overlap variant %0d", v);
+    n_ov[v]++;
+    clear_faults();
+    spm_next       = 0;
+    la.residual_en = 1;
+    la             = queue_feat(la, ri_gen_wmat::SP_RAND50, 0, ri_gen_params::PWL_SIGMOID, 0);
+    da             = pending.pop_back();
+    void'(pending_irq.pop_back());
+    lb.wait_prev = 0;
+    lb           = queue_feat(lb, ri_gen_wmat::SP_RAND50, 0, ri_gen_params::PWL_SIGMOID, 0);
+    db           = pending.pop_back();
+    void'(pending_irq.pop_back());
+    run_batch();
+    // A's residual tensor's last word (read by A's post-processor on its last pixel
+    // group, after B has started), or B's first input word
+    if (v == OV_A_POIS || v == OV_A_ABORT)
+      plant((la.res_base + la.out_h * la.out_row_pitch - 1) / WBY * WBY, 73'h3);
+    if (v == OV_B_ABORT) plant(lb.in_base / WBY * WBY, 73'h3);
+    if (v == OV_A_ABORT || v == OV_B_ABORT) set_policy(1 << POL_SPM_UE);
+    err_begin();
+    ia = next_idx();
+    add(da);
+    ib = next_idx();
+    add(db);
+    if (v != OV_A_ABORT && v != OV_SW) store_blob(la.out_base, la.out_h * la.out_row_pitch);
+    if (v != OV_B_ABORT && v != OV_SW) store_blob(lb.out_base, lb.out_h * lb.out_row_pitch);
+    if (v == OV_SW) env.model.sw_abort_two(ia, ib);
+    k0       = env.model.exp_cpl.size();
+    t0       = env.cycle();
+    watching = 1;
+    fork
+      watch_front(lb.tag);
+    join_none
+    submit();
+    if (v == OV_SW) begin
+      wait_exec(lb.tag);
+      env.apb.wr(REG_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_SW_ABORT)));
+    end
+    wait_done();
+    watching = 0;
+    tally_step(k0);
+    err_end(what);
+    t_ra = env.prb.rec_time(la.tag, t0);
+    foreach (env.prb.sw_abort_t[i])
+      if (t_sw < 0 && env.prb.sw_abort_t[i] >= t0) t_sw = env.prb.sw_abort_t[i];
+    ri_log::info($sformatf("%s: B front at %0d, A's record at %0d, abort pulse at %0d", what,
+                           t_front, t_ra, t_sw));
+    ok = t_front >= 0 && t_ra > t_front && (v != OV_SW || (t_sw >= 0 && t_sw < t_ra));
+    if (v == OV_SW && !ok)
+      ri_log::error({what, ": the software abort did not meet both commands in flight"});
+    case (v)
+      OV_A_POIS:  ok &= rec_is(ia, CPL_POISONED, ERR_SPM_UE) && rec_is(ib, CPL_OK, 0);
+      OV_A_ABORT: ok &= rec_is(ia, CPL_ABORTED, ERR_SPM_UE) && rec_is(ib, CPL_OK, 0);
+      OV_B_ABORT: ok &= rec_is(ia, CPL_OK, 0) && rec_is(ib, CPL_ABORTED, ERR_SPM_UE);
+      OV_SW:      ok &= rec_is(ia, CPL_ABORTED, ERR_SW_ABORT) && rec_is(ib, CPL_ABORTED, ERR_SW_ABORT);
+      default:    ok &= rec_is(ia, CPL_OK, 0) && rec_is(ib, CPL_OK, 0);
+    endcase
+    if (ok) ev_ov[v]++;
+    set_policy(0);
+    // the planted word rewritten whole
+    if (v == OV_A_POIS || v == OV_A_ABORT)
+      void'(load_to((la.res_base + la.out_h * la.out_row_pitch - 1) / WBY * WBY, WBY));
+    if (v == OV_B_ABORT) void'(load_to(lb.in_base / WBY * WBY, WBY));
+    run_batch();
   endtask
 
   // ---------------------------------------------------------------- plan and body
@@ -850,7 +1056,8 @@ class ri_test_rand extends ri_test_rand_err;
     end
     for (int k = K_POOL; k < K_NUM; k++) begin
       int reps = (k == K_POOL || k == K_POL) ? ((k == K_POL) ? 4 : 3) :
-          (k inside {K_DMA, K_BAND, K_WDOG, K_HUNG}) ? 2 : 1;
+          (k == K_BAND) ? BV_NUM : (k == K_OVL) ? OV_NUM :
+          (k inside {K_DMA, K_WDOG, K_HUNG}) ? 2 : 1;
       for (int r = 0; r < reps; r++) begin
         ks.push_back(kind_e'(k));
         fs.push_back(FL_ANY);
@@ -911,6 +1118,7 @@ class ri_test_rand extends ri_test_rand_err;
       K_WDOG:  return "watchdog";
       K_HUNG:  return "hung";
       K_ECC:   return "secded";
+      K_OVL:   return "overlap";
       default: return "?";
     endcase
   endfunction
@@ -985,6 +1193,15 @@ class ri_test_rand extends ri_test_rand_err;
     need("records POISONED SPM_UE", ev_sc[CPL_POISONED][ERR_SPM_UE]);
     need("records POISONED ACC_UE", ev_sc[CPL_POISONED][ERR_ACC_UE]);
     need("o_irq_ce rises", ev_irq_ce);
+    need("layers with INT4 weights", n_w4[1]);
+    need("INT4 layer records written", ev_int4);
+    need("band store B errors (ABORTED WR_BUS)", ev_band_wr);
+    need("band software aborts (SW_ABORT)", ev_band_swab);
+    need("overlap, clean", ev_ov[OV_CLEAN]);
+    need("overlap, A poisoned", ev_ov[OV_A_POIS]);
+    need("overlap, A aborts with B started", ev_ov[OV_A_ABORT]);
+    need("overlap, B aborts while A drains", ev_ov[OV_B_ABORT]);
+    need("overlap, software abort of both", ev_ov[OV_SW]);
   endfunction
 
   // Write bursts with WPOISON since the last reset (from the bus monitor).
@@ -1024,6 +1241,7 @@ class ri_test_rand extends ri_test_rand_err;
         K_WDOG:  step_wdog();
         K_HUNG:  step_hung();
         K_ECC:   step_secded();
+        K_OVL:   step_ovl();
         default: ;
       endcase
     end
