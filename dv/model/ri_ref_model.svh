@@ -1277,12 +1277,20 @@ class ri_ref_model;
         longint unsigned lo = (ba > e0) ? ba : e0;
         longint unsigned hi = (ba + nby < e1) ? ba + nby : e1;
         if (ab_at >= 0 && !ce_abort && done + longint'(hi - lo) > ab_at) sw_abort_now();
+        // a beat with RPOISON on any lane is reported (errors chapter: a load beat with
+        // RPOISON), also on a lane of the first or last beat of a row that holds none of
+        // the row's bytes; only the row's bytes take the poison
+        for (int j = 0; j < nby / 8; j++) begin
+          longint unsigned la = ba + 8 * j;
+          bit p = bus.rd_pois(ru, b, bl[k].len, ba, la);
+          for (int i = 0; i < 8; i++) p |= ext.rd_pois(la + i);
+          rpois |= p;
+        end
         for (longint unsigned e = lo; e < hi; e++) begin
           longint unsigned la = e & ~longint'(7);
           longint sa = s0 + longint'(e - e0);
           bit p = bus.rd_pois(ru, b, bl[k].len, ba, e);
           for (int j = 0; j < 8; j++) p |= ext.rd_pois(la + j);
-          rpois |= p;
           p |= (resp != 0);
           spm[sa] = ext.rd(e);
           spm_pois[sa] = p;

@@ -14,7 +14,10 @@
 // that a task ending on LOAD0 is followed by one that must start on LOAD0 again), loads of
 // several rows and planes whose rows have 1 to 3 bursts (the count runs on across rows
 // and planes), a row across a 4 KiB boundary, SLVERR on one beat of an even burst and of
-// an odd burst (records POISONED, RD_BUS) and RPOISON on an odd burst (RPOISON).
+// an odd burst (records POISONED, RD_BUS), RPOISON on an odd burst (RPOISON), and at
+// Vision-inference RPOISON on a lane of a row's first or last beat that holds none of the
+// row's bytes (the beat is a load beat with RPOISON: reported, POISONED, RPOISON, with
+// the rule's ID of its burst; Sensor-hub has no such lane, its beat is one lane).
 // Batch 2: ERR_POLICY.RD_BUS with SLVERR on an odd burst (the load aborts after some of
 // its bursts), then loads that must start on LOAD0. Batch 3: a band-streaming layer of
 // at least three bands with RPOISON on one lane of an odd burst of a band load other
@@ -37,6 +40,7 @@ class ri_test_load_id extends ri_test_rand;
   int   n_abort_issued;  // aborted loads with at least one burst issued
   int   n_after_abort;  // loads after an aborted one with every burst checked
   int   n_band_odd;  // band loads past the first with a failing odd burst
+  int   n_outside;  // loads with RPOISON on a lane of a beat outside the row checked
 
   function new(ri_env e, string n);
     super.new(e, n);
@@ -207,6 +211,8 @@ class ri_test_load_id extends ri_test_rand;
     int     ie;  // load with SLVERR on an even burst
     int     io;  // SLVERR on an odd burst
     int     ip;  // RPOISON on an odd burst
+    int     i0 = -1;  // RPOISON outside the row in its first beat
+    int     i1 = -1;  // and in its last beat
     int     be;
     int     bo;
     int     bp;
@@ -242,6 +248,17 @@ class ri_test_load_id extends ri_test_rand;
     ip = load_task(sa, 40 * WBY, 2, 1, 0);
     bp = 2 * $urandom_range(1) + 1;
     env.errs.add_rd(beat_of(want_dma[ip][bp]), beat_of(want_dma[ip][bp]) + 7, AXI_RESP_OKAY, 1);
+    // RPOISON on a lane outside the row: lane 0 of the first beat of a row that starts at
+    // lane 1 (burst 0), the last lane of the last beat of a row that ends in lane 0
+    // (burst 1); the beat is reported, no byte of the row takes the poison (Vision-
+    // inference only: a Sensor-hub beat is one lane)
+    if (WBY > 8) begin
+      i0 = load_task(sa, 4 * WBY, 1, 1, 8);
+      env.errs.add_rd(want_dma[i0][0].addr, want_dma[i0][0].addr + 7, AXI_RESP_OKAY, 1);
+      i1 = load_task(sa, 16 * WBY + 8, 1, 1, 0);
+      env.errs.add_rd(want_dma[i1][1].addr + WBY - 8, want_dma[i1][1].addr + WBY - 1,
+                      AXI_RESP_OKAY, 1);
+    end
     store_blob(sa, 64 * WBY);
     run_batch();
     env.model.ld_log = 0;
@@ -257,6 +274,13 @@ class ri_test_load_id extends ri_test_rand;
     check_case("SLVERR on an even burst", ie, CPL_POISONED, ERR_RD_BUS);
     check_case("SLVERR on an odd burst", io, CPL_POISONED, ERR_RD_BUS);
     check_case("RPOISON on an odd burst", ip, CPL_POISONED, ERR_RPOISON);
+    if (i0 >= 0) begin
+      check_rec_id("RPOISON before the row", i0, AXI_ID_LOAD0);
+      check_rec_id("RPOISON after the row", i1, AXI_ID_LOAD1);
+      check_case("RPOISON before the row", i0, CPL_POISONED, ERR_RPOISON);
+      check_case("RPOISON after the row", i1, CPL_POISONED, ERR_RPOISON);
+      n_outside++;
+    end
     foreach (idx[i]) check_case($sformatf("load %0d", idx[i]), idx[i], CPL_OK, -1);
     err_end("plain loads");
     want_dma.delete();
@@ -396,5 +420,7 @@ class ri_test_load_id extends ri_test_rand;
     need("aborted loads with bursts issued", n_abort_issued);
     need("loads after an abort", n_after_abort);
     need("odd bursts of a later band load", n_band_odd);
+    if (WBY > 8) need("RPOISON lanes outside the row", n_outside);
+    else ri_log::info("RPOISON lanes outside the row: not run (a Sensor-hub beat is one lane)");
   endtask
 endclass
