@@ -16,8 +16,13 @@
 // order (elog: first-error capture) and the interrupt events of the bus faults of the
 // fault map (read and write responses per beat and per B, RPOISON per lane, withheld
 // responses against the watchdog and drain limits, through ri_bus_faults), of the
-// ERR_POLICY bits, of a software abort at a given point of a command (sw_abort) and of
-// the descriptor and format checks. A fatal error (HUNG) stops the model as it stops the
+// ERR_POLICY bits, of a software abort at a given point of a command (sw_abort) or with
+// two commands in flight (sw_abort_two), of uncorrectable scratchpad words met by DMA
+// stores, window fills, the post-processor's residual reads and read-modify-writes, and of
+// the descriptor and format checks. With command overlap the model still runs commands in
+// order: the errors chapter (Two commands in flight) gives the in-order result for an
+// abort of either command, and the reports of the post-processor belong to the earlier
+// command as they do here; the test hands it the cycle-level events it cannot know. A fatal error (HUNG) stops the model as it stops the
 // block: the command and the ones after it get no record.
 class ri_ref_model;
   cfg_t          cfg;
