@@ -280,6 +280,15 @@ class ri_ref_model;
   // probe). Both records are ABORTED with class SW_ABORT, in ring order; the abort pulse
   // makes one report (errors chapter, Two commands in flight).
   bit            sw_abort_prev[int]; // ring index -> aborted by the earlier command's abort
+
+  // The reports of the command at ring index idx (its latest execution) came after the
+  // later command (tag) was dispatched, as the test saw from the probe: they carry that
+  // tag in the capture (ERR_FIRST2 holds the tag of the last dispatched command).
+  function void reps_tag(int idx, int tag);
+    int cmd = -1;
+    foreach (exp_cpl[k]) if (exp_cpl[k].rec.desc_index == 16'(idx)) cmd = exp_cpl[k].cmd;
+    foreach (elog.reps[i]) if (elog.reps[i].cmd == cmd) elog.reps[i].tag = tag;
+  endfunction
   function void sw_abort_two(int ia, int ib);
     sw_abort_at[ia & 16'hFFFF] = 0;
     sw_abort_prev[ib & 16'hFFFF] = 1;

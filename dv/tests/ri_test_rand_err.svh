@@ -217,7 +217,8 @@ class ri_test_rand_err extends ri_test_err_base;
     string        what;
     clear_faults();
     spm_next = 0;
-    ra       = spm_region(n + 64);
+    // the region covers the stores of both parts (the record-B part reads 1024 bytes)
+    ra       = spm_region((n + 64 > 1024) ? n + 64 : 1024);
     run_batch();
     // ---- 1. store B error
     ri = least(n_wr_resp, 2);

@@ -144,6 +144,8 @@ class ri_test_spmerr_ovl extends ri_test_err_base;
                     ));
     check_case("overlap, earlier command", ia, CPL_POISONED, ERR_SPM_UE);
     check_case("overlap, later command", ib, CPL_OK, -1);
+    // the report came with B dispatched (the race above): it carries B's tag
+    if (t_rep >= 0 && t_cur_b >= 0 && t_rep >= t_cur_b) env.model.reps_tag(ia, lb.tag);
     check_log_case("overlap", ERR_SPM_UE, SRC_SPM);
     // outputs against the model
     store_blob(la.out_base, la.out_h * la.out_row_pitch);

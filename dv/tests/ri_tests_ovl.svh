@@ -105,6 +105,8 @@ class ri_test_ovl_abort extends ri_test_err_base;
                               t_ra, t_rb));
     check_case("overlap sw abort, first command", ia, CPL_ABORTED, ERR_SW_ABORT);
     check_case("overlap sw abort, second command", ib, CPL_ABORTED, ERR_SW_ABORT);
+    // the abort came with B dispatched: its report carries B's tag
+    if (t_sw >= 0) env.model.reps_tag(ia, b.tag);
     check_log_case("overlap sw abort", ERR_SW_ABORT, SRC_CP);
     if (env.prb.n_flush(t0, env.cycle()) != 1)
       ri_log::error($sformatf("overlap sw abort: %0d flush pulses, expected 1",

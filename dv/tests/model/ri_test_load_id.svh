@@ -368,16 +368,17 @@ class ri_test_load_id extends ri_test_rand;
         cut(l.ext_in + longint'(y) * l.in_row_pitch, l.in_w * l.in_pix_pitch, n, w);
     end
     // RPOISON on a lane of an odd burst of a band load other than the first, in a row
-    // that no other band loads, so that it is the command's only error
+    // that no earlier band loads, so that band's report is the command's first error
     for (int b = 1; b < l.n_bands() && bn < 0; b++) begin
       int lo = l.band_r1(b - 1);
-      int hi = (b + 1 < l.n_bands()) ? l.band_r0(b + 1) : l.in_h;
       int n = 0;
       for (int y = l.band_r0(b); y < l.band_r1(b) && bn < 0; y++) begin
         bst_s            q[$];
         longint unsigned e = l.ext_in + longint'(y) * l.in_row_pitch;
         cut(e, l.in_w * l.in_pix_pitch, n, q);
-        if (y < lo || y >= hi) continue;
+        // a row no earlier band loads (a later band may load it again: its report
+        // comes after this one's)
+        if (y < lo) continue;
         foreach (q[i])
         if (bn < 0 && q[i].n % 2 == 1) begin
           longint unsigned a = ((q[i].addr > e) ? q[i].addr : e) & ~longint'(7);
@@ -388,7 +389,7 @@ class ri_test_load_id extends ri_test_rand;
         end
       end
     end
-    if (bn < 0) ri_log::error("band layer: no odd burst in a row that only one band loads");
+    if (bn < 0) ri_log::error("band layer: no odd burst in a row that no earlier band loads");
     submit();
     wait_done();
     env.model.ld_log = 0;
