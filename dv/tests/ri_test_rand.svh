@@ -1021,6 +1021,14 @@ class ri_test_rand extends ri_test_rand_err;
     t_ra = env.prb.rec_time(la.tag, t0);
     foreach (env.prb.sw_abort_t[i])
       if (t_sw < 0 && env.prb.sw_abort_t[i] >= t0) t_sw = env.prb.sw_abort_t[i];
+    // A's reports that came with B dispatched carry B's tag in the capture (ERR_FIRST2:
+    // the last dispatched command; the probe gives the cycles)
+    if (v == OV_SW && t_front >= 0 && t_sw >= t_front) env.model.reps_tag(ia, lb.tag);
+    if (v == OV_A_POIS || v == OV_A_ABORT) begin
+      ri_probe_mon::err_s h[$];
+      env.prb.find_errs(ERR_SPM_UE, t0, h);
+      if (h.size() != 0 && t_front >= 0 && h[0].t >= t_front) env.model.reps_tag(ia, lb.tag);
+    end
     err_end(what);
     ri_log::info($sformatf("%s: B front at %0d, A's record at %0d, abort pulse at %0d", what,
                            t_front, t_ra, t_sw));

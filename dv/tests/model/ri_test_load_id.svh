@@ -20,10 +20,12 @@
 // the rule's ID of its burst; Sensor-hub has no such lane, its beat is one lane).
 // Batch 2: ERR_POLICY.RD_BUS with SLVERR on an odd burst (the load aborts after some of
 // its bursts), then loads that must start on LOAD0. Batch 3: a band-streaming layer of
-// at least three bands with RPOISON on one lane of an odd burst of a band load other
-// than the first (each band load starts on LOAD0 again). The test fails unless each of
-// these cases occurred (an even and an odd failing burst, an abort with bursts issued,
-// loads after it, a later band load's odd burst, ARs of both IDs).
+// at least three bands with RPOISON on one lane of a burst of a band load other than the
+// first: the first band that loads the row reports it, under the rule's ID of the
+// burst's position in that band's own task (each band load starts on LOAD0 again). The
+// test fails unless each of these cases occurred (an even and an odd failing burst, an
+// abort with bursts issued, loads after it, a later band load's failing burst, ARs of
+// both IDs).
 class ri_test_load_id extends ri_test_rand;
   typedef struct {
     longint unsigned addr;
@@ -341,6 +343,7 @@ class ri_test_load_id extends ri_test_rand;
     int                    idx = -1;
     int                    cmd = -1;
     int                    bn = -1;
+    int                    eid = -1;
     int                    issued[int];
     longint                t0;
     limits_compute();
@@ -367,29 +370,37 @@ class ri_test_load_id extends ri_test_rand;
       for (int y = l.band_r0(b); y < l.band_r1(b); y++)
         cut(l.ext_in + longint'(y) * l.in_row_pitch, l.in_w * l.in_pix_pitch, n, w);
     end
-    // RPOISON on a lane of an odd burst of a band load other than the first, in a row
-    // that no earlier band loads, so that band's report is the command's first error
+    // RPOISON on the second beat (wholly inside its row) of a burst of a band load other
+    // than the first; the first band that loads the row reports it first, under the
+    // rule's ID of the burst's position in that band's task (eid)
     for (int b = 1; b < l.n_bands() && bn < 0; b++) begin
-      int lo = l.band_r1(b - 1);
       int n = 0;
       for (int y = l.band_r0(b); y < l.band_r1(b) && bn < 0; y++) begin
         bst_s            q[$];
         longint unsigned e = l.ext_in + longint'(y) * l.in_row_pitch;
+        int              nq0 = n;
         cut(e, l.in_w * l.in_pix_pitch, n, q);
-        // a row no earlier band loads (a later band may load it again: its report
-        // comes after this one's)
-        if (y < lo) continue;
         foreach (q[i])
-        if (bn < 0 && q[i].n % 2 == 1) begin
-          longint unsigned a = ((q[i].addr > e) ? q[i].addr : e) & ~longint'(7);
+        if (bn < 0 && q[i].len > 0) begin
+          longint unsigned a = q[i].addr + WBY;
+          int              b0 = b;
+          int              n0 = 0;
+          // the first band that loads row y, and the burst's index in its task
+          for (int c = 0; c < b; c++) if (y >= l.band_r0(c) && y < l.band_r1(c) && b0 == b) b0 = c;
+          for (int y2 = l.band_r0(b0); y2 < y; y2++) begin
+            bst_s q2[$];
+            cut(l.ext_in + longint'(y2) * l.in_row_pitch, l.in_w * l.in_pix_pitch, n0, q2);
+          end
+          n0 += i;
           env.errs.add_rd(a, a + 7, AXI_RESP_OKAY, 1);
-          ri_log::info($sformatf("RPOISON on lane %010h: burst %0d of band %0d's load", a,
-                                 q[i].n, b));
-          bn = b;
+          ri_log::info($sformatf("RPOISON on lane %010h: burst %0d of band %0d's load, first %s %0d",
+                                 a, q[i].n, b, "loaded by band", b0));
+          eid = rule_id(n0);
+          bn  = b;
         end
       end
     end
-    if (bn < 0) ri_log::error("band layer: no odd burst in a row that no earlier band loads");
+    if (bn < 0) ri_log::error("band layer: no burst of two beats in a band load past the first");
     submit();
     wait_done();
     env.model.ld_log = 0;
@@ -402,8 +413,8 @@ class ri_test_load_id extends ri_test_rand;
     check_model("band loads", m, w);
     check_bus("band layer", t0, issued);
     if (bn >= 0 && idx >= 0) begin
-      check_rec_id("RPOISON on an odd burst of a band load", idx, AXI_ID_LOAD1);
-      check_case("RPOISON on an odd burst of a band load", idx, CPL_POISONED, ERR_RPOISON);
+      check_rec_id("RPOISON on a later band load", idx, eid);
+      check_case("RPOISON on a later band load", idx, CPL_POISONED, ERR_RPOISON);
       n_band_odd++;
     end
     err_end("band layer");
@@ -420,7 +431,7 @@ class ri_test_load_id extends ri_test_rand;
     need("failing odd bursts (model)", n_fail_odd);
     need("aborted loads with bursts issued", n_abort_issued);
     need("loads after an abort", n_after_abort);
-    need("odd bursts of a later band load", n_band_odd);
+    need("failing bursts of a later band load", n_band_odd);
     if (WBY > 8) need("RPOISON lanes outside the row", n_outside);
     else ri_log::info("RPOISON lanes outside the row: not run (a Sensor-hub beat is one lane)");
   endtask
