@@ -16,8 +16,13 @@
 // order (elog: first-error capture) and the interrupt events of the bus faults of the
 // fault map (read and write responses per beat and per B, RPOISON per lane, withheld
 // responses against the watchdog and drain limits, through ri_bus_faults), of the
-// ERR_POLICY bits, of a software abort at a given point of a command (sw_abort) and of
-// the descriptor and format checks. A fatal error (HUNG) stops the model as it stops the
+// ERR_POLICY bits, of a software abort at a given point of a command (sw_abort) or with
+// two commands in flight (sw_abort_two), of uncorrectable scratchpad words met by DMA
+// stores, window fills, the post-processor's residual reads and read-modify-writes, and of
+// the descriptor and format checks. With command overlap the model still runs commands in
+// order: the errors chapter (Two commands in flight) gives the in-order result for an
+// abort of either command, and the reports of the post-processor belong to the earlier
+// command as they do here; the test hands it the cycle-level events it cannot know. A fatal error (HUNG) stops the model as it stops the
 // block: the command and the ones after it get no record.
 class ri_ref_model;
   cfg_t          cfg;
@@ -174,6 +179,21 @@ class ri_ref_model;
   bit            exp_pois_dc[longint unsigned];
   // descriptor of every executed command (model index)
   bit [DESC_BITS-1:0] cmd_desc[int];
+  // Load bursts in the order the model executes them (load_row), recorded while ld_log
+  // is set: model command, burst address and length, burst index within its load task
+  // and the load ID the DMA engine chapter's rule (Load path) gives it; after_abort: the
+  // command had aborted by then (the block may not issue the burst).
+  typedef struct {
+    int              cmd;
+    longint unsigned addr;
+    int              len;
+    int              n;
+    int              id;
+    bit              after_abort;
+  } ld_bst_s;
+  bit            ld_log;
+  int            rmw_ue_cmd = -1;  // last command with an uncorrectable read-modify-write
+  ld_bst_s       ld_bst[$];
 
   function new(cfg_t c, ri_sparse_mem init_ext, ri_err_map e);
     cfg = c;
@@ -213,6 +233,7 @@ class ri_ref_model;
     ovl_prev = 0;
     fatal = 0;
     sw_abort_at.delete();
+    sw_abort_prev.delete();
     spm_cw_err.delete();
     spm_inj_armed = 0;
     ce_spm = 0;
@@ -252,6 +273,25 @@ class ri_ref_model;
   // on beats wholly before that point come first and are its record's first error.
   function void sw_abort(int idx, longint at = 0);
     sw_abort_at[idx & 16'hFFFF] = at;
+  endfunction
+
+  // CTRL.SW_ABORT while two commands are in flight (command overlap): the earlier at ring
+  // index ia draining, the later at ib executing (the test sees both in flight from the
+  // probe). Both records are ABORTED with class SW_ABORT, in ring order; the abort pulse
+  // makes one report (errors chapter, Two commands in flight).
+  bit            sw_abort_prev[int]; // ring index -> aborted by the earlier command's abort
+
+  // The reports of the command at ring index idx (its latest execution) came after the
+  // later command (tag) was dispatched, as the test saw from the probe: they carry that
+  // tag in the capture (ERR_FIRST2 holds the tag of the last dispatched command).
+  function void reps_tag(int idx, int tag);
+    int cmd = -1;
+    foreach (exp_cpl[k]) if (exp_cpl[k].rec.desc_index == 16'(idx)) cmd = exp_cpl[k].cmd;
+    foreach (elog.reps[i]) if (elog.reps[i].cmd == cmd) elog.reps[i].tag = tag;
+  endfunction
+  function void sw_abort_two(int ia, int ib);
+    sw_abort_at[ia & 16'hFFFF] = 0;
+    sw_abort_prev[ib & 16'hFFFF] = 1;
   endfunction
 
   // INJ_CTRL target 1 armed (single shot) with the 73-bit mask: the first sub-word the
@@ -649,7 +689,8 @@ class ri_ref_model;
     if (ce_thresh != 0 && ce_spm >= ce_thresh) elog.ev_ce = 1;
   endfunction
 
-  // Reads of the scratchpad words holding bytes [a, a + n) by a DMA or band store: each
+  // Reads of the scratchpad words holding bytes [a, a + n) by a DMA or band store, a
+  // window fill or the post-processor's residual read: each
   // word with a corrected sub-word counts once and is written back; an uncorrectable
   // sub-word is reported (SPM_UE, source SPM, the word's byte address, info[7:0] the lowest
   // uncorrectable sub-word, info[19:16] the requester port, the syndrome not predicted),
@@ -1239,6 +1280,9 @@ class ri_ref_model;
       int lid = load_id(nbst);
       int ru = bus.match(0, lid, bl[k].addr);
       int ho = bus.hold_outcome(ru, 0);
+      if (ld_log)
+        ld_bst.push_back('{cmd: cur_cmd, addr: bl[k].addr, len: bl[k].len, n: nbst, id: lid,
+                           after_abort: ce_abort});
       if (ho != ri_bus_faults::HOLD_NONE && !ce_abort) dma_timeout(bl[k].addr, 0, lid, ho);
       for (int b = 0; b <= bl[k].len; b++) begin
         longint unsigned ba = (bl[k].addr + b * nby) & 40'hFF_FFFF_FFFF;
@@ -1247,12 +1291,20 @@ class ri_ref_model;
         longint unsigned lo = (ba > e0) ? ba : e0;
         longint unsigned hi = (ba + nby < e1) ? ba + nby : e1;
         if (ab_at >= 0 && !ce_abort && done + longint'(hi - lo) > ab_at) sw_abort_now();
+        // a beat with RPOISON on any lane is reported (errors chapter: a load beat with
+        // RPOISON), also on a lane of the first or last beat of a row that holds none of
+        // the row's bytes; only the row's bytes take the poison
+        for (int j = 0; j < nby / 8; j++) begin
+          longint unsigned la = ba + 8 * j;
+          bit p = bus.rd_pois(ru, b, bl[k].len, ba, la);
+          for (int i = 0; i < 8; i++) p |= ext.rd_pois(la + i);
+          rpois |= p;
+        end
         for (longint unsigned e = lo; e < hi; e++) begin
           longint unsigned la = e & ~longint'(7);
           longint sa = s0 + longint'(e - e0);
           bit p = bus.rd_pois(ru, b, bl[k].len, ba, e);
           for (int j = 0; j < 8; j++) p |= ext.rd_pois(la + j);
-          rpois |= p;
           p |= (resp != 0);
           spm[sa] = ext.rd(e);
           spm_pois[sa] = p;
@@ -1295,6 +1347,10 @@ class ri_ref_model;
           for (int i = 0; i < 8; i++) spm_pois[8 * ln + i] = 1;
           cmd_err(ERR_SPM_UE, SRC_SPM, (8 * ln) / wby * wby,
                   (32'(port) << 16) | 32'((8 * ln % wby) / 8), bus.pol(ERR_SPM_UE), 32'hFF00);
+          // the reports of several words leave their banks' error queues in no fixed
+          // order (scratchpad chapter, Error reports): the command's first is not known
+          if (rmw_ue_cmd == cur_cmd) unsure_cmd_reps();
+          rmw_ue_cmd = cur_cmd;
         end
       end else begin
         spm_cw_hist[ln] = spm_cw_err[ln];
@@ -1514,6 +1570,12 @@ class ri_ref_model;
       sw_abort_at.delete(r.desc_index);
       sw_abort_now();
     end
+    // the same abort with the previous command in flight: no report of its own
+    if (sw_abort_prev.exists(r.desc_index)) begin
+      sw_abort_prev.delete(r.desc_index);
+      ce_cls = ERR_SW_ABORT;
+      ce_abort = 1;
+    end
     // an armed FIFO shot on a compute storage: taken by the command's first write of it
     if (l.ext_io)
       fifo_unpredicted(ri_fifo_par::writes(fifo_inj_id, ri_fifo_par::K_LOAD) ||
@@ -1642,7 +1704,12 @@ class ri_ref_model;
           bit pz;
           longint a;
           x_elem16(lb, p / l.out_w, p % l.out_w, tap * l.cp(), v, pz, a);
-          if (a >= 0) spm_check_range(a, l.cp() * l.ein(), "activations");
+          if (a >= 0) begin
+            spm_check_range(a, l.cp() * l.ein(), "activations");
+            // the window fill's reads: a corrected word counts, an uncorrectable one is
+            // reported (requester WIN) and poisons what the window takes from it
+            spm_read_words(a, l.cp() * l.ein(), SPM_P_WIN);
+          end
         end
       // loop nest: pixel groups (never across bands) x K-slices x block rows, groups in
       // stream order; pgi counts pixel groups over the command (statistics of the first)
@@ -2305,6 +2372,8 @@ class ri_ref_model;
         int seg = -1;
         if (l.residual_en) begin
           spm_check_range(ra, l.eout(), "residual");
+          // the post-processor's residual read (requester VPP_RD)
+          spm_read_words(ra, l.eout(), SPM_P_VPP_RD);
           rd_elem(ra, l.eout(), res, resp);
         end
         if (l.out_fmt == 0) begin
