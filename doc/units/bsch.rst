@@ -359,13 +359,16 @@ the buffer's head, where the decision stage takes it.
 * the report is made when the record is taken (one take per record, so once per record)
   and waits in a one-entry register of its own behind a group-queue report of the same
   cycle, a waiting tile-queue report and the flush cycle; it reaches ``o_err`` two
-  cycles after the take at the earliest, and keeps ``o_idle`` low while it waits. A
-  record cannot wait for the register (the take is not stalled by error reporting): a
-  second failing record taken while the register is full and not draining is poisoned
-  but not reported. The register drains in the cycle after its take unless a
-  group-queue report, a waiting tile-queue report or a flush cycle holds it, so failing
-  records taken back to back are all reported; a report is lost only when one of those
-  holds the register in the cycle of the next failing take.
+  cycles after the take at the earliest, and keeps ``o_idle`` low while it waits. While
+  the register holds a report, a record whose parity fails is not offered to the packers
+  (it stays at the buffer head and the decision of its closing group waits), as the
+  scratchpad holds its reads while its error queue lacks room; so every failing record
+  that is taken is reported, with its own ``info``. A clean record is offered as before,
+  so error-free traffic is never held; a failing record right after another one costs
+  at least one cycle (the register drains in the cycle after its take unless a
+  group-queue report, a waiting tile-queue report or a flush cycle holds it). A record
+  still in the buffer at a flush is dropped with it, unchecked and unused. The packers do
+  not decide in a flush cycle, so no record is taken there.
 
 Each entry is reported once: a reported flag per entry (reset, cleared when the entry is
 written, set when its report is taken) keeps a tile that stays in the head window for
@@ -472,6 +475,17 @@ records: only the first record is poisoned, so only its closing group has
 job: every record poisoned and reported in order, no pulse; eight rounds, W4A8 and
 W4A16 by turns; three scheduler copies, without the poison, without the report, and
 with the flip on the data strobe only, each failed it),
+``int4_scbhold`` (ID 30 at the held corner, twelve rounds, W4A8 and W4A16 by turns:
+with the tiles of a gend job held back, ID 30 every write until two records are in the
+buffer, then ID 13 every write (data field) over the job, so every group issues with a
+report and the first record's report waits behind them while the second failing record
+is at the buffer head: every group's report and both records' reports arrive, compared
+as a multiset of ``info`` entries, and every weight and every ``gend`` group's
+``sc_poison`` is as the model has them; then ID 30 every write with a flush in the cycle
+after the first failing take: exactly that record's report arrives, after the flush;
+the test requires the held corner, counted from the design's report register, record
+buffer head and group-queue reports, in at least half the rounds and a report waiting
+in every flush cycle),
 ``int4_gqpar`` (group queue data-field injection on a ``gend`` group: weights poisoned,
 ``sc_poison`` set, one ``ERR_FIFO_DATA`` report). Each test also requires what it claims
 to cover (records taken, ``gend`` groups with and without poisoned records, spaced and
@@ -538,7 +552,8 @@ Assertions
 ----------
 
 Tile bundle prefix-valid; encoder count equals the tile count; INT4: a record taken has
-the entry of its segment, only one packer takes a record and only one that is held, no
+the entry of its segment, only one packer takes a record and only one that is held,
+no failing record is taken while a record report waits, no
 ``gend``, scale or ``sc_poison`` on a group of a layer without INT4 weights (nor a scale
 record on a group without ``gend``), ``int4`` equals the layer's on every group, and no
 group of a (bank, entry) issues in the cycle after a ``gend`` group of that (bank,
@@ -569,8 +584,9 @@ Limitations
   Sensor-hub top-level tests conv1x1_s, ext_conv1x1_s and the BF16 ones (``bf16_*_s``,
   ``int8_bf16out_s``, ``act_bf16_s``, ``residual_bf16_s``, ``fused_bf16_s``,
   ``pool_bf16_s``, ``desc_bf16_s``) passed; no Vision-inference top-level test ran.
-* Scale-record buffer (ID 30): a second failing record taken while the first one's
-  report still waits is poisoned but not reported (Errors and FIFO injection).
+* Scale-record reports at the held corner (ID 30, ``int4_scbhold``) have run only on the
+  unit bench: the top-level tests arm one FIFO shot at a time, and the corner needs a
+  group-queue or tile-queue report in the cycles of a second failing record's take.
 * The record's ``entry`` is compared with the segment's only by an assertion (simulation);
   a decoder that sends records out of order is not detected in silicon.
 * The tile queue's stage I (bundle register and encoders) has no parity: it is a

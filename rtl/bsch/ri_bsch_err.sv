@@ -5,8 +5,8 @@
 // group-queue report of the same cycle and behind the flush cycle; the tile queue offers
 // its next report only when that register is free or drains this cycle (o_tq_take marks
 // it reported). A scale-record report (ID 30, data field, at the take of a failing
-// record) waits in its own one-entry register behind both; a record taken while that
-// register is full and not draining is poisoned but not reported (records cannot wait).
+// record) waits in its own one-entry register behind both; while it waits no failing
+// record is taken (ri_bsch_top holds it at the buffer head), so none goes unreported.
 // o_err is a register: class, SRC_BSCH, info = the entry field, addr 0.
 module ri_bsch_err
   import ri_pkg::*;
@@ -24,7 +24,8 @@ module ri_bsch_err
     input  logic     [7:0] i_tq_entry,  // its entry field
     output logic           o_tq_take,   // the report is taken
     // scale-record buffer: the record taken this cycle fails its parity
-    input  logic           i_wq_err,    // data-field parity error at the take
+    input  logic           i_wq_err,    // data-field parity error at the take (only
+                                        // while no record report waits)
     input  logic     [7:0] i_wq_entry,  // the record's entry field as stored
     // report
     output err_evt_t       o_err,       // error event
@@ -38,7 +39,6 @@ module ri_bsch_err
   logic           tq_pend_ctrl_r;
   logic     [7:0] tq_pend_entry_r;
   logic           wq_drain;
-  logic           wq_take;
   logic           wq_pend_r;
   logic     [7:0] wq_pend_entry_r;
   err_evt_t       err_r;
@@ -47,7 +47,6 @@ module ri_bsch_err
   assign tq_drain  = tq_pend_r && !gq_err && !i_flush;
   assign o_tq_take = i_tq_valid && (!tq_pend_r || tq_drain);
   assign wq_drain  = wq_pend_r && !gq_err && !tq_pend_r && !i_flush;
-  assign wq_take   = i_wq_err && (!wq_pend_r || wq_drain);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -55,12 +54,12 @@ module ri_bsch_err
       wq_pend_r <= 1'b0;
     end else begin
       tq_pend_r <= o_tq_take || (tq_pend_r && !tq_drain);
-      wq_pend_r <= wq_take || (wq_pend_r && !wq_drain);
+      wq_pend_r <= i_wq_err || (wq_pend_r && !wq_drain);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (wq_take) begin
+    if (i_wq_err) begin
       wq_pend_entry_r <= i_wq_entry;
     end
   end
@@ -107,6 +106,9 @@ module ri_bsch_err
   a_tq_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tq_take |-> i_tq_valid)
   else $error("ri_bsch_err: tile-queue report taken without one offered");
+  a_wq_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wq_err |-> !wq_pend_r)
+  else $error("ri_bsch_err: scale-record report while an earlier one waits");
 `endif
 
 endmodule

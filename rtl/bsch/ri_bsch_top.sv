@@ -137,6 +137,8 @@ module ri_bsch_top
   logic                               wq_inj_done;
   logic                               gq_inj_done;
   logic                               wq_pend;
+  logic                               wq_hold;
+  logic                               wq_offer;
   /* verilator lint_off UNUSEDSIGNAL */  // record buffer: count and FIFO parity unused
   logic      [$clog2(WQ_DEPTH+1)-1:0] wq_count;
   logic                               wq_fifo_par;
@@ -202,7 +204,8 @@ module ri_bsch_top
   // ahead of their tiles; the packer that closes a gend segment takes the head. One even
   // parity bit per entry over the whole record, a data field (FIFO ID 30): a mismatch
   // poisons the record, and the take of a failing record reports ERR_FIFO_DATA
-  // (ri_bsch_err). Injection: the next push (every push with inj_every) stores the bit
+  // (ri_bsch_err); a failing head waits while an earlier record's report waits.
+  // Injection: the next push (every push with inj_every) stores the bit
   // inverted, whichever field bit inj_mask names (one field).
   assign wq_push = i_wsc_valid && o_wsc_ready && !i_flush;
 
@@ -250,6 +253,12 @@ module ri_bsch_top
   end
   assign wq_perr  = ^wq_out;
   assign wq_take  = i8_take || bf_take;
+  // A failing record is offered to the packers only when no earlier record's report waits
+  // (ri_bsch_err has one report register), so every failing take is reported; the
+  // decision holds the closing group until the register has drained. Clean records and
+  // error-free traffic are never held.
+  assign wq_hold  = wq_pend && wq_perr;
+  assign wq_offer = wq_valid && !wq_hold;
 
   // ------------------------------------------------------------ packers
   // Room for the group in stage B and the one decided this cycle. Only the packer of
@@ -265,7 +274,7 @@ module ri_bsch_top
       .i_head          (head),
       .i_head_valid    (head_valid),
       .o_npop          (i8_npop),
-      .i_wsc_valid     (wq_valid),
+      .i_wsc_valid     (wq_offer),
       .i_wsc           (wq_rec),
       .o_wsc_take      (i8_take),
       .i_grp_room      (grp_room && !bf16),
@@ -287,7 +296,7 @@ module ri_bsch_top
         .i_head          (head[0]),
         .i_head_valid    (head_valid[0]),
         .o_npop          (bf_npop),
-        .i_wsc_valid     (wq_valid),
+        .i_wsc_valid     (wq_offer),
         .i_wsc           (wq_rec),
         .o_wsc_take      (bf_take),
         .i_grp_room      (grp_room && bf16),
@@ -308,7 +317,7 @@ module ri_bsch_top
         .i_head          (head[1:0]),
         .i_head_valid    (head_valid[1:0]),
         .o_npop          (bf_npop),
-        .i_wsc_valid     (wq_valid),
+        .i_wsc_valid     (wq_offer),
         .i_wsc           (wq_rec),
         .o_wsc_take      (bf_take),
         .i_grp_room      (grp_room && bf16),
@@ -601,6 +610,9 @@ module ri_bsch_top
   a_take_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_take |-> wq_valid)
   else $error("ri_bsch_top: scale record taken while none is held");
+  a_take_rep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wq_take && wq_perr) |-> !wq_pend)
+  else $error("ri_bsch_top: failing scale record taken while a record report waits");
   // INT4 spacing (dataflow chapter, Weight groups): no group of a (bank, entry) in the
   // cycle after a gend group of that (bank, entry).
   logic       sel_prev_gend;

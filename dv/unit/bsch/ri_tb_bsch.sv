@@ -156,6 +156,11 @@ module ri_tb_bsch;
   err_evt_t        err_log[$];
   int unsigned     n_inj_done;
   bit              trace;
+  // scale-record report corner (t_int4_scbhold); read from the design as evidence only
+  bit              flush_bad_take;  // flush in the cycle after the next failing record take
+  int unsigned     n_scb_hold;      // failing record at the head while a record report waits
+                                    // held by a group-queue or tile-queue report or a flush
+  int unsigned     n_scb_flush;     // flush cycles with a record report waiting
 
   // INT4 scale-record driver: records of the tiles not yet taken (or taken, when late),
   // in tile order, each with the sequence number of its tile, its closing group and the
@@ -178,6 +183,8 @@ module ri_tb_bsch;
   int unsigned     rec_late_max;    // knob: their delay after the tile, cycles
   int unsigned     rec_take_cyc[int unsigned];  // closing group id -> cycle its record was taken
   bit              rec_late_of[int unsigned];   // closing group id -> its record was late
+  bit              rec_par_of[int unsigned];    // closing group id -> its record fails its
+                                                // parity (it may wait for a record report)
   int unsigned     n_rec_taken;
   int unsigned     n_rec_late;      // late records taken
   int unsigned     n_rec_hold;      // gend groups issued after a late record (held)
@@ -438,6 +445,7 @@ module ri_tb_bsch;
   // a gend group's record was taken well before cyc (it cannot hold the group then)
   function automatic bit rec_ok(input ri_tb_bsch_grp g, input int unsigned c);
     if (!g.grp.gend) return 1'b1;
+    if (rec_par_of.exists(g.id)) return 1'b0;
     return rec_take_cyc.exists(g.id) && rec_take_cyc[g.id] + BF_MARGIN <= c;
   endfunction
 
@@ -624,6 +632,15 @@ module ri_tb_bsch;
     #1;
     if (checking) monitor();
     if (!drop) take_wsc();
+    if (checking && rst_n && u_dut.wq_pend === 1'b1 && u_dut.wq_valid === 1'b1 &&
+        u_dut.wq_perr === 1'b1 && (u_dut.gq_ctrl_err === 1'b1 || u_dut.gq_data_err === 1'b1 ||
+                                   u_dut.tq_pend_r === 1'b1 || flush))
+      n_scb_hold++;
+    if (checking && flush && u_dut.wq_pend === 1'b1) n_scb_flush++;
+    if (flush_bad_take && !drop && u_dut.wq_take === 1'b1 && u_dut.wq_perr === 1'b1) begin
+      flush_req = 1'b1;
+      flush_bad_take = 1'b0;
+    end
     fire = !drop && bundle_n != 0 && tile_ready === 1'b1;
     if (!drop && bundle_n != 0 && tile_ready !== 1'b1) n_offer_wait++;
     if (fire) begin
@@ -721,6 +738,7 @@ module ri_tb_bsch;
   `include "ri_tb_bsch_t_tqpar.svh"
   `include "ri_tb_bsch_t_int4.svh"
   `include "ri_tb_bsch_t_scbpar.svh"
+  `include "ri_tb_bsch_t_scbhold.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -777,6 +795,9 @@ module ri_tb_bsch;
     csr            = '0;
     allow_err      = 1'b0;
     n_inj_done     = 0;
+    flush_bad_take = 1'b0;
+    n_scb_hold     = 0;
+    n_scb_flush    = 0;
     sp_prev        = null;
     n_dep_seen     = 0;
     n_dep_wait     = 0;
@@ -824,6 +845,7 @@ module ri_tb_bsch;
           "int4_late_a16", "int4_null_a8", "int4_null_a16", "int4_flush": t_int4(test_name);
           "int4_gqpar": t_int4_gqpar();
           "int4_scbpar": t_int4_scbpar();
+          "int4_scbhold": t_int4_scbhold();
           default:   fail($sformatf("unknown test '%s'", test_name));
         endcase
       end

@@ -29,6 +29,7 @@ task automatic scb_job(input int npois, ref logic [7:0] ents[$]);
   tile_t       t;
   wsc_t        r;
   int unsigned gid;
+  bit          npois_rec;
   void'(gen.next_job());
   while (gen.out.size() != 0) begin
     t = gen.out.pop_front();
@@ -37,6 +38,7 @@ task automatic scb_job(input int npois, ref logic [7:0] ents[$]);
       r = gen.rec_out.pop_front();
       if (r.poison) fail("scbpar: directed record generated poisoned");
       model.rec = r;
+      npois_rec = (npois != 0);
       if (npois != 0) begin
         model.rec.poison = 1'b1;
         ents.push_back(r.entry);
@@ -47,6 +49,7 @@ task automatic scb_job(input int npois, ref logic [7:0] ents[$]);
       gid = model.push(t);
       sq_gid.push_back(gid);
       add_rec(r, gid);
+      if (npois_rec) rec_par_of[gid] = 1'b1;
       tile_seq++;
       take_groups();
     end else begin
