@@ -7,14 +7,19 @@
 #          (verilog/stdcell *RVT*.v, empty.v) and the macro models of rtl/common/macros;
 #          every register starts unknown and every control output must be known after
 #          reset.
-#   test:  the top-level test conv1x1_s of dv/tests/tests.list (ri_tb_top with its
-#          plusargs, expected values from the reference model) in Verilator, the netlist
-#          in place of the RTL through the shell dv/gls/ri_npu_top.sv. Cell functions come
+#   test:  the top-level tests conv1x1_s and err_rd_bus_s (a read bus error with its
+#          completion record) of the dv/**/tests.list files (ri_tb_top with their plusargs,
+#          expected values from the reference model) in Verilator, the netlist in place of
+#          the RTL through the shell dv/gls/ri_npu_top.sv, built with RI_GLS (the bench's
+#          command-processor probes read zero). Both must pass. Cell functions come
 #          from the platform's Liberty files (Yosys read_liberty, each unit flattened into
 #          one module); the clock-gate cells, which the Liberty files describe by a state
 #          table that Yosys does not read, from the platform's Verilog models. Every
 #          register and macro word starts random (+verilator+rand+reset+2).
-# Usage: bash syn/run_gls.sh [reset] [test]   (default: both)
+#   shell: the same tests and bench build (RI_GLS, the shell) with the RTL top level
+#          (renamed ri_gls_net) in place of the netlist: checks that the shell and the bench
+#          fit, without a netlist; not a gate-level result. Not in the default set.
+# Usage: bash syn/run_gls.sh [reset] [test] [shell]   (default: reset test)
 # Environment: FLOW_HOME, RI_SYN_WORK (make synth work folder, default build/synth),
 # RI_GLS_JOBS (compile jobs, default 2).
 # Exit status: 0 when every check asked passes, 1 otherwise (a check that cannot run fails).
@@ -24,7 +29,7 @@ root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 syn="${RI_SYN_WORK:-${root}/build/synth}"
 work="${root}/build/gls"
 jobs="${RI_GLS_JOBS:-2}"
-test_name=conv1x1_s
+test_names=(conv1x1_s err_rd_bus_s)
 units=(mac bsch awin wsd cp dma vpp acc spm ras)
 # Verilator needs about 35 KB per cell, more than the machine has for the whole netlist
 # in one build: the units that the shell does not probe are built one at a time as
@@ -91,16 +96,18 @@ check_reset() {
 }
 
 check_test() {
-  local line top flist cfg args seed libs=() lib=() sel g f u vl="${work}/vl"
+  local line top flist cfg args seed libs=() lib=() sel g f u t rc=0 vl="${work}/vl"
+  local -A targs=()
   # the flags of dv/bin/runtests.py; modules without a timescale get the bench's 1 ps
   local vflags=(-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -O2
     --assert --timescale 1ps/1ps -j "${jobs}")
-  line="$(awk -v n="${test_name}" '$1 == n' dv/tests/tests.list)"
-  read -r _ top flist cfg args <<< "${line}"
-  [[ "${top}" == ri_tb_top && "${cfg}" == sensor ]] ||
-    fail "test: ${test_name} is not a Sensor-hub ri_tb_top test in dv/tests/tests.list" || return 1
-  seed="$(sed -n 's/.*+SEED=\([0-9]*\).*/\1/p' <<< "${args}")"
-  seed="${seed:-1}"
+  for t in "${test_names[@]}"; do
+    line="$(find dv -name tests.list -exec awk -v n="${t}" '$1 == n' {} +)"
+    read -r _ top flist cfg args <<< "${line}"
+    [[ "${top}" == ri_tb_top && "${cfg}" == sensor ]] ||
+      fail "test: ${t} is not a Sensor-hub ri_tb_top test in a dv/**/tests.list" || return 1
+    targs[${t}]="${args}"
+  done
   for g in AO INVBUF OA SEQ SIMPLE; do
     f=("${FLOW_HOME}/platforms/asap7/lib/NLDM/asap7sc7p5t_${g}_RVT_TT_nldm_"*.lib*)
     [[ ${#f[@]} -eq 1 && -f "${f[0]}" ]] || fail "test: no single ${g} RVT TT Liberty file" ||
@@ -137,25 +144,72 @@ check_test() {
   done
   echo "run_gls: test: verilator bench ($(date -u +%H:%M))"
   nice -n 10 verilator --binary --timing "${vflags[@]}" -f dv/gls/gls_tb.f "${vl}/bench.v" \
-    "${cells}/${seq}" "${lib[@]}" --top-module ri_tb_top +define+RI_CONFIG_SENSOR \
+    "${cells}/${seq}" "${lib[@]}" --top-module ri_tb_top +define+RI_CONFIG_SENSOR +define+RI_GLS \
     -Mdir "${vl}/tb" -o sim > "${vl}/tb.log" 2>&1 ||
     fail "test: verilator build failed, see ${vl}/tb.log" || return 1
-  echo "run_gls: test: ${test_name} ($(date -u +%H:%M))"
-  # shellcheck disable=SC2086
-  nice -n 10 "${vl}/tb/sim" ${args} +verilator+rand+reset+2 "+verilator+seed+${seed}" \
-    > "${work}/test.log" 2>&1 || true
-  tail -n 6 "${work}/test.log"
-  passed "${work}/test.log"
+  for t in "${test_names[@]}"; do
+    args="${targs[${t}]}"
+    seed="$(sed -n 's/.*+SEED=\([0-9]*\).*/\1/p' <<< "${args}")"
+    seed="${seed:-1}"
+    echo "run_gls: test: ${t} ($(date -u +%H:%M))"
+    # shellcheck disable=SC2086
+    nice -n 10 "${vl}/tb/sim" ${args} +verilator+rand+reset+2 "+verilator+seed+${seed}" \
+      > "${work}/test_${t}.log" 2>&1 || true
+    tail -n 6 "${work}/test_${t}.log"
+    if passed "${work}/test_${t}.log"; then
+      echo "run_gls: test: ${t}: PASS"
+    else
+      echo "run_gls: test: ${t}: FAIL, see ${work}/test_${t}.log"
+      rc=1
+    fi
+  done
+  return ${rc}
+}
+
+# The tests of check_test on the RTL through the shell (RI_GLS bench).
+check_shell() {
+  local t line args seed rc=0 d="${work}/shell"
+  rm -rf "${d}"
+  mkdir -p "${d}"
+  sed 's/^module ri_npu_top\b/module ri_gls_net/' rtl/top/ri_npu_top.sv > "${d}/ri_gls_net.sv"
+  { grep -v '^-f rtl/top/top.f' rtl/ri_npu.f
+    echo "${d}/ri_gls_net.sv"
+    sed -n '/^dv\/gls\/ri_npu_top.sv/,$p' dv/gls/gls_tb.f; } > "${d}/tb.f"
+  echo "run_gls: shell: verilator bench ($(date -u +%H:%M))"
+  nice -n 10 verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+    --x-initial unique -O2 --assert -j "${jobs}" -f "${d}/tb.f" --top-module ri_tb_top \
+    +define+RI_CONFIG_SENSOR +define+RI_GLS -Mdir "${d}/obj" -o sim > "${d}/build.log" 2>&1 ||
+    fail "shell: verilator build failed, see ${d}/build.log" || return 1
+  for t in "${test_names[@]}"; do
+    line="$(find dv -name tests.list -exec awk -v n="${t}" '$1 == n' {} +)"
+    read -r _ _ _ _ args <<< "${line}"
+    [[ -n "${args}" ]] || fail "shell: no test ${t}" || return 1
+    seed="$(sed -n 's/.*+SEED=\([0-9]*\).*/\1/p' <<< "${args}")"
+    # shellcheck disable=SC2086
+    nice -n 10 "${d}/obj/sim" ${args} +verilator+rand+reset+2 "+verilator+seed+${seed:-1}" \
+      > "${d}/test_${t}.log" 2>&1 || true
+    if passed "${d}/test_${t}.log"; then
+      echo "run_gls: shell: ${t}: PASS"
+    else
+      echo "run_gls: shell: ${t}: FAIL, see ${d}/test_${t}.log"
+      rc=1
+    fi
+  done
+  return ${rc}
 }
 
 mkdir -p "${work}"
 status=0
-if copy_netlist; then ok=1; else ok=0; fi
+ok=1
+if [[ " ${checks[*]} " == *" reset "* || " ${checks[*]} " == *" test "* ]]; then
+  if copy_netlist; then ok=1; else ok=0; fi
+fi
 for c in "${checks[@]}"; do
   t0=${SECONDS}
   case "${c}" in
     reset) [[ ${ok} -eq 1 ]] && check_reset ;;
     test) [[ ${ok} -eq 1 ]] && check_test ;;
+    shell) check_shell ;;
     *) fail "unknown check '${c}'" ;;
   esac
   if [[ $? -eq 0 && ${ok} -eq 1 ]]; then verdict[${c}]=PASS; else verdict[${c}]=FAIL; status=1; fi

@@ -101,6 +101,9 @@ module ri_npu_top
   logic                                    mac_valid;
   csr_pulse_t                              csr_pulse;
   cp_sts_t                                 cp_sts;
+  logic                                    accg_valid;
+  grp_t                                    accg_grp;
+  logic       [CFG.NUM_SLOTS-1:0]          accg_slot_valid;
 
   // Probes read inside the units that Verilator builds with the bench (ras, spm, bsch) or
   // on the glue's own nets: syn/run_gls.sh builds the other units as separate libraries,
@@ -120,6 +123,10 @@ module ri_npu_top
   assign mac_valid     = u_net.u_bsch.o_mac_valid;
   assign csr_pulse     = u_net.u_ras.o_csr_pulse;
   assign cp_sts        = u_net.u_ras.i_cp_sts;
+  // the scheduler's group stream to the accumulator (probed by the INT4 tests)
+  assign accg_valid      = u_net.u_bsch.o_acc_valid;
+  assign accg_grp        = u_net.u_bsch.o_acc_grp;
+  assign accg_slot_valid = u_net.u_bsch.o_acc_slot_valid;
 
   // The scrubber's request handshake inside the scratchpad (probed by err_race_scrub):
   // the grant (an arbiter output in the RTL) and most address bits have no net of their

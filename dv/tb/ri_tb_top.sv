@@ -122,11 +122,20 @@ module ri_tb_top;
   assign irq.p_busy        = u_dut.cp_sts.busy;
   assign irq.p_cur_tag     = u_dut.cp_sts.cur_tag;
   // command processor internals (observation only): record hand-over to the completion
-  // writer, and the band sequencer's finished-load and finished-store counters
+  // writer, and the band sequencer's finished-load and finished-store counters. The
+  // gate-level build (RI_GLS, syn/run_gls.sh) has no such nets: they read zero there, so
+  // the tests that use them (overlap and band-error tests) do not run on the netlist.
+`ifndef RI_GLS
   assign irq.p_rec_take    = u_dut.u_cp.rec_push & u_dut.u_cp.rec_ready;
   assign irq.p_rec_tag     = u_dut.u_cp.rec.tag;
   assign irq.p_band_ld     = u_dut.u_cp.u_band.n_ld_r;
   assign irq.p_band_st     = u_dut.u_cp.u_band.n_sd_r;
+`else
+  assign irq.p_rec_take    = 1'b0;
+  assign irq.p_rec_tag     = '0;
+  assign irq.p_band_ld     = '0;
+  assign irq.p_band_st     = '0;
+`endif
 
   initial begin
     ri_env       env;
