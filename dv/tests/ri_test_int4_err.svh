@@ -17,6 +17,12 @@
 //                   poisoned: POISONED, FIFO_DATA (source WSD), the sums of the first
 //                   group-end segment (block row 0, first pixel group) poisoned (W4A8,
 //                   W4A16); control field: the decoder halts, ABORTED, FIFO_CTRL.
+//   +PART=fifo30    INJ_FIFO on the scheduler's scale-record buffer (ID 30, one field:
+//                   field bit 0 with W4A8, 1 with W4A16) armed while the block is idle:
+//                   the command's first record is taken poisoned: POISONED, FIFO_DATA
+//                   (source BSCH), the sums of the first group-end segment (block row 0,
+//                   first pixel group) poisoned and no others. One shot: the held corner
+//                   of two failing records is a unit-bench test (bitmap scheduler chapter).
 //   +PART=acc       an accumulator injection (two data bits of word 0) on an INT4 layer:
 //                   (a) weights that make a partial write of block row 0 the first write
 //                   of row 0 (one weight in channel 0 in the first K-slice of a group of
@@ -248,6 +254,36 @@ class ri_test_int4_err extends ri_test_int4;
     end
   endtask
 
+  task part_fifo30();
+    for (int ph = 0; ph < 2; ph++) begin
+      ri_layer l;
+      bit      dt = (ph == 1);
+      int      gs = 32 << $urandom_range(1);
+      int      n;
+      int      nin;
+      int      nout;
+      int      all;
+      string   what;
+      what = $sformatf("scale-record buffer (field bit %0d) W4A%0d G=%0d", ph, dt ? 16 : 8, gs);
+      l = mk_mm(gs, 2, (CFG.NUM_LANES < 16) ? 12 : 24, dt);
+      clear_capture();
+      l = queue4(l, ri_gen_wmat::SP_RAND50, what);
+      inj_arm(T_FIFO, 73'(FID_BSCH_SCB) | (73'(ph) << INJ_FIFO_CTRL_BIT));
+      env.model.inject_fifo(FID_BSCH_SCB, ph[0]);
+      run4(l, ri_gen_wmat::SP_RAND50, what, CPL_POISONED);
+      expect_class(l, ERR_FIFO_DATA, what);
+      pois_out(l, 0, 3, CFG.NUM_LANES, n, nin, nout, all);
+      ri_log::info($sformatf("%s: %0d of %0d outputs poisoned in the model, %0d %s", what, n,
+                             all, nin, "of block row 0 in the first pixel group"));
+      if (nin == 0 || nout != 0)
+        ri_log::error($sformatf("%s: the model poisons %0d outputs of the first fold and %0d %s",
+                                what, nin, nout,
+                                "in other lanes (the first record poisons one fold)"));
+      check_arm(what, 0);
+      check_capture(what, ERR_FIFO_DATA, SRC_BSCH);
+    end
+  endtask
+
   task part_acc();
     for (int ph = 0; ph < 3; ph++) begin
       ri_layer l;
@@ -296,6 +332,7 @@ class ri_test_int4_err extends ri_test_int4;
     case (part)
       "scale_ue": part_scale_ue();
       "fifo29":   part_fifo29();
+      "fifo30":   part_fifo30();
       "acc":      part_acc();
       default:    ri_log::error({"int4_err: unknown +PART=", part});
     endcase
