@@ -41,8 +41,9 @@ checks=("$@")
 [[ ${#checks[@]} -gt 0 ]] || checks=(reset test)
 export TMPDIR=/tmp
 cd "${root}" || exit 1
-# memory cap: the largest step, the post-processor library, uses about 6.5 GB
-ulimit -v 16000000
+# No ulimit -v memory cap: Verilator 5.052 is killed under a 16 GB address-space limit
+# (elaboration of the bench, signal 9); the run takes the machine's synthesis slot instead
+# (the largest step, the post-processor library, uses about 6.5 GB).
 
 declare -A verdict=()
 fail() {
