@@ -172,7 +172,12 @@ check_shell() {
   local t line args seed rc=0 d="${work}/shell"
   rm -rf "${d}"
   mkdir -p "${d}"
-  sed 's/^module ri_npu_top\b/module ri_gls_net/' rtl/top/ri_npu_top.sv > "${d}/ri_gls_net.sv"
+  # the netlist is Sensor-hub and has no parameter: so is the stand-in's default
+  sed -e 's/^module ri_npu_top\b/module ri_gls_net/' \
+    -e 's/\(parameter *int unsigned CONFIG *= *\)CONFIG_VISION/\1CONFIG_SENSOR/' \
+    rtl/top/ri_npu_top.sv > "${d}/ri_gls_net.sv"
+  grep -q 'CONFIG = CONFIG_SENSOR' "${d}/ri_gls_net.sv" ||
+    fail "shell: the RTL top's CONFIG default was not set to Sensor-hub" || return 1
   { grep -v '^-f rtl/top/top.f' rtl/ri_npu.f
     echo "${d}/ri_gls_net.sv"
     sed -n '/^dv\/gls\/ri_npu_top.sv/,$p' dv/gls/gls_tb.f; } > "${d}/tb.f"
