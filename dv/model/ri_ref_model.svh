@@ -1587,9 +1587,11 @@ class ri_ref_model;
         fifo_mid_take(ri_fifo_par::K_COMPUTE, l.residual_en, l.act == ACT_PWL, l.wt_int4))
     begin
       fpois = fifo_cmd_err();
-      // ID 29, data field, between commands: the command's first scale record leaves the
-      // queue poisoned, which the model follows exactly (int4_fold)
-      if (fpois && fifo_o.id == FID_WSD_SCQ && fifo_o.field == 0 && !fifo_mid_hit) begin
+      // IDs 29 and 30, data field, between commands: the command's first scale record
+      // leaves the decoder's queue (29) or is taken from the scheduler's buffer (30)
+      // poisoned, which the model follows exactly (int4_fold)
+      if (fpois && (fifo_o.id == FID_WSD_SCQ || fifo_o.id == FID_BSCH_SCB) &&
+          fifo_o.field == 0 && !fifo_mid_hit) begin
         fpois = 0;
         sc_q_pois = 1;
       end

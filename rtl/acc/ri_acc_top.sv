@@ -27,44 +27,45 @@ module ri_acc_top
     localparam int unsigned EW = acc_entry_w(CFG),
     localparam int unsigned HW = EW - 1
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_test_en,          // clock-gate test enable
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_en,  // clock-gate test enable
     // only the injection fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  csr_t                                 i_csr,
+    input csr_t i_csr,
     /* verilator lint_on UNUSEDSIGNAL */
     // products from the MAC array
-    input  logic                                 i_valid,
-    input  logic     [       S-1:0][L-1:0][31:0] i_prod,
-    input  logic     [       S-1:0][L-1:0]       i_prod_poison,
+    input logic i_valid,
+    input logic [S-1:0][L-1:0][31:0] i_prod,
+    input logic [S-1:0][L-1:0] i_prod_poison,
     // aligned group information from the bitmap scheduler (buf_id and job_last serve the
     // activation window only)
-    input  logic                                 i_grp_valid,
+    input logic i_grp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  grp_t                                 i_grp,
+    input grp_t i_grp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [       S-1:0]              i_slot_valid,
-    input  logic     [       S-1:0][  1:0]       i_row,
+    input logic [S-1:0] i_slot_valid,
+    input logic [S-1:0][1:0] i_row,
     // bank status and release
-    output logic     [         1:0]              o_bank_full,
-    input  logic                                 i_bank_release,
-    input  logic                                 i_bank_release_id,
+    output logic [1:0] o_bank_full,
+    input logic i_bank_release,
+    input logic i_bank_release_id,
     // drain port (post-processor)
-    input  logic                                 i_drain_valid,
-    input  logic                                 i_drain_bank,
-    input  logic     [      EW-1:0]              i_drain_entry,
-    output logic                                 o_drain_valid,
-    output logic     [ACC_ROWS-1:0][L-1:0][31:0] o_drain_data,
-    output logic     [ACC_ROWS-1:0][L-1:0]       o_drain_poison,
+    input logic i_drain_valid,
+    input logic i_drain_bank,
+    input logic [EW-1:0] i_drain_entry,
+    output logic o_drain_valid,
+    output logic [ACC_ROWS-1:0][L-1:0][31:0] o_drain_data,
+    output logic [ACC_ROWS-1:0][L-1:0] o_drain_poison,
     // control and reliability
-    input  logic                                 i_flush,
-    output logic                                 o_idle,
-    output logic                                 o_upd_idle,         // update path empty
-    output err_evt_t                             o_err,
-    output logic                                 o_err_drain,        // o_err from the drain path
-    output logic                                 o_ce,
-    output logic                                 o_inj_done
+    input logic i_flush,
+    output logic o_idle,
+    output logic o_upd_idle,  // update path empty
+    output err_evt_t o_err,
+    output logic o_err_drain,  // o_err from the drain path
+    output logic o_err_hold,  // report queue lacks room: no issue
+    output logic o_ce,
+    output logic o_inj_done
 );
 
   localparam int unsigned R = ACC_ROWS;
@@ -433,6 +434,8 @@ module ri_acc_top
       .o_hold     (errq_hold),
       .o_busy     (errq_busy)
   );
+
+  assign o_err_hold = errq_hold;
 
   assign errq_inj_sel = (i_csr.inj_target == INJ_FIFO) && (inj_fifo_id(
       i_csr.inj_mask

@@ -43,6 +43,7 @@ module ri_bsch_top
     output logic                       o_wsc_ready,
     // window buffer status
     input  logic     [    1:0]         i_win_full,
+    input  logic                       i_acc_hold,        // accumulator report queue lacks room
     // select stage (t0) to the activation window
     output logic                       o_sel_valid,
     output grp_t                       o_sel_grp,
@@ -400,7 +401,7 @@ module ri_bsch_top
   // issued in the previous cycle.
   assign space_hold = gq_head.dep && iss_vld_r;
   assign issue = gq_valid && i_win_full[gq_head.grp.buf_id] && !blk_r[gq_head.grp.buf_id] &&
-      !space_hold;
+      !space_hold && !i_acc_hold;
 
   // After the job_last group of a buffer, wait for the window to release it.
   always_ff @(posedge i_clk) begin

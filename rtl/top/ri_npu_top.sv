@@ -162,6 +162,7 @@ module ri_npu_top
   layer_t                                    vpp_layer;
   logic                                      acc_upd_idle;
   logic                                      acc_err_drain;
+  logic                                      acc_err_hold;  // accumulator report queue full
   logic                                      layer_valid;
   logic                                      wsd_pre_valid;  // next command announced
   layer_t                                    wsd_pre_layer;  // its layer (decoder preload)
@@ -545,6 +546,7 @@ module ri_npu_top
       .i_wsc           (wsc),
       .o_wsc_ready     (wsc_ready),
       .i_win_full      (win_full),
+      .i_acc_hold      (acc_err_hold),
       .o_sel_valid     (sel_valid),
       .o_sel_grp       (sel_grp),
       .o_sel_kcol      (sel_kcol),
@@ -642,6 +644,7 @@ module ri_npu_top
       .o_upd_idle       (acc_upd_idle),
       .o_err            (unit_err[ERRI_ACC]),
       .o_err_drain      (acc_err_drain),
+      .o_err_hold       (acc_err_hold),
       .o_ce             (acc_ce),
       .o_inj_done       (unit_inj_done[ERRI_ACC])
   );

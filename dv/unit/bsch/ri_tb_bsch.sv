@@ -75,6 +75,7 @@ module ri_tb_bsch;
       .i_wsc           (wsc),
       .o_wsc_ready     (wsc_ready),
       .i_win_full      (win_full),
+      .i_acc_hold      (1'b0),
       .o_sel_valid     (sel_valid),
       .o_sel_grp       (sel_grp),
       .o_sel_kcol      (sel_kcol),
