@@ -279,6 +279,85 @@ Descriptor checks (any failure: DESC error, the command is not executed):
   before the ``ext_io`` check. A layer whose band does not fit is rejected here; it never
   hangs.
 
+FP8 layers
+----------
+
+FP8 operands and FP8 outputs are a feature of the next release: the fields, storage and
+checks below are the specification the units are built to; the command processor of this
+release still treats the bits as reserved (DESC error, code 0x02, word 0). The formats are
+those of the OCP 8-bit floating point specification: E4M3 (1 sign, 4 exponent, 3 fraction
+bits, bias 7, no infinity, maximum 448) and E5M2 (1 sign, 5 exponent, 2 fraction bits,
+bias 15, IEEE-style infinities and NaNs, maximum 57344); the numerics chapter (FP8)
+gives their values.
+
+Fields. They use the six reserved bits ``[15:10]`` of descriptor word 0, which are fields
+of a compute command only (as ``wait_prev`` is); in a DMA or pool command they stay
+reserved. A format bit is 0 for E4M3 and 1 for E5M2.
+
+======== ========= ==============================================================
+bits     field     meaning (compute command, word 0)
+======== ========= ==============================================================
+[10]     fp8       FP8 operands: activations and weights are FP8 values, one byte
+                   each; ``dtype`` and ``wt_int4`` must be 0
+[11]     act_e5m2  with ``fp8``: activation format, 0 E4M3, 1 E5M2
+[12]     wt_e5m2   with ``fp8``: weight format, 0 E4M3, 1 E5M2 (any pair with
+                   ``act_e5m2``)
+[13]     out_fp8   FP8 output, one byte per element; ``out_fmt`` must be 0
+[14]     out_e5m2  with ``out_fp8``: output format, 0 E4M3, 1 E5M2
+[15]     e5m2_inf  with ``out_fp8`` and ``out_e5m2``: 0 an E5M2 overflow saturates to
+                   the largest finite value, 1 it becomes infinity
+======== ========= ==============================================================
+
+``act_e5m2`` and ``wt_e5m2`` are reserved unless ``fp8`` is set, ``out_e5m2`` unless
+``out_fp8`` is set, and ``e5m2_inf`` unless both ``out_fp8`` and ``out_e5m2`` are set (an
+E4M3 output always saturates). The output format of a layer is INT8 (``out_fmt = 0``,
+``out_fp8 = 0``), BF16 (``out_fmt = 1``), E4M3 or E5M2 (``out_fp8 = 1``), for every
+operand type: INT8, BF16, INT4 weights and FP8 operands all may write any of the four.
+
+Storage. An FP8 value is one byte (sign in bit 7) wherever a value is stored:
+
+* weight image: the value array holds one byte per non-zero in bitmap order, tile after
+  tile, no padding, exactly as INT8 values; value offsets count bytes, and the VAL_BYTES
+  check compares the sum of a block row's counts with its byte difference (as for INT8).
+  Headers, column indices, pointers and the other format checks are unchanged. Every
+  byte is a legal stored value (zeros, NaNs and, in E5M2, infinities included): the
+  bitmap, not the value, decides what is stored;
+* activation tensors (input, output and residual): HWC with element size ``e = 1`` for an
+  FP8 input (``fp8``) or output (``out_fp8``), so the address rules, the ``in_pix_pitch``
+  minimum of ``Cp`` bytes and the band-streaming rule ``out_pix_pitch == out_c*e`` are
+  those of INT8 elements, and the BF16 alignment checks do not apply. The residual tensor
+  of an FP8 output holds values of the output format (``out_e5m2``);
+* pad value: ``pad_value[7:0]`` is the FP8 byte, in the activation format, read at every
+  padding position; ``pad_value[15:8]`` is not used (as for INT8). Software writes 0x00
+  for zero padding; any byte is accepted (a NaN pad gives NaN products).
+
+Parameter records. A layer with FP8 operands has binary32 accumulators, so its records
+take the meaning given for BF16 operands (FP32 bias, FP32 scale). An FP8 output reads the
+BF16-output record (``ri_pkg::ch_param_bf16_t``: FP32 bias, FP32 scale, BF16 clipped-ReLU
+bounds) and, with ``act = 3``, the BF16 activation table entries, whatever the operand
+type.
+
+Descriptor checks. The FP8 combination checks are made for a compute command right after
+the reserved-bit and ``ext_io`` checks (codes 0x02 and 0x03) and before every other check,
+in this order; ``err_info`` names word 0:
+
+====== =================== ==== ====================================================
+code   name                word condition that fails
+====== =================== ==== ====================================================
+0x78   DCHK_FP8_DTYPE      0    ``fp8`` with ``dtype = 1`` (an operand is either
+                                BF16 or FP8)
+0x79   DCHK_FP8_INT4       0    ``fp8`` with ``wt_int4 = 1`` (INT4 weights take
+                                INT8 or BF16 activations only)
+0x7A   DCHK_FP8_OUT_FMT    0    ``out_fp8`` with ``out_fmt = 1`` (the output is
+                                either BF16 or FP8)
+====== =================== ==== ====================================================
+
+A format bit set without its enabling field (``act_e5m2`` or ``wt_e5m2`` without
+``fp8``, ``out_e5m2`` without ``out_fp8``, ``e5m2_inf`` without both) and any of the six
+bits in a DMA or pool command fail the reserved-bit check (0x02, word 0). Every other
+combination of ``fp8``, ``act_e5m2``, ``wt_e5m2``, ``out_fp8``, ``out_e5m2``,
+``e5m2_inf``, ``act`` and ``residual_en`` is a valid compute command.
+
 Per-channel parameters
 ----------------------
 
