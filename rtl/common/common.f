@@ -30,3 +30,6 @@ rtl/common/ri_fp_cvt_i2f.sv
 rtl/common/ri_fp_cvt_f2i.sv
 rtl/common/ri_fp_cvt_f2bf.sv
 rtl/common/ri_fifo_inj.sv
+rtl/common/ri_fp8_dec.sv
+rtl/common/ri_fp8_mul.sv
+rtl/common/ri_fp_cvt_f2f8.sv
