@@ -180,7 +180,8 @@ FP8 operands and outputs are a feature of the next release, built into the units
 the data formats chapter (FP8 layers) gives the layer fields. The rules below follow
 "Rialto-NPU architecture" (the block-level decisions), section 12.2, and the OCP 8-bit
 floating point specification for the two formats. The common cells ``ri_fp8_dec``,
-``ri_fp8_mul`` and ``ri_fp_cvt_f2f8`` implement them.
+``ri_fp8_mul`` and ``ri_fp_cvt_f2f8`` implement the decode, the product and the
+conversion below; the reference model's ``ri_fp8`` class implements the same three.
 
 Values. A byte ``v`` holds sign ``s = v[7]``, exponent field ``e`` and fraction ``m``:
 
