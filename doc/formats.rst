@@ -290,9 +290,9 @@ bits, bias 7, no infinity, maximum 448) and E5M2 (1 sign, 5 exponent, 2 fraction
 bias 15, IEEE-style infinities and NaNs, maximum 57344); the numerics chapter (FP8)
 gives their values.
 
-Fields. They use the six reserved bits ``[15:10]`` of descriptor word 0, which are fields
-of a compute command only (as ``wait_prev`` is); in a DMA or pool command they stay
-reserved. A format bit is 0 for E4M3 and 1 for E5M2.
+Fields. They use the six reserved bits ``[15:10]`` of descriptor word 0, which become
+fields of a compute command only; in a DMA or pool command they stay reserved (FP8
+pooling is not specified). A format bit is 0 for E4M3 and 1 for E5M2.
 
 ======== ========= ==============================================================
 bits     field     meaning (compute command, word 0)
