@@ -133,8 +133,8 @@ regions instead of alternating per pixel group:
 
 * Score buffer ``b`` (``b`` = 0, 1): entries ``0 .. BK/4-1`` of bank ``b``. Entry ``e``
   row ``r`` lane ``p`` holds the score of key ``j0 + 4e + r`` of the key block and query
-  ``i0 + p`` of the query block. Key block number ``n`` (counted over the blocks that are
-  computed) uses score buffer ``n mod 2``.
+  ``i0 + p`` of the query block. Key block number ``n`` (counted from 0 in each query block
+  over the blocks that are computed) uses score buffer ``n mod 2``.
 * O region: output entry ``o`` (dimensions ``4o .. 4o+3``, ``o = 0 .. d/4-1``) is entry
   ``E/2 + floor(o/2)`` of bank ``o mod 2``; row ``r`` lane ``p`` holds ``O`` of dimension
   ``4o + r`` and query ``i0 + p``. The region takes at most 16 entries per bank, beside
