@@ -74,11 +74,11 @@ per cycle queues or selects them; the data a dropped report concerns is still po
 * Scratchpad: a report queue of ``SPM_RD_LAT + 1`` (4) entries per bank; a bank holds its
   reads while the queue lacks room for their reports, so no report is dropped (scratchpad
   chapter, Error reports).
-* Accumulator: a report queue of 8 entries (internal FIFO 15). The oldest queued report
-  leaves first, then the update path's, then the drain path's; the others are queued.
-  When the queue is full a drain-path report is dropped and the newest report kept in
-  that cycle carries ``info[16]`` = 1, the lost flag (one or more later accumulator
-  reports were dropped); LOST is not set.
+* Accumulator: a report queue of 32 entries (internal FIFO 15). The oldest queued report
+  leaves first, then the update path's, then the INT4 fold's, then the drain path's; the
+  others are queued. While more than five reports wait the queue holds the issue of
+  groups (accumulator chapter, Error report queue), so no report is dropped and
+  ``info[16]`` (the lost flag) is 0. LOST is not set.
 * Weight stream decoder: one report per cycle in the order FIFO_CTRL, FORMAT,
   FIFO_DATA; a lower report of the same cycle is dropped (LOST is not set). The
   activation window, the bitmap scheduler and the post-processor give one report
@@ -421,7 +421,7 @@ ID    unit   storage                  fields (class of a parity        on a pari
                                       (FIFO_DATA); control: pattern,   poisoned. Control: the command
                                       count, column and group fields   aborts (bitmap scheduler chapter)
                                       (FIFO_CTRL)
-15    acc    error-report queue, 8    control only: bank, entry,       the entry leaves in its place as
+15    acc    error-report queue, 32   control only: bank, entry,       the entry leaves in its place as
              entries                  syndrome, word index, lost flag  FIFO_CTRL (address and detail 0);
              (``ri_acc_errq``)        (FIFO_CTRL)                      the uncorrectable report it held
                                                                        is lost, its data is still

@@ -12,6 +12,7 @@ and an AXI4 manager that carries poison end to end.
    formats
    numerics
    dataflow
+   attention
    interfaces
    errors
    registers

@@ -132,8 +132,14 @@ end of each task (aborted or not) and toggles with every burst that enters a cha
 request register, so burst ``n`` of a task (counted from 0 in row order, and within a row
 in burst order) goes to ``LOAD0`` when ``n`` is even and to ``LOAD1`` when it is odd. The
 band loads of a band-streaming command are tasks of their own, each starting with
-``LOAD0``. This fixes the ID that a load's data-error report names in ``info[7:4]`` and
-the ID whose watchdog reports a withheld burst. Before it enters
+``LOAD0``. This fixes the ID that a load's data-error report names in ``info[7:4]`` (the
+ID of the burst whose beat carried the error) and the ID whose watchdog reports a withheld
+burst. A beat is a load beat of its burst whatever bytes of it the row uses: SLVERR or
+DECERR, or RPOISON on any of its lanes, is reported with the beat's address and the
+burst's ID even when the poisoned lane holds none of the row's bytes (only the row's bytes
+take the poison). Where one row ends and the next begins inside one beat, both rows'
+bursts read that beat, so a fault on it is reported under both bursts' IDs, in either
+order. Before it enters
 the channel's AR request register it reserves ``len+1`` beats of the reorder buffer: the
 slots are allocated circularly at the buffer's tail, in burst order, which is the row
 byte order. When the manager grants the AR, the burst's ``{address, len, first slot}``

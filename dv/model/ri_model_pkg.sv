@@ -123,6 +123,7 @@ package ri_model_pkg;
 
   `include "ri_log.svh"
   `include "ri_fp.svh"
+  `include "ri_fp8.svh"
   `include "ri_sparse_mem.svh"
   `include "ri_wmat.svh"
   `include "ri_bbcsr.svh"
