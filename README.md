@@ -5,9 +5,15 @@ cycle) with hardware zero-skipping on bitmap-compressed (BBCSR) weights, a 1 MiB
 scratchpad with poison, a descriptor-driven command processor, and a 256-bit AXI4 manager
 that carries poison (AXI5 RPOISON/WPOISON). One RTL, two shipped configurations.
 
-Test command (what CI runs, after installing what it needs with `.ci/run`):
+Test command (what CI runs, after installing what it needs with `.ci/run`, which prints
+each target's duration at the end):
 
     make lint test elab formal
+
+`RI_CI_TARGETS="lint test elab coverage formal mutants" bash .ci/run` runs the
+requirements' six targets, one coverage build of each configuration serving `make test`
+and `make coverage`; it is not the default yet (known issues). `make regress` runs outside
+CI; a release passes it too.
 
 ## Block diagram
 
@@ -95,8 +101,12 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
   buffer placement checked by the descriptor check, and four barrier-wait counters
   (PERF_BAR_*) that show which stage bounds a layer.
 - Reliability: parity with register-controlled injection on the descriptor queue and on
-  every internal FIFO, queue and table of the errors chapter (31 storages, IDs 0..30;
-  the register file refuses an injection that names no storage); first-error capture with a lost-report flag,
+  every internal FIFO, queue and table of the errors chapter (36 storages, six-bit IDs
+  0..35, among them the DMA engine's client request FIFOs, completion B buffer and
+  watchdog issue-time FIFOs and the decoder's cursor valid bits and epoch; the register
+  file refuses an injection that names no storage); no error report is dropped (the
+  scratchpad holds its reads, the accumulator its group issue and the scheduler a failing
+  scale record while their report queues lack room); first-error capture with a lost-report flag,
   corrected-error counters and threshold interrupt; level interrupts `o_irq_done`,
   `o_irq_ce`, `o_irq_fatal`.
 - Registers on APB4 in their own clock domain (handshake CDC).
@@ -106,6 +116,28 @@ Test command (what CI runs, after installing what it needs with `.ci/run`):
   with simulation models of those macros used by every test; each wrapper takes the
   tiling with the fewest macros, then the least area.
 - C register header and driver in `sw/`.
+
+## Next-release work in this tree
+
+Not features of this release; the units do not take them yet.
+
+- FP8 E4M3 and E5M2: the specification (data formats chapter, FP8 layers: fields in
+  descriptor word 0 [15:10], one byte per value in tensors and BBCSR images, descriptor
+  checks 0x78..0x7A; numerics chapter, FP8: exact decode to BF16 with subnormals honoured,
+  exact binary32 products, the BF16 path's quad-sum and accumulation order, conversion with
+  RNE, E4M3 saturating, E5M2 saturating or overflowing to infinity by a layer field); the
+  common cells `ri_fp8_dec`, `ri_fp8_mul` and `ri_fp_cvt_f2f8`, instantiated by no unit yet,
+  with their unit bench (`dv/unit/fp8`: every byte of both formats, every operand pair of
+  the four format pairs, directed and random conversions, against a C reference written
+  from the specification); the model's `ri_fp8` functions, cross-checked against ml-dtypes
+  `float8_e4m3fn` and `float8_e5m2` (`xcheck_fp8`). The command processor still rejects
+  the FP8 fields as reserved bits (DESC, code 0x02).
+- Attention with a streaming softmax: specified in the attention chapter (descriptor with
+  opcode 0x04 and checks 0x80..0x93, dataflow of both configurations with a cycle budget,
+  bit-exact exp2, reciprocal, rescale and accumulation order, error bound against exact
+  softmax attention), with a numpy reference, `python3 dv/py/attn_ref.py --check` (not in
+  a make target; about 100 s), whose tables `dv/py/attn_tables.py` generates. The command
+  processor rejects opcode 0x04 (DESC, DCHK_OPCODE).
 
 ## Configurations
 
@@ -135,11 +167,16 @@ instantiate, written here from the macros' pin lists.
 
 - `make lint`: Verilator `-Wall` and slang on both configurations, Verible syntax and
   format check of every RTL file, the C driver with `-Wall -Wextra -Werror`.
-- `make test`: every test of `dv/**/tests.list` (unit, floating-point cells against a C
-  reference, top-level features and error paths; fixed seeds, random
-  initial state, assertions on, cycle watchdogs), then the onnxruntime and ml-dtypes
-  cross-check of the model; prints `N passed, N failed`. Performance tests fail below the
-  requirements' targets.
+- `make test`: every test of `dv/**/tests.list` except those named in `dv/regress.list`
+  (unit, floating-point cells against a C reference, top-level features and error paths;
+  fixed seeds, random initial state, assertions on, cycle watchdogs), then the
+  onnxruntime and ml-dtypes cross-checks of the model; prints each build's and test's CPU
+  seconds and `N passed, N failed`. Performance tests fail below the requirements'
+  targets. Two builds at a time (the Vision-inference top level first), compile jobs
+  bounded by the cores and by the free memory; a build's tests start when it is done.
+- `make regress`: the tests outside CI (`dv/regress.list`: six more seeds of the random
+  regression, `rand_v_503` to `rand_s_508`); a release passes `make test` and
+  `make regress`. Not run on this tree.
 - `make elab`: Yosys (read_slang) elaborates each configuration and fails on a latch, a
   combinational loop, an undriven or a multiply driven net.
 - `make formal`: SymbiYosys proofs (k-induction) of the scratchpad bank arbiter (one grant,
@@ -147,17 +184,17 @@ instantiate, written here from the macros' pin lists.
   and the outstanding-read and -write counters (limits, no underflow); any result other
   than PASS fails. Each property also runs as concurrent SVA in simulation (`fv_*` tests).
 - `make coverage`: line and branch coverage of the RTL and cover-point hits from every
-  top-level test of both configurations; fails below 90% of lines or branches, on a test
-  plan bin not hit or on a report section it cannot read (exclusions, each with its
-  reason, in `lint/coverage_waivers.vlt`); `make test COVERAGE=1` builds the top level
-  with coverage so that `make coverage COVERAGE=1` only merges (not part of the CI
-  command, see known issues).
+  top-level test of `make test`, both configurations merged; fails below 90% of lines or
+  branches, on a test-plan bin neither hit nor excluded, or on a report section it cannot
+  read (exclusions, each with its reason, in `lint/coverage_waivers.vlt`);
+  `make test COVERAGE=1` builds the top level with coverage so that
+  `make coverage COVERAGE=1` only merges (not part of the CI command, see known issues).
 - `make mutants`: the 30 planted one-line RTL faults of `dv/mutants/mutants.txt`
   (deliberate test bugs, planted in copies under `build/mutants/`, never in the product;
-  one build per testbench and configuration, each fault a run-time select of the copy),
-  each run against the test that must catch it; an error, an unwaived survivor or more
-  than two waivers fail (not part of the CI command: 5.1 minutes on 8 cores). `make lint` checks
-  that every row's line is still in the RTL.
+  one build per testbench and configuration, NUM = 2 builds at a time, each fault a
+  run-time select of the copy), each run against the test that must catch it; an error,
+  an unwaived survivor or more than two waivers fail (not part of the CI command, see
+  known issues). `make lint` checks that every row's line is still in the RTL.
 - `make synth`: ASAP7 synthesis and setup timing of every unit of both configurations and
   of the whole block (hierarchically: the units' netlists linked for timing), with the
   RAM macros, and a check of each unit's input-to-output paths against
@@ -168,8 +205,23 @@ instantiate, written here from the macros' pin lists.
   command; it has not passed on this release, see known issues), then `make gls`.
 - `make gls`: the Sensor-hub netlist of `make synth` (glue and ten repaired unit
   netlists) leaves reset from X in Icarus with every control output known, and passes the
-  top-level test `conv1x1_s` in Verilator through the gate-level shell `dv/gls/ri_npu_top.sv`
-  (not part of the CI command: about 45 minutes, most of it building the netlist).
+  top-level tests `conv1x1_s` and `err_rd_bus_s` (a read bus error with its completion
+  record) in Verilator through the gate-level shell `dv/gls/ri_npu_top.sv`, the bench built
+  with `RI_GLS` (its command-processor probes compiled out, so the overlap and band-error
+  tests do not run on a netlist); `bash syn/run_gls.sh shell` runs the RTL top level
+  through the same shell and bench (not part of the CI command: about 45 minutes, most of
+  it building the netlist).
+
+## Which target runs which test
+
+| target | tests |
+|---|---|
+| `make test` (CI) | every line of `dv/**/tests.list` not named in `dv/regress.list`: on this tree every line (the Vision-inference and Sensor-hub top-level tests, the unit benches, the model, AXI-agent and `fv_*` runs, `xcheck_onnx` and `xcheck_fp8`); the tests named `test:NAME` under known issues run and are reported apart |
+| `make coverage` (not in CI) | the data of the `ri_tb_top` tests of `make test COVERAGE=1`, both configurations, the known failures left out |
+| `make mutants` (not in CI) | the tests the 30 table rows name, each first with no mutant, then with each of its rows' mutants |
+| `make formal` (CI) | the SymbiYosys tasks of `dv/formal` (their SVA twins are the `fv_*` tests of `make test`) |
+| `make regress` (release) | `rand_v_503`, `rand_s_504`, `rand_v_505`, `rand_s_506`, `rand_v_507`, `rand_s_508` (`+TEST=rand` with other seeds); no test of the test lists is moved there yet |
+| `make gls` (release) | `conv1x1_s` and `err_rd_bus_s` on the Sensor-hub netlist |
 
 ## Measured results
 
@@ -194,18 +246,24 @@ that measured it, and each of these tests fails below its target.
 | the dense INT8 1x1 layer above with input and output in external memory (band streaming, 8 bands of 2 rows, 200-cycle memory latency), Vision-inference: MAC utilization, and barrier waits PERF_BAR_LOAD / IN / OUT / STORE | none in the requirements | 91.8% (17,844 cycles); 9,587 / 493 / 0 / 14,625 cycles | `make test` (`perf_ext_v`) |
 
 Line and branch coverage (`dv/bin/coverage.py --configs sensor`, the flow of `make
-coverage` for Sensor-hub alone, on this tree; `lint/coverage_waivers.vlt`): lines 99.3%
-(7,289 of 7,343), branches 98.0% (2,366 of 2,414), every unit at or above 92.1% (the
-accumulator's branches), 4 minutes on 8 cores with the machine otherwise idle; 7 test-plan
-bins not hit at Sensor-hub alone (known issues). No merged figure of both configurations
-exists for this tree: the Vision-inference coverage build did not finish in time (known
-issues).
+coverage` for Sensor-hub alone; `lint/coverage_waivers.vlt`), on the RTL before this
+tree's review changes (the unit changes of the known issues below were merged after it):
+lines 99.3% (7,289 of 7,343), branches 98.0% (2,366 of 2,414); per unit, lines /
+branches: acc 98.0 / 92.1, awin 100 / 100, bsch 100 / 100, common 98.4 / 98.0, cp 99.8 /
+99.4, dma 99.8 / 99.1, mac 99.3 / 100, ras 98.1 / 99.1, spm 99.7 / 96.8, top 100 / 100,
+vpp 99.8 / 99.5, wsd 98.4 / 96.8; 7 test-plan bins not hit at Sensor-hub alone (known
+issues); 17.5 minutes wall, 19.5 core-minutes, on the shared machine at a load of 15 to
+30. No figure merged over both configurations exists (known issues).
 
-Mutation testing (`make mutants`, 30 deliberate one-line faults drawn with shuf, table
-`dv/mutants/mutants.txt`; these are deliberate test bugs, planted in copies): on this tree
-30 killed by their tests, 0 survived, 0 waived, 0 errors, 5.1 minutes (8 cores, the
-machine otherwise idle). Row M31's line left the decoder's walker with its split and was
-redrawn as M38 by the table's procedure (the table header says how).
+Mutation testing (`dv/bin/mutants.py --jobs 3 --build-par 2`, the command of `make
+mutants` without its `nice`; 30 deliberate one-line faults drawn with shuf, table
+`dv/mutants/mutants.txt`; these are deliberate test bugs, planted in copies), on the RTL
+before this tree's review changes: 30 killed by their tests, 0 survived, 0 waived, 0
+errors, in three runs on the shared machine (the first lost three accumulator-bench rows
+to a build stopped by the memory limit; those three ran again and were killed), 25.5
+core-minutes; every named test passed with no mutant selected. `make lint` checks that
+every row's line is still in this tree's RTL (30 rows, 0 errors); the mutants were not
+run again on it.
 
 Synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step per unit, the
 resizer's electrical repair only (slew, capacitance, fanout; no timing-driven change),
@@ -213,28 +271,34 @@ then OpenSTA at the WC corner with a 2,500 ps core clock, the 10,000 ps APB cloc
 port delays; no placement, so no wire delay). The whole block is synthesized
 hierarchically: `ri_npu_top` with the units as black boxes, linked in OpenSTA with the
 unit netlists. RAM wrappers over 4,096 bits map to the platform's fakeram7 and
-fakeregfile macros, the clock-gate wrapper to `ICGx1_ASAP7_75t_R`. The table gives,
-per unit, the runs on this tree's RTL ("final"); "before" names the run on the RTL just
-before this tree's area changes of the scheduler (tile queue), decoder (walker split,
-RAM-wrapped scale queue and cursor tables) and command processor (descriptor-queue
-macros, split sequencer), where that run was made.
+fakeregfile macros, the clock-gate wrapper to `ICGx1_ASAP7_75t_R`. The last column says
+which RTL each figure is of. "Earlier tree" is the tree before this one: before the
+package's six-bit FIFO IDs and before this tree's changes of the scheduler, accumulator,
+DMA engine, decoder, command processor and post-processor (known issues); "before" names
+a run on RTL before that tree's area changes of the scheduler (tile queue), decoder
+(walker split, RAM-wrapped scale queue and cursor tables) and command processor
+(descriptor-queue macros, split sequencer). The mac, awin, spm and ras RTL and the
+packages are unchanged since the six-bit FIFO IDs; their unit runs were on the earlier
+tree except ras at Vision-inference.
 
 | unit | cells (Vision-inference / Sensor-hub) | macros | worst setup slack ps | RTL of the figure |
 |---|---|---|---|---|
-| ri_mac_top | not run / 10,941 (INT8 alone 10,316) | 0 | not run / +1152.2 | final at Sensor-hub |
-| ri_bsch_top | 145,733 (166,790 before) / 48,521 (51,017 before; 44,052 before INT4 weights) | 0 | +101.5 (+222.6 before) / +745.1 (+624.9 before) | final |
-| ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | final at Sensor-hub |
-| ri_wsd_top | 176,807 (194,647 before) / 62,758 (74,282 before) | 5 / 5 (3 / 3 before) | +247.2 (+287.2 before) / +560.8 (+605.3 before) | final |
-| ri_cp_top | 45,820 (47,439 before) / 47,304 (60,971 before) | 9 / 9 (9 / 0 before) | +586.3 (+660.5 before) / +700.5 (+739.9 before) | final |
-| ri_dma_top | 171,515 (earlier RTL) / 49,476 | 2 at Sensor-hub | +788.8 (earlier RTL) / +732.9 | final at Sensor-hub |
-| ri_vpp_top | 1,011,980 / 189,149 | 2 / 0 | **-343.9** (register to register +39.5) / +288.6 | final |
-| ri_acc_top | not run (stopped) / 189,628 (78,052 before INT4 weights) | 48 at Sensor-hub | not run / +165.0 (+413.6 before INT4 weights) | final at Sensor-hub |
-| ri_spm_top | not run / 24,658 | 8 (2 x fakeram7_2048x39 per bank) | not run / +257.1 | final at Sensor-hub |
-| ri_ras_top | not run / 5,688 | 0 | not run / +1229.1 | final at Sensor-hub |
+| ri_mac_top | not run / 10,941 (INT8 alone 10,316) | 0 | not run / +1152.2 | earlier tree |
+| ri_bsch_top | 145,733 (166,790 before) / 48,521 (51,017 before; 44,052 before INT4 weights) | 0 | +101.5 (+222.6 before) / +745.1 (+624.9 before) | earlier tree |
+| ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | earlier tree |
+| ri_wsd_top | 176,807 (194,647 before) / 62,758 (74,282 before) | 5 / 5 (3 / 3 before) | +247.2 (+287.2 before) / +560.8 (+605.3 before) | earlier tree |
+| ri_cp_top | 45,820 (47,439 before) / 47,304 (60,971 before) | 9 / 9 (9 / 0 before) | +586.3 (+660.5 before) / +700.5 (+739.9 before) | earlier tree |
+| ri_dma_top | 171,515 (older RTL) / 49,476 | 2 at Sensor-hub | +788.8 (older RTL) / +732.9 | earlier tree at Sensor-hub |
+| ri_vpp_top | 1,011,980 / 191,350 (189,149 earlier tree) | 2 / 0 | **-343.9** (register to register +39.5) / +7.3 (+288.6 earlier tree; register to register +293.1) | Vision-inference earlier tree, Sensor-hub this tree |
+| ri_acc_top | not run (stopped) / 189,628 (78,052 before INT4 weights) | 48 at Sensor-hub | not run / +165.0 (+413.6 before INT4 weights) | earlier tree at Sensor-hub |
+| ri_spm_top | not run / 24,658 | 8 (2 x fakeram7_2048x39 per bank) | not run / +257.1 | earlier tree |
+| ri_ras_top | 5,915 / 5,688 | 0 | +1266.3 / +1229.1 | Vision-inference this tree, Sensor-hub earlier tree |
 | whole block | 3,324,240 (earlier RTL) / 676,968 (before) | 233 / 61 | **-233.4** (earlier RTL) / +165.0 | Sensor-hub: every unit of the RTL before |
 
 Every unit run of the table meets setup at 400 MHz except the Vision-inference
-post-processor (known issues). The whole Sensor-hub block of the RTL
+post-processor of the earlier tree (known issues); the Sensor-hub post-processor of this
+tree meets it by +7.3 ps on a job-input path (i_job through the controller's record count
+into `ch_last_r`, 45 levels) and has no input-to-output path. The whole Sensor-hub block of the RTL
 before this tree's area changes (`make synth`, top:1: the glue linked with the ten unit
 netlists of that RTL) meets both clocks with no unit input-to-output path other than the
 scratchpad's allowed ready path; its worst path is in the accumulator (+165.0 ps). The
@@ -245,21 +309,21 @@ Sensor-hub as a whole is 676,968 cells (RTL before), above the 40,000 up to whic
 layout runs whole, so `make pnr` lays it out unit by unit.
 
 Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk` and
-`syn/ri_unit_pnr.sdc`, WC and BC corners, resets timed), one call `bash syn/run_pnr.sh ras
-mac`, every check of the script passed; ras is this tree's RTL, mac the RTL before its BF16
-area change (MAC array chapter, Area):
+`syn/ri_unit_pnr.sdc`, WC and BC corners, resets timed), every check of the script passed
+in each row. awin (`bash syn/run_pnr.sh awin`) is of this tree's awin RTL and packages
+(run on the commit that made the FIFO IDs six bits wide; awin, its packages and the
+common cells it instantiates are unchanged since); ras and mac (one call `bash
+syn/run_pnr.sh ras mac`) are of RTL before that commit, mac also before its BF16 area
+change (MAC array chapter, Area), so neither is a layout of this tree:
 
 | unit | cells | area um2 | utilization | setup (WC) ps | hold (BC) ps | DRC | unrouted | run time |
 |---|---|---|---|---|---|---|---|---|
 | ri_ras_top | 7,098 | 946.3 | 44.8% | +1102.0 | +31.1 | 0 | 0 | 52 min |
 | ri_mac_top | 11,750 | 1,420.5 | 41.5% | +623.7 | +46.4 | 0 | 0 | 61 min |
+| ri_awin_top | 21,489 | 2,928.5 | 40.9% | +672.9 | +27.9 | 0 | 0 | 115 min |
 
-awin was routed on earlier RTL (+552.8 ps setup, +30.5 ps hold); two runs of awin on this
-tree's RTL (unchanged since) were killed in detailed route by the machine's memory limit
-while test builds ran beside them (5.7 and 7.0 GB peak), and a third was stopped in its
-second detailed-route iteration (5,288 violations after the first, 6.9 GB, 87 minutes
-into the run) when the machine's memory ran out beside synthesis and test builds. On this release's RTL
-the scratchpad (8 macros instead of 48) got through placement, clock tree and global
+The awin run took 115 minutes of flow steps (3 cores, the machine loaded by test builds
+beside it). On the earlier tree (the scratchpad's RTL is unchanged since) the scratchpad (8 macros instead of 48) got through placement, clock tree and global
 route; its detailed route was stopped at 60% of the first iteration (3,240 violations,
 11 GB, 34 minutes) for lack of time (known issues; integration guide, Place and route).
 
@@ -278,24 +342,28 @@ reported but do not fail `make test`.
   scheduler and decoder have runs of this tree; the post-processor and accumulator runs
   did not finish in time beside the test builds, and mac, awin, dma, spm and ras were not
   started; the post-processor fails setup, below), so its slack and per-unit input report are not known.
-- The Vision-inference post-processor fails setup at 400 MHz by -343.9 ps (`make synth`,
-  vpp:0, this tree's RTL, 1,011,980 cells): the path from the job input `i_job` (30% input
-  delay) through the word-count arithmetic of the parameter-record cache (ri_vpp_param,
-  `g_cache`) into its key compare and `key_n_r`, 48 levels; register to register it
-  meets (+39.5 ps). The job fields need a register stage before that arithmetic; not done
-  (no time to re-run the unit, about two hours).
-- Units not synthesized at Vision-inference on this tree: mac, awin, acc, spm and ras
-  (the DMA engine was run on earlier RTL); the accumulator's run was stopped by the
-  machine's memory limit after 55 minutes beside the test builds (synthesis table).
+- The Vision-inference post-processor failed setup at 400 MHz by -343.9 ps on the
+  earlier tree (`make synth`, vpp:0): `i_job` through the parameter-record cache's
+  word-count arithmetic into `key_n_r`. The parameter reader now registers the job's
+  record fields before that arithmetic (one cycle from job acceptance to the first
+  record read, none between jobs); vpp:0 was not synthesized again (about two hours), so
+  its slack on this RTL is not known. At Sensor-hub (vpp:1) the worst path is another
+  job-input path, `i_job` through the controller's record count into `ch_last_r`, +7.3
+  ps, which may fail at Vision-inference (forming `ch_last_r` from registers one cycle
+  after acceptance removes it; post-processor chapter).
+- Units not synthesized on this tree: at Vision-inference every unit but ras; at
+  Sensor-hub every unit but the post-processor (the machine's memory was taken by test
+  builds; synthesis table). The changed units (scheduler, accumulator, DMA engine,
+  decoder, command processor) have no synthesis figure of their new RTL.
 - Sensor-hub units above the 50,000 synthesized cells that a unit layout on this machine
   allows: the decoder 62,758 (metadata buffers, value slots and tile queue are flip-flops
   by design: read whole in one cycle, written from up to three ports; tile-queue parity,
-  value realignment), the post-processor 189,149 (below) and the accumulator 189,628 with
+  value realignment), the post-processor 191,350 (below) and the accumulator 189,628 with
   INT4 weights (78,052 before). The accumulator is four identical lane slices
   (ri_acc_lane, 18,776 cells before INT4 weights, not measured since) around the control,
-  RAMs and report queue; the flow's hierarchical mode for a slice-plus-rest layout
-  (syn/pnr.mk BLOCKS, a slice wrapper, linking the slice's netlist in the rest's timing
-  run) is not set up. The DMA engine (49,476), the command processor (47,304) and the
+  RAMs and report queue; neither unit was shrunk on this tree, and the flow's block
+  mechanism for a slice-plus-rest layout (syn/pnr.mk BLOCKS, a slice wrapper, linking the
+  slice's netlist in the rest's timing run) is not set up. The DMA engine (49,476), the command processor (47,304) and the
   scheduler (48,521) are under the limit by 524 to 2,696 cells.
 - Small RAMs forced into macros to bring the command processor and decoder under the
   layout limit: at Sensor-hub the descriptor queue is nine fakeregfile_64x64 macros of
@@ -303,19 +371,22 @@ reported but do not fail `make test`.
   is in cells, not area), and the decoder's scale-record queue and two cursor tables are
   macros in both configurations (5 instead of 3). The descriptor queue's head is now the RAM's
   read data (no head register), so its decode starts after the macro's clock-to-output (command processor chapter, Area).
-- `make pnr` has not passed: of the ten Sensor-hub units, ras has a layout of this RTL and
-  mac of the RTL before its BF16 area change; awin was routed on earlier RTL (its three
-  runs on this RTL were killed or stopped in detailed route by the machine's memory limit),
-  the scratchpad's run on this RTL was stopped in its first detailed-route iteration, and
-  bsch, cp, dma, acc, wsd and vpp were not run (time, memory, and the units above 50,000
-  cells; bsch and cp are under it since this tree).
-- `make gls` has not passed on this release's RTL. On the whole Sensor-hub netlist of the
-  RTL before this tree's area changes (676,968 cells, synthesis table) the reset check
-  passed (every control output known after reset, 400 core cycles checked; 214 s), and
-  the test part failed to build: the top-level bench's probes (`u_dut.u_cp` in
-  `dv/tb/ri_tb_top.sv`, `u_dut.accg_*` in `dv/tests/ri_test_int4_lib.svh`) have no
-  counterpart in the gate-level shell `dv/gls/ri_npu_top.sv` (52 minutes in all). On the earlier netlist the reset check and `conv1x1_s` passed in two
-  separate runs, two-state and zero-delay on the synthesized, not the routed, netlist.
+- `make pnr` has not passed: of the ten Sensor-hub units, awin has a layout of this
+  tree's RTL (layout table); ras and mac have layouts of RTL before the package's six-bit
+  FIFO IDs (a mac run on this tree was started and had not finished); the scratchpad's
+  run was stopped in its first detailed-route iteration on the earlier tree, and bsch,
+  cp, dma, acc, wsd and vpp were not run on this tree (time, memory, and the units above
+  50,000 cells).
+- `make gls` has not passed on this tree. On the Sensor-hub netlist of older RTL
+  (676,968 cells) the reset check passed (214 s) and the test part failed to build on the
+  bench's probes into the design. The bench now compiles its command-processor probes out
+  for the gate-level build (`RI_GLS`, set by `syn/run_gls.sh`; the overlap and band-error
+  tests do not run on a netlist), the shell carries the accumulator group probes, the run
+  no longer caps the address space (Verilator was killed under it), and the test part
+  runs `conv1x1_s` and `err_rd_bus_s` and fails if either fails. It has not run on a
+  netlist of this tree (no Sensor-hub `make synth` of every unit of it); `bash
+  syn/run_gls.sh shell` (the RTL top level through the same shell and bench) passed both
+  tests.
 - BF16 MACs on the INT8 multipliers, after two attempts: the Sensor-hub MAC array is 10,941
   cells (`make synth`, mac:1), 6.1% above INT8 alone (10,316), against the 5% goal; the rest
   is the per-lane exponent, decode, normalization and special-case logic of each BF16 MAC
@@ -329,37 +400,45 @@ reported but do not fail `make test`.
   carries the decoder's base-table load of the new weight image (about 80 of its 102
   cycles to the first tile), which the decoder starts only when it holds no work of A
   (command processor chapter, Command overlap).
-- BF16 global average pooling runs at 4 input elements per cycle (one pixel per cycle:
-  each channel waits out the two-cycle binary32 adder); the requirements set no BF16
-  pooling target; INT8 pooling meets the 80% figure.
 - A BF16 output with a BF16 residual still reads 1.5 words per row on the first job of each
   pass at Vision-inference (the record cache serves the later jobs) and on every job at
   Sensor-hub, which has no cache; the asserted BF16 residual figure is met.
-- Storage outside the errors chapter's parity table: the DMA engine's client request
-  FIFOs, completion B buffer and watchdog issue-time FIFOs, the decoder's cursor valid
-  bits and epoch, and every state machine (control state; DMA chapter and decoder
-  chapter, Limitations). After a W-order parity error (ID 28) records already handed to
-  the completion writer whose W has not left are not written.
-- `make coverage` has no figure of both configurations on this tree. Its Sensor-hub
-  figure (measured results) is lines 99.3%, branches 98.0%, with 7 test-plan bins not
-  hit at Sensor-hub alone: cg_feat `cp_bf_pairs.some` and cg_layer `cp_pixels.big` and
-  `x_mode_sp.dw_x_s[4]` (layers that only the Vision-inference tests run: two-quad BF16
-  groups exist only there), cg_gend `back_to_back` and its two crosses (the race of
-  `test:int4_b2b_v`, not provoked at the top level) and cg_gend `x_gend_type`
-  `fold_absent_x_int4_a8`. The Vision-inference coverage build (about 13 GB with four
-  compile jobs) was killed twice by the machine's memory limit beside synthesis and test
-  builds, and a third build on the idle machine had not finished after 25 minutes.
-  cg_band `cp_wait_in.no` and `cp_wait_store.no` cannot be hit (every band-streaming
-  command waits at both barriers for band 0) and are excluded in
-  `lint/coverage_waivers.vlt`.
-- `make coverage` and `make mutants` are not part of the CI command: the six targets
-  (`RI_CI_FULL=1 bash .ci/run`) were started once on the tree before this change on 8
-  cores and did not finish: lint passed, and `make test COVERAGE=1` passed its Sensor-hub
-  top-level tests and unit benches (337 passed) but lost its Vision-inference coverage
-  build to the memory limit while synthesis and other builds ran beside it, so their
-  duration on an idle machine, and the half hour the requirements aim at, are not shown
-  (on the idle machine `make mutants` took 5.1 minutes and the Sensor-hub coverage flow
-  4 minutes; the Vision-inference coverage build is the unknown).
+- Storage outside the errors chapter's parity table: every state machine (control
+  state; DMA chapter and decoder chapter, Limitations). After a W-order parity error (ID
+  28) records already handed to the completion writer whose W has not left are not
+  written.
+- DMA parity IDs 31 to 33: no test runs a burst with a failing issue time past the
+  watchdog limit (only the assertion `a_bad_no_fire` covers "no TIMEOUT for it"), and no
+  test pushes several client request FIFOs in one cycle (the order of the injection flip
+  among them is not exercised).
+- `test:err_fifo_ctrl_cplb_s`, `test:err_fifo_data_cplb_s`, `test:err_fifo_ctrl_cplb_v`,
+  `test:err_fifo_data_cplb_v`: the reference model has no writer for FIFO ID 32 (the DMA
+  engine's completion B buffer), so it expects every record while the block stops fatally
+  at the compute command's record B (DMA chapter).
+- `make coverage` has no figure merged over both configurations: the Vision-inference
+  coverage build (`coverage.py --configs vision`, the top level in 16 C++ files, 2 then 1
+  compile jobs) was stopped three times by the shared machine's memory guard while other
+  builds held the memory. The Sensor-hub figure (measured results) has 7 test-plan bins
+  not hit at Sensor-hub alone: cg_feat `cp_bf_pairs.some` and cg_layer `cp_pixels.big`
+  and `x_mode_sp.dw_x_s[4]` (layers that only the Vision-inference tests run), cg_gend
+  `back_to_back` and its two crosses (Sensor-hub cannot produce it, test plan; at
+  Vision-inference the race of `test:int4_b2b_v` is not provoked at the top level, so
+  `make coverage` fails on these three bins unless that race is provoked or shown
+  unreachable and excluded) and cg_gend `x_gend_type` `fold_absent_x_int4_a8` (whether a
+  Vision-inference test hits it is not known). cg_band `cp_wait_in.no` and
+  `cp_wait_store.no` cannot be hit (every band-streaming command waits at both barriers
+  for band 0) and are excluded in `lint/coverage_waivers.vlt`.
+- The six targets are not the CI default: `make coverage` fails on the bins above and
+  has no Vision-inference data, and `.ci/run` with the six targets has not run on this
+  tree, on two cores or on eight. Its parts' core-minutes, measured on the earlier tree on
+  the shared eight-core machine (load 15 to 30): lint 2.7, the Sensor-hub top-level
+  coverage build 10.3 and its 140 tests 9.0, the unit-bench, model, AXI-agent and
+  formal-harness builds 46.8 (22.6 of it the accumulator bench at Vision-inference) and
+  their tests 3.2, elab 3.2, formal 2.5, mutants 25.5; the Vision-inference coverage
+  build and tests and pip were not measured, so whether the six targets fit two hours on
+  two cores and half an hour on eight is not known. No test is moved to `make regress`
+  yet (that needs the Vision-inference per-test CPU seconds), and `make regress`'s six
+  seeds have not run.
 - INT4 weights: of the units they changed, the decoder (176,807 / 62,758 cells,
   +247.2 / +560.8 ps), the scheduler (145,733 / 48,521, +101.5 / +745.1 ps) and the
   command processor (45,820 / 47,304, +586.3 / +700.5 ps) meet 400 MHz at both
@@ -382,13 +461,24 @@ reported but do not fail `make test`.
   W4A16 record): the next command waits for the update path to empty, which a W4A16 fold
   holds 12 cycles after its port cycle, and then for its weight image's base-table load
   (the path of `perf_overlap_v` below), longer than the W4A16 command's last drain.
-- A second failing scale record taken by the scheduler while its FIFO ID 30 report is
-  held (behind a group-queue or tile-queue report, or a flush cycle) is poisoned but not
-  reported (bitmap scheduler chapter). The Yosys equivalence run of the scheduler's old and
-  new tile queue did not decide (stopped after 15 and 25 minutes); the new queue rests on
-  the unit bench and the top-level tests.
-- An uncorrectable-error report of an INT4 fold can be dropped when the accumulator's
-  report queue is full (the lost flag is set); before INT4 only a drain report could be.
+- The Yosys equivalence run of the scheduler's old and new tile queue did not decide
+  (stopped after 15 and 25 minutes); the new queue rests on the unit bench and the
+  top-level tests.
+- A second failing scale record (FIFO ID 30) taken while the first one's report is held
+  is now reported (the scheduler holds the failing record; bitmap scheduler chapter),
+  shown on the unit bench only (`bsch_int4_scbhold_*`, which fails on the earlier
+  scheduler): at the top level the corner needs a group-queue or tile-queue report beside
+  a failing record, two storages failing at once, which one INJ_CTRL shot cannot arm.
+- The accumulator's error-report queue (FIFO 15, 32 entries) drops no report while the
+  scheduler obeys its hold (`acc_err_hold` into the scheduler's issue; accumulator
+  chapter, Error report queue); the unit bench (`acc_errq_*`) fills the queue with fold,
+  drain and update reports. No top-level test fills the queue, and the top-level tests
+  that pass through the accumulator ran once on the merged tree only (known issues
+  below name which did not). While the hold stops issue, the products of one Sensor-hub
+  BF16 quad may reach the accumulator with gaps inside the quad, which the unit bench
+  does not exercise (it waits only before a quad's last product).
+- A report whose accumulator report-queue entry fails its parity check leaves as
+  FIFO_CTRL: that command's record names FIFO_CTRL, not ACC_UE (its data is poisoned).
 - INT4 group-end jobs with one-tile segments take 2.8 decoder cycles per segment against
   2.4 without group ends (the scale record's metadata read); dense layers meet their
   targets (measured results). W4A8 with G = 32 on Vision-inference halves the K-slice but
@@ -397,11 +487,13 @@ reported but do not fail `make test`.
 - The reference model predicts an accumulator injection on an INT4 layer only where the
   slot-group stream fixes which write takes it and the word is read back from the RAM;
   otherwise it reports a stimulus error.
-- Tests that still set an expected record from the errors chapter because the model
-  cannot predict it: `ovl_err_*`, `ovl_sw_abort_*`, `overlap_*_abort_*`, `spmerr_ovl_*`
-  (two commands in flight; the model runs commands one at a time), the compute case of
-  `pol_spm_ue_*` (the model does not follow an uncorrectable input word into the
-  window's reads), and `spmerr_burst_*`.
+- Tests that still set an expected record from the errors chapter: `ovl_err_*` (the
+  model can now predict two commands in flight, `sw_abort_two` and `reps_tag`, but the
+  test was not converted) and `spmerr_burst_*` (the model does not predict the
+  read-modify-write load's record there; not analysed). The capture of `ovl_err_ab_*`
+  stays hand-checked: B's report comes before A's, an order between two commands the
+  model is not given. The model does not follow uncorrectable words into pooling reads or
+  parameter reads.
 - `test:err_race_count_v`, `test:err_race_count_s`: the race "count mismatch after part
   of its block row was scheduled" cannot occur when the bad tile is in the first K-slice:
   the decoder checks a tile when it cuts it into a bundle and waits only for a free value
@@ -437,9 +529,9 @@ reported but do not fail `make test`.
   scaling). On earlier RTL a lane alone was 30,003 cells and the rest with the lanes as
   black boxes 73,482 (pooling reader 28,602, PWL table 14,097), so laying out the
   repeated lane once is not enough.
-- `rtl/vpp/ri_vpp_pool.sv` (665 lines that are not comments or blank, its assertions
-  included) and `rtl/acc/ri_acc_rmw.sv` (653) are at or above the coding standard's about
-  600 lines of logic per module; `ri_vpp_mul` repeats `ri_fp32_mul`'s rounding step.
+- The post-processor's BF16 average pooling meets its figure with a small margin
+  (84.4% of 16 elements per cycle): the read port (16 BF16 elements per cycle) and about
+  80 cycles of overhead per job bound it.
 - The per-burst watchdog keeps the issue time of every outstanding burst (about 2,560
   flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
