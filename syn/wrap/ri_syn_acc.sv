@@ -45,6 +45,7 @@ module ri_syn_acc
     output logic                                 o_upd_idle,
     output err_evt_t                             o_err,
     output logic                                 o_err_drain,
+    output logic                                 o_err_hold,
     output logic                                 o_ce,
     output logic                                 o_inj_done
 );

@@ -29,6 +29,7 @@ module ri_syn_bsch
     output logic                       o_wsc_ready,
     // window buffer status
     input  logic     [    1:0]         i_win_full,
+    input  logic                       i_acc_hold,
     // select stage (t0) to the activation window
     output logic                       o_sel_valid,
     output grp_t                       o_sel_grp,

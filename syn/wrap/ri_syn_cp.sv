@@ -64,6 +64,8 @@ module ri_syn_cp
     output layer_t                     o_layer,
     output layer_t                     o_vpp_layer,
     output logic                       o_layer_valid,
+    output logic                       o_wsd_pre_valid,
+    output layer_t                     o_wsd_pre_layer,
     // window fills
     output logic                       o_fill_valid,
     input  logic                       i_fill_ready,

@@ -20,6 +20,8 @@ module ri_syn_wsd
     input  csr_t i_csr,  // register fields (error injection)
     output logic o_inj_done,  // single-shot injection applied
     input  layer_t                        i_layer,
+    input  logic                          i_pre_valid,
+    input  layer_t                        i_pre_layer,
     // weight jobs
     input  logic                          i_job_valid,
     output logic                          o_job_ready,
