@@ -199,9 +199,11 @@ module ri_cp_exec
   // next to run and may overlap the front command, which is in its last pass, so no
   // weight job of the front command needs another base table and nothing runs between
   // the two (a DMA command that could rewrite the weights would come first in the
-  // queue). An abort of the front command withdraws it (the flush drops the table).
+  // queue). An abort of the front command withdraws it (the flush drops the table). The
+  // enable bit is left out, so no unit input reaches the output: a command announced
+  // while the block is disabled still runs next once it is enabled again.
   assign o_pre_valid = (state_r == EX_CMP_RUN) && cur_res_r && !fr_abort && i_nest_last &&
-                       i_cmd_valid && ovl_cmd && i_csr.enable && !stopped_r && !fatal_r;
+                       i_cmd_valid && ovl_cmd && !stopped_r && !fatal_r;
   assign o_pre_layer = i_cmd.layer;
   assign o_cmd_take = fresh;
   assign active = (state_r != EX_IDLE) && (state_r != EX_REC) && (state_r != EX_FATAL);
