@@ -47,6 +47,8 @@ class ri_test_load_id extends ri_test_rand;
   function new(ri_env e, string n);
     super.new(e, n);
     max_cycles = 3000000;
+    // the Vision-inference cases take more descriptors than the default 16 ring slots
+    ring_log2 = 6;
   endfunction
 
   // The rule's ID of burst n of a task.
