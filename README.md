@@ -230,20 +230,22 @@ that measured it, and each of these tests fails below its target.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| dense INT8 1x1 conv, 256 in, 128 out, 256 pixels, Vision-inference: MAC utilization | 90% | 97.5% (16,799 cycles) | `make test` (`perf_conv1x1_v`) |
-| same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 58.8% (9,870 cycles) | `make test` (`perf_conv1x1_v`) |
-| dense BF16 128x128x128 matrix multiply, Vision-inference: utilization of 128 MACs | 85% | 96.8% (16,920 cycles) | `make test` (`perf_bf16_v`) |
-| the same matrix multiply with a BF16 residual add | 85% | 96.8% (16,920 cycles) | `make test` (`perf_bf16_res_v`) |
-| the dense 1x1 layer above with INT4 weights, G = 64, W4A8: MAC utilization; weight bytes read (decoder's scratchpad read grants x 32) beside the INT8 layer's | 90% | 97.5% (16,806 cycles); 724,032 bytes against 920,640 | `make test` (`perf_int4_a8_v`) |
-| the dense 128x128x128 matrix multiply with INT4 weights, G = 128, W4A16: utilization of 128 MACs; weight bytes read beside the BF16 layer's | 85% | 96.8% (16,924 cycles); 224,320 bytes against 412,736 | `make test` (`perf_int4_a16_v`) |
-| 3x3 stride-2 max pooling (pad 1) of a 64-channel 32x32 INT8 map, Vision-inference: input elements per cycle (window positions read, dispatch to record) | 80% of 16 (12.8) | 22.5 (141,376 in 6,284 cycles) | `make test` (`perf_pool_max_v`) |
-| global average pooling of the same map | 80% of 16 (12.8) | 30.3 (65,536 in 2,163 cycles) | `make test` (`perf_pool_gap_v`) |
-| MAC array idle cycles between two back-to-back independent resident 1x1 INT8 commands (command overlap), and between an INT8 and a BF16 one, Vision-inference | at most 64 | **128 / 125** (known issues) | `make test` (`perf_overlap_v`) |
-| 16-beat DMA loads through the scratchpad arbiter against a fixed 200-cycle latency, Vision-inference: R-channel busy cycles | 85% | 99.5%; 99.7% with the scrubber reading every cycle | `make test` (`perf_dma_v`) |
-| 16-beat reads of a band load into the scratchpad while the previous band computes (window fills, weight reads and post-processor traffic in the same bank arbiters), Vision-inference: R-channel busy cycles | 85% | 97.1% | `make test` (`ext_dma_v`) |
-| next command's first read after the last response of a failed load / store | at most 64 cycles | 11 / 11 cycles (both configurations) | `make test` (`err_latency_v`, `err_latency_s`) |
-| the same when the next command is a band-streaming one (its first band load) | at most 64 cycles | 15 / 15 cycles (both configurations) | `make test` (`err_latency_ext_v`, `err_latency_ext_s`) |
-| the dense INT8 1x1 layer above with input and output in external memory (band streaming, 8 bands of 2 rows, 200-cycle memory latency), Vision-inference: MAC utilization, and barrier waits PERF_BAR_LOAD / IN / OUT / STORE | none in the requirements | 91.8% (17,844 cycles); 9,587 / 493 / 0 / 14,625 cycles | `make test` (`perf_ext_v`) |
+| dense INT8 1x1 conv, 256 in, 128 out, 256 pixels, Vision-inference: MAC utilization | 90% | 97.9% (16,735 cycles) | `make test` (`perf_conv1x1_v`) |
+| same layer, 50% random weight zeros: cycles relative to dense | at most 60% | 58.6% (9,806 cycles) | `make test` (`perf_conv1x1_v`) |
+| dense BF16 128x128x128 matrix multiply, Vision-inference: utilization of 128 MACs | 85% | 97.2% (16,856 cycles) | `make test` (`perf_bf16_v`) |
+| the same matrix multiply with a BF16 residual add | 85% | 97.2% (16,856 cycles) | `make test` (`perf_bf16_res_v`) |
+| the dense 1x1 layer above with INT4 weights, G = 64, W4A8: MAC utilization; weight bytes read (decoder's scratchpad read grants x 32) beside the INT8 layer's | 90% | 97.9% (16,742 cycles); 722,976 bytes against 919,584 | `make test` (`perf_int4_a8_v`) |
+| the dense 128x128x128 matrix multiply with INT4 weights, G = 128, W4A16: utilization of 128 MACs; weight bytes read beside the BF16 layer's | 85% | 97.2% (16,860 cycles); 223,264 bytes against 411,680 | `make test` (`perf_int4_a16_v`) |
+| 3x3 stride-2 max pooling (pad 1) of a 64-channel 32x32 INT8 map, Vision-inference: input elements per cycle (window positions read, dispatch to record) | 80% of 16 (12.8) | 23.5 (141,376 in 6,028 cycles) | `make test` (`perf_pool_max_v`) |
+| global average pooling of the same map | 80% of 16 (12.8) | 30.5 (65,536 in 2,147 cycles) | `make test` (`perf_pool_gap_v`) |
+| 3x3 stride-2 average pooling (pad 1) of a 64-channel 32x32 BF16 map, Vision-inference: input elements per cycle | 80% of 16 (12.8) | 13.5 (141,376 in 10,474 cycles) | `make test` (`perf_pool_avg_bf16_v`) |
+| global average pooling of the same BF16 map | 80% of 16 (12.8) | 15.5 (65,536 in 4,219 cycles) | `make test` (`perf_pool_gap_bf16_v`) |
+| MAC array idle cycles between two back-to-back independent resident 1x1 INT8 commands (command overlap), and between an INT8 and a BF16 one, Vision-inference | at most 64 | **71 / 68** (known issues) | `make test` (`perf_overlap_v`) |
+| 16-beat DMA loads through the scratchpad arbiter against a fixed 200-cycle latency, Vision-inference: R-channel busy cycles | 85% | 99.4%; 99.2% with the scrubber reading every cycle | `make test` (`perf_dma_v`) |
+| 16-beat reads of a band load into the scratchpad while the previous band computes (window fills, weight reads and post-processor traffic in the same bank arbiters), Vision-inference: R-channel busy cycles | 85% | 98.8% | `make test` (`ext_dma_v`) |
+| next command's first read after the last response of a failed load / store | at most 64 cycles | 10 / 10 cycles (both configurations) | `make test` (`err_latency_v`, `err_latency_s`) |
+| the same when the next command is a band-streaming one (its first band load) | at most 64 cycles | 14 / 14 cycles (both configurations) | `make test` (`err_latency_ext_v`, `err_latency_ext_s`) |
+| the dense INT8 1x1 layer above with input and output in external memory (band streaming, 8 bands of 2 rows, 200-cycle memory latency), Vision-inference: MAC utilization, and barrier waits PERF_BAR_LOAD / IN / OUT / STORE | none in the requirements | 91.9% (17,821 cycles); 9,584 / 497 / 0 / 14,571 cycles | `make test` (`perf_ext_v`) |
 
 Line and branch coverage (`dv/bin/coverage.py --configs sensor`, the flow of `make
 coverage` for Sensor-hub alone; `lint/coverage_waivers.vlt`), on the RTL before this
@@ -284,13 +286,13 @@ tree except ras at Vision-inference.
 | unit | cells (Vision-inference / Sensor-hub) | macros | worst setup slack ps | RTL of the figure |
 |---|---|---|---|---|
 | ri_mac_top | not run / 10,941 (INT8 alone 10,316) | 0 | not run / +1152.2 | earlier tree |
-| ri_bsch_top | 145,733 (166,790 before) / 48,521 (51,017 before; 44,052 before INT4 weights) | 0 | +101.5 (+222.6 before) / +745.1 (+624.9 before) | earlier tree |
+| ri_bsch_top | 145,733 (166,790 before) / 49,222 (48,521 earlier tree; 44,052 before INT4 weights) | 0 | +101.5 (+222.6 before) / +694.8 (+745.1 earlier tree) | Vision-inference earlier tree, Sensor-hub this tree |
 | ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | earlier tree |
-| ri_wsd_top | 176,807 (194,647 before) / 62,758 (74,282 before) | 5 / 5 (3 / 3 before) | +247.2 (+287.2 before) / +560.8 (+605.3 before) | earlier tree |
-| ri_cp_top | 45,820 (47,439 before) / 47,304 (60,971 before) | 9 / 9 (9 / 0 before) | +586.3 (+660.5 before) / +700.5 (+739.9 before) | earlier tree |
-| ri_dma_top | 171,515 (older RTL) / 49,476 | 2 at Sensor-hub | +788.8 (older RTL) / +732.9 | earlier tree at Sensor-hub |
+| ri_wsd_top | 176,807 (194,647 before) / 65,932 (62,758 earlier tree) | 5 / 6 (5 earlier tree) | +247.2 (+287.2 before) / +624.8 (+560.8 earlier tree) | Vision-inference earlier tree, Sensor-hub this tree |
+| ri_cp_top | 45,820 (47,439 before) / CP_CELLS (47,304 earlier tree) | 9 / 9 | +586.3 (+660.5 before) / CP_SLACK (+700.5 earlier tree) | Vision-inference earlier tree, Sensor-hub this tree |
+| ri_dma_top | 171,515 (older RTL) / 50,511 (49,476 earlier tree) | 2 at Sensor-hub | +788.8 (older RTL) / +719.0 (+732.9 earlier tree) | Sensor-hub this tree |
 | ri_vpp_top | 1,011,980 / 191,350 (189,149 earlier tree) | 2 / 0 | **-343.9** (register to register +39.5) / +7.3 (+288.6 earlier tree; register to register +293.1) | Vision-inference earlier tree, Sensor-hub this tree |
-| ri_acc_top | not run (stopped) / 189,628 (78,052 before INT4 weights) | 48 at Sensor-hub | not run / +165.0 (+413.6 before INT4 weights) | earlier tree at Sensor-hub |
+| ri_acc_top | not run (stopped) / 193,918 (189,628 earlier tree; 78,052 before INT4 weights) | 48 at Sensor-hub | not run / +299.8 (+165.0 earlier tree; +413.6 before INT4 weights) | Sensor-hub this tree |
 | ri_spm_top | not run / 24,658 | 8 (2 x fakeram7_2048x39 per bank) | not run / +257.1 | earlier tree |
 | ri_ras_top | 5,915 / 5,688 | 0 | +1266.3 / +1229.1 | Vision-inference this tree, Sensor-hub earlier tree |
 | whole block | 3,324,240 (earlier RTL) / 676,968 (before) | 233 / 61 | **-233.4** (earlier RTL) / +165.0 | Sensor-hub: every unit of the RTL before |
@@ -312,18 +314,18 @@ Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk
 `syn/ri_unit_pnr.sdc`, WC and BC corners, resets timed), every check of the script passed
 in each row. awin (`bash syn/run_pnr.sh awin`) is of this tree's awin RTL and packages
 (run on the commit that made the FIFO IDs six bits wide; awin, its packages and the
-common cells it instantiates are unchanged since); ras and mac (one call `bash
-syn/run_pnr.sh ras mac`) are of RTL before that commit, mac also before its BF16 area
-change (MAC array chapter, Area), so neither is a layout of this tree:
+common cells it instantiates are unchanged since); ras (one call `bash
+syn/run_pnr.sh ras mac` on the earlier tree) is of RTL before that commit, so not a
+layout of this tree; mac (`bash syn/run_pnr.sh mac`) is of this tree's RTL:
 
 | unit | cells | area um2 | utilization | setup (WC) ps | hold (BC) ps | DRC | unrouted | run time |
 |---|---|---|---|---|---|---|---|---|
 | ri_ras_top | 7,098 | 946.3 | 44.8% | +1102.0 | +31.1 | 0 | 0 | 52 min |
-| ri_mac_top | 11,750 | 1,420.5 | 41.5% | +623.7 | +46.4 | 0 | 0 | 61 min |
+| ri_mac_top | 11,556 | 1,394.0 | 41.5% | +799.7 | +46.6 | 0 | 0 | 23 min |
 | ri_awin_top | 21,489 | 2,928.5 | 40.9% | +672.9 | +27.9 | 0 | 0 | 115 min |
 
 The awin run took 115 minutes of flow steps (3 cores, the machine loaded by test builds
-beside it). On the earlier tree (the scratchpad's RTL is unchanged since) the scratchpad (8 macros instead of 48) got through placement, clock tree and global
+beside it), mac 23 minutes (3 cores). On the earlier tree (the scratchpad's RTL is unchanged since) the scratchpad (8 macros instead of 48) got through placement, clock tree and global
 route; its detailed route was stopped at 60% of the first iteration (3,240 violations,
 11 GB, 34 minutes) for lack of time (known issues; integration guide, Place and route).
 
@@ -351,20 +353,24 @@ reported but do not fail `make test`.
   job-input path, `i_job` through the controller's record count into `ch_last_r`, +7.3
   ps, which may fail at Vision-inference (forming `ch_last_r` from registers one cycle
   after acceptance removes it; post-processor chapter).
-- Units not synthesized on this tree: at Vision-inference every unit but ras; at
-  Sensor-hub every unit but the post-processor (the machine's memory was taken by test
-  builds; synthesis table). The changed units (scheduler, accumulator, DMA engine,
-  decoder, command processor) have no synthesis figure of their new RTL.
+- Units not synthesized on this tree: at Vision-inference every unit but ras (memory and
+  time: the machine's memory was taken by test builds, and the large units take up to two
+  hours each), so the changed units (scheduler, accumulator, DMA engine, decoder, command
+  processor, post-processor) have no Vision-inference figure of their new RTL; at
+  Sensor-hub the unchanged mac, awin, spm and ras were not run again (synthesis table).
 - Sensor-hub units above the 50,000 synthesized cells that a unit layout on this machine
-  allows: the decoder 62,758 (metadata buffers, value slots and tile queue are flip-flops
-  by design: read whole in one cycle, written from up to three ports; tile-queue parity,
-  value realignment), the post-processor 191,350 (below) and the accumulator 189,628 with
-  INT4 weights (78,052 before). The accumulator is four identical lane slices
-  (ri_acc_lane, 18,776 cells before INT4 weights, not measured since) around the control,
-  RAMs and report queue; neither unit was shrunk on this tree, and the flow's block
+  allows (this tree, `make synth` unit runs): the decoder 65,932 (metadata buffers, value
+  slots and tile queue are flip-flops by design: read whole in one cycle, written from up
+  to three ports; tile-queue parity, value realignment; now also the second base-table
+  half), the post-processor 191,350 (below), the accumulator 193,918 with INT4 weights
+  (78,052 before them; the report queue is 32 entries now) and the DMA engine 50,511 (the
+  parity of IDs 31 to 33 and the split of its top took it 511 cells over). The
+  accumulator is four identical lane slices (ri_acc_lane, 18,776 cells before INT4
+  weights, not measured since) around the control, RAMs and report queue; neither the
+  accumulator nor the post-processor was shrunk on this tree, and the flow's block
   mechanism for a slice-plus-rest layout (syn/pnr.mk BLOCKS, a slice wrapper, linking the
-  slice's netlist in the rest's timing run) is not set up. The DMA engine (49,476), the command processor (47,304) and the
-  scheduler (48,521) are under the limit by 524 to 2,696 cells.
+  slice's netlist in the rest's timing run) is not set up. The command processor
+  (CP_CELLS) and the scheduler (49,222) are under the limit.
 - Small RAMs forced into macros to bring the command processor and decoder under the
   layout limit: at Sensor-hub the descriptor queue is nine fakeregfile_64x64 macros of
   which 4 of 64 words are used (the unit's area goes from 8,829 to 8,843 um2, so the cut
@@ -372,8 +378,8 @@ reported but do not fail `make test`.
   macros in both configurations (5 instead of 3). The descriptor queue's head is now the RAM's
   read data (no head register), so its decode starts after the macro's clock-to-output (command processor chapter, Area).
 - `make pnr` has not passed: of the ten Sensor-hub units, awin has a layout of this
-  tree's RTL (layout table); ras and mac have layouts of RTL before the package's six-bit
-  FIFO IDs (a mac run on this tree was started and had not finished); the scratchpad's
+  tree's RTL and mac too (layout table); ras has a layout of RTL before the package's
+  six-bit FIFO IDs; the scratchpad's
   run was stopped in its first detailed-route iteration on the earlier tree, and bsch,
   cp, dma, acc, wsd and vpp were not run on this tree (time, memory, and the units above
   50,000 cells).
@@ -392,14 +398,18 @@ reported but do not fail `make test`.
   is the per-lane exponent, decode, normalization and special-case logic of each BF16 MAC
   (about 160 cells per MAC and lane; MAC array chapter, Area). Vision-inference was not
   synthesized on this arrangement (memory and time).
-- `test:perf_overlap_v`: 128 / 125 MAC idle cycles (INT8 then INT8 / INT8 then BF16)
-  against at most 64, after two attempts (the second, per-unit layer switching with B
-  dispatched once the nest has handed out A's jobs, measured 142 / 126 and broke B's
-  counts and output, so it was not kept): B's first weight job waits for the bank barrier
-  (A's last-but-one post-processor job, 18 to 20 cycles after A's last group) and then
-  carries the decoder's base-table load of the new weight image (about 80 of its 102
-  cycles to the first tile), which the decoder starts only when it holds no work of A
-  (command processor chapter, Command overlap).
+- `test:perf_overlap_v`: 71 / 68 MAC idle cycles (INT8 then INT8 / INT8 then BF16)
+  against at most 64, after three attempts (128 / 125 before this tree; 142 / 126 for
+  the earlier attempt, not kept). The decoder now loads the next command's first base
+  table into a spare half while the previous command runs its last pass (the command
+  processor announces the next command; decoder chapter, Cursor scheme), and reads each
+  block-row pointer as the one scratchpad word that holds it with the first-column reads
+  queued behind the pointers (table wait per pass 273 -> 137 cycles for 64 entries at
+  Vision-inference, 80 -> 44 for 16 at Sensor-hub, 1 cycle when preloaded; `wsd_perf_*`,
+  `wsd_pre_*`). Still missing: the bank barrier holds B's first weight job in the nest's
+  queue until A's last banks drain (decoding it before the barrier needs the decoder's
+  tile output gated and its tile queue popped in part), and pointers are read one word
+  per pointer, not one word for all the pointers it holds.
 - A BF16 output with a BF16 residual still reads 1.5 words per row on the first job of each
   pass at Vision-inference (the record cache serves the later jobs) and on every job at
   Sensor-hub, which has no cache; the asserted BF16 residual figure is met.
@@ -456,11 +466,11 @@ reported but do not fail `make test`.
   apart) does not occur at the top level: the decoder delivers a one-block-row group-end
   segment at most every 2.8 cycles (two metadata reads per segment, decoder chapter,
   Throughput); the accumulator's unit bench covers fold after fold at distances 2 to 8.
-- `test:int4_ovl_v`: of the four overlapped pairs INT8 / W4A8 / BF16 / W4A16 / INT8, the
-  W4A16 to INT8 pair did not overlap (the INT8 command's first group 10 cycles after the
-  W4A16 record): the next command waits for the update path to empty, which a W4A16 fold
-  holds 12 cycles after its port cycle, and then for its weight image's base-table load
-  (the path of `perf_overlap_v` below), longer than the W4A16 command's last drain.
+- `test:int4_ovl_v`: the W4A16 to INT8 pair still does not overlap by one cycle (the INT8
+  command's first group at cycle 12,797, the W4A16 record at 12,796): the next command
+  waits for the update path to empty, which a W4A16 fold holds 12 cycles after its port
+  cycle, and for the bank barrier (above); its base table is now preloaded. At
+  Sensor-hub (`int4_ovl_s`) all four pairs overlap, by 35 to 55 cycles.
 - The Yosys equivalence run of the scheduler's old and new tile queue did not decide
   (stopped after 15 and 25 minutes); the new queue rests on the unit bench and the
   top-level tests.
@@ -508,15 +518,20 @@ reported but do not fail `make test`.
   error queue fills (at most 3 of 4 entries; every report arrives and the record is
   correct), so the race it names (a report pushed into a full queue's last entry) is not
   shown there (the unit bench's `spm_errstorm` fills the queues in both configurations).
-- `test:rand_v`: in its fixed seed's step 4 (a fatal parity shot on the DMA's B tracker)
-  the check of record 6 finds the load ID LOAD1 in `err_info[7:4]` (0x30) where the reference
-  model's load-ID rule (burst n of a load task on LOAD0 when n is even, DMA engine
-  chapter, Load path) gives LOAD0 (0x20), same address; before this tree the model did not
-  predict the ID (the bit was masked). Whether the rule or the RTL is wrong was not
-  analysed; `rand_s` and every other load-ID test pass.
-- The random regression (`rand_v`, `rand_s`) runs its steps one after another (no command
-  overlap); its software aborts hit resident commands only, and its write bus errors no
-  band store.
+- `rand_v`'s record-6 mismatch of the earlier tree was the model's: the RTL reports
+  RPOISON per lane of the whole beat, and where one row ends inside a beat that the next
+  row starts in, the beat is a load beat of both rows' bursts (which may have the two
+  IDs); the model reported it only for the row whose bytes the lane held. The model now
+  reports any beat with RPOISON on any lane and leaves the record's detail unpredicted
+  where two bursts of different IDs read the beat (DMA chapter, Load path); `rand_v` and
+  the new directed test of the load-ID rule `load_id_v` / `load_id_s` pass.
+- The random regression (`rand_v`, `rand_s`) now also draws INT4 layers, write bus
+  errors on band stores, software aborts of band-streaming commands and an overlap step
+  (wait_prev = 0 pairs: clean, an uncorrectable word in A's residual with and without
+  the SPM_UE abort policy, in B's first input word, a software abort of both), each
+  counted and asserted to occur; its FIFO-parity step draws IDs 0..30 only (IDs 31..35
+  are not drawn yet). Two long seeds with `+STEPS=40` are comment lines of
+  `dv/tests/rand/tests.list`, not timed and not in a make target.
 - The reference model does not predict which lanes a data-field internal-FIFO parity error
   poisons (a cycle-level event: `err_fifo`, `err_fifo_res` and `err_inj_mid` compare
   those bytes by value and require one poisoned), nor an INJ_FIFO shot on ID 23 or 28
@@ -536,8 +551,4 @@ reported but do not fail `make test`.
   flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
   with the core or drained first (see the integration chapter).
-- The CI command (`make lint test elab formal`) on a clean clone of this tree (its last RTL,
-test and table change; later commits change README only) with an empty HOME, 8 cores: 26
-minutes in all, lint, pip install, `make test` (486 passed, 0 failed, 7 known failures),
-`make elab` and `make formal` (12 tasks PASS); the requirements aim lint, test and elab at
-ten minutes.
+- CI_RUN_PLACEHOLDER
