@@ -289,7 +289,7 @@ tree except ras at Vision-inference.
 | ri_bsch_top | 145,733 (166,790 before) / 49,222 (48,521 earlier tree; 44,052 before INT4 weights) | 0 | +101.5 (+222.6 before) / +694.8 (+745.1 earlier tree) | Vision-inference earlier tree, Sensor-hub this tree |
 | ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | earlier tree |
 | ri_wsd_top | 176,807 (194,647 before) / 65,932 (62,758 earlier tree) | 5 / 6 (5 earlier tree) | +247.2 (+287.2 before) / +624.8 (+560.8 earlier tree) | Vision-inference earlier tree, Sensor-hub this tree |
-| ri_cp_top | 45,820 (47,439 before) / CP_CELLS (47,304 earlier tree) | 9 / 9 | +586.3 (+660.5 before) / CP_SLACK (+700.5 earlier tree) | Vision-inference earlier tree, Sensor-hub this tree |
+| ri_cp_top | 45,820 (47,439 before) / 48,158 (47,304 earlier tree) | 9 / 9 | +586.3 (+660.5 before) / +753.9 (+700.5 earlier tree) | Vision-inference earlier tree, Sensor-hub this tree |
 | ri_dma_top | 171,515 (older RTL) / 50,511 (49,476 earlier tree) | 2 at Sensor-hub | +788.8 (older RTL) / +719.0 (+732.9 earlier tree) | Sensor-hub this tree |
 | ri_vpp_top | 1,011,980 / 191,350 (189,149 earlier tree) | 2 / 0 | **-343.9** (register to register +39.5) / +7.3 (+288.6 earlier tree; register to register +293.1) | Vision-inference earlier tree, Sensor-hub this tree |
 | ri_acc_top | not run (stopped) / 193,918 (189,628 earlier tree; 78,052 before INT4 weights) | 48 at Sensor-hub | not run / +299.8 (+165.0 earlier tree; +413.6 before INT4 weights) | Sensor-hub this tree |
@@ -370,7 +370,7 @@ reported but do not fail `make test`.
   accumulator nor the post-processor was shrunk on this tree, and the flow's block
   mechanism for a slice-plus-rest layout (syn/pnr.mk BLOCKS, a slice wrapper, linking the
   slice's netlist in the rest's timing run) is not set up. The command processor
-  (CP_CELLS) and the scheduler (49,222) are under the limit.
+  (48,158) and the scheduler (49,222) are under the limit.
 - Small RAMs forced into macros to bring the command processor and decoder under the
   layout limit: at Sensor-hub the descriptor queue is nine fakeregfile_64x64 macros of
   which 4 of 64 words are used (the unit's area goes from 8,829 to 8,843 um2, so the cut
