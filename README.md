@@ -314,18 +314,17 @@ Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk
 `syn/ri_unit_pnr.sdc`, WC and BC corners, resets timed), every check of the script passed
 in each row. awin (`bash syn/run_pnr.sh awin`) is of this tree's awin RTL and packages
 (run on the commit that made the FIFO IDs six bits wide; awin, its packages and the
-common cells it instantiates are unchanged since); ras (one call `bash
-syn/run_pnr.sh ras mac` on the earlier tree) is of RTL before that commit, so not a
-layout of this tree; mac (`bash syn/run_pnr.sh mac`) is of this tree's RTL:
+common cells it instantiates are unchanged since); mac and ras (`bash syn/run_pnr.sh
+mac`, `bash syn/run_pnr.sh ras`) are of this tree's RTL:
 
 | unit | cells | area um2 | utilization | setup (WC) ps | hold (BC) ps | DRC | unrouted | run time |
 |---|---|---|---|---|---|---|---|---|
-| ri_ras_top | 7,098 | 946.3 | 44.8% | +1102.0 | +31.1 | 0 | 0 | 52 min |
+| ri_ras_top | 7,241 | 960.2 | 44.3% | +995.3 | +30.7 | 0 | 0 | 19 min |
 | ri_mac_top | 11,556 | 1,394.0 | 41.5% | +799.7 | +46.6 | 0 | 0 | 23 min |
 | ri_awin_top | 21,489 | 2,928.5 | 40.9% | +672.9 | +27.9 | 0 | 0 | 115 min |
 
 The awin run took 115 minutes of flow steps (3 cores, the machine loaded by test builds
-beside it), mac 23 minutes (3 cores). On the earlier tree (the scratchpad's RTL is unchanged since) the scratchpad (8 macros instead of 48) got through placement, clock tree and global
+beside it), mac 23 minutes and ras 19 minutes (3 cores each). On the earlier tree (the scratchpad's RTL is unchanged since) the scratchpad (8 macros instead of 48) got through placement, clock tree and global
 route; its detailed route was stopped at 60% of the first iteration (3,240 violations,
 11 GB, 34 minutes) for lack of time (known issues; integration guide, Place and route).
 
@@ -378,8 +377,7 @@ reported but do not fail `make test`.
   macros in both configurations (5 instead of 3). The descriptor queue's head is now the RAM's
   read data (no head register), so its decode starts after the macro's clock-to-output (command processor chapter, Area).
 - `make pnr` has not passed: of the ten Sensor-hub units, awin has a layout of this
-  tree's RTL and mac too (layout table); ras has a layout of RTL before the package's
-  six-bit FIFO IDs; the scratchpad's
+  tree's RTL, and so have mac and ras (layout table); the scratchpad's
   run was stopped in its first detailed-route iteration on the earlier tree, and bsch,
   cp, dma, acc, wsd and vpp were not run on this tree (time, memory, and the units above
   50,000 cells).
