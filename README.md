@@ -549,4 +549,10 @@ reported but do not fail `make test`.
   flops at Vision-inference).
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
   with the core or drained first (see the integration chapter).
-- CI_RUN_PLACEHOLDER
+- The CI command (`make lint test elab formal`, `bash .ci/run`) on a clean clone of this
+  tree (its last RTL, test and script change; later commits change README only) with an
+  empty HOME, 8 cores, a layout run beside it on 3 cores: 1,600 s in all (pip 2, lint
+  143, `make test` 1,246 with 528 passed, 0 failed and 10 known failures, elab 101,
+  formal 108 with 12 tasks PASS); its Vision-inference top-level build took 984 s at two
+  compile jobs (the free memory bound them). The requirements aim lint, test and elab at
+  ten minutes; the two-core duration was not measured.
