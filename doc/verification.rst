@@ -635,7 +635,7 @@ Vision-inference tests run), ``cg_gend.cp_gend.back_to_back`` with its crosses
 test plan; at Vision-inference its test ``int4_b2b_v`` does not provoke it, README known
 issues) and ``cg_gend.x_gend_type.fold_absent_x_int4_a8``. The figure merged over both
 configurations is not known for this tree: the Vision-inference coverage build was
-stopped each time it ran (memory taken by other builds on the shared machine), so the
+stopped each time it ran (memory taken by other builds on the machine), so the
 target's result over both configurations, and the Vision-inference bins above, were not
 measured.
 
@@ -785,7 +785,7 @@ with no mutant selected. ``--textual`` was run for M34 alone: killed, with the s
 failure as its run-time select.
 
 On this tree (``mutants.py --jobs 3 --build-par 2``, the command of ``make mutants``
-without its ``nice``, in three runs on the shared eight-core machine at a load of 9 to 16
+without its ``nice``, in three runs on the eight-core machine, loaded by other builds, at a load of 9 to 16
 with other builds beside): the 13 rows of the unit, floating-point and formal-harness
 benches (``--only`` those rows; six builds), 10 killed and 3 errors (M07, M19, M23: the
 accumulator bench's build was stopped by the machine's memory limit); those three again

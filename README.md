@@ -254,14 +254,14 @@ lines 99.3% (7,289 of 7,343), branches 98.0% (2,366 of 2,414); per unit, lines /
 branches: acc 98.0 / 92.1, awin 100 / 100, bsch 100 / 100, common 98.4 / 98.0, cp 99.8 /
 99.4, dma 99.8 / 99.1, mac 99.3 / 100, ras 98.1 / 99.1, spm 99.7 / 96.8, top 100 / 100,
 vpp 99.8 / 99.5, wsd 98.4 / 96.8; 7 test-plan bins not hit at Sensor-hub alone (known
-issues); 17.5 minutes wall, 19.5 core-minutes, on the shared machine at a load of 15 to
-30. No figure merged over both configurations exists (known issues).
+issues); 17.5 minutes wall, 19.5 core-minutes, on the eight-core machine, loaded by other builds (load 15 to
+30). No figure merged over both configurations exists (known issues).
 
 Mutation testing (`dv/bin/mutants.py --jobs 3 --build-par 2`, the command of `make
 mutants` without its `nice`; 30 deliberate one-line faults drawn with shuf, table
 `dv/mutants/mutants.txt`; these are deliberate test bugs, planted in copies), on the RTL
 before this tree's review changes: 30 killed by their tests, 0 survived, 0 waived, 0
-errors, in three runs on the shared machine (the first lost three accumulator-bench rows
+errors, in three runs on the eight-core machine, loaded by other builds (the first lost three accumulator-bench rows
 to a build stopped by the memory limit; those three ran again and were killed), 25.5
 core-minutes; every named test passed with no mutant selected. `make lint` checks that
 every row's line is still in this tree's RTL (30 rows, 0 errors); the mutants were not
@@ -425,7 +425,7 @@ reported but do not fail `make test`.
   at the compute command's record B (DMA chapter).
 - `make coverage` has no figure merged over both configurations: the Vision-inference
   coverage build (`coverage.py --configs vision`, the top level in 16 C++ files, 2 then 1
-  compile jobs) was stopped three times by the shared machine's memory guard while other
+  compile jobs) was stopped three times for lack of memory while other
   builds held the memory. The Sensor-hub figure (measured results) has 7 test-plan bins
   not hit at Sensor-hub alone: cg_feat `cp_bf_pairs.some` and cg_layer `cp_pixels.big`
   and `x_mode_sp.dw_x_s[4]` (layers that only the Vision-inference tests run), cg_gend
@@ -439,7 +439,7 @@ reported but do not fail `make test`.
 - The six targets are not the CI default: `make coverage` fails on the bins above and
   has no Vision-inference data, and `.ci/run` with the six targets has not run on this
   tree, on two cores or on eight. Its parts' core-minutes, measured on the earlier tree on
-  the shared eight-core machine (load 15 to 30): lint 2.7, the Sensor-hub top-level
+  the eight-core machine loaded by other builds (load 15 to 30): lint 2.7, the Sensor-hub top-level
   coverage build 10.3 and its 140 tests 9.0, the unit-bench, model, AXI-agent and
   formal-harness builds 46.8 (22.6 of it the accumulator bench at Vision-inference) and
   their tests 3.2, elab 3.2, formal 2.5, mutants 25.5; the Vision-inference coverage
