@@ -547,6 +547,14 @@ reported but do not fail `make test`.
   80 cycles of overhead per job bound it.
 - The per-burst watchdog keeps the issue time of every outstanding burst (about 2,560
   flops at Vision-inference).
+- FP8 E4M3/E5M2 layers (next release): specified, common cells and model functions built
+  and tested (`dv/unit/fp8`, `xcheck_fp8`); not yet in the command processor, decoder,
+  scheduler, window, MAC array or post-processor, and the model's output path has no FP8
+  steps. The cells and the model functions come from one author, with a C reference and
+  ml-dtypes as the independent checks.
+- Attention command (next release, opcode 0x04): specified with a numpy reference, not
+  built; the command processor rejects it (DCHK_OPCODE). The reference models neither
+  poison nor the activation table, and its check is not in a make target.
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
   with the core or drained first (see the integration chapter).
 - The CI command (`make lint test elab formal`, `bash .ci/run`) on a clean clone of this
