@@ -8,7 +8,8 @@ create_clock -name core_clk -period $core_period [get_ports i_clk]
 create_clock -name apb_clk  -period $apb_period  [get_ports i_pclk]
 set_clock_groups -asynchronous -group {core_clk} -group {apb_clk}
 
-# Port delays: 30% of the period on both sides of the boundary.
+# Port delays: 30% of the period on both sides of the boundary as the maximum, 0 as the
+# minimum (an input may change at the clock edge at the port, an output must hold past it).
 # Ports whose name matches none of the patterns (OpenSTA has no remove_from_collection).
 proc ri_ports_except {ports patterns} {
   set kept {}
@@ -34,12 +35,18 @@ set apb_in   [get_ports $apb_in_pat]
 set apb_out  [get_ports $apb_out_pat]
 set core_out [ri_ports_except [all_outputs] $apb_out_pat]
 
-set_input_delay  [expr 0.3 * $core_period] -clock core_clk $core_in
-set_output_delay [expr 0.3 * $core_period] -clock core_clk $core_out
-set_input_delay  [expr 0.3 * $apb_period]  -clock apb_clk  $apb_in
-set_output_delay [expr 0.3 * $apb_period]  -clock apb_clk  $apb_out
+foreach {ports clk period} [list $core_in core_clk $core_period $apb_in apb_clk $apb_period] {
+  set_input_delay -max [expr 0.3 * $period] -clock $clk $ports
+  set_input_delay -min 0 -clock $clk $ports
+}
+foreach {ports clk period} [list $core_out core_clk $core_period $apb_out apb_clk $apb_period] {
+  set_output_delay -max [expr 0.3 * $period] -clock $clk $ports
+  set_output_delay -min 0 -clock $clk $ports
+}
 
 # Resets are synchronized inside the block (ri_reset_sync); the test enable is static.
-set_input_delay [expr 0.3 * $core_period] -clock core_clk [get_ports {i_rst_n i_test_en}]
-set_input_delay [expr 0.3 * $apb_period]  -clock apb_clk  [get_ports {i_presetn}]
+set_input_delay -max [expr 0.3 * $core_period] -clock core_clk [get_ports {i_rst_n i_test_en}]
+set_input_delay -min 0 -clock core_clk [get_ports {i_rst_n i_test_en}]
+set_input_delay -max [expr 0.3 * $apb_period]  -clock apb_clk  [get_ports {i_presetn}]
+set_input_delay -min 0 -clock apb_clk  [get_ports {i_presetn}]
 set_false_path -from [get_ports {i_rst_n i_presetn i_test_en}]

@@ -1,8 +1,9 @@
 // ri_syn_ras: synthesis wrapper of ri_ras_top (APB registers, CDC, error log, counters,
 // interrupts) for the unit-by-unit ASAP7 synthesis and timing runs of syn/run_synth.sh.
 // CONFIG selects the shipped configuration (ri_cfg_pkg::CONFIG_VISION or CONFIG_SENSOR);
-// the ports are those of ri_ras_top with the same names and widths. Two clocks: the unit
-// is constrained by syn/ri_ras.sdc (core clock and APB clock, asynchronous).
+// the ports are those of ri_ras_top with the same names and widths. Two clocks (core and
+// APB, asynchronous): make synth constrains the unit with syn/ri_npu.sdc, make pnr with
+// syn/ri_unit_pnr.sdc.
 // No logic of its own: latency and handshakes are those of ri_ras_top.
 module ri_syn_ras
   import ri_cfg_pkg::*;
