@@ -485,7 +485,11 @@ ID    unit   storage                  fields (class of a parity        on a pari
              entries each)                                             beat stops W of both sources
 32    dma    completion B buffer      control only: one bit over       fatal: the response reaches the
                                       BRESP (CTRL_PAR, fatal)          command processor as SLVERR,
-                                                                       reported at its handshake
+                                                                       reported at its handshake; the
+                                                                       record's WR_BUS report reaches
+                                                                       the error log first: ERR_FIRST0
+                                                                       holds WR_BUS from CP with MULTI
+                                                                       set; STATUS.FATAL shows the stop
 33    dma    watchdog issue-time      control only: one bit per entry  fatal: the failing burst is never
              FIFOs (all five IDs)     (CTRL_PAR, fatal)                timed (no TIMEOUT for it); its
                                                                        response is taken as usual

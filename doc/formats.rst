@@ -72,23 +72,23 @@ loads. A failed check aborts the command with error class ``FORMAT``; ``err_info
 carries ``{block row [31:16], tile position in the block row [15:4], check [3:0]}`` and
 ``err_addr`` the scratchpad byte address of the failing header or pointer.
 
-============ ==================================================================
-check        condition that fails
-============ ==================================================================
-POPCOUNT     ``popcount(pattern) != count``
-ZERO_COUNT   ``count == 0``
-COL_RANGE    column index ``>= KC``
-COL_ORDER    column index not greater than the previous one of the block row
-PTR_ORDER    pointer ``b+1`` tile index or value offset below pointer ``b``
-PTR_BOUND    a pointer's tile index above ``wt_tiles`` or value offset above
-             ``wt_val_bytes``
-VAL_BYTES    the counts of a block row's tiles do not add up to the difference of
-             its two value offsets (INT8: bytes; BF16: bytes / 2, and an odd
-             difference fails; INT4: the sum of ``ceil(count/2)`` over the tiles
-             against the byte difference)
-POISON       a pointer, header or column index was read poisoned (it cannot be
-             trusted, so the command aborts; poisoned values only poison products)
-============ ==================================================================
+============ ==== ==================================================================
+check        code condition that fails
+============ ==== ==================================================================
+POPCOUNT     1    ``popcount(pattern) != count``
+ZERO_COUNT   2    ``count == 0``
+COL_RANGE    3    column index ``>= KC``
+COL_ORDER    4    column index not greater than the previous one of the block row
+PTR_ORDER    5    pointer ``b+1`` tile index or value offset below pointer ``b``
+PTR_BOUND    6    a pointer's tile index above ``wt_tiles`` or value offset above
+                  ``wt_val_bytes``
+VAL_BYTES    7    the counts of a block row's tiles do not add up to the difference of
+                  its two value offsets (INT8: bytes; BF16: bytes / 2, and an odd
+                  difference fails; INT4: the sum of ``ceil(count/2)`` over the tiles
+                  against the byte difference)
+POISON       8    a pointer, header or column index was read poisoned (it cannot be
+                  trusted, so the command aborts; poisoned values only poison products)
+============ ==== ==================================================================
 
 A check is made when the decoder reads the item; a tile that fails is not delivered, but
 tiles of the same block row delivered before it have already been scheduled.

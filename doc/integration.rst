@@ -229,8 +229,8 @@ runs on ``i_clk``. The only crossings are inside ``ri_ras_top``: a request ``ri_
 (core to APB, 33 bits: read data, error), the reset synchronizers listed below and one
 ``ri_sync`` that brings "core out of reset" into the APB domain. No clock ratio is
 required by the logic; a slower core clock only lengthens the APB wait states (about four
-APB wait states at 400 / 100 MHz). The block generates no clock and uses no gated clock
-(see Clock gating).
+APB wait states at 400 / 100 MHz). The block generates no clock; its only derived clocks are the gated
+clocks of the clock-gate wrapper (see Clock gating).
 
 Reset
 ~~~~~
@@ -609,7 +609,8 @@ this release (the whole-block runs' age check found every unit netlist newer tha
 sources), except the whole Vision-inference block: its DMA engine netlist predates the
 engine's last two changes (a whitespace-only format change of its task control, and the
 write channel's WLAST register given a reset); the Vision-inference DMA row is of the
-final RTL. Every timed netlist meets setup at the WC corner, and every unit's only
+final RTL. Every unit netlist meets setup at the WC corner; the whole Vision-inference block
+does not (-233.4 ps). Every unit's only
 input-to-output paths are the scratchpad's allowed ones (``i_req_valid``,
 ``i_req_addr``, ``i_csr`` to ``o_req_ready``).
 

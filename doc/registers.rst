@@ -94,8 +94,10 @@ CTRL (0x010)
 
 STATUS (0x014, RO)
   ``[0]`` BUSY: a command is executing. ``[1]`` STOPPED: the queue stopped after an error.
-  ``[2]`` FATAL: a fatal error occurred; only a reset recovers. ``[15:8]`` descriptors held
-  in the queue. ``[31:16]`` tag of the executing command.
+  ``[2]`` FATAL: a fatal error occurred; only a reset recovers. ``[15:8]`` descriptors in
+  the queue: fetched and not yet through the descriptor check (the one being checked
+  included; the checked command waiting for dispatch and the executing one are not
+  counted). ``[31:16]`` tag of the executing command.
 
 RING_BASE_LO / RING_BASE_HI (0x020 / 0x024, RW)
   Descriptor ring base byte address, 40 bits: LO ``[31:6]`` holds bits 31:6 (bits

@@ -182,6 +182,15 @@
 #define RI_ERR_FIFO_DATA 5u
 #define RI_ERR_DESC      6u
 #define RI_ERR_FORMAT    7u
+/* FORMAT checks: err_info [3:0] of an RI_ERR_FORMAT error (data formats, Format checks). */
+#define RI_FMT_POPCOUNT   1u
+#define RI_FMT_ZERO_COUNT 2u
+#define RI_FMT_COL_RANGE  3u
+#define RI_FMT_COL_ORDER  4u
+#define RI_FMT_PTR_ORDER  5u
+#define RI_FMT_PTR_BOUND  6u
+#define RI_FMT_VAL_BYTES  7u
+#define RI_FMT_POISON     8u
 #define RI_ERR_WR_BUS    8u
 #define RI_ERR_TIMEOUT   9u
 #define RI_ERR_FIFO_CTRL 10u

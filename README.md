@@ -236,10 +236,10 @@ that measured it, and each of these tests fails below its target.
 | the same matrix multiply with a BF16 residual add | 85% | 97.2% (16,856 cycles) | `make test` (`perf_bf16_res_v`) |
 | the dense 1x1 layer above with INT4 weights, G = 64, W4A8: MAC utilization; weight bytes read (decoder's scratchpad read grants x 32) beside the INT8 layer's | 90% | 97.9% (16,742 cycles); 722,976 bytes against 919,584 | `make test` (`perf_int4_a8_v`) |
 | the dense 128x128x128 matrix multiply with INT4 weights, G = 128, W4A16: utilization of 128 MACs; weight bytes read beside the BF16 layer's | 85% | 97.2% (16,860 cycles); 223,264 bytes against 411,680 | `make test` (`perf_int4_a16_v`) |
-| 3x3 stride-2 max pooling (pad 1) of a 64-channel 32x32 INT8 map, Vision-inference: input elements per cycle (window positions read, dispatch to record) | 80% of 16 (12.8) | 23.5 (141,376 in 6,028 cycles) | `make test` (`perf_pool_max_v`) |
-| global average pooling of the same map | 80% of 16 (12.8) | 30.5 (65,536 in 2,147 cycles) | `make test` (`perf_pool_gap_v`) |
-| 3x3 stride-2 average pooling (pad 1) of a 64-channel 32x32 BF16 map, Vision-inference: input elements per cycle | 80% of 16 (12.8) | 13.5 (141,376 in 10,474 cycles) | `make test` (`perf_pool_avg_bf16_v`) |
-| global average pooling of the same BF16 map | 80% of 16 (12.8) | 15.5 (65,536 in 4,219 cycles) | `make test` (`perf_pool_gap_bf16_v`) |
+| 3x3 stride-2 max pooling (pad 1) of a 64-channel 32x32 INT8 map, Vision-inference: input elements per cycle (window positions read, dispatch to record) (dense 64-channel pixels, tensors starting on a scratchpad word; other layouts are not held to this figure) | 80% of 16 (12.8) | 23.5 (141,376 in 6,028 cycles) | `make test` (`perf_pool_max_v`) |
+| global average pooling of the same map (dense 64-channel pixels, tensors starting on a scratchpad word; other layouts are not held to this figure) | 80% of 16 (12.8) | 30.5 (65,536 in 2,147 cycles) | `make test` (`perf_pool_gap_v`) |
+| 3x3 stride-2 average pooling (pad 1) of a 64-channel 32x32 BF16 map, Vision-inference: input elements per cycle (dense 64-channel pixels, tensors starting on a scratchpad word; other layouts are not held to this figure) | 80% of 16 (12.8) | 13.5 (141,376 in 10,474 cycles) | `make test` (`perf_pool_avg_bf16_v`) |
+| global average pooling of the same BF16 map (dense 64-channel pixels, tensors starting on a scratchpad word; other layouts are not held to this figure) | 80% of 16 (12.8) | 15.5 (65,536 in 4,219 cycles) | `make test` (`perf_pool_gap_bf16_v`) |
 | MAC array idle cycles between two back-to-back independent resident 1x1 INT8 commands (command overlap), and between an INT8 and a BF16 one, Vision-inference | at most 64 | **71 / 68** (known issues) | `make test` (`perf_overlap_v`) |
 | 16-beat DMA loads through the scratchpad arbiter against a fixed 200-cycle latency, Vision-inference: R-channel busy cycles | 85% | 99.4%; 99.2% with the scrubber reading every cycle | `make test` (`perf_dma_v`) |
 | 16-beat reads of a band load into the scratchpad while the previous band computes (window fills, weight reads and post-processor traffic in the same bank arbiters), Vision-inference: R-channel busy cycles | 85% | 98.8% | `make test` (`ext_dma_v`) |
