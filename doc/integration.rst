@@ -518,10 +518,12 @@ synth``, which has the same clock, reset and APB ports) in ASAP7 units (picoseco
 * ``set_clock_groups -asynchronous`` between the two: every crossing goes through the
   common cells (reset synchronizers, ``ri_sync``, ``ri_hs_cdc``), so no path between the
   domains is timed.
-* Input and output delays of 30 % of the period: APB inputs and outputs against
-  ``apb_clk``, every other data port against ``core_clk``.
+* Input and output delays of 30 % of the period as the maximum and 0 as the minimum: APB
+  inputs and outputs against ``apb_clk``, every other data port against ``core_clk``. The
+  minimum lets an input change at the clock edge at the port and asks an output to hold
+  past it, so every port path is hold-checked.
 * ``i_rst_n``, ``i_test_en`` (``core_clk``) and ``i_presetn`` (``apb_clk``) get the same
-  input delay and a false path: the resets are synchronized inside the block and the test
+  input delays and a false path: the resets are synchronized inside the block and the test
   enable is static. The synchronized resets, from the synchronizer flops to every flop of
   their domain, are ordinary timed paths.
 
@@ -572,7 +574,8 @@ timed, kept (``1_2_repaired.v``) and linked into the whole block.
   of an earlier run again (with the same age check).
 * Tops and constraints: a unit's top is its wrapper ``syn/wrap/ri_syn_<unit>.sv`` (the
   unit's ports, no logic) with ``syn/ri_unit.sdc`` (400 MHz ``core_clk``, 30 % of the
-  period as input and output delay on every port, ``i_rst_n`` false path, because it is
+  period as maximum and 0 as minimum input and output delay on every port, ``i_rst_n``
+  false path, because it is
   one unbuffered net before layout); ``ras`` and the whole block (``ri_npu_top``, CONFIG
   0 or 1) take ``syn/ri_npu.sdc`` (core and APB clocks, see Timing constraints).
 * Report: ``summary.txt`` gives per run the cell count of the timed netlist (a macro
@@ -701,9 +704,14 @@ unit by unit. Every unit takes one flow configuration, ``syn/pnr.mk`` (it includ
 ``syn/config.mk``: the same sources, defines, macros and WC/BC corners; it adds the
 floorplan, 40 % utilization, 50 % for the scratchpad, and a 20 ps hold margin, each with
 its reason), and one constraint file, ``syn/ri_unit_pnr.sdc`` (400 MHz core clock, the
-100 MHz APB clock on ``ras``, 30 % of the period on every port, the resets timed; the one
-exception is the asynchronous clock group of ``ras``, whose crossings all go through the
-common cells). Each unit goes through the stock OpenROAD flow from synthesis to the
+100 MHz APB clock on ``ras``, 30 % of the period as the maximum and 0 as the minimum delay
+on every port, the resets timed; the one exception is the asynchronous clock group of
+``ras``, whose crossings all go through the common cells). With the zero minimum the hold
+check of a unit's input assumes its data may change at the clock edge at the port. A path
+from another unit is then covered as long as the capturing unit's clock pin lags the
+launching unit's by less than the launching unit's own clock-tree delay plus one flop's
+clock-to-output delay; the unit-by-unit layout checks no path between units beyond that
+(the block-level clock tree is the integrator's). Each unit goes through the stock OpenROAD flow from synthesis to the
 finish report (the GDS merge is not run). The script checks from the flow's own logs and
 reports that the flow's ``check_setup`` finds no unconstrained port or register, that the
 route step's unrouted-net check passed, that the router reports 0 DRC violations, and that
