@@ -42,3 +42,7 @@ export CORE_MARGIN       = 2
 # global-route parasitics, and the final report times the extracted routed wires, which
 # can take a few picoseconds from a path that the repair left at zero slack.
 export HOLD_SLACK_MARGIN = 20
+# The repair's buffer allowance: 50% of the instances instead of the resizer's 20%
+# (syn/pnr_repair.tcl says why), before the clock-tree and the global-route repair.
+export PRE_CTS_TCL          = $(RI_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(RI_ROOT)/syn/pnr_repair.tcl
