@@ -222,34 +222,35 @@ Clock domains
 
 Two clocks, asynchronous to each other: the core clock ``i_clk`` (400 MHz target on
 ASAP7) and the APB clock ``i_pclk`` (100 MHz target). The APB front end
-(``ri_ras_apb``) and the APB sides of the two handshake synchronizers run on ``i_pclk``;
-everything else, including the register file, the AXI manager and the interrupt outputs,
-runs on ``i_clk``. The only crossings are inside ``ri_ras_top``: a request ``ri_hs_cdc``
-(APB to core, 49 bits: address, direction, data, strobes), a response ``ri_hs_cdc``
-(core to APB, 33 bits: read data, error), the reset synchronizers listed below and one
-``ri_sync`` that brings "core out of reset" into the APB domain. No clock ratio is
-required by the logic; a slower core clock only lengthens the APB wait states (about four
-APB wait states at 400 / 100 MHz). The block generates no clock; its only derived clocks are the gated
-clocks of the clock-gate wrapper (see Clock gating).
+(``ri_ras_apb``), the APB sides of the two handshake synchronizers and the APB half of
+their reset logic run on ``i_pclk``; everything else, including the register file, the
+AXI manager and the interrupt outputs, runs on ``i_clk``. The only crossings are inside
+``ri_ras_top``: a request ``ri_hs_cdc`` (APB to core, 49 bits: address, direction, data,
+strobes), a response ``ri_hs_cdc`` (core to APB, 33 bits: read data, error), the core
+reset brought into the APB domain by ``ri_reset_cross`` (``u_ras.u_core_rst_p``), and the
+two levels of the link-reset handshake, one ``ri_sync`` each way (``u_ras.u_lnk_req_c``,
+``u_ras.u_lnk_ack_p``). No clock ratio is required by the logic; a slower core clock only
+lengthens the APB wait states (about four APB wait states at 400 / 100 MHz). The block
+generates no clock; its only derived clocks are the gated clocks of the clock-gate wrapper
+(see Clock gating).
 
 Reset
 ~~~~~
 
-Every reset flop of the design, apart from the reset synchronizers, takes a synchronous
-active-low reset. Control state is reset; datapath registers (with enables) and RAM
-contents are not and start unknown. The reset inputs are requests: each goes through
-``ri_reset_sync`` (two stages, asynchronous assertion, synchronous release), so they may
-be driven asynchronously.
+Every reset flop of the design, apart from the capture flops of the reset synchronizers,
+takes a synchronous active-low reset. Control state is reset; datapath registers (with
+enables) and RAM contents are not and start unknown. The reset inputs are requests: each
+goes through ``ri_reset_sync`` (two stages, asynchronous assertion, synchronous release),
+so they may be driven asynchronously.
 
 =========================== =========== ================= ===============================
-instance                    clock       request           resets
+instance                    clock       request           use
 =========================== =========== ================= ===============================
-``u_rst_core``              ``i_clk``   ``i_rst_n``       every core-domain flop
-``u_rst_apb``               ``i_pclk``  ``i_presetn``     APB front end
-``u_ras.u_core_rst_p``      ``i_pclk``  core reset        APB side of both CDCs
-                                        (synchronized)
-``u_ras.u_cdc_rst_c``       ``i_clk``   APB side of the   core side of both CDCs
-                                        CDC reset
+``u_rst_core``              ``i_clk``   ``i_rst_n``       resets every core-domain flop
+``u_rst_apb``               ``i_pclk``  ``i_presetn``     resets the APB front end
+``u_ras.u_core_rst_p``      ``i_pclk``  core reset        core reset as an APB-domain
+(``ri_reset_cross``)                    (synchronized)    level: starts a link reset,
+                                                          makes waiting transfers fail
 =========================== =========== ================= ===============================
 
 * Assertion: the synchronized reset falls as soon as the request falls, with no clock.
@@ -258,37 +259,72 @@ instance                    clock       request           resets
   rises, and every flop takes its reset value on those edges. AXI and APB valid outputs
   therefore go low at the first core (APB) clock edge in reset, and the interrupt outputs
   go low with the register file.
+* One domain's reset enters the other domain's logic only through flops of that domain.
+  The core reset reaches the APB domain through ``ri_reset_cross``: the capture flops of
+  its ``ri_reset_sync`` clear asynchronously, so a core reset pulse shorter than an APB
+  cycle is still caught, and two APB flops follow, so the result changes only on APB
+  edges (low 2-3 APB edges after the core reset falls, high 4-5 edges after it rises).
+  The APB reset reaches the core domain only as the link-reset request (an APB flop
+  through a two-flop ``ri_sync``), which stays high until the core side has answered it,
+  so no pulse can be missed at any clock ratio. These capture flops are the only
+  asynchronous use of a reset.
+* Link reset of the two CDCs: either reset starts one, run by a four-phase handshake
+  between the APB side (a state machine in ``ri_ras_top``) and the core side. The
+  destination side of each CDC enters reset before its source side: the request CDC's
+  core side when the core side sees the request, its APB side once the core side has
+  answered; the response CDC's APB side when the request is raised, its core side when
+  the core side sees it. The core side leaves reset when it sees the request fall; the
+  APB sides leave reset, and the APB front end may issue accesses again, only after the
+  core side has answered that. Every ordering step waits for a synchronized answer, so
+  it holds at every clock ratio and with any synchronizer stage resolving a cycle late.
+  While the core side is in link reset the register file takes and executes no access
+  and drops a taken one. With both clocks at 400 / 100 MHz a link reset ends about ten
+  APB cycles after the last reset is released; a transfer that starts meanwhile waits
+  for it.
 * Order: none is required. Either reset may be asserted alone or both together, and they
-  may be released in any order. Whenever either domain is in reset both sides of both
-  CDCs are held in reset; the core side leaves reset two core cycles after the APB side.
+  may be released in any order. At power-up the link's state is defined once both
+  resets have been low together with both clocks running; afterwards a reset of either
+  domain, at any moment, keeps the handshake consistent.
 * Core reset alone clears the register file (ring set-up, enables, counters, first-error
-  capture, interrupt status), the queue and all command state. APB reset alone clears
-  only the APB front end and the CDCs; register values are kept.
+  capture, interrupt status), the queue and all command state, and starts a link reset.
+  The register file takes no access from the core reset until the link reset that
+  follows it has reached the core side, so an access issued before the APB side saw the
+  core reset is dropped, not executed after it.
+* APB reset alone clears only the APB front end and starts a link reset; register values
+  are kept. An access cut off by the APB reset (the APB manager is reset with it) is
+  either executed before the link reset reaches the core side or dropped; its response
+  is dropped in both cases, so no access taken before the reset answers a transfer after
+  it.
 * APB access during core reset: a transfer that starts while the core domain is in reset,
   or whose core side goes into reset while it waits, completes with PSLVERR and PRDATA
   zero (two APB cycles when the core is already in reset, a few more when the reset comes
   while the transfer waits). A write has no effect. No transfer hangs on a core reset.
-  For a few APB cycles after the core reset is released (two two-stage synchronizers on
-  the APB clock) a new transfer may still get PSLVERR; software that starts right after
-  reset should retry the ID read (the driver's ``ri_npu_init`` returns ``RI_E_ID`` in
-  that case).
+  For a few APB cycles after the core reset is released (the release of
+  ``u_ras.u_core_rst_p``, four to five APB edges) a new transfer may still get PSLVERR;
+  software that starts right after reset should retry the ID read (the driver's
+  ``ri_npu_init`` returns ``RI_E_ID`` in that case).
 * AXI traffic across a core reset: the block forgets its outstanding transactions at
   reset and expects no response for them afterwards (an assertion checks that no R beat
   or B response arrives for an ID with nothing outstanding, and the outstanding counters
   would underflow). The AXI subordinate side must therefore be reset together with the
   core domain, or drained before the core reset is released. The reset-under-traffic tests
   reset the AXI memory model with the core reset.
-* If the core clock stops while the core domain is out of reset, an APB transfer waits
-  for it without a time limit.
+* If the core clock stops while the core domain is out of reset, an APB transfer (and a
+  link reset) waits for it without a time limit and completes when the clock runs again.
+  The assertion ``u_ras.a_apb_no_hang`` bounds the wait in rounds in which both clocks
+  have had an edge, so a stopped clock never fires it.
 
 Scan test enable
 ~~~~~~~~~~~~~~~~
 
-``i_test_en`` is connected to the four reset synchronizers and forces every clock-gate
-wrapper open. While it is high each synchronizer passes its
-request straight through, so the scan controller drives the resets of both domains from
-``i_rst_n`` and ``i_presetn``. It must be low in functional operation; the SDC treats it as
-static (false path). No scan chains are inserted by anything in the repository.
+``i_test_en`` is connected to the three reset synchronizers (``u_rst_core``,
+``u_rst_apb`` and the capture stage of ``u_ras.u_core_rst_p``) and forces every
+clock-gate wrapper open. While it is high each synchronizer passes its request straight
+through, so the scan controller drives the resets of both domains from ``i_rst_n`` and
+``i_presetn``; the link-reset state and the synchronizer flops behind the capture stage
+are ordinary flops of their domain. It must be low in functional operation; the SDC
+treats it as static (false path). No scan chains are inserted by anything in the
+repository.
 
 AXI manager
 -----------

@@ -4,8 +4,9 @@ Common cells
 The common cells in ``rtl/common`` are the only place where synchronizers, reset
 synchronizers, clock gates and RAM arrays appear; every other unit instantiates them.
 ``rtl/common/common.f`` lists them, ``ri_secded_pkg`` first. All clocked cells use
-``i_clk`` and a synchronous active-low ``i_rst_n``, except ``ri_reset_sync`` (see below)
-and the RAM wrappers (no reset). Every cell checks its parameters at elaboration with
+``i_clk`` and a synchronous active-low ``i_rst_n``, except ``ri_reset_sync`` and
+``ri_reset_cross`` (their ``i_rst_n`` is a reset request, see below) and the RAM wrappers
+(no reset). Every cell checks its parameters at elaboration with
 ``$error`` and carries its assertions at the end of the module, outside synthesis.
 
 Cell summary
@@ -17,6 +18,8 @@ cell             latency                function
 ri_sync          STAGES cycles          multi-flop synchronizer of level signals
 ri_reset_sync    assert 0, release      reset synchronizer, asynchronous assertion,
                  STAGES cycles          synchronous release, scan bypass
+ri_reset_cross   assert 2-3, release    another domain's reset request as a level of
+                 4-5 cycles             this domain: asynchronous capture, two flops
 ri_hs_cdc        2-3 destination cycles one-word request/acknowledge CDC
                  forward, 2-3 source
                  cycles back
@@ -54,6 +57,16 @@ domain's flops use the output as a synchronous reset: its assertion may fall bet
 clock edges, but it stays low for at least ``STAGES`` edges, so every flop has taken its
 reset value before release.
 
+``ri_reset_cross`` brings a reset request of another clock domain into ``i_clk``'s
+domain: a two-stage ``ri_reset_sync`` catches it (its flops clear with no clock, so a
+request pulse shorter than an ``i_clk`` period still counts, and hold it until two edges
+after the request ends), and a two-flop ``ri_sync`` follows, so ``o_rst_n`` falls and
+rises only on ``i_clk`` edges: 2-3 edges after the request falls, 4-5 after it rises (one
+more when a synchronizer stage resolves late). The domain uses it as a level, never as
+the asynchronous reset of its flops; the capture flops are its only asynchronous use.
+``i_test_en`` reaches the capture stage only. Assertion: every edge that samples the
+caught request low is followed two edges later by a low output.
+
 Handshake CDC (ri_hs_cdc)
 -------------------------
 
@@ -68,11 +81,18 @@ Two-phase request/acknowledge synchronizer for one ``WIDTH``-bit word at a time.
   until the acknowledge returns, so the data bus needs no synchronizer (a CDC tool sees a
   bus qualified by a synchronized control). Taking the word flips the acknowledge toggle.
 * Throughput: one word per round trip (about two destination plus two source cycles).
-* Reset: both sides must be reset together, otherwise the toggles disagree and a word is
-  delivered twice or lost. The user resets each side with the other side's reset
-  synchronized into it (``ri_ras_top`` does this).
+* Reset: each side has its own synchronous reset, which must be a flop (or the reset)
+  of that side's domain, since it gates ``o_src_ready`` and ``o_dst_valid``
+  combinationally. The two resets must be ordered by the user: a source reset that
+  clears a set request toggle while the destination runs makes a spurious word, and a
+  destination reset that clears a set acknowledge makes one unless the source toggle is
+  cleared before the destination leaves reset. ``ri_ras_top`` resets the destination
+  side first, the source side once the destination is in reset, and releases the
+  destination with the source toggle cleared (RAS chapter, Reset).
 * Assertions: source word held stable until accepted; source register stable in flight;
-  destination word held until taken; a taken word is not delivered again.
+  destination word held until taken; a taken word is not delivered again; a source
+  reset clears a set request toggle only while the destination side is in reset
+  (checked from the first cycle both sides were in reset together).
 
 FIFO (ri_fifo)
 --------------

@@ -14,6 +14,9 @@ module         clock      function
 ============== ========== ===================================================
 ri_ras_apb     APB        APB4 transfer state machine, PSLVERR on core reset
 ri_hs_cdc x2   both       request (APB to core) and response (core to APB)
+(ri_ras_top)   both       link reset of both CDCs: APB-side state machine,
+                          core-side follower, ri_reset_cross of the core
+                          reset, one ri_sync each way
 ri_ras_regs    core       access register, decode, register file, read
                           multiplexer, interrupt status/enable, pulses
 ri_ras_errlog  core       first-error capture, corrected-error counters,
@@ -28,7 +31,8 @@ Register access path
 1. APB domain (``ri_ras_apb``). States IDLE, WAIT, RESP. PSEL in IDLE (the setup phase)
    moves to WAIT. In WAIT the access ``{addr, write, wdata, strb}`` (``ras_req_t``, taken
    from the APB bus, which the manager holds stable for the whole transfer) is offered
-   once to the request CDC while the core is out of reset; the response
+   once to the request CDC while the core is out of reset and the link is up (see
+   below); the response
    ``{rdata, error}`` (``ras_rsp_t``) is then awaited. The response, or a core reset seen
    while waiting, moves to RESP, where PREADY is high with PSLVERR and PRDATA from
    registers; the access phase completes and the state returns to IDLE. PREADY is never
@@ -49,25 +53,70 @@ APB clock the wait grows with the two synchronizers of each direction.
 Reset and the core-in-reset rule
 --------------------------------
 
-Both CDCs are reset on both sides whenever either domain is in reset:
+The two CDCs are reset together by a link reset that either domain's reset starts. The
+rule for each ``ri_hs_cdc``: clearing a set request toggle while the destination runs
+makes a spurious word, and a destination reset that clears a set acknowledge makes one
+unless the source toggle is cleared before the destination leaves reset. So the
+destination side of each CDC is reset first and released only with the source toggle
+cleared, and every ordering step waits for a synchronized answer of the other domain.
 
-* ``core_rst_p_n`` = core reset through ``ri_reset_sync`` on the APB clock (asynchronous
-  assertion, so even a reset pulse shorter than an APB cycle is caught).
-* APB side of both CDCs: ``i_presetn && core_rst_p_n``.
-* Core side of both CDCs: ``i_rst_n`` AND the APB-side CDC reset through ``ri_reset_sync``
-  on the core clock. Its assertion follows either reset at once; its release comes two
-  core cycles after the APB side has left reset, so both toggles of both CDCs are at
-  their reset value before either side runs.
-* ``core_alive`` = ``core_rst_p_n`` through a further ``ri_sync`` (a clean APB-domain
-  level for the state machine).
+* Triggers, APB clock: ``apb_rst_s_n`` (the APB reset through a two-flop ``ri_sync``, so
+  that the link state's flops change together) and ``core_rst_p_n`` (the core reset
+  through ``ri_reset_cross``: caught asynchronously, so a core reset pulse shorter than
+  an APB cycle still counts, then two APB flops). ``core_alive`` is ``core_rst_p_n``.
+* Handshake: the APB side raises ``lnk_req_r`` (an APB flop); the core side is in link
+  reset while it sees it (``lnk_rst_c``, through a two-flop ``ri_sync``) and answers with
+  ``lnk_ack_c_r`` one core edge later, when its flops have taken the reset; the answer
+  returns through a two-flop ``ri_sync`` (``lnk_ack_p``). The request changes only when
+  the answer equals it, so each answer acted on is current.
+* APB-side states (``lnk_state_e``): QUIET (request low, wait for the answer 0), ENTER
+  (request high, wait for the answer 1), HOLD (request high; the request CDC's APB side
+  is reset), LEAVE (request low, the request CDC's APB side still reset, wait for the
+  answer 0), UP (everything out of reset; the APB front end may issue). The response
+  CDC's APB side is in reset in every state but UP. While a trigger is low the state
+  moves towards HOLD by legal handshake steps only (raise the request once the answer is
+  0, keep a high request), whatever the state; HOLD then waits until both triggers are
+  high. When both triggers are low the request is raised at once, which defines it at
+  power-up.
+* Core side: ``lnk_rst_c`` resets the core sides of both CDCs and closes the register
+  file's access path (``i_acc_en`` low: nothing is taken or executed and a pending
+  access is dropped), for exactly the cycles the response CDC's core side is in reset.
+  After a core reset the path also stays closed (``core_hold_r``) until ``lnk_rst_c``
+  has been seen high, i.e. until the link reset that the core reset starts has reached
+  the core side and dropped whatever access was issued before the APB side saw the core
+  reset.
+* Order, request CDC: core side (destination) from the first core edge that sees the
+  request; APB side (source) only in HOLD and LEAVE, after the answer 1, so its toggle is
+  cleared while the destination is in reset. HOLD lowers the request on the edge that
+  first resets the source; the core side needs two to three core edges to see the low
+  request and one more before its flops leave reset, so the destination synchronizer
+  samples a toggle that has been stable for at least a core period.
+* Order, response CDC: APB side (destination) in reset from the first edge of ENTER; core
+  side (source) reset and released while the APB side stays in reset, because UP
+  follows only the answer 0 to the lowered request. No access can be issued during the
+  link reset, so the response toggle is zero when UP begins (assertion
+  ``a_lnk_up_empty``).
 
 A transfer that starts while the core is in reset waits one cycle in WAIT, sees
 ``core_alive`` low and completes with PSLVERR and PRDATA zero. A transfer whose core side
-goes into reset after it was offered loses its access (both CDCs are reset, so no stale
-request or response can appear later) and completes with PSLVERR as soon as
-``core_alive`` falls, at most about three APB cycles after the reset. Hence no access
-hangs on a core reset. Whether a write that raced a core reset took effect is not
-defined: the reset clears the register file anyway.
+goes into reset after it was offered loses its access or its response in the link reset
+and completes with PSLVERR as soon as ``core_alive`` falls, two to three APB edges after
+the core reset; hence no access hangs on a core reset, and the write of such a transfer
+has no effect (either it executed before the core reset, which clears it, or it is
+dropped). After an APB reset the front end issues nothing until UP, so the response of
+an access cut off by the reset is dropped in the link reset and never answers a later
+transfer; the access itself executed before the link reset reached the core side or
+not at all. Register values are kept across an APB reset.
+
+The assertions at the end of ``ri_ras_top`` check the handshake discipline
+(``a_lnk_four_phase``), that both CDCs are empty when the link comes up
+(``a_lnk_up_empty``), and that no transfer hangs while both clocks run
+(``a_apb_no_hang``, counted in rounds in which each clock has had an edge, 96 at most, so
+a stopped core clock never fires it); ``ri_hs_cdc`` checks that a source reset clears a
+set request toggle only while its destination is in reset (``a_src_rst_order``),
+``ri_ras_apb`` that a response appears only for the access the current transfer issued
+(``a_rsp_solicited``), and ``ri_ras_regs`` that a closed access path is not used
+(``a_acc_closed``).
 
 Register file
 -------------
@@ -147,24 +196,29 @@ Timing
 
 Core domain: the longest paths are the read multiplexer (12-bit decode, about 45 inputs
 of 32 bits) from ``req_r`` to the response CDC register, the 64-bit cycle incrementer and
-the 32-bit saturating counters; each is one stage. APB domain: a three-state machine.
+the 32-bit saturating counters; each is one stage. APB domain: a three-state machine and
+the five-state link-reset machine.
 
 Assertions
 ----------
 
 * APB: PREADY only in an access phase; no PREADY in the first cycle of a transfer;
   manager holds the transfer while PREADY is low; one access in flight; request held
-  until accepted unless the core went into reset; legal state.
-* Top: no transfer waits longer than 128 APB cycles while the core runs; interrupts
-  known.
+  until accepted unless the core went into reset; a response only for the access of the
+  current transfer; legal state.
+* Top: no transfer waits more than 96 rounds in which both clocks have had an edge;
+  the link-reset request changes only on a matching answer; both CDCs are empty when the
+  link comes up; interrupts known.
 * Register file: one access at a time; response only for a pending access; an access
-  executes once; command pulses last one cycle; RING_SIZE writes take effect.
+  executes once; a closed access path takes, executes and holds nothing; command pulses
+  last one cycle; RING_SIZE writes take effect.
 * Error log: the selected report is the lowest valid one; a capture holds until cleared;
   the first error is captured; counters saturate.
 * Performance counters: the consumer index advances by at most one per cycle; the
   compute stage never waits for its input and its output buffer in the same cycle
   (``bar_in`` and ``bar_out`` exclusive).
-* CDC cells: the ``ri_hs_cdc`` handshake stability properties (common-cell chapter).
+* CDC cells: the ``ri_hs_cdc`` handshake stability and reset-order properties
+  (common-cell chapter).
 
 Verification
 ------------
@@ -187,6 +241,6 @@ Known limits
 ------------
 
 * An APB transfer waits for the core domain without a time limit: if the core clock
-  stops while the core is out of reset, the transfer does not complete. (A reset always
-  completes it.)
+  stops while the core is out of reset, the transfer completes only when the clock runs
+  again. (A core reset always completes it.)
 * PPROT is ignored.

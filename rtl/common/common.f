@@ -1,6 +1,7 @@
 rtl/common/ri_secded_pkg.sv
 rtl/common/ri_sync.sv
 rtl/common/ri_reset_sync.sv
+rtl/common/ri_reset_cross.sv
 rtl/common/ri_hs_cdc.sv
 rtl/common/ri_fifo.sv
 rtl/common/ri_reg_slice.sv

@@ -6,8 +6,11 @@
 // Handshakes: valid/ready on both sides; one word in flight at a time.
 // Latency: source accept to o_dst_valid 2-3 destination cycles; destination accept to
 // o_src_ready 2-3 source cycles.
-// Reset: both sides must be reset together (the register file drives each side with
-// the other side's reset synchronized into it), otherwise the toggles disagree.
+// Reset: each side's reset must be synchronous to that side's clock (a flop of its
+// domain): it gates o_src_ready / o_dst_valid combinationally. A reset that clears a set
+// request toggle while the destination runs makes a spurious word, and a destination
+// reset that clears a set acknowledge makes one unless the source toggle is cleared
+// before the destination leaves reset; the user orders the two resets (ri_ras_top).
 module ri_hs_cdc #(
     parameter int unsigned WIDTH = 32
 ) (
@@ -127,6 +130,20 @@ module ri_hs_cdc #(
       o_dst_data
   ))
   else $error("ri_hs_cdc: destination word dropped or changed");
+  // Reset order: a source reset clears a set request toggle only while the destination
+  // side is in reset (sampled across the crossing, simulation only), from the first time
+  // both sides were in reset together (the toggles start unknown before that).
+  logic both_rst_seen;
+  initial both_rst_seen = 1'b0;
+  always @(posedge i_src_clk) begin
+    if (!i_src_rst_n && !i_dst_rst_n) begin
+      both_rst_seen <= 1'b1;
+    end
+  end
+  a_src_rst_order :
+  assert property (@(posedge i_src_clk) disable iff (!both_rst_seen)
+    !i_src_rst_n && req_tgl_r |-> !i_dst_rst_n)
+  else $error("ri_hs_cdc: request toggle cleared while the destination runs");
   // A taken word is not delivered again.
   a_dst_once :
   assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) dst_fire |=> !o_dst_valid)

@@ -2,9 +2,11 @@
 // one register access (ras_req_t) offered to the request CDC; PREADY stays low until the
 // core domain's response (ras_rsp_t) returns through the response CDC, so every
 // transfer has at least one wait state. One access is in flight at a time.
+// An access is offered only while the link is up (i_link_up: both CDCs out of their link
+// reset and empty), and a response is taken only for the access this transfer issued.
 // If the core domain is in reset when the transfer starts, or goes into reset while it
-// waits, the transfer completes with PSLVERR and read data zero: the CDC pair is reset
-// with the core domain, so a response can no longer arrive and the access never hangs.
+// waits, the transfer completes with PSLVERR and read data zero (the core reset starts a
+// link reset that drops the access or its response, so the transfer never hangs).
 // Handshakes: APB4 (setup, access with wait states); valid/ready toward both CDCs.
 // Latency: setup phase to PREADY = request CDC + register file + response CDC, about
 // 4-6 APB cycles at a 4:1 clock ratio; 2 cycles when the core is in reset.
@@ -28,6 +30,7 @@ module ri_ras_apb
     output logic                  o_pslverr,     // transfer failed
     // core-domain state, synchronized into the APB domain
     input  logic                  i_core_alive,  // core domain out of reset
+    input  logic                  i_link_up,     // link up: an access may be offered
     // request CDC source
     output logic                  o_req_valid,   // access offered
     input  logic                  i_req_ready,   // request CDC idle
@@ -60,7 +63,7 @@ module ri_ras_apb
 
   // ------------------------------------------------------------ access and response
   assign abandon      = (state_r == ST_WAIT) && !i_core_alive && !(issued_r && i_rsp_valid);
-  assign o_req_valid  = (state_r == ST_WAIT) && !issued_r && i_core_alive;
+  assign o_req_valid  = (state_r == ST_WAIT) && !issued_r && i_core_alive && i_link_up;
   assign o_rsp_ready  = (state_r == ST_WAIT) && issued_r;
   assign rsp_take     = o_rsp_ready && i_rsp_valid;
 
@@ -153,14 +156,21 @@ module ri_ras_apb
   assert property (@(posedge i_pclk) disable iff (!i_presetn)
     o_req_valid |-> !issued_r && !i_rsp_valid)
   else $error("ri_ras_apb: second access while one is in flight");
-  // Held until accepted, unless the core domain went into reset (the CDC source side
-  // is then in reset as well and drops the offer).
+  // Held until accepted, unless the core domain went into reset (the link then leaves
+  // the up state and the offer is withdrawn).
   a_req_hold :
   assert property (@(posedge i_pclk) disable iff (!i_presetn)
     o_req_valid && !i_req_ready |=> (o_req_valid && $stable(
       o_req
   )) || !i_core_alive)
   else $error("ri_ras_apb: request changed before acceptance");
+  // A response appears only while this transfer waits for the access it issued: the
+  // link reset empties both CDCs before the link comes up, so no response of an earlier
+  // access is ever pending.
+  a_rsp_solicited :
+  assert property (@(posedge i_pclk) disable iff (!i_presetn)
+    i_rsp_valid |-> (state_r == ST_WAIT) && issued_r)
+  else $error("ri_ras_apb: response for an access this transfer did not issue");
   a_state_legal :
   assert property (@(posedge i_pclk) disable iff (!i_presetn)
     state_r inside {ST_IDLE, ST_WAIT, ST_RESP})

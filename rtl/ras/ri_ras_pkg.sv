@@ -1,7 +1,8 @@
 // ri_ras_pkg: types and register field positions private to the RAS unit: the register
 // access carried from the APB domain to the core-domain register file and its response,
-// and the bit positions of register fields that ri_reg_pkg does not name. The register
-// chapter of the specification and the C header mirror these positions. No logic.
+// the reset states of that link, and the bit positions of register fields that ri_reg_pkg
+// does not name. The register chapter of the specification and the C header mirror these
+// positions. No logic.
 package ri_ras_pkg;
 
   localparam int unsigned APB_AW = 12;  // APB byte address within the 4 KiB window
@@ -20,6 +21,16 @@ package ri_ras_pkg;
     logic [APB_DW-1:0] rdata;  // read data (zero for writes and errors)
     logic              error;  // PSLVERR
   } ras_rsp_t;
+
+  // Reset state of the register-access link (both CDCs), APB side (ri_ras_top). The link
+  // request to the core side is high in LNK_ENTER and LNK_HOLD.
+  typedef enum logic [2:0] {
+    LNK_QUIET = 3'd0,  // request low, waiting for the core side to leave link reset
+    LNK_ENTER = 3'd1,  // request high, waiting for the core side to enter link reset
+    LNK_HOLD  = 3'd2,  // core side in link reset: APB side of the request CDC reset too
+    LNK_LEAVE = 3'd3,  // request low, waiting for the core side to leave link reset
+    LNK_UP    = 3'd4   // link up: the APB front end may issue accesses
+  } lnk_state_e;
 
   // CFG0: configuration, array and queue.
   localparam int unsigned CFG0_SLOTS_LSB = 0;  // [7:0]   weight slots

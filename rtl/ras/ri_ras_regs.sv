@@ -7,7 +7,9 @@
 // one-cycle command pulses (o_csr_pulse), the interrupt status and enable registers and
 // the injection arm bit.
 // Handshakes: valid/ready from the request CDC; the response is offered only when the
-// response CDC is ready, so it never has to be held.
+// response CDC is ready, so it never has to be held. While i_acc_en is low (the CDCs'
+// core sides in link reset, or a core reset not yet followed by one) no access is taken
+// or executed and a taken one is dropped.
 // Latency: request accepted -> register updated and response offered: 1 cycle. The
 // pulses and the updated registers are visible in the cycle after the execute cycle.
 module ri_ras_regs
@@ -20,6 +22,7 @@ module ri_ras_regs
 ) (
     input  logic                           i_clk,          // core clock
     input  logic                           i_rst_n,        // core synchronous reset, active low
+    input  logic                           i_acc_en,       // access path open (core-domain flops)
     // access from the request CDC
     input  logic                           i_req_valid,    // access available
     output logic                           o_req_ready,    // access taken
@@ -78,8 +81,10 @@ module ri_ras_regs
   logic     [31:0] wmask;
   logic     [31:0] rdata;
 
-  assign o_req_ready = !pend_r;
-  assign exec        = pend_r && i_rsp_ready;
+  // i_acc_en comes from core-domain flops only, so no reset of the other domain reaches
+  // the write enables below except through a flop of this domain.
+  assign o_req_ready = !pend_r && i_acc_en;
+  assign exec        = pend_r && i_rsp_ready && i_acc_en;
   assign o_rsp_valid = exec;
 
   always_comb begin
@@ -91,8 +96,11 @@ module ri_ras_regs
     end
   end
 
+  // The access state is cleared by the core reset and for as long as the access path is
+  // closed, which covers every cycle the response CDC's core side is in reset: an access
+  // taken before a link reset never executes after it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || !i_acc_en) begin
       pend_r <= 1'b0;
     end else begin
       pend_r <= pend_nxt;
@@ -572,6 +580,11 @@ module ri_ras_regs
   a_rsp_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> pend_r && i_rsp_ready)
   else $error("ri_ras_regs: response without an access");
+  // A closed access path takes and executes nothing and holds no access.
+  a_acc_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_acc_en |-> !o_req_ready && !o_rsp_valid ##1 !pend_r)
+  else $error("ri_ras_regs: access path used while closed");
   a_exec_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) exec |=> !pend_r)
   else $error("ri_ras_regs: access executed twice");

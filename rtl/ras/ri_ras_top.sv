@@ -3,13 +3,15 @@
 // injection controls, performance counters and the three level interrupts (core clock).
 // An access while the core domain is in reset completes with PSLVERR.
 // CDC: a request ri_hs_cdc (APB to core: address, direction, data, strobes) and a
-// response ri_hs_cdc (core to APB: read data, error). Both sides of both CDCs are reset
-// when either domain is: the core reset is synchronized into the APB domain and the
-// combined APB-side reset back into the core domain (asynchronous assertion,
-// synchronous release), so the core side leaves reset only after the APB side has.
-// The APB front end sees the core reset through a further two-flop synchronizer and
-// finishes a waiting transfer with PSLVERR when the core is in reset.
-// Latency: APB setup to PREADY about 4-6 APB cycles at a 4:1 core:APB clock ratio.
+// response ri_hs_cdc (core to APB: read data, error). Either reset starts a link reset of
+// both CDCs, run by a four-phase handshake between an APB-side state machine and the core
+// side (see the reset section below): the destination side of each CDC enters reset
+// before its source side, and the APB front end issues accesses only on an up link, so
+// no access taken before a reset answers a transfer after it. The register values are
+// kept across an APB reset. A reset of one domain reaches the other domain's logic only
+// through flops of that domain (ri_reset_cross, ri_sync).
+// Latency: APB setup to PREADY about 4-6 APB cycles at a 4:1 core:APB clock ratio, more
+// while a link reset runs (about 10 APB cycles at 4:1 after the APB reset is released).
 // Interrupts: level, status AND enable, both registers of the core domain.
 module ri_ras_top
   import ri_cfg_pkg::*;
@@ -32,11 +34,9 @@ module ri_ras_top
     output logic                    o_pslverr,
     // core clock domain
     input  logic                    i_clk,
-    /* verilator lint_off SYNCASYNCNET */
-    // The core reset also feeds the APB-domain reset synchronizer, whose flops take it
-    // asynchronously so that a reset pulse no APB clock edge sees is still caught.
+    // The core reset also feeds ri_reset_cross on the APB clock, whose capture flops take
+    // it asynchronously so that a reset pulse no APB clock edge sees is still caught.
     input  logic                    i_rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                    i_test_en,    // scan: bypass the reset synchronizers
     output csr_t                    o_csr,
     output csr_pulse_t              o_csr_pulse,
@@ -58,43 +58,171 @@ module ri_ras_top
 
   import ri_ras_pkg::*;
 
-  // ------------------------------------------------------------ resets
-  logic core_rst_p_n;  // core reset in the APB domain (asynchronous assertion)
-  logic core_alive;  // core out of reset, synchronized to the APB clock
-  /* verilator lint_off SYNCASYNCNET */
-  // Resets the APB-side CDC flops and feeds the core-domain reset synchronizer.
-  logic cdc_p_rst_n;  // APB side of both CDCs
-  /* verilator lint_on SYNCASYNCNET */
-  logic cdc_p_rst_c_n;  // APB-side CDC reset in the core domain
-  logic cdc_c_rst_n;  // core side of both CDCs
+  // ------------------------------------------------------------ resets and link reset
+  // Link reset: both CDCs are reset by a four-phase handshake. The APB side requests
+  // (lnk_req_r, one flop, high in LNK_ENTER and LNK_HOLD); the core side is in link reset
+  // while it sees the request (lnk_rst_c, a two-flop ri_sync) and answers with lnk_ack_c_r,
+  // one core edge later, so an answer of 1 means the core-side flops have taken the reset.
+  // The request changes only when the answer seen on the APB clock (lnk_ack_p) equals it,
+  // so every answer it acts on is the answer to its current value.
+  //   Order, request CDC (APB to core): its core (destination) side is reset from the
+  // first core edge that sees lnk_rst_c; its APB (source) side only in LNK_HOLD and
+  // LNK_LEAVE, which follow an answer of 1, so the source toggle is cleared while the
+  // destination is in reset. LNK_HOLD drops the request at the same APB edge that first
+  // resets the source (the state and the request flop change together); the core side
+  // needs two or three core edges to see the low request (three when its first
+  // synchronizer stage resolves late) and one more before its flops leave reset, so the
+  // cleared toggle has been stable for at least one core period when the destination
+  // synchronizer samples it.
+  //   Order, response CDC (core to APB): its APB (destination) side is in reset in every
+  // state but LNK_UP, which is entered only after an answer of 0 that followed the drop of
+  // the request, so the core (source) side is reset, and released, while the APB side is
+  // in reset; the response toggle is then zero, because no access can have been issued.
+  //   Register file: its access path (i_acc_en) is closed while lnk_rst_c is high, the
+  // same core-domain flop that resets both core sides, so the access state is cleared for
+  // the whole window in which the response CDC's core side is in reset and no access is
+  // taken in it. After a core reset the path stays closed (core_hold_r) until a link
+  // reset has reached the core side: the core reset starts one (core_rst_p_n), and an
+  // access issued before the APB side saw the core reset is dropped by it, never executed.
+  //   Triggers: the APB reset (through ri_sync, so the state flops change together) and
+  // the core reset seen on the APB clock (ri_reset_cross: caught asynchronously, then two
+  // flops). While either is low, the state machine moves towards LNK_HOLD by legal steps
+  // of the handshake only (raise the request once the answer is 0, hold a high request),
+  // so a reset arriving in any state keeps the answers current. Only when both resets are
+  // low is the request raised at once (it may be unknown at power-up): the core reset then
+  // holds the register file's access path closed, and an early raise can only come in
+  // LNK_LEAVE or LNK_QUIET, where both CDCs are empty.
+  //   No unreset register of one domain is enabled from the other domain's reset except
+  // through flops of its own domain; the only asynchronous use of a reset is the capture
+  // flops of ri_reset_sync inside ri_reset_cross.
+  logic       core_rst_p_n;  // core reset as an APB-domain level (clean edges)
+  logic       apb_rst_s_n;  // APB reset through two APB flops (clean edges)
+  logic       core_alive;  // core out of reset, APB domain
+  logic       lnk_hold;  // a reset is low: move the link towards LNK_HOLD
+  logic       lnk_both;  // both resets low
+  lnk_state_e lnk_state_r;
+  lnk_state_e lnk_state_nxt;
+  logic       lnk_req_r;  // link reset request to the core side (APB flop)
+  logic       lnk_req_nxt;
+  logic       lnk_ack_p;  // core side's answer, APB domain
+  logic       lnk_up;  // the APB front end may issue
+  logic       req_p_rst_n;  // APB (source) side of the request CDC
+  logic       rsp_p_rst_n;  // APB (destination) side of the response CDC
+  logic       lnk_rst_c;  // core side in link reset (core flop)
+  logic       lnk_ack_c_r;  // answer: the core-side flops have taken lnk_rst_c
+  logic       core_hold_r;  // core reset seen, no link reset since
+  logic       acc_en;  // register file access path open
+  logic       cdc_c_rst_n;  // core side of both CDCs
 
-  ri_reset_sync u_core_rst_p (
+  ri_reset_cross u_core_rst_p (
       .i_clk    (i_pclk),
       .i_rst_n  (i_rst_n),
       .i_test_en(i_test_en),
       .o_rst_n  (core_rst_p_n)
   );
 
+  // Synchronizers of levels: no reset of their own, each follows its input within two
+  // edges of its clock.
   ri_sync #(
       .WIDTH (1),
       .STAGES(2)
-  ) u_core_alive (
+  ) u_apb_rst_s (
       .i_clk  (i_pclk),
-      .i_rst_n(i_presetn),
-      .i_d    (core_rst_p_n),
-      .o_q    (core_alive)
+      .i_rst_n(1'b1),
+      .i_d    (i_presetn),
+      .o_q    (apb_rst_s_n)
   );
 
-  assign cdc_p_rst_n = i_presetn && core_rst_p_n;
-
-  ri_reset_sync u_cdc_rst_c (
-      .i_clk    (i_clk),
-      .i_rst_n  (cdc_p_rst_n),
-      .i_test_en(i_test_en),
-      .o_rst_n  (cdc_p_rst_c_n)
+  ri_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_lnk_ack_p (
+      .i_clk  (i_pclk),
+      .i_rst_n(1'b1),
+      .i_d    (lnk_ack_c_r),
+      .o_q    (lnk_ack_p)
   );
 
-  assign cdc_c_rst_n = i_rst_n && cdc_p_rst_c_n;
+  ri_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_lnk_req_c (
+      .i_clk  (i_clk),
+      .i_rst_n(1'b1),
+      .i_d    (lnk_req_r),
+      .o_q    (lnk_rst_c)
+  );
+
+  assign core_alive = core_rst_p_n;
+  assign lnk_hold   = !apb_rst_s_n || !core_rst_p_n;
+  assign lnk_both   = !apb_rst_s_n && !core_rst_p_n;
+
+  // APB side of the link reset. Its "reset" is the lnk_hold branch, whose target depends
+  // only on the request flop and the answer, so it is also defined from an unknown state.
+  always_comb begin
+    logic raise;
+    raise         = lnk_req_r || !lnk_ack_p || lnk_both;
+    lnk_state_nxt = lnk_state_r;
+    if (lnk_hold) begin
+      if (!raise) begin
+        lnk_state_nxt = LNK_QUIET;
+      end else if (lnk_req_r && lnk_ack_p) begin
+        lnk_state_nxt = LNK_HOLD;
+      end else begin
+        lnk_state_nxt = LNK_ENTER;
+      end
+    end else begin
+      unique case (lnk_state_r)
+        LNK_QUIET: begin
+          if (!lnk_ack_p) begin
+            lnk_state_nxt = LNK_ENTER;
+          end
+        end
+        LNK_ENTER: begin
+          if (lnk_ack_p) begin
+            lnk_state_nxt = LNK_HOLD;
+          end
+        end
+        LNK_HOLD: lnk_state_nxt = LNK_LEAVE;
+        LNK_LEAVE: begin
+          if (!lnk_ack_p) begin
+            lnk_state_nxt = LNK_UP;
+          end
+        end
+        LNK_UP:   lnk_state_nxt = LNK_UP;
+        default:  lnk_state_nxt = lnk_req_r ? LNK_ENTER : LNK_QUIET;
+      endcase
+    end
+  end
+
+  assign lnk_req_nxt = (lnk_state_nxt == LNK_ENTER) || (lnk_state_nxt == LNK_HOLD);
+
+  // No reset input: lnk_hold is the synchronous reset of these two flops (see above).
+  always_ff @(posedge i_pclk) begin
+    lnk_state_r <= lnk_state_nxt;
+    lnk_req_r   <= lnk_req_nxt;
+  end
+
+  assign lnk_up      = (lnk_state_r == LNK_UP) && apb_rst_s_n;
+  assign req_p_rst_n = !((lnk_state_r == LNK_HOLD) || (lnk_state_r == LNK_LEAVE));
+  assign rsp_p_rst_n = lnk_up;
+
+  // Core side of the link reset. lnk_ack_c_r follows lnk_rst_c; like the synchronizer it
+  // has no reset (a core reset must not answer for a link reset it has not taken).
+  always_ff @(posedge i_clk) begin
+    lnk_ack_c_r <= lnk_rst_c;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      core_hold_r <= 1'b1;
+    end else if (lnk_rst_c) begin
+      core_hold_r <= 1'b0;
+    end
+  end
+
+  assign acc_en      = !lnk_rst_c && !core_hold_r;
+  assign cdc_c_rst_n = !lnk_rst_c;
 
   // ------------------------------------------------------------ APB front end
   logic     req_p_valid;
@@ -118,6 +246,7 @@ module ri_ras_top
       .o_pready    (o_pready),
       .o_pslverr   (o_pslverr),
       .i_core_alive(core_alive),
+      .i_link_up   (lnk_up),
       .o_req_valid (req_p_valid),
       .i_req_ready (req_p_ready),
       .o_req       (req_p),
@@ -138,7 +267,7 @@ module ri_ras_top
       .WIDTH($bits(ras_req_t))
   ) u_req_cdc (
       .i_src_clk  (i_pclk),
-      .i_src_rst_n(cdc_p_rst_n),
+      .i_src_rst_n(req_p_rst_n),
       .i_src_valid(req_p_valid),
       .o_src_ready(req_p_ready),
       .i_src_data (req_p),
@@ -158,7 +287,7 @@ module ri_ras_top
       .o_src_ready(rsp_c_ready),
       .i_src_data (rsp_c),
       .i_dst_clk  (i_pclk),
-      .i_dst_rst_n(cdc_p_rst_n),
+      .i_dst_rst_n(rsp_p_rst_n),
       .o_dst_valid(rsp_p_valid),
       .i_dst_ready(rsp_p_ready),
       .o_dst_data (rsp_p)
@@ -254,6 +383,7 @@ module ri_ras_top
   ) u_regs (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_acc_en     (acc_en),
       .i_req_valid  (req_c_valid),
       .o_req_ready  (req_c_ready),
       .i_req        (req_c),
@@ -300,18 +430,53 @@ module ri_ras_top
   end
 
 `ifndef SYNTHESIS
-  localparam int unsigned APB_TIMEOUT = 128;  // APB cycles, far above the CDC round trip
-
   a_irq_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_irq_done, o_irq_ce, o_irq_fatal}
   ))
   else $error("ri_ras_top: interrupt unknown");
-  // No APB transfer hangs: PREADY follows within a bounded number of APB cycles while
-  // the core clock runs (the bound covers both CDCs at the slowest supported ratio).
-  a_apb_no_hang :
+
+  // Link reset handshake: the request changes only when the answer equals it, except for
+  // the raise while both resets are low.
+  a_lnk_four_phase :
   assert property (@(posedge i_pclk) disable iff (!i_presetn)
-    i_psel && !o_pready |-> ##[0:APB_TIMEOUT] o_pready)
+    (lnk_req_nxt != lnk_req_r) |-> (lnk_ack_p == lnk_req_r) || lnk_both)
+  else $error("ri_ras_top: link reset request changed before the core side answered");
+  // When the link comes up both CDCs are empty (toggles sampled across the crossing).
+  a_lnk_up_empty :
+  assert property (@(posedge i_pclk) disable iff (!i_presetn)
+    (lnk_state_nxt == LNK_UP) && (lnk_state_r != LNK_UP) |->
+      (u_req_cdc.req_tgl_r == u_req_cdc.ack_tgl_r) &&
+      (u_rsp_cdc.req_tgl_r == u_rsp_cdc.ack_tgl_r))
+  else $error("ri_ras_top: link up with a word in a CDC");
+
+  // No APB transfer hangs while the core clock runs. The wait is counted in rounds: an
+  // APB edge counts when at least one core edge came since the previous counted APB edge,
+  // so each round gives both clocks an edge whatever their ratio, and a stopped core clock
+  // (or APB clock) adds nothing. A transfer needs about 15 rounds (APB front end, two
+  // two-flop synchronizers each way, register file); one that starts while a link reset
+  // runs needs up to about 25 more (two handshake round trips, the release of the
+  // synchronized resets). The bound is far above both.
+  localparam int unsigned NO_HANG_ROUNDS = 96;
+  int unsigned core_edges;  // core clock edges, free running
+  int unsigned core_edges_seen;  // core_edges at the previous APB edge
+  int unsigned wait_rounds;  // rounds the current transfer has waited
+
+  always_ff @(posedge i_clk) begin
+    core_edges <= core_edges + 1;
+  end
+
+  always_ff @(posedge i_pclk) begin
+    core_edges_seen <= core_edges;
+    if (!i_psel || o_pready) begin
+      wait_rounds <= 0;
+    end else if (core_edges != core_edges_seen) begin
+      wait_rounds <= wait_rounds + 1;
+    end
+  end
+
+  a_apb_no_hang :
+  assert property (@(posedge i_pclk) disable iff (!i_presetn) wait_rounds <= NO_HANG_ROUNDS)
   else $error("ri_ras_top: APB transfer did not complete");
 `endif
 
