@@ -282,8 +282,9 @@ instance                    clock       request           use
   APB cycles after the last reset is released; a transfer that starts meanwhile waits
   for it.
 * Order: none is required. Either reset may be asserted alone or both together, and they
-  may be released in any order. At power-up the link's state is defined once both
-  resets have been low together with both clocks running; afterwards a reset of either
+  may be released in any order. At power-up both must be low together, with both
+  clocks running, for at least four cycles of the slower clock: the link's state is
+  defined from then on (its flops start unknown), and afterwards a reset of either
   domain, at any moment, keeps the handshake consistent.
 * Core reset alone clears the register file (ring set-up, enables, counters, first-error
   capture, interrupt status), the queue and all command state, and starts a link reset.

@@ -59,11 +59,12 @@ reset value before release.
 
 ``ri_reset_cross`` brings a reset request of another clock domain into ``i_clk``'s
 domain: a two-stage ``ri_reset_sync`` catches it (its flops clear with no clock, so a
-request pulse shorter than an ``i_clk`` period still counts, and hold it until two edges
+request pulse shorter than an ``i_clk`` period still counts, and stay low until two edges
 after the request ends), and a two-flop ``ri_sync`` follows, so ``o_rst_n`` falls and
-rises only on ``i_clk`` edges: 2-3 edges after the request falls, 4-5 after it rises (one
-more when a synchronizer stage resolves late). The domain uses it as a level, never as
-the asynchronous reset of its flops; the capture flops are its only asynchronous use.
+rises only on ``i_clk`` edges: 2-3 edges after the request falls, 4-5 after it rises (the
+larger counts when a synchronizer stage resolves late). The domain uses it as a level,
+never as the asynchronous reset of its flops; the capture flops are its only
+asynchronous use.
 ``i_test_en`` reaches the capture stage only. Assertion: every edge that samples the
 caught request low is followed two edges later by a low output.
 
@@ -88,7 +89,8 @@ Two-phase request/acknowledge synchronizer for one ``WIDTH``-bit word at a time.
   destination reset that clears a set acknowledge makes one unless the source toggle is
   cleared before the destination leaves reset. ``ri_ras_top`` resets the destination
   side first, the source side once the destination is in reset, and releases the
-  destination with the source toggle cleared (RAS chapter, Reset).
+  destination with the source toggle cleared (RAS and registers chapter, Reset and the
+  core-in-reset rule).
 * Assertions: source word held stable until accepted; source register stable in flight;
   destination word held until taken; a taken word is not delivered again; a source
   reset clears a set request toggle only while the destination side is in reset

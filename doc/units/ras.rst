@@ -100,8 +100,8 @@ cleared, and every ordering step waits for a synchronized answer of the other do
 A transfer that starts while the core is in reset waits one cycle in WAIT, sees
 ``core_alive`` low and completes with PSLVERR and PRDATA zero. A transfer whose core side
 goes into reset after it was offered loses its access or its response in the link reset
-and completes with PSLVERR as soon as ``core_alive`` falls, two to three APB edges after
-the core reset; hence no access hangs on a core reset, and the write of such a transfer
+and completes with PSLVERR as soon as ``core_alive`` falls, within about four APB cycles
+of the core reset; hence no access hangs on a core reset, and the write of such a transfer
 has no effect (either it executed before the core reset, which clears it, or it is
 dropped). After an APB reset the front end issues nothing until UP, so the response of
 an access cut off by the reset is dropped in the link reset and never answers a later

@@ -112,27 +112,9 @@ module ri_hs_cdc #(
   end
 
 `ifndef SYNTHESIS
-  // Source: an offered word stays offered and unchanged until accepted.
-  a_src_hold :
-  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n)
-    i_src_valid && !o_src_ready |=> i_src_valid && $stable(
-      i_src_data
-  ))
-  else $error("ri_hs_cdc: source word changed before acceptance");
-  // Source register stable while a word is in flight.
-  a_src_stable :
-  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n) !o_src_ready |=> $stable(data_r))
-  else $error("ri_hs_cdc: word changed in flight");
-  // Destination: the word stays valid and stable until taken.
-  a_dst_hold :
-  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n)
-    o_dst_valid && !i_dst_ready |=> o_dst_valid && $stable(
-      o_dst_data
-  ))
-  else $error("ri_hs_cdc: destination word dropped or changed");
-  // Reset order: a source reset clears a set request toggle only while the destination
-  // side is in reset (sampled across the crossing, simulation only), from the first time
-  // both sides were in reset together (the toggles start unknown before that).
+  // The properties hold from the first time both sides were in reset together: before
+  // that the toggles start unknown (each side's reset may be a flop of its domain that is
+  // itself still settling after power-up).
   logic both_rst_seen;
   initial both_rst_seen = 1'b0;
   always @(posedge i_src_clk) begin
@@ -140,13 +122,37 @@ module ri_hs_cdc #(
       both_rst_seen <= 1'b1;
     end
   end
+  // Source: an offered word stays offered and unchanged until accepted.
+  a_src_hold :
+  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n || !both_rst_seen)
+    i_src_valid && !o_src_ready |=> i_src_valid && $stable(
+      i_src_data
+  ))
+  else $error("ri_hs_cdc: source word changed before acceptance");
+  // Source register stable while a word is in flight.
+  a_src_stable :
+  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n || !both_rst_seen)
+    !o_src_ready |=> $stable(
+      data_r
+  ))
+  else $error("ri_hs_cdc: word changed in flight");
+  // Destination: the word stays valid and stable until taken.
+  a_dst_hold :
+  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n || !both_rst_seen)
+    o_dst_valid && !i_dst_ready |=> o_dst_valid && $stable(
+      o_dst_data
+  ))
+  else $error("ri_hs_cdc: destination word dropped or changed");
+  // Reset order: a source reset clears a set request toggle only while the destination
+  // side is in reset (sampled across the crossing, simulation only).
   a_src_rst_order :
   assert property (@(posedge i_src_clk) disable iff (!both_rst_seen)
     !i_src_rst_n && req_tgl_r |-> !i_dst_rst_n)
   else $error("ri_hs_cdc: request toggle cleared while the destination runs");
   // A taken word is not delivered again.
   a_dst_once :
-  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) dst_fire |=> !o_dst_valid)
+  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n || !both_rst_seen)
+    dst_fire |=> !o_dst_valid)
   else $error("ri_hs_cdc: word delivered twice");
 `endif
 
