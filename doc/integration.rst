@@ -132,7 +132,7 @@ port             dir width domain   function
 ================ === ===== ======== ==================================================
 ``i_clk``        in  1     --       core clock, 400 MHz target
 ``i_rst_n``      in  1     async    core reset request, active low
-``i_test_en``    in  1     static   scan test: bypasses the four reset synchronizers
+``i_test_en``    in  1     static   scan test: bypasses the three reset synchronizers
 ================ === ===== ======== ==================================================
 
 APB4 subordinate (register window, 4 KiB)
@@ -531,11 +531,16 @@ wrapper             instances                    replace with
 ``ri_ram_1r1w``     accumulator, reorder buffer, done: fakeregfile tiling in
                     queue, decoder cursors       ``g_macro``; a real register file
                                                  replaces the macro models
-``ri_reset_sync``   four (table in Reset)        a library reset synchronizer if the flow
-                                                 has one; the behavioural model is a
-                                                 two-flop chain with asynchronous clear
-``ri_sync``         ``u_ras.u_core_alive`` and   a library synchronizer cell; the model is
-                    two per ``ri_hs_cdc``        a two-flop chain
+``ri_reset_sync``   three: ``u_rst_core``,       a library reset synchronizer if the flow
+                    ``u_rst_apb``,               has one; the behavioural model is a
+                    ``u_ras.u_core_rst_p.        two-flop chain with asynchronous clear
+                    u_capture``
+``ri_sync``         ``u_ras.u_core_rst_p.        a library synchronizer cell; the model is
+                    u_sync``, ``u_ras.           a two-flop chain
+                    u_apb_rst_s``, ``u_ras.
+                    u_lnk_req_c``, ``u_ras.
+                    u_lnk_ack_p`` and two per
+                    ``ri_hs_cdc``
 ``ri_clk_gate``     MAC array, accumulator,      done: ``ICGx1_ASAP7_75t_R`` under
                     window, post-processor       ``RI_ASAP7_CELLS``; another library's
                                                  integrated clock-gating cell
