@@ -360,6 +360,16 @@ tile (and any still in the value stage or the queue) are not delivered; the unit
 measures this (``wsd_valbytes_sen``: 51 of the 56 tiles before the failing one
 delivered; ``wsd_valbytes_vis``: 700 of 716).
 
+In the cycle of the report no segment ends. When the failing item is the column that
+ends a segment, the bundle of that cycle takes the segment's last tiles to the value
+stage without ``seg_last``, ``gend``, ``job_last`` and ``pg_last``, and the segment is not
+popped, its cursor is not written back and a ``gend`` segment's scale record is not
+pushed: the markers agree with what is withheld (Assertions). None of those tiles leaves
+the unit (above), and the scheduler and the accumulator need no marker of the failing
+segment: the abort's flush empties the decoder, frees both window buffers, clears the
+scheduler's wait for a window release and returns both accumulator banks to the allocated
+state (errors chapter, Command errors and the abort sequence).
+
 ========================= ====================================================================
 where                     checks, in priority order
 ========================= ====================================================================
@@ -750,9 +760,10 @@ segment buffers and value slots hold every word a segment or bundle needs; heade
 column responses land inside their buffer, and two column responses of a cycle are
 different words; the read counts stay in range; a carried value word is the word the
 bundle starts in; position 0 of a segment is in the segment; bundles fit the value window
-and are prefix-valid; the decoder progresses when no check fails; the tile bundle is
-prefix-valid; a halting report on ``o_err`` is a single pulse; no tile is delivered after
-a failed check; a
+and are prefix-valid; the decoder progresses when no check fails; a segment is popped
+with every bundle that holds its last tile and only then, and ``gend``, ``job_last`` and
+``pg_last`` ride only on a ``seg_last`` tile; the tile bundle is prefix-valid; a halting
+report on ``o_err`` is a single pulse; no tile is delivered after a failed check; a
 bundle's first tile starts at window byte 0; the injection hook applies a single shot
 once and names one storage at a time (``ri_fifo_inj``).
 

@@ -10,14 +10,14 @@
 // one of its segment. Checks per tile, in order: POISON (header or column word),
 // POPCOUNT, ZERO_COUNT, COL_RANGE, COL_ORDER, VAL_BYTES (last tile of the block row,
 // value bytes = count INT8, 2 x count BF16, ceil(count/2) INT4); the column that ends a
-// segment is checked for POISON and COL_RANGE. A failing tile is not delivered, the tiles
-// before it are; the report goes out in the same cycle and the top halts the decoder. At
-// the end of a segment the cursor {next tile, value offset, its column} is written back.
-// The bundle holding a gend segment's last (or null) tile pushes the segment's scale
-// record into the scale-record queue; a gend segment's bundles wait while it is full.
-// Handshakes: segment in by valid (held by the metadata buffer) and pop; bundles out by
-// valid/ready; scale records out by push with i_sc_ready. Latency: combinational from the
-// head buffer to the bundle.
+// segment is checked for POISON and COL_RANGE. A failing tile is not delivered, the
+// tiles before it are; the report goes out in the same cycle and the top halts the
+// decoder. A segment ends only in a cycle without a failed check: its last tile then
+// carries the end markers, the segment is popped, the cursor {next tile, value offset, its
+// column} is written back and a gend segment's scale record pushed into the scale-record
+// queue, whose full flag holds a gend segment's bundles. Handshakes: segment in by valid
+// (held by the metadata buffer) and pop; bundles out by valid/ready; scale records out by
+// push with i_sc_ready. Latency: combinational from the head buffer to the bundle.
 module ri_wsd_tdec
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -124,6 +124,8 @@ module ri_wsd_tdec
   logic [    NP-1:0]             first;  // the first position that stops the bundle
   logic [    PW-1:0]             n;  // tiles delivered this cycle
   logic                          seg_end;
+  logic [    NP-1:0]             endp;  // the stop, it ends the segment, its column passes
+  logic                          seg_done;  // the segment ends and no check failed
   logic                          err;
   logic [       3:0]             err_chk;
   logic                          err_hdr;
@@ -327,6 +329,16 @@ module ri_wsd_tdec
   end
 
   assign err = (err_chk != FMT_NONE);
+  // When the column that ends the segment fails its check the segment does not end: its
+  // last tile leaves without seg_last, gend, job_last and pg_last, as the pop, the
+  // write-back and the scale-record push are withheld (the abort's flush then drops the
+  // segment and releases the window buffer and the accumulator bank). Per position, so
+  // that the markers need no select: seg_done is seg_end && !err, and the tile before
+  // position k is the segment's last when endp[k].
+  for (genvar k = 0; k < NP; k++) begin : g_endp
+    assign endp[k] = first[k] && !inseg[k] && (xerr[k] == FMT_NONE);
+  end
+  assign seg_done = (endp != '0);
   // A bundle of a gend segment waits while the scale-record queue is full (the queue is
   // sized so that this does not happen in a stream, see the unit chapter).
   assign fire = i_mseg_valid && !i_halt && i_bnd_ready && (!i_mseg.gend || i_sc_ready);
@@ -334,7 +346,7 @@ module ri_wsd_tdec
   // ------------------------------------------------------------ outputs
   assign o_bnd_valid = i_mseg_valid && !i_halt && (!i_mseg.gend || i_sc_ready) &&
       (i_mseg.null_seg || n != '0);
-  assign o_mseg_pop = fire && (i_mseg.null_seg || (seg_end && !err));
+  assign o_mseg_pop = fire && (i_mseg.null_seg || seg_done);
   assign o_mseg_use = fire;
 
   always_comb begin
@@ -344,7 +356,7 @@ module ri_wsd_tdec
     o_bnd_hdr.cont   = (rel_r != '0);
     for (int k = 0; k < TPC; k++) begin
       logic last;
-      last                    = seg_end && (n == PW'(k + 1));
+      last                    = endp[k+1];
       o_bnd_vmask[k]          = (PW'(k) < n);
       o_bnd_tiles[k].pattern  = hdr[k][15:0];
       o_bnd_tiles[k].count    = hdr[k][20:16];
@@ -375,10 +387,10 @@ module ri_wsd_tdec
     end
   end
 
-  assign o_wb_valid = fire && !i_mseg.null_seg && seg_end && !err;
+  assign o_wb_valid = fire && !i_mseg.null_seg && seg_done;
 
   // Scale record of a gend segment, with the bundle that holds its last (or null) tile.
-  assign o_sc_push  = fire && i_mseg.gend && (i_mseg.null_seg || (seg_end && !err));
+  assign o_sc_push  = fire && i_mseg.gend && (i_mseg.null_seg || seg_done);
   always_comb begin
     o_sc        = '0;
     o_sc.poison = i_mseg_scp;
@@ -441,9 +453,14 @@ module ri_wsd_tdec
 
 `ifndef SYNTHESIS
   logic [TPC-1:0] gend_mask;  // tiles of the bundle that end a weight group
+  logic [TPC-1:0] last_mask;  // tiles of the bundle that end their segment
+  logic [TPC-1:0] mark_bad;  // gend, job_last or pg_last on a tile without seg_last
   always_comb begin
     for (int k = 0; k < TPC; k++) begin
       gend_mask[k] = o_bnd_tiles[k].gend && o_bnd_tiles[k].seg_last;
+      last_mask[k] = o_bnd_tiles[k].seg_last;
+      mark_bad[k]  = !o_bnd_tiles[k].seg_last &&
+          (o_bnd_tiles[k].gend || o_bnd_tiles[k].job_last || o_bnd_tiles[k].pg_last);
     end
   end
   a_pos0_in_segment :
@@ -466,6 +483,21 @@ module ri_wsd_tdec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (fire && (o_bnd_vmask & gend_mask) != '0) |-> o_sc_push)
   else $error("ri_wsd_tdec: group-end tile without its scale record");
+  a_pop_with_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mseg_pop |-> (o_bnd_valid && i_bnd_ready && (o_bnd_vmask & last_mask) != '0))
+  else $error("ri_wsd_tdec: segment popped without its last tile");
+  a_last_with_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (fire && (o_bnd_vmask & last_mask) != '0) |-> o_mseg_pop)
+  else $error("ri_wsd_tdec: segment-end tile delivered without the segment's pop");
+  a_marks_on_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bnd_valid |-> ((o_bnd_vmask & mark_bad) == '0))
+  else $error("ri_wsd_tdec: end marker on a tile that does not end its segment");
+  a_seg_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_done == (seg_end && !err))
+  else $error("ri_wsd_tdec: segment end and check report disagree");
   a_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (fire && !i_mseg.null_seg && !err) |-> (n != '0))
