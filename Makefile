@@ -7,7 +7,8 @@
 #                  assertions on)
 #   make regress   the long tests of dv/regress.list (random seeds, long Vision-inference
 #                  runs), outside CI; a release passes make test and make regress
-#   make elab      Yosys (read_slang) elaboration checks on both configurations
+#   make elab      Yosys (read_slang) elaboration checks on both configurations, and
+#                  the reset crossings of ri_ras_top (lint/reset_xdomain.tcl)
 #   make formal    SymbiYosys proofs: bank arbiter, descriptor queue, outstanding counters
 #   make coverage  line and branch coverage of the RTL and the test plan's cover points from
 #                  the top-level tests; fails below 90 % or on a bin not hit; with
@@ -81,6 +82,7 @@ elab:
 	@for c in $(CONFIGS); do \
 	  echo "yosys elaboration CONFIG=$$c"; \
 	  CONFIG=$$c yosys -q -c lint/elab.tcl || exit 1; \
+	  CONFIG=$$c yosys -q -c lint/reset_xdomain.tcl || exit 1; \
 	done
 
 formal:

@@ -2,7 +2,9 @@
 // of the build (RI_CONFIG_SENSOR selects Sensor-hub) with a 400 MHz core clock and an
 // asynchronous 100 MHz APB clock (periods 2.5 ns and 10.07 ns, so the phases drift), the
 // AXI, APB and interrupt interfaces, and runs the test named by +TEST=<name> with the seed
-// +SEED=<n>. The test prints the final RESULT line.
+// +SEED=<n>. The test prints the final RESULT line. A test may stop the core clock (held
+// low) or change its period through ri_test_apb_ctl, which also receives the
+// register-access probes of the APB reset and clock-stop tests.
 `timescale 1ps / 1ps
 module ri_tb_top;
   import ri_tb_cfg_pkg::*;
@@ -10,15 +12,19 @@ module ri_tb_top;
   import ri_env_pkg::*;
   import ri_tests_pkg::*;
 
-  localparam int unsigned CORE_HALF_PS = 1250;
-  localparam int unsigned APB_HALF_PS  = 5035;
+  localparam int unsigned APB_HALF_PS = 5035;
 
   logic clk;
   logic pclk;
 
+  // core clock: half period ri_test_apb_ctl::core_half_ps (1250 ps unless a test changes
+  // it); while core_stop is set the clock stays low
   initial begin
     clk = 1'b0;
-    forever #(CORE_HALF_PS) clk = ~clk;
+    forever begin
+      #(ri_test_apb_ctl::core_half_ps);
+      if (clk || !ri_test_apb_ctl::core_stop) clk = ~clk;
+    end
   end
 
   initial begin
@@ -135,6 +141,18 @@ module ri_tb_top;
   assign irq.p_rec_tag     = '0;
   assign irq.p_band_ld     = '0;
   assign irq.p_band_st     = '0;
+`endif
+  // register-access probes (observation only, timing of the APB reset and clock-stop
+  // tests): the core side of the request CDC hands an access to the register file; the
+  // register file hands a response to the response CDC. Not on the netlist.
+`ifndef RI_GLS
+  initial ri_test_apb_ctl::probes = 1'b1;
+  always @(posedge clk) begin
+    if (u_dut.u_ras.u_req_cdc.o_dst_valid && u_dut.u_ras.u_req_cdc.i_dst_ready)
+      ri_test_apb_ctl::n_req_take++;
+    if (u_dut.u_ras.u_rsp_cdc.i_src_valid && u_dut.u_ras.u_rsp_cdc.o_src_ready)
+      ri_test_apb_ctl::n_rsp_give++;
+  end
 `endif
 
   initial begin

@@ -1,0 +1,26 @@
+// ri_test_apb_ctl: testbench controls and register-access probes of the APB reset and
+// clock-stop tests, shared with ri_tb_top through static members. The top's core clock
+// generator toggles every core_half_ps picoseconds and holds the clock low while
+// core_stop is set (a stop takes effect at the next falling edge). The top counts, on each
+// core clock edge, the accesses the core side of the request CDC hands to the register
+// file (n_req_take) and the responses the register file hands to the response CDC
+// (n_rsp_give); the tests use them only to time an APB reset or a clock stop and to
+// classify where the access was at that moment, never as expected values. probes is set
+// by the top when the counters are connected (not on a gate-level netlist).
+class ri_test_apb_ctl;
+  static int unsigned core_half_ps = 1250;  // 400 MHz
+  static bit          core_stop;
+  static bit          probes;
+  static int          n_req_take;
+  static int          n_rsp_give;
+
+  // Waits until the core clock is held low after a stop request.
+  static task stop_core_clock();
+    core_stop = 1'b1;
+    #(4 * core_half_ps);
+  endtask
+
+  static task start_core_clock();
+    core_stop = 1'b0;
+  endtask
+endclass
