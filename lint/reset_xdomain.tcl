@@ -1,18 +1,22 @@
-# Reset crossings of ri_ras_top for one configuration (environment CONFIG): fails when the
-# assertion of one domain's reset reaches a register of the other clock combinationally.
-# Rule (requirements, coding standard; integration chapter, Reset): either reset may be
-# asserted alone and asynchronously, so i_presetn may enter the i_clk domain, and i_rst_n
-# the i_pclk domain, only through a register of that domain. The design is elaborated,
-# flattened and mapped to single-bit gates and flops (one net per bit); for each flop of
-# one clock the check follows the other reset's fan-out through combinational gates only
-# and fails if it reaches the flop's D (data, enable, synchronous reset) or clock pin, or
-# any asynchronous pin. Allowed: the asynchronous load pins of the capture flops of
-# ri_reset_sync (asynchronous assertion is what that cell is for; its output is taken
-# from its last flop). i_test_en is tied low: it is static and low in functional
-# operation (integration chapter, Scan test enable). A path through a register of the
-# other clock is a data crossing, not judged here. The check fails, rather than passes,
-# when it finds no flop of either clock, a flop on neither clock, a cell type it does
-# not handle, or a reset whose own domain it does not reach.
+# Reset crossings of ri_ras_top for one configuration (environment CONFIG), run by make
+# elab. Rule (requirements, coding standard; integration chapter, Reset): either reset may
+# be asserted alone and asynchronously, so i_presetn may enter the i_clk domain, and
+# i_rst_n the i_pclk domain, only through a flop of that domain built to sample an
+# asynchronous level: the data input of a ri_sync synchronizer.
+# The design is elaborated with ri_sync as a black box (the technology wrapper of a
+# synchronizer cell; its output is a register of its clock), flattened and mapped to
+# single-bit gates and flops. From each reset the check follows the assertion through
+# combinational gates and through the asynchronous pins of flops (an asynchronously reset
+# flop passes the assertion on at once) and fails if it reaches, in the other clock's
+# domain, a flop's D (data, enable, synchronous reset) or clock pin, the reset or clock
+# input of a synchronizer, or an asynchronous pin of a flop. Allowed: the data input of a
+# synchronizer, and the capture flops of ri_reset_sync (catching an asynchronous request
+# is what that cell is for; all its stages are reset by the request at once, so their D
+# pins do not matter while it is low). i_test_en is tied low: it is static and low in
+# functional operation (integration chapter, Scan test enable). A path through a register
+# of the other clock is a data crossing, not judged here. The check fails, rather than
+# passes, when it finds no flop of either clock, a storage element on neither clock, a
+# cell type it does not handle, or a reset that does not reach its own domain.
 set cfg $::env(CONFIG)
 if {$cfg eq "0"} {
   set cfg_name CFG_VISION
@@ -21,7 +25,8 @@ if {$cfg eq "0"} {
 } else {
   error "reset_xdomain: CONFIG must be 0 or 1, not '$cfg'"
 }
-yosys read_slang -f rtl/ri_npu.f --top ri_ras_top -G CFG=ri_cfg_pkg::$cfg_name
+yosys read_slang -f rtl/ri_npu.f --top ri_ras_top -G CFG=ri_cfg_pkg::$cfg_name \
+  --blackboxed-module ri_sync
 yosys hierarchy -check -top ri_ras_top
 yosys proc
 yosys connect -set i_test_en 1'b0
@@ -32,31 +37,41 @@ yosys opt_expr
 yosys opt_clean
 yosys splitnets -ports
 
-# Only single-bit gates and the two flop types of a synchronous and an asynchronous-load
-# flop may remain (no memory, latch, black box or other storage the check would miss).
+# Only single-bit gates, a synchronous and an asynchronous-load flop type and the
+# synchronizer black box may remain (no memory, latch or other storage the check misses).
 set comb "t:\$_AND_ t:\$_OR_ t:\$_XOR_ t:\$_XNOR_ t:\$_NOT_ t:\$_MUX_ t:\$_BUF_ %u %u %u %u %u %u"
 yosys select -set ff t:\$_DFF_P_ t:\$_ALDFF_PN_ t:\$_ALDFF_PP_ %u %u
-yosys select -assert-none t:* {*}$comb %d @ff %d
-yosys select -set clk_ff w:i_clk %coe* %co1:+\[C\] @ff %i
-yosys select -set pclk_ff w:i_pclk %coe* %co1:+\[C\] @ff %i
-yosys select -assert-any @clk_ff
-yosys select -assert-any @pclk_ff
-yosys select -assert-none @ff @clk_ff %d @pclk_ff %d
-yosys select -assert-none @clk_ff @pclk_ff %i
-# the capture flops of the reset synchronizers: u_cdc_rst_c (i_clk), u_core_rst_p (i_pclk)
+yosys select -set sync t:ri_sync
+yosys select -assert-none t:* {*}$comb %d @ff %d @sync %d
+foreach {clk dom} {i_clk clk i_pclk pclk} {
+  yosys select -set ${dom}_ff w:$clk %coe* %co1:+\[C\] @ff %i
+  yosys select -set ${dom}_sync w:$clk %coe* %co1:+\[i_clk\] @sync %i
+  yosys select -set ${dom}_all @${dom}_ff @${dom}_sync %u
+  yosys select -assert-any @${dom}_ff
+}
+yosys select -assert-none @ff @sync %u @clk_all %d @pclk_all %d
+yosys select -assert-none @clk_all @pclk_all %i
+# the capture flops of the reset synchronizers
 yosys select -set rsync a:src=*ri_reset_sync.sv* @ff %i
-yosys select -assert-any @rsync @clk_ff %i
-yosys select -assert-any @rsync @pclk_ff %i
 
 file mkdir build/lint
+set f build/lint/reset_xdomain_$cfg.txt
 set fails {}
-foreach {rst own other clk} {i_presetn pclk_ff clk_ff i_clk i_rst_n clk_ff pclk_ff i_pclk} {
+foreach {rst own other clk} {i_presetn pclk clk i_clk i_rst_n clk pclk i_pclk} {
+  # everything the assertion reaches at once: gates, and the outputs of flops whose
+  # asynchronous pins it reaches
   yosys select -set cone w:$rst %coe*
-  # the reset reaches its own domain's flops (the cone is followed at all)
-  yosys select -assert-any @cone %co1 @$own %i
-  yosys select -set bad @cone %co1 @$other %i @rsync %d @cone %co1:+\[D,C\] @$other %i %u
-  set f build/lint/reset_xdomain_$cfg.txt
-  yosys tee -q -o $f select -list @bad %co1:+\[Q\] w:* %i
+  for {set i 0} {$i < 8} {incr i} {
+    yosys select -set cone @cone @cone %co1:+\[L,AD\] @ff %i %co1:+\[Q\] %coe* %u
+  }
+  yosys select -assert-none @cone %co1:+\[L,AD\] @ff %i %co1:+\[Q\] %coe* @cone %d
+  # the nets it reaches, and the pins of flops and synchronizers on them
+  yosys select -set net @cone w:* %i
+  yosys select -assert-any @net %co1 @${own}_all %i
+  yosys select -set bad_ff @net %co1:+\[D,L,AD\] @${other}_ff %i @rsync %d \
+    @net %co1:+\[C\] @${other}_ff %i %u
+  yosys select -set bad_sync @net %co1:+\[i_rst_n,i_clk\] @${other}_sync %i
+  yosys tee -q -o $f select -list @bad_ff %co1:+\[Q\] w:* %i @bad_sync %u
   set regs {}
   set fh [open $f]
   foreach line [split [read $fh] "\n"] {
@@ -67,7 +82,7 @@ foreach {rst own other clk} {i_presetn pclk_ff clk_ff i_clk i_rst_n clk_ff pclk_
   close $fh
   set regs [lsort -unique $regs]
   if {[llength $regs] > 0} {
-    lappend fails "$rst reaches [llength $regs] $clk registers combinationally:"
+    lappend fails "$rst reaches [llength $regs] $clk registers or synchronizer resets:"
     foreach r $regs {
       lappend fails "  $r"
     }
@@ -78,6 +93,6 @@ if {[llength $fails] > 0} {
   foreach l $fails {
     puts $l
   }
-  error "reset_xdomain CONFIG=$cfg: reset crossings not through a register of the domain"
+  error "reset_xdomain CONFIG=$cfg: a reset enters the other domain not through a synchronizer"
 }
-puts "reset_xdomain CONFIG=$cfg: no reset reaches the other clock's registers combinationally"
+puts "reset_xdomain CONFIG=$cfg: each reset enters the other domain only through a synchronizer"
