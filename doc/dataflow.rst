@@ -365,3 +365,13 @@ and every weight value taken from it. A product is poisoned when either operand 
 accumulator word is poisoned when any product added into it is, and stays poisoned
 until the bank is released. A poisoned output element poisons the 64-bit lane it is
 written to. Poison is counted per written lane in the completion record.
+
+Weight poison is carried per value, not per tile: the weight stream decoder gives each
+non-zero of a tile its own poison bit, from the sub-words of the bytes it is taken from
+(a BF16 value's two bytes, an INT4 nibble's byte), and the bitmap scheduler puts that
+bit on the weight slot that takes the value. A tile whose non-zeros lie in a clean and
+a poisoned sub-word poisons only the products of the values from the poisoned one. A
+data-field parity error on storage that holds weight values (the decoder's value slots
+and tile queue, the scheduler's tile queue and group queue) poisons every value held in
+the failing entry, whichever sub-words the values came from, since the stored poison
+bits themselves cannot be trusted.

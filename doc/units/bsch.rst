@@ -2,8 +2,8 @@ Bitmap scheduler
 ================
 
 ``ri_bsch_top`` turns the tile stream into slot groups: ``NUM_SLOTS`` weight slots per
-cycle (32 Vision-inference, 4 Sensor-hub), each with its value, poison, row tag and window
-column, issued to the activation window, the MAC array and the accumulator with the
+cycle (32 Vision-inference, 4 Sensor-hub), each with its value, that value's poison, row
+tag and window column, issued to the activation window, the MAC array and the accumulator with the
 delays of their pipelines. INT8 layers fill every slot with one weight; BF16 layers use
 slot index ``4j`` for BF16 slot ``j`` (the cell mapping of the dataflow chapter, Slot
 grouping (BF16)). Layers with INT4 weights (``layer.wt_int4``) group as INT8 (W4A8) or
@@ -115,7 +115,8 @@ fully taken. Fully taken tiles leave the queue; a split tile stays with its new
 element ``j0`` (``off`` for the oldest tile, 0 otherwise).
 
 Select (stage B): slot ``s`` takes element ``j0 + s - lo`` of the tile whose range holds
-``s`` (a 16:1 select per tile and an OR over the ``H`` tiles, the ranges being disjoint);
+``s``, its value ``vals[j]`` with that value's poison ``poison[j]`` (a 16:1 select per
+tile and an OR over the ``H`` tiles, the ranges being disjoint);
 slots filled in earlier cycles of an open group are kept. The group's information
 (``buf_id``, ``bank``, ``entry`` from its tiles, ``job_last``/``pg_last`` from the
 ``seg_last`` tile taken in the closing cycle, ``dtype`` from the layer, ``marker`` when
@@ -151,7 +152,7 @@ up to two tiles are popped per cycle.
 
 Select (stage B): quad ``q`` (0 the earlier) places its present column positions ``c``
 on slot index ``16q + 4c``: value ``vals[rbase[r] + (present positions of row r below
-c)]``, the tile's poison, row tag ``r``, ``tcol`` and ``c``. Absent positions, the other
+c)]`` with that value's poison bit, row tag ``r``, ``tcol`` and ``c``. Absent positions, the other
 slot indices and every field of them are zero, so ``o_mac_wt``, ``o_sel_kcol``,
 ``o_acc_row`` and the slot valid bits are zero outside the valid BF16 slots. The slot
 valid bits of a BF16 group are not a prefix.
@@ -161,7 +162,8 @@ Product packing (BF16, Sensor-hub)
 
 Sensor-hub has one BF16 slot (slot index 0). Each decision takes the next non-zero of
 the oldest tile in bitmap order, so the products of a quad come in column order and the
-quads in stream order: value ``j`` with element ``elem[j]``. The item carries
+quads in stream order: value ``j`` with its poison ``poison[j]`` and element
+``elem[j]``. The item carries
 ``grp.bpos`` = its column, ``grp.qlast`` when it is the last non-zero of its row, and the
 segment's ``job_last``/``pg_last`` only on the last non-zero of the ``seg_last`` tile. A
 null tile gives one marker item (``bpos`` and ``qlast`` zero). The BF16 K-slice is 2 tile
@@ -309,7 +311,8 @@ ID  storage     fields                                                    class
                 indices, present bits, row bases), ``count``,
                 ``tcol``, ``entry``, ``seg_last``, ``gend``,
                 ``job_last``, ``pg_last``, ``buf_id``, ``bank``
-14  tile queue  data: ``vals`` (INT4: converted) and ``poison``           data
+14  tile queue  data: ``vals`` (INT4: converted) and the 16 ``poison``    data
+                bits (one per value)
 30  scale-      data only: the whole record (``wsc_t``: the four          data
     record      scales, ``poison``, ``entry``), one bit
     buffer
@@ -334,8 +337,9 @@ go to the decision stage), so every head tile is checked where it is shown to th
 packers, in every cycle it is shown; the parity trees sit between the queue's read
 select and the packers.
 
-* data-field error: the tile is shown with ``poison`` set, so every weight taken from it
-  (also the parts of a tile split across groups) issues poisoned; ``o_err`` reports
+* data-field error: the tile is shown with every ``poison`` bit set, so every weight
+  taken from it (also the parts of a tile split across groups) issues poisoned, whatever
+  the per-value poison it was stored with; ``o_err`` reports
   ``ERR_FIFO_DATA`` from ``SRC_BSCH``, ``info`` = the tile's ``entry`` field, ``addr`` 0;
   the stream continues (a data error, unless the policy aborts);
 * control-field error: the tile is not used as it stands: the valid prefix of the head
@@ -500,8 +504,8 @@ the earlier design).
 Tile queue structure and area
 -----------------------------
 
-The tile queue is a register file of ``TD`` entries of ``ptile_t`` (376 bits, plus the
-two parity bits and the reported flag) that is written up to ``WSD_TPC`` entries per
+The tile queue is a register file of ``TD`` entries of ``ptile_t`` (391 bits with the 16
+per-value poison bits, plus the two parity bits and the reported flag) that is written up to ``WSD_TPC`` entries per
 cycle and read ``H`` entries per cycle; its selects were the unit's largest consumer
 (Sensor-hub, ``make synth`` bsch:1 before this structure: 51,017 cells, of which the
 tile queue was about three quarters in a per-module count of a generic-gate Yosys
@@ -547,6 +551,21 @@ read and the INT8 decision's pop count into ``o_tile_ready``; before: 166,790 ce
 pointer bits fan out to every select of a level (6 x 379 at the last level), and that
 buffer tree is on this path, so the slack fell by 121 ps; 400 MHz still holds. Both
 configurations' input-to-output paths are the allowed ones.
+
+Per-value poison (``ptile_t.poison`` of 16 bits instead of one) was not synthesized; the
+figures above are of the RTL before it. What it adds, by count: 15 flip-flops per tile
+in stage I's bundle register (60 Vision-inference, 30 Sensor-hub), in each tile-queue
+entry (``TD`` = 16 and 8: 240 and 120), in the INT8 packer's stage B tile register
+(``H`` = 6 and 4: 90 and 60) and in the Vision-inference quad packer's (2 tiles: 30), so
+420 and 210 flip-flops (the decoder's tile queue is counted in its own chapter); the
+queue's write rotation, the read rotator (35 and 16 2:1 selects per bit) and the
+data-field parity trees (272 inputs instead of 257 per written and per head tile) widen
+by those bits; the INT8 select stage gains a one-bit 16:1 select per slot and tile beside
+the 16-bit value select (32 x 6 and 4 x 4). No logic level is added to a path: the
+poison select and its parity bits are as deep as the value's. The rotator's read-pointer
+bits fan out to 394 bits per head position instead of 379; on the Vision-inference
+worst path above (+101.5 ps, ``rptr_r`` through the head read into the pop count), that
+buffer tree grows by about 4 %.
 
 Assertions
 ----------

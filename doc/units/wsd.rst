@@ -58,7 +58,7 @@ little-endian (byte ``2j`` of the tile's values in ``[7:0]``, byte ``2j+1`` in
 values (the low nibble of value byte ``j/2`` for even ``j``, its high nibble for odd
 ``j``; two's complement, not sign-extended: the scheduler extends it). Entries beyond
 ``count`` are zero, so the padding nibble of an odd INT4 count is never delivered; the
-byte that holds it is read, and its poison counts for the tile.
+byte that holds it is read, and it is the byte of value ``count - 1``.
 
 ``gend`` (INT4 weights, ``wsd_job_t.gend``): in a ``gend`` job the last tile of every
 segment carries ``seg_last`` and ``gend``, and every pass entry ``e`` of the job's range
@@ -67,10 +67,18 @@ segment carries ``seg_last`` and ``gend``, and every pass entry ``e`` of the job
 ``job_last`` with the job's ``pg_last`` when ``e = br_hi``). A job without ``gend``
 produces exactly the stream above (a null tile only for an empty last segment, without
 ``gend``). The decoder does not require ``wt_int4`` for ``gend``; the loop nest sets it
-only with INT4 weights. ``poison`` is set when any value byte of
-the tile came from a poisoned 64-bit sub-word, or when the tile or its values failed a
-data-field parity check inside the decoder (Parity, below). A segment with no tile
-produces nothing and reads nothing.
+only with INT4 weights. A segment with no tile produces nothing and reads nothing.
+
+``poison`` is per value: ``poison[j]`` belongs to ``vals[j]`` and is set when a byte the
+value is taken from came from a poisoned 64-bit sub-word: INT8 value byte ``j``, BF16
+either of bytes ``2j`` and ``2j+1``, INT4 byte ``j/2`` (both nibbles of a byte share its
+sub-word's poison). Bits ``j >= count`` are zero, so a null tile has none. A tile whose
+values span a clean and a poisoned sub-word therefore delivers its clean values
+unpoisoned, and only the products of values taken from the poisoned sub-word are
+poisoned (compute dataflow chapter, Poison). A tile that failed a data-field parity
+check inside the decoder (its bundle's value words in the value slots, FIFO ID 4, or its
+data field in the tile queue, FIFO ID 3; Parity, below) is delivered with all 16 bits
+set: every value of it stays poisoned, whichever sub-words it came from.
 
 Pipeline
 --------
@@ -103,7 +111,7 @@ V           bundle takes a value slot (8 Vision-inference, 4 Sensor-hub); its wo
             except a first word it shares with the previous bundle of its segment
 F2          oldest complete slot: words shifted to the bundle's first byte (value window
             of ``VWIN = 16 x WSD_TPC`` bytes: 64 Vision-inference, 32 Sensor-hub)
-F3          values cut per tile, poison ORed; tiles pushed to the tile queue
+F3          values cut per tile, each with its poison bit; tiles pushed to the tile queue
 TQ          tile queue (8 / 4), bundle of up to ``WSD_TPC`` prefix-valid tiles
 =========== ============================================================================
 
@@ -385,7 +393,7 @@ cursor (walk)             COL_ORDER when the next tile of a row lies before the 
 ========================= ====================================================================
 
 A poisoned pointer, header or column index cannot be trusted and fails the command
-(POISON); poisoned values only set ``tile.poison``.
+(POISON); a poisoned value only sets its own bit of ``tile.poison``.
 
 Throughput
 ----------
@@ -486,8 +494,9 @@ control field only:
 === ============================== ================================ =====================
 ID  storage                        parity bits                      checked when
 === ============================== ================================ =====================
-3   tile queue (``ri_wsd_tq``)     data: ``vals`` and ``poison``    the tile queue offers
-                                   of each tile; control:           the tile
+3   tile queue (``ri_wsd_tq``)     data: ``vals`` and the 16        the tile queue offers
+                                   ``poison`` bits of each tile;    the tile
+                                   control:
                                    ``pattern``,
                                    ``count``, ``tcol``, ``entry``,
                                    ``seg_last``, ``gend``,
@@ -539,7 +548,8 @@ buffer, part of ID 6, which has a control field only: a parity error of a buffer
 record halts the decoder (FIFO_CTRL) like one of its segment's headers.
 
 Outcome. A data-field error is ERR_FIFO_DATA (a data error): the tile (ID 3) or every
-tile of the bundle (ID 4) is delivered with ``poison`` set, or the scale record (ID 29)
+tile of the bundle (ID 4) is delivered with every ``poison`` bit set (all its values
+poisoned, not only those of a poisoned sub-word), or the scale record (ID 29)
 is offered with ``poison`` set and reported when the scheduler takes it, and the stream
 continues, unless the policy makes the command processor abort. A scale record whose
 control field (ID 29, the entry) fails is not offered, nor any record after it, and the
@@ -683,8 +693,24 @@ port (fresh word ``i`` of a slot in port ``i mod 2``'s storage as its word ``i /
 each word register has one writer, and the window stage puts the words back in order
 with one word-wide 2:1 select (shift by the carried word).
 
+Per-value poison (Tile fields): a tile carries 16 poison bits instead of one, so a
+tile-queue entry is 313 bits with its two parity bits instead of 298: 15 flip-flops more
+per entry, 120 at Vision-inference (8 entries, 2,504 bits, below the 4,096-bit guard) and
+60 at Sensor-hub (4 entries), with their bank write and read selects, and data-field
+parity trees of 272 bits instead of 257 at push and at pop for each of the ``WSD_TPC``
+tiles. The value stage's register is unchanged (it already kept one poison bit per window
+byte). This change was not synthesized: the cell, flip-flop and slack figures of this
+chapter are of the RTL before it.
+
 Timing
 ------
+
+Per-value poison adds no logic level to the value stage's paths: value ``j``'s poison is
+one window poison bit (INT8 byte ``j``, INT4 byte ``j/2``) or the OR of two (BF16),
+selected by the element type and gated by ``j < count`` like the value itself, where the
+per-tile bit was an OR over up to 32 window bits; either enters the tile queue's
+data-field parity tree, which has nine XOR levels at 257 and at 272 inputs. Not
+synthesized.
 
 This version at Sensor-hub (``make synth``, wsd:1): 62,758 cells, +560.8 ps worst setup
 slack (register to register +642.2 ps, 28 logic levels), worst path from the metadata

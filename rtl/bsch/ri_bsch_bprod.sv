@@ -108,7 +108,7 @@ module ri_bsch_bprod
   always_comb begin
     slot_nxt        = '0;
     slot_nxt.wt     = i_head.vals[off_r];
-    slot_nxt.poison = i_head.poison;
+    slot_nxt.poison = i_head.poison[off_r];
     slot_nxt.row    = row;
     slot_nxt.tcol   = i_head.tcol;
     slot_nxt.col    = elem[1:0];

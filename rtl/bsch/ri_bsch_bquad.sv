@@ -7,7 +7,7 @@
 // following tile, so the grouping depends on the data alone. A null tile (count 0) makes
 // a marker group. Stage A also marks a group that shares an accumulator (bank, entry,
 // row) with the group before it in stream order (o_grp_dep), for the FP32 spacing at
-// issue. Stage B (select) places column c of quad q on slot index 16q + 4c: value, tile
+// issue. Stage B (select) places column c of quad q on slot index 16q + 4c: value, its
 // poison, row tag, tile column and c; absent positions and the other slot indices are
 // zero. INT4: the group that takes the last quad of a seg_last tile with gend (or its
 // null tile) takes the head scale record (o_wsc_take), held until one is there.
@@ -265,7 +265,7 @@ module ri_bsch_bquad
         if (b_qv_r[q] && pr[c]) begin
           o_grp_slot_valid[QS*q+BS*c]  = 1'b1;
           o_grp_slot[QS*q+BS*c].wt     = t.vals[idx[c]];
-          o_grp_slot[QS*q+BS*c].poison = t.poison;
+          o_grp_slot[QS*q+BS*c].poison = t.poison[idx[c]];
           o_grp_slot[QS*q+BS*c].row    = r;
           o_grp_slot[QS*q+BS*c].tcol   = t.tcol;
           o_grp_slot[QS*q+BS*c].col    = 2'(c);

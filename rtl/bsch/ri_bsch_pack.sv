@@ -205,7 +205,7 @@ module ri_bsch_pack
         if (SW'(s) >= b_lo_r[k] && SW'(s) < b_hi_r[k]) begin
           hit_any[s] = 1'b1;
           sel.wt     = sel.wt | b_t_r[k].vals[idx];
-          sel.poison = sel.poison | b_t_r[k].poison;
+          sel.poison = sel.poison | b_t_r[k].poison[idx];
           sel.row    = sel.row | b_t_r[k].elem[idx][3:2];
           sel.col    = sel.col | b_t_r[k].elem[idx][1:0];
           sel.tcol   = sel.tcol | b_t_r[k].tcol;

@@ -1,10 +1,11 @@
 // ri_bsch_pkg: types local to the bitmap scheduler (rtl/bsch). The packer's tile record
 // holds a tile from the weight stream decoder together with the element indices its
 // priority encoder produced: element j of the record is the j-th non-zero in bitmap
-// order (element index 4r + c ascending), with value vals[j] and index elem[j]; for
-// BF16 quad packing it also holds the present bits in element order and the value index
-// of the first non-zero of each tile row. INT4 layers hold the values already converted
-// (INT8 sign extension or the exact BF16 value), and gend only with INT4. No logic.
+// order (element index 4r + c ascending), with value vals[j], its poison poison[j] and
+// index elem[j]; for BF16 quad packing it also holds the present bits in element order
+// and the value index of the first non-zero of each tile row. INT4 layers hold the
+// values already converted (INT8 sign extension or the exact BF16 value), and gend only
+// with INT4. No logic.
 package ri_bsch_pkg;
   import ri_cfg_pkg::*;
 
@@ -26,7 +27,7 @@ package ri_bsch_pkg;
     logic                              pg_last;   // last tile of its pixel group
     logic                              buf_id;    // window buffer
     logic                              bank;      // accumulator bank
-    logic                              poison;    // a value of the tile is poisoned
+    logic [TILE_ELEMS-1:0]             poison;    // poison[j]: value j is poisoned
   } ptile_t;
 
   // One weight slot of a group.

@@ -11,16 +11,16 @@
 // nibble vals[j][3:0] to the INT8 value (sign extension, i_bf16 low) or to the exact BF16
 // value (i_bf16 high) before the queue, and keeps the tile's gend (zero otherwise).
 // Parity (FIFO ID 14): each queue entry stores an even parity bit over its data field
-// (values, poison) and one over its control field (element indices, present bits, row
-// bases, count, column, entry, last flags, gend, buffer, bank), flipped at the write by
-// i_inj_data / i_inj_ctrl. Every head tile is checked where it is shown: a data-field
-// error shows the tile poisoned; a control-field error cuts o_head_valid before the tile
-// (neither it nor a later tile is used until the flush). The first head tile with an
-// error not yet reported is offered on o_perr_* (i_perr_take marks it reported, so each
-// entry is reported once). Structure: the queue's entries are TPC interleaved banks
-// (entry e in bank e mod TPC), so stage I rotates its tiles once by the write pointer and
-// each entry takes its bank's tile; the H head tiles come out of one logarithmic rotator
-// by the read pointer, whose stages the head positions share.
+// (values, per-value poison) and one over its control field (element indices, present
+// bits, row bases, count, column, entry, last flags, gend, buffer, bank), flipped at the
+// write by i_inj_data / i_inj_ctrl. Every head tile is checked where it is shown: a
+// data-field error shows every value of the tile poisoned; a control-field error cuts
+// o_head_valid before the tile (neither it nor a later tile is used until the flush).
+// The first head tile with an error not yet reported is offered on o_perr_* (i_perr_take
+// marks it reported, so each entry is reported once). Structure: the queue's entries are
+// TPC interleaved banks (entry e in bank e mod TPC), so stage I rotates its tiles once by
+// the write pointer and each entry takes its bank's tile; the H head tiles come out of
+// one logarithmic rotator by the read pointer, whose stages the head positions share.
 module ri_bsch_tq
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -370,7 +370,7 @@ module ri_bsch_tq
     for (int k = 0; k < H; k++) begin
       cut              = cut || hd_pc_bad[k];
       o_head[k]        = hd[k];
-      o_head[k].poison = hd[k].poison || hd_pd_bad[k];
+      o_head[k].poison = hd[k].poison | {TILE_ELEMS{hd_pd_bad[k]}};
       o_head_valid[k]  = hd_valid[k] && !cut;
     end
   end

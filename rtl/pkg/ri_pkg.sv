@@ -537,7 +537,8 @@ package ri_pkg;
   } wsd_job_t;
 
   // Tile (weight stream decoder -> bitmap scheduler). Values are packed in bitmap order;
-  // INT8 uses bits [7:0] of each value, BF16 all 16.
+  // INT8 uses bits [7:0] of each value, BF16 all 16. Poison is per value: poison[j] goes
+  // with vals[j] (zero beyond count unless a parity error sets every bit).
   typedef struct packed {
     logic [15:0]       pattern;
     logic [4:0]        count;     // 0 only for a marker-only tile (null)
@@ -549,7 +550,7 @@ package ri_pkg;
     logic              pg_last;   // last tile of the pixel group: bank complete after it
     logic              buf_id;
     logic              bank;
-    logic              poison;    // a value of the tile is poisoned
+    logic [15:0]       poison;    // poison[j]: value j came from a poisoned 64-bit sub-word
     logic [15:0][15:0] vals;      // INT8 [7:0], BF16 [15:0], INT4 [3:0] (two's complement)
   } tile_t;
 

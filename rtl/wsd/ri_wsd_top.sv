@@ -461,7 +461,7 @@ module ri_wsd_top
   // ------------------------------------------------------------ tile delivery
   // Nothing is delivered after a failed check. An offered tile whose control field fails
   // its parity check is not delivered, nor any after it (the decoder halts); a tile
-  // whose data field fails is delivered poisoned.
+  // whose data field fails is delivered with every value poisoned.
   logic [TPC-1:0] tq_ok;
   logic           tq_ctrl_err;
   logic           tq_data_err;
@@ -475,7 +475,7 @@ module ri_wsd_top
         end
       end
       o_tile[k]        = tq_tiles[k];
-      o_tile[k].poison = tq_tiles[k].poison || tq_dperr[k];
+      o_tile[k].poison = tq_tiles[k].poison | {TILE_ELEMS{tq_dperr[k]}};
     end
     o_tile_valid = halt_r ? '0 : (tq_valid & tq_ok);
     tq_ctrl_err  = |(tq_valid & tq_cperr);

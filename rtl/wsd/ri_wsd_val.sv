@@ -9,8 +9,8 @@
 // its words, the window stage shifts them to the bundle's first value byte (VWIN =
 // TPC * 16 bytes, one poison bit per byte); the next stage cuts each tile's values out of
 // the window (value j = j-th non-zero, INT8 one byte, BF16 two bytes little-endian, INT4
-// the low nibble of byte j/2 for even j and its high nibble for odd j), ORs
-// the poison of its bytes into tile.poison and pushes the tiles to the tile queue.
+// the low nibble of byte j/2 for even j and its high nibble for odd j) with the poison
+// of the bytes it is taken from as tile.poison[j], and pushes the tiles to the tile queue.
 // Parity: value slots (FIFO ID 4) one bit per value word with its poison (data field)
 // and per bundle descriptor (control field), checked at the window stage; read tags
 // (FIFO ID 8) one bit each, checked when the response returns (a failing tag is not
@@ -490,8 +490,6 @@ module ri_wsd_val
   for (genvar k = 0; k < TPC; k++) begin : g_tile
     logic [VWIN-1:0][7:0] win_sh;
     logic [VWIN-1:0]      wp_sh;
-    logic [VWIN-1:0]      bmask;
-    logic [     5:0]      tbytes;
 
     // The first tile of a bundle starts at window byte 0: no shifter for it.
     if (k == 0) begin : g_first
@@ -505,20 +503,10 @@ module ri_wsd_val
       assign win_sh = f3_win_r >> {sh, 3'b000};
       assign wp_sh  = f3_wp_r >> sh;
     end
-    // Value bytes of the tile: INT8 count, BF16 2 x count, INT4 ceil(count / 2) (the high
-    // nibble of an odd count's last byte is padding: not delivered, its byte's poison
-    // counts as the byte is read).
-    always_comb begin
-      if (i_layer.wt_int4) begin
-        tbytes = 6'((6'(f3_t_r[k].count) + 6'd1) >> 1);
-      end else if (i_layer.dtype == DT_BF16) begin
-        tbytes = {f3_t_r[k].count, 1'b0};
-      end else begin
-        tbytes = {1'b0, f3_t_r[k].count};
-      end
-    end
-    assign bmask = ~({VWIN{1'b1}} << tbytes);
-
+    // Values and their poison: value j < count takes the poison of the bytes it comes
+    // from (INT8 byte j, BF16 bytes 2j and 2j + 1, INT4 byte j/2, whose other nibble is
+    // value j +/- 1 or, for an odd count, padding that is not delivered). A bundle whose
+    // value words failed their parity check is delivered with every poison bit set.
     always_comb begin
       o_tp_tiles[k]          = '0;
       o_tp_tiles[k].pattern  = f3_t_r[k].pattern;
@@ -531,16 +519,18 @@ module ri_wsd_val
       o_tp_tiles[k].pg_last  = f3_t_r[k].pg_last;
       o_tp_tiles[k].buf_id   = f3_t_r[k].buf_id;
       o_tp_tiles[k].bank     = f3_t_r[k].bank;
-      // A bundle whose value words failed their parity check is delivered poisoned.
-      o_tp_tiles[k].poison   = |(wp_sh & bmask) || f3_perr_r;
+      o_tp_tiles[k].poison   = {TILE_ELEMS{f3_perr_r}};
       for (int j = 0; j < TILE_ELEMS; j++) begin
         if (5'(j) < f3_t_r[k].count) begin
           if (i_layer.wt_int4) begin
-            o_tp_tiles[k].vals[j] = {12'h000, win_sh[j/2][4*(j%2)+:4]};
+            o_tp_tiles[k].vals[j]   = {12'h000, win_sh[j/2][4*(j%2)+:4]};
+            o_tp_tiles[k].poison[j] = wp_sh[j/2] || f3_perr_r;
           end else if (i_layer.dtype == DT_BF16) begin
-            o_tp_tiles[k].vals[j] = {win_sh[2*j+1], win_sh[2*j]};
+            o_tp_tiles[k].vals[j]   = {win_sh[2*j+1], win_sh[2*j]};
+            o_tp_tiles[k].poison[j] = wp_sh[2*j+1] || wp_sh[2*j] || f3_perr_r;
           end else begin
-            o_tp_tiles[k].vals[j] = {8'h00, win_sh[j]};
+            o_tp_tiles[k].vals[j]   = {8'h00, win_sh[j]};
+            o_tp_tiles[k].poison[j] = wp_sh[j] || f3_perr_r;
           end
         end
       end
@@ -630,6 +620,13 @@ module ri_wsd_val
         o_tp_tiles[k]
     ))
     else $error("ri_wsd_val: INT4 value beyond its nibble or beyond count");
+  end
+  // Poison is per value: no poison bit beyond count unless the bundle failed its parity.
+  for (genvar k = 0; k < TPC; k++) begin : g_a_pois
+    a_pois_in_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_tp_mask[k] && !f3_perr_r) |-> ((o_tp_tiles[k].poison >> o_tp_tiles[k].count) == '0))
+    else $error("ri_wsd_val: value poison beyond the tile's count");
   end
   a_push_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((o_tp_mask & (o_tp_mask + 1'b1)) == '0))
