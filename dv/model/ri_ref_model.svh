@@ -693,11 +693,13 @@ class ri_ref_model;
   // window fill or the post-processor's residual read: each
   // word with a corrected sub-word counts once and is written back; an uncorrectable
   // sub-word is reported (SPM_UE, source SPM, the word's byte address, info[7:0] the lowest
-  // uncorrectable sub-word, info[19:16] the requester port, the syndrome not predicted),
-  // returns poisoned and is written back poisoned, so a later read reports nothing.
-  function void spm_read_words(longint a, longint n, int unsigned port);
+  // uncorrectable sub-word, info[19:16] the requester port, not predicted with port_dc,
+  // the syndrome not predicted), returns poisoned and is written back poisoned, so a later
+  // read reports nothing. Returns the number of reports.
+  function int spm_read_words(longint a, longint n, int unsigned port, bit port_dc = 0);
+    int nrep = 0;
     int wby = cfg.WORD_BITS / 8;
-    if (spm_cw_err.num() == 0) return;
+    if (spm_cw_err.num() == 0) return 0;
     for (longint w = a / wby; w <= (a + n - 1) / wby; w++) begin
       bit ce = 0;
       int ue = -1;
@@ -714,10 +716,13 @@ class ri_ref_model;
         spm_cw_err.delete(ln);
       end
       if (ce) count_ce();
-      if (ue >= 0)
+      if (ue >= 0) begin
         cmd_err(ERR_SPM_UE, SRC_SPM, w * wby, (32'(port) << 16) | 32'(ue), bus.pol(ERR_SPM_UE),
-                32'hFF00);
+                port_dc ? 32'hF_FF00 : 32'hFF00);
+        nrep++;
+      end
     end
+    return nrep;
   endfunction
 
   function void inject_spm_off();
@@ -1175,7 +1180,7 @@ class ri_ref_model;
         else begin
           bit elp[longint unsigned];
           spm_check_range(s0, op.row_bytes, "DMA store");
-          spm_read_words(s0, op.row_bytes, SPM_P_DMA_RD);
+          void'(spm_read_words(s0, op.row_bytes, SPM_P_DMA_RD));
           for (int b = 0; b < op.row_bytes; b++)
             if (spm_lane_pois(s0 + b)) elp[(e0 + b) >> 3] = 1;
           npois += elp.num();
@@ -1555,6 +1560,7 @@ class ri_ref_model;
     int bl_err_bst = -1;
     longint bl_done = 0;
     bit fpois = 0;
+    int wt_ue = 0;  // reports of the decoder's image reads
     l.from_bits(d);
     last_layer = l;
     st_bands = 0;
@@ -1618,6 +1624,9 @@ class ri_ref_model;
       for (int b = 0; b < br; b++)
         for (int g = 0; g < ng; g++) spm_check_range(l.scale_rec(b, g), 8, "scale table");
     end
+    // the decoder's reads of image words with an uncorrectable sub-word: reported, and
+    // poisoned before the tiles take their values' poison
+    wt_ue = wt_reads(l, br, kc, ks, nslice);
     ri_bbcsr::decode(spm, spm_pois, l.wt_base, br, kc, l.wt_tiles, l.wt_val_bytes,
                      tiles, ferr, l.dtype, l.wt_int4);
     if (ferr.fail) begin
@@ -1710,7 +1719,7 @@ class ri_ref_model;
             spm_check_range(a, l.cp() * l.ein(), "activations");
             // the window fill's reads: a corrected word counts, an uncorrectable one is
             // reported (requester WIN) and poisons what the window takes from it
-            spm_read_words(a, l.cp() * l.ein(), SPM_P_WIN);
+            void'(spm_read_words(a, l.cp() * l.ein(), SPM_P_WIN));
           end
         end
       // loop nest: pixel groups (never across bands) x K-slices x block rows, groups in
@@ -1795,6 +1804,13 @@ class ri_ref_model;
       dump(l, tiles, acc);
     if (l.wt_int4) st_int4_layers++;
     cmd_groups[cmd] = cur_groups;
+    // the decoder's reports against the window's and the post-processor's: in no fixed
+    // order
+    if (wt_ue > 0) begin
+      int nrep = 0;
+      foreach (elog.reps[i]) if (elog.reps[i].cmd == cur_cmd) nrep++;
+      if (nrep > wt_ue) unsure_cmd_reps();
+    end
     if (ce_abort) begin
       abort_rec(r, c);
       if (l.ext_io) mark_bufs_undefined(l);
@@ -1857,7 +1873,7 @@ class ri_ref_model;
       bit elp[longint unsigned];
       elp.delete();
       spm_check_range(s0, nbytes, "band store");
-      spm_read_words(s0, nbytes, SPM_P_DMA_RD);
+      void'(spm_read_words(s0, nbytes, SPM_P_DMA_RD));
       for (int i = 0; i < nbytes; i++)
         if (spm_lane_pois(s0 + i)) elp[((e0 + i) & 40'hFF_FFFF_FFFF) >> 3] = 1;
       for (int i = 0; i < nbytes; i++) begin
@@ -1937,6 +1953,119 @@ class ri_ref_model;
     end
   endfunction
 
+  // ---------------------------------------------------------------- weight image reads
+  // The weight stream decoder's reads of the image words of resident command l, when a
+  // word it reads holds an uncorrectable sub-word (weight stream decoder chapter, Cursor
+  // scheme and Read scheduling; scratchpad chapter, Error reports). Per output-channel
+  // pass (E block rows, E/2 with INT4 weights): the base-table load reads the words of
+  // pointers br_base .. br_base + cnt and, after pointer b, the first column of block row
+  // b-1 when it has a tile (metadata port); then each segment of the first pixel group
+  // (K-slice after K-slice, block row after block row; a segment exists when the row's
+  // next tile lies in the K-slice) reads the header words of its first L = min(ks, tiles
+  // left in the row) tiles (metadata port), the column words of the L tiles after its
+  // first one that exist in the row and the words of its value bytes (value ports).
+  // Later pixel groups read the same words. Each word with an uncorrectable sub-word is
+  // reported once, at its first read (spm_read_words), and returns poisoned from then on,
+  // so the tiles decoded afterwards take that poison per value. The report's port is the
+  // metadata port when the first read is the base-table load's or the word is read on
+  // the metadata port only; otherwise the metadata and value reads of successive
+  // segments overlap and the port is not predicted. Reports of several words leave their
+  // banks' error queues in no fixed order. Returns the number of reports.
+  function int wt_reads(ri_layer l, int br, int kc, int ks, int nslice);
+    int          wby = cfg.WORD_BITS / 8;
+    longint      ph = l.wt_base + ri_bbcsr::hdr_off(br);
+    longint      pc = l.wt_base + ri_bbcsr::col_off(br, l.wt_tiles);
+    longint      pv = l.wt_base + ri_bbcsr::val_off(br, l.wt_tiles);
+    longint      w0 = l.wt_base / wby;
+    longint      w1 = (pv + l.wt_val_bytes - 1) / wby;
+    int          ne = cfg.ACC_BYTES / cfg.ACC_BANKS / (16 * cfg.NUM_LANES) / (l.wt_int4 ? 2 : 1);
+    int          eb = l.wt_int4 ? 0 : l.ein();
+    bit          any = 0;
+    int          nrep = 0;
+    ri_tile_s    tl[$];
+    ri_fmt_err_s fe;
+    longint      ord[$];   // words in the order of their first read
+    int          first[longint];  // 0 base-table load, 1 metadata port, 2 value port
+    bit          vrd[longint];    // read on a value port
+    bit          mrd[longint];    // read on the metadata port
+    int          pt[];
+    foreach (spm_cw_err[ln])
+      if ((8 * ln) / wby >= w0 && (8 * ln) / wby <= w1) begin
+        if ($countones(spm_cw_err[ln]) < 2)
+          ri_log::error($sformatf({"stimulus error: a corrected sub-word %05h in a weight ",
+                                   "image is not predicted"}, 8 * ln));
+        any = 1;
+      end
+    if (!any) return 0;
+    ri_bbcsr::decode(spm, spm_pois, l.wt_base, br, kc, l.wt_tiles, l.wt_val_bytes, tl, fe,
+                     l.dtype, l.wt_int4);
+    if (fe.fail) begin
+      ri_log::error({"stimulus error: an uncorrectable word in a weight image that fails a ",
+                     "format check is not predicted"});
+      return 0;
+    end
+    pt = new[br + 1];
+    for (int b = 0; b <= br; b++) pt[b] = ri_bbcsr::rd32(spm, l.wt_base + 8 * b);
+    for (int bb = 0; bb < br; bb += ne) begin
+      int cnt = (br - bb < ne) ? br - bb : ne;
+      for (int b = bb; b <= bb + cnt; b++) begin
+        wt_rd_range(l.wt_base + 8 * b, 8, 0, ord, first, mrd, vrd);
+        if (b > bb && pt[b] > pt[b - 1])
+          wt_rd_range(pc + 2 * pt[b - 1], 2, 0, ord, first, mrd, vrd);
+      end
+      for (int s = 0; s < nslice; s++) begin
+        int kc0 = s * ks;
+        for (int b = bb; b < bb + cnt; b++) begin
+          int cur = -1;
+          int last = -1;
+          int nl;
+          longint v0;
+          longint v1;
+          foreach (tl[i]) if (tl[i].brow == b && tl[i].col >= kc0 && tl[i].col < kc0 + ks) begin
+            if (cur < 0) cur = i;
+            last = i;
+          end
+          if (cur < 0) continue;
+          // tl holds the tiles in image order, so index i is tile index i of the image
+          nl = (pt[b + 1] - cur < ks) ? pt[b + 1] - cur : ks;
+          wt_rd_range(ph + 4 * cur, 4 * nl, 1, ord, first, mrd, vrd);
+          if (cur + 1 < pt[b + 1]) begin
+            int ce = (cur + nl + 1 < pt[b + 1]) ? cur + nl + 1 : pt[b + 1];
+            wt_rd_range(pc + 2 * (cur + 1), 2 * (ce - cur - 1), 2, ord, first, mrd, vrd);
+          end
+          v0 = pv + tl[cur].val_off;
+          v1 = pv + tl[last].val_off + ((eb == 0) ? (tl[last].count + 1) / 2 :
+                                        eb * tl[last].count);
+          wt_rd_range(v0, v1 - v0, 2, ord, first, mrd, vrd);
+        end
+      end
+    end
+    foreach (ord[i]) begin
+      longint w = ord[i];
+      bit meta_only = mrd.exists(w) && !vrd.exists(w);
+      bit known = first[w] == 0 || meta_only;
+      nrep += spm_read_words(w * wby, wby, known ? SPM_P_WMETA : SPM_P_WVAL0, !known);
+    end
+    if (nrep > 1) unsure_cmd_reps();
+    return nrep;
+  endfunction
+
+  // The words holding bytes [a, a + n), read by kind k (0 base-table load, 1 metadata
+  // port, 2 value port), appended in read order.
+  function void wt_rd_range(longint a, longint n, int k, ref longint ord[$],
+                            ref int first[longint], ref bit mrd[longint], ref bit vrd[longint]);
+    int wby = cfg.WORD_BITS / 8;
+    if (n <= 0) return;
+    for (longint w = a / wby; w <= (a + n - 1) / wby; w++) begin
+      if (!first.exists(w)) begin
+        first[w] = k;
+        ord.push_back(w);
+      end
+      if (k == 2) vrd[w] = 1;
+      else mrd[w] = 1;
+    end
+  endfunction
+
   // ---------------------------------------------------------------- INT4 weights
   // The scale record (b, grp) read by a group-end segment: the decoder reads the whole
   // scratchpad word that holds it on the metadata port (weight stream decoder chapter,
@@ -1948,7 +2077,7 @@ class ri_ref_model;
   // the first read of the word meets the error.
   function void scale_read(ri_layer l, int b, int grp);
     if (spm_cw_err.num() == 0) return;
-    spm_read_words(l.scale_rec(b, grp), 8, SPM_P_WMETA);
+    void'(spm_read_words(l.scale_rec(b, grp), 8, SPM_P_WMETA));
   endfunction
 
   // One slot group of an INT4 command's group stream (int4_acc_inject): its entry, whether
@@ -2375,7 +2504,7 @@ class ri_ref_model;
         if (l.residual_en) begin
           spm_check_range(ra, l.eout(), "residual");
           // the post-processor's residual read (requester VPP_RD)
-          spm_read_words(ra, l.eout(), SPM_P_VPP_RD);
+          void'(spm_read_words(ra, l.eout(), SPM_P_VPP_RD));
           rd_elem(ra, l.eout(), res, resp);
         end
         if (l.out_fmt == 0) begin

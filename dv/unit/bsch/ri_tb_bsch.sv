@@ -7,7 +7,8 @@
 //   t0 (o_sel_valid): the next expected group, in order: side information, window column
 //     of every valid slot, o_nz_slots; i_win_full of its buffer set; no group of a buffer
 //     after its job_last group until the window has dropped i_win_full for it;
-//   t0 + AWIN_SEL_LAT: o_mac_valid, prefix slot valid bits, weights, poison, dtype;
+//   t0 + AWIN_SEL_LAT: o_mac_valid, prefix slot valid bits, weights, each slot's poison
+//     (that of its own value), dtype;
 //   t0 + AWIN_SEL_LAT + MAC_LAT: o_acc_valid, o_acc_grp, slot valid bits, row tags;
 //   no valid output, slot valid bit or o_nz_slots outside those cycles; no o_err unless
 //   the test expects reports (they are then logged for the test to check);
@@ -20,6 +21,8 @@
 // per file, included below). INT4 (int4_*): a record driver plays the decoder's scale
 // channel (records in tile order, offered no later than the bundle holding their tile,
 // or late on purpose), and the INT4 spacing is checked at every issue (check_spacing4).
+// wpois: tiles with clean and poisoned values on every packing path (weight poison per
+// value).
 // +SEED=n seeds the generators; +TRACE prints the issue cycle and number of every group.
 // The last line is RESULT: PASS or RESULT: FAIL <reason>.
 module ri_tb_bsch;
@@ -740,6 +743,7 @@ module ri_tb_bsch;
   `include "ri_tb_bsch_t_int4.svh"
   `include "ri_tb_bsch_t_scbpar.svh"
   `include "ri_tb_bsch_t_scbhold.svh"
+  `include "ri_tb_bsch_t_wpois.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -847,6 +851,7 @@ module ri_tb_bsch;
           "int4_gqpar": t_int4_gqpar();
           "int4_scbpar": t_int4_scbpar();
           "int4_scbhold": t_int4_scbhold();
+          "wpois":   t_wpois();
           default:   fail($sformatf("unknown test '%s'", test_name));
         endcase
       end

@@ -6,8 +6,12 @@
 // a null tile (count 0, pattern 0, entry br_hi, seg_last) when the last segment is empty.
 // A segment with no tile produces nothing. buf_id toggles with every job and bank with
 // every pixel group (a random number of K-slices). Values are random non-zero INT8 bytes
-// in bits [7:0] with zero upper bits, zero beyond count. In source mode the patterns come
-// from src (the exhaustive sweep) instead of the pattern class.
+// in bits [7:0] with zero upper bits, zero beyond count. Poison is per value (poison[j]
+// with vals[j], zero beyond count): poison_pct of the tiles have poisoned values, as the
+// decoder delivers them from poisoned 64-bit sub-words: all of them, or the values up to
+// or from a random cut (a sub-word boundary inside the tile), or (mixed_pct of those) a
+// run of values and random others. In source mode the patterns come from src (the exhaustive
+// sweep) instead of the pattern class.
 // INT4 (int4, dataflow chapter, Weight groups (INT4)): values are random nibbles in bits
 // [3:0] with random upper bits (not part of the value); gend_pct of the jobs are gend
 // jobs: every segment's last tile carries seg_last and gend, and every block row of the
@@ -23,7 +27,10 @@ class ri_tb_bsch_gen;
   int unsigned   min_tiles;      // tiles of a non-empty segment: min_tiles .. KS
   int unsigned   max_entries;    // pass entries per job, 1 .. max_entries
   int unsigned   slices_max;     // K-slices per pixel group, 1 .. slices_max
-  int unsigned   poison_pct;     // percent of tiles with poison
+  int unsigned   poison_pct;     // percent of tiles with poisoned values
+  int unsigned   mixed_pct;      // of those, percent with random runs of poisoned values
+  int unsigned   n_pois_tiles;   // tiles generated with a poisoned value
+  int unsigned   n_mix_tiles;    // of those, with a clean value too
   bit            use_src;        // take patterns from src
   logic [15:0]   src[$];
   bit            null_pending;   // source mode: the next job is a null-only job
@@ -61,6 +68,9 @@ class ri_tb_bsch_gen;
     max_entries    = 6;
     slices_max     = 3;
     poison_pct     = 15;
+    mixed_pct      = 0;
+    n_pois_tiles   = 0;
+    n_mix_tiles    = 0;
     use_src        = 1'b0;
     null_pending   = 1'b0;
     ks             = KS;
@@ -119,6 +129,30 @@ class ri_tb_bsch_gen;
     return p;
   endfunction
 
+  // Per-value poison of a tile of n values (bit j: value j), see the class header.
+  function logic [15:0] vpois(input int unsigned n);
+    logic [15:0] all;
+    logic [15:0] p;
+    int unsigned a;
+    int unsigned b;
+    int unsigned k;
+    if (n == 0 || $urandom_range(0, 99) >= poison_pct) return '0;
+    all = 16'((17'h1 << n) - 1);
+    a = $urandom_range(0, n - 1);
+    b = $urandom_range(a, n - 1);
+    k = (mixed_pct != 0 && $urandom_range(0, 99) < mixed_pct) ? 3 : $urandom_range(0, 2);
+    case (k)
+      0: p = all;
+      1: p = all & ~16'((17'h1 << a) - 1);  // values a .. n-1
+      2: p = 16'((17'h1 << (b + 1)) - 1);   // values 0 .. b
+      default: p = (16'((17'h1 << (b + 1)) - 1) & ~16'((17'h1 << a) - 1)) | 16'($urandom());
+    endcase
+    p = p & all;
+    n_pois_tiles++;
+    if (p != all) n_mix_tiles++;
+    return p;
+  endfunction
+
   function tile_t make_tile(input logic [15:0] pat, input int unsigned col,
                             input int unsigned entry);
     tile_t t;
@@ -131,7 +165,7 @@ class ri_tb_bsch_gen;
     t.entry = 8'(entry);
     t.buf_id = buf_id;
     t.bank = bank;
-    t.poison = (n != 0) && ($urandom_range(0, 99) < poison_pct);
+    t.poison = vpois(n);
     for (int unsigned j = 0; j < 16; j++)
       if (int4) t.vals[j] = (j < n) ? 16'($urandom()) : 16'h0000;
       else t.vals[j] = (j < n) ? (bf16 ? 16'($urandom_range(1, 65535))

@@ -1,5 +1,5 @@
 // ri_tb_bsch_grp: one expected slot group. grp is the side information the scheduler
-// must issue; slot s < n carries the weight (INT8 in [7:0]), the poison of its tile, the
+// must issue; slot s < n carries the weight (INT8 in [7:0]), the poison of its value, the
 // row tag (0..3) and the window column 4 * tcol + c of its element.
 class ri_tb_bsch_grp;
   int unsigned     id;       // running group number of the stream

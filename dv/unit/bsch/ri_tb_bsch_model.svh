@@ -1,7 +1,10 @@
 // ri_tb_bsch_model: the INT8 slot-grouping rule, written from the bitmap scheduler
 // chapter (Priority encoders, Slot packing) and the dataflow chapter (Slot grouping).
 // Element e = 4r + c of a tile is present when pattern bit 15 - e is set; the j-th
-// non-zero (ascending e) carries vals[j], row tag r and window column 4 * tcol + c. A
+// non-zero (ascending e) carries vals[j], its own poison poison[j] (weight stream decoder
+// chapter, Tile fields; compute dataflow chapter, Poison: a product is poisoned when its
+// weight value is, whatever the other values of its tile), row tag r and window column
+// 4 * tcol + c. A
 // segment is the non-zeros of one block row in one K-slice, tile after tile; a group
 // takes the next NUM_SLOTS of them and closes when full or when the seg_last tile's last
 // non-zero is taken, never for timing. The closing group of a segment carries the
@@ -26,6 +29,7 @@ class ri_tb_bsch_model;
   int unsigned     n_part;     // groups closed by the segment end with 1..S-1 slots
   int unsigned     n_marker;
   int unsigned     n_pois;     // poisoned slots
+  int unsigned     n_mixclean; // clean slots from tiles with a poisoned value
   // INT4
   bit              int4;
   wsc_t            rec;        // scale record of the next seg_last && gend tile
@@ -48,6 +52,7 @@ class ri_tb_bsch_model;
     n_part = 0;
     n_marker = 0;
     n_pois = 0;
+    n_mixclean = 0;
     prev_ok = 1'b0;
     seg_no = 0;
     n_two = 0;
@@ -163,6 +168,7 @@ class ri_tb_bsch_model;
   endfunction
 
   function void bf_push(input tile_t t);
+    logic [15:0]   vp;
     int unsigned   n;
     int unsigned   elem[16];
     int unsigned   j;
@@ -171,6 +177,7 @@ class ri_tb_bsch_model;
     int unsigned   idx;
     int unsigned   first_j;
     ri_tb_bsch_grp g;
+    vp = 16'(t.poison);
     n = encode(t.pattern, elem);
     if (n != int'(t.count) && err == "")
       err = $sformatf("tile count %0d, pattern %h has %0d bits", t.count, t.pattern, n);
@@ -207,7 +214,7 @@ class ri_tb_bsch_model;
           g.n        = 1;
           g.vm[0]    = 1'b1;
           g.wt[0]    = value(t, j);
-          g.pois[0]  = t.poison;
+          g.pois[0]  = vp[j];
           g.row[0]   = 2'(r);
           g.kcol[0]  = KW'(4 * int'(t.tcol) + int'(elem[j] & 3));
           g.rows[r]  = 1'b1;
@@ -220,7 +227,8 @@ class ri_tb_bsch_model;
             g.grp.pg_last  = t.pg_last;
             if (t.gend) set_gend(g);
           end
-          if (t.poison) n_pois++;
+          if (vp[j]) n_pois++;
+          else if (vp != 0) n_mixclean++;
           bf_close(g);
           j++;
         end
@@ -243,11 +251,12 @@ class ri_tb_bsch_model;
           idx = 16 * q + 4 * (elem[j] & 3);
           open.vm[idx]   = 1'b1;
           open.wt[idx]   = value(t, j);
-          open.pois[idx] = t.poison;
+          open.pois[idx] = vp[j];
           open.row[idx]  = 2'(r);
           open.kcol[idx] = KW'(4 * int'(t.tcol) + int'(elem[j] & 3));
           open.n++;
-          if (t.poison) n_pois++;
+          if (vp[j]) n_pois++;
+          else if (vp != 0) n_mixclean++;
           j++;
         end
         open.rows[r] = 1'b1;
@@ -290,12 +299,14 @@ class ri_tb_bsch_model;
   endfunction
 
   function int unsigned push_int8(input tile_t t);
+    logic [15:0]   vp;
     int unsigned   n;
     int unsigned   elem[16];
     int unsigned   last_id;
     int unsigned   k;
     int unsigned   groups_touched;
     ri_tb_bsch_grp g;
+    vp = 16'(t.poison);
     n = encode(t.pattern, elem);
     if (n != int'(t.count) && err == "")
       err = $sformatf("tile count %0d, pattern %h has %0d bits", t.count, t.pattern, n);
@@ -323,11 +334,12 @@ class ri_tb_bsch_model;
       if (j == 0 || open.n == 0) groups_touched++;
       k = open.n;
       open.wt[k]   = value(t, j);
-      open.pois[k] = t.poison;
+      open.pois[k] = vp[j];
       open.row[k]  = 2'(elem[j] >> 2);
       open.kcol[k] = KW'(4 * int'(t.tcol) + int'(elem[j] & 3));
       open.n++;
-      if (t.poison) n_pois++;
+      if (vp[j]) n_pois++;
+      else if (vp != 0) n_mixclean++;
       last_id = open.id;
       if (open.n == S || (t.seg_last && j == n - 1)) begin
         if (t.seg_last && j == n - 1) begin

@@ -183,7 +183,7 @@ task automatic t_int4_gqpar();
     r = gen.rec_out.pop_front();
     if (gen.out.size() != 0 || !t.gend || t.count != 1) fail("gqpar: directed job not one gend tile");
     tm = t;
-    tm.poison = 1'b1;
+    tm.poison = '1;
     model.rec = r;
     model.rec.poison = 1'b1;
     sq.push_back(t);

@@ -35,7 +35,7 @@ task automatic scbh_job(input bit all_pois, input int npois, ref logic [7:0] ren
     t = gen.out.pop_front();
     tm = t;
     inj = 1'b0;
-    if (all_pois) tm.poison = 1'b1;
+    if (all_pois) tm.poison = '1;
     if (t.seg_last && t.gend) begin
       if (gen.rec_out.size() == 0) fail("scbhold: gend tile without a scale record");
       r = gen.rec_out.pop_front();

@@ -2,10 +2,10 @@
 // chapter, Internal FIFO parity, ID 14). Between rounds of random traffic, with the
 // scheduler drained (so the next tile written into the tile queue is known), a single
 // shot is armed for FIFO ID 14 and a new job is streamed:
-//   data field: the job's first tile is expected with its weights poisoned (the model gets
-//     the tile with poison set, the port the tile as generated), every group checked by
-//     the harness; exactly one ERR_FIFO_DATA report from SRC_BSCH with info = the tile's
-//     entry; one o_inj_done pulse; the job completes;
+//   data field: the job's first tile, generated with no poisoned value, is expected with
+//     every weight poisoned (the model gets it with every value's poison set, the port as
+//     generated), every group checked by the harness; exactly one ERR_FIFO_DATA report
+//     from SRC_BSCH with info = the tile's entry; one o_inj_done pulse; the job completes;
 //   control field: neither that tile nor any after it is used: no group issues for 300
 //     cycles, o_idle stays low, exactly one ERR_FIFO_CTRL report (info = entry) and one
 //     o_inj_done pulse; a flush then empties the scheduler, which runs clean traffic.
@@ -35,9 +35,10 @@ task automatic tq_job(input bit ctrl, output logic [7:0] entry, output bit pois_
       tile_t tm;
       entry = t.entry;
       // the poison comes from the injection alone: a tile with non-zeros, clean at the port
-      pois_new = !ctrl && !t.poison && t.count != 0;
+      if (!ctrl) t.poison = '0;
+      pois_new = !ctrl && t.count != 0;
       tm = t;
-      if (!ctrl) tm.poison = 1'b1;
+      if (!ctrl) tm.poison = '1;
       sq.push_back(t);
       sq_gid.push_back(model.push(tm));
       take_groups();

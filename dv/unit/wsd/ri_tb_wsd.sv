@@ -7,7 +7,8 @@
 // own encoder (ri_tb_wsd_img) and the jobs follow the loop nest (ri_tb_wsd_jobs). Checks:
 //   every delivered tile against the expected stream (ri_tb_wsd_model), field by field
 //     (pattern, count, tcol, entry, seg_last, gend, job_last, pg_last, buf_id, bank,
-//     poison, all 16 values), null tiles included;
+//     all 16 values, and the poison of each value: poison[j] set exactly when value j's
+//     byte lies in a poisoned sub-word), null tiles included;
 //   every scale record taken against the expected records (poison, entry, four scales);
 //     the bench takes a record only after its group-end tile was delivered, as the
 //     scheduler does, and then requires o_wsc_valid (offered no later than the tile);
@@ -17,7 +18,8 @@
 // INT4 image), perf (INT4 against INT8 cycles for the same tiles), scqpar (parity of the
 // scale-record queue, data and control field), stpar (parity of the cursor valid bits and
 // the epoch, injected through the register fields), pre (preload of the next command's
-// base table, decoy announcements). One task per file.
+// base table, decoy announcements), wpois (tiles with values from clean and poisoned
+// sub-words). One task per file.
 // +SEED=n seeds the generators. The last line is RESULT: PASS or RESULT: FAIL <reason>.
 module ri_tb_wsd;
   import ri_cfg_pkg::*;
@@ -112,7 +114,8 @@ module ri_tb_wsd;
   int unsigned    n_gnull;  // null tiles with gend checked
   int unsigned    n_recs;  // records checked
   int unsigned    n_rpois;  // poisoned records checked
-  int unsigned    n_tpois;  // poisoned tiles checked
+  int unsigned    n_tpois;  // tiles checked with a poisoned value
+  int unsigned    n_tmix;  // tiles checked with clean and poisoned values
   int unsigned    owed;  // group-end tiles delivered whose record is not taken yet
   bit             expect_err;  // a test expects o_err
   bit             check_owed;
@@ -203,10 +206,10 @@ module ri_tb_wsd;
   end
 
   // ---------------------------------------------------------------- tiles and records
-  function automatic string tstr(tile_t t);
+  function automatic string tstr(tile_t t, logic [15:0] pv);
     return $sformatf({"pat=%h cnt=%0d tcol=%0d ent=%0d sl=%0d ge=%0d jl=%0d pl=%0d buf=%0d ",
-                      "bank=%0d pois=%0d v0=%h v1=%h"}, t.pattern, t.count, t.tcol, t.entry,
-                     t.seg_last, t.gend, t.job_last, t.pg_last, t.buf_id, t.bank, t.poison,
+                      "bank=%0d pois=%h v0=%h v1=%h"}, t.pattern, t.count, t.tcol, t.entry,
+                     t.seg_last, t.gend, t.job_last, t.pg_last, t.buf_id, t.bank, pv,
                      t.vals[0], t.vals[1]);
   endfunction
 
@@ -242,17 +245,26 @@ module ri_tb_wsd;
           if (tile_valid[k]) begin
             last_tile_cyc <= cyc;
             if (mdl.tq.size() == 0) begin
-              fail($sformatf("tile beyond the expected stream: %s", tstr(tile[k])));
+              fail($sformatf("tile beyond the expected stream: %s",
+                             tstr(tile[k], 16'(tile[k].poison))));
             end else begin
-              tile_t x;
+              tile_t       x;
+              tile_t       g;
+              logic [15:0] xp;
+              logic [15:0] gp;
               x = mdl.tq.pop_front();
-              if (tile[k] != x) begin
-                fail($sformatf("tile %0d: got %s\n   expected %s", n_tiles, tstr(tile[k]),
-                               tstr(x)));
+              xp = mdl.pq.pop_front();
+              g = tile[k];
+              gp = 16'(g.poison);
+              g.poison = '0;
+              if (g != x || gp != xp) begin
+                fail($sformatf("tile %0d: got %s\n   expected %s", n_tiles, tstr(g, gp),
+                               tstr(x, xp)));
               end
               if (x.count == 0) n_null++;
               if (x.count == 0 && x.gend) n_gnull++;
-              if (x.poison) n_tpois++;
+              if (xp != '0) n_tpois++;
+              if (xp != '0 && xp != 16'((17'h1 << x.count) - 1)) n_tmix++;
               if (x.seg_last && x.gend) owed_nxt++;
             end
             n_tiles++;
@@ -390,6 +402,7 @@ module ri_tb_wsd;
   `include "ri_tb_wsd_t_scqpar.svh"
   `include "ri_tb_wsd_t_stpar.svh"
   `include "ri_tb_wsd_t_pre.svh"
+  `include "ri_tb_wsd_t_wpois.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -428,11 +441,13 @@ module ri_tb_wsd;
       "scqpar":   t_scqpar();
       "stpar":    t_stpar();
       "pre":      t_pre();
+      "wpois":    t_wpois();
       default:    fail($sformatf("unknown test %s", test));
     endcase
     repeat (5) @(posedge clk);
-    $display("checked: %0d tiles (%0d null, %0d null with gend, %0d poisoned), %0d records (%0d poisoned)",
-             n_tiles, n_null, n_gnull, n_tpois, n_recs, n_rpois);
+    $display({"checked: %0d tiles (%0d null, %0d null with gend, %0d with poisoned values, %0d ",
+              "of them with clean values too), %0d records (%0d poisoned)"}, n_tiles, n_null,
+             n_gnull, n_tpois, n_tmix, n_recs, n_rpois);
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL %0d errors", errors);
     $finish;

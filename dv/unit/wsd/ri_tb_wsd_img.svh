@@ -188,6 +188,20 @@ class ri_tb_wsd_img;
     end
   endfunction
 
+  // Poisons every other value sub-word wholly inside the value array, those whose index
+  // has parity par; returns how many.
+  function int unsigned poison_alt(int unsigned par);
+    int unsigned n;
+    n = 0;
+    for (int unsigned a = (val_base + 7) / 8; a < (val_base + val_bytes) / 8; a++) begin
+      if (a % 2 == par) begin
+        pois[a] = 1'b1;
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
   function bit is_pois(int unsigned byte_addr);
     return pois.exists(byte_addr / 8);
   endfunction

@@ -5,16 +5,23 @@
 // seg_last on a segment's last tile, gend with it in a gend job; a null tile (count 0,
 // seg_last) for an entry without a tile when the job is gend or e is br_hi; job_last and
 // the job's pg_last on the last tile of entry br_hi; buf_id and bank on every tile;
-// values in bitmap order (INT8 in [7:0], INT4 in [3:0], zero beyond count); poison when
-// a value byte lies in a poisoned sub-word. One scale record per tile with seg_last and
+// values in bitmap order (INT8 in [7:0], INT4 in [3:0], zero beyond count); poison per
+// value (pq, bit j with value j, zero beyond count): value j is poisoned when its byte
+// (INT8 byte j, INT4 byte j/2) lies in a poisoned sub-word, whatever the tile's other
+// bytes (compute dataflow chapter, Poison). The tiles in tq carry zero poison; the
+// checker compares the delivered poison with pq. One scale record per tile with seg_last and
 // gend: the scales of channels 4b .. 4b+3 for group grp, poisoned with its sub-word.
 class ri_tb_wsd_model;
-  tile_t tq[$];  // expected tiles in order
+  tile_t       tq[$];  // expected tiles in order (poison zero)
+  logic [15:0] pq[$];  // expected per-value poison of each tile of tq
+  int unsigned n_mix;  // tiles of tq with clean and poisoned values
   wsc_t  rq[$];  // expected scale records in order
 
   function void build(ri_tb_wsd_img img, ri_tb_wsd_jobs jobs);
     tq.delete();
+    pq.delete();
     rq.delete();
+    n_mix = 0;
     foreach (jobs.q[i]) begin
       wsd_job_t j;
       j = jobs.q[i];
@@ -40,6 +47,7 @@ class ri_tb_wsd_model;
             t.buf_id   = j.buf_id;
             t.bank     = j.bank;
             tq.push_back(t);
+            pq.push_back('0);
             if (j.gend) rq.push_back(rec(img, b, e, j.grp));
           end
           continue;
@@ -50,6 +58,7 @@ class ri_tb_wsd_model;
           foreach (img.rows[b][k]) begin
             stile_t s;
             tile_t  t;
+            logic [15:0] pv;
             int unsigned cnt;
             s = img.rows[b][k];
             if (!(s.col >= j.kc0 && s.col < j.kc0 + jobs.ks)) continue;
@@ -69,10 +78,13 @@ class ri_tb_wsd_model;
             for (int v = 0; v < 16; v++) begin
               if (v < cnt) t.vals[v] = img.int4 ? {12'h0, 4'(s.vals[v])} : {8'h0, 8'(s.vals[v])};
             end
-            for (int unsigned by = 0; by < img.tile_bytes(cnt); by++) begin
-              if (img.is_pois(img.val_base + img.voff[b][k] + by)) t.poison = 1'b1;
+            pv = '0;
+            for (int unsigned v = 0; v < cnt; v++) begin
+              if (img.is_pois(img.val_base + img.voff[b][k] + (img.int4 ? v / 2 : v))) pv[v] = 1'b1;
             end
+            if (pv != '0 && pv != 16'((17'h1 << cnt) - 1)) n_mix++;
             tq.push_back(t);
+            pq.push_back(pv);
             if (t.gend) rq.push_back(rec(img, b, e, j.grp));
           end
         end
