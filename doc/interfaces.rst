@@ -228,7 +228,9 @@ tile_t (weight stream decoder to bitmap scheduler, bundle)
   ``pattern [15:0]``, ``count [4:0]`` (0 only for a null tile that carries markers),
   ``tcol [3:0]`` column relative to ``kc0``, ``entry [7:0]``, ``seg_last``,
   ``gend`` (INT4: with ``seg_last``, the segment ends a weight group),
-  ``job_last``, ``pg_last``, ``buf_id``, ``bank``, ``poison``, ``vals [16][16]``
+  ``job_last``, ``pg_last``, ``buf_id``, ``bank``, ``poison [16]`` (``poison[j]`` the poison of
+  ``vals[j]``: a byte of the value came from a poisoned 64-bit sub-word; zero beyond
+  ``count``; all 16 set when the tile failed a data-field parity check), ``vals [16][16]``
   (``j``-th non-zero in bitmap order; INT8 in bits [7:0], INT4 in bits [3:0]). A bundle is ``TPC`` tiles
   with a prefix-valid mask ``o_tile_valid``; ``i_tile_ready`` takes every valid tile of
   the bundle. The offer is always the oldest tiles and may grow while not taken.

@@ -129,6 +129,19 @@ record, done interrupt (W1C)
 Descriptor checks, continue    ``desc_err_*``: unknown opcode, pool with      --                       now
 after a rejected descriptor    ``ext_io``, DMA scratchpad overflow, each with
                                its exact ``err_info`` and address
+APB reset and stopped core     ``apb_rst_rd_*``, ``apb_rst_wr_*``: an APB     --                       now
+clock under a register access  reset cut into a read or a write at every
+                               point of the access (probes count the three
+                               places it is cut: request crossing, core
+                               domain, response crossing); each later read
+                               returns its own register, a cut write leaves
+                               the old or the new value; ``apb_clk_stop_*``:
+                               core clock stopped 150 to 600 APB cycles under
+                               a read and a write, then core clocks 3 to 48
+                               times slower than APB; ``make elab``
+                               (``lint/reset_xdomain.tcl``): each domain's
+                               reset reaches the other domain's registers
+                               only through a synchronizer
 Reset under traffic            ``reset_traffic_*``: reset mid command,        --                       now
                                PSLVERR during core reset, clean layer after;
                                ``acc_reset_*``, ``bsch_reset_*`` (unit)
@@ -141,6 +154,15 @@ RPOISON, DMA path              ``rd_err_*``: RPOISON lanes, unaligned         ``
 RPOISON through the array      ``err_rpoison_*``: activation, weight-value    ``cg_err`` (rpoison)     now
                                and parameter lanes poisoned; output lanes
                                and poison count against the model
+Weight poison per value        ``wpois_*``: a stored tile with values in a    --                       now
+                               clean and a poisoned 64-bit sub-word (INT8,
+                               BF16, INT4 W4A8 and W4A16, a boundary inside a
+                               tile row, several sub-words, random
+                               placements); only the poisoned values'
+                               products are poisoned, output lanes and poison
+                               count against the model, placements chosen
+                               where poison per tile would differ;
+                               ``wsd_wpois_*``, ``bsch_wpois_*`` (unit)
 Write SLVERR / DECERR          ``err_wr_bus_*``: store B SLVERR and DECERR    ``cg_err`` (wr_bus)      now
                                abort; a record B SLVERR is logged only
 Format checks POPCOUNT,        ``err_fmt_popcount_*``,                        ``cg_err`` (format)      now
@@ -524,6 +546,15 @@ INT4 format checks             ``int4_fmt_popcount_*`` (odd count raised by   ``
                                decoder chapter defines, the model's
                                prediction checked against it; a clean INT4
                                layer after
+INT4 column range at a group   ``int4_fmt_colrange_gend_*``: a column index   ``cg_err`` (format)      now
+end                            at or above KC on a tile that is not the first
+                               of its block row, read as the column ending a
+                               group-end segment (group 0's, a later group's,
+                               the last block row);
+                               ``int4_fmt_colrange_gfirst_*``,
+                               ``int4_fmt_colrange_nogend_*``: the
+                               neighbouring cases; ABORTED, FORMAT, COL_RANGE
+                               against the model, a clean INT4 layer after
 INT4 descriptor checks         ``int4_desc_*``: codes 0x70..0x73 and 0x5C     --                       now
                                each first to fail, check order (0x70 before
                                0x71 before 0x72 before 0x73, BF16 alignment
