@@ -33,6 +33,10 @@ SYN_JOBS  ?= 1
 COV_DIR   ?= build/cov_test
 COVERAGE  ?=
 export TMPDIR := /tmp
+# Yosys 0.69's multithreaded opt_clean crashes now and then on the whole design (a segfault
+# or a double free, two to three runs in seven when the machine is loaded); every Yosys
+# run started from here is single-threaded.
+export YOSYS_MAX_THREADS := 1
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-mutants test regress elab \
         formal coverage synth pnr gls format mutants clean
