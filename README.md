@@ -109,7 +109,9 @@ CI; a release passes it too.
   scale record while their report queues lack room); first-error capture with a lost-report flag,
   corrected-error counters and threshold interrupt; level interrupts `o_irq_done`,
   `o_irq_ce`, `o_irq_fatal`.
-- Registers on APB4 in their own clock domain (handshake CDC).
+- Registers on APB4 in their own clock domain (handshake CDC). Either reset alone runs a
+  link reset of the crossing, so no access cut by a reset answers a later transfer, and
+  a reset of one domain enters the other only through that domain's synchronizers.
 - Clock gating of the MAC array, the window buffers, the accumulator banks and the
   post-processor buffers through the clock-gate wrapper, with the test enable.
 - RAM wrappers map arrays over 4,096 bits to the ASAP7 fakeram and fakeregfile macros,
@@ -270,31 +272,35 @@ run again on it.
 Synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step per unit, the
 resizer's electrical repair only (slew, capacitance, fanout; no timing-driven change),
 then OpenSTA at the WC corner with a 2,500 ps core clock, the 10,000 ps APB clock and 30%
-port delays; no placement, so no wire delay). The whole block is synthesized
+maximum port delays; no placement, so no wire delay). The whole block is synthesized
 hierarchically: `ri_npu_top` with the units as black boxes, linked in OpenSTA with the
 unit netlists. RAM wrappers over 4,096 bits map to the platform's fakeram7 and
 fakeregfile macros, the clock-gate wrapper to `ICGx1_ASAP7_75t_R`. The last column says
-which RTL each figure is of. "Earlier tree" is the tree before this one: before the
+which RTL each figure is of. "This tree" is the RTL of this README. "Previous tree" is
+the tree before this one's register-block link reset, weight poison per value and
+tile-decoder error-cycle mend (ras, wsd, bsch, the package's `tile_t`); its figures
+stand for the cp, dma, vpp and acc units, whose RTL those changes did not touch.
+"Earlier tree" is the tree before that: before the
 package's six-bit FIFO IDs and before this tree's changes of the scheduler, accumulator,
 DMA engine, decoder, command processor and post-processor (known issues); "before" names
 a run on RTL before that tree's area changes of the scheduler (tile queue), decoder
 (walker split, RAM-wrapped scale queue and cursor tables) and command processor
-(descriptor-queue macros, split sequencer). The mac, awin, spm and ras RTL and the
-packages are unchanged since the six-bit FIFO IDs; their unit runs were on the earlier
-tree except ras at Vision-inference.
+(descriptor-queue macros, split sequencer). The mac, awin and spm RTL are unchanged since
+the six-bit FIFO IDs (the package has changed since only in `tile_t`, which they do not
+use); their unit runs were on the earlier tree.
 
 | unit | cells (Vision-inference / Sensor-hub) | macros | worst setup slack ps | RTL of the figure |
 |---|---|---|---|---|
 | ri_mac_top | not run / 10,941 (INT8 alone 10,316) | 0 | not run / +1152.2 | earlier tree |
-| ri_bsch_top | 145,733 (166,790 before) / 49,222 (48,521 earlier tree; 44,052 before INT4 weights) | 0 | +101.5 (+222.6 before) / +694.8 (+745.1 earlier tree) | Vision-inference earlier tree, Sensor-hub this tree |
+| ri_bsch_top | VBSCH_CELLS / 50,144 (49,222 previous tree; 48,521 earlier tree; 44,052 before INT4 weights) | 0 | VBSCH_SLACK / +664.0 (+694.8 previous tree; +745.1 earlier tree) | this tree |
 | ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | earlier tree |
-| ri_wsd_top | 176,807 (194,647 before) / 65,932 (62,758 earlier tree) | 5 / 6 (5 earlier tree) | +247.2 (+287.2 before) / +624.8 (+560.8 earlier tree) | Vision-inference earlier tree, Sensor-hub this tree |
-| ri_cp_top | 45,820 (47,439 before) / 48,158 (47,304 earlier tree) | 9 / 9 | +586.3 (+660.5 before) / +753.9 (+700.5 earlier tree) | Vision-inference earlier tree, Sensor-hub this tree |
-| ri_dma_top | 171,515 (older RTL) / 50,511 (49,476 earlier tree) | 2 at Sensor-hub | +788.8 (older RTL) / +719.0 (+732.9 earlier tree) | Sensor-hub this tree |
-| ri_vpp_top | 1,011,980 / 191,350 (189,149 earlier tree) | 2 / 0 | **-343.9** (register to register +39.5) / +7.3 (+288.6 earlier tree; register to register +293.1) | Vision-inference earlier tree, Sensor-hub this tree |
-| ri_acc_top | not run (stopped) / 193,918 (189,628 earlier tree; 78,052 before INT4 weights) | 48 at Sensor-hub | not run / +299.8 (+165.0 earlier tree; +413.6 before INT4 weights) | Sensor-hub this tree |
+| ri_wsd_top | VWSD_CELLS / 66,306 (65,932 previous tree; 62,758 earlier tree) | 5 / 6 | VWSD_SLACK / +564.1 (+624.8 previous tree; +560.8 earlier tree) | this tree |
+| ri_cp_top | 45,820 (47,439 before) / 48,158 (47,304 earlier tree) | 9 / 9 | +586.3 (+660.5 before) / +753.9 (+700.5 earlier tree) | Vision-inference earlier tree, Sensor-hub previous tree |
+| ri_dma_top | 171,515 (older RTL) / 50,511 (49,476 earlier tree) | 2 at Sensor-hub | +788.8 (older RTL) / +719.0 (+732.9 earlier tree) | Sensor-hub previous tree |
+| ri_vpp_top | 1,011,980 / 191,350 (189,149 earlier tree) | 2 / 0 | **-343.9** (register to register +39.5) / +7.3 (+288.6 earlier tree; register to register +293.1) | Vision-inference earlier tree, Sensor-hub previous tree |
+| ri_acc_top | not run (stopped) / 193,918 (189,628 earlier tree; 78,052 before INT4 weights) | 48 at Sensor-hub | not run / +299.8 (+165.0 earlier tree; +413.6 before INT4 weights) | Sensor-hub previous tree |
 | ri_spm_top | not run / 24,658 | 8 (2 x fakeram7_2048x39 per bank) | not run / +257.1 | earlier tree |
-| ri_ras_top | 5,915 / 5,688 | 0 | +1266.3 / +1229.1 | Vision-inference this tree, Sensor-hub earlier tree |
+| ri_ras_top | 6,229 / 5,977 (5,915 previous tree / 5,688 earlier tree) | 0 | +1282.2 / +1273.4 (+1266.3 / +1229.1) | this tree |
 | whole block | 3,324,240 (earlier RTL) / 676,968 (before) | 233 / 61 | **-233.4** (earlier RTL) / +165.0 | Sensor-hub: every unit of the RTL before |
 
 Every unit run of the table meets setup at 400 MHz except the Vision-inference
@@ -311,20 +317,25 @@ Sensor-hub as a whole is 676,968 cells (RTL before), above the 40,000 up to whic
 layout runs whole, so `make pnr` lays it out unit by unit.
 
 Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk` and
-`syn/ri_unit_pnr.sdc`, WC and BC corners, resets timed), every check of the script passed
-in each row. awin (`bash syn/run_pnr.sh awin`) is of this tree's awin RTL and packages
-(run on the commit that made the FIFO IDs six bits wide; awin, its packages and the
-common cells it instantiates are unchanged since); mac and ras (`bash syn/run_pnr.sh
-mac`, `bash syn/run_pnr.sh ras`) are of this tree's RTL:
+`syn/ri_unit_pnr.sdc`: 30% of the period as the maximum and 0 as the minimum delay on every
+port, WC and BC corners, resets timed, the flow's timing repair with a buffer allowance of
+50% of the instances, `syn/pnr_repair.tcl`), every check of the script passed in each row.
+Every row is of this tree's RTL (`bash syn/run_pnr.sh mac awin`, `bash syn/run_pnr.sh
+ras`; 3 cores each, the machine loaded by test builds beside them):
 
 | unit | cells | area um2 | utilization | setup (WC) ps | hold (BC) ps | DRC | unrouted | run time |
 |---|---|---|---|---|---|---|---|---|
-| ri_ras_top | 7,241 | 960.2 | 44.3% | +995.3 | +30.7 | 0 | 0 | 19 min |
-| ri_mac_top | 11,556 | 1,394.0 | 41.5% | +799.7 | +46.6 | 0 | 0 | 23 min |
-| ri_awin_top | 21,489 | 2,928.5 | 40.9% | +672.9 | +27.9 | 0 | 0 | 115 min |
+RAS_ROW
+| ri_mac_top | 13,915 | 1,566.0 | 46.6% | +801.1 | +28.6 | 0 | 0 | 54 min |
+| ri_awin_top | 26,506 | 3,295.0 | 46.0% | +153.2 | +29.1 | 0 | 0 | 116 min |
 
-The awin run took 115 minutes of flow steps (3 cores, the machine loaded by test builds
-beside it), mac 23 minutes and ras 19 minutes (3 cores each). On the earlier tree (the scratchpad's RTL is unchanged since) the scratchpad (8 macros instead of 48) got through placement, clock tree and global
+With the zero minimum, the hold repair delays every register fed from an input port by
+its clock-tree insertion delay at BC: on mac 207 endpoints failed hold before the repair
+(worst -212.8 ps) and it inserted 2,359 hold buffers, on awin 1,432 endpoints and 5,017
+buffers (RAS_HOLD). The same units laid out with the minimum equal to the 30% maximum (so
+that no port path could fail hold) had 11,556 (mac), 21,489 (awin) and 7,241 (ras) cells
+and setup slacks of +799.7, +672.9 and +995.3 ps; awin's worst setup path now starts at
+the layer input `i_layer` through ten hold buffers. On the earlier tree (the scratchpad's RTL is unchanged since) the scratchpad (8 macros instead of 48) got through placement, clock tree and global
 route; its detailed route was stopped at 60% of the first iteration (3,240 violations,
 11 GB, 34 minutes) for lack of time (known issues; integration guide, Place and route).
 
@@ -368,19 +379,53 @@ reported but do not fail `make test`.
   weights, not measured since) around the control, RAMs and report queue; neither the
   accumulator nor the post-processor was shrunk on this tree, and the flow's block
   mechanism for a slice-plus-rest layout (syn/pnr.mk BLOCKS, a slice wrapper, linking the
-  slice's netlist in the rest's timing run) is not set up. The command processor
-  (48,158) and the scheduler (49,222) are under the limit.
+  slice's netlist in the rest's timing run) is not set up. The scheduler is 50,144
+  cells on this tree (49,222 before weight poison per value: 15 more bits in each
+  tile-queue entry and tile register), 144 over; the command processor (48,158) is under the
+  limit.
 - Small RAMs forced into macros to bring the command processor and decoder under the
   layout limit: at Sensor-hub the descriptor queue is nine fakeregfile_64x64 macros of
   which 4 of 64 words are used (the unit's area goes from 8,829 to 8,843 um2, so the cut
   is in cells, not area), and the decoder's scale-record queue and two cursor tables are
   macros in both configurations (5 instead of 3). The descriptor queue's head is now the RAM's
   read data (no head register), so its decode starts after the macro's clock-to-output (command processor chapter, Area).
-- `make pnr` has not passed: of the ten Sensor-hub units, awin has a layout of this
-  tree's RTL, and so have mac and ras (layout table); the scratchpad's
+- `make pnr` has not passed: of the ten Sensor-hub units, awin, mac and ras have layouts
+  of this tree's RTL with the zero minimum port delay (layout table); the scratchpad's
   run was stopped in its first detailed-route iteration on the earlier tree, and bsch,
   cp, dma, acc, wsd and vpp were not run on this tree (time, memory, and the units above
   50,000 cells).
+- Hold between units: the Sensor-hub layout is made unit by unit, so a path from one unit
+  to another is hold-checked only through each unit's zero minimum port delay, which
+  covers it while the capturing unit's clock pin lags the launching unit's by less than
+  the launching unit's clock-tree delay plus one clock-to-output delay (integration
+  guide, Place and route); no block-level clock tree or timing run exists. The zero
+  minimum costs hold buffers on every port-fed register (layout table: 20% more cells on
+  mac, 23% on awin).
+- Register block link reset (integration guide, Reset): its two state flops and the
+  core side's answer flop have no reset input (the link-reset branch of their next-state
+  logic resets them, so that neither reset can break the four-phase handshake), so at
+  power-up both resets must be low together with both clocks running for at least four
+  cycles of the slower clock; the one step that raises the request without waiting for the
+  answer (both resets low) is argued in `ri_ras_top` and was exercised by random resets at
+  clock ratios from 1:67 to 15:1 in a bench outside the repository, and is not proven
+  formally. A transfer started during a link reset waits for it (10 APB cycles after the
+  APB reset at 400 / 100 MHz).
+- The reset-crossing check of `make elab` (`lint/reset_xdomain.tcl`) covers `ri_ras_top`,
+  the only unit with two clocks; the tests `apb_rst_rd_*` and `apb_rst_wr_*` time their
+  cuts from probes on the two CDCs' ports, which the gate-level build compiles out.
+- A failed concurrent assertion fails a test through the simulator's stop at the first
+  error; a run with `+verilator+error+limit` raised can end with `RESULT: PASS` after
+  assertion errors (the test result does not count them).
+- The reference model follows an uncorrectable word into the decoder's weight-image reads
+  (pointers, headers, columns, values) but leaves the reporting port of a value-port read
+  unpredicted and several such reports of one command unordered.
+- `make mutants` was not run on this tree: the scheduler bench draws other random
+  streams now (rows M03, M17, M24, M34 should run again), and row M30's fault
+  (`ri_wsd_val`, the value loop bound) now also drops `poison[15]`; `make lint` checks that
+  every row's line is still in the RTL.
+- Yosys 0.69's multithreaded opt_clean crashed (segfault or double free) in two to three
+  of seven parallel runs of the elaboration check on the loaded machine; the Makefile runs
+  Yosys single-threaded (`YOSYS_MAX_THREADS=1`), which passed 14 of 14 such runs.
 - `make gls` has not passed on this tree. On the Sensor-hub netlist of older RTL
   (676,968 cells) the reset check passed (214 s) and the test part failed to build on the
   bench's probes into the design. The bench now compiles its command-processor probes out
