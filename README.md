@@ -292,9 +292,9 @@ use); their unit runs were on the earlier tree.
 | unit | cells (Vision-inference / Sensor-hub) | macros | worst setup slack ps | RTL of the figure |
 |---|---|---|---|---|
 | ri_mac_top | not run / 10,941 (INT8 alone 10,316) | 0 | not run / +1152.2 | earlier tree |
-| ri_bsch_top | VBSCH_CELLS / 50,144 (49,222 previous tree; 48,521 earlier tree; 44,052 before INT4 weights) | 0 | VBSCH_SLACK / +664.0 (+694.8 previous tree; +745.1 earlier tree) | this tree |
+| ri_bsch_top | 151,354 (145,733 earlier tree; 166,790 before) / 50,144 (49,222 previous tree; 48,521 earlier tree; 44,052 before INT4 weights) | 0 | +196.1 (+101.5 earlier tree; +222.6 before) / +664.0 (+694.8 previous tree; +745.1 earlier tree) | this tree |
 | ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | earlier tree |
-| ri_wsd_top | VWSD_CELLS / 66,306 (65,932 previous tree; 62,758 earlier tree) | 5 / 6 | VWSD_SLACK / +564.1 (+624.8 previous tree; +560.8 earlier tree) | this tree |
+| ri_wsd_top | 180,171 (176,807 earlier tree; 194,647 before) / 66,306 (65,932 previous tree; 62,758 earlier tree) | 9 / 6 | +304.7 (+247.2 earlier tree; +287.2 before) / +564.1 (+624.8 previous tree; +560.8 earlier tree) | this tree |
 | ri_cp_top | 45,820 (47,439 before) / 48,158 (47,304 earlier tree) | 9 / 9 | +586.3 (+660.5 before) / +753.9 (+700.5 earlier tree) | Vision-inference earlier tree, Sensor-hub previous tree |
 | ri_dma_top | 171,515 (older RTL) / 50,511 (49,476 earlier tree) | 2 at Sensor-hub | +788.8 (older RTL) / +719.0 (+732.9 earlier tree) | Sensor-hub previous tree |
 | ri_vpp_top | 1,011,980 / 191,350 (189,149 earlier tree) | 2 / 0 | **-343.9** (register to register +39.5) / +7.3 (+288.6 earlier tree; register to register +293.1) | Vision-inference earlier tree, Sensor-hub previous tree |
@@ -363,11 +363,12 @@ reported but do not fail `make test`.
   job-input path, `i_job` through the controller's record count into `ch_last_r`, +7.3
   ps, which may fail at Vision-inference (forming `ch_last_r` from registers one cycle
   after acceptance removes it; post-processor chapter).
-- Units not synthesized on this tree: at Vision-inference every unit but ras (memory and
-  time: the machine's memory was taken by test builds, and the large units take up to two
-  hours each), so the changed units (scheduler, accumulator, DMA engine, decoder, command
-  processor, post-processor) have no Vision-inference figure of their new RTL; at
-  Sensor-hub the unchanged mac, awin, spm and ras were not run again (synthesis table).
+- Units not synthesized on this tree or the previous one: at Vision-inference every unit
+  but ras, bsch and wsd (memory and time: the machine's memory was taken by test builds,
+  and the large units take up to two hours each), so the accumulator, DMA engine, command
+  processor and post-processor have no Vision-inference figure of their RTL since the
+  earlier tree; at Sensor-hub the unchanged mac, awin and spm were not run again
+  (synthesis table).
 - Sensor-hub units above the 50,000 synthesized cells that a unit layout on this machine
   allows (this tree, `make synth` unit runs): the decoder 65,932 (metadata buffers, value
   slots and tile queue are flip-flops by design: read whole in one cycle, written from up
@@ -492,11 +493,11 @@ reported but do not fail `make test`.
   two cores and half an hour on eight is not known. No test is moved to `make regress`
   yet (that needs the Vision-inference per-test CPU seconds), and `make regress`'s six
   seeds have not run.
-- INT4 weights: of the units they changed, the decoder (176,807 / 62,758 cells,
-  +247.2 / +560.8 ps), the scheduler (145,733 / 48,521, +101.5 / +745.1 ps) and the
-  command processor (45,820 / 47,304, +586.3 / +700.5 ps) meet 400 MHz at both
-  configurations on this tree, the post-processor (189,149, +288.6 ps) and the
-  accumulator (189,628, +165.0 ps) at Sensor-hub (`make synth`); at Vision-inference the
+- INT4 weights: of the units they changed, the decoder (180,171 / 66,306 cells,
+  +304.7 / +564.1 ps) and the scheduler (151,354 / 50,144, +196.1 / +664.0 ps) meet
+  400 MHz at both configurations on this tree, the command processor (45,820 / 47,304,
+  +586.3 / +700.5 ps) on the earlier tree, the post-processor (189,149, +288.6 ps) and the
+  accumulator (189,628, +165.0 ps) at Sensor-hub on the earlier tree (`make synth`); at Vision-inference the
   post-processor fails by -343.9 ps (above) and the accumulator was not synthesized. The Sensor-hub accumulator grew
   from 78,052 cells to 189,628 (four smul cells and four binary32 sum adders per lane
   slice, sum forwarding), above the 50,000 cells of a unit layout; the fold datapath is
