@@ -744,8 +744,9 @@ Place and route (make pnr)
 configuration, is 555,811 cells as a whole (Synthesis), above 40,000, so it is laid out
 unit by unit. Every unit takes one flow configuration, ``syn/pnr.mk`` (it includes
 ``syn/config.mk``: the same sources, defines, macros and WC/BC corners; it adds the
-floorplan, 40 % utilization, 50 % for the scratchpad, and a 20 ps hold margin, each with
-its reason), and one constraint file, ``syn/ri_unit_pnr.sdc`` (400 MHz core clock, the
+floorplan, 40 % utilization, 50 % for the scratchpad, a 20 ps hold margin and, through
+``syn/pnr_repair.tcl``, a timing-repair buffer allowance of 50 % of the instances, each
+with its reason), and one constraint file, ``syn/ri_unit_pnr.sdc`` (400 MHz core clock, the
 100 MHz APB clock on ``ras``, 30 % of the period as the maximum and 0 as the minimum delay
 on every port, the resets timed; the one exception is the asynchronous clock group of
 ``ras``, whose crossings all go through the common cells). With the zero minimum the hold
@@ -766,13 +767,16 @@ Measured (``syn/run_pnr.sh``, the script of ``make pnr``, Sensor-hub, ``NUM_CORE
 =========== =========== ============ ============ === ======== ===============================
 unit        cells       setup (WC)   hold (BC)    DRC unrouted run time
 =========== =========== ============ ============ === ======== ===============================
-ri_ras_top  7,236       +1094.0 ps   +31.2 ps     0   0        20 min
-ri_mac_top  12,920      +849.8 ps    +46.6 ps     0   0        21 min
-ri_awin_top 21,587      +552.8 ps    +30.5 ps     0   0        46 min
+ri_ras_top  9,078       +766.7 ps    +25.6 ps     0   0        41 min
+ri_mac_top  13,915      +801.1 ps    +28.6 ps     0   0        54 min
+ri_awin_top 26,506      +153.2 ps    +29.1 ps     0   0        116 min
 ri_spm_top  --          --           --           --  --       not routed: the detailed router
                                                                ran out of memory twice
 =========== =========== ============ ============ === ======== ===============================
 
+The ras, mac and awin rows are of the constraints above, with the zero minimum port delay
+(the hold repair inserted 1,927, 2,359 and 5,017 buffers); the scratchpad's attempts are
+older, with the minimum equal to the maximum.
 The other six units (bsch, cp, dma, acc, wsd, vpp) were not run, so ``make pnr`` has not
 passed on this release (README known issues). The scratchpad's best figures, after global
 route of its second attempt (not routed, so not a result): setup +32.4 ps at WC on its

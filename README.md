@@ -325,14 +325,14 @@ ras`; 3 cores each, the machine loaded by test builds beside them):
 
 | unit | cells | area um2 | utilization | setup (WC) ps | hold (BC) ps | DRC | unrouted | run time |
 |---|---|---|---|---|---|---|---|---|
-RAS_ROW
+| ri_ras_top | 9,078 | 1,095.5 | 51.3% | +766.7 | +25.6 | 0 | 0 | 41 min |
 | ri_mac_top | 13,915 | 1,566.0 | 46.6% | +801.1 | +28.6 | 0 | 0 | 54 min |
 | ri_awin_top | 26,506 | 3,295.0 | 46.0% | +153.2 | +29.1 | 0 | 0 | 116 min |
 
 With the zero minimum, the hold repair delays every register fed from an input port by
 its clock-tree insertion delay at BC: on mac 207 endpoints failed hold before the repair
 (worst -212.8 ps) and it inserted 2,359 hold buffers, on awin 1,432 endpoints and 5,017
-buffers (RAS_HOLD). The same units laid out with the minimum equal to the 30% maximum (so
+buffers (ras: 511 endpoints, 1,927 buffers). The same units laid out with the minimum equal to the 30% maximum (so
 that no port path could fail hold) had 11,556 (mac), 21,489 (awin) and 7,241 (ras) cells
 and setup slacks of +799.7, +672.9 and +995.3 ps; awin's worst setup path now starts at
 the layer input `i_layer` through ten hold buffers. On the earlier tree (the scratchpad's RTL is unchanged since) the scratchpad (8 macros instead of 48) got through placement, clock tree and global
@@ -401,7 +401,7 @@ reported but do not fail `make test`.
   the launching unit's clock-tree delay plus one clock-to-output delay (integration
   guide, Place and route); no block-level clock tree or timing run exists. The zero
   minimum costs hold buffers on every port-fed register (layout table: 20% more cells on
-  mac, 23% on awin).
+  mac, 23% on awin, 25% on ras, whose RTL also changed).
 - Register block link reset (integration guide, Reset): its two state flops and the
   core side's answer flop have no reset input (the link-reset branch of their next-state
   logic resets them, so that neither reset can break the four-phase handshake), so at
@@ -510,8 +510,9 @@ reported but do not fail `make test`.
   apart) does not occur at the top level: the decoder delivers a one-block-row group-end
   segment at most every 2.8 cycles (two metadata reads per segment, decoder chapter,
   Throughput); the accumulator's unit bench covers fold after fold at distances 2 to 8.
-- `test:int4_ovl_v`: the W4A16 to INT8 pair still does not overlap by one cycle (the INT8
-  command's first group at cycle 12,797, the W4A16 record at 12,796): the next command
+- `test:int4_ovl_v`: the W4A16 to INT8 pair still does not overlap (on this tree the INT8
+  command's first group and the W4A16 record are both at cycle 10,851; 12,797 and 12,796
+  on the previous tree): the next command
   waits for the update path to empty, which a W4A16 fold holds 12 cycles after its port
   cycle, and for the bank barrier (above); its base table is now preloaded. At
   Sensor-hub (`int4_ovl_s`) all four pairs overlap, by 35 to 55 cycles.
@@ -605,8 +606,7 @@ reported but do not fail `make test`.
   with the core or drained first (see the integration chapter).
 - The CI command (`make lint test elab formal`, `bash .ci/run`) on a clean clone of this
   tree (its last RTL, test and script change; later commits change README only) with an
-  empty HOME, 8 cores, a layout run beside it on 3 cores: 1,600 s in all (pip 2, lint
-  143, `make test` 1,246 with 528 passed, 0 failed and 10 known failures, elab 101,
-  formal 108 with 12 tasks PASS); its Vision-inference top-level build took 984 s at two
-  compile jobs (the free memory bound them). The requirements aim lint, test and elab at
-  ten minutes; the two-core duration was not measured.
+  empty HOME, 8 cores, a layout run beside it on 3 cores: 2,686 s in all (pip 2, lint
+  148, `make test` 2,143 with 566 passed, 0 failed and 10 known failures, elab 223,
+  formal 170 with every task PASS). The requirements aim lint, test and elab at ten
+  minutes; the two-core duration was not measured.
