@@ -180,7 +180,9 @@ instantiate, written here from the macros' pin lists.
   regression, `rand_v_503` to `rand_s_508`); a release passes `make test` and
   `make regress`. Not run on this tree.
 - `make elab`: Yosys (read_slang) elaborates each configuration and fails on a latch, a
-  combinational loop, an undriven or a multiply driven net.
+  combinational loop, an undriven or a multiply driven net, or on a reset of one clock
+  domain of the register block that reaches the other domain's registers other than
+  through a synchronizer (`lint/reset_xdomain.tcl`).
 - `make formal`: SymbiYosys proofs (k-induction) of the scratchpad bank arbiter (one grant,
   priority and promotion, bounded wait), the descriptor queue (occupancy, order, parity)
   and the outstanding-read and -write counters (limits, no underflow); any result other
@@ -333,7 +335,7 @@ With the zero minimum, the hold repair delays every register fed from an input p
 its clock-tree insertion delay at BC: on mac 207 endpoints failed hold before the repair
 (worst -212.8 ps) and it inserted 2,359 hold buffers, on awin 1,432 endpoints and 5,017
 buffers (ras: 511 endpoints, 1,927 buffers). The same units laid out with the minimum equal to the 30% maximum (so
-that no port path could fail hold) had 11,556 (mac), 21,489 (awin) and 7,241 (ras) cells
+that no port path could fail hold) had 11,556 (mac), 21,489 (awin) and 7,241 (ras, of the previous tree's RTL) cells
 and setup slacks of +799.7, +672.9 and +995.3 ps; awin's worst setup path now starts at
 the layer input `i_layer` through ten hold buffers. On the earlier tree (the scratchpad's RTL is unchanged since) the scratchpad (8 macros instead of 48) got through placement, clock tree and global
 route; its detailed route was stopped at 60% of the first iteration (3,240 violations,
