@@ -72,12 +72,19 @@ foreach {rst own other clk} {i_presetn pclk clk i_clk i_rst_n clk pclk i_pclk} {
     @net %co1:+\[C\] @${other}_ff %i %u
   yosys select -set bad_sync @net %co1:+\[i_rst_n,i_clk\] @${other}_sync %i
   yosys tee -q -o $f select -list @bad_ff %co1:+\[Q\] w:* %i @bad_sync %u
+  # every line of the list names a register or synchronizer net; a line that does not is
+  # an error, so a listing this script cannot read never passes
   set regs {}
   set fh [open $f]
   foreach line [split [read $fh] "\n"] {
-    if {[regexp {^ri_ras_top/(.*?)(\[[0-9]+\])?$} [string trim $line] -> name]} {
-      lappend regs $name
+    set line [string trim $line]
+    if {$line eq ""} {
+      continue
     }
+    if {![regexp {^ri_ras_top/(.*?)(\[[0-9]+\])?$} $line -> name]} {
+      error "reset_xdomain CONFIG=$cfg: unparsed line in $f: $line"
+    }
+    lappend regs $name
   }
   close $fh
   set regs [lsort -unique $regs]
