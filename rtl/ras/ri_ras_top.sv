@@ -86,12 +86,18 @@ module ri_ras_top
   // access issued before the APB side saw the core reset is dropped by it, never executed.
   //   Triggers: the APB reset (through ri_sync, so the state flops change together) and
   // the core reset seen on the APB clock (ri_reset_cross: caught asynchronously, then two
-  // flops). While either is low, the state machine moves towards LNK_HOLD by legal steps
-  // of the handshake only (raise the request once the answer is 0, hold a high request),
-  // so a reset arriving in any state keeps the answers current. Only when both resets are
-  // low is the request raised at once (it may be unknown at power-up): the core reset then
-  // holds the register file's access path closed, and an early raise can only come in
-  // LNK_LEAVE or LNK_QUIET, where both CDCs are empty.
+  // flops). While one of them is low, the state machine moves towards LNK_HOLD by legal
+  // steps of the handshake only (raise the request once the answer is 0, hold a high
+  // request), so a reset arriving in any state keeps the answers current. While both are
+  // low the state is LNK_ENTER whatever it was (the synchronous reset of the state and
+  // request flops, decoded from APB-domain flops only): the request is high, the core
+  // reset holds the register file's access path closed, and a raise without an answer can
+  // only come in LNK_LEAVE or LNK_QUIET, where both CDCs are empty (from LNK_HOLD the
+  // request stays high and the request CDC's APB side, whose toggle is zero, leaves reset
+  // but is given nothing before LNK_UP). At power-up the state,
+  // request and answer flops start unknown; they are defined once both resets have been
+  // low together long enough for the request to make one round trip (up to five APB and
+  // four core cycles, integration guide, Reset).
   //   No unreset register of one domain is enabled from the other domain's reset except
   // through flops of its own domain; the only asynchronous use of a reset is the capture
   // flops of ri_reset_sync inside ri_reset_cross.
@@ -157,14 +163,14 @@ module ri_ras_top
   assign lnk_hold   = !apb_rst_s_n || !core_rst_p_n;
   assign lnk_both   = !apb_rst_s_n && !core_rst_p_n;
 
-  // APB side of the link reset. Its "reset" is the lnk_hold branch, whose target depends
-  // only on the request flop and the answer, so it is also defined from an unknown state.
+  // APB side of the link reset. Both resets low: LNK_ENTER, from any state. One reset
+  // low: a target decided by the request flop and the answer only.
   always_comb begin
-    logic raise;
-    raise         = lnk_req_r || !lnk_ack_p || lnk_both;
     lnk_state_nxt = lnk_state_r;
-    if (lnk_hold) begin
-      if (!raise) begin
+    if (lnk_both) begin
+      lnk_state_nxt = LNK_ENTER;
+    end else if (lnk_hold) begin
+      if (!lnk_req_r && lnk_ack_p) begin
         lnk_state_nxt = LNK_QUIET;
       end else if (lnk_req_r && lnk_ack_p) begin
         lnk_state_nxt = LNK_HOLD;
@@ -197,7 +203,8 @@ module ri_ras_top
 
   assign lnk_req_nxt = (lnk_state_nxt == LNK_ENTER) || (lnk_state_nxt == LNK_HOLD);
 
-  // No reset input: lnk_hold is the synchronous reset of these two flops (see above).
+  // No reset input: lnk_both is the synchronous reset of these two flops (see above); an
+  // APB reset alone must not reset them, or the request could change before its answer.
   always_ff @(posedge i_pclk) begin
     lnk_state_r <= lnk_state_nxt;
     lnk_req_r   <= lnk_req_nxt;
