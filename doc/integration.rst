@@ -283,7 +283,10 @@ instance                    clock       request           use
   for it.
 * Order: none is required. Either reset may be asserted alone or both together, and they
   may be released in any order. At power-up both must be low together, with both
-  clocks running, for at least four cycles of the slower clock: the link's state is
+  clocks running, for at least five APB cycles plus four core cycles (nine cycles of the
+  slower clock): while the APB side sees both resets low it holds the link-reset request
+  high, and in that time the request reaches the core side and its answer returns
+  through the synchronizers, a stage resolving late included. The link's state is
   defined from then on (its flops start unknown), and afterwards a reset of either
   domain, at any moment, keeps the handshake consistent.
 * Core reset alone clears the register file (ring set-up, enables, counters, first-error

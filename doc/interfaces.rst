@@ -17,7 +17,9 @@ Unit boundaries
 No combinational path runs from an input of a unit to an output of that unit, so none
 chains across units at the top level, with one exception: the scratchpad's
 ``o_req_ready`` is combinational from the same cycle's requests (bank arbitration in the
-request cycle, Scratchpad requester ports below); every requester registers what it
+request cycle from their valid bits and addresses, and the error-queue room rule from
+their write flags and strobes, Scratchpad requester ports below); every requester
+registers what it
 derives from it. ``make synth`` reports the input-to-output paths of every unit netlist
 and fails on one that its list of allowed paths (``syn/``, one reason per line) does not
 name.
@@ -343,7 +345,9 @@ port), ``i_req_addr [WA]`` word address, ``i_req_wdata [WB]``, ``i_req_wstrb [NB
 Rules:
 
 * ``o_req_ready`` is combinational from the same cycle's requests (bank arbitration in
-  the request cycle). ``i_req_valid`` must not depend on it, and a request stays
+  the request cycle; a request that reads the RAM, a read or a write with a partly set
+  byte lane, is granted only while its bank's error queue has room, so the write flag and
+  strobes enter it too). ``i_req_valid`` must not depend on it, and a request stays
   unchanged until accepted; a held request is accepted within ``STARVE_LIMIT + 35``
   cycles.
 * A read accepted in cycle ``t`` responds in ``t + SPM_RD_LAT`` (3), with no

@@ -76,8 +76,11 @@ cleared, and every ordering step waits for a synchronized answer of the other do
   CDC's APB side is in reset in every state but UP. While a trigger is low the state
   moves towards HOLD by legal handshake steps only (raise the request once the answer is
   0, keep a high request), whatever the state; HOLD then waits until both triggers are
-  high. When both triggers are low the request is raised at once, which defines it at
-  power-up.
+  high. While both triggers are low the state is ENTER whatever it was (the state and
+  request flops have no reset input; this is their synchronous reset), so the request is
+  high. At power-up the state, request and answer flops start unknown and are defined
+  once both resets have been low together for one round trip of the request (up to five
+  APB and four core cycles; integration guide, Reset).
 * Core side: ``lnk_rst_c`` resets the core sides of both CDCs and closes the register
   file's access path (``i_acc_en`` low: nothing is taken or executed and a pending
   access is dropped), for exactly the cycles the response CDC's core side is in reset.
