@@ -7,8 +7,10 @@
 #                  assertions on)
 #   make regress   the long tests of dv/regress.list (random seeds, long Vision-inference
 #                  runs), outside CI; a release passes make test and make regress
-#   make elab      Yosys (read_slang) elaboration checks on both configurations, and
-#                  the reset crossings of ri_ras_top (lint/reset_xdomain.tcl)
+#   make elab      Yosys (read_slang) elaboration checks on both configurations, the
+#                  reset crossings of ri_ras_top (lint/reset_xdomain.tcl) and its
+#                  gate-level netlist started from X in Icarus at APB 300 and 100 MHz
+#                  (lint/ras_xreset.tcl, dv/gls/ri_ras_xreset_tb.sv)
 #   make formal    SymbiYosys proofs: bank arbiter, descriptor queue, outstanding counters
 #   make coverage  line and branch coverage of the RTL and the test plan's cover points from
 #                  the top-level tests; fails below 90 % or on a bin not hit; with
@@ -87,6 +89,18 @@ elab:
 	  echo "yosys elaboration CONFIG=$$c"; \
 	  CONFIG=$$c yosys -q -c lint/elab.tcl || exit 1; \
 	  CONFIG=$$c yosys -q -c lint/reset_xdomain.tcl || exit 1; \
+	  echo "four-state reset run of the ri_ras_top netlist CONFIG=$$c"; \
+	  CONFIG=$$c yosys -q -c lint/ras_xreset.tcl || exit 1; \
+	  x=build/xreset/ri_ras_xreset_$$c; \
+	  iverilog -g2012 -Wall -Wno-timescale -o $$x.vvp -c $$x.f rtl/pkg/ri_reg_pkg.sv \
+	    dv/gls/ri_ras_xreset_tb.sv >$$x.comp 2>&1 || { cat $$x.comp; exit 1; }; \
+	  [ ! -s $$x.comp ] || { cat $$x.comp; echo "iverilog warned: FAIL"; exit 1; }; \
+	  for s in "300 11 14" "100 32 8"; do \
+	    set -- $$s; l=$${x}_apb$$1.log; \
+	    vvp -n $$x.vvp +APB_MHZ=$$1 +CORE_RST=$$2 +APB_RST=$$3 >$$l 2>&1; rc=$$?; \
+	    grep -v ": read \|: write " $$l; \
+	    [ $$rc -eq 0 ] && grep -qx "RESULT: PASS" $$l || exit 1; \
+	  done; \
 	done
 
 formal:
