@@ -505,11 +505,8 @@ Tile queue structure and area
 -----------------------------
 
 The tile queue is a register file of ``TD`` entries of ``ptile_t`` (391 bits with the 16
-per-value poison bits, plus the two parity bits and the reported flag) that is written up to ``WSD_TPC`` entries per
-cycle and read ``H`` entries per cycle; its selects were the unit's largest consumer
-(Sensor-hub, ``make synth`` bsch:1 before this structure: 51,017 cells, of which the
-tile queue was about three quarters in a per-module count of a generic-gate Yosys
-synthesis of the same RTL, 29,076 of 38,696 generic cells).
+per-value poison bits, plus the two parity bits and the reported flag) that is written up
+to ``WSD_TPC`` entries per cycle and read ``H`` entries per cycle. Its selects:
 
 * Writes: the entries form ``WSD_TPC`` interleaved banks (entry ``e`` in bank
   ``e mod WSD_TPC``; ``TD`` is a power of two, so this holds for ``WSD_TPC`` 1, 2 and 4;
@@ -521,51 +518,35 @@ synthesis of the same RTL, 29,076 of 38,696 generic cells).
   (``rot_read``): level ``i`` keeps ``H - 1 + 2^i`` candidates with one 2:1 select by
   pointer bit ``i``, and the head positions share every level. That is 16 2:1 selects
   per bit at Sensor-hub (``H`` = 4, ``TD`` = 8) and 35 at Vision-inference (6, 16),
-  against ``H * (TD - 1)`` = 28 and 90 for one ``TD``-to-1 select per head. The parity
-  checks, the reported flags and everything after the head are unchanged.
+  against ``H * (TD - 1)`` = 28 and 90 for one ``TD``-to-1 select per head. The
+  read-pointer bits fan out to every select of a level (394 bits per head position at
+  the last level).
 
-Behaviour is the same cycle for cycle (same registers, same head tiles). The unit tests
-(``bsch_*``, 56 on both configurations) and the Sensor-hub top-level tests
-``int4_*_s``, ``err_fifo*_s``, ``bf16*_s``, ``sparse*_s``, ``rand_s`` (40) and
-``err_inj_arm_s`` passed on it; no Vision-inference top-level test ran on it. An induction
-proof of the old against the new tile queue as the synthesis front end reads them
-(Yosys ``equiv_make``, ``equiv_simple``, ``equiv_induct`` on ``ri_bsch_tq`` at
-Sensor-hub) did not finish within 25 minutes on the shared machine (undecided, so no
-proof is claimed). What the front end reads was checked instead by the register count
-of the elaborated tile queue (all ``8 x 376`` queue bits kept): a first version indexed
-with a size cast of a loop integer (``TDW'(j)``), which is signed, and a negative
-index reads nothing in synthesis although the simulator used the bits unsigned, so
-half of the queue was removed from the netlist; the indices are unsigned now.
+The queue's indices are unsigned: a signed index (a size cast of a loop integer) reads
+nothing in synthesis where the simulator reads the bits unsigned, which drops half of the
+queue from the netlist.
 
-Measured (``make synth``, bsch:1, the project's unit flow: stock OpenROAD flow synthesis
-on ASAP7, OpenSTA at the WC corner, 2.5 ns, no placement), with FIFO ID 30 included:
-Sensor-hub 48,521 cells, 6,388 um2, 6,366 flip-flops, worst setup slack +745.1 ps
-(``i_csr`` injection fields through the hook into a tile-queue control parity bit),
-register to register +828.0 ps; before (same flow, the RTL without ID 30 and with one
-select per head and per entry): 51,017 cells, 6,713 um2, +624.9 ps. The version with the
-signed index synthesized to 37,659 cells with only half of the queue, a wrong netlist
-(the figure is not a result). Vision-inference (``make synth``, bsch:0): 145,733 cells, 18,301 um2, worst setup slack
-+101.5 ps (51 logic levels), register to register, from ``rptr_r`` through the head
-read and the INT8 decision's pop count into ``o_tile_ready``; before: 166,790 cells,
-20,479 um2, +222.6 ps (48 levels) on the same path. The rotator is smaller but its
-pointer bits fan out to every select of a level (6 x 379 at the last level), and that
-buffer tree is on this path, so the slack fell by 121 ps; 400 MHz still holds. Both
-configurations' input-to-output paths are the allowed ones.
+Per-value poison (16 bits per tile where one bit would mark the whole tile) costs 15
+flip-flops per tile in stage I's bundle register (60 Vision-inference, 30 Sensor-hub),
+in each tile-queue entry (``TD`` = 16 and 8: 240 and 120), in the INT8 packer's stage B
+tile register (``H`` = 6 and 4: 90 and 60) and in the Vision-inference quad packer's (2
+tiles: 30), so 420 and 210 flip-flops (the decoder's tile queue is counted in its own
+chapter). The queue's write rotation, the read rotator and the data-field parity trees
+(272 inputs per written and per head tile) carry those bits; the INT8 select stage has a
+one-bit 16:1 select per slot and tile beside the 16-bit value select (32 x 6 and 4 x 4).
+The poison select and its parity bits are as deep as the value's.
 
-Per-value poison (``ptile_t.poison`` of 16 bits instead of one) was not synthesized; the
-figures above are of the RTL before it. What it adds, by count: 15 flip-flops per tile
-in stage I's bundle register (60 Vision-inference, 30 Sensor-hub), in each tile-queue
-entry (``TD`` = 16 and 8: 240 and 120), in the INT8 packer's stage B tile register
-(``H`` = 6 and 4: 90 and 60) and in the Vision-inference quad packer's (2 tiles: 30), so
-420 and 210 flip-flops (the decoder's tile queue is counted in its own chapter); the
-queue's write rotation, the read rotator (35 and 16 2:1 selects per bit) and the
-data-field parity trees (272 inputs instead of 257 per written and per head tile) widen
-by those bits; the INT8 select stage gains a one-bit 16:1 select per slot and tile beside
-the 16-bit value select (32 x 6 and 4 x 4). No logic level is added to a path: the
-poison select and its parity bits are as deep as the value's. The rotator's read-pointer
-bits fan out to 394 bits per head position instead of 379; on the Vision-inference
-worst path above (+101.5 ps, ``rptr_r`` through the head read into the pop count), that
-buffer tree grows by about 4 %.
+A long path by design runs from the read pointer ``rptr_r`` through the head read and
+the INT8 decision's pop count into ``o_tile_ready``; the record check (an AND of the
+``gend`` tile flag and the record buffer's valid bit) is computed beside the pop count
+and adds one gate at its end.
+
+Synthesis of this tree (``make synth``: stock OpenROAD flow synthesis on ASAP7, OpenSTA at
+the WC corner, 2.5 ns clock, 30 % port delays, no placement), FIFO IDs 13, 14 and 30 and
+the record ports included: Sensor-hub (bsch:1) 50,144 cells, 6,587 um2, 6,527 flip-flops,
+worst setup slack +664.0 ps (``i_layer.wt_int4`` into a tile-queue control-field parity bit
+``tq_pc_r``, 24 logic levels), register to register +759.0 ps, no input-to-output path;
+Vision-inference (bsch:0) 151,354 cells, worst setup slack +196.1 ps. Both meet 400 MHz.
 
 Assertions
 ----------
@@ -595,14 +576,6 @@ alignment, also checked inside each delay line).
 Limitations
 -----------
 
-* INT4 has run only on the unit bench (INT4 unit tests, below): the top level has no
-  INT4 layer yet and ties the decoder's side of the record channel off until it exists.
-* The top-level testbench does not build on this tree (its model,
-  ``dv/model/ri_layer.svh``, still names the descriptor fields ``rsvd13``/``rsvd14`` that
-  became ``scale_base``/``scale_pitch``). On a copy with those two names replaced, the 21
-  Sensor-hub top-level tests conv1x1_s, ext_conv1x1_s and the BF16 ones (``bf16_*_s``,
-  ``int8_bf16out_s``, ``act_bf16_s``, ``residual_bf16_s``, ``fused_bf16_s``,
-  ``pool_bf16_s``, ``desc_bf16_s``) passed; no Vision-inference top-level test ran.
 * Scale-record reports at the held corner (ID 30, ``int4_scbhold``) have run only on the
   unit bench: the top-level tests arm one FIFO shot at a time, and the corner needs a
   group-queue or tile-queue report in the cycles of a second failing record's take.
@@ -610,32 +583,5 @@ Limitations
   a decoder that sends records out of order is not detected in silicon.
 * The tile queue's stage I (bundle register and encoders) has no parity: it is a
   pipeline register, not storage; the tile queue (ID 14) and the group queue (ID 13) do.
-* The unit testbench's BF16 model and tests (``bsch_bf16_*``) replaced the copy described
-  under Throughput.
-* Synthesis was not run with the INT4 changes: the unit synthesis wrapper
-  (``syn/wrap/ri_syn_bsch.sv``) does not have the three record ports yet. The INT8
-  decision's pop count, on the worst Vision-inference path, now also waits for the
-  record check (an AND of the ``gend`` tile flag and the record buffer's valid bit, in
-  parallel with the pop count, one gate at its end); its slack is not measured.
-* With the registered tile ready, the BF16 packers and the parity fields in place, the
-  INT8 unit tests (``bsch_*``, 24) and the top-level tests matmul_v, dw3x3_v,
-  sparse_rand50_v, perf_conv1x1_v, matmul_s, conv3x3_s1_s, dw3x3_s, dense_int8_s and
-  sparse_mix_s passed (the top level does not yet connect ``i_csr`` and ``o_inj_done``);
-  no BF16 layer runs at the top level yet.
 * BF16 packing is defined for the two shipped slot counts (32: two quads; 4: one
   product per cycle); other counts are rejected at elaboration.
-* Synthesis: on a run of the project's unit synthesis flow (stock OpenROAD
-  flow synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns, 30 % port delays, no
-  placement, so no wire delay; the synthesis wrapper given the new ``i_csr`` and
-  ``o_inj_done`` ports in a private copy): Vision-inference 152,712 cells (141,061
-  before), worst slack +647.3 ps, register to register, from the tile queue's read
-  pointer through the INT8 decision's pop count into the ``o_tile_ready`` register
-  (36 logic levels); Sensor-hub 32,150 cells, worst slack +944.3 ps (``i_layer.dtype``
-  through the packer selection and the parity trees into the group queue),
-  register to register +1,241.0 ps.
-* Synthesis with the tile queue parity (``bash syn/run_synth.sh bsch:1``, the same flow):
-  Sensor-hub 44,052 cells, 5,755 um2 (32,150 cells before the parity; 47,227 with indexed
-  writes into the packed queue), worst slack +718.7 ps (``i_csr`` injection fields
-  through the injection hook into a tile queue parity bit), register to register
-  +719.7 ps. The cell growth (parity trees on every head tile, per-entry flags and write
-  selects) is not analysed further; Vision-inference was not synthesized.

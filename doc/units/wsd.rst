@@ -145,8 +145,7 @@ table again; a write-back writes the working cursor. A working cursor is used on
 a write-back of the current pixel group has set its valid bit (below), so no table is
 cleared. A segment carries only the fields the tile decoder needs. The tables are 81,
 17 and 57 bits wide, 256, 256 and 128 entries at Vision-inference, 64, 64 and 32 at
-Sensor-hub, all with ``FORCE_MACRO`` (the wrapper chooses the macros; no area run was
-made of this arrangement).
+Sensor-hub, all with ``FORCE_MACRO`` (the wrapper chooses the macros: Area).
 
 A flop per entry says whether the working cursor belongs to the current pixel group. All
 bits are cleared in the cycle a ``pg_first`` job is taken, so the first job of a pixel
@@ -308,7 +307,7 @@ cycle (W1); its first entry's address at W2 is their sum, and every later entry'
 previous one plus ``scale_pitch`` (entries are walked in order, one per cycle). Each
 product has a register stage of its own and is smaller than a 16 x 16 multiply (about
 1.5 ns at the slow corner, against the 2.5 ns cycle); W2 adds one adder and a 2:1
-select. This version was not synthesized (Timing).
+select.
 
 Scale reads. A ``gend`` segment's metadata buffer reads, after its header words, the
 scratchpad word that holds the record, on the metadata port through the same issue
@@ -428,20 +427,14 @@ BF16 at Vision-inference: a segment is at most 8 tiles (``KS = 8``); a dense BF1
 32 value bytes, so a bundle holds two dense tiles (64 bytes, three words at most) and the
 two value ports deliver them in one or two cycles. The BF16 array takes 8 BF16 slots per
 cycle, two quads of a dense tile's four rows, i.e. one dense tile (32 value bytes) every
-two cycles, 16 value bytes per cycle on average; the decoder's value path carries up to
-64 bytes per cycle, four times that. Measured on the private smoke bench described under
+two cycles, 16 value bytes per cycle on average; the decoder's value path carries up to 64
+bytes per cycle, four times that. Measured on the private smoke bench described under
 Verification (tile ready always high, 128 output channels x 128 K elements, dense, four
-pixel groups of four K-slices, base-table load included): 4,096 BF16 tiles in 3,001
-cycles (1.36 tiles per cycle, 2.7 times the 0.5 the array takes; 3,919 and 5,821
-cycles when the three read ports and the tile ready are each high in a random 75 % or
-50 % of cycles), 4,096 INT8 tiles in 1,660 cycles (2.47 per cycle against the
-scheduler's 2). At Vision-inference the decoder of this chapter is cycle for cycle the
-previous one on INT8: the same bench on both trees (three sparse INT8 images of 128 x
-128, seeds 3 to 5, ports and tile ready always high or each high in a random 60 % of
-cycles) gives the same cycle counts (for example 767 and 1,256 cycles for 1,868 tiles).
-The top-level BF16 matmul
-target cannot be measured yet: the descriptor check still rejects BF16 commands and the
-scheduler's BF16 packing is another unit's work.
+pixel groups of four K-slices, base-table load included): 4,096 BF16 tiles in 3,001 cycles
+(1.36 tiles per cycle, 2.7 times the 0.5 the array takes; 3,919 and 5,821 cycles when the
+three read ports and the tile ready are each high in a random 75 % or 50 % of cycles),
+4,096 INT8 tiles in 1,660 cycles (2.47 per cycle against the scheduler's 2). The top-level
+BF16 matrix multiply (``perf_bf16_v``, ``make test``) is in the README's Measured results.
 
 INT4 weights: the tiles, bundles and segments are those of INT8 (the same ``WSD_TPC``
 tiles per bundle and cycle), with half the value bytes per non-zero (``ceil(count/2)``
@@ -472,14 +465,12 @@ Sensor-hub: the scheduler takes at most four non-zeros per cycle, so at most one
 of four or fewer non-zeros per cycle. Four value slots (a slot lives about
 ``SPM_RD_LAT + 3`` cycles from its reservation to the window stage) give about two
 thirds of a bundle, 1.3 tiles, per cycle, and a 4-tile queue keeps four tiles ahead;
-both were 8 before and halved the value path's storage.
+half the Vision-inference counts, which halves the value path's storage.
 
-Measured by the top-level performance test (``perf_conv1x1_v``: 1x1 convolution, 256
-input and 128 output channels, 256 pixels, operands in the scratchpad, seed 27): dense
-INT8 16,800 cycles (97.5 % of 512 MACs per cycle; the requirement is at least 90 %), the
-same layer with 50 % random weight zeros 9,871 cycles (58.8 % of the dense cycles; the
-requirement is at most 60 %). The previous version measured 16,765 and 9,836 cycles
-(97.7 % and 58.7 %): about 35 cycles more per layer, as the decoder alone shows below.
+The top-level performance test ``perf_conv1x1_v`` (``make test``; 1x1 convolution, 256
+input and 128 output channels, 256 pixels, operands in the scratchpad, dense and with
+50 % random weight zeros) measures the decoder with the rest of the block: its figures
+are in the README's Measured results.
 
 Decoder alone (private bench, Verification; every read port and the tile ready high in
 every cycle; 32 block rows x 64 tile columns, two pixel groups of all K-slices, 4,096
@@ -618,144 +609,93 @@ dropped before it is used (for example by a flush) leaves no report.
 Unit boundary
 -------------
 
-No unit input reaches a unit output combinationally: the base-table load takes its
-bases into registers when it starts (the next command's layer is registered at the unit
-input), and the whole layer is registered at the unit input
-(Pipeline, stage L), which also keeps the input port delay off the tile decoder's check
-path into ``o_err``. The flow's input-to-output report (``syn/run_synth.sh``) lists no
-path of the unit at Sensor-hub for this version. The scratchpad requests
-``o_meta_valid``, ``o_meta_addr``, ``o_val_valid`` and ``o_val_addr`` are flip-flop
-outputs (request registers, Read scheduling), and ``i_meta_ready`` and ``i_val_ready``
-reach only the enables of those registers. ``o_tile_valid``/``o_tile`` still depend
-combinationally on registered state inside the unit (tile queue read, its parity checks
-and the halt).
+No unit input reaches a unit output combinationally: the base-table load takes its bases
+into registers when it starts (the next command's layer is registered at the unit input),
+and the whole layer is registered at the unit input (Pipeline, stage L), which also keeps
+the input port delay off the tile decoder's check path into ``o_err``. The flow's
+input-to-output report (``make synth``, wsd:1) lists no path of the unit (Timing). The
+scratchpad requests ``o_meta_valid``, ``o_meta_addr``, ``o_val_valid`` and ``o_val_addr``
+are flip-flop outputs (request registers, Read scheduling), and ``i_meta_ready`` and
+``i_val_ready`` reach only the enables of those registers. ``o_tile_valid``/``o_tile``
+still depend combinationally on registered state inside the unit (tile queue read, its
+parity checks and the halt).
 
 Area
 ----
 
-Measured with the project's flow (``make synth``: ``syn/run_synth.sh wsd:1`` and
-``wsd:0``, ORFS synthesis on ASAP7, memory macros counted as one cell each; integration
-guide, Synthesis). Sensor-hub, ASAP7 cells:
+Synthesis of this tree (``make synth``: stock OpenROAD flow synthesis on ASAP7, memory
+macros counted as one cell each): Sensor-hub (wsd:1) 66,306 cells with 6 macros, 9,739
+um2, 8,595 flip-flops; Vision-inference (wsd:0) 180,171 cells with 9 macros. The macros
+are the three cursor tables and the scale-record queue, each a ``ri_ram_1r1w`` wrapper
+with ``FORCE_MACRO`` (Cursor scheme; Weight groups, Queue), tiled by the wrapper: at
+Sensor-hub two ``fakeregfile_64x64`` for the base table, one each for the first-column and
+working-cursor tables and two ``fakeregfile_32x46`` for the queue; at Vision-inference
+four, two and one ``fakeregfile_128x64`` and two ``fakeregfile_64x64``.
 
-=============================================== ========= ======== ===========
-version                                         cells     macros   flip-flops
-=============================================== ========= ======== ===========
-three cursor tables as flip-flops               83,727    0        12,406
-one cursor-table wrapper, parity, request regs  62,069    4        7,972
-INT4 weights, two-entry segment queue           74,282    3        9,926
-this version                                    62,758    5        7,963
-=============================================== ========= ======== ===========
+The goal of at most 50,000 cells at Sensor-hub is not met. The cells are flip-flop storage
+with its write enables and read selects (metadata buffers, value slots and the window
+register, tile queue 4 x 313 bits, segment queue, tag and owner queues), the parity trees
+of the tile queue (272-bit data-field trees at push and pop per tile), the value
+realignment (a 40-byte window shifted by up to 7 bytes, a 32-byte cut per later tile) and
+the tile decoder's per-position extraction, checks and adders. The storage that is left is
+read whole or written from several ports in one cycle, or is at most eight entries deep,
+where a one-cycle-read RAM would need a bypass entry as wide as the rows it replaces
+(Limitations). The segment descriptor carries 20-bit tile indices and value offsets (the
+descriptor's field widths) in both configurations; narrower Sensor-hub fields (15 bits
+cover its 32 KiB scratchpad) would need the pointer checks to reject offsets beyond the
+scratchpad (the descriptor check does not bound the weight image by the scratchpad) and
+per-configuration types, and were not made.
 
-This version against the one before it: the scale-record queue's 1,725 bits moved from
-flip-flops (with their write enables and a 23:1 read select) into two register-file
-macros (Weight groups, Queue); the cursor table became two wrappers, so segments (two in
-the segment queue, four in the metadata buffers) no longer carry the block row's first
-value offset, first column and their two parity bits for the rewrite, and carry the
-cursor's 12-bit position in the block row instead of the row's 20-bit first tile (46
-bits fewer each), and the table's write select is gone; the tile decoder computes each position's
-header address, column address and block-row position from one full-width base each
-(small adds per position instead of one 20-bit adder per position and field); the
-metadata buffers keep the record address only as its word and sub-word; a later tile's
-value shift uses the five offset bits inside the 32-byte window. No feature, check,
-parity bit or throughput was removed (Verification: identical port traces).
+Segments (two in the Sensor-hub segment queue, four in the metadata buffers) carry the
+cursor's 12-bit position in the block row and none of the table's fields for a rewrite.
+The tile decoder computes each position's header address, column address and block-row
+position from one full-width base each (small adds per position); the metadata buffers
+keep the record address as its word and sub-word; a later tile's value shift uses the
+five offset bits inside the 32-byte window. The registered ``i_pre_layer`` is a full
+``layer_t``; synthesis keeps only the fields the preload reads (five image fields,
+``br_total``, ``wt_int4``).
 
-The version with the table halves and the preload (cursor tables of 2 x 128 and 2 x 32
-entries for the base and first-column tables, an 8-entry column-request queue, the next
-command's layer register) was not synthesized: its cell, macro and flip-flop counts are
-not measured. The registered ``i_pre_layer`` is a full ``layer_t``; synthesis keeps only
-the fields the preload reads (five image fields, ``br_total``, ``wt_int4``).
-
-The goal of at most 50,000 cells at Sensor-hub is not met: 62,758. What the cells are
-(a per-module Yosys count of the RTL before this version, generic gates, hierarchy kept:
-value stage 10,662, metadata fetch 7,191, tile decoder 4,740, walker 4,732 with the
-scale-address multipliers 1,851 and the segment queue 689, tile queue 4,213,
-scale-record queue 4,852, which this version removed): flip-flop storage with its write
-enables and read selects (metadata buffers about 2,600 flip-flops, value slots and the
-window register about 2,300, tile queue 4 x 299 bits, segment queue, tag and owner
-queues), the parity trees of the tile queue (297-bit trees at push and pop per tile),
-the value realignment (a 40-byte window shifted by up to 7 bytes, a 32-byte cut per
-later tile) and the tile decoder's per-position extraction, checks and adders. The
-storage that is left is read whole or written from several ports in one cycle, or is
-at most eight entries deep, where a one-cycle-read RAM would need a bypass entry as wide
-as the rows it replaces (Limitations). The segment descriptor carries 20-bit tile
-indices and value offsets (the descriptor's field widths) in both configurations;
-narrower Sensor-hub fields (15 bits cover its 32 KiB scratchpad) would need the pointer
-checks to reject offsets beyond the scratchpad (the descriptor check does not bound the
-weight image by the scratchpad) and per-configuration types, and were not made.
-
-The cursor tables are two ``ri_ram_1r1w`` wrappers (Cursor scheme): 98 and 57 bits x 32
-entries at Sensor-hub, each below the wrappers' 4,096-bit threshold, kept as macros
-(``FORCE_MACRO``: two and one ``fakeregfile_64x64``) instead of flip-flops with their
-selects; at Vision-inference 128 entries in two and one ``fakeregfile_128x64``, and the
-scale-record queue two ``fakeregfile_64x64`` (176,807 cells, 5 macros in all,
-``make synth``, wsd:0). The Sensor-hub
-segment queue is two entries deep (Read scheduling); two metadata buffers instead of four
-would save their flip-flops too but cut the Sensor-hub decoder's own rate by about a
-quarter (decoder alone, Verification), so it keeps four. No flip-flop
+The Sensor-hub segment queue is two entries deep (Read scheduling); two metadata buffers
+instead of four would save their flip-flops too but cut the Sensor-hub decoder's own
+rate by about a quarter (decoder alone, Verification), so it keeps four. No flip-flop
 array of the unit is above the flow's 4,096-bit memory guard in either configuration
-(Yosys ``memory -nomap`` of the unit at Vision-inference: metadata buffers 4 x 768 and
-4 x 512 bits, value slots 8 x 512 and 8 x 256 bits, tile queue 2,376 bits), so the
-decoder keeps the flow's guard. The metadata buffers and value slots stay flip-flops by
-design: the tile decoder and the window stage read every word of the head entry in one
-cycle, and the words land one at a time from up to three read ports in one cycle, which
-no one-write-port wrapper without a write mask serves. The value words are stored per
-port (fresh word ``i`` of a slot in port ``i mod 2``'s storage as its word ``i / 2``), so
-each word register has one writer, and the window stage puts the words back in order
-with one word-wide 2:1 select (shift by the carried word).
+(both runs above pass the flow's memory check), so the decoder keeps the flow's guard. The
+metadata buffers and value slots stay flip-flops by design: the tile decoder and the
+window stage read every word of the head entry in one cycle, and the words land one at
+a time from up to three read ports in one cycle, which no one-write-port wrapper without
+a write mask serves. The value words are stored per port (fresh word ``i`` of a slot in
+port ``i mod 2``'s storage as its word ``i / 2``), so each word register has one writer,
+and the window stage puts the words back in order with one word-wide 2:1 select (shift
+by the carried word).
 
-Per-value poison (Tile fields): a tile carries 16 poison bits instead of one, so a
-tile-queue entry is 313 bits with its two parity bits instead of 298: 15 flip-flops more
-per entry, 120 at Vision-inference (8 entries, 2,504 bits, below the 4,096-bit guard) and
-60 at Sensor-hub (4 entries), with their bank write and read selects, and data-field
-parity trees of 272 bits instead of 257 at push and at pop for each of the ``WSD_TPC``
-tiles. The value stage's register is unchanged (it already kept one poison bit per window
-byte). This change was not synthesized: the cell, flip-flop and slack figures of this
-chapter are of the RTL before it.
+Per-value poison (Tile fields): a tile carries 16 poison bits, so a tile-queue entry is
+313 bits with its two parity bits, 15 flip-flops per entry more than one poison bit per
+tile would take: 120 at Vision-inference (8 entries, 2,504 bits, below the 4,096-bit
+guard) and 60 at Sensor-hub (4 entries), with their bank write and read selects, and
+data-field parity trees of 272 bits at push and at pop for each of the ``WSD_TPC``
+tiles. The value stage's register keeps one poison bit per window byte.
 
 Timing
 ------
 
+Synthesis of this tree (``make synth``: OpenSTA at the WC corner, 2.5 ns clock, 30 % port
+delays, no placement): Sensor-hub (wsd:1) worst setup slack +564.1 ps (the metadata port's
+read data ``i_meta_rsp_data`` into the working-cursor table macro's write data, 27 logic
+levels), register to register +695.9 ps, no input-to-output path; Vision-inference (wsd:0)
+worst setup slack +304.7 ps. Both meet 400 MHz.
+
 Per-value poison adds no logic level to the value stage's paths: value ``j``'s poison is
 one window poison bit (INT8 byte ``j``, INT4 byte ``j/2``) or the OR of two (BF16),
-selected by the element type and gated by ``j < count`` like the value itself, where the
-per-tile bit was an OR over up to 32 window bits; either enters the tile queue's
-data-field parity tree, which has nine XOR levels at 257 and at 272 inputs. Not
-synthesized.
+selected by the element type and gated by ``j < count`` like the value itself; it enters
+the tile queue's data-field parity tree, nine XOR levels at 272 inputs. The scale-record
+queue adds two paths: its macro output through its parity check to ``o_wsc_valid``, and
+``i_wsc_ready`` through the pop into the macro's read address.
 
-This version at Sensor-hub (``make synth``, wsd:1): 62,758 cells, +560.8 ps worst setup
-slack (register to register +642.2 ps, 28 logic levels), worst path from the metadata
-port's read data ``i_meta_rsp_data`` through the base-table load's pointer checks into
-the error register; the version before it (INT4 weights) measured +605.3 ps at 74,282
-cells. The new paths of this version: the scale-record queue's macro output through its
-parity check to ``o_wsc_valid``, and ``i_wsc_ready`` through the pop into the macro's
-read address. Vision-inference (``make synth``, wsd:0, this version): 176,807 cells with 5
-macros (20,129 flip-flops), +247.2 ps (register to register +247.2 ps, 47 logic levels),
-worst path from the tile decoder's head segment through the write-back's cursor select
-and parity tree into the working-cursor table macro's write data; the version before
-this one (INT4 weights) was not synthesized at Vision-inference, so no before figure of
-the same RTL exists (the version before INT4 weights: 170,030 cells, +346.3 ps, below).
-
-Of the version before INT4 weights: measured with ``make synth`` (``bash
-syn/run_synth.sh wsd:0`` and ``wsd:1``: the flow's
-synthesis, then the netlist timed at the WC corner before and after the resizer's
-electrical repair, 2,500 ps clock, 30 % port budgets, no wire delay; integration guide,
-Synthesis). Sensor-hub (the version before the two-entry segment queue): 62,069 cells,
-+632.3 ps worst setup slack (register to register +754.7 ps), worst path from the
-injection field ``i_csr`` into a metadata buffer's descriptor parity bit.
-Vision-inference (the same version; the segment queue's depth there is unchanged):
-170,030 cells with 3 macros, +346.3 ps (register to register +346.3 ps, 42 logic levels),
-worst path from the tile decoder's head segment through the write-back select and its
-parity tree into the cursor table macro's write data. The previous version had
-175,481 cells and +385.7 ps at Vision-inference, 83,727 cells and +643.6 ps at
-Sensor-hub.
-
-The whole Vision-inference block failed setup on the path from the base RAM's output
-through the load's request address adder into the scratchpad's combinational arbitration
-and on into another requester's ready logic. Every scratchpad request of the unit now
-leaves from a request register (Read scheduling), so that path starts at a flip-flop of
-the unit, and the scratchpad's ready reaches only the enables of the request registers
-(no requester's issue logic, counter or tag queue). The whole block was not timed again
-with this version (``top:0`` needs every unit's netlist of the same tree).
+Every scratchpad request of the unit leaves from a request register (Read scheduling),
+so no path runs from the base RAM's output through the load's request address adder into
+the scratchpad's arbitration, and the scratchpad's ready reaches only the enables of the
+request registers (no requester's issue logic, counter or tag queue). The whole
+Vision-inference block has no run of this tree (README, Known issues).
 
 The tile decoder is the deepest stage: header and column extraction (24:1 and 32:1
 selects at Vision-inference), popcount, the check chain and the byte prefix sums decide
@@ -956,11 +896,6 @@ Limitations
   counters, the job register, the load's state) carries no parity: it is control state,
   like the state machines of the other units (errors chapter, Not implemented in this
   release).
-* BF16 is decoded (K-slice, value bytes, VAL_BYTES) and checked on the private bench
-  only: the descriptor check rejects BF16 commands, so no top-level test reaches it.
-* INT4 weights run on the unit bench only in this version: the command processor does
-  not produce ``gend`` jobs or set ``ks_cols`` yet, and the scheduler does not take
-  scale records, so no top-level test reaches the INT4 path.
 * The scale-record queue's depth assumes the scheduler holds at most its input stage,
   tile queue and group queue of tiles between taking a tile and closing its segment; a
   scheduler that holds more only makes the decoder wait (no loss of data), at a cost in
@@ -970,21 +905,20 @@ Limitations
   cycles there (Throughput); fetching scale records on idle value-port cycles, as the
   column indices are, would remove that limit and was not done (the record is to be
   read through the metadata port).
-* The Sensor-hub decoder is 62,758 cells (``make synth``, wsd:1), above the 50,000 cells
-  of a unit layout on the project's machine (Area). What is left is storage that must
-  stay flip-flops (the metadata buffers and value slots: the head entry is read whole and
-  its words are written from up to three ports in one cycle; the tile queue: up to
-  ``WSD_TPC`` tiles written and read per cycle, a pushed tile offered the next cycle) with
-  its parity trees, and the per-tile value cut. Smaller arrays that are written and read
-  once per cycle (segment queue 2 x 176 bits, read-tag queues, owner queues) stay
-  ``ri_fifo`` flip-flops: in a one-cycle-read RAM wrapper they would need a bypass entry
-  and a select beside the flop rows the wrapper keeps below its threshold, which adds
-  cells; as ``FORCE_MACRO`` register files they would be macros of 32 words used for 2 to
-  8. Not tried for lack of time: a serial product for the pass's scale base
-  (``ri_wsd_sadr``, about 1,000 generic gates of its 1,851), and the tile queue holding
-  bundles (the window and tile descriptors, about 370 bits a bundle) with the value cut
-  after it, which would remove the window register and about 800 flip-flops but moves the
-  cut onto the tile output path and pops tiles of two bundles in one cycle.
+* The Sensor-hub decoder is above the 50,000 cells of a unit layout on the project's
+  machine (Area). What is left is storage that must stay flip-flops (the metadata buffers
+  and value slots: the head entry is read whole and its words are written from up to three
+  ports in one cycle; the tile queue: up to ``WSD_TPC`` tiles written and read per cycle,
+  a pushed tile offered the next cycle) with its parity trees, and the per-tile value cut.
+  Smaller arrays that are written and read once per cycle (segment queue 2 x 176 bits,
+  read-tag queues, owner queues) stay ``ri_fifo`` flip-flops: in a one-cycle-read RAM
+  wrapper they would need a bypass entry and a select beside the flop rows the wrapper
+  keeps below its threshold, which adds cells; as ``FORCE_MACRO`` register files they
+  would be macros of 32 words used for 2 to 8. Not tried for lack of time: a serial
+  product for the pass's scale base (``ri_wsd_sadr``), and the tile queue holding bundles
+  (the window and tile descriptors, about 370 bits a bundle) with the value cut after it,
+  which would remove the window register and about 800 flip-flops but moves the cut onto
+  the tile output path and pops tiles of two bundles in one cycle.
 * Module sizes (non-blank, non-comment lines before the assertions, declarations
   included): ``ri_wsd_walker`` 550, ``ri_wsd_bload`` 375 (this version, with the table
   halves and the preload); the other modules as listed before: ``ri_wsd_top`` 489,
