@@ -484,17 +484,11 @@ about 12 bits, the scale record 65), the binary32 partial hold registers (2 x 13
 the presence bits. Control: the fold fields and scale record of stages 1 to 5 (5 x 71
 bits) and the scale record in the BF16 delay line (2 x 65 bits).
 
-Storage: each bank row is now two macros of half depth. Vision-inference: 16 arrays of
-640 x 64 (each ten ``fakeregfile_64x64``) in place of 8 arrays of 640 x 128 (each ten
-``fakeregfile_128x64``): 160 macros in place of 80. Sensor-hub: 16 arrays of 160 x 16 =
-2,560 bits, below the wrapper's 4,096-bit macro threshold (``ri_ram_1r1w``
-``MACRO_MIN_BITS``, and below the flow's ``SYNTH_MEMORY_MAX_BITS`` guard of the same
-value, so synthesis accepts them), so they become flip-flop arrays: 24 macros become 0
-and 40,960 storage flip-flops (with their write decode and read selects) are added to the
-part of the unit outside the lane slices. This is a weakness of this change for the
-Sensor-hub layout (the rest around the slices was 5,338 cells); keeping macros needs a
-wrapper option that forces the macro tiling for a small array, which is outside this
-unit's files. No synthesis was run on this RTL.
+Storage: each bank row is two macros of half depth (``ri_acc_mem``, ``FORCE_MACRO``
+wherever the whole row would be above the wrapper's 4,096-bit threshold).
+Vision-inference: 16 arrays of 640 x 64, each ten ``fakeregfile_64x64``, 160 macros.
+Sensor-hub: 16 arrays of 160 x 16 = 2,560 bits, each three ``fakeregfile_64x64``, 48
+macros.
 
 ECC and injection
 -----------------
@@ -729,26 +723,16 @@ queue.
 Synthesis
 ---------
 
-Sensor-hub, ``syn/run_synth.sh`` (ASAP7, 400 MHz), on the RTL before the INT4 layers
-(not rerun after them: see INT4 layers, Area, for the expected storage change):
+Sensor-hub (``make synth``, acc:1, this tree; ASAP7, 400 MHz): 193,918 cells, 48 macros,
+34,681 um2, 15,519 flip-flops, worst setup slack +299.8 ps on a register-to-register path
+(a lane slice's INT4 fold adder, from its output register ``o_sum``, the next fold's
+operand, into its first-stage register ``sum_q``, 47 logic levels), 61 clock-gate cells
+with +1,496.9 ps at their enables, no input-to-output path. Vision-inference (acc:0) has
+no run (README, synthesis table).
 
-================================ ========= ======= ================ ======================
-run                              cells     macros  worst setup (ps) register to register
-================================ ========= ======= ================ ======================
-``acc:1``, whole unit            78,052    24      +413.6           +536.0
-``acc:1`` before the lane        82,342    24      +432.6           +606.5
-slices and the shared BF16 adder
-one lane slice (``ri_acc_lane``) 18,776    0       +520.4           +787.0
-the rest, slices black boxes     5,338     24      not timed        not timed
-================================ ========= ======= ================ ======================
-
-The whole unit stays above the 50,000 cells that a unit layout on the build machine
-allows: its four lane slices are 75,104 cells. A slice and the rest are each far below
-it, so the unit is laid out as the slice, hardened once, and the rest around four
-instances of it, from the same configuration and constraints. The slice run and the rest
-run used synthesis wrappers and flow settings that are not part of the flow files yet
-(the slice wrapper has the ports of ``ri_acc_lane``; the rest is ``ri_acc_top`` with every
-``ri_acc_lane`` a black box, so its timing run cannot link and its paths were not timed;
-its slack is covered by the whole-unit run). The slice has no input-to-output path. The
-worst paths of both timed runs start at the product and row-tag inputs (the INT8 tree's
-first level). Vision-inference was not run on this RTL.
+The whole unit is above the 50,000 cells that a unit layout on the build machine allows.
+The layout plan is the lane slice (``ri_acc_lane``, which holds the INT4 fold's datapath,
+Area), hardened once, and the rest around four instances of it, from the same
+configuration and constraints. The flow files have no wrapper for a slice alone or for
+the rest with the slices as black boxes, so neither has a run of this tree, and whether
+a slice fits the layout bound is not measured.

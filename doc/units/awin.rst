@@ -345,47 +345,32 @@ one-cycle pulse, to the register file with the other units' ``o_inj_done``). No 
 reaches a unit output combinationally (Yosys input cones of the output ports after
 ``synth -flatten`` and ``splitnets``, Sensor-hub).
 
-Synthesis estimate
-------------------
+Synthesis
+---------
 
-A logic-only estimate was run while designing: Yosys (slang front end) with ABC mapping
-to the ASAP7 RVT slow-corner libraries, then OpenSTA at a 2.5 ns clock with ideal clock,
-no wire load, no placement and zero input and output delays. It is not the project's
-synthesis flow and says nothing about routing.
+Sensor-hub (``make synth``, awin:1, this tree): 21,260 cells, no macro, 2,871 um2, 3,019
+flip-flops, worst setup slack +991.9 ps (``i_layer.cp`` into the walker's ``g_iy_r``, 19
+logic levels), register to register +1,624.3 ps, 2 clock-gate cells with +1,694.9 ps at
+their enables, no input-to-output path. ``ri_clk_gate`` maps to the ASAP7 integrated
+clock-gating cell ``ICGx1_ASAP7_75t_R`` under the ASAP7 synthesis settings
+(``syn/config.mk``), whose enable pins the timing run checks.
 
-================== ============ ==========================================
-configuration      cells        worst register-to-register path (logic only)
-================== ============ ==========================================
-Sensor-hub         12,394       0.88 ns (run generator to run register)
-Vision-inference   658,980      1.36 ns (buffer storage fanout into select)
-================== ============ ==========================================
-
-On Vision-inference the select stage is about nine tenths of the cells: 32 slots x 144
-bits of 128 : 1 multiplexing, which the architecture's per-slot window select implies.
-These figures are from the INT8-only version. This version (BF16 select, queue
-parity, clock gates) went through the project's flow at Sensor-hub (``syn/run_synth.sh
-awin:1`` on a copy of the tree whose synthesis wrapper has the new ports): 20,896 ASAP7
-cells (21,103 before), worst setup slack +471.3 ps (+939.0 before), on the half-cycle
-path from ``i_test_en`` (30 % input delay) to a clock gate's enable latch; the gating
-check of the gate's AND is met by 1,189.5 ps. The flow's timing step then stops with
-``no_constrained_path``: its script expects one path group and the clock gates add a
-second (gated clock), so the flow reports the unit as failed although every path meets
-the clock. ``ri_clk_gate`` is synthesized as a latch and an AND gate, not as the ASAP7
-integrated clock-gating cell. Vision-inference was not synthesized again.
-
-With the per-fill input base and the injection cell, ``syn/run_synth.sh awin:1`` gives
-21,288 ASAP7 cells, worst setup slack +471.3 ps on the same ``i_test_en`` path and
-+1,074.4 ps register to register, no input-to-output path; the run completed its timing
-step. Both configurations on this release: integration guide, Synthesis.
+Vision-inference has no run of the project's flow (README, synthesis table). A
+logic-only estimate of the INT8-only RTL (before the BF16 select, the queue parity and
+the clock gates; Yosys with the slang front end and ABC mapping to the ASAP7 RVT
+slow-corner libraries, OpenSTA at a 2.5 ns clock, ideal clock, no wire load, no
+placement, zero port delays; not the project's flow) gave 658,980 cells, worst
+register-to-register path 1.36 ns (buffer storage fanout into the select). The select
+stage was about nine tenths of the cells: 32 slots x 144 bits of 128 : 1 multiplexing,
+which the architecture's per-slot window select implies.
 
 Known limitations
 -----------------
 
-* BF16 is checked on the private bench only: the descriptor check rejects BF16
-  commands, so no top-level test reaches it.
 * Scratchpad byte addresses wrap modulo ``2^SPM_AW`` and word addresses are taken modulo
   the scratchpad size; the descriptor checks must keep the input tensor inside it.
 * The first fill of each pixel group needs up to 20 setup cycles; on Sensor-hub, where
   a fill issues in 8 to 12 cycles, this can delay that fill.
 * The select stage is a 128 : 1 mux of 144 bits for each of 32 slots on
-  Vision-inference (about 590,000 cells); its placement and routing have not been tried.
+  Vision-inference (about 590,000 cells in the logic-only estimate, Synthesis); its
+  placement and routing have not been tried.

@@ -901,48 +901,25 @@ of the ID, which is itself watched by the ID's timer.
 Area
 ----
 
-A unit layout on this machine allows about 50,000 synthesized cells. ``make synth``
-(``cp:1``, ``cp:0``; cells of the timed netlist, each memory macro one cell; setup slack
-at 400 MHz, all paths and register to register):
+A unit layout on this machine allows about 50,000 synthesized cells. ``make synth`` (cells
+of the timed netlist, each memory macro one cell; setup slack at 400 MHz, all paths and
+register to register): Sensor-hub (cp:1, this tree) 48,158 cells, 9 macros, 8,923 um2,
+7,932 flip-flops, +753.9 / +1,186.8 ps (worst path from the register fields ``i_csr`` into
+the record sequencer's ``fr_r``, 22 logic levels), no input-to-output path;
+Vision-inference (cp:0) 45,820 cells, 9 macros, 8,641 um2, +586.3 / +1,024.1 ps, a run of
+the earlier tree (README, synthesis table).
 
-================================= ============================== ==============================
-RTL                               Sensor-hub (cp:1)              Vision-inference (cp:0)
-================================= ============================== ==============================
-before the changes below          60,971 cells, 0 macros,        47,439 cells, 9 macros,
-                                  8,829 um2, +739.9 / +1,315.3   8,907 um2, +660.5 / +1,155.3
-queue macros, pending reports     48,461 cells, 9 macros,        not run
-                                  9,095 um2, +663.3 / +1,049.6
-and the head read from the RAM    47,304 cells, 9 macros,        45,820 cells, 9 macros,
-                                  8,843 um2, +700.5 / +1,133.1   8,641 um2, +586.3 / +1,024.1
-================================= ============================== ==============================
-
-The flow flattens the unit, so the consumers were found with a hierarchical Yosys mapping
-of the unit onto the same ASAP7 cells (a throw-away script, not kept, not the flow; 53,712
-cells at Sensor-hub before, 42,957 after): the Sensor-hub descriptor queue's flip-flop RAM was 10,101 cells (2,124
-storage bits with write enables and a 4:1 read multiplexer, and the RAM's 531-bit read
-register), the queue's head register 531 flip-flops more, the execution sequencer 11,478
-(2,874 flip-flops: layer, stream, task and post-processor layer registers, both commands'
-record state, the unit-report input registers), the descriptor check with its band and
-INT4 checks and seven sequential multipliers about 11,900, the band sequencer 4,325, the
-four ``ri_fifo`` (record queue, three job queues) 4,152, the own-report registers 2,033.
-What changed, with no feature, check or cycle removed:
-
-* the descriptor queue RAM is macros at both configurations (``FORCE_MACRO``, nine
-  ``fakeregfile_64x64``, the tiling Vision-inference had already, 2,064 um2 of macro
-  area): together with the third item the Sensor-hub unit area rose from 8,829 to
-  9,095 um2, and the second item brought it back to 8,843 um2;
-* the head is the RAM's held read data instead of a register copy (Descriptor queue); the
-  parity check and the descriptor check's decode then start at the macro output (about
-  220 ps clock to output against a flip-flop's 50 ps), inside the slack above;
-* the own-report pending registers keep only their kind's varying fields (Own error
+* The descriptor queue RAM is macros at both configurations (``FORCE_MACRO``, nine
+  ``fakeregfile_64x64``, 2,064 um2 of macro area).
+* The head is the RAM's held read data (Descriptor queue); the parity check and the
+  descriptor check's decode start at the macro output (about 220 ps clock to output
+  against a flip-flop's 50 ps).
+* The own-report pending registers keep only their kind's varying fields (Own error
   reports).
 
-The split of the execution sequencer (Execution sequencer, Structure) was not synthesized
-alone in the flow; the hierarchical mapping, which keeps module boundaries, counts 1,561
-cells more for ``ri_cp_exec``, ``ri_cp_rec`` and ``ri_cp_ev`` together than for the single
-module. Not reduced, and the next candidates: the record queue and job queues
-(``ri_fifo``, flip-flops), the sequencer's layer, stream and task registers (each output
-register is reset so that other units read known values while its valid is low), and the
+Candidates for a smaller unit, not made: the record queue and job queues (``ri_fifo``,
+flip-flops), the sequencer's layer, stream and task registers (each output register is
+reset so that other units read known values while its valid is low), and the
 unit-report input registers (all eight reports, registered once, with reset).
 
 Unit boundary
@@ -1077,11 +1054,11 @@ output.
 At the top level, with the band sequencer in place, the Sensor-hub suite (every ``_s``
 test) gave 59 passed and 0 failed besides the known failures of the README, and the
 Vision-inference tests ``conv1x1_v``, ``perf_conv1x1_v`` (97.7% utilization, sparse
-58.7%), ``err_latency_v`` (12 cycles after a load abort, 11 after a store abort; Sensor-hub
-the same), ``err_sw_abort_v`` and ``dma_rand_v`` passed. The band-streaming tests
-(``ext_*``, test plan) need the activation window and the post-processor to take the band
-bases of ``win_fill_t`` and ``vpp_job_t`` and the register file's ``PERF_BAR_*``; with
-those units as they are in this tree only ``ext_model_s`` passes. Together with those
+58.7%), ``err_latency_v`` (12 cycles after a load abort, 11 after a store abort;
+Sensor-hub the same), ``err_sw_abort_v`` and ``dma_rand_v`` passed. The band-streaming
+tests (``ext_*``, test plan) need the activation window and the post-processor to take the
+band bases of ``win_fill_t`` and ``vpp_job_t`` and the register file's ``PERF_BAR_*``;
+with those units as they are in this tree only ``ext_model_s`` passes. Together with those
 units' band-streaming changes and a DMA engine that runs a load and a store task at the
 same time, 18 of the 19 Sensor-hub ``ext`` tests passed; ``ext_poison_s`` failed on the
 record's ``poison_count`` (7 against the model's 4: the post-processor's per-write counts;
@@ -1091,8 +1068,8 @@ known ``poison_feat`` failure. At Vision-inference the same combination passed
 only on their own stimulus self-check (reads of undefined scratchpad lanes before the
 command runs; no output or record mismatch), ``ext_bf16_v`` stopped on the
 post-processor's BF16 alignment assertion, and ``ext_poison_v`` found output lanes
-poisoned that the model leaves clean (data equal) and poison counts above the model's.
-No synthesis or timing run was made of the band sequencer.
+poisoned that the model leaves clean (data equal) and poison counts above the model's. The
+band sequencer is in the unit's synthesis runs (Area).
 
 Command overlap was run at the top level at Vision-inference only, in a build of the
 suite's bench with two private test classes added (not committed): two independent dense
@@ -1153,11 +1130,11 @@ used the reference model's INT4 descriptor fields and checks, which are not part
 change; the test bench does not compile against the model without them (the model's
 reserved-bit mask names fields that the shared package now calls ``scale_base`` and
 ``scale_pitch``). No INT4 command was
-executed (no accepted INT4 descriptor is submitted): the weight stream decoder, the bitmap
-scheduler and the accumulator of this tree have no INT4 path. The statement that the INT4
+executed in these runs (no accepted INT4 descriptor is submitted). The statement that the INT4
 checks add no check cycle follows from the state machine, which has no added state, and
 from assertion ``a_mul_done`` (the product is complete when CK_SUM reads it); no cycle
-count was measured. No synthesis or timing run was made of the INT4 additions.
+count was measured. The INT4 additions are in the Sensor-hub synthesis run of this tree
+(Area).
 
 Execution sequencer split and area changes. Logic lines per module (without comments,
 blank lines and the assertion block): ``ri_cp_exec`` was 655 before the split; now
@@ -1213,11 +1190,9 @@ version is not measured.
 Known limitations
 -----------------
 
-* Two overlapped resident commands left the MAC array idle for 128 cycles (INT8 then
-  INT8) and 125 (INT8 then BF16) at Vision-inference in the previous version, above the
-  64-cycle target; this version takes the next command's base-table load off that path
-  (Command overlap, Timing), and ``perf_overlap_v`` was not run on it (see the
-  verification status of Command overlap).
+* Two overlapped resident commands leave the MAC array idle above the 64-cycle target at
+  Vision-inference (``perf_overlap_v``, ``make test``: README, Measured results and
+  Known issues).
 
 * A report reaches the command processor a fixed number of cycles after its detection
   except when a unit queues it (scratchpad bank report queues, accumulator report queue):
@@ -1235,5 +1210,3 @@ Known limitations
 * The depthwise union of a ``gend`` job is an interval: when a weight group's K-slices
   cross a tap boundary (``Cp`` not a multiple of ``G``) it holds block rows that had no
   tile in the group, each costing a null tile (one marker cycle) in the decoder.
-* No INT4 command has been executed at the top level with this unit: the INT4 jobs of the
-  nest were checked in a throw-away harness only (Verification status).

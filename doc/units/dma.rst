@@ -629,32 +629,18 @@ Top level on the RTL with parity on IDs 31 to 33 and the split top, Sensor-hub o
 18 of 22 pass; ``err_fifo_ctrl_cplb_s`` and ``err_fifo_data_cplb_s`` fail because the
 reference model has no writer for ID 32 (it keeps the shot armed and expects every
 record, while the block stops at the compute's record B), ``err_fifo_ctrl_curv_s`` and
-``err_fifo_ctrl_epoch_s`` because IDs 34 and 35 are not implemented in the decoder of
-this tree (no storage takes the shot). The Vision-inference runs were not made (their
+``err_fifo_ctrl_epoch_s`` because IDs 34 and 35 were not implemented in the decoder of
+that run (no storage took the shot). The Vision-inference runs were not made (their
 build was killed for lack of memory on the shared machine, then not run again).
 
-Synthesis was not run on the RTL with parity on IDs 31 to 33 (about 40 more flip-flops
-at Sensor-hub and 100 at Vision-inference, and the parity trees of the 2-entry request
-FIFOs and the issue-time heads). Synthesis of the unit on the RTL before it
-(``syn/run_synth.sh dma:1``, Sensor-hub): 49,476 cells
-(2 macros), worst setup slack +732.9 ps (``i_abort`` into the store result register),
-register to register +1222.4 ps, no input-to-output path; the same run on the RTL before
-the error-queue slots, the watchdog compare stage, the six-entry response FIFO and the
-row walk's start at acceptance gave 50,595 cells and +791.1 ps (register to register
-+1297.7 ps). Vision-inference was not run again on this RTL. Earlier figures follow.
-Synthesis of the unit (``syn/run_synth.sh dma:1``, Sensor-hub): 50,393 cells, worst
-setup slack +685.9 ps (``i_abort`` through a job FIFO's parity report gate into the
-store result), register to register +1310.0 ps. From the synthesized netlist (OpenSTA,
-same constraints): every ``o_spm_rd_*`` and ``o_spm_wr_*`` output is the clock-to-output
-delay of its flip-flop (99 to 101 ps after the clock); the longest path from
-``i_spm_rd_ready`` is 6 cells to the next-request register's enable (1,012.6 ps
-arrival with the 750 ps input delay), from ``i_spm_wr_ready`` 7 cells (1,043.6 ps).
-Vision-inference (``dma:0``): 171,515 cells, +788.8 ps (``o_ld_result`` from the result
-register), register to register +1305.0 ps; the ports' outputs 99 to 107 ps after the
-clock, the longest paths from the two readies 986.1 ps and 1,045.2 ps, each ending at a
-next-request register. The synthesis table of the README, run on the RTL before these
-changes, gives the unit 48,047 / 166,097 cells and +829.5 / +740.1 ps (register to
-register +1367.0 / +1155.3 ps), Sensor-hub / Vision-inference.
+Synthesis (``make synth``): Sensor-hub (dma:1, this tree) 50,511 cells, 2 macros, 7,444
+um2, 8,429 flip-flops, worst setup slack +719.0 ps (``i_abort`` into the store result
+register, 22 logic levels), register to register +1,190.0 ps, no input-to-output path;
+Vision-inference (dma:0) 171,515 cells, worst setup slack +788.8 ps (``o_ld_result`` from
+the result register), register to register +1305.0 ps, a run of an older RTL (README,
+synthesis table). Every ``o_spm_rd_*`` and ``o_spm_wr_*`` output is a flip-flop output,
+and ``i_spm_rd_ready`` and ``i_spm_wr_ready`` reach only the enables of the next-request
+registers.
 
 Known limitations
 -----------------

@@ -174,9 +174,10 @@ without a multiplier of its own). Figures of ``make synth``'s script for the uni
 (``syn/run_synth.sh mac:1``: stock OpenROAD flow synthesis on ASAP7, OpenSTA at the WC
 corner, 2.5 ns, no placement), Sensor-hub:
 
-* this RTL: 10,941 cells, worst setup slack +1,152.2 ps over all paths and over
-  register-to-register paths (a stage-2 product register, from the clock-gate cell), one
-  clock-gate cell with +1,513.7 ps at its enable, no input-to-output path;
+* this tree (``make synth``, mac:1): 10,941 cells, 1,354 um2, 750 flip-flops, worst setup
+  slack +1,152.2 ps over all paths and over register-to-register paths (a stage-2 product
+  register, from the clock-gate cell, 27 logic levels), one clock-gate cell with
+  +1,513.7 ps at its enable, no input-to-output path;
 * the previous RTL (priority-chain select, comparison operators, ``ew + 1`` as an adder
   operator), same script on the same tree: 11,131 cells, +1,108.9 ps;
 * INT8 alone: 10,316 cells (the figure of the release notes); a copy of this tree with

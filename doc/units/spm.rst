@@ -310,7 +310,8 @@ Timing
 Request path between units. The arbitration is the only logic between a requester's
 registers and its ready: ``o_req_ready[p]`` is the OR over the banks of the bank grants
 of port ``p``, each grant a function of the bank-select compare of the port's address
-bits, the bank's availability register, the promoted flags (compares of registered
+bits, the bank's availability register, the error-queue room with the request's read
+decode (write flag and strobes, Arbitration), the promoted flags (compares of registered
 counts) and the arbiter (fixed-priority chain, round-robin among promoted requesters).
 Every requester must drive ``i_req_valid`` and ``i_req_addr`` from registers and keep
 the logic it hangs on ``o_req_ready`` short (a register enable and a 2:1 select), so the
@@ -327,6 +328,18 @@ injection adds a priority chain over the banks' write grants and one XOR before 
 data pins. The RAM output is registered before the decoder; the decode of 73 bits (an
 8-bit syndrome tree, column match, correction XOR) fills the next stage alone. The
 read-modify-write merge and re-encode run from the return register to the RAM in t+3.
+
+Synthesis (``make synth``): Sensor-hub (spm:1, this tree) 24,658 cells, 8 macros (two
+``fakeram7_2048x39`` per bank), 30,089 um2 with the macros, 2,598 flip-flops, worst setup
+slack +257.1 ps (``i_csr``, the starvation limit, through the promotion compare into
+``o_req_ready``, 19 logic levels), register to register +1,260.0 ps; Vision-inference
+(spm:0) has no run (README, synthesis table). The flow's input-to-output report lists
+five port pairs, all into ``o_req_ready``: from ``i_req_valid``, ``i_req_addr`` and
+``i_csr``, which ``syn/io_paths_allowed.txt`` allows, and from ``i_req_we`` (+361.3 ps)
+and ``i_req_wstrb`` (+296.5 ps), which it does not list, so the run fails on them. Those
+two are the error-queue room rule (Arbitration): whether a request reads the RAM (a read
+or a partial sub-word write) is decoded from its write flag and strobes in the request
+cycle and gates its eligibility.
 
 Assertions
 ----------
@@ -420,4 +433,4 @@ reports 232 times (what the earlier 2-entry queue dropped), but no bank queue wa
 each of the 4 Sensor-hub banks within 4 cycles and the traffic gives no bank three
 reporting reads in a row (not analysed further).
 The Vision-inference top-level tests (``spmerr_*_v`` and the regression) were not run on
-this RTL, and synthesis was not run.
+this RTL.

@@ -643,13 +643,6 @@ and at Vision-inference ``perf_pool_max_v``, ``perf_pool_gap_v``,
 ``pool_int8_v``, ``pool_bf16_v``, ``pool_stall_v``, ``pool_k4to7_int8_v``,
 ``pool_k4to7_bf16_v``, ``conv1x1_v``, ``bf16_matmul_v``, ``residual_bf16_v``,
 ``act_int8_v`` and ``err_fifo_data_v``.
-``syn/run_synth.sh vpp:1`` on this RTL: 191,350 cells, worst setup slack +7.3 ps,
-register to register +293.1 ps, no input-to-output path. The worst path is another job
-input path, ``i_job`` through the controller's record count (``ch0 + 4*nent`` against
-``out_c``, ``out_c - ch0``) into its last-channel register ``ch_last_r``
-(``ch0 + nrec - 1``), 45 levels, with the 30 % input delay; forming ``ch_last_r`` one
-cycle after the acceptance from registers would remove it, and is not done. The
-Vision-inference unit (about two hours of synthesis) was not run on this RTL.
 
 Parity IDs, pooling on full words, registered read port and record cache (this
 version): the top-level tests ``conv1x1``, ``bf16_matmul``, ``int8_bf16out``,
@@ -735,34 +728,32 @@ Memory guard (this version): the unit uses the flow's limit (4,096 bits, no rais
 the pooling accumulators and the per-pixel origins are packed flip-flops. The same check
 at Vision-inference did not finish within 20 minutes and is not reported; there the
 record cache is a RAM wrapper (macros), and the largest flip-flop array Yosys could
-collect is the response FIFO (4 x 264 bits). The flow's synthesis of this version
-(``syn/run_synth.sh vpp:1``) was not run.
+collect is the response FIFO (4 x 264 bits). The Sensor-hub synthesis of this tree passes
+the flow's memory check (Area).
 
-Synthesis (``syn/run_synth.sh vpp:1``, Sensor-hub, previous version). The previous RTL
-stopped in the flow's memory check ("Synthesized memory size 4096 exceeds
-SYNTH_MEMORY_MAX_BITS"): the row pipeline's unpacked stage array (18 x 143 bits) was
-inferred as one memory. With the stages as a packed array the run completes: 189,915 ASAP7
-cells, register-to-register slack +509.5 ps, but worst setup slack -27.2 ps and two
-input-to-output paths that the flow's list does not allow, ``i_layer`` to ``o_rd_addr``
-(-27.2 ps) and to ``o_rd_valid`` (-9.3 ps), both with the unit constraints' input and
-output delays. They run through the pooling reader, whose read request is decided in the
-cycle from the bounds check against ``layer.in_h`` and ``layer.in_w``; registering the
-read-port selection and the pooling element type removed the path into the pooling adder
-(-121.6 ps before) and the selection's part of these paths, not this one. The pooling
-reader now issues its reads from a register (Pooling reader) and the path is gone; the
-figures of both configurations on this release are in the integration guide, Synthesis.
+The pooling reader issues its reads from a register (Pooling reader), so no path runs
+from ``i_layer`` to ``o_rd_addr`` or ``o_rd_valid``.
 
-Area (Sensor-hub, this version)
--------------------------------
+Area and timing
+---------------
 
 The limit is the requirements' layout bound: a Sensor-hub unit that ``make pnr`` lays out
-has at most 50,000 synthesized cells. ``syn/run_synth.sh vpp:1`` on the version before the
-shared lane multiplier: 204,694 cells (25,745 um2), worst setup slack +163.3 ps (an input
-path into the controller), register to register +556.9 ps; 17,529 flip-flops. Its
-consumers, from a hierarchical synthesis of the same RTL with the same flow settings
-(``SYNTH_HIERARCHICAL``, cells and flip-flops counted per module; 226,606 cells and
-17,701 flip-flops in all, as the module
-boundaries stop some optimization):
+has at most 50,000 synthesized cells. ``make synth``, Sensor-hub (vpp:1, this tree):
+191,350 cells, no macro, 23,997 um2, 16,849 flip-flops, worst setup slack +7.3 ps,
+register to register +293.1 ps, 2 clock-gate cells with +1,694.9 ps at their enables, no
+input-to-output path. The worst path is a job input path, ``i_job`` through the
+controller's record count (``ch0 + 4*nent`` against ``out_c``, ``out_c - ch0``) into its
+last-channel register ``ch_last_r`` (``ch0 + nrec - 1``), 45 levels, with the 30 % input
+delay; forming ``ch_last_r`` one cycle after the acceptance from registers would remove
+it, and is not done. Vision-inference (vpp:0): 1,011,980 cells, 2 macros, worst setup
+slack -343.9 ps (register to register +39.5 ps), a run of the earlier tree (README,
+synthesis table and Known issues).
+
+Where the cells are, from runs of earlier RTL with the same flow settings. Before the
+shared lane multiplier (204,694 cells, 17,529 flip-flops in the flat run), a
+hierarchical synthesis (``SYNTH_HIERARCHICAL``, cells and flip-flops counted per module;
+226,606 cells and 17,701 flip-flops in all, as the module boundaries stop some
+optimization):
 
 ==================== ========= ============ ===============================================
 block                cells     flip-flops   largest parts
@@ -783,26 +774,21 @@ addresses            3,463     242
 parameter reader     2,450     414
 ==================== ========= ============ ===============================================
 
-The lane multiplier (Lane pipeline) removes the lane's separate ``fmul`` multiplier:
-``syn/run_synth.sh vpp:1`` on this version gives 188,800 cells (23,717 um2, 15,894 cells
-and 7.9% of the area fewer), worst setup slack +120.3 ps (the same input path into the
-controller), register to register +306.8 ps (the pooling reader's ``fadd``, whose RTL
-did not change: the whole netlist's paths came out about 250 ps slower in this run; the
-lane multiplier's first stage is at +339.5 ps, the binary32 residual adder at +322.5 ps),
-no input-to-output path. A lane
-on its own (``ri_vpp_lane`` as the design, the flow's settings) is then 30,003 cells
-(3,509 um2, 1,555 flip-flops), register-to-register slack +505.9 ps, the multiplier's
-first stage +551.9 ps (OpenSTA on the synthesized netlist at the WC corner, ideal clock).
-The rest of the unit, synthesized with the four lanes as black boxes, is 73,482 cells:
-pooling reader 28,602, PWL table 14,097, controller 9,978, transpose buffer 4,811, the
-lanes' port drivers and glue 4,275, residual reader 4,161, row pipeline 2,889, addresses
-2,267, parameter reader 2,122 (the figures per block come from the output-net names of
-the flat netlist, an attribution, not a hierarchical count).
+The lane multiplier (Lane pipeline) removes the lane's separate ``fmul`` multiplier. With
+it (188,800 cells in the flat run) a lane on its own (``ri_vpp_lane`` as the design, the
+flow's settings) was 30,003 cells (3,509 um2, 1,555 flip-flops), register-to-register
+slack +505.9 ps, the multiplier's first stage +551.9 ps (OpenSTA on the synthesized
+netlist at the WC corner, ideal clock). The rest of the unit, synthesized with the four
+lanes as black boxes, was 73,482 cells: pooling reader 28,602, PWL table 14,097,
+controller 9,978, transpose buffer 4,811, the lanes' port drivers and glue 4,275, residual
+reader 4,161, row pipeline 2,889, addresses 2,267, parameter reader 2,122 (the figures per
+block come from the output-net names of the flat netlist, an attribution, not a
+hierarchical count).
 
 The unit as a whole is far above the limit at Sensor-hub, and no change of its
-microarchitecture that keeps the features and the one row per cycle brings it there:
-four lanes alone need about 120,000 cells. The requirements let ``make pnr`` lay out a
-repeated unit once; with the lane as that unit, the lane (30,003) meets the limit and the
-rest (73,482) does not, by the pooling reader and the PWL table. The lane's ports are
-mostly the PWL table (3,136 of about 3,400 input bits), a dense pin edge for a block of
-its size; its inputs come from registers of the row pipeline and the table.
+microarchitecture that keeps the features and the one row per cycle brings it there: four
+lanes alone need about 120,000 cells. The requirements let ``make pnr`` lay out a repeated
+unit once; with the lane as that unit, the lane (30,003 in the runs above) meets the limit
+and the rest (73,482) does not, by the pooling reader and the PWL table. The lane's ports
+are mostly the PWL table (3,136 of about 3,400 input bits), a dense pin edge for a block
+of its size; its inputs come from registers of the row pipeline and the table.
