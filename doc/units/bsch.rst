@@ -544,7 +544,7 @@ and adds one gate at its end.
 Synthesis of this tree (``make synth``: stock OpenROAD flow synthesis on ASAP7, OpenSTA at
 the WC corner, 2.5 ns clock, 30 % port delays, no placement), FIFO IDs 13, 14 and 30 and
 the record ports included: Sensor-hub (bsch:1) 50,144 cells, 6,587 um2, 6,527 flip-flops,
-worst setup slack +664.0 ps (``i_layer.wt_int4`` into a tile-queue control-field parity bit
+worst setup slack +664.0 ps (``i_layer`` bit 40 into a tile-queue control-field parity bit
 ``tq_pc_r``, 24 logic levels), register to register +759.0 ps, no input-to-output path;
 Vision-inference (bsch:0) 151,354 cells, worst setup slack +196.1 ps. Both meet 400 MHz.
 

@@ -334,12 +334,12 @@ Synthesis (``make synth``): Sensor-hub (spm:1, this tree) 24,658 cells, 8 macros
 slack +257.1 ps (``i_csr``, the starvation limit, through the promotion compare into
 ``o_req_ready``, 19 logic levels), register to register +1,260.0 ps; Vision-inference
 (spm:0) has no run (README, synthesis table). The flow's input-to-output report lists
-five port pairs, all into ``o_req_ready``: from ``i_req_valid``, ``i_req_addr`` and
-``i_csr``, which ``syn/io_paths_allowed.txt`` allows, and from ``i_req_we`` (+361.3 ps)
-and ``i_req_wstrb`` (+296.5 ps), which it does not list, so the run fails on them. Those
-two are the error-queue room rule (Arbitration): whether a request reads the RAM (a read
-or a partial sub-word write) is decoded from its write flag and strobes in the request
-cycle and gates its eligibility.
+five port pairs, all into ``o_req_ready`` and all listed in ``syn/io_paths_allowed.txt``:
+from ``i_req_valid`` and ``i_req_addr`` (bank select), ``i_csr`` (starvation limit), and
+``i_req_we`` (+361.3 ps) and ``i_req_wstrb`` (+296.5 ps): the error-queue room rule
+(Arbitration), for which whether a request reads the RAM (a read or a partial sub-word
+write) is decoded from its write flag and strobes in the request cycle and gates its
+eligibility.
 
 Assertions
 ----------
