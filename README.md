@@ -182,7 +182,14 @@ instantiate, written here from the macros' pin lists.
 - `make elab`: Yosys (read_slang) elaborates each configuration and fails on a latch, a
   combinational loop, an undriven or a multiply driven net, or on a reset of one clock
   domain of the register block that reaches the other domain's registers other than
-  through a synchronizer (`lint/reset_xdomain.tcl`).
+  through a synchronizer (`lint/reset_xdomain.tcl`); then the register block's gate
+  netlist (`lint/ras_xreset.tcl`: single-bit gates and plain flops, enables and resets as
+  gates in front) runs in Icarus from X (`dv/gls/ri_ras_xreset_tb.sv`) with both resets
+  low together for about eight APB cycles, at 400 / 300 MHz with a staggered release and
+  at 400 / 100 MHz with both released together, then 36 register accesses against
+  the register package's values; it fails on any unknown control output (`o_pready`,
+  `o_pslverr`, interrupts, every bit of `o_csr` and `o_csr_pulse`), unknown read data
+  on a completion, a wrong value or a hung transfer.
 - `make formal`: SymbiYosys proofs (k-induction) of the scratchpad bank arbiter (one grant,
   priority and promotion, bounded wait), the descriptor queue (occupancy, order, parity)
   and the outstanding-read and -write counters (limits, no underflow); any result other
@@ -405,14 +412,13 @@ reported but do not fail `make test`.
   minimum costs hold buffers on every port-fed register (layout table: 20% more cells on
   mac, 23% on awin, 25% on ras, whose RTL also changed).
 - Register block link reset (integration guide, Reset): its two state flops and the
-  core side's answer flop have no reset input (the link-reset branch of their next-state
-  logic resets them, so that neither reset can break the four-phase handshake), so at
-  power-up both resets must be low together with both clocks running for at least four
-  cycles of the slower clock; the one step that raises the request without waiting for the
-  answer (both resets low) is argued in `ri_ras_top` and was exercised by random resets at
-  clock ratios from 1:67 to 15:1 in a bench outside the repository, and is not proven
-  formally. A transfer started during a link reset waits for it (10 APB cycles after the
-  APB reset at 400 / 100 MHz).
+  core side's answer flop have no reset input (both resets low put the state in ENTER,
+  one reset alone moves it by handshake steps only, so that neither reset can break the
+  four-phase handshake), so at power-up both resets must be low together with both
+  clocks running for at least five APB plus four core cycles; the steps taken while both
+  resets are low (the raise without an answer, HOLD to ENTER) are argued in `ri_ras_top`
+  and not proven formally. A transfer started during a link reset waits for it (10 APB
+  cycles after the APB reset at 400 / 100 MHz).
 - The reset-crossing check of `make elab` (`lint/reset_xdomain.tcl`) covers `ri_ras_top`,
   the only unit with two clocks; the tests `apb_rst_rd_*` and `apb_rst_wr_*` time their
   cuts from probes on the two CDCs' ports, which the gate-level build compiles out.
