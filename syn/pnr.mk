@@ -17,12 +17,11 @@ export SDC_FILE = $(RI_ROOT)/syn/ri_unit_pnr.sdc
 # so far) and for the router to reach the pins of the densest logic. A unit that needs other
 # room sets RI_UTIL_<unit> with its reason.
 RI_UTIL_DEFAULT = 40
-# The scratchpad is 48 fakeram7_256x32 macros (8.4 x 42 um each, 84% of the unit's area)
-# and about 3,100 um2 of cells. At 30% its core was 258 um wide, 6% of it cells, and the
-# detailed router, whose memory grows with the die area, ran out of a 16 GB limit at 20%
-# of its first pass. At 50% the core is 200 um wide: 16 columns of 4 macros with their
-# halos fit, and about 12,000 um2 are left to the cells. The router still needed 12.4 GB
-# at 80% of its first pass, and the unit has not yet been routed to the end.
+# The scratchpad is 8 fakeram7_2048x39 macros (20.3 x 166.6 um each, 27,100 um2, 90% of
+# the unit's area) and about 3,000 um2 of cells. The detailed router's memory grows with
+# the die area; at 50% the core is 246 um wide and the eight macros fit with their halos.
+# The unit has not been routed to the end: global route has no overflow, but the detailed
+# router's first pass had 6,600 violations and used 12.5 GB at 60% of its nets.
 RI_UTIL_spm     = 50
 export CORE_UTILIZATION  = $(or $(RI_UTIL_$(RI_UNIT)),$(RI_UTIL_DEFAULT))
 # 2 um (the flow's default is 1): room between the pins on the die edge and the first
