@@ -153,6 +153,19 @@ module ri_tb_top;
     if (u_dut.u_ras.u_rsp_cdc.i_src_valid && u_dut.u_ras.u_rsp_cdc.o_src_ready)
       ri_test_apb_ctl::n_rsp_give++;
   end
+  // link-reset probes (observation only, classification of the overlapping-reset test):
+  // the values before this APB edge, i.e. those the link-reset state machine acts on
+  logic lnk_both_q = 1'b0;
+  always @(posedge pclk) begin
+    logic both;
+    both = !u_dut.u_ras.apb_rst_s_n && !u_dut.u_ras.core_rst_p_n;
+    if (both && !lnk_both_q) begin
+      if (ri_test_apb_ctl::n_lnk_both == 0)
+        ri_test_apb_ctl::lnk_both_state = u_dut.u_ras.lnk_state_r.name();
+      ri_test_apb_ctl::n_lnk_both++;
+    end
+    lnk_both_q = both;
+  end
 `endif
 
   initial begin

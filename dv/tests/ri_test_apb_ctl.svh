@@ -6,13 +6,19 @@
 // file (n_req_take) and the responses the register file hands to the response CDC
 // (n_rsp_give); the tests use them only to time an APB reset or a clock stop and to
 // classify where the access was at that moment, never as expected values. probes is set
-// by the top when the counters are connected (not on a gate-level netlist).
+// by the top when the counters are connected (not on a gate-level netlist). With them the
+// top also watches the register block's two link-reset triggers (the APB reset and the
+// core reset as APB-domain levels): n_lnk_both counts the APB edges at which both turn
+// low together, lnk_both_state names the APB-side link state at the first such edge after
+// a test cleared n_lnk_both (classification of the overlapping-reset test only).
 class ri_test_apb_ctl;
   static int unsigned core_half_ps = 1250;  // 400 MHz
   static bit          core_stop;
   static bit          probes;
   static int          n_req_take;
   static int          n_rsp_give;
+  static int          n_lnk_both;
+  static string       lnk_both_state;
 
   // Waits until the core clock is held low after a stop request.
   static task stop_core_clock();

@@ -7,11 +7,13 @@
 `include "ri_test_apb_rst_rd.svh"
 `include "ri_test_apb_rst_wr.svh"
 `include "ri_test_apb_clk_stop.svh"
+`include "ri_test_apb_rst_both.svh"
 
 function automatic ri_test_base make_apb_test(string name, ri_env e);
   ri_test_apb_rst_rd   t_rst_rd;
   ri_test_apb_rst_wr   t_rst_wr;
   ri_test_apb_clk_stop t_clk_stop;
+  ri_test_apb_rst_both t_rst_both;
   case (name)
     "apb_rst_rd": begin
       t_rst_rd = new(e, name);
@@ -24,6 +26,10 @@ function automatic ri_test_base make_apb_test(string name, ri_env e);
     "apb_clk_stop": begin
       t_clk_stop = new(e, name);
       return t_clk_stop;
+    end
+    "apb_rst_both": begin
+      t_rst_both = new(e, name);
+      return t_rst_both;
     end
     default: return null;
   endcase
