@@ -11,7 +11,7 @@
 // reset answers a later transfer; a write cut by a reset took effect before it or not at
 // all. Registers chapter: offsets, stored bits (reserved bits read zero), reset
 // values, ID 0x52490100, PSLVERR only for the listed errors and a core domain in reset.
-// Input: ROUNDS rounds (+ROUNDS=n). Round i runs the core clock at HALF_PS[i % 5] (core
+// Input: +ROUNDS=n rounds (150 without). Round i runs the core clock at half_ps[i % 5] (core
 // about 4x and 1.4x faster, 1x, 3x and 5x slower than the APB clock, which keeps the
 // bench's rate). APB traffic runs throughout: reads of ID, writes of random words to
 // RING_BASE_LO, CPL_BASE_LO, SCRUB_INTV, CE_THRESH and STARVE_LIMIT and reads of them,
@@ -105,8 +105,9 @@ class ri_test_apb_rst_both extends ri_test_apb_base;
 
   function new(ri_env e, string n);
     super.new(e, n);
-    max_cycles = 20_000_000;
     void'($value$plusargs("ROUNDS=%d", rounds));
+    // core cycles: a round takes at most about 1,000 at the fastest core clock
+    max_cycles = 4000 * longint'(rounds) + 100_000;
   endfunction
 
   // -------------------------------------------------------------- model of the registers
@@ -126,7 +127,7 @@ class ri_test_apb_rst_both extends ri_test_apb_base;
     return s;
   endfunction
 
-  // A core reset request low at some time in [s, e + 0], or low until margin ps before s.
+  // A core reset request was low at some time in [s, e] or rose less than margin ps before s.
   function bit ep_hit(longint s, longint e, longint margin);
     foreach (eps[i]) if (eps[i].a <= e && (eps[i].b < 0 || s <= eps[i].b + margin)) return 1'b1;
     return 1'b0;
