@@ -228,8 +228,8 @@ AXI manager and the interrupt outputs, runs on ``i_clk``. The only crossings are
 ``ri_ras_top``: a request ``ri_hs_cdc`` (APB to core, 49 bits: address, direction, data,
 strobes), a response ``ri_hs_cdc`` (core to APB, 33 bits: read data, error), the core
 reset brought into the APB domain by ``ri_reset_cross`` (``u_ras.u_core_rst_p``), and the
-two levels of the link-reset handshake, one ``ri_sync`` each way (``u_ras.u_lnk_req_c``,
-``u_ras.u_lnk_ack_p``). No clock ratio is required by the logic; a slower core clock only
+two-bit code of the link-reset handshake, one ``ri_sync`` each way (``u_ras.u_lnk_code_c``,
+``u_ras.u_lnk_echo_p``; the code changes one bit at a time but for one step, Reset). No clock ratio is required by the logic; a slower core clock only
 lengthens the APB wait states (about four APB wait states at 400 / 100 MHz). The block
 generates no clock; its only derived clocks are the gated clocks of the clock-gate wrapper
 (see Clock gating).
@@ -264,19 +264,22 @@ instance                    clock       request           use
   its ``ri_reset_sync`` clear asynchronously, so a core reset pulse shorter than an APB
   cycle is still caught, and two APB flops follow, so the result changes only on APB
   edges (low 2-3 APB edges after the core reset falls, high 4-5 edges after it rises).
-  The APB reset reaches the core domain only as the link-reset request (an APB flop
-  through a two-flop ``ri_sync``), which stays high until the core side has answered it,
-  so no pulse can be missed at any clock ratio. These capture flops are the only
+  The APB reset reaches the core domain only as the link-reset code (APB flops through a
+  two-flop ``ri_sync``), which keeps requesting the link reset until the core side has
+  echoed it, so no pulse can be missed at any clock ratio. These capture flops are the only
   asynchronous use of a reset.
-* Link reset of the two CDCs: either reset starts one, run by a four-phase handshake
-  between the APB side (a state machine in ``ri_ras_top``) and the core side. The
-  destination side of each CDC enters reset before its source side: the request CDC's
-  core side when the core side sees the request, its APB side once the core side has
-  answered; the response CDC's APB side when the request is raised, its core side when
-  the core side sees it. The core side leaves reset when it sees the request fall; the
-  APB sides leave reset, and the APB front end may issue accesses again, only after the
-  core side has answered that. Every ordering step waits for a synchronized answer, so
-  it holds at every clock ratio and with any synchronizer stage resolving a cycle late.
+* Link reset of the two CDCs: either reset starts one, run by a handshake between the
+  APB side (a state machine in ``ri_ras_top`` whose state is a two-bit code sent to the
+  core side) and the core side, which echoes the code it sees. The destination side of
+  each CDC enters reset before its source side: the request CDC's core side when the
+  core side sees the request code, its APB side once the core side has echoed it; the
+  response CDC's APB side when the request code is sent, its core side when the core
+  side sees it. The core side leaves reset when it sees the release code; the APB sides
+  leave reset, and the APB front end may issue accesses again, only after the core side
+  has echoed that. Each ordering step waits for the echo of the current code, and an
+  echo of an earlier code is never taken for it, so the order holds at every clock
+  ratio, with any synchronizer stage resolving a cycle late, and for resets arriving in
+  any state of the handshake.
   While the core side is in link reset the register file takes and executes no access
   and drops a taken one. With both clocks at 400 / 100 MHz a link reset ends about ten
   APB cycles after the last reset is released; a transfer that starts meanwhile waits
@@ -284,9 +287,9 @@ instance                    clock       request           use
 * Order: none is required. Either reset may be asserted alone or both together, and they
   may be released in any order. At power-up both must be low together, with both
   clocks running, for at least five APB cycles plus four core cycles (nine cycles of the
-  slower clock): while the APB side sees both resets low it holds the link-reset request
-  high, and in that time the request reaches the core side and its answer returns
-  through the synchronizers, a stage resolving late included. The link's state is
+  slower clock): while the APB side sees both resets low it sends the link-reset request
+  code, and in that time the code reaches the core side and its echo returns through
+  the synchronizers, a stage resolving late included. The link's state is
   defined from then on (its flops start unknown), and afterwards a reset of either
   domain, at any moment, keeps the handshake consistent.
 * Core reset alone clears the register file (ring set-up, enables, counters, first-error
@@ -541,8 +544,8 @@ wrapper             instances                    replace with
 ``ri_sync``         ``u_ras.u_core_rst_p.        a library synchronizer cell; the model is
                     u_sync``, ``u_ras.           a two-flop chain
                     u_apb_rst_s``, ``u_ras.
-                    u_lnk_req_c``, ``u_ras.
-                    u_lnk_ack_p`` and two per
+                    u_lnk_code_c``, ``u_ras.
+                    u_lnk_echo_p`` and two per
                     ``ri_hs_cdc``
 ``ri_clk_gate``     MAC array, accumulator,      done: ``ICGx1_ASAP7_75t_R`` under
                     window, post-processor       ``RI_ASAP7_CELLS``; another library's

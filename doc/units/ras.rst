@@ -58,29 +58,33 @@ rule for each ``ri_hs_cdc``: clearing a set request toggle while the destination
 makes a spurious word, and a destination reset that clears a set acknowledge makes one
 unless the source toggle is cleared before the destination leaves reset. So the
 destination side of each CDC is reset first and released only with the source toggle
-cleared, and every ordering step waits for a synchronized answer of the other domain.
+cleared, and every ordering step waits for a synchronized echo of the other domain.
 
 * Triggers, APB clock: ``apb_rst_s_n`` (the APB reset through a two-flop ``ri_sync``, so
   that the link state's flops change together) and ``core_rst_p_n`` (the core reset
   through ``ri_reset_cross``: caught asynchronously, so a core reset pulse shorter than
   an APB cycle still counts, then two APB flops). ``core_alive`` is ``core_rst_p_n``.
-* Handshake: the APB side raises ``lnk_req_r`` (an APB flop); the core side is in link
-  reset while it sees it (``lnk_rst_c``, through a two-flop ``ri_sync``) and answers with
-  ``lnk_ack_c_r`` one core edge later, when its flops have taken the reset; the answer
-  returns through a two-flop ``ri_sync`` (``lnk_ack_p``). The request changes only when
-  the answer equals it, so each answer acted on is current.
-* APB-side states (``lnk_state_e``): QUIET (request low, wait for the answer 0), ENTER
-  (request high, wait for the answer 1), HOLD (request high; the request CDC's APB side
-  is reset), LEAVE (request low, the request CDC's APB side still reset, wait for the
-  answer 0), UP (everything out of reset; the APB front end may issue). The response
-  CDC's APB side is in reset in every state but UP. While a trigger is low the state
-  moves towards HOLD by legal handshake steps only (raise the request once the answer is
-  0, keep a high request), whatever the state; HOLD then waits until both triggers are
-  high. While both triggers are low the state is ENTER whatever it was (the state and
-  request flops have no reset input; this is their synchronous reset), so the request is
-  high. At power-up the state, request and answer flops start unknown and are defined
-  once both resets have been low together for one round trip of the request (up to five
-  APB and four core cycles; integration guide, Reset).
+* Handshake: the APB side's state ``lnk_state_r`` is a two-bit code (``lnk_state_e``:
+  UP 00, ENTER 01, HOLD 11, LEAVE 10) sent to the core side through a two-flop
+  ``ri_sync`` (``lnk_code_c``). The core side is in link reset while bit 0 of what it sees
+  is set (``lnk_rst_c``) and echoes what it sees one core edge later (``lnk_echo_c_r``),
+  when its flops have taken it; the echo returns through a two-flop ``ri_sync``
+  (``lnk_echo_p``). ENTER and LEAVE end only on the echo of their own code. The echo
+  stream is in time order and each of those two codes is left only after its echo
+  arrived, so no older echo of it is on its way when it is sent again: each echo acted
+  on answers the current state, also after a reset cut a link reset short.
+* States: ENTER (request; wait for its echo), HOLD (the request CDC's APB side is
+  reset too; wait until both triggers are high), LEAVE (release; the request CDC's APB
+  side still reset; wait for its echo), UP (everything out of reset; the APB front end
+  may issue). The response CDC's APB side is in reset in every state but UP. The code
+  changes one bit at a time (UP, ENTER, HOLD, LEAVE, UP), except for one step below.
+  While a trigger is low, UP goes to ENTER, HOLD stays, and LEAVE returns to HOLD on its
+  echo. While both triggers are low the state is ENTER whatever it was (the state flops
+  have no reset input; this is their synchronous reset); from LEAVE both bits change, and
+  the core side may see 00 or 11 in between, which keep it out of link reset or put it
+  in, and whose echoes ENTER does not take. At power-up the state, code and echo flops
+  start unknown and are defined once both resets have been low together for one round
+  trip of the code (up to five APB and four core cycles; integration guide, Reset).
 * Core side: ``lnk_rst_c`` resets the core sides of both CDCs and closes the register
   file's access path (``i_acc_en`` low: nothing is taken or executed and a pending
   access is dropped), for exactly the cycles the response CDC's core side is in reset.
@@ -89,14 +93,14 @@ cleared, and every ordering step waits for a synchronized answer of the other do
   the core side and dropped whatever access was issued before the APB side saw the core
   reset.
 * Order, request CDC: core side (destination) from the first core edge that sees the
-  request; APB side (source) only in HOLD and LEAVE, after the answer 1, so its toggle is
-  cleared while the destination is in reset. HOLD lowers the request on the edge that
-  first resets the source; the core side needs two to three core edges to see the low
-  request and one more before its flops leave reset, so the destination synchronizer
-  samples a toggle that has been stable for at least a core period.
+  request code; APB side (source) in HOLD and LEAVE, entered from ENTER only on its echo,
+  so its toggle is cleared while the destination is in reset; the release code follows
+  HOLD, so the cleared toggle is stable for a round trip before the destination leaves
+  reset. The source also leaves reset in the jump to ENTER, with a cleared toggle that
+  is given nothing before UP.
 * Order, response CDC: APB side (destination) in reset from the first edge of ENTER; core
   side (source) reset and released while the APB side stays in reset, because UP
-  follows only the answer 0 to the lowered request. No access can be issued during the
+  follows only the echo of the release code, after ENTER's echo. No access can be issued during the
   link reset, so the response toggle is zero when UP begins (assertion
   ``a_lnk_up_empty``).
 
@@ -112,7 +116,8 @@ transfer; the access itself executed before the link reset reached the core side
 not at all. Register values are kept across an APB reset.
 
 The assertions at the end of ``ri_ras_top`` check the handshake discipline
-(``a_lnk_four_phase``), that both CDCs are empty when the link comes up
+(``a_lnk_echo``: ENTER and LEAVE end only on their echo; ``a_lnk_gray``: one code bit
+changes at a time but in the jump to ENTER), that both CDCs are empty when the link comes up
 (``a_lnk_up_empty``), and that no transfer hangs while both clocks run
 (``a_apb_no_hang``, counted in rounds in which each clock has had an edge, 96 at most, so
 a stopped core clock never fires it); ``ri_hs_cdc`` checks that a source reset clears a
@@ -200,7 +205,7 @@ Timing
 Core domain: the longest paths are the read multiplexer (12-bit decode, about 45 inputs
 of 32 bits) from ``req_r`` to the response CDC register, the 64-bit cycle incrementer and
 the 32-bit saturating counters; each is one stage. APB domain: a three-state machine and
-the five-state link-reset machine.
+the four-state link-reset machine.
 
 Assertions
 ----------
@@ -210,7 +215,8 @@ Assertions
   until accepted unless the core went into reset; a response only for the access of the
   current transfer; legal state.
 * Top: no transfer waits more than 96 rounds in which both clocks have had an edge;
-  the link-reset request changes only on a matching answer; both CDCs are empty when the
+  ENTER and LEAVE end only on their echo, and the link code changes one bit at a time
+  except in the jump to ENTER while both resets are low; both CDCs are empty when the
   link comes up; interrupts known.
 * Register file: one access at a time; response only for a pending access; an access
   executes once; a closed access path takes, executes and holds nothing; command pulses

@@ -160,8 +160,10 @@ module ri_tb_top;
     logic both;
     both = !u_dut.u_ras.apb_rst_s_n && !u_dut.u_ras.core_rst_p_n;
     if (both && !lnk_both_q) begin
-      if (ri_test_apb_ctl::n_lnk_both == 0)
-        ri_test_apb_ctl::lnk_both_state = u_dut.u_ras.lnk_state_r.name();
+      if (ri_test_apb_ctl::n_lnk_both == 0) begin
+        ri_test_apb_ctl::lnk_both_state  = u_dut.u_ras.lnk_state_r.name();
+        ri_test_apb_ctl::lnk_both_echoed = u_dut.u_ras.lnk_echoed;
+      end
       ri_test_apb_ctl::n_lnk_both++;
     end
     lnk_both_q = both;

@@ -10,7 +10,8 @@
 // top also watches the register block's two link-reset triggers (the APB reset and the
 // core reset as APB-domain levels): n_lnk_both counts the APB edges at which both turn
 // low together, lnk_both_state names the APB-side link state at the first such edge after
-// a test cleared n_lnk_both (classification of the overlapping-reset test only).
+// a test cleared n_lnk_both, and lnk_both_echoed whether the core side's echo of that
+// state had arrived (classification of the overlapping-reset test only).
 class ri_test_apb_ctl;
   static int unsigned core_half_ps = 1250;  // 400 MHz
   static bit          core_stop;
@@ -19,6 +20,7 @@ class ri_test_apb_ctl;
   static int          n_rsp_give;
   static int          n_lnk_both;
   static string       lnk_both_state;
+  static bit          lnk_both_echoed;
 
   // Waits until the core clock is held low after a stop request.
   static task stop_core_clock();

@@ -34,15 +34,16 @@
 // value.
 // Race check: the top's link-reset probes give the APB-side link state at the APB edge
 // where the two link-reset triggers are first low together in a round; the test fails
-// unless that state was each of QUIET, ENTER, HOLD, LEAVE and UP in at least one round,
-// and unless there were rounds releasing the core reset first, the APB reset first, and
+// unless that state was each of UP, ENTER, HOLD and LEAVE in at least one round, and
+// LEAVE still waiting for the core side's echo (the race in which an echo of an earlier
+// code may still be on its way) in at least one, and unless there were rounds releasing the core reset first, the APB reset first, and
 // with no overlap of the two, resets of each domain asserted during a transfer, cut
 // writes, and transfers completed with PSLVERR.
 class ri_test_apb_rst_both extends ri_test_apb_base;
   localparam int NREG = 5;
   localparam int NID = NREG;  // register index of ID in the traffic
   localparam int NRATIO = 5;
-  localparam int NSTATE = 5;
+  localparam int NSTATE = 4;
   // PSLVERR may still come after a core reset request rises: the core domain's reset is
   // released two core edges later, the APB side sees that four to five APB edges later,
   // and the agent starts a transfer one APB edge after it is called
@@ -63,8 +64,7 @@ class ri_test_apb_rst_both extends ri_test_apb_base;
 
   int           rounds = 150;
   int unsigned  half_ps     [NRATIO] = '{1250, 3517, 5072, 15142, 25212};
-  string        st_name     [NSTATE] = '{"LNK_QUIET", "LNK_ENTER", "LNK_HOLD", "LNK_LEAVE",
-                                         "LNK_UP"};
+  string        st_name     [NSTATE] = '{"LNK_UP", "LNK_ENTER", "LNK_HOLD", "LNK_LEAVE"};
   // registers under traffic: registers chapter, offsets, stored bits, reset values
   bit    [11:0] ofs         [NREG] = '{REG_RING_BASE_LO, REG_CPL_BASE_LO, REG_SCRUB_INTV,
                                        REG_CE_THRESH, REG_STARVE_LIMIT};
@@ -86,6 +86,7 @@ class ri_test_apb_rst_both extends ri_test_apb_base;
   int           n_state     [NSTATE];
   int           n_state_rat [NRATIO] [NSTATE];
   int           n_no_both;  // rounds whose triggers were never low together
+  int           n_leave_wait;  // of them first low together in LEAVE before its echo
   int           n_both_nopin;  // triggers low together, requests never
   int           n_rel_core;  // requests overlapping, core reset released first
   int           n_rel_apb;
@@ -357,6 +358,7 @@ class ri_test_apb_rst_both extends ri_test_apb_base;
       else begin
         n_state[s]++;
         n_state_rat[ratio][s]++;
+        if (st_name[s] == "LNK_LEAVE" && !ri_test_apb_ctl::lnk_both_echoed) n_leave_wait++;
       end
       if (!both_pin) n_both_nopin++;
       ri_log::info($sformatf("round %0d: both triggers first low together in %s", round,
@@ -425,12 +427,12 @@ class ri_test_apb_rst_both extends ri_test_apb_base;
     // report
     s = "";
     for (int i = 0; i < NSTATE; i++) s = {s, $sformatf(" %s %0d", st_name[i], n_state[i])};
-    ri_log::info($sformatf("%0d rounds; both triggers first low together in:%s; never: %0d",
-                           rounds, s, n_no_both));
+    ri_log::info($sformatf({"%0d rounds; both triggers first low together in:%s (LEAVE before",
+                            " its echo %0d); never: %0d"}, rounds, s, n_leave_wait, n_no_both));
     for (int k = 0; k < NRATIO; k++) begin
       s = "";
       for (int i = 0; i < NSTATE; i++) s = {s, $sformatf(" %0d", n_state_rat[k][i])};
-      ri_log::info($sformatf("  core clock period %0d ps (APB %0d ps): QUIET..UP%s", 2 * half_ps[k],
+      ri_log::info($sformatf("  core clock period %0d ps (APB %0d ps): UP..LEAVE%s", 2 * half_ps[k],
                              t_apb, s));
     end
     ri_log::info($sformatf({"requests overlapping: %0d (core released first %0d, APB first %0d;",
@@ -449,6 +451,8 @@ class ri_test_apb_rst_both extends ri_test_apb_base;
       if (n_state[i] == 0)
         ri_log::error($sformatf("no round had both resets first seen low together in %s",
                                 st_name[i]));
+    if (n_leave_wait == 0)
+      ri_log::error("no round had both resets first seen low together in LEAVE before its echo");
     if (n_rel_core == 0 || n_rel_apb == 0 || n_zero == 0)
       ri_log::error("a release order, or a round without overlap, was not reached");
     if (n_in_xfer[0] == 0 || n_in_xfer[1] == 0)

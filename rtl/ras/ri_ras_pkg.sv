@@ -22,14 +22,15 @@ package ri_ras_pkg;
     logic              error;  // PSLVERR
   } ras_rsp_t;
 
-  // Reset state of the register-access link (both CDCs), APB side (ri_ras_top). The link
-  // request to the core side is high in LNK_ENTER and LNK_HOLD.
-  typedef enum logic [2:0] {
-    LNK_QUIET = 3'd0,  // request low, waiting for the core side to leave link reset
-    LNK_ENTER = 3'd1,  // request high, waiting for the core side to enter link reset
-    LNK_HOLD  = 3'd2,  // core side in link reset: APB side of the request CDC reset too
-    LNK_LEAVE = 3'd3,  // request low, waiting for the core side to leave link reset
-    LNK_UP    = 3'd4   // link up: the APB front end may issue accesses
+  // Reset state of the register-access link (both CDCs), APB side (ri_ras_top). The state
+  // is the link code sent to the core side: a Gray sequence (one bit changes per step,
+  // except the jump to LNK_ENTER while both resets are low); bit 0 is the link-reset
+  // request, bit 1 resets the request CDC's APB side.
+  typedef enum logic [1:0] {
+    LNK_UP    = 2'b00,  // link up: the APB front end may issue accesses
+    LNK_ENTER = 2'b01,  // request: waiting for the core side's echo of this code
+    LNK_HOLD  = 2'b11,  // core side in link reset: APB side of the request CDC reset too
+    LNK_LEAVE = 2'b10   // core side released: waiting for its echo of this code
   } lnk_state_e;
 
   // CFG0: configuration, array and queue.

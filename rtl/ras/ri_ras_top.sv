@@ -4,8 +4,8 @@
 // An access while the core domain is in reset completes with PSLVERR.
 // CDC: a request ri_hs_cdc (APB to core: address, direction, data, strobes) and a
 // response ri_hs_cdc (core to APB: read data, error). Either reset starts a link reset of
-// both CDCs, run by a four-phase handshake between an APB-side state machine and the core
-// side (see the reset section below): the destination side of each CDC enters reset
+// both CDCs, run by a handshake of a two-bit code between an APB-side state machine and
+// the core side (reset section below): the destination side of each CDC enters reset
 // before its source side, and the APB front end issues accesses only on an up link, so
 // no access taken before a reset answers a transfer after it. The register values are
 // kept across an APB reset. A reset of one domain reaches the other domain's logic only
@@ -59,66 +59,71 @@ module ri_ras_top
   import ri_ras_pkg::*;
 
   // ------------------------------------------------------------ resets and link reset
-  // Link reset: both CDCs are reset by a four-phase handshake. The APB side requests
-  // (lnk_req_r, one flop, high in LNK_ENTER and LNK_HOLD); the core side is in link reset
-  // while it sees the request (lnk_rst_c, a two-flop ri_sync) and answers with lnk_ack_c_r,
-  // one core edge later, so an answer of 1 means the core-side flops have taken the reset.
-  // The request changes only when the answer seen on the APB clock (lnk_ack_p) equals it,
-  // so every answer it acts on is the answer to its current value.
+  // Link reset: both CDCs are reset by a handshake of a two-bit code. The APB side sends
+  // its state (lnk_state_r, lnk_state_e: UP 00, ENTER 01, HOLD 11, LEAVE 10) to the core
+  // side through a two-flop ri_sync (lnk_code_c); the core side is in link reset while
+  // bit 0 of what it sees is set (lnk_rst_c) and echoes what it sees one core edge later
+  // (lnk_echo_c_r), so an echo means the core-side flops have taken that code. The echo
+  // returns through a two-flop ri_sync (lnk_echo_p). ENTER and LEAVE end only on the echo
+  // of their own code, so every echo acted on answers the current state:
+  //   * the echo stream is in time order, and ENTER and LEAVE are each left only after
+  //     their echo arrived, so no older echo of 01 or 10 is still on its way when that
+  //     code is sent again; an older echo of 11 (HOLD is left without waiting for it)
+  //     is always followed by the echo of the next code sent;
+  //   * the code changes one bit at a time, so the core side sees no code that was not
+  //     sent, except in the jump to ENTER while both resets are low (below): from LEAVE
+  //     both bits change, and the core side may see 00 or 11 in between, which leave its
+  //     link reset as it was (out) or put it in reset (as ENTER does); echoes of those
+  //     are not 01, so ENTER ignores them.
   //   Order, request CDC (APB to core): its core (destination) side is reset from the
-  // first core edge that sees lnk_rst_c; its APB (source) side only in LNK_HOLD and
-  // LNK_LEAVE, which follow an answer of 1, so the source toggle is cleared while the
-  // destination is in reset. LNK_HOLD drops the request at the same APB edge that first
-  // resets the source (the state and the request flop change together); the core side
-  // needs two or three core edges to see the low request (three when its first
-  // synchronizer stage resolves late) and one more before its flops leave reset, so the
-  // cleared toggle has been stable for at least one core period when the destination
-  // synchronizer samples it.
+  //   first core edge that sees bit 0; its APB (source) side in HOLD and LEAVE (bit 1),
+  //   entered from ENTER only on the echo of 01, so the source toggle is cleared while the
+  //   destination is in reset; LEAVE is sent only after that, so the cleared toggle is
+  //   stable for a handshake round trip before the destination leaves reset. The source
+  //   leaves reset in UP, after the echo of 10, or in a jump to ENTER, with a cleared
+  //   toggle that is given nothing before UP.
   //   Order, response CDC (core to APB): its APB (destination) side is in reset in every
-  // state but LNK_UP, which is entered only after an answer of 0 that followed the drop of
-  // the request, so the core (source) side is reset, and released, while the APB side is
-  // in reset; the response toggle is then zero, because no access can have been issued.
+  //   state but UP, which is entered only on the echo of 10 after a pass through ENTER's
+  //   echo, so the core (source) side is reset, and released, while the APB side is in
+  //   reset; the response toggle is then zero, because no access can have been issued.
   //   Register file: its access path (i_acc_en) is closed while lnk_rst_c is high, the
-  // same core-domain flop that resets both core sides, so the access state is cleared for
-  // the whole window in which the response CDC's core side is in reset and no access is
-  // taken in it. After a core reset the path stays closed (core_hold_r) until a link
-  // reset has reached the core side: the core reset starts one (core_rst_p_n), and an
-  // access issued before the APB side saw the core reset is dropped by it, never executed.
+  //   same core-domain flop that resets both core sides, so the access state is cleared
+  //   for the whole window in which the response CDC's core side is in reset and no access
+  //   is taken in it. After a core reset the path stays closed (core_hold_r) until a link
+  //   reset has reached the core side: the core reset starts one (core_rst_p_n), and an
+  //   access issued before the APB side saw the core reset is dropped by it, never executed.
   //   Triggers: the APB reset (through ri_sync, so the state flops change together) and
-  // the core reset seen on the APB clock (ri_reset_cross: caught asynchronously, then two
-  // flops). While one of them is low, the state machine moves towards LNK_HOLD by legal
-  // steps of the handshake only (raise the request once the answer is 0, hold a high
-  // request), so a reset arriving in any state keeps the answers current. While both are
-  // low the state is LNK_ENTER whatever it was (the synchronous reset of the state and
-  // request flops, decoded from APB-domain flops only): the request is high, the core
-  // reset holds the register file's access path closed, and a raise without an answer can
-  // only come in LNK_LEAVE or LNK_QUIET, where both CDCs are empty (from LNK_HOLD the
-  // request stays high and the request CDC's APB side, whose toggle is zero, leaves reset
-  // but is given nothing before LNK_UP). At power-up the state,
-  // request and answer flops start unknown; they are defined once both resets have been
-  // low together long enough for the request to make one round trip (up to five APB and
-  // four core cycles, integration guide, Reset).
+  //   the core reset seen on the APB clock (ri_reset_cross: caught asynchronously, then two
+  //   flops). While one of them is low the state goes from UP to ENTER and stays in HOLD
+  //   (LEAVE returns to HOLD on its echo). While both are low the state is ENTER whatever
+  //   it was: the synchronous reset of the state flops, decoded from APB-domain flops only;
+  //   the echoes above make it safe from any state. At power-up the state, code and echo
+  //   flops start unknown; they are defined once both resets have been low together for
+  //   one round trip of the code (up to five APB and four core cycles, integration guide,
+  //   Reset).
   //   No unreset register of one domain is enabled from the other domain's reset except
-  // through flops of its own domain; the only asynchronous use of a reset is the capture
-  // flops of ri_reset_sync inside ri_reset_cross.
-  logic       core_rst_p_n;  // core reset as an APB-domain level (clean edges)
-  logic       apb_rst_s_n;  // APB reset through two APB flops (clean edges)
-  logic       core_alive;  // core out of reset, APB domain
-  logic       lnk_hold;  // a reset is low: move the link towards LNK_HOLD
-  logic       lnk_both;  // both resets low
-  lnk_state_e lnk_state_r;
-  lnk_state_e lnk_state_nxt;
-  logic       lnk_req_r;  // link reset request to the core side (APB flop)
-  logic       lnk_req_nxt;
-  logic       lnk_ack_p;  // core side's answer, APB domain
-  logic       lnk_up;  // the APB front end may issue
-  logic       req_p_rst_n;  // APB (source) side of the request CDC
-  logic       rsp_p_rst_n;  // APB (destination) side of the response CDC
-  logic       lnk_rst_c;  // core side in link reset (core flop)
-  logic       lnk_ack_c_r;  // answer: the core-side flops have taken lnk_rst_c
-  logic       core_hold_r;  // core reset seen, no link reset since
-  logic       acc_en;  // register file access path open
-  logic       cdc_c_rst_n;  // core side of both CDCs
+  //   through flops of its own domain; the only asynchronous use of a reset is the capture
+  //   flops of ri_reset_sync inside ri_reset_cross.
+  localparam int unsigned LNK_W = $bits(lnk_state_e);
+
+  logic                   core_rst_p_n;  // core reset as an APB-domain level (clean edges)
+  logic                   apb_rst_s_n;  // APB reset through two APB flops (clean edges)
+  logic                   core_alive;  // core out of reset, APB domain
+  logic                   lnk_hold;  // a reset is low: keep or start a link reset
+  logic                   lnk_both;  // both resets low
+  lnk_state_e             lnk_state_r;  // APB-side state, also the code sent
+  lnk_state_e             lnk_state_nxt;
+  logic       [LNK_W-1:0] lnk_echo_p;  // core side's echo, APB domain
+  logic                   lnk_echoed;  // the echo equals the current state
+  logic                   lnk_up;  // the APB front end may issue
+  logic                   req_p_rst_n;  // APB (source) side of the request CDC
+  logic                   rsp_p_rst_n;  // APB (destination) side of the response CDC
+  logic       [LNK_W-1:0] lnk_code_c;  // code as seen by the core side
+  logic                   lnk_rst_c;  // core side in link reset
+  logic       [LNK_W-1:0] lnk_echo_c_r;  // echo: the core-side flops have taken this code
+  logic                   core_hold_r;  // core reset seen, no link reset since
+  logic                   acc_en;  // register file access path open
+  logic                   cdc_c_rst_n;  // core side of both CDCs
 
   ri_reset_cross u_core_rst_p (
       .i_clk    (i_pclk),
@@ -128,7 +133,7 @@ module ri_ras_top
   );
 
   // Synchronizers of levels: no reset of their own, each follows its input within two
-  // edges of its clock.
+  // edges of its clock. The codes change one bit at a time (see above).
   ri_sync #(
       .WIDTH (1),
       .STAGES(2)
@@ -140,84 +145,78 @@ module ri_ras_top
   );
 
   ri_sync #(
-      .WIDTH (1),
+      .WIDTH (LNK_W),
       .STAGES(2)
-  ) u_lnk_ack_p (
+  ) u_lnk_echo_p (
       .i_clk  (i_pclk),
       .i_rst_n(1'b1),
-      .i_d    (lnk_ack_c_r),
-      .o_q    (lnk_ack_p)
+      .i_d    (lnk_echo_c_r),
+      .o_q    (lnk_echo_p)
   );
 
   ri_sync #(
-      .WIDTH (1),
+      .WIDTH (LNK_W),
       .STAGES(2)
-  ) u_lnk_req_c (
+  ) u_lnk_code_c (
       .i_clk  (i_clk),
       .i_rst_n(1'b1),
-      .i_d    (lnk_req_r),
-      .o_q    (lnk_rst_c)
+      .i_d    (lnk_state_r),
+      .o_q    (lnk_code_c)
   );
 
   assign core_alive = core_rst_p_n;
   assign lnk_hold   = !apb_rst_s_n || !core_rst_p_n;
   assign lnk_both   = !apb_rst_s_n && !core_rst_p_n;
+  assign lnk_echoed = (lnk_echo_p == lnk_state_r);
 
-  // APB side of the link reset. Both resets low: LNK_ENTER, from any state. One reset
-  // low: a target decided by the request flop and the answer only.
+  // APB side of the link reset.
   always_comb begin
     lnk_state_nxt = lnk_state_r;
     if (lnk_both) begin
       lnk_state_nxt = LNK_ENTER;
-    end else if (lnk_hold) begin
-      if (!lnk_req_r && lnk_ack_p) begin
-        lnk_state_nxt = LNK_QUIET;
-      end else if (lnk_req_r && lnk_ack_p) begin
-        lnk_state_nxt = LNK_HOLD;
-      end else begin
-        lnk_state_nxt = LNK_ENTER;
-      end
     end else begin
       unique case (lnk_state_r)
-        LNK_QUIET: begin
-          if (!lnk_ack_p) begin
+        LNK_UP: begin
+          if (lnk_hold) begin
             lnk_state_nxt = LNK_ENTER;
           end
         end
         LNK_ENTER: begin
-          if (lnk_ack_p) begin
+          if (lnk_echoed) begin
             lnk_state_nxt = LNK_HOLD;
           end
         end
-        LNK_HOLD: lnk_state_nxt = LNK_LEAVE;
-        LNK_LEAVE: begin
-          if (!lnk_ack_p) begin
-            lnk_state_nxt = LNK_UP;
+        LNK_HOLD: begin
+          if (!lnk_hold) begin
+            lnk_state_nxt = LNK_LEAVE;
           end
         end
-        LNK_UP:   lnk_state_nxt = LNK_UP;
-        default:  lnk_state_nxt = lnk_req_r ? LNK_ENTER : LNK_QUIET;
+        LNK_LEAVE: begin
+          if (lnk_echoed) begin
+            lnk_state_nxt = lnk_hold ? LNK_HOLD : LNK_UP;
+          end
+        end
+        default: lnk_state_nxt = LNK_ENTER;
       endcase
     end
   end
 
-  assign lnk_req_nxt = (lnk_state_nxt == LNK_ENTER) || (lnk_state_nxt == LNK_HOLD);
-
-  // No reset input: lnk_both is the synchronous reset of these two flops (see above); an
-  // APB reset alone must not reset them, or the request could change before its answer.
+  // No reset input: lnk_both is the synchronous reset of the state (see above); an APB
+  // reset alone must not reset it, or a code could change before its echo.
   always_ff @(posedge i_pclk) begin
     lnk_state_r <= lnk_state_nxt;
-    lnk_req_r   <= lnk_req_nxt;
   end
 
   assign lnk_up      = (lnk_state_r == LNK_UP) && apb_rst_s_n;
-  assign req_p_rst_n = !((lnk_state_r == LNK_HOLD) || (lnk_state_r == LNK_LEAVE));
+  assign req_p_rst_n = !lnk_state_r[1];
   assign rsp_p_rst_n = lnk_up;
 
-  // Core side of the link reset. lnk_ack_c_r follows lnk_rst_c; like the synchronizer it
-  // has no reset (a core reset must not answer for a link reset it has not taken).
+  // Core side of the link reset. lnk_echo_c_r follows lnk_code_c; like the synchronizer
+  // it has no reset (a core reset must not answer for a link reset it has not taken).
+  assign lnk_rst_c   = lnk_code_c[0];
+
   always_ff @(posedge i_clk) begin
-    lnk_ack_c_r <= lnk_rst_c;
+    lnk_echo_c_r <= lnk_code_c;
   end
 
   always_ff @(posedge i_clk) begin
@@ -443,12 +442,18 @@ module ri_ras_top
   ))
   else $error("ri_ras_top: interrupt unknown");
 
-  // Link reset handshake: the request changes only when the answer equals it, except for
-  // the raise while both resets are low.
-  a_lnk_four_phase :
+  // Link reset handshake: ENTER and LEAVE end only on their echo, and the code changes one
+  // bit at a time, except the jump to ENTER while both resets are low.
+  a_lnk_echo :
   assert property (@(posedge i_pclk) disable iff (!i_presetn)
-    (lnk_req_nxt != lnk_req_r) |-> (lnk_ack_p == lnk_req_r) || lnk_both)
-  else $error("ri_ras_top: link reset request changed before the core side answered");
+    (lnk_state_nxt != lnk_state_r) && ((lnk_state_r == LNK_ENTER) || (lnk_state_r == LNK_LEAVE))
+      |-> lnk_echoed || lnk_both)
+  else $error("ri_ras_top: link code changed before the core side echoed it");
+  a_lnk_gray :
+  assert property (@(posedge i_pclk) disable iff (!i_presetn) !lnk_both |-> $countones(
+      lnk_state_nxt ^ lnk_state_r
+  ) <= 1)
+  else $error("ri_ras_top: link code changed in more than one bit");
   // When the link comes up both CDCs are empty (toggles sampled across the crossing).
   a_lnk_up_empty :
   assert property (@(posedge i_pclk) disable iff (!i_presetn)

@@ -412,16 +412,18 @@ reported but do not fail `make test`.
   minimum costs hold buffers on every port-fed register (layout table: 20% more cells on
   mac, 23% on awin, 25% on ras, whose RTL also changed).
 - Register block link reset (integration guide, Reset): its two state flops and the
-  core side's answer flop have no reset input (both resets low put the state in ENTER,
-  one reset alone moves it by handshake steps only, so that neither reset can break the
-  four-phase handshake), so at power-up both resets must be low together with both
-  clocks running for at least five APB plus four core cycles; the steps taken while both
-  resets are low (the raise without an answer, HOLD to ENTER) are argued in `ri_ras_top`
-  and not proven formally. A transfer started during a link reset waits for it (10 APB
-  cycles after the APB reset at 400 / 100 MHz).
+  core side's echo flops have no reset input (both resets low put the state in ENTER,
+  one reset alone moves it by handshake steps only), so at power-up both resets must be
+  low together with both clocks running for at least five APB plus four core cycles. The
+  handshake's ordering (each step on the echo of the current code, an older echo never
+  taken for it) is argued in `ri_ras_top` and exercised by `apb_rst_both_*` (random
+  overlapping resets at five clock ratios); it is not proven formally. A transfer
+  started during a link reset waits for it (about 10 APB cycles after the APB reset at
+  400 / 100 MHz).
 - The reset-crossing check of `make elab` (`lint/reset_xdomain.tcl`) covers `ri_ras_top`,
-  the only unit with two clocks; the tests `apb_rst_rd_*` and `apb_rst_wr_*` time their
-  cuts from probes on the two CDCs' ports, which the gate-level build compiles out.
+  the only unit with two clocks; the tests `apb_rst_rd_*`, `apb_rst_wr_*` and
+  `apb_rst_both_*` time their cuts or classify their rounds from probes of the register
+  block, which the gate-level build compiles out.
 - A failed concurrent assertion fails a test through the simulator's stop at the first
   error; a run with `+verilator+error+limit` raised can end with `RESULT: PASS` after
   assertion errors (the test result does not count them).
