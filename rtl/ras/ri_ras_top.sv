@@ -64,22 +64,22 @@ module ri_ras_top
   // side through a two-flop ri_sync (lnk_code_c); the core side is in link reset while
   // bit 0 of what it sees is set (lnk_rst_c) and echoes what it sees one core edge later
   // (lnk_echo_c_r), so an echo means the core-side flops have taken that code. The echo
-  // returns through a two-flop ri_sync (lnk_echo_p). ENTER and LEAVE end only on the echo
-  // of their own code, so every echo acted on answers the current state:
-  //   * the echo stream is in time order, and ENTER and LEAVE are each left only after
-  //     their echo arrived, so no older echo of 01 or 10 is still on its way when that
-  //     code is sent again; an older echo of 11 (HOLD is left without waiting for it)
-  //     is always followed by the echo of the next code sent;
-  //   * the code changes one bit at a time, so the core side sees no code that was not
-  //     sent, except in the jump to ENTER while both resets are low (below): from LEAVE
-  //     both bits change, and the core side may see 00 or 11 in between, which leave its
-  //     link reset as it was (out) or put it in reset (as ENTER does); echoes of those
-  //     are not 01, so ENTER ignores them.
+  // returns through a two-flop ri_sync (lnk_echo_p). ENTER, HOLD and LEAVE end only on the
+  // echo of their own code, so every echo acted on answers the current state: each state
+  // is entered while the echo still shows the code before it, so the echo shows the new
+  // code only once the core side has seen it. The two exceptions: UP goes to ENTER without
+  // an echo (the echo then shows 10 or 00, not 01), and the jump to ENTER while both
+  // resets are low (below), after which an echo of 01 can show at once only if the core
+  // side has seen nothing but 01 and 11 since it first saw 01, so it is in link reset.
+  //   The code changes one bit at a time, so the core side sees no code that was not
+  // sent, except in the jump to ENTER: from LEAVE both bits change, and the core side may
+  // see 00 or 11 in between, which leave its link reset as it was (out) or put it in
+  // reset (as ENTER does); echoes of those are not 01, so ENTER ignores them.
   //   Order, request CDC (APB to core): its core (destination) side is reset from the
   //   first core edge that sees bit 0; its APB (source) side in HOLD and LEAVE (bit 1),
   //   entered from ENTER only on the echo of 01, so the source toggle is cleared while the
-  //   destination is in reset; LEAVE is sent only after that, so the cleared toggle is
-  //   stable for a handshake round trip before the destination leaves reset. The source
+  //   destination is in reset; LEAVE is sent only on the echo of 11, so the cleared toggle
+  //   is stable for a handshake round trip before the destination leaves reset. The source
   //   leaves reset in UP, after the echo of 10, or in a jump to ENTER, with a cleared
   //   toggle that is given nothing before UP.
   //   Order, response CDC (core to APB): its APB (destination) side is in reset in every
@@ -95,7 +95,8 @@ module ri_ras_top
   //   Triggers: the APB reset (through ri_sync, so the state flops change together) and
   //   the core reset seen on the APB clock (ri_reset_cross: caught asynchronously, then two
   //   flops). While one of them is low the state goes from UP to ENTER and stays in HOLD
-  //   (LEAVE returns to HOLD on its echo). While both are low the state is ENTER whatever
+  //   (LEAVE returns to HOLD on its echo); HOLD goes to LEAVE on its echo once both are
+  //   high. While both are low the state is ENTER whatever
   //   it was: the synchronous reset of the state flops, decoded from APB-domain flops only;
   //   the echoes above make it safe from any state. At power-up the state, code and echo
   //   flops start unknown; they are defined once both resets have been low together for
@@ -187,7 +188,7 @@ module ri_ras_top
           end
         end
         LNK_HOLD: begin
-          if (!lnk_hold) begin
+          if (lnk_echoed && !lnk_hold) begin
             lnk_state_nxt = LNK_LEAVE;
           end
         end
@@ -442,12 +443,11 @@ module ri_ras_top
   ))
   else $error("ri_ras_top: interrupt unknown");
 
-  // Link reset handshake: ENTER and LEAVE end only on their echo, and the code changes one
-  // bit at a time, except the jump to ENTER while both resets are low.
+  // Link reset handshake: ENTER, HOLD and LEAVE end only on their echo, and the code
+  // changes one bit at a time, except the jump to ENTER while both resets are low.
   a_lnk_echo :
   assert property (@(posedge i_pclk) disable iff (!i_presetn)
-    (lnk_state_nxt != lnk_state_r) && ((lnk_state_r == LNK_ENTER) || (lnk_state_r == LNK_LEAVE))
-      |-> lnk_echoed || lnk_both)
+    (lnk_state_nxt != lnk_state_r) && (lnk_state_r != LNK_UP) |-> lnk_echoed || lnk_both)
   else $error("ri_ras_top: link code changed before the core side echoed it");
   a_lnk_gray :
   assert property (@(posedge i_pclk) disable iff (!i_presetn) !lnk_both |-> $countones(
