@@ -295,8 +295,9 @@ instance                    clock       request           use
 * Core reset alone clears the register file (ring set-up, enables, counters, first-error
   capture, interrupt status), the queue and all command state, and starts a link reset.
   The register file takes no access from the core reset until the link reset that
-  follows it has reached the core side, so an access issued before the APB side saw the
-  core reset is dropped, not executed after it.
+  follows it has reached the core side (which, with a slow core clock, may be before the
+  core reset is released), so an access issued before the APB side saw the core reset is
+  dropped, not executed after it.
 * APB reset alone clears only the APB front end and starts a link reset; register values
   are kept. An access cut off by the APB reset (the APB manager is reset with it) is
   either executed before the link reset reaches the core side or dropped; its response

@@ -69,17 +69,19 @@ cleared, and every ordering step waits for a synchronized echo of the other doma
   ``ri_sync`` (``lnk_code_c``). The core side is in link reset while bit 0 of what it sees
   is set (``lnk_rst_c``) and echoes what it sees one core edge later (``lnk_echo_c_r``),
   when its flops have taken it; the echo returns through a two-flop ``ri_sync``
-  (``lnk_echo_p``). ENTER and LEAVE end only on the echo of their own code. The echo
-  stream is in time order and each of those two codes is left only after its echo
-  arrived, so no older echo of it is on its way when it is sent again: each echo acted
-  on answers the current state, also after a reset cut a link reset short.
+  (``lnk_echo_p``). ENTER, HOLD and LEAVE end only on the echo of their own code, and
+  each is entered while the echo still shows the code before it, so the echo shows the
+  new code only once the core side has seen it: each echo acted on answers the current
+  state, also after a reset cut a link reset short. UP goes to ENTER without an echo
+  (the echo then shows 10 or 00).
 * States: ENTER (request; wait for its echo), HOLD (the request CDC's APB side is
-  reset too; wait until both triggers are high), LEAVE (release; the request CDC's APB
+  reset too; wait for its echo and until both triggers are high), LEAVE (release; the request CDC's APB
   side still reset; wait for its echo), UP (everything out of reset; the APB front end
   may issue). The response CDC's APB side is in reset in every state but UP. The code
   changes one bit at a time (UP, ENTER, HOLD, LEAVE, UP), except for one step below.
   While a trigger is low, UP goes to ENTER, HOLD stays, and LEAVE returns to HOLD on its
-  echo. While both triggers are low the state is ENTER whatever it was (the state flops
+  echo (``lnk_again_r``: also when the trigger was low only for a while after LEAVE began);
+  HOLD goes to LEAVE on its echo once both triggers are high. While both triggers are low the state is ENTER whatever it was (the state flops
   have no reset input; this is their synchronous reset); from LEAVE both bits change, and
   the core side may see 00 or 11 in between, which keep it out of link reset or put it
   in, and whose echoes ENTER does not take. At power-up the state, code and echo flops
@@ -88,10 +90,12 @@ cleared, and every ordering step waits for a synchronized echo of the other doma
 * Core side: ``lnk_rst_c`` resets the core sides of both CDCs and closes the register
   file's access path (``i_acc_en`` low: nothing is taken or executed and a pending
   access is dropped), for exactly the cycles the response CDC's core side is in reset.
-  After a core reset the path also stays closed (``core_hold_r``) until ``lnk_rst_c``
-  has been seen high, i.e. until the link reset that the core reset starts has reached
-  the core side and dropped whatever access was issued before the APB side saw the core
-  reset.
+  The path is also closed during the core reset, and after it (``core_hold_r``, set at
+  the core reset's first edge) until ``lnk_rst_c`` has been seen high since the core
+  reset started, i.e. until the link reset that the core reset starts has reached the
+  core side and dropped whatever access was issued before the APB side saw the core
+  reset. With a core clock much slower than the APB clock that can happen, and end,
+  before the core reset is released.
 * Order, request CDC: core side (destination) from the first core edge that sees the
   request code; APB side (source) in HOLD and LEAVE, entered from ENTER only on its echo,
   so its toggle is cleared while the destination is in reset; the release code follows
@@ -116,7 +120,7 @@ transfer; the access itself executed before the link reset reached the core side
 not at all. Register values are kept across an APB reset.
 
 The assertions at the end of ``ri_ras_top`` check the handshake discipline
-(``a_lnk_echo``: ENTER and LEAVE end only on their echo; ``a_lnk_gray``: one code bit
+(``a_lnk_echo``: ENTER, HOLD and LEAVE end only on their echo; ``a_lnk_gray``: one code bit
 changes at a time but in the jump to ENTER), that both CDCs are empty when the link comes up
 (``a_lnk_up_empty``), and that no transfer hangs while both clocks run
 (``a_apb_no_hang``, counted in rounds in which each clock has had an edge, 96 at most, so
@@ -215,7 +219,7 @@ Assertions
   until accepted unless the core went into reset; a response only for the access of the
   current transfer; legal state.
 * Top: no transfer waits more than 96 rounds in which both clocks have had an edge;
-  ENTER and LEAVE end only on their echo, and the link code changes one bit at a time
+  ENTER, HOLD and LEAVE end only on their echo, and the link code changes one bit at a time
   except in the jump to ENTER while both resets are low; both CDCs are empty when the
   link comes up; interrupts known.
 * Register file: one access at a time; response only for a pending access; an access

@@ -89,14 +89,15 @@ module ri_ras_top
   //   Register file: its access path (i_acc_en) is closed while lnk_rst_c is high, the
   //   same core-domain flop that resets both core sides, so the access state is cleared
   //   for the whole window in which the response CDC's core side is in reset and no access
-  //   is taken in it. After a core reset the path stays closed (core_hold_r) until a link
-  //   reset has reached the core side: the core reset starts one (core_rst_p_n), and an
-  //   access issued before the APB side saw the core reset is dropped by it, never executed.
+  //   is taken in it. During a core reset and after it the path stays closed (core_hold_r)
+  //   until a link reset has reached the core side after the core reset started: the core
+  //   reset starts one (core_rst_p_n), and an access issued before the APB side saw the
+  //   core reset is dropped by it, never executed.
   //   Triggers: the APB reset (through ri_sync, so the state flops change together) and
   //   the core reset seen on the APB clock (ri_reset_cross: caught asynchronously, then two
-  //   flops). While one of them is low the state goes from UP to ENTER and stays in HOLD
-  //   (LEAVE returns to HOLD on its echo); HOLD goes to LEAVE on its echo once both are
-  //   high. While both are low the state is ENTER whatever
+  //   flops). While one of them is low the state goes from UP to ENTER and stays in HOLD,
+  //   and LEAVE returns to HOLD on its echo (also for a reset that was over by then,
+  //   lnk_again_r); HOLD goes to LEAVE on its echo once both are high. While both are low the state is ENTER whatever
   //   it was: the synchronous reset of the state flops, decoded from APB-domain flops only;
   //   the echoes above make it safe from any state. At power-up the state, code and echo
   //   flops start unknown; they are defined once both resets have been low together for
@@ -116,12 +117,14 @@ module ri_ras_top
   lnk_state_e             lnk_state_nxt;
   logic       [LNK_W-1:0] lnk_echo_p;  // core side's echo, APB domain
   logic                   lnk_echoed;  // the echo equals the current state
+  logic                   lnk_again_r;  // a reset was low since HOLD was last entered
   logic                   lnk_up;  // the APB front end may issue
   logic                   req_p_rst_n;  // APB (source) side of the request CDC
   logic                   rsp_p_rst_n;  // APB (destination) side of the response CDC
   logic       [LNK_W-1:0] lnk_code_c;  // code as seen by the core side
   logic                   lnk_rst_c;  // core side in link reset
   logic       [LNK_W-1:0] lnk_echo_c_r;  // echo: the core-side flops have taken this code
+  logic                   core_rst_q_r;  // i_rst_n one core edge earlier
   logic                   core_hold_r;  // core reset seen, no link reset since
   logic                   acc_en;  // register file access path open
   logic                   cdc_c_rst_n;  // core side of both CDCs
@@ -194,7 +197,7 @@ module ri_ras_top
         end
         LNK_LEAVE: begin
           if (lnk_echoed) begin
-            lnk_state_nxt = lnk_hold ? LNK_HOLD : LNK_UP;
+            lnk_state_nxt = (lnk_hold || lnk_again_r) ? LNK_HOLD : LNK_UP;
           end
         end
         default: lnk_state_nxt = LNK_ENTER;
@@ -206,6 +209,12 @@ module ri_ras_top
   // reset alone must not reset it, or a code could change before its echo.
   always_ff @(posedge i_pclk) begin
     lnk_state_r <= lnk_state_nxt;
+  end
+
+  // A reset seen in LEAVE, even one over before LEAVE's echo, sends LEAVE back to HOLD.
+  // No reset input: set while a reset is low (so also at power-up), cleared entering HOLD.
+  always_ff @(posedge i_pclk) begin
+    lnk_again_r <= (lnk_state_nxt != LNK_HOLD) && (lnk_again_r || lnk_hold);
   end
 
   assign lnk_up      = (lnk_state_r == LNK_UP) && apb_rst_s_n;
@@ -220,15 +229,24 @@ module ri_ras_top
     lnk_echo_c_r <= lnk_code_c;
   end
 
+  // core_hold_r: set at the first edge of a core reset, cleared by a link reset, the
+  // clear first. A link reset seen after the core reset started, also while it is still
+  // low, reset both CDCs' core sides after it, which is what the hold waits for (with a
+  // core clock much slower than the APB clock the core side can leave the link reset
+  // before its own reset is released). The access path is closed during the core reset.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      core_hold_r <= 1'b1;
-    end else if (lnk_rst_c) begin
+    core_rst_q_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lnk_rst_c) begin
       core_hold_r <= 1'b0;
+    end else if (!i_rst_n && core_rst_q_r) begin
+      core_hold_r <= 1'b1;
     end
   end
 
-  assign acc_en      = !lnk_rst_c && !core_hold_r;
+  assign acc_en      = i_rst_n && !lnk_rst_c && !core_hold_r;
   assign cdc_c_rst_n = !lnk_rst_c;
 
   // ------------------------------------------------------------ APB front end
