@@ -637,8 +637,9 @@ timed, kept (``1_2_repaired.v``) and linked into the whole block.
   pairs of port names, with the worst slack of each pair) into ``iopaths.txt``, and the
   run fails on a pair that ``syn/io_paths_allowed.txt`` does not list. That file holds the
   paths the interfaces chapter allows, one per line with its reason: today the
-  scratchpad's ``o_req_ready`` from ``i_req_valid``, ``i_req_addr`` and ``i_csr`` (the
-  starvation limit).
+  scratchpad's ``o_req_ready`` from ``i_req_valid`` and ``i_req_addr`` (bank arbitration),
+  ``i_csr`` (the starvation limit), ``i_req_we`` and ``i_req_wstrb`` (a request that reads
+  the RAM is granted only while its bank's error queue has room).
 * Exit status: 1 when a step fails or a report line is missing, 2 when a timed netlist
   has negative setup slack (all paths, register to register, or clock-gate enables) or a
   unit has a path that is not allowed, 0 otherwise.
@@ -648,103 +649,113 @@ RAM wrapper above that size is a macro tiling (Memory macros), and ``syn/config.
 raises the limit only for the flip-flop arrays named there (scheduler tile queue, DMA
 FIFOs), each with its reason.
 
-Results (``syn/run_synth.sh`` calls with ``--jobs`` 2 to 4 over the runs below, the same
-runs as ``make synth``; WC corner, 2,500 ps core clock, no wire delay). Cells are those of the timed
-netlist and count each memory macro as one cell; the area is the synthesized area with
-the macros; raw is the worst setup slack of the synthesized netlist, slack and r2r
-(register to register) those after the electrical repair. Every run is of the RTL of
-this release (the whole-block runs' age check found every unit netlist newer than its
-sources), except the whole Vision-inference block: its DMA engine netlist predates the
-engine's last two changes (a whitespace-only format change of its task control, and the
-write channel's WLAST register given a reset); the Vision-inference DMA row is of the
-final RTL. Every unit netlist meets setup at the WC corner; the whole Vision-inference block
-does not (-233.4 ps). Every unit's only
-input-to-output paths are the scratchpad's allowed ones (``i_req_valid``,
-``i_req_addr``, ``i_csr`` to ``o_req_ready``).
+Results (``make synth`` runs of this tree's RTL, ``bash syn/run_synth.sh unit:config``; WC
+corner, 2,500 ps core clock, no wire delay). Cells are those of the timed netlist and
+count each memory macro as one cell; the area is the synthesized area with the macros; raw
+is the worst setup slack of the synthesized netlist, slack and r2r (register to register)
+those after the electrical repair. The whole Sensor-hub block's age check found every unit
+netlist newer than its sources. Every unit netlist meets setup at the WC corner except the
+Vision-inference scratchpad (-82.2 ps, on an allowed input-to-output path) and
+post-processor (-51.5 ps, register to register). The Vision-inference accumulator run was
+stopped by the kernel's out-of-memory killer (Yosys after 54 minutes, as technology
+mapping began, 6.2 GB at its peak, beside the post-processor's synthesis and other
+builds), so the whole Vision-inference block has no run. In every finished unit run the
+only input-to-output paths are the scratchpad's five allowed pairs into ``o_req_ready``
+(from ``i_req_valid``, ``i_req_addr``, ``i_csr``, ``i_req_we`` and ``i_req_wstrb``):
++257.1 to +364.4 ps at Sensor-hub; -82.2 (``i_req_wstrb``), -56.0 (``i_csr``), +7.4
+(``i_req_addr``), +10.7 (``i_req_valid``) and +96.0 ps (``i_req_we``) at Vision-inference.
 
-=========== ================ ========= ====== ========== ======== ========== ========
-unit        configuration    cells     macros area (um2) raw (ps) slack (ps) r2r (ps)
-=========== ================ ========= ====== ========== ======== ========== ========
-ri_mac_top  Sensor-hub       12,350    0      1,505      +1365.0  +1365.0    +1414.2 
-ri_bsch_top Sensor-hub       32,150    0      4,309      +944.3   +944.3     +1241.0 
-ri_awin_top Sensor-hub       21,292    0      2,872      +907.2   +907.2     +1532.1 
-ri_wsd_top  Sensor-hub       83,727    0      11,038     +643.6   +643.6     +863.7  
-ri_cp_top   Sensor-hub       53,891    0      7,866      +686.7   +686.7     +1197.0 
-ri_dma_top  Sensor-hub       48,047    4      7,015      +829.5   +829.5     +1367.0 
-ri_vpp_top  Sensor-hub       190,323   0      23,868     +210.6   +210.6     +563.5  
-ri_acc_top  Sensor-hub       83,627    32     13,100     -425.7   +407.8     +571.0  
-ri_spm_top  Sensor-hub       24,378    48     19,602     +254.8   +254.8     +1010.9 
-ri_ras_top  Sensor-hub       6,014     0      884        +1260.1  +1260.1    +1846.1 
-whole block Sensor-hub       555,811   84     92,059     --       +346.8     +346.8  
-ri_mac_top  Vision-inference 384,653   0      46,602     +1221.6  +1221.6    +1221.6 
-ri_bsch_top Vision-inference 152,712   0      18,674     +647.3   +647.3     +647.3  
-ri_awin_top Vision-inference 633,144   0      66,338     +879.8   +879.8     +1501.7 
-ri_wsd_top  Vision-inference 175,481   3      22,738     +385.7   +385.7     +387.7  
-ri_cp_top   Vision-inference 41,355    12     6,957      +665.6   +665.6     +1269.1 
-ri_dma_top  Vision-inference 166,097   10     25,217     +740.1   +740.1     +1155.3 
-ri_vpp_top  Vision-inference 789,626   0      97,747     +204.3   +204.3     +355.1  
-ri_acc_top  Vision-inference 700,488   80     109,957    -1627.0  +212.1     +212.1  
-ri_spm_top  Vision-inference 274,031   128    464,888    +114.9   +114.9     +1061.2 
-ri_ras_top  Vision-inference 6,043     0      868        +1306.4  +1306.4    +1926.5 
-whole block Vision-inference 3,324,240 233    860,060    --       -233.4     -233.4  
-=========== ================ ========= ====== ========== ======== ========== ========
+=========== ================ ============ ====== ========== ======== ========== ========
+unit        configuration    cells        macros area (um2) raw (ps) slack (ps) r2r (ps)
+=========== ================ ============ ====== ========== ======== ========== ========
+ri_mac_top  Sensor-hub       10,941       0      1,354      +1152.2  +1152.2    +1152.2
+ri_bsch_top Sensor-hub       50,144       0      6,587      +664.0   +664.0     +759.0
+ri_awin_top Sensor-hub       21,260       0      2,871      +991.9   +991.9     +1624.3
+ri_wsd_top  Sensor-hub       66,306       6      9,739      +564.1   +564.1     +695.9
+ri_cp_top   Sensor-hub       48,158       9      8,923      +753.9   +753.9     +1186.8
+ri_dma_top  Sensor-hub       50,511       2      7,444      +719.0   +719.0     +1190.0
+ri_vpp_top  Sensor-hub       191,350      0      23,997     +7.3     +7.3       +293.1
+ri_acc_top  Sensor-hub       193,918      48     34,681     +299.8   +299.8     +299.8
+ri_spm_top  Sensor-hub       24,658       8      30,089     +257.1   +257.1     +1260.0
+ri_ras_top  Sensor-hub       5,731        0      831        +1234.5  +1234.5    +1865.9
+whole block Sensor-hub       662,989      73     126,517    --       +293.1     +293.1
+ri_mac_top  Vision-inference 328,104      0      40,732     +720.6   +720.6     +720.6
+ri_bsch_top Vision-inference 151,354      0      19,044     +196.1   +196.1     +196.1
+ri_awin_top Vision-inference 635,235      0      66,484     +809.7   +809.7     +1485.4
+ri_wsd_top  Vision-inference 180,171      9      24,892     +304.7   +304.7     +304.7
+ri_cp_top   Vision-inference 46,565       9      8,703      +729.2   +729.2     +1118.4
+ri_dma_top  Vision-inference 170,186      10     25,765     +743.0   +743.0     +1227.8
+ri_vpp_top  Vision-inference 1,011,028    2      130,867    -51.5    -51.5      -51.5
+ri_acc_top  Vision-inference not finished --     --         --       --         --
+ri_spm_top  Vision-inference 289,209      128    466,750    -82.2    -82.2      +962.4
+ri_ras_top  Vision-inference 5,992        0      853        +1130.5  +1130.5    +1717.7
+whole block Vision-inference not run      --     --         --       --         --
+=========== ================ ============ ====== ========== ======== ========== ========
 
-Worst paths. Vision-inference accumulator: inside the unit, the corrected-error count
-(write-stage entry compare, SECDED correction flags, popcount, add into ``ce_pend_r``,
-+212.1 ps); its port paths now end after one adder level (the INT8 reduction registers
-after level 1, the BF16 reduction registers its operands; accumulator chapter): before
-these two changes the same unit failed by -314.3 ps (``i_prod`` into the first BF16
-adders) and, with the BF16 operand register alone, by -52.4 ps (``i_slot_valid`` through
-two INT8 adder levels). Vision-inference post-processor: from ``i_job`` into the
-parameter reader's word count (+204.3 ps); before the max-pooling bias override was
-registered with the job it failed by -20.0 ps (``layer.mode`` into the bias adder of a
-lane). Sensor-hub post-processor +210.6 ps (+68.0 ps before its pooling reader issued
-from a register). The raw accumulator slacks are one unsized driver each (the write
-address of the accumulator RAMs into 32 or 80 macro pins), which the repair sizes.
+Worst paths after the repair, from the timing logs (``<unit>_<config>_sta.log``; logic
+levels in brackets). Sensor-hub: mac from a cell's stage-1 activation register ``o_act_r``
+into its stage-2 product register ``mul_r`` (27); bsch from ``i_layer`` into a tile-queue
+control-field parity bit ``tq_pc_r`` (24); awin from ``i_layer`` into the walker's
+``g_iy_r`` (19); wsd from the metadata read data ``i_meta_rsp_data`` into the write data
+of the walker's working-cursor table macro (27); cp from the register fields ``i_csr``
+into the record sequencer's ``fr_r`` (22); dma from ``i_abort`` into the store result
+register (22); vpp from ``i_job`` through the controller's record count into ``ch_last_r``
+(45); acc inside a lane slice's INT4 fold adder, from its output register ``o_sum`` into
+its first-stage register ``sum_q`` (47); spm from ``i_csr`` (the starvation limit) through
+the promotion compare into ``o_req_ready`` (19); ras from ``i_cp_sts`` into a barrier-wait
+counter ``o_bar`` (8). Vision-inference: mac from the per-stage BF16 mode register
+``bf16_r`` into a cell's ``mul_r`` (38); bsch inside the tile queue, from its read pointer
+``rptr_r`` into ``o_tile_ready`` (50); awin from ``i_layer`` into the setup stage's
+``lca_r`` (20); wsd from a register the netlist leaves unnamed into the write data of the
+working-cursor table macro (45); cp from ``i_csr`` into ``fr_r`` (22); vpp inside the
+pooling reader's accumulator, from the accumulate stage's pixel index ``xp`` through the
+read of that pixel's entry and its update into the accumulator flip-flops ``acc_r`` (54,
+total negative slack -566,275.5 ps); dma from the load result register ``result_r`` to
+``o_ld_result`` (20); spm from ``i_req_wstrb`` (whether a write reads the RAM, the bank's
+error-queue room, the grant) into ``o_req_ready`` (21, total negative slack -251.3 ps);
+ras from ``i_cp_sts`` into ``o_bar`` (10). The raw slack equals the repaired one in every
+run of this tree.
 
-The whole Sensor-hub block (``top:1``): 555,811 cells (the glue and the ten repaired unit
-netlists), 84 macros (48 fakeram7_256x32, 36 fakeregfile_32x46), 92,059 um2, 16
-clock-gate cells with +1884.3 ps at their enables, worst setup slack +346.8 ps, from the
-decoder's base RAM output register through the scratchpad's combinational arbitration
-into the pooling reader's window-position counter. The worst path through each unit's
-inputs (``RI_UNIT_IN``): spm and vpp +346.8, dma +426.7, wsd +461.0, awin +904.9, acc
-+936.9, cp +1340.7, bsch +1390.7, ras +1701.8, mac +2041.0 ps. Before the pooling reader's
-request came from a register, this block failed by -260.3 ps on a path through three units
-in one cycle (post-processor read-address adder, scratchpad arbitration, DMA load job
-queue). Sensor-hub is far above the 40,000 cells up to which its layout runs whole, so
-``make pnr`` runs it unit by unit (Place and route).
+The whole Sensor-hub block (``top:1``): 662,989 cells (the glue and the ten repaired unit
+netlists), 73 macros (63 fakeregfile_64x64: 48 in the accumulator, 9 in the command
+processor, 4 in the decoder, 2 in the DMA engine; 2 fakeregfile_32x46 in the decoder; 8
+fakeram7_2048x39 in the scratchpad), 126,517 um2, 66 clock-gate cells with +1700.2 ps at
+their enables, worst setup slack +293.1 ps on the core clock (no negative slack), inside
+the post-processor: from the pooling accumulator's pixel index ``xp`` (a register of its
+accumulate stage) through the read of that pixel's entry into its binary32 adder's
+``sum_q`` (51 levels), the unit run's register-to-register path; +6869.7 ps on the APB
+clock (the register block's APB state into ``o_pslverr``). The worst path through each
+unit's inputs (``RI_UNIT_IN``): vpp +511.9 (a command-processor register into
+``ch_last_r``), spm +766.4 (the register file's starvation limit through the scratchpad's
+grant into the pooling reader's ``kx_r``), wsd +984.3 (the scratchpad's response bank
+register into the working-cursor table's write data), acc +1006.7 (the MAC array's
+``bf16_r`` into a lane's reduction output ``o_sum``), bsch +1201.1 (from the decoder's
+tile-queue read pointer), dma +1259.9 (``i_axi_awready`` into the store row generator's
+``plane_idx_r``), cp +1326.0 (the post-processor's residual words-to-request count
+``wleft_r`` into the executor's ``wait_r``), awin +1349.6 (a scratchpad bank's error-queue
+count into the walker's ``rq_tail_r``), ras +1617.4 (the command processor's state into a
+busy counter), mac +2006.9 ps (the scheduler's ``vld_r`` into a cell's ``o_act_r``).
+Sensor-hub is far above the 40,000 cells up to which its layout runs whole, so ``make
+pnr`` runs it unit by unit (Place and route).
 
-The whole Vision-inference block (``top:0``): 3,324,240 cells, 233 macros, 860,060 um2, 19
-clock-gate cells with +1862.1 ps at their enables, worst setup slack **-233.4 ps** (total
-negative slack -16,817.5 ps), from the timing log of ``bash syn/run_synth.sh top:0`` (the
-run was stopped during its per-unit input report for lack of memory and time, so it wrote
-no summary line). The worst path runs through three units in one cycle: the decoder's
-base RAM output through its address adder into its scratchpad request (``u_wsd``, to
-1,236 ps), the scratchpad's combinational bank arbitration (``u_spm``, to 1,926 ps) and
-the pooling reader's window-position counter ``kx_r`` behind its read ready (``u_vpp``, to
-2,726 ps). The worst path through each unit's inputs, as far as the report got: dma
--74.7 ps (the same request and arbitration into the store path's read index
-``rd_idx_r``), awin +412.2, acc +538.0, bsch +1127.0, cp +1320.0, ras +1661.2, mac
-+1947.8 ps; spm, vpp and wsd were not reported. Two attempts: the first link failed by
--301.2 ps (the same request into the DMA load result's poisoned-lane count, which the DMA
-engine now registers before its wide add), the second by -233.4 ps. Each counter behind a
-grant is synthesized with the grant inside its increment chain; proposed: the decoder's
-scratchpad request address from a register (so the arbitration starts at the clock
-edge), which shortens every path of this kind by about 1,000 ps. Every Vision-inference
-unit meets timing on its own with the 30 % port budgets, which do not bound a path that
-crosses the scratchpad's combinational arbitration between two units.
+The whole Vision-inference block (``top:0``) has no run of this tree: it needs the ten
+Vision-inference unit netlists, and the accumulator's run did not finish. Its setup slack
+and its ``RI_UNIT_IN`` report are not known, nor whether the scratchpad's ready path,
+which fails in the unit run with 30 % of the period at each end, fails between the
+requesters' registers and the registers its ready enables.
 
-Area. The largest units are the Vision-inference post-processor (789,626 cells),
-accumulator (700,488), activation window (633,144) and MAC array (384,653); at Sensor-hub
-the post-processor (190,323) is larger than the decoder (83,727) and the accumulator
-(83,627), and the MAC array is 12,350. The flow flattens each unit, so these runs give no
+Area. The largest units with a run of this tree are the Vision-inference post-processor
+(1,011,028 cells), activation window (635,235), MAC array (328,104) and scratchpad
+(289,209 cells; 466,750 um2, most of it its 128 fakeram7_2048x39 macros); at Sensor-hub
+the accumulator (193,918) and the post-processor (191,350) are larger than the decoder
+(66,306), and the MAC array is 10,941. The flow flattens each unit, so these runs give no
 breakdown inside a unit.
 
 Place and route (make pnr)
 --------------------------
 
 ``make pnr`` runs ``syn/run_pnr.sh``, then ``make gls``. Sensor-hub, the smallest
-configuration, is 555,811 cells as a whole (Synthesis), above 40,000, so it is laid out
+configuration, is 662,989 cells as a whole (Synthesis), above 40,000, so it is laid out
 unit by unit. Every unit takes one flow configuration, ``syn/pnr.mk`` (it includes
 ``syn/config.mk``: the same sources, defines, macros and WC/BC corners; it adds the
 floorplan, 40 % utilization, 50 % for the scratchpad, a 20 ps hold margin and, through
@@ -765,27 +776,32 @@ the worst setup and hold slack of the routed, extracted design are >= 0 over WC 
 it writes ``build/pnr/summary.txt`` and exits 0 only when every unit asked passes
 (``--check-only`` checks finished runs again).
 
-Measured (``syn/run_pnr.sh``, the script of ``make pnr``, Sensor-hub, ``NUM_CORES=3``):
+Measured (``syn/run_pnr.sh``, the script of ``make pnr``, Sensor-hub, ``NUM_CORES=3``; ras
+by ``bash syn/run_pnr.sh ras``, mac and awin by ``bash syn/run_pnr.sh mac awin`` on RTL
+this tree has not changed since):
 
 =========== =========== ============ ============ === ======== ===============================
 unit        cells       setup (WC)   hold (BC)    DRC unrouted run time
 =========== =========== ============ ============ === ======== ===============================
-ri_ras_top  9,078       +766.7 ps    +25.6 ps     0   0        41 min
+ri_ras_top  8,404       +834.1 ps    +29.6 ps     0   0        19 min
 ri_mac_top  13,915      +801.1 ps    +28.6 ps     0   0        54 min
 ri_awin_top 26,506      +153.2 ps    +29.1 ps     0   0        116 min
-ri_spm_top  --          --           --           --  --       not routed: the detailed router
-                                                               ran out of memory twice
+ri_spm_top  --          --           --           --  --       not routed: detailed route
+                                                               stopped by hand in its first
+                                                               pass
 =========== =========== ============ ============ === ======== ===============================
 
-The ras, mac and awin rows are of the constraints above, with the zero minimum port delay
-(the hold repair inserted 1,927, 2,359 and 5,017 buffers); the scratchpad's attempts are
-older, with the minimum equal to the maximum.
-The other six units (bsch, cp, dma, acc, wsd, vpp) were not run, so ``make pnr`` has not
-passed on this release (README known issues). The scratchpad's best figures, after global
-route of its second attempt (not routed, so not a result): setup +32.4 ps at WC on its
-allowed combinational path from ``i_csr`` to ``o_req_ready``, hold +19.9 ps at BC. The
-layout runs synthesize each unit again in ``build/pnr``; ``make gls`` checks the
-whole-block netlist of ``make synth``.
+The ras, mac and awin rows are of this tree's RTL and of the constraints above, with the
+zero minimum port delay; the hold repair inserted 1,448 buffers after the clock tree and
+25 after global route on ras (465 and 26 endpoints failing hold), 2,359 on mac and 5,017
+on awin. The scratchpad (8 macros, 50 % utilization) went through placement, clock tree
+and global route (no overflow); the timing repair after global route left setup at -26.8
+ps and hold at +13.0 ps (worst over WC and BC; not routed, so not a result), and its
+detailed route was stopped by hand at 60 % of the nets of the first pass (6,600
+violations, 12.5 GB, about 13 minutes into the route). The other six units (bsch, cp, dma,
+acc, wsd, vpp) were not run, so ``make pnr`` has not passed on this release (README known
+issues). The layout runs synthesize each unit again in ``build/pnr``; ``make gls`` checks
+the whole-block netlist of ``make synth``.
 
 Gate-level checks (make gls)
 ----------------------------

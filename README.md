@@ -284,133 +284,129 @@ then OpenSTA at the WC corner with a 2,500 ps core clock, the 10,000 ps APB cloc
 maximum port delays; no placement, so no wire delay). The whole block is synthesized
 hierarchically: `ri_npu_top` with the units as black boxes, linked in OpenSTA with the
 unit netlists. RAM wrappers over 4,096 bits map to the platform's fakeram7 and
-fakeregfile macros, the clock-gate wrapper to `ICGx1_ASAP7_75t_R`. The last column says
-which RTL each figure is of. "This tree" is the RTL of this README. "Previous tree" is
-the tree before this one's register-block link reset, weight poison per value and
-tile-decoder error-cycle mend (ras, wsd, bsch, the package's `tile_t`); its figures
-stand for the cp, dma, vpp and acc units, whose RTL those changes did not touch.
-"Earlier tree" is the tree before that: before the
-package's six-bit FIFO IDs and before this tree's changes of the scheduler, accumulator,
-DMA engine, decoder, command processor and post-processor (known issues); "before" names
-a run on RTL before that tree's area changes of the scheduler (tile queue), decoder
-(walker split, RAM-wrapped scale queue and cursor tables) and command processor
-(descriptor-queue macros, split sequencer). The mac, awin and spm RTL are unchanged since
-the six-bit FIFO IDs (the package has changed since only in `tile_t`, which they do not
-use); their unit runs were on the earlier tree.
+fakeregfile macros, the clock-gate wrapper to `ICGx1_ASAP7_75t_R`. Every figure is of
+this tree's RTL, from `make synth` runs (`bash syn/run_synth.sh unit:config`, config 0
+Vision-inference, 1 Sensor-hub, `top` the whole block); a cell count takes a macro as one
+cell, the area includes the macros.
 
-| unit | cells (Vision-inference / Sensor-hub) | macros | worst setup slack ps | RTL of the figure |
-|---|---|---|---|---|
-| ri_mac_top | not run / 10,941 (INT8 alone 10,316) | 0 | not run / +1152.2 | earlier tree |
-| ri_bsch_top | 151,354 (145,733 earlier tree; 166,790 before) / 50,144 (49,222 previous tree; 48,521 earlier tree; 44,052 before INT4 weights) | 0 | +196.1 (+101.5 earlier tree; +222.6 before) / +664.0 (+694.8 previous tree; +745.1 earlier tree) | this tree |
-| ri_awin_top | not run / 21,146 | 0 | not run / +914.6 | earlier tree |
-| ri_wsd_top | 180,171 (176,807 earlier tree; 194,647 before) / 66,306 (65,932 previous tree; 62,758 earlier tree) | 9 / 6 | +304.7 (+247.2 earlier tree; +287.2 before) / +564.1 (+624.8 previous tree; +560.8 earlier tree) | this tree |
-| ri_cp_top | 45,820 (47,439 before) / 48,158 (47,304 earlier tree) | 9 / 9 | +586.3 (+660.5 before) / +753.9 (+700.5 earlier tree) | Vision-inference earlier tree, Sensor-hub previous tree |
-| ri_dma_top | 171,515 (older RTL) / 50,511 (49,476 earlier tree) | 2 at Sensor-hub | +788.8 (older RTL) / +719.0 (+732.9 earlier tree) | Sensor-hub previous tree |
-| ri_vpp_top | 1,011,980 / 191,350 (189,149 earlier tree) | 2 / 0 | **-343.9** (register to register +39.5) / +7.3 (+288.6 earlier tree; register to register +293.1) | Vision-inference earlier tree, Sensor-hub previous tree |
-| ri_acc_top | not run (stopped) / 193,918 (189,628 earlier tree; 78,052 before INT4 weights) | 48 at Sensor-hub | not run / +299.8 (+165.0 earlier tree; +413.6 before INT4 weights) | Sensor-hub previous tree |
-| ri_spm_top | not run / 24,658 | 8 (2 x fakeram7_2048x39 per bank) | not run / +257.1 | earlier tree |
-| ri_ras_top | 6,229 / 5,977 (5,915 previous tree / 5,688 earlier tree) | 0 | +1282.2 / +1273.4 (+1266.3 / +1229.1) | this tree |
-| whole block | 3,324,240 (earlier RTL) / 676,968 (before) | 233 / 61 | **-233.4** (earlier RTL) / +165.0 | Sensor-hub: every unit of the RTL before |
+| unit | cells, Vision-inference (`unit:0`) / Sensor-hub (`unit:1`) | macros | area um2 | worst setup slack ps | register to register ps |
+|---|---|---|---|---|---|
+| ri_mac_top | 328,104 / 10,941 | 0 / 0 | 40,732 / 1,354 | +720.6 / +1152.2 | +720.6 / +1152.2 |
+| ri_bsch_top | 151,354 / 50,144 | 0 / 0 | 19,044 / 6,587 | +196.1 / +664.0 | +196.1 / +759.0 |
+| ri_awin_top | 635,235 / 21,260 | 0 / 0 | 66,484 / 2,871 | +809.7 / +991.9 | +1485.4 / +1624.3 |
+| ri_wsd_top | 180,171 / 66,306 | 9 / 6 | 24,892 / 9,739 | +304.7 / +564.1 | +304.7 / +695.9 |
+| ri_cp_top | 46,565 / 48,158 | 9 / 9 | 8,703 / 8,923 | +729.2 / +753.9 | +1118.4 / +1186.8 |
+| ri_dma_top | 170,186 / 50,511 | 10 / 2 | 25,765 / 7,444 | +743.0 / +719.0 | +1227.8 / +1190.0 |
+| ri_vpp_top | 1,011,028 / 191,350 | 2 / 0 | 130,867 / 23,997 | **-51.5** / +7.3 | **-51.5** / +293.1 |
+| ri_acc_top | not finished / 193,918 | - / 48 | - / 34,681 | - / +299.8 | - / +299.8 |
+| ri_spm_top | 289,209 / 24,658 | 128 / 8 | 466,750 / 30,089 | **-82.2** / +257.1 | +962.4 / +1260.0 |
+| ri_ras_top | 5,992 / 5,731 | 0 / 0 | 853 / 831 | +1130.5 / +1234.5 | +1717.7 / +1865.9 |
+| whole block (`top:0` / `top:1`) | not run / 662,989 | - / 73 | - / 126,517 | - / +293.1 | - / +293.1 |
 
-Every unit run of the table meets setup at 400 MHz except the Vision-inference
-post-processor of the earlier tree (known issues); the Sensor-hub post-processor of this
-tree meets it by +7.3 ps on a job-input path (i_job through the controller's record count
-into `ch_last_r`, 45 levels) and has no input-to-output path. The whole Sensor-hub block of the RTL
-before this tree's area changes (`make synth`, top:1: the glue linked with the ten unit
-netlists of that RTL) meets both clocks with no unit input-to-output path other than the
-scratchpad's allowed ready path; its worst path is in the accumulator (+165.0 ps). The
-whole Vision-inference block was not run on this release's RTL (known issues). The
-integration guide (Synthesis) keeps the earlier runs with their paths.
+Every unit run of the table meets setup at 400 MHz except two at Vision-inference (known
+issues): the scratchpad (spm:0) fails by -82.2 ps on its allowed input-to-output path from
+`i_req_wstrb` to `o_req_ready`, the post-processor (vpp:0) by -51.5 ps on a
+register-to-register path of its pooling accumulator. The Sensor-hub post-processor meets
+it by +7.3 ps on a job-input path (`i_job` through the controller's record count into
+`ch_last_r`, 45 levels). The only input-to-output paths of any finished unit run are the
+scratchpad's five allowed pairs into `o_req_ready` (`syn/io_paths_allowed.txt`). The
+Vision-inference accumulator run (acc:0) was stopped by the kernel's out-of-memory killer,
+so the whole Vision-inference block (top:0) has not run on this tree (known issues).
 
-Sensor-hub as a whole is 676,968 cells (RTL before), above the 40,000 up to which its
-layout runs whole, so `make pnr` lays it out unit by unit.
+The whole Sensor-hub block (`make synth`, top:1: the glue linked with the ten unit
+netlists of this tree) meets both clocks: +293.1 ps on the core clock, inside the
+post-processor's pooling adder (51 levels), +6869.7 ps on the APB clock, 66 clock-gate
+cells with +1700.2 ps at their enables; its worst path through each unit's inputs is
++511.9 ps (into the post-processor) or more. The integration guide (Synthesis) gives the
+paths. It is 662,989 cells, above the 40,000 up to which the requirements let its layout
+run whole, so `make pnr` lays it out unit by unit.
 
 Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk` and
 `syn/ri_unit_pnr.sdc`: 30% of the period as the maximum and 0 as the minimum delay on every
 port, WC and BC corners, resets timed, the flow's timing repair with a buffer allowance of
 50% of the instances, `syn/pnr_repair.tcl`), every check of the script passed in each row.
-Every row is of this tree's RTL (`bash syn/run_pnr.sh mac awin`, `bash syn/run_pnr.sh
-ras`; 3 cores each, the machine loaded by test builds beside them):
+Every row is of this tree's RTL: ras from `bash syn/run_pnr.sh ras`, mac and awin from
+`bash syn/run_pnr.sh mac awin` on mac and awin RTL that this tree has not changed since
+(3 cores each, the machine loaded by other builds beside them):
 
 | unit | cells | area um2 | utilization | setup (WC) ps | hold (BC) ps | DRC | unrouted | run time |
 |---|---|---|---|---|---|---|---|---|
-| ri_ras_top | 9,078 | 1,095.5 | 51.3% | +766.7 | +25.6 | 0 | 0 | 41 min |
+| ri_ras_top | 8,404 | 1,031.5 | 50.0% | +834.1 | +29.6 | 0 | 0 | 19 min |
 | ri_mac_top | 13,915 | 1,566.0 | 46.6% | +801.1 | +28.6 | 0 | 0 | 54 min |
 | ri_awin_top | 26,506 | 3,295.0 | 46.0% | +153.2 | +29.1 | 0 | 0 | 116 min |
 
-With the zero minimum, the hold repair delays every register fed from an input port by
-its clock-tree insertion delay at BC: on mac 207 endpoints failed hold before the repair
-(worst -212.8 ps) and it inserted 2,359 hold buffers, on awin 1,432 endpoints and 5,017
-buffers (ras: 511 endpoints, 1,927 buffers). The same units laid out with the minimum equal to the 30% maximum (so
-that no port path could fail hold) had 11,556 (mac), 21,489 (awin) and 7,241 (ras, of the previous tree's RTL) cells
-and setup slacks of +799.7, +672.9 and +995.3 ps; awin's worst setup path now starts at
-the layer input `i_layer` through ten hold buffers. On the earlier tree (the scratchpad's RTL is unchanged since) the scratchpad (8 macros instead of 48) got through placement, clock tree and global
-route; its detailed route was stopped at 60% of the first iteration (3,240 violations,
-11 GB, 34 minutes) for lack of time (known issues; integration guide, Place and route).
+With the zero minimum port delay, the hold repair delays every register fed from an input
+port by its clock-tree insertion delay at BC: on ras 465 endpoints failed hold after the
+clock tree and the repair inserted 1,448 hold buffers, then 26 endpoints and 25 buffers
+after global route; on mac 207 endpoints (worst -212.8 ps) and 2,359 buffers, on awin
+1,432 endpoints and 5,017 buffers. Awin's worst setup path starts at the layer input
+`i_layer` through ten hold buffers. The scratchpad (`bash syn/run_pnr.sh spm`, 8 macros,
+50% utilization) has no layout: its detailed route was stopped in the first pass (known
+issues; integration guide, Place and route).
 
 ## Known issues
 
 Each line names what is missing or failing and why. Tests named `test:NAME` here are
 reported but do not fail `make test`.
 
-- Whole Vision-inference block: the last run (`make synth`, `top:0`, before this
-  release's changes) failed setup by -233.4 ps after two attempts (first -301.2 ps): the
-  decoder's base RAM output through its request address adder and the scratchpad's
-  arbitration into the pooling reader, with the DMA store index at -74.7 ps on the same
-  request. Every scratchpad requester now drives its request from registers (decoder, DMA,
-  window, post-processor; the scratchpad's ready only enables registers), but the whole
-  block was not run again on this RTL (of its units only the command processor,
-  scheduler and decoder have runs of this tree; the post-processor and accumulator runs
-  did not finish in time beside the test builds, and mac, awin, dma, spm and ras were not
-  started; the post-processor fails setup, below), so its slack and per-unit input report are not known.
-- The Vision-inference post-processor failed setup at 400 MHz by -343.9 ps on the
-  earlier tree (`make synth`, vpp:0): `i_job` through the parameter-record cache's
-  word-count arithmetic into `key_n_r`. The parameter reader now registers the job's
-  record fields before that arithmetic (one cycle from job acceptance to the first
-  record read, none between jobs); vpp:0 was not synthesized again (about two hours), so
-  its slack on this RTL is not known. At Sensor-hub (vpp:1) the worst path is another
-  job-input path, `i_job` through the controller's record count into `ch_last_r`, +7.3
-  ps, which may fail at Vision-inference (forming `ch_last_r` from registers one cycle
-  after acceptance removes it; post-processor chapter).
-- Units not synthesized on this tree or the previous one: at Vision-inference every unit
-  but ras, bsch and wsd (memory and time: the machine's memory was taken by test builds,
-  and the large units take up to two hours each), so the accumulator, DMA engine, command
-  processor and post-processor have no Vision-inference figure of their RTL since the
-  earlier tree; at Sensor-hub the unchanged mac, awin and spm were not run again
-  (synthesis table).
-- Sensor-hub units above the 50,000 synthesized cells that a unit layout on this machine
-  allows (this tree, `make synth` unit runs): the decoder 65,932 (metadata buffers, value
-  slots and tile queue are flip-flops by design: read whole in one cycle, written from up
-  to three ports; tile-queue parity, value realignment; now also the second base-table
-  half), the post-processor 191,350 (below), the accumulator 193,918 with INT4 weights
-  (78,052 before them; the report queue is 32 entries now) and the DMA engine 50,511 (the
-  parity of IDs 31 to 33 and the split of its top took it 511 cells over). The
-  accumulator is four identical lane slices (ri_acc_lane, 18,776 cells before INT4
-  weights, not measured since) around the control, RAMs and report queue; neither the
-  accumulator nor the post-processor was shrunk on this tree, and the flow's block
-  mechanism for a slice-plus-rest layout (syn/pnr.mk BLOCKS, a slice wrapper, linking the
-  slice's netlist in the rest's timing run) is not set up. The scheduler is 50,144
-  cells on this tree (49,222 before weight poison per value: 15 more bits in each
-  tile-queue entry and tile register), 144 over; the command processor (48,158) is under the
-  limit.
+- Whole Vision-inference block: no `make synth` run of this tree (`top:0` needs the ten
+  Vision-inference unit netlists, and the accumulator's run did not finish, below), so
+  its setup slack, its per-unit input report and whether the scratchpad's failing ready
+  path (below) fails inside it are not known.
+- The Vision-inference post-processor fails setup at 400 MHz (`make synth`, vpp:0):
+  -51.5 ps (total -566,275.5 ps) on a register-to-register path of the pooling reader's
+  accumulator, from the accumulate stage's pixel index `xp` through the read of that
+  pixel's entry and its update into the accumulator flip-flops `acc_r` (54 levels). The
+  same accumulator holds the whole Sensor-hub block's worst path (+293.1 ps). At
+  Sensor-hub (vpp:1) the unit's worst path is a job-input path, `i_job` through the
+  controller's record count into `ch_last_r`, +7.3 ps; the Vision-inference run names
+  only its worst path, so whether this one fails there is not known (forming `ch_last_r`
+  from registers one cycle after acceptance removes it; post-processor chapter).
+- Units without a `make synth` run of this tree: the Vision-inference accumulator
+  (acc:0), whose Yosys the kernel's out-of-memory killer stopped after 54 minutes, as
+  technology mapping began (6.2 GB at its peak, with the post-processor's synthesis and
+  other builds on the machine). Every Sensor-hub unit, the whole Sensor-hub block and the
+  other nine Vision-inference units have runs (synthesis table).
+- The Vision-inference scratchpad fails setup at 400 MHz (`make synth`, spm:0): -82.2 ps
+  (total -251.3 ps) on its allowed input-to-output path from `i_req_wstrb` to
+  `o_req_ready` (21 levels: whether a write reads the RAM, the bank's error-queue room,
+  the grant), -56.0 ps from `i_csr` (the starvation limit), +7.4 ps from `i_req_addr`,
+  +10.7 ps from `i_req_valid`, +96.0 ps from `i_req_we`; register to register +962.4 ps.
+  The unit run gives the path the period less 30% at each end (1,000 ps); in the whole
+  block the requests come from the requesters' registers and the ready only enables
+  registers, and that run (`top:0`) has not been made.
+- Sensor-hub units above the 50,000 synthesized cells of a unit layout (the project's
+  limit for this machine; `make synth` unit runs of this tree): the accumulator 193,918,
+  the post-processor 191,350, the decoder 66,306 (metadata buffers, value slots and tile
+  queue are flip-flops by design: read whole in one cycle, written from up to three ports;
+  tile-queue parity, value realignment, the second base-table half), the DMA engine 50,511
+  and the scheduler 50,144; the command processor (48,158) is under it. The accumulator is
+  four identical lane slices (ri_acc_lane) around the control, RAMs and report queue; the
+  post-processor's lanes share one multiplier for requantization and binary32 scaling,
+  and its chapter (Area) shows that laying out its repeated lane once is not enough.
+  Neither was shrunk on this tree, and the flow's block mechanism for a slice-plus-rest
+  layout (syn/pnr.mk BLOCKS, a slice wrapper, linking the slice's netlist in the rest's
+  timing run) is not set up.
 - Small RAMs forced into macros to bring the command processor and decoder under the
   layout limit: at Sensor-hub the descriptor queue is nine fakeregfile_64x64 macros of
-  which 4 of 64 words are used (the unit's area goes from 8,829 to 8,843 um2, so the cut
-  is in cells, not area), and the decoder's scale-record queue and two cursor tables are
-  macros in both configurations (5 instead of 3). The descriptor queue's head is now the RAM's
-  read data (no head register), so its decode starts after the macro's clock-to-output (command processor chapter, Area).
-- `make pnr` has not passed: of the ten Sensor-hub units, awin, mac and ras have layouts
-  of this tree's RTL with the zero minimum port delay (layout table); the scratchpad's
-  run was stopped in its first detailed-route iteration on the earlier tree, and bsch,
-  cp, dma, acc, wsd and vpp were not run on this tree (time, memory, and the units above
-  50,000 cells).
+  which 4 of 64 words are used, and the decoder's scale-record queue and cursor tables are
+  macros in both configurations (6 at Sensor-hub, 9 at Vision-inference; decoder chapter).
+  The descriptor queue's head is the RAM's read data (no head register), so its decode
+  starts after the macro's clock-to-output (command processor chapter, Area).
+- `make pnr` has not passed: of the ten Sensor-hub units, ras, mac and awin have layouts
+  of this tree's RTL that pass every check (layout table). The scratchpad's run (`bash
+  syn/run_pnr.sh spm`) was stopped by hand in its first detailed-route pass at 60% of the
+  nets, with 6,600 violations and 12.5 GB, about 13 minutes into the route; its best
+  figures are those after global route (no overflow): setup -26.8 ps (the timing repair
+  left violations) and hold +13.0 ps, worst over WC and BC. bsch, cp, dma, acc, wsd and
+  vpp were not run (all but cp are above the 50,000 cells of a unit layout).
 - Hold between units: the Sensor-hub layout is made unit by unit, so a path from one unit
   to another is hold-checked only through each unit's zero minimum port delay, which
   covers it while the capturing unit's clock pin lags the launching unit's by less than
   the launching unit's clock-tree delay plus one clock-to-output delay (integration
   guide, Place and route); no block-level clock tree or timing run exists. The zero
-  minimum costs hold buffers on every port-fed register (layout table: 20% more cells on
-  mac, 23% on awin, 25% on ras, whose RTL also changed).
+  minimum costs hold buffers on every port-fed register (1,448 + 25 of ras's 8,404 cells,
+  2,359 of mac's 13,915, 5,017 of awin's 26,506; layout paragraph).
 - Register block link reset (integration guide, Reset): its two state flops and the
   core side's answer flop have no reset input (both resets low put the state in ENTER,
   one reset alone moves it by handshake steps only, so that neither reset can break the
@@ -448,8 +444,8 @@ reported but do not fail `make test`.
 - BF16 MACs on the INT8 multipliers, after two attempts: the Sensor-hub MAC array is 10,941
   cells (`make synth`, mac:1), 6.1% above INT8 alone (10,316), against the 5% goal; the rest
   is the per-lane exponent, decode, normalization and special-case logic of each BF16 MAC
-  (about 160 cells per MAC and lane; MAC array chapter, Area). Vision-inference was not
-  synthesized on this arrangement (memory and time).
+  (about 160 cells per MAC and lane; MAC array chapter, Area). The Vision-inference array
+  (mac:0, 328,104 cells) is 2.9% above INT8 alone (318,875), within the goal.
 - `test:perf_overlap_v`: 71 / 68 MAC idle cycles (INT8 then INT8 / INT8 then BF16)
   against at most 64, after three attempts (128 / 125 before this tree; 142 / 126 for
   the earlier attempt, not kept). The decoder now loads the next command's first base
@@ -501,19 +497,21 @@ reported but do not fail `make test`.
   two cores and half an hour on eight is not known. No test is moved to `make regress`
   yet (that needs the Vision-inference per-test CPU seconds), and `make regress`'s six
   seeds have not run.
-- INT4 weights: of the units they changed, the decoder (180,171 / 66,306 cells,
-  +304.7 / +564.1 ps) and the scheduler (151,354 / 50,144, +196.1 / +664.0 ps) meet
-  400 MHz at both configurations on this tree, the command processor (45,820 / 47,304,
-  +586.3 / +700.5 ps) on the earlier tree, the post-processor (189,149, +288.6 ps) and the
-  accumulator (189,628, +165.0 ps) at Sensor-hub on the earlier tree (`make synth`); at Vision-inference the
-  post-processor fails by -343.9 ps (above) and the accumulator was not synthesized. The Sensor-hub accumulator grew
-  from 78,052 cells to 189,628 (four smul cells and four binary32 sum adders per lane
-  slice, sum forwarding), above the 50,000 cells of a unit layout; the fold datapath is
-  not shared with the BF16 accumulate adders.
+- INT4 weights: every unit they changed meets 400 MHz at Sensor-hub, and the decoder,
+  scheduler and command processor at Vision-inference (`make synth`, synthesis table);
+  the Vision-inference post-processor fails (above) and the accumulator has no run of
+  this tree (above).
+  The accumulator's INT4 fold (four smul cells and four binary32 sum adders per lane
+  slice, sum forwarding) holds the Sensor-hub unit's worst path (its fold adder) and is not
+  shared with the BF16 accumulate adders.
 - INT4 two-word accumulator entries split every accumulator row RAM into two half-depth
-  macros so that a fold reads partial and sum in one cycle: Vision-inference goes from 80
-  to 160 fakeregfile macros, Sensor-hub from 24 to 48 half-used ones (accumulator
-  chapter); not synthesized.
+  macros so that a fold reads partial and sum in one cycle: 48 half-used
+  fakeregfile_64x64 macros at Sensor-hub (`make synth`, acc:1), 160 fakeregfile macros at
+  Vision-inference by the accumulator chapter (acc:0 has no run of this tree).
+- `make synth`'s summary line (`summary.txt`, `<unit>_<config>.sum`) names the
+  clock-gate cell's clock pin, not the register, as the start of a worst path launched by
+  a register behind a clock gate (mac:1 and acc:1 of this tree); the timing log
+  (`<unit>_<config>_sta.log`) names the register.
 - `test:int4_b2b_v`: the race it names (two group ends of one accumulator entry two cycles
   apart) does not occur at the top level: the decoder delivers a one-block-row group-end
   segment at most every 2.8 cycles (two metadata reads per segment, decoder chapter,
@@ -592,11 +590,6 @@ reported but do not fail `make test`.
   still writes the storage after the arm (`err_inj_mid` checks it from the bus). The tests
   hand it the cycle-level events (scrubber grants, the command executing at a
   descriptor-queue injection, the cycles of reports that meet) from the probe.
-- Post-processor above the 50,000-cell layout limit at Sensor-hub: 189,149 cells
-  (`make synth`, vpp:1; the lanes share one multiplier for requantization and binary32
-  scaling). On earlier RTL a lane alone was 30,003 cells and the rest with the lanes as
-  black boxes 73,482 (pooling reader 28,602, PWL table 14,097), so laying out the
-  repeated lane once is not enough.
 - The post-processor's BF16 average pooling meets its figure with a small margin
   (84.4% of 16 elements per cycle): the read port (16 BF16 elements per cycle) and about
   80 cycles of overhead per job bound it.
