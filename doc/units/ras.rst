@@ -242,13 +242,21 @@ and then 500 cycles of random ``bar_*`` levels (``bar_in`` and ``bar_out`` never
 together), each followed by APB reads of 0x0D0..0x0DC compared with counts kept in the
 bench (all equal, for example 1,532 / 995 / 1,003 / 767 after the first run); a write
 to PERF_BAR_IN returns PSLVERR and changes nothing, 0x0E0 stays unmapped, and a core
-reset clears all four. Wrapping at 2^32 was not simulated. No top-level test reads the
-four registers yet.
+reset clears all four. Wrapping at 2^32 was not simulated. The top-level band-streaming
+tests (``ext_*``) read the four registers over APB before and after each command.
 
-Synthesis with the counters (``syn/run_synth.sh ras:1``, Sensor-hub): 6,014 ASAP7 cells,
-worst setup slack +1,260.1 ps (from ``i_cp_sts`` into a barrier-wait counter) and
-+1,846.1 ps register to register; every input-to-output path allowed. Both
-configurations on this release: integration guide, Synthesis.
+The link reset runs in ``make test``: ``apb_rst_rd_*`` and ``apb_rst_wr_*`` (an APB reset
+cutting one access at every point), ``apb_clk_stop_*``, and ``apb_rst_both_*`` (both
+resets at random moments, overlapping by zero to tens of cycles and released in either
+order, under register traffic at core clock periods of 2.5 to 50.4 ns against a 10.07 ns
+APB clock; it fails unless both resets were first seen low together in each of the four
+states, and in LEAVE before its echo, in some round). ``make elab`` runs the block's gate
+netlist from X in Icarus (``lint/ras_xreset.tcl``, ``dv/gls/ri_ras_xreset_tb.sv``).
+
+Synthesis (``make synth``, this tree): Sensor-hub (ras:1) 5,962 ASAP7 cells, worst setup
+slack +1,280.2 ps (from ``i_cp_sts`` into a barrier-wait counter), +1,902.6 ps register
+to register; Vision-inference (ras:0) 6,141 cells, +1,212.6 ps, +1,827.8 ps register to
+register; every input-to-output path allowed. Layout: README, Measured results.
 
 Known limits
 ------------
