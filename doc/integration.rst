@@ -681,8 +681,8 @@ ri_dma_top  Sensor-hub       50,511       2      7,444      +719.0   +719.0     
 ri_vpp_top  Sensor-hub       191,350      0      23,997     +7.3     +7.3       +293.1
 ri_acc_top  Sensor-hub       193,918      48     34,681     +299.8   +299.8     +299.8
 ri_spm_top  Sensor-hub       24,658       8      30,089     +257.1   +257.1     +1260.0
-ri_ras_top  Sensor-hub       5,731        0      831        +1234.5  +1234.5    +1865.9
-whole block Sensor-hub       662,989      73     126,517    --       +293.1     +293.1
+ri_ras_top  Sensor-hub       5,962        0      857        +1280.2  +1280.2    +1902.6
+whole block Sensor-hub       663,220      73     126,543    --       +293.1     +293.1
 ri_mac_top  Vision-inference 328,104      0      40,732     +720.6   +720.6     +720.6
 ri_bsch_top Vision-inference 151,354      0      19,044     +196.1   +196.1     +196.1
 ri_awin_top Vision-inference 635,235      0      66,484     +809.7   +809.7     +1485.4
@@ -692,7 +692,7 @@ ri_dma_top  Vision-inference 170,186      10     25,765     +743.0   +743.0     
 ri_vpp_top  Vision-inference 1,011,028    2      130,867    -51.5    -51.5      -51.5
 ri_acc_top  Vision-inference not finished --     --         --       --         --
 ri_spm_top  Vision-inference 289,209      128    466,750    -82.2    -82.2      +962.4
-ri_ras_top  Vision-inference 5,992        0      853        +1130.5  +1130.5    +1717.7
+ri_ras_top  Vision-inference 6,141        0      866        +1212.6  +1212.6    +1827.8
 whole block Vision-inference not run      --     --         --       --         --
 =========== ================ ============ ====== ========== ======== ========== ========
 
@@ -707,7 +707,7 @@ register (22); vpp from ``i_job`` through the controller's record count into ``c
 (45); acc inside a lane slice's INT4 fold adder, from its output register ``o_sum`` into
 its first-stage register ``sum_q`` (47); spm from ``i_csr`` (the starvation limit) through
 the promotion compare into ``o_req_ready`` (19); ras from ``i_cp_sts`` into a barrier-wait
-counter ``o_bar`` (8). Vision-inference: mac from the per-stage BF16 mode register
+counter ``o_bar`` (9). Vision-inference: mac from the per-stage BF16 mode register
 ``bf16_r`` into a cell's ``mul_r`` (38); bsch inside the tile queue, from its read pointer
 ``rptr_r`` into ``o_tile_ready`` (50); awin from ``i_layer`` into the setup stage's
 ``lca_r`` (20); wsd from a register the netlist leaves unnamed into the write data of the
@@ -717,17 +717,17 @@ read of that pixel's entry and its update into the accumulator flip-flops ``acc_
 total negative slack -566,275.5 ps); dma from the load result register ``result_r`` to
 ``o_ld_result`` (20); spm from ``i_req_wstrb`` (whether a write reads the RAM, the bank's
 error-queue room, the grant) into ``o_req_ready`` (21, total negative slack -251.3 ps);
-ras from ``i_cp_sts`` into ``o_bar`` (10). The raw slack equals the repaired one in every
+ras from ``i_cp_sts`` into ``o_bar`` (9). The raw slack equals the repaired one in every
 run of this tree.
 
-The whole Sensor-hub block (``top:1``): 662,989 cells (the glue and the ten repaired unit
+The whole Sensor-hub block (``top:1``): 663,220 cells (the glue and the ten repaired unit
 netlists), 73 macros (63 fakeregfile_64x64: 48 in the accumulator, 9 in the command
 processor, 4 in the decoder, 2 in the DMA engine; 2 fakeregfile_32x46 in the decoder; 8
-fakeram7_2048x39 in the scratchpad), 126,517 um2, 66 clock-gate cells with +1700.2 ps at
+fakeram7_2048x39 in the scratchpad), 126,543 um2, 66 clock-gate cells with +1700.2 ps at
 their enables, worst setup slack +293.1 ps on the core clock (no negative slack), inside
 the post-processor: from the pooling accumulator's pixel index ``xp`` (a register of its
 accumulate stage) through the read of that pixel's entry into its binary32 adder's
-``sum_q`` (51 levels), the unit run's register-to-register path; +6869.7 ps on the APB
+``sum_q`` (51 levels), the unit run's register-to-register path; +6868.1 ps on the APB
 clock (the register block's APB state into ``o_pslverr``). The worst path through each
 unit's inputs (``RI_UNIT_IN``): vpp +511.9 (a command-processor register into
 ``ch_last_r``), spm +766.4 (the register file's starvation limit through the scratchpad's
@@ -737,7 +737,7 @@ register into the working-cursor table's write data), acc +1006.7 (the MAC array
 tile-queue read pointer), dma +1259.9 (``i_axi_awready`` into the store row generator's
 ``plane_idx_r``), cp +1326.0 (the post-processor's residual words-to-request count
 ``wleft_r`` into the executor's ``wait_r``), awin +1349.6 (a scratchpad bank's error-queue
-count into the walker's ``rq_tail_r``), ras +1617.4 (the command processor's state into a
+count into the walker's ``rq_tail_r``), ras +1671.5 (the command processor's state into a
 busy counter), mac +2006.9 ps (the scheduler's ``vld_r`` into a cell's ``o_act_r``).
 Sensor-hub is far above the 40,000 cells up to which its layout runs whole, so ``make
 pnr`` runs it unit by unit (Place and route).
@@ -759,7 +759,7 @@ Place and route (make pnr)
 --------------------------
 
 ``make pnr`` runs ``syn/run_pnr.sh``, then ``make gls``. Sensor-hub, the smallest
-configuration, is 662,989 cells as a whole (Synthesis), above 40,000, so it is laid out
+configuration, is 663,220 cells as a whole (Synthesis), above 40,000, so it is laid out
 unit by unit. Every unit takes one flow configuration, ``syn/pnr.mk`` (it includes
 ``syn/config.mk``: the same sources, defines, macros and WC/BC corners; it adds the
 floorplan, 40 % utilization, 50 % for the scratchpad, a 20 ps hold margin and, through
@@ -787,7 +787,7 @@ this tree has not changed since):
 =========== =========== ============ ============ === ======== ===============================
 unit        cells       setup (WC)   hold (BC)    DRC unrouted run time
 =========== =========== ============ ============ === ======== ===============================
-ri_ras_top  8,404       +834.1 ps    +29.6 ps     0   0        19 min
+ri_ras_top  9,101       +567.9 ps    +23.9 ps     0   0        20 min
 ri_mac_top  13,915      +801.1 ps    +28.6 ps     0   0        54 min
 ri_awin_top 26,506      +153.2 ps    +29.1 ps     0   0        116 min
 ri_spm_top  --          --           --           --  --       not routed: detailed route
@@ -796,8 +796,8 @@ ri_spm_top  --          --           --           --  --       not routed: detai
 =========== =========== ============ ============ === ======== ===============================
 
 The ras, mac and awin rows are of this tree's RTL and of the constraints above, with the
-zero minimum port delay; the hold repair inserted 1,448 buffers after the clock tree and
-25 after global route on ras (465 and 26 endpoints failing hold), 2,359 on mac and 5,017
+zero minimum port delay; the hold repair inserted 1,965 buffers after the clock tree on
+ras (683 endpoints failing hold; none failed after global route), 2,359 on mac and 5,017
 on awin. The scratchpad (8 macros, 50 % utilization) went through placement, clock tree
 and global route (no overflow); the timing repair after global route left setup at -26.8
 ps and hold at +13.0 ps (worst over WC and BC; not routed, so not a result), and its

@@ -300,8 +300,8 @@ cell, the area includes the macros.
 | ri_vpp_top | 1,011,028 / 191,350 | 2 / 0 | 130,867 / 23,997 | **-51.5** / +7.3 | **-51.5** / +293.1 |
 | ri_acc_top | not finished / 193,918 | - / 48 | - / 34,681 | - / +299.8 | - / +299.8 |
 | ri_spm_top | 289,209 / 24,658 | 128 / 8 | 466,750 / 30,089 | **-82.2** / +257.1 | +962.4 / +1260.0 |
-| ri_ras_top | 5,992 / 5,731 | 0 / 0 | 853 / 831 | +1130.5 / +1234.5 | +1717.7 / +1865.9 |
-| whole block (`top:0` / `top:1`) | not run / 662,989 | - / 73 | - / 126,517 | - / +293.1 | - / +293.1 |
+| ri_ras_top | 6,141 / 5,962 | 0 / 0 | 866 / 857 | +1212.6 / +1280.2 | +1827.8 / +1902.6 |
+| whole block (`top:0` / `top:1`) | not run / 663,220 | - / 73 | - / 126,543 | - / +293.1 | - / +293.1 |
 
 Every unit run of the table meets setup at 400 MHz except two at Vision-inference (known
 issues): the scratchpad (spm:0) fails by -82.2 ps on its allowed input-to-output path from
@@ -315,10 +315,10 @@ so the whole Vision-inference block (top:0) has not run on this tree (known issu
 
 The whole Sensor-hub block (`make synth`, top:1: the glue linked with the ten unit
 netlists of this tree) meets both clocks: +293.1 ps on the core clock, inside the
-post-processor's pooling adder (51 levels), +6869.7 ps on the APB clock, 66 clock-gate
+post-processor's pooling adder (51 levels), +6868.1 ps on the APB clock, 66 clock-gate
 cells with +1700.2 ps at their enables; its worst path through each unit's inputs is
 +511.9 ps (into the post-processor) or more. The integration guide (Synthesis) gives the
-paths. It is 662,989 cells, above the 40,000 up to which the requirements let its layout
+paths. It is 663,220 cells, above the 40,000 up to which the requirements let its layout
 run whole, so `make pnr` lays it out unit by unit.
 
 Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk` and
@@ -331,14 +331,13 @@ Every row is of this tree's RTL: ras from `bash syn/run_pnr.sh ras`, mac and awi
 
 | unit | cells | area um2 | utilization | setup (WC) ps | hold (BC) ps | DRC | unrouted | run time |
 |---|---|---|---|---|---|---|---|---|
-| ri_ras_top | 8,404 | 1,031.5 | 50.0% | +834.1 | +29.6 | 0 | 0 | 19 min |
+| ri_ras_top | 9,101 | 1,095.3 | 51.6% | +567.9 | +23.9 | 0 | 0 | 20 min |
 | ri_mac_top | 13,915 | 1,566.0 | 46.6% | +801.1 | +28.6 | 0 | 0 | 54 min |
 | ri_awin_top | 26,506 | 3,295.0 | 46.0% | +153.2 | +29.1 | 0 | 0 | 116 min |
 
 With the zero minimum port delay, the hold repair delays every register fed from an input
-port by its clock-tree insertion delay at BC: on ras 465 endpoints failed hold after the
-clock tree and the repair inserted 1,448 hold buffers, then 26 endpoints and 25 buffers
-after global route; on mac 207 endpoints (worst -212.8 ps) and 2,359 buffers, on awin
+port by its clock-tree insertion delay at BC: on ras 683 endpoints failed hold after the
+clock tree and the repair inserted 1,965 hold buffers (none failed after global route); on mac 207 endpoints (worst -212.8 ps) and 2,359 buffers, on awin
 1,432 endpoints and 5,017 buffers. Awin's worst setup path starts at the layer input
 `i_layer` through ten hold buffers. The scratchpad (`bash syn/run_pnr.sh spm`, 8 macros,
 50% utilization) has no layout: its detailed route was stopped in the first pass (known
@@ -405,7 +404,7 @@ reported but do not fail `make test`.
   covers it while the capturing unit's clock pin lags the launching unit's by less than
   the launching unit's clock-tree delay plus one clock-to-output delay (integration
   guide, Place and route); no block-level clock tree or timing run exists. The zero
-  minimum costs hold buffers on every port-fed register (1,448 + 25 of ras's 8,404 cells,
+  minimum costs hold buffers on every port-fed register (1,965 of ras's 9,101 cells,
   2,359 of mac's 13,915, 5,017 of awin's 26,506; layout paragraph).
 - Register block link reset (integration guide, Reset): its two state flops and the
   core side's echo flops have no reset input (both resets low put the state in ENTER,
