@@ -142,6 +142,21 @@ clock under a register access  reset cut into a read or a write at every
                                (``lint/reset_xdomain.tcl``): each domain's
                                reset reaches the other domain's registers
                                only through a synchronizer
+Both resets, overlapping, at   ``apb_rst_both_*``: core and APB resets at     --                       now
+random moments                 random moments under register traffic,
+                               overlapping by zero to tens of cycles,
+                               released in either order, five core clock
+                               periods (2.5 to 50.4 ns) against 10.07 ns
+                               APB; every transfer completes, values follow
+                               the reset rules; fails unless both resets
+                               were first seen low in each link state and
+                               in LEAVE before its echo
+Register block from X          ``make elab`` (``lint/ras_xreset.tcl``,        --                       now
+                               ``dv/gls/ri_ras_xreset_tb.sv``): the block's
+                               gate netlist in Icarus from X, both
+                               configurations, 400 / 300 MHz staggered and
+                               400 / 100 MHz together; every control output
+                               known, 36 register accesses checked
 Reset under traffic            ``reset_traffic_*``: reset mid command,        --                       now
                                PSLVERR during core reset, clean layer after;
                                ``acc_reset_*``, ``bsch_reset_*`` (unit)
