@@ -95,6 +95,8 @@ module ri_npu_top
   logic       [P-1:0]           [WA-1:0]   spm_req_addr;
   logic       [P-1:0]           [NBY-1:0]  spm_req_wstrb;
   logic       [P-1:0]           [NSUB-1:0] spm_req_wpoison;
+  logic       [P-1:0]                      spm_rsp_valid;
+  logic       [P-1:0]           [NSUB-1:0] spm_rsp_poison;
   logic       [CFG.WSD_TPC-1:0]            tile_valid;
   tile_t      [CFG.WSD_TPC-1:0]            tile;
   logic                                    tile_ready;
@@ -117,6 +119,8 @@ module ri_npu_top
   assign spm_req_addr  = u_net.u_spm.i_req_addr;
   assign spm_req_wstrb = u_net.u_spm.i_req_wstrb;
   assign spm_req_wpoison = u_net.u_spm.i_req_wpoison;
+  assign spm_rsp_valid = u_net.u_spm.o_rsp_valid;
+  assign spm_rsp_poison = u_net.u_spm.o_rsp_poison;
   assign tile_valid    = u_net.u_bsch.i_tile_valid;
   assign tile          = u_net.u_bsch.i_tile;
   assign tile_ready    = u_net.u_bsch.o_tile_ready;
