@@ -85,15 +85,24 @@ passed() {
 }
 
 check_reset() {
-  local log="${work}/reset_build.log"
+  local log="${work}/reset_build.log" sc rc=0
   nice -n 10 iverilog -g2012 -gsupported-assertions -s ri_gls_reset_tb -o "${work}/reset.vvp" \
     dv/gls/ri_gls_reset_tb.sv "${nets[@]}" rtl/common/macros/*.sv "${cells}"/*RVT*.v \
     "${cells}/empty.v" > "${log}" 2>&1 || fail "reset: compile failed, see ${log}" || return 1
   # A port width mismatch or any other warning means the bench does not fit the netlist.
   ! grep -i 'warning' "${log}" || fail "reset: compile warnings, see ${log}" || return 1
-  nice -n 10 vvp -n "${work}/reset.vvp" > "${work}/reset.log" 2>&1 || true
-  tail -n 3 "${work}/reset.log"
-  passed "${work}/reset.log"
+  # Both reset scenarios of the bench; each must pass.
+  for sc in together staggered; do
+    nice -n 10 vvp -n "${work}/reset.vvp" "+SCENARIO=${sc}" > "${work}/reset_${sc}.log" 2>&1 || true
+    tail -n 3 "${work}/reset_${sc}.log"
+    if passed "${work}/reset_${sc}.log"; then
+      echo "run_gls: reset: ${sc}: PASS"
+    else
+      echo "run_gls: reset: ${sc}: FAIL, see ${work}/reset_${sc}.log"
+      rc=1
+    fi
+  done
+  return ${rc}
 }
 
 check_test() {
