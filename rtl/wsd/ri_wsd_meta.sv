@@ -454,7 +454,7 @@ module ri_wsd_meta
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NMB; s++) begin
-      if (seg_acc && tail_r == MBW'(s)) begin
+      if (!i_rst_n || (seg_acc && tail_r == MBW'(s))) begin
         mb_got_r[s] <= '0;
       end else begin
         mb_got_r[s] <= mb_got_r[s] + NWW'(rsp_seg && tagq_out.slot == MBW'(s)) +

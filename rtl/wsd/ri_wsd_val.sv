@@ -311,7 +311,7 @@ module ri_wsd_val
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NBQ; s++) begin
-      if (acc && tail_r == BQW'(s)) begin
+      if (!i_rst_n || (acc && tail_r == BQW'(s))) begin
         bq_got_r[s] <= '0;
       end else begin
         bq_got_r[s] <= bq_got_r[s] +

@@ -215,7 +215,11 @@ instantiate, written here from the macros' pin lists.
   router DRC violation and no negative setup (WC) or hold (BC) slack (not part of the CI
   command; it has not passed on this release, see known issues), then `make gls`.
 - `make gls`: the Sensor-hub netlist of `make synth` (glue and ten repaired unit
-  netlists) leaves reset from X in Icarus with every control output known, and passes the
+  netlists) leaves reset from X in Icarus with every control output known
+  (`dv/gls/ri_gls_reset_tb.sv`, two scenarios: both resets released together at 400 /
+  100 MHz, and the core reset released before the APB reset at 400 / 300 MHz, each
+  followed by APB register reads and writes checked against the register chapter), and
+  passes the
   top-level tests `conv1x1_s` and `err_rd_bus_s` (a read bus error with its completion
   record) in Verilator through the gate-level shell `dv/gls/ri_npu_top.sv`, the bench built
   with `RI_GLS` (its command-processor probes compiled out, so the overlap and band-error
