@@ -675,18 +675,18 @@ unit        configuration    cells        macros area (um2) raw (ps) slack (ps) 
 ri_mac_top  Sensor-hub       10,941       0      1,354      +1152.2  +1152.2    +1152.2
 ri_bsch_top Sensor-hub       50,144       0      6,587      +664.0   +664.0     +759.0
 ri_awin_top Sensor-hub       21,260       0      2,871      +991.9   +991.9     +1624.3
-ri_wsd_top  Sensor-hub       66,306       6      9,739      +564.1   +564.1     +695.9
+ri_wsd_top  Sensor-hub       66,164       6      9,743      +580.5   +580.5     +767.7
 ri_cp_top   Sensor-hub       48,158       9      8,923      +753.9   +753.9     +1186.8
 ri_dma_top  Sensor-hub       50,511       2      7,444      +719.0   +719.0     +1190.0
 ri_vpp_top  Sensor-hub       191,350      0      23,997     +7.3     +7.3       +293.1
 ri_acc_top  Sensor-hub       193,918      48     34,681     +299.8   +299.8     +299.8
 ri_spm_top  Sensor-hub       24,658       8      30,089     +257.1   +257.1     +1260.0
 ri_ras_top  Sensor-hub       5,962        0      857        +1280.2  +1280.2    +1902.6
-whole block Sensor-hub       663,220      73     126,543    --       +293.1     +293.1
+whole block Sensor-hub       663,078      73     126,547    --       +293.1     +293.1
 ri_mac_top  Vision-inference 328,104      0      40,732     +720.6   +720.6     +720.6
 ri_bsch_top Vision-inference 151,354      0      19,044     +196.1   +196.1     +196.1
 ri_awin_top Vision-inference 635,235      0      66,484     +809.7   +809.7     +1485.4
-ri_wsd_top  Vision-inference 180,171      9      24,892     +304.7   +304.7     +304.7
+ri_wsd_top  Vision-inference 179,833      9      24,883     +318.5   +318.5     +318.5
 ri_cp_top   Vision-inference 46,565       9      8,703      +729.2   +729.2     +1118.4
 ri_dma_top  Vision-inference 170,186      10     25,765     +743.0   +743.0     +1227.8
 ri_vpp_top  Vision-inference 1,011,028    2      130,867    -51.5    -51.5      -51.5
@@ -701,7 +701,7 @@ levels in brackets). Sensor-hub: mac from a cell's stage-1 activation register `
 into its stage-2 product register ``mul_r`` (27); bsch from ``i_layer`` into a tile-queue
 control-field parity bit ``tq_pc_r`` (24); awin from ``i_layer`` into the walker's
 ``g_iy_r`` (19); wsd from the metadata read data ``i_meta_rsp_data`` into the write data
-of the walker's working-cursor table macro (27); cp from the register fields ``i_csr``
+of the walker's working-cursor table macro (28); cp from the register fields ``i_csr``
 into the record sequencer's ``fr_r`` (22); dma from ``i_abort`` into the store result
 register (22); vpp from ``i_job`` through the controller's record count into ``ch_last_r``
 (45); acc inside a lane slice's INT4 fold adder, from its output register ``o_sum`` into
@@ -711,7 +711,7 @@ counter ``o_bar`` (9). Vision-inference: mac from the per-stage BF16 mode regist
 ``bf16_r`` into a cell's ``mul_r`` (38); bsch inside the tile queue, from its read pointer
 ``rptr_r`` into ``o_tile_ready`` (50); awin from ``i_layer`` into the setup stage's
 ``lca_r`` (20); wsd from a register the netlist leaves unnamed into the write data of the
-working-cursor table macro (45); cp from ``i_csr`` into ``fr_r`` (22); vpp inside the
+working-cursor table macro (44); cp from ``i_csr`` into ``fr_r`` (22); vpp inside the
 pooling reader's accumulator, from the accumulate stage's pixel index ``xp`` through the
 read of that pixel's entry and its update into the accumulator flip-flops ``acc_r`` (54,
 total negative slack -566,275.5 ps); dma from the load result register ``result_r`` to
@@ -720,20 +720,20 @@ error-queue room, the grant) into ``o_req_ready`` (21, total negative slack -251
 ras from ``i_cp_sts`` into ``o_bar`` (9). The raw slack equals the repaired one in every
 run of this tree.
 
-The whole Sensor-hub block (``top:1``): 663,220 cells (the glue and the ten repaired unit
+The whole Sensor-hub block (``top:1``): 663,078 cells (the glue and the ten repaired unit
 netlists), 73 macros (63 fakeregfile_64x64: 48 in the accumulator, 9 in the command
 processor, 4 in the decoder, 2 in the DMA engine; 2 fakeregfile_32x46 in the decoder; 8
-fakeram7_2048x39 in the scratchpad), 126,543 um2, 66 clock-gate cells with +1700.2 ps at
+fakeram7_2048x39 in the scratchpad), 126,547 um2, 66 clock-gate cells with +1700.2 ps at
 their enables, worst setup slack +293.1 ps on the core clock (no negative slack), inside
 the post-processor: from the pooling accumulator's pixel index ``xp`` (a register of its
 accumulate stage) through the read of that pixel's entry into its binary32 adder's
 ``sum_q`` (51 levels), the unit run's register-to-register path; +6868.1 ps on the APB
 clock (the register block's APB state into ``o_pslverr``). The worst path through each
 unit's inputs (``RI_UNIT_IN``): vpp +511.9 (a command-processor register into
-``ch_last_r``), spm +766.4 (the register file's starvation limit through the scratchpad's
-grant into the pooling reader's ``kx_r``), wsd +984.3 (the scratchpad's response bank
+``ch_last_r``), spm +766.7 (the register file's starvation limit through the scratchpad's
+grant into the pooling reader's ``kx_r``), wsd +1000.7 (the scratchpad's response bank
 register into the working-cursor table's write data), acc +1006.7 (the MAC array's
-``bf16_r`` into a lane's reduction output ``o_sum``), bsch +1201.1 (from the decoder's
+``bf16_r`` into a lane's reduction output ``o_sum``), bsch +1225.2 (from the decoder's
 tile-queue read pointer), dma +1259.9 (``i_axi_awready`` into the store row generator's
 ``plane_idx_r``), cp +1326.0 (the post-processor's residual words-to-request count
 ``wleft_r`` into the executor's ``wait_r``), awin +1349.6 (a scratchpad bank's error-queue
@@ -752,14 +752,14 @@ Area. The largest units with a run of this tree are the Vision-inference post-pr
 (1,011,028 cells), activation window (635,235), MAC array (328,104) and scratchpad
 (289,209 cells; 466,750 um2, most of it its 128 fakeram7_2048x39 macros); at Sensor-hub
 the accumulator (193,918) and the post-processor (191,350) are larger than the decoder
-(66,306), and the MAC array is 10,941. The flow flattens each unit, so these runs give no
+(66,164), and the MAC array is 10,941. The flow flattens each unit, so these runs give no
 breakdown inside a unit.
 
 Place and route (make pnr)
 --------------------------
 
 ``make pnr`` runs ``syn/run_pnr.sh``, then ``make gls``. Sensor-hub, the smallest
-configuration, is 663,220 cells as a whole (Synthesis), above 40,000, so it is laid out
+configuration, is 663,078 cells as a whole (Synthesis), above 40,000, so it is laid out
 unit by unit. Every unit takes one flow configuration, ``syn/pnr.mk`` (it includes
 ``syn/config.mk``: the same sources, defines, macros and WC/BC corners; it adds the
 floorplan, 40 % utilization, 50 % for the scratchpad, a 20 ps hold margin and, through

@@ -624,8 +624,8 @@ Area
 ----
 
 Synthesis of this tree (``make synth``: stock OpenROAD flow synthesis on ASAP7, memory
-macros counted as one cell each): Sensor-hub (wsd:1) 66,306 cells with 6 macros, 9,739
-um2, 8,595 flip-flops; Vision-inference (wsd:0) 180,171 cells with 9 macros. The macros
+macros counted as one cell each): Sensor-hub (wsd:1) 66,164 cells with 6 macros, 9,743
+um2, 8,595 flip-flops; Vision-inference (wsd:0) 179,833 cells with 9 macros. The macros
 are the three cursor tables and the scale-record queue, each a ``ri_ram_1r1w`` wrapper
 with ``FORCE_MACRO`` (Cursor scheme; Weight groups, Queue), tiled by the wrapper: at
 Sensor-hub two ``fakeregfile_64x64`` for the base table, one each for the first-column and
@@ -679,10 +679,10 @@ Timing
 ------
 
 Synthesis of this tree (``make synth``: OpenSTA at the WC corner, 2.5 ns clock, 30 % port
-delays, no placement): Sensor-hub (wsd:1) worst setup slack +564.1 ps (the metadata port's
-read data ``i_meta_rsp_data`` into the working-cursor table macro's write data, 27 logic
-levels), register to register +695.9 ps, no input-to-output path; Vision-inference (wsd:0)
-worst setup slack +304.7 ps. Both meet 400 MHz.
+delays, no placement): Sensor-hub (wsd:1) worst setup slack +580.5 ps (the metadata port's
+read data ``i_meta_rsp_data`` into the working-cursor table macro's write data, 28 logic
+levels), register to register +767.7 ps, no input-to-output path; Vision-inference (wsd:0)
+worst setup slack +318.5 ps. Both meet 400 MHz.
 
 Per-value poison adds no logic level to the value stage's paths: value ``j``'s poison is
 one window poison bit (INT8 byte ``j``, INT4 byte ``j/2``) or the OR of two (BF16),

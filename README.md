@@ -298,14 +298,14 @@ cell, the area includes the macros.
 | ri_mac_top | 328,104 / 10,941 | 0 / 0 | 40,732 / 1,354 | +720.6 / +1152.2 | +720.6 / +1152.2 |
 | ri_bsch_top | 151,354 / 50,144 | 0 / 0 | 19,044 / 6,587 | +196.1 / +664.0 | +196.1 / +759.0 |
 | ri_awin_top | 635,235 / 21,260 | 0 / 0 | 66,484 / 2,871 | +809.7 / +991.9 | +1485.4 / +1624.3 |
-| ri_wsd_top | 180,171 / 66,306 | 9 / 6 | 24,892 / 9,739 | +304.7 / +564.1 | +304.7 / +695.9 |
+| ri_wsd_top | 179,833 / 66,164 | 9 / 6 | 24,883 / 9,743 | +318.5 / +580.5 | +318.5 / +767.7 |
 | ri_cp_top | 46,565 / 48,158 | 9 / 9 | 8,703 / 8,923 | +729.2 / +753.9 | +1118.4 / +1186.8 |
 | ri_dma_top | 170,186 / 50,511 | 10 / 2 | 25,765 / 7,444 | +743.0 / +719.0 | +1227.8 / +1190.0 |
 | ri_vpp_top | 1,011,028 / 191,350 | 2 / 0 | 130,867 / 23,997 | **-51.5** / +7.3 | **-51.5** / +293.1 |
 | ri_acc_top | not finished / 193,918 | - / 48 | - / 34,681 | - / +299.8 | - / +299.8 |
 | ri_spm_top | 289,209 / 24,658 | 128 / 8 | 466,750 / 30,089 | **-82.2** / +257.1 | +962.4 / +1260.0 |
 | ri_ras_top | 6,141 / 5,962 | 0 / 0 | 866 / 857 | +1212.6 / +1280.2 | +1827.8 / +1902.6 |
-| whole block (`top:0` / `top:1`) | not run / 663,220 | - / 73 | - / 126,543 | - / +293.1 | - / +293.1 |
+| whole block (`top:0` / `top:1`) | not run / 663,078 | - / 73 | - / 126,547 | - / +293.1 | - / +293.1 |
 
 Every unit run of the table meets setup at 400 MHz except two at Vision-inference (known
 issues): the scratchpad (spm:0) fails by -82.2 ps on its allowed input-to-output path from
@@ -322,7 +322,7 @@ netlists of this tree) meets both clocks: +293.1 ps on the core clock, inside th
 post-processor's pooling adder (51 levels), +6868.1 ps on the APB clock, 66 clock-gate
 cells with +1700.2 ps at their enables; its worst path through each unit's inputs is
 +511.9 ps (into the post-processor) or more. The integration guide (Synthesis) gives the
-paths. It is 663,220 cells, above the 40,000 up to which the requirements let its layout
+paths. It is 663,078 cells, above the 40,000 up to which the requirements let its layout
 run whole, so `make pnr` lays it out unit by unit.
 
 Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk` and
@@ -380,7 +380,7 @@ reported but do not fail `make test`.
   registers, and that run (`top:0`) has not been made.
 - Sensor-hub units above the 50,000 synthesized cells of a unit layout (the project's
   limit for this machine; `make synth` unit runs of this tree): the accumulator 193,918,
-  the post-processor 191,350, the decoder 66,306 (metadata buffers, value slots and tile
+  the post-processor 191,350, the decoder 66,164 (metadata buffers, value slots and tile
   queue are flip-flops by design: read whole in one cycle, written from up to three ports;
   tile-queue parity, value realignment, the second base-table half), the DMA engine 50,511
   and the scheduler 50,144; the command processor (48,158) is under it. The accumulator is
