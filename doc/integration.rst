@@ -816,10 +816,16 @@ a netlist file is missing or older than its sources.
 
 Reset from unknown state (Icarus): ``dv/gls/ri_gls_reset_tb.sv`` runs the netlist with the
 platform's ASAP7 cell models and the memory macro models, no register or macro word
-initialized, 400 MHz core and 100 MHz APB clocks and idle inputs. Both resets are held low
-for 32 core cycles. From 17 cycles after release, for 400 cycles, every valid, ready, last
-and interrupt output must be 0 or 1, and the AXI address fields and write strobes must be
-known while their valid is high.
+initialized, idle AXI inputs, in two scenarios (``+SCENARIO=``): ``together``, 400 MHz core
+and 100 MHz APB clocks, both resets low for 32 core cycles and released together; and
+``staggered``, 400 and 300 MHz from 0.2 ns, ``i_rst_n`` released after 11 core cycles and
+``i_presetn`` after 14 APB cycles. From the second APB edge in reset ``o_pready`` and
+``o_pslverr`` must be 0 or 1; from 17 core cycles after the release every valid, ready,
+last and interrupt output must be 0 or 1, and the AXI address fields and write strobes
+must be known while their valid is high. Then 92 APB transfers (reset values, read-backs
+of every field width, byte strobes, refused accesses, write-one-to-clear) must each
+complete within 128 APB cycles with the PSLVERR and, on reads, the known PRDATA the
+register chapter gives. Both scenarios must pass.
 
 One top-level test (Verilator): ``conv1x1_s`` runs in ``ri_tb_top`` unchanged, expected
 values from the reference model, with the gate-level shell ``dv/gls/ri_npu_top.sv`` in
@@ -829,14 +835,18 @@ libraries, because one build of the whole netlist needs more memory than the mac
 The scrubber's grant and the weight decoder's tile-cut strobe have no net in the netlist,
 so ``err_race_scrub`` and ``err_race_count`` cannot run on it.
 
-Results on the final Sensor-hub netlist: the reset check passes (``bash syn/run_gls.sh
-reset``, 153 s); ``conv1x1_s`` passes, its log line for line the RTL run's, after a rebuild
-of the DMA engine's library and the bench with the script's commands (the other six
-libraries from the previous netlist, whose units had not changed; the full build took
-about 41 minutes). No single ``make gls`` run passed both on one netlist. The netlist
-before the write channel's WLAST reset failed the reset check (``o_axi_wlast`` unknown in
-every checked cycle). Not covered: X propagation in the Verilator test (two-state), timing
-annotation (zero-delay) and the routed netlist.
+Results on this tree's Sensor-hub netlist (``make synth`` unit runs and ``top:1``): both
+reset scenarios pass (443 s) and ``conv1x1_s`` and ``err_rd_bus_s`` pass (2,147 s, most of
+it building the libraries), in one run of ``bash syn/run_gls.sh``, the command of ``make
+gls``. Not covered: X propagation in the Verilator test (two-state), timing annotation
+(zero-delay) and the routed netlist.
+
+``dv/gls/run_audit.sh`` (not in a make target or CI) runs the same reset bench on a
+flattened single-bit Yosys netlist of the whole Sensor-hub RTL (enables and synchronous
+resets as gates in front of plain flops, pessimistic flop models; about 25 minutes and 5
+GB): it passed both scenarios on the RTL of this tree before the decoder's response
+counters were given a reset (the last RTL change, found by that audit), and was not run
+again after it.
 
 Software bring-up
 -----------------

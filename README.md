@@ -224,8 +224,10 @@ instantiate, written here from the macros' pin lists.
   record) in Verilator through the gate-level shell `dv/gls/ri_npu_top.sv`, the bench built
   with `RI_GLS` (its command-processor probes compiled out, so the overlap and band-error
   tests do not run on a netlist); `bash syn/run_gls.sh shell` runs the RTL top level
-  through the same shell and bench (not part of the CI command: about 45 minutes, most of
-  it building the netlist).
+  through the same shell and bench (not part of the CI command). On this tree's
+  Sensor-hub netlist (`make synth` unit runs and top:1) both reset scenarios and both
+  tests passed (`bash syn/run_gls.sh`, the command of `make gls`: 443 s for the reset
+  check, 2,147 s for the test part, most of it building the netlist).
 
 ## Which target runs which test
 
@@ -436,16 +438,10 @@ reported but do not fail `make test`.
 - Yosys 0.69's multithreaded opt_clean crashed (segfault or double free) in two to three
   of seven parallel runs of the elaboration check on the loaded machine; the Makefile runs
   Yosys single-threaded (`YOSYS_MAX_THREADS=1`), which passed 14 of 14 such runs.
-- `make gls` has not passed on this tree. On the Sensor-hub netlist of older RTL
-  (676,968 cells) the reset check passed (214 s) and the test part failed to build on the
-  bench's probes into the design. The bench now compiles its command-processor probes out
-  for the gate-level build (`RI_GLS`, set by `syn/run_gls.sh`; the overlap and band-error
-  tests do not run on a netlist), the shell carries the accumulator group probes, the run
-  no longer caps the address space (Verilator was killed under it), and the test part
-  runs `conv1x1_s` and `err_rd_bus_s` and fails if either fails. It has not run on a
-  netlist of this tree (no Sensor-hub `make synth` of every unit of it); `bash
-  syn/run_gls.sh shell` (the RTL top level through the same shell and bench) passed both
-  tests.
+- `make gls` covers the synthesized netlist only, at zero delay: its Verilator test part is
+  two-state, so an unknown that reaches control during a command is not seen, and the
+  tests that probe the scrubber's grant or the decoder's tile-cut strobe
+  (`err_race_scrub`, `err_race_count`) cannot run on the netlist, which has no such nets.
 - BF16 MACs on the INT8 multipliers, after two attempts: the Sensor-hub MAC array is 10,941
   cells (`make synth`, mac:1), 6.1% above INT8 alone (10,316), against the 5% goal; the rest
   is the per-lane exponent, decode, normalization and special-case logic of each BF16 MAC
