@@ -517,12 +517,12 @@ reported but do not fail `make test`.
   apart) does not occur at the top level: the decoder delivers a one-block-row group-end
   segment at most every 2.8 cycles (two metadata reads per segment, decoder chapter,
   Throughput); the accumulator's unit bench covers fold after fold at distances 2 to 8.
-- `test:int4_ovl_v`: the W4A16 to INT8 pair still does not overlap (on this tree the INT8
-  command's first group and the W4A16 record are both at cycle 10,851; 12,797 and 12,796
-  on the previous tree): the next command
-  waits for the update path to empty, which a W4A16 fold holds 12 cycles after its port
-  cycle, and for the bank barrier (above); its base table is now preloaded. At
-  Sensor-hub (`int4_ovl_s`) all four pairs overlap, by 35 to 55 cycles.
+- `int4_ovl_v` passes on this tree (`make test`: the four pairs INT8, W4A8, BF16, W4A16,
+  INT8 overlap by 23, 9, 33 and 25 cycles); on the previous tree its W4A16 to INT8 pair
+  did not overlap. This tree changed no INT4, decoder-throughput or command-processor
+  RTL before the test first passed (only the register block's link reset), so why that
+  pair overlaps now was not analysed; a later change of timing may undo it. At
+  Sensor-hub (`int4_ovl_s`) all four pairs overlap.
 - The Yosys equivalence run of the scheduler's old and new tile queue did not decide
   (stopped after 15 and 25 minutes); the new queue rests on the unit bench and the
   top-level tests.
@@ -608,7 +608,7 @@ reported but do not fail `make test`.
   with the core or drained first (see the integration chapter).
 - The CI command (`make lint test elab formal`, `bash .ci/run`) on a clean clone of this
   tree (its last RTL, test and script change; later commits change README only) with an
-  empty HOME, 8 cores, a layout run beside it on 3 cores: 2,686 s in all (pip 2, lint
-  148, `make test` 2,143 with 566 passed, 0 failed and 10 known failures, elab 223,
-  formal 170 with every task PASS). The requirements aim lint, test and elab at ten
-  minutes; the two-core duration was not measured.
+  empty HOME, 8 cores: 1,015 s in all (pip 1, lint 82, `make test` 751 with 569 passed,
+  0 failed and 9 known failures, `int4_ovl_v` passing, elab 107, formal 74 with every
+  task PASS). The requirements aim lint, test and elab at ten minutes; the two-core
+  duration was not measured.
