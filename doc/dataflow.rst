@@ -293,6 +293,59 @@ group (Sensor-hub: the later quad's last product) by one cycle. Forwarding cover
 other read-after-write, also across a run of absent tiles. No quad sum is dropped or
 reordered. INT8 groups are never spaced.
 
+Slot grouping (FP8)
+-------------------
+
+The rule follows "Rialto-NPU architecture" (the block-level decisions), section 12.2: two
+FP8 MACs per four cells, twice the BF16 rate, with the BF16 order of additions. FP8
+operands are one byte, so a K-slice is ``WIN_CH/4`` tile columns (16 Vision-inference, 4
+Sensor-hub), as for INT8; segments are those of INT8.
+
+* Quads are those of BF16: one non-empty row ``r`` of a tile, column positions
+  ``c = 0..3``, in stream order.
+* FP8 slots (Vision-inference): the 32 cells of a lane form 16 FP8 MACs, FP8 slot ``j``
+  on the cells of INT8 slot indices ``2j`` and ``2j+1``, used as four quads: quad ``q`` of
+  the group (0 the earliest in stream order) occupies FP8 slots ``4q .. 4q+3``, column
+  position ``c`` in FP8 slot ``4q + c``, that is INT8 slot index ``8q + 2c``.
+* Group: a group takes the next quad of the segment, then each following quad of the
+  same segment while it has a row different from every quad already in the group, up to
+  four quads. So a group holds one to four quads, never two of the same row, and never
+  mixes segments; a dense tile is one group.
+* Each present position carries its FP8 byte, the row tag ``r`` of its quad and the
+  window column ``4*(tile column - kc0) + c`` (in bytes, as for INT8).
+* Sensor-hub runs two FP8 slots per lane (FP8 slot ``k`` on the cells of INT8 slot
+  indices ``2k`` and ``2k+1``): a group is one quad, issued as its halves in order, half
+  ``h`` (positions ``2h`` and ``2h+1``, position ``2h+k`` in FP8 slot ``k``) in one cycle
+  when it has a non-zero; a half without non-zeros takes no cycle. Each cycle carries
+  ``grp.bpos = 2h`` and ``grp.qlast`` on the quad's last half; only the last cycle of a
+  group carries its ``job_last`` and ``pg_last``.
+* A segment without non-zeros produces no group; an empty last segment of a job
+  produces a marker group, as for INT8.
+
+Additions. Exactly those of BF16 (numerics chapter, FP8): per pixel lane and quad,
+``(p0 + p1) + (p2 + p3)`` with ``p_c = fmul8(w(r, c), x(column of c))``, an absent position
+passing the other operand, then one binary32 RNE add per quad sum in stream order from
++0.0. Sensor-hub forms ``p_{2h} + p_{2h+1}`` in the cycle of half ``h`` and the quad sum at
+``qlast`` (a quad with one half present has that half's sum as its quad sum). Both
+configurations give the same bits.
+
+Cell mapping. FP8 slot ``j`` is carried on the INT8 slot signals of index ``2j``: its
+weight in ``o_mac_wt[2j][7:0]``, its validity in ``o_mac_slot_valid[2j]`` and
+``o_acc_slot_valid[2j]``, its window column in ``o_sel_kcol[2j]``, its row tag in
+``o_acc_row[2j]``, its activation byte in ``o_act[2j][p]`` with the poison in
+``o_act_poison[2j][p]``, and its binary32 product in ``o_prod[2j][p]`` with
+``o_prod_poison[2j][p]``. Signals of the odd indices are zero. The group's ``grp.fp8`` is
+set with ``grp.dtype = DT_INT8``, and ``grp.act_e5m2`` and ``grp.wt_e5m2`` give the
+operand formats.
+
+FP32 spacing and order. The spacing rule of BF16 applies to FP8 quad sums unchanged:
+two quad sums of the same accumulator (bank, entry, row) never reach the accumulator in
+consecutive cycles. Because a dense FP8 group covers all four rows of its entry, the
+scheduler may issue the groups of different segments of one job interleaved (each
+segment's groups in their order, the job's end markers on its last group) so that
+consecutive groups go to different entries; an accumulator's additions, and so the
+results, do not depend on the interleaving.
+
 Weight groups (INT4)
 --------------------
 

@@ -47,10 +47,21 @@ package ri_pkg;
   localparam int unsigned GSEL_MAX = 3;
   localparam int unsigned SCALE_REC_BYTES = 8;  // four BF16 scales per (block row, group)
 
+  // FP8 fields of a compute command, word 0 [15:10] (formats chapter, FP8 layers); in a
+  // DMA or pool command the same bits are reserved. A format bit is 0 E4M3, 1 E5M2.
+  typedef struct packed {
+    logic e5m2_inf;  // [15] with out_fp8 && out_e5m2: overflow to infinity, else saturate
+    logic out_e5m2;  // [14] with out_fp8: output format
+    logic out_fp8;   // [13] FP8 output, one byte per element (out_fmt must be 0)
+    logic wt_e5m2;   // [12] with fp8: weight format
+    logic act_e5m2;  // [11] with fp8: activation format
+    logic fp8;       // [10] FP8 operands (dtype and wt_int4 must be 0)
+  } fp8_w0_t;
+
   // Word 0, common to every opcode.
   typedef struct packed {
     logic [15:0] tag;        // [31:16] software tag, copied to the completion record
-    logic [5:0]  rsvd;       // [15:10] must be zero
+    logic [5:0]  rsvd;       // [15:10] compute: FP8 fields (fp8_w0_t); else must be zero
     logic        wait_prev;  // [9]     compute: wait for the earlier commands' writes
     logic        irq_en;     // [8]     raise the completion interrupt for this command
     logic [7:0]  opcode;     // [7:0]   opcode_e
@@ -505,7 +516,16 @@ package ri_pkg;
     logic [11:0]       scale_pitch;    // bytes between block rows' scale records
     logic [4:0]        ks_cols;        // tile columns per K-slice: WIN_CH/4 (INT8 operands),
                                        // WIN_CH/8 (BF16); INT4: min(G/4, that)
-    logic              fp_acc;         // accumulators drained are binary32 (BF16 or INT4)
+    logic              fp_acc;         // accumulators drained are binary32 (BF16, INT4 or
+                                       // FP8 operands)
+    // FP8 (formats chapter, FP8 layers); with fp8 set, dtype and wt_int4 are 0 and values
+    // are one byte, as for INT8; ks_cols is then WIN_CH/4:
+    logic              fp8;            // FP8 operands
+    logic              act_e5m2;       // with fp8: activation format, 0 E4M3, 1 E5M2
+    logic              wt_e5m2;        // with fp8: weight format, 0 E4M3, 1 E5M2
+    logic              out_fp8;        // FP8 output, one byte per element
+    logic              out_e5m2;       // with out_fp8: output format, 0 E4M3, 1 E5M2
+    logic              e5m2_inf;       // with out_fp8 && out_e5m2: overflow gives infinity
   } layer_t;
 
   // Window fill command (CP -> activation window). One per (pixel group, K-slice).
@@ -581,6 +601,11 @@ package ri_pkg;
                                   // fold every present partial of the entry into its sum
     logic             sc_poison;  // with gend: the scale record is poisoned
     logic [3:0][15:0] scale;      // with gend: BF16 scale of row r in scale[r]
+    // FP8 operands (dataflow chapter, Slot grouping (FP8)); dtype is DT_INT8 with fp8.
+    // Sensor-hub FP8 also uses bpos (2h: first column position of half h) and qlast:
+    logic             fp8;        // FP8 group: FP8 slot j on INT8 slot index 2j
+    logic             act_e5m2;   // with fp8: activation format, 0 E4M3, 1 E5M2
+    logic             wt_e5m2;    // with fp8: weight format, 0 E4M3, 1 E5M2
   } grp_t;
 
   // Post-processor job (CP -> vector post-processor). One per (pass, pixel group).
