@@ -633,14 +633,12 @@ record, while the block stops at the compute's record B), ``err_fifo_ctrl_curv_s
 that run (no storage took the shot). The Vision-inference runs were not made (their
 build was killed for lack of memory on the shared machine, then not run again).
 
-Synthesis (``make synth``): Sensor-hub (dma:1, this tree) 50,511 cells, 2 macros, 7,444
-um2, 8,429 flip-flops, worst setup slack +719.0 ps (``i_abort`` into the store result
-register, 22 logic levels), register to register +1,190.0 ps, no input-to-output path;
-Vision-inference (dma:0) 171,515 cells, worst setup slack +788.8 ps (``o_ld_result`` from
-the result register), register to register +1305.0 ps, a run of an older RTL (README,
-synthesis table). Every ``o_spm_rd_*`` and ``o_spm_wr_*`` output is a flip-flop output,
-and ``i_spm_rd_ready`` and ``i_spm_wr_ready`` reach only the enables of the next-request
-registers.
+Synthesis (``make synth``): cells, area and slack of both configurations are in the
+README's synthesis table. The worst Sensor-hub path runs from ``i_abort`` into the store
+result register (22 logic levels), the worst Vision-inference path from the load result
+register to ``o_ld_result``; the unit has no input-to-output path. Every ``o_spm_rd_*``
+and ``o_spm_wr_*`` output is a flip-flop output, and ``i_spm_rd_ready`` and
+``i_spm_wr_ready`` reach only the enables of the next-request registers.
 
 Known limitations
 -----------------

@@ -253,10 +253,9 @@ APB clock; it fails unless both resets were first seen low together in each of t
 states, and in LEAVE before its echo, in some round). ``make elab`` runs the block's gate
 netlist from X in Icarus (``lint/ras_xreset.tcl``, ``dv/gls/ri_ras_xreset_tb.sv``).
 
-Synthesis (``make synth``, this tree): Sensor-hub (ras:1) 5,962 ASAP7 cells, worst setup
-slack +1,280.2 ps (from ``i_cp_sts`` into a barrier-wait counter), +1,902.6 ps register
-to register; Vision-inference (ras:0) 6,141 cells, +1,212.6 ps, +1,827.8 ps register to
-register; every input-to-output path allowed. Layout: README, Measured results.
+Synthesis (``make synth``) and layout (``make pnr``): README, synthesis and layout
+tables. The worst path of both configurations runs from ``i_cp_sts`` into a barrier-wait
+counter; every input-to-output path is allowed.
 
 Known limits
 ------------
