@@ -1,22 +1,23 @@
 // ri_vpp_lane: one post-processor lane, the output path of one accumulator value per cycle
-// (numerics chapter, Output path; PWL table). Integer stages:
+// (numerics chapter, Output path; FP8 output; PWL table). Stages:
 //   st1  a = acc + bias (INT32, wraps); d = res - res_zp (residual off: d = 0)
 //   st2  u = d * res_mult (exact); a waits for the binary32 front's f (st3)
-//   st3  v = (u >>> res_shift) + round
+//   st3  v = (u >>> res_shift) + round; an FP8 residual element becomes f8bf(res)
 //   st4-6 the lane multiplier (ri_vpp_mul), shared with the binary32 front: t = a * mult
 //        exact (INT8 rows), or g = fmul(f, scale) (binary32 rows)
 //   st7  q = t >>> shift, round bit t[shift-1]; q saturated to 26 bits (|v| < 2^23, so
 //        the clamped sum cannot change)
 //   st8  q, round bit and v wait for the binary32 front (ri_vpp_lane_fp), which gives
-//        f2i(g) (binary32 accumulators, INT8 output) and g (BF16 output) at st8
-//   st9  INT8 output: y = clamp(q + round + v + out_zp, -128, 127); BF16: y = f2bf(g)
-//   st10 PWL: bp_j <= y for j = 1..63 (keys from ri_vpp_tbl), counted in groups of 8
+//        f2i(g) (binary32 accumulators, INT8 output) and g (BF16 or FP8 output) at st8
+//   st9  INT8: y = clamp(q + round + v + out_zp, -128, 127); BF16: y = f2bf(g); FP8:
+//        y = f2f8(g) in [7:0]
+//   st10 PWL: bp_j <= y for j = 1..63 (keys from ri_vpp_tbl; FP8: f8bf(y)), in groups of 8
 //   st11 segment i = sum of the group counts
 //   st12 slope_i and offset_i selected
-//   st13 INT8: s = slope_i * y exact; BF16: p = bmul(slope_i, y)
-//   st14-16 INT8: z = clamp(((s + 128) >>> 8) + offset_i); BF16: fadd(p, bf2f(offset_i))
-//        (two stages), then z = f2bf(...)
-//   st17 activation: none; ReLU; clipped ReLU; PWL (z; a BF16 NaN y passes as NaN)
+//   st13 INT8: s = slope_i * y exact; BF16: p = bmul(slope_i, y); FP8: bmul(slope_i, f8bf(y))
+//   st14-16 INT8: z = clamp(((s + 128) >>> 8) + offset_i); BF16 and FP8: fadd(p,
+//        bf2f(offset_i)) (two stages), then z = f2bf(...) or f2f8(...)
+//   st17 activation: none; ReLU; clipped ReLU; PWL (z; a BF16 or FP8 NaN y passes)
 // Latency: NST (17) cycles. Stage k loads when i_vld[k-1]; no handshake, no stall.
 // Parameters arrive at the stage that uses them from the shared row pipeline.
 module ri_vpp_lane
@@ -43,6 +44,8 @@ module ri_vpp_lane
     input  logic [   15:0]         i_res_mult,
     // stage 2
     input  logic [    4:0]         i_res_shift,
+    input  logic                   i_res_f8,     // the residual element is FP8 (FP8 output)
+    input  logic                   i_res_e5m2,   // its format: 0 E4M3, 1 E5M2
     // stage 3
     input  logic [   31:0]         i_mult,       // INT32 multiplier, or binary32 scale
     // stage 6
@@ -52,18 +55,31 @@ module ri_vpp_lane
     input  logic                   i_bf8,        // BF16 output
     input  logic                   i_fq8,        // q comes from f2i (binary32 accumulator)
     input  logic [    7:0]         i_zp8,
+    input  logic                   i_f8_8,       // FP8 output
+    input  logic                   i_e5m2_8,     // FP8 output format: 0 E4M3, 1 E5M2
+    input  logic                   i_inf_8,      // E5M2 overflow: 0 saturate, 1 infinity
     // stages 9 and 11: PWL table (static during the layer)
     input  logic [ NE-1:0][KW-1:0] i_key,
     input  logic [ NE-1:0][  15:0] i_slope,
     input  logic [ NE-1:0][  15:0] i_offset,
+    // stage 12
+    input  logic                   i_f8_12,      // FP8 output
+    input  logic                   i_e5m2_12,
+    // stage 15
+    input  logic                   i_e5m2_15,
+    input  logic                   i_inf_15,
     // stage 16
     input  logic                   i_bf16,       // BF16 output
     input  logic [    1:0]         i_act,
     input  logic [    7:0]         i_zp16,
     input  logic [   15:0]         i_clip_lo,    // INT8 bound in [7:0], or BF16
     input  logic [   15:0]         i_clip_hi,
+    input  logic                   i_f8_16,      // FP8 output
+    input  logic                   i_e5m2_16,
+    input  logic [    7:0]         i_clip_lo8,   // FP8 output: f2f8(bf2f(clip_lo))
+    input  logic [    7:0]         i_clip_hi8,
     // stage NST
-    output logic [   15:0]         o_y,          // INT8 output in [7:0]
+    output logic [   15:0]         o_y,          // INT8 or FP8 output in [7:0]
     output logic                   o_poison
 );
 
@@ -179,9 +195,24 @@ module ri_vpp_lane
   logic [31:0]       g8;
   logic [ 6:1][15:0] fres_r;  // BF16 residual element, carried to stage 6
 
+  logic [15:0]       fres_dec;  // f8bf of an FP8 residual element (byte in [7:0])
+
+  ri_fp8_dec #(
+      .STAGES(0)
+  ) u_res_dec (
+      .i_clk (i_clk),
+      .i_en  (1'b0),
+      .i_v   (fres_r[2][7:0]),
+      .i_e5m2(i_res_e5m2),
+      .o_bf  (fres_dec)
+  );
+
+  // The FP8 element is decoded between stages 2 and 3, where the element only waits.
   always_ff @(posedge i_clk) begin
     if (i_vld[0] && i_fp) fres_r[1] <= i_fres;
-    for (int unsigned k = 2; k <= 6; k++) begin
+    if (i_vld[1] && fp_r[1]) fres_r[2] <= fres_r[1];
+    if (i_vld[2] && fp_r[2]) fres_r[3] <= i_res_f8 ? fres_dec : fres_r[2];
+    for (int unsigned k = 4; k <= 6; k++) begin
       if (i_vld[k-1] && fp_r[k-1]) fres_r[k] <= fres_r[k-1];
     end
   end
@@ -201,10 +232,11 @@ module ri_vpp_lane
       .o_g     (g8)
   );
 
-  // ------------------------------------------------------------ st9: INT8 sum or f2bf
+  // ------------------------------------------------------------ st9: INT8 sum, f2bf, f2f8
   logic signed [    SAT_W-1:0]       q_sel;
   logic signed [    SAT_W+1:0]       y_wide;
   logic        [         15:0]       y_bf;
+  logic        [          7:0]       y_f8;
   logic        [NST-1:Y_FIRST][15:0] y_r;  // y, carried to the activation stage
 
   always_comb begin
@@ -230,9 +262,22 @@ module ri_vpp_lane
       .o_bf (y_bf)
   );
 
+  ri_fp_cvt_f2f8 #(
+      .STAGES(0)
+  ) u_f2f8 (
+      .i_clk     (i_clk),
+      .i_en      (1'b0),
+      .i_a       (g8),
+      .i_e5m2    (i_e5m2_8),
+      .i_e5m2_inf(i_inf_8),
+      .o_f8      (y_f8)
+  );
+
   always_ff @(posedge i_clk) begin
     if (i_vld[Y_FIRST-1]) begin
-      if (i_bf8) begin
+      if (i_f8_8) begin
+        y_r[Y_FIRST] <= {8'h00, y_f8};
+      end else if (i_bf8) begin
         y_r[Y_FIRST] <= y_bf;
       end else if (y_wide > 127) begin
         y_r[Y_FIRST] <= 16'h007F;
@@ -249,17 +294,31 @@ module ri_vpp_lane
 
   // ------------------------------------------------------------ st10: breakpoint compare
   logic        [    15:0]      y9;
+  logic        [    15:0]      y9_dec;  // f8bf(y) of an FP8 output
+  logic                        bf9;  // y9 is compared as a BF16 value
   logic signed [  KW-1:0]      y_key;
   logic        [  NE-1:0]      ge;  // bp_j <= y
   logic        [  NG-1:0][3:0] gcnt_r;
-  logic        [NST-1:10]      nan_r;  // BF16 y is NaN: no table look-up
+  logic        [NST-1:10]      nan_r;  // BF16 or FP8 y is NaN: no table look-up
 
-  assign y9 = y_r[Y_FIRST];
+  ri_fp8_dec #(
+      .STAGES(0)
+  ) u_y_dec (
+      .i_clk (i_clk),
+      .i_en  (1'b0),
+      .i_v   (y_r[Y_FIRST][7:0]),
+      .i_e5m2(i_e5m2_8),
+      .o_bf  (y9_dec)
+  );
+
+  // An FP8 value is compared as its BF16 decode, against the BF16 keys of the table.
+  assign y9  = i_f8_8 ? y9_dec : y_r[Y_FIRST];
+  assign bf9 = i_bf8 || i_f8_8;
 
   // INT8: the value itself; BF16: signed magnitude as an integer (-0 = +0, a subnormal
   // reads as zero), as the keys.
   always_comb begin
-    if (!i_bf8) begin
+    if (!bf9) begin
       y_key = KW'($signed(y9[7:0]));
     end else if (y9[14:7] == 8'h00) begin
       y_key = '0;
@@ -282,7 +341,7 @@ module ri_vpp_lane
       for (int unsigned g = 0; g < NG; g++) begin
         gcnt_r[g] <= 4'($countones(ge[8*g+:8]));
       end
-      nan_r[10] <= i_bf8 && (y9[14:7] == 8'hFF) && (y9[6:0] != '0);
+      nan_r[10] <= bf9 && (y9[14:7] == 8'hFF) && (y9[6:0] != '0);
     end
     for (int unsigned k = 11; k < NST; k++) begin
       if (i_vld[k-1]) nan_r[k] <= nan_r[k-1];
@@ -321,6 +380,17 @@ module ri_vpp_lane
   logic signed [23:0] sprod_r;
   logic        [15:0] off13_r;
   logic        [31:0] bprod;  // bmul(slope, y), binary32
+  logic        [15:0] y12_dec;  // f8bf(y) of an FP8 output
+
+  ri_fp8_dec #(
+      .STAGES(0)
+  ) u_pwl_dec (
+      .i_clk (i_clk),
+      .i_en  (1'b0),
+      .i_v   (y_r[12][7:0]),
+      .i_e5m2(i_e5m2_12),
+      .o_bf  (y12_dec)
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_vld[12]) begin
@@ -335,7 +405,7 @@ module ri_vpp_lane
       .i_clk(i_clk),
       .i_en (i_vld[12] && fp_r[12]),
       .i_w  (slope_r),
-      .i_x  (y_r[12]),
+      .i_x  (i_f8_12 ? y12_dec : y_r[12]),
       .o_p  (bprod)
   );
 
@@ -384,14 +454,43 @@ module ri_vpp_lane
       .o_bf (z16)
   );
 
+  // FP8 output: z = f2f8(...) beside the BF16 rounding
+  logic [7:0] z8f;
+
+  ri_fp_cvt_f2f8 #(
+      .STAGES(1)
+  ) u_pwl_f2f8 (
+      .i_clk     (i_clk),
+      .i_en      (i_vld[15] && fp_r[15]),
+      .i_a       (zsum),
+      .i_e5m2    (i_e5m2_15),
+      .i_e5m2_inf(i_inf_15),
+      .o_f8      (z8f)
+  );
+
   // ------------------------------------------------------------ st17: activation
   logic        [15:0] y16;
   logic signed [ 7:0] y8;
   logic        [15:0] y_act;
   logic        [15:0] y_out_r;
+  logic        [15:0] y16_dec;  // f8bf(y) of an FP8 output
+  logic        [ 7:0] y_f8act;
+  logic        [15:0] t_bf;  // clipped ReLU, FP8: value after the lower bound (BF16)
+  logic               lo_sel;
+  logic               hi_sel;
 
   assign y16 = y_r[16];
   assign y8  = $signed(y16[7:0]);
+
+  ri_fp8_dec #(
+      .STAGES(0)
+  ) u_act_dec (
+      .i_clk (i_clk),
+      .i_en  (1'b0),
+      .i_v   (y16[7:0]),
+      .i_e5m2(i_e5m2_16),
+      .o_bf  (y16_dec)
+  );
 
   // BF16 comparison by value: -0 = +0, a subnormal reads as zero; a NaN operand is
   // excluded by the caller.
@@ -440,9 +539,24 @@ module ri_vpp_lane
     end
   end
 
+  // FP8 output: the value is compared as f8bf(y) against the BF16 bounds; a selected bound
+  // is written as its FP8 conversion, otherwise y keeps its encoding. f2f8 gives only the
+  // format's NaN, and f8bf of an FP8 NaN is the BF16 NaN, so NaN passes unchanged.
+  always_comb begin
+    lo_sel = !bf_nan(y16_dec[14:0]) && !bf_nan(i_clip_lo[14:0]) && bf_lt(y16_dec, i_clip_lo);
+    t_bf   = lo_sel ? i_clip_lo : y16_dec;
+    hi_sel = !bf_nan(y16_dec[14:0]) && !bf_nan(i_clip_hi[14:0]) && bf_lt(i_clip_hi, t_bf);
+    unique case (act_e'(i_act))
+      ACT_RELU: y_f8act = (y16[7] && !bf_nan(y16_dec[14:0])) ? 8'h00 : y16[7:0];
+      ACT_CLIP: y_f8act = hi_sel ? i_clip_hi8 : (lo_sel ? i_clip_lo8 : y16[7:0]);
+      ACT_PWL:  y_f8act = nan_r[16] ? y16[7:0] : z8f;
+      default:  y_f8act = y16[7:0];  // ACT_NONE
+    endcase
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_vld[NST-1]) begin
-      y_out_r <= y_act;
+      y_out_r <= i_f8_16 ? {8'h00, y_f8act} : y_act;
     end
   end
 

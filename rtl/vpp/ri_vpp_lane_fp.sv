@@ -1,5 +1,5 @@
 // ri_vpp_lane_fp: binary32 front of one post-processor lane (numerics chapter, Output
-// path: binary32 accumulators, BF16 output). Stage k of the lane is the k-th register
+// path: binary32 accumulators, BF16 output; FP8 output). Stage k of the lane is the k-th register
 // after the row enters; every cell advances while a row of a binary32 layer is anywhere
 // in its stages (operand gating), so the data of a row stays aligned with the row
 // pipeline:
@@ -8,8 +8,9 @@
 //         operands, INT8 weights): f = i2f(a) of the lane's a = acc + bias (st1), 2 stages
 //   st4-6 g = fmul(f, scale) in the lane's multiplier (ri_vpp_mul, shared with the
 //         integer requantization): o_f out at stage 3, i_g back at stage 6
-//   st7-8 q = f2i(g) (INT8 output, 2 stages); residual g = fadd(g, bf2f(res)) (BF16
-//         output with residual, 2 stages), else g delayed
+//   st7-8 q = f2i(g) (INT8 output, 2 stages); residual g = fadd(g, bf2f(res)) (BF16 or
+//         FP8 output with residual; an FP8 element arrives as f8bf(res), so this is
+//         f8f(res); 2 stages), else g delayed
 // Outputs: o_f at stage 3; o_q (INT32) and o_g (binary32) at stage 8. Latency: 8 cycles
 // with the multiplier's three, no stall.
 module ri_vpp_lane_fp
@@ -30,8 +31,8 @@ module ri_vpp_lane_fp
     output logic [   31:0] o_f,       // f = fadd(acc, bias) or i2f(a)
     // stage 6
     input  logic [   31:0] i_g,       // g = fmul(f, scale) from the lane multiplier
-    input  logic           i_res_en,  // add the BF16 residual
-    input  logic [   15:0] i_res,     // BF16 residual element
+    input  logic           i_res_en,  // add the residual
+    input  logic [   15:0] i_res,     // residual element, BF16 (f8bf of an FP8 element)
     // stage 8
     output logic [   31:0] o_q,       // f2i(g), residual not added
     output logic [   31:0] o_g        // g, residual added when enabled

@@ -5,7 +5,8 @@
 // segment compare a signed comparison against the lane value's key, for either format:
 //   INT8 output: the INT16 breakpoint saturated to -129..128 (the INT8 value cannot
 //                tell those apart from anything further out);
-//   BF16 output: the BF16 value as a signed integer of its magnitude with its sign
+//   BF16 or FP8 output (i_bf16; an FP8 lane value is compared as its BF16 decode):
+//                the BF16 value as a signed integer of its magnitude with its sign
 //                (-0 = +0 = 0, a subnormal reads as zero, order by value); a NaN
 //                breakpoint compares above every lane value (bp <= y never holds).
 // Parity (FIFO ID 19, data field only): each entry stores one even-parity bit over its
@@ -28,7 +29,7 @@ module ri_vpp_tbl
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_clear,      // a table load starts
-    input  logic                    i_bf16,       // layer output format is BF16
+    input  logic                    i_bf16,       // BF16 entries (BF16 or FP8 output)
     // table words from the parameter reader
     input  logic                    i_wr,
     input  logic [     7:0]         i_wr_idx,     // entry of sub-word 0 (signed)

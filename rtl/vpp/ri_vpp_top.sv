@@ -1,8 +1,8 @@
 // ri_vpp_top: vector post-processor, NUM_LANES pipelined lanes. Per job, waits until its
 // bank is full, drains the entries, reads the per-channel parameters (and, once per PWL
 // command, the activation table) and the residual elements, and runs the output path of
-// the numerics chapter (INT8 requantization or binary32 scaling to BF16, residual add,
-// ReLU, clipped ReLU or PWL), then writes the output tile through a transpose buffer in
+// the numerics chapter (INT8 requantization or binary32 scaling to BF16 or FP8, residual
+// add, ReLU, clipped ReLU or PWL), then writes the output tile through a transpose buffer in
 // HWC layout, releases the bank and pulses o_job_done after the last accepted write.
 // Sub-blocks: ri_vpp_ctrl (job sequencing, drain, row issue, credits), ri_vpp_param
 // (parameters, table load), ri_vpp_tbl (table), ri_vpp_res (residual reader),
@@ -278,13 +278,14 @@ module ri_vpp_top
   );
 
   // ------------------------------------------------------------ PWL table
+  // An FP8 output takes the BF16 table entries (formats chapter, FP8 layers).
   ri_vpp_tbl #(
       .CFG(CFG)
   ) u_tbl (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_clear    (prm_start && tbl_load),
-      .i_bf16     (i_layer.out_fmt),
+      .i_bf16     (i_layer.out_fmt || i_layer.out_fp8),
       .i_wr       (tbl_wr),
       .i_wr_idx   (tbl_wr_idx),
       .i_wr_data  (tbl_wr_data),
@@ -467,6 +468,9 @@ module ri_vpp_top
       .i_poison    (row_poison),
       .i_fp_acc    (i_layer.fp_acc),
       .i_out_fmt   (i_layer.out_fmt),
+      .i_out_fp8   (i_layer.out_fp8),
+      .i_out_e5m2  (i_layer.out_e5m2),
+      .i_e5m2_inf  (i_layer.e5m2_inf),
       .i_res       (res_elem),
       .i_res_poison(res_elem_poison),
       .i_key       (tbl_key),
@@ -602,6 +606,10 @@ module ri_vpp_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_job_valid || res_rd_valid || pool_rd_valid) |-> (is_pool_r == i_layer.is_pool))
   else $error("ri_vpp_top: layer changed within a cycle of a job or a read");
+  a_pool_no_fp8 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_job_valid && i_layer.is_pool) |-> !(i_layer.fp8 || i_layer.out_fp8))
+  else $error("ri_vpp_top: FP8 fields set in a pool command");
   a_pool_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_job_valid |-> (i_job.pool == i_layer.is_pool))
