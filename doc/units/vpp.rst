@@ -2,8 +2,8 @@ Vector post-processor
 =====================
 
 ``ri_vpp_top`` turns the accumulators of a full bank into outputs in the scratchpad:
-bias, requantization or conversion to BF16, residual add and activation, exactly as the
-numerics chapter (Output path, PWL table) defines them. Sub-blocks, one file each in
+bias, requantization or conversion to BF16 or FP8, residual add and activation, exactly as
+the numerics chapter (Output path, FP8 output, PWL table) defines them. Sub-blocks, one file each in
 ``rtl/vpp``:
 
 =============== ==========================================================================
@@ -20,21 +20,24 @@ ri_vpp_pool_acc pooling accumulators: extraction, INT32 and binary32 sums and ma
 ri_vpp_pool_org window origins and base addresses of a pool job's pixels
 ri_vpp_addr     output address of each pixel of the job
 ri_vpp_pipe     row pipeline: control fields and parameters beside ``NUM_LANES`` lanes
-ri_vpp_lane     one lane: integer requantization, residual, INT8 sum, PWL, activation
+ri_vpp_lane     one lane: integer requantization, residual, INT8 sum, ``f2bf`` or
+                ``f2f8``, PWL, activation
 ri_vpp_mul      the lane multiplier, shared by ``t = a * mult`` (INT8 rows) and
                 ``fmul(f, scale)`` (binary32 rows)
-ri_vpp_lane_fp  binary32 front of a lane: bias ``fadd`` or ``i2f``, ``f2i``, BF16
-                residual ``fadd``
+ri_vpp_lane_fp  binary32 front of a lane: bias ``fadd`` or ``i2f``, ``f2i``, BF16 or
+                FP8 residual ``fadd``
 ri_vpp_xpose    transpose buffer and the write port
 ri_vpp_top      the sub-blocks, parity error injection (FIFO IDs 16 to 20, common cell
                 ``ri_fifo_inj``) and the error report
 =============== ==========================================================================
 
-The binary32 cells are common cells (``rtl/common``, listed in ``rtl/vpp/vpp.f`` until
-they move to the common list): ``ri_fp_cvt_i2f``, ``ri_fp_cvt_f2i``, ``ri_fp_cvt_f2bf``;
-the lanes also use ``ri_fp32_add`` and ``ri_bf16_mul``. A lane's ``fmul`` is not the
-common cell ``ri_fp32_mul`` but ``ri_vpp_mul`` (below), with the same results: both end in
-the one common rounding cell ``ri_fp32_mul_rnd`` (common cells chapter). Each has the ports ``i_clk``, ``i_en`` (advance every register of the
+The binary32 cells are common cells (``rtl/common``, in ``rtl/common/common.f``):
+``ri_fp_cvt_i2f``, ``ri_fp_cvt_f2i``, ``ri_fp_cvt_f2bf``; the lanes also use
+``ri_fp32_add``, ``ri_bf16_mul`` and, for FP8 outputs, ``ri_fp8_dec`` (``f8bf``,
+combinational) and ``ri_fp_cvt_f2f8`` (``f2f8``, 0 or 1 stage). A lane's ``fmul`` is not
+the common cell ``ri_fp32_mul`` but ``ri_vpp_mul`` (below), with the same results: both
+end in the one common rounding cell ``ri_fp32_mul_rnd`` (common cells chapter). Each cell
+of the table below has the ports ``i_clk``, ``i_en`` (advance every register of the
 cell), operands, result, and a parameter ``STAGES`` (latency in enabled cycles):
 
 ============== ======= ====================================================================
@@ -80,8 +83,9 @@ Throughput
 One row of ``NUM_LANES`` outputs per cycle while the read and write ports keep up. The
 read port is shared: records cost one word per two rows on Vision-inference; an INT8
 residual costs one word per pixel per 32 rows (plus one per pixel for a misaligned
-start), a BF16 residual one word per pixel per 16 rows. BF16 outputs fill a word every 16
-rows per pixel, so they need one write word per row on Vision-inference.
+start), a BF16 residual one word per pixel per 16 rows; FP8 outputs and residuals cost
+what INT8 ones do (one byte per element). BF16 outputs fill a word every 16 rows per
+pixel, so they need one write word per row on Vision-inference.
 
 With the record cache (Vision-inference) only a pass's first job reads records; the
 later jobs of the pass read the residual only, one word per row for a BF16 residual, so
@@ -252,7 +256,8 @@ stage   operation (per lane)
 1       ``a = acc + bias`` (32-bit wrap); ``d = res - res_zp`` (INT8 residual, else 0);
         binary32 accumulator: ``fadd(acc, bias)`` part 1
 2       ``u = d * res_mult``; ``fadd`` part 2; INT32 accumulator: ``i2f(a)`` part 1
-3       ``v = (u >>> res_shift) + u[res_shift-1]``; ``f`` = ``fadd`` or ``i2f`` result
+3       ``v = (u >>> res_shift) + u[res_shift-1]``; ``f`` = ``fadd`` or ``i2f`` result;
+        FP8 residual element: ``f8bf(res)``
 4       lane multiplier part 1: the partial products ``x * y[15:0]`` (32 x 17) and
         ``x * y[31:16]`` (32 x 16), with ``x, y = a, mult`` (INT8 rows) or the 24-bit
         significands of ``f`` and ``scale`` (binary32 rows); ``fmul``'s sign, exponent
@@ -262,19 +267,22 @@ stage   operation (per lane)
         normalization and rounding: ``g = fmul(f, scale)``
 7       ``q = t >>> shift`` saturated to 26 bits; round bit ``t[shift-1]``;
         ``f2i(g)`` (binary32 accumulator, INT8 output) part 1; BF16 output with residual:
-        ``g = fadd(g, bf2f(res))`` part 1
+        ``g = fadd(g, bf2f(res))`` part 1 (FP8 output: ``bf2f(f8bf(res)) = f8f(res)``)
 8       ``q``, round bit and ``v`` wait; ``f2i`` or the residual ``fadd`` part 2
 9       INT8 output: ``y = clamp(q + round + v + out_zp, -128, 127)`` (``q`` is the
-        integer result or ``f2i(g)`` without a round bit); BF16 output: ``y = f2bf(g)``
-10      PWL compares and group popcounts; BF16 NaN flag
+        integer result or ``f2i(g)`` without a round bit); BF16 output: ``y = f2bf(g)``;
+        FP8 output: ``y = f2f8(g)``
+10      PWL compares (FP8: of ``f8bf(y)``) and group popcounts; BF16 or FP8 NaN flag
 11      segment ``i``
 12      ``slope_i``, ``offset_i``
-13      INT8: ``s = slope_i * y``; BF16: ``bmul(slope_i, y)``
-14      INT8: ``z = clamp(((s + 128) >>> 8) + offset_i)``; BF16: ``fadd`` part 1 with
-        ``bf2f(offset_i)``
-15      BF16: ``fadd`` part 2
-16      BF16: ``z = f2bf(...)``
-17      activation: none; ReLU; clipped ReLU; PWL (a BF16 NaN ``y`` passes as NaN)
+13      INT8: ``s = slope_i * y``; BF16: ``bmul(slope_i, y)``; FP8:
+        ``bmul(slope_i, f8bf(y))``
+14      INT8: ``z = clamp(((s + 128) >>> 8) + offset_i)``; BF16 and FP8: ``fadd`` part 1
+        with ``bf2f(offset_i)``
+15      BF16 and FP8: ``fadd`` part 2
+16      BF16: ``z = f2bf(...)``; FP8: ``z = f2f8(...)``; FP8 clip bounds
+        ``f2f8(bf2f(bound))`` (once per row, in ``ri_vpp_pipe``)
+17      activation: none; ReLU; clipped ReLU; PWL (a BF16 or FP8 NaN ``y`` passes)
 ======= ==========================================================================
 
 The lane multiplier serves both paths because a row takes exactly one of them: an INT8
@@ -320,6 +328,39 @@ drained like any job: entries ``0 .. nent-1`` are requested on the drain port an
 running sums occupy is the accumulator's (dataflow chapter, Weight groups: the sums of
 logical entry ``e`` in physical entry ``e + E/2``); the drain port returns them for the
 logical entry, so the post-processor has no INT4 state of its own.
+
+FP8 output (layer.out_fp8)
+--------------------------
+
+``layer.out_fp8`` (with ``layer.out_fmt = 0``, asserted in ``ri_vpp_pipe``) selects the
+numerics chapter's FP8 output for every operand type; ``layer.out_e5m2`` and
+``layer.e5m2_inf`` give the format and the E5M2 overflow rule. The row takes the binary32
+front as a BF16-output row does: ``f = i2f(acc + bias)`` (INT32 accumulators) or
+``fadd(acc, bias)`` (``layer.fp_acc``: BF16 or FP8 operands, INT4 weights), then
+``g = fmul(f, scale)`` in the lane multiplier. With ``residual_en`` the residual element
+is one byte of the output format: it is decoded to ``f8bf(res)`` between stages 2 and 3,
+where it only waits, and added as ``fadd(g, bf2f(f8bf(res)))``. Stage 9 gives
+``y = f2f8(g)`` (``ri_fp_cvt_f2f8``, combinational, beside ``f2bf``) into bits [7:0] of
+the lane value. The activation acts on the FP8 value at stage 17: ReLU gives ``0x00`` for
+a value with the sign bit set that is not NaN; clipped ReLU compares ``f8bf(y)`` with the
+record's BF16 bounds (flushed as for a BF16 output; a NaN bound never selects) and writes
+a selected bound as ``f2f8(bf2f(bound))``, converted once per row by two cells in
+``ri_vpp_pipe`` registered with stage 16, else ``y`` unchanged; PWL finds the segment from
+``f8bf(y)`` against the table's BF16 keys (``ri_vpp_tbl`` takes BF16 entries for an FP8
+output), forms ``bmul(slope_i, f8bf(y))`` at stage 13, adds ``bf2f(offset_i)`` in
+stages 14-15 and rounds with ``f2f8`` at stage 16. A NaN ``y`` passes unchanged (``f2f8``
+gives only the format's NaN, ``0x7F`` or ``0x7E``). Every FP8 value is decoded where it is
+compared or multiplied (``ri_fp8_dec`` at stages 10, 13 and 17), so the lane carries one
+byte, not its BF16 decode.
+
+The record is the BF16-output record (``ch_param_bf16_t``: FP32 bias, FP32 scale, BF16
+bounds), read and cached as every record. The element is one byte, exactly as an INT8
+output, because ``layer.out_fmt`` is 0: the pixel addresses (``e = 1``), the transpose
+buffer's byte lanes, strobes and write credits, and the residual reader's element size
+and extraction are those of INT8 outputs, unchanged. The lane keeps 17 stages and one row
+per cycle; the FP8 cells add no stage and no stall, and an INT8 or BF16 row takes the same
+path as before (the FP8 selections are off). Pool commands never have the FP8 fields
+(formats chapter, FP8 layers: reserved in a pool command), asserted at every pool job.
 
 Transpose buffer
 ----------------
@@ -478,7 +519,8 @@ when held, a row only with every residual element; credit returned only for a pi
 spent it; no completion over an occupied pending register; the issue-time completion
 flags agree with the gathered byte lanes; BF16 elements two-byte aligned; write stable
 until accepted; strobes contiguous and non-empty; at most one pending word taken per
-cycle; at most one injection per cycle.
+cycle; at most one injection per cycle; no FP8 field in a pool job, and an FP8 output
+only with ``out_fmt = 0`` (``ri_vpp_pipe``).
 
 Pooling reader
 --------------
@@ -617,6 +659,29 @@ origin walk not paused after its first pixel.
 Verification
 ------------
 
+FP8 output (this version). No FP8 layer runs at the top level yet (the command processor
+of this tree rejects the FP8 fields), and no bench of the repository sets
+``layer.out_fp8``. A private bench (not part of the repository) drives ``ri_vpp_pipe``
+with ``ri_vpp_tbl`` in both configurations: 200 random layers per seed, six in ten with
+an FP8 output (E4M3 or E5M2, either overflow rule, INT32 or binary32 accumulators, every
+activation, residual on or off, random BF16 tables, bounds and residual bytes, operands
+with few significant bits so that ties occur), the others INT8 or BF16 outputs with
+``out_e5m2`` and ``e5m2_inf`` at random; rows with random bubbles, masks and poison. Each
+FP8 lane value and its poison is checked against the numerics chapter's FP8 output steps
+composed from the reference model's ``ri_fp`` and ``ri_fp8`` functions; every INT8 and
+BF16 row against the previous ``ri_vpp_pipe`` (a renamed copy of the committed RTL) bit
+for bit. Seeds 1 to 3 (Sensor-hub) and 4, 5 (Vision-inference) pass: 10,833 to 13,130
+FP8 rows and 7,086 to 9,002 INT8 and BF16 rows per seed, the FP8 results including NaN,
+saturated or infinite, zero and subnormal values and 279 to 1,756 exact ties of ``g``
+per seed (at least ten of each required). Planted faults in copies, each failing on
+seed 1: ``e5m2_inf`` ignored at stage 9, the residual byte not decoded, the lower clip
+bound written as the upper, the binary32 front not advanced for FP8 rows, the PWL key of
+the byte instead of ``f8bf(y)``, the table's keys in the INT8 mode, ``bmul`` of the
+byte, ReLU giving ``0x80``; and a BF16 output's clip bounds read in the INT8 layout
+(caught by the comparison with the previous pipe). The path from the parameter reader,
+residual reader and transpose buffer with ``out_fp8`` set is that of an INT8 output
+(``out_fmt = 0``) and was not simulated with ``out_fp8`` set.
+
 Parameter start register, shared rounding cell, pooling groups (this version). The unit
 bench ``ri_tb_vpp_pool`` (runs ``vpp_pool_vis``, ``vpp_pool_vis2``, ``vpp_pool_sen``,
 ``vpp_pool_sen2``) drives the pooling reader with a read-port model (port register, random
@@ -738,14 +803,20 @@ Area and timing
 ---------------
 
 The limit is the requirements' layout bound: a Sensor-hub unit that ``make pnr`` lays out
-has at most 50,000 synthesized cells. ``make synth``, Sensor-hub (vpp:1, this tree):
-191,350 cells, no macro, 23,997 um2, 16,849 flip-flops, worst setup slack +7.3 ps,
-register to register +293.1 ps, 2 clock-gate cells with +1,694.9 ps at their enables, no
-input-to-output path. The worst path is a job input path, ``i_job`` through the
-controller's record count (``ch0 + 4*nent`` against ``out_c``, ``out_c - ch0``) into its
-last-channel register ``ch_last_r`` (``ch0 + nrec - 1``), 45 levels, with the 30 % input
-delay; forming ``ch_last_r`` one cycle after the acceptance from registers would remove
-it, and is not done. Vision-inference (vpp:0): 1,011,980 cells, 2 macros, worst setup
+has at most 50,000 synthesized cells. ``make synth``, Sensor-hub (vpp:1, this tree, with
+the FP8 output path): 195,962 cells, no macro, 24,481 um2, 16,944 flip-flops, worst setup
+slack +46.2 ps, register to register +336.4 ps, 2 clock-gate cells with +1,694.9 ps at
+their enables, no input-to-output path (before the FP8 output path: 191,350 cells, 23,997
+um2, 16,849 flip-flops, +7.3 ps, +293.1 ps). The worst path is a job input path, from
+``i_layer`` through the controller's record count (``ch0 + 4*nent`` against ``out_c``,
+``out_c - ch0``) into its last-channel register ``ch_last_r`` (``ch0 + nrec - 1``), 43
+levels, with the 30 % input delay; forming ``ch_last_r`` one cycle after the acceptance
+from registers would remove it, and is not done. The worst register-to-register path is
+in a lane's residual ``fadd`` (an existing cell). OpenSTA on the same netlist (WC, ideal
+clock) gives the FP8 paths of lane 0 at least +540.0 ps: into stage 9 (``f2f8`` beside
+``f2bf`` and the INT8 sum) +597.9 ps, into the lane output register (FP8 activation)
++540.0 ps, into the residual registers +753.8 ps, into the PWL ``f2f8`` register
++1,392.0 ps, into the clip-bound conversion registers of ``ri_vpp_pipe`` +1,509.5 ps. Vision-inference (vpp:0): 1,011,980 cells, 2 macros, worst setup
 slack -343.9 ps (register to register +39.5 ps), a run of the earlier tree (README,
 synthesis table and Known issues).
 
