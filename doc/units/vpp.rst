@@ -680,7 +680,10 @@ the byte instead of ``f8bf(y)``, the table's keys in the INT8 mode, ``bmul`` of 
 byte, ReLU giving ``0x80``; and a BF16 output's clip bounds read in the INT8 layout
 (caught by the comparison with the previous pipe). The path from the parameter reader,
 residual reader and transpose buffer with ``out_fp8`` set is that of an INT8 output
-(``out_fmt = 0``) and was not simulated with ``out_fp8`` set.
+(``out_fmt = 0``) and was not simulated with ``out_fp8`` set. With the FP8 path in
+place the unit bench ``dv/unit/vpp`` (11 runs) passes, and every Sensor-hub line of
+``make test`` (``--filter '_s$'``) passes except the four known failures listed in the
+README, which fail as listed; the Vision-inference top-level tests were not rerun.
 
 Parameter start register, shared rounding cell, pooling groups (this version). The unit
 bench ``ri_tb_vpp_pool`` (runs ``vpp_pool_vis``, ``vpp_pool_vis2``, ``vpp_pool_sen``,
@@ -813,7 +816,7 @@ um2, 16,849 flip-flops, +7.3 ps, +293.1 ps). The worst path is a job input path,
 levels, with the 30 % input delay; forming ``ch_last_r`` one cycle after the acceptance
 from registers would remove it, and is not done. The worst register-to-register path is
 in a lane's residual ``fadd`` (an existing cell). OpenSTA on the same netlist (WC, ideal
-clock) gives the FP8 paths of lane 0 at least +540.0 ps: into stage 9 (``f2f8`` beside
+clock; a private script, not part of the repository) gives the FP8 paths of lane 0 at least +540.0 ps: into stage 9 (``f2f8`` beside
 ``f2bf`` and the INT8 sum) +597.9 ps, into the lane output register (FP8 activation)
 +540.0 ps, into the residual registers +753.8 ps, into the PWL ``f2f8`` register
 +1,392.0 ps, into the clip-bound conversion registers of ``ri_vpp_pipe`` +1,509.5 ps. Vision-inference (vpp:0): 1,011,980 cells, 2 macros, worst setup
