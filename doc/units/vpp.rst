@@ -247,8 +247,9 @@ uses them. One row enters per cycle; nothing stalls. Each stage holds at most on
 multiply by a 16-bit operand (stage 4 holds two side by side, 32 x 17 and 32 x 16, each
 as deep as a 16 x 16 multiply plus a wider final add) or two 32-bit adds. The binary32
 cells of a lane advance only while a row of a layer with binary32 accumulators
-(``layer.fp_acc``, below) or BF16 output is in their stages (operand gating); INT8 layers leave them still. The lane multiplier
-(stages 4 to 6) advances with every row.
+(``layer.fp_acc``, below), BF16 output or FP8 output is in their stages (operand gating);
+INT8 layers with INT8 output leave them still. The lane multiplier (stages 4 to 6)
+advances with every row.
 
 ======= ==========================================================================
 stage   operation (per lane)
@@ -287,7 +288,7 @@ stage   operation (per lane)
 
 The lane multiplier serves both paths because a row takes exactly one of them: an INT8
 row (INT32 accumulator and INT8 output) uses ``t`` and leaves the binary32 front still; a
-row with a binary32 accumulator or BF16 output uses ``g`` and ignores ``t``. Both products
+row with a binary32 accumulator, BF16 output or FP8 output uses ``g`` and ignores ``t``. Both products
 use the ``mult`` field (the binary32 ``scale`` of a binary32 layer), so the record gives the
 multiplier its operand at stage 3 in either case. The binary32 product is the
 significand product in the low 48 bits of the same array, normalized and rounded exactly
