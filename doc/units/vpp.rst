@@ -288,9 +288,10 @@ stage   operation (per lane)
 
 The lane multiplier serves both paths because a row takes exactly one of them: an INT8
 row (INT32 accumulator and INT8 output) uses ``t`` and leaves the binary32 front still; a
-row with a binary32 accumulator, BF16 output or FP8 output uses ``g`` and ignores ``t``. Both products
-use the ``mult`` field (the binary32 ``scale`` of a binary32 layer), so the record gives the
-multiplier its operand at stage 3 in either case. The binary32 product is the
+row with a binary32 accumulator, BF16 output or FP8 output uses ``g`` and ignores ``t``.
+Both products use the ``mult`` field (the binary32 ``scale`` of a binary32 layer), so the
+record gives the multiplier its operand at stage 3 in either case. The binary32 product
+is the
 significand product in the low 48 bits of the same array, normalized and rounded exactly
 as the common cell ``ri_fp32_mul`` (unit bench ``vpp_mul`` compares the two on random,
 special and tie operands, and the integer product against the exact 64-bit product).
@@ -817,12 +818,13 @@ um2, 16,849 flip-flops, +7.3 ps, +293.1 ps). The worst path is a job input path,
 levels, with the 30 % input delay; forming ``ch_last_r`` one cycle after the acceptance
 from registers would remove it, and is not done. The worst register-to-register path is
 in a lane's residual ``fadd`` (an existing cell). OpenSTA on the same netlist (WC, ideal
-clock; a private script, not part of the repository) gives the FP8 paths of lane 0 at least +540.0 ps: into stage 9 (``f2f8`` beside
-``f2bf`` and the INT8 sum) +597.9 ps, into the lane output register (FP8 activation)
-+540.0 ps, into the residual registers +753.8 ps, into the PWL ``f2f8`` register
-+1,392.0 ps, into the clip-bound conversion registers of ``ri_vpp_pipe`` +1,509.5 ps. Vision-inference (vpp:0): 1,011,980 cells, 2 macros, worst setup
-slack -343.9 ps (register to register +39.5 ps), a run of the earlier tree (README,
-synthesis table and Known issues).
+clock; a private script, not part of the repository) gives the FP8 paths of lane 0 at
+least +540.0 ps: into stage 9 (``f2f8`` beside ``f2bf`` and the INT8 sum) +597.9 ps,
+into the lane output register (FP8 activation) +540.0 ps, into the residual registers
++753.8 ps, into the PWL ``f2f8`` register +1,392.0 ps, into the clip-bound conversion
+registers of ``ri_vpp_pipe`` +1,509.5 ps. Vision-inference (vpp:0): 1,011,980 cells, 2
+macros, worst setup slack -343.9 ps (register to register +39.5 ps), a run of the earlier
+tree (README, synthesis table and Known issues).
 
 Where the cells are, from runs of earlier RTL with the same flow settings. Before the
 shared lane multiplier (204,694 cells, 17,529 flip-flops in the flat run), a
