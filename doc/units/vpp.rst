@@ -291,9 +291,8 @@ row (INT32 accumulator and INT8 output) uses ``t`` and leaves the binary32 front
 row with a binary32 accumulator, BF16 output or FP8 output uses ``g`` and ignores ``t``.
 Both products use the ``mult`` field (the binary32 ``scale`` of a binary32 layer), so the
 record gives the multiplier its operand at stage 3 in either case. The binary32 product
-is the
-significand product in the low 48 bits of the same array, normalized and rounded exactly
-as the common cell ``ri_fp32_mul`` (unit bench ``vpp_mul`` compares the two on random,
+is the significand product in the low 48 bits of the same array, normalized and rounded
+exactly as the common cell ``ri_fp32_mul`` (unit bench ``vpp_mul`` compares the two on random,
 special and tie operands, and the integer product against the exact 64-bit product).
 
 ``(t + 2^(s-1)) >> s`` equals ``(t >> s) + t[s-1]``, so rounding needs no 65-bit add and
