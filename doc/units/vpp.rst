@@ -679,9 +679,18 @@ seed 1: ``e5m2_inf`` ignored at stage 9, the residual byte not decoded, the lowe
 bound written as the upper, the binary32 front not advanced for FP8 rows, the PWL key of
 the byte instead of ``f8bf(y)``, the table's keys in the INT8 mode, ``bmul`` of the
 byte, ReLU giving ``0x80``; and a BF16 output's clip bounds read in the INT8 layout
-(caught by the comparison with the previous pipe). The path from the parameter reader,
-residual reader and transpose buffer with ``out_fp8`` set is that of an INT8 output
-(``out_fmt = 0``) and was not simulated with ``out_fp8`` set. With the FP8 path in
+(caught by the comparison with the previous pipe). A second private bench drives
+``ri_vpp_top`` alone with FP8-output layers: 60 commands per seed of one job at the
+origin (so each loads its PWL table), ``out_c`` 1..40, one to ``NUM_LANES`` pixels,
+padded pixel and row pitches, random output base, records, tables and residual bytes in
+a scratchpad model with random read and write ready, and a modelled accumulator drain.
+Every byte written is checked against the same composed steps, with the record, table
+and residual read from the memory model, and every expected byte must be written exactly
+once and no other. Seeds 1 to 3 (Sensor-hub, 3,239 to 3,325 bytes per seed) and 4, 5
+(Vision-inference, 9,605 and 10,737) pass; planted faults in copies (the table keys in
+the INT8 mode, an FP8 output's clip bounds read in the INT8 layout, ``out_e5m2`` not
+connected) each fail on seed 1. No job of that bench is a later job of a pass, so the
+record cache was not used with an FP8 output. With the FP8 path in
 place the unit bench ``dv/unit/vpp`` (11 runs) passes, and every Sensor-hub line of
 ``make test`` (``--filter '_s$'``) passes except the four known failures listed in the
 README, which fail as listed; the Vision-inference top-level tests were not rerun.
