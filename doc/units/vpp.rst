@@ -830,9 +830,9 @@ clock; a private script, not part of the repository) gives the FP8 paths of lane
 least +540.0 ps: into stage 9 (``f2f8`` beside ``f2bf`` and the INT8 sum) +597.9 ps,
 into the lane output register (FP8 activation) +540.0 ps, into the residual registers
 +753.8 ps, into the PWL ``f2f8`` register +1,392.0 ps, into the clip-bound conversion
-registers of ``ri_vpp_pipe`` +1,509.5 ps. Vision-inference (vpp:0): 1,011,980 cells, 2
-macros, worst setup slack -343.9 ps (register to register +39.5 ps), a run of the earlier
-tree (README, synthesis table and Known issues).
+registers of ``ri_vpp_pipe`` +1,509.5 ps. Vision-inference (vpp:0) was not synthesized
+with the FP8 output path; the tree before it gave 1,011,028 cells, 2 macros, worst setup
+slack -51.5 ps (README, synthesis table and Known issues).
 
 Where the cells are, from runs of earlier RTL with the same flow settings. Before the
 shared lane multiplier (204,694 cells, 17,529 flip-flops in the flat run), a
