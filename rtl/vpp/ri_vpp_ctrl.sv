@@ -172,10 +172,16 @@ module ri_vpp_ctrl
   end
 
   // Parameter records of the job: channels ch0 .. min(ch0 + 4 * nent, out_c) - 1.
+  // The record count is registered at acceptance; the last channel is formed from the
+  // registers one cycle later (job_ld_r), so no job input reaches ch_last_r. No row uses
+  // it before then: rows wait for lanes_rdy_r, which acceptance clears and the pixel
+  // addresses set no earlier than two cycles after it.
   logic [16:0] ch_end;
   logic [ 9:0] nrec;
   logic [15:0] ch_last_r;  // last channel of the job
   logic [ 9:0] nrec_r;
+  logic [15:0] job_ch0_r;
+  logic        job_ld_r;  // the cycle after acceptance
 
   assign ch_end = 17'(i_job.ch0) + 17'({i_job.nent, 2'b00});
   assign nrec = (ch_end > 17'(i_out_c)) ? 10'(i_out_c - i_job.ch0) : 10'({i_job.nent, 2'b00});
@@ -190,9 +196,23 @@ module ri_vpp_ctrl
   assign o_tbl_base = i_param_base + SPM_AW'({i_out_c, 4'h0});
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_ld_r <= 1'b0;
+    end else begin
+      job_ld_r <= job_acc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (job_acc) begin
-      ch_last_r <= i_job.ch0 + 16'(nrec) - 16'd1;
+      job_ch0_r <= i_job.ch0;
       nrec_r    <= nrec;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_ld_r) begin
+      ch_last_r <= job_ch0_r + 16'(nrec_r) - 16'd1;
     end
   end
 
@@ -511,6 +531,9 @@ module ri_vpp_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_credit_ret & credit_r) == '0)
   else $error("ri_vpp_ctrl: credit returned for a pixel that holds its credit");
+  a_last_ready :  // no row before the job's last channel is registered
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_ld_r |-> !lanes_rdy_r)
+  else $error("ri_vpp_ctrl: row issue possible before ch_last_r is loaded");
 `endif
 
 endmodule

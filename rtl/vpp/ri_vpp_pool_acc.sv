@@ -1,12 +1,13 @@
 // ri_vpp_pool_acc: accumulators of the pooling reader (ri_vpp_pool). Each slot of the
 // issue sequence reaches it in order with the response of its (last) read, or without a
 // read (a padding element or a block marker); it extracts the block's bytes at the slot's
-// byte offset (a straddling block's first word is kept one response earlier), then
-// updates the accumulators of the slot's bank and accumulator pixel, every channel at
-// once: INT32 sum or sign-extended maximum for INT8, binary32 fadd sum (a two-stage adder
-// per channel, result written ACC_GAP - 1 cycles after its operands were read) or the
-// BF16 maximum. Two banks: a group of blocks is computed in one bank while the other is
-// offered entry by entry; i_claim clears a bank for the next group. A group of BF16 sums
+// byte offset (a straddling block's first word is kept one response earlier) and reads
+// the accumulators of the slot's bank and pixel in the same cycle (forwarding the writes
+// of that cycle), then updates them, every channel at once: INT32 sum or sign-extended
+// maximum for INT8, binary32 fadd sum (a two-stage adder per channel, result written
+// ACC_GAP - 1 cycles after its operands were registered) or the BF16 maximum. Two
+// banks: a group of blocks is computed in one bank while the other is offered entry by
+// entry; i_claim clears a bank for the next group. A group of BF16 sums
 // may hold up to NUM_LANES blocks interleaved over the accumulator pixels (block j of a
 // job with npix pixels in pixels j*npix ..): entry e of the group is block e / (E/2),
 // channels 4(e mod E/2) .. + 3, its lane p the accumulator pixel p + j*npix (E: entries
@@ -169,9 +170,19 @@ module ri_vpp_pool_acc
 
   // ---------------------------------------------------------------- accumulate stage
   // acc_r[bank][channel of the block][pixel], packed flip-flops; seen_r marks a maximum
-  // that has its first element. INT8 sums and maxima update in one cycle (a pixel may be
+  // that has its first element. The accumulators of a slot's bank and pixel are read in
+  // its extract cycle into cur_r, so the accumulate stage starts from registers: INT8
+  // sums and maxima and the BF16 maximum update in one cycle from cur_r (a pixel may be
   // updated every cycle); BF16 sums go through a two-stage fadd per channel whose result
-  // is written back ACC_GAP - 1 cycles after its operands were read.
+  // is written back ACC_GAP - 1 cycles after cur_r fed it.
+  // Read-after-write hazard: in its read cycle a slot's accumulator may be written by the
+  // slot one cycle ahead (one-cycle update, same pixel: a job of one pixel), by the fadd
+  // write-back of the slot three cycles ahead (a BF16 sum at the minimum spacing), or be
+  // cleared by a claim. Each of those writes is forwarded into cur_r with the priority
+  // the flip-flops give it (clear, then the one-cycle update, then the fadd result), so
+  // cur_r always equals the accumulator the flip-flops hold after that cycle. A BF16 sum
+  // is never read while its fadd result is one or two cycles from the write-back
+  // (asserted, a_gap1 and a_gap2).
   logic  [    1:0][ NC-1:0][L-1:0][31:0] acc_r;
   logic  [    1:0][ NC-1:0][L-1:0]       pois_r;
   logic  [    1:0][ NC-1:0][L-1:0]       seen_r;
@@ -182,13 +193,21 @@ module ri_vpp_pool_acc
   /* verilator lint_off UNUSEDSIGNAL */  // only the BF16 channels can be NaN
   logic  [ NC-1:0]                       elem_nan;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [ NC-1:0][   31:0]              cur;  // accumulator read for the slot
+  logic  [ NC-1:0][   31:0]              rd_val;  // accumulator of the slot being read
+  logic  [ NC-1:0]                       rd_seen;
+  logic  [ NC-1:0][   31:0]              cur_r;  // accumulator read for the slot
+  logic  [ NC-1:0]                       seen_cur_r;
   logic  [NCB-1:0][   31:0]              fsum;  // fadd result, two cycles later
   slot_t [    1:0]                       fs_q;  // slot of the fadd in flight
   logic                                  fadd_en;
+  logic  [PIW-1:0]                       rp;  // pixel of the read (extract stage)
   logic  [PIW-1:0]                       xp;  // pixel of the accumulate stage
   logic  [PIW-1:0]                       fp;  // pixel of the fadd write-back
+  logic                                  fwd_c;  // the read bank is cleared
+  logic                                  fwd_x;  // the one-cycle update writes the read
+  logic                                  fwd_f;  // the fadd write-back writes the read
 
+  assign rp = rs.pix[PIW-1:0];
   assign xp = xs_r.pix[PIW-1:0];
   assign fp = fs_q[1].pix[PIW-1:0];
 
@@ -216,7 +235,6 @@ module ri_vpp_pool_acc
         elem_pois[c] = grp_bpois_r[c];
         elem_nan[c]  = 1'b0;
       end
-      cur[c] = acc_r[xs_r.bank][c][xp];
     end
   end
 
@@ -229,7 +247,7 @@ module ri_vpp_pool_acc
     ) u_fadd (
         .i_clk(i_clk),
         .i_en (fadd_en),
-        .i_a  (cur[c]),
+        .i_a  (cur_r[c]),
         .i_b  (elem[c]),
         .o_sum(fsum[c])
     );
@@ -249,11 +267,10 @@ module ri_vpp_pool_acc
   endfunction
 
   // One update value and write enable per channel, computed once from the accumulator the
-  // slot reads (cur); the flip-flops of the slot's bank and pixel take it through a
+  // slot read (cur_r); the flip-flops of the slot's bank and pixel take it through a
   // decoded enable, so no index of the array is computed on the write side.
   logic [NC-1:0][ 31:0] nv;  // one-cycle update value of each channel
   logic [NC-1:0]        nv_we;  // ... and whether it replaces the accumulator
-  logic [NC-1:0]        seen_cur;
   logic                 one_upd;  // the slot updates in one cycle (not a BF16 sum)
   logic                 nan_upd;  // the slot may mark a BF16 maximum NaN
   logic                 fs_upd;  // the fadd result of the slot two cycles back is written
@@ -266,16 +283,15 @@ module ri_vpp_pool_acc
 
   always_comb begin
     for (int c = 0; c < NC; c++) begin
-      seen_cur[c] = seen_r[xs_r.bank][c][xp];
       if (!i_max) begin
-        nv[c]    = cur[c] + elem[c];
+        nv[c]    = cur_r[c] + elem[c];
         nv_we[c] = 1'b1;
       end else if (!i_bf16) begin
         nv[c]    = elem[c];
-        nv_we[c] = !seen_cur[c] || ($signed(elem[c]) > $signed(cur[c]));
+        nv_we[c] = !seen_cur_r[c] || ($signed(elem[c]) > $signed(cur_r[c]));
       end else begin
         nv[c]    = elem[c];
-        nv_we[c] = !seen_cur[c] || (key16(elem[c][31:16]) > key16(cur[c][31:16]));
+        nv_we[c] = !seen_cur_r[c] || (key16(elem[c][31:16]) > key16(cur_r[c][31:16]));
       end
     end
     for (int b = 0; b < 2; b++) begin
@@ -283,6 +299,36 @@ module ri_vpp_pool_acc
         sel_x[b][p] = (xs_r.bank == b[0]) && (xp == PIW'(p));
         sel_f[b][p] = (fs_q[1].bank == b[0]) && (fp == PIW'(p));
       end
+    end
+  end
+
+  // Read of the extract stage's slot, with the writes of the same cycle forwarded.
+  assign fwd_c = clr_bank[rs.bank];
+  assign fwd_x = one_upd && (xs_r.bank == rs.bank) && (xp == rp);
+  assign fwd_f = fs_upd && (fs_q[1].bank == rs.bank) && (fp == rp);
+
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      rd_val[c]  = acc_r[rs.bank][c][rp];
+      rd_seen[c] = seen_r[rs.bank][c][rp];
+      if (fwd_c) begin
+        rd_val[c]  = '0;
+        rd_seen[c] = 1'b0;
+      end
+      if (fwd_x) begin
+        if (nv_we[c]) rd_val[c] = nv[c];
+        rd_seen[c] = 1'b1;
+      end
+      if (c < NCB) begin
+        if (fwd_f) rd_val[c] = fsum[c];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rs.upd) begin
+      cur_r      <= rd_val;
+      seen_cur_r <= rd_seen;
     end
   end
 
@@ -433,6 +479,18 @@ module ri_vpp_pool_acc
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_bf16 && !i_max && xs_r.upd && fs_q[1].upd |-> (xs_r.pix != fs_q[1].pix)
       || (xs_r.bank != fs_q[1].bank));
+  // The accumulate stage's operands equal the flip-flops of its bank and pixel: every
+  // write of the read cycle was forwarded.
+  logic cur_ok;
+  always_comb begin
+    cur_ok = 1'b1;
+    for (int c = 0; c < NC; c++) begin
+      if (cur_r[c] != acc_r[xs_r.bank][c][xp]) cur_ok = 1'b0;
+      if (seen_cur_r[c] != seen_r[xs_r.bank][c][xp]) cur_ok = 1'b0;
+    end
+  end
+  a_cur_fwd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) xs_r.upd |-> cur_ok);
   // A slot's accumulator pixel is one of the lanes.
   a_pix_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
