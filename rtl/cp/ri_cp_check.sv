@@ -1,15 +1,16 @@
 // ri_cp_check: descriptor check and decode. Takes the queue head (left in place during
 // the check), makes the descriptor checks of the specification, derives the layer
-// parameters (Cp, block rows, tile columns, weight array bases, pixel count, INT4 and
-// K-slice fields) with shifts, small products and sequential multipliers (two here, one
-// in ri_cp_check_int4), never a divide, and holds
+// parameters (Cp, block rows, tile columns, weight array bases, pixel count, INT4, FP8
+// and K-slice fields) with shifts, small products and sequential multipliers (two here,
+// one in ri_cp_check_int4), never a divide, and holds
 // the checked command until the execution sequencer takes it; the head is popped when
 // the result is written. A compute command with ext_io also runs the band-streaming
 // checks and band decode of ri_cp_check_band. A failed check gives a CMD_REJECT command
-// with ERR_DESC and err_info {word, code} of the first failing check (field and shape
-// checks, BF16 element alignment 0x60..0x69, INT4 weights 0x70..0x73 (ri_cp_check_int4),
-// then the band checks 0x50..0x5C; the alignment and INT4 checks settle within the
-// multiplier phase, so they add no cycle); an unreadable descriptor gives CMD_REJECT with
+// with ERR_DESC and err_info {word, code} of the first failing check (reserved bits, FP8
+// combinations 0x78..0x7A, field and shape checks, BF16 element alignment 0x60..0x69,
+// INT4 weights 0x70..0x73 (ri_cp_check_int4), then the band checks 0x50..0x5C; the FP8,
+// alignment and INT4 checks settle within the multiplier phase, so they add no cycle);
+// an unreadable descriptor gives CMD_REJECT with
 // ERR_RD_BUS (or ERR_RPOISON), tag 0. A head failing its parity check is not decoded:
 // o_dq_parity pulses once and the check stops (fatal).
 // Latency: o_cmd_valid 22 cycles after the first cycle of a valid head (compute with
@@ -67,6 +68,9 @@ module ri_cp_check
       F_OPCODE:        info = {8'd0, DCHK_OPCODE};
       F_RSVD:          info = {8'(rw), DCHK_RSVD};
       F_EXT_IO:        info = {8'd1, DCHK_EXT_IO};
+      F_FP8_DTYPE:     info = {8'd0, DCHK_FP8_DTYPE};
+      F_FP8_INT4:      info = {8'd0, DCHK_FP8_INT4};
+      F_FP8_OUT_FMT:   info = {8'd0, DCHK_FP8_OUT_FMT};
       F_ROW_BYTES:     info = {8'd5, DCHK_DMA_ROW_BYTES};
       F_ROWS:          info = {8'd5, DCHK_DMA_ROWS};
       F_PLANES:        info = {8'd6, DCHK_DMA_PLANES};
@@ -219,6 +223,7 @@ module ri_cp_check
   logic                               op_cmp;
   logic                               op_pool;
   logic                               int4_dec;  // compute command with INT4 weights
+  fp8_w0_t                            fp8_dec;  // FP8 fields of a compute command, else 0
 
   assign dd       = dma_desc_t'(i_head.desc);
   assign cd       = cmp_desc_t'(i_head.desc);
@@ -227,6 +232,7 @@ module ri_cp_check
   assign op_cmp   = (cd.w0.opcode == OP_COMPUTE);
   assign op_pool  = (cd.w0.opcode == OP_POOL);
   assign int4_dec = op_cmp && cd.wt_int4;
+  assign fp8_dec  = op_cmp ? fp8_w0_t'(cd.w0.rsvd) : '0;
 
   // ------------------------------------------------------------ FSM
   always_comb begin
@@ -263,6 +269,7 @@ module ri_cp_check
     logic [DESC_WORDS-1:0][31:0] rmask;
     rmask = op_dma ? RSVD_DMA : (op_cmp && cd.ext_io) ? RSVD_EXT : RSVD_CMP;
     if (op_cmp) begin
+      rmask[0] = rmask[0] & ~fp8_fields(fp8_dec.fp8, fp8_dec.out_fp8, fp8_dec.out_e5m2);
       rmask[1] = rmask[1] & ~W1_INT4;
     end
     if (int4_dec) begin
@@ -280,10 +287,18 @@ module ri_cp_check
       end
     end
 
-    fail_dec           = '0;
-    fail_dec[F_OPCODE] = !(op_dma || op_cmp || op_pool);
-    fail_dec[F_RSVD]   = |rsvd_hit;
-    fail_dec[F_EXT_IO] = op_pool && cd.ext_io;
+    fail_dec                = '0;
+    fail_dec[F_OPCODE]      = !(op_dma || op_cmp || op_pool);
+    fail_dec[F_RSVD]        = |rsvd_hit;
+    fail_dec[F_EXT_IO]      = op_pool && cd.ext_io;
+
+    // FP8 combinations: an operand is BF16 or FP8, INT4 weights take INT8 or BF16
+    // activations, the output is BF16 or FP8. With these passing, an FP8 input has
+    // dtype = DT_INT8 and an FP8 output out_fmt = 0, so every later check takes the
+    // one-byte element of INT8 (pitch minimum, band pitch) and no BF16 alignment check.
+    fail_dec[F_FP8_DTYPE]   = fp8_dec.fp8 && (cd.dtype == DT_BF16);
+    fail_dec[F_FP8_INT4]    = fp8_dec.fp8 && cd.wt_int4;
+    fail_dec[F_FP8_OUT_FMT] = fp8_dec.out_fp8 && (cd.out_fmt == DT_BF16);
     if (op_dma) begin
       fail_dec[F_ROW_BYTES] = (dd.row_bytes == '0);
       fail_dec[F_ROWS]      = (dd.rows == '0);
@@ -301,7 +316,8 @@ module ri_cp_check
       fail_dec[F_OUT_W]  = (cd.out_w == '0);
       fail_dec[F_OUT_C]  = (cd.out_c == '0);
     end
-    // Every combination of dtype, out_fmt, act and residual_en is a valid compute command.
+    // Every combination of dtype, out_fmt, act and residual_en is a valid compute command
+    // (the FP8 combinations above aside).
     if (op_cmp) begin
       fail_dec[F_MODE] = (cd.mode == MODE_RSVD);
       fail_dec[F_DIL] = (cd.dil == '0) || (cd.dil > 4'd8);
@@ -598,13 +614,22 @@ module ri_cp_check
     res_nxt.layer.param_base     = cd.param_base;
     res_nxt.layer.res_base       = cd.res_base;
     // INT4 weights: zero unless a compute command with wt_int4. K-slice width for every
-    // layer; binary32 accumulators with BF16 operands or INT4 weights.
+    // layer; binary32 accumulators with BF16 or FP8 operands or INT4 weights.
     res_nxt.layer.wt_int4        = is_int4_r;
     res_nxt.layer.gsel           = is_int4_r ? cd.wt_gsel[1:0] : 2'd0;
     res_nxt.layer.scale_base     = is_int4_r ? (SPM_AW'(cd.scale_base) << 8) : '0;
     res_nxt.layer.scale_pitch    = is_int4_r ? cd.scale_pitch : '0;
     res_nxt.layer.ks_cols        = ks_cols_of(cd.dtype, is_int4_r, cd.wt_gsel[1:0]);
-    res_nxt.layer.fp_acc         = (cd.dtype == DT_BF16) || is_int4_r;
+    res_nxt.layer.fp_acc         = (cd.dtype == DT_BF16) || is_int4_r || fp8_dec.fp8;
+    // FP8: zero unless a compute command sets them; an accepted command has dtype =
+    // DT_INT8 with fp8, so ks_cols above is the INT8 K-slice. Format bits are zero unless
+    // their enabling fields are set (reserved-bit check).
+    res_nxt.layer.fp8            = fp8_dec.fp8;
+    res_nxt.layer.act_e5m2       = fp8_dec.fp8 && fp8_dec.act_e5m2;
+    res_nxt.layer.wt_e5m2        = fp8_dec.fp8 && fp8_dec.wt_e5m2;
+    res_nxt.layer.out_fp8        = fp8_dec.out_fp8;
+    res_nxt.layer.out_e5m2       = fp8_dec.out_fp8 && fp8_dec.out_e5m2;
+    res_nxt.layer.e5m2_inf       = fp8_dec.out_fp8 && fp8_dec.out_e5m2 && fp8_dec.e5m2_inf;
   end
 
   always_comb begin

@@ -3,8 +3,10 @@
 // descriptor word and err_info code), and the reserved-bit masks per descriptor word of
 // DMA, compute and pool, and band-streaming compute commands, with the INT4 fields that
 // a compute command (wt_int4) and a compute command with wt_int4 (wt_gsel, scale_base,
-// scale_pitch) take out of them.
+// scale_pitch) take out of them, and the FP8 fields of word 0 [15:10] that a compute
+// command takes out of them (fp8_fields).
 package ri_cp_chk_pkg;
+  import ri_pkg::*;
   import ri_cp_pkg::*;
 
   // Failing-check flags in check order (index 0 is reported first).
@@ -12,6 +14,9 @@ package ri_cp_chk_pkg;
     F_OPCODE,
     F_RSVD,
     F_EXT_IO,
+    F_FP8_DTYPE,  // FP8 combinations, right after the reserved-bit and ext_io checks
+    F_FP8_INT4,
+    F_FP8_OUT_FMT,
     F_ROW_BYTES,
     F_ROWS,
     F_PLANES,
@@ -135,5 +140,25 @@ package ri_cp_chk_pkg;
   localparam logic [31:0] W_HI12 = 32'hFFF0_0000;  // words 13, 14 [31:20]
   localparam int unsigned W_SCALE_BASE = 13;
   localparam int unsigned W_SCALE_PITCH = 14;
+
+  // FP8 fields of a compute command (formats chapter, FP8 layers): word 0 bits
+  // [W0_FP8_LSB +: 6] as fp8_w0_t. fp8 and out_fp8 are always fields; act_e5m2 and
+  // wt_e5m2 only with fp8, out_e5m2 only with out_fp8, e5m2_inf only with out_fp8 and
+  // out_e5m2. The result is the word 0 mask of the defined bits; the others stay
+  // reserved (DCHK_RSVD, word 0).
+  localparam int unsigned W0_FP8_LSB = 10;
+
+  function automatic logic [31:0] fp8_fields(input logic fp8, input logic out_fp8,
+                                             input logic out_e5m2);
+    fp8_w0_t d;
+    d          = '0;
+    d.fp8      = 1'b1;
+    d.out_fp8  = 1'b1;
+    d.act_e5m2 = fp8;
+    d.wt_e5m2  = fp8;
+    d.out_e5m2 = out_fp8;
+    d.e5m2_inf = out_fp8 && out_e5m2;
+    return 32'(d) << W0_FP8_LSB;
+  endfunction
 
 endpackage

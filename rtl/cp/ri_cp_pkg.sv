@@ -85,6 +85,10 @@ package ri_cp_pkg;
     DCHK_OPCODE        = 8'h01,  // opcode not DMA, compute or pool (word 0)
     DCHK_RSVD          = 8'h02,  // reserved bits set (lowest such word)
     DCHK_EXT_IO        = 8'h03,  // ext_io set on a pool command (word 1)
+    // FP8 combinations (compute; formats chapter, FP8 layers), before every check below:
+    DCHK_FP8_DTYPE     = 8'h78,  // fp8 with dtype BF16 (word 0)
+    DCHK_FP8_INT4      = 8'h79,  // fp8 with wt_int4 (word 0)
+    DCHK_FP8_OUT_FMT   = 8'h7A,  // out_fp8 with out_fmt BF16 (word 0)
     DCHK_DMA_ROW_BYTES = 8'h10,  // row_bytes == 0 (word 5)
     DCHK_DMA_ROWS      = 8'h11,  // rows == 0 (word 5)
     DCHK_DMA_PLANES    = 8'h12,  // planes == 0 (word 6)
