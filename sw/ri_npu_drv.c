@@ -1,7 +1,7 @@
 /*
- * ri_npu_drv.c - Rialto-NPU driver: ring set-up, descriptor submission, completion
- * polling, completion-record reads, error capture, injection and performance counters
- * over caller-supplied register accessors.
+ * ri_npu_drv.c - Rialto-NPU driver: ring set-up, descriptor submission, FP8 layer
+ * set-up, completion polling, completion-record reads, error capture, injection and
+ * performance counters over caller-supplied register accessors.
  */
 #include "ri_npu_drv.h"
 
@@ -141,6 +141,46 @@ int ri_npu_read_cpl(const ri_npu_t *dev, uint16_t index, ri_cpl_t *cpl)
   cpl->cycles       = get_le32(src + 20u);
   cpl->nz_macs_lo   = get_le32(src + 24u);
   cpl->nz_macs_hi   = get_le32(src + 28u);
+  return RI_OK;
+}
+
+int ri_npu_set_fp8(ri_cmp_desc_t *desc, const ri_fp8_layer_t *fp8)
+{
+  uint32_t w0;
+
+  if (desc == NULL || fp8 == NULL || RI_DESC_W0_OPCODE(desc->w0) != RI_OP_COMPUTE ||
+      fp8->act_fmt > RI_FP8_E5M2 || fp8->wt_fmt > RI_FP8_E5M2 ||
+      fp8->out_fmt > RI_FP8_E5M2) {
+    return RI_E_ARG;
+  }
+  if (!fp8->fp8 && (fp8->act_fmt != RI_FP8_E4M3 || fp8->wt_fmt != RI_FP8_E4M3)) {
+    return RI_E_ARG;
+  }
+  if (!fp8->out_fp8 && fp8->out_fmt != RI_FP8_E4M3) {
+    return RI_E_ARG;
+  }
+  if (fp8->e5m2_inf && !(fp8->out_fp8 && fp8->out_fmt == RI_FP8_E5M2)) {
+    return RI_E_ARG;
+  }
+  if (fp8->fp8 && ((desc->layer & (RI_LAYER_DTYPE(1u) | RI_LAYER_WT_INT4)) != 0u)) {
+    return RI_E_ARG;
+  }
+  if (fp8->out_fp8 && ((desc->layer & RI_LAYER_OUT_FMT(1u)) != 0u)) {
+    return RI_E_ARG;
+  }
+
+  w0 = desc->w0 & ~RI_DESC_W0_FP8_MASK;
+  if (fp8->fp8) {
+    w0 |= RI_DESC_W0_FP8;
+    w0 |= (fp8->act_fmt == RI_FP8_E5M2) ? RI_DESC_W0_ACT_E5M2 : 0u;
+    w0 |= (fp8->wt_fmt == RI_FP8_E5M2) ? RI_DESC_W0_WT_E5M2 : 0u;
+  }
+  if (fp8->out_fp8) {
+    w0 |= RI_DESC_W0_OUT_FP8;
+    w0 |= (fp8->out_fmt == RI_FP8_E5M2) ? RI_DESC_W0_OUT_E5M2 : 0u;
+    w0 |= fp8->e5m2_inf ? RI_DESC_W0_E5M2_INF : 0u;
+  }
+  desc->w0 = w0;
   return RI_OK;
 }
 

@@ -3,9 +3,9 @@
  *
  * The caller provides 32-bit register read and write functions (APB window offsets), the
  * bus addresses of the descriptor and completion rings, and CPU pointers to the same
- * ring memory. The driver sets up the rings, copies descriptors into ring slots, rings
- * the doorbell (RING_PROD), polls RING_CONS with a bounded count and reads completion
- * records. Ring memory is written and read byte by byte in little-endian order, so the
+ * ring memory. The driver sets up the rings, sets the FP8 fields of compute descriptors,
+ * copies descriptors into ring slots, rings the doorbell (RING_PROD), polls RING_CONS with
+ * a bounded count and reads completion records. Ring memory is written and read byte by byte in little-endian order, so the
  * driver works on hosts of either byte order. Cache maintenance and memory barriers for
  * the ring memory are the caller's (the write function should order earlier ring stores
  * before the doorbell write on hosts that need it).
@@ -67,6 +67,25 @@ int ri_npu_wait(const ri_npu_t *dev, uint16_t index, uint32_t max_polls);
 
 /* Reads the completion record of descriptor index from the completion ring. */
 int ri_npu_read_cpl(const ri_npu_t *dev, uint16_t index, ri_cpl_t *cpl);
+
+/* FP8 layer set-up of a compute descriptor (data-formats chapter, FP8 layers). Formats
+ * are RI_FP8_E4M3 or RI_FP8_E5M2. */
+typedef struct {
+  int      fp8;      /* FP8 activations and weights, one byte per value */
+  uint32_t act_fmt;  /* with fp8: activation format */
+  uint32_t wt_fmt;   /* with fp8: weight format (any pair with act_fmt) */
+  int      out_fp8;  /* FP8 output, one byte per element */
+  uint32_t out_fmt;  /* with out_fp8: output format */
+  int      e5m2_inf; /* with out_fp8 and an E5M2 output: overflow to infinity, else the
+                      * largest finite value */
+} ri_fp8_layer_t;
+
+/* Writes the FP8 fields of word 0 of a compute descriptor (any earlier FP8 fields are
+ * cleared). RI_E_ARG, leaving the descriptor unchanged, for a descriptor that is not a
+ * compute command, a format other than RI_FP8_*, a format or e5m2_inf without its
+ * enabling field (the block's reserved-bit check), FP8 operands with BF16 operands or
+ * INT4 weights in word 1, or an FP8 output with a BF16 out_fmt (checks 0x78..0x7A). */
+int ri_npu_set_fp8(ri_cmp_desc_t *desc, const ri_fp8_layer_t *fp8);
 
 /* First-error capture (ERR_FIRST0..3). Decode first0 with RI_EF0_* (VALID, MULTI, LOST,
  * class, source). */

@@ -233,6 +233,18 @@
  * overlap); DMA, pool and band-streaming commands always wait. OR into RI_DESC_W0(). */
 #define RI_DESC_W0_WAIT_PREV (1u << 9)
 #define RI_DESC_W0_TAG(v)    RI_FIELD(v, 16, 0xFFFFu)
+/* FP8 fields of a compute command (data-formats chapter, FP8 layers), word 0 [15:10], ORed
+ * into RI_DESC_W0(); reserved (zero) in DMA and pool commands. A format bit is 0 E4M3,
+ * 1 E5M2, and is reserved without its enabling field. ri_npu_set_fp8() sets them. */
+#define RI_DESC_W0_FP8       (1u << 10) /* FP8 operands: dtype INT8, no wt_int4 */
+#define RI_DESC_W0_ACT_E5M2  (1u << 11) /* with FP8: activations E5M2 */
+#define RI_DESC_W0_WT_E5M2   (1u << 12) /* with FP8: weights E5M2 */
+#define RI_DESC_W0_OUT_FP8   (1u << 13) /* FP8 output, one byte per element: out_fmt 0 */
+#define RI_DESC_W0_OUT_E5M2  (1u << 14) /* with OUT_FP8: output E5M2 */
+#define RI_DESC_W0_E5M2_INF  (1u << 15) /* with OUT_FP8 and OUT_E5M2: overflow to infinity */
+#define RI_DESC_W0_FP8_MASK  (0x3Fu << 10)
+#define RI_FP8_E4M3          0u
+#define RI_FP8_E5M2          1u
 
 /* DMA descriptor (opcode 0x01). */
 typedef struct {
@@ -260,7 +272,7 @@ typedef struct {
  * and the [31:20] fields below are defined (RI_CMP_* macros); otherwise those bits are
  * reserved (zero). */
 typedef struct {
-  uint32_t w0;            /* opcode, irq_en, wait_prev, tag */
+  uint32_t w0;            /* opcode, irq_en, wait_prev, FP8 fields (compute), tag */
   uint32_t layer;         /* mode, wt_int4, wt_gsel, dtype, out_fmt, act, residual, ext_io,
                            * kernel, padding */
   uint32_t in_base;       /* [19:0]; ext_io: ext_in[31:0] */
@@ -278,7 +290,7 @@ typedef struct {
   uint32_t param_base;    /* [19:0] per-channel parameters, 16-byte aligned; wt_int4:
                            * [31:20] scale_base */
   uint32_t res_base;      /* [19:0] residual tensor; wt_int4: [31:20] scale_pitch */
-  uint32_t pad_value;     /* [15:0] padding value (INT8 in [7:0]); ext_io: [23:16]
+  uint32_t pad_value;     /* [15:0] padding value (INT8, FP8 in [7:0]); ext_io: [23:16]
                            * ext_in[39:32], [31:24] ext_out[39:32] */
 } ri_cmp_desc_t;
 
@@ -341,6 +353,10 @@ typedef struct {
 #define RI_DCHK_OPCODE         0x01u
 #define RI_DCHK_RSVD           0x02u
 #define RI_DCHK_EXT_IO         0x03u
+/* FP8 combinations (compute, word 0), right after the reserved-bit and ext_io checks. */
+#define RI_DCHK_FP8_DTYPE      0x78u /* FP8 with dtype BF16 */
+#define RI_DCHK_FP8_INT4       0x79u /* FP8 with wt_int4 */
+#define RI_DCHK_FP8_OUT_FMT    0x7Au /* OUT_FP8 with out_fmt BF16 */
 #define RI_DCHK_DMA_ROW_BYTES  0x10u
 #define RI_DCHK_DMA_ROWS       0x11u
 #define RI_DCHK_DMA_PLANES     0x12u
