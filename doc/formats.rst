@@ -105,7 +105,8 @@ bits     field     meaning
 [8]      irq_en    raise ``IRQ_STATUS.DONE`` when the completion record is written
 [9]      wait_prev compute: wait for every write of the earlier commands before the
                    first read (see Command overlap); other opcodes always wait
-[15:10]  --        must be zero
+[15:10]  --        compute: the six FP8 fields (FP8 layers, below); DMA and pool: must
+                   be zero
 [31:16]  tag       copied to the completion record
 ======== ========= ==============================================================
 
@@ -167,13 +168,13 @@ word  bits     field         meaning
 13    [31:20]  scale_base    with ``wt_int4``: scale table address in 256-byte units
 14    [19:0]   res_base      residual tensor (output layout, output pitches)
 14    [31:20]  scale_pitch   with ``wt_int4``: bytes between block rows' scale records
-15    [15:0]   pad_value     value of padding positions (INT8 in [7:0])
+15    [15:0]   pad_value     value of padding positions (INT8 or FP8 in [7:0])
 ===== ======== ============= =======================================================
 
 Reserved bits must be zero; ``wt_gsel``, ``scale_base`` and ``scale_pitch`` are reserved
 unless ``wt_int4`` is set, and ``wt_int4`` is reserved in a pool command. Activation tensors are stored HWC: input element
 ``(y, x, c)`` is at ``in_base + y*in_row_pitch + x*in_pix_pitch + c*e`` with ``e`` the
-element size (1 INT8, 2 BF16), output likewise.
+element size (1 INT8 or FP8, 2 BF16), output likewise.
 BF16 tensors are element-aligned: with BF16 operands the input base and pitches (and
 ``ext_in`` with ``ext_io``) and the weight image base are even; with BF16 output the
 output base and pitches (and ``ext_out``) and, with ``residual_en``, the residual base
@@ -228,7 +229,10 @@ The residual tensor is addressed as for a resident command: ``res_base + y*out_r
 Descriptor checks (any failure: DESC error, the command is not executed):
 
 * opcode known, reserved bits zero (the band-streaming fields count as reserved when
-  ``ext_io = 0``), ``ext_io == 0`` for a pool command;
+  ``ext_io = 0``, the FP8 format bits without their enabling fields), ``ext_io == 0`` for
+  a pool command;
+* FP8 combinations (compute), codes 0x78..0x7A (FP8 layers, below), before every check
+  that follows;
 * DMA: ``row_bytes, rows, planes >= 1``; the scratchpad extent
   ``spm_addr + (planes-1)*spm_plane_stride + (rows-1)*spm_row_stride + row_bytes`` is
   at most the scratchpad size;
@@ -237,8 +241,8 @@ Descriptor checks (any failure: DESC error, the command is not executed):
   ``kh = kw = stride = dil = 1`` and no padding; depthwise has ``out_c == in_c``;
   ``out_h == floor((in_h + 2*pad_top - dil*(kh-1) - 1) / stride) + 1`` and likewise
   for the width with ``pad_left`` (padding is symmetric); ``in_pix_pitch`` at least
-  ``Cp`` elements (``2*Cp`` bytes for BF16); every combination of ``dtype``,
-  ``out_fmt``, ``act`` and ``residual_en`` is allowed;
+  ``Cp`` elements (``2*Cp`` bytes for BF16, ``Cp`` bytes for INT8 and FP8); every
+  combination of ``dtype``, ``out_fmt``, ``act`` and ``residual_en`` is allowed;
 * pool: ``mode`` 0 (max), 1 (average) or 2 (global average); ``in_c == out_c``;
   ``out_fmt == dtype``; ``residual_en == 0``; ``dil == 1``; modes 0 and 1 check
   ``kh``, ``kw``, ``stride`` and the output size formula as a convolution does;
@@ -273,7 +277,7 @@ Descriptor checks (any failure: DESC error, the command is not executed):
   ``wt_base + 8*(BR+1) + 6*wt_tiles`` rounded up to 4, not a 20-bit address); a buffer
   region is the whole pair of buffers, also for a layer of one band. In
   ``out_pix_pitch == out_c*e``, ``e`` is the output element size (2 with ``out_fmt = 1``,
-  1 with ``out_fmt = 0``, whatever ``dtype``). The band-streaming fields are fields only
+  1 with ``out_fmt = 0``, INT8 or FP8 output, whatever ``dtype``). The band-streaming fields are fields only
   in a compute command with ``ext_io = 1``: in a pool command they are reserved whatever
   ``ext_io`` says, so a pool command with one of them set fails the reserved-bit check
   before the ``ext_io`` check. A layer whose band does not fit is rejected here; it never
@@ -283,8 +287,9 @@ FP8 layers
 ----------
 
 FP8 operands and FP8 outputs are a feature of the next release: the fields, storage and
-checks below are the specification the units are built to; the command processor of this
-release still treats the bits as reserved (DESC error, code 0x02, word 0). The formats are
+checks below are the specification the units are built to. The command processor takes
+the fields, makes the checks below and hands them to the units in the layer fields
+(command processor chapter). The formats are
 those of the OCP 8-bit floating point specification: E4M3 (1 sign, 4 exponent, 3 fraction
 bits, bias 7, no infinity, maximum 448) and E5M2 (1 sign, 5 exponent, 2 fraction bits,
 bias 15, IEEE-style infinities and NaNs, maximum 57344); the numerics chapter (FP8)
@@ -357,6 +362,9 @@ A format bit set without its enabling field (``act_e5m2`` or ``wt_e5m2`` without
 bits in a DMA or pool command fail the reserved-bit check (0x02, word 0). Every other
 combination of ``fp8``, ``act_e5m2``, ``wt_e5m2``, ``out_fp8``, ``out_e5m2``,
 ``e5m2_inf``, ``act`` and ``residual_en`` is a valid compute command.
+
+Completion record. ``nz_macs`` counts one per FP8 product, as for BF16 (bitmap scheduler
+chapter): a stored non-zero weight counts once per pass, pixel group and pixel lane.
 
 Per-channel parameters
 ----------------------

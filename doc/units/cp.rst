@@ -18,7 +18,7 @@ module           function
 ================ ===================================================================
 ri_cp_pkg        queue entry, checked-command struct, DESC ``err_info`` codes
 ri_cp_chk_pkg    tables of the descriptor check: failing-check flags in check order,
-                 reserved-bit masks
+                 reserved-bit masks, the FP8 fields of word 0
 ri_cp_fetch      ring fetch: read bursts, beat assembly, queue push
 ri_cp_dq         descriptor queue: 1R1W RAM, parity per 32 bits, injection, head register
 ri_cp_check      descriptor checks and layer decode (two ri_cp_mul instances)
@@ -112,7 +112,21 @@ free (cycle 0) to the first cycle of ``o_cmd_valid``, a command is checked in 22
 (CK_DEC 1, CK_MUL 2..18, CK_SUM 19, CK_FIN 20, CK_OUT 21), a compute command with
 ``ext_io`` in 40 (CK_BAND 21..38, CK_OUT 39); other commands never enter CK_BAND.
 A compute command with ``wt_int4`` takes the same 22 (40 with ``ext_io``): the INT4 checks
-add no cycle (below).
+add no cycle (below). So does a command with FP8 fields: the FP8 checks are registered in
+CK_DEC with the other field checks.
+
+FP8 fields (formats chapter, FP8 layers), compute only: word 0 bits [15:10] as
+``ri_pkg::fp8_w0_t``. ``fp8`` (bit 10) and ``out_fp8`` (bit 13) are fields of every compute
+command; ``act_e5m2`` and ``wt_e5m2`` (bits 11, 12) only with ``fp8``, ``out_e5m2`` (bit 14)
+only with ``out_fp8``, ``e5m2_inf`` (bit 15) only with ``out_fp8`` and ``out_e5m2``
+(``ri_cp_chk_pkg::fp8_fields`` takes them out of the word 0 mask). Any other bit of the
+six, and each of them in a DMA or pool command, is reserved: ``DCHK_RSVD`` with word 0,
+which is reported before every other check. Then, in CK_DEC: 0x78 ``fp8`` with
+``dtype = 1``, 0x79 ``fp8`` with ``wt_int4``, 0x7A ``out_fp8`` with ``out_fmt = 1``, right
+after 0x03 and before every other check. An accepted FP8 command therefore has
+``dtype = 0`` (with ``fp8``) and ``out_fmt = 0`` (with ``out_fp8``): every later check
+takes the one-byte element of INT8 (``in_pix_pitch`` at least ``Cp`` bytes, 0x51
+``out_pix_pitch == out_c``) and no BF16 alignment check (0x60..0x69) applies.
 
 INT4 weights (ri_cp_check_int4), compute with ``wt_int4`` only (formats chapter, INT4
 weights and Scale table). ``G = 32 << wt_gsel`` and ``NG = ceil(K/G)``, computed with a
@@ -172,7 +186,8 @@ so they add no cycle to the 22 and 40 above. ``ext_in`` and ``ext_out`` share bi
 ``in_base`` and ``out_base`` (the same descriptor words), so ``ext_io`` selects whether
 an odd bit 0 reports 0x60 or 0x64 (0x65 or 0x69); a pool command with ``ext_io`` has
 already failed 0x03. ``wait_prev`` (word 0 bit 9) is a field for every opcode (the
-reserved mask of word 0 is bits [15:10]); it is copied into ``cp_cmd_t.wait_prev``. Reserved bits use three masks: DMA; compute and pool, in
+reserved mask of word 0 is bits [15:10], less the FP8 fields of a compute command); it is
+copied into ``cp_cmd_t.wait_prev``. Reserved bits use three masks: DMA; compute and pool, in
 which the band fields (words 2, 5, 6, 9, 10, 11, 12 bits [31:20], word 15 [31:16]) are
 reserved; compute with ``ext_io``, in which they are fields. A pool command always takes
 the compute and pool mask: a band field set on a pool command is ``DCHK_RSVD``, ``ext_io``
@@ -198,16 +213,21 @@ fields:
   256*scale_base`` (a byte address) and ``scale_pitch``; all four are zero without
   ``wt_int4`` and for a pool command.
 * ``ks_cols``, tile columns per K-slice, for every layer: ``WIN_CH/4`` (16 / 4) with INT8
-  operands, ``WIN_CH/8`` (8 / 2) with BF16 operands; with ``wt_int4`` the smaller of that
+  or FP8 operands (``dtype = 0``), ``WIN_CH/8`` (8 / 2) with BF16 operands; with ``wt_int4`` the smaller of that
   and ``G/4 = 8 << gsel``. Both are powers of two (the check and the nest refuse to
   elaborate otherwise), so the smaller divides the larger and a K-slice never spans two
   weight groups. Vision-inference: W4A8 8 with ``G = 32`` and 16 otherwise, W4A16 always 8;
   Sensor-hub: W4A8 4, W4A16 2 (every ``G/4`` is at least 8). A pool command takes the value
   of its ``dtype`` (no K-slice is run).
-* ``fp_acc = (dtype == BF16) || wt_int4``: the drained values are binary32 (BF16 operands
-  or INT4 weights). For a pool command it equals ``dtype``: BF16 pooled values are
-  binary32 as well, so the post-processor takes one selection for both (post-processor
-  chapter).
+* ``fp_acc = (dtype == BF16) || wt_int4 || fp8``: the drained values are binary32 (BF16
+  or FP8 operands, INT4 weights). For a pool command it equals ``dtype``: BF16 pooled
+  values are binary32 as well, so the post-processor takes one selection for both
+  (post-processor chapter).
+* ``fp8``, ``act_e5m2``, ``wt_e5m2``, ``out_fp8``, ``out_e5m2``, ``e5m2_inf``: the word 0
+  fields of a compute command, each format bit ANDed with its enabling fields; all zero
+  for a pool command. With ``fp8`` the layer keeps ``dtype = DT_INT8`` (0x78), so the
+  window, the weight stream decoder (one byte per value, INT8 value-byte check) and the
+  loop nest take their INT8 paths.
 
 Band fields (``cp_cmd_t.stream``; zero unless the command is an accepted compute command
 with ``ext_io``): ``ext_io = 1``; ``ext_in = {ext_in_hi, in_base_hi, in_base}``,
@@ -235,6 +255,9 @@ code   name                word condition that fails
 0x02   DCHK_RSVD           n    reserved bits set; ``n`` is the lowest such word
 0x03   DCHK_EXT_IO         1    ``ext_io`` set on a pool command (band streaming is
                                 for compute commands)
+0x78   DCHK_FP8_DTYPE      0    compute with ``fp8`` and ``dtype = 1``
+0x79   DCHK_FP8_INT4       0    compute with ``fp8`` and ``wt_int4``
+0x7A   DCHK_FP8_OUT_FMT    0    compute with ``out_fp8`` and ``out_fmt = 1``
 0x10   DCHK_DMA_ROW_BYTES  5    ``row_bytes == 0``
 0x11   DCHK_DMA_ROWS       5    ``rows == 0``
 0x12   DCHK_DMA_PLANES     6    ``planes == 0``
@@ -265,7 +288,7 @@ code   name                word condition that fails
 0x2E   DCHK_OUT_W_SIZE     7    ``out_w`` does not satisfy the output size formula
                                 (compute, pool modes 0 and 1)
 0x2F   DCHK_IN_PIX_PITCH   4    compute ``in_pix_pitch`` below ``Cp`` elements
-                                (``Cp`` bytes INT8, ``2*Cp`` bytes BF16)
+                                (``Cp`` bytes INT8 and FP8, ``2*Cp`` bytes BF16)
 0x34   DCHK_K_RANGE        4    ``Cp`` above 65535 (compute, pool) or
                                 ``kh*kw*Cp/4`` above 65535 (compute): layer fields are
                                 16 bits; an addition to the formats chapter's list
@@ -314,8 +337,10 @@ code   name                word condition that fails
                                 table ``[S, S + (BR-1)*scale_pitch + 8*NG)``
 ====== =================== ==== ====================================================
 
-Codes 0x60..0x69 (BF16 element alignment, data formats chapter) apply to compute and
-pool commands, after the codes above them in the table. Codes 0x70..0x73 are made only for
+Codes 0x78..0x7A (FP8 combinations) are made only for a compute command, after 0x02 and
+0x03 and before every code below them in the table. Codes 0x60..0x69 (BF16 element
+alignment, data formats chapter) apply to compute and pool commands, after the codes
+above them in the table. Codes 0x70..0x73 are made only for
 a compute command with ``wt_int4``, after the alignment codes. Codes 0x50..0x5C are made
 only for a compute command with ``ext_io`` (0x5C only with ``wt_int4`` as well), after
 every other check. The table is in check order. Every combination of ``dtype``, ``out_fmt``, ``act`` and
@@ -1135,6 +1160,29 @@ checks add no check cycle follows from the state machine, which has no added sta
 from assertion ``a_mul_done`` (the product is complete when CK_SUM reads it); no cycle
 count was measured. The INT4 additions are in the Sensor-hub synthesis run of this tree
 (Area).
+
+FP8 fields (word 0 [15:10], checks 0x78..0x7A, layer fields). Lint (``make lint``:
+Verilator ``-Wall`` and slang on ``ri_npu_top`` for both configurations, the Verible format
+check, the C driver with ``-Wall -Wextra -Werror``, the mutant table) is clean;
+``ri_cp_check`` has 565 lines of logic (count above). A throw-away harness (not kept) of
+``ri_cp_check`` alone, built for both configurations, sent 32 descriptors, each with the
+code and word or the layer fields it must give typed from the formats chapter: every
+accepted combination of the six bits named there (format pairs, E5M2 output saturating
+and to infinity, FP8 output of INT8 operands), each format bit without its enabling
+field (0x02, word 0), the six bits on a DMA and on a pool command (0x02), 0x78..0x7A and
+their order among themselves, after a reserved bit of word 1 and before 0x21 and 0x60,
+odd bases and pitches of FP8 tensors accepted, the ``in_pix_pitch`` minimum of ``Cp``
+bytes, and a band-streaming FP8 output with ``out_pix_pitch = out_c`` (accepted) and
+``2*out_c`` (0x51); it checked ``fp_acc``, ``ks_cols`` and ``dtype`` of every accepted
+command. All 32 passed in both configurations; two wrong expectations planted in a copy
+of the harness were both reported. The expectations are the designer's, so this is no
+independent test. At the top level the reference model still treats the bits as
+reserved and no test sets them in a compute descriptor, so no FP8 command ran: every
+Sensor-hub top-level test (``dv/bin/runtests.py --filter '_s$' --jobs 2``, fixed seeds of
+the test lists) gave 163 passed, 0 failed and the four known failures
+``err_fifo_ctrl_cplb_s``, ``err_fifo_data_cplb_s``, ``err_race_count_s`` and
+``spmerr_burst_s`` (README, Known issues). The Vision-inference top-level tests were not
+run.
 
 Execution sequencer split and area changes. Logic lines per module (without comments,
 blank lines and the assertion block): ``ri_cp_exec`` was 655 before the split; now
