@@ -928,11 +928,14 @@ Area
 
 A unit layout on this machine allows about 50,000 synthesized cells. ``make synth`` (cells
 of the timed netlist, each memory macro one cell; setup slack at 400 MHz, all paths and
-register to register): Sensor-hub (cp:1, this tree) 48,158 cells, 9 macros, 8,923 um2,
-7,932 flip-flops, +753.9 / +1,186.8 ps (worst path from the register fields ``i_csr`` into
-the record sequencer's ``fr_r``, 22 logic levels), no input-to-output path;
-Vision-inference (cp:0) 45,820 cells, 9 macros, 8,641 um2, +586.3 / +1,024.1 ps, a run of
-the earlier tree (README, synthesis table).
+register to register), this tree: Sensor-hub (cp:1) 48,240 cells, 9 macros, 8,919 um2,
+7,953 flip-flops, +688.6 / +1,184.2 ps (worst path from the register fields ``i_csr`` into
+the record sequencer's ``fr_r``, 23 logic levels); Vision-inference (cp:0) 46,652 cells,
+9 macros, 8,718 um2, 7,715 flip-flops, +600.5 / +1,057.5 ps (from ``i_csr`` into the
+completion writer's ``o_aw_addr``, 26 levels); no input-to-output path in either. The
+descriptor check's failing-check flags ``fail_r`` (the FP8 checks among them) have
++1,657.8 ps (Sensor-hub) and +1,685.1 ps (Vision-inference) in the same netlists
+(OpenSTA, paths into those registers).
 
 * The descriptor queue RAM is macros at both configurations (``FORCE_MACRO``, nine
   ``fakeregfile_64x64``, 2,064 um2 of macro area).
