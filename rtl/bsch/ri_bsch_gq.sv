@@ -1,10 +1,10 @@
 // ri_bsch_gq: group queue of the bitmap scheduler (FIFO ID 13). Holds DEPTH closed groups
 // between the packers and the issue register, first-word fall-through. Each entry has a
-// control field (group information without the scale record, dep, slot valid bits, row
-// tags, tile columns, column positions) and a data field (weight values, weight poison,
-// the group's scales and sc_poison), each with its own even parity bit; i_flip_ctrl and
-// i_flip_data invert the stored bit at the push (injection). Both are checked when the
-// entry is popped (o_ctrl_err, o_data_err in the pop cycle).
+// control field (group information without the scale record, FP8 fields included, dep,
+// slot valid bits, row tags, tile columns, column positions) and a data field (weight
+// values, weight poison, the group's scales and sc_poison), each with its own even parity
+// bit; i_flip_ctrl and i_flip_data invert the stored bit at the push (injection). Both
+// are checked when the entry is popped (o_ctrl_err, o_data_err in the pop cycle).
 // At the push the queue sets grp.int4 from the layer and ORs into dep the INT4 spacing:
 // the group before it in stream order (the previous push) was a gend group of the same
 // bank and entry, so the issue stage waits one cycle when both would issue back to back.
@@ -60,6 +60,9 @@ module ri_bsch_gq
     logic       qlast;
     logic       int4;
     logic       gend;
+    logic       fp8;
+    logic       act_e5m2;
+    logic       wt_e5m2;
   } gq_info_t;
 
   typedef struct packed {
@@ -128,6 +131,9 @@ module ri_bsch_gq
     gq_in.ctrl.info.qlast    = i_grp.qlast;
     gq_in.ctrl.info.int4     = i_int4;
     gq_in.ctrl.info.gend     = i_grp.gend;
+    gq_in.ctrl.info.fp8      = i_grp.fp8;
+    gq_in.ctrl.info.act_e5m2 = i_grp.act_e5m2;
+    gq_in.ctrl.info.wt_e5m2  = i_grp.wt_e5m2;
     gq_in.ctrl.dep           = i_dep || dep4;
     gq_in.ctrl.slot_valid    = i_slot_valid;
     gq_in.data.scale         = i_grp.scale;
@@ -175,6 +181,9 @@ module ri_bsch_gq
     o_grp.qlast     = gq_out.ctrl.info.qlast;
     o_grp.int4      = gq_out.ctrl.info.int4;
     o_grp.gend      = gq_out.ctrl.info.gend;
+    o_grp.fp8       = gq_out.ctrl.info.fp8;
+    o_grp.act_e5m2  = gq_out.ctrl.info.act_e5m2;
+    o_grp.wt_e5m2   = gq_out.ctrl.info.wt_e5m2;
     o_grp.scale     = gq_out.data.scale;
     o_grp.sc_poison = gq_out.data.sc_poison;
     o_dep           = gq_out.ctrl.dep;

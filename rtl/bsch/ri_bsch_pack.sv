@@ -19,10 +19,10 @@ module ri_bsch_pack
   import ri_bsch_pkg::*;
 #(
     parameter cfg_t CFG = CFG_VISION,
+    parameter int unsigned TD = 1 << $clog2(3 * CFG.WSD_TPC + 2),  // tile queue depth
     localparam int unsigned S = CFG.NUM_SLOTS,
     localparam int unsigned TPC = CFG.WSD_TPC,
     localparam int unsigned H = TPC + 2,  // tiles examined per decision
-    localparam int unsigned TD = 1 << $clog2(H + 2 * TPC),  // tile queue depth
     localparam int unsigned TDW = $clog2(TD)
 ) (
     input  logic           i_clk,             // clock

@@ -1,20 +1,21 @@
 // ri_bsch_top: bitmap scheduler. Priority encoders turn each tile header into its ordered
-// (row, column) non-zeros; INT8: the slot packer fills NUM_SLOTS slots per cycle from
-// successive tiles of one segment, closing a group only when full or at the segment end;
-// BF16: the quad packer groups up to two tile rows of one segment with different rows
-// (Vision-inference), or issues one product per cycle (Sensor-hub). INT4 weights: values
-// converted before the queue, the group closing a gend segment takes the next scale
-// record (two-entry buffer behind o_wsc_ready, parity ID 30) and is held without one. A group issues
-// (t0) only when its window buffer is full, and one cycle late when its quad sums would
-// reach an accumulator in the cycle after the previous group's (FP32 spacing) or it
-// follows a gend group of its bank and entry (INT4 spacing). Select outputs go to the
-// window at t0, weights to the MAC array at t0 + AWIN_SEL_LAT, row tags and group
+// (row, column) non-zeros. INT8: the slot packer fills NUM_SLOTS slots per cycle from one
+// segment, closing a group only when full or at the segment end. BF16: groups of up to two
+// tile rows of one segment with different rows (Vision-inference), or one product per
+// cycle (Sensor-hub). FP8: groups of up to four such rows on slot indices 2j, decided from
+// two segments of a job so that dense groups interleave (Vision-inference), or one half
+// quad per cycle (Sensor-hub). INT4 weights: values converted before the queue; the group
+// closing a gend segment takes the next scale record (two-entry buffer, parity ID 30) and
+// is held without one. A group issues (t0) only when its window buffer is full, one cycle
+// late when its quad sums would reach an accumulator in the cycle after the previous
+// group's (FP32 spacing) or it follows a gend group of its entry (INT4 spacing). Selects
+// go to the window at t0, weights to the MAC array at t0 + AWIN_SEL_LAT, row tags and group
 // information to the accumulator at t0 + AWIN_SEL_LAT + MAC_LAT through delay lines.
-// Pipeline: encoders (I) -> tile queue (ID 14) -> decision (A) -> select (B) -> group
-// queue (ID 13, ri_bsch_gq) -> issue register (t0) -> delay lines; records (ID 30) -> A. After the job_last
+// Pipeline: encoders (I) -> tile queue (ID 14) -> decision (A) -> select (B) -> group queue
+// (ID 13) -> issue register (t0) -> delay lines; records (ID 30) -> A. After the job_last
 // group of a buffer no group of that buffer issues until the window has dropped
-// i_win_full for it. Handshakes: tile bundle prefix-valid, o_tile_ready (a register)
-// takes every valid tile; o_wsc_ready from the record buffer's count. No output depends
+// i_win_full for it. Handshakes: tile bundle prefix-valid, o_tile_ready (a register) takes
+// every valid tile; o_wsc_ready from the record buffer's count. No output depends
 // combinationally on an input. Nothing after the issue register stalls.
 module ri_bsch_top
   import ri_cfg_pkg::*;
@@ -73,9 +74,14 @@ module ri_bsch_top
   localparam int unsigned MAC_D = AWIN_SEL_LAT;
   localparam int unsigned ACC_D = AWIN_SEL_LAT + MAC_LAT;
   localparam int unsigned H = TPC + 2;  // tiles examined by the INT8 decision
-  localparam int unsigned TD = 1 << $clog2(H + 2 * TPC);  // tile queue depth
-  localparam int unsigned TDW = $clog2(TD);
+  localparam int unsigned TDI = 1 << $clog2(H + 2 * TPC);  // tile queue depth, not FP8
   localparam int unsigned NPW = 3;  // BF16 pop count width
+  localparam bit FQUAD = (S == 2 * TILE_ELEMS);  // FP8 quads (else halves, S = 4)
+  localparam int unsigned KB = FQUAD ? 2 : 0;  // FP8 back stream: tiles shown
+  // FP8 quads: the front segment's tiles, the back stream's taken tiles (held until the
+  // front closes) and the next segment's first tiles must fit, so twice the depth.
+  localparam int unsigned TD = FQUAD ? 2 * TDI : TDI;  // tile queue depth
+  localparam int unsigned TDW = $clog2(TD);
   localparam int unsigned NFIFO = 2;  // parity-protected storage: group and tile queue
   localparam int unsigned F_GQ = 0;  // ri_fifo_inj index of the group queue (FID_BSCH_GQ)
   localparam int unsigned F_TQ = 1;  // ri_fifo_inj index of the tile queue (FID_BSCH_TQ)
@@ -102,6 +108,19 @@ module ri_bsch_top
 
   // ------------------------------------------------------------ signals
   logic                               bf16;
+  logic                               fp8;
+  logic      [                 TDW:0] tq_count;
+  logic      [               TDW-1:0] bk_ptr;
+  ptile_t    [                  KB:0] bk_head;
+  logic      [                  KB:0] bk_ok;
+  logic                               sl_valid;
+  logic      [               TDW-1:0] sl_ptr;
+  logic      [                 TDW:0] sl_off;
+  logic                               sl_jl;
+  logic      [                 TDW:0] f8_npop;
+  logic                               f8_valid;
+  group_t                             f8_grp;
+  logic                               f8_idle;
   ptile_t    [                 H-1:0] head;
   logic      [                 H-1:0] head_valid;
   logic      [                 TDW:0] npop;
@@ -173,23 +192,38 @@ module ri_bsch_top
 
   assign bf16 = (i_layer.dtype == DT_BF16);
   assign int4 = i_layer.wt_int4;
+  // FP8 operands come with dtype INT8 and without INT4 weights (the descriptor checks);
+  // any other combination runs the dtype's packer.
+  assign fp8  = i_layer.fp8 && !bf16 && !int4;
 
   // ------------------------------------------------------------ tile queue
   ri_bsch_tq #(
       .CFG(CFG),
-      .H  (H)
+      .H  (H),
+      .KB (KB),
+      .TDI(TDI),
+      .TD (TD)
   ) u_tq (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
       .i_int4      (int4),
       .i_bf16      (bf16),
+      .i_fp8       (fp8),
       .i_tile_valid(i_tile_valid),
       .i_tile      (i_tile),
       .o_tile_ready(o_tile_ready),
       .o_head      (head),
       .o_head_valid(head_valid),
       .i_npop      (npop),
+      .o_count     (tq_count),
+      .i_bptr      (bk_ptr),
+      .o_bhead     (bk_head),
+      .o_bhead_ok  (bk_ok),
+      .o_sl_valid  (sl_valid),
+      .o_sl_ptr    (sl_ptr),
+      .o_sl_off    (sl_off),
+      .o_sl_jl     (sl_jl),
       .i_inj_data  (tq_inj_data),
       .i_inj_ctrl  (tq_inj_ctrl),
       .o_wr        (tq_wr),
@@ -267,7 +301,8 @@ module ri_bsch_top
   assign grp_room = (32'(gq_count) + 2 <= GQ_DEPTH);
 
   ri_bsch_pack #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .TD (TD)
   ) u_pack (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -278,7 +313,7 @@ module ri_bsch_top
       .i_wsc_valid     (wq_offer),
       .i_wsc           (wq_rec),
       .o_wsc_take      (i8_take),
-      .i_grp_room      (grp_room && !bf16),
+      .i_grp_room      (grp_room && !bf16 && !fp8),
       .o_grp_valid     (i8_valid),
       .o_grp           (i8_grp.grp),
       .o_grp_slot_valid(i8_grp.slot_valid),
@@ -331,9 +366,82 @@ module ri_bsch_top
     );
   end
 
-  assign npop         = bf16 ? (TDW + 1)'(bf_npop) : i8_npop;
-  assign pk_grp_valid = i8_valid || bf_valid;
-  assign pk_grp       = bf16 ? bf_grp : i8_grp;
+  if (FQUAD) begin : g_fquad
+    ri_bsch_fquad #(
+        .CFG(CFG),
+        .H  (H),
+        .TD (TD),
+        .KB (KB)
+    ) u_fquad (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_flush         (i_flush),
+        .i_en            (fp8),
+        .i_act_e5m2      (i_layer.act_e5m2),
+        .i_wt_e5m2       (i_layer.wt_e5m2),
+        .i_head          (head),
+        .i_head_valid    (head_valid),
+        .i_tcnt          (tq_count),
+        .i_sl_valid      (sl_valid),
+        .i_sl_ptr        (sl_ptr),
+        .i_sl_off        (sl_off),
+        .i_sl_jl         (sl_jl),
+        .o_bptr          (bk_ptr),
+        .i_bhead         (bk_head),
+        .i_bhead_ok      (bk_ok),
+        .o_npop          (f8_npop),
+        .i_grp_room      (grp_room && fp8),
+        .o_grp_valid     (f8_valid),
+        .o_grp           (f8_grp.grp),
+        .o_grp_dep       (f8_grp.dep),
+        .o_grp_slot_valid(f8_grp.slot_valid),
+        .o_grp_slot      (f8_grp.slot),
+        .o_idle          (f8_idle)
+    );
+  end else begin : g_fhalf
+    logic [NPW-1:0] fh_npop;
+    /* verilator lint_off UNUSEDSIGNAL */  // no back stream at two FP8 slots
+    logic           unused_back;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_back = ^{bk_head, bk_ok, sl_valid, sl_ptr, sl_off, sl_jl, tq_count};
+    assign bk_ptr      = '0;
+
+    ri_bsch_fhalf #(
+        .CFG(CFG)
+    ) u_fhalf (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_flush         (i_flush),
+        .i_act_e5m2      (i_layer.act_e5m2),
+        .i_wt_e5m2       (i_layer.wt_e5m2),
+        .i_head          (head[0]),
+        .i_head_valid    (head_valid[0]),
+        .o_npop          (fh_npop),
+        .i_grp_room      (grp_room && fp8),
+        .o_grp_valid     (f8_valid),
+        .o_grp           (f8_grp.grp),
+        .o_grp_dep       (f8_grp.dep),
+        .o_grp_slot_valid(f8_grp.slot_valid),
+        .o_grp_slot      (f8_grp.slot),
+        .o_idle          (f8_idle)
+    );
+    assign f8_npop = (TDW + 1)'(fh_npop);
+  end
+
+  // Only the packer of the layer's operand type pops tiles and closes groups.
+  always_comb begin
+    if (bf16) begin
+      npop   = (TDW + 1)'(bf_npop);
+      pk_grp = bf_grp;
+    end else if (fp8) begin
+      npop   = f8_npop;
+      pk_grp = f8_grp;
+    end else begin
+      npop   = i8_npop;
+      pk_grp = i8_grp;
+    end
+  end
+  assign pk_grp_valid = i8_valid || bf_valid || f8_valid;
 
   // ------------------------------------------------------------ parity injection
   // FIFO IDs 13 (group queue) and 14 (tile queue): the next write (every write with
@@ -418,8 +526,8 @@ module ri_bsch_top
     end
   end
 
-  // Record statistic: one count per valid slot, that is per INT8 weight or per BF16
-  // product (a BF16 slot sets one slot valid bit).
+  // Record statistic: one count per valid slot, that is per INT8 weight or per BF16 or
+  // FP8 product (a BF16 or FP8 slot sets one slot valid bit).
   ri_popcount #(
       .WIDTH(S)
   ) u_nz (
@@ -526,8 +634,8 @@ module ri_bsch_top
       .o_wq_pend (wq_pend)
   );
 
-  assign o_idle = tq_empty && i8_idle && bf_idle && !gq_valid && !iss_vld_r && !mac_busy &&
-      !acc_busy && !tq_pend_r && !wq_pend && !wq_valid;
+  assign o_idle = tq_empty && i8_idle && bf_idle && f8_idle && !gq_valid && !iss_vld_r &&
+      !mac_busy && !acc_busy && !tq_pend_r && !wq_pend && !wq_valid;
 
   // ------------------------------------------------------------ parameter checks
   if (FID_BSCH_TQ != FID_BSCH_GQ + 1) begin : g_fid_check
@@ -551,13 +659,14 @@ module ri_bsch_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pk_grp_valid |-> gq_push_ready)
   else $error("ri_bsch_top: group queue overflow");
   a_one_packer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i8_valid && bf_valid))
-  else $error("ri_bsch_top: both packers closed a group");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i8_valid, bf_valid, f8_valid}))
+  else $error("ri_bsch_top: two packers closed a group");
   a_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_valid |-> $past(issue))
   else $error("ri_bsch_top: more than one group issued per cycle");
   a_slots_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sel_valid && !o_sel_grp.dtype) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_sel_valid && !o_sel_grp.dtype && !o_sel_grp.fp8) |->
       ((iss_r.slot_valid & (iss_r.slot_valid + 1'b1)) == '0))
   else $error("ri_bsch_top: INT8 group slots not valid as a prefix");
   a_marker_empty :
@@ -635,9 +744,24 @@ module ri_bsch_top
       !o_sel_grp.sc_poison))))
   else $error("ri_bsch_top: INT4 group fields on a layer without INT4 weights");
   a_int8_no_bpos :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sel_valid && !o_sel_grp.dtype) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_sel_valid && !o_sel_grp.dtype && (!o_sel_grp.fp8 || FQUAD)) |->
       (o_sel_grp.bpos == '0 && !o_sel_grp.qlast))
-  else $error("ri_bsch_top: bpos or qlast on an INT8 group");
+  else $error("ri_bsch_top: bpos or qlast on an INT8 or Vision-inference FP8 group");
+  // FP8 (dataflow chapter, Slot grouping (FP8)): FP8 slot j on index 2j, dtype INT8, the
+  // fields on every group of an FP8 layer (marker groups too) and on no other; Sensor-hub
+  // halves start at an even position.
+  a_fp8_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sel_valid && o_sel_grp.fp8) |->
+      ((iss_r.slot_valid & ~S'({(S / 2) {2'b01}})) == '0 && o_sel_grp.dtype == DT_INT8 &&
+       !o_sel_grp.bpos[0]))
+  else $error("ri_bsch_top: FP8 slot on an odd index, FP8 with BF16, or an odd half");
+  a_fp8_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_valid |->
+      (o_sel_grp.fp8 == fp8 && (fp8 || (!o_sel_grp.act_e5m2 && !o_sel_grp.wt_e5m2)) &&
+       (!fp8 || (o_sel_grp.act_e5m2 == i_layer.act_e5m2 &&
+                 o_sel_grp.wt_e5m2 == i_layer.wt_e5m2))))
+  else $error("ri_bsch_top: FP8 group fields disagree with the layer");
 `endif
 
 endmodule

@@ -1,26 +1,22 @@
 // ri_bsch_tq: tile input stage and tile queue of the bitmap scheduler. Stage I registers
-// the tile bundle and runs one priority encoder per tile (element indices of the
-// non-zeros, present bits, row bases); the tiles enter a TD-deep queue in stream order.
-// The H oldest tiles are shown to the packers (o_head, valid as a prefix), which pop
-// i_npop of them per cycle. Handshake: o_tile_ready is a register (no combinational path
-// from an input): it is high when the queue, after this cycle's pushes and pops, has
-// room for the tiles in stage I and a full bundle; every valid tile of a bundle offered
-// while it is high is taken. A flush (or reset) empties stage I and the queue in one
-// cycle; a bundle taken in the flush cycle is dropped. Latency: a tile taken in cycle t
-// is in o_head from cycle t + 2. INT4 layers (i_int4): stage I converts each value's
-// nibble vals[j][3:0] to the INT8 value (sign extension, i_bf16 low) or to the exact BF16
-// value (i_bf16 high) before the queue, and keeps the tile's gend (zero otherwise).
-// Parity (FIFO ID 14): each queue entry stores an even parity bit over its data field
-// (values, per-value poison) and one over its control field (element indices, present
-// bits, row bases, count, column, entry, last flags, gend, buffer, bank), flipped at the
-// write by i_inj_data / i_inj_ctrl. Every head tile is checked where it is shown: a
-// data-field error shows every value of the tile poisoned; a control-field error cuts
-// o_head_valid before the tile (neither it nor a later tile is used until the flush).
-// The first head tile with an error not yet reported is offered on o_perr_* (i_perr_take
-// marks it reported, so each entry is reported once). Structure: the queue's entries are
-// TPC interleaved banks (entry e in bank e mod TPC), so stage I rotates its tiles once by
-// the write pointer and each entry takes its bank's tile; the H head tiles come out of
-// one logarithmic rotator by the read pointer, whose stages the head positions share.
+// the bundle and runs one priority encoder per tile (element indices, present bits, row
+// bases); INT4 layers (i_int4) convert each nibble vals[j][3:0] to its INT8 value (i_bf16
+// low) or exact BF16 value (i_bf16 high) and keep gend (zero otherwise). Tiles enter a
+// TD-deep queue in stream order (FP8 layers use all TD entries, others TDI). The H oldest
+// tiles are shown to the packers (o_head, a valid prefix), which pop i_npop per cycle.
+// Handshake: o_tile_ready is a register, high when the queue after this cycle's pushes and
+// pops has room for stage I's tiles and a full bundle; every valid tile offered while it
+// is high is taken. A flush (or reset) empties stage I and the queue in one cycle, a bundle
+// taken in that cycle is dropped. Latency: a tile taken in cycle t is shown from t + 2.
+// Parity (FIFO ID 14): an even parity bit per entry over its data field (values, poison)
+// and one over its control field (the rest), flipped at the write by i_inj_data/_ctrl.
+// Every head tile is checked where it is shown: a data-field error shows every value
+// poisoned, a control-field error cuts o_head_valid before the tile until the flush. The
+// first head tile with an unreported error is offered on o_perr_* (i_perr_take marks it).
+// Structure: TPC interleaved banks (stage I rotates its tiles by the write pointer), and
+// the head tiles from one logarithmic rotator by the read pointer. FP8 back stream (KB >
+// 0): a second rotator shows entries i_bptr .. i_bptr + KB with a parity pass bit each,
+// and o_sl_* give the first held seg_last tile from the entries' stored flags.
 module ri_bsch_tq
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -28,8 +24,10 @@ module ri_bsch_tq
 #(
     parameter cfg_t CFG = CFG_VISION,
     parameter int unsigned H = CFG.WSD_TPC + 2,  // tiles shown to the packers
+    parameter int unsigned KB = 0,  // FP8 back window: KB + 1 entries, 0 for none
+    parameter int unsigned TDI = 1 << $clog2(H + 2 * CFG.WSD_TPC),  // depth used, not FP8
+    parameter int unsigned TD = TDI,  // tile queue depth (used whole by FP8 layers)
     localparam int unsigned TPC = CFG.WSD_TPC,
-    localparam int unsigned TD = 1 << $clog2(H + 2 * TPC),  // tile queue depth
     localparam int unsigned TDW = $clog2(TD)
 ) (
     input  logic             i_clk,         // clock
@@ -37,6 +35,7 @@ module ri_bsch_tq
     input  logic             i_flush,       // drop every tile
     input  logic             i_int4,        // layer has INT4 weights
     input  logic             i_bf16,        // layer dtype is BF16
+    input  logic             i_fp8,         // layer has FP8 operands: all TD entries
     // tile bundle from the weight stream decoder
     input  logic   [TPC-1:0] i_tile_valid,  // valid tiles, a prefix
     input  tile_t  [TPC-1:0] i_tile,        // tiles
@@ -45,6 +44,15 @@ module ri_bsch_tq
     output ptile_t [  H-1:0] o_head,        // oldest tiles, stream order
     output logic   [  H-1:0] o_head_valid,  // held tiles, a prefix
     input  logic   [  TDW:0] i_npop,        // tiles the packer takes this cycle
+    output logic   [  TDW:0] o_count,       // tiles held in the queue
+    // FP8 back window and the first held seg_last tile (zero when KB is 0)
+    input  logic   [TDW-1:0] i_bptr,        // first entry of the back window
+    output ptile_t [   KB:0] o_bhead,       // entries i_bptr .. i_bptr + KB as stored
+    output logic   [   KB:0] o_bhead_ok,    // their parity checks pass
+    output logic             o_sl_valid,    // a held tile has seg_last
+    output logic   [TDW-1:0] o_sl_ptr,      // the first one's entry
+    output logic   [  TDW:0] o_sl_off,      // its distance from the head
+    output logic             o_sl_jl,       // it has job_last
     // parity injection: flip the parity of tile k of this cycle's queue write
     input  logic   [TPC-1:0] i_inj_data,    // data-field parity
     input  logic   [TPC-1:0] i_inj_ctrl,    // control-field parity
@@ -320,7 +328,8 @@ module ri_bsch_tq
   // ------------------------------------------------------------ ready register
   // Next cycle's stage I holds the tiles taken now; the queue holds tcnt_nxt.
   assign in_n_nxt = ready_r ? (TDW + 1)'(in_n) : '0;
-  assign free_nxt = (TDW + 1)'(TD) - tcnt_nxt - in_n_nxt;
+  // Other layers use TDI entries, so their tile ready is that of a TDI-deep queue.
+  assign free_nxt = (i_fp8 ? (TDW + 1)'(TD) : (TDW + 1)'(TDI)) - tcnt_nxt - in_n_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -391,6 +400,60 @@ module ri_bsch_tq
   assign o_perr_entry = hd[perr_k].entry;
 
   assign o_empty      = (tcnt_r == '0) && (in_vld_r == '0);
+  assign o_count      = tcnt_r;
+
+  // ------------------------------------------------------------ FP8 back window
+  if (KB > 0) begin : g_back
+    rd_ent_t [ H-1:0] bk;  // entries from i_bptr (the first KB + 1 are used)
+    logic    [TD-1:0] sl_rot;  // seg_last of the entry k places after the head
+    logic    [TD-1:0] jl_rot;
+
+    // The same rotator as the head's, by the back pointer.
+    assign bk = rot_read(rd_ent, i_bptr);
+
+    always_comb begin
+      for (int k = 0; k <= KB; k++) begin
+        o_bhead[k]    = bk[k].t;
+        o_bhead_ok[k] = (par_data(bk[k].t) == bk[k].pd) && (par_ctrl(bk[k].t) == bk[k].pc);
+      end
+    end
+
+    // Stored flags of the held entries in queue order from the head. The first seg_last
+    // tile ends the front segment; a wrong flag there is caught by the back window's
+    // parity check of that entry (its first entry) before the back stream takes a tile.
+    always_comb begin
+      for (int k = 0; k < TD; k++) begin
+        sl_rot[k] = tq_r[rptr_r+TDW'(unsigned'(k))].seg_last && (tcnt_r > (TDW + 1)'(k));
+        jl_rot[k] = tq_r[rptr_r+TDW'(unsigned'(k))].job_last;
+      end
+    end
+
+    always_comb begin
+      o_sl_valid = 1'b0;
+      o_sl_off   = '0;
+      o_sl_jl    = 1'b0;
+      for (int k = TD - 1; k >= 0; k--) begin
+        if (sl_rot[k]) begin
+          o_sl_valid = 1'b1;
+          o_sl_off   = (TDW + 1)'(unsigned'(k));
+          o_sl_jl    = jl_rot[k];
+        end
+      end
+    end
+
+    assign o_sl_ptr = rptr_r + TDW'(o_sl_off);
+  end else begin : g_no_back
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [TDW-1:0] bptr_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign bptr_unused = i_bptr;
+    assign o_bhead     = '0;
+    assign o_bhead_ok  = '0;
+    assign o_sl_valid  = 1'b0;
+    assign o_sl_ptr    = '0;
+    assign o_sl_off    = '0;
+    assign o_sl_jl     = 1'b0;
+  end
 
   // ------------------------------------------------------------ parameter checks
   if (TPC < 1 || TPC > 4) begin : g_tpc_check
@@ -398,6 +461,12 @@ module ri_bsch_tq
   end
   if (H < 2 || H > TD) begin : g_h_check
     $error("ri_bsch_tq: H must be 2..TD");
+  end
+  if (TDI > TD || (TD & (TD - 1)) != 0 || (TDI & (TDI - 1)) != 0) begin : g_td_check
+    $error("ri_bsch_tq: TD and TDI must be powers of two, TDI <= TD");
+  end
+  if (KB + 1 > H) begin : g_kb_check
+    $error("ri_bsch_tq: the back window must not be wider than the head");
   end
 
 `ifndef SYNTHESIS
