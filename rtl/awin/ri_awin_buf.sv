@@ -9,7 +9,8 @@
 // write bus addresses it. The output registers load only for groups with valid slots (i_sel_load);
 // o_act_valid is the registered i_sel_valid. BF16 (i_sel_bf16): slot j's element is the
 // byte pair at 2 x i_sel_kcol[4j]; low byte on o_act[4j], high byte on o_act[4j+1], the
-// poison of the pair on o_act_poison[4j], indices 4j+2 and 4j+3 zero.
+// poison of the pair on o_act_poison[4j], indices 4j+2 and 4j+3 zero. FP8 (i_sel_fp8): the
+// INT8 select on the even indices 2j (FP8 slot j), the odd indices zero.
 module ri_awin_buf
   import ri_cfg_pkg::*;
 #(
@@ -35,6 +36,7 @@ module ri_awin_buf
     input  logic                       i_sel_load,   // group has valid slots
     input  logic                       i_sel_buf,
     input  logic                       i_sel_bf16,   // BF16 group: slot j on index 4j
+    input  logic                       i_sel_fp8,    // FP8 group: slot j on index 2j
     input  logic [ S-1:0][KW-1:0]      i_sel_kcol,
     output logic                       o_act_valid,
     output logic [ S-1:0][ L-1:0][7:0] o_act,
@@ -123,7 +125,10 @@ module ri_awin_buf
 
     always_ff @(posedge i_clk) begin
       if (i_sel_valid && i_sel_load) begin
-        if (!i_sel_bf16) begin
+        if (i_sel_fp8 && s % 2 == 1) begin
+          act_r[s]        <= '0;
+          act_poison_r[s] <= '0;
+        end else if (!i_sel_bf16) begin
           act_r[s]        <= sel_data[s];
           act_poison_r[s] <= sel_pois[s];
         end else if (Q == 0) begin

@@ -327,6 +327,7 @@ module ri_awin_top
       .i_sel_load  (sel_load),
       .i_sel_buf   (i_sel_grp.buf_id),
       .i_sel_bf16  (i_sel_grp.dtype == DT_BF16),
+      .i_sel_fp8   (i_sel_grp.fp8),
       .i_sel_kcol  (i_sel_kcol),
       .o_act_valid (o_act_valid),
       .o_act       (o_act),
