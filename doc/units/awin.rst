@@ -29,8 +29,11 @@ Each buffer holds ``WIN_CH`` bytes by ``NUM_LANES`` pixels, plus one poison bit 
 byte (Vision-inference 64 x 16, Sensor-hub 16 x 4). INT8: buffer ``b`` byte ``(j, p)`` is
 K element ``j`` of the K-slice for pixel ``p`` of the group. BF16: a K-slice is
 ``WIN_CH/2`` elements (32 Vision-inference, 8 Sensor-hub; ``WIN_CH/8`` tile columns),
-element ``j`` in bytes ``2j`` (low byte) and ``2j+1`` (high byte). Window positions
-below are bytes in both cases. The buffers are flip-flops: the select stage reads
+element ``j`` in bytes ``2j`` (low byte) and ``2j+1`` (high byte). FP8 operands
+(``layer.fp8``, data formats chapter, FP8 layers) have ``dtype`` INT8, so the fill is the
+INT8 fill: one FP8 byte per K element, ``WIN_CH`` elements per K-slice (the unit reads
+``dtype`` only, never the FP8 fields of the layer). Window positions below are bytes in
+every case. The buffers are flip-flops: the select stage reads
 ``NUM_SLOTS`` arbitrary columns of a buffer every cycle, which no SRAM macro provides.
 
 Clock gating: each buffer's register bank is clocked through its own ``ri_clk_gate``,
@@ -61,8 +64,8 @@ element little-endian), with ``in_base`` the fill command's own ``win_fill_t.in_
 the descriptor's ``in_base`` for a resident command, the band's input base when
 streaming (compute dataflow chapter, Band streaming). ``layer.in_base`` is not used;
 padding is decided on the layer's coordinates ``(iy, ix)`` whatever the base. An out-of-bounds ``(iy, ix)`` gives the pad value: INT8
-``pad_value[7:0]``, BF16 the 16-bit ``pad_value`` (low byte at ``2j``, high byte at
-``2j+1``); a channel ``ci >= in_c`` (the padding channels up to ``cp``) gives 0.
+``pad_value[7:0]`` (also the FP8 pad byte of an FP8 layer), BF16 the 16-bit
+``pad_value`` (low byte at ``2j``, high byte at ``2j+1``); a channel ``ci >= in_c`` (the padding channels up to ``cp``) gives 0.
 The generator works in bytes: for BF16 the channel counts ``cp`` and ``in_c`` and the
 first channel ``ci0`` are doubled (taken as ``2*cp``, ``2*in_c``, ``2*ci0`` bytes) when
 the setup and the run generator read them, and every step of the walk is unchanged
@@ -212,7 +215,13 @@ both bytes' poison, and ``o_act[4j+2]``, ``o_act[4j+3]``, ``o_act_poison[4j+1..4
 are zero; ``i_sel_kcol[4j+1..4j+3]`` are not used. Index ``4j+1``'s column is taken from
 ``i_sel_kcol[4j]`` by a 2:1 select in front of its mux, so the stage keeps one mux per
 slot index. The stage
-holds only this mux (2 x ``WIN_CH`` : 1 of ``NUM_LANES`` x 9 bits per slot). The output
+holds only this mux (2 x ``WIN_CH`` : 1 of ``NUM_LANES`` x 9 bits per slot).
+
+FP8 (``i_sel_grp.fp8``, with ``dtype`` INT8; compute dataflow chapter, Slot grouping
+(FP8), Cell mapping): the INT8 select on the even indices, so FP8 slot ``j`` has its
+activation byte (column ``i_sel_kcol[2j]``) on ``o_act[2j][p]`` and its poison on
+``o_act_poison[2j][p]``; ``o_act`` and ``o_act_poison`` of the odd indices are zero (their
+registers load zero in an FP8 group). The output
 registers load only for groups with valid slots (not for marker groups);
 ``o_act_valid`` is ``i_sel_valid`` registered. Writes go only to a buffer that is not
 full and selects only read a full buffer, so a select never sees a partly written
@@ -334,6 +343,15 @@ FIFO IDs 11 and 12 and checks the reports, the poisoned fill or operation and
 ``o_inj_done``. Seeds 3 to 7 pass in both configurations (about 45,000 compared bytes
 per seed at Sensor-hub, 320,000 to 520,000 at Vision-inference); a planted fault (the
 BF16 pad value's high byte replaced by its low byte) fails 3,880 of 44,480 checks.
+
+FP8: an FP8 layer's fill and its select on the even indices are those of INT8. The
+zeroing of the odd indices in an FP8 group has not run in any test: the command processor
+rejects FP8 layers until the FP8 units are merged, and the unit has no bench of its own.
+With it in place (a select-stage change only) these top-level tests passed on Sensor-hub
+(``make test``): ``matmul_s``, ``conv3x3_s2_s``, ``conv_pad_s``, ``conv_rand_s``,
+``dw3x3_s``, ``sparse_mix_s``, ``overlap_rand_s``, ``bf16_conv3x3_s2_s``,
+``bf16_rand50_s``, ``bf16_rows_s``, the seven ``wpois_*_s`` and the 27 ``int4_*_s`` tests
+(44 tests); the Vision-inference top level was not run on it.
 
 Integration
 -----------

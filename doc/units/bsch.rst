@@ -6,7 +6,10 @@ cycle (32 Vision-inference, 4 Sensor-hub), each with its value, that value's poi
 tag and window column, issued to the activation window, the MAC array and the accumulator with the
 delays of their pipelines. INT8 layers fill every slot with one weight; BF16 layers use
 slot index ``4j`` for BF16 slot ``j`` (the cell mapping of the dataflow chapter, Slot
-grouping (BF16)). Layers with INT4 weights (``layer.wt_int4``) group as INT8 (W4A8) or
+grouping (BF16)). FP8 layers (``layer.fp8``, with ``dtype`` INT8) use slot index ``2j`` for
+FP8 slot ``j``, four quads per group at Vision-inference and one half quad per cycle at
+Sensor-hub (dataflow chapter, Slot grouping (FP8)). Layers with INT4 weights
+(``layer.wt_int4``) group as INT8 (W4A8) or
 BF16 (W4A16) after converting each weight nibble, and carry the per-group scales to the
 accumulator (INT4 weights, below). It follows the bitmap scheduler and the bitmap-controlled datapath of
 "Acceleration of Engineering & Scientific Applications using Trivial Operand
@@ -22,10 +25,13 @@ ri_bsch_penc   priority encoder of one tile (element index of each non-zero, pre
                bits, value index of each row's first non-zero)
 ri_bsch_tq     stage I (bundle register, encoders, INT4 value conversion), tile queue
                with parity per field (banked writes, rotator read), registered tile
-               ready
+               ready; FP8 back window (second rotator) and first ``seg_last`` tile
 ri_bsch_pack   INT8 slot packer: decision stage, slot select stage
 ri_bsch_bquad  BF16 quad packer (Vision-inference): decision stage, select stage
 ri_bsch_bprod  BF16 product packer (Sensor-hub): decision stage, item register
+ri_bsch_fquad  FP8 quad packer (Vision-inference): front and back decision streams,
+               select stage
+ri_bsch_fhalf  FP8 half packer (Sensor-hub): decision stage, item register
 ri_bsch_gq     group queue (parity per field), ``grp.int4``, INT4 spacing mark
 ri_bsch_err    error reports of both queues and the scale-record buffer (one-entry
                wait registers)
@@ -35,8 +41,10 @@ ri_bsch_top    scale-record buffer (ID 30), packer selection, injection of the t
                lines
 ============== ==========================================================================
 
-The layer's ``dtype`` (``i_layer``) selects the packer: only that packer sees group room
-and pops tiles; the other keeps its (empty) state. ``wt_int4`` turns on the INT4
+The layer selects the packer: BF16 ``dtype``, else FP8 when ``fp8`` is set (and
+``wt_int4`` is not; the descriptor checks reject ``fp8`` with BF16 or INT4 weights, and
+such a combination runs the ``dtype`` packer), else INT8. Only that packer sees group room
+and pops tiles; the others keep their (empty) state. ``wt_int4`` turns on the INT4
 conversion, the ``gend`` flag of the tiles and the scale records; without it ``gend`` is
 ignored and the scheduler is the INT8 / BF16 one, cycle for cycle. The layer does not change while tiles
 are held (a command ends with the scheduler idle or flushed).
@@ -48,7 +56,8 @@ Ports
 port                           dir    meaning
 ============================== ====== ========================================================
 ``i_clk``, ``i_rst_n``         in     clock, synchronous reset
-``i_layer``                    in     layer (``dtype``, ``wt_int4`` only)
+``i_layer``                    in     layer (``dtype``, ``wt_int4``, ``fp8``,
+                                      ``act_e5m2``, ``wt_e5m2`` only)
 ``i_csr``                      in     register fields (``inj_target``, ``inj_every``,
                                       ``inj_arm``, ``inj_mask[5:0]`` only): FIFO injection
 ``i_tile_valid``, ``i_tile``   in     tile bundle from the weight stream decoder
@@ -169,6 +178,77 @@ segment's ``job_last``/``pg_last`` only on the last non-zero of the ``seg_last``
 null tile gives one marker item (``bpos`` and ``qlast`` zero). The BF16 K-slice is 2 tile
 columns (``tcol`` 0..1). A dense tile takes 16 cycles.
 
+Quad packing (FP8, Vision-inference)
+------------------------------------
+
+The rule is the dataflow chapter's (Slot grouping (FP8)). Quads are those of BF16 (one
+non-empty tile row, stream order); FP8 K-slices and segments are those of INT8 (``tcol``
+0..15, window column ``4 * tcol + c`` in bytes). A group takes the next quad of its
+segment and each following quad of the segment while its row differs from every row
+already taken, up to four quads; so a group holds one to four quads of different rows and
+a dense tile is one group.
+
+Decision. A decision over the tiles ``t0, t1, ..`` of one segment (``t0`` with the rows
+``tk`` already taken) takes each tile's remaining rows in ascending order up to the first
+row already in the group. It closes at that row (the tile is left partly taken, its taken
+rows kept in ``tk``), at the segment's ``seg_last`` tile, or with four rows; without one of
+these among the tiles shown it decides nothing and waits, since the grouping must not
+depend on arrival times. The oldest tile is always taken whole (its remaining rows differ
+and the group is empty there), and every tile taken adds a row, so four tiles always
+decide.
+
+FP32 spacing makes the grouping alone too slow for dense layers: every dense group covers
+the four rows of its entry, so two groups of one segment would issue every other cycle.
+The packer therefore runs two decision streams on the tile queue:
+
+* the front: the oldest segment, from the queue head (four tiles shown);
+* the back: the segments after the front's in the same job, from a second read port of
+  the queue (``KB`` = 2 tiles after the back window's first entry). It starts in the cycle
+  after the front segment's last tile (the first held ``seg_last`` tile, found from the
+  queue entries' stored flags) is seen held and not ``job_last``, and not in a cycle in
+  which the front closes; its window starts at that tile. It stops when the front closes
+  and starts again on the next boundary. The back window's first entry is the tile before
+  the back's next tile, so the boundary tile's parity is checked before the back takes
+  anything.
+
+Each cycle at most one group is decided, from the front unless the front's group would
+share an accumulator (bank, entry, row) with the group decided just before it (the
+``dep`` mark below) and the back's would not, or the front cannot decide. Both streams
+apply the same decision, so each segment's groups are those of the rule and keep their
+order; only groups of different segments (different entries) are interleaved, which
+changes no accumulator's order of additions. The back stream never decides a group that
+closes a ``job_last`` segment (nor a null tile): a job's end markers ride on the group that
+issues last, after every other group of the job. A back stream continues into the
+following segments of the job when it closes one.
+
+Back tiles stay in the queue: entries leave only at the head. The back counts the tiles it
+has taken whole (``nb``) and keeps its own partly taken rows; when the front closes its
+segment it pops its own tiles and the ``nb`` back tiles in that cycle, and the back's state
+becomes the front's. The back takes only tiles that pass both parity checks (and whose
+window predecessors do): a tile with a parity error is left to the front, which shows,
+poisons, holds and reports it as for every packer (Errors and FIFO injection).
+
+Select (stage B): the decision registers the chosen stream's four tiles (value bytes,
+poison, present bits, row bases, ``tcol``) and, for each quad ``q``, its tile and row. Quad
+``q`` places its present column positions ``c`` on slot index ``8q + 2c``: the value byte
+``vals[rbase[r] + (present positions of row r below c)][7:0]`` (bits [15:8] zero) with
+that value's poison, row tag ``r``, ``tcol`` and ``c``. The odd indices and absent positions
+are zero. The group has ``dtype`` INT8, ``fp8`` set and ``act_e5m2``/``wt_e5m2`` from the
+layer (marker groups too); ``job_last``/``pg_last`` come from the ``seg_last`` tile of the
+closing group, and a null tile gives a marker group.
+
+Half packing (FP8, Sensor-hub)
+------------------------------
+
+Sensor-hub has two FP8 slots (slot indices 0 and 2). A group is one quad, issued as its
+halves in order: half ``h`` (positions ``2h``, ``2h + 1``) takes one cycle when it has a
+non-zero, position ``2h + k`` on FP8 slot ``k`` (index ``2k``). Each decision takes the
+next half of the oldest tile: its first non-zero (value ``j``, element ``elem[j]``) and,
+when the half has both positions, value ``j + 1``. The item carries ``grp.bpos = 2h``,
+``grp.qlast`` on the quad's last half, and the segment's ``job_last``/``pg_last`` only on
+the last half of the ``seg_last`` tile; a null tile gives one marker item. A dense tile
+takes 8 cycles. The tile queue has no back window at Sensor-hub.
+
 INT4 weights
 ------------
 
@@ -229,10 +309,14 @@ its quad sums share an accumulator (bank, entry, row) with the group just before
 stream order: Vision-inference, the same bank and entry and a common row; Sensor-hub, an
 item that is both the first and the last product of its quad (a one-product quad) whose
 row, entry and bank equal those of the quad just before it. A marker group clears the
-comparison. At issue a ``dep`` group waits while the group before it issued in the
-previous cycle (``iss_vld_r``): groups leave the queue in stream order, so that group is
-its predecessor, and the wait is exactly one cycle. Any other distance is left to the
-accumulator's forwarding. INT8 groups are never marked. An assertion checks that a
+comparison. FP8 quad sums follow the same rule (dataflow chapter, Slot grouping (FP8)):
+Vision-inference, the same bank and entry and a common row with the group decided just
+before it (in the interleaved order of the two streams, which is the queue's order);
+Sensor-hub, a quad of one half whose row, entry and bank equal those of the quad just
+before it. At issue a ``dep`` group waits while the group before it issued in the
+previous cycle (``iss_vld_r``): groups leave the queue in the order they were decided, so
+that group is its predecessor, and the wait is exactly one cycle. Any other distance is
+left to the accumulator's forwarding. INT8 groups are never marked. An assertion checks that a
 ``dep`` group never issues in the cycle after another group.
 
 Pipeline
@@ -242,10 +326,12 @@ Pipeline
 stage     action
 ========= ==============================================================================
 I         tile bundle registered; one priority encoder per tile; INT4 values
-          converted; tiles written to the tile queue (``TD`` = 16 / 8 tiles); scale
+          converted; tiles written to the tile queue (``TD`` = 32 / 8 tiles, 16 / 8
+          used by layers without FP8 operands); scale
           records enter their buffer (2 entries)
 A         decision on the oldest tiles (INT8: ``H`` = ``WSD_TPC + 2``; BF16: two, or one
-          on Sensor-hub), one group per cycle at most
+          on Sensor-hub; FP8: four and two back tiles, or one on Sensor-hub), one group
+          per cycle at most
 B         slot select (INT8: and merge with the open group); a complete group is pushed
           to the group queue
 GQ        group queue, 4 entries, parity on a data and a control field; stage A runs
@@ -256,9 +342,11 @@ t0+1      ``o_mac_*`` (``AWIN_SEL_LAT`` = 1 delay stage, the M-dly line)
 t0+4      ``o_acc_*`` (``AWIN_SEL_LAT + MAC_LAT`` = 4 delay stages, the A-dly line)
 ========= ==============================================================================
 
-The delay lines are the same for both element types: the MAC array takes ``MAC_LAT``
-stages in BF16 as in INT8, and the accumulator delays the row tags and group information
-itself for its deeper BF16 quad reduction (dataflow chapter, Pipeline timing).
+The delay lines are the same for every operand type: the MAC array keeps ``MAC_LAT``
+stages in BF16 and FP8 as in INT8, and the accumulator delays the row tags and group
+information itself for its deeper quad reduction (dataflow chapter, Pipeline timing).
+The ports carry no FP8 field at t0 + 1: ``o_mac_dtype`` is INT8 for an FP8 group, and the
+FP8 fields are on ``o_sel_grp`` at t0 and ``o_acc_grp`` at t0 + 4.
 
 Tile ready: ``o_tile_ready`` is a register. In each cycle it is computed for the next
 cycle from the queue count after this cycle's pushes and pops and from the tiles taken
@@ -290,7 +378,9 @@ chapter reads as every stored non-zero weight of the streamed block rows once pe
 and pixel group. BF16 rule: one count per BF16 product, that is per valid BF16 slot (a
 BF16 slot sets the slot valid bit of index ``4j`` only, never the three others). So a
 Vision-inference BF16 group counts 1 to 8, a Sensor-hub BF16 item 1 (0 for a marker),
-and a stored BF16 non-zero counts once, as an INT8 one does.
+and a stored BF16 non-zero counts once, as an INT8 one does. FP8 likewise: one count per
+FP8 product (index ``2j`` only), 1 to 16 per Vision-inference group, 1 or 2 per
+Sensor-hub item.
 
 Errors and FIFO injection
 -------------------------
@@ -430,6 +520,24 @@ at half a tile per cycle; a group never waits for spacing in a dense layer (cons
 groups have different rows). Sparse tiles cost a cycle per one or two quads, plus a
 cycle for each spacing wait. BF16 Sensor-hub: one product per cycle.
 
+FP8 Vision-inference: a dense tile is one group of 16 products per lane, so one tile per
+cycle is the full rate (256 FP8 MACs per cycle); the decoder delivers dense tiles at more
+than twice that (weight stream decoder chapter, Throughput: 8,192 dense INT8 tiles in
+3,362 cycles on ``wsd_perf_*``, ``make test``, 2.4 per cycle; an FP8 tile has the INT8
+tile's 16 value bytes). Consecutive dense groups of
+one segment share every row of their entry, so one stream alone gives one group every
+other cycle; the two streams alternate between the front segment and the next. The back
+stream's taken tiles stay in the queue until the front closes, so the queue must hold
+the rest of the front segment, the whole next segment (up to ``KS`` = 16 tiles) and the
+first tiles of the one after it, or the new pair waits for the decoder at each segment
+change: with a 16-tile queue a dense stream loses about two cycles per 16-tile segment,
+with 32 entries none. Hence ``TD`` = 32 at Vision-inference; layers without FP8 operands
+count only 16 of them in the tile ready, so their tile ready and every cycle of their
+issue are those of a 16-entry queue. Sparse FP8 tiles cost a cycle per group (one to
+four quads) plus the spacing waits the back stream cannot fill (when it waits for tiles
+or the next segment is the job's last). FP8 Sensor-hub: one half quad (up to two
+products) per cycle.
+
 Measured on the unit testbench (``make test``, ``bsch_perf_*``, INT8): Vision-inference,
 tiles fed at four per cycle, dense 1.00 group per cycle, 50 % random patterns 0.97 groups
 per cycle (the rest are cycles where the six oldest tiles hold fewer than 32 non-zeros
@@ -501,6 +609,52 @@ the same seeds: every group issued in the same cycle with the same number (INT8 
 BF16, both configurations). That comparison is not a test of the repository (it needs
 the earlier design).
 
+FP8 tests
+---------
+
+The unit testbench has no FP8 tests and its model no FP8 grouping yet; its random layer
+fills every field, so a test whose layer has ``fp8`` set (and ``dtype`` INT8) gets FP8
+groups its INT8 model does not expect. On this tree (``make test``, ``bsch_*``) 45 of the
+60 tests pass and these 15 fail for that reason: ``bsch_random_vis``, ``bsch_single_vis``,
+``bsch_absent_vis``, ``bsch_winfull_vis``, ``bsch_sweep_vis``, ``bsch_flush_vis``,
+``bsch_perf_vis``, ``bsch_tqpar_vis``, ``bsch_random_sen_s2``, ``bsch_dense_sen``,
+``bsch_absent_sen``, ``bsch_flush_sen``, ``bsch_flush_sen_s2``, ``bsch_tqpar_sen``,
+``bsch_wpois_sen`` (testbench known issue). A copy of the testbench with the layer's
+``fp8`` cleared (not part of the repository) passed all 60 tests, and every one of them,
+run with the issue trace (``+TRACE``) on that copy against the scheduler before the FP8
+change, issued every group in the same cycle with the same number (INT8, BF16 and INT4,
+both configurations).
+
+FP8 was checked only on a harness that is not part of the repository: a Python model of
+the dataflow chapter's FP8 grouping (quads, groups of up to four rows, slot indices
+``8q + 2c``, Sensor-hub halves with ``bpos``/``qlast``, markers) generates the tile
+stream (jobs of random block rows and sizes, dense, random, one-row and multi-row
+patterns, random value bytes with random upper bits and poison, decoder gaps of 0 to
+50 %) and checks every issued group at t0 (side information, FP8 fields, window columns,
+``o_nz_slots``), t0 + 1 (slot valid bits, weights, poison) and t0 + 4 (group, row tags),
+each segment's groups in their order, every group issued once, no two quad sums of one
+accumulator in consecutive cycles, and each job's ``job_last``/``pg_last`` on its last
+issued group. Injection cases arm a single-shot tile-queue data-field flip (ID 14) and
+check that the flipped tile's weights are all poisoned and that one ``ERR_FIFO_DATA``
+report names its entry; flush cases flush mid-stream (back stream running) and check the
+groups before it against the first stream and a second stream after it in full. All 67
+cases of the final run passed (33 per configuration and one longer dense case; every
+E4M3/E5M2 pair; 10 injection and 5 flush cases per configuration). Two faults planted on
+copies failed it: no FP32 spacing wait (caught by the design's spacing assertion and,
+with assertions off, by the harness's spacing check) and a back stream that ignores the
+parity checks (its flipped tile issued without poison, at two of twelve injection times;
+at the others the front took the tile). Not run: reset during FP8 traffic, control-field
+parity errors in FP8 layers, and FP8 at the top level (the command processor rejects
+FP8 until the FP8 units are merged).
+
+Groups per cycle on that harness (no make target): Vision-inference dense (six jobs of 32
+segments of 16 tiles, window buffers released two cycles after each job), 0.995 groups of
+16 FP8 products per cycle (254.7 of the 256 FP8 MACs per cycle); the same packers with a
+16-entry tile queue, measured during design, 0.880 (two cycles lost per segment change,
+Throughput above). Random patterns
+(70 % of the tiles present): 0.84 to 0.87 groups per cycle. Sensor-hub: dense 1.00 half
+quad per cycle, random 0.99 to 1.00.
+
 Tile queue structure and area
 -----------------------------
 
@@ -517,10 +671,16 @@ to ``WSD_TPC`` entries per cycle and read ``H`` entries per cycle. Its selects:
 * Reads: the ``H`` head entries come out of one logarithmic rotator by the read pointer
   (``rot_read``): level ``i`` keeps ``H - 1 + 2^i`` candidates with one 2:1 select by
   pointer bit ``i``, and the head positions share every level. That is 16 2:1 selects
-  per bit at Sensor-hub (``H`` = 4, ``TD`` = 8) and 35 at Vision-inference (6, 16),
-  against ``H * (TD - 1)`` = 28 and 90 for one ``TD``-to-1 select per head. The
+  per bit at Sensor-hub (``H`` = 4, ``TD`` = 8) and 56 at Vision-inference (6, 32),
+  against ``H * (TD - 1)`` = 28 and 186 for one ``TD``-to-1 select per head. The
   read-pointer bits fan out to every select of a level (394 bits per head position at
   the last level).
+* FP8 back window (Vision-inference): a second rotator of the same form by the back
+  pointer gives ``KB + 1`` = 3 entries (41 2:1 selects per bit), each with both parity
+  checks. The first held ``seg_last`` tile comes from the entries' stored ``seg_last``
+  and ``job_last`` bits, read in queue order from the head (one ``TD``:1 bit select per
+  position) and priority-encoded; its use is checked by the back window's parity check
+  of that entry.
 
 The queue's indices are unsigned: a signed index (a size cast of a loop integer) reads
 nothing in synthesis where the simulator reads the bits unsigned, which drops half of the
@@ -528,9 +688,9 @@ queue from the netlist.
 
 Per-value poison (16 bits per tile where one bit would mark the whole tile) costs 15
 flip-flops per tile in stage I's bundle register (60 Vision-inference, 30 Sensor-hub),
-in each tile-queue entry (``TD`` = 16 and 8: 240 and 120), in the INT8 packer's stage B
+in each tile-queue entry (``TD`` = 32 and 8: 480 and 120), in the INT8 packer's stage B
 tile register (``H`` = 6 and 4: 90 and 60) and in the Vision-inference quad packer's (2
-tiles: 30), so 420 and 210 flip-flops (the decoder's tile queue is counted in its own
+tiles: 30), so 660 and 210 flip-flops (the decoder's tile queue is counted in its own
 chapter). The queue's write rotation, the read rotator and the data-field parity trees
 (272 inputs per written and per head tile) carry those bits; the INT8 select stage has a
 one-bit 16:1 select per slot and tile beside the 16-bit value select (32 x 6 and 4 x 4).
@@ -539,14 +699,21 @@ The poison select and its parity bits are as deep as the value's.
 A long path by design runs from the read pointer ``rptr_r`` through the head read and
 the INT8 decision's pop count into ``o_tile_ready``; the record check (an AND of the
 ``gend`` tile flag and the record buffer's valid bit) is computed beside the pop count
-and adds one gate at its end.
+and adds one gate at its end. The FP8 decision's pop count has the same start and end
+and, beside it, the back stream's path from the back pointer ``bw_r`` through the back
+rotator, its parity checks and its decision into the stream choice, which gates the pop
+count.
 
-Synthesis of this tree (``make synth``: stock OpenROAD flow synthesis on ASAP7, OpenSTA at
-the WC corner, 2.5 ns clock, 30 % port delays, no placement), FIFO IDs 13, 14 and 30 and
-the record ports included: Sensor-hub (bsch:1) 50,144 cells, 6,587 um2, 6,527 flip-flops,
+Synthesis of the scheduler before the FP8 packers (``make synth``: stock OpenROAD flow
+synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns clock, 30 % port delays, no
+placement), FIFO IDs 13, 14 and 30 and the record ports included: Sensor-hub (bsch:1)
+50,144 cells, 6,587 um2, 6,527 flip-flops,
 worst setup slack +664.0 ps (``i_layer`` bit 40 into a tile-queue control-field parity bit
 ``tq_pc_r``, 24 logic levels), register to register +759.0 ps, no input-to-output path;
-Vision-inference (bsch:0) 151,354 cells, worst setup slack +196.1 ps. Both meet 400 MHz.
+Vision-inference (bsch:0) 151,354 cells, worst setup slack +196.1 ps. Both met 400 MHz.
+This tree (FP8 packers, the 32-entry Vision-inference tile queue and its back window) has
+no ``make synth`` run yet, so its cells and setup slack at both configurations are not
+known.
 
 Assertions
 ----------
@@ -571,7 +738,14 @@ select stage; INT8 slots valid as a prefix, BF16 slots only on indices ``4j``;
 group has one; no issue without ``i_win_full`` of the group's buffer; a ``dep`` group
 never issues right after another group; weights at ``t0 + AWIN_SEL_LAT`` and row tags
 and group at ``t0 + AWIN_SEL_LAT + MAC_LAT`` equal what was issued at t0 (delay line
-alignment, also checked inside each delay line).
+alignment, also checked inside each delay line). FP8: slots only on even indices, ``dtype``
+INT8 and even ``bpos`` on every FP8 group, ``fp8``/``act_e5m2``/``wt_e5m2`` equal the
+layer's on every group of an FP8 layer and zero otherwise, ``bpos``/``qlast`` zero at
+Vision-inference; the quad packer's groups have rows that differ, four held front tiles
+always decide, the back stream lies behind the front segment and in its job, the front
+closes exactly where the back started, end markers only on a front group that closes its
+segment, no null tile inside a segment; the half packer's halves start on their first
+present position and stay within the tile's non-zeros.
 
 Limitations
 -----------
@@ -584,4 +758,14 @@ Limitations
 * The tile queue's stage I (bundle register and encoders) has no parity: it is a
   pipeline register, not storage; the tile queue (ID 14) and the group queue (ID 13) do.
 * BF16 packing is defined for the two shipped slot counts (32: two quads; 4: one
-  product per cycle); other counts are rejected at elaboration.
+  product per cycle); other counts are rejected at elaboration. FP8 likewise (32: four
+  quads; 4: one half quad per cycle).
+* FP8: the back stream finds the front segment's end from the stored ``seg_last`` flags.
+  A control-field parity error that clears the flag of the front's last tile makes the
+  back start at a later segment of the job; the front then holds at that tile and reports
+  it (a command error, so the command aborts), and the groups the back issued before the
+  abort belong to the aborted command. A flag set by an error is caught by the back
+  window's check before the back takes a tile.
+* FP8: when the segment after the front's is the job's last, its closing group waits for
+  the front, so the last two segments of a job may issue with spacing waits; a job of one
+  segment has no back stream.
