@@ -10,9 +10,10 @@ aligned with the row tags the bitmap scheduler delays for the accumulator.
 ================ ==============================================================
 module           function
 ================ ==============================================================
-``ri_mac_top``   valid pipeline, clock gate, per-slot weight registers and BF16
-                 weight decode, cell array, one ``ri_mac_bf16`` per four cells
-                 and lane
+``ri_mac_top``   valid pipeline, clock gate, per-slot weight registers with the
+                 BF16 and FP8 weight decodes, cell array, one ``ri_mac_bf16``
+                 per four cells and lane, one ``ri_mac_fp8`` per two cells and
+                 lane
 ``ri_mac_cell``  one cell: activation register, multiply, product registers;
                  parameter ``SIG``: 9 x 9 signed multiplier that also takes
                  BF16 significands (the first cell of each BF16 MAC), else
@@ -20,13 +21,17 @@ module           function
 ``ri_mac_bf16``  exponent, special cases and binary32 assembly of one BF16
                  product (``bmul``) around the significand product of cell
                  ``4j``
+``ri_mac_fp8``   activation decode, exponent, special cases and result of one
+                 FP8 product (``fmul8``) around the significand product of
+                 cell ``2j``
 ================ ==============================================================
 
 Ports
 -----
 
 ``i_clk``, ``i_rst_n``; ``i_test_en`` (scan test: the datapath clock gate is forced
-open); operands ``i_valid``, ``i_dtype``, ``i_slot_valid [S]``, ``i_wt [S][16]``,
+open); operands ``i_valid``, ``i_dtype``, ``i_fp8``, ``i_act_e5m2``, ``i_wt_e5m2``,
+``i_slot_valid [S]``, ``i_wt [S][16]``,
 ``i_wpoison [S]``, ``i_act [S][L][8]``, ``i_act_poison [S][L]``; products ``o_valid``,
 ``o_prod [S][L][32]``, ``o_prod_poison [S][L]``. No output depends combinationally on an
 input: every output is a register ANDed with a registered valid bit.
@@ -34,7 +39,10 @@ input: every output is a register ANDed with a registered valid bit.
 Numerics
 --------
 
-``i_dtype`` selects the mode for the whole group (``DT_INT8`` or ``DT_BF16``).
+``i_dtype`` selects the mode for the whole group (``DT_INT8`` or ``DT_BF16``); ``i_fp8``
+with ``DT_INT8`` selects FP8 (asserted: never with ``DT_BF16``), ``i_act_e5m2`` and
+``i_wt_e5m2`` the operand formats (0 E4M3, 1 E5M2). The three come from the bitmap
+scheduler's delay line with the group, like ``i_dtype``.
 
 INT8: signed 8 x 8 bits, exact 16-bit product, sign-extended into the 32-bit product
 field (the reduction network adds products modulo 2^32). Only bits ``[7:0]`` of the
@@ -54,6 +62,18 @@ of what the window drives there). ``o_prod`` and ``o_prod_poison`` of indices
 ``4j+1 .. 4j+3`` are zero in a BF16 group, and so is index ``4j`` of an empty BF16 slot.
 An assertion checks that a BF16 group sets no slot valid bit outside the indices ``4j``.
 
+FP8 (cell mapping of the dataflow chapter, Slot grouping (FP8)): the two cells of slot
+indices ``2j`` and ``2j+1`` of a lane form FP8 MAC ``j`` (16 per lane on
+Vision-inference, 2 on Sensor-hub), two per four cells. Its weight is the byte
+``i_wt[2j][7:0]``, its validity ``i_slot_valid[2j]``, its activation the byte
+``i_act[2j][p]``; the product is ``fmul8(w, x)`` of the numerics chapter (FP8) in
+``o_prod[2j][p]``, exact (subnormal inputs honoured; E4M3 NaN ``0x7F``/``0xFF``; E5M2
+infinities and NaNs; NaN in or zero times infinity gives ``0x7FC00000``; a zero product
+has the sign ``s_w xor s_x``). ``o_prod_poison[2j][p] = i_wpoison[2j] |
+i_act_poison[2j][p]``. ``o_prod`` and ``o_prod_poison`` of index ``2j+1`` are zero, and so
+is index ``2j`` of an empty FP8 slot; an assertion checks that an FP8 group sets no odd
+slot valid bit.
+
 Pipeline
 --------
 
@@ -64,30 +84,36 @@ input ``t``   ``i_valid``, ``i_dtype``, ``i_slot_valid``, ``i_wt``, ``i_wpoison`
               scheduler's delay line, ``i_act``, ``i_act_poison`` from the window
               select stage
 1 (``t+1``)   weight and weight poison per slot (shared by the slot's lanes; slot
-              ``4j`` also holds the high weight byte of a BF16 group), activation and
-              activation poison per cell (BF16: cells ``4j`` and ``4j+1`` of a valid
-              BF16 slot)
+              ``4j`` also holds the high weight byte of a BF16 group; FP8: slot ``2j``
+              the weight's significand, slot ``2j+1`` its sign and exponent code),
+              activation and activation poison per cell (BF16: cells ``4j`` and
+              ``4j+1`` of a valid BF16 slot; FP8: cell ``2j``)
 2 (``t+2``)   16-bit product and its poison per cell. INT8: the multiply is the only
               logic. BF16: the significand product on cell ``4j``'s multiplier, then
               ``ri_mac_bf16`` (exponent sum with the normalization bit as carry,
               one-bit normalization, range and special cases) between stage 1 and
               stage 2; the binary32 product is stored as its low half in cell ``4j`` and
-              its high half in cell ``4j+1``
+              its high half in cell ``4j+1``. FP8: the activation decode of
+              ``ri_mac_fp8``, the significand product on cell ``2j``'s multiplier,
+              then exponent sum, one-bit normalization and special cases; the product's
+              BF16 encoding is stored in cell ``2j``
 3 (``t+3``)   output register per cell; INT8 ``o_prod`` is the sign-extended register
               ANDed with the stage-3 slot valid bit; BF16 ``o_prod[4j]`` is the pair of
-              output registers of cells ``4j+1`` and ``4j``; ``o_valid`` is the stage-3
-              valid bit
+              output registers of cells ``4j+1`` and ``4j``; FP8 ``o_prod[2j]`` is the
+              output register of cell ``2j`` followed by 16 zero bits; ``o_valid`` is
+              the stage-3 valid bit
 ============= =========================================================================
 
-The valid bits (``i_valid``, the BF16 mode bit and the slot valid bits, three stages
-each) are reset and run on the free clock; the operand and product registers are
+The valid bits (``i_valid``, the BF16 and FP8 mode bits and the slot valid bits, three
+stages each) are reset and run on the free clock; the operand and product registers are
 datapath registers without reset on the gated clock, each with its slot's valid bit as
 enable. An 8 x 8 or 9 x 9 multiply fits well within one stage at 400 MHz, and so does
 the BF16 product (the significand multiply, then a 10-bit exponent sum with the
 normalization bit as its carry, one 2:1 select and the special-case select); the third
 stage makes the reduction network start from a register.
-The mode is the same for the whole array in every stage, so a BF16 group and an INT8
-group may follow each other in consecutive cycles.
+The mode is the same for the whole array in every stage, so groups of the three modes
+may follow each other in consecutive cycles; the FP8 activation format is registered
+with stage 1 (the only stage that reads it).
 
 Significand product
 -------------------
@@ -132,6 +158,40 @@ activations of cells ``4j`` and ``4j+1`` in INT8 mode, so its exponent adder and
 toggle then; isolating them would cost 16 AND gates per BF16 MAC and lane, against the
 area goal below.
 
+FP8 product
+-----------
+
+The FP8 MACs have no multiplier of their own either: the product of the two 4-bit
+significands is made on the INT8 multiplier of cell ``2j`` (the ``SIG`` multiplier for
+``j`` even, the 8 x 8 one for ``j`` odd).
+
+* Weight, once per slot at the stage-1 weight registers: the common cell ``ri_fp8_dec``
+  (``f8bf``) gives the BF16 encoding of the weight, a zero or a normal value (an FP8
+  subnormal is normalized). Slot ``2j``'s register loads the significand
+  ``{0000, 1, f[2:0]}`` (zero for a zero, infinity or NaN), slot ``2j+1``'s the sign and a
+  7-bit exponent code: the biased BF16 exponent minus 16 (``ew + 111``, 95..126) for a
+  finite non-zero weight, 0 for a zero, 1 for a NaN, 127 for an infinity. The code is
+  decoded once per slot (sign, exponent, zero, infinity, NaN) for the slot's lanes.
+* Activation, per lane in ``ri_mac_fp8`` from the stage-1 byte of cell ``2j``: sign,
+  zero, infinity, NaN, the normalized significand ``{1, f[2:0]}`` (a subnormal's leading
+  one becomes the hidden bit: a shift by 0 to 2 places, E4M3, or 0 to 1, E5M2) and the
+  exponent code ``ex + 16`` (0..31). In FP8 mode the multiplier's activation operand is
+  that significand instead of the byte (a 2:1 select of four bits).
+* Result: the product ``P`` of the significands is in ``[64, 225]``, so ``norm = P[7]`` is
+  the one normalization bit, the biased exponent is ``(ew + 111) + (ex + 16) + norm``
+  (95..158, no range check: every FP8 product is a normal binary32 value) and the
+  fraction is ``P[6:0]`` or ``{P[5:0], 0}``. Every FP8 product has at most eight
+  significant bits, so it is exact in BF16: cell ``2j``'s 16-bit stage-2 register stores
+  its BF16 encoding (the special cases select NaN ``0x7FC0``, infinity of the product's
+  sign or zero of the product's sign), and ``o_prod[2j]`` is that encoding followed by 16
+  zero bits.
+
+The weight register of slot ``2j+1`` holds the exponent code in FP8 mode, so the INT8
+multipliers of cells ``2j+1`` (whose activation registers do not load) see it: they
+toggle when the code changes, as in INT8 mode with an idle lane. The exponent logic of
+``ri_mac_fp8`` sees the INT8 and BF16 activations of cell ``2j`` in the other modes and is
+not isolated (as for ``ri_mac_bf16``).
+
 Operand gating
 --------------
 
@@ -140,7 +200,7 @@ in any stage, so its multipliers see no toggling inputs, and its products are fo
 zero and unpoisoned at the output. A marker group (no valid slot) passes as ``o_valid``
 with all products zero. Between the modes: while stage 1 holds a BF16 group the
 multiplier of cell ``4j`` makes the significand product, that of cell ``4j+1`` multiplies
-by the zero weight of its slot, and cells ``4j+2`` and ``4j+3`` load nothing.
+by the zero weight of its slot, and cells ``4j+2`` and ``4j+3`` load nothing; in an FP8 group cells ``2j+1`` load nothing.
 
 Clock gating
 ------------
@@ -159,10 +219,13 @@ Assertions
 
 * ``i_valid`` in cycle ``t`` gives ``o_valid`` in ``t + 3``, and no ``o_valid`` without it;
 * slot valid bits are set only with ``i_valid``;
-* a BF16 group has no slot valid bit outside the indices ``4j``;
+* a BF16 group has no slot valid bit outside the indices ``4j``; an FP8 group none outside
+  the indices ``2j``, and it comes with ``DT_INT8``;
 * in a BF16 group the significand product of cell ``4j`` is at least 2^14 and the weight
   register of slot ``4j+1`` is zero and unpoisoned;
 * a NaN product of ``ri_mac_bf16`` is the canonical quiet NaN;
+* a finite non-zero FP8 product has a significand product of at least 64 and a biased
+  exponent in 95..158;
 * no stage register enable while the clock gate enable is low;
 * an empty slot gives zero, unpoisoned products in every lane.
 
@@ -237,3 +300,16 @@ repository (on this RTL unless stated):
   poison without a select): no mismatch; on this RTL, every pair of one weight in eight
   (2^29 products): no mismatch. On the previous RTL the same random bench passed, and
   dropping the high activation byte's poison gave 960 mismatches.
+
+* FP8, on the RTL with the FP8 mode: ``ri_mac_top`` against ``ri_fp8_mul`` (the
+  specification's reference form of ``fmul8``, checked by the ``fp8`` unit bench against
+  its C reference), ``ri_bf16_mul`` and the signed 8 x 8 product, every product and
+  poison bit compared every cycle: first every weight byte times every activation byte in
+  each of the four format pairs (262,144 FP8 products), then 200,000 cycles of random
+  groups (8 % idle cycles and idle stretches, INT8, BF16 or FP8 chosen per group, 70 to
+  80 % of the slots valid, 5 % poison per operand, random formats per group, special and
+  range-end weights biased in, ``i_test_en`` high in the second half). Sensor-hub (seed
+  5): 655,744 FP8, 196,700 BF16 and 684,124 INT8 products, no mismatch; Vision-inference
+  (seed 7): 12.8 million FP8, 6.2 million BF16 and 22.1 million INT8 products, no
+  mismatch. The same bench on a copy with a planted fault (the exponent code of the
+  smallest E5M2 subnormal 1 instead of 0) gave 2,262 mismatches.

@@ -5,13 +5,19 @@
 // byte), its binary32 product (bmul) in o_prod[4j] with o_prod_poison[4j]; the other
 // three indices of the slot give zero. The significand product is made by the multiplier
 // of cell 4j (9 x 9 signed, serving INT8 and the significands), exponent and special
-// cases by ri_mac_bf16. Stage 1 registers the operands (one weight register per slot,
-// one activation register per cell), stage 2 the products (a BF16 product in the stage-2
-// registers of cells 4j and 4j+1), stage 3 the outputs. Inputs of cycle t appear at the
-// outputs in cycle t + MAC_LAT; no handshake, no stall. Empty slots are operand-gated (no
-// register of the slot is loaded) and give a zero, unpoisoned product. A product is
-// poisoned when its weight or its activation is. The datapath registers run on a clock
-// gated off (ri_clk_gate) while no operand is in flight.
+// cases by ri_mac_bf16. FP8 (i_fp8 with DT_INT8): one FP8 MAC per two cells; FP8 slot j is
+// slot index 2j, its weight byte in i_wt[2j][7:0] (format i_wt_e5m2), its activation byte
+// in i_act[2j] (format i_act_e5m2), its exact binary32 product (fmul8) in o_prod[2j]; index
+// 2j+1 gives zero. The weight is decoded once per slot at the stage-1 weight registers (its
+// significand in the register of slot 2j, sign and exponent in that of slot 2j+1), the
+// significand product is made by the multiplier of cell 2j, the rest by ri_mac_fp8.
+// Stage 1 registers the operands (one weight register per slot, one activation register
+// per cell), stage 2 the products (a BF16 product in the stage-2 registers of cells 4j and
+// 4j+1, an FP8 product in that of cell 2j), stage 3 the outputs. Inputs of cycle t appear
+// at the outputs in cycle t + MAC_LAT; no handshake, no stall. Empty slots are
+// operand-gated (no register of the slot is loaded) and give a zero, unpoisoned product.
+// A product is poisoned when its weight or its activation is. The datapath registers run
+// on a clock gated off (ri_clk_gate) while no operand is in flight.
 module ri_mac_top
   import ri_cfg_pkg::*;
   import ri_pkg::*;
@@ -26,6 +32,9 @@ module ri_mac_top
     // operands (t0 + AWIN_SEL_LAT)
     input  logic                      i_valid,       // a group's operands
     input  logic                      i_dtype,       // DT_INT8 or DT_BF16, whole group
+    input  logic                      i_fp8,         // FP8 operands (with DT_INT8)
+    input  logic                      i_act_e5m2,    // FP8 activation format: 0 E4M3, 1 E5M2
+    input  logic                      i_wt_e5m2,     // FP8 weight format: 0 E4M3, 1 E5M2
     input  logic [S-1:0]              i_slot_valid,  // slots carrying a weight
     input  logic [S-1:0][ 15:0]       i_wt,          // weights (INT8 in [7:0])
     input  logic [S-1:0]              i_wpoison,     // weight poison
@@ -41,6 +50,15 @@ module ri_mac_top
   localparam int unsigned STAGES = 3;
   localparam int unsigned QUAD = 4;  // cells per BF16 MAC
   localparam int unsigned NB = S / QUAD;  // BF16 slots
+  localparam int unsigned PAIR = 2;  // cells per FP8 MAC
+  localparam int unsigned NF = S / PAIR;  // FP8 slots
+  localparam int unsigned HALF_W = 16;  // an FP8 product is {BF16 encoding, 16'b0}
+  localparam int unsigned FP8_SIG = 4;  // FP8 significand with its hidden bit
+  localparam int unsigned WE_W = 7;  // FP8 weight exponent code (exponent + 111)
+  // Exponent codes of the special FP8 weights (finite non-zero weights use 95..126).
+  localparam logic [WE_W-1:0] W_ZERO = 7'd0;
+  localparam logic [WE_W-1:0] W_NAN = 7'd1;
+  localparam logic [WE_W-1:0] W_INF = 7'd127;
 
   // ---------------------------------------------------------------- parameter checks
   if (MAC_LAT != STAGES) begin : g_bad_lat
@@ -52,12 +70,16 @@ module ri_mac_top
 
   // ---------------------------------------------------------------- valid pipeline
   // Index k of the per-stage vectors describes the operands entering stage k + 1
-  // (k = 0: the inputs). valid_r, bf16_r and slot_v_r run on the free clock (reset).
+  // (k = 0: the inputs). valid_r, bf16_r, fp8_r and slot_v_r run on the free clock
+  // (reset); ae5_r (the FP8 activation format of stage 1) is control of the datapath.
   logic [STAGES-1:0]        valid_r;
   logic [STAGES-1:0]        bf16_r;
+  logic [STAGES-1:0]        fp8_r;
+  logic                     ae5_r;
   logic [STAGES-1:0][S-1:0] slot_v_r;
   logic [  STAGES:0][S-1:0] slot_v;  // INT8 meaning: slot index valid
   logic [  STAGES:0]        bf16_v;  // the stage holds a BF16 group
+  logic [  STAGES:0]        fp8_v;  // the stage holds an FP8 group
   logic [STAGES-1:0][S-1:0] cell_ld;  // cell registers of the stage load
   logic                     gclk_en;
   logic                     gclk;
@@ -65,9 +87,11 @@ module ri_mac_top
   always_comb begin
     slot_v[0] = i_valid ? i_slot_valid : '0;
     bf16_v[0] = i_valid && (i_dtype == DT_BF16);
+    fp8_v[0]  = i_valid && (i_dtype == DT_INT8) && i_fp8;
     for (int k = 1; k <= STAGES; k++) begin
       slot_v[k] = slot_v_r[k-1];
       bf16_v[k] = bf16_r[k-1];
+      fp8_v[k]  = fp8_r[k-1];
     end
   end
 
@@ -75,11 +99,25 @@ module ri_mac_top
     if (!i_rst_n) begin
       valid_r  <= '0;
       bf16_r   <= '0;
+      fp8_r    <= '0;
       slot_v_r <= '0;
     end else begin
       valid_r  <= {valid_r[STAGES-2:0], i_valid};
       bf16_r   <= {bf16_r[STAGES-2:0], bf16_v[0]};
+      fp8_r    <= {fp8_r[STAGES-2:0], fp8_v[0]};
       slot_v_r <= {slot_v_r[STAGES-2:0], slot_v[0]};
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_fp8_v2;  // stage 2 needs no FP8 mode bit (the cells' enables are the slots')
+  assign unused_fp8_v2 = fp8_v[2];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The activation format is read at stage 1 only (by the FP8 MACs).
+  always_ff @(posedge i_clk) begin
+    if (fp8_v[0]) begin
+      ae5_r <= i_act_e5m2;
     end
   end
 
@@ -88,7 +126,8 @@ module ri_mac_top
   end
 
   // A cell loads for its own valid slot; in BF16 mode cell 4j+1 also loads for slot 4j
-  // (high activation byte, high product half). Cells 4j+2 and 4j+3 stay idle in BF16.
+  // (high activation byte, high product half). Cells 4j+2 and 4j+3 stay idle in BF16. In
+  // FP8 mode cell 2j+1 stays idle (its slot is never valid).
   always_comb begin
     for (int k = 0; k < STAGES; k++) begin
       for (int s = 0; s < S; s++) begin
@@ -123,15 +162,58 @@ module ri_mac_top
   logic [S-1:0][     L-1:0][      15:0] mul;  // stage-2 inputs of the cells' multipliers
   logic [S-1:0][     L-1:0][      15:0] out_r;  // stage-3 registers (from the cells)
   logic [S-1:0][     L-1:0]             out_poison_r;
-  logic [S-1:0][     L-1:0][      15:0] alt_prod;  // BF16 product halves to the cells
+  logic [S-1:0][     L-1:0][      15:0] alt_prod;  // BF16 halves, FP8 products to the cells
   logic [S-1:0][     L-1:0]             alt_poison;
+  logic [S-1:0][     L-1:0][      15:0] bf_prod;  // BF16 product halves
+  logic [S-1:0][     L-1:0][      15:0] f8_prod;  // FP8 products (BF16 encoding)
+  logic [S-1:0][     L-1:0][FP8_SIG-1:0] f8_xsig;  // FP8 activation significands
   logic [S-1:0][     L-1:0][      31:0] i8_prod;  // INT8 products of the cells
   logic [S-1:0][     L-1:0]             i8_poison;
 
   // Stage-1 weight registers, one per slot, shared by its NUM_LANES cells. In a BF16 group
   // slot 4j+1 loads a zero weight: its cells hold the high activation bytes, and a zero
   // weight keeps their INT8 multipliers from toggling (one AND per weight bit and slot
-  // instead of operand isolation in every lane).
+  // instead of operand isolation in every lane). In an FP8 group slot 2j loads the
+  // weight's significand {0, 1, f} (zero for a zero, infinity or NaN) and slot 2j+1 its
+  // sign and exponent code (w_code, below), decoded once per slot by ri_fp8_dec.
+  logic [NF-1:0][INT8_W-1:0] f8_wsig;
+  logic [NF-1:0][INT8_W-1:0] f8_wcode;
+
+  for (genvar j = 0; j < NF; j++) begin : g_wdec
+    logic [15:0] wbf;  // f8bf(w): zero, a normal value, infinity or the canonical NaN
+
+    ri_fp8_dec #(
+        .STAGES(0)
+    ) u_wdec (
+        .i_clk (i_clk),
+        .i_en  (1'b0),
+        .i_v   (i_wt[PAIR*j][INT8_W-1:0]),
+        .i_e5m2(i_wt_e5m2),
+        .o_bf  (wbf)
+    );
+
+    // Exponent code: biased BF16 exponent - 16 (95..126) for a finite non-zero weight,
+    // W_ZERO for a zero, W_INF for an infinity, W_NAN for a NaN.
+    always_comb begin
+      logic [WE_W-1:0] code;
+      logic            fin;
+      fin  = (wbf[14:7] != '0) && (wbf[14:7] != '1);
+      code = WE_W'(wbf[14:7] - 8'd16);
+      if (wbf[14:7] == '0) begin
+        code = W_ZERO;
+      end else if (wbf[14:7] == '1) begin
+        code = (wbf[6:0] == '0) ? W_INF : W_NAN;
+      end
+      f8_wsig[j]  = fin ? {5'b00001, wbf[6:4]} : '0;
+      f8_wcode[j] = {wbf[15], code};
+    end
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_wbf;
+    assign unused_wbf = ^wbf[3:0];
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   always_comb begin
     for (int s = 0; s < S; s++) begin
       wt_ld[s] = slot_v[0][s];
@@ -139,6 +221,14 @@ module ri_mac_top
       if (s % QUAD == 1 && bf16_v[0]) begin
         wt_ld[s] = slot_v[0][s-1];
         wt_in[s] = '0;
+      end
+      if (fp8_v[0]) begin
+        if (s % PAIR == 0) begin
+          wt_in[s] = f8_wsig[s/PAIR];
+        end else begin
+          wt_ld[s] = slot_v[0][s-1];
+          wt_in[s] = f8_wcode[s/PAIR];
+        end
       end
     end
   end
@@ -149,7 +239,8 @@ module ri_mac_top
     always_ff @(posedge gclk) begin
       if (wt_ld[s]) begin
         wt_r[s]      <= wt_in[s];
-        wpoison_r[s] <= i_wpoison[s] && !(s % QUAD == 1 && bf16_v[0]);
+        wpoison_r[s] <= i_wpoison[s] && !(s % QUAD == 1 && bf16_v[0])
+            && !(s % PAIR == 1 && fp8_v[0]);
       end
     end
 
@@ -161,13 +252,16 @@ module ri_mac_top
           .i_ld_op       (cell_ld[0][s]),
           .i_ld_prod     (cell_ld[1][s]),
           .i_ld_out      (cell_ld[2][s]),
-          .i_out_valid   (slot_v[3][s] && !bf16_v[3]),
+          .i_out_valid   (slot_v[3][s] && !bf16_v[3] && !fp8_v[3]),
           .i_sig         (bf16_v[1]),
-          .i_alt_sel     (bf16_v[1] && (s % QUAD < 2)),
+          .i_fp8         (fp8_v[1] && (s % PAIR == 0)),
+          .i_alt_sel     ((bf16_v[1] && (s % QUAD < 2)) || (fp8_v[1] && (s % PAIR == 0))),
+          .i_alt_psel    (bf16_v[1] && (s % QUAD < 2)),
           .i_act         (i_act[s][p]),
           .i_act_poison  (i_act_poison[s][p]),
           .i_wt_r        (wt_r[s]),
           .i_wpoison_r   (wpoison_r[s]),
+          .i_xsig        (f8_xsig[s][p]),
           .i_alt_prod    (alt_prod[s][p]),
           .i_alt_poison  (alt_poison[s][p]),
           .o_act_r       (act_r[s][p]),
@@ -245,10 +339,10 @@ module ri_mac_top
       // Poison of the high activation byte is included (the window sends it on 4j).
       always_comb begin
         unused_bp_lo        = bp[7:0];
-        alt_prod[S0][p]     = {bp[15:8], 8'd0};
-        alt_prod[S0+1][p]   = bp[31:16];
-        alt_prod[S0+2][p]   = '0;
-        alt_prod[S0+3][p]   = '0;
+        bf_prod[S0][p]      = {bp[15:8], 8'd0};
+        bf_prod[S0+1][p]    = bp[31:16];
+        bf_prod[S0+2][p]    = '0;
+        bf_prod[S0+3][p]    = '0;
         alt_poison[S0][p]   = wpoison_r[S0] | act_poison_r[S0][p] | act_poison_r[S0+1][p];
         alt_poison[S0+1][p] = alt_poison[S0][p];
         alt_poison[S0+2][p] = 1'b0;
@@ -257,10 +351,75 @@ module ri_mac_top
     end
   end
 
+  // ---------------------------------------------------------------- FP8 MACs
+  // The significand product comes from the multiplier of cell 2j, given the weight's
+  // significand (its weight register) and the activation's (o_xsig of ri_mac_fp8); the
+  // weight's sign and exponent code (register of slot 2j+1) are decoded once per slot.
+  // The product's BF16 encoding is stored in the stage-2 register of cell 2j; its poison is
+  // the cell's own (weight poison of slot 2j OR activation poison of cell 2j).
+  for (genvar j = 0; j < NF; j++) begin : g_fp8
+    localparam int unsigned F0 = PAIR * j;  // slot index of FP8 slot j
+    logic [WE_W-1:0] w_exp;
+    logic            w_sign;
+    logic            w_zero;
+    logic            w_inf;
+    logic            w_nan;
+
+    always_comb begin
+      w_sign = wt_r[F0+1][INT8_W-1];
+      w_exp  = wt_r[F0+1][WE_W-1:0];
+      w_zero = (w_exp == W_ZERO);
+      w_inf  = (w_exp == W_INF);
+      w_nan  = (w_exp == W_NAN);
+    end
+
+    for (genvar p = 0; p < L; p++) begin : g_lane
+      ri_mac_fp8 u_fp8 (
+          .i_w_sign(w_sign),
+          .i_w_exp (w_exp),
+          .i_w_zero(w_zero),
+          .i_w_inf (w_inf),
+          .i_w_nan (w_nan),
+          .i_x     (act_r[F0][p]),
+          .i_x_e5m2(ae5_r),
+          .o_xsig  (f8_xsig[F0][p]),
+          .i_sig   (mul[F0][p][2*FP8_SIG-1:0]),
+          .o_p     (f8_prod[F0][p])
+      );
+
+      always_comb begin
+        f8_xsig[F0+1][p] = '0;
+        f8_prod[F0+1][p] = '0;
+      end
+    end
+  end
+
+  // Stage-2 alternative inputs of the cells: BF16 halves or FP8 products, by the mode of
+  // stage 1 (cells whose select is never high take none; synthesis removes the rest).
+  always_comb begin
+    for (int s = 0; s < S; s++) begin
+      for (int p = 0; p < L; p++) begin
+        alt_prod[s][p] = fp8_v[1] ? f8_prod[s][p] : bf_prod[s][p];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- outputs
   always_comb begin
     o_prod        = i8_prod;
     o_prod_poison = i8_poison;
+    if (fp8_v[3]) begin
+      for (int s = 0; s < S; s++) begin
+        for (int p = 0; p < L; p++) begin
+          o_prod[s][p]        = '0;
+          o_prod_poison[s][p] = 1'b0;
+          if (s % PAIR == 0 && slot_v[3][s]) begin
+            o_prod[s][p]        = {out_r[s][p], HALF_W'(0)};
+            o_prod_poison[s][p] = out_poison_r[s][p];
+          end
+        end
+      end
+    end
     if (bf16_v[3]) begin
       for (int s = 0; s < S; s++) begin
         for (int p = 0; p < L; p++) begin
@@ -301,8 +460,28 @@ module ri_mac_top
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bf16_v[1] && slot_v[1][QUAD*j] |-> wt_r[QUAD*j+1] == '0 && !wpoison_r[QUAD*j+1]);
   end
-  // BF16 groups use slot indices 4j only.
+  // FP8 groups come with DT_INT8; a finite non-zero FP8 product has both hidden bits (its
+  // significand product is at least 64) and an exponent inside the FP8 product range.
+  a_fp8_dtype :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && i_fp8) |-> (i_dtype == DT_INT8));
+  for (genvar j = 0; j < NF; j++) begin : g_chk_fp8
+    for (genvar p = 0; p < L; p++) begin : g_lane
+      a_fp8_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (fp8_v[1] && slot_v[1][PAIR*j] && f8_prod[PAIR*j][p][14:7] != '1
+         && f8_prod[PAIR*j][p][14:7] != '0) |->
+        (mul[PAIR*j][p][7:6] != 2'b00 && f8_prod[PAIR*j][p][14:7] >= 8'd95
+         && f8_prod[PAIR*j][p][14:7] <= 8'd158));
+    end
+  end
+  // BF16 groups use slot indices 4j only, FP8 groups slot indices 2j only.
   for (genvar s = 0; s < S; s++) begin : g_chk_slot
+    if (s % PAIR != 0) begin : g_fp8_idx
+      a_fp8_index :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_valid && i_fp8) |-> !i_slot_valid[s]);
+    end
     if (s % QUAD != 0) begin : g_bf16_idx
       a_bf16_index :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
