@@ -247,9 +247,11 @@ wsc_t (weight stream decoder to bitmap scheduler, INT4, valid/ready)
 grp_t (bitmap scheduler to window and accumulator, fixed latency)
   ``buf_id``, ``bank``, ``entry [7:0]``, ``job_last``, ``pg_last``, ``dtype``,
   ``marker`` (no valid slot), ``bpos [1:0]`` and ``qlast`` (Sensor-hub BF16: column
-  position of the cycle's product and last product of its quad; zero otherwise), and
-  with INT4 weights ``int4``, ``gend``, ``sc_poison`` and ``scale [4][16]`` (dataflow
-  chapter, Weight groups). Issued
+  position of the cycle's product and last product of its quad; Sensor-hub FP8: ``2h`` for
+  half ``h`` and the quad's last half; zero otherwise), with INT4 weights ``int4``,
+  ``gend``, ``sc_poison`` and ``scale [4][16]`` (dataflow chapter, Weight groups), and
+  with FP8 operands ``fp8``, ``act_e5m2`` and ``wt_e5m2`` (``dtype`` is ``DT_INT8``;
+  dataflow chapter, Slot grouping (FP8)). Issued
   at ``t0`` with the window selects, and again at ``t0 + AWIN_SEL_LAT + MAC_LAT`` with
   the row tags (below).
 
@@ -266,6 +268,8 @@ t0     bsch         awin      ``o_sel_valid``, ``o_sel_grp`` (grp_t), ``o_sel_kc
 t0+1   bsch         mac       ``o_mac_valid``, ``o_mac_dtype``, ``o_mac_slot_valid [S]``,
                               ``o_mac_wt [S][16]``, ``o_mac_wpoison [S]``
 t0+1   awin         mac       ``o_act_valid``, ``o_act [S][L][8]``, ``o_act_poison [S][L]``
+t0+1   cp           mac       ``o_layer.fp8``, ``.act_e5m2``, ``.wt_e5m2`` to ``i_fp8``,
+                              ``i_act_e5m2``, ``i_wt_e5m2`` (levels, the layer's)
 t0+4   mac          acc       ``o_valid``, ``o_prod [S][L][32]``, ``o_prod_poison [S][L]``
 t0+4   bsch         acc       ``o_acc_valid``, ``o_acc_grp`` (grp_t),
                               ``o_acc_slot_valid [S]``, ``o_acc_row [S][2]``
@@ -276,6 +280,16 @@ BF16 uses the same signals: BF16 slot ``j`` travels on index ``4j`` (``o_act`` o
 ``4j`` and ``4j+1``), the other indices of the slot are zero, and ``o_prod[4j]`` holds a
 binary32 product (dataflow chapter, Slot grouping (BF16)). ``o_mac_dtype`` and
 ``grp.dtype`` select the mode for the whole group.
+
+FP8 uses them too: FP8 slot ``j`` travels on index ``2j`` (weight byte in
+``o_mac_wt[2j][7:0]``, activation byte in ``o_act[2j]``), the odd indices are zero, and
+``o_prod[2j]`` holds the exact binary32 product (dataflow chapter, Slot grouping (FP8)).
+The MAC array takes the FP8 mode and the two operand formats from the front layer
+register (``i_fp8`` with ``DT_INT8`` on ``o_mac_dtype``): the command processor loads a
+compute layer only while no group is between the scheduler and the accumulator, so the
+register holds the layer of every group in the array; the top level asserts that they
+equal each group's own ``grp.fp8``, ``act_e5m2`` and ``wt_e5m2`` at the accumulator
+(``a_fp8_mode``). The accumulator takes ``grp.fp8`` from ``o_acc_grp``.
 
 Levels and pulses around it:
 

@@ -597,6 +597,10 @@ module ri_npu_top
   );
 
   // ------------------------------------------------------------ MAC array
+  // The FP8 mode and formats are the front layer's: the command processor loads a compute
+  // layer only while no group of the previous command is between the scheduler and the
+  // accumulator, so every group in the array belongs to the layer register's command (the
+  // check against each group's own grp fields is a_fp8_mode below).
   ri_mac_top #(
       .CFG(CFG)
   ) u_mac (
@@ -605,6 +609,9 @@ module ri_npu_top
       .i_test_en    (i_test_en),
       .i_valid      (mac_valid),
       .i_dtype      (mac_dtype),
+      .i_fp8        (layer.fp8),
+      .i_act_e5m2   (layer.act_e5m2),
+      .i_wt_e5m2    (layer.wt_e5m2),
       .i_slot_valid (mac_slot_valid),
       .i_wt         (mac_wt),
       .i_wpoison    (mac_wpoison),
@@ -728,5 +735,20 @@ module ri_npu_top
   a_prod_aligned :
   assert property (@(posedge i_clk) disable iff (!rst_core_n || flush || (flush_q != '0))
     prod_valid == accg_valid);
+  // The FP8 mode and formats the MAC array took for a group (the layer's, MAC_LAT cycles
+  // before the group reaches the accumulator) are the group's own.
+  logic [2:0] mac_fp8_mode;
+  logic [2:0] grp_fp8_mode;
+  assign mac_fp8_mode = {layer.fp8, layer.act_e5m2 && layer.fp8, layer.wt_e5m2 && layer.fp8};
+  assign grp_fp8_mode = {
+    accg_grp.fp8, accg_grp.act_e5m2 && accg_grp.fp8, accg_grp.wt_e5m2 && accg_grp.fp8
+  };
+  logic [MAC_LAT-1:0][2:0] mac_fp8_mode_q;  // [MAC_LAT-1]: of the group at the accumulator
+  always_ff @(posedge i_clk) begin
+    mac_fp8_mode_q <= {mac_fp8_mode_q[MAC_LAT-2:0], mac_fp8_mode};
+  end
+  a_fp8_mode :
+  assert property (@(posedge i_clk) disable iff (!rst_core_n || flush || (flush_q != '0))
+    (accg_valid && !accg_grp.marker) |-> (grp_fp8_mode == mac_fp8_mode_q[MAC_LAT-1]));
 `endif
 endmodule
