@@ -2,7 +2,7 @@ Reduction and accumulator buffer
 ================================
 
 ``ri_acc_top`` merges the products of a slot group into the row sums (INT8) or quad sums
-(BF16) of its output channels and read-modify-writes them into an accumulator entry; for
+(BF16, FP8) of its output channels and read-modify-writes them into an accumulator entry; for
 an INT4 layer the entry holds group partials and running sums, and a group that ends a
 weight group folds the partials into the sums (INT4 layers, below). It accepts one group
 per cycle; the group issuer must pause only while the error-report queue holds (Error
@@ -11,13 +11,14 @@ report queue). Sub-blocks, one file each in ``rtl/acc``:
 ============== ==========================================================================
 module         function
 ============== ==========================================================================
-ri_acc_ctl     stage-0 group (BF16 delay line), update RAM read, row valid bits, bank
+ri_acc_ctl     stage-0 group (BF16/FP8 delay line), update RAM read, row valid bits, bank
                full flags, valid-bit look-ups of the update and drain paths
 ri_acc_lane    one lane slice: the datapath of one pixel lane (the blocks below marked
                "slice"), one instance per lane
 ri_acc_red     slice: INT8 segmented reduction network (masked adder tree per row)
-ri_acc_bgrp    BF16 group strobe and row mask (in ``ri_acc_ctl`` and every ``ri_acc_bred``)
-ri_acc_bred    slice: BF16 quad reduction, per quad ``fadd(fadd(p0, p1), fadd(p2, p3))``
+ri_acc_bgrp    BF16/FP8 group strobe and row mask (in ``ri_acc_ctl`` and every ``ri_acc_bred``)
+ri_acc_bred    slice: BF16 and FP8 quad reduction, per quad
+               ``fadd(fadd(p0, p1), fadd(p2, p3))``
 ri_acc_fadd_pt one ``fadd`` of the quad reduction with absent operands passed through
 ri_acc_rmw     slice: read-modify-write pipeline: group stages, RAM output and decode
                stages with forwarding, adder-loop selects, shadow checks
@@ -27,7 +28,7 @@ ri_acc_rmw_wb  slice: write stage: SECDED encode, injection, RAM write port, las
                register
 ri_acc_rmw_i4  slice: INT4 fold issue: the group's fields, partials and presence to
                ``ri_acc_fold`` (binary32 partial hold, late forward)
-ri_acc_facc    slice: FP32 accumulate adders (two-stage ``fadd``, one per quad)
+ri_acc_facc    slice: FP32 accumulate adders (two-stage ``fadd``, one per row or one)
 ri_acc_fold    slice: INT4 group-end fold: ``smul`` per row, sum read-modify-write with
                forwarding, sum write
 ri_acc_smul    ``smul(P, s)`` of one word (four registered parts)
@@ -69,8 +70,27 @@ The slices are the unit's repeated sub-unit for layout: a slice and the rest (co
 RAMs, report queue and merge) can be laid out separately from the same configuration and
 constraints (see Synthesis).
 
-The common cell ``ri_fp32_add`` (``rtl/common``) is the binary32 adder of both BF16
-paths.
+The common cell ``ri_fp32_add`` (``rtl/common``) is the binary32 adder of the quad
+reduction and the FP32 accumulate path.
+
+FP8 groups
+----------
+
+An FP8 group (``grp.fp8`` with ``grp.dtype = DT_INT8``, dataflow chapter, Slot grouping
+(FP8)) takes the BF16 path of the unit: its products are exact binary32 values
+(``fmul8``, numerics chapter, FP8), its quad sums ``fadd(fadd(p0, p1), fadd(p2, p3))``
+are formed by the quad reduction with the FP8 slot mapping, and they enter the FP32
+read-modify-write pipeline (``PRE``, stage U, the accumulate adders, write stage WF,
+forwarding at every distance, SECDED and poison) exactly as BF16 quad sums do, in stream
+order from ``+0.0``. Only the reduction's inputs differ: four quads per group at
+Vision-inference (quad ``q`` position ``c`` on INT8 slot index ``8q + 2c``, twice the
+BF16 quad rate), each to a different row of the entry; at Sensor-hub one quad per group
+issued as halves (positions ``2h`` and ``2h + 1`` on slots 0 and 2, ``grp.bpos = 2h``),
+the pair sum of each half formed as it arrives and the quad sum at ``qlast``. The FP32
+spacing of two quad sums of one accumulator is the scheduler's, as for BF16, and is
+asserted here (``a_fp_spacing``). FP8 and BF16 groups are both of the binary32 kind for
+``a_no_mix`` (they never meet in the pipeline, and could: their updates are the same).
+``grp.act_e5m2`` and ``grp.wt_e5m2`` serve the MAC array only.
 
 Binary32 adder (``ri_fp32_add``)
 --------------------------------
@@ -117,21 +137,29 @@ Vision-inference 32 (5)            1, 3, 5            3
 Sensor-hub       4 (2)             2                  1
 ================ ================= ================== =========================
 
-BF16 quad reduction
--------------------
+BF16 and FP8 quad reduction
+---------------------------
 
-The numerics chapter (BF16 products and sums) and the dataflow chapter (Slot grouping
-(BF16)) fix the additions; ``ri_acc_bred`` builds them. Per lane and quad, two first-level
+The numerics chapter (BF16 products and sums; FP8) and the dataflow chapter (Slot grouping
+(BF16), Slot grouping (FP8)) fix the additions; ``ri_acc_bred`` builds them. Per lane and quad, two first-level
 ``fadd`` (positions 0 + 1 and 2 + 3) and one second-level ``fadd`` of their results, each a
 ``ri_acc_fadd_pt``: with both operands present it adds them (``ri_fp32_add``, two stages),
 with one present it passes that operand unchanged (no flush, no change of a NaN), with none
 the result is absent. Poison is the OR of the present products' poison. The quad sum is
-placed in the row its row tag selects; a group's two quads have different rows (asserted).
+placed in the row its row tag selects; the quads of a group have different rows
+(asserted for every pair).
 
-* Vision-inference (parallel): every BF16 cycle is a group; quad ``q`` holds position
-  ``c`` on INT8 slot index ``16q + 4c``. The group's products, presence bits and row tags
-  are registered first (operand registers on a clock gated by the group strobe), so no
-  port drives an adder in its cycle. 2 quads x 16 lanes x 3 adders = 96 adders.
+* Vision-inference (parallel): every BF16 or FP8 cycle is a group. Four adder trees per
+  lane: BF16 quad ``q`` (0, 1) holds position ``c`` on INT8 slot index ``16q + 4c`` and
+  takes tree ``q``; FP8 quad ``q`` (0..3) holds position ``c`` on index ``8q + 2c`` and
+  takes tree ``q``. Trees 0 and 1 serve both modes through a 2:1 select in front of their
+  operand registers (none for position 0 of quad 0, slot 0 in both); the operand
+  registers of trees 2 and 3 load only for FP8 groups and hold only the high 16 bits of
+  each product (an FP8 product has at most eight significant bits, so its low half is
+  zero, asserted as ``a_fp8_low``), which also trims their first-level adders. The group's products, presence
+  bits and row tags are registered first (operand registers on a clock gated by the group
+  strobe), so no port drives an adder in its cycle. 4 quads x 16 lanes x 3 adders = 192
+  adders (96 of them used by BF16).
 * Sensor-hub (serial): one product per cycle on slot 0 at position ``grp.bpos``. Every
   product is registered in a hold register of its position (with its poison and the
   quad's row tag); the ``qlast`` cycle ``q`` is the group's cycle. The products arrive one
@@ -151,6 +179,17 @@ placed in the row its row tag selects; a group's two quads have different rows (
   2 adders = 8 adders. Asserted:
   a position is not issued twice in a quad, the row tag does not change within a quad,
   ``qlast`` comes with a product, a marker group does not arrive inside an open quad.
+* Sensor-hub FP8 (serial): one half ``h`` of the quad per cycle, position ``2h`` on slot 0
+  and ``2h + 1`` on slot 2 (either may be absent), ``grp.bpos = 2h``; a half without
+  products takes no cycle. Both products of a half are registered in the hold registers
+  of their positions in its cycle, so every half completes its pair then and enters the
+  first-level adder in the next cycle (a single product is passed through); the pair of
+  the ``qlast`` half is pair ``k`` above and enters in ``q + 1``, the other pair's result
+  (when the quad has both halves) left the adder by ``q + 2`` and is held for the second
+  level, which adds both in ``q + 3``; a quad of one half has that half's pair sum as its
+  quad sum. So the schedule, the adders and the latency are those of BF16, with at most one
+  pair entering the adder per cycle. Asserted: a half starts at an even position and
+  fills no position twice in its quad, and the two products of a half carry one row tag.
 
 ``BRED_LAT`` (``ACC_BRED_LAT`` = 5) cycles from the group's cycle to the quad sums, for
 every pattern, in both configurations: the operand register (Vision-inference, from the
@@ -165,7 +204,7 @@ Read-modify-write pipeline
 
 Stage numbers count cycles after the group enters stage 0. An INT8 group enters stage 0
 in its port cycle (the cycle its products and group information are on the ports); a BF16
-group enters ``PRE = BRED_LAT - U`` = 2 cycles later (a delay line in front of stage 0),
+or FP8 group enters ``PRE = BRED_LAT - U`` = 2 cycles later (a delay line in front of stage 0),
 so that its quad sums meet it at stage U.
 ``U = max(RED_LAT, 3)`` = 3 in both configurations; Sensor-hub delays the INT8 row sums by
 two registers to meet ``U``.
@@ -207,15 +246,16 @@ next command's updates of the other bank needs no forwarding and no new rule; th
 spacing of the scheduler and every forwarding case above are unchanged.
 
 The INT32 accumulate loop is one 2:1 forwarding mux and one 32-bit adder between two
-registers; the FP32 loop is one 2:1 forwarding mux and a 4:1 row select in front of the
-two-stage adder, the adder output register being the forward source. Both forwarding
+registers; the FP32 loop is one 2:1 forwarding mux (Sensor-hub: and a 4:1 row select) in
+front of the two-stage adder, the adder output register being the forward source. Both forwarding
 selects are resolved one cycle earlier from registered fields.
 
-FP32 accumulate adders. A BF16 group updates at most one row per quad (asserted,
-``a_fp_rows``), so ``ri_acc_facc`` has one adder per quad and lane: 2 x 16 on
-Vision-inference, 1 x 4 on Sensor-hub. Adder 0 takes the lowest row of the group's row
-mask, adder 1 the highest (the same row when the group has one quad); the row number
-travels with the adder's two stages and puts the result back in its row at WF.
+FP32 accumulate adders. A BF16 or FP8 group updates at most one row per quad (asserted,
+``a_fp_rows``). Vision-inference: an FP8 group updates up to four rows, so ``ri_acc_facc``
+has one adder per row and lane, 4 x 16, adder ``r`` on row ``r`` (no row select; a BF16
+group uses the adders of its two rows). Sensor-hub: one quad per group, one adder per
+lane (1 x 4) on the group's row; the row number travels with the adder's two stages and
+puts the result back in its row at WF.
 
 SRAM output is registered before the decoder. The encoder sits in the write stage in front
 of the RAM write port.
@@ -656,16 +696,16 @@ not change what is stored.
 registers                               gate enable                     bits (Vision / Sensor)
 ======================================= =============================== =====================
 INT8 tree levels 2, 4, 5 (level 2 only) a group in the level below      13,824 / 304
-BF16 first-level adders                 a group at stage 0 or 1         64 adders / 4
+BF16/FP8 first-level adders             a group at stage 0 or 1         128 adders / 4
                                         (Sensor-hub: a pair entering
                                         or in its first stage)
-BF16 second-level adders                a group at stage 2 or 3         32 adders / 4
+BF16/FP8 second-level adders            a group at stage 2 or 3         64 adders / 4
                                         (Sensor-hub: 3 or 4)
 RAM output register (update path)       an update at U-2                2,560 / 640
 decode register                         an update at U-1                2,112 / 528
 INT32 result register                   an INT8 update at U             2,112 / 528
 last-write register                     a write                         2,560 / 640
-FP32 accumulate adders                  a BF16 update at U or U+1       32 adders / 4
+FP32 accumulate adders                  a BF16/FP8 update at U or U+1   64 adders / 4
 binary32 partial hold (INT4)            a W4A16 ``gend`` group at U     4,224 / 1,056
                                         or WI
 sum RAM output, decode, last-write      a fold in the stage (a sum      7,232 / 1,808
@@ -697,8 +737,9 @@ row sums and quad sums at stage U (``a_sum_align``, ``a_fsum_align``); no group 
 bank; no release of a bank that is not full or that has a group in flight (including a
 BF16 group in the delay line in front of stage 0); no drain of a bank that is not full;
 no drain and release of one bank in one cycle; entry index within the bank; no two quad sums of one (bank,
-entry, row) in consecutive cycles (``a_fp_spacing``); at most one row per quad in a BF16
-group (``a_fp_rows``); never INT8 and BF16 groups in the pipeline together; shadow check
+entry, row) in consecutive cycles (``a_fp_spacing``, BF16 and FP8); at most one row per
+quad in a BF16 or FP8 group (``a_fp_rows``); never INT8 and BF16 or FP8 groups in the
+pipeline together; shadow check
 of every updated row's old value; INT8 products sign-extended; BF16 quad rows consistent
 and different within a group, Sensor-hub quad issue order (above); every present quad
 reaching the output with a sum; drain response exactly ``ACC_DRAIN_LAT`` cycles after its

@@ -1,14 +1,17 @@
-// ri_acc_bred: BF16 quad reduction. Per pixel lane every quad of a group gives one quad
-// sum fadd(fadd(p0, p1), fadd(p2, p3)) over its column positions c = 0..3, an absent
+// ri_acc_bred: BF16 and FP8 quad reduction. Per pixel lane every quad of a group gives one
+// quad sum fadd(fadd(p0, p1), fadd(p2, p3)) over its column positions c = 0..3, an absent
 // position passing the other operand through (ri_acc_fadd_pt), placed in the row its row
 // tag selects; the quads of a group have different rows.
-// Parallel mode (Vision-inference, 8 BF16 slots): quad q of the group holds position c on
-// INT8 slot index 16q + 4c; every BF16 cycle is a group.
-// Serial mode (Sensor-hub, 1 BF16 slot): one product per cycle on slot 0 at position
-// i_bpos, each registered in a hold register; the cycle with i_qlast is the group's
-// cycle. One first-level adder per lane takes each pair the cycle after its second
-// product and the last product's single pair the cycle after qlast; the second level adds
-// both pair results three cycles after qlast.
+// Parallel mode (Vision-inference, 8 BF16 slots, 16 FP8 slots): BF16 quad q (0..1) of the
+// group holds position c on INT8 slot index 16q + 4c, FP8 quad q (0..3) on index 8q + 2c;
+// every BF16 or FP8 cycle is a group; four adder trees per lane, the first two shared.
+// Serial mode (Sensor-hub, 1 BF16 slot, 2 FP8 slots): BF16, one product per cycle on slot
+// 0 at position i_bpos; FP8, one half h per cycle, position 2h on slot 0 and 2h + 1 on slot
+// 2 (i_bpos = 2h). Each product is registered in a hold register of its position; the
+// cycle with i_qlast is the group's cycle. One first-level adder per lane takes each pair
+// the cycle after it is complete (BF16: its second product; FP8: its half) and the last
+// single pair the cycle after qlast; the second level adds both pair results three cycles
+// after qlast.
 // Latency: BRED_LAT = ACC_BRED_LAT (5) cycles from the group's cycle (parallel: its port
 // cycle; serial: the qlast cycle), whatever the pattern: the operand registers (parallel)
 // or hold registers (serial), then two additions of two stages. The group strobe and the
@@ -30,9 +33,11 @@ module ri_acc_bred
     input  logic                      i_test_en,      // clock-gate test enable
     input  logic                      i_flush,        // drop held products and groups
     // products of a BF16 cycle
-    input  logic                      i_valid,        // a BF16 cycle (group information valid)
+    input  logic                      i_valid,        // a BF16 or FP8 cycle (group valid)
+    input  logic                      i_fp8,          // FP8 group (slot mapping)
     input  logic                      i_marker,       // marker group: no product
-    // serial mode uses slot 0 with i_bpos, parallel mode slots 16q + 4c
+    // serial mode uses slot 0 (FP8: 0 and 2) with i_bpos, parallel mode slots 16q + 4c
+    // (FP8: 8q + 2c)
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [  1:0]              i_bpos,         // serial mode: position of the product
     input  logic                      i_qlast,        // serial mode: last product of the quad
@@ -50,7 +55,9 @@ module ri_acc_bred
 
   localparam int unsigned NBS = S / 4;  // BF16 slots
   localparam bit SERIAL = (NBS == 1);
-  localparam int unsigned NQ = SERIAL ? 1 : NBS / 4;  // quads per group
+  localparam int unsigned NQ = SERIAL ? 1 : S / 8;  // quads per group (FP8; BF16 the first two)
+  localparam int unsigned NQB = 2;  // BF16 quads of a parallel group
+  localparam int unsigned F8_HI_W = 16;  // significant high half of an FP8 product
   localparam int unsigned NPOS = 4;  // column positions of a quad
   localparam int unsigned ADD_ST = 2;  // stages per addition
   localparam int unsigned T0 = 1;  // stage of the adder tree's input (after a register)
@@ -86,6 +93,7 @@ module ri_acc_bred
       .S(S)
   ) u_bgrp (
       .i_valid     (i_valid),
+      .i_fp8       (i_fp8),
       .i_marker    (i_marker),
       .i_qlast     (i_qlast),
       .i_slot_valid(i_slot_valid),
@@ -105,9 +113,17 @@ module ri_acc_bred
     logic [NPOS-1:0][L-1:0][31:0] hx_r;
     logic [NPOS-1:0][L-1:0]       hp_r;
     logic [     1:0]              hrow_r;  // row tag of the last product
-    logic                         cur;  // a product on slot 0 this cycle
+    logic                         cur_lo;  // a product on slot 0 (position i_bpos)
+    logic                         cur_hi;  // FP8: a product on slot 2 (position i_bpos + 1)
+    logic                         cur;  // a product (BF16) or a half (FP8) this cycle
+    logic [NPOS-1:0]              cur_pos;  // positions it fills
+    logic [     1:0]              cur_pv;  // FP8: the positions of its pair (half)
 
-    assign cur = i_valid && !i_marker && i_slot_valid[0];
+    assign cur_lo  = i_valid && !i_marker && i_slot_valid[0];
+    assign cur_hi  = i_valid && !i_marker && i_fp8 && i_slot_valid[2];
+    assign cur     = cur_lo || cur_hi;
+    assign cur_pos = (NPOS'(cur_lo) << i_bpos) | (NPOS'(cur_hi) << (i_bpos | 2'd1));
+    assign cur_pv  = {cur_hi, cur_lo};
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_flush) begin
@@ -115,22 +131,34 @@ module ri_acc_bred
         tv_r  <= '0;
       end else if (cur && i_qlast) begin
         col_r <= '0;
-        tv_r  <= col_r | (NPOS'(1) << i_bpos);
+        tv_r  <= col_r | cur_pos;
       end else begin
-        if (cur) begin
-          col_r[i_bpos] <= 1'b1;
-        end
+        col_r <= col_r | cur_pos;
         if (i_valid && i_marker) begin
           tv_r <= '0;
         end
       end
     end
 
+    // FP8 positions 2h + 1 come from slot 2, every other position from slot 0.
+    for (genvar k = 0; k < NPOS; k++) begin : g_hold
+      localparam int unsigned SRC_HI = (k % 2 == 1) ? 2 : 0;
+      always_ff @(posedge i_clk) begin
+        if (cur_pos[k]) begin
+          if (i_fp8 && (k % 2 == 1)) begin
+            hx_r[k] <= i_prod[SRC_HI];
+            hp_r[k] <= i_prod_poison[SRC_HI];
+          end else begin
+            hx_r[k] <= i_prod[0];
+            hp_r[k] <= i_prod_poison[0];
+          end
+        end
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (cur) begin
-        hx_r[i_bpos] <= i_prod[0];
-        hp_r[i_bpos] <= i_prod_poison[0];
-        hrow_r       <= i_row[0];
+        hrow_r <= cur_lo ? i_row[0] : i_row[2];
       end
     end
 
@@ -154,11 +182,16 @@ module ri_acc_bred
     // one product arrives per cycle, and the product that closes a quad either completes
     // its pair or leaves it single, never both. The next quad's writes of the held pair
     // come in q + 3 (a copy, read-before-write) or in q + 5 or later (a sum).
+    // FP8: both products of a half arrive together, so every half completes its pair in its
+    // cycle and enters the adder the next (a single product passes through); the held pair
+    // j is always a result of the adder (a copy of a single product in q + 1, when it
+    // happens, writes the same bits as that pass-through).
     localparam int unsigned DL = 4;  // qlast delay line: pair k at 1, second level at 3
     logic          qz;  // a quad with a product closes (qlast cycle)
     logic          comp;  // the product completes its pair
     logic          comp_r;  // a pair completed last cycle: it enters the adder now
     logic          cpair_r;  // ... that pair
+    logic [   1:0] cpv_r;  // ... its positions (BF16: both)
     logic [   3:1] cj_r;  // a pair completed before its quad's qlast cycle, by age
     logic          ks_r;  // the last cycle closed a quad with its last pair single
     logic [  DL:1] qz_r;
@@ -166,7 +199,7 @@ module ri_acc_bred
     logic [   3:2] jv_r;  // pair j holds a product, from q + 2
 
     assign qz   = cur && i_qlast;
-    assign comp = cur && col_r[i_bpos^2'd1];
+    assign comp = i_fp8 ? cur : (cur && col_r[i_bpos^2'd1]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_flush) begin
@@ -186,6 +219,7 @@ module ri_acc_bred
 
     always_ff @(posedge i_clk) begin
       cpair_r <= i_bpos[1];
+      cpv_r   <= i_fp8 ? cur_pv : 2'b11;
       yk_r    <= {yk_r[DL-2:1], i_bpos[1]};
     end
 
@@ -201,7 +235,7 @@ module ri_acc_bred
 
     assign iss     = comp_r || ks_r;
     assign op_pair = comp_r ? cpair_r : yk_r[1];
-    assign op_pv   = comp_r ? 2'b11 : tv_r[2*yk_r[1]+:2];
+    assign op_pv   = comp_r ? cpv_r : tv_r[2*yk_r[1]+:2];
     assign j_pair  = !yk_r[1];
     assign j_pv    = tv_r[2*j_pair+:2];
     assign j_copy  = qz_r[1] && (j_pv == 2'b01 || j_pv == 2'b10);
@@ -308,6 +342,16 @@ module ri_acc_bred
     a_one_pair :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(comp_r && ks_r))
     else $error("ri_acc_bred: two pairs enter the first-level adder in one cycle");
+    // FP8 halves: a half starts at an even position, fills no position twice in a quad
+    // and keeps the quad's row tag.
+    a_fp8_half :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cur && i_fp8) |-> (!i_bpos[0] && ((col_r & cur_pos) == '0)))
+    else $error("ri_acc_bred: FP8 half at an odd position or repeated in its quad");
+    a_fp8_half_row :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cur_lo && cur_hi) |-> (i_row[0] == i_row[2]))
+    else $error("ri_acc_bred: the two products of an FP8 half have different rows");
 `endif
 
   end else begin : g_parallel
@@ -324,12 +368,21 @@ module ri_acc_bred
     logic [NQ-1:0][NPOS-1:0][L-1:0][31:0] op_x;
     logic [NQ-1:0][NPOS-1:0][L-1:0]       op_p;
 
+    // Slot index of position c of quad q in either mode. Trees 0 and 1 take BF16 quads 0
+    // and 1 or FP8 quads 0 and 1 (a 2:1 select in front of their operand registers, none
+    // for position 0 of quad 0); trees 2 and 3 take FP8 quads 2 and 3 only.
+    function automatic int unsigned pos_slot(input logic fp8, input int unsigned q,
+                                             input int unsigned c);
+      return (fp8 || q >= NQB) ? (8 * q + 2 * c) : (16 * q + 4 * c);
+    endfunction
+
     always_comb begin
       for (int unsigned q = 0; q < NQ; q++) begin
         for (int unsigned c = 0; c < NPOS; c++) begin
-          pv[q][c] = i_valid && !i_marker && i_slot_valid[16*q+4*c];
-          px[q][c] = i_prod[16*q+4*c];
-          pp[q][c] = i_prod_poison[16*q+4*c];
+          pv[q][c] = i_valid && !i_marker && (i_fp8 || q < NQB) &&
+              i_slot_valid[pos_slot(i_fp8, q, c)];
+          px[q][c] = i_prod[pos_slot(i_fp8, q, c)];
+          pp[q][c] = i_prod_poison[pos_slot(i_fp8, q, c)];
         end
       end
     end
@@ -342,12 +395,56 @@ module ri_acc_bred
         .o_gclk   (op_gclk)
     );
 
+    // The operand registers of trees 2 and 3 load only for FP8 groups (their valid bits
+    // for every group, so a BF16 group leaves them absent) and keep only the high half of
+    // each product: an FP8 product has at most eight significant bits, so its binary32
+    // encoding ends in 16 zero bits (asserted below), and the constant low half trims
+    // their first-level adders.
     always_ff @(posedge op_gclk) begin
       if (grp) begin
         opv_r  <= pv;
-        opx_r  <= px;
-        opp_r  <= pp;
         qrow_r <= p_row;
+      end
+    end
+
+    for (genvar q = 0; q < NQ; q++) begin : g_opr
+      if (q < NQB) begin : g_full
+        always_ff @(posedge op_gclk) begin
+          if (grp) begin
+            opx_r[q] <= px[q];
+            opp_r[q] <= pp[q];
+          end
+        end
+      end else begin : g_fp8
+        logic [NPOS-1:0][L-1:0][F8_HI_W-1:0] hi_r;
+        always_ff @(posedge op_gclk) begin
+          if (grp && i_fp8) begin
+            opp_r[q] <= pp[q];
+            for (int unsigned c = 0; c < NPOS; c++) begin
+              for (int unsigned p = 0; p < L; p++) begin
+                hi_r[c][p] <= px[q][c][p][31:32-F8_HI_W];
+              end
+            end
+          end
+        end
+        always_comb begin
+          for (int unsigned c = 0; c < NPOS; c++) begin
+            for (int unsigned p = 0; p < L; p++) begin
+              opx_r[q][c][p] = {hi_r[c][p], (32 - F8_HI_W)'(0)};
+            end
+          end
+        end
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic unused_lo;
+        always_comb begin
+          unused_lo = 1'b0;
+          for (int unsigned c = 0; c < NPOS; c++) begin
+            for (int unsigned p = 0; p < L; p++) begin
+              unused_lo = unused_lo ^ (^px[q][c][p][31-F8_HI_W:0]);
+            end
+          end
+        end
+        /* verilator lint_on UNUSEDSIGNAL */
       end
     end
 
@@ -431,19 +528,41 @@ module ri_acc_bred
     end
 
 `ifndef SYNTHESIS
+    logic [NQ-1:0][NPOS-1:0][1:0] prow;  // row tag of each position, port cycle
+    always_comb begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        for (int unsigned c = 0; c < NPOS; c++) begin
+          prow[q][c] = i_row[pos_slot(i_fp8, q, c)];
+        end
+      end
+    end
+    // An FP8 product ends in 16 zero bits (the operand registers of trees 2 and 3 rely on
+    // it).
+    for (genvar q = 0; q < NQ; q++) begin : g_a_f8
+      for (genvar c = 0; c < NPOS; c++) begin : g_c
+        for (genvar p = 0; p < L; p++) begin : g_p
+          a_fp8_low :
+          assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            (i_fp8 && pv[q][c]) |-> (px[q][c][p][31-F8_HI_W:0] == '0))
+          else $error("ri_acc_bred: FP8 product with a non-zero low half");
+        end
+      end
+    end
     for (genvar q = 0; q < NQ; q++) begin : g_a_q
       for (genvar c = 0; c < NPOS; c++) begin : g_a_c
         a_quad_row :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          pv[q][c] |-> (i_row[16*q+4*c] == p_row[q]))
+          pv[q][c] |-> (prow[q][c] == p_row[q]))
         else $error("ri_acc_bred: quad %0d has two row tags", q);
       end
     end
-    if (NQ == 2) begin : g_a_rows
-      a_quad_rows_differ :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (p_v[0] && p_v[1]) |-> (p_row[0] != p_row[1]))
-      else $error("ri_acc_bred: the two quads of a group have the same row");
+    for (genvar q = 0; q < NQ; q++) begin : g_a_rows
+      for (genvar q2 = q + 1; q2 < NQ; q2++) begin : g_other
+        a_quad_rows_differ :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (p_v[q] && p_v[q2]) |-> (p_row[q] != p_row[q2]))
+        else $error("ri_acc_bred: quads %0d and %0d of a group have the same row", q, q2);
+      end
     end
 `endif
   end
@@ -485,8 +604,8 @@ module ri_acc_bred
   assign o_valid = vs[BRED_LAT];
 
   // ------------------------------------------------------------ parameter checks
-  if (!SERIAL && (NBS % 4 != 0 || NQ != 2)) begin : g_bad_slots
-    $error("ri_acc_bred: BF16 slots must form two quads (parallel) or one slot (serial)");
+  if (!SERIAL && (S % 32 != 0 || NQ != 4)) begin : g_bad_slots
+    $error("ri_acc_bred: slots must form two BF16 and four FP8 quads (parallel) or one slot");
   end
 
 `ifndef SYNTHESIS

@@ -1,6 +1,6 @@
 // ri_acc_ctl: control of the accumulator shared by its lane slices. It forms the group
-// at stage 0 of the read-modify-write pipeline (an INT8 group in its port cycle, a BF16
-// group PRE = BRED_LAT - U cycles after its group cycle, through a delay line), reads the
+// at stage 0 of the read-modify-write pipeline (an INT8 group in its port cycle, a BF16 or
+// FP8 group PRE = BRED_LAT - U cycles after its group cycle, through a delay line), reads the
 // group's entry in the RAMs in that cycle and looks up the entry's row valid bits; every
 // lane slice (ri_acc_lane) takes the same stage-0 group. For an INT4 gend group it carries
 // the entry and scale record to stage 5, reads the sums there (upper RAM half) and looks
@@ -30,7 +30,7 @@ module ri_acc_ctl
     input  logic                i_flush,
     // group information in its port cycle
     input  logic                i_int_valid,        // INT8 group
-    input  logic                i_bf_valid,         // BF16 cycle
+    input  logic                i_bf_valid,         // BF16 or FP8 cycle
     /* verilator lint_off UNUSEDSIGNAL */
     input  grp_t                i_grp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -101,7 +101,7 @@ module ri_acc_ctl
   } s0_t;
 
   // ------------------------------------------------------------ BF16 group strobe
-  localparam int unsigned NQ = (S / 4 == 1) ? 1 : S / 16;
+  localparam int unsigned NQ = (S / 4 == 1) ? 1 : S / 8;
   logic               bf_grp;
   logic [NQ-1:0]      bf_qv;
   logic [NQ-1:0][1:0] bf_qrow;
@@ -111,6 +111,7 @@ module ri_acc_ctl
       .S(S)
   ) u_bgrp (
       .i_valid     (i_bf_valid),
+      .i_fp8       (i_grp.fp8),
       .i_marker    (i_grp.marker),
       .i_qlast     (i_grp.qlast),
       .i_slot_valid(i_slot_valid),

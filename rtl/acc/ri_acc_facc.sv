@@ -1,8 +1,9 @@
-// ri_acc_facc: FP32 accumulate adders of one accumulator entry. A BF16 group updates at
-// most NA rows (one per quad: 2 Vision-inference, 1 Sensor-hub), so each lane has NA
-// adders: adder 0 takes the lowest row of i_rmask, adder 1 the highest (the same row when
-// only one is set). Each gives {poison, fadd(old, quad sum)} (ri_fp32_add, two stages),
-// poison = old poison OR sum poison, and its result is placed back in its row.
+// ri_acc_facc: FP32 accumulate adders of one accumulator entry. A BF16 or FP8 group
+// updates at most one row per quad. Vision-inference (up to four FP8 quads of different
+// rows, two BF16 quads): NA = 4 adders per lane, adder r on row r. Sensor-hub (one quad per
+// group): NA = 1 adder per lane on the single row of i_rmask. Each gives {poison,
+// fadd(old, quad sum)} (ri_fp32_add, two stages), poison = old poison OR sum poison, and
+// its result is placed back in its row.
 // Rows outside the mask carry no meaning on o_new (they are not written).
 // Latency: FACC_LAT = 2 cycles of i_en from the operands to o_new. No reset: a datapath
 // block; the read-modify-write pipeline tracks which stage holds a group. The adders run
@@ -16,12 +17,12 @@ module ri_acc_facc
     localparam int unsigned R        = ACC_ROWS,
     localparam int unsigned PW       = ACC_DW + 1,
     localparam int unsigned FACC_LAT = 2,
-    localparam int unsigned NA       = (CFG.NUM_SLOTS / 4 == 1) ? 1 : 2
+    localparam int unsigned NA       = (CFG.NUM_SLOTS / 4 == 1) ? 1 : ACC_ROWS
 ) (
     input  logic                        i_clk,
     input  logic                        i_test_en,  // clock-gate test enable
     input  logic                        i_en,       // advance the adder pipeline
-    input  logic [R-1:0]                i_rmask,    // rows the group updates (at most NA)
+    input  logic [R-1:0]                i_rmask,    // rows the group updates (NA = 1: one)
     input  logic [R-1:0][L-1:0][PW-1:0] i_old,      // {poison, data} before the update
     input  logic [R-1:0][L-1:0][PW-1:0] i_sum,      // {poison, quad sum}
     output logic [R-1:0][L-1:0][PW-1:0] o_new       // {poison, fadd(old, sum)}
@@ -42,15 +43,14 @@ module ri_acc_facc
 
   always_comb begin
     sel = '0;
-    for (int r = R - 1; r >= 0; r--) begin
-      if (i_rmask[r]) begin
-        sel[0] = 2'(r);  // lowest set row
+    if (NA == R) begin
+      for (int unsigned k = 0; k < NA; k++) begin
+        sel[k] = 2'(k);  // one adder per row
       end
-    end
-    if (NA > 1) begin
-      for (int r = 0; r < R; r++) begin
+    end else begin
+      for (int r = R - 1; r >= 0; r--) begin
         if (i_rmask[r]) begin
-          sel[NA-1] = 2'(r);  // highest set row
+          sel[0] = 2'(r);  // the (lowest) set row
         end
       end
     end
@@ -110,6 +110,9 @@ module ri_acc_facc
   // ------------------------------------------------------------ parameter checks
   if (ACC_DW != 32) begin : g_bad_dw
     $error("ri_acc_facc: accumulator words are binary32");
+  end
+  if (NA != 1 && NA != R) begin : g_bad_na
+    $error("ri_acc_facc: one adder per lane or one per row");
   end
 
 endmodule

@@ -34,7 +34,7 @@ module ri_acc_lane
     input logic [CODE_W-1:0] i_inj_mask,
     // products of this lane and the group information in their port cycle
     input logic i_int_valid,  // INT8 group
-    input logic i_bf_valid,  // BF16 cycle
+    input logic i_bf_valid,  // BF16 or FP8 cycle
     /* verilator lint_off UNUSEDSIGNAL */
     input grp_t i_grp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -155,6 +155,7 @@ module ri_acc_lane
       .i_test_en    (i_test_en),
       .i_flush      (i_flush),
       .i_valid      (i_bf_valid),
+      .i_fp8        (i_grp.fp8),
       .i_marker     (i_grp.marker),
       .i_bpos       (i_grp.bpos),
       .i_qlast      (i_grp.qlast),

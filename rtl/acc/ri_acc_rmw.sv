@@ -626,12 +626,13 @@ module ri_acc_rmw
         fld[U].adr.entry
     );
 
-  // A BF16 group updates at most one row per quad (the accumulate adders per lane).
+  // A BF16 or FP8 group updates at most one row per quad (the accumulate adders per lane):
+  // one row at Sensor-hub (one quad per group), at most four otherwise (FP8 quads).
   a_fp_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (upd[U] && fld[U].fp) |-> ($countones(
       fld[U].rmask
-  ) <= ((CFG.NUM_SLOTS / 4 == 1) ? 1 : 2)))
-  else $error("ri_acc_rmw: BF16 group with more rows than quads");
+  ) <= ((CFG.NUM_SLOTS / 4 == 1) ? 1 : R)))
+  else $error("ri_acc_rmw: BF16 or FP8 group with more rows than quads");
 
   for (genvar k = 1; k <= WF; k++) begin : g_a_mix
     a_no_mix :

@@ -84,11 +84,13 @@ module ri_acc_top
   // A group needs its products and its group information. After a flush the MAC array
   // (which has no flush) still delivers the products of groups the scheduler dropped:
   // without group information they are ignored, so no stale update reaches a bank.
+  // An FP8 group (grp.fp8 with DT_INT8) takes the BF16 path: quad sums and binary32
+  // accumulation, with its own slot mapping in the quad reduction.
   logic int_valid;  // INT8 group
-  logic bf_valid;  // BF16 cycle (Sensor-hub: one product of a quad)
+  logic bf_valid;  // BF16 or FP8 cycle (Sensor-hub: one product or one half of a quad)
 
-  assign int_valid = i_valid && i_grp_valid && (i_grp.dtype == DT_INT8);
-  assign bf_valid  = i_valid && i_grp_valid && (i_grp.dtype == DT_BF16);
+  assign int_valid = i_valid && i_grp_valid && (i_grp.dtype == DT_INT8) && !i_grp.fp8;
+  assign bf_valid  = i_valid && i_grp_valid && ((i_grp.dtype == DT_BF16) || i_grp.fp8);
 
   // ------------------------------------------------------------ control
   logic                  s0_vld;
