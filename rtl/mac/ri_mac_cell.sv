@@ -22,34 +22,34 @@ module ri_mac_cell #(
     localparam int unsigned PROD_W = 32,  // product field width towards the accumulator
     localparam int unsigned FP8_SIG = 4  // FP8 significand with its hidden bit
 ) (
-    input  logic              i_clk,           // clock (gated by ri_mac_top)
+    input  logic               i_clk,           // clock (gated by ri_mac_top)
     // stage enables from the slot valid pipeline
-    input  logic              i_ld_op,         // stage 1: load the activation operand
-    input  logic              i_ld_prod,       // stage 2: load the product
-    input  logic              i_ld_out,        // stage 3: load the output register
-    input  logic              i_out_valid,     // stage-3 INT8 slot valid
-    input  logic              i_sig,           // stage 1 holds BF16 operands (SIG cells)
-    input  logic              i_fp8,           // stage 1 holds FP8 operands (FP8 cells)
-    input  logic              i_alt_sel,       // stage 2 loads i_alt_prod (BF16, FP8)
-    input  logic              i_alt_psel,      // stage-2 poison from i_alt_poison (BF16)
+    input  logic               i_ld_op,         // stage 1: load the activation operand
+    input  logic               i_ld_prod,       // stage 2: load the product
+    input  logic               i_ld_out,        // stage 3: load the output register
+    input  logic               i_out_valid,     // stage-3 INT8 slot valid
+    input  logic               i_sig,           // stage 1 holds BF16 operands (SIG cells)
+    input  logic               i_fp8,           // stage 1 holds FP8 operands (FP8 cells)
+    input  logic               i_alt_sel,       // stage 2 loads i_alt_prod (BF16, FP8)
+    input  logic               i_alt_psel,      // stage-2 poison from i_alt_poison (BF16)
     // operands
-    input  logic [INT8_W-1:0] i_act,           // activation byte (stage-1 input)
-    input  logic              i_act_poison,    // activation poison (stage-1 input)
-    input  logic [INT8_W-1:0] i_wt_r,          // registered stage-1 weight of the slot
-    input  logic              i_wpoison_r,     // registered stage-1 weight poison
-    input  logic [FP8_SIG-1:0] i_xsig,         // FP8 activation significand (stage 1)
+    input  logic [ INT8_W-1:0] i_act,           // activation byte (stage-1 input)
+    input  logic               i_act_poison,    // activation poison (stage-1 input)
+    input  logic [ INT8_W-1:0] i_wt_r,          // registered stage-1 weight of the slot
+    input  logic               i_wpoison_r,     // registered stage-1 weight poison
+    input  logic [FP8_SIG-1:0] i_xsig,          // FP8 activation significand (stage 1)
     // BF16 product half and poison (stage-2 input)
-    input  logic [ MUL_W-1:0] i_alt_prod,
-    input  logic              i_alt_poison,
+    input  logic [  MUL_W-1:0] i_alt_prod,
+    input  logic               i_alt_poison,
     // registered operands, the product and the output towards the BF16 MAC
-    output logic [INT8_W-1:0] o_act_r,         // stage-1 activation register
-    output logic              o_act_poison_r,  // stage-1 activation poison
-    output logic [ MUL_W-1:0] o_mul,           // product of the stage-1 operands
-    output logic [ MUL_W-1:0] o_out_r,         // stage-3 output register
-    output logic              o_out_poison_r,  // stage-3 output poison
+    output logic [ INT8_W-1:0] o_act_r,         // stage-1 activation register
+    output logic               o_act_poison_r,  // stage-1 activation poison
+    output logic [  MUL_W-1:0] o_mul,           // product of the stage-1 operands
+    output logic [  MUL_W-1:0] o_out_r,         // stage-3 output register
+    output logic               o_out_poison_r,  // stage-3 output poison
     // INT8 product
-    output logic [PROD_W-1:0] o_prod,
-    output logic              o_poison
+    output logic [ PROD_W-1:0] o_prod,
+    output logic               o_poison
 );
 
   localparam int unsigned FRAC_W = 7;  // BF16 fraction bits in the low byte
@@ -96,10 +96,10 @@ module ri_mac_cell #(
       mul_nxt = mul_p;
     end
   end else begin : g_int8
-    logic signed [MUL_W-1:0] mul_p;
+    logic signed [ MUL_W-1:0] mul_p;
     logic signed [INT8_W-1:0] mul_b;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic                    unused_sig;
+    logic                     unused_sig;
     /* verilator lint_on UNUSEDSIGNAL */
     assign unused_sig = i_sig;
     always_comb begin

@@ -153,22 +153,22 @@ module ri_mac_top
   );
 
   // ---------------------------------------------------------------- slots and cells
-  logic [S-1:0][INT8_W-1:0]             wt_r;  // stage-1 weight, low byte
-  logic [S-1:0]                         wpoison_r;
-  logic [S-1:0]                         wt_ld;  // stage-1 weight register loads
-  logic [S-1:0][INT8_W-1:0]             wt_in;
-  logic [S-1:0][     L-1:0][INT8_W-1:0] act_r;  // stage-1 activations (from the cells)
-  logic [S-1:0][     L-1:0]             act_poison_r;
-  logic [S-1:0][     L-1:0][      15:0] mul;  // stage-2 inputs of the cells' multipliers
-  logic [S-1:0][     L-1:0][      15:0] out_r;  // stage-3 registers (from the cells)
-  logic [S-1:0][     L-1:0]             out_poison_r;
-  logic [S-1:0][     L-1:0][      15:0] alt_prod;  // BF16 halves, FP8 products to the cells
-  logic [S-1:0][     L-1:0]             alt_poison;
-  logic [S-1:0][     L-1:0][      15:0] bf_prod;  // BF16 product halves
-  logic [S-1:0][     L-1:0][      15:0] f8_prod;  // FP8 products (BF16 encoding)
-  logic [S-1:0][     L-1:0][FP8_SIG-1:0] f8_xsig;  // FP8 activation significands
-  logic [S-1:0][     L-1:0][      31:0] i8_prod;  // INT8 products of the cells
-  logic [S-1:0][     L-1:0]             i8_poison;
+  logic [ S-1:0][INT8_W-1:0]              wt_r;  // stage-1 weight, low byte
+  logic [ S-1:0]                          wpoison_r;
+  logic [ S-1:0]                          wt_ld;  // stage-1 weight register loads
+  logic [ S-1:0][INT8_W-1:0]              wt_in;
+  logic [ S-1:0][     L-1:0][ INT8_W-1:0] act_r;  // stage-1 activations (from the cells)
+  logic [ S-1:0][     L-1:0]              act_poison_r;
+  logic [ S-1:0][     L-1:0][       15:0] mul;  // stage-2 inputs of the cells' multipliers
+  logic [ S-1:0][     L-1:0][       15:0] out_r;  // stage-3 registers (from the cells)
+  logic [ S-1:0][     L-1:0]              out_poison_r;
+  logic [ S-1:0][     L-1:0][       15:0] alt_prod;  // BF16 halves, FP8 products to the cells
+  logic [ S-1:0][     L-1:0]              alt_poison;
+  logic [ S-1:0][     L-1:0][       15:0] bf_prod;  // BF16 product halves
+  logic [ S-1:0][     L-1:0][       15:0] f8_prod;  // FP8 products (BF16 encoding)
+  logic [ S-1:0][     L-1:0][FP8_SIG-1:0] f8_xsig;  // FP8 activation significands
+  logic [ S-1:0][     L-1:0][       31:0] i8_prod;  // INT8 products of the cells
+  logic [ S-1:0][     L-1:0]              i8_poison;
 
   // Stage-1 weight registers, one per slot, shared by its NUM_LANES cells. In a BF16 group
   // slot 4j+1 loads a zero weight: its cells hold the high activation bytes, and a zero
@@ -176,8 +176,8 @@ module ri_mac_top
   // instead of operand isolation in every lane). In an FP8 group slot 2j loads the
   // weight's significand {0, 1, f} (zero for a zero, infinity or NaN) and slot 2j+1 its
   // sign and exponent code (w_code, below), decoded once per slot by ri_fp8_dec.
-  logic [NF-1:0][INT8_W-1:0] f8_wsig;
-  logic [NF-1:0][INT8_W-1:0] f8_wcode;
+  logic [NF-1:0][INT8_W-1:0]              f8_wsig;
+  logic [NF-1:0][INT8_W-1:0]              f8_wcode;
 
   for (genvar j = 0; j < NF; j++) begin : g_wdec
     logic [15:0] wbf;  // f8bf(w): zero, a normal value, infinity or the canonical NaN
@@ -238,7 +238,7 @@ module ri_mac_top
 
     always_ff @(posedge gclk) begin
       if (wt_ld[s]) begin
-        wt_r[s]      <= wt_in[s];
+        wt_r[s] <= wt_in[s];
         wpoison_r[s] <= i_wpoison[s] && !(s % QUAD == 1 && bf16_v[0])
             && !(s % PAIR == 1 && fp8_v[0]);
       end
@@ -394,12 +394,18 @@ module ri_mac_top
     end
   end
 
-  // Stage-2 alternative inputs of the cells: BF16 halves or FP8 products, by the mode of
-  // stage 1 (cells whose select is never high take none; synthesis removes the rest).
+  // Stage-2 alternative inputs of the cells: cell 4j takes the BF16 low half or the product
+  // of FP8 slot 2j by the mode of stage 1, cell 4j+1 the BF16 high half, cell 4j+2 the
+  // product of FP8 slot 2j+1; cell 4j+3 takes none.
   always_comb begin
     for (int s = 0; s < S; s++) begin
       for (int p = 0; p < L; p++) begin
-        alt_prod[s][p] = fp8_v[1] ? f8_prod[s][p] : bf_prod[s][p];
+        case (s % QUAD)
+          0: alt_prod[s][p] = fp8_v[1] ? f8_prod[s][p] : bf_prod[s][p];
+          1: alt_prod[s][p] = bf_prod[s][p];
+          2: alt_prod[s][p] = f8_prod[s][p];
+          default: alt_prod[s][p] = '0;
+        endcase
       end
     end
   end
