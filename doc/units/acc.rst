@@ -751,7 +751,18 @@ against the hold (``a_hold_obeyed``), and a reference queue in simulation that c
 every report leaves in order with its address and detail; cover properties count the
 cycles with two and with three reports, the hold, drops and parity errors.
 
-The unit testbench's tests (INT8, BF16, INT4) run with these assertions on. Its harness
+The unit testbench's tests (INT8, BF16, INT4) run with these assertions on; it has no
+FP8 test yet. FP8 groups were checked outside the repository on the RTL with the FP8
+path: a bench of ``ri_acc_top`` drove 120 pixel groups of 20 to 79 random FP8 groups (one
+to four quads of distinct rows, random position patterns, dense quads a third of the
+time; Sensor-hub as halves with ``qlast``), products from the fp8 unit bench's C
+``fmul8`` reference (weight and activation bytes random, special values included), 3 %
+poison, one to four entries per pixel group and random gaps, with the FP32 spacing obeyed,
+and compared every drained word and poison bit with the C ``fadd`` reference of the fp
+unit bench applied in the numerics chapter's order. Sensor-hub (seed 3): 5,852 quad sums,
+836 infinite or NaN products, quad sums of one accumulator 2 to 7 cycles apart (758,
+130, 470, 228, 250, 210 times), no mismatch; a planted fault (position ``2h + 1`` taken
+from slot 0) gave 3,458 mismatches. Its harness
 checks every report against its own reference queue (the model's reports, in order, the
 whole ``info`` with the lost flag clear) and holds its groups as the issuer must, after a
 reaction of 1 to 6 cycles. ``acc_errq_*`` fills the queue with fold and drain reports
@@ -769,7 +780,13 @@ Sensor-hub (``make synth``, acc:1, this tree; ASAP7, 400 MHz): 193,918 cells, 48
 (a lane slice's INT4 fold adder, from its output register ``o_sum``, the next fold's
 operand, into its first-stage register ``sum_q``, 47 logic levels), 61 clock-gate cells
 with +1,496.9 ps at their enables, no input-to-output path. Vision-inference (acc:0) has
-no run (README, synthesis table).
+no run (README, synthesis table). These figures are of the RTL before the FP8 groups; the
+FP8 path adds, at Vision-inference, two adder trees per lane (six binary32 adders, the
+first-level ones with constant low operand halves), two accumulate adders per lane, the
+operand registers of the two trees (high halves) and the slot selects of trees 0 and 1;
+at Sensor-hub only the hold registers' slot select and the half control (no adder). The
+RTL with the FP8 groups has no ``make synth`` run (acc:1, acc:0) yet (README, known
+issues).
 
 The whole unit is above the 50,000 cells that a unit layout on the build machine allows.
 The layout plan is the lane slice (``ri_acc_lane``, which holds the INT4 fold's datapath,

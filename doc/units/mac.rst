@@ -269,6 +269,14 @@ Vision-inference (``mac:0``) was not synthesized for this RTL (the run takes far
 than the Sensor-hub one and much memory); the goal there is at most 334,819 cells (5 %
 above the INT8-only 318,875).
 
+FP8 mode: the figures above are of the RTL before the FP8 mode. The FP8 MACs add, per FP8
+MAC and lane, the activation decode, the exponent sum and result select of ``ri_mac_fp8``,
+a 4-bit operand select at the multiplier of cell ``2j`` and a 16-bit stage-2 select in
+cells ``4j + 2`` (cells ``4j`` choose between the BF16 low half and the FP8 product), and
+per slot the weight decode and its register selects. The RTL with the FP8 mode has no
+``make synth`` run (mac:1, mac:0) yet, so its cell counts and its increment over the
+figures above at either configuration are not known (README, known issues).
+
 Verification
 ------------
 
