@@ -273,9 +273,18 @@ FP8 mode: the figures above are of the RTL before the FP8 mode. The FP8 MACs add
 MAC and lane, the activation decode, the exponent sum and result select of ``ri_mac_fp8``,
 a 4-bit operand select at the multiplier of cell ``2j`` and a 16-bit stage-2 select in
 cells ``4j + 2`` (cells ``4j`` choose between the BF16 low half and the FP8 product), and
-per slot the weight decode and its register selects. The RTL with the FP8 mode has no
-``make synth`` run (mac:1, mac:0) yet, so its cell counts and its increment over the
-figures above at either configuration are not known (README, known issues).
+per slot the weight decode and its register selects. Sensor-hub, this RTL
+(``make synth``'s script, ``bash syn/run_synth.sh mac:1``, run on a copy of the tree whose
+synthesis wrapper has the three FP8 ports, the wrapper change the integration needs):
+12,612 cells, 1,535.5 um2, worst setup slack +1,007.3 ps over all paths and over
+register-to-register paths (from the BF16 mode bit of stage 1 into a stage-2 product
+register of cell ``4j+1``, 29 logic levels), one clock-gate cell with +1,509.0 ps at its
+enable, no input-to-output path. The FP8 mode adds 1,671 cells (15.3 %) to the 10,941 of
+the BF16 array, about 210 per FP8 MAC and lane; the array is 22.3 % above INT8 alone
+(10,316). Vision-inference (mac:0) has no run of this RTL (README, known issues). Not
+tried: computing the product of FP8 slot ``2j`` (``j`` even) in the idle ``ri_mac_bf16`` of
+its cells with a per-lane ``f8bf`` of the activation, which would leave dedicated FP8
+logic to half of the FP8 MACs.
 
 Verification
 ------------
