@@ -764,7 +764,9 @@ unit bench applied in the numerics chapter's order. Sensor-hub (seed 3): 5,852 q
 130, 470, 228, 250, 210 times), no mismatch; a planted fault (position ``2h + 1`` taken
 from slot 0) gave 3,458 mismatches. Vision-inference (seed 4): 17,925 quad sums in 5,961
 groups, 10,593 infinite or NaN products, quad sums of one accumulator 2 to 7 cycles apart
-(8,415, 974, 1,976, 897, 1,165, 527 times), no mismatch. The unit bench (every test of
+(8,415, 974, 1,976, 897, 1,165, 527 times), no mismatch; a planted fault that swaps
+positions 1 and 2 of every FP8 quad (the sum ``(p0 + p2) + (p1 + p3)``) gave 351
+mismatches. The unit bench (every test of
 ``dv/unit/acc/tests.list``, both configurations) passes on this RTL. Its harness
 checks every report against its own reference queue (the model's reports, in order, the
 whole ``info`` with the lost flag clear) and holds its groups as the issuer must, after a
