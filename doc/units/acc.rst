@@ -789,8 +789,8 @@ no run (README, synthesis table). These figures are of the RTL before the FP8 gr
 FP8 path adds, at Vision-inference, two adder trees per lane (six binary32 adders, the
 first-level ones with constant low operand halves), two accumulate adders per lane, the
 operand registers of the two trees (high halves) and the slot selects of trees 0 and 1;
-at Sensor-hub only the hold registers' slot select and the half control (no adder). Sensor-hub,
-this RTL (``make synth``'s script, ``bash syn/run_synth.sh acc:1``): 195,392 cells (1,474
+at Sensor-hub only the hold registers' slot select and the half control (no adder).
+Sensor-hub, this RTL (``make synth``'s script, ``bash syn/run_synth.sh acc:1``): 195,392 cells (1,474
 more), 48 macros, 34,783.1 um2, worst setup slack +270.7 ps on a register-to-register
 path (a lane slice's INT4 fold adder, from the fold decode stage's clock gate into the
 adder's first-stage register ``sum_q``, 46 logic levels), 61 clock-gate cells with
