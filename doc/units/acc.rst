@@ -141,9 +141,9 @@ BF16 and FP8 quad reduction
 ---------------------------
 
 The numerics chapter (BF16 products and sums; FP8) and the dataflow chapter (Slot grouping
-(BF16), Slot grouping (FP8)) fix the additions; ``ri_acc_bred`` builds them. Per lane and quad, two first-level
-``fadd`` (positions 0 + 1 and 2 + 3) and one second-level ``fadd`` of their results, each a
-``ri_acc_fadd_pt``: with both operands present it adds them (``ri_fp32_add``, two stages),
+(BF16), Slot grouping (FP8)) fix the additions; ``ri_acc_bred`` builds them. Per lane and
+quad, two first-level ``fadd`` (positions 0 + 1 and 2 + 3) and one second-level ``fadd``
+of their results, each a ``ri_acc_fadd_pt``: with both operands present it adds them (``ri_fp32_add``, two stages),
 with one present it passes that operand unchanged (no flush, no change of a NaN), with none
 the result is absent. Poison is the OR of the present products' poison. The quad sum is
 placed in the row its row tag selects; the quads of a group have different rows
@@ -156,8 +156,8 @@ placed in the row its row tag selects; the quads of a group have different rows
   operand registers (none for position 0 of quad 0, slot 0 in both); the operand
   registers of trees 2 and 3 load only for FP8 groups and hold only the high 16 bits of
   each product (an FP8 product has at most eight significant bits, so its low half is
-  zero, asserted as ``a_fp8_low``), which also trims their first-level adders. The group's products, presence
-  bits and row tags are registered first (operand registers on a clock gated by the group
+  zero, asserted as ``a_fp8_low``), which also trims their first-level adders. The group's
+  products, presence bits and row tags are registered first (operand registers on a clock gated by the group
   strobe), so no port drives an adder in its cycle. 4 quads x 16 lanes x 3 adders = 192
   adders (96 of them used by BF16).
 * Sensor-hub (serial): one product per cycle on slot 0 at position ``grp.bpos``. Every
