@@ -143,9 +143,9 @@ BF16 and FP8 quad reduction
 The numerics chapter (BF16 products and sums; FP8) and the dataflow chapter (Slot grouping
 (BF16), Slot grouping (FP8)) fix the additions; ``ri_acc_bred`` builds them. Per lane and
 quad, two first-level ``fadd`` (positions 0 + 1 and 2 + 3) and one second-level ``fadd``
-of their results, each a ``ri_acc_fadd_pt``: with both operands present it adds them (``ri_fp32_add``, two stages),
-with one present it passes that operand unchanged (no flush, no change of a NaN), with none
-the result is absent. Poison is the OR of the present products' poison. The quad sum is
+of their results, each a ``ri_acc_fadd_pt``: with both operands present it adds them
+(``ri_fp32_add``, two stages), with one present it passes that operand unchanged (no flush,
+no change of a NaN), with none the result is absent. Poison is the OR of the present products' poison. The quad sum is
 placed in the row its row tag selects; the quads of a group have different rows
 (asserted for every pair).
 
