@@ -145,9 +145,9 @@ The numerics chapter (BF16 products and sums; FP8) and the dataflow chapter (Slo
 quad, two first-level ``fadd`` (positions 0 + 1 and 2 + 3) and one second-level ``fadd``
 of their results, each a ``ri_acc_fadd_pt``: with both operands present it adds them
 (``ri_fp32_add``, two stages), with one present it passes that operand unchanged (no flush,
-no change of a NaN), with none the result is absent. Poison is the OR of the present products' poison. The quad sum is
-placed in the row its row tag selects; the quads of a group have different rows
-(asserted for every pair).
+no change of a NaN), with none the result is absent. Poison is the OR of the present
+products' poison. The quad sum is placed in the row its row tag selects; the quads of a
+group have different rows (asserted for every pair).
 
 * Vision-inference (parallel): every BF16 or FP8 cycle is a group. Four adder trees per
   lane: BF16 quad ``q`` (0, 1) holds position ``c`` on INT8 slot index ``16q + 4c`` and
@@ -157,9 +157,9 @@ placed in the row its row tag selects; the quads of a group have different rows
   registers of trees 2 and 3 load only for FP8 groups and hold only the high 16 bits of
   each product (an FP8 product has at most eight significant bits, so its low half is
   zero, asserted as ``a_fp8_low``), which also trims their first-level adders. The group's
-  products, presence bits and row tags are registered first (operand registers on a clock gated by the group
-  strobe), so no port drives an adder in its cycle. 4 quads x 16 lanes x 3 adders = 192
-  adders (96 of them used by BF16).
+  products, presence bits and row tags are registered first (operand registers on a clock
+  gated by the group strobe), so no port drives an adder in its cycle. 4 quads x 16 lanes
+  x 3 adders = 192 adders (96 of them used by BF16).
 * Sensor-hub (serial): one product per cycle on slot 0 at position ``grp.bpos``. Every
   product is registered in a hold register of its position (with its poison and the
   quad's row tag); the ``qlast`` cycle ``q`` is the group's cycle. The products arrive one
@@ -790,12 +790,12 @@ FP8 path adds, at Vision-inference, two adder trees per lane (six binary32 adder
 first-level ones with constant low operand halves), two accumulate adders per lane, the
 operand registers of the two trees (high halves) and the slot selects of trees 0 and 1;
 at Sensor-hub only the hold registers' slot select and the half control (no adder).
-Sensor-hub, this RTL (``make synth``'s script, ``bash syn/run_synth.sh acc:1``): 195,392 cells (1,474
-more), 48 macros, 34,783.1 um2, worst setup slack +270.7 ps on a register-to-register
-path (a lane slice's INT4 fold adder, from the fold decode stage's clock gate into the
-adder's first-stage register ``sum_q``, 46 logic levels), 61 clock-gate cells with
-+1,405.1 ps at their enables, no input-to-output path. Vision-inference (acc:0) has no run
-of this RTL (README, known issues).
+Sensor-hub, this RTL (``make synth``'s script, ``bash syn/run_synth.sh acc:1``): 195,392
+cells (1,474 more), 48 macros, 34,783.1 um2, worst setup slack +270.7 ps on a
+register-to-register path (a lane slice's INT4 fold adder, from the fold decode stage's
+clock gate into the adder's first-stage register ``sum_q``, 46 logic levels), 61
+clock-gate cells with +1,405.1 ps at their enables, no input-to-output path.
+Vision-inference (acc:0) has no run of this RTL (README, known issues).
 
 The whole unit is above the 50,000 cells that a unit layout on the build machine allows.
 The layout plan is the lane slice (``ri_acc_lane``, which holds the INT4 fold's datapath,

@@ -200,7 +200,8 @@ in any stage, so its multipliers see no toggling inputs, and its products are fo
 zero and unpoisoned at the output. A marker group (no valid slot) passes as ``o_valid``
 with all products zero. Between the modes: while stage 1 holds a BF16 group the
 multiplier of cell ``4j`` makes the significand product, that of cell ``4j+1`` multiplies
-by the zero weight of its slot, and cells ``4j+2`` and ``4j+3`` load nothing; in an FP8 group cells ``2j+1`` load nothing.
+by the zero weight of its slot, and cells ``4j+2`` and ``4j+3`` load nothing; in an FP8
+group cells ``2j+1`` load nothing.
 
 Clock gating
 ------------
