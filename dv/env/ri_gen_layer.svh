@@ -10,7 +10,10 @@
 // 256-byte boundaries, in a random order and with random gaps, from a free offset on
 // (the caller keeps weights, parameters and residual outside that range). INT4 weights:
 // wt_int4 makes make() set wt_int4 and draw wt_gsel 0..3 (fix_gsel pins it); the scale
-// table's address and pitch are left to the caller (ri_gen_params::gen_scales).
+// table's address and pitch are left to the caller (ri_gen_params::gen_scales). FP8: the
+// knobs fp8, act_e5m2, wt_e5m2 (FP8 operands, dtype then INT8) and out_fp8, out_e5m2,
+// e5m2_inf (FP8 output, out_fmt then 0) are copied by make(); an FP8 pad value is +0 or a
+// normal value of the activation format. They are left clear unless an FP8 case is meant.
 class ri_gen_layer;
   rand int mode;
   rand int kh;
@@ -41,6 +44,12 @@ class ri_gen_layer;
   int fix_act = -1;     // pins the activation (3: PWL table)
   bit wt_int4 = 0;      // INT4 weights with per-group scales (W4A8 or W4A16 by dtype)
   int fix_gsel = -1;    // pins wt_gsel (group size 32 << wt_gsel), else drawn 0..3
+  bit fp8 = 0;          // FP8 operands (formats chapter, FP8 layers)
+  bit act_e5m2 = 0;     // with fp8: activation format
+  bit wt_e5m2 = 0;      // with fp8: weight format
+  bit out_fp8 = 0;      // FP8 output
+  bit out_e5m2 = 0;     // with out_fp8: output format
+  bit e5m2_inf = 0;     // with out_fp8 and out_e5m2: overflow to infinity
   // band streaming knobs
   int band_kind = -1;   // BAND_*: pins how band_rows is drawn (-1 any)
   int fix_band_rows = -1;
@@ -106,8 +115,14 @@ class ri_gen_layer;
     l.out_c = out_c;
     l.out_h = ri_layer::out_dim(in_h, pad, dil, kh, stride);
     l.out_w = ri_layer::out_dim(in_w, pad, dil, kw, stride);
-    l.dtype = dtype;
-    l.out_fmt = out_fmt;
+    l.dtype = fp8 ? DT_INT8 : dtype;
+    l.out_fmt = out_fp8 ? 0 : out_fmt;
+    l.fp8 = fp8;
+    l.act_e5m2 = fp8 && act_e5m2;
+    l.wt_e5m2 = fp8 && wt_e5m2;
+    l.out_fp8 = out_fp8;
+    l.out_e5m2 = out_fp8 && out_e5m2;
+    l.e5m2_inf = out_fp8 && out_e5m2 && e5m2_inf;
     l.residual_en = residual;
     l.in_pix_pitch = l.cp() * l.ein() + pix_extra * l.ein();
     l.in_row_pitch = l.in_pix_pitch * in_w + (pix_extra % 3) * 4;
@@ -116,8 +131,9 @@ class ri_gen_layer;
     l.act = (fix_act >= 0) ? fix_act : act;
     l.pad_value = pad_value & 8'hFF;
     // BF16 padding: a normal value of moderate range, or zero
-    if (dtype == DT_BF16)
+    if (dtype == DT_BF16 && !fp8)
       l.pad_value = ($urandom_range(1) != 0) ? 0 : ri_gen_wmat::bf_normal();
+    if (fp8) l.pad_value = ($urandom_range(1) != 0) ? 0 : ri_gen_wmat::fp8_normal(l.act_e5m2);
     if (wt_int4) begin
       l.wt_int4 = 1;
       l.wt_gsel = (fix_gsel >= 0) ? fix_gsel : $urandom_range(3);

@@ -5,7 +5,10 @@
 // or with a chosen percentage drawn from the special classes: subnormals, signed zeros,
 // infinities, NaNs, huge and tiny magnitudes (products that overflow or underflow) and
 // values that cancel (+v and -v). INT4 matrices (int4) have the same presence with values
-// -8..-1 and 1..7 at the non-zero positions.
+// -8..-1 and 1..7 at the non-zero positions. FP8 matrices (gen_fp8) have the INT8
+// presence with an E4M3 or E5M2 byte at every non-zero position (fp8_val: normal values
+// of moderate range, or a chosen percentage of subnormals, signed zeros, the largest
+// finite value, E5M2 infinities, NaNs and values that cancel the previous one).
 class ri_gen_wmat;
   typedef enum int {
     SP_DENSE,       // every element random (stored dense, pattern 0xFFFF)
@@ -163,6 +166,52 @@ class ri_gen_wmat;
         if (w.bf16) w.set16(r, k, (v != 0) ? bf_val(special_pct) : 16'h0000);
       end
     end
+    return w;
+  endfunction
+
+  // A normal FP8 value of the format (0 E4M3, 1 E5M2) with magnitude in [1/8, 8): products
+  // and short sums stay far from both ends of the output formats.
+  static function bit [7:0] fp8_normal(bit e5m2);
+    int mw = e5m2 ? 2 : 3;
+    int bias = e5m2 ? 15 : 7;
+    int e = bias + $urandom_range(5) - 3;
+    return 8'(($urandom_range(1) << 7) | (e << mw) | $urandom_range((1 << mw) - 1));
+  endfunction
+
+  static bit [7:0] cancel8_last = 8'h38;
+
+  // An FP8 value of the format: special with probability special_pct percent (subnormal,
+  // signed zero, the largest finite magnitude, infinity (E5M2; E4M3 has none and draws
+  // its largest value), NaN, a large normal, the negative of the previous value), else
+  // fp8_normal().
+  static function bit [7:0] fp8_val(bit e5m2, int special_pct = 0);
+    bit [7:0] v = fp8_normal(e5m2);
+    int mw = e5m2 ? 2 : 3;
+    if ($urandom_range(99) < special_pct) begin
+      case ($urandom_range(6))
+        0: v = 8'(($urandom_range(1) << 7) | $urandom_range((1 << mw) - 1, 1));  // subnormal
+        1: v = {1'($urandom), 7'h0};  // +0 or -0
+        2: v = {1'($urandom), e5m2 ? 7'h7B : 7'h7E};  // largest finite
+        3: v = {1'($urandom), e5m2 ? 7'h7C : 7'h7E};  // infinity (E5M2)
+        4: v = e5m2 ? {1'($urandom), 5'h1F, 2'($urandom_range(3, 1))} :
+               {1'($urandom), 7'h7F};  // NaN
+        5: v = {1'($urandom), 7'((e5m2 ? 27 : 13) << mw) | 7'($urandom_range((1 << mw) - 1))};
+        default: v = cancel8_last ^ 8'h80;  // cancels the previous value
+      endcase
+    end
+    cancel8_last = v;
+    return v;
+  endfunction
+
+  // gen() with FP8 values of format e5m2 at every position gen() draws non-zero (dense: at
+  // every real position; the values of padding channels stay 0x00, +0 in both formats).
+  static function ri_wmat gen_fp8(int m, int taps, int cp, int in_c, bit depthwise,
+                                  sparsity_e sp, bit e5m2, int special_pct = 0);
+    ri_wmat w = gen(m, taps, cp, in_c, depthwise, sp);
+    for (int r = 0; r < m; r++)
+      for (int k = 0; k < taps * cp; k++)
+        if (w.get(r, k) != 0 || (sp == SP_DENSE && k % cp < in_c && !(depthwise && k % cp != r)))
+          w.set(r, k, byte'(fp8_val(e5m2, special_pct)));
     return w;
   endfunction
 endclass

@@ -25,6 +25,26 @@ class ri_fp8;
     return v[6:0] == 7'h7F;
   endfunction
 
+  // Value class of a byte (coverage and generators): FC_ZERO, FC_SUB (subnormal), FC_NORM
+  // (normal below the largest finite), FC_MAX (the largest finite magnitude), FC_INF
+  // (E5M2 only), FC_NAN.
+  localparam int FC_ZERO = 0;
+  localparam int FC_SUB = 1;
+  localparam int FC_NORM = 2;
+  localparam int FC_MAX = 3;
+  localparam int FC_INF = 4;
+  localparam int FC_NAN = 5;
+  localparam int FC_NUM = 6;
+  static function int fclass(bit [7:0] v, bit e5m2);
+    int e = int'(v[6:0]) >> mbits(e5m2);
+    if (is_nan(v, e5m2)) return FC_NAN;
+    if (e5m2 && v[6:0] == E5_INF[6:0]) return FC_INF;
+    if (v[6:0] == (e5m2 ? E5_MAX[6:0] : E4_MAX[6:0])) return FC_MAX;
+    if (v[6:0] == 0) return FC_ZERO;
+    if (e == 0) return FC_SUB;
+    return FC_NORM;
+  endfunction
+
   // BF16 encoding of the value of v (exact; every FP8 NaN gives 0x7FC0).
   static function bit [15:0] f8bf(bit [7:0] v, bit e5m2);
     int mw = mbits(e5m2);

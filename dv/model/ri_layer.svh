@@ -3,7 +3,8 @@
 // (ext_io) fields and checks included, and the band geometry of the dataflow chapter
 // (Band streaming): band rows, input rows r0/r1 and the buffer bases; INT4 weights
 // (formats chapter, INT4 weights and Scale table): group size, group count, K-slice width
-// and the scale table's extent.
+// and the scale table's extent; FP8 layers (formats chapter, FP8 layers): the six fields of
+// word 0 [15:10], their reserved-bit rules and the combination checks 0x78..0x7A.
 class ri_layer;
   // Band-streaming check codes, in the check order of the formats chapter (reported in
   // err_info[7:0] of a rejected descriptor, with the descriptor word in err_info[15:8]).
@@ -38,6 +39,11 @@ class ri_layer;
   localparam int DCHK_BF16_OUT_ROW = 'h67;
   localparam int DCHK_BF16_RES_BASE = 'h68;
   localparam int DCHK_BF16_EXT_OUT = 'h69;
+  // FP8 combination checks (formats chapter, FP8 layers), in check order, word 0; they
+  // come right after the reserved-bit and ext_io checks and before every other check.
+  localparam int DCHK_FP8_DTYPE = 'h78;    // fp8 with dtype = 1
+  localparam int DCHK_FP8_INT4 = 'h79;     // fp8 with wt_int4 = 1
+  localparam int DCHK_FP8_OUT_FMT = 'h7A;  // out_fp8 with out_fmt = 1
 
   // word 0
   int  opcode = OP_COMPUTE;
@@ -83,6 +89,13 @@ class ri_layer;
   int  wt_gsel;        // G = 32 << wt_gsel K elements
   int  scale_base;     // scale table address in 256-byte units
   int  scale_pitch;    // bytes between block rows' scale records
+  // FP8 (compute): word 0 [10] .. [15]; a format bit is 0 for E4M3, 1 for E5M2
+  bit  fp8;            // FP8 operands (dtype and wt_int4 must be 0)
+  bit  act_e5m2;       // with fp8: activation format
+  bit  wt_e5m2;        // with fp8: weight format
+  bit  out_fp8;        // FP8 output, one byte per element (out_fmt must be 0)
+  bit  out_e5m2;       // with out_fp8: output format
+  bit  e5m2_inf;       // with out_fp8 and out_e5m2: overflow gives infinity, else saturates
   // band streaming (ext_io = 1)
   longint ext_in;      // external address of input pixel (0, 0), channel 0
   longint ext_out;     // external address of output pixel (0, 0), channel 0
@@ -97,7 +110,7 @@ class ri_layer;
   int  chk_word;
   int  dchk_code;  // any check that failed (command processor chapter's code), else 0
   int  dchk_word;
-  int  rsvd_bits;      // set non-zero to corrupt a reserved field (descriptor-check tests)
+  int  rsvd_bits;      // word 0 [15:10] ORed in by to_bits() (descriptor-check tests)
 
   // element sizes in bytes of the input (dtype) and of the output and residual (out_fmt)
   function int ein();
@@ -150,10 +163,33 @@ class ri_layer;
     if (wt_int4 && gsize() / 4 < ks) ks = gsize() / 4;
     return ks;
   endfunction
-  // binary32 accumulators: BF16 operands or INT4 weights (the output path's "BF16
+  // binary32 accumulators: BF16 or FP8 operands or INT4 weights (the output path's "BF16
   // operands" steps and the parameter records' FP32 meaning)
   function bit fp_acc();
-    return dtype == DT_BF16 || wt_int4;
+    return dtype == DT_BF16 || wt_int4 || fp8;
+  endfunction
+  // The output record is the BF16-output one (FP32 scale, BF16 clip bounds and table):
+  // BF16 or FP8 output.
+  function bit bf_rec();
+    return out_fmt || out_fp8;
+  endfunction
+  // Word 0 [15:10] as the descriptor holds them.
+  function bit [5:0] fp8_bits();
+    return {e5m2_inf, out_e5m2, out_fp8, wt_e5m2, act_e5m2, fp8};
+  endfunction
+  // Bits of word 0 [15:10] that are fields of this command (formats chapter, FP8 layers):
+  // none in a DMA or pool command; in a compute command fp8 and out_fp8, act_e5m2 and
+  // wt_e5m2 with fp8, out_e5m2 with out_fp8, e5m2_inf with out_fp8 and out_e5m2.
+  static function bit [5:0] fp8_field_mask(bit compute, bit [5:0] v);
+    bit [5:0] m = 0;
+    if (!compute) return 0;
+    m[0] = 1;
+    m[3] = 1;
+    m[1] = v[0];
+    m[2] = v[0];
+    m[4] = v[3];
+    m[5] = v[3] & v[4];
+    return m;
   endfunction
   static function int out_dim(int in_d, int pad, int dl, int k, int s);
     int num = in_d + 2 * pad - dl * (k - 1) - 1;
@@ -205,7 +241,7 @@ class ri_layer;
     d.w0.irq_en = irq_en;
     d.w0.wait_prev = wait_prev;
     d.w0.tag = 16'(tag);
-    d.w0.rsvd = 6'(rsvd_bits);
+    d.w0.rsvd = 6'(rsvd_bits) | fp8_bits();
     d.mode = 2'(mode);
     d.wt_int4 = wt_int4;
     d.wt_gsel = 3'(wt_gsel);
@@ -263,7 +299,8 @@ class ri_layer;
     irq_en = d.w0.irq_en;
     wait_prev = d.w0.wait_prev;
     tag = d.w0.tag;
-    rsvd_bits = d.w0.rsvd;
+    rsvd_bits = 0;
+    {e5m2_inf, out_e5m2, out_fp8, wt_e5m2, act_e5m2, fp8} = d.w0.rsvd;
     mode = d.mode;
     wt_int4 = d.wt_int4;
     wt_gsel = d.wt_gsel;
@@ -315,15 +352,16 @@ class ri_layer;
   endfunction
 
   // Reserved bits of compute and pool descriptors (command processor chapter): word 0
-  // [15:10], word 1 [7:6]; without ext_io (and always for a pool command) also the band
+  // [15:10] but for the FP8 fields of a compute command (fp8_fields, fp8_field_mask),
+  // word 1 [7:6]; without ext_io (and always for a pool command) also the band
   // fields, words 2, 5, 6, 9, 10, 11, 12 [31:20] and word 15 [31:16]; without wt_int4
   // (and always for a pool command) wt_gsel (word 1 [5:3]), scale_base (word 13 [31:20])
   // and scale_pitch (word 14 [31:20]); in a pool command also wt_int4 (word 1 [2]).
   static function bit [DESC_BITS-1:0] rsvd_mask(bit band_fields, bit int4_fields = 0,
-                                                bit pool = 0);
+                                                bit pool = 0, bit [5:0] fp8_fields = 0);
     cmp_desc_t m;
     m = '0;
-    m.w0.rsvd = '1;
+    m.w0.rsvd = ~fp8_fields;
     m.rsvd1 = '1;
     if (!int4_fields) begin
       m.wt_gsel = '1;
@@ -357,9 +395,13 @@ class ri_layer;
     dchk_word = 0;
     if (opcode != OP_COMPUTE && opcode != OP_POOL) return fail(DCHK_OPCODE, 0);
     rw = lowest_word(b, rsvd_mask(ext_io && opcode == OP_COMPUTE,
-                                  wt_int4 && opcode == OP_COMPUTE, opcode == OP_POOL));
+                                  wt_int4 && opcode == OP_COMPUTE, opcode == OP_POOL,
+                                  fp8_field_mask(opcode == OP_COMPUTE, b[15:10])));
     if (rw >= 0) return fail(DCHK_RSVD, rw);
     if (ext_io && opcode == OP_POOL) return fail(DCHK_EXT_IO, 1);
+    if (opcode == OP_COMPUTE && fp8 && dtype) return fail(DCHK_FP8_DTYPE, 0);
+    if (opcode == OP_COMPUTE && fp8 && wt_int4) return fail(DCHK_FP8_INT4, 0);
+    if (opcode == OP_COMPUTE && out_fp8 && out_fmt) return fail(DCHK_FP8_OUT_FMT, 0);
     if (opcode == OP_COMPUTE && mode == MODE_RSVD) return fail(DCHK_MODE, 1);
     if (opcode == OP_POOL && mode > POOL_GAVG) return fail(DCHK_POOL_MODE, 1);
     if (kh == 0) return fail(DCHK_KH, 1);
@@ -534,12 +576,19 @@ class ri_layer;
     return 0;
   endfunction
 
+  static function string fp8_name(bit e5m2);
+    return e5m2 ? "e5m2" : "e4m3";
+  endfunction
+
   function string sprint();
     return {$sformatf({"%s mode=%0d %s->%s in=%0dx%0dx%0d out=%0dx%0dx%0d k=%0dx%0d s=%0d ",
                       "d=%0d pad=%0d,%0d tiles=%0d vbytes=%0d act=%0d res=%0d"},
                      is_pool() ? "pool" : "compute", mode, dtype ? "bf16" : "int8",
                      out_fmt ? "bf16" : "int8", in_h, in_w, in_c, out_h, out_w, out_c, kh, kw,
                      stride, dil, pad_top, pad_left, wt_tiles, wt_val_bytes, act, residual_en),
+            (fp8 ? $sformatf(" fp8 act=%s wt=%s", fp8_name(act_e5m2), fp8_name(wt_e5m2)) : ""),
+            (out_fp8 ? $sformatf(" out=%s%s", fp8_name(out_e5m2),
+                                 out_e5m2 ? (e5m2_inf ? "/inf" : "/sat") : "") : ""),
             (wt_int4 ? $sformatf(" int4 G=%0d NG=%0d scales=%05h pitch=%0d", gsize(),
                                  ngroups(), scale_addr(), scale_pitch) : ""),
             (ext_io ? $sformatf({" ext_in=%010h ext_out=%010h band_rows=%0d bands=%0d",

@@ -1,7 +1,8 @@
 // ri_outpath: the output path of the numerics chapter (Output path, PWL table): INT8
 // requantization, the BF16-operand INT8 conversion, residual add, output zero point and
 // saturation, the BF16 output path and the activations (ReLU, clipped ReLU, PWL table)
-// for both output formats. Pure functions of their arguments; the reference model calls
+// for both output formats, and the FP8 output (numerics chapter, FP8 output: conversion
+// with f2f8, residual of the output format, activations on the FP8 value). Pure functions of their arguments; the reference model calls
 // them once per output element. seg returns the table segment used (-1: no look-up).
 class ri_outpath;
   // INT8 operands, steps 1-3: q = round(((acc + bias) * mult) >> shift).
@@ -106,5 +107,47 @@ class ri_outpath;
     bit [31:0] g = ri_fp::fmul(f, scale);
     if (res_en) g = ri_fp::fadd(g, ri_fp::bf2f(res));
     return ri_fp::f2bf(g);
+  endfunction
+
+  // FP8 output steps 2-4: y = f2f8(fmul(f, scale) [+ f8f(res)]) in the output format
+  // (e5m2) with its overflow rule (inf); the residual element is a value of that format.
+  static function bit [7:0] fp8_y(bit [31:0] f, bit [31:0] scale, bit res_en, bit [7:0] res,
+                                  bit e5m2, bit inf);
+    bit [31:0] g = ri_fp::fmul(f, scale);
+    if (res_en) g = ri_fp::fadd(g, ri_fp8::f8f(res, e5m2));
+    return ri_fp8::f2f8(g, e5m2, inf);
+  endfunction
+
+  // FP8 output step 5: activation on the FP8 value y. ReLU: 0x00 for a non-NaN value with
+  // the sign bit set. Clipped ReLU: f8bf(y) against the BF16 bounds by value (a subnormal
+  // bound reads as zero of its sign); a selected bound is written as f2f8(bf2f(bound)),
+  // otherwise y keeps its encoding; NaN passes. PWL: the segment of f8bf(y) as for BF16,
+  // z = f2f8(fadd(bmul(slope, f8bf(y)), bf2f(offset))); a NaN y gives the format's NaN.
+  static function bit [7:0] fp8_act(bit [7:0] y, int act, bit [15:0] lo, bit [15:0] hi,
+                                    const ref ri_pwl_s t, input bit e5m2, input bit inf,
+                                    output int seg);
+    bit [15:0] v = ri_fp8::f8bf(y, e5m2);
+    bit [7:0] o = y;
+    seg = -1;
+    case (act)
+      ACT_RELU: if (y[7] && !ri_fp8::is_nan(y, e5m2)) o = 8'h00;
+      ACT_CLIP: begin
+        bit [15:0] lo_f = ri_fp::bf_flush(lo);
+        bit [15:0] hi_f = ri_fp::bf_flush(hi);
+        if (ri_fp::bf_lt(v, lo_f)) begin
+          v = lo_f;
+          o = ri_fp8::f2f8(ri_fp::bf2f(lo), e5m2, inf);
+        end
+        if (ri_fp::bf_lt(hi_f, v)) o = ri_fp8::f2f8(ri_fp::bf2f(hi), e5m2, inf);
+      end
+      ACT_PWL: begin
+        if (ri_fp8::is_nan(y, e5m2)) return e5m2 ? ri_fp8::E5_QNAN : ri_fp8::E4_QNAN;
+        seg = pwl_seg_bf16(t, v);
+        o = ri_fp8::f2f8(ri_fp::fadd(ri_fp::bmul(t.slope[seg], v), ri_fp::bf2f(t.off[seg])),
+                         e5m2, inf);
+      end
+      default: ;
+    endcase
+    return o;
   endfunction
 endclass

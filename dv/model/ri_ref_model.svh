@@ -57,6 +57,8 @@ class ri_ref_model;
   int            fd_dump;
   longint        dump_max_macs = 200000;
   int            n_dumped;
+  int            fd_dump8;         // FP8 layers for the ml-dtypes cross-check (dump_fp8)
+  int            n_dumped8;
   // statistics of the last compute command (coverage)
   int            st_groups;
   int            st_split;
@@ -73,6 +75,14 @@ class ri_ref_model;
   int            st_bands;         // bands of the last compute command (1 resident)
   int            st_halo;          // its halo rows (band streaming)
   int            st_int4_layers;   // INT4 compute commands run
+  // FP8 (last compute command): operand classes multiplied (key 8*format + ri_fp8::fclass,
+  // format 0 E4M3 / 1 E5M2, plus 16 for weights), output classes written (8*out_e5m2 +
+  // fclass), group sizes in quads, consecutive groups of a segment sharing a row
+  bit            st_f8_in[int];
+  bit            st_f8_out[int];
+  bit            st_f8_grp[int];
+  int            st_f8_adj;
+  int            st_fp8_layers;    // FP8-operand compute commands run
   // outputs of the last compute or pool command before residual, zero point and
   // activation (generator checks): all, saturated (INT8: q outside -128..127; BF16:
   // infinite or NaN) and zero
@@ -1640,6 +1650,9 @@ class ri_ref_model;
     end
     foreach (tiles[i]) nnz += tiles[i].count;
     st_bclass.delete();
+    st_f8_in.delete();
+    st_f8_grp.delete();
+    st_f8_adj = 0;
     if (l.dtype == DT_BF16)
       foreach (tiles[i]) for (int j = 0; j < tiles[i].count; j++)
         st_bclass[ri_fp::bclass(tiles[i].bvals[j])] = 1;
@@ -1781,7 +1794,8 @@ class ri_ref_model;
             if (seg.size() == 0) continue;
             job_has_group = 1;
             if (acc_inj_armed && pgi == 0) acc_inject_at(l, seg, b, p0, np, accp);
-            if (l.dtype == DT_INT8)
+            if (l.fp8) fp8_segment(l, seg, b, kc0, pgi, p0, pn, np, xv, xp, acc, accp);
+            else if (l.dtype == DT_INT8)
               int8_segment(l, seg, b, kc0, pgi, p0, pn, np, xv, xp, acc, accp);
             else bf16_segment(l, seg, b, kc0, pgi, p0, pn, np, xv, xp, acc, accp);
           end
@@ -1800,9 +1814,14 @@ class ri_ref_model;
     st_halo = l.ext_io ? l.halo() : 0;
     r.nz_macs_lo = last_nz_macs[31:0];
     r.nz_macs_hi = last_nz_macs[63:32];
-    if (fd_dump != 0 && !l.ext_io && longint'(np) * l.out_c * l.kdim() <= dump_max_macs)
+    if (fd_dump != 0 && !l.ext_io && !l.fp8 &&
+        longint'(np) * l.out_c * l.kdim() <= dump_max_macs)
       dump(l, tiles, acc);
+    if (fd_dump8 != 0 && l.fp8 && !l.ext_io &&
+        longint'(np) * l.out_c * l.kdim() <= dump_max_macs)
+      dump_fp8(l, tiles, acc);
     if (l.wt_int4) st_int4_layers++;
+    if (l.fp8) st_fp8_layers++;
     cmd_groups[cmd] = cur_groups;
     // the decoder's reports against the window's and the post-processor's: in no fixed
     // order
@@ -1944,6 +1963,51 @@ class ri_ref_model;
             int wc = 4 * (qd.col - kc0) + cc;
             if (!qd.present[cc]) continue;
             pr[cc] = ri_fp::bmul(qd.w[cc], xv[q][wc]);
+            pp |= qd.wp[cc] | xp[q][wc];
+          end
+          acc[m * np + p0 + q] = ri_fp::fadd(acc[m * np + p0 + q], quad_sum(qd.present, pr));
+          if (pp) accp[m * np + p0 + q] = 1;
+        end
+      end
+    end
+  endfunction
+
+  // One FP8 segment (dataflow chapter, Slot grouping (FP8); numerics chapter, FP8): groups
+  // of up to four quads of different rows (one at Sensor-hub) in issue order; each quad
+  // gives, per pixel lane, (p0 + p1) + (p2 + p3) of its present positions with
+  // p = fmul8(weight, activation) in the layer's two formats, added into the binary32
+  // accumulator of its row with one fadd, as for BF16.
+  function void fp8_segment(ri_layer l, const ref ri_tile_s seg[$], input int b,
+                            input int kc0, input int g, input int p0, input int pn,
+                            input int np, const ref bit [15:0] xv[][],
+                            const ref bit xp[][], ref int acc[], ref bit accp[]);
+    ri_quad_s grp[$][$];
+    ri_slot_groups::fp8_groups(seg, (cfg.NUM_SLOTS >= 32) ? 4 : 1, grp);
+    cur_groups += grp.size();
+    if (g == 0) begin
+      st_groups += grp.size();
+      foreach (grp[gi]) begin
+        st_f8_grp[grp[gi].size()] = 1;
+        if (gi > 0) foreach (grp[gi][a]) foreach (grp[gi - 1][e])
+          if (grp[gi][a].row == grp[gi - 1][e].row) st_f8_adj++;
+      end
+    end
+    foreach (grp[gi]) begin
+      foreach (grp[gi][qi]) begin
+        ri_quad_s qd = grp[gi][qi];
+        int m = 4 * b + qd.row;
+        if (m >= l.out_c) continue;
+        for (int cc = 0; cc < 4; cc++)
+          if (qd.present[cc]) st_f8_in[16 + 8 * l.wt_e5m2 + ri_fp8::fclass(qd.w[cc][7:0],
+                                                                          l.wt_e5m2)] = 1;
+        for (int q = 0; q < pn; q++) begin
+          bit [31:0] pr[4];
+          bit pp = 0;
+          for (int cc = 0; cc < 4; cc++) begin
+            int wc = 4 * (qd.col - kc0) + cc;
+            if (!qd.present[cc]) continue;
+            pr[cc] = ri_fp8::fmul8(qd.w[cc][7:0], l.wt_e5m2, xv[q][wc][7:0], l.act_e5m2);
+            if (g == 0) st_f8_in[8 * l.act_e5m2 + ri_fp8::fclass(xv[q][wc][7:0], l.act_e5m2)] = 1;
             pp |= qd.wp[cc] | xp[q][wc];
           end
           acc[m * np + p0 + q] = ri_fp::fadd(acc[m * np + p0 + q], quad_sum(qd.present, pr));
@@ -2449,6 +2513,7 @@ class ri_ref_model;
     st_seg_hits.delete();
     st_nan_out = 0;
     st_inf_out = 0;
+    st_f8_out.delete();
     pp_tbl_pois = 0;
     if (l.act == ACT_PWL) load_pwl(l, pp_tbl, pp_tbl_pois);
   endfunction
@@ -2507,7 +2572,21 @@ class ri_ref_model;
           void'(spm_read_words(ra, l.eout(), SPM_P_VPP_RD));
           rd_elem(ra, l.eout(), res, resp);
         end
-        if (l.out_fmt == 0) begin
+        if (l.out_fp8) begin
+          // FP8 output (numerics chapter, FP8 output): the BF16-output record
+          bit [31:0] f;
+          bit [7:0] y8;
+          if (!l.fp_acc()) f = ri_fp::i2f(acc[m * np + p] + bias);
+          else f = ri_fp::fadd(acc[m * np + p], bias);
+          y8 = ri_outpath::fp8_y(f, mult, 0, 0, l.out_e5m2, l.e5m2_inf);
+          st_q_n++;
+          if (ri_fp8::fclass(y8, l.out_e5m2) >= ri_fp8::FC_MAX) st_q_sat++;
+          if (y8[6:0] == 0) st_q_zero++;
+          y8 = ri_outpath::fp8_y(f, mult, l.residual_en, res[7:0], l.out_e5m2, l.e5m2_inf);
+          y8 = ri_outpath::fp8_act(y8, l.act, blo, bhi, pp_tbl, l.out_e5m2, l.e5m2_inf, seg);
+          st_f8_out[8 * l.out_e5m2 + ri_fp8::fclass(y8, l.out_e5m2)] = 1;
+          y = {8'h0, y8};
+        end else if (l.out_fmt == 0) begin
           longint q;
           longint v;
           if (pool_max) q = acc[m * np + p];
@@ -2863,5 +2942,76 @@ class ri_ref_model;
     end
     $fwrite(fd_dump, "\n");
     n_dumped++;
+  endfunction
+
+  // FP8 layer for the ml-dtypes cross-check (fd_dump8): the header with the activation and
+  // weight formats, input bytes (HWC, Cp channels), weight bytes ('-' where the image
+  // stores no element), binary32 accumulators, the FP32 bias and scale of each channel,
+  // and f2f8(fmul(fadd(acc, bias), scale)) of every accumulator in the three output modes
+  // (E4M3, E5M2 saturating, E5M2 infinity), before residual and activation.
+  function void dump_fp8(ri_layer l, const ref ri_tile_s tiles[$], const ref int acc[]);
+    int kd = l.kdim();
+    int np = l.pixels();
+    int cpn = l.cp();
+    bit [7:0] wd[];
+    bit wpres[];
+    wd = new[l.out_c * kd];
+    wpres = new[l.out_c * kd];
+    foreach (wd[i]) begin
+      wd[i] = 0;
+      wpres[i] = 0;
+    end
+    foreach (tiles[t]) begin
+      int vi = 0;
+      for (int e = 0; e < 16; e++) begin
+        if (tiles[t].pattern & (1 << (15 - e))) begin
+          int m = 4 * tiles[t].brow + e / 4;
+          int k = 4 * tiles[t].col + e % 4;
+          if (m < l.out_c && k < kd) begin
+            wd[m * kd + k] = tiles[t].vals[vi];
+            wpres[m * kd + k] = 1;
+          end
+          vi++;
+        end
+      end
+    end
+    $fwrite(fd_dump8, "FLAYER %0d %0d %0d %0d %0d %0d %0d %0d %02h", n_dumped8, l.mode, l.kh,
+            l.kw, l.stride, l.dil, l.pad_top, l.pad_left, 8'(l.pad_value));
+    $fdisplay(fd_dump8, " %0d %0d %0d %0d %0d %0d %0d %0d %0d", l.in_h, l.in_w, l.in_c, cpn,
+              l.out_h, l.out_w, l.out_c, l.act_e5m2, l.wt_e5m2);
+    $fwrite(fd_dump8, "X");
+    for (int y = 0; y < l.in_h; y++)
+      for (int x = 0; x < l.in_w; x++)
+        for (int ci = 0; ci < cpn; ci++) begin
+          longint xa = l.in_base + longint'(y) * l.in_row_pitch +
+                       longint'(x) * l.in_pix_pitch + ci;
+          $fwrite(fd_dump8, " %02h", spm[xa]);
+        end
+    $fwrite(fd_dump8, "\nW");
+    foreach (wd[i]) begin
+      if (wpres[i]) $fwrite(fd_dump8, " %02h", wd[i]);
+      else $fwrite(fd_dump8, " -");
+    end
+    $fwrite(fd_dump8, "\nACC");
+    for (int m = 0; m < l.out_c; m++)
+      for (int p = 0; p < np; p++) $fwrite(fd_dump8, " %08h", acc[m * np + p]);
+    $fwrite(fd_dump8, "\nPAR");
+    for (int m = 0; m < l.out_c; m++)
+      $fwrite(fd_dump8, " %08h %08h", ri_bbcsr::rd32(spm, l.param_base + 16 * m),
+              ri_bbcsr::rd32(spm, l.param_base + 16 * m + 4));
+    for (int mode = 0; mode < 3; mode++) begin
+      $fwrite(fd_dump8, "\n%s", (mode == 0) ? "YE4" : (mode == 1) ? "YE5S" : "YE5I");
+      for (int m = 0; m < l.out_c; m++) begin
+        bit [31:0] bias = ri_bbcsr::rd32(spm, l.param_base + 16 * m);
+        bit [31:0] scale = ri_bbcsr::rd32(spm, l.param_base + 16 * m + 4);
+        for (int p = 0; p < np; p++) begin
+          bit [7:0] y8 = ri_outpath::fp8_y(ri_fp::fadd(acc[m * np + p], bias), scale, 0, 0,
+                                           mode != 0, mode == 2);
+          $fwrite(fd_dump8, " %02h", y8);
+        end
+      end
+    end
+    $fwrite(fd_dump8, "\n");
+    n_dumped8++;
   endfunction
 endclass

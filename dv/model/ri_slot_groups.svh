@@ -6,7 +6,10 @@
 // The BF16 rule (slot grouping BF16) cuts a segment into quads (non-empty tile rows, in
 // stream order: tile after tile, rows in increasing r) and a group takes the next quad
 // plus the quad after it when that one has a different row (Vision-inference; Sensor-hub
-// groups are single quads). It decides the order of every BF16 addition.
+// groups are single quads). It decides the order of every BF16 addition. The FP8 rule
+// (slot grouping FP8) takes the quads of BF16 from one-byte values: a group takes the next
+// quad and each following quad of the segment while its row differs from every quad
+// already in the group, up to four (Vision-inference; Sensor-hub groups are single quads).
 class ri_slot_groups;
   // Tiles of block row b whose column lies in [kc0, kc0 + ks): the segment.
   static function void segment(const ref ri_tile_s tiles[$], input int b, input int kc0,
@@ -44,8 +47,9 @@ class ri_slot_groups;
     if (cur.size() != 0) grp.push_back(cur);
   endfunction
 
-  // Quads of a segment in stream order.
-  static function void quads(const ref ri_tile_s seg[$], output ri_quad_s qs[$]);
+  // Quads of a segment in stream order; bytes: one-byte values (FP8) in w[c][7:0].
+  static function void quads(const ref ri_tile_s seg[$], output ri_quad_s qs[$],
+                             input bit bytes = 0);
     qs.delete();
     foreach (seg[t]) begin
       int vi = 0;
@@ -64,7 +68,7 @@ class ri_slot_groups;
       for (int e = 0; e < 16; e++) begin
         if (seg[t].pattern & (1 << (15 - e))) begin
           q[e / 4].present[e % 4] = 1'b1;
-          q[e / 4].w[e % 4] = seg[t].bvals[vi];
+          q[e / 4].w[e % 4] = bytes ? {8'h0, 8'(seg[t].vals[vi])} : seg[t].bvals[vi];
           q[e / 4].wp[e % 4] = seg[t].vpois[vi];
           vi++;
         end
@@ -88,6 +92,27 @@ class ri_slot_groups;
         g.push_back(qs[i + 1]);
         i += 2;
       end else i += 1;
+      grp.push_back(g);
+    end
+  endfunction
+
+  // FP8 groups of a segment: up to max_quads quads (4 Vision-inference, 1 Sensor-hub) of
+  // pairwise different rows, taken in stream order; a group closes at the first quad
+  // whose row it already holds.
+  static function void fp8_groups(const ref ri_tile_s seg[$], input int max_quads,
+                                  output ri_quad_s grp[$][$]);
+    ri_quad_s qs[$];
+    int i = 0;
+    grp.delete();
+    quads(seg, qs, 1);
+    while (i < qs.size()) begin
+      ri_quad_s g[$];
+      bit [3:0] rows = 0;
+      while (i < qs.size() && g.size() < max_quads && !rows[qs[i].row]) begin
+        rows[qs[i].row] = 1'b1;
+        g.push_back(qs[i]);
+        i++;
+      end
       grp.push_back(g);
     end
   endfunction

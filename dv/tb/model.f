@@ -9,6 +9,7 @@ dv/tb/ri_irq_if.sv
 dv/model/ri_model_pkg.sv
 +incdir+dv/env
 dv/env/ri_env_pkg.sv
++incdir+dv/tb
 dv/tb/ri_tb_model.sv
 dv/tb/ri_tb_axi.sv
 dv/unit/fp/ri_tb_fp_ref.c

@@ -344,6 +344,11 @@ class ri_test_base;
     end
   endfunction
 
+  // FP8 values of format e5m2 for a tensor region (one byte per element).
+  static function void fill_fp8(ref byte unsigned b[], input int special_pct, input bit e5m2);
+    foreach (b[i]) b[i] = ri_gen_wmat::fp8_val(e5m2, special_pct);
+  endfunction
+
   // Typical accumulator (or pooled value) magnitude, for the generated scales.
   function real feat_mag(ri_layer l);
     real n;
@@ -351,6 +356,8 @@ class ri_test_base;
     else n = (l.mode == MODE_DEPTHWISE) ? l.kh * l.kw : l.kh * l.kw * l.in_c / 2.0 + 1;
     if (l.is_pool() && l.mode == POOL_MAX) return (l.dtype == DT_BF16) ? 16.0 : 100.0;
     if (l.is_pool()) return ((l.dtype == DT_BF16) ? 8.0 : 70.0) * $sqrt(n);
+    // FP8 values of fp8_normal (magnitude 1/8 .. 8)
+    if (l.fp8) return 8.0 * $sqrt(n);
     // INT4 weights (-8..7, rms about 4.8) times normal scales (rms about 0.85)
     if (l.wt_int4) return ((l.dtype == DT_BF16) ? 30.0 : 300.0) * $sqrt(n);
     return ((l.dtype == DT_BF16) ? 40.0 : 5000.0) * $sqrt(n);
@@ -382,10 +389,14 @@ class ri_test_base;
     int           out_n = l.out_h * l.out_row_pitch;
     bit           dw = !l.is_pool() && l.mode == MODE_DEPTHWISE;
     real          mag = feat_mag(l) / feat_gain;
+    if (!l.is_pool() && w == null && l.fp8)
+      w = ri_gen_wmat::gen_fp8(l.out_c, l.kh * l.kw, l.cp(), l.in_c, dw, sp, l.wt_e5m2,
+                               special_pct);
     if (!l.is_pool() && w == null)
       w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, dw, sp, l.dtype, special_pct,
                            !l.is_pool() && l.wt_int4);
-    if (l.dtype == DT_INT8 && l.out_fmt == 0 && !(l.wt_int4 && !l.is_pool())) begin
+    if (l.dtype == DT_INT8 && l.out_fmt == 0 && !l.fp8 && !l.out_fp8 &&
+        !(l.wt_int4 && !l.is_pool())) begin
       ri_gen_params::gen(l.out_c, l.kdim(), par);
       if (l.is_pool()) begin
         // average: the reciprocal of the window size, mult / 2^30
@@ -398,7 +409,8 @@ class ri_test_base;
       end
     end else begin
       // INT4 weights: binary32 accumulators, FP32 bias and scale whatever dtype
-      ri_gen_params::gen_fp(l.out_c, l.fp_acc(), l.out_fmt, mag, par);
+      // FP8 operands: binary32 accumulators; FP8 output: the BF16-output record
+      ri_gen_params::gen_fp(l.out_c, l.fp_acc(), l.bf_rec(), mag, par);
       if (l.is_pool()) begin
         int n = (l.mode == POOL_GAVG) ? l.in_h * l.in_w : l.kh * l.kw;
         for (int c = 0; c < l.out_c; c++)
@@ -406,10 +418,20 @@ class ri_test_base;
                                feat_gain * ((l.mode == POOL_MAX) ? 0.25 : 1.0 / n)));
       end
     end
-    if (l.residual_en && l.out_fmt == 0) ri_gen_params::gen_residual(par, l.out_c);
+    if (l.residual_en && l.out_fmt == 0 && !l.out_fp8)
+      ri_gen_params::gen_residual(par, l.out_c);
     act = new[act_n];
     foreach (act[i]) act[i] = 8'($urandom);
     if (l.dtype == DT_BF16) fill_bf16(act, special_pct);
+    if (l.fp8) fill_fp8(act, special_pct, l.act_e5m2);
+    // FP8 padding channels: positive normal values (finite, and a product with their +0
+    // weight is +0 whether the window reads them or not)
+    if (l.fp8 && !l.is_pool())
+      for (int y = 0; y < l.in_h; y++)
+        for (int x = 0; x < l.in_w; x++)
+          for (int c = l.in_c; c < l.cp(); c++)
+            act[y * l.in_row_pitch + x * l.in_pix_pitch + c] =
+                ri_gen_wmat::fp8_normal(l.act_e5m2) & 8'h7F;
     // Padding channels (in_c .. Cp-1) are read by the window and meet zero weights (stored
     // in dense tiles): they hold finite normal values, since whether the window reads
     // them or zeroes them is not specified and 0 * inf would be NaN.
@@ -442,7 +464,7 @@ class ri_test_base;
       feat_wt_ext = last_blob_ext;
     end
     if (l.act == ACT_PWL) begin
-      ri_gen_params::gen_pwl(pk, l.out_fmt, tbl);
+      ri_gen_params::gen_pwl(pk, l.bf_rec(), tbl);
       par = {par, tbl};
     end
     load_blob(l.param_base, par);
@@ -453,6 +475,7 @@ class ri_test_base;
       res = new[out_n];
       foreach (res[i]) res[i] = 8'($urandom);
       if (l.out_fmt) fill_bf16(res, special_pct);
+      if (l.out_fp8) fill_fp8(res, special_pct, l.out_e5m2);
       load_blob(l.res_base, res);
       feat_res_ext = last_blob_ext;
     end
