@@ -9,7 +9,12 @@
 // with INT4 weights, its group size (cg_wtype); the INT4 tests sample the group-end cases
 // they saw (cg_gend): from the accumulator's group stream (a group end on a real tile, on
 // a null tile, two group ends of one entry two cycles apart) and from the layer and its
-// stored image (a short last group, a fold with a row that has no partial).
+// stored image (a short last group, a fold with a row that has no partial). FP8 (formats
+// chapter, FP8 layers): every compute command with FP8 operands or an FP8 output samples
+// its operand-format pair, operand type and output format (cg_fp8), each value class of
+// the FP8 operands it multiplied and of the FP8 outputs it wrote (cg_fp8_val: zero,
+// subnormal, normal, largest finite, infinity, NaN per format), and the FP8 slot-group
+// sizes and same-row neighbours of its first pixel group (cg_fp8_grp).
 // Coverage is read from the coverage database of a --coverage-user build.
 class ri_coverage;
   int mode;
@@ -56,6 +61,25 @@ class ri_coverage;
   int w_gsize_a8;   // G of a W4A8 command, else -1
   int w_gsize_a16;  // G of a W4A16 command, else -1
   int w_gend;   // GE_* below
+  int f8_pair;  // FP8 operands: 2*wt_e5m2 + act_e5m2, else -1
+  int f8_ops;   // F8OP_* below: operand type of a command with FP8 operands or output
+  int f8_out;   // F8OUT_* below: output format
+  int f8_act_cls;  // 8*act_e5m2 + ri_fp8::fclass of an activation multiplied, else -1
+  int f8_wt_cls;   // 8*wt_e5m2 + fclass of a weight multiplied, else -1
+  int f8_out_cls;  // 8*out_e5m2 + fclass of an FP8 output written, else -1
+  int f8_quads;    // quads of an FP8 slot group
+  int f8_adj;      // consecutive FP8 groups of a segment sharing a row
+
+  // operand types and output formats of cg_fp8
+  localparam int F8OP_INT8 = 0;
+  localparam int F8OP_BF16 = 1;
+  localparam int F8OP_INT4 = 2;
+  localparam int F8OP_FP8 = 3;
+  localparam int F8OUT_INT8 = 0;
+  localparam int F8OUT_BF16 = 1;
+  localparam int F8OUT_E4M3 = 2;
+  localparam int F8OUT_E5M2_SAT = 3;
+  localparam int F8OUT_E5M2_INF = 4;
 
   // weight types of cg_wtype
   localparam int WT_INT8 = 0;
@@ -175,7 +199,55 @@ class ri_coverage;
     x_gend_type: cross cp_gend, cp_gend_type;
   endgroup
 
+  // one sample per compute command with FP8 operands or an FP8 output
+  covergroup cg_fp8;
+    cp_pair: coverpoint f8_pair { bins e4m3_e4m3 = {0}; bins e5m2_e4m3 = {1};
+                                  bins e4m3_e5m2 = {2}; bins e5m2_e5m2 = {3}; }
+    cp_ops: coverpoint f8_ops { bins int8 = {F8OP_INT8}; bins bf16 = {F8OP_BF16};
+                                bins int4 = {F8OP_INT4}; bins fp8 = {F8OP_FP8}; }
+    cp_out: coverpoint f8_out { bins int8 = {F8OUT_INT8}; bins bf16 = {F8OUT_BF16};
+                                bins e4m3 = {F8OUT_E4M3}; bins e5m2_sat = {F8OUT_E5M2_SAT};
+                                bins e5m2_inf = {F8OUT_E5M2_INF}; }
+    cp_res: coverpoint f_res { bins off = {0}; bins on = {1}; }
+    cp_act: coverpoint f_act { bins none = {0}; bins relu = {1}; bins clip = {2};
+                               bins pwl = {3}; }
+    x_pair_out: cross cp_pair, cp_out;
+    x_ops_out: cross cp_ops, cp_out;
+  endgroup
+
+  // one sample per FP8 value class a command multiplied (activations, weights) or wrote
+  covergroup cg_fp8_val;
+    cp_act_cls: coverpoint f8_act_cls { bins e4m3_zero = {0}; bins e4m3_sub = {1};
+                                        bins e4m3_norm = {2}; bins e4m3_max = {3};
+                                        bins e4m3_nan = {5}; bins e5m2_zero = {8};
+                                        bins e5m2_sub = {9}; bins e5m2_norm = {10};
+                                        bins e5m2_max = {11}; bins e5m2_inf = {12};
+                                        bins e5m2_nan = {13}; }
+    cp_wt_cls: coverpoint f8_wt_cls { bins e4m3_zero = {0}; bins e4m3_sub = {1};
+                                      bins e4m3_norm = {2}; bins e4m3_max = {3};
+                                      bins e4m3_nan = {5}; bins e5m2_zero = {8};
+                                      bins e5m2_sub = {9}; bins e5m2_norm = {10};
+                                      bins e5m2_max = {11}; bins e5m2_inf = {12};
+                                      bins e5m2_nan = {13}; }
+    cp_out_cls: coverpoint f8_out_cls { bins e4m3_zero = {0}; bins e4m3_sub = {1};
+                                        bins e4m3_norm = {2}; bins e4m3_max = {3};
+                                        bins e4m3_nan = {5}; bins e5m2_zero = {8};
+                                        bins e5m2_sub = {9}; bins e5m2_norm = {10};
+                                        bins e5m2_max = {11}; bins e5m2_inf = {12};
+                                        bins e5m2_nan = {13}; }
+  endgroup
+
+  // one sample per FP8 slot-group size of a command (first pixel group)
+  covergroup cg_fp8_grp;
+    cp_quads: coverpoint f8_quads { bins q1 = {1}; bins q2 = {2}; bins q3 = {3};
+                                    bins q4 = {4}; }
+    cp_adj: coverpoint f8_adj { bins none = {0}; bins spaced = {[1:1000000]}; }
+  endgroup
+
   function new();
+    cg_fp8 = new();
+    cg_fp8_val = new();
+    cg_fp8_grp = new();
     cg_wtype = new();
     cg_gend = new();
     cg_band = new();
@@ -207,6 +279,37 @@ class ri_coverage;
       cg_seg.sample();
     end
     if (!l.is_pool()) sample_layer(l, sp, m);
+    if (!l.is_pool() && (l.fp8 || l.out_fp8)) sample_fp8(l, m);
+  endfunction
+
+  // FP8: format pair, operand type, output format, value classes and group sizes of a
+  // compute command with FP8 operands or an FP8 output.
+  function void sample_fp8(ri_layer l, ri_ref_model m);
+    f8_pair = l.fp8 ? 2 * l.wt_e5m2 + l.act_e5m2 : -1;
+    f8_ops = l.fp8 ? F8OP_FP8 : l.wt_int4 ? F8OP_INT4 : (l.dtype == DT_BF16) ? F8OP_BF16 :
+             F8OP_INT8;
+    f8_out = l.out_fp8 ? (!l.out_e5m2 ? F8OUT_E4M3 : l.e5m2_inf ? F8OUT_E5M2_INF :
+             F8OUT_E5M2_SAT) : l.out_fmt ? F8OUT_BF16 : F8OUT_INT8;
+    cg_fp8.sample();
+    f8_act_cls = -1;
+    f8_wt_cls = -1;
+    f8_out_cls = -1;
+    foreach (m.st_f8_in[k]) begin
+      f8_act_cls = (k < 16) ? k : -1;
+      f8_wt_cls = (k >= 16) ? k - 16 : -1;
+      cg_fp8_val.sample();
+    end
+    f8_act_cls = -1;
+    f8_wt_cls = -1;
+    foreach (m.st_f8_out[k]) begin
+      f8_out_cls = k;
+      cg_fp8_val.sample();
+    end
+    f8_adj = m.st_f8_adj;
+    foreach (m.st_f8_grp[q]) begin
+      f8_quads = q;
+      cg_fp8_grp.sample();
+    end
   endfunction
 
   function void sample_layer(ri_layer l, int sp, ri_ref_model m);

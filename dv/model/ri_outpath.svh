@@ -2,8 +2,9 @@
 // requantization, the BF16-operand INT8 conversion, residual add, output zero point and
 // saturation, the BF16 output path and the activations (ReLU, clipped ReLU, PWL table)
 // for both output formats, and the FP8 output (numerics chapter, FP8 output: conversion
-// with f2f8, residual of the output format, activations on the FP8 value). Pure functions of their arguments; the reference model calls
-// them once per output element. seg returns the table segment used (-1: no look-up).
+// with f2f8, residual of the output format, activations on the FP8 value). Pure functions
+// of their arguments; the reference model calls them once per output element. seg
+// returns the table segment used (-1: no look-up).
 class ri_outpath;
   // INT8 operands, steps 1-3: q = round(((acc + bias) * mult) >> shift).
   static function longint requant_q(int acc, int bias, int mult, int shift);

@@ -89,6 +89,7 @@ class ri_ref_model;
   int            st_q_n;
   int            st_q_sat;
   int            st_q_zero;
+  int            st_acc_zero;      // binary32 accumulators of +-0 (cancellation)
   longint        st_folds;         // INT4 partials folded into sums (all commands)
   bit            st_sclass[int];   // INT4 scale classes folded (ri_fp::bclass)
   longint        last_nz_macs;
@@ -2007,7 +2008,8 @@ class ri_ref_model;
             int wc = 4 * (qd.col - kc0) + cc;
             if (!qd.present[cc]) continue;
             pr[cc] = ri_fp8::fmul8(qd.w[cc][7:0], l.wt_e5m2, xv[q][wc][7:0], l.act_e5m2);
-            if (g == 0) st_f8_in[8 * l.act_e5m2 + ri_fp8::fclass(xv[q][wc][7:0], l.act_e5m2)] = 1;
+            if (g == 0)
+              st_f8_in[8 * l.act_e5m2 + ri_fp8::fclass(xv[q][wc][7:0], l.act_e5m2)] = 1;
             pp |= qd.wp[cc] | xp[q][wc];
           end
           acc[m * np + p0 + q] = ri_fp::fadd(acc[m * np + p0 + q], quad_sum(qd.present, pr));
@@ -2510,6 +2512,7 @@ class ri_ref_model;
     st_q_n = 0;
     st_q_sat = 0;
     st_q_zero = 0;
+    st_acc_zero = 0;
     st_seg_hits.delete();
     st_nan_out = 0;
     st_inf_out = 0;
@@ -2572,6 +2575,7 @@ class ri_ref_model;
           void'(spm_read_words(ra, l.eout(), SPM_P_VPP_RD));
           rd_elem(ra, l.eout(), res, resp);
         end
+        if (l.fp_acc() && !l.is_pool() && acc[m * np + p][30:0] == 0) st_acc_zero++;
         if (l.out_fp8) begin
           // FP8 output (numerics chapter, FP8 output): the BF16-output record
           bit [31:0] f;

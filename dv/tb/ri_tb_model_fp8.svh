@@ -49,8 +49,9 @@
     bit ok = l.check(d, CFG.SPM_BYTES);
     fp8_ncase++;
     if (ok != (code == 0) || l.dchk_code != code || (code != 0 && l.dchk_word != word)) begin
-      ri_log::error($sformatf("FP8 descriptor %s: valid %0d code %02h word %0d, expected %02h word %0d",
-                              what, ok, l.dchk_code, l.dchk_word, code, word));
+      ri_log::error($sformatf("FP8 descriptor %s: valid %0d code %02h word %0d, %s", what, ok,
+                              l.dchk_code, l.dchk_word,
+                              $sformatf("expected %02h word %0d", code, word)));
       nbad++;
     end
   endfunction
@@ -284,7 +285,8 @@
     begin
       bit [7:0] y = ri_outpath::fp8_act(8'h38, ACT_PWL, 0, 0, t, 0, 0, seg);
       if (y != 8'h42 || seg != 36) begin
-        ri_log::error($sformatf("FP8 PWL of 1.0: %02h segment %0d, expected 42 segment 36", y, seg));
+        ri_log::error($sformatf("FP8 PWL of 1.0: %02h segment %0d, expected 42 segment 36", y,
+                                seg));
         nbad++;
       end
       y = ri_outpath::fp8_act(8'h7F, ACT_PWL, 0, 0, t, 0, 0, seg);
@@ -434,9 +436,10 @@
     if ({m.exp_cpl[$].rec.nz_macs_hi, m.exp_cpl[$].rec.nz_macs_lo} != exp_nz)
       ri_log::error($sformatf("layer %0d: FP8 nz_macs differ", i));
     if (l.fp8) check_fp8_groups(tiles, l.br(), l.kc());
-    ri_log::info($sformatf("layer %0d fp8 %s special %0d%%: %s groups=%0d adj=%0d outputs %0d sat %0d zero %0d",
-                           i, ri_gen_wmat::name(sp), special, l.sprint(), m.st_groups,
-                           m.st_f8_adj, m.st_q_n, m.st_q_sat, m.st_q_zero));
+    ri_log::info($sformatf("layer %0d fp8 %s special %0d%%: %s groups=%0d adj=%0d %s", i,
+                           ri_gen_wmat::name(sp), special, l.sprint(), m.st_groups, m.st_f8_adj,
+                           $sformatf("outputs %0d sat %0d zero %0d", m.st_q_n, m.st_q_sat,
+                                     m.st_q_zero)));
     return 1;
   endfunction
 

@@ -121,13 +121,24 @@ class ri_test_ext extends ri_test_feat_layer;
     bit           bufs_first = (fix_bufs_first >= 0) ? fix_bufs_first : $urandom_range(1);
     real          mag = feat_mag(l) / feat_gain;
     int           guard_a;
-    w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, dw, sp, l.dtype, special_pct);
-    if (l.dtype == DT_INT8 && l.out_fmt == 0) ri_gen_params::gen(l.out_c, l.kdim(), par);
-    else ri_gen_params::gen_fp(l.out_c, l.dtype, l.out_fmt, mag, par);
-    if (l.residual_en && l.out_fmt == 0) ri_gen_params::gen_residual(par, l.out_c);
+    if (l.fp8) w = ri_gen_wmat::gen_fp8(l.out_c, l.kh * l.kw, l.cp(), l.in_c, dw, sp, l.wt_e5m2,
+                                        special_pct);
+    else w = ri_gen_wmat::gen(l.out_c, l.kh * l.kw, l.cp(), l.in_c, dw, sp, l.dtype, special_pct);
+    if (l.dtype == DT_INT8 && l.out_fmt == 0 && !l.fp8 && !l.out_fp8)
+      ri_gen_params::gen(l.out_c, l.kdim(), par);
+    else ri_gen_params::gen_fp(l.out_c, l.fp_acc(), l.bf_rec(), mag, par);
+    if (l.residual_en && l.out_fmt == 0 && !l.out_fp8) ri_gen_params::gen_residual(par, l.out_c);
     act = new[act_n];
     foreach (act[i]) act[i] = 8'($urandom);
     if (l.dtype == DT_BF16) fill_bf16(act, special_pct);
+    if (l.fp8) fill_fp8(act, special_pct, l.act_e5m2);
+    // FP8 padding channels: positive normal values
+    if (l.fp8)
+      for (int y = 0; y < l.in_h; y++)
+        for (int x = 0; x < l.in_w; x++)
+          for (int c = l.in_c; c < l.cp(); c++)
+            act[y * l.in_row_pitch + x * l.in_pix_pitch + c] =
+                ri_gen_wmat::fp8_normal(l.act_e5m2) & 8'h7F;
     // padding channels meet zero weights: finite normal values (0 * inf would be NaN)
     if (l.dtype == DT_BF16)
       for (int y = 0; y < l.in_h; y++)
@@ -170,7 +181,7 @@ class ri_test_ext extends ri_test_feat_layer;
     load_blob(l.wt_base, img);
     feat_wt_ext = last_blob_ext;
     if (l.act == ACT_PWL) begin
-      ri_gen_params::gen_pwl(pk, l.out_fmt, tbl);
+      ri_gen_params::gen_pwl(pk, l.bf_rec(), tbl);
       par = {par, tbl};
     end
     load_blob(l.param_base, par);
@@ -180,6 +191,7 @@ class ri_test_ext extends ri_test_feat_layer;
       res = new[out_n];
       foreach (res[i]) res[i] = 8'($urandom);
       if (l.out_fmt) fill_bf16(res, special_pct);
+      if (l.out_fp8) fill_fp8(res, special_pct, l.out_e5m2);
       load_blob(l.res_base, res);
       feat_res_ext = last_blob_ext;
     end

@@ -28,6 +28,7 @@ package ri_tests_pkg;
   `include "ri_tests_int4.svh"
   `include "ri_tests_apb.svh"
   `include "ri_tests_wpois.svh"
+  `include "ri_tests_fp8.svh"
 
   function automatic ri_test_base make_test(string name, ri_env e);
     ri_test_dma      t_dma;
@@ -76,6 +77,7 @@ package ri_tests_pkg;
         if (t == null) t = make_int4_test(name, e);
         if (t == null) t = make_apb_test(name, e);
         if (t == null) t = make_wpois_test(name, e);
+        if (t == null) t = make_fp8_test(name, e);
         return t;
       end
     endcase
