@@ -27,7 +27,12 @@ Cover points are those of ``ri_coverage`` (covergroups ``cg_layer``, ``cg_dma``,
 INT4-A8, INT4-A16 and the INT4 group size, per compute command; ``cg_gend``: INT4
 group-end cases, a group end on a real tile, on a null tile, on the last K-slice of a
 short last group, a fold with a row of the entry not present, and two group ends of one
-entry two cycles apart, each crossed with W4A8 and W4A16) and of the error coverage ``ri_err_cov``
+entry two cycles apart, each crossed with W4A8 and W4A16; ``cg_fp8``: operand-format pair,
+operand type and output format (INT8, BF16, E4M3, E5M2 saturating, E5M2 infinity) of every
+command with FP8 operands or an FP8 output; ``cg_fp8_val``: the value class of each FP8
+activation, weight and output (zero, subnormal, normal, largest finite, infinity, NaN per
+format); ``cg_fp8_grp``: FP8 slot-group sizes of one to four quads and same-row
+neighbours) and of the error coverage ``ri_err_cov``
 (``cg_err``: class, source, policy, status and the cross of class and status, sampled
 once per error a test checked; ``cg_race``: race and cycle offset, sampled once per race
 trial whose alignment the probe confirmed). ``--`` means no cover point.
@@ -602,6 +607,90 @@ Performance, INT4 weights      ``perf_int4_a8_v``: the dense 1x1 performance  --
                                prints the decoder's weight bytes read (read
                                grants of its three ports) beside the INT8 or
                                BF16 version of the layer
+FP8 descriptor fields and      ``model_*``: every value of word 0 [15:10] on  --                       now
+checks                         a compute command (a format bit without its
+                               enabling field: DCHK_RSVD word 0), 0x78..0x7A
+                               alone and in check order (a reserved bit
+                               first, 0x78 before 0x79 before 0x7A, 0x78
+                               before the shape checks, 0x7A before the BF16
+                               alignment), no BF16 alignment on FP8 tensors,
+                               FP8 outputs of INT8, BF16 and INT4 layers
+                               accepted, the six bits in DMA and pool
+                               commands (0x02); ``fp8_desc_*``: the same
+                               codes at the top level, ABORTED, DESC,
+                               ``err_info`` and ``err_addr`` from the model,
+                               the valid FP8 layer before and after
+FP8 numerics: model            ``fp8_model`` with ``xcheck_fp8`` (decode,     --                       now
+                               products, conversion against ml-dtypes);
+                               ``model_*``: a hand-computed layer whose quad
+                               sum (1 + 2^25) + (-2^25 + 1) is +0 only in the
+                               specified order, FP8 output cases (ties,
+                               saturation, infinity, NaN, residual, ReLU,
+                               clipped ReLU with a subnormal bound, PWL, NaN
+                               without a look-up), the FP8 grouping rule
+                               against its definition
+FP8 numerics: ml-dtypes        ``xcheck_fp8_layers``: the FP8 layers of the   --                       now
+cross-check of layers          ``model_*`` dumps (every format pair, both
+                               configurations) recomputed with ml-dtypes
+                               float8_e4m3fn / float8_e5m2 and numpy float32
+                               in stream order, the quad sums (p0 + p1) + (p2
+                               + p3), and the output f2f8(fmul(fadd(acc,
+                               bias), scale)) in E4M3, E5M2 saturating and
+                               E5M2 infinity; fails unless NaN and infinite
+                               sums and saturated, infinite, subnormal and
+                               zero outputs occur
+FP8 layers end to end          ``fp8_matmul_*``, ``fp8_conv3x3_s2_*`` (3x3    ``cg_fp8``: ``cp_pair``, now
+                               stride 2, dilation 2, padding 2),              ``cp_out``,
+                               ``fp8_conv7x7_*``, ``fp8_dw_*``: one layer per ``x_pair_out``;
+                               operand-format pair (E4M3 / E5M2 activations   ``cg_fp8_grp``
+                               and weights), FP8 outputs in turn; outputs and
+                               records against the model
+FP8 sparsity and absent tiles  ``fp8_rand50_*``, ``fp8_runs_*``,              ``cg_layer.cp_sparsity`` now
+                               ``fp8_rows_*``: random 50 % zeros, runs of
+                               absent tiles, empty block rows, every pair
+FP8 special values             ``fp8_special_*``: 8 % special operands        ``cg_fp8_val``:          now
+                               (subnormals, zeros, the largest values, E4M3   ``cp_act_cls``,
+                               NaN, E5M2 infinity and NaN, cancelling pairs), ``cp_wt_cls``,
+                               fails without a NaN output;                    ``cp_out_cls``
+                               ``fp8_subnormal_*``: subnormal operands and
+                               small outputs (fails without a subnormal
+                               operand); ``fp8_ovf_e4m3_*``,
+                               ``fp8_ovf_e5m2s_*``, ``fp8_ovf_e5m2i_*``:
+                               output scales that overflow each mode (fails
+                               without a saturated or infinite output);
+                               ``fp8_cancel_*``: dense convolutions whose
+                               product pairs cancel (fails without a zero
+                               accumulator)
+FP8 output of every operand    ``fp8_from_int8_*``, ``fp8_from_bf16_*``,      ``cg_fp8``: ``cp_ops``,  now
+type, activations, residual    ``fp8_from_int4_*``: FP8 outputs (E4M3, E5M2   ``x_ops_out``,
+                               saturating, E5M2 infinity) of INT8, BF16 and   ``cp_act``, ``cp_res``
+                               INT4-weight layers; ``fp8_int8out_*``,
+                               ``fp8_bf16out_*``: INT8 and BF16 outputs of
+                               FP8 layers; ``fp8_act_*`` (ReLU, clipped ReLU,
+                               PWL tables), ``fp8_residual_*`` (FP8 residual
+                               of the output format); against the model
+FP8 band streaming             ``fp8_ext_*``: five band-streaming FP8 layers  ``cg_band``, ``cg_fp8``  now
+                               of two bands or more, every pair and output
+                               format; external rows, buffers and records
+                               against the model, each against a resident run
+                               in a second model
+FP8 slot grouping and FP32     ``bsch_fp8_*``, ``bsch_fp8_rows_*``,           --                       now
+spacing (unit)                 ``bsch_fp8_dense_*``, ``bsch_fp8_flush_*``:
+                               groups of one to four quads on indices 8q +
+                               2c, Sensor-hub halves (bpos, qlast), fp8 and
+                               the formats on every group, segments of a job
+                               interleaved, FP32 spacing at every issue
+FP8 quad sums (unit)           ``acc_fp8_*``, ``acc_fp8_dist_*``,             --                       now
+                               ``acc_fp8_flush_*``: groups of one to four FP8
+                               quads (Sensor-hub halves), products from the
+                               FP8 cell bench's C reference, quad sums and
+                               accumulation with the C binary32 reference,
+                               drains against the accumulator model, rows at
+                               every distance from 2
+Performance, FP8               ``perf_fp8_v``: dense E4M3 matrix multiply of  --                       now
+                               128 pixels, 256 input and 128 output channels,
+                               operands in the scratchpad; fails below 85 %
+                               of 256 MACs per cycle
 ============================== ============================================== ======================== =======
 
 Two ``cg_band`` bins cannot be hit by a block that meets the compute dataflow chapter
@@ -658,6 +747,14 @@ absent tiles                     tiles; fails when no two quad sums of one   ``c
                                  cycles; ``bf16_race_cov_*``: the same test
                                  (a subclass) with other seeds, each run the
                                  probe confirmed sampled into ``cg_race``
+Back-to-back FP32 updates to one ``fp8_race_v``, ``fp8_race_s``: FP8 matrix  ``cp_adj`` of        now
+accumulator across a run of      multiplies whose block rows keep one row    ``cg_fp8_grp``
+absent tiles, FP8 groups         with one non-zero per tile in runs of
+                                 absent tiles (asserted present in the
+                                 stimulus); fails when no two FP8 quad sums
+                                 of one accumulator arrived exactly two
+                                 cycles apart, and when two arrived in
+                                 consecutive cycles
 Scrubber correcting a word that  ``err_race_scrub_*``: single-bit errors in  ``cg_race``:         now
 DMA writes in the same cycle     a region ahead of the scrubber, a DMA load  scrub_dma,
                                  catches up with it; fails unless a DMA      ``cp_offset``

@@ -143,7 +143,10 @@ the consumer index up to the producer index in ring order:
   reserved bits with the lowest such word, DMA, shape, pool, BF16 element-alignment codes
   0x60..0x69, the INT4 codes 0x70..0x73 and the band-streaming codes 0x50..0x5C last;
   ``wt_gsel``, ``scale_base`` and ``scale_pitch`` count as reserved without
-  ``wt_int4``, and ``wt_int4`` in a pool command): every rejected record's
+  ``wt_int4``, and ``wt_int4`` in a pool command; the FP8 fields of word 0 [15:10] are
+  fields of a compute command only, a format bit without its enabling field is reserved,
+  and the FP8 codes 0x78..0x7A follow the reserved-bit and ``ext_io`` checks before every
+  other check): every rejected record's
   ``err_info`` (descriptor word and code) and ``err_addr`` (the descriptor address) are
   predicted and compared;
 * descriptor word 0 bit 9 ``wait_prev``: the model executes commands in ring order
@@ -181,6 +184,19 @@ the consumer index up to the producer index in ring order:
   of its sign), output bytes in HWC layout. Pool commands (max,
   average, global average) are computed from the scratchpad directly. Poison follows
   operands, parameter records, residual elements and table entries to the outputs;
+* FP8 (``fp8``, ``out_fp8``; numerics chapter, FP8; dataflow chapter, Slot grouping
+  (FP8)): the image and the tensors hold one byte per value as for INT8 (K-slices of
+  ``WIN_CH/4`` tile columns, padding positions reading ``pad_value[7:0]``); each segment is
+  cut into FP8 groups of up to four quads of different rows (one at Sensor-hub,
+  ``ri_slot_groups::fp8_groups``), every present position's product is
+  ``ri_fp8::fmul8`` of the weight and activation in their own formats, and each quad sum
+  ``(p0 + p1) + (p2 + p3)`` is added into the binary32 accumulator with ``fadd`` in stream
+  order, as for BF16. The output path gives INT8 and BF16 outputs by the steps of
+  binary32 accumulators, and FP8 outputs of every operand type (``ri_outpath::fp8_y`` and
+  ``fp8_act``): ``f`` from ``i2f(acc + bias)`` or ``fadd(acc, bias)``, ``fmul`` by the FP32
+  scale, ``fadd`` of the residual element read in the output format, ``ri_fp8::f2f8`` with
+  the layer's overflow rule, then ReLU, clipped ReLU (bounds compared by value, a
+  selected bound written as ``f2f8(bf2f(bound))``) or the PWL table on ``f8bf(y)``;
 * INT4 weights (``wt_int4``; numerics chapter, INT4 weights; dataflow chapter, Loop nest
   and Weight groups): the image is decoded with nibble values (``ceil(count/2)`` bytes a
   tile, the padding nibble ignored, VAL_BYTES on those byte counts), each sign-extended
@@ -401,14 +417,27 @@ INT4 weights come from ``ri_gen_wmat`` with the same presence patterns and value
 sets ``wt_int4`` and draws ``wt_gsel`` 0..3 (``fix_gsel`` pins it). ``ri_test_base``
 places, hooks (``scale_hook``) and loads the scale table of an INT4 layer on a 256-byte
 boundary (``queue_scales``; ``feat_sc_ext`` is its external copy) and gives INT4 layers
-FP32 parameter records scaled for the expected sums. Arrays are filled with ``$urandom``
-after the scalar randomization.
+FP32 parameter records scaled for the expected sums. FP8 layers: ``ri_gen_layer``
+copies its FP8 knobs (``fp8``, ``act_e5m2``, ``wt_e5m2``, ``out_fp8``, ``out_e5m2``,
+``e5m2_inf``; clear unless an FP8 test sets them) and draws an FP8 pad value (+0 or a
+normal value of the activation format); ``ri_gen_wmat::gen_fp8`` puts an FP8 byte of the
+weight format at every position ``gen`` draws non-zero, and ``fp8_val`` draws values of
+magnitude 1/8 .. 8 or, with a chosen percentage, subnormals, signed zeros, the largest
+finite value, E5M2 infinities, NaNs, large values and the negative of the previous value;
+``ri_test_base`` fills FP8 input and residual tensors with them (padding channels with
+positive normal values) and gives FP8 operands binary32 records and FP8 outputs the
+BF16-output record and table. Arrays are filled with ``$urandom`` after the scalar
+randomization.
 
 ``ri_coverage`` holds ``cg_layer`` and ``cg_dma`` (shapes, sparsity, tile and group
 statistics of the model, DMA shapes and alignment), ``cg_feat`` (operand type, output
 format, activation and table, pool kind and kernel, residual, BF16 grouping statistics,
 NaN outputs, with their crosses), ``cg_bclass`` (BF16 value classes read) and ``cg_seg``
-(activation-table segments used per output format). ``ri_err_cov`` holds ``cg_err``
+(activation-table segments used per output format), ``cg_fp8`` (format pair, operand
+type and output format of every command with FP8 operands or an FP8 output, crossed),
+``cg_fp8_val`` (value classes of the FP8 activations and weights multiplied and of the
+FP8 outputs written) and ``cg_fp8_grp`` (FP8 group sizes, same-row neighbours).
+``ri_err_cov`` holds ``cg_err``
 (class, source, policy and status of every error a test checked, class crossed with
 status) and ``cg_race`` (the race and its cycle offset, sampled only when the race
 test's probe confirmed the alignment). The test plan names the points per feature. Read
@@ -498,7 +527,17 @@ channels, those of a block row without any poison nothing, checked per 64-bit ou
 lane), that the outputs of each INT4 layer with normal scales are neither all saturated
 nor all zero before residual, zero point and activation (the generators' magnitudes),
 and four INT4 band-streaming layers against the resident run of the same operands
-(every stored output byte equal). It prints
+(every stored output byte equal). FP8 (``dv/tb/ri_tb_model_fp8.svh``, after every
+other layer so the earlier draws stay as they were): the FP8 descriptor rules on every
+value of word 0 [15:10] and on hand-made check-order cases, a hand-computed layer whose
+quad sums depend on the specified order, sixteen FP8 output-path cases, and random FP8
+layers (``+F8_LAYERS``) of every format pair and output format and FP8 outputs of INT8,
+BF16 and INT4-weight layers, with records, ``nz_macs`` and the FP8 grouping rule checked;
+the FP8-operand layers go to ``+DUMP8`` (FLAYER records: formats, input and weight bytes,
+binary32 accumulators, bias and scale, and the output bytes in the three output modes),
+and ``dv/py/xcheck_fp8_layers.py`` recomputes them with ml-dtypes ``float8_e4m3fn`` and
+``float8_e5m2`` and numpy float32 from the numerics chapter, independently of the model's
+grouping, and compares accumulators and output bytes bit for bit. It prints
 ``N passed, N failed`` and fails when no layer was checked.
 
 Running
@@ -569,9 +608,13 @@ folder             checks
                    fairness, popcount, leading-zero count, RAMs, clock gate
 ================== ==========================================================================
 
-The scheduler and accumulator benches drive INT8 groups only; BF16 grouping, FP32
-spacing and BF16 accumulation are checked at the top level (``bf16_*`` and
-``bf16_race_*`` tests) and through the model cross-checks.
+The scheduler and accumulator benches also drive BF16, INT4 and FP8 groups
+(``bsch_bf16_*``, ``bsch_int4_*``, ``bsch_fp8_*``, ``acc_bf16_*``, ``acc_int4_*``,
+``acc_fp8_*``): the scheduler bench's model has the BF16 and FP8 grouping rules (FP8:
+groups of up to four quads on INT8 slot indices ``8q + 2c``, Sensor-hub halves, segments
+of one job allowed to interleave) and checks the FP32 spacing at every issue; the
+accumulator bench forms FP8 products with the FP8 cell bench's C reference
+(``ri_tb_fp8_ref.c``) and the quad sums with the floating-point bench's.
 
 Formal proofs
 -------------

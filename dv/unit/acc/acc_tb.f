@@ -9,3 +9,4 @@ dv/unit/acc/ri_tb_acc_pkg.sv
 dv/unit/acc/ri_tb_acc.sv
 dv/unit/fp/ri_tb_fp_ref.c
 dv/unit/acc/ri_tb_acc_smul_ref.c
+dv/unit/fp8/ri_tb_fp8_ref.c

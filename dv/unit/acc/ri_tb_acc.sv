@@ -3,7 +3,8 @@
 // port contract of ri_acc_top. The DUT sits on ri_tb_acc_if; the test class chosen by
 // +TEST= (fwd, random, wrap, reset, flush, inject, inject_every; BF16: bf16, bf16_dist,
 // bf16_flush, bf16_reset; both types with command overlap: mix; INT4 layers: int4_fwd,
-// int4_w8, int4_w16, int4_wrap, int4_inject; the report queue: errq) drives it through the
+// int4_w8, int4_w16, int4_wrap, int4_inject; the report queue: errq; FP8 quad sums: fp8,
+// fp8_dist, fp8_flush) drives it through the
 // per-cycle harness, with expected values from the reference model only. +SEED=n seeds
 // the generator. The last line is RESULT: PASS or RESULT: FAIL <reason>; the harness
 // fails the test at its cycle watchdog.
@@ -69,6 +70,7 @@ module ri_tb_acc;
     ri_tb_acc_t_mix    t_mix;
     ri_tb_acc_t_int4   t_int4;
     ri_tb_acc_t_errq   t_errq;
+    ri_tb_acc_t_fp8    t_fp8;
     u_if.rst_n        = 1'b0;
     u_if.test_en      = 1'b0;
     u_if.valid        = 1'b0;
@@ -124,6 +126,10 @@ module ri_tb_acc;
       "errq": begin
         t_errq = new(u_if);
         h = t_errq;
+      end
+      "fp8", "fp8_dist", "fp8_flush": begin
+        t_fp8 = new(u_if, test);
+        h = t_fp8;
       end
       default: begin
         $display("RESULT: FAIL unknown test %s", test);

@@ -620,6 +620,11 @@ class ri_tb_acc_harness;
     logic [1:0]           r;
     logic [L-1:0][31:0]   p;
     logic [L-1:0]         pp;
+    // FP8 (Sensor-hub): one half of a quad, positions 2h and 2h + 1 on indices 0 and 2
+    bit                   f8;
+    logic [1:0]           v2;
+    logic [L-1:0][31:0]   p2;
+    logic [L-1:0]         pp2;
   } sq_item_t;
   sq_item_t       sq[$];
   logic [3:0]     sq_mask;
@@ -631,6 +636,17 @@ class ri_tb_acc_harness;
   int unsigned    n_partial;       // groups within 5 cycles of one with other rows, same entry
   int unsigned    n_q1, n_q2;      // one- and two-quad groups
   int unsigned    n_qnan, n_qinf, n_qzero, n_qtiny, n_qhold, n_bprod, n_open_cut;
+  // FP8 (dataflow chapter, Slot grouping (FP8)): the engine above with FP8 operands, the
+  // products fmul8 of the FP8 cell bench's C reference; Vision-inference groups of one to
+  // four quads of different rows, quad q position c on INT8 slot index 8q + 2c;
+  // Sensor-hub one cycle per half of a quad with a non-zero (positions 2h, 2h + 1 on
+  // indices 0 and 2, bpos = 2h, qlast on the last half); every group carries fp8 with
+  // dtype INT8 and the formats below.
+  bit             f8_on;
+  bit             f8_act_e5m2;
+  bit             f8_wt_e5m2;
+  int unsigned    n_fq[5];         // FP8 groups by quad count
+  int unsigned    n_fh2;           // Sensor-hub FP8 quads of two halves
 
   function void bf_knobs();
     bf_dense_pct  = ($urandom_range(0, 2) == 0) ? 100 : $urandom_range(40, 95);
@@ -683,6 +699,30 @@ class ri_tb_acc_harness;
     return v;
   endfunction
 
+  // an FP8 operand of format e5m2: moderate range (|v| in [1/8, 8)), a subnormal (tiny:
+  // products near 2^-18 .. 2^-32), or special (zeros, largest finite, infinity, NaN)
+  function logic [7:0] rand_f8(input bit e5m2, input bit tiny);
+    logic [7:0] v;
+    int unsigned mw;
+    int unsigned bias;
+    mw   = e5m2 ? 2 : 3;
+    bias = e5m2 ? 15 : 7;
+    v = 8'(($urandom_range(0, 1) << 7) | ((bias + $urandom_range(0, 5) - 3) << mw) |
+           $urandom_range(0, (1 << mw) - 1));
+    if (tiny) v[6:0] = 7'($urandom_range(1, (1 << mw) - 1));
+    if ($urandom_range(0, 99) < bf_spec_pct) begin
+      case ($urandom_range(0, 4))
+        0: v = {1'($urandom()), 7'h00};
+        1: v = {1'($urandom()), e5m2 ? 7'h7B : 7'h7E};
+        2: v = {1'($urandom()), e5m2 ? 7'h7C : 7'h7E};
+        3: v = e5m2 ? {1'($urandom()), 5'h1F, 2'($urandom_range(1, 3))} :
+                      {1'($urandom()), 7'h7F};
+        default: v = {1'($urandom()), e5m2 ? 7'h7A : 7'h7D};
+      endcase
+    end
+    return v;
+  endfunction
+
   function logic [31:0] pt_add(input bit pa, input logic [31:0] a, input bit pb,
                                input logic [31:0] b);
     if (pa && pb) return ri_ref_fadd(a, b);
@@ -717,7 +757,18 @@ class ri_tb_acc_harness;
           w0 = w;
           x0 = x;
         end
-        if (cancel && c == 1) pv[c][p] = ri_ref_bmul(w0 ^ 16'h8000, x0);  // -p0 exactly
+        if (f8_on) begin
+          w = {8'h00, rand_f8(f8_wt_e5m2, tiny)};
+          x = {8'h00, rand_f8(f8_act_e5m2, tiny)};
+          if (c == 0) begin
+            w0 = w;
+            x0 = x;
+          end
+          if (cancel && c == 1)
+            pv[c][p] = ri_ref8_fmul8(8'(w0 ^ 16'h0080), f8_wt_e5m2, 8'(x0), f8_act_e5m2);
+          else pv[c][p] = ri_ref8_fmul8(8'(w), f8_wt_e5m2, 8'(x), f8_act_e5m2);
+        end
+        else if (cancel && c == 1) pv[c][p] = ri_ref_bmul(w0 ^ 16'h8000, x0);  // -p0 exactly
         else pv[c][p] = ri_ref_bmul(w, x);
         pp[c][p] = pois && ($urandom_range(0, 7) == 0);
       end
@@ -740,7 +791,102 @@ class ri_tb_acc_harness;
     g.bank   = b;
     g.entry  = 8'(e);
     g.dtype  = DT_BF16;
+    if (f8_on) begin
+      g.dtype    = DT_INT8;
+      g.fp8      = 1'b1;
+      g.act_e5m2 = f8_act_e5m2;
+      g.wt_e5m2  = f8_wt_e5m2;
+    end
     return g;
+  endfunction
+
+  // Vision-inference FP8 group of nq quads with the pairwise different rows rs[0..nq-1]
+  function void mk_fgroup_v(input bit b, input int unsigned e, input bit pg_last,
+                            input bit marker, input int unsigned nq, input int unsigned rs[4]);
+    logic [3:0]              pm;
+    logic [3:0][L-1:0][31:0] pv;
+    logic [3:0][L-1:0]       pp;
+    logic [L-1:0][31:0]      qs;
+    logic [L-1:0]            qp;
+    int unsigned             idx;
+    bf_clear_slots();
+    n_grp        = 1'b1;
+    n_g          = bf_grp(b, e);
+    n_g.job_last = pg_last | 1'($urandom_range(0, 7) == 0);
+    n_g.pg_last  = pg_last;
+    n_g.marker   = marker;
+    if (marker) return;
+    for (int unsigned q = 0; q < nq; q++) begin
+      build_quad(pm, pv, pp, qs, qp);
+      for (int unsigned c = 0; c < 4; c++) begin
+        idx = 8 * q + 2 * c;
+        if (pm[c]) begin
+          n_sv[idx]  = 1'b1;
+          n_row[idx] = 2'(rs[q]);
+          for (int p = 0; p < L; p++) begin
+            n_prod[idx][p]  = pv[c][p];
+            n_ppois[idx][p] = pp[c][p];
+          end
+        end else begin
+          n_row[idx] = 2'($urandom());
+          for (int p = 0; p < L; p++) begin
+            n_prod[idx][p]  = $urandom();
+            n_ppois[idx][p] = 1'($urandom());
+          end
+        end
+      end
+      n_bmask[rs[q]] = 1'b1;
+      n_bsum[rs[q]]  = qs;
+      n_bpois[rs[q]] = qp;
+    end
+    n_fq[nq]++;
+  endfunction
+
+  // Sensor-hub FP8 quad (one group): one cycle per half with a non-zero, to the queue sq
+  function void mk_fquad_s(input bit b, input int unsigned e, input bit pg_last,
+                           input bit job_last, input int unsigned r);
+    logic [3:0]              pm;
+    logic [3:0][L-1:0][31:0] pv;
+    logic [3:0][L-1:0]       pp;
+    logic [L-1:0][31:0]      qs;
+    logic [L-1:0]            qp;
+    sq_item_t                it;
+    int unsigned             last_h;
+    int unsigned             nh;
+    grp_t                    g;
+    build_quad(pm, pv, pp, qs, qp);
+    g = bf_grp(b, e);
+    nh = 0;
+    for (int h = 0; h < 2; h++) if (pm[2*h] || pm[2*h+1]) last_h = h;
+    for (int unsigned h = 0; h < 2; h++) begin
+      if (!(pm[2*h] || pm[2*h+1])) continue;
+      nh++;
+      it.g      = g;
+      it.g.bpos = 2'(2 * h);
+      it.r      = 2'(r);
+      it.f8     = 1'b1;
+      it.v2     = {pm[2*h+1], pm[2*h]};
+      if (h == last_h) begin
+        it.g.qlast    = 1'b1;
+        it.g.pg_last  = pg_last;
+        it.g.job_last = job_last;
+      end
+      for (int p = 0; p < L; p++) begin
+        it.p[p]   = pm[2*h] ? pv[2*h][p] : 32'($urandom());
+        it.pp[p]  = pm[2*h] ? pp[2*h][p] : 1'($urandom());
+        it.p2[p]  = pm[2*h+1] ? pv[2*h+1][p] : 32'($urandom());
+        it.pp2[p] = pm[2*h+1] ? pp[2*h+1][p] : 1'($urandom());
+      end
+      sq.push_back(it);
+    end
+    sq_mask    = '0;
+    sq_sum     = '0;
+    sq_pois    = '0;
+    sq_mask[r] = 1'b1;
+    sq_sum[r]  = qs;
+    sq_pois[r] = qp;
+    n_fq[1]++;
+    if (nh == 2) n_fh2++;
   endfunction
 
   // clears the next cycle's slot signals: indices that carry no BF16 slot are zero
@@ -866,11 +1012,19 @@ class ri_tb_acc_harness;
     bf_clear_slots();
     n_grp       = 1'b1;
     n_g         = it.g;
-    n_sv[0]     = 1'b1;
+    n_sv[0]     = it.f8 ? it.v2[0] : 1'b1;
     n_row[0]    = it.r;
     for (int p = 0; p < L; p++) begin
       n_prod[0][p]  = it.p[p];
       n_ppois[0][p] = it.pp[p];
+    end
+    if (it.f8) begin
+      n_sv[2]  = it.v2[1];
+      n_row[2] = it.r;
+      for (int p = 0; p < L; p++) begin
+        n_prod[2][p]  = it.p2[p];
+        n_ppois[2][p] = it.pp2[p];
+      end
     end
     if (it.g.qlast) begin
       n_bmask = sq_mask;
@@ -916,7 +1070,7 @@ class ri_tb_acc_harness;
     m    = '0;
     m[r0] = 1'b1;
     if (nq == 2) m[r1] = 1'b1;
-    if (!mk && bf_conflict(bf_bank, e, m, cyc + 1)) begin
+    if (!f8_on && !mk && bf_conflict(bf_bank, e, m, cyc + 1)) begin
       // the scheduler delays the group; half the time another choice is made next cycle
       if (SENSOR || $urandom_range(0, 1) == 0) return;
       // or rows of the entry that the previous cycle did not update
@@ -933,7 +1087,40 @@ class ri_tb_acc_harness;
       gend = ($urandom_range(0, 99) < i4_gend_pct);
       if (gend && $urandom_range(0, 99) < i4_null_pct) mk = 1'b1;
     end
-    if (SENSOR) begin
+    if (f8_on) begin
+      int unsigned rs[4];
+      int unsigned nf;
+      logic [3:0]  fm;
+      // up to four quads of pairwise different rows (one at Sensor-hub); a group that
+      // would update a row in the cycle after its previous update waits, as the scheduler
+      // delays it
+      nf = SENSOR ? 1 : $urandom_range(1, 4);
+      rs = '{0, 1, 2, 3};
+      for (int unsigned q = 3; q > 0; q--) begin
+        int unsigned k;
+        int unsigned t;
+        k = $urandom_range(0, q);
+        t = rs[q];
+        rs[q] = rs[k];
+        rs[k] = t;
+      end
+      fm = '0;
+      for (int unsigned q = 0; q < nf; q++) fm[rs[q]] = 1'b1;
+      if (!mk && bf_conflict(bf_bank, e, fm, cyc + 1)) return;
+      if (SENSOR) begin
+        if (mk) begin
+          bf_clear_slots();
+          n_grp        = 1'b1;
+          n_g          = bf_grp(bf_bank, e);
+          n_g.marker   = 1'b1;
+          n_g.pg_last  = last;
+          n_g.job_last = last;
+        end else begin
+          mk_fquad_s(bf_bank, e, last, last | 1'($urandom_range(0, 7) == 0), rs[0]);
+          bf_pop_s();
+        end
+      end else mk_fgroup_v(bf_bank, e, last, mk, nf, rs);
+    end else if (SENSOR) begin
       if (mk) begin
         bf_clear_slots();
         n_grp        = 1'b1;
@@ -1100,7 +1287,7 @@ class ri_tb_acc_harness;
       last_act    = cyc - IDLE_QUIET;
       return;
     end
-    if (n_grp && n_g.dtype == DT_BF16) issue_bgroup();
+    if (n_grp && (n_g.dtype == DT_BF16 || n_g.fp8)) issue_bgroup();
     else if (n_grp) issue_group();
     if (n_drn) issue_drain();
     if (n_rel) issue_release();
@@ -1423,6 +1610,11 @@ class ri_tb_acc_harness;
     vpp_on         = 1'b1;
     cp_pg_left     = 0;
     bf_on          = 1'b0;
+    f8_on          = 1'b0;
+    f8_act_e5m2    = 1'b0;
+    f8_wt_e5m2     = 1'b0;
+    n_fq           = '{default: 0};
+    n_fh2          = 0;
     bf_pg_left     = 0;
     bf_one_entry   = 1'b0;
     n_fdist        = '{default: 0};

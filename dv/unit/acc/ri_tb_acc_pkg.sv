@@ -16,6 +16,12 @@ package ri_tb_acc_pkg;
   import "DPI-C" function int unsigned ri_ref_smul_f(input int unsigned p,
                                                      input shortint unsigned s);
 
+  // fmul8 of the numerics chapter (FP8), the FP8 cell bench's C reference
+  import "DPI-C" function int unsigned ri_ref8_fmul8(input byte unsigned w,
+                                                     input byte unsigned w_e5m2,
+                                                     input byte unsigned x,
+                                                     input byte unsigned x_e5m2);
+
   `include "ri_tb_acc_hsiao.svh"
   `include "ri_tb_acc_model.svh"
   `include "ri_tb_acc_harness.svh"
@@ -30,5 +36,6 @@ package ri_tb_acc_pkg;
   `include "ri_tb_acc_t_mix.svh"
   `include "ri_tb_acc_t_int4.svh"
   `include "ri_tb_acc_t_errq.svh"
+  `include "ri_tb_acc_t_fp8.svh"
 
 endpackage

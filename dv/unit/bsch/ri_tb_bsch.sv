@@ -22,7 +22,8 @@
 // channel (records in tile order, offered no later than the bundle holding their tile,
 // or late on purpose), and the INT4 spacing is checked at every issue (check_spacing4).
 // wpois: tiles with clean and poisoned values on every packing path (weight poison per
-// value).
+// value). FP8 (fp8*): FP8 grouping, slot placement and Sensor-hub halves against the
+// model, FP32 spacing at every issue, segments of a job possibly interleaved (pick_group).
 // +SEED=n seeds the generators; +TRACE prints the issue cycle and number of every group.
 // The last line is RESULT: PASS or RESULT: FAIL <reason>.
 module ri_tb_bsch;
@@ -374,7 +375,11 @@ module ri_tb_bsch;
     if (mac_slot_valid !== g.mask())
       fail($sformatf("o_mac_slot_valid %h, expected %h for %s", mac_slot_valid, g.mask(), g.str()));
     for (int s = 0; s < S; s++) begin
-      if (g.mask()[s] && mac_wt[s] !== g.wt[s])
+      // FP8: the byte in [7:0] of the slot's weight (dataflow chapter, Cell mapping)
+      if (g.mask()[s] && g.f8 && mac_wt[s][7:0] !== g.wt[s][7:0])
+        fail($sformatf("%s slot %0d: FP8 weight %h, expected %h", g.str(), s, mac_wt[s][7:0],
+                       g.wt[s][7:0]));
+      if (g.mask()[s] && !g.f8 && mac_wt[s] !== g.wt[s])
         fail($sformatf("%s slot %0d: weight %h, expected %h", g.str(), s, mac_wt[s], g.wt[s]));
       if (g.mask()[s] && mac_wpoison[s] !== g.pois[s])
         fail($sformatf("%s slot %0d: weight poison %b, expected %b", g.str(), s, mac_wpoison[s],
@@ -493,6 +498,31 @@ module ri_tb_bsch;
     g4_prev_gq  = gq_cnt_last;
   endtask
 
+  // The expected group the scheduler issues. FP8 (dataflow chapter, Slot grouping (FP8),
+  // FP32 spacing and order): the groups of different segments of one job may be issued
+  // interleaved, each segment's groups in their order and the job's last group last; the
+  // issued group is the first not-yet-issued group of one of the job's segments whose
+  // side information matches o_sel_grp (its entry tells the segments apart). Otherwise,
+  // and when none matches, the next group in stream order.
+  function automatic ri_tb_bsch_grp pick_group();
+    ri_tb_bsch_grp g;
+    int unsigned   seen[int unsigned];
+    if (!exp_q[0].f8 || exp_q[0].grp === sel_grp) return exp_q.pop_front();
+    for (int i = 0; i < exp_q.size(); i++) begin
+      if (!exp_q[i].f8 || exp_q[i].grp.job_last) break;
+      if (seen.exists(exp_q[i].seg)) continue;
+      seen[exp_q[i].seg] = 1;
+      if (exp_q[i].grp === sel_grp) begin
+        g = exp_q[i];
+        exp_q.delete(i);
+        n_f8_ilv++;
+        return g;
+      end
+    end
+    return exp_q.pop_front();
+  endfunction
+  int unsigned n_f8_ilv;  // FP8 groups issued ahead of an earlier segment's group
+
   task automatic monitor();
     ri_tb_bsch_grp g;
     bit            jl;
@@ -504,7 +534,7 @@ module ri_tb_bsch;
       if (exp_q.size() == 0) begin
         fail($sformatf("group issued (%s), none expected", fmt.grp_str(sel_grp)));
       end else begin
-        g = exp_q.pop_front();
+        g = pick_group();
         check_sel(g);
         mac_due.push_back(cyc + MAC_DLY);
         mac_g.push_back(g);
@@ -744,6 +774,7 @@ module ri_tb_bsch;
   `include "ri_tb_bsch_t_scbpar.svh"
   `include "ri_tb_bsch_t_scbhold.svh"
   `include "ri_tb_bsch_t_wpois.svh"
+  `include "ri_tb_bsch_t_fp8.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -795,6 +826,13 @@ module ri_tb_bsch;
     layer          = rand_layer();
     layer.dtype    = DT_INT8;
     layer.wt_int4  = 1'b0;
+    // the FP8 fields stay clear unless an FP8 test sets them
+    layer.fp8      = 1'b0;
+    layer.act_e5m2 = 1'b0;
+    layer.wt_e5m2  = 1'b0;
+    layer.out_fp8  = 1'b0;
+    layer.out_e5m2 = 1'b0;
+    layer.e5m2_inf = 1'b0;
     model.dtype    = DT_INT8;
     flush          = 1'b0;
     csr            = '0;
@@ -806,6 +844,7 @@ module ri_tb_bsch;
     sp_prev        = null;
     n_dep_seen     = 0;
     n_dep_wait     = 0;
+    n_f8_ilv       = 0;
     n_b2b_check    = 0;
     n_bubble       = 0;
     g4_prev        = null;
@@ -852,6 +891,7 @@ module ri_tb_bsch;
           "int4_scbpar": t_int4_scbpar();
           "int4_scbhold": t_int4_scbhold();
           "wpois":   t_wpois();
+          "fp8", "fp8_rows", "fp8_dense", "fp8_flush": t_fp8(test_name);
           default:   fail($sformatf("unknown test '%s'", test_name));
         endcase
       end

@@ -19,6 +19,7 @@ class ri_tb_bsch_grp;
   int unsigned     seg;      // segment number in the stream (BF16)
   bit              gdep;     // INT4: dep because the group before it is a gend group of its
                              // bank and entry
+  bit              f8;       // FP8 group: valid slots on even indices, the weight in [7:0]
 
   function new(input int unsigned id_i);
     id = id_i;
@@ -36,13 +37,15 @@ class ri_tb_bsch_grp;
     dep  = 1'b0;
     seg  = 0;
     gdep = 1'b0;
+    f8   = 1'b0;
   endfunction
 
   function string grp_str(input grp_t g);
     return $sformatf({"buf %0d bank %0d entry %0d job_last %0d pg_last %0d dtype %0d marker %0d",
-                      " bpos %0d qlast %0d int4 %0d gend %0d sc_poison %0d scale %h"}, g.buf_id,
+                      " bpos %0d qlast %0d int4 %0d gend %0d sc_poison %0d scale %h",
+                      " fp8 %0d act_e5m2 %0d wt_e5m2 %0d"}, g.buf_id,
                      g.bank, g.entry, g.job_last, g.pg_last, g.dtype, g.marker, g.bpos, g.qlast,
-                     g.int4, g.gend, g.sc_poison, g.scale);
+                     g.int4, g.gend, g.sc_poison, g.scale, g.fp8, g.act_e5m2, g.wt_e5m2);
   endfunction
 
   function string str();

@@ -16,6 +16,14 @@
 // every group carries int4; the group closing a seg_last && gend tile (a null one too)
 // carries gend and the record rec set before the push (scale, sc_poison); a group whose
 // predecessor in stream order is a gend group of the same bank and entry is dep (gdep).
+// FP8 (f8, dataflow chapter, Slot grouping (FP8)): quads as for BF16, one-byte values;
+// Vision-inference: a group takes the next quad and each following quad of the segment
+// while its row differs from every quad already in the group, up to four; quad q position
+// c on FP8 slot 4q + c, carried on INT8 slot index 8q + 2c. Sensor-hub: a group is one
+// quad issued as its halves h (positions 2h, 2h + 1 on FP8 slots 0, 1: INT8 indices 0, 2),
+// a half without non-zeros takes no cycle, bpos = 2h, qlast on the quad's last half; the
+// last half of the segment's last quad carries job_last and pg_last. Every group carries
+// fp8 with dtype INT8 and the layer's act_e5m2 and wt_e5m2.
 class ri_tb_bsch_model;
   logic            dtype;      // layer dtype, carried by every group
   ri_tb_bsch_grp   open;       // group being filled, null when none
@@ -30,6 +38,12 @@ class ri_tb_bsch_model;
   int unsigned     n_marker;
   int unsigned     n_pois;     // poisoned slots
   int unsigned     n_mixclean; // clean slots from tiles with a poisoned value
+  // FP8
+  bit              f8;
+  logic            act_e5m2;
+  logic            wt_e5m2;
+  int unsigned     n_f8q[5];   // FP8 groups by quad count (Vision-inference)
+  int unsigned     n_f8h2;     // Sensor-hub FP8 quads issued as two halves
   // INT4
   bit              int4;
   wsc_t            rec;        // scale record of the next seg_last && gend tile
@@ -59,6 +73,11 @@ class ri_tb_bsch_model;
     n_same_row = 0;
     n_dep = 0;
     int4 = 1'b0;
+    f8 = 1'b0;
+    act_e5m2 = 1'b0;
+    wt_e5m2 = 1'b0;
+    foreach (n_f8q[i]) n_f8q[i] = 0;
+    n_f8h2 = 0;
     rec = '0;
     last_gend = 1'b0;
     n_gend = 0;
@@ -286,11 +305,151 @@ class ri_tb_bsch_model;
     g.grp.dtype    = dtype;
     g.grp.marker   = 1'b0;
     g.grp.int4     = int4;
+    g.grp.fp8      = f8;
+    g.grp.act_e5m2 = f8 ? act_e5m2 : 1'b0;
+    g.grp.wt_e5m2  = f8 ? wt_e5m2 : 1'b0;
+    g.f8           = f8;
     return g;
+  endfunction
+
+  // ---------------------------------------------------------------- FP8
+  function void f8_close(input ri_tb_bsch_grp g);
+    int unsigned nq;
+    nq = 0;
+    for (int r = 0; r < 4; r++) if (g.rows[r]) nq++;
+    if (!SENSOR && !g.grp.marker) n_f8q[nq]++;
+    bf_close(g);
+  endfunction
+
+  function void f8_push(input tile_t t);
+    logic [15:0]   vp;
+    int unsigned   n;
+    int unsigned   elem[16];
+    int unsigned   j;
+    int unsigned   r;
+    int unsigned   q;
+    int unsigned   idx;
+    int unsigned   first_j;
+    int unsigned   nh;
+    logic [15:0]   vv;
+    ri_tb_bsch_grp g;
+    vp = 16'(t.poison);
+    n = encode(t.pattern, elem);
+    if (n != int'(t.count) && err == "")
+      err = $sformatf("tile count %0d, pattern %h has %0d bits", t.count, t.pattern, n);
+    if (n == 0) begin
+      if (!t.seg_last && err == "") err = "null tile without seg_last";
+      if (open != null) begin
+        f8_close(open);
+        open = null;
+      end
+      g = new_grp(t);
+      g.bf           = 1'b1;
+      g.seg          = seg_no;
+      g.grp.job_last = t.job_last;
+      g.grp.pg_last  = t.pg_last;
+      g.grp.marker   = 1'b1;
+      f8_close(g);
+      n_marker++;
+      first_gid = g.id;
+      seg_no++;
+      return;
+    end
+    j = 0;
+    first_gid = (open != null) ? open.id : next_id;
+    while (j < n) begin
+      r = elem[j] >> 2;
+      first_j = j;
+      if (SENSOR) begin
+        // one cycle per half with a non-zero; the halves of row r in order
+        nh = 0;
+        for (int h = 0; h < 2; h++) begin
+          bit any;
+          int unsigned j0;
+          any = 1'b0;
+          j0 = j;
+          while (j < n && (elem[j] >> 2) == r && ((elem[j] & 3) >> 1) == h) begin
+            any = 1'b1;
+            j++;
+          end
+          if (!any) continue;
+          nh++;
+          g = new_grp(t);
+          g.bf       = 1'b1;
+          g.seg      = seg_no;
+          for (int unsigned jj = j0; jj < j; jj++) begin
+            int unsigned k;
+            k = elem[jj] & 1;
+            idx = 2 * k;
+            g.vm[idx]   = 1'b1;
+            vv          = value(t, jj);
+            g.wt[idx]   = {8'h00, vv[7:0]};
+            g.pois[idx] = vp[jj];
+            g.row[idx]  = 2'(r);
+            g.kcol[idx] = KW'(4 * int'(t.tcol) + int'(elem[jj] & 3));
+            g.n++;
+            if (vp[jj]) n_pois++;
+            else if (vp != 0) n_mixclean++;
+          end
+          g.rows[r]   = 1'b1;
+          g.grp.bpos  = 2'(2 * h);
+          g.grp.qlast = (j == n) || ((elem[j] >> 2) != r);
+          // a one-half quad right behind a quad of the same accumulator: spaced
+          g.dep = g.grp.qlast && j0 == first_j && prev_ok && prev_g.bank == t.bank &&
+                  prev_g.entry == t.entry && prev_rows[r];
+          if (t.seg_last && j == n) begin
+            g.grp.job_last = t.job_last;
+            g.grp.pg_last  = t.pg_last;
+          end
+          f8_close(g);
+        end
+        if (nh == 2) n_f8h2++;
+      end else begin
+        if (open != null && open.rows[r]) begin
+          n_same_row++;
+          f8_close(open);
+          open = null;
+        end
+        if (open == null) begin
+          open = new_grp(t);
+          open.bf  = 1'b1;
+          open.seg = seg_no;
+        end
+        q = 0;
+        for (int rr = 0; rr < 4; rr++) if (open.rows[rr]) q++;
+        while (j < n && (elem[j] >> 2) == r) begin
+          idx = 8 * q + 2 * (elem[j] & 3);
+          open.vm[idx]   = 1'b1;
+          vv             = value(t, j);
+          open.wt[idx]   = {8'h00, vv[7:0]};
+          open.pois[idx] = vp[j];
+          open.row[idx]  = 2'(r);
+          open.kcol[idx] = KW'(4 * int'(t.tcol) + int'(elem[j] & 3));
+          open.n++;
+          if (vp[j]) n_pois++;
+          else if (vp != 0) n_mixclean++;
+          j++;
+        end
+        open.rows[r] = 1'b1;
+        if (t.seg_last && j == n) begin
+          open.grp.job_last = t.job_last;
+          open.grp.pg_last  = t.pg_last;
+        end
+        if (q == 3 || (t.seg_last && j == n)) begin
+          f8_close(open);
+          open = null;
+        end
+      end
+    end
+    if (t.seg_last) seg_no++;
   endfunction
 
   // push one tile; returns the number of the group that holds its last non-zero
   function int unsigned push(input tile_t t);
+    if (f8) begin
+      f8_push(t);
+      return next_id - 1;
+    end
     if (dtype == DT_BF16) begin
       bf_push(t);
       return next_id - 1;  // the newest group, closed or open, holds the last non-zero
