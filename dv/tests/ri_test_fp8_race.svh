@@ -9,7 +9,7 @@
 // happened), when two arrived in consecutive cycles (the spacing rule was broken) and when
 // the stimulus holds no pair of quads of one accumulator that follow each other in a
 // segment with absent tiles between them.
-// Stimulus: FP8 matrix multiplies of E4M3 or E5M2 operands (+PAIR) with at least two
+// Stimulus: FP8 matrix multiplies of E4M3 or E5M2 operands (+PAIR) with at least three
 // K-slices of tile columns; block row b keeps only row b mod 4, one non-zero per tile,
 // and tiles come in runs of present and absent tile columns, so consecutive groups of a
 // segment are single quads of one accumulator (each a group of its own, since a group
@@ -109,7 +109,7 @@ class ri_test_fp8_race extends ri_test_fp8;
     g.fix_act = ACT_NONE;
     g.max_hw = (CFG.NUM_LANES < 16) ? 3 : 5;
     g.max_c = (CFG.NUM_LANES < 16) ? 64 : 192;
-    g.max_m = (CFG.NUM_LANES < 16) ? 8 : 16;
+    g.max_m = (CFG.NUM_LANES < 16) ? 16 : 32;
     probing = 1;
     fork
       probe();
@@ -119,9 +119,9 @@ class ri_test_fp8_race extends ri_test_fp8;
       int np;
       set_formats(i);
       void'(g.draw(l));
-      // at least two K-slices of tile columns
-      if (l.in_c < 2 * CFG.WIN_CH) begin
-        l.in_c = 2 * CFG.WIN_CH + $urandom_range(8);
+      // at least three K-slices of tile columns
+      if (l.in_c < 3 * CFG.WIN_CH) begin
+        l.in_c = 3 * CFG.WIN_CH + $urandom_range(8);
         l.in_pix_pitch = l.cp();
         l.in_row_pitch = l.in_pix_pitch * l.in_w;
       end
