@@ -687,6 +687,17 @@ FP8 quad sums (unit)           ``acc_fp8_*``, ``acc_fp8_dist_*``,             --
                                accumulation with the C binary32 reference,
                                drains against the accumulator model, rows at
                                every distance from 2
+FP8 output path (unit)         ``vpp_out_fp8_*``, ``vpp_out_fp8i_*``: the     --                       now
+                               post-processor through its ports (layer, jobs,
+                               bank hand-over, drain, read and write ports
+                               with random ready) writing E4M3, E5M2
+                               saturating and E5M2 infinity outputs of
+                               binary32 and INT32 accumulators with ReLU,
+                               clipped ReLU, PWL tables and FP8 residuals,
+                               every byte against the model's output path,
+                               gaps unwritten; ``vpp_out_int8_*``,
+                               ``vpp_out_int8f_vis``, ``vpp_out_bf16_*``: the
+                               same bench on INT8 and BF16 outputs
 Performance, FP8               ``perf_fp8_v``: dense E4M3 matrix multiply of  --                       now
                                128 pixels, 256 input and 128 output channels,
                                operands in the scratchpad; fails below 85 %
@@ -701,6 +712,10 @@ even when the band loads nothing, with the loop nest ready for a band from the c
 after the start) and the store stage waits on output buffer 0 while band 0 computes; so
 ``PERF_BAR_IN`` and ``PERF_BAR_STORE`` advance in every such command. Their exclusion
 belongs in ``lint/coverage_waivers.vlt`` (``coverage_bin_off``, with that reason).
+
+``cg_fp8_grp.cp_quads`` bins ``q2``, ``q3`` and ``q4`` are Vision-inference only: a
+Sensor-hub FP8 slot group is one quad (dataflow chapter, Slot grouping (FP8)), so a
+Sensor-hub run never samples them.
 
 ``cg_gend`` is sampled by the INT4 tests from what the accumulator's group stream showed
 (a group end with valid slots, one without, two group ends of one entry two cycles apart)

@@ -614,7 +614,10 @@ The scheduler and accumulator benches also drive BF16, INT4 and FP8 groups
 groups of up to four quads on INT8 slot indices ``8q + 2c``, Sensor-hub halves, segments
 of one job allowed to interleave) and checks the FP32 spacing at every issue; the
 accumulator bench forms FP8 products with the FP8 cell bench's C reference
-(``ri_tb_fp8_ref.c``) and the quad sums with the floating-point bench's.
+(``ri_tb_fp8_ref.c``) and the quad sums with the floating-point bench's. The
+post-processor's output-path bench (``dv/unit/vpp``, ``ri_tb_vpp_out``) drives
+``ri_vpp_top`` through its ports and compares every INT8, BF16 and FP8 output byte with
+the reference model's output-path functions.
 
 Formal proofs
 -------------
