@@ -571,7 +571,8 @@ every bus transaction.
 Unit testbenches
 ----------------
 
-Six testbenches check parts of the block on their own, each written from its unit's
+The testbenches of ``dv/unit`` check parts of the block on their own (the table lists
+six of them), each written from its unit's
 chapter with a model of its own (expected values never come from the unit). Each prints
 one ``RESULT`` line and has its own ``tests.list``; one build per configuration serves
 all its tests.
