@@ -7,7 +7,8 @@
 // quad's last half), job_last and pg_last on the segment's last item; every group with
 // fp8, dtype INT8 and the layer's act_e5m2 and wt_e5m2; the INT8 K-slice of WIN_CH / 4
 // tile columns. Segments of one job may be issued interleaved (pick_group). FP32 spacing
-// at every issue (check_spacing). The operand formats are drawn from the seed. Modes:
+// at every issue (check_spacing); no needless delay of a Sensor-hub quad without
+// dependence. The operand formats are drawn from the seed. Modes:
 //   fp8         mixed patterns and segments, random bundles and gaps, then full bundles
 //   fp8_rows    tiles with one non-empty row out of three (same-row neighbours: groups
 //               closed early and dep groups), full bundles
@@ -82,7 +83,11 @@ task automatic t_fp8(input string mode);
     require(n_issued > 0 && n_acc_tiles == gen.n_tiles, "every generated tile taken");
     require(n_mac == n_issued && n_acc == n_issued, "every group at the MAC and accumulator");
   end
-  if (mode != "fp8_rows")
+  // Vision-inference: two consecutive groups of one segment always share a row (a group
+  // closes early only at a quad whose row it holds, or full with all four rows), so the
+  // needless-spacing check has no case there; Sensor-hub quads of different rows follow
+  // each other without dependence
+  if (SENSOR && mode != "fp8_rows")
     require(n_b2b_check >= 100, "100 issues checked for needless spacing");
   if (mode == "fp8_flush")
     require(n_flush >= 100 && n_dropped > 0, "flushes with groups in flight");
