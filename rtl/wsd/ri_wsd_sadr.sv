@@ -15,6 +15,7 @@ module ri_wsd_sadr
   import ri_pkg::*;
 (
     input  logic                  i_clk,        // clock
+    input  logic                  i_rst_n,      // synchronous reset (assertion only)
     /* verilator lint_off UNUSEDSIGNAL */  // scale fields only
     input  layer_t                i_layer,      // layer of the running command
     input  wsd_job_t              i_job,        // job register of the walker
@@ -55,7 +56,7 @@ module ri_wsd_sadr
 
 `ifndef SYNTHESIS
   a_pass_settled :
-  assert property (@(posedge i_clk)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_w1_fire |-> (pass_r == i_layer.scale_base + SPM_AW'(i_pass_br * i_layer.scale_pitch)))
   else $error("ri_wsd_sadr: scale pass base not settled at the walk");
 `endif

@@ -259,6 +259,7 @@ module ri_wsd_walker
   // ------------------------------------------------------------ scale-record addresses
   ri_wsd_sadr u_sadr (
       .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_layer    (i_layer),
       .i_job      (job_r),
       .i_pass_br  (cur_sig_r.br),
