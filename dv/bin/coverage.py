@@ -23,12 +23,19 @@ report section cannot be read, when a waiver has no reason or points past its fi
 lines or branches are below 90 %, when a bin of a test-plan covergroup (dv/env) was
 not hit (unless the waiver file excludes it, with its reason), or when an excluded bin
 was hit. Cover properties of the RTL are reported; one not hit does not fail the run.
---report-only reports from the coverage files and test logs already in the work folder.
-Usage: coverage.py [--work DIR] [--reuse DIR | --report-only] [--configs sensor,vision]
-[--jobs N]
+Each build folder (<work>/build_<config>) keeps a stamp of its inputs (the RTL, the
+testbench, model, environment and test sources, the waiver file's coverage_off lines, the
+flags); a build whose stamp matches the tree is used again, not rebuilt. --build-only
+builds and stops (so that a Vision-inference build can run under a lock of its own);
+--filter REGEX runs only the matching tests and takes the others' results from the logs
+and coverage files of the work folder, as --report-only takes all of them; both fail
+unless every configuration's build stamp matches the tree (data of one build only).
+Usage: coverage.py [--work DIR] [--reuse DIR | --report-only | --build-only]
+[--configs sensor,vision] [--filter REGEX] [--jobs N] [--build-jobs N]
 (work folder: --work, else $RI_COV_DIR, else build/cov).
 """
-import argparse, concurrent.futures as cf, fnmatch, json, os, re, shlex, subprocess, sys, time
+import argparse, concurrent.futures as cf, fnmatch, glob, hashlib, json, os, re, shlex, \
+    subprocess, sys, time
 from collections import defaultdict
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -99,13 +106,56 @@ def waived(waivers, name, line):
     return any(fnmatch.fnmatch(name, g) and a <= line <= b for g, a, b in waivers)
 
 
-def config_flow(cfg, tests, work, jobs, timeout, bjobs, share):
-    """Builds one configuration with coverage and runs its tests; returns the results."""
+BUILD_INPUTS = ("rtl", "dv/tb", "dv/model", "dv/env", "dv/tests")
+
+
+def build_stamp(cfg):
+    """Hash of what a coverage build of cfg reads: the sources under BUILD_INPUTS, the
+    coverage_off lines of the waiver file (its comments, bin exclusions among them, are not
+    read by Verilator), the flags and the configuration."""
+    h = hashlib.sha1(" ".join(runtests.VFLAGS + runtests.COV_FLAGS + [cfg]).encode())
+    for top in BUILD_INPUTS:
+        for f in sorted(glob.glob(os.path.join(ROOT, top, "**", "*"), recursive=True)):
+            if f.endswith((".sv", ".svh", ".f", ".v")) and os.path.isfile(f):
+                h.update(os.path.relpath(f, ROOT).encode() + b"\0" + open(f, "rb").read())
+    for line in open(os.path.join(ROOT, WAIVERS)):
+        if line.strip() and not line.strip().startswith("//"):
+            h.update(line.strip().encode())
+    return h.hexdigest()
+
+
+def stamp_ok(work, cfg):
+    path = os.path.join(work, "build_" + cfg, "stamp")
+    return os.path.exists(path) and open(path).read().strip() == build_stamp(cfg)
+
+
+def config_build(cfg, work, bjobs, share):
+    """The coverage build of cfg (used again when its stamp matches); its folder or None."""
     mdir = os.path.join(work, "build_" + cfg)
-    start = time.time()
+    if stamp_ok(work, cfg) and os.path.exists(os.path.join(mdir, "sim")):
+        print(f"BUILD reused {TOP} {cfg} (stamp matches the tree)", flush=True)
+        return mdir
+    stamp = os.path.join(mdir, "stamp")
+    if os.path.exists(stamp):
+        os.remove(stamp)
+    # the data of an earlier build must not be merged with this one's
+    for old in glob.glob(os.path.join(work, cfg, "*.dat")):
+        os.remove(old)
+    start, want = time.time(), build_stamp(cfg)
     m = runtests.build((TOP, FLIST, cfg), bjobs, cov=True, mdir=mdir, share=share)
     print(f"BUILD {'ok    ' if m else 'FAILED'} {TOP} {cfg} {time.time() - start:6.0f}s"
           f"  ({os.path.relpath(mdir, ROOT)}/build.log)", flush=True)
+    if m and want == build_stamp(cfg):
+        open(stamp, "w").write(want + "\n")
+    elif m:
+        print(f"coverage: the sources changed during the {cfg} build; no stamp written")
+    return m
+
+
+def config_flow(cfg, tests, work, jobs, timeout, bjobs, share):
+    """Builds one configuration with coverage (or uses its build again) and runs its tests;
+    returns the results."""
+    m = config_build(cfg, work, bjobs, share)
     logs = os.path.join(work, "logs")
     os.makedirs(logs, exist_ok=True)
     with cf.ThreadPoolExecutor(max_workers=jobs) as ex:
@@ -246,6 +296,10 @@ def main():
     ap.add_argument("--report-only", action="store_true",
                     help="report from the coverage files and logs in the work folder "
                          "(no build, no run)")
+    ap.add_argument("--build-only", action="store_true",
+                    help="build the configurations (or keep builds whose stamp matches) only")
+    ap.add_argument("--filter", default=None, metavar="REGEX",
+                    help="run only these tests; the others' results from the work folder")
     ap.add_argument("--configs", default="sensor,vision")
     ap.add_argument("--jobs", type=int, default=4)
     ap.add_argument("--build-jobs", type=int, default=None,
@@ -262,11 +316,30 @@ def main():
                 and t["cfg"] == c] for c in cfgs}
     if not all(plan.values()):
         sys.exit("coverage: FAIL a configuration has no ri_tb_top test")
+    if a.build_only:
+        ok = all([config_build(c, work, a.build_jobs or a.jobs, 1) for c in cfgs])
+        print(f"coverage: build only: {'PASS' if ok else 'FAIL'}")
+        return 0 if ok else 1
+    if (a.report_only or a.filter) and not all(stamp_ok(work, c) for c in cfgs):
+        sys.exit("coverage: FAIL a configuration's build in the work folder is not of this "
+                 "tree (its stamp differs or is missing): its data cannot be reported")
     if a.reuse:
         results = from_manifest(work, plan, cfgs)
     elif a.report_only:
         print("coverage: report only, from the coverage files present (no build, no run)")
         results = [(t, *logged(t, work), 0.0) for c in cfgs for t in plan[c]]
+    elif a.filter:
+        sel = {c: [t for t in plan[c] if re.search(a.filter, t["name"])] for c in cfgs}
+        print(f"coverage: running {sum(map(len, sel.values()))} tests; the others from the "
+              f"work folder")
+        ran = {}
+        for c in cfgs:
+            if sel[c]:
+                for r in config_flow(c, sel[c], work, a.jobs, a.timeout, a.build_jobs or
+                                     a.jobs, 1):
+                    ran[r[0]["name"]] = r
+        results = [ran.get(t["name"]) or (t, *logged(t, work), 0.0) for c in cfgs
+                   for t in plan[c]]
     else:
         jobs = max(1, a.jobs // len(cfgs))
         # Sensor-hub is listed first so that its build and tests start first
