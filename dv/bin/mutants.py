@@ -11,12 +11,14 @@ KILLED: the test fails by its own checks (no final 'RESULT: PASS', with a clean 
 exit or a $fatal/$error/assertion report). A build failure, a crash or a time-out is an
 ERROR. A survivor is SURVIVED unless its row is EQUIVALENT (its eqy script is run on a copy
 with the literal fault and must pass) or WAIVED. Exit 1 on an error, an unwaived survivor or
-more than two waived rows.
+more than two waived rows. --slots N bounds the processes of builds (their compile jobs)
+and runs together, for a machine shared with other work.
 --check: each row's old text once in its file (trimmed, blanks as one) with an expression
 around its change (make lint); --candidates: the candidate lines; --redraw [N]: the table
 header's draw on the current tree.
 """
-import argparse, concurrent.futures as cf, fcntl, glob, os, re, shutil, subprocess, sys, time
+import argparse, concurrent.futures as cf, fcntl, glob, os, re, shutil, subprocess, sys, \
+    threading, time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "bin"))
@@ -306,6 +308,33 @@ def check_table(rows):
 
 
 # ---------------------------------------------------------------- copies, builds, runs
+class Slots:
+    """Processes of builds and runs together (--slots): a build takes its compile jobs,
+    a run one; without --slots there is no common bound."""
+
+    def __init__(self, n):
+        self.n, self.cond = n, threading.Condition()
+
+    def take(self, k):
+        if self.n is None:
+            return 0
+        k = min(k, self.limit)
+        with self.cond:
+            while self.n < k:
+                self.cond.wait()
+            self.n -= k
+        return k
+
+    def give(self, k):
+        if k:
+            with self.cond:
+                self.n += k
+                self.cond.notify_all()
+
+
+SLOTS = Slots(None)
+
+
 def make_copy(name):
     copy = os.path.join(WORK, name)
     shutil.rmtree(copy, ignore_errors=True)
@@ -331,12 +360,15 @@ def build(copy, key, a, name):
            "--top-module", top, "-Mdir", mdir, "-o", "sim"] + (["+define+RI_CONFIG_SENSOR"] if cfg == "sensor"
                                                else [])
     blog = os.path.join(WORK, name + ".build.log")
+    held = SLOTS.take(jobs)
     try:
         with open(blog, "w") as log:
             rc = subprocess.call(cmd, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
                                  timeout=a.build_timeout)
     except subprocess.TimeoutExpired:
         return None, "build wall-clock time-out"
+    finally:
+        SLOTS.give(held)
     return (mdir, None) if rc == 0 else (None, f"build failed ({os.path.relpath(blog, ROOT)})")
 
 
@@ -345,10 +377,13 @@ def simulate(copy, mdir, test, a, log_name, extra=()):
     seed = next((x.split("=", 1)[1] for x in test["args"] if x.startswith("+SEED=")), "1")
     cmd = [os.path.join(mdir, "sim"), *test["args"], "+verilator+rand+reset+2",
            f"+verilator+seed+{seed}", *extra]
+    held = SLOTS.take(1)
     try:
         p = subprocess.run(cmd, cwd=copy, capture_output=True, text=True, timeout=a.timeout)
     except subprocess.TimeoutExpired:
         return "ERROR", "run wall-clock time-out"
+    finally:
+        SLOTS.give(held)
     text = p.stdout + p.stderr
     open(os.path.join(WORK, log_name + ".run.log"), "w").write(text)
     res = [l.strip() for l in text.splitlines() if l.startswith("RESULT:")]
@@ -463,6 +498,8 @@ def main():
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="runs at a time")
     ap.add_argument("--build-par", type=int, default=2, help="builds at a time")
     ap.add_argument("--build-jobs", type=int, default=4, help="verilator -j of each build")
+    ap.add_argument("--slots", type=int, default=None,
+                    help="bound on the processes of builds and runs together")
     ap.add_argument("--only", default=None, help="regex on mutant ids")
     ap.add_argument("--build-timeout", type=int, default=2400)
     ap.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one run")
@@ -477,6 +514,8 @@ def main():
     all_rows = load_table()
     if a.redraw:
         return redraw(all_rows, a.redraw)
+    if a.slots is not None:
+        SLOTS.n = SLOTS.limit = max(1, a.slots)
     rows = [r for r in all_rows if not a.only or re.search(a.only, r["id"])]
     if not rows:
         sys.exit("no mutant selected")
