@@ -282,7 +282,12 @@ register-to-register paths (from the BF16 mode bit of stage 1 into a stage-2 pro
 register of cell ``4j+1``, 29 logic levels), one clock-gate cell with +1,509.0 ps at its
 enable, no input-to-output path. The FP8 mode adds 1,671 cells (15.3 %) to the 10,941 of
 the BF16 array, about 210 per FP8 MAC and lane; the array is 22.3 % above INT8 alone
-(10,316). Vision-inference (mac:0) has no run of this RTL (README, known issues). Not
+(10,316). Vision-inference, this RTL (``bash syn/run_synth.sh mac:0``, the same copy):
+377,604 cells, 45,873.4 um2, worst setup slack +687.0 ps over all paths and over
+register-to-register paths (from the FP8 mode bit of stage 1 into a stage-2 product
+register of a cell ``4j``, 37 logic levels), one clock-gate cell with +1,355.8 ps at its
+enable, no input-to-output path: 49,500 cells (15.1 %) above the 328,104 of the BF16
+array, 18.4 % above INT8 alone (318,875). Not
 tried: computing the product of FP8 slot ``2j`` (``j`` even) in the idle ``ri_mac_bf16`` of
 its cells with a per-lane ``f8bf`` of the activation, which would leave dedicated FP8
 logic to half of the FP8 MACs.
