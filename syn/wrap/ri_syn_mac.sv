@@ -18,6 +18,9 @@ module ri_syn_mac
     // operands (t0 + AWIN_SEL_LAT)
     input  logic                      i_valid,
     input  logic                      i_dtype,
+    input  logic                      i_fp8,
+    input  logic                      i_act_e5m2,
+    input  logic                      i_wt_e5m2,
     input  logic [S-1:0]              i_slot_valid,
     input  logic [S-1:0][ 15:0]       i_wt,
     input  logic [S-1:0]              i_wpoison,
