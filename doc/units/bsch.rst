@@ -711,9 +711,13 @@ placement), FIFO IDs 13, 14 and 30 and the record ports included: Sensor-hub (bs
 worst setup slack +664.0 ps (``i_layer`` bit 40 into a tile-queue control-field parity bit
 ``tq_pc_r``, 24 logic levels), register to register +759.0 ps, no input-to-output path;
 Vision-inference (bsch:0) 151,354 cells, worst setup slack +196.1 ps. Both met 400 MHz.
-This tree (FP8 packers, the 32-entry Vision-inference tile queue and its back window) has
-no ``make synth`` run yet, so its cells and setup slack at both configurations are not
-known.
+This tree (FP8 packers, the 32-entry Vision-inference tile queue and its back window),
+``make synth`` unit runs: Sensor-hub (bsch:1) 51,767 cells, 6,779 um2, worst setup slack
++772.8 ps (register to register, ``rptr_r`` into ``o_tile_ready``, 35 logic levels), no
+input-to-output path; Vision-inference (bsch:0) 233,254 cells, 28,630 um2, worst setup slack +44.9 ps
+(register to register, ``rptr_r`` into ``o_tile_ready``, 52 logic levels), no
+input-to-output path. Both meet 400 MHz; the Vision-inference scheduler has 54 % more
+cells than before, most of them in the doubled tile queue and its second rotator.
 
 Assertions
 ----------
