@@ -717,7 +717,7 @@ This tree (FP8 packers, the 32-entry Vision-inference tile queue and its back wi
 input-to-output path; Vision-inference (bsch:0) 233,254 cells, 28,630 um2, worst setup slack +44.9 ps
 (register to register, ``rptr_r`` into ``o_tile_ready``, 52 logic levels), no
 input-to-output path. Both meet 400 MHz; the Vision-inference scheduler has 54 % more
-cells than before, most of them in the doubled tile queue and its second rotator.
+cells than before (not broken down by block).
 
 Assertions
 ----------
