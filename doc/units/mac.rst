@@ -233,75 +233,58 @@ Assertions
 Area
 ----
 
+Cells, area and setup slack of both configurations: (README, synthesis table).
+
 The goal for the array is 5 % above the INT8-only cell count (one BF16 MAC per four cells
-without a multiplier of its own). Figures of ``make synth``'s script for the unit
-(``syn/run_synth.sh mac:1``: stock OpenROAD flow synthesis on ASAP7, OpenSTA at the WC
-corner, 2.5 ns, no placement), Sensor-hub:
+without a multiplier of its own): at most 10,832 cells at Sensor-hub and 334,819 at
+Vision-inference (INT8 alone 10,316 and 318,875; at Sensor-hub a copy of the tree with
+the BF16 mode bit tied to INT8 and every cell 8 x 8, through the flow's synthesis step
+only, gave 10,261).
 
-* this tree (``make synth``, mac:1): 10,941 cells, 1,354 um2, 750 flip-flops, worst setup
-  slack +1,152.2 ps over all paths and over register-to-register paths (a stage-2 product
-  register, from the clock-gate cell, 27 logic levels), one clock-gate cell with
-  +1,513.7 ps at its enable, no input-to-output path;
-* the previous RTL (priority-chain select, comparison operators, ``ew + 1`` as an adder
-  operator), same script on the same tree: 11,131 cells, +1,108.9 ps;
-* INT8 alone: 10,316 cells (the figure of the release notes); a copy of this tree with
-  the BF16 mode bit tied to INT8 and every cell 8 x 8, through the flow's synthesis step
-  only (its cell report, which equalled the timed netlist's count in every run above),
-  gave 10,261.
+Before the FP8 mode (``make synth``'s script, ``bash syn/run_synth.sh mac:1``), the
+Sensor-hub array had 750 flip-flops, its worst path ran from the clock-gate cell into a
+stage-2 product register (27 logic levels) and its clock-gate cell had +1,513.7 ps at its
+enable. It was 6.1 % above 10,316 (6.6 % above 10,261), so the goal was not met at
+Sensor-hub; at Vision-inference (``mac:0``) it was 2.9 % above 318,875. The BF16 variants
+tried, through the same flow step at Sensor-hub (cells): the priority-chain select with
+comparison operators and ``ew + 1`` as an adder operator, 11,131; that RTL with the BF16
+product forced to zero, which removes ``ri_mac_bf16`` and the logic feeding it, 10,241, so
+nearly all of the extra 625 to 680 cells (about 160 per BF16 MAC and lane) are the
+exponent sum, decode, range checks, normalization and special-case selects and their
+stage-2 selects, and the wider multiplier of cell ``4j`` costs almost nothing; AND-OR
+select with bit-by-bit range checks, 10,988; the same with the lane's exponent sum as an
+explicit ripple-carry chain, 11,095 (kept as an adder operator); adding the ripple
+``ew + 1``, 10,941 (the RTL before the FP8 mode). Two further changes, cell ``4j`` keeping
+its own low product byte in a BF16 group (the output dropping it) and cell ``4j+1``
+keeping its own stage-2 poison, gave 10,944 and 10,965 in two combinations and were not
+kept. Run-to-run differences of this size (tens of cells) follow from the flow's
+delay-driven technology mapping, not from the logic alone. Not tried: moving the BF16
+assembly between stages 2 and 3 so that its selects merge with the stage-3 register
+inputs, and splitting the significand product over the four cells' 8 x 8 multipliers.
 
-This RTL is 6.1 % above 10,316 (6.6 % above 10,261): the goal is not met. It cuts 190 of
-the 815 extra cells. The same flow step on variants (cells): the previous RTL with the
-BF16 product forced to zero, which removes ``ri_mac_bf16`` and the logic feeding it,
-10,241, so nearly all of the remaining 625 to 680 extra cells (about 160 per BF16 MAC
-and lane) are the exponent sum, decode, range checks, normalization and special-case
-selects and their stage-2 selects, and the wider multiplier of cell ``4j`` costs almost
-nothing; AND-OR select with bit-by-bit range checks, 10,988 (from 11,131); the same with
-the lane's exponent sum as an explicit ripple-carry chain, 11,095 (kept as an adder
-operator); adding the ripple ``ew + 1``, 10,941 (this RTL). Two further changes, cell
-``4j`` keeping its own low product byte in a BF16 group (the output dropping it) and
-cell ``4j+1`` keeping its own stage-2 poison, gave 10,944 and 10,965 in two
-combinations and were not kept. Run-to-run differences of this size (tens of cells)
-follow from the flow's delay-driven technology mapping, not from the logic alone.
-Not tried: moving the BF16 assembly between stages 2 and 3 so that its selects merge
-with the stage-3 register inputs, and splitting the significand product over the four
-cells' 8 x 8 multipliers.
-
-Vision-inference (``mac:0``) was not synthesized for this RTL (the run takes far longer
-than the Sensor-hub one and much memory); the goal there is at most 334,819 cells (5 %
-above the INT8-only 318,875).
-
-FP8 mode: the figures above are of the RTL before the FP8 mode. The FP8 MACs add, per FP8
-MAC and lane, the activation decode, the exponent sum and result select of ``ri_mac_fp8``,
-a 4-bit operand select at the multiplier of cell ``2j`` and a 16-bit stage-2 select in
-cells ``4j + 2`` (cells ``4j`` choose between the BF16 low half and the FP8 product), and
-per slot the weight decode and its register selects. Sensor-hub, this RTL
-(``make synth``'s script, ``bash syn/run_synth.sh mac:1``, run on a copy of the tree whose
-synthesis wrapper has the three FP8 ports, the wrapper change the integration needs):
-12,612 cells, 1,535.5 um2, worst setup slack +1,007.3 ps over all paths and over
-register-to-register paths (from the BF16 mode bit of stage 1 into a stage-2 product
-register of cell ``4j+1``, 29 logic levels), one clock-gate cell with +1,509.0 ps at its
-enable, no input-to-output path. The FP8 mode adds 1,671 cells (15.3 %) to the 10,941 of
-the BF16 array, about 210 per FP8 MAC and lane; the array is 22.3 % above INT8 alone
-(10,316). Vision-inference, this RTL (``bash syn/run_synth.sh mac:0``, the same copy):
-377,604 cells, 45,873.4 um2, worst setup slack +687.0 ps over all paths and over
-register-to-register paths (from the FP8 mode bit of stage 1 into a stage-2 product
-register of a cell ``4j``, 37 logic levels), one clock-gate cell with +1,355.8 ps at its
-enable, no input-to-output path: 49,500 cells (15.1 %) above the 328,104 of the BF16
-array, 18.4 % above INT8 alone (318,875). Not
-tried: computing the product of FP8 slot ``2j`` (``j`` even) in the idle ``ri_mac_bf16`` of
-its cells with a per-lane ``f8bf`` of the activation, which would leave dedicated FP8
-logic to half of the FP8 MACs.
+FP8 mode. The FP8 MACs add, per FP8 MAC and lane, the activation decode, the exponent sum
+and result select of ``ri_mac_fp8``, a 4-bit operand select at the multiplier of cell
+``2j`` and a 16-bit stage-2 select in cells ``4j + 2`` (cells ``4j`` choose between the
+BF16 low half and the FP8 product), and per slot the weight decode and its register
+selects. In the ``make synth`` runs of the FP8 RTL (``bash syn/run_synth.sh mac:1`` and
+``mac:0``) they add 1,671 cells (15.3 %, about 210 per FP8 MAC and lane) at Sensor-hub
+and 49,500 (15.1 %) at Vision-inference to the array before the FP8 mode, which puts it
+22.3 % and 18.4 % above INT8 alone; the worst path runs from a stage-1 mode bit into a
+stage-2 product register (Sensor-hub: the BF16 mode bit into cell ``4j+1``, 29 logic
+levels; Vision-inference: the FP8 mode bit into a cell ``4j``, 37 levels); the clock-gate
+cell has +1,509.0 ps (Sensor-hub) and +1,355.8 ps (Vision-inference) at its enable; no
+input-to-output path. Not tried: computing the product of FP8 slot ``2j`` (``j`` even) in
+the idle ``ri_mac_bf16`` of its cells with a per-lane ``f8bf`` of the activation, which
+would leave dedicated FP8 logic to half of the FP8 MACs.
 
 Verification
 ------------
 
-The unit is verified at the top level by the system testbench (the BF16 and INT8 layer
-tests of both configurations). On the tree of this RTL the system testbench did not
-build (the model sets descriptor fields ``rsvd13`` and ``rsvd14`` that the package no
-longer has), so no top-level test was run on it. ``ri_bf16_mul``, the reference implementation of
+The unit is verified at the top level by the system testbench: its INT8, BF16 and FP8
+modes run in the top-level tests of ``make test`` in both configurations. ``ri_bf16_mul``, the reference implementation of
 ``bmul`` in the repository, is checked against an independent C model by the unit test
 ``fp_bmul``. The repository has no unit bench of the array. Checks run outside the
-repository (on this RTL unless stated):
+repository (on the RTL before the FP8 mode unless stated):
 
 * combinational equivalence, by a Yosys SAT miter over all 2^32 operand pairs, of
   ``ri_mac_bf16`` fed with a copy of the weight decode of ``ri_mac_top`` and the
@@ -320,8 +303,8 @@ repository (on this RTL unless stated):
   every BF16 weight and activation pair once (2^32 products, 33.6 million cycles of
   eight weights by sixteen activations) on an intermediate form (the lane's exponent sum
   as a ripple-carry chain, cell ``4j``'s low product byte and cell ``4j+1``'s stage-2
-  poison without a select): no mismatch; on this RTL, every pair of one weight in eight
-  (2^29 products): no mismatch. On the previous RTL the same random bench passed, and
+  poison without a select): no mismatch; on the RTL before the FP8 mode, every pair of one weight in eight
+  (2^29 products): no mismatch. On the priority-chain RTL the same random bench passed, and
   dropping the high activation byte's poison gave 960 mismatches.
 
 * FP8, on the RTL with the FP8 mode: ``ri_mac_top`` against ``ri_fp8_mul`` (the
