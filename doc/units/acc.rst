@@ -780,22 +780,20 @@ queue.
 Synthesis
 ---------
 
-Sensor-hub (``make synth``, acc:1, this tree; ASAP7, 400 MHz): 193,918 cells, 48 macros,
-34,681 um2, 15,519 flip-flops, worst setup slack +299.8 ps on a register-to-register path
-(a lane slice's INT4 fold adder, from its output register ``o_sum``, the next fold's
-operand, into its first-stage register ``sum_q``, 47 logic levels), 61 clock-gate cells
-with +1,496.9 ps at their enables, no input-to-output path. Vision-inference (acc:0) has
-no run (README, synthesis table). These figures are of the RTL before the FP8 groups; the
-FP8 path adds, at Vision-inference, two adder trees per lane (six binary32 adders, the
+Cells, macros, area and setup slack of both configurations: (README, synthesis table).
+
+Before the FP8 groups, Sensor-hub (``make synth``, acc:1): 15,519 flip-flops, worst path
+register to register in a lane slice's INT4 fold adder (from its output register
+``o_sum``, the next fold's operand, into its first-stage register ``sum_q``, 47 logic
+levels), 61 clock-gate cells with +1,496.9 ps at their enables, no input-to-output path.
+The FP8 path adds, at Vision-inference, two adder trees per lane (six binary32 adders, the
 first-level ones with constant low operand halves), two accumulate adders per lane, the
 operand registers of the two trees (high halves) and the slot selects of trees 0 and 1;
-at Sensor-hub only the hold registers' slot select and the half control (no adder).
-Sensor-hub, this RTL (``make synth``'s script, ``bash syn/run_synth.sh acc:1``): 195,392
-cells (1,474 more), 48 macros, 34,783.1 um2, worst setup slack +270.7 ps on a
-register-to-register path (a lane slice's INT4 fold adder, from the fold decode stage's
-clock gate into the adder's first-stage register ``sum_q``, 46 logic levels), 61
-clock-gate cells with +1,405.1 ps at their enables, no input-to-output path.
-Vision-inference (acc:0) has no run of this RTL (README, known issues).
+at Sensor-hub only the hold registers' slot select and the half control (no adder). With
+it, Sensor-hub (``bash syn/run_synth.sh acc:1``, the FP8 RTL): 1,474 cells more, the worst
+path register to register in the INT4 fold adder (from the fold decode stage's clock gate
+into ``sum_q``, 46 logic levels), 61 clock-gate cells with +1,405.1 ps at their enables,
+no input-to-output path.
 
 The whole unit is above the 50,000 cells that a unit layout on the build machine allows.
 The layout plan is the lane slice (``ri_acc_lane``, which holds the INT4 fold's datapath,
