@@ -344,10 +344,10 @@ FIFO IDs 11 and 12 and checks the reports, the poisoned fill or operation and
 per seed at Sensor-hub, 320,000 to 520,000 at Vision-inference); a planted fault (the
 BF16 pad value's high byte replaced by its low byte) fails 3,880 of 44,480 checks.
 
-FP8: an FP8 layer's fill and its select on the even indices are those of INT8. The
-zeroing of the odd indices in an FP8 group has not run in any test: the command processor
-rejects FP8 layers until the FP8 units are merged, and the unit has no bench of its own.
-With it in place (a select-stage change only) these top-level tests passed on Sensor-hub
+FP8: an FP8 layer's fill and its select on the even indices are those of INT8; the
+select stage zeroes the odd indices of an FP8 group. FP8 layers run through the unit in
+the FP8 top-level tests of ``make test`` (``dv/tests/fp8``, both configurations); the unit
+has no bench of its own. With the zeroing in place (a select-stage change only) these top-level tests passed on Sensor-hub
 (``make test``): ``matmul_s``, ``conv3x3_s2_s``, ``conv_pad_s``, ``conv_rand_s``,
 ``dw3x3_s``, ``sparse_mix_s``, ``overlap_rand_s``, ``bf16_conv3x3_s2_s``,
 ``bf16_rand50_s``, ``bf16_rows_s``, the seven ``wpois_*_s`` and the 27 ``int4_*_s`` tests
@@ -366,15 +366,15 @@ reaches a unit output combinationally (Yosys input cones of the output ports aft
 Synthesis
 ---------
 
-Sensor-hub (``make synth``, awin:1, this tree): 21,260 cells, no macro, 2,871 um2, 3,019
-flip-flops, worst setup slack +991.9 ps (``i_layer.cp`` into the walker's ``g_iy_r``, 19
-logic levels), register to register +1,624.3 ps, 2 clock-gate cells with +1,694.9 ps at
-their enables, no input-to-output path. ``ri_clk_gate`` maps to the ASAP7 integrated
-clock-gating cell ``ICGx1_ASAP7_75t_R`` under the ASAP7 synthesis settings
-(``syn/config.mk``), whose enable pins the timing run checks.
+Cells, area and setup slack of both configurations: (README, synthesis table).
 
-Vision-inference has no run of the project's flow (README, synthesis table). A
-logic-only estimate of the INT8-only RTL (before the BF16 select, the queue parity and
+Before the FP8 path, Sensor-hub (``make synth``, awin:1): 3,019 flip-flops, worst path
+from ``i_layer.cp`` into the walker's ``g_iy_r`` (19 logic levels), 2 clock-gate cells
+with +1,694.9 ps at their enables, no input-to-output path. ``ri_clk_gate`` maps to the
+ASAP7 integrated clock-gating cell ``ICGx1_ASAP7_75t_R`` under the ASAP7 synthesis
+settings (``syn/config.mk``), whose enable pins the timing run checks.
+
+A logic-only estimate of the INT8-only RTL (before the BF16 select, the queue parity and
 the clock gates; Yosys with the slang front end and ABC mapping to the ASAP7 RVT
 slow-corner libraries, OpenSTA at a 2.5 ns clock, ideal clock, no wire load, no
 placement, zero port delays; not the project's flow) gave 658,980 cells, worst
