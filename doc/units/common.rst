@@ -178,8 +178,10 @@ write port, both macro clocks on ``i_clk``, write mask held all ones) for
   view under the same names, assembled from the macro models, for testbenches that look
   at stored words.
 
-Sizes chosen for the shipped configurations (count x depth x width, macros per
-instance):
+Sizes the wrapper chose for the shipped configurations on the RTL before the
+accumulator's half-depth row macros and the macros forced (``FORCE_MACRO``) in the
+descriptor queue and the decoder's tables (count x depth x width, macros per instance;
+the macro counts of this tree's units: README, synthesis table):
 
 =========================== ================================== ==========================
 RAM                         Vision-inference                   Sensor-hub
@@ -206,9 +208,9 @@ the descriptor queue); Sensor-hub 8 fakeram7_2048x39 and 26 fakeregfile_64x64 (3
 macros; 84 with the least-area choice: 48 fakeram7_256x32 and 36 fakeregfile_32x46).
 Liberty macro area of the changed RAMs: Sensor-hub scratchpad 26,831 um2 (16,511 with
 48 fakeram7_256x32), accumulator 5,504 um2 (2,637), reorder buffer 459 um2 (330);
-Vision-inference descriptor queue 2,064 um2 (989). The counts come from the
-elaboration of ``ri_npu_top`` (slang, every instance) with the wrapper's choice printed
-per instance; the areas from the macros' Liberty ``area``.
+Vision-inference descriptor queue 2,064 um2 (989). The counts (of that
+RTL) come from the elaboration of ``ri_npu_top`` (slang, every instance) with the
+wrapper's choice printed per instance; the areas from the macros' Liberty ``area``.
 
 Assertions: enables known; addresses known and below ``DEPTH`` when used.
 
