@@ -704,20 +704,15 @@ and, beside it, the back stream's path from the back pointer ``bw_r`` through th
 rotator, its parity checks and its decision into the stream choice, which gates the pop
 count.
 
-Synthesis of the scheduler before the FP8 packers (``make synth``: stock OpenROAD flow
-synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns clock, 30 % port delays, no
-placement), FIFO IDs 13, 14 and 30 and the record ports included: Sensor-hub (bsch:1)
-50,144 cells, 6,587 um2, 6,527 flip-flops,
-worst setup slack +664.0 ps (``i_layer`` bit 40 into a tile-queue control-field parity bit
-``tq_pc_r``, 24 logic levels), register to register +759.0 ps, no input-to-output path;
-Vision-inference (bsch:0) 151,354 cells, worst setup slack +196.1 ps. Both met 400 MHz.
-This tree (FP8 packers, the 32-entry Vision-inference tile queue and its back window),
-``make synth`` unit runs: Sensor-hub (bsch:1) 51,767 cells, 6,779 um2, worst setup slack
-+772.8 ps (register to register, ``rptr_r`` into ``o_tile_ready``, 35 logic levels), no
-input-to-output path; Vision-inference (bsch:0) 233,254 cells, 28,630 um2, worst setup slack +44.9 ps
-(register to register, ``rptr_r`` into ``o_tile_ready``, 52 logic levels), no
-input-to-output path. Both meet 400 MHz; the Vision-inference scheduler has 54 % more
-cells than before (not broken down by block).
+Cells, area and setup slack of both configurations: (README, synthesis table). In the
+``make synth`` unit runs of this tree (bsch:1, bsch:0) the worst path is the one above,
+register to register from ``rptr_r`` into ``o_tile_ready`` (35 logic levels at
+Sensor-hub, 52 at Vision-inference), and no input-to-output path exists. Before the FP8
+packers (``make synth``, bsch:1; FIFO IDs 13, 14 and 30 and the record ports included)
+the Sensor-hub scheduler had 6,527 flip-flops and its worst path ran from ``i_layer`` bit
+40 into a tile-queue control-field parity bit ``tq_pc_r`` (24 logic levels). The FP8
+packers, the 32-entry Vision-inference tile queue and its back window add 54 % to the
+Vision-inference cells and 3 % to the Sensor-hub ones (not broken down by block).
 
 Assertions
 ----------
