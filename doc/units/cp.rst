@@ -926,16 +926,15 @@ of the ID, which is itself watched by the ID's timer.
 Area
 ----
 
-A unit layout on this machine allows about 50,000 synthesized cells. ``make synth`` (cells
-of the timed netlist, each memory macro one cell; setup slack at 400 MHz, all paths and
-register to register), this tree: Sensor-hub (cp:1) 48,240 cells, 9 macros, 8,919 um2,
-7,953 flip-flops, +688.6 / +1,184.2 ps (worst path from the register fields ``i_csr`` into
-the record sequencer's ``fr_r``, 23 logic levels); Vision-inference (cp:0) 46,652 cells,
-9 macros, 8,718 um2, 7,715 flip-flops, +600.5 / +1,057.5 ps (from ``i_csr`` into the
-completion writer's ``o_aw_addr``, 26 levels); no input-to-output path in either. The
-descriptor check's failing-check flags ``fail_r`` (the FP8 checks among them) have
-+1,657.8 ps (Sensor-hub) and +1,685.1 ps (Vision-inference) in the same netlists
-(OpenSTA, paths into those registers).
+A unit layout on this machine allows about 50,000 synthesized cells. Cells, macros, area
+and setup slack of both configurations: (README, synthesis table). In the ``make synth``
+runs of this tree (cp:1, cp:0; with the FP8 fields) the unit has 7,953 flip-flops at
+Sensor-hub and 7,715 at Vision-inference; the worst path runs from the register fields
+``i_csr`` into the record sequencer's ``fr_r`` (Sensor-hub, 23 logic levels) and into the
+completion writer's ``o_aw_addr`` (Vision-inference, 26 levels); no input-to-output path
+exists in either. The descriptor check's failing-check flags ``fail_r`` (the FP8 checks
+among them) have +1,657.8 ps (Sensor-hub) and +1,685.1 ps (Vision-inference) in the same
+netlists (OpenSTA, paths into those registers).
 
 * The descriptor queue RAM is macros at both configurations (``FORCE_MACRO``, nine
   ``fakeregfile_64x64``, 2,064 um2 of macro area).
@@ -1097,7 +1096,7 @@ only on their own stimulus self-check (reads of undefined scratchpad lanes befor
 command runs; no output or record mismatch), ``ext_bf16_v`` stopped on the
 post-processor's BF16 alignment assertion, and ``ext_poison_v`` found output lanes
 poisoned that the model leaves clean (data equal) and poison counts above the model's. The
-band sequencer is in the unit's synthesis runs (Area).
+band sequencer is in the unit's ``make synth`` runs (README, synthesis table).
 
 Command overlap was run at the top level at Vision-inference only, in a build of the
 suite's bench with two private test classes added (not committed): two independent dense
@@ -1161,8 +1160,8 @@ reserved-bit mask names fields that the shared package now calls ``scale_base`` 
 executed in these runs (no accepted INT4 descriptor is submitted). The statement that the INT4
 checks add no check cycle follows from the state machine, which has no added state, and
 from assertion ``a_mul_done`` (the product is complete when CK_SUM reads it); no cycle
-count was measured. The INT4 additions are in the Sensor-hub synthesis run of this tree
-(Area).
+count was measured. The INT4 additions are in the unit's ``make synth`` runs (README,
+synthesis table).
 
 FP8 fields (word 0 [15:10], checks 0x78..0x7A, layer fields). Lint (``make lint``:
 Verilator ``-Wall`` and slang on ``ri_npu_top`` for both configurations, the Verible format
@@ -1222,8 +1221,8 @@ while the machine had no memory left, and a second attempt waited 50 minutes for
 slot with enough free memory and was withdrawn. The rest of the Sensor-hub suite was not
 run either (the same wait).
 
-Command overlap with the decoder's preload, and the nest split (this version), with the
-weight stream decoder of the same tree and the top level's two connections of
+Command overlap with the decoder's preload, and the nest split, on the RTL that added
+them, with the weight stream decoder of the same tree and the top level's two connections of
 ``o_wsd_pre_valid`` and ``o_wsd_pre_layer`` to the decoder: Sensor-hub ``ovl_err_a_s``,
 ``ovl_err_b_s``, ``ovl_sw_abort_s``, ``ovl_err_ab_s``, ``overlap_sw_abort_s``,
 ``overlap_defer_abort_s``, ``overlap_dep_s``, ``overlap_rand_s``, ``int4_ovl_s`` (all four
@@ -1235,8 +1234,8 @@ passed, 0 failed (``dv/bin/runtests.py``, run twice on the same tree). Lint (Ver
 Vision-inference tests (``perf_overlap_v``, ``int4_ovl_v``, ``perf_conv1x1_v``,
 ``perf_bf16_v``, ``perf_int4_a8_v``, ``perf_int4_a16_v``, ``overlap_*_v``, ``ovl_*_v``)
 did not run: their build was stopped twice by the machine's memory limit (the compiler
-killed, signal 9), so each counts as failed, not run, and the idle-cycle figure of this
-version is not measured.
+killed, signal 9), so each counted as failed, not run, on that RTL; on this tree they run
+in ``make test`` (README, Measured results and Known issues).
 
 Known limitations
 -----------------
