@@ -347,8 +347,8 @@ BF16 pad value's high byte replaced by its low byte) fails 3,880 of 44,480 check
 FP8: an FP8 layer's fill and its select on the even indices are those of INT8; the
 select stage zeroes the odd indices of an FP8 group. FP8 layers run through the unit in
 the FP8 top-level tests of ``make test`` (``dv/tests/fp8``, both configurations); the unit
-has no bench of its own. With the zeroing in place (a select-stage change only) these top-level tests passed on Sensor-hub
-(``make test``): ``matmul_s``, ``conv3x3_s2_s``, ``conv_pad_s``, ``conv_rand_s``,
+has no bench of its own. With the zeroing in place (a select-stage change only) these
+top-level tests passed on Sensor-hub (``make test``): ``matmul_s``, ``conv3x3_s2_s``, ``conv_pad_s``, ``conv_rand_s``,
 ``dw3x3_s``, ``sparse_mix_s``, ``overlap_rand_s``, ``bf16_conv3x3_s2_s``,
 ``bf16_rand50_s``, ``bf16_rows_s``, the seven ``wpois_*_s`` and the 27 ``int4_*_s`` tests
 (44 tests); the Vision-inference top level was not run on it.

@@ -281,8 +281,8 @@ Verification
 ------------
 
 The unit is verified at the top level by the system testbench: its INT8, BF16 and FP8
-modes run in the top-level tests of ``make test`` in both configurations. ``ri_bf16_mul``, the reference implementation of
-``bmul`` in the repository, is checked against an independent C model by the unit test
+modes run in the top-level tests of ``make test`` in both configurations.
+``ri_bf16_mul``, the reference implementation of ``bmul`` in the repository, is checked against an independent C model by the unit test
 ``fp_bmul``. The repository has no unit bench of the array. Checks run outside the
 repository (on the RTL before the FP8 mode unless stated):
 
@@ -303,8 +303,8 @@ repository (on the RTL before the FP8 mode unless stated):
   every BF16 weight and activation pair once (2^32 products, 33.6 million cycles of
   eight weights by sixteen activations) on an intermediate form (the lane's exponent sum
   as a ripple-carry chain, cell ``4j``'s low product byte and cell ``4j+1``'s stage-2
-  poison without a select): no mismatch; on the RTL before the FP8 mode, every pair of one weight in eight
-  (2^29 products): no mismatch. On the priority-chain RTL the same random bench passed, and
+  poison without a select): no mismatch; on the RTL before the FP8 mode, every pair of
+  one weight in eight (2^29 products): no mismatch. On the priority-chain RTL the same random bench passed, and
   dropping the high activation byte's poison gave 960 mismatches.
 
 * FP8, on the RTL with the FP8 mode: ``ri_mac_top`` against ``ri_fp8_mul`` (the
