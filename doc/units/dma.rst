@@ -633,8 +633,8 @@ record, while the block stops at the compute's record B), ``err_fifo_ctrl_curv_s
 that run (no storage took the shot). The Vision-inference runs were not made (their
 build was killed for lack of memory on the shared machine, then not run again).
 
-Synthesis (``make synth``): cells, area and slack of both configurations are in the
-README's synthesis table. The worst Sensor-hub path runs from ``i_abort`` into the store
+Synthesis (``make synth``): cells, macros, area and setup slack of both configurations:
+(README, synthesis table). The worst Sensor-hub path runs from ``i_abort`` into the store
 result register (22 logic levels), the worst Vision-inference path from the load result
 register to ``o_ld_result``; the unit has no input-to-output path. Every ``o_spm_rd_*``
 and ``o_spm_wr_*`` output is a flip-flop output, and ``i_spm_rd_ready`` and
