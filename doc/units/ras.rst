@@ -253,9 +253,9 @@ APB clock; it fails unless both resets were first seen low together in each of t
 states, and in LEAVE before its echo, in some round). ``make elab`` runs the block's gate
 netlist from X in Icarus (``lint/ras_xreset.tcl``, ``dv/gls/ri_ras_xreset_tb.sv``).
 
-Synthesis (``make synth``) and layout (``make pnr``): README, synthesis and layout
-tables. The worst path of both configurations runs from ``i_cp_sts`` into a barrier-wait
-counter; every input-to-output path is allowed.
+Synthesis (``make synth``) and layout (``make pnr``): (README, synthesis table) and
+(README, layout table). The worst path of both configurations runs from ``i_cp_sts`` into
+a barrier-wait counter; the unit has no input-to-output path.
 
 Known limits
 ------------
