@@ -255,7 +255,7 @@ netlist from X in Icarus (``lint/ras_xreset.tcl``, ``dv/gls/ri_ras_xreset_tb.sv`
 
 Synthesis (``make synth``) and layout (``make pnr``): (README, synthesis table) and
 (README, layout table). The worst path of both configurations runs from ``i_cp_sts`` into
-a barrier-wait counter; the unit has no input-to-output path.
+a barrier-wait counter; every input-to-output path is allowed.
 
 Known limits
 ------------
