@@ -329,17 +329,18 @@ data pins. The RAM output is registered before the decoder; the decode of 73 bit
 8-bit syndrome tree, column match, correction XOR) fills the next stage alone. The
 read-modify-write merge and re-encode run from the return register to the RAM in t+3.
 
-Synthesis (``make synth``): Sensor-hub (spm:1, this tree) 24,658 cells, 8 macros (two
-``fakeram7_2048x39`` per bank), 30,089 um2 with the macros, 2,598 flip-flops, worst setup
-slack +257.1 ps (``i_csr``, the starvation limit, through the promotion compare into
-``o_req_ready``, 19 logic levels), register to register +1,260.0 ps; Vision-inference
-(spm:0) has no run (README, synthesis table). The flow's input-to-output report lists
-five port pairs, all into ``o_req_ready`` and all listed in ``syn/io_paths_allowed.txt``:
-from ``i_req_valid`` and ``i_req_addr`` (bank select), ``i_csr`` (starvation limit), and
-``i_req_we`` (+361.3 ps) and ``i_req_wstrb`` (+296.5 ps): the error-queue room rule
-(Arbitration), for which whether a request reads the RAM (a read or a partial sub-word
-write) is decoded from its write flag and strobes in the request cycle and gates its
-eligibility.
+Synthesis (``make synth``): cells, macros (``fakeram7_2048x39``, two per bank at
+Sensor-hub), area and setup slack of both configurations: (README, synthesis table);
+the failing Vision-inference ready path: README, Known issues. Before the FP8 path
+(spm:1) the Sensor-hub unit had 2,598 flip-flops and its worst path ran from ``i_csr``,
+the starvation limit, through the promotion compare into ``o_req_ready`` (19 logic
+levels). The flow's input-to-output report lists five port pairs, all into
+``o_req_ready`` and all listed in ``syn/io_paths_allowed.txt``: from ``i_req_valid`` and
+``i_req_addr`` (bank select), ``i_csr`` (starvation limit), and ``i_req_we`` (+361.3 ps
+at Sensor-hub before the FP8 path) and ``i_req_wstrb`` (+296.5 ps): the error-queue room
+rule (Arbitration), for which whether a request reads the RAM (a read or a partial
+sub-word write) is decoded from its write flag and strobes in the request cycle and
+gates its eligibility.
 
 Assertions
 ----------
@@ -432,5 +433,5 @@ reports 232 times (what the earlier 2-entry queue dropped), but no bank queue wa
 (at most 3 of 4; also with ``+SLIM=0`` and ``+NR=512``), probably because the merge serves
 each of the 4 Sensor-hub banks within 4 cycles and the traffic gives no bank three
 reporting reads in a row (not analysed further).
-The Vision-inference top-level tests (``spmerr_*_v`` and the regression) were not run on
-this RTL.
+The Vision-inference top-level tests ``spmerr_*_v`` run in ``make test`` (README, Which
+target runs which test); ``make regress`` has not run on this RTL (README, Make targets).
