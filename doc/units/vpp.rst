@@ -816,23 +816,22 @@ Area and timing
 ---------------
 
 The limit is the requirements' layout bound: a Sensor-hub unit that ``make pnr`` lays out
-has at most 50,000 synthesized cells. ``make synth``, Sensor-hub (vpp:1, this tree, with
-the FP8 output path): 195,962 cells, no macro, 24,481 um2, 16,944 flip-flops, worst setup
-slack +46.2 ps, register to register +336.4 ps, 2 clock-gate cells with +1,694.9 ps at
-their enables, no input-to-output path (before the FP8 output path: 191,350 cells, 23,997
-um2, 16,849 flip-flops, +7.3 ps, +293.1 ps). The worst path is a job input path, from
-``i_layer`` through the controller's record count (``ch0 + 4*nent`` against ``out_c``,
-``out_c - ch0``) into its last-channel register ``ch_last_r`` (``ch0 + nrec - 1``), 43
-levels, with the 30 % input delay; forming ``ch_last_r`` one cycle after the acceptance
-from registers would remove it, and is not done. The worst register-to-register path is
-in a lane's residual ``fadd`` (an existing cell). OpenSTA on the same netlist (WC, ideal
-clock; a private script, not part of the repository) gives the FP8 paths of lane 0 at
-least +540.0 ps: into stage 9 (``f2f8`` beside ``f2bf`` and the INT8 sum) +597.9 ps,
+has at most 50,000 synthesized cells. Cells, area and setup slack of both configurations:
+(README, synthesis table). In the ``make synth`` run with the FP8 output path but before
+the pooling accumulators' read moved to the extract stage and the controller's last
+channel was formed from registers (vpp:1): 16,944 flip-flops (16,849 before the FP8
+output path), 2 clock-gate cells with +1,694.9 ps at their enables, no input-to-output
+path; the worst path was a job input path, from ``i_layer`` through the controller's
+record count (``ch0 + 4*nent`` against ``out_c``, ``out_c - ch0``) into its last-channel
+register ``ch_last_r`` (``ch0 + nrec - 1``), 43 levels, with the 30 % input delay, which
+the controller now removes by loading ``ch_last_r`` one cycle after the acceptance from
+the registered ``ch0`` and record count. The worst register-to-register path of that run
+was in a lane's residual ``fadd`` (an existing cell). OpenSTA on the same netlist (WC,
+ideal clock; a private script, not part of the repository) gives the FP8 paths of lane 0
+at least +540.0 ps: into stage 9 (``f2f8`` beside ``f2bf`` and the INT8 sum) +597.9 ps,
 into the lane output register (FP8 activation) +540.0 ps, into the residual registers
 +753.8 ps, into the PWL ``f2f8`` register +1,392.0 ps, into the clip-bound conversion
-registers of ``ri_vpp_pipe`` +1,509.5 ps. Vision-inference (vpp:0) was not synthesized
-with the FP8 output path; the tree before it gave 1,011,028 cells, 2 macros, worst setup
-slack -51.5 ps (README, synthesis table and Known issues).
+registers of ``ri_vpp_pipe`` +1,509.5 ps.
 
 Where the cells are, from runs of earlier RTL with the same flow settings. Before the
 shared lane multiplier (204,694 cells, 17,529 flip-flops in the flat run), a
