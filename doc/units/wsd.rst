@@ -623,16 +623,15 @@ parity checks and the halt).
 Area
 ----
 
-Synthesis of this tree (``make synth``: stock OpenROAD flow synthesis on ASAP7, memory
-macros counted as one cell each): Sensor-hub (wsd:1) 66,164 cells with 6 macros, 9,743
-um2, 8,595 flip-flops; Vision-inference (wsd:0) 179,833 cells with 9 macros. The macros
+Cells, macros and area of both configurations: (README, synthesis table). Before the FP8
+path the Sensor-hub decoder (``make synth``, wsd:1) had 8,595 flip-flops. The macros
 are the three cursor tables and the scale-record queue, each a ``ri_ram_1r1w`` wrapper
 with ``FORCE_MACRO`` (Cursor scheme; Weight groups, Queue), tiled by the wrapper: at
 Sensor-hub two ``fakeregfile_64x64`` for the base table, one each for the first-column and
 working-cursor tables and two ``fakeregfile_32x46`` for the queue; at Vision-inference
 four, two and one ``fakeregfile_128x64`` and two ``fakeregfile_64x64``.
 
-The goal of at most 50,000 cells at Sensor-hub is not met. The cells are flip-flop storage
+The goal of at most 50,000 cells at Sensor-hub is not met (README, synthesis table). The cells are flip-flop storage
 with its write enables and read selects (metadata buffers, value slots and the window
 register, tile queue 4 x 313 bits, segment queue, tag and owner queues), the parity trees
 of the tile queue (272-bit data-field trees at push and pop per tile), the value
@@ -659,7 +658,7 @@ The Sensor-hub segment queue is two entries deep (Read scheduling); two metadata
 instead of four would save their flip-flops too but cut the Sensor-hub decoder's own
 rate by about a quarter (decoder alone, Verification), so it keeps four. No flip-flop
 array of the unit is above the flow's 4,096-bit memory guard in either configuration
-(both runs above pass the flow's memory check), so the decoder keeps the flow's guard. The
+(the unit's ``make synth`` runs pass the flow's memory check), so the decoder keeps the flow's guard. The
 metadata buffers and value slots stay flip-flops by design: the tile decoder and the
 window stage read every word of the head entry in one cycle, and the words land one at
 a time from up to three read ports in one cycle, which no one-write-port wrapper without
@@ -678,11 +677,10 @@ tiles. The value stage's register keeps one poison bit per window byte.
 Timing
 ------
 
-Synthesis of this tree (``make synth``: OpenSTA at the WC corner, 2.5 ns clock, 30 % port
-delays, no placement): Sensor-hub (wsd:1) worst setup slack +580.5 ps (the metadata port's
-read data ``i_meta_rsp_data`` into the working-cursor table macro's write data, 28 logic
-levels), register to register +767.7 ps, no input-to-output path; Vision-inference (wsd:0)
-worst setup slack +318.5 ps. Both meet 400 MHz.
+Setup slack of both configurations: (README, synthesis table). Before the FP8 path the
+Sensor-hub worst path (``make synth``, wsd:1) ran from the metadata port's read data
+``i_meta_rsp_data`` into the working-cursor table macro's write data (28 logic levels);
+the unit had no input-to-output path.
 
 Per-value poison adds no logic level to the value stage's paths: value ``j``'s poison is
 one window poison bit (INT8 byte ``j``, INT4 byte ``j/2``) or the OR of two (BF16),
@@ -694,8 +692,8 @@ queue adds two paths: its macro output through its parity check to ``o_wsc_valid
 Every scratchpad request of the unit leaves from a request register (Read scheduling),
 so no path runs from the base RAM's output through the load's request address adder into
 the scratchpad's arbitration, and the scratchpad's ready reaches only the enables of the
-request registers (no requester's issue logic, counter or tag queue). The whole
-Vision-inference block has no run of this tree (README, Known issues).
+request registers (no requester's issue logic, counter or tag queue). Whole-block
+figures: (README, synthesis table).
 
 The tile decoder is the deepest stage: header and column extraction (24:1 and 32:1
 selects at Vision-inference), popcount, the check chain and the byte prefix sums decide
