@@ -598,9 +598,9 @@ every memory macro timed through its Liberty arcs. The unit is timed twice: as
 synthesized (raw) and after the resizer's electrical repair (``repair_design``: the
 Liberty's slew, capacitance and fanout limits, which the layout flow applies before
 placement; no timing-driven change). The technology mapper sees a net into many macro
-pins as one output with one pin load, so it leaves such nets on small drivers (at
-Sensor-hub an ``INVx1`` on the accumulator's write address drives 32 macro pins, 163 fF,
-and takes 1,067 ps); the repair sizes them, and the repaired netlist is the one that is
+pins as one output with one pin load, so it leaves such nets on small drivers (an
+``INVx1`` on the accumulator's write address into its macros, for example); the repair
+sizes them, and the repaired netlist is the one that is
 timed, kept (``1_2_repaired.v``) and linked into the whole block.
 
 * The whole block is synthesized hierarchically, because a flat Vision-inference run
@@ -653,114 +653,74 @@ RAM wrapper above that size is a macro tiling (Memory macros), and ``syn/config.
 raises the limit only for the flip-flop arrays named there (scheduler tile queue, DMA
 FIFOs), each with its reason.
 
-Results (``make synth`` runs of this tree's RTL, ``bash syn/run_synth.sh unit:config``; WC
-corner, 2,500 ps core clock, no wire delay). Cells are those of the timed netlist and
-count each memory macro as one cell; the area is the synthesized area with the macros; raw
-is the worst setup slack of the synthesized netlist, slack and r2r (register to register)
-those after the electrical repair. The whole Sensor-hub block's age check found every unit
-netlist newer than its sources. Every unit netlist meets setup at the WC corner except the
-Vision-inference scratchpad (-82.2 ps, on an allowed input-to-output path) and
-post-processor (-51.5 ps, register to register). The Vision-inference accumulator run was
-stopped by the kernel's out-of-memory killer (Yosys after 54 minutes, as technology
-mapping began, 6.2 GB at its peak, beside the post-processor's synthesis and other
-builds), so the whole Vision-inference block has no run. In every finished unit run the
-only input-to-output paths are the scratchpad's five allowed pairs into ``o_req_ready``
-(from ``i_req_valid``, ``i_req_addr``, ``i_csr``, ``i_req_we`` and ``i_req_wstrb``):
-+257.1 to +364.4 ps at Sensor-hub; -82.2 (``i_req_wstrb``), -56.0 (``i_csr``), +7.4
-(``i_req_addr``), +10.7 (``i_req_valid``) and +96.0 ps (``i_req_we``) at Vision-inference.
-
-=========== ================ ============ ====== ========== ======== ========== ========
-unit        configuration    cells        macros area (um2) raw (ps) slack (ps) r2r (ps)
-=========== ================ ============ ====== ========== ======== ========== ========
-ri_mac_top  Sensor-hub       10,941       0      1,354      +1152.2  +1152.2    +1152.2
-ri_bsch_top Sensor-hub       50,144       0      6,587      +664.0   +664.0     +759.0
-ri_awin_top Sensor-hub       21,260       0      2,871      +991.9   +991.9     +1624.3
-ri_wsd_top  Sensor-hub       66,164       6      9,743      +580.5   +580.5     +767.7
-ri_cp_top   Sensor-hub       48,158       9      8,923      +753.9   +753.9     +1186.8
-ri_dma_top  Sensor-hub       50,511       2      7,444      +719.0   +719.0     +1190.0
-ri_vpp_top  Sensor-hub       191,350      0      23,997     +7.3     +7.3       +293.1
-ri_acc_top  Sensor-hub       193,918      48     34,681     +299.8   +299.8     +299.8
-ri_spm_top  Sensor-hub       24,658       8      30,089     +257.1   +257.1     +1260.0
-ri_ras_top  Sensor-hub       5,962        0      857        +1280.2  +1280.2    +1902.6
-whole block Sensor-hub       663,078      73     126,547    --       +293.1     +293.1
-ri_mac_top  Vision-inference 328,104      0      40,732     +720.6   +720.6     +720.6
-ri_bsch_top Vision-inference 151,354      0      19,044     +196.1   +196.1     +196.1
-ri_awin_top Vision-inference 635,235      0      66,484     +809.7   +809.7     +1485.4
-ri_wsd_top  Vision-inference 179,833      9      24,883     +318.5   +318.5     +318.5
-ri_cp_top   Vision-inference 46,565       9      8,703      +729.2   +729.2     +1118.4
-ri_dma_top  Vision-inference 170,186      10     25,765     +743.0   +743.0     +1227.8
-ri_vpp_top  Vision-inference 1,011,028    2      130,867    -51.5    -51.5      -51.5
-ri_acc_top  Vision-inference not finished --     --         --       --         --
-ri_spm_top  Vision-inference 289,209      128    466,750    -82.2    -82.2      +962.4
-ri_ras_top  Vision-inference 6,141        0      866        +1212.6  +1212.6    +1827.8
-whole block Vision-inference not run      --     --         --       --         --
-=========== ================ ============ ====== ========== ======== ========== ========
+Results: (README, synthesis table); the failing and the missing runs: README, Known
+issues. Cells are those of the timed netlist and count each memory macro as one cell; the
+area is the synthesized area with the macros; the slack is that after the electrical
+repair, over all paths and over register-to-register paths. ``syn/io_paths_allowed.txt``
+allows input-to-output paths only into the scratchpad's ``o_req_ready`` (from
+``i_req_valid``, ``i_req_addr``, ``i_csr``, ``i_req_we`` and ``i_req_wstrb``), so every
+passing unit run has no other.
 
 Worst paths after the repair, from the timing logs (``<unit>_<config>_sta.log``; logic
-levels in brackets). Sensor-hub: mac from a cell's stage-1 activation register ``o_act_r``
-into its stage-2 product register ``mul_r`` (27); bsch from ``i_layer`` into a tile-queue
-control-field parity bit ``tq_pc_r`` (24); awin from ``i_layer`` into the walker's
-``g_iy_r`` (19); wsd from the metadata read data ``i_meta_rsp_data`` into the write data
-of the walker's working-cursor table macro (28); cp from the register fields ``i_csr``
-into the record sequencer's ``fr_r`` (22); dma from ``i_abort`` into the store result
-register (22); vpp from ``i_job`` through the controller's record count into ``ch_last_r``
-(45); acc inside a lane slice's INT4 fold adder, from its output register ``o_sum`` into
-its first-stage register ``sum_q`` (47); spm from ``i_csr`` (the starvation limit) through
-the promotion compare into ``o_req_ready`` (19); ras from ``i_cp_sts`` into a barrier-wait
-counter ``o_bar`` (9). Vision-inference: mac from the per-stage BF16 mode register
-``bf16_r`` into a cell's ``mul_r`` (38); bsch inside the tile queue, from its read pointer
-``rptr_r`` into ``o_tile_ready`` (50); awin from ``i_layer`` into the setup stage's
-``lca_r`` (20); wsd from a register the netlist leaves unnamed into the write data of the
-working-cursor table macro (44); cp from ``i_csr`` into ``fr_r`` (22); vpp inside the
-pooling reader's accumulator, from the accumulate stage's pixel index ``xp`` through the
-read of that pixel's entry and its update into the accumulator flip-flops ``acc_r`` (54,
-total negative slack -566,275.5 ps); dma from the load result register ``result_r`` to
+levels in brackets). Runs of this tree, Sensor-hub: mac from the stage-1 BF16 mode bit
+into a stage-2 product register of a cell ``4j+1`` (29); bsch from the tile queue's read
+pointer ``rptr_r`` into ``o_tile_ready`` (35); acc inside a lane slice's INT4 fold adder,
+from the fold decode stage's clock gate into its first-stage register ``sum_q`` (46); cp
+from the register fields ``i_csr`` into the record sequencer's ``fr_r`` (23).
+Vision-inference: mac from the stage-1 FP8 mode bit into a stage-2 product register of a
+cell ``4j`` (37); bsch from ``rptr_r`` into ``o_tile_ready`` (52); cp from ``i_csr`` into
+the completion writer's ``o_aw_addr`` (26). Runs before the FP8 path, Sensor-hub: awin
+from ``i_layer`` into the walker's ``g_iy_r`` (19); wsd from the metadata read data
+``i_meta_rsp_data`` into the write data of the walker's working-cursor table macro (28);
+dma from ``i_abort`` into the store result register (22); vpp from ``i_job`` through the
+controller's record count into ``ch_last_r`` (45; the RTL now loads ``ch_last_r`` from
+registers one cycle after the acceptance); spm from ``i_csr`` (the starvation limit)
+through the promotion compare into ``o_req_ready`` (19); ras from ``i_cp_sts`` into a
+barrier-wait counter ``o_bar`` (9). Vision-inference: awin from ``i_layer`` into the
+setup stage's ``lca_r`` (20); wsd from a register the netlist leaves unnamed into the
+write data of the working-cursor table macro (44); vpp inside the pooling reader's
+accumulator, from the accumulate stage's pixel index ``xp`` through the read of that
+pixel's entry and its update into the accumulator flip-flops ``acc_r`` (54; the RTL now
+reads the entry in the extract stage); dma from the load result register ``result_r`` to
 ``o_ld_result`` (20); spm from ``i_req_wstrb`` (whether a write reads the RAM, the bank's
-error-queue room, the grant) into ``o_req_ready`` (21, total negative slack -251.3 ps);
-ras from ``i_cp_sts`` into ``o_bar`` (9). The raw slack equals the repaired one in every
-run of this tree.
+error-queue room, the grant) into ``o_req_ready`` (21); ras from ``i_cp_sts`` into
+``o_bar`` (9). The raw slack equalled the repaired one in every run before the FP8 path.
 
-The whole Sensor-hub block (``top:1``): 663,078 cells (the glue and the ten repaired unit
-netlists), 73 macros (63 fakeregfile_64x64: 48 in the accumulator, 9 in the command
-processor, 4 in the decoder, 2 in the DMA engine; 2 fakeregfile_32x46 in the decoder; 8
-fakeram7_2048x39 in the scratchpad), 126,547 um2, 66 clock-gate cells with +1700.2 ps at
-their enables, worst setup slack +293.1 ps on the core clock (no negative slack), inside
-the post-processor: from the pooling accumulator's pixel index ``xp`` (a register of its
-accumulate stage) through the read of that pixel's entry into its binary32 adder's
-``sum_q`` (51 levels), the unit run's register-to-register path; +6868.1 ps on the APB
-clock (the register block's APB state into ``o_pslverr``). The worst path through each
-unit's inputs (``RI_UNIT_IN``): vpp +511.9 (a command-processor register into
-``ch_last_r``), spm +766.7 (the register file's starvation limit through the scratchpad's
-grant into the pooling reader's ``kx_r``), wsd +1000.7 (the scratchpad's response bank
-register into the working-cursor table's write data), acc +1006.7 (the MAC array's
-``bf16_r`` into a lane's reduction output ``o_sum``), bsch +1225.2 (from the decoder's
-tile-queue read pointer), dma +1259.9 (``i_axi_awready`` into the store row generator's
-``plane_idx_r``), cp +1326.0 (the post-processor's residual words-to-request count
-``wleft_r`` into the executor's ``wait_r``), awin +1349.6 (a scratchpad bank's error-queue
-count into the walker's ``rq_tail_r``), ras +1671.5 (the command processor's state into a
-busy counter), mac +2006.9 ps (the scheduler's ``vld_r`` into a cell's ``o_act_r``).
-Sensor-hub is far above the 40,000 cells up to which its layout runs whole, so ``make
-pnr`` runs it unit by unit (Place and route).
+The whole Sensor-hub block (``top:1``, the glue and the ten repaired unit netlists):
+cells, macros, area and slack: (README, synthesis table); its APB-clock slack and
+clock-gate enables: README, Measured results. In the run before the FP8 path its macros
+were 63 fakeregfile_64x64 (48 in the accumulator, 9 in the command processor, 4 in the
+decoder, 2 in the DMA engine), 2 fakeregfile_32x46 in the decoder and 8 fakeram7_2048x39
+in the scratchpad; the worst core-clock path ran inside the post-processor, from the
+pooling accumulator's pixel index ``xp`` (a register of its accumulate stage) through the
+read of that pixel's entry into its binary32 adder's ``sum_q`` (51 levels), the unit
+run's register-to-register path; the worst APB-clock path from the register block's APB
+state into ``o_pslverr``. The worst path through each unit's inputs (``RI_UNIT_IN``) in
+that run: vpp +511.9 (a command-processor register into ``ch_last_r``), spm +766.7 (the
+register file's starvation limit through the scratchpad's grant into the pooling
+reader's ``kx_r``), wsd +1000.7 (the scratchpad's response bank register into the
+working-cursor table's write data), acc +1006.7 (the MAC array's ``bf16_r`` into a lane's
+reduction output ``o_sum``), bsch +1225.2 (from the decoder's tile-queue read pointer),
+dma +1259.9 (``i_axi_awready`` into the store row generator's ``plane_idx_r``), cp
++1326.0 (the post-processor's residual words-to-request count ``wleft_r`` into the
+executor's ``wait_r``), awin +1349.6 (a scratchpad bank's error-queue count into the
+walker's ``rq_tail_r``), ras +1671.5 (the command processor's state into a busy
+counter), mac +2006.9 ps (the scheduler's ``vld_r`` into a cell's ``o_act_r``). Sensor-hub
+is above the 40,000 cells up to which its layout runs whole (README, synthesis table), so
+``make pnr`` runs it unit by unit (Place and route).
 
-The whole Vision-inference block (``top:0``) has no run of this tree: it needs the ten
-Vision-inference unit netlists, and the accumulator's run did not finish. Its setup slack
-and its ``RI_UNIT_IN`` report are not known, nor whether the scratchpad's ready path,
-which fails in the unit run with 30 % of the period at each end, fails between the
-requesters' registers and the registers its ready enables.
+The whole Vision-inference block (``top:0``) needs the ten Vision-inference unit
+netlists; its figures: (README, synthesis table), and README, Known issues.
 
-Area. The largest units with a run of this tree are the Vision-inference post-processor
-(1,011,028 cells), activation window (635,235), MAC array (328,104) and scratchpad
-(289,209 cells; 466,750 um2, most of it its 128 fakeram7_2048x39 macros); at Sensor-hub
-the accumulator (193,918) and the post-processor (191,350) are larger than the decoder
-(66,164), and the MAC array is 10,941. The flow flattens each unit, so these runs give no
-breakdown inside a unit.
+The flow flattens each unit, so the unit runs give no breakdown inside a unit; the
+post-processor chapter (Area and timing) gives one from runs of earlier RTL.
 
 Place and route (make pnr)
 --------------------------
 
 ``make pnr`` runs ``syn/run_pnr.sh``, then ``make gls``. Sensor-hub, the smallest
-configuration, is 663,078 cells as a whole (Synthesis), above 40,000, so it is laid out
-unit by unit. Every unit takes one flow configuration, ``syn/pnr.mk`` (it includes
+configuration, is above 40,000 cells as a whole (README, synthesis table), so it is laid
+out unit by unit. Every unit takes one flow configuration, ``syn/pnr.mk`` (it includes
 ``syn/config.mk``: the same sources, defines, macros and WC/BC corners; it adds the
 floorplan, 40 % utilization, 50 % for the scratchpad, a 20 ps hold margin and, through
 ``syn/pnr_repair.tcl``, a timing-repair buffer allowance of 50 % of the instances, each
@@ -780,32 +740,10 @@ the worst setup and hold slack of the routed, extracted design are >= 0 over WC 
 it writes ``build/pnr/summary.txt`` and exits 0 only when every unit asked passes
 (``--check-only`` checks finished runs again).
 
-Measured (``syn/run_pnr.sh``, the script of ``make pnr``, Sensor-hub, ``NUM_CORES=3``; ras
-by ``bash syn/run_pnr.sh ras``, mac and awin by ``bash syn/run_pnr.sh mac awin`` on RTL
-this tree has not changed since):
-
-=========== =========== ============ ============ === ======== ===============================
-unit        cells       setup (WC)   hold (BC)    DRC unrouted run time
-=========== =========== ============ ============ === ======== ===============================
-ri_ras_top  9,101       +567.9 ps    +23.9 ps     0   0        20 min
-ri_mac_top  13,915      +801.1 ps    +28.6 ps     0   0        54 min
-ri_awin_top 26,506      +153.2 ps    +29.1 ps     0   0        116 min
-ri_spm_top  --          --           --           --  --       not routed: detailed route
-                                                               stopped by hand in its first
-                                                               pass
-=========== =========== ============ ============ === ======== ===============================
-
-The ras, mac and awin rows are of this tree's RTL and of the constraints above, with the
-zero minimum port delay; the hold repair inserted 1,965 buffers after the clock tree on
-ras (683 endpoints failing hold; none failed after global route), 2,359 on mac and 5,017
-on awin. The scratchpad (8 macros, 50 % utilization) went through placement, clock tree
-and global route (no overflow); the timing repair after global route left setup at -26.8
-ps and hold at +13.0 ps (worst over WC and BC; not routed, so not a result), and its
-detailed route was stopped by hand at 60 % of the nets of the first pass (6,600
-violations, 12.5 GB, about 13 minutes into the route). The other six units (bsch, cp, dma,
-acc, wsd, vpp) were not run, so ``make pnr`` has not passed on this release (README known
-issues). The layout runs synthesize each unit again in ``build/pnr``; ``make gls`` checks
-the whole-block netlist of ``make synth``.
+Results: (README, layout table); the hold-repair buffers, the scratchpad's stopped run
+and the units not run: README, Measured results and Known issues. The layout runs
+synthesize each unit again in ``build/pnr``; ``make gls`` checks the whole-block netlist
+of ``make synth``.
 
 Gate-level checks (make gls)
 ----------------------------
