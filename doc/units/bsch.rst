@@ -612,14 +612,15 @@ the earlier design).
 FP8 tests
 ---------
 
-The unit testbench has no FP8 tests and its model no FP8 grouping yet; its random layer
-fills every field, so a test whose layer has ``fp8`` set (and ``dtype`` INT8) gets FP8
-groups its INT8 model does not expect. On this tree (``make test``, ``bsch_*``) 45 of the
-60 tests pass and these 15 fail for that reason: ``bsch_random_vis``, ``bsch_single_vis``,
+The unit testbench's FP8 tests are ``bsch_fp8_*`` (``dv/unit/bsch/tests.list``); its
+random layers keep the FP8 fields clear. On the scheduler's FP8 RTL with the bench before
+those tests, whose random layer filled every field, so that a layer with ``fp8`` set (and
+``dtype`` INT8) got FP8 groups its INT8 model did not expect, 45 of the 60 tests passed
+(``make test``, ``bsch_*``) and these 15 failed for that reason: ``bsch_random_vis``, ``bsch_single_vis``,
 ``bsch_absent_vis``, ``bsch_winfull_vis``, ``bsch_sweep_vis``, ``bsch_flush_vis``,
 ``bsch_perf_vis``, ``bsch_tqpar_vis``, ``bsch_random_sen_s2``, ``bsch_dense_sen``,
 ``bsch_absent_sen``, ``bsch_flush_sen``, ``bsch_flush_sen_s2``, ``bsch_tqpar_sen``,
-``bsch_wpois_sen`` (testbench known issue). A copy of the testbench with the layer's
+``bsch_wpois_sen``. A copy of the testbench with the layer's
 ``fp8`` cleared (not part of the repository) passed all 60 tests, and every one of them,
 run with the issue trace (``+TRACE``) on that copy against the scheduler before the FP8
 change, issued every group in the same cycle with the same number (INT8, BF16 and INT4,
@@ -643,9 +644,9 @@ E4M3/E5M2 pair; 10 injection and 5 flush cases per configuration). Two faults pl
 copies failed it: no FP32 spacing wait (caught by the design's spacing assertion and,
 with assertions off, by the harness's spacing check) and a back stream that ignores the
 parity checks (its flipped tile issued without poison, at two of twelve injection times;
-at the others the front took the tile). Not run: reset during FP8 traffic, control-field
-parity errors in FP8 layers, and FP8 at the top level (the command processor rejects
-FP8 until the FP8 units are merged).
+at the others the front took the tile). Not run on that harness: reset during FP8
+traffic and control-field parity errors in FP8 layers. FP8 layers run at the top level in
+the FP8 tests of ``make test`` (``dv/tests/fp8``).
 
 Groups per cycle on that harness (no make target): Vision-inference dense (six jobs of 32
 segments of 16 tiles, window buffers released two cycles after each job), 0.995 groups of

@@ -660,9 +660,10 @@ origin walk not paused after its first pixel.
 Verification
 ------------
 
-FP8 output (this version). No FP8 layer runs at the top level yet (the command processor
-of this tree rejects the FP8 fields), and no bench of the repository sets
-``layer.out_fp8``. A private bench (not part of the repository) drives ``ri_vpp_pipe``
+FP8 output. FP8 layers and FP8 outputs run at the top level in the FP8 tests of ``make
+test`` (``dv/tests/fp8``), and the output-path unit bench ``ri_tb_vpp_out``
+(``vpp_out_fp8*``) sets ``layer.out_fp8``. On the RTL that added the FP8 output path,
+before either existed, a private bench (not part of the repository) drives ``ri_vpp_pipe``
 with ``ri_vpp_tbl`` in both configurations: 200 random layers per seed, six in ten with
 an FP8 output (E4M3 or E5M2, either overflow rule, INT32 or binary32 accumulators, every
 activation, residual on or off, random BF16 tables, bounds and residual bytes, operands
@@ -753,9 +754,8 @@ Sensor-hub tests ``bf16_matmul``, ``bf16_dw``, ``int8_bf16out``, ``bf16_int8out`
 ``bf16_dw_v``, ``bf16_int8out_v`` and ``pool_bf16_v``, pass against the reference model
 with it (runs in the command processor chapter, Verification status). For every layer of
 those tests ``fp_acc`` equals ``dtype``, so they show that the selection is unchanged for
-INT8, BF16 and pool layers; no INT4 layer has run through the post-processor (the
-decoder, scheduler and accumulator of this tree have no INT4 path), so the INT4 case,
-binary32 sums with an INT8 ``dtype``, is not exercised.
+INT8, BF16 and pool layers. The INT4 case, binary32 sums with an INT8 ``dtype``, runs in
+the INT4 top-level tests of ``make test`` (``dv/tests/int4``).
 
 Lane multiplier (this version): the unit bench ``ri_tb_vpp_mul`` (runs ``vpp_mul``,
 ``vpp_mul2``) feeds ``ri_vpp_mul`` 20,000 rows per seed, INT8 or binary32 at random, with
@@ -806,8 +806,8 @@ Memory guard (this version): the unit uses the flow's limit (4,096 bits, no rais
 the pooling accumulators and the per-pixel origins are packed flip-flops. The same check
 at Vision-inference did not finish within 20 minutes and is not reported; there the
 record cache is a RAM wrapper (macros), and the largest flip-flop array Yosys could
-collect is the response FIFO (4 x 264 bits). The Sensor-hub synthesis of this tree passes
-the flow's memory check (Area).
+collect is the response FIFO (4 x 264 bits). The unit's ``make synth`` runs pass the flow's
+memory check (README, synthesis table).
 
 The pooling reader issues its reads from a register (Pooling reader), so no path runs
 from ``i_layer`` to ``o_rd_addr`` or ``o_rd_valid``.

@@ -842,7 +842,7 @@ was not caught, hence the bench's flushes at random points.
 
 Top-level tests on this version (Sensor-hub only): ``conv1x1_s``, ``matmul_s``,
 ``dw3x3_s``, ``dense_int8_s``, ``sparse_mix_s``, ``matmul_block_s``, ``err_sw_abort_s``,
-``err_race_count_ks_s`` and the four ``err_fmt_*_s``: 12 passed, 0 failed. At this tree the top-level bench does not build as committed: the reference
+``err_race_count_ks_s`` and the four ``err_fmt_*_s``: 12 passed, 0 failed. On that version the top-level bench did not build as committed: the reference
 model's reserved-bit mask of compute descriptors names ``rsvd13`` and ``rsvd14``, which
 the package now calls ``scale_base`` and ``scale_pitch``; the run used a copy with those
 two lines renamed (the mask unchanged for layers without INT4 weights). The
