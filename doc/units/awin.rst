@@ -318,8 +318,8 @@ new base, scratchpad always ready, 24 fills): Vision-inference 32 cycles word-al
 setup of a group with ``ox0`` of six bits outlasts an 8-cycle fill (known limitation
 below), the same 8 to 10 as the previous RTL on that bench.
 
-The unit is verified at the top level by the system testbench. This version (BF16,
-parity, clock gates) passed ``conv3x3_s2_v``, ``sparse_rand50_v``, ``perf_conv1x1_v``,
+The unit is verified at the top level by the system testbench. The version that added
+BF16, the parity fields and the clock gates passed ``conv3x3_s2_v``, ``sparse_rand50_v``, ``perf_conv1x1_v``,
 ``dw3x3_s`` and ``conv7x7_s`` (INT8; a copy of the tree with the ``ri_npu_top`` wiring
 of the new ports); the other top-level tests were not run on it. During design a private
 smoke test (not part of the repository) compared the buffer contents, read through the
