@@ -630,8 +630,9 @@ Top level on the RTL with parity on IDs 31 to 33 and the split top, Sensor-hub o
 reference model has no writer for ID 32 (it keeps the shot armed and expects every
 record, while the block stops at the compute's record B), ``err_fifo_ctrl_curv_s`` and
 ``err_fifo_ctrl_epoch_s`` because IDs 34 and 35 were not implemented in the decoder of
-that run (no storage took the shot). The Vision-inference runs were not made (their
-build was killed for lack of memory on the shared machine, then not run again).
+that run (no storage took the shot). The Vision-inference runs of that set were not made
+then (their build was killed for lack of memory on the shared machine); the tests run in
+``make test`` in both configurations (README, Which target runs which test).
 
 Synthesis (``make synth``): cells, macros, area and setup slack of both configurations:
 (README, synthesis table). The worst Sensor-hub path runs from ``i_abort`` into the store
