@@ -254,10 +254,10 @@ exponent sum, decode, range checks, normalization and special-case selects and t
 stage-2 selects, and the wider multiplier of cell ``4j`` costs almost nothing; AND-OR
 select with bit-by-bit range checks, 10,988; the same with the lane's exponent sum as an
 explicit ripple-carry chain, 11,095 (kept as an adder operator); adding the ripple
-``ew + 1``, 10,941 (the RTL before the FP8 mode). Two further changes, cell ``4j`` keeping
-its own low product byte in a BF16 group (the output dropping it) and cell ``4j+1``
-keeping its own stage-2 poison, gave 10,944 and 10,965 in two combinations and were not
-kept. Run-to-run differences of this size (tens of cells) follow from the flow's
+``ew + 1``, 190 fewer than the priority-chain select (the RTL before the FP8 mode). Two
+further changes, cell ``4j`` keeping its own low product byte in a BF16 group (the output
+dropping it) and cell ``4j+1`` keeping its own stage-2 poison, gave 10,944 and 10,965 in
+two combinations and were not kept. Run-to-run differences of this size (tens of cells) follow from the flow's
 delay-driven technology mapping, not from the logic alone. Not tried: moving the BF16
 assembly between stages 2 and 3 so that its selects merge with the stage-3 register
 inputs, and splitting the significand product over the four cells' 8 x 8 multipliers.
