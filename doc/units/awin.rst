@@ -319,16 +319,16 @@ setup of a group with ``ox0`` of six bits outlasts an 8-cycle fill (known limita
 below), the same 8 to 10 as the previous RTL on that bench.
 
 The unit is verified at the top level by the system testbench. The version that added
-BF16, the parity fields and the clock gates passed ``conv3x3_s2_v``, ``sparse_rand50_v``, ``perf_conv1x1_v``,
-``dw3x3_s`` and ``conv7x7_s`` (INT8; a copy of the tree with the ``ri_npu_top`` wiring
-of the new ports); the other top-level tests were not run on it. During design a private
-smoke test (not part of the repository) compared the buffer contents, read through the
-select stage, against a behavioural model of the element definition above, for both
-configurations: 1 x 1 aligned and unaligned, 3 x 3 with stride 2 and ``in_c = 3``,
-dilation 2 and 3, 5 x 5 and 7 x 7 kernels with ``out_w < NUM_LANES``, channel counts not
-a multiple of four, pixel pitches larger than ``cp``, random scratchpad backpressure,
-random poison, flush in the middle of a fill, an early ``job_last`` marker and a forced
-parity error. It measured the 32- and 48-cycle fill intervals given above.
+BF16, the parity fields and the clock gates passed ``conv3x3_s2_v``, ``sparse_rand50_v``,
+``perf_conv1x1_v``, ``dw3x3_s`` and ``conv7x7_s`` (INT8; a copy of the tree with the
+``ri_npu_top`` wiring of the new ports); the other top-level tests were not run on it.
+During design a private smoke test (not part of the repository) compared the buffer
+contents, read through the select stage, against a behavioural model of the element
+definition above, for both configurations: 1 x 1 aligned and unaligned, 3 x 3 with stride 2
+and ``in_c = 3``, dilation 2 and 3, 5 x 5 and 7 x 7 kernels with ``out_w < NUM_LANES``,
+channel counts not a multiple of four, pixel pitches larger than ``cp``, random scratchpad
+backpressure, random poison, flush in the middle of a fill, an early ``job_last`` marker and
+a forced parity error. It measured the 32- and 48-cycle fill intervals given above.
 
 For BF16, the parity fields and the clock gates a second private bench (not part of the
 repository) drives ``ri_awin_top`` alone in both configurations: 40 random layers per
@@ -348,10 +348,10 @@ FP8: an FP8 layer's fill and its select on the even indices are those of INT8; t
 select stage zeroes the odd indices of an FP8 group. FP8 layers run through the unit in
 the FP8 top-level tests of ``make test`` (``dv/tests/fp8``, both configurations); the unit
 has no bench of its own. With the zeroing in place (a select-stage change only) these
-top-level tests passed on Sensor-hub (``make test``): ``matmul_s``, ``conv3x3_s2_s``, ``conv_pad_s``, ``conv_rand_s``,
-``dw3x3_s``, ``sparse_mix_s``, ``overlap_rand_s``, ``bf16_conv3x3_s2_s``,
-``bf16_rand50_s``, ``bf16_rows_s``, the seven ``wpois_*_s`` and the 27 ``int4_*_s`` tests
-(44 tests); the Vision-inference top level was not run on it.
+top-level tests passed on Sensor-hub (``make test``): ``matmul_s``, ``conv3x3_s2_s``,
+``conv_pad_s``, ``conv_rand_s``, ``dw3x3_s``, ``sparse_mix_s``, ``overlap_rand_s``,
+``bf16_conv3x3_s2_s``, ``bf16_rand50_s``, ``bf16_rows_s``, the seven ``wpois_*_s`` and the
+27 ``int4_*_s`` tests (44 tests); the Vision-inference top level was not run on it.
 
 Integration
 -----------
