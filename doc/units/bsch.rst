@@ -616,15 +616,15 @@ The unit testbench's FP8 tests are ``bsch_fp8_*`` (``dv/unit/bsch/tests.list``);
 random layers keep the FP8 fields clear. On the scheduler's FP8 RTL with the bench before
 those tests, whose random layer filled every field, so that a layer with ``fp8`` set (and
 ``dtype`` INT8) got FP8 groups its INT8 model did not expect, 45 of the 60 tests passed
-(``make test``, ``bsch_*``) and these 15 failed for that reason: ``bsch_random_vis``, ``bsch_single_vis``,
-``bsch_absent_vis``, ``bsch_winfull_vis``, ``bsch_sweep_vis``, ``bsch_flush_vis``,
-``bsch_perf_vis``, ``bsch_tqpar_vis``, ``bsch_random_sen_s2``, ``bsch_dense_sen``,
-``bsch_absent_sen``, ``bsch_flush_sen``, ``bsch_flush_sen_s2``, ``bsch_tqpar_sen``,
-``bsch_wpois_sen``. A copy of the testbench with the layer's
-``fp8`` cleared (not part of the repository) passed all 60 tests, and every one of them,
-run with the issue trace (``+TRACE``) on that copy against the scheduler before the FP8
-change, issued every group in the same cycle with the same number (INT8, BF16 and INT4,
-both configurations).
+(``make test``, ``bsch_*``) and these 15 failed for that reason: ``bsch_random_vis``,
+``bsch_single_vis``, ``bsch_absent_vis``, ``bsch_winfull_vis``, ``bsch_sweep_vis``,
+``bsch_flush_vis``, ``bsch_perf_vis``, ``bsch_tqpar_vis``, ``bsch_random_sen_s2``,
+``bsch_dense_sen``, ``bsch_absent_sen``, ``bsch_flush_sen``, ``bsch_flush_sen_s2``,
+``bsch_tqpar_sen``, ``bsch_wpois_sen``. A copy of the testbench with the layer's ``fp8``
+cleared (not part of the repository) passed all 60 tests, and every one of them, run with
+the issue trace (``+TRACE``) on that copy against the scheduler before the FP8 change,
+issued every group in the same cycle with the same number (INT8, BF16 and INT4, both
+configurations).
 
 FP8 was checked only on a harness that is not part of the repository: a Python model of
 the dataflow chapter's FP8 grouping (quads, groups of up to four rows, slot indices
