@@ -257,10 +257,11 @@ explicit ripple-carry chain, 11,095 (kept as an adder operator); adding the ripp
 ``ew + 1``, 190 fewer than the priority-chain select (the RTL before the FP8 mode). Two
 further changes, cell ``4j`` keeping its own low product byte in a BF16 group (the output
 dropping it) and cell ``4j+1`` keeping its own stage-2 poison, gave 10,944 and 10,965 in
-two combinations and were not kept. Run-to-run differences of this size (tens of cells) follow from the flow's
-delay-driven technology mapping, not from the logic alone. Not tried: moving the BF16
-assembly between stages 2 and 3 so that its selects merge with the stage-3 register
-inputs, and splitting the significand product over the four cells' 8 x 8 multipliers.
+two combinations and were not kept. Run-to-run differences of this size (tens of cells)
+follow from the flow's delay-driven technology mapping, not from the logic alone. Not tried:
+moving the BF16 assembly between stages 2 and 3 so that its selects merge with the stage-3
+register inputs, and splitting the significand product over the four cells' 8 x 8
+multipliers.
 
 FP8 mode. The FP8 MACs add, per FP8 MAC and lane, the activation decode, the exponent sum
 and result select of ``ri_mac_fp8``, a 4-bit operand select at the multiplier of cell
@@ -282,9 +283,10 @@ Verification
 
 The unit is verified at the top level by the system testbench: its INT8, BF16 and FP8
 modes run in the top-level tests of ``make test`` in both configurations.
-``ri_bf16_mul``, the reference implementation of ``bmul`` in the repository, is checked against an independent C model by the unit test
-``fp_bmul``. The repository has no unit bench of the array. Checks run outside the
-repository (on the RTL before the FP8 mode unless stated):
+``ri_bf16_mul``, the reference implementation of ``bmul`` in the repository, is checked
+against an independent C model by the unit test ``fp_bmul``. The repository has no unit
+bench of the array. Checks run outside the repository (on the RTL before the FP8 mode unless
+stated):
 
 * combinational equivalence, by a Yosys SAT miter over all 2^32 operand pairs, of
   ``ri_mac_bf16`` fed with a copy of the weight decode of ``ri_mac_top`` and the
@@ -304,8 +306,8 @@ repository (on the RTL before the FP8 mode unless stated):
   eight weights by sixteen activations) on an intermediate form (the lane's exponent sum
   as a ripple-carry chain, cell ``4j``'s low product byte and cell ``4j+1``'s stage-2
   poison without a select): no mismatch; on the RTL before the FP8 mode, every pair of
-  one weight in eight (2^29 products): no mismatch. On the priority-chain RTL the same random bench passed, and
-  dropping the high activation byte's poison gave 960 mismatches.
+  one weight in eight (2^29 products): no mismatch. On the priority-chain RTL the same
+  random bench passed, and dropping the high activation byte's poison gave 960 mismatches.
 
 * FP8, on the RTL with the FP8 mode: ``ri_mac_top`` against ``ri_fp8_mul`` (the
   specification's reference form of ``fmul8``, checked by the ``fp8`` unit bench against
