@@ -631,16 +631,16 @@ Sensor-hub two ``fakeregfile_64x64`` for the base table, one each for the first-
 working-cursor tables and two ``fakeregfile_32x46`` for the queue; at Vision-inference
 four, two and one ``fakeregfile_128x64`` and two ``fakeregfile_64x64``.
 
-The goal of at most 50,000 cells at Sensor-hub is not met (README, synthesis table). The cells are flip-flop storage
-with its write enables and read selects (metadata buffers, value slots and the window
-register, tile queue 4 x 313 bits, segment queue, tag and owner queues), the parity trees
-of the tile queue (272-bit data-field trees at push and pop per tile), the value
-realignment (a 40-byte window shifted by up to 7 bytes, a 32-byte cut per later tile) and
-the tile decoder's per-position extraction, checks and adders. The storage that is left is
-read whole or written from several ports in one cycle, or is at most eight entries deep,
-where a one-cycle-read RAM would need a bypass entry as wide as the rows it replaces
-(Limitations). The segment descriptor carries 20-bit tile indices and value offsets (the
-descriptor's field widths) in both configurations; narrower Sensor-hub fields (15 bits
+The goal of at most 50,000 cells at Sensor-hub is not met (README, synthesis table). The
+cells are flip-flop storage with its write enables and read selects (metadata buffers, value
+slots and the window register, tile queue 4 x 313 bits, segment queue, tag and owner
+queues), the parity trees of the tile queue (272-bit data-field trees at push and pop per
+tile), the value realignment (a 40-byte window shifted by up to 7 bytes, a 32-byte cut per
+later tile) and the tile decoder's per-position extraction, checks and adders. The storage
+that is left is read whole or written from several ports in one cycle, or is at most eight
+entries deep, where a one-cycle-read RAM would need a bypass entry as wide as the rows it
+replaces (Limitations). The segment descriptor carries 20-bit tile indices and value offsets
+(the descriptor's field widths) in both configurations; narrower Sensor-hub fields (15 bits
 cover its 32 KiB scratchpad) would need the pointer checks to reject offsets beyond the
 scratchpad (the descriptor check does not bound the weight image by the scratchpad) and
 per-configuration types, and were not made.
@@ -658,14 +658,14 @@ The Sensor-hub segment queue is two entries deep (Read scheduling); two metadata
 instead of four would save their flip-flops too but cut the Sensor-hub decoder's own
 rate by about a quarter (decoder alone, Verification), so it keeps four. No flip-flop
 array of the unit is above the flow's 4,096-bit memory guard in either configuration
-(the unit's ``make synth`` runs pass the flow's memory check), so the decoder keeps the flow's guard. The
-metadata buffers and value slots stay flip-flops by design: the tile decoder and the
-window stage read every word of the head entry in one cycle, and the words land one at
-a time from up to three read ports in one cycle, which no one-write-port wrapper without
-a write mask serves. The value words are stored per port (fresh word ``i`` of a slot in
-port ``i mod 2``'s storage as its word ``i / 2``), so each word register has one writer,
-and the window stage puts the words back in order with one word-wide 2:1 select (shift
-by the carried word).
+(the unit's ``make synth`` runs pass the flow's memory check), so the decoder keeps the
+flow's guard. The metadata buffers and value slots stay flip-flops by design: the tile
+decoder and the window stage read every word of the head entry in one cycle, and the words
+land one at a time from up to three read ports in one cycle, which no one-write-port wrapper
+without a write mask serves. The value words are stored per port (fresh word ``i`` of a slot
+in port ``i mod 2``'s storage as its word ``i / 2``), so each word register has one writer,
+and the window stage puts the words back in order with one word-wide 2:1 select (shift by
+the carried word).
 
 Per-value poison (Tile fields): a tile carries 16 poison bits, so a tile-queue entry is
 313 bits with its two parity bits, 15 flip-flops per entry more than one poison bit per
@@ -842,12 +842,13 @@ was not caught, hence the bench's flushes at random points.
 
 Top-level tests on this version (Sensor-hub only): ``conv1x1_s``, ``matmul_s``,
 ``dw3x3_s``, ``dense_int8_s``, ``sparse_mix_s``, ``matmul_block_s``, ``err_sw_abort_s``,
-``err_race_count_ks_s`` and the four ``err_fmt_*_s``: 12 passed, 0 failed. On that version the top-level bench did not build as committed: the reference
-model's reserved-bit mask of compute descriptors names ``rsvd13`` and ``rsvd14``, which
-the package now calls ``scale_base`` and ``scale_pitch``; the run used a copy with those
-two lines renamed (the mask unchanged for layers without INT4 weights). The
-Vision-inference top-level build was stopped by the machine (a terminated compiler)
-before any test ran, and was not repeated; none of these tests has INT4 weights.
+``err_race_count_ks_s`` and the four ``err_fmt_*_s``: 12 passed, 0 failed. On that version
+the top-level bench did not build as committed: the reference model's reserved-bit mask of
+compute descriptors named ``rsvd13`` and ``rsvd14``, which the package then called
+``scale_base`` and ``scale_pitch``; the run used a copy with those two lines renamed (the
+mask unchanged for layers without INT4 weights). The Vision-inference top-level build was
+stopped by the machine (a terminated compiler) before any test ran, and was not repeated;
+none of these tests has INT4 weights.
 
 Top-level tests (``dv/bin/runtests.py``) on the previous version: ``matmul``, ``conv1x1``,
 ``conv3x3_s2``, ``dw3x3``, ``dense_int8``, ``bf16_matmul`` and ``bf16_rand50`` in both
