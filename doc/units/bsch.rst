@@ -612,18 +612,19 @@ the earlier design).
 FP8 tests
 ---------
 
-The unit testbench has no FP8 tests and its model no FP8 grouping yet; its random layer
-fills every field, so a test whose layer has ``fp8`` set (and ``dtype`` INT8) gets FP8
-groups its INT8 model does not expect. On this tree (``make test``, ``bsch_*``) 45 of the
-60 tests pass and these 15 fail for that reason: ``bsch_random_vis``, ``bsch_single_vis``,
-``bsch_absent_vis``, ``bsch_winfull_vis``, ``bsch_sweep_vis``, ``bsch_flush_vis``,
-``bsch_perf_vis``, ``bsch_tqpar_vis``, ``bsch_random_sen_s2``, ``bsch_dense_sen``,
-``bsch_absent_sen``, ``bsch_flush_sen``, ``bsch_flush_sen_s2``, ``bsch_tqpar_sen``,
-``bsch_wpois_sen`` (testbench known issue). A copy of the testbench with the layer's
-``fp8`` cleared (not part of the repository) passed all 60 tests, and every one of them,
-run with the issue trace (``+TRACE``) on that copy against the scheduler before the FP8
-change, issued every group in the same cycle with the same number (INT8, BF16 and INT4,
-both configurations).
+The unit testbench's FP8 tests are ``bsch_fp8_*`` (``dv/unit/bsch/tests.list``); its
+random layers keep the FP8 fields clear. On the scheduler's FP8 RTL with the bench before
+those tests, whose random layer filled every field, so that a layer with ``fp8`` set (and
+``dtype`` INT8) got FP8 groups its INT8 model did not expect, 45 of the 60 tests passed
+(``make test``, ``bsch_*``) and these 15 failed for that reason: ``bsch_random_vis``,
+``bsch_single_vis``, ``bsch_absent_vis``, ``bsch_winfull_vis``, ``bsch_sweep_vis``,
+``bsch_flush_vis``, ``bsch_perf_vis``, ``bsch_tqpar_vis``, ``bsch_random_sen_s2``,
+``bsch_dense_sen``, ``bsch_absent_sen``, ``bsch_flush_sen``, ``bsch_flush_sen_s2``,
+``bsch_tqpar_sen``, ``bsch_wpois_sen``. A copy of the testbench with the layer's ``fp8``
+cleared (not part of the repository) passed all 60 tests, and every one of them, run with
+the issue trace (``+TRACE``) on that copy against the scheduler before the FP8 change,
+issued every group in the same cycle with the same number (INT8, BF16 and INT4, both
+configurations).
 
 FP8 was checked only on a harness that is not part of the repository: a Python model of
 the dataflow chapter's FP8 grouping (quads, groups of up to four rows, slot indices
@@ -643,9 +644,9 @@ E4M3/E5M2 pair; 10 injection and 5 flush cases per configuration). Two faults pl
 copies failed it: no FP32 spacing wait (caught by the design's spacing assertion and,
 with assertions off, by the harness's spacing check) and a back stream that ignores the
 parity checks (its flipped tile issued without poison, at two of twelve injection times;
-at the others the front took the tile). Not run: reset during FP8 traffic, control-field
-parity errors in FP8 layers, and FP8 at the top level (the command processor rejects
-FP8 until the FP8 units are merged).
+at the others the front took the tile). Not run on that harness: reset during FP8
+traffic and control-field parity errors in FP8 layers. FP8 layers run at the top level in
+the FP8 tests of ``make test`` (``dv/tests/fp8``).
 
 Groups per cycle on that harness (no make target): Vision-inference dense (six jobs of 32
 segments of 16 tiles, window buffers released two cycles after each job), 0.995 groups of
@@ -704,20 +705,15 @@ and, beside it, the back stream's path from the back pointer ``bw_r`` through th
 rotator, its parity checks and its decision into the stream choice, which gates the pop
 count.
 
-Synthesis of the scheduler before the FP8 packers (``make synth``: stock OpenROAD flow
-synthesis on ASAP7, OpenSTA at the WC corner, 2.5 ns clock, 30 % port delays, no
-placement), FIFO IDs 13, 14 and 30 and the record ports included: Sensor-hub (bsch:1)
-50,144 cells, 6,587 um2, 6,527 flip-flops,
-worst setup slack +664.0 ps (``i_layer`` bit 40 into a tile-queue control-field parity bit
-``tq_pc_r``, 24 logic levels), register to register +759.0 ps, no input-to-output path;
-Vision-inference (bsch:0) 151,354 cells, worst setup slack +196.1 ps. Both met 400 MHz.
-This tree (FP8 packers, the 32-entry Vision-inference tile queue and its back window),
-``make synth`` unit runs: Sensor-hub (bsch:1) 51,767 cells, 6,779 um2, worst setup slack
-+772.8 ps (register to register, ``rptr_r`` into ``o_tile_ready``, 35 logic levels), no
-input-to-output path; Vision-inference (bsch:0) 233,254 cells, 28,630 um2, worst setup slack +44.9 ps
-(register to register, ``rptr_r`` into ``o_tile_ready``, 52 logic levels), no
-input-to-output path. Both meet 400 MHz; the Vision-inference scheduler has 54 % more
-cells than before (not broken down by block).
+Cells, area and setup slack of both configurations: (README, synthesis table). In the
+``make synth`` unit runs of this tree (bsch:1, bsch:0) the worst path is the one above,
+register to register from ``rptr_r`` into ``o_tile_ready`` (35 logic levels at
+Sensor-hub, 52 at Vision-inference), and no input-to-output path exists. Before the FP8
+packers (``make synth``, bsch:1; FIFO IDs 13, 14 and 30 and the record ports included)
+the Sensor-hub scheduler had 6,527 flip-flops and its worst path ran from ``i_layer`` bit
+40 into a tile-queue control-field parity bit ``tq_pc_r`` (24 logic levels). The FP8
+packers, the 32-entry Vision-inference tile queue and its back window add 54 % to the
+Vision-inference cells and 3 % to the Sensor-hub ones (not broken down by block).
 
 Assertions
 ----------

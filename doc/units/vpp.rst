@@ -660,9 +660,10 @@ origin walk not paused after its first pixel.
 Verification
 ------------
 
-FP8 output (this version). No FP8 layer runs at the top level yet (the command processor
-of this tree rejects the FP8 fields), and no bench of the repository sets
-``layer.out_fp8``. A private bench (not part of the repository) drives ``ri_vpp_pipe``
+FP8 output. FP8 layers and FP8 outputs run at the top level in the FP8 tests of ``make
+test`` (``dv/tests/fp8``), and the output-path unit bench ``ri_tb_vpp_out``
+(``vpp_out_fp8*``) sets ``layer.out_fp8``. On the RTL that added the FP8 output path,
+before either existed, a private bench (not part of the repository) drives ``ri_vpp_pipe``
 with ``ri_vpp_tbl`` in both configurations: 200 random layers per seed, six in ten with
 an FP8 output (E4M3 or E5M2, either overflow rule, INT32 or binary32 accumulators, every
 activation, residual on or off, random BF16 tables, bounds and residual bytes, operands
@@ -753,9 +754,8 @@ Sensor-hub tests ``bf16_matmul``, ``bf16_dw``, ``int8_bf16out``, ``bf16_int8out`
 ``bf16_dw_v``, ``bf16_int8out_v`` and ``pool_bf16_v``, pass against the reference model
 with it (runs in the command processor chapter, Verification status). For every layer of
 those tests ``fp_acc`` equals ``dtype``, so they show that the selection is unchanged for
-INT8, BF16 and pool layers; no INT4 layer has run through the post-processor (the
-decoder, scheduler and accumulator of this tree have no INT4 path), so the INT4 case,
-binary32 sums with an INT8 ``dtype``, is not exercised.
+INT8, BF16 and pool layers. The INT4 case, binary32 sums with an INT8 ``dtype``, runs in
+the INT4 top-level tests of ``make test`` (``dv/tests/int4``).
 
 Lane multiplier (this version): the unit bench ``ri_tb_vpp_mul`` (runs ``vpp_mul``,
 ``vpp_mul2``) feeds ``ri_vpp_mul`` 20,000 rows per seed, INT8 or binary32 at random, with
@@ -806,8 +806,8 @@ Memory guard (this version): the unit uses the flow's limit (4,096 bits, no rais
 the pooling accumulators and the per-pixel origins are packed flip-flops. The same check
 at Vision-inference did not finish within 20 minutes and is not reported; there the
 record cache is a RAM wrapper (macros), and the largest flip-flop array Yosys could
-collect is the response FIFO (4 x 264 bits). The Sensor-hub synthesis of this tree passes
-the flow's memory check (Area).
+collect is the response FIFO (4 x 264 bits). The unit's ``make synth`` runs pass the flow's
+memory check (README, synthesis table).
 
 The pooling reader issues its reads from a register (Pooling reader), so no path runs
 from ``i_layer`` to ``o_rd_addr`` or ``o_rd_valid``.
@@ -816,23 +816,22 @@ Area and timing
 ---------------
 
 The limit is the requirements' layout bound: a Sensor-hub unit that ``make pnr`` lays out
-has at most 50,000 synthesized cells. ``make synth``, Sensor-hub (vpp:1, this tree, with
-the FP8 output path): 195,962 cells, no macro, 24,481 um2, 16,944 flip-flops, worst setup
-slack +46.2 ps, register to register +336.4 ps, 2 clock-gate cells with +1,694.9 ps at
-their enables, no input-to-output path (before the FP8 output path: 191,350 cells, 23,997
-um2, 16,849 flip-flops, +7.3 ps, +293.1 ps). The worst path is a job input path, from
-``i_layer`` through the controller's record count (``ch0 + 4*nent`` against ``out_c``,
-``out_c - ch0``) into its last-channel register ``ch_last_r`` (``ch0 + nrec - 1``), 43
-levels, with the 30 % input delay; forming ``ch_last_r`` one cycle after the acceptance
-from registers would remove it, and is not done. The worst register-to-register path is
-in a lane's residual ``fadd`` (an existing cell). OpenSTA on the same netlist (WC, ideal
-clock; a private script, not part of the repository) gives the FP8 paths of lane 0 at
-least +540.0 ps: into stage 9 (``f2f8`` beside ``f2bf`` and the INT8 sum) +597.9 ps,
+has at most 50,000 synthesized cells. Cells, area and setup slack of both configurations:
+(README, synthesis table). In the ``make synth`` run with the FP8 output path but before
+the pooling accumulators' read moved to the extract stage and the controller's last
+channel was formed from registers (vpp:1): 16,944 flip-flops (16,849 before the FP8
+output path), 2 clock-gate cells with +1,694.9 ps at their enables, no input-to-output
+path; the worst path was a job input path, from ``i_layer`` through the controller's
+record count (``ch0 + 4*nent`` against ``out_c``, ``out_c - ch0``) into its last-channel
+register ``ch_last_r`` (``ch0 + nrec - 1``), 43 levels, with the 30 % input delay, which
+the controller now removes by loading ``ch_last_r`` one cycle after the acceptance from
+the registered ``ch0`` and record count. The worst register-to-register path of that run
+was in a lane's residual ``fadd`` (an existing cell). OpenSTA on the same netlist (WC,
+ideal clock; a private script, not part of the repository) gives the FP8 paths of lane 0
+at least +540.0 ps: into stage 9 (``f2f8`` beside ``f2bf`` and the INT8 sum) +597.9 ps,
 into the lane output register (FP8 activation) +540.0 ps, into the residual registers
 +753.8 ps, into the PWL ``f2f8`` register +1,392.0 ps, into the clip-bound conversion
-registers of ``ri_vpp_pipe`` +1,509.5 ps. Vision-inference (vpp:0) was not synthesized
-with the FP8 output path; the tree before it gave 1,011,028 cells, 2 macros, worst setup
-slack -51.5 ps (README, synthesis table and Known issues).
+registers of ``ri_vpp_pipe`` +1,509.5 ps.
 
 Where the cells are, from runs of earlier RTL with the same flow settings. Before the
 shared lane multiplier (204,694 cells, 17,529 flip-flops in the flat run), a
