@@ -11,8 +11,10 @@
 // to the word in between makes the entry stale (dropped).
 // An uncorrectable word is reported once through the error queue (o_err_*, valid/ready)
 // with the requester that read it, and rewritten poisoned with fresh check bits. The
-// queue cannot overflow: a request that reads (read, partial write) is eligible only
-// while queued reports plus reads in flight are fewer than ERRQ_DEPTH (o_rd_room).
+// queue cannot overflow: a request is eligible only while queued reports plus reads in
+// flight are fewer than ERRQ_DEPTH (o_rd_room), unless it is known to read nothing
+// (i_req_nord, registered by the top), so eligibility never depends on the write flag
+// and strobes of the request cycle.
 // Injection: i_inj_apply XORs i_inj_mask into the first written sub-word of the write
 // granted in the same cycle (in t+3 when that sub-word is read-modify-written).
 // Write pending (o_wr_pend[k]): a read-modify-write of requester k granted in t is
@@ -37,7 +39,7 @@ module ri_spm_bank
     input logic [N-1:0] i_req,  // request valid for this bank
     input logic [N-1:0] i_promoted,  // requester is promoted
     input logic [N-1:0] i_req_we,  // write
-    input logic [N-1:0] i_req_rd,  // request reads the RAM (read or partial sub-word)
+    input logic [N-1:0] i_req_nord,  // request known to read nothing (from registers)
     input logic [N-1:0][LA-1:0] i_req_addr,  // bank-local word address
     input logic [N-1:0][NSUB-1:0][CWB-1:0] i_req_cw,  // encoded write sub-words
     input logic [N-1:0][NBY-1:0] i_req_wstrb,  // byte strobes
@@ -200,7 +202,11 @@ module ri_spm_bank
                       + ERRQ_CNT_W'(p3_r.valid);
   assign rd_room = (errq_used < ERRQ_CNT_W'(ERRQ_DEPTH));
   assign o_rd_room = rd_room;
-  assign elig = i_req & {N{bank_avail}} & (rd_room ? {N{1'b1}} : ~i_req_rd);
+  // Without room only a request known to read nothing is eligible. i_req_nord comes from
+  // registers (the request waited in the previous cycle as a write with no partial
+  // sub-word and is unchanged since), so no path runs from the write flag or strobes to
+  // the grant; a request in its first cycle counts as reading.
+  assign elig = i_req & {N{bank_avail}} & ({N{rd_room}} | i_req_nord);
   // A full queue takes a cycle from requesters that are not promoted.
   assign wb_force = wbq_full && !wbq_head_stale;
 
@@ -632,16 +638,17 @@ module ri_spm_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(errq_used) <= ERRQ_DEPTH)
   else $error("ri_spm_bank: reads in flight and queued reports exceed the error queue");
   a_errq_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rd_room |-> (o_grant & i_req_rd) == '0)
-  else $error("ri_spm_bank: read granted without error-queue room");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !rd_room |-> (o_grant & ~i_req_nord) == '0)
+  else $error("ri_spm_bank: request granted without error-queue room or known to read nothing");
   a_rmw_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p3_r.valid && p3_r.kind == RD_RMW |-> p3_r.port == rmw_port_r)
   else $error("ri_spm_bank: read-modify-write read half lost its requester");
   a_req_rd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gnt_any |-> i_req_rd[gnt_idx] == (gnt_rd || gnt_rmw))
-  else $error("ri_spm_bank: read flag of the granted request disagrees with its strobes");
+    gnt_any && i_req_nord[gnt_idx] |-> !gnt_rd && !gnt_rmw)
+  else $error("ri_spm_bank: request taken as reading nothing reads the RAM");
   c_errq_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) 32'(errq_cnt) == ERRQ_DEPTH);
 `endif

@@ -3,8 +3,10 @@
 // word address, write enable, data, byte strobes and per-sub-word poison. A read request
 // accepted in cycle t returns o_rsp_valid/o_rsp_rdata in cycle t + SPM_RD_LAT, in
 // request order per port, with no response backpressure. Writes have no response.
-// o_req_ready is combinational from i_req_valid and i_req_addr (bank arbitration in the
-// request cycle); a request must stay stable until it is accepted.
+// o_req_ready is combinational from i_req_valid and i_req_addr only (bank arbitration in
+// the request cycle; the write flag, strobes and i_csr reach it through registers); a
+// request must stay stable until it is accepted. i_csr.starve_limit is registered: a new
+// value takes effect one cycle after it arrives.
 // Banks are word-interleaved (bank = low address bits); each bank (ri_spm_bank) holds
 // one RAM per 64-bit sub-word, a read pipeline with SECDED correction, read-modify-write,
 // a write-back queue and an error queue. The scrubber is the lowest-priority requester.
@@ -86,6 +88,9 @@ module ri_spm_top
   logic     [           N-1:0]                            rq_ready;
   logic     [           N-1:0]                            rq_we;
   logic     [           N-1:0]                            rq_rd;
+  logic     [           N-1:0]                            rq_nord_r;
+  logic     [           N-1:0]                            rq_nord_nxt;
+  logic     [       LIM_W-1:0]                            starve_lim_r;
   logic     [           N-1:0][     WA-1:0]               rq_addr;
   logic     [           N-1:0][     LA-1:0]               rq_laddr;
   logic     [           N-1:0][     BW-1:0]               rq_bank;
@@ -171,6 +176,30 @@ module ri_spm_top
     end
   end
 
+  // Known to read nothing: the request waited in the previous cycle as a write with no
+  // partial sub-word. A request stays unchanged until accepted (a_nord_hold), so the
+  // registered decode holds for it now; a bank without error-queue room may grant it
+  // (ri_spm_bank). The decode of the request cycle itself never reaches the grant.
+  assign rq_nord_nxt = rq_valid & ~rq_ready & ~rq_rd;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rq_nord_r <= '0;
+    end else begin
+      rq_nord_r <= rq_nord_nxt;
+    end
+  end
+
+  // The starvation limit is a static register field: registered here, so the promotion
+  // compare starts from flip-flops; a new value is in force one cycle after it arrives.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      starve_lim_r <= '0;
+    end else begin
+      starve_lim_r <= i_csr.starve_limit;
+    end
+  end
+
   // Write codewords are encoded per port, in parallel with the bank arbitration.
   for (genvar k = 0; k < N; k++) begin : g_port_enc
     for (genvar s = 0; s < NSUB; s++) begin : g_sub
@@ -199,7 +228,7 @@ module ri_spm_top
       .i_rst_n   (i_rst_n),
       .i_valid   (rq_valid),
       .i_ready   (rq_ready),
-      .i_limit   (i_csr.starve_limit),
+      .i_limit   (starve_lim_r),
       .o_promoted(promoted)
   );
 
@@ -275,7 +304,7 @@ module ri_spm_top
         .i_req         (bank_req[b]),
         .i_promoted    (promoted),
         .i_req_we      (rq_we),
-        .i_req_rd      (rq_rd),
+        .i_req_nord    (rq_nord_r),
         .i_req_addr    (rq_laddr),
         .i_req_cw      (rq_cw),
         .i_req_wstrb   (rq_wstrb),
@@ -438,9 +467,10 @@ module ri_spm_top
 
 `ifndef SYNTHESIS
   // Bounded wait: consecutive waiting cycles of each requester, checked against the
-  // largest starvation limit seen during the wait. A cycle in which the bank holds the
-  // requester's read for lack of error-queue room is not counted (the bound is the
-  // arbitration's; the error-report merge sets the pace of those cycles).
+  // largest starvation limit in force (starve_lim_r) during the wait. A cycle in which the
+  // bank lacks error-queue room and the request is not known to read nothing is not
+  // counted (the bound is the arbitration's; the error-report merge sets the pace of
+  // those cycles).
   logic [N-1:0][     15:0] sva_wait_r;
   logic [N-1:0][LIM_W-1:0] sva_lim_r;
 
@@ -448,13 +478,13 @@ module ri_spm_top
     for (int unsigned k = 0; k < N; k++) begin
       if (!i_rst_n || !rq_valid[k] || rq_ready[k]) begin
         sva_wait_r[k] <= '0;
-        sva_lim_r[k]  <= i_csr.starve_limit;
+        sva_lim_r[k]  <= starve_lim_r;
       end else begin
-        if (bank_rd_room[rq_bank[k]] || !rq_rd[k]) begin
+        if (bank_rd_room[rq_bank[k]] || rq_nord_r[k]) begin
           sva_wait_r[k] <= sva_wait_r[k] + 1'b1;
         end
-        if (i_csr.starve_limit > sva_lim_r[k]) begin
-          sva_lim_r[k] <= i_csr.starve_limit;
+        if (starve_lim_r > sva_lim_r[k]) begin
+          sva_lim_r[k] <= starve_lim_r;
         end
       end
     end
@@ -472,11 +502,16 @@ module ri_spm_top
 
   for (genvar k = 0; k < N; k++) begin : g_req_sva
     logic [LIM_W-1:0] lim_max;
-    assign lim_max = (i_csr.starve_limit > sva_lim_r[k]) ? i_csr.starve_limit : sva_lim_r[k];
+    assign lim_max = (starve_lim_r > sva_lim_r[k]) ? starve_lim_r : sva_lim_r[k];
     a_bounded_wait :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rq_valid[k] && !rq_ready[k] |-> 32'(sva_wait_r[k]) < 32'(lim_max) + WAIT_EXTRA)
     else $error("ri_spm_top: requester %0d waited beyond the starvation bound", k);
+    // The registered read decode is only used while it still describes the request.
+    a_nord_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rq_valid[k] && rq_nord_r[k] |-> !rq_rd[k])
+    else $error("ri_spm_top: requester %0d changed its held write into one that reads", k);
     a_one_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sva_grant_by_req[k]))
     else $error("ri_spm_top: requester %0d granted by two banks", k);
