@@ -651,6 +651,8 @@ module ri_spm_bank
   else $error("ri_spm_bank: request taken as reading nothing reads the RAM");
   c_errq_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) 32'(errq_cnt) == ERRQ_DEPTH);
+  c_nord_grant :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !rd_room && (o_grant & i_req_nord) != '0);
 `endif
 
 endmodule
