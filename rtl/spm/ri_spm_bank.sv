@@ -8,13 +8,11 @@
 // t+3; the bank takes no grant in t+1..t+3.
 // Correct-on-read: a read with a corrected or uncorrectable sub-word pushes a write-back
 // entry in t+3, written in a cycle with no grant and no merge write; a requester write
-// to the word in between makes the entry stale (dropped).
-// An uncorrectable word is reported once through the error queue (o_err_*, valid/ready)
-// with the requester that read it, and rewritten poisoned with fresh check bits. The
-// queue cannot overflow: a request is eligible only while queued reports plus reads in
-// flight are fewer than ERRQ_DEPTH (o_rd_room), unless it is known to read nothing
-// (i_req_nord, registered by the top), so eligibility never depends on the write flag
-// and strobes of the request cycle.
+// to the word in between makes it stale (dropped). An uncorrectable word is reported
+// once through the error queue (o_err_*, valid/ready) with the requester that read it,
+// and rewritten poisoned. The queue cannot overflow: a request is eligible only while
+// queued reports plus reads in flight are fewer than ERRQ_DEPTH (o_rd_room), or when it
+// is known to read nothing (i_req_nord, from registers of the top).
 // Injection: i_inj_apply XORs i_inj_mask into the first written sub-word of the write
 // granted in the same cycle (in t+3 when that sub-word is read-modify-written).
 // Write pending (o_wr_pend[k]): a read-modify-write of requester k granted in t is

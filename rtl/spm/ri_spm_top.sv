@@ -1,23 +1,21 @@
 // ri_spm_top: banked SECDED scratchpad with per-bank arbitration and a scrubber.
-// Requester port i (ri_pkg SPM_P_*): request handshake i_req_valid/o_req_ready with a
-// word address, write enable, data, byte strobes and per-sub-word poison. A read request
-// accepted in cycle t returns o_rsp_valid/o_rsp_rdata in cycle t + SPM_RD_LAT, in
-// request order per port, with no response backpressure. Writes have no response.
-// o_req_ready is combinational from i_req_valid and i_req_addr only (bank arbitration in
-// the request cycle; the write flag, strobes and i_csr reach it through registers); a
-// request must stay stable until it is accepted. i_csr.starve_limit is registered: a new
-// value takes effect one cycle after it arrives.
+// Requester port i (ri_pkg SPM_P_*): i_req_valid/o_req_ready with a word address, write
+// enable, data, byte strobes and per-sub-word poison. A read accepted in cycle t returns
+// o_rsp_valid/o_rsp_rdata in t + SPM_RD_LAT, in request order per port, with no
+// backpressure. Writes have no response. o_req_ready is combinational from i_req_valid
+// and i_req_addr only (bank arbitration in the request cycle; write flag, strobes and
+// i_csr reach it through registers); a request stays stable until it is accepted.
 // Banks are word-interleaved (bank = low address bits); each bank (ri_spm_bank) holds
 // one RAM per 64-bit sub-word, a read pipeline with SECDED correction, read-modify-write,
 // a write-back queue and an error queue. The scrubber is the lowest-priority requester.
-// Starvation counters (ri_spm_starve) promote a requester after i_csr.starve_limit
-// waiting cycles; it then waits at most starve_limit + WAIT_EXTRA cycles in which its
-// bank has error-queue room (a bank holds reads while its reports could not be queued).
-// o_err: at most one uncorrectable-error report per cycle (round-robin over the banks'
-// error queues, registered), none lost; info[19:16] names the requester (SPM_P_*, or
-// SPM_P_SCRUB) of the read or read-modify-write that found the word. o_ce: one pulse per
-// corrected read, held in a saturating count draining one per cycle. o_inj_done: pulse
-// per applied injection. o_wr_pend[p]: a write of port p may still raise an SPM_UE report
+// Starvation counters (ri_spm_starve) promote a requester after starve_limit (i_csr,
+// registered: in force one cycle later) waiting cycles; it then waits at most
+// starve_limit + WAIT_EXTRA cycles in which its bank has error-queue room or it is known
+// to read nothing. o_err: one uncorrectable-error report per cycle at most (round-robin
+// over the banks' error queues, registered), none lost; info[19:16] names the requester
+// (SPM_P_*, or SPM_P_SCRUB) whose read or read-modify-write found the word. o_ce: one
+// pulse per corrected read (saturating count, one per cycle). o_inj_done: pulse per
+// applied injection. o_wr_pend[p]: a write of port p may still raise an SPM_UE report
 // (read-modify-write in flight, report queued or in o_err); from registers, high from the
 // cycle after the grant to the cycle the report is in o_err.
 module ri_spm_top
