@@ -30,10 +30,12 @@ Ports and handshakes
 
 There are ``SPM_PORTS`` (8) requester ports, indexed by ``ri_pkg::SPM_P_*``. A port
 presents ``i_req_valid`` with a word address, write enable, write data, byte strobes and
-one poison bit per sub-word. ``o_req_ready`` is combinational from the requests of the
-same cycle (the bank arbitration happens in the request cycle); ``i_req_valid`` must not
-depend on ``o_req_ready``, and a request must stay unchanged until it is accepted (the
-starvation bound below assumes it). A read accepted in cycle ``t`` returns
+one poison bit per sub-word. ``o_req_ready`` is combinational from ``i_req_valid`` and
+``i_req_addr`` of the same cycle (the bank arbitration happens in the request cycle); the
+write flag, the strobes and ``i_csr`` reach it only through registers. ``i_req_valid``
+must not depend on ``o_req_ready``, and a request must stay unchanged until it is
+accepted (the starvation bound and the error-queue room rule below assume it;
+``a_nord_hold`` checks the part the room rule needs). A read accepted in cycle ``t`` returns
 ``o_rsp_valid``, ``o_rsp_rdata`` and ``o_rsp_poison`` in cycle ``t + SPM_RD_LAT``
 (``SPM_RD_LAT = 3``) with no backpressure, so responses of a port are in request order.
 Writes have no response; ``o_wr_pend`` (below, Write error reports pending) says per port
@@ -65,10 +67,14 @@ Arbitration
 Each bank has one ``ri_spm_arb`` over nine requesters: the eight ports and the scrubber
 (``SPM_P_SCRUB``). A requester requests a bank when its valid is high and its address
 selects that bank; the bank is unavailable (no request eligible) while a read-modify-write
-is in progress. A request that reads the RAM (a read, the scrubber's read, or a write with
-a partial sub-word) is also not eligible while the bank's error queue lacks room for its
-report (below, Error reports: error-queue room); a write whose sub-words are all full or
-untouched reads nothing and stays eligible.
+is in progress. While the bank's error queue lacks room for one more report (below, Error
+reports: error-queue room), only a request known to read nothing is eligible: a write
+whose sub-words are all full or untouched that already waited in the previous cycle
+(``rq_nord_r`` of ``ri_spm_top``: the decode of the write flag and strobes registered
+while the request waits; the request is unchanged since, so it still holds). A read, the
+scrubber's read, a write with a partial sub-word, and any request in its first cycle
+are not eligible then. So no path runs from the write flag or strobes to
+``o_req_ready``.
 
 Fixed priority, highest first:
 
@@ -88,8 +94,11 @@ rank  requester   traffic
 
 Starvation counters (``ri_spm_starve``): one counter per requester (a requester addresses
 one bank at a time) counts the consecutive cycles in which the requester is valid and not
-granted; a grant or a withdrawn request clears it, and it saturates at 255. A requester
-whose count is at least ``i_csr.starve_limit`` is *promoted*: it has waited
+granted; a grant or a withdrawn request clears it, and it saturates at 255. The
+starvation limit is ``i_csr.starve_limit`` registered in ``ri_spm_top``
+(``starve_lim_r``): a new value is in force from the core cycle after it arrives on
+``i_csr``, 0 in the first cycle after reset. A requester whose count is at least the
+limit is *promoted*: it has waited
 ``starve_limit`` cycles and is promoted from its next waiting cycle on. The promoted flag
 is a compare on the registered count, so no path runs from the grant back into the
 arbiter. A promoted requester wins over every requester that is not promoted; promoted
@@ -106,12 +115,13 @@ read-modify-write for ``B`` cycles; and round-robin lets each of the other ``N -
 promoted requesters in at most once, each grant possibly a read-modify-write. A granted
 requester is no longer promoted (its counter clears), so it cannot overtake again before
 waiting ``L`` cycles; write-backs never take a cycle from a promoted requester. Cycles in
-which the bank holds a reading request for error-queue room are not counted in the bound:
-they occur only while the bank has a report queued, and their number is set by how fast
-the report merge takes the reports of all banks (one per cycle), not by the arbitration.
-The top-level assertion ``a_bounded_wait`` checks the bound for every requester (against
-the largest ``starve_limit`` seen during the wait), counting the waiting cycles in which
-the requester's bank had error-queue room or the request reads nothing.
+which the bank lacks error-queue room and the request is not known to read nothing are
+not counted in the bound: they occur only while the bank has a report queued, and their
+number is set by how fast the report merge takes the reports of all banks (one per
+cycle), not by the arbitration. The top-level assertion ``a_bounded_wait`` checks the
+bound for every requester (against the largest limit in force during the wait),
+counting the waiting cycles in which the requester's bank had error-queue room or the
+request was known to read nothing.
 
 Read pipeline and latency
 -------------------------
@@ -223,14 +233,23 @@ none meanwhile, so a request that reads the RAM is granted only when
   ``queued reports + reads in flight < SPM_RD_LAT + 1``
 
 (``o_rd_room`` of the bank, from the queue's count register and the pipeline valid
-registers; it masks the reading requests before the arbiter). Then queued reports plus
-reads in flight never exceed the depth (``a_errq_bound``) and every push finds room
-(``a_errq_room``). Cost: with an empty queue the three reads in flight leave room, so a
-bank reads back to back and the rule costs nothing while no uncorrectable word is found.
-With one report queued and three reads in flight, the bank holds its reads for a cycle;
+registers). Without room the bank grants only requests known to read nothing
+(Arbitration), so every read it grants had room (``a_errq_hold``, and ``a_req_rd``: a
+request taken as reading nothing reads nothing). Then queued reports plus reads in
+flight never exceed the depth (``a_errq_bound``) and every push finds room
+(``a_errq_room``). Nothing waits on itself: room lacks only while a report is queued;
+the report merge takes a queued report of the bank within ``SPM_BANKS`` cycles
+(round-robin over the banks, and ``o_err`` is a register with no backpressure), and the
+reads in flight leave the pipeline within three cycles, so room returns within a bounded
+time and a held request becomes eligible again. Cost: with an empty queue the three
+reads in flight leave room, so every request is eligible as without the rule and a bank
+reads back to back while no uncorrectable word is found. With one report queued and
+three reads in flight, the bank holds for a cycle every request not known to read
+nothing;
 when uncorrectable words are found faster than the merge takes them (more than one report
 per cycle over all banks, or one bank losing the round-robin), each bank's reads slow to
-the rate at which its reports leave, and writes that read nothing still go on. The unit
+the rate at which its reports leave, and writes that read nothing still go on from their
+second waiting cycle. The unit
 test ``spm_errstorm_*`` drives that case (every read and read-modify-write of a burst on
 uncorrectable words, all ports at once): every report arrives with its requester, and the
 queues are full in 186 (Vision-inference) and 3 (Sensor-hub) bank-cycles of the run.
@@ -310,9 +329,10 @@ Timing
 Request path between units. The arbitration is the only logic between a requester's
 registers and its ready: ``o_req_ready[p]`` is the OR over the banks of the bank grants
 of port ``p``, each grant a function of the bank-select compare of the port's address
-bits, the bank's availability register, the error-queue room with the request's read
-decode (write flag and strobes, Arbitration), the promoted flags (compares of registered
-counts) and the arbiter (fixed-priority chain, round-robin among promoted requesters).
+bits, the bank's availability register, the error-queue room and the registered
+read-nothing flags (Arbitration), the promoted flags (compares of the registered counts
+with the registered limit) and the arbiter (fixed-priority chain, round-robin among
+promoted requesters); of the request's own fields only its valid and address enter it.
 Every requester must drive ``i_req_valid`` and ``i_req_addr`` from registers and keep
 the logic it hangs on ``o_req_ready`` short (a register enable and a 2:1 select), so the
 cycle holds the requester's clock-to-output, the arbitration and the requester's
@@ -375,8 +395,10 @@ a_wpend_range      bank   the queued write-report count stays within the queue d
 a_wpend_pop        bank   no write report leaves the queue that was not counted
 a_errq_room        bank   a report is never pushed into a full error queue
 a_errq_bound       bank   queued reports plus reads in flight stay within the depth
-a_errq_hold        bank   no reading request is granted without error-queue room
-a_req_rd           bank   the top's read flag of the granted request matches its strobes
+a_errq_hold        bank   without error-queue room only requests known to read nothing
+                          are granted
+a_req_rd           bank   a granted request known to read nothing reads nothing
+a_nord_hold        top    a waiting request known to read nothing still reads nothing
 a_rmw_port         bank   a read-modify-write's read half carries its requester in t+3
 ================== ====== ===========================================================
 
@@ -404,6 +426,9 @@ random traffic with a single-bit injection on every write and the scrubber runni
 one bank hammered by every port with ``starve_limit`` 2 and 0 (longest wait observed:
 ``starve_limit + 21`` cycles). The unit testbench is written from this specification.
 
+The next two paragraphs are of earlier RTL of this unit, before ``o_req_ready`` lost its
+paths from the write flag, strobes and ``i_csr``.
+
 With the write-report pending flag: the unit testbench (``dv/unit/spm``, 14 tests, both
 configurations, including ``spm_wrpend_*``) passes; on a copy with the ``err_r`` term of
 ``o_wr_pend`` removed, ``spm_wrpend_sen`` fails (the bench's check and
@@ -411,7 +436,7 @@ configurations, including ``spm_wrpend_*``) passes; on a copy with the ``err_r``
 idle terms before a record that did not abort, the Sensor-hub top-level tests pass
 except ``err_fifo_ctrl_s``, ``err_fifo_data_s``, ``err_fifo_res_s`` (they name FIFOs by
 their earlier IDs) and the known ``err_race_count_s``; ``err_rmw_ue_s`` and
-``err_rmw_ue_long_s`` pass there. ``perf_conv1x1_v`` passes with this RTL (97.7 %, 16,765
+``err_rmw_ue_long_s`` pass there. ``perf_conv1x1_v`` passed with that RTL (97.7 %, 16,765
 cycles; 58.7 % sparse).
 
 With the error-queue room rule and the requester field: the unit testbench (16 tests,
@@ -422,7 +447,7 @@ earlier scratchpad RTL (2-entry queues, no requester field) ``spm_errstorm_*``,
 rounds of ``spm_errstorm`` 64 (Vision-inference) and 51 (Sensor-hub) of the 144 predicted
 reports are missing. Verilator ``-Wall`` and slang lint of both configurations pass.
 At the Sensor-hub top level, 48 tests of the error paths, the scrubber, command overlap
-and residual add pass with this RTL (``err_race_count_s``, a known issue, fails as
+and residual add passed with that RTL (``err_race_count_s``, a known issue, fails as
 before), and ``spmerr_ovl_s`` passes (the report of the earlier command's post-processor
 read comes after the later command started and before the earlier command's record, and
 is charged to the earlier one). ``spmerr_burst_s`` fails on its race check only: every one
@@ -433,4 +458,28 @@ reports 232 times (what the earlier 2-entry queue dropped), but no bank queue wa
 each of the 4 Sensor-hub banks within 4 cycles and the traffic gives no bank three
 reporting reads in a row (not analysed further).
 The Vision-inference top-level tests (``spmerr_*_v`` and the regression) were not run on
-this RTL.
+that RTL.
+
+This RTL (``o_req_ready`` from ``i_req_valid`` and ``i_req_addr`` only): Verilator
+``-Wall``, slang and the Verible format check of both configurations pass. The unit
+testbench (``dv/unit/spm/tests.list``, 16 tests) passes except ``spm_prio_vis`` and
+``spm_prio_sen``: each fails once, in the first cycle of its first phase, where the bench
+sets ``starve_limit`` to 255 and starts requests in the same cycle and expects the new
+limit at once, while the unit still uses the previous value (0) for that cycle
+(Arbitration: in force one cycle after it arrives). On a copy of the bench whose
+promotion model uses the limit of the previous cycle, both pass (seeds 16, 42, 7, 99), as
+do the other 14 tests with three further seeds each. The bench never grants a write
+without error-queue room (a probe over every bank counted 0 such grants in
+``random``, ``inject``, ``scrub``, ``errstorm`` and ``wrpend``); on a copy whose
+``errstorm`` also queues full writes of both write ports into the banks of the read
+bursts, 30 (Vision-inference) and 32 (Sensor-hub) writes are granted while their bank
+holds its reads, and every test check passes (data, reports with their requester,
+``o_wr_pend``, the bound). On a copy of the RTL that marks every waiting request as
+reading nothing, ``spm_errstorm_sen`` stops on ``a_nord_hold``. At the Sensor-hub top
+level, 26 tests pass except the known ``spmerr_burst_s`` (its race check, as before):
+``spmerr_burst``, ``spmerr_ovl``, ``scrub_ue``, ``scrub_ue_pol``, ``err_race_scrub``,
+``err_secded``, ``err_rmw_ue``, ``err_rmw_ue_long``, ``err_race_ue``, ``pol_spm_ue``,
+``err_inj_arm``, ``err_inj_mid``, ``rand``, ``dma_rand``, ``conv_rand``,
+``overlap_rand``, ``bf16_rand50``, ``ext_rand``, ``wpois_rand``, ``wpois_rand2``,
+``reset_traffic``, ``conv1x1``, ``residual_int8``, ``pool_int8``, ``overlap_dep`` and
+``ovl_err_a``, all ``_s``.
