@@ -349,17 +349,16 @@ data pins. The RAM output is registered before the decoder; the decode of 73 bit
 8-bit syndrome tree, column match, correction XOR) fills the next stage alone. The
 read-modify-write merge and re-encode run from the return register to the RAM in t+3.
 
-Synthesis (``make synth``): Sensor-hub (spm:1, this tree) 24,658 cells, 8 macros (two
-``fakeram7_2048x39`` per bank), 30,089 um2 with the macros, 2,598 flip-flops, worst setup
-slack +257.1 ps (``i_csr``, the starvation limit, through the promotion compare into
-``o_req_ready``, 19 logic levels), register to register +1,260.0 ps; Vision-inference
-(spm:0) has no run (README, synthesis table). The flow's input-to-output report lists
-five port pairs, all into ``o_req_ready`` and all listed in ``syn/io_paths_allowed.txt``:
-from ``i_req_valid`` and ``i_req_addr`` (bank select), ``i_csr`` (starvation limit), and
-``i_req_we`` (+361.3 ps) and ``i_req_wstrb`` (+296.5 ps): the error-queue room rule
-(Arbitration), for which whether a request reads the RAM (a read or a partial sub-word
-write) is decoded from its write flag and strobes in the request cycle and gates its
-eligibility.
+Synthesis (``make synth``, ``bash syn/run_synth.sh spm:0`` and ``spm:1``, this tree):
+Vision-inference (spm:0) 287,259 cells, 128 macros (two ``fakeram7_2048x39`` per sub-word
+RAM), 466,582 um2 with the macros, 27,332 flip-flops, worst setup slack +161.3 ps
+(``i_req_valid`` through the bank select, the arbiter and the OR over the banks' grants
+into ``o_req_ready``, 19 logic levels), register to register +980.4 ps; Sensor-hub
+(spm:1) 24,358 cells, 8 macros, 30,066 um2, 2,614 flip-flops, worst setup slack
++317.6 ps (the same path, 16 levels), register to register +1,243.4 ps. The flow's
+input-to-output report lists two port pairs, both into ``o_req_ready`` and both listed in
+``syn/io_paths_allowed.txt``: from ``i_req_valid`` (+161.3 / +317.6 ps) and
+``i_req_addr`` (+178.8 / +355.1 ps), the bank arbitration of the request cycle.
 
 Assertions
 ----------
@@ -483,3 +482,16 @@ level, 26 tests pass except the known ``spmerr_burst_s`` (its race check, as bef
 ``overlap_rand``, ``bf16_rand50``, ``ext_rand``, ``wpois_rand``, ``wpois_rand2``,
 ``reset_traffic``, ``conv1x1``, ``residual_int8``, ``pool_int8``, ``overlap_dep`` and
 ``ovl_err_a``, all ``_s``.
+At the Vision-inference top level, 20 tests pass except the known ``perf_overlap_v``
+(idle 71 / 68 cycles against 64, as before): ``spmerr_burst``, ``spmerr_ovl``,
+``scrub_ue``, ``scrub_ue_pol``, ``err_race_scrub``, ``err_secded``, ``rand`` and the
+performance tests that go through the scratchpad, each at or above its target:
+``perf_conv1x1`` (97.9 %, 16,735 cycles; sparse 58.6 %), ``perf_bf16`` and
+``perf_bf16_res`` (97.2 %, 16,857 cycles), ``perf_int4_a8`` (97.9 %, 16,742 cycles),
+``perf_int4_a16`` (97.2 %, 16,860 cycles), ``perf_pool_max`` (23.45 elements per
+cycle), ``perf_pool_gap`` (30.52), ``perf_pool_avg_bf16`` (13.50), ``perf_pool_gap_bf16``
+(15.53), ``perf_dma`` (R busy 99.2 %, 99.7 % with the scrubber), ``ext_dma`` (96.0 %)
+and ``perf_ext`` (91.9 %, 17,833 cycles), all ``_v``. Without an uncorrectable word
+queued every bank has error-queue room, so the arbitration of these tests is the same as
+without the room rule; a different rate can only come from the limit register's cycle
+after reset or after a write of ``STARVE_LIMIT``.
