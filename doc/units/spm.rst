@@ -492,6 +492,8 @@ performance tests that go through the scratchpad, each at or above its target:
 cycle), ``perf_pool_gap`` (30.52), ``perf_pool_avg_bf16`` (13.50), ``perf_pool_gap_bf16``
 (15.53), ``perf_dma`` (R busy 99.2 %, 99.7 % with the scrubber), ``ext_dma`` (96.0 %)
 and ``perf_ext`` (91.9 %, 17,833 cycles), all ``_v``. Without an uncorrectable word
-queued every bank has error-queue room, so the arbitration of these tests is the same as
-without the room rule; a different rate can only come from the limit register's cycle
-after reset or after a write of ``STARVE_LIMIT``.
+queued every bank has error-queue room, so every request is eligible as before the
+read-nothing flag; only the limit register's cycle after reset or after a write of
+``STARVE_LIMIT`` can change an arbitration. The 26 Sensor-hub test logs above (every
+event with its simulation time) are identical to those of the same tests on the RTL
+before this change.
