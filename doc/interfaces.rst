@@ -16,13 +16,11 @@ Unit boundaries
 
 No combinational path runs from an input of a unit to an output of that unit, so none
 chains across units at the top level, with one exception: the scratchpad's
-``o_req_ready`` is combinational from the same cycle's requests (bank arbitration in the
-request cycle from their valid bits and addresses, and the error-queue room rule from
-their write flags and strobes, Scratchpad requester ports below); every requester
-registers what it
-derives from it. ``make synth`` reports the input-to-output paths of every unit netlist
-and fails on one that its list of allowed paths (``syn/``, one reason per line) does not
-name.
+``o_req_ready`` is combinational from the valid bits and addresses of the same cycle's
+requests (bank arbitration in the request cycle, Scratchpad requester ports below); every
+requester registers what it derives from it. ``make synth`` reports the input-to-output
+paths of every unit netlist and fails on one that its list of allowed paths (``syn/``, one
+reason per line) does not name.
 
 Handshake kinds
 ---------------
@@ -344,12 +342,15 @@ port), ``i_req_addr [WA]`` word address, ``i_req_wdata [WB]``, ``i_req_wstrb [NB
 
 Rules:
 
-* ``o_req_ready`` is combinational from the same cycle's requests (bank arbitration in
-  the request cycle; a request that reads the RAM, a read or a write with a partly set
-  byte lane, is granted only while its bank's error queue has room, so the write flag and
-  strobes enter it too). ``i_req_valid`` must not depend on it, and a request stays
-  unchanged until accepted; a held request is accepted within ``STARVE_LIMIT + 35``
-  cycles.
+* ``o_req_ready`` is combinational from the same cycle's ``i_req_valid`` and
+  ``i_req_addr`` (bank arbitration in the request cycle); the write flag, the strobes and
+  the register fields reach it only through the scratchpad's registers. While a bank's
+  error queue lacks room, the bank grants only a write with no partly set byte lane that
+  has waited since the previous cycle (its read decode registered), so any other request
+  waits until the queue has room. ``i_req_valid`` must not depend on ``o_req_ready``, and
+  a request stays unchanged until accepted; a held request is accepted within
+  ``STARVE_LIMIT + 35`` cycles (not counting the cycles it waits for error-queue room). A
+  new ``STARVE_LIMIT`` is in force one core cycle after it reaches the scratchpad.
 * A read accepted in cycle ``t`` responds in ``t + SPM_RD_LAT`` (3), with no
   backpressure: the requester reserves room before it requests. Responses of a port
   are therefore in request order. ``o_rsp_poison`` is the stored poison of each
