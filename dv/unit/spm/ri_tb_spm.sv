@@ -172,6 +172,7 @@ module ri_tb_spm;
   int unsigned     prio_checked;
   int unsigned     prio_promoted;
   int unsigned     limit_max;       // largest starve_limit in force during the test
+  int unsigned     lim_force;       // starve_limit in force in the scratchpad (registered)
   logic [CWB-1:0]  inj_model_mask;  // applied to the model at the next strobed write
   bit              inj_model_on;
 
@@ -386,7 +387,7 @@ module ri_tb_spm;
         if (busy[p] && bank_of(cur[p].addr) == 0) begin
           nreq0++;
           if (best < 0) best = p;
-          if (wait_cnt[p] >= csr.starve_limit) prom_set |= (1 << p);
+          if (wait_cnt[p] >= lim_force) prom_set |= (1 << p);
         end
         if (fire[p] && bank_of(cur[p].addr) == 0) winner = p;
       end
@@ -436,6 +437,7 @@ module ri_tb_spm;
       check_report();
     end
     @(posedge clk);
+    lim_force = csr.starve_limit;  // the scratchpad registers it: in force from next cycle
     // acceptance: model and expected responses
     for (int p = 0; p < P; p++) begin
       if (fire[p]) begin
@@ -594,6 +596,7 @@ module ri_tb_spm;
     prio_checked   = 0;
     prio_promoted  = 0;
     limit_max      = 0;
+    lim_force      = 0;
     inj_model_on   = 1'b0;
     inj_model_mask = '0;
     wrep_seen      = 0;

@@ -17,12 +17,16 @@ localparam int unsigned ERRQ_DEPTH_SPEC = SPM_RD_LAT + 1;
 
 int unsigned es_full_cyc;  // bank-cycles with a full error queue
 int unsigned es_hold_cyc;  // bank-cycles in which the bank had no room for a read
+int unsigned es_nord_cyc;  // bank-cycles granting a write that reads nothing without room
 
 for (genvar b = 0; b < NB; b++) begin : g_errq_probe
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
       if (32'(u_dut.g_bank[b].u_bank.errq_cnt) == ERRQ_DEPTH_SPEC) es_full_cyc++;
       if (u_dut.g_bank[b].u_bank.o_rd_room === 1'b0) es_hold_cyc++;
+      if (u_dut.g_bank[b].u_bank.o_rd_room === 1'b0 &&
+          (u_dut.g_bank[b].u_bank.o_grant & u_dut.g_bank[b].u_bank.i_req_nord) != '0)
+        es_nord_cyc++;
     end
   end
 end
@@ -45,6 +49,7 @@ task automatic t_errstorm();
   strict_rep = 1'b1;
   es_full_cyc = 0;
   es_hold_cyc = 0;
+  es_nord_cyc = 0;
   foreach (row[b]) row[b] = 1;
   for (int round = 0; round < 3; round++) begin
     for (int p = 0; p < P; p++) begin
@@ -85,6 +90,17 @@ task automatic t_errstorm();
     seen0 = wrep_seen;
     for (int i = 0; i < 6; i++)
       foreach (words[rd_ports[i]][j]) dq[rd_ports[i]].push_back(rd_req(words[rd_ports[i]][j]));
+    // full writes (they read nothing) into the read ports' banks, ahead of the partial
+    // ones: granted while those banks hold their reads for error-queue room
+    for (int i = 0; i < 2; i++)
+      for (int j = 0; j < ERRSTORM_K; j++) begin
+        int unsigned b;
+        int unsigned a;
+        b = (j + round) % NB;
+        a = (row[b] * NB + b) % WORDS;
+        row[b]++;
+        dq[wr_ports[i]].push_back(wr_req(a, rand_word(), '1, '0));
+      end
     for (int i = 0; i < 2; i++)
       foreach (words[wr_ports[i]][j]) begin
         strb = '0;
@@ -111,6 +127,9 @@ task automatic t_errstorm();
   $display("errstorm: %0d bank-cycles with a full error queue (depth %0d), %0d holding reads",
            es_full_cyc, ERRQ_DEPTH_SPEC, es_hold_cyc);
   if (es_full_cyc == 0) fail("errstorm: no error queue was ever full: the burst missed its case");
+  $display("errstorm: %0d writes that read nothing granted without error-queue room",
+           es_nord_cyc);
+  if (es_nord_cyc == 0) fail("errstorm: no write was granted while its bank held its reads");
   strict_rep = 1'b0;
   allow_err  = 1'b0;
 endtask
