@@ -662,52 +662,43 @@ allows input-to-output paths only into the scratchpad's ``o_req_ready`` (from
 passing unit run has no other.
 
 Worst paths after the repair, from the timing logs (``<unit>_<config>_sta.log``; logic
-levels in brackets). Runs of this tree, Sensor-hub: mac from the stage-1 BF16 mode bit
-into a stage-2 product register of a cell ``4j+1`` (29); bsch from the tile queue's read
-pointer ``rptr_r`` into ``o_tile_ready`` (35); acc inside a lane slice's INT4 fold adder,
-from the fold decode stage's clock gate into its first-stage register ``sum_q`` (46); cp
-from the register fields ``i_csr`` into the record sequencer's ``fr_r`` (23).
-Vision-inference: mac from the stage-1 FP8 mode bit into a stage-2 product register of a
-cell ``4j`` (37); bsch from ``rptr_r`` into ``o_tile_ready`` (52); cp from ``i_csr`` into
-the completion writer's ``o_aw_addr`` (26). Runs before the FP8 path, Sensor-hub: awin
-from ``i_layer`` into the walker's ``g_iy_r`` (19); wsd from the metadata read data
-``i_meta_rsp_data`` into the write data of the walker's working-cursor table macro (28);
-dma from ``i_abort`` into the store result register (22); vpp from ``i_job`` through the
-controller's record count into ``ch_last_r`` (45; the RTL now loads ``ch_last_r`` from
-registers one cycle after the acceptance); spm from ``i_csr`` (the starvation limit)
-through the promotion compare into ``o_req_ready`` (19); ras from ``i_cp_sts`` into a
-barrier-wait counter ``o_bar`` (9). Vision-inference: awin from ``i_layer`` into the
-setup stage's ``lca_r`` (20); wsd from a register the netlist leaves unnamed into the
-write data of the working-cursor table macro (44); vpp inside the pooling reader's
-accumulator, from the accumulate stage's pixel index ``xp`` through the read of that
-pixel's entry and its update into the accumulator flip-flops ``acc_r`` (54; the RTL now
-reads the entry in the extract stage); dma from the load result register ``result_r`` to
-``o_ld_result`` (20); spm from ``i_req_wstrb`` (whether a write reads the RAM, the bank's
-error-queue room, the grant) into ``o_req_ready`` (21); ras from ``i_cp_sts`` into
-``o_bar`` (9). The raw slack equalled the repaired one in every run before the FP8 path.
+levels in brackets), of the runs of the README's table for this tree. Sensor-hub: mac from
+the stage-1 BF16 mode bit ``bf16_r`` into a cell's stage-2 product register ``mul_r``
+(29); bsch from the tile queue's read pointer ``rptr_r`` into ``o_tile_ready`` (35);
+awin from ``i_layer`` into the walker's ``r_jreal_r`` (16); wsd from the metadata read
+data ``i_meta_rsp_data`` into the error output register ``o_err`` (28); cp from the
+register fields ``i_csr`` into the record sequencer's ``fr_r`` (23); dma from ``i_abort``
+into the store result register (22); vpp inside a lane's activation-table adder, from
+the table multiplier's output register into ``sum_q`` (45); acc inside a lane slice's INT4
+fold adder, from the fold decode stage's clock gate into its first-stage register
+``sum_q`` (46); spm from ``i_req_valid`` through the bank select and the arbiter into
+``o_req_ready`` (16); ras from ``i_cp_sts`` into a barrier-wait counter ``o_bar`` (9).
+Vision-inference: mac from the stage-1 FP8 mode bit ``fp8_r`` into a cell's ``mul_r``
+(37); bsch from ``rptr_r`` into ``o_tile_ready`` (52); cp from ``i_csr`` into the
+completion writer's ``o_aw_addr`` (26); the release runs: vpp inside a lane's
+activation-table adder, from the segment offset register into ``sum_q`` (52), spm from
+``i_req_valid`` into ``o_req_ready`` (19). The other Vision-inference rows are runs of
+the earlier RTL (README, synthesis table).
 
 The whole Sensor-hub block (``top:1``, the glue and the ten repaired unit netlists):
-cells, macros, area and slack: (README, synthesis table); its APB-clock slack and
-clock-gate enables: README, Measured results. In the run before the FP8 path its macros
-were 63 fakeregfile_64x64 (48 in the accumulator, 9 in the command processor, 4 in the
-decoder, 2 in the DMA engine), 2 fakeregfile_32x46 in the decoder and 8 fakeram7_2048x39
-in the scratchpad; the worst core-clock path ran inside the post-processor, from the
-pooling accumulator's pixel index ``xp`` (a register of its accumulate stage) through the
-read of that pixel's entry into its binary32 adder's ``sum_q`` (51 levels), the unit
-run's register-to-register path; the worst APB-clock path from the register block's APB
-state into ``o_pslverr``. The worst path through each unit's inputs (``RI_UNIT_IN``) in
-that run: vpp +511.9 (a command-processor register into ``ch_last_r``), spm +766.7 (the
-register file's starvation limit through the scratchpad's grant into the pooling
-reader's ``kx_r``), wsd +1000.7 (the scratchpad's response bank register into the
-working-cursor table's write data), acc +1006.7 (the MAC array's ``bf16_r`` into a lane's
-reduction output ``o_sum``), bsch +1225.2 (from the decoder's tile-queue read pointer),
-dma +1259.9 (``i_axi_awready`` into the store row generator's ``plane_idx_r``), cp
-+1326.0 (the post-processor's residual words-to-request count ``wleft_r`` into the
-executor's ``wait_r``), awin +1349.6 (a scratchpad bank's error-queue count into the
-walker's ``rq_tail_r``), ras +1671.5 (the command processor's state into a busy
-counter), mac +2006.9 ps (the scheduler's ``vld_r`` into a cell's ``o_act_r``). Sensor-hub
-is above the 40,000 cells up to which its layout runs whole (README, synthesis table), so
-``make pnr`` runs it unit by unit (Place and route).
+cells, macros, area, core-clock and APB-clock slack and the clock-gate enables: README,
+synthesis table and the paragraph under it. Its macros are 63 fakeregfile_64x64 (48 in
+the accumulator, 9 in the command processor, 4 in the decoder, 2 in the DMA engine), 2
+fakeregfile_32x46 in the decoder and 8 fakeram7_2048x39 in the scratchpad. In the release
+run the worst core-clock path is the accumulator's INT4 fold adder (the unit run's path),
+the worst APB-clock path runs from the register block's APB state into ``o_pslverr``, and
+the worst path through each unit's inputs (``RI_UNIT_IN``) is: vpp +741.8 (a scratchpad
+bank's response register into the pooling reader's ``ky_r``), spm +839.9 (the decoder's
+read-request register through the scratchpad's grant into the pooling reader), wsd
++968.4 (the scratchpad's response bank register into ``o_err``), acc +1006.7 (the MAC
+array's ``bf16_r`` into a lane's reduction output ``o_sum``), bsch +1229.6 (from the
+decoder's tile-queue read pointer), cp +1244.0 (the register block's drain state into the
+error writer's ``wr_addr_r``), dma +1259.9 (``i_axi_awready`` into the store row
+generator's ``plane_idx_r``), awin +1384.0 (a scratchpad bank register into the walker's
+``rq_tail_r``), ras +1662.7 (the command processor's state into a busy counter), mac
++2006.9 ps (the scheduler's ``vld_r`` into a cell's ``o_act_r``). Sensor-hub is above the
+40,000 cells up to which its layout runs whole, so ``make pnr`` runs it unit by unit
+(Place and route).
 
 The whole Vision-inference block (``top:0``) needs the ten Vision-inference unit
 netlists; its figures: (README, synthesis table), and README, Known issues.

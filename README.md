@@ -10,6 +10,12 @@ each target's duration at the end):
 
     make lint test elab formal
 
+Release 1.0 is commit `1b75630` of main. The synthesis, layout, gate-level, coverage and
+mutation figures below are of that commit's RTL where they say "release"; FP8 (a
+next-release feature) was merged after it and changed the command processor, scheduler,
+window, MAC array, accumulator, post-processor and top level, whose synthesis figures on
+this tree stand beside the release ones. The layouts are of the release RTL.
+
 `RI_CI_TARGETS="lint test elab coverage formal mutants" bash .ci/run` runs the
 requirements' six targets, one coverage build of each configuration serving `make test`
 and `make coverage`; it is not the default yet (known issues). `make regress` runs outside
@@ -61,6 +67,18 @@ CI; a release passes it too.
   group-end update `sum = fadd(sum, smul(partial, scale))` rounds once per step in the
   numerics chapter's order; sums take the binary32 output path; descriptor checks 0x70..0x73
   and 0x5C; band streaming and command overlap of INT4 layers.
+- FP8 E4M3 and E5M2 (one of the requirements' next-release features, complete here):
+  activation and weight formats chosen per layer (mixed pairs allowed), one byte per value
+  in tensors and BBCSR images, FP8 pad byte; two exact FP8 products per four cells on the
+  cells' INT8 multipliers (subnormals honoured, E4M3 NaN, E5M2 infinities and NaNs), up to
+  four quads of one block row per slot group at Vision-inference (256 FP8 MACs per cycle;
+  Sensor-hub: two per lane, a quad's halves in turn), quad sums and accumulation in the
+  BF16 order in binary32, the scheduler interleaving the groups of different segments so
+  dense groups are not spaced; output as INT8, BF16, E4M3 or E5M2 from any operand type
+  (FP32 scale, RNE, E4M3 saturating, E5M2 saturating or overflowing to infinity by a
+  layer field, NaN to the format's NaN), with ReLU, clipped ReLU, the activation table
+  and an FP8 residual; descriptor checks 0x78..0x7A; band streaming of FP8 layers; C
+  header fields and `ri_npu_set_fp8`.
 - Slot packing of non-zeros from successive tiles into 32 slots per cycle (INT8), or two
   quads of BF16 non-zeros on eight BF16 MACs (one per four cells, the significand product
   on the cells' INT8 multipliers); segmented reduction into
@@ -121,19 +139,8 @@ CI; a release passes it too.
 
 ## Next-release work in this tree
 
-Not features of this release; the units do not take them yet.
+Not a feature of this tree yet; the units do not take it.
 
-- FP8 E4M3 and E5M2: the specification (data formats chapter, FP8 layers: fields in
-  descriptor word 0 [15:10], one byte per value in tensors and BBCSR images, descriptor
-  checks 0x78..0x7A; numerics chapter, FP8: exact decode to BF16 with subnormals honoured,
-  exact binary32 products, the BF16 path's quad-sum and accumulation order, conversion with
-  RNE, E4M3 saturating, E5M2 saturating or overflowing to infinity by a layer field); the
-  common cells `ri_fp8_dec`, `ri_fp8_mul` and `ri_fp_cvt_f2f8`, instantiated by no unit yet,
-  with their unit bench (`dv/unit/fp8`: every byte of both formats, every operand pair of
-  the four format pairs, directed and random conversions, against a C reference written
-  from the specification); the model's `ri_fp8` functions, cross-checked against ml-dtypes
-  `float8_e4m3fn` and `float8_e5m2` (`xcheck_fp8`). The command processor still rejects
-  the FP8 fields as reserved bits (DESC, code 0x02).
 - Attention with a streaming softmax: specified in the attention chapter (descriptor with
   opcode 0x04 and checks 0x80..0x93, dataflow of both configurations with a cycle budget,
   bit-exact exp2, reciprocal, rescale and accumulation order, error bound against exact
@@ -233,7 +240,7 @@ instantiate, written here from the macros' pin lists.
 
 | target | tests |
 |---|---|
-| `make test` (CI) | every line of `dv/**/tests.list` not named in `dv/regress.list`: on this tree every line (the Vision-inference and Sensor-hub top-level tests, the unit benches, the model, AXI-agent and `fv_*` runs, `xcheck_onnx` and `xcheck_fp8`); the tests named `test:NAME` under known issues run and are reported apart |
+| `make test` (CI) | every line of `dv/**/tests.list` not named in `dv/regress.list`: on this tree every line (the Vision-inference and Sensor-hub top-level tests, the unit benches, the model, AXI-agent and `fv_*` runs, `xcheck_onnx`, `xcheck_fp8` and `xcheck_fp8_layers`); the tests named `test:NAME` under known issues run and are reported apart |
 | `make coverage` (not in CI) | the data of the `ri_tb_top` tests of `make test COVERAGE=1`, both configurations, the known failures left out |
 | `make mutants` (not in CI) | the tests the 30 table rows name, each first with no mutant, then with each of its rows' mutants |
 | `make formal` (CI) | the SymbiYosys tasks of `dv/formal` (their SVA twins are the `fv_*` tests of `make test`) |
@@ -253,6 +260,7 @@ that measured it, and each of these tests fails below its target.
 | the same matrix multiply with a BF16 residual add | 85% | 97.2% (16,856 cycles) | `make test` (`perf_bf16_res_v`) |
 | the dense 1x1 layer above with INT4 weights, G = 64, W4A8: MAC utilization; weight bytes read (decoder's scratchpad read grants x 32) beside the INT8 layer's | 90% | 97.9% (16,742 cycles); 722,976 bytes against 919,584 | `make test` (`perf_int4_a8_v`) |
 | the dense 128x128x128 matrix multiply with INT4 weights, G = 128, W4A16: utilization of 128 MACs; weight bytes read beside the BF16 layer's | 85% | 97.2% (16,860 cycles); 223,264 bytes against 411,680 | `make test` (`perf_int4_a16_v`) |
+| dense E4M3 128x256x128 matrix multiply, operands in the scratchpad, Vision-inference: utilization of 256 FP8 MACs | 85% | 97.5% (16,807 cycles) | `make test` (`perf_fp8_v`) |
 | 3x3 stride-2 max pooling (pad 1) of a 64-channel 32x32 INT8 map, Vision-inference: input elements per cycle (window positions read, dispatch to record) (dense 64-channel pixels, tensors starting on a scratchpad word; other layouts are not held to this figure) | 80% of 16 (12.8) | 23.5 (141,376 in 6,028 cycles) | `make test` (`perf_pool_max_v`) |
 | global average pooling of the same map (dense 64-channel pixels, tensors starting on a scratchpad word; other layouts are not held to this figure) | 80% of 16 (12.8) | 30.5 (65,536 in 2,147 cycles) | `make test` (`perf_pool_gap_v`) |
 | 3x3 stride-2 average pooling (pad 1) of a 64-channel 32x32 BF16 map, Vision-inference: input elements per cycle (dense 64-channel pixels, tensors starting on a scratchpad word; other layouts are not held to this figure) | 80% of 16 (12.8) | 13.5 (141,376 in 10,474 cycles) | `make test` (`perf_pool_avg_bf16_v`) |
@@ -264,25 +272,24 @@ that measured it, and each of these tests fails below its target.
 | the same when the next command is a band-streaming one (its first band load) | at most 64 cycles | 14 / 14 cycles (both configurations) | `make test` (`err_latency_ext_v`, `err_latency_ext_s`) |
 | the dense INT8 1x1 layer above with input and output in external memory (band streaming, 8 bands of 2 rows, 200-cycle memory latency), Vision-inference: MAC utilization, and barrier waits PERF_BAR_LOAD / IN / OUT / STORE | none in the requirements | 91.9% (17,821 cycles); 9,584 / 497 / 0 / 14,571 cycles | `make test` (`perf_ext_v`) |
 
-Line and branch coverage (`dv/bin/coverage.py --configs sensor`, the flow of `make
-coverage` for Sensor-hub alone; `lint/coverage_waivers.vlt`), on the RTL before this
-tree's review changes (the unit changes of the known issues below were merged after it):
-lines 99.3% (7,289 of 7,343), branches 98.0% (2,366 of 2,414); per unit, lines /
-branches: acc 98.0 / 92.1, awin 100 / 100, bsch 100 / 100, common 98.4 / 98.0, cp 99.8 /
-99.4, dma 99.8 / 99.1, mac 99.3 / 100, ras 98.1 / 99.1, spm 99.7 / 96.8, top 100 / 100,
-vpp 99.8 / 99.5, wsd 98.4 / 96.8; 7 test-plan bins not hit at Sensor-hub alone (known
-issues); 17.5 minutes wall, 19.5 core-minutes, on the eight-core machine, loaded by other builds (load 15 to
-30). No figure merged over both configurations exists (known issues).
+Line and branch coverage (`dv/bin/coverage.py`, the flow of `make coverage`, both
+configurations merged; `lint/coverage_waivers.vlt`), release RTL without FP8 (the run's
+commit differed from the release commit only in the scratchpad and post-processor
+changes of the timing closure and one decoder assertion): 169 Sensor-hub and 175
+Vision-inference tests, 335 coverage files merged (the nine known failures left out):
+lines 99.4% (7,718 of 7,764), branches 98.7% (2,506 of 2,540); per unit, lines /
+branches: acc 99.0 / 94.3, awin 100 / 100, bsch 100 / 100, common 98.6 / 98.2, cp 99.8 /
+99.6, dma 99.8 / 99.1, mac 99.3 / 100, ras 98.2 / 99.2, spm 99.7 / 98.9, top 100 / 100,
+vpp 99.8 / 100, wsd 98.4 / 97.8; three test-plan bins not hit (known issues). Sensor-hub
+alone: lines 99.3%, branches 98.1%. The FP8 tests and bins were not in that run.
 
-Mutation testing (`dv/bin/mutants.py --jobs 3 --build-par 2`, the command of `make
-mutants` without its `nice`; 30 deliberate one-line faults drawn with shuf, table
-`dv/mutants/mutants.txt`; these are deliberate test bugs, planted in copies), on the RTL
-before this tree's review changes: 30 killed by their tests, 0 survived, 0 waived, 0
-errors, in three runs on the eight-core machine, loaded by other builds (the first lost three accumulator-bench rows
-to a build stopped by the memory limit; those three ran again and were killed), 25.5
-core-minutes; every named test passed with no mutant selected. `make lint` checks that
-every row's line is still in this tree's RTL (30 rows, 0 errors); the mutants were not
-run again on it.
+Mutation testing (`dv/bin/mutants.py --jobs 1 --build-par 1 --build-jobs 1 --slots 1`,
+the script of `make mutants` with fewer parallel builds; 30 deliberate one-line faults
+drawn with shuf, table `dv/mutants/mutants.txt`; these are deliberate test bugs, planted
+in copies), on the same RTL as the coverage run: 30 killed by their tests (three by the
+bench's cycle watchdog, six by RTL assertions, the rest by the tests' checks), 0
+survived, 0 waived, 0 errors; every named test passed with no mutant selected; 15.3
+core-minutes. `make lint` checks that every row's line is still in this tree's RTL.
 
 Synthesis on ASAP7 (`make synth`: the stock OpenROAD flow's synthesis step per unit, the
 resizer's electrical repair only (slew, capacitance, fanout; no timing-driven change),
@@ -290,50 +297,71 @@ then OpenSTA at the WC corner with a 2,500 ps core clock, the 10,000 ps APB cloc
 maximum port delays; no placement, so no wire delay). The whole block is synthesized
 hierarchically: `ri_npu_top` with the units as black boxes, linked in OpenSTA with the
 unit netlists. RAM wrappers over 4,096 bits map to the platform's fakeram7 and
-fakeregfile macros, the clock-gate wrapper to `ICGx1_ASAP7_75t_R`. Every figure is of
-this tree's RTL, from `make synth` runs (`bash syn/run_synth.sh unit:config`, config 0
-Vision-inference, 1 Sensor-hub, `top` the whole block); a cell count takes a macro as one
-cell, the area includes the macros.
+fakeregfile macros, the clock-gate wrapper to `ICGx1_ASAP7_75t_R`. Figures from `make
+synth` runs (`bash syn/run_synth.sh unit:config`, config 0 Vision-inference, 1
+Sensor-hub, `top` the whole block); a cell count takes a macro as one cell, the area
+includes the macros.
+
+Release commit (`1b75630`). Every Sensor-hub row is one call, `bash syn/run_synth.sh
+--jobs 2` of the ten units and top:1 on that commit. Vision-inference: spm:0 and vpp:0 are
+runs of the release RTL; the rows marked * are runs of the RTL before the release
+commit, whose unit sources differ from the release commit's only by the package's new
+FP8 fields and one decoder assertion's reset input.
 
 | unit | cells, Vision-inference (`unit:0`) / Sensor-hub (`unit:1`) | macros | area um2 | worst setup slack ps | register to register ps |
 |---|---|---|---|---|---|
-| ri_mac_top | 328,104 / 10,941 | 0 / 0 | 40,732 / 1,354 | +720.6 / +1152.2 | +720.6 / +1152.2 |
-| ri_bsch_top | 151,354 / 50,144 | 0 / 0 | 19,044 / 6,587 | +196.1 / +664.0 | +196.1 / +759.0 |
-| ri_awin_top | 635,235 / 21,260 | 0 / 0 | 66,484 / 2,871 | +809.7 / +991.9 | +1485.4 / +1624.3 |
-| ri_wsd_top | 179,833 / 66,164 | 9 / 6 | 24,883 / 9,743 | +318.5 / +580.5 | +318.5 / +767.7 |
-| ri_cp_top | 46,565 / 48,158 | 9 / 9 | 8,703 / 8,923 | +729.2 / +753.9 | +1118.4 / +1186.8 |
-| ri_dma_top | 170,186 / 50,511 | 10 / 2 | 25,765 / 7,444 | +743.0 / +719.0 | +1227.8 / +1190.0 |
-| ri_vpp_top | 1,011,028 / 191,350 | 2 / 0 | 130,867 / 23,997 | **-51.5** / +7.3 | **-51.5** / +293.1 |
+| ri_mac_top | 328,104* / 10,941 | 0 / 0 | 40,732 / 1,354 | +720.6 / +1152.2 | +720.6 / +1152.2 |
+| ri_bsch_top | 151,354* / 50,138 | 0 / 0 | 19,044 / 6,604 | +196.1 / +693.7 | +196.1 / +746.8 |
+| ri_awin_top | 635,235* / 21,260 | 0 / 0 | 66,484 / 2,871 | +809.7 / +991.9 | +1485.4 / +1624.3 |
+| ri_wsd_top | 179,833* / 66,248 | 9 / 6 | 24,883 / 9,744 | +318.5 / +543.4 | +318.5 / +733.0 |
+| ri_cp_top | 46,565* / 46,756 | 9 / 9 | 8,703 / 8,816 | +729.2 / +612.2 | +1118.4 / +896.1 |
+| ri_dma_top | 170,186* / 50,511 | 10 / 2 | 25,765 / 7,444 | +743.0 / +719.0 | +1227.8 / +1190.0 |
+| ri_vpp_top | 1,020,787 / 194,905 | 2 / 0 | 132,017 / 24,365 | +54.5 / +333.8 | +54.5 / +333.8 |
 | ri_acc_top | not finished / 193,918 | - / 48 | - / 34,681 | - / +299.8 | - / +299.8 |
-| ri_spm_top | 289,209 / 24,658 | 128 / 8 | 466,750 / 30,089 | **-82.2** / +257.1 | +962.4 / +1260.0 |
-| ri_ras_top | 6,141 / 5,962 | 0 / 0 | 866 / 857 | +1212.6 / +1280.2 | +1827.8 / +1902.6 |
-| whole block (`top:0` / `top:1`) | not run / 663,078 | - / 73 | - / 126,547 | - / +293.1 | - / +293.1 |
+| ri_spm_top | 287,259 / 24,358 | 128 / 8 | 466,582 / 30,066 | +161.3 / +317.6 | +980.4 / +1243.4 |
+| ri_ras_top | 6,141* / 5,962 | 0 / 0 | 866 / 857 | +1212.6 / +1280.2 | +1827.8 / +1902.6 |
+| whole block (`top:0` / `top:1`) | not run / 665,009 | - / 73 | - / 126,805 | - / +299.8 | - / +299.8 |
 
-Every unit run of the table meets setup at 400 MHz except two at Vision-inference (known
-issues): the scratchpad (spm:0) fails by -82.2 ps on its allowed input-to-output path from
-`i_req_wstrb` to `o_req_ready`, the post-processor (vpp:0) by -51.5 ps on a
-register-to-register path of its pooling accumulator. The Sensor-hub post-processor meets
-it by +7.3 ps on a job-input path (`i_job` through the controller's record count into
-`ch_last_r`, 45 levels). The only input-to-output paths of any finished unit run are the
-scratchpad's five allowed pairs into `o_req_ready` (`syn/io_paths_allowed.txt`). The
-Vision-inference accumulator run (acc:0) was stopped by the kernel's out-of-memory killer,
-so the whole Vision-inference block (top:0) has not run on this tree (known issues).
+Every unit run of the table meets setup at 400 MHz. The only input-to-output paths of any
+unit run are the scratchpad's two allowed pairs into `o_req_ready`, from `i_req_valid`
+and `i_req_addr` (`syn/io_paths_allowed.txt`). The whole Sensor-hub block meets the core
+clock by +299.8 ps, inside the accumulator's INT4 fold adder (47 levels), and the APB
+clock by +6868.1 ps; its 66 clock-gate cells have +1700.2 ps at their enables, and its
+worst path through a unit's inputs is +741.8 ps (a scratchpad bank register into the
+post-processor's pooling reader; integration guide, Synthesis). It is 665,009 cells, above the 40,000 up to which the requirements let its layout
+run whole, so `make pnr` lays it out unit by unit. The whole Vision-inference block
+(top:0) has no run (known issues).
 
-The whole Sensor-hub block (`make synth`, top:1: the glue linked with the ten unit
-netlists of this tree) meets both clocks: +293.1 ps on the core clock, inside the
-post-processor's pooling adder (51 levels), +6868.1 ps on the APB clock, 66 clock-gate
-cells with +1700.2 ps at their enables; its worst path through each unit's inputs is
-+511.9 ps (into the post-processor) or more. The integration guide (Synthesis) gives the
-paths. It is 663,078 cells, above the 40,000 up to which the requirements let its layout
-run whole, so `make pnr` lays it out unit by unit.
+This tree (FP8 merged), the units FP8 changed: Sensor-hub from one call of `bash
+syn/run_synth.sh --jobs 2` of the ten units and top:1 on this tree (the units FP8 did not
+change are within a few cells of the release rows); Vision-inference unit runs of this
+tree's mac, bsch and cp RTL.
+
+| unit | cells, Vision-inference / Sensor-hub | macros | area um2 | worst setup slack ps | register to register ps |
+|---|---|---|---|---|---|
+| ri_mac_top | 377,604 / 12,612 | 0 / 0 | 45,873 / 1,535 | +687.0 / +1007.3 | +687.0 / +1007.3 |
+| ri_bsch_top | 233,254 / 51,767 | 0 / 0 | 28,630 / 6,779 | +44.9 / +772.8 | +44.9 / +772.8 |
+| ri_awin_top | not run / 21,131 | - / 0 | - / 2,855 | - / +967.5 | - / +1609.1 |
+| ri_cp_top | 46,652 / 48,240 | 9 / 9 | 8,718 / 8,919 | +600.5 / +688.6 | +1057.5 / +1184.2 |
+| ri_vpp_top | not run / 198,259 | - / 0 | - / 24,736 | - / +309.5 | - / +309.5 |
+| ri_acc_top | not run / 195,392 | - / 48 | - / 34,783 | - / +270.7 | - / +270.7 |
+| whole block (`top:0` / `top:1`) | not run / 674,492 | - / 73 | - / 127,720 | - / +270.7 | - / +270.7 |
+
+Every run of this table meets setup at 400 MHz; the whole Sensor-hub block of this tree
+meets the core clock by +270.7 ps (the accumulator's INT4 fold adder), the APB clock by
++6868.1 ps, its clock-gate enables by +1862.6 ps, and its worst path through a unit's
+inputs is +782.8 ps (into the pooling reader). Against the release rows, FP8 adds 15.3%
+/ 15.1% to the MAC array (Sensor-hub / Vision-inference), 3.2% / 54.1% to the scheduler,
+3.2% / 0.2% to the command processor, 0.8% to the Sensor-hub accumulator and 1.7% to the
+Sensor-hub post-processor (known issues).
 
 Layout (`make pnr`: the stock OpenROAD flow per Sensor-hub unit with `syn/pnr.mk` and
 `syn/ri_unit_pnr.sdc`: 30% of the period as the maximum and 0 as the minimum delay on every
 port, WC and BC corners, resets timed, the flow's timing repair with a buffer allowance of
 50% of the instances, `syn/pnr_repair.tcl`), every check of the script passed in each row.
-Every row is of this tree's RTL: ras from `bash syn/run_pnr.sh ras`, mac and awin from
-`bash syn/run_pnr.sh mac awin` on mac and awin RTL that this tree has not changed since
-(3 cores each, the machine loaded by other builds beside them):
+Every row is of the release RTL: ras from `bash syn/run_pnr.sh ras`, mac and awin from
+`bash syn/run_pnr.sh mac awin` on mac and awin RTL that the release commit has not changed
+since (3 cores each, the machine loaded by other builds beside them):
 
 | unit | cells | area um2 | utilization | setup (WC) ps | hold (BC) ps | DRC | unrouted | run time |
 |---|---|---|---|---|---|---|---|---|
@@ -346,52 +374,34 @@ port by its clock-tree insertion delay at BC: on ras 683 endpoints failed hold a
 clock tree and the repair inserted 1,965 hold buffers (none failed after global route); on mac 207 endpoints (worst -212.8 ps) and 2,359 buffers, on awin
 1,432 endpoints and 5,017 buffers. Awin's worst setup path starts at the layer input
 `i_layer` through ten hold buffers. The scratchpad (`bash syn/run_pnr.sh spm`, 8 macros,
-50% utilization) has no layout: its detailed route was stopped in the first pass (known
-issues; integration guide, Place and route).
+50% utilization) has no layout after two attempts: each detailed route was stopped in its
+first pass (known issues).
 
 ## Known issues
 
 Each line names what is missing or failing and why. Tests named `test:NAME` here are
 reported but do not fail `make test`.
 
-- Whole Vision-inference block: no `make synth` run of this tree (`top:0` needs the ten
-  Vision-inference unit netlists, and the accumulator's run did not finish, below), so
-  its setup slack, its per-unit input report and whether the scratchpad's failing ready
-  path (below) fails inside it are not known.
-- The Vision-inference post-processor fails setup at 400 MHz (`make synth`, vpp:0):
-  -51.5 ps (total -566,275.5 ps) on a register-to-register path of the pooling reader's
-  accumulator, from the accumulate stage's pixel index `xp` through the read of that
-  pixel's entry and its update into the accumulator flip-flops `acc_r` (54 levels). The
-  same accumulator holds the whole Sensor-hub block's worst path (+293.1 ps). At
-  Sensor-hub (vpp:1) the unit's worst path is a job-input path, `i_job` through the
-  controller's record count into `ch_last_r`, +7.3 ps; the Vision-inference run names
-  only its worst path, so whether this one fails there is not known (forming `ch_last_r`
-  from registers one cycle after acceptance removes it; post-processor chapter).
-- Units without a `make synth` run of this tree: the Vision-inference accumulator
-  (acc:0), whose Yosys the kernel's out-of-memory killer stopped after 54 minutes, as
-  technology mapping began (6.2 GB at its peak, with the post-processor's synthesis and
-  other builds on the machine). Every Sensor-hub unit, the whole Sensor-hub block and the
-  other nine Vision-inference units have runs (synthesis table).
-- The Vision-inference scratchpad fails setup at 400 MHz (`make synth`, spm:0): -82.2 ps
-  (total -251.3 ps) on its allowed input-to-output path from `i_req_wstrb` to
-  `o_req_ready` (21 levels: whether a write reads the RAM, the bank's error-queue room,
-  the grant), -56.0 ps from `i_csr` (the starvation limit), +7.4 ps from `i_req_addr`,
-  +10.7 ps from `i_req_valid`, +96.0 ps from `i_req_we`; register to register +962.4 ps.
-  The unit run gives the path the period less 30% at each end (1,000 ps); in the whole
-  block the requests come from the requesters' registers and the ready only enables
-  registers, and that run (`top:0`) has not been made.
+- Whole Vision-inference block: no `make synth` run of the release commit or this tree
+  (`top:0` needs the ten Vision-inference unit netlists of one tree in one work folder;
+  seven of the release table's rows are runs of the earlier RTL), so its setup slack and
+  its per-unit input report are not known.
+- The Vision-inference accumulator (acc:0) has no finished `make synth` run: on the
+  release RTL its Yosys was still in technology mapping (ABC) after 90 minutes at 5.1 GB
+  on the loaded machine, and the earlier run was stopped by the kernel's out-of-memory
+  killer as technology mapping began.
 - Sensor-hub units above the 50,000 synthesized cells of a unit layout (the project's
-  limit for this machine; `make synth` unit runs of this tree): the accumulator 193,918,
-  the post-processor 191,350, the decoder 66,164 (metadata buffers, value slots and tile
+  limit for this machine; `make synth`, release table): the accumulator 193,918, the
+  post-processor 194,905, the decoder 66,248 (metadata buffers, value slots and tile
   queue are flip-flops by design: read whole in one cycle, written from up to three ports;
   tile-queue parity, value realignment, the second base-table half), the DMA engine 50,511
-  and the scheduler 50,144; the command processor (48,158) is under it. The accumulator is
-  four identical lane slices (ri_acc_lane) around the control, RAMs and report queue; the
-  post-processor's lanes share one multiplier for requantization and binary32 scaling,
-  and its chapter (Area) shows that laying out its repeated lane once is not enough.
-  Neither was shrunk on this tree, and the flow's block mechanism for a slice-plus-rest
-  layout (syn/pnr.mk BLOCKS, a slice wrapper, linking the slice's netlist in the rest's
-  timing run) is not set up.
+  and the scheduler 50,138 (above it on this tree too, with FP8); the command processor
+  (46,756) is under it. The accumulator is four identical lane slices (ri_acc_lane)
+  around the control, RAMs and report queue; the post-processor's lanes share one
+  multiplier for requantization and binary32 scaling, and its chapter (Area) shows that
+  laying out its repeated lane once is not enough. Neither was shrunk, and the flow's
+  block mechanism for a slice-plus-rest layout (syn/pnr.mk BLOCKS, a slice wrapper,
+  linking the slice's netlist in the rest's timing run) is not set up.
 - Small RAMs forced into macros to bring the command processor and decoder under the
   layout limit: at Sensor-hub the descriptor queue is nine fakeregfile_64x64 macros of
   which 4 of 64 words are used, and the decoder's scale-record queue and cursor tables are
@@ -399,12 +409,16 @@ reported but do not fail `make test`.
   The descriptor queue's head is the RAM's read data (no head register), so its decode
   starts after the macro's clock-to-output (command processor chapter, Area).
 - `make pnr` has not passed: of the ten Sensor-hub units, ras, mac and awin have layouts
-  of this tree's RTL that pass every check (layout table). The scratchpad's run (`bash
-  syn/run_pnr.sh spm`) was stopped by hand in its first detailed-route pass at 60% of the
-  nets, with 6,600 violations and 12.5 GB, about 13 minutes into the route; its best
-  figures are those after global route (no overflow): setup -26.8 ps (the timing repair
-  left violations) and hold +13.0 ps, worst over WC and BC. bsch, cp, dma, acc, wsd and
-  vpp were not run (all but cp are above the 50,000 cells of a unit layout).
+  of the release RTL that pass every check (layout table). The scratchpad has none after
+  two attempts (`bash syn/run_pnr.sh spm`, 50% utilization): both detailed routes reached
+  6,600 violations at 60% of the nets of their first pass (0 at 20%, 3,237 at 30%) at
+  about 12.5 GB; the first was stopped by hand about 13 minutes into the route, the second
+  (release RTL) by the kernel's out-of-memory killer once and then by hand at the same
+  point, as it held 12.9 GB of the machine's 24. Its best figures are those after global
+  route of the first attempt (no overflow): setup -26.8 ps (the timing repair left
+  violations) and hold +13.0 ps, worst over WC and BC. The macro placement and
+  utilization were not changed between the attempts. bsch, cp, dma, acc, wsd and vpp
+  were not run (all but cp are above the 50,000 cells of a unit layout).
 - Hold between units: the Sensor-hub layout is made unit by unit, so a path from one unit
   to another is hold-checked only through each unit's zero minimum port delay, which
   covers it while the capturing unit's clock pin lags the launching unit's by less than
@@ -431,10 +445,6 @@ reported but do not fail `make test`.
 - The reference model follows an uncorrectable word into the decoder's weight-image reads
   (pointers, headers, columns, values) but leaves the reporting port of a value-port read
   unpredicted and several such reports of one command unordered.
-- `make mutants` was not run on this tree: the scheduler bench draws other random
-  streams now (rows M03, M17, M24, M34 should run again), and row M30's fault
-  (`ri_wsd_val`, the value loop bound) now also drops `poison[15]`; `make lint` checks that
-  every row's line is still in the RTL.
 - Yosys 0.69's multithreaded opt_clean crashed (segfault or double free) in two to three
   of seven parallel runs of the elaboration check on the loaded machine; the Makefile runs
   Yosys single-threaded (`YOSYS_MAX_THREADS=1`), which passed 14 of 14 such runs.
@@ -474,41 +484,35 @@ reported but do not fail `make test`.
   `test:err_fifo_data_cplb_v`: the reference model has no writer for FIFO ID 32 (the DMA
   engine's completion B buffer), so it expects every record while the block stops fatally
   at the compute command's record B (DMA chapter).
-- `make coverage` has no figure merged over both configurations: the Vision-inference
-  coverage build (`coverage.py --configs vision`, the top level in 16 C++ files, 2 then 1
-  compile jobs) was stopped three times for lack of memory while other
-  builds held the memory. The Sensor-hub figure (measured results) has 7 test-plan bins
-  not hit at Sensor-hub alone: cg_feat `cp_bf_pairs.some` and cg_layer `cp_pixels.big`
-  and `x_mode_sp.dw_x_s[4]` (layers that only the Vision-inference tests run), cg_gend
-  `back_to_back` and its two crosses (Sensor-hub cannot produce it, test plan; at
-  Vision-inference the race of `test:int4_b2b_v` is not provoked at the top level, so
-  `make coverage` fails on these three bins unless that race is provoked or shown
-  unreachable and excluded) and cg_gend `x_gend_type` `fold_absent_x_int4_a8` (whether a
-  Vision-inference test hits it is not known). cg_band `cp_wait_in.no` and
-  `cp_wait_store.no` cannot be hit (every band-streaming command waits at both barriers
-  for band 0) and are excluded in `lint/coverage_waivers.vlt`.
-- The six targets are not the CI default: `make coverage` fails on the bins above and
-  has no Vision-inference data, and `.ci/run` with the six targets has not run on this
-  tree, on two cores or on eight. Its parts' core-minutes, measured on the earlier tree on
-  the eight-core machine loaded by other builds (load 15 to 30): lint 2.7, the Sensor-hub top-level
-  coverage build 10.3 and its 140 tests 9.0, the unit-bench, model, AXI-agent and
-  formal-harness builds 46.8 (22.6 of it the accumulator bench at Vision-inference) and
-  their tests 3.2, elab 3.2, formal 2.5, mutants 25.5; the Vision-inference coverage
-  build and tests and pip were not measured, so whether the six targets fit two hours on
-  two cores and half an hour on eight is not known. No test is moved to `make regress`
-  yet (that needs the Vision-inference per-test CPU seconds), and `make regress`'s six
-  seeds have not run.
-- INT4 weights: every unit they changed meets 400 MHz at Sensor-hub, and the decoder,
-  scheduler and command processor at Vision-inference (`make synth`, synthesis table);
-  the Vision-inference post-processor fails (above) and the accumulator has no run of
-  this tree (above).
-  The accumulator's INT4 fold (four smul cells and four binary32 sum adders per lane
-  slice, sum forwarding) holds the Sensor-hub unit's worst path (its fold adder) and is not
-  shared with the BF16 accumulate adders.
+- `make coverage` fails on cg_gend `back_to_back` and its crosses `back_to_back_x_int4_a8`
+  and `back_to_back_x_int4_a16`: no top-level test gets two group ends of one entry two
+  cycles apart (`test:int4_b2b_v`: closest 10 cycles, W4A8 and W4A16); each group-end
+  K-slice of one block row waits for its own window fill and decoder segment, so the case
+  needs the scheduler held while both run ahead, which no top-level test does (the
+  accumulator report-queue hold's `c_hold` and `c_full_hold` have no hit). The bins are
+  not excluded. cg_band `cp_wait_in.no` and `cp_wait_store.no` cannot be hit (every
+  band-streaming command waits at both barriers for band 0) and are excluded in
+  `lint/coverage_waivers.vlt`. The merged figure (measured results) is of the release RTL
+  without FP8; `make coverage` has not run on this tree.
+- The six targets are not the CI default: `make coverage` fails on the bins above, and
+  `.ci/run` with the six targets has not run on this tree, on two cores or on eight. Its
+  parts' core-minutes, measured on the release RTL without FP8 on the eight-core machine
+  at load 12 to 20: mutants 15.3, Vision-inference coverage build 56.6 and its 172 tests
+  48.0 (the three known failures that run to their cycle watchdog not counted),
+  Sensor-hub coverage build 7.7 and its 169 tests 8.8, merge 0.4; with lint, elab,
+  formal and the unit benches (about 58, earlier tree) about 195 core-minutes, about 98
+  minutes on two cores if perfectly shared, inside two hours by a small margin; the FP8
+  tests add to it. No test is moved to `make regress` yet, and `make regress`'s six seeds
+  have not run.
+- INT4 weights: every unit they changed meets 400 MHz at both configurations where it has
+  a run (`make synth`, release table; acc:0 has none, above). The accumulator's INT4 fold
+  (four smul cells and four binary32 sum adders per lane slice, sum forwarding) holds the
+  Sensor-hub unit's and the whole Sensor-hub block's worst path (its fold adder) and is
+  not shared with the BF16 accumulate adders.
 - INT4 two-word accumulator entries split every accumulator row RAM into two half-depth
   macros so that a fold reads partial and sum in one cycle: 48 half-used
   fakeregfile_64x64 macros at Sensor-hub (`make synth`, acc:1), 160 fakeregfile macros at
-  Vision-inference by the accumulator chapter (acc:0 has no run of this tree).
+  Vision-inference by the accumulator chapter (acc:0 has no finished run).
 - `make synth`'s summary line (`summary.txt`, `<unit>_<config>.sum`) names the
   clock-gate cell's clock pin, not the register, as the start of a worst path launched by
   a register behind a clock gate (mac:1 and acc:1 of this tree); the timing log
@@ -596,11 +600,28 @@ reported but do not fail `make test`.
   80 cycles of overhead per job bound it.
 - The per-burst watchdog keeps the issue time of every outstanding burst (about 2,560
   flops at Vision-inference).
-- FP8 E4M3/E5M2 layers (next release): specified, common cells and model functions built
-  and tested (`dv/unit/fp8`, `xcheck_fp8`); not yet in the command processor, decoder,
-  scheduler, window, MAC array or post-processor, and the model's output path has no FP8
-  steps. The cells and the model functions come from one author, with a C reference and
-  ml-dtypes as the independent checks.
+- `test:fp8_ovf_e5m2s_s`: with its seed (8211) the test draws two degenerate layers (the
+  first a 1x1 kernel with stride 2 and padding 1 over a one-pixel-wide input, so every
+  output reads only padding; the second with no tiles), so every sum is zero, no output
+  overflows and the test's own check that the saturating case happened fails; model and
+  RTL agree on every byte. The layer generator does not yet require an output that reads
+  input; the seed was not changed.
+- FP8 area: the MAC array's FP8 mode (`make synth`, this tree's synthesis table) is about
+  15% above the BF16 array at both configurations, far above the 5% goal of the BF16
+  mode (about 210 cells per FP8 MAC and lane: per-lane activation decode and product
+  assembly); computing the even FP8 slots in the idle BF16 MAC logic was not tried. The
+  Vision-inference scheduler is 54% larger with FP8 (its second segment stream and the
+  tile queue of 32 entries that dense FP8 needs for 85%), with +44.9 ps of slack left.
+- FP8 synthesis: the Vision-inference accumulator, post-processor and window and the whole
+  block of this tree have no `make synth` run (the accumulator gains four quad-sum trees
+  and four accumulate adders per lane for FP8). The FP8 tests and cover points were not
+  in the coverage or mutation runs, which are of the release RTL.
+- The MAC array takes the FP8 mode and formats from the front units' layer register, not
+  from the group: sound because a command switch waits until the scheduler's delay lines
+  and the accumulator's update path are idle (dataflow chapter, Command overlap); the
+  top-level assertion `a_fp8_mode` checks every group at the accumulator against the mode
+  the array used. Whether an FP8 test overlaps an FP8 command with a command of another
+  operand type was not checked.
 - Attention command (next release, opcode 0x04): specified with a numpy reference, not
   built; the command processor rejects it (DCHK_OPCODE). The reference models neither
   poison nor the activation table, and its check is not in a make target.
