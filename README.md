@@ -304,7 +304,9 @@ includes the macros.
 
 Release commit (`1b75630`). Every Sensor-hub row is one call, `bash syn/run_synth.sh
 --jobs 2` of the ten units and top:1 on that commit. Vision-inference: spm:0 and vpp:0 are
-runs of the release RTL; the rows marked * are runs of the RTL before the release
+runs of the release RTL, and so is acc:0 (its synthesized netlist failed setup by
+-1851.3 ps before the electrical repair, which buffers the lanes' high-fanout nets); the
+rows marked * are runs of the RTL before the release
 commit, whose unit sources differ from the release commit's only by the package's new
 FP8 fields and one decoder assertion's reset input.
 
@@ -317,7 +319,7 @@ FP8 fields and one decoder assertion's reset input.
 | ri_cp_top | 46,565* / 46,756 | 9 / 9 | 8,703 / 8,816 | +729.2 / +612.2 | +1118.4 / +896.1 |
 | ri_dma_top | 170,186* / 50,511 | 10 / 2 | 25,765 / 7,444 | +743.0 / +719.0 | +1227.8 / +1190.0 |
 | ri_vpp_top | 1,020,787 / 194,905 | 2 / 0 | 132,017 / 24,365 | +54.5 / +333.8 | +54.5 / +333.8 |
-| ri_acc_top | not finished / 193,918 | - / 48 | - / 34,681 | - / +299.8 | - / +299.8 |
+| ri_acc_top | 1,145,401 / 193,918 | 160 / 48 | 177,360 / 34,681 | +85.0 / +299.8 | +85.0 / +299.8 |
 | ri_spm_top | 287,259 / 24,358 | 128 / 8 | 466,582 / 30,066 | +161.3 / +317.6 | +980.4 / +1243.4 |
 | ri_ras_top | 6,141* / 5,962 | 0 / 0 | 866 / 857 | +1212.6 / +1280.2 | +1827.8 / +1902.6 |
 | whole block (`top:0` / `top:1`) | not run / 665,009 | - / 73 | - / 126,805 | - / +299.8 | - / +299.8 |
@@ -386,10 +388,6 @@ reported but do not fail `make test`.
   (`top:0` needs the ten Vision-inference unit netlists of one tree in one work folder;
   seven of the release table's rows are runs of the earlier RTL), so its setup slack and
   its per-unit input report are not known.
-- The Vision-inference accumulator (acc:0) has no finished `make synth` run: on the
-  release RTL its Yosys was still in technology mapping (ABC) after 90 minutes at 5.1 GB
-  on the loaded machine, and the earlier run was stopped by the kernel's out-of-memory
-  killer as technology mapping began.
 - Sensor-hub units above the 50,000 synthesized cells of a unit layout (the project's
   limit for this machine; `make synth`, release table): the accumulator 193,918, the
   post-processor 194,905, the decoder 66,248 (metadata buffers, value slots and tile
@@ -505,14 +503,14 @@ reported but do not fail `make test`.
   tests add to it. No test is moved to `make regress` yet, and `make regress`'s six seeds
   have not run.
 - INT4 weights: every unit they changed meets 400 MHz at both configurations where it has
-  a run (`make synth`, release table; acc:0 has none, above). The accumulator's INT4 fold
+  a run (`make synth`, release table). The accumulator's INT4 fold
   (four smul cells and four binary32 sum adders per lane slice, sum forwarding) holds the
   Sensor-hub unit's and the whole Sensor-hub block's worst path (its fold adder) and is
   not shared with the BF16 accumulate adders.
 - INT4 two-word accumulator entries split every accumulator row RAM into two half-depth
   macros so that a fold reads partial and sum in one cycle: 48 half-used
-  fakeregfile_64x64 macros at Sensor-hub (`make synth`, acc:1), 160 fakeregfile macros at
-  Vision-inference by the accumulator chapter (acc:0 has no finished run).
+  fakeregfile_64x64 macros at Sensor-hub (`make synth`, acc:1) and 160 at
+  Vision-inference (acc:0).
 - `make synth`'s summary line (`summary.txt`, `<unit>_<config>.sum`) names the
   clock-gate cell's clock pin, not the register, as the start of a worst path launched by
   a register behind a clock gate (mac:1 and acc:1 of this tree); the timing log
