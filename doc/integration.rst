@@ -764,10 +764,8 @@ libraries, because one build of the whole netlist needs more memory than the mac
 The scrubber's grant and the weight decoder's tile-cut strobe have no net in the netlist,
 so ``err_race_scrub`` and ``err_race_count`` cannot run on it.
 
-Results on this tree's Sensor-hub netlist (``make synth`` unit runs and ``top:1``): both
-reset scenarios pass (443 s) and ``conv1x1_s`` and ``err_rd_bus_s`` pass (2,147 s, most of
-it building the libraries), in one run of ``bash syn/run_gls.sh``, the command of ``make
-gls``. Not covered: X propagation in the Verilator test (two-state), timing annotation
+Results on the release commit's Sensor-hub netlist (README, Make targets, ``make gls``).
+Not covered: X propagation in the Verilator test (two-state), timing annotation
 (zero-delay) and the routed netlist.
 
 ``dv/gls/run_audit.sh`` (not in a make target or CI) runs the same reset bench on a

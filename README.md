@@ -231,10 +231,11 @@ instantiate, written here from the macros' pin lists.
   record) in Verilator through the gate-level shell `dv/gls/ri_npu_top.sv`, the bench built
   with `RI_GLS` (its command-processor probes compiled out, so the overlap and band-error
   tests do not run on a netlist); `bash syn/run_gls.sh shell` runs the RTL top level
-  through the same shell and bench (not part of the CI command). On this tree's
-  Sensor-hub netlist (`make synth` unit runs and top:1) both reset scenarios and both
-  tests passed (`bash syn/run_gls.sh`, the command of `make gls`: 443 s for the reset
-  check, 2,147 s for the test part, most of it building the netlist).
+  through the same shell and bench (not part of the CI command). On the release
+  commit's Sensor-hub netlist (`make synth` unit runs and top:1 of the release table)
+  both reset scenarios passed (`bash syn/run_gls.sh`, the command of `make gls`: 538 s
+  for the reset check) and both tests passed (3,346 s for the test part, most of it
+  building the netlist).
 
 ## Which target runs which test
 
@@ -626,8 +627,10 @@ reported but do not fail `make test`.
 - Core reset with AXI transactions in flight forgets them: the interconnect must be reset
   with the core or drained first (see the integration chapter).
 - The CI command (`make lint test elab formal`, `bash .ci/run`) on a clean clone of this
-  tree (its last RTL, test and script change; later commits change README only) with an
-  empty HOME, 8 cores: 1,015 s in all (pip 1, lint 82, `make test` 751 with 569 passed,
-  0 failed and 9 known failures, `int4_ovl_v` passing, elab 107, formal 74 with every
-  task PASS). The requirements aim lint, test and elab at ten minutes; the two-core
-  duration was not measured.
+  tree's last RTL and test change (`fc3fd0f`; later commits change README and the
+  integration guide only) with an empty HOME, 8 cores shared with synthesis and gate-level
+  runs: pip 2 s, lint 147 s, `make test` 2,051 s with 642 passed, 9 known failures and 1
+  failure, `fp8_ovf_e5m2s_s`, listed since (above), so the run stopped there; `make elab
+  formal` then ran on the same clone and passed in 281 s (every formal task PASS). About
+  40 minutes on the loaded eight-core machine; the two-core duration was not measured.
+  The requirements aim lint, test and elab at ten minutes.
