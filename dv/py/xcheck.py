@@ -52,8 +52,9 @@ import onnx
 import onnxruntime as ort
 from onnx import TensorProto, helper
 
+from ri_f32 import bits32, fadd, fmul, ftz
+
 BF16 = ml_dtypes.bfloat16
-TINY = np.float32(2.0 ** -126)
 
 
 KEYS = ["idx", "mode", "kh", "kw", "stride", "dil", "pad_top", "pad_left",
@@ -102,28 +103,8 @@ def parse(path):
     return layers
 
 
-def ftz(a):
-    """Flush subnormals (inputs or results) to zero of their sign."""
-    a = np.asarray(a, dtype=np.float32)
-    return np.where(np.abs(a) < TINY, np.copysign(np.float32(0.0), a), a).astype(np.float32)
-
-
 def bf2f(u16):
     return ftz(np.asarray(u16, dtype=np.uint16).view(BF16).astype(np.float32))
-
-
-def fadd(a, b):
-    with np.errstate(all="ignore"):
-        return ftz(ftz(a) + ftz(b))
-
-
-def fmul(a, b):
-    with np.errstate(all="ignore"):
-        return ftz(ftz(a) * ftz(b))
-
-
-def bits32(a):
-    return np.asarray(a, dtype=np.float32).view(np.uint32)
 
 
 def f2bf(a):

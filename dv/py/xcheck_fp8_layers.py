@@ -39,10 +39,11 @@ import sys
 import ml_dtypes
 import numpy as np
 
+from ri_f32 import bits32, fadd, fmul
+
 FMT = (ml_dtypes.float8_e4m3fn, ml_dtypes.float8_e5m2)
 MAXV = (448.0, 57344.0)
 NAN8 = (0x7F, 0x7E)
-TINY = np.float32(2.0 ** -126)
 KEYS = ["idx", "mode", "kh", "kw", "stride", "dil", "pad_top", "pad_left", "pad_value",
         "in_h", "in_w", "in_c", "cp", "out_h", "out_w", "out_c", "act_e5m2", "wt_e5m2"]
 TAGS = ("X", "W", "ACC", "PAR", "YE4", "YE5S", "YE5I")
@@ -73,25 +74,6 @@ def parse(path):
 def f8(codes, fmt):
     """float32 values of FP8 bytes of format fmt."""
     return np.asarray(codes, dtype=np.uint8).view(FMT[fmt]).astype(np.float32)
-
-
-def ftz(a):
-    a = np.asarray(a, dtype=np.float32)
-    return np.where(np.abs(a) < TINY, np.copysign(np.float32(0.0), a), a).astype(np.float32)
-
-
-def fadd(a, b):
-    with np.errstate(all="ignore"):
-        return ftz(ftz(a) + ftz(b))
-
-
-def fmul(a, b):
-    with np.errstate(all="ignore"):
-        return ftz(ftz(a) * ftz(b))
-
-
-def bits32(a):
-    return np.asarray(a, dtype=np.float32).view(np.uint32)
 
 
 def f2f8(a, fmt, sat):
